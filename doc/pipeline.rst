@@ -1,0 +1,128 @@
+Pipeline
+========
+
+The core is a statically scheduled pipeline of eleven stages. A bundle
+issues from D as a whole, every operation travels through E1 to E4 whatever
+its latency, and a bundle commits as a whole at W in program order. Nothing
+architectural changes before W, so every exception, mismatch and trap is
+acted on at C, where every older bundle has committed or commits in that
+cycle and no younger one has.
+
+========  ==============================================================
+Stage     Work
+========  ==============================================================
+F1        next-PC select, ITCM address, BTB lookup
+F2        ITCM read
+F3        SECDED correct, fetch buffer, aligner, stop-bit scan
+D         routing, decode, errOpc lookup, interlock, replay-buffer write
+R         register, accumulator and pointer reads with SECDED, pointer
+          forwarding
+E1        operand bypass, ALU, shifter, MAC 1, dual AGU, bank request,
+          B-slot branch and loop resolve
+E2        MAC 2, DTCM read
+E3        MAC 3 (accumulate, round, saturate), load SECDED and align
+E4        pass-through (FMA 4 once built)
+C         pair compare, schedule checks, exception and trap decision,
+          external access
+W         register, accumulator, pointer, TRF and unchecked-bit writes,
+          store-buffer entry, CSR update
+========  ==============================================================
+
+Unit boundaries
+---------------
+
+=========================  ================================================
+Unit                       Contents
+=========================  ================================================
+nd_fetch                   F1 to F3, ITCM, BTB, hardware loops, aligner
+nd_core                    D, R, E1 to W control, register and accumulator
+                           files, bypass, interlock, replay storage, B slot,
+                           the arithmetic slots and the commit unit
+nd_aslot (one per slot)    ALU, shifter, two MAC lanes, E2 to C result
+                           registers
+nd_commit                  pair compare, TRF, unchecked bits, schedule
+                           checks, exceptions, CSRs, fault vectors
+nd_mem                     two load-store slots, pointer file, DTCM,
+                           store buffer, scrubber
+nd_axi_slv, nd_axi_mst     the two AXI4 ports
+=========================  ================================================
+
+The units talk through the interfaces in rtl/pkg (nd_fetch_if, nd_aslot_if,
+nd_lsu_if, nd_commit_if, nd_tcm_if and nd_ext_if). Stage registers of a unit
+load when the core's en_<stage> for that stage is high. A unit that needs to
+know whether a stage holds a live bundle reads the core's v_<stage> bits.
+Data registers are not reset and hold whatever a bubble leaves behind.
+
+Stalls and flushes
+------------------
+
+Three conditions hold the pipeline, and each freezes its own stage and
+every older one while the younger stages drain:
+
+=============  =========================================  ===============
+Hold           Cause                                      Bubble into
+=============  =========================================  ===============
+hold at D      interlock, replay buffer full              R
+hold at E1     load lost its bank, AGU retry, load waits  E2
+               on a partly covering buffered store
+hold at C      external access outstanding, store         W
+               buffer without room for the bundle's
+               stores
+=============  =========================================  ===============
+
+A mispredicted branch or a LOOP setup at E1 discards D and R and restarts
+fetch at the resolved PC: five cycles are lost. A trap, RTE, SYNC, CSRW or
+HALT at C discards everything younger than C and restarts fetch; for a trap
+the bundle at C itself does not commit.
+
+Interlock and bypass
+--------------------
+
+D holds a bundle until every source it reads will exist somewhere in the
+bypass when the bundle reaches E1. Latency is counted in bundles from the
+producer to the first consumer that may issue.
+
+================================================  ========
+Producer                                          Latency
+================================================  ========
+ALU, shifter                                      1
+MAC class, 16-bit lanes                           3
+MAC32, MUL32 (and no MAC-class syllable on that   4
+slot in the next bundle)
+load, PGET                                        3
+FMA (once built)                                  4
+duplicate of a split pair on a marked operator    5
+B-slot write (CALL, CALLR, CSRR)                  5
+any producer, when the consumer is a B-slot read  until W
+================================================  ========
+
+The bypass feeds E1 from the stage registers E2, E3, E4, C and W, and R
+reads the register file with a write-through from W. Only the member of a
+pair that will write the destination drives the bypass. A split original
+drives nothing, because its destination is not written.
+
+Commit
+------
+
+At C the commit unit sees the whole bundle with its results. The bundle
+commits unless it has an exception, a schedule violation, a mismatch or a
+machine check. At W the bundle writes the register file (seven ports: one per
+arithmetic slot, a 64-bit pair per load-store slot, one for B), the
+accumulators (one port per arithmetic slot), the pointer file, the TRF, the
+unchecked bits and the CSRs, and its stores enter the store buffer.
+
+Commit trace
+------------
+
+The core drives a commit trace, nd_pkg::trace_t, on the signal
+u_core.trace of nd_top, for the testbench. In every cycle in which a bundle
+commits, trace.valid is high with the bundle's PC and every register,
+accumulator, pointer and store write of that bundle. A store appears with its
+8-byte aligned address, data in byte lanes and the byte strobe. In a cycle in
+which a trap is taken, trace.trap is high with the cause, MCAUSE, EPC and
+TVAL, and nothing of that bundle is listed. trace.halt marks the bundle that
+executed HALT.
+
+Register writes are listed per write port: arithmetic slots first, then L0
+low and high word, L1 low and high word, then B. Writes to r0 are not
+listed.

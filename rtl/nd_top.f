@@ -1,0 +1,9 @@
+-F pkg.f
+-F lib.f
+-F fetch.f
+-F aslot.f
+-F commit.f
+-F issue.f
+-F lsu.f
+-F bus.f
+top/nd_top.sv

@@ -1,0 +1,126 @@
+// The bundle at C handed to the commit unit, and its decisions back.
+interface nd_commit_if;
+  import nd_pkg::*;
+
+  // BUNDLE AT C
+  logic                                 c_valid;
+  logic [PcW-1:0]                       c_pc;
+  logic [PcW-1:0]                       c_fall_pc;  // pc plus the bundle length
+  logic [PcW-1:0]                       c_next_pc;  // resolved next bundle, loop-back and branch included
+  loop_snap_t                           c_loop_cnt;
+  exc_t                                 c_exc;  // found before C, decode and R-stage ECC included
+  aop_t [NumAslots-1:0]                 c_aop;
+  logic [NumAslots-1:0][AccW-1:0]       c_ares;
+  logic [NumAslots-1:0][FlagW-1:0]      c_aflags;
+  lop_t [NumLslots-1:0]                 c_lop;
+  exc_t [NumLslots-1:0]                 c_lexc;
+  bop_t                                 c_bop;
+  logic [Xlen-1:0]                      c_bsrc;  // B-slot register operand
+  logic                                 c_hold;  // load-store unit holds C
+  logic                                 c_ext_pending;
+  logic                                 fetch_enable;
+  logic [2:0]                           ecc_fix;  // corrected words: fetch, load-store, core files
+  logic                                 bank_stall;  // E1 held on a DTCM bank in this cycle
+  logic                                 async_mcheck;  // uncorrectable word under a committed store
+
+  // DECISIONS
+  logic                                 c_commit;  // bundle moves to W and commits
+  logic                                 c_trap;  // bundle at C takes a trap, R to C discarded
+  logic                                 c_ext_go;
+  logic [NumAslots-1:0]                 c_wb_en;  // slot writes its destination at W
+  logic [NumAslots-1:0][AccW-1:0]       c_wb_val;
+  logic [Xlen-1:0]                      c_csr_rdata;
+  logic                                 redirect;
+  logic [PcW-1:0]                       redirect_pc;
+  loop_redirect_t                       redirect_loop;
+  fault_vec_t [NumAslots-1:0]           fault_vec;  // errOpc lookup in D
+  logic                                 run;  // core may fetch and issue
+  logic                                 halted;
+  logic                                 machine_check;
+  logic                                 supervisor;
+  cause_e                               trap_cause;
+  mcause_e                              trap_mcause;
+  logic [PcW-1:0]                       trap_epc;
+  logic [AddrW-1:0]                     trap_tval;
+
+  modport commit(
+      input c_valid,
+      input c_pc,
+      input c_fall_pc,
+      input c_next_pc,
+      input c_loop_cnt,
+      input c_exc,
+      input c_aop,
+      input c_ares,
+      input c_aflags,
+      input c_lop,
+      input c_lexc,
+      input c_bop,
+      input c_bsrc,
+      input c_hold,
+      input c_ext_pending,
+      input fetch_enable,
+      input ecc_fix,
+      input bank_stall,
+      input async_mcheck,
+      output c_commit,
+      output c_trap,
+      output c_ext_go,
+      output c_wb_en,
+      output c_wb_val,
+      output c_csr_rdata,
+      output redirect,
+      output redirect_pc,
+      output redirect_loop,
+      output fault_vec,
+      output run,
+      output halted,
+      output machine_check,
+      output supervisor,
+      output trap_cause,
+      output trap_mcause,
+      output trap_epc,
+      output trap_tval
+  );
+
+  modport core(
+      output c_valid,
+      output c_pc,
+      output c_fall_pc,
+      output c_next_pc,
+      output c_loop_cnt,
+      output c_exc,
+      output c_aop,
+      output c_ares,
+      output c_aflags,
+      output c_lop,
+      output c_lexc,
+      output c_bop,
+      output c_bsrc,
+      output c_hold,
+      output c_ext_pending,
+      output fetch_enable,
+      output ecc_fix,
+      output bank_stall,
+      output async_mcheck,
+      input c_commit,
+      input c_trap,
+      input c_ext_go,
+      input c_wb_en,
+      input c_wb_val,
+      input c_csr_rdata,
+      input redirect,
+      input redirect_pc,
+      input redirect_loop,
+      input fault_vec,
+      input run,
+      input halted,
+      input machine_check,
+      input supervisor,
+      input trap_cause,
+      input trap_mcause,
+      input trap_epc,
+      input trap_tval
+  );
+
+endinterface

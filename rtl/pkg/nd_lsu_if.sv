@@ -1,0 +1,105 @@
+// Load-store slots between the core pipeline and the load-store unit.
+interface nd_lsu_if;
+  import nd_pkg::*;
+
+  // R STAGE
+  logic                                 r_valid;  // bundle in R is live
+  lop_t [NumLslots-1:0]                 r_op;
+
+  // E1 STORE DATA AND POINTER SOURCE, AFTER THE BYPASS
+  logic [NumLslots-1:0][63:0]           e1_wdata;
+
+  // STAGE REGISTER LOADS AND LIVE BUNDLES
+  logic                                 en_e1;
+  logic                                 en_e2;
+  logic                                 en_e3;
+  logic                                 en_e4;
+  logic                                 en_c;
+  logic                                 v_e1;
+  logic                                 v_e2;
+  logic                                 v_e3;
+  logic                                 v_e4;
+  logic                                 v_c;
+  logic                                 v_w;  // bundle in W commits
+  logic                                 flush;  // trap at C: R to C are discarded
+
+  // C STAGE HANDSHAKE FOR EXTERNAL ACCESSES
+  logic                                 c_ext_go;  // bundle at C is clean apart from its access
+
+  // BACK TO THE CORE
+  logic                                 stall_e1;
+  logic                                 stall_c;
+  logic [NumLslots-1:0][63:0]           res_e4;  // load data in the E4 register
+  logic [NumLslots-1:0]                 rdy_e4;
+  logic [NumLslots-1:0][63:0]           res_c;  // load or PGET data at C
+  exc_t [NumLslots-1:0]                 exc_c;
+  logic                                 c_ext_pending;  // bundle at C holds an access not yet done
+  trace_store_t [NumLslots-1:0]         w_store;
+  trace_ptr_t [NumLslots-1:0]           w_ptr;
+  logic                                 sb_empty;  // store buffer drained
+  logic                                 bank_stall;  // stall_e1 caused by a lost bank
+  logic                                 store_ecc_err;  // uncorrectable word under a draining store
+
+  modport lsu(
+      input r_valid,
+      input r_op,
+      input e1_wdata,
+      input en_e1,
+      input en_e2,
+      input en_e3,
+      input en_e4,
+      input en_c,
+      input v_e1,
+      input v_e2,
+      input v_e3,
+      input v_e4,
+      input v_c,
+      input v_w,
+      input flush,
+      input c_ext_go,
+      output stall_e1,
+      output stall_c,
+      output res_e4,
+      output rdy_e4,
+      output res_c,
+      output exc_c,
+      output c_ext_pending,
+      output w_store,
+      output w_ptr,
+      output sb_empty,
+      output bank_stall,
+      output store_ecc_err
+  );
+
+  modport core(
+      output r_valid,
+      output r_op,
+      output e1_wdata,
+      output en_e1,
+      output en_e2,
+      output en_e3,
+      output en_e4,
+      output en_c,
+      output v_e1,
+      output v_e2,
+      output v_e3,
+      output v_e4,
+      output v_c,
+      output v_w,
+      output flush,
+      output c_ext_go,
+      input stall_e1,
+      input stall_c,
+      input res_e4,
+      input rdy_e4,
+      input res_c,
+      input exc_c,
+      input c_ext_pending,
+      input w_store,
+      input w_ptr,
+      input sb_empty,
+      input bank_stall,
+      input store_ecc_err
+  );
+
+endinterface
