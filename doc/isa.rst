@@ -29,6 +29,9 @@ Bits       Field   Meaning
 A bundle is illegal when two syllables name the same slot, when a syllable
 names slot 7, names an arithmetic slot that the build does not have, or uses an
 opcode that its class does not define, or when a reserved field is not zero.
+A bundle is also illegal when seven syllables follow one another without a
+stop bit, and when two of its syllables write the same register or the same
+accumulator, unless they are the two members of a same-bundle pair.
 An illegal bundle raises the illegal-syllable exception at C and nothing of it
 commits. An all-zero syllable is illegal, so uninitialised memory traps.
 

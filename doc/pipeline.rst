@@ -87,14 +87,18 @@ Producer                                          Latency
 ================================================  ========
 ALU, shifter                                      1
 MAC class, 16-bit lanes                           3
-MAC32, MUL32 (and no MAC-class syllable on that   4
-slot in the next bundle)
+MAC32, MUL32                                      4
+CMULQ                                             3
 load, PGET                                        3
 FMA (once built)                                  4
 duplicate of a split pair on a marked operator    5
 B-slot write (CALL, CALLR, CSRR)                  5
 any producer, when the consumer is a B-slot read  until W
 ================================================  ========
+
+MAC32, MUL32 and CMULQ use both MAC lanes in two passes, so a MAC-class
+syllable on the same slot in the next bundle is held in D for one cycle. EXTR takes its
+shift amount from the src2 field, which is not a register read.
 
 The bypass feeds E1 from the stage registers E2, E3, E4, C and W, and R
 reads the register file with a write-through from W. Only the member of a

@@ -1,0 +1,7 @@
+aslot/nd_aslot_pkg.sv
+aslot/nd_alu.sv
+aslot/nd_shifter.sv
+aslot/nd_mac_lane.sv
+aslot/nd_sat.sv
+aslot/nd_satround.sv
+aslot/nd_aslot.sv

@@ -288,7 +288,6 @@ package nd_pkg;
   localparam logic [CsrAddrW-1:0] CsrLe1 = 12'h014;
   localparam logic [CsrAddrW-1:0] CsrLc1 = 12'h015;
   localparam logic [CsrAddrW-1:0] CsrFaultVec = 12'h020;
-  localparam logic [CsrAddrW-1:0] CsrFaultPerm = 12'h021;
   localparam logic [CsrAddrW-1:0] CsrTrfOpen = 12'h022;
   localparam logic [CsrAddrW-1:0] CsrCycle = 12'h030;
   localparam logic [CsrAddrW-1:0] CsrCycleh = 12'h031;

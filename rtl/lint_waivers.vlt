@@ -1,0 +1,7 @@
+`verilator_config
+// The package holds the whole encoding, and each unit uses only its part of it.
+lint_off -rule UNUSEDPARAM -file "*/pkg/nd_pkg.sv"
+// Field-extraction functions take a whole syllable and read one field of it.
+lint_off -rule UNUSEDSIGNAL -file "*/pkg/nd_pkg.sv"
+// A slot reads only the decoded fields its operators need from e1_op.
+lint_off -rule UNUSEDSIGNAL -file "*/pkg/nd_aslot_if.sv" -match "*e1_op*"
