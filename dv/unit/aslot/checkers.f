@@ -1,0 +1,2 @@
+../../../rtl/aslot/nd_aslot_checker.sv
+../../../rtl/aslot/nd_aslot_bind.sv

@@ -1,0 +1,402 @@
+// One arithmetic slot: ALU, shifter and two MAC lanes with their E2 to C registers.
+module nd_aslot
+  import nd_pkg::*;
+  import nd_aslot_pkg::*;
+(
+    input logic            clk_i,
+    input logic            rst_ni,
+          nd_aslot_if.slot io
+);
+
+  localparam int unsigned NumLanes = 2;
+  localparam int unsigned SumW = AccW + 2;  // accumulator plus term, before saturation
+  localparam int unsigned LongSumW = LongW + 2;
+  localparam logic [LongW-1:0] Q31Half = LongW'(1) << (Xlen - 2);
+  localparam logic [AmountW-1:0] Q15Shift = AmountW'(HalfW - 1);
+  localparam logic [1:0] RoundHalfUp = 2'd1;
+  localparam logic [1:0] SatHalf = 2'd2;
+
+  // E1 DECODE
+  kind_e            e1_kind;
+  logic             e1_mac;
+  logic             e1_shift;
+  logic  [CtlW-1:0] e1_ctl;
+
+  assign e1_kind  = io.e1_valid ? op_kind(io.e1_op.opcode) : KindNone;
+  assign e1_mac   = io.e1_valid && (aop_class(io.e1_op.opcode) == OpcMac);
+  assign e1_shift = aop_class(io.e1_op.opcode) == OpcShf;
+  assign e1_ctl   = io.e1_op.ctl;
+
+  // ALU AND SHIFTER
+  logic [Xlen-1:0] alu_result;
+  logic            alu_sat;
+  logic [Xlen-1:0] shift_result;
+  logic            shift_sat;
+
+  nd_alu u_alu (
+      .opcode(io.e1_op.opcode),
+      .a     (io.e1_a),
+      .b     (io.e1_b),
+      .c     (io.e1_c),
+      .result(alu_result),
+      .sat   (alu_sat)
+  );
+
+  nd_shifter u_shifter (
+      .opcode(io.e1_op.opcode),
+      .a     (io.e1_a),
+      .b     (io.e1_b),
+      .result(shift_result),
+      .sat   (shift_sat)
+  );
+
+  // E2 REGISTERS
+  kind_e                           kind_e2;
+  logic  [    CtlW-1:0]            ctl_e2;
+  logic  [ AmountW-1:0]            amount_e2;
+  logic  [    Xlen-1:0]            res_e2_q;
+  logic                            sat_e2_q;
+  logic  [NumLanes-1:0][ProdW-1:0] prod_e2;
+  logic  [    AccW-1:0]            acc_e2;
+  logic  [    Xlen-1:0]            opa_e2;
+  logic  [    Xlen-1:0]            opb_e2;
+
+  // LANE OPERANDS
+  // The second pass of CMULQ, MAC32 and MUL32 runs while the syllable sits in
+  // E2. A live MAC-class syllable in E1 keeps the lanes, because issue never
+  // places one behind a two-pass syllable, so E2 then holds a bubble.
+  logic                            second_pass;
+  logic  [    Xlen-1:0]            lane_src_a;
+  logic  [    Xlen-1:0]            lane_src_b;
+  logic  [    CtlW-1:0]            lane_ctl;
+  logic  [NumLanes-1:0][HalfW-1:0] lane_a;
+  logic  [NumLanes-1:0][HalfW-1:0] lane_b;
+  logic  [NumLanes-1:0]            lane_a_unsigned;
+  logic  [NumLanes-1:0]            lane_b_unsigned;
+  logic  [NumLanes-1:0][ProdW-1:0] lane_result;
+
+  assign second_pass = two_pass(kind_e2) && !e1_mac;
+  assign lane_src_a = second_pass ? opa_e2 : io.e1_a;
+  assign lane_src_b = second_pass ? opb_e2 : io.e1_b;
+  assign lane_ctl = second_pass ? ctl_e2 : e1_ctl;
+
+  always_comb begin
+    lane_a[0] = lane_src_a[HalfW-1:0];
+    lane_a[1] = lane_src_a[Xlen-1:HalfW];
+    lane_b[0] = lane_src_b[HalfW-1:0];
+    lane_b[1] = lane_src_b[Xlen-1:HalfW];
+    lane_a_unsigned = {NumLanes{lane_ctl[CtlUns1]}};
+    lane_b_unsigned = {NumLanes{lane_ctl[CtlUns2]}};
+    if (second_pass) begin
+      if (kind_e2 == KindCmulq) begin
+        // imaginary cross products
+        lane_b[0] = lane_src_b[Xlen-1:HalfW];
+        lane_b[1] = lane_src_b[HalfW-1:0];
+      end else begin
+        // high half of s2 against both halves of s1
+        lane_b[0] = lane_src_b[Xlen-1:HalfW];
+        lane_a_unsigned[0] = 1'b1;
+      end
+    end else begin
+      unique case (e1_kind)
+        KindCmaci: begin
+          lane_b[0] = lane_src_b[Xlen-1:HalfW];
+          lane_b[1] = lane_src_b[HalfW-1:0];
+        end
+        KindMac32, KindMul32: begin
+          // low half of s2 against both halves of s1
+          lane_b[1] = lane_src_b[HalfW-1:0];
+          lane_a_unsigned[0] = 1'b1;
+          lane_b_unsigned = '1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    nd_mac_lane u_mac_lane (
+        .a         (lane_a[lane]),
+        .b         (lane_b[lane]),
+        .a_unsigned(lane_a_unsigned[lane]),
+        .b_unsigned(lane_b_unsigned[lane]),
+        .result    (lane_result[lane])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      kind_e2 <= KindNone;
+    end else if (io.en_e2) begin
+      kind_e2 <= e1_kind;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (io.en_e2) begin
+      ctl_e2    <= e1_ctl;
+      amount_e2 <= io.e1_op.src2;
+      res_e2_q  <= e1_shift ? shift_result : alu_result;
+      sat_e2_q  <= e1_shift ? shift_sat : alu_sat;
+      prod_e2   <= lane_result;
+      acc_e2    <= io.e1_acc;
+      opa_e2    <= io.e1_a;
+      opb_e2    <= io.e1_b;
+    end
+  end
+
+  // E2 COMBINE
+  logic [TermW-1:0] prod0_wide;
+  logic [TermW-1:0] prod1_wide;
+  logic [TermW-1:0] term_e2;
+  logic [LongW-1:0] first_pass_sum;
+
+  assign prod0_wide = TermW'($signed(prod_e2[0]));
+  assign prod1_wide = TermW'($signed(prod_e2[1]));
+
+  always_comb begin
+    unique case (kind_e2)
+      KindMac2s, KindCmaci: term_e2 = prod0_wide + prod1_wide;
+      KindCmacr, KindCmulq: term_e2 = prod0_wide - prod1_wide;
+      KindAccw: term_e2 = ctl_e2[CtlUns1] ? TermW'(opa_e2) : TermW'($signed(opa_e2));
+      default: term_e2 = prod0_wide;
+    endcase
+  end
+
+  assign first_pass_sum = LongW'($signed(
+      prod_e2[0]
+  )) + (LongW'($signed(
+      prod_e2[1]
+  )) << HalfW) + (ctl_e2[CtlQ31] ? Q31Half : '0);
+
+  // E3 REGISTERS
+  kind_e                           kind_e3;
+  logic  [    CtlW-1:0]            ctl_e3;
+  logic  [ AmountW-1:0]            amount_e3;
+  logic  [    Xlen-1:0]            res_e3_q;
+  logic                            sat_e3_q;
+  logic  [   LongW-1:0]            sum_e3;
+  logic  [NumLanes-1:0][ProdW-1:0] prod_e3;
+  logic  [    AccW-1:0]            acc_e3;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      kind_e3 <= KindNone;
+    end else if (io.en_e3) begin
+      kind_e3 <= kind_e2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (io.en_e3) begin
+      ctl_e3    <= ctl_e2;
+      amount_e3 <= amount_e2;
+      res_e3_q  <= res_e2_q;
+      sat_e3_q  <= sat_e2_q;
+      sum_e3    <= long_product(kind_e2) ? first_pass_sum : LongW'($signed(term_e2));
+      prod_e3   <= two_pass(kind_e2) ? lane_result : prod_e2;
+      acc_e3    <= acc_e2;
+    end
+  end
+
+  // E3 ACCUMULATE
+  logic [SumW-1:0] acc_base;
+  logic [SumW-1:0] acc_term;
+  logic [SumW-1:0] acc_total;
+  logic [AccW-1:0] acc_next;
+  logic            acc_sat;
+
+  assign acc_base  = ctl_e3[CtlZero] ? '0 : SumW'($signed(acc_e3));
+  assign acc_term  = SumW'($signed(sum_e3[TermW-1:0]));
+  assign acc_total = ctl_e3[CtlNeg] ? acc_base - acc_term : acc_base + acc_term;
+
+  nd_sat #(
+      .InW (SumW),
+      .OutW(AccW)
+  ) u_acc_sat (
+      .value (acc_total),
+      .result(acc_next),
+      .sat   (acc_sat)
+  );
+
+  // E3 Q15 ROUNDING
+  logic [NumLanes-1:0][TermW-1:0] round_in;
+  logic [NumLanes-1:0][ Xlen-1:0] round_out;
+  logic [NumLanes-1:0]            round_sat;
+
+  assign round_in[0] = (kind_e3 == KindCmulq) ? sum_e3[TermW-1:0] : TermW'($signed(prod_e3[0]));
+  assign round_in[1] = (kind_e3 == KindCmulq) ? TermW'($signed(
+      prod_e3[0]
+  )) + TermW'($signed(
+      prod_e3[1]
+  )) : TermW'($signed(
+      prod_e3[1]
+  ));
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_round
+    nd_satround #(
+        .InW(TermW)
+    ) u_round (
+        .value     (round_in[lane]),
+        .amount    (Q15Shift),
+        .round_mode(RoundHalfUp),
+        .sat_mode  (SatHalf),
+        .result    (round_out[lane]),
+        .sat       (round_sat[lane])
+    );
+  end
+
+  // E3 EXTRACT
+  logic [Xlen-1:0] extract_out;
+  logic            extract_sat;
+
+  nd_satround #(
+      .InW(AccW)
+  ) u_extract (
+      .value     (acc_e3),
+      .amount    (amount_e3),
+      .round_mode(ctl_e3[CtlRndLsb+:2]),
+      .sat_mode  (ctl_e3[CtlSatLsb+:2]),
+      .result    (extract_out),
+      .sat       (extract_sat)
+  );
+
+  // E3 RESULT
+  logic [LongW-1:0] long_product_e3;
+  logic [ Xlen-1:0] guard_word;
+  logic [ AccW-1:0] mac_result;
+  logic             mac_sat;
+
+  assign guard_word = Xlen'($signed(acc_e3[AccW-1:Xlen]));
+
+  assign long_product_e3 = sum_e3 + (LongW'($signed(
+      prod_e3[0]
+  )) << HalfW) + (LongW'($signed(
+      prod_e3[1]
+  )) << Xlen);
+
+  always_comb begin
+    mac_result = '0;
+    mac_sat = 1'b0;
+    unique case (kind_e3)
+      KindAlu: begin
+        mac_result = AccW'(res_e3_q);
+        mac_sat = sat_e3_q;
+      end
+      KindMul:   mac_result = AccW'(sum_e3[Xlen-1:0]);
+      KindMul2q, KindCmulq: begin
+        mac_result = AccW'({round_out[1][HalfW-1:0], round_out[0][HalfW-1:0]});
+        mac_sat = |round_sat;
+      end
+      KindMac, KindMac2s, KindCmacr, KindCmaci, KindAccw: begin
+        mac_result = acc_next;
+        mac_sat = acc_sat;
+      end
+      KindAccr:  mac_result = AccW'(acc_e3[Xlen-1:0]);
+      KindAccrh: mac_result = AccW'(guard_word);
+      KindExtr: begin
+        mac_result = AccW'(extract_out);
+        mac_sat = extract_sat;
+      end
+      default:   ;
+    endcase
+  end
+
+  // E4 REGISTERS
+  kind_e             kind_e4;
+  logic  [ CtlW-1:0] ctl_e4;
+  logic  [ AccW-1:0] res_e4_q;
+  logic              sat_e4_q;
+  logic  [LongW-1:0] long_e4;
+  logic  [ AccW-1:0] acc_e4;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      kind_e4 <= KindNone;
+    end else if (io.en_e4) begin
+      kind_e4 <= kind_e3;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (io.en_e4) begin
+      ctl_e4   <= ctl_e3;
+      res_e4_q <= mac_result;
+      sat_e4_q <= mac_sat;
+      long_e4  <= long_product_e3;
+      acc_e4   <= acc_e3;
+    end
+  end
+
+  // E4 LONG ACCUMULATE
+  logic [   LongW-1:0] long_term;
+  logic [LongSumW-1:0] long_base;
+  logic [LongSumW-1:0] long_total;
+  logic [    AccW-1:0] long_acc;
+  logic                long_acc_sat;
+  logic [    Xlen-1:0] long_word;
+  logic                long_word_sat;
+  logic [    AccW-1:0] long_result;
+  logic                long_sat;
+
+  assign long_term = ctl_e4[CtlQ31] ? LongW'($signed(long_e4) >>> (Xlen - 1)) : long_e4;
+  assign long_base = ctl_e4[CtlZero] ? '0 : LongSumW'($signed(acc_e4));
+  assign long_total = ctl_e4[CtlNeg] ? long_base - LongSumW'($signed(
+      long_term
+  )) : long_base + LongSumW'($signed(
+      long_term
+  ));
+
+  nd_sat #(
+      .InW (LongSumW),
+      .OutW(AccW)
+  ) u_long_acc_sat (
+      .value (long_total),
+      .result(long_acc),
+      .sat   (long_acc_sat)
+  );
+
+  nd_sat #(
+      .InW (LongW),
+      .OutW(Xlen)
+  ) u_long_word_sat (
+      .value (long_term),
+      .result(long_word),
+      .sat   (long_word_sat)
+  );
+
+  always_comb begin
+    if (kind_e4 == KindMac32) begin
+      long_result = long_acc;
+      long_sat = long_acc_sat;
+    end else if (ctl_e4[CtlQ31]) begin
+      long_result = AccW'(long_word);
+      long_sat = long_word_sat;
+    end else begin
+      long_result = AccW'(long_e4[Xlen-1:0]);
+      long_sat = 1'b0;
+    end
+  end
+
+  // C REGISTERS
+  logic [AccW-1:0] res_c_q;
+  logic            sat_c_q;
+
+  always_ff @(posedge clk_i) begin
+    if (io.en_c) begin
+      res_c_q <= long_product(kind_e4) ? long_result : res_e4_q;
+      sat_c_q <= long_product(kind_e4) ? long_sat : sat_e4_q;
+    end
+  end
+
+  // OUTPUTS
+  assign io.res_e2  = AccW'(res_e2_q);
+  assign io.res_e3  = AccW'(res_e3_q);
+  assign io.res_e4  = res_e4_q;
+  assign io.res_c   = res_c_q;
+  assign io.rdy_e2  = (kind_e2 == KindAlu);
+  assign io.rdy_e3  = (kind_e3 == KindAlu);
+  assign io.rdy_e4  = mac_kind(kind_e4) ? !long_product(kind_e4) : (kind_e4 == KindAlu);
+  assign io.flags_c = FlagW'(sat_c_q);
+
+endmodule
