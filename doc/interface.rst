@@ -3,7 +3,7 @@ Interface
 
 nd_top is the whole block. It has one clock, clk_i, which also clocks the
 AXI and APB ports, and one synchronous active-low reset, rst_ni. Every output
-is driven from a flop or from a fixed combination of flops and the
+is driven from a flop or from a fixed combination of flops, rst_ni and the
 handshake inputs of its own channel.
 
 Ports

@@ -12,7 +12,8 @@ bit 0 clear. Syllables are little-endian: parcel 0 of a syllable holds bits
 The register file has 64 registers of 32 bits (r0 to r63). r0 reads as zero
 and writes to it are discarded. There are eight 40-bit accumulators (a0 to
 a7), eight pointer registers (P0 to P7) with modifiers (M0 to M7), and a
-circular base (B0 to B7) and length (L0 to L7) per pointer.
+circular base (B0 to B7) and length (L0 to L7) per pointer. After reset every
+register, accumulator and pointer-file register reads zero.
 
 Common fields
 -------------
@@ -173,7 +174,8 @@ than L in magnitude. With L[ptr] zero, or circ clear, the update is linear.
 Fields that an opcode does not use must be zero.
 
 A doubleword load writes reg (bits 31:0) and reg + 1 (bits 63:32), and a
-doubleword store reads the same pair, so reg must be even. Loads of a byte or
+doubleword store reads the same pair, so reg must be even, and an odd reg
+makes the syllable illegal. Loads of a byte or
 a halfword are sign-extended unless uns is set. Memory is little-endian.
 In the proof build a load keeps the low Xlen bits of the extended value.
 

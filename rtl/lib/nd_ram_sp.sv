@@ -29,6 +29,14 @@ module nd_ram_sp #(
   // BEHAVIOURAL MODEL
   logic [Width-1:0] mem_q[Words];
 
+  // The model starts with all-zero words, which are valid SECDED codewords.
+  // Silicon starts with random content, which the scrubbers count and correct.
+  initial begin
+    for (int unsigned word = 0; word < Words; word++) begin
+      mem_q[word] = '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (ce_i) begin
       if (we_i) begin

@@ -24,7 +24,9 @@ module nd_secded_dec #(
   );
 
   assign syndrome = recomputed[HamW-1:0] ^ check_i[HamW-1:0];
-  assign parity_err = (^data_i) ^ (^check_i);
+  // the recomputed overall bit covers the data, so adding the recomputed
+  // Hamming bits and the received check bits gives the parity of the codeword
+  assign parity_err = recomputed[HamW] ^ (^recomputed[HamW-1:0]) ^ (^check_i);
 
   always_comb begin
     data_o = data_i;

@@ -14,7 +14,7 @@ module nd_secded_enc #(
     ham = '0;
     for (int unsigned i = 0; i < DataW; i++) begin
       for (int unsigned b = 0; b < HamW; b++) begin
-        if ((nd_secded_pkg::data_pos(i) >> b) & 1) begin
+        if (((nd_secded_pkg::data_pos(i) >> b) & 1) != 0) begin
           ham[b] ^= data_i[i];
         end
       end
