@@ -37,7 +37,8 @@ module nd_ram_sp #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // plain always: the array also has an initial block, which always_ff forbids
+  always @(posedge clk_i) begin
     if (ce_i) begin
       if (we_i) begin
         mem_q[addr_i] <= wdata_i;
