@@ -1,0 +1,1248 @@
+// Directed testbench of the commit unit, driving bundles at C.
+module tb_commit;
+  import nd_pkg::*;
+  import tb_commit_model_pkg::*;
+
+  localparam logic [31:0] Tvec = 32'h80;
+  localparam logic [FlagW-1:0] FlagSat = 8'h01;
+
+  logic clk;
+  logic rst_n;
+  int passed = 0;
+  int failed = 0;
+  loop_snap_t snap = '0;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  nd_commit_if io ();
+
+  nd_commit u_dut (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .io    (io)
+  );
+
+  // CHECKING
+  task automatic check(input string name, input logic ok);
+    if (ok === 1'b1) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0t %s", $time, name);
+    end
+  endtask
+
+  task automatic check_eq(input string name, input logic [63:0] seen, input logic [63:0] expected);
+    if (seen === expected) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0t %s: seen %h expected %h", $time, name, seen, expected);
+    end
+  endtask
+
+  function automatic logic [63:0] xmask(input logic [63:0] value);
+    return value & ((64'd1 << Xlen) - 64'd1);
+  endfunction
+
+  // STIMULUS
+  // verilator lint_off UNUSEDSIGNAL
+  // The helpers take int and 64-bit arguments wider than the fields they fill.
+  task automatic settle();
+    #1;
+  endtask
+
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic idle();
+    io.c_valid       = 1'b0;
+    io.c_pc          = '0;
+    io.c_fall_pc     = '0;
+    io.c_next_pc     = '0;
+    io.c_loop_cnt    = snap;
+    io.c_exc         = '0;
+    io.c_aop         = '0;
+    io.c_ares        = '0;
+    io.c_aflags      = '0;
+    io.c_lop         = '0;
+    io.c_lexc        = '0;
+    io.c_bop         = '0;
+    io.c_bsrc        = '0;
+    io.c_hold        = 1'b0;
+    io.c_ext_pending = 1'b0;
+    io.ecc_fix       = '0;
+    io.bank_stall    = 1'b0;
+    io.async_mcheck  = 1'b0;
+  endtask
+
+  task automatic bundle(input logic [31:0] pc);
+    idle();
+    io.c_valid   = 1'b1;
+    io.c_pc      = pc;
+    io.c_fall_pc = pc + 32'd12;
+    io.c_next_pc = pc + 32'd12;
+  endtask
+
+  function automatic aop_t alu(input int dst, input int src1, input int src2, input bit mod,
+                               input int refreg, input int reffu, input bit same,
+                               input bit marked = 1'b0);
+    aop_t op;
+    op             = '0;
+    op.valid       = 1'b1;
+    op.opcode      = OpAdd;
+    op.opclass     = OpcAlu;
+    op.dst         = RegFieldW'(dst);
+    op.src1        = RegFieldW'(src1);
+    op.src2        = RegFieldW'(src2);
+    op.rd_src1     = 1'b1;
+    op.rd_src2     = 1'b1;
+    op.wr_reg      = 1'b1;
+    op.mod         = mod;
+    op.refreg      = TrfIdxW'(refreg);
+    op.reffu       = FuIdW'(reffu);
+    op.same_bundle = same;
+    op.err_opc     = marked;
+    op.latency     = 3'd1;
+    return op;
+  endfunction
+
+  function automatic aop_t mac(input int acc, input int src1, input int src2, input bit mod,
+                               input int refreg, input int reffu, input bit same,
+                               input bit marked = 1'b0);
+    aop_t op;
+    op         = alu(0, src1, src2, mod, refreg, reffu, same, marked);
+    op.opcode  = OpMac;
+    op.opclass = OpcMac;
+    op.dst     = RegFieldW'(acc);
+    op.wr_reg  = 1'b0;
+    op.wr_acc  = 1'b1;
+    op.rd_acc  = 1'b1;
+    op.acc_src = AccIdxW'(acc);
+    op.latency = 3'd3;
+    return op;
+  endfunction
+
+  task automatic set_aop(input int slot, input aop_t op, input logic [63:0] result = 0,
+                         input logic [FlagW-1:0] flags = '0);
+    io.c_aop[slot]    = op;
+    io.c_ares[slot]   = AccW'(result);
+    io.c_aflags[slot] = flags;
+  endtask
+
+  task automatic set_bop(input bop_e opcode, input logic [23:0] offset = '0);
+    io.c_bop        = '0;
+    io.c_bop.valid  = 1'b1;
+    io.c_bop.opcode = opcode;
+    io.c_bop.offset = offset;
+  endtask
+
+
+  // EXPECTATIONS
+  task automatic expect_commit(input string name);
+    settle();
+    check({name, ": commit"}, io.c_commit === 1'b1 && io.c_trap === 1'b0);
+  endtask
+
+  task automatic expect_trap(input string name, input cause_e cause, input logic [31:0] tval,
+                             input logic [31:0] epc, input mcause_e mcause = McNone);
+    settle();
+    check({name, ": trap"}, io.c_trap === 1'b1 && io.c_commit === 1'b0);
+    check_eq({name, ": cause"}, 64'(io.trap_cause), 64'(cause));
+    check_eq({name, ": tval"}, 64'(io.trap_tval), 64'(tval));
+    check_eq({name, ": epc"}, 64'(io.trap_epc), 64'(epc));
+    check({name, ": redirect to TVEC"}, io.redirect === 1'b1 && io.redirect_pc === Tvec);
+    if (cause == CauseMcheck) check_eq({name, ": mcause"}, 64'(io.trap_mcause), 64'(mcause));
+  endtask
+
+  task automatic expect_wb(input string name, input logic [NumAslots-1:0] enables,
+                           input int slot = -1, input logic [63:0] value = '0);
+    check_eq({name, ": wb_en"}, 64'(io.c_wb_en & {NumAslots{io.c_commit}}), 64'(enables));
+    if (slot >= 0) check_eq({name, ": wb_val"}, 64'(io.c_wb_val[slot]), 64'(AccW'(value)));
+  endtask
+
+  // CSR ACCESS
+  task automatic csr_read(input logic [CsrAddrW-1:0] addr, output logic [63:0] value);
+    bundle(32'h10);
+    set_bop(OpCsrr);
+    io.c_bop.csr    = addr;
+    io.c_bop.wr_reg = 1'b1;
+    io.c_bop.rd     = 6'd1;
+    expect_commit($sformatf("CSRR %h", addr));
+    value = 64'(io.c_csr_rdata);
+    tick();
+    idle();
+  endtask
+
+  task automatic csr_write(input logic [CsrAddrW-1:0] addr, input logic [63:0] value);
+    bundle(32'h20);
+    set_bop(OpCsrw);
+    io.c_bop.csr    = addr;
+    io.c_bop.rd_reg = 1'b1;
+    io.c_bop.rs     = 6'd2;
+    io.c_bsrc       = Xlen'(value);
+    expect_commit($sformatf("CSRW %h", addr));
+    check($sformatf("CSRW %h: fall-through redirect", addr),
+          io.redirect === 1'b1 && io.redirect_pc === 32'h2c);
+    tick();
+    idle();
+  endtask
+
+  task automatic expect_csr(input string name, input logic [CsrAddrW-1:0] addr,
+                            input logic [63:0] expected);
+    logic [63:0] value;
+    csr_read(addr, value);
+    check_eq(name, value, xmask(expected));
+  endtask
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  // TRAPS AND RETURN
+  task automatic trap_instr(input logic [15:0] code);
+    bundle(32'h30);
+    io.c_next_pc = 32'h36;
+    set_bop(OpTrap, 24'(code));
+    expect_trap("TRAP", CauseTrap, 32'(code), 32'h36);
+    tick();
+    idle();
+  endtask
+
+  task automatic rte(input logic [31:0] epc);
+    bundle(32'h90);
+    set_bop(OpRte);
+    expect_commit("RTE");
+    check_eq("RTE redirect to EPC", {31'(0), io.redirect, io.redirect_pc}, {31'(0), 1'b1, epc});
+    tick();
+    idle();
+  endtask
+
+  task automatic reset_dut();
+    idle();
+    io.fetch_enable = 1'b0;
+    rst_n = 1'b0;
+    tick();
+    tick();
+    rst_n = 1'b1;
+    tick();
+  endtask
+
+  // Brings up the core with TVEC set, at trap depth 0 and in supervisor mode.
+  task automatic start();
+    reset_dut();
+    io.fetch_enable = 1'b1;
+    tick();
+    csr_write(CsrTvec, 64'(Tvec));
+  endtask
+
+  // TESTS
+  task automatic test_reset();
+    logic [63:0] first;
+    logic [63:0] second;
+    reset_dut();
+    check("reset: run low", io.run === 1'b0 && io.halted === 1'b1);
+    check("reset: supervisor", io.supervisor === 1'b1);
+    check("reset: no machine check", io.machine_check === 1'b0);
+    check_eq("reset: fault vectors", 64'(io.fault_vec), 0);
+    tick();
+    check("reset: waits for fetch_enable", io.run === 1'b0);
+    io.fetch_enable = 1'b1;
+    tick();
+    check("fetch_enable starts the core", io.run === 1'b1 && io.halted === 1'b0);
+    expect_csr("STATUS after reset", CsrStatus, 64'h1);
+    expect_csr("TVEC after reset", CsrTvec, 0);
+    expect_csr("EPC after reset", CsrEpc, 0);
+    expect_csr("HARTID", CsrHartId, 0);
+    csr_read(CsrCycle, first);
+    csr_read(CsrCycle, second);
+    check_eq("CYCLE counts cycles", second - first, 1);
+    csr_read(CsrRetired, first);
+    csr_read(CsrRetired, second);
+    check_eq("RETIRED counts bundles", second - first, 1);
+  endtask
+
+  task automatic test_same_bundle();
+    start();
+
+    bundle(32'h100);
+    set_aop(0, alu(3, 1, 2, 0, 4, 1, 1), 64'h5a);
+    set_aop(1, alu(3, 1, 2, 1, 4, 0, 1), 64'h5a);
+    expect_commit("same-bundle agree");
+    expect_wb("same-bundle agree", 'b10, 1, 64'h5a);
+    check("no absent event without a mark", u_dut.absent === '0);
+    tick();
+    expect_csr("same-bundle pair leaves no TRF entry", CsrTrfOpen, 0);
+
+    bundle(32'h106);
+    set_aop(0, alu(3, 1, 2, 0, 4, 1, 1), 64'h5a);
+    set_aop(1, alu(3, 1, 2, 1, 4, 0, 1, 1), 64'h77);
+    expect_commit("same-bundle duplicate marked, mismatch");
+    expect_wb("same-bundle duplicate marked", 'b01, 0, 64'h5a);
+    tick();
+
+    // The expected-mismatch-absent event has no port yet, so it is read inside.
+    bundle(32'h10a);
+    set_aop(0, alu(3, 1, 2, 0, 4, 1, 1), 64'h5a);
+    set_aop(1, alu(3, 1, 2, 1, 4, 0, 1, 1), 64'h5a);
+    expect_commit("same-bundle duplicate marked, agree");
+    check("absent event for the marked duplicate",
+          u_dut.absent[1] === 1'b1 &&
+          u_dut.absent_slot[1] === 2'd1 && u_dut.absent_class[1] === OpcAlu);
+    tick();
+
+    bundle(32'h10c);
+    set_aop(1, alu(3, 1, 2, 0, 4, 2, 1, 1), 64'h13);
+    set_aop(2, alu(3, 1, 2, 1, 4, 1, 1), 64'h31);
+    expect_commit("same-bundle original marked, mismatch");
+    expect_wb("same-bundle original marked", 'b100, 2, 64'h31);
+    tick();
+
+    bundle(32'h112);
+    set_aop(0, alu(3, 1, 2, 0, 4, 1, 1), 64'h5a, FlagSat);
+    set_aop(1, alu(3, 1, 2, 1, 4, 0, 1), 64'h5a, 8'h00);
+    expect_trap("same-bundle flag mismatch", CauseMcheck, 32'd1, 32'h112, McMismatch);
+    tick();
+    check("machine_check raised", io.machine_check === 1'b1);
+    rte(32'h112);
+
+    bundle(32'h118);
+    set_aop(0, alu(3, 1, 2, 0, 4, 1, 1), 64'h5a);
+    set_aop(1, alu(3, 1, 2, 1, 4, 0, 1), 64'h5b);
+    expect_trap("same-bundle mismatch", CauseMcheck, 32'd1, 32'h118, McMismatch);
+    tick();
+    rte(32'h118);
+
+    bundle(32'h11e);
+    set_aop(0, alu(3, 1, 2, 0, 4, 1, 1, 1), 64'h5a);
+    set_aop(1, alu(3, 1, 2, 1, 4, 0, 1, 1), 64'h5a);
+    expect_trap("same-bundle both marked", CauseMcheck, 32'd2, 32'h11e, McBothMarked);
+    tick();
+    check("machine_check held", io.machine_check === 1'b1);
+    rte(32'h11e);
+  endtask
+
+  task automatic test_split();
+    start();
+
+    bundle(32'h200);
+    set_aop(0, alu(7, 1, 2, 0, 5, 2, 0), 64'h1234);
+    expect_commit("split original");
+    expect_wb("split original writes nothing", 'b000);
+    tick();
+    expect_csr("split original opens its entry", CsrTrfOpen, 64'h20);
+
+    bundle(32'h206);
+    set_aop(2, alu(7, 1, 2, 1, 5, 0, 0), 64'h1234);
+    expect_commit("split duplicate agree");
+    expect_wb("split duplicate agree", 'b100, 2, 64'h1234);
+    tick();
+    expect_csr("split duplicate frees its entry", CsrTrfOpen, 0);
+
+    bundle(32'h20c);
+    set_aop(1, alu(6, 1, 2, 0, 9, 0, 0), 64'h10);
+    expect_commit("split original 2");
+    tick();
+    bundle(32'h212);
+    set_aop(0, alu(6, 1, 2, 1, 9, 1, 0), 64'h11);
+    expect_trap("split mismatch", CauseMcheck, 32'd1, 32'h212, McMismatch);
+    tick();
+    rte(32'h212);
+    expect_csr("entry stays open after the mismatch", CsrTrfOpen, 64'h200);
+    bundle(32'h212);
+    set_aop(0, alu(6, 1, 2, 1, 9, 1, 0), 64'h10);
+    expect_commit("split duplicate retried");
+    tick();
+
+    bundle(32'h220);
+    set_aop(0, alu(5, 1, 2, 0, 2, 1, 0, 1), 64'hdead);
+    expect_commit("split original marked");
+    tick();
+    bundle(32'h226);
+    set_aop(1, alu(5, 1, 2, 1, 2, 0, 0), 64'h42);
+    expect_commit("split duplicate after marked original");
+    expect_wb("fault bit: own result written", 'b010, 1, 64'h42);
+    tick();
+
+    bundle(32'h228);
+    set_aop(0, mac(1, 1, 2, 0, 2, 1, 0, 1), 64'h42);
+    expect_commit("split MAC original marked");
+    tick();
+    bundle(32'h22c);
+    set_aop(1, mac(1, 1, 2, 1, 2, 0, 0), 64'h42);
+    expect_commit("split MAC duplicate agrees with a marked original");
+    check("absent event names the original",
+          u_dut.absent === NumAslots'(2) &&
+          u_dut.absent_slot[1] === 2'd0 && u_dut.absent_class[1] === OpcMac);
+    tick();
+
+    bundle(32'h22e);
+    set_aop(0, alu(0, 1, 2, 0, 10, 1, 0), 64'h42);
+    expect_commit("split original to r0");
+    tick();
+    bundle(32'h230);
+    set_aop(1, alu(0, 1, 2, 1, 10, 0, 0), 64'h42);
+    set_aop(2, alu(1, 0, 0, 0, 11, 0, 1), 64'h0);
+    set_aop(0, alu(1, 0, 0, 1, 11, 2, 1), 64'h0);
+    expect_commit("r0 is never unchecked");
+    tick();
+
+    bundle(32'h230);
+    set_aop(0, alu(5, 1, 2, 0, 2, 1, 0), 64'h42);
+    expect_commit("split original, partner marked");
+    tick();
+    bundle(32'h236);
+    set_aop(1, alu(5, 1, 2, 1, 2, 0, 0, 1), 64'hbad);
+    expect_commit("split duplicate marked");
+    expect_wb("marked duplicate takes the TRF value", 'b010, 1, 64'h42);
+    tick();
+
+    bundle(32'h240);
+    set_aop(0, alu(5, 1, 2, 0, 2, 1, 0, 1), 64'h42);
+    expect_commit("split original marked 2");
+    tick();
+    bundle(32'h246);
+    set_aop(1, alu(5, 1, 2, 1, 2, 0, 0, 1), 64'h42);
+    expect_trap("split both marked", CauseMcheck, 32'd2, 32'h246, McBothMarked);
+    tick();
+    rte(32'h246);
+    bundle(32'h246);
+    set_aop(1, alu(5, 1, 2, 1, 2, 0, 0), 64'h42);
+    expect_commit("split pair closed by a healthy duplicate");
+    tick();
+
+    // In-place add: both halves read the old r5.
+    bundle(32'h250);
+    set_aop(0, alu(5, 5, 1, 0, 3, 1, 0), 64'h9);
+    expect_commit("in-place original");
+    tick();
+    bundle(32'h256);
+    set_aop(1, alu(5, 5, 1, 1, 3, 0, 0), 64'h9);
+    expect_commit("in-place duplicate reads its own unchecked register");
+    expect_wb("in-place duplicate", 'b010, 1, 64'h9);
+    tick();
+
+    bundle(32'h260);
+    set_aop(0, mac(2, 1, 2, 0, 6, 2, 0), 64'h1_0000_0001);
+    expect_commit("accumulating MAC original");
+    tick();
+    bundle(32'h266);
+    set_aop(2, mac(2, 1, 2, 1, 6, 0, 0), 64'h1_0000_0001);
+    expect_commit("accumulating MAC duplicate");
+    expect_wb("accumulating MAC duplicate", 'b100, 2, 64'h1_0000_0001);
+    tick();
+
+    // One-bundle loop: the duplicate of one iteration and the original of
+    // the next share the entry and the destination.
+    bundle(32'h270);
+    set_aop(0, alu(4, 1, 2, 0, 7, 1, 0), 64'h1);
+    expect_commit("loop original");
+    tick();
+    bundle(32'h276);
+    set_aop(0, alu(4, 1, 2, 0, 7, 1, 0), 64'h2);
+    set_aop(1, alu(4, 1, 2, 1, 7, 0, 0), 64'h1);
+    expect_commit("entry freed and reopened in one bundle");
+    expect_wb("reopened entry", 'b010, 1, 64'h1);
+    tick();
+    bundle(32'h27c);
+    set_aop(1, alu(4, 1, 2, 1, 7, 0, 0), 64'h2);
+    expect_commit("reopened entry holds the new value");
+    tick();
+    // ACCW writes an accumulator without reading it, so it can loop like an ALU op.
+    bundle(32'h280);
+    set_aop(0, mac(5, 1, 2, 0, 4, 1, 0), 64'h1);
+    io.c_aop[0].opcode = OpAccw;
+    io.c_aop[0].rd_acc = 1'b0;
+    expect_commit("ACCW original");
+    tick();
+    bundle(32'h286);
+    set_aop(0, mac(5, 1, 2, 0, 4, 1, 0), 64'h2);
+    set_aop(1, mac(5, 1, 2, 1, 4, 0, 0), 64'h1);
+    io.c_aop[0].opcode = OpAccw;
+    io.c_aop[0].rd_acc = 1'b0;
+    io.c_aop[1].opcode = OpAccw;
+    io.c_aop[1].rd_acc = 1'b0;
+    expect_commit("accumulator entry freed and reopened in one bundle");
+    tick();
+    bundle(32'h28c);
+    set_aop(1, mac(5, 1, 2, 1, 4, 0, 0), 64'h2);
+    io.c_aop[1].opcode = OpAccw;
+    io.c_aop[1].rd_acc = 1'b0;
+    expect_commit("second ACCW duplicate");
+    tick();
+    expect_csr("all pairs closed", CsrTrfOpen, 0);
+  endtask
+
+  task automatic test_schedule();
+    start();
+
+    bundle(32'h300);
+    set_aop(0, alu(7, 1, 2, 0, 5, 2, 0), 64'h77);
+    set_aop(1, mac(3, 1, 2, 0, 6, 2, 0), 64'h33);
+    expect_commit("open r7 and a3");
+    tick();
+
+    bundle(32'h306);
+    set_aop(2, alu(1, 2, 7, 0, 8, 0, 1));
+    set_aop(0, alu(1, 2, 7, 1, 8, 2, 1));
+    expect_trap("read of an unchecked register", CauseSchedule, 32'd7, 32'h306);
+    tick();
+    rte(32'h306);
+
+    bundle(32'h30a);
+    set_aop(0, alu(1, 7, 2, 0, 5, 1, 1));
+    set_aop(1, alu(1, 7, 2, 1, 5, 0, 1));
+    expect_trap("same-bundle duplicate is not exempt", CauseSchedule, 32'd7, 32'h30a);
+    tick();
+    rte(32'h30a);
+
+    bundle(32'h30c);
+    set_aop(2, mac(3, 4, 5, 0, 8, 0, 1));
+    set_aop(0, mac(3, 4, 5, 1, 8, 2, 1));
+    expect_trap("accumulator read", CauseSchedule, TvalAcc | 32'd3, 32'h30c);
+    tick();
+    rte(32'h30c);
+
+    bundle(32'h312);
+    io.c_lop[1]         = '0;
+    io.c_lop[1].valid   = 1'b1;
+    io.c_lop[1].opcode  = OpLd;
+    io.c_lop[1].reg_idx = 6'd6;
+    io.c_lop[1].wr_reg  = 1'b1;
+    io.c_lop[1].wr_pair = 1'b1;
+    expect_trap("doubleword load into an unchecked pair", CauseSchedule, 32'd7, 32'h312);
+    tick();
+    rte(32'h312);
+
+    bundle(32'h318);
+    set_bop(OpBr);
+    io.c_bop.rs     = 6'd7;
+    io.c_bop.rd_reg = 1'b1;
+    expect_trap("branch on an unchecked register", CauseSchedule, 32'd7, 32'h318);
+    tick();
+    rte(32'h318);
+
+    bundle(32'h31e);
+    set_aop(2, alu(6, 1, 2, 0, 5, 1, 0));
+    expect_trap("original on a live entry", CauseSchedule, TvalEntry | 32'd5, 32'h31e);
+    tick();
+    rte(32'h31e);
+
+    bundle(32'h324);
+    set_aop(2, alu(6, 1, 2, 1, 11, 0, 0));
+    expect_trap("duplicate on a free entry", CauseSchedule, TvalEntry | 32'd11, 32'h324);
+    tick();
+    rte(32'h324);
+
+    bundle(32'h32a);
+    set_aop(2, alu(7, 1, 2, 1, 5, 1, 0));
+    expect_trap("duplicate names the wrong writer", CauseSchedule, TvalEntry | 32'd5, 32'h32a);
+    tick();
+    rte(32'h32a);
+
+    bundle(32'h330);
+    set_aop(2, mac(7, 1, 2, 1, 5, 0, 0));
+    io.c_aop[2].dst = 6'd7;
+    expect_trap("duplicate of another operator class", CauseSchedule, TvalEntry | 32'd5, 32'h330);
+    tick();
+    rte(32'h330);
+
+    bundle(32'h336);
+    set_aop(1, alu(2, 1, 1, 0, 12, 1, 0));
+    expect_trap("RefFU names its own slot", CauseSchedule, TvalEntry | 32'd12, 32'h336);
+    tick();
+    rte(32'h336);
+
+    if (NumAslots == 4) begin
+      bundle(32'h33c);
+      set_aop(0, alu(2, 1, 1, 0, 12, 3, 0));
+      io.c_aop[0].opcode  = OpFadd;
+      io.c_aop[0].opclass = OpcFma;
+      expect_trap("RefFU names A3 for the FMA", CauseSchedule, TvalEntry | 32'd12, 32'h33c);
+      tick();
+      rte(32'h33c);
+    end else begin
+      bundle(32'h33c);
+      set_aop(0, alu(2, 1, 1, 0, 12, 3, 0));
+      expect_trap("RefFU names a slot the build lacks", CauseSchedule, TvalEntry | 32'd12, 32'h33c);
+      tick();
+      rte(32'h33c);
+    end
+
+    bundle(32'h342);
+    set_aop(1, alu(2, 1, 1, 0, 13, 2, 0));
+    set_aop(2, alu(2, 1, 1, 0, 13, 1, 0));
+    io.c_aop[2].dst = 6'd4;
+    expect_trap("two originals on one entry", CauseSchedule, TvalEntry | 32'd13, 32'h342);
+    tick();
+    rte(32'h342);
+
+    bundle(32'h348);
+    set_bop(OpRte);
+    expect_trap("RTE with a pair open", CauseSchedule, TvalEntry | 32'd5, 32'h348);
+    tick();
+    rte(32'h348);
+
+    // A load reading the register that a duplicate closes in the same
+    // bundle still sees the unchecked value.
+    bundle(32'h34e);
+    set_aop(2, alu(7, 1, 2, 1, 5, 0, 0), 64'h77);
+    io.c_lop[0]         = '0;
+    io.c_lop[0].valid   = 1'b1;
+    io.c_lop[0].opcode  = OpSt;
+    io.c_lop[0].reg_idx = 6'd7;
+    io.c_lop[0].rd_reg  = 1'b1;
+    expect_trap("store of a register closed in its bundle", CauseSchedule, 32'd7, 32'h34e);
+    tick();
+    rte(32'h34e);
+
+    bundle(32'h354);
+    set_aop(2, alu(7, 1, 2, 1, 5, 0, 0), 64'h77);
+    set_aop(0, mac(3, 1, 2, 1, 6, 1, 0), 64'h33);
+    expect_commit("close both pairs");
+    tick();
+    expect_csr("no pair open", CsrTrfOpen, 0);
+
+    bundle(32'h35a);
+    set_aop(0, alu(1, 7, 7, 0, 8, 1, 1));
+    set_aop(1, alu(1, 7, 7, 1, 8, 0, 1));
+    io.c_aop[0].rd_src3 = 1'b1;
+    expect_commit("r7 checked again");
+    tick();
+  endtask
+
+  task automatic test_traps_with_pairs();
+    logic [63:0] value;
+    start();
+
+    bundle(32'h400);
+    set_aop(0, alu(7, 1, 2, 0, 5, 2, 0), 64'h71);
+    expect_commit("open a pair at depth 0");
+    tick();
+
+    trap_instr(16'h00ab);
+    expect_csr("CAUSE of TRAP", CsrCause, 64'h07);
+    expect_csr("TVAL of TRAP", CsrTval, 64'hab);
+    expect_csr("EPC of TRAP is the next bundle", CsrEpc, 64'h36);
+    expect_csr("STATUS in the handler", CsrStatus, 64'h11);
+    expect_csr("ESTATUS in the handler", CsrEstatus, 64'h01);
+
+    bundle(32'h84);
+    set_aop(0, alu(7, 7, 7, 0, 5, 1, 1), 64'h3);
+    set_aop(1, alu(7, 7, 7, 1, 5, 0, 1), 64'h3);
+    expect_commit("handler reads and writes a depth-0 unchecked register");
+    tick();
+
+    bundle(32'h8a);
+    set_aop(2, alu(6, 1, 2, 0, 5, 0, 0));
+    expect_trap("handler original on a depth-0 entry", CauseSchedule, TvalEntry | 32'd5, 32'h8a);
+    tick();
+    rte(32'h8a);
+
+    bundle(32'h8a);
+    set_aop(2, alu(7, 1, 2, 0, 9, 0, 0));
+    expect_trap("handler original on a register unchecked at depth 0", CauseSchedule,
+                TvalEntry | 32'd9, 32'h8a);
+    tick();
+    rte(32'h8a);
+
+    bundle(32'h8a);
+    set_aop(2, alu(7, 1, 2, 1, 5, 0, 0), 64'h71);
+    expect_trap("handler duplicate on a depth-0 entry", CauseSchedule, TvalEntry | 32'd5, 32'h8a);
+    tick();
+    rte(32'h8a);
+
+    // A split pair of the handler closed in the RTE bundle itself
+    bundle(32'h8c);
+    set_aop(0, alu(2, 1, 1, 0, 14, 1, 0), 64'h6);
+    expect_commit("handler opens a split pair on a free entry");
+    tick();
+    bundle(32'h8e);
+    set_bop(OpRte);
+    set_aop(1, alu(2, 1, 1, 1, 14, 0, 0), 64'h6);
+    expect_commit("RTE with the duplicate of the last open pair");
+    tick();
+    trap_instr(16'h2);
+
+    // The nested traps above overwrote EPC, so the handler restores it.
+    csr_write(CsrEpc, 64'h36);
+    rte(32'h36);
+    expect_csr("STATUS after RTE", CsrStatus, 64'h01);
+    bundle(32'h36);
+    set_aop(2, alu(7, 1, 2, 1, 5, 0, 0), 64'h71);
+    expect_commit("pair completed after RTE");
+    expect_wb("pair completed after RTE", 'b100, 2, 64'h71);
+    tick();
+
+    // TRFDROP for a handler that does not return
+    bundle(32'h440);
+    set_aop(0, alu(7, 1, 2, 0, 5, 2, 0), 64'h71);
+    set_aop(1, mac(3, 1, 2, 0, 6, 2, 0), 64'h33);
+    expect_commit("open two pairs");
+    tick();
+    trap_instr(16'h1);
+    bundle(32'h84);
+    set_bop(OpTrfdrop, 24'd0);
+    expect_commit("TRFDROP 0");
+    tick();
+    expect_csr("TRFDROP freed the entries", CsrTrfOpen, 0);
+    rte(32'h36);
+    bundle(32'h36);
+    set_aop(0, alu(1, 7, 2, 0, 8, 1, 1));
+    set_aop(1, mac(3, 7, 2, 1, 8, 0, 1));
+    expect_commit("TRFDROP cleared the unchecked bits");
+    tick();
+
+    csr_write(CsrStatus, 64'h0);
+    check("CSRW STATUS enters user mode", io.supervisor === 1'b0);
+    // Decode raises the privilege cases and clears the syllable valid bits.
+    bundle(32'h50);
+    io.c_exc = '{valid: 1'b1, cause: CauseIllegal, mcause: McNone, tval: 32'h8c00_0000};
+    expect_trap("illegal syllable from decode in user mode", CauseIllegal, 32'h8c00_0000, 32'h50);
+    tick();
+    check("trap enters supervisor mode", io.supervisor === 1'b1);
+    csr_read(CsrStatus, value);
+    check_eq("depth 1 in the handler", value, 64'h11);
+  endtask
+
+  task automatic test_ranking();
+    start();
+
+    bundle(32'h500);
+    io.c_exc = '{valid: 1'b1, cause: CauseIllegal, mcause: McNone, tval: 32'h1234};
+    set_aop(0, alu(1, 2, 3, 0, 8, 1, 1), 64'h1);
+    set_aop(1, alu(1, 2, 3, 1, 8, 0, 1), 64'h2);
+    expect_trap("machine check over illegal", CauseMcheck, 32'd1, 32'h500, McMismatch);
+    tick();
+    rte(32'h500);
+
+    bundle(32'h506);
+    io.c_exc = '{valid: 1'b1, cause: CauseFetchAccess, mcause: McNone, tval: 32'h506};
+    set_bop(OpTrap, 24'd3);
+    expect_trap("fetch access over trap", CauseFetchAccess, 32'h506, 32'h506);
+    tick();
+    rte(32'h506);
+
+    bundle(32'h50c);
+    io.c_exc = '{valid: 1'b1, cause: CauseIllegal, mcause: McNone, tval: 32'hbeef};
+    set_aop(0, alu(1, 2, 3, 0, 8, 0, 0));
+    expect_trap("illegal over schedule", CauseIllegal, 32'hbeef, 32'h50c);
+    tick();
+    rte(32'h50c);
+
+    bundle(32'h512);
+    io.c_lexc[0] = '{valid: 1'b1, cause: CauseAccess, mcause: McNone, tval: 32'h4000};
+    io.c_lexc[1] = '{valid: 1'b1, cause: CauseMisaligned, mcause: McNone, tval: 32'h2_0001};
+    set_aop(2, alu(1, 2, 3, 0, 8, 2, 0));
+    expect_trap("schedule over misaligned", CauseSchedule, TvalEntry | 32'd8, 32'h512);
+    tick();
+    rte(32'h512);
+
+    bundle(32'h518);
+    io.c_lexc[0] = '{valid: 1'b1, cause: CauseAccess, mcause: McNone, tval: 32'h4000};
+    io.c_lexc[1] = '{valid: 1'b1, cause: CauseMisaligned, mcause: McNone, tval: 32'h2_0001};
+    expect_trap("misaligned over access", CauseMisaligned, 32'h2_0001, 32'h518);
+    tick();
+    rte(32'h518);
+
+    bundle(32'h51e);
+    io.c_lexc[0] = '{valid: 1'b1, cause: CauseMisaligned, mcause: McNone, tval: 32'h2_0003};
+    io.c_lexc[1] = '{valid: 1'b1, cause: CauseMisaligned, mcause: McNone, tval: 32'h2_0005};
+    expect_trap("lowest slot decides TVAL", CauseMisaligned, 32'h2_0003, 32'h51e);
+    tick();
+    rte(32'h51e);
+
+    bundle(32'h524);
+    io.c_lexc[1] = '{valid: 1'b1, cause: CauseBusError, mcause: McNone, tval: 32'h9000_0000};
+    set_bop(OpTrap, 24'd3);
+    expect_trap("bus error over trap", CauseBusError, 32'h9000_0000, 32'h524);
+    tick();
+    rte(32'h524);
+
+    bundle(32'h52a);
+    io.c_lexc[1] = '{valid: 1'b1, cause: CauseMcheck, mcause: McLoadEcc, tval: 32'h0};
+    io.c_lexc[0] = '{valid: 1'b1, cause: CauseAccess, mcause: McNone, tval: 32'h4000};
+    expect_trap("load machine check", CauseMcheck, 32'd6, 32'h52a, McLoadEcc);
+    tick();
+    rte(32'h52a);
+    expect_csr("MCAUSE", CsrMcause, 64'd6);
+
+    bundle(32'h530);
+    set_aop(0, alu(7, 1, 2, 0, 5, 2, 0));
+    expect_commit("open r7");
+    tick();
+    bundle(32'h536);
+    set_aop(2, alu(1, 7, 2, 0, 9, 1, 1));
+    set_aop(1, alu(1, 7, 2, 1, 9, 2, 1));
+    io.c_lop[0]         = '0;
+    io.c_lop[0].valid   = 1'b1;
+    io.c_lop[0].opcode  = OpLd;
+    io.c_lop[0].reg_idx = 6'd7;
+    io.c_lop[0].wr_reg  = 1'b1;
+    io.c_aop[1].src1    = 6'd2;
+    io.c_aop[1].src2    = 6'd7;
+    io.c_aop[2].src1    = 6'd1;
+    io.c_aop[2].dst     = 6'd7;
+    expect_trap("lowest slot and first operand decide TVAL", CauseSchedule, 32'd7, 32'h536);
+    tick();
+    rte(32'h536);
+  endtask
+
+  task automatic test_depth_overflow();
+    logic [63:0] value;
+    start();
+    for (int level = 1; level <= MaxDepth; level++) begin
+      trap_instr(16'(level));
+    end
+    csr_read(CsrStatus, value);
+    check_eq("depth 7", value, 64'h71);
+    bundle(32'h600);
+    set_bop(OpTrap, 24'd9);
+    expect_trap("trap at depth 7", CauseMcheck, 32'd9, 32'h600, McDepth);
+    tick();
+    csr_read(CsrStatus, value);
+    check_eq("depth stays 7", value, 64'h71);
+    check("depth overflow raises machine_check", io.machine_check === 1'b1);
+    // Nested handlers that do not save EPC all return to the last trap.
+    for (int level = 0; level < MaxDepth; level++) rte(32'h600);
+    csr_read(CsrStatus, value);
+    check_eq("back to depth 0", value, 64'h01);
+    rte(32'h600);
+    csr_read(CsrStatus, value);
+    check_eq("RTE at depth 0 keeps depth 0", value, 64'h01);
+  endtask
+
+  task automatic test_csr();
+    logic [63:0] value;
+    start();
+
+    csr_write(CsrScratch, 64'h5c);
+    expect_csr("SCRATCH", CsrScratch, 64'h5c);
+    csr_write(CsrTvec, 64'h85);
+    expect_csr("TVEC bit 0 reads zero", CsrTvec, 64'h84);
+    csr_write(CsrTvec, 64'(Tvec));
+    csr_write(CsrEpc, 64'h45);
+    expect_csr("EPC bit 0 reads zero", CsrEpc, 64'h44);
+    csr_write(CsrEstatus, 64'hff);
+    expect_csr("ESTATUS fields", CsrEstatus, 64'h73);
+    csr_write(CsrEstatus, 64'h01);
+    csr_write(CsrFaultVec, 64'h24);
+    check_eq("FAULTVEC drives the errOpc lookup", 64'(io.fault_vec), 64'h24);
+    expect_csr("FAULTVEC read", CsrFaultVec, 64'h24);
+    csr_write(CsrFaultVec, 64'h0);
+
+    // Nothing of an illegal bundle takes effect, even with its B syllable left valid.
+    bundle(32'h700);
+    set_bop(OpCsrw);
+    io.c_bop.csr = CsrScratch;
+    io.c_bsrc    = Xlen'(8'h3c);
+    io.c_exc     = '{valid: 1'b1, cause: CauseIllegal, mcause: McNone, tval: 32'h1de};
+    expect_trap("illegal CSRW", CauseIllegal, 32'h1de, 32'h700);
+    tick();
+    rte(32'h700);
+    expect_csr("illegal CSRW wrote nothing", CsrScratch, 64'h5c);
+
+    bundle(32'h70c);
+    set_aop(0, alu(1, 2, 3, 0, 8, 1, 1), 64'h7fff_ffff, FlagSat);
+    set_aop(1, alu(1, 2, 3, 1, 8, 0, 1), 64'h7fff_ffff, FlagSat);
+    expect_commit("saturating pair");
+    tick();
+    expect_csr("FLAGS sticky saturation", CsrFlags, 64'h1);
+    csr_write(CsrFlags, 64'h0);
+    expect_csr("FLAGS cleared", CsrFlags, 64'h0);
+
+    bundle(32'h712);
+    set_aop(0, alu(1, 2, 3, 0, 8, 1, 1), 64'h7fff_ffff, 8'h00);
+    set_aop(1, alu(1, 2, 3, 1, 8, 0, 1, 1), 64'h7fff_ffff, FlagSat);
+    expect_commit("pair with a marked duplicate that saturates");
+    tick();
+    expect_csr("FLAGS ignore the marked member", CsrFlags, 64'h0);
+
+    io.ecc_fix    = 3'b101;
+    io.bank_stall = 1'b1;
+    tick();
+    io.ecc_fix    = 3'b010;
+    io.bank_stall = 1'b1;
+    tick();
+    idle();
+    expect_csr("ECCCOUNT", CsrEccCount, 64'd3);
+    expect_csr("BANKSTALL", CsrStallBank, 64'd2);
+
+    csr_write(CsrStatus, 64'h0);
+    check("CSRW STATUS enters user mode", io.supervisor === 1'b0);
+    csr_read(CsrCycle, value);
+    check("user read of CYCLE", value !== 'x);
+    csr_read(CsrRetired, value);
+    check("user read of RETIRED", value !== 'x);
+    csr_write(CsrFlags, 64'h8);
+    expect_csr("user FLAGS", CsrFlags, 64'h8);
+  endtask
+
+  task automatic test_loops();
+    start();
+
+    bundle(32'h800);
+    set_bop(OpLoop);
+    io.c_bop.loop_idx   = 1'b1;
+    io.c_bop.loop_end   = 12'd9;
+    io.c_bop.loop_count = 16'd5;
+    expect_commit("LOOP 1 setup");
+    tick();
+    snap[1] = 16'd5;
+    expect_csr("LS1", CsrLs1, 64'h80c);
+    expect_csr("LE1", CsrLe1, 64'h812);
+    expect_csr("LC1", CsrLc1, 64'd5);
+
+    snap[1] = 16'd4;
+    bundle(32'h812);
+    expect_commit("loop-end bundle");
+    tick();
+    expect_csr("LC1 follows the committed snapshot", CsrLc1, 64'd4);
+
+    bundle(32'h840);
+    set_bop(OpLoop);
+    io.c_bop.loop_idx = 1'b0;
+    io.c_bop.loop_reg = 1'b1;
+    io.c_bop.loop_end = 12'd3;
+    io.c_bsrc         = '0;
+    expect_commit("LOOP 0 with a zero count");
+    tick();
+    snap[0] = 16'd1;
+    expect_csr("count zero is taken as one", CsrLc0, 64'd1);
+    expect_csr("LC1 kept", CsrLc1, 64'd4);
+
+    bundle(32'h812);
+    io.c_loop_cnt[1] = 16'd3;
+    set_aop(0, alu(1, 2, 3, 0, 8, 1, 1), 64'h1);
+    set_aop(1, alu(1, 2, 3, 1, 8, 0, 1), 64'h2);
+    settle();
+    check("trap restores the architectural loop state",
+          io.redirect_loop.count[1] === 16'd4 && io.redirect_loop.count[0] === 16'd1 &&
+          io.redirect_loop.load_bounds === 2'b11 && io.redirect_loop.start_pc[1] === 32'h80c &&
+          io.redirect_loop.end_pc[1] === 32'h812 && io.redirect_loop.start_pc[0] === 32'h84c);
+    expect_trap("mismatch in the last bundle of a loop", CauseMcheck, 32'd1, 32'h812, McMismatch);
+    tick();
+    rte(32'h812);
+
+    bundle(32'h20);
+    set_bop(OpCsrw);
+    io.c_bop.csr = CsrLc1;
+    io.c_bsrc    = Xlen'(9);
+    settle();
+    check("CSRW LC1 reloads fetch", io.redirect === 1'b1 && io.redirect_loop.count[1] === 16'd9);
+    expect_commit("CSRW LC1");
+    tick();
+    snap[1] = 16'd9;
+    expect_csr("LC1 written", CsrLc1, 64'd9);
+
+    bundle(32'h812);
+    io.c_next_pc     = 32'h80c;
+    io.c_loop_cnt[1] = 16'd8;
+    set_bop(OpSync);
+    expect_commit("SYNC ending a loop iteration");
+    check(
+        "SYNC follows the loop-back",
+        io.redirect === 1'b1 && io.redirect_pc === 32'h80c && io.redirect_loop.count[1] === 16'd8);
+    tick();
+    snap[1] = 16'd8;
+
+    bundle(32'h900);
+    set_bop(OpSync);
+    expect_commit("SYNC");
+    check(
+        "SYNC redirects to the fall-through PC",
+        io.redirect === 1'b1 && io.redirect_pc === 32'h90c && io.redirect_loop.count[1] === 16'd8);
+    tick();
+  endtask
+
+  task automatic test_async_and_ext();
+    start();
+
+    io.async_mcheck = 1'b1;
+    tick();
+    io.async_mcheck = 1'b0;
+    tick();
+    check("machine check waits for a bundle", io.machine_check === 1'b0);
+    bundle(32'ha00);
+    expect_trap("imprecise machine check", CauseMcheck, 32'd8, 32'ha00, McStoreEcc);
+    tick();
+    rte(32'ha00);
+    bundle(32'ha00);
+    expect_commit("imprecise machine check taken once");
+    tick();
+
+    bundle(32'ha10);
+    io.c_ext_pending = 1'b1;
+    io.c_hold        = 1'b1;
+    settle();
+    check("external access released",
+          io.c_ext_go === 1'b1 && io.c_commit === 1'b0 && io.c_trap === 1'b0);
+    tick();
+    io.async_mcheck = 1'b1;
+    tick();
+    io.async_mcheck = 1'b0;
+    settle();
+    check("access on the bus is not interrupted", io.c_trap === 1'b0 && io.c_commit === 1'b0);
+    tick();
+    io.c_ext_pending = 1'b0;
+    io.c_hold        = 1'b0;
+    expect_commit("bundle commits after the response");
+    tick();
+    bundle(32'ha16);
+    expect_trap("machine check at the next boundary", CauseMcheck, 32'd8, 32'ha16, McStoreEcc);
+    tick();
+    rte(32'ha16);
+
+    bundle(32'ha20);
+    io.c_ext_pending = 1'b1;
+    io.c_hold        = 1'b1;
+    io.c_lexc[0]     = '{valid: 1'b1, cause: CauseMisaligned, mcause: McNone, tval: 32'h3};
+    settle();
+    check("no external access for a trapping bundle", io.c_ext_go === 1'b0);
+    expect_trap("trap while the access waits", CauseMisaligned, 32'h3, 32'ha20);
+    tick();
+    rte(32'ha20);
+
+    bundle(32'ha30);
+    io.c_hold = 1'b1;
+    set_aop(0, alu(1, 2, 3, 0, 8, 1, 1), 64'h1);
+    set_aop(1, alu(1, 2, 3, 1, 8, 0, 1), 64'h1);
+    settle();
+    check("held bundle does not commit", io.c_commit === 1'b0 && io.c_trap === 1'b0);
+    tick();
+    io.c_hold = 1'b0;
+    expect_commit("bundle commits once released");
+    tick();
+  endtask
+
+  task automatic test_halt();
+    start();
+    bundle(32'hb00);
+    set_bop(OpHalt);
+    expect_commit("HALT");
+    check("HALT redirects to the fall-through PC",
+          io.redirect === 1'b1 && io.redirect_pc === 32'hb0c);
+    check("run high during the HALT bundle", io.run === 1'b1);
+    tick();
+    idle();
+    check("run low after HALT", io.run === 1'b0 && io.halted === 1'b1);
+    tick();
+    tick();
+    check("fetch_enable does not restart a halted core", io.run === 1'b0);
+    reset_dut();
+    io.fetch_enable = 1'b1;
+    tick();
+    check("reset and fetch_enable restart the core", io.run === 1'b1);
+  endtask
+
+
+  // RANDOM BUNDLES AGAINST THE MODEL
+  function automatic int pick(input int limit);
+    return int'($urandom % limit);
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return pick(100) < percent;
+  endfunction
+
+  function automatic int other_slot(input int slot);
+    int partner;
+    partner = pick(NumAslots - 1);
+    if (partner >= slot) partner++;
+    return partner;
+  endfunction
+
+  function automatic aop_t random_op(input bit accumulate, input int dst, input bit mod,
+                                     input int refreg, input int reffu, input bit same);
+    aop_t op;
+    if (accumulate) op = mac(dst, pick(NumRegs), pick(NumRegs), mod, refreg, reffu, same);
+    else op = alu(dst, pick(NumRegs), pick(NumRegs), mod, refreg, reffu, same);
+    if (accumulate) op.rd_acc = chance(70);
+    op.rd_src1 = chance(80);
+    op.rd_src2 = chance(60);
+    op.rd_src3 = chance(10);
+    op.err_opc = chance(8);
+    if (chance(3)) op.reffu = FuIdW'(pick(4));
+    if (chance(3)) op.refreg = TrfIdxW'(pick(TrfEntries));
+    return op;
+  endfunction
+
+  task automatic random_bundle(input pair_model model, input logic [31:0] pc);
+    bit used[NumAslots];
+    logic [AccW-1:0] value;
+    foreach (used[s]) used[s] = 1'b0;
+    bundle(pc);
+    io.c_next_pc = pc + 32'd12 + (chance(20) ? 32'h40 : 32'h0);
+    io.c_valid   = chance(92);
+    io.c_hold    = chance(5);
+
+    // same-bundle pair
+    if (chance(35)) begin
+      int   first = pick(NumAslots);
+      int   second = other_slot(first);
+      bit   accumulate = chance(30);
+      int   dst = accumulate ? pick(NumAcc) : pick(NumRegs);
+      int   refreg = pick(TrfEntries);
+      aop_t op = random_op(accumulate, dst, 1'b0, refreg, second, 1'b1);
+      value = AccW'({$urandom, $urandom});
+      set_aop(first, op, 64'(value));
+      op.mod = 1'b1;
+      op.reffu = FuIdW'(first);
+      op.err_opc = chance(8);
+      set_aop(second, op, chance(90) ? 64'(value) : 64'({$urandom, $urandom}));
+      used[first]  = 1'b1;
+      used[second] = 1'b1;
+    end
+
+    // split halves on the other slots
+    for (int s = 0; s < NumAslots; s++) begin
+      if (!used[s] && chance(45)) begin
+        int open = -1;
+        for (int tries = 0; tries < 4 && open < 0; tries++) begin
+          int e = pick(TrfEntries);
+          if (model.trf[e].live && model.trf[e].slot != s && model.trf[e].depth == model.depth)
+            open = e;
+        end
+        if (open >= 0 && chance(60)) begin
+          entry_t entry = model.trf[open];
+          aop_t   op = random_op(entry.dst_acc, entry.dst, 1'b1, open, entry.slot, 1'b0);
+          if (entry.opclass != int'(OpcAlu) && entry.opclass != int'(OpcMac)) op.opclass = OpcShf;
+          set_aop(s, op, chance(90) ? 64'(entry.value) : 64'({$urandom, $urandom}), chance(95
+                  ) ? entry.flags : 8'h01);
+        end else begin
+          bit accumulate = chance(30);
+          int dst = accumulate ? pick(NumAcc) : pick(NumRegs);
+          int refreg = pick(TrfEntries);
+          for (int tries = 0; tries < 4 && model.trf[refreg].live; tries++) begin
+            refreg = pick(TrfEntries);
+          end
+          set_aop(s, random_op(accumulate, dst, 1'b0, refreg, other_slot(s), 1'b0), 64'({
+                  $urandom, $urandom}), chance(10) ? 8'h01 : 8'h00);
+        end
+      end
+    end
+
+    // load-store and branch slots
+    if (chance(20)) begin
+      int l = pick(NumLslots);
+      io.c_lop[l] = '0;
+      io.c_lop[l].valid = 1'b1;
+      io.c_lop[l].reg_idx = RegFieldW'(pick(NumRegs));
+      if (chance(50)) begin
+        io.c_lop[l].opcode  = OpLd;
+        io.c_lop[l].wr_reg  = 1'b1;
+        io.c_lop[l].wr_pair = chance(30);
+      end else begin
+        io.c_lop[l].opcode  = OpSt;
+        io.c_lop[l].rd_reg  = 1'b1;
+        io.c_lop[l].rd_pair = chance(30);
+      end
+      if (io.c_lop[l].wr_pair || io.c_lop[l].rd_pair) io.c_lop[l].reg_idx[0] = 1'b0;
+    end
+    // Handlers mostly return at once, or drop their own pairs first.
+    if (model.depth > 0 && chance(60)) begin
+      bit open = 1'b0;
+      for (int e = 0; e < TrfEntries; e++) begin
+        if (model.trf[e].live && model.trf[e].depth == model.depth) open = 1'b1;
+      end
+      for (int s = 0; s < NumAslots; s++) begin
+        if (io.c_aop[s].valid && !io.c_aop[s].same_bundle && chance(90)) io.c_aop[s] = '0;
+      end
+      if (open && chance(70)) set_bop(OpTrfdrop, 24'(model.depth));
+      else set_bop(OpRte);
+    end else if (chance(4)) begin
+      set_bop(OpTrap, 24'(pick(65536)));
+    end else if (chance(3)) begin
+      set_bop(OpTrfdrop, 24'(pick(model.depth + 1)));
+    end else if (chance(10)) begin
+      set_bop(OpBr);
+      io.c_bop.rs = RegFieldW'(pick(NumRegs));
+      io.c_bop.rd_reg = 1'b1;
+    end
+    if (chance(2))
+      io.c_exc = '{valid: 1'b1, cause: CauseIllegal, mcause: McNone, tval: $urandom};
+  endtask
+
+  task automatic test_random(input int unsigned seed, input int count);
+    pair_model model;
+    int commits = 0;
+    int traps = 0;
+    int schedule = 0;
+    int mismatches = 0;
+    int depth_overflows = 0;
+    int marked_pairs = 0;
+    model = new();
+    void'($urandom(seed));
+    start();
+    for (int n = 0; n < count; n++) begin
+      logic [31:0] pc;
+      pc = 32'h1000 + 32'(n) * 32'd16;
+      random_bundle(model, pc);
+      settle();
+      model.predict(io.c_valid, io.c_hold, io.c_exc, io.c_aop, io.c_ares, io.c_aflags, io.c_lop,
+                    io.c_bop);
+      check_eq($sformatf("random %0d: commit", n), 64'(io.c_commit), 64'(model.commit));
+      check_eq($sformatf("random %0d: trap", n), 64'(io.c_trap), 64'(model.trap));
+      if (model.trap) begin
+        check_eq($sformatf("random %0d: cause", n), 64'(io.trap_cause), 64'(model.cause));
+        check_eq($sformatf("random %0d: tval", n), 64'(io.trap_tval), 64'(model.tval));
+        check_eq($sformatf("random %0d: epc", n), 64'(io.trap_epc),
+                 64'(model.cause == CauseTrap ? io.c_next_pc : pc));
+        if (model.cause == CauseMcheck) begin
+          check_eq($sformatf("random %0d: mcause", n), 64'(io.trap_mcause), 64'(model.mcause));
+        end
+        traps++;
+        if (model.cause == CauseSchedule) schedule++;
+        if (model.cause == CauseMcheck && model.mcause == McMismatch) mismatches++;
+        if (model.cause == CauseMcheck && model.mcause == McBothMarked) marked_pairs++;
+        if (model.cause == CauseMcheck && model.mcause == McDepth) depth_overflows++;
+      end
+      if (model.commit) commits++;
+      check_eq($sformatf("random %0d: wb_en", n), 64'(io.c_wb_en & {NumAslots{io.c_commit}}),
+               64'(model.wb_en));
+      for (int s = 0; s < NumAslots; s++) begin
+        if (model.wb_en[s]) begin
+          check_eq($sformatf("random %0d: wb_val %0d", n, s), 64'(io.c_wb_val[s]),
+                   64'(model.wb_val[s]));
+        end
+      end
+      tick();
+      model.update();
+      check_eq($sformatf("random %0d: TRF live", n), 64'(u_dut.trf_live), 64'(model.live_vector()));
+      check_eq($sformatf("random %0d: unchecked registers", n), 64'(u_dut.reg_unchecked),
+               64'(model.reg_vector()));
+      check_eq($sformatf("random %0d: trap depth", n), 64'(u_dut.depth), 64'(model.depth));
+    end
+    idle();
+    $display("random seed %0d: %0d bundles, %0d commits, %0d traps", seed, count, commits, traps);
+    $display("  traps: %0d schedule, %0d mismatch, %0d both marked, %0d depth overflow", schedule,
+             mismatches, marked_pairs, depth_overflows);
+  endtask
+
+  initial begin
+    $display("build: %0d arithmetic slots, %0d-bit data, %0d registers", NumAslots, Xlen, NumRegs);
+    idle();
+    io.fetch_enable = 1'b0;
+    rst_n = 1'b0;
+    test_reset();
+    test_same_bundle();
+    test_split();
+    test_schedule();
+    test_traps_with_pairs();
+    test_ranking();
+    test_depth_overflow();
+    test_csr();
+    test_loops();
+    test_async_and_ext();
+    test_random(1, 3000);
+    test_random(7, 3000);
+    test_halt();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("commit unit testbench failed");
+    $finish;
+  end
+
+endmodule

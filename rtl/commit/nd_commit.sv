@@ -1,0 +1,295 @@
+// Commit unit of the core, which decides at C whether a bundle commits or traps.
+module nd_commit
+  import nd_pkg::*;
+  import nd_commit_pkg::*;
+(
+    input logic               clk_i,
+    input logic               rst_ni,
+          nd_commit_if.commit io
+);
+
+  localparam int unsigned BSlot = NumAslots + NumLslots;
+
+  // B-SLOT DECODE
+  logic                                            is_csrw;
+  logic                                            is_rte;
+  logic                                            is_sync;
+  logic                                            is_halt;
+  logic                                            is_trap;
+  logic                                            is_drop;
+  logic                                            is_loop;
+
+  // PAIR CHECKS
+  logic           [    NumAslots-1:0]              split_orig;
+  logic           [    NumAslots-1:0]              split_dup;
+  logic           [    NumAslots-1:0]              reffu_bad;
+  logic           [    NumAslots-1:0]              mismatch;
+  logic           [    NumAslots-1:0]              both_marked;
+  logic           [    NumAslots-1:0]              partner_marked;
+  logic           [    NumAslots-1:0][   AccW-1:0] partner_result;
+  logic           [    NumAslots-1:0][  FlagW-1:0] partner_flags;
+  logic           [    NumAslots-1:0][  FlagW-1:0] wb_flags;
+  logic           [    NumAslots-1:0][TrfIdxW-1:0] refreg;
+  logic           [    NumAslots-1:0][  FuIdW-1:0] reffu;
+  logic           [    NumAslots-1:0][        1:0] opclass;
+  logic           [    NumAslots-1:0]              marked;
+  trf_entry_t     [    NumAslots-1:0]              trf_entry;
+  logic           [    NumAslots-1:0]              trf_orig_bad;
+  logic           [    NumAslots-1:0]              trf_dup_bad;
+  logic           [    NumAslots-1:0]              orig_dst_bad;
+  logic                                            trf_open_after;
+  logic           [      TrfIdxW-1:0]              trf_open_idx;
+  logic           [   TrfEntries-1:0]              trf_live;
+
+  // Read only by the bound checker.
+  // verilator lint_off UNUSEDSIGNAL
+  logic           [   TrfEntries-1:0]              trf_free;
+  logic           [      NumRegs-1:0]              reg_unchecked;
+  logic           [       NumAcc-1:0]              acc_unchecked;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Expected mismatches that did not appear. The voting unit will count these
+  // to clear a mark, so they are kept at the compare and left unconnected.
+  // verilator lint_off UNUSEDSIGNAL
+  logic           [    NumAslots-1:0]              absent;
+  logic           [    NumAslots-1:0][  FuIdW-1:0] absent_slot;
+  opclass_e       [    NumAslots-1:0]              absent_class;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // SCHEDULE CHECKS
+  logic           [NumCheckSlots-1:0]              sched_bad;
+  logic           [NumCheckSlots-1:0][  AddrW-1:0] sched_tval;
+  logic           [NumCheckSlots-1:0]              reg_bad;
+  logic           [NumCheckSlots-1:0][  AddrW-1:0] reg_tval;
+
+  // DECISION AND STATE
+  logic                                            commit;
+  logic                                            trap;
+  logic                                            trap_instr;
+  logic           [       DepthW-1:0]              depth;
+  logic                                            supervisor;
+  logic           [        FlagW-1:0]              bundle_flags;
+  logic           [         CsrW-1:0]              csr_wdata;
+  exc_csr_we_t                                     csr_exc_we;
+  logic           [          PcW-1:0]              tvec;
+  logic           [          PcW-1:0]              epc;
+  logic           [         CsrW-1:0]              status;
+  logic           [         CsrW-1:0]              cause_q;
+  logic           [         CsrW-1:0]              tval_q;
+  logic           [         CsrW-1:0]              estatus;
+  logic           [         CsrW-1:0]              mcause_q;
+  loop_redirect_t                                  loop_state;
+
+  assign is_csrw = io.c_bop.valid && io.c_bop.opcode == OpCsrw;
+  assign is_rte  = io.c_bop.valid && io.c_bop.opcode == OpRte;
+  assign is_sync = io.c_bop.valid && io.c_bop.opcode == OpSync;
+  assign is_halt = io.c_bop.valid && io.c_bop.opcode == OpHalt;
+  assign is_trap = io.c_bop.valid && io.c_bop.opcode == OpTrap;
+  assign is_drop = io.c_bop.valid && io.c_bop.opcode == OpTrfdrop;
+  assign is_loop = io.c_bop.valid && io.c_bop.opcode == OpLoop;
+
+  // PAIR COMPARE
+  always_comb begin
+    for (int s = 0; s < NumAslots; s++) begin
+      partner_marked[s] = 1'b0;
+      partner_result[s] = '0;
+      partner_flags[s]  = '0;
+      for (int p = 0; p < NumAslots; p++) begin
+        if (32'(io.c_aop[s].reffu) == p) begin
+          partner_marked[s] = io.c_aop[p].err_opc;
+          partner_result[s] = io.c_ares[p];
+          partner_flags[s]  = io.c_aflags[p];
+        end
+      end
+      refreg[s]  = io.c_aop[s].refreg;
+      reffu[s]   = io.c_aop[s].reffu;
+      opclass[s] = io.c_aop[s].opclass;
+      marked[s]  = io.c_aop[s].err_opc;
+    end
+  end
+
+  for (genvar s = 0; s < NumAslots; s++) begin : g_fdc
+    nd_fdc #(
+        .Slot(s)
+    ) u_fdc (
+        .aop_i           (io.c_aop[s]),
+        .result_i        (io.c_ares[s]),
+        .flags_i         (io.c_aflags[s]),
+        .partner_marked_i(partner_marked[s]),
+        .partner_result_i(partner_result[s]),
+        .partner_flags_i (partner_flags[s]),
+        .entry_i         (trf_entry[s]),
+        .entry_bad_i     (trf_dup_bad[s]),
+        .split_orig_o    (split_orig[s]),
+        .split_dup_o     (split_dup[s]),
+        .reffu_bad_o     (reffu_bad[s]),
+        .mismatch_o      (mismatch[s]),
+        .both_marked_o   (both_marked[s]),
+        .absent_o        (absent[s]),
+        .absent_slot_o   (absent_slot[s]),
+        .absent_class_o  (absent_class[s]),
+        .wb_en_o         (io.c_wb_en[s]),
+        .wb_val_o        (io.c_wb_val[s]),
+        .wb_flags_o      (wb_flags[s])
+    );
+  end
+
+  always_comb begin
+    bundle_flags = '0;
+    for (int s = 0; s < NumAslots; s++) begin
+      if (io.c_wb_en[s]) bundle_flags = bundle_flags | wb_flags[s];
+    end
+  end
+
+  // TEMPORARY REGISTER FILE
+  nd_trf u_trf (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .depth_i     (depth),
+      .split_orig_i(split_orig),
+      .split_dup_i (split_dup),
+      .refreg_i    (refreg),
+      .reffu_i     (reffu),
+      .opclass_i   (opclass),
+      .marked_i    (marked),
+      .result_i    (io.c_ares),
+      .flags_i     (io.c_aflags),
+      .commit_i    (commit),
+      .drop_i      (is_drop),
+      .drop_depth_i(io.c_bop.offset[DepthW-1:0]),
+      .entry_o     (trf_entry),
+      .orig_bad_o  (trf_orig_bad),
+      .dup_bad_o   (trf_dup_bad),
+      .open_after_o(trf_open_after),
+      .open_idx_o  (trf_open_idx),
+      .live_o      (trf_live),
+      .free_o      (trf_free)
+  );
+
+  // UNCHECKED REGISTERS
+  nd_unchecked u_unchecked (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .depth_i       (depth),
+      .aop_i         (io.c_aop),
+      .lop_i         (io.c_lop),
+      .bop_i         (io.c_bop),
+      .split_orig_i  (split_orig),
+      .split_dup_i   (split_dup),
+      .commit_i      (commit),
+      .drop_i        (is_drop),
+      .drop_depth_i  (io.c_bop.offset[DepthW-1:0]),
+      .bad_o         (reg_bad),
+      .tval_o        (reg_tval),
+      .orig_dst_bad_o(orig_dst_bad),
+      .reg_set_o     (reg_unchecked),
+      .acc_set_o     (acc_unchecked)
+  );
+
+  // SCHEDULE VIOLATIONS PER SLOT
+  // Register checks come first in a slot, then the pair fields, which name
+  // the TRF entry in TVAL.
+  always_comb begin
+    sched_bad  = reg_bad;
+    sched_tval = reg_tval;
+    for (int s = 0; s < NumAslots; s++) begin
+      if (!reg_bad[s] && (reffu_bad[s] || trf_orig_bad[s] || orig_dst_bad[s] || trf_dup_bad[s])) begin
+        sched_bad[s]  = 1'b1;
+        sched_tval[s] = AddrW'(refreg[s]) | (AddrW'(1) << TvalTrfBit);
+      end
+    end
+    if (!reg_bad[BSlot] && is_rte && trf_open_after) begin
+      sched_bad[BSlot]  = 1'b1;
+      sched_tval[BSlot] = AddrW'(trf_open_idx) | (AddrW'(1) << TvalTrfBit);
+    end
+  end
+
+  // EXCEPTIONS
+  nd_except u_except (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (io.c_valid),
+      .hold_i         (io.c_hold),
+      .ext_pending_i  (io.c_ext_pending),
+      .pc_i           (io.c_pc),
+      .next_pc_i      (io.c_next_pc),
+      .exc_i          (io.c_exc),
+      .lexc_i         (io.c_lexc),
+      .mismatch_i     (mismatch),
+      .both_marked_i  (both_marked),
+      .sched_bad_i    (sched_bad),
+      .sched_tval_i   (sched_tval),
+      .trap_instr_i   (is_trap),
+      .trap_code_i    (io.c_bop.offset[15:0]),
+      .rte_i          (is_rte),
+      .halt_i         (is_halt),
+      .csr_we_i       (csr_exc_we),
+      .csr_wdata_i    (csr_wdata),
+      .fetch_enable_i (io.fetch_enable),
+      .async_mcheck_i (io.async_mcheck),
+      .commit_o       (commit),
+      .trap_o         (trap),
+      .ext_go_o       (io.c_ext_go),
+      .trap_instr_o   (trap_instr),
+      .cause_o        (io.trap_cause),
+      .mcause_o       (io.trap_mcause),
+      .epc_o          (io.trap_epc),
+      .tval_o         (io.trap_tval),
+      .depth_o        (depth),
+      .supervisor_o   (supervisor),
+      .epc_q_o        (epc),
+      .status_o       (status),
+      .cause_q_o      (cause_q),
+      .tval_q_o       (tval_q),
+      .estatus_o      (estatus),
+      .mcause_q_o     (mcause_q),
+      .machine_check_o(io.machine_check),
+      .run_o          (io.run),
+      .halted_o       (io.halted)
+  );
+
+  // CONTROL AND STATUS REGISTERS
+  nd_csr u_csr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (is_csrw),
+      .addr_i      (io.c_bop.csr),
+      .wdata_i     (io.c_bsrc),
+      .rdata_o     (io.c_csr_rdata),
+      .wdata_o     (csr_wdata),
+      .exc_we_o    (csr_exc_we),
+      .commit_i    (commit),
+      .trap_i      (trap),
+      .trap_instr_i(trap_instr),
+      .status_i    (status),
+      .epc_i       (CsrW'(epc)),
+      .cause_i     (cause_q),
+      .tval_i      (tval_q),
+      .estatus_i   (estatus),
+      .mcause_i    (mcause_q),
+      .trf_open_i  (trf_live),
+      .loop_cnt_i  (io.c_loop_cnt),
+      .loop_setup_i(is_loop),
+      .loop_idx_i  (io.c_bop.loop_idx),
+      .loop_reg_i  (io.c_bop.loop_reg),
+      .loop_count_i(io.c_bop.loop_count),
+      .loop_end_i  (io.c_bop.loop_end),
+      .pc_i        (io.c_pc),
+      .fall_pc_i   (io.c_fall_pc),
+      .loop_o      (loop_state),
+      .flags_i     (bundle_flags),
+      .ecc_fix_i   (io.ecc_fix),
+      .bank_stall_i(io.bank_stall),
+      .tvec_o      (tvec),
+      .fault_vec_o (io.fault_vec)
+  );
+
+  // REDIRECT
+  assign io.c_commit      = commit;
+  assign io.c_trap        = trap;
+  assign io.supervisor    = supervisor;
+  assign io.redirect      = trap || (commit && (is_rte || is_sync || is_csrw || is_halt));
+  assign io.redirect_pc   = trap ? tvec : is_rte ? epc : io.c_next_pc;
+  assign io.redirect_loop = loop_state;
+
+endmodule
