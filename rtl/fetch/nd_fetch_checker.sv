@@ -1,0 +1,78 @@
+// Handshake and occupancy assertions for the fetch unit, bound into nd_fetch.
+module nd_fetch_checker
+  import nd_pkg::*;
+(
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        valid,
+    input logic                        ready,
+    input logic                        run,
+    input logic                        redirect,
+    input logic [   PcW-1:0]           pc,
+    input logic [ NsylW-1:0]           nsyl,
+    input logic [MaxSyl-1:0][SylW-1:0] syl,
+    input logic                        fetch_fault,
+    input logic                        dma_req,
+    input logic                        dma_gnt,
+    input logic                        dma_rsp_valid,
+    input logic [       2:0]           count,
+    input logic                        f2_valid
+);
+
+  localparam int unsigned MaxLost = 8;
+  localparam int unsigned RspLatency = 2;
+
+  // BUNDLE HANDSHAKE
+  a_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid && !ready && !redirect |=> valid && $stable(
+      {pc, nsyl, syl}
+  ));
+
+  a_nsyl_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid |-> nsyl != '0);
+
+  a_fault_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid && fetch_fault |-> nsyl == NsylW'(1));
+
+  a_run_low_no_new :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !run && !(valid && !ready) |=> !valid);
+
+  a_redirect_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redirect |=> !valid);
+
+  // FETCH BUFFER
+  a_buffer_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count) + 32'(f2_valid) <= 5);
+
+  // DMA PORT
+  a_gnt_needs_req :
+  assert property (@(posedge clk_i) dma_gnt |-> dma_req);
+
+  a_no_gnt_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !dma_gnt);
+
+  int unsigned lost_q;
+  int unsigned outstanding_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lost_q <= 0;
+      outstanding_q <= 0;
+    end else begin
+      lost_q <= dma_req && !dma_gnt ? lost_q + 1 : 0;
+      outstanding_q <= outstanding_q + 32'(dma_gnt) - 32'(dma_rsp_valid);
+    end
+  end
+
+  a_dma_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lost_q <= MaxLost);
+
+  a_rsp_after_gnt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dma_rsp_valid |-> outstanding_q != 0);
+
+  a_rsp_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q <= RspLatency);
+
+endmodule
