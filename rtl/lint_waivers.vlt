@@ -5,3 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*/pkg/nd_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/pkg/nd_pkg.sv"
 // A slot reads only the decoded fields its operators need from e1_op.
 lint_off -rule UNUSEDSIGNAL -file "*/pkg/nd_aslot_if.sv" -match "*e1_op*"
+// The clamp of the 32x32 term only bounds the E4 adder; the E4 sum sets the flag.
+lint_off -rule UNUSEDSIGNAL -file "*/aslot/nd_aslot.sv" -match "*long_clamped_e3*"

@@ -10,7 +10,8 @@ module nd_aslot
 
   localparam int unsigned NumLanes = 2;
   localparam int unsigned SumW = AccW + 2;  // accumulator plus term, before saturation
-  localparam int unsigned LongSumW = LongW + 2;
+  localparam int unsigned ClampW = AccW + 2;  // 32x32 term after the clamp
+  localparam int unsigned ClampSumW = ClampW + 1;
   localparam logic [LongW-1:0] Q31Half = LongW'(1) << (Xlen - 2);
   localparam logic [AmountW-1:0] Q15Shift = AmountW'(HalfW - 1);
   localparam logic [1:0] RoundHalfUp = 2'd1;
@@ -275,6 +276,39 @@ module nd_aslot
       prod_e3[1]
   )) << Xlen);
 
+  // E3 LONG TERM
+  // The 32x32 term is clamped to ClampW bits here, so E4 only adds two
+  // accumulator-wide values. A term beyond that range saturates the sum in
+  // its own direction whatever the accumulator holds, so the clamp does not
+  // change any result.
+  logic [ LongW-1:0] long_term_e3;
+  logic [ClampW-1:0] long_clamp_e3;
+  logic [  Xlen-1:0] long_word_e3;
+  logic              long_word_sat_e3;
+  logic              long_clamped_e3;  // only the full sum in E4 decides the flag
+
+  assign long_term_e3 = ctl_e3[CtlQ31] ? LongW'($signed(
+      long_product_e3
+  ) >>> (Xlen - 1)) : long_product_e3;
+
+  nd_sat #(
+      .InW (LongW),
+      .OutW(ClampW)
+  ) u_long_clamp (
+      .value (long_term_e3),
+      .result(long_clamp_e3),
+      .sat   (long_clamped_e3)
+  );
+
+  nd_sat #(
+      .InW (LongW),
+      .OutW(Xlen)
+  ) u_long_word_sat (
+      .value (long_term_e3),
+      .result(long_word_e3),
+      .sat   (long_word_sat_e3)
+  );
+
   always_comb begin
     mac_result = '0;
     mac_sat = 1'b0;
@@ -303,12 +337,14 @@ module nd_aslot
   end
 
   // E4 REGISTERS
-  kind_e             kind_e4;
-  logic  [ CtlW-1:0] ctl_e4;
-  logic  [ AccW-1:0] res_e4_q;
-  logic              sat_e4_q;
-  logic  [LongW-1:0] long_e4;
-  logic  [ AccW-1:0] acc_e4;
+  kind_e              kind_e4;
+  logic  [  CtlW-1:0] ctl_e4;
+  logic  [  AccW-1:0] res_e4_q;
+  logic               sat_e4_q;
+  logic  [ClampW-1:0] long_clamp_e4;
+  logic  [  Xlen-1:0] long_word_e4;
+  logic               long_word_sat_e4;
+  logic  [  AccW-1:0] acc_e4;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -320,35 +356,33 @@ module nd_aslot
 
   always_ff @(posedge clk_i) begin
     if (io.en_e4) begin
-      ctl_e4   <= ctl_e3;
-      res_e4_q <= mac_result;
-      sat_e4_q <= mac_sat;
-      long_e4  <= long_product_e3;
-      acc_e4   <= acc_e3;
+      ctl_e4           <= ctl_e3;
+      res_e4_q         <= mac_result;
+      sat_e4_q         <= mac_sat;
+      long_clamp_e4    <= long_clamp_e3;
+      long_word_e4     <= ctl_e3[CtlQ31] ? long_word_e3 : long_product_e3[Xlen-1:0];
+      long_word_sat_e4 <= ctl_e3[CtlQ31] && long_word_sat_e3;
+      acc_e4           <= acc_e3;
     end
   end
 
   // E4 LONG ACCUMULATE
-  logic [   LongW-1:0] long_term;
-  logic [LongSumW-1:0] long_base;
-  logic [LongSumW-1:0] long_total;
-  logic [    AccW-1:0] long_acc;
-  logic                long_acc_sat;
-  logic [    Xlen-1:0] long_word;
-  logic                long_word_sat;
-  logic [    AccW-1:0] long_result;
-  logic                long_sat;
+  logic [ClampSumW-1:0] long_base;
+  logic [ClampSumW-1:0] long_total;
+  logic [     AccW-1:0] long_acc;
+  logic                 long_acc_sat;
+  logic [     AccW-1:0] long_result;
+  logic                 long_sat;
 
-  assign long_term = ctl_e4[CtlQ31] ? LongW'($signed(long_e4) >>> (Xlen - 1)) : long_e4;
-  assign long_base = ctl_e4[CtlZero] ? '0 : LongSumW'($signed(acc_e4));
-  assign long_total = ctl_e4[CtlNeg] ? long_base - LongSumW'($signed(
-      long_term
-  )) : long_base + LongSumW'($signed(
-      long_term
+  assign long_base = ctl_e4[CtlZero] ? '0 : ClampSumW'($signed(acc_e4));
+  assign long_total = ctl_e4[CtlNeg] ? long_base - ClampSumW'($signed(
+      long_clamp_e4
+  )) : long_base + ClampSumW'($signed(
+      long_clamp_e4
   ));
 
   nd_sat #(
-      .InW (LongSumW),
+      .InW (ClampSumW),
       .OutW(AccW)
   ) u_long_acc_sat (
       .value (long_total),
@@ -356,27 +390,8 @@ module nd_aslot
       .sat   (long_acc_sat)
   );
 
-  nd_sat #(
-      .InW (LongW),
-      .OutW(Xlen)
-  ) u_long_word_sat (
-      .value (long_term),
-      .result(long_word),
-      .sat   (long_word_sat)
-  );
-
-  always_comb begin
-    if (kind_e4 == KindMac32) begin
-      long_result = long_acc;
-      long_sat = long_acc_sat;
-    end else if (ctl_e4[CtlQ31]) begin
-      long_result = AccW'(long_word);
-      long_sat = long_word_sat;
-    end else begin
-      long_result = AccW'(long_e4[Xlen-1:0]);
-      long_sat = 1'b0;
-    end
-  end
+  assign long_result = (kind_e4 == KindMac32) ? long_acc : AccW'(long_word_e4);
+  assign long_sat = (kind_e4 == KindMac32) ? long_acc_sat : long_word_sat_e4;
 
   // C REGISTERS
   logic [AccW-1:0] res_c_q;
