@@ -1,0 +1,86 @@
+#ifndef NAHA_DSP_H
+#define NAHA_DSP_H
+
+/* MEMORY MAP, CORE VIEW */
+#define ND_ITCM_BASE            0x00000000u
+#define ND_ITCM_SIZE            0x00010000u
+#define ND_DTCM_BASE            0x00020000u
+#define ND_DTCM_SIZE            0x00020000u
+#define ND_DTCM_BANKS           8u
+#define ND_DTCM_BANK(addr)      (((addr) >> 3) & 0x7u)
+
+/* MEMORY MAP, AXI SLAVE WINDOW OFFSETS */
+#define ND_SLV_ITCM_OFFSET      0x00000u
+#define ND_SLV_DTCM_OFFSET      0x20000u
+#define ND_SLV_DECODE_MASK      0x3ffffu
+
+/* CSR ADDRESSES (CSRR, CSRW) */
+#define ND_CSR_STATUS           0x000u
+#define ND_CSR_EPC              0x001u
+#define ND_CSR_CAUSE            0x002u
+#define ND_CSR_TVEC             0x003u
+#define ND_CSR_TVAL             0x004u
+#define ND_CSR_ESTATUS          0x005u
+#define ND_CSR_MCAUSE           0x006u
+#define ND_CSR_FLAGS            0x007u
+#define ND_CSR_SCRATCH          0x008u
+#define ND_CSR_LS0              0x010u
+#define ND_CSR_LE0              0x011u
+#define ND_CSR_LC0              0x012u
+#define ND_CSR_LS1              0x013u
+#define ND_CSR_LE1              0x014u
+#define ND_CSR_LC1              0x015u
+#define ND_CSR_FAULTVEC         0x020u
+#define ND_CSR_TRFOPEN          0x022u
+#define ND_CSR_CYCLE            0x030u
+#define ND_CSR_CYCLEH           0x031u
+#define ND_CSR_RETIRED          0x032u
+#define ND_CSR_BANKSTALL        0x033u
+#define ND_CSR_ECCCOUNT         0x040u
+#define ND_CSR_HARTID           0x0ffu
+
+/* STATUS AND ESTATUS FIELDS */
+#define ND_STATUS_SUPERVISOR    (1u << 0)
+#define ND_STATUS_IRQ_ENABLE    (1u << 1)
+#define ND_STATUS_DEPTH_SHIFT   4u
+#define ND_STATUS_DEPTH_MASK    (0x7u << ND_STATUS_DEPTH_SHIFT)
+
+/* FLAGS FIELDS */
+#define ND_FLAGS_SATURATION     (1u << 0)
+#define ND_FLAGS_FP_SHIFT       3u
+#define ND_FLAGS_FP_MASK        (0x1fu << ND_FLAGS_FP_SHIFT)
+
+/* FAULTVEC: four operator bits per arithmetic slot */
+#define ND_OP_ALU               0u
+#define ND_OP_SHIFTER           1u
+#define ND_OP_MAC               2u
+#define ND_OP_FMA               3u
+#define ND_FAULTVEC_BIT(slot, op) (1u << (4u * (slot) + (op)))
+
+/* CAUSE CODES */
+#define ND_CAUSE_ILLEGAL        0x01u
+#define ND_CAUSE_SCHEDULE       0x02u
+#define ND_CAUSE_MISALIGNED     0x03u
+#define ND_CAUSE_ACCESS         0x04u
+#define ND_CAUSE_BUS_ERROR      0x05u
+#define ND_CAUSE_MCHECK         0x06u
+#define ND_CAUSE_TRAP           0x07u
+#define ND_CAUSE_FETCH_ACCESS   0x08u
+
+/* SCHEDULE-VIOLATION TVAL */
+#define ND_TVAL_ACC             (1u << 8)
+#define ND_TVAL_TRF             (1u << 9)
+
+/* MCAUSE CODES */
+#define ND_MC_MISMATCH          1u
+#define ND_MC_BOTH_MARKED       2u
+#define ND_MC_FETCH_ECC         3u
+#define ND_MC_REG_ECC           4u
+#define ND_MC_ACC_ECC           5u
+#define ND_MC_LOAD_ECC          6u
+#define ND_MC_AGU               7u
+#define ND_MC_STORE_ECC         8u
+#define ND_MC_DEPTH             9u
+#define ND_MC_PTR_ECC           10u
+
+#endif
