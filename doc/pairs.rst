@@ -42,7 +42,8 @@ its own operator is marked.
 A split duplicate and a split original of the next pair may name the same
 entry and destination in one bundle. The duplicate compares against the old
 entry, and the entry and the unchecked bit then belong to the new original.
-This lets a one-bundle loop body keep a pair in flight.
+The two syllables must sit on slots that do not name each other in RefFU,
+or they form a same-bundle pair instead.
 
 Marked operators
 ----------------

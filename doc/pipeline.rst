@@ -119,13 +119,14 @@ Commit trace
 ------------
 
 The core drives a commit trace, nd_pkg::trace_t, on the signal
-u_core.trace of nd_top, for the testbench. In every cycle in which a bundle
-commits, trace.valid is high with the bundle's PC and every register,
-accumulator, pointer and store write of that bundle. A store appears with its
-8-byte aligned address, data in byte lanes and the byte strobe. In a cycle in
-which a trap is taken, trace.trap is high with the cause, MCAUSE, EPC and
-TVAL, and nothing of that bundle is listed. trace.halt marks the bundle that
-executed HALT.
+u_core.trace of nd_top, for the testbench. In the cycle in which a
+committing bundle is at W, trace.valid is high with the bundle's PC and every
+register, accumulator, pointer and store write of that bundle. A store appears
+with its 8-byte aligned address, data in byte lanes and the byte strobe. A
+trap decided at C is listed in the next cycle, in the place of W, with
+trace.trap high and the cause, MCAUSE, EPC and TVAL, and nothing of the
+trapped bundle. trace.valid and trace.trap are never high together.
+trace.halt marks the bundle that executed HALT.
 
 Register writes are listed per write port: arithmetic slots first, then L0
 low and high word, L1 low and high word, then B. Writes to r0 are not

@@ -41,7 +41,9 @@ trap depth stays at 7.
 An uncorrectable word found under a committed store is reported after its
 bundle has left. It is taken as a machine check (MCAUSE 8) at the next
 bundle that reaches C, with that bundle's PC in EPC. A bundle whose external
-access is already on the bus completes first.
+access is already on the bus completes first. An access that is released but
+still waits for the store buffer to drain is not on the bus yet, so its bundle
+takes the machine check and the access never goes out.
 
 Privileged operations
 ---------------------

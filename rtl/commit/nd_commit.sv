@@ -227,6 +227,7 @@ module nd_commit
       .csr_wdata_i    (csr_wdata),
       .fetch_enable_i (io.fetch_enable),
       .async_mcheck_i (io.async_mcheck),
+      .ext_issued_i   (io.c_ext_issued),
       .commit_o       (commit),
       .trap_o         (trap),
       .ext_go_o       (io.c_ext_go),

@@ -30,6 +30,7 @@ module nd_except
     // CONTROL
     input logic fetch_enable_i,
     input logic async_mcheck_i,
+    input logic ext_issued_i,
 
     // DECISIONS
     output logic                commit_o,
@@ -68,7 +69,7 @@ module nd_except
   mcause_e                mcause_q;
   logic                   mcheck_q;
   logic                   async_q;  // imprecise machine check waiting for a boundary
-  logic                   ext_started_q;  // c_ext_go was given to the bundle at C
+  logic                   ext_started_q;  // the bundle at C has its access on the bus
   logic                   run_q;
   logic                   stopped_q;  // HALT seen, fetch_enable no longer starts the core
 
@@ -272,7 +273,7 @@ module nd_except
       async_q <= async_mcheck_i || (async_q && !(trap_o && async_take));
       if (commit_o || trap_o) begin
         ext_started_q <= 1'b0;
-      end else if (ext_go_o) begin
+      end else if (ext_issued_i) begin
         ext_started_q <= 1'b1;
       end
     end

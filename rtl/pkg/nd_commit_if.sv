@@ -18,6 +18,7 @@ interface nd_commit_if;
   logic [Xlen-1:0]                      c_bsrc;  // B-slot register operand
   logic                                 c_hold;  // load-store unit holds C
   logic                                 c_ext_pending;
+  logic                                 c_ext_issued;  // the bundle's external access is on the bus
   logic                                 fetch_enable;
   logic [2:0]                           ecc_fix;  // corrected words: fetch, load-store, core files
   logic                                 bank_stall;  // E1 held on a DTCM bank in this cycle
@@ -59,6 +60,7 @@ interface nd_commit_if;
       input c_bsrc,
       input c_hold,
       input c_ext_pending,
+      input c_ext_issued,
       input fetch_enable,
       input ecc_fix,
       input bank_stall,
@@ -99,6 +101,7 @@ interface nd_commit_if;
       output c_bsrc,
       output c_hold,
       output c_ext_pending,
+      output c_ext_issued,
       output fetch_enable,
       output ecc_fix,
       output bank_stall,

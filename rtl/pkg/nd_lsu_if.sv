@@ -34,6 +34,7 @@ interface nd_lsu_if;
   logic [NumLslots-1:0][63:0]           res_c;  // load or PGET data at C
   exc_t [NumLslots-1:0]                 exc_c;
   logic                                 c_ext_pending;  // bundle at C holds an access not yet done
+  logic                                 c_ext_issued;  // that access has gone out to the AXI master
   trace_store_t [NumLslots-1:0]         w_store;
   trace_ptr_t [NumLslots-1:0]           w_ptr;
   logic                                 sb_empty;  // store buffer drained
@@ -64,6 +65,7 @@ interface nd_lsu_if;
       output res_c,
       output exc_c,
       output c_ext_pending,
+      output c_ext_issued,
       output w_store,
       output w_ptr,
       output sb_empty,
@@ -95,6 +97,7 @@ interface nd_lsu_if;
       input res_c,
       input exc_c,
       input c_ext_pending,
+      input c_ext_issued,
       input w_store,
       input w_ptr,
       input sb_empty,

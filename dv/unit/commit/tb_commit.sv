@@ -76,6 +76,7 @@ module tb_commit;
     io.c_bsrc        = '0;
     io.c_hold        = 1'b0;
     io.c_ext_pending = 1'b0;
+    io.c_ext_issued  = 1'b0;
     io.ecc_fix       = '0;
     io.bank_stall    = 1'b0;
     io.async_mcheck  = 1'b0;
@@ -980,7 +981,9 @@ module tb_commit;
     settle();
     check("external access released",
           io.c_ext_go === 1'b1 && io.c_commit === 1'b0 && io.c_trap === 1'b0);
+    io.c_ext_issued = 1'b1;
     tick();
+    io.c_ext_issued = 1'b0;
     io.async_mcheck = 1'b1;
     tick();
     io.async_mcheck = 1'b0;
@@ -995,6 +998,25 @@ module tb_commit;
     expect_trap("machine check at the next boundary", CauseMcheck, 32'd8, 32'ha16, McStoreEcc);
     tick();
     rte(32'ha16);
+
+    // released but still waiting for the store buffer, so not on the bus yet
+    bundle(32'ha18);
+    io.c_ext_pending = 1'b1;
+    io.c_hold        = 1'b1;
+    settle();
+    check("external access released before the drain", io.c_ext_go === 1'b1);
+    tick();
+    io.async_mcheck = 1'b1;
+    tick();
+    io.async_mcheck = 1'b0;
+    settle();
+    check("no release once the machine check is pending", io.c_ext_go === 1'b0);
+    expect_trap("machine check before the access goes out", CauseMcheck, 32'd8, 32'ha18,
+                McStoreEcc);
+    io.c_ext_pending = 1'b0;
+    io.c_hold        = 1'b0;
+    tick();
+    rte(32'ha18);
 
     bundle(32'ha20);
     io.c_ext_pending = 1'b1;
