@@ -3,5 +3,6 @@ aslot/nd_alu.sv
 aslot/nd_shifter.sv
 aslot/nd_mac_lane.sv
 aslot/nd_sat.sv
+aslot/nd_round_shift.sv
 aslot/nd_satround.sv
 aslot/nd_aslot.sv

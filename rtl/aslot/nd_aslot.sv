@@ -146,6 +146,20 @@ module nd_aslot
     end
   end
 
+  // E2 EXTRACT SHIFT
+  logic [AccW-1:0] extract_shifted_e2;
+  logic            extract_increment_e2;
+
+  nd_round_shift #(
+      .InW(AccW)
+  ) u_extract_shift (
+      .value     (acc_e2),
+      .amount    (amount_e2),
+      .round_mode(ctl_e2[CtlRndLsb+:2]),
+      .shifted   (extract_shifted_e2),
+      .increment (extract_increment_e2)
+  );
+
   // E2 COMBINE
   logic [TermW-1:0] prod0_wide;
   logic [TermW-1:0] prod1_wide;
@@ -173,7 +187,8 @@ module nd_aslot
   // E3 REGISTERS
   kind_e                           kind_e3;
   logic  [    CtlW-1:0]            ctl_e3;
-  logic  [ AmountW-1:0]            amount_e3;
+  logic  [    AccW-1:0]            extract_shifted_e3;
+  logic                            extract_increment_e3;
   logic  [    Xlen-1:0]            res_e3_q;
   logic                            sat_e3_q;
   logic  [   LongW-1:0]            sum_e3;
@@ -191,7 +206,8 @@ module nd_aslot
   always_ff @(posedge clk_i) begin
     if (io.en_e3) begin
       ctl_e3    <= ctl_e2;
-      amount_e3 <= amount_e2;
+      extract_shifted_e3 <= extract_shifted_e2;
+      extract_increment_e3 <= extract_increment_e2;
       res_e3_q  <= res_e2_q;
       sat_e3_q  <= sat_e2_q;
       sum_e3    <= long_product(kind_e2) ? first_pass_sum : LongW'($signed(term_e2));
@@ -235,31 +251,43 @@ module nd_aslot
   ));
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_round
-    nd_satround #(
+    logic [TermW-1:0] round_shifted;
+    logic             round_increment;
+
+    nd_round_shift #(
         .InW(TermW)
-    ) u_round (
+    ) u_round_shift (
         .value     (round_in[lane]),
         .amount    (Q15Shift),
         .round_mode(RoundHalfUp),
-        .sat_mode  (SatHalf),
-        .result    (round_out[lane]),
-        .sat       (round_sat[lane])
+        .shifted   (round_shifted),
+        .increment (round_increment)
+    );
+
+    nd_satround #(
+        .InW(TermW)
+    ) u_round (
+        .shifted  (round_shifted),
+        .increment(round_increment),
+        .sat_mode (SatHalf),
+        .result   (round_out[lane]),
+        .sat      (round_sat[lane])
     );
   end
 
   // E3 EXTRACT
+  // The accumulator was shifted in E2, so E3 only rounds and saturates.
   logic [Xlen-1:0] extract_out;
   logic            extract_sat;
 
   nd_satround #(
       .InW(AccW)
   ) u_extract (
-      .value     (acc_e3),
-      .amount    (amount_e3),
-      .round_mode(ctl_e3[CtlRndLsb+:2]),
-      .sat_mode  (ctl_e3[CtlSatLsb+:2]),
-      .result    (extract_out),
-      .sat       (extract_sat)
+      .shifted  (extract_shifted_e3),
+      .increment(extract_increment_e3),
+      .sat_mode (ctl_e3[CtlSatLsb+:2]),
+      .result   (extract_out),
+      .sat      (extract_sat)
   );
 
   // E3 RESULT

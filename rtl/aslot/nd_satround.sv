@@ -1,52 +1,21 @@
-// Arithmetic right shift with rounding and Q31 or Q15 saturation.
+// Rounding increment and Q31 or Q15 saturation of a shifted value.
 module nd_satround
   import nd_pkg::*;
-  import nd_aslot_pkg::*;
 #(
     parameter int unsigned InW = AccW
 ) (
-    input  logic [    InW-1:0] value,
-    input  logic [AmountW-1:0] amount,
-    input  logic [        1:0] round_mode,
-    input  logic [        1:0] sat_mode,
-    output logic [   Xlen-1:0] result,
-    output logic               sat
+    input  logic [ InW-1:0] shifted,
+    input  logic            increment,
+    input  logic [     1:0] sat_mode,
+    output logic [Xlen-1:0] result,
+    output logic            sat
 );
 
-  localparam logic [1:0] RoundHalfUp = 2'd1;
-  localparam logic [1:0] RoundEven = 2'd2;
   localparam logic [1:0] SatWord = 2'd1;
   localparam logic [1:0] SatHalf = 2'd2;
-  localparam int unsigned ClampW = $clog2(InW + 1);
-
-  // SHIFT
-  // Amounts of InW and more give the same result as InW, so the shift is
-  // clamped there.
-  logic [ClampW-1:0] shift;
-  logic [     InW:0] with_round;
-  logic [   InW-1:0] shifted;
-  logic              round_bit;
-  logic [   InW-1:0] below_mask;
-  logic              sticky;
-
-  assign shift = (amount >= AmountW'(InW)) ? ClampW'(InW) : ClampW'(amount);
-  assign with_round = $signed({value, 1'b0}) >>> shift;
-  assign shifted = with_round[InW:1];
-  assign round_bit = with_round[0];
-  assign below_mask = (shift > ClampW'(1)) ? ~({InW{1'b1}} << (shift - ClampW'(1))) : '0;
-  assign sticky = |(value & below_mask);
 
   // ROUND
-  logic           increment;
   logic [InW-1:0] rounded;
-
-  always_comb begin
-    unique case (round_mode)
-      RoundHalfUp: increment = round_bit;
-      RoundEven: increment = round_bit && (sticky || shifted[0]);
-      default: increment = 1'b0;
-    endcase
-  end
 
   assign rounded = shifted + InW'(increment);
 
