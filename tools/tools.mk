@@ -16,3 +16,11 @@ ELAB_TOP = --top
 
 # synthesis
 SYN_VERSION = $(SYN) --version
+
+# synthesis script and its per-unit report
+SYN_RUN = $(SYN) $(ROOT)/tools/syn/synth.tcl
+SYN_UNITS = python3 $(ROOT)/tools/syn/unit_report.py
+
+# netlist simulation with the kit's cell models
+NETLIST_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+NETLIST_SIM_FLAGS = -nospecify

@@ -1,0 +1,105 @@
+# ARGUMENTS
+set top ""
+set out ""
+set sdc ""
+set lists {}
+set defines {}
+set keep {}
+set units {}
+foreach {key value} $argv {
+  switch -- $key {
+    top { set top $value }
+    out { set out $value }
+    sdc { set sdc $value }
+    list { lappend lists $value }
+    define { lappend defines $value }
+    keep { lappend keep $value }
+    unit { lappend units {*}[split $value =] }
+    default { error "synth.tcl: unknown argument $key" }
+  }
+}
+foreach name {top out sdc} {
+  if {[set $name] eq ""} { error "synth.tcl: $name is missing" }
+}
+if {![info exists env(FLOW_HOME)]} { error "synth.tcl: FLOW_HOME is not set" }
+file mkdir $out
+
+# FILE LISTS
+# Only -F, -f and plain file lines occur in the project's lists.
+proc expand_list {path relative} {
+  set files {}
+  set base [file dirname $path]
+  set channel [open $path r]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  foreach line $lines {
+    set line [string trim [regsub {//.*$} $line ""]]
+    if {$line eq "" || [string index $line 0] eq "#"} { continue }
+    set words [regexp -all -inline {\S+} $line]
+    set flag [lindex $words 0]
+    if {$flag eq "-F"} {
+      lappend files {*}[expand_list [file join $base [lindex $words 1]] 1]
+    } elseif {$flag eq "-f"} {
+      lappend files {*}[expand_list [lindex $words 1] 0]
+    } elseif {[string index $flag 0] in {- +}} {
+      error "synth.tcl: $path: unsupported line '$line'"
+    } elseif {$relative} {
+      lappend files [file normalize [file join $base $flag]]
+    } else {
+      lappend files [file normalize $flag]
+    }
+  }
+  return $files
+}
+
+set sources {}
+foreach list $lists {
+  lappend sources {*}[expand_list $list 1]
+}
+
+# LIBRARIES
+# Slow corner, regular threshold voltage. The RAM macro comes last because the first
+# library sets the time unit.
+set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
+read_liberty \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $lib_dir/fakeram7_2048x39.lib
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# DESIGN
+set read_options [list -top $top]
+foreach name $defines {
+  lappend read_options -define $name
+}
+read_rtl {*}$read_options {*}$sources
+set_design_rules -same_polarity
+if {[llength $keep] > 0} {
+  set_keep_hierarchy {*}$keep
+}
+read_sdc $sdc
+
+# BUILD
+synthesize
+
+# RESULTS
+report_results > $out/results.txt
+report_cell_usage > $out/cells.txt
+report_checks -path_count 10 > $out/paths.txt
+report_checks -path_count 100 -format end > $out/endpoints.txt
+report_checks -path_count 50000 -slack_max 0 -format end > $out/violators.txt
+
+# WORST PATHS BY UNIT
+foreach {name pattern} $units {
+  set cells [get_cells -quiet $pattern]
+  if {[llength $cells] == 0} { error "synth.tcl: unit $name matches no cell ($pattern)" }
+  report_checks -to $cells -path_count 2 > $out/paths_to_$name.txt
+  report_checks -from $cells -path_count 2 > $out/paths_from_$name.txt
+}
+report_estimate -path_count 4 > $out/estimate.txt
+report_memories > $out/memories.txt
+write_register_record $out/registers.tsv
+write_netlist $out/$top.v
