@@ -1,0 +1,277 @@
+Core pipeline
+=============
+
+nd_core takes one bundle per cycle from fetch and carries it from D to W.
+It holds the decoders, the issue interlock, the register and accumulator
+files, the operand bypass, the B slot, the replay buffer and the stage
+records, and it wires up the four arithmetic slots (nd_aslot), the commit
+unit (nd_commit) and the load-store interface. The stages and the hold and
+flush rules are those of :doc:`pipeline`. These notes record what a
+programmer or integrator sees of the core and the points that the other
+documents leave open.
+
+Decode
+------
+
+D is the output of fetch. Each syllable is routed to the slot its slot
+field names, and one decoder per slot turns it into the aop_t, lop_t or
+bop_t of nd_pkg. A bundle is illegal in any of the cases below. It then
+carries the illegal-syllable exception to C with TVAL set to bits 31:0 of
+its first syllable in memory order, and none of its syllables reads,
+writes or redirects anything.
+
+- Two syllables name the same slot, a syllable names slot 7, or it names
+  an arithmetic slot that the build does not have.
+- The last syllable that fetch delivered has no stop bit (seven syllables
+  without a stop bit).
+- An opcode is not defined for its class. The FMA opcodes 0x18 to 0x1b
+  count as undefined until the FMA is built.
+- An immediate on an opcode outside the ALU and shifter classes, or LUI
+  without one.
+- A register field that is read or written names a register the build does
+  not have (r8 and up in the proof build).
+- A load-store field that the opcode does not use is not zero: bits 19:16,
+  uns on a store or on a word or doubleword load, circ with amode 0 or 3,
+  mod with amode 0 or 1, offset with amode 2 or 3, bits 26:0 of PSET and
+  PGET, bit 32 of PSETI and bits 37:0 of LNOP.
+- A doubleword load or store names an odd register.
+- L0 and L1 both update one pointer-file register (a post-increment or
+  post-modify of the same pointer, or PSET and PSETI of the same kind and
+  index).
+- A BR with cond AL names a register other than r0, or cond is 7.
+- Two syllables write the same register or accumulator. The member of a
+  same-bundle pair that does not write back, and a split original, count as
+  no write. Two writes of r0 are allowed because both are discarded.
+- CSRR or CSRW names an undefined CSR, CSRW names a read-only CSR, a user-mode
+  bundle accesses a CSR other than FLAGS, CYCLE, CYCLEH and RETIRED, or a
+  user-mode bundle holds RTE or TRFDROP. The mode seen in D is exact because
+  every mode change restarts fetch.
+
+A bundle that fetch marks with an uncorrectable ITCM word carries a machine
+check (MCAUSE 3), and one outside the ITCM carries the fetch-access
+exception, both ahead of any decode cause.
+
+EXTR reads its shift amount from the src2 field, so decode does not treat
+that field as a register. Accumulating MAC-class opcodes and ACCW read the
+accumulator named in dst unless CtlZero is set, and ACCR, ACCRH and EXTR read
+the one named in src1. An ACCW with CtlZero can therefore reload an
+accumulator whose stored word is uncorrectable. The B-slot decoder fills offset, csr and the loop fields from the
+syllable whatever the opcode, so the commit unit finds the TRAP code in
+offset[15:0] and the TRFDROP depth in offset[2:0].
+
+Pairs and errOpc
+----------------
+
+D finds the same-bundle pairs of :doc:`pairs` and looks up errOpc from the
+slot's fault vector and the opcode's operator class. It then picks the
+member that writes the destination (wb_owner), which is also the only member
+that drives the bypass.
+
+=============================  ============================================
+Case                           Writes the destination and drives the bypass
+=============================  ============================================
+same-bundle pair               the duplicate, or the original when only the
+                               duplicate is marked
+split original                 neither (it writes the TRF only)
+split duplicate                the duplicate
+split duplicate, marked        the duplicate at W only, with the TRF value
+=============================  ============================================
+
+Interlock
+---------
+
+D holds a bundle until every register and accumulator it reads will be in
+the bypass when it reaches E1. We check this per stage rather than with
+counters. A producer in stage S (R = 1, E1 = 2, E2 = 3, E3 = 4) blocks a
+consumer in D when its latency is greater than S. Holds only ever insert
+bubbles between two bundles, so a bundle that may issue stays safe however
+long it waits afterwards. The latencies are those of :doc:`pipeline`.
+
+- A B-slot read (BR, JR, CALLR, LOOP by register, CSRW) waits while any
+  producer of its register is in R to E3. It then issues five bundles behind
+  the producer and takes the value from W, after the producer has
+  committed.
+- CMULQ, MAC32 and MUL32 keep both MAC lanes for a second cycle. A MAC-class
+  syllable for the same slot waits while one of them is in R.
+- r0 never blocks.
+- D also holds when the replay buffer is full, when the commit unit has
+  stopped the core (run low) and while a hold at E1 or C is on.
+
+Register files
+--------------
+
+Both files are flops with SECDED per word. A word is corrected on every
+read in R, so the bypass mux is the only logic between the operand register
+and the slot at E1. Reset clears every word to zero, which is a valid
+codeword, so a register that was never written reads zero without an error.
+
+=====================  ==========================  ==========================
+File                   Read ports                  Write ports (at W)
+=====================  ==========================  ==========================
+registers (64 x 32)    3 per arithmetic slot, a    1 per arithmetic slot, a
+                       pair per load-store slot,   pair per load-store slot,
+                       1 for B                     1 for B
+accumulators (8 x 40)  1 per arithmetic slot       1 per arithmetic slot
+=====================  ==========================  ==========================
+
+A read of a register that W writes in the same cycle returns the written
+value (write-through) and skips the check. r0 reads zero. The error flags of
+each word read in R travel with the operand to E1, and an operand that E1
+takes from the bypass drops them, because its stored word is not used. An
+uncorrectable operand that E1 does use raises a machine check on its bundle,
+with MCAUSE 4 for a register and MCAUSE 5 for an accumulator, and TVAL holds
+the MCAUSE code. A single-bit error is corrected in the read path only, and
+the stored word keeps its error. Every committed bundle that used at least
+one corrected operand adds one to ECCCOUNT on the edge that moves it to W,
+so a CSRR in the next bundle sees the count. Reads of bundles that are later
+discarded are not counted.
+
+For error injection the testbench can flip bits in the stored words. Both
+paths are given from nd_top, and word N holds rN or aN.
+
+=============================================  ============================
+Storage                                        Word layout
+=============================================  ============================
+u_core.u_operands.u_regfile.words_q[N]         data 31:0, check 38:32
+u_core.u_operands.u_accfile.words_q[N]         data 39:0, check 46:40
+=============================================  ============================
+
+The check bits are those of nd_secded_enc (Hamming bits, overall parity in
+the top bit). In the proof build the widths shrink with Xlen.
+
+Bypass
+------
+
+The E1 operands come from the register read in R, replaced by the youngest
+matching result among E2, E3, E4, C and W. Decode keeps two writes of one
+register out of a bundle, so at most one source per stage matches. Arithmetic
+results are offered from E2 on, loads and PGET from E4 on, and B-slot writes
+from W only. The immediate is substituted for src2 in R, before the operand
+register.
+
+To keep the compare out of E1, the matches against E2 to C are found in R,
+against the bundles one stage further back (E1 to E4), and registered as a
+one-hot select with the operand. Only the W write ports are compared at E1.
+Accumulator operands are compared at E1 against every source.
+
+While E1 is held, the operand registers reload their own bypassed value
+every cycle, and the registered select follows its producer when E2 to C
+move on. A producer that leaves W during the hold is then no longer needed
+in the bypass.
+
+A load through the AXI master has no data at E4 (the load-store unit keeps
+rdy_e4 low for it). When the youngest producer of an E1 operand is such a
+load, the core holds E1 itself and E2 takes a bubble. The load then waits at
+C for its response, and the consumer leaves E1 in the cycle in which the load
+commits, taking the data from C. This is the only hold at E1 that the core
+raises, and the load-store unit sees it through en_e1.
+
+B slot
+------
+
+Branches and loop setup resolve at E1. The resolved next PC is compared
+with the PC that fetch followed (pred_npc), and a mismatch restarts fetch at
+the resolved PC and discards D and R. LOOP always restarts fetch at its
+fall-through PC and hands fetch the new bounds together with the bundle's
+loop counters, the new count in place. A count of zero, from the syllable
+or from rs[15:0], is stored as one. CALL and CALLR write the fall-through
+PC, and CSRR writes the value the commit unit reads at C. Every committed
+BR, JR, CALL and CALLR trains the BTB at W with its PC, its target and
+whether it was taken. A bundle without a branch still redirects fetch when
+fetch followed a predicted target, which removes a stale BTB hit.
+
+Stage control
+-------------
+
+The stage enables follow the three holds. en_e2, en_e3, en_e4 and en_c are
+high whenever C is not held, also while E1 is held, and in that case the
+core marks the bundle that enters E2 as a bubble. en_e1 is high exactly when
+the bundle in E1 moves on and E1 takes the one in R. The
+arithmetic slots get e1_valid high only in the cycle in which their syllable
+leaves E1 for E2, so a syllable held in E1 is seen once. A trap at C
+discards the bundle at C even while the load-store unit holds C.
+
+Replay buffer
+-------------
+
+The replay buffer has eight entries. Each keeps the raw syllables, the
+syllable count, the PC, the loop counters after the bundle and the
+predicted next PC (435 bits, 3,480 in all). An entry is written when its
+bundle issues and freed when it commits. A mispredict at E1 removes the
+bundle in R, and a redirect or trap from C empties the buffer. Nothing reads
+the entries until voting is built, so synthesis removes them for now.
+
+Commit trace
+------------
+
+The trace follows :doc:`pipeline` (Commit trace). A bundle appears in the
+cycle in which it is at W. A trap appears one cycle after the commit unit
+took it, in the W slot its bundle would have used, so a trace cycle never
+holds both a commit and a trap. fault_event_o is driven low because voting
+is not built.
+
+Timing
+------
+
+The known long paths of the core are the operand path and the holds. SECDED
+correction stays in R, and only the data mux of the bypass and the compare
+against W are left in front of the slots at E1. In our last synthesis of
+nd_top at the slow corner (3.125 ns, before placement and repair) the worst
+path that starts in a core register runs from the E1 operand registers
+through the bypass mux and the ALU, about 45 ps short. The worst paths of the
+block run from the load-store unit's E1 hold through hold_e1 into the slots.
+The issue decision in D reaches fetch.ready in the same cycle, so fetch has
+to select its next state with ready at the end of its own path.
+
+Verification
+------------
+
+The smoke test in dv/unit/core (tb_core) runs on nd_top with every unit's
+checker bound. It loads hand-assembled programs into the ITCM through the AXI
+slave, runs each to HALT under a cycle watchdog and compares the register and
+accumulator writes of the commit trace with values worked out by hand from
+:doc:`isa` and :doc:`arith`. The pipeline checker (nd_core_checker, bound
+with nd_core_bind) asserts in-order commit against the resolved next PC, the
+replay buffer count and oldest entry, the effect of every hold and flush,
+and that each operand taken at E1 comes from a producer whose result is
+final. Every program also checks the number of committed bundles.
+
+=====================  =====================================================
+Program                What it exercises
+=====================  =====================================================
+alu_pairs              same-bundle pairs, E2 bypass, a read of the old value
+                       in the bundle that writes it
+branch_loop            countdown with BR, B-slot read held until W
+call_return            CALL link, JR back
+hw_loop                LOOP with a one-bundle body
+mac_interlock          MUL, ACCW, MAC and ACCR latencies, accumulator bypass
+long_mul               MAC32 latency and the two-pass hold on the slot
+split_pair             in-place split pair written once at the duplicate's W
+bypass_depth           every bypass distance, youngest writer wins
+load_store             word, byte, halfword and doubleword loads and stores,
+                       post-increment, PGET, load-use interlock
+btb_loop               twelve trips, so the BTB predicts and misses at exit
+bank_conflict          two loads to one DTCM bank, E1 held by the
+                       load-store unit, consumers behind it
+b_results              CSRW and CSRR through SCRATCH, CALL link consumed
+                       after the redirect
+reg_ecc                an uncorrectable register read traps with MCAUSE 4,
+                       a correctable one is counted once in ECCCOUNT
+external               loads and stores through the AXI master with
+                       consumers right behind the loads
+ecc_bypass             bad register and accumulator words that are replaced
+                       or not read raise nothing, a corrected read is counted
+                       before the next bundle's CSRR
+random_pairs_N         40 bundles of one or two random pairs (ADD, SUB, XOR,
+                       AND, OR with registers or immediates, MUL) over eight
+                       registers, seeds 11 to 13, against a sequential
+                       evaluation in the testbench
+illegal_opcode         undefined opcode traps with TVAL, EPC and CAUSE seen
+                       by the handler, nothing of the bundle committed
+illegal_two_writers    two pairs writing one register, as above
+illegal_csr            CSRR of an undefined CSR, as above
+=====================  =====================================================
+
+It prints the number of passed and failed checks and exits with an error on
+any failure. It does not yet cover interrupts, accumulator ECC errors or a
+trap while the load-store unit holds C.

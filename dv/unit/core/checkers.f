@@ -1,0 +1,2 @@
+../../../rtl/issue/nd_core_checker.sv
+../../../rtl/issue/nd_core_bind.sv

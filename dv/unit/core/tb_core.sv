@@ -1,0 +1,1159 @@
+// Smoke test of nd_top with hand-assembled programs loaded through the AXI slave and run to HALT.
+module tb_core;
+  import nd_pkg::*;
+
+  localparam int unsigned Watchdog = 2000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  // DUT PORTS
+  logic        fetch_enable = 1'b0;
+  logic        core_halted;
+  logic        machine_check;
+  logic        fault_event;
+  logic [63:0] irq = '0;
+
+  logic [ 3:0] m_axi_awid;
+  logic [31:0] m_axi_awaddr;
+  logic [ 7:0] m_axi_awlen;
+  logic [ 2:0] m_axi_awsize;
+  logic [ 1:0] m_axi_awburst;
+  logic        m_axi_awlock;
+  logic [ 3:0] m_axi_awcache;
+  logic [ 2:0] m_axi_awprot;
+  logic        m_axi_awvalid;
+  logic [63:0] m_axi_wdata;
+  logic [ 7:0] m_axi_wstrb;
+  logic        m_axi_wlast;
+  logic        m_axi_wvalid;
+  logic        m_axi_bready;
+  logic [ 3:0] m_axi_arid;
+  logic [31:0] m_axi_araddr;
+  logic [ 7:0] m_axi_arlen;
+  logic [ 2:0] m_axi_arsize;
+  logic [ 1:0] m_axi_arburst;
+  logic        m_axi_arlock;
+  logic [ 3:0] m_axi_arcache;
+  logic [ 2:0] m_axi_arprot;
+  logic        m_axi_arvalid;
+  logic        m_axi_rready;
+
+  logic [ 3:0] s_axi_awid = '0;
+  logic [31:0] s_axi_awaddr = '0;
+  logic [ 7:0] s_axi_awlen = '0;
+  logic [ 2:0] s_axi_awsize = 3'd3;
+  logic [ 1:0] s_axi_awburst = 2'b01;
+  logic        s_axi_awlock = 1'b0;
+  logic [ 3:0] s_axi_awcache = '0;
+  logic [ 2:0] s_axi_awprot = '0;
+  logic        s_axi_awvalid = 1'b0;
+  logic        s_axi_awready;
+  logic [63:0] s_axi_wdata = '0;
+  logic [ 7:0] s_axi_wstrb = '1;
+  logic        s_axi_wlast = 1'b1;
+  logic        s_axi_wvalid = 1'b0;
+  logic        s_axi_wready;
+  logic [ 3:0] s_axi_bid;
+  logic [ 1:0] s_axi_bresp;
+  logic        s_axi_bvalid;
+  logic        s_axi_bready = 1'b0;
+  logic [ 3:0] s_axi_arid = '0;
+  logic [31:0] s_axi_araddr = '0;
+  logic [ 7:0] s_axi_arlen = '0;
+  logic [ 2:0] s_axi_arsize = 3'd3;
+  logic [ 1:0] s_axi_arburst = 2'b01;
+  logic        s_axi_arlock = 1'b0;
+  logic [ 3:0] s_axi_arcache = '0;
+  logic [ 2:0] s_axi_arprot = '0;
+  logic        s_axi_arvalid = 1'b0;
+  logic        s_axi_arready;
+  logic [ 3:0] s_axi_rid;
+  logic [63:0] s_axi_rdata;
+  logic [ 1:0] s_axi_rresp;
+  logic        s_axi_rlast;
+  logic        s_axi_rvalid;
+  logic        s_axi_rready = 1'b1;
+
+  // EXTERNAL MEMORY ON THE AXI MASTER
+  logic        ext_awready = 1'b1;
+  logic        ext_wready = 1'b1;
+  logic        ext_bvalid = 1'b0;
+  logic        ext_arready = 1'b1;
+  logic        ext_rvalid = 1'b0;
+  logic [63:0] ext_rdata = '0;
+
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+
+  nd_top u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .fetch_enable_i (fetch_enable),
+      .core_halted_o  (core_halted),
+      .machine_check_o(machine_check),
+      .fault_event_o  (fault_event),
+      .irq_i          (irq),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awlock   (m_axi_awlock),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (ext_awready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (ext_wready),
+      .m_axi_bid      ('0),
+      .m_axi_bresp    ('0),
+      .m_axi_bvalid   (ext_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arlock   (m_axi_arlock),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (ext_arready),
+      .m_axi_rid      ('0),
+      .m_axi_rdata    (ext_rdata),
+      .m_axi_rresp    ('0),
+      .m_axi_rlast    (ext_rvalid),
+      .m_axi_rvalid   (ext_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .s_axi_awid     (s_axi_awid),
+      .s_axi_awaddr   (s_axi_awaddr),
+      .s_axi_awlen    (s_axi_awlen),
+      .s_axi_awsize   (s_axi_awsize),
+      .s_axi_awburst  (s_axi_awburst),
+      .s_axi_awlock   (s_axi_awlock),
+      .s_axi_awcache  (s_axi_awcache),
+      .s_axi_awprot   (s_axi_awprot),
+      .s_axi_awvalid  (s_axi_awvalid),
+      .s_axi_awready  (s_axi_awready),
+      .s_axi_wdata    (s_axi_wdata),
+      .s_axi_wstrb    (s_axi_wstrb),
+      .s_axi_wlast    (s_axi_wlast),
+      .s_axi_wvalid   (s_axi_wvalid),
+      .s_axi_wready   (s_axi_wready),
+      .s_axi_bid      (s_axi_bid),
+      .s_axi_bresp    (s_axi_bresp),
+      .s_axi_bvalid   (s_axi_bvalid),
+      .s_axi_bready   (s_axi_bready),
+      .s_axi_arid     (s_axi_arid),
+      .s_axi_araddr   (s_axi_araddr),
+      .s_axi_arlen    (s_axi_arlen),
+      .s_axi_arsize   (s_axi_arsize),
+      .s_axi_arburst  (s_axi_arburst),
+      .s_axi_arlock   (s_axi_arlock),
+      .s_axi_arcache  (s_axi_arcache),
+      .s_axi_arprot   (s_axi_arprot),
+      .s_axi_arvalid  (s_axi_arvalid),
+      .s_axi_arready  (s_axi_arready),
+      .s_axi_rid      (s_axi_rid),
+      .s_axi_rdata    (s_axi_rdata),
+      .s_axi_rresp    (s_axi_rresp),
+      .s_axi_rlast    (s_axi_rlast),
+      .s_axi_rvalid   (s_axi_rvalid),
+      .s_axi_rready   (s_axi_rready),
+      .paddr          ('0),
+      .psel           (1'b0),
+      .penable        (1'b0),
+      .pwrite         (1'b0),
+      .pwdata         ('0),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr)
+  );
+
+  // A 32-bit word never written reads as its byte address XOR 0x5a5a_0000.
+  logic [63:0] ext_mem            [logic [28:0]];
+  logic [28:0] ext_aw_word;
+  logic [63:0] ext_w_data;
+  logic [ 7:0] ext_w_strb;
+  bit          ext_aw_seen = 1'b0;
+  bit          ext_w_seen = 1'b0;
+
+  function automatic logic [63:0] ext_word(logic [28:0] index);
+    if (ext_mem.exists(index)) return ext_mem[index];
+    return {{index, 3'b100} ^ 32'h5a5a_0000, {index, 3'b000} ^ 32'h5a5a_0000};
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ext_rvalid <= 1'b0;
+      ext_bvalid <= 1'b0;
+      ext_aw_seen = 1'b0;
+      ext_w_seen  = 1'b0;
+    end else begin
+      if (ext_rvalid && m_axi_rready) ext_rvalid <= 1'b0;
+      if (m_axi_arvalid && ext_arready) begin
+        ext_rdata  <= ext_word(m_axi_araddr[31:3]);
+        ext_rvalid <= 1'b1;
+      end
+      if (ext_bvalid && m_axi_bready) ext_bvalid <= 1'b0;
+      if (m_axi_awvalid && ext_awready) begin
+        ext_aw_word = m_axi_awaddr[31:3];
+        ext_aw_seen = 1'b1;
+      end
+      if (m_axi_wvalid && ext_wready) begin
+        ext_w_data = m_axi_wdata;
+        ext_w_strb = m_axi_wstrb;
+        ext_w_seen = 1'b1;
+      end
+      if (ext_aw_seen && ext_w_seen) begin
+        logic [63:0] word;
+        word = ext_word(ext_aw_word);
+        for (int b = 0; b < 8; b++) begin
+          if (ext_w_strb[b]) word[8*b+:8] = ext_w_data[8*b+:8];
+        end
+        ext_mem[ext_aw_word] = word;
+        ext_bvalid <= 1'b1;
+        ext_aw_seen = 1'b0;
+        ext_w_seen  = 1'b0;
+      end
+    end
+  end
+
+  // RESULTS
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  string test_name = "";
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s: %s", test_name, what);
+    end
+  endfunction
+
+  // PROGRAM ASSEMBLY
+  typedef logic [SylW-1:0] syl_t;
+
+  typedef enum int {
+    FixBranch,  // offset field: parcels from the bundle to the target
+    FixLoopEnd  // end field: parcels from the bundle to the last body bundle
+  } fix_kind_e;
+
+  typedef struct {
+    int unsigned syl_index;
+    int unsigned bundle;
+    int unsigned target;
+    fix_kind_e   kind;
+  } fixup_t;
+
+  syl_t        code        [$];
+  int unsigned bundle_start[$];
+  fixup_t      fixups      [$];
+
+  function automatic void clear_program();
+    code.delete();
+    bundle_start.delete();
+    fixups.delete();
+  endfunction
+
+  function automatic int unsigned bundle_pc(int unsigned bundle);
+    return (SylW / 8) * bundle_start[bundle];
+  endfunction
+
+  function automatic int unsigned add_bundle(input syl_t syls[$]);
+    int unsigned index = bundle_start.size();
+    bundle_start.push_back(code.size());
+    foreach (syls[i]) begin
+      syl_t s = syls[i];
+      s[StopBit] = (i == syls.size() - 1);
+      code.push_back(s);
+    end
+    return index;
+  endfunction
+
+  // The branch syllable must be the last one of its bundle.
+  function automatic void add_fixup(int unsigned bundle, int unsigned target, fix_kind_e kind);
+    int unsigned last;
+    last = (bundle + 1 < bundle_start.size()) ? bundle_start[bundle+1] - 1 : code.size() - 1;
+    fixups.push_back('{syl_index: last, bundle: bundle, target: target, kind: kind});
+  endfunction
+
+  function automatic void resolve_fixups();
+    foreach (fixups[i]) begin
+      int parcels = (int'(bundle_pc(fixups[i].target)) - int'(bundle_pc(fixups[i].bundle))) / 2;
+      if (fixups[i].kind == FixBranch) begin
+        code[fixups[i].syl_index][BOffLsb+:BOffW] = BOffW'(parcels);
+      end else begin
+        code[fixups[i].syl_index][BLoopEndLsb+:BLoopEndW] = BLoopEndW'(parcels);
+      end
+    end
+  endfunction
+
+  // SYLLABLE ENCODERS
+  function automatic syl_t arith(int slot, aop_e op, int dst, int src1, int src2, int mod,
+                                 int refreg, int reffu, int ctl = 0);
+    syl_t s = '0;
+    s[SlotLsb+:SlotIdW] = SlotIdW'(slot);
+    s[OpcodeLsb+:OpcodeW] = op;
+    s[ADstLsb+:RegFieldW] = RegFieldW'(dst);
+    s[ASrc1Lsb+:RegFieldW] = RegFieldW'(src1);
+    s[ASrc2Lsb+:RegFieldW] = RegFieldW'(src2);
+    s[ACtlLsb+:CtlW] = CtlW'(ctl);
+    s[AModBit] = mod[0];
+    s[ARefRegLsb+:TrfIdxW] = TrfIdxW'(refreg);
+    s[ARefFuLsb+:FuIdW] = FuIdW'(reffu);
+    return s;
+  endfunction
+
+  function automatic syl_t arith_imm(int slot, aop_e op, int dst, int src1, int imm, int mod,
+                                     int refreg, int reffu);
+    syl_t s = arith(slot, op, dst, src1, 0, mod, refreg, reffu);
+    s[AImmBit] = 1'b1;
+    s[AImmLsb+:ImmW] = ImmW'(imm);
+    return s;
+  endfunction
+
+  // Original on the first slot, duplicate on the second, as a same-bundle pair.
+  function automatic void pair(ref syl_t syls[$], input int slot_a, input int slot_b,
+                               input aop_e op, input int dst, input int src1, input int src2,
+                               input int refreg, input int ctl = 0);
+    syls.push_back(arith(slot_a, op, dst, src1, src2, 0, refreg, slot_b, ctl));
+    syls.push_back(arith(slot_b, op, dst, src1, src2, 1, refreg, slot_a, ctl));
+  endfunction
+
+  function automatic void pair_imm(ref syl_t syls[$], input int slot_a, input int slot_b,
+                                   input aop_e op, input int dst, input int src1, input int imm,
+                                   input int refreg);
+    syls.push_back(arith_imm(slot_a, op, dst, src1, imm, 0, refreg, slot_b));
+    syls.push_back(arith_imm(slot_b, op, dst, src1, imm, 1, refreg, slot_a));
+  endfunction
+
+  function automatic syl_t branch(bop_e op, int reg_field = 0, logic [2:0] cond = CondAlways);
+    syl_t s = '0;
+    s[SlotLsb+:SlotIdW] = SlotB;
+    s[OpcodeLsb+:OpcodeW] = op;
+    s[BCondLsb+:3] = cond;
+    s[BRegLsb+:RegFieldW] = RegFieldW'(reg_field);
+    return s;
+  endfunction
+
+  function automatic syl_t csr_op(bop_e op, int reg_field, logic [CsrAddrW-1:0] csr);
+    syl_t s = branch(op, reg_field);
+    s[BCsrLsb+:CsrAddrW] = csr;
+    return s;
+  endfunction
+
+  function automatic syl_t loop_setup(int loop_idx, int count);
+    syl_t s = branch(OpLoop);
+    s[BLoopIdxBit]  = loop_idx[0];
+    s[LoopCntW-1:0] = LoopCntW'(count);
+    return s;
+  endfunction
+
+  function automatic syl_t ls_mem(logic [SlotIdW-1:0] slot, lop_e op, int reg_field, int ptr,
+                                  lsize_e size, int offset, bit uns = 1'b0,
+                                  amode_e amode = AmOffset);
+    syl_t s = '0;
+    s[SlotLsb+:SlotIdW] = SlotIdW'(slot);
+    s[OpcodeLsb+:OpcodeW] = op;
+    s[LRegLsb+:RegFieldW] = RegFieldW'(reg_field);
+    s[LPtrLsb+:PtrIdxW] = PtrIdxW'(ptr);
+    s[LSizeLsb+:2] = size;
+    s[LUnsBit] = uns;
+    s[LModeLsb+:2] = amode;
+    s[LOffLsb+:16] = 16'(offset);
+    return s;
+  endfunction
+
+  function automatic syl_t ls_pseti(logic [SlotIdW-1:0] slot, pkind_e kind, int index,
+                                    logic [31:0] value);
+    syl_t s = '0;
+    s[SlotLsb+:SlotIdW] = SlotIdW'(slot);
+    s[OpcodeLsb+:OpcodeW] = OpPseti;
+    s[LSetKindLsb+:2] = kind;
+    s[LSetIdxLsb+:PtrIdxW] = PtrIdxW'(index);
+    s[31:0] = value;
+    return s;
+  endfunction
+
+  function automatic syl_t ls_pget(logic [SlotIdW-1:0] slot, int reg_field, pkind_e kind,
+                                   int index);
+    syl_t s = '0;
+    s[SlotLsb+:SlotIdW] = SlotIdW'(slot);
+    s[OpcodeLsb+:OpcodeW] = OpPget;
+    s[LRegLsb+:RegFieldW] = RegFieldW'(reg_field);
+    s[LKindLsb+:2] = kind;
+    s[LIdxLsb+:PtrIdxW] = PtrIdxW'(index);
+    return s;
+  endfunction
+
+  // AXI SLAVE WRITES
+  task automatic axi_write(input logic [31:0] addr, input logic [63:0] data);
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+    s_axi_awaddr  <= addr;
+    s_axi_awvalid <= 1'b1;
+    s_axi_wdata   <= data;
+    s_axi_wvalid  <= 1'b1;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (s_axi_awvalid && s_axi_awready) begin
+        aw_done = 1'b1;
+        s_axi_awvalid <= 1'b0;
+      end
+      if (s_axi_wvalid && s_axi_wready) begin
+        w_done = 1'b1;
+        s_axi_wvalid <= 1'b0;
+      end
+    end
+    s_axi_bready <= 1'b1;
+    do @(posedge clk); while (!s_axi_bvalid);
+    s_axi_bready <= 1'b0;
+    check(s_axi_bresp == 2'b00, $sformatf("AXI write to %h answered %0d", addr, s_axi_bresp));
+  endtask
+
+  task automatic load_program();
+    logic [7:0] image[$];
+    resolve_fixups();
+    foreach (code[i]) begin
+      for (int b = 0; b < SylW / 8; b++) image.push_back(code[i][8*b+:8]);
+    end
+    while (image.size() % 8 != 0) image.push_back('0);
+    for (int w = 0; w < image.size() / 8; w++) begin
+      logic [63:0] word;
+      for (int b = 0; b < 8; b++) word[8*b+:8] = image[8*w+b];
+      axi_write(32'(8 * w), word);
+    end
+  endtask
+
+  // TRACE MONITOR
+  logic        [Xlen-1:0] regs              [NumRegs];
+  logic        [AccW-1:0] accs              [ NumAcc];
+  int unsigned            commits;
+  int unsigned            traps;
+  int unsigned            reg_writes        [NumRegs];
+  bit                     halted_seen;
+  trace_t                 last_trap;
+  bit                     monitor_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (monitor_on && rst_n) begin
+      trace_t t;
+      t = u_dut.u_core.trace;
+      if (t.valid) begin
+        commits++;
+        for (int p = 0; p < NumWrPorts; p++) begin
+          if (t.reg_wr[p].valid) begin
+            regs[t.reg_wr[p].addr] = t.reg_wr[p].data;
+            reg_writes[t.reg_wr[p].addr]++;
+          end
+        end
+        for (int s = 0; s < NumAslots; s++) begin
+          if (t.acc_wr[s].valid) accs[t.acc_wr[s].addr] = t.acc_wr[s].data;
+        end
+        if (t.halt) halted_seen = 1'b1;
+      end
+      if (t.trap) begin
+        traps++;
+        last_trap = t;
+      end
+    end
+  end
+
+  // TEST RUNNER
+  task automatic start_test(string name);
+    test_name = name;
+    clear_program();
+    for (int r = 0; r < NumRegs; r++) begin
+      regs[r] = '0;
+      reg_writes[r] = 0;
+    end
+    for (int a = 0; a < NumAcc; a++) accs[a] = '0;
+    commits = 0;
+    traps = 0;
+    halted_seen = 1'b0;
+    last_trap = '0;
+  endtask
+
+  // Register words to corrupt after reset: two flipped bits make a word uncorrectable.
+  int unsigned flip_reg[$];
+  int unsigned flip_bits[$];
+  int unsigned flip_acc[$];
+  int unsigned flip_acc_bits[$];
+
+  task automatic run_program(int unsigned expect_traps = 0, bit expect_mcheck = 1'b0);
+    int unsigned cycles = 0;
+    fetch_enable = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    load_program();
+    foreach (flip_reg[i]) begin
+      for (int b = 0; b < flip_bits[i]; b++) begin
+        u_dut.u_core.u_operands.u_regfile.words_q[flip_reg[i]][3*b+1] ^= 1'b1;
+      end
+    end
+    foreach (flip_acc[i]) begin
+      for (int b = 0; b < flip_acc_bits[i]; b++) begin
+        u_dut.u_core.u_operands.u_accfile.words_q[flip_acc[i]][3*b+1] ^= 1'b1;
+      end
+    end
+    flip_reg.delete();
+    flip_bits.delete();
+    flip_acc.delete();
+    flip_acc_bits.delete();
+    monitor_on = 1'b1;
+    fetch_enable <= 1'b1;
+    while (!halted_seen && cycles < Watchdog) begin
+      @(posedge clk);
+      cycles++;
+    end
+    repeat (4) @(posedge clk);
+    monitor_on = 1'b0;
+    fetch_enable <= 1'b0;
+    check(halted_seen, $sformatf(
+          "no HALT committed within %0d cycles (%0d commits)", cycles, commits));
+    check(machine_check == expect_mcheck, $sformatf("machine_check_o %0b", machine_check));
+    check(traps == expect_traps, $sformatf("%0d traps, expected %0d", traps, expect_traps));
+    $display("%s: %0d bundles committed in %0d cycles", test_name, commits, cycles);
+  endtask
+
+  function automatic void expect_reg(int r, logic [31:0] value);
+    check(regs[r] == Xlen'(value), $sformatf("r%0d = %h, expected %h", r, regs[r], Xlen'(value)));
+  endfunction
+
+  function automatic void expect_commits(int unsigned count);
+    check(commits == count, $sformatf("%0d commits, expected %0d", commits, count));
+  endfunction
+
+  function automatic void expect_acc(int a, logic [39:0] value);
+    check(accs[a] == AccW'(value), $sformatf("a%0d = %h, expected %h", a, accs[a], AccW'(value)));
+  endfunction
+
+  // TESTS
+  task automatic test_alu_pairs();
+    syl_t b[$];
+    start_test("alu_pairs");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 5, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 2, 1, 7, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 2, 3, OpSub, 3, 2, 1, 1);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 1, 2, OpXor, 4, 3, 'h0f, 2);
+    pair(b, 0, 3, OpAdd, 5, 3, 4, 3);
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_reg(1, 5);
+    expect_reg(2, 12);
+    expect_reg(3, 7);
+    expect_reg(4, 8);
+    // r5 reads r3 (7, bypassed from E2) and the old r4 (0) in the same bundle as r4's write
+    expect_reg(5, 7);
+    expect_commits(5);
+  endtask
+
+  task automatic test_branch_loop();
+    syl_t b[$];
+    int unsigned body;
+    int unsigned back;
+    start_test("branch_loop");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 3, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 2, 2, 1, 0);
+    pair_imm(b, 2, 3, OpAdd, 1, 1, -1, 1);
+    body = add_bundle(b);
+    b = {branch(OpBr, 1, CondNez)};
+    back = add_bundle(b);
+    add_fixup(back, body, FixBranch);
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_reg(1, 0);
+    expect_reg(2, 3);
+    expect_commits(1 + 3 * 2 + 1);
+  endtask
+
+  task automatic test_call_return();
+    syl_t b[$];
+    int unsigned call;
+    int unsigned callee;
+    start_test("call_return");
+    b = {branch(OpCall, 10)};
+    call = add_bundle(b);
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 6, 0, 1, 0);
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 2, 3, OpAdd, 7, 0, 9, 0);
+    callee = add_bundle(b);
+    add_fixup(call, callee, FixBranch);
+    b = {branch(OpJr, 10)};
+    void'(add_bundle(b));
+    run_program();
+    expect_reg(10, bundle_pc(call) + SylW / 8);
+    expect_reg(7, 9);
+    expect_reg(6, 1);
+    expect_commits(5);
+  endtask
+
+  task automatic test_hw_loop();
+    syl_t b[$];
+    int unsigned setup;
+    int unsigned body;
+    start_test("hw_loop");
+    b = {loop_setup(1, 4)};
+    setup = add_bundle(b);
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 3, 3, 2, 0);
+    body = add_bundle(b);
+    add_fixup(setup, body, FixLoopEnd);
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_commits(6);
+    expect_reg(3, 8);
+    check(reg_writes[3] == 4, $sformatf("r3 written %0d times, expected 4", reg_writes[3]));
+  endtask
+
+  task automatic test_mac_interlock();
+    syl_t b[$];
+    start_test("mac_interlock");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 3, 0);
+    pair_imm(b, 2, 3, OpAdd, 2, 0, 5, 1);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 0, 1, OpMul, 3, 1, 2, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 2, 3, OpAdd, 4, 3, 1, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 1, 2, OpAccw, 1, 2, 0, 0, 1 << CtlZero);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 1, 2, OpMac, 1, 1, 2, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 3, 0, OpAccr, 5, 1, 0, 0);
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_commits(7);
+    expect_reg(3, 15);
+    expect_reg(4, 16);
+    expect_acc(1, 20);
+    expect_reg(5, 20);
+  endtask
+
+  task automatic test_long_mul();
+    syl_t b[$];
+    start_test("long_mul");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 3, 0);
+    pair_imm(b, 2, 3, OpAdd, 2, 0, 5, 1);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 0, 1, OpMac32, 2, 1, 2, 0, 1 << CtlZero);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 0, 1, OpMac, 3, 1, 2, 0, 1 << CtlZero);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 2, 3, OpAccr, 8, 2, 0, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 2, 3, OpAccr, 9, 3, 0, 0);
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_commits(6);
+    expect_reg(8, 15);
+    expect_reg(9, 15);
+  endtask
+
+  task automatic test_split_pair();
+    syl_t b[$];
+    start_test("split_pair");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 4, 0);
+    pair_imm(b, 2, 3, OpAdd, 5, 0, 10, 1);
+    void'(add_bundle(b));
+    b = {arith(0, OpAdd, 5, 5, 1, 0, 3, 1)};
+    pair_imm(b, 2, 3, OpAdd, 6, 0, 1, 2);
+    void'(add_bundle(b));
+    b = {arith(1, OpAdd, 5, 5, 1, 1, 3, 0)};
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 2, 3, OpAdd, 7, 5, 0, 2);
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_commits(5);
+    expect_reg(5, 14);
+    expect_reg(6, 1);
+    expect_reg(7, 14);
+    check(reg_writes[5] == 2, $sformatf("r5 written %0d times, expected 2", reg_writes[5]));
+  endtask
+
+  task automatic test_bypass_depth();
+    syl_t b[$];
+    start_test("bypass_depth");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 100, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 2, 3, OpAdd, 2, 1, 1, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 3, 1, 2, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 4, 1, 3, 0);
+    pair_imm(b, 2, 3, OpAdd, 1, 1, 1000, 1);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 1, 2, OpAdd, 5, 1, 4, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 3, 0, OpAdd, 6, 1, 5, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 2, OpAdd, 7, 1, 6, 0);
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_commits(8);
+    expect_reg(2, 101);
+    expect_reg(3, 102);
+    expect_reg(4, 103);
+    expect_reg(1, 1100);
+    expect_reg(5, 1104);
+    expect_reg(6, 1105);
+    expect_reg(7, 1106);
+  endtask
+
+  task automatic test_load_store();
+    syl_t b[$];
+    start_test("load_store");
+    b = {ls_pseti(SlotL0, PkPtr, 0, DtcmBase)};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 'h1234, 0);
+    pair_imm(b, 2, 3, OpAdd, 2, 0, -5, 1);
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL0, OpSt, 1, 0, SizeW, 8), ls_mem(SlotL1, OpSt, 2, 0, SizeW, 12)};
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL0, OpLd, 4, 0, SizeD, 8)};
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 6, 4, 1, 0);
+    pair_imm(b, 2, 3, OpAdd, 7, 5, 0, 1);
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL0, OpLd, 9, 0, SizeH, 8, 1'b1), ls_mem(SlotL1, OpLd, 8, 0, SizeB, 12)};
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL0, OpSt, 4, 0, SizeD, 8, 1'b0, AmPostImm)};
+    void'(add_bundle(b));
+    b = {ls_pget(SlotL1, 10, PkPtr, 0)};
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL0, OpLd, 11, 0, SizeW, -8)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_commits(9);
+    expect_reg(4, 'h1234);
+    expect_reg(5, 'hffff_fffb);
+    expect_reg(6, 'h1235);
+    expect_reg(7, 'hffff_fffb);
+    expect_reg(8, 'hffff_fffb);
+    expect_reg(9, 'h1234);
+    expect_reg(10, DtcmBase + 8);
+    expect_reg(11, 'h1234);
+  endtask
+
+  // Twelve trips are enough for the BTB to learn the back edge and to miss at the exit.
+  task automatic test_btb_loop();
+    syl_t b[$];
+    int unsigned body;
+    int unsigned back;
+    start_test("btb_loop");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 12, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 2, 2, 1, 0);
+    pair_imm(b, 2, 3, OpAdd, 1, 1, -1, 1);
+    body = add_bundle(b);
+    b = {branch(OpBr, 1, CondNez)};
+    back = add_bundle(b);
+    add_fixup(back, body, FixBranch);
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_reg(1, 0);
+    expect_reg(2, 12);
+    expect_commits(1 + 12 * 2 + 1);
+  endtask
+
+  // Both loads hit DTCM bank 0, so one of them holds E1 for a cycle.
+  task automatic test_bank_conflict();
+    syl_t b[$];
+    start_test("bank_conflict");
+    b = {ls_pseti(SlotL0, PkPtr, 0, DtcmBase), ls_pseti(SlotL1, PkPtr, 1, DtcmBase + 'h40)};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 11, 0);
+    pair_imm(b, 2, 3, OpAdd, 2, 0, 22, 1);
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL0, OpSt, 1, 0, SizeW, 0), ls_mem(SlotL1, OpSt, 2, 1, SizeW, 0)};
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL0, OpLd, 3, 0, SizeW, 0), ls_mem(SlotL1, OpLd, 4, 1, SizeW, 0)};
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 2, 3, OpAdd, 5, 3, 4, 0);
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL0, OpLd, 6, 0, SizeW, 0), ls_mem(SlotL1, OpLd, 7, 1, SizeW, 0)};
+    pair(b, 0, 1, OpSub, 8, 4, 3, 1);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 0, 1, OpAdd, 9, 6, 7, 0);
+    pair(b, 2, 3, OpAdd, 10, 8, 5, 1);
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_commits(7);
+    expect_reg(3, 11);
+    expect_reg(4, 22);
+    expect_reg(5, 33);
+    expect_reg(8, 11);
+    expect_reg(9, 33);
+    expect_reg(10, 44);
+  endtask
+
+  // B-slot results reach a consumer only from W, and B-slot reads see committed values.
+  task automatic test_b_results();
+    syl_t b[$];
+    int unsigned call;
+    int unsigned after_call;
+    int unsigned callee;
+    start_test("b_results");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 77, 0);
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrw, 1, CsrScratch)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 5, CsrScratch)};
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 2, 3, OpAdd, 6, 5, 1, 0);
+    void'(add_bundle(b));
+    b = {branch(OpCall, 7)};
+    call = add_bundle(b);
+    b = {branch(OpHalt)};
+    after_call = add_bundle(b);
+    b = {};
+    pair_imm(b, 1, 0, OpAdd, 8, 7, 0, 0);
+    callee = add_bundle(b);
+    add_fixup(call, callee, FixBranch);
+    b = {branch(OpJr, 8)};
+    void'(add_bundle(b));
+    run_program();
+    expect_reg(5, 77);
+    expect_reg(6, 78);
+    expect_reg(7, bundle_pc(after_call));
+    expect_reg(8, bundle_pc(after_call));
+    expect_commits(8);
+  endtask
+
+  // Bad words that the bypass replaces or that CtlZero leaves unread raise
+  // nothing, and a corrected read is counted in time for the next bundle's CSRR.
+  task automatic test_ecc_bypass();
+    syl_t b[$];
+    start_test("ecc_bypass");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 16, 0, 7, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 2, 3, OpAdd, 17, 16, 1, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 19, 18, 2, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 1, 2, OpAccw, 3, 17, 0, 0, 1 << CtlZero);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 3, 0, OpAccr, 22, 3, 0, 0);
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 20, CsrEccCount)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    flip_acc = {3};
+    flip_acc_bits = {2};
+    flip_reg = {16, 18};
+    flip_bits = {2, 1};
+    run_program();
+    expect_commits(7);
+    expect_reg(17, 8);
+    expect_reg(19, 2);
+    expect_reg(20, 1);
+    expect_acc(3, 8);
+    expect_reg(22, 8);
+  endtask
+
+  // Loads and a store through the AXI master, with consumers right behind the loads.
+  task automatic test_external();
+    syl_t b[$];
+    start_test("external");
+    b = {ls_pseti(SlotL0, PkPtr, 2, 32'h8000_0000)};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 'h777, 0);
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL0, OpLd, 3, 2, SizeW, 4)};
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 4, 3, 1, 0);
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL1, OpSt, 1, 2, SizeW, 16)};
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL1, OpLd, 5, 2, SizeW, 16)};
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL0, OpSt, 5, 2, SizeW, 24)};
+    pair_imm(b, 2, 3, OpAdd, 6, 5, 2, 0);
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL0, OpLd, 7, 2, SizeW, 24)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_commits(8);
+    expect_reg(3, 32'h8000_0004 ^ 32'h5a5a_0000);
+    expect_reg(4, (32'h8000_0004 ^ 32'h5a5a_0000) + 1);
+    expect_reg(5, 'h777);
+    expect_reg(6, 'h779);
+    expect_reg(7, 'h777);
+  endtask
+
+  // r12 holds an uncorrectable word and r14 a correctable one after reset.
+  task automatic test_reg_ecc();
+    syl_t b[$];
+    int unsigned set_vector;
+    int unsigned faulty;
+    int unsigned handler;
+    start_test("reg_ecc");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 0, 0);
+    set_vector = add_bundle(b);
+    b = {csr_op(OpCsrw, 1, CsrTvec)};
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 2, 3, OpAdd, 15, 14, 3, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 13, 12, 1, 0);
+    faulty = add_bundle(b);
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 20, CsrCause)};
+    handler = add_bundle(b);
+    b = {csr_op(OpCsrr, 21, CsrTval)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 22, CsrMcause)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 23, CsrEccCount)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    for (int i = 0; i < 2; i++) begin
+      code[bundle_start[set_vector]+i][AImmLsb+:ImmW] = ImmW'(bundle_pc(handler));
+    end
+    flip_reg  = {12, 14};
+    flip_bits = {2, 1};
+    run_program(1, 1'b1);
+    expect_commits(8);
+    check(last_trap.cause == CauseMcheck, $sformatf("cause %0d", last_trap.cause));
+    check(last_trap.mcause == McRegEcc, $sformatf("mcause %0d", last_trap.mcause));
+    check(last_trap.epc == bundle_pc(faulty), $sformatf("epc %h", last_trap.epc));
+    expect_reg(15, 3);
+    check(reg_writes[13] == 0, "the bundle with the bad read wrote r13");
+    expect_reg(20, 32'(CauseMcheck));
+    expect_reg(21, 32'(McRegEcc));
+    expect_reg(22, 32'(McRegEcc));
+    expect_reg(23, 1);
+  endtask
+
+  // Random same-bundle pairs over eight registers, checked against a sequential
+  // evaluation of the same program written from the ISA tables.
+  function automatic logic [31:0] alu_ref(aop_e op, logic [31:0] a, logic [31:0] b);
+    unique case (op)
+      OpAdd: return a + b;
+      OpSub: return a - b;
+      OpXor: return a ^ b;
+      OpAnd: return a & b;
+      OpOr: return a | b;
+      OpMul: return 32'($signed(a[15:0]) * $signed(b[15:0]));
+      default: return 'x;
+    endcase
+  endfunction
+
+  // xorshift32, so that every simulator draws the same programs
+  logic [31:0] rand_state;
+
+  function automatic int unsigned draw(int unsigned low, int unsigned high);
+    rand_state ^= rand_state << 13;
+    rand_state ^= rand_state >> 17;
+    rand_state ^= rand_state << 5;
+    return low + rand_state % (high - low + 1);
+  endfunction
+
+  task automatic test_random_pairs(int unsigned seed, int unsigned length);
+    syl_t b[$];
+    logic [31:0] model[9];
+    aop_e ops[6] = '{OpAdd, OpSub, OpXor, OpAnd, OpOr, OpMul};
+    int unsigned slot_pairs[2][2][2] = '{'{'{0, 1}, '{2, 3}}, '{'{1, 2}, '{3, 0}}};
+    start_test($sformatf("random_pairs_%0d", seed));
+    rand_state = 32'(seed) * 32'h9e37_79b9 + 32'h1234_5678;
+    for (int r = 0; r < 9; r++) model[r] = '0;
+    for (int n = 0; n < length; n++) begin
+      logic [31:0] next[9];
+      int unsigned layout = draw(0, 1);
+      int unsigned count = draw(1, 2);
+      int unsigned first_dst = 0;
+      next = model;
+      b = {};
+      for (int k = 0; k < count; k++) begin
+        aop_e op = ops[draw(0, 5)];
+        int unsigned dst = draw(1, 8);
+        int unsigned src1 = draw(0, 8);
+        int unsigned src2 = draw(0, 8);
+        bit use_imm = (op != OpMul) && (draw(0, 3) == 0);
+        int imm = int'(draw(0, 2047)) - 1024;
+        if (dst == first_dst) dst = (dst % 8) + 1;
+        first_dst = dst;
+        if (use_imm) begin
+          pair_imm(b, slot_pairs[layout][k][0], slot_pairs[layout][k][1], op, dst, src1, imm, k);
+          next[dst] = alu_ref(op, model[src1], 32'(imm));
+        end else begin
+          pair(b, slot_pairs[layout][k][0], slot_pairs[layout][k][1], op, dst, src1, src2, k);
+          next[dst] = alu_ref(op, model[src1], model[src2]);
+        end
+      end
+      void'(add_bundle(b));
+      model = next;
+    end
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_commits(length + 1);
+    for (int r = 1; r < 9; r++) expect_reg(r, model[r]);
+  endtask
+
+  // The faulty bundle traps to a handler that copies CAUSE, TVAL and EPC to r20 to r22.
+  task automatic run_illegal(string name, syl_t faulty_syls[$]);
+    syl_t b[$];
+    int unsigned set_vector;
+    int unsigned faulty;
+    int unsigned handler;
+    start_test(name);
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 0, 0);
+    set_vector = add_bundle(b);
+    b = {csr_op(OpCsrw, 1, CsrTvec)};
+    void'(add_bundle(b));
+    faulty = add_bundle(faulty_syls);
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 20, CsrCause)};
+    handler = add_bundle(b);
+    b = {csr_op(OpCsrr, 21, CsrTval)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 22, CsrEpc)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    // the vector is known only now, so patch the immediate of both copies
+    for (int i = 0; i < 2; i++) begin
+      code[bundle_start[set_vector]+i][AImmLsb+:ImmW] = ImmW'(bundle_pc(handler));
+    end
+    run_program(1);
+    expect_commits(6);
+    check(last_trap.cause == CauseIllegal, $sformatf("cause %0d", last_trap.cause));
+    check(last_trap.epc == bundle_pc(faulty), $sformatf("epc %h", last_trap.epc));
+    check(last_trap.tval == faulty_syls[0][31:0], $sformatf("tval %h", last_trap.tval));
+    check(reg_writes[9] == 0, "the illegal bundle wrote r9");
+    expect_reg(20, 32'(CauseIllegal));
+    expect_reg(21, faulty_syls[0][31:0]);
+    expect_reg(22, bundle_pc(faulty));
+  endtask
+
+  task automatic test_illegal();
+    syl_t bad;
+    syl_t b[$];
+    bad = '0;
+    bad[OpcodeLsb+:OpcodeW] = 6'h3f;
+    bad[31:0] = 32'h1234_5678;
+    run_illegal("illegal_opcode", {bad});
+
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 9, 0, 1, 0);
+    pair_imm(b, 2, 3, OpAdd, 9, 0, 2, 1);
+    run_illegal("illegal_two_writers", b);
+
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 9, 0, 1, 0);
+    b.push_back(csr_op(OpCsrr, 10, 'h021));
+    run_illegal("illegal_csr", b);
+  endtask
+
+  initial begin
+    test_alu_pairs();
+    test_branch_loop();
+    test_call_return();
+    test_hw_loop();
+    test_mac_interlock();
+    test_long_mul();
+    test_split_pair();
+    test_bypass_depth();
+    test_load_store();
+    test_btb_loop();
+    test_bank_conflict();
+    test_b_results();
+    test_reg_ecc();
+    test_external();
+    test_ecc_bypass();
+    test_random_pairs(11, 40);
+    test_random_pairs(12, 40);
+    test_random_pairs(13, 40);
+    test_illegal();
+    $display("tb_core: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_core failed");
+    end
+    $finish;
+  end
+
+endmodule

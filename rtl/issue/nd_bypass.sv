@@ -1,0 +1,63 @@
+// Operand bypass at E1, where the youngest matching result replaces the value read in R.
+module nd_bypass #(
+    parameter int unsigned Width   = 32,
+    parameter int unsigned IdxW    = 6,
+    parameter int unsigned NumEarly = 1,
+    parameter int unsigned NumLate = 4
+) (
+    input  logic                           use_i,
+    input  logic [    IdxW-1:0]            idx_i,
+    input  logic [   Width-1:0]            read_i,
+    // sources whose match was found a cycle earlier, one-hot, youngest
+    input  logic [NumEarly-1:0]            early_first_i,
+    input  logic [NumEarly-1:0][Width-1:0] early_data_i,
+    input  logic [NumEarly-1:0]            early_ready_i,  // the value is final
+    // sources compared here, all older than the early ones, youngest first
+    input  logic [ NumLate-1:0]            late_valid_i,
+    input  logic [ NumLate-1:0][ IdxW-1:0] late_idx_i,
+    input  logic [ NumLate-1:0][Width-1:0] late_data_i,
+    output logic [   Width-1:0]            data_o,
+    output logic                           wait_o,         // the youngest match is not final yet
+    output logic                           hit_o           // a source replaced the value read in R
+);
+
+  logic [NumLate-1:0] match;
+  logic [NumLate-1:0] first;
+  logic               early_hit;
+  logic               late_hit;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumLate; s++) begin
+      match[s] = use_i && late_valid_i[s] && late_idx_i[s] == idx_i;
+    end
+  end
+
+  // Each select and each output bit is a reduction of its own, so synthesis
+  // builds trees instead of a priority chain.
+  always_comb begin
+    for (int unsigned s = 0; s < NumLate; s++) begin
+      first[s] = match[s] && ((match & ((NumLate'(1) << s) - NumLate'(1))) == '0);
+    end
+  end
+
+  assign early_hit = |early_first_i;
+  assign late_hit = |match;
+  assign hit_o = early_hit || late_hit;
+  assign wait_o = |(early_first_i & ~early_ready_i);
+
+  always_comb begin
+    for (int unsigned b = 0; b < Width; b++) begin
+      logic [NumEarly-1:0] early_bits;
+      logic [NumLate:0] late_bits;
+      for (int unsigned s = 0; s < NumEarly; s++) begin
+        early_bits[s] = early_first_i[s] && early_data_i[s][b];
+      end
+      for (int unsigned s = 0; s < NumLate; s++) begin
+        late_bits[s] = first[s] && late_data_i[s][b];
+      end
+      late_bits[NumLate] = !late_hit && read_i[b];
+      data_o[b] = early_hit ? |early_bits : |late_bits;
+    end
+  end
+
+endmodule

@@ -1,0 +1,493 @@
+// Core pipeline from D to W with the arithmetic slots and the commit unit.
+module nd_core
+  import nd_pkg::*;
+  import nd_core_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic fetch_enable_i,
+    nd_fetch_if.core fetch,
+    nd_lsu_if.core lsu,
+    input logic fetch_ecc_fix_i,
+    input logic mem_ecc_fix_i,
+    output logic supervisor_o,
+    output logic core_halted_o,
+    output logic machine_check_o,
+    output logic fault_event_o
+);
+
+  nd_commit_if commit_bus ();
+
+  // STAGE RECORDS
+  bundle_t r_q;
+  bundle_t e1_q;
+  bundle_t e2_q;
+  bundle_t e3_q;
+  bundle_t e4_q;
+  bundle_t c_q;
+  // verilator lint_off UNUSEDSIGNAL
+  bundle_t w_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic r_valid_q;
+  logic e1_valid_q;
+  logic e2_valid_q;
+  logic e3_valid_q;
+  logic e4_valid_q;
+  logic c_valid_q;
+  logic w_valid_q;
+
+  logic [NumAslots-1:0] w_wb_en_q;
+  logic [NumAslots-1:0][AccW-1:0] w_wb_val_q;
+  logic [NumLslots-1:0][63:0] w_load_q;
+
+  // HOLDS AND FLUSHES
+  logic hold_c;  // C and everything older wait, W takes a bubble
+  logic hold_e1;  // E1 and older wait, E2 takes a bubble
+  logic flush_young;  // commit restarts fetch and discards D to E4
+  logic commit_now;
+  logic b_redirect;
+  logic e1_redirect;  // a mispredict or LOOP at E1 discards D and R
+  logic interlock;
+  logic operand_wait;  // an E1 operand comes from a load that is not final
+  logic replay_full;
+  logic issue;
+
+  assign hold_c = lsu.stall_c || (c_valid_q && !commit_bus.c_commit && !commit_bus.c_trap);
+  assign hold_e1 = hold_c || lsu.stall_e1 || (e1_valid_q && operand_wait);
+  assign flush_young = commit_bus.redirect || commit_bus.c_trap;
+  assign commit_now = c_valid_q && commit_bus.c_commit && !lsu.stall_c;
+  assign e1_redirect = e1_valid_q && b_redirect && !hold_e1 && !flush_young;
+  assign issue = fetch.valid && commit_bus.run && !interlock && !replay_full && !hold_e1
+      && !flush_young && !e1_redirect;
+
+  // D STAGE
+  bundle_t d_bundle;
+
+  nd_issue u_issue (
+      .valid_i      (fetch.valid),
+      .pc_i         (fetch.pc),
+      .syl_i        (fetch.syl),
+      .nsyl_i       (fetch.nsyl),
+      .seq_npc_i    (fetch.seq_npc),
+      .pred_npc_i   (fetch.pred_npc),
+      .loop_cnt_i   (fetch.loop_cnt),
+      .ecc_err_i    (fetch.ecc_err),
+      .fetch_fault_i(fetch.fetch_fault),
+      .fault_vec_i  (commit_bus.fault_vec),
+      .supervisor_i (commit_bus.supervisor),
+      .bundle_o     (d_bundle)
+  );
+
+  nd_scoreboard u_scoreboard (
+      .d_valid_i  (fetch.valid),
+      .d_bundle_i (d_bundle),
+      .r_valid_i  (r_valid_q),
+      .r_bundle_i (r_q),
+      .e1_valid_i (e1_valid_q),
+      .e1_bundle_i(e1_q),
+      .e2_valid_i (e2_valid_q),
+      .e2_bundle_i(e2_q),
+      .e3_valid_i (e3_valid_q),
+      .e3_bundle_i(e3_q),
+      .stall_o    (interlock)
+  );
+
+  assign fetch.ready = issue;
+
+  // REPLAY BUFFER
+  // Voting will read the buffer. Until then only the checker reads the oldest entry.
+  replay_entry_t replay_entry;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [ReplayIdxW:0] replay_count;
+  replay_entry_t replay_oldest;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign replay_entry = '{
+          syl: fetch.syl,
+          nsyl: fetch.nsyl,
+          pc: fetch.pc,
+          loop_cnt: fetch.loop_cnt,
+          pred_npc: fetch.pred_npc
+      };
+
+  nd_replay u_replay (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_i         (issue),
+      .entry_i        (replay_entry),
+      .pop_i          (commit_now),
+      .drop_youngest_i(e1_redirect && r_valid_q),
+      .clear_i        (flush_young),
+      .full_o         (replay_full),
+      .count_o        (replay_count),
+      .oldest_o       (replay_oldest)
+  );
+
+  // OPERANDS
+  logic [ NumAslots-1:0][    AccW-1:0] res_e2;
+  logic [ NumAslots-1:0][    AccW-1:0] res_e3;
+  logic [ NumAslots-1:0][    AccW-1:0] res_e4;
+  logic [ NumAslots-1:0][    AccW-1:0] res_c;
+  logic [ NumAslots-1:0][   FlagW-1:0] flags_c;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [ NumAslots-1:0]               rdy_e2;  // read by the checker
+  logic [ NumAslots-1:0]               rdy_e3;
+  logic [ NumAslots-1:0]               rdy_e4;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [ NumAslots-1:0][    Xlen-1:0] e1_a;
+  logic [ NumAslots-1:0][    Xlen-1:0] e1_b;
+  logic [ NumAslots-1:0][    Xlen-1:0] e1_c;
+  logic [ NumAslots-1:0][    AccW-1:0] e1_acc;
+  logic [      Xlen-1:0]               e1_bsrc;
+  logic                                e1_fix;
+  logic                                e1_reg_fail;
+  logic                                e1_acc_fail;
+
+  logic [NumWrPorts-1:0]               reg_wr_en;
+  logic [NumWrPorts-1:0][RegAddrW-1:0] reg_wr_addr;
+  logic [NumWrPorts-1:0][    Xlen-1:0] reg_wr_data;
+  logic [ NumAslots-1:0]               acc_wr_en;
+  logic [ NumAslots-1:0][ AccIdxW-1:0] acc_wr_addr;
+  logic [ NumAslots-1:0][    AccW-1:0] acc_wr_data;
+
+  nd_operands u_operands (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .r_valid_i    (r_valid_q),
+      .r_bundle_i   (r_q),
+      .e1_load_i    (!hold_e1),
+      .stages_move_i(!hold_c),
+      .e1_valid_i   (e1_valid_q),
+      .e1_bundle_i  (e1_q),
+      .e2_valid_i   (e2_valid_q),
+      .e2_bundle_i  (e2_q),
+      .e3_valid_i   (e3_valid_q),
+      .e3_bundle_i  (e3_q),
+      .e4_valid_i   (e4_valid_q),
+      .e4_bundle_i  (e4_q),
+      .c_valid_i    (c_valid_q),
+      .c_bundle_i   (c_q),
+      .res_e2_i     (res_e2),
+      .res_e3_i     (res_e3),
+      .res_e4_i     (res_e4),
+      .res_c_i      (res_c),
+      .load_e4_i    (lsu.res_e4),
+      .load_c_i     (lsu.res_c),
+      .load_rdy_e4_i(lsu.rdy_e4),
+      .reg_wr_en_i  (reg_wr_en),
+      .reg_wr_addr_i(reg_wr_addr),
+      .reg_wr_data_i(reg_wr_data),
+      .acc_wr_en_i  (acc_wr_en),
+      .acc_wr_addr_i(acc_wr_addr),
+      .acc_wr_data_i(acc_wr_data),
+      .e1_a_o       (e1_a),
+      .e1_b_o       (e1_b),
+      .e1_c_o       (e1_c),
+      .e1_acc_o     (e1_acc),
+      .e1_store_o   (lsu.e1_wdata),
+      .e1_bsrc_o    (e1_bsrc),
+      .e1_fix_o     (e1_fix),
+      .e1_reg_fail_o(e1_reg_fail),
+      .e1_acc_fail_o(e1_acc_fail),
+      .e1_wait_o    (operand_wait)
+  );
+
+  // B SLOT AT E1
+  logic           [ PcW-1:0] b_next_pc;
+  logic                      b_taken;
+  logic           [ PcW-1:0] b_target;
+  loop_snap_t                b_loop_cnt;
+  logic           [Xlen-1:0] b_link;
+  loop_redirect_t            b_redirect_loop;
+  bundle_t                   e1_next;
+
+  nd_bslot u_bslot (
+      .valid_i        (e1_valid_q),
+      .bundle_i       (e1_q),
+      .rs_i           (e1_bsrc),
+      .next_pc_o      (b_next_pc),
+      .taken_o        (b_taken),
+      .target_o       (b_target),
+      .loop_cnt_o     (b_loop_cnt),
+      .link_o         (b_link),
+      .redirect_o     (b_redirect),
+      .redirect_loop_o(b_redirect_loop)
+  );
+
+  always_comb begin
+    e1_next = e1_q;
+    e1_next.next_pc = b_next_pc;
+    e1_next.b_taken = b_taken;
+    e1_next.b_target = b_target;
+    e1_next.loop_cnt = b_loop_cnt;
+    e1_next.b_src = e1_bsrc;
+    e1_next.b_wdata = b_link;
+    e1_next.ecc_fixed = e1_fix;
+
+    // An uncorrectable operand outranks every cause found in D but a fetch machine check.
+    if (!(e1_q.exc.valid && e1_q.exc.cause == CauseMcheck)) begin
+      if (e1_reg_fail) begin
+        e1_next.exc = '{
+            valid: 1'b1,
+            cause: CauseMcheck,
+            mcause: McRegEcc,
+            tval: AddrW'(McRegEcc)
+        };
+      end else if (e1_acc_fail) begin
+        e1_next.exc = '{
+            valid: 1'b1,
+            cause: CauseMcheck,
+            mcause: McAccEcc,
+            tval: AddrW'(McAccEcc)
+        };
+      end
+    end
+  end
+
+  // C TO W
+  bundle_t c_next;
+
+  always_comb begin
+    c_next = c_q;
+    if (c_q.bop.valid && c_q.bop.opcode == OpCsrr) begin
+      c_next.b_wdata = commit_bus.c_csr_rdata;
+    end
+  end
+
+  // PIPELINE REGISTERS
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      r_valid_q  <= 1'b0;
+      e1_valid_q <= 1'b0;
+      e2_valid_q <= 1'b0;
+      e3_valid_q <= 1'b0;
+      e4_valid_q <= 1'b0;
+      c_valid_q  <= 1'b0;
+      w_valid_q  <= 1'b0;
+    end else begin
+      w_valid_q <= commit_now;
+      if (!hold_c) begin
+        c_valid_q  <= e4_valid_q && !flush_young;
+        e4_valid_q <= e3_valid_q && !flush_young;
+        e3_valid_q <= e2_valid_q && !flush_young;
+        e2_valid_q <= e1_valid_q && !hold_e1 && !flush_young;
+      end else begin
+        c_valid_q  <= c_valid_q && !commit_bus.c_trap;
+        e4_valid_q <= e4_valid_q && !flush_young;
+        e3_valid_q <= e3_valid_q && !flush_young;
+        e2_valid_q <= e2_valid_q && !flush_young;
+      end
+      if (!hold_e1) begin
+        e1_valid_q <= r_valid_q && !flush_young && !e1_redirect;
+        r_valid_q  <= issue;
+      end else begin
+        e1_valid_q <= e1_valid_q && !flush_young;
+        r_valid_q  <= r_valid_q && !flush_young;
+      end
+    end
+  end
+
+  // Data registers are not reset. Every use is qualified by a valid bit.
+  always_ff @(posedge clk_i) begin
+    if (!hold_c) begin
+      c_q  <= e4_q;
+      e4_q <= e3_q;
+      e3_q <= e2_q;
+      e2_q <= e1_next;
+    end
+    if (!hold_e1) begin
+      e1_q <= r_q;
+      r_q  <= d_bundle;
+    end
+    if (commit_now) begin
+      w_q        <= c_next;
+      w_wb_en_q  <= commit_bus.c_wb_en;
+      w_wb_val_q <= commit_bus.c_wb_val;
+      w_load_q   <= lsu.res_c;
+    end
+  end
+
+  // ARITHMETIC SLOTS
+  for (genvar s = 0; s < NumAslots; s++) begin : g_aslot
+    nd_aslot_if slot_bus ();
+
+    assign slot_bus.e1_valid = e1_valid_q && e1_q.aop[s].valid && !hold_e1 && !flush_young;
+    assign slot_bus.e1_op = e1_q.aop[s];
+    assign slot_bus.e1_a = e1_a[s];
+    assign slot_bus.e1_b = e1_b[s];
+    assign slot_bus.e1_c = e1_c[s];
+    assign slot_bus.e1_acc = e1_acc[s];
+    assign slot_bus.en_e2 = !hold_c;
+    assign slot_bus.en_e3 = !hold_c;
+    assign slot_bus.en_e4 = !hold_c;
+    assign slot_bus.en_c = !hold_c;
+
+    nd_aslot u_aslot (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .io    (slot_bus.slot)
+    );
+
+    assign res_e2[s]  = slot_bus.res_e2;
+    assign res_e3[s]  = slot_bus.res_e3;
+    assign res_e4[s]  = slot_bus.res_e4;
+    assign res_c[s]   = slot_bus.res_c;
+    assign flags_c[s] = slot_bus.flags_c;
+    assign rdy_e2[s]  = slot_bus.rdy_e2;
+    assign rdy_e3[s]  = slot_bus.rdy_e3;
+    assign rdy_e4[s]  = slot_bus.rdy_e4;
+  end
+
+  // LOAD-STORE SLOTS
+  assign lsu.r_valid = r_valid_q;
+  assign lsu.r_op = r_q.lop;
+  assign lsu.en_e1 = !hold_e1;
+  assign lsu.en_e2 = !hold_c;
+  assign lsu.en_e3 = !hold_c;
+  assign lsu.en_e4 = !hold_c;
+  assign lsu.en_c = !hold_c;
+  assign lsu.v_e1 = e1_valid_q;
+  assign lsu.v_e2 = e2_valid_q;
+  assign lsu.v_e3 = e3_valid_q;
+  assign lsu.v_e4 = e4_valid_q;
+  assign lsu.v_c = c_valid_q;
+  assign lsu.v_w = w_valid_q;
+  assign lsu.flush = commit_bus.c_trap;
+  assign lsu.c_ext_go = commit_bus.c_ext_go;
+
+  // COMMIT UNIT
+  assign commit_bus.c_valid = c_valid_q;
+  assign commit_bus.c_pc = c_q.pc;
+  assign commit_bus.c_fall_pc = c_q.fall_pc;
+  assign commit_bus.c_next_pc = c_q.next_pc;
+  assign commit_bus.c_loop_cnt = c_q.loop_cnt;
+  assign commit_bus.c_exc = c_q.exc;
+  assign commit_bus.c_aop = c_q.aop;
+  assign commit_bus.c_ares = res_c;
+  assign commit_bus.c_aflags = flags_c;
+  assign commit_bus.c_lop = c_q.lop;
+  assign commit_bus.c_lexc = lsu.exc_c;
+  assign commit_bus.c_bop = c_q.bop;
+  assign commit_bus.c_bsrc = c_q.b_src;
+  assign commit_bus.c_hold = lsu.stall_c;
+  assign commit_bus.c_ext_pending = lsu.c_ext_pending;
+  assign commit_bus.c_ext_issued = lsu.c_ext_issued;
+  assign commit_bus.fetch_enable = fetch_enable_i;
+  assign commit_bus.ecc_fix = {commit_now && c_q.ecc_fixed, mem_ecc_fix_i, fetch_ecc_fix_i};
+  assign commit_bus.bank_stall = lsu.bank_stall;
+  assign commit_bus.async_mcheck = lsu.store_ecc_err;
+
+  nd_commit u_commit (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .io    (commit_bus.commit)
+  );
+
+  // FETCH CONTROL
+  assign fetch.redirect = commit_bus.redirect || e1_redirect;
+  assign fetch.redirect_pc = commit_bus.redirect ? commit_bus.redirect_pc : b_next_pc;
+  assign fetch.redirect_loop = commit_bus.redirect ? commit_bus.redirect_loop : b_redirect_loop;
+  assign fetch.run = commit_bus.run;
+
+  // W STAGE WRITES
+  localparam int unsigned LsPort = NumAslots;
+  localparam int unsigned BPort = NumWrPorts - 1;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumAslots; s++) begin
+      reg_wr_en[s]   = w_valid_q && w_wb_en_q[s] && w_q.aop[s].wr_reg;
+      reg_wr_addr[s] = reg_idx(w_q.aop[s].dst);
+      reg_wr_data[s] = w_wb_val_q[s][Xlen-1:0];
+      acc_wr_en[s]   = w_valid_q && w_wb_en_q[s] && w_q.aop[s].wr_acc;
+      acc_wr_addr[s] = acc_idx(w_q.aop[s].dst);
+      acc_wr_data[s] = w_wb_val_q[s];
+    end
+    for (int unsigned l = 0; l < NumLslots; l++) begin
+      reg_wr_en[LsPort+2*l] = w_valid_q && w_q.lop[l].wr_reg;
+      reg_wr_addr[LsPort+2*l] = reg_idx(w_q.lop[l].reg_idx);
+      reg_wr_data[LsPort+2*l] = w_load_q[l][Xlen-1:0];
+      reg_wr_en[LsPort+2*l+1] = w_valid_q && w_q.lop[l].wr_pair;
+      reg_wr_addr[LsPort+2*l+1] = reg_idx(reg_next(w_q.lop[l].reg_idx));
+      reg_wr_data[LsPort+2*l+1] = w_load_q[l][32+:Xlen];
+    end
+    reg_wr_en[BPort]   = w_valid_q && w_q.bop.wr_reg;
+    reg_wr_addr[BPort] = reg_idx(w_q.bop.rd);
+    reg_wr_data[BPort] = w_q.b_wdata;
+  end
+
+  // BTB TRAINING
+  assign fetch.btb_train = w_valid_q && w_q.bop.valid
+      && w_q.bop.opcode inside {OpBr, OpJr, OpCall, OpCallr};
+  assign fetch.btb_pc = w_q.pc;
+  assign fetch.btb_target = w_q.b_target;
+  assign fetch.btb_taken = w_q.b_taken;
+
+  // COMMIT TRACE
+  // A trap is listed one cycle after the decision, in the W slot its bundle
+  // would have taken, so a commit and a trap never share a trace cycle.
+  logic                w_trap_q;
+  cause_e              w_cause_q;
+  mcause_e             w_mcause_q;
+  logic    [  PcW-1:0] w_epc_q;
+  logic    [AddrW-1:0] w_tval_q;
+  // verilator lint_off UNUSEDSIGNAL
+  trace_t              trace;  // read by the testbench
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      w_trap_q <= 1'b0;
+    end else begin
+      w_trap_q <= commit_bus.c_trap;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_bus.c_trap) begin
+      w_cause_q  <= commit_bus.trap_cause;
+      w_mcause_q <= commit_bus.trap_mcause;
+      w_epc_q    <= commit_bus.trap_epc;
+      w_tval_q   <= commit_bus.trap_tval;
+    end
+  end
+
+  always_comb begin
+    trace = '0;
+    trace.valid = w_valid_q;
+    trace.pc = w_q.pc;
+    for (int unsigned p = 0; p < NumWrPorts; p++) begin
+      trace.reg_wr[p] = '{
+          valid: reg_wr_en[p] && reg_wr_addr[p] != '0,
+          addr: reg_wr_addr[p],
+          data: reg_wr_data[p]
+      };
+    end
+    for (int unsigned s = 0; s < NumAslots; s++) begin
+      trace.acc_wr[s] = '{valid: acc_wr_en[s], addr: acc_wr_addr[s], data: acc_wr_data[s]};
+    end
+    trace.store  = lsu.w_store;
+    trace.ptr_wr = lsu.w_ptr;
+    trace.halt   = w_valid_q && w_q.bop.valid && w_q.bop.opcode == OpHalt;
+    trace.trap   = w_trap_q;
+    if (w_trap_q) begin
+      trace.cause = w_cause_q;
+      trace.mcause = w_mcause_q;
+      trace.epc = w_epc_q;
+      trace.tval = w_tval_q;
+    end
+    if (!w_valid_q) begin
+      trace.pc = '0;
+      trace.reg_wr = '0;
+      trace.acc_wr = '0;
+      trace.store = '0;
+      trace.ptr_wr = '0;
+    end
+  end
+
+  // STATUS
+  assign supervisor_o = commit_bus.supervisor;
+  assign core_halted_o = commit_bus.halted;
+  assign machine_check_o = commit_bus.machine_check;
+  assign fault_event_o = 1'b0;  // no voting yet, so no voted fault
+
+endmodule

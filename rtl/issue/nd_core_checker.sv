@@ -1,0 +1,210 @@
+// Assertions on the pipeline control of nd_core, bound into it.
+module nd_core_checker
+  import nd_pkg::*;
+  import nd_core_pkg::*;
+(
+    // verilator lint_off UNUSEDSIGNAL
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          r_valid,
+    input logic                          e1_valid,
+    input logic                          e2_valid,
+    input logic                          e3_valid,
+    input logic                          e4_valid,
+    input logic                          c_valid,
+    input logic                          w_valid,
+    input bundle_t                       e1_bundle,
+    input bundle_t                       e2_bundle,
+    input bundle_t                       e3_bundle,
+    input bundle_t                       e4_bundle,
+    input bundle_t                       c_bundle,
+    input logic                          hold_c,
+    input logic                          hold_e1,
+    input logic                          flush_young,
+    input logic                          e1_redirect,
+    input logic                          issue,
+    input logic                          commit_now,
+    input logic                          c_commit,
+    input logic                          c_trap,
+    input logic                          commit_redirect,
+    input logic          [      PcW-1:0] commit_redirect_pc,
+    input logic                          stall_c,
+    input logic                          fetch_valid,
+    input logic                          fetch_redirect,
+    input logic          [ ReplayIdxW:0] replay_count,
+    input replay_entry_t                 replay_oldest,
+    input logic          [NumAslots-1:0] rdy_e2,
+    input logic          [NumAslots-1:0] rdy_e3,
+    input logic          [NumAslots-1:0] rdy_e4
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // COMMIT HANDSHAKE
+  a_commit_needs_bundle :
+  assert property ((c_commit || c_trap) |-> c_valid);
+  a_commit_or_trap :
+  assert property (!(c_commit && c_trap));
+  a_no_commit_in_hold :
+  assert property (c_commit |-> !stall_c);
+  a_redirect_at_boundary :
+  assert property (commit_redirect |-> (c_commit || c_trap));
+  a_w_follows_commit :
+  assert property (commit_now |=> w_valid);
+  a_w_only_after_commit :
+  assert property (!commit_now |=> !w_valid);
+
+  // HOLDS
+  a_hold_blocks_issue :
+  assert property (hold_e1 |-> !issue);
+  a_issue_needs_bundle :
+  assert property (issue |-> fetch_valid && !fetch_redirect);
+  a_e1_hold_bubble :
+  assert property (hold_e1 && !hold_c |=> !e2_valid);
+  a_c_hold_bubble :
+  assert property (hold_c |=> !w_valid);
+  a_c_held_in_place :
+  assert property (hold_c && c_valid && !c_trap |=> c_valid && c_bundle.pc == $past(c_bundle.pc));
+
+  // FLUSHES
+  a_flush_empties :
+  assert property (flush_young |=> !r_valid && !e1_valid && !e2_valid && !e3_valid && !e4_valid);
+  a_trap_discards_c :
+  assert property (c_trap |=> !c_valid);
+  a_mispredict_kills_r :
+  assert property (e1_redirect |=> !r_valid && !e1_valid);
+
+  // REPLAY BUFFER
+  // The buffer holds exactly the bundles in R to C, and its oldest entry is the one at C.
+  logic [ReplayIdxW:0] in_flight;
+  assign in_flight = (ReplayIdxW + 1)'(r_valid) + (ReplayIdxW + 1)'(e1_valid)
+      + (ReplayIdxW + 1)'(e2_valid) + (ReplayIdxW + 1)'(e3_valid)
+      + (ReplayIdxW + 1)'(e4_valid) + (ReplayIdxW + 1)'(c_valid);
+
+  a_replay_count :
+  assert property (replay_count == in_flight);
+  a_replay_oldest :
+  assert property (c_valid |-> replay_oldest.pc == c_bundle.pc);
+
+  // PROGRAM ORDER
+  // Each committed bundle starts where the previous one said the next one would.
+  logic           expect_known_q;
+  logic [PcW-1:0] expect_pc_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      expect_known_q <= 1'b1;
+      expect_pc_q <= '0;
+    end else if (commit_redirect) begin
+      expect_known_q <= 1'b1;
+      expect_pc_q <= commit_redirect_pc;
+    end else if (commit_now) begin
+      expect_known_q <= 1'b1;
+      expect_pc_q <= c_bundle.next_pc;
+    end
+  end
+
+  a_in_order :
+  assert property (commit_now && expect_known_q |-> c_bundle.pc == expect_pc_q);
+
+  // OPERANDS AT E1
+  // The youngest producer of every register an E1 syllable reads must hold its
+  // final value, which is what the interlock promises.
+  function automatic logic stale_operand(logic [RegFieldW-1:0] field);
+    logic found;
+    logic stale;
+    found = 1'b0;
+    stale = 1'b0;
+    for (int unsigned stage = 0; stage < 3; stage++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      bundle_t b;
+      // verilator lint_on UNUSEDSIGNAL
+      logic live;
+      logic [NumAslots-1:0] ready;
+      unique case (stage)
+        0: begin
+          b = e2_bundle;
+          live = e2_valid;
+          ready = rdy_e2;
+        end
+        1: begin
+          b = e3_bundle;
+          live = e3_valid;
+          ready = rdy_e3;
+        end
+        default: begin
+          b = e4_bundle;
+          live = e4_valid;
+          ready = rdy_e4;
+        end
+      endcase
+      if (live && !found) begin
+        for (int unsigned s = 0; s < NumAslots; s++) begin
+          if (b.aop[s].valid && b.aop[s].wb_owner && b.aop[s].wr_reg && reg_idx(
+                  b.aop[s].dst
+              ) == reg_idx(
+                  field
+              ) && reg_idx(
+                  field
+              ) != '0) begin
+            found = 1'b1;
+            stale |= !ready[s] || (b.aop[s].mod && !b.aop[s].same_bundle && b.aop[s].err_opc);
+          end
+        end
+        for (int unsigned l = 0; l < NumLslots; l++) begin
+          if ((b.lop[l].wr_reg && reg_idx(
+                  b.lop[l].reg_idx
+              ) == reg_idx(
+                  field
+              ) || b.lop[l].wr_pair && reg_idx(
+                  reg_next(b.lop[l].reg_idx)
+              ) == reg_idx(
+                  field
+              )) && reg_idx(
+                  field
+              ) != '0) begin
+            found = 1'b1;
+            // A load that will trap keeps rdy_e4 low and its consumers are
+            // discarded with it, so only the stage is checked for loads.
+            stale |= (stage < 2);
+          end
+        end
+      end
+    end
+    return stale;
+  endfunction
+
+  logic operand_stale;
+
+  always_comb begin
+    operand_stale = 1'b0;
+    for (int unsigned s = 0; s < NumAslots; s++) begin
+      if (e1_bundle.aop[s].rd_src1) operand_stale |= stale_operand(e1_bundle.aop[s].src1);
+      if (e1_bundle.aop[s].rd_src2) operand_stale |= stale_operand(e1_bundle.aop[s].src2);
+      if (e1_bundle.aop[s].rd_src3) operand_stale |= stale_operand(e1_bundle.aop[s].src3);
+    end
+    for (int unsigned l = 0; l < NumLslots; l++) begin
+      if (e1_bundle.lop[l].rd_reg) operand_stale |= stale_operand(e1_bundle.lop[l].reg_idx);
+      if (e1_bundle.lop[l].rd_pair) begin
+        operand_stale |= stale_operand(reg_next(e1_bundle.lop[l].reg_idx));
+      end
+    end
+  end
+
+  a_operands_final :
+  assert property (e1_valid && !hold_e1 |-> !operand_stale);
+
+  // COVERAGE OF THE CONTROL CASES
+  c_interlock_seen :
+  cover property (fetch_valid && !issue && !hold_e1 && !flush_young);
+  c_mispredict_seen :
+  cover property (e1_redirect);
+  c_trap_seen :
+  cover property (c_trap);
+  c_hold_c_seen :
+  cover property (hold_c && c_valid);
+
+endmodule

@@ -1,0 +1,103 @@
+// Register file in flops with SECDED per word, corrected on read, with write-through.
+module nd_regfile
+  import nd_pkg::*;
+#(
+    parameter int unsigned NumReads  = 3 * NumAslots + 2 * NumLslots + 1,
+    parameter int unsigned NumWrites = NumWrPorts
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic [ NumReads-1:0]               rd_en_i,
+    input  logic [ NumReads-1:0][RegAddrW-1:0] rd_addr_i,
+    output logic [ NumReads-1:0][    Xlen-1:0] rd_data_o,
+    output logic [ NumReads-1:0]               single_o,   // the read was corrected
+    output logic [ NumReads-1:0]               double_o,   // the read is uncorrectable
+    input  logic [NumWrites-1:0]               wr_en_i,
+    input  logic [NumWrites-1:0][RegAddrW-1:0] wr_addr_i,
+    input  logic [NumWrites-1:0][    Xlen-1:0] wr_data_i
+);
+
+  localparam int unsigned CheckW = nd_secded_pkg::parity_bits(Xlen) + 1;
+
+  typedef struct packed {
+    logic [CheckW-1:0] check;
+    logic [Xlen-1:0]   data;
+  } word_t;
+
+  word_t words_q[NumRegs];
+
+  // WRITE PORTS
+  // Ports are applied in order, so the later port wins when two name one register.
+  logic [NumWrites-1:0][CheckW-1:0] wr_check;
+
+  for (genvar w = 0; w < NumWrites; w++) begin : g_enc
+    nd_secded_enc #(
+        .DataW(Xlen)
+    ) u_enc (
+        .data_i (wr_data_i[w]),
+        .check_o(wr_check[w])
+    );
+  end
+
+  // The all-zero word is a valid codeword, so reset leaves every register
+  // reading zero without an error.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned r = 0; r < NumRegs; r++) begin
+        words_q[r] <= '0;
+      end
+    end else begin
+      for (int unsigned w = 0; w < NumWrites; w++) begin
+        if (wr_en_i[w] && wr_addr_i[w] != '0) begin
+          words_q[wr_addr_i[w]] <= '{check: wr_check[w], data: wr_data_i[w]};
+        end
+      end
+    end
+  end
+
+  // READ PORTS
+  for (genvar p = 0; p < NumReads; p++) begin : g_read
+    word_t            stored;
+    logic  [Xlen-1:0] corrected;
+    logic             fix;
+    logic             fail;
+    logic             through;
+    logic  [Xlen-1:0] through_data;
+
+    assign stored = words_q[rd_addr_i[p]];
+
+    nd_secded_dec #(
+        .DataW(Xlen)
+    ) u_dec (
+        .data_i  (stored.data),
+        .check_i (stored.check),
+        .data_o  (corrected),
+        .single_o(fix),
+        .double_o(fail)
+    );
+
+    always_comb begin
+      through = 1'b0;
+      through_data = '0;
+      for (int unsigned w = 0; w < NumWrites; w++) begin
+        if (wr_en_i[w] && wr_addr_i[w] == rd_addr_i[p]) begin
+          through = 1'b1;
+          through_data = wr_data_i[w];
+        end
+      end
+    end
+
+    always_comb begin
+      rd_data_o[p] = through ? through_data : corrected;
+      single_o[p]  = rd_en_i[p] && !through && fix;
+      double_o[p]  = rd_en_i[p] && !through && fail;
+      if (rd_addr_i[p] == '0) begin
+        rd_data_o[p] = '0;
+        single_o[p]  = 1'b0;
+        double_o[p]  = 1'b0;
+      end
+    end
+  end
+
+
+endmodule
