@@ -1,0 +1,314 @@
+Load-store unit and DTCM
+========================
+
+nd_mem holds the two load-store slots (nd_lsu, one per slot), the pointer
+file (nd_ptrfile), the four-entry store buffer (nd_stbuf), the 128 KiB DTCM
+(nd_dtcm with eight nd_dtcm_bank) and its scrubber (nd_scrub). It talks to
+the core through nd_lsu_if, to the AXI slave through nd_tcm_if and to the
+AXI master through nd_ext_if. The stage rules are those of :doc:`pipeline`,
+and the syllables are described in :doc:`isa`.
+
+Pipeline
+--------
+
+A load-store syllable goes through the stages below. Stage registers load
+on the core's en_<stage>, and every decision that could act on a dead
+bundle is qualified with the matching v_<stage>. The bundle in E1 moves on
+exactly when en_e1 is high, whatever holds E1 (a lost bank, the copy
+compare, a hold at C or an operand wait in the core). A load that got its
+data while E1 is held keeps it in the slot until E1 moves.
+
+=====  =================================================================
+Stage  Work
+=====  =================================================================
+R      pointer-file reads for P, M, B and L of the syllable (or the PGET
+       source), SECDED correction, forwarding from older bundles
+E1     two address generators and their compare, alignment and window
+       checks, store-buffer and in-flight store lookup, bank request
+E2     DTCM macro read
+E3     SECDED correction of the read word, byte alignment, sign or zero
+       extension
+E4     load and PGET data final in the E4 register (res_e4, rdy_e4)
+C      external access, exceptions (exc_c), load data (res_c)
+W      pointer-file write, store-buffer entry, trace (w_store, w_ptr)
+=====  =================================================================
+
+A DTCM load therefore has a load-use latency of 3. An external load is
+done at C and has rdy_e4 low, so the core must keep its consumers away from
+the E4 bypass and take the value from res_c once c_ext_pending has dropped.
+
+Address generation
+------------------
+
+Each slot computes its effective address and its updated pointer in two
+identical generators. The compare covers both, and a mismatch holds E1 for
+one cycle (stall_e1) and evaluates again. A second mismatch for the same
+syllable is a machine check with MCAUSE 7, and the syllable then makes no
+access and no pointer write. Only LD and ST use the generators.
+
+The two generator instances and their comparator (nd_agu_check) carry the
+keep and keep_hierarchy attributes. Synthesis would otherwise be free to
+flatten and merge the identical copies, which removes the check.
+
+Pointer registers
+-----------------
+
+P0 to P7, M0 to M7, B0 to B7 and L0 to L7 are 32-bit registers with a
+7-bit SECDED code each. They reset to zero. R reads them and corrects a
+single-bit error on the fly, and a small scrubber rewrites one register per
+cycle when it holds a single-bit error. An uncorrectable register that a
+syllable actually uses is a machine check with MCAUSE 10.
+
+The architectural registers change only at W. A younger syllable sees the
+writes of older bundles still in flight: R forwards from the E2 to W stage
+records (the youngest wins), and a write by the bundle that is in E1 while
+the reader is in R is picked up from the E2 record in the reader's first E1
+cycle. A post-increment stream on one pointer therefore runs one bundle per
+cycle. Because the forwarding reads only live stage records, bundles that
+the core discards (flush or voting) leave nothing behind.
+
+L0 and L1 of one bundle never write the same pointer register, because
+decode rejects such a bundle.
+
+DTCM organisation
+-----------------
+
+The DTCM occupies 0x0002_0000 to 0x0003_FFFF in the core view and offsets
+0x0_0000 to 0x1_FFFF of the nd_tcm_if port. For a DTCM offset A:
+
+=========  ===============================================================
+Field      Meaning
+=========  ===============================================================
+A[2]       half: 0 for bytes 0 to 3 of the doubleword, 1 for bytes 4 to 7
+A[5:3]     bank
+A[16:6]    row inside the bank's macros
+=========  ===============================================================
+
+Each bank holds two 2048 x 39 macros, one per half. A macro word is
+{check[6:0], data[31:0]}: data bits 31:0 hold bytes 0 to 3 of the half in
+little-endian order, check bits 5:0 are the Hamming bits of the library
+encoder (nd_secded_enc) and check bit 6 is the overall parity. A 32 or
+64-bit write needs no read, and a write of fewer bytes of a half is a
+read-modify-write.
+
+Bank arbitration
+----------------
+
+Every bank grants at most one requester per cycle, in this order:
+
+#. the DMA once it has lost 8 cycles in a row,
+#. the store buffer when it must drain,
+#. the loads, L0 and L1 taking turns when both want different rows (two
+   loads of the same row share one read),
+#. the DMA,
+#. the store buffer,
+#. the scrubber.
+
+The store buffer must drain when it is full, when the bundle at C needs
+more entries than will be free, when its oldest entry has lost 8 cycles in
+a row, or (from the next cycle on) when a load, a DMA access or an external
+access waits on it. We added the age rule because a steady DMA stream to
+one bank would otherwise keep a buffered store there indefinitely, and with
+it a halt or an external access that waits for an empty buffer.
+
+A read-modify-write holds its bank for the read and the write cycle, and
+the bank grants nothing in the write cycle. This covers partial
+store-buffer drains, narrow DMA writes, scrubber corrections and the
+write-back of corrected words.
+
+A load that is held for any reason other than its bank (a partly covered
+buffered store, an older store still between E2 and W, a hold at C) takes
+back its request, so it cannot keep a bank from the store it waits for. A
+load in a bundle that the core holds in E1 for its own reasons requests
+until it is granted once and then stops.
+
+The bound checker enforces these waits:
+
+=====================================  =========================
+Requester                              Longest wait (cycles)
+=====================================  =========================
+DMA, ready and not blocked by a store  10
+store buffer, urgent                   4
+load, requesting                       48
+store buffer, not empty, no drain      16
+=====================================  =========================
+
+The DMA and store-buffer bounds follow from the order above. The load
+figure is a checker limit, not a proved worst case. The longest waits seen
+in the unit tests are 9 cycles for the DMA and 6 for a load.
+
+Store buffer
+------------
+
+Committed DTCM stores enter the buffer at W. An entry is one doubleword
+with byte strobes. The two stores of one bundle are combined first (L1 wins
+a byte that both write), and a store to a doubleword that already has an
+entry is merged into it. The oldest entry may be draining, so a store to
+its doubleword takes a new entry instead. Entries drain in
+order, one at a time, when their bank is granted. If the bundle at C would
+need more entries than are free after the W bundle has entered, C is held
+(stall_c). W never finds the buffer full.
+
+A DTCM load in E1 checks the buffer and the older stores in E2 to W:
+
+- No overlap: the load reads its bank.
+- All of its bytes in exactly one buffer entry: the data come from that
+  entry and no bank is needed.
+- Any other overlap with the buffer, or any overlap with an older store in
+  E2 to W: the load waits in E1 until the store has drained.
+
+A load in the same bundle as a store to the same bytes reads the old value.
+
+A DMA access to a doubleword that has a buffer entry, or that a store at W
+is entering, waits until the entry has drained. An external access waits
+until the buffer is empty and no store is at W. sb_empty reports an empty
+buffer.
+
+ECC
+---
+
+- A single-bit error under a load or a DMA read is corrected in the read
+  path. The address is handed to the scrubber, which re-reads the word in a
+  locked read-modify-write and writes the corrected word back.
+- The scrubber walks every doubleword in free bank cycles and corrects
+  single-bit errors in the same locked way, so a newer store is never
+  overwritten. It keeps one reported address and drops further reports
+  until it has taken that one. The walk finds the dropped ones later.
+- Every corrected half that is written back, and every pointer register the
+  pointer scrubber rewrites, gives one pulse on ecc_fix_o (one per cycle,
+  queued when several happen at once).
+- A double-bit error in a half that a load uses is a machine check with
+  MCAUSE 6 on that syllable. The other half is not checked for that load.
+- A DMA read with a double-bit error in either half answers with rsp_err.
+- A store-buffer drain or a narrow DMA write that must merge into a half
+  with a double-bit error writes nothing at all, so the doubleword stays
+  detectably bad. For the store buffer, store_ecc_err pulses and the core
+  raises the imprecise machine check (MCAUSE 8). The DMA write answers with
+  rsp_err. A full write of a half replaces it and removes the error.
+
+External accesses
+-----------------
+
+An address outside the DTCM and the ITCM goes to nd_ext_if as one transfer
+when the bundle is at C, c_ext_go is high, the store buffer is empty, no
+store is at W and store_ecc_err is low. c_ext_issued is high for the one
+cycle in which nd_mem commits to the transfer, the cycle before ext.req
+rises. From then on the transfer is completed even if the bundle
+is flushed. C is held (stall_c, c_ext_pending) until the response. A
+response with rsp_err is a bus-error exception (cause 5, TVAL the address).
+When both slots of a bundle address external memory, the bundle raises the
+access exception and nothing is issued. A load or store to the ITCM window
+raises the access exception, and a misaligned access the misaligned
+exception, both with TVAL set to the address.
+
+DMA port
+--------
+
+The port grants in the cycle of the request when the bank is free and the
+doubleword is not buffered. Every grant is answered exactly two cycles
+later, so responses come in grant order. Narrow writes hold the bank for a
+read-modify-write. Addresses use offset bits 16:3 only. While rst_ni is low
+the port grants nothing and gives no response, and it grants from the first
+cycle after reset.
+
+What software and the DMA see
+-----------------------------
+
+The outcomes of :doc:`interface` (Requests on one resource) hold, and in
+particular:
+
+- A load after a committed store sees the store, whether it is still
+  buffered or not.
+- A DMA read or write of a doubleword with a buffered core store follows
+  that store.
+- A narrow DMA write and a core byte store to one word both land.
+- An external access is issued only after every older DTCM store is in the
+  array.
+
+A reset with rst_ni drops the store buffer, so stores committed in the last
+few cycles before it may be lost. The DTCM array keeps its contents.
+
+Verification hooks
+------------------
+
+========================================================  ================
+Path from nd_top                                          Contents
+========================================================  ================
+u_mem.u_dtcm.g_bank[b].u_bank.g_half[h].u_ram.mem_q[row]  DTCM macro word
+                                                          (behavioural RAM
+                                                          model only)
+u_mem.g_lslot[s].u_lsu.g_agu[k].u_agu.result              64-bit AGU result
+                                                          {updated pointer,
+                                                          address}, slot s,
+                                                          copy k
+u_mem.u_ptrfile.regs_q[{kind, index}]                     pointer register
+                                                          {check, data}
+========================================================  ================
+
+Forcing one copy's result for one cycle while its syllable is in E1 gives a
+retry with no visible effect, and holding it gives the machine check.
+
+Testbench
+---------
+
+dv/unit/dtcm drives nd_mem stage by stage as the core does, with a DMA
+bus-functional model and an external device, and checks against a memory
+and pointer model written from these notes and :doc:`isa`. The core side
+inserts bubbles, holds E1 on its own in 5% of cycles and takes every trap
+at C. Each directed case below ends with a comparison of the whole DTCM
+array against the model, and the run prints ``N passed, M failed``. The
+checker in rtl/lsu/nd_mem_checker.sv is bound through
+dv/unit/dtcm/checkers.f.
+
+- two halfword stores to one word in one bundle, and in consecutive
+  bundles with a narrow DMA write in between
+- post-increment, post-modify and circular streams across the wrap in both
+  directions, a pointer written and used in the next bundle, PGET
+- a 64-bit load partly covered by a buffered 32-bit store, and a fully
+  covered load
+- loads of stores still between E2 and W, at distances 1 to 6
+- DMA reads and writes of doublewords whose store enters the buffer in the
+  same cycle
+- a full store buffer, two stores at W, loads and a DMA stream on one bank
+- a buffered store under a steady DMA stream to its bank
+- a single-bit error in a word that stores hit while it is corrected or
+  scrubbed
+- single and double errors under loads, DMA reads, a byte store and
+  narrow and full DMA writes
+- a one-cycle flip and a stuck-at on an address-generator copy
+- external accesses behind buffered stores, a bus error and two external
+  syllables in one bundle
+- misaligned and ITCM accesses
+- rst_ni for three cycles in mid-traffic and for one cycle under a DMA
+  stream, with a DMA access in the first cycle after
+- random traffic (3,000 bundles by default, +BUNDLES=N) with 30% DMA load,
+  external accesses and single-bit upsets
+
+======================================================  ==================
+Run                                                     Result
+======================================================  ==================
+``make unit-dtcm SEED=N``, N = 1 to 8                   14 passed, 0 failed
+the same with +BUNDLES=20000, seeds 11 to 13            14 passed, 0 failed
+Verilator build (``--binary --timing --assert``),       14 passed, 0 failed
+seeds 1 to 5
+both simulators with +define+ND_PROOF, one seed each    14 passed, 0 failed
+======================================================  ==================
+
+Fourteen one-line faults put into copies of the RTL by hand were
+all caught. A fifteenth, which only sends a reported address through the
+scrubber's check read first, changes no result and was not caught.
+
+Limits
+------
+
+- nd_mem has no soft-reset input. A core soft reset that keeps the store
+  buffer and the DTCM needs nothing from it beyond the flush.
+- Timing at 3.125 ns is not closed for this unit. A synthesis run of
+  nd_mem alone with syn/nd_mem.sdc and the RAM macros leaves stall_e1 5 ps
+  short by ideal clocks, and its layout estimate meets the clock with 13 ps
+  to spare. The path runs from the E1 pointer operands through a generator,
+  its circular wrap and the copy compare to stall_e1. No layout has been
+  run.
+- A load of bytes that an older store still holds between E2 and W waits
+  for the store to reach the buffer instead of taking its data from the
+  pipeline.

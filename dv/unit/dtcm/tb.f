@@ -1,0 +1,5 @@
+-F ../../../rtl/pkg.f
+-F ../../../rtl/lib.f
+-F ../../../rtl/lsu.f
+-F checkers.f
+tb_dtcm.sv

@@ -1,0 +1,1862 @@
+// Self-checking testbench of nd_mem against a memory and pointer model written from doc/.
+
+`define ND_RAM(B, H) dut.u_dtcm.g_bank[B].u_bank.g_half[H].u_ram.mem_q
+
+module tb_dtcm;
+  import nd_pkg::*;
+
+  // MEMORY MAP OF THE TEST
+  localparam logic [31:0] RegionA = 32'h0002_0000;  // core loads and stores, DMA reads
+  localparam logic [31:0] RegionB = 32'h0002_0400;  // core stores, DMA reads and writes
+  localparam int unsigned RegionBytes = 32'h400;
+  localparam logic [31:0] ExtBase = 32'h8000_0000;
+  localparam logic [31:0] ExtErrBase = 32'h8000_0f00;  // the device answers with an error here
+  localparam int unsigned Dwords = DtcmBytes / 8;
+  localparam int unsigned Timeout = 20000;
+
+  // CLOCK, RESET AND DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic ecc_fix;
+
+  always #5 clk = ~clk;
+
+  nd_lsu_if lsu ();
+  nd_tcm_if dma ();
+  nd_ext_if ext ();
+
+  nd_mem dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .lsu      (lsu.lsu),
+      .dma      (dma.mem),
+      .ext      (ext.host),
+      .ecc_fix_o(ecc_fix)
+  );
+
+  // BUNDLES
+  typedef struct packed {
+    logic             valid;
+    logic [31:0]      id;
+    lop_t [1:0]       op;
+    logic [1:0][63:0] wdata;
+    cause_e           expect_cause;
+    mcause_e          expect_mcause;
+    logic [1:0][63:0] res;
+    logic [1:0][63:0] res_e4;
+    logic [1:0]       rdy;
+  } bundle_t;
+
+  bundle_t prog_q[$];
+  bundle_t r_b, e1_b, e2_b, e3_b, e4_b, c_b, w_b;
+  int unsigned next_id = 1;
+  int unsigned bubble_pct = 10;
+
+  // RESULTS
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  int unsigned cases_passed = 0;
+  int unsigned cases_failed = 0;
+  int unsigned traps = 0;
+  int unsigned committed = 0;
+  int unsigned fix_pulses = 0;
+  int unsigned store_ecc_pulses = 0;
+  int unsigned stall_e1_cycles = 0;
+  int unsigned bank_stall_cycles = 0;
+  int unsigned retry_seen = 0;
+  int unsigned sb_full_cycles = 0;
+  int unsigned room_stall_cycles = 0;
+  int unsigned forwarded_loads = 0;
+  int unsigned late_pointer_reads = 0;
+  int unsigned aged_dma_grants = 0;
+  int unsigned locked_cycles = 0;
+  int unsigned shared_reads = 0;
+  int unsigned load_wait[2] = '{0, 0};
+  int unsigned dma_wait = 0;
+  int unsigned max_load_wait = 0;
+  int unsigned max_dma_wait = 0;
+  cause_e last_cause;
+  mcause_e last_mcause;
+  logic [31:0] last_tval;
+
+  function automatic void check(logic ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 40) begin
+        $display("%0t ERROR %s", $time, what);
+      end
+    end
+  endfunction
+
+  // OPERATION BUILDERS
+  function automatic lop_t op_nop();
+    lop_t op;
+    op = '0;
+    op.valid = 1'b1;
+    op.opcode = OpLnop;
+    return op;
+  endfunction
+
+  function automatic lop_t op_mem(lop_e opcode, lsize_e size, logic uns, logic [2:0] ptr,
+                                  amode_e amode, logic [15:0] offset, logic [2:0] mod_idx,
+                                  logic circ);
+    lop_t op;
+    op = '0;
+    op.valid = 1'b1;
+    op.opcode = opcode;
+    op.reg_idx = 6'(2 * $urandom_range(1, 30));
+    op.ptr = ptr;
+    op.size = size;
+    op.uns = uns;
+    op.amode = amode;
+    op.circ = circ;
+    op.mod_idx = mod_idx;
+    op.offset = offset;
+    op.wr_reg = opcode == OpLd;
+    op.wr_pair = opcode == OpLd && size == SizeD;
+    op.rd_reg = opcode == OpSt;
+    op.rd_pair = opcode == OpSt && size == SizeD;
+    return op;
+  endfunction
+
+  function automatic lop_t op_pseti(pkind_e kind, logic [2:0] idx, logic [31:0] value);
+    lop_t op;
+    op = '0;
+    op.valid = 1'b1;
+    op.opcode = OpPseti;
+    op.kind = kind;
+    op.kind_idx = idx;
+    op.imm32 = value;
+    return op;
+  endfunction
+
+  function automatic lop_t op_pset(pkind_e kind, logic [2:0] idx);
+    lop_t op;
+    op = '0;
+    op.valid = 1'b1;
+    op.opcode = OpPset;
+    op.kind = kind;
+    op.kind_idx = idx;
+    op.reg_idx = 6'($urandom_range(1, 63));
+    op.rd_reg = 1'b1;
+    return op;
+  endfunction
+
+  function automatic lop_t op_pget(pkind_e kind, logic [2:0] idx);
+    lop_t op;
+    op = '0;
+    op.valid = 1'b1;
+    op.opcode = OpPget;
+    op.kind = kind;
+    op.kind_idx = idx;
+    op.reg_idx = 6'($urandom_range(1, 63));
+    op.wr_reg = 1'b1;
+    return op;
+  endfunction
+
+  function automatic bundle_t bundle(lop_t op0, lop_t op1, logic [63:0] data0 = 64'h0,
+                                     logic [63:0] data1 = 64'h0);
+    bundle_t b;
+    b = '0;
+    b.valid = 1'b1;
+    b.op[0] = op0;
+    b.op[1] = op1;
+    b.wdata[0] = data0;
+    b.wdata[1] = data1;
+    b.expect_cause = CauseNone;
+    b.expect_mcause = McNone;
+    return b;
+  endfunction
+
+  // REFERENCE MODEL
+  // Pointer registers are indexed {kind, index}; memory is byte wide. Everything follows the
+  // load-store syllable description and the memory notes, not the RTL.
+  logic [31:0] m_ptr[32];
+  logic [31:0] g_ptr[32];  // generator view, in issue order
+  logic [7:0] m_mem[DtcmBytes];
+  logic [7:0] m_ext[logic [31:0]];
+  logic [7:0] dev_ext[logic [31:0]];
+  logic [1:0] poison[int unsigned];  // halves holding an injected double error
+  logic touched[int unsigned];  // DTCM doublewords written by committed core stores
+  int unsigned expect_store_errs = 0;
+
+  function automatic int unsigned preg(pkind_e kind, logic [2:0] idx);
+    return {kind, idx};
+  endfunction
+
+  function automatic int unsigned size_bytes(lsize_e size);
+    return 1 << size;
+  endfunction
+
+  function automatic logic [31:0] wrap(logic [31:0] sum, logic [31:0] base, logic [31:0] len);
+    if (len == 0) return sum;
+    if (sum >= base + len) return sum - len;
+    if (sum < base) return sum + len;
+    return sum;
+  endfunction
+
+  typedef struct packed {
+    logic        mem;
+    logic [31:0] addr;
+    logic        upd;
+    logic [4:0]  upd_reg;
+    logic [31:0] upd_data;
+  } eff_t;
+
+  function automatic eff_t effect(lop_t op, logic [63:0] wdata, logic [31:0] ptrs[32]);
+    eff_t e;
+    logic [31:0] p;
+    logic [31:0] step;
+    logic [31:0] sum;
+    e = '0;
+    if (!op.valid) return e;
+    unique case (op.opcode)
+      OpLd, OpSt: begin
+        e.mem = 1'b1;
+        p = ptrs[preg(PkPtr, op.ptr)];
+        step = (op.amode == AmOffset || op.amode == AmPostImm) ? {{16{op.offset[15]}}, op.offset}
+                                                               : ptrs[preg(PkMod, op.mod_idx)];
+        sum = p + step;
+        e.addr = (op.amode == AmOffset || op.amode == AmIndex) ? sum : p;
+        if (op.amode == AmPostImm || op.amode == AmPostMod) begin
+          e.upd = 1'b1;
+          e.upd_reg = 5'(preg(PkPtr, op.ptr));
+          e.upd_data = op.circ ? wrap(sum, ptrs[preg(PkBase, op.ptr)], ptrs[preg(PkLen, op.ptr)]) :
+              sum;
+        end
+      end
+      OpPset: begin
+        e.upd = 1'b1;
+        e.upd_reg = 5'(preg(op.kind, op.kind_idx));
+        e.upd_data = wdata[31:0];
+      end
+      OpPseti: begin
+        e.upd = 1'b1;
+        e.upd_reg = 5'(preg(op.kind, op.kind_idx));
+        e.upd_data = op.imm32;
+      end
+      default: ;
+    endcase
+    return e;
+  endfunction
+
+  function automatic logic in_dtcm(logic [31:0] addr);
+    return addr >= DtcmBase && addr < DtcmBase + DtcmBytes;
+  endfunction
+
+  function automatic logic [7:0] ext_init(logic [31:0] addr);
+    return addr[7:0] ^ addr[15:8] ^ 8'h5a;
+  endfunction
+
+  function automatic logic [7:0] m_read_byte(logic [31:0] addr);
+    if (in_dtcm(addr)) return m_mem[addr-DtcmBase];
+    if (m_ext.exists(addr)) return m_ext[addr];
+    return ext_init(addr);
+  endfunction
+
+  function automatic void m_write_byte(logic [31:0] addr, logic [7:0] value);
+    if (in_dtcm(addr)) m_mem[addr-DtcmBase] = value;
+    else m_ext[addr] = value;
+  endfunction
+
+  function automatic logic [63:0] m_load(logic [31:0] addr, lsize_e size, logic uns);
+    logic [63:0] raw;
+    raw = '0;
+    for (int i = 0; i < size_bytes(size); i++) begin
+      raw[8*i+:8] = m_read_byte(addr + i);
+    end
+    unique case (size)
+      SizeB:   return {32'h0, {24{!uns && raw[7]}}, raw[7:0]};
+      SizeH:   return {32'h0, {16{!uns && raw[15]}}, raw[15:0]};
+      SizeW:   return {32'h0, raw[31:0]};
+      default: return raw;
+    endcase
+  endfunction
+
+  function automatic void apply_ptrs(bundle_t b, ref logic [31:0] ptrs[32]);
+    eff_t e[2];
+    for (int s = 0; s < 2; s++) e[s] = effect(b.op[s], b.wdata[s], ptrs);
+    for (int s = 0; s < 2; s++) begin
+      if (e[s].upd) ptrs[e[s].upd_reg] = e[s].upd_data;
+    end
+  endfunction
+
+  // COMMIT OF ONE BUNDLE AT W
+  task automatic model_commit(bundle_t b);
+    eff_t e[2];
+    logic [63:0] expect_value;
+    logic [63:0] lanes;
+    logic [7:0] strb;
+    committed++;
+    check(b.expect_cause == CauseNone, $sformatf("bundle %0d committed, a trap was expected", b.id
+          ));
+    for (int s = 0; s < 2; s++) e[s] = effect(b.op[s], b.wdata[s], m_ptr);
+    for (int s = 0; s < 2; s++) begin
+      lop_t op;
+      op = b.op[s];
+      // loads and PGET
+      if (op.valid && op.opcode == OpLd) begin
+        expect_value = m_load(e[s].addr, op.size, op.uns);
+        if (op.size != SizeD) begin
+          check(b.res[s][31:0] == expect_value[31:0], $sformatf(
+                "bundle %0d L%0d load %h: got %h, expected %h",
+                b.id,
+                s,
+                e[s].addr,
+                b.res[s][31:0],
+                expect_value[31:0]
+                ));
+        end else begin
+          check(b.res[s] == expect_value, $sformatf(
+                "bundle %0d L%0d load %h: got %h, expected %h",
+                b.id,
+                s,
+                e[s].addr,
+                b.res[s],
+                expect_value
+                ));
+        end
+        if (in_dtcm(e[s].addr)) begin
+          check(b.rdy[s] && b.res_e4[s] == b.res[s], $sformatf(
+                "bundle %0d L%0d load not final in E4", b.id, s));
+        end
+      end
+      if (op.valid && op.opcode == OpPget) begin
+        check(b.res[s][31:0] == m_ptr[preg(op.kind, op.kind_idx)] && b.rdy[s], $sformatf(
+              "bundle %0d L%0d PGET got %h, expected %h",
+              b.id,
+              s,
+              b.res[s][31:0],
+              m_ptr[preg(
+                  op.kind, op.kind_idx
+              )]
+              ));
+      end
+      // store trace
+      if (op.valid && op.opcode == OpSt) begin
+        strb  = 8'((1 << size_bytes(op.size)) - 1) << e[s].addr[2:0];
+        lanes = b.wdata[s] << (8 * e[s].addr[2:0]);
+        for (int i = 0; i < 8; i++) if (!strb[i]) lanes[8*i+:8] = 8'h00;
+        check(
+            lsu.w_store[s].valid && lsu.w_store[s].addr == {e[s].addr[31:3], 3'b000} &&
+              lsu.w_store[s].strb == strb && lsu.w_store[s].data == lanes,
+            $sformatf("bundle %0d L%0d store trace", b.id, s));
+      end else begin
+        check(!lsu.w_store[s].valid, $sformatf("bundle %0d L%0d unexpected store trace", b.id, s));
+      end
+      // pointer trace
+      if (e[s].upd) begin
+        check(
+            lsu.w_ptr[s].valid && {lsu.w_ptr[s].kind, lsu.w_ptr[s].idx} == e[s].upd_reg &&
+              lsu.w_ptr[s].data == e[s].upd_data,
+            $sformatf(
+            "bundle %0d L%0d pointer %0d: got %h, expected %h",
+            b.id,
+            s,
+            e[s].upd_reg,
+            lsu.w_ptr[s].data,
+            e[s].upd_data
+            ));
+      end else begin
+        check(!lsu.w_ptr[s].valid, $sformatf("bundle %0d L%0d unexpected pointer write", b.id, s));
+      end
+    end
+    // L0 first, so L1 keeps a byte both store. A partial store onto a half with an
+    // uncorrectable error is dropped whole and reported.
+    for (int s = 0; s < 2; s++) begin
+      if (b.op[s].valid && b.op[s].opcode == OpSt) begin
+        int unsigned dword;
+        logic [1:0] bad;
+        logic [1:0] partial;
+        strb = 8'((1 << size_bytes(b.op[s].size)) - 1) << e[s].addr[2:0];
+        dword = (e[s].addr - DtcmBase) >> 3;
+        bad = (in_dtcm(e[s].addr) && poison.exists(dword)) ? poison[dword] : 2'b00;
+        partial[0] = strb[3:0] != 4'h0 && strb[3:0] != 4'hf;
+        partial[1] = strb[7:4] != 4'h0 && strb[7:4] != 4'hf;
+        if ((partial & bad) != 2'b00) begin
+          expect_store_errs++;
+        end else begin
+          for (int i = 0; i < size_bytes(b.op[s].size); i++) begin
+            m_write_byte(e[s].addr + i, b.wdata[s][8*i+:8]);
+          end
+          if (in_dtcm(e[s].addr)) begin
+            touched[dword] = 1'b1;
+            if (poison.exists(dword)) begin
+              if (strb[3:0] == 4'hf) bad[0] = 1'b0;
+              if (strb[7:4] == 4'hf) bad[1] = 1'b0;
+              poison[dword] = bad;
+            end
+          end
+        end
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (e[s].upd) m_ptr[e[s].upd_reg] = e[s].upd_data;
+    end
+  endtask
+
+  // TRAPS AT C
+  function automatic int unsigned rank(cause_e cause);
+    unique case (cause)
+      CauseMcheck: return 0;
+      CauseFetchAccess: return 1;
+      CauseIllegal: return 2;
+      CauseSchedule: return 3;
+      CauseMisaligned: return 4;
+      CauseAccess: return 5;
+      CauseBusError: return 6;
+      default: return 7;
+    endcase
+  endfunction
+
+  logic flush;
+  assign flush = c_b.valid && (lsu.exc_c[0].valid || lsu.exc_c[1].valid);
+
+  task automatic take_trap(bundle_t b);
+    exc_t win;
+    win = lsu.exc_c[0].valid ? lsu.exc_c[0] : lsu.exc_c[1];
+    if (lsu.exc_c[0].valid && lsu.exc_c[1].valid && rank(
+            lsu.exc_c[1].cause
+        ) < rank(
+            lsu.exc_c[0].cause
+        )) begin
+      win = lsu.exc_c[1];
+    end
+    traps++;
+    last_cause  = win.cause;
+    last_mcause = win.mcause;
+    last_tval   = win.tval;
+    check(
+        win.cause == b.expect_cause && (win.cause != CauseMcheck || win.mcause == b.expect_mcause),
+        $sformatf(
+        "bundle %0d trapped with cause %0d mcause %0d, expected %0d/%0d",
+        b.id,
+        win.cause,
+        win.mcause,
+        b.expect_cause,
+        b.expect_mcause
+        ));
+  endtask
+
+  // PIPELINE CONTROL AS THE CORE DRIVES IT
+  assign lsu.r_valid = r_b.valid;
+  assign lsu.r_op = r_b.valid ? r_b.op : '0;
+  assign lsu.e1_wdata = e1_b.wdata;
+  assign lsu.en_c = !lsu.stall_c || flush;
+  assign lsu.en_e4 = lsu.en_c;
+  assign lsu.en_e3 = lsu.en_c;
+  assign lsu.en_e2 = lsu.en_c;  // loads a bubble while E1 is held
+  // The core also holds E1 on its own, for example while an operand waits for an external load.
+  logic core_hold = 1'b0;
+  int unsigned core_hold_pct = 5;
+
+  assign lsu.en_e1 = (!lsu.stall_c && !lsu.stall_e1 && !core_hold) || flush;
+  assign lsu.v_e1 = e1_b.valid;
+  assign lsu.v_e2 = e2_b.valid;
+  assign lsu.v_e3 = e3_b.valid;
+  assign lsu.v_e4 = e4_b.valid;
+  assign lsu.v_c = c_b.valid;
+  assign lsu.v_w = w_b.valid;
+  assign lsu.flush = flush;
+  assign lsu.c_ext_go = c_b.valid && !flush;
+
+  function automatic bundle_t next_bundle();
+    bundle_t b;
+    b = '0;
+    if (prog_q.size() != 0 && $urandom_range(99) >= bubble_pct) begin
+      b = prog_q.pop_front();
+    end
+    return b;
+  endfunction
+
+  // Pointers predicted for bundles not yet issued follow the committed state after a trap.
+  function automatic void resync_generator();
+    g_ptr = m_ptr;
+    foreach (prog_q[i]) apply_ptrs(prog_q[i], g_ptr);
+  endfunction
+
+  function automatic void push_bundle(bundle_t b);
+    b.id = next_id++;
+    apply_ptrs(b, g_ptr);
+    prog_q.push_back(b);
+  endfunction
+
+  // DMA BUS-FUNCTIONAL MODEL
+  typedef struct packed {
+    logic        read;
+    logic [63:0] data;
+    logic        err;
+  } dma_expect_t;
+
+  dma_expect_t        dma_q                                                        [$];
+  time                dma_write_time                                               [int unsigned];
+  int unsigned        dma_rate = 0;  // percent of idle cycles that start a request
+  int                 dma_pin_bank = -1;
+  int unsigned        dma_done = 0;
+  logic               dma_directed = 1'b0;
+  logic               dma_req_q = 1'b0;
+  logic               dma_we_q;
+  logic        [31:0] dma_addr_q;
+  logic        [63:0] dma_wdata_q;
+  logic        [ 7:0] dma_strb_q;
+
+  assign dma.req = dma_req_q;
+  assign dma.we = dma_we_q;
+  assign dma.addr = dma_addr_q;
+  assign dma.wdata = dma_wdata_q;
+  assign dma.strb = dma_strb_q;
+
+  function automatic logic [63:0] m_dword(int unsigned dword);
+    logic [63:0] value;
+    for (int i = 0; i < 8; i++) value[8*i+:8] = m_mem[8*dword+i];
+    return value;
+  endfunction
+
+  function automatic logic [7:0] random_strb();
+    unique case ($urandom_range(
+        3
+    ))
+      0: return 8'hff;
+      1: return 8'h0f << (4 * $urandom_range(1));
+      2: return 8'(1 << $urandom_range(7));
+      default: return 8'($urandom_range(255));
+    endcase
+  endfunction
+
+  // Every input of the DUT that the clocked process drives changes with a nonblocking assignment.
+  task automatic dma_random();
+    logic [31:0] offset;
+    logic we;
+    we = 1'($urandom_range(1));
+    offset = (we || $urandom_range(1) == 1) ? RegionB - DtcmBase : RegionA - DtcmBase;
+    offset = offset + 8 * $urandom_range(RegionBytes / 8 - 1);
+    if (dma_pin_bank >= 0) offset[5:3] = 3'(dma_pin_bank);
+    dma_we_q <= we;
+    dma_addr_q <= offset;
+    dma_wdata_q <= {$urandom, $urandom};
+    dma_strb_q <= random_strb();
+    dma_req_q <= 1'b1;
+  endtask
+
+  // Writes land in the model at their grant, reads expect the model at their grant.
+  task automatic dma_step();
+    if (dma.req && dma.gnt) begin
+      int unsigned dword;
+      logic [1:0] bad;
+      logic [1:0] partial;
+      dma_expect_t x;
+      dword = dma.addr[16:3];
+      bad = poison.exists(dword) ? poison[dword] : 2'b00;
+      x = '0;
+      if (dma.we) begin
+        dma_write_time[dword] = $time;
+        partial[0] = dma.strb[3:0] != 4'h0 && dma.strb[3:0] != 4'hf;
+        partial[1] = dma.strb[7:4] != 4'h0 && dma.strb[7:4] != 4'hf;
+        x.err = (partial & bad) != 2'b00;
+        if (!x.err) begin
+          for (int i = 0; i < 8; i++) if (dma.strb[i]) m_mem[8*dword+i] = dma.wdata[8*i+:8];
+          if (dma.strb[3:0] == 4'hf) bad[0] = 1'b0;
+          if (dma.strb[7:4] == 4'hf) bad[1] = 1'b0;
+          if (poison.exists(dword)) poison[dword] = bad;
+        end
+      end else begin
+        x.read = 1'b1;
+        x.data = m_dword(dword);
+        x.err  = bad != 2'b00;
+      end
+      dma_q.push_back(x);
+      dma_done++;
+      dma_req_q <= 1'b0;
+      if (!dma_directed && dma_rate != 0 && $urandom_range(99) < dma_rate) begin
+        dma_random();
+      end
+    end else if (!dma_req_q && !dma_directed && dma_rate != 0 && $urandom_range(
+            99
+        ) < dma_rate) begin
+      dma_random();
+    end
+    if (dma.rsp_valid) begin
+      dma_expect_t x;
+      check(dma_q.size() != 0, "DMA response without a request");
+      if (dma_q.size() != 0) begin
+        x = dma_q.pop_front();
+        check(dma.rsp_err == x.err, $sformatf("DMA error flag %0d, expected %0d", dma.rsp_err, x.err
+              ));
+        if (x.read && !x.err) begin
+          check(dma.rsp_rdata == x.data, $sformatf(
+                "DMA read got %h, expected %h", dma.rsp_rdata, x.data));
+        end
+      end
+    end
+  endtask
+
+  task automatic dma_access(logic we, logic [31:0] offset, logic [63:0] data, logic [7:0] strb);
+    int unsigned cycles = 0;
+    dma_directed = 1'b1;
+    @(negedge clk);
+    while (dma_req_q && cycles < Timeout) begin
+      @(negedge clk);
+      cycles++;
+    end
+    dma_we_q = we;
+    dma_addr_q = offset;
+    dma_wdata_q = data;
+    dma_strb_q = strb;
+    dma_req_q = 1'b1;
+    @(negedge clk);
+    while (dma_req_q && cycles < Timeout) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(!dma_req_q, "directed DMA access never granted");
+    dma_req_q = 1'b0;
+    dma_directed = 1'b0;
+  endtask
+
+  // EXTERNAL DEVICE
+  logic               ext_ack_q = 1'b0;
+  logic               ext_busy = 1'b0;
+  int unsigned        ext_delay;
+  logic               ext_rsp_q = 1'b0;
+  logic        [63:0] ext_rdata_q;
+  logic               ext_err_q;
+  logic               ext_pend_we;
+  logic        [31:0] ext_pend_addr;
+  int unsigned        ext_requests = 0;
+
+  assign ext.ack = ext_ack_q;
+  assign ext.rsp_valid = ext_rsp_q;
+  assign ext.rsp_rdata = ext_rdata_q;
+  assign ext.rsp_err = ext_err_q;
+  assign ext.idle = !ext_busy;
+
+  function automatic logic [7:0] dev_read(logic [31:0] addr);
+    return dev_ext.exists(addr) ? dev_ext[addr] : ext_init(addr);
+  endfunction
+
+  task automatic ext_step();
+    ext_rsp_q <= 1'b0;
+    if (ext_ack_q && ext.req) begin
+      logic [31:0] base;
+      ext_ack_q <= 1'b0;
+      ext_busy = 1'b1;
+      ext_requests++;
+      ext_delay = $urandom_range(1, 4);
+      base = {ext.addr[31:3], 3'b000};
+      ext_err_q <= ext.addr >= ExtErrBase && ext.addr < ExtErrBase + 32'h100;
+      check(lsu.sb_empty, "external access issued with stores buffered");
+      check(touched_match_model(),
+            "external access issued before the DTCM holds every committed store");
+      for (int i = 0; i < 8; i++) ext_rdata_q[8*i+:8] <= dev_read(base + i);
+      if (ext.we && !(ext.addr >= ExtErrBase && ext.addr < ExtErrBase + 32'h100)) begin
+        for (int i = 0; i < 8; i++) if (ext.strb[i]) dev_ext[base+i] = ext.wdata[8*i+:8];
+      end
+    end else if (ext.req && !ext_busy && !ext_ack_q && $urandom_range(2) == 0) begin
+      ext_ack_q <= 1'b1;
+    end
+    if (ext_busy) begin
+      if (ext_delay == 0) begin
+        ext_rsp_q <= 1'b1;
+        ext_busy = 1'b0;
+      end else begin
+        ext_delay--;
+      end
+    end
+  endtask
+
+  // SECDED OF THE TESTBENCH
+  // Extended Hamming code over 32 bits: data bit i sits at the i-th codeword position that is not
+  // a power of two (from 3 up), check bit b is the parity of the positions with bit b set, and
+  // the top check bit makes the whole word even.
+  int unsigned code_pos[32];
+  logic [5:0][31:0] ham_mask;  // data bits covered by each Hamming bit
+
+  function automatic void init_code();
+    int unsigned pos = 3;
+    ham_mask = '0;
+    for (int i = 0; i < 32; i++) begin
+      while ((pos & (pos - 1)) == 0) pos++;
+      code_pos[i] = pos;
+      for (int b = 0; b < 6; b++) ham_mask[b][i] = ((pos >> b) & 1) != 0;
+      pos++;
+    end
+  endfunction
+
+  function automatic logic [6:0] tb_check_bits(logic [31:0] data);
+    logic [5:0] ham;
+    for (int b = 0; b < 6; b++) ham[b] = ^(data & ham_mask[b]);
+    return {^{data, ham}, ham};
+  endfunction
+
+  typedef struct packed {
+    logic [31:0] data;
+    logic        corrected;
+    logic        uncorrectable;
+  } tb_dec_t;
+
+  function automatic tb_dec_t tb_decode(logic [38:0] word);
+    tb_dec_t d;
+    logic [6:0] expect_check;
+    logic [5:0] syndrome;
+    logic parity;
+    expect_check = tb_check_bits(word[31:0]);
+    syndrome = expect_check[5:0] ^ word[37:32];
+    parity = ^word;
+    d.data = word[31:0];
+    d.corrected = parity;
+    d.uncorrectable = !parity && syndrome != 0;
+    if (parity) begin
+      for (int i = 0; i < 32; i++) if (code_pos[i] == 32'(syndrome)) d.data[i] = ~d.data[i];
+    end
+    return d;
+  endfunction
+
+  // DTCM ARRAY ACCESS
+  function automatic logic [38:0] ram_peek(int unsigned dword, int unsigned half);
+    logic [10:0] row;
+    row = dword[13:3];
+    unique case ({
+      dword[2:0], half[0]
+    })
+      4'd0: return `ND_RAM(0, 0) [row];
+      4'd1: return `ND_RAM(0, 1) [row];
+      4'd2: return `ND_RAM(1, 0) [row];
+      4'd3: return `ND_RAM(1, 1) [row];
+      4'd4: return `ND_RAM(2, 0) [row];
+      4'd5: return `ND_RAM(2, 1) [row];
+      4'd6: return `ND_RAM(3, 0) [row];
+      4'd7: return `ND_RAM(3, 1) [row];
+      4'd8: return `ND_RAM(4, 0) [row];
+      4'd9: return `ND_RAM(4, 1) [row];
+      4'd10: return `ND_RAM(5, 0) [row];
+      4'd11: return `ND_RAM(5, 1) [row];
+      4'd12: return `ND_RAM(6, 0) [row];
+      4'd13: return `ND_RAM(6, 1) [row];
+      4'd14: return `ND_RAM(7, 0) [row];
+      default: return `ND_RAM(7, 1) [row];
+    endcase
+  endfunction
+
+  task automatic ram_poke(int unsigned dword, int unsigned half, logic [38:0] word);
+    logic [10:0] row;
+    row = dword[13:3];
+    unique case ({
+      dword[2:0], half[0]
+    })
+      4'd0: `ND_RAM(0, 0) [row] = word;
+      4'd1: `ND_RAM(0, 1) [row] = word;
+      4'd2: `ND_RAM(1, 0) [row] = word;
+      4'd3: `ND_RAM(1, 1) [row] = word;
+      4'd4: `ND_RAM(2, 0) [row] = word;
+      4'd5: `ND_RAM(2, 1) [row] = word;
+      4'd6: `ND_RAM(3, 0) [row] = word;
+      4'd7: `ND_RAM(3, 1) [row] = word;
+      4'd8: `ND_RAM(4, 0) [row] = word;
+      4'd9: `ND_RAM(4, 1) [row] = word;
+      4'd10: `ND_RAM(5, 0) [row] = word;
+      4'd11: `ND_RAM(5, 1) [row] = word;
+      4'd12: `ND_RAM(6, 0) [row] = word;
+      4'd13: `ND_RAM(6, 1) [row] = word;
+      4'd14: `ND_RAM(7, 0) [row] = word;
+      default: `ND_RAM(7, 1) [row] = word;
+    endcase
+  endtask
+
+  task automatic flip_bits(int unsigned dword, int unsigned half, int unsigned bit_a,
+                           int bit_b = -1);
+    logic [38:0] word;
+    word = ram_peek(dword, half);
+    word[bit_a] = ~word[bit_a];
+    if (bit_b >= 0) word[bit_b] = ~word[bit_b];
+    ram_poke(dword, half, word);
+    if (bit_b >= 0) begin
+      logic [1:0] bad;
+      bad = poison.exists(dword) ? poison[dword] : 2'b00;
+      bad[half] = 1'b1;
+      poison[dword] = bad;
+    end
+  endtask
+
+  function automatic logic half_clean(int unsigned dword, int unsigned half);
+    tb_dec_t d;
+    d = tb_decode(ram_peek(dword, half));
+    return !d.corrected && !d.uncorrectable;
+  endfunction
+
+  // Every stored, unpoisoned word decodes to the model's data; corrected words count as matching.
+  // A DMA write granted in this or the last cycle may still be in the array's write stage.
+  function automatic logic touched_match_model();
+    foreach (touched[dword]) begin
+      logic [63:0] value;
+      if (dma_write_time.exists(dword) && $time - dma_write_time[dword] <= 20) continue;
+      value = m_dword(dword);
+      for (int h = 0; h < 2; h++) begin
+        tb_dec_t d;
+        if (!(poison.exists(dword) && poison[dword][h])) begin
+          d = tb_decode(ram_peek(dword, h));
+          if (d.uncorrectable || d.data != value[32*h+:32]) begin
+            $display("%0t   dword %0d half %0d: ram %h, model %h", $time, dword, h, d.data,
+                     value[32*h+:32]);
+            return 1'b0;
+          end
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_image(string label, logic require_clean);
+    int unsigned bad_words = 0;
+    int unsigned dirty = 0;
+    for (int unsigned dword = 0; dword < Dwords; dword++) begin
+      logic [63:0] value;
+      value = m_dword(dword);
+      for (int h = 0; h < 2; h++) begin
+        tb_dec_t d;
+        d = tb_decode(ram_peek(dword, h));
+        if (poison.exists(dword) && poison[dword][h]) begin
+          if (!d.uncorrectable) bad_words++;
+        end else begin
+          if (d.uncorrectable || d.data != value[32*h+:32]) begin
+            bad_words++;
+            if (bad_words < 5) begin
+              $display("%0t   dword %0d half %0d: ram %h, model %h", $time, dword, h, d.data,
+                       value[32*h+:32]);
+            end
+          end
+          if (d.corrected) dirty++;
+        end
+      end
+    end
+    check(bad_words == 0, $sformatf("%s: %0d DTCM halves differ from the model", label, bad_words));
+    if (require_clean) begin
+      check(dirty == 0, $sformatf("%s: %0d DTCM halves still hold a corrected error", label, dirty
+            ));
+    end
+    foreach (m_ext[addr]) begin
+      check(dev_read(addr) == m_ext[addr], $sformatf("%s: external byte %h differs", label, addr));
+    end
+  endtask
+
+  task automatic init_memory();
+    for (int unsigned dword = 0; dword < Dwords; dword++) begin
+      for (int h = 0; h < 2; h++) begin
+        logic [31:0] data;
+        data = $urandom;
+        ram_poke(dword, h, {tb_check_bits(data), data});
+        for (int i = 0; i < 4; i++) m_mem[8*dword+4*h+i] = data[8*i+:8];
+      end
+    end
+  endtask
+
+  // MAIN CLOCKED PROCESS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_b  <= '0;
+      e1_b <= '0;
+      e2_b <= '0;
+      e3_b <= '0;
+      e4_b <= '0;
+      c_b  <= '0;
+      w_b  <= '0;
+      check(!dma.gnt && !ext.req && !dma.rsp_valid, "a port is active during reset");
+    end else begin
+      bundle_t moving;
+      if (w_b.valid) model_commit(w_b);
+      core_hold <= $urandom_range(99) < core_hold_pct;
+      dma_step();
+      ext_step();
+      if (ecc_fix) fix_pulses++;
+      if (lsu.store_ecc_err) store_ecc_pulses++;
+      if (lsu.stall_e1) stall_e1_cycles++;
+      if (lsu.bank_stall) bank_stall_cycles++;
+      // scenario counters, read from inside the design for the summary only
+      if (dut.sb_count == 3'd4) sb_full_cycles++;
+      if (lsu.stall_c && !lsu.c_ext_pending) room_stall_cycles++;
+      if (dut.g_lslot[0].u_lsu.take_fwd) forwarded_loads++;
+      if (dut.g_lslot[1].u_lsu.take_fwd) forwarded_loads++;
+      if (dut.g_lslot[0].u_lsu.e1_late_q != '0) late_pointer_reads++;
+      if (dut.g_lslot[1].u_lsu.e1_late_q != '0) late_pointer_reads++;
+      if (dma.gnt && dut.u_dtcm.dma_aged) aged_dma_grants++;
+      if (dut.bank_locked != '0) locked_cycles++;
+      if (dut.ld_gnt == 2'b11 && dut.ld_bank[0] == dut.ld_bank[1]) shared_reads++;
+      for (int s = 0; s < 2; s++) begin
+        load_wait[s] = (dut.ld_req[s] && !dut.ld_gnt[s]) ? load_wait[s] + 1 : 0;
+        if (load_wait[s] > max_load_wait) max_load_wait = load_wait[s];
+      end
+      dma_wait = (dma.req && !dut.dma_block && !dma.gnt) ? dma_wait + 1 : 0;
+      if (dma_wait > max_dma_wait) max_dma_wait = dma_wait;
+      if (flush) begin
+        take_trap(c_b);
+        r_b  <= '0;
+        e1_b <= '0;
+        e2_b <= '0;
+        e3_b <= '0;
+        e4_b <= '0;
+        c_b  <= '0;
+        w_b  <= '0;
+        resync_generator();
+      end else if (!lsu.stall_c) begin
+        moving = c_b;
+        moving.res = lsu.res_c;
+        w_b <= moving;
+        moving = e4_b;
+        moving.res_e4 = lsu.res_e4;
+        moving.rdy = lsu.rdy_e4;
+        c_b  <= moving;
+        e4_b <= e3_b;
+        e3_b <= e2_b;
+        if (!lsu.stall_e1 && !core_hold) begin
+          e2_b <= e1_b;
+          e1_b <= r_b;
+          r_b  <= next_bundle();
+        end else begin
+          e2_b <= '0;
+        end
+      end else begin
+        w_b <= '0;
+      end
+    end
+  end
+
+  // SEQUENCING HELPERS
+  function automatic logic pipe_empty();
+    return !(r_b.valid || e1_b.valid || e2_b.valid || e3_b.valid || e4_b.valid || c_b.valid ||
+             w_b.valid);
+  endfunction
+
+  task automatic wait_idle(string label);
+    int unsigned cycles = 0;
+    // a DMA stream that is still on keeps requesting, so only a stopped one is waited for
+    while ((prog_q.size() != 0 || !pipe_empty() || !lsu.sb_empty || ext_busy || ext.req ||
+            (dma_rate == 0 && (dma_req_q || dma_q.size() != 0))) && cycles < Timeout) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check(cycles < Timeout, $sformatf("%s: no progress for %0d cycles", label, Timeout));
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic run_case(string name, int unsigned errors_before);
+    if (errors == errors_before) begin
+      cases_passed++;
+      $display("%0t PASS %s", $time, name);
+    end else begin
+      cases_failed++;
+      $display("%0t FAIL %s (%0d errors)", $time, name, errors - errors_before);
+    end
+  endtask
+
+  task automatic set_ptr(pkind_e kind, logic [2:0] idx, logic [31:0] value);
+    push_bundle(bundle(op_pseti(kind, idx, value), op_nop()));
+  endtask
+
+  task automatic setup_pointers();
+    set_ptr(PkPtr, 0, RegionA);
+    set_ptr(PkPtr, 1, RegionB);
+    set_ptr(PkPtr, 2, ExtBase);
+    set_ptr(PkMod, 0, 32'h0);
+    // circular streams in region A: P4 doublewords, P5 words, P6 halfwords, P7 bytes
+    push_bundle(bundle(op_pseti(PkPtr, 4, RegionA + 32'h100), op_pseti(PkBase, 4, RegionA + 32'h100)
+                ));
+    push_bundle(bundle(op_pseti(PkLen, 4, 32'h40), op_pseti(PkPtr, 5, RegionA + 32'h200)));
+    push_bundle(bundle(op_pseti(PkBase, 5, RegionA + 32'h200), op_pseti(PkLen, 5, 32'h20)));
+    push_bundle(bundle(op_pseti(PkPtr, 6, RegionA + 32'h280), op_pseti(PkBase, 6, RegionA + 32'h280)
+                ));
+    push_bundle(bundle(op_pseti(PkLen, 6, 32'h10), op_pseti(PkMod, 6, 32'h2)));
+    push_bundle(bundle(op_pseti(PkPtr, 7, RegionA + 32'h300), op_pseti(PkBase, 7, RegionA + 32'h300)
+                ));
+    push_bundle(bundle(op_pseti(PkLen, 7, 32'h0c), op_pseti(PkMod, 7, 32'hffff_fffe)));
+  endtask
+
+  // RANDOM BUNDLES
+  // Loads stay in region A, which the DMA never writes, so a load has one right answer.
+  function automatic lop_t random_mem_op(logic allow_ext, ref logic [7:0] used_ptrs);
+    lsize_e        size;
+    logic          is_ld;
+    int            pick;
+    logic   [15:0] offset;
+    is_ld = $urandom_range(99) < 55;
+    pick  = $urandom_range(allow_ext ? 9 : 8);
+    unique case (pick)
+      0, 1, 2: begin
+        size = lsize_e'($urandom_range(3));
+        // a third of these go to a 64-byte hot spot, so stores and loads meet in flight
+        offset = 16'(size_bytes(size) * $urandom_range(($urandom_range(2) == 0 ? 64 : RegionBytes) /
+                                                       size_bytes(size) - 1));
+        used_ptrs[0] = 1'b1;
+        if (!is_ld && $urandom_range(1)) begin
+          return op_mem(OpSt, size, 1'b0, 3'd1, AmOffset, offset, 3'd0, 1'b0);
+        end
+        return op_mem(
+            is_ld ? OpLd : OpSt, size, $urandom_range(1), 3'd0, AmOffset, offset, 3'd0, 1'b0
+        );
+      end
+      3: begin
+        size = lsize_e'($urandom_range(3));
+        return op_mem(
+            is_ld ? OpLd : OpSt, size, $urandom_range(1), 3'd0, AmIndex, 16'h0, 3'd0, 1'b0
+        );
+      end
+      4: begin
+        if (used_ptrs[4]) return op_nop();
+        used_ptrs[4] = 1'b1;
+        return op_mem(
+            is_ld ? OpLd : OpSt,
+            SizeD,
+            1'b0,
+            3'd4,
+            AmPostImm,
+            $urandom_range(
+                1
+            ) ? 16'h0008 : 16'hfff8,
+            3'd0,
+            1'b1
+        );
+      end
+      5: begin
+        if (used_ptrs[5]) return op_nop();
+        used_ptrs[5] = 1'b1;
+        return op_mem(
+            is_ld ? OpLd : OpSt,
+            SizeW,
+            $urandom_range(
+                1
+            ),
+            3'd5,
+            AmPostImm,
+            $urandom_range(
+                1
+            ) ? 16'h0004 : 16'hfffc,
+            3'd0,
+            1'b1
+        );
+      end
+      6: begin
+        if (used_ptrs[6]) return op_nop();
+        used_ptrs[6] = 1'b1;
+        return op_mem(
+            is_ld ? OpLd : OpSt, SizeH, $urandom_range(1), 3'd6, AmPostMod, 16'h0, 3'd6, 1'b1
+        );
+      end
+      7: begin
+        if (used_ptrs[7]) return op_nop();
+        used_ptrs[7] = 1'b1;
+        return op_mem(
+            is_ld ? OpLd : OpSt,
+            SizeB,
+            $urandom_range(
+                1
+            ),
+            3'd7,
+            $urandom_range(
+                1
+            ) ? AmPostImm : AmPostMod,
+            16'h0001,
+            3'd7,
+            1'b1
+        );
+      end
+      8: begin
+        return op_mem(
+            is_ld ? OpLd : OpSt,
+            SizeW,
+            $urandom_range(
+                1
+            ),
+            3'd0,
+            AmOffset,
+            16'(4 * $urandom_range(
+                RegionBytes / 4 - 1
+            )),
+            3'd0,
+            1'b0
+        );
+      end
+      default: begin
+        size = lsize_e'($urandom_range(3));
+        used_ptrs[2] = 1'b1;
+        return op_mem(
+            is_ld ? OpLd : OpSt,
+            size,
+            $urandom_range(
+                1
+            ),
+            3'd2,
+            AmOffset,
+            16'(size_bytes(
+                size
+            ) * $urandom_range(
+                255 / size_bytes(size)
+            )),
+            3'd0,
+            1'b0
+        );
+      end
+    endcase
+  endfunction
+
+  function automatic bundle_t random_bundle(int unsigned ext_pct);
+    lop_t op[2];
+    logic [7:0] used_ptrs;
+    logic ext_slot_used;
+    used_ptrs = '0;
+    ext_slot_used = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      int unsigned kind = $urandom_range(99);
+      if (kind < 75) begin
+        op[s] = random_mem_op(!ext_slot_used && $urandom_range(99) < ext_pct, used_ptrs);
+        if (op[s].ptr == 3'd2 && op[s].opcode inside {OpLd, OpSt}) ext_slot_used = 1'b1;
+      end else if (kind < 80) begin
+        op[s] = op_pget(pkind_e'($urandom_range(3)), 3'($urandom_range(7)));
+      end else if (kind < 84 && !used_ptrs[3]) begin
+        used_ptrs[3] = 1'b1;
+        op[s] = op_pseti(PkPtr, 3'd3, $urandom);
+      end else if (kind < 88 && !used_ptrs[0]) begin
+        // M0 moves the indexed accesses around region A
+        used_ptrs[0] = 1'b1;
+        op[s] = $urandom_range(1) ? op_pseti(
+            PkMod, 3'd0, 32'(8 * $urandom_range(RegionBytes / 8 - 1))) : op_pset(PkMod, 3'd0);
+      end else if (kind < 95) begin
+        op[s] = op_nop();
+      end else begin
+        op[s] = '0;
+      end
+    end
+    // M0 is written at W; an indexed access in the same bundle still reads the old value, which
+    // is aligned as well, so nothing more is needed here.
+    return bundle(
+        op[0], op[1], {$urandom, $urandom}, {32'h0, 32'(8 * $urandom_range(RegionBytes / 8 - 1))}
+    );
+  endfunction
+
+  // PSET takes its value from the store-data bus, so slot data must be a legal M0 when it is
+  // the PSET; random_bundle puts an aligned value into slot 1 and slot 0 is fixed up here.
+  function automatic bundle_t legal_pset(bundle_t b);
+    for (int s = 0; s < 2; s++) begin
+      if (b.op[s].valid && b.op[s].opcode == OpPset) begin
+        b.wdata[s] = {32'h0, 32'(8 * $urandom_range(RegionBytes / 8 - 1))};
+      end
+    end
+    return b;
+  endfunction
+
+  logic stop_traffic = 1'b0;
+
+  task automatic random_traffic(int unsigned bundles, int unsigned ext_pct,
+                                int unsigned inject_pct);
+    int unsigned pushed = 0;
+    int unsigned cycles = 0;
+    while (pushed < bundles && cycles < 50 * bundles && !stop_traffic) begin
+      if (prog_q.size() < 6) begin
+        push_bundle(legal_pset(random_bundle(ext_pct)));
+        pushed++;
+      end
+      // single-bit upsets into clean words of the busy regions
+      if ($urandom_range(999) < inject_pct) begin
+        int unsigned dword;
+        int unsigned half;
+        dword = (RegionA - DtcmBase) / 8 + $urandom_range(2 * RegionBytes / 8 - 1);
+        half  = $urandom_range(1);
+        if (half_clean(dword, half)) flip_bits(dword, half, $urandom_range(38));
+      end
+      @(negedge clk);
+      cycles++;
+    end
+    check(pushed == bundles || stop_traffic, "random traffic did not finish");
+  endtask
+
+  // FAULT INJECTION ON THE ADDRESS GENERATORS
+  logic [63:0] agu_force_value;
+
+  task automatic agu_force(int unsigned slot, int unsigned copy);
+    unique case ({
+      slot[0], copy[0]
+    })
+      2'b00:   force dut.g_lslot[0].u_lsu.g_agu[0].u_agu.result = agu_force_value;
+      2'b01:   force dut.g_lslot[0].u_lsu.g_agu[1].u_agu.result = agu_force_value;
+      2'b10:   force dut.g_lslot[1].u_lsu.g_agu[0].u_agu.result = agu_force_value;
+      default: force dut.g_lslot[1].u_lsu.g_agu[1].u_agu.result = agu_force_value;
+    endcase
+  endtask
+
+  task automatic agu_release(int unsigned slot, int unsigned copy);
+    unique case ({
+      slot[0], copy[0]
+    })
+      2'b00:   release dut.g_lslot[0].u_lsu.g_agu[0].u_agu.result;
+      2'b01:   release dut.g_lslot[0].u_lsu.g_agu[1].u_agu.result;
+      2'b10:   release dut.g_lslot[1].u_lsu.g_agu[0].u_agu.result;
+      default: release dut.g_lslot[1].u_lsu.g_agu[1].u_agu.result;
+    endcase
+  endtask
+
+  task automatic wait_in_e1(logic [31:0] id);
+    int unsigned cycles = 0;
+    while (!(e1_b.valid && e1_b.id == id) && cycles < 1000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(cycles < 1000, $sformatf("bundle %0d never reached E1", id));
+  endtask
+
+  // DIRECTED CASES
+  task automatic case_halfword_merge();
+    int unsigned errors_at_start = errors;
+    bubble_pct = 0;
+    setup_pointers();
+    // two halfwords of one word in one bundle, and L1 wins a shared byte
+    push_bundle(bundle(
+                op_mem(
+                    OpSt, SizeH, 0, 1, AmOffset, 16'h10, 0, 0
+                ),
+                op_mem(
+                    OpSt, SizeH, 0, 1, AmOffset, 16'h12, 0, 0
+                ),
+                64'h1111,
+                64'h2222
+                ));
+    push_bundle(bundle(
+                op_mem(
+                    OpSt, SizeW, 0, 1, AmOffset, 16'h18, 0, 0
+                ),
+                op_mem(
+                    OpSt, SizeB, 0, 1, AmOffset, 16'h19, 0, 0
+                ),
+                64'h4433_2211,
+                64'hee
+                ));
+    // consecutive bundles with a narrow DMA write to the same word in between
+    push_bundle(bundle(op_mem(OpSt, SizeH, 0, 1, AmOffset, 16'h20, 0, 0), op_nop(), 64'haaaa));
+    wait_idle("halfword merge setup");
+    push_bundle(bundle(op_mem(OpSt, SizeH, 0, 1, AmOffset, 16'h22, 0, 0), op_nop(), 64'hbbbb));
+    push_bundle(bundle(op_mem(OpSt, SizeH, 0, 1, AmOffset, 16'h24, 0, 0), op_nop(), 64'hcccc));
+    dma_access(1'b1, RegionB - DtcmBase + 32'h20, 64'h0000_0000_dd00_0000, 8'b0000_1000);
+    push_bundle(bundle(op_mem(OpSt, SizeB, 0, 1, AmOffset, 16'h21, 0, 0), op_nop(), 64'h77));
+    dma_access(1'b1, RegionB - DtcmBase + 32'h20, 64'h0099_0000_0000_0000, 8'b0100_0000);
+    wait_idle("halfword merge");
+    // read back through the core
+    push_bundle(bundle(
+                op_mem(
+                    OpLd, SizeD, 0, 1, AmOffset, 16'h10, 0, 0
+                ),
+                op_mem(
+                    OpLd, SizeD, 0, 1, AmOffset, 16'h18, 0, 0)
+                ));
+    push_bundle(bundle(op_mem(OpLd, SizeD, 0, 1, AmOffset, 16'h20, 0, 0), op_nop()));
+    wait_idle("halfword merge readback");
+    check_image("halfword merge", 1'b0);
+    run_case("two halfword stores to one word, one bundle and consecutive bundles with DMA",
+             errors_at_start);
+  endtask
+
+  task automatic case_store_then_load();
+    int unsigned errors_at_start = errors;
+    bubble_pct = 0;
+    // a load of just-stored bytes at distances 1 to 6, fully and partly covered
+    for (int distance = 1; distance <= 6; distance++) begin
+      push_bundle(bundle(
+                  op_mem(
+                      OpSt, SizeW, 0, 0, AmOffset, 16'(8 * distance), 0, 0
+                  ),
+                  op_nop(),
+                  64'(32'h1000_0000 * distance + 32'h0012_3456)
+                  ));
+      for (int k = 1; k < distance; k++) push_bundle(bundle(op_nop(), op_nop()));
+      push_bundle(bundle(
+                  op_nop(),
+                  op_mem(
+                      OpLd, (distance % 2) ? SizeW : SizeD, 0, 0, AmOffset, 16'(8 * distance), 0, 0)
+                  ));
+    end
+    // the same in one bundle reads the old value
+    push_bundle(bundle(
+                op_mem(
+                    OpSt, SizeD, 0, 0, AmOffset, 16'h70, 0, 0
+                ),
+                op_mem(
+                    OpLd, SizeD, 0, 0, AmOffset, 16'h70, 0, 0
+                ),
+                64'h0706_0504_0302_0100
+                ));
+    push_bundle(bundle(op_mem(OpLd, SizeB, 1, 0, AmOffset, 16'h77, 0, 0), op_nop()));
+    wait_idle("store then load");
+    check_image("store then load", 1'b0);
+    run_case("loads of stores still in flight between E2 and W", errors_at_start);
+  endtask
+
+  task automatic wait_in_w(logic [31:0] id);
+    int unsigned cycles = 0;
+    while (!(w_b.valid && w_b.id == id) && cycles < 1000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(cycles < 1000, $sformatf("bundle %0d never reached W", id));
+  endtask
+
+  task automatic case_dma_buffered();
+    int unsigned errors_at_start = errors;
+    logic [31:0] id;
+    bubble_pct = 0;
+    // The DMA asks for the doubleword in the cycle the store enters the buffer.
+    push_bundle(bundle(
+                op_mem(
+                    OpSt, SizeD, 0, 1, AmOffset, 16'h18, 0, 0
+                ),
+                op_mem(
+                    OpSt, SizeB, 0, 1, AmOffset, 16'h5a, 0, 0
+                ),
+                64'h1122_3344_5566_7788,
+                64'h99
+                ));
+    id = prog_q[$].id;
+    wait_in_w(id);
+    dma_access(1'b0, RegionB - DtcmBase + 32'h18, '0, 8'h00);
+    push_bundle(bundle(op_mem(OpSt, SizeB, 0, 1, AmOffset, 16'h59, 0, 0), op_nop(), 64'h5d));
+    id = prog_q[$].id;
+    wait_in_w(id);
+    dma_access(1'b1, RegionB - DtcmBase + 32'h58, 64'h00ee_0000_0000_5500, 8'h42);
+    dma_access(1'b0, RegionB - DtcmBase + 32'h58, '0, 8'h00);
+    // the same while loads keep the bank busy
+    push_bundle(bundle(op_mem(OpSt, SizeW, 0, 1, AmOffset, 16'h1c, 0, 0), op_nop(), 64'hc0de));
+    id = prog_q[$].id;
+    for (int k = 0; k < 10; k++) begin
+      push_bundle(bundle(
+                  op_mem(
+                      OpLd, SizeD, 0, 0, AmOffset, 16'(64 * k + 24), 0, 0
+                  ),
+                  op_mem(
+                      OpLd, SizeD, 0, 0, AmOffset, 16'(64 * k + 88), 0, 0)
+                  ));
+    end
+    wait_in_w(id);
+    dma_access(1'b0, RegionB - DtcmBase + 32'h18, '0, 8'h00);
+    wait_idle("dma buffered");
+    check_image("dma buffered", 1'b0);
+    run_case("DMA read and write of just-stored, still buffered words", errors_at_start);
+  endtask
+
+  task automatic case_store_under_dma_stream();
+    int unsigned errors_at_start = errors;
+    int unsigned cycles = 0;
+    bubble_pct = 0;
+    dma_pin_bank = 4;
+    dma_rate = 100;
+    repeat (20) @(posedge clk);
+    // a lone buffered store to the streamed bank must still drain
+    push_bundle(bundle(op_mem(OpSt, SizeB, 0, 0, AmOffset, 16'h123, 0, 0), op_nop(), 64'h42));
+    while ((prog_q.size() != 0 || !pipe_empty()) && cycles < 100) begin
+      @(posedge clk);
+      cycles++;
+    end
+    cycles = 0;
+    while (!lsu.sb_empty && cycles < 100) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check(lsu.sb_empty, "a buffered store starved behind a DMA stream");
+    $display("%0t   store under DMA stream drained after %0d cycles", $time, cycles);
+    dma_rate = 0;
+    dma_pin_bank = -1;
+    wait_idle("store under DMA stream");
+    check_image("store under DMA stream", 1'b0);
+    run_case("buffered store drains under a steady DMA stream to its bank", errors_at_start);
+  endtask
+
+  task automatic case_full_buffer();
+    int unsigned errors_at_start = errors;
+    int unsigned start;
+    bubble_pct = 0;
+    dma_pin_bank = 0;
+    dma_rate = 100;
+    // byte stores drain by read-modify-write, so the buffer fills behind them
+    for (int k = 0; k < 24; k++) begin
+      if (k % 3 == 2) begin
+        push_bundle(bundle(
+                    op_mem(
+                        OpLd, SizeW, 0, 0, AmOffset, 16'(64 * ((k + 5) % 16)), 0, 0
+                    ),
+                    op_mem(
+                        OpSt, SizeB, 0, 0, AmOffset, 16'(64 * (k % 16) + 1), 0, 0
+                    ),
+                    64'h0,
+                    64'(k)
+                    ));
+      end else begin
+        push_bundle(bundle(
+                    op_mem(
+                        OpSt, SizeB, 0, 0, AmOffset, 16'(64 * (k % 16) + 2), 0, 0
+                    ),
+                    op_mem(
+                        OpSt, SizeB, 0, 0, AmOffset, 16'(64 * ((k + 7) % 16) + 3), 0, 0
+                    ),
+                    64'(k + 100),
+                    64'(k + 200)
+                    ));
+      end
+    end
+    start = stall_e1_cycles;
+    wait_idle("full buffer");
+    dma_rate = 0;
+    dma_pin_bank = -1;
+    wait_idle("full buffer drain");
+    check_image("full buffer", 1'b0);
+    $display("%0t   full buffer: %0d E1 stall cycles, %0d DMA transfers so far", $time,
+             stall_e1_cycles - start, dma_done);
+    run_case("full store buffer, two stores at W, load and DMA stream on one bank",
+             errors_at_start);
+  endtask
+
+  task automatic case_error_under_store();
+    int unsigned errors_at_start = errors;
+    int unsigned fixes;
+    int unsigned x;
+    int unsigned y;
+    int unsigned walk;
+    bubble_pct = 0;
+    fixes = fix_pulses;
+    // corrected by the load path while stores hit the same word
+    x = (RegionA - DtcmBase + 32'h48) / 8;
+    flip_bits(x, 0, 5);
+    push_bundle(bundle(op_mem(OpLd, SizeW, 0, 0, AmOffset, 16'h48, 0, 0), op_nop()));
+    push_bundle(bundle(op_mem(OpSt, SizeB, 0, 0, AmOffset, 16'h49, 0, 0), op_nop(), 64'h5a));
+    push_bundle(bundle(
+                op_mem(
+                    OpSt, SizeB, 0, 0, AmOffset, 16'h4a, 0, 0
+                ),
+                op_mem(
+                    OpLd, SizeW, 0, 0, AmOffset, 16'h48, 0, 0
+                ),
+                64'ha5
+                ));
+    wait_idle("error under store");
+    // the scrubber's walk reaches the word while stores hit it
+    walk = dut.u_dtcm.u_scrub.walk_q;
+    y = (walk + 6) % Dwords;
+    flip_bits(y, 1, 17);
+    set_ptr(PkPtr, 3, DtcmBase + 8 * y);
+    for (int k = 0; k < 6; k++) begin
+      push_bundle(bundle(
+                  op_mem(OpSt, SizeB, 0, 3, AmOffset, 16'(4 + k % 4), 0, 0), op_nop(), 64'(k + 1)));
+    end
+    wait_idle("error under scrub");
+    repeat (200) @(posedge clk);
+    check(half_clean(x, 0) && half_clean(y, 1), "corrected words were not written back");
+    check(fix_pulses > fixes, "no correction was counted");
+    check_image("error under store", 1'b0);
+    run_case("single-bit error in a word stored to while it is scrubbed or corrected",
+             errors_at_start);
+  endtask
+
+  task automatic case_partial_cover();
+    int unsigned errors_at_start = errors;
+    int unsigned start;
+    bubble_pct = 0;
+    dma_pin_bank = 2;
+    dma_rate = 100;
+    start = stall_e1_cycles;
+    push_bundle(bundle(op_mem(OpSt, SizeW, 0, 0, AmOffset, 16'h90, 0, 0), op_nop(), 64'h1234_5678));
+    push_bundle(bundle(op_mem(OpLd, SizeD, 0, 0, AmOffset, 16'h90, 0, 0), op_nop()));
+    // a fully covered load takes the buffered data
+    push_bundle(bundle(
+                op_mem(OpSt, SizeD, 0, 0, AmOffset, 16'hd0, 0, 0), op_nop(), 64'hfeed_beef_cafe_f00d
+                ));
+    push_bundle(bundle(op_nop(), op_mem(OpLd, SizeH, 1, 0, AmOffset, 16'hd6, 0, 0)));
+    push_bundle(bundle(
+                op_mem(
+                    OpSt, SizeB, 0, 0, AmOffset, 16'h93, 0, 0
+                ),
+                op_mem(
+                    OpLd, SizeD, 0, 0, AmOffset, 16'h90, 0, 0
+                ),
+                64'h99
+                ));
+    push_bundle(bundle(op_mem(OpLd, SizeD, 0, 0, AmOffset, 16'h90, 0, 0), op_nop()));
+    wait_idle("partial cover");
+    dma_rate = 0;
+    dma_pin_bank = -1;
+    wait_idle("partial cover drain");
+    check(stall_e1_cycles > start, "the partly covered load did not stall");
+    check_image("partial cover", 1'b0);
+    run_case("64-bit load partly covered by a buffered 32-bit store", errors_at_start);
+  endtask
+
+  task automatic case_agu();
+    int unsigned errors_at_start = errors;
+    int unsigned traps_before;
+    logic [31:0] id;
+    bubble_pct = 0;
+    // one-cycle flip on copy 0 of L0: retried, no effect
+    push_bundle(bundle(op_mem(OpLd, SizeW, 0, 0, AmOffset, 16'h8, 0, 0), op_nop()));
+    id = prog_q[$].id;
+    wait_in_e1(id);
+    traps_before = traps;
+    agu_force_value = 64'hffff_ffff_ffff_fff0;
+    agu_force(0, 0);
+    @(negedge clk);
+    check(lsu.stall_e1 || e1_b.id == id, "AGU retry did not hold E1");
+    agu_release(0, 0);
+    wait_idle("agu flip");
+    // one-cycle flip on copy 1 of L1 in a post-increment stream
+    push_bundle(bundle(op_nop(), op_mem(OpLd, SizeD, 0, 4, AmPostImm, 16'h8, 0, 1)));
+    push_bundle(bundle(op_nop(), op_mem(OpLd, SizeD, 0, 4, AmPostImm, 16'h8, 0, 1)));
+    id = prog_q[0].id;
+    wait_in_e1(id);
+    agu_force_value = '0;
+    agu_force(1, 1);
+    @(negedge clk);
+    check(e1_b.id == id, "AGU retry did not hold E1 in the stream");
+    agu_release(1, 1);
+    wait_idle("agu flip stream");
+    check(traps == traps_before, "a single AGU flip raised a trap");
+    // stuck-at on copy 1 of L1: machine check 7
+    traps_before = traps;
+    push_bundle(bundle(op_nop(), op_mem(OpLd, SizeW, 0, 0, AmOffset, 16'h20, 0, 0)));
+    prog_q[$].expect_cause  = CauseMcheck;
+    prog_q[$].expect_mcause = McAgu;
+    push_bundle(bundle(op_nop(), op_nop()));
+    id = prog_q[$-1].id;
+    wait_in_e1(id);
+    agu_force_value = 64'h0;
+    agu_force(1, 1);
+    repeat (8) @(negedge clk);
+    agu_release(1, 1);
+    wait_idle("agu stuck");
+    check(traps == traps_before + 1 && last_mcause == McAgu, "AGU stuck-at gave no machine check");
+    check_image("agu", 1'b0);
+    run_case("AGU flip retried and stuck-at machine check", errors_at_start);
+  endtask
+
+  task automatic case_ecc();
+    int unsigned errors_at_start = errors;
+    int unsigned fixes;
+    int unsigned store_errs;
+    int unsigned traps_before;
+    int unsigned x;
+    int unsigned z;
+    bubble_pct = 0;
+    // single-bit error under a load: corrected data, counted, written back
+    fixes = fix_pulses;
+    x = (RegionA - DtcmBase + 32'h1a8) / 8;
+    flip_bits(x, 1, 30);
+    push_bundle(bundle(op_mem(OpLd, SizeD, 0, 0, AmOffset, 16'h1a8, 0, 0), op_nop()));
+    wait_idle("ecc single");
+    repeat (20) @(posedge clk);
+    check(half_clean(x, 1), "single-bit error not written back after the load");
+    check(fix_pulses > fixes, "single-bit correction not counted");
+    // double-bit error: machine check 6 on a load of that half, none on the other half
+    z = (RegionA - DtcmBase + 32'h1b0) / 8;
+    flip_bits(z, 0, 3, 20);
+    traps_before = traps;
+    push_bundle(bundle(op_mem(OpLd, SizeW, 0, 0, AmOffset, 16'h1b4, 0, 0), op_nop()));
+    push_bundle(bundle(op_mem(OpLd, SizeH, 0, 0, AmOffset, 16'h1b2, 0, 0), op_nop()));
+    prog_q[$].expect_cause  = CauseMcheck;
+    prog_q[$].expect_mcause = McLoadEcc;
+    push_bundle(bundle(op_nop(), op_nop()));
+    wait_idle("ecc double load");
+    check(traps == traps_before + 1 && last_mcause == McLoadEcc,
+          "double-bit load error not raised");
+    // DMA read of the bad word answers with an error
+    dma_access(1'b0, 8 * z, '0, 8'h00);
+    wait_idle("ecc dma read");
+    // a byte store onto the bad half is dropped and reported
+    store_errs = store_ecc_pulses;
+    push_bundle(bundle(op_mem(OpSt, SizeB, 0, 0, AmOffset, 16'h1b1, 0, 0), op_nop(), 64'h3c));
+    wait_idle("ecc store");
+    check(expect_store_errs == 1 && store_ecc_pulses == store_errs + 1,
+          "store onto an uncorrectable word not reported");
+    // a narrow DMA write is refused too, a full one repairs the half
+    dma_access(1'b1, 8 * z, 64'h1, 8'h01);
+    dma_access(1'b1, 8 * z, 64'h0123_4567_89ab_cdef, 8'hff);
+    wait_idle("ecc dma write");
+    check(!poison[z][0] && half_clean(z, 0), "full DMA write did not repair the word");
+    check_image("ecc", 1'b0);
+    run_case("single and double errors in DTCM words", errors_at_start);
+  endtask
+
+  task automatic case_ext_order();
+    int unsigned errors_at_start = errors;
+    int unsigned requests;
+    int unsigned traps_before;
+    bubble_pct = 0;
+    dma_pin_bank = 1;
+    dma_rate = 60;
+    // descriptor stores, then the doorbell through the AXI master
+    push_bundle(bundle(
+                op_mem(
+                    OpSt, SizeB, 0, 0, AmOffset, 16'h48, 0, 0
+                ),
+                op_mem(
+                    OpSt, SizeH, 0, 0, AmOffset, 16'h4a, 0, 0
+                ),
+                64'h11,
+                64'h2233
+                ));
+    push_bundle(bundle(
+                op_mem(
+                    OpSt, SizeB, 0, 0, AmOffset, 16'h88, 0, 0
+                ),
+                op_mem(
+                    OpSt, SizeW, 0, 2, AmOffset, 16'h10, 0, 0
+                ),
+                64'h44,
+                64'hd00b_e11
+                ));
+    push_bundle(bundle(
+                op_mem(
+                    OpLd, SizeW, 0, 2, AmOffset, 16'h10, 0, 0
+                ),
+                op_mem(
+                    OpLd, SizeB, 1, 0, AmOffset, 16'h48, 0, 0)
+                ));
+    push_bundle(bundle(op_mem(OpLd, SizeD, 0, 2, AmOffset, 16'h28, 0, 0), op_nop()));
+    wait_idle("ext order");
+    dma_rate = 0;
+    dma_pin_bank = -1;
+    // bus error on a load: exception 5 with the address
+    traps_before = traps;
+    push_bundle(bundle(op_nop(), op_mem(OpLd, SizeW, 0, 2, AmOffset, 16'h0f04, 0, 0)));
+    prog_q[$].expect_cause = CauseBusError;
+    push_bundle(bundle(op_nop(), op_nop()));
+    wait_idle("ext bus error");
+    check(traps == traps_before + 1 && last_tval == ExtBase + 32'h0f04, "bus error not reported");
+    // both slots external: access exception and nothing on the bus
+    requests = ext_requests;
+    push_bundle(bundle(
+                op_mem(
+                    OpLd, SizeW, 0, 2, AmOffset, 16'h0, 0, 0
+                ),
+                op_mem(
+                    OpSt, SizeW, 0, 2, AmOffset, 16'h4, 0, 0)
+                ));
+    prog_q[$].expect_cause = CauseAccess;
+    push_bundle(bundle(op_nop(), op_nop()));
+    wait_idle("ext both");
+    check(ext_requests == requests, "a bundle with two external accesses reached the bus");
+    check_image("ext order", 1'b0);
+    run_case("external access ordering against the store buffer", errors_at_start);
+  endtask
+
+  task automatic case_streams();
+    int unsigned errors_at_start = errors;
+    bubble_pct = 0;
+    setup_pointers();
+    // back-to-back post-increments across the wrap in both directions
+    for (int k = 0; k < 12; k++) begin
+      push_bundle(bundle(
+                  op_mem(
+                      OpLd, SizeD, 0, 4, AmPostImm, 16'h8, 0, 1
+                  ),
+                  op_mem(
+                      OpSt, SizeW, 0, 5, AmPostImm, 16'hfffc, 0, 1
+                  ),
+                  64'h0,
+                  64'(k)
+                  ));
+    end
+    for (int k = 0; k < 10; k++) begin
+      push_bundle(bundle(
+                  op_mem(
+                      OpSt, SizeH, 0, 6, AmPostMod, 16'h0, 6, 1
+                  ),
+                  op_mem(
+                      OpLd, SizeB, k % 2, 7, AmPostMod, 16'h0, 7, 1
+                  ),
+                  64'(k + 1)
+                  ));
+    end
+    // a pointer written and used in the next bundle, read back with PGET
+    push_bundle(bundle(op_pseti(PkPtr, 3, RegionA + 32'h60), op_nop()));
+    push_bundle(bundle(op_mem(OpLd, SizeW, 0, 3, AmPostImm, 16'h8, 0, 0), op_pget(PkPtr, 3)));
+    push_bundle(bundle(op_pget(PkPtr, 3), op_pget(PkPtr, 4)));
+    // linear post-modify past the end of a buffer with L zero
+    push_bundle(bundle(op_pseti(PkLen, 3, 32'h0), op_pseti(PkMod, 3, 32'h18)));
+    for (int k = 0; k < 4; k++) begin
+      push_bundle(bundle(op_mem(OpLd, SizeD, 0, 3, AmPostMod, 16'h0, 3, 1), op_nop()));
+    end
+    wait_idle("streams");
+    check_image("streams", 1'b0);
+    run_case("post-increment and circular streams at the wrap", errors_at_start);
+  endtask
+
+  task automatic case_exceptions();
+    int unsigned errors_at_start = errors;
+    int unsigned traps_before;
+    bubble_pct   = 0;
+    traps_before = traps;
+    push_bundle(bundle(op_mem(OpLd, SizeW, 0, 0, AmOffset, 16'h2, 0, 0), op_nop()));
+    prog_q[$].expect_cause = CauseMisaligned;
+    push_bundle(bundle(op_nop(), op_nop()));
+    wait_idle("misaligned");
+    set_ptr(PkPtr, 3, 32'h0000_1000);
+    push_bundle(bundle(op_nop(), op_mem(OpSt, SizeW, 0, 3, AmOffset, 16'h0, 0, 0)));
+    prog_q[$].expect_cause = CauseAccess;
+    push_bundle(bundle(op_nop(), op_nop()));
+    wait_idle("itcm");
+    check(traps == traps_before + 2, "not every exception was raised");
+    check_image("exceptions", 1'b0);
+    run_case("misaligned and ITCM accesses", errors_at_start);
+  endtask
+
+  task automatic case_reset();
+    int unsigned errors_at_start = errors;
+    bubble_pct = 10;
+    dma_rate   = 50;
+    setup_pointers();
+    fork
+      random_traffic(400, 0, 0);
+      begin
+        repeat (150) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+        stop_traffic = 1'b1;
+      end
+    join
+    stop_traffic = 1'b0;
+    repeat (3) @(negedge clk);
+    // reset drops the pipeline, the buffered stores and every open DMA transfer
+    prog_q.delete();
+    dma_q.delete();
+    dma_req_q = 1'b0;
+    ext_ack_q = 1'b0;
+    ext_busy  = 1'b0;
+    check(dram_matches_reset(), "DTCM words torn by the reset");
+    rebase_model();
+    // DMA access in the first cycle after reset
+    dma_directed = 1'b1;
+    dma_we_q = 1'b1;
+    dma_addr_q = RegionB - DtcmBase + 32'h38;
+    dma_wdata_q = 64'h0bad_f00d_1234_5678;
+    dma_strb_q = 8'h3c;
+    dma_req_q = 1'b1;
+    rst_n = 1'b1;
+    #1;
+    check(dma.gnt, "DMA not granted in the first cycle after reset");
+    @(negedge clk);
+    dma_directed = 1'b0;
+    dma_access(1'b0, RegionB - DtcmBase + 32'h38, '0, 8'h00);
+    wait_idle("after reset");
+    dma_rate = 30;
+    setup_pointers();
+    random_traffic(300, 2, 5);
+    dma_rate = 0;
+    wait_idle("traffic after reset");
+    check_image("reset", 1'b0);
+    // a one-cycle pulse under a DMA stream; the array keeps every granted write
+    dma_rate = 100;
+    repeat (20) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    dma_q.delete();
+    rst_n = 1'b1;
+    foreach (m_ptr[i]) m_ptr[i] = '0;
+    g_ptr = m_ptr;
+    repeat (20) @(negedge clk);
+    dma_rate = 0;
+    dma_access(1'b1, RegionB - DtcmBase + 32'h40, 64'h1357_9bdf_2468_ace0, 8'h0f);
+    dma_access(1'b0, RegionB - DtcmBase + 32'h40, '0, 8'h00);
+    wait_idle("one-cycle reset");
+    check_image("one-cycle reset", 1'b0);
+    run_case("rst_ni in mid-traffic and a DMA access in the first cycle after", errors_at_start);
+  endtask
+
+  // After a reset in mid-traffic only ECC-clean words are required; buffered stores may be lost.
+  function automatic logic dram_matches_reset();
+    for (int unsigned dword = 0; dword < Dwords; dword++) begin
+      for (int h = 0; h < 2; h++) begin
+        tb_dec_t d;
+        if (!(poison.exists(dword) && poison[dword][h])) begin
+          d = tb_decode(ram_peek(dword, h));
+          if (d.uncorrectable) return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic rebase_model();
+    for (int unsigned dword = 0; dword < Dwords; dword++) begin
+      for (int h = 0; h < 2; h++) begin
+        tb_dec_t d;
+        d = tb_decode(ram_peek(dword, h));
+        for (int i = 0; i < 4; i++) m_mem[8*dword+4*h+i] = d.data[8*i+:8];
+      end
+    end
+    foreach (m_ptr[i]) m_ptr[i] = '0;
+    g_ptr = m_ptr;
+  endtask
+
+  task automatic case_random(int unsigned bundles);
+    int unsigned errors_at_start = errors;
+    int unsigned start_commit = committed;
+    bubble_pct = 15;
+    dma_rate   = 30;
+    setup_pointers();
+    random_traffic(bundles, 3, 8);
+    dma_rate = 0;
+    wait_idle("random");
+    repeat (100) @(posedge clk);
+    check_image("random", 1'b0);
+    $display(
+        "%0t   random: %0d bundles committed, %0d E1 stall cycles, %0d bank stalls, %0d DMA, %0d external, %0d corrections",
+        $time, committed - start_commit, stall_e1_cycles, bank_stall_cycles, dma_done,
+        ext_requests, fix_pulses);
+    run_case($sformatf("random traffic, %0d bundles, DMA, external accesses and upsets", bundles),
+             errors_at_start);
+  endtask
+
+  // TEST SEQUENCE
+  initial begin
+    int unsigned seed;
+    int unsigned bundles;
+    // the simulator's own seed applies unless +SEED overrides it
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("BUNDLES=%d", bundles)) bundles = 3000;
+    init_code();
+    foreach (m_ptr[i]) m_ptr[i] = '0;
+    g_ptr = m_ptr;
+    dma_we_q = 1'b0;
+    dma_addr_q = '0;
+    dma_wdata_q = '0;
+    dma_strb_q = '0;
+    ext_rdata_q = '0;
+    ext_err_q = 1'b0;
+    // The array is filled after the first edge, because one simulator clears unreset
+    // arrays when it starts and that can come after this block's first statements.
+    repeat (2) @(posedge clk);
+    init_memory();
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    case_halfword_merge();
+    case_streams();
+    case_partial_cover();
+    case_store_then_load();
+    case_dma_buffered();
+    case_full_buffer();
+    case_store_under_dma_stream();
+    case_error_under_store();
+    case_ecc();
+    case_agu();
+    case_ext_order();
+    case_exceptions();
+    case_reset();
+    case_random(bundles);
+
+    $display("%0d checks, %0d errors, %0d traps, %0d bundles committed", checks, errors, traps,
+             committed);
+    $display(
+        "scenarios: %0d full-buffer cycles, %0d room stalls, %0d forwarded loads, %0d late pointer reads",
+        sb_full_cycles, room_stall_cycles, forwarded_loads, late_pointer_reads);
+    $display(
+        "scenarios: %0d aged DMA grants, %0d locked bank cycles, %0d shared reads, %0d store ECC reports",
+        aged_dma_grants, locked_cycles, shared_reads, store_ecc_pulses);
+    $display("longest waits: load %0d cycles, ready DMA %0d cycles", max_load_wait, max_dma_wait);
+    $display("%0d passed, %0d failed", cases_passed, cases_failed);
+    if (cases_failed != 0) $error("tb_dtcm: %0d cases failed", cases_failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,28 @@
+// Attaches the load-store and DTCM checker to every nd_mem.
+bind nd_mem nd_mem_checker u_checker (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .bank_gnt     (bank_gnt),
+    .bank_locked  (bank_locked),
+    .ld_req       (ld_req),
+    .ld_gnt       (ld_gnt),
+    .ld_row       (ld_row),
+    .sb_req       (sb_req),
+    .sb_urgent    (sb_urgent),
+    .sb_gnt       (sb_gnt),
+    .sb_rmw       (sb_rmw),
+    .sb_strb      (sb_strb),
+    .sb_bank      (sb_bank),
+    .sb_count     (sb_count),
+    .w_ins        (w_ins),
+    .dma_req      (dma.req),
+    .dma_we       (dma.we),
+    .dma_strb     (dma.strb),
+    .dma_bank     (dma.addr[5:3]),
+    .dma_block    (dma_block),
+    .dma_gnt      (dma.gnt),
+    .ext_req      (ext.req),
+    .ext_issued   (lsu.c_ext_issued),
+    .store_ecc_err(lsu.store_ecc_err),
+    .sb_empty     (sb_empty)
+);

@@ -1,0 +1,138 @@
+// Bound assertions on the DTCM arbitration, the store buffer and the external access.
+module nd_mem_checker
+  import nd_pkg::*;
+  import nd_lsu_pkg::*;
+#(
+    parameter int unsigned DmaBound = 10,  // cycles a ready DMA request may wait
+    parameter int unsigned LoadBound = 48,  // cycles a requesting load may wait
+    parameter int unsigned DrainBound = 4,  // cycles an urgent drain may wait
+    parameter int unsigned SbStuckBound = 16  // cycles a non-empty buffer may go without a drain
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic [DtcmBanks-1:0][     4:0] bank_gnt,
+    input logic [DtcmBanks-1:0]           bank_locked,
+    input logic [NumLslots-1:0]           ld_req,
+    input logic [NumLslots-1:0]           ld_gnt,
+    input logic [NumLslots-1:0][RowW-1:0] ld_row,
+    input logic                           sb_req,
+    input logic                           sb_urgent,
+    input logic                           sb_gnt,
+    input logic                           sb_rmw,
+    input logic [          7:0]           sb_strb,
+    input logic [    BankW-1:0]           sb_bank,
+    input logic [     SbIdxW:0]           sb_count,
+    input logic [NumLslots-1:0]           w_ins,
+    input logic                           dma_req,
+    input logic                           dma_we,
+    input logic [          7:0]           dma_strb,
+    input logic [    BankW-1:0]           dma_bank,
+    input logic                           dma_block,
+    input logic                           dma_gnt,
+    input logic                           ext_req,
+    input logic                           ext_issued,
+    input logic                           store_ecc_err,
+    input logic                           sb_empty
+);
+
+  localparam int unsigned GntDma = 0;
+  localparam int unsigned GntSb = 1;
+  localparam int unsigned GntL0 = 2;
+  localparam int unsigned GntL1 = 3;
+  localparam int unsigned GntScrub = 4;
+
+  // ONE GRANT PER BANK
+  for (genvar b = 0; b < DtcmBanks; b++) begin : g_bank
+    logic [3:0] owners;
+
+    assign owners = {
+      bank_gnt[b][GntDma],
+      bank_gnt[b][GntSb],
+      bank_gnt[b][GntScrub],
+      bank_gnt[b][GntL0] || bank_gnt[b][GntL1]
+    };
+
+    a_one_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(owners));
+
+    // Two loads share a grant only when they read the same row.
+    a_shared_row :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bank_gnt[b][GntL0] && bank_gnt[b][GntL1] |-> ld_row[0] == ld_row[1]);
+
+    // ATOMIC READ-MODIFY-WRITE
+    a_locked_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_locked[b] |-> bank_gnt[b] == '0);
+  end
+
+  a_sb_rmw_locks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sb_gnt && sb_rmw |=> bank_locked[$past(
+      sb_bank
+  )]);
+
+  a_sb_partial_is_rmw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sb_gnt && needs_rmw(sb_strb) |-> sb_rmw);
+
+  a_dma_narrow_locks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dma_gnt && dma_we && needs_rmw(
+      dma_strb
+  ) |=> bank_locked[$past(
+      dma_bank
+  )]);
+
+  a_grant_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ld_gnt & ~ld_req) == '0 && (!sb_gnt || sb_req) && (!dma_gnt || (dma_req && !dma_block)));
+
+  // NO WRITE LOST
+  // A store reaching W always finds room, because C was held until it would.
+  a_sb_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(sb_count) + 32'(w_ins[0]) + 32'(w_ins[1]) <= SbEntries);
+
+  a_issue_then_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ext_issued |=> ext_req);
+
+  a_issue_no_store_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ext_issued && store_ecc_err));
+
+  a_ext_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(ext_req) |-> $past(sb_empty));
+
+  // BOUNDED WAITS
+  int unsigned dma_wait_q;
+  int unsigned drain_wait_q;
+  int unsigned stuck_q;
+  int unsigned load_wait_q  [NumLslots];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dma_wait_q <= 0;
+      drain_wait_q <= 0;
+      stuck_q <= 0;
+      load_wait_q <= '{default: 0};
+    end else begin
+      dma_wait_q <= (dma_req && !dma_block && !dma_gnt) ? dma_wait_q + 1 : 0;
+      drain_wait_q <= (sb_req && sb_urgent && !sb_gnt) ? drain_wait_q + 1 : 0;
+      stuck_q <= (sb_count != '0 && !sb_gnt) ? stuck_q + 1 : 0;
+      for (int s = 0; s < NumLslots; s++) begin
+        load_wait_q[s] <= (ld_req[s] && !ld_gnt[s]) ? load_wait_q[s] + 1 : 0;
+      end
+    end
+  end
+
+  a_dma_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dma_wait_q <= DmaBound);
+
+  a_drain_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_wait_q <= DrainBound);
+
+  a_sb_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stuck_q <= SbStuckBound);
+
+  for (genvar s = 0; s < NumLslots; s++) begin : g_load
+    a_load_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) load_wait_q[s] <= LoadBound);
+  end
+
+endmodule

@@ -1,0 +1,161 @@
+// Pointer, modifier, base and length registers with SECDED, forwarding and a background scrub.
+module nd_ptrfile
+  import nd_pkg::*;
+  import nd_lsu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [NumLslots-1:0][PtrPorts-1:0][PtrRegW-1:0] rd_reg_i,
+    input logic [NumLslots-1:0][PtrPorts-1:0] rd_used_i,
+    output logic [NumLslots-1:0][PtrPorts-1:0][AddrW-1:0] rd_data_o,
+    output logic [NumLslots-1:0][PtrPorts-1:0] rd_bad_o,  // uncorrectable
+    output logic [NumLslots-1:0][PtrPorts-1:0] rd_late_o,  // take E2's write instead
+    output logic [NumLslots-1:0][PtrPorts-1:0] rd_late_slot_o,
+    input ptr_upd_t [NumLslots-1:0] upd_e1_i,  // target only, value not ready
+    input ptr_upd_t [4:0][NumLslots-1:0] upd_fwd_i,  // E2, E3, E4, C, W, live only
+    input ptr_upd_t [NumLslots-1:0] upd_w_i,  // committing in this cycle
+    output logic fix_o
+);
+
+  localparam int unsigned WordW = AddrW + EccCheckW;
+
+  logic [NumPtrRegs-1:0][WordW-1:0] regs_q;
+  logic [NumPtrRegs-1:0][WordW-1:0] regs_d;
+  logic [NumLslots-1:0][EccCheckW-1:0] w_check;
+
+  // WRITE ENCODE
+  for (genvar s = 0; s < NumLslots; s++) begin : g_wenc
+    nd_secded_enc #(
+        .DataW(AddrW)
+    ) u_enc (
+        .data_i (upd_w_i[s].data),
+        .check_o(w_check[s])
+    );
+  end
+
+  // READ PORTS
+  for (genvar s = 0; s < NumLslots; s++) begin : g_slot
+    for (genvar p = 0; p < PtrPorts; p++) begin : g_port
+      logic [WordW-1:0] raw;
+      logic [AddrW-1:0] corrected;
+      logic             single;
+      logic             double;
+      logic             forwarded;
+      logic [AddrW-1:0] fwd_data;
+
+      assign raw = regs_q[rd_reg_i[s][p]];
+
+      nd_secded_dec #(
+          .DataW(AddrW)
+      ) u_dec (
+          .data_i  (raw[AddrW-1:0]),
+          .check_i (raw[WordW-1:AddrW]),
+          .data_o  (corrected),
+          .single_o(single),
+          .double_o(double)
+      );
+
+      // Older stages are searched first, so the youngest writer wins.
+      always_comb begin
+        forwarded = 1'b0;
+        fwd_data  = '0;
+        for (int stage = 4; stage >= 0; stage--) begin
+          for (int k = 0; k < NumLslots; k++) begin
+            if (upd_fwd_i[stage][k].valid && ptr_reg(
+                    upd_fwd_i[stage][k].kind, upd_fwd_i[stage][k].idx
+                ) == rd_reg_i[s][p]) begin
+              forwarded = 1'b1;
+              fwd_data  = upd_fwd_i[stage][k].data;
+            end
+          end
+        end
+      end
+
+      always_comb begin
+        rd_late_o[s][p] = 1'b0;
+        rd_late_slot_o[s][p] = 1'b0;
+        for (int k = 0; k < NumLslots; k++) begin
+          if (upd_e1_i[k].valid && ptr_reg(
+                  upd_e1_i[k].kind, upd_e1_i[k].idx
+              ) == rd_reg_i[s][p]) begin
+            rd_late_o[s][p] = 1'b1;
+            rd_late_slot_o[s][p] = 1'(k);
+          end
+        end
+      end
+
+      // A single-bit error is corrected here and rewritten by the scrub below.
+      logic unused_single;
+      assign unused_single   = single;
+
+      assign rd_data_o[s][p] = forwarded ? fwd_data : corrected;
+      assign rd_bad_o[s][p]  = rd_used_i[s][p] && !forwarded && !rd_late_o[s][p] && double;
+    end
+  end
+
+  // SCRUB
+  // One register per cycle is checked and rewritten when it holds a single-bit error, unless W
+  // writes it in the same cycle.
+  logic [PtrRegW-1:0] scrub_idx_q;
+  logic [AddrW-1:0] scrub_data;
+  logic [EccCheckW-1:0] scrub_check;
+  logic scrub_single;
+  logic scrub_double;
+  logic scrub_hit_w;
+
+  nd_secded_dec #(
+      .DataW(AddrW)
+  ) u_scrub_dec (
+      .data_i  (regs_q[scrub_idx_q][AddrW-1:0]),
+      .check_i (regs_q[scrub_idx_q][WordW-1:AddrW]),
+      .data_o  (scrub_data),
+      .single_o(scrub_single),
+      .double_o(scrub_double)
+  );
+
+  nd_secded_enc #(
+      .DataW(AddrW)
+  ) u_scrub_enc (
+      .data_i (scrub_data),
+      .check_o(scrub_check)
+  );
+
+  always_comb begin
+    scrub_hit_w = 1'b0;
+    for (int k = 0; k < NumLslots; k++) begin
+      if (upd_w_i[k].valid && ptr_reg(upd_w_i[k].kind, upd_w_i[k].idx) == scrub_idx_q) begin
+        scrub_hit_w = 1'b1;
+      end
+    end
+  end
+
+  // NEXT STATE
+  always_comb begin
+    regs_d = regs_q;
+    if (scrub_single && !scrub_hit_w) begin
+      regs_d[scrub_idx_q] = {scrub_check, scrub_data};
+    end
+    for (int k = 0; k < NumLslots; k++) begin
+      if (upd_w_i[k].valid) begin
+        regs_d[ptr_reg(upd_w_i[k].kind, upd_w_i[k].idx)] = {w_check[k], upd_w_i[k].data};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      regs_q <= '0;
+      scrub_idx_q <= '0;
+      fix_o <= 1'b0;
+    end else begin
+      regs_q <= regs_d;
+      scrub_idx_q <= scrub_idx_q + 1'b1;
+      fix_o <= scrub_single && !scrub_hit_w;
+    end
+  end
+
+  // An uncorrectable register is left for the reader, which raises the machine check.
+  logic unused_scrub_double;
+  assign unused_scrub_double = scrub_double;
+
+endmodule
