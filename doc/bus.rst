@@ -176,6 +176,10 @@ unless both are reads. The test runs:
   way through, each followed by an AW, W and AR in the first cycle after
   reset. Bytes of interrupted writes are unknown to the reference until
   written again.
+- four resets of exactly one clock edge, each taken while a write and a
+  read burst are active in the slave and a TCM answer is still due. A
+  write to each TCM follows. Every written byte must be found in the TCM
+  model, and both ranges are read back after their B responses.
 
 tb_axi_mst drives nd_axi_mst as the load-store unit would, against a
 slave model with random ready and response delays and SLVERR and DECERR
@@ -192,7 +196,7 @@ failed. The test target of the Makefile runs both.
 ============  ======================  =======  ======
 Testbench     Build                   Passed   Failed
 ============  ======================  =======  ======
-tb_axi        simulator, seed 1       6151     0
+tb_axi        simulator, seed 1       6218     0
 tb_axi_mst    simulator, seed 1       9883     0
 ============  ======================  =======  ======
 

@@ -142,6 +142,12 @@ module tb_axi;
   int passed = 0;
   int failed = 0;
   int resets_mid_burst = 0;
+  int reset_edges = 0;
+  bit edge_wr_open;  // slave state at the last reset edge
+  bit edge_rd_open;
+  bit edge_tcm_due;
+  axi_burst probe_wr;
+  axi_burst probe_rd;
   int seen_slverr_rd = 0;
   int seen_slverr_wr = 0;
   int seen_decerr_rd = 0;
@@ -401,12 +407,41 @@ module tb_axi;
   // One write to the DTCM and one read from the ITCM, sent in the first
   // cycle after reset.
   function automatic void arm_probe();
-    axi_burst wr_burst;
-    axi_burst rd_burst;
-    wr_burst = make_burst(1'b1, BurstIncr, 4, 3, RegionDtcm, 1'b0);
-    rd_burst = make_burst(1'b0, BurstIncr, 4, 3, RegionItcm, 1'b0);
-    launch(wr_burst);
-    launch(rd_burst);
+    probe_wr = make_burst(1'b1, BurstIncr, 4, 3, RegionDtcm, 1'b0);
+    probe_rd = make_burst(1'b0, BurstIncr, 4, 3, RegionItcm, 1'b0);
+    launch(probe_wr);
+    launch(probe_rd);
+  endfunction
+
+  // TCM CONTENTS
+  // Looks into the TCM models, so that a write answered OKAY but never
+  // stored is caught even where no later read covers it.
+  function automatic bit landed(axi_burst b);
+    int unsigned addr;
+    int unsigned word;
+    int lower;
+    int upper;
+    bit [63:0] stored;
+    region_e region;
+    for (int n = 0; n <= b.len; n++) begin
+      addr = beat_addr(b, n) % WinBytes;
+      if (poisoned(addr)) continue;
+      beat_lanes(b, n, lower, upper);
+      word   = (addr % 32'h2_0000) / BusBytes;
+      region = region_of(addr);
+      case (region)
+        RegionItcm: stored = u_itcm.mem[word];
+        RegionDtcm: stored = u_dtcm.mem[word];
+        default:    continue;
+      endcase
+      for (int lane = lower; lane <= upper; lane++) begin
+        if (b.strb[n][lane] && stored[lane*8+:8] != b.data[n][lane*8+:8]) begin
+          $display("beat %0d at %h holds %h: %s", n, addr, stored, describe(b));
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
   endfunction
 
   // CYCLE LOOP
@@ -459,6 +494,13 @@ module tb_axi;
     end
 
     // RESET CONTROL
+    // The slave flops still hold their values from before this edge.
+    if (!rst_now) begin
+      reset_edges++;
+      edge_wr_open = u_dut.wr_active_q;
+      edge_rd_open = u_dut.rd_active_q;
+      edge_tcm_due = (u_dut.track_valid != '0);
+    end
     rst_next = (reset_hold == 0);
     if (reset_hold > 0) reset_hold--;
     if (!rst_next && rst_now) flush_all();
@@ -647,6 +689,101 @@ module tb_axi;
     settle();
   endtask
 
+  function automatic axi_burst read_back(axi_burst wr_burst);
+    axi_burst b;
+    b = new;
+    b.wr = 1'b0;
+    b.id = 4'($urandom_range(NumIds - 1));
+    b.addr = wr_burst.addr;
+    b.len = wr_burst.len;
+    b.size = wr_burst.size;
+    b.kind = wr_burst.kind;
+    return b;
+  endfunction
+
+  // A reset of exactly one edge while a write and a read burst are both
+  // active in the slave and a TCM answer is still due. The writes that
+  // follow go to both TCMs, must be stored, and are read back after their B.
+  task automatic reset_one_edge(region_e wr_region);
+    axi_burst wr_burst;
+    axi_burst rd_burst;
+    axi_burst after_wr[2];
+    axi_burst after_rd[2];
+    int wait_cycles;
+    int edges;
+    bit ready;
+    bit complete;
+    region_e region;
+
+    wr_burst = make_burst(1'b1, BurstIncr, 128, 3, wr_region, 1'b0);
+    rd_burst = make_burst(1'b0, BurstIncr, 128, 3,
+                          (wr_region == RegionDtcm) ? RegionItcm : RegionDtcm, 1'b0);
+    todo_wr.push_back(wr_burst);
+    todo_rd.push_back(rd_burst);
+
+    // Wait for beats of both bursts
+    wait_cycles = 0;
+    ready = 1'b0;
+    while (!ready && wait_cycles < 2000) begin
+      @(posedge clk);
+      wait_cycles++;
+      ready = wr_burst.first_cycle != 0 && !wr_burst.w_done && rd_burst.beat > 0 &&
+          rd_burst.beat + 8 < int'(rd_burst.len);
+    end
+    repeat ($urandom_range(3)) @(posedge clk);
+
+    // One reset edge, then writes to both TCMs
+    edge_wr_open = 1'b0;
+    edge_rd_open = 1'b0;
+    edge_tcm_due = 1'b0;
+    edges = reset_edges;
+    probe_armed = 1'b1;
+    reset_hold = 1;
+    for (int tcm = 0; tcm < 2; tcm++) begin
+      region = (tcm == 0) ? RegionItcm : RegionDtcm;
+      after_wr[tcm] = make_burst(1'b1, BurstIncr, 16, 3, region, 1'b0);
+      foreach (after_wr[tcm].strb[n]) after_wr[tcm].strb[n] = 8'hff;
+      todo_wr.push_back(after_wr[tcm]);
+    end
+    settle();
+    check(reset_edges - edges == 1, $sformatf("reset held for %0d edges", reset_edges - edges));
+    check(edge_wr_open && edge_rd_open && edge_tcm_due, $sformatf(
+          "one-edge reset with write %0b read %0b TCM answer due %0b",
+          edge_wr_open,
+          edge_rd_open,
+          edge_tcm_due
+          ));
+    check(landed(probe_wr), {"first write after reset not stored: ", describe(probe_wr)});
+    for (int tcm = 0; tcm < 2; tcm++) begin
+      check(landed(after_wr[tcm]), {"write after reset not stored: ", describe(after_wr[tcm])});
+    end
+
+    // Read back after the B responses
+    for (int tcm = 0; tcm < 2; tcm++) begin
+      after_rd[tcm] = read_back(after_wr[tcm]);
+      todo_rd.push_back(after_rd[tcm]);
+    end
+    settle();
+    for (int tcm = 0; tcm < 2; tcm++) begin
+      complete = after_rd[tcm].beat == int'(after_rd[tcm].len) + 1 && !after_rd[tcm].bad;
+      check(complete, {"read back after reset: ", describe(after_rd[tcm])});
+      for (int n = 0; n <= after_wr[tcm].len; n++) begin
+        int unsigned base;
+        int lower;
+        int upper;
+        bit [7:0] written;
+        base = (beat_addr(after_wr[tcm], n) % WinBytes) / BusBytes * BusBytes;
+        beat_lanes(after_wr[tcm], n, lower, upper);
+        for (int lane = lower; lane <= upper; lane++) begin
+          written = after_wr[tcm].data[n][lane*8+:8];
+          if (!ref_known[base+lane] || ref_mem[base+lane] != written) begin
+            check(1'b0, $sformatf("reference at %h not the written byte", base + lane));
+          end
+        end
+      end
+    end
+  endtask
+
   function automatic void report();
     $display("bursts done: write INCR %0d WRAP %0d FIXED %0d, read INCR %0d WRAP %0d FIXED %0d",
              bursts_done[1][BurstIncr], bursts_done[1][BurstWrap], bursts_done[1][BurstFixed],
@@ -687,6 +824,7 @@ module tb_axi;
 
     set_traffic(75, 1, 5, 80, 80);
     for (int i = 0; i < 8; i++) reset_mid_burst(1 + (i % 3));
+    for (int i = 0; i < 4; i++) reset_one_edge((i % 2 == 0) ? RegionDtcm : RegionItcm);
     random_mix(400, 32);
 
     check(seen_slverr_rd > 0 && seen_slverr_wr > 0, "no SLVERR exercised");
