@@ -1,0 +1,4 @@
+-F ../../rtl/pkg.f
+../../rtl/lib/nd_ram_sp.sv
+nd_ram_macro_model.sv
+tb_mem_netlist.sv

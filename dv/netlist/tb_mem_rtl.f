@@ -1,0 +1,4 @@
+-F ../../rtl/pkg.f
+-F ../../rtl/lib.f
+-F ../../rtl/lsu.f
+tb_mem_netlist.sv

@@ -1,0 +1,2 @@
+-F ../../rtl/nd_top.f
+tb_top_netlist.sv
