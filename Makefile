@@ -11,8 +11,12 @@ VLT_WAIVERS := rtl/lint_waivers.vlt
 UNIT_DIRS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 UNIT_TESTS := $(UNIT_DIRS) $(patsubst tb_%.f,%,$(notdir $(wildcard dv/unit/*/tb_*.f)))
 
-.PHONY: all lint lint-verilator lint-slang elab test unit top-tests clean
+.PHONY: all ci lint lint-verilator lint-slang elab test unit model-test top-tests mutants \
+  mutants-ci clean
 all: lint elab test
+
+# CI: lint, elaboration, tests and the mutants of the units that have joined
+ci: lint elab test mutants-ci
 
 # LINT
 lint: lint-verilator lint-slang
@@ -32,7 +36,10 @@ elab:
 	$(ELAB_RUN) $(ELAB_TOP) nd_top -D $(PROOF_DEFINE) -F $(TOP_F)
 
 # TESTS
-test: unit top-tests
+test: unit model-test agu-rtl known-rtl top-tests
+
+model-test:
+	$(MAKE) -C dv/model test BUILD=$(BUILD)/model
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
@@ -43,7 +50,91 @@ unit-%:
 	if [ -f dv/unit/$$dir/gen.py ]; then python3 dv/unit/$$dir/gen.py $(BUILD)/unit/$*; fi; \
 	cd $(BUILD)/unit/$* && $(SIM_RUN) -F $(ROOT)/$$list $(SIM_TOP) tb_$* $(SIM_SEED) $(SEED) +OUTDIR=$(BUILD)/unit/$*
 
-top-tests:
+# TOP-LEVEL TESTS
+TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.s dv/tests/cases/*.args))))
+KERNEL_TESTS := fir fir_short fir_short_mac1 arf arf_alu2 arf_alu3 arf_mac3 fft fft_mac0 fft256
+KERNEL_BASE_fir_short_mac1 := fir_short
+KERNEL_BASE_arf_alu2 := arf
+KERNEL_BASE_arf_alu3 := arf
+KERNEL_BASE_arf_mac3 := arf
+KERNEL_BASE_fft_mac0 := fft
+
+top-tests: $(addprefix top-,$(TOP_TESTS)) $(addprefix kernel-,$(KERNEL_TESTS))
+
+top-%:
+	bash dv/scripts/run_test.sh -n $(SEED) -o $(BUILD)/top/$* $*
+
+.SECONDEXPANSION:
+kernel-%: $$(if $$(KERNEL_BASE_$$*),kernel-$$(KERNEL_BASE_$$*))
+	mkdir -p $(BUILD)/kernels
+	python3 dv/scripts/kernels.py image $* $(BUILD)/kernels
+	bash dv/scripts/run_test.sh -n $(SEED) -i $(BUILD)/kernels/$*.img -o $(BUILD)/kernels/$*.run $* \
+	  +DUMP=$(BUILD)/kernels/$*.dump +TIMEOUT=400000
+	python3 dv/scripts/kernels.py check $* $(BUILD)/kernels/$*.dump --timed \
+	  $(if $(KERNEL_BASE_$*),--same-cycles $(BUILD)/kernels/$(KERNEL_BASE_$*).dump)
+
+SYN_DIR := $(BUILD)/syn
+SYN_UNITS_KEPT := nd_fetch nd_core nd_aslot nd_commit nd_mem nd_axi_slv nd_axi_mst
+SYN_UNIT_CELLS := fetch=u_fetch/* aslot=u_core/g_aslot* commit=u_core/u_commit/* core=u_core/* \
+  mem=u_mem/* bus=u_axi_*
+MEM_F := rtl/pkg.f rtl/lib.f rtl/lsu.f
+
+.PHONY: synth synth-mem netlist-mem agu-rtl netlist-top known-rtl
+
+# SYNTHESIS
+synth:
+	mkdir -p $(SYN_DIR)/top
+	cd $(SYN_DIR)/top && $(SYN_RUN) top nd_top out $(SYN_DIR)/top sdc $(ROOT)/syn/nd_top.sdc \
+	  list $(ROOT)/$(TOP_F) define ND_RAM_MACRO $(foreach m,$(SYN_UNITS_KEPT),keep $(m)) \
+	  $(foreach u,$(SYN_UNIT_CELLS),unit '$(u)') > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	python3 dv/netlist/check_agu.py $(SYN_DIR)/top/nd_top.v
+	$(SYN_UNITS) nd_top $(SYN_DIR)/top > $(SYN_DIR)/top/units.txt
+	cat $(SYN_DIR)/top/results.txt $(SYN_DIR)/top/units.txt
+
+synth-mem:
+	mkdir -p $(SYN_DIR)/mem
+	cd $(SYN_DIR)/mem && $(SYN_RUN) top nd_mem out $(SYN_DIR)/mem sdc $(ROOT)/syn/nd_mem.sdc \
+	  $(foreach f,$(MEM_F),list $(ROOT)/$(f)) define ND_RAM_MACRO \
+	  > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	python3 dv/netlist/check_agu.py $(SYN_DIR)/mem/nd_mem.v
+
+# NETLIST SIMULATION
+netlist-mem: synth-mem
+	test -n "$(NETLIST_CELLS)"
+	mkdir -p $(SYN_DIR)/netlist-mem
+	cd $(SYN_DIR)/netlist-mem && $(SIM_RUN) $(NETLIST_SIM_FLAGS) $(NETLIST_CELLS) \
+	  $(SYN_DIR)/mem/nd_mem.v $(SIM_DEFINE)ND_NETLIST -F $(ROOT)/dv/netlist/tb_mem_netlist.f \
+	  $(SIM_TOP) tb_mem_netlist $(SIM_SEED) $(SEED)
+
+agu-rtl:
+	mkdir -p $(SYN_DIR)/agu-rtl
+	cd $(SYN_DIR)/agu-rtl && $(SIM_RUN) -F $(ROOT)/dv/netlist/tb_mem_rtl.f \
+	  $(SIM_TOP) tb_mem_netlist $(SIM_SEED) $(SEED)
+
+netlist-top: synth
+	test -n "$(NETLIST_CELLS)"
+	mkdir -p $(SYN_DIR)/netlist-top
+	cd $(SYN_DIR)/netlist-top && $(SIM_RUN) $(NETLIST_SIM_FLAGS) $(NETLIST_CELLS) \
+	  $(SYN_DIR)/top/nd_top.v -F $(ROOT)/dv/netlist/tb_top_netlist.f \
+	  $(SIM_TOP) tb_top_netlist $(SIM_SEED) $(SEED)
+
+known-rtl:
+	mkdir -p $(SYN_DIR)/known-rtl
+	cd $(SYN_DIR)/known-rtl && $(SIM_RUN) -F $(ROOT)/dv/netlist/tb_top_rtl.f \
+	  $(SIM_TOP) tb_top_netlist $(SIM_SEED) $(SEED)
+
+# MUTANTS
+# Units whose own tests pass take part in CI with their rows of the table.
+MUTANT_UNITS := fetch issue aslot commit lsu bus
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+mutants:
+	python3 dv/scripts/mutants.py run
+
+mutants-ci:
+	python3 dv/scripts/mutants.py run --units $(subst $(space),$(comma),$(MUTANT_UNITS))
 
 clean:
 	rm -rf $(BUILD)

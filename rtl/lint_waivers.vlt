@@ -7,3 +7,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/pkg/nd_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/pkg/nd_aslot_if.sv" -match "*e1_op*"
 // The clamp of the 32x32 term only bounds the E4 adder; the E4 sum sets the flag.
 lint_off -rule UNUSEDSIGNAL -file "*/aslot/nd_aslot.sv" -match "*long_clamped_e3*"
+// The core checks its branches against pred_npc; pred_taken serves the fetch checker and testbench.
+lint_off -rule UNUSEDSIGNAL -file "*/pkg/nd_fetch_if.sv" -match "*pred_taken*"
+// Only the bound checker reads sb_empty until the soft reset, which waits on it, is built.
+lint_off -rule UNUSEDSIGNAL -file "*/pkg/nd_lsu_if.sv" -match "*sb_empty*"

@@ -1,0 +1,227 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into dv/mutants/mutants.tsv and run them."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+NOTE = ("# Deliberate test bugs, drawn by dv/scripts/mutants.py. Each row is applied\n"
+        "# to a copy of the tree and run against its test; the product is never changed.\n")
+
+# unit name: (file list, test that must catch its mutants)
+UNITS = {
+    "fetch": ("rtl/fetch.f", "unit-fetch"),
+    "issue": ("rtl/issue.f", "unit-core"),
+    "aslot": ("rtl/aslot.f", "unit-aslot"),
+    "commit": ("rtl/commit.f", "unit-commit"),
+    "lsu": ("rtl/lsu.f", "unit-dtcm"),
+    "bus": ("rtl/bus.f", "unit-axi"),
+}
+
+# fixed operator list: (name, pattern, replacement)
+OPERATORS = [
+    ("eq-ne", r"==", "!="),
+    ("ne-eq", r"!=", "=="),
+    ("and-or", r"&&", "||"),
+    ("or-and", r"\|\|", "&&"),
+    ("plus-minus", r"(?<![+:])\+(?![+:=])", "-"),
+    ("minus-plus", r"(?<![-:])-(?![-:=>])", "+"),
+    ("lt-le", r"(?<![<])<(?![<=])", "<="),
+    ("ge-gt", r">=", ">"),
+    ("one-zero", r"1'b1", "1'b0"),
+    ("zero-one", r"1'b0", "1'b1"),
+    ("bitand-bitor", r"(?<![&])&(?![&=])", "|"),
+    ("bitor-bitand", r"(?<![|])\|(?![|=])", "&"),
+    ("not-drop", r"!(?!=)", ""),
+    ("xor-xnor", r"\^(?!~)", "~^"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|unique|priority)\b|"
+    r"(valid|ready|stall|hold|flush|kill|req|gnt|grant|state|commit|trap|"
+    r"redirect|busy|full|empty|sel|go|ack|en|live|pending|drain|retry)\w*\s*(<=|=)")
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|localparam|"
+                  r"parameter|typedef|logic|`|assert|cover|assume|\)|\(|\.|for\s*\()")
+INDEX = re.compile(r"\[[^\[\]]*\]")
+
+
+def sources(unit):
+    listing, _ = UNITS[unit]
+    base = os.path.dirname(os.path.join(ROOT, listing))
+    files = []
+    with open(os.path.join(ROOT, listing)) as handle:
+        for entry in handle:
+            entry = entry.strip()
+            if entry and not entry.startswith(("-", "+", "//")):
+                files.append(os.path.relpath(os.path.join(base, entry), ROOT))
+    return files
+
+
+def candidates():
+    control, data = [], []
+    for unit in UNITS:
+        for path in sources(unit):
+            with open(os.path.join(ROOT, path)) as handle:
+                for number, text in enumerate(handle, 1):
+                    code = text.split("//")[0]
+                    if SKIP.match(code) or not code.strip():
+                        continue
+                    if not any(re.search(pattern, outside_index(code))
+                               for _, pattern, _ in OPERATORS):
+                        continue
+                    row = f"{unit}\t{path}\t{number}"
+                    (control if CONTROL_WORDS.search(code) else data).append(row)
+    return control, data
+
+
+def shuf(rows, count, seed):
+    with tempfile.NamedTemporaryFile("w", delete=False) as source:
+        source.write((seed * 4096)[:65536])
+    try:
+        drawn = subprocess.run(
+            ["shuf", "-n", str(count), f"--random-source={source.name}"],
+            input="\n".join(rows) + "\n", capture_output=True, text=True, check=True)
+    finally:
+        os.unlink(source.name)
+    return [line for line in drawn.stdout.splitlines() if line]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        lines = [line for line in handle.read().splitlines()
+                 if line and not line.startswith("#")]
+    return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:]]
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w") as handle:
+        handle.write(NOTE)
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
+
+
+def outside_index(code):
+    """The line with every bit select and index blanked out."""
+    previous = None
+    while previous != code:
+        previous = code
+        code = INDEX.sub(lambda match: " " * len(match.group(0)), code)
+    return code
+
+
+def mutate(text, index):
+    order = OPERATORS[index % len(OPERATORS):] + OPERATORS[:index % len(OPERATORS)]
+    code = text.split("//")[0].rstrip()
+    visible = outside_index(code)
+    for _, pattern, replacement in order:
+        match = re.search(pattern, visible)
+        if match:
+            return code[:match.start()] + replacement + code[match.end():]
+    return None
+
+
+def draw(count, seed):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    control, data = candidates()
+    control = [row for row in control if tuple(row.split("\t")[1:]) not in taken]
+    data = [row for row in data if tuple(row.split("\t")[1:]) not in taken]
+    half = count // 2
+    picked = [(row, "control") for row in shuf(control, half, seed)]
+    picked += [(row, "data") for row in shuf(data, count - half, seed)]
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for entry, kind in picked:
+        unit, path, number = entry.split("\t")
+        with open(os.path.join(ROOT, path)) as handle:
+            old = handle.read().splitlines()[int(number) - 1]
+        new = mutate(old, next_id)
+        if new is None:
+            continue
+        rows.append({"id": next_id, "unit": unit, "file": path, "line": number,
+                     "class": kind, "old": old.strip(), "new": new.strip(),
+                     "test": UNITS[unit][1]})
+        next_id += 1
+    write_table(rows)
+    print(f"{len(picked)} rows drawn, {len(rows)} in the table")
+
+
+def run_one(row, workdir):
+    copy = os.path.join(workdir, f"m{row['id']}")
+    if os.path.exists(copy):
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.read().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return "line gone"
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    result = subprocess.run(["make", "-s", "-C", copy, row["test"]],
+                            capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    shutil.rmtree(copy)
+    if result.returncode == 0:
+        return "survived"
+    if re.search(r"watchdog|\d+ passed, [1-9]\d* failed|Assertion|assert", log,
+                 re.IGNORECASE):
+        return "killed"
+    return "no verdict (build error or crash, see make " + row["test"] + ")"
+
+
+def run(ids, units):
+    rows = read_table()
+    if ids:
+        rows = [row for row in rows if row["id"] in ids]
+    if units:
+        rows = [row for row in rows if row["unit"] in units]
+    if not rows:
+        print("no mutant selected")
+        return 1
+    workdir = os.path.join(ROOT, "build", "mutants")
+    os.makedirs(workdir, exist_ok=True)
+    killed = 0
+    failed = 0
+    for row in rows:
+        verdict = run_one(row, workdir)
+        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
+        if verdict == "killed":
+            killed += 1
+        else:
+            failed += 1
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_args = sub.add_parser("draw")
+    draw_args.add_argument("--count", type=int, default=30)
+    draw_args.add_argument("--seed", default="naha-dsp")
+    run_args = sub.add_parser("run")
+    run_args.add_argument("--units", default="")
+    run_args.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.count, args.seed)
+        return 0
+    return run(args.ids, [unit for unit in args.units.split(",") if unit])
+
+
+if __name__ == "__main__":
+    sys.exit(main())
