@@ -1,0 +1,185 @@
+#include "nd_model_int.h"
+
+/* ADDRESS GENERATION */
+static uint32_t wrap_circular(int ptr, uint32_t updated)
+{
+  uint32_t base = nd_state.ptr[2][ptr];
+  uint32_t length = nd_state.ptr[3][ptr];
+  if (updated >= base + length)
+    return updated - length;
+  if (updated < base)
+    return updated + length;
+  return updated;
+}
+
+static void address(lop_t *op)
+{
+  uint32_t p = nd_state.ptr[0][op->ptr];
+  uint32_t m = nd_state.ptr[1][op->mod];
+  uint32_t increment = 0;
+
+  switch (op->amode) {
+  case 0: op->addr = p + (uint32_t)op->offset; break;
+  case 1: op->addr = p; increment = (uint32_t)op->offset; break;
+  case 2: op->addr = p; increment = m; break;
+  default: op->addr = p + m; break;
+  }
+
+  if (op->ptr_update) {
+    op->new_ptr = p + increment;
+    if (op->circ && nd_state.ptr[3][op->ptr] != 0)
+      op->new_ptr = wrap_circular(op->ptr, op->new_ptr);
+  }
+}
+
+static int in_itcm(uint32_t addr) { return addr < ITCM_BYTES; }
+static int in_dtcm(uint32_t addr) { return addr >= DTCM_BASE && addr - DTCM_BASE < DTCM_BYTES; }
+
+static uint64_t extend(uint64_t raw, int size, int uns)
+{
+  if (size == 0)
+    return uns ? (raw & 0xff) : (uint64_t)(uint32_t)(int32_t)(int8_t)raw;
+  if (size == 1)
+    return uns ? (raw & 0xffff) : (uint64_t)(uint32_t)(int32_t)(int16_t)raw;
+  if (size == 2)
+    return raw & 0xffffffffu;
+  return raw;
+}
+
+/* EXECUTE */
+void lsu_address(bundle_t *bundle, exc_t *exc)
+{
+  int external = 0;
+
+  for (int i = 0; i < NUM_LSLOTS; i++) {
+    lop_t *op = &bundle->l[i];
+    if (!op->valid)
+      continue;
+
+    switch (op->opcode) {
+    case 0x01:
+    case 0x02: {
+      int bytes = 1 << op->size;
+      address(op);
+      if (op->addr & (uint32_t)(bytes - 1)) {
+        exc_raise(exc, CAUSE_MISALIGNED, 0, op->addr, op->slot);
+        break;
+      }
+      if (in_itcm(op->addr)) {
+        exc_raise(exc, CAUSE_ACCESS, 0, op->addr, op->slot);
+        break;
+      }
+      op->ext = !in_dtcm(op->addr);
+      external += op->ext;
+
+      if (op->opcode == 0x01) {
+        uint64_t raw = 0;
+        mem_read_bytes(op->addr, bytes, &raw);
+        op->data = extend(raw, op->size, op->uns);
+        if (!op->ext)
+          op->ecc = mem_ecc_read(op->addr, bytes);
+        if (op->ecc >= 2)
+          exc_raise(exc, CAUSE_MCHECK, MC_LOAD_ECC, MC_LOAD_ECC, EARLY(op->slot));
+      } else {
+        op->data = nd_state.reg[op->reg];
+        if (op->size == 3)
+          op->data |= (uint64_t)nd_state.reg[op->reg + 1] << 32;
+      }
+      break;
+    }
+    case 0x03:
+      op->data = nd_state.reg[op->reg];
+      break;
+    case 0x04:
+      op->data = op->imm32;
+      break;
+    case 0x05:
+      op->data = nd_state.ptr[op->kind][op->index];
+      break;
+    default:
+      break;
+    }
+  }
+
+  /* one external access per bundle */
+  if (external > 1) {
+    for (int i = 0; i < NUM_LSLOTS; i++)
+      if (bundle->l[i].ext)
+        exc_raise(exc, CAUSE_ACCESS, 0, bundle->l[i].addr, bundle->l[i].slot);
+  } else {
+    for (int i = 0; i < NUM_LSLOTS; i++) {
+      lop_t *op = &bundle->l[i];
+      if (op->valid && op->ext && mem_ext_response(op->addr) != ND_RESP_OKAY)
+        exc_raise(exc, CAUSE_BUS, 0, op->addr, op->slot);
+    }
+  }
+}
+
+/* COMMIT */
+static void record_ptr(int port, int kind, int index, uint32_t value)
+{
+  int n = nd_record.nptr++;
+  nd_state.ptr[kind][index] = value;
+  nd_record.ptr_port[n] = port;
+  nd_record.ptr_kind[n] = kind;
+  nd_record.ptr_idx[n] = index;
+  nd_record.ptr_data[n] = value;
+}
+
+static void write_reg(int port, int idx, uint32_t value)
+{
+  if (idx == 0)
+    return;
+  nd_state.reg[idx] = value;
+  nd_state.reg_ecc[idx] = 0;
+  record_reg(port, idx, value);
+}
+
+void lsu_commit(bundle_t *bundle)
+{
+  /* register writes */
+  for (int i = 0; i < NUM_LSLOTS; i++) {
+    lop_t *op = &bundle->l[i];
+    int port = NUM_ASLOTS + 2 * i;
+    if (!op->valid)
+      continue;
+    if (op->opcode == 0x01) {
+      if (op->ecc == 1) {
+        nd_state.ecc_count++;
+        mem_ecc_clear(op->addr, 1 << op->size);
+      }
+      write_reg(port, op->reg, (uint32_t)op->data);
+      if (op->size == 3)
+        write_reg(port + 1, op->reg + 1, (uint32_t)(op->data >> 32));
+    } else if (op->opcode == 0x05) {
+      write_reg(port, op->reg, (uint32_t)op->data);
+    }
+  }
+
+  /* pointer file */
+  for (int i = 0; i < NUM_LSLOTS; i++) {
+    lop_t *op = &bundle->l[i];
+    if (!op->valid)
+      continue;
+    if ((op->opcode == 0x01 || op->opcode == 0x02) && op->ptr_update)
+      record_ptr(i, 0, op->ptr, op->new_ptr);
+    else if (op->opcode == 0x03 || op->opcode == 0x04)
+      record_ptr(i, op->kind, op->index, (uint32_t)op->data);
+  }
+
+  /* stores, L1 last so it wins on a shared byte */
+  for (int i = 0; i < NUM_LSLOTS; i++) {
+    lop_t *op = &bundle->l[i];
+    if (!op->valid || op->opcode != 0x02)
+      continue;
+    int bytes = 1 << op->size;
+    int lane = (int)(op->addr & 7);
+    int n = nd_record.nstore++;
+    uint64_t mask = bytes == 8 ? ~0ull : ((1ull << (8 * bytes)) - 1);
+    mem_write_bytes(op->addr, bytes, op->data);
+    nd_record.store_port[n] = i;
+    nd_record.store_addr[n] = op->addr & ~7u;
+    nd_record.store_data[n] = (op->data & mask) << (8 * lane);
+    nd_record.store_strb[n] = ((1u << bytes) - 1) << lane;
+  }
+}

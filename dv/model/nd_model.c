@@ -1,0 +1,524 @@
+#include <stdlib.h>
+#include <string.h>
+
+#include "nd_model_int.h"
+
+state_t nd_state;
+record_t nd_record;
+
+/* MEMORY */
+#define PAGE_BITS 12
+#define NUM_PAGES (1u << (32 - PAGE_BITS))
+#define MAX_ERROR_RANGES 16
+
+static uint8_t itcm[ITCM_BYTES];
+static uint8_t dtcm[DTCM_BYTES];
+static uint8_t *ext_pages[NUM_PAGES];
+static uint8_t itcm_ecc[ITCM_BYTES / 4];
+static uint8_t dtcm_ecc[DTCM_BYTES / 4];
+
+static struct {
+  uint32_t base, limit;
+  int resp;
+} error_ranges[MAX_ERROR_RANGES];
+static int num_error_ranges;
+
+/* FAULT INJECTION */
+static struct {
+  int armed;
+  uint32_t pc;
+} corrupt_once[NUM_ASLOTS];
+static uint32_t corrupt_ops; /* one bit per slot and operator class */
+static struct {
+  int armed;
+  uint32_t pc;
+  int mcause;
+} expected_mcheck;
+
+static uint8_t *byte_ptr(uint32_t addr, int allocate)
+{
+  if (addr < ITCM_BYTES)
+    return &itcm[addr];
+  if (addr >= DTCM_BASE && addr - DTCM_BASE < DTCM_BYTES)
+    return &dtcm[addr - DTCM_BASE];
+  uint8_t **page = &ext_pages[addr >> PAGE_BITS];
+  if (!*page) {
+    if (!allocate)
+      return NULL;
+    *page = (uint8_t *)calloc(1u << PAGE_BITS, 1);
+  }
+  return &(*page)[addr & ((1u << PAGE_BITS) - 1)];
+}
+
+static uint8_t *ecc_ptr(uint32_t addr)
+{
+  if (addr < ITCM_BYTES)
+    return &itcm_ecc[addr >> 2];
+  if (addr >= DTCM_BASE && addr - DTCM_BASE < DTCM_BYTES)
+    return &dtcm_ecc[(addr - DTCM_BASE) >> 2];
+  return NULL;
+}
+
+int mem_read_bytes(uint32_t addr, int size, uint64_t *data)
+{
+  uint64_t v = 0;
+  for (int i = 0; i < size; i++) {
+    uint8_t *p = byte_ptr(addr + (uint32_t)i, 0);
+    v |= (uint64_t)(p ? *p : 0) << (8 * i);
+  }
+  *data = v;
+  return 0;
+}
+
+void mem_write_bytes(uint32_t addr, int size, uint64_t data)
+{
+  /* the read-modify-write of a narrow store stops at an uncorrectable word */
+  if (size < 4) {
+    uint8_t *ecc = ecc_ptr(addr & ~3u);
+    if (ecc && *ecc >= 2)
+      return;
+  }
+
+  for (int i = 0; i < size; i++)
+    *byte_ptr(addr + (uint32_t)i, 1) = (uint8_t)(data >> (8 * i));
+
+  /* a whole 32-bit word rewrites its check bits, a narrower store corrects them */
+  for (uint32_t word = addr & ~3u; word < addr + (uint32_t)size; word += 4) {
+    uint8_t *ecc = ecc_ptr(word);
+    if (!ecc || !*ecc)
+      continue;
+    if (size >= 4)
+      *ecc = 0;
+    else if (*ecc == 1) {
+      *ecc = 0;
+      nd_state.ecc_count++;
+    }
+  }
+}
+
+int mem_ecc_read(uint32_t addr, int size)
+{
+  int worst = 0;
+  for (uint32_t word = addr & ~3u; word < addr + (uint32_t)size; word += 4) {
+    uint8_t *ecc = ecc_ptr(word);
+    if (ecc && *ecc > worst)
+      worst = *ecc;
+  }
+  return worst;
+}
+
+void mem_ecc_clear(uint32_t addr, int size)
+{
+  for (uint32_t word = addr & ~3u; word < addr + (uint32_t)size; word += 4) {
+    uint8_t *ecc = ecc_ptr(word);
+    if (ecc && *ecc == 1)
+      *ecc = 0;
+  }
+}
+
+int mem_ext_response(uint32_t addr)
+{
+  for (int i = 0; i < num_error_ranges; i++)
+    if (addr >= error_ranges[i].base && addr <= error_ranges[i].limit)
+      return error_ranges[i].resp;
+  return ND_RESP_OKAY;
+}
+
+/* HELPERS */
+int cause_rank(int cause)
+{
+  switch (cause) {
+  case CAUSE_MCHECK: return 0;
+  case CAUSE_FETCH: return 1;
+  case CAUSE_ILLEGAL: return 2;
+  case CAUSE_SCHEDULE: return 3;
+  case CAUSE_MISALIGNED: return 4;
+  case CAUSE_ACCESS: return 5;
+  case CAUSE_BUS: return 6;
+  case CAUSE_TRAP: return 7;
+  default: return 8;
+  }
+}
+
+void exc_raise(exc_t *exc, int cause, int mcause, uint32_t tval, int slot)
+{
+  if (exc->cause != CAUSE_NONE) {
+    int old_rank = cause_rank(exc->cause);
+    int new_rank = cause_rank(cause);
+    if (new_rank > old_rank || (new_rank == old_rank && slot >= exc->slot))
+      return;
+  }
+  exc->cause = cause;
+  exc->mcause = mcause;
+  exc->tval = tval;
+  exc->slot = slot;
+}
+
+void record_reg(int port, int addr, uint32_t data)
+{
+  int n = nd_record.nreg++;
+  nd_record.reg_port[n] = port;
+  nd_record.reg_addr[n] = addr;
+  nd_record.reg_data[n] = data;
+}
+
+/* FETCH */
+static void fetch(bundle_t *bundle, exc_t *exc)
+{
+  uint32_t pc = bundle->pc;
+  int ecc = 0;
+
+  bundle->nsyl = 0;
+  bundle->illegal = 0;
+  for (int i = 0; i < MAX_SYL; i++) {
+    uint32_t addr = pc + 6u * (uint32_t)i;
+    uint64_t syl;
+    if ((pc & 1) || addr + 6 > ITCM_BYTES) {
+      exc_raise(exc, CAUSE_FETCH, 0, pc, 0);
+      return;
+    }
+    mem_read_bytes(addr, 6, &syl);
+    int word_ecc = mem_ecc_read(addr, 6);
+    ecc = word_ecc > ecc ? word_ecc : ecc;
+    bundle->syl[bundle->nsyl++] = syl;
+    if ((syl >> 47) & 1)
+      break;
+    if (i == MAX_SYL - 1)
+      bundle->illegal = 1;
+  }
+  bundle->fallthrough = pc + 6u * (uint32_t)bundle->nsyl;
+
+  if (ecc >= 2)
+    exc_raise(exc, CAUSE_MCHECK, MC_FETCH_ECC, MC_FETCH_ECC, EARLY(0));
+  else if (ecc == 1) {
+    for (int i = 0; i < bundle->nsyl; i++) {
+      uint32_t addr = pc + 6u * (uint32_t)i;
+      if (mem_ecc_read(addr, 6) == 1) {
+        mem_ecc_clear(addr, 6);
+        nd_state.ecc_count++;
+      }
+    }
+  }
+}
+
+/* TRAP ENTRY */
+static void take_trap(const bundle_t *bundle, exc_t *exc)
+{
+  state_t *s = &nd_state;
+  uint32_t epc = bundle->pc;
+
+  if (s->depth == MAX_DEPTH) {
+    exc->cause = CAUSE_MCHECK;
+    exc->mcause = MC_DEPTH;
+    exc->tval = MC_DEPTH;
+  }
+
+  /* TRAP advances like a committed bundle, its loop decrement included */
+  if (exc->cause == CAUSE_TRAP)
+    epc = loop_next(bundle->pc, bundle->fallthrough, 0);
+  s->estatus = s->status | ((uint32_t)s->depth << ST_DEPTH_LSB);
+  s->epc = epc;
+  s->cause = (uint32_t)exc->cause;
+  s->tval = exc->tval;
+  if (exc->cause == CAUSE_MCHECK) {
+    s->mcause = (uint32_t)exc->mcause;
+    s->machine_check = 1;
+  }
+  s->status = ST_SUPERVISOR;
+  if (s->depth < MAX_DEPTH)
+    s->depth++;
+  s->pc = s->tvec;
+
+  nd_record.trap = 1;
+  nd_record.cause = exc->cause;
+  nd_record.mcause = exc->cause == CAUSE_MCHECK ? exc->mcause : 0;
+  nd_record.epc = epc;
+  nd_record.tval = exc->tval;
+}
+
+/* REGISTER ECC */
+static int reg_read_ecc(int idx, int *single)
+{
+  int bits = idx ? nd_state.reg_ecc[idx] : 0;
+  *single |= bits == 1;
+  return bits >= 2;
+}
+
+/* A single-bit error is corrected in the read path only, so the stored word
+ * keeps it and every committed bundle that reads the word counts one
+ * correction. */
+static int check_reg_ecc(const bundle_t *bundle, exc_t *exc)
+{
+  int single = 0;
+
+  for (int i = 0; i < NUM_ASLOTS; i++) {
+    const aop_t *op = &bundle->a[i];
+    if (!op->valid)
+      continue;
+    int bad = 0;
+    bad |= op->rd_src1 && reg_read_ecc(op->src1, &single);
+    bad |= op->rd_src2 && reg_read_ecc(op->src2, &single);
+    bad |= op->rd_src3 && reg_read_ecc(op->src3, &single);
+    if (bad)
+      exc_raise(exc, CAUSE_MCHECK, MC_REG_ECC, MC_REG_ECC, EARLY(i));
+    if (op->rd_acc) {
+      int bits = nd_state.acc_ecc[op->acc_src];
+      single |= bits == 1;
+      if (bits >= 2)
+        exc_raise(exc, CAUSE_MCHECK, MC_ACC_ECC, MC_ACC_ECC, EARLY(i));
+    }
+  }
+  for (int i = 0; i < NUM_LSLOTS; i++) {
+    const lop_t *op = &bundle->l[i];
+    if (!op->valid || (op->opcode != 0x02 && op->opcode != 0x03))
+      continue;
+    int bad = reg_read_ecc(op->reg, &single);
+    if (op->opcode == 0x02 && op->size == 3)
+      bad |= reg_read_ecc(op->reg + 1, &single);
+    if (bad)
+      exc_raise(exc, CAUSE_MCHECK, MC_REG_ECC, MC_REG_ECC, EARLY(op->slot));
+  }
+  const bop_t *b = &bundle->b;
+  if (b->valid) {
+    int rs = -1;
+    if ((b->opcode == 0x01 && b->cond != 0) || b->opcode == 0x02 || b->opcode == 0x07 ||
+        (b->opcode == 0x05 && b->loop_reg))
+      rs = b->rs;
+    else if (b->opcode == 0x04)
+      rs = b->rs2;
+    if (rs >= 0 && reg_read_ecc(rs, &single))
+      exc_raise(exc, CAUSE_MCHECK, MC_REG_ECC, MC_REG_ECC, EARLY(SLOT_B));
+  }
+  return single;
+}
+
+/* STEP */
+int nd_model_step(void)
+{
+  bundle_t bundle;
+  exc_t exc;
+  int reg_corrected = 0;
+
+  if (nd_state.halted)
+    return ND_STEP_IDLE;
+
+  memset(&exc, 0, sizeof(exc));
+
+  memset(&nd_record, 0, sizeof(nd_record));
+  nd_record.volatile_reg = -1;
+  memset(&bundle, 0, sizeof(bundle));
+  bundle.pc = nd_state.pc;
+  nd_record.pc = bundle.pc;
+
+  fetch(&bundle, &exc);
+  if (exc.cause == CAUSE_NONE) {
+    int was_illegal = bundle.illegal;
+    decode_bundle(&bundle);
+    bundle.illegal |= was_illegal;
+    if (!bundle.illegal) {
+      pairs_match(&bundle);
+      bundle.illegal = pairs_double_write(&bundle);
+    }
+    if (bundle.illegal)
+      exc_raise(&exc, CAUSE_ILLEGAL, 0, (uint32_t)bundle.syl[0], 0);
+  }
+
+  if (exc.cause == CAUSE_NONE || exc.cause == CAUSE_MCHECK) {
+    if (!bundle.illegal) {
+      for (int i = 0; i < NUM_ASLOTS; i++) {
+        aop_t *op = &bundle.a[i];
+        if (!op->valid)
+          continue;
+        arith_execute(op, &nd_state);
+        op->corrupt = (corrupt_ops >> (4 * i + op->opclass)) & 1;
+        if (corrupt_once[i].armed && corrupt_once[i].pc == bundle.pc) {
+          op->corrupt = 1;
+          corrupt_once[i].armed = 0;
+        }
+      }
+      reg_corrected = check_reg_ecc(&bundle, &exc);
+      pairs_check(&bundle, &exc);
+      lsu_address(&bundle, &exc);
+      branch_check(&bundle, &exc);
+      pairs_compare(&bundle, &exc);
+    }
+  }
+
+  if (expected_mcheck.armed && expected_mcheck.pc == bundle.pc) {
+    expected_mcheck.armed = 0;
+    exc_raise(&exc, CAUSE_MCHECK, expected_mcheck.mcause, (uint32_t)expected_mcheck.mcause, -16);
+  }
+
+  if (exc.cause != CAUSE_NONE) {
+    take_trap(&bundle, &exc);
+    return ND_STEP_TRAP;
+  }
+
+  /* commit */
+  int flags = pairs_commit_writes(&bundle);
+  if (bundle.b.valid && bundle.b.opcode == 0x0c)
+    pairs_drop(bundle.b.depth);
+  pairs_commit_opens(&bundle);
+  lsu_commit(&bundle);
+  uint32_t next = branch_commit(&bundle);
+  nd_state.flags |= (uint32_t)flags & 0xf9;
+  nd_state.retired++;
+  nd_state.ecc_count += (uint32_t)reg_corrected;
+  nd_state.pc = next;
+  if (nd_state.halted) {
+    nd_record.halt = 1;
+    return ND_STEP_HALT;
+  }
+  return ND_STEP_COMMIT;
+}
+
+/* RESET AND MEMORY ACCESS */
+void nd_model_reset(void)
+{
+  memset(&nd_state, 0, sizeof(nd_state));
+  memset(&nd_record, 0, sizeof(nd_record));
+  nd_state.status = ST_SUPERVISOR;
+  nd_record.volatile_reg = -1;
+  memset(corrupt_once, 0, sizeof(corrupt_once));
+  corrupt_ops = 0;
+  expected_mcheck.armed = 0;
+}
+
+void nd_model_mem_write(unsigned int addr, long long data, unsigned int strb)
+{
+  addr &= ~7u;
+  for (int i = 0; i < 8; i++)
+    if ((strb >> i) & 1)
+      *byte_ptr(addr + (uint32_t)i, 1) = (uint8_t)((uint64_t)data >> (8 * i));
+  for (int w = 0; w < 2; w++) {
+    uint8_t *ecc = ecc_ptr(addr + 4u * (uint32_t)w);
+    if (ecc && ((strb >> (4 * w)) & 0xf) == 0xf)
+      *ecc = 0;
+  }
+}
+
+long long nd_model_mem_read(unsigned int addr)
+{
+  uint64_t v;
+  mem_read_bytes(addr & ~7u, 8, &v);
+  return (long long)v;
+}
+
+void nd_model_ext_error(unsigned int base, unsigned int limit, int resp)
+{
+  if (resp == ND_RESP_OKAY) {
+    num_error_ranges = 0;
+    return;
+  }
+  if (num_error_ranges < MAX_ERROR_RANGES) {
+    error_ranges[num_error_ranges].base = base;
+    error_ranges[num_error_ranges].limit = limit;
+    error_ranges[num_error_ranges].resp = resp;
+    num_error_ranges++;
+  }
+}
+
+void nd_model_ecc_error(unsigned int addr, int nbits)
+{
+  uint8_t *ecc = ecc_ptr(addr);
+  if (ecc)
+    *ecc = (uint8_t)(nbits > 2 ? 2 : nbits);
+}
+
+void nd_model_reg_ecc_error(int idx, int nbits)
+{
+  int bits = nbits > 2 ? 2 : nbits;
+  if (idx > 0 && idx < NUM_REGS)
+    nd_state.reg_ecc[idx] = bits;
+  else if (idx >= 0x100 && idx < 0x100 + NUM_ACCS)
+    nd_state.acc_ecc[idx - 0x100] = bits;
+}
+
+/* EXECUTION STATE */
+int nd_model_halted(void) { return nd_state.halted; }
+unsigned int nd_model_next_pc(void) { return nd_state.pc; }
+int nd_model_machine_check(void) { return nd_state.machine_check; }
+
+/* RECORD GETTERS */
+unsigned int nd_model_pc(void) { return nd_record.pc; }
+
+int nd_model_reg_wr_count(void) { return nd_record.nreg; }
+int nd_model_reg_wr_port(int i) { return nd_record.reg_port[i]; }
+int nd_model_reg_wr_addr(int i) { return nd_record.reg_addr[i]; }
+unsigned int nd_model_reg_wr_data(int i) { return nd_record.reg_data[i]; }
+
+int nd_model_acc_wr_count(void) { return nd_record.nacc; }
+int nd_model_acc_wr_port(int i) { return nd_record.acc_port[i]; }
+int nd_model_acc_wr_addr(int i) { return nd_record.acc_addr[i]; }
+long long nd_model_acc_wr_data(int i) { return (long long)nd_record.acc_data[i]; }
+
+int nd_model_store_count(void) { return nd_record.nstore; }
+int nd_model_store_port(int i) { return nd_record.store_port[i]; }
+unsigned int nd_model_store_addr(int i) { return nd_record.store_addr[i]; }
+long long nd_model_store_data(int i) { return (long long)nd_record.store_data[i]; }
+unsigned int nd_model_store_strb(int i) { return nd_record.store_strb[i]; }
+
+int nd_model_ptr_wr_count(void) { return nd_record.nptr; }
+int nd_model_ptr_wr_port(int i) { return nd_record.ptr_port[i]; }
+int nd_model_ptr_wr_kind(int i) { return nd_record.ptr_kind[i]; }
+int nd_model_ptr_wr_idx(int i) { return nd_record.ptr_idx[i]; }
+unsigned int nd_model_ptr_wr_data(int i) { return nd_record.ptr_data[i]; }
+
+int nd_model_trap_cause(void) { return nd_record.cause; }
+int nd_model_trap_mcause(void) { return nd_record.mcause; }
+unsigned int nd_model_trap_epc(void) { return nd_record.epc; }
+unsigned int nd_model_trap_tval(void) { return nd_record.tval; }
+
+int nd_model_volatile_reg(void) { return nd_record.volatile_reg; }
+
+void nd_model_set_reg(int idx, unsigned int value)
+{
+  if (idx > 0 && idx < NUM_REGS)
+    nd_state.reg[idx] = value;
+}
+
+/* FAULT INJECTION */
+void nd_model_corrupt(unsigned int pc, int slot)
+{
+  if (slot >= 0 && slot < NUM_ASLOTS) {
+    corrupt_once[slot].armed = 1;
+    corrupt_once[slot].pc = pc;
+  }
+}
+
+void nd_model_corrupt_operator(int slot, int opclass, int enable)
+{
+  uint32_t bit = 1u << (4 * slot + opclass);
+  if (slot < 0 || slot >= NUM_ASLOTS || opclass < 0 || opclass > 3)
+    return;
+  corrupt_ops = enable ? (corrupt_ops | bit) : (corrupt_ops & ~bit);
+}
+
+void nd_model_corrupt_clear(void)
+{
+  memset(corrupt_once, 0, sizeof(corrupt_once));
+  corrupt_ops = 0;
+  expected_mcheck.armed = 0;
+}
+
+void nd_model_mcheck_at(unsigned int pc, int mcause)
+{
+  expected_mcheck.armed = 1;
+  expected_mcheck.pc = pc;
+  expected_mcheck.mcause = mcause;
+}
+
+/* ARCHITECTURAL STATE */
+unsigned int nd_model_get_reg(int idx) { return idx > 0 && idx < NUM_REGS ? nd_state.reg[idx] : 0; }
+long long nd_model_get_acc(int idx) { return (long long)nd_state.acc[idx & 7]; }
+unsigned int nd_model_get_csr(int addr) { return csr_read(addr); }
+unsigned int nd_model_get_ptr(int kind, int idx) { return nd_state.ptr[kind & 3][idx & 7]; }
+
+int nd_model_get_unchecked(int idx)
+{
+  if (idx >= 0 && idx < NUM_REGS)
+    return nd_state.unchecked_reg[idx].valid;
+  if (idx >= 0x100 && idx < 0x100 + NUM_ACCS)
+    return nd_state.unchecked_acc[idx - 0x100].valid;
+  return 0;
+}

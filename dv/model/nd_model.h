@@ -1,0 +1,83 @@
+#ifndef ND_MODEL_H
+#define ND_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* STEP RESULTS */
+#define ND_STEP_COMMIT 0 /* the bundle committed */
+#define ND_STEP_TRAP 1   /* a trap was taken instead, nothing committed */
+#define ND_STEP_HALT 2   /* the bundle committed and executed HALT */
+#define ND_STEP_IDLE 3   /* already halted, nothing was done */
+
+/* BUS RESPONSES */
+#define ND_RESP_OKAY 0
+#define ND_RESP_SLVERR 2
+#define ND_RESP_DECERR 3
+
+/* RESET AND MEMORY */
+void nd_model_reset(void);
+void nd_model_mem_write(unsigned int addr, long long data, unsigned int strb);
+long long nd_model_mem_read(unsigned int addr);
+void nd_model_ext_error(unsigned int base, unsigned int limit, int resp);
+void nd_model_ecc_error(unsigned int addr, int nbits);
+void nd_model_reg_ecc_error(int idx, int nbits);
+
+/* EXECUTION */
+int nd_model_step(void);
+int nd_model_halted(void);
+int nd_model_machine_check(void);
+unsigned int nd_model_next_pc(void);
+
+/* LAST STEP RECORD */
+unsigned int nd_model_pc(void);
+
+int nd_model_reg_wr_count(void);
+int nd_model_reg_wr_port(int i);
+int nd_model_reg_wr_addr(int i);
+unsigned int nd_model_reg_wr_data(int i);
+
+int nd_model_acc_wr_count(void);
+int nd_model_acc_wr_port(int i);
+int nd_model_acc_wr_addr(int i);
+long long nd_model_acc_wr_data(int i);
+
+int nd_model_store_count(void);
+int nd_model_store_port(int i);
+unsigned int nd_model_store_addr(int i);
+long long nd_model_store_data(int i);
+unsigned int nd_model_store_strb(int i);
+
+int nd_model_ptr_wr_count(void);
+int nd_model_ptr_wr_port(int i);
+int nd_model_ptr_wr_kind(int i);
+int nd_model_ptr_wr_idx(int i);
+unsigned int nd_model_ptr_wr_data(int i);
+
+int nd_model_trap_cause(void);
+int nd_model_trap_mcause(void);
+unsigned int nd_model_trap_epc(void);
+unsigned int nd_model_trap_tval(void);
+
+int nd_model_volatile_reg(void);
+void nd_model_set_reg(int idx, unsigned int value);
+
+/* FAULT INJECTION */
+void nd_model_corrupt(unsigned int pc, int slot);
+void nd_model_corrupt_operator(int slot, int opclass, int enable);
+void nd_model_corrupt_clear(void);
+void nd_model_mcheck_at(unsigned int pc, int mcause);
+
+/* ARCHITECTURAL STATE */
+unsigned int nd_model_get_reg(int idx);
+long long nd_model_get_acc(int idx);
+unsigned int nd_model_get_csr(int addr);
+unsigned int nd_model_get_ptr(int kind, int idx);
+int nd_model_get_unchecked(int idx);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

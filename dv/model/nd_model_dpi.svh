@@ -1,0 +1,62 @@
+// RESET AND MEMORY
+import "DPI-C" function void nd_model_reset();
+import "DPI-C" function void nd_model_mem_write(input int unsigned addr, input longint data,
+                                               input int unsigned strb);
+import "DPI-C" function longint nd_model_mem_read(input int unsigned addr);
+import "DPI-C" function void nd_model_ext_error(input int unsigned base, input int unsigned limit,
+                                               input int resp);
+import "DPI-C" function void nd_model_ecc_error(input int unsigned addr, input int nbits);
+import "DPI-C" function void nd_model_reg_ecc_error(input int idx, input int nbits);
+
+// EXECUTION
+import "DPI-C" function int nd_model_step();
+import "DPI-C" function int nd_model_halted();
+import "DPI-C" function int nd_model_machine_check();
+import "DPI-C" function int unsigned nd_model_next_pc();
+
+// LAST STEP RECORD
+import "DPI-C" function int unsigned nd_model_pc();
+
+import "DPI-C" function int nd_model_reg_wr_count();
+import "DPI-C" function int nd_model_reg_wr_port(input int i);
+import "DPI-C" function int nd_model_reg_wr_addr(input int i);
+import "DPI-C" function int unsigned nd_model_reg_wr_data(input int i);
+
+import "DPI-C" function int nd_model_acc_wr_count();
+import "DPI-C" function int nd_model_acc_wr_port(input int i);
+import "DPI-C" function int nd_model_acc_wr_addr(input int i);
+import "DPI-C" function longint nd_model_acc_wr_data(input int i);
+
+import "DPI-C" function int nd_model_store_count();
+import "DPI-C" function int nd_model_store_port(input int i);
+import "DPI-C" function int unsigned nd_model_store_addr(input int i);
+import "DPI-C" function longint nd_model_store_data(input int i);
+import "DPI-C" function int unsigned nd_model_store_strb(input int i);
+
+import "DPI-C" function int nd_model_ptr_wr_count();
+import "DPI-C" function int nd_model_ptr_wr_port(input int i);
+import "DPI-C" function int nd_model_ptr_wr_kind(input int i);
+import "DPI-C" function int nd_model_ptr_wr_idx(input int i);
+import "DPI-C" function int unsigned nd_model_ptr_wr_data(input int i);
+
+import "DPI-C" function int nd_model_trap_cause();
+import "DPI-C" function int nd_model_trap_mcause();
+import "DPI-C" function int unsigned nd_model_trap_epc();
+import "DPI-C" function int unsigned nd_model_trap_tval();
+
+import "DPI-C" function int nd_model_volatile_reg();
+import "DPI-C" function void nd_model_set_reg(input int idx, input int unsigned value);
+
+// FAULT INJECTION
+import "DPI-C" function void nd_model_corrupt(input int unsigned pc, input int slot);
+import "DPI-C" function void nd_model_corrupt_operator(input int slot, input int opclass,
+                                                      input int enable);
+import "DPI-C" function void nd_model_corrupt_clear();
+import "DPI-C" function void nd_model_mcheck_at(input int unsigned pc, input int mcause);
+
+// ARCHITECTURAL STATE
+import "DPI-C" function int unsigned nd_model_get_reg(input int idx);
+import "DPI-C" function longint nd_model_get_acc(input int idx);
+import "DPI-C" function int unsigned nd_model_get_csr(input int addr);
+import "DPI-C" function int unsigned nd_model_get_ptr(input int kind, input int idx);
+import "DPI-C" function int nd_model_get_unchecked(input int idx);

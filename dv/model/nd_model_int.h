@@ -1,0 +1,280 @@
+#ifndef ND_MODEL_INT_H
+#define ND_MODEL_INT_H
+
+#include <stdint.h>
+
+#include "nd_model.h"
+
+/* BUILD */
+#define NUM_ASLOTS 4
+#define NUM_LSLOTS 2
+#define NUM_REGS 64
+#define NUM_ACCS 8
+#define NUM_PTRS 8
+#define TRF_ENTRIES 16
+#define MAX_DEPTH 7
+#define MAX_SYL 7
+#define NUM_WR_PORTS (NUM_ASLOTS + 2 * NUM_LSLOTS + 1)
+#define PORT_B (NUM_WR_PORTS - 1)
+
+#define SLOT_L0 4
+#define SLOT_L1 5
+#define SLOT_B 6
+
+#define ACC_MASK 0xffffffffffull
+#define ITCM_BYTES 0x10000u
+#define DTCM_BASE 0x20000u
+#define DTCM_BYTES 0x20000u
+
+/* OPERATOR CLASSES */
+enum { CLASS_ALU = 0, CLASS_SHF = 1, CLASS_MAC = 2, CLASS_FMA = 3 };
+
+/* CAUSES */
+enum {
+  CAUSE_NONE = 0x00,
+  CAUSE_ILLEGAL = 0x01,
+  CAUSE_SCHEDULE = 0x02,
+  CAUSE_MISALIGNED = 0x03,
+  CAUSE_ACCESS = 0x04,
+  CAUSE_BUS = 0x05,
+  CAUSE_MCHECK = 0x06,
+  CAUSE_TRAP = 0x07,
+  CAUSE_FETCH = 0x08
+};
+
+enum {
+  MC_MISMATCH = 1,
+  MC_BOTH_MARKED = 2,
+  MC_FETCH_ECC = 3,
+  MC_REG_ECC = 4,
+  MC_ACC_ECC = 5,
+  MC_LOAD_ECC = 6,
+  MC_DEPTH = 9
+};
+
+/* CSR ADDRESSES */
+enum {
+  CSR_STATUS = 0x000,
+  CSR_EPC = 0x001,
+  CSR_CAUSE = 0x002,
+  CSR_TVEC = 0x003,
+  CSR_TVAL = 0x004,
+  CSR_ESTATUS = 0x005,
+  CSR_MCAUSE = 0x006,
+  CSR_FLAGS = 0x007,
+  CSR_SCRATCH = 0x008,
+  CSR_LS0 = 0x010,
+  CSR_LE0 = 0x011,
+  CSR_LC0 = 0x012,
+  CSR_LS1 = 0x013,
+  CSR_LE1 = 0x014,
+  CSR_LC1 = 0x015,
+  CSR_FAULTVEC = 0x020,
+  CSR_TRFOPEN = 0x022,
+  CSR_CYCLE = 0x030,
+  CSR_CYCLEH = 0x031,
+  CSR_RETIRED = 0x032,
+  CSR_BANKSTALL = 0x033,
+  CSR_ECCCOUNT = 0x040,
+  CSR_HARTID = 0x0ff
+};
+
+#define ST_SUPERVISOR 0x1u
+#define ST_IRQ_ENABLE 0x2u
+#define ST_DEPTH_LSB 4
+
+/* DECODED SYLLABLES */
+typedef struct {
+  int valid;
+  int slot;
+  int opcode;
+  int opclass;
+  int dst, src1, src2, src3;
+  int use_imm;
+  uint32_t imm; /* sign-extended */
+  int ctl;
+  int mod;
+  int refreg;
+  int reffu;
+  int wr_reg, wr_acc;
+  int rd_src1, rd_src2, rd_src3; /* register reads */
+  int rd_acc, acc_src;           /* accumulator read */
+  int partner;                   /* slot of a same-bundle partner, or -1 */
+  int split;                     /* 1 split original, 2 split duplicate */
+  int marked;
+  int corrupt;
+  uint64_t value; /* 32-bit register or 40-bit accumulator result */
+  int flags;
+} aop_t;
+
+typedef struct {
+  int valid;
+  int slot;
+  int opcode;
+  int reg;
+  int ptr;
+  int size;
+  int uns;
+  int amode;
+  int circ;
+  int mod;
+  int32_t offset;
+  int kind;
+  int index;
+  uint32_t imm32;
+  uint32_t addr;   /* effective address */
+  int ext;         /* goes to the AXI master */
+  int ptr_update;  /* writes P[ptr] */
+  uint32_t new_ptr;
+  uint64_t data; /* store data or loaded value, read before the bundle */
+  int ecc;
+} lop_t;
+
+typedef struct {
+  int valid;
+  int opcode;
+  int cond;
+  int rs, rd, rs2;
+  int32_t offset;
+  int loop_idx, loop_reg, loop_end, loop_count;
+  int csr;
+  int code;
+  int depth;
+  uint32_t rs_value;
+} bop_t;
+
+typedef struct {
+  int valid;
+  uint64_t value;
+  int flags;
+  int slot;
+  int opclass;
+  int fault;
+  int depth;
+  int corrupt;
+} trf_entry_t;
+
+typedef struct {
+  int valid;
+  int depth;
+  int entry;
+} unchecked_t;
+
+/* STEP RECORD */
+typedef struct {
+  uint32_t pc;
+  int nreg;
+  int reg_port[NUM_WR_PORTS + 4];
+  int reg_addr[NUM_WR_PORTS + 4];
+  uint32_t reg_data[NUM_WR_PORTS + 4];
+  int nacc;
+  int acc_port[NUM_ASLOTS];
+  int acc_addr[NUM_ASLOTS];
+  uint64_t acc_data[NUM_ASLOTS];
+  int nstore;
+  int store_port[NUM_LSLOTS];
+  uint32_t store_addr[NUM_LSLOTS];
+  uint64_t store_data[NUM_LSLOTS];
+  uint32_t store_strb[NUM_LSLOTS];
+  int nptr;
+  int ptr_port[NUM_LSLOTS];
+  int ptr_kind[NUM_LSLOTS];
+  int ptr_idx[NUM_LSLOTS];
+  uint32_t ptr_data[NUM_LSLOTS];
+  int trap;
+  int cause, mcause;
+  uint32_t epc, tval;
+  int halt;
+  int volatile_reg;
+} record_t;
+
+/* ARCHITECTURAL STATE */
+typedef struct {
+  uint32_t pc;
+  int halted;
+  uint32_t reg[NUM_REGS];
+  uint64_t acc[NUM_ACCS];
+  uint32_t ptr[4][NUM_PTRS]; /* P, M, B, L */
+  trf_entry_t trf[TRF_ENTRIES];
+  unchecked_t unchecked_reg[NUM_REGS];
+  unchecked_t unchecked_acc[NUM_ACCS];
+  uint32_t status; /* supervisor and interrupt enable */
+  int depth;
+  uint32_t epc, cause, tvec, tval, estatus, mcause, flags, scratch;
+  uint32_t loop_start[2], loop_end[2], loop_count[2];
+  uint32_t faultvec;
+  uint64_t retired;
+  uint32_t ecc_count;
+  int machine_check;
+  int reg_ecc[NUM_REGS];
+  int acc_ecc[NUM_ACCS];
+} state_t;
+
+/* BUNDLE UNDER EXECUTION */
+typedef struct {
+  uint32_t pc;
+  int nsyl;
+  uint64_t syl[MAX_SYL];
+  uint32_t fallthrough;
+  aop_t a[NUM_ASLOTS];
+  lop_t l[NUM_LSLOTS];
+  bop_t b;
+  int illegal;
+} bundle_t;
+
+/* exception candidate of one bundle, ranked */
+typedef struct {
+  int cause;
+  int mcause;
+  uint32_t tval;
+  int slot;
+} exc_t;
+
+/* Exceptions found before C win over those of C within one cause. */
+#define EARLY(slot) ((slot) - 8)
+
+extern state_t nd_state;
+extern record_t nd_record;
+
+/* MEMORY */
+int mem_read_bytes(uint32_t addr, int size, uint64_t *data);
+void mem_write_bytes(uint32_t addr, int size, uint64_t data);
+int mem_ext_response(uint32_t addr);
+int mem_ecc_read(uint32_t addr, int size);
+void mem_ecc_clear(uint32_t addr, int size);
+
+/* DECODE */
+void decode_bundle(bundle_t *bundle);
+
+/* ARITHMETIC */
+void arith_execute(aop_t *op, const state_t *state);
+
+/* PAIRS */
+void pairs_match(bundle_t *bundle);
+void pairs_check(const bundle_t *bundle, exc_t *exc);
+void pairs_compare(bundle_t *bundle, exc_t *exc);
+int pairs_commit_writes(bundle_t *bundle);
+void pairs_commit_opens(bundle_t *bundle);
+int pairs_open_after(const bundle_t *bundle);
+int pairs_double_write(const bundle_t *bundle);
+void pairs_drop(int depth);
+int arith_class(int opcode);
+
+/* LOAD-STORE */
+void lsu_address(bundle_t *bundle, exc_t *exc);
+void lsu_commit(bundle_t *bundle);
+
+/* BRANCH SLOT AND CSRS */
+int csr_legal(int csr, int write, int supervisor);
+uint32_t csr_read(int csr);
+void csr_write(int csr, uint32_t value);
+void branch_check(bundle_t *bundle, exc_t *exc);
+uint32_t branch_commit(bundle_t *bundle);
+uint32_t loop_next(uint32_t pc, uint32_t next, int taken);
+
+/* HELPERS */
+void exc_raise(exc_t *exc, int cause, int mcause, uint32_t tval, int slot);
+void record_reg(int port, int addr, uint32_t data);
+int cause_rank(int cause);
+
+#endif

@@ -1,0 +1,309 @@
+#include <stdint.h>
+#include <stdio.h>
+
+#include "nd_model.h"
+
+static int passed, failed;
+static uint32_t code_pc;
+
+/* ENCODERS */
+static uint64_t arith(int slot, int op, int dst, int s1, int s2, int ctl, int mod, int ref, int fu)
+{
+  return ((uint64_t)slot << 44) | ((uint64_t)op << 38) | ((uint64_t)dst << 32) |
+         ((uint64_t)s1 << 26) | ((uint64_t)s2 << 19) | ((uint64_t)ctl << 7) |
+         ((uint64_t)mod << 6) | ((uint64_t)ref << 2) | (uint64_t)fu;
+}
+
+static uint64_t arith_imm(int slot, int op, int dst, int s1, int imm, int mod, int ref, int fu)
+{
+  return ((uint64_t)slot << 44) | ((uint64_t)op << 38) | ((uint64_t)dst << 32) |
+         ((uint64_t)s1 << 26) | (1ull << 25) | ((uint64_t)(imm & 0x3ffff) << 7) |
+         ((uint64_t)mod << 6) | ((uint64_t)ref << 2) | (uint64_t)fu;
+}
+
+static uint64_t lsu(int slot, int op, int reg, int ptr, int size, int amode, int offset)
+{
+  return ((uint64_t)slot << 44) | ((uint64_t)op << 38) | ((uint64_t)reg << 32) |
+         ((uint64_t)ptr << 29) | ((uint64_t)size << 27) | ((uint64_t)amode << 24) |
+         (uint64_t)(offset & 0xffff);
+}
+
+static uint64_t pseti(int slot, int kind, int index, uint32_t value)
+{
+  return ((uint64_t)slot << 44) | (4ull << 38) | ((uint64_t)kind << 36) |
+         ((uint64_t)index << 33) | value;
+}
+
+static uint64_t branch(int op, uint64_t low) { return (6ull << 44) | ((uint64_t)op << 38) | low; }
+
+/* PROGRAM BUILDING */
+static void put_syllable(uint32_t addr, uint64_t syl)
+{
+  for (int i = 0; i < 6; i++) {
+    uint32_t byte = addr + (uint32_t)i;
+    nd_model_mem_write(byte & ~7u, (long long)(((syl >> (8 * i)) & 0xff) << (8 * (byte & 7))),
+                       1u << (byte & 7));
+  }
+}
+
+static void bundle(int n, const uint64_t *syl)
+{
+  for (int i = 0; i < n; i++) {
+    uint64_t s = syl[i] | (i == n - 1 ? 1ull << 47 : 0);
+    put_syllable(code_pc, s);
+    code_pc += 6;
+  }
+}
+
+#define BUNDLE(...)                                   \
+  do {                                                \
+    uint64_t list_[] = {__VA_ARGS__};                 \
+    bundle(sizeof(list_) / sizeof(list_[0]), list_); \
+  } while (0)
+
+static void start(void)
+{
+  nd_model_reset();
+  for (uint32_t a = 0; a < 0x400; a += 8)
+    nd_model_mem_write(a, 0, 0xff);
+  code_pc = 0;
+}
+
+/* Set registers r1 to r4 with same-bundle ADD pairs of immediates. */
+static void set_reg(int reg, int value)
+{
+  BUNDLE(arith_imm(0, 0x01, reg, 0, value, 0, 0, 1), arith_imm(1, 0x01, reg, 0, value, 1, 0, 0));
+}
+
+static void check(const char *name, long long seen, long long expected)
+{
+  if (seen == expected) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s: expected %llx, seen %llx\n", name, expected, seen);
+  }
+}
+
+static int run(int steps)
+{
+  int result = ND_STEP_COMMIT;
+  for (int i = 0; i < steps; i++)
+    result = nd_model_step();
+  return result;
+}
+
+/* CHECKS */
+static void test_alu_pairs(void)
+{
+  start();
+  set_reg(1, -1);
+  set_reg(2, 0x7fff);
+  BUNDLE(arith(0, 0x03, 3, 1, 2, 0, 0, 5, 2), arith(2, 0x03, 3, 1, 2, 0, 1, 5, 0));
+  run(3);
+  check("add imm", nd_model_get_reg(1), 0xffffffff);
+  check("adds result", nd_model_get_reg(3), 0x7ffe);
+  check("pair writes on duplicate port", nd_model_reg_wr_port(0), 2);
+
+  start();
+  set_reg(1, -1);
+  BUNDLE(arith_imm(0, 0x24, 3, 1, 31, 0, 1, 3), arith_imm(3, 0x24, 3, 1, 31, 1, 1, 0));
+  BUNDLE(branch(0x06, (4ull << 29) | 0x007));
+  run(3);
+  check("slls of -1 by 31", nd_model_get_reg(3), 0x80000000);
+  check("flags not set", nd_model_get_reg(4), 0);
+}
+
+static void test_mac(void)
+{
+  start();
+  set_reg(1, 0x8000);
+  set_reg(2, 0x3000);
+  BUNDLE(arith_imm(0, 0x17, 1, 0, 0x4000, 0, 0, 1), arith_imm(1, 0x17, 1, 0, 0x4000, 1, 0, 0));
+  BUNDLE(arith_imm(0, 0x06, 1, 1, 0x2000, 0, 0, 1), arith_imm(1, 0x06, 1, 1, 0x2000, 1, 0, 0));
+  BUNDLE(arith(2, 0x35, 4, 1, 1, 0, 0, 2, 3), arith(3, 0x35, 4, 1, 1, 0, 1, 2, 2));
+  run(5);
+  /* r1 = 0x40002000: re 0x2000, im 0x4000, re*re - im*im */
+  check("cmacr", nd_model_get_acc(4), (0x2000ll * 0x2000 - 0x4000ll * 0x4000) & 0xffffffffffll);
+
+  /* acc / 2^27 is -1.5 */
+  BUNDLE(arith(0, 0x3c, 5, 4, 27, 10, 0, 0, 1), arith(1, 0x3c, 5, 4, 27, 10, 1, 0, 0));
+  BUNDLE(arith(0, 0x3c, 6, 4, 27, 9, 0, 0, 1), arith(1, 0x3c, 6, 4, 27, 9, 1, 0, 0));
+  run(2);
+  check("extr convergent tie", nd_model_get_reg(5), 0xfffffffe);
+  check("extr half-up tie", nd_model_get_reg(6), 0xffffffff);
+
+  start();
+  set_reg(1, 0x8000);
+  BUNDLE(arith(0, 0x31, 2, 1, 1, 0, 0, 0, 1), arith(1, 0x31, 2, 1, 1, 0, 1, 0, 0));
+  BUNDLE(branch(0x06, (3ull << 29) | 0x007));
+  run(3);
+  check("mul2q 0x8000 squared", nd_model_get_reg(2) & 0xffff, 0x7fff);
+  check("mul2q saturation flag", nd_model_get_reg(3), 1);
+}
+
+static void test_split_pairs(void)
+{
+  start();
+  set_reg(1, 5);
+  BUNDLE(arith(0, 0x01, 1, 1, 1, 0, 0, 7, 1));
+  BUNDLE(arith(2, 0x01, 2, 1, 0, 0, 0, 0, 3), arith(3, 0x01, 2, 1, 0, 0, 1, 0, 2));
+  run(2);
+  check("original leaves r1", nd_model_get_reg(1), 5);
+  check("r1 unchecked", nd_model_get_unchecked(1), 1);
+  check("consumer of unchecked r1 traps", run(1), ND_STEP_TRAP);
+  check("schedule cause", nd_model_trap_cause(), 2);
+  check("schedule tval", nd_model_trap_tval(), 1);
+
+  start();
+  set_reg(1, 5);
+  BUNDLE(arith(0, 0x01, 1, 1, 1, 0, 0, 7, 1));
+  BUNDLE(arith(1, 0x01, 1, 1, 1, 0, 1, 7, 0));
+  run(3);
+  check("in-place split pair", nd_model_get_reg(1), 10);
+  check("entry freed", nd_model_get_csr(0x022), 0);
+
+  start();
+  BUNDLE(arith(1, 0x01, 1, 0, 0, 0, 1, 9, 0));
+  check("duplicate of a free entry", run(1), ND_STEP_TRAP);
+  check("free entry tval", nd_model_trap_tval(), 0x209);
+}
+
+static void test_faults(void)
+{
+  start();
+  set_reg(1, 3);
+  BUNDLE(arith(0, 0x01, 2, 1, 1, 0, 0, 0, 1), arith(1, 0x01, 2, 1, 1, 0, 1, 0, 0));
+  nd_model_corrupt(12, 0);
+  run(1);
+  check("corrupted pair traps", run(1), ND_STEP_TRAP);
+  check("mismatch mcause", nd_model_trap_mcause(), 1);
+  check("machine check epc", nd_model_trap_epc(), 12);
+  check("machine check output", nd_model_machine_check(), 1);
+
+  start();
+  set_reg(1, 1);
+  BUNDLE(branch(0x07, (1ull << 29) | 0x020));
+  BUNDLE(arith(0, 0x01, 2, 1, 1, 0, 0, 0, 1), arith(1, 0x01, 2, 1, 1, 0, 1, 0, 0));
+  nd_model_corrupt(18, 0);
+  run(3);
+  check("marked operator is ignored", nd_model_get_reg(2), 2);
+  check("duplicate writes for marked original", nd_model_reg_wr_port(0), 1);
+
+  start();
+  set_reg(1, 0x11);
+  BUNDLE(branch(0x07, (1ull << 29) | 0x020));
+  BUNDLE(arith(0, 0x01, 2, 1, 1, 0, 0, 0, 1), arith(1, 0x01, 2, 1, 1, 0, 1, 0, 0));
+  check("both members marked", run(3), ND_STEP_TRAP);
+  check("both marked mcause", nd_model_trap_mcause(), 2);
+}
+
+static void test_load_store(void)
+{
+  start();
+  BUNDLE(pseti(4, 0, 1, 0x20000), pseti(5, 2, 1, 0x20000));
+  BUNDLE(pseti(4, 3, 1, 16));
+  BUNDLE(lsu(4, 0x01, 2, 1, 2, 1, 12) | (1ull << 23));
+  BUNDLE(lsu(4, 0x01, 2, 1, 2, 1, 12) | (1ull << 23));
+  run(4);
+  check("circular wrap", nd_model_get_ptr(0, 1), 0x20008);
+
+  BUNDLE(lsu(4, 0x01, 2, 1, 2, 0, 2));
+  check("misaligned load", run(1), ND_STEP_TRAP);
+  check("misaligned cause", nd_model_trap_cause(), 3);
+  check("misaligned tval", nd_model_trap_tval(), 0x2000a);
+
+  start();
+  nd_model_mem_write(0x20000, 0x1122334455667788ll, 0xff);
+  set_reg(3, 0x55);
+  BUNDLE(pseti(4, 0, 1, 0x20000));
+  BUNDLE(lsu(4, 0x01, 2, 1, 0, 0, 1), lsu(5, 0x02, 3, 1, 0, 0, 1));
+  run(3);
+  check("load before same-bundle store", nd_model_get_reg(2), 0x77);
+  check("store lands", nd_model_mem_read(0x20000), 0x1122334455665588ll);
+  check("store strobe", nd_model_store_strb(0), 0x02);
+}
+
+static void test_control(void)
+{
+  start();
+  BUNDLE(branch(0x05, (9ull << 16) | 3));
+  set_reg(1, 1);
+  BUNDLE(arith(0, 0x01, 2, 2, 1, 0, 0, 0, 1), arith(1, 0x01, 2, 2, 1, 0, 1, 0, 0));
+  BUNDLE(branch(0x0a, 0));
+  check("loop runs to halt", run(8), ND_STEP_HALT);
+  check("loop count", nd_model_get_reg(2), 3);
+
+  start();
+  BUNDLE(branch(0x0b, 0x1234));
+  check("trap instruction", run(1), ND_STEP_TRAP);
+  check("trap epc is fall-through", nd_model_trap_epc(), 6);
+  check("trap tval", nd_model_trap_tval(), 0x1234);
+  check("trap depth", (nd_model_get_csr(0) >> 4) & 7, 1);
+
+  start();
+  BUNDLE(branch(0x0d, 0), branch(0x0d, 0));
+  check("two B syllables", run(1), ND_STEP_TRAP);
+  check("illegal cause", nd_model_trap_cause(), 1);
+}
+
+static void test_ordering(void)
+{
+  start();
+  set_reg(1, 0x55);
+  BUNDLE(arith_imm(0, 0x01, 1, 0, 7, 0, 0, 1), arith_imm(1, 0x01, 1, 0, 7, 1, 0, 0),
+         branch(0x07, (1ull << 29) | 0x008));
+  run(2);
+  check("CSRW reads the register before its bundle", nd_model_get_csr(0x008), 0x55);
+
+  start();
+  BUNDLE(arith_imm(0, 0x01, 1, 0, 7, 0, 0, 1), arith_imm(1, 0x01, 1, 0, 7, 1, 0, 0),
+         lsu(4, 0x05, 1, 0, 0, 0, 0));
+  check("two writes of r1", run(1), ND_STEP_TRAP);
+  check("two writes are illegal", nd_model_trap_cause(), 1);
+
+  /* TRAP as the last bundle of a loop body */
+  start();
+  BUNDLE(branch(0x05, (6ull << 16) | 2));
+  BUNDLE(branch(0x0d, 0));
+  BUNDLE(branch(0x0b, 5));
+  run(3);
+  check("trap at loop end returns to the loop start", nd_model_trap_epc(), 6);
+  check("trap keeps the loop decrement", nd_model_get_csr(0x012), 1);
+}
+
+static void test_memory_errors(void)
+{
+  start();
+  nd_model_mem_write(0x20000, 0x1122334455667788ll, 0xff);
+  nd_model_ecc_error(0x20000, 2);
+  set_reg(3, 0x55);
+  BUNDLE(pseti(4, 0, 1, 0x20000));
+  BUNDLE(lsu(4, 0x02, 3, 1, 0, 0, 1));
+  check("narrow store over a bad word commits", run(3), ND_STEP_COMMIT);
+  check("narrow store leaves the bad word", nd_model_mem_read(0x20000), 0x1122334455667788ll);
+  BUNDLE(lsu(4, 0x01, 2, 1, 2, 0, 0));
+  check("load of the bad word", run(1), ND_STEP_TRAP);
+  check("load machine check", nd_model_trap_mcause(), 6);
+
+  start();
+  BUNDLE(branch(0x0d, 0));
+  nd_model_mcheck_at(0, 7);
+  check("announced machine check", run(1), ND_STEP_TRAP);
+  check("announced mcause", nd_model_trap_mcause(), 7);
+  check("announced tval", nd_model_trap_tval(), 7);
+}
+
+int main(void)
+{
+  test_alu_pairs();
+  test_mac();
+  test_split_pairs();
+  test_faults();
+  test_load_store();
+  test_control();
+  test_ordering();
+  test_memory_errors();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed != 0;
+}
