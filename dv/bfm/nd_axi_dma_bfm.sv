@@ -1,0 +1,307 @@
+// AXI4 master that plays the system DMA on the core's AXI slave port.
+module nd_axi_dma_bfm (
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic [ 3:0] s_axi_awid,
+    output logic [31:0] s_axi_awaddr,
+    output logic [ 7:0] s_axi_awlen,
+    output logic [ 2:0] s_axi_awsize,
+    output logic [ 1:0] s_axi_awburst,
+    output logic        s_axi_awlock,
+    output logic [ 3:0] s_axi_awcache,
+    output logic [ 2:0] s_axi_awprot,
+    output logic        s_axi_awvalid,
+    input  logic        s_axi_awready,
+    output logic [63:0] s_axi_wdata,
+    output logic [ 7:0] s_axi_wstrb,
+    output logic        s_axi_wlast,
+    output logic        s_axi_wvalid,
+    input  logic        s_axi_wready,
+    input  logic [ 3:0] s_axi_bid,
+    input  logic [ 1:0] s_axi_bresp,
+    input  logic        s_axi_bvalid,
+    output logic        s_axi_bready,
+    output logic [ 3:0] s_axi_arid,
+    output logic [31:0] s_axi_araddr,
+    output logic [ 7:0] s_axi_arlen,
+    output logic [ 2:0] s_axi_arsize,
+    output logic [ 1:0] s_axi_arburst,
+    output logic        s_axi_arlock,
+    output logic [ 3:0] s_axi_arcache,
+    output logic [ 2:0] s_axi_arprot,
+    output logic        s_axi_arvalid,
+    input  logic        s_axi_arready,
+    input  logic [ 3:0] s_axi_rid,
+    input  logic [63:0] s_axi_rdata,
+    input  logic [ 1:0] s_axi_rresp,
+    input  logic        s_axi_rlast,
+    input  logic        s_axi_rvalid,
+    output logic        s_axi_rready
+);
+
+  import tb_pkg::burst_data_t;
+  import tb_pkg::burst_strb_t;
+  import tb_pkg::burst_resp_t;
+
+  localparam logic [1:0] BurstIncr = 2'b01;
+
+  // SETTINGS
+  int unsigned max_delay = 3;  // idle cycles before a valid or ready, drawn per beat
+  logic [3:0] next_id = '0;
+
+  // A burst is cut by any reset edge after it started, even one that is
+  // over by the time the burst looks, so that no wait outlives a reset.
+  int unsigned reset_edges = 0;
+  int unsigned start_edges = 0;
+
+  always @(posedge clk_i) if (!rst_ni) reset_edges++;
+
+  function automatic bit aborted();
+    return !rst_ni || reset_edges != start_edges;
+  endfunction
+
+  // Bursts take tickets, so that loader, background traffic and snoops
+  // share the port in the order they asked for it.
+  int unsigned next_ticket = 0;
+  int unsigned serving = 0;
+  bit locked = 1'b0;
+
+  // Inputs of the core change on the falling edge and outputs are sampled
+  // on the rising edge. A caller already at a falling edge sets drive_now,
+  // so that the next burst starts in the following rising edge.
+  bit drive_now = 1'b0;
+
+  int unsigned bursts_done = 0;
+  int unsigned bursts_aborted = 0;
+
+  initial idle_all();
+
+  function automatic void idle_all();
+    s_axi_awid    = '0;
+    s_axi_awaddr  = '0;
+    s_axi_awlen   = '0;
+    s_axi_awsize  = '0;
+    s_axi_awburst = BurstIncr;
+    s_axi_awlock  = 1'b0;
+    s_axi_awcache = 4'b0011;
+    s_axi_awprot  = 3'b001;
+    s_axi_awvalid = 1'b0;
+    s_axi_wdata   = '0;
+    s_axi_wstrb   = '0;
+    s_axi_wlast   = 1'b0;
+    s_axi_wvalid  = 1'b0;
+    s_axi_bready  = 1'b0;
+    s_axi_arid    = '0;
+    s_axi_araddr  = '0;
+    s_axi_arlen   = '0;
+    s_axi_arsize  = '0;
+    s_axi_arburst = BurstIncr;
+    s_axi_arlock  = 1'b0;
+    s_axi_arcache = 4'b0011;
+    s_axi_arprot  = 3'b001;
+    s_axi_arvalid = 1'b0;
+    s_axi_rready  = 1'b0;
+  endfunction
+
+  // Random idle cycles, counted in falling edges.
+  task automatic idle_cycles();
+    int unsigned cycles;
+    cycles = (max_delay == 0) ? 0 : $urandom_range(max_delay, 0);
+    repeat (cycles) begin
+      if (aborted()) return;
+      @(negedge clk_i);
+    end
+  endtask
+
+  // Wait for the port and go to a falling edge.
+  task automatic acquire();
+    int unsigned ticket = next_ticket;
+    bit now = drive_now;
+    next_ticket++;
+    drive_now = 1'b0;
+    while (serving != ticket) begin
+      now = 1'b0;
+      @(posedge clk_i);
+    end
+    locked = 1'b1;
+    start_edges = reset_edges;
+    if (!now) @(negedge clk_i);
+  endtask
+
+  task automatic release_port();
+    locked = 1'b0;
+    serving++;
+  endtask
+
+  // WRITE BURST
+  // AW and W run in parallel, with W allowed to lead AW as AXI permits.
+  task automatic write_burst(input logic [31:0] addr, input int beats, input logic [2:0] size,
+                             input burst_data_t data, input burst_strb_t strb,
+                             output logic [1:0] resp, output bit ok);
+    logic [3:0] id;
+    acquire();
+    id = next_id;
+    next_id = next_id + 4'd1;
+    ok = 1'b0;
+    resp = 2'b00;
+    fork
+      begin : address_phase
+        idle_cycles();
+        if (!aborted()) begin
+          s_axi_awid    = id;
+          s_axi_awaddr  = addr;
+          s_axi_awlen   = 8'(beats - 1);
+          s_axi_awsize  = size;
+          s_axi_awburst = BurstIncr;
+          s_axi_awvalid = 1'b1;
+          do @(posedge clk_i); while (!s_axi_awready && !aborted());
+          @(negedge clk_i);
+          s_axi_awvalid = 1'b0;
+        end
+      end
+      begin : data_phase
+        for (int beat = 0; beat < beats && !aborted(); beat++) begin
+          idle_cycles();
+          if (aborted()) break;
+          s_axi_wdata  = data[beat];
+          s_axi_wstrb  = strb[beat];
+          s_axi_wlast  = (beat == beats - 1);
+          s_axi_wvalid = 1'b1;
+          do @(posedge clk_i); while (!s_axi_wready && !aborted());
+          @(negedge clk_i);
+          s_axi_wvalid = 1'b0;
+          s_axi_wlast  = 1'b0;
+        end
+      end
+    join
+
+    // Response
+    if (!aborted()) begin
+      idle_cycles();
+      s_axi_bready = 1'b1;
+      do @(posedge clk_i); while (!s_axi_bvalid && !aborted());
+      if (!aborted()) begin
+        resp = s_axi_bresp;
+        ok   = (s_axi_bid == id);
+        tb_pkg::check(ok, $sformatf("dma: write response id %0h, expected %0h", s_axi_bid, id));
+      end
+      @(negedge clk_i);
+      s_axi_bready = 1'b0;
+    end
+    if (aborted()) begin
+      idle_all();
+      bursts_aborted++;
+    end else begin
+      bursts_done++;
+    end
+    release_port();
+  endtask
+
+  // READ BURST
+  task automatic read_burst(input logic [31:0] addr, input int beats, input logic [2:0] size,
+                            output burst_data_t data, output burst_resp_t resp, output bit ok);
+    logic [3:0] id;
+    int beat;
+    acquire();
+    id = next_id;
+    next_id = next_id + 4'd1;
+    ok = 1'b0;
+
+    idle_cycles();
+    if (!aborted()) begin
+      s_axi_arid    = id;
+      s_axi_araddr  = addr;
+      s_axi_arlen   = 8'(beats - 1);
+      s_axi_arsize  = size;
+      s_axi_arburst = BurstIncr;
+      s_axi_arvalid = 1'b1;
+      do @(posedge clk_i); while (!s_axi_arready && !aborted());
+      @(negedge clk_i);
+      s_axi_arvalid = 1'b0;
+    end
+
+    // Beats
+    beat = 0;
+    ok   = 1'b1;
+    while (beat < beats && !aborted()) begin
+      idle_cycles();
+      if (aborted()) break;
+      s_axi_rready = 1'b1;
+      do @(posedge clk_i); while (!s_axi_rvalid && !aborted());
+      if (!aborted()) begin
+        data[beat] = s_axi_rdata;
+        resp[beat] = s_axi_rresp;
+        if (s_axi_rid != id) begin
+          tb_pkg::check(1'b0, $sformatf(
+                        "dma: read beat %0d id %0h, expected %0h", beat, s_axi_rid, id));
+          ok = 1'b0;
+        end
+        if (s_axi_rlast != (beat == beats - 1)) begin
+          tb_pkg::check(1'b0, $sformatf(
+                        "dma: read beat %0d of %0d has rlast %0b", beat, beats, s_axi_rlast));
+          ok = 1'b0;
+        end
+      end
+      beat++;
+      @(negedge clk_i);
+      s_axi_rready = 1'b0;
+    end
+    if (aborted()) begin
+      ok = 1'b0;
+      idle_all();
+      bursts_aborted++;
+    end else begin
+      bursts_done++;
+    end
+    release_port();
+  endtask
+
+  // SINGLE WORDS
+  task automatic write_word(input logic [31:0] addr, input logic [63:0] data,
+                            input logic [7:0] strb, output logic [1:0] resp);
+    burst_data_t beat_data;
+    burst_strb_t beat_strb;
+    bit ok;
+    beat_data[0] = data;
+    beat_strb[0] = strb;
+    write_burst(addr, 1, 3'd3, beat_data, beat_strb, resp, ok);
+  endtask
+
+  task automatic read_word(input logic [31:0] addr, output logic [63:0] data,
+                           output logic [1:0] resp);
+    burst_data_t beat_data;
+    burst_resp_t beat_resp;
+    bit ok;
+    read_burst(addr, 1, 3'd3, beat_data, beat_resp, ok);
+    data = beat_data[0];
+    resp = beat_resp[0];
+  endtask
+
+  // RESPONSE CHANNEL RULES
+  // The core's B and R payloads must stay put while they wait for ready.
+  logic [ 6:0] b_held;
+  logic [71:0] r_held;
+  logic        b_waiting;
+  logic        r_waiting;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      b_waiting <= 1'b0;
+      r_waiting <= 1'b0;
+    end else begin
+      if (b_waiting && b_held != {s_axi_bid, s_axi_bresp, s_axi_bvalid}) begin
+        tb_pkg::check(1'b0, "dma: slave changed B while waiting for bready");
+      end
+      if (r_waiting && r_held != {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast, s_axi_rvalid})
+      begin
+        tb_pkg::check(1'b0, "dma: slave changed R while waiting for rready");
+      end
+      b_waiting <= s_axi_bvalid && !s_axi_bready;
+      r_waiting <= s_axi_rvalid && !s_axi_rready;
+      b_held    <= {s_axi_bid, s_axi_bresp, s_axi_bvalid};
+      r_held    <= {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast, s_axi_rvalid};
+    end
+  end
+
+endmodule

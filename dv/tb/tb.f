@@ -1,0 +1,12 @@
++incdir+../model
+tb_pkg.sv
+../bfm/nd_axi_dma_bfm.sv
+../bfm/nd_axi_mem_bfm.sv
+../bfm/nd_apb_bfm.sv
+../bfm/nd_irq_bfm.sv
+tb_commit_monitor.sv
+tb_watchdog.sv
+tb_fault.sv
+tb_ecc.sv
+tb_top.sv
+tb_fault_inject.sv

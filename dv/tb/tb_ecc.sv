@@ -1,0 +1,119 @@
+// Flips bits of stored SECDED words through the hook paths and tells the reference model.
+module tb_ecc
+  import nd_pkg::*;
+();
+
+  localparam int MaxErrors = 4;
+  localparam int SingleBit = 5;  // data bit flipped for a correctable error
+  localparam int SecondBit = 22;  // second data bit of an uncorrectable one
+
+  // SETTINGS
+  // +ECC<n>=SPACE:ADDRESS:BITS with SPACE itcm, dtcm, reg or acc, ADDRESS a
+  // hex byte address or register number and BITS 1 or 2.
+  string space[MaxErrors];
+  logic [31:0] address[MaxErrors];
+  int bits[MaxErrors];
+  int count = 0;
+
+  initial begin
+    for (int n = 0; n < MaxErrors; n++) begin
+      string text;
+      string fields[3];
+      int field;
+      if (!$value$plusargs($sformatf("ECC%0d=%%s", n), text)) continue;
+      field = 0;
+      fields = '{"", "", ""};
+      foreach (text[i]) begin
+        if (text[i] == ":") field++;
+        else if (field < 3) fields[field] = {fields[field], string'(text[i])};
+      end
+      if (field != 2) $fatal(1, "ecc: +ECC%0d=%s is not SPACE:ADDRESS:BITS", n, text);
+      space[count] = fields[0];
+      address[count] = fields[1].atohex();
+      bits[count] = fields[2].atoi();
+      if (bits[count] < 1 || bits[count] > 2) $fatal(1, "ecc: +ECC%0d flips 1 or 2 bits", n);
+      count++;
+    end
+  end
+
+  // A DMA read of a DTCM doubleword that still holds an uncorrectable half
+  // answers with an error.
+  function automatic bit uncorrectable_dtcm(logic [31:0] addr);
+    for (int n = 0; n < count; n++)
+      if (space[n] == "dtcm" && bits[n] == 2 && address[n][31:3] == addr[31:3]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [63:0] flip_mask(int nbits);
+    return (nbits == 2) ? (64'd1 << SingleBit) | (64'd1 << SecondBit) : 64'd1 << SingleBit;
+  endfunction
+
+  // INJECTION
+  // Called after the image is loaded and the model reset, before fetch.
+  function automatic void inject_all();
+    for (int n = 0; n < count; n++) begin
+      case (space[n])
+        "itcm": flip_itcm(address[n], flip_mask(bits[n]));
+        "dtcm": flip_dtcm(address[n], flip_mask(bits[n]));
+        "reg":
+        tb_top.u_dut.u_core.u_operands.u_regfile.words_q[address[n]] ^=
+            (Xlen + EccCheckW)'(flip_mask(bits[n]));
+        "acc":
+        tb_top.u_dut.u_core.u_operands.u_accfile.words_q[address[n]] ^=
+            (AccW + EccCheckW)'(flip_mask(bits[n]));
+        default: $fatal(1, "ecc: unknown space %s", space[n]);
+      endcase
+      case (space[n])
+        "itcm", "dtcm": tb_pkg::nd_model_ecc_error(address[n], bits[n]);
+        "reg": tb_pkg::nd_model_reg_ecc_error(int'(address[n]), bits[n]);
+        default: tb_pkg::nd_model_reg_ecc_error('h100 + int'(address[n]), bits[n]);
+      endcase
+      $display("ecc: %0d-bit error in %s %h", bits[n], space[n], address[n]);
+    end
+  endfunction
+
+  // ITCM word w = a[4:2] of line a[15:5]
+  function automatic void flip_itcm(logic [31:0] addr, logic [63:0] mask);
+    logic [31:0] offset = addr - ItcmBase;
+    int word = int'(offset[4:2]);
+    int line = int'(offset[15:5]);
+    case (word)
+      0: tb_top.u_dut.u_fetch.u_itcm.g_bank[0].u_ram.mem_q[line] ^= mask[38:0];
+      1: tb_top.u_dut.u_fetch.u_itcm.g_bank[1].u_ram.mem_q[line] ^= mask[38:0];
+      2: tb_top.u_dut.u_fetch.u_itcm.g_bank[2].u_ram.mem_q[line] ^= mask[38:0];
+      3: tb_top.u_dut.u_fetch.u_itcm.g_bank[3].u_ram.mem_q[line] ^= mask[38:0];
+      4: tb_top.u_dut.u_fetch.u_itcm.g_bank[4].u_ram.mem_q[line] ^= mask[38:0];
+      5: tb_top.u_dut.u_fetch.u_itcm.g_bank[5].u_ram.mem_q[line] ^= mask[38:0];
+      6: tb_top.u_dut.u_fetch.u_itcm.g_bank[6].u_ram.mem_q[line] ^= mask[38:0];
+      default: tb_top.u_dut.u_fetch.u_itcm.g_bank[7].u_ram.mem_q[line] ^= mask[38:0];
+    endcase
+  endfunction
+
+  // DTCM half A[2] of bank A[5:3], row A[16:6]
+  function automatic void flip_dtcm(logic [31:0] addr, logic [63:0] mask);
+    logic [31:0] offset = addr - DtcmBase;
+    int macro = int'({offset[5:3], offset[2]});
+    int row = int'(offset[16:6]);
+`define TB_DTCM_WORD(B, H) tb_top.u_dut.u_mem.u_dtcm.g_bank[B].u_bank.g_half[H].u_ram.mem_q[row]
+    case (macro)
+      0: `TB_DTCM_WORD(0, 0) ^= mask[38:0];
+      1: `TB_DTCM_WORD(0, 1) ^= mask[38:0];
+      2: `TB_DTCM_WORD(1, 0) ^= mask[38:0];
+      3: `TB_DTCM_WORD(1, 1) ^= mask[38:0];
+      4: `TB_DTCM_WORD(2, 0) ^= mask[38:0];
+      5: `TB_DTCM_WORD(2, 1) ^= mask[38:0];
+      6: `TB_DTCM_WORD(3, 0) ^= mask[38:0];
+      7: `TB_DTCM_WORD(3, 1) ^= mask[38:0];
+      8: `TB_DTCM_WORD(4, 0) ^= mask[38:0];
+      9: `TB_DTCM_WORD(4, 1) ^= mask[38:0];
+      10: `TB_DTCM_WORD(5, 0) ^= mask[38:0];
+      11: `TB_DTCM_WORD(5, 1) ^= mask[38:0];
+      12: `TB_DTCM_WORD(6, 0) ^= mask[38:0];
+      13: `TB_DTCM_WORD(6, 1) ^= mask[38:0];
+      14: `TB_DTCM_WORD(7, 0) ^= mask[38:0];
+      default: `TB_DTCM_WORD(7, 1) ^= mask[38:0];
+    endcase
+`undef TB_DTCM_WORD
+  endfunction
+
+endmodule

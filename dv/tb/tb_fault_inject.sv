@@ -1,0 +1,420 @@
+// Fault and error injection for the top-level tests, told to the reference model.
+module tb_fault_inject
+  import nd_pkg::*;
+(
+    input logic clk_i
+);
+
+  localparam int unsigned MaxInjects = 4;
+  localparam int unsigned LaneW = 2 * (HalfW + 1);
+  localparam int unsigned AguW = 2 * AddrW;  // updated pointer, then effective address
+  localparam logic [AguW-1:0] AguMatch = {{AddrW{1'b0}}, {AddrW{1'b1}}};
+  localparam int unsigned AguBase = 4 * NumAslots;
+
+  // SETTINGS
+  // Each +INJn (n = 0 to 3) reads MODE,NET,SLOT,VALUE,MASK,PC[,N] with hex
+  // numbers, for example +INJ0=flip,alu,2,1234,1,a0 or +INJ1=stuck,lane1,0,5,0,-.
+  // NET is alu, shf, lane0, lane1 (SLOT an arithmetic slot) or agu0, agu1
+  // (SLOT a load-store slot, copy 0 or 1).
+  //
+  // flip inverts MASK for one cycle, the first in which the net equals
+  // VALUE, and flip2 for two cycles. An AGU net is matched on its address
+  // half only. stuck holds VALUE from the start of the program.
+  //
+  // PC tells the model. For an arithmetic flip it is the bundle whose
+  // result is corrupted, in its Nth execution (decimal, 1 when left out,
+  // for bundles in a loop). For an arithmetic stuck-at any value marks the
+  // whole operator, and for an AGU flip2 or stuck-at it is the bundle that
+  // takes the machine check (MCAUSE 7). "-" keeps the model out of it, as
+  // for a one-cycle AGU flip, which is retried.
+  typedef struct {
+    bit             active;
+    bit             stuck;
+    int unsigned    length;        // cycles a flip holds
+    int             target;
+    logic [63:0]    value;
+    logic [63:0]    mask;
+    bit             tell_model;
+    logic [PcW-1:0] pc;
+    int unsigned    occurrence;    // execution of PC that the flip hits
+    int unsigned    commits_seen;
+    bit             fired;
+    bit             holding;
+    int unsigned    cycle;
+  } inject_t;
+
+  inject_t injects[MaxInjects];
+  bit armed = 1'b0;
+
+  // +INJ_WINDOW=START,END holds the stuck-ats only from the commit of the
+  // bundle at START to the commit of the bundle at END, for programs that
+  // mark the operators in between and use them unmarked outside.
+  bit window_enable = 1'b0;
+  logic [PcW-1:0] window_start;
+  logic [PcW-1:0] window_end;
+  bit window_open = 1'b0;
+  bit window_seen = 1'b0;
+
+  // +INJ_DMA=ADDR,SIZE,STRB,DATA,RESP,DELAY writes one beat through the AXI
+  // slave DELAY cycles after fetch starts and expects RESP. Only an OKAY
+  // write is mirrored into the model.
+  bit dma_enable = 1'b0;
+  logic [31:0] dma_addr;
+  logic [2:0] dma_size;
+  logic [7:0] dma_strb;
+  logic [63:0] dma_data;
+  logic [1:0] dma_resp_expected;
+  int unsigned dma_delay;
+  bit dma_done = 1'b0;
+
+  // The model cannot place the imprecise store machine check, so each one
+  // the core takes is handed to the model for the bundle it is about to run.
+  int store_checks_expected = -1;
+  int unsigned store_checks = 0;
+
+  bit ext_check = 1'b0;  // every AW must belong to a committed store
+  int ext_reads_expected = -1;
+  int unsigned aw_count = 0;
+  int unsigned ar_count = 0;
+  int unsigned ext_stores_committed = 0;
+
+  // PARSING
+  function automatic string next_field(ref string text);
+    int cut = -1;
+    string head;
+    for (int i = 0; i < text.len(); i++) begin
+      if (text.getc(i) == ",") begin
+        cut = i;
+        break;
+      end
+    end
+    if (cut < 0) begin
+      head = text;
+      text = "";
+    end else begin
+      head = text.substr(0, cut - 1);
+      text = text.substr(cut + 1, text.len() - 1);
+    end
+    return head;
+  endfunction
+
+  // string::atohex stops at 32 bits, and lane and AGU values are wider.
+  function automatic logic [63:0] hex64(string text);
+    logic [63:0] value = '0;
+    for (int i = 0; i < text.len(); i++) begin
+      int digit = int'(text.getc(i));
+      if (digit >= "0" && digit <= "9") value = {value[59:0], 4'(digit - "0")};
+      else if (digit >= "a" && digit <= "f") value = {value[59:0], 4'(digit - "a" + 10)};
+      else if (digit >= "A" && digit <= "F") value = {value[59:0], 4'(digit - "A" + 10)};
+      else if (digit != "_") $fatal(1, "inject: %s is not a hex number", text);
+    end
+    return value;
+  endfunction
+
+  function automatic int target_of(string net, int slot);
+    int unit;
+    case (net)
+      "alu":   unit = 0;
+      "shf":   unit = 1;
+      "lane0": unit = 2;
+      "lane1": unit = 3;
+      "agu0":  unit = 4;
+      "agu1":  unit = 5;
+      default: return -1;
+    endcase
+    if (unit < 4) return (slot >= 0 && slot < int'(NumAslots)) ? 4 * slot + unit : -1;
+    return (slot >= 0 && slot < int'(NumLslots)) ? int'(AguBase) + 2 * slot + unit - 4 : -1;
+  endfunction
+
+  function automatic void parse(int index, string spec);
+    string   text = spec;
+    string   mode = next_field(text);
+    string   net = next_field(text);
+    string   slot = next_field(text);
+    string   value = next_field(text);
+    string   mask = next_field(text);
+    string   pc = next_field(text);
+    string   occurrence = next_field(text);
+    inject_t entry;
+    entry.active = 1'b1;
+    entry.stuck = (mode == "stuck");
+    entry.length = (mode == "flip2") ? 2 : 1;
+    entry.target = target_of(net, slot.atoi());
+    entry.value = hex64(value);
+    entry.mask = hex64(mask);
+    entry.tell_model = (pc != "-");
+    entry.pc = pc.atohex();
+    entry.occurrence = (occurrence == "") ? 1 : occurrence.atoi();
+    entry.commits_seen = 0;
+    entry.fired = 1'b0;
+    entry.holding = 1'b0;
+    entry.cycle = 0;
+    if (mode == "flip" && entry.target >= int'(AguBase) && entry.tell_model)
+      $fatal(1, "inject: +INJ%0d, a flipped AGU copy is retried, so PC must be -", index);
+    if ((mode != "stuck" && mode != "flip" && mode != "flip2") || entry.target < 0 || pc == "")
+      $fatal(1, "inject: cannot read +INJ%0d=%s", index, spec);
+    injects[index] = entry;
+  endfunction
+
+  initial begin
+    string spec;
+    string text;
+    for (int i = 0; i < MaxInjects; i++) begin
+      injects[i].active  = 1'b0;
+      injects[i].fired   = 1'b0;
+      injects[i].holding = 1'b0;
+      if ($value$plusargs($sformatf("INJ%0d=%%s", i), spec)) parse(i, spec);
+    end
+    if ($value$plusargs("INJ_WINDOW=%s", spec)) begin
+      text = spec;
+      window_start = next_field(text).atohex();
+      window_end = next_field(text).atohex();
+      window_enable = 1'b1;
+    end
+    if ($value$plusargs("INJ_DMA=%s", spec)) begin
+      text = spec;
+      dma_addr = next_field(text).atohex();
+      dma_size = 3'(next_field(text).atoi());
+      dma_strb = 8'(next_field(text).atohex());
+      dma_data = hex64(next_field(text));
+      dma_resp_expected = 2'(next_field(text).atoi());
+      dma_delay = next_field(text).atoi();
+      dma_enable = 1'b1;
+    end
+    void'($value$plusargs("INJ_STORE_CHECKS=%d", store_checks_expected));
+    ext_check = $test$plusargs("INJ_EXT_CHECK");
+    void'($value$plusargs("INJ_EXT_READS=%d", ext_reads_expected));
+  end
+
+  // ARMING
+  // The testbench clears the model's fault list right before it raises
+  // fetch_enable_i, so the model is told here, on that edge.
+  function automatic int class_of(int target);
+    case (target % 4)
+      0: return int'(OpcAlu);
+      1: return int'(OpcShf);
+      default: return int'(OpcMac);
+    endcase
+  endfunction
+
+  always @(posedge tb_top.fetch_enable_i) begin
+    for (int i = 0; i < MaxInjects; i++) begin
+      if (!injects[i].active) continue;
+      injects[i].fired = 1'b0;
+      injects[i].commits_seen = 0;
+      if (!injects[i].tell_model) continue;
+      if (injects[i].target >= int'(AguBase)) begin
+        tb_pkg::nd_model_mcheck_at(injects[i].pc, int'(McAgu));
+      end else if (injects[i].stuck) begin
+        if (!window_enable)
+          tb_pkg::nd_model_corrupt_operator(injects[i].target / 4, class_of(injects[i].target), 1);
+      end else if (injects[i].occurrence <= 1) begin
+        tb_pkg::nd_model_corrupt(injects[i].pc, injects[i].target / 4);
+      end
+    end
+    armed = 1'b1;
+    window_open = 1'b0;
+    window_seen = 1'b0;
+  end
+
+  // LATER OCCURRENCES
+  // A flip meant for the Nth execution of a bundle is told to the model
+  // once the model has stepped the N-1 executions before it. A commit seen
+  // on the trace at a falling edge is stepped at the next rising edge, so
+  // the model is told one falling edge later.
+  bit [MaxInjects-1:0] occurrence_due = '0;
+
+  always @(negedge clk_i) begin
+    for (int i = 0; i < MaxInjects; i++) begin
+      if (occurrence_due[i]) tb_pkg::nd_model_corrupt(injects[i].pc, injects[i].target / 4);
+      occurrence_due[i] = 1'b0;
+    end
+    if (armed && tb_top.u_dut.u_core.trace.valid) begin
+      for (int i = 0; i < MaxInjects; i++) begin
+        if (!injects[i].active || injects[i].stuck || !injects[i].tell_model ||
+            injects[i].target >= int'(AguBase) || injects[i].occurrence <= 1 ||
+            tb_top.u_dut.u_core.trace.pc != injects[i].pc)
+          continue;
+        injects[i].commits_seen++;
+        if (injects[i].commits_seen == injects[i].occurrence - 1) occurrence_due[i] = 1'b1;
+      end
+    end
+  end
+
+  // WINDOW
+  // The model is told in the trace cycle of START or END, before the monitor
+  // steps that bundle, so both must hold no arithmetic syllable (the CSRW
+  // FAULTVEC bundles of randprog.py hold none).
+  function automatic void tell_window(bit enable);
+    for (int i = 0; i < MaxInjects; i++) begin
+      if (!injects[i].active || !injects[i].stuck || !injects[i].tell_model) continue;
+      if (injects[i].target >= int'(AguBase)) continue;
+      tb_pkg::nd_model_corrupt_operator(injects[i].target / 4, class_of(injects[i].target),
+                                        int'(enable));
+    end
+  endfunction
+
+  always @(negedge clk_i) begin
+    if (armed && window_enable && tb_top.u_dut.u_core.trace.valid) begin
+      if (!window_open && !window_seen && tb_top.u_dut.u_core.trace.pc == window_start) begin
+        window_open = 1'b1;
+        window_seen = 1'b1;
+        tell_window(1'b1);
+      end else if (window_open && tb_top.u_dut.u_core.trace.pc == window_end) begin
+        window_open = 1'b0;
+        tell_window(1'b0);
+      end
+    end
+  end
+
+  // FORCING
+  // One block per net. The forced value sits in a static variable because a
+  // force cannot reference the automatic loop index.
+  `define TB_INJECT_NET(ID, NET, WIDTH, MATCH) \
+    logic [WIDTH-1:0] forced_value; \
+    int unsigned held; \
+    always @(negedge clk_i) begin \
+      for (int i = 0; i < MaxInjects; i++) begin \
+        if (!armed || !injects[i].active || injects[i].target != (ID)) continue; \
+        if (injects[i].stuck) begin \
+          if (injects[i].holding && window_enable && !window_open) begin \
+            release NET; \
+            injects[i].holding = 1'b0; \
+          end else if (!injects[i].holding && (!window_enable || window_open)) begin \
+            forced_value = (WIDTH)'(injects[i].value); \
+            force NET = forced_value; \
+            injects[i].holding = 1'b1; \
+            injects[i].fired = 1'b1; \
+            injects[i].cycle = tb_top.u_watchdog.cycles; \
+          end \
+        end else if (injects[i].holding && held < injects[i].length) begin \
+          held++; \
+        end else if (injects[i].holding) begin \
+          release NET; \
+          injects[i].holding = 1'b0; \
+        end else if (!injects[i].fired && \
+                     ((NET ^ (WIDTH)'(injects[i].value)) & (WIDTH)'(MATCH)) == '0) begin \
+          held = 1; \
+          forced_value = (WIDTH)'(injects[i].value ^ injects[i].mask); \
+          force NET = forced_value; \
+          injects[i].holding = 1'b1; \
+          injects[i].fired = 1'b1; \
+          injects[i].cycle = tb_top.u_watchdog.cycles; \
+        end \
+      end \
+    end
+
+  for (genvar slot = 0; slot < NumAslots; slot++) begin : g_alu
+    `TB_INJECT_NET(4 * slot, tb_top.u_dut.u_core.g_aslot[slot].u_aslot.u_alu.result, Xlen, '1)
+  end
+
+  for (genvar slot = 0; slot < NumAslots; slot++) begin : g_shf
+    `TB_INJECT_NET(4 * slot + 1, tb_top.u_dut.u_core.g_aslot[slot].u_aslot.u_shifter.result, Xlen,
+                   '1)
+  end
+
+  for (genvar slot = 0; slot < NumAslots; slot++) begin : g_lane0
+    `TB_INJECT_NET(4 * slot + 2,
+                   tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_lane[0].u_mac_lane.result, LaneW, '1)
+  end
+
+  for (genvar slot = 0; slot < NumAslots; slot++) begin : g_lane1
+    `TB_INJECT_NET(4 * slot + 3,
+                   tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_lane[1].u_mac_lane.result, LaneW, '1)
+  end
+
+  for (genvar lslot = 0; lslot < NumLslots; lslot++) begin : g_lslot
+    for (genvar copy = 0; copy < 2; copy++) begin : g_agu
+      `TB_INJECT_NET(AguBase + 2 * lslot + copy,
+                     tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.g_agu[copy].u_agu.result, AguW,
+                     AguMatch)
+    end
+  end
+
+  `undef TB_INJECT_NET
+
+  // DMA WRITE
+  always @(posedge tb_top.fetch_enable_i) begin
+    if (dma_enable) begin
+      tb_pkg::burst_data_t data;
+      tb_pkg::burst_strb_t strb;
+      logic [1:0] resp;
+      bit ok;
+      repeat (dma_delay) @(posedge clk_i);
+      data[0] = dma_data;
+      strb[0] = dma_strb;
+      tb_top.u_dma.write_burst(dma_addr, 1, dma_size, data, strb, resp, ok);
+      tb_pkg::check(ok && resp == dma_resp_expected, $sformatf(
+                    "inject: DMA write of %h strobe %b answered %0d, expected %0d",
+                    dma_addr,
+                    dma_strb,
+                    resp,
+                    dma_resp_expected
+                    ));
+      if (resp == 2'b00)
+        tb_pkg::nd_model_mem_write({dma_addr[31:3], 3'b000}, dma_data, 32'(dma_strb));
+      dma_done = 1'b1;
+    end
+  end
+
+  // STORE MACHINE CHECK
+  // The trace shows the trap in the cycle before the monitor steps the model.
+  always @(negedge clk_i) begin
+    if (armed && tb_top.rst_ni && tb_top.u_dut.u_core.trace.trap &&
+        tb_top.u_dut.u_core.trace.cause == CauseMcheck &&
+        tb_top.u_dut.u_core.trace.mcause == McStoreEcc) begin
+      store_checks++;
+      if (store_checks_expected >= 0)
+        tb_pkg::nd_model_mcheck_at(tb_pkg::nd_model_next_pc(), int'(McStoreEcc));
+    end
+  end
+
+  // EXTERNAL ACCESSES
+  function automatic bit is_external(logic [AddrW-1:0] addr);
+    return !(addr < ItcmBase + ItcmBytes) && !(addr >= DtcmBase && addr < DtcmBase + DtcmBytes);
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (armed && tb_top.rst_ni) begin
+      if (tb_top.m_axi_awvalid && tb_top.m_axi_awready) aw_count++;
+      if (tb_top.m_axi_arvalid && tb_top.m_axi_arready) ar_count++;
+      if (tb_top.u_dut.u_core.trace.valid) begin
+        for (int port = 0; port < NumLslots; port++) begin
+          trace_store_t store;
+          store = tb_top.u_dut.u_core.trace.store[port];
+          if (store.valid && is_external(store.addr)) ext_stores_committed++;
+        end
+      end
+    end
+  end
+
+  // END OF TEST
+  // Runs when finish_test raises traffic_stop, ahead of the closing line.
+  always @(posedge tb_top.traffic_stop) begin
+    for (int i = 0; i < MaxInjects; i++) begin
+      if (!injects[i].active) continue;
+      tb_pkg::check(injects[i].fired, $sformatf("inject: +INJ%0d never fired", i));
+      if (injects[i].fired) $display("inject: +INJ%0d fired in cycle %0d", i, injects[i].cycle);
+    end
+    if (window_enable)
+      tb_pkg::check(window_seen && !window_open,
+                    "inject: the stuck-at window did not open and close");
+    if (dma_enable) tb_pkg::check(dma_done, "inject: the DMA write never finished");
+    if (store_checks_expected >= 0)
+      tb_pkg::check(
+          store_checks == store_checks_expected, $sformatf(
+          "inject: %0d store machine checks, expected %0d", store_checks, store_checks_expected));
+    if (ext_check)
+      tb_pkg::check(aw_count == ext_stores_committed, $sformatf(
+                    "inject: %0d writes on m_axi, %0d external stores committed",
+                    aw_count,
+                    ext_stores_committed
+                    ));
+    if (ext_reads_expected >= 0)
+      tb_pkg::check(ar_count == ext_reads_expected, $sformatf(
+                    "inject: %0d reads on m_axi, expected %0d", ar_count, ext_reads_expected));
+  end
+
+endmodule
+
+bind tb_top tb_fault_inject u_inject (.clk_i(clk_i));
