@@ -1,0 +1,52 @@
+.equ LOG, 0x20000
+.equ OUT, 0x20100
+.equ TABLE, 0x21000
+
+; SETUP
+  L0: pseti p0, TABLE | L1: pseti p6, LOG
+  L0: ld.d r2, p0, 0 | L1: ld.d r4, p0, 8
+  L0: ld.w r59, p0, 16 | L1: pseti p7, OUT
+  B: csrw tvec, r59
+
+; CSRW discards the bundles behind it, and the slots still compute on the
+; operands those bundles left in R. The padding keeps every flip target out
+; of that window, because a flip is matched on a value.
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+
+
+; SPLIT PAIR ACROSS THE BACK EDGE OF A HARDWARE LOOP
+; The last bundle of the body closes the pair that the first bundle opens,
+; and the sum differs in every iteration, so a flip picks one iteration.
+{ A0: add r10, r2, r0 o0>A1 | A1: add r10, r2, r0 d0>A0 }
+  B: loop0 body_end, 6
+body_start:
+{ A2: add r10, r10, r3 o1>A3 | L0: st.w r10, p7+=4 }
+  B: bnop
+body_end:
+{ A3: add r10, r10, r3 d1>A2 | A0: xor r11, r11, r4 o2>A1 | A1: xor r11, r11, r4 d2>A0 }
+  L0: st.d r10, p7, 0
+  B: halt
+
+; MACHINE-CHECK HANDLER
+; Uses only the B and load-store slots, so a stuck operator cannot reach it.
+handler:
+  B: csrr r50, cause
+  B: csrr r51, mcause
+  B: csrr r52, epc
+  B: csrr r53, tval
+  L0: st.d r50, p6, 0 | L1: st.d r52, p6, 8
+  B: csrr r54, trfopen
+  L0: st.w r54, p6, 16
+  B: halt
+
+.org TABLE
+.word 0x12345678, 0x0badf00d
+.word 0x5a5a0f0f, 0x00f1e2d3
+.word handler

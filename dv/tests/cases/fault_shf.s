@@ -1,0 +1,66 @@
+.equ LOG, 0x20000
+.equ OUT, 0x20100
+.equ TABLE, 0x21000
+
+; SETUP
+  L0: pseti p0, TABLE | L1: pseti p6, LOG
+  L0: ld.d r2, p0, 0 | L1: ld.d r4, p0, 8
+  L0: ld.w r59, p0, 16 | L1: pseti p7, OUT
+  L0: ld.d r6, p0, 24
+  B: csrw tvec, r59
+
+; CSRW discards the bundles behind it, and the slots still compute on the
+; operands those bundles left in R. The padding keeps every flip target out
+; of that window, because a flip is matched on a value.
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+
+; FIRST USE OF EACH SHIFTER
+; A0 and A1 hold a same-bundle pair, A2 a split original and A3 its duplicate.
+same:
+{ A0: sll r10, r2, 4 o0>A1 | A1: sll r10, r2, 4 d0>A0 }
+forward:
+{ A0: ror r11, r10, r6 o1>A1 | A1: ror r11, r10, r6 d1>A0 | A2: sra r12, r3, 3 o2>A3 }
+split_dup:
+{ A3: sra r12, r3, 3 d2>A2 | A1: sll2 r13, r11, r7 o3>A2 }
+  L0: lnop
+  B: bnop
+late_dup:
+{ A2: sll2 r13, r11, r7 d3>A1 | L0: st.d r10, p7, 0 | L1: st.w r12, p7, 8 }
+
+; IN-PLACE SPLIT PAIR AND A CHAIN
+inplace:
+  A3: srl r13, r13, 5 o4>A0
+  A0: srl r13, r13, 5 d4>A3
+{ A1: clz r14, r13 o5>A2 | A2: clz r14, r13 d5>A1 }
+{ A2: slls2 r15, r4, 2 o6>A3 | A3: slls2 r15, r4, 2 d6>A2 }
+  L0: st.d r12, p7, 16 | L1: st.d r14, p7, 24
+
+; END
+  B: csrr r60, trfopen
+  L0: st.w r60, p7, 32
+  B: halt
+
+; MACHINE-CHECK HANDLER
+; Uses only the B and load-store slots, so a stuck operator cannot reach it.
+handler:
+  B: csrr r50, cause
+  B: csrr r51, mcause
+  B: csrr r52, epc
+  B: csrr r53, tval
+  L0: st.d r50, p6, 0 | L1: st.d r52, p6, 8
+  B: csrr r54, trfopen
+  L0: st.w r54, p6, 16
+  B: halt
+
+.org TABLE
+.word 0x12345678, 0x8badf00d
+.word 0x5a5a0f0f, 0x00f1e2d3
+.word handler, 0
+.word 0x0000000b, 0x00000005
