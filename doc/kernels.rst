@@ -1,0 +1,248 @@
+Kernel programs
+===============
+
+The kernel programs are hand-scheduled bundle programs in
+``dv/tests/cases/kernels``. Every arithmetic operation in them is paired as
+:doc:`pairs` requires, so they run fully checked. ``dv/scripts/kernels.py``
+writes their input data on fixed seeds, merges it with the assembled program
+into one image, and checks the final DTCM with NumPy. The expected values
+follow :doc:`arith` with exact integer arithmetic and do not come from the
+reference model.
+
+Each kernel reads CYCLE with CSRR in the bundle before its LOOP setup and
+again in its last bundle, and stores both values in the parameter block. A
+CSR read returns the counter as its bundle reaches C, so the difference is the
+number of cycles from the first to the last bundle of the kernel, the LOOP
+restart included. The reference model reads CYCLE as zero, so figures exist
+only for runs on the RTL.
+
+Before the timed part each kernel writes FAULTVEC from its parameter block,
+so that the same program also runs with a marked operator. It also points
+TVEC at a bundle that halts, so a machine check ends the run at once with
+the outputs written so far.
+
+========  ========  ===============================================
+Address   Size      Parameter block
+========  ========  ===============================================
+0x20000   4         loop count (groups, records or butterflies)
+0x20008   4         CYCLE at the start
+0x2000c   4         CYCLE at the end
+0x20010   4         BANKSTALL at the start (FIR only)
+0x20014   4         BANKSTALL at the end (FIR only)
+0x20018   4         FAULTVEC value
+0x20020   12        FFT only: N, 2N and 3N (bytes of one, two and three
+                    quarters)
+========  ========  ===============================================
+
+Running
+-------
+
+``kernels.py image TEST DIR`` assembles the program and writes
+``DIR/TEST.img``. The image is run on the top-level testbench with
+``+IMAGE`` or on the reference model with ``ndrun``. ``kernels.py check TEST
+DUMP`` then checks a dump of the final DTCM in the same image format and
+ends with "N passed, M failed". With ``--timed`` it also requires the cycle
+count, and the FIR must reach 3.5 useful MACs per cycle. With
+``--same-cycles DUMP`` the cycle count must equal that of an earlier run,
+which is how the marked variants are compared with their fault-free run.
+
+===============  =======  ====  ====================  ===================
+Test             Program  Seed  Size                  FAULTVEC
+===============  =======  ====  ====================  ===================
+fir              fir.s    1     4,096 samples         0
+fir_short        fir.s    2     64 samples            0
+fir_short_mac1   fir.s    2     64 samples            0x0040 (A1 MAC)
+arf              arf.s    3     48 records            0
+arf_alu2         arf.s    3     48 records            0x0100 (A2 ALU)
+arf_alu3         arf.s    3     48 records            0x1000 (A3 ALU)
+arf_mac3         arf.s    3     48 records            0x4000 (A3 MAC)
+fft              fft.s    4     64 points, one stage  0
+fft_mac0         fft.s    4     64 points, one stage  0x0004 (A0 MAC)
+fft256           fft.s    5     256 points, one       0
+                                stage
+===============  =======  ====  ====================  ===================
+
+The short FIR, the ARF and the FFT stage run for a few hundred to about two
+thousand cycles and are the kernels for the fault campaign. The marked
+variants use the data of their base test, so their expected output is the
+same.
+
+32-tap complex FIR
+------------------
+
+Samples and coefficients are packed complex Q15 words (real part in bits
+15:0). The output y[n] is the sum over k of h[k] x[n - k], with x zero before
+the first sample. It is rounded convergently to Q15 with saturation (EXTR
+with n = 15, rounding 2, saturation 2).
+
+The loop body produces four outputs (n to n + 3) in 132 bundles:
+
+- Bundle 4k + j (k = 0 to 31, j = 0 to 3) is tap k of output n + j. It holds
+  CMACR into a(2j) on A0 and A1 and CMACI into a(2j + 1) on A2 and A3, both
+  as same-bundle pairs. Tap 0 uses CtlZero, so the accumulators need no
+  clearing. An accumulator is used every fourth bundle, which covers the MAC
+  latency of 3.
+- The 32 coefficients stay in r32 to r63 for the whole run.
+- Samples rotate through r2 to r13, x[n + d - 32] in r(2 + d mod 12). One
+  doubleword load on L0 brings two new samples every eighth bundle, three
+  bundles ahead of their first use.
+- Bundles 128 to 131 extract the eight accumulators into r24 to r31. Their
+  four doubleword stores go on L1 in the first four bundles of the next pass,
+  and after the loop for the last group. The first pass stores zeros into a
+  32-byte scratch area ahead of the output.
+
+Each output is a doubleword with the real part in bits 31:0 and the imaginary
+part in bits 63:32, both sign-extended Q15. Packing the two halves into one
+word would cost three more ALU pairs per output.
+
+The body therefore sustains 512 useful MACs in 132 cycles, or 3.88 per cycle.
+The bundles hold four to six syllables, 4.17 on average (200 bits) against
+256 bits of fetch.
+
+========================  ===========  =====================================
+Region                    Address      Size
+========================  ===========  =====================================
+coefficients              0x20040      128 bytes
+zero history              0x20100      128 bytes
+samples                   0x20180      4 bytes per sample, then 32 bytes
+                                       of padding read by the last pass
+output scratch            0x24400      32 bytes
+output                    0x24420      8 bytes per sample
+========================  ===========  =====================================
+
+The regions are contiguous and no array is arranged by bank. Sample loads
+sweep all eight banks, and output stores drain from the store buffer into the
+bank their address selects, so loads meet store-buffer drains and the
+scrubber as they come. Loads win against a store buffer that need not drain,
+so the FIR alone loses no cycle to bank conflicts. With DMA traffic on the
+AXI slave (which wins after 8 lost cycles) the stalls become visible.
+
+Auto-regression filter
+----------------------
+
+This is the auto-regression filter (ARF) benchmark of *Reduced Triple Modular
+Redundancy for Built-In Self-Repair in VLIW Processors*, section 4 (Figure 6):
+16 multiplications and 12 additions per pass. The figure's edges cannot be
+read from the text copy we have, so we use the common form of this benchmark,
+whose critical path is eight operations long (multiply, add, add, multiply,
+add, multiply, add, add). The 28 operations are numbered as in that form.
+
+Every register carries two independent channels in its 16-bit lanes.
+Multiplications are MUL2Q (Q15, rounded and saturated) and additions are
+ADDS2 (saturating). The gains G1, G2, GG1 and GG2 stay in r40 to r43. Inputs
+i1 to i4 are read from a 16-byte record per pass. The filter is recursive:
+i5 and i6 are o3 and o4 of the previous pass, starting from a state pair in
+memory. Each pass stores o1 to o4 as a 16-byte record, and the first pass
+stores the initial state in the 8 bytes before the output.
+
+The paper lets the two copies of an operation run in different cycles, as
+long as both finish before any consumer reads the result. Its text does not
+list which operations it splits. We split only where it costs nothing: a split
+original writes the TRF only, so its consumers wait for the duplicate, and
+splitting an operation on the critical path would lengthen the pass. With
+multiplications at latency 3 the critical path allows a pass of 17 bundles.
+
+A split duplicate on a marked operator writes its destination only at W
+(:doc:`pairs`, Marked operators), which makes its latency 5. Every split
+duplicate is therefore placed at least five bundles ahead of its first
+consumer, so a marked operator costs no cycles. An earlier schedule split op10
+over t12 and t13 with its consumer at t16. With the A3 ALU marked it took 920
+cycles instead of 824, and op10 is now a same-bundle pair.
+
+======  ===========================================  ==============
+Bundle  Operations (pairs on A0/A1 and A2/A3)        Split halves
+======  ===========================================  ==============
+t0      op5, op6
+t1      op7, op8
+t2      op1, op2
+t3      op11, op3
+t4      op12, op13
+t5      op14, op16
+t6      op15, op18
+t7      op17                                         op4 original
+t8                                                   op4 duplicate,
+                                                     op9 original
+t9      op19                                         op9 duplicate
+t10     op20, op22
+t11     op21, op24
+t12     op23
+t13     op10
+t14     op25
+t15     op26, op27
+t16     op28
+======  ===========================================  ==============
+
+The split pairs use TRF entries 1 (op4) and 2 (op9). Loads of the next
+record and the stores of o1 to o4 share the load-store slots of the same
+bundles, so a pass takes 17 cycles.
+
+Radix-4 FFT stage
+-----------------
+
+The program computes the first decimation-in-frequency stage of an N-point
+FFT on packed complex Q15 data: N/4 butterflies over x[n], x[n + N/4],
+x[n + N/2] and x[n + 3N/4], each output multiplied by its twiddle factor.
+The quarter distances come from the parameter block into M1 to M3, and the
+loads and stores use indexed addressing, so one program serves 64 and 256
+points.
+
+The inputs are scaled by 1/4 (SRA2), then combined with ADDS2 and SUBS2. The
+rotations by -j and +j are folded into the twiddle table, which holds W1,
+-jW1, W2, W3 and +jW3 per butterfly, so y1 and y3 are each the ADDS2 of two
+CMULQ products and y2 is a single CMULQ. Twiddles are Q15 values of 32767
+times the cosine and sine.
+
+A butterfly takes 14 bundles. CMULQ keeps both lanes of its slot for two
+cycles, so the five CMULQ pairs go into alternate bundles. Besides the
+bit-exact check, ``kernels.py`` compares the output with the same stage in
+floating point and requires a distance below 8 LSB. Truncation of the
+scaled inputs alone accounts for up to 3 LSB per part.
+
+Results
+-------
+
+These are runs of the top-level testbench, where the testbench also compared
+the commit trace and the whole DTCM with the reference model. The dump that
+``kernels.py`` checks is the DTCM as read back through the AXI slave.
+
+=========  =========  =========  ============  ===============  =========
+Test       Bundles    Cycles     Useful MACs   Bank stall       Checks
+                                 per cycle     cycles
+=========  =========  =========  ============  ===============  =========
+fir        135,197    135,179    3.878         0                pass
+fir_short  2,141      2,123      3.859         0                pass
+arf        831        824                                       pass
+fft        244        232                                       pass
+fft256     916        904                                       pass
+=========  =========  =========  ============  ===============  =========
+
+The FIR exceeds the 3.5 useful MACs per cycle of the requirements. The 11
+cycles above 1,024 passes of 132 bundles are the LOOP restart and the stores
+of the last group. With DMA traffic on the AXI slave (random bursts of one to
+eight beats into a separate 32 KiB region at 0x38000, no delay between bursts)
+the FIR loses 435 cycles to bank conflicts and reaches 3.866 useful MACs per
+cycle.
+
+Every marked variant produced the expected output in exactly the cycle count
+of its base test. For arf_alu2 and arf_alu3 the testbench also held the
+marked ALU's result bus at zero for the whole run.
+
+==============  =========  ===================================
+Test            Cycles     Marked operator, forced result
+==============  =========  ===================================
+fir_short_mac1  2,123      A1 MAC, none
+arf_alu2        824        A2 ALU, stuck at zero
+arf_alu3        824        A3 ALU, stuck at zero
+arf_mac3        824        A3 MAC, none
+fft_mac0        232        A0 MAC, none
+==============  =========  ===================================
+
+fir_short, arf and fft also pass from a random initial state of nd_top with
+testbench seeds 1 to 3. The full FIR passes from a random initial state with
+seed 3.
+
+Voting is not built yet, so a forced fault on an unmarked operator ends in a
+machine check. One flip of bit 4 of the A0 ALU result for op11 in the second
+ARF pass ended in a machine check (MCAUSE 1) at that bundle, on the RTL and
+in the reference model alike, and the run then halted in the trap handler.
+The fault campaign itself has not been run on these kernels.

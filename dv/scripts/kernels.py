@@ -1,0 +1,474 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+CASES = os.path.join(HERE, '..', 'tests', 'cases', 'kernels')
+
+# Parameter block shared by every kernel
+PARAM = 0x20000
+CYCLE_START = PARAM + 8
+BANKSTALL_START = PARAM + 16
+FAULTVEC = PARAM + 24
+FFT_QUARTERS = PARAM + 32
+
+# Useful MACs per cycle that the FIR must sustain
+TARGET_MACS_PER_CYCLE = 3.5
+
+# Program, size, data seed and the FAULTVEC value written before the timed part
+TESTS = {
+    'fir': ('fir.s', 4096, 1, 0),
+    'fir_short': ('fir.s', 64, 2, 0),
+    'fir_short_mac1': ('fir.s', 64, 2, 0x0040),
+    'arf': ('arf.s', 48, 3, 0),
+    'arf_alu2': ('arf.s', 48, 3, 0x0100),
+    'arf_alu3': ('arf.s', 48, 3, 0x1000),
+    'arf_mac3': ('arf.s', 48, 3, 0x4000),
+    'fft': ('fft.s', 64, 4, 0),
+    'fft_mac0': ('fft.s', 64, 4, 0x0004),
+    'fft256': ('fft.s', 256, 5, 0),
+}
+
+# FIR PLACEMENT
+FIR_TAPS = 32
+FIR_COEF = 0x20040
+FIR_HISTORY = 0x20100
+FIR_X = FIR_HISTORY + 4 * FIR_TAPS
+FIR_PAD = 8
+FIR_OUT = 0x24420
+FIR_SCRATCH = FIR_OUT - 32
+
+# ARF PLACEMENT
+ARF_GAIN = 0x20040
+ARF_STATE = 0x20060
+ARF_IN = 0x20100
+ARF_OUT = 0x21100
+
+# FFT PLACEMENT
+FFT_X = 0x20100
+FFT_TWIDDLE = 0x20800
+FFT_Y = 0x21400
+
+
+# Q15 AND ACCUMULATOR ARITHMETIC
+def sat(x, width):
+    low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
+    return np.clip(x, low, high)
+
+
+def q15(x):
+    return sat((x + (1 << 14)) >> 15, 16)
+
+
+def extr_convergent(acc, shift):
+    floor = acc >> shift
+    rest = acc - (floor << shift)
+    half = 1 << (shift - 1)
+    up = (rest > half) | ((rest == half) & ((floor & 1) == 1))
+    return floor + up.astype(np.int64)
+
+
+def lanes(words):
+    words = np.asarray(words, dtype=np.int64) & 0xffffffff
+    lo = words & 0xffff
+    hi = (words >> 16) & 0xffff
+    return lo - ((lo & 0x8000) << 1), hi - ((hi & 0x8000) << 1)
+
+
+def pack(lo, hi):
+    return (np.asarray(lo, dtype=np.int64) & 0xffff) | \
+        ((np.asarray(hi, dtype=np.int64) & 0xffff) << 16)
+
+
+def mul2q(a, b):
+    alo, ahi = lanes(a)
+    blo, bhi = lanes(b)
+    return pack(q15(alo * blo), q15(ahi * bhi))
+
+
+def adds2(a, b):
+    alo, ahi = lanes(a)
+    blo, bhi = lanes(b)
+    return pack(sat(alo + blo, 16), sat(ahi + bhi, 16))
+
+
+def subs2(a, b):
+    alo, ahi = lanes(a)
+    blo, bhi = lanes(b)
+    return pack(sat(alo - blo, 16), sat(ahi - bhi, 16))
+
+
+def sra2(a, n):
+    lo, hi = lanes(a)
+    return pack(lo >> n, hi >> n)
+
+
+def cmulq(a, b):
+    are, aim = lanes(a)
+    bre, bim = lanes(b)
+    return pack(q15(are * bre - aim * bim), q15(are * bim + aim * bre))
+
+
+# IMAGES
+class Image:
+    def __init__(self):
+        self.bytes = {}
+
+    def put(self, addr, values, size):
+        for i, value in enumerate(np.asarray(values, dtype=np.int64).ravel()):
+            value = int(value) & ((1 << (8 * size)) - 1)
+            for b in range(size):
+                self.bytes[addr + size * i + b] = (value >> (8 * b)) & 0xff
+
+    def lines(self):
+        words = {}
+        for addr, byte in self.bytes.items():
+            base = addr & ~7
+            words[base] = words.get(base, 0) | (byte << (8 * (addr - base)))
+        return [f'{addr:08x} {data:016x}\n' for addr, data in sorted(words.items())]
+
+
+class Dump:
+    def __init__(self, path):
+        self.words = {}
+        with open(path) as f:
+            for number, line in enumerate(f, 1):
+                fields = line.split()
+                if not fields:
+                    continue
+                if len(fields) != 2:
+                    raise ValueError(f'{path}:{number}: unparsed line')
+                self.words[int(fields[0], 16)] = int(fields[1], 16)
+
+    def word32(self, addr, count=1):
+        result = []
+        for a in range(addr, addr + 4 * count, 4):
+            base = a & ~7
+            if base not in self.words:
+                raise KeyError(f'address {a:08x} is not in the dump')
+            result.append((self.words[base] >> (8 * (a - base))) & 0xffffffff)
+        return np.array(result, dtype=np.int64)
+
+
+def signed32(words):
+    words = np.asarray(words, dtype=np.int64) & 0xffffffff
+    return words - ((words & 0x80000000) << 1)
+
+
+def random_q15(rng, shape, limit=32768):
+    return rng.integers(-limit, limit, size=shape, dtype=np.int64)
+
+
+# FIR
+def fir_inputs(samples, seed):
+    rng = np.random.default_rng(seed)
+    h = pack(random_q15(rng, FIR_TAPS, 4096), random_q15(rng, FIR_TAPS, 4096))
+    x = pack(random_q15(rng, samples), random_q15(rng, samples))
+    # Full-scale corners in the first samples
+    x[:4] = pack([-32768, 32767, -32768, 0], [-32768, -32768, 32767, 0])
+    return h, x
+
+
+def fir_expected(h, x):
+    hre, him = lanes(h)
+    xre, xim = lanes(x)
+    samples = len(x)
+    xre = np.concatenate([np.zeros(FIR_TAPS, np.int64), xre])
+    xim = np.concatenate([np.zeros(FIR_TAPS, np.int64), xim])
+    re = np.zeros(samples, np.int64)
+    im = np.zeros(samples, np.int64)
+    for k in range(FIR_TAPS):
+        window_re = xre[FIR_TAPS - k:FIR_TAPS - k + samples]
+        window_im = xim[FIR_TAPS - k:FIR_TAPS - k + samples]
+        re += window_re * hre[k] - window_im * him[k]
+        im += window_re * him[k] + window_im * hre[k]
+    # The accumulator never reaches 40 bits with 32 Q15 taps
+    assert np.abs(re).max() < (1 << 39) and np.abs(im).max() < (1 << 39)
+    return sat(extr_convergent(re, 15), 16), sat(extr_convergent(im, 15), 16)
+
+
+def fir_image(image, samples, seed):
+    h, x = fir_inputs(samples, seed)
+    image.put(PARAM, [samples // 4], 4)
+    image.put(FIR_COEF, h, 4)
+    image.put(FIR_HISTORY, np.zeros(FIR_TAPS), 4)
+    image.put(FIR_X, x, 4)
+    image.put(FIR_X + 4 * samples, np.zeros(FIR_PAD), 4)
+    image.put(FIR_SCRATCH, np.ones(8) * 0x5a5a5a5a, 4)
+
+
+def fir_check(dump, samples, seed):
+    h, x = fir_inputs(samples, seed)
+    re, im = fir_expected(h, x)
+    words = signed32(dump.word32(FIR_OUT, 2 * samples))
+    results = [('output real', words[0::2], re), ('output imaginary', words[1::2], im),
+               ('scratch before output', dump.word32(FIR_SCRATCH, 8), np.zeros(8))]
+    saturated = int(np.sum((re == -32768) | (re == 32767)) + np.sum((im == -32768) | (im == 32767)))
+    print(f'fir: {samples} outputs, {saturated} of {2 * samples} parts saturated')
+    return results, 4 * FIR_TAPS * samples
+
+
+# AUTO-REGRESSION FILTER
+def arf_inputs(records, seed):
+    rng = np.random.default_rng(seed)
+    gain = pack(random_q15(rng, 4, 16384), random_q15(rng, 4, 16384))
+    state = pack(random_q15(rng, 2, 8192), random_q15(rng, 2, 8192))
+    inputs = pack(random_q15(rng, (records, 4)), random_q15(rng, (records, 4)))
+    return gain, state, inputs
+
+
+def arf_expected(gain, state, inputs):
+    g1, g2, gg1, gg2 = gain
+    i5, i6 = state
+    outputs = []
+    for i1, i2, i3, i4 in inputs:
+        op1, op2 = mul2q(gg1, i1), mul2q(gg2, i2)
+        op3, op4 = mul2q(g1, i2), mul2q(g2, i1)
+        op5, op6 = mul2q(g1, i3), mul2q(g2, i4)
+        op7, op8 = mul2q(g1, i4), mul2q(g2, i3)
+        op9, op10 = adds2(op1, op2), adds2(op3, op4)
+        op11, op12 = adds2(op5, op6), adds2(op7, op8)
+        op13, op14 = adds2(op11, i5), adds2(i6, op12)
+        op15, op16 = mul2q(g1, op14), mul2q(op13, g2)
+        op17, op18 = mul2q(op13, g1), mul2q(op14, g2)
+        op19, op20 = adds2(op15, op16), adds2(op17, op18)
+        op21, op22 = mul2q(g1, op20), mul2q(op19, g2)
+        op23, op24 = mul2q(op19, g1), mul2q(op20, g2)
+        op25, op26 = adds2(op21, op22), adds2(op23, op24)
+        op27, op28 = adds2(op9, op25), adds2(op10, op26)
+        outputs.append([op13, op14, op27, op28])
+        i5, i6 = op27, op28
+    return np.array(outputs, dtype=np.int64)
+
+
+def arf_image(image, records, seed):
+    gain, state, inputs = arf_inputs(records, seed)
+    image.put(PARAM, [records], 4)
+    image.put(ARF_GAIN, gain, 4)
+    image.put(ARF_STATE, state, 4)
+    image.put(ARF_IN, inputs, 4)
+    image.put(ARF_IN + 16 * records, np.zeros(4), 4)
+    image.put(ARF_OUT - 8, np.zeros(2), 4)
+
+
+def arf_check(dump, records, seed):
+    gain, state, inputs = arf_inputs(records, seed)
+    expected = arf_expected(gain, state, inputs)
+    seen = dump.word32(ARF_OUT, 4 * records).reshape(records, 4)
+    results = [(f'output o{n + 1}', seen[:, n], expected[:, n]) for n in range(4)]
+    results.append(('initial state copy', dump.word32(ARF_OUT - 8, 2), state))
+    return results, 0
+
+
+# RADIX-4 FFT STAGE
+def fft_twiddles(points):
+    quarter = points // 4
+    n = np.arange(quarter)
+
+    def w(k):
+        angle = -2 * np.pi * k / points
+        return np.round(32767 * np.cos(angle)).astype(np.int64), \
+            np.round(32767 * np.sin(angle)).astype(np.int64)
+
+    w1, w2, w3 = w(n), w(2 * n), w(3 * n)
+    table = np.zeros((quarter, 8), np.int64)
+    table[:, 0] = pack(*w2)
+    table[:, 2] = pack(*w1)
+    table[:, 3] = pack(w1[1], -w1[0])       # -j W1
+    table[:, 4] = pack(*w3)
+    table[:, 5] = pack(-w3[1], w3[0])       # +j W3
+    return table
+
+
+def fft_inputs(points, seed):
+    rng = np.random.default_rng(seed)
+    x = pack(random_q15(rng, points), random_q15(rng, points))
+    x[0] = pack(-32768, -32768)
+    x[points // 4] = pack(32767, -32768)
+    return x
+
+
+def fft_expected(x, points):
+    quarter = points // 4
+    table = fft_twiddles(points)
+    a, b, c, d = (sra2(x[m * quarter:(m + 1) * quarter], 2) for m in range(4))
+    p, q = adds2(a, c), adds2(b, d)
+    u, t = subs2(a, c), subs2(b, d)
+    y0, v = adds2(p, q), subs2(p, q)
+    y1 = adds2(cmulq(u, table[:, 2]), cmulq(t, table[:, 3]))
+    y2 = cmulq(v, table[:, 0])
+    y3 = adds2(cmulq(u, table[:, 4]), cmulq(t, table[:, 5]))
+    return np.concatenate([y0, y1, y2, y3])
+
+
+# Floating-point stage, to check the algorithm rather than the arithmetic
+def fft_reference(x, points):
+    quarter = points // 4
+    re, im = lanes(x)
+    z = (re + 1j * im) / 4
+    n = np.arange(quarter)
+    w = np.exp(-2j * np.pi / points)
+    a, b, c, d = (z[m * quarter:(m + 1) * quarter] for m in range(4))
+    return np.concatenate([a + b + c + d,
+                           (a - 1j * b - c + 1j * d) * w ** n,
+                           (a - b + c - d) * w ** (2 * n),
+                           (a + 1j * b - c - 1j * d) * w ** (3 * n)])
+
+
+def fft_image(image, points, seed):
+    image.put(PARAM, [points // 4], 4)
+    image.put(FFT_QUARTERS, [points, 2 * points, 3 * points], 4)
+    # The last pass of the loop loads one butterfly past both tables
+    image.put(FFT_X, np.concatenate([fft_inputs(points, seed), np.zeros(4)]), 4)
+    image.put(FFT_TWIDDLE, np.concatenate([fft_twiddles(points).ravel(), np.zeros(8)]), 4)
+    image.put(FFT_Y, np.zeros(points), 4)
+
+
+def fft_check(dump, points, seed):
+    x = fft_inputs(points, seed)
+    expected = fft_expected(x, points)
+    seen = dump.word32(FFT_Y, points)
+    results = [('stage output', seen, expected)]
+    re, im = lanes(expected)
+    error = np.abs(re + 1j * im - fft_reference(x, points)).max()
+    # Scaling by 1/4 truncates four inputs (up to 3 LSB per part), then two roundings
+    results.append(('distance to the floating-point stage below 8 LSB',
+                    np.array([int(error < 8.0)]), np.array([1])))
+    print(f'fft: largest distance to the floating-point stage {error:.2f} LSB')
+    return results, 0
+
+
+KERNELS = {'fir': (fir_image, fir_check), 'arf': (arf_image, arf_check),
+           'fft': (fft_image, fft_check)}
+
+
+# Addresses the programs name with .equ, which must match the data placement
+def placement(kernel):
+    if kernel == 'fir':
+        return {'PARAM': PARAM, 'COEF': FIR_COEF, 'X': FIR_X, 'OUT': FIR_OUT}
+    if kernel == 'arf':
+        return {'PARAM': PARAM, 'GAIN': ARF_GAIN, 'STATE': ARF_STATE, 'IN': ARF_IN,
+                'OUT': ARF_OUT}
+    return {'PARAM': PARAM, 'X': FFT_X, 'TWIDDLE': FFT_TWIDDLE, 'Y': FFT_Y}
+
+
+def check_placement(test, source):
+    program, _, _, _ = TESTS[test]
+    names = {}
+    for line in source.splitlines():
+        fields = line.split(';')[0].replace(',', ' ').split()
+        if len(fields) == 3 and fields[0] == '.equ':
+            names[fields[1]] = int(fields[2], 0)
+    for name, value in placement(kernel_of(test)).items():
+        if names.get(name) != value:
+            sys.exit(f'{program}: .equ {name} is {names.get(name)}, the data expects {value:#x}')
+
+
+def kernel_of(test):
+    return TESTS[test][0].split('.')[0]
+
+
+# COMMANDS
+def make_image(test, outdir):
+    program, size, seed, faultvec = TESTS[test]
+    os.makedirs(outdir, exist_ok=True)
+    source = os.path.join(CASES, program)
+    with open(source) as f:
+        check_placement(test, f.read())
+    code = os.path.join(outdir, f'{test}.code.img')
+    subprocess.run([sys.executable, os.path.join(HERE, 'ndasm.py'), source, '-o', code,
+                    '-m', os.path.join(outdir, f'{test}.map')], check=True)
+    data = Image()
+    data.put(PARAM, np.zeros(8), 4)
+    data.put(FAULTVEC, [faultvec], 4)
+    KERNELS[kernel_of(test)][0](data, size, seed)
+    with open(code) as f:
+        lines = f.readlines()
+    with open(os.path.join(outdir, f'{test}.img'), 'w') as f:
+        f.writelines(lines + data.lines())
+    print(f'{test}: {os.path.join(outdir, test + ".img")}')
+
+
+def cycle_count(dump):
+    start, end = (int(v) for v in dump.word32(CYCLE_START, 2))
+    return (end - start) & 0xffffffff
+
+
+def check(test, path, timed, reference):
+    _, size, seed, _ = TESTS[test]
+    dump = Dump(path)
+    results, useful_macs = KERNELS[kernel_of(test)][1](dump, size, seed)
+    passed = failed = 0
+    for name, seen, expected in results:
+        seen = np.asarray(seen, dtype=np.int64) & 0xffffffff
+        expected = np.asarray(expected, dtype=np.int64) & 0xffffffff
+        wrong = np.nonzero(seen != expected)[0]
+        if len(wrong):
+            failed += 1
+            print(f'FAIL {name}: {len(wrong)} of {len(expected)} words differ')
+            for i in wrong[:8]:
+                print(f'  [{i}] expected {int(expected[i]):#x}, seen {int(seen[i]):#x}')
+        else:
+            passed += 1
+
+    cycles = cycle_count(dump)
+    if cycles == 0:
+        print(f'{test}: no cycle count (CYCLE reads as zero, as in the reference model)')
+        if timed:
+            print(f'FAIL {test}: a timed run needs both CYCLE reads')
+            failed += 1
+    else:
+        print(f'{test}: {cycles} cycles between the two CYCLE reads')
+    if cycles and useful_macs:
+        rate = useful_macs / cycles
+        first, last = (int(v) for v in dump.word32(BANKSTALL_START, 2))
+        print(f'{test}: {useful_macs} useful MACs, {rate:.3f} per cycle, '
+              f'{(last - first) & 0xffffffff} cycles of bank-conflict stall')
+        if timed and rate < TARGET_MACS_PER_CYCLE:
+            print(f'FAIL {test}: {rate:.3f} useful MACs per cycle, target {TARGET_MACS_PER_CYCLE}')
+            failed += 1
+        elif timed:
+            passed += 1
+    if reference:
+        expected_cycles = cycle_count(Dump(reference))
+        if cycles == expected_cycles and cycles != 0:
+            passed += 1
+        else:
+            print(f'FAIL {test}: {cycles} cycles, {expected_cycles} in {reference}')
+            failed += 1
+    print(f'{test}: {passed} passed, {failed} failed')
+    return failed == 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description='kernel data and checks')
+    sub = parser.add_subparsers(dest='command', required=True)
+    p = sub.add_parser('image')
+    p.add_argument('test', choices=sorted(TESTS))
+    p.add_argument('outdir')
+    p = sub.add_parser('check')
+    p.add_argument('test', choices=sorted(TESTS))
+    p.add_argument('dump')
+    p.add_argument('--timed', action='store_true',
+                   help='the dump comes from the RTL: require the cycle count and the FIR target')
+    p.add_argument('--same-cycles', metavar='DUMP',
+                   help='require the cycle count of this earlier run')
+    args = parser.parse_args()
+    if args.command == 'image':
+        make_image(args.test, args.outdir)
+        return 0
+    try:
+        ok = check(args.test, args.dump, args.timed, args.same_cycles)
+    except (OSError, KeyError, ValueError) as err:
+        print(f'{args.test}: {err}')
+        print(f'{args.test}: 0 passed, 1 failed')
+        return 1
+    return 0 if ok else 1
+
+
+if __name__ == '__main__':
+    sys.exit(main())
