@@ -399,6 +399,18 @@ module tb_axi_mst;
     $finish;
   endfunction
 
+  // WATCHDOG
+  // A run takes about 6,000 cycles, so a master that never answers ends here.
+  localparam int WatchdogCycles = 100000;
+
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) begin
+      $display("watchdog: no end after %0d cycles", WatchdogCycles);
+      failed++;
+      report();
+    end
+  end
+
   initial begin
     int seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
