@@ -174,6 +174,10 @@ ECC
   single-bit errors in the same locked way, so a newer store is never
   overwritten. It keeps one reported address and drops further reports
   until it has taken that one. The walk finds the dropped ones later.
+- With no other bank traffic the walk reads one doubleword every two
+  cycles (read, then check) and spends two more cycles on each correction,
+  so one pass over the 16,384 doublewords takes 32,768 cycles plus two per
+  corrected word.
 - Every corrected half that is written back, and every pointer register the
   pointer scrubber rewrites, gives one pulse on ecc_fix_o (one per cycle,
   queued when several happen at once).
@@ -275,6 +279,8 @@ dv/unit/dtcm/checkers.f.
   scrubbed
 - single and double errors under loads, DMA reads, a byte store and
   narrow and full DMA writes
+- single-bit errors in idle words, one of them just behind the walk, which
+  must all be corrected within one pass at the idle rate given under ECC
 - a one-cycle flip and a stuck-at on an address-generator copy
 - external accesses behind buffered stores, a bus error and two external
   syllables in one bundle
@@ -287,11 +293,11 @@ dv/unit/dtcm/checkers.f.
 ======================================================  ==================
 Run                                                     Result
 ======================================================  ==================
-``make unit-dtcm SEED=N``, N = 1 to 8                   14 passed, 0 failed
-the same with +BUNDLES=20000, seeds 11 to 13            14 passed, 0 failed
-Verilator build (``--binary --timing --assert``),       14 passed, 0 failed
+``make unit-dtcm SEED=N``, N = 1 to 8                   15 passed, 0 failed
+the same with +BUNDLES=20000, seeds 11 to 13            15 passed, 0 failed
+Verilator build (``--binary --timing --assert``),       15 passed, 0 failed
 seeds 1 to 5
-both simulators with +define+ND_PROOF, one seed each    14 passed, 0 failed
+both simulators with +define+ND_PROOF, one seed each    15 passed, 0 failed
 ======================================================  ==================
 
 Fourteen one-line faults put into copies of the RTL by hand were

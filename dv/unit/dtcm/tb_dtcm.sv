@@ -1449,6 +1449,48 @@ module tb_dtcm;
              errors_at_start);
   endtask
 
+  function automatic logic word_clean(int unsigned dword);
+    return !poison.exists(dword) && half_clean(dword, 0) && half_clean(dword, 1);
+  endfunction
+
+  task automatic case_scrub_walk();
+    int unsigned errors_at_start = errors;
+    int unsigned fixes;
+    int unsigned behind;
+    int unsigned upsets[$];
+    int unsigned window;
+    bubble_pct = 0;
+    dma_rate = 0;
+    wait_idle("scrub walk start");
+    fixes = fix_pulses;
+
+    // one upset per bank in words no load or DMA touches
+    // The word just behind the walk is reached last, so it bounds one whole pass.
+    behind = (dut.u_dtcm.u_scrub.walk_q + Dwords - 1) % Dwords;
+    while (!word_clean(behind)) behind = (behind + Dwords - 1) % Dwords;
+    upsets.push_back(behind);
+    for (int b = 0; b < 8; b++) begin
+      int unsigned dword;
+      do dword = 8 * $urandom_range(Dwords / 8 - 1) + b; while (!word_clean(dword));
+      if (dword != behind) upsets.push_back(dword);
+    end
+    foreach (upsets[i]) flip_bits(upsets[i], i % 2, $urandom_range(38));
+
+    // idle DTCM for one pass: two cycles per doubleword and two more per correction
+    window = 2 * Dwords + 2 * upsets.size() + 8;
+    repeat (window) @(posedge clk);
+    foreach (upsets[i]) begin
+      check(half_clean(upsets[i], i % 2), $sformatf(
+            "single-bit error in dword %0d half %0d not scrubbed within %0d idle cycles",
+            upsets[i], i % 2, window));
+    end
+    check(fix_pulses >= fixes + upsets.size(), $sformatf(
+          "%0d scrubber corrections counted, expected at least %0d", fix_pulses - fixes,
+          upsets.size()));
+    check_image("scrub walk", 1'b1);
+    run_case("scrubber pass over an idle DTCM corrects every single-bit error", errors_at_start);
+  endtask
+
   task automatic case_partial_cover();
     int unsigned errors_at_start = errors;
     int unsigned start;
@@ -1839,6 +1881,7 @@ module tb_dtcm;
     case_store_under_dma_stream();
     case_error_under_store();
     case_ecc();
+    case_scrub_walk();
     case_agu();
     case_ext_order();
     case_exceptions();
