@@ -25,6 +25,16 @@ UNITS = {
     "bus": ("rtl/bus.f", "unit-axi"),
 }
 
+# files whose own testbench is not the unit's first one
+FILE_TESTS = {
+    "rtl/bus/nd_axi_mst.sv": "unit-axi_mst",
+}
+
+# survivors proved equivalent to the RTL, with the target that reruns the proof
+EQUIVALENT = {
+    "17": "make mutant-equiv",
+}
+
 # fixed operator list: (name, pattern, replacement)
 OPERATORS = [
     ("eq-ne", r"==", "!="),
@@ -150,7 +160,7 @@ def draw(count, seed):
             continue
         rows.append({"id": next_id, "unit": unit, "file": path, "line": number,
                      "class": kind, "old": old.strip(), "new": new.strip(),
-                     "test": UNITS[unit][1]})
+                     "test": FILE_TESTS.get(path, UNITS[unit][1])})
         next_id += 1
     write_table(rows)
     print(f"{len(picked)} rows drawn, {len(rows)} in the table")
@@ -174,13 +184,33 @@ def run_one(row, workdir):
     result = subprocess.run(["make", "-s", "-C", copy, row["test"]],
                             capture_output=True, text=True)
     log = result.stdout + result.stderr
+    with open(os.path.join(workdir, f"m{row['id']}.log"), "w") as handle:
+        handle.write(log)
     shutil.rmtree(copy)
     if result.returncode == 0:
         return "survived"
-    if re.search(r"watchdog|\d+ passed, [1-9]\d* failed|Assertion|assert", log,
-                 re.IGNORECASE):
+    # A kill is a failed check, a failed assertion or the cycle watchdog of a
+    # testbench that ran; a build error or a crash is no kill.
+    ran_and_failed = re.search(r"\b\d+ passed, [1-9]\d* failed|watchdog|"
+                               r"^(ERROR|FATAL): .*\n\s+Time: \d+", log, re.MULTILINE)
+    if ran_and_failed:
         return "killed"
     return "no verdict (build error or crash, see make " + row["test"] + ")"
+
+
+def apply(mutant_id, out):
+    row = next(row for row in read_table() if row["id"] == mutant_id)
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        lines = handle.read().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if lines[number].strip() != row["old"]:
+        print(f"mutant {mutant_id}: line gone")
+        return 1
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    with open(out, "w") as handle:
+        handle.writelines(lines)
+    return 0
 
 
 def run(ids, units):
@@ -198,8 +228,10 @@ def run(ids, units):
     failed = 0
     for row in rows:
         verdict = run_one(row, workdir)
+        if verdict == "survived" and row["id"] in EQUIVALENT:
+            verdict = f"survived, proved equivalent ({EQUIVALENT[row['id']]})"
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
-        if verdict == "killed":
+        if verdict == "killed" or verdict.startswith("survived, proved"):
             killed += 1
         else:
             failed += 1
@@ -216,7 +248,12 @@ def main():
     run_args = sub.add_parser("run")
     run_args.add_argument("--units", default="")
     run_args.add_argument("ids", nargs="*")
+    apply_args = sub.add_parser("apply")
+    apply_args.add_argument("id")
+    apply_args.add_argument("out")
     args = parser.parse_args()
+    if args.command == "apply":
+        return apply(args.id, args.out)
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0
