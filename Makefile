@@ -11,12 +11,12 @@ VLT_WAIVERS := rtl/lint_waivers.vlt
 UNIT_DIRS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 UNIT_TESTS := $(UNIT_DIRS) $(patsubst tb_%.f,%,$(notdir $(wildcard dv/unit/*/tb_*.f)))
 
-.PHONY: all ci lint lint-verilator lint-slang elab test unit model-test top-tests mutants \
-  mutants-ci clean
+.PHONY: all ci lint lint-verilator lint-slang elab test unit model-test top-tests top-random verilator-tests \
+  mutants mutant-equiv mutants-ci clean
 all: lint elab test
 
 # CI: lint, elaboration, tests and the mutants of the units that have joined
-ci: lint elab test mutants-ci
+ci: lint elab test verilator-tests mutants-ci
 
 # LINT
 lint: lint-verilator lint-slang
@@ -59,10 +59,41 @@ KERNEL_BASE_arf_alu3 := arf
 KERNEL_BASE_arf_mac3 := arf
 KERNEL_BASE_fft_mac0 := fft
 
-top-tests: $(addprefix top-,$(TOP_TESTS)) $(addprefix kernel-,$(KERNEL_TESTS))
+top-tests: $(addprefix top-,$(TOP_TESTS)) $(addprefix kernel-,$(KERNEL_TESTS)) top-random
 
 top-%:
 	bash dv/scripts/run_test.sh -n $(SEED) -o $(BUILD)/top/$* $*
+
+# RANDOM PROGRAMS
+# One run per line of dv/tests/cases/random_seeds.txt: the words before the
+# first plusarg go to randprog.py, @label in a plusarg is replaced by that
+# label's address.
+RANDOM_LIST := dv/tests/cases/random_seeds.txt
+
+top-random:
+	mkdir -p $(BUILD)/random
+	status=0; \
+	while read -r seed rest; do \
+	  case $$seed in ''|'#'*) continue;; esac; \
+	  name=random_$$seed; base=$(BUILD)/random/$$name; \
+	  gen=""; plus=""; \
+	  for word in $$rest; do case $$word in +*) plus="$$plus $$word";; *) gen="$$gen $$word";; esac; done; \
+	  python3 dv/scripts/randprog.py --seed $$seed $$gen -o $$base.s && \
+	  python3 dv/scripts/ndasm.py $$base.s -o $$base.img -m $$base.map || exit 1; \
+	  for label in $$(echo "$$plus" | grep -o '@[A-Za-z_][A-Za-z0-9_]*' | sort -u); do \
+	    address=$$(awk -v name=$${label#@} '$$1 == name { print $$2 }' $$base.map); \
+	    [ -n "$$address" ] || { echo "$$name: no label $$label"; exit 1; }; \
+	    plus=$$(echo "$$plus" | sed "s/$$label/$$address/g"); \
+	  done; \
+	  dv/scripts/run_test.sh -o $$base -i $$base.img $$name $$plus || status=1; \
+	done < $(RANDOM_LIST); \
+	exit $$status
+
+# the same tests on Verilator, which shares one build
+verilator-tests: $(addprefix vtop-,$(TOP_TESTS))
+
+vtop-%:
+	bash dv/scripts/run_test.sh -v -n $(SEED) -o $(BUILD)/vtop/$* $*
 
 .SECONDEXPANSION:
 kernel-%: $$(if $$(KERNEL_BASE_$$*),kernel-$$(KERNEL_BASE_$$*))
@@ -132,6 +163,14 @@ space := $(empty) $(empty)
 
 mutants:
 	python3 dv/scripts/mutants.py run
+
+# the equivalence proof of the one survivor that no test can catch
+mutant-equiv:
+	mkdir -p $(BUILD)/mutants/m17-equiv $(BUILD)/mutants/eqy
+	python3 dv/scripts/mutants.py apply 17 $(BUILD)/mutants/m17-equiv/nd_lsu.sv
+	sed 's#@ROOT@#$(ROOT)#g; s#@BUILD@#$(BUILD)#g' dv/mutants/m17.eqy > $(BUILD)/mutants/eqy/m17.eqy
+	rm -rf $(BUILD)/mutants/eqy/m17
+	eqy -f $(BUILD)/mutants/eqy/m17.eqy -d $(BUILD)/mutants/eqy/m17
 
 mutants-ci:
 	python3 dv/scripts/mutants.py run --units $(subst $(space),$(comma),$(MUTANT_UNITS))
