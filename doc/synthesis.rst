@@ -60,7 +60,10 @@ Results
 
 The figures below were measured on the working tree of 20 December 2026,
 on top of commit afa9520 with the core and load-store units not yet
-committed. They move with every RTL change.
+committed. They move with every RTL change. A later run of make synth on
+commit a2b13e6, the tree that holds every unit, gave 220,896 cells, 26,688
+registers and a worst static slack of -406.9 ps over 1,264 failing
+endpoints, with the same path families (mem to aslot worst).
 
 Area and cells (make synth). The aslot row covers all four slots.
 

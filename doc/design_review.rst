@@ -1,0 +1,164 @@
+Design review
+=============
+
+The plan was reviewed twice, each time by reviewers who had only the
+requirements and the plan. Every case below held for the plan, and the plan
+was changed as the fix column says. The last column names the make target
+of the test or run that covers the case (unit-NAME, top-NAME or another
+target), or says that none exists yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A split in-place pair (ADD r5, r5, r1 with the duplicate one bundle
+       later) read the original's new r5 in the duplicate, mismatched and
+       marked a healthy operator. Same for a split accumulating MAC.
+     - high
+     - A split original writes only the TRF and the unchecked bit. The
+       destination is written by the duplicate, so both halves read the old
+       value.
+     - top-pair_split (split in-place ADD and split accumulating MAC)
+   * - A descriptor store still in the store buffer was overtaken by a
+       doorbell store through the AXI master, and a later DMA write was then
+       overwritten by the older store.
+     - high
+     - AXI master accesses wait for an empty store buffer. AXI slave
+       accesses to a buffered word wait until it has drained.
+     - top-stbuf_order, top-stbuf_order-ontop
+   * - Two halfword stores of one bundle to one 32-bit half both read the
+       old half, and the second write lost the first.
+     - high
+     - Every read-modify-write holds its bank from read to write, and the
+       store buffer merges stores to one word.
+     - top-stbuf_order, top-ldst_modes, unit-dtcm
+   * - A full store buffer, a bundle at W with two stores and a frozen load
+       to the same bank that won every cycle deadlocked the core.
+     - high
+     - The store buffer has top priority when it is full, when W needs more
+       entries than are free, or when a stalled load waits on it. A stalled
+       load withdraws its request.
+     - top-ldst_banks, unit-dtcm
+   * - A loop with every duplicate one bundle late never has a clean
+       boundary, so interrupts and single-step could not be taken.
+     - medium
+     - Traps are taken at any boundary. TRF entries and unchecked bits carry
+       the trap depth, and open pairs complete after the return.
+     - top-sched_depth (traps with pairs open, RTE, TRFDROP). Interrupts and single-step are not built, so no test takes them yet.
+   * - After A0's ALU was marked, the bypass still forwarded its wrong
+       result to a consumer in the next bundle.
+     - high
+     - errOpc is looked up in D and steers the bypass and the write-back to
+       the healthy member. A fault-vector change resynchronizes the pipeline.
+     - top-faultvec_bypass, top-faultvec_bypass-mac, top-fault_errop
+   * - An interrupt taken after voting returned to a bundle that had already
+       committed during the replay.
+     - high
+     - The return PC is the first uncommitted bundle, and the trap is taken
+       right after the voted bundle commits.
+     - None yet: voting and interrupts are not built.
+   * - A scrub write-back overwrote a store that drained between the
+       scrubber's read and its write.
+     - high
+     - Scrub and correction write-backs are atomic on their bank, and the
+       load path hands the corrected word to the scrubber.
+     - unit-dtcm (scrub and correction against a store to the same word), top-ecc_dtcm
+   * - A soft reset in the middle of a 16-beat DMA read lost a beat and
+       dropped committed stores.
+     - high
+     - The soft reset keeps the TCMs, arbiters, store buffer, scrubber and
+       AXI slave, and waits for an empty store buffer and an idle master.
+     - None yet: the soft reset comes with the debug unit. top-reset_mid covers rst_ni in mid-traffic.
+   * - A load stalled on a partly covering buffered store kept winning the
+       bank that the store needed to drain.
+     - high
+     - As for the deadlock above: the store buffer wins when a stalled load
+       waits on it.
+     - top-ldst_banks, unit-dtcm
+   * - With AGU copies among the injected operators, about 174 of 2,000
+       runs were AGU stuck-ats, most ending in a machine check.
+     - high
+     - The campaign draws from the arithmetic slots' operators. AGU copies
+       get directed tests: a flip is retried, a stuck-at is a machine check.
+     - top-fault_agu (flip retried, stuck-at machine check), unit-dtcm
+   * - A mostly agreeing stuck-at was cleared at the next agreeing compare
+       and voted again, and the replayed bundle read the old fault vector.
+     - high
+     - Replay starts after the fault vector is updated, a mark clears only
+       after a run of agreeing compares, and a second vote within the leak
+       window makes it permanent.
+     - None yet: voting and the fault classification are not built.
+   * - A proof bounded at depth 30 cannot contain a 24-cycle voting window
+       that starts at about step 10.
+     - medium
+     - Voting exit and exactly-once are proved by induction, or at a stated
+       depth that a cover trace shows to hold a full vote and replay.
+     - None yet: the formal harness is not built.
+   * - A fault campaign on the 4,096-sample FIR needs about 2.8 x 10^8
+       cycles for 2,000 runs.
+     - medium
+     - Campaign kernels of a few thousand cycles, run in parallel outside
+       the per-landing CI, with a fixed-seed subset inside it.
+     - None yet: the fault campaign is not built. The fixed-seed fault tests (top-fault_*) run inside make test.
+   * - A 32 x 32 product on 16 x 16 lanes read an unsigned low half as
+       negative, and its second pass arrived one stage after the interlock
+       expected it.
+     - medium
+     - 17 x 17 lanes with sign control, and 32 x 32 operations with latency 4
+       and issue interval 2.
+     - unit-aslot (32 x 32 corners), top-arith_mul32 (consumers at distance 1 to 4)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - One faulty operator mismatched two pairs of one bundle, and the
+       sequence voted only one of them, so the other committed the faulty
+       result.
+     - high
+     - Voting is not built, so every mismatch is a machine check at the duplicate's bundle and no member of the bundle commits. The voting sequence will record every mismatching pair of the bundle and vote them one after another before the bundle commits.
+     - top-review_two_mismatch and its variants (machine check, nothing of the bundle commits)
+   * - Synthesis could merge the two AGU copies of a slot, which removes
+       the address check while every RTL test still passes.
+     - high
+     - Both AGU copies and their comparator carry keep and keep-hierarchy
+       attributes.
+     - make synth-mem (both copies and the comparator survive), make netlist-mem (flip retried and stuck-at machine check on the netlist)
+   * - A byte store drained over a word with a double-bit error and wrote
+       fresh check bits over the corrupt bytes.
+     - high
+     - A read-modify-write whose read is uncorrectable suppresses its write.
+       A core store then raises an imprecise machine check, and a DMA write
+       gets SLVERR.
+     - top-review_store_ecc, unit-dtcm
+   * - A branch replayed after a vote had lost its prediction, so bundles
+       from the wrong path could commit.
+     - high
+     - Each replay entry keeps the predicted next PC, and the replayed
+       branch is checked against it.
+     - None yet: replay is not built. The replay entries already hold the predicted next PC.
+   * - An external store went out on the bus although a later check in its
+       bundle then failed and the bundle was executed again.
+     - high
+     - At most one external access per bundle, and it issues only when every
+       other check of the bundle has passed.
+     - top-review_ext_access, top-review_ext_access-mismatch, top-exc_causes (two external accesses)
+   * - An interrupt handler with a split pair hit a TRF entry held by the
+       interrupted code.
+     - medium
+     - Handlers use same-bundle pairs, which need no TRF entry.
+     - top-sched_depth (handlers with same-bundle pairs while the interrupted code holds entries)
