@@ -67,7 +67,14 @@ The sticky FLAGS register collects the flags that go with the written value.
 
 A mismatch with neither member marked raises a machine check (MCAUSE 1) at
 the duplicate's bundle while voting is not built. The bundle does not commit
-and nothing younger commits.
+and nothing younger commits. Several mismatching pairs in one bundle give the
+same single machine check.
+
+The voting unit, once built, must keep two rules that the plan left open.
+Every mismatching pair of a bundle is voted, one third execution per pair in
+consecutive cycles, before the bundle commits. A branch replayed after a
+vote is checked against the predicted next PC that its replay entry keeps,
+not against a new BTB lookup.
 
 When exactly one member is marked and the compare agrees, the expected
 mismatch did not appear. The compare reports this with the slot and class of

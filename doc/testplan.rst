@@ -319,19 +319,13 @@ soft reset that the design does not have, so we test the one reset, rst_ni.
 Status
 ------
 
-The tests of the first part of the table, up to reset_mid-load, were run
-under the simulator with seed 1 (and an earlier tree with seed 7) and under
-Verilator with seed 1. All pass except one, which stays in the list:
-
-=====================  ===================================================
-Test                   Failure
-=====================  ===================================================
-reset_mid-load         With seed 1 under the simulator a DMA burst is in
-                       flight at the one-cycle reset, and no DMA write
-                       lands after it although every write is answered
-                       OKAY. Under Verilator the burst timing differs and
-                       the test passes.
-=====================  ===================================================
+Every test in this plan passes under the simulator and under Verilator
+with seed 1 (make test and make verilator-tests). reset_mid-load failed
+until the DMA bus-functional model stopped driving a valid after a reset
+that cut its burst short: a one-edge reset left one stale write beat on the
+bus, which the AXI slave correctly took as the first beat after reset. The
+AXI unit testbench has had a one-edge reset case with bursts in flight on
+both channels since then.
 
 The fault and review tests are run and tracked with tb_fault_inject.sv.
 
@@ -351,3 +345,35 @@ Not covered yet
 - A one-cycle AGU flip has no visible effect, so its variants cannot show
   that the flip met the live syllable. The two-cycle flip on the same
   bundle shows that the value match lands on it.
+- Voting: several mismatching pairs in one bundle all voted before the
+  bundle commits, and a branch replayed after a vote that had been
+  mispredicted before it (second review, cases 1 and 4). Until voting is
+  built, review_two_mismatch checks the machine check instead.
+- A second fault on the healthy member of a pair whose partner is marked:
+  the design ignores that compare until voting exists, so the wrong value
+  is written and the model cannot predict it.
+
+Mutants
+-------
+
+dv/scripts/mutants.py drew 30 one-line faults with shuf, 15 on control
+lines and 15 on data lines, into dv/mutants/mutants.tsv. The table was
+committed before the first run, and its rows are deliberate test bugs that
+are only ever applied to a copy of the tree. make mutants runs every row
+against the test the table names, and make ci runs the rows of the units
+that have joined CI, which today are all six.
+
+In the first run, 25 rows were caught and five survived:
+
+- Rows 9 and 19 sit in the AXI master, whose own testbench had not been
+  named. Row 19 fails tb_axi_mst, and row 9 made it hang, so the testbench
+  got a cycle watchdog, which now ends that run as a failure.
+- Row 14 makes the interlock wait for the src3 register of every syllable.
+  The core testbench has no SEL, so the row now names top-arith_alu, whose
+  SEL bundles then never issue and the watchdog fires.
+- Row 15 keeps the scrubber busy on a stale correction request. The DTCM
+  testbench now checks that an idle walk corrects a single-bit error in
+  every bank within one pass.
+- Row 17 inverts the parity of a sink signal that exists only to mark unused
+  fields. make mutant-equiv proves the mutated nd_lsu equivalent to the RTL
+  (eqy, SAT strategy, depth 5).
