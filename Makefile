@@ -11,12 +11,19 @@ VLT_WAIVERS := rtl/lint_waivers.vlt
 UNIT_DIRS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 UNIT_TESTS := $(UNIT_DIRS) $(patsubst tb_%.f,%,$(notdir $(wildcard dv/unit/*/tb_*.f)))
 
-.PHONY: all ci lint lint-verilator lint-slang elab test unit model-test top-tests top-random verilator-tests \
+.PHONY: tools-check all ci lint lint-verilator lint-slang elab test unit model-test top-tests top-random verilator-tests \
   mutants mutant-equiv mutants-ci clean
 all: lint elab test
 
 # CI: lint, elaboration, tests and the mutants of the units that have joined
 ci: lint elab test verilator-tests mutants-ci
+
+# TOOLS
+# A missing tool fails the run here rather than as a skipped step later.
+tools-check:
+	for tool in verilator slang $(SIM) $(SYN); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
 
 # LINT
 lint: lint-verilator lint-slang
