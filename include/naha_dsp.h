@@ -24,6 +24,7 @@
 #define ND_CSR_MCAUSE           0x006u
 #define ND_CSR_FLAGS            0x007u
 #define ND_CSR_SCRATCH          0x008u
+#define ND_CSR_FRM              0x009u
 #define ND_CSR_LS0              0x010u
 #define ND_CSR_LE0              0x011u
 #define ND_CSR_LC0              0x012u
@@ -31,12 +32,20 @@
 #define ND_CSR_LE1              0x014u
 #define ND_CSR_LC1              0x015u
 #define ND_CSR_FAULTVEC         0x020u
+#define ND_CSR_FAULTPERM        0x021u
 #define ND_CSR_TRFOPEN          0x022u
+#define ND_CSR_VOTECFG          0x023u
+#define ND_CSR_LEAKPERIOD       0x024u
+#define ND_CSR_BUCKET(slot)     (0x028u + (slot))
+#define ND_CSR_FLOGSTAT         0x02cu
+#define ND_CSR_FLOGSEL          0x02du
 #define ND_CSR_CYCLE            0x030u
 #define ND_CSR_CYCLEH           0x031u
 #define ND_CSR_RETIRED          0x032u
 #define ND_CSR_BANKSTALL        0x033u
 #define ND_CSR_ECCCOUNT         0x040u
+#define ND_CSR_FAULTCOUNT(slot, op) (0x050u + 4u * (slot) + (op))
+#define ND_CSR_FLOGWORD(n)      (0x060u + (n))
 #define ND_CSR_HARTID           0x0ffu
 
 /* STATUS AND ESTATUS FIELDS */
@@ -49,6 +58,19 @@
 #define ND_FLAGS_SATURATION     (1u << 0)
 #define ND_FLAGS_FP_SHIFT       3u
 #define ND_FLAGS_FP_MASK        (0x1fu << ND_FLAGS_FP_SHIFT)
+#define ND_FLAGS_NX             (1u << 3)
+#define ND_FLAGS_UF             (1u << 4)
+#define ND_FLAGS_OF             (1u << 5)
+#define ND_FLAGS_DZ             (1u << 6)
+#define ND_FLAGS_NV             (1u << 7)
+
+/* FMA ROUNDING MODES (ctl bits 2:0, FRM bits 1:0) */
+#define ND_FRM_RNE              0u
+#define ND_FRM_RTZ              1u
+#define ND_FRM_RDN              2u
+#define ND_FRM_RUP              3u
+#define ND_FRM_DYN              7u
+#define ND_FP_CANONICAL_NAN     0x7fc00000u
 
 /* FAULTVEC: four operator bits per arithmetic slot */
 #define ND_OP_ALU               0u
@@ -82,5 +104,13 @@
 #define ND_MC_STORE_ECC         8u
 #define ND_MC_DEPTH             9u
 #define ND_MC_PTR_ECC           10u
+#define ND_MC_NO_MAJORITY       11u
+
+/* VOTECFG FIELDS AND RESET VALUES */
+#define ND_VOTECFG_WEIGHT_SHIFT     0u
+#define ND_VOTECFG_THRESHOLD_SHIFT  8u
+#define ND_VOTECFG_CLEARRUN_SHIFT   16u
+#define ND_VOTECFG_RESET            0x00080c08u
+#define ND_LEAKPERIOD_RESET         1024u
 
 #endif

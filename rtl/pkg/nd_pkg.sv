@@ -137,11 +137,13 @@ package nd_pkg;
     OpAdds2 = 6'h15,
     OpSubs2 = 6'h16,
     OpLui = 6'h17,
-    // 6'h18 to 6'h1f: floating point, reserved until the FMA lands
-    OpFmadd = 6'h18,
-    OpFmsub = 6'h19,
-    OpFadd = 6'h1a,
-    OpFmul = 6'h1b,
+    OpFmadd = 6'h18,  // s1 * s2 + s3
+    OpFmsub = 6'h19,  // s1 * s2 - s3
+    OpFnmsub = 6'h1a,  // -(s1 * s2) + s3
+    OpFnmadd = 6'h1b,  // -(s1 * s2) - s3
+    OpFadd = 6'h1c,  // s1 + s2
+    OpFsub = 6'h1d,  // s1 - s2
+    OpFmul = 6'h1e,  // s1 * s2
     OpSll = 6'h20,
     OpSrl = 6'h21,
     OpSra = 6'h22,
@@ -178,6 +180,34 @@ package nd_pkg;
   // EXTR control bits (ctl field)
   localparam int unsigned CtlRndLsb = 0;  // 0 truncate, 1 half-up, 2 convergent
   localparam int unsigned CtlSatLsb = 2;  // 0 wrap, 1 Q31, 2 Q15
+
+  // FMA rounding mode (ctl bits 2:0)
+  localparam int unsigned CtlFrmLsb = 0;
+  localparam int unsigned FrmW = 3;
+  typedef enum logic [FrmW-1:0] {
+    FrmRne = 3'd0,  // to nearest, ties to even
+    FrmRtz = 3'd1,  // toward zero
+    FrmRdn = 3'd2,  // toward minus infinity
+    FrmRup = 3'd3,  // toward plus infinity
+    FrmDyn = 3'd7  // from the FRM CSR
+  } frm_e;
+
+  // COMPARED FLAGS
+  localparam int unsigned FlagSat = 0;
+  localparam int unsigned FlagNx = 3;  // inexact
+  localparam int unsigned FlagUf = 4;  // underflow, tininess after rounding
+  localparam int unsigned FlagOf = 5;  // overflow
+  localparam int unsigned FlagDz = 6;  // divide by zero, never raised
+  localparam int unsigned FlagNv = 7;  // invalid
+
+  // binary32 in the shipped build, a 1-4-3 format of the same structure in the proof build
+`ifdef ND_PROOF
+  localparam int unsigned FpExpW = 4;
+`else
+  localparam int unsigned FpExpW = 8;
+`endif
+  localparam int unsigned FpFracW = Xlen - 1 - FpExpW;
+  localparam logic [Xlen-1:0] FpCanonicalNan = {1'b0, {FpExpW{1'b1}}, 1'b1, {(FpFracW - 1) {1'b0}}};
 
   // LOAD-STORE OPCODES
   typedef enum logic [OpcodeW-1:0] {
@@ -259,7 +289,7 @@ package nd_pkg;
   // machine-check reasons, in MCAUSE
   typedef enum logic [3:0] {
     McNone = 4'd0,
-    McMismatch = 4'd1,  // pair mismatch while voting is not available
+    McMismatch = 4'd1,  // no healthy third slot and the two re-executions disagree
     McBothMarked = 4'd2,
     McFetchEcc = 4'd3,
     McRegEcc = 4'd4,
@@ -268,7 +298,8 @@ package nd_pkg;
     McAgu = 4'd7,
     McStoreEcc = 4'd8,
     McDepth = 4'd9,
-    McPtrEcc = 4'd10
+    McPtrEcc = 4'd10,
+    McNoMajority = 4'd11  // all three executions differ
   } mcause_e;
 
   // CSR ADDRESSES
@@ -281,6 +312,7 @@ package nd_pkg;
   localparam logic [CsrAddrW-1:0] CsrMcause = 12'h006;
   localparam logic [CsrAddrW-1:0] CsrFlags = 12'h007;
   localparam logic [CsrAddrW-1:0] CsrScratch = 12'h008;
+  localparam logic [CsrAddrW-1:0] CsrFrm = 12'h009;
   localparam logic [CsrAddrW-1:0] CsrLs0 = 12'h010;
   localparam logic [CsrAddrW-1:0] CsrLe0 = 12'h011;
   localparam logic [CsrAddrW-1:0] CsrLc0 = 12'h012;
@@ -288,13 +320,41 @@ package nd_pkg;
   localparam logic [CsrAddrW-1:0] CsrLe1 = 12'h014;
   localparam logic [CsrAddrW-1:0] CsrLc1 = 12'h015;
   localparam logic [CsrAddrW-1:0] CsrFaultVec = 12'h020;
+  localparam logic [CsrAddrW-1:0] CsrFaultPerm = 12'h021;
   localparam logic [CsrAddrW-1:0] CsrTrfOpen = 12'h022;
+  localparam logic [CsrAddrW-1:0] CsrVoteCfg = 12'h023;
+  localparam logic [CsrAddrW-1:0] CsrLeakPeriod = 12'h024;
+  localparam logic [CsrAddrW-1:0] CsrBucket0 = 12'h028;  // one per arithmetic slot
+  localparam logic [CsrAddrW-1:0] CsrFlogStat = 12'h02c;
+  localparam logic [CsrAddrW-1:0] CsrFlogSel = 12'h02d;
   localparam logic [CsrAddrW-1:0] CsrCycle = 12'h030;
   localparam logic [CsrAddrW-1:0] CsrCycleh = 12'h031;
   localparam logic [CsrAddrW-1:0] CsrRetired = 12'h032;
   localparam logic [CsrAddrW-1:0] CsrStallBank = 12'h033;
   localparam logic [CsrAddrW-1:0] CsrEccCount = 12'h040;
+  localparam logic [CsrAddrW-1:0] CsrFaultCount0 = 12'h050;  // slot * 4 + class
+  localparam logic [CsrAddrW-1:0] CsrFlogWord0 = 12'h060;  // eight words of the selected record
   localparam logic [CsrAddrW-1:0] CsrHartId = 12'h0ff;
+
+  // VOTING AND CLASSIFICATION
+  localparam int unsigned BucketW = 8;
+  localparam int unsigned LeakW = 16;
+  localparam int unsigned ClearRunW = 8;
+  localparam logic [BucketW-1:0] BucketWeightReset = 8'd8;
+  localparam logic [BucketW-1:0] BucketThresholdReset = 8'd12;
+  localparam logic [ClearRunW-1:0] ClearRunReset = 8'd8;
+  localparam logic [LeakW-1:0] LeakPeriodReset = 16'd1024;
+  localparam int unsigned FaultCountW = 16;
+  localparam int unsigned FlogEntries = 16;
+  localparam int unsigned FlogIdxW = 4;
+  localparam int unsigned FlogWords = 8;
+
+  typedef enum logic [1:0] {
+    VoteMarked = 2'd0,  // the third execution outvoted one member
+    VotePermanent = 2'd1,  // as VoteMarked, and the bucket crossed its threshold
+    VoteTransient = 2'd2,  // no third slot, both members re-executed and agreed
+    VoteMcheck = 2'd3  // no majority, machine check
+  } vote_outcome_e;
 
   // STATUS bits
   localparam int unsigned StSupervisor = 0;
