@@ -203,18 +203,64 @@ Only saturation modes 1 and 2 can set the flag. A Q30 sum of Q15 products
 comes back to Q15 with n = 15, rounding 1 or 2 and saturation 2. Amounts of 40
 and more leave r at 0, or at -1 under truncation of a negative acc.
 
+FMA
+---
+
+Slots A0, A1 and A2 each hold one FMA (nd_fma) for the floating-point
+opcodes of :doc:`isa`. Every opcode goes through the same fused datapath
+as a * b + c. FADD and FSUB take b = 1.0 and c = s2 or -s2, FMUL takes a
+zero addend that does not take part in the sign of a zero result, and the
+negating opcodes flip the sign of the product or the addend. The datapath
+is pipelined over E1 to E4 and takes one syllable per cycle.
+
+=====  ==================================================================
+Stage  Work
+=====  ==================================================================
+E1     unpack and classify the operands, 24 x 24 significand product,
+       alignment distance, NaN, infinity and zero-product results
+E2     addend aligned against the product in a 99-bit frame, bits shifted
+       out below the frame kept as a sticky bit
+E3     sum and both differences, the one with the right sign selected,
+       leading-zero count
+E4     normalize, subnormal alignment, round, overflow, pack, flags
+=====  ==================================================================
+
+The frame holds 25 bits below the product, so an addend that leaves the
+frame is always less than a quarter of the product and only its sticky bit
+matters. Subnormal operands are not normalized before the multiplier. The
+frame is wide enough for the unnormalized product, and E4 shifts by the
+leading-zero count limited to the subnormal boundary.
+
+The result is registered at C, so the FMA has a latency of 4: a consumer
+may issue in the fourth bundle after the FMA, as after MAC32, and reads the
+result through the bypass from C.
+
 Status flags
 ------------
 
 Every operation returns an 8-bit flag vector that takes part in the pair
-compare. Bit 0 is the saturation flag defined above. Bits 7:1 are zero for
-every operation in this note (bits 7:3 are reserved for the FMA flags). The
-commit unit ORs the flags of every committed bundle into the sticky CSR FLAGS.
+compare. Bit 0 is the saturation flag of the integer operations above, and
+bits 7:3 are the floating-point flags. Every other bit is zero. The commit
+unit ORs the flags of every committed bundle into the sticky CSR FLAGS.
 
-The FMA opcodes (0x18 to 0x1b) are reserved, and like the unassigned
-opcodes 0x1c to 0x1f, 0x2b to 0x2f and 0x3d to 0x3f they are illegal until
-the FMA is built. The slot returns zero with clear flags for them, but no
-such result commits.
+====  ====  ===========================================================
+Bit   Name  Raised by the FMA when
+====  ====  ===========================================================
+3     NX    the rounded result differs from the exact one, overflow
+            included
+4     UF    the result is tiny after rounding and inexact
+5     OF    the rounded result with an unbounded exponent exceeds the
+            largest finite value
+6     DZ    never
+7     NV    invalid operation, the result is the canonical NaN
+====  ====  ===========================================================
+
+An integer operation leaves bits 7:1 zero and an FMA leaves bits 2:0 zero.
+NaN, infinity and exact results raise no flag besides NV.
+
+Opcode 0x1f, like the unassigned opcodes 0x2b to 0x2f and 0x3d to 0x3f, is
+illegal. The slot returns zero with clear flags for it, but no such result
+commits.
 
 Slot timing
 -----------
@@ -226,6 +272,7 @@ ALU, shifter                            1         1
 MAC class with 16-bit lanes             3         1
 CMULQ                                   3         2
 MAC32, MUL32                            4         2
+FMA class (A0 to A2)                    4         1
 ======================================  ========  ======================
 
 CMULQ, MAC32 and MUL32 use both lanes in two consecutive cycles, once with
@@ -247,12 +294,14 @@ u_alu.result                  32     ALU result
 u_shifter.result              32     shifter result
 g_lane[0].u_mac_lane.result   34     lane 0 product, signed
 g_lane[1].u_mac_lane.result   34     lane 1 product, signed
+g_fma.u_fma.result            32     FMA result, of the syllable in E4
 ============================  =====  ======================================
 
 In the cycle after CMULQ, MAC32 or MUL32 leaves E1, the lanes compute its
 second pass, so a value forced on a lane net then reaches that syllable in E2
-rather than the one in E1. In the proof build the ALU and
-shifter nets are 8 bits and the lane nets 10 bits.
+rather than the one in E1. The FMA net carries the rounded result of the
+syllable in E4, before the C register, and A3 has no FMA net. In the proof
+build the ALU, shifter and FMA nets are 8 bits and the lane nets 10 bits.
 
 Proof build
 -----------
@@ -267,6 +316,12 @@ bits 7:4, and the accumulator restore uses MAC32 with s1 = guard << 4 and
 s2 = 0x10. The EXTR
 amount field is unchanged, and amounts of 16 and more behave as 40 does in
 the shipped build.
+
+The FMA of the proof build uses a 1-4-3 format of the same structure: sign
+in bit 7, a 4-bit exponent with bias 7 and 3 fraction bits, so the
+significand has 4 bits, the largest finite value is 0x77 (240), the
+smallest subnormal 0x01 (2^-9) and the canonical NaN 0x7c. Tininess is
+below 2^-6, and every other rule is unchanged.
 
 Unit test
 ---------

@@ -24,8 +24,8 @@ writes or redirects anything.
   an arithmetic slot that the build does not have.
 - The last syllable that fetch delivered has no stop bit (seven syllables
   without a stop bit).
-- An opcode is not defined for its class. The FMA opcodes 0x18 to 0x1b
-  count as undefined until the FMA is built.
+- An opcode is not defined for its class (0x1f among the FMA opcodes), an
+  FMA syllable names A3 or a rounding mode of 4 to 6.
 - An immediate on an opcode outside the ALU and shifter classes, or LUI
   without one.
 - A register field that is read or written names a register the build does
@@ -42,9 +42,9 @@ writes or redirects anything.
 - Two syllables write the same register or accumulator. The member of a
   same-bundle pair that does not write back, and a split original, count as
   no write. Two writes of r0 are allowed because both are discarded.
-- CSRR or CSRW names an undefined CSR, CSRW names a read-only CSR, a user-mode
-  bundle accesses a CSR other than FLAGS, CYCLE, CYCLEH and RETIRED, or a
-  user-mode bundle holds RTE or TRFDROP. The mode seen in D is exact because
+- CSRR or CSRW names an undefined CSR, CSRW names a read-only CSR, a
+  user-mode bundle accesses a CSR other than FLAGS, FRM, CYCLE, CYCLEH and
+  RETIRED, or a user-mode bundle holds RTE or TRFDROP. The mode seen in D is exact because
   every mode change restarts fetch.
 
 A bundle that fetch marks with an uncorrectable ITCM word carries a machine

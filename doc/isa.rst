@@ -86,10 +86,13 @@ Opcode   Name    Class  Result
 0x15     ADDS2   ALU    two 16-bit lane sums, saturating
 0x16     SUBS2   ALU    two 16-bit lane differences, saturating
 0x17     LUI     ALU    imm[15:0] << 16
-0x18     FMADD   FMA    reserved until the FMA is built
-0x19     FMSUB   FMA    reserved until the FMA is built
-0x1a     FADD    FMA    reserved until the FMA is built
-0x1b     FMUL    FMA    reserved until the FMA is built
+0x18     FMADD   FMA    s1 * s2 + s3, binary32, one rounding
+0x19     FMSUB   FMA    s1 * s2 - s3, one rounding
+0x1a     FNMSUB  FMA    -(s1 * s2) + s3, one rounding
+0x1b     FNMADD  FMA    -(s1 * s2) - s3, one rounding
+0x1c     FADD    FMA    s1 + s2
+0x1d     FSUB    FMA    s1 - s2
+0x1e     FMUL    FMA    s1 * s2
 0x20     SLL     SHF    logical left shift
 0x21     SRL     SHF    logical right shift
 0x22     SRA     SHF    arithmetic right shift
@@ -123,6 +126,44 @@ their addend. ACCR, ACCRH and EXTR name their accumulator in src1.
 Every arithmetic operation is executed twice, once as an original (mod = 0)
 and once as a duplicate (mod = 1) on another arithmetic slot. The pair rules
 are in :doc:`pairs`.
+
+Floating-point operations
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The FMA class works on IEEE 754 binary32 values held in registers. Its
+opcodes read their operands from src1, src2 and src3 (FADD, FSUB and FMUL
+do not read src3), and an immediate makes the syllable illegal. The result
+is the exact value of the expression, rounded once. FMUL returns the
+product with its own sign also when it is zero. Opcode 0x1f stays illegal.
+Only A0, A1 and A2 hold an FMA, so an FMA syllable on A3 is illegal.
+
+Bits 2:0 of ctl select the rounding mode, and bits 5:3 are ignored.
+
+=====  =====================================================
+frm    Rounding
+=====  =====================================================
+0      RNE, to nearest, ties to even
+1      RTZ, toward zero
+2      RDN, toward minus infinity
+3      RUP, toward plus infinity
+7      dynamic, the mode in CSR FRM bits 1:0
+=====  =====================================================
+
+Values 4 to 6 make the syllable illegal. Subnormal operands and results
+keep their full precision and are never flushed to zero. Infinities, signed
+zeros and the invalid operations (zero times infinity, also with a quiet NaN
+addend, the difference of two infinities, and any signalling NaN operand)
+follow IEEE 754. Every NaN result is the canonical quiet NaN 0x7fc0_0000,
+whatever the NaN operands were. An exact zero sum of two nonzero terms
+(the product and the addend, or s1 and s2) is +0, or -0 under RDN.
+
+Tininess is detected after rounding: a result is tiny when rounding it to
+24 bits with an unbounded exponent gives a magnitude below 2^-126. The
+underflow flag is raised when the result is tiny and inexact, so an exact
+subnormal result raises no flag. Overflow returns infinity under RNE, and
+under RTZ, RDN and RUP infinity or the largest finite value of the sign,
+whichever the rounding direction gives, with the overflow and inexact flags.
+The flags are in :doc:`arith`.
 
 Load-store syllables
 --------------------

@@ -17,11 +17,12 @@ F3        SECDED correct, fetch buffer, aligner, stop-bit scan
 D         routing, decode, errOpc lookup, interlock, replay-buffer write
 R         register, accumulator and pointer reads with SECDED, pointer
           forwarding
-E1        operand bypass, ALU, shifter, MAC 1, dual AGU, bank request,
-          B-slot branch and loop resolve
-E2        MAC 2, DTCM read
-E3        MAC 3 (accumulate, round, saturate), load SECDED and align
-E4        pass-through (FMA 4 once built)
+E1        operand bypass, ALU, shifter, MAC 1, FMA multiply, dual AGU,
+          bank request, B-slot branch and loop resolve
+E2        MAC 2, FMA align, DTCM read
+E3        MAC 3 (accumulate, round, saturate), FMA add, load SECDED and
+          align
+E4        MAC 4 (32 x 32 accumulate), FMA normalize and round
 C         pair compare, schedule checks, exception and trap decision,
           external access
 W         register, accumulator, pointer, TRF and unchecked-bit writes,
@@ -90,7 +91,7 @@ MAC class, 16-bit lanes                           3
 MAC32, MUL32                                      4
 CMULQ                                             3
 load, PGET                                        3
-FMA (once built)                                  4
+FMA class                                         4
 duplicate of a split pair on a marked operator    5
 B-slot write (CALL, CALLR, CSRR)                  5
 any producer, when the consumer is a B-slot read  until W

@@ -50,7 +50,7 @@ Privileged operations
 
 RTE and TRFDROP are illegal in user mode. CSRR and CSRW may name the CSRs
 below. Writing a read-only CSR, or naming an undefined one, is an illegal
-syllable. In user mode only FLAGS, CYCLE, CYCLEH and RETIRED may be
+syllable. In user mode only FLAGS, FRM, CYCLE, CYCLEH and RETIRED may be
 accessed, and any other CSR access is illegal. Decode raises all of these,
 because the mode seen at D is always current: every mode change restarts
 fetch.
@@ -69,8 +69,12 @@ Address  Name        Mode  Contents
 0x004    TVAL        RW    address or code of the last trap
 0x005    ESTATUS     RW    STATUS before the last trap, bits 6:4 and 1:0
 0x006    MCAUSE      RO    reason of the last machine check
-0x007    FLAGS       RW    sticky flags, bit 0 saturation, bits 7:3 FP
+0x007    FLAGS       RW    sticky flags: bit 0 saturation, 3 inexact,
+                           4 underflow, 5 overflow, 6 divide by zero
+                           (never raised), 7 invalid
 0x008    SCRATCH     RW    free for software
+0x009    FRM         RW    bits 1:0 dynamic rounding mode of the FMA
+                           (0 RNE, 1 RTZ, 2 RDN, 3 RUP)
 0x010    LS0         RW    loop 0 start
 0x011    LE0         RW    loop 0 end
 0x012    LC0         RW    loop 0 count, bits 15:0
@@ -102,6 +106,8 @@ Notes on single registers:
   its fetch snapshot, then its LOOP setup or CSR write. A LOOP with a count
   of zero sets LC to 1. Every redirect from C loads the fetch loop state
   from these registers, and a trap loads the state from before its bundle.
+- FRM is read by decode for an FMA syllable with frm 7. The CSRW that
+  writes it restarts fetch, so the next bundle decodes with the new mode.
 - FAULTVEC is held in triplicated flops. A write takes effect for the
   bundles fetched after the restart.
 - CYCLE counts every clock cycle after reset. ECCCOUNT adds up to three
