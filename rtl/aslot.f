@@ -5,4 +5,9 @@ aslot/nd_mac_lane.sv
 aslot/nd_sat.sv
 aslot/nd_round_shift.sv
 aslot/nd_satround.sv
+aslot/nd_fma_class.sv
+aslot/nd_fma_align.sv
+aslot/nd_fma_add.sv
+aslot/nd_fma_round.sv
+aslot/nd_fma.sv
 aslot/nd_aslot.sv

@@ -1,0 +1,7 @@
+-F ../../../rtl/pkg.f
+../../../rtl/aslot/nd_fma_class.sv
+../../../rtl/aslot/nd_fma_align.sv
+../../../rtl/aslot/nd_fma_add.sv
+../../../rtl/aslot/nd_fma_round.sv
+../../../rtl/aslot/nd_fma.sv
+tb_fma.sv

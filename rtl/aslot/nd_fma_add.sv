@@ -1,0 +1,59 @@
+// E3 of the FMA: adds or subtracts product and addend and counts leading zeros.
+module nd_fma_add #(
+    parameter  int unsigned FracW  = 23,
+    localparam int unsigned SigW   = FracW + 1,
+    localparam int unsigned FrameW = 4 * SigW + 3,
+    localparam int unsigned SumW   = FrameW + 1,
+    localparam int unsigned CountW = $clog2(SumW + 1)
+) (
+    input  logic [2*SigW-1:0] product,
+    input  logic [FrameW-1:0] addend,
+    input  logic              sticky,
+    input  logic              subtract,
+    input  logic              product_sign,
+    input  logic              addend_sign,
+    output logic [  SumW-1:0] magnitude,
+    output logic              sign,
+    output logic [CountW-1:0] zeros
+);
+
+  localparam int unsigned TailW = SigW + 1;
+
+  // SUM AND DIFFERENCES
+  // A sticky addend tail is only possible when the product is at least four
+  // times the addend, so the forward difference takes the borrow and the
+  // backward one never needs it.
+  logic [SumW-1:0] framed;
+  logic [SumW-1:0] addend_wide;
+  logic [SumW-1:0] sum;
+  logic [  SumW:0] forward;
+  logic [SumW-1:0] backward;
+
+  assign framed      = SumW'(product) << TailW;
+  assign addend_wide = SumW'(addend);
+  assign sum         = framed + addend_wide;
+  assign forward     = {1'b0, framed} - {1'b0, addend_wide} - (SumW + 1)'(sticky);
+  assign backward    = addend_wide - framed;
+
+  always_comb begin
+    if (!subtract) begin
+      magnitude = sum;
+      sign      = product_sign;
+    end else if (!forward[SumW]) begin
+      magnitude = forward[SumW-1:0];
+      sign      = product_sign;
+    end else begin
+      magnitude = backward;
+      sign      = addend_sign;
+    end
+  end
+
+  // LEADING ZEROS
+  always_comb begin
+    zeros = CountW'(SumW);
+    for (int unsigned i = 0; i < SumW; i++) begin
+      if (magnitude[i]) zeros = CountW'(SumW - 1 - i);
+    end
+  end
+
+endmodule
