@@ -1,8 +1,10 @@
-// One arithmetic slot: ALU, shifter and two MAC lanes with their E2 to C registers.
+// One arithmetic slot: ALU, shifter, two MAC lanes and an FMA with their E2 to C registers.
 module nd_aslot
   import nd_pkg::*;
   import nd_aslot_pkg::*;
-(
+#(
+    parameter bit HasFma = 1'b1  // A3 has no FMA
+) (
     input logic            clk_i,
     input logic            rst_ni,
           nd_aslot_if.slot io
@@ -421,14 +423,44 @@ module nd_aslot
   assign long_result = (kind_e4 == KindMac32) ? long_acc : AccW'(long_word_e4);
   assign long_sat = (kind_e4 == KindMac32) ? long_acc_sat : long_word_sat_e4;
 
+  // FMA
+  logic [ Xlen-1:0] fma_result;
+  logic [FlagW-1:0] fma_flags;
+
+  if (HasFma) begin : g_fma
+    nd_fma u_fma (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid   (e1_kind == KindFma),
+        .opcode  (io.e1_op.opcode),
+        .rounding(frm_e'(e1_ctl[CtlFrmLsb+:FrmW])),
+        .a       (io.e1_a),
+        .b       (io.e1_b),
+        .c       (io.e1_c),
+        .en_e2   (io.en_e2),
+        .en_e3   (io.en_e3),
+        .en_e4   (io.en_e4),
+        .result  (fma_result),
+        .flags   (fma_flags)
+    );
+  end else begin : g_no_fma
+    assign fma_result = '0;
+    assign fma_flags  = '0;
+  end
+
   // C REGISTERS
-  logic [AccW-1:0] res_c_q;
-  logic            sat_c_q;
+  logic [ AccW-1:0] res_c_q;
+  logic [FlagW-1:0] flags_c_q;
 
   always_ff @(posedge clk_i) begin
     if (io.en_c) begin
-      res_c_q <= long_product(kind_e4) ? long_result : res_e4_q;
-      sat_c_q <= long_product(kind_e4) ? long_sat : sat_e4_q;
+      if (kind_e4 == KindFma) begin
+        res_c_q   <= AccW'(fma_result);
+        flags_c_q <= fma_flags;
+      end else begin
+        res_c_q   <= long_product(kind_e4) ? long_result : res_e4_q;
+        flags_c_q <= FlagW'(long_product(kind_e4) ? long_sat : sat_e4_q);
+      end
     end
   end
 
@@ -440,6 +472,6 @@ module nd_aslot
   assign io.rdy_e2  = (kind_e2 == KindAlu);
   assign io.rdy_e3  = (kind_e3 == KindAlu);
   assign io.rdy_e4  = mac_kind(kind_e4) ? !long_product(kind_e4) : (kind_e4 == KindAlu);
-  assign io.flags_c = FlagW'(sat_c_q);
+  assign io.flags_c = flags_c_q;
 
 endmodule

@@ -53,7 +53,11 @@ module nd_aslot_checker
 
   a_flags_reserved_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (kind_c != KindNone) |-> (flags_c[FlagW-1:1] == '0));
+      (kind_c != KindNone && kind_c != KindFma) |-> (flags_c[FlagW-1:1] == '0));
+
+  a_fma_flags_reserved_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (kind_c == KindFma) |-> (flags_c[FlagNx-1:0] == '0 && !flags_c[FlagDz]));
 
   a_register_result_width :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (kind_c != KindNone && !writes_acc(

@@ -24,7 +24,8 @@ package nd_aslot_pkg;
     KindAccw  = 4'd11,
     KindAccr  = 4'd12,
     KindAccrh = 4'd13,
-    KindExtr  = 4'd14
+    KindExtr  = 4'd14,
+    KindFma   = 4'd15   // final only at C
   } kind_e;
 
   function automatic kind_e op_kind(logic [OpcodeW-1:0] opcode);
@@ -42,6 +43,7 @@ package nd_aslot_pkg;
       OpAccr:  return KindAccr;
       OpAccrh: return KindAccrh;
       OpExtr:  return KindExtr;
+      OpFmadd, OpFmsub, OpFnmsub, OpFnmadd, OpFadd, OpFsub, OpFmul: return KindFma;
       default: return (aop_class(opcode) == OpcFma) ? KindNone : KindAlu;
     endcase
   endfunction
@@ -57,7 +59,7 @@ package nd_aslot_pkg;
   endfunction
 
   function automatic logic mac_kind(kind_e kind);
-    return !(kind inside {KindNone, KindAlu});
+    return !(kind inside {KindNone, KindAlu, KindFma});
   endfunction
 
   function automatic logic writes_acc(kind_e kind);

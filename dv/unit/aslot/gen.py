@@ -2,10 +2,15 @@
 import argparse
 import os
 import random
+import sys
 
 from arith_ref import OPS, TWO_PASS, UNS1, UNS2, NEG, ZERO, Q31, Ref, mask
 
-ILLEGAL = [0x00, 0x18, 0x19, 0x1a, 0x1b, 0x1c, 0x1f, 0x2b, 0x2f, 0x3d, 0x3f]
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'fma'))
+from fp_ref import OPS as FP_OPS, BINARY32, Format, exact_reference, softfloat_reference, softfloat_setup  # noqa: E402
+
+ILLEGAL = [0x00, 0x1f, 0x2b, 0x2f, 0x3d, 0x3f]
+FP_STAGE = 5
 
 
 def operand(rng, x):
@@ -101,6 +106,7 @@ def write_vectors(path, xlen, seed, count):
             lines.append(emit(ref, 'XOR', rng.getrandbits(x), rng.getrandbits(x), 0, 0, 0, 0))
         lines.append(emit(ref, name, s1, s2, s3, acc, ctl, k))
         previous_two_pass = name in TWO_PASS
+    lines += fma_lines(rng, xlen, count)
     for opcode in ILLEGAL:
         lines.append(f'{opcode:x} 0 0 0 1 2 3 4 0 0')
     with open(path, 'w') as handle:
@@ -115,8 +121,28 @@ def main():
     parser.add_argument('--count', type=int, default=200, help='random vectors per opcode')
     args = parser.parse_args()
     os.makedirs(args.outdir, exist_ok=True)
+    softfloat_setup()
     for xlen in (32, 8):
         write_vectors(os.path.join(args.outdir, f'vec{xlen}.txt'), xlen, args.seed + xlen, args.count)
+
+
+def fma_lines(rng, xlen, count):
+    """FMA syllables with random operands and rounding modes; the FMA unit test covers the
+    arithmetic, these check the slot's C register, flags and ready bits."""
+    fmt = BINARY32 if xlen == 32 else Format(4, 3)
+    lines = []
+    for name, opcode in FP_OPS.items():
+        for _ in range(count):
+            a, b, c = (rng.getrandbits(xlen) for _ in range(3))
+            mode = rng.randint(0, 3)
+            ctl = mode | (rng.getrandbits(3) << 3)
+            if xlen == 32:
+                result, flags = softfloat_reference(name, a, b, c, mode)
+            else:
+                result, flags = exact_reference(fmt, name, a, b, c, mode)
+            acc = rng.getrandbits(xlen + 8)
+            lines.append(f'{opcode:x} {ctl:x} 0 {FP_STAGE:x} {a:x} {b:x} {c:x} {acc:x} {result:x} {flags:x}')
+    return lines
 
 
 def emit(ref, name, s1, s2, s3, acc, ctl, k):

@@ -300,6 +300,17 @@ module tb_aslot;
     drive_e1(Bubble);
     repeat (2) @(posedge clk);
     #1 check(slot_if.res_e4 == (AccW'(1) << HalfW), "forced lane 1 result not delivered", 0);
+
+    // the FMA net carries the syllable in E4
+    vectors[0].opcode = OpFmadd;
+    drive_e1(0);
+    @(posedge clk);
+    #1 drive_e1(Bubble);
+    repeat (2) @(posedge clk);
+    #1 force u_dut.g_fma.u_fma.result = Forced;
+    @(posedge clk);
+    #1 release u_dut.g_fma.u_fma.result;
+    check(slot_if.res_c == AccW'(Forced), "forced FMA result not delivered", 0);
   endtask
 
   // MAIN

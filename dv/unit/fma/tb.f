@@ -4,4 +4,6 @@
 ../../../rtl/aslot/nd_fma_add.sv
 ../../../rtl/aslot/nd_fma_round.sv
 ../../../rtl/aslot/nd_fma.sv
+../../../rtl/aslot/nd_fma_checker.sv
+../../../rtl/aslot/nd_fma_bind.sv
 tb_fma.sv
