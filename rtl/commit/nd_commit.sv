@@ -282,6 +282,7 @@ module nd_commit
       .ecc_fix_i   (io.ecc_fix),
       .bank_stall_i(io.bank_stall),
       .tvec_o      (tvec),
+      .frm_o       (io.frm),
       .fault_vec_o (io.fault_vec)
   );
 

@@ -45,6 +45,7 @@ module nd_csr
     input logic             bank_stall_i,
 
     output logic       [      PcW-1:0] tvec_o,
+    output logic       [  FrmCsrW-1:0] frm_o,
     output fault_vec_t [NumAslots-1:0] fault_vec_o
 );
 
@@ -59,6 +60,7 @@ module nd_csr
 
   logic       [      PcW-1:1]          tvec_q;
   logic       [    FlagW-1:0]          flags_q;
+  logic       [  FrmCsrW-1:0]          frm_q;
   logic       [     CsrW-1:0]          scratch_q;
   logic       [ NumLoops-1:0][PcW-1:0] ls_q;
   logic       [ NumLoops-1:0][PcW-1:0] le_q;
@@ -88,6 +90,7 @@ module nd_csr
       CsrMcause:    rdata = mcause_i;
       CsrFlags:     rdata = CsrW'(flags_q);
       CsrScratch:   rdata = scratch_q;
+      CsrFrm:       rdata = CsrW'(frm_q);
       CsrLs0:       rdata = ls_q[0];
       CsrLe0:       rdata = le_q[0];
       CsrLc0:       rdata = CsrW'(lc_q[0]);
@@ -162,6 +165,7 @@ module nd_csr
     if (!rst_ni) begin
       tvec_q    <= '0;
       flags_q   <= '0;
+      frm_q     <= '0;
       scratch_q <= '0;
       ls_q      <= '0;
       le_q      <= '0;
@@ -169,6 +173,7 @@ module nd_csr
     end else if (commit_i) begin
       if (write_ok && addr_i == CsrTvec) tvec_q <= wdata[PcW-1:1];
       if (write_ok && addr_i == CsrScratch) scratch_q <= wdata;
+      if (write_ok && addr_i == CsrFrm) frm_q <= wdata[FrmCsrW-1:0];
       if (write_ok && addr_i == CsrFlags) begin
         flags_q <= (wdata[FlagW-1:0] | flags_i) & StickyFlagMask;
       end else begin
@@ -215,6 +220,7 @@ module nd_csr
   // verilator lint_on PINCONNECTEMPTY
 
   assign tvec_o      = {tvec_q, 1'b0};
+  assign frm_o       = frm_q;
   assign fault_vec_o = fault_vec_q;
 
 endmodule

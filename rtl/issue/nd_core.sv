@@ -75,6 +75,7 @@ module nd_core
       .fetch_fault_i(fetch.fetch_fault),
       .fault_vec_i  (commit_bus.fault_vec),
       .supervisor_i (commit_bus.supervisor),
+      .frm_i        (commit_bus.frm),
       .bundle_o     (d_bundle)
   );
 
@@ -322,7 +323,9 @@ module nd_core
     assign slot_bus.en_e4 = !hold_c;
     assign slot_bus.en_c = !hold_c;
 
-    nd_aslot u_aslot (
+    nd_aslot #(
+        .HasFma(s < NumFmaSlots)
+    ) u_aslot (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .io    (slot_bus.slot)

@@ -17,6 +17,9 @@ package nd_core_pkg;
   localparam int unsigned StageE2 = 3;
   localparam int unsigned StageE3 = 4;
 
+  // SLOTS WITH AN FMA
+  localparam int unsigned NumFmaSlots = 3;  // A0 to A2
+
   // LATENCIES
   localparam logic [2:0] LatShort = 3'd1;
   localparam logic [2:0] LatMac = 3'd3;

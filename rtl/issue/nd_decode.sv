@@ -26,6 +26,7 @@ module nd_decode
     logic known;
     logic imm_ok;
     logic regs_ok;
+    logic frm_ok;
 
     always_comb begin
       op = '0;
@@ -128,6 +129,15 @@ module nd_decode
           op.latency = LatMac;
         end
 
+        // FMA class
+        OpFmadd, OpFmsub, OpFnmsub, OpFnmadd, OpFadd, OpFsub, OpFmul: begin
+          op.wr_reg  = 1'b1;
+          op.rd_src1 = 1'b1;
+          op.rd_src2 = 1'b1;
+          op.rd_src3 = op.opcode inside {OpFmadd, OpFmsub, OpFnmsub, OpFnmadd};
+          op.latency = LatLong;
+        end
+
         default: known = 1'b0;
       endcase
 
@@ -148,10 +158,14 @@ module nd_decode
         op.src3
     ));
 
+    // rounding modes 4 to 6 are undefined
+    assign frm_ok = op.opclass != OpcFma || op.ctl[CtlFrmLsb+:FrmW] inside {FrmRne, FrmRtz, FrmRdn,
+        FrmRup, FrmDyn};
+
     assign aop_o = op;
     assign lop_o = '0;
     assign bop_o = '0;
-    assign illegal_o = present_i && !(known && imm_ok && regs_ok);
+    assign illegal_o = present_i && !(known && imm_ok && regs_ok && frm_ok);
 
   end else if (Kind == KindLs) begin : g_ls
 

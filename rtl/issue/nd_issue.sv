@@ -14,6 +14,7 @@ module nd_issue
     input  logic                                 fetch_fault_i,
     input  fault_vec_t [NumAslots-1:0]           fault_vec_i,
     input  logic                                 supervisor_i,
+    input  logic       [  FrmCsrW-1:0]           frm_i,
     output bundle_t                              bundle_o
 );
 
@@ -149,7 +150,7 @@ module nd_issue
       CsrLc0, CsrLs1, CsrLe1, CsrLc1, CsrFaultVec:
       ;
       CsrMcause, CsrTrfOpen, CsrStallBank, CsrEccCount, CsrHartId: csr_read_only = 1'b1;
-      CsrFlags: csr_user_ok = 1'b1;
+      CsrFlags, CsrFrm: csr_user_ok = 1'b1;
       CsrCycle, CsrCycleh, CsrRetired: begin
         csr_read_only = 1'b1;
         csr_user_ok   = 1'b1;
@@ -170,6 +171,17 @@ module nd_issue
     end
   end
 
+  // FMA SLOTS AND DYNAMIC ROUNDING
+  // Every write of FRM restarts fetch, so the mode read here is current.
+  logic fma_missing;
+
+  always_comb begin
+    fma_missing = 1'b0;
+    for (int unsigned s = NumFmaSlots; s < NumAslots; s++) begin
+      if (aop_raw[s].valid && aop_raw[s].opclass == OpcFma) fma_missing = 1'b1;
+    end
+  end
+
   // PAIRS AND ERROPC
   aop_t [NumAslots-1:0] aop;
 
@@ -177,6 +189,9 @@ module nd_issue
     aop = aop_raw;
     for (int unsigned s = 0; s < NumAslots; s++) begin
       aop[s].err_opc = aop_raw[s].valid && fault_vec_i[s][aop_raw[s].opclass];
+      if (aop_raw[s].opclass == OpcFma && aop_raw[s].ctl[CtlFrmLsb+:FrmW] == FrmDyn) begin
+        aop[s].ctl[CtlFrmLsb+:FrmW] = {1'b0, frm_i};
+      end
     end
     for (int unsigned s = 0; s < NumAslots; s++) begin
       for (int unsigned p = 0; p < NumAslots; p++) begin
@@ -264,7 +279,7 @@ module nd_issue
   end
 
   assign any_illegal = unstopped || slot_missing || (doubled != '0) || (illegal != '0)
-      || ptr_clash || write_clash || priv_illegal;
+      || ptr_clash || write_clash || priv_illegal || fma_missing;
 
   always_comb begin
     exc = '0;

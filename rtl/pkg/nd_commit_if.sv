@@ -39,6 +39,7 @@ interface nd_commit_if;
   logic                                 halted;
   logic                                 machine_check;
   logic                                 supervisor;
+  logic [FrmCsrW-1:0]                   frm;  // dynamic rounding mode for decode
   cause_e                               trap_cause;
   mcause_e                              trap_mcause;
   logic [PcW-1:0]                       trap_epc;
@@ -79,6 +80,7 @@ interface nd_commit_if;
       output halted,
       output machine_check,
       output supervisor,
+      output frm,
       output trap_cause,
       output trap_mcause,
       output trap_epc,
@@ -120,6 +122,7 @@ interface nd_commit_if;
       input halted,
       input machine_check,
       input supervisor,
+      input frm,
       input trap_cause,
       input trap_mcause,
       input trap_epc,

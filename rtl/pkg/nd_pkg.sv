@@ -184,6 +184,7 @@ package nd_pkg;
   // FMA rounding mode (ctl bits 2:0)
   localparam int unsigned CtlFrmLsb = 0;
   localparam int unsigned FrmW = 3;
+  localparam int unsigned FrmCsrW = 2;  // CSR FRM holds a static mode
   typedef enum logic [FrmW-1:0] {
     FrmRne = 3'd0,  // to nearest, ties to even
     FrmRtz = 3'd1,  // toward zero
