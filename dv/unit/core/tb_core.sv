@@ -331,6 +331,17 @@ module tb_core;
     syls.push_back(arith(slot_b, op, dst, src1, src2, 1, refreg, slot_a, ctl));
   endfunction
 
+  function automatic void fma_pair(ref syl_t syls[$], input int slot_a, input int slot_b,
+                                   input aop_e op, input int dst, input int src1, input int src2,
+                                   input int src3, input int refreg, input int ctl = 0);
+    syl_t original = arith(slot_a, op, dst, src1, src2, 0, refreg, slot_b, ctl);
+    syl_t duplicate = arith(slot_b, op, dst, src1, src2, 1, refreg, slot_a, ctl);
+    original[ASrc3Lsb+:RegFieldW]  = RegFieldW'(src3);
+    duplicate[ASrc3Lsb+:RegFieldW] = RegFieldW'(src3);
+    syls.push_back(original);
+    syls.push_back(duplicate);
+  endfunction
+
   function automatic void pair_imm(ref syl_t syls[$], input int slot_a, input int slot_b,
                                    input aop_e op, input int dst, input int src1, input int imm,
                                    input int refreg);
@@ -491,6 +502,8 @@ module tb_core;
   int unsigned flip_acc[$];
   int unsigned flip_acc_bits[$];
 
+  int unsigned last_cycles;
+
   task automatic run_program(int unsigned expect_traps = 0, bit expect_mcheck = 1'b0);
     int unsigned cycles = 0;
     fetch_enable = 1'b0;
@@ -527,6 +540,7 @@ module tb_core;
     check(machine_check == expect_mcheck, $sformatf("machine_check_o %0b", machine_check));
     check(traps == expect_traps, $sformatf("%0d traps, expected %0d", traps, expect_traps));
     $display("%s: %0d bundles committed in %0d cycles", test_name, commits, cycles);
+    last_cycles = cycles;
   endtask
 
   function automatic void expect_reg(int r, logic [31:0] value);
@@ -694,6 +708,122 @@ module tb_core;
     expect_commits(6);
     expect_reg(8, 15);
     expect_reg(9, 15);
+  endtask
+
+  // The expected words are exact binary32 arithmetic on short operands, worked by hand.
+  task automatic test_fma();
+    syl_t b[$];
+    start_test("fma");
+    b = {};
+    pair_imm(b, 0, 1, OpLui, 1, 0, 'h3fc0, 0);  // 1.5
+    pair_imm(b, 2, 3, OpLui, 2, 0, 'h4000, 1);  // 2.0
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpLui, 3, 0, 'h3e80, 0);  // 0.25
+    pair_imm(b, 2, 3, OpLui, 13, 0, 'h3380, 1);  // 2^-24
+    void'(add_bundle(b));
+    b = {};
+    fma_pair(b, 0, 1, OpFmadd, 4, 1, 2, 3, 0);
+    void'(add_bundle(b));
+    // each consumer follows its producer directly, so the interlock must hold it
+    b = {};
+    fma_pair(b, 1, 2, OpFadd, 5, 4, 1, 0, 0);
+    void'(add_bundle(b));
+    b = {};
+    fma_pair(b, 2, 0, OpFmul, 6, 5, 3, 0, 0);
+    pair(b, 3, 1, OpAdd, 7, 4, 0, 1);
+    void'(add_bundle(b));
+    // only A0 to A2 hold an FMA, so a bundle carries one FMA pair
+    b = {};
+    fma_pair(b, 0, 2, OpFnmadd, 8, 6, 2, 3, 0, FrmRtz);
+    void'(add_bundle(b));
+    b = {};
+    fma_pair(b, 1, 0, OpFsub, 9, 3, 3, 0, 1, FrmRdn);
+    void'(add_bundle(b));
+    b = {};
+    fma_pair(b, 2, 1, OpFadd, 10, 1, 13, 0, 0);
+    void'(add_bundle(b));
+    b = {};
+    fma_pair(b, 0, 1, OpFadd, 11, 1, 13, 0, 1, FrmRup);
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 12, CsrFlags)};
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 14, 0, FrmRdn, 0);
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrw, 14, CsrFrm)};
+    void'(add_bundle(b));
+    b = {};
+    fma_pair(b, 2, 0, OpFsub, 15, 3, 3, 0, 0, FrmDyn);
+    void'(add_bundle(b));
+    b = {};
+    fma_pair(b, 1, 2, OpFadd, 16, 1, 13, 0, 1, FrmDyn);
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 17, CsrFrm)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_commits(16);
+    expect_reg(4, 32'h4050_0000);  // 1.5 * 2 + 0.25 = 3.25
+    expect_reg(5, 32'h4098_0000);  // 3.25 + 1.5 = 4.75
+    expect_reg(6, 32'h3f98_0000);  // 4.75 * 0.25 = 1.1875
+    expect_reg(7, 32'h4050_0000);  // integer copy of the FMADD result
+    expect_reg(8, 32'hc028_0000);  // -(1.1875 * 2) - 0.25 = -2.625
+    expect_reg(9, 32'h8000_0000);  // 0.25 - 0.25 under RDN is -0
+    expect_reg(10, 32'h3fc0_0000);  // 1.5 + 2^-24 ties to even
+    expect_reg(11, 32'h3fc0_0001);  // the same under RUP
+    expect_reg(12, 32'h0000_0008);  // FLAGS holds inexact only
+    expect_reg(15, 32'h8000_0000);  // dynamic RDN
+    expect_reg(16, 32'h3fc0_0000);  // dynamic RDN rounds 1.5 + 2^-24 down
+    expect_reg(17, FrmRdn);
+  endtask
+
+  // An FMA consumer may issue in the fourth bundle after its producer: with
+  // three bundles between them it costs no cycle, with two it waits one.
+  task automatic fma_distance_run(input int unsigned gap, input bit dependent,
+                                  output int unsigned cycles);
+    syl_t b[$];
+    start_test($sformatf("fma_distance_%0d_%0d", gap, dependent));
+    b = {};
+    pair_imm(b, 0, 1, OpLui, 1, 0, 'h3fc0, 0);
+    void'(add_bundle(b));
+    b = {};
+    fma_pair(b, 0, 1, OpFmul, 2, 1, 1, 0, 0);
+    void'(add_bundle(b));
+    for (int unsigned i = 0; i < gap; i++) begin
+      b = {};
+      pair_imm(b, 2, 3, OpAdd, 10 + i, 0, i, 0);
+      void'(add_bundle(b));
+    end
+    b = {};
+    fma_pair(b, 1, 2, OpFadd, 3, dependent ? 2 : 1, 1, 0, 0);
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_reg(2, 32'h4010_0000);  // 1.5 * 1.5 = 2.25
+    expect_reg(3, dependent ? 32'h4070_0000 : 32'h4040_0000);  // 3.75 or 3.0
+    cycles = last_cycles;
+  endtask
+
+  task automatic test_fma_distance();
+    int unsigned dependent_cycles;
+    int unsigned independent_cycles;
+    fma_distance_run(3, 1'b1, dependent_cycles);
+    fma_distance_run(3, 1'b0, independent_cycles);
+    check(dependent_cycles == independent_cycles, $sformatf(
+          "FMA consumer four bundles later: %0d cycles, %0d without the dependence",
+          dependent_cycles,
+          independent_cycles
+          ));
+    fma_distance_run(2, 1'b1, dependent_cycles);
+    fma_distance_run(2, 1'b0, independent_cycles);
+    check(dependent_cycles == independent_cycles + 1, $sformatf(
+          "FMA consumer three bundles later: %0d cycles, %0d without the dependence",
+          dependent_cycles,
+          independent_cycles
+          ));
   endtask
 
   task automatic test_split_pair();
@@ -1136,6 +1266,8 @@ module tb_core;
     test_hw_loop();
     test_mac_interlock();
     test_long_mul();
+    test_fma();
+    test_fma_distance();
     test_split_pair();
     test_bypass_depth();
     test_load_store();
