@@ -6,7 +6,10 @@ aslot/nd_sat.sv
 aslot/nd_round_shift.sv
 aslot/nd_satround.sv
 aslot/nd_fma_class.sv
+aslot/nd_fma_mul.sv
 aslot/nd_fma_align.sv
+aslot/nd_fma_lzc.sv
+aslot/nd_fma_adder.sv
 aslot/nd_fma_add.sv
 aslot/nd_fma_round.sv
 aslot/nd_fma.sv

@@ -30,7 +30,6 @@ module nd_fma
   localparam int unsigned Bias = 2 ** (ExpW - 1) - 1;
   localparam logic [ExpW-1:0] ExpOnes = '1;
   localparam logic [ExpCalcW-1:0] DistanceBase = ExpCalcW'(SigW + 3) - ExpCalcW'(Bias);
-  localparam logic [FpW-1:0] One = {2'b00, {(ExpW - 1) {1'b1}}, {FracW{1'b0}}};
   localparam logic [FpW-1:0] CanonicalNan = {1'b0, ExpOnes, 1'b1, {(FracW - 1) {1'b0}}};
 
   // OPERAND SELECT
@@ -40,17 +39,17 @@ module nd_fma
   logic           mul_only;
   logic           negate_product;
   logic           negate_addend;
-  logic [FpW-1:0] operand_b;
   logic [FpW-1:0] operand_c;
 
   assign add_only       = opcode inside {OpFadd, OpFsub};
   assign mul_only       = opcode == OpFmul;
   assign negate_product = opcode inside {OpFnmsub, OpFnmadd};
   assign negate_addend  = opcode inside {OpFmsub, OpFnmadd, OpFsub};
-  assign operand_b      = add_only ? One : b;
   assign operand_c      = add_only ? b : mul_only ? '0 : c;
 
   // E1 UNPACK
+  // The class of s2 is replaced by that of 1.0 for FADD and FSUB, while the
+  // multiplier takes the significand of s2 as it is and its output is replaced.
   logic            sign_a;
   logic            sign_b;
   logic            sign_c;
@@ -64,6 +63,12 @@ module nd_fma
   logic [     2:0] infinite;
   logic [     2:0] nan;
   logic [     2:0] signalling;
+  logic            raw_sign_b;
+  logic [ExpW-1:0] raw_exp_b;
+  logic            raw_zero_b;
+  logic            raw_infinite_b;
+  logic            raw_nan_b;
+  logic            raw_signalling_b;
 
   nd_fma_class #(
       .ExpW (ExpW),
@@ -83,15 +88,22 @@ module nd_fma
       .ExpW (ExpW),
       .FracW(FracW)
   ) u_class_b (
-      .value      (operand_b),
-      .sign       (sign_b),
-      .exponent   (exp_b),
+      .value      (b),
+      .sign       (raw_sign_b),
+      .exponent   (raw_exp_b),
       .significand(sig_b),
-      .zero       (zero[1]),
-      .infinite   (infinite[1]),
-      .nan        (nan[1]),
-      .signalling (signalling[1])
+      .zero       (raw_zero_b),
+      .infinite   (raw_infinite_b),
+      .nan        (raw_nan_b),
+      .signalling (raw_signalling_b)
   );
+
+  assign sign_b        = raw_sign_b && !add_only;
+  assign exp_b         = add_only ? ExpW'(Bias) : raw_exp_b;
+  assign zero[1]       = raw_zero_b && !add_only;
+  assign infinite[1]   = raw_infinite_b && !add_only;
+  assign nan[1]        = raw_nan_b && !add_only;
+  assign signalling[1] = raw_signalling_b && !add_only;
 
   nd_fma_class #(
       .ExpW (ExpW),
@@ -152,11 +164,26 @@ module nd_fma
   end
 
   // E1 PRODUCT AND DISTANCE
-  // distance is how far the addend must move down from the top of the frame.
-  logic        [   ProdW-1:0] product;
+  // For FADD and FSUB the product s1 * 1.0 replaces the array output, which
+  // keeps the select off the array inputs. distance is how far the addend
+  // must move down from the top of the frame.
+  logic        [   ProdW-1:0] array_sum;
+  logic        [   ProdW-1:0] array_carry;
+  logic        [   ProdW-1:0] product_sum;
+  logic        [   ProdW-1:0] product_carry;
   logic signed [ExpCalcW-1:0] distance;
 
-  assign product  = ProdW'(sig_a) * ProdW'(sig_b);
+  nd_fma_mul #(
+      .SigW(SigW)
+  ) u_mul (
+      .a    (sig_a),
+      .b    (sig_b),
+      .sum  (array_sum),
+      .carry(array_carry)
+  );
+
+  assign product_sum = add_only ? ProdW'(sig_a) << FracW : array_sum;
+  assign product_carry = add_only ? '0 : array_carry;
   assign distance = ExpCalcW'(exp_a) + ExpCalcW'(exp_b) - ExpCalcW'(exp_c) + DistanceBase;
 
   // E2 REGISTERS
@@ -165,7 +192,8 @@ module nd_fma
   logic        [     FpW-1:0] special_value_e2;
   logic                       invalid_e2;
   frm_e                       rounding_e2;
-  logic        [   ProdW-1:0] product_e2;
+  logic        [   ProdW-1:0] product_sum_e2;
+  logic        [   ProdW-1:0] product_carry_e2;
   logic        [    SigW-1:0] sig_c_e2;
   logic        [    ExpW-1:0] exp_c_e2;
   logic signed [ExpCalcW-1:0] distance_e2;
@@ -186,7 +214,8 @@ module nd_fma
       special_value_e2 <= special_value;
       invalid_e2       <= invalid;
       rounding_e2      <= rounding;
-      product_e2       <= product;
+      product_sum_e2   <= product_sum;
+      product_carry_e2 <= product_carry;
       sig_c_e2         <= sig_c;
       exp_c_e2         <= exp_c;
       distance_e2      <= distance;
@@ -195,10 +224,20 @@ module nd_fma
     end
   end
 
-  // E2 ALIGN
+  // E2 PRODUCT AND ALIGN
+  logic        [   ProdW-1:0] product;
   logic        [  FrameW-1:0] addend;
   logic                       addend_sticky;
   logic signed [ExpCalcW-1:0] frame_exp;
+
+  nd_fma_adder #(
+      .Width(ProdW)
+  ) u_product (
+      .a       (product_sum_e2),
+      .b       (product_carry_e2),
+      .carry_in(1'b0),
+      .sum     (product)
+  );
 
   nd_fma_align #(
       .ExpW (ExpW),
@@ -224,6 +263,7 @@ module nd_fma
   logic signed [ExpCalcW-1:0] frame_exp_e3;
   logic                       product_sign_e3;
   logic                       addend_sign_e3;
+  logic                       subtract_e3;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -239,12 +279,13 @@ module nd_fma
       special_value_e3 <= special_value_e2;
       invalid_e3       <= invalid_e2;
       rounding_e3      <= rounding_e2;
-      product_e3       <= product_e2;
+      product_e3       <= product;
       addend_e3        <= addend;
       sticky_e3        <= addend_sticky;
       frame_exp_e3     <= frame_exp;
       product_sign_e3  <= product_sign_e2;
       addend_sign_e3   <= addend_sign_e2;
+      subtract_e3      <= product_sign_e2 != addend_sign_e2;
     end
   end
 
@@ -259,13 +300,34 @@ module nd_fma
       .product     (product_e3),
       .addend      (addend_e3),
       .sticky      (sticky_e3),
-      .subtract    (product_sign_e3 != addend_sign_e3),
+      .subtract    (subtract_e3),
       .product_sign(product_sign_e3),
       .addend_sign (addend_sign_e3),
       .magnitude   (magnitude),
       .sign        (sum_sign),
       .zeros       (zeros)
   );
+
+  // E3 NORMALIZE LIMIT
+  // The exponent of the top frame bit and the shift that stops at the
+  // subnormal boundary are prepared here, off the E4 path. The limit is
+  // clamped to the shifter range, which changes no shift.
+  logic signed [ExpCalcW-1:0] frame_top;
+  logic signed [ExpCalcW-1:0] boundary;
+  logic        [  CountW-1:0] limit;
+
+  assign frame_top = frame_exp_e3 + ExpCalcW'(FrameW);
+  assign boundary  = frame_top - ExpCalcW'(1);
+
+  always_comb begin
+    if (boundary < 0) begin
+      limit = '0;
+    end else if (boundary > $signed(ExpCalcW'(SumW))) begin
+      limit = CountW'(SumW);
+    end else begin
+      limit = CountW'(boundary);
+    end
+  end
 
   // E4 REGISTERS
   logic                       special_e4;
@@ -275,7 +337,8 @@ module nd_fma
   logic        [    SumW-1:0] magnitude_e4;
   logic        [  CountW-1:0] zeros_e4;
   logic                       sticky_e4;
-  logic signed [ExpCalcW-1:0] frame_exp_e4;
+  logic signed [ExpCalcW-1:0] frame_top_e4;
+  logic        [  CountW-1:0] limit_e4;
   logic                       sign_e4;
 
   always_ff @(posedge clk_i) begin
@@ -287,7 +350,8 @@ module nd_fma
       magnitude_e4     <= magnitude;
       zeros_e4         <= zeros;
       sticky_e4        <= sticky_e3;
-      frame_exp_e4     <= frame_exp_e3;
+      frame_top_e4     <= frame_top;
+      limit_e4         <= limit;
       sign_e4          <= sum_sign;
     end
   end
@@ -303,7 +367,8 @@ module nd_fma
       .magnitude(magnitude_e4),
       .zeros    (zeros_e4),
       .sticky   (sticky_e4),
-      .frame_exp(frame_exp_e4),
+      .frame_top(frame_top_e4),
+      .limit    (limit_e4),
       .sign     (sign_e4),
       .rounding (rounding_e4),
       .result   (rounded),

@@ -22,7 +22,8 @@ module nd_fma_add #(
   // SUM AND DIFFERENCES
   // A sticky addend tail is only possible when the product is at least four
   // times the addend, so the forward difference takes the borrow and the
-  // backward one never needs it.
+  // backward one never needs it. The borrow goes in as the carry-in of the
+  // complemented addend, so each difference is one two-input adder.
   logic [SumW-1:0] framed;
   logic [SumW-1:0] addend_wide;
   logic [SumW-1:0] sum;
@@ -31,9 +32,33 @@ module nd_fma_add #(
 
   assign framed      = SumW'(product) << TailW;
   assign addend_wide = SumW'(addend);
-  assign sum         = framed + addend_wide;
-  assign forward     = {1'b0, framed} - {1'b0, addend_wide} - (SumW + 1)'(sticky);
-  assign backward    = addend_wide - framed;
+
+  nd_fma_adder #(
+      .Width(SumW)
+  ) u_sum (
+      .a       (framed),
+      .b       (addend_wide),
+      .carry_in(1'b0),
+      .sum     (sum)
+  );
+
+  nd_fma_adder #(
+      .Width(SumW + 1)
+  ) u_forward (
+      .a       ({1'b0, framed}),
+      .b       ({1'b1, ~addend_wide}),
+      .carry_in(!sticky),
+      .sum     (forward)
+  );
+
+  nd_fma_adder #(
+      .Width(SumW)
+  ) u_backward (
+      .a       (addend_wide),
+      .b       (~framed),
+      .carry_in(1'b1),
+      .sum     (backward)
+  );
 
   always_comb begin
     if (!subtract) begin
@@ -49,11 +74,11 @@ module nd_fma_add #(
   end
 
   // LEADING ZEROS
-  always_comb begin
-    zeros = CountW'(SumW);
-    for (int unsigned i = 0; i < SumW; i++) begin
-      if (magnitude[i]) zeros = CountW'(SumW - 1 - i);
-    end
-  end
+  nd_fma_lzc #(
+      .Width(SumW)
+  ) u_lzc (
+      .value(magnitude),
+      .zeros(zeros)
+  );
 
 endmodule

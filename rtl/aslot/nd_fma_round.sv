@@ -14,7 +14,8 @@ module nd_fma_round
     input  logic        [    SumW-1:0] magnitude,
     input  logic        [  CountW-1:0] zeros,
     input  logic                       sticky,
-    input  logic signed [ExpCalcW-1:0] frame_exp,
+    input  logic signed [ExpCalcW-1:0] frame_top,  // biased exponent of the top frame bit
+    input  logic        [  CountW-1:0] limit,      // shift that reaches the subnormal boundary
     input  logic                       sign,
     input  frm_e                       rounding,
     output logic        [     FpW-1:0] result,
@@ -37,7 +38,6 @@ module nd_fma_round
   // The shift stops at the subnormal boundary, where the exponent field is 1
   // and the leading bit may be zero.
   logic signed [ExpCalcW-1:0] top_exp;  // exponent of the leading one, unbounded
-  logic signed [ExpCalcW-1:0] limit;
   logic        [  CountW-1:0] amount;
   logic        [    SumW-1:0] normalized;
   logic        [    SigW-1:0] significand;
@@ -45,24 +45,14 @@ module nd_fma_round
   logic                       rest;
   logic signed [ExpCalcW-1:0] exponent;
 
-  assign top_exp = frame_exp + ExpCalcW'(FrameW) - ExpCalcW'(zeros);
-  assign limit   = frame_exp + ExpCalcW'(FrameW - 1);
-
-  always_comb begin
-    if (limit < 0) begin
-      amount = '0;
-    end else if ($signed(ExpCalcW'(zeros)) < limit) begin
-      amount = zeros;
-    end else begin
-      amount = CountW'(limit);
-    end
-  end
+  assign top_exp     = frame_top - ExpCalcW'(zeros);
+  assign amount      = (zeros < limit) ? zeros : limit;
 
   assign normalized  = magnitude << amount;
   assign significand = normalized[SumW-1-:SigW];
   assign guard       = normalized[SumW-1-SigW];
   assign rest        = (|normalized[SumW-2-SigW:0]) || sticky;
-  assign exponent    = frame_exp + ExpCalcW'(FrameW) - ExpCalcW'(amount);
+  assign exponent    = frame_top - ExpCalcW'(amount);
 
   // ROUND
   logic             increment;
@@ -73,9 +63,18 @@ module nd_fma_round
 
   assign increment = round_up(rounding, sign, significand[0], guard, rest);
   assign packed_value = {significand[SigW-1] ? exponent : '0, significand[SigW-2:0]};
-  assign rounded = packed_value + PackW'(increment);
+
+  nd_fma_adder #(
+      .Width(PackW)
+  ) u_increment (
+      .a       (packed_value),
+      .b       ('0),
+      .carry_in(increment),
+      .sum     (rounded)
+  );
+
   assign overflow = $signed(rounded[PackW-1:FracW]) >= $signed(ExpCalcW'(ExpOnes));
-  assign inexact = guard || rest;
+  assign inexact  = guard || rest;
 
   // TININESS AFTER ROUNDING
   // Only a leading one just below the normal range can round up into it. At
