@@ -117,7 +117,7 @@ SYN_UNIT_CELLS := fetch=u_fetch/* aslot=u_core/g_aslot* commit=u_core/u_commit/*
   mem=u_mem/* bus=u_axi_*
 MEM_F := rtl/pkg.f rtl/lib.f rtl/lsu.f
 
-.PHONY: synth synth-mem netlist-mem agu-rtl netlist-top known-rtl
+.PHONY: synth synth-mem synth-fma netlist-mem agu-rtl netlist-top known-rtl
 
 # SYNTHESIS
 synth:
@@ -135,6 +135,12 @@ synth-mem:
 	  $(foreach f,$(MEM_F),list $(ROOT)/$(f)) define ND_RAM_MACRO \
 	  > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
 	python3 dv/netlist/check_agu.py $(SYN_DIR)/mem/nd_mem.v
+
+synth-fma:
+	mkdir -p $(SYN_DIR)/fma
+	cd $(SYN_DIR)/fma && $(SYN_RUN) top nd_fma out $(SYN_DIR)/fma sdc $(ROOT)/syn/nd_fma.sdc \
+	  list $(ROOT)/rtl/pkg.f list $(ROOT)/rtl/aslot.f > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	cat $(SYN_DIR)/fma/results.txt
 
 # NETLIST SIMULATION
 netlist-mem: synth-mem

@@ -216,20 +216,24 @@ is pipelined over E1 to E4 and takes one syllable per cycle.
 =====  ==================================================================
 Stage  Work
 =====  ==================================================================
-E1     unpack and classify the operands, 24 x 24 significand product,
-       alignment distance, NaN, infinity and zero-product results
-E2     addend aligned against the product in a 99-bit frame, bits shifted
-       out below the frame kept as a sticky bit
-E3     sum and both differences, the one with the right sign selected,
-       leading-zero count
-E4     normalize, subnormal alignment, round, overflow, pack, flags
+E1     unpack and classify the operands, 24 x 24 partial products reduced
+       by full adders to a sum and a carry word, alignment distance, NaN,
+       infinity and zero-product results
+E2     carry-propagate add of the product, addend aligned against it in a
+       99-bit frame, bits shifted out below the frame kept as a sticky bit
+E3     sum and both differences in three prefix adders, the one with the
+       right sign selected, leading-zero count, shift limit at the
+       subnormal boundary
+E4     normalize, round, overflow, pack, flags
 =====  ==================================================================
 
 The frame holds 25 bits below the product, so an addend that leaves the
 frame is always less than a quarter of the product and only its sticky bit
 matters. Subnormal operands are not normalized before the multiplier. The
 frame is wide enough for the unnormalized product, and E4 shifts by the
-leading-zero count limited to the subnormal boundary.
+leading-zero count limited to the subnormal boundary. The modules are
+nd_fma (E1 and the stage registers), nd_fma_class, nd_fma_mul, nd_fma_align,
+nd_fma_add with nd_fma_adder and nd_fma_lzc, and nd_fma_round.
 
 The result is registered at C, so the FMA has a latency of 4: a consumer
 may issue in the fourth bundle after the FMA, as after MAC32, and reads the
@@ -338,6 +342,24 @@ and checks every result and ready bit at the stage where it becomes final
 and again at C. It also forces each operator's result net and checks that
 the forced value reaches the slot output. The run ends with the line
 "N passed, M failed".
+
+The FMA has a unit test of its own in dv/unit/fma, run by make unit-fma.
+gen.py takes the expected result and flags of every binary32 vector from
+SoftFloat (the softfloatpy package), set to detect tininess after rounding,
+and turns every NaN result into the canonical NaN. For each of the four
+rounding modes it writes about 13,000 directed vectors (every triple of 20
+special values, exact cancellation, ties and near ties with normal and
+subnormal results, sums on either side of the smallest normal and of the
+overflow threshold) and 100,000 random ones, weighted toward cancellation,
+subnormal results, overflow and subnormal operands. Every 50th binary32
+vector is also checked against an exact rational reference in fp_ref.py,
+and gen.py stops if the two disagree. That reference gives the vectors of
+the 1-4-3 format for make unit-fma_proof: every FMA triple of 17 special
+values and 30,000 random vectors per mode. The testbench streams the
+vectors through nd_fma with random holds and bubbles and compares result
+and flags at E4 in every cycle. Each run takes under a minute, almost all
+of it in gen.py. The slot test above adds 200 random syllables per FMA
+opcode, checked at C.
 
 The test is run by generating the vectors with
 ``python3 dv/unit/aslot/gen.py build/aslot`` and then simulating top

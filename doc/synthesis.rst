@@ -21,17 +21,21 @@ Logic is not optimised across these borders.
 Constraints
 -----------
 
-syn/nd_top.sdc constrains the top and syn/nd_mem.sdc the load-store unit
-when it is synthesized alone. Both use SDC commands only.
+syn/nd_top.sdc constrains the top, and syn/nd_mem.sdc and syn/nd_fma.sdc
+the load-store unit and one FMA when they are synthesized alone. All use SDC
+commands only.
 
-===========================  ===========  ===========
-Item                         nd_top       nd_mem
-===========================  ===========  ===========
-clock core_clk on clk_i      3125 ps      3125 ps
-clock uncertainty            60 ps        60 ps
-input delay, max / min       625 / 50 ps  1000 / 50 ps
-output delay, max / min      625 / 0 ps   1000 / 0 ps
-===========================  ===========  ===========
+===========================  ===========  ============  ===========
+Item                         nd_top       nd_mem        nd_fma
+===========================  ===========  ============  ===========
+clock core_clk on clk_i      3125 ps      3125 ps       3125 ps
+clock uncertainty            60 ps        60 ps         60 ps
+input delay, max / min       625 / 50 ps  1000 / 50 ps  1000 / 50 ps
+output delay, max / min      625 / 0 ps   1000 / 0 ps   300 / 0 ps
+===========================  ===========  ============  ===========
+
+The FMA operands come through the E1 bypass, which is given a third of the
+period, and its result only passes the C-register mux of the slot.
 
 Before placement only data ports are timed. rst_ni has no input delay,
 because the reset tree is not built until placement.
@@ -47,6 +51,7 @@ make synth             top/: netlist, cell report by module, ten worst
                        out of each unit, units.txt (the tables below)
 make synth-mem         mem/: nd_mem alone with the check of the address
                        generators
+make synth-fma         fma/: one nd_fma alone
 make netlist-mem       netlist-mem/: the address-generator test on the
                        nd_mem netlist
 make agu-rtl           agu-rtl/: the same test on the RTL
@@ -139,6 +144,16 @@ The paths behind them:
   counters.
 
 No path is relaxed by a timing exception, and syn/ holds none.
+
+The nd_top figures above predate the FMA, which adds three instances to
+the slots. One nd_fma alone (make synth-fma, on commit 4b16a6d) has
+5,871 cells, 535 registers and 724.2 um2. Its worst static slack is
++137.7 ps, at the E4 result, and the layout estimate meets the clock with
+68.2 ps to spare. E1 (the multiplier array) ends with about 800 ps left and
+E3 (the adders and the leading-zero count) with about 335 ps. The input
+delay does not model the late valid of the slot: hold_e1 reaches e1_valid at
+about 2.1 ns in the full design, and in nd_fma it only enables the E2 data
+registers.
 
 Address generators
 ------------------
