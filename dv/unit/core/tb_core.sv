@@ -1257,6 +1257,22 @@ module tb_core;
     pair_imm(b, 0, 1, OpAdd, 9, 0, 1, 0);
     b.push_back(csr_op(OpCsrr, 10, 'h021));
     run_illegal("illegal_csr", b);
+
+    b = {};
+    fma_pair(b, 2, 3, OpFmadd, 9, 0, 0, 0, 0);
+    run_illegal("illegal_fma_on_a3", b);
+
+    b = {};
+    fma_pair(b, 0, 1, OpFadd, 9, 0, 0, 0, 0, 5);
+    run_illegal("illegal_fma_rounding", b);
+
+    b = {};
+    pair_imm(b, 1, 2, OpFmul, 9, 0, 1, 0);
+    run_illegal("illegal_fma_immediate", b);
+
+    b = {};
+    pair(b, 0, 2, aop_e'(6'h1f), 9, 0, 0, 0);
+    run_illegal("illegal_fma_opcode", b);
   endtask
 
   initial begin
