@@ -149,7 +149,9 @@ frm    Rounding
 7      dynamic, the mode in CSR FRM bits 1:0
 =====  =====================================================
 
-Values 4 to 6 make the syllable illegal. Subnormal operands and results
+Values 4 to 6 make the syllable illegal. Decode reads FRM for frm 7, so
+the two members of a split pair that use it must not have a write of FRM
+between them, or they round differently and mismatch. Subnormal operands and results
 keep their full precision and are never flushed to zero. Infinities, signed
 zeros and the invalid operations (zero times infinity, also with a quiet NaN
 addend, the difference of two infinities, and any signalling NaN operand)
