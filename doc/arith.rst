@@ -357,8 +357,9 @@ and gen.py stops if the two disagree. That reference gives the vectors of
 the 1-4-3 format for make unit-fma_proof: every FMA triple of 17 special
 values and 30,000 random vectors per mode. The testbench streams the
 vectors through nd_fma with random holds and bubbles and compares result
-and flags at E4 in every cycle. Each run takes under a minute, almost all
-of it in gen.py. The slot test above adds 200 random syllables per FMA
+and flags at E4 in every cycle. Each run takes about a minute, almost all
+of it in gen.py, which writes both formats each time. The simulation itself
+takes a few seconds. The slot test above adds 200 random syllables per FMA
 opcode, checked at C.
 
 The test is run by generating the vectors with
