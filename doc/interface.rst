@@ -19,7 +19,8 @@ core_halted_o       out    1      the core is halted (reset, HALT, debug)
 machine_check_o     out    1      a machine check was taken, held until
                                   rst_ni
 fault_event_o       out    1      one-cycle pulse per voted fault
-irq_i               in     64     level interrupt requests, asynchronous
+irq_i               in     64     level interrupt requests, asynchronous,
+                                  active high
 m_axi_aw*           out           AXI4 master write address: awid (4),
                                   awaddr (32), awlen (8), awsize (3),
                                   awburst (2), awlock, awcache (4),
@@ -48,6 +49,17 @@ The AXI master issues single-beat transfers (awlen and arlen zero) with ID
 zero, awsize and arsize from the access size, INCR burst type, awlock and
 arlock zero, awcache and arcache 4'b0011 and awprot and arprot with bit 0
 set in supervisor mode. It has at most one transfer outstanding.
+
+Interrupt inputs
+----------------
+
+Each bit of irq_i is a level request that a device holds high until its
+handler clears it. The bits may change at any time and are synchronized by
+two flops (nd_sync), so a bit that changes close to a rising edge is seen
+either at that edge or one edge later. A pulse shorter than a clock period
+may be missed. The request is presented at C three cycles after the edge
+that samples it, and the timing from there on is given in :doc:`traps`
+(Interrupts). While rst_ni is low the synchronizers are cleared.
 
 Memory map
 ----------

@@ -21,12 +21,15 @@ Code   Cause             EPC           TVAL
 0x06   machine check     bundle PC     MCAUSE code
 0x07   trap              next bundle   TRAP code
 0x08   fetch access      bundle PC     bundle PC
+0x09   interrupt         bundle PC     source number, 0 to 63
 =====  ================  ============  ==================================
 
 When a bundle has several causes, the one with the lowest rank wins: machine
-check, fetch access, illegal syllable, schedule violation, misaligned,
-access fault, bus error, trap. Within one cause an exception found before C
-wins, then the lowest slot number decides TVAL.
+check, interrupt, fetch access, illegal syllable, schedule violation,
+misaligned, access fault, bus error, trap. Within one cause an exception
+found before C wins, then the lowest slot number decides TVAL.
+
+The MPU raises fetch access and access fault (see :doc:`protection`).
 
 A TRAP bundle counts as executed for the return. EPC is the next bundle in
 program order, the loop-back included, and the loop counters keep the TRAP
@@ -51,7 +54,9 @@ Privileged operations
 RTE and TRFDROP are illegal in user mode. CSRR and CSRW may name the CSRs
 below. Writing a read-only CSR, or naming an undefined one, is an illegal
 syllable. In user mode only FLAGS, CYCLE, CYCLEH and RETIRED may be
-accessed, and any other CSR access is illegal. Decode raises all of these,
+accessed, and any other CSR access is illegal. This covers the interrupt
+CSRs at 0x070 to 0x07d and the MPU CSRs at 0x080 to 0x09f, which are
+supervisor only. Addresses 0x07e, 0x07f and 0x083+4n are undefined. Decode raises all of these,
 because the mode seen at D is always current: every mode change restarts
 fetch.
 
@@ -62,12 +67,14 @@ Control and status registers
 Address  Name        Mode  Contents
 =======  ==========  ====  ==============================================
 0x000    STATUS      RW    bit 0 supervisor, bit 1 interrupt enable,
-                           bits 6:4 trap depth (read only)
+                           bits 6:4 trap depth (read only), bits 10:8
+                           interrupt level
 0x001    EPC         RW    return PC, bit 0 reads zero
 0x002    CAUSE       RW    cause code of the last trap, bits 7:0
 0x003    TVEC        RW    trap vector, bit 0 reads zero
 0x004    TVAL        RW    address or code of the last trap
-0x005    ESTATUS     RW    STATUS before the last trap, bits 6:4 and 1:0
+0x005    ESTATUS     RW    STATUS before the last trap, bits 10:8, 6:4
+                           and 1:0
 0x006    MCAUSE      RO    reason of the last machine check
 0x007    FLAGS       RW    sticky flags, bit 0 saturation, bits 7:3 FP
 0x008    SCRATCH     RW    free for software
@@ -85,6 +92,16 @@ Address  Name        Mode  Contents
 0x032    RETIRED     RO    committed bundles
 0x033    BANKSTALL   RO    cycles stalled on DTCM bank conflicts
 0x040    ECCCOUNT    RO    corrected single-bit errors, all memories
+0x070    IRQEN0      RW    interrupt enables, source n in bit n
+0x071    IRQEN1      RW    interrupt enables, source 32+n in bit n
+0x072+k  IRQPRIOk    RW    priorities of sources 8k to 8k+7, source
+                           8k+j in bits 4j+2:4j, bit 4j+3 reads zero
+0x07a    IRQPEND0    RO    synchronized irq_i bits 31:0
+0x07b    IRQPEND1    RO    synchronized irq_i bits 63:32
+0x07c    IRQACT0     RO    active sources 31:0
+0x07d    IRQACT1     RO    active sources 63:32
+0x080+   MPU         RW    region registers, see :doc:`protection`
+0x09f
 0x0ff    HARTID      RO    zero
 =======  ==========  ====  ==============================================
 
@@ -106,14 +123,96 @@ Notes on single registers:
   bundles fetched after the restart.
 - CYCLE counts every clock cycle after reset. ECCCOUNT adds up to three
   corrections per cycle (fetch, load-store, core register files).
-- The interrupt-enable bit has no effect until the interrupt controller is
-  built.
+- STATUS bits 10:8 hold the interrupt level. An interrupt entry raises it,
+  any other trap keeps it, and RTE restores it from ESTATUS. A CSRW to
+  STATUS may set it to any value.
+- IRQEN and IRQPRIO reset to zero, so every source starts disabled at
+  priority 0.
+- In the proof build the interrupt level lies outside the low 8 bits of
+  STATUS and ESTATUS, so software can neither read nor write it there.
 
 Machine-check codes in MCAUSE: 1 pair mismatch (while voting is not built),
 2 both members of a pair marked, 3 uncorrectable fetch, 4 uncorrectable
 register read, 5 uncorrectable accumulator read, 6 uncorrectable load,
 7 address generation mismatch after the retry, 8 uncorrectable word under a
 committed store, 9 trap depth overflow, 10 uncorrectable pointer read.
+
+Interrupts
+----------
+
+nd_irq takes 64 level-sensitive requests from irq_i. Each source n has an
+enable bit in IRQEN and a 3-bit priority in IRQPRIO. Priority 0 never
+interrupts and 7 is the highest. A source is a candidate when its
+synchronized input is high, it is enabled and its priority is not 0. The
+candidate with the highest priority wins, and among equal priorities the
+lowest source number wins.
+
+The winner is requested when STATUS bit 1 (interrupt enable) is set and its
+priority is above the interrupt level in STATUS bits 10:8. The request is
+taken as a precise trap by the first bundle at C that can take it:
+
+- EPC is the PC of that bundle, which does not commit. Every younger bundle
+  is discarded.
+- CAUSE is 0x09 and TVAL is the source number.
+- ESTATUS receives STATUS, including the interrupt level before the entry.
+- STATUS becomes supervisor with interrupts disabled, the trap depth goes
+  up by one, and the interrupt level becomes the source's priority.
+- The source is marked in IRQACT.
+
+The handler re-enables interrupts with a CSRW to STATUS when it wants to be
+nested, after saving EPC and ESTATUS. Only a source of a higher priority
+can then interrupt it. RTE restores the level from ESTATUS and clears the
+IRQACT bit of every source whose priority is above the restored level.
+Because a level holds at most one source, IRQACT has at most one bit per
+priority set. A source stays pending as long as its device holds irq_i
+high, so the handler must clear the request at the device before RTE.
+
+Interrupts are taken with split pairs open. TRF entries and unchecked bits
+keep the trap-depth tag of the code that produced them, as for an
+exception. The trap-depth limit applies: an interrupt taken at depth 7 is a
+machine check with MCAUSE 9. The interrupt is then not taken, the level
+and IRQACT stay unchanged and the source stays pending.
+
+Timing
+~~~~~~
+
+The inputs pass a two-flop synchronizer and a priority tree registered in
+two stages. Counting cycle 0 as the cycle that begins with the rising edge
+at which irq_i is first sampled high, the request is presented at C in
+cycle 3. When a bundle at C can take it in that cycle, the handler's first
+bundle is at C in cycle 13, provided it lies in one ITCM line. A later
+bundle at C delays both by the same number of cycles.
+
+A source whose input falls is withdrawn with the same delay. The decision
+at C in cycle t uses the input as sampled at the edge that begins cycle
+t-3, and an input low at that edge is not taken. Writes to IRQEN and
+IRQPRIO, STATUS and ESTATUS take effect for the bundles after the CSRW,
+because CSRW restarts fetch.
+
+Boundary
+~~~~~~~~
+
+A bundle at C takes the interrupt unless one of the following holds:
+
+- It has a machine check of its own, which is taken first. The interrupt
+  stays pending.
+- Its external access is already on the AXI bus. The bundle completes and
+  commits (or takes its bus error) and the next bundle at C takes the
+  interrupt. An access that is released but still waits for the store
+  buffer has not started, and its bundle takes the interrupt.
+
+Every other cause of the bundle (fetch access, illegal, schedule,
+misaligned, access fault, TRAP) loses to the interrupt. The bundle does not commit and runs again after RTE, when it
+raises its exception then. The same holds for a HALT, RTE, SYNC or CSRW
+bundle and for the bundle at a hardware-loop end, whose loop counters are
+restored from before the bundle as for any trap. A core halted by HALT
+takes no interrupt, because no bundle reaches C.
+
+Once pair voting is built, a mismatch at C is voted first. An interrupt
+requested during the vote is taken at the boundary right after the voted
+bundle commits. EPC is then the first uncommitted bundle, and the rest of
+the replay buffer is dropped. Until then a mismatch is a machine check and
+ranks above the interrupt.
 
 Run control
 -----------

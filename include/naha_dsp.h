@@ -46,6 +46,13 @@
 #define ND_CSR_ECCCOUNT         0x040u
 #define ND_CSR_FAULTCOUNT(slot, op) (0x050u + 4u * (slot) + (op))
 #define ND_CSR_FLOGWORD(n)      (0x060u + (n))
+#define ND_CSR_IRQEN(w)         (0x070u + (w))
+#define ND_CSR_IRQPRIO(k)       (0x072u + (k))
+#define ND_CSR_IRQPEND(w)       (0x07au + (w))
+#define ND_CSR_IRQACT(w)        (0x07cu + (w))
+#define ND_CSR_MPUBASE(n)       (0x080u + 4u * (n))
+#define ND_CSR_MPULIMIT(n)      (0x081u + 4u * (n))
+#define ND_CSR_MPUCFG(n)        (0x082u + 4u * (n))
 #define ND_CSR_HARTID           0x0ffu
 
 /* STATUS AND ESTATUS FIELDS */
@@ -53,6 +60,25 @@
 #define ND_STATUS_IRQ_ENABLE    (1u << 1)
 #define ND_STATUS_DEPTH_SHIFT   4u
 #define ND_STATUS_DEPTH_MASK    (0x7u << ND_STATUS_DEPTH_SHIFT)
+#define ND_STATUS_LEVEL_SHIFT   8u
+#define ND_STATUS_LEVEL_MASK    (0x7u << ND_STATUS_LEVEL_SHIFT)
+
+/* INTERRUPTS */
+#define ND_IRQ_SOURCES          64u
+#define ND_IRQ_PRIO_SHIFT(src)  (4u * ((src) & 0x7u))
+#define ND_IRQ_PRIO_CSR(src)    ND_CSR_IRQPRIO((src) >> 3)
+
+/* MPU */
+#define ND_MPU_REGIONS          8u
+#define ND_MPU_GRANULE          32u
+#define ND_MPU_ADDR_MASK        0xffffffe0u
+#define ND_MPU_UR               (1u << 0)
+#define ND_MPU_UW               (1u << 1)
+#define ND_MPU_UX               (1u << 2)
+#define ND_MPU_SR               (1u << 4)
+#define ND_MPU_SW               (1u << 5)
+#define ND_MPU_SX               (1u << 6)
+#define ND_MPU_ENABLE           (1u << 7)
 
 /* FLAGS FIELDS */
 #define ND_FLAGS_SATURATION     (1u << 0)
@@ -88,6 +114,7 @@
 #define ND_CAUSE_MCHECK         0x06u
 #define ND_CAUSE_TRAP           0x07u
 #define ND_CAUSE_FETCH_ACCESS   0x08u
+#define ND_CAUSE_INTERRUPT      0x09u
 
 /* SCHEDULE-VIOLATION TVAL */
 #define ND_TVAL_ACC             (1u << 8)
