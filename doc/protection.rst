@@ -4,9 +4,12 @@ Memory protection
 nd_mpu checks every instruction fetch and every core load and store against
 eight regions. Each region has a base, a limit, an enable bit and separate
 read, write and execute permissions for user and supervisor mode. Regions
-are programmed through supervisor CSRs and are not reset to any region
-layout: after reset every region is disabled, so the default rules below
-apply to the whole address space.
+are programmed through supervisor CSRs.
+
+The MPU as a whole is switched on by MPUCTL bit 0. While that bit is clear,
+which it is after reset, every access is allowed in both modes and the
+regions are ignored, so code written without the MPU runs unchanged. Software
+normally programs the regions first and sets MPUCTL last.
 
 Regions
 -------
@@ -15,10 +18,10 @@ Addresses are compared in 32-byte granules. A region covers the addresses
 from its base to its limit with bits 4:0 all ones, both included. A region
 whose limit is below its base covers nothing.
 
-For an address, the enabled region with the lowest number that covers it
-decides the permission, whether it grants or denies. An address in no
-enabled region is allowed everything in supervisor mode and nothing in user
-mode.
+With MPUCTL bit 0 set, the enabled region with the lowest number that
+covers an address decides the permission, whether it grants or denies. An
+address in no enabled region is allowed everything in supervisor mode and
+nothing in user mode.
 
 The mode is the mode of the bundle, which is always current because every
 mode change restarts fetch. A write to a region CSR takes effect for the
@@ -70,8 +73,9 @@ syllable to C.
 CSRs
 ----
 
-Region n (0 to 7) has three CSRs. Address 0x083+4n is undefined. All of
-them are supervisor only.
+Region n (0 to 7) has three CSRs, and MPUCTL takes the fourth address of
+region 0. The other addresses 0x083+4n (n from 1 to 7) are undefined. All
+of them are supervisor only.
 
 =========  ==========  ====  ===========================================
 Address    Name        Mode  Contents
@@ -79,6 +83,7 @@ Address    Name        Mode  Contents
 0x080+4n   MPUBASEn    RW    bits 31:5 first granule, bits 4:0 read zero
 0x081+4n   MPULIMITn   RW    bits 31:5 last granule, bits 4:0 read zero
 0x082+4n   MPUCFGn     RW    permissions and enable, see below
+0x083      MPUCTL      RW    bit 0 MPU enable, other bits read zero
 =========  ==========  ====  ===========================================
 
 =====  ======================

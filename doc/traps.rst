@@ -56,7 +56,8 @@ below. Writing a read-only CSR, or naming an undefined one, is an illegal
 syllable. In user mode only FLAGS, CYCLE, CYCLEH and RETIRED may be
 accessed, and any other CSR access is illegal. This covers the interrupt
 CSRs at 0x070 to 0x07d and the MPU CSRs at 0x080 to 0x09f, which are
-supervisor only. Addresses 0x07e, 0x07f and 0x083+4n are undefined. Decode raises all of these,
+supervisor only. Addresses 0x07e, 0x07f and 0x083+4n for n from 1 to 7
+are undefined. Decode raises all of these,
 because the mode seen at D is always current: every mode change restarts
 fetch.
 
@@ -100,8 +101,8 @@ Address  Name        Mode  Contents
 0x07b    IRQPEND1    RO    synchronized irq_i bits 63:32
 0x07c    IRQACT0     RO    active sources 31:0
 0x07d    IRQACT1     RO    active sources 63:32
-0x080+   MPU         RW    region registers, see :doc:`protection`
-0x09f
+0x080+   MPU         RW    MPUCTL and the region registers, see
+0x09f                      :doc:`protection`
 0x0ff    HARTID      RO    zero
 =======  ==========  ====  ==============================================
 

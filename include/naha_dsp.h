@@ -53,6 +53,7 @@
 #define ND_CSR_MPUBASE(n)       (0x080u + 4u * (n))
 #define ND_CSR_MPULIMIT(n)      (0x081u + 4u * (n))
 #define ND_CSR_MPUCFG(n)        (0x082u + 4u * (n))
+#define ND_CSR_MPUCTL           0x083u
 #define ND_CSR_HARTID           0x0ffu
 
 /* STATUS AND ESTATUS FIELDS */
@@ -79,6 +80,7 @@
 #define ND_MPU_SW               (1u << 5)
 #define ND_MPU_SX               (1u << 6)
 #define ND_MPU_ENABLE           (1u << 7)
+#define ND_MPUCTL_ENABLE        (1u << 0)
 
 /* FLAGS FIELDS */
 #define ND_FLAGS_SATURATION     (1u << 0)
