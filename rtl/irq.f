@@ -1,0 +1,2 @@
+irq/nd_irq_pkg.sv
+irq/nd_irq.sv
