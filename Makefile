@@ -115,7 +115,7 @@ SYN_DIR := $(BUILD)/syn
 SYN_UNITS_KEPT := nd_fetch nd_core nd_aslot nd_commit nd_mem nd_axi_slv nd_axi_mst
 SYN_UNIT_CELLS := fetch=u_fetch/* aslot=u_core/g_aslot* commit=u_core/u_commit/* core=u_core/* \
   mem=u_mem/* bus=u_axi_*
-MEM_F := rtl/pkg.f rtl/lib.f rtl/lsu.f
+MEM_F := rtl/pkg.f rtl/lib.f rtl/mpu.f rtl/lsu.f
 
 .PHONY: synth synth-mem netlist-mem agu-rtl netlist-top known-rtl
 

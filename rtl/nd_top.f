@@ -1,5 +1,7 @@
 -F pkg.f
 -F lib.f
+-F irq.f
+-F mpu.f
 -F fetch.f
 -F aslot.f
 -F commit.f

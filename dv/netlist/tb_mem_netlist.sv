@@ -25,6 +25,8 @@ module tb_mem_netlist;
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .ecc_fix_o          (ecc_fix),
+      .mpu_cfg_i          ('0),
+      .supervisor_i       (1'b1),
       .\lsu.r_valid       (lsu.r_valid),
       .\lsu.r_op          (lsu.r_op),
       .\lsu.e1_wdata      (lsu.e1_wdata),
@@ -80,8 +82,10 @@ module tb_mem_netlist;
       .rst_ni   (rst_n),
       .lsu      (lsu.lsu),
       .dma      (dma.mem),
-      .ext      (ext.host),
-      .ecc_fix_o(ecc_fix)
+      .ext         (ext.host),
+      .mpu_cfg_i   ('0),
+      .supervisor_i(1'b1),
+      .ecc_fix_o   (ecc_fix)
   );
 `endif
 

@@ -228,6 +228,10 @@ module nd_commit
       .fetch_enable_i (io.fetch_enable),
       .async_mcheck_i (io.async_mcheck),
       .ext_issued_i   (io.c_ext_issued),
+      .irq_req_i      (io.irq_req),
+      .irq_src_i      (io.irq_src),
+      .irq_ack_o      (io.irq_ack),
+      .irq_enable_o   (io.irq_enable),
       .commit_o       (commit),
       .trap_o         (trap),
       .ext_go_o       (io.c_ext_go),
@@ -269,6 +273,7 @@ module nd_commit
       .estatus_i   (estatus),
       .mcause_i    (mcause_q),
       .trf_open_i  (trf_live),
+      .ext_rdata_i (io.csr_ext_rdata),
       .loop_cnt_i  (io.c_loop_cnt),
       .loop_setup_i(is_loop),
       .loop_idx_i  (io.c_bop.loop_idx),
@@ -292,5 +297,11 @@ module nd_commit
   assign io.redirect      = trap || (commit && (is_rte || is_sync || is_csrw || is_halt));
   assign io.redirect_pc   = trap ? tvec : is_rte ? epc : io.c_next_pc;
   assign io.redirect_loop = loop_state;
+
+  // INTERRUPT AND MPU CSR PORT
+  assign io.rte_commit    = commit && is_rte;
+  assign io.csr_we        = commit && is_csrw;
+  assign io.csr_addr      = io.c_bop.csr;
+  assign io.csr_wdata     = csr_wdata;
 
 endmodule

@@ -27,6 +27,7 @@ module nd_csr
     input logic [      CsrW-1:0] estatus_i,
     input logic [      CsrW-1:0] mcause_i,
     input logic [TrfEntries-1:0] trf_open_i,
+    input logic [      CsrW-1:0] ext_rdata_i,  // interrupt and MPU CSRs
 
     // LOOPS
     input  loop_snap_t                     loop_cnt_i,
@@ -108,7 +109,7 @@ module nd_csr
   // Decode turns an undefined, read-only or privileged access into an
   // illegal syllable, so a CSRW that reaches here is allowed.
   assign write_ok = write_i;
-  assign rdata_o = Xlen'(rdata);
+  assign rdata_o = Xlen'(rdata | ext_rdata_i);
 
   assign exc_we_o.status = write_ok && addr_i == CsrStatus;
   assign exc_we_o.epc = write_ok && addr_i == CsrEpc;

@@ -32,6 +32,12 @@ module nd_except
     input logic async_mcheck_i,
     input logic ext_issued_i,
 
+    // INTERRUPT REQUEST
+    input  logic       irq_req_i,
+    input  logic [5:0] irq_src_i,
+    output logic       irq_ack_o,
+    output logic       irq_enable_o,
+
     // DECISIONS
     output logic                commit_o,
     output logic                trap_o,
@@ -74,6 +80,7 @@ module nd_except
   logic                   stopped_q;  // HALT seen, fetch_enable no longer starts the core
 
   logic                   async_take;
+  logic                   irq_take;
   logic    [EstatusW-1:0] status_bits;
 
   logic                   mc_hit;
@@ -94,6 +101,7 @@ module nd_except
   // An imprecise machine check does not interrupt a bundle whose external
   // access is already on the bus. It waits for the next boundary.
   assign async_take = async_q && !ext_started_q;
+  assign irq_take   = irq_req_i && !ext_started_q;
 
   // MACHINE CHECK
   always_comb begin
@@ -177,6 +185,9 @@ module nd_except
     if (mc_hit) begin
       cause  = CauseMcheck;
       mcause = mc_code;
+    end else if (irq_take) begin
+      cause = CauseInterrupt;
+      tval  = AddrW'(irq_src_i);
     end else if (exc_i.valid && exc_i.cause == CauseFetchAccess) begin
       cause = CauseFetchAccess;
       tval  = exc_i.tval;
@@ -214,6 +225,8 @@ module nd_except
   assign trap_o       = valid_i && any_cause && !(ext_started_q && hold_i);
   assign ext_go_o     = valid_i && ext_pending_i && !any_cause;
   assign trap_instr_o = cause == CauseTrap;
+  assign irq_ack_o    = trap_o && cause == CauseInterrupt;
+  assign irq_enable_o = irq_en_q;
   assign cause_o      = cause;
   assign mcause_o     = mcause;
   assign tval_o       = tval;

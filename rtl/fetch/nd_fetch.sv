@@ -2,11 +2,13 @@
 module nd_fetch
   import nd_pkg::*;
 (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-           nd_fetch_if.fetch fetch,
-           nd_tcm_if.mem     dma,
-    output logic             ecc_fix_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+           nd_fetch_if.fetch     fetch,
+           nd_tcm_if.mem         dma,
+    input  nd_mpu_pkg::mpu_cfg_t mpu_cfg_i,
+    input  logic                 supervisor_i,
+    output logic                 ecc_fix_o
 );
 
   localparam int unsigned LineW = PcW - 5;  // line number of a PC
@@ -70,12 +72,28 @@ module nd_fetch
       .ecc_fix_o    (ecc_fix_o)
   );
 
+  // EXECUTE PERMISSION
+  // Looked up on the registered line address in F2 and kept with the line, so
+  // the MPU compare stays out of the BTB and arbitration paths of F1. Fetch
+  // restarts on every mode or region change, so the result stays current.
+  logic exec_ok;
+
+  nd_mpu_check u_mpu_check (
+      .cfg_i       (mpu_cfg_i),
+      .granule_i   (f2_line_q),
+      .supervisor_i(supervisor_i),
+      .access_i    (nd_mpu_pkg::AccExec),
+      .allowed_o   (exec_ok)
+  );
+
   // ARRIVING LINE
+  logic              arrive_fault;
   logic [FetchW-1:0] arrive_data;
   logic [ Words-1:0] arrive_double;
 
-  assign arrive_data   = f2_fault_q ? '0 : itcm_line_data;
-  assign arrive_double = f2_fault_q ? '0 : itcm_line_double;
+  assign arrive_fault  = f2_fault_q || !exec_ok;
+  assign arrive_data   = arrive_fault ? '0 : itcm_line_data;
+  assign arrive_double = arrive_fault ? '0 : itcm_line_double;
 
   // ALIGNER
   logic al_valid;
@@ -146,7 +164,7 @@ module nd_fetch
       .fill_line_i    (f2_line_q),
       .fill_data_i    (arrive_data),
       .fill_double_i  (arrive_double),
-      .fill_fault_i   (f2_fault_q),
+      .fill_fault_i   (arrive_fault),
       .forget_i       (dma_write),
       .back_o         (loop_back),
       .back_pc_o      (loop_start),
@@ -277,7 +295,7 @@ module nd_fetch
         end else if (i == int'(kept)) begin
           queue_data_q[i]   <= arrive_data;
           queue_double_q[i] <= arrive_double;
-          queue_fault_q[i]  <= f2_fault_q;
+          queue_fault_q[i]  <= arrive_fault;
         end
       end
     end

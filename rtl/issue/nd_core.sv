@@ -10,6 +10,8 @@ module nd_core
     nd_lsu_if.core lsu,
     input logic fetch_ecc_fix_i,
     input logic mem_ecc_fix_i,
+    input logic [nd_irq_pkg::NumIrq-1:0] irq_i,
+    output nd_mpu_pkg::mpu_cfg_t mpu_cfg_o,
     output logic supervisor_o,
     output logic core_halted_o,
     output logic machine_check_o,
@@ -382,6 +384,44 @@ module nd_core
       .rst_ni(rst_ni),
       .io    (commit_bus.commit)
   );
+
+  // INTERRUPT CONTROLLER AND MPU REGIONS
+  logic [31:0] irq_rdata;
+  logic [31:0] mpu_rdata;
+  // The priority goes with the request to the boundary after a vote, which
+  // is not built yet.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [nd_irq_pkg::PrioW-1:0] irq_prio;
+  // verilator lint_on UNUSEDSIGNAL
+
+  nd_irq u_irq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .irq_i       (irq_i),
+      .csr_we_i    (commit_bus.csr_we),
+      .csr_addr_i  (commit_bus.csr_addr),
+      .csr_wdata_i (commit_bus.csr_wdata),
+      .csr_rdata_o (irq_rdata),
+      .irq_enable_i(commit_bus.irq_enable),
+      .trap_i      (commit_bus.c_trap),
+      .rte_i       (commit_bus.rte_commit),
+      .req_o       (commit_bus.irq_req),
+      .src_o       (commit_bus.irq_src),
+      .prio_o      (irq_prio),
+      .ack_i       (commit_bus.irq_ack)
+  );
+
+  nd_mpu u_mpu (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .csr_we_i   (commit_bus.csr_we),
+      .csr_addr_i (commit_bus.csr_addr),
+      .csr_wdata_i(commit_bus.csr_wdata),
+      .csr_rdata_o(mpu_rdata),
+      .cfg_o      (mpu_cfg_o)
+  );
+
+  assign commit_bus.csr_ext_rdata = irq_rdata | mpu_rdata;
 
   // FETCH CONTROL
   assign fetch.redirect = commit_bus.redirect || e1_redirect;

@@ -2,6 +2,9 @@
 module nd_issue
   import nd_pkg::*;
   import nd_core_pkg::*;
+  import nd_irq_pkg::irq_csr_defined;
+  import nd_irq_pkg::irq_csr_read_only;
+  import nd_mpu_pkg::mpu_csr_defined;
 (
     input  logic                                 valid_i,
     input  logic       [      PcW-1:0]           pc_i,
@@ -154,7 +157,10 @@ module nd_issue
         csr_read_only = 1'b1;
         csr_user_ok   = 1'b1;
       end
-      default: csr_defined = 1'b0;
+      default: begin
+        csr_defined   = irq_csr_defined(bop.csr) || mpu_csr_defined(bop.csr);
+        csr_read_only = irq_csr_read_only(bop.csr);
+      end
     endcase
   end
 

@@ -32,6 +32,8 @@ module nd_lsu
 
     // E1 STAGE
     input  logic     [         63:0] e1_wdata_i,
+    input  nd_mpu_pkg::mpu_cfg_t     mpu_cfg_i,
+    input  logic                     supervisor_i,
     input  ptr_upd_t [NumLslots-1:0] upd_e2_all_i,
     input  logic                     both_ext_i,
     input  logic                     flight_hit_i,
@@ -389,6 +391,41 @@ module nd_lsu
     end
   end
 
+  // MPU CHECK OF BOTH ADDRESS COPIES
+  // The regions are compared one stage after the adders, off the E1 paths.
+  // Each generator copy is checked on its own and either denial is taken.
+  // The access fault rides to C, and a denied DTCM load then also skips its
+  // SECDED check in E3.
+  logic [nd_mpu_pkg::GranuleW-1:0] e2_granule_b_q;
+  logic [                     1:0] e2_allowed;
+  logic                            e2_denied;
+  stage_t                          e2_out;
+
+  always_ff @(posedge clk_i) begin
+    if (en_e2_i) begin
+      e2_granule_b_q <= agu_result[1][AddrW-1:nd_mpu_pkg::GranuleLsb];
+    end
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_mpu
+    nd_mpu_check u_mpu_check (
+        .cfg_i       (mpu_cfg_i),
+        .granule_i   (k == 0 ? e2_q.addr[AddrW-1:nd_mpu_pkg::GranuleLsb] : e2_granule_b_q),
+        .supervisor_i(supervisor_i),
+        .access_i    (e2_q.is_st ? nd_mpu_pkg::AccWrite : nd_mpu_pkg::AccRead),
+        .allowed_o   (e2_allowed[k])
+    );
+  end
+
+  assign e2_denied = (e2_q.is_ld || e2_q.is_st) && !e2_q.exc.valid && e2_allowed != 2'b11;
+
+  always_comb begin
+    e2_out = e2_q;
+    if (e2_denied) begin
+      e2_out.exc = '{valid: 1'b1, cause: CauseAccess, mcause: McNone, tval: e2_q.addr};
+    end
+  end
+
   // E3 STAGE
   stage_t            e3_q;
   logic              e3_fwd_q;
@@ -397,7 +434,7 @@ module nd_lsu
 
   always_ff @(posedge clk_i) begin
     if (en_e3_i) begin
-      e3_q          <= e2_q;
+      e3_q          <= e2_out;
       e3_fwd_q      <= e2_fwd_q;
       e3_raw_q      <= e2_arrive_q ? bank_rdata_i[e2_bank_q] : e2_raw_q;
       e3_fwd_data_q <= e2_fwd_data_q;

@@ -8,6 +8,8 @@ module nd_mem
     nd_lsu_if.lsu lsu,
     nd_tcm_if.mem dma,
     nd_ext_if.host ext,
+    input nd_mpu_pkg::mpu_cfg_t mpu_cfg_i,
+    input logic supervisor_i,
     output logic ecc_fix_o
 );
 
@@ -135,6 +137,8 @@ module nd_mem
         .rd_late_i     (rd_late[s]),
         .rd_late_slot_i(rd_late_slot[s]),
         .e1_wdata_i    (lsu.e1_wdata[s]),
+        .mpu_cfg_i     (mpu_cfg_i),
+        .supervisor_i  (supervisor_i),
         .upd_e2_all_i  (upd_e2),
         .both_ext_i    (both_ext),
         .flight_hit_i  (flight_hit[s]),

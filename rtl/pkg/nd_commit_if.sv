@@ -44,6 +44,17 @@ interface nd_commit_if;
   logic [PcW-1:0]                       trap_epc;
   logic [AddrW-1:0]                     trap_tval;
 
+  // INTERRUPTS AND CSRS OUTSIDE THE COMMIT UNIT
+  logic                                 irq_req;
+  logic [5:0]                           irq_src;
+  logic                                 irq_ack;  // the interrupt trap is taken
+  logic                                 irq_enable;  // STATUS bit 1
+  logic                                 rte_commit;
+  logic                                 csr_we;  // a CSRW commits
+  logic [CsrAddrW-1:0]                  csr_addr;
+  logic [31:0]                          csr_wdata;
+  logic [31:0]                          csr_ext_rdata;  // ORed into every CSR read
+
   modport commit(
       input c_valid,
       input c_pc,
@@ -82,7 +93,16 @@ interface nd_commit_if;
       output trap_cause,
       output trap_mcause,
       output trap_epc,
-      output trap_tval
+      output trap_tval,
+      input irq_req,
+      input irq_src,
+      input csr_ext_rdata,
+      output irq_ack,
+      output irq_enable,
+      output rte_commit,
+      output csr_we,
+      output csr_addr,
+      output csr_wdata
   );
 
   modport core(
@@ -123,7 +143,16 @@ interface nd_commit_if;
       input trap_cause,
       input trap_mcause,
       input trap_epc,
-      input trap_tval
+      input trap_tval,
+      output irq_req,
+      output irq_src,
+      output csr_ext_rdata,
+      input irq_ack,
+      input irq_enable,
+      input rte_commit,
+      input csr_we,
+      input csr_addr,
+      input csr_wdata
   );
 
 endinterface

@@ -283,7 +283,8 @@ package nd_pkg;
     CauseBusError = 8'h05,
     CauseMcheck = 8'h06,
     CauseTrap = 8'h07,
-    CauseFetchAccess = 8'h08
+    CauseFetchAccess = 8'h08,
+    CauseInterrupt = 8'h09
   } cause_e;
 
   // machine-check reasons, in MCAUSE

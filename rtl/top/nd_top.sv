@@ -104,14 +104,17 @@ module nd_top (
   logic fetch_ecc_fix;
   logic mem_ecc_fix;
   logic supervisor;
+  nd_mpu_pkg::mpu_cfg_t mpu_cfg;
 
   // FETCH
   nd_fetch u_fetch (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .fetch    (fetch_bus.fetch),
-      .dma      (itcm_dma.mem),
-      .ecc_fix_o(fetch_ecc_fix)
+      .dma          (itcm_dma.mem),
+      .mpu_cfg_i    (mpu_cfg),
+      .supervisor_i (supervisor),
+      .ecc_fix_o    (fetch_ecc_fix)
   );
 
   // CORE PIPELINE
@@ -123,6 +126,8 @@ module nd_top (
       .lsu            (lsu_bus.core),
       .fetch_ecc_fix_i(fetch_ecc_fix),
       .mem_ecc_fix_i  (mem_ecc_fix),
+      .irq_i          (irq_i),
+      .mpu_cfg_o      (mpu_cfg),
       .supervisor_o   (supervisor),
       .core_halted_o  (core_halted_o),
       .machine_check_o(machine_check_o),
@@ -135,8 +140,10 @@ module nd_top (
       .rst_ni   (rst_ni),
       .lsu      (lsu_bus.lsu),
       .dma      (dtcm_dma.mem),
-      .ext      (ext_bus.host),
-      .ecc_fix_o(mem_ecc_fix)
+      .ext          (ext_bus.host),
+      .mpu_cfg_i    (mpu_cfg),
+      .supervisor_i (supervisor),
+      .ecc_fix_o    (mem_ecc_fix)
   );
 
   // AXI SLAVE INTO BOTH TCMS
@@ -242,9 +249,8 @@ module nd_top (
   assign pslverr = apb_live_q && psel && penable;
   assign prdata  = '0;
 
-  // INTERRUPTS
-  // The interrupt controller is not built yet, so irq_i is read by nothing.
+  // APB INPUTS
   logic unused_inputs;
-  assign unused_inputs = ^{irq_i, paddr, pwrite, pwdata};
+  assign unused_inputs = ^{paddr, pwrite, pwdata};
 
 endmodule

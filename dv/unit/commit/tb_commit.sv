@@ -80,6 +80,9 @@ module tb_commit;
     io.ecc_fix       = '0;
     io.bank_stall    = 1'b0;
     io.async_mcheck  = 1'b0;
+    io.irq_req       = 1'b0;
+    io.irq_src       = '0;
+    io.csr_ext_rdata = '0;
   endtask
 
   task automatic bundle(input logic [31:0] pc);

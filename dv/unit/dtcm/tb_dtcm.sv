@@ -30,8 +30,10 @@ module tb_dtcm;
       .rst_ni   (rst_n),
       .lsu      (lsu.lsu),
       .dma      (dma.mem),
-      .ext      (ext.host),
-      .ecc_fix_o(ecc_fix)
+      .ext         (ext.host),
+      .mpu_cfg_i   ('0),
+      .supervisor_i(1'b1),
+      .ecc_fix_o   (ecc_fix)
   );
 
   // BUNDLES

@@ -21,8 +21,10 @@ module tb_fetch;
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .fetch    (fif),
-      .dma      (dif),
-      .ecc_fix_o(ecc_fix)
+      .dma         (dif),
+      .mpu_cfg_i   ('0),
+      .supervisor_i(1'b1),
+      .ecc_fix_o   (ecc_fix)
   );
 
   // RESULTS
