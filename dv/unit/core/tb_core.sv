@@ -1129,6 +1129,205 @@ module tb_core;
     run_illegal("illegal_csr", b);
   endtask
 
+  // INTERRUPT ENTRY
+  // Source 1 at priority 3 interrupts a run of dependent adds. The handler
+  // reads CAUSE, TVAL, EPC, STATUS and IRQACT0 into r20 to r24. The latency
+  // is counted from the edge that samples irq_i high to the first cycle in
+  // which the handler's first bundle is at C, and the trap notes give 13.
+  localparam int unsigned IrqLatency = 13;
+
+  int unsigned irq_raise_after = 0;  // body commits before irq_i rises, 0 for never
+  int unsigned irq_line = 0;
+  int          irq_sample_cycle = -1;
+  int          irq_handler_cycle = -1;
+  int unsigned irq_handler_pc = 0;
+  int unsigned cycle_count = 0;
+  logic [PcW-1:0] irq_c_pc;  // bundle at C when the interrupt was taken
+
+  // cycle_count is the number of the cycle that begins at the latest rising
+  // edge, and a posedge block sees the flops of the cycle before it
+  always @(posedge clk) begin
+    cycle_count++;
+    if (monitor_on && rst_n && irq_handler_cycle < 0 && irq_sample_cycle >= 0) begin
+      if (u_dut.u_core.c_valid_q && u_dut.u_core.c_q.pc == irq_handler_pc) begin
+        irq_handler_cycle = cycle_count - 1;
+      end
+      if (u_dut.u_core.commit_bus.c_trap) irq_c_pc = u_dut.u_core.c_q.pc;
+    end
+  end
+
+  // changed after the falling edge, sampled by the next rising edge
+  always @(negedge clk) begin
+    if (monitor_on && rst_n && irq_raise_after != 0 && irq_sample_cycle < 0
+        && commits >= irq_raise_after) begin
+      irq[irq_line] = 1'b1;
+      irq_sample_cycle = cycle_count + 1;
+    end
+  end
+
+  function automatic void load_value(ref syl_t b[$], input int dst, input logic [31:0] value);
+    b.push_back(ls_pseti(SlotL0, PkMod, 7, value));
+    void'(add_bundle(b));
+    b = {ls_pget(SlotL0, dst, PkMod, 7)};
+    void'(add_bundle(b));
+    b = {};
+  endfunction
+
+  task automatic test_irq_entry();
+    syl_t b[$];
+    int unsigned set_vector;
+    int unsigned handler;
+    int unsigned body_first;
+    start_test("irq_entry");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 0, 0);
+    set_vector = add_bundle(b);
+    b = {csr_op(OpCsrw, 1, CsrTvec)};
+    void'(add_bundle(b));
+    load_value(b, 2, 32'h0000_0002);
+    b = {csr_op(OpCsrw, 2, 'h070)};
+    void'(add_bundle(b));
+    load_value(b, 3, 32'h0000_0030);
+    b = {csr_op(OpCsrw, 3, 'h072)};
+    void'(add_bundle(b));
+    load_value(b, 4, 32'h0000_0003);
+    b = {csr_op(OpCsrw, 4, CsrStatus)};
+    void'(add_bundle(b));
+    body_first = bundle_start.size();
+    for (int n = 0; n < 40; n++) begin
+      b = {};
+      pair_imm(b, 0, 1, OpAdd, 5, 5, 1, 0);
+      void'(add_bundle(b));
+    end
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 20, CsrCause)};
+    handler = add_bundle(b);
+    b = {csr_op(OpCsrr, 21, CsrTval)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 22, CsrEpc)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 23, CsrStatus)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 24, 'h07c)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    for (int i = 0; i < 2; i++) begin
+      code[bundle_start[set_vector]+i][AImmLsb+:ImmW] = ImmW'(bundle_pc(handler));
+    end
+    irq_handler_pc = bundle_pc(handler);
+    irq_line = 1;
+    irq_raise_after = body_first + 10;
+    irq_sample_cycle = -1;
+    irq_handler_cycle = -1;
+    run_program(1);
+    irq = '0;
+    irq_raise_after = 0;
+    check(last_trap.cause == CauseInterrupt, $sformatf("cause %0d", last_trap.cause));
+    check(last_trap.tval == 32'd1, $sformatf("tval %h", last_trap.tval));
+    check(last_trap.epc == irq_c_pc, $sformatf("epc %h, bundle at C %h", last_trap.epc,
+                                               irq_c_pc));
+    check(last_trap.epc > bundle_pc(body_first + 9) && last_trap.epc < bundle_pc(handler),
+          $sformatf("epc %h outside the body after the trigger", last_trap.epc));
+    check(irq_handler_cycle - irq_sample_cycle == IrqLatency, $sformatf(
+          "handler at C %0d cycles after the sampling edge, expected %0d",
+          irq_handler_cycle - irq_sample_cycle, IrqLatency));
+    $display("irq_entry: sampled in cycle %0d, handler at C in cycle %0d, EPC %h",
+             irq_sample_cycle, irq_handler_cycle, last_trap.epc);
+    expect_reg(20, 32'(CauseInterrupt));
+    expect_reg(21, 32'd1);
+    expect_reg(22, last_trap.epc);
+    // supervisor, interrupts off, depth 1, level 3
+    expect_reg(23, 32'h0000_0311);
+    expect_reg(24, 32'h0000_0002);
+    check(regs[5] == Xlen'((last_trap.epc - bundle_pc(body_first)) / 12), $sformatf(
+          "r5 = %0d, not the count of body bundles before EPC", regs[5]));
+  endtask
+
+  // MPU
+  // Supervisor code programs the regions and drops to user mode with RTE.
+  // With exec_ok the ITCM is executable in user mode and region 0 grants user
+  // read and write on 0x20000 to 0x200ff only, so the store to 0x20300 takes
+  // an access fault. Without it, the first user bundle takes a fetch access.
+  task automatic test_mpu_user(bit exec_ok);
+    syl_t b[$];
+    int unsigned set_vector;
+    int unsigned user_code;
+    int unsigned set_epc;
+    int unsigned handler;
+    start_test(exec_ok ? "mpu_data" : "mpu_fetch");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 0, 0);
+    set_vector = add_bundle(b);
+    b = {csr_op(OpCsrw, 1, CsrTvec)};
+    void'(add_bundle(b));
+    load_value(b, 2, 32'h0002_0000);
+    b = {csr_op(OpCsrw, 2, 'h080)};
+    void'(add_bundle(b));
+    load_value(b, 3, 32'h0002_00e0);
+    b = {csr_op(OpCsrw, 3, 'h081)};
+    void'(add_bundle(b));
+    load_value(b, 4, 32'h0000_00b3);
+    b = {csr_op(OpCsrw, 4, 'h082)};
+    void'(add_bundle(b));
+    load_value(b, 2, 32'h0000_0000);
+    b = {csr_op(OpCsrw, 2, 'h084)};
+    void'(add_bundle(b));
+    load_value(b, 3, 32'h0000_ffe0);
+    b = {csr_op(OpCsrw, 3, 'h085)};
+    void'(add_bundle(b));
+    load_value(b, 4, exec_ok ? 32'h0000_00c4 : 32'h0000_0044);
+    b = {csr_op(OpCsrw, 4, 'h086)};
+    void'(add_bundle(b));
+    load_value(b, 4, 32'h0000_0001);
+    b = {csr_op(OpCsrw, 4, 'h083)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrw, 0, CsrEstatus), ls_pseti(SlotL0, PkPtr, 2, 32'h0002_0000)};
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 6, 0, 0, 0);
+    set_epc = add_bundle(b);
+    b = {csr_op(OpCsrw, 6, CsrEpc)};
+    void'(add_bundle(b));
+    b = {branch(OpRte)};
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL0, OpLd, 8, 2, SizeW, 'h10)};
+    user_code = add_bundle(b);
+    b = {ls_mem(SlotL1, OpSt, 8, 2, SizeW, 'h300)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 20, CsrCause)};
+    handler = add_bundle(b);
+    b = {csr_op(OpCsrr, 21, CsrTval)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 22, CsrEpc)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    for (int i = 0; i < 2; i++) begin
+      code[bundle_start[set_vector]+i][AImmLsb+:ImmW] = ImmW'(bundle_pc(handler));
+      code[bundle_start[set_epc]+i][AImmLsb+:ImmW] = ImmW'(bundle_pc(user_code));
+    end
+    run_program(1);
+    if (exec_ok) begin
+      check(last_trap.cause == CauseAccess, $sformatf("cause %0d", last_trap.cause));
+      check(last_trap.tval == 32'h0002_0300, $sformatf("tval %h", last_trap.tval));
+      check(last_trap.epc == bundle_pc(user_code + 1), $sformatf("epc %h", last_trap.epc));
+      check(reg_writes[8] == 1, "the user load did not commit once");
+      expect_reg(20, 32'(CauseAccess));
+      expect_reg(21, 32'h0002_0300);
+    end else begin
+      check(last_trap.cause == CauseFetchAccess, $sformatf("cause %0d", last_trap.cause));
+      check(last_trap.tval == bundle_pc(user_code), $sformatf("tval %h", last_trap.tval));
+      check(last_trap.epc == bundle_pc(user_code), $sformatf("epc %h", last_trap.epc));
+      check(reg_writes[8] == 0, "a bundle without execute permission wrote r8");
+      expect_reg(20, 32'(CauseFetchAccess));
+      expect_reg(21, bundle_pc(user_code));
+    end
+  endtask
+
   initial begin
     test_alu_pairs();
     test_branch_loop();
@@ -1149,6 +1348,9 @@ module tb_core;
     test_random_pairs(12, 40);
     test_random_pairs(13, 40);
     test_illegal();
+    test_irq_entry();
+    test_mpu_user(1'b1);
+    test_mpu_user(1'b0);
     $display("tb_core: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_core failed");
