@@ -17,13 +17,19 @@ module tb_fetch;
   nd_fetch_if fif ();
   nd_tcm_if dif ();
 
+  // MPU SETTINGS
+  // exec_top is the first address without execute permission in the model.
+  nd_mpu_pkg::mpu_cfg_t mpu_cfg = '0;
+  logic user_mode = 1'b0;
+  int unsigned exec_top = ItcmTop;
+
   nd_fetch dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .fetch    (fif),
       .dma         (dif),
-      .mpu_cfg_i   ('0),
-      .supervisor_i(1'b1),
+      .mpu_cfg_i   (mpu_cfg),
+      .supervisor_i(!user_mode),
       .ecc_fix_o   (ecc_fix)
   );
 
@@ -236,7 +242,7 @@ module tb_fetch;
       note_mismatch($sformatf("bundle pc %h delivered after a fetch fault", fif.pc));
       return;
     end
-    if (pc >= ItcmTop) begin
+    if (pc >= exec_top) begin
       n = 1;
       fault = 1;
     end else if (!bundle_len.exists(pc)) begin
@@ -245,7 +251,7 @@ module tb_fetch;
       return;
     end else begin
       n = bundle_len[pc];
-      fault = pc + 6 * n > ItcmTop;
+      fault = pc + 6 * n > exec_top;
       if (fault) n = 1;
     end
 
@@ -1219,6 +1225,60 @@ module tb_fetch;
     check(mismatches == 0 && accepted == 1, "bundle crossing the top faults, nothing follows");
   endtask
 
+  // A user-mode region grants execute up to 0x2000 only, so bundles that run
+  // into the next line fault like bundles at the top of the ITCM.
+  task automatic t_mpu_fault();
+    mpu_cfg = '0;
+    mpu_cfg.enable = 1'b1;
+    mpu_cfg.region[2].enable = 1'b1;
+    mpu_cfg.region[2].user = 3'b100;
+    mpu_cfg.region[2].base = 27'(32'h1000 >> 5);
+    mpu_cfg.region[2].limit = 27'(32'h1fe0 >> 5);
+    user_mode = 1'b1;
+    exec_top = 32'h2000;
+
+    begin_scenario("MPU fetch fault");
+    new_program();
+    place_bundle(32'h1ff4, 2);  // ends exactly at the region limit
+    place_bundle(32'h1fe8, 1);
+    place_bundle(32'h1fee, 1);
+    load_image(32'h1fe0, 32'h2040);
+    do_reset();
+    redirect_to(32'h1fe8, no_loops());
+    ready_pct = 100;
+    stream(4, 200);
+    repeat (30) @(posedge clk);
+    park();
+    check(mismatches == 0 && accepted == 4, "last bundle of the region, then a fault bundle");
+
+    begin_scenario("MPU fetch fault crossing");
+    new_program();
+    place_bundle(32'h1ff4, 3);  // runs into the next line
+    load_image(32'h1ff0, 32'h2040);
+    do_reset();
+    redirect_to(32'h1ff4, no_loops());
+    stream(1, 200);
+    repeat (30) @(posedge clk);
+    park();
+    check(mismatches == 0 && accepted == 1, "bundle crossing out of the region faults");
+
+    // the region decides inside it, so it must grant supervisor execute too
+    begin_scenario("MPU supervisor default");
+    mpu_cfg.region[2].sup = 3'b100;
+    user_mode = 1'b0;
+    exec_top = ItcmTop;
+    new_program();
+    place_bundle(32'h1ff4, 3);
+    for (int unsigned pc = 32'h2006; pc < 32'h2080; pc += 6) place_bundle(pc, 1);
+    load_image(32'h1ff0, 32'h2080);
+    do_reset();
+    redirect_to(32'h1ff4, no_loops());
+    stream(8, 200);
+    park();
+    check(mismatches == 0 && accepted >= 8, "supervisor fetch outside every region allowed");
+    mpu_cfg = '0;
+  endtask
+
   // MAIN
   initial begin
     rst_n = 1'b0;
@@ -1237,6 +1297,7 @@ module tb_fetch;
     t_code_rewrite();
     t_reset_mid_traffic();
     t_fault();
+    t_mpu_fault();
 
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) begin
