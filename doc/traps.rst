@@ -130,7 +130,8 @@ Notes on single registers:
 - IRQEN and IRQPRIO reset to zero, so every source starts disabled at
   priority 0.
 - In the proof build the interrupt level lies outside the low 8 bits of
-  STATUS and ESTATUS, so software can neither read nor write it there.
+  STATUS and ESTATUS, so software can neither read nor write it there. A
+  CSRW to STATUS or ESTATUS leaves the level and its saved copy unchanged.
 
 Machine-check codes in MCAUSE: 1 pair mismatch (while voting is not built),
 2 both members of a pair marked, 3 uncorrectable fetch, 4 uncorrectable

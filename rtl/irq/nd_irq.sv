@@ -138,8 +138,12 @@ module nd_irq
 
   assign write_en0     = csr_we_i && csr_addr_i == CsrIrqEn0;
   assign write_en1     = csr_we_i && csr_addr_i == CsrIrqEn1;
-  assign write_status  = csr_we_i && csr_addr_i == CsrStatus;
-  assign write_estatus = csr_we_i && csr_addr_i == CsrEstatus;
+  // A proof-build CSR holds only the low 8 bits, so there a CSRW to STATUS or
+  // ESTATUS leaves the level alone rather than clearing it.
+  localparam bit LevelWritable = Xlen > StLevelLsb;
+
+  assign write_status  = csr_we_i && csr_addr_i == CsrStatus && LevelWritable;
+  assign write_estatus = csr_we_i && csr_addr_i == CsrEstatus && LevelWritable;
 
   always_comb begin
     for (int unsigned k = 0; k < NumGroups; k++) begin
