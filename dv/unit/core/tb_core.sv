@@ -444,6 +444,7 @@ module tb_core;
   int unsigned            reg_writes        [NumRegs];
   bit                     halted_seen;
   trace_t                 last_trap;
+  trace_t                 trap_log          [$];
   bit                     monitor_on = 1'b0;
 
   always @(posedge clk) begin
@@ -466,6 +467,7 @@ module tb_core;
       if (t.trap) begin
         traps++;
         last_trap = t;
+        trap_log.push_back(t);
       end
     end
   end
@@ -483,6 +485,7 @@ module tb_core;
     traps = 0;
     halted_seen = 1'b0;
     last_trap = '0;
+    trap_log.delete();
   endtask
 
   // Register words to corrupt after reset: two flipped bits make a word uncorrectable.
@@ -1165,6 +1168,26 @@ module tb_core;
     end
   end
 
+  // a second line rises once the bundle at irq_raise_pc has committed
+  int          irq_raise_pc = -1;
+  int unsigned irq_raise_pc_line = 0;
+  bit          irq_pc_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (monitor_on && rst_n && irq_raise_pc >= 0 && u_dut.u_core.trace.valid
+        && u_dut.u_core.trace.pc == irq_raise_pc) begin
+      irq_pc_seen = 1'b1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (irq_pc_seen) begin
+      irq[irq_raise_pc_line] = 1'b1;
+      irq_pc_seen = 1'b0;
+      irq_raise_pc = -1;
+    end
+  end
+
   function automatic void load_value(ref syl_t b[$], input int dst, input logic [31:0] value);
     b.push_back(ls_pseti(SlotL0, PkMod, 7, value));
     void'(add_bundle(b));
@@ -1245,18 +1268,221 @@ module tb_core;
           "r5 = %0d, not the count of body bundles before EPC", regs[5]));
   endtask
 
+
+  // NESTED INTERRUPTS
+  // Source 1 at priority 3 interrupts the main body. Its handler saves EPC
+  // and ESTATUS, re-enables interrupts and spins, and source 40 at priority 6
+  // then nests. Both handlers share the vector and branch on TVAL.
+  task automatic test_irq_nested();
+    syl_t b[$];
+    int unsigned set_vector;
+    int unsigned handler;
+    int unsigned branch_at;
+    int unsigned nested;
+    int unsigned reenable;
+    int unsigned body_first;
+    int unsigned body_len = 60;
+    start_test("irq_nested");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 0, 0);
+    set_vector = add_bundle(b);
+    b = {csr_op(OpCsrw, 1, CsrTvec)};
+    void'(add_bundle(b));
+    load_value(b, 2, 32'h0000_0002);
+    b = {csr_op(OpCsrw, 2, 'h070)};
+    void'(add_bundle(b));
+    load_value(b, 2, 32'h0000_0100);
+    b = {csr_op(OpCsrw, 2, 'h071)};
+    void'(add_bundle(b));
+    load_value(b, 3, 32'h0000_0030);
+    b = {csr_op(OpCsrw, 3, 'h072)};
+    void'(add_bundle(b));
+    load_value(b, 3, 32'h0000_0006);
+    b = {csr_op(OpCsrw, 3, 'h077)};
+    void'(add_bundle(b));
+    load_value(b, 9, 32'h0000_0303);
+    load_value(b, 10, 32'h0000_0301);
+    load_value(b, 4, 32'h0000_0003);
+    b = {csr_op(OpCsrw, 4, CsrStatus)};
+    void'(add_bundle(b));
+    body_first = bundle_start.size();
+    for (int n = 0; n < body_len; n++) begin
+      b = {};
+      pair_imm(b, 0, 1, OpAdd, 5, 5, 1, 0);
+      void'(add_bundle(b));
+    end
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+
+    // shared entry
+    b = {csr_op(OpCsrr, 20, CsrTval)};
+    handler = add_bundle(b);
+    b = {csr_op(OpCsrr, 21, CsrEpc)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 22, CsrEstatus)};
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 23, 20, -1, 0);
+    void'(add_bundle(b));
+    b = {branch(OpBr, 23, CondNez)};
+    branch_at = add_bundle(b);
+
+    // source 1: save, re-enable, spin, restore
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 30, 21, 0, 0);
+    pair_imm(b, 2, 3, OpAdd, 31, 22, 0, 1);
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrw, 9, CsrStatus)};
+    reenable = add_bundle(b);
+    for (int n = 0; n < 30; n++) begin
+      b = {};
+      pair_imm(b, 0, 1, OpAdd, 6, 6, 1, 0);
+      void'(add_bundle(b));
+    end
+    b = {csr_op(OpCsrw, 10, CsrStatus)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 29, CsrStatus)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 25, 'h07c)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrw, 30, CsrEpc)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrw, 31, CsrEstatus)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrw, 0, 'h070)};
+    void'(add_bundle(b));
+    b = {branch(OpRte)};
+    void'(add_bundle(b));
+
+    // source 40
+    b = {csr_op(OpCsrr, 26, 'h07d)};
+    nested = add_bundle(b);
+    b = {csr_op(OpCsrr, 27, 'h07c)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 28, CsrStatus)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrw, 0, 'h071)};
+    void'(add_bundle(b));
+    b = {branch(OpRte)};
+    void'(add_bundle(b));
+    add_fixup(branch_at, nested, FixBranch);
+
+    for (int i = 0; i < 2; i++) begin
+      code[bundle_start[set_vector]+i][AImmLsb+:ImmW] = ImmW'(bundle_pc(handler));
+    end
+    irq_handler_pc = bundle_pc(handler);
+    irq_line = 1;
+    irq_raise_after = body_first + 10;
+    irq_sample_cycle = -1;
+    irq_handler_cycle = -1;
+    irq_raise_pc = int'(bundle_pc(reenable));
+    irq_raise_pc_line = 40;
+    run_program(2);
+    irq = '0;
+    irq_raise_after = 0;
+    irq_raise_pc = -1;
+    check(trap_log.size() == 2, $sformatf("%0d traps", trap_log.size()));
+    if (trap_log.size() == 2) begin
+      check(trap_log[0].cause == CauseInterrupt && trap_log[0].tval == 32'd1, $sformatf(
+            "first trap cause %0d tval %0d", trap_log[0].cause, trap_log[0].tval));
+      check(trap_log[1].cause == CauseInterrupt && trap_log[1].tval == 32'd40, $sformatf(
+            "second trap cause %0d tval %0d", trap_log[1].cause, trap_log[1].tval));
+      check(trap_log[1].epc > bundle_pc(reenable) && trap_log[1].epc < bundle_pc(nested),
+            $sformatf("nested EPC %h outside the first handler", trap_log[1].epc));
+    end
+    // every body bundle and every spin bundle committed exactly once
+    expect_reg(5, body_len);
+    expect_reg(6, 30);
+    expect_reg(26, 32'h0000_0100);
+    expect_reg(27, 32'h0000_0002);
+    // supervisor, interrupts off, depth 2, level 6
+    expect_reg(28, 32'h0000_0621);
+    // back at level 3 with interrupts off and source 40 no longer active
+    expect_reg(29, 32'h0000_0311);
+    expect_reg(25, 32'h0000_0002);
+  endtask
+
+  // INTERRUPT AGAINST TRAP
+  // Source 1 is pending before STATUS enables interrupts, so the TRAP bundle
+  // after the CSRW reaches C with the request present. The interrupt wins
+  // with the TRAP bundle in EPC, and TRAP runs after the return.
+  task automatic test_irq_order();
+    syl_t b[$];
+    int unsigned set_vector;
+    int unsigned handler;
+    int unsigned trap_at;
+    syl_t trap_syl;
+    start_test("irq_order");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 0, 0);
+    set_vector = add_bundle(b);
+    b = {csr_op(OpCsrw, 1, CsrTvec)};
+    void'(add_bundle(b));
+    load_value(b, 2, 32'h0000_0002);
+    b = {csr_op(OpCsrw, 2, 'h070)};
+    void'(add_bundle(b));
+    load_value(b, 3, 32'h0000_0070);
+    b = {csr_op(OpCsrw, 3, 'h072)};
+    void'(add_bundle(b));
+    load_value(b, 4, 32'h0000_0003);
+    b = {csr_op(OpCsrw, 4, CsrStatus)};
+    void'(add_bundle(b));
+    trap_syl = branch(OpTrap);
+    trap_syl[15:0] = 16'h00ab;
+    b = {trap_syl};
+    trap_at = add_bundle(b);
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrw, 0, 'h070)};
+    handler = add_bundle(b);
+    b = {branch(OpRte)};
+    void'(add_bundle(b));
+    for (int i = 0; i < 2; i++) begin
+      code[bundle_start[set_vector]+i][AImmLsb+:ImmW] = ImmW'(bundle_pc(handler));
+    end
+    irq_line = 1;
+    irq_raise_after = 1;
+    irq_sample_cycle = -1;
+    irq_handler_cycle = -1;
+    irq_handler_pc = bundle_pc(handler);
+    run_program(2);
+    irq = '0;
+    irq_raise_after = 0;
+    check(trap_log.size() == 2, $sformatf("%0d traps", trap_log.size()));
+    if (trap_log.size() == 2) begin
+      check(trap_log[0].cause == CauseInterrupt && trap_log[0].epc == bundle_pc(trap_at),
+            $sformatf("first trap cause %0d epc %h", trap_log[0].cause, trap_log[0].epc));
+      check(trap_log[1].cause == CauseTrap && trap_log[1].tval == 32'h00ab
+            && trap_log[1].epc == bundle_pc(trap_at + 1), $sformatf(
+            "second trap cause %0d tval %h epc %h", trap_log[1].cause, trap_log[1].tval,
+            trap_log[1].epc));
+    end
+  endtask
+
   // MPU
   // Supervisor code programs the regions and drops to user mode with RTE.
   // With exec_ok the ITCM is executable in user mode and region 0 grants user
   // read and write on 0x20000 to 0x200ff only, so the store to 0x20300 takes
-  // an access fault. Without it, the first user bundle takes a fetch access.
-  task automatic test_mpu_user(bit exec_ok);
+  // an access fault, or with external the load from 0x8000_0000 does and
+  // never reaches the AXI master. Without exec_ok the first user bundle takes
+  // a fetch access.
+  int unsigned axi_reads = 0;
+  int unsigned axi_writes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_arvalid && ext_arready) axi_reads++;
+    if (rst_n && m_axi_awvalid && ext_awready) axi_writes++;
+  end
+
+  task automatic test_mpu_user(bit exec_ok, bit external = 1'b0);
+    int unsigned reads_before;
+    int unsigned writes_before;
     syl_t b[$];
     int unsigned set_vector;
     int unsigned user_code;
     int unsigned set_epc;
     int unsigned handler;
-    start_test(exec_ok ? "mpu_data" : "mpu_fetch");
+    start_test(!exec_ok ? "mpu_fetch" : external ? "mpu_external" : "mpu_data");
     b = {};
     pair_imm(b, 0, 1, OpAdd, 1, 0, 0, 0);
     set_vector = add_bundle(b);
@@ -1283,7 +1509,8 @@ module tb_core;
     load_value(b, 4, 32'h0000_0001);
     b = {csr_op(OpCsrw, 4, 'h083)};
     void'(add_bundle(b));
-    b = {csr_op(OpCsrw, 0, CsrEstatus), ls_pseti(SlotL0, PkPtr, 2, 32'h0002_0000)};
+    b = {csr_op(OpCsrw, 0, CsrEstatus), ls_pseti(SlotL0, PkPtr, 2, 32'h0002_0000),
+         ls_pseti(SlotL1, PkPtr, 3, 32'h8000_0000)};
     void'(add_bundle(b));
     b = {};
     pair_imm(b, 0, 1, OpAdd, 6, 0, 0, 0);
@@ -1294,7 +1521,8 @@ module tb_core;
     void'(add_bundle(b));
     b = {ls_mem(SlotL0, OpLd, 8, 2, SizeW, 'h10)};
     user_code = add_bundle(b);
-    b = {ls_mem(SlotL1, OpSt, 8, 2, SizeW, 'h300)};
+    if (external) b = {ls_mem(SlotL1, OpLd, 9, 3, SizeW, 0)};
+    else b = {ls_mem(SlotL1, OpSt, 8, 2, SizeW, 'h300)};
     void'(add_bundle(b));
     b = {branch(OpHalt)};
     void'(add_bundle(b));
@@ -1310,8 +1538,18 @@ module tb_core;
       code[bundle_start[set_vector]+i][AImmLsb+:ImmW] = ImmW'(bundle_pc(handler));
       code[bundle_start[set_epc]+i][AImmLsb+:ImmW] = ImmW'(bundle_pc(user_code));
     end
+    reads_before = axi_reads;
+    writes_before = axi_writes;
     run_program(1);
-    if (exec_ok) begin
+    check(axi_reads == reads_before && axi_writes == writes_before, $sformatf(
+          "%0d AXI reads and %0d writes", axi_reads - reads_before, axi_writes - writes_before));
+    if (exec_ok && external) begin
+      check(last_trap.cause == CauseAccess, $sformatf("cause %0d", last_trap.cause));
+      check(last_trap.tval == 32'h8000_0000, $sformatf("tval %h", last_trap.tval));
+      check(last_trap.epc == bundle_pc(user_code + 1), $sformatf("epc %h", last_trap.epc));
+      check(reg_writes[9] == 0, "the denied external load wrote r9");
+      expect_reg(21, 32'h8000_0000);
+    end else if (exec_ok) begin
       check(last_trap.cause == CauseAccess, $sformatf("cause %0d", last_trap.cause));
       check(last_trap.tval == 32'h0002_0300, $sformatf("tval %h", last_trap.tval));
       check(last_trap.epc == bundle_pc(user_code + 1), $sformatf("epc %h", last_trap.epc));
@@ -1349,8 +1587,11 @@ module tb_core;
     test_random_pairs(13, 40);
     test_illegal();
     test_irq_entry();
+    test_irq_nested();
+    test_irq_order();
     test_mpu_user(1'b1);
     test_mpu_user(1'b0);
+    test_mpu_user(1'b1, 1'b1);
     $display("tb_core: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_core failed");
