@@ -248,3 +248,30 @@ redirect_loop   loop state for fetch, both loops loaded on every redirect
 c_trap does not wait for c_hold, because a trapping bundle enters no store
 and starts no external access. Once c_ext_go has been given, the bundle
 waits for the access to complete, and a bus error then traps it.
+
+Interrupt request
+-----------------
+
+nd_irq sits in nd_core beside the commit unit. It presents one request to the
+trap boundary and learns from the boundary when it was taken:
+
+==========  ==============================================================
+Signal      Meaning
+==========  ==============================================================
+irq_req     a source is above the level and interrupts are enabled, held
+            as long as that stays true
+irq_src     the number of that source
+irq_prio    its priority
+irq_ack     the boundary takes the interrupt in this cycle, as a trap with
+            cause 0x09
+==========  ==============================================================
+
+The boundary at C (nd_except) uses irq_req as one more cause. The boundary
+after a vote takes the same request and answers with irq_ack in the cycle in
+which it traps. irq_src and irq_prio are stable while irq_req is high and
+no CSR of the controller is written.
+
+The commit unit hands the controller its CSR writes at commit (address and
+data), RTE at commit, every trap taken and STATUS bit 1, and ORs the
+controller's read data into every CSR read. The MPU region registers use the
+same CSR port.
