@@ -268,8 +268,9 @@ irq_ack     the boundary takes the interrupt in this cycle, as a trap with
 
 The boundary at C (nd_except) uses irq_req as one more cause. The boundary
 after a vote takes the same request and answers with irq_ack in the cycle in
-which it traps. irq_src and irq_prio are stable while irq_req is high and
-no CSR of the controller is written.
+which it traps. irq_src and irq_prio can change while irq_req stays high,
+for example when a higher source arrives, and the values in the cycle of
+irq_ack are the ones taken.
 
 The commit unit hands the controller its CSR writes at commit (address and
 data), RTE at commit, every trap taken and STATUS bit 1, and ORs the
