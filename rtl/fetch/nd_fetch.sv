@@ -91,9 +91,12 @@ module nd_fetch
   logic [FetchW-1:0] arrive_data;
   logic [ Words-1:0] arrive_double;
 
+  // The aligner drops the syllables and ECC flags of a faulting line, so the
+  // data of a line without execute permission need not be cleared, and the
+  // permission stays off the path from the macros into the buffer.
   assign arrive_fault  = f2_fault_q || !exec_ok;
-  assign arrive_data   = arrive_fault ? '0 : itcm_line_data;
-  assign arrive_double = arrive_fault ? '0 : itcm_line_double;
+  assign arrive_data   = f2_fault_q ? '0 : itcm_line_data;
+  assign arrive_double = f2_fault_q ? '0 : itcm_line_double;
 
   // ALIGNER
   logic al_valid;
