@@ -27,7 +27,7 @@ module nd_csr
     input logic [      CsrW-1:0] estatus_i,
     input logic [      CsrW-1:0] mcause_i,
     input logic [TrfEntries-1:0] trf_open_i,
-    input logic [      CsrW-1:0] ext_rdata_i,  // interrupt and MPU CSRs
+    input logic [      CsrW-1:0] ext_rdata_i, // interrupt and MPU CSRs
 
     // LOOPS
     input  loop_snap_t                     loop_cnt_i,

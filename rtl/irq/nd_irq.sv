@@ -31,16 +31,16 @@ module nd_irq
   typedef logic [PrioW-1:0] prio_t;
 
   // CONFIGURATION
-  logic  [NumIrq-1:0]               enable_q;
-  prio_t [NumIrq-1:0]               prio_q;
-  logic  [NumIrq-1:0]               pending;
+  logic  [   NumIrq-1:0]              enable_q;
+  prio_t [   NumIrq-1:0]              prio_q;
+  logic  [   NumIrq-1:0]              pending;
 
   // LEVEL AND ACTIVE SOURCES
-  prio_t                            level_q;
-  prio_t                            saved_level_q;  // ESTATUS bits 10:8
-  logic  [NumLevels-1:0]            act_valid_q;
+  prio_t                              level_q;
+  prio_t                              saved_level_q;  // ESTATUS bits 10:8
+  logic  [NumLevels-1:0]              act_valid_q;
   logic  [NumLevels-1:0][IrqIdxW-1:0] act_src_q;
-  logic  [NumIrq-1:0]               active;
+  logic  [   NumIrq-1:0]              active;
 
   // SYNCHRONIZERS
   nd_sync #(
@@ -136,8 +136,8 @@ module nd_irq
   logic                 write_status;
   logic                 write_estatus;
 
-  assign write_en0     = csr_we_i && csr_addr_i == CsrIrqEn0;
-  assign write_en1     = csr_we_i && csr_addr_i == CsrIrqEn1;
+  assign write_en0 = csr_we_i && csr_addr_i == CsrIrqEn0;
+  assign write_en1 = csr_we_i && csr_addr_i == CsrIrqEn1;
   // A proof-build CSR holds only the low 8 bits, so there a CSRW to STATUS or
   // ESTATUS leaves the level alone rather than clearing it.
   localparam bit LevelWritable = Xlen > StLevelLsb;
@@ -181,7 +181,7 @@ module nd_irq
     end else if (trap_i) begin
       saved_level_q <= level_q;
       if (ack_i) begin
-        level_q                <= best_prio_q;
+        level_q                  <= best_prio_q;
         act_valid_q[best_prio_q] <= 1'b1;
         act_src_q[best_prio_q]   <= best_src_q;
       end

@@ -2,6 +2,11 @@
 module nd_lsu
   import nd_pkg::*;
   import nd_lsu_pkg::*;
+  import nd_mpu_pkg::mpu_cfg_t;
+  import nd_mpu_pkg::GranuleLsb;
+  import nd_mpu_pkg::GranuleW;
+  import nd_mpu_pkg::AccRead;
+  import nd_mpu_pkg::AccWrite;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -32,7 +37,7 @@ module nd_lsu
 
     // E1 STAGE
     input  logic     [         63:0] e1_wdata_i,
-    input  nd_mpu_pkg::mpu_cfg_t     mpu_cfg_i,
+    input  mpu_cfg_t                 mpu_cfg_i,
     input  logic                     supervisor_i,
     input  ptr_upd_t [NumLslots-1:0] upd_e2_all_i,
     input  logic                     both_ext_i,
@@ -396,23 +401,23 @@ module nd_lsu
   // Each generator copy is checked on its own and either denial is taken.
   // The access fault rides to C, and a denied DTCM load then also skips its
   // SECDED check in E3.
-  logic [nd_mpu_pkg::GranuleW-1:0] e2_granule_b_q;
-  logic [                     1:0] e2_allowed;
-  logic                            e2_denied;
-  stage_t                          e2_out;
+  logic   [GranuleW-1:0] e2_granule_b_q;
+  logic   [         1:0] e2_allowed;
+  logic                  e2_denied;
+  stage_t                e2_out;
 
   always_ff @(posedge clk_i) begin
     if (en_e2_i) begin
-      e2_granule_b_q <= agu_result[1][AddrW-1:nd_mpu_pkg::GranuleLsb];
+      e2_granule_b_q <= agu_result[1][AddrW-1:GranuleLsb];
     end
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_mpu
     nd_mpu_check u_mpu_check (
         .cfg_i       (mpu_cfg_i),
-        .granule_i   (k == 0 ? e2_q.addr[AddrW-1:nd_mpu_pkg::GranuleLsb] : e2_granule_b_q),
+        .granule_i   (k == 0 ? e2_q.addr[AddrW-1:GranuleLsb] : e2_granule_b_q),
         .supervisor_i(supervisor_i),
-        .access_i    (e2_q.is_st ? nd_mpu_pkg::AccWrite : nd_mpu_pkg::AccRead),
+        .access_i    (e2_q.is_st ? AccWrite : AccRead),
         .allowed_o   (e2_allowed[k])
     );
   end

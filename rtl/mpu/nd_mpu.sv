@@ -53,14 +53,14 @@ module nd_mpu
       csr_rdata_o[0] = cfg_q.enable;
     end else if (in_range) begin
       unique case (field)
-        MpuRegBase: csr_rdata_o = CsrW'({cfg_q.region[region].base, {GranuleLsb{1'b0}}});
+        MpuRegBase:  csr_rdata_o = CsrW'({cfg_q.region[region].base, {GranuleLsb{1'b0}}});
         MpuRegLimit: csr_rdata_o = CsrW'({cfg_q.region[region].limit, {GranuleLsb{1'b0}}});
         MpuRegCfg: begin
           csr_rdata_o[CfgUserLsb+:PermW] = cfg_q.region[region].user;
           csr_rdata_o[CfgSupLsb+:PermW]  = cfg_q.region[region].sup;
           csr_rdata_o[CfgEnableBit]      = cfg_q.region[region].enable;
         end
-        default: ;
+        default:     ;
       endcase
     end
   end

@@ -16,13 +16,13 @@ module nd_mpu_check
   always_comb begin
     for (int unsigned r = 0; r < NumRegions; r++) begin
       logic [PermW-1:0] perm;
-      perm   = supervisor_i ? cfg_i.region[r].sup : cfg_i.region[r].user;
+      perm = supervisor_i ? cfg_i.region[r].sup : cfg_i.region[r].user;
       hit[r] = cfg_i.region[r].enable && granule_i >= cfg_i.region[r].base
           && granule_i <= cfg_i.region[r].limit;
       unique case (access_i)
-        AccRead: grant[r] = perm[0];
+        AccRead:  grant[r] = perm[0];
         AccWrite: grant[r] = perm[1];
-        default: grant[r] = perm[2];
+        default:  grant[r] = perm[2];
       endcase
     end
   end

@@ -25,8 +25,8 @@ package nd_mpu_pkg;
   } mpu_region_t;
 
   typedef struct packed {
-    logic                              enable;  // MPUCTL bit 0, checks are off while low
-    mpu_region_t [NumRegions-1:0]      region;
+    logic                         enable;  // MPUCTL bit 0, checks are off while low
+    mpu_region_t [NumRegions-1:0] region;
   } mpu_cfg_t;
 
   // MPUCFGn fields
