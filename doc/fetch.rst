@@ -35,8 +35,9 @@ stream and the bundle stream are decoupled by the fetch buffer.
 
 - F1 picks the next line and arbitrates the ITCM between fetch, the DMA and
   the scrubber.
-- F2 reads the eight macros, corrects each 32-bit word with SECDED and
-  writes the line into the fetch buffer.
+- F2 reads the eight macros, corrects each 32-bit word with SECDED,
+  looks up the line's execute permission in the MPU (see
+  :doc:`protection`) and writes the line into the fetch buffer.
 - F3 aligns the bundle at the head of the buffer, looks up the BTB and the
   loop ends for it, and loads it into the bundle register that D sees.
 

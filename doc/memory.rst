@@ -25,7 +25,7 @@ R      pointer-file reads for P, M, B and L of the syllable (or the PGET
        source), SECDED correction, forwarding from older bundles
 E1     two address generators and their compare, alignment and window
        checks, store-buffer and in-flight store lookup, bank request
-E2     DTCM macro read
+E2     DTCM macro read, MPU check of both address copies
 E3     SECDED correction of the read word, byte alignment, sign or zero
        extension
 E4     load and PGET data final in the E4 register (res_e4, rdy_e4)
