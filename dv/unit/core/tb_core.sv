@@ -1402,6 +1402,68 @@ module tb_core;
     expect_reg(25, 32'h0000_0002);
   endtask
 
+
+  // INTERRUPT IN A HARDWARE LOOP
+  // The interrupt lands on a different body bundle for each offset, the
+  // loop end included. The loop must still run its count exactly.
+  int unsigned irq_loop_end_hits = 0;
+
+  task automatic test_irq_loop(int unsigned offset);
+    syl_t b[$];
+    int unsigned set_vector;
+    int unsigned handler;
+    int unsigned setup;
+    int unsigned body_end;
+    int unsigned count = 12;
+    start_test($sformatf("irq_loop_%0d", offset));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 0, 0);
+    set_vector = add_bundle(b);
+    b = {csr_op(OpCsrw, 1, CsrTvec)};
+    void'(add_bundle(b));
+    load_value(b, 2, 32'h0000_0002);
+    b = {csr_op(OpCsrw, 2, 'h070)};
+    void'(add_bundle(b));
+    load_value(b, 3, 32'h0000_0030);
+    b = {csr_op(OpCsrw, 3, 'h072)};
+    void'(add_bundle(b));
+    load_value(b, 4, 32'h0000_0003);
+    b = {csr_op(OpCsrw, 4, CsrStatus)};
+    void'(add_bundle(b));
+    b = {loop_setup(0, count)};
+    setup = add_bundle(b);
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 5, 5, 1, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 2, 3, OpAdd, 6, 6, 1, 0);
+    body_end = add_bundle(b);
+    add_fixup(setup, body_end, FixLoopEnd);
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrw, 0, 'h070)};
+    handler = add_bundle(b);
+    b = {branch(OpRte)};
+    void'(add_bundle(b));
+    for (int i = 0; i < 2; i++) begin
+      code[bundle_start[set_vector]+i][AImmLsb+:ImmW] = ImmW'(bundle_pc(handler));
+    end
+    irq_line = 1;
+    irq_raise_after = setup + 1 + offset;
+    irq_sample_cycle = -1;
+    irq_handler_cycle = -1;
+    irq_handler_pc = bundle_pc(handler);
+    run_program(1);
+    irq = '0;
+    irq_raise_after = 0;
+    check(last_trap.cause == CauseInterrupt, $sformatf("cause %0d", last_trap.cause));
+    if (last_trap.epc == bundle_pc(body_end)) irq_loop_end_hits++;
+    check(reg_writes[5] == count && reg_writes[6] == count, $sformatf(
+          "loop body ran %0d and %0d times, expected %0d", reg_writes[5], reg_writes[6], count));
+    expect_reg(5, count);
+    expect_reg(6, count);
+  endtask
+
   // INTERRUPT AGAINST TRAP
   // Source 1 is pending before STATUS enables interrupts, so the TRAP bundle
   // after the CSRW reaches C with the request present. The interrupt wins
@@ -1589,6 +1651,8 @@ module tb_core;
     test_irq_entry();
     test_irq_nested();
     test_irq_order();
+    for (int unsigned offset = 0; offset < 8; offset++) test_irq_loop(offset);
+    check(irq_loop_end_hits > 0, "no interrupt landed on the loop end");
     test_mpu_user(1'b1);
     test_mpu_user(1'b0);
     test_mpu_user(1'b1, 1'b1);
