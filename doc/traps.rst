@@ -198,7 +198,10 @@ A bundle at C takes the interrupt unless one of the following holds:
 
 - It has a machine check of its own, which is taken first. The interrupt
   stays pending.
-- Its external access is already on the AXI bus. The bundle completes and
+- Its external access has started. An access starts in a cycle in which
+  its bundle is at C with no cause to trap (the interrupt included) and the
+  store buffer is empty, and the AXI master raises ARVALID or AWVALID two
+  cycles later. From the cycle after the start, the bundle completes and
   commits (or takes its bus error) and the next bundle at C takes the
   interrupt. An access that is released but still waits for the store
   buffer has not started, and its bundle takes the interrupt.
