@@ -171,9 +171,9 @@ high, so the handler must clear the request at the device before RTE.
 
 Interrupts are taken with split pairs open. TRF entries and unchecked bits
 keep the trap-depth tag of the code that produced them, as for an
-exception. The trap-depth limit applies: an interrupt taken at depth 7 is a
-machine check with MCAUSE 9. The interrupt is then not taken, the level
-and IRQACT stay unchanged and the source stays pending.
+exception. The trap-depth limit applies as well. A bundle that would take
+an interrupt at depth 7 takes a machine check with MCAUSE 9 instead, the
+level and IRQACT stay unchanged and the source stays pending.
 
 Timing
 ~~~~~~
@@ -207,8 +207,8 @@ A bundle at C takes the interrupt unless one of the following holds:
   buffer has not started, and its bundle takes the interrupt.
 
 Every other cause of the bundle (fetch access, illegal, schedule,
-misaligned, access fault, TRAP) loses to the interrupt. The bundle does not commit and runs again after RTE, when it
-raises its exception then. The same holds for a HALT, RTE, SYNC or CSRW
+misaligned, access fault, TRAP) loses to the interrupt. The bundle does not
+commit and runs again after RTE, when it raises its exception. The same holds for a HALT, RTE, SYNC or CSRW
 bundle and for the bundle at a hardware-loop end, whose loop counters are
 restored from before the bundle as for any trap. A core halted by HALT
 takes no interrupt, because no bundle reaches C.
