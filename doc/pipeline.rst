@@ -45,6 +45,10 @@ nd_commit                  pair compare, TRF, unchecked bits, schedule
 nd_mem                     two load-store slots, pointer file, DTCM,
                            store buffer, scrubber
 nd_axi_slv, nd_axi_mst     the two AXI4 ports
+nd_irq (in nd_core)        interrupt synchronizers, enables, priorities,
+                           priority tree, interrupt level
+nd_mpu (in nd_core)        MPU region registers, looked up by nd_mpu_check
+                           in fetch and in each load-store slot
 =========================  ================================================
 
 The units talk through the interfaces in rtl/pkg (nd_fetch_if, nd_aslot_if,
