@@ -444,7 +444,7 @@ module tb_core;
   int unsigned            reg_writes        [NumRegs];
   bit                     halted_seen;
   trace_t                 last_trap;
-  trace_t                 trap_log          [$];
+  trace_t                 trap_log          [      $];
   bit                     monitor_on = 1'b0;
 
   always @(posedge clk) begin
@@ -1139,13 +1139,13 @@ module tb_core;
   // which the handler's first bundle is at C, and the trap notes give 13.
   localparam int unsigned IrqLatency = 13;
 
-  int unsigned irq_raise_after = 0;  // body commits before irq_i rises, 0 for never
-  int unsigned irq_line = 0;
-  int          irq_sample_cycle = -1;
-  int          irq_handler_cycle = -1;
-  int unsigned irq_handler_pc = 0;
-  int unsigned cycle_count = 0;
-  logic [PcW-1:0] irq_c_pc;  // bundle at C when the interrupt was taken
+  int unsigned           irq_raise_after = 0;  // body commits before irq_i rises, 0 for never
+  int unsigned           irq_line = 0;
+  int                    irq_sample_cycle = -1;
+  int                    irq_handler_cycle = -1;
+  int unsigned           irq_handler_pc = 0;
+  int unsigned           cycle_count = 0;
+  logic        [PcW-1:0] irq_c_pc;  // bundle at C when the interrupt was taken
 
   // cycle_count is the number of the cycle that begins at the latest rising
   // edge, and a posedge block sees the flops of the cycle before it
@@ -1249,13 +1249,14 @@ module tb_core;
     irq_raise_after = 0;
     check(last_trap.cause == CauseInterrupt, $sformatf("cause %0d", last_trap.cause));
     check(last_trap.tval == 32'd1, $sformatf("tval %h", last_trap.tval));
-    check(last_trap.epc == irq_c_pc, $sformatf("epc %h, bundle at C %h", last_trap.epc,
-                                               irq_c_pc));
+    check(last_trap.epc == irq_c_pc, $sformatf("epc %h, bundle at C %h", last_trap.epc, irq_c_pc));
     check(last_trap.epc > bundle_pc(body_first + 9) && last_trap.epc < bundle_pc(handler),
           $sformatf("epc %h outside the body after the trigger", last_trap.epc));
     check(irq_handler_cycle - irq_sample_cycle == IrqLatency, $sformatf(
           "handler at C %0d cycles after the sampling edge, expected %0d",
-          irq_handler_cycle - irq_sample_cycle, IrqLatency));
+          irq_handler_cycle - irq_sample_cycle,
+          IrqLatency
+          ));
     $display("irq_entry: sampled in cycle %0d, handler at C in cycle %0d, EPC %h",
              irq_sample_cycle, irq_handler_cycle, last_trap.epc);
     expect_reg(20, 32'(CauseInterrupt));
@@ -1387,8 +1388,8 @@ module tb_core;
             "first trap cause %0d tval %0d", trap_log[0].cause, trap_log[0].tval));
       check(trap_log[1].cause == CauseInterrupt && trap_log[1].tval == 32'd40, $sformatf(
             "second trap cause %0d tval %0d", trap_log[1].cause, trap_log[1].tval));
-      check(trap_log[1].epc > bundle_pc(reenable) && trap_log[1].epc < bundle_pc(nested),
-            $sformatf("nested EPC %h outside the first handler", trap_log[1].epc));
+      check(trap_log[1].epc > bundle_pc(reenable) && trap_log[1].epc < bundle_pc(nested), $sformatf(
+            "nested EPC %h outside the first handler", trap_log[1].epc));
     end
     // every body bundle and every spin bundle committed exactly once
     expect_reg(5, body_len);
@@ -1512,12 +1513,17 @@ module tb_core;
     irq_raise_after = 0;
     check(trap_log.size() == 2, $sformatf("%0d traps", trap_log.size()));
     if (trap_log.size() == 2) begin
-      check(trap_log[0].cause == CauseInterrupt && trap_log[0].epc == bundle_pc(trap_at),
-            $sformatf("first trap cause %0d epc %h", trap_log[0].cause, trap_log[0].epc));
-      check(trap_log[1].cause == CauseTrap && trap_log[1].tval == 32'h00ab
-            && trap_log[1].epc == bundle_pc(trap_at + 1), $sformatf(
-            "second trap cause %0d tval %h epc %h", trap_log[1].cause, trap_log[1].tval,
-            trap_log[1].epc));
+      check(trap_log[0].cause == CauseInterrupt && trap_log[0].epc == bundle_pc(trap_at), $sformatf(
+            "first trap cause %0d epc %h", trap_log[0].cause, trap_log[0].epc));
+      check(
+          trap_log[1].cause == CauseTrap && trap_log[1].tval == 32'h00ab
+            && trap_log[1].epc == bundle_pc(
+          trap_at + 1), $sformatf(
+          "second trap cause %0d tval %h epc %h",
+          trap_log[1].cause,
+          trap_log[1].tval,
+          trap_log[1].epc
+          ));
     end
   endtask
 
@@ -1571,8 +1577,11 @@ module tb_core;
     load_value(b, 4, 32'h0000_0001);
     b = {csr_op(OpCsrw, 4, 'h083)};
     void'(add_bundle(b));
-    b = {csr_op(OpCsrw, 0, CsrEstatus), ls_pseti(SlotL0, PkPtr, 2, 32'h0002_0000),
-         ls_pseti(SlotL1, PkPtr, 3, 32'h8000_0000)};
+    b = {
+      csr_op(OpCsrw, 0, CsrEstatus),
+      ls_pseti(SlotL0, PkPtr, 2, 32'h0002_0000),
+      ls_pseti(SlotL1, PkPtr, 3, 32'h8000_0000)
+    };
     void'(add_bundle(b));
     b = {};
     pair_imm(b, 0, 1, OpAdd, 6, 0, 0, 0);
@@ -1600,7 +1609,7 @@ module tb_core;
       code[bundle_start[set_vector]+i][AImmLsb+:ImmW] = ImmW'(bundle_pc(handler));
       code[bundle_start[set_epc]+i][AImmLsb+:ImmW] = ImmW'(bundle_pc(user_code));
     end
-    reads_before = axi_reads;
+    reads_before  = axi_reads;
     writes_before = axi_writes;
     run_program(1);
     check(axi_reads == reads_before && axi_writes == writes_before, $sformatf(

@@ -62,14 +62,14 @@ module tb_irq;
     int                prio[NumIrq];
   } config_t;
 
-  logic [NumIrq-1:0] irq_at[int];
-  config_t           cfg_at[int];
-  config_t           cfg;
-  config_t           cfg_zero;
-  int                level;
-  int                saved_level;
-  int                act_src[NumLevels];  // -1 when the level holds no source
-  int                cycle;
+  logic    [NumIrq-1:0] irq_at      [int];
+  config_t              cfg_at      [int];
+  config_t              cfg;
+  config_t              cfg_zero;
+  int                   level;
+  int                   saved_level;
+  int                   act_src     [NumLevels];  // -1 when the level holds no source
+  int                   cycle;
 
   function automatic void model_reset();
     cfg.enable = '0;
@@ -95,8 +95,8 @@ module tb_irq;
   endfunction
 
   // winner of a flat scan: highest priority, lowest number on a tie
-  function automatic void winner(input logic [NumIrq-1:0] lines, input config_t c,
-                                 output bit found, output int best_prio, output int best_src);
+  function automatic void winner(input logic [NumIrq-1:0] lines, input config_t c, output bit found,
+                                 output int best_prio, output int best_src);
     found = 0;
     best_prio = 0;
     best_src = 0;
@@ -129,16 +129,15 @@ module tb_irq;
       for (int j = 0; j < 8; j++) word[4*j+:4] = 4'(cfg.prio[8*(addr-'h072)+j]);
       return word;
     end
-    if (addr == 'h07a) return lines_in(cycle - 2)[31:0];
-    if (addr == 'h07b) return lines_in(cycle - 2)[63:32];
+    if (addr == 'h07a) return lines_in(cycle - 2) [31:0];
+    if (addr == 'h07b) return lines_in(cycle - 2) [63:32];
     if (addr == 'h07c) return act[31:0];
     if (addr == 'h07d) return act[63:32];
     return '0;
   endfunction
 
   // expected request in the current cycle
-  function automatic void model_request(output bit want, output int want_prio,
-                                        output int want_src);
+  function automatic void model_request(output bit want, output int want_prio, output int want_src);
     bit found;
     winner(lines_in(cycle - Delay - 1), config_in(cycle - 2), found, want_prio, want_src);
     want = irq_enable && found && want_prio > level;
@@ -176,8 +175,8 @@ module tb_irq;
   int n_taken = 0;
   int n_req = 0;
 
-  task automatic run_cycle(input bit do_trap, input bit do_rte, input bit do_ack,
-                           input bit write, input int addr, input logic [31:0] wdata,
+  task automatic run_cycle(input bit do_trap, input bit do_rte, input bit do_ack, input bit write,
+                           input int addr, input logic [31:0] wdata,
                            input logic [NumIrq-1:0] lines);
     bit want;
     int want_prio;
@@ -198,8 +197,13 @@ module tb_irq;
     if (want) begin
       n_req++;
       check(32'(prio) == want_prio && 32'(src) == want_src, $sformatf(
-            "cycle %0d: source %0d priority %0d, expected %0d priority %0d", cycle, src, prio,
-            want_src, want_prio));
+            "cycle %0d: source %0d priority %0d, expected %0d priority %0d",
+            cycle,
+            src,
+            prio,
+            want_src,
+            want_prio
+            ));
     end
     ack = trap && req && do_ack;
     expect_read = model_read(addr);
@@ -234,8 +238,8 @@ module tb_irq;
     first = cycle + 1;
     run_cycle(0, 0, 0, 0, 'h07c, '0, 64'h220);
     while (!req && cycle < first + 10) idle_cycles(1, 64'h220);
-    check(cycle - first == Delay, $sformatf("request %0d cycles after the sampling edge, expected %0d",
-                                            cycle - first, Delay));
+    check(cycle - first == Delay, $sformatf(
+          "request %0d cycles after the sampling edge, expected %0d", cycle - first, Delay));
     check(src == 6'd5 && prio == 3'd3, $sformatf("tie gave source %0d", src));
 
     // priority 0 never interrupts, masked by the level

@@ -24,15 +24,15 @@ module tb_mpu;
   endfunction
 
   // DEVICE UNDER TEST
-  logic                csr_we = 1'b0;
-  logic [CsrAddrW-1:0] csr_addr = '0;
-  logic [        31:0] csr_wdata = '0;
-  logic [        31:0] csr_rdata;
-  mpu_cfg_t            cfg;
-  logic [        31:0] probe_addr = '0;
-  logic                probe_sup = 1'b0;
-  access_e             probe_access = AccRead;
-  logic                allowed;
+  logic                    csr_we = 1'b0;
+  logic     [CsrAddrW-1:0] csr_addr = '0;
+  logic     [        31:0] csr_wdata = '0;
+  logic     [        31:0] csr_rdata;
+  mpu_cfg_t                cfg;
+  logic     [        31:0] probe_addr = '0;
+  logic                    probe_sup = 1'b0;
+  access_e                 probe_access = AccRead;
+  logic                    allowed;
 
   nd_mpu dut (
       .clk_i      (clk),
@@ -109,8 +109,8 @@ module tb_mpu;
     for (int addr = 'h070; addr <= 'h0a3; addr++) begin
       csr_addr = CsrAddrW'(addr);
       #1;
-      check(csr_rdata == model_read(addr), $sformatf("CSR %h reads %h, expected %h", addr,
-                                                     csr_rdata, model_read(addr)));
+      check(csr_rdata == model_read(addr), $sformatf(
+            "CSR %h reads %h, expected %h", addr, csr_rdata, model_read(addr)));
     end
   endtask
 
@@ -120,7 +120,9 @@ module tb_mpu;
     logic [31:0] edge_addr;
     n = $urandom_range(0, 7);
     edge_addr = $urandom_range(0, 1) ? m_base[n] & 32'hffff_ffe0 : m_limit[n] | 32'h1f;
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: return {$urandom()};
       1: return edge_addr + 32'($urandom_range(0, 63)) - 32'd32;
       default: return edge_addr + 32'($urandom_range(0, 3)) - 32'd1;
@@ -135,8 +137,13 @@ module tb_mpu;
     #1;
     expect_ok = model_allowed(addr, sup, access);
     check(allowed == expect_ok, $sformatf(
-          "address %h %s access %0d: allowed %b, expected %b", addr, sup ? "supervisor" : "user",
-          access, allowed, expect_ok));
+          "address %h %s access %0d: allowed %b, expected %b",
+          addr,
+          sup ? "supervisor" : "user",
+          access,
+          allowed,
+          expect_ok
+          ));
   endtask
 
   int n_denied = 0;
@@ -150,8 +157,8 @@ module tb_mpu;
       logic [31:0] base;
       base = window + ($urandom_range(0, 'h3ff) << 2);
       write_csr('h080 + 4 * n, base | 32'($urandom_range(0, 31)));
-      write_csr('h081 + 4 * n, base + ($urandom_range(0, 'h1ff) << 2) - ($urandom_range(0, 7) == 0
-                ? 32'h100 : 0));
+      write_csr('h081 + 4 * n, base + ($urandom_range(0, 'h1ff) << 2) - ($urandom_range(0, 7
+                ) == 0 ? 32'h100 : 0));
       write_csr('h082 + 4 * n, {$urandom()});
     end
     write_csr('h083, $urandom_range(0, 5) != 0);
@@ -216,9 +223,9 @@ module tb_mpu;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     for (int n = 0; n < 8; n++) begin
-      m_base[n] = '0;
+      m_base[n]  = '0;
       m_limit[n] = '0;
-      m_cfg[n] = '0;
+      m_cfg[n]   = '0;
     end
     m_on = 1'b0;
     repeat (2) @(negedge clk);
@@ -228,8 +235,8 @@ module tb_mpu;
       random_layout();
       if (l % 50 == 0) read_all();
     end
-    check(n_denied > 1000 && n_granted > 1000, $sformatf("%0d probes denied, %0d granted",
-                                                         n_denied, n_granted));
+    check(n_denied > 1000 && n_granted > 1000, $sformatf(
+          "%0d probes denied, %0d granted", n_denied, n_granted));
     $display("mpu: %0d probes denied, %0d granted", n_denied, n_granted);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_mpu: %0d checks failed", failed);
