@@ -5,6 +5,8 @@ module tb_irq;
 
   localparam int unsigned Cycles = 20000;
   localparam int unsigned Delay = 3;  // edges from the sampling edge to the request
+  // a proof-build CSR holds 8 bits, so a CSRW there leaves the level alone
+  localparam bit LevelWritable = Xlen > 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -157,8 +159,8 @@ module tb_irq;
         for (int l = 0; l < NumLevels; l++) if (l > saved_level) act_src[l] = -1;
       end
       if (csr_we) begin
-        if (csr_addr == CsrStatus) level = int'(csr_wdata[10:8]);
-        if (csr_addr == CsrEstatus) saved_level = int'(csr_wdata[10:8]);
+        if (csr_addr == CsrStatus && LevelWritable) level = int'(csr_wdata[10:8]);
+        if (csr_addr == CsrEstatus && LevelWritable) saved_level = int'(csr_wdata[10:8]);
         if (csr_addr == 'h070) cfg.enable[31:0] = csr_wdata;
         if (csr_addr == 'h071) cfg.enable[63:32] = csr_wdata;
         if (csr_addr >= 'h072 && csr_addr <= 'h079) begin
@@ -245,7 +247,7 @@ module tb_irq;
     // priority 0 never interrupts, masked by the level
     write_csr(CsrStatus, 32'h0000_0300, 64'h220);
     idle_cycles(4, 64'h220);
-    check(!req, "request at or below the level");
+    check(req == !LevelWritable, "level written through STATUS in the wrong build");
     write_csr(CsrStatus, 32'h0000_0000, 64'h220);
     write_csr('h073, 32'h0000_0000, 64'h220);
     write_csr('h072, 32'h0000_0000, 64'h220);
@@ -308,7 +310,9 @@ module tb_irq;
     rst_n = 1'b1;
     directed();
     random_cycles();
-    check(n_taken > 100 && n_req > 1000, $sformatf(
+    // In the proof build only RTE lowers the level, so the random run climbs
+    // to high levels and takes far fewer interrupts.
+    check(n_taken > (LevelWritable ? 100 : 3) && n_req > (LevelWritable ? 1000 : 20), $sformatf(
           "random run took %0d interrupts from %0d request cycles", n_taken, n_req));
     $display("irq: %0d interrupts taken, %0d request cycles", n_taken, n_req);
     $display("%0d passed, %0d failed", passed, failed);
