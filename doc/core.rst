@@ -120,11 +120,34 @@ each word read in R travel with the operand to E1, and an operand that E1
 takes from the bypass drops them, because its stored word is not used. An
 uncorrectable operand that E1 does use raises a machine check on its bundle,
 with MCAUSE 4 for a register and MCAUSE 5 for an accumulator, and TVAL holds
-the MCAUSE code. A single-bit error is corrected in the read path only, and
-the stored word keeps its error. Every committed bundle that used at least
-one corrected operand adds one to ECCCOUNT on the edge that moves it to W,
-so a CSRR in the next bundle sees the count. Reads of bundles that are later
-discarded are not counted.
+the MCAUSE code.
+
+A single-bit error is corrected in the read path, and the stored word is
+then repaired in the style of the TCM scrubber:
+
+- Every corrected operand that a live bundle in E1 takes from a file marks
+  its register or accumulator for a re-check. The marks of one cycle are
+  collected in a pending mask per file, so no report is lost.
+- Each file re-checks one marked word per cycle, the lowest index first. It
+  reads the word again, and when it still holds a single-bit error it writes
+  the corrected word back with fresh check bits. This is the cycle after E1
+  unless several words wait.
+- A W-stage write to the same word in that cycle wins, and the write-back is
+  dropped. The error is still counted, because it was found.
+- A word that the re-check finds clean (already written back, or replaced
+  by W) is neither written nor counted. A word with a double-bit error is
+  left for the next reader, which raises the machine check.
+
+ECCCOUNT counts each corrected word once, when the re-check finds its error.
+Every further read of the word before the write-back is corrected and marked
+again, but the re-check then finds it clean. The two files give at most two
+corrections per cycle. They queue and are counted one per cycle, so
+ECCCOUNT shows a correction two cycles after its re-check at the earliest. A CSRR of ECCCOUNT in the bundle
+that took the operand or in any later one therefore sees the count, and a
+CSRR in an older bundle can see it too. Words read by a bundle in E1 that is
+discarded later are repaired and counted as well. A bad word that is never
+used at E1 (replaced by the bypass, not read, or written first) is neither
+repaired nor counted.
 
 For error injection the testbench can flip bits in the stored words. Both
 paths are given from nd_top, and word N holds rN or aN.
