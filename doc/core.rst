@@ -142,9 +142,9 @@ ECCCOUNT counts each corrected word once, when the re-check finds its error.
 Every further read of the word before the write-back is corrected and marked
 again, but the re-check then finds it clean. The two files give at most two
 corrections per cycle. They queue and are counted one per cycle, so
-ECCCOUNT shows a correction two cycles after its re-check at the earliest. A CSRR of ECCCOUNT in the bundle
-that took the operand or in any later one therefore sees the count, and a
-CSRR in an older bundle can see it too. Words read by a bundle in E1 that is
+ECCCOUNT shows a correction two cycles after its re-check at the earliest.
+A CSRR of ECCCOUNT in the bundle that took the operand or in any later one
+therefore sees the count, and a CSRR in an older bundle can see it too. Words read by a bundle in E1 that is
 discarded later are repaired and counted as well. A bad word that is never
 used at E1 (replaced by the bypass, not read, or written first) is neither
 repaired nor counted.
@@ -285,6 +285,9 @@ external               loads and stores through the AXI master with
 ecc_bypass             bad register and accumulator words that are replaced
                        or not read raise nothing, a corrected read is counted
                        before the next bundle's CSRR
+ecc_writeback          corrected register and accumulator words are written
+                       back and counted once, with several in one bundle and
+                       both files correcting in one cycle
 random_pairs_N         40 bundles of one or two random pairs (ADD, SUB, XOR,
                        AND, OR with registers or immediates, MUL) over eight
                        registers, seeds 11 to 13, against a sequential
@@ -296,5 +299,6 @@ illegal_csr            CSRR of an undefined CSR, as above
 =====================  =====================================================
 
 It prints the number of passed and failed checks and exits with an error on
-any failure. It does not yet cover interrupts, accumulator ECC errors or a
-trap while the load-store unit holds C.
+any failure. It does not yet cover interrupts, an uncorrectable accumulator
+read, a W write that meets a write-back, or a trap while the load-store unit
+holds C.

@@ -139,7 +139,7 @@ module nd_core
   logic [ NumAslots-1:0][    Xlen-1:0] e1_c;
   logic [ NumAslots-1:0][    AccW-1:0] e1_acc;
   logic [      Xlen-1:0]               e1_bsrc;
-  logic                                e1_fix;
+  logic                                file_fix;
   logic                                e1_reg_fail;
   logic                                e1_acc_fail;
 
@@ -186,10 +186,10 @@ module nd_core
       .e1_acc_o     (e1_acc),
       .e1_store_o   (lsu.e1_wdata),
       .e1_bsrc_o    (e1_bsrc),
-      .e1_fix_o     (e1_fix),
       .e1_reg_fail_o(e1_reg_fail),
       .e1_acc_fail_o(e1_acc_fail),
-      .e1_wait_o    (operand_wait)
+      .e1_wait_o    (operand_wait),
+      .fix_o        (file_fix)
   );
 
   // B SLOT AT E1
@@ -222,7 +222,6 @@ module nd_core
     e1_next.loop_cnt = b_loop_cnt;
     e1_next.b_src = e1_bsrc;
     e1_next.b_wdata = b_link;
-    e1_next.ecc_fixed = e1_fix;
 
     // An uncorrectable operand outranks every cause found in D but a fetch machine check.
     if (!(e1_q.exc.valid && e1_q.exc.cause == CauseMcheck)) begin
@@ -373,7 +372,7 @@ module nd_core
   assign commit_bus.c_ext_pending = lsu.c_ext_pending;
   assign commit_bus.c_ext_issued = lsu.c_ext_issued;
   assign commit_bus.fetch_enable = fetch_enable_i;
-  assign commit_bus.ecc_fix = {commit_now && c_q.ecc_fixed, mem_ecc_fix_i, fetch_ecc_fix_i};
+  assign commit_bus.ecc_fix = {file_fix, mem_ecc_fix_i, fetch_ecc_fix_i};
   assign commit_bus.bank_stall = lsu.bank_stall;
   assign commit_bus.async_mcheck = lsu.store_ecc_err;
 

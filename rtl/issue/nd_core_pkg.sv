@@ -52,7 +52,6 @@ package nd_core_pkg;
     logic                 b_taken;
     logic [Xlen-1:0]      b_src;
     logic [Xlen-1:0]      b_wdata;
-    logic                 ecc_fixed;  // a register or accumulator read was corrected
     logic [NumAslots-1:0] fwd_reg;    // the slot drives the register bypass
     logic [NumAslots-1:0] fwd_acc;    // the slot drives the accumulator bypass
     logic [NumLslots-1:0] fwd_load;   // the load writes a register other than r0

@@ -50,12 +50,14 @@ module nd_operands
     output logic [     Xlen-1:0]           e1_bsrc_o,
 
     // READ ERRORS OF THE OPERANDS THAT E1 TAKES FROM THE FILES
-    output logic e1_fix_o,
     output logic e1_reg_fail_o,
     output logic e1_acc_fail_o,
 
     // E1 READS A LOAD THAT IS NOT FINAL
-    output logic e1_wait_o
+    output logic e1_wait_o,
+
+    // ONE PULSE PER CORRECTED WORD OF EITHER FILE
+    output logic fix_o
 );
 
   localparam int unsigned NumReads = 3 * NumAslots + 2 * NumLslots + 1;
@@ -92,6 +94,9 @@ module nd_operands
     end
   end
 
+  logic [NumRegs-1:0] reg_recheck;
+  logic               reg_fixed;
+
   nd_regfile #(
       .NumReads (NumReads),
       .NumWrites(NumWrPorts)
@@ -105,7 +110,9 @@ module nd_operands
       .double_o (rd_fail),
       .wr_en_i  (reg_wr_en_i),
       .wr_addr_i(reg_wr_addr_i),
-      .wr_data_i(reg_wr_data_i)
+      .wr_data_i(reg_wr_data_i),
+      .recheck_i(reg_recheck),
+      .fixed_o  (reg_fixed)
   );
 
   // ACCUMULATOR READS IN R
@@ -122,6 +129,9 @@ module nd_operands
     end
   end
 
+  logic [NumAcc-1:0] acc_recheck;
+  logic              acc_fixed;
+
   nd_accfile u_accfile (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -132,7 +142,9 @@ module nd_operands
       .double_o (acc_rd_fail),
       .wr_en_i  (acc_wr_en_i),
       .wr_addr_i(acc_wr_addr_i),
-      .wr_data_i(acc_wr_data_i)
+      .wr_data_i(acc_wr_data_i),
+      .recheck_i(acc_recheck),
+      .fixed_o  (acc_fixed)
   );
 
   // IMMEDIATE
@@ -358,9 +370,9 @@ module nd_operands
     end else begin
       opnd_q     <= opnd;
       acc_q      <= acc;
-      fix_q      <= fix_q & ~opnd_hit;
+      fix_q      <= fix_q & ~opnd_hit & ~{NumOperands{e1_valid_i}};
       fail_q     <= fail_q & ~opnd_hit;
-      acc_fix_q  <= acc_fix_q & ~acc_hit;
+      acc_fix_q  <= acc_fix_q & ~acc_hit & ~{NumAslots{e1_valid_i}};
       acc_fail_q <= acc_fail_q & ~acc_hit;
       if (stages_move_i) begin
         for (int unsigned p = 0; p < NumOperands; p++) begin
@@ -370,7 +382,38 @@ module nd_operands
     end
   end
 
-  assign e1_fix_o = |{fix_q & ~opnd_hit, acc_fix_q & ~acc_hit};
+  // CORRECTED WORDS FOR WRITE-BACK
+  // A live bundle marks every corrected word it takes from the files on its first cycle in E1,
+  // and the files re-check the marked words.
+  always_comb begin
+    reg_recheck = '0;
+    acc_recheck = '0;
+    for (int unsigned p = 0; p < NumOperands; p++) begin
+      if (e1_valid_i && fix_q[p] && !opnd_hit[p]) begin
+        reg_recheck[opnd_idx[p]] = 1'b1;
+      end
+    end
+    for (int unsigned s = 0; s < NumAslots; s++) begin
+      if (e1_valid_i && acc_fix_q[s] && !acc_hit[s]) begin
+        acc_recheck[e1_bundle_i.aop[s].acc_src] = 1'b1;
+      end
+    end
+  end
+
+  // Both files can correct in one cycle, so corrections queue and leave one per cycle.
+  localparam int unsigned FixCountW = $clog2(NumRegs + NumAcc + 1);
+  logic [FixCountW-1:0] fix_pending_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fix_pending_q <= '0;
+    end else begin
+      fix_pending_q <= fix_pending_q + FixCountW'(reg_fixed) + FixCountW'(acc_fixed) -
+          FixCountW'(fix_o);
+    end
+  end
+
+  assign fix_o = reg_fixed || acc_fixed || fix_pending_q != '0;
   assign e1_reg_fail_o = |(fail_q & ~opnd_hit);
   assign e1_acc_fail_o = |(acc_fail_q & ~acc_hit);
 

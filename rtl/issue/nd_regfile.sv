@@ -1,4 +1,4 @@
-// Register file in flops with SECDED per word, corrected on read, with write-through.
+// Register file in flops with SECDED per word, corrected on read and written back, with write-through.
 module nd_regfile
   import nd_pkg::*;
 #(
@@ -14,7 +14,9 @@ module nd_regfile
     output logic [ NumReads-1:0]               double_o,   // the read is uncorrectable
     input  logic [NumWrites-1:0]               wr_en_i,
     input  logic [NumWrites-1:0][RegAddrW-1:0] wr_addr_i,
-    input  logic [NumWrites-1:0][    Xlen-1:0] wr_data_i
+    input  logic [NumWrites-1:0][    Xlen-1:0] wr_data_i,
+    input  logic [  NumRegs-1:0]               recheck_i,  // corrected reads taken at E1
+    output logic                               fixed_o     // a re-check found a single-bit error
 );
 
   localparam int unsigned CheckW = nd_secded_pkg::parity_bits(Xlen) + 1;
@@ -26,8 +28,64 @@ module nd_regfile
 
   word_t words_q[NumRegs];
 
+  // RE-CHECK OF CORRECTED WORDS
+  // Words marked at E1 are read again one per cycle, lowest first, and a word that still holds a
+  // single-bit error is written back corrected. The W ports are applied after it, so a write in the
+  // same cycle wins. The error is counted either way.
+  logic  [NumRegs-1:0] pending_q;
+  logic  [NumRegs-1:0] pick;
+  word_t              recheck_word;
+  logic  [Xlen-1:0]    recheck_data;
+  logic  [CheckW-1:0]  recheck_check;
+  logic               recheck_single;
+  logic               recheck_double;
+  logic               fixed_q;
+
+  assign pick = pending_q & ~(pending_q - NumRegs'(1));
+
+  always_comb begin
+    recheck_word = '0;
+    for (int unsigned r = 0; r < NumRegs; r++) begin
+      recheck_word = recheck_word | ({$bits(word_t){pick[r]}} & words_q[r]);
+    end
+  end
+
+  nd_secded_dec #(
+      .DataW(Xlen)
+  ) u_recheck_dec (
+      .data_i  (recheck_word.data),
+      .check_i (recheck_word.check),
+      .data_o  (recheck_data),
+      .single_o(recheck_single),
+      .double_o(recheck_double)
+  );
+
+  nd_secded_enc #(
+      .DataW(Xlen)
+  ) u_recheck_enc (
+      .data_i (recheck_data),
+      .check_o(recheck_check)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      fixed_q   <= 1'b0;
+    end else begin
+      pending_q <= (pending_q & ~pick) | recheck_i;
+      fixed_q   <= recheck_single;
+    end
+  end
+
+  assign fixed_o = fixed_q;
+
+  // A double-bit error is left for the next reader, which raises the machine check.
+  logic unused_recheck_double;
+  assign unused_recheck_double = recheck_double;
+
   // WRITE PORTS
-  // Ports are applied in order, so the later port wins when two name one register.
+  // Ports are applied in order after the write-back, so the later port wins when two name one
+  // register.
   logic [NumWrites-1:0][CheckW-1:0] wr_check;
 
   for (genvar w = 0; w < NumWrites; w++) begin : g_enc
@@ -47,6 +105,11 @@ module nd_regfile
         words_q[r] <= '0;
       end
     end else begin
+      for (int unsigned r = 0; r < NumRegs; r++) begin
+        if (pick[r] && recheck_single) begin
+          words_q[r] <= '{check: recheck_check, data: recheck_data};
+        end
+      end
       for (int unsigned w = 0; w < NumWrites; w++) begin
         if (wr_en_i[w] && wr_addr_i[w] != '0) begin
           words_q[wr_addr_i[w]] <= '{check: wr_check[w], data: wr_data_i[w]};

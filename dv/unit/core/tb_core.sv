@@ -926,6 +926,55 @@ module tb_core;
     expect_reg(22, 8);
   endtask
 
+  // Corrected words are written back and counted once. r14 is read by both
+  // members of a pair and again by the next bundle, one bundle takes r9, r11
+  // and a2 corrected, so both files correct in the same cycle, and later
+  // reads of the repaired words count nothing.
+  task automatic test_ecc_writeback();
+    syl_t b[$];
+    int unsigned written_back[3] = '{14, 9, 11};
+    start_test("ecc_writeback");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 15, 14, 3, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 2, 3, OpAdd, 13, 14, 1, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 0, 1, OpAdd, 10, 9, 11, 0);
+    pair(b, 2, 3, OpAccr, 21, 2, 0, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 12, 14, 5, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 2, 3, OpAdd, 8, 9, 11, 0);
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 20, CsrEccCount)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    flip_reg = {14, 9, 11};
+    flip_bits = {1, 1, 1};
+    flip_acc = {2};
+    flip_acc_bits = {1};
+    run_program();
+    expect_commits(7);
+    expect_reg(15, 3);
+    expect_reg(13, 1);
+    expect_reg(10, 0);
+    expect_reg(21, 0);
+    expect_reg(12, 5);
+    expect_reg(8, 0);
+    expect_reg(20, 4);
+    // reset leaves the all-zero codeword in a word that is never written
+    foreach (written_back[i]) begin
+      check(u_dut.u_core.u_operands.u_regfile.words_q[written_back[i]] == '0, $sformatf(
+            "r%0d not written back", written_back[i]));
+    end
+    check(u_dut.u_core.u_operands.u_accfile.words_q[2] == '0, "a2 not written back");
+  endtask
+
   // Loads and a store through the AXI master, with consumers right behind the loads.
   task automatic test_external();
     syl_t b[$];
@@ -1145,6 +1194,7 @@ module tb_core;
     test_reg_ecc();
     test_external();
     test_ecc_bypass();
+    test_ecc_writeback();
     test_random_pairs(11, 40);
     test_random_pairs(12, 40);
     test_random_pairs(13, 40);
