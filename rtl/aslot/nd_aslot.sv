@@ -18,13 +18,17 @@ module nd_aslot
   localparam logic [1:0] SatHalf = 2'd2;
 
   // E1 DECODE
+  // The hold and flush of E1 settle late, so they only decide what E2 takes. The
+  // lanes are steered by the registered E1 state alone.
   kind_e            e1_kind;
+  kind_e            e1_lane_kind;
   logic             e1_mac;
   logic             e1_shift;
   logic  [CtlW-1:0] e1_ctl;
 
   assign e1_kind  = io.e1_valid ? op_kind(io.e1_op.opcode) : KindNone;
-  assign e1_mac   = io.e1_valid && (aop_class(io.e1_op.opcode) == OpcMac);
+  assign e1_lane_kind = io.e1_live ? op_kind(io.e1_op.opcode) : KindNone;
+  assign e1_mac   = io.e1_live && (aop_class(io.e1_op.opcode) == OpcMac);
   assign e1_shift = aop_class(io.e1_op.opcode) == OpcShf;
   assign e1_ctl   = io.e1_op.ctl;
 
@@ -65,7 +69,8 @@ module nd_aslot
   // LANE OPERANDS
   // The second pass of CMULQ, MAC32 and MUL32 runs while the syllable sits in
   // E2. A live MAC-class syllable in E1 keeps the lanes, because issue never
-  // places one behind a two-pass syllable, so E2 then holds a bubble.
+  // places one behind a two-pass syllable, so E2 then holds a bubble. This
+  // holds while E1 waits too, as E2 then keeps the syllable ahead or a bubble.
   logic                            second_pass;
   logic  [    Xlen-1:0]            lane_src_a;
   logic  [    Xlen-1:0]            lane_src_b;
@@ -99,7 +104,7 @@ module nd_aslot
         lane_a_unsigned[0] = 1'b1;
       end
     end else begin
-      unique case (e1_kind)
+      unique case (e1_lane_kind)
         KindCmaci: begin
           lane_b[0] = lane_src_b[Xlen-1:HalfW];
           lane_b[1] = lane_src_b[HalfW-1:0];

@@ -310,6 +310,7 @@ module nd_core
   for (genvar s = 0; s < NumAslots; s++) begin : g_aslot
     nd_aslot_if slot_bus ();
 
+    assign slot_bus.e1_live = e1_valid_q && e1_q.aop[s].valid;
     assign slot_bus.e1_valid = e1_valid_q && e1_q.aop[s].valid && !hold_e1 && !flush_young;
     assign slot_bus.e1_op = e1_q.aop[s];
     assign slot_bus.e1_a = e1_a[s];

@@ -3,7 +3,8 @@ interface nd_aslot_if;
   import nd_pkg::*;
 
   // E1 OPERANDS, AFTER THE BYPASS
-  logic                 e1_valid;
+  logic                 e1_live;   // a syllable sits in E1, held or not; steers the lanes only
+  logic                 e1_valid;  // it leaves E1 in this cycle
   aop_t                 e1_op;
   logic [Xlen-1:0]      e1_a;
   logic [Xlen-1:0]      e1_b;  // immediate already substituted when use_imm is set
@@ -27,6 +28,7 @@ interface nd_aslot_if;
   logic [FlagW-1:0]     flags_c;
 
   modport slot(
+      input e1_live,
       input e1_valid,
       input e1_op,
       input e1_a,
@@ -48,6 +50,7 @@ interface nd_aslot_if;
   );
 
   modport core(
+      output e1_live,
       output e1_valid,
       output e1_op,
       output e1_a,

@@ -4,6 +4,7 @@ module nd_aslot_lint
 (
     input  logic             clk_i,
     input  logic             rst_ni,
+    input  logic             e1_live,
     input  logic             e1_valid,
     input  aop_t             e1_op,
     input  logic [ Xlen-1:0] e1_a,
@@ -26,6 +27,7 @@ module nd_aslot_lint
 
   nd_aslot_if slot_if ();
 
+  assign slot_if.e1_live = e1_live;
   assign slot_if.e1_valid = e1_valid;
   assign slot_if.e1_op = e1_op;
   assign slot_if.e1_a = e1_a;

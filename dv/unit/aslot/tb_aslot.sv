@@ -157,6 +157,7 @@ module tb_aslot;
       op.ctl = vectors[index].ctl;
       op.src2 = vectors[index].amount;
     end
+    slot_if.e1_live = (index != Bubble);
     slot_if.e1_valid = (index != Bubble);
     slot_if.e1_op = op;
     slot_if.e1_a = (index != Bubble) ? vectors[index].a : Xlen'($urandom);
@@ -319,6 +320,7 @@ module tb_aslot;
     $display("%0d vectors from %s", num_vectors, path);
 
     rst_n = 1'b0;
+    slot_if.e1_live = 1'b0;
     slot_if.e1_valid = 1'b0;
     slot_if.e1_op = '0;
     set_enables(1'b0, 1'b0, 1'b0, 1'b0);
