@@ -166,28 +166,57 @@ module nd_aslot
   );
 
   // E2 COMBINE
+  // The wide sums of the E2 to E4 stages use carry-select adders, because a
+  // plain adder of this width is built as a ripple chain that misses the clock.
   logic [TermW-1:0] prod0_wide;
   logic [TermW-1:0] prod1_wide;
+  logic             pair_subtract;
+  logic [TermW-1:0] pair_sum;
   logic [TermW-1:0] term_e2;
+  logic [LongW-1:0] first_low;
+  logic [LongW-1:0] first_high;
+  logic [LongW-1:0] first_round;
+  logic [LongW-1:0] first_save_sum;
+  logic [LongW-1:0] first_save_carry;
   logic [LongW-1:0] first_pass_sum;
 
   assign prod0_wide = TermW'($signed(prod_e2[0]));
   assign prod1_wide = TermW'($signed(prod_e2[1]));
+  assign pair_subtract = kind_e2 inside {KindCmacr, KindCmulq};
+
+  nd_add_select #(
+      .Width(TermW)
+  ) u_pair_add (
+      .a       (prod0_wide),
+      .b       (pair_subtract ? ~prod1_wide : prod1_wide),
+      .carry_in(pair_subtract),
+      .sum     (pair_sum)
+  );
 
   always_comb begin
     unique case (kind_e2)
-      KindMac2s, KindCmaci: term_e2 = prod0_wide + prod1_wide;
-      KindCmacr, KindCmulq: term_e2 = prod0_wide - prod1_wide;
+      KindMac2s, KindCmaci, KindCmacr, KindCmulq: term_e2 = pair_sum;
       KindAccw: term_e2 = ctl_e2[CtlUns1] ? TermW'(opa_e2) : TermW'($signed(opa_e2));
       default: term_e2 = prod0_wide;
     endcase
   end
 
-  assign first_pass_sum = LongW'($signed(
-      prod_e2[0]
-  )) + (LongW'($signed(
-      prod_e2[1]
-  )) << HalfW) + (ctl_e2[CtlQ31] ? Q31Half : '0);
+  // first pass of the 32x32 product, with the Q31 rounding half
+  assign first_low = LongW'($signed(prod_e2[0]));
+  assign first_high = LongW'($signed(prod_e2[1])) << HalfW;
+  assign first_round = ctl_e2[CtlQ31] ? Q31Half : '0;
+  assign first_save_sum = first_low ^ first_high ^ first_round;
+  assign first_save_carry = ((first_low & first_high) | (first_low & first_round) |
+                             (first_high & first_round)) << 1;
+
+  nd_add_select #(
+      .Width(LongW)
+  ) u_first_add (
+      .a       (first_save_sum),
+      .b       (first_save_carry),
+      .carry_in(1'b0),
+      .sum     (first_pass_sum)
+  );
 
   // E3 REGISTERS
   kind_e                           kind_e3;
@@ -228,9 +257,17 @@ module nd_aslot
   logic [AccW-1:0] acc_next;
   logic            acc_sat;
 
-  assign acc_base  = ctl_e3[CtlZero] ? '0 : SumW'($signed(acc_e3));
-  assign acc_term  = SumW'($signed(sum_e3[TermW-1:0]));
-  assign acc_total = ctl_e3[CtlNeg] ? acc_base - acc_term : acc_base + acc_term;
+  assign acc_base = ctl_e3[CtlZero] ? '0 : SumW'($signed(acc_e3));
+  assign acc_term = SumW'($signed(sum_e3[TermW-1:0]));
+
+  nd_add_select #(
+      .Width(SumW)
+  ) u_acc_add (
+      .a       (acc_base),
+      .b       (ctl_e3[CtlNeg] ? ~acc_term : acc_term),
+      .carry_in(ctl_e3[CtlNeg]),
+      .sum     (acc_total)
+  );
 
   nd_sat #(
       .InW (SumW),
@@ -303,11 +340,25 @@ module nd_aslot
 
   assign guard_word = Xlen'($signed(acc_e3[AccW-1:Xlen]));
 
-  assign long_product_e3 = sum_e3 + (LongW'($signed(
-      prod_e3[0]
-  )) << HalfW) + (LongW'($signed(
-      prod_e3[1]
-  )) << Xlen);
+  logic [LongW-1:0] second_low;
+  logic [LongW-1:0] second_high;
+  logic [LongW-1:0] long_save_sum;
+  logic [LongW-1:0] long_save_carry;
+
+  assign second_low = LongW'($signed(prod_e3[0])) << HalfW;
+  assign second_high = LongW'($signed(prod_e3[1])) << Xlen;
+  assign long_save_sum = sum_e3 ^ second_low ^ second_high;
+  assign long_save_carry = ((sum_e3 & second_low) | (sum_e3 & second_high) |
+                            (second_low & second_high)) << 1;
+
+  nd_add_select #(
+      .Width(LongW)
+  ) u_long_add (
+      .a       (long_save_sum),
+      .b       (long_save_carry),
+      .carry_in(1'b0),
+      .sum     (long_product_e3)
+  );
 
   // E3 LONG TERM
   // The 32x32 term is clamped to ClampW bits here, so E4 only adds two
@@ -407,12 +458,19 @@ module nd_aslot
   logic [     AccW-1:0] long_result;
   logic                 long_sat;
 
+  logic [ClampSumW-1:0] long_addend;
+
   assign long_base = ctl_e4[CtlZero] ? '0 : ClampSumW'($signed(acc_e4));
-  assign long_total = ctl_e4[CtlNeg] ? long_base - ClampSumW'($signed(
-      long_clamp_e4
-  )) : long_base + ClampSumW'($signed(
-      long_clamp_e4
-  ));
+  assign long_addend = ClampSumW'($signed(long_clamp_e4));
+
+  nd_add_select #(
+      .Width(ClampSumW)
+  ) u_long_acc_add (
+      .a       (long_base),
+      .b       (ctl_e4[CtlNeg] ? ~long_addend : long_addend),
+      .carry_in(ctl_e4[CtlNeg]),
+      .sum     (long_total)
+  );
 
   nd_sat #(
       .InW (ClampSumW),
