@@ -158,7 +158,9 @@ module nd_fetch
   );
 
   // NEXT BUNDLE
-  logic out_valid_q;
+  localparam int unsigned OutDepth = 2;
+
+  logic [1:0] out_count_q;  // bundles waiting for D
   logic predict;
   logic [PcW-1:0] seq_pc;
   logic [PcW-1:0] seq_npc;
@@ -167,7 +169,7 @@ module nd_fetch
   logic refill;
 
   assign deliver = al_valid && fetch.run && !fetch.redirect && !deliver_stop_q
-      && (!out_valid_q || fetch.ready);
+      && out_count_q != 2'(OutDepth);
   assign predict = btb_taken && !al_fault;
   assign seq_pc = pc_q + PcW'(SylW / 8) * PcW'(al_nsyl);
   assign seq_npc = loop_back ? loop_start : seq_pc;
@@ -261,55 +263,114 @@ module nd_fetch
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (refill) begin
-      for (int i = 0; i < WindowLines; i++) begin
-        queue_data_q[i]   <= saved_data[i];
-        queue_double_q[i] <= saved_double[i];
-        queue_fault_q[i]  <= saved_fault[i];
-      end
-    end else begin
+  // The ready of the core settles late in the cycle, so the next buffer is built both for a
+  // bundle that leaves and for one that stays, and deliver only picks one of the two.
+  logic [1:0] pops_taken;
+  logic refill_taken;
+  logic [1:0][QueueLines-1:0][FetchW-1:0] next_data;  // index 1: a bundle leaves
+  logic [1:0][QueueLines-1:0][Words-1:0] next_double;
+  logic [1:0][QueueLines-1:0] next_fault;
+
+  assign pops_taken = !(predict || loop_back) && !al_fault ? al_lines_used : 2'd0;
+  assign refill_taken = loop_back && !predict && saved_ok;
+
+  always_comb begin
+    for (int leave = 0; leave < 2; leave++) begin
+      logic [1:0] shift;
+      logic [CountW-1:0] left;
+      shift = (leave == 1) ? pops_taken : 2'd0;
+      left  = count_q - CountW'(shift);
       for (int i = 0; i < QueueLines; i++) begin
-        if (i + int'(pops) < int'(count_q)) begin
-          queue_data_q[i]   <= padded_data[i+int'(pops)];
-          queue_double_q[i] <= padded_double[i+int'(pops)];
-          queue_fault_q[i]  <= padded_fault[i+int'(pops)];
-        end else if (i == int'(kept)) begin
-          queue_data_q[i]   <= arrive_data;
-          queue_double_q[i] <= arrive_double;
-          queue_fault_q[i]  <= f2_fault_q;
+        next_data[leave][i]   = queue_data_q[i];
+        next_double[leave][i] = queue_double_q[i];
+        next_fault[leave][i]  = queue_fault_q[i];
+        if (i + int'(shift) < int'(count_q)) begin
+          next_data[leave][i]   = padded_data[i+int'(shift)];
+          next_double[leave][i] = padded_double[i+int'(shift)];
+          next_fault[leave][i]  = padded_fault[i+int'(shift)];
+        end else if (i == int'(left)) begin
+          next_data[leave][i]   = arrive_data;
+          next_double[leave][i] = arrive_double;
+          next_fault[leave][i]  = f2_fault_q;
         end
+      end
+    end
+    if (refill_taken) begin
+      for (int i = 0; i < QueueLines; i++) begin
+        next_data[1][i]   = (i < WindowLines) ? saved_data[i] : queue_data_q[i];
+        next_double[1][i] = (i < WindowLines) ? saved_double[i] : queue_double_q[i];
+        next_fault[1][i]  = (i < WindowLines) ? saved_fault[i] : queue_fault_q[i];
       end
     end
   end
 
-  // BUNDLE REGISTER TO D
+  always_ff @(posedge clk_i) begin
+    queue_data_q   <= next_data[deliver];
+    queue_double_q <= next_double[deliver];
+    queue_fault_q  <= next_fault[deliver];
+  end
+
+  // BUNDLE QUEUE TO D
+  // Two entries let fetch deliver on its own registered state. The ready of the core settles
+  // late in the cycle, so it only moves the head and the count.
+  typedef struct packed {
+    logic [PcW-1:0]              pc;
+    logic [MaxSyl-1:0][SylW-1:0] syl;
+    logic [NsylW-1:0]            nsyl;
+    logic [PcW-1:0]              seq_npc;
+    logic [PcW-1:0]              pred_npc;
+    logic                        pred_taken;
+    loop_snap_t                  loop_cnt;
+    logic                        ecc_err;
+    logic                        fetch_fault;
+  } out_t;
+
+  out_t [OutDepth-1:0] out_q;
+  logic out_head_q;
+  logic out_tail;
+  logic out_pop;
+
+  assign out_tail = out_head_q ^ (out_count_q == 2'd1);
+  assign out_pop  = fetch.ready && out_count_q != '0;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
+      out_count_q <= '0;
+      out_head_q  <= 1'b0;
     end else if (fetch.redirect) begin
-      out_valid_q <= 1'b0;
-    end else if (deliver) begin
-      out_valid_q <= 1'b1;
-    end else if (fetch.ready) begin
-      out_valid_q <= 1'b0;
+      out_count_q <= '0;
+      out_head_q  <= 1'b0;
+    end else begin
+      out_count_q <= out_count_q + 2'(deliver) - 2'(out_pop);
+      out_head_q  <= out_head_q ^ out_pop;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (deliver) begin
-      fetch.pc <= pc_q;
-      fetch.syl <= al_syl;
-      fetch.nsyl <= al_nsyl;
-      fetch.seq_npc <= seq_npc;
-      fetch.pred_npc <= next_pc;
-      fetch.pred_taken <= predict;
-      fetch.loop_cnt <= loop_count;
-      fetch.ecc_err <= al_ecc_err;
-      fetch.fetch_fault <= al_fault;
+      out_q[out_tail] <= '{
+          pc: pc_q,
+          syl: al_syl,
+          nsyl: al_nsyl,
+          seq_npc: seq_npc,
+          pred_npc: next_pc,
+          pred_taken: predict,
+          loop_cnt: loop_count,
+          ecc_err: al_ecc_err,
+          fetch_fault: al_fault
+      };
     end
   end
 
-  assign fetch.valid = out_valid_q;
+  assign fetch.valid       = out_count_q != '0;
+  assign fetch.pc          = out_q[out_head_q].pc;
+  assign fetch.syl         = out_q[out_head_q].syl;
+  assign fetch.nsyl        = out_q[out_head_q].nsyl;
+  assign fetch.seq_npc     = out_q[out_head_q].seq_npc;
+  assign fetch.pred_npc    = out_q[out_head_q].pred_npc;
+  assign fetch.pred_taken  = out_q[out_head_q].pred_taken;
+  assign fetch.loop_cnt    = out_q[out_head_q].loop_cnt;
+  assign fetch.ecc_err     = out_q[out_head_q].ecc_err;
+  assign fetch.fetch_fault = out_q[out_head_q].fetch_fault;
 
 endmodule

@@ -14,5 +14,6 @@ bind nd_fetch nd_fetch_checker u_fetch_checker (
     .dma_gnt      (dma.gnt),
     .dma_rsp_valid(dma.rsp_valid),
     .count        (count_q),
-    .f2_valid     (f2_valid_q)
+    .f2_valid     (f2_valid_q),
+    .waiting      (out_count_q)
 );

@@ -16,7 +16,8 @@ module nd_fetch_checker
     input logic                        dma_gnt,
     input logic                        dma_rsp_valid,
     input logic [       2:0]           count,
-    input logic                        f2_valid
+    input logic                        f2_valid,
+    input logic [       1:0]           waiting
 );
 
   localparam int unsigned MaxLost = 8;
@@ -36,8 +37,12 @@ module nd_fetch_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid && fetch_fault |-> nsyl == NsylW'(1));
 
+  // Bundles queued before run fell still go out, but no new one is queued.
   a_run_low_no_new :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !run && !(valid && !ready) |=> !valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !run |=> waiting <= $past(waiting));
+
+  a_waiting_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting <= 2'd2 && valid == (waiting != '0));
 
   a_redirect_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni) redirect |=> !valid);
