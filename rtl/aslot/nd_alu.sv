@@ -16,11 +16,15 @@ module nd_alu
   localparam logic [HalfW-1:0] LaneMaxPos = {1'b0, {(HalfW - 1) {1'b1}}};
   localparam logic [HalfW-1:0] LaneMaxNeg = {1'b1, {(HalfW - 1) {1'b0}}};
 
-  // SHARED ADDER
-  // One subtractor serves SUB, SUBS, the compares and MIN/MAX; its carry out
-  // gives the unsigned order and its overflow the signed one.
+  // ADDER AND SUBTRACTOR
+  // The subtractor serves SUB, SUBS, the compares and MIN/MAX; its carry out
+  // gives the unsigned order and its overflow the signed one. Both run in
+  // parallel and the opcode picks one at the end, because the opcode decode
+  // is as slow as the operands that come through the bypass.
   logic            subtract;
   logic [Xlen-1:0] addend;
+  logic [  Xlen:0] sum_plus;
+  logic [  Xlen:0] sum_minus;
   logic [  Xlen:0] sum;
   logic            overflow;
   logic            less_signed;
@@ -29,7 +33,26 @@ module nd_alu
   assign subtract = opcode inside {OpSub, OpSubs, OpCmplt, OpCmpltu, OpMin, OpMax, OpMinu, OpMaxu,
                                    OpSub2, OpSubs2};
   assign addend = subtract ? ~b : b;
-  assign sum = {1'b0, a} + {1'b0, addend} + {{Xlen{1'b0}}, subtract};
+
+  nd_add_select #(
+      .Width(Xlen + 1)
+  ) u_add (
+      .a       ({1'b0, a}),
+      .b       ({1'b0, b}),
+      .carry_in(1'b0),
+      .sum     (sum_plus)
+  );
+
+  nd_add_select #(
+      .Width(Xlen + 1)
+  ) u_subtract (
+      .a       ({1'b0, a}),
+      .b       ({1'b0, ~b}),
+      .carry_in(1'b1),
+      .sum     (sum_minus)
+  );
+
+  assign sum = subtract ? sum_minus : sum_plus;
   assign overflow = (a[Xlen-1] == addend[Xlen-1]) && (sum[Xlen-1] != a[Xlen-1]);
   assign less_signed = sum[Xlen-1] ^ overflow;
   assign less_unsigned = !sum[Xlen];
@@ -51,10 +74,31 @@ module nd_alu
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     logic [HalfW-1:0] lane_a;
     logic [HalfW-1:0] lane_addend;
+    logic [HalfW-1:0] lane_plus;
+    logic [HalfW-1:0] lane_minus;
 
     assign lane_a = a[lane*HalfW+:HalfW];
     assign lane_addend = subtract ? ~b[lane*HalfW+:HalfW] : b[lane*HalfW+:HalfW];
-    assign lane_sum[lane] = lane_a + lane_addend + {{(HalfW - 1) {1'b0}}, subtract};
+
+    nd_add_select #(
+        .Width(HalfW)
+    ) u_add (
+        .a       (lane_a),
+        .b       (b[lane*HalfW+:HalfW]),
+        .carry_in(1'b0),
+        .sum     (lane_plus)
+    );
+
+    nd_add_select #(
+        .Width(HalfW)
+    ) u_subtract (
+        .a       (lane_a),
+        .b       (~b[lane*HalfW+:HalfW]),
+        .carry_in(1'b1),
+        .sum     (lane_minus)
+    );
+
+    assign lane_sum[lane] = subtract ? lane_minus : lane_plus;
     assign lane_overflow[lane] = (lane_a[HalfW-1] == lane_addend[HalfW-1]) &&
         (lane_sum[lane][HalfW-1] != lane_a[HalfW-1]);
     assign lane_sat[lane] = lane_overflow[lane] ?
