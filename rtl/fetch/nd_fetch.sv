@@ -168,8 +168,12 @@ module nd_fetch
   logic jump;
   logic refill;
 
-  assign deliver = al_valid && fetch.run && !fetch.redirect && !deliver_stop_q
-      && out_count_q != 2'(OutDepth);
+  // A redirect empties both the buffer and the queue, so the data registers may load as if
+  // the bundle left (take) and only the state waits for the late redirect (deliver).
+  logic take;
+
+  assign take = al_valid && fetch.run && !deliver_stop_q && out_count_q != 2'(OutDepth);
+  assign deliver = take && !fetch.redirect;
   assign predict = btb_taken && !al_fault;
   assign seq_pc = pc_q + PcW'(SylW / 8) * PcW'(al_nsyl);
   assign seq_npc = loop_back ? loop_start : seq_pc;
@@ -305,9 +309,9 @@ module nd_fetch
   end
 
   always_ff @(posedge clk_i) begin
-    queue_data_q   <= next_data[deliver];
-    queue_double_q <= next_double[deliver];
-    queue_fault_q  <= next_fault[deliver];
+    queue_data_q   <= next_data[take];
+    queue_double_q <= next_double[take];
+    queue_fault_q  <= next_fault[take];
   end
 
   // BUNDLE QUEUE TO D
@@ -347,7 +351,7 @@ module nd_fetch
   end
 
   always_ff @(posedge clk_i) begin
-    if (deliver) begin
+    if (take) begin
       out_q[out_tail] <= '{
           pc: pc_q,
           syl: al_syl,
