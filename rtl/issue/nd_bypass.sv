@@ -3,7 +3,8 @@ module nd_bypass #(
     parameter int unsigned Width   = 32,
     parameter int unsigned IdxW    = 6,
     parameter int unsigned NumEarly = 1,
-    parameter int unsigned NumLate = 4
+    parameter int unsigned NumLate = 4,
+    parameter bit          LateGiven = 1'b0  // the late match was found a cycle earlier
 ) (
     input  logic                           use_i,
     input  logic [    IdxW-1:0]            idx_i,
@@ -16,32 +17,44 @@ module nd_bypass #(
     input  logic [ NumLate-1:0]            late_valid_i,
     input  logic [ NumLate-1:0][ IdxW-1:0] late_idx_i,
     input  logic [ NumLate-1:0][Width-1:0] late_data_i,
+    input  logic [ NumLate-1:0]            late_first_i,   // one-hot, with LateGiven
     output logic [   Width-1:0]            data_o,
     output logic                           wait_o,         // the youngest match is not final yet
     output logic                           hit_o           // a source replaced the value read in R
 );
 
-  logic [NumLate-1:0] match;
   logic [NumLate-1:0] first;
   logic               early_hit;
   logic               late_hit;
 
-  always_comb begin
-    for (int unsigned s = 0; s < NumLate; s++) begin
-      match[s] = use_i && late_valid_i[s] && late_idx_i[s] == idx_i;
-    end
-  end
+  if (LateGiven) begin : g_given
+    assign first = late_first_i;
 
-  // Each select and each output bit is a reduction of its own, so synthesis
-  // builds trees instead of a priority chain.
-  always_comb begin
-    for (int unsigned s = 0; s < NumLate; s++) begin
-      first[s] = match[s] && ((match & ((NumLate'(1) << s) - NumLate'(1))) == '0);
+    logic unused_compare;
+    assign unused_compare = ^{use_i, idx_i, late_valid_i, late_idx_i};
+  end else begin : g_compare
+    logic [NumLate-1:0] match;
+
+    always_comb begin
+      for (int unsigned s = 0; s < NumLate; s++) begin
+        match[s] = use_i && late_valid_i[s] && late_idx_i[s] == idx_i;
+      end
     end
+
+    // Each select and each output bit is a reduction of its own, so synthesis
+    // builds trees instead of a priority chain.
+    always_comb begin
+      for (int unsigned s = 0; s < NumLate; s++) begin
+        first[s] = match[s] && ((match & ((NumLate'(1) << s) - NumLate'(1))) == '0);
+      end
+    end
+
+    logic unused_given;
+    assign unused_given = ^late_first_i;
   end
 
   assign early_hit = |early_first_i;
-  assign late_hit = |match;
+  assign late_hit = |first;
   assign hit_o = early_hit || late_hit;
   assign wait_o = |(early_first_i & ~early_ready_i);
 

@@ -174,6 +174,8 @@ module nd_core
       .load_e4_i    (lsu.res_e4),
       .load_c_i     (lsu.res_c),
       .load_rdy_e4_i(lsu.rdy_e4),
+      .c_commit_i   (commit_now),
+      .c_wb_en_i    (commit_bus.c_wb_en),
       .reg_wr_en_i  (reg_wr_en),
       .reg_wr_addr_i(reg_wr_addr),
       .reg_wr_data_i(reg_wr_data),

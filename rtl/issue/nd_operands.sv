@@ -33,6 +33,10 @@ module nd_operands
     input logic [NumLslots-1:0][    63:0] load_c_i,
     input logic [NumLslots-1:0]           load_rdy_e4_i,
 
+    // C TO W
+    input logic                 c_commit_i,  // the bundle in C moves to W
+    input logic [NumAslots-1:0] c_wb_en_i,   // its arithmetic slots write back
+
     // WRITES AT W
     input logic [NumWrPorts-1:0]               reg_wr_en_i,
     input logic [NumWrPorts-1:0][RegAddrW-1:0] reg_wr_addr_i,
@@ -436,12 +440,78 @@ module nd_operands
     opnd_idx[BRead] = reg_idx(e1_bundle_i.bop.rs);
   end
 
+  // W MATCHES ONE CYCLE AHEAD
+  // The bundle in C writes at W in the next cycle. Its writes are compared now with the
+  // operands that E1 will hold then, both those read in R and those already in E1, and the
+  // E1 hold only picks one of the two, because it settles late.
+  typedef logic [NumLate-1:0] late_t;
+
+  function automatic late_t late_youngest(late_t match);
+    late_t first;
+    for (int unsigned s = 0; s < NumLate; s++) begin
+      first[s] = match[s] && ((match & ((NumLate'(1) << s) - NumLate'(1))) == '0);
+    end
+    return first;
+  endfunction
+
+  logic  [    NumLate-1:0]               next_valid_w;
+  logic  [    NumLate-1:0][RegAddrW-1:0] next_idx_w;
+  late_t [NumOperands-1:0]               late_from_r;
+  late_t [NumOperands-1:0]               late_from_e1;
+  late_t [NumOperands-1:0]               late_first_q;
+
+  always_comb begin
+    logic [NumWrPorts-1:0]               wr_en;
+    logic [NumWrPorts-1:0][RegAddrW-1:0] wr_addr;
+    for (int unsigned s = 0; s < NumAslots; s++) begin
+      wr_en[s]   = c_wb_en_i[s] && c_bundle_i.aop[s].wr_reg;
+      wr_addr[s] = reg_idx(c_bundle_i.aop[s].dst);
+    end
+    for (int unsigned l = 0; l < NumLslots; l++) begin
+      wr_en[NumAslots+2*l]     = c_bundle_i.lop[l].wr_reg;
+      wr_addr[NumAslots+2*l]   = reg_idx(c_bundle_i.lop[l].reg_idx);
+      wr_en[NumAslots+2*l+1]   = c_bundle_i.lop[l].wr_pair;
+      wr_addr[NumAslots+2*l+1] = reg_idx(reg_next(c_bundle_i.lop[l].reg_idx));
+    end
+    wr_en[NumWrPorts-1]   = c_bundle_i.bop.wr_reg;
+    wr_addr[NumWrPorts-1] = reg_idx(c_bundle_i.bop.rd);
+    for (int p = NumWrPorts - 1; p >= 0; p--) begin
+      next_valid_w[NumWrPorts-1-p] = wr_en[p] && wr_addr[p] != '0;
+      next_idx_w[NumWrPorts-1-p]   = wr_addr[p];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumOperands; p++) begin
+      late_t match_r;
+      late_t match_e1;
+      for (int unsigned s = 0; s < NumLate; s++) begin
+        match_r[s]  = rd_en[p] && next_valid_w[s] && next_idx_w[s] == rd_addr[p];
+        match_e1[s] = opnd_use[p] && next_valid_w[s] && next_idx_w[s] == opnd_idx[p];
+      end
+      late_from_r[p]  = late_youngest(match_r);
+      late_from_e1[p] = late_youngest(match_e1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      late_first_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumOperands; p++) begin
+        late_first_q[p] <= (e1_load_i ? late_from_r[p] : late_from_e1[p]) &
+            {NumLate{c_commit_i}};
+      end
+    end
+  end
+
   for (genvar p = 0; p < NumOperands; p++) begin : g_bypass
     nd_bypass #(
         .Width   (Xlen),
         .IdxW    (RegAddrW),
-        .NumEarly(NumEarly),
-        .NumLate (NumLate)
+        .NumEarly (NumEarly),
+        .NumLate  (NumLate),
+        .LateGiven(1'b1)
     ) u_bypass (
         .use_i        (opnd_use[p]),
         .idx_i        (opnd_idx[p]),
@@ -452,6 +522,7 @@ module nd_operands
         .late_valid_i (late_valid),
         .late_idx_i   (late_idx),
         .late_data_i  (late_data),
+        .late_first_i (late_first_q[p]),
         .data_o       (opnd[p]),
         .wait_o       (opnd_wait[p]),
         .hit_o        (opnd_hit[p])
@@ -476,6 +547,7 @@ module nd_operands
         .late_valid_i (acc_src_valid),
         .late_idx_i   (acc_src_idx),
         .late_data_i  (acc_src_data),
+        .late_first_i ('0),
         .data_o       (acc[s]),
         .wait_o       (acc_wait[s]),
         .hit_o        (acc_hit[s])
