@@ -2,6 +2,7 @@ aslot/nd_aslot_pkg.sv
 aslot/nd_alu.sv
 aslot/nd_shifter.sv
 aslot/nd_mac_lane.sv
+aslot/nd_add_block.sv
 aslot/nd_add_select.sv
 aslot/nd_sat.sv
 aslot/nd_round_shift.sv

@@ -11,38 +11,41 @@ module nd_add_select #(
 
   localparam int unsigned NumBlocks = (Width + BlockW - 1) / BlockW;
 
-  // The carries are written out bit by bit. Synthesis merges the two sums of a block
-  // into one adder with the select as its carry in when they are written as additions,
-  // which gives back the ripple chain.
-  logic [    Width-1:0] propagate;
-  logic [    Width-1:0] generated;
   logic [NumBlocks:0] block_carry;
 
-  assign propagate = a ^ b;
-  assign generated = a & b;
   assign block_carry[0] = carry_in;
 
+  // The block adders keep their hierarchy. Synthesis otherwise merges the two sums of a
+  // block into one adder with the select as its carry in, which gives back the ripple chain.
   for (genvar k = 0; k < NumBlocks; k++) begin : g_block
     localparam int unsigned Lsb = k * BlockW;
     localparam int unsigned PartW = (Width - Lsb < BlockW) ? Width - Lsb : BlockW;
 
-    logic [PartW:0] carry_clear;
-    logic [PartW:0] carry_set;
+    logic [PartW:0] sum_clear;
+    logic [PartW:0] sum_set;
 
-    // carry chains for a clear and a set carry in
-    assign carry_clear[0] = 1'b0;
-    assign carry_set[0]   = 1'b1;
+    (* keep, keep_hierarchy *)
+    nd_add_block #(
+        .Width(PartW)
+    ) u_clear (
+        .a       (a[Lsb+:PartW]),
+        .b       (b[Lsb+:PartW]),
+        .carry_in(1'b0),
+        .sum     (sum_clear)
+    );
 
-    for (genvar i = 0; i < PartW; i++) begin : g_carry
-      assign carry_clear[i+1] = generated[Lsb+i] || (propagate[Lsb+i] && carry_clear[i]);
-      assign carry_set[i+1]   = generated[Lsb+i] || (propagate[Lsb+i] && carry_set[i]);
-    end
+    (* keep, keep_hierarchy *)
+    nd_add_block #(
+        .Width(PartW)
+    ) u_set (
+        .a       (a[Lsb+:PartW]),
+        .b       (b[Lsb+:PartW]),
+        .carry_in(1'b1),
+        .sum     (sum_set)
+    );
 
-    for (genvar i = 0; i < PartW; i++) begin : g_bit
-      assign sum[Lsb+i] = propagate[Lsb+i] ^ (block_carry[k] ? carry_set[i] : carry_clear[i]);
-    end
-
-    assign block_carry[k+1] = block_carry[k] ? carry_set[PartW] : carry_clear[PartW];
+    assign sum[Lsb+:PartW] = block_carry[k] ? sum_set[PartW-1:0] : sum_clear[PartW-1:0];
+    assign block_carry[k+1] = block_carry[k] ? sum_set[PartW] : sum_clear[PartW];
   end
 
   // the carry out of the top block is not needed

@@ -72,6 +72,8 @@ module nd_aslot
   // places one behind a two-pass syllable, so E2 then holds a bubble. This
   // holds while E1 waits too, as E2 then keeps the syllable ahead or a bubble.
   logic                            second_pass;
+  logic                            two_pass_e2_q;  // kind_e2 is a two-pass kind
+  logic                            cmulq_e2_q;  // kind_e2 is CMULQ
   logic  [    Xlen-1:0]            lane_src_a;
   logic  [    Xlen-1:0]            lane_src_b;
   logic  [    CtlW-1:0]            lane_ctl;
@@ -81,7 +83,18 @@ module nd_aslot
   logic  [NumLanes-1:0]            lane_b_unsigned;
   logic  [NumLanes-1:0][ProdW-1:0] lane_result;
 
-  assign second_pass = two_pass(kind_e2) && !e1_mac;
+  // The kind of E2 is decoded as it is loaded, so the lane muxes are steered from flops.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      two_pass_e2_q <= 1'b0;
+      cmulq_e2_q    <= 1'b0;
+    end else if (io.en_e2) begin
+      two_pass_e2_q <= two_pass(e1_kind);
+      cmulq_e2_q    <= e1_kind == KindCmulq;
+    end
+  end
+
+  assign second_pass = two_pass_e2_q && !e1_mac;
   assign lane_src_a = second_pass ? opa_e2 : io.e1_a;
   assign lane_src_b = second_pass ? opb_e2 : io.e1_b;
   assign lane_ctl = second_pass ? ctl_e2 : e1_ctl;
@@ -94,7 +107,7 @@ module nd_aslot
     lane_a_unsigned = {NumLanes{lane_ctl[CtlUns1]}};
     lane_b_unsigned = {NumLanes{lane_ctl[CtlUns2]}};
     if (second_pass) begin
-      if (kind_e2 == KindCmulq) begin
+      if (cmulq_e2_q) begin
         // imaginary cross products
         lane_b[0] = lane_src_b[Xlen-1:HalfW];
         lane_b[1] = lane_src_b[HalfW-1:0];
@@ -245,7 +258,7 @@ module nd_aslot
       res_e3_q  <= res_e2_q;
       sat_e3_q  <= sat_e2_q;
       sum_e3    <= long_product(kind_e2) ? first_pass_sum : LongW'($signed(term_e2));
-      prod_e3   <= two_pass(kind_e2) ? lane_result : prod_e2;
+      prod_e3   <= two_pass_e2_q ? lane_result : prod_e2;
       acc_e3    <= acc_e2;
     end
   end
