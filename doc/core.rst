@@ -174,8 +174,13 @@ register.
 
 To keep the compare out of E1, the matches against E2 to C are found in R,
 against the bundles one stage further back (E1 to E4), and registered as a
-one-hot select with the operand. Only the W write ports are compared at E1.
-Accumulator operands are compared at E1 against every source.
+one-hot select with the operand. The W write ports are matched a cycle
+ahead as well. The writes of the bundle in C, which commits into W at the
+next edge, are compared both with the operands read in R and with those
+already in E1, and the E1 hold only picks one of the two registered
+selects. A bound checker (nd_operands_checker) asserts that this select
+equals a compare at E1 for every live bundle. Accumulator operands are
+compared at E1 against every source.
 
 While E1 is held, the operand registers reload their own bypassed value
 every cycle, and the registered select follows its producer when E2 to C

@@ -38,7 +38,8 @@ stream and the bundle stream are decoupled by the fetch buffer.
 - F2 reads the eight macros, corrects each 32-bit word with SECDED and
   writes the line into the fetch buffer.
 - F3 aligns the bundle at the head of the buffer, looks up the BTB and the
-  loop ends for it, and loads it into the bundle register that D sees.
+  loop ends for it, and writes it into the two-entry bundle queue whose head
+  D sees.
 
 SECDED sits in F2 with the macro read, because the aligner alone fills F3.
 The BTB is looked up in F3 on the PC of the bundle being aligned rather than
@@ -58,6 +59,22 @@ keep the fetcher busy while the aligner has not yet released a line, so the
 line rate is one per cycle whenever the aligner keeps up. When a bundle is
 delivered, the lines it leaves behind (zero to two) shift out and the
 arriving line is appended.
+
+Bundle queue
+------------
+
+The core's ready comes from its issue decision and settles late in the
+cycle, so it must not steer the buffer shift. F3 therefore delivers into a
+two-entry queue whenever an entry is free by the registered count, and
+ready only moves the queue head and count. D reads the head entry through a
+2:1 mux. The queue keeps the full rate: a bundle that D takes is replaced in
+the same cycle. After D has waited, the second entry holds the next bundle,
+so D loses no cycle when it resumes.
+
+The buffer's next state is built both for a bundle that leaves and for one
+that stays, and the delivery only picks one of the two. The buffer and
+queue data registers load without looking at the redirect, which only
+clears the counts, because a redirect empties both.
 
 Alignment
 ---------
@@ -132,13 +149,13 @@ loop start.
 Redirects, run and faults
 -------------------------
 
-A redirect discards the bundle register, the fetch buffer and the line in
+A redirect discards the bundle queue, the fetch buffer and the line in
 flight, and fetching restarts at redirect_pc. The first bundle after a
 redirect is at D in the fourth cycle after the redirect cycle, one cycle
 later for each further line it touches.
 
-While fetch.run is low no line read is started and no bundle is loaded into
-the bundle register. A bundle already there stays valid until D takes it.
+While fetch.run is low no line read is started and no bundle is written
+into the queue. Bundles already queued stay valid until D takes them.
 After reset the PC is 0, so fetching starts at 0 when run first rises.
 
 Lines at or above 64 KiB are not read. A bundle that starts there, or whose
