@@ -19,6 +19,8 @@ SYN_VERSION = $(SYN) --version
 
 # synthesis script and its per-unit report
 SYN_RUN = $(SYN) $(ROOT)/tools/syn/synth.tcl
+# clock that synthesis builds nd_top for, in ps, inside the 3125 ps that timing is reported at
+SYN_TARGET = period 2700
 SYN_UNITS = python3 $(ROOT)/tools/syn/unit_report.py
 
 # netlist simulation with the kit's cell models

@@ -6,6 +6,7 @@ set lists {}
 set defines {}
 set keep {}
 set units {}
+set period ""
 foreach {key value} $argv {
   switch -- $key {
     top { set top $value }
@@ -15,6 +16,7 @@ foreach {key value} $argv {
     define { lappend defines $value }
     keep { lappend keep $value }
     unit { lappend units {*}[split $value =] }
+    period { set period $value }
     default { error "synth.tcl: unknown argument $key" }
   }
 }
@@ -83,7 +85,14 @@ if {[llength $keep] > 0} {
 read_sdc $sdc
 
 # BUILD
-synthesize
+# With period given, gatesyn builds for that clock and the reports still time against the SDC.
+# Built for the SDC clock itself, it trades every picosecond its layout estimate leaves for area,
+# and the static timing by wire loads that we report then misses by 300 to 400 ps.
+if {$period eq ""} {
+  synthesize
+} else {
+  synthesize -period $period
+}
 
 # RESULTS
 report_results > $out/results.txt
