@@ -242,14 +242,15 @@ Timing
 ------
 
 The known long paths of the core are the operand path and the holds. SECDED
-correction stays in R, and only the data mux of the bypass and the compare
-against W are left in front of the slots at E1. In our last synthesis of
-nd_top at the slow corner (3.125 ns, before placement and repair) the worst
-path that starts in a core register runs from the E1 operand registers
-through the bypass mux and the ALU, about 45 ps short. The worst paths of the
-block run from the load-store unit's E1 hold through hold_e1 into the slots.
-The issue decision in D reaches fetch.ready in the same cycle, so fetch has
-to select its next state with ready at the end of its own path.
+correction stays in R, and the W-stage matches are found a cycle ahead, so
+only the one-hot data mux of the bypass is left in front of the slots at
+E1. The slots steer their lane operands by the registered E1 valid, so the
+load-store unit's late E1 stall only decides what E2 takes. In the last run
+of make synth (doc/synthesis.rst) the only failing paths run from the
+bypass select through the bypass mux and the lane multipliers, 32.4 ps
+short at 3.125 ns. The E1 hold itself still reaches the R and E1 records
+and the operand registers late in the cycle. The issue decision in D only
+moves the head of fetch's bundle queue.
 
 Verification
 ------------

@@ -55,90 +55,124 @@ make netlist-top       netlist-top/: the nd_top netlist from X, after
 make known-rtl         known-rtl/: the same test on the RTL
 =====================  ==================================================
 
+Synthesis target
+----------------
+
+make synth asks synthesis for a clock of 2,700 ps (SYN_TARGET in
+tools/tools.mk) and times the netlist against the 3,125 ps of the SDC.
+Built for 3,125 ps itself, synthesis spends every picosecond that its own
+layout estimate leaves on area, and the static timing that we report, with
+wire loads by fan-out, then misses the clock by 250 to 400 ps on whichever
+paths carry the heaviest fan-out in that build. On the same RTL (commit
+a4832f6) the 3,125 ps build gave -312.4 ps over 3,339 endpoints and the
+2,700 ps build -32.4 ps over 9 endpoints, for 0.5% more cells. make
+synth-mem still builds for the SDC clock. The SDC holds no exception.
+
 Results
 -------
 
-The figures below were measured on the working tree of 20 December 2026,
-on top of commit afa9520 with the core and load-store units not yet
-committed. They move with every RTL change. A later run of make synth on
-commit a2b13e6, the tree that holds every unit, gave 220,896 cells, 26,688
-registers and a worst static slack of -406.9 ps over 1,264 failing
-endpoints, with the same path families (mem to aslot worst).
+The figures below were measured by make synth on commit f11a71f of 20
+December 2026. They move with every RTL change, and voting, the FMA and the
+MPU are not in this tree yet.
 
 Area and cells (make synth). The aslot row covers all four slots.
 
 ==========  =======  =========  ======  ==========  ==========
 Unit        Cells    Registers  Macros  Area um2    Logic um2
 ==========  =======  =========  ======  ==========  ==========
-fetch       30,428   6,700      8       31,197.6    4,366.8
-core        88,630   7,606      0       12,026.0    12,026.0
-aslot       29,303   2,648      0       3,655.4     3,655.4
-commit      18,491   1,897      0       2,316.2     2,316.2
-mem         43,965   6,001      16      59,569.7    5,907.9
-bus         5,683    1,457      0       828.1       828.1
-top level   127      1          0       11.2        11.2
-total       216,627  26,310     24      109,604.3   29,111.7
+fetch       32,714   7,171      8       31,489.7    4,658.9
+core        100,889  8,285      0       13,427.9    13,427.9
+aslot       32,953   2,716      0       4,044.7     4,044.7
+commit      18,530   1,897      0       2,324.3     2,324.3
+mem         44,595   5,969      16      59,634.0    5,972.3
+bus         5,891    1,457      0       850.6       850.6
+top level   125      1          0       11.1        11.1
+total       235,697  27,496     24      111,782.4   31,289.8
 ==========  =======  =========  ======  ==========  ==========
 
-Timing (make synth) is given in two forms, and neither replaces timing
-after layout:
-
-- The estimate of the layout that synthesis makes (wires, clock tree and
-  buffers at ports) meets the clock with 76 ps to spare.
-- Static timing of the unrepaired netlist with an ideal clock and wire loads
-  by fan-out misses it: the worst slack is -330 ps, the total negative slack
-  -277.2 ns, over 2,023 endpoints.
-
-The ten worst endpoints of the static timing all start at the same pointer
-register of load-store slot L0:
-
-=========  ======  ======  =======================  ===================
-Slack ps   From    To      Start                    End
-=========  ======  ======  =======================  ===================
--330.4     mem     aslot   L0 e1_late_slot_q[0]     slot 3 prod_e3[64]
--328.2     mem     aslot   L0 e1_late_slot_q[0]     slot 3 prod_e2[28]
--319.8     mem     aslot   L0 e1_late_slot_q[0]     slot 0 prod_e2[63]
--319.0     mem     aslot   L0 e1_late_slot_q[0]     slot 3 prod_e3[28]
--318.0     mem     aslot   L0 e1_late_slot_q[0]     slot 0 prod_e3[63]
--317.1     mem     aslot   L0 e1_late_slot_q[0]     slot 3 prod_e3[31]
--315.4     mem     aslot   L0 e1_late_slot_q[0]     slot 1 prod_e2[29]
--309.7     mem     aslot   L0 e1_late_slot_q[0]     slot 3 prod_e3[29]
--309.1     mem     aslot   L0 e1_late_slot_q[0]     slot 3 prod_e2[29]
--305.3     mem     aslot   L0 e1_late_slot_q[0]     slot 0 prod_e2[66]
-=========  ======  ======  =======================  ===================
+Timing (make synth), static timing of the unrepaired netlist with an ideal
+clock and wire loads by fan-out, at 3,125 ps: the worst slack is -32.4 ps
+and the total negative slack -0.13 ns, over 9 endpoints. The layout
+estimate of synthesis meets its 2,700 ps target with 32 ps to spare.
 
 All failing endpoints by start and end unit:
 
 ==========  ========  =========  ========
 From        To        Endpoints  Worst ps
 ==========  ========  =========  ========
-mem         aslot     400        -330.4
-fetch       fetch     947        -272.4
-aslot       aslot     527        -201.7
-core        aslot     127        -168.7
-mem         mem       3          -148.0
-mem         commit    2          -79.8
-mem         bus       17         -26.3
+core        aslot     9          -32.4
 ==========  ========  =========  ========
 
-The paths behind them:
+They all run from the registered bypass select of the operand path
+(u_operands.first_q) through the bypass data mux, the lane operand mux of
+slots 0 and 3 and the 17 x 17 multiplier into prod_e2 and prod_e3. The
+operand leaves the bypass about 1 ns into the cycle, because it fans out to
+the ALU, the shifter, both lanes and the E2 operand register, and the
+multiplier then takes about 1.6 ns.
 
-- mem to aslot: the E1 address generator, the bank request and the stall
-  logic of nd_mem drive stall_e1 at about 2.1 ns. Through hold_e1 it clears
-  the slots' e1_valid, which steers the MAC lane operands in front of the
-  16x16 multiply.
-- fetch to fetch: the aligner's syllable count goes through the issue
-  decision in nd_core (ready at about 2.5 ns) and back into the fetch queue.
-- aslot to aslot: the E3 long-product add from sum_e3 to long_word_e4
-  (-201.7 ps), the E3 result from ctl_e3 to res_e4_q (-156.5 ps) and the E4
-  accumulate from ctl_e4 to res_c_q (-95.8 ps).
-- core to aslot: from the core's E2 stage record through the E1 operand
-  bypass and the ALU into res_e2_q.
-- mem to mem, commit and bus: the same E1 address logic reaches the DTCM
-  write data, the bank-stall counter and the AXI slave's read channel
-  counters.
+Path families
+-------------
 
-No path is relaxed by a timing exception, and syn/ holds none.
+make synth on commit dd49e59 (built for 3,125 ps) missed by 406.9 ps over
+1,264 endpoints. The table gives the worst path of each family named then,
+before and after, both timed at 3,125 ps. The after column is the netlist
+of the make synth run above.
+
+========================================  ========  ========
+Path family                               Before    After
+========================================  ========  ========
+load-store E1 stall into the MAC lanes    -406.9    +253.2
+E3 result mux (into res_e4_q)             -283.6    +383.6
+E3 long-product add (long_clamp_e4)       -178.9    +216.5
+E3 long-product add (long_word_e4)        -174.1    +412.4
+E4 long accumulate (res_c_q)              -116.4    +427.8
+E2 pair and first-pass sums (sum_e3)      -66.3     +567.4
+fetch to fetch (the issue decision into   -78.1     +291.7
+the fetch buffer)
+core E1 bypass and ALU into res_e2_q      -6.1      +73.0
+core E1 bypass into the lanes (prod_e2)   -139.1    -32.4
+========================================  ========  ========
+
+The RTL changes behind them:
+
+- The slots steer the lane operands by the registered E1 valid (e1_live).
+  The E1 hold, which the load-store unit's bank and AGU checks decide 2 to
+  2.7 ns into the cycle, depending on the build, now only gates the kind
+  that E2 takes. The slots
+  also register at E2 load whether the second pass is due, so its lane mux
+  is driven by flops.
+- The wide sums of E2 to E4 (pair sum, first pass, accumulate, 66-bit long
+  product, long accumulate) are carry-select adders of 8-bit blocks, with
+  one carry-save row in front of the three-operand sums. Each block sum is
+  a module that keeps its hierarchy, because synthesis otherwise merges the
+  two sums of a block back into one ripple chain.
+- The ALU computes the sum and the difference in parallel and lets the
+  opcode pick one, so its decode no longer sits in front of the adder.
+- Fetch delivers into a two-entry bundle queue by its registered count, so
+  the core's late ready only moves the queue head. The buffer shift is
+  built for both outcomes and picked by the delivery, and the data
+  registers load without waiting for the redirect.
+- The W-stage matches of the operand bypass are found a cycle ahead, from
+  the bundle in C, so only the one-hot data mux is left in front of the
+  slots.
+
+With these changes and the old 3,125 ps build, the results ranged from
+-254.9 ps over 669 endpoints to -385.8 ps over 3,070 endpoints between
+builds of the intermediate commits. In those builds the worst paths moved
+to the load-store unit's E1 hold, which reaches about 3,000 hold-enabled
+registers of the core (r_q, e1_q and the operand registers), fetch (through
+the redirect) and the AXI slave, and to the E1 bypass into the multiplier.
+
+What is left:
+
+- The E1 bypass into the multiplier, -32.4 ps at nine endpoints. Splitting
+  the lane multiply into a carry-save E1 part and an E2 final add would
+  remove it.
+- The load-store E1 hold stays a combinational signal that settles late in
+  the cycle and enables several thousand registers in the same cycle. It meets only
+  because synthesis is asked for 2,700 ps. Registering the hold decision
+  changes the load-store protocol and the core's hold rules, and is not
+  done.
 
 Address generators
 ------------------
