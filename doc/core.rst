@@ -306,5 +306,12 @@ illegal_csr            CSRR of an undefined CSR, as above
 
 It prints the number of passed and failed checks and exits with an error on
 any failure. It does not yet cover interrupts, an uncorrectable accumulator
-read, a W write that meets a write-back, or a trap while the load-store unit
-holds C.
+read or a trap while the load-store unit holds C.
+
+tb_core_regfile (make unit-core_regfile) drives nd_regfile alone. It checks
+that a marked word with a single-bit error is written back and counted
+once, that a clean or already repaired word is neither written nor counted,
+that two marks in one cycle give two write-backs and two counts, that a W
+write in the write-back cycle wins and the error is still counted, and that
+a double-bit error is left as it is. The accumulator file shares the logic
+but has no test of its own.
