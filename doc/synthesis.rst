@@ -65,8 +65,11 @@ layout estimate leaves on area, and the static timing that we report, with
 wire loads by fan-out, then misses the clock by 250 to 400 ps on whichever
 paths carry the heaviest fan-out in that build. On the same RTL (commit
 a4832f6) the 3,125 ps build gave -312.4 ps over 3,339 endpoints and the
-2,700 ps build -32.4 ps over 9 endpoints, for 0.5% more cells. make
-synth-mem still builds for the SDC clock. The SDC holds no exception.
+2,700 ps build -32.4 ps over 9 endpoints, for 0.5% more cells. The same
+synthesis script with the 2,700 ps target, run on the RTL and SDC of commit
+dd49e59 before the timing fixes, gives -125.8 ps over 238 endpoints, through the E4 accumulate and from the load data of the
+bypass into the lane multipliers. make synth-mem still builds for the SDC
+clock. The SDC holds no exception.
 
 Results
 -------
