@@ -13,6 +13,7 @@ module nd_bypass #(
     input  logic [NumEarly-1:0]            early_first_i,
     input  logic [NumEarly-1:0][Width-1:0] early_data_i,
     input  logic [NumEarly-1:0]            early_ready_i,  // the value is final
+    input  logic                           early_hit_i,    // any early_first_i, from a flop
     // sources compared here, all older than the early ones, youngest first
     input  logic [ NumLate-1:0]            late_valid_i,
     input  logic [ NumLate-1:0][ IdxW-1:0] late_idx_i,
@@ -53,7 +54,9 @@ module nd_bypass #(
     assign unused_given = ^late_first_i;
   end
 
-  assign early_hit = |early_first_i;
+  // The caller registers the early hit beside the select, so the reduction over the early
+  // selects stays out of the data mux.
+  assign early_hit = early_hit_i;
   assign late_hit = |first;
   assign hit_o = early_hit || late_hit;
   assign wait_o = |(early_first_i & ~early_ready_i);
@@ -69,7 +72,7 @@ module nd_bypass #(
         late_bits[s] = first[s] && late_data_i[s][b];
       end
       late_bits[NumLate] = !late_hit && read_i[b];
-      data_o[b] = early_hit ? |early_bits : |late_bits;
+      data_o[b] = |early_bits || (!early_hit && |late_bits);
     end
   end
 

@@ -346,6 +346,7 @@ module nd_operands
   logic   [NumOperands-1:0][    Xlen-1:0] opnd_q;
   logic   [NumOperands-1:0][    Xlen-1:0] opnd;
   early_t [NumOperands-1:0]               first_q;
+  logic   [NumOperands-1:0]               early_hit_q;  // any bit of first_q
   logic   [NumOperands-1:0]               opnd_use;
   logic   [NumOperands-1:0][RegAddrW-1:0] opnd_idx;
   logic   [NumOperands-1:0]               opnd_wait;
@@ -366,6 +367,9 @@ module nd_operands
     if (e1_load_i) begin
       opnd_q     <= r_value;
       first_q    <= r_first;
+      for (int unsigned p = 0; p < NumOperands; p++) begin
+        early_hit_q[p] <= |r_first[p];
+      end
       acc_q      <= acc_rd_data;
       fix_q      <= rd_fix;
       fail_q     <= rd_fail;
@@ -381,6 +385,7 @@ module nd_operands
       if (stages_move_i) begin
         for (int unsigned p = 0; p < NumOperands; p++) begin
           first_q[p] <= advance(first_q[p]);
+          early_hit_q[p] <= |advance(first_q[p]);
         end
       end
     end
@@ -517,6 +522,7 @@ module nd_operands
         .idx_i        (opnd_idx[p]),
         .read_i       (opnd_q[p]),
         .early_first_i(first_q[p]),
+        .early_hit_i  (early_hit_q[p]),
         .early_data_i (early_data),
         .early_ready_i(early_ready),
         .late_valid_i (late_valid),
@@ -542,6 +548,7 @@ module nd_operands
         .idx_i        (e1_bundle_i.aop[s].acc_src),
         .read_i       (acc_q[s]),
         .early_first_i(1'b0),
+        .early_hit_i  (1'b0),
         .early_data_i ('0),
         .early_ready_i(1'b1),
         .late_valid_i (acc_src_valid),

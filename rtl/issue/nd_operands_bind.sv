@@ -2,6 +2,7 @@
 bind nd_operands nd_operands_checker #(
     .NumOperands(NumOperands),
     .NumLate    (NumLate),
+    .NumEarly   (NumEarly),
     .IdxW       (nd_pkg::RegAddrW)
 ) u_operands_checker (
     .clk_i     (clk_i),
@@ -11,5 +12,7 @@ bind nd_operands nd_operands_checker #(
     .idx_e1    (opnd_idx),
     .late_valid(late_valid),
     .late_idx  (late_idx),
-    .late_first(late_first_q)
+    .late_first (late_first_q),
+    .early_first(first_q),
+    .early_hit  (early_hit_q)
 );

@@ -2,6 +2,7 @@
 module nd_operands_checker #(
     parameter int unsigned NumOperands = 17,
     parameter int unsigned NumLate = 9,
+    parameter int unsigned NumEarly = 24,
     parameter int unsigned IdxW = 6
 ) (
     input logic                                 clk_i,
@@ -11,7 +12,9 @@ module nd_operands_checker #(
     input logic [NumOperands-1:0][    IdxW-1:0] idx_e1,
     input logic [    NumLate-1:0]               late_valid,
     input logic [    NumLate-1:0][    IdxW-1:0] late_idx,
-    input logic [NumOperands-1:0][ NumLate-1:0] late_first
+    input logic [NumOperands-1:0][ NumLate-1:0] late_first,
+    input logic [NumOperands-1:0][NumEarly-1:0] early_first,
+    input logic [NumOperands-1:0]               early_hit
 );
 
   // For a live bundle in E1, the W match found a cycle ahead equals a compare of the W
@@ -28,6 +31,9 @@ module nd_operands_checker #(
         first[s] = match[s] && ((match & ((NumLate'(1) << s) - NumLate'(1))) == '0);
       end
     end
+
+    a_early_hit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) e1_valid |-> early_hit[p] == |early_first[p]);
 
     a_late_match :
     assert property (@(posedge clk_i) disable iff (!rst_ni) e1_valid |-> late_first[p] == first);
