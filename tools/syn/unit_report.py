@@ -145,7 +145,9 @@ def main():
     print(f"{'from':<9} {'to':<9} {'endpoints':>9} {'worst ps':>9}  worst start")
     groups = {}
     violators = folder / "violators.txt"
-    rows = read_endpoints(violators, None) if violators.read_text().strip() else []
+    # With no failing endpoint the report holds nothing or only the tool's own line for it.
+    text = violators.read_text().strip()
+    rows = read_endpoints(violators, None) if text not in ("", "no path is found") else []
     for slack, start, start_unit, end, end_unit in rows:
         group = groups.setdefault((start_unit, end_unit), [0, slack, start])
         group[0] += 1
