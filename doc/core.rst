@@ -246,9 +246,9 @@ correction stays in R, and the W-stage matches are found a cycle ahead, so
 only the one-hot data mux of the bypass is left in front of the slots at
 E1. The slots steer their lane operands by the registered E1 valid, so the
 load-store unit's late E1 stall only decides what E2 takes. In the last run
-of make synth (doc/synthesis.rst) the only failing paths run from the
-bypass select through the bypass mux and the lane multipliers, 32.4 ps
-short at 3.125 ns. The E1 hold itself still reaches the R and E1 records
+of make synth (doc/synthesis.rst) the paths with the least margin run from
+the bypass selects through the bypass mux into the lane multipliers, 48.8 ps
+inside 3.125 ns. The E1 hold itself still reaches the R and E1 records
 and the operand registers late in the cycle. The issue decision in D only
 moves the head of fetch's bundle queue.
 

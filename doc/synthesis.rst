@@ -74,7 +74,7 @@ clock. The SDC holds no exception.
 Results
 -------
 
-The figures below were measured by make synth on commit f11a71f of 20
+The figures below were measured by make synth on commit 375fa9a of 20
 December 2026. They move with every RTL change, and voting, the FMA and the
 MPU are not in this tree yet.
 
@@ -83,35 +83,27 @@ Area and cells (make synth). The aslot row covers all four slots.
 ==========  =======  =========  ======  ==========  ==========
 Unit        Cells    Registers  Macros  Area um2    Logic um2
 ==========  =======  =========  ======  ==========  ==========
-fetch       32,714   7,171      8       31,489.7    4,658.9
-core        100,889  8,285      0       13,427.9    13,427.9
-aslot       32,953   2,716      0       4,044.7     4,044.7
-commit      18,530   1,897      0       2,324.3     2,324.3
-mem         44,595   5,969      16      59,634.0    5,972.3
-bus         5,891    1,457      0       850.6       850.6
-top level   125      1          0       11.1        11.1
-total       235,697  27,496     24      111,782.4   31,289.8
+fetch       32,524   7,171      8       31,485.8    4,654.9
+core        101,950  8,302      0       13,482.9    13,482.9
+aslot       33,080   2,716      0       4,047.1     4,047.1
+commit      18,365   1,897      0       2,331.6     2,331.6
+mem         45,022   5,969      16      59,693.3    6,031.6
+bus         5,847    1,457      0       846.1       846.1
+top level   130      1          0       11.1        11.1
+total       236,918  27,513     24      111,897.8   31,405.3
 ==========  =======  =========  ======  ==========  ==========
 
 Timing (make synth), static timing of the unrepaired netlist with an ideal
-clock and wire loads by fan-out, at 3,125 ps: the worst slack is -32.4 ps
-and the total negative slack -0.13 ns, over 9 endpoints. The layout
-estimate of synthesis meets its 2,700 ps target with 32 ps to spare.
+clock and wire loads by fan-out, at 3,125 ps: the worst slack is +48.8 ps
+and no endpoint fails. The layout estimate of synthesis meets its 2,700 ps
+target with 47 ps to spare.
 
-All failing endpoints by start and end unit:
-
-==========  ========  =========  ========
-From        To        Endpoints  Worst ps
-==========  ========  =========  ========
-core        aslot     9          -32.4
-==========  ========  =========  ========
-
-They all run from the registered bypass select of the operand path
-(u_operands.first_q) through the bypass data mux, the lane operand mux of
-slots 0 and 3 and the 17 x 17 multiplier into prod_e2 and prod_e3. The
-operand leaves the bypass about 1 ns into the cycle, because it fans out to
-the ALU, the shifter, both lanes and the E2 operand register, and the
-multiplier then takes about 1.6 ns.
+The ten worst endpoints all run from the registered bypass selects of the
+operand path (u_operands.late_first_q and first_q) through the bypass data
+mux, the lane operand mux and the 17 x 17 multiplier of slots 1 and 3 into
+prod_e2 and prod_e3, with 48.8 to 102.9 ps to spare. The operand leaves the
+bypass late, because it fans out to the ALU, the shifter, both lanes and the
+E2 operand register, and the multiplier then takes about 1.6 ns.
 
 Path families
 -------------
@@ -119,21 +111,21 @@ Path families
 make synth on commit dd49e59 (built for 3,125 ps) missed by 406.9 ps over
 1,264 endpoints. The table gives the worst path of each family named then,
 before and after, both timed at 3,125 ps. The after column is the netlist
-of the make synth run above.
+of the make synth run above, timed again family by family.
 
 ========================================  ========  ========
 Path family                               Before    After
 ========================================  ========  ========
-load-store E1 stall into the MAC lanes    -406.9    +253.2
-E3 result mux (into res_e4_q)             -283.6    +383.6
-E3 long-product add (long_clamp_e4)       -178.9    +216.5
-E3 long-product add (long_word_e4)        -174.1    +412.4
-E4 long accumulate (res_c_q)              -116.4    +427.8
-E2 pair and first-pass sums (sum_e3)      -66.3     +567.4
-fetch to fetch (the issue decision into   -78.1     +291.7
+load-store E1 stall into the MAC lanes    -406.9    +250.7
+E3 result mux (into res_e4_q)             -283.6    +510.3
+E3 long-product add (long_clamp_e4)       -178.9    +291.8
+E3 long-product add (long_word_e4)        -174.1    +356.6
+E4 long accumulate (res_c_q)              -116.4    +544.4
+E2 pair and first-pass sums (sum_e3)      -66.3     +379.2
+fetch to fetch (the issue decision into   -78.1     +383.1
 the fetch buffer)
-core E1 bypass and ALU into res_e2_q      -6.1      +73.0
-core E1 bypass into the lanes (prod_e2)   -139.1    -32.4
+core E1 bypass and ALU into res_e2_q      -6.1      +294.7
+core E1 bypass into the lanes (prod_e2)   -139.1    +48.8
 ========================================  ========  ========
 
 The RTL changes behind them:
@@ -156,8 +148,8 @@ The RTL changes behind them:
   built for both outcomes and picked by the delivery, and the data
   registers load without waiting for the redirect.
 - The W-stage matches of the operand bypass are found a cycle ahead, from
-  the bundle in C, so only the one-hot data mux is left in front of the
-  slots.
+  the bundle in C, and the early hit is kept in a flop beside its select,
+  so only the one-hot data mux is left in front of the slots.
 
 With these changes and the old 3,125 ps build, the results ranged from
 -254.9 ps over 669 endpoints to -385.8 ps over 3,070 endpoints between
@@ -168,14 +160,19 @@ the redirect) and the AXI slave, and to the E1 bypass into the multiplier.
 
 What is left:
 
-- The E1 bypass into the multiplier, -32.4 ps at nine endpoints. Splitting
-  the lane multiply into a carry-save E1 part and an E2 final add would
-  remove it.
+- Timing is met only with synthesis asked for 2,700 ps. The slack of the
+  3,125 ps build moves by hundreds of picoseconds between builds, because
+  synthesis places its savings wherever its layout estimate allows.
 - The load-store E1 hold stays a combinational signal that settles late in
-  the cycle and enables several thousand registers in the same cycle. It meets only
-  because synthesis is asked for 2,700 ps. Registering the hold decision
-  changes the load-store protocol and the core's hold rules, and is not
-  done.
+  the cycle and enables several thousand registers in the same cycle.
+  Registering the hold decision changes the load-store protocol and the
+  core's hold rules, and is not done.
+- The E1 bypass into the multiplier has the least margin. Splitting the
+  lane multiply into a carry-save E1 part and an E2 final add would give
+  it more.
+- Voting, the FMA and the MPU will add logic to the commit unit, the slots
+  and the load-store unit, so these figures must be measured again after
+  they land.
 
 Address generators
 ------------------
