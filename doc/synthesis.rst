@@ -63,13 +63,15 @@ tools/tools.mk) and times the netlist against the 3,125 ps of the SDC.
 Built for 3,125 ps itself, synthesis spends every picosecond that its own
 layout estimate leaves on area, and the static timing that we report, with
 wire loads by fan-out, then misses the clock by 250 to 400 ps on whichever
-paths carry the heaviest fan-out in that build. On the same RTL (commit
-a4832f6) the 3,125 ps build gave -312.4 ps over 3,339 endpoints and the
-2,700 ps build -32.4 ps over 9 endpoints, for 0.5% more cells. The same
-synthesis script with the 2,700 ps target, run on the RTL and SDC of commit
-dd49e59 before the timing fixes, gives -125.8 ps over 238 endpoints, through the E4 accumulate and from the load data of the
-bypass into the lane multipliers. make synth-mem still builds for the SDC
-clock. The SDC holds no exception.
+paths carry the heaviest fan-out in that build. On the RTL of commit
+375fa9a the synthesis script without the target (3,125 ps) gives -316.5 ps
+over 2,605 endpoints, 1,782 of them from the load-store E1 hold into the
+core, while make synth gives +48.8 ps with none failing, for 0.6% more
+cells. The same script with the 2,700 ps target, run on the RTL and SDC of
+commit dd49e59 before the timing fixes, gives -125.8 ps over 238
+endpoints, through the E4 accumulate and from the load data of the bypass
+into the lane multipliers. make synth-mem still builds for the SDC clock.
+The SDC holds no exception.
 
 Results
 -------
