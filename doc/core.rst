@@ -120,11 +120,34 @@ each word read in R travel with the operand to E1, and an operand that E1
 takes from the bypass drops them, because its stored word is not used. An
 uncorrectable operand that E1 does use raises a machine check on its bundle,
 with MCAUSE 4 for a register and MCAUSE 5 for an accumulator, and TVAL holds
-the MCAUSE code. A single-bit error is corrected in the read path only, and
-the stored word keeps its error. Every committed bundle that used at least
-one corrected operand adds one to ECCCOUNT on the edge that moves it to W,
-so a CSRR in the next bundle sees the count. Reads of bundles that are later
-discarded are not counted.
+the MCAUSE code.
+
+A single-bit error is corrected in the read path, and the stored word is
+then repaired in the style of the TCM scrubber:
+
+- Every corrected operand that a live bundle in E1 takes from a file marks
+  its register or accumulator for a re-check. The marks of one cycle are
+  collected in a pending mask per file, so no report is lost.
+- Each file re-checks one marked word per cycle, the lowest index first. It
+  reads the word again, and when it still holds a single-bit error it writes
+  the corrected word back with fresh check bits. This is the cycle after E1
+  unless several words wait.
+- A W-stage write to the same word in that cycle wins, and the write-back is
+  dropped. The error is still counted, because it was found.
+- A word that the re-check finds clean (already written back, or replaced
+  by W) is neither written nor counted. A word with a double-bit error is
+  left for the next reader, which raises the machine check.
+
+ECCCOUNT counts each corrected word once, when the re-check finds its error.
+Every further read of the word before the write-back is corrected and marked
+again, but the re-check then finds it clean. The two files give at most two
+corrections per cycle. They queue and are counted one per cycle, so
+ECCCOUNT shows a correction two cycles after its re-check at the earliest.
+A CSRR of ECCCOUNT in the bundle that took the operand or in any later one
+therefore sees the count, and a CSRR in an older bundle can see it too. Words read by a bundle in E1 that is
+discarded later are repaired and counted as well. A bad word that is never
+used at E1 (replaced by the bypass, not read, or written first) is neither
+repaired nor counted.
 
 For error injection the testbench can flip bits in the stored words. Both
 paths are given from nd_top, and word N holds rN or aN.
@@ -151,8 +174,13 @@ register.
 
 To keep the compare out of E1, the matches against E2 to C are found in R,
 against the bundles one stage further back (E1 to E4), and registered as a
-one-hot select with the operand. Only the W write ports are compared at E1.
-Accumulator operands are compared at E1 against every source.
+one-hot select with the operand. The W write ports are matched a cycle
+ahead as well. The writes of the bundle in C, which commits into W at the
+next edge, are compared both with the operands read in R and with those
+already in E1, and the E1 hold only picks one of the two registered
+selects. A bound checker (nd_operands_checker) asserts that this select
+equals a compare at E1 for every live bundle. Accumulator operands are
+compared at E1 against every source.
 
 While E1 is held, the operand registers reload their own bypassed value
 every cycle, and the registered select follows its producer when E2 to C
@@ -214,14 +242,15 @@ Timing
 ------
 
 The known long paths of the core are the operand path and the holds. SECDED
-correction stays in R, and only the data mux of the bypass and the compare
-against W are left in front of the slots at E1. In our last synthesis of
-nd_top at the slow corner (3.125 ns, before placement and repair) the worst
-path that starts in a core register runs from the E1 operand registers
-through the bypass mux and the ALU, about 45 ps short. The worst paths of the
-block run from the load-store unit's E1 hold through hold_e1 into the slots.
-The issue decision in D reaches fetch.ready in the same cycle, so fetch has
-to select its next state with ready at the end of its own path.
+correction stays in R, and the W-stage matches are found a cycle ahead, so
+only the one-hot data mux of the bypass is left in front of the slots at
+E1. The slots steer their lane operands by the registered E1 valid, so the
+load-store unit's late E1 stall only decides what E2 takes. In the last run
+of make synth (doc/synthesis.rst) the paths with the least margin run from
+the bypass selects through the bypass mux into the lane multipliers, 48.8 ps
+inside 3.125 ns. The E1 hold itself still reaches the R and E1 records
+and the operand registers late in the cycle. The issue decision in D only
+moves the head of fetch's bundle queue.
 
 Verification
 ------------
@@ -262,6 +291,9 @@ external               loads and stores through the AXI master with
 ecc_bypass             bad register and accumulator words that are replaced
                        or not read raise nothing, a corrected read is counted
                        before the next bundle's CSRR
+ecc_writeback          corrected register and accumulator words are written
+                       back and counted once, with several in one bundle and
+                       both files correcting in one cycle
 random_pairs_N         40 bundles of one or two random pairs (ADD, SUB, XOR,
                        AND, OR with registers or immediates, MUL) over eight
                        registers, seeds 11 to 13, against a sequential
@@ -273,5 +305,13 @@ illegal_csr            CSRR of an undefined CSR, as above
 =====================  =====================================================
 
 It prints the number of passed and failed checks and exits with an error on
-any failure. It does not yet cover interrupts, accumulator ECC errors or a
-trap while the load-store unit holds C.
+any failure. It does not yet cover interrupts, an uncorrectable accumulator
+read or a trap while the load-store unit holds C.
+
+tb_core_regfile (make unit-core_regfile) drives nd_regfile alone. It checks
+that a marked word with a single-bit error is written back and counted
+once, that a clean or already repaired word is neither written nor counted,
+that two marks in one cycle give two write-backs and two counts, that a W
+write in the write-back cycle wins and the error is still counted, and that
+a double-bit error is left as it is. The accumulator file shares the logic
+but has no test of its own.

@@ -60,90 +60,126 @@ make netlist-top       netlist-top/: the nd_top netlist from X, after
 make known-rtl         known-rtl/: the same test on the RTL
 =====================  ==================================================
 
+Synthesis target
+----------------
+
+make synth asks synthesis for a clock of 2,700 ps (SYN_TARGET in
+tools/tools.mk) and times the netlist against the 3,125 ps of the SDC.
+Built for 3,125 ps itself, synthesis spends every picosecond that its own
+layout estimate leaves on area, and the static timing that we report, with
+wire loads by fan-out, then misses the clock by 250 to 400 ps on whichever
+paths carry the heaviest fan-out in that build. On the RTL of commit
+375fa9a the synthesis script without the target (3,125 ps) gives -316.5 ps
+over 2,605 endpoints, 1,782 of them from the load-store E1 hold into the
+core, while make synth gives +48.8 ps with none failing, for 0.6% more
+cells. The same script with the 2,700 ps target, run on the RTL and SDC of
+commit dd49e59 before the timing fixes, gives -125.8 ps over 238
+endpoints, through the E4 accumulate and from the load data of the bypass
+into the lane multipliers. make synth-mem still builds for the SDC clock.
+The SDC holds no exception.
+
 Results
 -------
 
-The figures below were measured on the working tree of 20 December 2026,
-on top of commit afa9520 with the core and load-store units not yet
-committed. They move with every RTL change. A later run of make synth on
-commit a2b13e6, the tree that holds every unit, gave 220,896 cells, 26,688
-registers and a worst static slack of -406.9 ps over 1,264 failing
-endpoints, with the same path families (mem to aslot worst).
+The figures below were measured by make synth on commit 375fa9a of 20
+December 2026. They move with every RTL change, and voting, the FMA and the
+MPU are not in this tree yet.
 
 Area and cells (make synth). The aslot row covers all four slots.
 
 ==========  =======  =========  ======  ==========  ==========
 Unit        Cells    Registers  Macros  Area um2    Logic um2
 ==========  =======  =========  ======  ==========  ==========
-fetch       30,428   6,700      8       31,197.6    4,366.8
-core        88,630   7,606      0       12,026.0    12,026.0
-aslot       29,303   2,648      0       3,655.4     3,655.4
-commit      18,491   1,897      0       2,316.2     2,316.2
-mem         43,965   6,001      16      59,569.7    5,907.9
-bus         5,683    1,457      0       828.1       828.1
-top level   127      1          0       11.2        11.2
-total       216,627  26,310     24      109,604.3   29,111.7
+fetch       32,524   7,171      8       31,485.8    4,654.9
+core        101,950  8,302      0       13,482.9    13,482.9
+aslot       33,080   2,716      0       4,047.1     4,047.1
+commit      18,365   1,897      0       2,331.6     2,331.6
+mem         45,022   5,969      16      59,693.3    6,031.6
+bus         5,847    1,457      0       846.1       846.1
+top level   130      1          0       11.1        11.1
+total       236,918  27,513     24      111,897.8   31,405.3
 ==========  =======  =========  ======  ==========  ==========
 
-Timing (make synth) is given in two forms, and neither replaces timing
-after layout:
+Timing (make synth), static timing of the unrepaired netlist with an ideal
+clock and wire loads by fan-out, at 3,125 ps: the worst slack is +48.8 ps
+and no endpoint fails. The layout estimate of synthesis meets its 2,700 ps
+target with 47 ps to spare.
 
-- The estimate of the layout that synthesis makes (wires, clock tree and
-  buffers at ports) meets the clock with 76 ps to spare.
-- Static timing of the unrepaired netlist with an ideal clock and wire loads
-  by fan-out misses it: the worst slack is -330 ps, the total negative slack
-  -277.2 ns, over 2,023 endpoints.
+The ten worst endpoints all run from the registered bypass selects of the
+operand path (u_operands.late_first_q and first_q) through the bypass data
+mux, the lane operand mux and the 17 x 17 multiplier of slots 1 and 3 into
+prod_e2 and prod_e3, with 48.8 to 102.9 ps to spare. The operand leaves the
+bypass late, because it fans out to the ALU, the shifter, both lanes and the
+E2 operand register, and the multiplier then takes about 1.6 ns.
 
-The ten worst endpoints of the static timing all start at the same pointer
-register of load-store slot L0:
+Path families
+-------------
 
-=========  ======  ======  =======================  ===================
-Slack ps   From    To      Start                    End
-=========  ======  ======  =======================  ===================
--330.4     mem     aslot   L0 e1_late_slot_q[0]     slot 3 prod_e3[64]
--328.2     mem     aslot   L0 e1_late_slot_q[0]     slot 3 prod_e2[28]
--319.8     mem     aslot   L0 e1_late_slot_q[0]     slot 0 prod_e2[63]
--319.0     mem     aslot   L0 e1_late_slot_q[0]     slot 3 prod_e3[28]
--318.0     mem     aslot   L0 e1_late_slot_q[0]     slot 0 prod_e3[63]
--317.1     mem     aslot   L0 e1_late_slot_q[0]     slot 3 prod_e3[31]
--315.4     mem     aslot   L0 e1_late_slot_q[0]     slot 1 prod_e2[29]
--309.7     mem     aslot   L0 e1_late_slot_q[0]     slot 3 prod_e3[29]
--309.1     mem     aslot   L0 e1_late_slot_q[0]     slot 3 prod_e2[29]
--305.3     mem     aslot   L0 e1_late_slot_q[0]     slot 0 prod_e2[66]
-=========  ======  ======  =======================  ===================
+make synth on commit dd49e59 (built for 3,125 ps) missed by 406.9 ps over
+1,264 endpoints. The table gives the worst path of each family named then,
+before and after, both timed at 3,125 ps. The after column is the netlist
+of the make synth run above, timed again family by family.
 
-All failing endpoints by start and end unit:
+========================================  ========  ========
+Path family                               Before    After
+========================================  ========  ========
+load-store E1 stall into the MAC lanes    -406.9    +250.7
+E3 result mux (into res_e4_q)             -283.6    +510.3
+E3 long-product add (long_clamp_e4)       -178.9    +291.8
+E3 long-product add (long_word_e4)        -174.1    +356.6
+E4 long accumulate (res_c_q)              -116.4    +544.4
+E2 pair and first-pass sums (sum_e3)      -66.3     +379.2
+fetch to fetch (the issue decision into   -78.1     +383.1
+the fetch buffer)
+core E1 bypass and ALU into res_e2_q      -6.1      +294.7
+core E1 bypass into the lanes (prod_e2)   -139.1    +48.8
+========================================  ========  ========
 
-==========  ========  =========  ========
-From        To        Endpoints  Worst ps
-==========  ========  =========  ========
-mem         aslot     400        -330.4
-fetch       fetch     947        -272.4
-aslot       aslot     527        -201.7
-core        aslot     127        -168.7
-mem         mem       3          -148.0
-mem         commit    2          -79.8
-mem         bus       17         -26.3
-==========  ========  =========  ========
+The RTL changes behind them:
 
-The paths behind them:
+- The slots steer the lane operands by the registered E1 valid (e1_live).
+  The E1 hold, which the load-store unit's bank and AGU checks decide 2 to
+  2.7 ns into the cycle, depending on the build, now only gates the kind
+  that E2 takes. The slots
+  also register at E2 load whether the second pass is due, so its lane mux
+  is driven by flops.
+- The wide sums of E2 to E4 (pair sum, first pass, accumulate, 66-bit long
+  product, long accumulate) are carry-select adders of 8-bit blocks, with
+  one carry-save row in front of the three-operand sums. Each block sum is
+  a module that keeps its hierarchy, because synthesis otherwise merges the
+  two sums of a block back into one ripple chain.
+- The ALU computes the sum and the difference in parallel and lets the
+  opcode pick one, so its decode no longer sits in front of the adder.
+- Fetch delivers into a two-entry bundle queue by its registered count, so
+  the core's late ready only moves the queue head. The buffer shift is
+  built for both outcomes and picked by the delivery, and the data
+  registers load without waiting for the redirect.
+- The W-stage matches of the operand bypass are found a cycle ahead, from
+  the bundle in C, and the early hit is kept in a flop beside its select,
+  so only the one-hot data mux is left in front of the slots.
 
-- mem to aslot: the E1 address generator, the bank request and the stall
-  logic of nd_mem drive stall_e1 at about 2.1 ns. Through hold_e1 it clears
-  the slots' e1_valid, which steers the MAC lane operands in front of the
-  16x16 multiply.
-- fetch to fetch: the aligner's syllable count goes through the issue
-  decision in nd_core (ready at about 2.5 ns) and back into the fetch queue.
-- aslot to aslot: the E3 long-product add from sum_e3 to long_word_e4
-  (-201.7 ps), the E3 result from ctl_e3 to res_e4_q (-156.5 ps) and the E4
-  accumulate from ctl_e4 to res_c_q (-95.8 ps).
-- core to aslot: from the core's E2 stage record through the E1 operand
-  bypass and the ALU into res_e2_q.
-- mem to mem, commit and bus: the same E1 address logic reaches the DTCM
-  write data, the bank-stall counter and the AXI slave's read channel
-  counters.
+With these changes and the old 3,125 ps build, the results ranged from
+-254.9 ps over 669 endpoints to -385.8 ps over 3,070 endpoints between
+builds of the intermediate commits. In those builds the worst paths moved
+to the load-store unit's E1 hold, which reaches about 3,000 hold-enabled
+registers of the core (r_q, e1_q and the operand registers), fetch (through
+the redirect) and the AXI slave, and to the E1 bypass into the multiplier.
 
-No path is relaxed by a timing exception, and syn/ holds none.
+What is left:
+
+- Timing is met only with synthesis asked for 2,700 ps. The slack of the
+  3,125 ps build moves by hundreds of picoseconds between builds, because
+  synthesis places its savings wherever its layout estimate allows.
+- The load-store E1 hold stays a combinational signal that settles late in
+  the cycle and enables several thousand registers in the same cycle.
+  Registering the hold decision changes the load-store protocol and the
+  core's hold rules, and is not done.
+- The E1 bypass into the multiplier has the least margin. Splitting the
+  lane multiply into a carry-save E1 part and an E2 final add would give
+  it more.
+- Voting, the FMA and the MPU will add logic to the commit unit, the slots
+  and the load-store unit, so these figures must be measured again after
+  they land.
 
 The nd_top figures above predate the FMA, which adds three instances to
 the slots. One nd_fma alone (make synth-fma, on commit 4b16a6d) has

@@ -20,13 +20,17 @@ module nd_aslot
   localparam logic [1:0] SatHalf = 2'd2;
 
   // E1 DECODE
+  // The hold and flush of E1 settle late, so they only decide what E2 takes. The
+  // lanes are steered by the registered E1 state alone.
   kind_e            e1_kind;
+  kind_e            e1_lane_kind;
   logic             e1_mac;
   logic             e1_shift;
   logic  [CtlW-1:0] e1_ctl;
 
   assign e1_kind  = io.e1_valid ? op_kind(io.e1_op.opcode) : KindNone;
-  assign e1_mac   = io.e1_valid && (aop_class(io.e1_op.opcode) == OpcMac);
+  assign e1_lane_kind = io.e1_live ? op_kind(io.e1_op.opcode) : KindNone;
+  assign e1_mac   = io.e1_live && (aop_class(io.e1_op.opcode) == OpcMac);
   assign e1_shift = aop_class(io.e1_op.opcode) == OpcShf;
   assign e1_ctl   = io.e1_op.ctl;
 
@@ -67,8 +71,11 @@ module nd_aslot
   // LANE OPERANDS
   // The second pass of CMULQ, MAC32 and MUL32 runs while the syllable sits in
   // E2. A live MAC-class syllable in E1 keeps the lanes, because issue never
-  // places one behind a two-pass syllable, so E2 then holds a bubble.
+  // places one behind a two-pass syllable, so E2 then holds a bubble. This
+  // holds while E1 waits too, as E2 then keeps the syllable ahead or a bubble.
   logic                            second_pass;
+  logic                            two_pass_e2_q;  // kind_e2 is a two-pass kind
+  logic                            cmulq_e2_q;  // kind_e2 is CMULQ
   logic  [    Xlen-1:0]            lane_src_a;
   logic  [    Xlen-1:0]            lane_src_b;
   logic  [    CtlW-1:0]            lane_ctl;
@@ -78,7 +85,18 @@ module nd_aslot
   logic  [NumLanes-1:0]            lane_b_unsigned;
   logic  [NumLanes-1:0][ProdW-1:0] lane_result;
 
-  assign second_pass = two_pass(kind_e2) && !e1_mac;
+  // The kind of E2 is decoded as it is loaded, so the lane muxes are steered from flops.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      two_pass_e2_q <= 1'b0;
+      cmulq_e2_q    <= 1'b0;
+    end else if (io.en_e2) begin
+      two_pass_e2_q <= two_pass(e1_kind);
+      cmulq_e2_q    <= e1_kind == KindCmulq;
+    end
+  end
+
+  assign second_pass = two_pass_e2_q && !e1_mac;
   assign lane_src_a = second_pass ? opa_e2 : io.e1_a;
   assign lane_src_b = second_pass ? opb_e2 : io.e1_b;
   assign lane_ctl = second_pass ? ctl_e2 : e1_ctl;
@@ -91,7 +109,7 @@ module nd_aslot
     lane_a_unsigned = {NumLanes{lane_ctl[CtlUns1]}};
     lane_b_unsigned = {NumLanes{lane_ctl[CtlUns2]}};
     if (second_pass) begin
-      if (kind_e2 == KindCmulq) begin
+      if (cmulq_e2_q) begin
         // imaginary cross products
         lane_b[0] = lane_src_b[Xlen-1:HalfW];
         lane_b[1] = lane_src_b[HalfW-1:0];
@@ -101,7 +119,7 @@ module nd_aslot
         lane_a_unsigned[0] = 1'b1;
       end
     end else begin
-      unique case (e1_kind)
+      unique case (e1_lane_kind)
         KindCmaci: begin
           lane_b[0] = lane_src_b[Xlen-1:HalfW];
           lane_b[1] = lane_src_b[HalfW-1:0];
@@ -163,28 +181,57 @@ module nd_aslot
   );
 
   // E2 COMBINE
+  // The wide sums of the E2 to E4 stages use carry-select adders, because a
+  // plain adder of this width is built as a ripple chain that misses the clock.
   logic [TermW-1:0] prod0_wide;
   logic [TermW-1:0] prod1_wide;
+  logic             pair_subtract;
+  logic [TermW-1:0] pair_sum;
   logic [TermW-1:0] term_e2;
+  logic [LongW-1:0] first_low;
+  logic [LongW-1:0] first_high;
+  logic [LongW-1:0] first_round;
+  logic [LongW-1:0] first_save_sum;
+  logic [LongW-1:0] first_save_carry;
   logic [LongW-1:0] first_pass_sum;
 
   assign prod0_wide = TermW'($signed(prod_e2[0]));
   assign prod1_wide = TermW'($signed(prod_e2[1]));
+  assign pair_subtract = kind_e2 inside {KindCmacr, KindCmulq};
+
+  nd_add_select #(
+      .Width(TermW)
+  ) u_pair_add (
+      .a       (prod0_wide),
+      .b       (pair_subtract ? ~prod1_wide : prod1_wide),
+      .carry_in(pair_subtract),
+      .sum     (pair_sum)
+  );
 
   always_comb begin
     unique case (kind_e2)
-      KindMac2s, KindCmaci: term_e2 = prod0_wide + prod1_wide;
-      KindCmacr, KindCmulq: term_e2 = prod0_wide - prod1_wide;
+      KindMac2s, KindCmaci, KindCmacr, KindCmulq: term_e2 = pair_sum;
       KindAccw: term_e2 = ctl_e2[CtlUns1] ? TermW'(opa_e2) : TermW'($signed(opa_e2));
       default: term_e2 = prod0_wide;
     endcase
   end
 
-  assign first_pass_sum = LongW'($signed(
-      prod_e2[0]
-  )) + (LongW'($signed(
-      prod_e2[1]
-  )) << HalfW) + (ctl_e2[CtlQ31] ? Q31Half : '0);
+  // first pass of the 32x32 product, with the Q31 rounding half
+  assign first_low = LongW'($signed(prod_e2[0]));
+  assign first_high = LongW'($signed(prod_e2[1])) << HalfW;
+  assign first_round = ctl_e2[CtlQ31] ? Q31Half : '0;
+  assign first_save_sum = first_low ^ first_high ^ first_round;
+  assign first_save_carry = ((first_low & first_high) | (first_low & first_round) |
+                             (first_high & first_round)) << 1;
+
+  nd_add_select #(
+      .Width(LongW)
+  ) u_first_add (
+      .a       (first_save_sum),
+      .b       (first_save_carry),
+      .carry_in(1'b0),
+      .sum     (first_pass_sum)
+  );
 
   // E3 REGISTERS
   kind_e                           kind_e3;
@@ -213,7 +260,7 @@ module nd_aslot
       res_e3_q  <= res_e2_q;
       sat_e3_q  <= sat_e2_q;
       sum_e3    <= long_product(kind_e2) ? first_pass_sum : LongW'($signed(term_e2));
-      prod_e3   <= two_pass(kind_e2) ? lane_result : prod_e2;
+      prod_e3   <= two_pass_e2_q ? lane_result : prod_e2;
       acc_e3    <= acc_e2;
     end
   end
@@ -225,9 +272,17 @@ module nd_aslot
   logic [AccW-1:0] acc_next;
   logic            acc_sat;
 
-  assign acc_base  = ctl_e3[CtlZero] ? '0 : SumW'($signed(acc_e3));
-  assign acc_term  = SumW'($signed(sum_e3[TermW-1:0]));
-  assign acc_total = ctl_e3[CtlNeg] ? acc_base - acc_term : acc_base + acc_term;
+  assign acc_base = ctl_e3[CtlZero] ? '0 : SumW'($signed(acc_e3));
+  assign acc_term = SumW'($signed(sum_e3[TermW-1:0]));
+
+  nd_add_select #(
+      .Width(SumW)
+  ) u_acc_add (
+      .a       (acc_base),
+      .b       (ctl_e3[CtlNeg] ? ~acc_term : acc_term),
+      .carry_in(ctl_e3[CtlNeg]),
+      .sum     (acc_total)
+  );
 
   nd_sat #(
       .InW (SumW),
@@ -300,11 +355,25 @@ module nd_aslot
 
   assign guard_word = Xlen'($signed(acc_e3[AccW-1:Xlen]));
 
-  assign long_product_e3 = sum_e3 + (LongW'($signed(
-      prod_e3[0]
-  )) << HalfW) + (LongW'($signed(
-      prod_e3[1]
-  )) << Xlen);
+  logic [LongW-1:0] second_low;
+  logic [LongW-1:0] second_high;
+  logic [LongW-1:0] long_save_sum;
+  logic [LongW-1:0] long_save_carry;
+
+  assign second_low = LongW'($signed(prod_e3[0])) << HalfW;
+  assign second_high = LongW'($signed(prod_e3[1])) << Xlen;
+  assign long_save_sum = sum_e3 ^ second_low ^ second_high;
+  assign long_save_carry = ((sum_e3 & second_low) | (sum_e3 & second_high) |
+                            (second_low & second_high)) << 1;
+
+  nd_add_select #(
+      .Width(LongW)
+  ) u_long_add (
+      .a       (long_save_sum),
+      .b       (long_save_carry),
+      .carry_in(1'b0),
+      .sum     (long_product_e3)
+  );
 
   // E3 LONG TERM
   // The 32x32 term is clamped to ClampW bits here, so E4 only adds two
@@ -404,12 +473,19 @@ module nd_aslot
   logic [     AccW-1:0] long_result;
   logic                 long_sat;
 
+  logic [ClampSumW-1:0] long_addend;
+
   assign long_base = ctl_e4[CtlZero] ? '0 : ClampSumW'($signed(acc_e4));
-  assign long_total = ctl_e4[CtlNeg] ? long_base - ClampSumW'($signed(
-      long_clamp_e4
-  )) : long_base + ClampSumW'($signed(
-      long_clamp_e4
-  ));
+  assign long_addend = ClampSumW'($signed(long_clamp_e4));
+
+  nd_add_select #(
+      .Width(ClampSumW)
+  ) u_long_acc_add (
+      .a       (long_base),
+      .b       (ctl_e4[CtlNeg] ? ~long_addend : long_addend),
+      .carry_in(ctl_e4[CtlNeg]),
+      .sum     (long_total)
+  );
 
   nd_sat #(
       .InW (ClampSumW),

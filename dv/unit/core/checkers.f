@@ -4,3 +4,5 @@
 ../../../rtl/irq/nd_irq_bind.sv
 ../../../rtl/mpu/nd_mpu_checker.sv
 ../../../rtl/mpu/nd_mpu_bind.sv
+../../../rtl/issue/nd_operands_checker.sv
+../../../rtl/issue/nd_operands_bind.sv
