@@ -17,6 +17,7 @@ module nd_aslot_checker
     input logic  [ GuardW-1:0] res_c_guard,
     input logic  [  FlagW-1:0] flags_c,
     input kind_e               e1_kind,
+    input kind_e               e1_lane_kind,  // live in E1, valid or held
     input kind_e               kind_e2,
     input kind_e               kind_e4,
     input logic                e1_mac
@@ -72,7 +73,7 @@ module nd_aslot_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) (e1_mac && two_pass(
       kind_e2
   )) |-> two_pass(
-      e1_kind
+      e1_lane_kind
   ));
 
   c_second_pass_under_hold :
