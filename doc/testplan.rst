@@ -61,7 +61,15 @@ dv/tb/tb_watchdog.sv                cycle limit
 
 The result buses and storage words are reached through the hook paths of
 :doc:`arith`, :doc:`fetch`, :doc:`memory` and :doc:`core`. Programs are
-loaded only through the AXI slave.
+written straight into the TCM macros by dv/tb/tb_loader.sv, with check bits
+from the SECDED reference in tb_pkg, the same code that the lib unit test
+checks nd_secded_enc against. A test with +LOAD=axi loads both TCMs through
+the AXI slave instead, which takes 34,000 to 69,000 cycles with the DMA
+model's delays. Those are the tests that run DMA traffic, snoops or a reset
+beside the program: ldst_banks, stbuf_order, reset_mid, reset_mid-load,
+fault_errop-traffic, review_two_mismatch-traffic, probe_sb_full, ecc_dtcm
+and random_6. Every test still reads the whole DTCM back through the AXI
+slave at the end.
 
 Settings
 --------
@@ -97,6 +105,7 @@ Plusarg                            Effect
 +FLIP_SLOT, _UNIT, _MATCH, _MASK,  one-cycle flip when the bus equals the
 _PC                                match value, model told for bundle PC
 +ECC0 to +ECC3=SPACE:ADDR:BITS     error in itcm, dtcm, reg or acc
++LOAD=axi                          image loaded through the AXI slave
 +INJ0 to +INJ3=MODE,NET,SLOT,      flip, flip2 (two cycles) or stuck on
 VALUE,MASK,PC[,N]                  alu, shf, lane0, lane1 (arithmetic slot)
                                    or agu0, agu1 (load-store slot), model

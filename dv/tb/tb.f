@@ -8,5 +8,6 @@ tb_commit_monitor.sv
 tb_watchdog.sv
 tb_fault.sv
 tb_ecc.sv
+tb_loader.sv
 tb_top.sv
 tb_fault_inject.sv

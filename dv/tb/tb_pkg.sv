@@ -21,4 +21,24 @@ package tb_pkg;
     end
   endfunction
 
+  // SECDED REFERENCE
+  // Extended Hamming code of up to 40 data bits. Data bit n takes the n-th
+  // position from 3 upwards that is not a power of two, Hamming bit b is the
+  // parity of the data positions with bit b set, and the top bit is the
+  // parity of the whole codeword.
+  function automatic logic [6:0] secded_check(logic [39:0] data, int unsigned width);
+    logic [5:0] hamming = '0;
+    logic parity = 1'b0;
+    int unsigned position = 3;
+    for (int unsigned n = 0; n < width; n++) begin
+      while ((position & (position - 1)) == 0) position++;
+      if (data[n]) begin
+        hamming ^= 6'(position);
+        parity = !parity;
+      end
+      position++;
+    end
+    return {parity ^ (^hamming), hamming};
+  endfunction
+
 endpackage

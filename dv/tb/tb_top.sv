@@ -373,9 +373,30 @@ module tb_top;
     $fclose(fd);
   endtask
 
-  // Loads both TCMs whole through the AXI slave, so that no word has stale
-  // check bits from the random start state, and mirrors them into the model.
+  // Loads both TCMs whole, so that no word has stale check bits from the
+  // random start state, and mirrors them into the model. The macros are
+  // written directly unless +LOAD=axi asks for the AXI slave, which takes
+  // 34,000 to 69,000 cycles.
+  tb_loader u_loader ();
+
   task automatic load_image();
+    if (u_loader.through_slave) begin
+      load_through_slave();
+    end else begin
+      @(negedge clk_i);
+      u_loader.write_tcms(itcm_image, dtcm_image);
+    end
+    for (int word = 0; word < ItcmWords; word++)
+      tb_pkg::nd_model_mem_write(ItcmBase + 32'(word * 8), itcm_image[word], 'hff);
+    for (int word = 0; word < DtcmWords; word++)
+      tb_pkg::nd_model_mem_write(DtcmBase + 32'(word * 8), dtcm_image[word], 'hff);
+    foreach (external_addr[i]) begin
+      u_memory.poke(external_addr[i], external_data[i], 8'hff);
+      tb_pkg::nd_model_mem_write(external_addr[i], external_data[i], 'hff);
+    end
+  endtask
+
+  task automatic load_through_slave();
     tb_pkg::burst_data_t data;
     tb_pkg::burst_strb_t strb;
     logic [1:0] resp;
@@ -386,8 +407,6 @@ module tb_top;
         strb[beat] = 8'hff;
       end
       u_dma.write_burst(ItcmBase + 32'(word * 8), LoadBeats, 3'd3, data, strb, resp, ok);
-      for (int beat = 0; beat < LoadBeats; beat++)
-        tb_pkg::nd_model_mem_write(ItcmBase + 32'((word + beat) * 8), itcm_image[word+beat], 'hff);
       tb_pkg::check(ok && resp == 2'b00, $sformatf("load: ITCM burst at %h answered %0d",
                                                    ItcmBase + 32'(word * 8), resp));
     end
@@ -397,14 +416,8 @@ module tb_top;
         strb[beat] = 8'hff;
       end
       u_dma.write_burst(DtcmBase + 32'(word * 8), LoadBeats, 3'd3, data, strb, resp, ok);
-      for (int beat = 0; beat < LoadBeats; beat++)
-        tb_pkg::nd_model_mem_write(DtcmBase + 32'((word + beat) * 8), dtcm_image[word+beat], 'hff);
       tb_pkg::check(ok && resp == 2'b00, $sformatf("load: DTCM burst at %h answered %0d",
                                                    DtcmBase + 32'(word * 8), resp));
-    end
-    foreach (external_addr[i]) begin
-      u_memory.poke(external_addr[i], external_data[i], 8'hff);
-      tb_pkg::nd_model_mem_write(external_addr[i], external_data[i], 'hff);
     end
   endtask
 
