@@ -225,6 +225,26 @@ tb_fault_inject.sv.
      - Corrected register and accumulator reads counted in ECCCOUNT,
        machine check 4 at the first read of an uncorrectable register.
      -
+   * - ecc_writeback
+     - Single-bit errors in r10, a3, r11 and r12. r10 is read by four
+       arithmetic slots, two stores and the B slot in back-to-back
+       bundles, a3 by ACCR, ACCRH and EXTR, r11 and r12 in one bundle.
+       Each word counts once in ECCCOUNT and is read clean afterwards. At
+       the halt every corrected word holds its value with clean check bits.
+     -
+   * - ecc_writeback-first
+     - The same for words first read by the B slot, by a store and by a
+       MAC that accumulates into the corrected accumulator.
+     -
+   * - ecc_writeback-inflight
+     - Single-bit errors in r13, r14, r17 and a6, each rewritten (ALU,
+       load, ACCW) just before a read that takes the new value from the
+       bypass. The corrected old word must not land over the new one.
+     -
+   * - ecc_writeback-reg2, ecc_writeback-acc2
+     - A corrected word, then machine check 4 (register) or 5
+       (accumulator) at the first read of a double-bit error.
+     -
    * - force_mismatch
      - Stuck ALU on A0, machine check 1 at the first A0 pair.
      -

@@ -237,33 +237,39 @@ static void take_trap(const bundle_t *bundle, exc_t *exc)
 }
 
 /* REGISTER ECC */
-static int reg_read_ecc(int idx, int *single)
+/* A single-bit error is corrected on the read and the corrected word is
+ * written back, so it counts once, in the first committed bundle that reads
+ * the word, and later reads find no error. Several words corrected in one
+ * bundle count one each. */
+typedef struct {
+  uint64_t regs; /* words with a single-bit error that the bundle reads */
+  uint32_t accs;
+} ecc_reads_t;
+
+static int reg_read_ecc(int idx, ecc_reads_t *reads)
 {
   int bits = idx ? nd_state.reg_ecc[idx] : 0;
-  *single |= bits == 1;
+  if (bits == 1)
+    reads->regs |= 1ull << idx;
   return bits >= 2;
 }
 
-/* A single-bit error is corrected in the read path only, so the stored word
- * keeps it and every committed bundle that reads the word counts one
- * correction. */
-static int check_reg_ecc(const bundle_t *bundle, exc_t *exc)
+static void check_reg_ecc(const bundle_t *bundle, exc_t *exc, ecc_reads_t *reads)
 {
-  int single = 0;
-
   for (int i = 0; i < NUM_ASLOTS; i++) {
     const aop_t *op = &bundle->a[i];
     if (!op->valid)
       continue;
     int bad = 0;
-    bad |= op->rd_src1 && reg_read_ecc(op->src1, &single);
-    bad |= op->rd_src2 && reg_read_ecc(op->src2, &single);
-    bad |= op->rd_src3 && reg_read_ecc(op->src3, &single);
+    bad |= op->rd_src1 && reg_read_ecc(op->src1, reads);
+    bad |= op->rd_src2 && reg_read_ecc(op->src2, reads);
+    bad |= op->rd_src3 && reg_read_ecc(op->src3, reads);
     if (bad)
       exc_raise(exc, CAUSE_MCHECK, MC_REG_ECC, MC_REG_ECC, EARLY(i));
     if (op->rd_acc) {
       int bits = nd_state.acc_ecc[op->acc_src];
-      single |= bits == 1;
+      if (bits == 1)
+        reads->accs |= 1u << op->acc_src;
       if (bits >= 2)
         exc_raise(exc, CAUSE_MCHECK, MC_ACC_ECC, MC_ACC_ECC, EARLY(i));
     }
@@ -272,9 +278,9 @@ static int check_reg_ecc(const bundle_t *bundle, exc_t *exc)
     const lop_t *op = &bundle->l[i];
     if (!op->valid || (op->opcode != 0x02 && op->opcode != 0x03))
       continue;
-    int bad = reg_read_ecc(op->reg, &single);
+    int bad = reg_read_ecc(op->reg, reads);
     if (op->opcode == 0x02 && op->size == 3)
-      bad |= reg_read_ecc(op->reg + 1, &single);
+      bad |= reg_read_ecc(op->reg + 1, reads);
     if (bad)
       exc_raise(exc, CAUSE_MCHECK, MC_REG_ECC, MC_REG_ECC, EARLY(op->slot));
   }
@@ -286,10 +292,25 @@ static int check_reg_ecc(const bundle_t *bundle, exc_t *exc)
       rs = b->rs;
     else if (b->opcode == 0x04)
       rs = b->rs2;
-    if (rs >= 0 && reg_read_ecc(rs, &single))
+    if (rs >= 0 && reg_read_ecc(rs, reads))
       exc_raise(exc, CAUSE_MCHECK, MC_REG_ECC, MC_REG_ECC, EARLY(SLOT_B));
   }
-  return single;
+}
+
+static void ecc_write_back(const ecc_reads_t *reads)
+{
+  for (int i = 0; i < NUM_REGS; i++) {
+    if ((reads->regs >> i) & 1) {
+      nd_state.reg_ecc[i] = 0;
+      nd_state.ecc_count++;
+    }
+  }
+  for (int i = 0; i < NUM_ACCS; i++) {
+    if ((reads->accs >> i) & 1) {
+      nd_state.acc_ecc[i] = 0;
+      nd_state.ecc_count++;
+    }
+  }
 }
 
 /* STEP */
@@ -297,7 +318,7 @@ int nd_model_step(void)
 {
   bundle_t bundle;
   exc_t exc;
-  int reg_corrected = 0;
+  ecc_reads_t ecc_reads = {0, 0};
 
   if (nd_state.halted)
     return ND_STEP_IDLE;
@@ -336,7 +357,7 @@ int nd_model_step(void)
           corrupt_once[i].armed = 0;
         }
       }
-      reg_corrected = check_reg_ecc(&bundle, &exc);
+      check_reg_ecc(&bundle, &exc, &ecc_reads);
       pairs_check(&bundle, &exc);
       lsu_address(&bundle, &exc);
       branch_check(&bundle, &exc);
@@ -363,7 +384,7 @@ int nd_model_step(void)
   uint32_t next = branch_commit(&bundle);
   nd_state.flags |= (uint32_t)flags & 0xf9;
   nd_state.retired++;
-  nd_state.ecc_count += (uint32_t)reg_corrected;
+  ecc_write_back(&ecc_reads);
   nd_state.pc = next;
   if (nd_state.halted) {
     nd_record.halt = 1;
@@ -432,6 +453,15 @@ void nd_model_reg_ecc_error(int idx, int nbits)
     nd_state.reg_ecc[idx] = bits;
   else if (idx >= 0x100 && idx < 0x100 + NUM_ACCS)
     nd_state.acc_ecc[idx - 0x100] = bits;
+}
+
+int nd_model_get_reg_ecc(int idx)
+{
+  if (idx > 0 && idx < NUM_REGS)
+    return nd_state.reg_ecc[idx];
+  if (idx >= 0x100 && idx < 0x100 + NUM_ACCS)
+    return nd_state.acc_ecc[idx - 0x100];
+  return 0;
 }
 
 /* EXECUTION STATE */

@@ -23,6 +23,7 @@ long long nd_model_mem_read(unsigned int addr);
 void nd_model_ext_error(unsigned int base, unsigned int limit, int resp);
 void nd_model_ecc_error(unsigned int addr, int nbits);
 void nd_model_reg_ecc_error(int idx, int nbits);
+int nd_model_get_reg_ecc(int idx);
 
 /* EXECUTION */
 int nd_model_step(void);

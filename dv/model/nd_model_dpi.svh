@@ -7,6 +7,7 @@ import "DPI-C" function void nd_model_ext_error(input int unsigned base, input i
                                                input int resp);
 import "DPI-C" function void nd_model_ecc_error(input int unsigned addr, input int nbits);
 import "DPI-C" function void nd_model_reg_ecc_error(input int idx, input int nbits);
+import "DPI-C" function int nd_model_get_reg_ecc(input int idx);
 
 // EXECUTION
 import "DPI-C" function int nd_model_step();

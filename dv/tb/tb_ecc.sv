@@ -72,6 +72,41 @@ module tb_ecc
     end
   endfunction
 
+  // WRITE-BACK
+  // Once the program has halted, a register or accumulator whose single-bit
+  // error the model has counted must hold a clean codeword of its value.
+  function automatic void check_repaired();
+    for (int n = 0; n < count; n++) begin
+      logic [AccW-1:0] data;
+      logic [AccW-1:0] value;
+      logic [EccCheckW-1:0] check;
+      int width;
+      if (bits[n] != 1 || (space[n] != "reg" && space[n] != "acc")) continue;
+      if (space[n] == "reg") begin
+        if (tb_pkg::nd_model_get_reg_ecc(int'(address[n])) != 0) continue;
+        data = AccW'(tb_top.u_dut.u_core.u_operands.u_regfile.words_q[address[n]][Xlen-1:0]);
+        check = tb_top.u_dut.u_core.u_operands.u_regfile.words_q[address[n]][Xlen+:EccCheckW];
+        value = AccW'(tb_pkg::nd_model_get_reg(int'(address[n])));
+        width = Xlen;
+      end else begin
+        if (tb_pkg::nd_model_get_reg_ecc('h100 + int'(address[n])) != 0) continue;
+        data = tb_top.u_dut.u_core.u_operands.u_accfile.words_q[address[n]][AccW-1:0];
+        check = tb_top.u_dut.u_core.u_operands.u_accfile.words_q[address[n]][AccW+:EccCheckW];
+        value = AccW'(tb_pkg::nd_model_get_acc(int'(address[n])));
+        width = AccW;
+      end
+      tb_pkg::check(data == value &&
+                    check == EccCheckW'(tb_pkg::secded_check(40'(value), width)),
+                    $sformatf("ecc: %s %h holds %h check %h after its correction, expected %h",
+                              space[n], address[n], data, check, value));
+    end
+  endfunction
+
+  initial begin
+    wait (tb_top.u_monitor.halted);
+    check_repaired();
+  end
+
   // ITCM word w = a[4:2] of line a[15:5]
   function automatic void flip_itcm(logic [31:0] addr, logic [63:0] mask);
     logic [31:0] offset = addr - ItcmBase;
