@@ -423,12 +423,15 @@ module tb_top;
 
   // END-OF-TEST COMPARE
   // The DTCM as read back from the core goes to +DUMP, in the image format.
+  // Only tests with +LOAD=axi read it back with the DMA model's random
+  // delays, which would otherwise triple the time of a short test.
   task automatic compare_dtcm();
     tb_pkg::burst_data_t data;
     tb_pkg::burst_resp_t resp;
     int unsigned wrong = 0;
     int dump_fd = 0;
     bit ok;
+    if (!u_loader.through_slave) u_dma.max_delay = 0;
     if (dump_file != "") begin
       dump_fd = $fopen(dump_file, "w");
       if (dump_fd == 0) $fatal(1, "cannot write %s", dump_file);
