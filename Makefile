@@ -11,12 +11,14 @@ VLT_WAIVERS := rtl/lint_waivers.vlt
 UNIT_DIRS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 UNIT_TESTS := $(UNIT_DIRS) $(patsubst tb_%.f,%,$(notdir $(wildcard dv/unit/*/tb_*.f)))
 
-.PHONY: tools-check all ci lint lint-verilator lint-slang elab test unit model-test top-tests top-random verilator-tests \
-  mutants mutant-equiv mutants-ci clean
+.PHONY: tools-check all ci lint lint-verilator lint-slang lint-verilator-shipped lint-verilator-proof \
+  lint-slang-shipped lint-slang-proof elab test unit model-test top-tests top-random verilator-tests \
+  verilator-build kernels vkernels mutants mutant-equiv mutants-ci clean
 all: lint elab test
 
-# CI: lint, elaboration, tests and the mutants of the units that have joined
-ci: lint elab test verilator-tests mutants-ci
+# CI: lint, elaboration, tests and the mutants of the units that have joined.
+# Under make -j the longest jobs are listed first, so that they start first.
+ci: verilator-build test verilator-tests mutants-ci lint elab
 
 # TOOLS
 # A missing tool fails the run here rather than as a skipped step later.
@@ -28,12 +30,20 @@ tools-check:
 # LINT
 lint: lint-verilator lint-slang
 
-lint-verilator:
+# the shipped and the proof build side by side
+lint-verilator: lint-verilator-shipped lint-verilator-proof
+lint-slang: lint-slang-shipped lint-slang-proof
+
+lint-verilator-shipped:
 	verilator --lint-only -Wall $(VLT_WAIVERS) -F $(TOP_F) --top-module nd_top
+
+lint-verilator-proof:
 	verilator --lint-only -Wall $(VLT_WAIVERS) +define+$(PROOF_DEFINE) -F $(TOP_F) --top-module nd_top
 
-lint-slang:
+lint-slang-shipped:
 	slang --quiet -F $(TOP_F) --top nd_top
+
+lint-slang-proof:
 	slang --quiet -D$(PROOF_DEFINE) -F $(TOP_F) --top nd_top
 
 # ELABORATION
@@ -43,7 +53,7 @@ elab:
 	$(ELAB_RUN) $(ELAB_TOP) nd_top -D $(PROOF_DEFINE) -F $(TOP_F)
 
 # TESTS
-test: unit model-test agu-rtl known-rtl top-tests
+test: top-tests unit model-test agu-rtl known-rtl
 
 model-test:
 	$(MAKE) -C dv/model test BUILD=$(BUILD)/model
@@ -58,6 +68,10 @@ unit-%:
 	cd $(BUILD)/unit/$* && $(SIM_RUN) -F $(ROOT)/$$list $(SIM_TOP) tb_$* $(SIM_SEED) $(SEED) +OUTDIR=$(BUILD)/unit/$*
 
 # TOP-LEVEL TESTS
+# Directed tests are the programs and settings files of dv/tests/cases, so a
+# new .s or .args file joins by itself. Random programs are the lines of
+# dv/tests/cases/random_seeds.txt: the words before the first plusarg go to
+# randprog.py, @label in a plusarg is replaced by that label's address.
 TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.s dv/tests/cases/*.args))))
 KERNEL_TESTS := fir fir_short fir_short_mac1 arf arf_alu2 arf_alu3 arf_mac3 fft fft_mac0 fft256
 KERNEL_BASE_fir_short_mac1 := fir_short
@@ -65,51 +79,89 @@ KERNEL_BASE_arf_alu2 := arf
 KERNEL_BASE_arf_alu3 := arf
 KERNEL_BASE_arf_mac3 := arf
 KERNEL_BASE_fft_mac0 := fft
+RANDOM_LIST := dv/tests/cases/random_seeds.txt
+RANDOM_SEEDS := $(shell awk '$$1 !~ /^\#/ && NF { print $$1 }' $(RANDOM_LIST))
 
-top-tests: $(addprefix top-,$(TOP_TESTS)) $(addprefix kernel-,$(KERNEL_TESTS)) top-random
+# SIMULATOR SPLIT
+# Each top-level test, kernel and random program runs under one of the two
+# simulators: under the project simulator when the CRC-32 of its name is a
+# multiple of SPLIT, under Verilator otherwise. A kernel variant goes by the
+# name of the kernel it is compared with, so that both count cycles on the
+# same simulator. SPLIT=1 runs everything under both. Once a coverage target
+# exists, Verilator will run every test and the project simulator keeps its
+# share.
+SPLIT ?= 2
+kernel_key = $(or $(KERNEL_BASE_$(1)),$(1))
+SPLIT_KEYS := $(TOP_TESTS) $(sort $(foreach k,$(KERNEL_TESTS),$(call kernel_key,$(k)))) \
+  $(addprefix random_,$(RANDOM_SEEDS))
+SIM_KEYS := $(if $(filter 1,$(SPLIT)),$(SPLIT_KEYS),$(shell python3 -c 'import sys, zlib; \
+  print(*[name for name in sys.argv[1:] if zlib.crc32(name.encode()) % $(SPLIT) == 0])' $(SPLIT_KEYS)))
+VLT_KEYS := $(if $(filter 1,$(SPLIT)),$(SPLIT_KEYS),$(filter-out $(SIM_KEYS),$(SPLIT_KEYS)))
+split_kernels = $(foreach k,$(KERNEL_TESTS),$(if $(filter $(call kernel_key,$(k)),$(1)),$(k)))
+split_random = $(patsubst random_%,%,$(filter random_%,$(1)))
+
+top-tests: $(addprefix kernel-,$(call split_kernels,$(SIM_KEYS))) \
+  $(addprefix random-,$(call split_random,$(SIM_KEYS))) \
+  $(addprefix top-,$(filter $(SIM_KEYS),$(TOP_TESTS)))
+
+verilator-tests: $(addprefix vkernel-,$(call split_kernels,$(VLT_KEYS))) \
+  $(addprefix vrandom-,$(call split_random,$(VLT_KEYS))) \
+  $(addprefix vtop-,$(filter $(VLT_KEYS),$(TOP_TESTS)))
+
+# every kernel or random program on one simulator
+kernels: $(addprefix kernel-,$(KERNEL_TESTS))
+vkernels: $(addprefix vkernel-,$(KERNEL_TESTS))
+top-random: $(addprefix random-,$(RANDOM_SEEDS))
 
 top-%:
 	bash dv/scripts/run_test.sh -n $(SEED) -o $(BUILD)/top/$* $*
 
-# RANDOM PROGRAMS
-# One run per line of dv/tests/cases/random_seeds.txt: the words before the
-# first plusarg go to randprog.py, @label in a plusarg is replaced by that
-# label's address.
-RANDOM_LIST := dv/tests/cases/random_seeds.txt
+# Verilator runs share one build, made here ahead of them.
+verilator-build:
+	bash dv/scripts/run_test.sh -b
 
-top-random:
-	mkdir -p $(BUILD)/random
-	status=0; \
-	while read -r seed rest; do \
-	  case $$seed in ''|'#'*) continue;; esac; \
-	  name=random_$$seed; base=$(BUILD)/random/$$name; \
-	  gen=""; plus=""; \
-	  for word in $$rest; do case $$word in +*) plus="$$plus $$word";; *) gen="$$gen $$word";; esac; done; \
-	  python3 dv/scripts/randprog.py --seed $$seed $$gen -o $$base.s && \
-	  python3 dv/scripts/ndasm.py $$base.s -o $$base.img -m $$base.map || exit 1; \
-	  for label in $$(echo "$$plus" | grep -o '@[A-Za-z_][A-Za-z0-9_]*' | sort -u); do \
-	    address=$$(awk -v name=$${label#@} '$$1 == name { print $$2 }' $$base.map); \
-	    [ -n "$$address" ] || { echo "$$name: no label $$label"; exit 1; }; \
-	    plus=$$(echo "$$plus" | sed "s/$$label/$$address/g"); \
-	  done; \
-	  dv/scripts/run_test.sh -o $$base -i $$base.img $$name $$plus || status=1; \
-	done < $(RANDOM_LIST); \
-	exit $$status
-
-# the same tests on Verilator, which shares one build
-verilator-tests: $(addprefix vtop-,$(TOP_TESTS))
-
-vtop-%:
+vtop-%: verilator-build
 	bash dv/scripts/run_test.sh -v -n $(SEED) -o $(BUILD)/vtop/$* $*
+
+# $(call random_program,SEED,DIRECTORY,SIMULATOR OPTION)
+define random_program
+mkdir -p $(2)
+rest=$$(awk -v seed=$(1) '$$1 == seed { $$1 = ""; print; found = 1 } END { exit !found }' \
+  $(RANDOM_LIST)) || { echo "random_$(1): no line in $(RANDOM_LIST)"; exit 1; }; \
+name=random_$(1); base=$(2)/$$name; gen=""; plus=""; \
+for word in $$rest; do case $$word in +*) plus="$$plus $$word";; *) gen="$$gen $$word";; esac; done; \
+python3 dv/scripts/randprog.py --seed $(1) $$gen -o $$base.s && \
+python3 dv/scripts/ndasm.py $$base.s -o $$base.img -m $$base.map || exit 1; \
+for label in $$(echo "$$plus" | grep -o '@[A-Za-z_][A-Za-z0-9_]*' | sort -u); do \
+  address=$$(awk -v name=$${label#@} '$$1 == name { print $$2 }' $$base.map); \
+  [ -n "$$address" ] || { echo "$$name: no label $$label"; exit 1; }; \
+  plus=$$(echo "$$plus" | sed "s/$$label/$$address/g"); \
+done; \
+bash dv/scripts/run_test.sh $(3) -n $(SEED) -o $$base -i $$base.img $$name $$plus
+endef
+
+random-%:
+	$(call random_program,$*,$(BUILD)/random,)
+
+vrandom-%: verilator-build
+	$(call random_program,$*,$(BUILD)/vrandom,-v)
+
+# $(call kernel_run,NAME,DIRECTORY,SIMULATOR OPTION)
+define kernel_run
+mkdir -p $(2)
+python3 dv/scripts/kernels.py image $(1) $(2)
+bash dv/scripts/run_test.sh $(3) -n $(SEED) -i $(2)/$(1).img -o $(2)/$(1).run $(1) \
+  +DUMP=$(2)/$(1).dump +TIMEOUT=400000
+python3 dv/scripts/kernels.py check $(1) $(2)/$(1).dump --timed \
+  $(if $(KERNEL_BASE_$(1)),--same-cycles $(2)/$(KERNEL_BASE_$(1)).dump)
+endef
 
 .SECONDEXPANSION:
 kernel-%: $$(if $$(KERNEL_BASE_$$*),kernel-$$(KERNEL_BASE_$$*))
-	mkdir -p $(BUILD)/kernels
-	python3 dv/scripts/kernels.py image $* $(BUILD)/kernels
-	bash dv/scripts/run_test.sh -n $(SEED) -i $(BUILD)/kernels/$*.img -o $(BUILD)/kernels/$*.run $* \
-	  +DUMP=$(BUILD)/kernels/$*.dump +TIMEOUT=400000
-	python3 dv/scripts/kernels.py check $* $(BUILD)/kernels/$*.dump --timed \
-	  $(if $(KERNEL_BASE_$*),--same-cycles $(BUILD)/kernels/$(KERNEL_BASE_$*).dump)
+	$(call kernel_run,$*,$(BUILD)/kernels,)
+
+vkernel-%: verilator-build $$(if $$(KERNEL_BASE_$$*),vkernel-$$(KERNEL_BASE_$$*))
+	$(call kernel_run,$*,$(BUILD)/vkernels,-v)
 
 SYN_DIR := $(BUILD)/syn
 SYN_UNITS_KEPT := nd_fetch nd_core nd_aslot nd_commit nd_mem nd_axi_slv nd_axi_mst

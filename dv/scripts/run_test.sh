@@ -6,8 +6,10 @@ seed=1
 image=""
 out=""
 verilator=0
-while getopts "vn:i:o:" option; do
+build_only=0
+while getopts "bvn:i:o:" option; do
   case $option in
+    b) build_only=1; verilator=1 ;;
     v) verilator=1 ;;
     n) seed=$OPTARG ;;
     i) image=$(realpath "$OPTARG") ;;
@@ -16,12 +18,53 @@ while getopts "vn:i:o:" option; do
   esac
 done
 shift $((OPTIND - 1))
-if [ $# -lt 1 ]; then
+if [ $# -lt 1 ] && [ $build_only = 0 ]; then
   echo "usage: $0 [-v] [-n SEED] [-i IMAGE] [-o DIR] TEST [+PLUSARG ...]" >&2
+  echo "       $0 -b" >&2
   echo "  TEST runs dv/tests/cases/TEST.s with the plusargs of TEST.args" >&2
-  echo "  -v uses Verilator, -i runs a ready image" >&2
+  echo "  -v uses Verilator, -i runs a ready image, -b only builds for Verilator" >&2
   exit 2
 fi
+
+model=("$root"/dv/model/nd_*.c)
+
+# VERILATOR BUILD
+# Runs share one build. It is made under a lock and its binary is replaced
+# by a rename, so that runs already going keep theirs. The lock is held only
+# to compare dates when the build is current.
+objects=$root/build/tb/verilator
+binary=$objects/tb_top.run
+verilator_build() {
+  mkdir -p "$objects"
+  exec 9> "$objects/.lock"
+  flock 9
+  local sources
+  sources=$(find "$root/rtl" "$root/dv/tb" "$root/dv/bfm" "$root/dv/model" -newer "$binary" \
+    \( -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h' -o -name '*.f' \) 2>/dev/null \
+    | head -1 || true)
+  if [ ! -x "$binary" ] || [ -n "$sources" ]; then
+    # The model is C, so it is compiled apart and linked as a library.
+    mkdir -p "$objects/model"
+    rm -f "$objects/model/"*.o "$objects/libndmodel.a"
+    for source in "${model[@]}"; do
+      gcc -O2 -c "$source" -o "$objects/model/$(basename "$source" .c).o"
+    done
+    ar rcs "$objects/libndmodel.a" "$objects/model/"*.o
+    verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --assert -O2 \
+      -F "$root/rtl/nd_top.f" -F "$root/dv/tb/tb.f" "$objects/libndmodel.a" \
+      --top-module tb_top -Mdir "$objects" -j "$(nproc)" \
+      > "$objects/build.log" 2>&1 || { tail -20 "$objects/build.log"; exit 1; }
+    cp "$objects/Vtb_top" "$binary.new"
+    mv -f "$binary.new" "$binary"
+  fi
+  flock -u 9
+}
+
+if [ $build_only = 1 ]; then
+  verilator_build
+  exit 0
+fi
+
 test=$1
 shift
 
@@ -53,11 +96,6 @@ if [ -f "$cases/$test.args" ]; then
   read -r -a settings <<< "$text"
 fi
 
-model=()
-for name in nd_model nd_arith nd_decode nd_pairs nd_lsu nd_branch; do
-  model+=("$root/dv/model/$name.c")
-done
-
 plusargs=(+TEST="$test" +IMAGE="$image" +SEED="$seed" "${settings[@]}" "$@")
 log=$out/sim.log
 
@@ -65,31 +103,7 @@ log=$out/sim.log
 # The project simulator's command comes from the environment or from the
 # tool settings of the Makefile.
 if [ $verilator = 1 ]; then
-  # Runs share one build. It is made under a lock and its binary is replaced
-  # by a rename, so that runs already going keep theirs.
-  objects=$root/build/tb/verilator
-  binary=$objects/tb_top.run
-  mkdir -p "$objects"
-  exec 9> "$objects/.lock"
-  flock 9
-  sources=$(find "$root/rtl" "$root/dv/tb" "$root/dv/bfm" "$root/dv/model" -newer "$binary" \
-    \( -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h' -o -name '*.f' \) 2>/dev/null | head -1 || true)
-  if [ ! -x "$binary" ] || [ -n "$sources" ]; then
-    # The model is C, so it is compiled apart and linked as a library.
-    mkdir -p "$objects/model"
-    rm -f "$objects/model/"*.o "$objects/libndmodel.a"
-    for source in "${model[@]}"; do
-      gcc -O2 -c "$source" -o "$objects/model/$(basename "$source" .c).o"
-    done
-    ar rcs "$objects/libndmodel.a" "$objects/model/"*.o
-    verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --assert -O2 \
-      -F "$root/rtl/nd_top.f" -F "$root/dv/tb/tb.f" "$objects/libndmodel.a" \
-      --top-module tb_top -Mdir "$objects" -j "$(nproc)" \
-      > "$out/build.log" 2>&1 || { tail -20 "$out/build.log"; exit 1; }
-    cp "$objects/Vtb_top" "$binary.new"
-    mv -f "$binary.new" "$binary"
-  fi
-  flock -u 9
+  verilator_build
   (cd "$out" && "$binary" +verilator+seed+"$seed" +verilator+error+limit+1000 "${plusargs[@]}") \
     > "$log" 2>&1 && status=0 || status=$?
 else
