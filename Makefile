@@ -220,8 +220,15 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 
-mutants:
-	python3 dv/scripts/mutants.py run
+# Every mutant is a copy of the tree, a build and one test, so each is a
+# target of its own and they run side by side under make -j.
+MUTANT_IDS := $(shell python3 dv/scripts/mutants.py list)
+MUTANT_CI_IDS := $(shell python3 dv/scripts/mutants.py list --units $(subst $(space),$(comma),$(MUTANT_UNITS)))
+
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
+
+mutant-%:
+	python3 dv/scripts/mutants.py run $*
 
 # the equivalence proof of the one survivor that no test can catch
 mutant-equiv:
@@ -231,8 +238,7 @@ mutant-equiv:
 	rm -rf $(BUILD)/mutants/eqy/m17
 	eqy -f $(BUILD)/mutants/eqy/m17.eqy -d $(BUILD)/mutants/eqy/m17
 
-mutants-ci:
-	python3 dv/scripts/mutants.py run --units $(subst $(space),$(comma),$(MUTANT_UNITS))
+mutants-ci: $(addprefix mutant-,$(MUTANT_CI_IDS))
 
 clean:
 	rm -rf $(BUILD)

@@ -248,6 +248,8 @@ def main():
     run_args = sub.add_parser("run")
     run_args.add_argument("--units", default="")
     run_args.add_argument("ids", nargs="*")
+    list_args = sub.add_parser("list")
+    list_args.add_argument("--units", default="")
     apply_args = sub.add_parser("apply")
     apply_args.add_argument("id")
     apply_args.add_argument("out")
@@ -257,7 +259,11 @@ def main():
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(args.ids, [unit for unit in args.units.split(",") if unit])
+    units = [unit for unit in args.units.split(",") if unit]
+    if args.command == "list":
+        print(" ".join(row["id"] for row in read_table() if not units or row["unit"] in units))
+        return 0
+    return run(args.ids, units)
 
 
 if __name__ == "__main__":
