@@ -238,9 +238,10 @@ static void take_trap(const bundle_t *bundle, exc_t *exc)
 
 /* REGISTER ECC */
 /* A single-bit error is corrected on the read and the corrected word is
- * written back, so it counts once, in the first committed bundle that reads
- * the word, and later reads find no error. Several words corrected in one
- * bundle count one each. */
+ * written back, so it counts once, in the first bundle that reads the word,
+ * and later reads find no error. Several words corrected in one bundle count
+ * one each. A bundle that traps after its operands were read counts its
+ * corrections too, and a CSRR in the reading bundle already sees them. */
 typedef struct {
   uint64_t regs; /* words with a single-bit error that the bundle reads */
   uint32_t accs;
@@ -370,6 +371,7 @@ int nd_model_step(void)
     exc_raise(&exc, CAUSE_MCHECK, expected_mcheck.mcause, (uint32_t)expected_mcheck.mcause, -16);
   }
 
+  ecc_write_back(&ecc_reads);
   if (exc.cause != CAUSE_NONE) {
     take_trap(&bundle, &exc);
     return ND_STEP_TRAP;
@@ -384,7 +386,6 @@ int nd_model_step(void)
   uint32_t next = branch_commit(&bundle);
   nd_state.flags |= (uint32_t)flags & 0xf9;
   nd_state.retired++;
-  ecc_write_back(&ecc_reads);
   nd_state.pc = next;
   if (nd_state.halted) {
     nd_record.halt = 1;

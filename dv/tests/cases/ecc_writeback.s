@@ -3,6 +3,9 @@
 
 ; The settings of each variant flip bits in some of r10 to r18 and a3 to a6
 ; before the first bundle. Sections whose words are not flipped run clean.
+; Each CSRR of ECCCOUNT is at least six bundles older than the next first read
+; of a flipped word, because a younger correction may reach a CSRR still in
+; flight.
 { A0: add r59, r0, handler o0>A1
   A1: add r59, r0, handler d0>A0 }
   B: csrw tvec, r59
@@ -44,6 +47,8 @@
   L0: st.w r28, p6+=4
   L0: st.w r29, p6+=4
   L0: st.w r30, p6+=4
+  B: bnop
+  B: bnop
 
 ; r11 AND r12 READ IN ONE BUNDLE, THEN AGAIN
 { A0: add r31, r11, r12 o0>A1
@@ -54,6 +59,9 @@
   L0: st.w r31, p6+=4
   L0: st.w r32, p6+=4
   L0: st.w r33, p6+=4
+  B: bnop
+  B: bnop
+  B: bnop
 
 ; FIRST READ BY THE B SLOT (r15), BY A STORE (r16), BY A MAC INTO a4
   B: csrw scratch, r15
@@ -71,6 +79,8 @@
   L0: st.w r35, p6+=4
   L0: st.w r36, p6+=4
   L0: st.w r37, p6+=4
+  B: bnop
+  B: bnop
 
 ; WRITES IN FLIGHT OVER r13, r14, r17 AND a6 WHEN THEY ARE READ
 { A0: add r13, r0, 0x55 o0>A1
