@@ -33,6 +33,10 @@ module nd_operands
     input logic [NumLslots-1:0][    63:0] load_c_i,
     input logic [NumLslots-1:0]           load_rdy_e4_i,
 
+    // C TO W
+    input logic                 c_commit_i,  // the bundle in C moves to W
+    input logic [NumAslots-1:0] c_wb_en_i,   // its arithmetic slots write back
+
     // WRITES AT W
     input logic [NumWrPorts-1:0]               reg_wr_en_i,
     input logic [NumWrPorts-1:0][RegAddrW-1:0] reg_wr_addr_i,
@@ -50,12 +54,14 @@ module nd_operands
     output logic [     Xlen-1:0]           e1_bsrc_o,
 
     // READ ERRORS OF THE OPERANDS THAT E1 TAKES FROM THE FILES
-    output logic e1_fix_o,
     output logic e1_reg_fail_o,
     output logic e1_acc_fail_o,
 
     // E1 READS A LOAD THAT IS NOT FINAL
-    output logic e1_wait_o
+    output logic e1_wait_o,
+
+    // ONE PULSE PER CORRECTED WORD OF EITHER FILE
+    output logic fix_o
 );
 
   localparam int unsigned NumReads = 3 * NumAslots + 2 * NumLslots + 1;
@@ -92,6 +98,9 @@ module nd_operands
     end
   end
 
+  logic [NumRegs-1:0] reg_recheck;
+  logic               reg_fixed;
+
   nd_regfile #(
       .NumReads (NumReads),
       .NumWrites(NumWrPorts)
@@ -105,7 +114,9 @@ module nd_operands
       .double_o (rd_fail),
       .wr_en_i  (reg_wr_en_i),
       .wr_addr_i(reg_wr_addr_i),
-      .wr_data_i(reg_wr_data_i)
+      .wr_data_i(reg_wr_data_i),
+      .recheck_i(reg_recheck),
+      .fixed_o  (reg_fixed)
   );
 
   // ACCUMULATOR READS IN R
@@ -122,6 +133,9 @@ module nd_operands
     end
   end
 
+  logic [NumAcc-1:0] acc_recheck;
+  logic              acc_fixed;
+
   nd_accfile u_accfile (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -132,7 +146,9 @@ module nd_operands
       .double_o (acc_rd_fail),
       .wr_en_i  (acc_wr_en_i),
       .wr_addr_i(acc_wr_addr_i),
-      .wr_data_i(acc_wr_data_i)
+      .wr_data_i(acc_wr_data_i),
+      .recheck_i(acc_recheck),
+      .fixed_o  (acc_fixed)
   );
 
   // IMMEDIATE
@@ -358,9 +374,9 @@ module nd_operands
     end else begin
       opnd_q     <= opnd;
       acc_q      <= acc;
-      fix_q      <= fix_q & ~opnd_hit;
+      fix_q      <= fix_q & ~opnd_hit & ~{NumOperands{e1_valid_i}};
       fail_q     <= fail_q & ~opnd_hit;
-      acc_fix_q  <= acc_fix_q & ~acc_hit;
+      acc_fix_q  <= acc_fix_q & ~acc_hit & ~{NumAslots{e1_valid_i}};
       acc_fail_q <= acc_fail_q & ~acc_hit;
       if (stages_move_i) begin
         for (int unsigned p = 0; p < NumOperands; p++) begin
@@ -370,7 +386,38 @@ module nd_operands
     end
   end
 
-  assign e1_fix_o = |{fix_q & ~opnd_hit, acc_fix_q & ~acc_hit};
+  // CORRECTED WORDS FOR WRITE-BACK
+  // A live bundle marks every corrected word it takes from the files on its first cycle in E1,
+  // and the files re-check the marked words.
+  always_comb begin
+    reg_recheck = '0;
+    acc_recheck = '0;
+    for (int unsigned p = 0; p < NumOperands; p++) begin
+      if (e1_valid_i && fix_q[p] && !opnd_hit[p]) begin
+        reg_recheck[opnd_idx[p]] = 1'b1;
+      end
+    end
+    for (int unsigned s = 0; s < NumAslots; s++) begin
+      if (e1_valid_i && acc_fix_q[s] && !acc_hit[s]) begin
+        acc_recheck[e1_bundle_i.aop[s].acc_src] = 1'b1;
+      end
+    end
+  end
+
+  // Both files can correct in one cycle, so corrections queue and leave one per cycle.
+  localparam int unsigned FixCountW = $clog2(NumRegs + NumAcc + 1);
+  logic [FixCountW-1:0] fix_pending_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fix_pending_q <= '0;
+    end else begin
+      fix_pending_q <= fix_pending_q + FixCountW'(reg_fixed) + FixCountW'(acc_fixed) -
+          FixCountW'(fix_o);
+    end
+  end
+
+  assign fix_o = reg_fixed || acc_fixed || fix_pending_q != '0;
   assign e1_reg_fail_o = |(fail_q & ~opnd_hit);
   assign e1_acc_fail_o = |(acc_fail_q & ~acc_hit);
 
@@ -393,12 +440,78 @@ module nd_operands
     opnd_idx[BRead] = reg_idx(e1_bundle_i.bop.rs);
   end
 
+  // W MATCHES ONE CYCLE AHEAD
+  // The bundle in C writes at W in the next cycle. Its writes are compared now with the
+  // operands that E1 will hold then, both those read in R and those already in E1, and the
+  // E1 hold only picks one of the two, because it settles late.
+  typedef logic [NumLate-1:0] late_t;
+
+  function automatic late_t late_youngest(late_t match);
+    late_t first;
+    for (int unsigned s = 0; s < NumLate; s++) begin
+      first[s] = match[s] && ((match & ((NumLate'(1) << s) - NumLate'(1))) == '0);
+    end
+    return first;
+  endfunction
+
+  logic  [    NumLate-1:0]               next_valid_w;
+  logic  [    NumLate-1:0][RegAddrW-1:0] next_idx_w;
+  late_t [NumOperands-1:0]               late_from_r;
+  late_t [NumOperands-1:0]               late_from_e1;
+  late_t [NumOperands-1:0]               late_first_q;
+
+  always_comb begin
+    logic [NumWrPorts-1:0]               wr_en;
+    logic [NumWrPorts-1:0][RegAddrW-1:0] wr_addr;
+    for (int unsigned s = 0; s < NumAslots; s++) begin
+      wr_en[s]   = c_wb_en_i[s] && c_bundle_i.aop[s].wr_reg;
+      wr_addr[s] = reg_idx(c_bundle_i.aop[s].dst);
+    end
+    for (int unsigned l = 0; l < NumLslots; l++) begin
+      wr_en[NumAslots+2*l]     = c_bundle_i.lop[l].wr_reg;
+      wr_addr[NumAslots+2*l]   = reg_idx(c_bundle_i.lop[l].reg_idx);
+      wr_en[NumAslots+2*l+1]   = c_bundle_i.lop[l].wr_pair;
+      wr_addr[NumAslots+2*l+1] = reg_idx(reg_next(c_bundle_i.lop[l].reg_idx));
+    end
+    wr_en[NumWrPorts-1]   = c_bundle_i.bop.wr_reg;
+    wr_addr[NumWrPorts-1] = reg_idx(c_bundle_i.bop.rd);
+    for (int p = NumWrPorts - 1; p >= 0; p--) begin
+      next_valid_w[NumWrPorts-1-p] = wr_en[p] && wr_addr[p] != '0;
+      next_idx_w[NumWrPorts-1-p]   = wr_addr[p];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumOperands; p++) begin
+      late_t match_r;
+      late_t match_e1;
+      for (int unsigned s = 0; s < NumLate; s++) begin
+        match_r[s]  = rd_en[p] && next_valid_w[s] && next_idx_w[s] == rd_addr[p];
+        match_e1[s] = opnd_use[p] && next_valid_w[s] && next_idx_w[s] == opnd_idx[p];
+      end
+      late_from_r[p]  = late_youngest(match_r);
+      late_from_e1[p] = late_youngest(match_e1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      late_first_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumOperands; p++) begin
+        late_first_q[p] <= (e1_load_i ? late_from_r[p] : late_from_e1[p]) &
+            {NumLate{c_commit_i}};
+      end
+    end
+  end
+
   for (genvar p = 0; p < NumOperands; p++) begin : g_bypass
     nd_bypass #(
         .Width   (Xlen),
         .IdxW    (RegAddrW),
-        .NumEarly(NumEarly),
-        .NumLate (NumLate)
+        .NumEarly (NumEarly),
+        .NumLate  (NumLate),
+        .LateGiven(1'b1)
     ) u_bypass (
         .use_i        (opnd_use[p]),
         .idx_i        (opnd_idx[p]),
@@ -409,6 +522,7 @@ module nd_operands
         .late_valid_i (late_valid),
         .late_idx_i   (late_idx),
         .late_data_i  (late_data),
+        .late_first_i (late_first_q[p]),
         .data_o       (opnd[p]),
         .wait_o       (opnd_wait[p]),
         .hit_o        (opnd_hit[p])
@@ -433,6 +547,7 @@ module nd_operands
         .late_valid_i (acc_src_valid),
         .late_idx_i   (acc_src_idx),
         .late_data_i  (acc_src_data),
+        .late_first_i ('0),
         .data_o       (acc[s]),
         .wait_o       (acc_wait[s]),
         .hit_o        (acc_hit[s])
