@@ -348,8 +348,14 @@ soft reset that the design does not have, so we test the one reset, rst_ni.
 Status
 ------
 
-Every test in this plan passes under the simulator and under Verilator
-with seed 1 (make test and make verilator-tests). reset_mid-load failed
+Every test in this plan passed under the simulator and under Verilator
+with seed 1 while both targets still ran every test. CI now runs each test
+under one of the two (README), and with the write-back of corrected
+register and accumulator words every test passes with seed 1 under its
+simulator in make test and make verilator-tests. The ecc_writeback tests
+also pass under the other simulator. Before the write-back, ecc_regs, the
+ecc_writeback tests other than -inflight and probe_ecc_count failed on
+their counts or on the stored word left with its error. reset_mid-load failed
 until the DMA bus-functional model stopped driving a valid after a reset
 that cut its burst short: a one-edge reset left one stale write beat on the
 bus, which the AXI slave correctly took as the first beat after reset. The
