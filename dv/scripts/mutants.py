@@ -166,6 +166,15 @@ def draw(count, seed):
     print(f"{len(picked)} rows drawn, {len(rows)} in the table")
 
 
+def find_line(lines, row):
+    """Index of the row's line, followed when edits above it moved it."""
+    number = int(row["line"]) - 1
+    if number < len(lines) and lines[number].strip() == row["old"]:
+        return number
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def run_one(row, workdir):
     copy = os.path.join(workdir, f"m{row['id']}")
     if os.path.exists(copy):
@@ -174,8 +183,8 @@ def run_one(row, workdir):
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.read().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    number = find_line(lines, row)
+    if number is None:
         return "line gone"
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
@@ -202,8 +211,8 @@ def apply(mutant_id, out):
     row = next(row for row in read_table() if row["id"] == mutant_id)
     with open(os.path.join(ROOT, row["file"])) as handle:
         lines = handle.read().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if lines[number].strip() != row["old"]:
+    number = find_line(lines, row)
+    if number is None:
         print(f"mutant {mutant_id}: line gone")
         return 1
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
