@@ -174,8 +174,13 @@ register.
 
 To keep the compare out of E1, the matches against E2 to C are found in R,
 against the bundles one stage further back (E1 to E4), and registered as a
-one-hot select with the operand. Only the W write ports are compared at E1.
-Accumulator operands are compared at E1 against every source.
+one-hot select with the operand. The W write ports are matched a cycle
+ahead as well. The writes of the bundle in C, which commits into W at the
+next edge, are compared both with the operands read in R and with those
+already in E1, and the E1 hold only picks one of the two registered
+selects. A bound checker (nd_operands_checker) asserts that this select
+equals a compare at E1 for every live bundle. Accumulator operands are
+compared at E1 against every source.
 
 While E1 is held, the operand registers reload their own bypassed value
 every cycle, and the registered select follows its producer when E2 to C
@@ -237,14 +242,15 @@ Timing
 ------
 
 The known long paths of the core are the operand path and the holds. SECDED
-correction stays in R, and only the data mux of the bypass and the compare
-against W are left in front of the slots at E1. In our last synthesis of
-nd_top at the slow corner (3.125 ns, before placement and repair) the worst
-path that starts in a core register runs from the E1 operand registers
-through the bypass mux and the ALU, about 45 ps short. The worst paths of the
-block run from the load-store unit's E1 hold through hold_e1 into the slots.
-The issue decision in D reaches fetch.ready in the same cycle, so fetch has
-to select its next state with ready at the end of its own path.
+correction stays in R, and the W-stage matches are found a cycle ahead, so
+only the one-hot data mux of the bypass is left in front of the slots at
+E1. The slots steer their lane operands by the registered E1 valid, so the
+load-store unit's late E1 stall only decides what E2 takes. In the last run
+of make synth (doc/synthesis.rst) the only failing paths run from the
+bypass select through the bypass mux and the lane multipliers, 32.4 ps
+short at 3.125 ns. The E1 hold itself still reaches the R and E1 records
+and the operand registers late in the cycle. The issue decision in D only
+moves the head of fetch's bundle queue.
 
 Verification
 ------------
@@ -300,5 +306,12 @@ illegal_csr            CSRR of an undefined CSR, as above
 
 It prints the number of passed and failed checks and exits with an error on
 any failure. It does not yet cover interrupts, an uncorrectable accumulator
-read, a W write that meets a write-back, or a trap while the load-store unit
-holds C.
+read or a trap while the load-store unit holds C.
+
+tb_core_regfile (make unit-core_regfile) drives nd_regfile alone. It checks
+that a marked word with a single-bit error is written back and counted
+once, that a clean or already repaired word is neither written nor counted,
+that two marks in one cycle give two write-backs and two counts, that a W
+write in the write-back cycle wins and the error is still counted, and that
+a double-bit error is left as it is. The accumulator file shares the logic
+but has no test of its own.
