@@ -61,7 +61,15 @@ dv/tb/tb_watchdog.sv                cycle limit
 
 The result buses and storage words are reached through the hook paths of
 :doc:`arith`, :doc:`fetch`, :doc:`memory` and :doc:`core`. Programs are
-loaded only through the AXI slave.
+written straight into the TCM macros by dv/tb/tb_loader.sv, with check bits
+from the SECDED reference in tb_pkg, the same code that the lib unit test
+checks nd_secded_enc against. A test with +LOAD=axi loads both TCMs through
+the AXI slave instead, which takes 34,000 to 69,000 cycles with the DMA
+model's delays. Those are the tests that run DMA traffic, snoops or a reset
+beside the program: ldst_banks, stbuf_order, reset_mid, reset_mid-load,
+fault_errop-traffic, review_two_mismatch-traffic, probe_sb_full, ecc_dtcm
+and random_6. Every test still reads the whole DTCM back through the AXI
+slave at the end.
 
 Settings
 --------
@@ -97,6 +105,7 @@ Plusarg                            Effect
 +FLIP_SLOT, _UNIT, _MATCH, _MASK,  one-cycle flip when the bus equals the
 _PC                                match value, model told for bundle PC
 +ECC0 to +ECC3=SPACE:ADDR:BITS     error in itcm, dtcm, reg or acc
++LOAD=axi                          image loaded through the AXI slave
 +INJ0 to +INJ3=MODE,NET,SLOT,      flip, flip2 (two cycles) or stuck on
 VALUE,MASK,PC[,N]                  alu, shf, lane0, lane1 (arithmetic slot)
                                    or agu0, agu1 (load-store slot), model
@@ -216,6 +225,26 @@ tb_fault_inject.sv.
      - Corrected register and accumulator reads counted in ECCCOUNT,
        machine check 4 at the first read of an uncorrectable register.
      -
+   * - ecc_writeback
+     - Single-bit errors in r10, a3, r11 and r12. r10 is read by four
+       arithmetic slots, two stores and the B slot in back-to-back
+       bundles, a3 by ACCR, ACCRH and EXTR, r11 and r12 in one bundle.
+       Each word counts once in ECCCOUNT and is read clean afterwards. At
+       the halt every corrected word holds its value with clean check bits.
+     -
+   * - ecc_writeback-first
+     - The same for words first read by the B slot, by a store and by a
+       MAC that accumulates into the corrected accumulator.
+     -
+   * - ecc_writeback-inflight
+     - Single-bit errors in r13, r14, r17 and a6, each rewritten (ALU,
+       load, ACCW) just before a read that takes the new value from the
+       bypass. The corrected old word must not land over the new one.
+     -
+   * - ecc_writeback-reg2, ecc_writeback-acc2
+     - A corrected word, then machine check 4 (register) or 5
+       (accumulator) at the first read of a double-bit error.
+     -
    * - force_mismatch
      - Stuck ALU on A0, machine check 1 at the first A0 pair.
      -
@@ -319,8 +348,14 @@ soft reset that the design does not have, so we test the one reset, rst_ni.
 Status
 ------
 
-Every test in this plan passes under the simulator and under Verilator
-with seed 1 (make test and make verilator-tests). reset_mid-load failed
+Every test in this plan passed under the simulator and under Verilator
+with seed 1 while both targets still ran every test. CI now runs each test
+under one of the two (README), and with the write-back of corrected
+register and accumulator words every test passes with seed 1 under its
+simulator in make test and make verilator-tests. The ecc_writeback tests
+also pass under the other simulator. Before the write-back, ecc_regs, the
+ecc_writeback tests other than -inflight and probe_ecc_count failed on
+their counts or on the stored word left with its error. reset_mid-load failed
 until the DMA bus-functional model stopped driving a valid after a reset
 that cut its burst short: a one-edge reset left one stale write beat on the
 bus, which the AXI slave correctly took as the first beat after reset. The

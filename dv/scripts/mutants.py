@@ -166,14 +166,13 @@ def draw(count, seed):
     print(f"{len(picked)} rows drawn, {len(rows)} in the table")
 
 
-def locate(lines, row):
-    """Index of the row's line: the drawn line, or the one unique line with its
-    text when other changes have moved it; None when the line is gone."""
+def find_line(lines, row):
+    """Index of the row's line, followed when edits above it moved it."""
     number = int(row["line"]) - 1
     if number < len(lines) and lines[number].strip() == row["old"]:
         return number
-    found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-    return found[0] if len(found) == 1 else None
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
 
 
 def run_one(row, workdir):
@@ -184,7 +183,7 @@ def run_one(row, workdir):
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.read().splitlines(keepends=True)
-    number = locate(lines, row)
+    number = find_line(lines, row)
     if number is None:
         return "line gone"
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
@@ -212,7 +211,7 @@ def apply(mutant_id, out):
     row = next(row for row in read_table() if row["id"] == mutant_id)
     with open(os.path.join(ROOT, row["file"])) as handle:
         lines = handle.read().splitlines(keepends=True)
-    number = locate(lines, row)
+    number = find_line(lines, row)
     if number is None:
         print(f"mutant {mutant_id}: line gone")
         return 1
@@ -258,6 +257,8 @@ def main():
     run_args = sub.add_parser("run")
     run_args.add_argument("--units", default="")
     run_args.add_argument("ids", nargs="*")
+    list_args = sub.add_parser("list")
+    list_args.add_argument("--units", default="")
     apply_args = sub.add_parser("apply")
     apply_args.add_argument("id")
     apply_args.add_argument("out")
@@ -267,7 +268,11 @@ def main():
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(args.ids, [unit for unit in args.units.split(",") if unit])
+    units = [unit for unit in args.units.split(",") if unit]
+    if args.command == "list":
+        print(" ".join(row["id"] for row in read_table() if not units or row["unit"] in units))
+        return 0
+    return run(args.ids, units)
 
 
 if __name__ == "__main__":
