@@ -23,6 +23,15 @@ UNITS = {
     "commit": ("rtl/commit.f", "unit-commit"),
     "lsu": ("rtl/lsu.f", "unit-dtcm"),
     "bus": ("rtl/bus.f", "unit-axi"),
+    "fma": ("rtl/aslot.f", "unit-fma"),
+    "irq": ("rtl/irq.f", "unit-irq"),
+    "mpu": ("rtl/mpu.f", "unit-mpu"),
+}
+
+# units that share a file list with another unit take only the files whose
+# names start with their prefix, and the other unit leaves those files out
+UNIT_PREFIX = {
+    "fma": "nd_fma",
 }
 
 # files whose own testbench is not the unit's first one
@@ -65,18 +74,26 @@ INDEX = re.compile(r"\[[^\[\]]*\]")
 def sources(unit):
     listing, _ = UNITS[unit]
     base = os.path.dirname(os.path.join(ROOT, listing))
+    others = [UNIT_PREFIX[name] for name in UNIT_PREFIX
+              if name != unit and UNITS[name][0] == listing]
     files = []
     with open(os.path.join(ROOT, listing)) as handle:
         for entry in handle:
             entry = entry.strip()
-            if entry and not entry.startswith(("-", "+", "//")):
-                files.append(os.path.relpath(os.path.join(base, entry), ROOT))
+            if not entry or entry.startswith(("-", "+", "//")):
+                continue
+            name = os.path.basename(entry)
+            if unit in UNIT_PREFIX and not name.startswith(UNIT_PREFIX[unit]):
+                continue
+            if any(name.startswith(prefix) for prefix in others):
+                continue
+            files.append(os.path.relpath(os.path.join(base, entry), ROOT))
     return files
 
 
-def candidates():
+def candidates(units):
     control, data = [], []
-    for unit in UNITS:
+    for unit in units or UNITS:
         for path in sources(unit):
             with open(os.path.join(ROOT, path)) as handle:
                 for number, text in enumerate(handle, 1):
@@ -141,10 +158,10 @@ def mutate(text, index):
     return None
 
 
-def draw(count, seed):
+def draw(count, seed, units):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    control, data = candidates()
+    control, data = candidates(units)
     control = [row for row in control if tuple(row.split("\t")[1:]) not in taken]
     data = [row for row in data if tuple(row.split("\t")[1:]) not in taken]
     half = count // 2
@@ -254,6 +271,7 @@ def main():
     draw_args = sub.add_parser("draw")
     draw_args.add_argument("--count", type=int, default=30)
     draw_args.add_argument("--seed", default="naha-dsp")
+    draw_args.add_argument("--units", default="")
     run_args = sub.add_parser("run")
     run_args.add_argument("--units", default="")
     run_args.add_argument("ids", nargs="*")
@@ -266,7 +284,7 @@ def main():
     if args.command == "apply":
         return apply(args.id, args.out)
     if args.command == "draw":
-        draw(args.count, args.seed)
+        draw(args.count, args.seed, [unit for unit in args.units.split(",") if unit])
         return 0
     units = [unit for unit in args.units.split(",") if unit]
     if args.command == "list":
