@@ -18,7 +18,8 @@ fetch_enable_i      in     1      start fetching from ITCM address 0
 core_halted_o       out    1      the core is halted (reset, HALT, debug)
 machine_check_o     out    1      a machine check was taken, held until
                                   rst_ni
-fault_event_o       out    1      one-cycle pulse per voted fault
+fault_event_o       out    1      one-cycle pulse per fault-log record
+                                  written by a vote
 irq_i               in     64     level interrupt requests, asynchronous
 m_axi_aw*           out           AXI4 master write address: awid (4),
                                   awaddr (32), awlen (8), awsize (3),
@@ -108,3 +109,21 @@ APB registers
 
 The debug unit is not built yet. Until it is, every APB transfer completes
 in its access phase with pready high, prdata zero and pslverr high.
+
+Verification hooks
+------------------
+
+The testbench reaches these points by hierarchical reference from nd_top.
+
+- Every operator result is a net named result: u_core.g_aslot[n].u_aslot
+  followed by u_alu.result, u_shifter.result or g_lane[l].u_mac_lane.result.
+- Every nd_tmr_reg keeps its three copies as separate variables,
+  <instance>.g_copy[i].copy_q for i from 0 to 2, so one copy can be forced
+  on its own. The voted value is <instance>.q_o.
+- The voting state sits under u_core.u_commit.u_vote. Per operator (slot n,
+  class c) the instances are g_slot[n].g_class[c].u_bucket.u_mark (1 bit),
+  .u_perm (1 bit), .u_level (8 bits) and .u_run (8 bits). The sequencer
+  state is u_seq.u_state. VOTECFG, LEAKPERIOD and the leak counter are
+  u_cfg, u_leak_period and u_leak_count.
+- fault_event_o is high for one cycle after each fault-log record is
+  written, so it counts records.

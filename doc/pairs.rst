@@ -65,22 +65,216 @@ reaches a consumer:
 
 The sticky FLAGS register collects the flags that go with the written value.
 
-A mismatch with neither member marked raises a machine check (MCAUSE 1) at
-the duplicate's bundle while voting is not built. The bundle does not commit
-and nothing younger commits. Several mismatching pairs in one bundle give the
-same single machine check.
+A mismatch with neither member marked is voted (see below). The compare of
+a pair with exactly one member marked also feeds the clear run of the marked
+operator.
 
-The voting unit, once built, must keep two rules that the plan left open.
-Every mismatching pair of a bundle is voted, one third execution per pair in
-consecutive cycles, before the bundle commits. A branch replayed after a
-vote is checked against the predicted next PC that its replay entry keeps,
-not against a new BTB lookup.
+Voting and recovery
+-------------------
 
-When exactly one member is marked and the compare agrees, the expected
-mismatch did not appear. The compare reports this with the slot and class of
-the marked member, for the voting unit to count when it clears a mark after
-a run of agreeing compares. Until the voting unit is built the report is
-not connected and a mark stays until FAULTVEC is written.
+A mismatch at C in bundle k with neither member marked starts a vote. The
+voting unit (nd_vote in the commit unit) runs a third execution of every
+mismatching pair, commits k with the majority, marks the operator that was
+outvoted and then replays the younger bundles. The pair is named by its
+duplicate, because only a duplicate compares. Its original sits on slot
+RefFU, in the same bundle or, for a split pair, in the TRF entry.
+
+Cycle by cycle, for one mismatching pair (cycle 0 is the mismatch at C):
+
+=====  ==================================================================
+Cycle  Work
+=====  ==================================================================
+0      k is held at C and does not commit. The unit records which pairs
+       mismatch and picks a third slot for each. Fetch and D stop.
+1      R to E4 are discarded. The duplicate's syllable and its held
+       operands are loaded into the vote issue register.
+2      the third slot executes the syllable at E1
+3-5    E2, E3, E4 of the third slot
+6      vote: the third result is compared with both members. Marks,
+       buckets, the fault counter and the fault-log record are written at
+       the end of the cycle.
+7      fault_event_o is high. k commits with the majority, and the first
+       discarded bundle issues again from D.
+=====  ==================================================================
+
+Further pairs of k follow back to back, one pair per cycle in ascending
+order of the duplicate's slot, and each is voted five cycles after its
+issue. A pair that follows a two-pass third execution (MAC32, MUL32,
+CMULQ) issues one cycle later, because the lanes of its slot may still be
+busy. k commits in the cycle after the last vote. With one pair, bundle k+1
+reaches C in cycle 13 and commits 12 cycles later than in the fault-free
+run. Every further pair adds one cycle and every two-pass gap another, so
+four pairs cost at most 18 cycles. The recovery target is 24 cycles.
+
+During the vote the slots' E2 to E4 registers advance every cycle, while
+their C registers and the pipeline records keep bundle k. The third result
+is taken from the input of the C register of its slot.
+
+Third slot
+~~~~~~~~~~
+
+The third slot is the lowest-numbered arithmetic slot that is neither
+member, has the operator class (the FMA only on A0 to A2) and is not marked
+for that class in the fault vector of cycle 0. The third execution gets the
+duplicate's decoded syllable and the duplicate's source operands as they
+were read at E1 (registers, accumulator, immediate). It never reads the
+register or accumulator file again.
+
+When no such slot exists, both members execute again on their own slots,
+in the same cycle, with the duplicate's held operands.
+
+Operand hold
+~~~~~~~~~~~~
+
+Each arithmetic slot has an operand pipeline (nd_ophold) beside it that
+copies the E1 operands of its syllable and moves them with the stage
+records from E2 to C. It keeps src1, src2 (with the immediate already
+substituted) and one accumulator-wide word that holds the accumulator for
+the MAC class and src3 otherwise. That is 2 * Xlen + AccW bits a stage,
+four stages and one set per slot: 4 * 104 * 4 = 1,664 flops in the full
+build and 4 * 32 * 3 = 384 in the proof build. The vote issue register
+adds one syllable and one operand set.
+
+Outcomes
+~~~~~~~~
+
+Results are compared with their flags. The value written is the majority
+value with its flags, and it goes to the destination or accumulator, the
+TRF entry is freed, the unchecked bit is cleared and FLAGS collects the
+majority flags, exactly as for a pair that agreed.
+
+========================================  ==============  ================
+Case                                      Outcome         Effect
+========================================  ==============  ================
+third equals one member                   VoteMarked or   the other member's
+                                          VotePermanent   operator is marked,
+                                                          k commits
+third equals neither member               VoteMcheck      machine check,
+                                                          MCAUSE 11
+no third slot, re-executions agree        VoteTransient   no mark, k commits
+                                                          the re-executed
+                                                          value
+no third slot, re-executions differ       VoteMcheck      machine check,
+                                                          MCAUSE 1
+========================================  ==============  ================
+
+A mark charges the operator's bucket, increments its FAULTCOUNT and is
+permanent (VotePermanent) when the bucket is then above the threshold.
+Every outcome writes one fault-log record, and fault_event_o is high for
+one cycle in the cycle after each record is written. Several pairs of one
+bundle give their records and pulses in consecutive cycles.
+
+Every pair of k is voted and recorded, even after one of them has failed.
+Marks of the pairs with a majority stay. When a pair fails, k takes a
+machine check with the MCAUSE of the failing pair with the lowest
+duplicate slot, and nothing of k commits.
+
+Other events in the bundle
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Any other cause of k outranks the vote: an exception found before C, a
+schedule violation, a load-store exception, both members of another pair
+marked, TRAP, and an imprecise machine check that is waiting. The trap is
+taken and nothing is voted.
+
+An external access of k is released only in the cycle after the last vote
+and goes out once. k then waits for it at C as usual. A B-slot redirect of
+k (taken branch, RTE, SYNC, CSRW, HALT) is carried out when k commits.
+
+A trap request (trap_req with its cause, tied low until interrupts and
+debug are built) that is high in any cycle from cycle 0 up to the commit of
+k is kept. It is taken in the cycle after k commits, with EPC the resolved
+next PC of k, and nothing is replayed. An imprecise machine check that
+arrives during the vote waits for the next bundle at C.
+
+Replay
+~~~~~~
+
+The replay buffer keeps every issued bundle that has not committed: its
+syllables, PC, sequential and predicted next PC, the fetch-side loop
+snapshot and the fetch error bits. After k commits, the discarded bundles
+issue again from the buffer through D in program order, one a cycle as the
+interlock allows. They look errOpc up in the updated fault vector. Fetch
+keeps its own bundle at D frozen and resumes once the buffer is drained.
+
+A replayed bundle resolves its branch against the predicted next PC kept
+in its entry. A mispredict in replay redirects fetch, which drops the
+frozen bundle, and drops the replay entries younger than the branch. Loop
+counters come from the kept snapshot, so an iteration is not counted
+twice. The BTB is trained at W, so a branch trains it once.
+
+A mismatch in a replayed bundle starts a new vote in the same way. The
+replay then restarts after that bundle.
+
+Buckets and marks
+~~~~~~~~~~~~~~~~~
+
+Every operator (slot and class) has an 8-bit saturating bucket, a mark, a
+permanence bit and a clear-run counter, all in triplicated flops.
+
+- A VoteMarked charge adds the weight (VOTECFG bits 7:0). When the bucket
+  is then above the threshold (bits 15:8) the mark becomes permanent.
+- Every LEAKPERIOD cycles every nonzero bucket drops by one. A leak and a
+  charge in the same cycle both apply, the leak first. A LEAKPERIOD of 0
+  stops the leak.
+- With the reset values (weight 8, threshold 12, period 1024) a second vote
+  against one operator within four leak periods makes its mark permanent.
+
+A compare of a pair with exactly one member marked counts for the marked
+operator when its bundle commits. An agreeing compare adds one to the clear
+run, a disagreeing one restarts it at zero. When the run reaches the clear
+run length (VOTECFG bits 23:16) a mark that is not permanent is cleared and
+the run restarts. A length of 0 never clears. An operator counts at most
+once per bundle, and a disagreement in any of its compares of the bundle
+wins. A permanent mark is only cleared by a FAULTVEC write.
+
+A FAULTVEC write is a ground command: a 1 sets the mark and its permanence,
+a 0 clears the mark, its permanence, its bucket and its clear run. It takes
+effect for the bundles fetched after the restart. A FAULTVEC write wins
+over a clear in the same bundle.
+
+The fault vector changes only at a vote, a FAULTVEC write or a clear.
+
+Fault log
+~~~~~~~~~
+
+The fault log is a ring of 16 records. A record is written at index
+(newest + 1) mod 16. After reset the newest index is 15, so the first
+record lands at index 0. FLOGSEL selects the record that FLOGWORD0 to 7
+read, and a record that was never written reads zero. Records, counters
+and buckets keep their values across the trap of a machine check. Only
+rst_ni clears them.
+
+====  ========  ========================================================
+Word  Bits      Contents
+====  ========  ========================================================
+0     31:0      CYCLE in the vote cycle
+1     31:0      PC of bundle k
+2     2:0       marked slot, 7 if none
+2     5:4       operator class
+2     9:8       outcome (vote_outcome_e)
+2     14:12     original's slot
+2     18:16     duplicate's slot
+2     22:20     third slot, 7 when both members re-executed
+3     31:0      original's value bits 31:0
+4     31:0      duplicate's value bits 31:0
+5     31:0      third value bits 31:0 (the duplicate's re-execution when
+                both re-executed)
+6     7:0       guard bits 39:32 of the original's value
+6     15:8      guard bits 39:32 of the duplicate's value
+6     23:16     guard bits 39:32 of the third value
+7     7:0       flags of the original
+7     15:8      flags of the duplicate
+7     23:16     flags of the third
+====  ========  ========================================================
+
+The original's value is the partner's result of a same-bundle pair and the
+TRF value of a split pair. In the proof build a value has 8 bits and the
+guard bits are its bits 15:8. Unlisted bits read zero.
+
+FLOGSTAT counts records since its last write (saturating at 255) and sets
+its overflow bit once more than 16 were written. Any write to FLOGSTAT
+clears count and overflow, and the records stay.
 
 Schedule violations
 -------------------

@@ -77,19 +77,36 @@ Address  Name        Mode  Contents
 0x013    LS1         RW    loop 1 start
 0x014    LE1         RW    loop 1 end
 0x015    LC1         RW    loop 1 count, bits 15:0
-0x020    FAULTVEC    RW    4 bits per arithmetic slot, slot n in bits
-                           4n+3:4n, bit 0 ALU, 1 shifter, 2 MAC, 3 FMA
+0x020    FAULTVEC    RW    marks, 4 bits per arithmetic slot, slot n in
+                           bits 4n+3:4n, bit 0 ALU, 1 shifter, 2 MAC,
+                           3 FMA
+0x021    FAULTPERM   RO    permanent marks, same layout
 0x022    TRFOPEN     RO    one bit per open TRF entry
+0x023    VOTECFG     RW    bits 7:0 bucket weight, 15:8 threshold,
+                           23:16 clear run length
+0x024    LEAKPERIOD  RW    bits 15:0 cycles per leak unit, 0 no leak
+0x028+n  BUCKETn     RO    buckets of slot n, class c in bits 8c+7:8c
+0x02c    FLOGSTAT    RW    bits 7:0 records since the last write
+                           (saturating), 11:8 newest record, bit 31
+                           overflow
+0x02d    FLOGSEL     RW    bits 3:0 record read through FLOGWORD
 0x030    CYCLE       RO    cycle counter bits 31:0
 0x031    CYCLEH      RO    cycle counter bits 63:32
 0x032    RETIRED     RO    committed bundles
 0x033    BANKSTALL   RO    cycles stalled on DTCM bank conflicts
 0x040    ECCCOUNT    RO    corrected single-bit errors, all memories
+0x050+   FAULTCOUNT  RO    FAULTCOUNTn_c at 0x050 + 4n + c: votes that
+4n+c     n_c               marked operator c of slot n, 16 bits,
+                           saturating
+0x060+w  FLOGWORDw   RO    word w (0 to 7) of the selected fault-log
+                           record
 0x0ff    HARTID      RO    zero
 =======  ==========  ====  ==============================================
 
-After reset STATUS is supervisor with interrupts disabled, TVEC is zero and
-every other CSR is zero. A CSR read returns the state before its own bundle.
+After reset STATUS is supervisor with interrupts disabled, TVEC is zero,
+VOTECFG is 0x080c08 (weight 8, threshold 12, clear run 8), LEAKPERIOD is
+1024, FLOGSTAT reads 0xf00 (newest record 15) and every other CSR is zero.
+A CSR read returns the state before its own bundle.
 CSRW restarts fetch at the next bundle, so a write to a CSR is seen by the
 next bundle. In the proof build a CSR reads as its low 8 bits and CSRW
 writes only those.
@@ -102,18 +119,24 @@ Notes on single registers:
   its fetch snapshot, then its LOOP setup or CSR write. A LOOP with a count
   of zero sets LC to 1. Every redirect from C loads the fetch loop state
   from these registers, and a trap loads the state from before its bundle.
-- FAULTVEC is held in triplicated flops. A write takes effect for the
-  bundles fetched after the restart.
+- FAULTVEC, FAULTPERM, the buckets, VOTECFG and LEAKPERIOD are held in
+  triplicated flops. A FAULTVEC write is a ground command: a 1 sets a
+  permanent mark, a 0 clears the mark with its permanence, bucket and
+  clear run. It takes effect for the bundles fetched after the restart.
+  Voting, buckets and the fault log are described in pairs.rst.
+- BUCKETn and FAULTCOUNTn_c are defined for n from 0 to 3 in both builds,
+  and read zero for a slot the build lacks.
 - CYCLE counts every clock cycle after reset. ECCCOUNT adds up to three
   corrections per cycle (fetch, load-store, core register files).
 - The interrupt-enable bit has no effect until the interrupt controller is
   built.
 
-Machine-check codes in MCAUSE: 1 pair mismatch (while voting is not built),
-2 both members of a pair marked, 3 uncorrectable fetch, 4 uncorrectable
+Machine-check codes in MCAUSE: 1 pair mismatch with no healthy third slot
+whose two re-executions disagree, 2 both members of a pair marked, 3 uncorrectable fetch, 4 uncorrectable
 register read, 5 uncorrectable accumulator read, 6 uncorrectable load,
 7 address generation mismatch after the retry, 8 uncorrectable word under a
-committed store, 9 trap depth overflow, 10 uncorrectable pointer read.
+committed store, 9 trap depth overflow, 10 uncorrectable pointer read, 11 no majority (the
+third execution equals neither member).
 
 Run control
 -----------
@@ -134,7 +157,7 @@ Signal          Meaning
 c_commit        the bundle is valid, clean and not held, and moves to W
 c_trap          the bundle takes a trap, R to C are discarded
 c_ext_go        the bundle may start its external access, because it has
-                no cause to trap
+                no cause to trap and no vote pending
 c_wb_en         per arithmetic slot, the slot writes its destination at W
                 (meaningful with c_commit)
 c_wb_val        the value to write: own result, or the TRF value for a
@@ -142,6 +165,8 @@ c_wb_val        the value to write: own result, or the TRF value for a
 redirect        with c_trap (to TVEC), or with c_commit of RTE (to EPC),
                 SYNC, CSRW or HALT (to the next bundle)
 redirect_loop   loop state for fetch, both loops loaded on every redirect
+vote_start      the bundle mismatches with neither member marked and has
+                no other cause. It neither commits nor traps and is voted.
 ==============  ==========================================================
 
 c_trap does not wait for c_hold, because a trapping bundle enters no store

@@ -113,4 +113,30 @@
 #define ND_VOTECFG_RESET            0x00080c08u
 #define ND_LEAKPERIOD_RESET         1024u
 
+/* VOTE OUTCOMES */
+#define ND_VOTE_MARKED          0u
+#define ND_VOTE_PERMANENT       1u
+#define ND_VOTE_TRANSIENT       2u
+#define ND_VOTE_MCHECK          3u
+
+/* FLOGSTAT FIELDS */
+#define ND_FLOGSTAT_COUNT(v)    ((v) & 0xffu)
+#define ND_FLOGSTAT_NEWEST(v)   (((v) >> 8) & 0xfu)
+#define ND_FLOGSTAT_OVERFLOW    (1u << 31)
+#define ND_FLOG_RECORDS         16u
+#define ND_FLOG_WORDS           8u
+
+/* FAULT-LOG RECORD WORD 2 */
+#define ND_FLOG_MARKED(w2)      ((w2) & 0x7u)
+#define ND_FLOG_CLASS(w2)       (((w2) >> 4) & 0x3u)
+#define ND_FLOG_OUTCOME(w2)     (((w2) >> 8) & 0x3u)
+#define ND_FLOG_ORIG_SLOT(w2)   (((w2) >> 12) & 0x7u)
+#define ND_FLOG_DUP_SLOT(w2)    (((w2) >> 16) & 0x7u)
+#define ND_FLOG_THIRD_SLOT(w2)  (((w2) >> 20) & 0x7u)
+#define ND_FLOG_NO_SLOT         7u
+
+/* FAULT-LOG RECORD WORDS 6 AND 7: original, duplicate, third */
+#define ND_FLOG_BYTE(w, n)      (((w) >> (8u * (n))) & 0xffu)
+
+
 #endif
