@@ -11,28 +11,32 @@ module nd_tmr_reg #(
     output logic             upset_o  // the copies disagreed in this cycle
 );
 
-  (* keep *) logic [Width-1:0] copy_a_q;
-  (* keep *) logic [Width-1:0] copy_b_q;
-  (* keep *) logic [Width-1:0] copy_c_q;
+  localparam int unsigned NumCopies = 3;
+
+  logic [NumCopies-1:0][Width-1:0] copies;
   logic [Width-1:0] voted;
   logic [Width-1:0] next;
 
-  assign voted = (copy_a_q & copy_b_q) | (copy_b_q & copy_c_q) | (copy_a_q & copy_c_q);
-  assign next = we_i ? d_i : voted;
+  // COPIES
+  // Each copy is a variable of its own, so a testbench can force one of them.
+  for (genvar i = 0; i < NumCopies; i++) begin : g_copy
+    (* keep *) logic [Width-1:0] copy_q;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      copy_a_q <= ResetValue;
-      copy_b_q <= ResetValue;
-      copy_c_q <= ResetValue;
-    end else begin
-      copy_a_q <= next;
-      copy_b_q <= next;
-      copy_c_q <= next;
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        copy_q <= ResetValue;
+      end else begin
+        copy_q <= next;
+      end
     end
+
+    assign copies[i] = copy_q;
   end
 
+  assign voted = (copies[0] & copies[1]) | (copies[1] & copies[2]) | (copies[0] & copies[2]);
+  assign next = we_i ? d_i : voted;
+
   assign q_o = voted;
-  assign upset_o = (copy_a_q != copy_b_q) || (copy_b_q != copy_c_q);
+  assign upset_o = (copies[0] != copies[1]) || (copies[1] != copies[2]);
 
 endmodule

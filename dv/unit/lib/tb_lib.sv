@@ -66,15 +66,15 @@ module tb_lib;
     @(negedge clk);
     upset_value = expect_q ^ flip;
     case (copy)
-      0: force u_tmr.copy_a_q = upset_value;
-      1: force u_tmr.copy_b_q = upset_value;
-      default: force u_tmr.copy_c_q = upset_value;
+      0: force u_tmr.g_copy[0].copy_q = upset_value;
+      1: force u_tmr.g_copy[1].copy_q = upset_value;
+      default: force u_tmr.g_copy[2].copy_q = upset_value;
     endcase
     #1;
     case (copy)
-      0: release u_tmr.copy_a_q;
-      1: release u_tmr.copy_b_q;
-      default: release u_tmr.copy_c_q;
+      0: release u_tmr.g_copy[0].copy_q;
+      1: release u_tmr.g_copy[1].copy_q;
+      default: release u_tmr.g_copy[2].copy_q;
     endcase
     #1;
     check(tmr_q == expect_q && tmr_upset, $sformatf(
@@ -82,8 +82,8 @@ module tb_lib;
     @(posedge clk);
     #1;
     check(
-        tmr_q == expect_q && !tmr_upset && u_tmr.copy_a_q == expect_q &&
-          u_tmr.copy_b_q == expect_q && u_tmr.copy_c_q == expect_q,
+        tmr_q == expect_q && !tmr_upset && u_tmr.g_copy[0].copy_q == expect_q &&
+          u_tmr.g_copy[1].copy_q == expect_q && u_tmr.g_copy[2].copy_q == expect_q,
         $sformatf("copy %0d not rewritten: q %h upset %b", copy, tmr_q, tmr_upset));
   endtask
 
@@ -111,9 +111,9 @@ module tb_lib;
     // UPSET DURING A WRITE
     @(negedge clk);
     upset_value = '0;
-    force u_tmr.copy_b_q = upset_value;
+    force u_tmr.g_copy[1].copy_q = upset_value;
     #1;
-    release u_tmr.copy_b_q;
+    release u_tmr.g_copy[1].copy_q;
     tmr_d  = 12'h0f0;
     tmr_we = 1'b1;
     @(negedge clk);
