@@ -1,0 +1,43 @@
+// Types shared by the modules of the voting unit.
+package nd_vote_pkg;
+  import nd_pkg::*;
+
+  localparam int unsigned NoSlot = 7;  // slot field of a record that names no slot
+  localparam int unsigned FlogSlotW = 3;
+  localparam int unsigned FlogCountW = 8;
+
+  // SEQUENCER
+  typedef enum logic [2:0] {
+    VsIdle     = 3'd0,
+    VsIssue    = 3'd1,  // third executions leave, one pair a cycle
+    VsWait     = 3'd2,  // every pair issued, the last ones not voted yet
+    VsCommit   = 3'd3,  // every pair voted, k commits or takes the machine check
+    VsBoundary = 3'd4,  // k committed, the kept trap request is taken
+    VsReplay   = 3'd5   // discarded bundles issue again from the replay buffer
+  } vote_state_e;
+
+  // an operation on its way from the vote issue register to the vote
+  typedef struct packed {
+    logic             valid;
+    logic [FuIdW-1:0] pair;  // duplicate's slot
+  } vote_tag_t;
+
+  // FAULT-LOG RECORD
+  typedef struct packed {
+    logic [31:0]          cycle;
+    logic [PcW-1:0]       pc;
+    logic [FlogSlotW-1:0] marked;
+    opclass_e             opclass;
+    vote_outcome_e        outcome;
+    logic [FlogSlotW-1:0] orig_slot;
+    logic [FlogSlotW-1:0] dup_slot;
+    logic [FlogSlotW-1:0] third_slot;
+    logic [AccW-1:0]      orig_value;
+    logic [AccW-1:0]      dup_value;
+    logic [AccW-1:0]      third_value;
+    logic [FlagW-1:0]     orig_flags;
+    logic [FlagW-1:0]     dup_flags;
+    logic [FlagW-1:0]     third_flags;
+  } flog_record_t;
+
+endpackage
