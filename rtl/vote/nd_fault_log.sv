@@ -1,0 +1,155 @@
+// Fault-log ring of vote records, its status, the record select and the fault counters.
+module nd_fault_log
+  import nd_pkg::*;
+  import nd_vote_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic         we_i,
+    input flog_record_t record_i,
+
+    // a vote marked operator (slot, class)
+    input logic             count_i,
+    input logic [FuIdW-1:0] count_slot_i,
+    input opclass_e         count_class_i,
+
+    // CSR ACCESS AT C
+    input  logic                write_i,  // a committing CSRW
+    input  logic [CsrAddrW-1:0] addr_i,
+    input  logic [FlogIdxW-1:0] select_i,  // FLOGSEL write data
+    output logic                hit_o,
+    output logic [        31:0] rdata_o,
+
+    output logic event_o
+);
+
+  localparam int unsigned WordW = 32;
+  localparam int unsigned GuardLsb = Xlen;
+  localparam int unsigned CsrCountLast = 32'(CsrFaultCount0) + 4 * 4 - 1;
+  localparam int unsigned CsrWordLast = 32'(CsrFlogWord0) + FlogWords - 1;
+  localparam logic [FlogIdxW-1:0] NewestReset = FlogIdxW'(FlogEntries - 1);
+
+  flog_record_t [FlogEntries-1:0] records_q;
+  logic [FlogIdxW-1:0] newest_q;
+  logic [FlogCountW-1:0] count_q;
+  logic overflow_q;
+  logic [FlogIdxW-1:0] select_q;
+  logic [NumAslots-1:0][NumOpClass-1:0][FaultCountW-1:0] faults_q;
+  logic event_q;
+
+  logic stat_write;
+  logic select_write;
+
+  assign stat_write = write_i && addr_i == CsrFlogStat;
+  assign select_write = write_i && addr_i == CsrFlogSel;
+
+  // RING
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      records_q <= '0;
+      newest_q  <= NewestReset;
+    end else if (we_i) begin
+      records_q[newest_q+FlogIdxW'(1)] <= record_i;
+      newest_q <= newest_q + FlogIdxW'(1);
+    end
+  end
+
+  // STATUS AND SELECT
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      count_q    <= '0;
+      overflow_q <= 1'b0;
+      select_q   <= '0;
+      event_q    <= 1'b0;
+    end else begin
+      event_q <= we_i;
+      if (stat_write) begin
+        count_q    <= '0;
+        overflow_q <= 1'b0;
+      end else if (we_i) begin
+        if (count_q != '1) count_q <= count_q + FlogCountW'(1);
+        if (32'(count_q) >= FlogEntries) overflow_q <= 1'b1;
+      end
+      if (select_write) select_q <= select_i;
+    end
+  end
+
+  // FAULT COUNTERS
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      faults_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumAslots; s++) begin
+        if (count_i && count_slot_i == FuIdW'(s) && faults_q[s][count_class_i] != '1) begin
+          faults_q[s][count_class_i] <= faults_q[s][count_class_i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // READ
+  flog_record_t selected;
+  logic [WordW-1:0] word;
+  logic [2:0] word_idx;
+
+  assign selected = records_q[select_q];
+  assign word_idx = addr_i[2:0];
+
+  always_comb begin
+    word = '0;
+    unique case (word_idx)
+      3'd0: word = selected.cycle;
+      3'd1: word = selected.pc;
+      3'd2: begin
+        word[2:0]   = selected.marked;
+        word[5:4]   = selected.opclass;
+        word[9:8]   = selected.outcome;
+        word[14:12] = selected.orig_slot;
+        word[18:16] = selected.dup_slot;
+        word[22:20] = selected.third_slot;
+      end
+      3'd3: word = WordW'(selected.orig_value[Xlen-1:0]);
+      3'd4: word = WordW'(selected.dup_value[Xlen-1:0]);
+      3'd5: word = WordW'(selected.third_value[Xlen-1:0]);
+      3'd6: begin
+        word[7:0]   = selected.orig_value[GuardLsb+:GuardW];
+        word[15:8]  = selected.dup_value[GuardLsb+:GuardW];
+        word[23:16] = selected.third_value[GuardLsb+:GuardW];
+      end
+      default: begin
+        word[7:0]   = selected.orig_flags;
+        word[15:8]  = selected.dup_flags;
+        word[23:16] = selected.third_flags;
+      end
+    endcase
+  end
+
+  always_comb begin
+    hit_o   = 1'b1;
+    rdata_o = '0;
+    if (addr_i == CsrFlogStat) begin
+      rdata_o[FlogCountW-1:0] = count_q;
+      rdata_o[8+:FlogIdxW]    = newest_q;
+      rdata_o[31]             = overflow_q;
+    end else if (addr_i == CsrFlogSel) begin
+      rdata_o[FlogIdxW-1:0] = select_q;
+    end else if (32'(addr_i) >= 32'(CsrFaultCount0) && 32'(addr_i) <= CsrCountLast) begin
+      // slots the build lacks read zero
+      for (int unsigned s = 0; s < NumAslots; s++) begin
+        for (int unsigned c = 0; c < NumOpClass; c++) begin
+          if (32'(addr_i) == 32'(CsrFaultCount0) + 4 * s + c) begin
+            rdata_o[FaultCountW-1:0] = faults_q[s][c];
+          end
+        end
+      end
+    end else if (32'(addr_i) >= 32'(CsrFlogWord0) && 32'(addr_i) <= CsrWordLast) begin
+      rdata_o = word;
+    end else begin
+      hit_o = 1'b0;
+    end
+  end
+
+  assign event_o = event_q;
+
+endmodule
