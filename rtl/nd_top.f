@@ -2,6 +2,7 @@
 -F lib.f
 -F fetch.f
 -F aslot.f
+-F vote.f
 -F commit.f
 -F issue.f
 -F lsu.f
