@@ -5,7 +5,8 @@ module nd_commit
 (
     input logic               clk_i,
     input logic               rst_ni,
-          nd_commit_if.commit io
+          nd_commit_if.commit io,
+          nd_vote_if.vote     vote
 );
 
   localparam int unsigned BSlot = NumAslots + NumLslots;
@@ -48,13 +49,26 @@ module nd_commit
   logic           [       NumAcc-1:0]              acc_unchecked;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Expected mismatches that did not appear. The voting unit will count these
-  // to clear a mark, so they are kept at the compare and left unconnected.
-  // verilator lint_off UNUSEDSIGNAL
-  logic           [    NumAslots-1:0]              absent;
-  logic           [    NumAslots-1:0][  FuIdW-1:0] absent_slot;
-  opclass_e       [    NumAslots-1:0]              absent_class;
-  // verilator lint_on UNUSEDSIGNAL
+  // VOTING
+  logic           [    NumAslots-1:0]              single_marked;
+  logic           [    NumAslots-1:0]              agree;
+  logic           [    NumAslots-1:0][  FuIdW-1:0] marked_slot;
+  logic           [    NumAslots-1:0][   AccW-1:0] ref_value;
+  logic           [    NumAslots-1:0][  FlagW-1:0] ref_flags;
+  logic                                            vote_start;
+  logic                                            vote_hold;
+  logic                                            vote_phase;
+  logic                                            vote_mcheck;
+  mcause_e                                         vote_mcause;
+  logic           [    NumAslots-1:0]              fix;
+  logic           [    NumAslots-1:0][   AccW-1:0] fix_value;
+  logic           [    NumAslots-1:0][  FlagW-1:0] fix_flags;
+  logic                                            boundary;
+  cause_e                                          boundary_cause;
+  logic           [          PcW-1:0]              boundary_epc;
+  logic                                            vote_csr_hit;
+  logic           [             31:0]              vote_csr_rdata;
+  logic           [             31:0]              cycle;
 
   // SCHEDULE CHECKS
   logic           [NumCheckSlots-1:0]              sched_bad;
@@ -120,14 +134,19 @@ module nd_commit
         .partner_flags_i (partner_flags[s]),
         .entry_i         (trf_entry[s]),
         .entry_bad_i     (trf_dup_bad[s]),
+        .fix_i           (fix[s]),
+        .fix_value_i     (fix_value[s]),
+        .fix_flags_i     (fix_flags[s]),
         .split_orig_o    (split_orig[s]),
         .split_dup_o     (split_dup[s]),
         .reffu_bad_o     (reffu_bad[s]),
         .mismatch_o      (mismatch[s]),
         .both_marked_o   (both_marked[s]),
-        .absent_o        (absent[s]),
-        .absent_slot_o   (absent_slot[s]),
-        .absent_class_o  (absent_class[s]),
+        .single_marked_o (single_marked[s]),
+        .agree_o         (agree[s]),
+        .marked_slot_o   (marked_slot[s]),
+        .ref_value_o     (ref_value[s]),
+        .ref_flags_o     (ref_flags[s]),
         .wb_en_o         (io.c_wb_en[s]),
         .wb_val_o        (io.c_wb_val[s]),
         .wb_flags_o      (wb_flags[s])
@@ -223,6 +242,14 @@ module nd_commit
       .trap_code_i    (io.c_bop.offset[15:0]),
       .rte_i          (is_rte),
       .halt_i         (is_halt),
+      .vote_hold_i    (vote_hold),
+      .vote_phase_i   (vote_phase),
+      .vote_mcheck_i  (vote_mcheck),
+      .vote_mcause_i  (vote_mcause),
+      .boundary_i     (boundary),
+      .boundary_cause_i(boundary_cause),
+      .boundary_epc_i (boundary_epc),
+      .vote_start_o   (vote_start),
       .csr_we_i       (csr_exc_we),
       .csr_wdata_i    (csr_wdata),
       .fetch_enable_i (io.fetch_enable),
@@ -281,8 +308,48 @@ module nd_commit
       .flags_i     (bundle_flags),
       .ecc_fix_i   (io.ecc_fix),
       .bank_stall_i(io.bank_stall),
-      .tvec_o      (tvec),
-      .fault_vec_o (io.fault_vec)
+      .vote_hit_i  (vote_csr_hit),
+      .vote_rdata_i(vote_csr_rdata),
+      .cycle_o     (cycle),
+      .tvec_o      (tvec)
+  );
+
+  // VOTING UNIT
+  nd_vote u_vote (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .pc_i            (io.c_pc),
+      .next_pc_i       (io.c_next_pc),
+      .aop_i           (io.c_aop),
+      .dup_value_i     (io.c_ares),
+      .dup_flags_i     (io.c_aflags),
+      .ref_value_i     (ref_value),
+      .ref_flags_i     (ref_flags),
+      .mismatch_i      (mismatch),
+      .start_i         (vote_start),
+      .commit_i        (commit),
+      .trap_i          (trap),
+      .single_marked_i (single_marked),
+      .agree_i         (agree),
+      .marked_slot_i   (marked_slot),
+      .cycle_i         (cycle),
+      .write_i         (commit && is_csrw),
+      .addr_i          (io.c_bop.csr),
+      .wdata_i         (io.c_bsrc),
+      .csr_hit_o       (vote_csr_hit),
+      .csr_rdata_o     (vote_csr_rdata),
+      .hold_o          (vote_hold),
+      .commit_phase_o  (vote_phase),
+      .mcheck_o        (vote_mcheck),
+      .mcause_o        (vote_mcause),
+      .fix_o           (fix),
+      .fix_value_o     (fix_value),
+      .fix_flags_o     (fix_flags),
+      .boundary_o      (boundary),
+      .boundary_cause_o(boundary_cause),
+      .boundary_epc_o  (boundary_epc),
+      .fault_vec_o     (io.fault_vec),
+      .io              (vote)
   );
 
   // REDIRECT

@@ -44,11 +44,13 @@ module nd_csr
     input logic [      2:0] ecc_fix_i,
     input logic             bank_stall_i,
 
-    output logic       [      PcW-1:0] tvec_o,
-    output fault_vec_t [NumAslots-1:0] fault_vec_o
-);
+    // VOTING REGISTERS
+    input  logic        vote_hit_i,
+    input  logic [31:0] vote_rdata_i,
+    output logic [31:0] cycle_o,
 
-  localparam int unsigned FaultVecW = NumOpClass * NumAslots;
+    output logic [PcW-1:0] tvec_o
+);
 
   logic       [     CsrW-1:0]          wdata;
   // verilator lint_off UNUSEDSIGNAL
@@ -70,8 +72,6 @@ module nd_csr
   logic       [     CsrW-1:0]          retired_q;
   logic       [     CsrW-1:0]          bank_stall_q;
   logic       [     CsrW-1:0]          ecc_count_q;
-  logic       [FaultVecW-1:0]          fault_vec_q;
-  logic                                fault_vec_we;
 
   assign wdata   = CsrW'(wdata_i);
   assign wdata_o = wdata;
@@ -94,14 +94,13 @@ module nd_csr
       CsrLs1:       rdata = ls_q[1];
       CsrLe1:       rdata = le_q[1];
       CsrLc1:       rdata = CsrW'(lc_q[1]);
-      CsrFaultVec:  rdata = CsrW'(fault_vec_q);
       CsrTrfOpen:   rdata = CsrW'(trf_open_i);
       CsrCycle:     rdata = cycle_q[31:0];
       CsrCycleh:    rdata = cycle_q[63:32];
       CsrRetired:   rdata = retired_q;
       CsrStallBank: rdata = bank_stall_q;
       CsrEccCount:  rdata = ecc_count_q;
-      default:      rdata = '0;
+      default:      rdata = vote_hit_i ? CsrW'(vote_rdata_i) : '0;
     endcase
   end
 
@@ -156,8 +155,6 @@ module nd_csr
   end
 
   // WRITES ON COMMIT
-  assign fault_vec_we = commit_i && write_ok && addr_i == CsrFaultVec;
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       tvec_q    <= '0;
@@ -197,24 +194,7 @@ module nd_csr
     end
   end
 
-  // FAULT VECTORS
-  // An upset is corrected in the next cycle. Counting upsets belongs to the
-  // voting unit, so the flag is not used yet.
-  // verilator lint_off PINCONNECTEMPTY
-  nd_tmr_reg #(
-      .Width     (FaultVecW),
-      .ResetValue('0)
-  ) u_fault_vec (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (fault_vec_we),
-      .d_i    (wdata[FaultVecW-1:0]),
-      .q_o    (fault_vec_q),
-      .upset_o()
-  );
-  // verilator lint_on PINCONNECTEMPTY
-
   assign tvec_o      = {tvec_q, 1'b0};
-  assign fault_vec_o = fault_vec_q;
+  assign cycle_o     = cycle_q[31:0];
 
 endmodule

@@ -23,6 +23,16 @@ module nd_except
     input logic                                rte_i,
     input logic                                halt_i,
 
+    // VOTING
+    input  logic              vote_hold_i,  // k waits for its third executions
+    input  logic              vote_phase_i,  // every pair of k is voted
+    input  logic              vote_mcheck_i,
+    input  mcause_e           vote_mcause_i,
+    input  logic              boundary_i,  // trap request kept during a vote
+    input  cause_e            boundary_cause_i,
+    input  logic    [PcW-1:0] boundary_epc_i,
+    output logic              vote_start_o,
+
     // CSR WRITES
     input exc_csr_we_t            csr_we_i,
     input logic        [CsrW-1:0] csr_wdata_i,
@@ -87,13 +97,16 @@ module nd_except
   logic                   be_hit;
   logic    [   AddrW-1:0] be_tval;
   logic                   any_cause;
+  logic                   any_mismatch;
   cause_e                 cause;
   mcause_e                mcause;
   logic    [   AddrW-1:0] tval;
 
   // An imprecise machine check does not interrupt a bundle whose external
   // access is already on the bus. It waits for the next boundary.
-  assign async_take = async_q && !ext_started_q;
+  // It also waits while a bundle is being voted.
+  assign async_take = async_q && !ext_started_q && !vote_hold_i && !vote_phase_i;
+  assign any_mismatch = mismatch_i != '0;
 
   // MACHINE CHECK
   always_comb begin
@@ -103,15 +116,14 @@ module nd_except
       mc_code = McStoreEcc;
     end else if (exc_i.valid && exc_i.cause == CauseMcheck) begin
       mc_code = exc_i.mcause;
+    end else if (vote_mcheck_i) begin
+      mc_code = vote_mcause_i;
     end else begin
       mc_hit = 1'b0;
       for (int s = NumAslots - 1; s >= 0; s--) begin
         if (both_marked_i[s]) begin
           mc_hit  = 1'b1;
           mc_code = McBothMarked;
-        end else if (mismatch_i[s]) begin
-          mc_hit  = 1'b1;
-          mc_code = McMismatch;
         end
       end
       if (!mc_hit) begin
@@ -174,7 +186,9 @@ module nd_except
     mcause    = McNone;
     tval      = '0;
     cause     = CauseNone;
-    if (mc_hit) begin
+    if (boundary_i) begin
+      cause = boundary_cause_i;
+    end else if (mc_hit) begin
       cause  = CauseMcheck;
       mcause = mc_code;
     end else if (exc_i.valid && exc_i.cause == CauseFetchAccess) begin
@@ -210,14 +224,17 @@ module nd_except
   end
 
   // DECISIONS
-  assign commit_o     = valid_i && !hold_i && !any_cause;
-  assign trap_o       = valid_i && any_cause && !(ext_started_q && hold_i);
-  assign ext_go_o     = valid_i && ext_pending_i && !any_cause;
+  // A mismatch with neither member marked is voted when it is the only cause.
+  assign commit_o = valid_i && !hold_i && !any_cause && !any_mismatch && !vote_hold_i;
+  assign trap_o = (valid_i && any_cause && !(ext_started_q && hold_i) && !vote_hold_i)
+      || boundary_i;
+  assign ext_go_o = valid_i && ext_pending_i && !any_cause && !any_mismatch && !vote_hold_i;
+  assign vote_start_o = valid_i && any_mismatch && !any_cause && !vote_hold_i && !vote_phase_i;
   assign trap_instr_o = cause == CauseTrap;
-  assign cause_o      = cause;
-  assign mcause_o     = mcause;
-  assign tval_o       = tval;
-  assign epc_o        = (cause == CauseTrap) ? next_pc_i : pc_i;
+  assign cause_o = cause;
+  assign mcause_o = mcause;
+  assign tval_o = tval;
+  assign epc_o = boundary_i ? boundary_epc_i : (cause == CauseTrap) ? next_pc_i : pc_i;
 
   // TRAP ENTRY, RTE AND CSR WRITES
   assign status_bits  = {depth_q, 2'b00, irq_en_q, sup_q};

@@ -19,14 +19,19 @@ module nd_fdc
     input  trf_entry_t             entry_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                   entry_bad_i,
+    input  logic                   fix_i,             // a vote decided the value
+    input  logic       [ AccW-1:0] fix_value_i,
+    input  logic       [FlagW-1:0] fix_flags_i,
     output logic                   split_orig_o,
     output logic                   split_dup_o,
     output logic                   reffu_bad_o,
     output logic                   mismatch_o,
     output logic                   both_marked_o,
-    output logic                   absent_o,          // a marked member agreed
-    output logic       [FuIdW-1:0] absent_slot_o,
-    output opclass_e               absent_class_o,
+    output logic                   single_marked_o,   // exactly one member is marked
+    output logic                   agree_o,
+    output logic       [FuIdW-1:0] marked_slot_o,
+    output logic       [ AccW-1:0] ref_value_o,       // the original's value
+    output logic       [FlagW-1:0] ref_flags_o,
     output logic                   wb_en_o,
     output logic       [ AccW-1:0] wb_val_o,
     output logic       [FlagW-1:0] wb_flags_o
@@ -40,6 +45,8 @@ module nd_fdc
   logic [ AccW-1:0] ref_value;
   logic [FlagW-1:0] ref_flags;
   logic             agree;
+  logic [ AccW-1:0] own_value;
+  logic [FlagW-1:0] own_flags;
   logic             pair_ok;
   logic             writes;
 
@@ -58,23 +65,28 @@ module nd_fdc
        (aop_i.opclass == OpcFma && 32'(aop_i.reffu) == 32'(SlotA3)));
 
   // COMPARE
+  // A voted duplicate carries the majority, and its compare is settled.
+  assign own_value = fix_i ? fix_value_i : result_i;
+  assign own_flags = fix_i ? fix_flags_i : flags_i;
   assign ref_value = same_bundle ? partner_result_i : entry_i.value;
   assign ref_flags = same_bundle ? partner_flags_i : entry_i.flags;
   assign ref_marked = same_bundle ? partner_marked_i : entry_i.fault;
   assign agree = (result_i == ref_value) && (flags_i == ref_flags);
   assign pair_ok = !reffu_bad_o && (same_bundle || !entry_bad_i);
 
-  assign mismatch_o = duplicate && pair_ok && !own_marked && !ref_marked && !agree;
+  assign mismatch_o = duplicate && pair_ok && !own_marked && !ref_marked && !agree && !fix_i;
   assign both_marked_o = duplicate && pair_ok && own_marked && ref_marked;
-  assign absent_o = duplicate && pair_ok && (own_marked != ref_marked) && agree;
-  assign absent_slot_o = own_marked ? FuIdW'(Slot) : aop_i.reffu;
-  assign absent_class_o = aop_i.opclass;
+  assign single_marked_o = duplicate && pair_ok && (own_marked != ref_marked);
+  assign agree_o = agree;
+  assign marked_slot_o = own_marked ? FuIdW'(Slot) : aop_i.reffu;
+  assign ref_value_o = ref_value;
+  assign ref_flags_o = ref_flags;
 
   // WRITE-BACK CHOICE
   always_comb begin
     wb_en_o    = 1'b0;
-    wb_val_o   = result_i;
-    wb_flags_o = flags_i;
+    wb_val_o   = own_value;
+    wb_flags_o = own_flags;
     if (duplicate && same_bundle) begin
       wb_en_o = !own_marked;
     end else if (duplicate) begin

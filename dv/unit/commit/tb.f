@@ -1,5 +1,6 @@
 -F ../../../rtl/pkg.f
 -F ../../../rtl/lib.f
+-F ../../../rtl/vote.f
 -F ../../../rtl/commit.f
 -F checkers.f
 tb_commit_model_pkg.sv
