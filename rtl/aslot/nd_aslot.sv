@@ -422,13 +422,18 @@ module nd_aslot
   assign long_sat = (kind_e4 == KindMac32) ? long_acc_sat : long_word_sat_e4;
 
   // C REGISTERS
+  logic [AccW-1:0] res_c_d;
+  logic            sat_c_d;
   logic [AccW-1:0] res_c_q;
   logic            sat_c_q;
 
+  assign res_c_d = long_product(kind_e4) ? long_result : res_e4_q;
+  assign sat_c_d = long_product(kind_e4) ? long_sat : sat_e4_q;
+
   always_ff @(posedge clk_i) begin
     if (io.en_c) begin
-      res_c_q <= long_product(kind_e4) ? long_result : res_e4_q;
-      sat_c_q <= long_product(kind_e4) ? long_sat : sat_e4_q;
+      res_c_q <= res_c_d;
+      sat_c_q <= sat_c_d;
     end
   end
 
@@ -441,5 +446,7 @@ module nd_aslot
   assign io.rdy_e3  = (kind_e3 == KindAlu);
   assign io.rdy_e4  = mac_kind(kind_e4) ? !long_product(kind_e4) : (kind_e4 == KindAlu);
   assign io.flags_c = FlagW'(sat_c_q);
+  assign io.res_c_next = res_c_d;
+  assign io.flags_c_next = FlagW'(sat_c_d);
 
 endmodule

@@ -17,6 +17,7 @@ module nd_core
 );
 
   nd_commit_if commit_bus ();
+  nd_vote_if vote_bus ();
 
   // STAGE RECORDS
   bundle_t r_q;
@@ -50,36 +51,61 @@ module nd_core
   logic interlock;
   logic operand_wait;  // an E1 operand comes from a load that is not final
   logic replay_full;
+  logic replay_empty;
+  logic replaying;  // D takes its bundle from the replay buffer
+  logic d_valid;
   logic issue;
+  logic discard;  // R to E4 are dropped while a bundle is voted
 
   assign hold_c = lsu.stall_c || (c_valid_q && !commit_bus.c_commit && !commit_bus.c_trap);
   assign hold_e1 = hold_c || lsu.stall_e1 || (e1_valid_q && operand_wait);
   assign flush_young = commit_bus.redirect || commit_bus.c_trap;
+  assign discard = flush_young || vote_bus.active;
   assign commit_now = c_valid_q && commit_bus.c_commit && !lsu.stall_c;
   assign e1_redirect = e1_valid_q && b_redirect && !hold_e1 && !flush_young;
-  assign issue = fetch.valid && commit_bus.run && !interlock && !replay_full && !hold_e1
-      && !flush_young && !e1_redirect;
+  assign replaying = vote_bus.replay && !replay_empty;
+  assign d_valid = replaying
+      || (fetch.valid && (!vote_bus.freeze || (vote_bus.replay && replay_empty)));
+  assign issue = d_valid && commit_bus.run && !interlock && !(replay_full && !replaying)
+      && !hold_e1 && !flush_young && !e1_redirect;
 
   // D STAGE
+  // A replayed bundle comes from its replay entry, with the prediction and
+  // loop snapshot that fetch gave it the first time.
   bundle_t d_bundle;
+  replay_entry_t fetch_entry;
+  replay_entry_t replay_next;
+  replay_entry_t d_entry;
+
+  assign fetch_entry = '{
+          syl: fetch.syl,
+          nsyl: fetch.nsyl,
+          pc: fetch.pc,
+          loop_cnt: fetch.loop_cnt,
+          seq_npc: fetch.seq_npc,
+          pred_npc: fetch.pred_npc,
+          ecc_err: fetch.ecc_err,
+          fetch_fault: fetch.fetch_fault
+      };
+  assign d_entry = replaying ? replay_next : fetch_entry;
 
   nd_issue u_issue (
-      .valid_i      (fetch.valid),
-      .pc_i         (fetch.pc),
-      .syl_i        (fetch.syl),
-      .nsyl_i       (fetch.nsyl),
-      .seq_npc_i    (fetch.seq_npc),
-      .pred_npc_i   (fetch.pred_npc),
-      .loop_cnt_i   (fetch.loop_cnt),
-      .ecc_err_i    (fetch.ecc_err),
-      .fetch_fault_i(fetch.fetch_fault),
+      .valid_i      (d_valid),
+      .pc_i         (d_entry.pc),
+      .syl_i        (d_entry.syl),
+      .nsyl_i       (d_entry.nsyl),
+      .seq_npc_i    (d_entry.seq_npc),
+      .pred_npc_i   (d_entry.pred_npc),
+      .loop_cnt_i   (d_entry.loop_cnt),
+      .ecc_err_i    (d_entry.ecc_err),
+      .fetch_fault_i(d_entry.fetch_fault),
       .fault_vec_i  (commit_bus.fault_vec),
       .supervisor_i (commit_bus.supervisor),
       .bundle_o     (d_bundle)
   );
 
   nd_scoreboard u_scoreboard (
-      .d_valid_i  (fetch.valid),
+      .d_valid_i  (d_valid),
       .d_bundle_i (d_bundle),
       .r_valid_i  (r_valid_q),
       .r_bundle_i (r_q),
@@ -92,36 +118,33 @@ module nd_core
       .stall_o    (interlock)
   );
 
-  assign fetch.ready = issue;
+  assign fetch.ready = issue && !replaying;
 
   // REPLAY BUFFER
-  // Voting will read the buffer. Until then only the checker reads the oldest entry.
-  replay_entry_t replay_entry;
   // verilator lint_off UNUSEDSIGNAL
-  logic [ReplayIdxW:0] replay_count;
+  logic [ReplayIdxW:0] replay_count;  // read by the checker
   replay_entry_t replay_oldest;
   // verilator lint_on UNUSEDSIGNAL
-
-  assign replay_entry = '{
-          syl: fetch.syl,
-          nsyl: fetch.nsyl,
-          pc: fetch.pc,
-          loop_cnt: fetch.loop_cnt,
-          pred_npc: fetch.pred_npc
-      };
 
   nd_replay u_replay (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .push_i         (issue),
-      .entry_i        (replay_entry),
+      .push_i         (issue && !replaying),
+      .entry_i        (fetch_entry),
       .pop_i          (commit_now),
       .drop_youngest_i(e1_redirect && r_valid_q),
+      .drop_i         (e1_redirect),
       .clear_i        (flush_young),
+      .rewind_i       (vote_bus.rewind),
+      .replay_i       (issue && replaying),
       .full_o         (replay_full),
       .count_o        (replay_count),
-      .oldest_o       (replay_oldest)
+      .oldest_o       (replay_oldest),
+      .replay_empty_o (replay_empty),
+      .replay_o       (replay_next)
   );
+
+  assign vote_bus.replay_empty = replay_empty;
 
   // OPERANDS
   logic [ NumAslots-1:0][    AccW-1:0] res_e2;
@@ -273,16 +296,16 @@ module nd_core
         e2_valid_q <= e1_valid_q && !hold_e1 && !flush_young;
       end else begin
         c_valid_q  <= c_valid_q && !commit_bus.c_trap;
-        e4_valid_q <= e4_valid_q && !flush_young;
-        e3_valid_q <= e3_valid_q && !flush_young;
-        e2_valid_q <= e2_valid_q && !flush_young;
+        e4_valid_q <= e4_valid_q && !discard;
+        e3_valid_q <= e3_valid_q && !discard;
+        e2_valid_q <= e2_valid_q && !discard;
       end
       if (!hold_e1) begin
         e1_valid_q <= r_valid_q && !flush_young && !e1_redirect;
         r_valid_q  <= issue;
       end else begin
-        e1_valid_q <= e1_valid_q && !flush_young;
-        r_valid_q  <= r_valid_q && !flush_young;
+        e1_valid_q <= e1_valid_q && !discard;
+        r_valid_q  <= r_valid_q && !discard;
       end
     end
   end
@@ -310,17 +333,40 @@ module nd_core
   // ARITHMETIC SLOTS
   for (genvar s = 0; s < NumAslots; s++) begin : g_aslot
     nd_aslot_if slot_bus ();
+    logic vote_op;
 
-    assign slot_bus.e1_valid = e1_valid_q && e1_q.aop[s].valid && !hold_e1 && !flush_young;
-    assign slot_bus.e1_op = e1_q.aop[s];
-    assign slot_bus.e1_a = e1_a[s];
-    assign slot_bus.e1_b = e1_b[s];
-    assign slot_bus.e1_c = e1_c[s];
-    assign slot_bus.e1_acc = e1_acc[s];
-    assign slot_bus.en_e2 = !hold_c;
-    assign slot_bus.en_e3 = !hold_c;
-    assign slot_bus.en_e4 = !hold_c;
+    // A third execution enters E1 only while R to E4 are empty, and the
+    // slot's E2 to E4 then advance under the held bundle at C.
+    assign vote_op = vote_bus.issue_slots[s];
+    assign slot_bus.e1_valid = vote_op
+        || (e1_valid_q && e1_q.aop[s].valid && !hold_e1 && !flush_young);
+    assign slot_bus.e1_op = vote_op ? vote_bus.issue_op : e1_q.aop[s];
+    assign slot_bus.e1_a = vote_op ? vote_bus.issue_a : e1_a[s];
+    assign slot_bus.e1_b = vote_op ? vote_bus.issue_b : e1_b[s];
+    assign slot_bus.e1_c = vote_op ? vote_bus.issue_c : e1_c[s];
+    assign slot_bus.e1_acc = vote_op ? vote_bus.issue_acc : e1_acc[s];
+    assign slot_bus.en_e2 = !hold_c || vote_bus.active;
+    assign slot_bus.en_e3 = !hold_c || vote_bus.active;
+    assign slot_bus.en_e4 = !hold_c || vote_bus.active;
     assign slot_bus.en_c = !hold_c;
+
+    // OPERAND HOLD
+    nd_ophold u_ophold (
+        .clk_i     (clk_i),
+        .en_i      (!hold_c),
+        .e1_class_i(e1_q.aop[s].opclass),
+        .e1_a_i    (e1_a[s]),
+        .e1_b_i    (e1_b[s]),
+        .e1_c_i    (e1_c[s]),
+        .e1_acc_i  (e1_acc[s]),
+        .c_a_o     (vote_bus.hold_a[s]),
+        .c_b_o     (vote_bus.hold_b[s]),
+        .c_c_o     (vote_bus.hold_c[s]),
+        .c_acc_o   (vote_bus.hold_acc[s])
+    );
+
+    assign vote_bus.res_next[s]   = slot_bus.res_c_next;
+    assign vote_bus.flags_next[s] = slot_bus.flags_c_next;
 
     nd_aslot u_aslot (
         .clk_i (clk_i),
@@ -380,8 +426,13 @@ module nd_core
   nd_commit u_commit (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .io    (commit_bus.commit)
+      .io    (commit_bus.commit),
+      .vote  (vote_bus.vote)
   );
+
+  // Interrupts and debug will raise trap requests.
+  assign vote_bus.trap_req = 1'b0;
+  assign vote_bus.trap_req_cause = CauseNone;
 
   // FETCH CONTROL
   assign fetch.redirect = commit_bus.redirect || e1_redirect;
@@ -488,6 +539,6 @@ module nd_core
   assign supervisor_o = commit_bus.supervisor;
   assign core_halted_o = commit_bus.halted;
   assign machine_check_o = commit_bus.machine_check;
-  assign fault_event_o = 1'b0;  // no voting yet, so no voted fault
+  assign fault_event_o = vote_bus.fault_event;
 
 endmodule

@@ -33,7 +33,10 @@ package nd_core_pkg;
     logic [NsylW-1:0]            nsyl;
     logic [PcW-1:0]              pc;
     loop_snap_t                  loop_cnt;
+    logic [PcW-1:0]              seq_npc;
     logic [PcW-1:0]              pred_npc;
+    logic                        ecc_err;
+    logic                        fetch_fault;
   } replay_entry_t;
 
   // BUNDLE RECORD

@@ -146,9 +146,11 @@ module nd_issue
     csr_user_ok   = 1'b0;
     unique case (bop.csr)
       CsrStatus, CsrEpc, CsrCause, CsrTvec, CsrTval, CsrEstatus, CsrScratch, CsrLs0, CsrLe0,
-      CsrLc0, CsrLs1, CsrLe1, CsrLc1, CsrFaultVec:
+      CsrLc0, CsrLs1, CsrLe1, CsrLc1, CsrFaultVec, CsrVoteCfg, CsrLeakPeriod, CsrFlogStat,
+      CsrFlogSel:
       ;
-      CsrMcause, CsrTrfOpen, CsrStallBank, CsrEccCount, CsrHartId: csr_read_only = 1'b1;
+      CsrMcause, CsrTrfOpen, CsrStallBank, CsrEccCount, CsrHartId, CsrFaultPerm:
+      csr_read_only = 1'b1;
       CsrFlags: csr_user_ok = 1'b1;
       CsrCycle, CsrCycleh, CsrRetired: begin
         csr_read_only = 1'b1;
@@ -156,6 +158,12 @@ module nd_issue
       end
       default: csr_defined = 1'b0;
     endcase
+    // BUCKETn, FAULTCOUNTn_c and FLOGWORDw
+    if (bop.csr inside {[CsrBucket0 : CsrBucket0 + 12'd3], [CsrFaultCount0 : CsrFaultCount0 + 12'hf],
+                        [CsrFlogWord0 : CsrFlogWord0 + 12'd7]}) begin
+      csr_defined   = 1'b1;
+      csr_read_only = 1'b1;
+    end
   end
 
   always_comb begin
