@@ -25,6 +25,8 @@ interface nd_aslot_if;
   logic                 rdy_e3;
   logic                 rdy_e4;
   logic [FlagW-1:0]     flags_c;
+  logic [AccW-1:0]      res_c_next;  // entering C, for the vote
+  logic [FlagW-1:0]     flags_c_next;
 
   modport slot(
       input e1_valid,
@@ -44,7 +46,9 @@ interface nd_aslot_if;
       output rdy_e2,
       output rdy_e3,
       output rdy_e4,
-      output flags_c
+      output flags_c,
+      output res_c_next,
+      output flags_c_next
   );
 
   modport core(
@@ -65,7 +69,9 @@ interface nd_aslot_if;
       input rdy_e2,
       input rdy_e3,
       input rdy_e4,
-      input flags_c
+      input flags_c,
+      input res_c_next,
+      input flags_c_next
   );
 
 endinterface
