@@ -3,6 +3,8 @@
 /* CSR ACCESS */
 int csr_legal(int csr, int write, int supervisor)
 {
+  if (vote_csr(csr))
+    return vote_csr_legal(csr, write, supervisor);
   switch (csr) {
   case CSR_FLAGS:
     return 1;
@@ -23,7 +25,6 @@ int csr_legal(int csr, int write, int supervisor)
   case CSR_LS1:
   case CSR_LE1:
   case CSR_LC1:
-  case CSR_FAULTVEC:
     return supervisor;
   case CSR_MCAUSE:
   case CSR_TRFOPEN:
@@ -41,6 +42,8 @@ uint32_t csr_read(int csr)
   state_t *s = &nd_state;
   uint32_t open = 0;
 
+  if (vote_csr(csr))
+    return vote_csr_read(csr);
   switch (csr) {
   case CSR_STATUS: return s->status | ((uint32_t)s->depth << ST_DEPTH_LSB);
   case CSR_EPC: return s->epc;
@@ -57,7 +60,6 @@ uint32_t csr_read(int csr)
   case CSR_LS1: return s->loop_start[1];
   case CSR_LE1: return s->loop_end[1];
   case CSR_LC1: return s->loop_count[1];
-  case CSR_FAULTVEC: return s->faultvec;
   case CSR_TRFOPEN:
     for (int e = 0; e < TRF_ENTRIES; e++)
       if (s->trf[e].valid)
@@ -75,6 +77,10 @@ void csr_write(int csr, uint32_t value)
 {
   state_t *s = &nd_state;
 
+  if (vote_csr(csr)) {
+    vote_csr_write(csr, value);
+    return;
+  }
   switch (csr) {
   case CSR_STATUS: s->status = value & (ST_SUPERVISOR | ST_IRQ_ENABLE); break;
   case CSR_EPC: s->epc = value & ~1u; break;
@@ -90,7 +96,6 @@ void csr_write(int csr, uint32_t value)
   case CSR_LS1: s->loop_start[1] = value; break;
   case CSR_LE1: s->loop_end[1] = value; break;
   case CSR_LC1: s->loop_count[1] = value & 0xffff; break;
-  case CSR_FAULTVEC: s->faultvec = value & 0xffff; break;
   default: break;
   }
 }
@@ -107,6 +112,10 @@ void branch_check(bundle_t *bundle, exc_t *exc)
     b->rs_value = csr_read(b->csr);
     if (b->csr == CSR_CYCLE || b->csr == CSR_CYCLEH || b->csr == CSR_BANKSTALL)
       nd_record.volatile_reg = b->rd ? b->rd : -1;
+    else if (vote_csr(b->csr) && vote_csr_unknown(b->csr)) {
+      nd_record.volatile_reg = b->rd ? b->rd : -1;
+      nd_record.volatile_mask = vote_csr_unknown(b->csr);
+    }
   }
 
   if (b->opcode == 0x08) {

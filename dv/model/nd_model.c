@@ -28,7 +28,8 @@ static struct {
   int armed;
   uint32_t pc;
 } corrupt_once[NUM_ASLOTS];
-static uint32_t corrupt_ops; /* one bit per slot and operator class */
+static uint32_t corrupt_ops;   /* one bit per slot and operator class */
+static uint32_t corrupt_units; /* one bit per slot and unit: ALU, shifter, lane 0, lane 1 */
 static struct {
   int armed;
   uint32_t pc;
@@ -292,6 +293,30 @@ static int check_reg_ecc(const bundle_t *bundle, exc_t *exc)
   return single;
 }
 
+/* STUCK OPERATORS */
+/* MUL and MAC use lane 0 only, the other multiplying opcodes both lanes,
+ * and ACCW, ACCR, ACCRH and EXTR neither. */
+static int uses_lane(int opcode, int lane)
+{
+  if (opcode == 0x39 || opcode == 0x3a || opcode == 0x3b || opcode == 0x3c)
+    return 0;
+  return lane == 0 || (opcode != 0x30 && opcode != 0x33);
+}
+
+static int operator_bad(int slot, const aop_t *op)
+{
+  uint32_t units = corrupt_units >> (4 * slot);
+  int bad = (corrupt_ops >> (4 * slot + op->opclass)) & 1;
+  if (op->opclass == CLASS_ALU)
+    bad |= units & 1;
+  else if (op->opclass == CLASS_SHF)
+    bad |= (units >> 1) & 1;
+  else if (op->opclass == CLASS_MAC)
+    bad |= (((units >> 2) & 1) && uses_lane(op->opcode, 0)) ||
+           (((units >> 3) & 1) && uses_lane(op->opcode, 1));
+  return bad && !vote_stuck_harmless(op, slot);
+}
+
 /* STEP */
 int nd_model_step(void)
 {
@@ -309,6 +334,7 @@ int nd_model_step(void)
   memset(&bundle, 0, sizeof(bundle));
   bundle.pc = nd_state.pc;
   nd_record.pc = bundle.pc;
+  vote_begin();
 
   fetch(&bundle, &exc);
   if (exc.cause == CAUSE_NONE) {
@@ -330,7 +356,7 @@ int nd_model_step(void)
         if (!op->valid)
           continue;
         arith_execute(op, &nd_state);
-        op->corrupt = (corrupt_ops >> (4 * i + op->opclass)) & 1;
+        op->corrupt = operator_bad(i, op);
         if (corrupt_once[i].armed && corrupt_once[i].pc == bundle.pc) {
           op->corrupt = 1;
           corrupt_once[i].armed = 0;
@@ -349,12 +375,20 @@ int nd_model_step(void)
     exc_raise(&exc, CAUSE_MCHECK, expected_mcheck.mcause, (uint32_t)expected_mcheck.mcause, -16);
   }
 
+  /* A bus error comes after the vote, because the access waits for it. */
+  if (!bundle.illegal) {
+    int mcause = vote_run(&bundle, exc.cause != CAUSE_NONE && exc.cause != CAUSE_BUS, operator_bad);
+    if (mcause)
+      exc_raise(&exc, CAUSE_MCHECK, mcause, (uint32_t)mcause, -16);
+  }
+
   if (exc.cause != CAUSE_NONE) {
     take_trap(&bundle, &exc);
     return ND_STEP_TRAP;
   }
 
   /* commit */
+  vote_commit();
   int flags = pairs_commit_writes(&bundle);
   if (bundle.b.valid && bundle.b.opcode == 0x0c)
     pairs_drop(bundle.b.depth);
@@ -381,7 +415,9 @@ void nd_model_reset(void)
   nd_record.volatile_reg = -1;
   memset(corrupt_once, 0, sizeof(corrupt_once));
   corrupt_ops = 0;
+  corrupt_units = 0;
   expected_mcheck.armed = 0;
+  vote_reset();
 }
 
 void nd_model_mem_write(unsigned int addr, long long data, unsigned int strb)
@@ -470,6 +506,10 @@ unsigned int nd_model_trap_epc(void) { return nd_record.epc; }
 unsigned int nd_model_trap_tval(void) { return nd_record.tval; }
 
 int nd_model_volatile_reg(void) { return nd_record.volatile_reg; }
+unsigned int nd_model_volatile_mask(void)
+{
+  return nd_record.volatile_mask ? nd_record.volatile_mask : 0xffffffffu;
+}
 
 void nd_model_set_reg(int idx, unsigned int value)
 {
@@ -494,10 +534,29 @@ void nd_model_corrupt_operator(int slot, int opclass, int enable)
   corrupt_ops = enable ? (corrupt_ops | bit) : (corrupt_ops & ~bit);
 }
 
+void nd_model_corrupt_unit(int slot, int unit, int enable)
+{
+  uint32_t bit = 1u << (4 * slot + unit);
+  if (slot < 0 || slot >= NUM_ASLOTS || unit < 0 || unit > 3)
+    return;
+  corrupt_units = enable ? (corrupt_units | bit) : (corrupt_units & ~bit);
+}
+
+void nd_model_stuck_value(int slot, int unit, long long value)
+{
+  if (slot >= 0 && slot < NUM_ASLOTS && unit >= 0 && unit < 2)
+    vote_stuck_value(slot, unit, (uint64_t)value);
+}
+
+void nd_model_set_cycle(long long cycle) { vote_set_cycle((uint64_t)cycle); }
+int nd_model_vote_records(void) { return vote_records(); }
+int nd_model_vote_warnings(void) { return vote_warnings(); }
+
 void nd_model_corrupt_clear(void)
 {
   memset(corrupt_once, 0, sizeof(corrupt_once));
   corrupt_ops = 0;
+  corrupt_units = 0;
   expected_mcheck.armed = 0;
 }
 

@@ -61,6 +61,7 @@ unsigned int nd_model_trap_epc(void);
 unsigned int nd_model_trap_tval(void);
 
 int nd_model_volatile_reg(void);
+unsigned int nd_model_volatile_mask(void);
 void nd_model_set_reg(int idx, unsigned int value);
 
 /* FAULT INJECTION */
@@ -68,6 +69,13 @@ void nd_model_corrupt(unsigned int pc, int slot);
 void nd_model_corrupt_operator(int slot, int opclass, int enable);
 void nd_model_corrupt_clear(void);
 void nd_model_mcheck_at(unsigned int pc, int mcause);
+void nd_model_corrupt_unit(int slot, int unit, int enable);
+void nd_model_stuck_value(int slot, int unit, long long value);
+
+/* VOTING */
+void nd_model_set_cycle(long long cycle);
+int nd_model_vote_records(void);
+int nd_model_vote_warnings(void);
 
 /* ARCHITECTURAL STATE */
 unsigned int nd_model_get_reg(int idx);

@@ -46,6 +46,7 @@ import "DPI-C" function int unsigned nd_model_trap_tval();
 
 import "DPI-C" function int nd_model_volatile_reg();
 import "DPI-C" function void nd_model_set_reg(input int idx, input int unsigned value);
+import "DPI-C" function int unsigned nd_model_volatile_mask();
 
 // FAULT INJECTION
 import "DPI-C" function void nd_model_corrupt(input int unsigned pc, input int slot);
@@ -53,6 +54,13 @@ import "DPI-C" function void nd_model_corrupt_operator(input int slot, input int
                                                       input int enable);
 import "DPI-C" function void nd_model_corrupt_clear();
 import "DPI-C" function void nd_model_mcheck_at(input int unsigned pc, input int mcause);
+import "DPI-C" function void nd_model_corrupt_unit(input int slot, input int unit, input int enable);
+import "DPI-C" function void nd_model_stuck_value(input int slot, input int unit, input longint value);
+
+// VOTING
+import "DPI-C" function void nd_model_set_cycle(input longint cycle);
+import "DPI-C" function int nd_model_vote_records();
+import "DPI-C" function int nd_model_vote_warnings();
 
 // ARCHITECTURAL STATE
 import "DPI-C" function int unsigned nd_model_get_reg(input int idx);

@@ -49,7 +49,8 @@ enum {
   MC_REG_ECC = 4,
   MC_ACC_ECC = 5,
   MC_LOAD_ECC = 6,
-  MC_DEPTH = 9
+  MC_DEPTH = 9,
+  MC_NO_MAJORITY = 11
 };
 
 /* CSR ADDRESSES */
@@ -70,12 +71,20 @@ enum {
   CSR_LE1 = 0x014,
   CSR_LC1 = 0x015,
   CSR_FAULTVEC = 0x020,
+  CSR_FAULTPERM = 0x021,
   CSR_TRFOPEN = 0x022,
+  CSR_VOTECFG = 0x023,
+  CSR_LEAKPERIOD = 0x024,
+  CSR_BUCKET0 = 0x028,
+  CSR_FLOGSTAT = 0x02c,
+  CSR_FLOGSEL = 0x02d,
   CSR_CYCLE = 0x030,
   CSR_CYCLEH = 0x031,
   CSR_RETIRED = 0x032,
   CSR_BANKSTALL = 0x033,
   CSR_ECCCOUNT = 0x040,
+  CSR_FAULTCOUNT0 = 0x050,
+  CSR_FLOGWORD0 = 0x060,
   CSR_HARTID = 0x0ff
 };
 
@@ -186,6 +195,7 @@ typedef struct {
   uint32_t epc, tval;
   int halt;
   int volatile_reg;
+  uint32_t volatile_mask; /* bits of the volatile register not predicted */
 } record_t;
 
 /* ARCHITECTURAL STATE */
@@ -271,6 +281,25 @@ void csr_write(int csr, uint32_t value);
 void branch_check(bundle_t *bundle, exc_t *exc);
 uint32_t branch_commit(bundle_t *bundle);
 uint32_t loop_next(uint32_t pc, uint32_t next, int taken);
+
+/* VOTING */
+void vote_reset(void);
+void vote_set_cycle(uint64_t cycle);
+void vote_stuck_value(int slot, int unit, uint64_t value);
+int vote_stuck_harmless(const aop_t *op, int slot);
+void vote_begin(void);
+void vote_mismatch(int orig_slot, int orig_bad, uint64_t orig_value, int orig_flags,
+                   const aop_t *dup);
+void vote_marked_compare(int slot, int opclass, int agree);
+int vote_run(bundle_t *bundle, int other_trap, int (*operator_bad)(int slot, const aop_t *op));
+void vote_commit(void);
+int vote_csr(int csr);
+int vote_csr_legal(int csr, int write, int supervisor);
+uint32_t vote_csr_read(int csr);
+uint32_t vote_csr_unknown(int csr);
+void vote_csr_write(int csr, uint32_t value);
+int vote_records(void);
+int vote_warnings(void);
 
 /* HELPERS */
 void exc_raise(exc_t *exc, int cause, int mcause, uint32_t tval, int slot);

@@ -193,10 +193,15 @@ void pairs_compare(bundle_t *bundle, exc_t *exc)
 
     if (dup->split == 0) {
       aop_t *orig = &bundle->a[dup->partner];
+      int differ = differs(dup, orig->value, orig->flags, orig->corrupt);
       if (orig->marked && dup->marked)
         exc_raise(exc, CAUSE_MCHECK, MC_BOTH_MARKED, MC_BOTH_MARKED, i);
-      else if (!orig->marked && !dup->marked && differs(dup, orig->value, orig->flags, orig->corrupt))
-        exc_raise(exc, CAUSE_MCHECK, MC_MISMATCH, MC_MISMATCH, i);
+      else if (orig->marked)
+        vote_marked_compare(orig->slot, orig->opclass, !differ);
+      else if (dup->marked)
+        vote_marked_compare(i, dup->opclass, !differ);
+      else if (differ)
+        vote_mismatch(orig->slot, orig->corrupt, orig->value, orig->flags, dup);
       continue;
     }
 
@@ -204,10 +209,15 @@ void pairs_compare(bundle_t *bundle, exc_t *exc)
     if (!entry->valid || entry->depth != nd_state.depth || entry->slot != dup->reffu ||
         entry->opclass != dup->opclass)
       continue;
+    int differ = differs(dup, entry->value, entry->flags, entry->corrupt);
     if (entry->fault && dup->marked)
       exc_raise(exc, CAUSE_MCHECK, MC_BOTH_MARKED, MC_BOTH_MARKED, i);
-    else if (!entry->fault && !dup->marked && differs(dup, entry->value, entry->flags, entry->corrupt))
-      exc_raise(exc, CAUSE_MCHECK, MC_MISMATCH, MC_MISMATCH, i);
+    else if (entry->fault)
+      vote_marked_compare(entry->slot, entry->opclass, !differ);
+    else if (dup->marked)
+      vote_marked_compare(i, dup->opclass, !differ);
+    else if (differ)
+      vote_mismatch(entry->slot, entry->corrupt, entry->value, entry->flags, dup);
   }
 }
 

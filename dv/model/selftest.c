@@ -176,10 +176,10 @@ static void test_faults(void)
   BUNDLE(arith(0, 0x01, 2, 1, 1, 0, 0, 0, 1), arith(1, 0x01, 2, 1, 1, 0, 1, 0, 0));
   nd_model_corrupt(12, 0);
   run(1);
-  check("corrupted pair traps", run(1), ND_STEP_TRAP);
-  check("mismatch mcause", nd_model_trap_mcause(), 1);
-  check("machine check epc", nd_model_trap_epc(), 12);
-  check("machine check output", nd_model_machine_check(), 1);
+  check("voted pair commits", run(1), ND_STEP_COMMIT);
+  check("majority value", nd_model_get_reg(2), 6);
+  check("faulty original marked", nd_model_get_csr(0x020), 0x1);
+  check("no machine check", nd_model_machine_check(), 0);
 
   start();
   set_reg(1, 1);
@@ -294,12 +294,168 @@ static void test_memory_errors(void)
   check("announced tval", nd_model_trap_tval(), 7);
 }
 
+/* VOTING */
+/* selects a fault-log record through FLOGSEL, as a program would */
+static uint32_t record_word(int index, int word)
+{
+  set_reg(60, index);
+  BUNDLE(branch(0x07, (60ull << 29) | 0x02d));
+  BUNDLE(branch(0x06, (61ull << 29) | (0x060u + (uint32_t)word)));
+  run(3);
+  return nd_model_get_reg(61);
+}
+
+static void pair_add(int orig, int dup, int dst)
+{
+  BUNDLE(arith(orig, 0x01, dst, 1, 1, 0, 0, 0, dup), arith(dup, 0x01, dst, 1, 1, 0, 1, 0, orig));
+}
+
+static void test_voting(void)
+{
+  /* a flip on the duplicate marks it, and the original writes */
+  start();
+  set_reg(1, 3);
+  pair_add(0, 1, 2);
+  nd_model_corrupt(12, 1);
+  run(2);
+  check("vote value", nd_model_get_reg(2), 6);
+  check("vote marks A1 ALU", nd_model_get_csr(0x020), 0x10);
+  check("written on the original's port", nd_model_reg_wr_port(0), 0);
+  check("bucket charged", nd_model_get_csr(0x029), 8);
+  check("not permanent", nd_model_get_csr(0x021), 0);
+  check("fault counter", nd_model_get_csr(0x054), 1);
+  check("one record", nd_model_get_csr(0x02c), 0x001);
+  check("records for the testbench", nd_model_vote_records(), 1);
+  check("record pc", record_word(0, 1), 12);
+  check("record fields", record_word(0, 2), 1 | (0 << 4) | (0 << 8) | (0 << 12) | (1 << 16) | (2 << 20));
+  check("record original value", record_word(0, 3), 6);
+  check("record third value", record_word(0, 5), 6);
+  check("faulty value not predicted", nd_model_volatile_mask(), 0xffffffff);
+  record_word(0, 3);
+  check("healthy value predicted", nd_model_volatile_reg(), -1);
+
+  /* eight agreeing compares clear the mark, and a second vote is permanent */
+  start();
+  set_reg(1, 3);
+  pair_add(2, 0, 2);
+  nd_model_corrupt(12, 0);
+  run(2);
+  check("A0 marked", nd_model_get_csr(0x020), 0x1);
+  for (int i = 0; i < 7; i++)
+    pair_add(0, 3, 3);
+  run(7);
+  check("mark kept after seven agreements", nd_model_get_csr(0x020), 0x1);
+  pair_add(0, 3, 3);
+  run(1);
+  check("mark cleared after eight", nd_model_get_csr(0x020), 0);
+  pair_add(0, 3, 4);
+  nd_model_corrupt(code_pc - 12, 0);
+  run(1);
+  check("second vote marks", nd_model_get_csr(0x020), 0x1);
+  check("second vote permanent", nd_model_get_csr(0x021), 0x1);
+  check("bucket after two votes", nd_model_get_csr(0x028), 16);
+  for (int i = 0; i < 10; i++)
+    pair_add(0, 3, 3);
+  run(10);
+  check("permanent mark stays", nd_model_get_csr(0x020), 0x1);
+
+  /* a disagreeing compare restarts the run */
+  start();
+  set_reg(1, 3);
+  pair_add(0, 1, 2);
+  nd_model_corrupt(12, 0);
+  run(2);
+  for (int i = 0; i < 5; i++)
+    pair_add(0, 2, 3);
+  run(5);
+  pair_add(0, 2, 3);
+  nd_model_corrupt(code_pc - 12, 0);
+  run(1);
+  for (int i = 0; i < 7; i++)
+    pair_add(0, 2, 3);
+  run(7);
+  check("run restarted", nd_model_get_csr(0x020), 0x1);
+  pair_add(0, 2, 3);
+  run(1);
+  check("cleared after a fresh run", nd_model_get_csr(0x020), 0);
+
+  /* A3 marked by ground command, A0 and A2 stuck: all three differ */
+  start();
+  set_reg(1, 3);
+  set_reg(5, 0x1000);
+  BUNDLE(branch(0x07, (5ull << 29) | 0x020));
+  pair_add(0, 1, 2);
+  run(3);
+  nd_model_corrupt_unit(0, 0, 1);
+  nd_model_corrupt_unit(2, 0, 1);
+  check("no majority traps", run(1), ND_STEP_TRAP);
+  check("no majority mcause", nd_model_trap_mcause(), 11);
+  check("no majority record", nd_model_get_csr(0x02c), 0x001);
+  check("nothing marked", nd_model_get_csr(0x020), 0x1000);
+  check("ground command is permanent", nd_model_get_csr(0x021), 0x1000);
+
+  /* A2 and A3 marked: a flip is a transient, a stuck-at a mismatch */
+  start();
+  set_reg(1, 3);
+  set_reg(5, 0x1100);
+  BUNDLE(branch(0x07, (5ull << 29) | 0x020));
+  pair_add(0, 1, 2);
+  nd_model_corrupt(code_pc - 12, 0);
+  run(4);
+  check("transient commits", nd_model_get_reg(2), 6);
+  check("transient marks nothing", nd_model_get_csr(0x020), 0x1100);
+  check("transient charges nothing", nd_model_get_csr(0x028), 0);
+  check("transient counts nothing", nd_model_get_csr(0x050), 0);
+  check("transient record", record_word(0, 2), 7 | (2 << 8) | (0 << 12) | (1 << 16) | (7 << 20));
+  pair_add(0, 1, 3);
+  nd_model_corrupt_unit(0, 0, 1);
+  check("stuck without third traps", run(1), ND_STEP_TRAP);
+  check("stuck without third mcause", nd_model_trap_mcause(), 1);
+
+  /* a stuck value equal to the right result does no harm */
+  start();
+  set_reg(1, 3);
+  run(1);
+  nd_model_corrupt_unit(0, 0, 1);
+  nd_model_stuck_value(0, 0, 6);
+  pair_add(0, 1, 2);
+  run(1);
+  check("harmless stuck-at", nd_model_get_csr(0x020), 0);
+  set_reg(7, 9);
+  run(1);
+  check("harmful stuck-at", nd_model_get_csr(0x020), 0x1);
+
+  /* leak: one unit per period, a write clears the bucket */
+  start();
+  set_reg(1, 3);
+  set_reg(5, 100);
+  BUNDLE(branch(0x07, (5ull << 29) | 0x024));
+  nd_model_set_cycle(0);
+  run(3);
+  pair_add(0, 1, 2);
+  nd_model_corrupt(code_pc - 12, 0);
+  nd_model_set_cycle(50);
+  run(1);
+  check("charged", nd_model_get_csr(0x028), 8);
+  nd_model_set_cycle(360);
+  check("three leaks", nd_model_get_csr(0x028), 5);
+  check("far from a tick", nd_model_vote_warnings(), 0);
+  nd_model_set_cycle(398);
+  nd_model_get_csr(0x028);
+  check("near a tick", nd_model_vote_warnings(), 1);
+  BUNDLE(branch(0x07, (0ull << 29) | 0x020));
+  run(1);
+  check("ground command clears the bucket", nd_model_get_csr(0x028), 0);
+  check("and the mark", nd_model_get_csr(0x020), 0);
+}
+
 int main(void)
 {
   test_alu_pairs();
   test_mac();
   test_split_pairs();
   test_faults();
+  test_voting();
   test_load_store();
   test_control();
   test_ordering();

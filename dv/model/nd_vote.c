@@ -1,0 +1,403 @@
+#include <string.h>
+
+#include "nd_model_int.h"
+
+#define FLOG_ENTRIES 16
+#define FLOG_WORDS 8
+#define NO_SLOT 7
+
+/* Leak ticks closer than this to the commit of a voted bundle or of a
+ * bucket read may fall on either side of the event in the core. */
+#define LEAK_GUARD_BEFORE 48
+#define LEAK_GUARD_AFTER 8
+
+enum { OUT_MARKED = 0, OUT_PERMANENT = 1, OUT_TRANSIENT = 2, OUT_MCHECK = 3 };
+
+/* one execution of a pair member or of the third slot */
+typedef struct {
+  uint64_t value;
+  int flags;
+  int bad; /* value unknown and wrong */
+} exe_t;
+
+typedef struct {
+  int orig, dup, third;
+  int opclass;
+  exe_t e[3];
+} vote_pair_t;
+
+typedef struct {
+  int slot, opclass, agree;
+} marked_compare_t;
+
+static struct {
+  uint32_t perm;
+  uint8_t bucket[NUM_ASLOTS][4];
+  uint8_t run[NUM_ASLOTS][4];
+  uint16_t count[NUM_ASLOTS][4];
+  uint32_t weight, threshold, clear_run;
+  uint32_t leak_period;
+  uint64_t leak_next; /* cycle of the next leak tick, 0 for none */
+  uint64_t now;
+  uint32_t log[FLOG_ENTRIES][FLOG_WORDS];
+  uint32_t unknown[FLOG_ENTRIES][FLOG_WORDS];
+  int newest, written, overflow, sel;
+  int records, warnings;
+  vote_pair_t pairs[NUM_ASLOTS];
+  int npairs;
+  marked_compare_t compares[NUM_ASLOTS];
+  int ncompares;
+  uint32_t stuck_known; /* one bit per slot and unit: the stuck value is known */
+  uint64_t stuck_value[NUM_ASLOTS][4];
+} vote;
+
+/* RESET */
+void vote_reset(void)
+{
+  memset(&vote, 0, sizeof(vote));
+  vote.weight = 8;
+  vote.threshold = 12;
+  vote.clear_run = 8;
+  vote.leak_period = 1024;
+  vote.leak_next = 1024;
+  vote.newest = FLOG_ENTRIES - 1;
+}
+
+/* LEAK */
+static int leak_near(uint64_t cycle)
+{
+  if (!vote.leak_period)
+    return 0;
+  uint64_t period = vote.leak_period;
+  uint64_t first = cycle > LEAK_GUARD_BEFORE ? cycle - LEAK_GUARD_BEFORE : 0;
+  /* ticks lie at leak_next - k * period for the past and leak_next + k * period ahead */
+  uint64_t tick = vote.leak_next;
+  while (tick > first + period)
+    tick -= period;
+  for (; tick <= cycle + LEAK_GUARD_AFTER; tick += period)
+    if (tick >= first && tick > 0)
+      return 1;
+  return 0;
+}
+
+static void leak_tick(void)
+{
+  for (int s = 0; s < NUM_ASLOTS; s++)
+    for (int c = 0; c < 4; c++)
+      if (vote.bucket[s][c])
+        vote.bucket[s][c]--;
+}
+
+void vote_set_cycle(uint64_t cycle)
+{
+  vote.now = cycle;
+  while (vote.leak_period && vote.leak_next && vote.leak_next <= cycle) {
+    leak_tick();
+    vote.leak_next += vote.leak_period;
+  }
+}
+
+static int buckets_nonzero(int slot)
+{
+  for (int c = 0; c < 4; c++)
+    if (vote.bucket[slot][c])
+      return 1;
+  return 0;
+}
+
+/* STUCK OPERATORS */
+void vote_stuck_value(int slot, int unit, uint64_t value)
+{
+  vote.stuck_known |= 1u << (4 * slot + unit);
+  vote.stuck_value[slot][unit] = value;
+}
+
+/* A stuck ALU or shifter whose value equals the right result does no harm.
+ * Any other stuck operator gives a wrong, unknown value. */
+int vote_stuck_harmless(const aop_t *op, int slot)
+{
+  int unit = op->opclass == CLASS_SHF ? 1 : 0;
+  if (op->opclass != CLASS_ALU && op->opclass != CLASS_SHF)
+    return 0;
+  if (!((vote.stuck_known >> (4 * slot + unit)) & 1))
+    return 0;
+  return (uint32_t)vote.stuck_value[slot][unit] == (uint32_t)op->value;
+}
+
+/* PAIRS OF THE BUNDLE */
+void vote_begin(void)
+{
+  vote.npairs = 0;
+  vote.ncompares = 0;
+}
+
+static int slot_has(int slot, int opclass) { return opclass != CLASS_FMA || slot < 3; }
+
+static int marked(int slot, int opclass) { return (nd_state.faultvec >> (4 * slot + opclass)) & 1; }
+
+static exe_t exe(uint64_t value, int flags, int bad)
+{
+  exe_t e;
+  e.value = value;
+  e.flags = flags;
+  e.bad = bad;
+  return e;
+}
+
+static int same(const exe_t *a, const exe_t *b)
+{
+  return !a->bad && !b->bad && a->value == b->value && a->flags == b->flags;
+}
+
+void vote_mismatch(int orig_slot, int orig_bad, uint64_t orig_value, int orig_flags,
+                   const aop_t *dup)
+{
+  vote_pair_t *p = &vote.pairs[vote.npairs++];
+  p->orig = orig_slot;
+  p->dup = dup->slot;
+  p->opclass = dup->opclass;
+  p->e[0] = exe(orig_value, orig_flags, orig_bad);
+  p->e[1] = exe(dup->value, dup->flags, dup->corrupt);
+}
+
+void vote_marked_compare(int slot, int opclass, int agree)
+{
+  marked_compare_t *m = &vote.compares[vote.ncompares++];
+  m->slot = slot;
+  m->opclass = opclass;
+  m->agree = agree;
+}
+
+/* FAULT LOG */
+static uint32_t guard(uint64_t value) { return (uint32_t)(value >> 32) & 0xff; }
+
+static void log_record(uint32_t pc, const vote_pair_t *p, int marked_slot, int outcome,
+                       const exe_t *third)
+{
+  int idx = (vote.newest + 1) % FLOG_ENTRIES;
+  uint32_t *w = vote.log[idx];
+  uint32_t *u = vote.unknown[idx];
+  const exe_t *e[3] = {&p->e[0], &p->e[1], third};
+
+  memset(w, 0, FLOG_WORDS * sizeof(uint32_t));
+  memset(u, 0, FLOG_WORDS * sizeof(uint32_t));
+  w[0] = (uint32_t)vote.now;
+  u[0] = 0xffffffffu;
+  w[1] = pc;
+  w[2] = (uint32_t)marked_slot | ((uint32_t)p->opclass << 4) | ((uint32_t)outcome << 8) |
+         ((uint32_t)p->orig << 12) | ((uint32_t)p->dup << 16) |
+         ((uint32_t)(p->third < 0 ? NO_SLOT : p->third) << 20);
+  for (int i = 0; i < 3; i++) {
+    w[3 + i] = (uint32_t)e[i]->value;
+    w[6] |= guard(e[i]->value) << (8 * i);
+    w[7] |= ((uint32_t)e[i]->flags & 0xff) << (8 * i);
+    if (e[i]->bad) {
+      u[3 + i] = 0xffffffffu;
+      u[6] |= 0xffu << (8 * i);
+      u[7] |= 0xffu << (8 * i);
+    }
+  }
+
+  vote.newest = idx;
+  if (vote.written < 255)
+    vote.written++;
+  if (vote.written > FLOG_ENTRIES)
+    vote.overflow = 1;
+  vote.records++;
+}
+
+/* VOTE */
+static void mark(int slot, int opclass, int *outcome)
+{
+  uint8_t *bucket = &vote.bucket[slot][opclass];
+  uint32_t sum = *bucket + vote.weight;
+  uint32_t bit = 1u << (4 * slot + opclass);
+
+  *bucket = (uint8_t)(sum > 255 ? 255 : sum);
+  nd_state.faultvec |= bit;
+  vote.run[slot][opclass] = 0;
+  if (vote.count[slot][opclass] < 0xffff)
+    vote.count[slot][opclass]++;
+  if (*bucket > vote.threshold) {
+    vote.perm |= bit;
+    *outcome = OUT_PERMANENT;
+  } else {
+    *outcome = OUT_MARKED;
+  }
+}
+
+static int third_slot(const vote_pair_t *p)
+{
+  for (int s = 0; s < NUM_ASLOTS; s++)
+    if (s != p->orig && s != p->dup && slot_has(s, p->opclass) && !marked(s, p->opclass))
+      return s;
+  return -1;
+}
+
+/* Votes every mismatching pair of the bundle, in slot order of the
+ * duplicates, and returns the machine-check code or 0. A bundle that traps
+ * for another reason is not voted. */
+int vote_run(bundle_t *bundle, int other_trap, int (*operator_bad)(int slot, const aop_t *op))
+{
+  int mcause = 0;
+
+  if (other_trap || vote.npairs == 0)
+    return 0;
+
+  /* every third slot is chosen from the fault vector at the mismatch */
+  for (int i = 0; i < vote.npairs; i++)
+    vote.pairs[i].third = third_slot(&vote.pairs[i]);
+
+  if (leak_near(vote.now))
+    vote.warnings++;
+
+  for (int i = 0; i < vote.npairs; i++) {
+    vote_pair_t *p = &vote.pairs[i];
+    aop_t *dup = &bundle->a[p->dup];
+    int outcome;
+
+    if (p->third >= 0) {
+      exe_t third = exe(dup->value, dup->flags, operator_bad(p->third, dup));
+      if (same(&third, &p->e[0]) && !same(&third, &p->e[1])) {
+        mark(p->dup, p->opclass, &outcome);
+        log_record(bundle->pc, p, p->dup, outcome, &third);
+        dup->marked = 1;
+      } else if (same(&third, &p->e[1]) && !same(&third, &p->e[0])) {
+        mark(p->orig, p->opclass, &outcome);
+        log_record(bundle->pc, p, p->orig, outcome, &third);
+        if (dup->split == 0)
+          bundle->a[p->orig].marked = 1;
+      } else {
+        log_record(bundle->pc, p, NO_SLOT, OUT_MCHECK, &third);
+        if (!mcause)
+          mcause = MC_NO_MAJORITY;
+      }
+    } else {
+      /* both members again on their own slots, with the duplicate's operands */
+      exe_t again_orig = exe(dup->value, dup->flags, operator_bad(p->orig, dup));
+      exe_t again_dup = exe(dup->value, dup->flags, operator_bad(p->dup, dup));
+      if (same(&again_orig, &again_dup)) {
+        log_record(bundle->pc, p, NO_SLOT, OUT_TRANSIENT, &again_dup);
+      } else {
+        log_record(bundle->pc, p, NO_SLOT, OUT_MCHECK, &again_dup);
+        if (!mcause)
+          mcause = MC_MISMATCH;
+      }
+    }
+  }
+  return mcause;
+}
+
+/* CLEAR RUNS */
+void vote_commit(void)
+{
+  for (int i = 0; i < vote.ncompares; i++) {
+    marked_compare_t *m = &vote.compares[i];
+    uint32_t bit = 1u << (4 * m->slot + m->opclass);
+    uint8_t *run = &vote.run[m->slot][m->opclass];
+    if (!(nd_state.faultvec & bit))
+      continue;
+    if (!m->agree) {
+      *run = 0;
+      continue;
+    }
+    if (*run < 255)
+      (*run)++;
+    if (vote.clear_run && !(vote.perm & bit) && *run >= vote.clear_run) {
+      nd_state.faultvec &= ~bit;
+      *run = 0;
+    }
+  }
+}
+
+/* CSRS */
+int vote_csr(int csr)
+{
+  return csr == CSR_FAULTVEC || csr == CSR_FAULTPERM || csr == CSR_VOTECFG ||
+         csr == CSR_LEAKPERIOD || (csr >= CSR_BUCKET0 && csr < CSR_BUCKET0 + NUM_ASLOTS) ||
+         csr == CSR_FLOGSTAT || csr == CSR_FLOGSEL ||
+         (csr >= CSR_FAULTCOUNT0 && csr < CSR_FAULTCOUNT0 + 4 * NUM_ASLOTS) ||
+         (csr >= CSR_FLOGWORD0 && csr < CSR_FLOGWORD0 + FLOG_WORDS);
+}
+
+int vote_csr_legal(int csr, int write, int supervisor)
+{
+  int writable = csr == CSR_FAULTVEC || csr == CSR_VOTECFG || csr == CSR_LEAKPERIOD ||
+                 csr == CSR_FLOGSTAT || csr == CSR_FLOGSEL;
+  return supervisor && (!write || writable);
+}
+
+uint32_t vote_csr_read(int csr)
+{
+  if (csr == CSR_FAULTVEC)
+    return nd_state.faultvec;
+  if (csr == CSR_FAULTPERM)
+    return vote.perm;
+  if (csr == CSR_VOTECFG)
+    return vote.weight | (vote.threshold << 8) | (vote.clear_run << 16);
+  if (csr == CSR_LEAKPERIOD)
+    return vote.leak_period;
+  if (csr >= CSR_BUCKET0 && csr < CSR_BUCKET0 + NUM_ASLOTS) {
+    int slot = csr - CSR_BUCKET0;
+    if (buckets_nonzero(slot) && leak_near(vote.now))
+      vote.warnings++;
+    return (uint32_t)vote.bucket[slot][0] | ((uint32_t)vote.bucket[slot][1] << 8) |
+           ((uint32_t)vote.bucket[slot][2] << 16) | ((uint32_t)vote.bucket[slot][3] << 24);
+  }
+  if (csr == CSR_FLOGSTAT)
+    return (uint32_t)vote.written | ((uint32_t)vote.newest << 8) |
+           ((uint32_t)vote.overflow << 31);
+  if (csr == CSR_FLOGSEL)
+    return (uint32_t)vote.sel;
+  if (csr >= CSR_FAULTCOUNT0 && csr < CSR_FAULTCOUNT0 + 4 * NUM_ASLOTS) {
+    int n = csr - CSR_FAULTCOUNT0;
+    return vote.count[n / 4][n % 4];
+  }
+  if (csr >= CSR_FLOGWORD0 && csr < CSR_FLOGWORD0 + FLOG_WORDS)
+    return vote.log[vote.sel][csr - CSR_FLOGWORD0];
+  return 0;
+}
+
+/* bits of a CSR read that the model does not predict */
+uint32_t vote_csr_unknown(int csr)
+{
+  if (csr >= CSR_FLOGWORD0 && csr < CSR_FLOGWORD0 + FLOG_WORDS)
+    return vote.unknown[vote.sel][csr - CSR_FLOGWORD0];
+  return 0;
+}
+
+void vote_csr_write(int csr, uint32_t value)
+{
+  if (csr == CSR_FAULTVEC) {
+    /* ground command: a 1 marks for good, a 0 clears everything of the operator */
+    for (int s = 0; s < NUM_ASLOTS; s++)
+      for (int c = 0; c < 4; c++) {
+        uint32_t bit = 1u << (4 * s + c);
+        if (value & bit) {
+          nd_state.faultvec |= bit;
+          vote.perm |= bit;
+        } else {
+          nd_state.faultvec &= ~bit;
+          vote.perm &= ~bit;
+          vote.bucket[s][c] = 0;
+          vote.run[s][c] = 0;
+        }
+      }
+  } else if (csr == CSR_VOTECFG) {
+    vote.weight = value & 0xff;
+    vote.threshold = (value >> 8) & 0xff;
+    vote.clear_run = (value >> 16) & 0xff;
+  } else if (csr == CSR_LEAKPERIOD) {
+    vote.leak_period = value & 0xffff;
+    vote.leak_next = vote.leak_period ? vote.now + vote.leak_period : 0;
+  } else if (csr == CSR_FLOGSTAT) {
+    vote.written = 0;
+    vote.overflow = 0;
+  } else if (csr == CSR_FLOGSEL) {
+    vote.sel = (int)(value & 0xf);
+  }
+}
+
+/* TESTBENCH VIEW */
+int vote_records(void) { return vote.records; }
+int vote_warnings(void) { return vote.warnings; }
