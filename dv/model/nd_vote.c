@@ -45,7 +45,7 @@ static struct {
   int records, warnings;
   vote_pair_t pairs[NUM_ASLOTS];
   int npairs;
-  marked_compare_t compares[NUM_ASLOTS];
+  marked_compare_t compares[2 * NUM_ASLOTS];
   int ncompares;
   uint32_t stuck_known; /* one bit per slot and unit: the stuck value is known */
   uint64_t stuck_value[NUM_ASLOTS][4];
@@ -160,8 +160,16 @@ void vote_mismatch(int orig_slot, int orig_bad, uint64_t orig_value, int orig_fl
   p->e[1] = exe(dup->value, dup->flags, dup->corrupt);
 }
 
+/* An operator counts once per bundle, and a disagreement wins. */
 void vote_marked_compare(int slot, int opclass, int agree)
 {
+  for (int i = 0; i < vote.ncompares; i++) {
+    marked_compare_t *m = &vote.compares[i];
+    if (m->slot == slot && m->opclass == opclass) {
+      m->agree &= agree;
+      return;
+    }
+  }
   marked_compare_t *m = &vote.compares[vote.ncompares++];
   m->slot = slot;
   m->opclass = opclass;

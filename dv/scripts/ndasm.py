@@ -78,7 +78,12 @@ CSRS = {
     'ls1': 0x013, 'le1': 0x014, 'lc1': 0x015, 'faultvec': 0x020,
     'trfopen': 0x022, 'cycle': 0x030, 'cycleh': 0x031, 'retired': 0x032,
     'bankstall': 0x033, 'ecccount': 0x040, 'hartid': 0x0ff,
+    'faultperm': 0x021, 'votecfg': 0x023, 'leakperiod': 0x024,
+    'bucket0': 0x028, 'bucket1': 0x029, 'bucket2': 0x02a, 'bucket3': 0x02b,
+    'flogstat': 0x02c, 'flogsel': 0x02d,
 }
+CSRS.update({f'flogword{w}': 0x060 + w for w in range(8)})
+CSRS.update({f'faultcount{n}_{c}': 0x050 + 4 * n + c for n in range(4) for c in range(4)})
 
 
 class AsmError(Exception):

@@ -22,6 +22,7 @@ module tb_commit_monitor
   cause_e last_cause = CauseNone;
   logic [PcW-1:0] last_pc;
   int unsigned cycle = 0;  // cycles since fetch was enabled
+  longint unsigned core_cycle = 0;  // cycles since reset, as CYCLE counts them
   int unsigned first_commit_cycle = 0;
   int unsigned last_commit_cycle = 0;
   bit print_trace = 1'b0;
@@ -56,6 +57,7 @@ module tb_commit_monitor
     logic [PtrIdxW-1:0] expect_ptr_idx[NumLslots];
     logic [AddrW-1:0] expect_ptr_data[NumLslots];
     int volatile_reg;
+    logic [Xlen-1:0] volatile_mask;
 
     expect_reg = '0;
     expect_acc = '0;
@@ -103,7 +105,9 @@ module tb_commit_monitor
       end
 
       // CYCLE, CYCLEH and BANKSTALL reads take the core's value.
+      // Fault-log reads take the core's value for the bits the model leaves open.
       volatile_reg = tb_pkg::nd_model_volatile_reg();
+      volatile_mask = Xlen'(tb_pkg::nd_model_volatile_mask());
       if (volatile_reg >= 0) begin
         for (int port = 0; port < NumWrPorts; port++) begin
           if (expect_reg[port] && expect_reg_addr[port] == RegAddrW'(volatile_reg) &&
@@ -125,8 +129,8 @@ module tb_commit_monitor
             diff = {diff, $sformatf(" (seen r%0d=%h)", trace_i.reg_wr[port].addr,
                                     trace_i.reg_wr[port].data)};
         end else if (expect_reg[port] && (trace_i.reg_wr[port].addr !== expect_reg_addr[port] ||
-                     (!volatile_port[port] &&
-                      trace_i.reg_wr[port].data !== expect_reg_data[port]))) begin
+                     ((trace_i.reg_wr[port].data ^ expect_reg_data[port]) &
+                      (volatile_port[port] ? ~volatile_mask : '1)) !== '0)) begin
           diff = {diff, $sformatf(" reg port %0d r%0d=%h expected r%0d=%h", port,
                                   trace_i.reg_wr[port].addr, trace_i.reg_wr[port].data,
                                   expect_reg_addr[port], expect_reg_data[port])};
@@ -225,6 +229,8 @@ module tb_commit_monitor
 
   // A commit and a younger trap may share a cycle, and the commit is older.
   always @(posedge clk_i) begin
+    core_cycle = rst_ni ? core_cycle + 1 : 0;
+    tb_pkg::nd_model_set_cycle(longint'(core_cycle));
     if (rst_ni && enable_i) begin
       cycle++;
       if ($isunknown({trace_i.valid, trace_i.trap}))

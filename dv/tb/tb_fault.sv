@@ -43,14 +43,6 @@ module tb_fault
     return UnitAlu;
   endfunction
 
-  function automatic int class_of(int unit);
-    case (unit)
-      UnitAlu: return int'(OpcAlu);
-      UnitShifter: return int'(OpcShf);
-      default: return int'(OpcMac);
-    endcase
-  endfunction
-
   initial begin
     string name;
     void'($value$plusargs("STUCK_SLOT=%d", stuck_slot));
@@ -68,8 +60,10 @@ module tb_fault
     armed = 1'b1;
     flipped = 1'b0;
     tb_pkg::nd_model_corrupt_clear();
-    if (stuck_slot >= 0)
-      tb_pkg::nd_model_corrupt_operator(stuck_slot, class_of(stuck_unit), 1);
+    if (stuck_slot >= 0) begin
+      tb_pkg::nd_model_corrupt_unit(stuck_slot, stuck_unit, 1);
+      tb_pkg::nd_model_stuck_value(stuck_slot, stuck_unit, longint'(stuck_value));
+    end
   endfunction
 
   function automatic bit expected_fired();

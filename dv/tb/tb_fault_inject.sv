@@ -78,6 +78,17 @@ module tb_fault_inject
   int unsigned ar_count = 0;
   int unsigned ext_stores_committed = 0;
 
+  // VOTES
+  // +MARK_PC=PC reports the cycle, counted from fetch enable, of the first
+  // commit of the bundle at PC. With +MARK_BASE=CYCLE, the cycle of the same
+  // commit in the fault-free run, the delay must stay within +MARK_LIMIT.
+  bit mark_enable = 1'b0;
+  logic [PcW-1:0] mark_pc;
+  int mark_base = -1;
+  int mark_limit = 24;
+  int mark_cycle = -1;
+  int unsigned fault_events = 0;
+
   // PARSING
   function automatic string next_field(ref string text);
     int cut = -1;
@@ -184,19 +195,14 @@ module tb_fault_inject
     void'($value$plusargs("INJ_STORE_CHECKS=%d", store_checks_expected));
     ext_check = $test$plusargs("INJ_EXT_CHECK");
     void'($value$plusargs("INJ_EXT_READS=%d", ext_reads_expected));
+    if ($value$plusargs("MARK_PC=%h", mark_pc)) mark_enable = 1'b1;
+    void'($value$plusargs("MARK_BASE=%d", mark_base));
+    void'($value$plusargs("MARK_LIMIT=%d", mark_limit));
   end
 
   // ARMING
   // The testbench clears the model's fault list right before it raises
   // fetch_enable_i, so the model is told here, on that edge.
-  function automatic int class_of(int target);
-    case (target % 4)
-      0: return int'(OpcAlu);
-      1: return int'(OpcShf);
-      default: return int'(OpcMac);
-    endcase
-  endfunction
-
   always @(posedge tb_top.fetch_enable_i) begin
     for (int i = 0; i < MaxInjects; i++) begin
       if (!injects[i].active) continue;
@@ -206,8 +212,10 @@ module tb_fault_inject
       if (injects[i].target >= int'(AguBase)) begin
         tb_pkg::nd_model_mcheck_at(injects[i].pc, int'(McAgu));
       end else if (injects[i].stuck) begin
+        tb_pkg::nd_model_stuck_value(injects[i].target / 4, injects[i].target % 4,
+                                     longint'(injects[i].value));
         if (!window_enable)
-          tb_pkg::nd_model_corrupt_operator(injects[i].target / 4, class_of(injects[i].target), 1);
+          tb_pkg::nd_model_corrupt_unit(injects[i].target / 4, injects[i].target % 4, 1);
       end else if (injects[i].occurrence <= 1) begin
         tb_pkg::nd_model_corrupt(injects[i].pc, injects[i].target / 4);
       end
@@ -249,8 +257,7 @@ module tb_fault_inject
     for (int i = 0; i < MaxInjects; i++) begin
       if (!injects[i].active || !injects[i].stuck || !injects[i].tell_model) continue;
       if (injects[i].target >= int'(AguBase)) continue;
-      tb_pkg::nd_model_corrupt_operator(injects[i].target / 4, class_of(injects[i].target),
-                                        int'(enable));
+      tb_pkg::nd_model_corrupt_unit(injects[i].target / 4, injects[i].target % 4, int'(enable));
     end
   endfunction
 
@@ -388,6 +395,15 @@ module tb_fault_inject
     end
   end
 
+  // VOTE EVENTS
+  always @(posedge clk_i) begin
+    if (!tb_top.rst_ni) fault_events = 0;
+    else if (armed && tb_top.fault_event_o) fault_events++;
+    if (armed && mark_enable && mark_cycle < 0 && tb_top.u_dut.u_core.trace.valid &&
+        tb_top.u_dut.u_core.trace.pc == mark_pc)
+      mark_cycle = int'(tb_top.u_monitor.cycle);
+  end
+
   // END OF TEST
   // Runs when finish_test raises traffic_stop, ahead of the closing line.
   always @(posedge tb_top.traffic_stop) begin
@@ -410,6 +426,25 @@ module tb_fault_inject
                     aw_count,
                     ext_stores_committed
                     ));
+    tb_pkg::check(fault_events == tb_pkg::nd_model_vote_records(), $sformatf(
+                  "vote: %0d fault_event_o pulses, the model wrote %0d fault-log records",
+                  fault_events,
+                  tb_pkg::nd_model_vote_records()
+                  ));
+    tb_pkg::check(tb_pkg::nd_model_vote_warnings() == 0, $sformatf(
+                  "vote: %0d votes or bucket reads lie within a few cycles of a leak tick, %s",
+                  tb_pkg::nd_model_vote_warnings(),
+                  "so the model cannot predict the bucket"
+                  ));
+    if (mark_enable) begin
+      tb_pkg::check(mark_cycle >= 0, $sformatf("mark: the bundle at %h never committed", mark_pc));
+      $display("mark: bundle %h committed in cycle %0d", mark_pc, mark_cycle);
+      if (mark_base >= 0) begin
+        $display("mark: %0d cycles later than the fault-free run", mark_cycle - mark_base);
+        tb_pkg::check(mark_cycle >= 0 && mark_cycle - mark_base <= mark_limit, $sformatf(
+                      "mark: %0d cycles of delay, limit %0d", mark_cycle - mark_base, mark_limit));
+      end
+    end
     if (ext_reads_expected >= 0)
       tb_pkg::check(ar_count == ext_reads_expected, $sformatf(
                     "inject: %0d reads on m_axi, expected %0d", ar_count, ext_reads_expected));
