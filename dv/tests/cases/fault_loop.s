@@ -32,6 +32,45 @@ body_start:
 body_end:
 { A3: add r10, r10, r3 d1>A2 | A0: xor r11, r11, r4 o2>A1 | A1: xor r11, r11, r4 d2>A0 }
   L0: st.d r10, p7, 0
+; VOTE STATE
+; Read only by B and load-store syllables, so no marked operator is involved.
+  B: csrr r30, faultvec
+  B: csrr r31, faultperm
+  B: csrr r32, flogstat
+  B: csrr r33, bucket0
+  B: csrr r34, bucket1
+  B: csrr r35, bucket2
+  B: csrr r36, bucket3
+  B: csrw flogsel, r0
+  B: csrr r37, flogword1
+  B: csrr r38, flogword2
+  B: csrr r39, flogword3
+  B: csrr r40, flogword4
+  B: csrr r41, flogword5
+  B: csrr r42, flogword6
+  B: csrr r43, flogword7
+  L0: pseti p5, 1
+  L0: pget r44, p5
+  B: csrw flogsel, r44
+  B: csrr r45, flogword1
+  B: csrr r46, flogword2
+  B: csrr r47, flogword5
+  B: csrr r15, faultcount0_0
+  B: csrr r16, faultcount0_1
+  B: csrr r17, faultcount0_2
+  B: csrr r18, faultcount0_3
+  B: csrr r19, faultcount1_0
+  B: csrr r20, faultcount1_1
+  B: csrr r21, faultcount1_2
+  B: csrr r22, faultcount1_3
+  B: csrr r23, faultcount2_0
+  B: csrr r24, faultcount2_1
+  B: csrr r25, faultcount2_2
+  B: csrr r26, faultcount2_3
+  B: csrr r27, faultcount3_0
+  B: csrr r28, faultcount3_1
+  B: csrr r29, faultcount3_2
+  B: csrr r48, faultcount3_3
   B: halt
 
 ; MACHINE-CHECK HANDLER
@@ -44,6 +83,45 @@ handler:
   L0: st.d r50, p6, 0 | L1: st.d r52, p6, 8
   B: csrr r54, trfopen
   L0: st.w r54, p6, 16
+; VOTE STATE
+; Read only by B and load-store syllables, so no marked operator is involved.
+  B: csrr r30, faultvec
+  B: csrr r31, faultperm
+  B: csrr r32, flogstat
+  B: csrr r33, bucket0
+  B: csrr r34, bucket1
+  B: csrr r35, bucket2
+  B: csrr r36, bucket3
+  B: csrw flogsel, r0
+  B: csrr r37, flogword1
+  B: csrr r38, flogword2
+  B: csrr r39, flogword3
+  B: csrr r40, flogword4
+  B: csrr r41, flogword5
+  B: csrr r42, flogword6
+  B: csrr r43, flogword7
+  L0: pseti p5, 1
+  L0: pget r44, p5
+  B: csrw flogsel, r44
+  B: csrr r45, flogword1
+  B: csrr r46, flogword2
+  B: csrr r47, flogword5
+  B: csrr r15, faultcount0_0
+  B: csrr r16, faultcount0_1
+  B: csrr r17, faultcount0_2
+  B: csrr r18, faultcount0_3
+  B: csrr r19, faultcount1_0
+  B: csrr r20, faultcount1_1
+  B: csrr r21, faultcount1_2
+  B: csrr r22, faultcount1_3
+  B: csrr r23, faultcount2_0
+  B: csrr r24, faultcount2_1
+  B: csrr r25, faultcount2_2
+  B: csrr r26, faultcount2_3
+  B: csrr r27, faultcount3_0
+  B: csrr r28, faultcount3_1
+  B: csrr r29, faultcount3_2
+  B: csrr r48, faultcount3_3
   B: halt
 
 .org TABLE
