@@ -176,10 +176,12 @@ typedef struct {
   int reg_port[NUM_WR_PORTS + 4];
   int reg_addr[NUM_WR_PORTS + 4];
   uint32_t reg_data[NUM_WR_PORTS + 4];
+  int reg_alt[NUM_WR_PORTS + 4]; /* other port the write may take, or -1 */
   int nacc;
   int acc_port[NUM_ASLOTS];
   int acc_addr[NUM_ASLOTS];
   uint64_t acc_data[NUM_ASLOTS];
+  int acc_alt[NUM_ASLOTS];
   int nstore;
   int store_port[NUM_LSLOTS];
   uint32_t store_addr[NUM_LSLOTS];
@@ -299,6 +301,7 @@ uint32_t vote_csr_read(int csr);
 uint32_t vote_csr_unknown(int csr);
 void vote_csr_write(int csr, uint32_t value);
 int vote_records(void);
+int vote_recently_cleared(int slot, int opclass);
 int vote_warnings(void);
 
 /* HELPERS */

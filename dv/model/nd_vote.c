@@ -49,7 +49,11 @@ static struct {
   int ncompares;
   uint32_t stuck_known; /* one bit per slot and unit: the stuck value is known */
   uint64_t stuck_value[NUM_ASLOTS][4];
+  uint8_t since_clear[NUM_ASLOTS][4]; /* commits since a clear run cleared the mark */
 } vote;
+
+/* commits after a clear in which a bundle decoded before it may still commit */
+#define CLEAR_SHADOW 8
 
 /* RESET */
 void vote_reset(void)
@@ -297,8 +301,15 @@ int vote_run(bundle_t *bundle, int other_trap, int (*operator_bad)(int slot, con
 }
 
 /* CLEAR RUNS */
+int vote_recently_cleared(int slot, int opclass) { return vote.since_clear[slot][opclass] != 0; }
+
 void vote_commit(void)
 {
+  for (int s = 0; s < NUM_ASLOTS; s++)
+    for (int c = 0; c < 4; c++)
+      if (vote.since_clear[s][c])
+        vote.since_clear[s][c]--;
+
   for (int i = 0; i < vote.ncompares; i++) {
     marked_compare_t *m = &vote.compares[i];
     uint32_t bit = 1u << (4 * m->slot + m->opclass);
@@ -314,6 +325,7 @@ void vote_commit(void)
     if (vote.clear_run && !(vote.perm & bit) && *run >= vote.clear_run) {
       nd_state.faultvec &= ~bit;
       *run = 0;
+      vote.since_clear[m->slot][m->opclass] = CLEAR_SHADOW;
     }
   }
 }
