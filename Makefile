@@ -184,3 +184,31 @@ mutants-ci:
 
 clean:
 	rm -rf $(BUILD)
+
+# VOTING RECOVERY COST
+# vote-delay runs the bundle after a voted one (+MARK_PC) without a fault and
+# then with one, two or four mismatching pairs, and fails a delay over 24
+# cycles. vote-marked reruns the kernels with each operator they use marked
+# alone and requires the fault-free cycle count.
+VOTE_DELAY_TESTS := vote_multi-two vote_multi-four vote_multi-orig
+VOTE_MARKED_KERNELS := $(foreach c,0 1 2 3,fir_short_mac$(c) arf_alu$(c) arf_mac$(c) fft_alu$(c) \
+  fft_shf$(c) fft_mac$(c))
+$(foreach k,$(filter fir_short_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := fir_short))
+$(foreach k,$(filter arf_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := arf))
+$(foreach k,$(filter fft_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := fft))
+
+.PHONY: vote-delay vote-marked
+
+vote-delay: top-vote_multi-clean
+	base=$$(sed -n 's/^mark: bundle [0-9a-f]* committed in cycle \([0-9]*\)$$/\1/p' \
+	  $(BUILD)/top/vote_multi-clean/sim.log); \
+	test -n "$$base" || { echo "vote-delay: no fault-free commit cycle"; exit 1; }; \
+	status=0; \
+	for test in $(VOTE_DELAY_TESTS); do \
+	  bash dv/scripts/run_test.sh -n $(SEED) -o $(BUILD)/top/$$test-delay $$test +MARK_BASE=$$base \
+	    || status=1; \
+	  grep "^mark: [0-9]* cycles" $(BUILD)/top/$$test-delay/sim.log | sed "s/^/$$test: /"; \
+	done; \
+	exit $$status
+
+vote-marked: $(addprefix kernel-,$(VOTE_MARKED_KERNELS))

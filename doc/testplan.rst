@@ -217,11 +217,12 @@ tb_fault_inject.sv.
        machine check 4 at the first read of an uncorrectable register.
      -
    * - force_mismatch
-     - Stuck ALU on A0, machine check 1 at the first A0 pair.
+     - Stuck ALU on A0, voted at the first A0 pair and marked, the rest of
+       the program on A1's results.
      -
    * - force_mismatch-split
-     - One-cycle flip of a split original, machine check at the bundle of
-       the duplicate.
+     - One-cycle flip of a split original, voted at the bundle of the
+       duplicate.
      -
    * - force_mismatch-shifter
      - Stuck shifter on A1.
@@ -259,8 +260,13 @@ tb_fault_inject.sv.
        The flip variants hit the original and the duplicate of a
        same-bundle pair, of split pairs at distance one and three, of the
        pair whose compare reads a forwarded result, and of an accumulator
-       chain. Every fault gives machine check 1 at the bundle of the
-       duplicate with nothing younger committed. The plain runs have no
+       chain, and (-flip_inplace, -flip_chain) of the split pair from A3
+       to A0 and the same-bundle pair from A1 to A2, so every slot is hit
+       as an original and as a duplicate. Stuck lane 1 on every slot.
+       Every fault is voted, the faulty operator is marked and the healthy
+       one never is, and the program ends by reading FAULTVEC, FAULTPERM,
+       FLOGSTAT, the buckets, the fault counters and records 0 and 1 of
+       the fault log, all compared with the model. The plain runs have no
        fault.
      -
    * - fault_errop
@@ -274,9 +280,8 @@ tb_fault_inject.sv.
    * - fault_loop
      - A split pair across the back edge of a hardware loop. Flips of the
        duplicate in the last bundle of the body in the second and in the
-       last iteration, and of the original in the third, each give
-       machine check 1 at the last bundle of that iteration, with the
-       loop-back bundle not committed.
+       last iteration, and of the original in the third, each voted at
+       the last bundle of that iteration, and the loop goes on.
      -
    * - fault_agu
      - Address-generator copies of both load-store slots. A one-cycle flip
@@ -285,8 +290,8 @@ tb_fault_inject.sv.
      - 11
    * - review_two_mismatch
      - A faulty A0 corrupts the original of one split pair and the
-       duplicate of another, whose compares share one bundle. One machine
-       check 1 at that bundle, nothing of it or younger commits. -stuck,
+       duplicate of another, whose compares share one bundle. Both pairs
+       are voted, A0 is charged twice and its mark is permanent. -stuck,
        -flips (one flip per member) and -traffic.
      - S1
    * - review_store_ecc
@@ -302,8 +307,62 @@ tb_fault_inject.sv.
        two loads), an external store beside a misaligned access and
        beside a schedule violation: each traps, and no AW or AR reaches
        m_axi for it. -mismatch adds an external store and an external
-       load in bundles whose pair mismatches. Backpressure on m_axi.
+       load in bundles whose pair mismatches, which are voted and then go
+       out once each. Backpressure on m_axi.
      - S5
+   * - vote_multi
+     - Four split pairs, one duplicate on each slot over the ALU, the
+       shifter and MAC lane 0, closed in one bundle. -two and -four flip
+       two or all four duplicates, -orig the four originals. Every pair is
+       voted and recorded in order. +MARK_PC gives the commit cycle of the
+       next bundle, and make vote-delay runs -clean first and fails a
+       delay over 24 cycles.
+     -
+   * - vote_reref
+     - A0 stuck and marked by a vote. A flip on A1, its reference, in a
+       pair with a healthy A2 is voted on A3 and marks A1. The next A0/A1
+       pair takes machine check 2.
+     -
+   * - vote_loop
+     - Nested hardware loops whose last bundles hold a pair. Flips in the
+       inner loop's first and final iteration and in the outer loop's
+       first and final iteration, voted while the loop-back waits.
+     -
+   * - vote_branch
+     - A taken branch that the cold BTB predicts not taken sits one or
+       five bundles behind the voted bundle (-near, -far), so it is
+       discarded and replayed against its kept prediction.
+     - S4
+   * - vote_exc
+     - A flip in a bundle that takes a misaligned trap is not voted and
+       the handler returns past it. Flips in a bundle with an external
+       store and in one with an external load are voted, and the AW and AR
+       handshakes are counted.
+     -
+   * - vote_nomaj
+     - FAULTVEC marks the ALU of A3. A0 and A2 stuck at different values:
+       the third equals neither member, machine check 11 with a VoteMcheck
+       record.
+     -
+   * - vote_noslot
+     - FAULTVEC marks the ALU of A2 and A3. A flip on A0 is a transient
+       (record, no mark, no bucket). -stuck gives machine check 1.
+     -
+   * - vote_clear
+     - A vote on A0, eight agreeing compares that clear the mark, a second
+       vote that is permanent and survives sixteen agreements, FAULTVEC
+       written as a ground command, then LEAKPERIOD 256 with a vote on the
+       A1 shifter, a bucket read after the leak, a clear and a second
+       vote after the bucket has drained, which is not permanent. -tmr
+       adds register upsets and DMA traffic.
+     -
+   * - vote_sticky
+     - A0's ALU stuck at zero under AND pairs that mostly agree: voted,
+       cleared, voted again and permanent, never a third vote. -tmr
+       upsets one copy of every triplicated vote register (marks,
+       permanence, buckets, clear runs, VOTECFG, LEAKPERIOD, the leak
+       counter) during DMA traffic, with no effect on the trace.
+     -
    * - random_N
      - Programs from randprog.py, one per line of
        dv/tests/cases/random_seeds.txt: plain, with external accesses and
@@ -328,6 +387,10 @@ AXI unit testbench has had a one-edge reset case with bursts in flight on
 both channels since then.
 
 The fault and review tests are run and tracked with tb_fault_inject.sv.
+Every test that injects a fault also checks that fault_event_o pulsed once
+per fault-log record of the model, and that no vote or bucket read fell
+next to a leak tick. The vote and updated fault tests were written before
+the voting RTL was available and have not passed yet.
 
 Not covered yet
 ---------------
@@ -345,13 +408,14 @@ Not covered yet
 - A one-cycle AGU flip has no visible effect, so its variants cannot show
   that the flip met the live syllable. The two-cycle flip on the same
   bundle shows that the value match lands on it.
-- Voting: several mismatching pairs in one bundle all voted before the
-  bundle commits, and a branch replayed after a vote that had been
-  mispredicted before it (second review, cases 1 and 4). Until voting is
-  built, review_two_mismatch checks the machine check instead.
-- A second fault on the healthy member of a pair whose partner is marked:
-  the design ignores that compare until voting exists, so the wrong value
-  is written and the model cannot predict it.
+- A second fault on the healthy member of a pair whose partner is marked.
+  The scheme does not detect it, the wrong value is written and the model
+  cannot predict it. vote_reref covers the later vote of that member.
+- Faults in the few bundles after a clear run clears a mark, and faults
+  in a two-pass third execution (MAC32, MUL32, CMULQ).
+- Random programs with single injections are not generated yet.
+- make vote-delay and make vote-marked have not been run against the
+  voting RTL, so the recovery cost is not measured.
 
 Mutants
 -------

@@ -33,6 +33,16 @@ TESTS = {
     'fft256': ('fft.s', 256, 5, 0),
 }
 
+# Every operator that a kernel uses, marked alone before the timed part
+MARKED_RUNS = {'fir_short': ('mac',), 'arf': ('alu', 'mac'), 'fft': ('alu', 'shf', 'mac')}
+CLASS_BITS = {'alu': 0, 'shf': 1, 'mac': 2}
+for base, classes in MARKED_RUNS.items():
+    for name in classes:
+        for slot in range(4):
+            program, size, seed, _ = TESTS[base]
+            TESTS.setdefault(f'{base}_{name}{slot}',
+                             (program, size, seed, 1 << (4 * slot + CLASS_BITS[name])))
+
 # FIR PLACEMENT
 FIR_TAPS = 32
 FIR_COEF = 0x20040
