@@ -197,7 +197,29 @@ $(foreach k,$(filter fir_short_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k)
 $(foreach k,$(filter arf_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := arf))
 $(foreach k,$(filter fft_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := fft))
 
-.PHONY: vote-delay vote-marked
+.PHONY: vote-delay vote-marked vote-random
+
+# Random programs with one flip or stuck-at each, from
+# dv/tests/cases/random_vote_seeds.txt
+VOTE_RANDOM_LIST := dv/tests/cases/random_vote_seeds.txt
+
+vote-random:
+	$(MAKE) -C dv/model all BUILD=$(BUILD)/model
+	mkdir -p $(BUILD)/random
+	status=0; \
+	while read -r seed kind rest; do \
+	  case $$seed in ''|'#'*) continue;; esac; \
+	  name=random_vote_$$seed; base=$(BUILD)/random/$$name; \
+	  gen=""; plus=""; \
+	  for word in $$rest; do case $$word in +*) plus="$$plus $$word";; *) gen="$$gen $$word";; esac; done; \
+	  python3 dv/scripts/randprog.py --seed $$seed $$gen -o $$base.s && \
+	  python3 dv/scripts/ndasm.py $$base.s -o $$base.img -m $$base.map && \
+	  fault=$$(python3 dv/scripts/randprog.py --seed $$seed --pick $$kind $$base.img \
+	    --ndrun $(BUILD)/model/ndrun) || exit 1; \
+	  echo "$$name: $$fault"; \
+	  dv/scripts/run_test.sh -o $$base -i $$base.img $$name $$fault $$plus || status=1; \
+	done < $(VOTE_RANDOM_LIST); \
+	exit $$status
 
 vote-delay: top-vote_multi-clean
 	base=$$(sed -n 's/^mark: bundle [0-9a-f]* committed in cycle \([0-9]*\)$$/\1/p' \

@@ -50,6 +50,7 @@ static struct {
   uint32_t stuck_known; /* one bit per slot and unit: the stuck value is known */
   uint64_t stuck_value[NUM_ASLOTS][4];
   uint8_t since_clear[NUM_ASLOTS][4]; /* commits since a clear run cleared the mark */
+  uint8_t uncertain[NUM_ASLOTS][4];   /* the bucket may be one lower than modelled */
 } vote;
 
 /* commits after a clear in which a bundle decoded before it may still commit */
@@ -219,11 +220,21 @@ static void log_record(uint32_t pc, const vote_pair_t *p, int marked_slot, int o
 }
 
 /* VOTE */
+/* A charge of an empty bucket next to a leak tick leaves it one unit
+ * uncertain, and a permanence decision that one unit would change cannot be
+ * predicted. */
 static void mark(int slot, int opclass, int *outcome)
 {
   uint8_t *bucket = &vote.bucket[slot][opclass];
   uint32_t sum = *bucket + vote.weight;
   uint32_t bit = 1u << (4 * slot + opclass);
+  int near = leak_near(vote.now);
+
+  if ((near || vote.uncertain[slot][opclass]) && *bucket > 0 &&
+      (sum - 1 > vote.threshold) != (sum > vote.threshold))
+    vote.warnings++;
+  if (near && *bucket == 0)
+    vote.uncertain[slot][opclass] = 1;
 
   *bucket = (uint8_t)(sum > 255 ? 255 : sum);
   nd_state.faultvec |= bit;
@@ -259,9 +270,6 @@ int vote_run(bundle_t *bundle, int other_trap, int (*operator_bad)(int slot, con
   /* every third slot is chosen from the fault vector at the mismatch */
   for (int i = 0; i < vote.npairs; i++)
     vote.pairs[i].third = third_slot(&vote.pairs[i]);
-
-  if (leak_near(vote.now))
-    vote.warnings++;
 
   for (int i = 0; i < vote.npairs; i++) {
     vote_pair_t *p = &vote.pairs[i];
@@ -359,7 +367,10 @@ uint32_t vote_csr_read(int csr)
     return vote.leak_period;
   if (csr >= CSR_BUCKET0 && csr < CSR_BUCKET0 + NUM_ASLOTS) {
     int slot = csr - CSR_BUCKET0;
-    if (buckets_nonzero(slot) && leak_near(vote.now))
+    int uncertain = 0;
+    for (int c = 0; c < 4; c++)
+      uncertain |= vote.uncertain[slot][c];
+    if (uncertain || (buckets_nonzero(slot) && leak_near(vote.now)))
       vote.warnings++;
     return (uint32_t)vote.bucket[slot][0] | ((uint32_t)vote.bucket[slot][1] << 8) |
            ((uint32_t)vote.bucket[slot][2] << 16) | ((uint32_t)vote.bucket[slot][3] << 24);
@@ -401,6 +412,7 @@ void vote_csr_write(int csr, uint32_t value)
           vote.perm &= ~bit;
           vote.bucket[s][c] = 0;
           vote.run[s][c] = 0;
+          vote.uncertain[s][c] = 0;
         }
       }
   } else if (csr == CSR_VOTECFG) {

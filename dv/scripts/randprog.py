@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Random legal bundle programs for the Naha-DSP core.
 
-Usage: randprog.py --seed N [--bundles M] [--faultvec MASK] [--external] [-o FILE]
+Usage: randprog.py --seed N [--bundles M] [--faultvec MASK] [--votecfg VALUE]
+                   [--external] [-o FILE]
+       randprog.py --seed N --pick flip|stuck IMAGE --ndrun NDRUN
 
 The program is assembler source for ndasm.py. It mixes same-bundle and
 split pairs of ALU, shifter and MAC operations, loads and stores into a
@@ -10,11 +12,21 @@ every register and accumulator, then HALT. The same seed always gives the
 same program. With --faultvec the body runs with that FAULTVEC, and no pair
 is placed with both members marked, so errOpc steering is exercised without
 a machine check. With --external, at most one load or store per bundle
-goes to a ring buffer behind the AXI master.
+goes to a ring buffer behind the AXI master. With --votecfg the program
+writes VOTECFG first.
+
+--pick chooses one fault for a program that is already assembled and
+prints it as a +INJ0 setting. A flip takes an ALU or shifter result that
+the reference model's trace shows written, in a bundle at least eight
+commits away from any redirect, whose value the trace has not shown
+before, and hits either member of a same-bundle pair or the duplicate of
+a split pair. A stuck-at takes any operator net and value.
 """
 
 import argparse
 import random
+import re
+import subprocess
 
 ALU_BINARY = ['add', 'sub', 'adds', 'subs', 'and', 'or', 'xor', 'andn', 'cmpeq',
               'cmplt', 'cmpltu', 'min', 'max', 'minu', 'maxu', 'add2', 'sub2',
@@ -54,9 +66,10 @@ def op_class(mnemonic):
 
 
 class Generator:
-    def __init__(self, seed, faultvec=0, external=False):
+    def __init__(self, seed, faultvec=0, external=False, votecfg=None):
         self.rng = random.Random(seed)
         self.faultvec = faultvec
+        self.votecfg = votecfg
         self.external = external
         # a class is usable when some slot pair does not have both members marked
         self.class_usable = {}
@@ -374,6 +387,8 @@ class Generator:
                 '  L0: pseti l4, %d' % RING_BYTES]
         # The mask is loaded, not computed, so that no arithmetic runs before
         # FAULTVEC is set and a fault may be present from the first bundle.
+        if self.votecfg is not None:
+            out += ['  L0: ld.w r62, p0, %d' % (4 * NUM_REGS + 8), '  B: csrw votecfg, r62']
         if self.faultvec:
             out += ['  L0: ld.w r63, p0, %d' % (4 * NUM_REGS), 'faultvec_on:', '  B: csrw faultvec, r63']
         for r in range(0, NUM_REGS, 4):
@@ -440,8 +455,10 @@ class Generator:
         out += ['  B: halt', '', '.org INIT_ADDR', 'INIT:']
         for _ in range(NUM_REGS // 2):
             out.append(f'.word 0x{rng.getrandbits(32):08x}, 0x{rng.getrandbits(32):08x}')
-        if self.faultvec:
+        if self.faultvec or self.votecfg is not None:
             out.append(f'.word 0x{self.faultvec:08x}, 0')
+        if self.votecfg is not None:
+            out.append(f'.word 0x{self.votecfg:08x}, 0')
         out += ['', '.org DATA']
         for _ in range(DATA_BYTES // 16):
             out.append(f'.dword 0x{rng.getrandbits(64):016x}, 0x{rng.getrandbits(64):016x}')
@@ -452,6 +469,80 @@ class Generator:
         return '\n'.join(out).replace('INIT_ADDR', '0x%x' % (OUT_BASE + 0x400)) + '\n'
 
 
+# FAULT PICKING
+def read_image(path):
+    memory = {}
+    with open(path) as f:
+        for line in f:
+            addr, data = line.split()
+            value = int(data, 16)
+            for i in range(8):
+                memory[int(addr, 16) + i] = (value >> (8 * i)) & 0xff
+    return memory
+
+
+def bundle_at(memory, pc):
+    syllables = []
+    while len(syllables) < 7:
+        addr = pc + 6 * len(syllables)
+        syl = sum(memory.get(addr + i, 0) << (8 * i) for i in range(6))
+        syllables.append(syl)
+        if (syl >> 47) & 1:
+            break
+    return syllables
+
+
+def pick_flip(rng, image, ndrun):
+    memory = read_image(image)
+    trace = subprocess.run([ndrun, image, '-t'], check=True, capture_output=True,
+                           text=True).stdout.splitlines()
+    seen = set()
+    runs = {}
+    candidates = []
+    since_redirect = 0
+    expected_pc = None
+    for line in trace:
+        fields = line.split()
+        if not fields or not re.fullmatch(r'[0-9a-f]{8}', fields[0]):
+            continue
+        pc = int(fields[0], 16)
+        if 'trap' in fields:
+            break
+        runs[pc] = runs.get(pc, 0) + 1
+        since_redirect = since_redirect + 1 if pc == expected_pc else 0
+        syllables = bundle_at(memory, pc)
+        expected_pc = pc + 6 * len(syllables)
+        by_slot = {(syl >> 44) & 7: syl for syl in syllables}
+        for write in fields[1:]:
+            match = re.fullmatch(r'r(\d+)=([0-9a-f]{8})@(\d)', write)
+            if not match:
+                continue
+            value, port = int(match.group(2), 16), int(match.group(3))
+            syl = by_slot.get(port)
+            if (syl is not None and port < 4 and since_redirect >= 8 and value not in seen
+                    and (syl >> 38) & 0x3f < 0x30 and (syl >> 38) & 0x3f not in range(0x18, 0x20)):
+                unit = 'alu' if (syl >> 38) & 0x3f < 0x20 else 'shf'
+                members = [port]
+                partner = by_slot.get(syl & 3)
+                if (syl >> 6) & 1 and partner is not None and not (partner >> 6) & 1 \
+                        and (partner >> 38) & 0x3f == (syl >> 38) & 0x3f:
+                    members.append(syl & 3)
+                candidates.append((unit, members, value, pc, runs[pc]))
+            seen.add(value)
+    if not candidates:
+        raise SystemExit('no bundle to flip')
+    unit, members, value, pc, run = rng.choice(candidates)
+    slot = rng.choice(members)
+    mask = 1 << rng.randrange(32)
+    return f'+INJ0=flip,{unit},{slot},{value:08x},{mask:x},{pc:x},{run}'
+
+
+def pick_stuck(rng):
+    unit = rng.choice(['alu', 'shf', 'lane0', 'lane1'])
+    bits = 34 if unit.startswith('lane') else 32
+    return f'+INJ0=stuck,{unit},{rng.randrange(4)},{rng.getrandbits(bits):x},0,all'
+
+
 def main():
     parser = argparse.ArgumentParser(description='random Naha-DSP bundle program')
     parser.add_argument('--seed', type=int, required=True)
@@ -460,9 +551,20 @@ def main():
                         help='FAULTVEC for the body; no pair gets both members marked')
     parser.add_argument('--external', action='store_true',
                         help='also access a ring buffer behind the AXI master')
+    parser.add_argument('--votecfg', type=lambda v: int(v, 0),
+                        help='VOTECFG written before the body')
+    parser.add_argument('--pick', nargs=2, metavar=('KIND', 'IMAGE'),
+                        help='print one flip or stuck-at for an assembled program')
+    parser.add_argument('--ndrun', help='the reference model runner, for --pick flip')
     parser.add_argument('-o', '--output')
     args = parser.parse_args()
-    text = Generator(args.seed, args.faultvec, args.external).program(args.bundles)
+    if args.pick:
+        rng = random.Random(args.seed * 7919 + 1)
+        kind, image = args.pick
+        print(pick_flip(rng, image, args.ndrun) if kind == 'flip' else pick_stuck(rng))
+        return
+    text = Generator(args.seed, args.faultvec, args.external,
+                     args.votecfg).program(args.bundles)
     if args.output:
         with open(args.output, 'w') as f:
             f.write(text)
