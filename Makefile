@@ -234,3 +234,27 @@ vote-delay: top-vote_multi-clean
 	exit $$status
 
 vote-marked: $(addprefix kernel-,$(VOTE_MARKED_KERNELS))
+
+# Each kernel again with one flip at six placements spread over its timed
+# part, each against the fault-free run (limit 24 cycles).
+VOTE_FLIP_KERNELS := arf fir_short fft
+
+.PHONY: vote-kernel-flip
+
+vote-kernel-flip: $(addprefix kernel-,$(VOTE_FLIP_KERNELS))
+	$(MAKE) -C dv/model all BUILD=$(BUILD)/model
+	status=0; \
+	for kernel in $(VOTE_FLIP_KERNELS); do \
+	  python3 dv/scripts/kernels.py flips $(BUILD)/kernels/$$kernel.img $(BUILD)/model/ndrun \
+	    > $(BUILD)/kernels/$$kernel.flips || exit 1; \
+	  n=0; \
+	  while read -r fault; do \
+	    n=$$((n + 1)); run=$(BUILD)/kernels/$$kernel-flip$$n; \
+	    echo "$$kernel-flip$$n: $$fault"; \
+	    bash dv/scripts/run_test.sh -n $(SEED) -i $(BUILD)/kernels/$$kernel.img -o $$run.run \
+	      $$kernel $$fault +DUMP=$$run.dump +TIMEOUT=400000 || status=1; \
+	    python3 dv/scripts/kernels.py check $$kernel $$run.dump --timed \
+	      --extra-cycles $(BUILD)/kernels/$$kernel.dump 24 || status=1; \
+	  done < $(BUILD)/kernels/$$kernel.flips; \
+	done; \
+	exit $$status

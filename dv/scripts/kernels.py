@@ -408,7 +408,7 @@ def cycle_count(dump):
     return (end - start) & 0xffffffff
 
 
-def check(test, path, timed, reference):
+def check(test, path, timed, reference, extra=None):
     _, size, seed, _ = TESTS[test]
     dump = Dump(path)
     results, useful_macs = KERNELS[kernel_of(test)][1](dump, size, seed)
@@ -450,8 +450,83 @@ def check(test, path, timed, reference):
         else:
             print(f'FAIL {test}: {cycles} cycles, {expected_cycles} in {reference}')
             failed += 1
+    if extra:
+        base_cycles = cycle_count(Dump(extra[0]))
+        print(f'{test}: {cycles - base_cycles} cycles more than {extra[0]}')
+        if cycles and base_cycles and cycles - base_cycles <= int(extra[1]):
+            passed += 1
+        else:
+            print(f'FAIL {test}: {cycles} cycles, {base_cycles} fault-free, limit {extra[1]} more')
+            failed += 1
     print(f'{test}: {passed} passed, {failed} failed')
     return failed == 0
+
+
+# ONE FLIP
+# Same-bundle pairs of the timed part, in the second run of the loop body,
+# become flip placements. The value that the flip waits for is the written
+# result for the ALU and the shifter and the lane 0 product p(lo, lo) for a
+# one-pass MAC opcode, worked out from the register state of the model's
+# trace. Two-pass opcodes (CMULQ, MAC32, MUL32) are left out, because their
+# lanes carry two values.
+def lane(value, unsigned):
+    value &= 0xffff
+    return value if unsigned or value < 0x8000 else value - 0x10000
+
+
+def flip_placements(image, ndrun, count):
+    sys.path.insert(0, HERE)
+    from randprog import bundle_at, read_image
+    memory = read_image(image)
+    trace = subprocess.run([ndrun, image, '-t'], check=True, capture_output=True,
+                           text=True).stdout.splitlines()
+    regs = [0] * 64
+    runs = {}
+    timed = False
+    found = []
+    for line in trace:
+        fields = line.split()
+        if len(fields) == 0 or len(fields[0]) != 8 or 'trap' in fields:
+            continue
+        pc = int(fields[0], 16)
+        runs[pc] = runs.get(pc, 0) + 1
+        syllables = bundle_at(memory, pc)
+        by_slot = {(syl >> 44) & 7: syl for syl in syllables}
+        cycle_read = any((syl >> 44) & 7 == 6 and (syl >> 38) & 0x3f == 0x06 and
+                         syl & 0xfff == 0x030 for syl in syllables)
+        if cycle_read:
+            timed = not timed
+        elif timed and runs[pc] == 2:
+            for slot, syl in sorted(by_slot.items()):
+                opcode = (syl >> 38) & 0x3f
+                partner = by_slot.get(syl & 3)
+                if slot > 3 or not (syl >> 6) & 1 or partner is None or (partner >> 6) & 1:
+                    continue
+                src1, src2 = (syl >> 26) & 0x3f, (syl >> 19) & 0x3f
+                if opcode < 0x30:
+                    write = [w for w in fields[1:] if w.endswith(f'@{slot}') and w.startswith('r')]
+                    if not write:
+                        continue
+                    unit = 'alu' if opcode < 0x20 else 'shf'
+                    value = int(write[0].split('=')[1].split('@')[0], 16)
+                elif opcode in (0x30, 0x31, 0x33, 0x34, 0x35):
+                    ctl = (syl >> 7) & 0x1f
+                    product = lane(regs[src1], ctl & 1) * lane(regs[src2], ctl & 2)
+                    unit, value = 'lane0', product & ((1 << 34) - 1)
+                else:
+                    continue
+                if value == 0:
+                    continue
+                members = (syl & 3, slot)
+                found.append(f'+INJ0=flip,{unit},{members[len(found) % 2]},{value:x},'
+                             f'{1 << (len(found) % 13):x},{pc:x},2')
+                break
+        for write in fields[1:]:
+            if write.startswith('r') and '=' in write:
+                reg, value = write[1:].split('=')
+                regs[int(reg)] = int(value.split('@')[0], 16)
+    return found[:count] if len(found) <= count else \
+        [found[i * len(found) // count] for i in range(count)]
 
 
 def main():
@@ -467,12 +542,22 @@ def main():
                    help='the dump comes from the RTL: require the cycle count and the FIR target')
     p.add_argument('--same-cycles', metavar='DUMP',
                    help='require the cycle count of this earlier run')
+    p.add_argument('--extra-cycles', nargs=2, metavar=('DUMP', 'LIMIT'),
+                   help='allow at most LIMIT cycles more than this earlier run')
+    p = sub.add_parser('flips')
+    p.add_argument('image')
+    p.add_argument('ndrun')
+    p.add_argument('--count', type=int, default=6)
     args = parser.parse_args()
     if args.command == 'image':
         make_image(args.test, args.outdir)
         return 0
+    if args.command == 'flips':
+        for placement in flip_placements(args.image, args.ndrun, args.count):
+            print(placement)
+        return 0
     try:
-        ok = check(args.test, args.dump, args.timed, args.same_cycles)
+        ok = check(args.test, args.dump, args.timed, args.same_cycles, args.extra_cycles)
     except (OSError, KeyError, ValueError) as err:
         print(f'{args.test}: {err}')
         print(f'{args.test}: 0 passed, 1 failed')
