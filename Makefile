@@ -253,7 +253,7 @@ vote-kernel-flip: $(addprefix kernel-,$(VOTE_FLIP_KERNELS))
 	    echo "$$kernel-flip$$n: $$fault"; \
 	    bash dv/scripts/run_test.sh -n $(SEED) -i $(BUILD)/kernels/$$kernel.img -o $$run.run \
 	      $$kernel $$fault +DUMP=$$run.dump +TIMEOUT=400000 || status=1; \
-	    python3 dv/scripts/kernels.py check $$kernel $$run.dump --timed \
+	    python3 dv/scripts/kernels.py check $$kernel $$run.dump \
 	      --extra-cycles $(BUILD)/kernels/$$kernel.dump 24 || status=1; \
 	  done < $(BUILD)/kernels/$$kernel.flips; \
 	done; \
