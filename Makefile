@@ -184,3 +184,77 @@ mutants-ci:
 
 clean:
 	rm -rf $(BUILD)
+
+# VOTING RECOVERY COST
+# vote-delay runs the bundle after a voted one (+MARK_PC) without a fault and
+# then with one, two or four mismatching pairs, and fails a delay over 24
+# cycles. vote-marked reruns the kernels with each operator they use marked
+# alone and requires the fault-free cycle count.
+VOTE_DELAY_TESTS := vote_multi-two vote_multi-four vote_multi-orig
+VOTE_MARKED_KERNELS := $(foreach c,0 1 2 3,fir_short_mac$(c) arf_alu$(c) arf_mac$(c) fft_alu$(c) \
+  fft_shf$(c) fft_mac$(c))
+$(foreach k,$(filter fir_short_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := fir_short))
+$(foreach k,$(filter arf_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := arf))
+$(foreach k,$(filter fft_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := fft))
+
+.PHONY: vote-delay vote-marked vote-random
+
+# Random programs with one flip or stuck-at each, from
+# dv/tests/cases/random_vote_seeds.txt
+VOTE_RANDOM_LIST := dv/tests/cases/random_vote_seeds.txt
+
+vote-random:
+	$(MAKE) -C dv/model all BUILD=$(BUILD)/model
+	mkdir -p $(BUILD)/random
+	status=0; \
+	while read -r seed kind rest; do \
+	  case $$seed in ''|'#'*) continue;; esac; \
+	  name=random_vote_$$seed; base=$(BUILD)/random/$$name; \
+	  gen=""; plus=""; \
+	  for word in $$rest; do case $$word in +*) plus="$$plus $$word";; *) gen="$$gen $$word";; esac; done; \
+	  python3 dv/scripts/randprog.py --seed $$seed $$gen -o $$base.s && \
+	  python3 dv/scripts/ndasm.py $$base.s -o $$base.img -m $$base.map && \
+	  fault=$$(python3 dv/scripts/randprog.py --seed $$seed --pick $$kind $$base.img \
+	    --ndrun $(BUILD)/model/ndrun) || exit 1; \
+	  echo "$$name: $$fault"; \
+	  dv/scripts/run_test.sh -o $$base -i $$base.img $$name $$fault $$plus || status=1; \
+	done < $(VOTE_RANDOM_LIST); \
+	exit $$status
+
+vote-delay: top-vote_multi-clean
+	base=$$(sed -n 's/^mark: bundle [0-9a-f]* committed in cycle \([0-9]*\)$$/\1/p' \
+	  $(BUILD)/top/vote_multi-clean/sim.log); \
+	test -n "$$base" || { echo "vote-delay: no fault-free commit cycle"; exit 1; }; \
+	status=0; \
+	for test in $(VOTE_DELAY_TESTS); do \
+	  bash dv/scripts/run_test.sh -n $(SEED) -o $(BUILD)/top/$$test-delay $$test +MARK_BASE=$$base \
+	    || status=1; \
+	  grep "^mark: [0-9]* cycles" $(BUILD)/top/$$test-delay/sim.log | sed "s/^/$$test: /"; \
+	done; \
+	exit $$status
+
+vote-marked: $(addprefix kernel-,$(VOTE_MARKED_KERNELS))
+
+# Each kernel again with one flip at six placements spread over its timed
+# part, each against the fault-free run (limit 24 cycles).
+VOTE_FLIP_KERNELS := arf fir_short fft
+
+.PHONY: vote-kernel-flip
+
+vote-kernel-flip: $(addprefix kernel-,$(VOTE_FLIP_KERNELS))
+	$(MAKE) -C dv/model all BUILD=$(BUILD)/model
+	status=0; \
+	for kernel in $(VOTE_FLIP_KERNELS); do \
+	  python3 dv/scripts/kernels.py flips $(BUILD)/kernels/$$kernel.img $(BUILD)/model/ndrun \
+	    > $(BUILD)/kernels/$$kernel.flips || exit 1; \
+	  n=0; \
+	  while read -r fault; do \
+	    n=$$((n + 1)); run=$(BUILD)/kernels/$$kernel-flip$$n; \
+	    echo "$$kernel-flip$$n: $$fault"; \
+	    bash dv/scripts/run_test.sh -n $(SEED) -i $(BUILD)/kernels/$$kernel.img -o $$run.run \
+	      $$kernel $$fault +DUMP=$$run.dump +TIMEOUT=400000 || status=1; \
+	    python3 dv/scripts/kernels.py check $$kernel $$run.dump \
+	      --extra-cycles $(BUILD)/kernels/$$kernel.dump 24 || status=1; \
+	  done < $(BUILD)/kernels/$$kernel.flips; \
+	done; \
+	exit $$status

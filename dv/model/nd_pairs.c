@@ -193,10 +193,15 @@ void pairs_compare(bundle_t *bundle, exc_t *exc)
 
     if (dup->split == 0) {
       aop_t *orig = &bundle->a[dup->partner];
+      int differ = differs(dup, orig->value, orig->flags, orig->corrupt);
       if (orig->marked && dup->marked)
         exc_raise(exc, CAUSE_MCHECK, MC_BOTH_MARKED, MC_BOTH_MARKED, i);
-      else if (!orig->marked && !dup->marked && differs(dup, orig->value, orig->flags, orig->corrupt))
-        exc_raise(exc, CAUSE_MCHECK, MC_MISMATCH, MC_MISMATCH, i);
+      else if (orig->marked)
+        vote_marked_compare(orig->slot, orig->opclass, !differ);
+      else if (dup->marked)
+        vote_marked_compare(i, dup->opclass, !differ);
+      else if (differ)
+        vote_mismatch(orig->slot, orig->corrupt, orig->value, orig->flags, dup);
       continue;
     }
 
@@ -204,10 +209,15 @@ void pairs_compare(bundle_t *bundle, exc_t *exc)
     if (!entry->valid || entry->depth != nd_state.depth || entry->slot != dup->reffu ||
         entry->opclass != dup->opclass)
       continue;
+    int differ = differs(dup, entry->value, entry->flags, entry->corrupt);
     if (entry->fault && dup->marked)
       exc_raise(exc, CAUSE_MCHECK, MC_BOTH_MARKED, MC_BOTH_MARKED, i);
-    else if (!entry->fault && !dup->marked && differs(dup, entry->value, entry->flags, entry->corrupt))
-      exc_raise(exc, CAUSE_MCHECK, MC_MISMATCH, MC_MISMATCH, i);
+    else if (entry->fault)
+      vote_marked_compare(entry->slot, entry->opclass, !differ);
+    else if (dup->marked)
+      vote_marked_compare(i, dup->opclass, !differ);
+    else if (differ)
+      vote_mismatch(entry->slot, entry->corrupt, entry->value, entry->flags, dup);
   }
 }
 
@@ -226,10 +236,11 @@ static void clear_tag(int entry, int depth)
   }
 }
 
-static void write_result(const aop_t *op, uint64_t value, int port)
+static void write_result(const aop_t *op, uint64_t value, int port, int alt)
 {
   if (op->wr_acc) {
     int n = nd_record.nacc++;
+    nd_record.acc_alt[n] = alt;
     nd_state.acc[op->dst] = value & ACC_MASK;
     nd_state.acc_ecc[op->dst] = 0;
     nd_record.acc_port[n] = port;
@@ -239,6 +250,7 @@ static void write_result(const aop_t *op, uint64_t value, int port)
     nd_state.reg[op->dst] = (uint32_t)value;
     nd_state.reg_ecc[op->dst] = 0;
     record_reg(port, op->dst, (uint32_t)value);
+    nd_record.reg_alt[nd_record.nreg - 1] = alt;
   }
 }
 
@@ -256,15 +268,21 @@ int pairs_commit_writes(bundle_t *bundle)
       aop_t *dup = op->mod ? op : &bundle->a[op->partner];
       aop_t *orig = op->mod ? &bundle->a[op->partner] : op;
       aop_t *writer = dup->marked ? orig : dup;
+      /* Bundles decoded before a clear still carry the old mark, so the
+       * write may come from either member for a few bundles. */
+      int alt = vote_recently_cleared(orig->slot, orig->opclass) ||
+                        vote_recently_cleared(dup->slot, dup->opclass)
+                    ? (writer == dup ? orig->slot : dup->slot)
+                    : -1;
       if (writer == op) {
-        write_result(writer, writer->value, i);
+        write_result(writer, writer->value, i, alt);
         flags |= writer->flags;
       }
     } else if (op->split == 2) {
       trf_entry_t *entry = &nd_state.trf[op->refreg];
       uint64_t value = op->marked ? entry->value : op->value;
       int value_flags = op->marked ? entry->flags : op->flags;
-      write_result(op, value, i);
+      write_result(op, value, i, -1);
       flags |= value_flags;
       entry->valid = 0;
       clear_tag(op->refreg, nd_state.depth);
