@@ -141,7 +141,9 @@ Outcomes
 Results are compared with their flags. The value written is the majority
 value with its flags, and it goes to the destination or accumulator, the
 TRF entry is freed, the unchecked bit is cleared and FLAGS collects the
-majority flags, exactly as for a pair that agreed.
+majority flags, as for a pair that agreed. When the vote marks the
+duplicate of a same-bundle pair, the original writes, as it does for a pair
+whose duplicate is marked.
 
 ========================================  ==============  ================
 Case                                      Outcome         Effect

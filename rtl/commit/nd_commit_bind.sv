@@ -6,6 +6,7 @@ bind nd_commit nd_commit_checker u_checker (
     .hold_i         (io.c_hold),
     .commit_i       (commit),
     .trap_i         (trap),
+    .boundary_i     (boundary),
     .ext_go_i       (io.c_ext_go),
     .redirect_i     (io.redirect),
     .machine_check_i(io.machine_check),

@@ -8,6 +8,7 @@ module nd_commit_checker
     input logic                  hold_i,
     input logic                  commit_i,
     input logic                  trap_i,
+    input logic                  boundary_i,  // trap after a voted bundle, C empty
     input logic                  ext_go_i,
     input logic                  redirect_i,
     input logic                  machine_check_i,
@@ -29,7 +30,7 @@ module nd_commit_checker
   else $error("bundle committed and trapped in one cycle");
 
   a_decide_valid :
-  assert property ((commit_i || trap_i) |-> valid_i)
+  assert property ((commit_i || trap_i) |-> valid_i || boundary_i)
   else $error("decision without a bundle at C");
 
   a_commit_not_held :

@@ -3,5 +3,6 @@
 -F ../../../rtl/vote.f
 -F ../../../rtl/commit.f
 -F checkers.f
+-F ../vote/checkers.f
 tb_commit_model_pkg.sv
 tb_commit.sv

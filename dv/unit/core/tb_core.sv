@@ -1125,7 +1125,7 @@ module tb_core;
 
     b = {};
     pair_imm(b, 0, 1, OpAdd, 9, 0, 1, 0);
-    b.push_back(csr_op(OpCsrr, 10, 'h021));
+    b.push_back(csr_op(OpCsrr, 10, 'h025));
     run_illegal("illegal_csr", b);
   endtask
 

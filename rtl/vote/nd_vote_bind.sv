@@ -1,0 +1,26 @@
+// Binds the voting-unit checker into every nd_vote.
+bind nd_vote nd_vote_checker u_checker (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .state_i         (state),
+    .start_i         (start_i),
+    .pairs_i         (mismatch_i),
+    .commit_i        (commit_i),
+    .trap_i          (trap_i),
+    .pc_i            (pc_i),
+    .issue_i         (issue),
+    .vote_i          (vote_tag.valid),
+    .majority_i      (majority),
+    .mark_i          (mark),
+    .third_eq_dup_i  (third_eq_dup),
+    .third_eq_orig_i (third_eq_orig),
+    .third_ok_i      (third_ok_pair),
+    .request_i       (request),
+    .boundary_i      (boundary_o),
+    .replay_empty_i  (io.replay_empty),
+    .faultvec_write_i(faultvec_write),
+    .compare_i       (compare),
+    .marks_i         (marks),
+    .perm_i          (perm),
+    .fault_event_i   (io.fault_event)
+);

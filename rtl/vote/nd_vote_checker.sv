@@ -1,0 +1,150 @@
+// Invariants of the voting unit and its sequencer, bound into nd_vote.
+module nd_vote_checker
+  import nd_pkg::*;
+  import nd_vote_pkg::*;
+(
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input vote_state_e                          state_i,
+    input logic                                 start_i,
+    input logic        [NumAslots-1:0]          pairs_i,
+    input logic                                 commit_i,
+    input logic                                 trap_i,
+    input logic        [      PcW-1:0]          pc_i,
+    input logic                                 issue_i,
+    input logic                                 vote_i,  // a pair is compared
+    input logic                                 majority_i,
+    input logic                                 mark_i,
+    input logic                                 third_eq_dup_i,
+    input logic                                 third_eq_orig_i,
+    input logic                                 third_ok_i,
+    input logic                                 request_i,
+    input logic                                 boundary_i,
+    input logic                                 replay_empty_i,
+    input logic                                 faultvec_write_i,
+    input logic [NumAslots-1:0][NumOpClass-1:0] compare_i,
+    input fault_vec_t [NumAslots-1:0]           marks_i,
+    input logic [NumAslots-1:0][NumOpClass-1:0] perm_i,
+    input logic                                 fault_event_i
+);
+
+  // issue gaps, the pipeline from issue to vote and the vote itself
+  localparam int unsigned MaxVoteCycles = 2 * NumAslots + 6;
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // STATES
+  a_state_legal :
+  assert property (state_i inside {VsIdle, VsIssue, VsWait, VsCommit, VsBoundary, VsReplay})
+  else $error("vote sequencer in an undefined state");
+
+  a_idle_next :
+  assert property (state_i == VsIdle |=> state_i inside {VsIdle, VsIssue})
+  else $error("vote sequencer left idle without a mismatch");
+
+  a_idle_start :
+  assert property (state_i == VsIdle && start_i |=> state_i == VsIssue)
+  else $error("mismatch at C did not start a vote");
+
+  a_idle_stays :
+  assert property (state_i == VsIdle && !start_i |=> state_i == VsIdle)
+  else $error("vote sequencer left idle on its own");
+
+  a_issue_next :
+  assert property (state_i == VsIssue |=> state_i inside {VsIssue, VsWait})
+  else $error("vote sequencer left issue for a wrong state");
+
+  a_wait_next :
+  assert property (state_i == VsWait |=> state_i inside {VsWait, VsCommit})
+  else $error("vote sequencer left wait for a wrong state");
+
+  a_commit_next :
+  assert property (state_i == VsCommit |=> state_i inside {VsCommit, VsIdle, VsReplay, VsBoundary})
+  else $error("vote sequencer left commit for a wrong state");
+
+  a_commit_leaves :
+  assert property (state_i == VsCommit && (commit_i || trap_i) |=> state_i != VsCommit)
+  else $error("vote sequencer stayed in commit after the decision");
+
+  a_commit_waits :
+  assert property (state_i == VsCommit && !commit_i && !trap_i |=> state_i == VsCommit)
+  else $error("vote sequencer left commit without a decision");
+
+  a_boundary_next :
+  assert property (state_i == VsBoundary |=> state_i == VsIdle)
+  else $error("trap boundary lasted more than one cycle");
+
+  a_boundary_traps :
+  assert property (state_i == VsBoundary |-> trap_i && boundary_i)
+  else $error("kept trap request not taken at the boundary");
+
+  a_boundary_requested :
+  assert property (state_i == VsBoundary |-> $past(state_i) == VsCommit)
+  else $error("boundary without a kept request");
+
+  a_replay_next :
+  assert property (state_i == VsReplay |=> state_i inside {VsReplay, VsIdle, VsIssue})
+  else $error("vote sequencer left replay for a wrong state");
+
+  a_replay_ends :
+  assert property (state_i == VsReplay && replay_empty_i && !start_i |=> state_i == VsIdle)
+  else $error("replay did not end with an empty replay buffer");
+
+  // BUNDLE k
+  a_start_pairs :
+  assert property (start_i |-> pairs_i != '0 && state_i inside {VsIdle, VsReplay})
+  else $error("vote started without a mismatching pair or during a vote");
+
+  a_no_decision_while_voting :
+  assert property (state_i inside {VsIssue, VsWait} |-> !commit_i && !trap_i)
+  else $error("a bundle committed or trapped while k was voted");
+
+  a_k_stays :
+  assert property (state_i inside {VsIssue, VsWait, VsCommit} |-> $stable(pc_i))
+  else $error("the bundle at C changed during its vote");
+
+  a_vote_bounded :
+  assert property (start_i |-> ##[1:MaxVoteCycles] state_i == VsCommit)
+  else $error("vote did not finish within its bound");
+
+  a_one_commit :
+  assert property (state_i == VsCommit && commit_i |=> !(state_i == VsCommit))
+  else $error("voted bundle committed twice");
+
+  // ISSUE AND VOTE
+  a_issue_state :
+  assert property (issue_i |-> state_i == VsIssue)
+  else $error("third execution issued outside the issue state");
+
+  a_vote_state :
+  assert property (vote_i |-> state_i inside {VsIssue, VsWait})
+  else $error("vote outside voting");
+
+  a_members_differ :
+  assert property (vote_i && third_ok_i |-> !(third_eq_dup_i && third_eq_orig_i))
+  else $error("voted pair whose members agree");
+
+  a_mark_majority :
+  assert property (vote_i && mark_i |-> majority_i && third_ok_i)
+  else $error("mark without a majority of three");
+
+  a_event_per_record :
+  assert property (vote_i |=> fault_event_i)
+  else $error("record written without fault_event_o");
+
+  a_event_only_record :
+  assert property (fault_event_i |-> $past(vote_i))
+  else $error("fault_event_o without a record");
+
+  // FAULT VECTOR
+  a_marks_change :
+  assert property (!$stable(marks_i) |-> $past(vote_i || faultvec_write_i || compare_i != '0))
+  else $error("fault vector changed outside a vote, a FAULTVEC write or a clear");
+
+  a_perm_marked :
+  assert property (perm_i == (perm_i & marks_i))
+  else $error("permanent bit without a mark");
+
+endmodule
