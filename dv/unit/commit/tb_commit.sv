@@ -18,12 +18,96 @@ module tb_commit;
   end
 
   nd_commit_if io ();
+  nd_vote_if vio ();
 
   nd_commit u_dut (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .io    (io)
+      .io    (io),
+      .vote  (vio)
   );
+
+  // SLOT STAND-IN FOR THIRD EXECUTIONS
+  // A third execution comes back three cycles after E1 at the C input of its
+  // slots. Its value is picked by the test: the duplicate's result, the
+  // original's, or one that equals neither.
+  typedef enum int {
+    ThirdDup,
+    ThirdOrig,
+    ThirdOther
+  } third_e;
+
+  typedef struct packed {
+    logic [NumAslots-1:0] slots;
+    logic [AccW-1:0]      value;
+    logic [FlagW-1:0]     flags;
+  } third_run_t;
+
+  third_e third_mode = ThirdDup;
+  third_run_t runs_q[3];
+  logic [NumAslots-1:0] unissued = '0;  // pairs of the vote, in issue order
+
+  // Pairs issue in ascending order of the duplicate's slot.
+  function automatic int issued_pair();
+    for (int s = 0; s < NumAslots; s++) begin
+      if (unissued[s]) return s;
+    end
+    return -1;
+  endfunction
+
+  function automatic third_run_t third_result();
+    third_run_t run;
+    int p;
+    run = '0;
+    run.slots = vio.issue_slots;
+    p = issued_pair();
+    for (int s = 0; s < NumAslots; s++) begin
+      if (vio.issue_slots != '0 && s == p) begin
+        unique case (third_mode)
+          ThirdDup: begin
+            run.value = io.c_ares[s];
+            run.flags = io.c_aflags[s];
+          end
+          ThirdOrig: begin
+            run.value = u_dut.ref_value[s];
+            run.flags = u_dut.ref_flags[s];
+          end
+          default: begin
+            run.value = io.c_ares[s] + AccW'(1);
+            if (run.value == u_dut.ref_value[s]) run.value = io.c_ares[s] + AccW'(2);
+            run.flags = io.c_aflags[s];
+          end
+        endcase
+      end
+    end
+    return run;
+  endfunction
+
+  always @(posedge clk) begin
+    runs_q[2] <= runs_q[1];
+    runs_q[1] <= runs_q[0];
+    runs_q[0] <= third_result();
+    if (u_dut.vote_start) begin
+      unissued <= u_dut.mismatch;
+    end else if (vio.issue_slots != '0 && issued_pair() >= 0) begin
+      unissued[issued_pair()] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumAslots; s++) begin
+      vio.res_next[s]   = runs_q[2].slots[s] ? runs_q[2].value : AccW'('hdead);
+      vio.flags_next[s] = runs_q[2].flags;
+    end
+  end
+
+  assign vio.hold_a = '0;
+  assign vio.hold_b = '0;
+  assign vio.hold_c = '0;
+  assign vio.hold_acc = '0;
+  assign vio.replay_empty = 1'b1;
+  assign vio.trap_req = 1'b0;
+  assign vio.trap_req_cause = CauseNone;
 
   // CHECKING
   task automatic check(input string name, input logic ok);
@@ -161,6 +245,24 @@ module tb_commit;
     if (cause == CauseMcheck) check_eq({name, ": mcause"}, 64'(io.trap_mcause), 64'(mcause));
   endtask
 
+  // A vote holds the bundle at C until its third executions are voted.
+  task automatic expect_vote(input string name, input third_e mode);
+    int cycles = 0;
+    settle();
+    check({name, ": held for a vote"}, io.c_commit === 1'b0 && io.c_trap === 1'b0 &&
+          io.c_ext_go === 1'b0 && u_dut.vote_start === 1'b1);
+    third_mode = mode;
+    do begin
+      tick();
+      cycles++;
+    end while (!u_dut.vote_phase && cycles < 40);
+    check({name, ": vote ends within 7 cycles a pair"}, cycles <= 7 * NumAslots);
+    if (cycles > 7 * NumAslots) begin
+      $display("  vote state %0d, mismatch %b, fixed %b, hold %b", u_dut.u_vote.state,
+               u_dut.mismatch, u_dut.fix, io.c_hold);
+    end
+  endtask
+
   task automatic expect_wb(input string name, input logic [NumAslots-1:0] enables,
                            input int slot = -1, input logic [63:0] value = '0);
     check_eq({name, ": wb_en"}, 64'(io.c_wb_en & {NumAslots{io.c_commit}}), 64'(enables));
@@ -274,7 +376,7 @@ module tb_commit;
     set_aop(1, alu(3, 1, 2, 1, 4, 0, 1), 64'h5a);
     expect_commit("same-bundle agree");
     expect_wb("same-bundle agree", 'b10, 1, 64'h5a);
-    check("no absent event without a mark", u_dut.absent === '0);
+    check("no marked compare without a mark", u_dut.single_marked === '0);
     tick();
     expect_csr("same-bundle pair leaves no TRF entry", CsrTrfOpen, 0);
 
@@ -285,14 +387,14 @@ module tb_commit;
     expect_wb("same-bundle duplicate marked", 'b01, 0, 64'h5a);
     tick();
 
-    // The expected-mismatch-absent event has no port yet, so it is read inside.
+    // The compare of a pair with one member marked is read inside.
     bundle(32'h10a);
     set_aop(0, alu(3, 1, 2, 0, 4, 1, 1), 64'h5a);
     set_aop(1, alu(3, 1, 2, 1, 4, 0, 1, 1), 64'h5a);
     expect_commit("same-bundle duplicate marked, agree");
-    check("absent event for the marked duplicate",
-          u_dut.absent[1] === 1'b1 &&
-          u_dut.absent_slot[1] === 2'd1 && u_dut.absent_class[1] === OpcAlu);
+    check("agreeing compare for the marked duplicate",
+          u_dut.single_marked[1] === 1'b1 && u_dut.agree[1] === 1'b1 &&
+          u_dut.marked_slot[1] === 2'd1);
     tick();
 
     bundle(32'h10c);
@@ -305,17 +407,45 @@ module tb_commit;
     bundle(32'h112);
     set_aop(0, alu(3, 1, 2, 0, 4, 1, 1), 64'h5a, FlagSat);
     set_aop(1, alu(3, 1, 2, 1, 4, 0, 1), 64'h5a, 8'h00);
-    expect_trap("same-bundle flag mismatch", CauseMcheck, 32'd1, 32'h112, McMismatch);
+    expect_vote("same-bundle flag mismatch", ThirdDup);
+    expect_commit("same-bundle flag mismatch, original outvoted");
+    expect_wb("duplicate writes the majority", 'b10, 1, 64'h5a);
+    check_eq("majority flags collected", 64'(u_dut.bundle_flags), 64'h0);
     tick();
-    check("machine_check raised", io.machine_check === 1'b1);
-    rte(32'h112);
+    idle();
+    check("no machine check for a voted mismatch", io.machine_check === 1'b0);
+    expect_csr("original's ALU marked", CsrFaultVec, 64'h1);
+    expect_csr("one record", CsrFlogStat, 64'h0 | 64'd1);
+    expect_csr("bucket of A0 charged", CsrBucket0, 64'h8);
+    expect_csr("fault counter of A0 ALU", CsrFaultCount0, 64'd1);
+    csr_write(CsrFlogSel, 64'd0);
+    expect_csr("record: PC", CsrFlogWord0 + 12'd1, xmask(64'h112) | (64'h112 & 64'hffff_ff00));
+    expect_csr("record: slots and outcome", CsrFlogWord0 + 12'd2, xmask(64'h210000));
+    expect_csr("record: flags of original, duplicate, third", CsrFlogWord0 + 12'd7,
+               xmask(64'h000001));
+    csr_write(CsrFaultVec, 64'h0);
 
     bundle(32'h118);
     set_aop(0, alu(3, 1, 2, 0, 4, 1, 1), 64'h5a);
     set_aop(1, alu(3, 1, 2, 1, 4, 0, 1), 64'h5b);
-    expect_trap("same-bundle mismatch", CauseMcheck, 32'd1, 32'h118, McMismatch);
+    expect_vote("same-bundle mismatch", ThirdOrig);
+    expect_commit("same-bundle mismatch, duplicate outvoted");
+    expect_wb("healthy original writes", 'b01, 0, 64'h5a);
     tick();
-    rte(32'h118);
+    idle();
+    expect_csr("duplicate's ALU marked", CsrFaultVec, 64'h10);
+    csr_write(CsrFaultVec, 64'h0);
+
+    bundle(32'h11a);
+    set_aop(0, alu(3, 1, 2, 0, 4, 1, 1), 64'h5a);
+    set_aop(1, alu(3, 1, 2, 1, 4, 0, 1), 64'h5b);
+    expect_vote("same-bundle mismatch without a majority", ThirdOther);
+    expect_trap("no majority", CauseMcheck, 32'd11, 32'h11a, McNoMajority);
+    tick();
+    check("machine_check raised", io.machine_check === 1'b1);
+    idle();
+    expect_csr("no mark without a majority", CsrFaultVec, 64'h0);
+    rte(32'h11a);
 
     bundle(32'h11e);
     set_aop(0, alu(3, 1, 2, 0, 4, 1, 1, 1), 64'h5a);
@@ -349,14 +479,14 @@ module tb_commit;
     tick();
     bundle(32'h212);
     set_aop(0, alu(6, 1, 2, 1, 9, 1, 0), 64'h11);
-    expect_trap("split mismatch", CauseMcheck, 32'd1, 32'h212, McMismatch);
+    expect_vote("split mismatch", ThirdOrig);
+    expect_commit("split mismatch, duplicate outvoted");
+    expect_wb("split duplicate writes the majority", 'b001, 0, 64'h10);
     tick();
-    rte(32'h212);
-    expect_csr("entry stays open after the mismatch", CsrTrfOpen, 64'h200);
-    bundle(32'h212);
-    set_aop(0, alu(6, 1, 2, 1, 9, 1, 0), 64'h10);
-    expect_commit("split duplicate retried");
-    tick();
+    idle();
+    expect_csr("voted split pair frees its entry", CsrTrfOpen, 0);
+    expect_csr("split duplicate's ALU marked", CsrFaultVec, 64'h1);
+    csr_write(CsrFaultVec, 64'h0);
 
     bundle(32'h220);
     set_aop(0, alu(5, 1, 2, 0, 2, 1, 0, 1), 64'hdead);
@@ -375,9 +505,9 @@ module tb_commit;
     bundle(32'h22c);
     set_aop(1, mac(1, 1, 2, 1, 2, 0, 0), 64'h42);
     expect_commit("split MAC duplicate agrees with a marked original");
-    check("absent event names the original",
-          u_dut.absent === NumAslots'(2) &&
-          u_dut.absent_slot[1] === 2'd0 && u_dut.absent_class[1] === OpcMac);
+    check("agreeing compare names the marked original",
+          u_dut.single_marked === NumAslots'(2) && u_dut.agree[1] === 1'b1 &&
+          u_dut.marked_slot[1] === 2'd0);
     tick();
 
     bundle(32'h22e);
@@ -716,7 +846,7 @@ module tb_commit;
     io.c_exc = '{valid: 1'b1, cause: CauseIllegal, mcause: McNone, tval: 32'h1234};
     set_aop(0, alu(1, 2, 3, 0, 8, 1, 1), 64'h1);
     set_aop(1, alu(1, 2, 3, 1, 8, 0, 1), 64'h2);
-    expect_trap("machine check over illegal", CauseMcheck, 32'd1, 32'h500, McMismatch);
+    expect_trap("illegal outranks a mismatch", CauseIllegal, 32'h1234, 32'h500);
     tick();
     rte(32'h500);
 
@@ -917,16 +1047,26 @@ module tb_commit;
 
     bundle(32'h812);
     io.c_loop_cnt[1] = 16'd3;
-    set_aop(0, alu(1, 2, 3, 0, 8, 1, 1), 64'h1);
-    set_aop(1, alu(1, 2, 3, 1, 8, 0, 1), 64'h2);
+    io.c_exc = '{valid: 1'b1, cause: CauseIllegal, mcause: McNone, tval: 32'h77};
     settle();
     check("trap restores the architectural loop state",
           io.redirect_loop.count[1] === 16'd4 && io.redirect_loop.count[0] === 16'd1 &&
           io.redirect_loop.load_bounds === 2'b11 && io.redirect_loop.start_pc[1] === 32'h80c &&
           io.redirect_loop.end_pc[1] === 32'h812 && io.redirect_loop.start_pc[0] === 32'h84c);
-    expect_trap("mismatch in the last bundle of a loop", CauseMcheck, 32'd1, 32'h812, McMismatch);
+    expect_trap("trap in the last bundle of a loop", CauseIllegal, 32'h77, 32'h812);
     tick();
     rte(32'h812);
+
+    bundle(32'h812);
+    io.c_loop_cnt[1] = 16'd3;
+    set_aop(0, alu(1, 2, 3, 0, 8, 1, 1), 64'h1);
+    set_aop(1, alu(1, 2, 3, 1, 8, 0, 1), 64'h2);
+    expect_vote("mismatch in the last bundle of a loop", ThirdDup);
+    expect_commit("voted loop-end bundle");
+    tick();
+    idle();
+    expect_csr("voted bundle keeps its own loop snapshot", CsrLc1, 64'd3);
+    csr_write(CsrFaultVec, 64'h0);
 
     bundle(32'h20);
     set_bop(OpCsrw);
@@ -1196,6 +1336,7 @@ module tb_commit;
     int mismatches = 0;
     int depth_overflows = 0;
     int marked_pairs = 0;
+    int votes = 0;
     model = new();
     void'($urandom(seed));
     start();
@@ -1206,6 +1347,20 @@ module tb_commit;
       settle();
       model.predict(io.c_valid, io.c_hold, io.c_exc, io.c_aop, io.c_ares, io.c_aflags, io.c_lop,
                     io.c_bop);
+      if (model.vote) begin
+        expect_vote($sformatf("random %0d", n), ThirdDup);
+        votes++;
+        // A voted bundle held by the load-store unit waits at C, then commits.
+        if (io.c_hold) begin
+          check($sformatf("random %0d: voted bundle waits for the hold", n),
+                io.c_commit === 1'b0 && io.c_trap === 1'b0);
+          tick();
+          io.c_hold = 1'b0;
+          settle();
+          model.predict(io.c_valid, io.c_hold, io.c_exc, io.c_aop, io.c_ares, io.c_aflags,
+                        io.c_lop, io.c_bop);
+        end
+      end
       check_eq($sformatf("random %0d: commit", n), 64'(io.c_commit), 64'(model.commit));
       check_eq($sformatf("random %0d: trap", n), 64'(io.c_trap), 64'(model.trap));
       if (model.trap) begin
@@ -1242,6 +1397,7 @@ module tb_commit;
     $display("random seed %0d: %0d bundles, %0d commits, %0d traps", seed, count, commits, traps);
     $display("  traps: %0d schedule, %0d mismatch, %0d both marked, %0d depth overflow", schedule,
              mismatches, marked_pairs, depth_overflows);
+    $display("  votes: %0d", votes);
   endtask
 
   initial begin

@@ -44,6 +44,7 @@ package tb_commit_model_pkg;
     // Prediction
     bit commit;
     bit trap;
+    bit vote;
     cause_e cause;
     mcause_e mcause;
     logic [31:0] tval;
@@ -233,13 +234,17 @@ package tb_commit_model_pkg;
         mcause = exc.mcause;
         found  = 1;
       end
-      for (int s = 0; s < NumAslots && !found; s++) begin
+      // A mismatch with neither member marked is voted when nothing else
+      // traps, and the testbench's third execution agrees with the duplicate.
+      vote = 0;
+      for (int s = 0; s < NumAslots; s++) begin
         bit mismatch;
         bit both;
         compare(s, mismatch, both);
-        if (both || mismatch) begin
+        if (mismatch) vote = 1;
+        if (both && !found) begin
           cause  = CauseMcheck;
-          mcause = both ? McBothMarked : McMismatch;
+          mcause = McBothMarked;
           found  = 1;
         end
       end
@@ -280,6 +285,7 @@ package tb_commit_model_pkg;
       end
       if (cause == CauseMcheck) tval = int'(mcause);
 
+      vote   = valid && vote && !found;
       trap   = valid && found;
       commit = valid && !found && !hold;
 
