@@ -123,6 +123,7 @@ module nd_core
   // REPLAY BUFFER
   // verilator lint_off UNUSEDSIGNAL
   logic [ReplayIdxW:0] replay_count;  // read by the checker
+  logic [ReplayIdxW:0] replay_waiting;
   replay_entry_t replay_oldest;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -141,6 +142,7 @@ module nd_core
       .count_o        (replay_count),
       .oldest_o       (replay_oldest),
       .replay_empty_o (replay_empty),
+      .waiting_o      (replay_waiting),
       .replay_o       (replay_next)
   );
 

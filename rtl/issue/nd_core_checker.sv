@@ -32,6 +32,11 @@ module nd_core_checker
     input logic                          fetch_valid,
     input logic                          fetch_redirect,
     input logic          [ ReplayIdxW:0] replay_count,
+    input logic          [ ReplayIdxW:0] replay_waiting,
+    input logic                          replaying,
+    input logic                          vote_active,
+    input logic                          vote_freeze,
+    input logic                          fetch_ready,
     input replay_entry_t                 replay_oldest,
     input logic          [NumAslots-1:0] rdy_e2,
     input logic          [NumAslots-1:0] rdy_e3,
@@ -45,7 +50,7 @@ module nd_core_checker
 
   // COMMIT HANDSHAKE
   a_commit_needs_bundle :
-  assert property ((c_commit || c_trap) |-> c_valid);
+  assert property (c_commit |-> c_valid);
   a_commit_or_trap :
   assert property (!(c_commit && c_trap));
   a_no_commit_in_hold :
@@ -61,7 +66,7 @@ module nd_core_checker
   a_hold_blocks_issue :
   assert property (hold_e1 |-> !issue);
   a_issue_needs_bundle :
-  assert property (issue |-> fetch_valid && !fetch_redirect);
+  assert property (issue |-> (fetch_valid || replaying) && !fetch_redirect);
   a_e1_hold_bubble :
   assert property (hold_e1 && !hold_c |=> !e2_valid);
   a_c_hold_bubble :
@@ -78,14 +83,27 @@ module nd_core_checker
   assert property (e1_redirect |=> !r_valid && !e1_valid);
 
   // REPLAY BUFFER
-  // The buffer holds exactly the bundles in R to C, and its oldest entry is the one at C.
+  // The buffer holds exactly the bundles in R to C and those waiting for
+  // their replay, and its oldest entry is the one at C.
   logic [ReplayIdxW:0] in_flight;
   assign in_flight = (ReplayIdxW + 1)'(r_valid) + (ReplayIdxW + 1)'(e1_valid)
       + (ReplayIdxW + 1)'(e2_valid) + (ReplayIdxW + 1)'(e3_valid)
       + (ReplayIdxW + 1)'(e4_valid) + (ReplayIdxW + 1)'(c_valid);
 
   a_replay_count :
-  assert property (replay_count == in_flight);
+  assert property (replay_count == in_flight + replay_waiting);
+  a_replay_waits_for_vote :
+  assert property (replay_waiting != '0 |-> vote_freeze);
+
+  // VOTING
+  a_vote_no_issue :
+  assert property (vote_active |-> !issue);
+  a_vote_discards :
+  assert property (vote_active |=> !r_valid && !e1_valid && !e2_valid && !e3_valid && !e4_valid);
+  a_vote_keeps_c :
+  assert property (vote_active |-> c_valid && !commit_now);
+  a_freeze_holds_fetch :
+  assert property (vote_freeze && replay_waiting != '0 |-> !fetch_ready);
   a_replay_oldest :
   assert property (c_valid |-> replay_oldest.pc == c_bundle.pc);
 

@@ -17,6 +17,7 @@ module nd_replay
     output logic          [ReplayIdxW:0] count_o,
     output replay_entry_t                oldest_o,
     output logic                         replay_empty_o,   // every entry has issued
+    output logic          [ReplayIdxW:0] waiting_o,        // entries not issued again yet
     output replay_entry_t                replay_o
 );
 
@@ -67,6 +68,7 @@ module nd_replay
   assign count_o        = count;
   assign oldest_o       = entries_q[head_q[ReplayIdxW-1:0]];
   assign replay_empty_o = rd_q == tail_q;
+  assign waiting_o      = tail_q - rd_q;
   assign replay_o       = entries_q[rd_q[ReplayIdxW-1:0]];
 
 endmodule

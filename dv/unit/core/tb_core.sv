@@ -470,6 +470,35 @@ module tb_core;
     end
   end
 
+  // FLIP INJECTION
+  // The ALU result of flip_slot is flipped for one cycle the first time it
+  // equals flip_match. The flip may land in a bundle that is replayed later.
+  int          flip_slot = -1;
+  logic [31:0] flip_match;
+  logic [31:0] flip_mask;
+  int unsigned fault_events;
+
+  for (genvar s = 0; s < NumAslots; s++) begin : g_flip
+    bit forcing = 1'b0;
+    logic [Xlen-1:0] flipped;
+
+    always @(negedge clk) begin
+      if (forcing) begin
+        release u_dut.u_core.g_aslot[s].u_aslot.u_alu.result;
+        forcing = 1'b0;
+        flip_slot = -1;
+      end else if (flip_slot == s && u_dut.u_core.g_aslot[s].u_aslot.u_alu.result == Xlen'(flip_match)) begin
+        flipped = Xlen'(flip_match ^ flip_mask);
+        force u_dut.u_core.g_aslot[s].u_aslot.u_alu.result = flipped;
+        forcing = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (monitor_on && rst_n && fault_event) fault_events++;
+  end
+
   // TEST RUNNER
   task automatic start_test(string name);
     test_name = name;
@@ -481,6 +510,7 @@ module tb_core;
     for (int a = 0; a < NumAcc; a++) accs[a] = '0;
     commits = 0;
     traps = 0;
+    fault_events = 0;
     halted_seen = 1'b0;
     last_trap = '0;
   endtask
@@ -568,6 +598,81 @@ module tb_core;
     // r5 reads r3 (7, bypassed from E2) and the old r4 (0) in the same bundle as r4's write
     expect_reg(5, 7);
     expect_commits(5);
+  endtask
+
+  // A flip on the duplicate of a same-bundle pair: A0 votes, A3 is marked,
+  // and the younger bundles replay and read the majority.
+  task automatic test_vote_same();
+    syl_t b[$];
+    start_test("vote_same");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 5, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 2, 3, OpAdd, 2, 1, 1, 1);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 3, 2, 1, 2);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 2, 3, OpAdd, 4, 3, 2, 3);
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 20, CsrFaultVec)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    flip_slot  = 3;
+    flip_match = 32'd10;
+    flip_mask  = 32'h100;
+    run_program();
+    check(flip_slot == -1, "flip never fired");
+    expect_reg(2, 10);
+    expect_reg(3, 11);
+    expect_reg(4, 21);
+    expect_reg(20, 32'h1000);
+    expect_commits(6);
+    check(fault_events == 1, $sformatf("%0d fault events, expected 1", fault_events));
+  endtask
+
+  // A flip on a split duplicate, with a counted branch loop behind it that
+  // is replayed against its kept predictions. A2 is marked, so the last pair
+  // writes through A3.
+  task automatic test_vote_split();
+    syl_t b[$];
+    int unsigned body;
+    int unsigned back;
+    start_test("vote_split");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 3, 0);
+    void'(add_bundle(b));
+    b = {arith_imm(1, OpAdd, 5, 1, 7, 0, 4, 2)};
+    void'(add_bundle(b));
+    b = {arith_imm(2, OpAdd, 5, 1, 7, 1, 4, 1)};
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 1, -1, 5);
+    body = add_bundle(b);
+    b = {branch(OpBr, 1, CondNez)};
+    back = add_bundle(b);
+    add_fixup(back, body, FixBranch);
+    b = {};
+    pair(b, 2, 3, OpAdd, 6, 5, 1, 6);
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 20, CsrFaultVec)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    flip_slot  = 2;
+    flip_match = 32'd10;
+    flip_mask  = 32'h1;
+    run_program();
+    check(flip_slot == -1, "flip never fired");
+    expect_reg(5, 10);
+    expect_reg(1, 0);
+    expect_reg(6, 10);
+    expect_reg(20, 32'h100);
+    expect_commits(12);
+    check(fault_events == 1, $sformatf("%0d fault events, expected 1", fault_events));
   endtask
 
   task automatic test_branch_loop();
@@ -1149,6 +1254,8 @@ module tb_core;
     test_random_pairs(12, 40);
     test_random_pairs(13, 40);
     test_illegal();
+    test_vote_same();
+    test_vote_split();
     $display("tb_core: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_core failed");
