@@ -106,8 +106,9 @@ module tb_commit;
   assign vio.hold_c = '0;
   assign vio.hold_acc = '0;
   assign vio.replay_empty = 1'b1;
-  assign vio.trap_req = 1'b0;
-  assign vio.trap_req_cause = CauseNone;
+  logic trap_req = 1'b0;
+  assign vio.trap_req = trap_req;
+  assign vio.trap_req_cause = CauseTrap;
 
   // CHECKING
   task automatic check(input string name, input logic ok);
@@ -434,6 +435,26 @@ module tb_commit;
     tick();
     idle();
     expect_csr("duplicate's ALU marked", CsrFaultVec, 64'h10);
+    csr_write(CsrFaultVec, 64'h0);
+
+    // A trap request during the vote is taken right after k commits.
+    bundle(32'h114);
+    io.c_next_pc = 32'h140;
+    set_aop(0, alu(3, 1, 2, 0, 4, 1, 1), 64'h5a);
+    set_aop(1, alu(3, 1, 2, 1, 4, 0, 1), 64'h5b);
+    trap_req = 1'b1;
+    expect_vote("mismatch with a trap request", ThirdOrig);
+    trap_req = 1'b0;
+    expect_commit("voted bundle commits before the request");
+    tick();
+    idle();
+    settle();
+    check("request taken at the boundary", io.c_trap === 1'b1 && io.trap_epc === 32'h140 &&
+          io.trap_cause === CauseTrap && io.redirect === 1'b1 && io.redirect_pc === Tvec);
+    tick();
+    settle();
+    check("one boundary trap", io.c_trap === 1'b0);
+    rte(32'h140);
     csr_write(CsrFaultVec, 64'h0);
 
     bundle(32'h11a);
