@@ -22,8 +22,8 @@ E1        operand bypass, ALU, shifter, MAC 1, dual AGU, bank request,
 E2        MAC 2, DTCM read
 E3        MAC 3 (accumulate, round, saturate), load SECDED and align
 E4        pass-through (FMA 4 once built)
-C         pair compare, schedule checks, exception and trap decision,
-          external access
+C         pair compare, vote, schedule checks, exception and trap
+          decision, external access
 W         register, accumulator, pointer, TRF and unchecked-bit writes,
           store-buffer entry, CSR update
 ========  ==============================================================
@@ -40,8 +40,9 @@ nd_core                    D, R, E1 to W control, register and accumulator
                            the arithmetic slots and the commit unit
 nd_aslot (one per slot)    ALU, shifter, two MAC lanes, E2 to C result
                            registers
-nd_commit                  pair compare, TRF, unchecked bits, schedule
-                           checks, exceptions, CSRs, fault vectors
+nd_commit                  pair compare, voting unit (nd_vote), TRF,
+                           unchecked bits, schedule checks, exceptions,
+                           CSRs, fault vectors
 nd_mem                     two load-store slots, pointer file, DTCM,
                            store buffer, scrubber
 nd_axi_slv, nd_axi_mst     the two AXI4 ports
@@ -71,7 +72,12 @@ hold at C      external access outstanding, store         W
 =============  =========================================  ===============
 
 A mispredicted branch or a LOOP setup at E1 discards D and R and restarts
-fetch at the resolved PC: five cycles are lost. A trap, RTE, SYNC, CSRW or
+fetch at the resolved PC: five cycles are lost.
+
+A vote holds its bundle at C, discards R to E4 and freezes fetch and D
+while the third executions run. After the bundle commits, the discarded
+bundles issue again from the replay buffer through D, and fetch resumes
+once the buffer is drained (doc/pairs.rst). A trap, RTE, SYNC, CSRW or
 HALT at C discards everything younger than C and restarts fetch; for a trap
 the bundle at C itself does not commit.
 
