@@ -1,0 +1,4 @@
+-F ../../../rtl/pkg.f
+-F ../../../rtl/lib.f
+-F ../../../rtl/vote.f
+tb_vote.sv
