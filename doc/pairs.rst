@@ -58,12 +58,24 @@ reaches a consumer:
 - Split pair, original marked: the TRF entry gets the fault bit and the
   duplicate's own result is written. Its compare result is ignored.
 - Split pair, duplicate marked: the compare result is ignored and the TRF
-  value is written. Consumers of that destination wait until the duplicate
-  reaches W, so such a pair costs extra cycles.
+  value is written. The bypass gives the original's value in place of the
+  duplicate's result, at the stages where the duplicate's own result would
+  be forwarded, so consumers issue as early as in the fault-free run.
 - Both members marked: machine check (MCAUSE 2) at the bundle of the
   duplicate, and the bundle does not commit.
 
 The sticky FLAGS register collects the flags that go with the written value.
+
+For the bypass of a marked split duplicate we use the fact that the
+original is older than its duplicate, so from E2 on it stands a fixed
+number of stages ahead.
+it stands a fixed number of stages ahead. When the duplicate leaves E1, nd_dup_fwd finds its original in E2 to C (the nearest split original of
+slot RefFU with the same RefReg) and keeps that distance with the
+duplicate. While the original is in flight, its own stage register gives
+the value. When it leaves C, or when it had committed before, the value
+(from res_c or the TRF) travels with the duplicate to C. This costs a
+3-bit distance and one accumulator-wide value per slot and stage, 4 * 43
+* 4 = 688 flops in the full build.
 
 A mismatch with neither member marked is voted (see below). The compare of
 a pair with exactly one member marked also feeds the clear run of the marked

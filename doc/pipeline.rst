@@ -97,7 +97,6 @@ MAC32, MUL32                                      4
 CMULQ                                             3
 load, PGET                                        3
 FMA (once built)                                  4
-duplicate of a split pair on a marked operator    5
 B-slot write (CALL, CALLR, CSRR)                  5
 any producer, when the consumer is a B-slot read  until W
 ================================================  ========

@@ -6,6 +6,7 @@ issue/nd_replay.sv
 issue/nd_regfile.sv
 issue/nd_accfile.sv
 issue/nd_bypass.sv
+issue/nd_dup_fwd.sv
 issue/nd_operands.sv
 issue/nd_bslot.sv
 issue/nd_core.sv

@@ -188,7 +188,8 @@ module nd_commit
       .open_after_o(trf_open_after),
       .open_idx_o  (trf_open_idx),
       .live_o      (trf_live),
-      .free_o      (trf_free)
+      .free_o      (trf_free),
+      .value_o     (io.trf_value)
   );
 
   // UNCHECKED REGISTERS

@@ -23,7 +23,8 @@ module nd_trf
     output logic open_after_o,  // a pair of this depth stays open
     output logic [TrfIdxW-1:0] open_idx_o,
     output logic [TrfEntries-1:0] live_o,
-    output logic [TrfEntries-1:0] free_o
+    output logic [TrfEntries-1:0] free_o,
+    output logic [TrfEntries-1:0][AccW-1:0] value_o  // for the bypass of marked duplicates
 );
 
   logic [TrfEntries-1:0]             live_q;
@@ -152,6 +153,7 @@ module nd_trf
   end
 
   assign live_o = live_q;
+  assign value_o = value_q;
   assign free_o = commit_i ? (dropped | freed) : '0;
 
 endmodule

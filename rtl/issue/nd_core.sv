@@ -149,6 +149,9 @@ module nd_core
   assign vote_bus.replay_empty = replay_empty;
 
   // OPERANDS
+  logic [ NumAslots-1:0][    AccW-1:0] slot_e2;
+  logic [ NumAslots-1:0][    AccW-1:0] slot_e3;
+  logic [ NumAslots-1:0][    AccW-1:0] slot_e4;
   logic [ NumAslots-1:0][    AccW-1:0] res_e2;
   logic [ NumAslots-1:0][    AccW-1:0] res_e3;
   logic [ NumAslots-1:0][    AccW-1:0] res_e4;
@@ -175,6 +178,32 @@ module nd_core
   logic [ NumAslots-1:0][ AccIdxW-1:0] acc_wr_addr;
   logic [ NumAslots-1:0][    AccW-1:0] acc_wr_data;
 
+  // A split duplicate on a marked operator forwards its original's result.
+  logic [NumAslots-1:0][AccW-1:0] fwd_c;
+
+  nd_dup_fwd u_dup_fwd (
+      .clk_i        (clk_i),
+      .stages_move_i(!hold_c),
+      .e1_bundle_i  (e1_q),
+      .e2_valid_i   (e2_valid_q),
+      .e2_bundle_i  (e2_q),
+      .e3_valid_i   (e3_valid_q),
+      .e3_bundle_i  (e3_q),
+      .e4_valid_i   (e4_valid_q),
+      .e4_bundle_i  (e4_q),
+      .c_valid_i    (c_valid_q),
+      .c_bundle_i   (c_q),
+      .res_e2_i     (slot_e2),
+      .res_e3_i     (slot_e3),
+      .res_e4_i     (slot_e4),
+      .res_c_i      (res_c),
+      .trf_value_i  (commit_bus.trf_value),
+      .res_e2_o     (res_e2),
+      .res_e3_o     (res_e3),
+      .res_e4_o     (res_e4),
+      .res_c_o      (fwd_c)
+  );
+
   nd_operands u_operands (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -195,7 +224,7 @@ module nd_core
       .res_e2_i     (res_e2),
       .res_e3_i     (res_e3),
       .res_e4_i     (res_e4),
-      .res_c_i      (res_c),
+      .res_c_i      (fwd_c),
       .load_e4_i    (lsu.res_e4),
       .load_c_i     (lsu.res_c),
       .load_rdy_e4_i(lsu.rdy_e4),
@@ -376,9 +405,9 @@ module nd_core
         .io    (slot_bus.slot)
     );
 
-    assign res_e2[s]  = slot_bus.res_e2;
-    assign res_e3[s]  = slot_bus.res_e3;
-    assign res_e4[s]  = slot_bus.res_e4;
+    assign slot_e2[s] = slot_bus.res_e2;
+    assign slot_e3[s] = slot_bus.res_e3;
+    assign slot_e4[s] = slot_bus.res_e4;
     assign res_c[s]   = slot_bus.res_c;
     assign flags_c[s] = slot_bus.flags_c;
     assign rdy_e2[s]  = slot_bus.rdy_e2;

@@ -169,7 +169,7 @@ module nd_core_checker
                   field
               ) != '0) begin
             found = 1'b1;
-            stale |= !ready[s] || (b.aop[s].mod && !b.aop[s].same_bundle && b.aop[s].err_opc);
+            stale |= !ready[s];
           end
         end
         for (int unsigned l = 0; l < NumLslots; l++) begin

@@ -22,7 +22,6 @@ package nd_core_pkg;
   localparam logic [2:0] LatMac = 3'd3;
   localparam logic [2:0] LatLong = 3'd4;
   localparam logic [2:0] LatLoad = 3'd3;
-  localparam logic [2:0] LatCommitted = 3'd5;  // value exists only at W
 
   // REPLAY BUFFER
   localparam int unsigned ReplayEntries = 8;

@@ -208,10 +208,6 @@ module nd_issue
       end else begin
         aop[s].wb_owner = !(aop[s].same_bundle && aop[s].err_opc && !partner_marked);
       end
-      // A marked split duplicate writes the TRF value, which exists only at W.
-      if (aop[s].mod && !aop[s].same_bundle && aop[s].err_opc) begin
-        aop[s].latency = LatCommitted;
-      end
     end
   end
 
@@ -295,7 +291,7 @@ module nd_issue
   // BYPASS SOURCES
   // Worked out here so that a source in E2 to C is qualified by one gate.
   // Only the member of a pair that will write the destination drives the
-  // bypass, and a marked split duplicate waits for its TRF value at W.
+  // bypass. A marked split duplicate drives its original's value.
   logic [NumAslots-1:0] fwd_reg;
   logic [NumAslots-1:0] fwd_acc;
   logic [NumLslots-1:0] fwd_load;
@@ -303,8 +299,7 @@ module nd_issue
   always_comb begin
     for (int unsigned s = 0; s < NumAslots; s++) begin
       logic forwards;
-      forwards = aop[s].valid && aop[s].wb_owner
-          && !(aop[s].mod && !aop[s].same_bundle && aop[s].err_opc);
+      forwards = aop[s].valid && aop[s].wb_owner;
       fwd_reg[s] = forwards && aop[s].wr_reg && reg_idx(aop[s].dst) != '0;
       fwd_acc[s] = forwards && aop[s].wr_acc;
     end

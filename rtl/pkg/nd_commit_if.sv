@@ -35,6 +35,7 @@ interface nd_commit_if;
   logic [PcW-1:0]                       redirect_pc;
   loop_redirect_t                       redirect_loop;
   fault_vec_t [NumAslots-1:0]           fault_vec;  // errOpc lookup in D
+  logic [TrfEntries-1:0][AccW-1:0]      trf_value;  // bypass of marked split duplicates
   logic                                 run;  // core may fetch and issue
   logic                                 halted;
   logic                                 machine_check;
@@ -75,6 +76,7 @@ interface nd_commit_if;
       output redirect_pc,
       output redirect_loop,
       output fault_vec,
+      output trf_value,
       output run,
       output halted,
       output machine_check,
@@ -116,6 +118,7 @@ interface nd_commit_if;
       input redirect_pc,
       input redirect_loop,
       input fault_vec,
+      input trf_value,
       input run,
       input halted,
       input machine_check,

@@ -477,6 +477,7 @@ module tb_core;
   logic [31:0] flip_match;
   logic [31:0] flip_mask;
   int unsigned fault_events;
+  int unsigned last_cycles;
 
   for (genvar s = 0; s < NumAslots; s++) begin : g_flip
     bit forcing = 1'b0;
@@ -556,6 +557,7 @@ module tb_core;
           "no HALT committed within %0d cycles (%0d commits)", cycles, commits));
     check(machine_check == expect_mcheck, $sformatf("machine_check_o %0b", machine_check));
     check(traps == expect_traps, $sformatf("%0d traps, expected %0d", traps, expect_traps));
+    last_cycles = cycles;
     $display("%s: %0d bundles committed in %0d cycles", test_name, commits, cycles);
   endtask
 
@@ -673,6 +675,67 @@ module tb_core;
     expect_reg(20, 32'h100);
     expect_commits(12);
     check(fault_events == 1, $sformatf("%0d fault events, expected 1", fault_events));
+  endtask
+
+  // A split duplicate on a marked operator forwards its original's value to
+  // the next bundles, which issue as early as without the mark.
+  task automatic marked_split_program(int mark, int gap);
+    syl_t b[$];
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 7, 0, mark, 0);
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrw, 7, CsrFaultVec)};
+    void'(add_bundle(b));
+    // bundles discarded behind the CSRW still compute, so the flip target stays clear of them
+    for (int n = 0; n < 6; n++) begin
+      b = {branch(OpBnop)};
+      void'(add_bundle(b));
+    end
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 5, 0);
+    void'(add_bundle(b));
+    b = {arith_imm(1, OpAdd, 5, 1, 7, 0, 4, 2)};
+    void'(add_bundle(b));
+    for (int n = 0; n < gap; n++) begin
+      b = {branch(OpBnop)};
+      void'(add_bundle(b));
+    end
+    b = {arith_imm(2, OpAdd, 5, 1, 7, 1, 4, 1)};
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 0, 3, OpAdd, 6, 5, 5, 1);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 0, 1, OpAdd, 8, 6, 5, 2);
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+  endtask
+
+  task automatic test_marked_split();
+    int unsigned clean_cycles;
+    for (int gap = 0; gap < 5; gap++) begin
+      start_test($sformatf("marked_split_gap%0d_clean", gap));
+      marked_split_program(0, gap);
+      run_program();
+      clean_cycles = last_cycles;
+      expect_reg(6, 24);
+      expect_reg(8, 36);
+      // A2's own result is wrong, so only the original's value gives r6 and r8.
+      start_test($sformatf("marked_split_gap%0d", gap));
+      marked_split_program('h100, gap);
+      flip_slot  = 2;
+      flip_match = 32'd12;
+      flip_mask  = 32'h40;
+      run_program();
+      check(flip_slot == -1, "flip never fired");
+      flip_slot = -1;
+      expect_reg(5, 12);
+      expect_reg(6, 24);
+      expect_reg(8, 36);
+      check(last_cycles == clean_cycles, $sformatf(
+            "%0d cycles with A2 marked, %0d without", last_cycles, clean_cycles));
+    end
   endtask
 
   task automatic test_branch_loop();
@@ -1256,6 +1319,7 @@ module tb_core;
     test_illegal();
     test_vote_same();
     test_vote_split();
+    test_marked_split();
     $display("tb_core: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_core failed");
