@@ -67,15 +67,15 @@ reaches a consumer:
 The sticky FLAGS register collects the flags that go with the written value.
 
 For the bypass of a marked split duplicate we use the fact that the
-original is older than its duplicate, so from E2 on it stands a fixed
-number of stages ahead.
-it stands a fixed number of stages ahead. When the duplicate leaves E1, nd_dup_fwd finds its original in E2 to C (the nearest split original of
-slot RefFU with the same RefReg) and keeps that distance with the
-duplicate. While the original is in flight, its own stage register gives
-the value. When it leaves C, or when it had committed before, the value
-(from res_c or the TRF) travels with the duplicate to C. This costs a
-3-bit distance and one accumulator-wide value per slot and stage, 4 * 43
-* 4 = 688 flops in the full build.
+original is older, so from E2 on it stands a fixed number of stages ahead
+of its duplicate. When the duplicate leaves E1, nd_dup_fwd finds the
+original in E2 to C (the nearest split original on slot RefFU with the
+same RefReg) and keeps the distance with the duplicate. While the original
+is in flight, its own stage register gives the value. Once it has left C,
+or when it committed before, the value (from res_c or the TRF) travels
+with the duplicate to C. This costs a 3-bit distance and one
+accumulator-wide value per slot and stage: 4 * 43 * 4 = 688 flops in the
+full build.
 
 A mismatch with neither member marked is voted (see below). The compare of
 a pair with exactly one member marked also feeds the clear run of the marked
