@@ -24,10 +24,12 @@ static struct {
 static int num_error_ranges;
 
 /* FAULT INJECTION */
+#define MAX_CORRUPT 16
 static struct {
   int armed;
   uint32_t pc;
-} corrupt_once[NUM_ASLOTS];
+  int slot;
+} corrupt_once[MAX_CORRUPT]; /* several per slot, each for one bundle */
 static uint32_t corrupt_ops;   /* one bit per slot and operator class */
 static uint32_t corrupt_units; /* one bit per slot and unit: ALU, shifter, lane 0, lane 1 */
 static struct {
@@ -358,10 +360,13 @@ int nd_model_step(void)
           continue;
         arith_execute(op, &nd_state);
         op->corrupt = operator_bad(i, op);
-        if (corrupt_once[i].armed && corrupt_once[i].pc == bundle.pc) {
-          op->corrupt = 1;
-          corrupt_once[i].armed = 0;
-        }
+        for (int n = 0; n < MAX_CORRUPT; n++)
+          if (corrupt_once[n].armed && corrupt_once[n].slot == i &&
+              corrupt_once[n].pc == bundle.pc) {
+            op->corrupt = 1;
+            corrupt_once[n].armed = 0;
+            break;
+          }
       }
       reg_corrected = check_reg_ecc(&bundle, &exc);
       pairs_check(&bundle, &exc);
@@ -524,8 +529,13 @@ void nd_model_set_reg(int idx, unsigned int value)
 void nd_model_corrupt(unsigned int pc, int slot)
 {
   if (slot >= 0 && slot < NUM_ASLOTS) {
-    corrupt_once[slot].armed = 1;
-    corrupt_once[slot].pc = pc;
+    for (int n = 0; n < MAX_CORRUPT; n++)
+      if (!corrupt_once[n].armed) {
+        corrupt_once[n].armed = 1;
+        corrupt_once[n].slot = slot;
+        corrupt_once[n].pc = pc;
+        break;
+      }
   }
 }
 
@@ -554,6 +564,7 @@ void nd_model_stuck_value(int slot, int unit, long long value)
 void nd_model_set_cycle(long long cycle) { vote_set_cycle((uint64_t)cycle); }
 int nd_model_vote_records(void) { return vote_records(); }
 int nd_model_vote_warnings(void) { return vote_warnings(); }
+long long nd_model_vote_warning_cycle(void) { return vote_warning_cycle(); }
 
 void nd_model_corrupt_clear(void)
 {

@@ -78,6 +78,7 @@ void nd_model_stuck_value(int slot, int unit, long long value);
 void nd_model_set_cycle(long long cycle);
 int nd_model_vote_records(void);
 int nd_model_vote_warnings(void);
+long long nd_model_vote_warning_cycle(void);
 
 /* ARCHITECTURAL STATE */
 unsigned int nd_model_get_reg(int idx);

@@ -63,6 +63,7 @@ import "DPI-C" function void nd_model_stuck_value(input int slot, input int unit
 import "DPI-C" function void nd_model_set_cycle(input longint cycle);
 import "DPI-C" function int nd_model_vote_records();
 import "DPI-C" function int nd_model_vote_warnings();
+import "DPI-C" function longint nd_model_vote_warning_cycle();
 
 // ARCHITECTURAL STATE
 import "DPI-C" function int unsigned nd_model_get_reg(input int idx);

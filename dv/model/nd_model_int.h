@@ -303,6 +303,7 @@ void vote_csr_write(int csr, uint32_t value);
 int vote_records(void);
 int vote_recently_cleared(int slot, int opclass);
 int vote_warnings(void);
+long long vote_warning_cycle(void);
 
 /* HELPERS */
 void exc_raise(exc_t *exc, int cause, int mcause, uint32_t tval, int slot);

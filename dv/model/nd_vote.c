@@ -8,7 +8,7 @@
 
 /* Leak ticks closer than this to the commit of a voted bundle or of a
  * bucket read may fall on either side of the event in the core. */
-#define LEAK_GUARD_BEFORE 48
+#define LEAK_GUARD_BEFORE 32
 #define LEAK_GUARD_AFTER 8
 
 enum { OUT_MARKED = 0, OUT_PERMANENT = 1, OUT_TRANSIENT = 2, OUT_MCHECK = 3 };
@@ -37,12 +37,14 @@ static struct {
   uint16_t count[NUM_ASLOTS][4];
   uint32_t weight, threshold, clear_run;
   uint32_t leak_period;
-  uint64_t leak_next; /* cycle of the next leak tick, 0 for none */
+  uint32_t leak_count;  /* cycles since the last tick, counted from reset */
+  uint64_t last_tick;   /* cycle of the last tick */
   uint64_t now;
   uint32_t log[FLOG_ENTRIES][FLOG_WORDS];
   uint32_t unknown[FLOG_ENTRIES][FLOG_WORDS];
   int newest, written, overflow, sel;
   int records, warnings;
+  uint64_t warning_cycle; /* cycle of the first warning */
   vote_pair_t pairs[NUM_ASLOTS];
   int npairs;
   marked_compare_t compares[2 * NUM_ASLOTS];
@@ -64,25 +66,31 @@ void vote_reset(void)
   vote.threshold = 12;
   vote.clear_run = 8;
   vote.leak_period = 1024;
-  vote.leak_next = 1024;
   vote.newest = FLOG_ENTRIES - 1;
 }
 
+static void warn(void)
+{
+  if (!vote.warnings++)
+    vote.warning_cycle = vote.now;
+}
+
 /* LEAK */
+/* The leak counter runs from reset. It ticks in the cycle in which it has
+ * reached LEAKPERIOD - 1 and starts again at zero, and a LEAKPERIOD write
+ * leaves it running. */
+static uint64_t next_tick(void)
+{
+  uint32_t left = vote.leak_count + 1 >= vote.leak_period ? 0 : vote.leak_period - 1 - vote.leak_count;
+  return vote.now + left + 1;
+}
+
 static int leak_near(uint64_t cycle)
 {
   if (!vote.leak_period)
     return 0;
-  uint64_t period = vote.leak_period;
-  uint64_t first = cycle > LEAK_GUARD_BEFORE ? cycle - LEAK_GUARD_BEFORE : 0;
-  /* ticks lie at leak_next - k * period for the past and leak_next + k * period ahead */
-  uint64_t tick = vote.leak_next;
-  while (tick > first + period)
-    tick -= period;
-  for (; tick <= cycle + LEAK_GUARD_AFTER; tick += period)
-    if (tick >= first && tick > 0)
-      return 1;
-  return 0;
+  return (vote.last_tick && cycle - vote.last_tick <= LEAK_GUARD_BEFORE) ||
+         next_tick() - cycle <= LEAK_GUARD_AFTER;
 }
 
 static void leak_tick(void)
@@ -95,10 +103,17 @@ static void leak_tick(void)
 
 void vote_set_cycle(uint64_t cycle)
 {
-  vote.now = cycle;
-  while (vote.leak_period && vote.leak_next && vote.leak_next <= cycle) {
-    leak_tick();
-    vote.leak_next += vote.leak_period;
+  while (vote.now < cycle) {
+    vote.now++;
+    if (!vote.leak_period)
+      continue;
+    if (vote.leak_count + 1 >= vote.leak_period) {
+      leak_tick();
+      vote.leak_count = 0;
+      vote.last_tick = vote.now;
+    } else {
+      vote.leak_count++;
+    }
   }
 }
 
@@ -232,7 +247,7 @@ static void mark(int slot, int opclass, int *outcome)
 
   if ((near || vote.uncertain[slot][opclass]) && *bucket > 0 &&
       (sum - 1 > vote.threshold) != (sum > vote.threshold))
-    vote.warnings++;
+    warn();
   if (near && *bucket == 0)
     vote.uncertain[slot][opclass] = 1;
 
@@ -281,12 +296,9 @@ int vote_run(bundle_t *bundle, int other_trap, int (*operator_bad)(int slot, con
       if (same(&third, &p->e[0]) && !same(&third, &p->e[1])) {
         mark(p->dup, p->opclass, &outcome);
         log_record(bundle->pc, p, p->dup, outcome, &third);
-        dup->marked = 1;
       } else if (same(&third, &p->e[1]) && !same(&third, &p->e[0])) {
         mark(p->orig, p->opclass, &outcome);
         log_record(bundle->pc, p, p->orig, outcome, &third);
-        if (dup->split == 0)
-          bundle->a[p->orig].marked = 1;
       } else {
         log_record(bundle->pc, p, NO_SLOT, OUT_MCHECK, &third);
         if (!mcause)
@@ -371,7 +383,7 @@ uint32_t vote_csr_read(int csr)
     for (int c = 0; c < 4; c++)
       uncertain |= vote.uncertain[slot][c];
     if (uncertain || (buckets_nonzero(slot) && leak_near(vote.now)))
-      vote.warnings++;
+      warn();
     return (uint32_t)vote.bucket[slot][0] | ((uint32_t)vote.bucket[slot][1] << 8) |
            ((uint32_t)vote.bucket[slot][2] << 16) | ((uint32_t)vote.bucket[slot][3] << 24);
   }
@@ -421,7 +433,6 @@ void vote_csr_write(int csr, uint32_t value)
     vote.clear_run = (value >> 16) & 0xff;
   } else if (csr == CSR_LEAKPERIOD) {
     vote.leak_period = value & 0xffff;
-    vote.leak_next = vote.leak_period ? vote.now + vote.leak_period : 0;
   } else if (csr == CSR_FLOGSTAT) {
     vote.written = 0;
     vote.overflow = 0;
@@ -433,3 +444,4 @@ void vote_csr_write(int csr, uint32_t value)
 /* TESTBENCH VIEW */
 int vote_records(void) { return vote.records; }
 int vote_warnings(void) { return vote.warnings; }
+long long vote_warning_cycle(void) { return (long long)vote.warning_cycle; }

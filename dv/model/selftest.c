@@ -320,7 +320,7 @@ static void test_voting(void)
   run(2);
   check("vote value", nd_model_get_reg(2), 6);
   check("vote marks A1 ALU", nd_model_get_csr(0x020), 0x10);
-  check("written on the original's port", nd_model_reg_wr_port(0), 0);
+  check("written on the port of its own marks", nd_model_reg_wr_port(0), 1);
   check("bucket charged", nd_model_get_csr(0x029), 8);
   check("not permanent", nd_model_get_csr(0x021), 0);
   check("fault counter", nd_model_get_csr(0x054), 1);

@@ -432,9 +432,10 @@ module tb_fault_inject
                   tb_pkg::nd_model_vote_records()
                   ));
     tb_pkg::check(tb_pkg::nd_model_vote_warnings() == 0, $sformatf(
-                  "vote: %0d votes or bucket reads lie within a few cycles of a leak tick, %s",
+                  "vote: %0d votes or bucket reads, the first in cycle %0d, lie within a few %s",
                   tb_pkg::nd_model_vote_warnings(),
-                  "so the model cannot predict the bucket"
+                  tb_pkg::nd_model_vote_warning_cycle(),
+                  "cycles of a leak tick, so the model cannot predict the bucket"
                   ));
     if (mark_enable) begin
       tb_pkg::check(mark_cycle >= 0, $sformatf("mark: the bundle at %h never committed", mark_pc));

@@ -103,9 +103,25 @@ v2:
   L0: pseti p5, 256
   L0: pget r18, p5
   B: csrw leakperiod, r18
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
 v3:
 { A1: sll r13, r2, 5 o3>A2 | A2: sll r13, r2, 5 d3>A1 }
-  B: loop0 wait1_end, 640
+  B: loop0 wait1_end, 720
 wait1_end:
   L0: lnop
   B: csrr r19, bucket1
@@ -130,6 +146,14 @@ wait1_end:
   B: loop0 wait2_end, 600
 wait2_end:
   L0: lnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
 v4:
 { A1: sll r14, r3, 7 o4>A2 | A2: sll r14, r3, 7 d4>A1 }
   B: bnop

@@ -23,16 +23,32 @@
 
 ; A MISMATCH IN A BUNDLE WITH AN EXCEPTION
 ; The misaligned load traps, nothing is voted, and the handler resumes at
-; resume (its address is in TABLE + 24).
+; resume (its address is in TABLE + 24). The padding keeps the later flip
+; targets out of the bundles discarded behind the trap.
 trapping:
 { A0: add r10, r2, r3 o0>A1 | A1: add r10, r2, r3 d0>A0 | L0: ld.w r20, p0, 2 }
 resume:
   B: bnop
   B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
 ; A MISMATCH IN A BUNDLE WITH AN EXTERNAL ACCESS
-; Each access goes out once, after the vote.
+; Each access goes out once, after the vote. A flip is matched on a value,
+; so the second target is kept out of the bundles that the first vote
+; discards.
 ext_store:
 { A0: xor r11, r2, r4 o1>A1 | A1: xor r11, r2, r4 d1>A0 | L0: st.w r11, p4, 0 }
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
   B: bnop
 ext_load:
 { A2: sub r12, r3, r5 o2>A3 | A3: sub r12, r3, r5 d2>A2 | L0: ld.w r21, p4, 0 }

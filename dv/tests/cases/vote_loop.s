@@ -21,14 +21,21 @@
 
 ; NESTED HARDWARE LOOPS
 ; The last bundle of the inner body and of the outer body hold a pair each.
-; Their sums differ in every iteration, so a flip picks one.
+; Their sums differ in every iteration, so a flip picks one. The inner body
+; starts with padding, because a flip right behind the LOOP restart can
+; meet the net in a bubble.
 { A0: add r10, r2, r0 o0>A1 | A1: add r10, r2, r0 d0>A0 }
 { A0: add r11, r4, r0 o0>A1 | A1: add r11, r4, r0 d0>A0 }
   B: loop1 outer_end, 3
 outer_start:
-  L0: st.w r10, p7+=4
+  L0: st.w r10, p7+=8
   B: loop0 inner_end, 4
 inner_start:
+  L0: lnop
+  L0: lnop
+  L0: lnop
+  L0: lnop
+  L0: lnop
   L0: lnop
 inner_end:
 { A2: add r10, r10, r3 o1>A3 | A3: add r10, r10, r3 d1>A2 }

@@ -31,7 +31,7 @@ closes:
   A3: xor r13, r4, r5 d3>A0 }
 after:
   L0: st.d r10, p7, 0 | L1: st.d r12, p7, 8
-{ A0: add r14, r10, r12 o4>A1 | A1: add r14, r10, r12 d4>A0 }
+{ A2: add r14, r10, r12 o4>A3 | A3: add r14, r10, r12 d4>A2 }
   L0: st.w r14, p7, 16
 ; VOTE STATE
 ; Read only by B and load-store syllables, so no marked operator is involved.
