@@ -155,9 +155,9 @@ Outcomes
 Results are compared with their flags. The value written is the majority
 value with its flags, and it goes to the destination or accumulator, the
 TRF entry is freed, the unchecked bit is cleared and FLAGS collects the
-majority flags, as for a pair that agreed. When the vote marks the
-duplicate of a same-bundle pair, the original writes, as it does for a pair
-whose duplicate is marked.
+majority flags, as for a pair that agreed. The duplicate writes, also when
+the vote marks its own operator, because k was decoded with neither member
+marked.
 
 ========================================  ==============  ================
 Case                                      Outcome         Effect

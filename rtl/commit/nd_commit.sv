@@ -61,8 +61,6 @@ module nd_commit
   logic                                            vote_mcheck;
   mcause_e                                         vote_mcause;
   logic           [    NumAslots-1:0]              fix;
-  logic           [    NumAslots-1:0]              outvoted;
-  logic           [    NumAslots-1:0]              partner_outvoted;
   logic           [    NumAslots-1:0][   AccW-1:0] fix_value;
   logic           [    NumAslots-1:0][  FlagW-1:0] fix_flags;
   logic                                            boundary;
@@ -108,13 +106,11 @@ module nd_commit
   always_comb begin
     for (int s = 0; s < NumAslots; s++) begin
       partner_marked[s] = 1'b0;
-      partner_outvoted[s] = 1'b0;
       partner_result[s] = '0;
       partner_flags[s]  = '0;
       for (int p = 0; p < NumAslots; p++) begin
         if (32'(io.c_aop[s].reffu) == p) begin
           partner_marked[s] = io.c_aop[p].err_opc;
-          partner_outvoted[s] = outvoted[p];
           partner_result[s] = io.c_ares[p];
           partner_flags[s]  = io.c_aflags[p];
         end
@@ -139,8 +135,6 @@ module nd_commit
         .entry_i         (trf_entry[s]),
         .entry_bad_i     (trf_dup_bad[s]),
         .fix_i           (fix[s]),
-        .outvoted_i      (outvoted[s]),
-        .partner_outvoted_i(partner_outvoted[s]),
         .fix_value_i     (fix_value[s]),
         .fix_flags_i     (fix_flags[s]),
         .split_orig_o    (split_orig[s]),
@@ -350,7 +344,6 @@ module nd_commit
       .mcheck_o        (vote_mcheck),
       .mcause_o        (vote_mcause),
       .fix_o           (fix),
-      .outvoted_o      (outvoted),
       .fix_value_o     (fix_value),
       .fix_flags_o     (fix_flags),
       .boundary_o      (boundary),

@@ -20,8 +20,6 @@ module nd_fdc
     // verilator lint_on UNUSEDSIGNAL
     input  logic                   entry_bad_i,
     input  logic                   fix_i,             // a vote decided the value
-    input  logic                   outvoted_i,        // the vote marked this duplicate
-    input  logic                   partner_outvoted_i,
     input  logic       [ AccW-1:0] fix_value_i,
     input  logic       [FlagW-1:0] fix_flags_i,
     output logic                   split_orig_o,
@@ -90,7 +88,7 @@ module nd_fdc
     wb_val_o   = own_value;
     wb_flags_o = own_flags;
     if (duplicate && same_bundle) begin
-      wb_en_o = !own_marked && !outvoted_i;
+      wb_en_o = !own_marked;
     end else if (duplicate) begin
       wb_en_o = 1'b1;
       if (own_marked) begin
@@ -98,7 +96,7 @@ module nd_fdc
         wb_flags_o = entry_i.flags;
       end
     end else if (original && same_bundle) begin
-      wb_en_o = partner_marked_i || partner_outvoted_i;
+      wb_en_o = partner_marked_i;
     end
     wb_en_o = wb_en_o && writes;
   end

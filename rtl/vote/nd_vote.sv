@@ -36,7 +36,6 @@ module nd_vote
     output logic                                   mcheck_o,
     output mcause_e                                mcause_o,
     output logic       [NumAslots-1:0]             fix_o,  // the slot commits the majority
-    output logic       [NumAslots-1:0]             outvoted_o,  // the healthy original writes
     output logic       [NumAslots-1:0][  AccW-1:0] fix_value_o,
     output logic       [NumAslots-1:0][ FlagW-1:0] fix_flags_o,
     output logic                                   boundary_o,  // take the kept trap request
@@ -57,7 +56,6 @@ module nd_vote
     logic [NumAslots-1:0][FuIdW-1:0]  third;
     logic [NumAslots-1:0][NumAslots-1:0] slots;  // slots that execute the pair again
     logic [NumAslots-1:0]             fix;
-    logic [NumAslots-1:0]             outvoted;  // the vote marked the duplicate
     logic                             mcheck;
     mcause_e                          mcause;
   } pairs_t;
@@ -305,13 +303,11 @@ module nd_vote
       pairs_d.third    = third;
       pairs_d.slots    = run_slots;
       pairs_d.fix      = '0;
-      pairs_d.outvoted = '0;
       pairs_d.mcheck   = 1'b0;
       pairs_d.mcause   = McNone;
     end else if (vote_tag.valid) begin
       if (majority) begin
         pairs_d.fix[pair] = 1'b1;
-        pairs_d.outvoted[pair] = mark && mark_slot == pair;
       end else if (!pairs_q.mcheck) begin
         pairs_d.mcheck = 1'b1;
         pairs_d.mcause = fail_code;
@@ -362,7 +358,6 @@ module nd_vote
   assign mcheck_o         = commit_phase_o && pairs_q.mcheck;
   assign mcause_o         = pairs_q.mcause;
   assign fix_o            = commit_phase_o ? pairs_q.fix : '0;
-  assign outvoted_o       = commit_phase_o ? pairs_q.outvoted : '0;
   assign fix_value_o      = fix_value_q;
   assign fix_flags_o      = fix_flags_q;
   assign boundary_o       = state == VsBoundary;

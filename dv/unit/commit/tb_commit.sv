@@ -431,7 +431,7 @@ module tb_commit;
     set_aop(1, alu(3, 1, 2, 1, 4, 0, 1), 64'h5b);
     expect_vote("same-bundle mismatch", ThirdOrig);
     expect_commit("same-bundle mismatch, duplicate outvoted");
-    expect_wb("healthy original writes", 'b01, 0, 64'h5a);
+    expect_wb("duplicate writes the majority", 'b10, 1, 64'h5a);
     tick();
     idle();
     expect_csr("duplicate's ALU marked", CsrFaultVec, 64'h10);
