@@ -123,7 +123,8 @@ The testbench reaches these points by hierarchical reference from nd_top.
 - The voting state sits under u_core.u_commit.u_vote. Per operator (slot n,
   class c) the instances are g_slot[n].g_class[c].u_bucket.u_mark (1 bit),
   .u_perm (1 bit), .u_level (8 bits) and .u_run (8 bits). The sequencer
-  state is u_seq.u_state. VOTECFG, LEAKPERIOD and the leak counter are
-  u_cfg, u_leak_period and u_leak_count.
+  state is u_seq.u_state, the third slots, majority flags and machine-check
+  code of the bundle being voted are u_pairs. VOTECFG, LEAKPERIOD and the
+  leak counter are u_cfg, u_leak_period and u_leak_count.
 - fault_event_o is high for one cycle after each fault-log record is
   written, so it counts records.
