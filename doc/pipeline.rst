@@ -23,7 +23,7 @@ E2        MAC 2, FMA align, DTCM read
 E3        MAC 3 (accumulate, round, saturate), FMA add, load SECDED and
           align
 E4        MAC 4 (32 x 32 accumulate), FMA normalize and round
-C         pair compare, schedule checks, exception and trap decision,
+C         pair compare, vote, schedule checks, exception and trap decision,
           external access
 W         register, accumulator, pointer, TRF and unchecked-bit writes,
           store-buffer entry, CSR update
@@ -41,8 +41,9 @@ nd_core                    D, R, E1 to W control, register and accumulator
                            the arithmetic slots and the commit unit
 nd_aslot (one per slot)    ALU, shifter, two MAC lanes, E2 to C result
                            registers
-nd_commit                  pair compare, TRF, unchecked bits, schedule
-                           checks, exceptions, CSRs, fault vectors
+nd_commit                  pair compare, voting unit (nd_vote), TRF,
+                           unchecked bits, schedule checks, exceptions,
+                           CSRs, fault vectors
 nd_mem                     two load-store slots, pointer file, DTCM,
                            store buffer, scrubber
 nd_axi_slv, nd_axi_mst     the two AXI4 ports
@@ -76,7 +77,12 @@ hold at C      external access outstanding, store         W
 =============  =========================================  ===============
 
 A mispredicted branch or a LOOP setup at E1 discards D and R and restarts
-fetch at the resolved PC: five cycles are lost. A trap, RTE, SYNC, CSRW or
+fetch at the resolved PC: five cycles are lost.
+
+A vote holds its bundle at C, discards R to E4 and freezes fetch and D
+while the third executions run. After the bundle commits, the discarded
+bundles issue again from the replay buffer through D, and fetch resumes
+once the buffer is drained (doc/pairs.rst). A trap, RTE, SYNC, CSRW or
 HALT at C discards everything younger than C and restarts fetch; for a trap
 the bundle at C itself does not commit.
 
@@ -96,7 +102,6 @@ MAC32, MUL32                                      4
 CMULQ                                             3
 load, PGET                                        3
 FMA class                                         4
-duplicate of a split pair on a marked operator    5
 B-slot write (CALL, CALLR, CSRR)                  5
 any producer, when the consumer is a B-slot read  until W
 ================================================  ========

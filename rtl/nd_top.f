@@ -4,6 +4,7 @@
 -F mpu.f
 -F fetch.f
 -F aslot.f
+-F vote.f
 -F commit.f
 -F issue.f
 -F lsu.f

@@ -11,3 +11,4 @@ tb_ecc.sv
 tb_loader.sv
 tb_top.sv
 tb_fault_inject.sv
+tb_tmr_upset.sv

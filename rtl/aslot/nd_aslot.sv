@@ -525,18 +525,25 @@ module nd_aslot
   end
 
   // C REGISTERS
+  logic [ AccW-1:0] res_c_d;
+  logic [FlagW-1:0] flags_c_d;
   logic [ AccW-1:0] res_c_q;
   logic [FlagW-1:0] flags_c_q;
 
+  always_comb begin
+    if (kind_e4 == KindFma) begin
+      res_c_d   = AccW'(fma_result);
+      flags_c_d = fma_flags;
+    end else begin
+      res_c_d   = long_product(kind_e4) ? long_result : res_e4_q;
+      flags_c_d = FlagW'(long_product(kind_e4) ? long_sat : sat_e4_q);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (io.en_c) begin
-      if (kind_e4 == KindFma) begin
-        res_c_q   <= AccW'(fma_result);
-        flags_c_q <= fma_flags;
-      end else begin
-        res_c_q   <= long_product(kind_e4) ? long_result : res_e4_q;
-        flags_c_q <= FlagW'(long_product(kind_e4) ? long_sat : sat_e4_q);
-      end
+      res_c_q   <= res_c_d;
+      flags_c_q <= flags_c_d;
     end
   end
 
@@ -549,5 +556,7 @@ module nd_aslot
   assign io.rdy_e3  = (kind_e3 == KindAlu);
   assign io.rdy_e4  = mac_kind(kind_e4) ? !long_product(kind_e4) : (kind_e4 == KindAlu);
   assign io.flags_c = flags_c_q;
+  assign io.res_c_next = res_c_d;
+  assign io.flags_c_next = flags_c_d;
 
 endmodule

@@ -19,6 +19,7 @@ module nd_core
 );
 
   nd_commit_if commit_bus ();
+  nd_vote_if vote_bus ();
 
   // STAGE RECORDS
   bundle_t r_q;
@@ -52,29 +53,54 @@ module nd_core
   logic interlock;
   logic operand_wait;  // an E1 operand comes from a load that is not final
   logic replay_full;
+  logic replay_empty;
+  logic replaying;  // D takes its bundle from the replay buffer
+  logic d_valid;
   logic issue;
+  logic discard;  // R to E4 are dropped while a bundle is voted
 
   assign hold_c = lsu.stall_c || (c_valid_q && !commit_bus.c_commit && !commit_bus.c_trap);
   assign hold_e1 = hold_c || lsu.stall_e1 || (e1_valid_q && operand_wait);
   assign flush_young = commit_bus.redirect || commit_bus.c_trap;
+  assign discard = flush_young || vote_bus.active;
   assign commit_now = c_valid_q && commit_bus.c_commit && !lsu.stall_c;
   assign e1_redirect = e1_valid_q && b_redirect && !hold_e1 && !flush_young;
-  assign issue = fetch.valid && commit_bus.run && !interlock && !replay_full && !hold_e1
-      && !flush_young && !e1_redirect;
+  assign replaying = vote_bus.replay && !replay_empty;
+  assign d_valid = replaying
+      || (fetch.valid && (!vote_bus.freeze || (vote_bus.replay && replay_empty)));
+  assign issue = d_valid && commit_bus.run && !interlock && !(replay_full && !replaying)
+      && !hold_e1 && !flush_young && !e1_redirect;
 
   // D STAGE
+  // A replayed bundle comes from its replay entry, with the prediction and
+  // loop snapshot that fetch gave it the first time.
   bundle_t d_bundle;
+  replay_entry_t fetch_entry;
+  replay_entry_t replay_next;
+  replay_entry_t d_entry;
+
+  assign fetch_entry = '{
+          syl: fetch.syl,
+          nsyl: fetch.nsyl,
+          pc: fetch.pc,
+          loop_cnt: fetch.loop_cnt,
+          seq_npc: fetch.seq_npc,
+          pred_npc: fetch.pred_npc,
+          ecc_err: fetch.ecc_err,
+          fetch_fault: fetch.fetch_fault
+      };
+  assign d_entry = replaying ? replay_next : fetch_entry;
 
   nd_issue u_issue (
-      .valid_i      (fetch.valid),
-      .pc_i         (fetch.pc),
-      .syl_i        (fetch.syl),
-      .nsyl_i       (fetch.nsyl),
-      .seq_npc_i    (fetch.seq_npc),
-      .pred_npc_i   (fetch.pred_npc),
-      .loop_cnt_i   (fetch.loop_cnt),
-      .ecc_err_i    (fetch.ecc_err),
-      .fetch_fault_i(fetch.fetch_fault),
+      .valid_i      (d_valid),
+      .pc_i         (d_entry.pc),
+      .syl_i        (d_entry.syl),
+      .nsyl_i       (d_entry.nsyl),
+      .seq_npc_i    (d_entry.seq_npc),
+      .pred_npc_i   (d_entry.pred_npc),
+      .loop_cnt_i   (d_entry.loop_cnt),
+      .ecc_err_i    (d_entry.ecc_err),
+      .fetch_fault_i(d_entry.fetch_fault),
       .fault_vec_i  (commit_bus.fault_vec),
       .supervisor_i (commit_bus.supervisor),
       .frm_i        (commit_bus.frm),
@@ -82,7 +108,7 @@ module nd_core
   );
 
   nd_scoreboard u_scoreboard (
-      .d_valid_i  (fetch.valid),
+      .d_valid_i  (d_valid),
       .d_bundle_i (d_bundle),
       .r_valid_i  (r_valid_q),
       .r_bundle_i (r_q),
@@ -95,38 +121,40 @@ module nd_core
       .stall_o    (interlock)
   );
 
-  assign fetch.ready = issue;
+  assign fetch.ready = issue && !replaying;
 
   // REPLAY BUFFER
-  // Voting will read the buffer. Until then only the checker reads the oldest entry.
-  replay_entry_t replay_entry;
   // verilator lint_off UNUSEDSIGNAL
-  logic [ReplayIdxW:0] replay_count;
+  logic [ReplayIdxW:0] replay_count;  // read by the checker
+  logic [ReplayIdxW:0] replay_waiting;
   replay_entry_t replay_oldest;
   // verilator lint_on UNUSEDSIGNAL
-
-  assign replay_entry = '{
-          syl: fetch.syl,
-          nsyl: fetch.nsyl,
-          pc: fetch.pc,
-          loop_cnt: fetch.loop_cnt,
-          pred_npc: fetch.pred_npc
-      };
 
   nd_replay u_replay (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .push_i         (issue),
-      .entry_i        (replay_entry),
+      .push_i         (issue && !replaying),
+      .entry_i        (fetch_entry),
       .pop_i          (commit_now),
       .drop_youngest_i(e1_redirect && r_valid_q),
+      .drop_i         (e1_redirect),
       .clear_i        (flush_young),
+      .rewind_i       (vote_bus.rewind),
+      .replay_i       (issue && replaying),
       .full_o         (replay_full),
       .count_o        (replay_count),
-      .oldest_o       (replay_oldest)
+      .oldest_o       (replay_oldest),
+      .replay_empty_o (replay_empty),
+      .waiting_o      (replay_waiting),
+      .replay_o       (replay_next)
   );
 
+  assign vote_bus.replay_empty = replay_empty;
+
   // OPERANDS
+  logic [ NumAslots-1:0][    AccW-1:0] slot_e2;
+  logic [ NumAslots-1:0][    AccW-1:0] slot_e3;
+  logic [ NumAslots-1:0][    AccW-1:0] slot_e4;
   logic [ NumAslots-1:0][    AccW-1:0] res_e2;
   logic [ NumAslots-1:0][    AccW-1:0] res_e3;
   logic [ NumAslots-1:0][    AccW-1:0] res_e4;
@@ -153,6 +181,32 @@ module nd_core
   logic [ NumAslots-1:0][ AccIdxW-1:0] acc_wr_addr;
   logic [ NumAslots-1:0][    AccW-1:0] acc_wr_data;
 
+  // A split duplicate on a marked operator forwards its original's result.
+  logic [NumAslots-1:0][AccW-1:0] fwd_c;
+
+  nd_dup_fwd u_dup_fwd (
+      .clk_i        (clk_i),
+      .stages_move_i(!hold_c),
+      .e1_bundle_i  (e1_q),
+      .e2_valid_i   (e2_valid_q),
+      .e2_bundle_i  (e2_q),
+      .e3_valid_i   (e3_valid_q),
+      .e3_bundle_i  (e3_q),
+      .e4_valid_i   (e4_valid_q),
+      .e4_bundle_i  (e4_q),
+      .c_valid_i    (c_valid_q),
+      .c_bundle_i   (c_q),
+      .res_e2_i     (slot_e2),
+      .res_e3_i     (slot_e3),
+      .res_e4_i     (slot_e4),
+      .res_c_i      (res_c),
+      .trf_value_i  (commit_bus.trf_value),
+      .res_e2_o     (res_e2),
+      .res_e3_o     (res_e3),
+      .res_e4_o     (res_e4),
+      .res_c_o      (fwd_c)
+  );
+
   nd_operands u_operands (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -173,7 +227,7 @@ module nd_core
       .res_e2_i     (res_e2),
       .res_e3_i     (res_e3),
       .res_e4_i     (res_e4),
-      .res_c_i      (res_c),
+      .res_c_i      (fwd_c),
       .load_e4_i    (lsu.res_e4),
       .load_c_i     (lsu.res_c),
       .load_rdy_e4_i(lsu.rdy_e4),
@@ -277,16 +331,16 @@ module nd_core
         e2_valid_q <= e1_valid_q && !hold_e1 && !flush_young;
       end else begin
         c_valid_q  <= c_valid_q && !commit_bus.c_trap;
-        e4_valid_q <= e4_valid_q && !flush_young;
-        e3_valid_q <= e3_valid_q && !flush_young;
-        e2_valid_q <= e2_valid_q && !flush_young;
+        e4_valid_q <= e4_valid_q && !discard;
+        e3_valid_q <= e3_valid_q && !discard;
+        e2_valid_q <= e2_valid_q && !discard;
       end
       if (!hold_e1) begin
         e1_valid_q <= r_valid_q && !flush_young && !e1_redirect;
         r_valid_q  <= issue;
       end else begin
-        e1_valid_q <= e1_valid_q && !flush_young;
-        r_valid_q  <= r_valid_q && !flush_young;
+        e1_valid_q <= e1_valid_q && !discard;
+        r_valid_q  <= r_valid_q && !discard;
       end
     end
   end
@@ -314,18 +368,41 @@ module nd_core
   // ARITHMETIC SLOTS
   for (genvar s = 0; s < NumAslots; s++) begin : g_aslot
     nd_aslot_if slot_bus ();
+    logic vote_op;
 
-    assign slot_bus.e1_live = e1_valid_q && e1_q.aop[s].valid;
-    assign slot_bus.e1_valid = e1_valid_q && e1_q.aop[s].valid && !hold_e1 && !flush_young;
-    assign slot_bus.e1_op = e1_q.aop[s];
-    assign slot_bus.e1_a = e1_a[s];
-    assign slot_bus.e1_b = e1_b[s];
-    assign slot_bus.e1_c = e1_c[s];
-    assign slot_bus.e1_acc = e1_acc[s];
-    assign slot_bus.en_e2 = !hold_c;
-    assign slot_bus.en_e3 = !hold_c;
-    assign slot_bus.en_e4 = !hold_c;
+    // A third execution enters E1 only while R to E4 are empty, and the
+    // slot's E2 to E4 then advance under the held bundle at C.
+    assign vote_op = vote_bus.issue_slots[s];
+    assign slot_bus.e1_live = vote_op || (e1_valid_q && e1_q.aop[s].valid);
+    assign slot_bus.e1_valid = vote_op
+        || (e1_valid_q && e1_q.aop[s].valid && !hold_e1 && !flush_young);
+    assign slot_bus.e1_op = vote_op ? vote_bus.issue_op : e1_q.aop[s];
+    assign slot_bus.e1_a = vote_op ? vote_bus.issue_a : e1_a[s];
+    assign slot_bus.e1_b = vote_op ? vote_bus.issue_b : e1_b[s];
+    assign slot_bus.e1_c = vote_op ? vote_bus.issue_c : e1_c[s];
+    assign slot_bus.e1_acc = vote_op ? vote_bus.issue_acc : e1_acc[s];
+    assign slot_bus.en_e2 = !hold_c || vote_bus.active;
+    assign slot_bus.en_e3 = !hold_c || vote_bus.active;
+    assign slot_bus.en_e4 = !hold_c || vote_bus.active;
     assign slot_bus.en_c = !hold_c;
+
+    // OPERAND HOLD
+    nd_ophold u_ophold (
+        .clk_i     (clk_i),
+        .en_i      (!hold_c),
+        .e1_class_i(e1_q.aop[s].opclass),
+        .e1_a_i    (e1_a[s]),
+        .e1_b_i    (e1_b[s]),
+        .e1_c_i    (e1_c[s]),
+        .e1_acc_i  (e1_acc[s]),
+        .c_a_o     (vote_bus.hold_a[s]),
+        .c_b_o     (vote_bus.hold_b[s]),
+        .c_c_o     (vote_bus.hold_c[s]),
+        .c_acc_o   (vote_bus.hold_acc[s])
+    );
+
+    assign vote_bus.res_next[s]   = slot_bus.res_c_next;
+    assign vote_bus.flags_next[s] = slot_bus.flags_c_next;
 
     nd_aslot #(
         .HasFma(s < NumFmaSlots)
@@ -335,9 +412,9 @@ module nd_core
         .io    (slot_bus.slot)
     );
 
-    assign res_e2[s]  = slot_bus.res_e2;
-    assign res_e3[s]  = slot_bus.res_e3;
-    assign res_e4[s]  = slot_bus.res_e4;
+    assign slot_e2[s] = slot_bus.res_e2;
+    assign slot_e3[s] = slot_bus.res_e3;
+    assign slot_e4[s] = slot_bus.res_e4;
     assign res_c[s]   = slot_bus.res_c;
     assign flags_c[s] = slot_bus.flags_c;
     assign rdy_e2[s]  = slot_bus.rdy_e2;
@@ -387,14 +464,15 @@ module nd_core
   nd_commit u_commit (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .io    (commit_bus.commit)
+      .io    (commit_bus.commit),
+      .vote  (vote_bus.vote)
   );
 
   // INTERRUPT CONTROLLER AND MPU REGIONS
   logic [31:0] irq_rdata;
   logic [31:0] mpu_rdata;
-  // The priority goes with the request to the boundary after a vote, which
-  // is not built yet.
+  // The boundary takes the source with its priority from the controller at
+  // the acknowledge.
   // verilator lint_off UNUSEDSIGNAL
   logic [nd_irq_pkg::PrioW-1:0] irq_prio;
   // verilator lint_on UNUSEDSIGNAL
@@ -427,6 +505,11 @@ module nd_core
   );
 
   assign commit_bus.csr_ext_rdata = irq_rdata | mpu_rdata;
+
+  // An interrupt requested during a vote is taken at the boundary after the
+  // voted bundle commits.
+  assign vote_bus.trap_req = commit_bus.irq_req;
+  assign vote_bus.trap_req_cause = CauseInterrupt;
 
   // FETCH CONTROL
   assign fetch.redirect = commit_bus.redirect || e1_redirect;
@@ -533,6 +616,6 @@ module nd_core
   assign supervisor_o = commit_bus.supervisor;
   assign core_halted_o = commit_bus.halted;
   assign machine_check_o = commit_bus.machine_check;
-  assign fault_event_o = 1'b0;  // no voting yet, so no voted fault
+  assign fault_event_o = vote_bus.fault_event;
 
 endmodule

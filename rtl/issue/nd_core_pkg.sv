@@ -25,7 +25,6 @@ package nd_core_pkg;
   localparam logic [2:0] LatMac = 3'd3;
   localparam logic [2:0] LatLong = 3'd4;
   localparam logic [2:0] LatLoad = 3'd3;
-  localparam logic [2:0] LatCommitted = 3'd5;  // value exists only at W
 
   // REPLAY BUFFER
   localparam int unsigned ReplayEntries = 8;
@@ -36,7 +35,10 @@ package nd_core_pkg;
     logic [NsylW-1:0]            nsyl;
     logic [PcW-1:0]              pc;
     loop_snap_t                  loop_cnt;
+    logic [PcW-1:0]              seq_npc;
     logic [PcW-1:0]              pred_npc;
+    logic                        ecc_err;
+    logic                        fetch_fault;
   } replay_entry_t;
 
   // BUNDLE RECORD

@@ -150,9 +150,11 @@ module nd_issue
     csr_user_ok   = 1'b0;
     unique case (bop.csr)
       CsrStatus, CsrEpc, CsrCause, CsrTvec, CsrTval, CsrEstatus, CsrScratch, CsrLs0, CsrLe0,
-      CsrLc0, CsrLs1, CsrLe1, CsrLc1, CsrFaultVec:
+      CsrLc0, CsrLs1, CsrLe1, CsrLc1, CsrFaultVec, CsrVoteCfg, CsrLeakPeriod, CsrFlogStat,
+      CsrFlogSel:
       ;
-      CsrMcause, CsrTrfOpen, CsrStallBank, CsrEccCount, CsrHartId: csr_read_only = 1'b1;
+      CsrMcause, CsrTrfOpen, CsrStallBank, CsrEccCount, CsrHartId, CsrFaultPerm:
+      csr_read_only = 1'b1;
       CsrFlags, CsrFrm: csr_user_ok = 1'b1;
       CsrCycle, CsrCycleh, CsrRetired: begin
         csr_read_only = 1'b1;
@@ -163,6 +165,12 @@ module nd_issue
         csr_read_only = irq_csr_read_only(bop.csr);
       end
     endcase
+    // BUCKETn, FAULTCOUNTn_c and FLOGWORDw
+    if (bop.csr inside {[CsrBucket0 : CsrBucket0 + 12'd3], [CsrFaultCount0 : CsrFaultCount0 + 12'hf],
+                        [CsrFlogWord0 : CsrFlogWord0 + 12'd7]}) begin
+      csr_defined   = 1'b1;
+      csr_read_only = 1'b1;
+    end
   end
 
   always_comb begin
@@ -220,10 +228,6 @@ module nd_issue
         aop[s].wb_owner = aop[s].same_bundle && partner_marked && !aop[s].err_opc;
       end else begin
         aop[s].wb_owner = !(aop[s].same_bundle && aop[s].err_opc && !partner_marked);
-      end
-      // A marked split duplicate writes the TRF value, which exists only at W.
-      if (aop[s].mod && !aop[s].same_bundle && aop[s].err_opc) begin
-        aop[s].latency = LatCommitted;
       end
     end
   end
@@ -308,7 +312,7 @@ module nd_issue
   // BYPASS SOURCES
   // Worked out here so that a source in E2 to C is qualified by one gate.
   // Only the member of a pair that will write the destination drives the
-  // bypass, and a marked split duplicate waits for its TRF value at W.
+  // bypass. A marked split duplicate drives its original's value.
   logic [NumAslots-1:0] fwd_reg;
   logic [NumAslots-1:0] fwd_acc;
   logic [NumLslots-1:0] fwd_load;
@@ -316,8 +320,7 @@ module nd_issue
   always_comb begin
     for (int unsigned s = 0; s < NumAslots; s++) begin
       logic forwards;
-      forwards = aop[s].valid && aop[s].wb_owner
-          && !(aop[s].mod && !aop[s].same_bundle && aop[s].err_opc);
+      forwards = aop[s].valid && aop[s].wb_owner;
       fwd_reg[s] = forwards && aop[s].wr_reg && reg_idx(aop[s].dst) != '0;
       fwd_acc[s] = forwards && aop[s].wr_acc;
     end

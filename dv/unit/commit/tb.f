@@ -1,6 +1,8 @@
 -F ../../../rtl/pkg.f
 -F ../../../rtl/lib.f
+-F ../../../rtl/vote.f
 -F ../../../rtl/commit.f
 -F checkers.f
+-F ../vote/checkers.f
 tb_commit_model_pkg.sv
 tb_commit.sv
