@@ -3,6 +3,10 @@
 /* CSR ACCESS */
 int csr_legal(int csr, int write, int supervisor)
 {
+  if (csr >= CSR_IRQPRIO0 && csr <= CSR_IRQPRIO7)
+    return supervisor;
+  if (csr >= CSR_MPU_FIRST && csr <= CSR_MPU_LAST)
+    return supervisor && ((csr & 3) != 3 || csr == CSR_MPUCTL);
   switch (csr) {
   case CSR_FLAGS:
     return 1;
@@ -24,7 +28,13 @@ int csr_legal(int csr, int write, int supervisor)
   case CSR_LE1:
   case CSR_LC1:
   case CSR_FAULTVEC:
+  case CSR_IRQEN0:
+  case CSR_IRQEN1:
     return supervisor;
+  case CSR_IRQPEND0:
+  case CSR_IRQPEND1:
+  case CSR_IRQACT0:
+  case CSR_IRQACT1:
   case CSR_MCAUSE:
   case CSR_TRFOPEN:
   case CSR_BANKSTALL:
@@ -36,13 +46,35 @@ int csr_legal(int csr, int write, int supervisor)
   }
 }
 
+uint32_t status_read(void)
+{
+  const state_t *s = &nd_state;
+  return s->status | ((uint32_t)s->depth << ST_DEPTH_LSB) | ((uint32_t)s->level << ST_LEVEL_LSB);
+}
+
 uint32_t csr_read(int csr)
 {
   state_t *s = &nd_state;
   uint32_t open = 0;
 
+  if (csr >= CSR_IRQPRIO0 && csr <= CSR_IRQPRIO7) {
+    int first = 8 * (csr - CSR_IRQPRIO0);
+    for (int j = 0; j < 8; j++)
+      open |= (uint32_t)s->irq_prio[first + j] << (4 * j);
+    return open;
+  }
+  if (csr >= CSR_MPU_FIRST && csr <= CSR_MPU_LAST) {
+    int region = (csr - CSR_MPU_FIRST) >> 2;
+    switch (csr & 3) {
+    case 0: return s->mpu_base[region];
+    case 1: return s->mpu_limit[region];
+    case 2: return s->mpu_cfg[region];
+    default: return csr == CSR_MPUCTL ? s->mpu_ctl : 0;
+    }
+  }
+
   switch (csr) {
-  case CSR_STATUS: return s->status | ((uint32_t)s->depth << ST_DEPTH_LSB);
+  case CSR_STATUS: return status_read();
   case CSR_EPC: return s->epc;
   case CSR_CAUSE: return s->cause;
   case CSR_TVEC: return s->tvec;
@@ -65,6 +97,10 @@ uint32_t csr_read(int csr)
     return open;
   case CSR_RETIRED: return (uint32_t)s->retired;
   case CSR_ECCCOUNT: return s->ecc_count;
+  case CSR_IRQEN0: return (uint32_t)s->irq_enable;
+  case CSR_IRQEN1: return (uint32_t)(s->irq_enable >> 32);
+  case CSR_IRQACT0: return (uint32_t)s->irq_active;
+  case CSR_IRQACT1: return (uint32_t)(s->irq_active >> 32);
   default: return 0;
   }
 }
@@ -75,13 +111,33 @@ void csr_write(int csr, uint32_t value)
 {
   state_t *s = &nd_state;
 
+  if (csr >= CSR_IRQPRIO0 && csr <= CSR_IRQPRIO7) {
+    int first = 8 * (csr - CSR_IRQPRIO0);
+    for (int j = 0; j < 8; j++)
+      s->irq_prio[first + j] = (uint8_t)((value >> (4 * j)) & 7);
+    return;
+  }
+  if (csr >= CSR_MPU_FIRST && csr <= CSR_MPU_LAST) {
+    int region = (csr - CSR_MPU_FIRST) >> 2;
+    switch (csr & 3) {
+    case 0: s->mpu_base[region] = value & ~(MPU_GRANULE - 1); break;
+    case 1: s->mpu_limit[region] = value & ~(MPU_GRANULE - 1); break;
+    case 2: s->mpu_cfg[region] = value & MPU_CFG_MASK; break;
+    default: s->mpu_ctl = value & 1; break;
+    }
+    return;
+  }
+
   switch (csr) {
-  case CSR_STATUS: s->status = value & (ST_SUPERVISOR | ST_IRQ_ENABLE); break;
+  case CSR_STATUS:
+    s->status = value & (ST_SUPERVISOR | ST_IRQ_ENABLE);
+    s->level = (int)((value >> ST_LEVEL_LSB) & 7);
+    break;
   case CSR_EPC: s->epc = value & ~1u; break;
   case CSR_CAUSE: s->cause = value & 0xff; break;
   case CSR_TVEC: s->tvec = value & ~1u; break;
   case CSR_TVAL: s->tval = value; break;
-  case CSR_ESTATUS: s->estatus = value & 0x73; break;
+  case CSR_ESTATUS: s->estatus = value & 0x773; break;
   case CSR_FLAGS: s->flags = value & 0xf9; break;
   case CSR_SCRATCH: s->scratch = value; break;
   case CSR_LS0: s->loop_start[0] = value; break;
@@ -91,6 +147,10 @@ void csr_write(int csr, uint32_t value)
   case CSR_LE1: s->loop_end[1] = value; break;
   case CSR_LC1: s->loop_count[1] = value & 0xffff; break;
   case CSR_FAULTVEC: s->faultvec = value & 0xffff; break;
+  case CSR_IRQEN0: s->irq_enable = (s->irq_enable & ~0xffffffffull) | value; break;
+  case CSR_IRQEN1:
+    s->irq_enable = (s->irq_enable & 0xffffffffull) | ((uint64_t)value << 32);
+    break;
   default: break;
   }
 }
@@ -105,7 +165,8 @@ void branch_check(bundle_t *bundle, exc_t *exc)
   b->rs_value = nd_state.reg[b->opcode == 0x04 ? b->rs2 : b->rs];
   if (b->opcode == 0x06) {
     b->rs_value = csr_read(b->csr);
-    if (b->csr == CSR_CYCLE || b->csr == CSR_CYCLEH || b->csr == CSR_BANKSTALL)
+    if (b->csr == CSR_CYCLE || b->csr == CSR_CYCLEH || b->csr == CSR_BANKSTALL ||
+        b->csr == CSR_IRQPEND0 || b->csr == CSR_IRQPEND1)
       nd_record.volatile_reg = b->rd ? b->rd : -1;
   }
 
@@ -196,6 +257,7 @@ uint32_t branch_commit(bundle_t *bundle)
     case 0x08:
       taken = 1;
       nd_state.status = nd_state.estatus & (ST_SUPERVISOR | ST_IRQ_ENABLE);
+      irq_return();
       if (nd_state.depth > 0)
         nd_state.depth--;
       next = nd_state.epc & ~1u;
@@ -220,4 +282,35 @@ uint32_t branch_commit(bundle_t *bundle)
     nd_state.loop_count[n] = count ? count : 1;
   }
   return next;
+}
+
+/* INTERRUPTS */
+/* The winner among the candidates in lines, if it is requested: enabled,
+ * priority above zero and above the level, interrupts enabled. Otherwise -1. */
+int irq_pick(uint64_t lines)
+{
+  const state_t *s = &nd_state;
+  int best = -1;
+
+  for (int n = 0; n < NUM_IRQS; n++) {
+    if (!((lines & s->irq_enable) >> n & 1) || s->irq_prio[n] == 0)
+      continue;
+    if (best < 0 || s->irq_prio[n] > s->irq_prio[best])
+      best = n;
+  }
+  if (best < 0 || !(s->status & ST_IRQ_ENABLE) || s->irq_prio[best] <= s->level)
+    return -1;
+  return best;
+}
+
+/* RTE: the level comes back from ESTATUS and every active source above it
+ * is finished. */
+void irq_return(void)
+{
+  state_t *s = &nd_state;
+
+  s->level = (int)((s->estatus >> ST_LEVEL_LSB) & 7);
+  for (int n = 0; n < NUM_IRQS; n++)
+    if (s->irq_prio[n] > s->level)
+      s->irq_active &= ~(1ull << n);
 }

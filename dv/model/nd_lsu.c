@@ -46,6 +46,24 @@ static uint64_t extend(uint64_t raw, int size, int uns)
   return raw;
 }
 
+/* PROTECTION */
+/* user_bit is the user permission, the supervisor one sits four bits up. */
+int mpu_allows(uint32_t addr, uint32_t user_bit)
+{
+  const state_t *s = &nd_state;
+  int supervisor = (s->status & ST_SUPERVISOR) != 0;
+
+  if (!s->mpu_ctl)
+    return 1;
+  for (int n = 0; n < MPU_REGIONS; n++) {
+    if (!(s->mpu_cfg[n] & MPU_ENABLE) || addr < s->mpu_base[n] ||
+        addr > (s->mpu_limit[n] | (MPU_GRANULE - 1)))
+      continue;
+    return (s->mpu_cfg[n] & (supervisor ? user_bit << 4 : user_bit)) != 0;
+  }
+  return supervisor;
+}
+
 /* EXECUTE */
 void lsu_address(bundle_t *bundle, exc_t *exc)
 {
@@ -65,7 +83,8 @@ void lsu_address(bundle_t *bundle, exc_t *exc)
         exc_raise(exc, CAUSE_MISALIGNED, 0, op->addr, op->slot);
         break;
       }
-      if (in_itcm(op->addr)) {
+      if (in_itcm(op->addr) ||
+          !mpu_allows(op->addr, op->opcode == 0x01 ? MPU_USER_READ : MPU_USER_WRITE)) {
         exc_raise(exc, CAUSE_ACCESS, 0, op->addr, op->slot);
         break;
       }

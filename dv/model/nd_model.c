@@ -35,6 +35,13 @@ static struct {
   int mcause;
 } expected_mcheck;
 
+/* INTERRUPT TAKEN BY THE CORE */
+static struct {
+  int armed;
+  int source;
+  int skip; /* steps to run before the one that takes it */
+} irq_taken;
+
 static uint8_t *byte_ptr(uint32_t addr, int allocate)
 {
   if (addr < ITCM_BYTES)
@@ -188,6 +195,11 @@ static void fetch(bundle_t *bundle, exc_t *exc)
   }
   bundle->fallthrough = pc + 6u * (uint32_t)bundle->nsyl;
 
+  /* every ITCM line that holds bytes of the bundle needs execute permission */
+  for (uint32_t line = pc & ~(MPU_GRANULE - 1); line < bundle->fallthrough; line += MPU_GRANULE)
+    if (!mpu_allows(line, MPU_USER_EXEC))
+      exc_raise(exc, CAUSE_FETCH, 0, pc, 0);
+
   if (ecc >= 2)
     exc_raise(exc, CAUSE_MCHECK, MC_FETCH_ECC, MC_FETCH_ECC, EARLY(0));
   else if (ecc == 1) {
@@ -216,13 +228,18 @@ static void take_trap(const bundle_t *bundle, exc_t *exc)
   /* TRAP advances like a committed bundle, its loop decrement included */
   if (exc->cause == CAUSE_TRAP)
     epc = loop_next(bundle->pc, bundle->fallthrough, 0);
-  s->estatus = s->status | ((uint32_t)s->depth << ST_DEPTH_LSB);
+  s->estatus = status_read();
   s->epc = epc;
   s->cause = (uint32_t)exc->cause;
   s->tval = exc->tval;
   if (exc->cause == CAUSE_MCHECK) {
     s->mcause = (uint32_t)exc->mcause;
     s->machine_check = 1;
+  }
+  if (exc->cause == CAUSE_INTERRUPT) {
+    int source = (int)exc->tval;
+    s->level = s->irq_prio[source];
+    s->irq_active |= 1ull << source;
   }
   s->status = ST_SUPERVISOR;
   if (s->depth < MAX_DEPTH)
@@ -349,10 +366,24 @@ int nd_model_step(void)
     exc_raise(&exc, CAUSE_MCHECK, expected_mcheck.mcause, (uint32_t)expected_mcheck.mcause, -16);
   }
 
+  /* An interrupt loses only to a machine check of the bundle itself, and
+   * the bundle then runs again after RTE. */
+  if (irq_taken.armed && irq_taken.skip-- == 0) {
+    irq_taken.armed = 0;
+    if (exc.cause != CAUSE_MCHECK) {
+      exc.cause = CAUSE_INTERRUPT;
+      exc.mcause = 0;
+      exc.tval = (uint32_t)irq_taken.source;
+    }
+  }
+
   if (exc.cause != CAUSE_NONE) {
     take_trap(&bundle, &exc);
     return ND_STEP_TRAP;
   }
+
+  for (int i = 0; i < NUM_LSLOTS; i++)
+    nd_record.external |= bundle.l[i].valid && bundle.l[i].ext;
 
   /* commit */
   int flags = pairs_commit_writes(&bundle);
@@ -382,6 +413,7 @@ void nd_model_reset(void)
   memset(corrupt_once, 0, sizeof(corrupt_once));
   corrupt_ops = 0;
   expected_mcheck.armed = 0;
+  irq_taken.armed = 0;
 }
 
 void nd_model_mem_write(unsigned int addr, long long data, unsigned int strb)
@@ -470,6 +502,17 @@ unsigned int nd_model_trap_epc(void) { return nd_record.epc; }
 unsigned int nd_model_trap_tval(void) { return nd_record.tval; }
 
 int nd_model_volatile_reg(void) { return nd_record.volatile_reg; }
+int nd_model_external(void) { return nd_record.external; }
+
+/* INTERRUPTS */
+int nd_model_irq_pick(long long lines) { return irq_pick((uint64_t)lines); }
+
+void nd_model_irq_take(int source, int skip)
+{
+  irq_taken.armed = source >= 0 && source < NUM_IRQS;
+  irq_taken.source = source;
+  irq_taken.skip = skip;
+}
 
 void nd_model_set_reg(int idx, unsigned int value)
 {

@@ -39,7 +39,8 @@ enum {
   CAUSE_BUS = 0x05,
   CAUSE_MCHECK = 0x06,
   CAUSE_TRAP = 0x07,
-  CAUSE_FETCH = 0x08
+  CAUSE_FETCH = 0x08,
+  CAUSE_INTERRUPT = 0x09
 };
 
 enum {
@@ -76,12 +77,34 @@ enum {
   CSR_RETIRED = 0x032,
   CSR_BANKSTALL = 0x033,
   CSR_ECCCOUNT = 0x040,
+  CSR_IRQEN0 = 0x070,
+  CSR_IRQEN1 = 0x071,
+  CSR_IRQPRIO0 = 0x072,
+  CSR_IRQPRIO7 = 0x079,
+  CSR_IRQPEND0 = 0x07a,
+  CSR_IRQPEND1 = 0x07b,
+  CSR_IRQACT0 = 0x07c,
+  CSR_IRQACT1 = 0x07d,
+  CSR_MPU_FIRST = 0x080,
+  CSR_MPUCTL = 0x083,
+  CSR_MPU_LAST = 0x09f,
   CSR_HARTID = 0x0ff
 };
 
 #define ST_SUPERVISOR 0x1u
 #define ST_IRQ_ENABLE 0x2u
 #define ST_DEPTH_LSB 4
+#define ST_LEVEL_LSB 8
+
+/* INTERRUPTS AND MPU */
+#define NUM_IRQS 64
+#define MPU_REGIONS 8
+#define MPU_GRANULE 32u
+#define MPU_USER_READ 0x01u
+#define MPU_USER_WRITE 0x02u
+#define MPU_USER_EXEC 0x04u
+#define MPU_ENABLE 0x80u
+#define MPU_CFG_MASK 0xf7u
 
 /* DECODED SYLLABLES */
 typedef struct {
@@ -186,6 +209,7 @@ typedef struct {
   uint32_t epc, tval;
   int halt;
   int volatile_reg;
+  int external; /* the bundle made an external access */
 } record_t;
 
 /* ARCHITECTURAL STATE */
@@ -200,6 +224,12 @@ typedef struct {
   unchecked_t unchecked_acc[NUM_ACCS];
   uint32_t status; /* supervisor and interrupt enable */
   int depth;
+  int level; /* interrupt level, STATUS bits 10:8 */
+  uint64_t irq_enable;
+  uint8_t irq_prio[NUM_IRQS];
+  uint64_t irq_active;
+  uint32_t mpu_base[MPU_REGIONS], mpu_limit[MPU_REGIONS], mpu_cfg[MPU_REGIONS];
+  uint32_t mpu_ctl;
   uint32_t epc, cause, tvec, tval, estatus, mcause, flags, scratch;
   uint32_t loop_start[2], loop_end[2], loop_count[2];
   uint32_t faultvec;
@@ -271,6 +301,12 @@ void csr_write(int csr, uint32_t value);
 void branch_check(bundle_t *bundle, exc_t *exc);
 uint32_t branch_commit(bundle_t *bundle);
 uint32_t loop_next(uint32_t pc, uint32_t next, int taken);
+uint32_t status_read(void);
+
+/* INTERRUPTS AND MPU */
+int irq_pick(uint64_t lines);
+void irq_return(void);
+int mpu_allows(uint32_t addr, uint32_t user_bit);
 
 /* HELPERS */
 void exc_raise(exc_t *exc, int cause, int mcause, uint32_t tval, int slot);

@@ -294,6 +294,106 @@ static void test_memory_errors(void)
   check("announced tval", nd_model_trap_tval(), 7);
 }
 
+static uint64_t csrw(int csr, int reg) { return branch(0x07, ((uint64_t)reg << 29) | (uint64_t)csr); }
+
+static void test_interrupts(void)
+{
+  start();
+  set_reg(1, 0xf);
+  set_reg(2, 0x3530);
+  set_reg(3, 0x103);
+  set_reg(4, 0x200);
+  BUNDLE(csrw(0x070, 1));
+  BUNDLE(csrw(0x072, 2));
+  BUNDLE(csrw(0x003, 4));
+  BUNDLE(csrw(0x000, 3));
+  BUNDLE(branch(0x0d, 0));
+  run(8);
+  check("priority 0 never interrupts", nd_model_irq_pick(0x1), -1);
+  check("priority above the level", nd_model_irq_pick(0x2), 1);
+  check("highest priority wins", nd_model_irq_pick(0xe), 2);
+  check("equal priorities, lowest source", nd_model_irq_pick(0xa), 1);
+  check("disabled source", nd_model_irq_pick(0x10), -1);
+
+  nd_model_irq_take(2, 0);
+  check("interrupt step", run(1), ND_STEP_TRAP);
+  check("interrupt cause", nd_model_trap_cause(), 9);
+  check("interrupt tval", nd_model_trap_tval(), 2);
+  check("interrupt epc", nd_model_trap_epc(), 72);
+  check("status after entry", nd_model_get_csr(0x000), 0x511);
+  check("estatus after entry", nd_model_get_csr(0x005), 0x103);
+  check("active source", nd_model_get_csr(0x07c), 0x4);
+  check("no request with interrupts disabled", nd_model_irq_pick(0x2), -1);
+
+  code_pc = 0x200;
+  BUNDLE(branch(0x08, 0));
+  check("return", run(1), ND_STEP_COMMIT);
+  check("status after return", nd_model_get_csr(0x000), 0x103);
+  check("active cleared", nd_model_get_csr(0x07c), 0);
+  check("interrupted bundle runs again", nd_model_next_pc(), 72);
+  check("level 1 blocks priority 1", nd_model_irq_pick(0x2) == 1, 1);
+
+  /* a machine check of the bundle itself wins */
+  nd_model_corrupt(72, 0);
+  code_pc = 72;
+  BUNDLE(arith(0, 0x01, 2, 1, 1, 0, 0, 0, 1), arith(1, 0x01, 2, 1, 1, 0, 1, 0, 0));
+  nd_model_irq_take(2, 0);
+  run(1);
+  check("machine check beats the interrupt", nd_model_trap_cause(), 6);
+}
+
+/* A value wider than the immediate goes through M7. */
+static void set_wide(int reg, uint32_t value)
+{
+  BUNDLE(pseti(4, 1, 7, value));
+  BUNDLE((4ull << 44) | (5ull << 38) | ((uint64_t)reg << 32) | (1ull << 30) | (7ull << 27));
+}
+
+static void test_protection(void)
+{
+  start();
+  set_wide(1, 0x20000);
+  set_wide(2, 0x20020);
+  set_reg(3, 0x91);
+  set_reg(4, 1);
+  set_reg(6, 0x400);
+  set_reg(7, 0x90);
+  BUNDLE(csrw(0x080, 1));
+  BUNDLE(csrw(0x081, 2));
+  BUNDLE(csrw(0x082, 3));
+  BUNDLE(csrw(0x084, 6));
+  BUNDLE(csrw(0x085, 6));
+  BUNDLE(csrw(0x086, 7));
+  BUNDLE(csrw(0x083, 4));
+  BUNDLE(pseti(4, 0, 1, 0x20038), pseti(5, 0, 2, 0x20040));
+  run(16);
+  uint32_t here = code_pc;
+  BUNDLE(lsu(4, 0x01, 8, 1, 3, 0, 0), lsu(5, 0x02, 6, 2, 3, 0, 0));
+  check("read-only region allows the load", run(1), ND_STEP_COMMIT);
+  BUNDLE(lsu(4, 0x02, 5, 1, 2, 0, 4));
+  check("store to a read-only region", run(1), ND_STEP_TRAP);
+  check("store access cause", nd_model_trap_cause(), 4);
+  check("store access tval", nd_model_trap_tval(), 0x2003c);
+  check("store access epc", nd_model_trap_epc(), here + 12);
+
+  /* a bundle from an executable line into one that is not */
+  start();
+  set_reg(6, 0x400);
+  set_reg(7, 0x90);
+  set_reg(4, 1);
+  BUNDLE(csrw(0x080, 6));
+  BUNDLE(csrw(0x081, 6));
+  BUNDLE(csrw(0x082, 7));
+  BUNDLE(csrw(0x083, 4));
+  BUNDLE(branch(0x01, (uint64_t)((0x3fa - code_pc) / 2)));
+  code_pc = 0x3fa;
+  BUNDLE(branch(0x0d, 0), lsu(4, 0x06, 0, 0, 0, 0, 0));
+  run(8);
+  check("bundle into a line without execute", run(1), ND_STEP_TRAP);
+  check("fetch access cause", nd_model_trap_cause(), 8);
+  check("fetch access tval", nd_model_trap_tval(), 0x3fa);
+}
+
 int main(void)
 {
   test_alu_pairs();
@@ -304,6 +404,8 @@ int main(void)
   test_control();
   test_ordering();
   test_memory_errors();
+  test_interrupts();
+  test_protection();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }

@@ -1,0 +1,384 @@
+// Drives irq_i for the top-level tests, tells the model which interrupt the core took and checks when.
+module tb_irq
+  import nd_pkg::*;
+(
+    input logic clk_i
+);
+
+  localparam int unsigned NumLines = 64;
+  localparam logic [CauseW-1:0] CauseInterrupt = 8'h09;
+  localparam int unsigned PresentCycles = 3;  // sampling edge to the decision at C
+  localparam int unsigned EntryCycles = 10;  // interrupt at C to the handler's first bundle at C
+  localparam int unsigned LatencyCycles = PresentCycles + EntryCycles;
+  localparam int unsigned HistoryLength = 8;
+  localparam int unsigned MaxSchedules = 8;
+  localparam int unsigned LineBytes = 32;
+  localparam int None = -1;
+
+  // SETTINGS
+  // +IRQ_ACK=ADDR names a DTCM word. A committed store of a word W to it
+  // sets line W[5:0] to level W[8] after W[31:16] cycles, so a program
+  // raises its own requests and its handlers clear theirs.
+  //
+  // +IRQ_ATn=LINE,CYCLE,HOLD raises LINE CYCLE cycles after fetch starts.
+  // +IRQ_PCn=LINE,PC,DELAY,STEP,COUNT,HOLD raises LINE DELAY + j * STEP
+  // cycles after the jth commit (from 0) of the bundle at PC, for the first
+  // COUNT commits. HOLD is the number of cycles before the line falls
+  // again, 0 for a line that stays high until the program clears it.
+  //
+  // +IRQ_RANDOM=MASK,RAISES,GAP raises every line of MASK RAISES times in
+  // random order, at most GAP cycles apart, each only while it is low.
+  // +IRQ_RESET=MASK raises those lines in the first cycle after rst_ni rises.
+  //
+  // Numbers are hex except counts and cycles. +IRQ_EXPECT=N is the number of
+  // interrupts the core must take.
+  typedef struct {
+    bit          active;
+    bit          on_pc;
+    int unsigned line;
+    logic [31:0] pc;
+    int unsigned cycle;
+    int unsigned delay;
+    int unsigned step;
+    int unsigned count;
+    int unsigned hold;
+    int unsigned seen;
+  } schedule_t;
+
+  schedule_t schedules[MaxSchedules];
+  bit ack_enable = 1'b0;
+  logic [31:0] ack_addr = '0;
+  logic [63:0] random_mask = '0;
+  int unsigned random_raises = 0;
+  int unsigned random_gap = 0;
+  logic [63:0] reset_mask = '0;
+  int expect_taken = -1;
+
+  // RESULTS
+  int unsigned taken = 0;
+  int unsigned taken_per_line[NumLines];
+  int unsigned raised_per_line[NumLines];
+  int unsigned direct = 0;  // taken by the bundle at C in the cycle the request arrived
+  int unsigned latency_min = '1;
+  int unsigned latency_max = 0;
+  int unsigned entry_checked = 0;
+  int unsigned boundaries_checked = 0;
+  int unsigned exempt_bus = 0;
+  int unsigned exempt_vote = 0;
+
+  // PARSING
+  function automatic string next_field(ref string text);
+    int cut = -1;
+    string head;
+    for (int i = 0; i < text.len(); i++) begin
+      if (text.getc(i) == ",") begin
+        cut = i;
+        break;
+      end
+    end
+    if (cut < 0) begin
+      head = text;
+      text = "";
+    end else begin
+      head = text.substr(0, cut - 1);
+      text = text.substr(cut + 1, text.len() - 1);
+    end
+    return head;
+  endfunction
+
+  function automatic logic [63:0] hex64(string text);
+    logic [63:0] value = '0;
+    for (int i = 0; i < text.len(); i++) begin
+      int digit = int'(text.getc(i));
+      if (digit >= "0" && digit <= "9") value = {value[59:0], 4'(digit - "0")};
+      else if (digit >= "a" && digit <= "f") value = {value[59:0], 4'(digit - "a" + 10)};
+      else if (digit >= "A" && digit <= "F") value = {value[59:0], 4'(digit - "A" + 10)};
+      else if (digit != "_") $fatal(1, "irq: %s is not a hex number", text);
+    end
+    return value;
+  endfunction
+
+  initial begin
+    string spec;
+    string text;
+    for (int line = 0; line < NumLines; line++) begin
+      taken_per_line[line]  = 0;
+      raised_per_line[line] = 0;
+    end
+    for (int i = 0; i < MaxSchedules; i++) begin
+      schedules[i].active = 1'b0;
+      if ($value$plusargs($sformatf("IRQ_AT%0d=%%s", i), spec)) begin
+        text = spec;
+        schedules[i].active = 1'b1;
+        schedules[i].on_pc = 1'b0;
+        schedules[i].line = next_field(text).atoi();
+        schedules[i].cycle = next_field(text).atoi();
+        schedules[i].hold = next_field(text).atoi();
+      end else if ($value$plusargs($sformatf("IRQ_PC%0d=%%s", i), spec)) begin
+        text = spec;
+        schedules[i].active = 1'b1;
+        schedules[i].on_pc = 1'b1;
+        schedules[i].line = next_field(text).atoi();
+        schedules[i].pc = next_field(text).atohex();
+        schedules[i].delay = next_field(text).atoi();
+        schedules[i].step = next_field(text).atoi();
+        schedules[i].count = next_field(text).atoi();
+        schedules[i].hold = next_field(text).atoi();
+        schedules[i].seen = 0;
+        if (schedules[i].count == 0) $fatal(1, "irq: +IRQ_PC%0d=%s has no COUNT", i, spec);
+      end
+      if (schedules[i].active && schedules[i].line >= NumLines)
+        $fatal(1, "irq: schedule %0d names line %0d", i, schedules[i].line);
+    end
+    if ($value$plusargs("IRQ_ACK=%h", ack_addr)) ack_enable = 1'b1;
+    if ($value$plusargs("IRQ_RANDOM=%s", spec)) begin
+      text = spec;
+      random_mask = hex64(next_field(text));
+      random_raises = next_field(text).atoi();
+      random_gap = next_field(text).atoi();
+    end
+    if ($value$plusargs("IRQ_RESET=%s", spec)) reset_mask = hex64(spec);
+    void'($value$plusargs("IRQ_EXPECT=%d", expect_taken));
+  end
+
+  // LINES
+  task automatic change_line(int unsigned line, logic level, int unsigned delay);
+    repeat (delay) @(negedge clk_i);
+    if (level && !tb_top.irq_i[line]) raised_per_line[line]++;
+    begin
+      logic [63:0] lines = tb_top.irq_i;
+      lines[line] = level;
+      tb_top.u_irq.drive(lines);
+    end
+  endtask
+
+  task automatic pulse_line(int unsigned line, int unsigned delay, int unsigned hold);
+    change_line(line, 1'b1, delay);
+    if (hold != 0) change_line(line, 1'b0, hold);
+  endtask
+
+  // SAMPLING
+  // cycle n begins with rising edge n. The decision at C in cycle t uses the
+  // lines as sampled at the edge that begins cycle t - 3, and the
+  // synchronizers hold zero while rst_ni is low.
+  int unsigned cycle = 0;
+  logic [63:0] sampled[HistoryLength];
+  int unsigned seen_cycle[NumLines];  // cycle whose edge first sampled the line high
+
+  initial for (int i = 0; i < HistoryLength; i++) sampled[i] = '0;
+
+  always @(posedge clk_i) begin
+    logic [63:0] now;
+    logic [63:0] previous;
+    cycle++;
+    now = tb_top.rst_ni ? tb_top.irq_i : '0;
+    previous = sampled[(cycle-1)%HistoryLength];
+    sampled[cycle%HistoryLength] = now;
+    for (int line = 0; line < NumLines; line++) if (now[line] && !previous[line]) seen_cycle[line] = cycle;
+  end
+
+  function automatic logic [63:0] presented();
+    return cycle >= PresentCycles ? sampled[(cycle-PresentCycles)%HistoryLength] : '0;
+  endfunction
+
+  // BOUNDARY CHECK
+  // Runs on the falling edge of every cycle, when the trace shows the bundle
+  // at C and the model holds the state from before it.
+  bit armed = 1'b0;
+  int request_since = None;  // first cycle of the current request
+  int bus_since = None;  // the current bundle's external access went on the bus
+  bit bus_busy = 1'b0;
+  bit vote_seen = 1'b0;  // fault_event_o since the last trace event
+  bit handler_due = 1'b0;
+  int unsigned trap_cycle;
+  int unsigned trap_line;
+  bit trap_direct;
+  logic [31:0] trap_vector;
+
+  always @(negedge clk_i) begin
+    trace_t trace;
+    int request;
+    bit event_seen;
+    trace = tb_top.u_dut.u_core.trace;
+
+    if (!armed || !tb_top.rst_ni || tb_top.reloading) begin
+      request_since = None;
+      bus_since = None;
+      handler_due = 1'b0;
+    end else begin
+      request = tb_pkg::nd_model_irq_pick(longint'(presented()));
+      if (request < 0) request_since = None;
+      else if (request_since == None) request_since = int'(cycle);
+      if ((tb_top.m_axi_arvalid || tb_top.m_axi_awvalid) && !bus_busy && bus_since == None)
+        bus_since = int'(cycle);
+      bus_busy = tb_top.m_axi_arvalid || tb_top.m_axi_awvalid;
+      if (tb_top.fault_event_o) vote_seen = 1'b1;
+      event_seen = trace.valid || trace.trap;
+
+      // The handler's first bundle reaches C a fixed time after the entry.
+      if (handler_due && event_seen) begin
+        handler_due = 1'b0;
+        if (trap_vector % LineBytes == 0) begin
+          entry_checked++;
+          tb_pkg::check(cycle - trap_cycle == EntryCycles, $sformatf(
+                        "irq: handler of source %0d at C %0d cycles after the entry, expected %0d",
+                        trap_line, cycle - trap_cycle, EntryCycles));
+        end
+        if (trap_direct) begin
+          int unsigned latency = cycle - seen_cycle[trap_line];
+          if (latency < latency_min) latency_min = latency;
+          if (latency > latency_max) latency_max = latency;
+        end
+      end
+
+      if (request >= 0 && event_seen) boundaries_checked++;
+
+      if (trace.trap && trace.cause == CauseInterrupt) begin
+        int source = int'(trace.tval);
+        tb_pkg::check(source == request, $sformatf(
+                      "irq: core took source %0d at pc %h in cycle %0d, the request is %0d",
+                      source, trace.epc, cycle, request));
+        if (source >= 0 && source < NumLines) begin
+          taken++;
+          taken_per_line[source]++;
+          trap_line = source;
+          trap_cycle = cycle;
+          trap_direct = seen_cycle[source] + PresentCycles == cycle;
+          if (trap_direct) direct++;
+          trap_vector = tb_pkg::nd_model_get_csr(int'(CsrTvec));
+          handler_due = 1'b1;
+        end
+        tb_pkg::nd_model_irq_take(source, int'(trace.valid));
+      end else if (trace.trap && trace.cause == CauseMcheck && trace.mcause == McDepth &&
+                   request >= 0) begin
+        tb_pkg::nd_model_irq_take(request, int'(trace.valid));
+      end else if (trace.trap && trace.cause != CauseMcheck && request >= 0) begin
+        tb_pkg::check(1'b0, $sformatf(
+                      "irq: source %0d requested at C since cycle %0d, the bundle at %h took cause %0h in cycle %0d",
+                      request, request_since, trace.epc, trace.cause, cycle));
+      end
+
+      // A bundle whose access went on the bus after the request arrived, and
+      // a bundle that was voted, commit before the interrupt is taken.
+      if (trace.valid && !(trace.trap && trace.cause == CauseInterrupt) && request >= 0) begin
+        if (bus_since != None && request_since >= bus_since) begin
+          exempt_bus++;
+        end else if (vote_seen) begin
+          exempt_vote++;
+        end else begin
+          tb_pkg::check(1'b0, $sformatf(
+                        "irq: source %0d requested at C since cycle %0d, the bundle at %h committed in cycle %0d",
+                        request, request_since, trace.pc, cycle));
+        end
+      end
+
+      if (event_seen) begin
+        bus_since = None;
+        vote_seen = 1'b0;
+      end
+    end
+  end
+
+  // DOORBELL
+  always @(negedge clk_i) begin
+    trace_t trace;
+    trace = tb_top.u_dut.u_core.trace;
+    if (armed && ack_enable && tb_top.rst_ni && trace.valid) begin
+      for (int port = 0; port < NumLslots; port++) begin
+        logic [31:0] word;
+        if (!trace.store[port].valid || trace.store[port].addr != {ack_addr[31:3], 3'b000})
+          continue;
+        if (trace.store[port].strb[4*ack_addr[2]+:4] != 4'hf) continue;
+        word = trace.store[port].data[32*ack_addr[2]+:32];
+        fork
+          change_line(word[5:0], word[8], word[31:16]);
+        join_none
+      end
+    end
+  end
+
+  // SCHEDULES
+  always @(negedge clk_i) begin
+    trace_t trace;
+    trace = tb_top.u_dut.u_core.trace;
+    if (armed && tb_top.rst_ni && trace.valid) begin
+      for (int i = 0; i < MaxSchedules; i++) begin
+        if (!schedules[i].active || !schedules[i].on_pc || trace.pc != schedules[i].pc) continue;
+        if (schedules[i].seen < schedules[i].count) begin
+          int unsigned delay = schedules[i].delay + schedules[i].seen * schedules[i].step;
+          int unsigned line = schedules[i].line;
+          int unsigned hold = schedules[i].hold;
+          fork
+            pulse_line(line, delay, hold);
+          join_none
+        end
+        schedules[i].seen++;
+      end
+    end
+  end
+
+  always @(posedge tb_top.fetch_enable_i) begin
+    armed = 1'b1;
+    for (int i = 0; i < MaxSchedules; i++) begin
+      if (schedules[i].active && !schedules[i].on_pc) begin
+        int unsigned line = schedules[i].line;
+        int unsigned delay = schedules[i].cycle;
+        int unsigned hold = schedules[i].hold;
+        fork
+          pulse_line(line, delay, hold);
+        join_none
+      end
+      schedules[i].seen = 0;
+    end
+  end
+
+  always @(negedge tb_top.rst_ni) armed = 1'b0;
+
+  always @(posedge tb_top.rst_ni) begin
+    if (reset_mask != '0) begin
+      for (int line = 0; line < NumLines; line++) if (reset_mask[line]) raised_per_line[line]++;
+      tb_top.u_irq.drive(tb_top.irq_i | reset_mask);
+    end
+  end
+
+  // RANDOM SOURCES
+  initial begin
+    int unsigned order[$];
+    wait (armed);
+    if (random_mask != '0) begin
+      for (int round = 0; round < random_raises; round++)
+        for (int line = 0; line < NumLines; line++) if (random_mask[line]) order.push_back(line);
+      order.shuffle();
+      foreach (order[i]) begin
+        repeat ($urandom_range(random_gap, 0)) @(negedge clk_i);
+        while (tb_top.irq_i[order[i]]) @(negedge clk_i);
+        change_line(order[i], 1'b1, 1);
+      end
+    end
+  end
+
+  // END OF TEST
+  always @(posedge tb_top.traffic_stop) begin
+    if (expect_taken >= 0)
+      tb_pkg::check(taken == expect_taken, $sformatf("irq: %0d interrupts taken, expected %0d",
+                                                     taken, expect_taken));
+    if (random_mask != '0) begin
+      int unsigned missing = 0;
+      for (int line = 0; line < NumLines; line++)
+        if (random_mask[line] && taken_per_line[line] != random_raises) missing++;
+      tb_pkg::check(missing == 0, $sformatf(
+                    "irq: %0d random lines not taken exactly %0d times", missing, random_raises));
+    end
+    if (direct > 0)
+      tb_pkg::check(latency_min == LatencyCycles && latency_max == LatencyCycles, $sformatf(
+                    "irq: latency from the sampling edge to the handler at C %0d to %0d, expected %0d",
+                    latency_min, latency_max, LatencyCycles));
+    $display("irq: %0d taken, %0d at the first bundle with latency %0d to %0d, %0d entries timed",
+             taken, direct, direct > 0 ? latency_min : 0, latency_max, entry_checked);
+    $display("irq: %0d boundaries with a request, %0d passed on a bus access, %0d on a vote",
+             boundaries_checked, exempt_bus, exempt_vote);
+  end
+
+endmodule
+
+bind tb_top tb_irq u_irq_check (.clk_i(clk_i));
