@@ -162,10 +162,14 @@ module tb_irq
   // lines as sampled at the edge that begins cycle t - 3, and the
   // synchronizers hold zero while rst_ni is low.
   int unsigned cycle = 0;
+  bit print_trace = 1'b0;
   logic [63:0] sampled[HistoryLength];
   int unsigned seen_cycle[NumLines];  // cycle whose edge first sampled the line high
 
-  initial for (int i = 0; i < HistoryLength; i++) sampled[i] = '0;
+  initial begin
+    print_trace = $test$plusargs("TRACE");
+    for (int i = 0; i < HistoryLength; i++) sampled[i] = '0;
+  end
 
   always @(posedge clk_i) begin
     logic [63:0] now;
@@ -174,7 +178,11 @@ module tb_irq
     now = tb_top.rst_ni ? tb_top.irq_i : '0;
     previous = sampled[(cycle-1)%HistoryLength];
     sampled[cycle%HistoryLength] = now;
-    for (int line = 0; line < NumLines; line++) if (now[line] && !previous[line]) seen_cycle[line] = cycle;
+    for (int line = 0; line < NumLines; line++) begin
+      if (now[line] != previous[line] && print_trace)
+        $display("%t irq line %0d sampled %0b in cycle %0d", $time, line, now[line], cycle);
+      if (now[line] && !previous[line]) seen_cycle[line] = cycle;
+    end
   end
 
   function automatic logic [63:0] presented();
@@ -225,7 +233,7 @@ module tb_irq
                         trap_line, cycle - trap_cycle, EntryCycles));
         end
         if (trap_direct) begin
-          int unsigned latency = cycle - seen_cycle[trap_line];
+          automatic int unsigned latency = cycle - seen_cycle[trap_line];
           if (latency < latency_min) latency_min = latency;
           if (latency > latency_max) latency_max = latency;
         end
@@ -234,7 +242,7 @@ module tb_irq
       if (request >= 0 && event_seen) boundaries_checked++;
 
       if (trace.trap && trace.cause == CauseInterrupt) begin
-        int source = int'(trace.tval);
+        automatic int source = int'(trace.tval);
         tb_pkg::check(source == request, $sformatf(
                       "irq: core took source %0d at pc %h in cycle %0d, the request is %0d",
                       source, trace.epc, cycle, request));
@@ -285,7 +293,7 @@ module tb_irq
     trace = tb_top.u_dut.u_core.trace;
     if (armed && ack_enable && tb_top.rst_ni && trace.valid) begin
       for (int port = 0; port < NumLslots; port++) begin
-        logic [31:0] word;
+        automatic logic [31:0] word;
         if (!trace.store[port].valid || trace.store[port].addr != {ack_addr[31:3], 3'b000})
           continue;
         if (trace.store[port].strb[4*ack_addr[2]+:4] != 4'hf) continue;
@@ -305,9 +313,9 @@ module tb_irq
       for (int i = 0; i < MaxSchedules; i++) begin
         if (!schedules[i].active || !schedules[i].on_pc || trace.pc != schedules[i].pc) continue;
         if (schedules[i].seen < schedules[i].count) begin
-          int unsigned delay = schedules[i].delay + schedules[i].seen * schedules[i].step;
-          int unsigned line = schedules[i].line;
-          int unsigned hold = schedules[i].hold;
+          automatic int unsigned delay = schedules[i].delay + schedules[i].seen * schedules[i].step;
+          automatic int unsigned line = schedules[i].line;
+          automatic int unsigned hold = schedules[i].hold;
           fork
             pulse_line(line, delay, hold);
           join_none
@@ -321,9 +329,9 @@ module tb_irq
     armed = 1'b1;
     for (int i = 0; i < MaxSchedules; i++) begin
       if (schedules[i].active && !schedules[i].on_pc) begin
-        int unsigned line = schedules[i].line;
-        int unsigned delay = schedules[i].cycle;
-        int unsigned hold = schedules[i].hold;
+        automatic int unsigned line = schedules[i].line;
+        automatic int unsigned delay = schedules[i].cycle;
+        automatic int unsigned hold = schedules[i].hold;
         fork
           pulse_line(line, delay, hold);
         join_none
@@ -363,7 +371,7 @@ module tb_irq
       tb_pkg::check(taken == expect_taken, $sformatf("irq: %0d interrupts taken, expected %0d",
                                                      taken, expect_taken));
     if (random_mask != '0) begin
-      int unsigned missing = 0;
+      automatic int unsigned missing = 0;
       for (int line = 0; line < NumLines; line++)
         if (random_mask[line] && taken_per_line[line] != random_raises) missing++;
       tb_pkg::check(missing == 0, $sformatf(
