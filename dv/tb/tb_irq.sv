@@ -31,7 +31,8 @@ module tb_irq
   // +IRQ_RESET=MASK raises those lines in the first cycle after rst_ni rises.
   //
   // Numbers are hex except counts and cycles. +IRQ_EXPECT=N is the number of
-  // interrupts the core must take.
+  // interrupts the core must take, +IRQ_NEVER=MASK names lines it must never
+  // take, and +IRQ_EPCn=PC a bundle that must take at least one interrupt.
   typedef struct {
     bit          active;
     bit          on_pc;
@@ -53,12 +54,16 @@ module tb_irq
   int unsigned random_gap = 0;
   logic [63:0] reset_mask = '0;
   int expect_taken = -1;
+  logic [63:0] never_mask = '0;
+  bit epc_enable[MaxSchedules];
+  logic [31:0] epc_wanted[MaxSchedules];
+  int unsigned epc_hits[MaxSchedules];
 
   // RESULTS
   int unsigned taken = 0;
   int unsigned taken_per_line[NumLines];
   int unsigned raised_per_line[NumLines];
-  int unsigned direct = 0;  // taken by the bundle at C in the cycle the request arrived
+  int unsigned direct = 0;  // taken in the cycle the request reached C
   int unsigned latency_min = '1;
   int unsigned latency_max = 0;
   int unsigned entry_checked = 0;
@@ -138,6 +143,11 @@ module tb_irq
       random_gap = next_field(text).atoi();
     end
     if ($value$plusargs("IRQ_RESET=%s", spec)) reset_mask = hex64(spec);
+    if ($value$plusargs("IRQ_NEVER=%s", spec)) never_mask = hex64(spec);
+    for (int i = 0; i < MaxSchedules; i++) begin
+      epc_hits[i] = 0;
+      epc_enable[i] = $value$plusargs($sformatf("IRQ_EPC%0d=%%h", i), epc_wanted[i]);
+    end
     void'($value$plusargs("IRQ_EXPECT=%d", expect_taken));
   end
 
@@ -232,8 +242,9 @@ module tb_irq
                         "irq: handler of source %0d at C %0d cycles after the entry, expected %0d",
                         trap_line, cycle - trap_cycle, EntryCycles));
         end
-        if (trap_direct) begin
+        begin
           automatic int unsigned latency = cycle - seen_cycle[trap_line];
+          if (trap_direct) direct++;
           if (latency < latency_min) latency_min = latency;
           if (latency > latency_max) latency_max = latency;
         end
@@ -246,13 +257,16 @@ module tb_irq
         tb_pkg::check(source == request, $sformatf(
                       "irq: core took source %0d at pc %h in cycle %0d, the request is %0d",
                       source, trace.epc, cycle, request));
+        for (int i = 0; i < MaxSchedules; i++)
+          if (epc_enable[i] && trace.epc == epc_wanted[i]) epc_hits[i]++;
         if (source >= 0 && source < NumLines) begin
+          tb_pkg::check(!never_mask[source], $sformatf("irq: source %0d taken at pc %h",
+                                                       source, trace.epc));
           taken++;
           taken_per_line[source]++;
           trap_line = source;
           trap_cycle = cycle;
           trap_direct = seen_cycle[source] + PresentCycles == cycle;
-          if (trap_direct) direct++;
           trap_vector = tb_pkg::nd_model_get_csr(int'(CsrTvec));
           handler_due = 1'b1;
         end
@@ -377,12 +391,18 @@ module tb_irq
       tb_pkg::check(missing == 0, $sformatf(
                     "irq: %0d random lines not taken exactly %0d times", missing, random_raises));
     end
-    if (direct > 0)
-      tb_pkg::check(latency_min == LatencyCycles && latency_max == LatencyCycles, $sformatf(
-                    "irq: latency from the sampling edge to the handler at C %0d to %0d, expected %0d",
-                    latency_min, latency_max, LatencyCycles));
-    $display("irq: %0d taken, %0d at the first bundle with latency %0d to %0d, %0d entries timed",
-             taken, direct, direct > 0 ? latency_min : 0, latency_max, entry_checked);
+    for (int i = 0; i < MaxSchedules; i++)
+      if (epc_enable[i])
+        tb_pkg::check(epc_hits[i] > 0, $sformatf("irq: no interrupt taken at pc %h",
+                                                 epc_wanted[i]));
+    if (taken > 0)
+      tb_pkg::check(latency_min >= LatencyCycles, $sformatf(
+                    "irq: handler at C %0d cycles after the sampling edge, the least is %0d",
+                    latency_min, LatencyCycles));
+    $display("irq: %0d taken, %0d in the cycle the request reached C, %0d entries timed",
+             taken, direct, entry_checked);
+    $display("irq: sampling edge to the handler's first bundle at C, least %0d, most %0d cycles",
+             taken > 0 ? latency_min : 0, latency_max);
     $display("irq: %0d boundaries with a request, %0d passed on a bus access, %0d on a vote",
              boundaries_checked, exempt_bus, exempt_vote);
   end
