@@ -289,8 +289,10 @@ module tb_irq
           exempt_vote++;
         end else begin
           tb_pkg::check(1'b0, $sformatf(
-                        "irq: source %0d requested at C since cycle %0d, the bundle at %h committed in cycle %0d",
-                        request, request_since, trace.pc, cycle));
+                        "irq: source %0d requested at C since cycle %0d, the bundle at %h committed in cycle %0d%s",
+                        request, request_since, trace.pc, cycle,
+                        bus_since == None ? "" : $sformatf(" (its access on the bus since cycle %0d)",
+                                                           bus_since)));
         end
       end
 
