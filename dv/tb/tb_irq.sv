@@ -210,6 +210,7 @@ module tb_irq
   bit handler_due = 1'b0;
   int unsigned trap_cycle;
   int unsigned trap_line;
+  int unsigned trap_seen;
   bit trap_direct;
   logic [31:0] trap_vector;
 
@@ -243,7 +244,7 @@ module tb_irq
                         trap_line, cycle - trap_cycle, EntryCycles));
         end
         begin
-          automatic int unsigned latency = cycle - seen_cycle[trap_line];
+          automatic int unsigned latency = cycle - trap_seen;
           if (trap_direct) direct++;
           if (latency < latency_min) latency_min = latency;
           if (latency > latency_max) latency_max = latency;
@@ -266,7 +267,8 @@ module tb_irq
           taken_per_line[source]++;
           trap_line = source;
           trap_cycle = cycle;
-          trap_direct = seen_cycle[source] + PresentCycles == cycle;
+          trap_seen = seen_cycle[source];
+          trap_direct = trap_seen + PresentCycles == cycle;
           trap_vector = tb_pkg::nd_model_get_csr(int'(CsrTvec));
           handler_due = 1'b1;
         end
