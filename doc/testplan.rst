@@ -46,7 +46,8 @@ dv/bfm/nd_axi_mem_bfm.sv            memory on m_axi: backpressure, latency,
                                     cache 4'b0011, prot[0], strobe, one
                                     transfer outstanding, stable payload)
 dv/bfm/nd_apb_bfm.sv                APB3 requester
-dv/bfm/nd_irq_bfm.sv                irq_i levels, changed on the falling edge
+dv/bfm/nd_irq_bfm.sv                irq_i levels, changed on the falling edge,
+                                    with the cycle of every edge
 dv/tb/tb_commit_monitor.sv          trace against the model
 dv/tb/tb_fault.sv                   stuck-at or one-cycle flip on a result
                                     bus, told to the model
@@ -56,6 +57,9 @@ dv/tb/tb_fault_inject.sv            flips and stuck-ats on operator and
                                     address-generator results, a timed DMA
                                     write, the store machine check handed to
                                     the model, external access counts
+dv/tb/tb_irq.sv                     interrupt schedules and the doorbell
+                                    word, the request at every boundary,
+                                    the source taken and the entry timing
 dv/tb/tb_watchdog.sv                cycle limit
 ==================================  =========================================
 
@@ -111,6 +115,22 @@ RESP,DELAY                         starts, answered with RESP
                                    bundle that takes it
 +INJ_EXT_CHECK, +INJ_EXT_READS=N   every AW on m_axi belongs to a committed
                                    store, N reads on m_axi
++IRQ_ACK=A                         a committed word store to A sets line
+                                   W[5:0] to level W[8] after W[31:16]
+                                   cycles (hex address)
++IRQ_ATn=LINE,CYCLE,HOLD           raise LINE CYCLE cycles after fetch
+                                   starts, drop it after HOLD cycles (0
+                                   keeps it until the program drops it)
++IRQ_PCn=LINE,PC,DELAY,STEP,       raise LINE DELAY + j * STEP cycles after
+COUNT,HOLD                         the jth commit of PC, for the first
+                                   COUNT commits
++IRQ_RANDOM=MASK,RAISES,GAP        raise every line of MASK RAISES times in
+                                   random order, at most GAP cycles apart
++IRQ_RESET=MASK                    raise lines in the first cycle after
+                                   rst_ni rises
++IRQ_EXPECT=N, +IRQ_NEVER=MASK,    interrupts the core must take, lines it
++IRQ_EPCn=PC                       must never take, bundles that must take
+                                   one
 +DUMP=FILE                         DTCM as read back, in the image format
 =================================  ==========================================
 
@@ -311,6 +331,98 @@ tb_fault_inject.sv.
        operators are stuck while marked (+INJ_WINDOW).
      -
 
+Interrupts and the MPU
+----------------------
+
+The model cannot know when an interrupt arrives, so tb_irq.sv keeps the
+irq_i bits sampled at every rising edge and, in each cycle, asks the model
+which source the bits sampled three edges earlier request under the
+model's CSRs (doc/traps.rst, Timing). It then checks every trace event
+against that request:
+
+- A trap with cause 0x09 must carry the requested source in TVAL. The
+  model is told, takes the same interrupt, and predicts EPC, ESTATUS,
+  STATUS, the level, IRQACT and the return.
+- A commit or any other trap while a request stands is an error, except
+  for a machine check, a bundle whose external access went on the bus no
+  later than the request arrived, and a bundle after fault_event_o (a
+  voted bundle).
+- The handler's first bundle must reach C ten cycles after the entry when
+  TVEC is aligned to a 32-byte line.
+- A machine check 9 while a request stands at trap depth 7 is handed to
+  the model as the interrupt that overflowed.
+
+Each run prints the least and the most cycles from the edge that first
+sampled the line to the handler's first bundle at C. The specified figure
+is 13 when a bundle is at C as the request arrives, so the least may not
+be below 13. The MPU needs no help from the testbench, because the model
+predicts every check. Programs raise and drop their own lines through the
+doorbell word of +IRQ_ACK, and handlers drop their source there before
+RTE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Covers
+   * - irq_levels
+     - Priorities 7 down to 1 at level 0, priority 0 and a disabled
+       source never taken, level 4 holding off priority 4 and taking 5,
+       then 4 once the level drops, two equal priorities raised together.
+   * - irq_nest
+     - Three deep: priority 2 raises 1 (held off) and 5 (taken), which
+       raises 5 (held off) and 7 (taken). The held ones follow as the
+       levels drop.
+   * - irq_random
+     - All 64 sources twice each in random order with nesting handlers,
+       under a loop with a split pair open.
+   * - irq_timed
+     - Sources raised at set cycles and commits, held or as one-cycle
+       pulses, in a two-bundle loop with nesting handlers.
+   * - irq_loop
+     - An arrival in each cycle of a three-bundle loop body that keeps a
+       split pair open at every boundary; takes at the first bundle and
+       at the loop end are required.
+   * - irq_axi, irq_axi-fast
+     - Arrivals in each cycle around an external load and store, with
+       stalls and with an always-ready memory. No AW or AR for a bundle
+       that takes the interrupt.
+   * - irq_reset, irq_reset-again
+     - Three lines raised in the first cycle after rst_ni, pending through
+       the image load (IRQPEND read) and taken in priority order; again
+       after a second reset.
+   * - irq_deassert
+     - A source high for eight cycles while interrupts are disabled is
+       never taken. One-cycle pulses at every offset around an external
+       load are taken only where a bundle at C sees them.
+   * - irq_depth
+     - An interrupt requested at trap depth 7 is machine check 9, with the
+       level and IRQACT unchanged.
+   * - irq_vote
+     - A stuck ALU on A0 makes one pair per pass mismatch, and FAULTVEC is
+       cleared each pass, so every pass votes. The interrupt arrives in
+       every cycle of the vote. Fails until voting is merged.
+   * - mpu_perms
+     - Each permission bit alone, none and all, and a disabled region,
+       for fetch, load and store in both modes. User access to the MPU,
+       interrupt and fault CSRs is illegal.
+   * - mpu_boundary
+     - Every access size on both sides of a region boundary, the lowest
+       region winning over an overlapping one, a region with its limit
+       below its base, L0 and L1 faults in one bundle, a bundle that
+       crosses into a line without execute permission and one that
+       crosses between two allowed lines.
+   * - mpu_mismatch
+     - A denied store, a denied load and a fetch fault, each in a bundle
+       whose pair mismatches on a stuck A0 ALU.
+   * - mpu_store
+     - Denied DTCM stores of every size after allowed stores to the
+       neighbouring granule, one beside an allowed store in the same
+       bundle, and denied external loads and stores: the DTCM read back
+       matches the model, every AW belongs to a committed store and the
+       AR count is that of the allowed loads.
+
 The review column gives the finding in :doc:`design_review` that the test
 answers from the top level: a number for a row of the first review, in
 order, and S with a number for a row of the second. Finding 9 is about a
@@ -332,8 +444,11 @@ The fault and review tests are run and tracked with tb_fault_inject.sv.
 Not covered yet
 ---------------
 
-- Interrupts: the design has no interrupt cause yet, so we only check that
-  toggling irq_i with interrupts disabled changes nothing.
+- Interrupts that change close to a rising edge, which the synchronizer
+  may see one edge later. The bus-functional model changes irq_i on the
+  falling edge only.
+- The exemption of a voted bundle from the boundary check relies on
+  fault_event_o pulsing no later than the bundle's commit.
 - ITCM words written by the DMA after the program started, and the SYNC
   rule for them.
 - Random seeds beyond seed 1 for the directed tests, and random initial
