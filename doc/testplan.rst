@@ -344,9 +344,9 @@ against that request:
   model is told, takes the same interrupt, and predicts EPC, ESTATUS,
   STATUS, the level, IRQACT and the return.
 - A commit or any other trap while a request stands is an error, except
-  for a machine check, a bundle whose external access went on the bus no
-  later than the request arrived, and a bundle after fault_event_o (a
-  voted bundle).
+  for a machine check, a bundle whose external access started before the
+  request arrived (an access starts two cycles before its ARVALID or
+  AWVALID), and a bundle after fault_event_o (a voted bundle).
 - The handler's first bundle must reach C ten cycles after the entry when
   TVEC is aligned to a 32-byte line.
 - A machine check 9 while a request stands at trap depth 7 is handed to

@@ -13,6 +13,7 @@ module tb_irq
   localparam int unsigned HistoryLength = 8;
   localparam int unsigned MaxSchedules = 8;
   localparam int unsigned LineBytes = 32;
+  localparam int StartToValid = 2;  // an external access starts, ARVALID or AWVALID follows
   localparam int None = -1;
 
   // SETTINGS
@@ -282,10 +283,12 @@ module tb_irq
                       request, request_since, trace.epc, trace.cause, cycle));
       end
 
-      // A bundle whose access went on the bus after the request arrived, and
-      // a bundle that was voted, commit before the interrupt is taken.
+      // A bundle whose access started before the request arrived, and a
+      // bundle that was voted, commit before the interrupt is taken. The
+      // access starts two cycles before its valid, and the bundle keeps C
+      // from the cycle after the start.
       if (trace.valid && !(trace.trap && trace.cause == CauseInterrupt) && request >= 0) begin
-        if (bus_since != None && request_since >= bus_since) begin
+        if (bus_since != None && request_since >= bus_since - StartToValid + 1) begin
           exempt_bus++;
         end else if (vote_seen) begin
           exempt_vote++;
