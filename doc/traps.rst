@@ -130,7 +130,8 @@ Notes on single registers:
 - IRQEN and IRQPRIO reset to zero, so every source starts disabled at
   priority 0.
 - In the proof build the interrupt level lies outside the low 8 bits of
-  STATUS and ESTATUS, so software can neither read nor write it there.
+  STATUS and ESTATUS, so software can neither read nor write it there. A
+  CSRW to STATUS or ESTATUS leaves the level and its saved copy unchanged.
 
 Machine-check codes in MCAUSE: 1 pair mismatch (while voting is not built),
 2 both members of a pair marked, 3 uncorrectable fetch, 4 uncorrectable
@@ -170,9 +171,9 @@ high, so the handler must clear the request at the device before RTE.
 
 Interrupts are taken with split pairs open. TRF entries and unchecked bits
 keep the trap-depth tag of the code that produced them, as for an
-exception. The trap-depth limit applies: an interrupt taken at depth 7 is a
-machine check with MCAUSE 9. The interrupt is then not taken, the level
-and IRQACT stay unchanged and the source stays pending.
+exception. The trap-depth limit applies as well. A bundle that would take
+an interrupt at depth 7 takes a machine check with MCAUSE 9 instead, the
+level and IRQACT stay unchanged and the source stays pending.
 
 Timing
 ~~~~~~
@@ -197,14 +198,17 @@ A bundle at C takes the interrupt unless one of the following holds:
 
 - It has a machine check of its own, which is taken first. The interrupt
   stays pending.
-- Its external access is already on the AXI bus. The bundle completes and
+- Its external access has started. An access starts in a cycle in which
+  its bundle is at C with no cause to trap (the interrupt included) and the
+  store buffer is empty, and the AXI master raises ARVALID or AWVALID two
+  cycles later. From the cycle after the start, the bundle completes and
   commits (or takes its bus error) and the next bundle at C takes the
   interrupt. An access that is released but still waits for the store
   buffer has not started, and its bundle takes the interrupt.
 
 Every other cause of the bundle (fetch access, illegal, schedule,
-misaligned, access fault, TRAP) loses to the interrupt. The bundle does not commit and runs again after RTE, when it
-raises its exception then. The same holds for a HALT, RTE, SYNC or CSRW
+misaligned, access fault, TRAP) loses to the interrupt. The bundle does not
+commit and runs again after RTE, when it raises its exception. The same holds for a HALT, RTE, SYNC or CSRW
 bundle and for the bundle at a hardware-loop end, whose loop counters are
 restored from before the bundle as for any trap. A core halted by HALT
 takes no interrupt, because no bundle reaches C.
@@ -247,3 +251,31 @@ redirect_loop   loop state for fetch, both loops loaded on every redirect
 c_trap does not wait for c_hold, because a trapping bundle enters no store
 and starts no external access. Once c_ext_go has been given, the bundle
 waits for the access to complete, and a bus error then traps it.
+
+Interrupt request
+-----------------
+
+nd_irq sits in nd_core beside the commit unit. It presents one request to the
+trap boundary and learns from the boundary when it was taken:
+
+==========  ==============================================================
+Signal      Meaning
+==========  ==============================================================
+irq_req     a source is above the level and interrupts are enabled, held
+            as long as that stays true
+irq_src     the number of that source
+irq_prio    its priority
+irq_ack     the boundary takes the interrupt in this cycle, as a trap with
+            cause 0x09
+==========  ==============================================================
+
+The boundary at C (nd_except) uses irq_req as one more cause. The boundary
+after a vote takes the same request and answers with irq_ack in the cycle in
+which it traps. irq_src and irq_prio can change while irq_req stays high,
+for example when a higher source arrives, and the values in the cycle of
+irq_ack are the ones taken.
+
+The commit unit hands the controller its CSR writes at commit (address and
+data), RTE at commit, every trap taken and STATUS bit 1, and ORs the
+controller's read data into every CSR read. The MPU region registers use the
+same CSR port.
