@@ -399,6 +399,10 @@ RTE.
    * - irq_depth
      - An interrupt requested at trap depth 7 is machine check 9, with the
        level and IRQACT unchanged.
+   * - irq_user
+     - Interrupts in user mode under the MPU, arriving in every cycle of a
+       pass; one must land on a store the MPU denies, which wins over the
+       access fault and faults after RTE.
    * - irq_vote
      - A stuck ALU on A0 makes one pair per pass mismatch, and FAULTVEC is
        cleared each pass, so every pass votes. The interrupt arrives in
@@ -431,8 +435,9 @@ soft reset that the design does not have, so we test the one reset, rst_ni.
 Status
 ------
 
-Every test in this plan passes under the simulator and under Verilator
-with seed 1 (make test and make verilator-tests). reset_mid-load failed
+Every test in this plan before the interrupt and MPU tests passes under
+the simulator and under Verilator with seed 1 (make test and make
+verilator-tests). reset_mid-load failed
 until the DMA bus-functional model stopped driving a valid after a reset
 that cut its burst short: a one-edge reset left one stale write beat on the
 bus, which the AXI slave correctly took as the first beat after reset. The
@@ -440,6 +445,23 @@ AXI unit testbench has had a one-edge reset case with bursts in flight on
 both channels since then.
 
 The fault and review tests are run and tracked with tb_fault_inject.sv.
+
+The interrupt and MPU tests were run with seed 1 under the simulator
+(dv/scripts/run_test.sh) on the first merged interrupt controller and MPU:
+
+- The four MPU tests, irq_nest, irq_reset, irq_reset-again and irq_depth
+  pass.
+- irq_levels, irq_random, irq_timed, irq_loop, irq_axi, irq_axi-fast,
+  irq_deassert and irq_user fail. The core acts on each request one cycle after it
+  reaches C by the Timing rules of doc/traps.rst, so the bundle at C in
+  that cycle commits, a one-cycle pulse is taken after it was withdrawn,
+  and the handler's first bundle is at C 14 cycles after the sampling edge
+  instead of 13. Every other check in them passes.
+- irq_vote fails until voting is merged: the first mismatch is machine
+  check 1 and the program stops.
+
+Under Verilator only irq_levels was run, with the same result as under the
+simulator.
 
 Not covered yet
 ---------------
