@@ -6,7 +6,6 @@ module tb_irq
 );
 
   localparam int unsigned NumLines = 64;
-  localparam logic [CauseW-1:0] CauseInterrupt = 8'h09;
   localparam int unsigned PresentCycles = 3;  // sampling edge to the decision at C
   localparam int unsigned EntryCycles = 10;  // interrupt at C to the handler's first bundle at C
   localparam int unsigned LatencyCycles = PresentCycles + EntryCycles;
@@ -63,7 +62,6 @@ module tb_irq
   // RESULTS
   int unsigned taken = 0;
   int unsigned taken_per_line[NumLines];
-  int unsigned raised_per_line[NumLines];
   int unsigned direct = 0;  // taken in the cycle the request reached C
   int unsigned latency_min = '1;
   int unsigned latency_max = 0;
@@ -108,8 +106,7 @@ module tb_irq
     string spec;
     string text;
     for (int line = 0; line < NumLines; line++) begin
-      taken_per_line[line]  = 0;
-      raised_per_line[line] = 0;
+      taken_per_line[line] = 0;
     end
     for (int i = 0; i < MaxSchedules; i++) begin
       schedules[i].active = 1'b0;
@@ -155,7 +152,6 @@ module tb_irq
   // LINES
   task automatic change_line(int unsigned line, logic level, int unsigned delay);
     repeat (delay) @(negedge clk_i);
-    if (level && !tb_top.irq_i[line]) raised_per_line[line]++;
     begin
       logic [63:0] lines = tb_top.irq_i;
       lines[line] = level;
@@ -365,7 +361,6 @@ module tb_irq
 
   always @(posedge tb_top.rst_ni) begin
     if (reset_mask != '0) begin
-      for (int line = 0; line < NumLines; line++) if (reset_mask[line]) raised_per_line[line]++;
       tb_top.u_irq.drive(tb_top.irq_i | reset_mask);
     end
   end
