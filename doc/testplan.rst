@@ -129,8 +129,8 @@ COUNT,HOLD                         the jth commit of PC, for the first
 +IRQ_RESET=MASK                    raise lines in the first cycle after
                                    rst_ni rises
 +IRQ_EXPECT=N, +IRQ_NEVER=MASK,    interrupts the core must take, lines it
-+IRQ_EPCn=PC                       must never take, bundles that must take
-                                   one
++IRQ_EPCn=PC, +IRQ_DEPTH=N         must never take, bundles that must take
+                                   one, the trap depth a handler must reach
 +DUMP=FILE                         DTCM as read back, in the image format
 =================================  ==========================================
 

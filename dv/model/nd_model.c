@@ -382,9 +382,6 @@ int nd_model_step(void)
     return ND_STEP_TRAP;
   }
 
-  for (int i = 0; i < NUM_LSLOTS; i++)
-    nd_record.external |= bundle.l[i].valid && bundle.l[i].ext;
-
   /* commit */
   int flags = pairs_commit_writes(&bundle);
   if (bundle.b.valid && bundle.b.opcode == 0x0c)
@@ -502,7 +499,6 @@ unsigned int nd_model_trap_epc(void) { return nd_record.epc; }
 unsigned int nd_model_trap_tval(void) { return nd_record.tval; }
 
 int nd_model_volatile_reg(void) { return nd_record.volatile_reg; }
-int nd_model_external(void) { return nd_record.external; }
 
 /* INTERRUPTS */
 int nd_model_irq_pick(long long lines) { return irq_pick((uint64_t)lines); }

@@ -61,7 +61,6 @@ unsigned int nd_model_trap_epc(void);
 unsigned int nd_model_trap_tval(void);
 
 int nd_model_volatile_reg(void);
-int nd_model_external(void);
 void nd_model_set_reg(int idx, unsigned int value);
 
 /* INTERRUPTS */

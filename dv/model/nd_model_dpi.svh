@@ -45,7 +45,6 @@ import "DPI-C" function int unsigned nd_model_trap_epc();
 import "DPI-C" function int unsigned nd_model_trap_tval();
 
 import "DPI-C" function int nd_model_volatile_reg();
-import "DPI-C" function int nd_model_external();
 import "DPI-C" function void nd_model_set_reg(input int idx, input int unsigned value);
 
 // INTERRUPTS

@@ -209,7 +209,6 @@ typedef struct {
   uint32_t epc, tval;
   int halt;
   int volatile_reg;
-  int external; /* the bundle made an external access */
 } record_t;
 
 /* ARCHITECTURAL STATE */

@@ -32,7 +32,8 @@ module tb_irq
   //
   // Numbers are hex except counts and cycles. +IRQ_EXPECT=N is the number of
   // interrupts the core must take, +IRQ_NEVER=MASK names lines it must never
-  // take, and +IRQ_EPCn=PC a bundle that must take at least one interrupt.
+  // take, +IRQ_EPCn=PC a bundle that must take at least one interrupt, and
+  // +IRQ_DEPTH=N the trap depth some interrupt handler must reach.
   typedef struct {
     bit          active;
     bit          on_pc;
@@ -54,6 +55,7 @@ module tb_irq
   int unsigned random_gap = 0;
   logic [63:0] reset_mask = '0;
   int expect_taken = -1;
+  int unsigned expect_depth = 0;
   logic [63:0] never_mask = '0;
   bit epc_enable[MaxSchedules];
   logic [31:0] epc_wanted[MaxSchedules];
@@ -69,6 +71,7 @@ module tb_irq
   int unsigned boundaries_checked = 0;
   int unsigned exempt_bus = 0;
   int unsigned exempt_vote = 0;
+  int unsigned deepest = 0;  // trap depth of the deepest interrupt handler
 
   // PARSING
   function automatic string next_field(ref string text);
@@ -147,6 +150,7 @@ module tb_irq
       epc_enable[i] = $value$plusargs($sformatf("IRQ_EPC%0d=%%h", i), epc_wanted[i]);
     end
     void'($value$plusargs("IRQ_EXPECT=%d", expect_taken));
+    void'($value$plusargs("IRQ_DEPTH=%d", expect_depth));
   end
 
   // LINES
@@ -257,6 +261,11 @@ module tb_irq
                       source, trace.epc, cycle, request));
         for (int i = 0; i < MaxSchedules; i++)
           if (epc_enable[i] && trace.epc == epc_wanted[i]) epc_hits[i]++;
+        begin
+          automatic int unsigned depth = 1 + ((tb_pkg::nd_model_get_csr(int'(CsrStatus)) >>
+                                               StDepthLsb) & MaxDepth);
+          if (depth > deepest) deepest = depth;
+        end
         if (source >= 0 && source < NumLines) begin
           tb_pkg::check(!never_mask[source], $sformatf("irq: source %0d taken at pc %h",
                                                        source, trace.epc));
@@ -407,6 +416,9 @@ module tb_irq
              taken > 0 ? latency_min : 0, latency_max);
     $display("irq: %0d boundaries with a request, %0d passed on a bus access, %0d on a vote",
              boundaries_checked, exempt_bus, exempt_vote);
+    $display("irq: deepest handler at trap depth %0d", deepest);
+    tb_pkg::check(deepest >= expect_depth, $sformatf(
+                  "irq: deepest handler at trap depth %0d, expected %0d", deepest, expect_depth));
   end
 
 endmodule
