@@ -460,8 +460,9 @@ The interrupt and MPU tests were run with seed 1 under the simulator
 - The four MPU tests, irq_nest, irq_reset, irq_reset-again and irq_depth
   pass.
 - irq_levels, irq_random, irq_timed, irq_loop, irq_axi, irq_axi-fast,
-  irq_deassert, irq_user, irq_causes, irq_halt-0 and irq_halt-1 fail. The core acts on each request one cycle after it
-  reaches C by the Timing rules of doc/traps.rst, so the bundle at C in
+  irq_deassert, irq_user, irq_causes, irq_halt-0 and irq_halt-1 fail.
+  The core acts on each request one cycle after it reaches C by the
+  Timing rules of doc/traps.rst, so the bundle at C in
   that cycle commits, a one-cycle pulse is taken after it was withdrawn,
   and the handler's first bundle is at C 14 cycles after the sampling edge
   instead of 13. Every other check in them passes.
