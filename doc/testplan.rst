@@ -434,6 +434,9 @@ RTE.
        bundle, and denied external loads and stores: the DTCM read back
        matches the model, every AW belongs to a committed store and the
        AR count is that of the allowed loads.
+   * - mpu_store-dma
+     - The same with DMA bursts into a region that denies the core
+       everything, read back and compared with the model.
 
 The review column gives the finding in :doc:`design_review` that the test
 answers from the top level: a number for a row of the first review, in
@@ -457,7 +460,7 @@ The fault and review tests are run and tracked with tb_fault_inject.sv.
 The interrupt and MPU tests were run with seed 1 under the simulator
 (dv/scripts/run_test.sh) on the first merged interrupt controller and MPU:
 
-- The four MPU tests, irq_nest, irq_reset, irq_reset-again and irq_depth
+- The five MPU tests, irq_nest, irq_reset, irq_reset-again and irq_depth
   pass.
 - irq_levels, irq_random, irq_timed, irq_loop, irq_axi, irq_axi-fast,
   irq_deassert, irq_user, irq_causes, irq_halt-0 and irq_halt-1 fail.

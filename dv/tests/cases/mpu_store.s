@@ -1,15 +1,20 @@
 .equ AREA, 0x24000
 .equ EXT, 0x80000000
 .equ MPUCTL, 0x083
+.equ DMA, 0x25000
 
 ; REGIONS
 ; 1 makes AREA to AREA+0x1f read-only, 2 does the same for EXT to EXT+0x1f,
-; and 3 denies everything from EXT+0x20 to EXT+0x3f.
+; and 3 denies everything from EXT+0x20 to EXT+0x3f. 4 denies everything
+; in DMA to DMA+0xfff, where the -dma variant runs DMA traffic that the MPU
+; must not see.
   L0: pseti p2, AREA | L1: pseti p3, EXT
   L0: pseti m0, AREA | L1: pseti m1, EXT
   L0: pseti m2, EXT+0x20
   L0: pget r40, m0 | L1: pget r41, m1
   L0: pget r42, m2
+  L0: pseti m4, DMA | L1: pseti m5, DMA+0xfe0
+  L0: pget r43, m4 | L1: pget r44, m5
 { A0: add r46, r0, 0x90 o0>A1 | A1: add r46, r0, 0x90 d0>A0
   A2: add r47, r0, 0x80 o1>A3 | A3: add r47, r0, 0x80 d1>A2 }
 { A0: add r59, r0, handler o2>A1 | A1: add r59, r0, handler d2>A0
@@ -27,6 +32,9 @@
   B: csrw 0x08c, r42
   B: csrw 0x08d, r42
   B: csrw 0x08e, r47
+  B: csrw 0x090, r43
+  B: csrw 0x091, r44
+  B: csrw 0x092, r47
   B: csrw MPUCTL, r56
 
 ; DTCM
