@@ -403,7 +403,7 @@ RTE.
      - Arrivals in every cycle over SYNC, CSRW, TRAP, a misaligned load
        and an illegal syllable. The interrupt must win at each of them at
        least once, and the bundle runs again after RTE.
-   * - irq_halt-0, irq_halt-1
+   * - irq_halt, irq_halt-later
      - The source rises right after the bundle five ahead of HALT
        commits, and one cycle later. In -1 the request reaches C with the
        HALT bundle, which must take the interrupt and halt after RTE.
@@ -463,7 +463,7 @@ The interrupt and MPU tests were run with seed 1 under the simulator
 - The five MPU tests, irq_nest, irq_reset, irq_reset-again and irq_depth
   pass.
 - irq_levels, irq_random, irq_timed, irq_loop, irq_axi, irq_axi-fast,
-  irq_deassert, irq_user, irq_causes, irq_halt-0 and irq_halt-1 fail.
+  irq_deassert, irq_user, irq_causes, irq_halt and irq_halt-later fail.
   The core acts on each request one cycle after it reaches C by the
   Timing rules of doc/traps.rst, so the bundle at C in
   that cycle commits, a one-cycle pulse is taken after it was withdrawn,
