@@ -405,7 +405,7 @@ RTE.
        least once, and the bundle runs again after RTE.
    * - irq_halt, irq_halt-later
      - The source rises right after the bundle five ahead of HALT
-       commits, and one cycle later. In -1 the request reaches C with the
+       commits, and one cycle later. In -later the request reaches C with the
        HALT bundle, which must take the interrupt and halt after RTE.
    * - irq_user
      - Interrupts in user mode under the MPU, arriving in every cycle of a
