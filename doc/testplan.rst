@@ -405,8 +405,8 @@ RTE.
        least once, and the bundle runs again after RTE.
    * - irq_halt, irq_halt-later
      - The source rises right after the bundle five ahead of HALT
-       commits, and one cycle later. In -later the request reaches C with the
-       HALT bundle, which must take the interrupt and halt after RTE.
+       commits, and one cycle later. In -later the request reaches C with
+       the HALT bundle, which must take the interrupt and halt after RTE.
    * - irq_user
      - Interrupts in user mode under the MPU, arriving in every cycle of a
        pass; one must land on a store the MPU denies, which wins over the
