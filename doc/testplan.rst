@@ -57,7 +57,7 @@ dv/tb/tb_fault_inject.sv            flips and stuck-ats on operator and
                                     address-generator results, a timed DMA
                                     write, the store machine check handed to
                                     the model, external access counts
-dv/tb/tb_irq.sv                     interrupt schedules and the doorbell
+dv/tb/tb_irq_check.sv               interrupt schedules and the doorbell
                                     word, the request at every boundary,
                                     the source taken and the entry timing
 dv/tb/tb_watchdog.sv                cycle limit
@@ -334,9 +334,9 @@ tb_fault_inject.sv.
 Interrupts and the MPU
 ----------------------
 
-The model cannot know when an interrupt arrives, so tb_irq.sv keeps the
-irq_i bits sampled at every rising edge and, in each cycle, asks the model
-which source the bits sampled three edges earlier request under the
+The model cannot know when an interrupt arrives, so tb_irq_check.sv keeps
+the irq_i bits sampled at every rising edge and, in each cycle, asks the
+model which source the bits sampled three edges earlier request under the
 model's CSRs (doc/traps.rst, Timing). It then checks every trace event
 against that request:
 

@@ -10,4 +10,4 @@ tb_fault.sv
 tb_ecc.sv
 tb_top.sv
 tb_fault_inject.sv
-tb_irq.sv
+tb_irq_check.sv

@@ -1,5 +1,5 @@
 // Drives irq_i for the top-level tests, tells the model which interrupt the core took and checks when.
-module tb_irq
+module tb_irq_check
   import nd_pkg::*;
 (
     input logic clk_i
@@ -423,4 +423,4 @@ module tb_irq
 
 endmodule
 
-bind tb_top tb_irq u_irq_check (.clk_i(clk_i));
+bind tb_top tb_irq_check u_irq_check (.clk_i(clk_i));
