@@ -369,7 +369,9 @@ RTE.
    * - irq_levels
      - Priorities 7 down to 1 at level 0, priority 0 and a disabled
        source never taken, level 4 holding off priority 4 and taking 5,
-       then 4 once the level drops, two equal priorities raised together.
+       then 4 once the level drops, two equal priorities raised together,
+       a source disabled while level 7 holds it off and not taken once
+       the level drops, the widths of IRQPRIO and IRQEN.
    * - irq_nest
      - Three deep: priority 2 raises 1 (held off) and 5 (taken), which
        raises 5 (held off) and 7 (taken). The held ones follow as the
@@ -418,7 +420,8 @@ RTE.
    * - mpu_perms
      - Each permission bit alone, none and all, and a disabled region,
        for fetch, load and store in both modes. User access to the MPU,
-       interrupt and fault CSRs is illegal.
+       interrupt and fault CSRs is illegal. The widths of the region
+       CSRs and MPUCTL.
    * - mpu_boundary
      - Every access size on both sides of a region boundary, the lowest
        region winning over an overlapping one, a region with its limit

@@ -72,6 +72,33 @@ wait5_end:
 tie_end:
   B: bnop
   B: csrr r10, status
+
+; A SOURCE DISABLED WHILE THE LEVEL HOLDS IT OFF IS NOT TAKEN ONCE THE LEVEL DROPS
+{ A0: add r11, r0, 0x703 o13>A1 | A1: add r11, r0, 0x703 d13>A0
+  A2: add r12, r0, 0x106 o14>A3 | A3: add r12, r0, 0x106 d14>A2 }
+  B: csrw status, r11
+  L0: st.w r12, p7, 0
+  B: loop0 held_end, 10
+held_end:
+  B: bnop
+{ A0: and r13, r42, 0xfbf o15>A1 | A1: and r13, r42, 0xfbf d15>A0 }
+  B: csrw IRQEN0, r13
+  B: csrw status, r43
+  B: loop0 after_end, 20
+after_end:
+  B: bnop
+{ A0: add r12, r0, 6 o0>A1 | A1: add r12, r0, 6 d0>A0 }
+  L0: st.w r12, p7, 0
+
+; FIELD WIDTHS: ALL ONES WRITTEN AND READ BACK WITH INTERRUPTS DISABLED
+{ A0: add r14, r0, -1 o1>A1 | A1: add r14, r0, -1 d1>A0
+  A2: add r18, r0, 1 o2>A3 | A3: add r18, r0, 1 d2>A2 }
+  B: csrw status, r18
+  B: csrw 0x079, r14
+  B: csrw IRQEN1, r14
+  B: csrr r15, 0x079
+  B: csrr r16, IRQEN1
+  B: csrr r17, IRQACT0
   B: halt
 
 ; HANDLER

@@ -35,6 +35,18 @@
   B: csrw MPULIMIT7, r41
   B: csrw MPUCTL, r56
 
+; FIELD WIDTHS: ALL ONES WRITTEN TO REGION 5 AND MPUCTL AND READ BACK
+; Region 5 then covers only the top granule.
+{ A0: add r20, r0, -1 o10>A1 | A1: add r20, r0, -1 d10>A0 }
+  B: csrw 0x094, r20
+  B: csrw 0x095, r20
+  B: csrw 0x096, r20
+  B: csrw MPUCTL, r20
+  B: csrr r21, 0x094
+  B: csrr r22, 0x095
+  B: csrr r23, 0x096
+  B: csrr r24, MPUCTL
+
 ; EVERY PERMISSION BIT ALONE, NONE AND ALL, IN BOTH MODES
 { A0: add r28, r0, 0x80 o6>A1 | A1: add r28, r0, 0x80 d6>A0 }
   B: call r29, one_pass
