@@ -129,8 +129,10 @@ COUNT,HOLD                         the jth commit of PC, for the first
 +IRQ_RESET=MASK                    raise lines in the first cycle after
                                    rst_ni rises
 +IRQ_EXPECT=N, +IRQ_NEVER=MASK,    interrupts the core must take, lines it
-+IRQ_EPCn=PC, +IRQ_DEPTH=N         must never take, bundles that must take
-                                   one, the trap depth a handler must reach
++IRQ_EPCn=PC, +IRQ_DEPTH=N,        must never take, bundles that must take
++IRQ_MCHECKS=N                     one, the trap depth a handler must
+                                   reach, machine checks that must win over
+                                   a standing request
 +DUMP=FILE                         DTCM as read back, in the image format
 =================================  ==========================================
 
@@ -413,6 +415,11 @@ RTE.
      - Interrupts in user mode under the MPU, arriving in every cycle of a
        pass; one must land on a store the MPU denies, which wins over the
        access fault and faults after RTE.
+   * - irq_mcheck
+     - A stuck ALU on A0 makes the last bundle of every pass mismatch, and
+       the request arrives one cycle later each pass. Where it reaches C
+       with that bundle, the machine check must win (while voting is not
+       built), and the interrupt follows.
    * - irq_vote
      - A stuck ALU on A0 makes one pair per pass mismatch, and FAULTVEC is
        cleared each pass, so every pass votes. The interrupt arrives in
@@ -466,17 +473,19 @@ The interrupt and MPU tests were run with seed 1 under the simulator
 - The five MPU tests, irq_nest, irq_reset, irq_reset-again and irq_depth
   pass.
 - irq_levels, irq_random, irq_timed, irq_loop, irq_axi, irq_axi-fast,
-  irq_deassert, irq_user, irq_causes, irq_halt and irq_halt-later fail.
-  The core acts on each request one cycle after it reaches C by the
-  Timing rules of doc/traps.rst, so the bundle at C in
+  irq_deassert, irq_user, irq_causes, irq_mcheck, irq_halt and
+  irq_halt-later fail. The core acts on each request one cycle after it
+  reaches C by the Timing rules of doc/traps.rst, so the bundle at C in
   that cycle commits, a one-cycle pulse is taken after it was withdrawn,
   and the handler's first bundle is at C 14 cycles after the sampling edge
   instead of 13. Every other check in them passes.
 - irq_vote fails until voting is merged: the first mismatch is machine
   check 1 and the program stops.
 
-Under Verilator only irq_levels was run, with the same result as under the
-simulator.
+Under Verilator the same tests, without irq_mcheck, gave the same results,
+except that irq_random passed: its random order differs between the two
+simulators, and in that order no request met a bundle at C in its first
+cycle.
 
 Not covered yet
 ---------------

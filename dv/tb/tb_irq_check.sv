@@ -34,6 +34,8 @@ module tb_irq_check
   // interrupts the core must take, +IRQ_NEVER=MASK names lines it must never
   // take, +IRQ_EPCn=PC a bundle that must take at least one interrupt, and
   // +IRQ_DEPTH=N the trap depth some interrupt handler must reach.
+  // +IRQ_MCHECKS=N is the least number of machine checks that must win over
+  // a standing request.
   typedef struct {
     bit          active;
     bit          on_pc;
@@ -56,6 +58,7 @@ module tb_irq_check
   logic [63:0] reset_mask = '0;
   int expect_taken = -1;
   int unsigned expect_depth = 0;
+  int unsigned expect_mchecks = 0;
   logic [63:0] never_mask = '0;
   bit epc_enable[MaxSchedules];
   logic [31:0] epc_wanted[MaxSchedules];
@@ -72,6 +75,7 @@ module tb_irq_check
   int unsigned exempt_bus = 0;
   int unsigned exempt_vote = 0;
   int unsigned deepest = 0;  // trap depth of the deepest interrupt handler
+  int unsigned mchecks_over_request = 0;  // machine checks taken while a request stood
 
   // PARSING
   function automatic string next_field(ref string text);
@@ -151,6 +155,7 @@ module tb_irq_check
     end
     void'($value$plusargs("IRQ_EXPECT=%d", expect_taken));
     void'($value$plusargs("IRQ_DEPTH=%d", expect_depth));
+    void'($value$plusargs("IRQ_MCHECKS=%d", expect_mchecks));
   end
 
   // LINES
@@ -282,7 +287,9 @@ module tb_irq_check
       end else if (trace.trap && trace.cause == CauseMcheck && trace.mcause == McDepth &&
                    request >= 0) begin
         tb_pkg::nd_model_irq_take(request, int'(trace.valid));
-      end else if (trace.trap && trace.cause != CauseMcheck && request >= 0) begin
+      end else if (trace.trap && trace.cause == CauseMcheck && request >= 0) begin
+        mchecks_over_request++;
+      end else if (trace.trap && request >= 0) begin
         tb_pkg::check(1'b0, $sformatf(
                       "irq: source %0d requested at C since cycle %0d, the bundle at %h took cause %0h in cycle %0d",
                       request, request_since, trace.epc, trace.cause, cycle));
@@ -416,7 +423,11 @@ module tb_irq_check
              taken > 0 ? latency_min : 0, latency_max);
     $display("irq: %0d boundaries with a request, %0d passed on a bus access, %0d on a vote",
              boundaries_checked, exempt_bus, exempt_vote);
-    $display("irq: deepest handler at trap depth %0d", deepest);
+    $display("irq: deepest handler at trap depth %0d, %0d machine checks over a request",
+             deepest, mchecks_over_request);
+    tb_pkg::check(mchecks_over_request >= expect_mchecks, $sformatf(
+                  "irq: %0d machine checks over a request, expected %0d or more",
+                  mchecks_over_request, expect_mchecks));
     tb_pkg::check(deepest >= expect_depth, $sformatf(
                   "irq: deepest handler at trap depth %0d, expected %0d", deepest, expect_depth));
   end
