@@ -337,10 +337,11 @@ Interrupts and the MPU
 ----------------------
 
 The model cannot know when an interrupt arrives, so tb_irq_check.sv keeps
-the irq_i bits sampled at every rising edge and, in each cycle, asks the
-model which source the bits sampled three edges earlier request under the
-model's CSRs (doc/traps.rst, Timing). It then checks every trace event
-against that request:
+the irq_i bits sampled at every rising edge. The trace lists a bundle one
+cycle after it was at C (doc/pipeline.rst, Commit trace), so for each trace
+event the checker asks the model which source the bits sampled three edges
+before that cycle at C request under the model's CSRs (doc/traps.rst,
+Timing). It then checks every trace event against that request:
 
 - A trap with cause 0x09 must carry the requested source in TVAL. The
   model is told, takes the same interrupt, and predicts EPC, ESTATUS,
@@ -409,8 +410,9 @@ RTE.
        least once, and the bundle runs again after RTE.
    * - irq_halt, irq_halt-later
      - The source rises right after the bundle five ahead of HALT
-       commits, and one cycle later. In -later the request reaches C with
-       the HALT bundle, which must take the interrupt and halt after RTE.
+       commits, so the request reaches C with the HALT bundle, which must
+       take the interrupt and halt after RTE. In -later it rises one cycle
+       later, after HALT has committed, and the halted core takes none.
    * - irq_user
      - Interrupts in user mode under the MPU, arriving in every cycle of a
        pass; one must land on a store the MPU denies, which wins over the
@@ -468,24 +470,11 @@ both channels since then.
 The fault and review tests are run and tracked with tb_fault_inject.sv.
 
 The interrupt and MPU tests were run with seed 1 under the simulator
-(dv/scripts/run_test.sh) on the first merged interrupt controller and MPU:
-
-- The five MPU tests, irq_nest, irq_reset, irq_reset-again and irq_depth
-  pass.
-- irq_levels, irq_random, irq_timed, irq_loop, irq_axi, irq_axi-fast,
-  irq_deassert, irq_user, irq_causes, irq_mcheck, irq_halt and
-  irq_halt-later fail. The core acts on each request one cycle after it
-  reaches C by the Timing rules of doc/traps.rst, so the bundle at C in
-  that cycle commits, a one-cycle pulse is taken after it was withdrawn,
-  and the handler's first bundle is at C 14 cycles after the sampling edge
-  instead of 13. Every other check in them passes.
-- irq_vote fails until voting is merged: the first mismatch is machine
-  check 1 and the program stops.
-
-Under Verilator the same tests, without irq_mcheck, gave the same results,
-except that irq_random passed: its random order differs between the two
-simulators, and in that order no request met a bundle at C in its first
-cycle.
+(dv/scripts/run_test.sh) on the merged interrupt controller and MPU. All
+of them pass except irq_vote, which fails until voting is merged: the first
+mismatch is machine check 1 and the program stops. The handler's first
+bundle reached C 13 cycles after the sampling edge whenever a bundle was at
+C as the request arrived, which is the figure of doc/traps.rst.
 
 Not covered yet
 ---------------

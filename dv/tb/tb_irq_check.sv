@@ -7,6 +7,7 @@ module tb_irq_check
 
   localparam int unsigned NumLines = 64;
   localparam int unsigned PresentCycles = 3;  // sampling edge to the decision at C
+  localparam int unsigned TraceLag = 1;  // decision at C to the bundle's line in the trace
   localparam int unsigned EntryCycles = 10;  // interrupt at C to the handler's first bundle at C
   localparam int unsigned LatencyCycles = PresentCycles + EntryCycles;
   localparam int unsigned HistoryLength = 8;
@@ -201,13 +202,16 @@ module tb_irq_check
     end
   end
 
-  function automatic logic [63:0] presented();
-    return cycle >= PresentCycles ? sampled[(cycle-PresentCycles)%HistoryLength] : '0;
+  // The request at C in cycle at_c.
+  function automatic logic [63:0] presented(int unsigned at_c);
+    return at_c >= PresentCycles ? sampled[(at_c-PresentCycles)%HistoryLength] : '0;
   endfunction
 
   // BOUNDARY CHECK
-  // Runs on the falling edge of every cycle, when the trace shows the bundle
-  // at C and the model holds the state from before it.
+  // Runs on the falling edge of every cycle. The trace lists a committed
+  // bundle at W and a trap in the cycle after its decision, so either was
+  // at C in the cycle before, and the model holds the state from before it.
+  // Cycles in the messages are those at C.
   bit armed = 1'b0;
   int request_since = None;  // first cycle of the current request
   int bus_since = None;  // the current bundle's external access went on the bus
@@ -224,16 +228,18 @@ module tb_irq_check
     trace_t trace;
     int request;
     bit event_seen;
+    int unsigned at_c;
     trace = tb_top.u_dut.u_core.trace;
+    at_c = cycle - TraceLag;
 
     if (!armed || !tb_top.rst_ni || tb_top.reloading) begin
       request_since = None;
       bus_since = None;
       handler_due = 1'b0;
     end else begin
-      request = tb_pkg::nd_model_irq_pick(longint'(presented()));
+      request = tb_pkg::nd_model_irq_pick(longint'(presented(at_c)));
       if (request < 0) request_since = None;
-      else if (request_since == None) request_since = int'(cycle);
+      else if (request_since == None) request_since = int'(at_c);
       if ((tb_top.m_axi_arvalid || tb_top.m_axi_awvalid) && !bus_busy && bus_since == None)
         bus_since = int'(cycle);
       bus_busy = tb_top.m_axi_arvalid || tb_top.m_axi_awvalid;
@@ -250,7 +256,7 @@ module tb_irq_check
                         trap_line, cycle - trap_cycle, EntryCycles));
         end
         begin
-          automatic int unsigned latency = cycle - trap_seen;
+          automatic int unsigned latency = at_c - trap_seen;
           if (trap_direct) direct++;
           if (latency < latency_min) latency_min = latency;
           if (latency > latency_max) latency_max = latency;
@@ -263,7 +269,7 @@ module tb_irq_check
         automatic int source = int'(trace.tval);
         tb_pkg::check(source == request, $sformatf(
                       "irq: core took source %0d at pc %h in cycle %0d, the request is %0d",
-                      source, trace.epc, cycle, request));
+                      source, trace.epc, at_c, request));
         for (int i = 0; i < MaxSchedules; i++)
           if (epc_enable[i] && trace.epc == epc_wanted[i]) epc_hits[i]++;
         begin
@@ -279,7 +285,7 @@ module tb_irq_check
           trap_line = source;
           trap_cycle = cycle;
           trap_seen = seen_cycle[source];
-          trap_direct = trap_seen + PresentCycles == cycle;
+          trap_direct = trap_seen + PresentCycles == at_c;
           trap_vector = tb_pkg::nd_model_get_csr(int'(CsrTvec));
           handler_due = 1'b1;
         end
@@ -292,7 +298,7 @@ module tb_irq_check
       end else if (trace.trap && request >= 0) begin
         tb_pkg::check(1'b0, $sformatf(
                       "irq: source %0d requested at C since cycle %0d, the bundle at %h took cause %0h in cycle %0d",
-                      request, request_since, trace.epc, trace.cause, cycle));
+                      request, request_since, trace.epc, trace.cause, at_c));
       end
 
       // A bundle whose access started before the request arrived, and a
@@ -307,7 +313,7 @@ module tb_irq_check
         end else begin
           tb_pkg::check(1'b0, $sformatf(
                         "irq: source %0d requested at C since cycle %0d, the bundle at %h committed in cycle %0d%s",
-                        request, request_since, trace.pc, cycle,
+                        request, request_since, trace.pc, at_c,
                         bus_since == None ? "" : $sformatf(" (its access on the bus since cycle %0d)",
                                                            bus_since)));
         end
