@@ -484,6 +484,8 @@ Not covered yet
   falling edge only.
 - The exemption of a voted bundle from the boundary check relies on
   fault_event_o pulsing no later than the bundle's commit.
+- IRQPEND reads are copied from the core into the model, not predicted.
+- An active source whose priority is changed before its RTE.
 - ITCM words written by the DMA after the program started, and the SYNC
   rule for them.
 - Random seeds beyond seed 1 for the directed tests, and random initial
