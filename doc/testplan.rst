@@ -469,12 +469,15 @@ both channels since then.
 
 The fault and review tests are run and tracked with tb_fault_inject.sv.
 
-The interrupt and MPU tests were run with seed 1 under the simulator
-(dv/scripts/run_test.sh) on the merged interrupt controller and MPU. All
-of them pass except irq_vote, which fails until voting is merged: the first
-mismatch is machine check 1 and the program stops. The handler's first
-bundle reached C 13 cycles after the sampling edge whenever a bundle was at
-C as the request arrived, which is the figure of doc/traps.rst.
+The interrupt and MPU tests were run with seed 1 under the simulator and
+under Verilator (dv/scripts/run_test.sh, with -v for Verilator) on the
+merged interrupt controller and MPU. All of them pass except irq_vote,
+which fails until voting is merged: the first mismatch is machine check 1
+and the program stops. The handler's first bundle reached C 13 cycles after
+the sampling edge whenever a bundle was at C as the request arrived, which
+is the figure of doc/traps.rst. With the checker's presentation delay set
+one cycle short or long by hand, irq_levels, irq_loop and irq_deassert
+fail, so the boundary check does see a one-cycle error.
 
 Not covered yet
 ---------------
