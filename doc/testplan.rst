@@ -382,6 +382,10 @@ RTE.
    * - irq_random
      - All 64 sources twice each in random order with nesting handlers,
        under a loop with a split pair open.
+   * - irq_storm
+     - Three lines of different priorities toggle at random in every
+       cycle while a loop with split pairs runs, and the handler clears
+       nothing, so requests arrive and are withdrawn at every boundary.
    * - irq_timed
      - Sources raised at set cycles and commits, held or as one-cycle
        pulses, in a two-bundle loop with nesting handlers.

@@ -10,7 +10,7 @@ module tb_irq_check
   localparam int unsigned TraceLag = 1;  // decision at C to the bundle's line in the trace
   localparam int unsigned EntryCycles = 10;  // interrupt at C to the handler's first bundle at C
   localparam int unsigned LatencyCycles = PresentCycles + EntryCycles;
-  localparam int unsigned HistoryLength = 8;
+  localparam int unsigned HistoryLength = 16;
   localparam int unsigned MaxSchedules = 8;
   localparam int unsigned LineBytes = 32;
   localparam int StartToValid = 2;  // an external access starts, ARVALID or AWVALID follows
@@ -207,6 +207,16 @@ module tb_irq_check
     return at_c >= PresentCycles ? sampled[(at_c-PresentCycles)%HistoryLength] : '0;
   endfunction
 
+  // The edge that first sampled the line high in the run of high samples
+  // that ends at cycle last. A line that toggles may have risen again since.
+  function automatic int unsigned rise_before(int unsigned line, int unsigned last);
+    int unsigned first = last;
+    if (seen_cycle[line] <= last) return seen_cycle[line];
+    while (first > 0 && cycle - first < HistoryLength - 1 && sampled[(first-1)%HistoryLength][line])
+      first--;
+    return first;
+  endfunction
+
   // BOUNDARY CHECK
   // Runs on the falling edge of every cycle. The trace lists a committed
   // bundle at W and a trap in the cycle after its decision, so either was
@@ -284,7 +294,7 @@ module tb_irq_check
           taken_per_line[source]++;
           trap_line = source;
           trap_cycle = cycle;
-          trap_seen = seen_cycle[source];
+          trap_seen = rise_before(source, at_c - PresentCycles);
           trap_direct = trap_seen + PresentCycles == at_c;
           trap_vector = tb_pkg::nd_model_get_csr(int'(CsrTvec));
           handler_due = 1'b1;
