@@ -333,6 +333,11 @@ tb_fault_inject.sv.
        operators are stuck while marked (+INJ_WINDOW).
      -
 
+The review column gives the finding in :doc:`design_review` that the test
+answers from the top level: a number for a row of the first review, in
+order, and S with a number for a row of the second. Finding 9 is about a
+soft reset that the design does not have, so we test the one reset, rst_ni.
+
 Interrupts and the MPU
 ----------------------
 
@@ -453,11 +458,6 @@ RTE.
    * - mpu_store-dma
      - The same with DMA bursts into a region that denies the core
        everything, read back and compared with the model.
-
-The review column gives the finding in :doc:`design_review` that the test
-answers from the top level: a number for a row of the first review, in
-order, and S with a number for a row of the second. Finding 9 is about a
-soft reset that the design does not have, so we test the one reset, rst_ni.
 
 Status
 ------
