@@ -46,7 +46,8 @@ dv/bfm/nd_axi_mem_bfm.sv            memory on m_axi: backpressure, latency,
                                     cache 4'b0011, prot[0], strobe, one
                                     transfer outstanding, stable payload)
 dv/bfm/nd_apb_bfm.sv                APB3 requester
-dv/bfm/nd_irq_bfm.sv                irq_i levels, changed on the falling edge
+dv/bfm/nd_irq_bfm.sv                irq_i levels, changed on the falling edge,
+                                    with the cycle of every edge
 dv/tb/tb_commit_monitor.sv          trace against the model
 dv/tb/tb_fault.sv                   stuck-at or one-cycle flip on a result
                                     bus, told to the model
@@ -56,6 +57,9 @@ dv/tb/tb_fault_inject.sv            flips and stuck-ats on operator and
                                     address-generator results, a timed DMA
                                     write, the store machine check handed to
                                     the model, external access counts
+dv/tb/tb_irq_check.sv               interrupt schedules and the doorbell
+                                    word, the request at every boundary,
+                                    the source taken and the entry timing
 dv/tb/tb_watchdog.sv                cycle limit
 ==================================  =========================================
 
@@ -120,6 +124,24 @@ RESP,DELAY                         starts, answered with RESP
                                    bundle that takes it
 +INJ_EXT_CHECK, +INJ_EXT_READS=N   every AW on m_axi belongs to a committed
                                    store, N reads on m_axi
++IRQ_ACK=A                         a committed word store to A sets line
+                                   W[5:0] to level W[8] after W[31:16]
+                                   cycles (hex address)
++IRQ_ATn=LINE,CYCLE,HOLD           raise LINE CYCLE cycles after fetch
+                                   starts, drop it after HOLD cycles (0
+                                   keeps it until the program drops it)
++IRQ_PCn=LINE,PC,DELAY,STEP,       raise LINE DELAY + j * STEP cycles after
+COUNT,HOLD                         the jth commit of PC, for the first
+                                   COUNT commits
++IRQ_RANDOM=MASK,RAISES,GAP        raise every line of MASK RAISES times in
+                                   random order, at most GAP cycles apart
++IRQ_RESET=MASK                    raise lines in the first cycle after
+                                   rst_ni rises
++IRQ_EXPECT=N, +IRQ_NEVER=MASK,    interrupts the core must take, lines it
++IRQ_EPCn=PC, +IRQ_DEPTH=N,        must never take, bundles that must take
++IRQ_MCHECKS=N                     one, the trap depth a handler must
+                                   reach, machine checks that must win over
+                                   a standing request
 +DUMP=FILE                         DTCM as read back, in the image format
 =================================  ==========================================
 
@@ -404,6 +426,127 @@ answers from the top level: a number for a row of the first review, in
 order, and S with a number for a row of the second. Finding 9 is about a
 soft reset that the design does not have, so we test the one reset, rst_ni.
 
+Interrupts and the MPU
+----------------------
+
+The model cannot know when an interrupt arrives, so tb_irq_check.sv keeps
+the irq_i bits sampled at every rising edge. The trace lists a bundle one
+cycle after it was at C (doc/pipeline.rst, Commit trace), so for each trace
+event the checker asks the model which source the bits sampled three edges
+before that cycle at C request under the model's CSRs (doc/traps.rst,
+Timing). It then checks every trace event against that request:
+
+- A trap with cause 0x09 must carry the requested source in TVAL. The
+  model is told, takes the same interrupt, and predicts EPC, ESTATUS,
+  STATUS, the level, IRQACT and the return.
+- A commit or any other trap while a request stands is an error, except
+  for a machine check, a bundle whose external access started before the
+  request arrived (an access starts two cycles before its ARVALID or
+  AWVALID), and a bundle after fault_event_o (a voted bundle).
+- The handler's first bundle must reach C ten cycles after the entry when
+  TVEC is aligned to a 32-byte line.
+- A machine check 9 while a request stands at trap depth 7 is handed to
+  the model as the interrupt that overflowed.
+
+Each run prints the least and the most cycles from the edge that first
+sampled the line to the handler's first bundle at C. The specified figure
+is 13 when a bundle is at C as the request arrives, so the least may not
+be below 13. The MPU needs no help from the testbench, because the model
+predicts every check. Programs raise and drop their own lines through the
+doorbell word of +IRQ_ACK, and handlers drop their source there before
+RTE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Covers
+   * - irq_levels
+     - Priorities 7 down to 1 at level 0, priority 0 and a disabled
+       source never taken, level 4 holding off priority 4 and taking 5,
+       then 4 once the level drops, two equal priorities raised together,
+       a source disabled while level 7 holds it off and not taken once
+       the level drops, the widths of IRQPRIO and IRQEN.
+   * - irq_nest
+     - Three deep: priority 2 raises 1 (held off) and 5 (taken), which
+       raises 5 (held off) and 7 (taken). The held ones follow as the
+       levels drop.
+   * - irq_random
+     - All 64 sources twice each in random order with nesting handlers,
+       under a loop with a split pair open.
+   * - irq_storm
+     - Three lines of different priorities toggle at random in every
+       cycle while a loop with split pairs runs, and the handler clears
+       nothing, so requests arrive and are withdrawn at every boundary.
+   * - irq_timed
+     - Sources raised at set cycles and commits, held or as one-cycle
+       pulses, in a two-bundle loop with nesting handlers.
+   * - irq_loop
+     - An arrival in each cycle of a three-bundle loop body that keeps a
+       split pair open at every boundary; takes at the first bundle and
+       at the loop end are required.
+   * - irq_axi, irq_axi-fast
+     - Arrivals in each cycle around an external load and store, with
+       stalls and with an always-ready memory. No AW or AR for a bundle
+       that takes the interrupt.
+   * - irq_reset, irq_reset-again
+     - Three lines raised in the first cycle after rst_ni, pending through
+       the image load (IRQPEND read) and taken in priority order; again
+       after a second reset.
+   * - irq_deassert
+     - A source high for eight cycles while interrupts are disabled is
+       never taken. One-cycle pulses at every offset around an external
+       load are taken only where a bundle at C sees them.
+   * - irq_depth
+     - An interrupt requested at trap depth 7 is machine check 9, with the
+       level and IRQACT unchanged.
+   * - irq_causes
+     - Arrivals in every cycle over SYNC, CSRW, TRAP, a misaligned load
+       and an illegal syllable. The interrupt must win at each of them at
+       least once, and the bundle runs again after RTE.
+   * - irq_halt, irq_halt-later
+     - The source rises right after the bundle five ahead of HALT
+       commits, so the request reaches C with the HALT bundle, which must
+       take the interrupt and halt after RTE. In -later it rises one cycle
+       later, after HALT has committed, and the halted core takes none.
+   * - irq_user
+     - Interrupts in user mode under the MPU, arriving in every cycle of a
+       pass; one must land on a store the MPU denies, which wins over the
+       access fault and faults after RTE.
+   * - irq_mcheck
+     - A stuck ALU on A0 makes the last bundle of every pass mismatch, and
+       the request arrives one cycle later each pass. Where it reaches C
+       with that bundle, the machine check must win (while voting is not
+       built), and the interrupt follows.
+   * - irq_vote
+     - A stuck ALU on A0 makes one pair per pass mismatch, and FAULTVEC is
+       cleared each pass, so every pass votes. The interrupt arrives in
+       every cycle of the vote. Fails until voting is merged.
+   * - mpu_perms
+     - Each permission bit alone, none and all, and a disabled region,
+       for fetch, load and store in both modes. User access to the MPU,
+       interrupt and fault CSRs is illegal. The widths of the region
+       CSRs and MPUCTL.
+   * - mpu_boundary
+     - Every access size on both sides of a region boundary, the lowest
+       region winning over an overlapping one, a region with its limit
+       below its base, L0 and L1 faults in one bundle, a bundle that
+       crosses into a line without execute permission and one that
+       crosses between two allowed lines.
+   * - mpu_mismatch
+     - A denied store, a denied load and a fetch fault, each in a bundle
+       whose pair mismatches on a stuck A0 ALU.
+   * - mpu_store
+     - Denied DTCM stores of every size after allowed stores to the
+       neighbouring granule, one beside an allowed store in the same
+       bundle, and denied external loads and stores: the DTCM read back
+       matches the model, every AW belongs to a committed store and the
+       AR count is that of the allowed loads.
+   * - mpu_store-dma
+     - The same with DMA bursts into a region that denies the core
+       everything, read back and compared with the model.
+
 Status
 ------
 
@@ -427,11 +570,26 @@ per fault-log record of the model, and that no vote or bucket read fell
 next to a leak tick. The vote and updated fault tests were written before
 the voting RTL was available and have not passed yet.
 
+The interrupt and MPU tests were run with seed 1 under the simulator and
+under Verilator (dv/scripts/run_test.sh, with -v for Verilator) on the
+merged interrupt controller and MPU. All of them pass except irq_vote,
+which fails until voting is merged: the first mismatch is machine check 1
+and the program stops. The handler's first bundle reached C 13 cycles after
+the sampling edge whenever a bundle was at C as the request arrived, which
+is the figure of doc/traps.rst. With the checker's presentation delay set
+one cycle short or long by hand, irq_levels, irq_loop and irq_deassert
+fail, so the boundary check does see a one-cycle error.
+
 Not covered yet
 ---------------
 
-- Interrupts: the design has no interrupt cause yet, so we only check that
-  toggling irq_i with interrupts disabled changes nothing.
+- Interrupts that change close to a rising edge, which the synchronizer
+  may see one edge later. The bus-functional model changes irq_i on the
+  falling edge only.
+- The exemption of a voted bundle from the boundary check relies on
+  fault_event_o pulsing no later than the bundle's commit.
+- IRQPEND reads are copied from the core into the model, not predicted.
+- An active source whose priority is changed before its RTE.
 - ITCM words written by the DMA after the program started, and the SYNC
   rule for them.
 - Random seeds beyond seed 1 for the directed tests, and random initial

@@ -6,17 +6,22 @@ module nd_irq_bfm (
 
   initial irq_o = '0;
 
-  // Requests are asynchronous, so they change on the falling edge.
+  // Callers that already sit on a falling edge use drive, everyone else the
+  // tasks, which wait for the next one.
+  function automatic void drive(logic [63:0] lines);
+    irq_o = lines;
+  endfunction
+
   task automatic set_lines(input logic [63:0] lines);
     @(negedge clk_i);
-    irq_o = lines;
+    drive(lines);
   endtask
 
   // Toggle random lines of mask for the given number of cycles.
   task automatic storm(input logic [63:0] mask, input int unsigned cycles);
     repeat (cycles) begin
       @(negedge clk_i);
-      irq_o = (irq_o ^ {$urandom(), $urandom()}) & mask;
+      drive((irq_o ^ {$urandom(), $urandom()}) & mask);
     end
   endtask
 

@@ -67,6 +67,10 @@ int nd_model_volatile_reg(void);
 unsigned int nd_model_volatile_mask(void);
 void nd_model_set_reg(int idx, unsigned int value);
 
+/* INTERRUPTS */
+int nd_model_irq_pick(long long lines);
+void nd_model_irq_take(int source, int skip);
+
 /* FAULT INJECTION */
 void nd_model_corrupt(unsigned int pc, int slot);
 void nd_model_corrupt_operator(int slot, int opclass, int enable);

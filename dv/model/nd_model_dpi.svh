@@ -51,6 +51,10 @@ import "DPI-C" function int nd_model_volatile_reg();
 import "DPI-C" function void nd_model_set_reg(input int idx, input int unsigned value);
 import "DPI-C" function int unsigned nd_model_volatile_mask();
 
+// INTERRUPTS
+import "DPI-C" function int nd_model_irq_pick(input longint lines);
+import "DPI-C" function void nd_model_irq_take(input int source, input int skip);
+
 // FAULT INJECTION
 import "DPI-C" function void nd_model_corrupt(input int unsigned pc, input int slot);
 import "DPI-C" function void nd_model_corrupt_operator(input int slot, input int opclass,

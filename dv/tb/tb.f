@@ -12,3 +12,4 @@ tb_loader.sv
 tb_top.sv
 tb_fault_inject.sv
 tb_tmr_upset.sv
+tb_irq_check.sv
