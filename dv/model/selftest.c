@@ -447,6 +447,7 @@ static void test_voting(void)
   run(1);
   check("ground command clears the bucket", nd_model_get_csr(0x028), 0);
   check("and the mark", nd_model_get_csr(0x020), 0);
+}
 
 static uint64_t csrw(int csr, int reg) { return branch(0x07, ((uint64_t)reg << 29) | (uint64_t)csr); }
 
@@ -487,8 +488,8 @@ static void test_interrupts(void)
   check("interrupted bundle runs again", nd_model_next_pc(), 72);
   check("level 1 blocks priority 1", nd_model_irq_pick(0x2) == 1, 1);
 
-  /* a machine check of the bundle itself wins */
-  nd_model_corrupt(72, 0);
+  /* a machine check of the bundle itself wins (a mismatch is voted) */
+  nd_model_mcheck_at(72, 7);
   code_pc = 72;
   BUNDLE(arith(0, 0x01, 2, 1, 1, 0, 0, 0, 1), arith(1, 0x01, 2, 1, 1, 0, 1, 0, 0));
   nd_model_irq_take(2, 0);
