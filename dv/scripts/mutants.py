@@ -37,6 +37,7 @@ UNIT_PREFIX = {
 # files whose own testbench is not the unit's first one
 FILE_TESTS = {
     "rtl/bus/nd_axi_mst.sv": "unit-axi_mst",
+    "rtl/irq/nd_irq_pkg.sv": "unit-core",
 }
 
 # survivors proved equivalent to the RTL, with the target that reruns the proof

@@ -536,8 +536,6 @@ module tb_core;
   int unsigned flip_acc[$];
   int unsigned flip_acc_bits[$];
 
-  int unsigned last_cycles;
-
   task automatic run_program(int unsigned expect_traps = 0, bit expect_mcheck = 1'b0);
     int unsigned cycles = 0;
     fetch_enable = 1'b0;
@@ -573,7 +571,6 @@ module tb_core;
           "no HALT committed within %0d cycles (%0d commits)", cycles, commits));
     check(machine_check == expect_mcheck, $sformatf("machine_check_o %0b", machine_check));
     check(traps == expect_traps, $sformatf("%0d traps, expected %0d", traps, expect_traps));
-    last_cycles = cycles;
     $display("%s: %0d bundles committed in %0d cycles", test_name, commits, cycles);
     last_cycles = cycles;
   endtask
