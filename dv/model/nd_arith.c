@@ -222,6 +222,10 @@ void arith_execute(aop_t *op, const state_t *state)
   case CLASS_MAC:
     op->value = mac(op->opcode, ctl, s1, s2, state->acc[op->acc_src], op->src2, &flag);
     break;
+  case CLASS_FMA:
+    op->value = fma_execute(op->opcode, (ctl & 7) == FRM_DYN ? (int)(state->frm & 3) : ctl & 7,
+                            s1, s2, s3, &flag);
+    break;
   default:
     op->value = 0;
     break;

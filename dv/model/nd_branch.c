@@ -5,6 +5,7 @@ int csr_legal(int csr, int write, int supervisor)
 {
   switch (csr) {
   case CSR_FLAGS:
+  case CSR_FRM:
     return 1;
   case CSR_CYCLE:
   case CSR_CYCLEH:
@@ -51,6 +52,7 @@ uint32_t csr_read(int csr)
   case CSR_MCAUSE: return s->mcause;
   case CSR_FLAGS: return s->flags;
   case CSR_SCRATCH: return s->scratch;
+  case CSR_FRM: return s->frm;
   case CSR_LS0: return s->loop_start[0];
   case CSR_LE0: return s->loop_end[0];
   case CSR_LC0: return s->loop_count[0];
@@ -84,6 +86,7 @@ void csr_write(int csr, uint32_t value)
   case CSR_ESTATUS: s->estatus = value & 0x73; break;
   case CSR_FLAGS: s->flags = value & 0xf9; break;
   case CSR_SCRATCH: s->scratch = value; break;
+  case CSR_FRM: s->frm = value & 3; break;
   case CSR_LS0: s->loop_start[0] = value; break;
   case CSR_LE0: s->loop_end[0] = value; break;
   case CSR_LC0: s->loop_count[0] = value & 0xffff; break;

@@ -38,11 +38,12 @@ static int decode_arith(uint64_t syl, int slot, aop_t *op)
   op->reffu = (int)field(syl, 0, 2);
   op->partner = -1;
 
-  if (opcode == 0 || (opcode >= 0x18 && opcode < 0x20) || (opcode >= 0x2b && opcode < 0x30) ||
-      opcode > 0x3c)
+  if (opcode == 0 || opcode == 0x1f || (opcode >= 0x2b && opcode < 0x30) || opcode > 0x3c)
     return 0;
   op->opclass = arith_class(opcode);
-  if (op->use_imm && op->opclass == CLASS_MAC)
+  if (op->use_imm && (op->opclass == CLASS_MAC || op->opclass == CLASS_FMA))
+    return 0;
+  if (op->opclass == CLASS_FMA && (slot == 3 || ((op->ctl & 7) >= 4 && (op->ctl & 7) <= 6)))
     return 0;
   if (opcode == 0x17 && !op->use_imm)
     return 0;
@@ -68,6 +69,11 @@ static int decode_arith(uint64_t syl, int slot, aop_t *op)
       op->rd_src1 = 1;
       op->rd_src2 = 1;
     }
+  } else if (op->opclass == CLASS_FMA) {
+    op->wr_reg = 1;
+    op->rd_src1 = 1;
+    op->rd_src2 = 1;
+    op->rd_src3 = opcode <= OP_FNMADD;
   } else {
     op->wr_reg = 1;
     op->rd_src1 = opcode != 0x17;

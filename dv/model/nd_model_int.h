@@ -29,6 +29,18 @@
 /* OPERATOR CLASSES */
 enum { CLASS_ALU = 0, CLASS_SHF = 1, CLASS_MAC = 2, CLASS_FMA = 3 };
 
+/* FMA OPCODES AND ROUNDING MODES */
+enum {
+  OP_FMADD = 0x18,
+  OP_FMSUB = 0x19,
+  OP_FNMSUB = 0x1a,
+  OP_FNMADD = 0x1b,
+  OP_FADD = 0x1c,
+  OP_FSUB = 0x1d,
+  OP_FMUL = 0x1e
+};
+enum { FRM_RNE = 0, FRM_RTZ = 1, FRM_RDN = 2, FRM_RUP = 3, FRM_DYN = 7 };
+
 /* CAUSES */
 enum {
   CAUSE_NONE = 0x00,
@@ -63,6 +75,7 @@ enum {
   CSR_MCAUSE = 0x006,
   CSR_FLAGS = 0x007,
   CSR_SCRATCH = 0x008,
+  CSR_FRM = 0x009,
   CSR_LS0 = 0x010,
   CSR_LE0 = 0x011,
   CSR_LC0 = 0x012,
@@ -201,6 +214,7 @@ typedef struct {
   uint32_t status; /* supervisor and interrupt enable */
   int depth;
   uint32_t epc, cause, tvec, tval, estatus, mcause, flags, scratch;
+  uint32_t frm;
   uint32_t loop_start[2], loop_end[2], loop_count[2];
   uint32_t faultvec;
   uint64_t retired;
@@ -248,6 +262,9 @@ void decode_bundle(bundle_t *bundle);
 
 /* ARITHMETIC */
 void arith_execute(aop_t *op, const state_t *state);
+
+/* FLOATING POINT */
+uint32_t fma_execute(int opcode, int rm, uint32_t s1, uint32_t s2, uint32_t s3, int *flags);
 
 /* PAIRS */
 void pairs_match(bundle_t *bundle);

@@ -272,6 +272,58 @@ static void test_ordering(void)
   check("trap keeps the loop decrement", nd_model_get_csr(0x012), 1);
 }
 
+static void test_fma(void)
+{
+  start();
+  BUNDLE(arith_imm(0, 0x17, 1, 0, 0x3f80, 0, 0, 1), arith_imm(1, 0x17, 1, 0, 0x3f80, 1, 0, 0));
+  BUNDLE(arith_imm(0, 0x17, 2, 0, 0x33c0, 0, 0, 1), arith_imm(1, 0x17, 2, 0, 0x33c0, 1, 0, 0));
+  set_reg(4, 1);
+  BUNDLE(arith(0, 0x1c, 3, 1, 2, 0, 0, 0, 2), arith(2, 0x1c, 3, 1, 2, 0, 1, 0, 0));
+  BUNDLE(branch(0x06, (5ull << 29) | 0x007));
+  BUNDLE(branch(0x07, (4ull << 29) | 0x009));
+  BUNDLE(arith(1, 0x1c, 6, 1, 2, 7, 0, 0, 2), arith(2, 0x1c, 6, 1, 2, 7, 1, 0, 1));
+  BUNDLE(branch(0x06, (7ull << 29) | 0x009));
+  run(8);
+  check("fadd rounds to nearest", nd_model_get_reg(3), 0x3f800001);
+  check("fadd inexact flag", nd_model_get_reg(5), 0x08);
+  check("dynamic mode from FRM", nd_model_get_reg(6), 0x3f800000);
+  check("FRM reads back", nd_model_get_reg(7), 1);
+
+  /* s1 * s2 - s3 with s3 the exact product: +0, or -0 under RDN */
+  BUNDLE(arith(0, 0x19, 8, 1, 1, 0, 0, 0, 1) | (1ull << 13),
+         arith(1, 0x19, 8, 1, 1, 0, 1, 0, 0) | (1ull << 13));
+  BUNDLE(arith(0, 0x19, 9, 1, 1, 2, 0, 0, 1) | (1ull << 13),
+         arith(1, 0x19, 9, 1, 1, 2, 1, 0, 0) | (1ull << 13));
+  run(2);
+  check("cancelled fmsub", nd_model_get_reg(8), 0);
+  check("cancelled fmsub under RDN", nd_model_get_reg(9), 0x80000000);
+
+  BUNDLE(arith(0, 0x1c, 3, 1, 2, 5, 0, 0, 1), arith(1, 0x1c, 3, 1, 2, 5, 1, 0, 0));
+  check("rounding mode 5", run(1), ND_STEP_TRAP);
+  check("rounding mode 5 is illegal", nd_model_trap_cause(), 1);
+
+  start();
+  BUNDLE(arith_imm(0, 0x1c, 3, 1, 2, 0, 0, 1), arith_imm(1, 0x1c, 3, 1, 2, 1, 0, 0));
+  check("fma immediate", run(1), ND_STEP_TRAP);
+  check("fma immediate is illegal", nd_model_trap_cause(), 1);
+
+  start();
+  BUNDLE(arith(2, 0x1e, 3, 1, 2, 0, 0, 0, 3), arith(3, 0x1e, 3, 1, 2, 0, 1, 0, 2));
+  check("fma on A3", run(1), ND_STEP_TRAP);
+  check("fma on A3 is illegal", nd_model_trap_cause(), 1);
+
+  start();
+  BUNDLE(arith(0, 0x1e, 3, 1, 2, 0, 0, 6, 3));
+  check("fma partner on A3", run(1), ND_STEP_TRAP);
+  check("fma partner on A3 is a schedule violation", nd_model_trap_cause(), 2);
+  check("fma partner on A3 tval", nd_model_trap_tval(), 0x206);
+
+  start();
+  BUNDLE(arith(0, 0x1f, 3, 1, 2, 0, 0, 0, 1), arith(1, 0x1f, 3, 1, 2, 0, 1, 0, 0));
+  check("opcode 0x1f", run(1), ND_STEP_TRAP);
+  check("opcode 0x1f is illegal", nd_model_trap_cause(), 1);
+}
+
 static void test_memory_errors(void)
 {
   start();
@@ -304,6 +356,7 @@ int main(void)
   test_control();
   test_ordering();
   test_memory_errors();
+  test_fma();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }

@@ -54,7 +54,7 @@ if [ -f "$cases/$test.args" ]; then
 fi
 
 model=()
-for name in nd_model nd_arith nd_decode nd_pairs nd_lsu nd_branch; do
+for name in nd_model nd_arith nd_decode nd_pairs nd_lsu nd_branch nd_fma; do
   model+=("$root/dv/model/$name.c")
 done
 
