@@ -22,6 +22,9 @@ sets the imm bit. The pair fields are written either as o<RefReg>><slot>
 ctl is set with ctl=N or with the flags uns1 uns2 neg zero q31 (MAC) and
 rnd=N sat=N (EXTR). EXTR takes its shift amount as a plain number:
 "extr r5, a0, 15 rnd=1 sat=2". ACCR and ACCRH are "accr r5, a0".
+FMA opcodes take their rounding mode as one of rne rtz rdn rup dyn, or as
+rm=NAME or rm=N (N 4 to 6 for illegal encodings), RNE when left out:
+"fmadd r5, r1, r2, r3 rdn o2>A1".
 
 Load-store: ld.SIZE and st.SIZE with SIZE b, h, w, d, or bu, hu for
 zero-extended loads. The address is "pN, OFF" (offset), "pN+=OFF"
@@ -36,7 +39,8 @@ Branch slot: "br LABEL", "br.COND rS, LABEL" (eqz nez ltz gez gtz lez),
 "bnop". CSRs go by their names or numbers.
 
 Directives: .org ADDR, .equ NAME, VALUE, .align N, .byte, .half, .word,
-.dword (values), .space N, and .syl VALUE for a raw 48-bit syllable
+.dword (values), .float (decimal numbers as binary32), .space N, and
+.syl VALUE for a raw 48-bit syllable
 (stop bit included by the writer), used for illegal encodings.
 
 The image has one line per 64-bit word that the source touches:
@@ -47,6 +51,7 @@ given in the source are zero. The map lists "NAME ADDRESS" per label.
 import argparse
 import ast
 import re
+import struct
 import sys
 
 ALU_SHF_MAC = {
@@ -55,7 +60,8 @@ ALU_SHF_MAC = {
     'cmpltu': 0x0b, 'min': 0x0c, 'max': 0x0d, 'minu': 0x0e, 'maxu': 0x0f,
     'abs': 0x10, 'abss': 0x11, 'sel': 0x12, 'add2': 0x13, 'sub2': 0x14,
     'adds2': 0x15, 'subs2': 0x16, 'lui': 0x17, 'fmadd': 0x18,
-    'fmsub': 0x19, 'fadd': 0x1a, 'fmul': 0x1b, 'sll': 0x20, 'srl': 0x21,
+    'fmsub': 0x19, 'fnmsub': 0x1a, 'fnmadd': 0x1b, 'fadd': 0x1c,
+    'fsub': 0x1d, 'fmul': 0x1e, 'sll': 0x20, 'srl': 0x21,
     'sra': 0x22, 'ror': 0x23, 'slls': 0x24, 'sll2': 0x25, 'srl2': 0x26,
     'sra2': 0x27, 'slls2': 0x28, 'cls': 0x29, 'clz': 0x2a, 'mul': 0x30,
     'mul2q': 0x31, 'cmulq': 0x32, 'mac': 0x33, 'mac2s': 0x34,
@@ -66,6 +72,7 @@ ACC_DST = {'mac', 'mac2s', 'cmacr', 'cmaci', 'mac32', 'accw'}
 ACC_SRC = {'accr', 'accrh', 'extr'}
 UNARY = {'abs', 'abss', 'cls', 'clz'}
 MAC_FLAGS = {'uns1': 1, 'uns2': 2, 'neg': 4, 'zero': 8, 'q31': 16}
+ROUNDING = {'rne': 0, 'rtz': 1, 'rdn': 2, 'rup': 3, 'dyn': 7}
 
 SIZES = {'b': 0, 'h': 1, 'w': 2, 'd': 3}
 CONDS = {'al': 0, 'eqz': 1, 'nez': 2, 'ltz': 3, 'gez': 4, 'gtz': 5, 'lez': 6}
@@ -74,7 +81,7 @@ SLOTS = {'A0': 0, 'A1': 1, 'A2': 2, 'A3': 3, 'L0': 4, 'L1': 5, 'B': 6}
 CSRS = {
     'status': 0x000, 'epc': 0x001, 'cause': 0x002, 'tvec': 0x003,
     'tval': 0x004, 'estatus': 0x005, 'mcause': 0x006, 'flags': 0x007,
-    'scratch': 0x008, 'ls0': 0x010, 'le0': 0x011, 'lc0': 0x012,
+    'scratch': 0x008, 'frm': 0x009, 'ls0': 0x010, 'le0': 0x011, 'lc0': 0x012,
     'ls1': 0x013, 'le1': 0x014, 'lc1': 0x015, 'faultvec': 0x020,
     'trfopen': 0x022, 'cycle': 0x030, 'cycleh': 0x031, 'retired': 0x032,
     'bankstall': 0x033, 'ecccount': 0x040, 'hartid': 0x0ff,
@@ -179,6 +186,9 @@ class Assembler:
                 mod = 0 if m.group(1) == 'o' else 1
                 ref = int(m.group(2))
                 fu = int(m.group(3))
+            elif re.fullmatch(r'rm=\S+', word):
+                val = word.split('=', 1)[1]
+                ctl |= ROUNDING[val] if val in ROUNDING else self.value(val)
             elif re.fullmatch(r'(mod|ref|fu|ctl|rnd|sat)=\S+', word):
                 key, val = word.split('=', 1)
                 val = self.value(val)
@@ -196,6 +206,8 @@ class Assembler:
                     sat = val
             elif word in MAC_FLAGS:
                 ctl |= MAC_FLAGS[word]
+            elif word in ROUNDING:
+                ctl |= ROUNDING[word]
             else:
                 rest.append(word)
         if mod is None or ref is None or fu is None:
@@ -456,6 +468,11 @@ class Assembler:
             for arg in args:
                 self.put(pc, self.value(arg) & ((1 << (8 * size)) - 1), size)
                 pc += size
+            return pc
+        if name == '.float':
+            for arg in args:
+                self.put(pc, struct.unpack('<I', struct.pack('<f', float(arg)))[0], 4)
+                pc += 4
             return pc
         if name == '.syl':
             for arg in args:
