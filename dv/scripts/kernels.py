@@ -31,6 +31,9 @@ TESTS = {
     'fft': ('fft.s', 64, 4, 0),
     'fft_mac0': ('fft.s', 64, 4, 0x0004),
     'fft256': ('fft.s', 256, 5, 0),
+    'biquad': ('biquad.s', 256, 6, 0),
+    'biquad_fma0': ('biquad.s', 256, 6, 0x0008),
+    'biquad_fma2': ('biquad.s', 256, 6, 0x0800),
 }
 
 # FIR PLACEMENT
@@ -47,6 +50,12 @@ ARF_GAIN = 0x20040
 ARF_STATE = 0x20060
 ARF_IN = 0x20100
 ARF_OUT = 0x21100
+
+# BIQUAD PLACEMENT
+BQ_SECTIONS = 4
+BQ_COEF = 0x20040
+BQ_IN = 0x20100
+BQ_OUT = 0x20800
 
 # FFT PLACEMENT
 FFT_X = 0x20100
@@ -342,8 +351,103 @@ def fft_check(dump, points, seed):
     return results, 0
 
 
+# BINARY32 BIQUAD CASCADE
+def biquad_coefficients():
+    """b0, b1, b2, a1, a2 per section, from the usual bilinear designs with
+    a0 = 1, rounded to binary32."""
+    designs = [('lowpass', 0.05, 0.7, 0.0), ('peak', 0.1, 2.0, 6.0),
+               ('highpass', 0.01, 0.7, 0.0), ('lowpass', 0.2, 1.2, 0.0)]
+    rows = []
+    for kind, f0, q, gain_db in designs:
+        w0 = 2 * np.pi * f0
+        alpha = np.sin(w0) / (2 * q)
+        cw = np.cos(w0)
+        if kind == 'lowpass':
+            b = [(1 - cw) / 2, 1 - cw, (1 - cw) / 2]
+            a = [1 + alpha, -2 * cw, 1 - alpha]
+        elif kind == 'highpass':
+            b = [(1 + cw) / 2, -(1 + cw), (1 + cw) / 2]
+            a = [1 + alpha, -2 * cw, 1 - alpha]
+        else:
+            amp = 10 ** (gain_db / 40)
+            b = [1 + alpha * amp, -2 * cw, 1 - alpha * amp]
+            a = [1 + alpha / amp, -2 * cw, 1 - alpha / amp]
+        rows.append([b[0] / a[0], b[1] / a[0], b[2] / a[0], a[1] / a[0], a[2] / a[0]])
+    return np.array(rows, dtype=np.float32)
+
+
+def biquad_inputs(samples, seed):
+    """Noise in the subnormal range from a zero state, then full-scale noise,
+    then silence."""
+    rng = np.random.default_rng(seed)
+    x = rng.uniform(-1.0, 1.0, samples)
+    x[:samples // 4] *= 2.0 ** -140
+    x[3 * samples // 4:] = 0.0
+    return x.astype(np.float32)
+
+
+def biquad_segments(samples):
+    return [('subnormal noise', 0, samples // 4), ('noise', samples // 4, 3 * samples // 4),
+            ('decay', 3 * samples // 4, samples)]
+
+
+def biquad_run(coef, x, dtype):
+    """The cascade in dtype, with a separate rounding for every operation."""
+    coef = coef.astype(dtype)
+    state = np.zeros((BQ_SECTIONS, 2), dtype=dtype)
+    y = np.zeros(len(x), dtype=dtype)
+    with np.errstate(under='ignore'):
+        for n, sample in enumerate(x.astype(dtype)):
+            v = sample
+            for k, (b0, b1, b2, a1, a2) in enumerate(coef):
+                out = b0 * v + state[k, 0]
+                state[k, 0] = (b1 * v + state[k, 1]) - a1 * out
+                state[k, 1] = b2 * v - a2 * out
+                v = out
+            y[n] = v
+    return y, state
+
+
+def as_float32(words):
+    return np.asarray(words, dtype=np.int64).astype(np.uint32).view(np.float32)
+
+
+def biquad_image(image, samples, seed):
+    image.put(PARAM, [samples], 4)
+    image.put(BQ_COEF, biquad_coefficients().view(np.uint32).astype(np.int64), 4)
+    image.put(BQ_IN, biquad_inputs(samples, seed).view(np.uint32).astype(np.int64), 4)
+    image.put(BQ_OUT, np.zeros(samples + 2 * BQ_SECTIONS), 4)
+
+
+def biquad_check(dump, samples, seed):
+    coef = biquad_coefficients()
+    x = biquad_inputs(samples, seed)
+    y32, _ = biquad_run(coef, x, np.float32)
+    y64, _ = biquad_run(coef, x, np.float64)
+    seen = as_float32(dump.word32(BQ_OUT, samples)).astype(np.float64)
+    state = as_float32(dump.word32(BQ_OUT + 4 * samples, 2 * BQ_SECTIONS))
+    results = [('finite outputs and state', np.array([int(np.all(np.isfinite(seen)) and
+                                                          np.all(np.isfinite(state)))]),
+                np.array([1]))]
+    # The fused cascade may be no further from the binary64 run than four
+    # times the separately rounded binary32 run, plus four subnormal steps.
+    for name, start, end in biquad_segments(samples):
+        error = np.abs(seen[start:end] - y64[start:end]).max()
+        numpy_error = np.abs(y32[start:end].astype(np.float64) - y64[start:end]).max()
+        bound = 4 * numpy_error + 4 * 2.0 ** -149
+        scale = np.abs(y64[start:end]).max()
+        print(f'biquad: {name}: largest output {scale:.3g}, distance to binary64 {error:.3g}, '
+              f'NumPy binary32 {numpy_error:.3g}')
+        results.append((f'{name} within {bound:.3g} of the binary64 cascade',
+                        np.array([int(error <= bound)]), np.array([1])))
+    subnormal = int(np.sum((np.abs(seen) < 2.0 ** -126) & (seen != 0)))
+    print(f'biquad: {samples} outputs, {subnormal} subnormal, '
+          f'{5 * BQ_SECTIONS * samples} FMA operations')
+    return results, 0
+
+
 KERNELS = {'fir': (fir_image, fir_check), 'arf': (arf_image, arf_check),
-           'fft': (fft_image, fft_check)}
+           'fft': (fft_image, fft_check), 'biquad': (biquad_image, biquad_check)}
 
 
 # Addresses the programs name with .equ, which must match the data placement
@@ -353,6 +457,8 @@ def placement(kernel):
     if kernel == 'arf':
         return {'PARAM': PARAM, 'GAIN': ARF_GAIN, 'STATE': ARF_STATE, 'IN': ARF_IN,
                 'OUT': ARF_OUT}
+    if kernel == 'biquad':
+        return {'PARAM': PARAM, 'COEF': BQ_COEF, 'IN': BQ_IN, 'OUT': BQ_OUT}
     return {'PARAM': PARAM, 'X': FFT_X, 'TWIDDLE': FFT_TWIDDLE, 'Y': FFT_Y}
 
 
