@@ -10,12 +10,14 @@ module tb_fault_inject
   localparam int unsigned AguW = 2 * AddrW;  // updated pointer, then effective address
   localparam logic [AguW-1:0] AguMatch = {{AddrW{1'b0}}, {AddrW{1'b1}}};
   localparam int unsigned AguBase = 4 * NumAslots;
+  localparam int unsigned FmaSlots = 3;  // A3 has no FMA
+  localparam int unsigned FmaBase = AguBase + 2 * NumLslots;
 
   // SETTINGS
   // Each +INJn (n = 0 to 3) reads MODE,NET,SLOT,VALUE,MASK,PC[,N] with hex
   // numbers, for example +INJ0=flip,alu,2,1234,1,a0 or +INJ1=stuck,lane1,0,5,0,-.
-  // NET is alu, shf, lane0, lane1 (SLOT an arithmetic slot) or agu0, agu1
-  // (SLOT a load-store slot, copy 0 or 1).
+  // NET is alu, shf, lane0, lane1, fma (SLOT an arithmetic slot, 0 to 2 for
+  // fma) or agu0, agu1 (SLOT a load-store slot, copy 0 or 1).
   //
   // flip inverts MASK for one cycle, the first in which the net equals
   // VALUE, and flip2 for two cycles. An AGU net is matched on its address
@@ -120,10 +122,19 @@ module tb_fault_inject
       "lane1": unit = 3;
       "agu0":  unit = 4;
       "agu1":  unit = 5;
+      "fma":   return (slot >= 0 && slot < int'(FmaSlots)) ? int'(FmaBase) + slot : -1;
       default: return -1;
     endcase
     if (unit < 4) return (slot >= 0 && slot < int'(NumAslots)) ? 4 * slot + unit : -1;
     return (slot >= 0 && slot < int'(NumLslots)) ? int'(AguBase) + 2 * slot + unit - 4 : -1;
+  endfunction
+
+  function automatic int slot_of(int target);
+    return (target >= int'(FmaBase)) ? target - int'(FmaBase) : target / 4;
+  endfunction
+
+  function automatic bit is_agu(int target);
+    return target >= int'(AguBase) && target < int'(FmaBase);
   endfunction
 
   function automatic void parse(int index, string spec);
@@ -149,7 +160,7 @@ module tb_fault_inject
     entry.fired = 1'b0;
     entry.holding = 1'b0;
     entry.cycle = 0;
-    if (mode == "flip" && entry.target >= int'(AguBase) && entry.tell_model)
+    if (mode == "flip" && is_agu(entry.target) && entry.tell_model)
       $fatal(1, "inject: +INJ%0d, a flipped AGU copy is retried, so PC must be -", index);
     if ((mode != "stuck" && mode != "flip" && mode != "flip2") || entry.target < 0 || pc == "")
       $fatal(1, "inject: cannot read +INJ%0d=%s", index, spec);
@@ -190,6 +201,7 @@ module tb_fault_inject
   // The testbench clears the model's fault list right before it raises
   // fetch_enable_i, so the model is told here, on that edge.
   function automatic int class_of(int target);
+    if (target >= int'(FmaBase)) return int'(OpcFma);
     case (target % 4)
       0: return int'(OpcAlu);
       1: return int'(OpcShf);
@@ -203,13 +215,14 @@ module tb_fault_inject
       injects[i].fired = 1'b0;
       injects[i].commits_seen = 0;
       if (!injects[i].tell_model) continue;
-      if (injects[i].target >= int'(AguBase)) begin
+      if (is_agu(injects[i].target)) begin
         tb_pkg::nd_model_mcheck_at(injects[i].pc, int'(McAgu));
       end else if (injects[i].stuck) begin
         if (!window_enable)
-          tb_pkg::nd_model_corrupt_operator(injects[i].target / 4, class_of(injects[i].target), 1);
+          tb_pkg::nd_model_corrupt_operator(slot_of(injects[i].target),
+                                            class_of(injects[i].target), 1);
       end else if (injects[i].occurrence <= 1) begin
-        tb_pkg::nd_model_corrupt(injects[i].pc, injects[i].target / 4);
+        tb_pkg::nd_model_corrupt(injects[i].pc, slot_of(injects[i].target));
       end
     end
     armed = 1'b1;
@@ -226,13 +239,13 @@ module tb_fault_inject
 
   always @(negedge clk_i) begin
     for (int i = 0; i < MaxInjects; i++) begin
-      if (occurrence_due[i]) tb_pkg::nd_model_corrupt(injects[i].pc, injects[i].target / 4);
+      if (occurrence_due[i]) tb_pkg::nd_model_corrupt(injects[i].pc, slot_of(injects[i].target));
       occurrence_due[i] = 1'b0;
     end
     if (armed && tb_top.u_dut.u_core.trace.valid) begin
       for (int i = 0; i < MaxInjects; i++) begin
         if (!injects[i].active || injects[i].stuck || !injects[i].tell_model ||
-            injects[i].target >= int'(AguBase) || injects[i].occurrence <= 1 ||
+            is_agu(injects[i].target) || injects[i].occurrence <= 1 ||
             tb_top.u_dut.u_core.trace.pc != injects[i].pc)
           continue;
         injects[i].commits_seen++;
@@ -248,8 +261,8 @@ module tb_fault_inject
   function automatic void tell_window(bit enable);
     for (int i = 0; i < MaxInjects; i++) begin
       if (!injects[i].active || !injects[i].stuck || !injects[i].tell_model) continue;
-      if (injects[i].target >= int'(AguBase)) continue;
-      tb_pkg::nd_model_corrupt_operator(injects[i].target / 4, class_of(injects[i].target),
+      if (is_agu(injects[i].target)) continue;
+      tb_pkg::nd_model_corrupt_operator(slot_of(injects[i].target), class_of(injects[i].target),
                                         int'(enable));
     end
   endfunction
@@ -321,6 +334,11 @@ module tb_fault_inject
   for (genvar slot = 0; slot < NumAslots; slot++) begin : g_lane1
     `TB_INJECT_NET(4 * slot + 3,
                    tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_lane[1].u_mac_lane.result, LaneW, '1)
+  end
+
+  for (genvar slot = 0; slot < FmaSlots; slot++) begin : g_fma
+    `TB_INJECT_NET(FmaBase + slot, tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_fma.u_fma.result,
+                   Xlen, '1)
   end
 
   for (genvar lslot = 0; lslot < NumLslots; lslot++) begin : g_lslot
