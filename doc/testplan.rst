@@ -446,16 +446,14 @@ fault counters and two fault-log records for the model to compare.
 Status with seed 1: fma_ops, fma_random, fma_interlock, fma_holds,
 fma_holds-slow, fma_frm, fma_illegal, fma_errop and fma_errop-stuck pass
 under the simulator and under Verilator, and kernel-biquad and
-kernel-biquad_fma2 pass under the simulator. A one-off run of the
-fma_random program on 6,000 other triples (168,000 FMA results) also
-matched the model. The tests that
+kernel-biquad_fma2 pass under the simulator. The tests that
 need voting fail, as they must until it is built: every fma_vote variant
 and fma_noslot-flip take machine check 1 instead of a vote, and
 fma_noslot-stuck traps on the first vote CSR in its handler.
-kernel-biquad_fma0 takes 8,967 cycles instead of 7,943, because each of
-its split duplicates on the marked A0 delays its consumer by one cycle
-until the marked split duplicate is forwarded as voting requires. The biquad
-runs 5,120 FMA operations in 7,943 cycles.
+make kernel-biquad_fma0 measures 8,967 cycles instead of 7,943, because
+each of its split duplicates on the marked A0 delays its consumer by one
+cycle until the marked split duplicate is forwarded as voting requires.
+make kernel-biquad measures 7,943 cycles for its 5,120 FMA operations.
 
 Not covered:
 
