@@ -60,7 +60,7 @@ unit-%:
 # TOP-LEVEL TESTS
 TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.s dv/tests/cases/*.args))))
 KERNEL_TESTS := fir fir_short fir_short_mac1 arf arf_alu2 arf_alu3 arf_mac3 fft fft_mac0 fft256 \
-  biquad biquad_fma0 biquad_fma2
+  biquad biquad_fma0 biquad_fma2 fmalat
 KERNEL_BASE_fir_short_mac1 := fir_short
 KERNEL_BASE_arf_alu2 := arf
 KERNEL_BASE_arf_alu3 := arf

@@ -438,6 +438,12 @@ commit, FLAGS included.
    * - kernel-biquad_fma0, _fma2
      - The same with the FMA of A0 or A2 marked, in the fault-free cycle
        count.
+   * - kernel-fmalat
+     - Cycles per iteration of a five-bundle loop whose last bundle reads an
+       FMA result at distance 4, 2 or 1, against the same loop without the
+       dependence. The interlock must add exactly 0, 2 and 3 cycles per
+       iteration. Each loop runs with two counts from the same code, so the
+       fixed cost around it cancels.
 
 The fma_vote tests check every result against its fault-free value inside
 the program and read FAULTVEC, FAULTPERM, FLOGSTAT, the buckets, the FMA
@@ -445,8 +451,10 @@ fault counters and two fault-log records for the model to compare.
 
 Status with seed 1: fma_ops, fma_random, fma_interlock, fma_holds,
 fma_holds-slow, fma_frm, fma_illegal, fma_errop and fma_errop-stuck pass
-under the simulator and under Verilator, and kernel-biquad and
-kernel-biquad_fma2 pass under the simulator. The tests that
+under the simulator and under Verilator, and kernel-biquad,
+kernel-biquad_fma2 and kernel-fmalat pass under the simulator. make
+kernel-fmalat measures 5, 5, 7 and 8 cycles per iteration without the
+dependence and at distance 4, 2 and 1. The tests that
 need voting fail, as they must until it is built: every fma_vote variant
 and fma_noslot-flip take machine check 1 instead of a vote, and
 fma_noslot-stuck traps on the first vote CSR in its handler.
@@ -461,8 +469,6 @@ Not covered:
   carries the FMA flags, so it cannot be forced.
 - The 8-bit FMA format of the proof build. The model computes binary32
   only, and the top-level tests run the shipped build.
-- Timing of the FMA interlock is only checked through results. A consumer
-  at distance 4 is not checked to issue without a stall.
 
 Mutants
 -------

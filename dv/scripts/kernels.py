@@ -34,6 +34,7 @@ TESTS = {
     'biquad': ('biquad.s', 256, 6, 0),
     'biquad_fma0': ('biquad.s', 256, 6, 0x0008),
     'biquad_fma2': ('biquad.s', 256, 6, 0x0800),
+    'fmalat': ('fmalat.s', 64, 7, 0),  # long run 64, short run 32 iterations
 }
 
 # FIR PLACEMENT
@@ -56,6 +57,11 @@ BQ_SECTIONS = 4
 BQ_COEF = 0x20040
 BQ_IN = 0x20100
 BQ_OUT = 0x20800
+
+# FMA LATENCY PLACEMENT
+FL_OPERANDS = PARAM + 32
+FL_STAMPS = 0x20040
+FL_LATENCY = 4
 
 # FFT PLACEMENT
 FFT_X = 0x20100
@@ -446,8 +452,42 @@ def biquad_check(dump, samples, seed):
     return results, 0
 
 
+# FMA CONSUMER DISTANCE
+# Cycles per loop iteration for a consumer at distance 4, 2 and 1 from its
+# FMA, against the same loop without the dependence: the interlock must add
+# exactly the cycles that the latency of 4 requires. Each loop runs count / 2
+# times to warm up, then count and count / 2 times, and the difference of the
+# last two gives the cycles per iteration.
+FL_DISTANCES = [('distance 4', 4), ('distance 2', 2), ('distance 1', 1)]
+
+
+def fmalat_image(image, count, seed):
+    image.put(PARAM, [count, count // 2], 4)
+    image.put(FL_OPERANDS, np.array([1.5, -2.25, 0.75, 3.0], dtype=np.float32)
+              .view(np.uint32).astype(np.int64), 4)
+    image.put(FL_STAMPS, np.zeros(24), 4)
+
+
+def fmalat_check(dump, count, seed):
+    stamps = [int(v) for v in dump.word32(FL_STAMPS, 24)]
+    runs = [(stamps[2 * n + 1] - stamps[2 * n]) & 0xffffffff for n in range(12)]
+    # cycles that count - count / 2 iterations add, per loop
+    added = [runs[3 * n + 1] - runs[3 * n + 2] for n in range(4)]
+    iterations = count - count // 2
+    print(f'fmalat: cycles per iteration {added[0] / iterations:g} without dependence, '
+          + ', '.join(f'{added[n + 1] / iterations:g} at {name}'
+                      for n, (name, _) in enumerate(FL_DISTANCES)))
+    results = []
+    for n, (name, distance) in enumerate(FL_DISTANCES):
+        stall = max(0, FL_LATENCY - distance) * iterations
+        results.append((f'interlock cycles at {name}', np.array([added[n + 1] - added[0]]),
+                        np.array([stall])))
+    return results, 0
+
+
 KERNELS = {'fir': (fir_image, fir_check), 'arf': (arf_image, arf_check),
-           'fft': (fft_image, fft_check), 'biquad': (biquad_image, biquad_check)}
+           'fft': (fft_image, fft_check), 'biquad': (biquad_image, biquad_check),
+           'fmalat': (fmalat_image, fmalat_check)}
 
 
 # Addresses the programs name with .equ, which must match the data placement
@@ -459,6 +499,8 @@ def placement(kernel):
                 'OUT': ARF_OUT}
     if kernel == 'biquad':
         return {'PARAM': PARAM, 'COEF': BQ_COEF, 'IN': BQ_IN, 'OUT': BQ_OUT}
+    if kernel == 'fmalat':
+        return {'PARAM': PARAM, 'STAMPS': FL_STAMPS}
     return {'PARAM': PARAM, 'X': FFT_X, 'TWIDDLE': FFT_TWIDDLE, 'Y': FFT_Y}
 
 
