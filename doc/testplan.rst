@@ -399,8 +399,9 @@ commit, FLAGS included.
        -slow uses a stalling external memory.
    * - fma_frm
      - An FMA with the dynamic mode in the bundle of a CSRW to FRM uses the
-       old mode, the next bundle the new one. FRM and FLAGS from user
-       mode, FAULTVEC from user mode traps.
+       old mode, the next bundle the new one. FMA flags and the saturation
+       flag of an ALU pair gathered from one bundle. FRM and FLAGS from
+       user mode, FAULTVEC from user mode traps.
    * - fma_illegal
      - Rounding modes 4, 5 and 6 (beside an ALU pair that must not
        commit), an immediate, an FMA on A3 as a duplicate and as a split

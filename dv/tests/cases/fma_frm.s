@@ -5,6 +5,7 @@
 ; r2 1.0, r3 2^-24 * 1.5 (a sum of the two rounds up under RNE and RUP only)
   L0: pseti p7, OUT | L1: pseti p0, TABLE
   L0: ld.d r2, p0, 0 | L1: ld.d r4, p0, 8
+  L0: ld.w r6, p0, 16
 { A0: add r59, r0, handler o0>A1 | A1: add r59, r0, handler d0>A0 | A2: add r58, r0, user o1>A3 | A3: add r58, r0, user d1>A2 }
   B: csrw tvec, r59
 
@@ -16,6 +17,12 @@
   B: csrw frm, r0
   A0: fsub r13, r0, r3 dyn d3>A2
   L0: st.d r10, p7+=16 | L1: st.d r12, p7, 8
+
+; FMA FLAGS AND THE SATURATION FLAG OF AN ALU PAIR IN ONE BUNDLE
+  B: csrw flags, r0
+{ A0: fmul r19, r6, r6 o0>A1 | A1: fmul r19, r6, r6 d0>A0 | A2: adds r20, r6, r6 o1>A3 | A3: adds r20, r6, r6 d1>A2 }
+  B: csrr r21, flags
+  L0: st.d r20, p7+=8
 
 ; FRM AND FLAGS FROM USER MODE, ENTERED WITH RTE
   B: csrw epc, r58
@@ -43,3 +50,4 @@ handler:
 .org TABLE
 .word 0x3f800000, 0x33c00000
 .word 2, 3
+.word 0x7f000000
