@@ -406,8 +406,9 @@ commit, FLAGS included.
      - Rounding modes 4, 5 and 6 (beside an ALU pair that must not
        commit), an immediate, an FMA on A3 as a duplicate and as a split
        original, opcode 0x1f, and RefFU naming A3 for an original and a
-       duplicate (schedule violation). Also a legal pair with ctl bits 5:3
-       set and a split pair held open across a trap.
+       duplicate (schedule violation). An FMA pair that would overflow
+       beside a misaligned load leaves FLAGS clear. Also a legal pair with
+       ctl bits 5:3 set and a split pair held open across a trap.
    * - fma_errop, fma_errop-stuck
      - FAULTVEC marks the FMA of A1. Same-bundle and split pairs with the
        mark on either member, consumers of a marked split duplicate at

@@ -5,7 +5,7 @@
 { A0: add r59, r0, handler o0>A1 | A1: add r59, r0, handler d0>A0 }
   B: csrw tvec, r59
   L0: pseti p6, LOG | L1: pseti p1, DATA
-  L0: ld.d r2, p1, 0
+  L0: ld.d r2, p1, 0 | L1: ld.w r4, p1, 8
 
 ; ILLEGAL: ROUNDING MODES 4 TO 6, NEXT TO AN ALU PAIR THAT MUST NOT COMMIT
 { A0: add r60, r0, after_rm4 o0>A1 | A1: add r60, r0, after_rm4 d0>A0 }
@@ -47,6 +47,14 @@ after_ref_orig:
 after_ref_dup:
   A2: fadd r12, r2, r3 d8>A1
 
+; MISALIGNED LOAD BESIDE AN FMA PAIR THAT WOULD RAISE OVERFLOW: NO FLAGS
+{ A0: add r60, r0, after_misaligned o0>A1 | A1: add r60, r0, after_misaligned d0>A0 }
+  B: csrw flags, r0
+{ A0: fmul r15, r4, r4 o0>A2 | A2: fmul r15, r4, r4 d0>A0 | L0: ld.w r16, p1, 2 }
+after_misaligned:
+  B: csrr r17, flags
+  L0: st.w r17, p6+=8
+
 ; LEGAL AFTER ALL: BITS 5:3 OF CTL, A SPLIT PAIR ACROSS A TRAP
 { A0: add r60, r0, after_late o0>A1 | A1: add r60, r0, after_late d0>A0 }
 { A2: fmsub r13, r2, r3, r2 ctl=0x3b o11>A0 | A0: fmsub r13, r2, r3, r2 ctl=0x3b d11>A2 }
@@ -75,3 +83,4 @@ handler:
 
 .org DATA
 .word 0x3fc00001, 0xc0100003
+.word 0x7f000000
