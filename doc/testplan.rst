@@ -427,6 +427,9 @@ commit, FLAGS included.
    * - fma_vote-stuck_a0, _a1, _a2
      - The FMA of one slot stuck from the start: voted and marked at its
        first pair, later pairs use the partner.
+   * - fma_vote-nomaj
+     - The FMA of A0 stuck and a flip of A1 in the same pair, so the third
+       execution on A2 equals neither member: machine check 11.
    * - fma_noslot-flip, -stuck
      - The FMA of A2 marked, so an A0 and A1 pair has no third slot. A flip
        is a transient and commits, a stuck-at is machine check 1.
