@@ -452,7 +452,8 @@ commit, FLAGS included.
 
 The fma_vote tests check every result against its fault-free value inside
 the program and read FAULTVEC, FAULTPERM, FLOGSTAT, the buckets, the FMA
-fault counters and two fault-log records for the model to compare.
+fault counters and two fault-log records for the model to compare. The
+plain runs fma_vote and fma_noslot have no fault and read the same state.
 
 Status with seed 1: fma_ops, fma_random, fma_interlock, fma_holds,
 fma_holds-slow, fma_frm, fma_illegal, fma_errop and fma_errop-stuck pass
@@ -462,7 +463,8 @@ kernel-fmalat measures 5, 5, 7 and 8 cycles per iteration without the
 dependence and at distance 4, 2 and 1. The tests that
 need voting fail, as they must until it is built: every fma_vote variant
 and fma_noslot-flip take machine check 1 instead of a vote, and
-fma_noslot-stuck traps on the first vote CSR in its handler.
+fma_noslot-stuck, fma_vote-nomaj and the plain fma_vote and fma_noslot
+trap on the first vote CSR they read, which is undefined until then.
 make kernel-biquad_fma0 measures 8,967 cycles instead of 7,943, because
 each of its split duplicates on the marked A0 delays its consumer by one
 cycle until the marked split duplicate is forwarded as voting requires.
