@@ -73,12 +73,15 @@ unit-%:
 # dv/tests/cases/random_seeds.txt: the words before the first plusarg go to
 # randprog.py, @label in a plusarg is replaced by that label's address.
 TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.s dv/tests/cases/*.args))))
-KERNEL_TESTS := fir fir_short fir_short_mac1 arf arf_alu2 arf_alu3 arf_mac3 fft fft_mac0 fft256
+KERNEL_TESTS := fir fir_short fir_short_mac1 arf arf_alu2 arf_alu3 arf_mac3 fft fft_mac0 fft256 \
+  biquad biquad_fma0 biquad_fma2 fmalat
 KERNEL_BASE_fir_short_mac1 := fir_short
 KERNEL_BASE_arf_alu2 := arf
 KERNEL_BASE_arf_alu3 := arf
 KERNEL_BASE_arf_mac3 := arf
 KERNEL_BASE_fft_mac0 := fft
+KERNEL_BASE_biquad_fma0 := biquad
+KERNEL_BASE_biquad_fma2 := biquad
 RANDOM_LIST := dv/tests/cases/random_seeds.txt
 RANDOM_SEEDS := $(shell awk '$$1 !~ /^\#/ && NF { print $$1 }' $(RANDOM_LIST))
 
