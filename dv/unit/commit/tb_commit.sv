@@ -440,24 +440,39 @@ module tb_commit;
     expect_csr("duplicate's ALU marked", CsrFaultVec, 64'h10);
     csr_write(CsrFaultVec, 64'h0);
 
-    // A trap request during the vote is taken right after k commits.
+    // A trap request still standing when k commits is taken right after.
     bundle(32'h114);
     io.c_next_pc = 32'h140;
     set_aop(0, alu(3, 1, 2, 0, 4, 1, 1), 64'h5a);
     set_aop(1, alu(3, 1, 2, 1, 4, 0, 1), 64'h5b);
     trap_req = 1'b1;
     expect_vote("mismatch with a trap request", ThirdOrig);
-    trap_req = 1'b0;
     expect_commit("voted bundle commits before the request");
     tick();
     idle();
     settle();
     check("request taken at the boundary", io.c_trap === 1'b1 && io.trap_epc === 32'h140 &&
           io.trap_cause === CauseTrap && io.redirect === 1'b1 && io.redirect_pc === Tvec);
+    trap_req = 1'b0;
     tick();
     settle();
     check("one boundary trap", io.c_trap === 1'b0);
     rte(32'h140);
+    csr_write(CsrFaultVec, 64'h0);
+
+    // A request withdrawn during the vote is not taken.
+    bundle(32'h114);
+    io.c_next_pc = 32'h140;
+    set_aop(0, alu(3, 1, 2, 0, 4, 1, 1), 64'h5a);
+    set_aop(1, alu(3, 1, 2, 1, 4, 0, 1), 64'h5b);
+    trap_req = 1'b1;
+    expect_vote("mismatch with a withdrawn request", ThirdOrig);
+    trap_req = 1'b0;
+    expect_commit("voted bundle commits");
+    tick();
+    idle();
+    settle();
+    check("withdrawn request not taken", io.c_trap === 1'b0);
     csr_write(CsrFaultVec, 64'h0);
 
     bundle(32'h11a);
