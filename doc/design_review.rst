@@ -51,7 +51,9 @@ First review
      - medium
      - Traps are taken at any boundary. TRF entries and unchecked bits carry
        the trap depth, and open pairs complete after the return.
-     - top-sched_depth (traps with pairs open, RTE, TRFDROP). Interrupts and single-step are not built, so no test takes them yet.
+     - top-sched_depth (traps with pairs open, RTE, TRFDROP), top-irq_loop
+       (an interrupt at every bundle of a loop with split pairs open).
+       Single-step is not built, so no test steps such a loop yet.
    * - After A0's ALU was marked, the bypass still forwarded its wrong
        result to a consumer in the next bundle.
      - high
@@ -63,7 +65,8 @@ First review
      - high
      - The return PC is the first uncommitted bundle, and the trap is taken
        right after the voted bundle commits.
-     - None yet: voting and interrupts are not built.
+     - top-irq_vote (an interrupt raised in each cycle of a voting
+       episode, the trace checked for no bundle twice and none lost)
    * - A scrub write-back overwrote a store that drained between the
        scrubber's read and its write.
      - high
@@ -94,7 +97,9 @@ First review
      - Replay starts after the fault vector is updated, a mark clears only
        after a run of agreeing compares, and a second vote within the leak
        window makes it permanent.
-     - None yet: voting and the fault classification are not built.
+     - top-vote_sticky, top-vote_sticky-tmr, top-vote_clear, make
+       vote-marked (kernels with a marked operator in the fault-free cycle
+       count)
    * - A proof bounded at depth 30 cannot contain a 24-cycle voting window
        that starts at about step 10.
      - medium
@@ -106,7 +111,9 @@ First review
      - medium
      - Campaign kernels of a few thousand cycles, run in parallel outside
        the per-landing CI, with a fixed-seed subset inside it.
-     - None yet: the fault campaign is not built. The fixed-seed fault tests (top-fault_*) run inside make test.
+     - None yet: the 2,000-run campaign is not built. The fixed-seed fault
+       tests (top-fault_*, top-vote_*) and make vote-random (random programs
+       with one injection each) run inside make test.
    * - A 32 x 32 product on 16 x 16 lanes read an unsigned low half as
        negative, and its second pass arrived one stage after the interlock
        expected it.
@@ -130,8 +137,11 @@ Second review
        sequence voted only one of them, so the other committed the faulty
        result.
      - high
-     - Voting is not built, so every mismatch is a machine check at the duplicate's bundle and no member of the bundle commits. The voting sequence will record every mismatching pair of the bundle and vote them one after another before the bundle commits.
-     - top-review_two_mismatch and its variants (machine check, nothing of the bundle commits)
+     - Every mismatching pair of the bundle is voted, one third execution
+       per pair in consecutive cycles, before the bundle commits.
+     - top-vote_multi-two, top-vote_multi-four, top-vote_multi-orig,
+       top-review_two_mismatch and its variants, make vote-delay (four
+       pairs within the 24-cycle limit)
    * - Synthesis could merge the two AGU copies of a slot, which removes
        the address check while every RTL test still passes.
      - high
@@ -150,7 +160,7 @@ Second review
      - high
      - Each replay entry keeps the predicted next PC, and the replayed
        branch is checked against it.
-     - None yet: replay is not built. The replay entries already hold the predicted next PC.
+     - top-vote_branch, top-vote_branch-near, top-vote_branch-far
    * - An external store went out on the bus although a later check in its
        bundle then failed and the bundle was executed again.
      - high

@@ -26,6 +26,7 @@ UNITS = {
     "fma": ("rtl/aslot.f", "unit-fma"),
     "irq": ("rtl/irq.f", "unit-irq"),
     "mpu": ("rtl/mpu.f", "unit-mpu"),
+    "vote": ("rtl/vote.f", "unit-vote"),
 }
 
 # units that share a file list with another unit take only the files whose
@@ -38,6 +39,9 @@ UNIT_PREFIX = {
 FILE_TESTS = {
     "rtl/bus/nd_axi_mst.sv": "unit-axi_mst",
     "rtl/irq/nd_irq_pkg.sv": "unit-core",
+    "rtl/vote/nd_vote_seq.sv": "unit-commit",
+    "rtl/vote/nd_vote.sv": "unit-commit",
+    "rtl/vote/nd_ophold.sv": "unit-core",
 }
 
 # survivors proved equivalent to the RTL, with the target that reruns the proof
