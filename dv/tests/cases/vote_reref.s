@@ -24,11 +24,18 @@ first:
 { A0: add r10, r2, r3 o0>A1 | A1: add r10, r2, r3 d0>A0 }
   B: bnop
   B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
 ; A0 marked: A1's value is used, and the disagreement restarts A0's run
 second:
 { A0: add r11, r10, r4 o1>A1 | A1: add r11, r10, r4 d1>A0 }
   B: bnop
-; A flip on A1, the reference of the marked A0, paired with a healthy A2.
+; A flip on A1, the reference of the marked A0, paired with a healthy A2,
+; far enough behind the first vote that its bundle is not discarded there.
 ; A0 is not a third slot any more, so A3 votes and A1 is marked.
 reference:
 { A1: sub r12, r2, r5 o2>A2 | A2: sub r12, r2, r5 d2>A1 }
