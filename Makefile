@@ -190,7 +190,7 @@ clean:
 # then with one, two or four mismatching pairs, and fails a delay over 24
 # cycles. vote-marked reruns the kernels with each operator they use marked
 # alone and requires the fault-free cycle count.
-VOTE_DELAY_TESTS := vote_multi-two vote_multi-four vote_multi-orig
+VOTE_DELAY_TESTS := vote_multi-one vote_multi-two vote_multi-four vote_multi-orig
 VOTE_MARKED_KERNELS := $(foreach c,0 1 2 3,fir_short_mac$(c) arf_alu$(c) arf_mac$(c) fft_alu$(c) \
   fft_shf$(c) fft_mac$(c))
 $(foreach k,$(filter fir_short_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := fir_short))
