@@ -468,7 +468,8 @@ def check(test, path, timed, reference, extra=None):
 # result for the ALU and the shifter and the lane 0 product p(lo, lo) for a
 # one-pass MAC opcode, worked out from the register state of the model's
 # trace. Two-pass opcodes (CMULQ, MAC32, MUL32) are left out, because their
-# lanes carry two values.
+# lanes carry two values, and so is a value that the net may have shown
+# before (a written value, or a lane 0 product of the same slot).
 def lane(value, unsigned):
     value &= 0xffff
     return value if unsigned or value < 0x8000 else value - 0x10000
@@ -484,6 +485,8 @@ def flip_placements(image, ndrun, count):
     runs = {}
     timed = False
     found = []
+    written = set()
+    products = [set() for _ in range(4)]  # lane 0 products seen on each slot
     for line in trace:
         fields = line.split()
         if len(fields) == 0 or len(fields[0]) != 8 or 'trap' in fields:
@@ -492,6 +495,13 @@ def flip_placements(image, ndrun, count):
         runs[pc] = runs.get(pc, 0) + 1
         syllables = bundle_at(memory, pc)
         by_slot = {(syl >> 44) & 7: syl for syl in syllables}
+        lane0 = {}
+        for slot, syl in by_slot.items():
+            if slot < 4 and (syl >> 38) & 0x3f >= 0x30:
+                ctl = (syl >> 7) & 0x1f
+                product = lane(regs[(syl >> 26) & 0x3f], ctl & 1) * \
+                    lane(regs[(syl >> 19) & 0x3f], ctl & 2)
+                lane0[slot] = product & ((1 << 34) - 1)
         cycle_read = any((syl >> 44) & 7 == 6 and (syl >> 38) & 0x3f == 0x06 and
                          syl & 0xfff == 0x030 for syl in syllables)
         if cycle_read:
@@ -502,29 +512,35 @@ def flip_placements(image, ndrun, count):
                 partner = by_slot.get(syl & 3)
                 if slot > 3 or not (syl >> 6) & 1 or partner is None or (partner >> 6) & 1:
                     continue
-                src1, src2 = (syl >> 26) & 0x3f, (syl >> 19) & 0x3f
+                member = (syl & 3, slot)[len(found) % 2]
                 if opcode < 0x30:
                     write = [w for w in fields[1:] if w.endswith(f'@{slot}') and w.startswith('r')]
                     if not write:
                         continue
                     unit = 'alu' if opcode < 0x20 else 'shf'
                     value = int(write[0].split('=')[1].split('@')[0], 16)
+                    mask = 1 << (len(found) * 5 % 32)
+                    if value in written:
+                        continue
                 elif opcode in (0x30, 0x31, 0x33, 0x34, 0x35):
-                    ctl = (syl >> 7) & 0x1f
-                    product = lane(regs[src1], ctl & 1) * lane(regs[src2], ctl & 2)
-                    unit, value = 'lane0', product & ((1 << 34) - 1)
+                    # Q15 rounding drops product bits 14:0, so the flip goes above them.
+                    unit, value = 'lane0', lane0[slot]
+                    mask = 1 << (15 + len(found) * 5 % 13)
+                    if value in products[member]:
+                        continue
                 else:
                     continue
                 if value == 0:
                     continue
-                members = (syl & 3, slot)
-                found.append(f'+INJ0=flip,{unit},{members[len(found) % 2]},{value:x},'
-                             f'{1 << (len(found) % 13):x},{pc:x},2')
+                found.append(f'+INJ0=flip,{unit},{member},{value:x},{mask:x},{pc:x},2')
                 break
+        for slot, product in lane0.items():
+            products[slot].add(product)
         for write in fields[1:]:
             if write.startswith('r') and '=' in write:
                 reg, value = write[1:].split('=')
                 regs[int(reg)] = int(value.split('@')[0], 16)
+                written.add(regs[int(reg)])
     return found[:count] if len(found) <= count else \
         [found[i * len(found) // count] for i in range(count)]
 
