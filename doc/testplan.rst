@@ -312,11 +312,11 @@ tb_fault_inject.sv.
      - S5
    * - vote_multi
      - Four split pairs, one duplicate on each slot over the ALU, the
-       shifter and MAC lane 0, closed in one bundle. -two and -four flip
-       two or all four duplicates, -orig the four originals. Every pair is
-       voted and recorded in order. +MARK_PC gives the commit cycle of the
-       next bundle, and make vote-delay runs -clean first and fails a
-       delay over 24 cycles.
+       shifter and MAC lane 0, closed in one bundle. -one, -two and -four
+       flip one, two or all four duplicates, -orig the four originals.
+       Every pair is voted and recorded in order. +MARK_PC gives the
+       commit cycle of the next bundle, and make vote-delay runs -clean
+       first and fails a delay over 24 cycles.
      -
    * - vote_reref
      - A0 stuck and marked by a vote. A flip on A1, its reference, in a
@@ -363,6 +363,20 @@ tb_fault_inject.sv.
        permanence, buckets, clear runs, VOTECFG, LEAKPERIOD, the leak
        counter) during DMA traffic, with no effect on the trace.
      -
+   * - random_vote_N
+     - make vote-random: programs from randprog.py, one per line of
+       dv/tests/cases/random_vote_seeds.txt, each with one flip or one
+       stuck-at that randprog.py --pick chooses from the seed and the
+       model's trace. Stuck-at runs set the clear run to 0.
+     -
+   * - kernel flips and marks
+     - make vote-kernel-flip runs the auto-regression loop, the short FIR
+       and the FFT stage with one flip at six placements each (ALU,
+       shifter and MAC lane 0 pairs, original and duplicate, second loop
+       pass) against the fault-free run, limit 24 extra cycles. make
+       vote-marked reruns them with each operator they use marked alone
+       (24 runs) and requires the fault-free cycle count.
+     -
    * - random_N
      - Programs from randprog.py, one per line of
        dv/tests/cases/random_seeds.txt: plain, with external accesses and
@@ -389,8 +403,32 @@ both channels since then.
 The fault and review tests are run and tracked with tb_fault_inject.sv.
 Every test that injects a fault also checks that fault_event_o pulsed once
 per fault-log record of the model, and that no vote or bucket read fell
-next to a leak tick. The vote and updated fault tests were written before
-the voting RTL was available and have not passed yet.
+next to a leak tick.
+
+With the voting RTL every fault, force, review and vote test of this plan
+passes under the simulator with seed 1 (103 runs), as do make vote-delay,
+make vote-marked and make vote-kernel-flip. make vote-random passes 11 of
+its 12 programs. random_vote_33 fails: a stuck MAC lane 0 on A2 meets a
+MAC32 whose accumulator saturates, so the core sees no mismatch, while the
+model assumes that every stuck lane spoils a result. The -tmr variants have
+only been run under the simulator.
+
+Recovery cost, measured with seed 1:
+
+=========================================  ============  ===================
+Case                                       Extra cycles  Measured by
+=========================================  ============  ===================
+commit of bundle k+1, one voted pair       10            make vote-delay
+the same, two pairs in one bundle          11            make vote-delay
+the same, four pairs in one bundle         13            make vote-delay
+auto-regression loop, one flip, 6 places   12 each       make vote-kernel-flip
+short FIR, one flip, 6 places              12 each       make vote-kernel-flip
+FFT stage, one flip, 6 places              12 each       make vote-kernel-flip
+the three kernels, one operator marked     0 (24 runs)   make vote-marked
+=========================================  ============  ===================
+
+The limit is 24 cycles for a first detection and the fault-free count for
+a marked operator.
 
 Not covered yet
 ---------------
@@ -413,9 +451,15 @@ Not covered yet
   cannot predict it. vote_reref covers the later vote of that member.
 - Faults in the few bundles after a clear run clears a mark, and faults
   in a two-pass third execution (MAC32, MUL32, CMULQ).
-- Random programs with single injections are not generated yet.
-- make vote-delay and make vote-marked have not been run against the
-  voting RTL, so the recovery cost is not measured.
+- Flips are matched on a value, so a target must stay out of the bundles
+  that a redirect, a trap or an earlier vote discards, and out of bubbles
+  behind a LOOP restart. The vote tests keep eight bundles of padding
+  there.
+- The leak phase after a LEAKPERIOD write is not given by the
+  specification. The model's choice (a counter from reset that keeps
+  running) agreed with the core in vote_clear, with and without traffic.
+- The kernel flip placements are spread over each kernel, not searched for
+  the worst case. All 18 cost the same 12 cycles.
 
 Mutants
 -------
