@@ -262,7 +262,9 @@ tb_fault_inject.sv.
        pair whose compare reads a forwarded result, and of an accumulator
        chain, and (-flip_inplace, -flip_chain) of the split pair from A3
        to A0 and the same-bundle pair from A1 to A2, so every slot is hit
-       as an original and as a duplicate. Stuck lane 1 on every slot.
+       as an original and as a duplicate. The MAC flips cover lane 0 and
+       lane 1 on the original and the duplicate of the same-bundle and the
+       split pair. Stuck lane 1 on every slot.
        Every fault is voted, the faulty operator is marked and the healthy
        one never is, and the program ends by reading FAULTVEC, FAULTPERM,
        FLOGSTAT, the buckets, the fault counters and records 0 and 1 of
@@ -406,7 +408,7 @@ per fault-log record of the model, and that no vote or bucket read fell
 next to a leak tick.
 
 With the voting RTL every fault, force, review and vote test of this plan
-passes under the simulator with seed 1 (103 runs), as do make vote-delay,
+passes under the simulator with seed 1 (107 runs), as do make vote-delay,
 make vote-marked and make vote-kernel-flip. make vote-random passes 11 of
 its 12 programs. random_vote_33 fails: a stuck MAC lane 0 on A2 meets a
 MAC32 whose accumulator saturates, so the core sees no mismatch, while the
