@@ -13,7 +13,7 @@ module tb_tmr_upset
 
   // SETTINGS
   // +TMR_UPSET=PERIOD inverts random bits of one copy of the next register,
-  // in a fixed order, every PERIOD cycles for one cycle. Each register
+  // in a fixed order, once every PERIOD cycles, and holds them for one cycle. Each register
   // always loses the same copy, so two copies are never wrong at once.
   int unsigned period = 0;
   int unsigned target = 0;
@@ -29,7 +29,7 @@ module tb_tmr_upset
     due = 1'b0;
     if (period != 0 && tb_top.running && !tb_top.traffic_stop) begin
       if (countdown == 0) begin
-        countdown = period;
+        countdown = period - 1;
         due = 1'b1;
         flip_bits = $urandom() | 32'h1;
       end else begin
@@ -53,6 +53,7 @@ module tb_tmr_upset
         holding = 1'b1; \
         hit[ID] = 1'b1; \
         upsets++; \
+        due = 1'b0; \
         target = (target + 1) % NumTargets; \
       end \
     end
