@@ -412,8 +412,9 @@ passes under the simulator with seed 1 (107 runs), as do make vote-delay,
 make vote-marked and make vote-kernel-flip. make vote-random passes 11 of
 its 12 programs. random_vote_33 fails: a stuck MAC lane 0 on A2 meets a
 MAC32 whose accumulator saturates, so the core sees no mismatch, while the
-model assumes that every stuck lane spoils a result. The -tmr variants have
-only been run under the simulator.
+model assumes that every stuck lane spoils a result. Under Verilator only
+vote_sticky-tmr, vote_clear-tmr, vote_multi-four, vote_exc and
+fault_alu-flip_same_orig were run, and they pass.
 
 Recovery cost, measured with seed 1:
 
