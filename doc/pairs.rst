@@ -58,12 +58,24 @@ reaches a consumer:
 - Split pair, original marked: the TRF entry gets the fault bit and the
   duplicate's own result is written. Its compare result is ignored.
 - Split pair, duplicate marked: the compare result is ignored and the TRF
-  value is written. Consumers of that destination wait until the duplicate
-  reaches W, so such a pair costs extra cycles.
+  value is written. The bypass gives the original's value in place of the
+  duplicate's result, at the stages where the duplicate's own result would
+  be forwarded, so consumers issue as early as in the fault-free run.
 - Both members marked: machine check (MCAUSE 2) at the bundle of the
   duplicate, and the bundle does not commit.
 
 The sticky FLAGS register collects the flags that go with the written value.
+
+For the bypass of a marked split duplicate we use the fact that the
+original is older, so from E2 on it stands a fixed number of stages ahead
+of its duplicate. When the duplicate leaves E1, nd_dup_fwd finds the
+original in E2 to C (the nearest split original on slot RefFU with the
+same RefReg) and keeps the distance with the duplicate. While the original
+is in flight, its own stage register gives the value. Once it has left C,
+or when it committed before, the value (from res_c or the TRF) travels
+with the duplicate to C. This costs a 3-bit distance and one
+accumulator-wide value per slot and stage: 4 * 43 * 4 = 688 flops in the
+full build.
 
 A mismatch with neither member marked is voted (see below). The compare of
 a pair with exactly one member marked also feeds the clear run of the marked
@@ -104,7 +116,9 @@ CMULQ) issues one cycle later, because the lanes of its slot may still be
 busy. k commits in the cycle after the last vote. With one pair, bundle k+1
 reaches C in cycle 13 and commits 12 cycles later than in the fault-free
 run. Every further pair adds one cycle and every two-pass gap another, so
-four pairs cost at most 18 cycles. The recovery target is 24 cycles.
+four pairs cost at most 18 cycles by this count. The recovery target is 24
+cycles. make vote-delay measured 11 cycles with two mismatching pairs and
+13 with four.
 
 During the vote the slots' E2 to E4 registers advance every cycle, while
 their C registers and the pipeline records keep bundle k. The third result
@@ -141,7 +155,9 @@ Outcomes
 Results are compared with their flags. The value written is the majority
 value with its flags, and it goes to the destination or accumulator, the
 TRF entry is freed, the unchecked bit is cleared and FLAGS collects the
-majority flags, exactly as for a pair that agreed.
+majority flags, as for a pair that agreed. The duplicate writes, also when
+the vote marks its own operator, because k was decoded with neither member
+marked.
 
 ========================================  ==============  ================
 Case                                      Outcome         Effect
