@@ -313,7 +313,9 @@ tb_fault_inject.sv.
        pair whose compare reads a forwarded result, and of an accumulator
        chain, and (-flip_inplace, -flip_chain) of the split pair from A3
        to A0 and the same-bundle pair from A1 to A2, so every slot is hit
-       as an original and as a duplicate. Stuck lane 1 on every slot.
+       as an original and as a duplicate. The MAC flips cover lane 0 and
+       lane 1 on the original and the duplicate of the same-bundle and the
+       split pair. Stuck lane 1 on every slot.
        Every fault is voted, the faulty operator is marked and the healthy
        one never is, and the program ends by reading FAULTVEC, FAULTPERM,
        FLOGSTAT, the buckets, the fault counters and records 0 and 1 of
@@ -363,11 +365,11 @@ tb_fault_inject.sv.
      - S5
    * - vote_multi
      - Four split pairs, one duplicate on each slot over the ALU, the
-       shifter and MAC lane 0, closed in one bundle. -two and -four flip
-       two or all four duplicates, -orig the four originals. Every pair is
-       voted and recorded in order. +MARK_PC gives the commit cycle of the
-       next bundle, and make vote-delay runs -clean first and fails a
-       delay over 24 cycles.
+       shifter and MAC lane 0, closed in one bundle. -one, -two and -four
+       flip one, two or all four duplicates, -orig the four originals.
+       Every pair is voted and recorded in order. +MARK_PC gives the
+       commit cycle of the next bundle, and make vote-delay runs -clean
+       first and fails a delay over 24 cycles.
      -
    * - vote_reref
      - A0 stuck and marked by a vote. A flip on A1, its reference, in a
@@ -413,6 +415,20 @@ tb_fault_inject.sv.
        upsets one copy of every triplicated vote register (marks,
        permanence, buckets, clear runs, VOTECFG, LEAKPERIOD, the leak
        counter) during DMA traffic, with no effect on the trace.
+     -
+   * - random_vote_N
+     - make vote-random: programs from randprog.py, one per line of
+       dv/tests/cases/random_vote_seeds.txt, each with one flip or one
+       stuck-at that randprog.py --pick chooses from the seed and the
+       model's trace. Stuck-at runs set the clear run to 0.
+     -
+   * - kernel flips and marks
+     - make vote-kernel-flip runs the auto-regression loop, the short FIR
+       and the FFT stage with one flip at six placements each (ALU,
+       shifter and MAC lane 0 pairs, original and duplicate, second loop
+       pass) against the fault-free run, limit 24 extra cycles. make
+       vote-marked reruns them with each operator they use marked alone
+       (24 runs) and requires the fault-free cycle count.
      -
    * - random_N
      - Programs from randprog.py, one per line of
@@ -567,8 +583,33 @@ both channels since then.
 The fault and review tests are run and tracked with tb_fault_inject.sv.
 Every test that injects a fault also checks that fault_event_o pulsed once
 per fault-log record of the model, and that no vote or bucket read fell
-next to a leak tick. The vote and updated fault tests were written before
-the voting RTL was available and have not passed yet.
+next to a leak tick.
+
+With the voting RTL every fault, force, review and vote test of this plan
+passes under the simulator with seed 1 (107 runs), as do make vote-delay,
+make vote-marked and make vote-kernel-flip. make vote-random passes 11 of
+its 12 programs. random_vote_33 fails: a stuck MAC lane 0 on A2 meets a
+MAC32 whose accumulator saturates, so the core sees no mismatch, while the
+model assumes that every stuck lane spoils a result. Under Verilator only
+vote_sticky-tmr, vote_clear-tmr, vote_multi-four, vote_exc and
+fault_alu-flip_same_orig were run, and they pass.
+
+Recovery cost, measured with seed 1:
+
+=========================================  ============  ===================
+Case                                       Extra cycles  Measured by
+=========================================  ============  ===================
+commit of bundle k+1, one voted pair       10            make vote-delay
+the same, two pairs in one bundle          11            make vote-delay
+the same, four pairs in one bundle         13            make vote-delay
+auto-regression loop, one flip, 6 places   12 each       make vote-kernel-flip
+short FIR, one flip, 6 places              12 each       make vote-kernel-flip
+FFT stage, one flip, 6 places              12 each       make vote-kernel-flip
+the three kernels, one operator marked     0 (24 runs)   make vote-marked
+=========================================  ============  ===================
+
+The limit is 24 cycles for a first detection and the fault-free count for
+a marked operator.
 
 The interrupt and MPU tests were run with seed 1 under the simulator and
 under Verilator (dv/scripts/run_test.sh, with -v for Verilator) on the
@@ -606,9 +647,15 @@ Not covered yet
   cannot predict it. vote_reref covers the later vote of that member.
 - Faults in the few bundles after a clear run clears a mark, and faults
   in a two-pass third execution (MAC32, MUL32, CMULQ).
-- Random programs with single injections are not generated yet.
-- make vote-delay and make vote-marked have not been run against the
-  voting RTL, so the recovery cost is not measured.
+- Flips are matched on a value, so a target must stay out of the bundles
+  that a redirect, a trap or an earlier vote discards, and out of bubbles
+  behind a LOOP restart. The vote tests keep eight bundles of padding
+  there.
+- The leak phase after a LEAKPERIOD write is not given by the
+  specification. The model's choice (a counter from reset that keeps
+  running) agreed with the core in vote_clear, with and without traffic.
+- The kernel flip placements are spread over each kernel, not searched for
+  the worst case. All 18 cost the same 12 cycles.
 
 FMA
 ---
