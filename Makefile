@@ -13,7 +13,7 @@ UNIT_TESTS := $(UNIT_DIRS) $(patsubst tb_%.f,%,$(notdir $(wildcard dv/unit/*/tb_
 
 .PHONY: tools-check all ci lint lint-verilator lint-slang lint-verilator-shipped lint-verilator-proof \
   lint-slang-shipped lint-slang-proof elab test unit model-test top-tests top-random verilator-tests \
-  verilator-build kernels vkernels mutants mutant-equiv mutants-ci clean
+  verilator-build kernels vkernels mutants mutant-equiv mutants-ci clean model-build
 all: lint elab test
 
 # CI: lint, elaboration, tests and the mutants of the units that have joined.
@@ -53,9 +53,15 @@ elab:
 	$(ELAB_RUN) $(ELAB_TOP) nd_top -D $(PROOF_DEFINE) -F $(TOP_F)
 
 # TESTS
-test: top-tests unit model-test agu-rtl known-rtl
+# The voting targets measure the recovery cost and run the random
+# programs with one injection each (see VOTING RECOVERY COST below).
+test: top-tests unit model-test agu-rtl known-rtl vote-delay vote-random vote-marked vote-kernel-flip
 
-model-test:
+# Every user of the model's programs waits for one build of them.
+model-build:
+	$(MAKE) -C dv/model all BUILD=$(BUILD)/model
+
+model-test: model-build
 	$(MAKE) -C dv/model test BUILD=$(BUILD)/model
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
@@ -270,8 +276,7 @@ $(foreach k,$(filter fft_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := ff
 # dv/tests/cases/random_vote_seeds.txt
 VOTE_RANDOM_LIST := dv/tests/cases/random_vote_seeds.txt
 
-vote-random:
-	$(MAKE) -C dv/model all BUILD=$(BUILD)/model
+vote-random: model-build
 	mkdir -p $(BUILD)/random
 	status=0; \
 	while read -r seed kind rest; do \
@@ -308,8 +313,7 @@ VOTE_FLIP_KERNELS := arf fir_short fft
 
 .PHONY: vote-kernel-flip
 
-vote-kernel-flip: $(addprefix kernel-,$(VOTE_FLIP_KERNELS))
-	$(MAKE) -C dv/model all BUILD=$(BUILD)/model
+vote-kernel-flip: model-build $(addprefix kernel-,$(VOTE_FLIP_KERNELS))
 	status=0; \
 	for kernel in $(VOTE_FLIP_KERNELS); do \
 	  python3 dv/scripts/kernels.py flips $(BUILD)/kernels/$$kernel.img $(BUILD)/model/ndrun \
