@@ -376,15 +376,21 @@ module nd_fma
   );
 
   // RESULT
+  // The result leaves through a continuous assignment, so that a value the
+  // testbench forces on it ends with the release.
+  logic [FpW-1:0] result_e4;
+
   always_comb begin
     if (special_e4) begin
-      result = special_value_e4;
+      result_e4 = special_value_e4;
       flags = '0;
       flags[FlagNv] = invalid_e4;
     end else begin
-      result = rounded;
-      flags  = rounded_flags;
+      result_e4 = rounded;
+      flags     = rounded_flags;
     end
   end
+
+  assign result = result_e4;
 
 endmodule
