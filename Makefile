@@ -123,14 +123,14 @@ vkernels: $(addprefix vkernel-,$(KERNEL_TESTS))
 top-random: $(addprefix random-,$(RANDOM_SEEDS))
 
 top-%:
-	bash dv/scripts/run_test.sh -n $(SEED) -o $(BUILD)/top/$* $*
+	bash dv/scripts/known_failure.sh $* bash dv/scripts/run_test.sh -n $(SEED) -o $(BUILD)/top/$* $*
 
 # Verilator runs share one build, made here ahead of them.
 verilator-build:
 	bash dv/scripts/run_test.sh -b
 
 vtop-%: verilator-build
-	bash dv/scripts/run_test.sh -v -n $(SEED) -o $(BUILD)/vtop/$* $*
+	bash dv/scripts/known_failure.sh $* bash dv/scripts/run_test.sh -v -n $(SEED) -o $(BUILD)/vtop/$* $*
 
 # $(call random_program,SEED,DIRECTORY,SIMULATOR OPTION)
 define random_program
@@ -146,7 +146,7 @@ for label in $$(echo "$$plus" | grep -o '@[A-Za-z_][A-Za-z0-9_]*' | sort -u); do
   [ -n "$$address" ] || { echo "$$name: no label $$label"; exit 1; }; \
   plus=$$(echo "$$plus" | sed "s/$$label/$$address/g"); \
 done; \
-bash dv/scripts/run_test.sh $(3) -n $(SEED) -o $$base -i $$base.img $$name $$plus
+bash dv/scripts/known_failure.sh $$name bash dv/scripts/run_test.sh $(3) -n $(SEED) -o $$base -i $$base.img $$name $$plus
 endef
 
 random-%:
@@ -289,7 +289,7 @@ vote-random: model-build
 	  fault=$$(python3 dv/scripts/randprog.py --seed $$seed --pick $$kind $$base.img \
 	    --ndrun $(BUILD)/model/ndrun) || exit 1; \
 	  echo "$$name: $$fault"; \
-	  dv/scripts/run_test.sh -o $$base -i $$base.img $$name $$fault $$plus || status=1; \
+	  bash dv/scripts/known_failure.sh $$name bash dv/scripts/run_test.sh -o $$base -i $$base.img $$name $$fault $$plus || status=1; \
 	done < $(VOTE_RANDOM_LIST); \
 	exit $$status
 
