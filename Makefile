@@ -230,7 +230,7 @@ known-rtl:
 
 # MUTANTS
 # Units whose own tests pass take part in CI with their rows of the table.
-MUTANT_UNITS := fetch issue aslot commit lsu bus
+MUTANT_UNITS := fetch issue aslot commit lsu bus fma irq mpu vote
 comma := ,
 empty :=
 space := $(empty) $(empty)
