@@ -55,6 +55,7 @@ module nd_core
   logic replay_full;
   logic replay_empty;
   logic replaying;  // D takes its bundle from the replay buffer
+  logic replay_side;  // D reads the replay buffer if it issues
   logic d_valid;
   logic issue;
   logic discard;  // R to E4 are dropped while a bundle is voted
@@ -66,6 +67,7 @@ module nd_core
   assign commit_now = c_valid_q && commit_bus.c_commit && !lsu.stall_c;
   assign e1_redirect = e1_valid_q && b_redirect && !hold_e1 && !flush_young;
   assign replaying = vote_bus.replay && !replay_empty;
+  assign replay_side = vote_bus.freeze && !vote_bus.active && !replay_empty;
   assign d_valid = replaying
       || (fetch.valid && (!vote_bus.freeze || (vote_bus.replay && replay_empty)));
   assign issue = d_valid && commit_bus.run && !interlock && !(replay_full && !replaying)
@@ -73,7 +75,9 @@ module nd_core
 
   // D STAGE
   // A replayed bundle comes from its replay entry, with the prediction and
-  // loop snapshot that fetch gave it the first time.
+  // loop snapshot that fetch gave it the first time. The entry is picked
+  // from the registered vote state, to keep decode and the interlock off the
+  // commit decision at C. D is not valid in the extra cycles this selects.
   bundle_t d_bundle;
   replay_entry_t fetch_entry;
   replay_entry_t replay_next;
@@ -89,7 +93,7 @@ module nd_core
           ecc_err: fetch.ecc_err,
           fetch_fault: fetch.fetch_fault
       };
-  assign d_entry = replaying ? replay_next : fetch_entry;
+  assign d_entry = replay_side ? replay_next : fetch_entry;
 
   nd_issue u_issue (
       .valid_i      (d_valid),

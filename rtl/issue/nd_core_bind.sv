@@ -30,6 +30,8 @@ bind nd_core nd_core_checker u_core_checker (
     .replay_count      (replay_count),
     .replay_waiting    (replay_waiting),
     .replaying         (replaying),
+    .replay_side       (replay_side),
+    .d_valid           (d_valid),
     .vote_active       (vote_bus.active),
     .vote_freeze       (vote_bus.freeze),
     .fetch_ready       (fetch.ready),

@@ -34,6 +34,8 @@ module nd_core_checker
     input logic          [ ReplayIdxW:0] replay_count,
     input logic          [ ReplayIdxW:0] replay_waiting,
     input logic                          replaying,
+    input logic                          replay_side,
+    input logic                          d_valid,
     input logic                          vote_active,
     input logic                          vote_freeze,
     input logic                          fetch_ready,
@@ -67,6 +69,10 @@ module nd_core_checker
   assert property (hold_e1 |-> !issue);
   a_issue_needs_bundle :
   assert property (issue |-> (fetch_valid || replaying) && !fetch_redirect);
+  a_replay_selected :
+  assert property (replaying |-> replay_side);
+  a_replay_side_idle :
+  assert property (replay_side && !replaying |-> !d_valid);
   a_e1_hold_bubble :
   assert property (hold_e1 && !hold_c |=> !e2_valid);
   a_c_hold_bubble :
