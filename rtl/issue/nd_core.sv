@@ -137,6 +137,7 @@ module nd_core
   nd_replay u_replay (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .offer_i        (fetch.valid),
       .push_i         (issue && !replaying),
       .entry_i        (fetch_entry),
       .pop_i          (commit_now),

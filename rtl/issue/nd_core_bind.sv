@@ -32,6 +32,7 @@ bind nd_core nd_core_checker u_core_checker (
     .replaying         (replaying),
     .replay_side       (replay_side),
     .d_valid           (d_valid),
+    .replay_full       (replay_full),
     .vote_active       (vote_bus.active),
     .vote_freeze       (vote_bus.freeze),
     .fetch_ready       (fetch.ready),

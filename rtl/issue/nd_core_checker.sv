@@ -36,6 +36,7 @@ module nd_core_checker
     input logic                          replaying,
     input logic                          replay_side,
     input logic                          d_valid,
+    input logic                          replay_full,
     input logic                          vote_active,
     input logic                          vote_freeze,
     input logic                          fetch_ready,
@@ -73,6 +74,8 @@ module nd_core_checker
   assert property (replaying |-> replay_side);
   a_replay_side_idle :
   assert property (replay_side && !replaying |-> !d_valid);
+  a_push_written :
+  assert property (issue && !replaying |-> fetch_valid && !replay_full);
   a_e1_hold_bubble :
   assert property (hold_e1 && !hold_c |=> !e2_valid);
   a_c_hold_bubble :

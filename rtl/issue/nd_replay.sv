@@ -5,6 +5,7 @@ module nd_replay
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
+    input  logic                         offer_i,          // fetch holds a bundle
     input  logic                         push_i,           // bundle issues from fetch
     input  replay_entry_t                entry_i,
     input  logic                         pop_i,            // oldest bundle commits
@@ -58,8 +59,11 @@ module nd_replay
   end
 
   // STORAGE
+  // The free entry at the tail takes every bundle that fetch offers, and
+  // only the push keeps it. The write enable therefore does not wait for the
+  // issue decision.
   always_ff @(posedge clk_i) begin
-    if (push_i && !clear_i) begin
+    if (offer_i && !full_o) begin
       entries_q[tail_q[ReplayIdxW-1:0]] <= entry_i;
     end
   end
