@@ -34,6 +34,9 @@ module nd_core_checker
     input logic          [ ReplayIdxW:0] replay_count,
     input logic          [ ReplayIdxW:0] replay_waiting,
     input logic                          replaying,
+    input logic                          replay_side,
+    input logic                          d_valid,
+    input logic                          replay_full,
     input logic                          vote_active,
     input logic                          vote_freeze,
     input logic                          fetch_ready,
@@ -67,6 +70,12 @@ module nd_core_checker
   assert property (hold_e1 |-> !issue);
   a_issue_needs_bundle :
   assert property (issue |-> (fetch_valid || replaying) && !fetch_redirect);
+  a_replay_selected :
+  assert property (replaying |-> replay_side);
+  a_replay_side_idle :
+  assert property (replay_side && !replaying |-> !d_valid);
+  a_push_written :
+  assert property (issue && !replaying |-> fetch_valid && !replay_full);
   a_e1_hold_bubble :
   assert property (hold_e1 && !hold_c |=> !e2_valid);
   a_c_hold_bubble :
