@@ -531,14 +531,14 @@ RTE.
        pass; one must land on a store the MPU denies, which wins over the
        access fault and faults after RTE.
    * - irq_mcheck
-     - A stuck ALU on A0 makes the last bundle of every pass mismatch, and
-       the request arrives one cycle later each pass. Where it reaches C
-       with that bundle, the machine check must win (while voting is not
-       built), and the interrupt follows.
+     - The ALUs of A0 and A1 are both marked, so the last bundle of every
+       pass takes machine check 2, and the request arrives one cycle later
+       each pass. Where it reaches C with that bundle, the machine check
+       must win, and the interrupt follows.
    * - irq_vote
      - A stuck ALU on A0 makes one pair per pass mismatch, and FAULTVEC is
        cleared each pass, so every pass votes. The interrupt arrives in
-       every cycle of the vote. Fails until voting is merged.
+       every cycle of the vote.
    * - mpu_perms
      - Each permission bit alone, none and all, and a disabled region,
        for fetch, load and store in both modes. User access to the MPU,

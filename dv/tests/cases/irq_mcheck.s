@@ -2,11 +2,12 @@
 .equ IRQEN0, 0x070
 .equ IRQPRIO0, 0x072
 
-; The ALU of A0 is stuck, and every pass ends in a bundle whose A0 and A1
-; pair mismatches. Source 2 is raised one cycle later in each pass, so in
-; some pass the request reaches C together with that bundle. The bundle's
-; own machine check must win, and the interrupt follows in the handler's
-; place once it returns.
+; The ALUs of A0 and A1 are both marked by a ground command, and every
+; pass ends in a bundle with a pair of the two, a machine check (MCAUSE 2).
+; A mismatch would be voted instead. Source 2 is raised one cycle later in
+; each pass, so in some pass the request reaches C together with that
+; bundle. The bundle's own machine check must win, and the interrupt
+; follows in the handler's place once it returns.
   L0: pseti p7, ACK
   L0: pseti m7, 0x500 | L1: pseti m6, 0x4
   L0: pget r40, m7 | L1: pget r41, m6
@@ -16,6 +17,8 @@
   B: csrw IRQPRIO0, r40
   B: csrw IRQEN0, r41
   B: csrw status, r42
+{ A2: add r43, r0, 0x11 o0>A3 | A3: add r43, r0, 0x11 d0>A2 }
+  B: csrw faultvec, r43
 { A2: add r20, r0, 0x102 o2>A3 | A3: add r20, r0, 0x102 d2>A2 }
 { A2: add r21, r0, 0x10000 o3>A3 | A3: add r21, r0, 0x10000 d3>A2 }
 
