@@ -566,33 +566,32 @@ RTE.
 Status
 ------
 
-Every test in this plan passed under the simulator and under Verilator
-with seed 1 while both targets still ran every test. CI now runs each test
-under one of the two (README), and with the write-back of corrected
-register and accumulator words every test passes with seed 1 under its
-simulator in make test and make verilator-tests. The ecc_writeback tests
-also pass under the other simulator. Before the write-back, ecc_regs, the
-ecc_writeback tests other than -inflight and probe_ecc_count failed on
-their counts or on the stored word left with its error. reset_mid-load failed
-until the DMA bus-functional model stopped driving a valid after a reset
-that cut its burst short: a one-edge reset left one stale write beat on the
-bus, which the AXI slave correctly took as the first beat after reset. The
-AXI unit testbench has had a one-edge reset case with bursts in flight on
-both channels since then.
+With voting, the FMA, the interrupt controller, the MPU and the register
+write-back merged, make test and make verilator-tests were run once with
+seed 1 on 20 December 2026 (each test under its simulator of the split).
+Every test of this plan passed except three. fma_noslot-flip failed
+because the FMA's result net was driven from a procedural block, so a
+forced flip outlived its release and reached the re-execution. The net now
+has a continuous assignment and the test passes. irq_mcheck still expected
+a mismatch to be a machine check, and now raises machine check 2 by marking
+both members. random_vote_33 fails and is listed in
+dv/tests/cases/known_failures.txt: a stuck MAC lane 0 on A2 meets a MAC32
+whose accumulator saturates, so the core rightly sees no mismatch, while
+the model assumes that every stuck lane spoils a result.
+
+Before the write-back of corrected register and accumulator words,
+ecc_regs, the ecc_writeback tests other than -inflight and probe_ecc_count
+failed on their counts or on the stored word left with its error.
+reset_mid-load failed until the DMA bus-functional model stopped driving a
+valid after a reset that cut its burst short: a one-edge reset left one
+stale write beat on the bus, which the AXI slave correctly took as the
+first beat after reset. The AXI unit testbench has had a one-edge reset
+case with bursts in flight on both channels since then.
 
 The fault and review tests are run and tracked with tb_fault_inject.sv.
 Every test that injects a fault also checks that fault_event_o pulsed once
 per fault-log record of the model, and that no vote or bucket read fell
 next to a leak tick.
-
-With the voting RTL every fault, force, review and vote test of this plan
-passes under the simulator with seed 1 (107 runs), as do make vote-delay,
-make vote-marked and make vote-kernel-flip. make vote-random passes 11 of
-its 12 programs. random_vote_33 fails: a stuck MAC lane 0 on A2 meets a
-MAC32 whose accumulator saturates, so the core sees no mismatch, while the
-model assumes that every stuck lane spoils a result. Under Verilator only
-vote_sticky-tmr, vote_clear-tmr, vote_multi-four, vote_exc and
-fault_alu-flip_same_orig were run, and they pass.
 
 Recovery cost, measured with seed 1:
 
@@ -611,15 +610,11 @@ the three kernels, one operator marked     0 (24 runs)   make vote-marked
 The limit is 24 cycles for a first detection and the fault-free count for
 a marked operator.
 
-The interrupt and MPU tests were run with seed 1 under the simulator and
-under Verilator (dv/scripts/run_test.sh, with -v for Verilator) on the
-merged interrupt controller and MPU. All of them pass except irq_vote,
-which fails until voting is merged: the first mismatch is machine check 1
-and the program stops. The handler's first bundle reached C 13 cycles after
-the sampling edge whenever a bundle was at C as the request arrived, which
-is the figure of doc/traps.rst. With the checker's presentation delay set
-one cycle short or long by hand, irq_levels, irq_loop and irq_deassert
-fail, so the boundary check does see a one-cycle error.
+The handler's first bundle reached C 13 cycles after the sampling edge
+whenever a bundle was at C as the request arrived, which is the figure of
+doc/traps.rst. With the checker's presentation delay set one cycle short
+or long by hand, irq_levels, irq_loop and irq_deassert fail, so the
+boundary check does see a one-cycle error.
 
 Not covered yet
 ---------------
@@ -759,20 +754,10 @@ the program and read FAULTVEC, FAULTPERM, FLOGSTAT, the buckets, the FMA
 fault counters and two fault-log records for the model to compare. The
 plain runs fma_vote and fma_noslot have no fault and read the same state.
 
-Status with seed 1: fma_ops, fma_random, fma_interlock, fma_holds,
-fma_holds-slow, fma_frm, fma_illegal, fma_errop and fma_errop-stuck pass
-under the simulator and under Verilator, and kernel-biquad,
-kernel-biquad_fma2 and kernel-fmalat pass under the simulator. make
-kernel-fmalat measures 5, 5, 7 and 8 cycles per iteration without the
-dependence and at distance 4, 2 and 1. The tests that
-need voting fail, as they must until it is built: every fma_vote variant
-and fma_noslot-flip take machine check 1 instead of a vote, and
-fma_noslot-stuck, fma_vote-nomaj and the plain fma_vote and fma_noslot
-trap on the first vote CSR they read, which is undefined until then.
-make kernel-biquad_fma0 measures 8,967 cycles instead of 7,943, because
-each of its split duplicates on the marked A0 delays its consumer by one
-cycle until the marked split duplicate is forwarded as voting requires.
-make kernel-biquad measures 7,943 cycles for its 5,120 FMA operations.
+make kernel-fmalat measures 5, 5, 7 and 8 cycles per iteration without the
+dependence and at distance 4, 2 and 1. make kernel-biquad measures 7,943
+cycles for its 5,120 FMA operations, and make kernel-biquad_fma0 and
+kernel-biquad_fma2 keep that count with the FMA of A0 or A2 marked.
 
 Not covered:
 
@@ -805,3 +790,25 @@ In the first run, 25 rows were caught and five survived:
 - Row 17 inverts the parity of a sink signal that exists only to mark unused
   fields. make mutant-equiv proves the mutated nd_lsu equivalent to the RTL
   (eqy, SAT strategy, depth 5).
+
+Later changes to the table:
+
+- Row 1 left the table because the fetch timing fixes rewrote its line.
+  Row 31 was drawn for fetch in its place.
+- The FMA (rows 32 to 36), the interrupt controller (rows 37 to 41), the
+  MPU (rows 42 to 46) and the voting unit (rows 47 to 51) got five rows
+  each, drawn with ``mutants.py draw --units``, two on control and three on
+  data lines, and committed before their first run. Rows whose lines only
+  moved are followed to their new place by their text.
+- Row 32 left the table because it does not build (it turns the leaf of
+  the FMA's recursive zero counter into a second recursion).
+- Row 40 widens the interrupt CSR range that decode accepts. unit-irq
+  cannot see decode, so the row names unit-core, whose illegal-CSR case
+  catches it.
+- Row 49 stops the compares of a marked operator from counting toward its
+  clear run. unit-commit does not run a clear run, so the row names
+  top-vote_clear, which catches it.
+
+In their first runs rows 31, 33 to 39, 41 to 48, 50 and 51 were caught by
+their unit tests, and rows 40 and 49 by the tests named above. make ci runs
+every row of the table.
