@@ -91,38 +91,6 @@ module tb_fault_inject
   int mark_cycle = -1;
   int unsigned fault_events = 0;
 
-  // PARSING
-  function automatic string next_field(ref string text);
-    int cut = -1;
-    string head;
-    for (int i = 0; i < text.len(); i++) begin
-      if (text.getc(i) == ",") begin
-        cut = i;
-        break;
-      end
-    end
-    if (cut < 0) begin
-      head = text;
-      text = "";
-    end else begin
-      head = text.substr(0, cut - 1);
-      text = text.substr(cut + 1, text.len() - 1);
-    end
-    return head;
-  endfunction
-
-  // string::atohex stops at 32 bits, and lane and AGU values are wider.
-  function automatic logic [63:0] hex64(string text);
-    logic [63:0] value = '0;
-    for (int i = 0; i < text.len(); i++) begin
-      int digit = int'(text.getc(i));
-      if (digit >= "0" && digit <= "9") value = {value[59:0], 4'(digit - "0")};
-      else if (digit >= "a" && digit <= "f") value = {value[59:0], 4'(digit - "a" + 10)};
-      else if (digit >= "A" && digit <= "F") value = {value[59:0], 4'(digit - "A" + 10)};
-      else if (digit != "_") $fatal(1, "inject: %s is not a hex number", text);
-    end
-    return value;
-  endfunction
 
   function automatic int target_of(string net, int slot);
     int unit;
@@ -150,20 +118,20 @@ module tb_fault_inject
 
   function automatic void parse(int index, string spec);
     string   text = spec;
-    string   mode = next_field(text);
-    string   net = next_field(text);
-    string   slot = next_field(text);
-    string   value = next_field(text);
-    string   mask = next_field(text);
-    string   pc = next_field(text);
-    string   occurrence = next_field(text);
+    string   mode = tb_pkg::next_field(text);
+    string   net = tb_pkg::next_field(text);
+    string   slot = tb_pkg::next_field(text);
+    string   value = tb_pkg::next_field(text);
+    string   mask = tb_pkg::next_field(text);
+    string   pc = tb_pkg::next_field(text);
+    string   occurrence = tb_pkg::next_field(text);
     inject_t entry;
     entry.active = 1'b1;
     entry.stuck = (mode == "stuck");
     entry.length = (mode == "flip2") ? 2 : 1;
     entry.target = target_of(net, slot.atoi());
-    entry.value = hex64(value);
-    entry.mask = hex64(mask);
+    entry.value = tb_pkg::hex64("inject", value);
+    entry.mask = tb_pkg::hex64("inject", mask);
     entry.tell_model = (pc != "-");
     entry.pc = pc.atohex();
     entry.occurrence = (occurrence == "") ? 1 : occurrence.atoi();
@@ -189,18 +157,18 @@ module tb_fault_inject
     end
     if ($value$plusargs("INJ_WINDOW=%s", spec)) begin
       text = spec;
-      window_start = next_field(text).atohex();
-      window_end = next_field(text).atohex();
+      window_start = tb_pkg::next_field(text).atohex();
+      window_end = tb_pkg::next_field(text).atohex();
       window_enable = 1'b1;
     end
     if ($value$plusargs("INJ_DMA=%s", spec)) begin
       text = spec;
-      dma_addr = next_field(text).atohex();
-      dma_size = 3'(next_field(text).atoi());
-      dma_strb = 8'(next_field(text).atohex());
-      dma_data = hex64(next_field(text));
-      dma_resp_expected = 2'(next_field(text).atoi());
-      dma_delay = next_field(text).atoi();
+      dma_addr = tb_pkg::next_field(text).atohex();
+      dma_size = 3'(tb_pkg::next_field(text).atoi());
+      dma_strb = 8'(tb_pkg::next_field(text).atohex());
+      dma_data = tb_pkg::hex64("inject", tb_pkg::next_field(text));
+      dma_resp_expected = 2'(tb_pkg::next_field(text).atoi());
+      dma_delay = tb_pkg::next_field(text).atoi();
       dma_enable = 1'b1;
     end
     void'($value$plusargs("INJ_STORE_CHECKS=%d", store_checks_expected));

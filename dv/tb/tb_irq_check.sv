@@ -78,37 +78,6 @@ module tb_irq_check
   int unsigned deepest = 0;  // trap depth of the deepest interrupt handler
   int unsigned mchecks_over_request = 0;  // machine checks taken while a request stood
 
-  // PARSING
-  function automatic string next_field(ref string text);
-    int cut = -1;
-    string head;
-    for (int i = 0; i < text.len(); i++) begin
-      if (text.getc(i) == ",") begin
-        cut = i;
-        break;
-      end
-    end
-    if (cut < 0) begin
-      head = text;
-      text = "";
-    end else begin
-      head = text.substr(0, cut - 1);
-      text = text.substr(cut + 1, text.len() - 1);
-    end
-    return head;
-  endfunction
-
-  function automatic logic [63:0] hex64(string text);
-    logic [63:0] value = '0;
-    for (int i = 0; i < text.len(); i++) begin
-      int digit = int'(text.getc(i));
-      if (digit >= "0" && digit <= "9") value = {value[59:0], 4'(digit - "0")};
-      else if (digit >= "a" && digit <= "f") value = {value[59:0], 4'(digit - "a" + 10)};
-      else if (digit >= "A" && digit <= "F") value = {value[59:0], 4'(digit - "A" + 10)};
-      else if (digit != "_") $fatal(1, "irq: %s is not a hex number", text);
-    end
-    return value;
-  endfunction
 
   initial begin
     string spec;
@@ -122,19 +91,19 @@ module tb_irq_check
         text = spec;
         schedules[i].active = 1'b1;
         schedules[i].on_pc = 1'b0;
-        schedules[i].line = next_field(text).atoi();
-        schedules[i].cycle = next_field(text).atoi();
-        schedules[i].hold = next_field(text).atoi();
+        schedules[i].line = tb_pkg::next_field(text).atoi();
+        schedules[i].cycle = tb_pkg::next_field(text).atoi();
+        schedules[i].hold = tb_pkg::next_field(text).atoi();
       end else if ($value$plusargs($sformatf("IRQ_PC%0d=%%s", i), spec)) begin
         text = spec;
         schedules[i].active = 1'b1;
         schedules[i].on_pc = 1'b1;
-        schedules[i].line = next_field(text).atoi();
-        schedules[i].pc = next_field(text).atohex();
-        schedules[i].delay = next_field(text).atoi();
-        schedules[i].step = next_field(text).atoi();
-        schedules[i].count = next_field(text).atoi();
-        schedules[i].hold = next_field(text).atoi();
+        schedules[i].line = tb_pkg::next_field(text).atoi();
+        schedules[i].pc = tb_pkg::next_field(text).atohex();
+        schedules[i].delay = tb_pkg::next_field(text).atoi();
+        schedules[i].step = tb_pkg::next_field(text).atoi();
+        schedules[i].count = tb_pkg::next_field(text).atoi();
+        schedules[i].hold = tb_pkg::next_field(text).atoi();
         schedules[i].seen = 0;
         if (schedules[i].count == 0) $fatal(1, "irq: +IRQ_PC%0d=%s has no COUNT", i, spec);
       end
@@ -144,12 +113,12 @@ module tb_irq_check
     if ($value$plusargs("IRQ_ACK=%h", ack_addr)) ack_enable = 1'b1;
     if ($value$plusargs("IRQ_RANDOM=%s", spec)) begin
       text = spec;
-      random_mask = hex64(next_field(text));
-      random_raises = next_field(text).atoi();
-      random_gap = next_field(text).atoi();
+      random_mask = tb_pkg::hex64("irq", tb_pkg::next_field(text));
+      random_raises = tb_pkg::next_field(text).atoi();
+      random_gap = tb_pkg::next_field(text).atoi();
     end
-    if ($value$plusargs("IRQ_RESET=%s", spec)) reset_mask = hex64(spec);
-    if ($value$plusargs("IRQ_NEVER=%s", spec)) never_mask = hex64(spec);
+    if ($value$plusargs("IRQ_RESET=%s", spec)) reset_mask = tb_pkg::hex64("irq", spec);
+    if ($value$plusargs("IRQ_NEVER=%s", spec)) never_mask = tb_pkg::hex64("irq", spec);
     for (int i = 0; i < MaxSchedules; i++) begin
       epc_hits[i] = 0;
       epc_enable[i] = $value$plusargs($sformatf("IRQ_EPC%0d=%%h", i), epc_wanted[i]);

@@ -21,6 +21,39 @@ package tb_pkg;
     end
   endfunction
 
+  // PLUSARG PARSING
+  function automatic string next_field(ref string text);
+    int cut = -1;
+    string head;
+    for (int i = 0; i < text.len(); i++) begin
+      if (text.getc(i) == ",") begin
+        cut = i;
+        break;
+      end
+    end
+    if (cut < 0) begin
+      head = text;
+      text = "";
+    end else begin
+      head = text.substr(0, cut - 1);
+      text = text.substr(cut + 1, text.len() - 1);
+    end
+    return head;
+  endfunction
+
+  // string::atohex stops at 32 bits, and lane and AGU values are wider.
+  function automatic logic [63:0] hex64(string who, string text);
+    logic [63:0] value = '0;
+    for (int i = 0; i < text.len(); i++) begin
+      int digit = int'(text.getc(i));
+      if (digit >= "0" && digit <= "9") value = {value[59:0], 4'(digit - "0")};
+      else if (digit >= "a" && digit <= "f") value = {value[59:0], 4'(digit - "a" + 10)};
+      else if (digit >= "A" && digit <= "F") value = {value[59:0], 4'(digit - "A" + 10)};
+      else if (digit != "_") $fatal(1, "%s: %s is not a hex number", who, text);
+    end
+    return value;
+  endfunction
+
   // SECDED REFERENCE
   // Extended Hamming code of up to 40 data bits. Data bit n takes the n-th
   // position from 3 upwards that is not a power of two, Hamming bit b is the
