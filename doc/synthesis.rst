@@ -81,29 +81,45 @@ The SDC holds no exception.
 Results
 -------
 
-The figures below were measured by make synth on commit 375fa9a of 20
-December 2026. They move with every RTL change, and voting, the FMA and the
-MPU are not in this tree yet.
+The figures below were measured by make synth on commit 438af17 of 20
+December 2026, with voting, the FMA, the interrupt controller and the MPU
+in the tree. They move with every RTL change.
 
-Area and cells (make synth). The aslot row covers all four slots.
+Area and cells (make synth). The aslot row covers all four slots and the
+three FMAs, and the commit row the voting unit and its triplicated state.
 
 ==========  =======  =========  ======  ==========  ==========
 Unit        Cells    Registers  Macros  Area um2    Logic um2
 ==========  =======  =========  ======  ==========  ==========
-fetch       32,524   7,171      8       31,485.8    4,654.9
-core        101,950  8,302      0       13,482.9    13,482.9
-aslot       33,080   2,716      0       4,047.1     4,047.1
-commit      18,365   1,897      0       2,331.6     2,331.6
-mem         45,022   5,969      16      59,693.3    6,031.6
-bus         5,847    1,457      0       846.1       846.1
-top level   130      1          0       11.1        11.1
-total       236,918  27,513     24      111,897.8   31,405.3
+fetch       33,086   7,171      8       31,566.6    4,735.7
+core        138,373  15,593     0       18,573.2    18,573.2
+aslot       52,750   4,333      0       6,405.9     6,405.9
+commit      40,831   7,340      0       5,556.6     5,556.6
+mem         46,442   6,023      16      59,936.0    6,274.3
+bus         5,914    1,457      0       846.3       846.3
+top level   179      1          0       13.2        13.2
+total       317,575  41,918     24      122,897.8   42,405.2
 ==========  =======  =========  ======  ==========  ==========
 
 Timing (make synth), static timing of the unrepaired netlist with an ideal
-clock and wire loads by fan-out, at 3,125 ps: the worst slack is +48.8 ps
-and no endpoint fails. The layout estimate of synthesis meets its 2,700 ps
-target with 47 ps to spare.
+clock and wire loads by fan-out, at 3,125 ps: the worst slack is +90.3 ps
+and no endpoint fails. The worst paths run from the load-store unit's E1
+slot state (e1_late_slot_q) into the loop registers of fetch. The worst
+endpoint of the core is the replay read pointer, at +116.5 ps.
+
+When voting was first merged, make synth missed by 597.4 ps over 3,858
+endpoints. The path ran from the bundle record at C through the pair
+compare and the commit decision into D's choice between fetch and the
+replay buffer, the interlock and the issue decision, and ended in the
+replay buffer's read pointer and entry write enables. Two changes removed
+it: D now picks the replay entry from the registered vote state alone, and
+the free replay entry is written whenever fetch offers a bundle, so that
+only the tail pointer waits for the issue decision. After the first change
+the build missed by 73.6 ps over 1,352 endpoints, and after the second it
+met the clock.
+
+Before voting was merged, on commit 375fa9a, make synth gave +48.8 ps with
+236,918 cells. The paragraphs below describe that run.
 
 The ten worst endpoints all run from the registered bypass selects of the
 operand path (u_operands.late_first_q and first_q) through the bypass data
@@ -177,12 +193,12 @@ What is left:
 - The E1 bypass into the multiplier has the least margin. Splitting the
   lane multiply into a carry-save E1 part and an E2 final add would give
   it more.
-- Voting, the FMA and the MPU will add logic to the commit unit, the slots
-  and the load-store unit, so these figures must be measured again after
-  they land.
+- With voting in the tree, the issue decision still waits for the commit
+  decision through hold_c and the replay signal of the vote sequencer, and
+  the replay read pointer keeps only 116.5 ps. A registered hint that C
+  will not move would take the compare out of that path.
 
-The nd_top figures above predate the FMA, which adds three instances to
-the slots. One nd_fma alone (make synth-fma, on commit 4b16a6d) has
+One nd_fma alone (make synth-fma, on commit 4b16a6d) has
 5,871 cells, 535 registers and 724.2 um2. Its worst static slack is
 +137.7 ps, at the E4 result, and the layout estimate meets the clock with
 68.2 ps to spare. E1 (the multiplier array) ends with about 800 ps left and
