@@ -114,8 +114,11 @@ else
   sim_top=${SIM_TOP:-$(simvar '$(SIM_TOP)')}
   sim_seed=${SIM_SEED:-$(simvar '$(SIM_SEED)')}
   random_init=$(simvar "\$(call SIM_RANDOM_INIT,$seed,nd_top)")
+  # The units' bound checkers run here. Verilator builds without them until
+  # each has been brought through its build.
   # shellcheck disable=SC2086
-  (cd "$out" && $sim_run -F "$root/rtl/nd_top.f" -F "$root/dv/tb/tb.f" "${model[@]}" \
+  (cd "$out" && $sim_run -F "$root/rtl/nd_top.f" -F "$root/dv/tb/checkers.f" \
+    -F "$root/dv/tb/tb.f" "${model[@]}" \
     $sim_top tb_top $sim_seed "$seed" $random_init "${plusargs[@]}") > "$log" 2>&1 \
     && status=0 || status=$?
 fi
