@@ -117,8 +117,8 @@ busy. k commits in the cycle after the last vote. With one pair, bundle k+1
 reaches C in cycle 13 and commits 12 cycles later than in the fault-free
 run. Every further pair adds one cycle and every two-pass gap another, so
 four pairs cost at most 18 cycles by this count. The recovery target is 24
-cycles. make vote-delay measured 11 cycles with two mismatching pairs and
-13 with four.
+cycles. make vote-delay measured 10 cycles with one mismatching pair, 11
+with two and 13 with four, below the count, which is taken as a bound.
 
 During the vote the slots' E2 to E4 registers advance every cycle, while
 their C registers and the pipeline records keep bundle k. The third result
@@ -237,6 +237,11 @@ permanence bit and a clear-run counter, all in triplicated flops.
 - Every LEAKPERIOD cycles every nonzero bucket drops by one. A leak and a
   charge in the same cycle both apply, the leak first. A LEAKPERIOD of 0
   stops the leak.
+- The leak counter starts at zero with rst_ni and counts every cycle. The
+  leak happens in the cycle in which the counter has reached LEAKPERIOD - 1
+  or more, and the counter then starts again at zero. A LEAKPERIOD write
+  does not restart the counter, so a shorter period that the counter has
+  already passed leaks in the next cycle.
 - With the reset values (weight 8, threshold 12, period 1024) a second vote
   against one operator within four leak periods makes its mark permanent.
 
