@@ -14,10 +14,11 @@ Port                Dir    Width  Meaning
 ==================  =====  =====  ==========================================
 clk_i               in     1      core clock, 320 MHz target
 rst_ni              in     1      synchronous reset, active low
-fetch_enable_i      in     1      start fetching from ITCM address 0
+fetch_enable_i      in     1      start fetching at DPC (0 after reset),
+                                  only in the reset state
 core_halted_o       out    1      the core is halted (reset, HALT, debug)
 machine_check_o     out    1      a machine check was taken, held until
-                                  rst_ni
+                                  rst_ni or a core soft reset
 fault_event_o       out    1      one-cycle pulse per fault-log record
                                   written by a vote
 irq_i               in     64     level interrupt requests, asynchronous,
@@ -86,8 +87,21 @@ rst_ni resets the whole block, and takes effect at the first rising edge at
 which it is low. While rst_ni is low, s_axi_awready, s_axi_wready,
 s_axi_arready and pready are low, and every valid output is low. The TCM
 contents are not changed by reset. After rst_ni rises the core is halted
-until fetch_enable_i is high, then fetches from ITCM address 0. The AXI
-slave accepts requests from the first cycle after rst_ni rises.
+in the reset state until fetch_enable_i is high or the debug unit resumes
+it, and then fetches from DPC, which is ITCM address 0 unless the debug
+unit wrote it. The AXI slave and the APB port accept requests from the
+first cycle after rst_ni rises.
+
+The core soft reset (DCTRL.SOFTRESET, see :doc:`debug`) resets the core
+pipeline, its CSRs and architectural registers, the load-store pipelines
+and the AXI master, and keeps the TCMs, the bank arbiters, the store
+buffer, the scrubbers, the AXI slave, the fault state and the debug unit.
+It takes effect only once the core is halted, the store buffer is empty and
+the AXI master has no transfer outstanding, and lasts two cycles. The AXI
+slave and the APB port accept transfers throughout. The AXI master, whose
+logic is in reset, starts no transfer and keeps m_axi_bready and
+m_axi_rready low in those two cycles, which is safe because nothing is
+outstanding. Afterwards the core is in the reset state as after rst_ni.
 
 Requests on one resource
 ------------------------
@@ -119,8 +133,119 @@ same word                                       atomic, both land
 APB registers
 -------------
 
-The debug unit is not built yet. Until it is, every APB transfer completes
-in its access phase with pready high, prdata zero and pslverr high.
+The APB port reaches the debug unit (:doc:`debug`). Every register is 32
+bits wide, paddr bits 1:0 are ignored, and a transfer takes its access
+phase with pready high unless the table says otherwise. A transfer gets
+pslverr, with no effect and prdata zero unless stated, when it:
+
+- names an address that no table lists,
+- writes a read-only register,
+- reaches a register marked "halted" while core_halted_o is low or a soft
+  reset is pending,
+- writes RESUME or STEP while the core runs, or sets more than one command
+  bit of DCTRL,
+- reads a TCM word with two bad bits, names the hole at 0x1_0000 to
+  0x1_FFFF, or writes GROUND while a ground command waits.
+
+Control and status:
+
+=======  ========  ====  ===================================================
+Address  Name      Mode  Contents
+=======  ========  ====  ===================================================
+0x000    DCTRL     RW    write: bit 0 HALT, bit 1 RESUME, bit 2 STEP, bit 3
+                         SOFTRESET, at most one set. Read: bit 0 halt
+                         request waiting, bit 3 soft reset waiting
+0x004    DSTATUS   RO    bit 0 halted (core_halted_o), bits 6:4 halt
+                         reason, bits 11:8 breakpoints and 13:12 watchpoints
+                         that matched the halted bundle, bit 16
+                         machine_check_o, bit 17 ground command waiting, bit
+                         18 soft reset pending
+0x008    DPC       RW    halted: PC of the first bundle to run, bit 0 reads
+                         zero
+=======  ========  ====  ===================================================
+
+DCTRL.HALT sets the halt request, which stays until the core halts. It has
+no effect while the core is halted, except in the reset state (see
+:doc:`debug`). DCTRL.SOFTRESET is accepted at any time, and a second one
+while the first waits has no further effect.
+
+Breakpoints and watchpoints, all zero after rst_ni:
+
+==============  =======  ====  =============================================
+Address         Name     Mode  Contents
+==============  =======  ====  =============================================
+0x040 + 4i      BPi      RW    bits 31:1 bundle PC bits 31:1, bit 0 enable,
+                               i from 0 to 3
+0x060 + 16j     WPADDRj  RW    watched byte address, j 0 or 1
+0x064 + 16j     WPMASKj  RW    address bits that are compared
+0x068 + 16j     WPCTRLj  RW    bit 0 loads, bit 1 stores
+==============  =======  ====  =============================================
+
+TCM window, usable at any time:
+
+=======  ========  ====  ===================================================
+Address  Name      Mode  Contents
+=======  ========  ====  ===================================================
+0x100    TCMADDR   RW    bits 17:2 word address in the AXI slave view,
+                         bits 1:0 read zero
+0x104    TCMDATA   RW    the 32-bit word at TCMADDR, then TCMADDR + 4.
+                         pready stays low until the TCM answers
+=======  ========  ====  ===================================================
+
+Fault state, readable at any time:
+
+==================  ==========  ====  ======================================
+Address             Name        Mode  Contents
+==================  ==========  ====  ======================================
+0x200               FAULTVEC    RO    as CSR 0x020
+0x204               FAULTPERM   RO    as CSR 0x021
+0x208               FLOGSTAT    RO    as CSR 0x02c, reading clears nothing
+0x210 + 4n          BUCKETn     RO    as CSR 0x028 + n
+0x240 + 16n + 4c    FAULTCOUNT  RO    as CSR 0x050 + 4n + c
+0x280               GROUND      RW    write: bits 3:0 operator 4n + c, bit
+                                      8 set retires, clear clears. Read:
+                                      bit 31 command waiting, bits 8:0 the
+                                      last command
+0xe00 + 32r + 4w    FLOGr_w     RO    word w (0 to 7) of fault-log record r
+                                      (0 to 15), as FLOGWORDw
+==================  ==========  ====  ======================================
+
+Core state, halted only (pready may stay low for a few cycles):
+
+==================  ==========  ====  ======================================
+Address             Name        Mode  Contents
+==================  ==========  ====  ======================================
+0x400 + 4i          Ri          RW    register i, 0 to 63
+0x500 + 8a          ACCa_LO     RW    accumulator a bits 31:0
+0x504 + 8a          ACCa_HI     RW    accumulator a bits 39:32 in bits 7:0
+0x580 + 32k + 4p    PTRk_p      RW    pointer-file register p (0 to 7) of
+                                      kind k: 0 P, 1 M, 2 B, 3 L
+0x800 + 4a          CSRa        RW    CSR at address a (0x000 to 0x0ff),
+                                      with the access rules of CSRW
+==================  ==========  ====  ======================================
+
+In the proof build only registers 0 to 7 exist, and the others get
+pslverr.
+
+Requests meeting on one resource:
+
+==============================================  ==============================
+Case                                            Outcome
+==============================================  ==============================
+debug and AXI slave request the same TCM in     the one not granted last goes
+the same cycle                                  first
+debug TCM write and DMA write to the same word  order is free, each write
+                                                lands whole
+debug TCM access to a word with a buffered      the store drains first
+core store
+GROUND while the core runs                      applied with the next bundle
+                                                that commits outside a vote
+GROUND and a FAULTVEC write in the same bundle  GROUND is applied on top
+DCTRL.HALT and an interrupt at the same bundle  the halt wins, the interrupt
+                                                is taken after resume
+DCTRL.HALT during a vote                        taken after the voted bundle
+DCTRL.SOFTRESET during a DMA burst              the burst completes whole
+==============================================  ==============================
 
 Verification hooks
 ------------------

@@ -138,6 +138,13 @@ trace.trap high and the cause, MCAUSE, EPC and TVAL, and nothing of the
 trapped bundle. trace.valid and trace.trap are never high together.
 trace.halt marks the bundle that executed HALT.
 
+A debug halt decided at C is listed in the next cycle like a trap, with
+trace.debug high, trace.pc holding DPC (the bundle that did not commit) and
+trace.valid and trace.trap low. A halt taken at the boundary after a voted
+bundle is listed in the cycle after that bundle's own entry. trace.ground
+is high with the committing bundle that carried a ground command, whose
+fault-vector change applies to every later bundle.
+
 Register writes are listed per write port: arithmetic slots first, then L0
 low and high word, L1 low and high word, then B. Writes to r0 are not
 listed.

@@ -251,9 +251,12 @@ ranks above the interrupt.
 Run control
 -----------
 
-After reset the core is halted until fetch_enable_i is high. HALT commits
-with its bundle, restarts fetch at the next bundle and stops the core, which
-then stays halted until reset. Resume over APB comes with the debug unit.
+After reset the core is halted until fetch_enable_i is high or the debug
+unit resumes it. HALT commits with its bundle, restarts fetch at the next
+bundle and stops the core, which then stays halted until a debug resume or
+reset. Debug halts, steps, breakpoints and watchpoints are taken at C as
+described in :doc:`debug`. A debug halt takes precedence over every cause
+of the bundle at C and changes no CSR.
 
 Decisions at C
 --------------

@@ -26,6 +26,40 @@ package nd_pkg;
   localparam int unsigned AddrW = 32;
   localparam int unsigned FlagW = 8;  // compared status flags
 
+  // DEBUG
+  localparam int unsigned NumBreak = 4;
+  localparam int unsigned NumWatch = 2;
+  localparam int unsigned SoftResetCycles = 2;  // core held in reset by a soft reset
+
+  typedef enum logic [2:0] {
+    HaltReset = 3'd0,  // reset state, waiting for fetch_enable_i or a resume
+    HaltInstr = 3'd1,  // HALT committed
+    HaltRequest = 3'd2,  // DCTRL halt or soft-reset request
+    HaltStep = 3'd3,  // step completed
+    HaltBreak = 3'd4,  // PC breakpoint
+    HaltWatch = 3'd5  // data watchpoint
+  } halt_reason_e;
+
+  // Core state reached over APB while halted
+  typedef enum logic [2:0] {
+    DbgReg = 3'd0,  // idx 0 to NumRegs-1
+    DbgAccLow = 3'd1,  // accumulator bits 31:0
+    DbgAccHigh = 3'd2,  // accumulator guard bits in 7:0
+    DbgPtr = 3'd3,  // idx = 8 * kind + pointer, kind 0 P, 1 M, 2 B, 3 L
+    DbgCsr = 3'd4  // idx = CSR address
+  } dbg_space_e;
+
+  typedef struct packed {
+    logic [AddrW-1:0] addr;
+    logic [AddrW-1:0] mask;  // 1 bits are compared
+    logic             load;
+    logic             store;
+  } watch_cfg_t;
+
+  // Fault readout select: 0x00 FAULTVEC, 0x01 FAULTPERM, 0x02 FLOGSTAT,
+  // 0x04+n BUCKETn, 0x10+4n+c FAULTCOUNTn_c, 0x80+8r+w fault-log word w of record r.
+  localparam int unsigned FaultSelW = 8;
+
   // SYLLABLES AND BUNDLES
   localparam int unsigned SylW = 48;
   localparam int unsigned MaxSyl = 7;
@@ -504,6 +538,8 @@ package nd_pkg;
     logic [PcW-1:0]                         epc;
     logic [AddrW-1:0]                       tval;
     logic                                   halt;
+    logic                                   debug;  // a debug halt was taken instead
+    logic                                   ground;  // the bundle carried a ground command
   } trace_t;
 
   // FIELD EXTRACTION

@@ -1,0 +1,207 @@
+Debug and control
+=================
+
+The debug unit (nd_debug) is an APB3 slave on the core clock. It halts,
+resumes and steps the core, holds four PC breakpoints and two data
+watchpoints, reads and writes the core state while the core is halted,
+reaches both TCMs at any time, reads the fault state at any time, retires
+and clears operators on ground command, and resets the core on its own. The
+register map is in :doc:`interface` (APB registers).
+
+Run states
+----------
+
+The core is either running or halted. core_halted_o and DSTATUS bit 0 are
+high while it is halted. A halted core has no bundle in the pipeline and an
+empty store buffer, so its registers, CSRs and memories hold the state of
+the last committed bundle. DPC holds the PC of the first bundle that runs
+on resume, and DSTATUS bits 6:4 give the reason of the halt:
+
+======  ============  ======================================================
+Reason  Name          Entered by
+======  ============  ======================================================
+0       reset         rst_ni or the core soft reset, DPC is 0
+1       HALT          a committed HALT bundle, DPC is the next bundle
+2       request       DCTRL.HALT or the halt of a soft reset
+3       step          the end of a step
+4       breakpoint    a PC breakpoint on the bundle at C
+5       watchpoint    a data watchpoint on the bundle at C
+======  ============  ======================================================
+
+The core leaves the halted state through RESUME or STEP, and through
+fetch_enable_i only in the reset state. fetch_enable_i is sampled as a
+level, so a core whose fetch_enable_i is tied high starts in the cycle
+after each reset. DCTRL.HALT written in the reset state changes the reason
+to request, after which fetch_enable_i has no effect. This lets a debugger
+hold the core before its first bundle.
+
+Halt
+----
+
+A debug halt is taken at C like an interrupt, at any bundle boundary and
+with pairs open or not. The bundle at C does not commit, every younger
+bundle is discarded, and DPC gets the PC of the bundle at C. Unlike a trap,
+it changes no CSR, the trap depth included. The halt request ranks above
+every cause of the bundle at C, so an interrupt, exception or machine check
+of that bundle is taken on resume when the bundle reaches C again. A bundle
+whose external access has started completes first, as for an interrupt
+(see :doc:`traps`, Boundary), and the next bundle at C is halted.
+
+A halt request that arrives during a vote is taken at the boundary right
+after the voted bundle k commits, as an interrupt is. DPC is then k + 1 and
+the rest of the replay buffer is dropped.
+
+core_halted_o rises once the store buffer has drained. The AXI master has
+no transfer outstanding by then, because a bundle with an external access
+commits only after its response.
+
+While the core is halted no bundle reaches C, so no interrupt is taken and
+requests stay pending. The cycle counter keeps counting. Breakpoint and
+watchpoint registers can be written at any time and apply to bundles that
+reach D (breakpoints) or E1 (watchpoints) afterwards.
+
+Resume and step
+---------------
+
+RESUME starts fetch at DPC. STEP does the same and halts again at the next
+boundary after exactly one event at C, which is either the commit of one
+bundle or the entry of one trap:
+
+- The bundle commits. The core halts before the next bundle in program
+  order (taken branch and loop-back included) with reason step.
+- The bundle takes a trap of its own or an interrupt. The trap is entered
+  as usual (EPC, CAUSE, TVAL, STATUS, depth) and the core halts before the
+  first handler bundle, with DPC equal to TVEC. An interrupt that is
+  pending and enabled at resume is therefore taken by the stepped bundle.
+- The bundle mismatches. It is voted, commits with the majority and the
+  core halts at the boundary after it, with DPC the next bundle. The fault
+  vector, buckets, log and counters change as in a free run.
+- The bundle is a HALT bundle. It commits and the reason is HALT.
+
+The first bundle to reach C after RESUME or STEP ignores the breakpoints
+and watchpoints, so that a core halted on a breakpoint can go on. The
+bundle is the one at DPC. If it traps, the handler's first bundle is
+checked as usual. A halt request still applies to the first bundle, so
+RESUME with DCTRL.HALT pending halts again at once with reason request.
+
+RESUME or STEP written while the core runs gets pslverr and has no effect.
+
+Breakpoints and watchpoints
+---------------------------
+
+Breakpoint i (0 to 3) matches a bundle whose PC equals BPi bits 31:1 with
+bit 0 set. The match is made in D and travels with the bundle, so it holds
+for every loop iteration and for bundles replayed after a vote. The core
+halts before the bundle commits, with DPC the bundle's PC and reason
+breakpoint.
+
+Watchpoint j (0 and 1) matches a load or store of either load-store slot
+whose effective address (the address of its first byte) satisfies
+((address XOR WPADDRj) AND WPMASKj) = 0, where WPCTRLj bit 0 enables loads
+and bit 1 enables stores. To cover every byte of an aligned 64-bit word,
+clear the three low bits of WPMASKj. The match is made in E1 and travels
+with the bundle, and the core halts before the bundle commits, so a
+watched load has not written its destination and a watched store has not
+entered the store buffer. The halted bundle runs again on resume and
+ignores the match then, as above.
+
+DSTATUS bits 11:8 and 13:12 show which breakpoints and watchpoints matched
+the halted bundle. When a breakpoint and a watchpoint both match, the
+reason is breakpoint. A halt taken at the boundary after a vote examines no
+bundle, so its reason is request or step and the hit bits are zero.
+
+Core state while halted
+-----------------------
+
+While core_halted_o is high, the registers, accumulators, pointer file and
+CSRs can be read and written over APB. A transfer to any of them while the
+core runs, or while a soft reset is pending, gets pslverr and has no
+effect.
+
+- Register and accumulator reads return the SECDED-corrected value and do
+  not write it back or count it in ECCCOUNT. A word with two bad bits gives
+  pslverr with its raw data bits. Writes store fresh check bits.
+- R0 reads zero and ignores writes.
+- An accumulator is two APB words, bits 31:0 and the guard bits 39:32 in
+  bits 7:0 of the second word. A write changes only its own part.
+- A debug write changes the value only. Unchecked bits and TRF entries are
+  not touched, so a register that an open pair writes gets the pair's
+  value when the pair completes.
+- A CSR read is a CSRR in supervisor mode, and a CSR write is a CSRW in
+  supervisor mode with the same side effects, a FAULTVEC write included. An
+  undefined CSR, or a write to a read-only one, gets pslverr and has no
+  effect.
+- DPC can be written while halted. Bit 0 reads zero.
+
+TCM access
+----------
+
+TCMDATA reads or writes the 32-bit word at TCMADDR in the AXI slave view
+(ITCM at 0x0_0000, DTCM at 0x2_0000), running or halted, and then adds 4
+to TCMADDR (bits 17:2, wrapping). The access goes through the bank
+arbiter of the TCM with the same priority as the AXI slave, and through
+the same store-buffer check, so a word with a buffered core store is read
+or written only after that store has drained. The debug unit and the AXI
+slave share the arbiter's DMA port. When both request it, the one that was
+not granted last goes first, so either waits for at most one access of the
+other on top of the arbiter's 8 lost cycles. The APB transfer waits in
+pready low until the response returns.
+
+An address in 0x1_0000 to 0x1_FFFF, or a read of a word with two bad bits,
+gets pslverr. A corrected read returns the corrected word and counts in
+ECCCOUNT as a DMA read does.
+
+Fault state and ground commands
+-------------------------------
+
+FAULTVEC, FAULTPERM, FLOGSTAT, the buckets, the fault counters and the 16
+fault-log records can be read over APB at any time. Reading them changes
+nothing, and the fault-log window addresses records directly, so FLOGSEL is
+not used.
+
+A write to GROUND names one operator (4n + c for slot n and class c) and
+either retires it (bit 8 set) or clears it. Retiring sets the mark and its
+permanence, clearing removes the mark, its permanence, its bucket level and
+its clear run, as a FAULTVEC write does. While the core is halted the
+command takes effect in the next cycle. While it runs, the command waits for
+the next bundle that commits at C outside a vote. That bundle commits, the
+fault vector changes in the same cycle, every younger bundle is discarded
+and fetch restarts at the next bundle, so every later bundle is decoded
+with the new marks. When that bundle also writes FAULTVEC, the ground
+command is applied on top of it. GROUND reads bit 31 high while a command
+waits, and a write while one waits gets pslverr.
+
+Core soft reset
+---------------
+
+DCTRL.SOFTRESET resets the core while the memories, the DMA path and the
+fault state carry on. The debug unit first requests a halt. Once the core
+is halted, the store buffer is empty and the AXI master has no transfer
+outstanding, it holds the core in reset for SoftResetCycles (2) cycles.
+DSTATUS bit 18 is high from the write until the reset ends. A soft reset
+whose halt cannot complete, for example because an external access never
+gets its response, waits for as long as that lasts.
+
+===========================================  ===============================
+Reset by the soft reset                      Kept
+===========================================  ===============================
+fetch pipeline, line buffer, BTB and loops   ITCM, its arbiter and scrubber
+decode, issue, slots, TRF and unchecked      DTCM, bank arbiters, store
+bits                                         buffer and scrubber
+registers, accumulators and pointer file     AXI slave and its transfers
+(to zero)
+load-store pipelines                         fault vectors, permanence,
+                                             buckets, clear runs
+CSRs, interrupt controller and MPU, CYCLE    fault log and fault counters
+and ECCCOUNT included
+machine_check_o                              debug unit, breakpoints and
+                                             watchpoints
+AXI master                                   VOTECFG, LEAKPERIOD, FLOGSEL
+                                             and the leak counter
+===========================================  ===============================
+
+After the soft reset the core is in the reset state with DPC 0, exactly as
+after rst_ni, and a pending DCTRL.HALT is dropped. A DMA burst that runs
+across the soft reset completes with every beat, because the AXI slave and
+the arbiters stay out of reset. The AXI master holds its valid and ready
+outputs low during the reset cycles.
