@@ -51,6 +51,11 @@ A bundle that fetch marks with an uncorrectable ITCM word carries a machine
 check (MCAUSE 3), and one outside the ITCM carries the fetch-access
 exception, both ahead of any decode cause.
 
+D also compares the bundle's PC with the four breakpoints and keeps the
+matches (break_hit) in the stage record, so the commit unit finds them at C
+and a replayed bundle matches again. A bundle with an exception keeps its
+matches as well.
+
 EXTR reads its shift amount from the src2 field, so decode does not treat
 that field as a register. Accumulating MAC-class opcodes and ACCW read the
 accumulator named in dst unless CtlZero is set, and ACCR, ACCRH and EXTR read
@@ -302,10 +307,21 @@ illegal_opcode         undefined opcode traps with TVAL, EPC and CAUSE seen
                        by the handler, nothing of the bundle committed
 illegal_two_writers    two pairs writing one register, as above
 illegal_csr            CSRR of an undefined CSR, as above
+debug_step             a halt request held from reset keeps the core before
+                       its first bundle, then every bundle of a countdown
+                       is stepped, one commit and one debug entry a step
+debug_break            a breakpoint on a loop body halts each trip and
+                       RESUME runs past it
+debug_vote             a halt requested during a vote is taken after the
+                       voted bundle, whose entry comes one cycle earlier
+debug_ground           a ground command while running lands with exactly
+                       one bundle, and a clear while halted in one cycle
 =====================  =====================================================
 
 It prints the number of passed and failed checks and exits with an error on
-any failure. It does not yet cover interrupts, an uncorrectable accumulator
+any failure. The debug programs drive the core side of nd_debug_if directly
+(by force on the interface in nd_top), not the APB registers, and do not
+cover watchpoints, the debug CSR port or the soft reset. It does not yet cover interrupts, an uncorrectable accumulator
 read or a trap while the load-store unit holds C.
 
 tb_core_regfile (make unit-core_regfile) drives nd_regfile alone. It checks

@@ -258,6 +258,33 @@ reset. Debug halts, steps, breakpoints and watchpoints are taken at C as
 described in :doc:`debug`. A debug halt takes precedence over every cause
 of the bundle at C and changes no CSR.
 
+nd_except holds the run state. The points below are fixed by the RTL where
+:doc:`debug` leaves a choice:
+
+- A debug halt also wins over a mismatch at C, so no vote starts. The
+  bundle is voted when it reaches C again after resume.
+- The hit bits are those of the halted bundle whatever the reason, so a
+  halt request that meets a watchpoint bundle reports the watchpoint with
+  its bit set.
+- In the reset state a halt request wins over fetch_enable_i in the same
+  cycle, and the core leaves the reset state for a request halt. RESUME or
+  STEP in the same cycle as a halt request starts the core, and the request
+  then halts its first bundle.
+- The halt points fetch at DPC with the loop state of the last committed
+  bundle, as a trap does. A DPC write or a debug CSR write while halted
+  points fetch again, so RESUME and STEP only let fetch run.
+- A step that ends in a trap entry halts when the handler's first bundle
+  reaches C, so DPC is TVEC.
+- A ground command is applied in the cycle in which it is seen while the
+  core is stopped, also while the store buffer still drains. While the core
+  runs, a bundle that commits during the replay after a vote counts as
+  outside the vote.
+
+The debug CSR port of nd_commit answers one cycle after the request. A
+debug write takes the CSR side effects of a committing CSRW, FAULTVEC
+included, but adds no bundle flags to FLAGS and does not count in RETIRED.
+A request while the core is not stopped gets an error.
+
 Decisions at C
 --------------
 
@@ -275,11 +302,15 @@ c_wb_en         per arithmetic slot, the slot writes its destination at W
                 (meaningful with c_commit)
 c_wb_val        the value to write: own result, or the TRF value for a
                 split duplicate on a marked operator
-redirect        with c_trap (to TVEC), or with c_commit of RTE (to EPC),
-                SYNC, CSRW or HALT (to the next bundle)
+redirect        with c_trap (to TVEC), with c_halt (to DPC), with
+                c_commit of RTE (to EPC), or of SYNC, CSRW, HALT or a
+                ground command (to the next bundle). While halted also
+                with a DPC or debug CSR write (to DPC).
 redirect_loop   loop state for fetch, both loops loaded on every redirect
 vote_start      the bundle mismatches with neither member marked and has
                 no other cause. It neither commits nor traps and is voted.
+c_halt          a debug halt is taken, at C or at the boundary after a
+                vote. Nothing commits and R to C are discarded.
 ==============  ==========================================================
 
 c_trap does not wait for c_hold, because a trapping bundle enters no store
@@ -305,7 +336,9 @@ irq_ack     the boundary takes the interrupt in this cycle, as a trap with
 
 The boundary at C (nd_except) uses irq_req as one more cause. The boundary
 after a vote takes the same request and answers with irq_ack in the cycle in
-which it traps. irq_src and irq_prio can change while irq_req stays high,
+which it traps. A debug halt request goes to the vote boundary together
+with irq_req, with the cause CauseNone, and the boundary then halts instead
+of trapping. The cause is taken at the commit of the voted bundle. irq_src and irq_prio can change while irq_req stays high,
 for example when a higher source arrives, and the values in the cycle of
 irq_ack are the ones taken.
 

@@ -4,7 +4,8 @@ module nd_commit
   import nd_commit_pkg::*;
 (
     input logic               clk_i,
-    input logic               rst_ni,
+    input logic               rst_ni,  // fault state of the voting unit
+    input logic               core_rst_ni,  // everything else, soft reset included
           nd_commit_if.commit io,
           nd_vote_if.vote     vote
 );
@@ -94,6 +95,25 @@ module nd_commit
   logic           [         CsrW-1:0]              mcause_q;
   loop_redirect_t                                  loop_state;
 
+  // RUN CONTROL AND DEBUG ACCESS
+  logic                                            halt;
+  logic           [          PcW-1:0]              halt_pc;
+  logic                                            stopped;
+  logic                                            ground_commit;
+  logic                                            dbg_done_q;
+  logic           [             31:0]              dbg_rdata_q;
+  logic                                            dbg_err_q;
+  logic                                            dbg_accept;
+  logic                                            dbg_side;  // the CSR port serves the debug unit
+  logic                                            dbg_ok;
+  logic                                            dbg_write;
+  logic                                            dpc_write;
+  logic                                            csr_write;  // a CSRW or debug write, before commit
+  logic                                            csr_write_now;
+  logic           [     CsrAddrW-1:0]              csr_addr;
+  logic           [         Xlen-1:0]              csr_src;
+  logic           [         Xlen-1:0]              csr_rdata;
+
   assign is_csrw = io.c_bop.valid && io.c_bop.opcode == OpCsrw;
   assign is_rte  = io.c_bop.valid && io.c_bop.opcode == OpRte;
   assign is_sync = io.c_bop.valid && io.c_bop.opcode == OpSync;
@@ -163,7 +183,7 @@ module nd_commit
   // TEMPORARY REGISTER FILE
   nd_trf u_trf (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (core_rst_ni),
       .depth_i     (depth),
       .split_orig_i(split_orig),
       .split_dup_i (split_dup),
@@ -189,7 +209,7 @@ module nd_commit
   // UNCHECKED REGISTERS
   nd_unchecked u_unchecked (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (core_rst_ni),
       .depth_i       (depth),
       .aop_i         (io.c_aop),
       .lop_i         (io.c_lop),
@@ -227,7 +247,7 @@ module nd_commit
   // EXCEPTIONS
   nd_except u_except (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (core_rst_ni),
       .valid_i        (io.c_valid),
       .hold_i         (io.c_hold),
       .ext_pending_i  (io.c_ext_pending),
@@ -256,6 +276,23 @@ module nd_commit
       .fetch_enable_i (io.fetch_enable),
       .async_mcheck_i (io.async_mcheck),
       .ext_issued_i   (io.c_ext_issued),
+      .halt_req_i     (io.halt_req),
+      .resume_i       (io.resume),
+      .step_i         (io.step),
+      .dpc_we_i       (dpc_write),
+      .dpc_wdata_i    (io.dpc_wdata[PcW-1:1]),
+      .sb_empty_i     (io.sb_empty),
+      .break_i        (io.c_break),
+      .watch_i        (io.c_watch),
+      .halt_o         (halt),
+      .halt_pc_o      (halt_pc),
+      .halt_pending_o (io.halt_pending),
+      .stopped_o      (stopped),
+      .reset_state_o  (io.reset_state),
+      .reason_o       (io.reason),
+      .break_hit_o    (io.break_hit),
+      .watch_hit_o    (io.watch_hit),
+      .dpc_o          (io.dpc),
       .irq_req_i      (io.irq_req),
       .irq_src_i      (io.irq_src),
       .irq_ack_o      (io.irq_ack),
@@ -284,16 +321,17 @@ module nd_commit
   // CONTROL AND STATUS REGISTERS
   nd_csr u_csr (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .write_i     (is_csrw),
-      .addr_i      (io.c_bop.csr),
-      .wdata_i     (io.c_bsrc),
-      .rdata_o     (io.c_csr_rdata),
+      .rst_ni      (core_rst_ni),
+      .write_i     (csr_write),
+      .addr_i      (csr_addr),
+      .wdata_i     (csr_src),
+      .rdata_o     (csr_rdata),
       .wdata_o     (csr_wdata),
       .exc_we_o    (csr_exc_we),
       .commit_i    (commit),
       .trap_i      (trap),
       .trap_instr_i(trap_instr),
+      .debug_i     (halt || dpc_write || dbg_side),
       .status_i    (status),
       .epc_i       (CsrW'(epc)),
       .cause_i     (cause_q),
@@ -325,6 +363,7 @@ module nd_commit
   nd_vote u_vote (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .core_rst_ni     (core_rst_ni),
       .pc_i            (io.c_pc),
       .next_pc_i       (io.c_next_pc),
       .aop_i           (io.c_aop),
@@ -340,9 +379,11 @@ module nd_commit
       .agree_i         (agree),
       .marked_slot_i   (marked_slot),
       .cycle_i         (cycle),
-      .write_i         (commit && is_csrw),
-      .addr_i          (io.c_bop.csr),
-      .wdata_i         (io.c_bsrc),
+      .halt_i          (halt),
+      .stopped_i       (stopped),
+      .write_i         (csr_write_now),
+      .addr_i          (csr_addr),
+      .wdata_i         (csr_src),
       .csr_hit_o       (vote_csr_hit),
       .csr_rdata_o     (vote_csr_rdata),
       .hold_o          (vote_hold),
@@ -356,21 +397,82 @@ module nd_commit
       .boundary_cause_o(boundary_cause),
       .boundary_epc_o  (boundary_epc),
       .fault_vec_o     (io.fault_vec),
+      .fault_sel_i     (io.fault_sel),
+      .fault_rdata_o   (io.fault_rdata),
+      .ground_req_i    (io.ground_req),
+      .ground_set_i    (io.ground_set),
+      .ground_op_i     (io.ground_op),
+      .ground_done_o   (io.ground_done),
+      .ground_commit_o (ground_commit),
       .io              (vote)
   );
 
+  // DEBUG CSR PORT
+  // The port borrows the CSR access of the bundle at C, which is empty while
+  // the core is stopped. Each request is served once and answered a cycle
+  // later, because the request stays high until the answer.
+  assign dbg_accept = io.dbg_csr_req && !dbg_done_q;
+  assign dbg_side = dbg_accept && stopped;
+  assign dbg_ok = stopped && csr_defined(io.dbg_csr_addr)
+      && !(io.dbg_csr_we && csr_read_only(io.dbg_csr_addr));
+  assign dbg_write = dbg_side && dbg_ok && io.dbg_csr_we;
+  assign dpc_write = io.dpc_we && stopped;
+
+  assign csr_addr = dbg_side ? io.dbg_csr_addr : io.c_bop.csr;
+  assign csr_src = dbg_side ? io.dbg_csr_wdata : io.c_bsrc;
+  assign csr_write = dbg_side ? dbg_write : is_csrw && commit;
+  assign csr_write_now = dbg_write || (commit && is_csrw);
+
+  always_ff @(posedge clk_i) begin
+    if (!core_rst_ni) begin
+      dbg_done_q <= 1'b0;
+      dbg_err_q  <= 1'b0;
+    end else begin
+      dbg_done_q <= dbg_accept;
+      dbg_err_q  <= dbg_accept && !dbg_ok;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dbg_accept) dbg_rdata_q <= dbg_ok ? 32'(csr_rdata) : '0;
+  end
+
+  assign io.c_csr_rdata   = csr_rdata;
+  assign io.dbg_csr_done  = dbg_done_q;
+  assign io.dbg_csr_rdata = dbg_rdata_q;
+  assign io.dbg_csr_err   = dbg_err_q;
+
   // REDIRECT
+  // A debug halt points fetch at DPC, and a DPC or CSR write while halted
+  // reloads it, so RESUME only has to raise run.
+  always_comb begin
+    io.redirect_pc = io.c_next_pc;
+    if (trap) begin
+      io.redirect_pc = tvec;
+    end else if (halt) begin
+      io.redirect_pc = halt_pc;
+    end else if (dpc_write) begin
+      io.redirect_pc = io.dpc_wdata & ~PcW'(1);
+    end else if (dbg_write) begin
+      io.redirect_pc = io.dpc;
+    end else if (is_rte) begin
+      io.redirect_pc = epc;
+    end
+  end
+
   assign io.c_commit      = commit;
   assign io.c_trap        = trap;
+  assign io.c_halt        = halt;
+  assign io.c_ground      = ground_commit;
   assign io.supervisor    = supervisor;
-  assign io.redirect      = trap || (commit && (is_rte || is_sync || is_csrw || is_halt));
-  assign io.redirect_pc   = trap ? tvec : is_rte ? epc : io.c_next_pc;
+  assign io.redirect      = trap || halt || dpc_write || dbg_write
+      || (commit && (is_rte || is_sync || is_csrw || is_halt || ground_commit));
   assign io.redirect_loop = loop_state;
 
   // INTERRUPT AND MPU CSR PORT
   assign io.rte_commit    = commit && is_rte;
-  assign io.csr_we        = commit && is_csrw;
-  assign io.csr_addr      = io.c_bop.csr;
+  assign io.csr_we        = csr_write_now;
+  assign io.csr_addr      = csr_addr;
   assign io.csr_wdata     = csr_wdata;
 
 endmodule

@@ -1,7 +1,7 @@
 // Binds the commit-unit checker into every nd_commit.
 bind nd_commit nd_commit_checker u_checker (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (core_rst_ni),
     .valid_i        (io.c_valid),
     .hold_i         (io.c_hold),
     .commit_i       (commit),
@@ -12,6 +12,12 @@ bind nd_commit nd_commit_checker u_checker (
     .machine_check_i(io.machine_check),
     .run_i          (io.run),
     .halted_i       (io.halted),
+    .stopped_i      (stopped),
+    .halt_i         (halt),
+    .step_i         (io.step),
+    .resume_i       (io.resume),
+    .reason_i       (io.reason),
+    .csr_write_i    (csr_write_now),
     .depth_i        (depth),
     .trf_live_i     (trf_live),
     .trf_free_i     (trf_free),

@@ -14,6 +14,12 @@ module nd_commit_checker
     input logic                  machine_check_i,
     input logic                  run_i,
     input logic                  halted_i,
+    input logic                  stopped_i,
+    input logic                  halt_i,  // debug halt taken
+    input logic                  step_i,
+    input logic                  resume_i,
+    input nd_pkg::halt_reason_e  reason_i,
+    input logic                  csr_write_i,  // CSR write at commit or from the debug port
     input logic [    DepthW-1:0] depth_i,
     input logic [TrfEntries-1:0] trf_live_i,
     input logic [TrfEntries-1:0] trf_free_i,
@@ -46,7 +52,7 @@ module nd_commit_checker
   else $error("trap without redirect");
 
   a_redirect_decided :
-  assert property (redirect_i |-> (commit_i || trap_i))
+  assert property (redirect_i |-> (commit_i || trap_i || halt_i || stopped_i))
   else $error("redirect without a decision");
 
   // TRAP DEPTH
@@ -73,7 +79,59 @@ module nd_commit_checker
   else $error("machine_check dropped before reset");
 
   a_run_halted :
-  assert property (run_i != halted_i)
-  else $error("run and halted disagree");
+  assert property (halted_i |-> !run_i && stopped_i)
+  else $error("halted while the core runs");
+
+  a_run_stopped :
+  assert property (run_i != stopped_i)
+  else $error("run and stopped disagree");
+
+  // DEBUG HALT
+  a_halt_no_commit :
+  assert property (halt_i |-> !commit_i && !trap_i && !ext_go_i)
+  else $error("debug halt committed, trapped or released its bundle");
+
+  a_halt_stops :
+  assert property (halt_i |=> stopped_i)
+  else $error("debug halt did not stop the core");
+
+  a_stopped_empty :
+  assert property (stopped_i |-> !valid_i && !commit_i && !trap_i)
+  else $error("bundle at C while the core is stopped");
+
+  a_halted_empty :
+  assert property (halted_i |-> !valid_i)
+  else $error("bundle at C while the core is halted");
+
+  a_stopped_csr :
+  assert property (csr_write_i && stopped_i |-> !commit_i)
+  else $error("debug CSR write with a bundle at C");
+
+  // STEP
+  // Between STEP and the next halt exactly one bundle commits or one trap is
+  // entered, and a step halt follows exactly one.
+  logic       stepping_q;
+  logic [1:0] events_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stepping_q <= 1'b0;
+      events_q   <= '0;
+    end else if (stopped_i && (step_i || resume_i)) begin
+      stepping_q <= step_i;
+      events_q   <= '0;
+    end else if (stepping_q) begin
+      if ((commit_i || trap_i) && events_q != 2'd3) events_q <= events_q + 2'd1;
+      if (halt_i) stepping_q <= 1'b0;
+    end
+  end
+
+  a_step_one_event :
+  assert property (stepping_q |-> events_q <= 2'd1)
+  else $error("a step ran more than one event");
+
+  a_step_reason :
+  assert property (stepping_q && halt_i |=> reason_i != nd_pkg::HaltStep || events_q == 2'd1)
+  else $error("step halt without exactly one event");
 
 endmodule

@@ -27,4 +27,35 @@ package nd_commit_pkg;
     logic estatus;
   } exc_csr_we_t;
 
+  // CSR MAP
+  // Decode and the debug CSR port share these, so both reject the same accesses.
+  function automatic logic csr_counter_window(logic [CsrAddrW-1:0] addr);
+    return addr inside {[CsrBucket0 : CsrBucket0 + 12'd3], [CsrFaultCount0 : CsrFaultCount0 + 12'hf],
+                        [CsrFlogWord0 : CsrFlogWord0 + 12'd7]};
+  endfunction
+
+  function automatic logic csr_defined(logic [CsrAddrW-1:0] addr);
+    logic outside;
+    outside = nd_irq_pkg::irq_csr_defined(addr) || nd_mpu_pkg::mpu_csr_defined(addr);
+    unique case (addr)
+      CsrStatus, CsrEpc, CsrCause, CsrTvec, CsrTval, CsrEstatus, CsrMcause, CsrFlags, CsrScratch,
+      CsrFrm, CsrLs0, CsrLe0, CsrLc0, CsrLs1, CsrLe1, CsrLc1, CsrFaultVec, CsrFaultPerm,
+      CsrTrfOpen, CsrVoteCfg, CsrLeakPeriod, CsrFlogStat, CsrFlogSel, CsrCycle, CsrCycleh,
+      CsrRetired, CsrStallBank, CsrEccCount, CsrHartId:
+      return 1'b1;
+      default: return csr_counter_window(addr) || outside;
+    endcase
+  endfunction
+
+  function automatic logic csr_read_only(logic [CsrAddrW-1:0] addr);
+    logic outside;
+    outside = nd_irq_pkg::irq_csr_read_only(addr);
+    unique case (addr)
+      CsrMcause, CsrTrfOpen, CsrStallBank, CsrEccCount, CsrHartId, CsrFaultPerm, CsrCycle,
+      CsrCycleh, CsrRetired:
+      return 1'b1;
+      default: return csr_counter_window(addr) || outside;
+    endcase
+  endfunction
+
 endpackage

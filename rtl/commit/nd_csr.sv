@@ -18,6 +18,7 @@ module nd_csr
     input logic commit_i,
     input logic trap_i,
     input logic trap_instr_i, // TRAP keeps its loop decrement
+    input logic debug_i,  // no bundle: debug halt, DPC write or debug CSR access
 
     // REGISTERS HELD BY THE TRAP LOGIC
     input logic [      CsrW-1:0] status_i,
@@ -60,6 +61,7 @@ module nd_csr
   logic       [     CsrW-1:0]          rdata;
   // verilator lint_on UNUSEDSIGNAL
   logic                                write_ok;
+  logic                                write_now;
 
   logic       [      PcW-1:1]          tvec_q;
   logic       [    FlagW-1:0]          flags_q;
@@ -108,25 +110,27 @@ module nd_csr
     endcase
   end
 
-  // Decode turns an undefined, read-only or privileged access into an
-  // illegal syllable, so a CSRW that reaches here is allowed.
+  // Decode and the debug port turn an undefined, read-only or privileged
+  // access away, so a write that reaches here is allowed.
   assign write_ok = write_i;
+  assign write_now = write_ok && (commit_i || debug_i);
   assign rdata_o = Xlen'(rdata | ext_rdata_i);
 
-  assign exc_we_o.status = write_ok && addr_i == CsrStatus;
-  assign exc_we_o.epc = write_ok && addr_i == CsrEpc;
-  assign exc_we_o.cause = write_ok && addr_i == CsrCause;
-  assign exc_we_o.tval = write_ok && addr_i == CsrTval;
-  assign exc_we_o.estatus = write_ok && addr_i == CsrEstatus;
+  assign exc_we_o.status = write_now && addr_i == CsrStatus;
+  assign exc_we_o.epc = write_now && addr_i == CsrEpc;
+  assign exc_we_o.cause = write_now && addr_i == CsrCause;
+  assign exc_we_o.tval = write_now && addr_i == CsrTval;
+  assign exc_we_o.estatus = write_now && addr_i == CsrEstatus;
 
   // LOOP REGISTERS
   // The loop state after a committed bundle is its own fetch snapshot, then
   // its LOOP setup or CSR write. A redirect loads fetch from the same values.
+  // Without a bundle the registers keep their state apart from a debug write.
   always_comb begin
     ls_d = ls_q;
     le_d = le_q;
-    lc_d = loop_cnt_i;
-    if (loop_setup_i) begin
+    lc_d = debug_i ? lc_q : loop_cnt_i;
+    if (loop_setup_i && !debug_i) begin
       ls_d[loop_idx_i] = fall_pc_i;
       le_d[loop_idx_i] = pc_i + (PcW'(loop_end_i) << 1);
       lc_d[loop_idx_i] = loop_reg_i ? wdata[LoopCntW-1:0] : loop_count_i;
@@ -168,13 +172,13 @@ module nd_csr
       ls_q      <= '0;
       le_q      <= '0;
       lc_q      <= '0;
-    end else if (commit_i) begin
-      if (write_ok && addr_i == CsrTvec) tvec_q <= wdata[PcW-1:1];
-      if (write_ok && addr_i == CsrScratch) scratch_q <= wdata;
-      if (write_ok && addr_i == CsrFrm) frm_q <= wdata[FrmCsrW-1:0];
-      if (write_ok && addr_i == CsrFlags) begin
-        flags_q <= (wdata[FlagW-1:0] | flags_i) & StickyFlagMask;
-      end else begin
+    end else if (commit_i || write_now) begin
+      if (write_now && addr_i == CsrTvec) tvec_q <= wdata[PcW-1:1];
+      if (write_now && addr_i == CsrScratch) scratch_q <= wdata;
+      if (write_now && addr_i == CsrFrm) frm_q <= wdata[FrmCsrW-1:0];
+      if (write_now && addr_i == CsrFlags) begin
+        flags_q <= (wdata[FlagW-1:0] | (commit_i ? flags_i : '0)) & StickyFlagMask;
+      end else if (commit_i) begin
         flags_q <= flags_q | (flags_i & StickyFlagMask);
       end
       ls_q <= ls_d;

@@ -4,7 +4,7 @@ module nd_except
   import nd_commit_pkg::*;
 (
     input logic clk_i,
-    input logic rst_ni,
+    input logic rst_ni,  // core reset, soft reset included
 
     // BUNDLE AT C
     input logic                                valid_i,
@@ -41,6 +41,25 @@ module nd_except
     input logic fetch_enable_i,
     input logic async_mcheck_i,
     input logic ext_issued_i,
+
+    // DEBUG
+    input  logic                                halt_req_i,
+    input  logic                                resume_i,
+    input  logic                                step_i,
+    input  logic                                dpc_we_i,
+    input  logic         [      PcW-1:1]        dpc_wdata_i,
+    input  logic                                sb_empty_i,
+    input  logic         [ NumBreak-1:0]        break_i,
+    input  logic         [NumLslots-1:0][NumWatch-1:0] watch_i,
+    output logic                                halt_o,  // debug halt taken in this cycle
+    output logic         [      PcW-1:0]        halt_pc_o,
+    output logic                                halt_pending_o,
+    output logic                                stopped_o,
+    output logic                                reset_state_o,
+    output halt_reason_e                        reason_o,
+    output logic         [ NumBreak-1:0]        break_hit_o,
+    output logic         [ NumWatch-1:0]        watch_hit_o,
+    output logic         [      PcW-1:0]        dpc_o,
 
     // INTERRUPT REQUEST
     input  logic       irq_req_i,
@@ -86,8 +105,15 @@ module nd_except
   logic                   mcheck_q;
   logic                   async_q;  // imprecise machine check waiting for a boundary
   logic                   ext_started_q;  // the bundle at C has its access on the bus
-  logic                   run_q;
-  logic                   stopped_q;  // HALT seen, fetch_enable no longer starts the core
+  logic                   stopped_q;  // no bundle reaches C
+  logic                   reset_state_q;  // stopped since reset, fetch_enable_i starts the core
+  logic                   step_q;  // a step runs
+  logic                   step_done_q;  // the step had its event, halt the next bundle at C
+  logic                   skip_q;  // the first bundle after resume ignores break and watch
+  halt_reason_e           reason_q;
+  logic    [NumBreak-1:0] break_q;
+  logic    [NumWatch-1:0] watch_q;
+  logic    [     PcW-1:1] dpc_q;
 
   logic                   async_take;
   logic                   irq_take;
@@ -108,6 +134,13 @@ module nd_except
   cause_e                 cause;
   mcause_e                mcause;
   logic    [   AddrW-1:0] tval;
+
+  logic    [NumWatch-1:0] watch_any;
+  logic                   break_take;
+  logic                   watch_take;
+  logic                   c_halt;  // debug halt of the bundle at C
+  logic                   boundary_halt;  // debug halt after a voted bundle
+  halt_reason_e           halt_reason;
 
   // An imprecise machine check does not interrupt a bundle whose external
   // access is already on the bus. It waits for the next boundary.
@@ -236,13 +269,45 @@ module nd_except
     if (cause == CauseMcheck) tval = AddrW'(mcause);
   end
 
+  // DEBUG HALT
+  // A debug halt outranks every cause of the bundle at C, the mismatch
+  // included, but waits for a bundle whose external access is on the bus and
+  // for the boundary after a vote. The vote boundary passes it as CauseNone.
+  always_comb begin
+    watch_any = '0;
+    for (int l = 0; l < NumLslots; l++) watch_any |= watch_i[l];
+  end
+
+  assign break_take = !skip_q && break_i != '0;
+  assign watch_take = !skip_q && watch_any != '0;
+  assign c_halt = valid_i && (halt_req_i || step_done_q || break_take || watch_take)
+      && !ext_started_q && !vote_hold_i && !vote_phase_i;
+  assign boundary_halt = boundary_i && boundary_cause_i == CauseNone;
+
+  always_comb begin
+    if (c_halt && break_take) begin
+      halt_reason = HaltBreak;
+    end else if (c_halt && watch_take) begin
+      halt_reason = HaltWatch;
+    end else if (c_halt ? step_done_q : step_q) begin
+      halt_reason = HaltStep;
+    end else begin
+      halt_reason = HaltRequest;
+    end
+  end
+
   // DECISIONS
   // A mismatch with neither member marked is voted when it is the only cause.
-  assign commit_o = valid_i && !hold_i && !any_cause && !any_mismatch && !vote_hold_i;
-  assign trap_o = (valid_i && any_cause && !(ext_started_q && hold_i) && !vote_hold_i)
-      || boundary_i;
-  assign ext_go_o = valid_i && ext_pending_i && !any_cause && !any_mismatch && !vote_hold_i;
-  assign vote_start_o = valid_i && any_mismatch && !any_cause && !vote_hold_i && !vote_phase_i;
+  assign commit_o = valid_i && !hold_i && !any_cause && !any_mismatch && !vote_hold_i && !c_halt;
+  assign trap_o = (valid_i && any_cause && !(ext_started_q && hold_i) && !vote_hold_i && !c_halt)
+      || (boundary_i && !boundary_halt);
+  assign halt_o = c_halt || boundary_halt;
+  assign halt_pc_o = boundary_halt ? boundary_epc_i : pc_i;
+  assign halt_pending_o = halt_req_i || step_q;
+  assign ext_go_o = valid_i && ext_pending_i && !any_cause && !any_mismatch && !vote_hold_i
+      && !c_halt;
+  assign vote_start_o = valid_i && any_mismatch && !any_cause && !vote_hold_i && !vote_phase_i
+      && !c_halt;
   assign trap_instr_o = cause == CauseTrap;
   assign irq_ack_o = trap_o && cause == CauseInterrupt;
   assign irq_enable_o = irq_en_q;
@@ -277,8 +342,9 @@ module nd_except
         mcause_q <= mcause;
         mcheck_q <= 1'b1;
       end
-    end else if (commit_o) begin
-      if (rte_i) begin
+    end else begin
+      // CSR writes come from a committing CSRW or from the debug port.
+      if (commit_o && rte_i) begin
         sup_q    <= estatus_q[StSupervisor];
         irq_en_q <= estatus_q[StIrqEnable];
         if (depth_q != '0) depth_q <= depth_q - DepthW'(1);
@@ -303,7 +369,7 @@ module nd_except
       ext_started_q <= 1'b0;
     end else begin
       async_q <= async_mcheck_i || (async_q && !(trap_o && async_take));
-      if (commit_o || trap_o) begin
+      if (commit_o || trap_o || halt_o) begin
         ext_started_q <= 1'b0;
       end else if (ext_issued_i) begin
         ext_started_q <= 1'b1;
@@ -314,13 +380,48 @@ module nd_except
   // RUN CONTROL
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      run_q     <= 1'b0;
-      stopped_q <= 1'b0;
+      stopped_q     <= 1'b1;
+      reset_state_q <= 1'b1;
+      step_q        <= 1'b0;
+      step_done_q   <= 1'b0;
+      skip_q        <= 1'b0;
+      reason_q      <= HaltReset;
+      break_q       <= '0;
+      watch_q       <= '0;
+      dpc_q         <= '0;
+    end else if (halt_o) begin
+      stopped_q   <= 1'b1;
+      step_q      <= 1'b0;
+      step_done_q <= 1'b0;
+      skip_q      <= 1'b0;
+      reason_q    <= halt_reason;
+      break_q     <= c_halt && !skip_q ? break_i : '0;
+      watch_q     <= c_halt && !skip_q ? watch_any : '0;
+      dpc_q       <= halt_pc_o[PcW-1:1];
     end else if (commit_o && halt_i) begin
-      run_q     <= 1'b0;
-      stopped_q <= 1'b1;
-    end else if (fetch_enable_i && !stopped_q) begin
-      run_q <= 1'b1;
+      stopped_q   <= 1'b1;
+      step_q      <= 1'b0;
+      step_done_q <= 1'b0;
+      skip_q      <= 1'b0;
+      reason_q    <= HaltInstr;
+      break_q     <= '0;
+      watch_q     <= '0;
+      dpc_q       <= next_pc_i[PcW-1:1];
+    end else if (stopped_q) begin
+      // A halt request in the reset state holds the core against fetch_enable_i.
+      if (resume_i || step_i || (reset_state_q && fetch_enable_i && !halt_req_i)) begin
+        stopped_q     <= 1'b0;
+        reset_state_q <= 1'b0;
+        step_q        <= step_i;
+        skip_q        <= resume_i || step_i;
+      end else if (reset_state_q && halt_req_i) begin
+        reset_state_q <= 1'b0;
+        reason_q      <= HaltRequest;
+      end
+      if (dpc_we_i) dpc_q <= dpc_wdata_i;
+    end else begin
+      if (step_q && (commit_o || trap_o)) step_done_q <= 1'b1;
+      if (valid_i && (commit_o || trap_o)) skip_q <= 1'b0;
     end
   end
 
@@ -333,7 +434,13 @@ module nd_except
   assign estatus_o       = CsrW'(estatus_q);
   assign mcause_q_o      = CsrW'(mcause_q);
   assign machine_check_o = mcheck_q;
-  assign run_o           = run_q;
-  assign halted_o        = !run_q;
+  assign run_o           = !stopped_q;
+  assign halted_o        = stopped_q && sb_empty_i;
+  assign stopped_o       = stopped_q;
+  assign reset_state_o   = reset_state_q;
+  assign reason_o        = reason_q;
+  assign break_hit_o     = break_q;
+  assign watch_hit_o     = watch_q;
+  assign dpc_o           = {dpc_q, 1'b0};
 
 endmodule

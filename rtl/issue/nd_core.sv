@@ -5,9 +5,11 @@ module nd_core
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic core_rst_ni,
     input logic fetch_enable_i,
     nd_fetch_if.core fetch,
     nd_lsu_if.core lsu,
+    nd_debug_if.core dbg,
     input logic fetch_ecc_fix_i,
     input logic mem_ecc_fix_i,
     input logic [nd_irq_pkg::NumIrq-1:0] irq_i,
@@ -60,7 +62,8 @@ module nd_core
   logic issue;
   logic discard;  // R to E4 are dropped while a bundle is voted
 
-  assign hold_c = lsu.stall_c || (c_valid_q && !commit_bus.c_commit && !commit_bus.c_trap);
+  assign hold_c = lsu.stall_c
+      || (c_valid_q && !commit_bus.c_commit && !commit_bus.c_trap && !commit_bus.c_halt);
   assign hold_e1 = hold_c || lsu.stall_e1 || (e1_valid_q && operand_wait);
   assign flush_young = commit_bus.redirect || commit_bus.c_trap;
   assign discard = flush_young || vote_bus.active;
@@ -108,6 +111,8 @@ module nd_core
       .fault_vec_i  (commit_bus.fault_vec),
       .supervisor_i (commit_bus.supervisor),
       .frm_i        (commit_bus.frm),
+      .break_en_i   (dbg.break_en),
+      .break_pc_i   (dbg.break_pc),
       .bundle_o     (d_bundle)
   );
 
@@ -335,7 +340,7 @@ module nd_core
         e3_valid_q <= e2_valid_q && !flush_young;
         e2_valid_q <= e1_valid_q && !hold_e1 && !flush_young;
       end else begin
-        c_valid_q  <= c_valid_q && !commit_bus.c_trap;
+        c_valid_q  <= c_valid_q && !commit_bus.c_trap && !commit_bus.c_halt;
         e4_valid_q <= e4_valid_q && !discard;
         e3_valid_q <= e3_valid_q && !discard;
         e2_valid_q <= e2_valid_q && !discard;
@@ -441,7 +446,7 @@ module nd_core
   assign lsu.v_e4 = e4_valid_q;
   assign lsu.v_c = c_valid_q;
   assign lsu.v_w = w_valid_q;
-  assign lsu.flush = commit_bus.c_trap;
+  assign lsu.flush = commit_bus.c_trap || commit_bus.c_halt;
   assign lsu.c_ext_go = commit_bus.c_ext_go;
 
   // COMMIT UNIT
@@ -467,11 +472,51 @@ module nd_core
   assign commit_bus.async_mcheck = lsu.store_ecc_err;
 
   nd_commit u_commit (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .io    (commit_bus.commit),
-      .vote  (vote_bus.vote)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .core_rst_ni(core_rst_ni),
+      .io         (commit_bus.commit),
+      .vote       (vote_bus.vote)
   );
+
+  // RUN CONTROL, BREAKPOINTS AND FAULT STATE
+  assign commit_bus.halt_req   = dbg.halt_req;
+  assign commit_bus.resume     = dbg.resume;
+  assign commit_bus.step       = dbg.step;
+  assign commit_bus.dpc_we     = dbg.dpc_we;
+  assign commit_bus.dpc_wdata  = dbg.dpc_wdata;
+  assign commit_bus.sb_empty   = lsu.sb_empty;
+  assign commit_bus.c_break    = c_q.break_hit;
+  assign commit_bus.fault_sel  = dbg.fault_sel;
+  assign commit_bus.ground_req = dbg.ground_req;
+  assign commit_bus.ground_set = dbg.ground_set;
+  assign commit_bus.ground_op  = dbg.ground_op;
+
+  assign dbg.halted            = commit_bus.halted;
+  assign dbg.reset_state       = commit_bus.reset_state;
+  assign dbg.reason            = commit_bus.reason;
+  assign dbg.break_hit         = commit_bus.break_hit;
+  assign dbg.watch_hit         = commit_bus.watch_hit;
+  assign dbg.dpc               = commit_bus.dpc;
+  assign dbg.fault_rdata       = commit_bus.fault_rdata;
+  assign dbg.ground_done       = commit_bus.ground_done;
+
+  // STATE ACCESS AND WATCHPOINTS
+  // Placeholders until the state access and the watchpoint matches join.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_state;
+  assign unused_state = dbg.state_req ^ dbg.state_we ^ (^dbg.state_space) ^ (^dbg.state_idx)
+      ^ (^dbg.state_wdata) ^ (^dbg.watch) ^ commit_bus.dbg_csr_done ^ commit_bus.dbg_csr_err
+      ^ (^commit_bus.dbg_csr_rdata);
+  // verilator lint_on UNUSEDSIGNAL
+  assign dbg.state_done          = 1'b0;
+  assign dbg.state_rdata         = '0;
+  assign dbg.state_err           = 1'b0;
+  assign commit_bus.dbg_csr_req   = 1'b0;
+  assign commit_bus.dbg_csr_we    = 1'b0;
+  assign commit_bus.dbg_csr_addr  = '0;
+  assign commit_bus.dbg_csr_wdata = '0;
+  assign commit_bus.c_watch       = '0;
 
   // INTERRUPT CONTROLLER AND MPU REGIONS
   logic [31:0] irq_rdata;
@@ -511,10 +556,10 @@ module nd_core
 
   assign commit_bus.csr_ext_rdata = irq_rdata | mpu_rdata;
 
-  // An interrupt requested during a vote is taken at the boundary after the
-  // voted bundle commits.
-  assign vote_bus.trap_req = commit_bus.irq_req;
-  assign vote_bus.trap_req_cause = CauseInterrupt;
+  // An interrupt or debug halt requested during a vote is taken at the
+  // boundary after the voted bundle commits. The halt goes as CauseNone.
+  assign vote_bus.trap_req = commit_bus.irq_req || commit_bus.halt_pending;
+  assign vote_bus.trap_req_cause = commit_bus.halt_pending ? CauseNone : CauseInterrupt;
 
   // FETCH CONTROL
   assign fetch.redirect = commit_bus.redirect || e1_redirect;
@@ -575,6 +620,20 @@ module nd_core
     end
   end
 
+  // A debug halt is listed like a trap, and a ground command with its bundle.
+  logic w_debug_q;
+  logic w_ground_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!core_rst_ni) begin
+      w_debug_q  <= 1'b0;
+      w_ground_q <= 1'b0;
+    end else begin
+      w_debug_q  <= commit_bus.c_halt;
+      w_ground_q <= commit_bus.c_ground;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (commit_bus.c_trap) begin
       w_cause_q  <= commit_bus.trap_cause;
@@ -615,6 +674,9 @@ module nd_core
       trace.store = '0;
       trace.ptr_wr = '0;
     end
+    trace.debug  = w_debug_q;
+    trace.ground = w_ground_q;
+    if (w_debug_q) trace.pc = commit_bus.dpc;
   end
 
   // STATUS

@@ -1,7 +1,7 @@
 // Binds the pipeline checker into every nd_core.
 bind nd_core nd_core_checker u_core_checker (
     .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
+    .rst_ni            (core_rst_ni),
     .r_valid           (r_valid_q),
     .e1_valid          (e1_valid_q),
     .e2_valid          (e2_valid_q),
@@ -22,6 +22,8 @@ bind nd_core nd_core_checker u_core_checker (
     .commit_now        (commit_now),
     .c_commit          (commit_bus.c_commit),
     .c_trap            (commit_bus.c_trap),
+    .c_halt            (commit_bus.c_halt),
+    .core_run          (commit_bus.run),
     .commit_redirect   (commit_bus.redirect),
     .commit_redirect_pc(commit_bus.redirect_pc),
     .stall_c           (lsu.stall_c),

@@ -26,6 +26,8 @@ module nd_core_checker
     input logic                          commit_now,
     input logic                          c_commit,
     input logic                          c_trap,
+    input logic                          c_halt,
+    input logic                          core_run,
     input logic                          commit_redirect,
     input logic          [      PcW-1:0] commit_redirect_pc,
     input logic                          stall_c,
@@ -59,7 +61,7 @@ module nd_core_checker
   a_no_commit_in_hold :
   assert property (c_commit |-> !stall_c);
   a_redirect_at_boundary :
-  assert property (commit_redirect |-> (c_commit || c_trap));
+  assert property (commit_redirect |-> (c_commit || c_trap || c_halt || !core_run));
   a_w_follows_commit :
   assert property (commit_now |=> w_valid);
   a_w_only_after_commit :
@@ -81,13 +83,19 @@ module nd_core_checker
   a_c_hold_bubble :
   assert property (hold_c |=> !w_valid);
   a_c_held_in_place :
-  assert property (hold_c && c_valid && !c_trap |=> c_valid && c_bundle.pc == $past(c_bundle.pc));
+  assert property (hold_c && c_valid && !c_trap && !c_halt |=> c_valid && c_bundle.pc == $past(
+      c_bundle.pc
+  ));
 
   // FLUSHES
   a_flush_empties :
   assert property (flush_young |=> !r_valid && !e1_valid && !e2_valid && !e3_valid && !e4_valid);
   a_trap_discards_c :
   assert property (c_trap |=> !c_valid);
+  a_halt_discards_c :
+  assert property (c_halt |=> !c_valid && !r_valid && !e1_valid);
+  a_stopped_no_issue :
+  assert property (!core_run |-> !issue);
   a_mispredict_kills_r :
   assert property (e1_redirect |=> !r_valid && !e1_valid);
 

@@ -60,6 +60,7 @@ package nd_core_pkg;
     logic [NumAslots-1:0] fwd_reg;    // the slot drives the register bypass
     logic [NumAslots-1:0] fwd_acc;    // the slot drives the accumulator bypass
     logic [NumLslots-1:0] fwd_load;   // the load writes a register other than r0
+    logic [NumBreak-1:0]  break_hit;  // PC breakpoints matched in D
   } bundle_t;
 
   // HELPERS

@@ -2,9 +2,6 @@
 module nd_issue
   import nd_pkg::*;
   import nd_core_pkg::*;
-  import nd_irq_pkg::irq_csr_defined;
-  import nd_irq_pkg::irq_csr_read_only;
-  import nd_mpu_pkg::mpu_csr_defined;
 (
     input  logic                                 valid_i,
     input  logic       [      PcW-1:0]           pc_i,
@@ -18,6 +15,8 @@ module nd_issue
     input  fault_vec_t [NumAslots-1:0]           fault_vec_i,
     input  logic                                 supervisor_i,
     input  logic       [  FrmCsrW-1:0]           frm_i,
+    input  logic       [ NumBreak-1:0]           break_en_i,
+    input  logic       [ NumBreak-1:0][ PcW-1:0] break_pc_i,
     output bundle_t                              bundle_o
 );
 
@@ -145,32 +144,9 @@ module nd_issue
   logic priv_illegal;
 
   always_comb begin
-    csr_defined   = 1'b1;
-    csr_read_only = 1'b0;
-    csr_user_ok   = 1'b0;
-    unique case (bop.csr)
-      CsrStatus, CsrEpc, CsrCause, CsrTvec, CsrTval, CsrEstatus, CsrScratch, CsrLs0, CsrLe0,
-      CsrLc0, CsrLs1, CsrLe1, CsrLc1, CsrFaultVec, CsrVoteCfg, CsrLeakPeriod, CsrFlogStat,
-      CsrFlogSel:
-      ;
-      CsrMcause, CsrTrfOpen, CsrStallBank, CsrEccCount, CsrHartId, CsrFaultPerm:
-      csr_read_only = 1'b1;
-      CsrFlags, CsrFrm: csr_user_ok = 1'b1;
-      CsrCycle, CsrCycleh, CsrRetired: begin
-        csr_read_only = 1'b1;
-        csr_user_ok   = 1'b1;
-      end
-      default: begin
-        csr_defined   = irq_csr_defined(bop.csr) || mpu_csr_defined(bop.csr);
-        csr_read_only = irq_csr_read_only(bop.csr);
-      end
-    endcase
-    // BUCKETn, FAULTCOUNTn_c and FLOGWORDw
-    if (bop.csr inside {[CsrBucket0 : CsrBucket0 + 12'd3], [CsrFaultCount0 : CsrFaultCount0 + 12'hf],
-                        [CsrFlogWord0 : CsrFlogWord0 + 12'd7]}) begin
-      csr_defined   = 1'b1;
-      csr_read_only = 1'b1;
-    end
+    csr_defined   = nd_commit_pkg::csr_defined(bop.csr);
+    csr_read_only = nd_commit_pkg::csr_read_only(bop.csr);
+    csr_user_ok   = bop.csr inside {CsrFlags, CsrFrm, CsrCycle, CsrCycleh, CsrRetired};
   end
 
   always_comb begin
@@ -329,6 +305,16 @@ module nd_issue
     end
   end
 
+  // BREAKPOINTS
+  // Matched here and carried to C, so a replayed bundle matches again.
+  logic [NumBreak-1:0] break_hit;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumBreak; i++) begin
+      break_hit[i] = break_en_i[i] && pc_i[PcW-1:1] == break_pc_i[i][PcW-1:1];
+    end
+  end
+
   // BUNDLE RECORD
   logic [PcW-1:0] offset_bytes;
 
@@ -344,6 +330,7 @@ module nd_issue
     bundle_o.loop_cnt = loop_cnt_i;
     bundle_o.exc = exc;
     bundle_o.b_target = pc_i + offset_bytes;
+    bundle_o.break_hit = break_hit;
     // An excepting bundle carries no operation, so it reads, writes and redirects nothing.
     if (valid_i && !exc.valid) begin
       bundle_o.aop = aop;

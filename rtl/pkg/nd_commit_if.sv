@@ -57,6 +57,41 @@ interface nd_commit_if;
   logic [31:0]                          csr_wdata;
   logic [31:0]                          csr_ext_rdata;  // ORed into every CSR read
 
+  // RUN CONTROL
+  logic                                 halt_req;  // debug halt at the next boundary
+  logic                                 resume;
+  logic                                 step;
+  logic                                 dpc_we;  // only while halted
+  logic [PcW-1:0]                       dpc_wdata;
+  logic                                 sb_empty;
+  logic [NumBreak-1:0]                  c_break;  // breakpoint matches of the bundle at C
+  logic [NumLslots-1:0][NumWatch-1:0]   c_watch;  // watchpoint matches of the bundle at C
+  logic                                 c_halt;  // debug halt taken, R to C discarded
+  logic                                 halt_pending;  // a debug halt waits for the vote boundary
+  logic                                 reset_state;
+  halt_reason_e                         reason;
+  logic [NumBreak-1:0]                  break_hit;  // of the halted bundle
+  logic [NumWatch-1:0]                  watch_hit;
+  logic [PcW-1:0]                       dpc;
+
+  // CSR ACCESS WHILE HALTED
+  logic                                 dbg_csr_req;  // held until dbg_csr_done
+  logic                                 dbg_csr_we;
+  logic [CsrAddrW-1:0]                  dbg_csr_addr;
+  logic [Xlen-1:0]                      dbg_csr_wdata;
+  logic                                 dbg_csr_done;
+  logic [31:0]                          dbg_csr_rdata;
+  logic                                 dbg_csr_err;  // undefined, read-only or not halted
+
+  // FAULT STATE AND GROUND COMMANDS
+  logic [FaultSelW-1:0]                 fault_sel;
+  logic [31:0]                          fault_rdata;  // for fault_sel of the previous cycle
+  logic                                 ground_req;  // held until ground_done
+  logic                                 ground_set;
+  logic [3:0]                           ground_op;
+  logic                                 ground_done;
+  logic                                 c_ground;  // the committing bundle carries the ground command
+
   modport commit(
       input c_valid,
       input c_pc,
@@ -106,7 +141,36 @@ interface nd_commit_if;
       output rte_commit,
       output csr_we,
       output csr_addr,
-      output csr_wdata
+      output csr_wdata,
+      input halt_req,
+      input resume,
+      input step,
+      input dpc_we,
+      input dpc_wdata,
+      input sb_empty,
+      input c_break,
+      input c_watch,
+      output c_halt,
+      output halt_pending,
+      output reset_state,
+      output reason,
+      output break_hit,
+      output watch_hit,
+      output dpc,
+      input dbg_csr_req,
+      input dbg_csr_we,
+      input dbg_csr_addr,
+      input dbg_csr_wdata,
+      output dbg_csr_done,
+      output dbg_csr_rdata,
+      output dbg_csr_err,
+      input fault_sel,
+      output fault_rdata,
+      input ground_req,
+      input ground_set,
+      input ground_op,
+      output ground_done,
+      output c_ground
   );
 
   modport core(
@@ -158,7 +222,36 @@ interface nd_commit_if;
       input rte_commit,
       input csr_we,
       input csr_addr,
-      input csr_wdata
+      input csr_wdata,
+      output halt_req,
+      output resume,
+      output step,
+      output dpc_we,
+      output dpc_wdata,
+      output sb_empty,
+      output c_break,
+      output c_watch,
+      input c_halt,
+      input halt_pending,
+      input reset_state,
+      input reason,
+      input break_hit,
+      input watch_hit,
+      input dpc,
+      output dbg_csr_req,
+      output dbg_csr_we,
+      output dbg_csr_addr,
+      output dbg_csr_wdata,
+      input dbg_csr_done,
+      input dbg_csr_rdata,
+      input dbg_csr_err,
+      output fault_sel,
+      input fault_rdata,
+      output ground_req,
+      output ground_set,
+      output ground_op,
+      input ground_done,
+      input c_ground
   );
 
 endinterface

@@ -21,6 +21,10 @@ module nd_fault_log
     output logic                hit_o,
     output logic [        31:0] rdata_o,
 
+    // DEBUG READOUT, RECORDS ADDRESSED DIRECTLY
+    input  logic [FaultSelW-1:0] peek_sel_i,
+    output logic [         31:0] peek_rdata_o,
+
     output logic event_o
 );
 
@@ -89,49 +93,54 @@ module nd_fault_log
   end
 
   // READ
-  flog_record_t selected;
-  logic [WordW-1:0] word;
-  logic [2:0] word_idx;
-
-  assign selected = records_q[select_q];
-  assign word_idx = addr_i[2:0];
-
-  always_comb begin
+  function automatic logic [WordW-1:0] record_word(flog_record_t rec, logic [2:0] idx);
+    logic [WordW-1:0] word;
     word = '0;
-    unique case (word_idx)
-      3'd0: word = selected.cycle;
-      3'd1: word = selected.pc;
+    unique case (idx)
+      3'd0: word = rec.cycle;
+      3'd1: word = rec.pc;
       3'd2: begin
-        word[2:0]   = selected.marked;
-        word[5:4]   = selected.opclass;
-        word[9:8]   = selected.outcome;
-        word[14:12] = selected.orig_slot;
-        word[18:16] = selected.dup_slot;
-        word[22:20] = selected.third_slot;
+        word[2:0]   = rec.marked;
+        word[5:4]   = rec.opclass;
+        word[9:8]   = rec.outcome;
+        word[14:12] = rec.orig_slot;
+        word[18:16] = rec.dup_slot;
+        word[22:20] = rec.third_slot;
       end
-      3'd3: word = WordW'(selected.orig_value[Xlen-1:0]);
-      3'd4: word = WordW'(selected.dup_value[Xlen-1:0]);
-      3'd5: word = WordW'(selected.third_value[Xlen-1:0]);
+      3'd3: word = WordW'(rec.orig_value[Xlen-1:0]);
+      3'd4: word = WordW'(rec.dup_value[Xlen-1:0]);
+      3'd5: word = WordW'(rec.third_value[Xlen-1:0]);
       3'd6: begin
-        word[7:0]   = selected.orig_value[GuardLsb+:GuardW];
-        word[15:8]  = selected.dup_value[GuardLsb+:GuardW];
-        word[23:16] = selected.third_value[GuardLsb+:GuardW];
+        word[7:0]   = rec.orig_value[GuardLsb+:GuardW];
+        word[15:8]  = rec.dup_value[GuardLsb+:GuardW];
+        word[23:16] = rec.third_value[GuardLsb+:GuardW];
       end
       default: begin
-        word[7:0]   = selected.orig_flags;
-        word[15:8]  = selected.dup_flags;
-        word[23:16] = selected.third_flags;
+        word[7:0]   = rec.orig_flags;
+        word[15:8]  = rec.dup_flags;
+        word[23:16] = rec.third_flags;
       end
     endcase
+    return word;
+  endfunction
+
+  logic [WordW-1:0] stat_word;
+  logic [WordW-1:0] word;
+
+  always_comb begin
+    stat_word = '0;
+    stat_word[FlogCountW-1:0] = count_q;
+    stat_word[8+:FlogIdxW] = newest_q;
+    stat_word[31] = overflow_q;
   end
+
+  assign word = record_word(records_q[select_q], addr_i[2:0]);
 
   always_comb begin
     hit_o   = 1'b1;
     rdata_o = '0;
     if (addr_i == CsrFlogStat) begin
-      rdata_o[FlogCountW-1:0] = count_q;
-      rdata_o[8+:FlogIdxW]    = newest_q;
-      rdata_o[31]             = overflow_q;
+      rdata_o = stat_word;
     end else if (addr_i == CsrFlogSel) begin
       rdata_o[FlogIdxW-1:0] = select_q;
     end else if (32'(addr_i) >= 32'(CsrFaultCount0) && 32'(addr_i) <= CsrCountLast) begin
@@ -147,6 +156,28 @@ module nd_fault_log
       rdata_o = word;
     end else begin
       hit_o = 1'b0;
+    end
+  end
+
+  // DEBUG READOUT
+  // fault_sel 0x02 FLOGSTAT, 0x10 + 4n + c FAULTCOUNTn_c, 0x80 + 8r + w word w of record r
+  localparam logic [FaultSelW-1:0] SelFlogStat = 8'h02;
+  localparam logic [FaultSelW-1:0] SelCount0 = 8'h10;
+
+  always_comb begin
+    peek_rdata_o = '0;
+    if (peek_sel_i[FaultSelW-1]) begin
+      peek_rdata_o = record_word(records_q[peek_sel_i[3+:FlogIdxW]], peek_sel_i[2:0]);
+    end else if (peek_sel_i == SelFlogStat) begin
+      peek_rdata_o = stat_word;
+    end else begin
+      for (int unsigned s = 0; s < NumAslots; s++) begin
+        for (int unsigned c = 0; c < NumOpClass; c++) begin
+          if (32'(peek_sel_i) == 32'(SelCount0) + 4 * s + c) begin
+            peek_rdata_o[FaultCountW-1:0] = faults_q[s][c];
+          end
+        end
+      end
     end
   end
 

@@ -4,7 +4,8 @@ module nd_vote
   import nd_vote_pkg::*;
 (
     input logic clk_i,
-    input logic rst_ni,
+    input logic rst_ni,  // fault state, configuration and the leak counter
+    input logic core_rst_ni,  // sequencer and pair state
 
     // BUNDLE AT C
     input logic       [      PcW-1:0]             pc_i,
@@ -22,6 +23,10 @@ module nd_vote
     input logic       [NumAslots-1:0]             agree_i,
     input logic       [NumAslots-1:0][ FuIdW-1:0] marked_slot_i,
     input logic                       [     31:0] cycle_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic                                   halt_i,  // debug halt taken, read by the checker
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                   stopped_i,  // no bundle reaches C
 
     // CSR ACCESS AT C
     input  logic                write_i,  // a committing CSRW
@@ -42,6 +47,15 @@ module nd_vote
     output cause_e                                 boundary_cause_o,
     output logic       [      PcW-1:0]             boundary_epc_o,
     output fault_vec_t [NumAslots-1:0]             fault_vec_o,
+
+    // DEBUG READOUT AND GROUND COMMANDS
+    input  logic [FaultSelW-1:0] fault_sel_i,
+    output logic [         31:0] fault_rdata_o,
+    input  logic                 ground_req_i,
+    input  logic                 ground_set_i,
+    input  logic [          3:0] ground_op_i,  // 4 * slot + class
+    output logic                 ground_done_o,
+    output logic                 ground_commit_o,  // applied with the committing bundle
 
     nd_vote_if.vote io
 );
@@ -70,7 +84,9 @@ module nd_vote
   logic                 e1_valid;
   vote_tag_t            capture_tag;
   vote_tag_t            vote_tag;
-  logic                 request;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                 request;  // read by the checker
+  // verilator lint_on UNUSEDSIGNAL
   logic [NumAslots-1:0] two_pass;
 
   always_comb begin
@@ -81,7 +97,7 @@ module nd_vote
 
   nd_vote_seq u_seq (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (core_rst_ni),
       .start_i       (start_i),
       .pairs_i       (mismatch_i),
       .two_pass_i    (two_pass),
@@ -321,7 +337,7 @@ module nd_vote
       .ResetValue('0)
   ) u_pairs (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (core_rst_ni),
       .we_i   (1'b1),
       .d_i    (pairs_d),
       .q_o    (pairs_q),
@@ -348,7 +364,9 @@ module nd_vote
     if (state == VsCommit && commit_i) begin
       boundary_epc_q <= next_pc_i;
     end
-    if (io.trap_req && !request) begin
+    // The cause is taken with the request at the commit of k, so a debug
+    // halt that joins a waiting interrupt wins.
+    if (state == VsCommit && commit_i) begin
       boundary_cause_q <= io.trap_req_cause;
     end
   end
@@ -419,6 +437,19 @@ module nd_vote
   );
   // verilator lint_on PINCONNECTEMPTY
 
+  // GROUND COMMANDS
+  // A command waits for a bundle that commits outside a vote, or is applied
+  // at once while no bundle can reach C. It lands on top of a FAULTVEC write
+  // of the same bundle.
+  logic ground_now;
+  logic [NumAslots-1:0][NumOpClass-1:0] ground_we;
+  logic [NumAslots-1:0][NumOpClass-1:0] ground_bit;
+
+  assign ground_now = ground_req_i
+      && (stopped_i || (commit_i && state inside {VsIdle, VsReplay}));
+  assign ground_done_o = ground_now;
+  assign ground_commit_o = ground_now && commit_i;
+
   // BUCKETS
   logic [31:0] wide_wdata;
   logic [NumAslots-1:0][NumOpClass-1:0] perm;
@@ -453,6 +484,20 @@ module nd_vote
     end
   end
 
+  always_comb begin
+    for (int s = 0; s < NumAslots; s++) begin
+      for (int c = 0; c < NumOpClass; c++) begin
+        if (ground_now && 32'(ground_op_i) == NumOpClass * s + c) begin
+          ground_we[s][c]  = 1'b1;
+          ground_bit[s][c] = ground_set_i;
+        end else begin
+          ground_we[s][c]  = faultvec_write;
+          ground_bit[s][c] = wide_wdata[NumOpClass*s+c];
+        end
+      end
+    end
+  end
+
   for (genvar s = 0; s < NumAslots; s++) begin : g_slot
     for (genvar c = 0; c < NumOpClass; c++) begin : g_class
       nd_bucket u_bucket (
@@ -464,8 +509,8 @@ module nd_vote
           .leak_i            (leak),
           .charge_i          (charge[s][c]),
           .charge_permanent_o(charge_permanent[s][c]),
-          .ground_we_i       (faultvec_write),
-          .ground_bit_i      (wide_wdata[NumOpClass*s+c]),
+          .ground_we_i       (ground_we[s][c]),
+          .ground_bit_i      (ground_bit[s][c]),
           .compare_i         (compare[s][c]),
           .agree_i           (compare_agree[s][c]),
           .mark_o            (marks[s][c]),
@@ -480,6 +525,7 @@ module nd_vote
   // FAULT LOG
   logic [31:0] log_rdata;
   logic log_hit;
+  logic [31:0] log_peek;
 
   nd_fault_log u_log (
       .clk_i        (clk_i),
@@ -494,6 +540,8 @@ module nd_vote
       .select_i     (wdata_i[FlogIdxW-1:0]),
       .hit_o        (log_hit),
       .rdata_o      (log_rdata),
+      .peek_sel_i   (fault_sel_i),
+      .peek_rdata_o (log_peek),
       .event_o      (io.fault_event)
   );
 
@@ -517,5 +565,32 @@ module nd_vote
       end
     endcase
   end
+
+  // FAULT STATE READOUT
+  localparam logic [FaultSelW-1:0] SelFaultVec = 8'h00;
+  localparam logic [FaultSelW-1:0] SelFaultPerm = 8'h01;
+  localparam logic [FaultSelW-1:0] SelBucket0 = 8'h04;
+
+  logic [31:0] fault_rdata;
+  logic [31:0] fault_rdata_q;
+
+  always_comb begin
+    fault_rdata = log_peek;
+    if (fault_sel_i == SelFaultVec) begin
+      fault_rdata = 32'(marks);
+    end else if (fault_sel_i == SelFaultPerm) begin
+      fault_rdata = 32'(perm);
+    end else begin
+      for (int s = 0; s < NumAslots; s++) begin
+        if (fault_sel_i == SelBucket0 + FaultSelW'(s)) fault_rdata = 32'(level[s]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fault_rdata_q <= fault_rdata;
+  end
+
+  assign fault_rdata_o = fault_rdata_q;
 
 endmodule

@@ -10,6 +10,7 @@ module nd_vote_checker
     input logic        [NumAslots-1:0]          pairs_i,
     input logic                                 commit_i,
     input logic                                 trap_i,
+    input logic                                 halt_i,
     input logic        [      PcW-1:0]          pc_i,
     input logic                                 issue_i,
     input logic                                 vote_i,  // a pair is compared
@@ -22,6 +23,10 @@ module nd_vote_checker
     input logic                                 boundary_i,
     input logic                                 replay_empty_i,
     input logic                                 faultvec_write_i,
+    input logic                                 ground_req_i,
+    input logic                                 ground_done_i,
+    input logic                                 ground_commit_i,
+    input logic                                 stopped_i,
     input logic [NumAslots-1:0][NumOpClass-1:0] compare_i,
     input fault_vec_t [NumAslots-1:0]           marks_i,
     input logic [NumAslots-1:0][NumOpClass-1:0] perm_i,
@@ -77,8 +82,8 @@ module nd_vote_checker
   else $error("trap boundary lasted more than one cycle");
 
   a_boundary_traps :
-  assert property (state_i == VsBoundary |-> trap_i && boundary_i)
-  else $error("kept trap request not taken at the boundary");
+  assert property (state_i == VsBoundary |-> (trap_i != halt_i) && boundary_i)
+  else $error("kept trap or halt request not taken at the boundary");
 
   a_boundary_requested :
   assert property (state_i == VsBoundary |-> $past(state_i) == VsCommit)
@@ -140,8 +145,28 @@ module nd_vote_checker
 
   // FAULT VECTOR
   a_marks_change :
-  assert property (!$stable(marks_i) |-> $past(vote_i || faultvec_write_i || compare_i != '0))
-  else $error("fault vector changed outside a vote, a FAULTVEC write or a clear");
+  assert property (!$stable(marks_i) |-> $past(
+      vote_i || faultvec_write_i || compare_i != '0 || ground_done_i
+  ))
+  else $error("fault vector changed outside a vote, a ground command or a clear");
+
+  // GROUND COMMANDS
+  a_ground_requested :
+  assert property (ground_done_i |-> ground_req_i)
+  else $error("ground command applied without a request");
+
+  a_ground_once :
+  assert property (ground_done_i |=> !ground_done_i)
+  else $error("ground command applied twice");
+
+  a_ground_outside_vote :
+  assert property (ground_done_i |-> stopped_i || (ground_commit_i && commit_i
+      && state_i inside {VsIdle, VsReplay}))
+  else $error("ground command applied inside a vote or without a committing bundle");
+
+  a_ground_not_halted :
+  assert property (ground_req_i && stopped_i |-> ground_done_i)
+  else $error("ground command waits while the core is stopped");
 
   a_perm_marked :
   assert property (perm_i == (perm_i & marks_i))

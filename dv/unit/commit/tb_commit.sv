@@ -8,6 +8,7 @@ module tb_commit;
 
   logic clk;
   logic rst_n;
+  logic core_rst_n = 1'b1;  // soft reset on top of rst_n
   int passed = 0;
   int failed = 0;
   loop_snap_t snap = '0;
@@ -21,10 +22,11 @@ module tb_commit;
   nd_vote_if vio ();
 
   nd_commit u_dut (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .io    (io),
-      .vote  (vio)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .core_rst_ni(rst_n && core_rst_n),
+      .io         (io),
+      .vote       (vio)
   );
 
   // SLOT STAND-IN FOR THIRD EXECUTIONS
@@ -107,8 +109,40 @@ module tb_commit;
   assign vio.hold_acc = '0;
   assign vio.replay_empty = 1'b1;
   logic trap_req = 1'b0;
-  assign vio.trap_req = trap_req;
-  assign vio.trap_req_cause = CauseTrap;
+  // As in nd_core, a debug halt joins the trap request of the vote boundary.
+  assign vio.trap_req = trap_req || io.halt_pending;
+  assign vio.trap_req_cause = io.halt_pending ? CauseNone : CauseTrap;
+
+  // DEBUG UNIT STAND-IN
+  logic                 halt_req = 1'b0;
+  logic                 resume = 1'b0;
+  logic                 step = 1'b0;
+  logic                 dpc_we = 1'b0;
+  logic [31:0]          dpc_wdata = '0;
+  logic                 sb_empty = 1'b1;
+  logic                 dbg_csr_req = 1'b0;
+  logic                 dbg_csr_we = 1'b0;
+  logic [CsrAddrW-1:0]  dbg_csr_addr = '0;
+  logic [Xlen-1:0]      dbg_csr_wdata = '0;
+  logic [FaultSelW-1:0] fault_sel = '0;
+  logic                 ground_req = 1'b0;
+  logic                 ground_set = 1'b0;
+  logic [3:0]           ground_op = '0;
+
+  assign io.halt_req      = halt_req;
+  assign io.resume        = resume;
+  assign io.step          = step;
+  assign io.dpc_we        = dpc_we;
+  assign io.dpc_wdata     = dpc_wdata;
+  assign io.sb_empty      = sb_empty;
+  assign io.dbg_csr_req   = dbg_csr_req;
+  assign io.dbg_csr_we    = dbg_csr_we;
+  assign io.dbg_csr_addr  = dbg_csr_addr;
+  assign io.dbg_csr_wdata = dbg_csr_wdata;
+  assign io.fault_sel     = fault_sel;
+  assign io.ground_req    = ground_req;
+  assign io.ground_set    = ground_set;
+  assign io.ground_op     = ground_op;
 
   // CHECKING
   task automatic check(input string name, input logic ok);
@@ -168,6 +202,8 @@ module tb_commit;
     io.irq_req       = 1'b0;
     io.irq_src       = '0;
     io.csr_ext_rdata = '0;
+    io.c_break       = '0;
+    io.c_watch       = '0;
   endtask
 
   task automatic bundle(input logic [31:0] pc);
@@ -1239,6 +1275,547 @@ module tb_commit;
     check("reset and fetch_enable restart the core", io.run === 1'b1);
   endtask
 
+  // DEBUG RUN CONTROL
+  task automatic command(input bit stepping);
+    idle();
+    if (stepping) step = 1'b1;
+    else resume = 1'b1;
+    tick();
+    step   = 1'b0;
+    resume = 1'b0;
+  endtask
+
+  task automatic expect_halt(input string name, input logic [31:0] pc, input halt_reason_e reason,
+                             input logic [NumBreak-1:0] breaks = '0,
+                             input logic [NumWatch-1:0] watches = '0);
+    settle();
+    check({name, ": halt taken"}, io.c_halt === 1'b1 && io.c_commit === 1'b0 &&
+          io.c_trap === 1'b0 && io.c_ext_go === 1'b0);
+    check({name, ": fetch points at DPC"}, io.redirect === 1'b1 && io.redirect_pc === pc);
+    tick();
+    idle();
+    check({name, ": stopped"}, io.run === 1'b0 && io.halted === 1'b1);
+    check_eq({name, ": DPC"}, 64'(io.dpc), 64'(pc));
+    check_eq({name, ": reason"}, 64'(io.reason), 64'(reason));
+    check_eq({name, ": breakpoint hits"}, 64'(io.break_hit), 64'(breaks));
+    check_eq({name, ": watchpoint hits"}, 64'(io.watch_hit), 64'(watches));
+  endtask
+
+  task automatic dbg_csr(input bit we, input logic [CsrAddrW-1:0] addr, input logic [63:0] value,
+                         output logic [31:0] rdata, output logic err);
+    dbg_csr_req   = 1'b1;
+    dbg_csr_we    = we;
+    dbg_csr_addr  = addr;
+    dbg_csr_wdata = Xlen'(value);
+    settle();
+    check($sformatf("debug CSR %h: no bundle decision", addr),
+          io.c_commit === 1'b0 && io.c_trap === 1'b0);
+    tick();
+    check($sformatf("debug CSR %h: done after one cycle", addr), io.dbg_csr_done === 1'b1);
+    rdata = io.dbg_csr_rdata;
+    err   = io.dbg_csr_err;
+    dbg_csr_req = 1'b0;
+    dbg_csr_we  = 1'b0;
+    tick();
+    check($sformatf("debug CSR %h: done for one cycle", addr), io.dbg_csr_done === 1'b0);
+  endtask
+
+  task automatic dbg_read(input string name, input logic [CsrAddrW-1:0] addr,
+                          input logic [63:0] expected);
+    logic [31:0] rdata;
+    logic err;
+    dbg_csr(1'b0, addr, 0, rdata, err);
+    check({name, ": no error"}, err === 1'b0);
+    check_eq(name, 64'(rdata), xmask(expected));
+  endtask
+
+  task automatic dbg_write(input string name, input logic [CsrAddrW-1:0] addr,
+                           input logic [63:0] value, input bit refused = 1'b0);
+    logic [31:0] rdata;
+    logic err;
+    dbg_csr(1'b1, addr, value, rdata, err);
+    check({name, refused ? ": refused" : ": accepted"}, err === refused);
+  endtask
+
+  task automatic fault_read(input string name, input logic [FaultSelW-1:0] sel,
+                            input logic [63:0] expected);
+    fault_sel = sel;
+    tick();
+    check_eq(name, 64'(io.fault_rdata), 64'(expected));
+  endtask
+
+  // Drives a same-bundle pair whose members disagree.
+  task automatic mismatch_bundle(input logic [31:0] pc, input logic [31:0] next_pc);
+    bundle(pc);
+    io.c_next_pc = next_pc;
+    set_aop(0, alu(3, 1, 2, 0, 4, 1, 1), 64'h5a);
+    set_aop(1, alu(3, 1, 2, 1, 4, 0, 1), 64'h5b);
+  endtask
+
+  task automatic test_run_control();
+    reset_dut();
+    check("reset state", io.halted === 1'b1 && io.run === 1'b0 && io.reset_state === 1'b1 &&
+          io.reason === HaltReset && io.dpc === 32'h0);
+
+    // CSR writes and DPC while halted
+    dbg_csr_req   = 1'b1;
+    dbg_csr_we    = 1'b1;
+    dbg_csr_addr  = CsrTvec;
+    dbg_csr_wdata = Xlen'(Tvec);
+    settle();
+    check("debug CSR write reloads fetch at DPC", io.redirect === 1'b1 && io.redirect_pc === 0);
+    tick();
+    dbg_csr_req = 1'b0;
+    tick();
+    dbg_read("TVEC written over the debug port", CsrTvec, 64'(Tvec));
+
+    halt_req = 1'b1;
+    tick();
+    check("halt request in the reset state", io.reset_state === 1'b0 &&
+          io.reason === HaltRequest && io.halted === 1'b1);
+    halt_req = 1'b0;
+    io.fetch_enable = 1'b1;
+    tick();
+    tick();
+    check("fetch_enable does not start a request halt", io.run === 1'b0);
+    io.fetch_enable = 1'b0;
+
+    dpc_we    = 1'b1;
+    dpc_wdata = 32'h201;
+    settle();
+    check("DPC write reloads fetch", io.redirect === 1'b1 && io.redirect_pc === 32'h200);
+    tick();
+    dpc_we = 1'b0;
+    check_eq("DPC written, bit 0 reads zero", 64'(io.dpc), 64'h200);
+
+    command(1'b0);
+    check("resume runs the core", io.run === 1'b1 && io.halted === 1'b0);
+    bundle(32'h200);
+    expect_commit("first bundle after resume");
+    tick();
+
+    // the halt outranks every cause and changes no CSR
+    halt_req = 1'b1;
+    bundle(32'h20c);
+    io.c_next_pc = 32'h212;
+    set_bop(OpTrap, 24'd5);
+    expect_halt("halt over TRAP", 32'h20c, HaltRequest);
+    halt_req = 1'b0;
+    dbg_read("halt leaves CAUSE", CsrCause, 0);
+    dbg_read("halt leaves STATUS and the depth", CsrStatus, 64'h1);
+    command(1'b0);
+    bundle(32'h20c);
+    io.c_next_pc = 32'h212;
+    set_bop(OpTrap, 24'd5);
+    expect_trap("TRAP after resume", CauseTrap, 32'd5, 32'h212);
+    tick();
+    rte(32'h212);
+
+    // halted waits for the store buffer
+    sb_empty = 1'b0;
+    halt_req = 1'b1;
+    bundle(32'h300);
+    settle();
+    check("halt with stores buffered", io.c_halt === 1'b1);
+    tick();
+    idle();
+    check("not halted before the drain", io.run === 1'b0 && io.halted === 1'b0);
+    sb_empty = 1'b1;
+    settle();
+    check("halted after the drain", io.halted === 1'b1);
+    halt_req = 1'b0;
+
+    // a bundle with its access on the bus completes first
+    command(1'b0);
+    bundle(32'h300);
+    io.c_ext_pending = 1'b1;
+    io.c_hold        = 1'b1;
+    settle();
+    check("access released", io.c_ext_go === 1'b1);
+    io.c_ext_issued = 1'b1;
+    tick();
+    io.c_ext_issued = 1'b0;
+    halt_req = 1'b1;
+    settle();
+    check("no halt on a bundle with its access on the bus",
+          io.c_halt === 1'b0 && io.c_commit === 1'b0 && io.c_trap === 1'b0);
+    tick();
+    io.c_ext_pending = 1'b0;
+    io.c_hold        = 1'b0;
+    expect_commit("bundle with its access commits under a halt request");
+    tick();
+    bundle(32'h30c);
+    expect_halt("halt at the next bundle", 32'h30c, HaltRequest);
+
+    // RESUME with the request still high halts the first bundle again
+    command(1'b0);
+    bundle(32'h30c);
+    expect_halt("resume with a halt request pending", 32'h30c, HaltRequest);
+    halt_req = 1'b0;
+
+    // the halt wins over a mismatch, which is voted after resume
+    command(1'b0);
+    halt_req = 1'b1;
+    mismatch_bundle(32'h320, 32'h32c);
+    settle();
+    check("halt over a mismatch starts no vote", u_dut.vote_start === 1'b0);
+    expect_halt("halt over a mismatch", 32'h320, HaltRequest);
+    halt_req = 1'b0;
+
+    // HALT instruction and resume at DPC
+    command(1'b0);
+    bundle(32'h330);
+    set_bop(OpHalt);
+    expect_commit("HALT bundle");
+    tick();
+    idle();
+    check("HALT stops the core", io.halted === 1'b1 && io.reason === HaltInstr &&
+          io.dpc === 32'h33c && io.reset_state === 1'b0);
+    command(1'b0);
+    check("resume after HALT", io.run === 1'b1);
+    bundle(32'h33c);
+    expect_commit("bundle after HALT");
+    tick();
+    idle();
+  endtask
+
+  task automatic test_halt_in_vote();
+    start();
+    mismatch_bundle(32'h600, 32'h60c);
+    settle();
+    check("vote started", u_dut.vote_start === 1'b1);
+    third_mode = ThirdOrig;
+    tick();
+    halt_req = 1'b1;
+    trap_req = 1'b1;
+    while (!u_dut.vote_phase) tick();
+    expect_commit("voted bundle commits under a halt request");
+    tick();
+    idle();
+    settle();
+    check("halt at the vote boundary", io.c_halt === 1'b1 && io.c_trap === 1'b0 &&
+          io.redirect === 1'b1 && io.redirect_pc === 32'h60c);
+    tick();
+    check("halted after the vote", io.halted === 1'b1 && io.reason === HaltRequest &&
+          io.dpc === 32'h60c && io.break_hit === '0 && io.watch_hit === '0);
+    halt_req = 1'b0;
+    trap_req = 1'b0;
+    dbg_write("clear the vote's mark", CsrFaultVec, 0);
+    command(1'b0);
+    bundle(32'h60c);
+    expect_commit("next bundle after the vote halt");
+    tick();
+
+    // a vote that ends in a machine check enters it before the halt
+    mismatch_bundle(32'h610, 32'h61c);
+    settle();
+    check("vote started", u_dut.vote_start === 1'b1);
+    third_mode = ThirdOther;
+    tick();
+    halt_req = 1'b1;
+    while (!u_dut.vote_phase) tick();
+    expect_trap("machine check of the vote under a halt request", CauseMcheck, 32'd11, 32'h610,
+                McNoMajority);
+    tick();
+    idle();
+    settle();
+    check("no halt at the boundary after a machine check", io.c_halt === 1'b0);
+    bundle(Tvec);
+    expect_halt("halt before the machine-check handler", Tvec, HaltRequest);
+    halt_req = 1'b0;
+    idle();
+  endtask
+
+  task automatic test_step();
+    start();
+    halt_req = 1'b1;
+    bundle(32'h400);
+    expect_halt("halt before the step", 32'h400, HaltRequest);
+    halt_req = 1'b0;
+
+    command(1'b1);
+    bundle(32'h400);
+    expect_commit("stepped bundle commits");
+    tick();
+    bundle(32'h40c);
+    expect_halt("step after a commit", 32'h40c, HaltStep);
+
+    command(1'b1);
+    bundle(32'h40c);
+    io.c_next_pc = 32'h412;
+    set_bop(OpTrap, 24'd9);
+    expect_trap("stepped TRAP", CauseTrap, 32'd9, 32'h412);
+    tick();
+    bundle(Tvec);
+    expect_halt("step halts before the handler", Tvec, HaltStep);
+    dbg_read("stepped trap entered", CsrStatus, 64'h11);
+
+    command(1'b1);
+    bundle(Tvec);
+    io.irq_req = 1'b1;
+    io.irq_src = 6'd5;
+    expect_trap("interrupt taken by the stepped bundle", CauseInterrupt, 32'd5, Tvec);
+    tick();
+    bundle(Tvec);
+    expect_halt("step halts after the interrupt entry", Tvec, HaltStep);
+
+    command(1'b1);
+    mismatch_bundle(Tvec, Tvec + 32'h20);
+    settle();
+    check("stepped mismatch is voted", u_dut.vote_start === 1'b1);
+    third_mode = ThirdOrig;
+    while (!u_dut.vote_phase) tick();
+    expect_commit("stepped bundle commits with the majority");
+    tick();
+    idle();
+    settle();
+    check("step halts at the vote boundary", io.c_halt === 1'b1 && io.c_trap === 1'b0 &&
+          io.redirect_pc === Tvec + 32'h20);
+    tick();
+    check("step reason after the vote", io.halted === 1'b1 && io.reason === HaltStep &&
+          io.dpc === Tvec + 32'h20);
+    dbg_write("clear the vote's mark", CsrFaultVec, 0);
+
+    command(1'b1);
+    bundle(Tvec + 32'h20);
+    set_bop(OpHalt);
+    expect_commit("stepped HALT");
+    tick();
+    idle();
+    check("stepped HALT gives reason HALT", io.halted === 1'b1 && io.reason === HaltInstr &&
+          io.dpc === Tvec + 32'h2c);
+  endtask
+
+  task automatic test_break_watch();
+    start();
+    bundle(32'h500);
+    io.c_break = 4'b0100;
+    expect_halt("breakpoint", 32'h500, HaltBreak, 4'b0100);
+
+    command(1'b0);
+    bundle(32'h500);
+    io.c_break = 4'b0100;
+    expect_commit("first bundle after resume ignores its breakpoint");
+    tick();
+    bundle(32'h50c);
+    io.c_break = 4'b0001;
+    expect_halt("next breakpoint", 32'h50c, HaltBreak, 4'b0001);
+
+    command(1'b0);
+    bundle(32'h50c);
+    io.c_break = 4'b0001;
+    expect_commit("breakpoint skipped after resume");
+    tick();
+    bundle(32'h518);
+    io.c_watch[1][0] = 1'b1;
+    expect_halt("watchpoint", 32'h518, HaltWatch, '0, 2'b01);
+
+    command(1'b0);
+    bundle(32'h518);
+    io.c_watch[1][0] = 1'b1;
+    expect_commit("watchpoint skipped after resume");
+    tick();
+    bundle(32'h520);
+    io.c_break = 4'b1000;
+    io.c_watch[0][1] = 1'b1;
+    expect_halt("breakpoint and watchpoint", 32'h520, HaltBreak, 4'b1000, 2'b10);
+
+    command(1'b1);
+    bundle(32'h520);
+    io.c_break = 4'b1000;
+    io.c_watch[0][1] = 1'b1;
+    expect_commit("step from a breakpoint");
+    tick();
+    bundle(32'h52c);
+    io.c_break = 4'b0010;
+    expect_halt("breakpoint ranks above step", 32'h52c, HaltBreak, 4'b0010);
+
+    command(1'b1);
+    bundle(32'h52c);
+    io.c_break = 4'b0010;
+    expect_commit("stepped bundle");
+    tick();
+    halt_req = 1'b1;
+    bundle(32'h538);
+    expect_halt("step ranks above request", 32'h538, HaltStep);
+
+    command(1'b0);
+    bundle(32'h538);
+    expect_halt("request on the first bundle", 32'h538, HaltRequest);
+
+    halt_req = 1'b0;
+    command(1'b0);
+    bundle(32'h538);
+    io.c_watch[0][0] = 1'b1;
+    expect_commit("first bundle ignores its watchpoint");
+    tick();
+    halt_req = 1'b1;
+    bundle(32'h544);
+    io.c_watch[0][0] = 1'b1;
+    expect_halt("watchpoint ranks above request", 32'h544, HaltWatch, '0, 2'b01);
+    halt_req = 1'b0;
+
+    command(1'b0);
+    bundle(32'h544);
+    expect_commit("bundle after the watchpoint");
+    tick();
+    bundle(32'h52c);
+    io.c_watch[0][0] = 1'b1;
+    io.c_break = 4'b0010;
+    expect_halt("breakpoint ranks above watchpoint", 32'h52c, HaltBreak, 4'b0010, 2'b01);
+
+    // a trapping first bundle leaves the handler's breakpoint armed
+    command(1'b0);
+    bundle(32'h52c);
+    io.c_break = 4'b0010;
+    io.c_exc   = '{valid: 1'b1, cause: CauseIllegal, mcause: McNone, tval: 32'h1234};
+    expect_trap("first bundle traps", CauseIllegal, 32'h1234, 32'h52c);
+    tick();
+    bundle(Tvec);
+    io.c_break = 4'b0001;
+    expect_halt("handler breakpoint", Tvec, HaltBreak, 4'b0001);
+  endtask
+
+  task automatic test_debug_csr();
+    logic [31:0] rdata;
+    logic [31:0] retired;
+    logic err;
+    start();
+    dbg_csr(1'b0, CsrStatus, 0, rdata, err);
+    check("debug CSR read while running refused", err === 1'b1 && rdata === '0);
+    halt_req = 1'b1;
+    bundle(32'h800);
+    expect_halt("halt for CSR access", 32'h800, HaltRequest);
+    halt_req = 1'b0;
+
+    dbg_read("STATUS", CsrStatus, 64'h1);
+    dbg_write("SCRATCH", CsrScratch, 64'h5a5a_1234);
+    dbg_read("SCRATCH read back", CsrScratch, 64'h5a5a_1234);
+    dbg_csr(1'b0, CsrRetired, 0, retired, err);
+    dbg_write("MCAUSE is read-only", CsrMcause, 64'h3, 1'b1);
+    dbg_read("MCAUSE unchanged", CsrMcause, 0);
+    dbg_write("CYCLE is read-only", CsrCycle, 0, 1'b1);
+    dbg_csr(1'b0, 12'h07e, 0, rdata, err);
+    check("undefined CSR refused", err === 1'b1 && rdata === '0);
+    dbg_write("undefined CSR write refused", 12'h083 + 12'd4, 64'h1, 1'b1);
+    dbg_write("FLAGS", CsrFlags, 64'hff);
+    dbg_read("FLAGS keeps the sticky bits", CsrFlags, 64'hf9);
+    dbg_read("debug accesses do not retire", CsrRetired, 64'(retired));
+    dbg_write("FAULTVEC as a ground command", CsrFaultVec, 64'h21);
+    check_eq("FAULTVEC written", 64'(io.fault_vec), 64'h21);
+    dbg_read("FAULTPERM set by the write", CsrFaultPerm, 64'h21);
+    dbg_write("FAULTVEC cleared", CsrFaultVec, 0);
+    dbg_write("EPC", CsrEpc, 64'h777);
+    dbg_read("EPC bit 0 reads zero", CsrEpc, 64'h776);
+    command(1'b0);
+    bundle(32'h800);
+    expect_commit("bundle after the CSR accesses");
+    tick();
+    idle();
+  endtask
+
+  task automatic test_ground();
+    start();
+
+    // while running: applied with the next committing bundle
+    ground_req = 1'b1;
+    ground_set = 1'b1;
+    ground_op  = 4'd4;
+    settle();
+    check("ground waits for a bundle", io.ground_done === 1'b0);
+    bundle(32'h700);
+    io.c_next_pc = 32'h70c;
+    expect_commit("bundle carrying the ground command");
+    check("ground applied with the bundle", io.ground_done === 1'b1 && io.c_ground === 1'b1 &&
+          io.redirect === 1'b1 && io.redirect_pc === 32'h70c);
+    tick();
+    ground_req = 1'b0;
+    idle();
+    check_eq("ground retires A1 ALU", 64'(io.fault_vec), 64'h10);
+    fault_read("FAULTVEC readout", 8'h00, 64'h10);
+    fault_read("FAULTPERM readout", 8'h01, 64'h10);
+    fault_read("unused select reads zero", 8'h03, 0);
+
+    // on top of a FAULTVEC write of the same bundle
+    ground_req = 1'b1;
+    ground_set = 1'b0;
+    ground_op  = 4'd1;
+    csr_write(CsrFaultVec, 64'h3);
+    ground_req = 1'b0;
+    check_eq("ground on top of FAULTVEC", 64'(io.fault_vec), 64'h1);
+    csr_write(CsrFaultVec, 0);
+
+    // not with the voted bundle
+    mismatch_bundle(32'h710, 32'h71c);
+    settle();
+    check("vote started", u_dut.vote_start === 1'b1);
+    third_mode = ThirdOrig;
+    ground_req = 1'b1;
+    ground_set = 1'b1;
+    ground_op  = 4'd2;
+    while (!u_dut.vote_phase) begin
+      check("no ground during the vote", io.ground_done === 1'b0);
+      tick();
+    end
+    expect_commit("voted bundle");
+    check("no ground with the voted bundle", io.ground_done === 1'b0);
+    tick();
+    bundle(32'h71c);
+    expect_commit("bundle after the vote");
+    check("ground with the bundle after the vote", io.ground_done === 1'b1);
+    tick();
+    ground_req = 1'b0;
+    idle();
+    check_eq("vote mark and ground", 64'(io.fault_vec), 64'h14);
+    fault_read("bucket of A1 charged", 8'h05, 64'h8);
+    fault_read("FAULTCOUNT1_0", 8'h14, 64'h1);
+    fault_read("FLOGSTAT", 8'h02, 64'h1);
+    fault_read("record 0 word 1, PC", 8'h81, xmask(64'h710) | 64'h700);
+
+    // while halted: in the next cycle
+    halt_req = 1'b1;
+    bundle(32'h728);
+    expect_halt("halt for ground", 32'h728, HaltRequest);
+    halt_req   = 1'b0;
+    ground_req = 1'b1;
+    ground_set = 1'b0;
+    ground_op  = 4'd4;
+    settle();
+    check("ground applied while halted", io.ground_done === 1'b1 && io.c_ground === 1'b0);
+    tick();
+    ground_req = 1'b0;
+    check_eq("ground clears A1 ALU", 64'(io.fault_vec), 64'h4);
+    fault_read("bucket of A1 cleared", 8'h05, 0);
+    dbg_write("clear the marks", CsrFaultVec, 0);
+  endtask
+
+  task automatic test_soft_reset();
+    start();
+    csr_write(CsrFaultVec, 64'h2);
+    bundle(32'h900);
+    set_aop(0, alu(3, 1, 2, 0, 4, 1, 1, 1), 64'h5a);
+    set_aop(1, alu(3, 1, 2, 1, 4, 0, 1, 1), 64'h5a);
+    expect_trap("machine check before the soft reset", CauseMcheck, 32'd2, 32'h900, McBothMarked);
+    tick();
+    idle();
+    check("machine_check raised", io.machine_check === 1'b1);
+    io.fetch_enable = 1'b0;
+    core_rst_n = 1'b0;
+    tick();
+    tick();
+    core_rst_n = 1'b1;
+    settle();
+    check("soft reset clears machine_check", io.machine_check === 1'b0);
+    check("soft reset gives the reset state", io.reset_state === 1'b1 &&
+          io.reason === HaltReset && io.dpc === 32'h0 && io.halted === 1'b1);
+    check_eq("soft reset keeps the fault vector", 64'(io.fault_vec), 64'h2);
+    dbg_read("soft reset clears TVEC", CsrTvec, 0);
+    dbg_write("clear the marks", CsrFaultVec, 0);
+    io.fetch_enable = 1'b1;
+    tick();
+    check("fetch_enable starts the core after a soft reset", io.run === 1'b1);
+  endtask
+
 
   // RANDOM BUNDLES AGAINST THE MODEL
   function automatic int pick(input int limit);
@@ -1457,6 +2034,13 @@ module tb_commit;
     test_random(1, 3000);
     test_random(7, 3000);
     test_halt();
+    test_run_control();
+    test_halt_in_vote();
+    test_step();
+    test_break_watch();
+    test_debug_csr();
+    test_ground();
+    test_soft_reset();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("commit unit testbench failed");
     $finish;

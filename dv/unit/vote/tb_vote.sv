@@ -109,6 +109,8 @@ module tb_vote;
   logic csr_hit;
   logic [31:0] csr_rdata;
   logic flog_event;
+  logic [FaultSelW-1:0] peek_sel = '0;
+  logic [31:0] peek_rdata;
 
   nd_fault_log u_log (
       .clk_i        (clk),
@@ -123,6 +125,8 @@ module tb_vote;
       .select_i     (select),
       .hit_o        (csr_hit),
       .rdata_o      (csr_rdata),
+      .peek_sel_i   (peek_sel),
+      .peek_rdata_o (peek_rdata),
       .event_o      (flog_event)
   );
 
@@ -135,10 +139,10 @@ module tb_vote;
   int m_faults[NumAslots][NumOpClass];
   bit m_event;
 
-  function automatic logic [31:0] model_word(int w);
+  function automatic logic [31:0] model_word(int w, int index = -1);
     flog_record_t r;
     logic [31:0] word;
-    r = m_records[m_select];
+    r = m_records[index < 0 ? m_select : index];
     word = '0;
     unique case (w)
       0: word = r.cycle;
@@ -179,6 +183,32 @@ module tb_vote;
     check(csr_hit === 1'b1, $sformatf("CSR %h not decoded", csr_addr));
     check(csr_rdata === expected, $sformatf("CSR %h reads %h, expected %h", csr_addr, csr_rdata,
                                             expected));
+  endfunction
+
+  // Debug readout: records by number, FLOGSTAT and the counters, zero elsewhere.
+  function automatic logic [FaultSelW-1:0] random_sel();
+    unique case ($urandom_range(4))
+      0: return 8'h02;
+      1: return 8'h10 + FaultSelW'($urandom_range(15));
+      2, 3: return 8'h80 + FaultSelW'($urandom_range(127));
+      default: return FaultSelW'($urandom);
+    endcase
+  endfunction
+
+  function automatic void check_peek();
+    logic [31:0] expected;
+    int n;
+    expected = '0;
+    if (peek_sel >= 8'h80) begin
+      expected = model_word(int'(peek_sel[2:0]), int'(peek_sel[6:3]));
+    end else if (peek_sel == 8'h02) begin
+      expected = 32'(m_written) | (32'(m_newest) << 8) | (32'(m_overflow) << 31);
+    end else if (peek_sel >= 8'h10 && peek_sel < 8'h20) begin
+      n = int'(peek_sel - 8'h10);
+      expected = (n / 4 < NumAslots) ? 32'(m_faults[n/4][n%4]) : '0;
+    end
+    check(peek_rdata === expected, $sformatf("fault_sel %h reads %h, expected %h", peek_sel,
+                                             peek_rdata, expected));
   endfunction
 
   function automatic void model_log_step();
@@ -245,11 +275,13 @@ module tb_vote;
       csr_addr = random_addr();
       csr_write = !flog_we && chance(5) && csr_addr inside {CsrFlogStat, CsrFlogSel};
       select = FlogIdxW'($urandom);
+      peek_sel = random_sel();
 
       #1;
       check(charge_permanent === (int'(sat_charge()) > int'(threshold)),
             "charge_permanent does not follow the charged level");
       check_read();
+      check_peek();
       @(posedge clk);
       model_bucket_step();
       model_log_step();
