@@ -457,13 +457,33 @@ module tb_core;
   trace_t                 last_trap;
   trace_t                 trap_log          [      $];
   bit                     monitor_on = 1'b0;
+  int unsigned            trace_cycle;
+  int unsigned            last_commit_cycle;
+  logic        [  PcW-1:0] last_commit_pc;
+  int unsigned            debug_entries;
+  int unsigned            debug_cycle;
+  int unsigned            ground_entries;
 
   always @(posedge clk) begin
     if (monitor_on && rst_n) begin
       trace_t t;
       t = u_dut.u_core.trace;
+      trace_cycle++;
+      if (t.debug) begin
+        debug_entries++;
+        debug_cycle = trace_cycle;
+        check(!t.valid && !t.trap, "debug halt listed with a commit or trap");
+        check(t.pc == u_dut.debug_bus.dpc, $sformatf(
+              "debug entry PC %h, DPC %h", t.pc, u_dut.debug_bus.dpc));
+      end
+      if (t.ground) begin
+        ground_entries++;
+        check(t.valid, "ground flag without a committing bundle");
+      end
       if (t.valid) begin
         commits++;
+        last_commit_cycle = trace_cycle;
+        last_commit_pc = t.pc;
         for (int p = 0; p < NumWrPorts; p++) begin
           if (t.reg_wr[p].valid) begin
             regs[t.reg_wr[p].addr] = t.reg_wr[p].data;
@@ -525,6 +545,10 @@ module tb_core;
     commits = 0;
     traps = 0;
     fault_events = 0;
+    trace_cycle = 0;
+    debug_entries = 0;
+    debug_cycle = 0;
+    ground_entries = 0;
     halted_seen = 1'b0;
     last_trap = '0;
     trap_log.delete();
@@ -536,8 +560,7 @@ module tb_core;
   int unsigned flip_acc[$];
   int unsigned flip_acc_bits[$];
 
-  task automatic run_program(int unsigned expect_traps = 0, bit expect_mcheck = 1'b0);
-    int unsigned cycles = 0;
+  task automatic boot_program();
     fetch_enable = 1'b0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -560,6 +583,16 @@ module tb_core;
     flip_acc_bits.delete();
     monitor_on = 1'b1;
     fetch_enable <= 1'b1;
+  endtask
+
+  task automatic run_program(int unsigned expect_traps = 0, bit expect_mcheck = 1'b0);
+    int unsigned cycles = 0;
+    boot_program();
+    finish_program(cycles, expect_traps, expect_mcheck);
+  endtask
+
+  task automatic finish_program(inout int unsigned cycles, input int unsigned expect_traps = 0,
+                                input bit expect_mcheck = 1'b0);
     while (!halted_seen && cycles < Watchdog) begin
       @(posedge clk);
       cycles++;
@@ -1997,6 +2030,252 @@ module tb_core;
     end
   endtask
 
+  // DEBUG PORT
+  // The tests drive the core side of the debug interface in place of the
+  // APB registers.
+  logic                          dbg_halt_req = 1'b0;
+  logic                          dbg_resume = 1'b0;
+  logic                          dbg_step = 1'b0;
+  logic [NumBreak-1:0]           dbg_break_en = '0;
+  logic [NumBreak-1:0][PcW-1:0]  dbg_break_pc = '0;
+  logic                          dbg_ground_req = 1'b0;
+  logic                          dbg_ground_set = 1'b0;
+  logic [3:0]                    dbg_ground_op = '0;
+  int unsigned                   ground_done_cycles = 0;
+
+  initial begin
+    force u_dut.debug_bus.halt_req = dbg_halt_req;
+    force u_dut.debug_bus.resume = dbg_resume;
+    force u_dut.debug_bus.step = dbg_step;
+    force u_dut.debug_bus.dpc_we = 1'b0;
+    force u_dut.debug_bus.break_en = dbg_break_en;
+    force u_dut.debug_bus.break_pc = dbg_break_pc;
+    force u_dut.debug_bus.ground_req = dbg_ground_req;
+    force u_dut.debug_bus.ground_set = dbg_ground_set;
+    force u_dut.debug_bus.ground_op = dbg_ground_op;
+  end
+
+  // As in the debug unit, the request ends at the edge that applies it.
+  always @(posedge clk) begin
+    if (rst_n && u_dut.debug_bus.ground_done) begin
+      ground_done_cycles++;
+      dbg_ground_req <= 1'b0;
+    end
+  end
+
+  task automatic debug_command(bit stepping);
+    @(negedge clk);
+    if (stepping) dbg_step = 1'b1;
+    else dbg_resume = 1'b1;
+    @(negedge clk);
+    dbg_step   = 1'b0;
+    dbg_resume = 1'b0;
+  endtask
+
+  // Waits for the core to run and halt again, and for the trace of the
+  // halting cycle to be counted.
+  task automatic wait_halted(output int unsigned cycles);
+    cycles = 0;
+    @(negedge clk);
+    while (core_halted && cycles < Watchdog) begin
+      @(negedge clk);
+      cycles++;
+    end
+    while (!core_halted && cycles < Watchdog) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(core_halted, "core did not halt");
+    @(negedge clk);
+  endtask
+
+  function automatic void expect_halt(halt_reason_e reason, int unsigned pc,
+                                      logic [NumBreak-1:0] breaks = '0);
+    check(u_dut.debug_bus.reason == reason, $sformatf(
+          "halt reason %0d, expected %0d", u_dut.debug_bus.reason, reason));
+    check(u_dut.debug_bus.dpc == PcW'(pc), $sformatf(
+          "DPC %h, expected %h", u_dut.debug_bus.dpc, pc));
+    check(u_dut.debug_bus.break_hit == breaks, $sformatf(
+          "breakpoint hits %b, expected %b", u_dut.debug_bus.break_hit, breaks));
+  endfunction
+
+  // countdown of three trips: r1 = 0, r2 = 3 and eight commits
+  int unsigned loop_body;
+  int unsigned loop_back;
+  int unsigned loop_exit;
+
+  task automatic countdown_program();
+    syl_t b[$];
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 3, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 2, 2, 1, 0);
+    pair_imm(b, 2, 3, OpAdd, 1, 1, -1, 1);
+    loop_body = add_bundle(b);
+    b = {branch(OpBr, 1, CondNez)};
+    loop_back = add_bundle(b);
+    add_fixup(loop_back, loop_body, FixBranch);
+    b = {branch(OpHalt)};
+    loop_exit = add_bundle(b);
+  endtask
+
+  // DCTRL.HALT before the first bundle, then every bundle stepped on its own.
+  task automatic test_debug_step();
+    int unsigned cycles;
+    int unsigned order[$];
+    start_test("debug_step");
+    countdown_program();
+    order = {0, loop_body, loop_back, loop_body, loop_back, loop_body, loop_back, loop_exit};
+    dbg_halt_req = 1'b1;
+    boot_program();
+    repeat (20) @(negedge clk);
+    check(core_halted && commits == 0, "halt request did not hold the core before its first bundle");
+    expect_halt(HaltRequest, 0);
+    dbg_halt_req = 1'b0;
+    foreach (order[i]) begin
+      debug_command(1'b1);
+      wait_halted(cycles);
+      check(commits == i + 1, $sformatf("step %0d: %0d commits", i, commits));
+      check(last_commit_pc == PcW'(bundle_pc(order[i])), $sformatf(
+            "step %0d committed %h, expected %h", i, last_commit_pc, bundle_pc(order[i])));
+      if (i + 1 < order.size()) begin
+        expect_halt(HaltStep, bundle_pc(order[i+1]));
+        check(debug_entries == i + 1, $sformatf("step %0d: %0d debug entries", i, debug_entries));
+      end else begin
+        expect_halt(HaltInstr, bundle_pc(order[i]) + SylW / 8);
+      end
+    end
+    cycles = 0;
+    finish_program(cycles);
+    expect_reg(1, 0);
+    expect_reg(2, 3);
+    expect_commits(8);
+  endtask
+
+  // A breakpoint on the loop body halts every trip, and resume goes on.
+  task automatic test_debug_break();
+    int unsigned cycles;
+    int unsigned halts = 0;
+    start_test("debug_break");
+    countdown_program();
+    dbg_break_pc[2] = PcW'(bundle_pc(loop_body));
+    dbg_break_en    = 4'b0100;
+    boot_program();
+    for (int trip = 0; trip < 3; trip++) begin
+      wait_halted(cycles);
+      halts++;
+      expect_halt(HaltBreak, bundle_pc(loop_body), 4'b0100);
+      check(commits == 1 + 2 * trip, $sformatf("trip %0d: %0d commits at the breakpoint", trip,
+                                               commits));
+      debug_command(1'b0);
+    end
+    cycles = 0;
+    finish_program(cycles);
+    dbg_break_en = '0;
+    check(debug_entries == 3, $sformatf("%0d debug entries, expected 3", debug_entries));
+    expect_reg(1, 0);
+    expect_reg(2, 3);
+    expect_commits(8);
+  endtask
+
+  // A halt requested during a vote is taken after the voted bundle, which is
+  // listed first, and the rest of the program runs after resume.
+  task automatic test_debug_vote();
+    int unsigned cycles;
+    int unsigned vote_cycles = 0;
+    syl_t b[$];
+    start_test("debug_vote");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 5, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 2, 3, OpAdd, 2, 1, 1, 1);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 3, 2, 1, 2);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 2, 3, OpAdd, 4, 3, 2, 3);
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 20, CsrFaultVec)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    flip_slot  = 3;
+    flip_match = 32'd10;
+    flip_mask  = 32'h100;
+    boot_program();
+    while (!u_dut.u_core.vote_bus.active && vote_cycles < Watchdog) begin
+      @(negedge clk);
+      vote_cycles++;
+    end
+    check(u_dut.u_core.vote_bus.active, "no vote started");
+    dbg_halt_req = 1'b1;
+    wait_halted(cycles);
+    dbg_halt_req = 1'b0;
+    expect_halt(HaltRequest, bundle_pc(2));
+    check(commits == 2 && last_commit_pc == PcW'(bundle_pc(1)), $sformatf(
+          "%0d commits, the last at %h, before the vote halt", commits, last_commit_pc));
+    check(debug_entries == 1 && debug_cycle == last_commit_cycle + 1, $sformatf(
+          "debug entry in trace cycle %0d, voted bundle in %0d", debug_cycle, last_commit_cycle));
+    debug_command(1'b0);
+    cycles = 0;
+    finish_program(cycles);
+    check(flip_slot == -1, "flip never fired");
+    expect_reg(2, 10);
+    expect_reg(3, 11);
+    expect_reg(4, 21);
+    expect_reg(20, 32'h1000);
+    expect_commits(6);
+    check(fault_events == 1, $sformatf("%0d fault events, expected 1", fault_events));
+  endtask
+
+  // A ground command retires A0's ALU with the first committing bundle, the
+  // pairs then write through A1, and a clear while halted applies at once.
+  task automatic test_debug_ground();
+    int unsigned cycles;
+    syl_t b[$];
+    start_test("debug_ground");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 5, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 0, 1, OpAdd, 2, 1, 1, 1);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 3, 2, 1, 2);
+    void'(add_bundle(b));
+    b = {csr_op(OpCsrr, 20, CsrFaultVec)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    ground_done_cycles = 0;
+    dbg_ground_set = 1'b1;
+    dbg_ground_op  = 4'd0;
+    boot_program();
+    while (commits == 0 && trace_cycle < Watchdog) @(negedge clk);
+    dbg_ground_req = 1'b1;
+    cycles = 0;
+    finish_program(cycles);
+    check(ground_done_cycles == 1, $sformatf("ground done for %0d cycles", ground_done_cycles));
+    check(ground_entries == 1, $sformatf("%0d bundles listed with ground", ground_entries));
+    check(u_dut.u_core.commit_bus.fault_vec[0] == 4'b0001, "A0 ALU not retired");
+    expect_reg(1, 5);
+    expect_reg(2, 10);
+    expect_reg(3, 11);
+    expect_reg(20, 32'h1);
+    expect_commits(5);
+
+    check(core_halted, "not halted after HALT");
+    @(negedge clk);
+    dbg_ground_req = 1'b1;
+    dbg_ground_set = 1'b0;
+    @(negedge clk);
+    check(!dbg_ground_req && ground_done_cycles == 2, "ground while halted not applied in the next cycle");
+    check(u_dut.u_core.commit_bus.fault_vec == '0, "ground clear while halted left a mark");
+  endtask
+
   initial begin
     test_alu_pairs();
     test_branch_loop();
@@ -2031,6 +2310,10 @@ module tb_core;
     test_vote_same();
     test_vote_split();
     test_marked_split();
+    test_debug_step();
+    test_debug_break();
+    test_debug_vote();
+    test_debug_ground();
     $display("tb_core: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_core failed");
