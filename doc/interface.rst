@@ -265,3 +265,4 @@ The testbench reaches these points by hierarchical reference from nd_top.
   leak counter are u_cfg, u_leak_period and u_leak_count.
 - fault_event_o is high for one cycle after each fault-log record is
   written, so it counts records.
+- soft_rst_n in nd_top is low in the two cycles of a core soft reset.
