@@ -32,8 +32,9 @@ The core leaves the halted state through RESUME or STEP, and through
 fetch_enable_i only in the reset state. fetch_enable_i is sampled as a
 level, so a core whose fetch_enable_i is tied high starts in the cycle
 after each reset. DCTRL.HALT written in the reset state changes the reason
-to request, after which fetch_enable_i has no effect. This lets a debugger
-hold the core before its first bundle.
+to request, after which fetch_enable_i has no effect. A debugger that must
+hold the core before its first bundle keeps fetch_enable_i low after
+rst_ni, or writes DCTRL.HALT while a soft reset is pending (see below).
 
 Halt
 ----
@@ -49,7 +50,10 @@ whose external access has started completes first, as for an interrupt
 
 A halt request that arrives during a vote is taken at the boundary right
 after the voted bundle k commits, as an interrupt is. DPC is then k + 1 and
-the rest of the replay buffer is dropped.
+the rest of the replay buffer is dropped. When the vote ends in a machine
+check instead, the machine check is entered first and the core halts
+before the first handler bundle, with DPC equal to TVEC and reason
+request.
 
 core_halted_o rises once the store buffer has drained. The AXI master has
 no transfer outstanding by then, because a bundle with an external access
@@ -106,8 +110,8 @@ entered the store buffer. The halted bundle runs again on resume and
 ignores the match then, as above.
 
 DSTATUS bits 11:8 and 13:12 show which breakpoints and watchpoints matched
-the halted bundle. When a breakpoint and a watchpoint both match, the
-reason is breakpoint. A halt taken at the boundary after a vote examines no
+the halted bundle. When several reasons meet at one bundle, the reason is
+the first of breakpoint, watchpoint, step and request. A halt taken at the boundary after a vote examines no
 bundle, so its reason is request or step and the hit bits are zero.
 
 Core state while halted
@@ -138,14 +142,15 @@ TCM access
 
 TCMDATA reads or writes the 32-bit word at TCMADDR in the AXI slave view
 (ITCM at 0x0_0000, DTCM at 0x2_0000), running or halted, and then adds 4
-to TCMADDR (bits 17:2, wrapping). The access goes through the bank
-arbiter of the TCM with the same priority as the AXI slave, and through
-the same store-buffer check, so a word with a buffered core store is read
-or written only after that store has drained. The debug unit and the AXI
-slave share the arbiter's DMA port. When both request it, the one that was
-not granted last goes first, so either waits for at most one access of the
-other on top of the arbiter's 8 lost cycles. The APB transfer waits in
-pready low until the response returns.
+to TCMADDR (bits 17:2, wrapping). The debug unit has its own request port
+into the ITCM arbiter and into every DTCM bank arbiter, next to the AXI
+slave's. It ranks below the AXI slave and the store buffer and above the
+scrubber, and goes first once it has lost 8 cycles in a row, after an aged
+AXI slave request. Its store-buffer check is the one of the AXI slave, so a
+word with a buffered core store is read or written only after that store
+has drained, and the waiting access makes the entry drain. The APB transfer
+waits in pready low until the response returns. A write is always 32 bits
+with whole-half strobes, so it never needs a read-modify-write.
 
 An address in 0x1_0000 to 0x1_FFFF, or a read of a word with two bad bits,
 gets pslverr. A corrected read returns the corrected word and counts in
@@ -169,7 +174,9 @@ fault vector changes in the same cycle, every younger bundle is discarded
 and fetch restarts at the next bundle, so every later bundle is decoded
 with the new marks. When that bundle also writes FAULTVEC, the ground
 command is applied on top of it. GROUND reads bit 31 high while a command
-waits, and a write while one waits gets pslverr.
+waits, and a write while one waits gets pslverr. So does a write that names
+an operator that does not exist (the FMA of A3, operator 15, and in the
+proof build every operator of slot 3).
 
 Core soft reset
 ---------------
@@ -201,7 +208,11 @@ AXI master                                   VOTECFG, LEAKPERIOD, FLOGSEL
 ===========================================  ===============================
 
 After the soft reset the core is in the reset state with DPC 0, exactly as
-after rst_ni, and a pending DCTRL.HALT is dropped. A DMA burst that runs
+after rst_ni. The halt that the soft reset requested is dropped, but a
+DCTRL.HALT written while the soft reset is pending is kept, so the core
+leaves the reset halted with reason request and fetch_enable_i does not
+start it. RESUME or STEP written while a soft reset is pending gets
+pslverr. A DMA burst that runs
 across the soft reset completes with every beat, because the AXI slave and
 the arbiters stay out of reset. The AXI master holds its valid and ready
 outputs low during the reset cycles.

@@ -215,6 +215,10 @@ Case                                   Outcome
 fetch and DMA request the same cycle   fetch wins, unless the DMA has lost 8
                                        cycles in a row, so the DMA waits at
                                        most 8 cycles
+debug port                             a second port like the DMA port,
+                                       after fetch and the DMA, first once
+                                       it has lost 8 cycles (after an aged
+                                       DMA), so it waits at most 9 cycles
 response                               exactly 2 cycles after the grant, in
                                        grant order, for reads and writes
 read                                   corrected data, rsp_err set when either

@@ -142,10 +142,14 @@ pslverr, with no effect and prdata zero unless stated, when it:
 - writes a read-only register,
 - reaches a register marked "halted" while core_halted_o is low or a soft
   reset is pending,
-- writes RESUME or STEP while the core runs, or sets more than one command
-  bit of DCTRL,
+- writes RESUME or STEP while the core runs or a soft reset is pending, or
+  sets more than one command bit of DCTRL,
 - reads a TCM word with two bad bits, names the hole at 0x1_0000 to
-  0x1_FFFF, or writes GROUND while a ground command waits.
+  0x1_FFFF, writes GROUND while a ground command waits, or names an
+  operator in GROUND that does not exist,
+- is an access phase without its setup phase in the cycle before, which
+  happens when rst_ni rises during a transfer. pready is then high in the
+  first access cycle, and the transfer has no effect.
 
 Control and status:
 
@@ -165,8 +169,8 @@ Address  Name      Mode  Contents
 =======  ========  ====  ===================================================
 
 DCTRL.HALT sets the halt request, which stays until the core halts. It has
-no effect while the core is halted, except in the reset state (see
-:doc:`debug`). DCTRL.SOFTRESET is accepted at any time, and a second one
+no effect while the core is halted, except in the reset state and while a
+soft reset is pending (see :doc:`debug`). DCTRL.SOFTRESET is accepted at any time, and a second one
 while the first waits has no further effect.
 
 Breakpoints and watchpoints, all zero after rst_ni:
@@ -232,8 +236,10 @@ Requests meeting on one resource:
 ==============================================  ==============================
 Case                                            Outcome
 ==============================================  ==============================
-debug and AXI slave request the same TCM in     the one not granted last goes
-the same cycle                                  first
+debug and AXI slave request the same TCM bank   the AXI slave goes first,
+in the same cycle                               and each is granted after at
+                                                most 8 lost cycles, 9 for
+                                                debug when both are aged
 debug TCM write and DMA write to the same word  order is free, each write
                                                 lands whole
 debug TCM access to a word with a buffered      the store drains first

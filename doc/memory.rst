@@ -97,17 +97,19 @@ Bank arbitration
 Every bank grants at most one requester per cycle, in this order:
 
 #. the DMA once it has lost 8 cycles in a row,
+#. the debug unit once it has lost 8 cycles in a row,
 #. the store buffer when it must drain,
 #. the loads, L0 and L1 taking turns when both want different rows (two
    loads of the same row share one read),
 #. the DMA,
 #. the store buffer,
+#. the debug unit,
 #. the scrubber.
 
 The store buffer must drain when it is full, when the bundle at C needs
 more entries than will be free, when its oldest entry has lost 8 cycles in
-a row, or (from the next cycle on) when a load, a DMA access or an external
-access waits on it. We added the age rule because a steady DMA stream to
+a row, or (from the next cycle on) when a load, a DMA or debug access or
+an external access waits on it. We added the age rule because a steady DMA stream to
 one bank would otherwise keep a buffered store there indefinitely, and with
 it a halt or an external access that waits for an empty buffer.
 
