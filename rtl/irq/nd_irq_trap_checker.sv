@@ -8,6 +8,8 @@ module nd_irq_trap_checker
     input logic   irq_req_i,
     input logic   irq_ack_i,
     input logic   mc_hit_i,
+    input logic   voting_i,  // a mismatch at C, or its bundle is voted
+    input logic   halt_i,  // debug halt of the bundle at C
     input logic   ext_started_i,
     input logic   ext_go_i,
     input logic   commit_i,
@@ -23,8 +25,8 @@ module nd_irq_trap_checker
   else $error("interrupt acknowledged without an interrupt trap");
 
   a_request_taken :
-  assert property (valid_i && irq_req_i && !mc_hit_i && !ext_started_i |-> trap_i
-                   && !commit_i && !ext_go_i)
+  assert property (valid_i && irq_req_i && !mc_hit_i && !ext_started_i && !voting_i && !halt_i
+                   |-> trap_i && !commit_i && !ext_go_i)
   else $error("bundle at C ignored an interrupt request");
 
   a_started_not_taken :
