@@ -258,7 +258,8 @@ a 0 clears the mark, its permanence, its bucket and its clear run. It takes
 effect for the bundles fetched after the restart. A FAULTVEC write wins
 over a clear in the same bundle.
 
-The fault vector changes only at a vote, a FAULTVEC write or a clear.
+The fault vector changes only at a vote, a FAULTVEC write, a ground command
+of the debug unit (see :doc:`debug`) or a clear.
 
 Fault log
 ~~~~~~~~~
