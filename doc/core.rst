@@ -316,6 +316,10 @@ debug_vote             a halt requested during a vote is taken after the
                        voted bundle, whose entry comes one cycle earlier
 debug_ground           a ground command while running lands with exactly
                        one bundle, and a clear while halted in one cycle
+debug_random_N         random halt requests, steps and two breakpoints over
+                       a random pair program (seeds 21 to 23), whose
+                       registers must end as in a free run, one commit a
+                       step
 =====================  =====================================================
 
 It prints the number of passed and failed checks and exits with an error on
