@@ -108,7 +108,7 @@ module nd_commit
   logic                                            dbg_ok;
   logic                                            dbg_write;
   logic                                            dpc_write;
-  logic                                            csr_write;  // a CSRW or debug write, before commit
+  logic                                            csr_write;  // CSRW or debug write
   logic                                            csr_write_now;
   logic           [     CsrAddrW-1:0]              csr_addr;
   logic           [         Xlen-1:0]              csr_src;

@@ -30,7 +30,8 @@ package nd_commit_pkg;
   // CSR MAP
   // Decode and the debug CSR port share these, so both reject the same accesses.
   function automatic logic csr_counter_window(logic [CsrAddrW-1:0] addr);
-    return addr inside {[CsrBucket0 : CsrBucket0 + 12'd3], [CsrFaultCount0 : CsrFaultCount0 + 12'hf],
+    return addr inside {[CsrBucket0 : CsrBucket0 + 12'd3],
+                        [CsrFaultCount0 : CsrFaultCount0 + 12'hf],
                         [CsrFlogWord0 : CsrFlogWord0 + 12'd7]};
   endfunction
 

@@ -90,7 +90,7 @@ interface nd_commit_if;
   logic                                 ground_set;
   logic [3:0]                           ground_op;
   logic                                 ground_done;
-  logic                                 c_ground;  // the committing bundle carries the ground command
+  logic                                 c_ground;  // the committing bundle applies a ground command
 
   modport commit(
       input c_valid,

@@ -2135,7 +2135,8 @@ module tb_core;
     dbg_halt_req = 1'b1;
     boot_program();
     repeat (20) @(negedge clk);
-    check(core_halted && commits == 0, "halt request did not hold the core before its first bundle");
+    check(core_halted && commits == 0,
+          "halt request did not hold the core before its first bundle");
     expect_halt(HaltRequest, 0);
     dbg_halt_req = 1'b0;
     foreach (order[i]) begin
@@ -2277,7 +2278,8 @@ module tb_core;
     dbg_ground_req = 1'b1;
     dbg_ground_set = 1'b0;
     @(negedge clk);
-    check(!dbg_ground_req && ground_done_cycles == 2, "ground while halted not applied in the next cycle");
+    check(!dbg_ground_req && ground_done_cycles == 2,
+          "ground while halted not applied in the next cycle");
     check(u_dut.u_core.commit_bus.fault_vec == '0, "ground clear while halted left a mark");
   endtask
 
