@@ -9,4 +9,5 @@
 -F issue.f
 -F lsu.f
 -F bus.f
+-F debug.f
 top/nd_top.sv
