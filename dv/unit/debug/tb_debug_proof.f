@@ -1,0 +1,3 @@
++define+ND_PROOF
+-F tb.f
+tb_debug_proof.sv
