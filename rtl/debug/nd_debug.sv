@@ -1,6 +1,7 @@
 // APB debug unit: run control, breakpoints, TCM window, fault readout and the core soft reset.
 module nd_debug
   import nd_pkg::*;
+  import nd_core_pkg::NumFmaSlots;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -56,13 +57,28 @@ module nd_debug
   } soft_state_e;
 
   // APB PHASES
+  // An access phase without a setup phase before it (rst_ni rose during
+  // the transfer) is answered at once with pslverr and has no effect.
   logic       setup;
   logic       finish;
+  logic       orphan;
+  logic       active_q;  // between a setup phase and the end of its transfer
   logic [9:0] word;
 
   assign setup  = psel && !penable;
+  assign orphan = psel && penable && !active_q;
   assign finish = psel && penable && pready;
   assign word   = paddr[11:2];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else if (setup) begin
+      active_q <= 1'b1;
+    end else if (finish) begin
+      active_q <= 1'b0;
+    end
+  end
 
   // DEBUG REGISTERS
   logic        [  NumBreak-1:0][31:0] bp_q;
@@ -71,6 +87,7 @@ module nd_debug
   logic        [  NumWatch-1:0][ 1:0] wp_ctrl_q;
   logic        [          17:2]       tcm_addr_q;
   logic                               halt_cmd_q;  // DCTRL.HALT waiting for the halt
+  logic                               halt_keep_q;  // DCTRL.HALT written during a soft reset
   logic                               halt_req_q;
   logic                               resume_q;
   logic                               step_q;
@@ -183,6 +200,7 @@ module nd_debug
 
   // ACCESS RULES
   logic       refused;
+  logic       ground_missing;
   logic       cmd_multiple;
   logic [3:0] cmd;
   logic       halt_cmd;
@@ -191,6 +209,9 @@ module nd_debug
   assign cmd = pwdata[3:0];
   assign cmd_multiple = (cmd & (cmd - 4'd1)) != 4'd0;
   assign run_cmd_refused = (cmd[DctrlResume] || cmd[DctrlStep]) && (!dbg.halted || soft_pending);
+  // A3 has no FMA, and the proof build has no slot 3.
+  assign ground_missing = 32'(pwdata[3:2]) >= NumAslots ||
+      (pwdata[1:0] == OpcFma && 32'(pwdata[3:2]) >= NumFmaSlots);
 
   always_comb begin
     refused = target == TargetNone || !index_ok;
@@ -203,7 +224,7 @@ module nd_debug
     if (pwrite && word == WordDctrl && (cmd_multiple || run_cmd_refused)) begin
       refused = 1'b1;
     end
-    if (pwrite && word == WordGround && ground_req_q) begin
+    if (pwrite && word == WordGround && (ground_req_q || ground_missing)) begin
       refused = 1'b1;
     end
     // the hole between the ITCM and the DTCM
@@ -218,10 +239,12 @@ module nd_debug
   logic reg_write;
   logic dctrl_write;
 
-  assign reg_write   = setup && pwrite && target == TargetReg && !refused;
+  assign reg_write = setup && pwrite && target == TargetReg && !refused;
   assign dctrl_write = reg_write && word == WordDctrl;
-  // DCTRL.HALT acts only while the core runs or waits in the reset state.
-  assign halt_cmd    = dctrl_write && cmd[DctrlHalt] && (!dbg.halted || dbg.reset_state);
+  // DCTRL.HALT acts only while the core runs, waits in the reset state or
+  // waits for a soft reset.
+  assign halt_cmd = dctrl_write && cmd[DctrlHalt] &&
+      (!dbg.halted || dbg.reset_state || soft_pending);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -316,11 +339,11 @@ module nd_debug
       end
     endcase
 
-    if (soft_end) begin
-      halt_cmd_d = 1'b0;
-    end else if (halt_cmd) begin
+    // A halt written during a soft reset outlives it, so the core leaves
+    // the reset state as a request halt.
+    if (halt_cmd) begin
       halt_cmd_d = 1'b1;
-    end else if (dbg.halted) begin
+    end else if (dbg.halted && !halt_keep_q) begin
       halt_cmd_d = 1'b0;
     end else begin
       halt_cmd_d = halt_cmd_q;
@@ -333,6 +356,7 @@ module nd_debug
       soft_left_q  <= '0;
       soft_rst_nq  <= 1'b1;
       halt_cmd_q   <= 1'b0;
+      halt_keep_q  <= 1'b0;
       halt_req_q   <= 1'b0;
     end else begin
       soft_state_q <= soft_state_d;
@@ -343,7 +367,12 @@ module nd_debug
       end
       soft_rst_nq <= soft_state_d != SoftHold;
       halt_cmd_q  <= halt_cmd_d;
-      halt_req_q  <= halt_cmd_d || (soft_state_d == SoftHalt && !dbg.halted);
+      if (halt_cmd && soft_pending) begin
+        halt_keep_q <= 1'b1;
+      end else if (soft_end) begin
+        halt_keep_q <= 1'b0;
+      end
+      halt_req_q <= halt_cmd_d || (soft_state_d == SoftHalt && !dbg.halted);
     end
   end
 
@@ -473,8 +502,8 @@ module nd_debug
     end
   end
 
-  assign pready  = rst_ni && ready_q;
-  assign pslverr = rst_ni && err_q;
+  assign pready  = rst_ni && (ready_q || orphan);
+  assign pslverr = rst_ni && (err_q || orphan);
   assign prdata  = fault_out_q ? dbg.fault_rdata : rdata_q;
 
   // UNUSED INPUTS

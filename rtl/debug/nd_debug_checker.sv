@@ -18,7 +18,7 @@ module nd_debug_checker
     input logic step,
     input logic dpc_we,
     input logic halt_cmd_q,
-    input logic soft_end,
+    input logic halt_keep_q,
     input logic soft_pending,
 
     // CORE STATE AND GROUND
@@ -124,7 +124,7 @@ module nd_debug_checker
 
   a_halt_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      halt_cmd_q && !halted && !soft_end |=> halt_cmd_q && halt_req)
+      halt_cmd_q && !halted |=> halt_cmd_q && halt_req)
   else begin
     failures++;
     $error("debug: DCTRL halt request dropped before the halt");
@@ -198,11 +198,26 @@ module nd_debug_checker
     $error("debug: store buffer or AXI master busy during the soft reset");
   end
 
+  // Only a DCTRL halt written during the soft reset outlives it.
   a_soft_no_halt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(soft_rst_no) |-> !halt_req)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      soft_rst_no
+  ) |-> halt_req == halt_cmd_q && halt_cmd_q == $past(
+      halt_keep_q
+  ))
   else begin
     failures++;
-    $error("debug: halt request still high after the soft reset");
+    $error("debug: halt request after the soft reset differs from the kept DCTRL halt");
+  end
+
+  a_keep_only_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      halt_keep_q |-> halt_cmd_q && (soft_pending || $past(
+      soft_pending
+  )))
+  else begin
+    failures++;
+    $error("debug: kept DCTRL halt outside a soft reset");
   end
 
   a_soft_requests_halt :

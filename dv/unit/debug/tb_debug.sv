@@ -1,4 +1,4 @@
-// Self-checking testbench of nd_debug and two nd_tcm_mux, with a behavioural core and TCMs.
+// Self-checking testbench of nd_debug with a behavioural core and two TCM port models.
 module tb_debug;
   import nd_pkg::*;
   import tb_debug_pkg::*;
@@ -42,10 +42,6 @@ module tb_debug;
   nd_debug_if dbg_bus ();
   nd_tcm_if itcm_dbg ();
   nd_tcm_if dtcm_dbg ();
-  nd_tcm_if itcm_axi ();
-  nd_tcm_if dtcm_axi ();
-  nd_tcm_if itcm_port ();
-  nd_tcm_if dtcm_port ();
 
   assign core_rst_n = rst_n && soft_rst_n;
 
@@ -69,22 +65,6 @@ module tb_debug;
       .soft_rst_no    (soft_rst_n)
   );
 
-  nd_tcm_mux u_itcm_mux (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .axi   (itcm_axi.mem),
-      .debug (itcm_dbg.mem),
-      .tcm   (itcm_port.host)
-  );
-
-  nd_tcm_mux u_dtcm_mux (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .axi   (dtcm_axi.mem),
-      .debug (dtcm_dbg.mem),
-      .tcm   (dtcm_port.host)
-  );
-
   // MODELS
   tb_debug_core u_core (
       .clk_i      (clk),
@@ -98,7 +78,7 @@ module tb_debug;
   ) u_itcm (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .port  (itcm_port.mem)
+      .port  (itcm_dbg.mem)
   );
 
   tb_debug_tcm #(
@@ -107,27 +87,7 @@ module tb_debug;
   ) u_dtcm (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .port  (dtcm_port.mem)
-  );
-
-  tb_debug_host #(
-      .First(ItcmHostFirst),
-      .Words(HostWords),
-      .Tag  (32'h1100)
-  ) u_itcm_host (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .port  (itcm_axi.host)
-  );
-
-  tb_debug_host #(
-      .First(DtcmHostFirst),
-      .Words(HostWords),
-      .Tag  (32'h2200)
-  ) u_dtcm_host (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .port  (dtcm_axi.host)
+      .port  (dtcm_dbg.mem)
   );
 
   // APB MASTER
@@ -258,38 +218,6 @@ module tb_debug;
       end
 
       if (watch_halt && !dbg_bus.halted && !dbg_bus.halt_req) halt_req_gap = 1'b1;
-    end
-  end
-
-  // MUX FAIRNESS
-  // A waiting debug request lets at most one AXI grant pass, and when both
-  // hosts request, the one not granted last is granted.
-  int contended  [2] = '{0, 0};
-  int passed_over[2] = '{0, 0};
-  int worst_pass [2] = '{0, 0};
-  bit last_debug [2] = '{1'b0, 1'b0};
-
-  task automatic fairness(int t, logic axi_req, logic axi_gnt, logic debug_req, logic debug_gnt);
-    if (axi_req && debug_req && (axi_gnt || debug_gnt)) begin
-      contended[t]++;
-      check(debug_gnt == !last_debug[t], $sformatf("mux %0d grants the host not granted last", t));
-    end
-    if (debug_req && !debug_gnt) begin
-      passed_over[t] += int'(axi_gnt);
-    end else begin
-      passed_over[t] = 0;
-    end
-    if (passed_over[t] > worst_pass[t]) worst_pass[t] = passed_over[t];
-    if (axi_gnt || debug_gnt) last_debug[t] = debug_gnt;
-  endtask
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      fairness(0, itcm_axi.req, itcm_axi.gnt, itcm_dbg.req, itcm_dbg.gnt);
-      fairness(1, dtcm_axi.req, dtcm_axi.gnt, dtcm_dbg.req, dtcm_dbg.gnt);
-    end else begin
-      last_debug  = '{1'b0, 1'b0};
-      passed_over = '{0, 0};
     end
   end
 
@@ -598,6 +526,17 @@ module tb_debug;
     check(u_core.ground_log.size() == logged + 2 && u_core.ground_log[$] == 5'h0a,
           "one ground clear of operator 10 reaches the core");
 
+    // operators that do not exist: the A3 FMA, and slot 3 in the proof build
+    for (int op = 0; op < 16; op++) begin
+      bit missing;
+      missing = op == 15 || op / 4 >= NumAslots;
+      apb(1'b1, Ground, 32'(op));
+      check(err == missing, $sformatf("GROUND naming operator %0d", op));
+      if (!missing) wait (!dbg_bus.ground_req);
+    end
+    check(u_core.ground_log.size() == logged + 2 + (NumAslots == 4 ? 15 : 12),
+          "a GROUND write naming a missing operator has no effect");
+
     // halt again for the later tests
     u_core.halt_delay = 3;
     write_ok(Dctrl, CmdHalt);
@@ -715,12 +654,9 @@ module tb_debug;
     u_itcm.poison[16'h0808/8] = 1'b0;
   endtask
 
-  // Random TCM traffic through the window while the AXI side streams into
-  // its own part of each TCM, with grant stalls.
-  task automatic test_mux_traffic(int accesses, int host_pct, int gnt_pct);
+  // Random TCM traffic through the window, with grant stalls.
+  task automatic test_tcm_traffic(int accesses, int gnt_pct);
     logic [31:0] shadow[bit [17:0]];
-    u_itcm_host.req_pct = host_pct;
-    u_dtcm_host.req_pct = host_pct;
     u_itcm.gnt_pct = gnt_pct;
     u_dtcm.gnt_pct = gnt_pct;
     for (int k = 0; k < accesses; k++) begin
@@ -728,7 +664,7 @@ module tb_debug;
       bit dtcm;
       int unsigned offset;
       dtcm = $urandom_range(1);
-      offset = dtcm ? $urandom_range(DtcmHostFirst * 8 - 4) : $urandom_range(ItcmHostFirst * 8 - 4);
+      offset = dtcm ? $urandom_range(DtcmWords * 8 - 4) : $urandom_range(ItcmWords * 8 - 4);
       offset[1:0] = 2'b00;
       addr = dtcm ? 18'(32'h2_0000 + offset) : 18'(offset);
       write_ok(TcmAddr, 32'(addr));
@@ -738,12 +674,10 @@ module tb_debug;
       end else begin
         read_expect(TcmData, shadow.exists(addr) ? shadow[addr] : tcm_half(dtcm, offset));
       end
+      read_expect(TcmAddr, next_tcm_addr(addr));
     end
-    u_itcm_host.req_pct = 0;
-    u_dtcm_host.req_pct = 0;
     u_itcm.gnt_pct = 100;
     u_dtcm.gnt_pct = 100;
-    idle(8);
   endtask
 
   task automatic test_soft_reset();
@@ -765,12 +699,12 @@ module tb_debug;
     check(dbg_bus.halt_req || dbg_bus.halted, "soft reset requests a halt");
     wait (dbg_bus.halted);
     read_expect(Dstatus, dstatus_of(1'b1, HaltRequest, 1'b0, 1'b1));
-    // halted but not drained: halted-only registers and RESUME refused
+    // halted but not drained: halted-only registers, RESUME and STEP refused
     read_err(12'h404);
     read_err(Dpc);
     write_err(Dctrl, CmdResume);
+    write_err(Dctrl, CmdStep);
     write_ok(Dctrl, CmdSoftReset);
-    write_ok(Dctrl, CmdHalt);
     check(soft_rst_n, "no soft reset before the drain");
     idle(3);
     sb_empty = 1'b1;
@@ -781,14 +715,14 @@ module tb_debug;
     check(drained_edge > 0 && soft_fall_edge == drained_edge + 1, $sformatf(
           "soft reset starts the cycle after the drain (%0d, %0d)", soft_fall_edge, drained_edge));
     idle(1);
-    check(!dbg_bus.halt_req, "no halt request after the soft reset");
+    check(!dbg_bus.halt_req, "the halt of the soft reset is dropped");
     read_expect(Dctrl, 32'h0);
     read_expect(Dstatus, dstatus_of(1'b1, HaltReset));
     read_expect(Dpc, 32'h0);
     read_expect(Bp0, 32'h0000_2001);
     check(soft_falls == falls + 1, "a second SOFTRESET while one waits has no effect");
 
-    // from the reset state, with a TCM access and back-to-back APB traffic around it
+    // from the reset state, with a TCM access beside it
     drained_edge = -1;
     write_ok(Dctrl, CmdSoftReset);
     tcm_read(18'h2_0010);
@@ -797,25 +731,83 @@ module tb_debug;
           "soft reset from the reset state");
     read_expect(Dstatus, dstatus_of(1'b1, HaltReset));
 
+    // DCTRL.HALT written while the soft reset waits is kept: the core
+    // leaves the reset as a request halt
+    ext_idle = 1'b0;
+    write_ok(Dctrl, CmdSoftReset);
+    write_ok(Dctrl, CmdHalt);
+    read_expect(Dctrl, 32'h9);
+    ext_idle = 1'b1;
+    wait (soft_falls == falls + 3 && soft_rst_n);
+    idle(3);
+    read_expect(Dstatus, dstatus_of(1'b1, HaltRequest));
+    read_expect(Dctrl, 32'h0);
+    check(!dbg_bus.halt_req, "kept halt request ends with the halt");
+
+    // the same from a running core, where the halt is written after the
+    // soft reset and before the core halts
+    write_ok(Dctrl, CmdResume);
+    u_core.halt_delay = 15;
+    write_ok(Dctrl, CmdSoftReset);
+    write_ok(Dctrl, CmdHalt);
+    check(!dbg_bus.halted, "core still runs when DCTRL.HALT is written");
+    wait (soft_falls == falls + 4 && soft_rst_n);
+    idle(3);
+    read_expect(Dstatus, dstatus_of(1'b1, HaltRequest));
+
+    // a halt that the core took before the soft reset was written is not kept
+    write_ok(Dctrl, CmdResume);
+    write_ok(Dctrl, CmdHalt);
+    wait (dbg_bus.halted);
+    write_ok(Dctrl, CmdSoftReset);
+    wait (soft_falls == falls + 5 && soft_rst_n);
+    idle(3);
+    read_expect(Dstatus, dstatus_of(1'b1, HaltReset));
+
     // the core resumes normally afterwards
     resumes_before = resume_pulses;
     write_ok(Dctrl, CmdResume);
     idle(1);
     check(resume_pulses == resumes_before + 1, "RESUME after the soft reset");
+    u_core.halt_delay = 3;
     write_ok(Dctrl, CmdHalt);
     wait (dbg_bus.halted);
   endtask
 
+  // An access phase whose setup phase fell into reset answers at once with
+  // pslverr and has no effect.
+  task automatic orphan_access(logic write, logic [11:0] addr, logic [31:0] wdata);
+    @(negedge clk);
+    rst_n = 1'b0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    @(negedge clk);
+    penable = 1'b1;
+    check(!pready && !pslverr, "pready low while rst_ni is low");
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    check(pready && pslverr && prdata == 32'h0, $sformatf(
+          "access phase at %h without setup answers pslverr at once", addr));
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic test_reset_in_transfer();
-    // rst_ni while a TCM access waits: pready low at once and through the reset
+    int grants;
+    int resumes;
+    int falls;
+    falls = soft_falls;
+    // rst_ni while a TCM write waits: pready low at once and through the reset
     u_itcm.gnt_pct = 0;
+    write_ok(TcmAddr, 32'h0000_0200);
     fork
-      begin
-        write_ok(TcmAddr, 32'h0000_0200);
-      end
-    join
-    fork
-      apb(1'b0, TcmData, 32'h0);
+      apb(1'b1, TcmData, 32'h5555_aaaa);
       begin
         repeat (4) @(negedge clk);
         rst_n = 1'b0;
@@ -826,13 +818,30 @@ module tb_debug;
           check(!pready && !pslverr, "pready low while rst_ni is low");
         end
         u_itcm.gnt_pct = 100;
+        grants = u_itcm.grants;
         rst_n = 1'b1;
+        #1;
+        // the access phase goes on after the reset without its setup phase
+        check(pready && pslverr, "access phase continued past the reset answers pslverr");
       end
     join_any
     disable fork;
+    @(posedge clk);
+    #1;
     psel = 1'b0;
     penable = 1'b0;
-    idle(2);
+    idle(4);
+    check(u_itcm.grants == grants, "no TCM access after the reset");
+    test_reset_values();
+
+    resumes = resume_pulses;
+    orphan_access(1'b1, Bp0, 32'hffff_ffff);
+    orphan_access(1'b1, Dctrl, CmdResume);
+    orphan_access(1'b1, Dctrl, CmdSoftReset);
+    orphan_access(1'b0, Dstatus, 32'h0);
+    idle(4);
+    check(resume_pulses == resumes && dbg_bus.halted && soft_falls == falls,
+          "an orphan RESUME or SOFTRESET has no effect");
     test_reset_values();
   endtask
 
@@ -859,26 +868,14 @@ module tb_debug;
     test_core_state();
     test_ground();
     test_tcm_window();
-    test_mux_traffic(200, 0, 60);
-    test_mux_traffic(400, 90, 100);
-    test_mux_traffic(400, 70, 50);
+    test_tcm_traffic(300, 100);
+    test_tcm_traffic(300, 30);
     test_soft_reset();
     test_reset_in_transfer();
 
-    // fairness and routing figures
-    for (int t = 0; t < 2; t++) begin
-      check(contended[t] > 20, $sformatf("mux %0d saw %0d contended grants", t, contended[t]));
-      check(worst_pass[t] <= 1, $sformatf(
-            "mux %0d let %0d AXI grants pass a waiting debug request", t, worst_pass[t]));
-      $display("mux %0d: %0d contended grants, at most %0d AXI grant passed a waiting debug access",
-               t, contended[t], worst_pass[t]);
-    end
-    check(u_itcm_host.grants > 100 && u_dtcm_host.grants > 100, "AXI-side traffic ran");
-    check(u_itcm_host.errors == 0 && u_dtcm_host.errors == 0, "AXI-side responses in order");
     check(u_itcm.errors == 0 && u_dtcm.errors == 0 && u_core.errors == 0, "models saw no error");
 
-    checker_failures = u_dut.u_checker.failures + u_itcm_mux.u_checker.failures +
-        u_dtcm_mux.u_checker.failures;
+    checker_failures = u_dut.u_checker.failures;
     check(checker_failures == 0, $sformatf("%0d checker failures", checker_failures));
 
     $display("tb_debug: %0d passed, %0d failed", passed, failed);

@@ -4,11 +4,6 @@ package tb_debug_pkg;
 
   localparam int unsigned ItcmWords = 8192;  // 64 KiB of doublewords
   localparam int unsigned DtcmWords = 16384;  // 128 KiB
-  // The AXI-side traffic stays in this doubleword range of each TCM, so the
-  // debug accesses never meet it.
-  localparam int unsigned ItcmHostFirst = 6144;
-  localparam int unsigned DtcmHostFirst = 12288;
-  localparam int unsigned HostWords = 1024;
 
   // MEMORY CONTENTS
   function automatic logic [63:0] init_word(int unsigned tag, int unsigned index);
