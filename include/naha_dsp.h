@@ -167,5 +167,62 @@
 /* FAULT-LOG RECORD WORDS 6 AND 7: original, duplicate, third */
 #define ND_FLOG_BYTE(w, n)      (((w) >> (8u * (n))) & 0xffu)
 
+/* DEBUG UNIT: APB OFFSETS */
+#define ND_DBG_DCTRL            0x000u
+#define ND_DBG_DSTATUS          0x004u
+#define ND_DBG_DPC              0x008u
+#define ND_DBG_BP(i)            (0x040u + 4u * (i))
+#define ND_DBG_WPADDR(j)        (0x060u + 16u * (j))
+#define ND_DBG_WPMASK(j)        (0x064u + 16u * (j))
+#define ND_DBG_WPCTRL(j)        (0x068u + 16u * (j))
+#define ND_DBG_TCMADDR          0x100u
+#define ND_DBG_TCMDATA          0x104u
+#define ND_DBG_FAULTVEC         0x200u
+#define ND_DBG_FAULTPERM        0x204u
+#define ND_DBG_FLOGSTAT         0x208u
+#define ND_DBG_BUCKET(slot)     (0x210u + 4u * (slot))
+#define ND_DBG_FAULTCOUNT(slot, op) (0x240u + 16u * (slot) + 4u * (op))
+#define ND_DBG_GROUND           0x280u
+#define ND_DBG_REG(i)           (0x400u + 4u * (i))
+#define ND_DBG_ACC_LO(a)        (0x500u + 8u * (a))
+#define ND_DBG_ACC_HI(a)        (0x504u + 8u * (a))
+#define ND_DBG_PTR(kind, p)     (0x580u + 32u * (kind) + 4u * (p))
+#define ND_DBG_CSR(a)           (0x800u + 4u * (a))
+#define ND_DBG_FLOG(r, w)       (0xe00u + 32u * (r) + 4u * (w))
+
+/* DEBUG UNIT: FIELDS */
+#define ND_DCTRL_HALT           (1u << 0)
+#define ND_DCTRL_RESUME         (1u << 1)
+#define ND_DCTRL_STEP           (1u << 2)
+#define ND_DCTRL_SOFTRESET      (1u << 3)
+#define ND_DSTATUS_HALTED       (1u << 0)
+#define ND_DSTATUS_REASON(v)    (((v) >> 4) & 0x7u)
+#define ND_DSTATUS_BREAK(v)     (((v) >> 8) & 0xfu)
+#define ND_DSTATUS_WATCH(v)     (((v) >> 12) & 0x3u)
+#define ND_DSTATUS_MCHECK       (1u << 16)
+#define ND_DSTATUS_GROUND       (1u << 17)
+#define ND_DSTATUS_SOFTRESET    (1u << 18)
+#define ND_BP_ENABLE            (1u << 0)
+#define ND_WPCTRL_LOAD          (1u << 0)
+#define ND_WPCTRL_STORE         (1u << 1)
+#define ND_TCMADDR_MASK         0x3fffcu
+#define ND_GROUND_OP(slot, op)  (4u * (slot) + (op))
+#define ND_GROUND_RETIRE        (1u << 8)
+#define ND_GROUND_WAITING       (1u << 31)
+
+/* HALT REASONS (DSTATUS bits 6:4) */
+#define ND_HALT_RESET           0u
+#define ND_HALT_INSTR           1u
+#define ND_HALT_REQUEST         2u
+#define ND_HALT_STEP            3u
+#define ND_HALT_BREAK           4u
+#define ND_HALT_WATCH           5u
+
+/* POINTER-FILE KINDS (ND_DBG_PTR) */
+#define ND_PTR_P                0u
+#define ND_PTR_M                1u
+#define ND_PTR_B                2u
+#define ND_PTR_L                3u
+
 
 #endif
