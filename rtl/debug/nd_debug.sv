@@ -339,11 +339,12 @@ module nd_debug
       end
     endcase
 
-    // A halt written during a soft reset outlives it, so the core leaves
-    // the reset state as a request halt.
+    // The request stays until the core has left the reset state, and a
+    // halt written during a soft reset outlives it, so the core comes out
+    // of that reset as a request halt.
     if (halt_cmd) begin
       halt_cmd_d = 1'b1;
-    end else if (dbg.halted && !halt_keep_q) begin
+    end else if (dbg.halted && !dbg.reset_state && !halt_keep_q) begin
       halt_cmd_d = 1'b0;
     end else begin
       halt_cmd_d = halt_cmd_q;
