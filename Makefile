@@ -178,7 +178,7 @@ SYN_UNIT_CELLS := fetch=u_fetch/* aslot=u_core/g_aslot* commit=u_core/u_commit/*
   mem=u_mem/* bus=u_axi_*
 MEM_F := rtl/pkg.f rtl/lib.f rtl/mpu.f rtl/lsu.f
 
-.PHONY: synth synth-mem synth-fma netlist-mem agu-rtl netlist-top known-rtl
+.PHONY: synth synth-mem synth-fma synth-debug netlist-mem agu-rtl netlist-top known-rtl
 
 # SYNTHESIS
 synth:
@@ -202,6 +202,14 @@ synth-fma:
 	cd $(SYN_DIR)/fma && $(SYN_RUN) top nd_fma out $(SYN_DIR)/fma sdc $(ROOT)/syn/nd_fma.sdc \
 	  list $(ROOT)/rtl/pkg.f list $(ROOT)/rtl/aslot.f > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
 	cat $(SYN_DIR)/fma/results.txt
+
+# The debug unit on its own, with the top-level port delays on every port.
+synth-debug:
+	mkdir -p $(SYN_DIR)/debug
+	cd $(SYN_DIR)/debug && $(SYN_RUN) top nd_debug out $(SYN_DIR)/debug sdc $(ROOT)/syn/nd_top.sdc \
+	  list $(ROOT)/rtl/pkg.f list $(ROOT)/rtl/issue.f list $(ROOT)/rtl/debug.f \
+	  > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	cat $(SYN_DIR)/debug/results.txt
 
 # NETLIST SIMULATION
 netlist-mem: synth-mem
