@@ -216,3 +216,79 @@ pslverr. A DMA burst that runs
 across the soft reset completes with every beat, because the AXI slave and
 the arbiters stay out of reset. The AXI master holds its valid and ready
 outputs low during the reset cycles.
+
+Implementation
+--------------
+
+nd_debug decodes every APB transfer in its setup phase. A register write or
+a command takes effect at the end of that cycle, and the answer is
+registered there, so the control, breakpoint, watchpoint, TCMADDR and
+GROUND registers answer in the first access cycle. The fault state answers
+in the first access cycle too. We drive fault_sel from paddr during the
+setup phase, the core registers its readout, and prdata passes fault_rdata
+through one multiplexer in the access cycle.
+
+================================  ============================================
+Transfer                          Wait states (pready low)
+================================  ============================================
+registers, fault state, refused   none
+TCMDATA                           3 when the TCM grants at once, plus one per
+                                  cycle without a grant
+core state                        1 plus the cycles until state_done
+================================  ============================================
+
+The TCM window (nd_debug_tcm) has one access in flight. It sends a 64-bit
+request to the addressed TCM with pwdata in both halves and the strobes of
+the addressed half, and takes the addressed half of the response.
+
+The soft reset runs through three states: idle, waiting for the halt and
+the drain, and holding the core in reset. soft_rst_no is registered. It
+goes low in the cycle after the one in which halted, sb_empty_i and
+ext_idle_i are all high, and stays low for SoftResetCycles cycles.
+
+resume, step and dpc_we are flops gated by dbg.halted, because a core in the
+reset state may start on fetch_enable_i between the setup phase and the
+pulse.
+
+Testbench
+---------
+
+dv/unit/debug runs nd_debug against a behavioural core side of
+nd_debug_if and two TCM port models with random grant stalls that answer
+every grant two cycles later. Expected values come from this note and the
+register map, and the checker in rtl/debug/nd_debug_checker.sv is bound
+through the file list. The run prints ``N passed, M failed``.
+
+- reset values of every register, pready low while rst_ni is low and an
+  access phase that continues past the reset
+- read and write of every register, the outputs to the core and the
+  wait states
+- pslverr for unlisted addresses, read-only registers, more than one
+  DCTRL command bit, RESUME and STEP while the core runs or a soft reset
+  waits, halted-only registers, a GROUND write while one waits or naming a
+  missing operator, and the registers beyond NumRegs
+- HALT in the reset state, while running and while halted, RESUME, STEP,
+  DPC with bit 0
+- register, accumulator, pointer and CSR accesses with their space and
+  index, errors from the core and the raw data of a double error
+- GROUND while halted and while running
+- the TCM window in both TCMs and both halves, the strobes, the increment
+  and wrap of TCMADDR, the hole, uncorrectable words and random traffic
+  under grant stalls
+- every address of the fault window and the fault log
+- the soft reset from a running core with a busy store buffer and AXI
+  master, from the reset state, with a DCTRL.HALT written while it waits,
+  and after a halt taken before it
+
+=========================================  ==================================
+Run                                        Result
+=========================================  ==================================
+``make unit-debug SEED=N``, N = 1 to 8     every check passed (6,255 to 6,287
+                                           checks a run)
+``make unit-debug_proof SEED=N``, N = 1    every check passed
+to 4
+=========================================  ==================================
+
+``make synth-debug`` builds nd_debug alone for 3125 ps with the top-level
+port delays on every port: 2,117 cells, 457 of them registers, and a worst
+slack of +1027 ps.
