@@ -8,6 +8,8 @@
 ../../rtl/bus/nd_axi_slv_checker.sv
 ../../rtl/commit/nd_commit_checker.sv
 ../../rtl/commit/nd_commit_bind.sv
+../../rtl/debug/nd_debug_checker.sv
+../../rtl/debug/nd_debug_bind.sv
 ../../rtl/fetch/nd_fetch_checker.sv
 ../../rtl/fetch/nd_fetch_bind.sv
 ../../rtl/irq/nd_irq_checker.sv

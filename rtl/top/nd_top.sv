@@ -100,18 +100,34 @@ module nd_top (
   nd_tcm_if    itcm_dma ();
   nd_tcm_if    dtcm_dma ();
   nd_ext_if    ext_bus ();
+  nd_debug_if  debug_bus ();
+  nd_tcm_if    itcm_dbg ();
+  nd_tcm_if    dtcm_dbg ();
 
   logic fetch_ecc_fix;
   logic mem_ecc_fix;
   logic supervisor;
   nd_mpu_pkg::mpu_cfg_t mpu_cfg;
 
+  // CORE RESET
+  // The soft reset of the debug unit reaches the core, the load-store
+  // pipelines and the AXI master. The TCMs, their arbiters, the store
+  // buffer, the AXI slave and the fault state stay on rst_ni.
+  logic soft_rst_n;
+  logic core_rst_n;
+  logic sb_empty;
+  logic ext_idle;
+
+  assign core_rst_n = rst_ni && soft_rst_n;
+
   // FETCH
   nd_fetch u_fetch (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .fetch    (fetch_bus.fetch),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .core_rst_ni  (core_rst_n),
+      .fetch        (fetch_bus.fetch),
       .dma          (itcm_dma.mem),
+      .dbg_tcm      (itcm_dbg.mem),
       .mpu_cfg_i    (mpu_cfg),
       .supervisor_i (supervisor),
       .ecc_fix_o    (fetch_ecc_fix)
@@ -121,6 +137,7 @@ module nd_top (
   nd_core u_core (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .core_rst_ni    (core_rst_n),
       .fetch_enable_i (fetch_enable_i),
       .fetch          (fetch_bus.core),
       .lsu            (lsu_bus.core),
@@ -131,15 +148,19 @@ module nd_top (
       .supervisor_o   (supervisor),
       .core_halted_o  (core_halted_o),
       .machine_check_o(machine_check_o),
-      .fault_event_o  (fault_event_o)
+      .fault_event_o  (fault_event_o),
+      .dbg            (debug_bus.core)
   );
 
   // LOAD-STORE AND DTCM
   nd_mem u_mem (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .lsu      (lsu_bus.lsu),
-      .dma      (dtcm_dma.mem),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .core_rst_ni  (core_rst_n),
+      .lsu          (lsu_bus.lsu),
+      .dma          (dtcm_dma.mem),
+      .dbg_tcm      (dtcm_dbg.mem),
+      .sb_empty_o   (sb_empty),
       .ext          (ext_bus.host),
       .mpu_cfg_i    (mpu_cfg),
       .supervisor_i (supervisor),
@@ -192,8 +213,9 @@ module nd_top (
   // AXI MASTER FOR EXTERNAL LOADS AND STORES
   nd_axi_mst u_axi_mst (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (core_rst_n),
       .ext          (ext_bus.dev),
+      .idle_o       (ext_idle),
       .supervisor_i (supervisor),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
@@ -232,25 +254,25 @@ module nd_top (
       .m_axi_rready (m_axi_rready)
   );
 
-  // APB PORT
-  // The debug unit is not built yet: every transfer gets an error response
-  // in its access phase, and pready stays low while rst_ni is low.
-  logic apb_live_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      apb_live_q <= 1'b0;
-    end else begin
-      apb_live_q <= 1'b1;
-    end
-  end
-
-  assign pready  = apb_live_q;
-  assign pslverr = apb_live_q && psel && penable;
-  assign prdata  = '0;
-
-  // APB INPUTS
-  logic unused_inputs;
-  assign unused_inputs = ^{paddr, pwrite, pwdata};
+  // DEBUG UNIT ON THE APB PORT
+  nd_debug u_debug (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .paddr          (paddr),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .pwdata         (pwdata),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .dbg            (debug_bus.debug),
+      .itcm           (itcm_dbg.host),
+      .dtcm           (dtcm_dbg.host),
+      .sb_empty_i     (sb_empty),
+      .ext_idle_i     (ext_idle),
+      .machine_check_i(machine_check_o),
+      .soft_rst_no    (soft_rst_n)
+  );
 
 endmodule
