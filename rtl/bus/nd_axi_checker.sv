@@ -343,10 +343,11 @@ module nd_axi_checker #(
     end
   end else begin : g_master_reset
     a_reset_quiet :
-    assert property (@(posedge clk_i) !rst_ni |-> !awvalid && !wvalid && !arvalid)
+    assert property (@(posedge clk_i)
+        !rst_ni |-> !awvalid && !wvalid && !arvalid && !bready && !rready)
     else begin
       failures++;
-      $error("AXI: master valid high during reset");
+      $error("AXI: master valid or ready high during reset");
     end
   end
 

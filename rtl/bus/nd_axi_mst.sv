@@ -7,6 +7,7 @@ module nd_axi_mst
 
     nd_ext_if.dev ext,
     input logic supervisor_i,
+    output logic idle_o,
 
     output logic [ 3:0] m_axi_awid,
     output logic [31:0] m_axi_awaddr,
@@ -143,6 +144,7 @@ module nd_axi_mst
   assign ext.rsp_rdata = rsp_rdata_q;
   assign ext.rsp_err   = rsp_err_q;
   assign ext.idle      = !busy_q && !rsp_valid_q;
+  assign idle_o        = !busy_q && !rsp_valid_q && !ext.req;
 
   // WRITE CHANNELS
   assign m_axi_awid    = '0;

@@ -4,6 +4,7 @@ module nd_fetch
 (
     input  logic                 clk_i,
     input  logic                 rst_ni,
+    input  logic                 core_rst_ni,
            nd_fetch_if.fetch     fetch,
            nd_tcm_if.mem         dma,
     input  nd_mpu_pkg::mpu_cfg_t mpu_cfg_i,
@@ -49,7 +50,8 @@ module nd_fetch
   assign line_outside = fetch_line_q[LineW-1:RamAddrW] != '0;
   assign fetch_want = fetch.run && !fetch_stop_q
       && ({1'b0, count_q} + {3'b000, f2_valid_q} < 4'(QueueLines));
-  assign itcm_req = target_read || (fetch_want && !line_outside);
+  // The ITCM stays out of the core reset, so a fetch read is kept off its arbiter then.
+  assign itcm_req = core_rst_ni && (target_read || (fetch_want && !line_outside));
   assign itcm_line = target_read ? btb_target[5+:RamAddrW] : fetch_line_q[RamAddrW-1:0];
   assign issued = !target_read && (itcm_gnt || (fetch_want && line_outside));
   assign target_issued = target_read && itcm_gnt;
@@ -135,7 +137,7 @@ module nd_fetch
 
   nd_btb u_btb (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (core_rst_ni),
       .lookup_pc_i   (pc_q[PcW-1:1]),
       .taken_o       (btb_taken),
       .target_o      (btb_target),
@@ -157,7 +159,7 @@ module nd_fetch
 
   nd_hwloop u_hwloop (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (core_rst_ni),
       .pc_i           (pc_q),
       .advance_i      (deliver),
       .usable_i       (!al_fault),
@@ -204,7 +206,7 @@ module nd_fetch
 
   // FETCHER STATE
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!core_rst_ni) begin
       fetch_line_q <= '0;
       fetch_stop_q <= 1'b0;
       f2_valid_q   <= 1'b0;
@@ -239,7 +241,7 @@ module nd_fetch
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!core_rst_ni) begin
       target_tried_q <= 1'b0;
     end else if (fetch.redirect || deliver) begin
       target_tried_q <= 1'b0;
@@ -265,7 +267,7 @@ module nd_fetch
   assign padded_fault  = {3'b000, queue_fault_q};
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!core_rst_ni) begin
       count_q <= '0;
       pc_q <= '0;
       deliver_stop_q <= 1'b0;
@@ -359,7 +361,7 @@ module nd_fetch
   assign out_pop  = fetch.ready && out_count_q != '0;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!core_rst_ni) begin
       out_count_q <= '0;
       out_head_q  <= 1'b0;
     end else if (fetch.redirect) begin

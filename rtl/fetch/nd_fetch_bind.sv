@@ -2,6 +2,8 @@
 bind nd_fetch nd_fetch_checker u_fetch_checker (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
+    .core_rst_ni  (core_rst_ni),
+    .itcm_req     (itcm_req),
     .valid        (fetch.valid),
     .ready        (fetch.ready),
     .run          (fetch.run),

@@ -4,6 +4,8 @@ module nd_fetch_checker
 (
     input logic                        clk_i,
     input logic                        rst_ni,
+    input logic                        core_rst_ni,
+    input logic                        itcm_req,
     input logic                        valid,
     input logic                        ready,
     input logic                        run,
@@ -25,31 +27,35 @@ module nd_fetch_checker
 
   // BUNDLE HANDSHAKE
   a_valid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni)
       valid && !ready && !redirect |=> valid && $stable(
       {pc, nsyl, syl}
   ));
 
   a_nsyl_nonzero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid |-> nsyl != '0);
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) valid |-> nsyl != '0);
 
   a_fault_single :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni)
       valid && fetch_fault |-> nsyl == NsylW'(1));
 
   // Bundles queued before run fell still go out, but no new one is queued.
   a_run_low_no_new :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !run |=> waiting <= $past(waiting));
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) !run |=> waiting <= $past(waiting));
 
   a_waiting_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting <= 2'd2 && valid == (waiting != '0));
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) waiting <= 2'd2 && valid == (waiting != '0));
 
   a_redirect_clears :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) redirect |=> !valid);
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) redirect |=> !valid);
 
   // FETCH BUFFER
   a_buffer_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count) + 32'(f2_valid) <= 5);
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) 32'(count) + 32'(f2_valid) <= 5);
+
+  // The ITCM and its arbiter stay out of the core reset, so fetch must not ask them then.
+  a_no_fetch_in_core_reset :
+  assert property (@(posedge clk_i) !core_rst_ni |-> !itcm_req);
 
   // DMA PORT
   a_gnt_needs_req :

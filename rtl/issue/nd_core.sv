@@ -5,6 +5,7 @@ module nd_core
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic core_rst_ni,
     input logic fetch_enable_i,
     nd_fetch_if.core fetch,
     nd_lsu_if.core lsu,
@@ -136,7 +137,7 @@ module nd_core
 
   nd_replay u_replay (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (core_rst_ni),
       .offer_i        (fetch.valid),
       .push_i         (issue && !replaying),
       .entry_i        (fetch_entry),
@@ -214,7 +215,7 @@ module nd_core
 
   nd_operands u_operands (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (core_rst_ni),
       .r_valid_i    (r_valid_q),
       .r_bundle_i   (r_q),
       .e1_load_i    (!hold_e1),
@@ -319,7 +320,7 @@ module nd_core
 
   // PIPELINE REGISTERS
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!core_rst_ni) begin
       r_valid_q  <= 1'b0;
       e1_valid_q <= 1'b0;
       e2_valid_q <= 1'b0;
@@ -413,7 +414,7 @@ module nd_core
         .HasFma(s < NumFmaSlots)
     ) u_aslot (
         .clk_i (clk_i),
-        .rst_ni(rst_ni),
+        .rst_ni(core_rst_ni),
         .io    (slot_bus.slot)
     );
 
@@ -484,7 +485,7 @@ module nd_core
 
   nd_irq u_irq (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (core_rst_ni),
       .irq_i       (irq_i),
       .csr_we_i    (commit_bus.csr_we),
       .csr_addr_i  (commit_bus.csr_addr),
@@ -501,7 +502,7 @@ module nd_core
 
   nd_mpu u_mpu (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (core_rst_ni),
       .csr_we_i   (commit_bus.csr_we),
       .csr_addr_i (commit_bus.csr_addr),
       .csr_wdata_i(commit_bus.csr_wdata),
@@ -568,7 +569,7 @@ module nd_core
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!core_rst_ni) begin
       w_trap_q <= 1'b0;
     end else begin
       w_trap_q <= commit_bus.c_trap;

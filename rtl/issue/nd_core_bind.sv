@@ -1,7 +1,7 @@
 // Binds the pipeline checker into every nd_core.
 bind nd_core nd_core_checker u_core_checker (
     .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
+    .rst_ni            (core_rst_ni),
     .r_valid           (r_valid_q),
     .e1_valid          (e1_valid_q),
     .e2_valid          (e2_valid_q),

@@ -5,12 +5,14 @@ module nd_mem
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic core_rst_ni,
     nd_lsu_if.lsu lsu,
     nd_tcm_if.mem dma,
     nd_ext_if.host ext,
     input nd_mpu_pkg::mpu_cfg_t mpu_cfg_i,
     input logic supervisor_i,
-    output logic ecc_fix_o
+    output logic ecc_fix_o,
+    output logic sb_empty_o
 );
 
   // SLOT SIGNALS
@@ -98,7 +100,7 @@ module nd_mem
 
   nd_ptrfile u_ptrfile (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (core_rst_ni),
       .rd_reg_i      (rd_reg),
       .rd_used_i     (rd_used),
       .rd_data_o     (rd_data),
@@ -115,7 +117,7 @@ module nd_mem
   for (genvar s = 0; s < NumLslots; s++) begin : g_lslot
     nd_lsu u_lsu (
         .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
+        .rst_ni        (core_rst_ni),
         .en_e1_i       (lsu.en_e1),
         .en_e2_i       (lsu.en_e2),
         .en_e3_i       (lsu.en_e3),
@@ -249,6 +251,7 @@ module nd_mem
   );
 
   assign lsu.sb_empty = sb_empty;
+  assign sb_empty_o   = sb_empty;
 
   // DMA ORDER AGAINST BUFFERED STORES
   // The DMA also waits on a store committing at W, so the committed store lands first.
@@ -333,7 +336,7 @@ module nd_mem
   assign ext_pending = ext_any && ext_state_q != ExtDone;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!core_rst_ni) begin
       ext_state_q <= ExtIdle;
       ext_slot_q <= 1'b0;
       ext_dropped_q <= 1'b0;
@@ -380,7 +383,7 @@ module nd_mem
     end
   end
 
-  assign ext.req = rst_ni && ext_state_q == ExtReq;
+  assign ext.req = core_rst_ni && ext_state_q == ExtReq;
 
   always_comb begin
     ext_done = '0;
@@ -397,7 +400,7 @@ module nd_mem
   logic [5:0] fix_pending_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!core_rst_ni) begin
       fix_pending_q <= '0;
     end else begin
       fix_pending_q <= fix_pending_q + 6'(fix_count) + 6'(ptr_fix) - 6'(fix_pending_q != '0);

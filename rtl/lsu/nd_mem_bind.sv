@@ -24,5 +24,9 @@ bind nd_mem nd_mem_checker u_checker (
     .ext_req      (ext.req),
     .ext_issued   (lsu.c_ext_issued),
     .store_ecc_err(lsu.store_ecc_err),
-    .sb_empty     (sb_empty)
+    .sb_empty     (sb_empty),
+    .core_rst_ni  (core_rst_ni),
+    .sb_empty_o   (sb_empty_o),
+    .ext_idle     (ext.idle),
+    .fix_req      (fix_req)
 );

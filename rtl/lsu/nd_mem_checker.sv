@@ -32,7 +32,11 @@ module nd_mem_checker
     input logic                           ext_req,
     input logic                           ext_issued,
     input logic                           store_ecc_err,
-    input logic                           sb_empty
+    input logic                           sb_empty,
+    input logic                           core_rst_ni,
+    input logic                           sb_empty_o,
+    input logic                           ext_idle,
+    input logic [NumLslots-1:0]           fix_req
 );
 
   localparam int unsigned GntDma = 0;
@@ -98,6 +102,19 @@ module nd_mem_checker
 
   a_ext_after_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(ext_req) |-> $past(sb_empty));
+
+  // CORE RESET
+  // From the second cycle of a core reset nothing of the core side reaches the banks, the
+  // store buffer or the AXI master, and a core reset alone starts only with the master idle.
+  a_sb_empty_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sb_empty_o == (sb_count == '0));
+  a_core_reset_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !core_rst_ni && $past(!core_rst_ni) |-> ld_req == '0 && w_ins == '0 && fix_req == '0);
+  a_core_reset_no_ext :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !core_rst_ni |-> !ext_req);
+  a_core_reset_ext_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(core_rst_ni) |-> $past(ext_idle));
 
   // BOUNDED WAITS
   int unsigned dma_wait_q;

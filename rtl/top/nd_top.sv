@@ -106,10 +106,19 @@ module nd_top (
   logic supervisor;
   nd_mpu_pkg::mpu_cfg_t mpu_cfg;
 
+  // CORE RESET
+  // Without the debug unit there is no soft reset, and the core domain follows rst_ni.
+  logic core_rst_n;
+  logic sb_empty;
+  logic ext_idle;
+
+  assign core_rst_n = rst_ni;
+
   // FETCH
   nd_fetch u_fetch (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
+      .core_rst_ni  (core_rst_n),
       .fetch    (fetch_bus.fetch),
       .dma          (itcm_dma.mem),
       .mpu_cfg_i    (mpu_cfg),
@@ -121,6 +130,7 @@ module nd_top (
   nd_core u_core (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .core_rst_ni    (core_rst_n),
       .fetch_enable_i (fetch_enable_i),
       .fetch          (fetch_bus.core),
       .lsu            (lsu_bus.core),
@@ -138,12 +148,14 @@ module nd_top (
   nd_mem u_mem (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
+      .core_rst_ni  (core_rst_n),
       .lsu      (lsu_bus.lsu),
       .dma      (dtcm_dma.mem),
       .ext          (ext_bus.host),
       .mpu_cfg_i    (mpu_cfg),
       .supervisor_i (supervisor),
-      .ecc_fix_o    (mem_ecc_fix)
+      .ecc_fix_o    (mem_ecc_fix),
+      .sb_empty_o   (sb_empty)
   );
 
   // AXI SLAVE INTO BOTH TCMS
@@ -192,9 +204,10 @@ module nd_top (
   // AXI MASTER FOR EXTERNAL LOADS AND STORES
   nd_axi_mst u_axi_mst (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (core_rst_n),
       .ext          (ext_bus.dev),
       .supervisor_i (supervisor),
+      .idle_o       (ext_idle),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),
@@ -252,5 +265,9 @@ module nd_top (
   // APB INPUTS
   logic unused_inputs;
   assign unused_inputs = ^{paddr, pwrite, pwdata};
+
+  // SOFT RESET PORTS
+  logic unused_reset_status;
+  assign unused_reset_status = ^{sb_empty, ext_idle};
 
 endmodule

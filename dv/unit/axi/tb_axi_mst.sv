@@ -8,6 +8,7 @@ module tb_axi_mst;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic supervisor = 1'b0;
+  logic idle;
 
   always #5 clk = ~clk;
 
@@ -56,6 +57,7 @@ module tb_axi_mst;
       .rst_ni       (rst_n),
       .ext          (ext_bus.dev),
       .supervisor_i (supervisor),
+      .idle_o       (idle),
       .m_axi_awid   (awid),
       .m_axi_awaddr (awaddr),
       .m_axi_awlen  (awlen),
@@ -295,6 +297,12 @@ module tb_axi_mst;
 
       check(ext_bus.idle == !was_outstanding, $sformatf(
             "idle %b with a transfer open %b", ext_bus.idle, was_outstanding));
+      check(idle == (!was_outstanding && !ext_bus.req), $sformatf(
+            "idle_o %b with a transfer open %b and a request %b", idle, was_outstanding,
+            ext_bus.req));
+    end else begin
+      check(!awvalid && !wvalid && !arvalid && !bready && !rready,
+            "valid or ready output high in reset");
     end
 
     if (probe_check) begin

@@ -17,7 +17,9 @@ module tb_dtcm;
   // CLOCK, RESET AND DUT
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic core_rst_n = 1'b1;  // the soft reset, ANDed with rst_n as at the top
   logic ecc_fix;
+  logic sb_empty;
 
   always #5 clk = ~clk;
 
@@ -28,12 +30,14 @@ module tb_dtcm;
   nd_mem dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
+      .core_rst_ni (rst_n && core_rst_n),
       .lsu      (lsu.lsu),
       .dma      (dma.mem),
       .ext         (ext.host),
       .mpu_cfg_i   ('0),
       .supervisor_i(1'b1),
-      .ecc_fix_o   (ecc_fix)
+      .ecc_fix_o   (ecc_fix),
+      .sb_empty_o  (sb_empty)
   );
 
   // BUNDLES
@@ -863,6 +867,17 @@ module tb_dtcm;
       c_b  <= '0;
       w_b  <= '0;
       check(!dma.gnt && !ext.req && !dma.rsp_valid, "a port is active during reset");
+    end else if (!core_rst_n) begin
+      // The core side restarts empty, while the DMA port and the store buffer carry on.
+      r_b  <= '0;
+      e1_b <= '0;
+      e2_b <= '0;
+      e3_b <= '0;
+      e4_b <= '0;
+      c_b  <= '0;
+      w_b  <= '0;
+      dma_step();
+      check(!ext.req, "external request during the core reset");
     end else begin
       bundle_t moving;
       if (w_b.valid) model_commit(w_b);
@@ -1850,6 +1865,57 @@ module tb_dtcm;
              errors_at_start);
   endtask
 
+  // CORE RESET
+  // The core side is reset for two cycles while halfword stores, each a read-modify-write,
+  // wait in the buffer and a DMA stream runs on the next bank. The stores and every DMA beat
+  // must land, and the pointers read zero.
+  task automatic case_core_reset();
+    int unsigned errors_at_start = errors;
+    int unsigned dma_before;
+    int unsigned dma_in_reset;
+    logic [31:0] id;
+    setup_pointers();
+    wait_idle("core reset setup");
+    bubble_pct = 0;
+    dma_pin_bank = 3;
+    dma_rate = 100;
+    for (int k = 0; k < 4; k++) begin
+      push_bundle(bundle(op_mem(OpSt, SizeH, 0, 1, AmOffset, 16'(128 * k + 18), 0, 0),
+                         op_mem(OpSt, SizeH, 0, 1, AmOffset, 16'(128 * k + 80), 0, 0),
+                         {$urandom, $urandom}, 64'($urandom)));
+    end
+    id = prog_q[$].id;
+    wait_in_w(id);
+    @(negedge clk);
+    check(pipe_empty(), "pipeline not empty before the core reset");
+    check(!sb_empty, "store buffer empty before the core reset, the case tests nothing");
+    dma_before = dma_done;
+    core_rst_n = 1'b0;
+    repeat (SoftResetCycles) @(negedge clk);
+    dma_in_reset = dma_done - dma_before;
+    core_rst_n = 1'b1;
+    foreach (m_ptr[i]) m_ptr[i] = '0;
+    g_ptr = m_ptr;
+    check(dma_in_reset != 0, "no DMA beat granted during the core reset");
+    repeat (10) @(negedge clk);
+    dma_rate = 0;
+    dma_pin_bank = -1;
+    wait_idle("core reset");
+    check_image("core reset", 1'b0);
+    for (int i = 0; i < 32; i++) begin
+      check(dut.u_ptrfile.regs_q[i] == '0, $sformatf("pointer %0d not cleared by the core reset", i));
+    end
+
+    // the core side works again
+    dma_rate = 30;
+    setup_pointers();
+    random_traffic(200, 2, 0);
+    dma_rate = 0;
+    wait_idle("traffic after the core reset");
+    check_image("traffic after the core reset", 1'b0);
+    run_case("core reset with stores buffered and a DMA stream running", errors_at_start);
+  endtask
+
   // TEST SEQUENCE
   initial begin
     int unsigned seed;
@@ -1887,6 +1953,7 @@ module tb_dtcm;
     case_agu();
     case_ext_order();
     case_exceptions();
+    case_core_reset();
     case_reset();
     case_random(bundles);
 

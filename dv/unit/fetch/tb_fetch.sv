@@ -10,6 +10,7 @@ module tb_fetch;
   // CLOCK, RESET AND DUT
   logic clk = 1'b0;
   logic rst_n;
+  logic core_rst_n = 1'b1;  // the soft reset, ANDed with rst_n as at the top
   logic ecc_fix;
 
   always #1.5625 clk = ~clk;
@@ -26,6 +27,7 @@ module tb_fetch;
   nd_fetch dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
+      .core_rst_ni (rst_n && core_rst_n),
       .fetch    (fif),
       .dma         (dif),
       .mpu_cfg_i   (mpu_cfg),
@@ -1198,6 +1200,59 @@ module tb_fetch;
     check(mismatches == 0, "fetch restarts at PC 0 after reset in mid-traffic");
   endtask
 
+  // The core side is reset for two cycles while fetch runs, and DMA traffic with partial
+  // writes runs across it. Every DMA response must still come and match, and fetch restarts
+  // at PC 0 with an empty BTB and no loops.
+  int dma_gnt_in_core_reset = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !core_rst_n && dif.req && dif.gnt) dma_gnt_in_core_reset++;
+  end
+
+  task automatic t_core_reset();
+    int unsigned end_pc;
+    int responses;
+    begin_scenario("core reset");
+    new_program();
+    end_pc = place_run(0, 600, 1, 7);
+    load_image(0, end_pc + 64);
+    do_reset();
+    ready_pct = 70;
+    dma_rsp_bad = 0;
+    dma_rsp_count = 0;
+    dma_gnt_in_core_reset = 0;
+    traffic_on = 1;
+    stream(100 + int'($urandom_range(100)), 5000);
+    for (int k = 0; k < 4; k++) begin
+      dma_write(DataBase + 32'h200 + 8 * k, {$urandom(), $urandom()}, 8'b0011_1100);
+      dma_read(DataBase + 32'h200 + 8 * k);
+    end
+    @(negedge clk);
+    core_rst_n = 1'b0;
+    checking = 0;
+    fif.run = 1'b0;
+    repeat (SoftResetCycles) @(negedge clk);
+    core_rst_n = 1'b1;
+    btb_model_clear();
+    model_reset(0, 0, 0);
+    m_start[0] = 0;
+    m_start[1] = 0;
+    m_end[0] = 0;
+    m_end[1] = 0;
+    check(!fif.valid, "no bundle offered right after the core reset");
+    ready_pct = 70;
+    stream(300, 8000);
+    traffic_on = 0;
+    park();
+    dma_drain();
+    responses = dma_rsp_count;
+    check(dma_rsp_bad == 0 && responses > 20,
+          $sformatf("%0d DMA responses across the core reset match the image", responses));
+    check(dma_gnt_in_core_reset > 0,
+          $sformatf("%0d DMA grants during the core reset", dma_gnt_in_core_reset));
+    check(mismatches == 0, "fetch restarts at PC 0 after the core reset");
+  endtask
+
   task automatic t_fault();
     begin_scenario("fetch fault");
     new_program();
@@ -1296,6 +1351,7 @@ module tb_fetch;
     t_dma_during_fetch();
     t_code_rewrite();
     t_reset_mid_traffic();
+    t_core_reset();
     t_fault();
     t_mpu_fault();
 
