@@ -9,4 +9,5 @@ issue/nd_bypass.sv
 issue/nd_dup_fwd.sv
 issue/nd_operands.sv
 issue/nd_bslot.sv
+issue/nd_dbg_state.sv
 issue/nd_core.sv

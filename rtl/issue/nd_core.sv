@@ -9,6 +9,7 @@ module nd_core
     input logic fetch_enable_i,
     nd_fetch_if.core fetch,
     nd_lsu_if.core lsu,
+    nd_debug_if.core dbg,
     input logic fetch_ecc_fix_i,
     input logic mem_ecc_fix_i,
     input logic [nd_irq_pkg::NumIrq-1:0] irq_i,
@@ -157,6 +158,61 @@ module nd_core
 
   assign vote_bus.replay_empty = replay_empty;
 
+  // DEBUG STATE ACCESS
+  logic                dbg_reg_rd;
+  logic [RegAddrW-1:0] dbg_reg_addr;
+  logic                dbg_reg_we;
+  logic [    Xlen-1:0] dbg_reg_wdata;
+  logic [    Xlen-1:0] dbg_reg_rdata;
+  logic                dbg_reg_double;
+  logic                dbg_acc_rd;
+  logic [ AccIdxW-1:0] dbg_acc_addr;
+  logic                dbg_acc_we;
+  logic [ AccIdxW-1:0] dbg_acc_waddr;
+  logic [    AccW-1:0] dbg_acc_wdata;
+  logic [    AccW-1:0] dbg_acc_rdata;
+  logic                dbg_acc_double;
+
+  nd_dbg_state u_dbg_state (
+      .clk_i       (clk_i),
+      .rst_ni      (core_rst_ni),
+      .halted_i    (commit_bus.halted),
+      .req_i       (dbg.state_req),
+      .we_i        (dbg.state_we),
+      .space_i     (dbg.state_space),
+      .idx_i       (dbg.state_idx),
+      .wdata_i     (dbg.state_wdata),
+      .done_o      (dbg.state_done),
+      .rdata_o     (dbg.state_rdata),
+      .err_o       (dbg.state_err),
+      .reg_rd_o    (dbg_reg_rd),
+      .reg_addr_o  (dbg_reg_addr),
+      .reg_rdata_i (dbg_reg_rdata),
+      .reg_double_i(dbg_reg_double),
+      .reg_we_o    (dbg_reg_we),
+      .reg_wdata_o (dbg_reg_wdata),
+      .acc_rd_o    (dbg_acc_rd),
+      .acc_addr_o  (dbg_acc_addr),
+      .acc_rdata_i (dbg_acc_rdata),
+      .acc_double_i(dbg_acc_double),
+      .acc_we_o    (dbg_acc_we),
+      .acc_waddr_o (dbg_acc_waddr),
+      .acc_wdata_o (dbg_acc_wdata),
+      .ptr_req_o   (lsu.dbg_ptr_req),
+      .ptr_we_o    (lsu.dbg_ptr_we),
+      .ptr_idx_o   (lsu.dbg_ptr_idx),
+      .ptr_wdata_o (lsu.dbg_ptr_wdata),
+      .ptr_rdata_i (lsu.dbg_ptr_rdata),
+      .ptr_double_i(lsu.dbg_ptr_double),
+      .csr_req_o   (commit_bus.dbg_csr_req),
+      .csr_we_o    (commit_bus.dbg_csr_we),
+      .csr_addr_o  (commit_bus.dbg_csr_addr),
+      .csr_wdata_o (commit_bus.dbg_csr_wdata),
+      .csr_done_i  (commit_bus.dbg_csr_done),
+      .csr_rdata_i (commit_bus.dbg_csr_rdata),
+      .csr_err_i   (commit_bus.dbg_csr_err)
+  );
+
   // OPERANDS
   logic [ NumAslots-1:0][    AccW-1:0] slot_e2;
   logic [ NumAslots-1:0][    AccW-1:0] slot_e3;
@@ -214,47 +270,60 @@ module nd_core
   );
 
   nd_operands u_operands (
-      .clk_i        (clk_i),
-      .rst_ni       (core_rst_ni),
-      .r_valid_i    (r_valid_q),
-      .r_bundle_i   (r_q),
-      .e1_load_i    (!hold_e1),
-      .stages_move_i(!hold_c),
-      .e1_valid_i   (e1_valid_q),
-      .e1_bundle_i  (e1_q),
-      .e2_valid_i   (e2_valid_q),
-      .e2_bundle_i  (e2_q),
-      .e3_valid_i   (e3_valid_q),
-      .e3_bundle_i  (e3_q),
-      .e4_valid_i   (e4_valid_q),
-      .e4_bundle_i  (e4_q),
-      .c_valid_i    (c_valid_q),
-      .c_bundle_i   (c_q),
-      .res_e2_i     (res_e2),
-      .res_e3_i     (res_e3),
-      .res_e4_i     (res_e4),
-      .res_c_i      (fwd_c),
-      .load_e4_i    (lsu.res_e4),
-      .load_c_i     (lsu.res_c),
-      .load_rdy_e4_i(lsu.rdy_e4),
-      .c_commit_i   (commit_now),
-      .c_wb_en_i    (commit_bus.c_wb_en),
-      .reg_wr_en_i  (reg_wr_en),
-      .reg_wr_addr_i(reg_wr_addr),
-      .reg_wr_data_i(reg_wr_data),
-      .acc_wr_en_i  (acc_wr_en),
-      .acc_wr_addr_i(acc_wr_addr),
-      .acc_wr_data_i(acc_wr_data),
-      .e1_a_o       (e1_a),
-      .e1_b_o       (e1_b),
-      .e1_c_o       (e1_c),
-      .e1_acc_o     (e1_acc),
-      .e1_store_o   (lsu.e1_wdata),
-      .e1_bsrc_o    (e1_bsrc),
-      .e1_reg_fail_o(e1_reg_fail),
-      .e1_acc_fail_o(e1_acc_fail),
-      .e1_wait_o    (operand_wait),
-      .fix_o        (file_fix)
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_ni),
+      .r_valid_i       (r_valid_q),
+      .r_bundle_i      (r_q),
+      .e1_load_i       (!hold_e1),
+      .stages_move_i   (!hold_c),
+      .e1_valid_i      (e1_valid_q),
+      .e1_bundle_i     (e1_q),
+      .e2_valid_i      (e2_valid_q),
+      .e2_bundle_i     (e2_q),
+      .e3_valid_i      (e3_valid_q),
+      .e3_bundle_i     (e3_q),
+      .e4_valid_i      (e4_valid_q),
+      .e4_bundle_i     (e4_q),
+      .c_valid_i       (c_valid_q),
+      .c_bundle_i      (c_q),
+      .res_e2_i        (res_e2),
+      .res_e3_i        (res_e3),
+      .res_e4_i        (res_e4),
+      .res_c_i         (fwd_c),
+      .load_e4_i       (lsu.res_e4),
+      .load_c_i        (lsu.res_c),
+      .load_rdy_e4_i   (lsu.rdy_e4),
+      .c_commit_i      (commit_now),
+      .c_wb_en_i       (commit_bus.c_wb_en),
+      .reg_wr_en_i     (reg_wr_en),
+      .reg_wr_addr_i   (reg_wr_addr),
+      .reg_wr_data_i   (reg_wr_data),
+      .acc_wr_en_i     (acc_wr_en),
+      .acc_wr_addr_i   (acc_wr_addr),
+      .acc_wr_data_i   (acc_wr_data),
+      .e1_a_o          (e1_a),
+      .e1_b_o          (e1_b),
+      .e1_c_o          (e1_c),
+      .e1_acc_o        (e1_acc),
+      .e1_store_o      (lsu.e1_wdata),
+      .e1_bsrc_o       (e1_bsrc),
+      .e1_reg_fail_o   (e1_reg_fail),
+      .e1_acc_fail_o   (e1_acc_fail),
+      .e1_wait_o       (operand_wait),
+      .fix_o           (file_fix),
+      .dbg_reg_rd_i    (dbg_reg_rd),
+      .dbg_reg_addr_i  (dbg_reg_addr),
+      .dbg_reg_we_i    (dbg_reg_we),
+      .dbg_reg_wdata_i (dbg_reg_wdata),
+      .dbg_reg_rdata_o (dbg_reg_rdata),
+      .dbg_reg_double_o(dbg_reg_double),
+      .dbg_acc_rd_i    (dbg_acc_rd),
+      .dbg_acc_addr_i  (dbg_acc_addr),
+      .dbg_acc_we_i    (dbg_acc_we),
+      .dbg_acc_waddr_i (dbg_acc_waddr),
+      .dbg_acc_wdata_i (dbg_acc_wdata),
+      .dbg_acc_rdata_o (dbg_acc_rdata),
+      .dbg_acc_double_o(dbg_acc_double)
   );
 
   // B SLOT AT E1

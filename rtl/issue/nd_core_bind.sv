@@ -39,5 +39,11 @@ bind nd_core nd_core_checker u_core_checker (
     .replay_oldest     (replay_oldest),
     .rdy_e2            (rdy_e2),
     .rdy_e3            (rdy_e3),
-    .rdy_e4            (rdy_e4)
+    .rdy_e4            (rdy_e4),
+    .halted            (commit_bus.halted),
+    .state_access      (dbg_reg_rd || dbg_acc_rd || lsu.dbg_ptr_req || commit_bus.dbg_csr_req),
+    .state_reg_we      (dbg_reg_we),
+    .state_acc_we      (dbg_acc_we),
+    .pipe_reg_we       (reg_wr_en[NumWrPorts-1]),
+    .pipe_acc_we       (acc_wr_en[0])
 );

@@ -43,7 +43,13 @@ module nd_core_checker
     input replay_entry_t                 replay_oldest,
     input logic          [NumAslots-1:0] rdy_e2,
     input logic          [NumAslots-1:0] rdy_e3,
-    input logic          [NumAslots-1:0] rdy_e4
+    input logic          [NumAslots-1:0] rdy_e4,
+    input logic                          halted,
+    input logic                          state_access,  // debug access to a file or a CSR
+    input logic                          state_reg_we,
+    input logic                          state_acc_we,
+    input logic                          pipe_reg_we,  // the W writes on the borrowed ports
+    input logic                          pipe_acc_we
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -223,6 +229,18 @@ module nd_core_checker
 
   a_operands_final :
   assert property (e1_valid && !hold_e1 |-> !operand_stale);
+
+  // DEBUG STATE ACCESS
+  // The debug unit borrows the B-slot read and write ports and the A0 accumulator ports, which
+  // is safe only while no bundle is in R or W.
+  a_state_only_halted :
+  assert property (state_access || state_reg_we || state_acc_we |-> halted);
+  a_state_pipe_empty :
+  assert property (state_access || state_reg_we || state_acc_we |-> !r_valid && !w_valid);
+  a_state_reg_port_free :
+  assert property (state_reg_we |-> !pipe_reg_we);
+  a_state_acc_port_free :
+  assert property (state_acc_we |-> !pipe_acc_we);
 
   // COVERAGE OF THE CONTROL CASES
   c_interlock_seen :

@@ -61,7 +61,22 @@ module nd_operands
     output logic e1_wait_o,
 
     // ONE PULSE PER CORRECTED WORD OF EITHER FILE
-    output logic fix_o
+    output logic fix_o,
+
+    // DEBUG ACCESS WHILE HALTED
+    input  logic                dbg_reg_rd_i,
+    input  logic [RegAddrW-1:0] dbg_reg_addr_i,
+    input  logic                dbg_reg_we_i,
+    input  logic [    Xlen-1:0] dbg_reg_wdata_i,
+    output logic [    Xlen-1:0] dbg_reg_rdata_o,
+    output logic                dbg_reg_double_o,
+    input  logic                dbg_acc_rd_i,
+    input  logic [ AccIdxW-1:0] dbg_acc_addr_i,
+    input  logic                dbg_acc_we_i,
+    input  logic [ AccIdxW-1:0] dbg_acc_waddr_i,
+    input  logic [    AccW-1:0] dbg_acc_wdata_i,
+    output logic [    AccW-1:0] dbg_acc_rdata_o,
+    output logic                dbg_acc_double_o
 );
 
   localparam int unsigned NumReads = 3 * NumAslots + 2 * NumLslots + 1;
@@ -101,23 +116,64 @@ module nd_operands
   logic [NumRegs-1:0] reg_recheck;
   logic               reg_fixed;
 
+  // DEBUG PORTS OF THE REGISTER FILE
+  // A halted core has no bundle in R or W, so the debug unit takes the B-slot read and
+  // write ports. Its read flags are kept out of the operand path, so a corrected debug
+  // read is neither written back nor counted.
+  logic [  NumReads-1:0]               file_rd_en;
+  logic [  NumReads-1:0][RegAddrW-1:0] file_rd_addr;
+  logic [  NumReads-1:0]               file_rd_fix;
+  logic [  NumReads-1:0]               file_rd_fail;
+  logic [NumWrPorts-1:0]               file_wr_en;
+  logic [NumWrPorts-1:0][RegAddrW-1:0] file_wr_addr;
+  logic [NumWrPorts-1:0][    Xlen-1:0] file_wr_data;
+
+  always_comb begin
+    file_rd_en   = rd_en;
+    file_rd_addr = rd_addr;
+    file_wr_en   = reg_wr_en_i;
+    file_wr_addr = reg_wr_addr_i;
+    file_wr_data = reg_wr_data_i;
+    if (dbg_reg_rd_i) begin
+      file_rd_en[BRead]   = 1'b1;
+      file_rd_addr[BRead] = dbg_reg_addr_i;
+    end
+    if (dbg_reg_we_i) begin
+      file_wr_en[NumWrPorts-1]   = 1'b1;
+      file_wr_addr[NumWrPorts-1] = dbg_reg_addr_i;
+      file_wr_data[NumWrPorts-1] = dbg_reg_wdata_i;
+    end
+  end
+
   nd_regfile #(
       .NumReads (NumReads),
       .NumWrites(NumWrPorts)
   ) u_regfile (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .rd_en_i  (rd_en),
-      .rd_addr_i(rd_addr),
+      .rd_en_i  (file_rd_en),
+      .rd_addr_i(file_rd_addr),
       .rd_data_o(rd_data),
-      .single_o (rd_fix),
-      .double_o (rd_fail),
-      .wr_en_i  (reg_wr_en_i),
-      .wr_addr_i(reg_wr_addr_i),
-      .wr_data_i(reg_wr_data_i),
+      .single_o (file_rd_fix),
+      .double_o (file_rd_fail),
+      .wr_en_i  (file_wr_en),
+      .wr_addr_i(file_wr_addr),
+      .wr_data_i(file_wr_data),
       .recheck_i(reg_recheck),
       .fixed_o  (reg_fixed)
   );
+
+  always_comb begin
+    rd_fix  = file_rd_fix;
+    rd_fail = file_rd_fail;
+    if (dbg_reg_rd_i) begin
+      rd_fix[BRead]  = 1'b0;
+      rd_fail[BRead] = 1'b0;
+    end
+  end
+
+  assign dbg_reg_rdata_o  = rd_data[BRead];
+  assign dbg_reg_double_o = file_rd_fail[BRead];
 
   // ACCUMULATOR READS IN R
   logic [NumAslots-1:0]              acc_rd_en;
@@ -136,20 +192,59 @@ module nd_operands
   logic [NumAcc-1:0] acc_recheck;
   logic              acc_fixed;
 
+  // DEBUG PORTS OF THE ACCUMULATOR FILE
+  // The debug unit takes the A0 read and write ports, as for the registers.
+  logic [NumAslots-1:0]              acc_file_rd_en;
+  logic [NumAslots-1:0][AccIdxW-1:0] acc_file_rd_addr;
+  logic [NumAslots-1:0]              acc_file_rd_fix;
+  logic [NumAslots-1:0]              acc_file_rd_fail;
+  logic [NumAslots-1:0]              acc_file_wr_en;
+  logic [NumAslots-1:0][AccIdxW-1:0] acc_file_wr_addr;
+  logic [NumAslots-1:0][   AccW-1:0] acc_file_wr_data;
+
+  always_comb begin
+    acc_file_rd_en   = acc_rd_en;
+    acc_file_rd_addr = acc_rd_addr;
+    acc_file_wr_en   = acc_wr_en_i;
+    acc_file_wr_addr = acc_wr_addr_i;
+    acc_file_wr_data = acc_wr_data_i;
+    if (dbg_acc_rd_i) begin
+      acc_file_rd_en[0]   = 1'b1;
+      acc_file_rd_addr[0] = dbg_acc_addr_i;
+    end
+    if (dbg_acc_we_i) begin
+      acc_file_wr_en[0]   = 1'b1;
+      acc_file_wr_addr[0] = dbg_acc_waddr_i;
+      acc_file_wr_data[0] = dbg_acc_wdata_i;
+    end
+  end
+
   nd_accfile u_accfile (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .rd_en_i  (acc_rd_en),
-      .rd_addr_i(acc_rd_addr),
+      .rd_en_i  (acc_file_rd_en),
+      .rd_addr_i(acc_file_rd_addr),
       .rd_data_o(acc_rd_data),
-      .single_o (acc_rd_fix),
-      .double_o (acc_rd_fail),
-      .wr_en_i  (acc_wr_en_i),
-      .wr_addr_i(acc_wr_addr_i),
-      .wr_data_i(acc_wr_data_i),
+      .single_o (acc_file_rd_fix),
+      .double_o (acc_file_rd_fail),
+      .wr_en_i  (acc_file_wr_en),
+      .wr_addr_i(acc_file_wr_addr),
+      .wr_data_i(acc_file_wr_data),
       .recheck_i(acc_recheck),
       .fixed_o  (acc_fixed)
   );
+
+  always_comb begin
+    acc_rd_fix  = acc_file_rd_fix;
+    acc_rd_fail = acc_file_rd_fail;
+    if (dbg_acc_rd_i) begin
+      acc_rd_fix[0]  = 1'b0;
+      acc_rd_fail[0] = 1'b0;
+    end
+  end
+
+  assign dbg_acc_rdata_o  = acc_rd_data[0];
+  assign dbg_acc_double_o = acc_file_rd_fail[0];
 
   // IMMEDIATE
   // The immediate takes the place of the src2 read before the operand register.

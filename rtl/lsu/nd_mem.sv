@@ -110,7 +110,13 @@ module nd_mem
       .upd_e1_i      (upd_e1),
       .upd_fwd_i     (upd_by_stage),
       .upd_w_i       (upd_w),
-      .fix_o         (ptr_fix)
+      .fix_o         (ptr_fix),
+      .dbg_req_i     (lsu.dbg_ptr_req),
+      .dbg_we_i      (lsu.dbg_ptr_we),
+      .dbg_idx_i     (lsu.dbg_ptr_idx),
+      .dbg_wdata_i   (lsu.dbg_ptr_wdata),
+      .dbg_rdata_o   (lsu.dbg_ptr_rdata),
+      .dbg_double_o  (lsu.dbg_ptr_double)
   );
 
   // LOAD-STORE SLOTS

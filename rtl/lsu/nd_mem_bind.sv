@@ -28,5 +28,7 @@ bind nd_mem nd_mem_checker u_checker (
     .core_rst_ni  (core_rst_ni),
     .sb_empty_o   (sb_empty_o),
     .ext_idle     (ext.idle),
-    .fix_req      (fix_req)
+    .fix_req      (fix_req),
+    .dbg_ptr_req  (lsu.dbg_ptr_req),
+    .upd_w        ({upd_w[1].valid, upd_w[0].valid})
 );

@@ -36,7 +36,9 @@ module nd_mem_checker
     input logic                           core_rst_ni,
     input logic                           sb_empty_o,
     input logic                           ext_idle,
-    input logic [NumLslots-1:0]           fix_req
+    input logic [NumLslots-1:0]           fix_req,
+    input logic                           dbg_ptr_req,
+    input logic [NumLslots-1:0]           upd_w
 );
 
   localparam int unsigned GntDma = 0;
@@ -115,6 +117,10 @@ module nd_mem_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !core_rst_ni |-> !ext_req);
   a_core_reset_ext_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(core_rst_ni) |-> $past(ext_idle));
+
+  // DEBUG POINTER ACCESS
+  a_dbg_ptr_no_commit :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) dbg_ptr_req |-> upd_w == '0);
 
   // BOUNDED WAITS
   int unsigned dma_wait_q;

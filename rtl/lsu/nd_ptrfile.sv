@@ -14,7 +14,13 @@ module nd_ptrfile
     input ptr_upd_t [NumLslots-1:0] upd_e1_i,  // target only, value not ready
     input ptr_upd_t [4:0][NumLslots-1:0] upd_fwd_i,  // E2, E3, E4, C, W, live only
     input ptr_upd_t [NumLslots-1:0] upd_w_i,  // committing in this cycle
-    output logic fix_o
+    output logic fix_o,
+    input logic dbg_req_i,  // one cycle, only while the core is halted
+    input logic dbg_we_i,
+    input logic [PtrRegW-1:0] dbg_idx_i,
+    input logic [AddrW-1:0] dbg_wdata_i,
+    output logic [AddrW-1:0] dbg_rdata_o,  // corrected
+    output logic dbg_double_o
 );
 
   localparam int unsigned WordW = AddrW + EccCheckW;
@@ -97,17 +103,24 @@ module nd_ptrfile
   // One register per cycle is checked and rewritten when it holds a single-bit error, unless W
   // writes it in the same cycle.
   logic [PtrRegW-1:0] scrub_idx_q;
+  logic [PtrRegW-1:0] scrub_idx;
   logic [AddrW-1:0] scrub_data;
+  logic [AddrW-1:0] enc_data;
   logic [EccCheckW-1:0] scrub_check;
   logic scrub_single;
   logic scrub_double;
   logic scrub_hit_w;
 
+  // A debug access takes the scrub decoder and encoder for its cycle. The scrub waits and
+  // writes nothing back, so a debug read leaves the word as it was.
+  assign scrub_idx = dbg_req_i ? dbg_idx_i : scrub_idx_q;
+  assign enc_data  = dbg_req_i ? dbg_wdata_i : scrub_data;
+
   nd_secded_dec #(
       .DataW(AddrW)
   ) u_scrub_dec (
-      .data_i  (regs_q[scrub_idx_q][AddrW-1:0]),
-      .check_i (regs_q[scrub_idx_q][WordW-1:AddrW]),
+      .data_i  (regs_q[scrub_idx][AddrW-1:0]),
+      .check_i (regs_q[scrub_idx][WordW-1:AddrW]),
       .data_o  (scrub_data),
       .single_o(scrub_single),
       .double_o(scrub_double)
@@ -116,9 +129,12 @@ module nd_ptrfile
   nd_secded_enc #(
       .DataW(AddrW)
   ) u_scrub_enc (
-      .data_i (scrub_data),
+      .data_i (enc_data),
       .check_o(scrub_check)
   );
+
+  assign dbg_rdata_o  = scrub_data;
+  assign dbg_double_o = scrub_double;
 
   always_comb begin
     scrub_hit_w = 1'b0;
@@ -132,7 +148,11 @@ module nd_ptrfile
   // NEXT STATE
   always_comb begin
     regs_d = regs_q;
-    if (scrub_single && !scrub_hit_w) begin
+    if (dbg_req_i) begin
+      if (dbg_we_i) begin
+        regs_d[dbg_idx_i] = {scrub_check, dbg_wdata_i};
+      end
+    end else if (scrub_single && !scrub_hit_w) begin
       regs_d[scrub_idx_q] = {scrub_check, scrub_data};
     end
     for (int k = 0; k < NumLslots; k++) begin
@@ -149,8 +169,8 @@ module nd_ptrfile
       fix_o <= 1'b0;
     end else begin
       regs_q <= regs_d;
-      scrub_idx_q <= scrub_idx_q + 1'b1;
-      fix_o <= scrub_single && !scrub_hit_w;
+      scrub_idx_q <= scrub_idx_q + PtrRegW'(!dbg_req_i);
+      fix_o <= scrub_single && !scrub_hit_w && !dbg_req_i;
     end
   end
 

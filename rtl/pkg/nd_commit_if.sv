@@ -24,6 +24,15 @@ interface nd_commit_if;
   logic                                 bank_stall;  // E1 held on a DTCM bank in this cycle
   logic                                 async_mcheck;  // uncorrectable word under a committed store
 
+  // CSR ACCESS OF THE DEBUG UNIT, ONLY WHILE HALTED
+  logic                                 dbg_csr_req;  // held until dbg_csr_done
+  logic                                 dbg_csr_we;
+  logic [CsrAddrW-1:0]                  dbg_csr_addr;
+  logic [Xlen-1:0]                      dbg_csr_wdata;
+  logic                                 dbg_csr_done;  // one cycle
+  logic [31:0]                          dbg_csr_rdata;
+  logic                                 dbg_csr_err;  // undefined or read-only CSR, no effect
+
   // DECISIONS
   logic                                 c_commit;  // bundle moves to W and commits
   logic                                 c_trap;  // bundle at C takes a trap, R to C discarded
@@ -78,6 +87,13 @@ interface nd_commit_if;
       input ecc_fix,
       input bank_stall,
       input async_mcheck,
+      input dbg_csr_req,
+      input dbg_csr_we,
+      input dbg_csr_addr,
+      input dbg_csr_wdata,
+      output dbg_csr_done,
+      output dbg_csr_rdata,
+      output dbg_csr_err,
       output c_commit,
       output c_trap,
       output c_ext_go,
@@ -130,6 +146,13 @@ interface nd_commit_if;
       output ecc_fix,
       output bank_stall,
       output async_mcheck,
+      output dbg_csr_req,
+      output dbg_csr_we,
+      output dbg_csr_addr,
+      output dbg_csr_wdata,
+      input dbg_csr_done,
+      input dbg_csr_rdata,
+      input dbg_csr_err,
       input c_commit,
       input c_trap,
       input c_ext_go,

@@ -41,6 +41,14 @@ interface nd_lsu_if;
   logic                                 bank_stall;  // stall_e1 caused by a lost bank
   logic                                 store_ecc_err;  // uncorrectable word under a draining store
 
+  // POINTER FILE ACCESS OF THE DEBUG UNIT, ONLY WHILE HALTED
+  logic                                 dbg_ptr_req;  // one cycle
+  logic                                 dbg_ptr_we;
+  logic [$clog2(4*NumPtr)-1:0]          dbg_ptr_idx;  // 8 * kind + pointer
+  logic [AddrW-1:0]                     dbg_ptr_wdata;
+  logic [AddrW-1:0]                     dbg_ptr_rdata;  // in the cycle of the request
+  logic                                 dbg_ptr_double;
+
   modport lsu(
       input r_valid,
       input r_op,
@@ -70,7 +78,13 @@ interface nd_lsu_if;
       output w_ptr,
       output sb_empty,
       output bank_stall,
-      output store_ecc_err
+      output store_ecc_err,
+      input dbg_ptr_req,
+      input dbg_ptr_we,
+      input dbg_ptr_idx,
+      input dbg_ptr_wdata,
+      output dbg_ptr_rdata,
+      output dbg_ptr_double
   );
 
   modport core(
@@ -102,7 +116,13 @@ interface nd_lsu_if;
       input w_ptr,
       input sb_empty,
       input bank_stall,
-      input store_ecc_err
+      input store_ecc_err,
+      output dbg_ptr_req,
+      output dbg_ptr_we,
+      output dbg_ptr_idx,
+      output dbg_ptr_wdata,
+      input dbg_ptr_rdata,
+      input dbg_ptr_double
   );
 
 endinterface

@@ -100,6 +100,7 @@ module nd_top (
   nd_tcm_if    itcm_dma ();
   nd_tcm_if    dtcm_dma ();
   nd_ext_if    ext_bus ();
+  nd_debug_if  debug_bus ();
 
   logic fetch_ecc_fix;
   logic mem_ecc_fix;
@@ -134,6 +135,7 @@ module nd_top (
       .fetch_enable_i (fetch_enable_i),
       .fetch          (fetch_bus.core),
       .lsu            (lsu_bus.core),
+      .dbg            (debug_bus.core),
       .fetch_ecc_fix_i(fetch_ecc_fix),
       .mem_ecc_fix_i  (mem_ecc_fix),
       .irq_i          (irq_i),
@@ -266,8 +268,28 @@ module nd_top (
   logic unused_inputs;
   assign unused_inputs = ^{paddr, pwrite, pwdata};
 
-  // SOFT RESET PORTS
-  logic unused_reset_status;
-  assign unused_reset_status = ^{sb_empty, ext_idle};
+  // DEBUG BUS
+  // Held idle until the debug unit drives it.
+  assign debug_bus.halt_req    = 1'b0;
+  assign debug_bus.resume      = 1'b0;
+  assign debug_bus.step        = 1'b0;
+  assign debug_bus.dpc_we      = 1'b0;
+  assign debug_bus.dpc_wdata   = '0;
+  assign debug_bus.break_en    = '0;
+  assign debug_bus.break_pc    = '0;
+  assign debug_bus.watch       = '0;
+  assign debug_bus.state_req   = 1'b0;
+  assign debug_bus.state_we    = 1'b0;
+  assign debug_bus.state_space = nd_pkg::DbgReg;
+  assign debug_bus.state_idx   = '0;
+  assign debug_bus.state_wdata = '0;
+  assign debug_bus.fault_sel   = '0;
+  assign debug_bus.ground_req  = 1'b0;
+  assign debug_bus.ground_set  = 1'b0;
+  assign debug_bus.ground_op   = '0;
+
+  logic unused_debug;
+  assign unused_debug = ^{sb_empty, ext_idle, debug_bus.state_done, debug_bus.state_rdata,
+                          debug_bus.state_err};
 
 endmodule

@@ -1997,7 +1997,231 @@ module tb_core;
     end
   endtask
 
+
+  // DEBUG STATE ACCESS
+  // The testbench drives the core side of the debug bus as the debug unit would: the request
+  // is held until done and dropped in the cycle after it.
+  logic              dbg_req_v = 1'b0;
+  logic              dbg_we_v = 1'b0;
+  dbg_space_e        dbg_space_v = DbgReg;
+  logic       [11:0] dbg_idx_v = '0;
+  logic       [31:0] dbg_wdata_v = '0;
+  int unsigned       file_fix_pulses = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.u_core.u_operands.fix_o) file_fix_pulses++;
+  end
+
+  task automatic dbg_bus_take();
+    force u_dut.debug_bus.state_req = dbg_req_v;
+    force u_dut.debug_bus.state_we = dbg_we_v;
+    force u_dut.debug_bus.state_space = dbg_space_v;
+    force u_dut.debug_bus.state_idx = dbg_idx_v;
+    force u_dut.debug_bus.state_wdata = dbg_wdata_v;
+  endtask
+
+  task automatic dbg_bus_give();
+    release u_dut.debug_bus.state_req;
+    release u_dut.debug_bus.state_we;
+    release u_dut.debug_bus.state_space;
+    release u_dut.debug_bus.state_idx;
+    release u_dut.debug_bus.state_wdata;
+  endtask
+
+  task automatic dbg_state(input bit we, input dbg_space_e space, input int unsigned idx,
+                           input logic [31:0] wdata, output logic [31:0] rdata, output bit err);
+    int unsigned cycles = 0;
+    @(negedge clk);
+    dbg_req_v = 1'b1;
+    dbg_we_v = we;
+    dbg_space_v = space;
+    dbg_idx_v = 12'(idx);
+    dbg_wdata_v = wdata;
+    @(negedge clk);
+    while (!u_dut.debug_bus.state_done && cycles < 100) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(cycles < 100, $sformatf("state access to space %0d index %0d never done", space, idx));
+    rdata = u_dut.debug_bus.state_rdata;
+    err = u_dut.debug_bus.state_err;
+    @(posedge clk);
+    #1;
+    dbg_req_v = 1'b0;
+    dbg_we_v  = 1'b0;
+    @(negedge clk);
+    check(!u_dut.debug_bus.state_done, "state_done longer than one cycle");
+  endtask
+
+  task automatic dbg_expect(input dbg_space_e space, input int unsigned idx,
+                            input logic [31:0] value, input string what);
+    logic [31:0] rdata;
+    bit err;
+    dbg_state(1'b0, space, idx, '0, rdata, err);
+    check(!err && rdata == value, $sformatf("%s: read %h (err %0d), expected %h", what, rdata,
+                                            err, value));
+  endtask
+
+  task automatic dbg_expect_err(input bit we, input dbg_space_e space, input int unsigned idx,
+                                input string what);
+    logic [31:0] rdata;
+    bit err;
+    dbg_state(we, space, idx, 32'hdead_beef, rdata, err);
+    check(err, $sformatf("%s: no error", what));
+  endtask
+
+  task automatic dbg_write(input dbg_space_e space, input int unsigned idx,
+                           input logic [31:0] value);
+    logic [31:0] rdata;
+    bit err;
+    dbg_state(1'b1, space, idx, value, rdata, err);
+    check(!err, $sformatf("write of space %0d index %0d gave an error", space, idx));
+  endtask
+
+  task automatic test_state_access();
+    syl_t b[$];
+    logic [31:0] value;
+    logic [31:0] rdata;
+    bit err;
+    int unsigned fixes;
+    logic [38:0] word;
+    logic [47:0] acc_word;
+    start_test("state_access");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 5, 0, 1234, 0);
+    pair_imm(b, 2, 3, OpAdd, 6, 0, -7, 1);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 1, 2, OpAccw, 3, 6, 0, 0, 1 << CtlZero);
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 0, 1, OpMac, 3, 5, 5, 0);
+    void'(add_bundle(b));
+    b = {ls_pseti(SlotL0, PkPtr, 3, 32'h0002_0040), ls_pseti(SlotL1, PkLen, 5, 32'h0000_0100)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_commits(5);
+    check(core_halted, "core not halted after HALT");
+    dbg_bus_take();
+    fixes = file_fix_pulses;
+
+    // reads against the committed state seen on the trace
+    for (int r = 0; r < NumRegs; r++) dbg_expect(DbgReg, r, 32'(regs[r]), $sformatf("r%0d", r));
+    for (int a = 0; a < NumAcc; a++) begin
+      dbg_expect(DbgAccLow, a, 32'(accs[a][Xlen-1:0]), $sformatf("a%0d low", a));
+      dbg_expect(DbgAccHigh, a, 32'(accs[a][AccW-1:Xlen]), $sformatf("a%0d high", a));
+    end
+    dbg_expect(DbgPtr, 8 * 0 + 3, 32'h0002_0040, "P3");
+    dbg_expect(DbgPtr, 8 * 3 + 5, 32'h0000_0100, "L5");
+    dbg_expect(DbgPtr, 8 * 1 + 2, 32'h0, "M2");
+
+    // targets that do not exist
+    dbg_expect_err(1'b0, DbgReg, NumRegs, "register past the file");
+    dbg_expect_err(1'b1, DbgReg, NumRegs, "write of a register past the file");
+    dbg_expect_err(1'b0, DbgAccLow, NumAcc, "accumulator past the file");
+    dbg_expect_err(1'b0, DbgPtr, 32, "pointer past the file");
+    dbg_expect_err(1'b0, dbg_space_e'(3'd6), 0, "undefined space");
+
+    // writes
+    value = $urandom;
+    dbg_write(DbgReg, 7, value);
+    dbg_expect(DbgReg, 7, value, "r7 after a write");
+    dbg_write(DbgReg, 0, 32'hffff_ffff);
+    dbg_expect(DbgReg, 0, 32'h0, "r0 after a write");
+    dbg_write(DbgAccLow, 3, 32'h1357_9bdf);
+    dbg_expect(DbgAccLow, 3, 32'h1357_9bdf, "a3 low after a write of the low part");
+    dbg_expect(DbgAccHigh, 3, 32'(accs[3][AccW-1:Xlen]), "a3 high after a write of the low part");
+    dbg_write(DbgAccHigh, 3, 32'hffff_ffa5);
+    dbg_expect(DbgAccHigh, 3, 32'h0000_00a5, "a3 high after a write of the high part");
+    dbg_expect(DbgAccLow, 3, 32'h1357_9bdf, "a3 low after a write of the high part");
+    value = $urandom;
+    dbg_write(DbgPtr, 8 * 2 + 6, value);
+    dbg_expect(DbgPtr, 8 * 2 + 6, value, "B6 after a write");
+
+    // fresh check bits: one flipped bit in a debug-written word still corrects
+    value = $urandom;
+    dbg_write(DbgReg, 11, value);
+    u_dut.u_core.u_operands.u_regfile.words_q[11][$urandom_range(38)] ^= 1'b1;
+    dbg_expect(DbgReg, 11, value, "r11 written, then one bit flipped");
+    dbg_write(DbgAccLow, 5, 32'h2468_ace0);
+    dbg_write(DbgAccHigh, 5, 32'h0000_0081);
+    u_dut.u_core.u_operands.u_accfile.words_q[5][$urandom_range(46)] ^= 1'b1;
+    dbg_expect(DbgAccLow, 5, 32'h2468_ace0, "a5 low written, then one bit flipped");
+    dbg_expect(DbgAccHigh, 5, 32'h0000_0081, "a5 high written, then one bit flipped");
+
+    // a corrected read is neither written back nor counted
+    word = u_dut.u_core.u_operands.u_regfile.words_q[5];
+    word[3] ^= 1'b1;
+    u_dut.u_core.u_operands.u_regfile.words_q[5] = word;
+    dbg_expect(DbgReg, 5, 32'(regs[5]), "r5 with one bad bit");
+    check(u_dut.u_core.u_operands.u_regfile.words_q[5] == word, "r5 written back by a debug read");
+    repeat (20) @(posedge clk);
+    check(file_fix_pulses == fixes, $sformatf("%0d corrections counted for debug reads",
+                                              file_fix_pulses - fixes));
+
+    // a double error reads the raw data bits with an error
+    word = u_dut.u_core.u_operands.u_regfile.words_q[9];
+    word[0] ^= 1'b1;
+    word[1] ^= 1'b1;
+    u_dut.u_core.u_operands.u_regfile.words_q[9] = word;
+    dbg_state(1'b0, DbgReg, 9, '0, rdata, err);
+    check(err && rdata == 32'(word[Xlen-1:0]), $sformatf(
+          "r9 with two bad bits read %h (err %0d), expected %h with an error", rdata, err,
+          word[Xlen-1:0]));
+    dbg_write(DbgReg, 9, 32'h0000_0009);
+    dbg_expect(DbgReg, 9, 32'h0000_0009, "r9 rewritten after a double error");
+
+    // a part write of an accumulator with two bad bits is refused
+    acc_word = 48'(u_dut.u_core.u_operands.u_accfile.words_q[4]) ^ 48'h3;
+    u_dut.u_core.u_operands.u_accfile.words_q[4] = acc_word[46:0];
+    dbg_state(1'b1, DbgAccLow, 4, 32'h1111_1111, rdata, err);
+    check(err, "write of a part of an accumulator with two bad bits accepted");
+    check(48'(u_dut.u_core.u_operands.u_accfile.words_q[4]) == acc_word,
+          "refused accumulator write changed the word");
+    dbg_bus_give();
+  endtask
+
+  // A transfer while the core runs gets an error and changes nothing.
+  task automatic test_state_running();
+    syl_t b[$];
+    logic [31:0] rdata;
+    bit err;
+    start_test("state_running");
+    b = {loop_setup(0, 60)};
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 1, 1, 1, 0);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 2, 3, OpAdd, 2, 2, 3, 0);
+    void'(add_bundle(b));
+    add_fixup(0, 2, FixLoopEnd);
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    dbg_bus_take();
+    fork
+      run_program();
+      begin
+        wait (monitor_on);
+        repeat (40) @(posedge clk);
+        check(!core_halted, "core halted during the loop");
+        dbg_state(1'b1, DbgReg, 30, 32'h3030_3030, rdata, err);
+        check(err, "register write while running accepted");
+        dbg_state(1'b1, DbgPtr, 4, 32'h0404_0404, rdata, err);
+        check(err, "pointer write while running accepted");
+      end
+    join
+    expect_reg(1, 60);
+    dbg_expect(DbgReg, 30, 32'h0, "r30 after a refused write");
+    dbg_expect(DbgPtr, 4, 32'h0, "P4 after a refused write");
+    dbg_bus_give();
+  endtask
+
   initial begin
+    test_state_access();
+    test_state_running();
     test_alu_pairs();
     test_branch_loop();
     test_call_return();

@@ -40,6 +40,17 @@ module tb_dtcm;
       .sb_empty_o  (sb_empty)
   );
 
+  // DEBUG POINTER ACCESS
+  logic              dbg_req = 1'b0;
+  logic              dbg_we = 1'b0;
+  logic        [4:0] dbg_idx = '0;
+  logic       [31:0] dbg_wdata = '0;
+
+  assign lsu.dbg_ptr_req = dbg_req;
+  assign lsu.dbg_ptr_we = dbg_we;
+  assign lsu.dbg_ptr_idx = dbg_idx;
+  assign lsu.dbg_ptr_wdata = dbg_wdata;
+
   // BUNDLES
   typedef struct packed {
     logic             valid;
@@ -1865,6 +1876,93 @@ module tb_dtcm;
              errors_at_start);
   endtask
 
+  // DEBUG ACCESS TO THE POINTER FILE
+  // The port answers in the cycle of the request, and a write lands at the next edge.
+  task automatic dbg_ptr(logic we, int unsigned idx, logic [31:0] wdata, output logic [31:0] rdata,
+                         output logic double);
+    @(negedge clk);
+    dbg_req = 1'b1;
+    dbg_we = we;
+    dbg_idx = 5'(idx);
+    dbg_wdata = wdata;
+    #1;
+    rdata = lsu.dbg_ptr_rdata;
+    double = lsu.dbg_ptr_double;
+    @(negedge clk);
+    dbg_req = 1'b0;
+    dbg_we  = 1'b0;
+  endtask
+
+  task automatic check_ptrs(string label);
+    for (int i = 0; i < 32; i++) begin
+      logic [31:0] value;
+      logic double;
+      dbg_ptr(1'b0, i, '0, value, double);
+      check(value == m_ptr[i] && !double, $sformatf(
+            "%s: debug read of pointer %0d got %h (double %0d), expected %h", label, i, value,
+            double, m_ptr[i]));
+    end
+  endtask
+
+  task automatic case_dbg_ptr();
+    int unsigned errors_at_start = errors;
+    logic [31:0] value;
+    logic double;
+    logic [38:0] word;
+    int unsigned idx;
+    dma_rate = 30;
+    wait_idle("debug pointer setup");
+    for (int i = 0; i < 32; i++) begin
+      m_ptr[i] = $urandom;
+      dbg_ptr(1'b1, i, m_ptr[i], value, double);
+    end
+    check_ptrs("debug writes");
+
+    // a single-bit error reads corrected
+    idx = $urandom_range(31);
+    word = dut.u_ptrfile.regs_q[idx];
+    @(negedge clk);
+    dut.u_ptrfile.regs_q[idx] = word ^ (39'h1 << $urandom_range(38));
+    dbg_ptr(1'b0, idx, '0, value, double);
+    check(value == m_ptr[idx] && !double, $sformatf(
+          "pointer %0d with one bad bit read %h (double %0d), expected %h", idx, value, double,
+          m_ptr[idx]));
+
+    // a double error reads the raw data bits
+    idx = (idx + 1) % 32;
+    word = dut.u_ptrfile.regs_q[idx] ^ 39'h0_0000_0005;
+    @(negedge clk);
+    dut.u_ptrfile.regs_q[idx] = word;
+    dbg_ptr(1'b0, idx, '0, value, double);
+    check(double && value == word[31:0], $sformatf(
+          "pointer %0d with two bad bits read %h (double %0d), expected raw %h", idx, value,
+          double, word[31:0]));
+    dbg_ptr(1'b1, idx, m_ptr[idx], value, double);
+    check_ptrs("after the error cases");
+
+    // pointers written over the debug port carry the traffic
+    for (int i = 0; i < 32; i++) m_ptr[i] = '0;
+    m_ptr[preg(PkPtr, 0)] = RegionA;
+    m_ptr[preg(PkPtr, 1)] = RegionB;
+    m_ptr[preg(PkPtr, 2)] = ExtBase;
+    for (int p = 4; p < 8; p++) begin
+      m_ptr[preg(PkPtr, 3'(p))]  = RegionA + 32'h100 * 32'(p - 3);
+      m_ptr[preg(PkBase, 3'(p))] = RegionA + 32'h100 * 32'(p - 3);
+      m_ptr[preg(PkLen, 3'(p))]  = 32'h40 >> (p - 4);
+    end
+    m_ptr[preg(PkMod, 6)] = 32'h2;
+    m_ptr[preg(PkMod, 7)] = 32'hffff_fffe;
+    for (int i = 0; i < 32; i++) dbg_ptr(1'b1, i, m_ptr[i], value, double);
+    g_ptr = m_ptr;
+    random_traffic(300, 2, 0);
+    dma_rate = 0;
+    wait_idle("traffic on debug pointers");
+    check_image("debug pointers", 1'b0);
+    check_ptrs("after traffic");
+    run_case("debug reads and writes of the pointer file, corrected and double errors",
+             errors_at_start);
+  endtask
+
   // CORE RESET
   // The core side is reset for two cycles while halfword stores, each a read-modify-write,
   // wait in the buffer and a DMA stream runs on the next bank. The stores and every DMA beat
@@ -1902,9 +2000,7 @@ module tb_dtcm;
     dma_pin_bank = -1;
     wait_idle("core reset");
     check_image("core reset", 1'b0);
-    for (int i = 0; i < 32; i++) begin
-      check(dut.u_ptrfile.regs_q[i] == '0, $sformatf("pointer %0d not cleared by the core reset", i));
-    end
+    check_ptrs("after the core reset");
 
     // the core side works again
     dma_rate = 30;
@@ -1953,6 +2049,7 @@ module tb_dtcm;
     case_agu();
     case_ext_order();
     case_exceptions();
+    case_dbg_ptr();
     case_core_reset();
     case_reset();
     case_random(bundles);
