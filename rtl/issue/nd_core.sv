@@ -213,6 +213,10 @@ module nd_core
       .csr_err_i   (commit_bus.dbg_csr_err)
   );
 
+  // WATCHPOINTS
+  assign lsu.watch_cfg = dbg.watch;
+  assign commit_bus.c_watch = lsu.c_watch;
+
   // OPERANDS
   logic [ NumAslots-1:0][    AccW-1:0] slot_e2;
   logic [ NumAslots-1:0][    AccW-1:0] slot_e3;

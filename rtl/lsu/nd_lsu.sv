@@ -91,7 +91,11 @@ module nd_lsu
     output logic         [63:0] w_ins_data_o,
     output logic         [ 7:0] w_ins_strb_o,
     output trace_store_t        w_store_o,
-    output trace_ptr_t          w_ptr_o
+    output trace_ptr_t          w_ptr_o,
+
+    // WATCHPOINTS
+    input  watch_cfg_t [NumWatch-1:0] watch_cfg_i,
+    output logic       [NumWatch-1:0] c_watch_o
 );
 
   localparam int unsigned PortP = 0;
@@ -100,19 +104,20 @@ module nd_lsu
   localparam int unsigned PortL = 3;
 
   typedef struct packed {
-    logic             is_ld;
-    logic             is_st;
-    logic             is_pget;
-    logic             dtcm;
-    logic             ext;
-    lsize_e           size;
-    logic             uns;
-    logic [AddrW-1:0] addr;
-    logic [63:0]      wdata;
-    logic [7:0]       strb;
-    ptr_upd_t         upd;
-    exc_t             exc;
-    logic [63:0]      result;
+    logic                is_ld;
+    logic                is_st;
+    logic                is_pget;
+    logic                dtcm;
+    logic                ext;
+    lsize_e              size;
+    logic                uns;
+    logic [AddrW-1:0]    addr;
+    logic [63:0]         wdata;
+    logic [7:0]          strb;
+    ptr_upd_t            upd;
+    exc_t                exc;
+    logic [63:0]         result;
+    logic [NumWatch-1:0] watch;
   } stage_t;
 
   // R STAGE DECODE
@@ -424,8 +429,21 @@ module nd_lsu
 
   assign e2_denied = (e2_q.is_ld || e2_q.is_st) && !e2_q.exc.valid && e2_allowed != 2'b11;
 
+  // WATCHPOINT MATCH
+  // The E1 address is compared from its E2 register. The adder outputs feed the bank
+  // requests and the E1 hold, the worst path of the core, and get no extra load.
+  logic [NumWatch-1:0] e2_watch;
+
+  always_comb begin
+    for (int w = 0; w < NumWatch; w++) begin
+      e2_watch[w] = ((e2_q.is_ld && watch_cfg_i[w].load) || (e2_q.is_st && watch_cfg_i[w].store))
+          && ((e2_q.addr ^ watch_cfg_i[w].addr) & watch_cfg_i[w].mask) == '0;
+    end
+  end
+
   always_comb begin
     e2_out = e2_q;
+    e2_out.watch = e2_watch;
     if (e2_denied) begin
       e2_out.exc = '{valid: 1'b1, cause: CauseAccess, mcause: McNone, tval: e2_q.addr};
     end
@@ -526,6 +544,7 @@ module nd_lsu
   assign c_size_o = c_q.size;
   assign c_wdata_o = c_q.wdata;
   assign c_strb_o = c_q.is_st ? c_q.strb : size_mask(c_q.size, c_q.addr[2:0]);
+  assign c_watch_o = v_c_i ? c_q.watch : '0;
 
   // W STAGE
   // W follows C every cycle, and v_w says whether the copy is a committing bundle.

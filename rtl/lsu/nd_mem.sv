@@ -191,7 +191,9 @@ module nd_mem
         .w_ins_data_o  (w_ins_data[s]),
         .w_ins_strb_o  (w_ins_strb[s]),
         .w_store_o     (lsu.w_store[s]),
-        .w_ptr_o       (lsu.w_ptr[s])
+        .w_ptr_o       (lsu.w_ptr[s]),
+        .watch_cfg_i   (lsu.watch_cfg),
+        .c_watch_o     (lsu.c_watch[s])
     );
   end
 

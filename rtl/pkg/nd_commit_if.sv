@@ -23,6 +23,7 @@ interface nd_commit_if;
   logic [2:0]                           ecc_fix;  // corrected words: fetch, load-store, core files
   logic                                 bank_stall;  // E1 held on a DTCM bank in this cycle
   logic                                 async_mcheck;  // uncorrectable word under a committed store
+  logic [NumLslots-1:0][NumWatch-1:0]   c_watch;  // watchpoint matches of the bundle at C
 
   // CSR ACCESS OF THE DEBUG UNIT, ONLY WHILE HALTED
   logic                                 dbg_csr_req;  // held until dbg_csr_done
@@ -87,6 +88,7 @@ interface nd_commit_if;
       input ecc_fix,
       input bank_stall,
       input async_mcheck,
+      input c_watch,
       input dbg_csr_req,
       input dbg_csr_we,
       input dbg_csr_addr,
@@ -146,6 +148,7 @@ interface nd_commit_if;
       output ecc_fix,
       output bank_stall,
       output async_mcheck,
+      output c_watch,
       output dbg_csr_req,
       output dbg_csr_we,
       output dbg_csr_addr,

@@ -41,6 +41,10 @@ interface nd_lsu_if;
   logic                                 bank_stall;  // stall_e1 caused by a lost bank
   logic                                 store_ecc_err;  // uncorrectable word under a draining store
 
+  // WATCHPOINTS
+  watch_cfg_t [NumWatch-1:0]            watch_cfg;
+  logic [NumLslots-1:0][NumWatch-1:0]   c_watch;  // matches of the bundle at C, per slot
+
   // POINTER FILE ACCESS OF THE DEBUG UNIT, ONLY WHILE HALTED
   logic                                 dbg_ptr_req;  // one cycle
   logic                                 dbg_ptr_we;
@@ -79,6 +83,8 @@ interface nd_lsu_if;
       output sb_empty,
       output bank_stall,
       output store_ecc_err,
+      input watch_cfg,
+      output c_watch,
       input dbg_ptr_req,
       input dbg_ptr_we,
       input dbg_ptr_idx,
@@ -117,6 +123,8 @@ interface nd_lsu_if;
       input sb_empty,
       input bank_stall,
       input store_ecc_err,
+      output watch_cfg,
+      input c_watch,
       output dbg_ptr_req,
       output dbg_ptr_we,
       output dbg_ptr_idx,

@@ -40,12 +40,17 @@ module tb_dtcm;
       .sb_empty_o  (sb_empty)
   );
 
-  // DEBUG POINTER ACCESS
+  // WATCHPOINTS AND DEBUG POINTER ACCESS
+  watch_cfg_t [NumWatch-1:0] watch_cfg = '0;
+  logic              watch_check = 1'b0;  // compare the C-stage hits at commit
+  int unsigned       watch_hits = 0;
+  int unsigned       watch_misses = 0;
   logic              dbg_req = 1'b0;
   logic              dbg_we = 1'b0;
   logic        [4:0] dbg_idx = '0;
   logic       [31:0] dbg_wdata = '0;
 
+  assign lsu.watch_cfg = watch_cfg;
   assign lsu.dbg_ptr_req = dbg_req;
   assign lsu.dbg_ptr_we = dbg_we;
   assign lsu.dbg_ptr_idx = dbg_idx;
@@ -62,6 +67,7 @@ module tb_dtcm;
     logic [1:0][63:0] res;
     logic [1:0][63:0] res_e4;
     logic [1:0]       rdy;
+    logic [1:0][NumWatch-1:0] watch;  // c_watch seen at C
   } bundle_t;
 
   bundle_t prog_q[$];
@@ -299,6 +305,25 @@ module tb_dtcm;
     end
   endfunction
 
+  // WATCHPOINT MATCHES OF A COMMITTING BUNDLE
+  function automatic void check_watch(bundle_t b, eff_t e[2]);
+    for (int s = 0; s < 2; s++) begin
+      for (int w = 0; w < NumWatch; w++) begin
+        logic kind_ok;
+        logic expect_hit;
+        kind_ok = (b.op[s].opcode == OpLd && watch_cfg[w].load) ||
+            (b.op[s].opcode == OpSt && watch_cfg[w].store);
+        expect_hit = e[s].mem && kind_ok &&
+            ((e[s].addr ^ watch_cfg[w].addr) & watch_cfg[w].mask) == 32'h0;
+        if (expect_hit) watch_hits++;
+        else if (e[s].mem) watch_misses++;
+        check(b.watch[s][w] == expect_hit, $sformatf(
+              "bundle %0d L%0d address %h watchpoint %0d: hit %0d, expected %0d", b.id, s,
+              e[s].addr, w, b.watch[s][w], expect_hit));
+      end
+    end
+  endfunction
+
   // COMMIT OF ONE BUNDLE AT W
   task automatic model_commit(bundle_t b);
     eff_t e[2];
@@ -309,6 +334,7 @@ module tb_dtcm;
     check(b.expect_cause == CauseNone, $sformatf("bundle %0d committed, a trap was expected", b.id
           ));
     for (int s = 0; s < 2; s++) e[s] = effect(b.op[s], b.wdata[s], m_ptr);
+    if (watch_check) check_watch(b, e);
     for (int s = 0; s < 2; s++) begin
       lop_t op;
       op = b.op[s];
@@ -889,6 +915,7 @@ module tb_dtcm;
       w_b  <= '0;
       dma_step();
       check(!ext.req, "external request during the core reset");
+      check(lsu.c_watch == '0, "watchpoint hit during the core reset");
     end else begin
       bundle_t moving;
       if (w_b.valid) model_commit(w_b);
@@ -928,6 +955,7 @@ module tb_dtcm;
       end else if (!lsu.stall_c) begin
         moving = c_b;
         moving.res = lsu.res_c;
+        moving.watch = lsu.c_watch;
         w_b <= moving;
         moving = e4_b;
         moving.res_e4 = lsu.res_e4;
@@ -1876,6 +1904,47 @@ module tb_dtcm;
              errors_at_start);
   endtask
 
+  // WATCHPOINTS
+  // Each configuration runs over random traffic, and every committed access is compared with
+  // the match that the model computes from its own address.
+  function automatic watch_cfg_t random_watch(logic [31:0] region);
+    watch_cfg_t cfg;
+    cfg.addr = region + 32'($urandom_range(RegionBytes - 1));
+    unique case ($urandom_range(3))
+      0: cfg.mask = 32'hffff_fff8;
+      1: cfg.mask = 32'hffff_ff80;
+      2: cfg.mask = 32'hffff_fc00;
+      default: cfg.mask = 32'hffff_fc00 | 32'($urandom_range(1023));
+    endcase
+    cfg.load  = 1'($urandom_range(1));
+    cfg.store = !cfg.load || 1'($urandom_range(1));
+    return cfg;
+  endfunction
+
+  task automatic case_watch();
+    int unsigned errors_at_start = errors;
+    bubble_pct = 10;
+    dma_rate   = 20;
+    setup_pointers();
+    wait_idle("watch setup");
+    for (int round = 0; round < 6; round++) begin
+      watch_cfg[0] = random_watch(RegionA);
+      watch_cfg[1] = random_watch(round % 2 == 0 ? RegionB : RegionA);
+      if (round == 5) watch_cfg[1] = '{addr: ExtBase, mask: 32'hffff_f000, load: 1'b1, store: 1'b1};
+      watch_check = 1'b1;
+      random_traffic(200, round == 5 ? 10 : 0, 0);
+      wait_idle("watch traffic");
+      watch_check = 1'b0;
+    end
+    watch_cfg = '0;
+    dma_rate  = 0;
+    wait_idle("watch end");
+    check(watch_hits > 20 && watch_misses > 20, $sformatf(
+          "watch traffic too narrow: %0d hits, %0d misses", watch_hits, watch_misses));
+    $display("%0t   watch: %0d hits, %0d misses", $time, watch_hits, watch_misses);
+    run_case("watchpoint matches of loads and stores in both slots", errors_at_start);
+  endtask
+
   // DEBUG ACCESS TO THE POINTER FILE
   // The port answers in the cycle of the request, and a write lands at the next edge.
   task automatic dbg_ptr(logic we, int unsigned idx, logic [31:0] wdata, output logic [31:0] rdata,
@@ -2049,6 +2118,7 @@ module tb_dtcm;
     case_agu();
     case_ext_order();
     case_exceptions();
+    case_watch();
     case_dbg_ptr();
     case_core_reset();
     case_reset();
