@@ -5,12 +5,14 @@ module nd_mem
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic core_rst_ni,
     nd_lsu_if.lsu lsu,
     nd_tcm_if.mem dma,
     nd_ext_if.host ext,
     input nd_mpu_pkg::mpu_cfg_t mpu_cfg_i,
     input logic supervisor_i,
-    output logic ecc_fix_o
+    output logic ecc_fix_o,
+    output logic sb_empty_o
 );
 
   // SLOT SIGNALS
@@ -98,7 +100,7 @@ module nd_mem
 
   nd_ptrfile u_ptrfile (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (core_rst_ni),
       .rd_reg_i      (rd_reg),
       .rd_used_i     (rd_used),
       .rd_data_o     (rd_data),
@@ -108,14 +110,20 @@ module nd_mem
       .upd_e1_i      (upd_e1),
       .upd_fwd_i     (upd_by_stage),
       .upd_w_i       (upd_w),
-      .fix_o         (ptr_fix)
+      .fix_o         (ptr_fix),
+      .dbg_req_i     (lsu.dbg_ptr_req),
+      .dbg_we_i      (lsu.dbg_ptr_we),
+      .dbg_idx_i     (lsu.dbg_ptr_idx),
+      .dbg_wdata_i   (lsu.dbg_ptr_wdata),
+      .dbg_rdata_o   (lsu.dbg_ptr_rdata),
+      .dbg_double_o  (lsu.dbg_ptr_double)
   );
 
   // LOAD-STORE SLOTS
   for (genvar s = 0; s < NumLslots; s++) begin : g_lslot
     nd_lsu u_lsu (
         .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
+        .rst_ni        (core_rst_ni),
         .en_e1_i       (lsu.en_e1),
         .en_e2_i       (lsu.en_e2),
         .en_e3_i       (lsu.en_e3),
@@ -183,7 +191,9 @@ module nd_mem
         .w_ins_data_o  (w_ins_data[s]),
         .w_ins_strb_o  (w_ins_strb[s]),
         .w_store_o     (lsu.w_store[s]),
-        .w_ptr_o       (lsu.w_ptr[s])
+        .w_ptr_o       (lsu.w_ptr[s]),
+        .watch_cfg_i   (lsu.watch_cfg),
+        .c_watch_o     (lsu.c_watch[s])
     );
   end
 
@@ -249,6 +259,7 @@ module nd_mem
   );
 
   assign lsu.sb_empty = sb_empty;
+  assign sb_empty_o   = sb_empty;
 
   // DMA ORDER AGAINST BUFFERED STORES
   // The DMA also waits on a store committing at W, so the committed store lands first.
@@ -333,7 +344,7 @@ module nd_mem
   assign ext_pending = ext_any && ext_state_q != ExtDone;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!core_rst_ni) begin
       ext_state_q <= ExtIdle;
       ext_slot_q <= 1'b0;
       ext_dropped_q <= 1'b0;
@@ -380,7 +391,7 @@ module nd_mem
     end
   end
 
-  assign ext.req = rst_ni && ext_state_q == ExtReq;
+  assign ext.req = core_rst_ni && ext_state_q == ExtReq;
 
   always_comb begin
     ext_done = '0;
@@ -397,7 +408,7 @@ module nd_mem
   logic [5:0] fix_pending_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!core_rst_ni) begin
       fix_pending_q <= '0;
     end else begin
       fix_pending_q <= fix_pending_q + 6'(fix_count) + 6'(ptr_fix) - 6'(fix_pending_q != '0);

@@ -17,7 +17,9 @@ module tb_dtcm;
   // CLOCK, RESET AND DUT
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic core_rst_n = 1'b1;  // the soft reset, ANDed with rst_n as at the top
   logic ecc_fix;
+  logic sb_empty;
 
   always #5 clk = ~clk;
 
@@ -28,13 +30,31 @@ module tb_dtcm;
   nd_mem dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
+      .core_rst_ni (rst_n && core_rst_n),
       .lsu      (lsu.lsu),
       .dma      (dma.mem),
       .ext         (ext.host),
       .mpu_cfg_i   ('0),
       .supervisor_i(1'b1),
-      .ecc_fix_o   (ecc_fix)
+      .ecc_fix_o   (ecc_fix),
+      .sb_empty_o  (sb_empty)
   );
+
+  // WATCHPOINTS AND DEBUG POINTER ACCESS
+  watch_cfg_t [NumWatch-1:0] watch_cfg = '0;
+  logic              watch_check = 1'b0;  // compare the C-stage hits at commit
+  int unsigned       watch_hits = 0;
+  int unsigned       watch_misses = 0;
+  logic              dbg_req = 1'b0;
+  logic              dbg_we = 1'b0;
+  logic        [4:0] dbg_idx = '0;
+  logic       [31:0] dbg_wdata = '0;
+
+  assign lsu.watch_cfg = watch_cfg;
+  assign lsu.dbg_ptr_req = dbg_req;
+  assign lsu.dbg_ptr_we = dbg_we;
+  assign lsu.dbg_ptr_idx = dbg_idx;
+  assign lsu.dbg_ptr_wdata = dbg_wdata;
 
   // BUNDLES
   typedef struct packed {
@@ -47,6 +67,7 @@ module tb_dtcm;
     logic [1:0][63:0] res;
     logic [1:0][63:0] res_e4;
     logic [1:0]       rdy;
+    logic [1:0][NumWatch-1:0] watch;  // c_watch seen at C
   } bundle_t;
 
   bundle_t prog_q[$];
@@ -284,6 +305,25 @@ module tb_dtcm;
     end
   endfunction
 
+  // WATCHPOINT MATCHES OF A COMMITTING BUNDLE
+  function automatic void check_watch(bundle_t b, eff_t e[2]);
+    for (int s = 0; s < 2; s++) begin
+      for (int w = 0; w < NumWatch; w++) begin
+        logic kind_ok;
+        logic expect_hit;
+        kind_ok = (b.op[s].opcode == OpLd && watch_cfg[w].load) ||
+            (b.op[s].opcode == OpSt && watch_cfg[w].store);
+        expect_hit = e[s].mem && kind_ok &&
+            ((e[s].addr ^ watch_cfg[w].addr) & watch_cfg[w].mask) == 32'h0;
+        if (expect_hit) watch_hits++;
+        else if (e[s].mem) watch_misses++;
+        check(b.watch[s][w] == expect_hit, $sformatf(
+              "bundle %0d L%0d address %h watchpoint %0d: hit %0d, expected %0d", b.id, s,
+              e[s].addr, w, b.watch[s][w], expect_hit));
+      end
+    end
+  endfunction
+
   // COMMIT OF ONE BUNDLE AT W
   task automatic model_commit(bundle_t b);
     eff_t e[2];
@@ -294,6 +334,7 @@ module tb_dtcm;
     check(b.expect_cause == CauseNone, $sformatf("bundle %0d committed, a trap was expected", b.id
           ));
     for (int s = 0; s < 2; s++) e[s] = effect(b.op[s], b.wdata[s], m_ptr);
+    if (watch_check) check_watch(b, e);
     for (int s = 0; s < 2; s++) begin
       lop_t op;
       op = b.op[s];
@@ -863,6 +904,18 @@ module tb_dtcm;
       c_b  <= '0;
       w_b  <= '0;
       check(!dma.gnt && !ext.req && !dma.rsp_valid, "a port is active during reset");
+    end else if (!core_rst_n) begin
+      // The core side restarts empty, while the DMA port and the store buffer carry on.
+      r_b  <= '0;
+      e1_b <= '0;
+      e2_b <= '0;
+      e3_b <= '0;
+      e4_b <= '0;
+      c_b  <= '0;
+      w_b  <= '0;
+      dma_step();
+      check(!ext.req, "external request during the core reset");
+      check(lsu.c_watch == '0, "watchpoint hit during the core reset");
     end else begin
       bundle_t moving;
       if (w_b.valid) model_commit(w_b);
@@ -902,6 +955,7 @@ module tb_dtcm;
       end else if (!lsu.stall_c) begin
         moving = c_b;
         moving.res = lsu.res_c;
+        moving.watch = lsu.c_watch;
         w_b <= moving;
         moving = e4_b;
         moving.res_e4 = lsu.res_e4;
@@ -1850,6 +1904,183 @@ module tb_dtcm;
              errors_at_start);
   endtask
 
+  // WATCHPOINTS
+  // Each configuration runs over random traffic, and every committed access is compared with
+  // the match that the model computes from its own address.
+  function automatic watch_cfg_t random_watch(logic [31:0] region);
+    watch_cfg_t cfg;
+    cfg.addr = region + 32'($urandom_range(RegionBytes - 1));
+    unique case ($urandom_range(3))
+      0: cfg.mask = 32'hffff_fff8;
+      1: cfg.mask = 32'hffff_ff80;
+      2: cfg.mask = 32'hffff_fc00;
+      default: cfg.mask = 32'hffff_fc00 | 32'($urandom_range(1023));
+    endcase
+    cfg.load  = 1'($urandom_range(1));
+    cfg.store = !cfg.load || 1'($urandom_range(1));
+    return cfg;
+  endfunction
+
+  task automatic case_watch();
+    int unsigned errors_at_start = errors;
+    bubble_pct = 10;
+    dma_rate   = 20;
+    setup_pointers();
+    wait_idle("watch setup");
+    for (int round = 0; round < 6; round++) begin
+      watch_cfg[0] = random_watch(RegionA);
+      watch_cfg[1] = random_watch(round % 2 == 0 ? RegionB : RegionA);
+      if (round == 5) watch_cfg[1] = '{addr: ExtBase, mask: 32'hffff_f000, load: 1'b1, store: 1'b1};
+      watch_check = 1'b1;
+      random_traffic(200, round == 5 ? 10 : 0, 0);
+      wait_idle("watch traffic");
+      watch_check = 1'b0;
+    end
+    watch_cfg = '0;
+    dma_rate  = 0;
+    wait_idle("watch end");
+    check(watch_hits > 20 && watch_misses > 20, $sformatf(
+          "watch traffic too narrow: %0d hits, %0d misses", watch_hits, watch_misses));
+    $display("%0t   watch: %0d hits, %0d misses", $time, watch_hits, watch_misses);
+    run_case("watchpoint matches of loads and stores in both slots", errors_at_start);
+  endtask
+
+  // DEBUG ACCESS TO THE POINTER FILE
+  // The port answers in the cycle of the request, and a write lands at the next edge.
+  task automatic dbg_ptr(logic we, int unsigned idx, logic [31:0] wdata, output logic [31:0] rdata,
+                         output logic double);
+    @(negedge clk);
+    dbg_req = 1'b1;
+    dbg_we = we;
+    dbg_idx = 5'(idx);
+    dbg_wdata = wdata;
+    #1;
+    rdata = lsu.dbg_ptr_rdata;
+    double = lsu.dbg_ptr_double;
+    @(negedge clk);
+    dbg_req = 1'b0;
+    dbg_we  = 1'b0;
+  endtask
+
+  task automatic check_ptrs(string label);
+    for (int i = 0; i < 32; i++) begin
+      logic [31:0] value;
+      logic double;
+      dbg_ptr(1'b0, i, '0, value, double);
+      check(value == m_ptr[i] && !double, $sformatf(
+            "%s: debug read of pointer %0d got %h (double %0d), expected %h", label, i, value,
+            double, m_ptr[i]));
+    end
+  endtask
+
+  task automatic case_dbg_ptr();
+    int unsigned errors_at_start = errors;
+    logic [31:0] value;
+    logic double;
+    logic [38:0] word;
+    int unsigned idx;
+    dma_rate = 30;
+    wait_idle("debug pointer setup");
+    for (int i = 0; i < 32; i++) begin
+      m_ptr[i] = $urandom;
+      dbg_ptr(1'b1, i, m_ptr[i], value, double);
+    end
+    check_ptrs("debug writes");
+
+    // a single-bit error reads corrected
+    idx = $urandom_range(31);
+    word = dut.u_ptrfile.regs_q[idx];
+    @(negedge clk);
+    dut.u_ptrfile.regs_q[idx] = word ^ (39'h1 << $urandom_range(38));
+    dbg_ptr(1'b0, idx, '0, value, double);
+    check(value == m_ptr[idx] && !double, $sformatf(
+          "pointer %0d with one bad bit read %h (double %0d), expected %h", idx, value, double,
+          m_ptr[idx]));
+
+    // a double error reads the raw data bits
+    idx = (idx + 1) % 32;
+    word = dut.u_ptrfile.regs_q[idx] ^ 39'h0_0000_0005;
+    @(negedge clk);
+    dut.u_ptrfile.regs_q[idx] = word;
+    dbg_ptr(1'b0, idx, '0, value, double);
+    check(double && value == word[31:0], $sformatf(
+          "pointer %0d with two bad bits read %h (double %0d), expected raw %h", idx, value,
+          double, word[31:0]));
+    dbg_ptr(1'b1, idx, m_ptr[idx], value, double);
+    check_ptrs("after the error cases");
+
+    // pointers written over the debug port carry the traffic
+    for (int i = 0; i < 32; i++) m_ptr[i] = '0;
+    m_ptr[preg(PkPtr, 0)] = RegionA;
+    m_ptr[preg(PkPtr, 1)] = RegionB;
+    m_ptr[preg(PkPtr, 2)] = ExtBase;
+    for (int p = 4; p < 8; p++) begin
+      m_ptr[preg(PkPtr, 3'(p))]  = RegionA + 32'h100 * 32'(p - 3);
+      m_ptr[preg(PkBase, 3'(p))] = RegionA + 32'h100 * 32'(p - 3);
+      m_ptr[preg(PkLen, 3'(p))]  = 32'h40 >> (p - 4);
+    end
+    m_ptr[preg(PkMod, 6)] = 32'h2;
+    m_ptr[preg(PkMod, 7)] = 32'hffff_fffe;
+    for (int i = 0; i < 32; i++) dbg_ptr(1'b1, i, m_ptr[i], value, double);
+    g_ptr = m_ptr;
+    random_traffic(300, 2, 0);
+    dma_rate = 0;
+    wait_idle("traffic on debug pointers");
+    check_image("debug pointers", 1'b0);
+    check_ptrs("after traffic");
+    run_case("debug reads and writes of the pointer file, corrected and double errors",
+             errors_at_start);
+  endtask
+
+  // CORE RESET
+  // The core side is reset for two cycles while halfword stores, each a read-modify-write,
+  // wait in the buffer and a DMA stream runs on the next bank. The stores and every DMA beat
+  // must land, and the pointers read zero.
+  task automatic case_core_reset();
+    int unsigned errors_at_start = errors;
+    int unsigned dma_before;
+    int unsigned dma_in_reset;
+    logic [31:0] id;
+    setup_pointers();
+    wait_idle("core reset setup");
+    bubble_pct = 0;
+    dma_pin_bank = 3;
+    dma_rate = 100;
+    for (int k = 0; k < 4; k++) begin
+      push_bundle(bundle(op_mem(OpSt, SizeH, 0, 1, AmOffset, 16'(128 * k + 18), 0, 0),
+                         op_mem(OpSt, SizeH, 0, 1, AmOffset, 16'(128 * k + 80), 0, 0),
+                         {$urandom, $urandom}, 64'($urandom)));
+    end
+    id = prog_q[$].id;
+    wait_in_w(id);
+    @(negedge clk);
+    check(pipe_empty(), "pipeline not empty before the core reset");
+    check(!sb_empty, "store buffer empty before the core reset, the case tests nothing");
+    dma_before = dma_done;
+    core_rst_n = 1'b0;
+    repeat (SoftResetCycles) @(negedge clk);
+    dma_in_reset = dma_done - dma_before;
+    core_rst_n = 1'b1;
+    foreach (m_ptr[i]) m_ptr[i] = '0;
+    g_ptr = m_ptr;
+    check(dma_in_reset != 0, "no DMA beat granted during the core reset");
+    repeat (10) @(negedge clk);
+    dma_rate = 0;
+    dma_pin_bank = -1;
+    wait_idle("core reset");
+    check_image("core reset", 1'b0);
+    check_ptrs("after the core reset");
+
+    // the core side works again
+    dma_rate = 30;
+    setup_pointers();
+    random_traffic(200, 2, 0);
+    dma_rate = 0;
+    wait_idle("traffic after the core reset");
+    check_image("traffic after the core reset", 1'b0);
+    run_case("core reset with stores buffered and a DMA stream running", errors_at_start);
+  endtask
+
   // TEST SEQUENCE
   initial begin
     int unsigned seed;
@@ -1887,6 +2118,9 @@ module tb_dtcm;
     case_agu();
     case_ext_order();
     case_exceptions();
+    case_watch();
+    case_dbg_ptr();
+    case_core_reset();
     case_reset();
     case_random(bundles);
 
