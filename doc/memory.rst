@@ -4,9 +4,10 @@ Load-store unit and DTCM
 nd_mem holds the two load-store slots (nd_lsu, one per slot), the pointer
 file (nd_ptrfile), the four-entry store buffer (nd_stbuf), the 128 KiB DTCM
 (nd_dtcm with eight nd_dtcm_bank) and its scrubber (nd_scrub). It talks to
-the core through nd_lsu_if, to the AXI slave through nd_tcm_if and to the
-AXI master through nd_ext_if. The stage rules are those of :doc:`pipeline`,
-and the syllables are described in :doc:`isa`.
+the core through nd_lsu_if, to the AXI slave (dma) and the debug unit
+(dbg_tcm) through nd_tcm_if and to the AXI master through nd_ext_if. The
+stage rules are those of :doc:`pipeline`, and the syllables are described
+in :doc:`isa`.
 
 Pipeline
 --------
@@ -126,18 +127,24 @@ until it is granted once and then stops.
 
 The bound checker enforces these waits:
 
-=====================================  =========================
-Requester                              Longest wait (cycles)
-=====================================  =========================
-DMA, ready and not blocked by a store  10
-store buffer, urgent                   4
-load, requesting                       48
-store buffer, not empty, no drain      16
-=====================================  =========================
+=======================================  =========================
+Requester                                Longest wait (cycles)
+=======================================  =========================
+DMA, ready and not blocked by a store    10
+debug, ready and not blocked by a store  11
+store buffer, urgent                     4
+load, requesting                         48
+store buffer, not empty, no drain        16
+=======================================  =========================
 
-The DMA and store-buffer bounds follow from the order above. The load
-figure is a checker limit, not a proved worst case. The longest waits seen
-in the unit tests are 9 cycles for the DMA and 6 for a load.
+The DMA, debug and store-buffer bounds follow from the order above. An
+aged debug request loses its bank only to an aged DMA request or to the
+write cycle of a read-modify-write, so after its 8 lost cycles it can wait
+for a locked cycle, one aged DMA grant and the locked cycle behind that
+grant. The checker also asserts that an aged debug request is granted in
+every other case. The load figure is a checker limit, not a proved worst
+case. The longest waits seen in the unit tests are 9 cycles for the DMA,
+9 for debug and 7 for a load.
 
 Store buffer
 ------------
@@ -161,17 +168,18 @@ A DTCM load in E1 checks the buffer and the older stores in E2 to W:
 
 A load in the same bundle as a store to the same bytes reads the old value.
 
-A DMA access to a doubleword that has a buffer entry, or that a store at W
-is entering, waits until the entry has drained. An external access waits
-until the buffer is empty and no store is at W. sb_empty reports an empty
-buffer.
+A DMA or debug access to a doubleword that has a buffer entry, or that a
+store at W is entering, waits until the entry has drained. An external
+access waits until the buffer is empty and no store is at W. sb_empty
+reports an empty buffer.
 
 ECC
 ---
 
-- A single-bit error under a load or a DMA read is corrected in the read
-  path. The address is handed to the scrubber, which re-reads the word in a
-  locked read-modify-write and writes the corrected word back.
+- A single-bit error under a load, a DMA read or a debug read is corrected
+  in the read path. The address is handed to the scrubber, which re-reads
+  the word in a locked read-modify-write and writes the corrected word
+  back.
 - The scrubber walks every doubleword in free bank cycles and corrects
   single-bit errors in the same locked way, so a newer store is never
   overwritten. It keeps one reported address and drops further reports
@@ -186,11 +194,15 @@ ECC
 - A double-bit error in a half that a load uses is a machine check with
   MCAUSE 6 on that syllable. The other half is not checked for that load.
 - A DMA read with a double-bit error in either half answers with rsp_err.
+  A debug read answers with rsp_err only for a bad half that it strobes,
+  or for either half when it strobes none, so a bad word does not fail a
+  read of the other word of its doubleword.
 - A store-buffer drain or a narrow DMA write that must merge into a half
   with a double-bit error writes nothing at all, so the doubleword stays
   detectably bad. For the store buffer, store_ecc_err pulses and the core
-  raises the imprecise machine check (MCAUSE 8). The DMA write answers with
-  rsp_err. A full write of a half replaces it and removes the error.
+  raises the imprecise machine check (MCAUSE 8). A DMA or debug write
+  answers with rsp_err. A full write of a half replaces it and removes the
+  error.
 
 External accesses
 -----------------
@@ -207,15 +219,20 @@ access exception and nothing is issued. A load or store to the ITCM window
 raises the access exception, and a misaligned access the misaligned
 exception, both with TVAL set to the address.
 
-DMA port
---------
+DMA and debug ports
+-------------------
 
-The port grants in the cycle of the request when the bank is free and the
+A port grants in the cycle of the request when the bank is free and the
 doubleword is not buffered. Every grant is answered exactly two cycles
 later, so responses come in grant order. Narrow writes hold the bank for a
 read-modify-write. Addresses use offset bits 16:3 only. While rst_ni is low
-the port grants nothing and gives no response, and it grants from the first
+a port grants nothing and gives no response, and it grants from the first
 cycle after reset.
+
+The debug port (dbg_tcm) has its own age counter and response pipeline, so
+a DMA and a debug access to different banks can be granted in the same
+cycle. The debug unit writes whole 32-bit halves, but the port treats any
+strobe pattern as the DMA port does.
 
 What software and the DMA see
 -----------------------------
@@ -225,8 +242,8 @@ particular:
 
 - A load after a committed store sees the store, whether it is still
   buffered or not.
-- A DMA read or write of a doubleword with a buffered core store follows
-  that store.
+- A DMA or debug read or write of a doubleword with a buffered core store
+  follows that store.
 - A narrow DMA write and a core byte store to one word both land.
 - An external access is issued only after every older DTCM store is in the
   array.
@@ -257,13 +274,13 @@ retry with no visible effect, and holding it gives the machine check.
 Testbench
 ---------
 
-dv/unit/dtcm drives nd_mem stage by stage as the core does, with a DMA
-bus-functional model and an external device, and checks against a memory
-and pointer model written from these notes and :doc:`isa`. The core side
-inserts bubbles, holds E1 on its own in 5% of cycles and takes every trap
-at C. Each directed case below ends with a comparison of the whole DTCM
-array against the model, and the run prints ``N passed, M failed``. The
-checker in rtl/lsu/nd_mem_checker.sv is bound through
+dv/unit/dtcm drives nd_mem stage by stage as the core does, with DMA and
+debug bus-functional models and an external device, and checks against a
+memory and pointer model written from these notes and :doc:`isa`. The core
+side inserts bubbles, holds E1 on its own in 5% of cycles and takes every
+trap at C. Each directed case below ends with a comparison of the whole
+DTCM array against the model, and the run prints ``N passed, M failed``.
+The checker in rtl/lsu/nd_mem_checker.sv is bound through
 dv/unit/dtcm/checkers.f.
 
 - two halfword stores to one word in one bundle, and in consecutive
@@ -291,20 +308,35 @@ dv/unit/dtcm/checkers.f.
   stream, with a DMA access in the first cycle after
 - random traffic (3,000 bundles by default, +BUNDLES=N) with 30% DMA load,
   external accesses and single-bit upsets
+- debug reads and writes of doublewords whose store enters the buffer in
+  the same cycle, and a debug read of a buffered word while loads keep its
+  bank busy (the buffer must be urgent from the next cycle)
+- single and double errors under debug reads, a read of the good word next
+  to a bad one, and narrow and whole-word debug writes onto a bad word
+- debug and DMA streams, loads and stores on one bank, with every strobe
+  pattern on the debug port
+- a debug write in the first cycle after rst_ni
+- the random traffic again with 30% debug load and any debug strobes
 
 ======================================================  ==================
 Run                                                     Result
 ======================================================  ==================
-``make unit-dtcm SEED=N``, N = 1 to 8                   15 passed, 0 failed
-the same with +BUNDLES=20000, seeds 11 to 13            15 passed, 0 failed
-Verilator build (``--binary --timing --assert``),       15 passed, 0 failed
+``make unit-dtcm SEED=N``, N = 1 to 8                   20 passed, 0 failed
+the same with +BUNDLES=20000, seeds 11 to 13            20 passed, 0 failed
+Verilator build (``--binary --timing --assert``),       20 passed, 0 failed
 seeds 1 to 5
-both simulators with +define+ND_PROOF, one seed each    15 passed, 0 failed
+both simulators with +define+ND_PROOF, one seed each    20 passed, 0 failed
 ======================================================  ==================
 
 Fourteen one-line faults put into copies of the RTL by hand were
 all caught. A fifteenth, which only sends a reported address through the
-scrubber's check read first, changes no result and was not caught.
+scrubber's check read first, changes no result and was not caught. Six
+more in the debug port were all caught: no urgency from a waiting debug
+access, no aged debug priority, no wait on a store at W, no wait on the
+buffer, errors of both halves on every debug read and no scrubber report
+from a debug read. The longest debug wait seen is 9 cycles, so the paths
+to the bound of 11 (a locked cycle, an aged DMA grant and its merge) were
+not reached by these runs.
 
 Limits
 ------

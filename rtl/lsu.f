@@ -6,5 +6,6 @@ lsu/nd_lsu.sv
 lsu/nd_stbuf.sv
 lsu/nd_dtcm_bank.sv
 lsu/nd_scrub.sv
+lsu/nd_dtcm_rsp.sv
 lsu/nd_dtcm.sv
 lsu/nd_mem.sv

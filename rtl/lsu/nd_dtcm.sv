@@ -1,9 +1,10 @@
-// DTCM of eight banks with per-bank arbitration, the DMA port and the scrubber.
+// DTCM of eight banks with per-bank arbitration, the DMA and debug ports and the scrubber.
 module nd_dtcm
   import nd_pkg::*;
   import nd_lsu_pkg::*;
 #(
-    parameter int unsigned DmaAge = 8  // lost cycles before the DMA goes first
+    parameter int unsigned DmaAge = 8,  // lost cycles before the DMA goes first
+    parameter int unsigned DbgAge = 8   // lost cycles before the debug unit goes first
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,9 +41,21 @@ module nd_dtcm
     output logic   [63:0] dma_rsp_rdata_o,
     output logic          dma_rsp_err_o,
 
+    // DEBUG
+    input  logic          dbg_req_i,
+    input  logic          dbg_we_i,
+    input  dword_t        dbg_dword_i,
+    input  logic   [63:0] dbg_wdata_i,
+    input  logic   [ 7:0] dbg_strb_i,
+    input  logic          dbg_block_i,      // waits on a buffered store
+    output logic          dbg_gnt_o,
+    output logic          dbg_rsp_valid_o,  // quiet during reset
+    output logic   [63:0] dbg_rsp_rdata_o,
+    output logic          dbg_rsp_err_o,
+
     // READ DATA AND STATUS
     output logic [DtcmBanks-1:0][RawW-1:0] bank_rdata_o,
-    output logic [DtcmBanks-1:0][     4:0] bank_gnt_o,     // DMA, store buffer, L0, L1, scrub
+    output logic [DtcmBanks-1:0][     5:0] bank_gnt_o,     // one bit per Gnt index
     output logic [DtcmBanks-1:0]           bank_locked_o,
     output logic [          4:0]           fix_count_o
 );
@@ -52,6 +65,7 @@ module nd_dtcm
   localparam int unsigned GntL0 = 2;
   localparam int unsigned GntL1 = 3;
   localparam int unsigned GntScrub = 4;
+  localparam int unsigned GntDbg = 5;
 
   // SCRUBBER
   logic               sc_req;
@@ -63,12 +77,16 @@ module nd_dtcm
   dword_t             fix_dword;
   logic               dma_fix;
   dword_t             dma_fix_dword;
+  logic               dbg_fix;
+  dword_t             dbg_fix_dword;
 
+  // The scrubber keeps one reported address, so a second report in the same cycle is dropped
+  // and left to the walk.
   always_comb begin
-    fix_any   = dma_fix;
-    fix_dword = dma_fix_dword;
+    fix_any   = dma_fix || dbg_fix;
+    fix_dword = dma_fix ? dma_fix_dword : dbg_fix_dword;
     for (int s = NumLslots - 1; s >= 0; s--) begin
-      if (fix_i[s] && !dma_fix) begin
+      if (fix_i[s] && !dma_fix && !dbg_fix) begin
         fix_any   = 1'b1;
         fix_dword = fix_dword_i[s];
       end
@@ -102,6 +120,20 @@ module nd_dtcm
   assign dma_row   = dma_dword_i[DwordW-1:BankW];
   assign dma_rmw   = dma_we_i && needs_rmw(dma_strb_i);
 
+  // DEBUG AGE
+  logic [      3:0] dbg_lost_q;
+  logic             dbg_aged;
+  logic             dbg_ready;
+  logic [BankW-1:0] dbg_bank;
+  logic [ RowW-1:0] dbg_row;
+  logic             dbg_rmw;
+
+  assign dbg_aged  = dbg_lost_q >= 4'(DbgAge);
+  assign dbg_ready = rst_ni && dbg_req_i && !dbg_block_i;
+  assign dbg_bank  = dbg_dword_i[BankW-1:0];
+  assign dbg_row   = dbg_dword_i[DwordW-1:BankW];
+  assign dbg_rmw   = dbg_we_i && needs_rmw(dbg_strb_i);
+
   // BANK ARBITRATION
   logic [DtcmBanks-1:0]      rmw_done;
   logic [DtcmBanks-1:0]      rmw_err;
@@ -113,9 +145,10 @@ module nd_dtcm
     logic            l0;
     logic            l1;
     logic            dma;
+    logic            dbg;
     logic            sb;
     logic            scrub;
-    logic [     4:0] gnt;
+    logic [     5:0] gnt;
     logic            op;
     logic            write;
     logic            rmw;
@@ -126,6 +159,7 @@ module nd_dtcm
     assign l0 = ld_req_i[0] && ld_bank_i[0] == BankW'(b);
     assign l1 = ld_req_i[1] && ld_bank_i[1] == BankW'(b);
     assign dma = dma_ready && dma_bank == BankW'(b);
+    assign dbg = dbg_ready && dbg_bank == BankW'(b);
     assign sb = sb_req_i && sb_bank_i == BankW'(b);
     assign scrub = sc_req && sc_bank == BankW'(b);
     assign conflict[b] = l0 && l1 && ld_row_i[0] != ld_row_i[1];
@@ -136,6 +170,8 @@ module nd_dtcm
         gnt = '0;
       end else if (dma && dma_aged) begin
         gnt[GntDma] = 1'b1;
+      end else if (dbg && dbg_aged) begin
+        gnt[GntDbg] = 1'b1;
       end else if (sb && sb_urgent_i) begin
         gnt[GntSb] = 1'b1;
       end else if (l0 || l1) begin
@@ -150,6 +186,8 @@ module nd_dtcm
         gnt[GntDma] = 1'b1;
       end else if (sb) begin
         gnt[GntSb] = 1'b1;
+      end else if (dbg) begin
+        gnt[GntDbg] = 1'b1;
       end else if (scrub) begin
         gnt[GntScrub] = 1'b1;
       end
@@ -169,6 +207,12 @@ module nd_dtcm
         row   = dma_row;
         wdata = dma_wdata_i;
         strb  = dma_strb_i;
+      end else if (gnt[GntDbg]) begin
+        write = dbg_we_i;
+        rmw   = dbg_rmw;
+        row   = dbg_row;
+        wdata = dbg_wdata_i;
+        strb  = dbg_strb_i;
       end else if (gnt[GntSb]) begin
         write = 1'b1;
         rmw   = sb_rmw_i;
@@ -204,12 +248,14 @@ module nd_dtcm
     ld_gnt_o = '0;
     sb_gnt_o = 1'b0;
     dma_gnt_o = 1'b0;
+    dbg_gnt_o = 1'b0;
     sc_gnt = 1'b0;
     for (int b = 0; b < DtcmBanks; b++) begin
       ld_gnt_o[0] |= bank_gnt_o[b][GntL0];
       ld_gnt_o[1] |= bank_gnt_o[b][GntL1];
       sb_gnt_o |= bank_gnt_o[b][GntSb];
       dma_gnt_o |= bank_gnt_o[b][GntDma];
+      dbg_gnt_o |= bank_gnt_o[b][GntDbg];
       sc_gnt |= bank_gnt_o[b][GntScrub];
     end
   end
@@ -218,6 +264,7 @@ module nd_dtcm
     if (!rst_ni) begin
       alt_q <= '0;
       dma_lost_q <= '0;
+      dbg_lost_q <= '0;
     end else begin
       for (int b = 0; b < DtcmBanks; b++) begin
         if (conflict[b] && (bank_gnt_o[b][GntL0] || bank_gnt_o[b][GntL1])) begin
@@ -228,6 +275,11 @@ module nd_dtcm
         dma_lost_q <= '0;
       end else if (!dma_aged) begin
         dma_lost_q <= dma_lost_q + 1'b1;
+      end
+      if (dbg_gnt_o || !dbg_ready) begin
+        dbg_lost_q <= '0;
+      end else if (!dbg_aged) begin
+        dbg_lost_q <= dbg_lost_q + 1'b1;
       end
     end
   end
@@ -256,84 +308,46 @@ module nd_dtcm
     end
   end
 
-  // DMA RESPONSE
-  // Every DMA transfer answers exactly two cycles after its grant, so responses stay in order.
-  typedef enum logic [1:0] {
-    DmaRead,
-    DmaWrite,
-    DmaRmw
-  } dma_kind_e;
+  // RESPONSES
+  // Every transfer answers exactly two cycles after its grant, so each port answers in order.
+  nd_dtcm_rsp u_dma_rsp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .gnt_i        (dma_gnt_o),
+      .we_i         (dma_we_i),
+      .rmw_i        (dma_rmw),
+      .read_halves_i(2'b11),
+      .dword_i      (dma_dword_i),
+      .bank_rdata_i (bank_rdata_o),
+      .rmw_err_i    (rmw_err),
+      .fix_o        (dma_fix),
+      .fix_dword_o  (dma_fix_dword),
+      .rsp_valid_o  (dma_rsp_valid_o),
+      .rsp_rdata_o  (dma_rsp_rdata_o),
+      .rsp_err_o    (dma_rsp_err_o)
+  );
 
-  logic                                dma1_q;
-  dma_kind_e                           dma1_kind_q;
-  logic      [BankW-1:0]               dma1_bank_q;
-  dword_t                              dma1_dword_q;
-  logic      [      1:0][EccDataW-1:0] dma_data;
-  logic      [      1:0]               dma_single;
-  logic      [      1:0]               dma_double;
-  logic                                dma1_err;
+  // A debug read reports errors only in the halves it strobes, or in both without strobes, so a
+  // bad word does not fail a read of its neighbour.
+  logic [1:0] dbg_read_halves;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      dma1_q <= 1'b0;
-    end else begin
-      dma1_q <= dma_gnt_o;
-    end
-  end
+  assign dbg_read_halves = dbg_strb_i == 8'h00 ? 2'b11 : {|dbg_strb_i[7:4], |dbg_strb_i[3:0]};
 
-  always_ff @(posedge clk_i) begin
-    if (dma_gnt_o) begin
-      dma1_kind_q  <= !dma_we_i ? DmaRead : (dma_rmw ? DmaRmw : DmaWrite);
-      dma1_bank_q  <= dma_bank;
-      dma1_dword_q <= dma_dword_i;
-    end
-  end
-
-  for (genvar h = 0; h < 2; h++) begin : g_dma_dec
-    logic [RamDataW-1:0] half;
-
-    assign half = bank_rdata_o[dma1_bank_q][h*RamDataW+:RamDataW];
-
-    nd_secded_dec #(
-        .DataW(EccDataW)
-    ) u_dec (
-        .data_i  (half[EccDataW-1:0]),
-        .check_i (half[RamDataW-1:EccDataW]),
-        .data_o  (dma_data[h]),
-        .single_o(dma_single[h]),
-        .double_o(dma_double[h])
-    );
-  end
-
-  always_comb begin
-    unique case (dma1_kind_q)
-      DmaRead: dma1_err = dma_double != 2'b00;
-      DmaRmw:  dma1_err = rmw_err[dma1_bank_q];
-      default: dma1_err = 1'b0;
-    endcase
-  end
-
-  assign dma_fix = dma1_q && dma1_kind_q == DmaRead && dma_single != 2'b00 && dma_double == 2'b00;
-  assign dma_fix_dword = dma1_dword_q;
-
-  logic dma_rsp_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      dma_rsp_q <= 1'b0;
-      dma_rsp_err_o <= 1'b0;
-    end else begin
-      dma_rsp_q <= dma1_q;
-      dma_rsp_err_o <= dma1_q && dma1_err;
-    end
-  end
-
-  assign dma_rsp_valid_o = rst_ni && dma_rsp_q;
-
-  always_ff @(posedge clk_i) begin
-    if (dma1_q) begin
-      dma_rsp_rdata_o <= dma1_kind_q == DmaRead ? {dma_data[1], dma_data[0]} : 64'h0;
-    end
-  end
+  nd_dtcm_rsp u_dbg_rsp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .gnt_i        (dbg_gnt_o),
+      .we_i         (dbg_we_i),
+      .rmw_i        (dbg_rmw),
+      .read_halves_i(dbg_read_halves),
+      .dword_i      (dbg_dword_i),
+      .bank_rdata_i (bank_rdata_o),
+      .rmw_err_i    (rmw_err),
+      .fix_o        (dbg_fix),
+      .fix_dword_o  (dbg_fix_dword),
+      .rsp_valid_o  (dbg_rsp_valid_o),
+      .rsp_rdata_o  (dbg_rsp_rdata_o),
+      .rsp_err_o    (dbg_rsp_err_o)
+  );
 
 endmodule

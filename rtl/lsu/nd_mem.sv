@@ -7,6 +7,7 @@ module nd_mem
     input logic rst_ni,
     nd_lsu_if.lsu lsu,
     nd_tcm_if.mem dma,
+    nd_tcm_if.mem dbg_tcm,
     nd_ext_if.host ext,
     input nd_mpu_pkg::mpu_cfg_t mpu_cfg_i,
     input logic supervisor_i,
@@ -60,7 +61,7 @@ module nd_mem
   logic                                                 stall_c;
 
   logic     [DtcmBanks-1:0][     RawW-1:0]              bank_rdata;
-  logic     [DtcmBanks-1:0][          4:0]              bank_gnt;
+  logic     [DtcmBanks-1:0][          5:0]              bank_gnt;
   logic     [DtcmBanks-1:0]                             bank_locked;
 
   // CROSS-SLOT CHECKS AT E1
@@ -208,6 +209,8 @@ module nd_mem
   logic [      1:0] need_c;
   logic             load_wait_sb;
   logic             dma_wait_sb;
+  logic             sb_dbg_hit;
+  logic             dbg_wait_sb;
   logic             ext_wait_sb;
 
   assign need_c = 2'(c_store[0].valid) + 2'(c_store[1].valid);
@@ -228,10 +231,13 @@ module nd_mem
       .data_o         (sb_data),
       .dma_dword_i    (dma.addr[16:3]),
       .dma_hit_o      (sb_dma_hit),
+      .dbg_dword_i    (dbg_tcm.addr[16:3]),
+      .dbg_hit_o      (sb_dbg_hit),
       .need_c_i       (need_c),
       .room_stall_o   (sb_room_stall),
       .load_wait_i    (load_wait_sb),
       .dma_wait_i     (dma_wait_sb),
+      .dbg_wait_i     (dbg_wait_sb),
       .ext_wait_i     (ext_wait_sb),
       .req_o          (sb_req),
       .urgent_o       (sb_urgent),
@@ -267,6 +273,22 @@ module nd_mem
   assign dma_block   = sb_dma_hit || dma_w_hit;
   assign dma_wait_sb = dma.req && sb_dma_hit;
 
+  // DEBUG ORDER AGAINST BUFFERED STORES
+  logic dbg_block;
+  logic dbg_w_hit;
+
+  always_comb begin
+    dbg_w_hit = 1'b0;
+    for (int k = 0; k < NumLslots; k++) begin
+      if (w_ins[k] && w_ins_dword[k] == dbg_tcm.addr[16:3]) begin
+        dbg_w_hit = 1'b1;
+      end
+    end
+  end
+
+  assign dbg_block   = sb_dbg_hit || dbg_w_hit;
+  assign dbg_wait_sb = dbg_tcm.req && sb_dbg_hit;
+
   // DTCM
   logic [4:0] fix_count;
 
@@ -299,6 +321,16 @@ module nd_mem
       .dma_rsp_valid_o(dma.rsp_valid),
       .dma_rsp_rdata_o(dma.rsp_rdata),
       .dma_rsp_err_o  (dma.rsp_err),
+      .dbg_req_i      (dbg_tcm.req),
+      .dbg_we_i       (dbg_tcm.we),
+      .dbg_dword_i    (dbg_tcm.addr[16:3]),
+      .dbg_wdata_i    (dbg_tcm.wdata),
+      .dbg_strb_i     (dbg_tcm.strb),
+      .dbg_block_i    (dbg_block),
+      .dbg_gnt_o      (dbg_tcm.gnt),
+      .dbg_rsp_valid_o(dbg_tcm.rsp_valid),
+      .dbg_rsp_rdata_o(dbg_tcm.rsp_rdata),
+      .dbg_rsp_err_o  (dbg_tcm.rsp_err),
       .bank_rdata_o   (bank_rdata),
       .bank_gnt_o     (bank_gnt),
       .bank_locked_o  (bank_locked),
@@ -411,5 +443,8 @@ module nd_mem
   logic unused_observe;
   assign unused_observe = ^{ext.idle, bank_gnt, bank_locked, sb_count, dma.addr[AddrW-1:17],
                             dma.addr[2:0]};
+
+  logic unused_dbg_addr;
+  assign unused_dbg_addr = ^{dbg_tcm.addr[AddrW-1:17], dbg_tcm.addr[2:0]};
 
 endmodule

@@ -4,13 +4,15 @@ module nd_mem_checker
   import nd_lsu_pkg::*;
 #(
     parameter int unsigned DmaBound = 10,  // cycles a ready DMA request may wait
+    parameter int unsigned DbgBound = 11,  // cycles a ready debug request may wait
+    parameter int unsigned AgeLimit = 8,  // lost cycles after which the DMA or debug goes first
     parameter int unsigned LoadBound = 48,  // cycles a requesting load may wait
     parameter int unsigned DrainBound = 4,  // cycles an urgent drain may wait
     parameter int unsigned SbStuckBound = 16  // cycles a non-empty buffer may go without a drain
 ) (
     input logic                           clk_i,
     input logic                           rst_ni,
-    input logic [DtcmBanks-1:0][     4:0] bank_gnt,
+    input logic [DtcmBanks-1:0][     5:0] bank_gnt,
     input logic [DtcmBanks-1:0]           bank_locked,
     input logic [NumLslots-1:0]           ld_req,
     input logic [NumLslots-1:0]           ld_gnt,
@@ -29,6 +31,13 @@ module nd_mem_checker
     input logic [    BankW-1:0]           dma_bank,
     input logic                           dma_block,
     input logic                           dma_gnt,
+    input logic                           dbg_req,
+    input logic                           dbg_we,
+    input logic [          7:0]           dbg_strb,
+    input logic [    BankW-1:0]           dbg_bank,
+    input logic                           dbg_block,
+    input logic                           dbg_gnt,
+    input logic                           sb_dbg_hit,
     input logic                           ext_req,
     input logic                           ext_issued,
     input logic                           store_ecc_err,
@@ -40,12 +49,14 @@ module nd_mem_checker
   localparam int unsigned GntL0 = 2;
   localparam int unsigned GntL1 = 3;
   localparam int unsigned GntScrub = 4;
+  localparam int unsigned GntDbg = 5;
 
   // ONE GRANT PER BANK
   for (genvar b = 0; b < DtcmBanks; b++) begin : g_bank
-    logic [3:0] owners;
+    logic [4:0] owners;
 
     assign owners = {
+      bank_gnt[b][GntDbg],
       bank_gnt[b][GntDma],
       bank_gnt[b][GntSb],
       bank_gnt[b][GntScrub],
@@ -80,9 +91,23 @@ module nd_mem_checker
       dma_bank
   )]);
 
+  a_dbg_narrow_locks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_gnt && dbg_we && needs_rmw(
+      dbg_strb
+  ) |=> bank_locked[$past(
+      dbg_bank
+  )]);
+
   a_grant_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (ld_gnt & ~ld_req) == '0 && (!sb_gnt || sb_req) && (!dma_gnt || (dma_req && !dma_block)));
+
+  a_dbg_grant_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dbg_gnt || (dbg_req && !dbg_block));
+
+  // A debug access that waits on a buffered entry makes the buffer drain from the next cycle.
+  a_dbg_wait_urges :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_req && sb_dbg_hit |=> sb_urgent);
 
   // NO WRITE LOST
   // A store reaching W always finds room, because C was held until it would.
@@ -101,6 +126,7 @@ module nd_mem_checker
 
   // BOUNDED WAITS
   int unsigned dma_wait_q;
+  int unsigned dbg_wait_q;
   int unsigned drain_wait_q;
   int unsigned stuck_q;
   int unsigned load_wait_q  [NumLslots];
@@ -108,11 +134,13 @@ module nd_mem_checker
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       dma_wait_q <= 0;
+      dbg_wait_q <= 0;
       drain_wait_q <= 0;
       stuck_q <= 0;
       load_wait_q <= '{default: 0};
     end else begin
       dma_wait_q <= (dma_req && !dma_block && !dma_gnt) ? dma_wait_q + 1 : 0;
+      dbg_wait_q <= (dbg_req && !dbg_block && !dbg_gnt) ? dbg_wait_q + 1 : 0;
       drain_wait_q <= (sb_req && sb_urgent && !sb_gnt) ? drain_wait_q + 1 : 0;
       stuck_q <= (sb_count != '0 && !sb_gnt) ? stuck_q + 1 : 0;
       for (int s = 0; s < NumLslots; s++) begin
@@ -123,6 +151,17 @@ module nd_mem_checker
 
   a_dma_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dma_wait_q <= DmaBound);
+
+  // After 8 lost cycles debug can still lose to one aged DMA grant on its bank and to the
+  // write cycles of the read-modify-writes just before and after it.
+  a_dbg_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_wait_q <= DbgBound);
+
+  // Once aged, debug loses its bank only to a locked cycle or to an aged DMA.
+  a_dbg_aged_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dbg_req && !dbg_block && dbg_wait_q >= AgeLimit && !bank_locked[dbg_bank] &&
+      !(dma_req && !dma_block && dma_wait_q >= AgeLimit && dma_bank == dbg_bank) |-> dbg_gnt);
 
   a_drain_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_wait_q <= DrainBound);

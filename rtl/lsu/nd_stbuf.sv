@@ -26,11 +26,16 @@ module nd_stbuf
     input  dword_t dma_dword_i,
     output logic   dma_hit_o,
 
+    // DEBUG LOOKUP
+    input  dword_t dbg_dword_i,
+    output logic   dbg_hit_o,
+
     // ROOM AND URGENCY
     input  logic [1:0] need_c_i,      // entries the bundle at C will take
     output logic       room_stall_o,
     input  logic       load_wait_i,
     input  logic       dma_wait_i,
+    input  logic       dbg_wait_i,
     input  logic       ext_wait_i,
 
     // DRAIN
@@ -107,7 +112,7 @@ module nd_stbuf
       wait_q <= 1'b0;
       lost_q <= '0;
     end else begin
-      wait_q <= load_wait_i || dma_wait_i || ext_wait_i;
+      wait_q <= load_wait_i || dma_wait_i || dbg_wait_i || ext_wait_i;
       if (!req_o || gnt_i) begin
         lost_q <= '0;
       end else if (lost_q != 4'(AgeLimit)) begin
@@ -180,6 +185,15 @@ module nd_stbuf
     for (int e = 0; e < SbEntries; e++) begin
       if (valid_q[e] && dword_q[e] == dma_dword_i) begin
         dma_hit_o = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    dbg_hit_o = 1'b0;
+    for (int e = 0; e < SbEntries; e++) begin
+      if (valid_q[e] && dword_q[e] == dbg_dword_i) begin
+        dbg_hit_o = 1'b1;
       end
     end
   end

@@ -23,6 +23,7 @@ module tb_dtcm;
 
   nd_lsu_if lsu ();
   nd_tcm_if dma ();
+  nd_tcm_if dbg ();
   nd_ext_if ext ();
 
   nd_mem dut (
@@ -30,6 +31,7 @@ module tb_dtcm;
       .rst_ni   (rst_n),
       .lsu      (lsu.lsu),
       .dma      (dma.mem),
+      .dbg_tcm  (dbg.mem),
       .ext         (ext.host),
       .mpu_cfg_i   ('0),
       .supervisor_i(1'b1),
@@ -71,6 +73,7 @@ module tb_dtcm;
   int unsigned forwarded_loads = 0;
   int unsigned late_pointer_reads = 0;
   int unsigned aged_dma_grants = 0;
+  int unsigned cycle_count = 0;
   int unsigned locked_cycles = 0;
   int unsigned shared_reads = 0;
   int unsigned load_wait[2] = '{0, 0};
@@ -488,6 +491,7 @@ module tb_dtcm;
   typedef struct packed {
     logic        read;
     logic [63:0] data;
+    logic [7:0]  keep;  // bytes of the read that are compared
     logic        err;
   } dma_expect_t;
 
@@ -542,32 +546,59 @@ module tb_dtcm;
   endtask
 
   // Writes land in the model at their grant, reads expect the model at their grant.
+  // A debug read reports only the halves it strobes (both without strobes), a DMA read both.
+  function automatic dma_expect_t tcm_grant(logic we, int unsigned dword, logic [63:0] wdata,
+                                            logic [7:0] strb, logic strobed_read = 1'b0);
+    logic [1:0] halves;
+    logic [1:0] bad;
+    logic [1:0] partial;
+    dma_expect_t x;
+    bad = poison.exists(dword) ? poison[dword] : 2'b00;
+    x = '0;
+    if (we) begin
+      dma_write_time[dword] = $time;
+      partial[0] = strb[3:0] != 4'h0 && strb[3:0] != 4'hf;
+      partial[1] = strb[7:4] != 4'h0 && strb[7:4] != 4'hf;
+      x.err = (partial & bad) != 2'b00;
+      if (!x.err) begin
+        for (int i = 0; i < 8; i++) if (strb[i]) m_mem[8*dword+i] = wdata[8*i+:8];
+        if (strb[3:0] == 4'hf) bad[0] = 1'b0;
+        if (strb[7:4] == 4'hf) bad[1] = 1'b0;
+        if (poison.exists(dword)) poison[dword] = bad;
+      end
+    end else begin
+      halves = 2'b11;
+      if (strobed_read && strb != 8'h00) halves = {|strb[7:4], |strb[3:0]};
+      x.read = 1'b1;
+      x.data = m_dword(dword);
+      x.keep = {{4{halves[1]}}, {4{halves[0]}}};
+      x.err  = (bad & halves) != 2'b00;
+    end
+    return x;
+  endfunction
+
+  function automatic void tcm_response(string port, ref dma_expect_t pending[$], input logic err,
+                                       input logic [63:0] rdata);
+    dma_expect_t x;
+    check(pending.size() != 0, $sformatf("%s response without a request", port));
+    if (pending.size() != 0) begin
+      x = pending.pop_front();
+      check(err == x.err, $sformatf("%s error flag %0d, expected %0d", port, err, x.err));
+      if (x.read && !x.err) begin
+        for (int i = 0; i < 8; i++) begin
+          if (!x.keep[i]) begin
+            rdata[8*i+:8] = 8'h00;
+            x.data[8*i+:8] = 8'h00;
+          end
+        end
+        check(rdata == x.data, $sformatf("%s read got %h, expected %h", port, rdata, x.data));
+      end
+    end
+  endfunction
+
   task automatic dma_step();
     if (dma.req && dma.gnt) begin
-      int unsigned dword;
-      logic [1:0] bad;
-      logic [1:0] partial;
-      dma_expect_t x;
-      dword = dma.addr[16:3];
-      bad = poison.exists(dword) ? poison[dword] : 2'b00;
-      x = '0;
-      if (dma.we) begin
-        dma_write_time[dword] = $time;
-        partial[0] = dma.strb[3:0] != 4'h0 && dma.strb[3:0] != 4'hf;
-        partial[1] = dma.strb[7:4] != 4'h0 && dma.strb[7:4] != 4'hf;
-        x.err = (partial & bad) != 2'b00;
-        if (!x.err) begin
-          for (int i = 0; i < 8; i++) if (dma.strb[i]) m_mem[8*dword+i] = dma.wdata[8*i+:8];
-          if (dma.strb[3:0] == 4'hf) bad[0] = 1'b0;
-          if (dma.strb[7:4] == 4'hf) bad[1] = 1'b0;
-          if (poison.exists(dword)) poison[dword] = bad;
-        end
-      end else begin
-        x.read = 1'b1;
-        x.data = m_dword(dword);
-        x.err  = bad != 2'b00;
-      end
-      dma_q.push_back(x);
+      dma_q.push_back(tcm_grant(dma.we, dma.addr[16:3], dma.wdata, dma.strb));
       dma_done++;
       dma_req_q <= 1'b0;
       if (!dma_directed && dma_rate != 0 && $urandom_range(99) < dma_rate) begin
@@ -578,19 +609,7 @@ module tb_dtcm;
         ) < dma_rate) begin
       dma_random();
     end
-    if (dma.rsp_valid) begin
-      dma_expect_t x;
-      check(dma_q.size() != 0, "DMA response without a request");
-      if (dma_q.size() != 0) begin
-        x = dma_q.pop_front();
-        check(dma.rsp_err == x.err, $sformatf("DMA error flag %0d, expected %0d", dma.rsp_err, x.err
-              ));
-        if (x.read && !x.err) begin
-          check(dma.rsp_rdata == x.data, $sformatf(
-                "DMA read got %h, expected %h", dma.rsp_rdata, x.data));
-        end
-      end
-    end
+    if (dma.rsp_valid) tcm_response("DMA", dma_q, dma.rsp_err, dma.rsp_rdata);
   endtask
 
   task automatic dma_access(logic we, logic [31:0] offset, logic [63:0] data, logic [7:0] strb);
@@ -614,6 +633,93 @@ module tb_dtcm;
     check(!dma_req_q, "directed DMA access never granted");
     dma_req_q = 1'b0;
     dma_directed = 1'b0;
+  endtask
+
+  // DEBUG REQUESTER
+  // The debug unit writes whole 32-bit halves. dbg_any_strb also sends the strobes of the DMA
+  // model, which the port must handle the same way.
+  dma_expect_t        dbg_q                [$];
+  int unsigned        dbg_rate = 0;
+  int                 dbg_pin_bank = -1;
+  int unsigned        dbg_done = 0;
+  logic               dbg_directed = 1'b0;
+  logic               dbg_any_strb = 1'b0;
+  logic               dbg_req_q = 1'b0;
+  logic               dbg_we_q;
+  logic        [31:0] dbg_addr_q;
+  logic        [63:0] dbg_wdata_q;
+  logic        [ 7:0] dbg_strb_q;
+  int unsigned        dbg_wait = 0;
+  int unsigned        max_dbg_wait = 0;
+  int unsigned        aged_dbg_grants = 0;
+  int unsigned        dbg_buffer_waits = 0;
+  logic               dbg_sb_wait_q = 1'b0;
+
+  assign dbg.req = dbg_req_q;
+  assign dbg.we = dbg_we_q;
+  assign dbg.addr = dbg_addr_q;
+  assign dbg.wdata = dbg_wdata_q;
+  assign dbg.strb = dbg_strb_q;
+
+  function automatic logic [7:0] dbg_strb(logic [31:0] offset);
+    if (dbg_any_strb && $urandom_range(1) == 0) return random_strb();
+    return offset[2] ? 8'hf0 : 8'h0f;
+  endfunction
+
+  // Reads cover both regions, writes stay in region B as the DMA's do.
+  task automatic dbg_random();
+    logic [31:0] offset;
+    logic we;
+    we = 1'($urandom_range(1));
+    offset = (we || $urandom_range(1) == 1) ? RegionB - DtcmBase : RegionA - DtcmBase;
+    offset = offset + 4 * $urandom_range(RegionBytes / 4 - 1);
+    if (dbg_pin_bank >= 0) offset[5:3] = 3'(dbg_pin_bank);
+    dbg_we_q <= we;
+    dbg_addr_q <= offset;
+    dbg_wdata_q <= {$urandom, $urandom};
+    dbg_strb_q <= dbg_strb(offset);
+    dbg_req_q <= 1'b1;
+  endtask
+
+  task automatic dbg_step();
+    if (dbg.req && dbg.gnt) begin
+      dbg_q.push_back(tcm_grant(dbg.we, dbg.addr[16:3], dbg.wdata, dbg.strb, 1'b1));
+      dbg_done++;
+      dbg_req_q <= 1'b0;
+      if (!dbg_directed && dbg_rate != 0 && $urandom_range(99) < dbg_rate) begin
+        dbg_random();
+      end
+    end else if (!dbg_req_q && !dbg_directed && dbg_rate != 0 && $urandom_range(
+            99
+        ) < dbg_rate) begin
+      dbg_random();
+    end
+    if (dbg.rsp_valid) tcm_response("debug", dbg_q, dbg.rsp_err, dbg.rsp_rdata);
+  endtask
+
+  // With at_once the request starts in the current cycle, which must find the port idle.
+  task automatic dbg_access(logic we, logic [31:0] offset, logic [31:0] data,
+                            logic [7:0] strb = 8'h00, logic at_once = 1'b0);
+    int unsigned cycles = 0;
+    dbg_directed = 1'b1;
+    if (!at_once) @(negedge clk);
+    while (dbg_req_q && cycles < Timeout) begin
+      @(negedge clk);
+      cycles++;
+    end
+    dbg_we_q = we;
+    dbg_addr_q = {offset[31:2], 2'b00};
+    dbg_wdata_q = {data, data};
+    dbg_strb_q = strb != 8'h00 ? strb : (offset[2] ? 8'hf0 : 8'h0f);
+    dbg_req_q = 1'b1;
+    @(negedge clk);
+    while (dbg_req_q && cycles < Timeout) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(!dbg_req_q, "directed debug access never granted");
+    dbg_req_q = 1'b0;
+    dbg_directed = 1'b0;
   endtask
 
   // EXTERNAL DEVICE
@@ -862,12 +968,15 @@ module tb_dtcm;
       e4_b <= '0;
       c_b  <= '0;
       w_b  <= '0;
-      check(!dma.gnt && !ext.req && !dma.rsp_valid, "a port is active during reset");
+      check(!dma.gnt && !ext.req && !dma.rsp_valid && !dbg.gnt && !dbg.rsp_valid,
+            "a port is active during reset");
     end else begin
       bundle_t moving;
       if (w_b.valid) model_commit(w_b);
       core_hold <= $urandom_range(99) < core_hold_pct;
+      cycle_count++;
       dma_step();
+      dbg_step();
       ext_step();
       if (ecc_fix) fix_pulses++;
       if (lsu.store_ecc_err) store_ecc_pulses++;
@@ -889,6 +998,15 @@ module tb_dtcm;
       end
       dma_wait = (dma.req && !dut.dma_block && !dma.gnt) ? dma_wait + 1 : 0;
       if (dma_wait > max_dma_wait) max_dma_wait = dma_wait;
+      if (dbg.gnt && dut.u_dtcm.dbg_aged) aged_dbg_grants++;
+      dbg_wait = (dbg.req && !dut.dbg_block && !dbg.gnt) ? dbg_wait + 1 : 0;
+      if (dbg_wait > max_dbg_wait) max_dbg_wait = dbg_wait;
+      // a debug access that waits on a buffered entry makes the buffer drain from the next cycle
+      if (dbg_sb_wait_q) begin
+        check(dut.sb_urgent || lsu.sb_empty, "buffer not urgent behind a waiting debug access");
+      end
+      dbg_sb_wait_q <= dbg.req && dut.sb_dbg_hit;
+      if (dbg.req && dut.sb_dbg_hit) dbg_buffer_waits++;
       if (flush) begin
         take_trap(c_b);
         r_b  <= '0;
@@ -932,7 +1050,8 @@ module tb_dtcm;
     int unsigned cycles = 0;
     // a DMA stream that is still on keeps requesting, so only a stopped one is waited for
     while ((prog_q.size() != 0 || !pipe_empty() || !lsu.sb_empty || ext_busy || ext.req ||
-            (dma_rate == 0 && (dma_req_q || dma_q.size() != 0))) && cycles < Timeout) begin
+            (dma_rate == 0 && (dma_req_q || dma_q.size() != 0)) ||
+            (dbg_rate == 0 && (dbg_req_q || dbg_q.size() != 0))) && cycles < Timeout) begin
       @(posedge clk);
       cycles++;
     end
@@ -1805,6 +1924,178 @@ module tb_dtcm;
     run_case("rst_ni in mid-traffic and a DMA access in the first cycle after", errors_at_start);
   endtask
 
+  // DEBUG PORT
+  task automatic case_debug_buffered();
+    int unsigned errors_at_start = errors;
+    int unsigned start;
+    logic [31:0] id;
+    bubble_pct = 0;
+    // a debug read of a doubleword whose store enters the buffer
+    push_bundle(bundle(
+                op_mem(
+                    OpSt, SizeD, 0, 1, AmOffset, 16'h28, 0, 0
+                ),
+                op_mem(
+                    OpSt, SizeB, 0, 1, AmOffset, 16'h6b, 0, 0
+                ),
+                64'h0f1e_2d3c_4b5a_6978,
+                64'h3e
+                ));
+    id = prog_q[$].id;
+    wait_in_w(id);
+    dbg_access(1'b0, RegionB - DtcmBase + 32'h2c, '0, 8'h00, 1'b1);
+    // a debug write to the other half of a buffered byte store, then both halves read back
+    push_bundle(bundle(op_mem(OpSt, SizeB, 0, 1, AmOffset, 16'h69, 0, 0), op_nop(), 64'h7e));
+    id = prog_q[$].id;
+    wait_in_w(id);
+    dbg_access(1'b1, RegionB - DtcmBase + 32'h6c, 32'hdead_beef, 8'h00, 1'b1);
+    dbg_access(1'b0, RegionB - DtcmBase + 32'h68, '0);
+    dbg_access(1'b0, RegionB - DtcmBase + 32'h6c, '0);
+    // the waiting access drains the entry although loads keep its bank busy
+    push_bundle(bundle(op_mem(OpSt, SizeW, 0, 1, AmOffset, 16'h1c, 0, 0), op_nop(), 64'hc0de));
+    id = prog_q[$].id;
+    for (int k = 0; k < 12; k++) begin
+      push_bundle(bundle(
+                  op_mem(
+                      OpLd, SizeD, 0, 0, AmOffset, 16'(64 * k + 24), 0, 0
+                  ),
+                  op_mem(
+                      OpLd, SizeD, 0, 0, AmOffset, 16'(64 * k + 88), 0, 0)
+                  ));
+    end
+    wait_in_w(id);
+    start = cycle_count;
+    dbg_access(1'b0, RegionB - DtcmBase + 32'h1c, '0);
+    $display("%0t   debug read behind a buffered store under loads granted after %0d cycles",
+             $time, cycle_count - start);
+    wait_idle("debug buffered");
+    check_image("debug buffered", 1'b0);
+    run_case("debug read and write of just-stored, still buffered words", errors_at_start);
+  endtask
+
+  task automatic case_debug_ecc();
+    int unsigned errors_at_start = errors;
+    int unsigned fixes;
+    int unsigned x;
+    int unsigned z;
+    bubble_pct = 0;
+    // single-bit error under a debug read: corrected, counted and written back
+    fixes = fix_pulses;
+    x = (RegionA - DtcmBase + 32'h1c0) / 8;
+    flip_bits(x, 0, 12);
+    dbg_access(1'b0, 8 * x, '0);
+    wait_idle("debug ecc single");
+    repeat (20) @(posedge clk);
+    check(half_clean(x, 0), "single-bit error not written back after the debug read");
+    check(fix_pulses > fixes, "single-bit correction under a debug read not counted");
+    // double-bit error: reads of that word and unstrobed reads fail, the other word reads
+    z = (RegionB - DtcmBase + 32'h1c8) / 8;
+    flip_bits(z, 1, 4, 30);
+    dbg_access(1'b0, 8 * z + 4, '0);
+    dbg_access(1'b0, 8 * z, '0);
+    dbg_access(1'b0, 8 * z, '0, 8'h00);
+    dbg_access(1'b0, 8 * z, '0, 8'hff);
+    // a narrow write onto the bad word is refused, a whole-word write repairs it
+    dbg_access(1'b1, 8 * z + 4, 32'h0055_0000, 8'h40);
+    dbg_access(1'b1, 8 * z + 4, 32'h7654_3210);
+    dbg_access(1'b0, 8 * z + 4, '0);
+    wait_idle("debug ecc double");
+    check(!poison[z][1] && half_clean(z, 1), "whole-word debug write did not repair the word");
+    check_image("debug ecc", 1'b0);
+    run_case("single and double errors under debug reads and writes", errors_at_start);
+  endtask
+
+  // Debug, the DMA, loads and stores on one bank, debug with every kind of strobe.
+  task automatic case_debug_bound();
+    int unsigned errors_at_start = errors;
+    int unsigned aged_before;
+    bubble_pct = 0;
+    dma_pin_bank = 5;
+    dbg_pin_bank = 5;
+    dma_rate = 100;
+    dbg_rate = 100;
+    dbg_any_strb = 1'b1;
+    aged_before = aged_dbg_grants;
+    max_dbg_wait = 0;
+    max_dma_wait = 0;
+    for (int k = 0; k < 60; k++) begin
+      push_bundle(bundle(
+                  op_mem(
+                      OpLd, SizeD, 0, 0, AmOffset, 16'(64 * (k % 16) + 40), 0, 0
+                  ),
+                  op_mem(
+                      k % 3 == 0 ? OpSt : OpLd, SizeB, 0, 0, AmOffset, 16'(64 * ((k + 5) % 16) + 41),
+                      0, 0
+                  ),
+                  64'h0,
+                  64'(k)
+                  ));
+    end
+    repeat (600) @(negedge clk);
+    dma_rate = 0;
+    dbg_rate = 0;
+    wait_idle("debug bound");
+    dma_pin_bank = -1;
+    dbg_pin_bank = -1;
+    dbg_any_strb = 1'b0;
+    check(aged_dbg_grants > aged_before, "no aged debug grant under a full bank");
+    check(max_dbg_wait <= 11, $sformatf("ready debug request waited %0d cycles", max_dbg_wait));
+    check(max_dma_wait <= 10, $sformatf("ready DMA request waited %0d cycles", max_dma_wait));
+    $display("%0t   debug bound: %0d aged debug grants, longest waits DMA %0d, debug %0d", $time,
+             aged_dbg_grants - aged_before, max_dma_wait, max_dbg_wait);
+    check_image("debug bound", 1'b0);
+    run_case("debug and DMA streams with loads and stores on one bank", errors_at_start);
+  endtask
+
+  task automatic case_debug_reset();
+    int unsigned errors_at_start = errors;
+    bubble_pct = 0;
+    wait_idle("debug reset start");
+    @(negedge clk);
+    rst_n = 1'b0;
+    dbg_directed = 1'b1;
+    dbg_we_q = 1'b1;
+    dbg_addr_q = RegionB - DtcmBase + 32'h3c;
+    dbg_wdata_q = {32'h5a5a_0f0f, 32'h0};
+    dbg_strb_q = 8'hf0;
+    dbg_req_q = 1'b1;
+    repeat (3) @(negedge clk);
+    check(!dbg.gnt, "debug granted during reset");
+    foreach (m_ptr[i]) m_ptr[i] = '0;
+    g_ptr = m_ptr;
+    rst_n = 1'b1;
+    #1;
+    check(dbg.gnt, "debug not granted in the first cycle after reset");
+    @(negedge clk);
+    dbg_directed = 1'b0;
+    dbg_access(1'b0, RegionB - DtcmBase + 32'h3c, '0);
+    wait_idle("debug reset");
+    check_image("debug reset", 1'b0);
+    run_case("debug access in the first cycle after rst_ni", errors_at_start);
+  endtask
+
+  task automatic case_debug_random(int unsigned bundles);
+    int unsigned errors_at_start = errors;
+    int unsigned start_commit = committed;
+    int unsigned start_dbg = dbg_done;
+    bubble_pct = 15;
+    dma_rate = 30;
+    dbg_rate = 30;
+    dbg_any_strb = 1'b1;
+    setup_pointers();
+    random_traffic(bundles, 3, 8);
+    dma_rate = 0;
+    dbg_rate = 0;
+    wait_idle("debug random");
+    dbg_any_strb = 1'b0;
+    repeat (100) @(posedge clk);
+    check_image("debug random", 1'b0);
+    $display("%0t   debug random: %0d bundles committed, %0d debug accesses, longest debug wait %0d",
+             $time, committed - start_commit, dbg_done - start_dbg, max_dbg_wait);
+    run_case($sformatf("random traffic, %0d bundles, DMA and debug streams and upsets", bundles),
+             errors_at_start);
+  endtask
+
   // After a reset in mid-traffic only ECC-clean words are required; buffered stores may be lost.
   function automatic logic dram_matches_reset();
     for (int unsigned dword = 0; dword < Dwords; dword++) begin
@@ -1864,6 +2155,10 @@ module tb_dtcm;
     dma_addr_q = '0;
     dma_wdata_q = '0;
     dma_strb_q = '0;
+    dbg_we_q = 1'b0;
+    dbg_addr_q = '0;
+    dbg_wdata_q = '0;
+    dbg_strb_q = '0;
     ext_rdata_q = '0;
     ext_err_q = 1'b0;
     // The array is filled after the first edge, because one simulator clears unreset
@@ -1889,6 +2184,11 @@ module tb_dtcm;
     case_exceptions();
     case_reset();
     case_random(bundles);
+    case_debug_buffered();
+    case_debug_ecc();
+    case_debug_bound();
+    case_debug_reset();
+    case_debug_random(bundles);
 
     $display("%0d checks, %0d errors, %0d traps, %0d bundles committed", checks, errors, traps,
              committed);
@@ -1898,7 +2198,10 @@ module tb_dtcm;
     $display(
         "scenarios: %0d aged DMA grants, %0d locked bank cycles, %0d shared reads, %0d store ECC reports",
         aged_dma_grants, locked_cycles, shared_reads, store_ecc_pulses);
-    $display("longest waits: load %0d cycles, ready DMA %0d cycles", max_load_wait, max_dma_wait);
+    $display("debug: %0d accesses, %0d aged grants, %0d cycles waiting on the buffer",
+             dbg_done, aged_dbg_grants, dbg_buffer_waits);
+    $display("longest waits: load %0d cycles, ready DMA %0d cycles, ready debug %0d cycles",
+             max_load_wait, max_dma_wait, max_dbg_wait);
     $display("%0d passed, %0d failed", cases_passed, cases_failed);
     if (cases_failed != 0) $error("tb_dtcm: %0d cases failed", cases_failed);
     $finish;
