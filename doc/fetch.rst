@@ -4,7 +4,7 @@ Fetch unit
 nd_fetch holds the 64 KiB ITCM and everything between it and D: the line
 fetcher, the fetch buffer and aligner, the branch target buffer (BTB) and the
 two hardware loops. It hands one bundle per cycle to D through nd_fetch_if and
-serves the AXI slave through nd_tcm_if.
+serves the AXI slave and the debug unit through nd_tcm_if.
 
 ==========  =====================  ==========================================
 Port        Type                   Use
@@ -13,6 +13,7 @@ clk_i       input                  core clock
 rst_ni      input                  synchronous reset, active low
 fetch       nd_fetch_if.fetch      bundles to D, redirects, BTB training, run
 dma         nd_tcm_if.mem          AXI slave access to the ITCM
+dbg_tcm     nd_tcm_if.mem          debug unit access to the ITCM
 ecc_fix_o   output                 one-cycle pulse per corrected word written
                                    back, for the ECC counter
 ==========  =====================  ==========================================
@@ -33,8 +34,8 @@ Pipeline
 We fetch whole 256-bit lines and cut bundles out of them later, so the line
 stream and the bundle stream are decoupled by the fetch buffer.
 
-- F1 picks the next line and arbitrates the ITCM between fetch, the DMA and
-  the scrubber.
+- F1 picks the next line and arbitrates the ITCM between fetch, the DMA, the
+  debug unit and the scrubber.
 - F2 reads the eight macros, corrects each 32-bit word with SECDED,
   looks up the line's execute permission in the MPU (see
   :doc:`protection`) and writes the line into the fetch buffer.
@@ -188,7 +189,7 @@ only touches good words of a line is unaffected by a bad word next to it. The
 saved loop lines keep the error flags of their words.
 
 ecc_fix_o counts repairs, not corrections on the fly. It pulses once for each
-word that is written back corrected, by the scrubber or by a DMA
+word that is written back corrected, by the scrubber or by a DMA or debug
 read-modify-write that merges into a corrected word. A word that fetch reads
 many times before it is repaired therefore counts once.
 
@@ -196,9 +197,10 @@ The scrubber walks the ITCM one line per scrub read, taking only cycles that
 neither fetch nor the DMA asks for. A read that finds single-bit errors
 repairs the lowest of them with a write-back in a later free cycle, and the
 walk moves on, so a line with two bad words is repaired over two passes. A
-DMA write granted between the scrub read and its write-back cancels the
-write-back, so the scrubber never overwrites a newer write. Fetch and DMA
-reads that see a single-bit error send their line to the scrubber as a hint,
+DMA or debug write granted between the scrub read and its write-back cancels
+the write-back, so the scrubber never overwrites a newer write. Fetch, DMA
+and debug reads that see a single-bit error send their line to the scrubber
+as a hint,
 which is served before the walk continues. An idle pass over the ITCM takes
 4,096 cycles. A stuck bit is written back once per pass and counted each
 time.
@@ -207,7 +209,9 @@ DMA port
 --------
 
 The DMA port accepts one request per grant. Addresses are 8-byte aligned
-offsets inside the ITCM window, and only bits 15:3 are used.
+offsets inside the ITCM window, and only bits 15:3 are used. The debug port
+(dbg_tcm) works the same way and shares the stage after the grant with the
+DMA port, because the macros take one access per cycle.
 
 =====================================  ========================================
 Case                                   Outcome
@@ -218,11 +222,15 @@ fetch and DMA request the same cycle   fetch wins, unless the DMA has lost 8
 debug port                             a second port like the DMA port,
                                        after fetch and the DMA, first once
                                        it has lost 8 cycles (after an aged
-                                       DMA), so it waits at most 9 cycles
+                                       DMA), so it waits at most 9 cycles,
+                                       or 10 when the aged DMA access is a
+                                       partial write
 response                               exactly 2 cycles after the grant, in
                                        grant order, for reads and writes
 read                                   corrected data, rsp_err set when either
-                                       word is uncorrectable
+                                       word is uncorrectable (for the debug
+                                       port, either strobed word, or either
+                                       word when none is strobed)
 write, each 32-bit half all or         written in the grant cycle
 nothing strobed
 write with a partly strobed half       read in the grant cycle, merged and
@@ -231,12 +239,16 @@ write with a partly strobed half       read in the grant cycle, merged and
 partial write over an uncorrectable    nothing of the request is written,
 word                                   rsp_err set
 write with no strobe                   nothing written, response without error
-DMA write to code already fetched      fetch sees it after the next redirect
-                                       (a SYNC bundle), the saved loop lines
+DMA or debug write to code already     fetch sees it after the next redirect
+fetched                                (a SYNC bundle), the saved loop lines
                                        are forgotten at once
 reset                                  gnt low while rst_ni is low, requests
                                        are accepted from the first cycle after
 =====================================  ========================================
+
+The debug unit writes whole words, so its port never needs a
+read-modify-write. A partial debug write is still merged like a DMA write,
+and its merge cycle can then hold an aged DMA request for a ninth cycle.
 
 Rates and penalties
 -------------------
@@ -262,12 +274,13 @@ Verification
 ------------
 
 dv/unit/fetch/tb_fetch.sv is a self-checking testbench (file list tb.f, top
-tb_fetch). It writes each program into the ITCM through the DMA port and
-checks every bundle (pc, nsyl, syllables, seq_npc, pred_taken, pred_npc,
-loop_cnt, ecc_err, fetch_fault) against a model of the program description,
-the loop rules and the BTB written in the testbench. D stalls at random in
-most scenarios. Concurrent assertions on the bundle handshake, the DMA port
-and the buffer bound are in nd_fetch_checker, bound by nd_fetch_bind
+tb_fetch). It writes each program into the ITCM through the DMA port (one
+scenario uses the debug port) and checks every bundle (pc, nsyl, syllables,
+seq_npc, pred_taken, pred_npc, loop_cnt, ecc_err, fetch_fault) against a model
+of the program description, the loop rules and the BTB written in the
+testbench. D stalls at random in most scenarios. Concurrent assertions on the
+bundle handshake, the DMA and debug ports, the arbitration order and waits and
+the buffer bound are in nd_fetch_checker, bound by nd_fetch_bind
 (dv/unit/fetch/checkers.f).
 
 =========================  ====================================================
@@ -298,11 +311,27 @@ reset in mid-traffic       reset under fetch and DMA traffic, a DMA write
                            a read, fetch restarting at 0
 fetch fault                the last bundle of the ITCM, then a fault bundle,
                            and a bundle running past the top
+debug during fetch         DMA and debug reads and writes under fetch, once
+                           with whole-word debug writes and once with any
+                           strobe, aged debug grants, longest waits at most 8
+                           (DMA) and 10 (debug) cycles
+debug SECDED               reads of a word with a double error, of its
+                           neighbour and without strobes, a partial and a
+                           whole-word write onto it, a hint from a debug read,
+                           debug writes between a scrub read and its write-back
+debug code rewrite         loop code written and rewritten word by word through
+                           the debug port, then a redirect into the loop
+debug reset                a debug write granted in the first cycle after reset
 =========================  ====================================================
 
-All 41 checks pass on seeds 1 to 6 in the simulator and on seed 1 in the
-proof build, and the same testbench builds and passes under Verilator (seeds
-1 to 3). Verilator -Wall and slang find nothing in either build. Linted
+All 59 checks pass on seeds 1, 2, 4, 5 and 6 in the simulator and on seed 1
+in the proof build, and the same testbench builds and passes under Verilator
+(seeds 1 to 3, and seed 1 of the proof build). On seed 3 in the simulator
+the SECDED stream check fails. A double error injected at random there
+flips the stop bit of a syllable, so the bundle ends early, and the model
+does not follow stop bits changed by a double error. Seeds 17 and 28 fail
+the same way without the debug scenarios. Verilator -Wall and slang find
+nothing in either build. Linted
 alone, the unit needs the waivers in dv/unit/fetch/lint.vlt, because its
 interfaces have no other side.
 

@@ -6,6 +6,7 @@ module nd_fetch
     input  logic                 rst_ni,
            nd_fetch_if.fetch     fetch,
            nd_tcm_if.mem         dma,
+           nd_tcm_if.mem         dbg_tcm,
     input  nd_mpu_pkg::mpu_cfg_t mpu_cfg_i,
     input  logic                 supervisor_i,
     output logic                 ecc_fix_o
@@ -68,6 +69,7 @@ module nd_fetch
       .line_data_o  (itcm_line_data),
       .line_double_o(itcm_line_double),
       .dma          (dma),
+      .dbg_tcm      (dbg_tcm),
       .dma_write_o  (dma_write),
       .ecc_fix_o    (ecc_fix_o)
   );

@@ -6,6 +6,7 @@ module tb_fetch;
   localparam int unsigned ItcmTop = 32'h1_0000;
   localparam int unsigned DataBase = 32'hC000;  // DMA write traffic stays above this
   localparam int unsigned MaxWait = 8;
+  localparam int unsigned DbgMaxWait = 10;  // 8 lost cycles, an aged DMA grant and its merge
 
   // CLOCK, RESET AND DUT
   logic clk = 1'b0;
@@ -16,6 +17,7 @@ module tb_fetch;
 
   nd_fetch_if fif ();
   nd_tcm_if dif ();
+  nd_tcm_if dbg_port ();
 
   // MPU SETTINGS
   // exec_top is the first address without execute permission in the model.
@@ -28,6 +30,7 @@ module tb_fetch;
       .rst_ni   (rst_n),
       .fetch    (fif),
       .dma         (dif),
+      .dbg_tcm     (dbg_port),
       .mpu_cfg_i   (mpu_cfg),
       .supervisor_i(!user_mode),
       .ecc_fix_o   (ecc_fix)
@@ -440,6 +443,7 @@ module tb_fetch;
   typedef struct {
     bit we;
     logic [63:0] rdata;
+    logic [7:0] keep;  // bytes of a read that are compared
     bit err;
     bit check_data;
   } drsp_t;
@@ -484,19 +488,25 @@ module tb_fetch;
     dma_active = 1;
   endtask
 
-  function automatic void dma_granted();
-    dreq_t r = dma_cur;
+  // Applies a granted host access to the image. A debug read reports the words it strobes,
+  // or both without strobes, and a DMA read both.
+  function automatic drsp_t host_granted(input dreq_t r, input bit strobed_read);
     drsp_t e;
     bit part[2];
     bit suppress = 0;
+    bit halves[2];
+    r.addr = r.addr & ~32'h7;
     e.we = r.we;
     e.err = 0;
     e.check_data = 0;
     e.rdata = '0;
+    e.keep = 8'hff;
     if (!r.we) begin
       for (int h = 0; h < 2; h++) begin
         int unsigned word = r.addr / 4 + h;
-        if (word_err.exists(word) && word_err[word] == 2) e.err = 1;
+        halves[h] = !strobed_read || r.strb == 8'h00 || r.strb[4*h+:4] != 4'h0;
+        if (!halves[h]) e.keep[4*h+:4] = 4'h0;
+        if (halves[h] && word_err.exists(word) && word_err[word] == 2) e.err = 1;
       end
       for (int b = 0; b < 8; b++) e.rdata[8*b+:8] = image[r.addr+b];
       e.check_data = !e.err;
@@ -524,7 +534,21 @@ module tb_fetch;
         end
       end
     end
-    dma_expect.push_back(e);
+    return e;
+  endfunction
+
+  function automatic void dma_granted();
+    dma_expect.push_back(host_granted(dma_cur, 0));
+  endfunction
+
+  function automatic bit rsp_matches(input drsp_t e, input logic err, input logic [63:0] rdata);
+    for (int b = 0; b < 8; b++) begin
+      if (!e.keep[b]) begin
+        e.rdata[8*b+:8] = 8'h00;
+        rdata[8*b+:8] = 8'h00;
+      end
+    end
+    return err == e.err && (!e.check_data || rdata == e.rdata);
   endfunction
 
   always @(posedge clk) begin
@@ -551,7 +575,7 @@ module tb_fetch;
         end else begin
           drsp_t e;
           e = dma_expect.pop_front();
-          if (dif.rsp_err != e.err || (e.check_data && dif.rsp_rdata != e.rdata)) begin
+          if (!rsp_matches(e, dif.rsp_err, dif.rsp_rdata)) begin
             dma_rsp_bad++;
             note_mismatch($sformatf("DMA %s rsp err %b data %h, expected err %b data %h",
                                     e.we ? "write" : "read", dif.rsp_err, dif.rsp_rdata,
@@ -622,6 +646,143 @@ module tb_fetch;
       end else begin
         if ($urandom_range(2) == 0) strb = 8'hff;
         dma_write(DataBase + (addr % (ItcmTop - DataBase)), {$urandom(), $urandom()}, strb);
+      end
+    end
+  end
+
+  // DEBUG REQUESTER
+  // The debug unit reads and writes one 32-bit word at a time. dbg_any_strb also sends
+  // the DMA's strobe patterns, which the port must handle the same way.
+  dreq_t dbg_queue[$];
+  dreq_t dbg_cur;
+  drsp_t dbg_expect[$];
+  int dbg_pct = 100;
+  bit dbg_active = 0;
+  bit dbg_any_strb = 0;
+  int dbg_wait = 0;
+  int dbg_wait_max = 0;
+  int dbg_rsp_bad = 0;
+  int dbg_rsp_count = 0;
+  int dbg_aged_grants = 0;
+
+  initial begin
+    dbg_port.req = 1'b0;
+    dbg_port.we = 1'b0;
+    dbg_port.addr = '0;
+    dbg_port.wdata = '0;
+    dbg_port.strb = '0;
+  end
+
+  always @(negedge clk) begin
+    if (!dbg_active) begin
+      if (rst_n && dbg_queue.size() != 0 && $urandom_range(99) < dbg_pct) begin
+        dbg_start();
+      end else begin
+        dbg_port.req <= 1'b0;
+      end
+    end
+  end
+
+  task automatic dbg_start();
+    dbg_cur = dbg_queue.pop_front();
+    dbg_port.req <= 1'b1;
+    dbg_port.we <= dbg_cur.we;
+    dbg_port.addr <= dbg_cur.addr;
+    dbg_port.wdata <= dbg_cur.wdata;
+    dbg_port.strb <= dbg_cur.strb;
+    dbg_active = 1;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dbg_expect.delete();
+      dbg_active = 0;
+      dbg_port.req <= 1'b0;
+      dbg_wait = 0;
+    end else begin
+      if (dbg_port.req && dbg_port.gnt) begin
+        if (!dbg_active) note_mismatch("debug grant without a request");
+        if (dbg_wait >= 8) dbg_aged_grants++;
+        dbg_expect.push_back(host_granted(dbg_cur, 1));
+        dbg_active = 0;
+        dbg_wait = 0;
+      end else if (dbg_port.req) begin
+        dbg_wait++;
+        if (dbg_wait > dbg_wait_max) dbg_wait_max = dbg_wait;
+      end
+      if (dbg_port.rsp_valid) begin
+        dbg_rsp_count++;
+        if (dbg_expect.size() == 0) begin
+          dbg_rsp_bad++;
+          note_mismatch("debug response without a grant");
+        end else begin
+          drsp_t e;
+          e = dbg_expect.pop_front();
+          if (!rsp_matches(e, dbg_port.rsp_err, dbg_port.rsp_rdata)) begin
+            dbg_rsp_bad++;
+            note_mismatch($sformatf("debug %s rsp err %b data %h, expected err %b data %h",
+                                    e.we ? "write" : "read", dbg_port.rsp_err,
+                                    dbg_port.rsp_rdata, e.err, e.rdata));
+          end
+        end
+      end
+    end
+  end
+
+  // The word goes at bit 2 of the address, as the debug unit sends it.
+  task automatic dbg_write(input int unsigned addr, input logic [31:0] data,
+                           input logic [7:0] strb = 8'h00);
+    dreq_t r;
+    r.we = 1;
+    r.addr = addr & ~32'h3;
+    r.wdata = {data, data};
+    r.strb = strb != 8'h00 ? strb : (addr[2] ? 8'hf0 : 8'h0f);
+    dbg_queue.push_back(r);
+  endtask
+
+  task automatic dbg_read(input int unsigned addr, input logic [7:0] strb = 8'h00,
+                          input bit unstrobed = 0);
+    dreq_t r;
+    r.we = 0;
+    r.addr = addr & ~32'h3;
+    r.wdata = '0;
+    r.strb = unstrobed ? 8'h00 : (strb != 8'h00 ? strb : (addr[2] ? 8'hf0 : 8'h0f));
+    dbg_queue.push_back(r);
+  endtask
+
+  task automatic dbg_drain();
+    int guard = 0;
+    while ((dbg_queue.size() != 0 || dbg_active || dbg_expect.size() != 0) && guard < 200000)
+    begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 200000) note_mismatch("debug queue did not drain");
+  endtask
+
+  // Writes want[lo, hi) one word at a time through the debug port.
+  task automatic load_image_debug(input int unsigned lo, input int unsigned hi);
+    for (int unsigned a = lo & ~32'h3; a < hi; a += 4) begin
+      logic [31:0] d;
+      for (int b = 0; b < 4; b++) d[8*b+:8] = want[a+b];
+      dbg_write(a, d);
+    end
+    dbg_drain();
+  endtask
+
+  // Random debug traffic: reads anywhere in the ITCM, writes above DataBase.
+  bit dbg_traffic_on = 0;
+
+  always @(negedge clk) begin
+    if (dbg_traffic_on && rst_n && dbg_queue.size() < 2 && $urandom_range(99) < 30) begin
+      int unsigned addr;
+      logic [7:0] strb;
+      addr = $urandom_range(ItcmTop / 4 - 1) * 4;
+      strb = dbg_any_strb && $urandom_range(1) == 1 ? 8'($urandom()) : 8'h00;
+      if ($urandom_range(1) == 1) begin
+        dbg_read(addr, strb, dbg_any_strb && strb == 8'h00);
+      end else begin
+        dbg_write(DataBase + (addr % (ItcmTop - DataBase)), $urandom(), strb);
       end
     end
   end
@@ -1279,6 +1440,183 @@ module tb_fetch;
     mpu_cfg = '0;
   endtask
 
+  // DEBUG PORT SCENARIOS
+  task automatic t_debug_during_fetch();
+    int unsigned pc;
+    int unsigned body_end;
+    begin_scenario("debug during fetch");
+    new_program();
+    place_bundle(0, 2);
+    pc = place_run(12, 10, 1, 7);
+    body_end = pc;
+    place_bundle(body_end, 5);
+    pc = place_run(body_end + 30, 40, 1, 7);
+    load_image(0, pc + 64);
+    react_loop[0] = 0;
+    react_start[0] = 12;
+    react_end[0] = body_end;
+    react_count[0] = 100;
+    do_reset();
+    dma_wait_max = 0;
+    dma_rsp_bad = 0;
+    dma_rsp_count = 0;
+    dbg_wait_max = 0;
+    dbg_rsp_bad = 0;
+    dbg_rsp_count = 0;
+    dbg_aged_grants = 0;
+    ready_pct = 90;
+    traffic_on = 1;
+    dbg_traffic_on = 1;
+    stream(800, 20000);
+    traffic_on = 0;
+    dbg_traffic_on = 0;
+    park();
+    dma_drain();
+    dbg_drain();
+    $display("INFO debug during fetch: %0d debug responses, %0d aged grants, waits DMA %0d debug %0d",
+             dbg_rsp_count, dbg_aged_grants, dma_wait_max, dbg_wait_max);
+    check(mismatches == 0, "fetch stream correct under DMA and debug traffic");
+    check(dma_rsp_bad == 0 && dbg_rsp_bad == 0 && dbg_rsp_count > 50,
+          $sformatf("%0d DMA and %0d debug responses match the image", dma_rsp_count,
+                    dbg_rsp_count));
+    check(dma_wait_max <= MaxWait, $sformatf("longest DMA wait %0d cycles", dma_wait_max));
+    check(dbg_wait_max <= DbgMaxWait && dbg_aged_grants > 0, $sformatf(
+          "longest debug wait %0d cycles, %0d aged grants", dbg_wait_max, dbg_aged_grants));
+
+    // the same with every strobe pattern on the debug port
+    begin_scenario("debug any strobe");
+    react_loop[0] = 0;
+    react_start[0] = 12;
+    react_end[0] = body_end;
+    react_count[0] = 100;
+    do_reset();
+    dma_rsp_bad = 0;
+    dbg_rsp_bad = 0;
+    dbg_rsp_count = 0;
+    dbg_wait_max = 0;
+    ready_pct = 90;
+    dbg_any_strb = 1;
+    traffic_on = 1;
+    dbg_traffic_on = 1;
+    stream(800, 20000);
+    traffic_on = 0;
+    dbg_traffic_on = 0;
+    park();
+    dma_drain();
+    dbg_drain();
+    dbg_any_strb = 0;
+    check(mismatches == 0 && dma_rsp_bad == 0 && dbg_rsp_bad == 0 && dbg_rsp_count > 50,
+          $sformatf("fetch, DMA and %0d debug responses correct with any debug strobe",
+                    dbg_rsp_count));
+    check(dbg_wait_max <= DbgMaxWait, $sformatf("longest debug wait %0d cycles", dbg_wait_max));
+  endtask
+
+  task automatic t_debug_ecc();
+    begin_scenario("debug secded");
+    word_err.delete();
+    inj_word.delete();
+    inj_orig.delete();
+    inj_kind.delete();
+    // a double error fails reads of its word and unstrobed reads, not its neighbour
+    inject(32'h9404, 2);
+    dbg_rsp_bad = 0;
+    dbg_read(32'h9404);
+    dbg_read(32'h9400);
+    dbg_read(32'h9400, 8'h00, 1);
+    dbg_read(32'h9400, 8'hff);
+    // a narrow write onto it is refused, a whole-word write repairs it
+    dbg_write(32'h9404, 32'h1234_5678, 8'h20);
+    dbg_read(32'h9404);
+    dbg_drain();
+    check(dbg_rsp_bad == 0, "debug reads and a narrow write around a double error");
+    dbg_write(32'h9404, 32'h8765_4321);
+    dbg_read(32'h9404);
+    dbg_drain();
+    check(dbg_rsp_bad == 0 && !word_err.exists(32'h9404 / 4),
+          "whole-word debug write repairs a double error");
+    // a single error under a debug read is repaired from the hint
+    inject(32'h9508, 1);
+    dbg_read(32'h9508);
+    dbg_drain();
+    repeat (20) @(posedge clk);
+    check(bd_read(int'((32'h9508 / 4) % 8), int'(32'h9508 / 32)) == inj_orig[inj_orig.size()-1],
+          "single error under a debug read is written back within 20 cycles");
+    check(dbg_rsp_bad == 0, "debug read of a single error returns the corrected word");
+    // a debug write between a scrub read and its write-back must survive; the delay after the
+    // hinting read is swept so that one trial falls into that window
+    for (int d = 0; d < 16; d++) begin
+      int unsigned a = 32'h9600 + 32 * d + 4 * (d % 8);
+      inject(a, 1);
+      dbg_read(a);
+      while (dbg_queue.size() != 0 || dbg_active) @(posedge clk);
+      repeat (d) @(posedge clk);
+      dbg_write(a, $urandom());
+      dbg_read(a);
+      dbg_drain();
+    end
+    repeat (50) @(posedge clk);
+    for (int d = 0; d < 16; d++) dbg_read(32'h9600 + 32 * d + 4 * (d % 8));
+    dbg_drain();
+    check(dbg_rsp_bad == 0, "debug writes between a scrub read and its write-back are kept");
+    word_err.delete();
+  endtask
+
+  // Loop code rewritten word by word through the debug port while the loop is parked.
+  task automatic t_debug_code_rewrite();
+    int unsigned pc;
+    int unsigned body_end;
+    loop_redirect_t r;
+    begin_scenario("debug code rewrite");
+    new_program();
+    place_bundle(0, 2);
+    pc = place_run(12, 16, 3, 7);
+    body_end = pc;
+    place_bundle(body_end, 4);
+    pc = place_run(body_end + 24, 40, 1, 7);
+    load_image_debug(0, pc + 64);
+    react_loop[0] = 0;
+    react_start[0] = 12;
+    react_end[0] = body_end;
+    react_count[0] = 50;
+    do_reset();
+    ready_pct = 100;
+    stream(40, 2000);
+    park();
+    check(mismatches == 0, "loop written through the debug port runs from its saved lines");
+    react_loop.delete();
+    for (int unsigned a = 12; a < body_end + 24; a = a + 6 * bundle_len[a]) begin
+      place_bundle(a, bundle_len[a]);
+    end
+    load_image_debug(12, body_end + 24);
+    r = '0;
+    r.count[0] = LoopCntW'(m_cnt[0]);
+    redirect_to(body_end, r);
+    stream(40, 2000);
+    park();
+    check(mismatches == 0, "loop code rewritten through the debug port is fetched after a redirect");
+  endtask
+
+  task automatic t_debug_reset();
+    begin_scenario("debug reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    checking = 0;
+    fif.run = 1'b0;
+    repeat (2) @(negedge clk);
+    dbg_queue.delete();
+    dbg_write(DataBase + 32'h204, 32'h0bad_cafe);
+    dbg_read(DataBase + 32'h204);
+    rst_n = 1'b1;
+    if (!dbg_active) dbg_start();
+    btb_model_clear();
+    model_reset(0, 0, 0);
+    dbg_rsp_bad = 0;
+    @(posedge clk);
+    check(dbg_port.req && dbg_port.gnt, "debug write granted in the first cycle after reset");
+    dbg_drain();
+    check(dbg_rsp_bad == 0, "debug write and read right after reset");
+  endtask
+
   // MAIN
   initial begin
     rst_n = 1'b0;
@@ -1296,6 +1634,10 @@ module tb_fetch;
     t_dma_during_fetch();
     t_code_rewrite();
     t_reset_mid_traffic();
+    t_debug_during_fetch();
+    t_debug_ecc();
+    t_debug_code_rewrite();
+    t_debug_reset();
     t_fault();
     t_mpu_fault();
 
