@@ -573,23 +573,6 @@ module nd_core
   assign dbg.fault_rdata       = commit_bus.fault_rdata;
   assign dbg.ground_done       = commit_bus.ground_done;
 
-  // STATE ACCESS AND WATCHPOINTS
-  // Placeholders until the state access and the watchpoint matches join.
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_state;
-  assign unused_state = dbg.state_req ^ dbg.state_we ^ (^dbg.state_space) ^ (^dbg.state_idx)
-      ^ (^dbg.state_wdata) ^ (^dbg.watch) ^ commit_bus.dbg_csr_done ^ commit_bus.dbg_csr_err
-      ^ (^commit_bus.dbg_csr_rdata);
-  // verilator lint_on UNUSEDSIGNAL
-  assign dbg.state_done          = 1'b0;
-  assign dbg.state_rdata         = '0;
-  assign dbg.state_err           = 1'b0;
-  assign commit_bus.dbg_csr_req   = 1'b0;
-  assign commit_bus.dbg_csr_we    = 1'b0;
-  assign commit_bus.dbg_csr_addr  = '0;
-  assign commit_bus.dbg_csr_wdata = '0;
-  assign commit_bus.c_watch       = '0;
-
   // INTERRUPT CONTROLLER AND MPU REGIONS
   logic [31:0] irq_rdata;
   logic [31:0] mpu_rdata;

@@ -23,16 +23,6 @@ interface nd_commit_if;
   logic [2:0]                           ecc_fix;  // corrected words: fetch, load-store, core files
   logic                                 bank_stall;  // E1 held on a DTCM bank in this cycle
   logic                                 async_mcheck;  // uncorrectable word under a committed store
-  logic [NumLslots-1:0][NumWatch-1:0]   c_watch;  // watchpoint matches of the bundle at C
-
-  // CSR ACCESS OF THE DEBUG UNIT, ONLY WHILE HALTED
-  logic                                 dbg_csr_req;  // held until dbg_csr_done
-  logic                                 dbg_csr_we;
-  logic [CsrAddrW-1:0]                  dbg_csr_addr;
-  logic [Xlen-1:0]                      dbg_csr_wdata;
-  logic                                 dbg_csr_done;  // one cycle
-  logic [31:0]                          dbg_csr_rdata;
-  logic                                 dbg_csr_err;  // undefined or read-only CSR, no effect
 
   // DECISIONS
   logic                                 c_commit;  // bundle moves to W and commits
@@ -123,14 +113,6 @@ interface nd_commit_if;
       input ecc_fix,
       input bank_stall,
       input async_mcheck,
-      input c_watch,
-      input dbg_csr_req,
-      input dbg_csr_we,
-      input dbg_csr_addr,
-      input dbg_csr_wdata,
-      output dbg_csr_done,
-      output dbg_csr_rdata,
-      output dbg_csr_err,
       output c_commit,
       output c_trap,
       output c_ext_go,
@@ -212,14 +194,6 @@ interface nd_commit_if;
       output ecc_fix,
       output bank_stall,
       output async_mcheck,
-      output c_watch,
-      output dbg_csr_req,
-      output dbg_csr_we,
-      output dbg_csr_addr,
-      output dbg_csr_wdata,
-      input dbg_csr_done,
-      input dbg_csr_rdata,
-      input dbg_csr_err,
       input c_commit,
       input c_trap,
       input c_ext_go,
