@@ -1411,11 +1411,19 @@ module tb_core;
   endfunction
 
   task automatic test_random_pairs(int unsigned seed, int unsigned length);
-    syl_t b[$];
     logic [31:0] model[9];
+    start_test($sformatf("random_pairs_%0d", seed));
+    random_pairs_program(seed, length, model);
+    run_program();
+    expect_commits(length + 1);
+    for (int r = 1; r < 9; r++) expect_reg(r, model[r]);
+  endtask
+
+  task automatic random_pairs_program(input int unsigned seed, input int unsigned length,
+                                      output logic [31:0] model[9]);
+    syl_t b[$];
     aop_e ops[6] = '{OpAdd, OpSub, OpXor, OpAnd, OpOr, OpMul};
     int unsigned slot_pairs[2][2][2] = '{'{'{0, 1}, '{2, 3}}, '{'{1, 2}, '{3, 0}}};
-    start_test($sformatf("random_pairs_%0d", seed));
     rand_state = 32'(seed) * 32'h9e37_79b9 + 32'h1234_5678;
     for (int r = 0; r < 9; r++) model[r] = '0;
     for (int n = 0; n < length; n++) begin
@@ -1447,9 +1455,6 @@ module tb_core;
     end
     b = {branch(OpHalt)};
     void'(add_bundle(b));
-    run_program();
-    expect_commits(length + 1);
-    for (int r = 1; r < 9; r++) expect_reg(r, model[r]);
   endtask
 
   // The faulty bundle traps to a handler that copies CAUSE, TVAL and EPC to r20 to r22.
@@ -2274,6 +2279,67 @@ module tb_core;
     @(negedge clk);
     check(!dbg_ground_req && ground_done_cycles == 2, "ground while halted not applied in the next cycle");
     check(u_dut.u_core.commit_bus.fault_vec == '0, "ground clear while halted left a mark");
+  endtask
+
+  // Random halts, steps and breakpoints over a random pair program, whose
+  // registers must end as in a free run. Every step commits one bundle.
+  task automatic test_debug_random(int unsigned seed, int unsigned length);
+    logic [31:0] model[9];
+    int unsigned cycles;
+    int unsigned guard = 0;
+    int unsigned stops = 0;
+    int unsigned steps = 0;
+    int unsigned breaks = 0;
+    start_test($sformatf("debug_random_%0d", seed));
+    random_pairs_program(seed, length, model);
+    for (int i = 0; i < 2; i++) dbg_break_pc[i] = PcW'(bundle_pc(draw(0, length - 1)));
+    dbg_break_en = 4'b0011;
+    boot_program();
+    while (!halted_seen && guard < 200) begin
+      guard++;
+      repeat (draw(0, 5)) @(negedge clk);
+      if (!core_halted) begin
+        dbg_halt_req = draw(0, 1) == 1;
+        cycles = 0;
+        while (!core_halted && cycles < Watchdog) begin
+          @(negedge clk);
+          cycles++;
+        end
+        dbg_halt_req = 1'b0;
+        @(negedge clk);
+      end
+      if (halted_seen) break;
+      stops++;
+      if (u_dut.debug_bus.reason == HaltBreak) begin
+        breaks++;
+        check(u_dut.debug_bus.dpc inside {dbg_break_pc[0], dbg_break_pc[1]}, $sformatf(
+              "breakpoint halt at %h", u_dut.debug_bus.dpc));
+      end else begin
+        check(u_dut.debug_bus.reason == HaltRequest, $sformatf(
+              "halt reason %0d while running", u_dut.debug_bus.reason));
+      end
+      repeat (draw(0, 3)) begin
+        int unsigned first;
+        first = commits;
+        debug_command(1'b1);
+        wait_halted(cycles);
+        steps++;
+        check(commits == first + 1, $sformatf("step from %0d commits ended at %0d", first,
+                                              commits));
+        if (halted_seen) break;
+      end
+      if (!halted_seen) debug_command(1'b0);
+    end
+    dbg_break_en = '0;
+    cycles = 0;
+    finish_program(cycles);
+    $display("%s: %0d stops, %0d at a breakpoint, %0d steps", test_name, stops, breaks, steps);
+    check(stops > 0 && steps > 0, "no halt or step happened");
+    check(debug_entries == stops + steps - 1 || debug_entries == stops + steps, $sformatf(
+          "%0d debug entries for %0d stops and %0d steps", debug_entries, stops, steps));
+    expect_commits(length + 1);
+    for (int r = 1; r < 9; r++) expect_reg(r, model[r]);
+  endtask
 
   // DEBUG STATE ACCESS
   // The testbench drives the core side of the debug bus as the debug unit would: the request
@@ -2536,6 +2602,9 @@ module tb_core;
     test_debug_break();
     test_debug_vote();
     test_debug_ground();
+    test_debug_random(21, 120);
+    test_debug_random(22, 120);
+    test_debug_random(23, 200);
     $display("tb_core: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_core failed");
