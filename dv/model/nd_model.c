@@ -391,6 +391,10 @@ int nd_model_step(void)
       exc_raise(&exc, CAUSE_ILLEGAL, 0, (uint32_t)bundle.syl[0], 0);
   }
 
+  /* a debug halt before the bundle ranks above every cause of it */
+  if (debug_before(&bundle, exc.cause != CAUSE_FETCH) >= 0)
+    return ND_STEP_DEBUG;
+
   if (exc.cause == CAUSE_NONE || exc.cause == CAUSE_MCHECK) {
     if (!bundle.illegal) {
       for (int i = 0; i < NUM_ASLOTS; i++) {
@@ -422,6 +426,7 @@ int nd_model_step(void)
 
   ecc_write_back(&ecc_reads);
   /* A bus error comes after the vote, because the access waits for it. */
+  int records = vote_records();
   if (!bundle.illegal) {
     int mcause = vote_run(&bundle, exc.cause != CAUSE_NONE && exc.cause != CAUSE_BUS, operator_bad);
     if (mcause)
@@ -441,6 +446,7 @@ int nd_model_step(void)
 
   if (exc.cause != CAUSE_NONE) {
     take_trap(&bundle, &exc);
+    debug_after(ND_STEP_TRAP, 0);
     return ND_STEP_TRAP;
   }
 
@@ -457,8 +463,10 @@ int nd_model_step(void)
   nd_state.pc = next;
   if (nd_state.halted) {
     nd_record.halt = 1;
+    debug_after(ND_STEP_HALT, 0);
     return ND_STEP_HALT;
   }
+  debug_after(ND_STEP_COMMIT, vote_records() != records);
   return ND_STEP_COMMIT;
 }
 
@@ -474,6 +482,15 @@ void nd_model_reset(void)
   corrupt_units = 0;
   expected_mcheck.armed = 0;
   vote_reset();
+  irq_taken.armed = 0;
+  debug_reset();
+}
+
+/* The core soft reset keeps the memories and the injected faults. */
+void model_soft_reset(void)
+{
+  memset(&nd_record, 0, sizeof(nd_record));
+  nd_record.volatile_reg = -1;
   irq_taken.armed = 0;
 }
 

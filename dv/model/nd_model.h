@@ -10,6 +10,15 @@ extern "C" {
 #define ND_STEP_TRAP 1   /* a trap was taken instead, nothing committed */
 #define ND_STEP_HALT 2   /* the bundle committed and executed HALT */
 #define ND_STEP_IDLE 3   /* already halted, nothing was done */
+#define ND_STEP_DEBUG 4  /* a debug halt is due before the bundle, nothing was done */
+
+/* HALT REASONS, as in DSTATUS */
+#define ND_HALT_RESET 0
+#define ND_HALT_INSTR 1
+#define ND_HALT_REQUEST 2
+#define ND_HALT_STEP 3
+#define ND_HALT_BREAK 4
+#define ND_HALT_WATCH 5
 
 /* BUS RESPONSES */
 #define ND_RESP_OKAY 0
@@ -84,6 +93,16 @@ void nd_model_set_cycle(long long cycle);
 int nd_model_vote_records(void);
 int nd_model_vote_warnings(void);
 long long nd_model_vote_warning_cycle(void);
+
+/* DEBUG UNIT */
+void nd_model_fetch_enable(int level);
+int nd_model_dbg_write(unsigned int addr, unsigned int data);
+int nd_model_dbg_read(unsigned int addr, unsigned int *value, unsigned int *mask);
+int nd_model_dbg_halt(unsigned int pc);
+int nd_model_dbg_expected(void);
+int nd_model_dbg_reason(void);
+int nd_model_dbg_ground(void);
+int nd_model_dbg_ground_waiting(void);
 
 /* ARCHITECTURAL STATE */
 unsigned int nd_model_get_reg(int idx);

@@ -70,6 +70,17 @@ import "DPI-C" function int nd_model_vote_records();
 import "DPI-C" function int nd_model_vote_warnings();
 import "DPI-C" function longint nd_model_vote_warning_cycle();
 
+// DEBUG UNIT
+import "DPI-C" function void nd_model_fetch_enable(input int level);
+import "DPI-C" function int nd_model_dbg_write(input int unsigned addr, input int unsigned data);
+import "DPI-C" function int nd_model_dbg_read(input int unsigned addr, output int unsigned value,
+                                             output int unsigned mask);
+import "DPI-C" function int nd_model_dbg_halt(input int unsigned pc);
+import "DPI-C" function int nd_model_dbg_expected();
+import "DPI-C" function int nd_model_dbg_reason();
+import "DPI-C" function int nd_model_dbg_ground();
+import "DPI-C" function int nd_model_dbg_ground_waiting();
+
 // ARCHITECTURAL STATE
 import "DPI-C" function int unsigned nd_model_get_reg(input int idx);
 import "DPI-C" function longint nd_model_get_acc(input int idx);

@@ -357,6 +357,15 @@ int vote_recently_cleared(int slot, int opclass);
 int vote_warnings(void);
 long long vote_warning_cycle(void);
 
+/* DEBUG */
+void debug_reset(void);
+int debug_before(const bundle_t *bundle, int decoded);
+void debug_after(int result, int voted);
+void model_soft_reset(void);
+void vote_ground(int op, int retire);
+uint32_t vote_log_word(int record, int word);
+uint32_t vote_log_unknown(int record, int word);
+
 /* HELPERS */
 void exc_raise(exc_t *exc, int cause, int mcause, uint32_t tval, int slot);
 void record_reg(int port, int addr, uint32_t data);

@@ -441,6 +441,31 @@ void vote_csr_write(int csr, uint32_t value)
   }
 }
 
+/* GROUND COMMAND */
+/* Retiring sets the mark and its permanence. Clearing removes both with the
+ * bucket and the clear run, as a FAULTVEC write does. */
+void vote_ground(int op, int retire)
+{
+  int slot = op / 4;
+  int opclass = op % 4;
+  uint32_t bit = 1u << op;
+
+  if (retire) {
+    nd_state.faultvec |= bit;
+    vote.perm |= bit;
+    return;
+  }
+  nd_state.faultvec &= ~bit;
+  vote.perm &= ~bit;
+  vote.bucket[slot][opclass] = 0;
+  vote.run[slot][opclass] = 0;
+  vote.uncertain[slot][opclass] = 0;
+}
+
+/* FAULT LOG BY RECORD */
+uint32_t vote_log_word(int record, int word) { return vote.log[record & 15][word & 7]; }
+uint32_t vote_log_unknown(int record, int word) { return vote.unknown[record & 15][word & 7]; }
+
 /* TESTBENCH VIEW */
 int vote_records(void) { return vote.records; }
 int vote_warnings(void) { return vote.warnings; }

@@ -601,6 +601,117 @@ static void test_protection(void)
   check("fetch access tval", nd_model_trap_tval(), 0x3fa);
 }
 
+static unsigned int apb_read(unsigned int addr, int *error)
+{
+  unsigned int value, mask;
+  *error = nd_model_dbg_read(addr, &value, &mask);
+  return value & mask;
+}
+
+static void test_debug(void)
+{
+  int error;
+
+  /* reset state, HALT before fetch enable, resume */
+  start();
+  set_reg(1, 5);
+  set_reg(2, 6);
+  BUNDLE(branch(0x0a, 0));
+  nd_model_fetch_enable(0);
+  nd_model_reset();
+  check("reset state halted", nd_model_halted(), 1);
+  check("reset reason", apb_read(0x004, &error) & 0x71, 0x01);
+  check("DCTRL.HALT in reset state", nd_model_dbg_write(0x000, 1), 0);
+  nd_model_fetch_enable(1);
+  check("fetch enable ignored after HALT", nd_model_halted(), 1);
+  check("reason request", apb_read(0x004, &error) & 0x71, 0x21);
+  check("two commands", nd_model_dbg_write(0x000, 3), 1);
+  check("register write", nd_model_dbg_write(0x40c, 0x77), 0);
+  check("r0 ignores writes", nd_model_dbg_write(0x400, 0x77), 0);
+  check("r0 reads zero", apb_read(0x400, &error), 0);
+  check("acc high part", nd_model_dbg_write(0x50c, 0x1ab), 0);
+  check("acc high reads 8 bits", apb_read(0x50c, &error), 0xab);
+  check("pointer M3", nd_model_dbg_write(0x580 + 32 + 12, 0x1234), 0);
+  check("pointer M3 value", nd_model_get_ptr(1, 3), 0x1234);
+  check("undefined CSR", nd_model_dbg_write(0x800 + 4 * 0x07e, 1), 1);
+  check("read-only CSR", nd_model_dbg_write(0x800 + 4 * 0x006, 1), 1);
+  check("CSR write", nd_model_dbg_write(0x800 + 4 * 0x008, 0xabc), 0);
+  check("CSR read", apb_read(0x800 + 4 * 0x008, &error), 0xabc);
+  check("resume", nd_model_dbg_write(0x000, 2), 0);
+  check("resume while running", nd_model_dbg_write(0x000, 2), 1);
+  check("register while running", nd_model_dbg_read(0x404, &(unsigned int){0}, &(unsigned int){0}), 1);
+  check("first bundle", run(1), ND_STEP_COMMIT);
+  check("register kept", nd_model_get_reg(3), 0x77);
+
+  /* breakpoint, skipped once after resume */
+  start();
+  set_reg(1, 1);
+  set_reg(1, 2);
+  set_reg(1, 3);
+  BUNDLE(branch(0x0a, 0));
+  nd_model_dbg_write(0x044, 12 | 1);
+  check("runs to the breakpoint", run(3), ND_STEP_DEBUG);
+  check("expected reason", nd_model_dbg_expected(), ND_HALT_BREAK);
+  check("halt taken", nd_model_dbg_halt(12), ND_HALT_BREAK);
+  check("DSTATUS breakpoint", apb_read(0x004, &error) & 0x3f71, 0x0241);
+  check("DPC", apb_read(0x008, &error), 12);
+  nd_model_dbg_write(0x000, 4);
+  check("stepped bundle ignores the breakpoint", run(1), ND_STEP_COMMIT);
+  check("step halt due", run(1), ND_STEP_DEBUG);
+  check("step halt", nd_model_dbg_halt(24), ND_HALT_STEP);
+  nd_model_dbg_write(0x000, 2);
+  check("HALT bundle", run(2), ND_STEP_HALT);
+  check("reason HALT", apb_read(0x004, &error) & 0x71, 0x11);
+
+  /* watchpoint on a store of L1 */
+  start();
+  set_reg(3, 0x55);
+  BUNDLE(pseti(4, 0, 1, 0x20100));
+  BUNDLE(lsu(4, 0x01, 2, 1, 0, 0, 1), lsu(5, 0x02, 3, 1, 0, 0, 9));
+  BUNDLE(branch(0x0a, 0));
+  nd_model_dbg_write(0x070, 0x20108);
+  nd_model_dbg_write(0x074, 0xfffffff8);
+  nd_model_dbg_write(0x078, 2);
+  check("runs to the watchpoint", run(3), ND_STEP_DEBUG);
+  check("watch reason", nd_model_dbg_halt(18), ND_HALT_WATCH);
+  check("watch hit bit", apb_read(0x004, &error) & 0x3f71, 0x2051);
+  nd_model_dbg_write(0x000, 2);
+  check("watched store commits", run(1), ND_STEP_COMMIT);
+  check("watched store lands", (nd_model_mem_read(0x20108) >> 8) & 0xff, 0x55);
+
+  /* request halt, ground command, soft reset */
+  start();
+  set_reg(1, 1);
+  set_reg(2, 2);
+  BUNDLE(branch(0x0a, 0));
+  check("no halt without a request", nd_model_dbg_halt(0), -1);
+  nd_model_dbg_write(0x000, 1);
+  check("ground while running", nd_model_dbg_write(0x280, 0x100), 0);
+  check("second ground waits", nd_model_dbg_write(0x280, 0x102), 1);
+  run(1);
+  check("ground on the trace", nd_model_dbg_ground(), 0);
+  check("ground retired A0 ALU", nd_model_get_csr(0x021), 1);
+  check("request halt", nd_model_dbg_halt(12), ND_HALT_REQUEST);
+  nd_model_dbg_write(0x280, 0x000);
+  check("ground clears at once when halted", nd_model_get_csr(0x020), 0);
+  nd_model_dbg_write(0x800 + 4 * 0x020, 0x10);
+  check("FAULTVEC write while halted", apb_read(0x200, &error), 0x10);
+  nd_model_dbg_write(0x000, 8);
+  check("soft reset keeps FAULTVEC", nd_model_get_csr(0x020), 0x10);
+  check("soft reset clears registers", nd_model_get_reg(1), 0);
+  check("soft reset restarts at 0", nd_model_next_pc(), 0);
+  check("fetch enable restarts", nd_model_halted(), 0);
+
+  /* TCM window */
+  check("TCM address", nd_model_dbg_write(0x100, 0x20010), 0);
+  check("TCM write", nd_model_dbg_write(0x104, 0xcafef00d), 0);
+  check("TCM word", nd_model_mem_read(0x20010) & 0xffffffff, 0xcafef00d);
+  check("TCM address moves on", apb_read(0x100, &error), 0x20014);
+  nd_model_dbg_write(0x100, 0x10000);
+  apb_read(0x104, &error);
+  check("TCM hole", error, 1);
+}
+
 int main(void)
 {
   test_alu_pairs();
@@ -615,6 +726,7 @@ int main(void)
   test_interrupts();
   test_protection();
   test_fma();
+  test_debug();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
