@@ -45,7 +45,9 @@ dv/bfm/nd_axi_mem_bfm.sv            memory on m_axi: backpressure, latency,
                                     interface rules (single beat, ID 0, INCR,
                                     cache 4'b0011, prot[0], strobe, one
                                     transfer outstanding, stable payload)
-dv/bfm/nd_apb_bfm.sv                APB3 requester
+dv/bfm/nd_apb_bfm.sv                APB3 requester, 0 to 7 idle cycles
+                                    before every transfer, drawn from +SEED
+dv/tb/tb_debug.sv                   debug script engine (see Debug scripts)
 dv/bfm/nd_irq_bfm.sv                irq_i levels, changed on the falling edge,
                                     with the cycle of every edge
 dv/tb/tb_commit_monitor.sv          trace against the model
@@ -143,6 +145,9 @@ COUNT,HOLD                         the jth commit of PC, for the first
                                    reach, machine checks that must win over
                                    a standing request
 +DUMP=FILE                         DTCM as read back, in the image format
++DBG=FILE                          debug script from the cases folder
++HOLD_FETCH                        fetch_enable_i stays low until the debug
+                                   script raises it
 =================================  ==========================================
 
 While rst_ni is low we check in every cycle after the first edge that
@@ -190,9 +195,10 @@ tb_fault_inject.sv.
        buffered store.
      - 3
    * - ldst_modes-apb
-     - The same with APB transfers (error response until the debug unit
-       exists) and every interrupt line toggling while interrupts are
-       disabled.
+     - The same with APB transfers and every interrupt line toggling
+       while interrupts are disabled. The transfers read the debug
+       registers and write only where pslverr is due, and every response
+       is compared with the model.
      -
    * - ldst_banks
      - L0 and L1 on one bank in the same and in different rows, strided
@@ -562,6 +568,67 @@ RTE.
    * - mpu_store-dma
      - The same with DMA bursts into a region that denies the core
        everything, read back and compared with the model.
+
+Debug scripts
+-------------
+
+A debug test names a script with +DBG. run_test.sh finds it in the cases
+folder and replaces every @label by the label's address. dv/tb/tb_debug.sv
+runs the script in a thread of its own, which starts once the image is
+loaded and fetch_enable_i has been raised (or left low with +HOLD_FETCH).
+The test ends as usual at the HALT bundle, but only after the script has
+run to its end.
+
+Every write is handed to the model, which then predicts breakpoint,
+watchpoint and step halts and the values of later reads. The commit monitor
+hands it every debug halt on the trace (trace.debug) with its PC, and every
+bundle that carries a ground command (trace.ground). A halt that the model
+predicts and the core does not take, or the other way round, fails the
+test. A halt request is taken where the core takes it.
+
+One command a line, # starts a comment. Numbers are decimal or 0x hex, a
+sum such as @loop+1, or one of the names DCTRL, DSTATUS, DPC, BP0 to BP3,
+WPADDRj, WPMASKj, WPCTRLj, TCMADDR, TCMDATA, FAULTVEC, FAULTPERM, FLOGSTAT,
+GROUND, HALT, RESUME, STEP and SOFTRESET.
+
+=======================  ==================================================
+Command                  Action
+=======================  ==================================================
+cycles N [M]             wait N cycles, or a random count from N to M
+commits N                wait until N more bundles have committed
+at_pc PC                 wait until a bundle at PC commits
+halted [MAX]             wait until core_halted_o is high (MAX cycles,
+                         4000 by default), then the model must be halted
+running                  wait until core_halted_o is low (4000 cycles)
+wr ADDR DATA             write, which must not get pslverr
+wr_err ADDR DATA         write, which must get pslverr
+rd ADDR VALUE [MASK]     read, (prdata AND MASK) must equal VALUE
+rd_err ADDR              read, which must get pslverr
+rd_model ADDR            read compared with the model, pslverr included
+check_state              rd_model of DSTATUS, DPC, every register,
+                         accumulator word and pointer and all 256 CSR
+                         addresses
+poll ADDR VALUE [M] [N]  read until (prdata AND M) equals VALUE, at most
+                         N reads (100 by default)
+step_until_halt [MAX]    STEP until the HALT bundle: each step must give
+                         exactly one commit or trap entry and DSTATUS is
+                         compared with the model after it
+fetch_enable             raise fetch_enable_i
+rst N                    rst_ni low for N cycles, then the image is loaded
+                         again as with +RESET_AT
+loop N, endloop          run the commands between them N times
+end                      the script is done
+=======================  ==================================================
+
+In every write and read both the core and the model must agree on
+pslverr, so a write that the model refuses fails a ``wr`` even when the
+core accepts it. Values in ``rd`` come from the documents. ``rd_model``
+leaves open the bits that the model cannot know: CYCLE, CYCLEH,
+BANKSTALL and IRQPEND, the fault-log bits of dv/model/README.rst, DCTRL
+and the ground waiting bit while the core runs, and the reason and hit
+bits of DSTATUS where a halt request met a breakpoint, watchpoint or step
+halt on the same bundle. The hit bits are compared for breakpoint and
+watchpoint halts only, because the documents give them for those.
 
 Status
 ------

@@ -14,6 +14,7 @@ module nd_apb_bfm (
 );
 
   int unsigned max_wait = 64;  // access-phase cycles before a transfer is given up
+  int unsigned max_gap = 7;  // idle cycles drawn before every transfer
 
   int unsigned transfers = 0;
   int unsigned wait_cycles = 0;  // access-phase cycles with pready low, all transfers
@@ -24,6 +25,22 @@ module nd_apb_bfm (
 
   // One transfer at a time, whichever thread asks.
   bit locked = 1'b0;
+
+  // The gaps come from a generator of their own, so that they depend on the
+  // seed only and not on which thread asks.
+  logic [31:0] gap_state = 32'h2545_f491;
+
+  function automatic void seed_gaps(int unsigned seed);
+    gap_state = 32'h2545_f491 ^ (seed * 32'h9e37_79b9);
+    if (gap_state == '0) gap_state = 32'h1;
+  endfunction
+
+  function automatic int unsigned next_gap();
+    gap_state ^= gap_state << 13;
+    gap_state ^= gap_state >> 17;
+    gap_state ^= gap_state << 5;
+    return int'(gap_state % (max_gap + 1));
+  endfunction
 
   initial begin
     paddr   = '0;
@@ -48,8 +65,11 @@ module nd_apb_bfm (
     end
     locked = 1'b1;
 
-    // Setup phase
-    if (!now) @(negedge clk_i);
+    // Idle gap, then the setup phase
+    if (!now) begin
+      repeat (next_gap()) @(negedge clk_i);
+      @(negedge clk_i);
+    end
     paddr   = addr;
     pwrite  = write;
     pwdata  = data;

@@ -96,7 +96,37 @@ if [ -f "$cases/$test.args" ]; then
   read -r -a settings <<< "$text"
 fi
 
-plusargs=(+TEST="$test" +IMAGE="$image" +SEED="$seed" "${settings[@]}" "$@")
+# DEBUG SCRIPT
+# +DBG=FILE names a script in the cases folder. Its labels (@label, as in the
+# settings) are replaced by 0x and the address, into a copy beside the log.
+map=$out/$program.map
+[ -f "$map" ] || map=${image%.img}.map
+resolve_script() {
+  local name=$1
+  local source=$cases/$name
+  [ -f "$source" ] || source=$name
+  [ -f "$source" ] || { echo "$test: no debug script $name" >&2; exit 2; }
+  local text
+  text=$(cat "$source")
+  while [[ $text =~ @([A-Za-z_][A-Za-z0-9_]*) ]]; do
+    local label=${BASH_REMATCH[1]}
+    local address
+    address=$([ -f "$map" ] && awk -v name="$label" '$1 == name { print $2 }' "$map")
+    [ -n "$address" ] || { echo "$test: no label $label for $name" >&2; exit 2; }
+    text=${text//@$label/0x$address}
+  done
+  printf '%s\n' "$text" > "$out/$(basename "$name")"
+  echo "+DBG=$out/$(basename "$name")"
+}
+arguments=()
+for word in "${settings[@]}" "$@"; do
+  case $word in
+    +DBG=*) word=$(resolve_script "${word#+DBG=}") || exit 2 ;;
+  esac
+  arguments+=("$word")
+done
+
+plusargs=(+TEST="$test" +IMAGE="$image" +SEED="$seed" "${arguments[@]}")
 log=$out/sim.log
 
 # RUN

@@ -9,6 +9,7 @@ tb_watchdog.sv
 tb_fault.sv
 tb_ecc.sv
 tb_loader.sv
+tb_debug.sv
 tb_top.sv
 tb_fault_inject.sv
 tb_tmr_upset.sv

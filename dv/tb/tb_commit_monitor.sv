@@ -12,11 +12,14 @@ module tb_commit_monitor
   localparam int StepTrap = 1;
   localparam int StepHalt = 2;
   localparam int StepIdle = 3;
+  localparam int StepDebug = 4;
 
   // RESULTS FOR THE TEST SEQUENCE
   int unsigned commits = 0;
   int unsigned traps = 0;
   int unsigned machine_checks = 0;
+  int unsigned debug_halts = 0;
+  int unsigned grounds = 0;
   int unsigned mismatches = 0;
   bit halted = 1'b0;
   cause_e last_cause = CauseNone;
@@ -29,6 +32,7 @@ module tb_commit_monitor
 
   event committed;  // fires after each compared commit
   event trapped;
+  event stopped;  // fires after each compared debug halt
 
   initial print_trace = $test$plusargs("TRACE");
 
@@ -66,6 +70,9 @@ module tb_commit_monitor
     volatile_port = '0;
 
     if (step == StepIdle) diff = {diff, " model is already halted"};
+    if (step == StepDebug)
+      diff = {diff, $sformatf(" model halts before it (reason %0d)",
+                              tb_pkg::nd_model_dbg_expected())};
     if (step == StepTrap)
       diff = {diff, $sformatf(" model traps (cause %0h mcause %0d epc %h tval %h)",
                               tb_pkg::nd_model_trap_cause(), tb_pkg::nd_model_trap_mcause(),
@@ -203,7 +210,10 @@ module tb_commit_monitor
   // TRAP
   function automatic void compare_trap(int step);
     string diff = "";
-    if (step != StepTrap) begin
+    if (step == StepDebug) begin
+      diff = $sformatf(" model halts before pc %h (reason %0d)", tb_pkg::nd_model_next_pc(),
+                       tb_pkg::nd_model_dbg_expected());
+    end else if (step != StepTrap) begin
       diff = $sformatf(" model %s pc %h", step == StepIdle ? "is halted at" : "commits",
                        tb_pkg::nd_model_pc());
     end else begin
@@ -232,17 +242,52 @@ module tb_commit_monitor
     ->trapped;
   endfunction
 
+  // DEBUG HALT
+  // The model predicts breakpoint, watchpoint and step halts, and takes a
+  // requested halt where the core takes it.
+  function automatic void compare_debug();
+    int reason = tb_pkg::nd_model_dbg_halt(trace_i.pc);
+    string diff = "";
+    if (reason == -2)
+      diff = $sformatf(" the model's next bundle is %h", tb_pkg::nd_model_next_pc());
+    else if (reason < 0)
+      diff = tb_pkg::nd_model_halted() ? " the model is already halted" : " no halt is due";
+    debug_halts++;
+    if (print_trace) $display("%t debug halt before %h reason %0d", $time, trace_i.pc, reason);
+    if (diff != "") mismatches++;
+    tb_pkg::check(diff == "", $sformatf("debug halt before pc %h:%s", trace_i.pc, diff));
+    ->stopped;
+  endfunction
+
+  // The ground command applies after the bundle that carries it.
+  function automatic void apply_ground();
+    grounds++;
+    tb_pkg::check(tb_pkg::nd_model_dbg_ground() == 0,
+                  $sformatf("ground on the bundle at pc %h, but no ground command waits",
+                            trace_i.pc));
+  endfunction
+
   // A commit and a younger trap may share a cycle, and the commit is older.
   always @(posedge clk_i) begin
     core_cycle = rst_ni ? core_cycle + 1 : 0;
     tb_pkg::nd_model_set_cycle(longint'(core_cycle));
     if (rst_ni && enable_i) begin
       cycle++;
-      if ($isunknown({trace_i.valid, trace_i.trap}))
-        tb_pkg::check(1'b0, $sformatf("trace: valid %b trap %b unknown", trace_i.valid,
-                                      trace_i.trap));
-      if (trace_i.valid) compare_commit(tb_pkg::nd_model_step());
+      if ($isunknown({trace_i.valid, trace_i.trap, trace_i.debug, trace_i.ground}))
+        tb_pkg::check(1'b0, $sformatf("trace: valid %b trap %b debug %b ground %b unknown",
+                                      trace_i.valid, trace_i.trap, trace_i.debug,
+                                      trace_i.ground));
+      if (trace_i.debug && (trace_i.valid || trace_i.trap))
+        tb_pkg::check(1'b0, $sformatf("trace: debug halt with valid %b trap %b at pc %h",
+                                      trace_i.valid, trace_i.trap, trace_i.pc));
+      if (trace_i.ground && !trace_i.valid)
+        tb_pkg::check(1'b0, "trace: ground without a committing bundle");
+      if (trace_i.valid) begin
+        compare_commit(tb_pkg::nd_model_step());
+        if (trace_i.ground) apply_ground();
+      end
       if (trace_i.trap) compare_trap(tb_pkg::nd_model_step());
+      if (trace_i.debug && !trace_i.valid && !trace_i.trap) compare_debug();
     end
   end
 

@@ -223,7 +223,7 @@ module tb_irq_check
         bus_since = int'(cycle);
       bus_busy = tb_top.m_axi_arvalid || tb_top.m_axi_awvalid;
       if (tb_top.fault_event_o) vote_seen = 1'b1;
-      event_seen = trace.valid || trace.trap;
+      event_seen = trace.valid || trace.trap || trace.debug;
 
       // The handler's first bundle reaches C a fixed time after the entry.
       if (handler_due && event_seen) begin

@@ -309,6 +309,14 @@ module tb_top;
 
   tb_ecc u_ecc ();
 
+  bit script_go = 1'b0;  // the program is loaded and the debug script may start
+
+  tb_debug u_debug (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .core_halted_i(core_halted_o)
+  );
+
   // The model's STATUS is current whenever the master is busy, because
   // STATUS changes only in bundles that restart fetch.
   always @(negedge clk_i) supervisor_expected <= tb_pkg::nd_model_get_csr(int'(CsrStatus)) % 2 == 1;
@@ -334,6 +342,7 @@ module tb_top;
   int unsigned doorbells = 0;
   logic [63:0] irq_mask = '0;
   bit apb_traffic = 1'b0;
+  bit hold_fetch = 1'b0;  // fetch_enable_i is left to the debug script
 
   // IMAGE
   logic [63:0] itcm_image[ItcmWords];
@@ -488,6 +497,7 @@ module tb_top;
     rst_ni = 1'b0;
     running = 1'b0;
     fetch_enable_i = 1'b0;
+    tb_pkg::nd_model_fetch_enable(0);
     @(posedge clk_i);
     for (int cycle = 1; cycle < cycles; cycle++) begin
       @(posedge clk_i);
@@ -521,8 +531,8 @@ module tb_top;
       u_apb.read(12'h000, apb_data, apb_error, apb_timeout);
     join
     tb_pkg::check(resp == 2'b00, $sformatf("reset: first DMA write answered %0d", resp));
-    tb_pkg::check(!apb_timeout && apb_error && apb_data == '0,
-                  $sformatf("reset: first APB read gave data %h error %0b timeout %0b",
+    tb_pkg::check(!apb_timeout && !apb_error && apb_data == '0,
+                  $sformatf("reset: first APB read (DCTRL) gave data %h error %0b timeout %0b",
                             apb_data, apb_error, apb_timeout));
     u_dma.read_word(addr, data, resp);
     tb_pkg::check(resp == 2'b00 && data == pattern,
@@ -646,26 +656,45 @@ module tb_top;
     end
   endtask
 
-  // APB transfers while the program runs; until the debug unit is built every
-  // transfer completes at once with zero data and an error.
+  // APB transfers while the program runs. Reads go anywhere but to the core
+  // state and TCMDATA, writes only where they get pslverr, so that the run
+  // is not disturbed. The response is compared with the model, and the data
+  // too where nothing is mapped.
+  function automatic bit apb_traffic_address(logic [11:0] addr, bit write);
+    int unsigned value;
+    int unsigned mask;
+    if (addr >= 12'h400 && addr < 12'hc00) return 1'b0;
+    if (addr == 12'h104) return 1'b0;
+    if (!write) return 1'b1;
+    return addr == 12'h004 || (addr >= 12'h200 && addr < 12'h280) || addr >= 12'he00 ||
+           tb_pkg::nd_model_dbg_read(32'(addr), value, mask) == 1;
+  endfunction
+
   task automatic apb_traffic_run();
     logic [31:0] data;
     logic error;
     bit timeout;
     while (!traffic_stop) begin
       logic [11:0] addr = 12'($urandom()) & 12'hffc;
+      bit write = $urandom_range(1, 0) == 1;
+      int code;
+      int unsigned value;
+      int unsigned mask;
+      if (!apb_traffic_address(addr, write)) continue;
       repeat ($urandom_range(20, 0)) @(posedge clk_i);
       if (!rst_ni) continue;
-      if ($urandom_range(1, 0) == 1) begin
+      if (write) begin
         u_apb.write(addr, $urandom(), error, timeout);
         data = '0;
+        code = 1;
       end else begin
         u_apb.read(addr, data, error, timeout);
+        code = tb_pkg::nd_model_dbg_read(32'(addr), value, mask);
       end
-      if (rst_ni)
-        tb_pkg::check(!timeout && error && data == '0,
-                      $sformatf("apb: transfer at %h gave data %h error %0b timeout %0b", addr,
-                                data, error, timeout));
+      if (rst_ni && code != 2)
+        tb_pkg::check(!timeout && error === (code == 1) && (code == 0 || data == '0),
+                      $sformatf("apb: %s at %h gave data %h error %0b timeout %0b",
+                                write ? "write" : "read", addr, data, error, timeout));
     end
   endtask
 
@@ -673,12 +702,34 @@ module tb_top;
   task automatic start_core();
     @(negedge clk_i);
     running = 1'b1;
+    if (!hold_fetch) begin
+      fetch_enable_i = 1'b1;
+      tb_pkg::nd_model_fetch_enable(1);
+    end
+    script_go = 1'b1;
+  endtask
+
+  task automatic raise_fetch_enable();
+    @(negedge clk_i);
     fetch_enable_i = 1'b1;
+    tb_pkg::nd_model_fetch_enable(1);
+  endtask
+
+  // rst_ni in mid-run, then the whole program again from a fresh image
+  task automatic reset_and_reload(int unsigned cycles);
+    reloading = 1'b1;
+    apply_reset(cycles);
+    $display("%s: reset in cycle %0d after %0d commits", test_name, u_watchdog.cycles,
+             u_monitor.commits);
+    release_reset_with_access();
+    run_program();
+    reloading = 1'b0;
   endtask
 
   // A test without +MAX_TRAPS takes no trap, so a stray trap ends it at once
   // instead of at the watchdog.
   task automatic wait_for_end();
+    if (u_debug.active) wait (u_debug.done);
     forever begin
       @(posedge clk_i);
       if (u_monitor.halted) break;
@@ -712,6 +763,7 @@ module tb_top;
     end
     void'($value$plusargs("IRQ_MASK=%h", irq_mask));
     apb_traffic = $test$plusargs("APB_TRAFFIC");
+    hold_fetch = $test$plusargs("HOLD_FETCH");
     end_on_trap = $test$plusargs("END_ON_TRAP");
     void'($value$plusargs("MAX_TRAPS=%d", max_traps));
     begin
@@ -754,7 +806,7 @@ module tb_top;
       end
       tb_pkg::check(core_halted_o, "end: core_halted_o low 1000 cycles after HALT");
     end
-    tb_pkg::check(machine_check_o == (u_monitor.machine_checks > 0),
+    tb_pkg::check(machine_check_o == (tb_pkg::nd_model_machine_check() != 0),
                   $sformatf("end: machine_check_o %0b after %0d machine checks", machine_check_o,
                             u_monitor.machine_checks));
     compare_dtcm();
@@ -777,6 +829,7 @@ module tb_top;
   initial begin
     read_settings();
     void'($urandom(seed));
+    u_apb.seed_gaps(seed);
     $display("%s: seed %0d, image %s", test_name, seed, image_file);
 
     // Power-on reset
@@ -808,13 +861,7 @@ module tb_top;
     // Reset in mid-traffic, then the whole program again from a fresh image
     if (reset_at != 0) begin
       repeat (reset_at) @(posedge clk_i);
-      reloading = 1'b1;
-      apply_reset(reset_cycles);
-      $display("%s: reset in cycle %0d after %0d commits", test_name, u_watchdog.cycles,
-               u_monitor.commits);
-      release_reset_with_access();
-      run_program();
-      reloading = 1'b0;
+      reset_and_reload(reset_cycles);
     end
 
     wait_for_end();

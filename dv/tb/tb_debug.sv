@@ -1,0 +1,397 @@
+// Runs an APB debug script beside the program and checks every read against the reference model.
+module tb_debug
+  import nd_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic core_halted_i
+);
+
+  localparam int unsigned DefaultWait = 4000;  // cycles of halted and running
+  localparam int unsigned DefaultPolls = 100;
+  localparam int unsigned DefaultSteps = 100_000;
+  localparam int unsigned NumCsrs = 256;
+
+  // APB MAP
+  localparam logic [11:0] AddrDctrl = 12'h000;
+  localparam logic [11:0] AddrDstatus = 12'h004;
+  localparam logic [11:0] AddrDpc = 12'h008;
+  localparam logic [11:0] AddrReg0 = 12'h400;
+  localparam logic [11:0] AddrAcc0 = 12'h500;
+  localparam logic [11:0] AddrPtr0 = 12'h580;
+  localparam logic [11:0] AddrCsr0 = 12'h800;
+  localparam logic [31:0] CommandStep = 32'h4;
+  localparam int ReasonInstr = 1;
+
+  // SCRIPT
+  string script_file = "";
+  bit active = 1'b0;
+  bit done = 1'b0;
+  int unsigned commands_run = 0;
+  int unsigned transfers = 0;
+  int unsigned steps_taken = 0;
+
+  string command[$];
+  string arg0[$];
+  string arg1[$];
+  string arg2[$];
+  string arg3[$];
+  int unsigned line_number[$];
+
+  function automatic bit is_space(byte c);
+    return c == " " || c == "\t" || c == "\n" || c == "\r";
+  endfunction
+
+  function automatic void split_line(string text, ref string words[$]);
+    int start = -1;
+    words.delete();
+    for (int i = 0; i <= text.len(); i++) begin
+      byte c = i < text.len() ? text.getc(i) : " ";
+      if (c == "#") c = " ";
+      if (!is_space(c) && start < 0) start = i;
+      if (is_space(c) && start >= 0) begin
+        words.push_back(text.substr(start, i - 1));
+        start = -1;
+      end
+      if (i < text.len() && text.getc(i) == "#") break;
+    end
+  endfunction
+
+  task automatic read_script();
+    int fd;
+    string text;
+    string words[$];
+    int unsigned line = 0;
+    fd = $fopen(script_file, "r");
+    if (fd == 0) $fatal(1, "debug: cannot open script %s", script_file);
+    while ($fgets(text, fd) != 0) begin
+      line++;
+      split_line(text, words);
+      if (words.size() == 0) continue;
+      while (words.size() < 5) words.push_back("");
+      command.push_back(words[0]);
+      arg0.push_back(words[1]);
+      arg1.push_back(words[2]);
+      arg2.push_back(words[3]);
+      arg3.push_back(words[4]);
+      line_number.push_back(line);
+    end
+    $fclose(fd);
+  endtask
+
+  // NUMBERS
+  // Decimal or 0x hex, an APB register name, or a sum of these (labels
+  // arrive as 0x numbers, so @label+1 is a sum).
+  function automatic logic [31:0] name_value(string text, output bit found);
+    found = 1'b1;
+    case (text)
+      "DCTRL": return 32'h000;
+      "DSTATUS": return 32'h004;
+      "DPC": return 32'h008;
+      "BP0": return 32'h040;
+      "BP1": return 32'h044;
+      "BP2": return 32'h048;
+      "BP3": return 32'h04c;
+      "WPADDR0": return 32'h060;
+      "WPMASK0": return 32'h064;
+      "WPCTRL0": return 32'h068;
+      "WPADDR1": return 32'h070;
+      "WPMASK1": return 32'h074;
+      "WPCTRL1": return 32'h078;
+      "TCMADDR": return 32'h100;
+      "TCMDATA": return 32'h104;
+      "FAULTVEC": return 32'h200;
+      "FAULTPERM": return 32'h204;
+      "FLOGSTAT": return 32'h208;
+      "GROUND": return 32'h280;
+      "HALT": return 32'h1;
+      "RESUME": return 32'h2;
+      "STEP": return 32'h4;
+      "SOFTRESET": return 32'h8;
+      default: begin
+        found = 1'b0;
+        return '0;
+      end
+    endcase
+  endfunction
+
+  function automatic logic [31:0] term(string text, int unsigned line);
+    logic [31:0] value = '0;
+    bit found;
+    value = name_value(text, found);
+    if (found) return value;
+    if (text.len() > 2 && text.substr(0, 1) == "0x") begin
+      for (int i = 2; i < text.len(); i++) begin
+        byte c = text.getc(i);
+        if (c >= "0" && c <= "9") value = {value[27:0], 4'(c - "0")};
+        else if (c >= "a" && c <= "f") value = {value[27:0], 4'(c - "a" + 10)};
+        else if (c >= "A" && c <= "F") value = {value[27:0], 4'(c - "A" + 10)};
+        else if (c != "_") $fatal(1, "debug: line %0d: %s is not a number", line, text);
+      end
+      return value;
+    end
+    for (int i = 0; i < text.len(); i++) begin
+      byte c = text.getc(i);
+      if (c < "0" || c > "9") $fatal(1, "debug: line %0d: %s is not a number", line, text);
+      value = value * 10 + 32'(c - "0");
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] number(string text, int unsigned line);
+    logic [31:0] sum = '0;
+    int start = 0;
+    if (text == "") $fatal(1, "debug: line %0d: a number is missing", line);
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text.getc(i) == "+") begin
+        sum += term(text.substr(start, i - 1), line);
+        start = i + 1;
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic logic [31:0] number_or(string text, logic [31:0] fallback, int unsigned line);
+    return text == "" ? fallback : number(text, line);
+  endfunction
+
+  // TRANSFERS
+  task automatic apb_write(logic [11:0] addr, logic [31:0] data, output logic error,
+                           output bit timed_out);
+    tb_top.u_apb.write(addr, data, error, timed_out);
+    transfers++;
+  endtask
+
+  task automatic apb_read(logic [11:0] addr, output logic [31:0] data, output logic error,
+                          output bit timed_out);
+    tb_top.u_apb.read(addr, data, error, timed_out);
+    transfers++;
+  endtask
+
+  // A resume or step lets the program go on past a HALT it had reached.
+  function automatic void mirror_write(logic [11:0] addr, logic [31:0] data, int code);
+    if (code == 0 && addr[11:2] == AddrDctrl[11:2] && (data[1] || data[2]))
+      tb_top.u_monitor.halted = 1'b0;
+  endfunction
+
+  task automatic write_checked(logic [11:0] addr, logic [31:0] data, bit want_error,
+                               int unsigned line);
+    logic error;
+    bit timed_out;
+    int code;
+    apb_write(addr, data, error, timed_out);
+    code = tb_pkg::nd_model_dbg_write(32'(addr), data);
+    mirror_write(addr, data, code);
+    tb_pkg::check(!timed_out && error === want_error,
+                  $sformatf("debug: line %0d: write %h to %h gave pslverr %b timeout %0b", line,
+                            data, addr, error, timed_out));
+    tb_pkg::check(code == int'(want_error),
+                  $sformatf("debug: line %0d: write %h to %h, the model %s pslverr", line, data,
+                            addr, code == 1 ? "expects" : "does not expect"));
+  endtask
+
+  // A read compared with the model, whose state is that of the trace so far.
+  task automatic read_model(logic [11:0] addr, int unsigned line);
+    logic [31:0] data;
+    logic error;
+    bit timed_out;
+    int unsigned value;
+    int unsigned mask;
+    int code;
+    apb_read(addr, data, error, timed_out);
+    code = tb_pkg::nd_model_dbg_read(32'(addr), value, mask);
+    if (timed_out) begin
+      tb_pkg::check(1'b0, $sformatf("debug: line %0d: read of %h timed out", line, addr));
+    end else if (code == 2) begin
+      tb_pkg::check(1'b0, $sformatf(
+                    "debug: line %0d: the model cannot predict a read of %h while the core runs",
+                    line, addr));
+    end else if (code == 1) begin
+      tb_pkg::check(error === 1'b1, $sformatf(
+                    "debug: line %0d: read of %h gave %h without pslverr, the model expects pslverr",
+                    line, addr, data));
+    end else begin
+      tb_pkg::check(error === 1'b0 && (data & mask) === (value & mask), $sformatf(
+                    "debug: line %0d: read of %h gave %h pslverr %b, the model expects %h (mask %h)",
+                    line, addr, data, error, value & mask, mask));
+    end
+  endtask
+
+  // Every register, accumulator, pointer and CSR address, the undefined
+  // CSRs included, and the run state.
+  task automatic check_state(int unsigned line);
+    read_model(AddrDstatus, line);
+    read_model(AddrDpc, line);
+    for (int i = 0; i < NumRegs; i++) read_model(AddrReg0 + 12'(4 * i), line);
+    for (int i = 0; i < 2 * NumAcc; i++) read_model(AddrAcc0 + 12'(4 * i), line);
+    for (int i = 0; i < 32; i++) read_model(AddrPtr0 + 12'(4 * i), line);
+    for (int i = 0; i < NumCsrs; i++) read_model(AddrCsr0 + 12'(4 * i), line);
+  endtask
+
+  // WAITS
+  task automatic wait_halted(int unsigned limit, int unsigned line);
+    int unsigned waited = 0;
+    while (!core_halted_i && waited < limit) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    tb_pkg::check(core_halted_i, $sformatf("debug: line %0d: core not halted after %0d cycles",
+                                           line, limit));
+    tb_pkg::check(tb_pkg::nd_model_halted() != 0,
+                  $sformatf("debug: line %0d: core halted, but the model runs before pc %h", line,
+                            tb_pkg::nd_model_next_pc()));
+  endtask
+
+  task automatic wait_running(int unsigned limit, int unsigned line);
+    int unsigned waited = 0;
+    while (core_halted_i && waited < limit) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    tb_pkg::check(!core_halted_i, $sformatf("debug: line %0d: core still halted after %0d cycles",
+                                            line, limit));
+  endtask
+
+  task automatic wait_pc(logic [31:0] pc);
+    do @(tb_top.u_monitor.committed); while (tb_top.u_monitor.last_pc != pc);
+  endtask
+
+  task automatic poll(logic [11:0] addr, logic [31:0] value, logic [31:0] mask,
+                      int unsigned limit, int unsigned line);
+    logic [31:0] data;
+    logic error;
+    bit timed_out;
+    int unsigned reads = 0;
+    do begin
+      apb_read(addr, data, error, timed_out);
+      reads++;
+    end while (!(error === 1'b0 && !timed_out && (data & mask) == value) && reads < limit);
+    tb_pkg::check(error === 1'b0 && !timed_out && (data & mask) == value,
+                  $sformatf("debug: line %0d: %h read %h pslverr %b after %0d reads, waited for %h",
+                            line, addr, data & mask, error, reads, value));
+  endtask
+
+  // Steps until the HALT bundle. Each step must give exactly one commit or
+  // trap entry and halt with reason step, or with reason HALT at the end.
+  task automatic step_until_halt(int unsigned limit, int unsigned line);
+    int unsigned count = 0;
+    while (count < limit) begin
+      int unsigned events = tb_top.u_monitor.commits + tb_top.u_monitor.traps;
+      int reason;
+      write_checked(AddrDctrl, CommandStep, 1'b0, line);
+      wait_halted(DefaultWait, line);
+      count++;
+      steps_taken++;
+      tb_pkg::check(tb_top.u_monitor.commits + tb_top.u_monitor.traps == events + 1,
+                    $sformatf("debug: line %0d: step %0d gave %0d events", line, count,
+                              tb_top.u_monitor.commits + tb_top.u_monitor.traps - events));
+      read_model(AddrDstatus, line);
+      reason = tb_pkg::nd_model_dbg_reason();
+      if (reason == ReasonInstr) break;
+      if (tb_pkg::checks_failed != 0) break;
+    end
+    tb_pkg::check(tb_pkg::nd_model_dbg_reason() == ReasonInstr,
+                  $sformatf("debug: line %0d: no HALT after %0d steps", line, count));
+  endtask
+
+  // RUN
+  task automatic run_script();
+    int unsigned pc = 0;
+    int unsigned loop_start[$];
+    int unsigned loop_left[$];
+    while (pc < command.size()) begin
+      string name = command[pc];
+      int unsigned line = line_number[pc];
+      logic [31:0] data;
+      logic error;
+      bit timed_out;
+      commands_run++;
+      case (name)
+        "cycles": begin
+          int unsigned low = number(arg0[pc], line);
+          int unsigned high = number_or(arg1[pc], low, line);
+          repeat ($urandom_range(high, low)) @(posedge clk_i);
+        end
+        "commits": begin
+          int unsigned target = tb_top.u_monitor.commits + number(arg0[pc], line);
+          wait (tb_top.u_monitor.commits >= target);
+        end
+        "at_pc": wait_pc(number(arg0[pc], line));
+        "halted": wait_halted(number_or(arg0[pc], DefaultWait, line), line);
+        "running": wait_running(DefaultWait, line);
+        "wr": write_checked(12'(number(arg0[pc], line)), number(arg1[pc], line), 1'b0, line);
+        "wr_err": write_checked(12'(number(arg0[pc], line)), number(arg1[pc], line), 1'b1, line);
+        "rd": begin
+          logic [11:0] addr = 12'(number(arg0[pc], line));
+          logic [31:0] value = number(arg1[pc], line);
+          logic [31:0] mask = number_or(arg2[pc], '1, line);
+          int unsigned model_value;
+          int unsigned model_mask;
+          apb_read(addr, data, error, timed_out);
+          // keeps the model's TCMADDR in step
+          void'(tb_pkg::nd_model_dbg_read(32'(addr), model_value, model_mask));
+          tb_pkg::check(!timed_out && error === 1'b0 && (data & mask) === value,
+                        $sformatf("debug: line %0d: read of %h gave %h pslverr %b, expected %h",
+                                  line, addr, data & mask, error, value));
+        end
+        "rd_err": begin
+          logic [11:0] addr = 12'(number(arg0[pc], line));
+          int unsigned value;
+          int unsigned mask;
+          int code;
+          apb_read(addr, data, error, timed_out);
+          code = tb_pkg::nd_model_dbg_read(32'(addr), value, mask);
+          tb_pkg::check(!timed_out && error === 1'b1,
+                        $sformatf("debug: line %0d: read of %h gave %h without pslverr", line,
+                                  addr, data));
+          tb_pkg::check(code == 1, $sformatf(
+                        "debug: line %0d: read of %h, the model does not expect pslverr", line,
+                        addr));
+        end
+        "rd_model": read_model(12'(number(arg0[pc], line)), line);
+        "check_state": check_state(line);
+        "poll":
+        poll(12'(number(arg0[pc], line)), number(arg1[pc], line), number_or(arg2[pc], '1, line),
+             number_or(arg3[pc], DefaultPolls, line), line);
+        "step_until_halt": step_until_halt(number_or(arg0[pc], DefaultSteps, line), line);
+        "fetch_enable": tb_top.raise_fetch_enable();
+        "rst": tb_top.reset_and_reload(number(arg0[pc], line));
+        "loop": begin
+          loop_start.push_back(pc);
+          loop_left.push_back(number(arg0[pc], line));
+        end
+        "endloop": begin
+          if (loop_left.size() == 0) $fatal(1, "debug: line %0d: endloop without loop", line);
+          if (loop_left[$] > 1) begin
+            loop_left[$]--;
+            pc = loop_start[$];
+          end else begin
+            void'(loop_left.pop_back());
+            void'(loop_start.pop_back());
+          end
+        end
+        "end": break;
+        default: $fatal(1, "debug: line %0d: unknown command %s", line, name);
+      endcase
+      pc++;
+    end
+
+    // A program left in a debug halt would never reach its end.
+    tb_pkg::check(!tb_pkg::nd_model_halted() || tb_pkg::nd_model_dbg_reason() == ReasonInstr,
+                  $sformatf("debug: the script ends with the core halted (reason %0d) before %h",
+                            tb_pkg::nd_model_dbg_reason(), tb_pkg::nd_model_next_pc()));
+    $display("debug: %0d commands, %0d transfers, %0d steps, %0d debug halts", commands_run,
+             transfers, steps_taken, tb_top.u_monitor.debug_halts);
+  endtask
+
+  initial begin
+    if ($value$plusargs("DBG=%s", script_file)) begin
+      active = 1'b1;
+      read_script();
+      wait (tb_top.script_go);
+      run_script();
+      done = 1'b1;
+    end
+  end
+
+endmodule
