@@ -55,7 +55,8 @@ elab:
 # TESTS
 # The voting targets measure the recovery cost and run the random
 # programs with one injection each (see VOTING RECOVERY COST below).
-test: top-tests unit model-test agu-rtl known-rtl vote-delay vote-random vote-marked vote-kernel-flip
+test: top-tests unit model-test agu-rtl known-rtl vote-delay vote-random vote-marked vote-kernel-flip \
+  debug-steps
 
 # Every user of the model's programs waits for one build of them.
 model-build:
@@ -329,3 +330,21 @@ vote-kernel-flip: model-build $(addprefix kernel-,$(VOTE_FLIP_KERNELS))
 	  done < $(BUILD)/kernels/$$kernel.flips; \
 	done; \
 	exit $$status
+
+# DEBUG STEPS
+# Kernels stepped bundle by bundle over the debug port from the reset state,
+# every step compared with the model and the output checked as in a free
+# run. The cycle count is not compared, because every step refills the
+# pipeline.
+DEBUG_STEP_KERNELS := arf fft
+
+.PHONY: debug-steps
+
+debug-steps: $(addprefix debug-step-,$(DEBUG_STEP_KERNELS))
+
+debug-step-%:
+	mkdir -p $(BUILD)/debug-steps
+	python3 dv/scripts/kernels.py image $* $(BUILD)/debug-steps
+	bash dv/scripts/run_test.sh -n $(SEED) -i $(BUILD)/debug-steps/$*.img -o $(BUILD)/debug-steps/$*.run \
+	  dbg_step-$* +HOLD_FETCH +DBG=dbg_step.dbg +DUMP=$(BUILD)/debug-steps/$*.dump +TIMEOUT=2000000
+	python3 dv/scripts/kernels.py check $* $(BUILD)/debug-steps/$*.dump

@@ -595,7 +595,8 @@ GROUND, HALT, RESUME, STEP and SOFTRESET.
 Command                  Action
 =======================  ==================================================
 cycles N [M]             wait N cycles, or a random count from N to M
-commits N                wait until N more bundles have committed
+commits N [M]            wait until N more bundles have committed, or a
+                         random count from N to M
 at_pc PC                 wait until a bundle at PC commits
 halted [MAX]             wait until core_halted_o is high (MAX cycles,
                          4000 by default), then the model must be halted
@@ -629,6 +630,58 @@ and the ground waiting bit while the core runs, and the reason and hit
 bits of DSTATUS where a halt request met a breakpoint, watchpoint or step
 halt on the same bundle. The hit bits are compared for breakpoint and
 watchpoint halts only, because the documents give them for those.
+
+Debug tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Covers
+   * - dbg_control
+     - +HOLD_FETCH: the reset state, DCTRL.HALT before fetch_enable_i,
+       which then has no effect, state written before the first bundle.
+       RESUME, STEP, two commands, core state and CSRs while the core runs
+       all get pslverr, as do undefined and read-only CSRs. Requested
+       halts, a step, a breakpoint on the HALT bundle and a step over it.
+   * - dbg_break
+     - Breakpoints 0 to 3 on the four bundles of a hardware loop, hit in
+       every iteration. Watchpoints 0 and 1 on loads and stores of L0 and
+       L1, on address ranges and single words, and with the kinds swapped
+       so that none may match. A breakpoint on the bundle behind a voted
+       one, which is replayed.
+   * - dbg_pairs
+     - Requested halts at random boundaries of a loop that keeps split
+       ALU and MAC pairs open, TRFOPEN read while halted, destinations of
+       open pairs written between the halves and overwritten by the
+       duplicates, an accumulator's guard bits written before a split MAC.
+   * - dbg_vote
+     - A stuck A0 ALU voted in every pass, and a halt request written
+       from before the voted bundle reaches C to after its commit, so that
+       it lands before, during and after the vote. Fault state read over
+       the fault window each time.
+   * - dbg_ext
+     - Requested halts and steps while the AXI master waits on a memory
+       that is 30 % ready with up to 12 cycles of latency.
+   * - dbg_stores
+     - Requested halts while narrow stores on both slots fill the store
+       buffer on one bank under DMA traffic, with TCM reads through the
+       debug window.
+   * - dbg_irq
+     - A source raised while the core is halted: a step takes the
+       interrupt and halts before the handler with DPC at TVEC, the
+       handler is stepped through, and a second request is taken by the
+       first bundle after a resume.
+   * - debug-step-arf, debug-step-fft
+     - make debug-steps: the auto-regression loop and the FFT stage
+       stepped bundle by bundle from the reset state. Each step must give
+       one commit or trap and the trace is compared with the model at
+       every step, and the kernel's output is checked as in the free run.
+   * - random_101 to random_104
+     - Random programs (one with external accesses, one with FAULTVEC
+       marks) halted five times after a random number of commits, with
+       the whole state compared, then stepped three times.
 
 Status
 ------

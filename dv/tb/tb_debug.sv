@@ -313,7 +313,9 @@ module tb_debug
           repeat ($urandom_range(high, low)) @(posedge clk_i);
         end
         "commits": begin
-          int unsigned target = tb_top.u_monitor.commits + number(arg0[pc], line);
+          int unsigned low = number(arg0[pc], line);
+          int unsigned high = number_or(arg1[pc], low, line);
+          int unsigned target = tb_top.u_monitor.commits + $urandom_range(high, low);
           wait (tb_top.u_monitor.commits >= target);
         end
         "at_pc": wait_pc(number(arg0[pc], line));

@@ -226,9 +226,11 @@ module tb_irq_check
       event_seen = trace.valid || trace.trap || trace.debug;
 
       // The handler's first bundle reaches C a fixed time after the entry.
+      // A step may halt before the handler's first bundle without bringing
+      // it to C, so a debug halt is not timed.
       if (handler_due && event_seen) begin
         handler_due = 1'b0;
-        if (trap_vector % LineBytes == 0) begin
+        if (trap_vector % LineBytes == 0 && !trace.debug) begin
           entry_checked++;
           tb_pkg::check(cycle - trap_cycle == EntryCycles, $sformatf(
                         "irq: handler of source %0d at C %0d cycles after the entry, expected %0d",
