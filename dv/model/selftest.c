@@ -702,6 +702,37 @@ static void test_debug(void)
   check("soft reset restarts at 0", nd_model_next_pc(), 0);
   check("fetch enable restarts", nd_model_halted(), 0);
 
+  /* a stepped TRAP halts before the handler */
+  start();
+  set_reg(1, 0x40);
+  BUNDLE(branch(0x07, (1ull << 29) | 0x003));
+  BUNDLE(branch(0x0b, 7));
+  BUNDLE(branch(0x0a, 0));
+  run(2);
+  nd_model_dbg_write(0x000, 1);
+  check("request at the TRAP", nd_model_dbg_halt(18), ND_HALT_REQUEST);
+  nd_model_dbg_write(0x000, 4);
+  check("stepped TRAP", run(1), ND_STEP_TRAP);
+  check("step halt at TVEC", nd_model_dbg_halt(0x40), ND_HALT_STEP);
+  check("DPC is TVEC", apb_read(0x008, &error), 0x40);
+  check("trap entered", nd_model_get_csr(0x002), 7);
+
+  /* a stepped voted bundle halts after it with no hits */
+  start();
+  set_reg(1, 5);
+  set_reg(2, 6);
+  BUNDLE(branch(0x0a, 0));
+  nd_model_corrupt(12, 0);
+  nd_model_dbg_write(0x040, 24 | 1);
+  run(1);
+  nd_model_dbg_write(0x000, 1);
+  check("request before the voted bundle", nd_model_dbg_halt(12), ND_HALT_REQUEST);
+  nd_model_dbg_write(0x000, 4);
+  check("voted bundle commits", run(1), ND_STEP_COMMIT);
+  check("voted", nd_model_vote_records(), 1);
+  check("step halt after the vote", nd_model_dbg_halt(24), ND_HALT_STEP);
+  check("no hits after a vote", apb_read(0x004, &error) & 0x3f71, 0x0031);
+
   /* TCM window */
   check("TCM address", nd_model_dbg_write(0x100, 0x20010), 0);
   check("TCM write", nd_model_dbg_write(0x104, 0xcafef00d), 0);

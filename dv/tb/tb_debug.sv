@@ -31,6 +31,16 @@ module tb_debug
   int unsigned transfers = 0;
   int unsigned steps_taken = 0;
 
+  // Set while the model runs and core_halted_o has not fallen since the core
+  // was started, so that a halted wait does not end on the old halt.
+  bit run_expected = 1'b0;
+
+  always @(posedge clk_i) if (!core_halted_i) run_expected = 1'b0;
+
+  function automatic void expect_run();
+    if (tb_pkg::nd_model_halted() == 0) run_expected = 1'b1;
+  endfunction
+
   string command[$];
   string arg0[$];
   string arg1[$];
@@ -170,8 +180,10 @@ module tb_debug
 
   // A resume or step lets the program go on past a HALT it had reached.
   function automatic void mirror_write(logic [11:0] addr, logic [31:0] data, int code);
-    if (code == 0 && addr[11:2] == AddrDctrl[11:2] && (data[1] || data[2]))
+    if (code == 0 && addr[11:2] == AddrDctrl[11:2] && (data[1] || data[2])) begin
       tb_top.u_monitor.halted = 1'b0;
+      expect_run();
+    end
   endfunction
 
   task automatic write_checked(logic [11:0] addr, logic [31:0] data, bit want_error,
@@ -231,6 +243,12 @@ module tb_debug
   // WAITS
   task automatic wait_halted(int unsigned limit, int unsigned line);
     int unsigned waited = 0;
+    while (run_expected && waited < limit) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    tb_pkg::check(!run_expected, $sformatf(
+                  "debug: line %0d: core_halted_o did not fall after the core was started", line));
     while (!core_halted_i && waited < limit) begin
       @(posedge clk_i);
       waited++;

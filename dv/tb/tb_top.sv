@@ -705,6 +705,7 @@ module tb_top;
     if (!hold_fetch) begin
       fetch_enable_i = 1'b1;
       tb_pkg::nd_model_fetch_enable(1);
+      u_debug.expect_run();
     end
     script_go = 1'b1;
   endtask
@@ -713,6 +714,7 @@ module tb_top;
     @(negedge clk_i);
     fetch_enable_i = 1'b1;
     tb_pkg::nd_model_fetch_enable(1);
+    u_debug.expect_run();
   endtask
 
   // rst_ni in mid-run, then the whole program again from a fresh image
