@@ -668,6 +668,11 @@ Debug tests:
      - Requested halts while narrow stores on both slots fill the store
        buffer on one bank under DMA traffic, with TCM reads through the
        debug window.
+   * - dbg_ground
+     - Ground commands that retire and clear operators of every class
+       while the core runs, each applied at the bundle that shows
+       trace.ground, after which the same-bundle pairs write from the
+       other member. Commands and a FAULTVEC write while halted.
    * - dbg_irq
      - A source raised while the core is halted: a step takes the
        interrupt and halts before the handler with DPC at TVEC, the
