@@ -32,8 +32,9 @@ The core leaves the halted state through RESUME or STEP, and through
 fetch_enable_i only in the reset state. fetch_enable_i is sampled as a
 level, so a core whose fetch_enable_i is tied high starts in the cycle
 after each reset. DCTRL.HALT written in the reset state changes the reason
-to request, after which fetch_enable_i has no effect. This lets a debugger
-hold the core before its first bundle.
+to request, after which fetch_enable_i has no effect. A debugger that must
+hold the core before its first bundle keeps fetch_enable_i low after
+rst_ni, or writes DCTRL.HALT while a soft reset is pending (see below).
 
 Halt
 ----
@@ -49,7 +50,10 @@ whose external access has started completes first, as for an interrupt
 
 A halt request that arrives during a vote is taken at the boundary right
 after the voted bundle k commits, as an interrupt is. DPC is then k + 1 and
-the rest of the replay buffer is dropped.
+the rest of the replay buffer is dropped. When the vote ends in a machine
+check instead, the machine check is entered first and the core halts
+before the first handler bundle, with DPC equal to TVEC and reason
+request.
 
 core_halted_o rises once the store buffer has drained. The AXI master has
 no transfer outstanding by then, because a bundle with an external access
@@ -106,8 +110,8 @@ entered the store buffer. The halted bundle runs again on resume and
 ignores the match then, as above.
 
 DSTATUS bits 11:8 and 13:12 show which breakpoints and watchpoints matched
-the halted bundle. When a breakpoint and a watchpoint both match, the
-reason is breakpoint. A halt taken at the boundary after a vote examines no
+the halted bundle. When several reasons meet at one bundle, the reason is
+the first of breakpoint, watchpoint, step and request. A halt taken at the boundary after a vote examines no
 bundle, so its reason is request or step and the hit bits are zero.
 
 Core state while halted
@@ -138,14 +142,15 @@ TCM access
 
 TCMDATA reads or writes the 32-bit word at TCMADDR in the AXI slave view
 (ITCM at 0x0_0000, DTCM at 0x2_0000), running or halted, and then adds 4
-to TCMADDR (bits 17:2, wrapping). The access goes through the bank
-arbiter of the TCM with the same priority as the AXI slave, and through
-the same store-buffer check, so a word with a buffered core store is read
-or written only after that store has drained. The debug unit and the AXI
-slave share the arbiter's DMA port. When both request it, the one that was
-not granted last goes first, so either waits for at most one access of the
-other on top of the arbiter's 8 lost cycles. The APB transfer waits in
-pready low until the response returns.
+to TCMADDR (bits 17:2, wrapping). The debug unit has its own request port
+into the ITCM arbiter and into every DTCM bank arbiter, next to the AXI
+slave's. It ranks below the AXI slave and the store buffer and above the
+scrubber, and goes first once it has lost 8 cycles in a row, after an aged
+AXI slave request. Its store-buffer check is the one of the AXI slave, so a
+word with a buffered core store is read or written only after that store
+has drained, and the waiting access makes the entry drain. The APB transfer
+waits in pready low until the response returns. A write is always 32 bits
+with whole-half strobes, so it never needs a read-modify-write.
 
 An address in 0x1_0000 to 0x1_FFFF, or a read of a word with two bad bits,
 gets pslverr. A corrected read returns the corrected word and counts in
@@ -169,7 +174,9 @@ fault vector changes in the same cycle, every younger bundle is discarded
 and fetch restarts at the next bundle, so every later bundle is decoded
 with the new marks. When that bundle also writes FAULTVEC, the ground
 command is applied on top of it. GROUND reads bit 31 high while a command
-waits, and a write while one waits gets pslverr.
+waits, and a write while one waits gets pslverr. So does a write that names
+an operator that does not exist (the FMA of A3, operator 15, and in the
+proof build every operator of slot 3).
 
 Core soft reset
 ---------------
@@ -201,7 +208,87 @@ AXI master                                   VOTECFG, LEAKPERIOD, FLOGSEL
 ===========================================  ===============================
 
 After the soft reset the core is in the reset state with DPC 0, exactly as
-after rst_ni, and a pending DCTRL.HALT is dropped. A DMA burst that runs
+after rst_ni. The halt that the soft reset requested is dropped, but a
+DCTRL.HALT written while the soft reset is pending is kept, so the core
+leaves the reset halted with reason request and fetch_enable_i does not
+start it. RESUME or STEP written while a soft reset is pending gets
+pslverr. A DMA burst that runs
 across the soft reset completes with every beat, because the AXI slave and
 the arbiters stay out of reset. The AXI master holds its valid and ready
 outputs low during the reset cycles.
+
+Implementation
+--------------
+
+nd_debug decodes every APB transfer in its setup phase. A register write or
+a command takes effect at the end of that cycle, and the answer is
+registered there, so the control, breakpoint, watchpoint, TCMADDR and
+GROUND registers answer in the first access cycle. The fault state answers
+in the first access cycle too. We drive fault_sel from paddr during the
+setup phase, the core registers its readout, and prdata passes fault_rdata
+through one multiplexer in the access cycle.
+
+================================  ============================================
+Transfer                          Wait states (pready low)
+================================  ============================================
+registers, fault state, refused   none
+TCMDATA                           3 when the TCM grants at once, plus one per
+                                  cycle without a grant
+core state                        1 plus the cycles until state_done
+================================  ============================================
+
+The TCM window (nd_debug_tcm) has one access in flight. It sends a 64-bit
+request to the addressed TCM with pwdata in both halves and the strobes of
+the addressed half, and takes the addressed half of the response.
+
+The soft reset runs through three states: idle, waiting for the halt and
+the drain, and holding the core in reset. soft_rst_no is registered. It
+goes low in the cycle after the one in which halted, sb_empty_i and
+ext_idle_i are all high, and stays low for SoftResetCycles cycles.
+
+resume, step and dpc_we are flops gated by dbg.halted, because a core in the
+reset state may start on fetch_enable_i between the setup phase and the
+pulse.
+
+Testbench
+---------
+
+dv/unit/debug runs nd_debug against a behavioural core side of
+nd_debug_if and two TCM port models with random grant stalls that answer
+every grant two cycles later. Expected values come from this note and the
+register map, and the checker in rtl/debug/nd_debug_checker.sv is bound
+through the file list. The run prints ``N passed, M failed``.
+
+- reset values of every register, pready low while rst_ni is low and an
+  access phase that continues past the reset
+- read and write of every register, the outputs to the core and the
+  wait states
+- pslverr for unlisted addresses, read-only registers, more than one
+  DCTRL command bit, RESUME and STEP while the core runs or a soft reset
+  waits, halted-only registers, a GROUND write while one waits or naming a
+  missing operator, and the registers beyond NumRegs
+- HALT in the reset state, while running and while halted, RESUME, STEP,
+  DPC with bit 0
+- register, accumulator, pointer and CSR accesses with their space and
+  index, errors from the core and the raw data of a double error
+- GROUND while halted and while running
+- the TCM window in both TCMs and both halves, the strobes, the increment
+  and wrap of TCMADDR, the hole, uncorrectable words and random traffic
+  under grant stalls
+- every address of the fault window and the fault log
+- the soft reset from a running core with a busy store buffer and AXI
+  master, from the reset state, with a DCTRL.HALT written while it waits,
+  and after a halt taken before it
+
+=========================================  ==================================
+Run                                        Result
+=========================================  ==================================
+``make unit-debug SEED=N``, N = 1 to 8     every check passed (6,255 to 6,287
+                                           checks a run)
+``make unit-debug_proof SEED=N``, N = 1    every check passed
+to 4
+=========================================  ==================================
+
+``make synth-debug`` builds nd_debug alone for 3125 ps with the top-level
+port delays on every port: 2,117 cells, 457 of them registers, and a worst
+slack of +1027 ps.

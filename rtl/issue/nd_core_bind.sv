@@ -1,7 +1,7 @@
 // Binds the pipeline checker into every nd_core.
 bind nd_core nd_core_checker u_core_checker (
     .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
+    .rst_ni            (core_rst_ni),
     .r_valid           (r_valid_q),
     .e1_valid          (e1_valid_q),
     .e2_valid          (e2_valid_q),
@@ -22,6 +22,8 @@ bind nd_core nd_core_checker u_core_checker (
     .commit_now        (commit_now),
     .c_commit          (commit_bus.c_commit),
     .c_trap            (commit_bus.c_trap),
+    .c_halt            (commit_bus.c_halt),
+    .core_run          (commit_bus.run),
     .commit_redirect   (commit_bus.redirect),
     .commit_redirect_pc(commit_bus.redirect_pc),
     .stall_c           (lsu.stall_c),
@@ -39,5 +41,11 @@ bind nd_core nd_core_checker u_core_checker (
     .replay_oldest     (replay_oldest),
     .rdy_e2            (rdy_e2),
     .rdy_e3            (rdy_e3),
-    .rdy_e4            (rdy_e4)
+    .rdy_e4            (rdy_e4),
+    .halted            (commit_bus.halted),
+    .state_access      (dbg_reg_rd || dbg_acc_rd || lsu.dbg_ptr_req || commit_bus.dbg_csr_req),
+    .state_reg_we      (dbg_reg_we),
+    .state_acc_we      (dbg_acc_we),
+    .pipe_reg_we       (reg_wr_en[NumWrPorts-1]),
+    .pipe_acc_we       (acc_wr_en[0])
 );

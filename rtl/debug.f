@@ -1,0 +1,2 @@
+debug/nd_debug_tcm.sv
+debug/nd_debug.sv
