@@ -45,7 +45,9 @@ dv/bfm/nd_axi_mem_bfm.sv            memory on m_axi: backpressure, latency,
                                     interface rules (single beat, ID 0, INCR,
                                     cache 4'b0011, prot[0], strobe, one
                                     transfer outstanding, stable payload)
-dv/bfm/nd_apb_bfm.sv                APB3 requester
+dv/bfm/nd_apb_bfm.sv                APB3 requester, 0 to 7 idle cycles
+                                    before every transfer, drawn from +SEED
+dv/tb/tb_debug.sv                   debug script engine (see Debug scripts)
 dv/bfm/nd_irq_bfm.sv                irq_i levels, changed on the falling edge,
                                     with the cycle of every edge
 dv/tb/tb_commit_monitor.sv          trace against the model
@@ -143,6 +145,9 @@ COUNT,HOLD                         the jth commit of PC, for the first
                                    reach, machine checks that must win over
                                    a standing request
 +DUMP=FILE                         DTCM as read back, in the image format
++DBG=FILE                          debug script from the cases folder
++HOLD_FETCH                        fetch_enable_i stays low until the debug
+                                   script raises it
 =================================  ==========================================
 
 While rst_ni is low we check in every cycle after the first edge that
@@ -190,9 +195,10 @@ tb_fault_inject.sv.
        buffered store.
      - 3
    * - ldst_modes-apb
-     - The same with APB transfers (error response until the debug unit
-       exists) and every interrupt line toggling while interrupts are
-       disabled.
+     - The same with APB transfers and every interrupt line toggling
+       while interrupts are disabled. The transfers read the debug
+       registers and write only where pslverr is due, and every response
+       is compared with the model.
      -
    * - ldst_banks
      - L0 and L1 on one bank in the same and in different rows, strided
@@ -562,6 +568,125 @@ RTE.
    * - mpu_store-dma
      - The same with DMA bursts into a region that denies the core
        everything, read back and compared with the model.
+
+Debug scripts
+-------------
+
+A debug test names a script with +DBG. run_test.sh finds it in the cases
+folder and replaces every @label by the label's address. dv/tb/tb_debug.sv
+runs the script in a thread of its own, which starts once the image is
+loaded and fetch_enable_i has been raised (or left low with +HOLD_FETCH).
+The test ends as usual at the HALT bundle, but only after the script has
+run to its end.
+
+Every write is handed to the model, which then predicts breakpoint,
+watchpoint and step halts and the values of later reads. The commit monitor
+hands it every debug halt on the trace (trace.debug) with its PC, and every
+bundle that carries a ground command (trace.ground). A halt that the model
+predicts and the core does not take, or the other way round, fails the
+test. A halt request is taken where the core takes it.
+
+One command a line, # starts a comment. Numbers are decimal or 0x hex, a
+sum such as @loop+1, or one of the names DCTRL, DSTATUS, DPC, BP0 to BP3,
+WPADDRj, WPMASKj, WPCTRLj, TCMADDR, TCMDATA, FAULTVEC, FAULTPERM, FLOGSTAT,
+GROUND, HALT, RESUME, STEP and SOFTRESET.
+
+=======================  ==================================================
+Command                  Action
+=======================  ==================================================
+cycles N [M]             wait N cycles, or a random count from N to M
+commits N [M]            wait until N more bundles have committed, or a
+                         random count from N to M
+at_pc PC                 wait until a bundle at PC commits
+halted [MAX]             wait until core_halted_o is high (MAX cycles,
+                         4000 by default), then the model must be halted
+running                  wait until core_halted_o is low (4000 cycles)
+wr ADDR DATA             write, which must not get pslverr
+wr_err ADDR DATA         write, which must get pslverr
+rd ADDR VALUE [MASK]     read, (prdata AND MASK) must equal VALUE
+rd_err ADDR              read, which must get pslverr
+rd_model ADDR            read compared with the model, pslverr included
+check_state              rd_model of DSTATUS, DPC, every register,
+                         accumulator word and pointer and all 256 CSR
+                         addresses
+poll ADDR VALUE [M] [N]  read until (prdata AND M) equals VALUE, at most
+                         N reads (100 by default)
+step_until_halt [MAX]    STEP until the HALT bundle: each step must give
+                         exactly one commit or trap entry and DSTATUS is
+                         compared with the model after it
+fetch_enable             raise fetch_enable_i
+rst N                    rst_ni low for N cycles, then the image is loaded
+                         again as with +RESET_AT
+loop N, endloop          run the commands between them N times
+end                      the script is done
+=======================  ==================================================
+
+In every write and read both the core and the model must agree on
+pslverr, so a write that the model refuses fails a ``wr`` even when the
+core accepts it. Values in ``rd`` come from the documents. ``rd_model``
+leaves open the bits that the model cannot know: CYCLE, CYCLEH,
+BANKSTALL and IRQPEND, the fault-log bits of dv/model/README.rst, DCTRL
+and the ground waiting bit while the core runs, and the reason and hit
+bits of DSTATUS where a halt request met a breakpoint, watchpoint or step
+halt on the same bundle. The hit bits are compared for breakpoint and
+watchpoint halts only, because the documents give them for those.
+
+Debug tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Covers
+   * - dbg_control
+     - +HOLD_FETCH: the reset state, DCTRL.HALT before fetch_enable_i,
+       which then has no effect, state written before the first bundle.
+       RESUME, STEP, two commands, core state and CSRs while the core runs
+       all get pslverr, as do undefined and read-only CSRs. Requested
+       halts, a step, a breakpoint on the HALT bundle and a step over it.
+   * - dbg_break
+     - Breakpoints 0 to 3 on the four bundles of a hardware loop, hit in
+       every iteration. Watchpoints 0 and 1 on loads and stores of L0 and
+       L1, on address ranges and single words, and with the kinds swapped
+       so that none may match. A breakpoint on the bundle behind a voted
+       one, which is replayed.
+   * - dbg_pairs
+     - Requested halts at random boundaries of a loop that keeps split
+       ALU and MAC pairs open, TRFOPEN read while halted, destinations of
+       open pairs written between the halves and overwritten by the
+       duplicates, an accumulator's guard bits written before a split MAC.
+   * - dbg_vote
+     - A stuck A0 ALU voted in every pass, and a halt request written
+       from before the voted bundle reaches C to after its commit, so that
+       it lands before, during and after the vote. Fault state read over
+       the fault window each time.
+   * - dbg_ext
+     - Requested halts and steps while the AXI master waits on a memory
+       that is 30 % ready with up to 12 cycles of latency.
+   * - dbg_stores
+     - Requested halts while narrow stores on both slots fill the store
+       buffer on one bank under DMA traffic, with TCM reads through the
+       debug window.
+   * - dbg_ground
+     - Ground commands that retire and clear operators of every class
+       while the core runs, each applied at the bundle that shows
+       trace.ground, after which the same-bundle pairs write from the
+       other member. Commands and a FAULTVEC write while halted.
+   * - dbg_irq
+     - A source raised while the core is halted: a step takes the
+       interrupt and halts before the handler with DPC at TVEC, the
+       handler is stepped through, and a second request is taken by the
+       first bundle after a resume.
+   * - debug-step-arf, debug-step-fft
+     - make debug-steps: the auto-regression loop and the FFT stage
+       stepped bundle by bundle from the reset state. Each step must give
+       one commit or trap and the trace is compared with the model at
+       every step, and the kernel's output is checked as in the free run.
+   * - random_101 to random_104
+     - Random programs (one with external accesses, one with FAULTVEC
+       marks) halted five times after a random number of commits, with
+       the whole state compared, then stepped three times.
 
 Status
 ------
