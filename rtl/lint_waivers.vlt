@@ -9,11 +9,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/pkg/nd_aslot_if.sv" -match "*e1_op*"
 lint_off -rule UNUSEDSIGNAL -file "*/aslot/nd_aslot.sv" -match "*long_clamped_e3*"
 // The core checks its branches against pred_npc; pred_taken serves the fetch checker and testbench.
 lint_off -rule UNUSEDSIGNAL -file "*/pkg/nd_fetch_if.sv" -match "*pred_taken*"
-// Only the bound checker reads sb_empty until the soft reset, which waits on it, is built.
-lint_off -rule UNUSEDSIGNAL -file "*/pkg/nd_lsu_if.sv" -match "*sb_empty*"
-// The debug unit and the debug side of the commit unit are not built yet, so the debug
-// interface and the CSR port and watch hits of the commit interface have one end only.
-lint_off -rule UNUSEDSIGNAL -file "*/pkg/nd_debug_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*/pkg/nd_commit_if.sv" -match "*dbg_csr_*"
-lint_off -rule UNUSEDSIGNAL -file "*/pkg/nd_commit_if.sv" -match "*c_watch*"
-lint_off -rule UNDRIVEN -file "*/pkg/nd_commit_if.sv" -match "*dbg_csr_*"
