@@ -141,10 +141,11 @@ The DMA, debug and store-buffer bounds follow from the order above. An
 aged debug request loses its bank only to an aged DMA request or to the
 write cycle of a read-modify-write, so after its 8 lost cycles it can wait
 for a locked cycle, one aged DMA grant and the locked cycle behind that
-grant. The checker also asserts that an aged debug request is granted in
-every other case. The load figure is a checker limit, not a proved worst
+grant. The checker also asserts that an aged DMA request is granted unless
+its bank is locked, and an aged debug request unless its bank is locked or
+an aged DMA request wants it. The load figure is a checker limit, not a proved worst
 case. The longest waits seen in the unit tests are 9 cycles for the DMA,
-9 for debug and 7 for a load.
+10 for debug and 7 for a load.
 
 Store buffer
 ------------
@@ -314,7 +315,8 @@ dv/unit/dtcm/checkers.f.
 - single and double errors under debug reads, a read of the good word next
   to a bad one, and narrow and whole-word debug writes onto a bad word
 - debug and DMA streams, loads and stores on one bank, with every strobe
-  pattern on the debug port
+  pattern on the debug port, then a narrow DMA write and a debug read that
+  start together behind a load stream, so both age and the DMA goes first
 - a debug write in the first cycle after rst_ni
 - the random traffic again with 30% debug load and any debug strobes
 
@@ -330,13 +332,14 @@ both simulators with +define+ND_PROOF, one seed each    20 passed, 0 failed
 
 Fourteen one-line faults put into copies of the RTL by hand were
 all caught. A fifteenth, which only sends a reported address through the
-scrubber's check read first, changes no result and was not caught. Six
+scrubber's check read first, changes no result and was not caught. Seven
 more in the debug port were all caught: no urgency from a waiting debug
-access, no aged debug priority, no wait on a store at W, no wait on the
-buffer, errors of both halves on every debug read and no scrubber report
-from a debug read. The longest debug wait seen is 9 cycles, so the paths
-to the bound of 11 (a locked cycle, an aged DMA grant and its merge) were
-not reached by these runs.
+access, no aged debug priority, aged debug ahead of an aged DMA, no wait
+on a store at W, no wait on the buffer, errors of both halves on every
+debug read and no scrubber report from a debug read. The longest debug
+wait seen is 10 cycles (an aged DMA grant and its merge). The bound of 11
+also needs a locked cycle just as debug ages, which these runs did not
+reach.
 
 Limits
 ------

@@ -157,7 +157,12 @@ module nd_mem_checker
   a_dbg_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_wait_q <= DbgBound);
 
-  // Once aged, debug loses its bank only to a locked cycle or to an aged DMA.
+  // An aged DMA request loses its bank only to a locked cycle, and an aged debug request also
+  // to an aged DMA request.
+  a_dma_aged_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dma_req && !dma_block && dma_wait_q >= AgeLimit && !bank_locked[dma_bank] |-> dma_gnt);
+
   a_dbg_aged_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dbg_req && !dbg_block && dbg_wait_q >= AgeLimit && !bank_locked[dbg_bank] &&

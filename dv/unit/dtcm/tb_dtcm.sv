@@ -2032,9 +2032,44 @@ module tb_dtcm;
                   ));
     end
     repeat (600) @(negedge clk);
+    wait_idle("debug bound mixed");
+    // loads of two rows on every cycle, so the DMA and debug both age behind them
+    for (int k = 0; k < 150; k++) begin
+      push_bundle(bundle(
+                  op_mem(
+                      OpLd, SizeD, 0, 0, AmOffset, 16'(64 * (k % 8) + 40), 0, 0
+                  ),
+                  op_mem(
+                      OpLd, SizeW, 0, 0, AmOffset, 16'(64 * (k % 8 + 8) + 44), 0, 0)
+                  ));
+    end
+    wait_idle("debug bound loads");
     dma_rate = 0;
     dbg_rate = 0;
     wait_idle("debug bound");
+    // loads keep the bank busy, so a narrow DMA write and a debug read that start together
+    // both age and the DMA goes first
+    for (int k = 0; k < 200; k++) begin
+      push_bundle(bundle(
+                  op_mem(
+                      OpLd, SizeD, 0, 0, AmOffset, 16'(64 * (k % 8) + 40), 0, 0
+                  ),
+                  op_mem(
+                      OpLd, SizeW, 0, 0, AmOffset, 16'(64 * (k % 8 + 8) + 44), 0, 0)
+                  ));
+    end
+    repeat (10) @(negedge clk);
+    for (int trial = 0; trial < 4; trial++) begin
+      int unsigned waited;
+      dma_dbg_together(RegionB - DtcmBase + 32'h28 + 32'(64 * trial),
+                       RegionB - DtcmBase + 32'h6c + 32'(64 * trial), waited);
+      $display("%0t   debug read beside an aged narrow DMA write granted after %0d cycles",
+               $time, waited);
+      repeat (3) @(negedge clk);
+    end
+    wait_idle("debug beside aged DMA");
+    check(max_dbg_wait >= 10, $sformatf("debug never waited behind an aged DMA merge (%0d cycles)",
+                                        max_dbg_wait));
     dma_pin_bank = -1;
     dbg_pin_bank = -1;
     dbg_any_strb = 1'b0;
@@ -2045,6 +2080,38 @@ module tb_dtcm;
              aged_dbg_grants - aged_before, max_dma_wait, max_dbg_wait);
     check_image("debug bound", 1'b0);
     run_case("debug and DMA streams with loads and stores on one bank", errors_at_start);
+  endtask
+
+  // Starts a narrow DMA write and a debug read in the same cycle and returns the debug wait.
+  task automatic dma_dbg_together(input logic [31:0] dma_offset, input logic [31:0] dbg_offset,
+                                  output int unsigned waited);
+    int unsigned cycles = 0;
+    dma_directed = 1'b1;
+    dbg_directed = 1'b1;
+    @(negedge clk);
+    dma_we_q = 1'b1;
+    dma_addr_q = dma_offset;
+    dma_wdata_q = {$urandom, $urandom};
+    dma_strb_q = 8'h06;
+    dma_req_q = 1'b1;
+    dbg_we_q = 1'b0;
+    dbg_addr_q = dbg_offset;
+    dbg_strb_q = dbg_offset[2] ? 8'hf0 : 8'h0f;
+    dbg_req_q = 1'b1;
+    waited = 0;
+    @(negedge clk);
+    while (dbg_req_q && cycles < Timeout) begin
+      waited = dbg_wait;
+      @(negedge clk);
+      cycles++;
+    end
+    while (dma_req_q && cycles < Timeout) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(!dma_req_q && !dbg_req_q, "DMA or debug access beside the full buffer never granted");
+    dma_directed = 1'b0;
+    dbg_directed = 1'b0;
   endtask
 
   task automatic case_debug_reset();
