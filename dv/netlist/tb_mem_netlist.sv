@@ -18,6 +18,7 @@ module tb_mem_netlist;
 
   nd_lsu_if lsu ();
   nd_tcm_if dma ();
+  nd_tcm_if dbg ();
   nd_ext_if ext ();
 
 `ifdef ND_NETLIST
@@ -64,6 +65,15 @@ module tb_mem_netlist;
       .\dma.rsp_valid     (dma.rsp_valid),
       .\dma.rsp_rdata     (dma.rsp_rdata),
       .\dma.rsp_err       (dma.rsp_err),
+      .\dbg_tcm.req       (dbg.req),
+      .\dbg_tcm.we        (dbg.we),
+      .\dbg_tcm.addr      (dbg.addr),
+      .\dbg_tcm.wdata     (dbg.wdata),
+      .\dbg_tcm.strb      (dbg.strb),
+      .\dbg_tcm.gnt       (dbg.gnt),
+      .\dbg_tcm.rsp_valid (dbg.rsp_valid),
+      .\dbg_tcm.rsp_rdata (dbg.rsp_rdata),
+      .\dbg_tcm.rsp_err   (dbg.rsp_err),
       .\ext.req           (ext.req),
       .\ext.we            (ext.we),
       .\ext.addr          (ext.addr),
@@ -82,6 +92,7 @@ module tb_mem_netlist;
       .rst_ni   (rst_n),
       .lsu      (lsu.lsu),
       .dma      (dma.mem),
+      .dbg_tcm  (dbg.mem),
       .ext         (ext.host),
       .mpu_cfg_i   ('0),
       .supervisor_i(1'b1),
@@ -89,12 +100,17 @@ module tb_mem_netlist;
   );
 `endif
 
-  // IDLE DMA AND EXTERNAL PORTS
+  // IDLE DMA, DEBUG AND EXTERNAL PORTS
   assign dma.req = 1'b0;
   assign dma.we = 1'b0;
   assign dma.addr = '0;
   assign dma.wdata = '0;
   assign dma.strb = '0;
+  assign dbg.req = 1'b0;
+  assign dbg.we = 1'b0;
+  assign dbg.addr = '0;
+  assign dbg.wdata = '0;
+  assign dbg.strb = '0;
   assign ext.ack = 1'b0;
   assign ext.rsp_valid = 1'b0;
   assign ext.rsp_rdata = '0;
