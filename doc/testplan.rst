@@ -808,6 +808,13 @@ Later changes to the table:
 - Row 49 stops the compares of a marked operator from counting toward its
   clear run. unit-commit does not run a clear run, so the row names
   top-vote_clear, which catches it.
+- The debug requesters in the TCM arbiters rewrote the lines of rows 15
+  and 31, which now apply the same operator to the new text, and moved the
+  lines of rows 2 and 4, whose text is not unique in their files, so their
+  line numbers were updated. All 16 fetch and load-store rows were caught
+  again after that change. The fetch checker now checks each response two
+  cycles after its own grant, because the old bound on outstanding
+  responses failed on every cycle under row 2 and filled the log.
 
 In their first runs rows 31, 33 to 39, 41 to 48, 50 and 51 were caught by
 their unit tests, and rows 40 and 49 by the tests named above. make ci runs

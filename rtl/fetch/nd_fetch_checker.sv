@@ -157,7 +157,7 @@ module nd_fetch_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_rsp_valid |-> dbg_outstanding_q != 0);
 
   a_dbg_rsp_in_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_outstanding_q <= RspLatency);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_gnt |-> ##RspLatency dbg_rsp_valid);
 
   a_one_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(dma_rsp_valid && dbg_rsp_valid));
@@ -165,7 +165,9 @@ module nd_fetch_checker
   a_rsp_after_gnt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dma_rsp_valid |-> outstanding_q != 0);
 
+  // Each grant is checked on its own, so a lost response fails once and not on every later
+  // cycle.
   a_rsp_in_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q <= RspLatency);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dma_gnt |-> ##RspLatency dma_rsp_valid);
 
 endmodule
