@@ -228,6 +228,14 @@ known-rtl:
 	cd $(SYN_DIR)/known-rtl && $(SIM_RUN) -F $(ROOT)/dv/netlist/tb_top_rtl.f \
 	  $(SIM_TOP) tb_top_netlist $(SIM_SEED) $(SEED)
 
+# FORMAL
+# The TCM arbiters with free requesters: the order and wait properties by
+# k-induction, and covers that reach the longest waits.
+.PHONY: formal-tcm
+formal-tcm:
+	mkdir -p $(BUILD)/formal
+	cd dv/formal && sby -f --prefix $(BUILD)/formal/tcm_arb tcm_arb.sby
+
 # MUTANTS
 # Units whose own tests pass take part in CI with their rows of the table.
 MUTANT_UNITS := fetch issue aslot commit lsu bus fma irq mpu vote

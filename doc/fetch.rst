@@ -250,6 +250,14 @@ The debug unit writes whole words, so its port never needs a
 read-modify-write. A partial debug write is still merged like a DMA write,
 and its merge cycle can then hold an aged DMA request for a ninth cycle.
 
+make formal-tcm proves the order, one grant per cycle and the waits on
+nd_itcm alone, with free requesters and free RAM data, by k-induction.
+Debug waits at most 10 cycles, and the DMA at most 8 when the merge cycle of
+a partial debug write is not counted. Its covers reach 10 cycles for debug
+and 9 for the DMA behind such a merge. The proof assumes that reset comes
+first and that the DMA and the debug unit hold a request and its fields
+until the grant.
+
 Rates and penalties
 -------------------
 

@@ -143,7 +143,16 @@ write cycle of a read-modify-write, so after its 8 lost cycles it can wait
 for a locked cycle, one aged DMA grant and the locked cycle behind that
 grant. The checker also asserts that an aged DMA request is granted unless
 its bank is locked, and an aged debug request unless its bank is locked or
-an aged DMA request wants it. The load figure is a checker limit, not a proved worst
+an aged DMA request wants it.
+
+make formal-tcm proves these rules and one grant per bank on nd_dtcm alone,
+with free requesters and free RAM data, by k-induction. It proves 9 cycles
+for the DMA and 11 for debug, and its covers reach both, so the checker's
+10 for the DMA has one cycle to spare. The proof assumes that reset comes
+first and that the DMA and the debug unit hold a request and its fields
+until the grant.
+
+The load figure is a checker limit, not a proved worst
 case. The longest waits seen in the unit tests are 9 cycles for the DMA,
 10 for debug and 7 for a load.
 
