@@ -355,11 +355,14 @@ Limits
 
 - nd_mem has no soft-reset input. A core soft reset that keeps the store
   buffer and the DTCM needs nothing from it beyond the flush.
-- Timing at 3.125 ns is not closed for this unit. A synthesis run of
-  nd_mem alone with syn/nd_mem.sdc and the RAM macros leaves stall_e1 5 ps
-  short by ideal clocks, and its layout estimate meets the clock with 13 ps
-  to spare. The path runs from the E1 pointer operands through a generator,
-  its circular wrap and the copy compare to stall_e1. No layout has been
+- Timing at 3.125 ns is not closed for this unit. make synth-mem (nd_mem
+  alone with syn/nd_mem.sdc and the RAM macros) leaves 16.9 ps of negative
+  slack by ideal clocks, on a path from the MPU settings into the E3
+  register, and its layout estimate misses the clock by 1.1 ps on
+  stall_e1. That path runs from the E1 pointer operands through a
+  generator, its circular wrap and the copy compare. The same run on the
+  RTL before the debug port missed by 31.3 ps and 53.0 ps, so the runs
+  differ by the spread of synthesis, not by the port. No layout has been
   run.
 - A load of bytes that an older store still holds between E2 and W waits
   for the store to reach the buffer instead of taking its data from the
