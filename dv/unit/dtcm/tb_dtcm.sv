@@ -1009,7 +1009,8 @@ module tb_dtcm;
       e4_b <= '0;
       c_b  <= '0;
       w_b  <= '0;
-      check(!dma.gnt && !ext.req && !dma.rsp_valid, "a port is active during reset");
+      check(!dma.gnt && !ext.req && !dma.rsp_valid && !dbg.gnt && !dbg.rsp_valid,
+            "a port is active during reset");
     end else if (!core_rst_n) begin
       // The core side restarts empty, while the DMA port and the store buffer carry on.
       r_b  <= '0;
@@ -1022,8 +1023,6 @@ module tb_dtcm;
       dma_step();
       check(!ext.req, "external request during the core reset");
       check(lsu.c_watch == '0, "watchpoint hit during the core reset");
-      check(!dma.gnt && !ext.req && !dma.rsp_valid && !dbg.gnt && !dbg.rsp_valid,
-            "a port is active during reset");
     end else begin
       bundle_t moving;
       if (w_b.valid) model_commit(w_b);
