@@ -55,7 +55,8 @@ elab:
 # TESTS
 # The voting targets measure the recovery cost and run the random
 # programs with one injection each (see VOTING RECOVERY COST below).
-test: top-tests unit model-test agu-rtl known-rtl vote-delay vote-random vote-marked vote-kernel-flip
+test: top-tests unit model-test agu-rtl known-rtl vote-delay vote-random vote-marked vote-kernel-flip \
+  debug-steps
 
 # Every user of the model's programs waits for one build of them.
 model-build:
@@ -178,7 +179,7 @@ SYN_UNIT_CELLS := fetch=u_fetch/* aslot=u_core/g_aslot* commit=u_core/u_commit/*
   mem=u_mem/* bus=u_axi_*
 MEM_F := rtl/pkg.f rtl/lib.f rtl/mpu.f rtl/lsu.f
 
-.PHONY: synth synth-mem synth-fma netlist-mem agu-rtl netlist-top known-rtl
+.PHONY: synth synth-mem synth-fma synth-debug netlist-mem agu-rtl netlist-top known-rtl
 
 # SYNTHESIS
 synth:
@@ -202,6 +203,14 @@ synth-fma:
 	cd $(SYN_DIR)/fma && $(SYN_RUN) top nd_fma out $(SYN_DIR)/fma sdc $(ROOT)/syn/nd_fma.sdc \
 	  list $(ROOT)/rtl/pkg.f list $(ROOT)/rtl/aslot.f > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
 	cat $(SYN_DIR)/fma/results.txt
+
+# The debug unit on its own, with the top-level port delays on every port.
+synth-debug:
+	mkdir -p $(SYN_DIR)/debug
+	cd $(SYN_DIR)/debug && $(SYN_RUN) top nd_debug out $(SYN_DIR)/debug sdc $(ROOT)/syn/nd_top.sdc \
+	  list $(ROOT)/rtl/pkg.f list $(ROOT)/rtl/issue.f list $(ROOT)/rtl/debug.f \
+	  > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	cat $(SYN_DIR)/debug/results.txt
 
 # NETLIST SIMULATION
 netlist-mem: synth-mem
@@ -227,6 +236,14 @@ known-rtl:
 	mkdir -p $(SYN_DIR)/known-rtl
 	cd $(SYN_DIR)/known-rtl && $(SIM_RUN) -F $(ROOT)/dv/netlist/tb_top_rtl.f \
 	  $(SIM_TOP) tb_top_netlist $(SIM_SEED) $(SEED)
+
+# FORMAL
+# The TCM arbiters with free requesters: the order and wait properties by
+# k-induction, and covers that reach the longest waits.
+.PHONY: formal-tcm
+formal-tcm:
+	mkdir -p $(BUILD)/formal
+	cd dv/formal && sby -f --prefix $(BUILD)/formal/tcm_arb tcm_arb.sby
 
 # MUTANTS
 # Units whose own tests pass take part in CI with their rows of the table.
@@ -329,3 +346,21 @@ vote-kernel-flip: model-build $(addprefix kernel-,$(VOTE_FLIP_KERNELS))
 	  done < $(BUILD)/kernels/$$kernel.flips; \
 	done; \
 	exit $$status
+
+# DEBUG STEPS
+# Kernels stepped bundle by bundle over the debug port from the reset state,
+# every step compared with the model and the output checked as in a free
+# run. The cycle count is not compared, because every step refills the
+# pipeline.
+DEBUG_STEP_KERNELS := arf fft
+
+.PHONY: debug-steps
+
+debug-steps: $(addprefix debug-step-,$(DEBUG_STEP_KERNELS))
+
+debug-step-%:
+	mkdir -p $(BUILD)/debug-steps
+	python3 dv/scripts/kernels.py image $* $(BUILD)/debug-steps
+	bash dv/scripts/run_test.sh -n $(SEED) -i $(BUILD)/debug-steps/$*.img -o $(BUILD)/debug-steps/$*.run \
+	  dbg_step-$* +HOLD_FETCH +DBG=dbg_step.dbg +DUMP=$(BUILD)/debug-steps/$*.dump +TIMEOUT=2000000
+	python3 dv/scripts/kernels.py check $* $(BUILD)/debug-steps/$*.dump
