@@ -275,6 +275,9 @@ nd_except holds the run state. The points below are fixed by the RTL where
   points fetch again, so RESUME and STEP only let fetch run.
 - A step that ends in a trap entry halts when the handler's first bundle
   reaches C, so DPC is TVEC.
+- core_halted_o also waits for the last committed bundle to leave W. After
+  a HALT bundle without stores it rises in the cycle after the bundle's W
+  cycle, and after a debug halt at C in the cycle after the decision.
 - A ground command is applied in the cycle in which it is seen while the
   core is stopped, also while the store buffer still drains. While the core
   runs, a bundle that commits during the replay after a vote counts as

@@ -100,8 +100,8 @@ module nd_commit_checker
   else $error("bundle at C while the core is stopped");
 
   a_halted_empty :
-  assert property (halted_i |-> !valid_i)
-  else $error("bundle at C while the core is halted");
+  assert property (halted_i |-> !valid_i && !$past(commit_i))
+  else $error("bundle at C or W while the core is halted");
 
   a_stopped_csr :
   assert property (csr_write_i && stopped_i |-> !commit_i)

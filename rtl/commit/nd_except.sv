@@ -114,6 +114,7 @@ module nd_except
   logic    [NumBreak-1:0] break_q;
   logic    [NumWatch-1:0] watch_q;
   logic    [     PcW-1:1] dpc_q;
+  logic                   w_busy_q;  // the last committed bundle is at W
 
   logic                   async_take;
   logic                   irq_take;
@@ -378,6 +379,16 @@ module nd_except
   end
 
   // RUN CONTROL
+  // halted waits for the bundle at W, a HALT bundle included, so that a
+  // halted core shows its writes and its stores are in the buffer.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      w_busy_q <= 1'b0;
+    end else begin
+      w_busy_q <= commit_o;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       stopped_q     <= 1'b1;
@@ -435,7 +446,7 @@ module nd_except
   assign mcause_q_o      = CsrW'(mcause_q);
   assign machine_check_o = mcheck_q;
   assign run_o           = !stopped_q;
-  assign halted_o        = stopped_q && sb_empty_i;
+  assign halted_o        = stopped_q && sb_empty_i && !w_busy_q;
   assign stopped_o       = stopped_q;
   assign reset_state_o   = reset_state_q;
   assign reason_o        = reason_q;

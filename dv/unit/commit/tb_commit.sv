@@ -1265,7 +1265,10 @@ module tb_commit;
     check("run high during the HALT bundle", io.run === 1'b1);
     tick();
     idle();
-    check("run low after HALT", io.run === 1'b0 && io.halted === 1'b1);
+    check("run low after HALT, not halted with the bundle at W",
+          io.run === 1'b0 && io.halted === 1'b0);
+    tick();
+    check("halted once the HALT bundle left W", io.halted === 1'b1);
     tick();
     tick();
     check("fetch_enable does not restart a halted core", io.run === 1'b0);
@@ -1469,6 +1472,8 @@ module tb_commit;
     expect_commit("HALT bundle");
     tick();
     idle();
+    check("HALT bundle at W", io.halted === 1'b0 && io.run === 1'b0);
+    tick();
     check("HALT stops the core", io.halted === 1'b1 && io.reason === HaltInstr &&
           io.dpc === 32'h33c && io.reset_state === 1'b0);
     command(1'b0);
@@ -1582,6 +1587,7 @@ module tb_commit;
     expect_commit("stepped HALT");
     tick();
     idle();
+    tick();
     check("stepped HALT gives reason HALT", io.halted === 1'b1 && io.reason === HaltInstr &&
           io.dpc === Tvec + 32'h2c);
   endtask
