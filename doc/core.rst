@@ -162,6 +162,42 @@ u_core.u_operands.u_accfile.words_q[N]         data 39:0, check 46:40
 The check bits are those of nd_secded_enc (Hamming bits, overall parity in
 the top bit). In the proof build the widths shrink with Xlen.
 
+Debug access
+------------
+
+nd_dbg_state serves the state requests of the debug interface (doc/debug.rst,
+Core state while halted). It takes a request in its first cycle and raises
+state_done from a register in the next. A request while the core is not
+halted, or one that names no register, gets state_err and changes nothing.
+
+================  ==========================================================
+Space             Path
+================  ==========================================================
+DbgReg            B-slot read port and B write port of the register file
+DbgAccLow,        A0 read and write ports of the accumulator file
+DbgAccHigh
+DbgPtr            pointer file in nd_mem, over dbg_ptr_* of nd_lsu_if
+DbgCsr            commit unit, over dbg_csr_* of nd_commit_if
+================  ==========================================================
+
+A halted core has no bundle in R or W, so the borrowed ports are free. The
+read flags of a debug read are kept out of the operand path, so a corrected
+word is neither written back nor counted in ECCCOUNT. A write stores fresh
+check bits. A write of one part of an accumulator reads the word, merges the
+new part and writes it in the following cycle, because a write in the same
+cycle would loop through the file's write-through. When the other part has
+two bad bits the write is refused with state_err.
+
+Soft reset
+----------
+
+The pipeline registers, the replay buffer, the register and accumulator
+files, the arithmetic slots, the interrupt controller, the MPU regions and
+nd_dbg_state reset on core_rst_ni, which is low while rst_ni is low and
+during a soft reset. The files then read zero as after rst_ni. The commit
+unit divides its own state between the two resets and keeps the fault state
+of the vote unit on rst_ni.
+
 Bypass
 ------
 
@@ -302,7 +338,16 @@ illegal_opcode         undefined opcode traps with TVAL, EPC and CAUSE seen
                        by the handler, nothing of the bundle committed
 illegal_two_writers    two pairs writing one register, as above
 illegal_csr            CSRR of an undefined CSR, as above
+state_access           debug reads of every register, accumulator part and a
+                       few pointers after HALT against the commit trace,
+                       writes and read-back, R0, refused indices, corrected
+                       and double errors, refused accumulator part write
+state_running          debug writes while a loop runs get state_err and
+                       leave the register and pointer unchanged
 =====================  =====================================================
+
+The state tests force the core side of the debug bus instead of going
+through APB, and they do not reach the CSRs.
 
 It prints the number of passed and failed checks and exits with an error on
 any failure. It does not yet cover interrupts, an uncorrectable accumulator

@@ -10,7 +10,11 @@ serves the AXI slave through nd_tcm_if.
 Port        Type                   Use
 ==========  =====================  ==========================================
 clk_i       input                  core clock
-rst_ni      input                  synchronous reset, active low
+rst_ni      input                  synchronous reset, active low, for the
+                                   ITCM, its arbiter and scrubber
+core_rst_ni input                  synchronous reset, active low, for
+                                   everything else, low also during a soft
+                                   reset
 fetch       nd_fetch_if.fetch      bundles to D, redirects, BTB training, run
 dma         nd_tcm_if.mem          AXI slave access to the ITCM
 ecc_fix_o   output                 one-cycle pulse per corrected word written
@@ -232,6 +236,8 @@ DMA write to code already fetched      fetch sees it after the next redirect
                                        are forgotten at once
 reset                                  gnt low while rst_ni is low, requests
                                        are accepted from the first cycle after
+core reset (core_rst_ni low only)      the port runs on, and fetch keeps its
+                                       ITCM request low
 =====================================  ========================================
 
 Rates and penalties
@@ -294,11 +300,17 @@ reset in mid-traffic       reset under fetch and DMA traffic, a DMA write
                            a read, fetch restarting at 0
 fetch fault                the last bundle of the ITCM, then a fault bundle,
                            and a bundle running past the top
+core reset                 core_rst_ni low for two cycles under fetch, with
+                           random DMA traffic and partial writes running
+                           across it. Every DMA response must come and
+                           match, at least one grant falls in the reset, and
+                           fetch restarts at 0
 =========================  ====================================================
 
-All 41 checks pass on seeds 1 to 6 in the simulator and on seed 1 in the
-proof build, and the same testbench builds and passes under Verilator (seeds
-1 to 3). Verilator -Wall and slang find nothing in either build. Linted
+Before the core reset case was added, all 41 checks passed on seeds 1 to 6
+in the simulator and on seed 1 in the proof build, and the same testbench
+built and passed under Verilator (seeds 1 to 3). With it, the 48 checks pass
+on seed 1 in the simulator, and the other runs have not been repeated. Verilator -Wall and slang find nothing in either build. Linted
 alone, the unit needs the waivers in dv/unit/fetch/lint.vlt, because its
 interfaces have no other side.
 

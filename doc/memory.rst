@@ -232,6 +232,36 @@ particular:
 A reset with rst_ni drops the store buffer, so stores committed in the last
 few cycles before it may be lost. The DTCM array keeps its contents.
 
+Soft reset
+----------
+
+nd_mem has two resets. The DTCM banks, their arbiters, the store buffer
+and the scrubber run on rst_ni. The load-store pipelines, the pointer file,
+the external-access state and the correction count run on core_rst_ni,
+which is also low during a soft reset. A soft reset waits for a halted core
+with an empty store buffer and an idle AXI master, so nothing of the core
+side is in flight. Even so, stores still in the buffer drain after a core
+reset, and a DMA transfer runs through it, because neither depends on the
+core side. sb_empty_o is high while the store buffer is empty.
+
+Debug access and watchpoints
+----------------------------
+
+While the core is halted the debug unit reads and writes the pointer file
+over dbg_ptr_req, dbg_ptr_we, dbg_ptr_idx (8 times the kind plus the
+pointer) and dbg_ptr_wdata. The port answers in the cycle of the request
+with the corrected word on dbg_ptr_rdata, or the raw data bits and
+dbg_ptr_double for a word with two bad bits. For that cycle it takes the
+scrubber's decoder and encoder, so the scrubber waits and nothing is
+written back. A write stores fresh check bits.
+
+watch_cfg carries the two watchpoints. Each slot compares the effective
+address of a load or store with each watchpoint whose kind is enabled
+(((address XOR addr) AND mask) = 0), carries the hits with the access and
+returns them on c_watch for the bundle at C. The compare works on the E2
+copy of the E1 address, because the adder outputs feed the bank requests
+and the E1 hold.
+
 Verification hooks
 ------------------
 
@@ -285,6 +315,13 @@ dv/unit/dtcm/checkers.f.
 - external accesses behind buffered stores, a bus error and two external
   syllables in one bundle
 - misaligned and ITCM accesses
+- six random watchpoint settings over random traffic, each committed access
+  compared with the match worked out from the model's address
+- debug reads and writes of all 32 pointer registers, a corrected and a
+  double error, and random traffic on pointers written that way
+- core_rst_ni for two cycles with read-modify-write stores in the buffer
+  and a DMA stream on another bank, after which the array must match the
+  model and every pointer must read zero
 - rst_ni for three cycles in mid-traffic and for one cycle under a DMA
   stream, with a DMA access in the first cycle after
 - random traffic (3,000 bundles by default, +BUNDLES=N) with 30% DMA load,
@@ -298,7 +335,13 @@ the same with +BUNDLES=20000, seeds 11 to 13            15 passed, 0 failed
 Verilator build (``--binary --timing --assert``),       15 passed, 0 failed
 seeds 1 to 5
 both simulators with +define+ND_PROOF, one seed each    15 passed, 0 failed
+``make unit-dtcm SEED=N``, N = 1 to 4, with the three   18 passed, 0 failed
+cases added for watchpoints, debug access and the
+core reset
 ======================================================  ==================
+
+The first four rows were run before the last three cases were added and
+have not been repeated since.
 
 Fourteen one-line faults put into copies of the RTL by hand were
 all caught. A fifteenth, which only sends a reported address through the
@@ -307,8 +350,6 @@ scrubber's check read first, changes no result and was not caught.
 Limits
 ------
 
-- nd_mem has no soft-reset input. A core soft reset that keeps the store
-  buffer and the DTCM needs nothing from it beyond the flush.
 - Timing at 3.125 ns is not closed for this unit. A synthesis run of
   nd_mem alone with syn/nd_mem.sdc and the RAM macros leaves stall_e1 5 ps
   short by ideal clocks, and its layout estimate meets the clock with 13 ps
