@@ -357,7 +357,13 @@ Limits
   short by ideal clocks, and its layout estimate meets the clock with 13 ps
   to spare. The path runs from the E1 pointer operands through a generator,
   its circular wrap and the copy compare to stall_e1. No layout has been
-  run.
+  run. With the soft-reset split, the debug pointer port and the
+  watchpoints, make synth-mem leaves stall_e1 71 ps short (total negative
+  slack 71 ps), where the commit before them gave a worst slack of -31 ps
+  on the E1 pointer operands and a total of -261 ps in the same version of
+  synthesis. A trial without the watchpoint compare gave -71 ps on another
+  path and a total of -1,580 ps, so these differences lie within the
+  run-to-run spread of synthesis rather than in the added logic.
 - A load of bytes that an older store still holds between E2 and W waits
   for the store to reach the buffer instead of taking its data from the
   pipeline.

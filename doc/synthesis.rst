@@ -37,8 +37,9 @@ output delay, max / min      625 / 0 ps   1000 / 0 ps   300 / 0 ps
 The FMA operands come through the E1 bypass, which is given a third of the
 period, and its result only passes the C-register mux of the slot.
 
-Before placement only data ports are timed. rst_ni has no input delay,
-because the reset tree is not built until placement.
+Before placement only data ports are timed. rst_ni, and core_rst_ni of
+nd_mem alone, have no input delay, because the reset tree is not built
+until placement.
 
 Running it
 ----------
