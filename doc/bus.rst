@@ -134,7 +134,9 @@ address still makes progress. bready or rready is high while the response
 is awaited. rsp_valid pulses for one cycle in the cycle after the B or R
 handshake. It carries rsp_err for SLVERR and DECERR, and for a load the
 rdata word unchanged. ext.idle is low from the cycle after ack until the
-rsp_valid cycle, both included.
+rsp_valid cycle, both included. idle_o is ext.idle with ext.req low as
+well, so it is also low in the cycle in which a transfer is asked for. The
+debug unit waits for idle_o before a soft reset.
 
 BID, RID and RLAST are not checked.
 
@@ -142,6 +144,10 @@ While rst_ni is low, awvalid, wvalid, arvalid, bready and rready are low,
 and an open transfer is abandoned. Because bready and rready stay low
 afterwards, the interconnect must be reset together with the block, so that
 no late response to the abandoned transfer is taken for the next one.
+
+At the top the master's rst_ni is the core reset, which the soft reset also
+pulls low. A soft reset starts only with idle_o high, so it abandons
+nothing, and the interconnect needs no reset then.
 
 Verification
 ------------
@@ -184,9 +190,9 @@ unless both are reads. The test runs:
 tb_axi_mst drives nd_axi_mst as the load-store unit would, against a
 slave model with random ready and response delays and SLVERR and DECERR
 regions. It checks every AW, W and AR field, that AW and W rise together,
-the returned data and error, ext.idle in every cycle, and twelve resets
-with a transfer open, each followed by a request in the first cycle after
-reset.
+the returned data and error, ext.idle and idle_o in every cycle, the
+valid and ready outputs low in every reset cycle, and twelve resets with a
+transfer open, each followed by a request in the first cycle after reset.
 
 The two tops are tb_axi (file list dv/unit/axi/tb.f) and tb_axi_mst
 (dv/unit/axi/tb_axi_mst.f). Each prints its result as a closing line of
@@ -198,10 +204,14 @@ Testbench     Build                   Passed   Failed
 ============  ======================  =======  ======
 tb_axi        simulator, seed 1       6218     0
 tb_axi_mst    simulator, seed 1       9883     0
+tb_axi_mst    simulator, seed 1,      14696    0
+              with the idle_o and
+              reset-output checks
 ============  ======================  =======  ======
 
 Both testbenches also build and pass under Verilator with assertions on, in
-the normal build and with ND_PROOF.
+the normal build and with ND_PROOF. The Verilator and ND_PROOF runs have
+not been repeated since idle_o was added.
 
 A trial synthesis of each port on its own, with ASAP7 RVT cells at the slow
 corner, a 3.125 ns clock and 900 ps input and output delays, met timing:
