@@ -101,6 +101,8 @@ module nd_top (
   nd_tcm_if    dtcm_dma ();
   nd_ext_if    ext_bus ();
   nd_debug_if  debug_bus ();
+  nd_tcm_if    itcm_dbg ();
+  nd_tcm_if    dtcm_dbg ();
 
   logic fetch_ecc_fix;
   logic mem_ecc_fix;
@@ -108,20 +110,24 @@ module nd_top (
   nd_mpu_pkg::mpu_cfg_t mpu_cfg;
 
   // CORE RESET
-  // Without the debug unit there is no soft reset, and the core domain follows rst_ni.
+  // The soft reset of the debug unit reaches the core, the load-store
+  // pipelines and the AXI master. The TCMs, their arbiters, the store
+  // buffer, the AXI slave and the fault state stay on rst_ni.
+  logic soft_rst_n;
   logic core_rst_n;
   logic sb_empty;
   logic ext_idle;
 
-  assign core_rst_n = rst_ni;
+  assign core_rst_n = rst_ni && soft_rst_n;
 
   // FETCH
   nd_fetch u_fetch (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
       .core_rst_ni  (core_rst_n),
-      .fetch    (fetch_bus.fetch),
+      .fetch        (fetch_bus.fetch),
       .dma          (itcm_dma.mem),
+      .dbg_tcm      (itcm_dbg.mem),
       .mpu_cfg_i    (mpu_cfg),
       .supervisor_i (supervisor),
       .ecc_fix_o    (fetch_ecc_fix)
@@ -148,16 +154,17 @@ module nd_top (
 
   // LOAD-STORE AND DTCM
   nd_mem u_mem (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
       .core_rst_ni  (core_rst_n),
-      .lsu      (lsu_bus.lsu),
-      .dma      (dtcm_dma.mem),
+      .lsu          (lsu_bus.lsu),
+      .dma          (dtcm_dma.mem),
+      .dbg_tcm      (dtcm_dbg.mem),
+      .sb_empty_o   (sb_empty),
       .ext          (ext_bus.host),
       .mpu_cfg_i    (mpu_cfg),
       .supervisor_i (supervisor),
-      .ecc_fix_o    (mem_ecc_fix),
-      .sb_empty_o   (sb_empty)
+      .ecc_fix_o    (mem_ecc_fix)
   );
 
   // AXI SLAVE INTO BOTH TCMS
@@ -208,8 +215,8 @@ module nd_top (
       .clk_i        (clk_i),
       .rst_ni       (core_rst_n),
       .ext          (ext_bus.dev),
-      .supervisor_i (supervisor),
       .idle_o       (ext_idle),
+      .supervisor_i (supervisor),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),
@@ -247,49 +254,25 @@ module nd_top (
       .m_axi_rready (m_axi_rready)
   );
 
-  // APB PORT
-  // The debug unit is not built yet: every transfer gets an error response
-  // in its access phase, and pready stays low while rst_ni is low.
-  logic apb_live_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      apb_live_q <= 1'b0;
-    end else begin
-      apb_live_q <= 1'b1;
-    end
-  end
-
-  assign pready  = apb_live_q;
-  assign pslverr = apb_live_q && psel && penable;
-  assign prdata  = '0;
-
-  // APB INPUTS
-  logic unused_inputs;
-  assign unused_inputs = ^{paddr, pwrite, pwdata};
-
-  // DEBUG BUS
-  // Held idle until the debug unit drives it.
-  assign debug_bus.halt_req    = 1'b0;
-  assign debug_bus.resume      = 1'b0;
-  assign debug_bus.step        = 1'b0;
-  assign debug_bus.dpc_we      = 1'b0;
-  assign debug_bus.dpc_wdata   = '0;
-  assign debug_bus.break_en    = '0;
-  assign debug_bus.break_pc    = '0;
-  assign debug_bus.watch       = '0;
-  assign debug_bus.state_req   = 1'b0;
-  assign debug_bus.state_we    = 1'b0;
-  assign debug_bus.state_space = nd_pkg::DbgReg;
-  assign debug_bus.state_idx   = '0;
-  assign debug_bus.state_wdata = '0;
-  assign debug_bus.fault_sel   = '0;
-  assign debug_bus.ground_req  = 1'b0;
-  assign debug_bus.ground_set  = 1'b0;
-  assign debug_bus.ground_op   = '0;
-
-  logic unused_debug;
-  assign unused_debug = ^{sb_empty, ext_idle, debug_bus.state_done, debug_bus.state_rdata,
-                          debug_bus.state_err};
+  // DEBUG UNIT ON THE APB PORT
+  nd_debug u_debug (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .paddr          (paddr),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .pwdata         (pwdata),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .dbg            (debug_bus.debug),
+      .itcm           (itcm_dbg.host),
+      .dtcm           (dtcm_dbg.host),
+      .sb_empty_i     (sb_empty),
+      .ext_idle_i     (ext_idle),
+      .machine_check_i(machine_check_o),
+      .soft_rst_no    (soft_rst_n)
+  );
 
 endmodule
