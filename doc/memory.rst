@@ -338,9 +338,10 @@ dv/unit/dtcm/checkers.f.
   compared with the match worked out from the model's address
 - debug reads and writes of all 32 pointer registers, a corrected and a
   double error, and random traffic on pointers written that way
-- core_rst_ni for two cycles with read-modify-write stores in the buffer
-  and a DMA stream on another bank, after which the array must match the
-  model and every pointer must read zero
+- core_rst_ni for two cycles with read-modify-write stores in the buffer,
+  a DMA stream on another bank and debug accesses on a third, each of
+  which must be granted during the reset, after which the array must match
+  the model and every pointer must read zero
 - rst_ni for three cycles in mid-traffic and for one cycle under a DMA
   stream, with a DMA access in the first cycle after
 - random traffic (3,000 bundles by default, +BUNDLES=N) with 30% DMA load,
