@@ -170,8 +170,8 @@ the top bit). In the proof build the widths shrink with Xlen.
 Debug access
 ------------
 
-nd_dbg_state serves the state requests of the debug interface (doc/debug.rst,
-Core state while halted). It takes a request in its first cycle and raises
+nd_dbg_state serves the state requests of the debug interface
+(:doc:`debug`, Core state while halted). It takes a request in its first cycle and raises
 state_done from a register in the next. A request while the core is not
 halted, or one that names no register, gets state_err and changes nothing.
 

@@ -257,11 +257,15 @@ Soft reset
 nd_mem has two resets. The DTCM banks, their arbiters, the store buffer
 and the scrubber run on rst_ni. The load-store pipelines, the pointer file,
 the external-access state and the correction count run on core_rst_ni,
-which is also low during a soft reset. A soft reset waits for a halted core
-with an empty store buffer and an idle AXI master, so nothing of the core
-side is in flight. Even so, stores still in the buffer drain after a core
-reset, and a DMA transfer runs through it, because neither depends on the
-core side. sb_empty_o is high while the store buffer is empty.
+which is also low during a soft reset. sb_empty_o is high while the store
+buffer is empty.
+
+A soft reset waits for a halted core with an empty store buffer and an idle
+AXI master, so nothing of the core side is in flight when it starts. The
+store buffer and the DMA and debug ports do not depend on the core side, so
+a buffered store would still drain and a DMA or debug access runs on
+through the reset. Corrections found in the reset cycles are not counted,
+because ECCCOUNT is reset with the core.
 
 Debug access and watchpoints
 ----------------------------
