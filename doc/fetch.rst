@@ -10,7 +10,11 @@ serves the AXI slave and the debug unit through nd_tcm_if.
 Port        Type                   Use
 ==========  =====================  ==========================================
 clk_i       input                  core clock
-rst_ni      input                  synchronous reset, active low
+rst_ni      input                  synchronous reset, active low, for the
+                                   ITCM, its arbiter and scrubber
+core_rst_ni input                  synchronous reset, active low, for
+                                   everything else, low also during a soft
+                                   reset
 fetch       nd_fetch_if.fetch      bundles to D, redirects, BTB training, run
 dma         nd_tcm_if.mem          AXI slave access to the ITCM
 dbg_tcm     nd_tcm_if.mem          debug unit access to the ITCM
@@ -244,6 +248,8 @@ fetched                                (a SYNC bundle), the saved loop lines
                                        are forgotten at once
 reset                                  gnt low while rst_ni is low, requests
                                        are accepted from the first cycle after
+core reset (core_rst_ni low only)      the port runs on, and fetch keeps its
+                                       ITCM request low
 =====================================  ========================================
 
 The debug unit writes whole words, so its port never needs a
@@ -319,6 +325,11 @@ reset in mid-traffic       reset under fetch and DMA traffic, a DMA write
                            a read, fetch restarting at 0
 fetch fault                the last bundle of the ITCM, then a fault bundle,
                            and a bundle running past the top
+core reset                 core_rst_ni low for two cycles under fetch, with
+                           random DMA traffic and partial writes running
+                           across it. Every DMA response must come and
+                           match, at least one grant falls in the reset, and
+                           fetch restarts at 0
 debug during fetch         DMA and debug reads and writes under fetch, once
                            with whole-word debug writes and once with any
                            strobe, aged debug grants, longest waits at most 8
@@ -332,15 +343,17 @@ debug code rewrite         loop code written and rewritten word by word through
 debug reset                a debug write granted in the first cycle after reset
 =========================  ====================================================
 
-All 59 checks pass on seeds 1, 2, 4, 5 and 6 in the simulator and on seed 1
-in the proof build, and the same testbench builds and passes under Verilator
-(seeds 1 to 3, and seed 1 of the proof build). On seed 3 in the simulator
-the SECDED stream check fails. A double error injected at random there
-flips the stop bit of a syllable, so the bundle ends early, and the model
-does not follow stop bits changed by a double error. Seeds 17 and 28 fail
-the same way without the debug scenarios. Verilator -Wall and slang find
-nothing in either build. Linted
-alone, the unit needs the waivers in dv/unit/fetch/lint.vlt, because its
+Before the core reset case was added, all 59 checks passed on seeds 1, 2,
+4, 5 and 6 in the simulator and on seed 1 in the proof build, and the same
+testbench built and passed under Verilator (seeds 1 to 3, and seed 1 of the
+proof build). On seed 3 in the simulator the SECDED stream check fails. A
+double error injected at random there flips the stop bit of a syllable, so
+the bundle ends early, and the model does not follow stop bits changed by a
+double error. Seeds 17 and 28 fail the same way without the debug
+scenarios. With the core reset case, the 63 checks pass on seed 1 in the
+simulator, and the other runs have not been repeated. Verilator -Wall and
+slang find nothing in either build. Linted alone, the unit needs the
+waivers in dv/unit/fetch/lint.vlt, because its
 interfaces have no other side.
 
 Known limits

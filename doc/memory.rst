@@ -261,6 +261,40 @@ particular:
 A reset with rst_ni drops the store buffer, so stores committed in the last
 few cycles before it may be lost. The DTCM array keeps its contents.
 
+Soft reset
+----------
+
+nd_mem has two resets. The DTCM banks, their arbiters, the store buffer
+and the scrubber run on rst_ni. The load-store pipelines, the pointer file,
+the external-access state and the correction count run on core_rst_ni,
+which is also low during a soft reset. sb_empty_o is high while the store
+buffer is empty.
+
+A soft reset waits for a halted core with an empty store buffer and an idle
+AXI master, so nothing of the core side is in flight when it starts. The
+store buffer and the DMA and debug ports do not depend on the core side, so
+a buffered store would still drain and a DMA or debug access runs on
+through the reset. Corrections found in the reset cycles are not counted,
+because ECCCOUNT is reset with the core.
+
+Debug access and watchpoints
+----------------------------
+
+While the core is halted the debug unit reads and writes the pointer file
+over dbg_ptr_req, dbg_ptr_we, dbg_ptr_idx (8 times the kind plus the
+pointer) and dbg_ptr_wdata. The port answers in the cycle of the request
+with the corrected word on dbg_ptr_rdata, or the raw data bits and
+dbg_ptr_double for a word with two bad bits. For that cycle it takes the
+scrubber's decoder and encoder, so the scrubber waits and nothing is
+written back. A write stores fresh check bits.
+
+watch_cfg carries the two watchpoints. Each slot compares the effective
+address of a load or store with each watchpoint whose kind is enabled
+(((address XOR addr) AND mask) = 0), carries the hits with the access and
+returns them on c_watch for the bundle at C. The compare works on the E2
+copy of the E1 address, because the adder outputs feed the bank requests
+and the E1 hold.
+
 Verification hooks
 ------------------
 
@@ -314,6 +348,14 @@ dv/unit/dtcm/checkers.f.
 - external accesses behind buffered stores, a bus error and two external
   syllables in one bundle
 - misaligned and ITCM accesses
+- six random watchpoint settings over random traffic, each committed access
+  compared with the match worked out from the model's address
+- debug reads and writes of all 32 pointer registers, a corrected and a
+  double error, and random traffic on pointers written that way
+- core_rst_ni for two cycles with read-modify-write stores in the buffer,
+  a DMA stream on another bank and debug accesses on a third, each of
+  which must be granted during the reset, after which the array must match
+  the model and every pointer must read zero
 - rst_ni for three cycles in mid-traffic and for one cycle under a DMA
   stream, with a DMA access in the first cycle after
 - random traffic (3,000 bundles by default, +BUNDLES=N) with 30% DMA load,
@@ -337,7 +379,14 @@ the same with +BUNDLES=20000, seeds 11 to 13            20 passed, 0 failed
 Verilator build (``--binary --timing --assert``),       20 passed, 0 failed
 seeds 1 to 5
 both simulators with +define+ND_PROOF, one seed each    20 passed, 0 failed
+``make unit-dtcm SEED=N``, N = 1 to 4, with the three   23 passed, 0 failed
+cases added for watchpoints, debug pointer access and
+the core reset
 ======================================================  ==================
+
+The first four rows were run before the cases for watchpoints, debug
+pointer access and the core reset were added, and have not been repeated
+since.
 
 Fourteen one-line faults put into copies of the RTL by hand were
 all caught. A fifteenth, which only sends a reported address through the
@@ -353,17 +402,16 @@ reach.
 Limits
 ------
 
-- nd_mem has no soft-reset input. A core soft reset that keeps the store
-  buffer and the DTCM needs nothing from it beyond the flush.
 - Timing at 3.125 ns is not closed for this unit. make synth-mem (nd_mem
-  alone with syn/nd_mem.sdc and the RAM macros) leaves 16.9 ps of negative
-  slack by ideal clocks, on a path from the MPU settings into the E3
-  register, and its layout estimate misses the clock by 1.1 ps on
-  stall_e1. That path runs from the E1 pointer operands through a
-  generator, its circular wrap and the copy compare. The same run on the
-  RTL before the debug port missed by 31.3 ps and 53.0 ps, so the runs
-  differ by the spread of synthesis, not by the port. No layout has been
-  run.
+  alone with syn/nd_mem.sdc and the RAM macros) left 16.9 ps of negative
+  slack by ideal clocks with the debug port, and 71 ps on stall_e1 with the
+  soft-reset split, the debug pointer port and the watchpoints added. The
+  RTL before these changes missed by 31.3 ps in the same kind of run, and a
+  trial without the watchpoint compare gave -71 ps on another path, so the
+  differences lie within the run-to-run spread of synthesis rather than in
+  the added logic. The path runs from the E1 pointer operands through a
+  generator, its circular wrap and the copy compare to stall_e1. No layout
+  has been run.
 - A load of bytes that an older store still holds between E2 and W waits
   for the store to reach the buffer instead of taking its data from the
   pipeline.
