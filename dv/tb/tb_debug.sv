@@ -48,23 +48,20 @@ module tb_debug
   string arg3[$];
   int unsigned line_number[$];
 
-  function automatic bit is_space(byte c);
-    return c == " " || c == "\t" || c == "\n" || c == "\r";
-  endfunction
-
+  // Up to five words of a line, the comment cut off
   function automatic void split_line(string text, ref string words[$]);
-    int start = -1;
-    words.delete();
-    for (int i = 0; i <= text.len(); i++) begin
-      byte c = i < text.len() ? text.getc(i) : " ";
-      if (c == "#") c = " ";
-      if (!is_space(c) && start < 0) start = i;
-      if (is_space(c) && start >= 0) begin
-        words.push_back(text.substr(start, i - 1));
-        start = -1;
+    string word[5];
+    int count;
+    for (int i = 0; i < text.len(); i++) begin
+      if (text.getc(i) == "#") begin
+        text = i == 0 ? "" : text.substr(0, i - 1);
+        break;
       end
-      if (i < text.len() && text.getc(i) == "#") break;
     end
+    words.delete();
+    foreach (word[i]) word[i] = "";
+    count = $sscanf(text, "%s %s %s %s %s", word[0], word[1], word[2], word[3], word[4]);
+    for (int i = 0; i < count && i < 5; i++) words.push_back(word[i]);
   endfunction
 
   task automatic read_script();
@@ -132,7 +129,7 @@ module tb_debug
     if (found) return value;
     if (text.len() > 2 && text.substr(0, 1) == "0x") begin
       for (int i = 2; i < text.len(); i++) begin
-        byte c = text.getc(i);
+        int c = int'(text.getc(i));
         if (c >= "0" && c <= "9") value = {value[27:0], 4'(c - "0")};
         else if (c >= "a" && c <= "f") value = {value[27:0], 4'(c - "a" + 10)};
         else if (c >= "A" && c <= "F") value = {value[27:0], 4'(c - "A" + 10)};
@@ -141,7 +138,7 @@ module tb_debug
       return value;
     end
     for (int i = 0; i < text.len(); i++) begin
-      byte c = text.getc(i);
+      int c = int'(text.getc(i));
       if (c < "0" || c > "9") $fatal(1, "debug: line %0d: %s is not a number", line, text);
       value = value * 10 + 32'(c - "0");
     end
@@ -255,6 +252,14 @@ module tb_debug
     end
     tb_pkg::check(core_halted_i, $sformatf("debug: line %0d: core not halted after %0d cycles",
                                            line, limit));
+
+    // The monitor steps the model at the same edge, and the halt's trace
+    // line may come one cycle after core_halted_o rises.
+    @(negedge clk_i);
+    if (tb_pkg::nd_model_halted() == 0) begin
+      @(posedge clk_i);
+      @(negedge clk_i);
+    end
     tb_pkg::check(tb_pkg::nd_model_halted() != 0,
                   $sformatf("debug: line %0d: core halted, but the model runs before pc %h", line,
                             tb_pkg::nd_model_next_pc()));
