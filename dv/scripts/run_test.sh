@@ -38,11 +38,15 @@ verilator_build() {
   mkdir -p "$objects"
   exec 9> "$objects/.lock"
   flock 9
+  # Sources are compared with the start of the last build, so that a file
+  # changed while it ran is built again.
+  local stamp=$objects/.started
   local sources
-  sources=$(find "$root/rtl" "$root/dv/tb" "$root/dv/bfm" "$root/dv/model" -newer "$binary" \
+  sources=$(find "$root/rtl" "$root/dv/tb" "$root/dv/bfm" "$root/dv/model" -newer "$stamp" \
     \( -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h' -o -name '*.f' \) 2>/dev/null \
     | head -1 || true)
-  if [ ! -x "$binary" ] || [ -n "$sources" ]; then
+  if [ ! -x "$binary" ] || [ ! -f "$stamp" ] || [ -n "$sources" ]; then
+    touch "$stamp.new"
     # The model is C, so it is compiled apart and linked as a library.
     mkdir -p "$objects/model"
     rm -f "$objects/model/"*.o "$objects/libndmodel.a"
@@ -56,6 +60,7 @@ verilator_build() {
       > "$objects/build.log" 2>&1 || { tail -20 "$objects/build.log"; exit 1; }
     cp "$objects/Vtb_top" "$binary.new"
     mv -f "$binary.new" "$binary"
+    mv -f "$stamp.new" "$stamp"
   fi
   flock -u 9
 }

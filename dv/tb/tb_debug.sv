@@ -48,20 +48,30 @@ module tb_debug
   string arg3[$];
   int unsigned line_number[$];
 
-  // Up to five words of a line, the comment cut off
+  // Words of a line, the comment cut off. Characters are compared as codes
+  // (35 #, 32 space, 9 tab, 10 and 13 line ends).
   function automatic void split_line(string text, ref string words[$]);
-    string word[5];
-    int count;
+    int start = -1;
+    int length = text.len();
+    words.delete();
     for (int i = 0; i < text.len(); i++) begin
-      if (text.getc(i) == "#") begin
-        text = i == 0 ? "" : text.substr(0, i - 1);
+      if (int'(text.getc(i)) == 35) begin
+        length = i;
         break;
       end
     end
-    words.delete();
-    foreach (word[i]) word[i] = "";
-    count = $sscanf(text, "%s %s %s %s %s", word[0], word[1], word[2], word[3], word[4]);
-    for (int i = 0; i < count && i < 5; i++) words.push_back(word[i]);
+    for (int i = 0; i <= length; i++) begin
+      bit blank = 1'b1;
+      if (i < length) begin
+        int code = int'(text.getc(i));
+        blank = code == 32 || code == 9 || code == 10 || code == 13;
+      end
+      if (!blank && start < 0) start = i;
+      if (blank && start >= 0) begin
+        words.push_back(text.substr(start, i - 1));
+        start = -1;
+      end
+    end
   endfunction
 
   task automatic read_script();
@@ -84,6 +94,7 @@ module tb_debug
       line_number.push_back(line);
     end
     $fclose(fd);
+    if (command.size() == 0) $fatal(1, "debug: script %s has no command", script_file);
   endtask
 
   // NUMBERS
