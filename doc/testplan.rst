@@ -614,7 +614,7 @@ poll ADDR VALUE [M] [N]  read until (prdata AND M) equals VALUE, at most
 step_until_halt [MAX]    STEP until the HALT bundle: each step must give
                          exactly one commit or trap entry and DSTATUS is
                          compared with the model after it
-fetch_enable             raise fetch_enable_i
+fetch_enable [LEVEL]     drive fetch_enable_i (high by default)
 rst N                    rst_ni low for N cycles, then the image is loaded
                          again as with +RESET_AT
 loop N, endloop          run the commands between them N times
@@ -673,6 +673,13 @@ Debug tests:
        while the core runs, each applied at the bundle that shows
        trace.ground, after which the same-bundle pairs write from the
        other member. Commands and a FAULTVEC write while halted.
+   * - dbg_soft
+     - +HOLD_FETCH: a core soft reset while the program runs, after a
+       ground command. The core stays in the reset state with
+       fetch_enable_i low, its state is compared with the model (the
+       fault vector kept, the rest reset) and the program runs again over
+       the DTCM it left. Then a soft reset while halted, from which the
+       core starts at once.
    * - dbg_irq
      - A source raised while the core is halted: a step takes the
        interrupt and halts before the handler with DPC at TVEC, the

@@ -390,7 +390,7 @@ module tb_debug
         poll(12'(number(arg0[pc], line)), number(arg1[pc], line), number_or(arg2[pc], '1, line),
              number_or(arg3[pc], DefaultPolls, line), line);
         "step_until_halt": step_until_halt(number_or(arg0[pc], DefaultSteps, line), line);
-        "fetch_enable": tb_top.raise_fetch_enable();
+        "fetch_enable": tb_top.drive_fetch_enable(number_or(arg0[pc], 1, line) != 0);
         "rst": tb_top.reset_and_reload(number(arg0[pc], line));
         "loop": begin
           loop_start.push_back(pc);

@@ -710,10 +710,10 @@ module tb_top;
     script_go = 1'b1;
   endtask
 
-  task automatic raise_fetch_enable();
+  task automatic drive_fetch_enable(bit level);
     @(negedge clk_i);
-    fetch_enable_i = 1'b1;
-    tb_pkg::nd_model_fetch_enable(1);
+    fetch_enable_i = level;
+    tb_pkg::nd_model_fetch_enable(int'(level));
     u_debug.expect_run();
   endtask
 
