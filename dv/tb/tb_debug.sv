@@ -48,24 +48,29 @@ module tb_debug
   string arg3[$];
   int unsigned line_number[$];
 
-  // The carriage return is written as a number, because "\r" is not a string
-  // escape of SystemVerilog and one simulator reads it as the letter r.
-  function automatic bit is_space(byte c);
-    return c == " " || c == "\t" || c == "\n" || c == 8'h0d;
-  endfunction
-
+  // Words of a line, the comment cut off. Characters are compared as codes
+  // (35 #, 32 space, 9 tab, 10 and 13 line ends).
   function automatic void split_line(string text, ref string words[$]);
     int start = -1;
+    int length = text.len();
     words.delete();
-    for (int i = 0; i <= text.len(); i++) begin
-      byte c = i < text.len() ? text.getc(i) : " ";
-      if (c == "#") c = " ";
-      if (!is_space(c) && start < 0) start = i;
-      if (is_space(c) && start >= 0) begin
+    for (int i = 0; i < text.len(); i++) begin
+      if (int'(text.getc(i)) == 35) begin
+        length = i;
+        break;
+      end
+    end
+    for (int i = 0; i <= length; i++) begin
+      bit blank = 1'b1;
+      if (i < length) begin
+        int code = int'(text.getc(i));
+        blank = code == 32 || code == 9 || code == 10 || code == 13;
+      end
+      if (!blank && start < 0) start = i;
+      if (blank && start >= 0) begin
         words.push_back(text.substr(start, i - 1));
         start = -1;
       end
-      if (i < text.len() && text.getc(i) == "#") break;
     end
   endfunction
 
@@ -89,6 +94,7 @@ module tb_debug
       line_number.push_back(line);
     end
     $fclose(fd);
+    if (command.size() == 0) $fatal(1, "debug: script %s has no command", script_file);
   endtask
 
   // NUMBERS
@@ -134,7 +140,7 @@ module tb_debug
     if (found) return value;
     if (text.len() > 2 && text.substr(0, 1) == "0x") begin
       for (int i = 2; i < text.len(); i++) begin
-        byte c = text.getc(i);
+        int c = int'(text.getc(i));
         if (c >= "0" && c <= "9") value = {value[27:0], 4'(c - "0")};
         else if (c >= "a" && c <= "f") value = {value[27:0], 4'(c - "a" + 10)};
         else if (c >= "A" && c <= "F") value = {value[27:0], 4'(c - "A" + 10)};
@@ -143,7 +149,7 @@ module tb_debug
       return value;
     end
     for (int i = 0; i < text.len(); i++) begin
-      byte c = text.getc(i);
+      int c = int'(text.getc(i));
       if (c < "0" || c > "9") $fatal(1, "debug: line %0d: %s is not a number", line, text);
       value = value * 10 + 32'(c - "0");
     end
@@ -257,6 +263,14 @@ module tb_debug
     end
     tb_pkg::check(core_halted_i, $sformatf("debug: line %0d: core not halted after %0d cycles",
                                            line, limit));
+
+    // The monitor steps the model at the same edge, and the halt's trace
+    // line may come one cycle after core_halted_o rises.
+    @(negedge clk_i);
+    if (tb_pkg::nd_model_halted() == 0) begin
+      @(posedge clk_i);
+      @(negedge clk_i);
+    end
     tb_pkg::check(tb_pkg::nd_model_halted() != 0,
                   $sformatf("debug: line %0d: core halted, but the model runs before pc %h", line,
                             tb_pkg::nd_model_next_pc()));
@@ -376,7 +390,7 @@ module tb_debug
         poll(12'(number(arg0[pc], line)), number(arg1[pc], line), number_or(arg2[pc], '1, line),
              number_or(arg3[pc], DefaultPolls, line), line);
         "step_until_halt": step_until_halt(number_or(arg0[pc], DefaultSteps, line), line);
-        "fetch_enable": tb_top.raise_fetch_enable();
+        "fetch_enable": tb_top.drive_fetch_enable(number_or(arg0[pc], 1, line) != 0);
         "rst": tb_top.reset_and_reload(number(arg0[pc], line));
         "loop": begin
           loop_start.push_back(pc);
