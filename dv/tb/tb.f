@@ -11,5 +11,7 @@ tb_ecc.sv
 tb_loader.sv
 tb_top.sv
 tb_fault_inject.sv
+tb_ext_hold.sv
+tb_apb_match.sv
 tb_tmr_upset.sv
 tb_irq_check.sv
