@@ -80,7 +80,7 @@ unit-%:
 # randprog.py, @label in a plusarg is replaced by that label's address.
 TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.s dv/tests/cases/*.args))))
 KERNEL_TESTS := fir fir_short fir_short_mac1 arf arf_alu2 arf_alu3 arf_mac3 fft fft_mac0 fft256 \
-  biquad biquad_fma0 biquad_fma2 fmalat
+  biquad biquad_fma0 biquad_fma2 fmalat arf_ground_run arf_ground_break fir_short_ground_run
 KERNEL_BASE_fir_short_mac1 := fir_short
 KERNEL_BASE_arf_alu2 := arf
 KERNEL_BASE_arf_alu3 := arf
@@ -88,6 +88,17 @@ KERNEL_BASE_arf_mac3 := arf
 KERNEL_BASE_fft_mac0 := fft
 KERNEL_BASE_biquad_fma0 := biquad
 KERNEL_BASE_biquad_fma2 := biquad
+
+# Ground commands over APB while a kernel runs may cost the recovery limit of
+# 24 cycles. A command given at a breakpoint before the timed part costs none.
+KERNEL_BASE_arf_ground_run := arf
+KERNEL_BASE_arf_ground_break := arf
+KERNEL_BASE_fir_short_ground_run := fir_short
+KERNEL_LIMIT_arf_ground_run := 24
+KERNEL_LIMIT_fir_short_ground_run := 24
+KERNEL_ARGS_arf_ground_run := +DBG=kernel_ground_arf_run.dbg
+KERNEL_ARGS_arf_ground_break := +DBG=kernel_ground_arf_break.dbg +LOAD=axi
+KERNEL_ARGS_fir_short_ground_run := +DBG=kernel_ground_fir_run.dbg
 RANDOM_LIST := dv/tests/cases/random_seeds.txt
 RANDOM_SEEDS := $(shell awk '$$1 !~ /^\#/ && NF { print $$1 }' $(RANDOM_LIST))
 
@@ -160,9 +171,10 @@ define kernel_run
 mkdir -p $(2)
 python3 dv/scripts/kernels.py image $(1) $(2)
 bash dv/scripts/run_test.sh $(3) -n $(SEED) -i $(2)/$(1).img -o $(2)/$(1).run $(1) \
-  +DUMP=$(2)/$(1).dump +TIMEOUT=400000
+  +DUMP=$(2)/$(1).dump +TIMEOUT=400000 $(KERNEL_ARGS_$(1))
 python3 dv/scripts/kernels.py check $(1) $(2)/$(1).dump --timed \
-  $(if $(KERNEL_BASE_$(1)),--same-cycles $(2)/$(KERNEL_BASE_$(1)).dump)
+  $(if $(KERNEL_BASE_$(1)),$(if $(KERNEL_LIMIT_$(1)),--extra-cycles \
+  $(2)/$(KERNEL_BASE_$(1)).dump $(KERNEL_LIMIT_$(1)),--same-cycles $(2)/$(KERNEL_BASE_$(1)).dump))
 endef
 
 .SECONDEXPANSION:

@@ -47,6 +47,13 @@ for base, classes in MARKED_RUNS.items():
             TESTS.setdefault(f'{base}_{name}{slot}',
                              (program, size, seed, 1 << (4 * slot + CLASS_BITS[name])))
 
+# Runs whose operator is retired by a ground command over APB instead of the
+# parameter block, with the data of their base test
+GROUND_RUNS = {'arf_ground_run': 'arf', 'arf_ground_break': 'arf',
+               'fir_short_ground_run': 'fir_short'}
+for name, base in GROUND_RUNS.items():
+    TESTS[name] = TESTS[base][:3] + (0,)
+
 # FIR PLACEMENT
 FIR_TAPS = 32
 FIR_COEF = 0x20040
