@@ -495,7 +495,8 @@ int nd_model_dbg_read(unsigned int addr, unsigned int *value, unsigned int *mask
     *value = dbg.tcm_addr;
     return 0;
   case APB_TCMDATA:
-    if (tcm_hole(dbg.tcm_addr))
+    /* a word with two bad bits gets pslverr and TCMADDR stays */
+    if (tcm_hole(dbg.tcm_addr) || mem_ecc_read(dbg.tcm_addr, 4) >= 2)
       return 1;
     *value = tcm_read(dbg.tcm_addr);
     dbg.tcm_addr = (dbg.tcm_addr + 4) & TCM_ADDR_MASK;
