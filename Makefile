@@ -97,7 +97,7 @@ KERNEL_BASE_fir_short_ground_run := fir_short
 KERNEL_LIMIT_arf_ground_run := 24
 KERNEL_LIMIT_fir_short_ground_run := 24
 KERNEL_ARGS_arf_ground_run := +DBG=kernel_ground_arf_run.dbg
-KERNEL_ARGS_arf_ground_break := +DBG=kernel_ground_arf_break.dbg +LOAD=axi
+KERNEL_ARGS_arf_ground_break := +DBG=kernel_ground_arf_break.dbg +HOLD_FETCH
 KERNEL_ARGS_fir_short_ground_run := +DBG=kernel_ground_fir_run.dbg
 RANDOM_LIST := dv/tests/cases/random_seeds.txt
 RANDOM_SEEDS := $(shell awk '$$1 !~ /^\#/ && NF { print $$1 }' $(RANDOM_LIST))
