@@ -892,7 +892,8 @@ the scripts come from the documents or from the model, never from a run.
        healthy third ALU, so both members execute again and the vote is
        transient. An external load held on the bus (``+EXT_HOLD``) keeps
        a ground command waiting, so GROUND reads bit 31, DSTATUS bit 17
-       is set and a second command gets pslverr.
+       is set and a second command gets pslverr. The load's bundle also
+       writes FAULTVEC, and the waiting command must land on top of it.
    * - kernel-arf_ground_run, kernel-fir_short_ground_run
      - The ALU of A2 (ARF) or the MAC of A1 (FIR) is retired over APB in
        the middle of the timed loop. The output must be correct and the

@@ -7,7 +7,7 @@
   L0: pseti p0, TABLE | L1: pseti p6, LOG
   L0: ld.d r2, p0, 0 | L1: ld.d r4, p0, 8
   L0: ld.w r59, p0, 16 | L1: pseti p7, OUT
-  L0: pseti p5, DEVICE
+  L0: pseti p5, DEVICE | L1: ld.w r60, p0, 20
   B: csrw tvec, r59
 ; no leak, so the buckets hold still
   B: csrw leakperiod, r0
@@ -82,11 +82,12 @@ no_third:
   L0: st.d r10, p7, 0 | L1: st.d r12, p7, 8
 
 ; A SECOND GROUND COMMAND WHILE ONE WAITS
-; The external load holds C, so the first command waits for its commit.
+; The external load holds C, so the first command waits for its commit and
+; lands on top of the FAULTVEC write of the same bundle.
 ext_before:
   B: bnop
 ext_load:
-  L0: ld.w r30, p5, 0
+  L0: ld.w r30, p5, 0 | B: csrw faultvec, r60
   B: csrr r31, faultvec
   B: csrr r32, faultperm
 { A1: sll r33, r2, 4 o0>A0 | A0: sll r33, r2, 4 d0>A1 }
@@ -129,7 +130,7 @@ handler:
 .org TABLE
 .word 0x12345678, 0x0badf00d
 .word 0x5a5a0f0f, 0x00f1e2d3
-.word handler, 0
+.word handler, 0x1140
 
 .org DEVICE
 .word 0x0dec0de5, 0
