@@ -38,8 +38,10 @@ module tb_debug
   string arg3[$];
   int unsigned line_number[$];
 
+  // The carriage return is written as a number, because "\r" is not a string
+  // escape of SystemVerilog and one simulator reads it as the letter r.
   function automatic bit is_space(byte c);
-    return c == " " || c == "\t" || c == "\n" || c == "\r";
+    return c == " " || c == "\t" || c == "\n" || c == 8'h0d;
   endfunction
 
   function automatic void split_line(string text, ref string words[$]);
