@@ -257,6 +257,11 @@ module tb_debug
     end
     tb_pkg::check(core_halted_i, $sformatf("debug: line %0d: core not halted after %0d cycles",
                                            line, limit));
+
+    // core_halted_o may rise on the edge that lists the halt on the trace,
+    // and the monitor steps the model on that edge in a process of its own,
+    // so the model is asked on the falling edge.
+    @(negedge clk_i);
     tb_pkg::check(tb_pkg::nd_model_halted() != 0,
                   $sformatf("debug: line %0d: core halted, but the model runs before pc %h", line,
                             tb_pkg::nd_model_next_pc()));
