@@ -30,48 +30,97 @@ sync_peek:
 
 ; STORES READ BACK RIGHT AFTER THEIR COMMIT
 ; Loads of other rows of the same bank keep the store waiting in the buffer.
+; They follow the store by up to ten bundles, because the loads of the next
+; four bundles have read the bank before the store enters the buffer.
 peek_word:
-  L0: st.w r10, p5, 0 | L1: ld.d r20, p2, 0
-  L0: ld.d r22, p2, 64 | L1: ld.d r24, p2, 128
-  L0: ld.d r26, p2, 192 | L1: ld.d r28, p2, 256
-  L0: ld.d r20, p2, 320 | L1: ld.d r22, p2, 384
+  L0: st.w r10, p5, 0
+  L0: ld.d r20, p2, 64 | L1: ld.d r22, p2, 128
+  L0: ld.d r24, p2, 192 | L1: ld.d r26, p2, 256
+  L0: ld.d r28, p2, 320 | L1: ld.d r20, p2, 384
+  L0: ld.d r22, p2, 448 | L1: ld.d r24, p2, 512
+  L0: ld.d r26, p2, 576 | L1: ld.d r28, p2, 640
+  L0: ld.d r20, p2, 704 | L1: ld.d r22, p2, 768
+  L0: ld.d r24, p2, 832 | L1: ld.d r26, p2, 896
+  L0: ld.d r28, p2, 960 | L1: ld.d r20, p2, 1024
+  L0: ld.d r22, p2, 1088 | L1: ld.d r24, p2, 1152
+  L0: ld.d r26, p2, 1216 | L1: ld.d r28, p2, 1280
   B: loop0 peek_word_end, 300
 peek_word_end:
   L0: lnop
 peek_double:
-  L0: st.d r10, p5, 8 | L1: ld.d r20, p2, 8
-  L0: ld.d r22, p2, 72 | L1: ld.d r24, p2, 136
-  L0: ld.d r26, p2, 200 | L1: ld.d r28, p2, 264
+  L0: st.d r10, p5, 8
+  L0: ld.d r20, p2, 72 | L1: ld.d r22, p2, 136
+  L0: ld.d r24, p2, 200 | L1: ld.d r26, p2, 264
+  L0: ld.d r28, p2, 328 | L1: ld.d r20, p2, 392
+  L0: ld.d r22, p2, 456 | L1: ld.d r24, p2, 520
+  L0: ld.d r26, p2, 584 | L1: ld.d r28, p2, 648
+  L0: ld.d r20, p2, 712 | L1: ld.d r22, p2, 776
+  L0: ld.d r24, p2, 840 | L1: ld.d r26, p2, 904
+  L0: ld.d r28, p2, 968 | L1: ld.d r20, p2, 1032
+  L0: ld.d r22, p2, 1096 | L1: ld.d r24, p2, 1160
+  L0: ld.d r26, p2, 1224 | L1: ld.d r28, p2, 1288
   B: loop0 peek_double_end, 300
 peek_double_end:
   L0: lnop
 peek_byte:
-  L0: st.b r11, p5, 17 | L1: ld.d r20, p2, 16
-  L0: ld.d r22, p2, 80 | L1: ld.d r24, p2, 144
-  L0: ld.d r26, p2, 208 | L1: ld.d r28, p2, 272
+  L0: st.b r11, p5, 17
+  L0: ld.d r20, p2, 80 | L1: ld.d r22, p2, 144
+  L0: ld.d r24, p2, 208 | L1: ld.d r26, p2, 272
+  L0: ld.d r28, p2, 336 | L1: ld.d r20, p2, 400
+  L0: ld.d r22, p2, 464 | L1: ld.d r24, p2, 528
+  L0: ld.d r26, p2, 592 | L1: ld.d r28, p2, 656
+  L0: ld.d r20, p2, 720 | L1: ld.d r22, p2, 784
+  L0: ld.d r24, p2, 848 | L1: ld.d r26, p2, 912
+  L0: ld.d r28, p2, 976 | L1: ld.d r20, p2, 1040
+  L0: ld.d r22, p2, 1104 | L1: ld.d r24, p2, 1168
+  L0: ld.d r26, p2, 1232 | L1: ld.d r28, p2, 1296
   B: loop0 peek_byte_end, 300
 peek_byte_end:
   L0: lnop
 
 ; STORES WITH A DEBUG WRITE ON TOP
 poke_word:
-  L0: st.w r11, p6, 0 | L1: ld.d r20, p2, 0
-  L0: ld.d r22, p2, 64 | L1: ld.d r24, p2, 128
-  L0: ld.d r26, p2, 192 | L1: ld.d r28, p2, 256
+  L0: st.w r11, p6, 0
+  L0: ld.d r20, p2, 64 | L1: ld.d r22, p2, 128
+  L0: ld.d r24, p2, 192 | L1: ld.d r26, p2, 256
+  L0: ld.d r28, p2, 320 | L1: ld.d r20, p2, 384
+  L0: ld.d r22, p2, 448 | L1: ld.d r24, p2, 512
+  L0: ld.d r26, p2, 576 | L1: ld.d r28, p2, 640
+  L0: ld.d r20, p2, 704 | L1: ld.d r22, p2, 768
+  L0: ld.d r24, p2, 832 | L1: ld.d r26, p2, 896
+  L0: ld.d r28, p2, 960 | L1: ld.d r20, p2, 1024
+  L0: ld.d r22, p2, 1088 | L1: ld.d r24, p2, 1152
+  L0: ld.d r26, p2, 1216 | L1: ld.d r28, p2, 1280
   B: loop0 poke_word_end, 300
 poke_word_end:
   L0: lnop
 poke_half:
-  L0: st.h r11, p6, 8 | L1: ld.d r20, p2, 8
-  L0: ld.d r22, p2, 72 | L1: ld.d r24, p2, 136
-  L0: ld.d r26, p2, 200 | L1: ld.d r28, p2, 264
+  L0: st.h r11, p6, 8
+  L0: ld.d r20, p2, 72 | L1: ld.d r22, p2, 136
+  L0: ld.d r24, p2, 200 | L1: ld.d r26, p2, 264
+  L0: ld.d r28, p2, 328 | L1: ld.d r20, p2, 392
+  L0: ld.d r22, p2, 456 | L1: ld.d r24, p2, 520
+  L0: ld.d r26, p2, 584 | L1: ld.d r28, p2, 648
+  L0: ld.d r20, p2, 712 | L1: ld.d r22, p2, 776
+  L0: ld.d r24, p2, 840 | L1: ld.d r26, p2, 904
+  L0: ld.d r28, p2, 968 | L1: ld.d r20, p2, 1032
+  L0: ld.d r22, p2, 1096 | L1: ld.d r24, p2, 1160
+  L0: ld.d r26, p2, 1224 | L1: ld.d r28, p2, 1288
   B: loop0 poke_half_end, 300
 poke_half_end:
   L0: lnop
 poke_other_half:
-  L0: st.b r11, p6, 21 | L1: ld.d r20, p2, 16
-  L0: ld.d r22, p2, 80 | L1: ld.d r24, p2, 144
-  L0: ld.d r26, p2, 208 | L1: ld.d r28, p2, 272
+  L0: st.b r11, p6, 21
+  L0: ld.d r20, p2, 80 | L1: ld.d r22, p2, 144
+  L0: ld.d r24, p2, 208 | L1: ld.d r26, p2, 272
+  L0: ld.d r28, p2, 336 | L1: ld.d r20, p2, 400
+  L0: ld.d r22, p2, 464 | L1: ld.d r24, p2, 528
+  L0: ld.d r26, p2, 592 | L1: ld.d r28, p2, 656
+  L0: ld.d r20, p2, 720 | L1: ld.d r22, p2, 784
+  L0: ld.d r24, p2, 848 | L1: ld.d r26, p2, 912
+  L0: ld.d r28, p2, 976 | L1: ld.d r20, p2, 1040
+  L0: ld.d r22, p2, 1104 | L1: ld.d r24, p2, 1168
+  L0: ld.d r26, p2, 1232 | L1: ld.d r28, p2, 1296
   B: loop0 poke_other_half_end, 300
 poke_other_half_end:
   L0: lnop
