@@ -81,7 +81,8 @@ unit-%:
 # randprog.py, @label in a plusarg is replaced by that label's address.
 TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.s dv/tests/cases/*.args))))
 KERNEL_TESTS := fir fir_short fir_short_mac1 arf arf_alu2 arf_alu3 arf_mac3 fft fft_mac0 fft256 \
-  biquad biquad_fma0 biquad_fma2 fmalat arf_ground_run arf_ground_break fir_short_ground_run
+  biquad biquad_fma0 biquad_fma2 fmalat arf_ground_run arf_ground_break fir_short_ground_run \
+  fft_ground_run
 KERNEL_BASE_fir_short_mac1 := fir_short
 KERNEL_BASE_arf_alu2 := arf
 KERNEL_BASE_arf_alu3 := arf
@@ -95,11 +96,14 @@ KERNEL_BASE_biquad_fma2 := biquad
 KERNEL_BASE_arf_ground_run := arf
 KERNEL_BASE_arf_ground_break := arf
 KERNEL_BASE_fir_short_ground_run := fir_short
+KERNEL_BASE_fft_ground_run := fft
 KERNEL_LIMIT_arf_ground_run := 24
 KERNEL_LIMIT_fir_short_ground_run := 24
+KERNEL_LIMIT_fft_ground_run := 24
 KERNEL_ARGS_arf_ground_run := +DBG=kernel_ground_arf_run.dbg
 KERNEL_ARGS_arf_ground_break := +DBG=kernel_ground_arf_break.dbg +HOLD_FETCH
 KERNEL_ARGS_fir_short_ground_run := +DBG=kernel_ground_fir_run.dbg
+KERNEL_ARGS_fft_ground_run := +DBG=kernel_ground_fft_run.dbg
 RANDOM_LIST := dv/tests/cases/random_seeds.txt
 RANDOM_SEEDS := $(shell awk '$$1 !~ /^\#/ && NF { print $$1 }' $(RANDOM_LIST))
 

@@ -952,9 +952,10 @@ the scripts come from the documents or from the model, never from a run.
        a ground command waiting, so GROUND reads bit 31, DSTATUS bit 17
        is set and a second command gets pslverr. The load's bundle also
        writes FAULTVEC, and the waiting command must land on top of it.
-   * - kernel-arf_ground_run, kernel-fir_short_ground_run
-     - The ALU of A2 (ARF) or the MAC of A1 (FIR) is retired over APB in
-       the middle of the timed loop. The output must be correct and the
+   * - kernel-arf_ground_run, kernel-fir_short_ground_run,
+       kernel-fft_ground_run
+     - The ALU of A2 (ARF), the MAC of A1 (FIR) or the shifter of A1
+       (FFT) is retired over APB in the middle of the timed loop. The output must be correct and the
        run may take at most 24 cycles more than the fault-free one.
    * - kernel-arf_ground_break
      - The ALU of A2 is retired in the reset state, which the kernel's own
@@ -963,6 +964,23 @@ the scripts come from the documents or from the model, never from a run.
 
 The kernel runs compare their cycle count with the base kernel's run in
 the same build directory, as ``make vote-marked`` does.
+
+With the merged debug design, every test above passed with seed 1 under
+both simulators, and the five dbg tests also passed with seeds 2 to 4
+under the project simulator. A ground command in the middle of a kernel
+cost 13 cycles in each of the three kernels, and kernel-arf_ground_break
+took the fault-free 824 cycles. A store-buffer probe that was run by hand,
+and is not part of the testbench, showed that the six targeted accesses of
+dbg_tcm found their store still in the buffer with seeds 1 to 3.
+
+Not covered by these tests:
+
+- That fetch keeps running old code after a debug write to the ITCM and
+  before SYNC. The model applies the write at once, so the patched routine
+  is only run after SYNC.
+- Whether an access found its store still buffered is not checked by the
+  testbench, because the documents name no hook for the store buffer.
+- An APB access phase in the cycle in which a HALT bundle is at W.
 
 Mutants
 -------

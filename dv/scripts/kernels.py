@@ -50,7 +50,7 @@ for base, classes in MARKED_RUNS.items():
 # Runs whose operator is retired by a ground command over APB instead of the
 # parameter block, with the data of their base test
 GROUND_RUNS = {'arf_ground_run': 'arf', 'arf_ground_break': 'arf',
-               'fir_short_ground_run': 'fir_short'}
+               'fir_short_ground_run': 'fir_short', 'fft_ground_run': 'fft'}
 for name, base in GROUND_RUNS.items():
     TESTS[name] = TESTS[base][:3] + (0,)
 
