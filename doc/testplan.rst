@@ -688,6 +688,92 @@ Debug tests:
        marks) halted five times after a random number of commits, with
        the whole state compared, then stepped three times.
 
+Tests of state access, the TCM window, the fault window and ground
+commands, whose script values come from the documents or the model:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Covers
+   * - dbg_regs
+     - At a HALT: every register, accumulator and pointer and the
+       predicted CSRs against the model, R0 reading zero after a write,
+       writes of registers, of each accumulator part alone, of P, M, B
+       and L registers and of SCRATCH, TVEC, EPC, FLAGS, FRM, VOTECFG,
+       LEAKPERIOD and FAULTVEC (a ground command), then undefined CSRs
+       and writes of read-only CSRs, which must get pslverr. After the
+       resume the program uses every written value, circular addressing
+       with the written B and L included. While it runs, each of these
+       addresses gets pslverr on a read and on a write. A second HALT
+       checks the state again and writes values for the last bundles.
+   * - dbg_regs-ecc
+     - The same with two bad bits in r13 (pslverr, then a write with
+       fresh check bits) and one in r14, whose APB read is corrected
+       without a write-back or a count, so the program's later read
+       counts it in ECCCOUNT.
+   * - dbg_tcm
+     - TCMADDR and TCMDATA while a loop loads and stores on every DTCM
+       bank and DMA bursts run on the same banks: auto-increment, the
+       wrap at the top of the DTCM, address bits 1:0, ITCM code of the
+       running loop, the hole (pslverr on reads and writes), a corrected
+       word, uncorrectable DTCM and ITCM words (pslverr) and a full write
+       over the bad half. A read right after the commit of a word,
+       doubleword and byte store, and a write right after the commit of a
+       word, halfword and byte store, while loads of other rows of the
+       same bank keep the store waiting in the buffer. The program then
+       loads the written words. Last, the code of a routine it has
+       already run is patched and is run again after SYNC.
+   * - dbg_fault
+     - Two mismatching pairs in one bundle (A0 ALU and A2 MAC lane 0).
+       While the program runs on, FAULTVEC, FAULTPERM, FLOGSTAT, the
+       buckets, every fault counter and both fault-log records are read
+       over APB against the model and against values worked out from
+       :doc:`pairs`. The testbench also compares every word read with the
+       program's own CSR read of it (``+APB_MATCH``), CYCLE in word 0 and
+       the flags of the wrong execution included. Unlisted addresses in
+       the window and writes to it get pslverr.
+   * - dbg_retire
+     - A vote marks the ALU of A0, a ground command clears it while the
+       program runs, the ALU of A2 is retired while running and that of
+       A3 while halted. A flip then meets an A0 and A1 pair with no
+       healthy third ALU, so both members execute again and the vote is
+       transient. An external load held on the bus (``+EXT_HOLD``) keeps
+       a ground command waiting, so GROUND reads bit 31, DSTATUS bit 17
+       is set and a second command gets pslverr. The load's bundle also
+       writes FAULTVEC, and the waiting command must land on top of it.
+   * - kernel-arf_ground_run, kernel-fir_short_ground_run,
+       kernel-fft_ground_run
+     - The ALU of A2 (ARF), the MAC of A1 (FIR) or the shifter of A1
+       (FFT) is retired over APB in the middle of the timed loop. The
+       output must be correct and the run may take at most 24 cycles more
+       than the fault-free one.
+   * - kernel-arf_ground_break
+     - The ALU of A2 is retired in the reset state, which the kernel's own
+       FAULTVEC write undoes, and again at a breakpoint on the first
+       timed bundle. The run must take exactly the fault-free count.
+
+The kernel runs compare their cycle count with the base kernel's run in
+the same build directory, as ``make vote-marked`` does.
+
+With the merged debug design, every test of this list passed with seed 1
+under both simulators, and the five dbg tests also passed with seeds 2
+to 4 under the project simulator. A ground command in the middle of a
+kernel cost 13 cycles in each of the three kernels, and
+kernel-arf_ground_break took the fault-free 824 cycles. A store-buffer probe that was run by hand,
+and is not part of the testbench, showed that the six targeted accesses of
+dbg_tcm found their store still in the buffer with seeds 1 to 3.
+
+Not covered by these tests:
+
+- That fetch keeps running old code after a debug write to the ITCM and
+  before SYNC. The model applies the write at once, so the patched routine
+  is only run after SYNC.
+- Whether an access found its store still buffered is not checked by the
+  testbench, because the documents name no hook for the store buffer.
+- An APB access phase in the cycle in which a HALT bundle is at W.
+
 Status
 ------
 
@@ -890,97 +976,6 @@ Not covered:
   carries the FMA flags, so it cannot be forced.
 - The 8-bit FMA format of the proof build. The model computes binary32
   only, and the top-level tests run the shipped build.
-
-Debug access
-------------
-
-These tests drive the APB port from a script beside the program (a
-``.dbg`` file named by ``+DBG``). Every script waits for program points
-(a commit at a PC, a halt) rather than for cycle counts, and the APB
-requester inserts its random idle gap before every transfer. Values in
-the scripts come from the documents or from the model, never from a run.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 74
-
-   * - Test
-     - Covers
-   * - dbg_regs
-     - At a HALT: every register, accumulator and pointer and the
-       predicted CSRs against the model, R0 reading zero after a write,
-       writes of registers, of each accumulator part alone, of P, M, B
-       and L registers and of SCRATCH, TVEC, EPC, FLAGS, FRM, VOTECFG,
-       LEAKPERIOD and FAULTVEC (a ground command), then undefined CSRs
-       and writes of read-only CSRs, which must get pslverr. After the
-       resume the program uses every written value, circular addressing
-       with the written B and L included. While it runs, each of these
-       addresses gets pslverr on a read and on a write. A second HALT
-       checks the state again and writes values for the last bundles.
-   * - dbg_regs-ecc
-     - The same with two bad bits in r13 (pslverr, then a write with
-       fresh check bits) and one in r14, whose APB read is corrected
-       without a write-back or a count, so the program's later read
-       counts it in ECCCOUNT.
-   * - dbg_tcm
-     - TCMADDR and TCMDATA while a loop loads and stores on every DTCM
-       bank and DMA bursts run on the same banks: auto-increment, the
-       wrap at the top of the DTCM, address bits 1:0, ITCM code of the
-       running loop, the hole (pslverr on reads and writes), a corrected
-       word, uncorrectable DTCM and ITCM words (pslverr) and a full write
-       over the bad half. A read right after the commit of a word,
-       doubleword and byte store, and a write right after the commit of a
-       word, halfword and byte store, while loads of other rows of the
-       same bank keep the store waiting in the buffer. The program then
-       loads the written words. Last, the code of a routine it has
-       already run is patched and is run again after SYNC.
-   * - dbg_fault
-     - Two mismatching pairs in one bundle (A0 ALU and A2 MAC lane 0).
-       While the program runs on, FAULTVEC, FAULTPERM, FLOGSTAT, the
-       buckets, every fault counter and both fault-log records are read
-       over APB against the model and against values worked out from
-       :doc:`pairs`. The testbench also compares every word read with the
-       program's own CSR read of it (``+APB_MATCH``), CYCLE in word 0 and
-       the flags of the wrong execution included. Unlisted addresses in
-       the window and writes to it get pslverr.
-   * - dbg_retire
-     - A vote marks the ALU of A0, a ground command clears it while the
-       program runs, the ALU of A2 is retired while running and that of
-       A3 while halted. A flip then meets an A0 and A1 pair with no
-       healthy third ALU, so both members execute again and the vote is
-       transient. An external load held on the bus (``+EXT_HOLD``) keeps
-       a ground command waiting, so GROUND reads bit 31, DSTATUS bit 17
-       is set and a second command gets pslverr. The load's bundle also
-       writes FAULTVEC, and the waiting command must land on top of it.
-   * - kernel-arf_ground_run, kernel-fir_short_ground_run,
-       kernel-fft_ground_run
-     - The ALU of A2 (ARF), the MAC of A1 (FIR) or the shifter of A1
-       (FFT) is retired over APB in the middle of the timed loop. The output must be correct and the
-       run may take at most 24 cycles more than the fault-free one.
-   * - kernel-arf_ground_break
-     - The ALU of A2 is retired in the reset state, which the kernel's own
-       FAULTVEC write undoes, and again at a breakpoint on the first
-       timed bundle. The run must take exactly the fault-free count.
-
-The kernel runs compare their cycle count with the base kernel's run in
-the same build directory, as ``make vote-marked`` does.
-
-With the merged debug design, every test above passed with seed 1 under
-both simulators, and the five dbg tests also passed with seeds 2 to 4
-under the project simulator. A ground command in the middle of a kernel
-cost 13 cycles in each of the three kernels, and kernel-arf_ground_break
-took the fault-free 824 cycles. A store-buffer probe that was run by hand,
-and is not part of the testbench, showed that the six targeted accesses of
-dbg_tcm found their store still in the buffer with seeds 1 to 3.
-
-Not covered by these tests:
-
-- That fetch keeps running old code after a debug write to the ITCM and
-  before SYNC. The model applies the write at once, so the patched routine
-  is only run after SYNC.
-- Whether an access found its store still buffered is not checked by the
-  testbench, because the documents name no hook for the store buffer.
-- An APB access phase in the cycle in which a HALT bundle is at W.
 
 Mutants
 -------
