@@ -438,7 +438,8 @@ int nd_model_dbg_write(unsigned int addr, unsigned int data)
     return 0;
   }
   if (addr == APB_GROUND) {
-    if (dbg.ground_waiting)
+    /* operator 15 would be the FMA of A3, which does not exist */
+    if (dbg.ground_waiting || (data & 0xfu) == 4u * (NUM_ASLOTS - 1) + CLASS_FMA)
       return 1;
     dbg.ground_last = data & GROUND_MASK;
     dbg.ground_waiting = 1;
