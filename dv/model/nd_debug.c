@@ -438,7 +438,8 @@ int nd_model_dbg_write(unsigned int addr, unsigned int data)
     return 0;
   }
   if (addr == APB_GROUND) {
-    if (dbg.ground_waiting)
+    /* operator 15 would be the FMA of A3, which does not exist */
+    if (dbg.ground_waiting || (data & 0xfu) == 4u * (NUM_ASLOTS - 1) + CLASS_FMA)
       return 1;
     dbg.ground_last = data & GROUND_MASK;
     dbg.ground_waiting = 1;
@@ -495,7 +496,8 @@ int nd_model_dbg_read(unsigned int addr, unsigned int *value, unsigned int *mask
     *value = dbg.tcm_addr;
     return 0;
   case APB_TCMDATA:
-    if (tcm_hole(dbg.tcm_addr))
+    /* a word with two bad bits gets pslverr and TCMADDR stays */
+    if (tcm_hole(dbg.tcm_addr) || mem_ecc_read(dbg.tcm_addr, 4) >= 2)
       return 1;
     *value = tcm_read(dbg.tcm_addr);
     dbg.tcm_addr = (dbg.tcm_addr + 4) & TCM_ADDR_MASK;
