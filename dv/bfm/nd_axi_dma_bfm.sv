@@ -50,22 +50,32 @@ module nd_axi_dma_bfm (
   int unsigned max_delay = 3;  // idle cycles before a valid or ready, drawn per beat
   logic [3:0] next_id = '0;
 
+  // Bursts take tickets, so that loader, background traffic and snoops
+  // share the port in the order they asked for it. With split_channels set,
+  // reads take tickets of their own and run beside a write burst.
+  localparam int WriteQueue = 0;
+  localparam int ReadQueue = 1;
+
+  bit split_channels = 1'b0;
+  int unsigned next_ticket[2] = '{0, 0};
+  int unsigned serving[2] = '{0, 0};
+  bit queue_busy[2] = '{1'b0, 1'b0};
+  bit locked = 1'b0;
+
+  function automatic int queue_for(bit read);
+    return (read && split_channels) ? ReadQueue : WriteQueue;
+  endfunction
+
   // A burst is cut by any reset edge after it started, even one that is
   // over by the time the burst looks, so that no wait outlives a reset.
   int unsigned reset_edges = 0;
-  int unsigned start_edges = 0;
+  int unsigned start_edges[2] = '{0, 0};
 
   always @(posedge clk_i) if (!rst_ni) reset_edges++;
 
-  function automatic bit aborted();
-    return !rst_ni || reset_edges != start_edges;
+  function automatic bit aborted(int queue);
+    return !rst_ni || reset_edges != start_edges[queue];
   endfunction
-
-  // Bursts take tickets, so that loader, background traffic and snoops
-  // share the port in the order they asked for it.
-  int unsigned next_ticket = 0;
-  int unsigned serving = 0;
-  bit locked = 1'b0;
 
   // Inputs of the core change on the falling edge and outputs are sampled
   // on the rising edge. A caller already at a falling edge sets drive_now,
@@ -105,34 +115,50 @@ module nd_axi_dma_bfm (
   endfunction
 
   // Random idle cycles, counted in falling edges.
-  task automatic idle_cycles();
+  task automatic idle_cycles(input int queue);
     int unsigned cycles;
     cycles = (max_delay == 0) ? 0 : $urandom_range(max_delay, 0);
     repeat (cycles) begin
-      if (aborted()) return;
+      if (aborted(queue)) return;
       @(negedge clk_i);
     end
   endtask
 
   // Wait for the port and go to a falling edge.
-  task automatic acquire();
-    int unsigned ticket = next_ticket;
+  task automatic acquire(input int queue);
+    int unsigned ticket = next_ticket[queue];
     bit now = drive_now;
-    next_ticket++;
+    next_ticket[queue]++;
     drive_now = 1'b0;
-    while (serving != ticket) begin
+    while (serving[queue] != ticket) begin
       now = 1'b0;
       @(posedge clk_i);
     end
+    queue_busy[queue] = 1'b1;
     locked = 1'b1;
-    start_edges = reset_edges;
+    start_edges[queue] = reset_edges;
     if (!now) @(negedge clk_i);
   endtask
 
-  task automatic release_port();
-    locked = 1'b0;
-    serving++;
+  task automatic release_port(input int queue);
+    queue_busy[queue] = 1'b0;
+    locked = queue_busy[WriteQueue] || queue_busy[ReadQueue];
+    serving[queue]++;
   endtask
+
+  // A burst cut by a reset idles only its own channels, because a read may
+  // still be running beside it.
+  function automatic void idle_write();
+    s_axi_awvalid = 1'b0;
+    s_axi_wvalid  = 1'b0;
+    s_axi_wlast   = 1'b0;
+    s_axi_bready  = 1'b0;
+  endfunction
+
+  function automatic void idle_read();
+    s_axi_arvalid = 1'b0;
+    s_axi_rready  = 1'b0;
+  endfunction
 
   // WRITE BURST
   // AW and W run in parallel, with W allowed to lead AW as AXI permits.
@@ -140,35 +166,36 @@ module nd_axi_dma_bfm (
                              input burst_data_t data, input burst_strb_t strb,
                              output logic [1:0] resp, output bit ok);
     logic [3:0] id;
-    acquire();
+    int queue = queue_for(1'b0);
+    acquire(queue);
     id = next_id;
     next_id = next_id + 4'd1;
     ok = 1'b0;
     resp = 2'b00;
     fork
       begin : address_phase
-        idle_cycles();
-        if (!aborted()) begin
+        idle_cycles(queue);
+        if (!aborted(queue)) begin
           s_axi_awid    = id;
           s_axi_awaddr  = addr;
           s_axi_awlen   = 8'(beats - 1);
           s_axi_awsize  = size;
           s_axi_awburst = BurstIncr;
           s_axi_awvalid = 1'b1;
-          do @(posedge clk_i); while (!s_axi_awready && !aborted());
+          do @(posedge clk_i); while (!s_axi_awready && !aborted(queue));
           @(negedge clk_i);
           s_axi_awvalid = 1'b0;
         end
       end
       begin : data_phase
-        for (int beat = 0; beat < beats && !aborted(); beat++) begin
-          idle_cycles();
-          if (aborted()) break;
+        for (int beat = 0; beat < beats && !aborted(queue); beat++) begin
+          idle_cycles(queue);
+          if (aborted(queue)) break;
           s_axi_wdata  = data[beat];
           s_axi_wstrb  = strb[beat];
           s_axi_wlast  = (beat == beats - 1);
           s_axi_wvalid = 1'b1;
-          do @(posedge clk_i); while (!s_axi_wready && !aborted());
+          do @(posedge clk_i); while (!s_axi_wready && !aborted(queue));
           @(negedge clk_i);
           s_axi_wvalid = 1'b0;
           s_axi_wlast  = 1'b0;
@@ -177,11 +204,11 @@ module nd_axi_dma_bfm (
     join
 
     // Response
-    if (!aborted()) begin
-      idle_cycles();
+    if (!aborted(queue)) begin
+      idle_cycles(queue);
       s_axi_bready = 1'b1;
-      do @(posedge clk_i); while (!s_axi_bvalid && !aborted());
-      if (!aborted()) begin
+      do @(posedge clk_i); while (!s_axi_bvalid && !aborted(queue));
+      if (!aborted(queue)) begin
         resp = s_axi_bresp;
         ok   = (s_axi_bid == id);
         tb_pkg::check(ok, $sformatf("dma: write response id %0h, expected %0h", s_axi_bid, id));
@@ -189,13 +216,13 @@ module nd_axi_dma_bfm (
       @(negedge clk_i);
       s_axi_bready = 1'b0;
     end
-    if (aborted()) begin
-      idle_all();
+    if (aborted(queue)) begin
+      idle_write();
       bursts_aborted++;
     end else begin
       bursts_done++;
     end
-    release_port();
+    release_port(queue);
   endtask
 
   // READ BURST
@@ -203,20 +230,21 @@ module nd_axi_dma_bfm (
                             output burst_data_t data, output burst_resp_t resp, output bit ok);
     logic [3:0] id;
     int beat;
-    acquire();
+    int queue = queue_for(1'b1);
+    acquire(queue);
     id = next_id;
     next_id = next_id + 4'd1;
     ok = 1'b0;
 
-    idle_cycles();
-    if (!aborted()) begin
+    idle_cycles(queue);
+    if (!aborted(queue)) begin
       s_axi_arid    = id;
       s_axi_araddr  = addr;
       s_axi_arlen   = 8'(beats - 1);
       s_axi_arsize  = size;
       s_axi_arburst = BurstIncr;
       s_axi_arvalid = 1'b1;
-      do @(posedge clk_i); while (!s_axi_arready && !aborted());
+      do @(posedge clk_i); while (!s_axi_arready && !aborted(queue));
       @(negedge clk_i);
       s_axi_arvalid = 1'b0;
     end
@@ -224,12 +252,12 @@ module nd_axi_dma_bfm (
     // Beats
     beat = 0;
     ok   = 1'b1;
-    while (beat < beats && !aborted()) begin
-      idle_cycles();
-      if (aborted()) break;
+    while (beat < beats && !aborted(queue)) begin
+      idle_cycles(queue);
+      if (aborted(queue)) break;
       s_axi_rready = 1'b1;
-      do @(posedge clk_i); while (!s_axi_rvalid && !aborted());
-      if (!aborted()) begin
+      do @(posedge clk_i); while (!s_axi_rvalid && !aborted(queue));
+      if (!aborted(queue)) begin
         data[beat] = s_axi_rdata;
         resp[beat] = s_axi_rresp;
         if (s_axi_rid != id) begin
@@ -247,14 +275,14 @@ module nd_axi_dma_bfm (
       @(negedge clk_i);
       s_axi_rready = 1'b0;
     end
-    if (aborted()) begin
+    if (aborted(queue)) begin
       ok = 1'b0;
-      idle_all();
+      idle_read();
       bursts_aborted++;
     end else begin
       bursts_done++;
     end
-    release_port();
+    release_port(queue);
   endtask
 
   // SINGLE WORDS
