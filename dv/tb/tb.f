@@ -13,3 +13,4 @@ tb_top.sv
 tb_fault_inject.sv
 tb_tmr_upset.sv
 tb_irq_check.sv
+tb_reset.sv

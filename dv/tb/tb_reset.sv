@@ -1,0 +1,616 @@
+// Traffic across rst_ni and the core soft reset, and the port checks of both.
+module tb_reset
+  import nd_pkg::*;
+(
+    input logic clk_i
+);
+
+  localparam logic [11:0] AddrDctrl = 12'h000;
+  localparam logic [11:0] AddrDstatus = 12'h004;
+  localparam logic [11:0] AddrReg1 = 12'h404;
+  localparam int unsigned CmdResume = 1;
+  localparam int unsigned CmdSoftReset = 3;
+  localparam int unsigned StatusMcheck = 16;
+  localparam int unsigned StatusPending = 18;
+  localparam logic [31:0] StatusResetState = 32'h0000_0001;  // halted, reason reset
+  localparam logic [31:0] StatusStateMask = 32'h0005_0071;  // halted, reason, mcheck, pending
+  localparam int unsigned BurstBeats = 16;
+  localparam int unsigned FlightLead = 24;  // burst start ahead of +RESET_AT
+  localparam int unsigned FlightDelay = 6;  // DMA idle cycles per beat while bursts must overlap
+
+  // The specification gives no figure for "at once". We allow the write's own
+  // edge, one edge for the debug unit to register the command and one for
+  // the reset flop.
+  localparam int unsigned ImmediateEdges = 3;
+
+  // SETTINGS
+  // +RST_FLIGHT=ADDR     DMA write and read bursts at ADDR, APB reads and the
+  //                      external transfers of the program cut by +RESET_AT
+  // +RST_HOLD=N,MODE     after +RESET_AT the core stays in the reset state for
+  //                      N cycles, then starts by APB resume or fetch_enable_i
+  // +SOFT_DMA=KIND,ADDR  a 16-beat DMA read or write at ADDR across the soft reset
+  // +SOFT_EXT            the soft reset is requested with a master transfer open
+  // +SOFT_FIRST          an APB and a DMA access in the first cycle after each
+  //                      soft reset
+  // +SOFT_CHECK=ADDR,N   that DMA access reads N doublewords at ADDR, else it
+  //                      writes the word at +SOFT_SCRATCH
+  // +SOFT_HOLD[=N]       fetch_enable_i low from the soft-reset write until the
+  //                      APB resume, or for N cycles after the reset
+  // +SOFT_IMMEDIATE      the core is halted at the write, the reset follows at once
+  // +SOFT_REPEAT         a second SOFTRESET write lands while the first waits
+  // +SOFT_RESETS=N       soft resets the test must see
+  logic [31:0] flight_addr = '0;
+  bit flight_enable = 1'b0;
+  int unsigned hold_cycles = 0;
+  bit hold_enable = 1'b0;
+  bit hold_by_resume = 1'b1;
+  bit soft_dma_enable = 1'b0;
+  bit soft_dma_read = 1'b0;
+  logic [31:0] soft_dma_addr = '0;
+  bit soft_ext = 1'b0;
+  bit soft_first = 1'b0;
+  bit soft_check_enable = 1'b0;
+  logic [31:0] soft_check_addr = '0;
+  int unsigned soft_check_beats = 0;
+  logic [31:0] scratch_addr = DtcmBase + DtcmBytes - 32'h100;
+  bit soft_hold = 1'b0;
+  int unsigned soft_hold_cycles = 0;
+  bit soft_immediate = 1'b0;
+  bit soft_repeat = 1'b0;
+  int expect_resets = -1;
+
+  initial begin
+    string spec;
+    if ($value$plusargs("RST_FLIGHT=%h", flight_addr)) flight_enable = 1'b1;
+    if ($value$plusargs("RST_HOLD=%s", spec)) begin
+      string mode;
+      hold_enable = 1'b1;
+      hold_cycles = tb_pkg::next_field(spec).atoi();
+      mode = tb_pkg::next_field(spec);
+      if (mode == "enable") hold_by_resume = 1'b0;
+      else if (mode != "resume" && mode != "") $fatal(1, "reset: +RST_HOLD mode %s", mode);
+    end
+    if ($value$plusargs("SOFT_DMA=%s", spec)) begin
+      string kind;
+      kind = tb_pkg::next_field(spec);
+      soft_dma_enable = 1'b1;
+      soft_dma_read = (kind == "read");
+      if (kind != "read" && kind != "write") $fatal(1, "reset: +SOFT_DMA kind %s", kind);
+      soft_dma_addr = 32'(tb_pkg::hex64("reset", tb_pkg::next_field(spec)));
+    end
+    soft_ext = $test$plusargs("SOFT_EXT");
+    soft_first = $test$plusargs("SOFT_FIRST");
+    if ($value$plusargs("SOFT_CHECK=%s", spec)) begin
+      soft_check_enable = 1'b1;
+      soft_check_addr = 32'(tb_pkg::hex64("reset", tb_pkg::next_field(spec)));
+      soft_check_beats = tb_pkg::next_field(spec).atoi();
+      if (soft_check_beats == 0 || soft_check_beats > tb_pkg::MaxBeats)
+        $fatal(1, "reset: +SOFT_CHECK takes 1 to %0d doublewords", tb_pkg::MaxBeats);
+    end
+    void'($value$plusargs("SOFT_SCRATCH=%h", scratch_addr));
+    if ($test$plusargs("SOFT_HOLD")) begin
+      soft_hold = 1'b1;
+      void'($value$plusargs("SOFT_HOLD=%d", soft_hold_cycles));
+    end
+    soft_immediate = $test$plusargs("SOFT_IMMEDIATE");
+    soft_repeat = $test$plusargs("SOFT_REPEAT");
+    void'($value$plusargs("SOFT_RESETS=%d", expect_resets));
+    if (soft_dma_enable && soft_first && soft_check_enable == soft_dma_read)
+      $fatal(1, "reset: +SOFT_CHECK and +SOFT_DMA want the same DMA channel");
+    if (flight_enable || soft_dma_enable) tb_top.u_dma.split_channels = 1'b1;
+  end
+
+  // OBSERVED PORTS
+  wire rst_ni = tb_top.rst_ni;
+  wire soft_rst_n = tb_top.u_dut.soft_rst_n;
+  wire apb_done = tb_top.psel && tb_top.penable && tb_top.pready;
+  wire apb_setup = tb_top.psel && !tb_top.penable;
+  wire [11:0] apb_word = {tb_top.paddr[11:2], 2'b00};
+  wire master_quiet = !tb_top.m_axi_awvalid && !tb_top.m_axi_wvalid && !tb_top.m_axi_arvalid &&
+      !tb_top.m_axi_bready && !tb_top.m_axi_rready;
+
+  // AXI MASTER TRANSFERS
+  // A transfer is open from its AW or AR handshake to its B or R handshake.
+  int open_transfers = 0;
+  wire master_busy = open_transfers > 0 || tb_top.m_axi_awvalid || tb_top.m_axi_wvalid ||
+      tb_top.m_axi_arvalid;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      open_transfers <= 0;
+    end else begin
+      open_transfers <= open_transfers + int'(tb_top.m_axi_awvalid && tb_top.m_axi_awready) +
+          int'(tb_top.m_axi_arvalid && tb_top.m_axi_arready) -
+          int'(tb_top.m_axi_bvalid && tb_top.m_axi_bready) -
+          int'(tb_top.m_axi_rvalid && tb_top.m_axi_rready && tb_top.m_axi_rlast);
+    end
+  end
+
+  // RST_NI
+  // tb_top checks the slave readies and the valid outputs. The master's
+  // bready and rready are checked here.
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni && reset_seen)
+      tb_pkg::check(!tb_top.m_axi_bready && !tb_top.m_axi_rready,
+                    $sformatf("reset: bready %0b rready %0b while rst_ni is low",
+                              tb_top.m_axi_bready, tb_top.m_axi_rready));
+    reset_seen = !rst_ni;
+  end
+
+  // SOFT RESET STATE
+  bit soft_requested = 1'b0;  // a SOFTRESET write completed and its reset has not ended
+  int unsigned request_edge = 0;
+  bit request_while_halted = 1'b0;
+  bit request_while_busy = 1'b0;
+  int unsigned repeated_requests = 0;  // SOFTRESET writes while one waits
+  int unsigned soft_resets = 0;
+  int unsigned low_edges = 0;
+  bit in_soft_reset = 1'b0;
+  bit halted_before = 1'b0;
+  int unsigned cycle = 0;
+  bit await_first_event = 1'b0;
+  event soft_write_setup;
+  event soft_reset_start;
+  event soft_reset_end;
+  event resume_written;
+
+  // Bits 18 of DSTATUS and 3 of DCTRL are compared only where the
+  // specification leaves no doubt. A read that ends on the first edge after a
+  // soft reset may show the flag either way.
+  function automatic void check_pending_flag(string name, logic flag, bit counts_window);
+    if (in_soft_reset && soft_rst_n) return;
+    if (soft_requested && (counts_window || !in_soft_reset))
+      tb_pkg::check(flag === 1'b1, $sformatf("reset: %s shows no soft reset pending", name));
+    else if (!soft_requested)
+      tb_pkg::check(flag === 1'b0, $sformatf("reset: %s shows a soft reset pending", name));
+  endfunction
+
+  always @(posedge clk_i) begin
+    cycle++;
+    if (!rst_ni) begin
+      soft_requested = 1'b0;
+      in_soft_reset = 1'b0;
+      low_edges = 0;
+    end else begin
+      // APB transfers
+      if (expect_resets >= 0 && apb_done && tb_top.pwrite && apb_word == AddrDctrl &&
+          tb_top.pwdata[3:0] == 4'(1 << CmdSoftReset))
+        tb_pkg::check(!tb_top.pslverr, "reset: SOFTRESET write answered pslverr");
+      if (apb_setup && tb_top.pwrite && apb_word == AddrDctrl && tb_top.pwdata[CmdSoftReset])
+        ->soft_write_setup;
+      if (apb_done && !tb_top.pslverr) begin
+        if (tb_top.pwrite && apb_word == AddrDctrl && tb_top.pwdata[CmdSoftReset]) begin
+          if (!soft_requested) begin
+            request_edge = cycle;
+            request_while_halted = tb_top.core_halted_o;
+            request_while_busy = master_busy;
+          end else if (!in_soft_reset) begin
+            repeated_requests++;
+          end
+          soft_requested = 1'b1;
+        end
+        if (tb_top.pwrite && apb_word == AddrDctrl && tb_top.pwdata[CmdResume]) ->resume_written;
+        if (!tb_top.pwrite && apb_word == AddrDstatus)
+          check_pending_flag("DSTATUS bit 18", tb_top.prdata[StatusPending], 1'b1);
+        if (!tb_top.pwrite && apb_word == AddrDctrl)
+          check_pending_flag("DCTRL bit 3", tb_top.prdata[CmdSoftReset], 1'b0);
+      end
+
+      // Reset cycles
+      if (!soft_rst_n) begin
+        if (!in_soft_reset) begin
+          tb_pkg::check(soft_requested, "reset: soft reset without a SOFTRESET write");
+          tb_pkg::check(halted_before || tb_top.core_halted_o,
+                        "reset: soft reset began while the core was not halted");
+          tb_pkg::check(open_transfers == 0, $sformatf(
+                        "reset: soft reset began with %0d master transfers open", open_transfers));
+          if (soft_immediate)
+            tb_pkg::check(request_while_halted && cycle - request_edge <= ImmediateEdges,
+                          $sformatf("reset: soft reset %0d edges after the write (halted %0b)",
+                                    cycle - request_edge, request_while_halted));
+          in_soft_reset = 1'b1;
+          low_edges = 0;
+          ->soft_reset_start;
+        end
+        low_edges++;
+        tb_pkg::check(master_quiet, $sformatf(
+                      "reset: master aw %0b w %0b ar %0b b %0b r %0b in a soft-reset cycle",
+                      tb_top.m_axi_awvalid, tb_top.m_axi_wvalid, tb_top.m_axi_arvalid,
+                      tb_top.m_axi_bready, tb_top.m_axi_rready));
+      end else if (in_soft_reset) begin
+        tb_pkg::check(low_edges == SoftResetCycles, $sformatf(
+                      "reset: soft reset lasted %0d cycles", low_edges));
+        tb_pkg::check(!tb_top.machine_check_o,
+                      "reset: machine_check_o still high after the soft reset");
+        in_soft_reset = 1'b0;
+        soft_requested = 1'b0;
+        await_first_event = 1'b1;
+        soft_resets++;
+        $display("reset: soft reset %0d ended in cycle %0d, %0d cycles after the write",
+                 soft_resets, tb_top.u_watchdog.cycles, cycle - request_edge);
+        ->soft_reset_end;
+      end
+      halted_before = tb_top.core_halted_o;
+
+      // Fetch restarts at DPC 0, which these tests never write
+      if ((expect_resets >= 0 || hold_enable) && await_first_event &&
+          (tb_top.u_dut.u_core.trace.valid || tb_top.u_dut.u_core.trace.trap)) begin
+        tb_pkg::check(tb_top.u_dut.u_core.trace.valid && tb_top.u_dut.u_core.trace.pc == '0,
+                      $sformatf("reset: first bundle after the soft reset at pc %h (trap %0b)",
+                                tb_top.u_dut.u_core.trace.pc, tb_top.u_dut.u_core.trace.trap));
+        await_first_event = 1'b0;
+      end
+    end
+  end
+
+  // HOLD IN THE RESET STATE
+  // The core must stay halted and commit nothing until it is started. The
+  // check begins one edge after the hold, so the first edge after a reset
+  // is not judged.
+  bit holding = 1'b0;
+  bit holding_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (holding && holding_q && rst_ni && !in_soft_reset && !soft_requested) begin
+      tb_pkg::check(!tb_top.u_dut.u_core.trace.valid && !tb_top.u_dut.u_core.trace.trap,
+                    $sformatf("reset: bundle at pc %h while the core waits in the reset state",
+                              tb_top.u_dut.u_core.trace.pc));
+      tb_pkg::check(tb_top.core_halted_o, "reset: core_halted_o low in the reset state");
+    end
+    holding_q = holding;
+  end
+
+  // Dropped at the write's setup phase, so that the reset, which follows the
+  // access phase at the earliest, finds it low.
+  initial begin
+    if (soft_hold) begin
+      forever begin
+        @(soft_write_setup);
+        @(negedge clk_i);
+        tb_top.fetch_enable_i = 1'b0;
+        @(soft_reset_end);
+        holding = 1'b1;
+        if (soft_hold_cycles != 0) begin
+          repeat (soft_hold_cycles) @(posedge clk_i);
+          @(negedge clk_i);
+        end else begin
+          @(resume_written);
+        end
+        holding = 1'b0;
+        tb_top.fetch_enable_i = 1'b1;
+      end
+    end
+  end
+
+  // FIRST CYCLE AFTER A SOFT RESET
+  logic soft_last = 1'b1;
+  int unsigned first_accesses = 0;
+
+  always @(negedge clk_i) begin
+    if (soft_first && rst_ni && soft_rst_n && !soft_last) begin
+      tb_pkg::check(!tb_top.u_apb.locked,
+                    "reset: APB port busy in the first cycle after the soft reset");
+      tb_pkg::check(!tb_top.u_dma.queue_busy[tb_top.u_dma.queue_for(soft_check_enable)],
+                    "reset: DMA channel busy in the first cycle after the soft reset");
+      tb_top.u_apb.drive_now = 1'b1;
+      tb_top.u_dma.drive_now = 1'b1;
+      fork
+        first_apb_access();
+        first_dma_access();
+      join_none
+    end
+    soft_last = soft_rst_n;
+  end
+
+  // A held core is halted in the reset state, so a register reads zero.
+  // A running one may already have left it, so only the flags are compared.
+  task automatic first_apb_access();
+    logic [31:0] data;
+    logic error;
+    bit timeout;
+    if (soft_hold) begin
+      tb_top.u_apb.read(AddrReg1, data, error, timeout);
+      tb_pkg::check(!timeout && !error && data == '0, $sformatf(
+                    "reset: first-cycle R1 read gave %h error %0b timeout %0b", data, error,
+                    timeout));
+    end else begin
+      tb_top.u_apb.read(AddrDstatus, data, error, timeout);
+      tb_pkg::check(!timeout && !error && !data[StatusPending] && !data[StatusMcheck],
+                    $sformatf("reset: first-cycle DSTATUS read gave %h error %0b timeout %0b",
+                              data, error, timeout));
+    end
+    first_accesses++;
+  endtask
+
+  task automatic first_dma_access();
+    int unsigned saved_delay = tb_top.u_dma.max_delay;
+    tb_pkg::burst_data_t data;
+    tb_pkg::burst_strb_t strb;
+    tb_pkg::burst_resp_t read_resp;
+    logic [1:0] resp;
+    bit ok;
+    tb_top.u_dma.max_delay = 0;
+    if (soft_check_enable) begin
+      tb_top.u_dma.read_burst(soft_check_addr, soft_check_beats, 3'd3, data, read_resp, ok);
+      tb_top.u_dma.max_delay = saved_delay;
+      tb_pkg::check(ok, $sformatf("reset: DMA read at %h after the soft reset broken",
+                                  soft_check_addr));
+      for (int beat = 0; beat < soft_check_beats; beat++) begin
+        logic [31:0] addr = soft_check_addr + 32'(beat * 8);
+        logic [63:0] expected = tb_pkg::nd_model_mem_read(addr);
+        tb_pkg::check(read_resp[beat] == 2'b00 && data[beat] == expected, $sformatf(
+                      "reset: DMA read of %h after the soft reset gave %h resp %0d, expected %h",
+                      addr, data[beat], read_resp[beat], expected));
+      end
+    end else begin
+      data[0] = {$urandom(), $urandom()};
+      strb[0] = 8'hff;
+      tb_top.u_dma.write_burst(scratch_addr, 1, 3'd3, data, strb, resp, ok);
+      tb_top.u_dma.max_delay = saved_delay;
+      tb_pkg::check(ok && resp == 2'b00, $sformatf(
+                    "reset: DMA write of %h after the soft reset answered %0d", scratch_addr,
+                    resp));
+      tb_pkg::nd_model_mem_write(scratch_addr, data[0], 'hff);
+    end
+    first_accesses++;
+  endtask
+
+  // DMA BURST ACROSS THE SOFT RESET
+  // The burst starts with the SOFTRESET write, so that the halt, the drain
+  // and the reset cycles all fall inside it. It counts as spanning the reset
+  // when its address was taken before the first reset cycle and its last
+  // beat or response came after the last.
+  bit burst_active = 1'b0;
+  bit burst_addressed = 1'b0;
+  int unsigned burst_beats = 0;
+  bit burst_done = 1'b0;
+  bit burst_addressed_at_reset = 1'b0;
+  int unsigned burst_beats_at_reset = 0;
+  int unsigned burst_resets_before = 0;
+  bit burst_spanned = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (burst_active && rst_ni) begin
+      if (soft_dma_read) begin
+        if (tb_top.s_axi_arvalid && tb_top.s_axi_arready) burst_addressed = 1'b1;
+        if (tb_top.s_axi_rvalid && tb_top.s_axi_rready) burst_beats++;
+      end else begin
+        if (tb_top.s_axi_awvalid && tb_top.s_axi_awready) burst_addressed = 1'b1;
+        if (tb_top.s_axi_wvalid && tb_top.s_axi_wready) burst_beats++;
+      end
+    end
+  end
+
+  always @(soft_reset_start) begin
+    burst_addressed_at_reset = burst_addressed;
+    burst_beats_at_reset = burst_beats;
+  end
+
+  initial begin
+    if (soft_dma_enable) begin
+      @(soft_write_setup);
+      burst_resets_before = soft_resets;
+      burst_active = 1'b1;
+      if (soft_dma_read) soft_read_burst();
+      else soft_write_burst();
+      burst_done = 1'b1;
+    end
+  end
+
+  // Called when the burst has ended, before any read-back.
+  function automatic void burst_ended();
+    burst_active = 1'b0;
+    burst_spanned = soft_resets > burst_resets_before && burst_addressed_at_reset;
+    $display("reset: %s burst addressed before the soft reset %0b, %0d of %0d beats before it",
+             soft_dma_read ? "read" : "write", burst_addressed_at_reset, burst_beats_at_reset,
+             BurstBeats);
+  endfunction
+
+  task automatic soft_read_burst();
+    tb_pkg::burst_data_t data;
+    tb_pkg::burst_resp_t resp;
+    logic [63:0] expected[BurstBeats];
+    bit ok;
+    for (int beat = 0; beat < BurstBeats; beat++)
+      expected[beat] = tb_pkg::nd_model_mem_read(soft_dma_addr + 32'(beat * 8));
+    tb_top.u_dma.read_burst(soft_dma_addr, BurstBeats, 3'd3, data, resp, ok);
+    burst_ended();
+    tb_pkg::check(ok, $sformatf("reset: DMA read at %h across the soft reset broken",
+                                soft_dma_addr));
+    for (int beat = 0; beat < BurstBeats; beat++)
+      tb_pkg::check(resp[beat] == 2'b00 && data[beat] == expected[beat], $sformatf(
+                    "reset: beat %0d read across the soft reset gave %h resp %0d, expected %h",
+                    beat, data[beat], resp[beat], expected[beat]));
+  endtask
+
+  task automatic soft_write_burst();
+    tb_pkg::burst_data_t data;
+    tb_pkg::burst_strb_t strb;
+    tb_pkg::burst_data_t back;
+    tb_pkg::burst_resp_t back_resp;
+    logic [1:0] resp;
+    bit ok;
+    for (int beat = 0; beat < BurstBeats; beat++) begin
+      data[beat] = {$urandom(), $urandom()};
+      strb[beat] = 8'hff;
+    end
+    tb_top.u_dma.write_burst(soft_dma_addr, BurstBeats, 3'd3, data, strb, resp, ok);
+    burst_ended();
+    tb_pkg::check(ok && resp == 2'b00, $sformatf(
+                  "reset: DMA write at %h across the soft reset answered %0d", soft_dma_addr,
+                  resp));
+    for (int beat = 0; beat < BurstBeats; beat++)
+      tb_pkg::nd_model_mem_write(soft_dma_addr + 32'(beat * 8), data[beat], 'hff);
+    tb_top.u_dma.read_burst(soft_dma_addr, BurstBeats, 3'd3, back, back_resp, ok);
+    tb_pkg::check(ok, $sformatf("reset: read-back at %h broken", soft_dma_addr));
+    for (int beat = 0; beat < BurstBeats; beat++)
+      tb_pkg::check(back_resp[beat] == 2'b00 && back[beat] == data[beat], $sformatf(
+                    "reset: beat %0d written across the soft reset reads %h, expected %h",
+                    beat, back[beat], data[beat]));
+  endtask
+
+  // SOFT RESET BEHIND A MASTER TRANSFER
+  // DSTATUS and DCTRL are read for as long as the transfer is open, and
+  // the pending flags are checked by the APB monitor above.
+  int unsigned polls_while_open = 0;
+
+  initial begin
+    if (soft_ext) begin
+      logic [31:0] data;
+      logic error;
+      bit timeout;
+      wait (soft_requested);
+      while (master_busy && soft_requested && !in_soft_reset) begin
+        tb_top.u_apb.read(polls_while_open % 2 == 0 ? AddrDstatus : AddrDctrl, data, error,
+                          timeout);
+        tb_pkg::check(!error && !timeout, $sformatf(
+                      "reset: status read while the soft reset waits gave error %0b timeout %0b",
+                      error, timeout));
+        polls_while_open++;
+      end
+    end
+  end
+
+  // TRAFFIC CUT BY RST_NI
+  bit flight_write_open = 1'b0;
+  bit flight_read_open = 1'b0;
+  bit flight_apb_open = 1'b0;
+  bit flight_checked = 1'b0;
+
+  initial begin
+    if (flight_enable) begin
+      wait (tb_top.fetch_enable_i);
+      repeat (tb_top.reset_at - FlightLead) @(posedge clk_i);
+      tb_top.u_dma.max_delay = FlightDelay;
+      fork
+        flight_write();
+        flight_read();
+        flight_apb();
+      join_none
+    end
+  end
+
+  task automatic flight_write();
+    tb_pkg::burst_data_t data;
+    tb_pkg::burst_strb_t strb;
+    logic [1:0] resp;
+    bit ok;
+    for (int beat = 0; beat < BurstBeats; beat++) begin
+      data[beat] = {$urandom(), $urandom()};
+      strb[beat] = 8'($urandom());
+    end
+    flight_write_open = 1'b1;
+    tb_top.u_dma.write_burst(flight_addr, BurstBeats, 3'd3, data, strb, resp, ok);
+    flight_write_open = 1'b0;
+    tb_pkg::check(!ok, "reset: DMA write burst finished before rst_ni");
+  endtask
+
+  task automatic flight_read();
+    tb_pkg::burst_data_t data;
+    tb_pkg::burst_resp_t resp;
+    bit ok;
+    flight_read_open = 1'b1;
+    tb_top.u_dma.read_burst(flight_addr + 32'(BurstBeats * 8), BurstBeats, 3'd3, data, resp,
+                            ok);
+    flight_read_open = 1'b0;
+    tb_pkg::check(!ok, "reset: DMA read burst finished before rst_ni");
+  endtask
+
+  task automatic flight_apb();
+    logic [31:0] data;
+    logic error;
+    bit timeout;
+    // Back to back from the first transfer on, so that psel never drops.
+    flight_apb_open = 1'b1;
+    while (rst_ni) begin
+      tb_top.u_apb.read(AddrDstatus, data, error, timeout);
+      tb_top.u_apb.drive_now = 1'b1;
+    end
+    tb_top.u_apb.drive_now = 1'b0;
+    flight_apb_open = 1'b0;
+  endtask
+
+  // Everything started above must still be open at the last edge before
+  // the reset, because rst_ni falls between edges.
+  bit [3:0] open_before;
+
+  always @(posedge clk_i) begin
+    if (flight_enable && !rst_ni && !flight_checked && tb_top.u_monitor.commits > 0) begin
+      flight_checked = 1'b1;
+      tb_pkg::check(open_before[0] && open_before[1],
+                    $sformatf("reset: DMA write open %0b, read open %0b at rst_ni",
+                              open_before[0], open_before[1]));
+      tb_pkg::check(open_before[2], "reset: no APB transfer open at rst_ni");
+      tb_pkg::check(open_before[3], "reset: no master transfer open at rst_ni");
+      $display("reset: rst_ni in cycle %0d with %0d master transfers open, irq_i %h",
+               tb_top.u_watchdog.cycles, open_transfers, tb_top.irq_i);
+    end
+    open_before = {master_busy, flight_apb_open && tb_top.psel, flight_read_open,
+                   flight_write_open};
+  end
+
+  // START AFTER RST_NI
+  // The second start of the program follows the +RESET_AT reset. The testbench
+  // raises fetch_enable_i there, and it is taken back in the same step.
+  initial begin
+    if (hold_enable) begin
+      logic [31:0] data;
+      logic error;
+      bit timeout;
+      wait (tb_top.fetch_enable_i);
+      wait (!rst_ni);
+      wait (tb_top.fetch_enable_i);
+      tb_top.fetch_enable_i = 1'b0;
+      holding = 1'b1;
+      repeat (hold_cycles) @(posedge clk_i);
+      tb_top.u_apb.read(AddrDstatus, data, error, timeout);
+      tb_pkg::check(!error && !timeout && (data & StatusStateMask) == StatusResetState, $sformatf(
+                    "reset: DSTATUS %h error %0b timeout %0b in the reset state", data, error,
+                    timeout));
+      if (hold_by_resume) begin
+        tb_top.u_apb.write(AddrDctrl, 32'(1 << CmdResume), error, timeout);
+        tb_pkg::check(!error && !timeout, $sformatf(
+                      "reset: RESUME in the reset state gave error %0b timeout %0b", error,
+                      timeout));
+      end else begin
+        @(negedge clk_i);
+      end
+      holding = 1'b0;
+      tb_top.fetch_enable_i = 1'b1;
+      await_first_event = 1'b1;
+    end
+  end
+
+  // END OF TEST
+  always @(posedge tb_top.traffic_stop) begin
+    if (expect_resets >= 0)
+      tb_pkg::check(soft_resets == expect_resets, $sformatf(
+                    "reset: %0d soft resets, expected %0d", soft_resets, expect_resets));
+    tb_pkg::check(!soft_requested, "reset: a soft reset still waits at the end");
+    if (soft_dma_enable)
+      tb_pkg::check(burst_done && burst_spanned, $sformatf(
+                    "reset: the %s burst did not span a soft reset (done %0b)",
+                    soft_dma_read ? "read" : "write", burst_done));
+    if (soft_first)
+      tb_pkg::check(first_accesses == 2 * soft_resets, $sformatf(
+                    "reset: %0d first-cycle accesses for %0d soft resets", first_accesses,
+                    soft_resets));
+    if (soft_ext) begin
+      tb_pkg::check(request_while_busy, "reset: no master transfer open at the soft-reset write");
+      tb_pkg::check(polls_while_open > 0,
+                    "reset: no status read while the master transfer was open");
+    end
+    if (soft_repeat)
+      tb_pkg::check(repeated_requests > 0, "reset: no SOFTRESET write while one waited");
+    if (flight_enable) tb_pkg::check(flight_checked, "reset: rst_ni never came");
+    if (hold_enable) tb_pkg::check(!holding, "reset: the core was never started again");
+    if (expect_resets >= 0)
+      $display("reset: %0d soft resets, %0d status reads while a transfer was open",
+               soft_resets, polls_while_open);
+  end
+
+endmodule
+
+bind tb_top tb_reset u_reset (.clk_i(clk_i));
