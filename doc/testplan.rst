@@ -439,8 +439,8 @@ tb_fault_inject.sv.
 
 The review column gives the finding in :doc:`design_review` that the test
 answers from the top level: a number for a row of the first review, in
-order, and S with a number for a row of the second. Finding 9 is about a
-soft reset that the design does not have, so we test the one reset, rst_ni.
+order, and S with a number for a row of the second. Finding 9, the soft
+reset in the middle of a DMA burst, is answered by the tests under Resets.
 
 Interrupts and the MPU
 ----------------------
@@ -562,6 +562,121 @@ RTE.
    * - mpu_store-dma
      - The same with DMA bursts into a region that denies the core
        everything, read back and compared with the model.
+
+Resets
+------
+
+Both resets are exercised by dv/tb/tb_reset.sv, which is bound into tb_top
+and works from the ports, the trace and the soft_rst_n hook of
+:doc:`interface`. A soft-reset test writes DCTRL.SOFTRESET from its APB
+script (+DBG), so that the model follows the halt and the reset. tb_reset
+watches the APB port for that write and starts its own traffic from it.
+
+Some checks run in every test:
+
+- While rst_ni is low, m_axi_bready and m_axi_rready are low (tb_top checks
+  the other readies and the valid outputs).
+- Every soft reset lasts two cycles and follows a SOFTRESET write. It
+  begins with the core halted and no master transfer open, and in both
+  cycles no m_axi valid, bready or rready is high. machine_check_o is low
+  in the first cycle after it.
+- Every DSTATUS read shows bit 18 from the SOFTRESET write until the reset
+  ends, and every DCTRL read shows bit 3 until the reset begins. A read
+  that completes on the first edge after the reset may show either value.
+
+The tests set the rest:
+
+=========================  ==================================================
+Plusarg                    Effect
+=========================  ==================================================
++RST_FLIGHT=ADDR           16-beat DMA write and read bursts at ADDR, back to
+                           back APB reads and the program's external
+                           transfers, all open when +RESET_AT pulls rst_ni
++RST_HOLD=N,MODE           after that reset the core must stay halted and
+                           commit nothing for N cycles, DSTATUS must read
+                           halted with reason reset, and the core is then
+                           started by an APB resume or by fetch_enable_i
++SOFT_DMA=KIND,ADDR        a 16-beat DMA read or write at ADDR, started with
+                           the SOFTRESET write, must take its address before
+                           the reset and finish after it with every beat
+                           right (read compared with the model, write read
+                           back)
++SOFT_EXT                  a master transfer must be open at the SOFTRESET
+                           write, and DSTATUS and DCTRL are read while it is
++SOFT_REPEAT               a second SOFTRESET write must land while the
+                           first waits
++SOFT_FIRST                an APB read and a DMA access in the first cycle
+                           after every soft reset
++SOFT_CHECK=ADDR,N         that DMA access reads N doublewords at ADDR and
+                           compares them with the model, otherwise it writes
+                           a scratch word
++SOFT_HOLD[=N]             fetch_enable_i drops with the SOFTRESET write. The
+                           core must then stay halted and commit nothing until
+                           the script resumes it, or until fetch_enable_i
+                           rises N cycles after the reset. The first-cycle APB
+                           read is R1, which must read zero
++SOFT_IMMEDIATE            the core is halted at the write, and the reset
+                           must begin within three edges of it
++SOFT_RESETS=N             soft resets in the whole test
+=========================  ==================================================
+
+With the soft-reset settings, the first bundle after each reset must be at
+address 0. The specification gives no cycle count for "at once", so the
+three edges of +SOFT_IMMEDIATE are our allowance for the write's own edge,
+the command register and the reset flop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 60 14
+
+   * - Test
+     - Covers
+     - Review
+   * - reset_mid-flight
+     - rst_ni for three cycles while a DMA write burst, a DMA read burst,
+       an APB read and an external store are open and all 64 interrupt
+       lines toggle, then the DMA write and APB read of the first cycle
+       and the program again from a fresh image.
+     - 9
+   * - reset_mid-hold, reset_mid-hold_enable
+     - After rst_ni the core waits 60 cycles in the reset state with
+       fetch_enable_i low, then is started by an APB resume or by
+       fetch_enable_i and runs the program again.
+     -
+   * - irq_reset-mid
+     - rst_ni while the second of three interrupt handlers runs and the
+       third line waits. The lines rise again in the first cycle after it
+       and are taken in priority order.
+     -
+   * - softreset_dma-read, softreset_dma-write
+     - A 16-beat DMA read of untouched words, or a 16-beat write, across a
+       soft reset of the running loop. fetch_enable_i stays high, so the
+       program runs again from address 0 and ends with the model's image.
+     - 9
+   * - softreset_store
+     - Two stores in every bundle keep the store buffer full when the soft
+       reset is requested. The first-cycle DMA read of 256 doublewords
+       must find every committed store, the core waits in the reset state
+       for the script's status reads and check_state, and runs again after
+       the resume. -enable starts it by fetch_enable_i instead.
+     - 9
+   * - softreset_ext
+     - An external load or store waits in a slow memory (ready 10%, latency
+       up to 60 cycles) at the SOFTRESET write. The reset must not begin
+       before the response is taken. -twice writes SOFTRESET again while
+       the first waits, and exactly one reset follows.
+     -
+   * - softreset_dma-halted
+     - DCTRL.HALT, then SOFTRESET of the halted core, which takes effect at
+       once. DSTATUS, DPC, DCTRL and check_state after it, then resume.
+     -
+   * - vote_nomaj-softreset
+     - The core is halted in the handler of machine check 11, and the
+       fault state (FAULTVEC, FAULTPERM, FLOGSTAT, buckets, ALU fault
+       counters, record 0) is read before and after a soft reset. The reset
+       clears machine_check_o and the architectural state (check_state),
+       and the program runs again on top of the kept fault state.
+     -
 
 Status
 ------
