@@ -39,7 +39,9 @@ module tb_debug
   int unsigned line_number[$];
 
   function automatic bit is_space(byte c);
-    return c == " " || c == "\t" || c == "\n" || c == "\r";
+    // The carriage return is a number, because the simulator reads its
+    // escape as the letter r.
+    return c == " " || c == "\t" || c == "\n" || c == 8'h0d;
   endfunction
 
   function automatic void split_line(string text, ref string words[$]);
