@@ -630,6 +630,7 @@ and the ground waiting bit while the core runs, and the reason and hit
 bits of DSTATUS where a halt request met a breakpoint, watchpoint or step
 halt on the same bundle. The hit bits are compared for breakpoint and
 watchpoint halts only, because the documents give them for those.
+
 Resets
 ------
 
@@ -659,10 +660,9 @@ Plusarg                    Effect
 +RST_FLIGHT=ADDR           16-beat DMA write and read bursts at ADDR, back to
                            back APB reads and the program's external
                            transfers, all open when +RESET_AT pulls rst_ni
-+RST_HOLD=N,MODE           after that reset the core must stay halted and
-                           commit nothing for N cycles, DSTATUS must read
-                           halted with reason reset, and the core is then
-                           started by an APB resume or by fetch_enable_i
++RST_HOLD                  with +HOLD_FETCH, after a reset in mid-run the
+                           core must stay halted and commit nothing until
+                           the script resumes it or raises fetch_enable_i
 +SOFT_DMA=KIND,ADDR        a 16-beat DMA read or write at ADDR, started with
                            the SOFTRESET write, must take its address before
                            the reset and finish after it with every beat
@@ -671,7 +671,7 @@ Plusarg                    Effect
 +SOFT_EXT                  a master transfer must be open at the SOFTRESET
                            write, and DSTATUS and DCTRL are read while it is
 +SOFT_REPEAT               a second SOFTRESET write must land while the
-                           first waits
+                           first waits on the open master transfer
 +SOFT_FIRST                an APB read and a DMA access in the first cycle
                            after every soft reset
 +SOFT_CHECK=ADDR,N         that DMA access reads N doublewords at ADDR and
@@ -706,9 +706,9 @@ the command register and the reset flop.
        and the program again from a fresh image.
      - 9
    * - reset_mid-hold, reset_mid-hold_enable
-     - After rst_ni the core waits 60 cycles in the reset state with
-       fetch_enable_i low, then is started by an APB resume or by
-       fetch_enable_i and runs the program again.
+     - The script pulls rst_ni after 30 commits. The core then waits in
+       the reset state with fetch_enable_i low, DSTATUS and DCTRL are read,
+       and the script starts it by an APB resume or by fetch_enable_i.
      -
    * - irq_reset-mid
      - rst_ni while the second of three interrupt handlers runs and the

@@ -12,8 +12,6 @@ module tb_reset
   localparam int unsigned CmdSoftReset = 3;
   localparam int unsigned StatusMcheck = 16;
   localparam int unsigned StatusPending = 18;
-  localparam logic [31:0] StatusResetState = 32'h0000_0001;  // halted, reason reset
-  localparam logic [31:0] StatusStateMask = 32'h0005_0071;  // halted, reason, mcheck, pending
   localparam int unsigned BurstBeats = 16;
   localparam int unsigned FlightLead = 24;  // burst start ahead of +RESET_AT
   localparam int unsigned FlightDelay = 6;  // DMA idle cycles per beat while bursts must overlap
@@ -26,8 +24,8 @@ module tb_reset
   // SETTINGS
   // +RST_FLIGHT=ADDR     DMA write and read bursts at ADDR, APB reads and the
   //                      external transfers of the program cut by +RESET_AT
-  // +RST_HOLD=N,MODE     after +RESET_AT the core stays in the reset state for
-  //                      N cycles, then starts by APB resume or fetch_enable_i
+  // +RST_HOLD           after a reset in mid-run the core commits nothing until
+  //                      the script resumes it or raises fetch_enable_i
   // +SOFT_DMA=KIND,ADDR  a 16-beat DMA read or write at ADDR across the soft reset
   // +SOFT_EXT            the soft reset is requested with a master transfer open
   // +SOFT_FIRST          an APB and a DMA access in the first cycle after each
@@ -41,9 +39,7 @@ module tb_reset
   // +SOFT_RESETS=N       soft resets the test must see
   logic [31:0] flight_addr = '0;
   bit flight_enable = 1'b0;
-  int unsigned hold_cycles = 0;
   bit hold_enable = 1'b0;
-  bit hold_by_resume = 1'b1;
   bit soft_dma_enable = 1'b0;
   bit soft_dma_read = 1'b0;
   logic [31:0] soft_dma_addr = '0;
@@ -62,14 +58,7 @@ module tb_reset
   initial begin
     string spec;
     if ($value$plusargs("RST_FLIGHT=%h", flight_addr)) flight_enable = 1'b1;
-    if ($value$plusargs("RST_HOLD=%s", spec)) begin
-      string mode;
-      hold_enable = 1'b1;
-      hold_cycles = tb_pkg::next_field(spec).atoi();
-      mode = tb_pkg::next_field(spec);
-      if (mode == "enable") hold_by_resume = 1'b0;
-      else if (mode != "resume" && mode != "") $fatal(1, "reset: +RST_HOLD mode %s", mode);
-    end
+    hold_enable = $test$plusargs("RST_HOLD");
     if ($value$plusargs("SOFT_DMA=%s", spec)) begin
       string kind;
       kind = tb_pkg::next_field(spec);
@@ -144,7 +133,9 @@ module tb_reset
   int unsigned request_edge = 0;
   bit request_while_halted = 1'b0;
   bit request_while_busy = 1'b0;
-  int unsigned repeated_requests = 0;  // SOFTRESET writes while one waits
+  // SOFTRESET writes while one waits behind an open master transfer, so
+  // certainly before the halt that the model takes the reset with
+  int unsigned repeated_requests = 0;
   int unsigned soft_resets = 0;
   int unsigned low_edges = 0;
   bit in_soft_reset = 1'b0;
@@ -154,6 +145,7 @@ module tb_reset
   event soft_write_setup;
   event soft_reset_start;
   event soft_reset_end;
+  int unsigned resumes = 0;
   event resume_written;
 
   // Bits 18 of DSTATUS and 3 of DCTRL are compared only where the
@@ -186,12 +178,15 @@ module tb_reset
             request_edge = cycle;
             request_while_halted = tb_top.core_halted_o;
             request_while_busy = master_busy;
-          end else if (!in_soft_reset) begin
+          end else if (!in_soft_reset && master_busy) begin
             repeated_requests++;
           end
           soft_requested = 1'b1;
         end
-        if (tb_top.pwrite && apb_word == AddrDctrl && tb_top.pwdata[CmdResume]) ->resume_written;
+        if (tb_top.pwrite && apb_word == AddrDctrl && tb_top.pwdata[CmdResume]) begin
+          resumes++;
+          ->resume_written;
+        end
         if (!tb_top.pwrite && apb_word == AddrDstatus)
           check_pending_flag("DSTATUS bit 18", tb_top.prdata[StatusPending], 1'b1);
         if (!tb_top.pwrite && apb_word == AddrDctrl)
@@ -252,34 +247,49 @@ module tb_reset
   bit holding = 1'b0;
   bit holding_q = 1'b0;
 
+  int unsigned held_cycles = 0;
+
   always @(posedge clk_i) begin
     if (holding && holding_q && rst_ni && !in_soft_reset && !soft_requested) begin
-      tb_pkg::check(!tb_top.u_dut.u_core.trace.valid && !tb_top.u_dut.u_core.trace.trap,
-                    $sformatf("reset: bundle at pc %h while the core waits in the reset state",
-                              tb_top.u_dut.u_core.trace.pc));
-      tb_pkg::check(tb_top.core_halted_o, "reset: core_halted_o low in the reset state");
+      held_cycles++;
+      if (tb_top.u_dut.u_core.trace.valid || tb_top.u_dut.u_core.trace.trap)
+        tb_pkg::check(1'b0, $sformatf(
+                      "reset: bundle at pc %h while the core waits in the reset state",
+                      tb_top.u_dut.u_core.trace.pc));
+      if (!tb_top.core_halted_o)
+        tb_pkg::check(1'b0, "reset: core_halted_o low in the reset state");
+    end
+    if (holding_q && !holding) begin
+      tb_pkg::check(held_cycles > 0, "reset: the core was started in the first cycle");
+      $display("reset: the core waited %0d cycles in the reset state", held_cycles);
+      held_cycles = 0;
     end
     holding_q = holding;
   end
 
   // Dropped at the write's setup phase, so that the reset, which follows the
-  // access phase at the earliest, finds it low.
+  // access phase at the earliest, finds it low. The model is told at once,
+  // because it takes its soft reset with the halt on the trace.
   initial begin
     if (soft_hold) begin
       forever begin
         @(soft_write_setup);
         @(negedge clk_i);
         tb_top.fetch_enable_i = 1'b0;
+        tb_pkg::nd_model_fetch_enable(0);
         @(soft_reset_end);
         holding = 1'b1;
         if (soft_hold_cycles != 0) begin
           repeat (soft_hold_cycles) @(posedge clk_i);
-          @(negedge clk_i);
+          holding = 1'b0;
+          tb_top.raise_fetch_enable();
         end else begin
           @(resume_written);
+          holding = 1'b0;
+          @(negedge clk_i);
+          tb_top.fetch_enable_i = 1'b1;
+          tb_pkg::nd_model_fetch_enable(1);
         end
-        holding = 1'b0;
-        tb_top.fetch_enable_i = 1'b1;
       end
     end
   end
@@ -552,33 +562,18 @@ module tb_reset
   end
 
   // START AFTER RST_NI
-  // The second start of the program follows the +RESET_AT reset. The testbench
-  // raises fetch_enable_i there, and it is taken back in the same step.
+  // With +HOLD_FETCH the testbench leaves fetch_enable_i low after a reset in
+  // mid-run, and the script starts the core by a resume or by raising it.
   initial begin
     if (hold_enable) begin
-      logic [31:0] data;
-      logic error;
-      bit timeout;
-      wait (tb_top.fetch_enable_i);
+      int unsigned resumes_before;
+      wait (tb_top.u_monitor.commits > 0);
       wait (!rst_ni);
-      wait (tb_top.fetch_enable_i);
-      tb_top.fetch_enable_i = 1'b0;
+      wait (rst_ni && tb_top.running);
+      resumes_before = resumes;
       holding = 1'b1;
-      repeat (hold_cycles) @(posedge clk_i);
-      tb_top.u_apb.read(AddrDstatus, data, error, timeout);
-      tb_pkg::check(!error && !timeout && (data & StatusStateMask) == StatusResetState, $sformatf(
-                    "reset: DSTATUS %h error %0b timeout %0b in the reset state", data, error,
-                    timeout));
-      if (hold_by_resume) begin
-        tb_top.u_apb.write(AddrDctrl, 32'(1 << CmdResume), error, timeout);
-        tb_pkg::check(!error && !timeout, $sformatf(
-                      "reset: RESUME in the reset state gave error %0b timeout %0b", error,
-                      timeout));
-      end else begin
-        @(negedge clk_i);
-      end
+      while (resumes == resumes_before && !tb_top.fetch_enable_i) @(posedge clk_i);
       holding = 1'b0;
-      tb_top.fetch_enable_i = 1'b1;
       await_first_event = 1'b1;
     end
   end
@@ -603,7 +598,8 @@ module tb_reset
                     "reset: no status read while the master transfer was open");
     end
     if (soft_repeat)
-      tb_pkg::check(repeated_requests > 0, "reset: no SOFTRESET write while one waited");
+      tb_pkg::check(repeated_requests > 0,
+                    "reset: no second SOFTRESET write while the first waited on the master");
     if (flight_enable) tb_pkg::check(flight_checked, "reset: rst_ni never came");
     if (hold_enable) tb_pkg::check(!holding, "reset: the core was never started again");
     if (expect_resets >= 0)
