@@ -239,6 +239,9 @@ module tb_debug
     end
     tb_pkg::check(core_halted_i, $sformatf("debug: line %0d: core not halted after %0d cycles",
                                            line, limit));
+    // core_halted_o rises with the trace's debug halt, which the monitor
+    // hands to the model on the same edge, so the model is asked after it.
+    @(negedge clk_i);
     tb_pkg::check(tb_pkg::nd_model_halted() != 0,
                   $sformatf("debug: line %0d: core halted, but the model runs before pc %h", line,
                             tb_pkg::nd_model_next_pc()));
