@@ -26,7 +26,9 @@ module tb_reset
   //                      external transfers of the program cut by +RESET_AT
   // +RST_HOLD           after a reset in mid-run the core commits nothing until
   //                      the script resumes it or raises fetch_enable_i
-  // +SOFT_DMA=KIND,ADDR  a 16-beat DMA read or write at ADDR across the soft reset
+  // +SOFT_DMA=KIND,ADDR[,N]
+  //                      a 16-beat DMA read or write at ADDR across the soft
+  //                      reset, started after N commits or with the write
   // +SOFT_EXT            the soft reset is requested with a master transfer open
   // +SOFT_FIRST          an APB and a DMA access in the first cycle after each
   //                      soft reset
@@ -43,6 +45,7 @@ module tb_reset
   bit soft_dma_enable = 1'b0;
   bit soft_dma_read = 1'b0;
   logic [31:0] soft_dma_addr = '0;
+  int unsigned soft_dma_commits = 0;
   bit soft_ext = 1'b0;
   bit soft_first = 1'b0;
   bit soft_check_enable = 1'b0;
@@ -66,6 +69,7 @@ module tb_reset
       soft_dma_read = (kind == "read");
       if (kind != "read" && kind != "write") $fatal(1, "reset: +SOFT_DMA kind %s", kind);
       soft_dma_addr = 32'(tb_pkg::hex64("reset", tb_pkg::next_field(spec)));
+      soft_dma_commits = tb_pkg::next_field(spec).atoi();
     end
     soft_ext = $test$plusargs("SOFT_EXT");
     soft_first = $test$plusargs("SOFT_FIRST");
@@ -269,7 +273,9 @@ module tb_reset
 
   // Dropped at the write's setup phase, so that the reset, which follows the
   // access phase at the earliest, finds it low. The model is told at once,
-  // because it takes its soft reset with the halt on the trace.
+  // because it takes its soft reset with the halt on the trace. After a
+  // resume it stays low, because a rising edge would arm the fault
+  // injections a second time.
   initial begin
     if (soft_hold) begin
       forever begin
@@ -286,9 +292,6 @@ module tb_reset
         end else begin
           @(resume_written);
           holding = 1'b0;
-          @(negedge clk_i);
-          tb_top.fetch_enable_i = 1'b1;
-          tb_pkg::nd_model_fetch_enable(1);
         end
       end
     end
@@ -368,10 +371,11 @@ module tb_reset
   endtask
 
   // DMA BURST ACROSS THE SOFT RESET
-  // The burst starts with the SOFTRESET write, so that the halt, the drain
-  // and the reset cycles all fall inside it. It counts as spanning the reset
-  // when its address was taken before the first reset cycle and its last
-  // beat or response came after the last.
+  // The burst starts a few commits ahead of the script's SOFTRESET write, or
+  // with the write itself, so that the halt, the drain and the reset cycles
+  // all fall inside it. It counts as spanning the reset when its address and
+  // at least one data beat were taken before the first reset cycle and at
+  // least one beat after the last.
   bit burst_active = 1'b0;
   bit burst_addressed = 1'b0;
   int unsigned burst_beats = 0;
@@ -398,11 +402,24 @@ module tb_reset
     burst_beats_at_reset = burst_beats;
   end
 
+  // The address and the first beat go without delay, because a running core
+  // may be reset five cycles after the write. The rest take +DMA_DELAY.
   initial begin
     if (soft_dma_enable) begin
-      @(soft_write_setup);
+      int unsigned delay;
+      if (soft_dma_commits != 0)
+        wait (tb_top.running && tb_top.u_monitor.commits >= soft_dma_commits);
+      else @(soft_write_setup);
       burst_resets_before = soft_resets;
       burst_active = 1'b1;
+      delay = tb_top.u_dma.max_delay;
+      tb_top.u_dma.max_delay = 0;
+      fork
+        begin
+          wait (burst_addressed);
+          tb_top.u_dma.max_delay = delay;
+        end
+      join_none
       if (soft_dma_read) soft_read_burst();
       else soft_write_burst();
       burst_done = 1'b1;
@@ -412,7 +429,8 @@ module tb_reset
   // Called when the burst has ended, before any read-back.
   function automatic void burst_ended();
     burst_active = 1'b0;
-    burst_spanned = soft_resets > burst_resets_before && burst_addressed_at_reset;
+    burst_spanned = soft_resets > burst_resets_before && burst_addressed_at_reset &&
+        burst_beats_at_reset > 0 && burst_beats_at_reset < BurstBeats;
     $display("reset: %s burst addressed before the soft reset %0b, %0d of %0d beats before it",
              soft_dma_read ? "read" : "write", burst_addressed_at_reset, burst_beats_at_reset,
              BurstBeats);
