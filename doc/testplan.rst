@@ -663,11 +663,12 @@ Plusarg                    Effect
 +RST_HOLD                  with +HOLD_FETCH, after a reset in mid-run the
                            core must stay halted and commit nothing until
                            the script resumes it or raises fetch_enable_i
-+SOFT_DMA=KIND,ADDR        a 16-beat DMA read or write at ADDR, started with
-                           the SOFTRESET write, must take its address before
-                           the reset and finish after it with every beat
-                           right (read compared with the model, write read
-                           back)
++SOFT_DMA=KIND,ADDR[,N]    a 16-beat DMA read or write at ADDR, started
+                           after N commits or with the SOFTRESET write. Its
+                           address and at least one beat must come before the
+                           reset and at least one beat after it, and every
+                           beat must be right (read compared with the model,
+                           write read back)
 +SOFT_EXT                  a master transfer must be open at the SOFTRESET
                            write, and DSTATUS and DCTRL are read while it is
 +SOFT_REPEAT               a second SOFTRESET write must land while the
@@ -716,9 +717,11 @@ the command register and the reset flop.
        and are taken in priority order.
      -
    * - softreset_dma-read, softreset_dma-write
-     - A 16-beat DMA read of untouched words, or a 16-beat write, across a
-       soft reset of the running loop. fetch_enable_i stays high, so the
-       program runs again from address 0 and ends with the model's image.
+     - A 16-beat DMA read of untouched words, or a 16-beat write, started
+       ten commits before the SOFTRESET write, so that the soft reset of
+       the running loop falls between its beats. fetch_enable_i stays high,
+       so the program runs again from address 0 and ends with the model's
+       image.
      - 9
    * - softreset_store
      - Two stores in every bundle keep the store buffer full when the soft
@@ -737,12 +740,19 @@ the command register and the reset flop.
      - DCTRL.HALT, then SOFTRESET of the halted core, which takes effect at
        once. DSTATUS, DPC, DCTRL and check_state after it, then resume.
      -
+   * - softreset_fault
+     - A stuck A0 is voted and marked (bucket, fault count, record), then
+       a pair of two marked ALUs takes machine check 2. The core is halted
+       in the handler, and the fault state (FAULTVEC, FAULTPERM, FLOGSTAT,
+       buckets, ALU fault counters, record 0) is read before and after a
+       soft reset. The reset clears machine_check_o and the architectural
+       state (check_state). After the resume the program finds the flag its
+       handler stored and halts.
+     -
    * - vote_nomaj-softreset
-     - The core is halted in the handler of machine check 11, and the
-       fault state (FAULTVEC, FAULTPERM, FLOGSTAT, buckets, ALU fault
-       counters, record 0) is read before and after a soft reset. The reset
-       clears machine_check_o and the architectural state (check_state),
-       and the program runs again on top of the kept fault state.
+     - The same around machine check 11 with a no-majority record, and the
+       program runs again on top of the kept fault state to the same
+       machine check.
      -
 
 Debug tests:
