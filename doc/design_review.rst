@@ -78,7 +78,10 @@ First review
      - high
      - The soft reset keeps the TCMs, arbiters, store buffer, scrubber and
        AXI slave, and waits for an empty store buffer and an idle master.
-     - None yet: the soft reset comes with the debug unit. top-reset_mid covers rst_ni in mid-traffic.
+     - top-softreset_dma-read and top-softreset_dma-write (a 16-beat burst
+       with beats on both sides of the soft reset), top-softreset_store
+       (stores committed just before it), top-reset_mid-flight (rst_ni in
+       mid-traffic)
    * - A load stalled on a partly covering buffered store kept winning the
        bank that the store needed to drain.
      - high
