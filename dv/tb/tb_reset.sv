@@ -14,7 +14,9 @@ module tb_reset
   localparam int unsigned StatusPending = 18;
   localparam int unsigned BurstBeats = 16;
   localparam int unsigned FlightLead = 24;  // burst start ahead of +RESET_AT
+  localparam int unsigned StallLead = 80;  // external memory stalled ahead of +RESET_AT
   localparam int unsigned FlightDelay = 6;  // DMA idle cycles per beat while bursts must overlap
+  localparam int unsigned FlightStall = 100_000;  // external response latency before the reset
 
   // The specification gives no figure for "at once". We allow the write's own
   // edge, one edge for the debug unit to register the command and one for
@@ -507,16 +509,30 @@ module tb_reset
   bit flight_apb_open = 1'b0;
   bit flight_checked = 1'b0;
 
+  // The external memory answers nothing that it takes from then on, so the
+  // program's next external access is still open at the reset. Its settings
+  // return once the reset has dropped the access.
   initial begin
     if (flight_enable) begin
+      int unsigned ready_percent;
+      int unsigned max_latency;
       wait (tb_top.fetch_enable_i);
-      repeat (tb_top.reset_at - FlightLead) @(posedge clk_i);
+      repeat (tb_top.reset_at - StallLead) @(posedge clk_i);
+      ready_percent = tb_top.u_memory.ready_percent;
+      max_latency = tb_top.u_memory.max_latency;
+      tb_top.u_memory.ready_percent = 100;
+      tb_top.u_memory.max_latency = FlightStall;
+      repeat (StallLead - FlightLead) @(posedge clk_i);
       tb_top.u_dma.max_delay = FlightDelay;
       fork
         flight_write();
         flight_read();
         flight_apb();
       join_none
+      wait (!rst_ni);
+      wait (rst_ni);
+      tb_top.u_memory.ready_percent = ready_percent;
+      tb_top.u_memory.max_latency = max_latency;
     end
   end
 
@@ -571,11 +587,11 @@ module tb_reset
                     $sformatf("reset: DMA write open %0b, read open %0b at rst_ni",
                               open_before[0], open_before[1]));
       tb_pkg::check(open_before[2], "reset: no APB transfer open at rst_ni");
-      tb_pkg::check(open_before[3], "reset: no master transfer open at rst_ni");
+      tb_pkg::check(open_before[3], "reset: no master transfer waiting for its response at rst_ni");
       $display("reset: rst_ni in cycle %0d with %0d master transfers open, irq_i %h",
                tb_top.u_watchdog.cycles, open_transfers, tb_top.irq_i);
     end
-    open_before = {master_busy, flight_apb_open && tb_top.psel, flight_read_open,
+    open_before = {open_transfers > 0, flight_apb_open && tb_top.psel, flight_read_open,
                    flight_write_open};
   end
 
