@@ -31,6 +31,16 @@ module tb_debug
   int unsigned transfers = 0;
   int unsigned steps_taken = 0;
 
+  // Set while the model runs and core_halted_o has not fallen since the core
+  // was started, so that a halted wait does not end on the old halt.
+  bit run_expected = 1'b0;
+
+  always @(posedge clk_i) if (!core_halted_i) run_expected = 1'b0;
+
+  function automatic void expect_run();
+    if (tb_pkg::nd_model_halted() == 0) run_expected = 1'b1;
+  endfunction
+
   string command[$];
   string arg0[$];
   string arg1[$];
@@ -38,24 +48,29 @@ module tb_debug
   string arg3[$];
   int unsigned line_number[$];
 
-  function automatic bit is_space(byte c);
-    // The carriage return is a number, because the simulator reads its
-    // escape as the letter r.
-    return c == " " || c == "\t" || c == "\n" || c == 8'h0d;
-  endfunction
-
+  // Words of a line, the comment cut off. Characters are compared as codes
+  // (35 #, 32 space, 9 tab, 10 and 13 line ends).
   function automatic void split_line(string text, ref string words[$]);
     int start = -1;
+    int length = text.len();
     words.delete();
-    for (int i = 0; i <= text.len(); i++) begin
-      byte c = i < text.len() ? text.getc(i) : " ";
-      if (c == "#") c = " ";
-      if (!is_space(c) && start < 0) start = i;
-      if (is_space(c) && start >= 0) begin
+    for (int i = 0; i < text.len(); i++) begin
+      if (int'(text.getc(i)) == 35) begin
+        length = i;
+        break;
+      end
+    end
+    for (int i = 0; i <= length; i++) begin
+      bit blank = 1'b1;
+      if (i < length) begin
+        int code = int'(text.getc(i));
+        blank = code == 32 || code == 9 || code == 10 || code == 13;
+      end
+      if (!blank && start < 0) start = i;
+      if (blank && start >= 0) begin
         words.push_back(text.substr(start, i - 1));
         start = -1;
       end
-      if (i < text.len() && text.getc(i) == "#") break;
     end
   endfunction
 
@@ -79,6 +94,7 @@ module tb_debug
       line_number.push_back(line);
     end
     $fclose(fd);
+    if (command.size() == 0) $fatal(1, "debug: script %s has no command", script_file);
   endtask
 
   // NUMBERS
@@ -124,7 +140,7 @@ module tb_debug
     if (found) return value;
     if (text.len() > 2 && text.substr(0, 1) == "0x") begin
       for (int i = 2; i < text.len(); i++) begin
-        byte c = text.getc(i);
+        int c = int'(text.getc(i));
         if (c >= "0" && c <= "9") value = {value[27:0], 4'(c - "0")};
         else if (c >= "a" && c <= "f") value = {value[27:0], 4'(c - "a" + 10)};
         else if (c >= "A" && c <= "F") value = {value[27:0], 4'(c - "A" + 10)};
@@ -133,7 +149,7 @@ module tb_debug
       return value;
     end
     for (int i = 0; i < text.len(); i++) begin
-      byte c = text.getc(i);
+      int c = int'(text.getc(i));
       if (c < "0" || c > "9") $fatal(1, "debug: line %0d: %s is not a number", line, text);
       value = value * 10 + 32'(c - "0");
     end
@@ -172,8 +188,10 @@ module tb_debug
 
   // A resume or step lets the program go on past a HALT it had reached.
   function automatic void mirror_write(logic [11:0] addr, logic [31:0] data, int code);
-    if (code == 0 && addr[11:2] == AddrDctrl[11:2] && (data[1] || data[2]))
+    if (code == 0 && addr[11:2] == AddrDctrl[11:2] && (data[1] || data[2])) begin
       tb_top.u_monitor.halted = 1'b0;
+      expect_run();
+    end
   endfunction
 
   task automatic write_checked(logic [11:0] addr, logic [31:0] data, bit want_error,
@@ -233,15 +251,26 @@ module tb_debug
   // WAITS
   task automatic wait_halted(int unsigned limit, int unsigned line);
     int unsigned waited = 0;
+    while (run_expected && waited < limit) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    tb_pkg::check(!run_expected, $sformatf(
+                  "debug: line %0d: core_halted_o did not fall after the core was started", line));
     while (!core_halted_i && waited < limit) begin
       @(posedge clk_i);
       waited++;
     end
     tb_pkg::check(core_halted_i, $sformatf("debug: line %0d: core not halted after %0d cycles",
                                            line, limit));
-    // core_halted_o rises with the trace's debug halt, which the monitor
-    // hands to the model on the same edge, so the model is asked after it.
+
+    // The monitor steps the model at the same edge, and the halt's trace
+    // line may come one cycle after core_halted_o rises.
     @(negedge clk_i);
+    if (tb_pkg::nd_model_halted() == 0) begin
+      @(posedge clk_i);
+      @(negedge clk_i);
+    end
     tb_pkg::check(tb_pkg::nd_model_halted() != 0,
                   $sformatf("debug: line %0d: core halted, but the model runs before pc %h", line,
                             tb_pkg::nd_model_next_pc()));
