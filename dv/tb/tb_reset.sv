@@ -40,6 +40,7 @@ module tb_reset
   //                      APB resume, or for N cycles after the reset
   // +SOFT_IMMEDIATE      the core is halted at the write, the reset follows at once
   // +SOFT_REPEAT         a second SOFTRESET write lands while the first waits
+  // +SOFT_CUT            rst_ni falls while a soft reset waits
   // +SOFT_RESETS=N       soft resets the test must see
   logic [31:0] flight_addr = '0;
   bit flight_enable = 1'b0;
@@ -58,6 +59,7 @@ module tb_reset
   int unsigned soft_hold_cycles = 0;
   bit soft_immediate = 1'b0;
   bit soft_repeat = 1'b0;
+  bit soft_cut = 1'b0;
   int expect_resets = -1;
 
   initial begin
@@ -89,6 +91,7 @@ module tb_reset
     end
     soft_immediate = $test$plusargs("SOFT_IMMEDIATE");
     soft_repeat = $test$plusargs("SOFT_REPEAT");
+    soft_cut = $test$plusargs("SOFT_CUT");
     void'($value$plusargs("SOFT_RESETS=%d", expect_resets));
     if (soft_dma_enable && soft_first && soft_check_enable == soft_dma_read)
       $fatal(1, "reset: +SOFT_CHECK and +SOFT_DMA want the same DMA channel");
@@ -143,6 +146,7 @@ module tb_reset
   // certainly before the halt that the model takes the reset with
   int unsigned repeated_requests = 0;
   int unsigned soft_resets = 0;
+  int unsigned requests_cut = 0;  // soft resets still waiting when rst_ni fell
   int unsigned low_edges = 0;
   bit in_soft_reset = 1'b0;
   bit halted_before = 1'b0;
@@ -168,6 +172,7 @@ module tb_reset
   always @(posedge clk_i) begin
     cycle++;
     if (!rst_ni) begin
+      if (soft_requested && !in_soft_reset) requests_cut++;
       soft_requested = 1'b0;
       in_soft_reset = 1'b0;
       low_edges = 0;
@@ -495,6 +500,7 @@ module tb_reset
       while (master_busy && soft_requested && !in_soft_reset) begin
         tb_top.u_apb.read(polls_while_open % 2 == 0 ? AddrDstatus : AddrDctrl, data, error,
                           timeout);
+        if (!rst_ni) break;
         tb_pkg::check(!error && !timeout, $sformatf(
                       "reset: status read while the soft reset waits gave error %0b timeout %0b",
                       error, timeout));
@@ -634,6 +640,7 @@ module tb_reset
     if (soft_repeat)
       tb_pkg::check(repeated_requests > 0,
                     "reset: no second SOFTRESET write while the first waited on the master");
+    if (soft_cut) tb_pkg::check(requests_cut > 0, "reset: rst_ni never met a waiting soft reset");
     if (flight_enable) tb_pkg::check(flight_checked, "reset: rst_ni never came");
     if (hold_enable) tb_pkg::check(!holding, "reset: the core was never started again");
     if (expect_resets >= 0)
