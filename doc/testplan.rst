@@ -673,6 +673,7 @@ Plusarg                    Effect
                            write, and DSTATUS and DCTRL are read while it is
 +SOFT_REPEAT               a second SOFTRESET write must land while the
                            first waits on the open master transfer
++SOFT_CUT                  rst_ni must fall while a soft reset waits
 +SOFT_FIRST                an APB read and a DMA access in the first cycle
                            after every soft reset
 +SOFT_CHECK=ADDR,N         that DMA access reads N doublewords at ADDR and
@@ -734,7 +735,9 @@ the command register and the reset flop.
      - An external load or store waits in a slow memory (ready 10%, latency
        up to 60 cycles) at the SOFTRESET write. The reset must not begin
        before the response is taken. -twice writes SOFTRESET again while
-       the first waits, and exactly one reset follows.
+       the first waits, and exactly one reset follows. In -cut the script
+       pulls rst_ni while the soft reset waits, no soft reset may follow and
+       DSTATUS and DCTRL show none pending.
      -
    * - softreset_dma-halted
      - DCTRL.HALT, then SOFTRESET of the halted core, which takes effect at
