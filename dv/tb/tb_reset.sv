@@ -26,7 +26,7 @@ module tb_reset
   // SETTINGS
   // +RST_FLIGHT=ADDR     DMA write and read bursts at ADDR, APB reads and the
   //                      external transfers of the program cut by +RESET_AT
-  // +RST_HOLD           after a reset in mid-run the core commits nothing until
+  // +RST_HOLD            after a reset in mid-run the core commits nothing until
   //                      the script resumes it or raises fetch_enable_i
   // +SOFT_DMA=KIND,ADDR[,N]
   //                      a 16-beat DMA read or write at ADDR across the soft
@@ -244,7 +244,7 @@ module tb_reset
       if ((expect_resets >= 0 || hold_enable) && await_first_event &&
           (tb_top.u_dut.u_core.trace.valid || tb_top.u_dut.u_core.trace.trap)) begin
         tb_pkg::check(tb_top.u_dut.u_core.trace.valid && tb_top.u_dut.u_core.trace.pc == '0,
-                      $sformatf("reset: first bundle after the soft reset at pc %h (trap %0b)",
+                      $sformatf("reset: first bundle after the reset at pc %h (trap %0b)",
                                 tb_top.u_dut.u_core.trace.pc, tb_top.u_dut.u_core.trace.trap));
         await_first_event = 1'b0;
       end
