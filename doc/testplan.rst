@@ -674,6 +674,9 @@ Plusarg                    Effect
 +SOFT_REPEAT               a second SOFTRESET write must land while the
                            first waits on the open master transfer
 +SOFT_CUT                  rst_ni must fall while a soft reset waits
++SOFT_APB                  DSTATUS reads back to back from the SOFTRESET
+                           write to the end of the reset, at least one of
+                           them completing in a reset cycle
 +SOFT_FIRST                an APB read and a DMA access in the first cycle
                            after every soft reset
 +SOFT_CHECK=ADDR,N         that DMA access reads N doublewords at ADDR and
@@ -722,7 +725,7 @@ the command register and the reset flop.
        ten commits before the SOFTRESET write, so that the soft reset of
        the running loop falls between its beats. fetch_enable_i stays high,
        so the program runs again from address 0 and ends with the model's
-       image.
+       image. -apb reads DSTATUS without a gap through the two reset cycles.
      - 9
    * - softreset_store
      - Two stores in every bundle keep the store buffer full when the soft

@@ -41,6 +41,8 @@ module tb_reset
   // +SOFT_IMMEDIATE      the core is halted at the write, the reset follows at once
   // +SOFT_REPEAT         a second SOFTRESET write lands while the first waits
   // +SOFT_CUT            rst_ni falls while a soft reset waits
+  // +SOFT_APB            DSTATUS reads back to back from the SOFTRESET write to
+  //                      the end of the reset
   // +SOFT_RESETS=N       soft resets the test must see
   logic [31:0] flight_addr = '0;
   bit flight_enable = 1'b0;
@@ -60,6 +62,7 @@ module tb_reset
   bit soft_immediate = 1'b0;
   bit soft_repeat = 1'b0;
   bit soft_cut = 1'b0;
+  bit soft_apb = 1'b0;
   int expect_resets = -1;
 
   initial begin
@@ -92,6 +95,7 @@ module tb_reset
     soft_immediate = $test$plusargs("SOFT_IMMEDIATE");
     soft_repeat = $test$plusargs("SOFT_REPEAT");
     soft_cut = $test$plusargs("SOFT_CUT");
+    soft_apb = $test$plusargs("SOFT_APB");
     void'($value$plusargs("SOFT_RESETS=%d", expect_resets));
     if (soft_dma_enable && soft_first && soft_check_enable == soft_dma_read)
       $fatal(1, "reset: +SOFT_CHECK and +SOFT_DMA want the same DMA channel");
@@ -147,6 +151,7 @@ module tb_reset
   int unsigned repeated_requests = 0;
   int unsigned soft_resets = 0;
   int unsigned requests_cut = 0;  // soft resets still waiting when rst_ni fell
+  int unsigned reads_in_reset = 0;  // APB transfers that completed in a soft-reset cycle
   int unsigned low_edges = 0;
   bit in_soft_reset = 1'b0;
   bit halted_before = 1'b0;
@@ -205,6 +210,7 @@ module tb_reset
       end
 
       // Reset cycles
+      if (!soft_rst_n && apb_done) reads_in_reset++;
       if (!soft_rst_n) begin
         if (!in_soft_reset) begin
           tb_pkg::check(soft_requested, "reset: soft reset without a SOFTRESET write");
@@ -509,6 +515,29 @@ module tb_reset
     end
   end
 
+  // APB DURING THE SOFT RESET
+  // The reads follow each other without a gap, so that some complete in the
+  // two reset cycles. The monitor above checks bit 18 of each.
+  initial begin
+    if (soft_apb) begin
+      logic [31:0] data;
+      logic error;
+      bit timeout;
+      int unsigned resets_before;
+      wait (soft_requested);
+      resets_before = soft_resets;
+      tb_top.u_apb.max_gap = 0;
+      while (soft_resets == resets_before && rst_ni) begin
+        tb_top.u_apb.read(AddrDstatus, data, error, timeout);
+        tb_pkg::check(!error && !timeout, $sformatf(
+                      "reset: DSTATUS read around the soft reset gave error %0b timeout %0b",
+                      error, timeout));
+        tb_top.u_apb.drive_now = 1'b1;
+      end
+      tb_top.u_apb.drive_now = 1'b0;
+    end
+  end
+
   // TRAFFIC CUT BY RST_NI
   bit flight_write_open = 1'b0;
   bit flight_read_open = 1'b0;
@@ -641,11 +670,14 @@ module tb_reset
       tb_pkg::check(repeated_requests > 0,
                     "reset: no second SOFTRESET write while the first waited on the master");
     if (soft_cut) tb_pkg::check(requests_cut > 0, "reset: rst_ni never met a waiting soft reset");
+    if (soft_apb)
+      tb_pkg::check(reads_in_reset > 0, "reset: no APB read completed in a soft-reset cycle");
     if (flight_enable) tb_pkg::check(flight_checked, "reset: rst_ni never came");
     if (hold_enable) tb_pkg::check(!holding, "reset: the core was never started again");
     if (expect_resets >= 0)
-      $display("reset: %0d soft resets, %0d status reads while a transfer was open",
-               soft_resets, polls_while_open);
+      $display("reset: %0d soft resets, %0d status reads while a transfer was open, %0d APB %s",
+               soft_resets, polls_while_open, reads_in_reset,
+               "transfers completed in soft-reset cycles");
   end
 
 endmodule
