@@ -301,7 +301,7 @@ module tb_reset
         if (soft_hold_cycles != 0) begin
           repeat (soft_hold_cycles) @(posedge clk_i);
           holding = 1'b0;
-          tb_top.raise_fetch_enable();
+          tb_top.drive_fetch_enable(1'b1);
         end else begin
           @(resume_written);
           holding = 1'b0;
