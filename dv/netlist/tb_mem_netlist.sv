@@ -25,7 +25,9 @@ module tb_mem_netlist;
   nd_mem dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
+      .core_rst_ni        (rst_n),
       .ecc_fix_o          (ecc_fix),
+      .sb_empty_o         (),
       .mpu_cfg_i          ('0),
       .supervisor_i       (1'b1),
       .\lsu.r_valid       (lsu.r_valid),
@@ -56,6 +58,14 @@ module tb_mem_netlist;
       .\lsu.sb_empty      (lsu.sb_empty),
       .\lsu.bank_stall    (lsu.bank_stall),
       .\lsu.store_ecc_err (lsu.store_ecc_err),
+      .\lsu.watch_cfg     (lsu.watch_cfg),
+      .\lsu.c_watch       (lsu.c_watch),
+      .\lsu.dbg_ptr_req   (lsu.dbg_ptr_req),
+      .\lsu.dbg_ptr_we    (lsu.dbg_ptr_we),
+      .\lsu.dbg_ptr_idx   (lsu.dbg_ptr_idx),
+      .\lsu.dbg_ptr_wdata (lsu.dbg_ptr_wdata),
+      .\lsu.dbg_ptr_rdata (lsu.dbg_ptr_rdata),
+      .\lsu.dbg_ptr_double(lsu.dbg_ptr_double),
       .\dma.req           (dma.req),
       .\dma.we            (dma.we),
       .\dma.addr          (dma.addr),
@@ -90,13 +100,15 @@ module tb_mem_netlist;
   nd_mem dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
+      .core_rst_ni (rst_n),
       .lsu      (lsu.lsu),
       .dma      (dma.mem),
       .dbg_tcm  (dbg.mem),
       .ext         (ext.host),
       .mpu_cfg_i   ('0),
       .supervisor_i(1'b1),
-      .ecc_fix_o   (ecc_fix)
+      .ecc_fix_o   (ecc_fix),
+      .sb_empty_o  ()
   );
 `endif
 
@@ -225,6 +237,11 @@ module tb_mem_netlist;
   assign lsu.v_c = c_b.valid;
   assign lsu.v_w = w_b.valid;
   assign lsu.flush = flush;
+  assign lsu.watch_cfg = '0;
+  assign lsu.dbg_ptr_req = 1'b0;
+  assign lsu.dbg_ptr_we = 1'b0;
+  assign lsu.dbg_ptr_idx = '0;
+  assign lsu.dbg_ptr_wdata = '0;
   assign lsu.c_ext_go = c_b.valid && !flush;
 
   task automatic commit(bundle_t b);
