@@ -52,8 +52,9 @@ First review
      - Traps are taken at any boundary. TRF entries and unchecked bits carry
        the trap depth, and open pairs complete after the return.
      - top-sched_depth (traps with pairs open, RTE, TRFDROP), top-irq_loop
-       (an interrupt at every bundle of a loop with split pairs open).
-       Single-step is not built, so no test steps such a loop yet.
+       (an interrupt at every bundle of a loop with split pairs open),
+       top-dbg_pairs (halts at random boundaries of a loop that keeps split
+       pairs open), unit-core (steps over random pair programs).
    * - After A0's ALU was marked, the bypass still forwarded its wrong
        result to a consumer in the next bundle.
      - high
@@ -175,3 +176,59 @@ Second review
      - medium
      - Handlers use same-bundle pairs, which need no TRF entry.
      - top-sched_depth (handlers with same-bundle pairs while the interrupted code holds entries)
+
+Review of the debug unit
+------------------------
+
+The debug unit and the core soft reset were planned later, and the plan for
+them was reviewed in the same way before any RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A buffered store that loads keep from draining would hold a debug
+       TCM access, a halt and a soft reset indefinitely.
+     - high
+     - None needed in the design. The store buffer already must drain when
+       a DMA access waits on it or its oldest entry has lost 8 cycles
+       (doc/memory.rst), and the rule now names debug accesses.
+     - unit-dtcm (debug read of a buffered word while loads keep its bank
+       busy), top-dbg_tcm, top-dbg_stores, top-softreset_store
+   * - With debug sharing the AXI slave's TCM port through a mux, either
+       host could wait 17 cycles, against the 8-cycle guarantee.
+     - medium
+     - The debug unit has its own requester in the ITCM arbiter and in
+       every DTCM bank arbiter, with its own age counter. The bounds
+       counted with read-modify-write cycles are in doc/memory.rst and
+       doc/fetch.rst.
+     - make formal-tcm, unit-dtcm, unit-fetch
+   * - An APB access phase still open when rst_ni rises reaches the debug
+       unit without its setup phase and could write a reset TCMADDR.
+     - medium
+     - Such an access phase completes at once with pslverr and no effect.
+     - unit-debug, top-reset_mid-flight
+   * - A debugger could not hold the core at its first bundle after a soft
+       reset, and RESUME during the soft reset had no stated outcome.
+     - medium
+     - DCTRL.HALT written while a soft reset is pending is kept, RESUME and
+       STEP then get pslverr, and the specification states that
+       fetch_enable_i must be low to hold the core after rst_ni.
+     - unit-debug, top-dbg_control, top-reset_mid-hold,
+       top-softreset_dma-halted
+   * - A halt request during a vote that ends in a machine check had two
+       outcomes.
+     - low
+     - The machine check is entered first and the core halts before the
+       handler's first bundle.
+     - top-dbg_vote_mcheck
+   * - GROUND could name an operator that does not exist, and the halt
+       reason was open when several reasons met at one bundle.
+     - low
+     - Such a GROUND write gets pslverr, and the reasons rank breakpoint,
+       watchpoint, step, request.
+     - unit-debug, top-dbg_retire, top-dbg_control
