@@ -263,7 +263,7 @@ formal-tcm:
 
 # MUTANTS
 # Units whose own tests pass take part in CI with their rows of the table.
-MUTANT_UNITS := fetch issue aslot commit lsu bus fma irq mpu vote
+MUTANT_UNITS := fetch issue aslot commit lsu bus fma irq mpu vote debug
 comma := ,
 empty :=
 space := $(empty) $(empty)

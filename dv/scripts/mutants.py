@@ -27,6 +27,7 @@ UNITS = {
     "irq": ("rtl/irq.f", "unit-irq"),
     "mpu": ("rtl/mpu.f", "unit-mpu"),
     "vote": ("rtl/vote.f", "unit-vote"),
+    "debug": ("rtl/debug.f", "unit-debug"),
 }
 
 # units that share a file list with another unit take only the files whose
