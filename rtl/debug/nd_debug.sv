@@ -427,7 +427,8 @@ module nd_debug
   logic fault_out_q;
 
   assign fault_read = setup && target == TargetFault && !refused;
-  assign dbg.fault_sel = word[9] ? {1'b1, word[6:0]} : {2'b00, word[5:0]};
+  // zero between transfers, so an idle paddr never reaches the readout
+  assign dbg.fault_sel = !psel ? '0 : (word[9] ? {1'b1, word[6:0]} : {2'b00, word[5:0]});
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

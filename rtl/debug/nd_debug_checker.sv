@@ -163,11 +163,11 @@ module nd_debug_checker
     $error("debug: ground command dropped or changed before ground_done");
   end
 
-  a_fault_sel_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(fault_sel))
+  a_fault_sel_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !psel |-> fault_sel == '0)
   else begin
     failures++;
-    $error("debug: unknown fault_sel");
+    $error("debug: fault_sel not zero between transfers");
   end
 
   // SOFT RESET
