@@ -96,7 +96,16 @@ module tb_debug;
   bit err;
   int waits;
 
+  int gap_max = 0;  // idle cycles before a transfer, drawn from 0 to gap_max
+
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata);
+    repeat ($urandom_range(
+        gap_max
+    )) begin
+      @(negedge clk);
+      paddr  = 12'($urandom());
+      pwrite = $urandom_range(1);
+    end
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
@@ -385,6 +394,10 @@ module tb_debug;
     idle(2);
     check(resume_pulses == resumes_before + 1, "RESUME gives one pulse");
     read_expect(Dstatus, dstatus_of(1'b0, HaltRequest));
+
+    // the TCM window works while the core runs
+    tcm_read(18'h2_0008);
+    tcm_write(18'h0_0204, 32'h600d_f00d);
 
     // refused while running
     write_err(Dctrl, CmdResume);
@@ -869,7 +882,10 @@ module tb_debug;
     test_ground();
     test_tcm_window();
     test_tcm_traffic(300, 100);
+    gap_max = 3;
     test_tcm_traffic(300, 30);
+    test_fault_window();
+    gap_max = 0;
     test_soft_reset();
     test_reset_in_transfer();
 
