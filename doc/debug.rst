@@ -225,8 +225,8 @@ a command takes effect at the end of that cycle, and the answer is
 registered there, so the control, breakpoint, watchpoint, TCMADDR and
 GROUND registers answer in the first access cycle. The fault state answers
 in the first access cycle too. We drive fault_sel from paddr during the
-setup phase, the core registers its readout, and prdata passes fault_rdata
-through one multiplexer in the access cycle.
+setup phase (zero while psel is low), the core registers its readout, and
+prdata passes fault_rdata through one multiplexer in the access cycle.
 
 ================================  ============================================
 Transfer                          Wait states (pready low)
@@ -274,7 +274,7 @@ through the file list. The run prints ``N passed, M failed``.
 - GROUND while halted and while running
 - the TCM window in both TCMs and both halves, the strobes, the increment
   and wrap of TCMADDR, the hole, uncorrectable words and random traffic
-  under grant stalls
+  under grant stalls, with random idle cycles between transfers
 - every address of the fault window and the fault log
 - the soft reset from a running core with a busy store buffer and AXI
   master, from the reset state, with a DCTRL.HALT written while it waits,
@@ -283,12 +283,12 @@ through the file list. The run prints ``N passed, M failed``.
 =========================================  ==================================
 Run                                        Result
 =========================================  ==================================
-``make unit-debug SEED=N``, N = 1 to 8     every check passed (6,255 to 6,287
+``make unit-debug SEED=N``, N = 1 to 8     every check passed (6,898 to 6,928
                                            checks a run)
 ``make unit-debug_proof SEED=N``, N = 1    every check passed
 to 4
 =========================================  ==================================
 
 ``make synth-debug`` builds nd_debug alone for 3125 ps with the top-level
-port delays on every port: 2,117 cells, 457 of them registers, and a worst
-slack of +1027 ps.
+port delays on every port: 2,124 cells, 457 of them registers, and a worst
+slack of +1034 ps.
