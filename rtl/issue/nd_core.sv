@@ -5,9 +5,11 @@ module nd_core
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic core_rst_ni,
     input logic fetch_enable_i,
     nd_fetch_if.core fetch,
     nd_lsu_if.core lsu,
+    nd_debug_if.core dbg,
     input logic fetch_ecc_fix_i,
     input logic mem_ecc_fix_i,
     input logic [nd_irq_pkg::NumIrq-1:0] irq_i,
@@ -60,7 +62,8 @@ module nd_core
   logic issue;
   logic discard;  // R to E4 are dropped while a bundle is voted
 
-  assign hold_c = lsu.stall_c || (c_valid_q && !commit_bus.c_commit && !commit_bus.c_trap);
+  assign hold_c = lsu.stall_c
+      || (c_valid_q && !commit_bus.c_commit && !commit_bus.c_trap && !commit_bus.c_halt);
   assign hold_e1 = hold_c || lsu.stall_e1 || (e1_valid_q && operand_wait);
   assign flush_young = commit_bus.redirect || commit_bus.c_trap;
   assign discard = flush_young || vote_bus.active;
@@ -108,6 +111,8 @@ module nd_core
       .fault_vec_i  (commit_bus.fault_vec),
       .supervisor_i (commit_bus.supervisor),
       .frm_i        (commit_bus.frm),
+      .break_en_i   (dbg.break_en),
+      .break_pc_i   (dbg.break_pc),
       .bundle_o     (d_bundle)
   );
 
@@ -136,7 +141,7 @@ module nd_core
 
   nd_replay u_replay (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (core_rst_ni),
       .offer_i        (fetch.valid),
       .push_i         (issue && !replaying),
       .entry_i        (fetch_entry),
@@ -155,6 +160,65 @@ module nd_core
   );
 
   assign vote_bus.replay_empty = replay_empty;
+
+  // DEBUG STATE ACCESS
+  logic                dbg_reg_rd;
+  logic [RegAddrW-1:0] dbg_reg_addr;
+  logic                dbg_reg_we;
+  logic [    Xlen-1:0] dbg_reg_wdata;
+  logic [    Xlen-1:0] dbg_reg_rdata;
+  logic                dbg_reg_double;
+  logic                dbg_acc_rd;
+  logic [ AccIdxW-1:0] dbg_acc_addr;
+  logic                dbg_acc_we;
+  logic [ AccIdxW-1:0] dbg_acc_waddr;
+  logic [    AccW-1:0] dbg_acc_wdata;
+  logic [    AccW-1:0] dbg_acc_rdata;
+  logic                dbg_acc_double;
+
+  nd_dbg_state u_dbg_state (
+      .clk_i       (clk_i),
+      .rst_ni      (core_rst_ni),
+      .halted_i    (commit_bus.halted),
+      .req_i       (dbg.state_req),
+      .we_i        (dbg.state_we),
+      .space_i     (dbg.state_space),
+      .idx_i       (dbg.state_idx),
+      .wdata_i     (dbg.state_wdata),
+      .done_o      (dbg.state_done),
+      .rdata_o     (dbg.state_rdata),
+      .err_o       (dbg.state_err),
+      .reg_rd_o    (dbg_reg_rd),
+      .reg_addr_o  (dbg_reg_addr),
+      .reg_rdata_i (dbg_reg_rdata),
+      .reg_double_i(dbg_reg_double),
+      .reg_we_o    (dbg_reg_we),
+      .reg_wdata_o (dbg_reg_wdata),
+      .acc_rd_o    (dbg_acc_rd),
+      .acc_addr_o  (dbg_acc_addr),
+      .acc_rdata_i (dbg_acc_rdata),
+      .acc_double_i(dbg_acc_double),
+      .acc_we_o    (dbg_acc_we),
+      .acc_waddr_o (dbg_acc_waddr),
+      .acc_wdata_o (dbg_acc_wdata),
+      .ptr_req_o   (lsu.dbg_ptr_req),
+      .ptr_we_o    (lsu.dbg_ptr_we),
+      .ptr_idx_o   (lsu.dbg_ptr_idx),
+      .ptr_wdata_o (lsu.dbg_ptr_wdata),
+      .ptr_rdata_i (lsu.dbg_ptr_rdata),
+      .ptr_double_i(lsu.dbg_ptr_double),
+      .csr_req_o   (commit_bus.dbg_csr_req),
+      .csr_we_o    (commit_bus.dbg_csr_we),
+      .csr_addr_o  (commit_bus.dbg_csr_addr),
+      .csr_wdata_o (commit_bus.dbg_csr_wdata),
+      .csr_done_i  (commit_bus.dbg_csr_done),
+      .csr_rdata_i (commit_bus.dbg_csr_rdata),
+      .csr_err_i   (commit_bus.dbg_csr_err)
+  );
+
+  // WATCHPOINTS
+  assign lsu.watch_cfg = dbg.watch;
+  assign commit_bus.c_watch = lsu.c_watch;
 
   // OPERANDS
   logic [ NumAslots-1:0][    AccW-1:0] slot_e2;
@@ -213,47 +277,60 @@ module nd_core
   );
 
   nd_operands u_operands (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .r_valid_i    (r_valid_q),
-      .r_bundle_i   (r_q),
-      .e1_load_i    (!hold_e1),
-      .stages_move_i(!hold_c),
-      .e1_valid_i   (e1_valid_q),
-      .e1_bundle_i  (e1_q),
-      .e2_valid_i   (e2_valid_q),
-      .e2_bundle_i  (e2_q),
-      .e3_valid_i   (e3_valid_q),
-      .e3_bundle_i  (e3_q),
-      .e4_valid_i   (e4_valid_q),
-      .e4_bundle_i  (e4_q),
-      .c_valid_i    (c_valid_q),
-      .c_bundle_i   (c_q),
-      .res_e2_i     (res_e2),
-      .res_e3_i     (res_e3),
-      .res_e4_i     (res_e4),
-      .res_c_i      (fwd_c),
-      .load_e4_i    (lsu.res_e4),
-      .load_c_i     (lsu.res_c),
-      .load_rdy_e4_i(lsu.rdy_e4),
-      .c_commit_i   (commit_now),
-      .c_wb_en_i    (commit_bus.c_wb_en),
-      .reg_wr_en_i  (reg_wr_en),
-      .reg_wr_addr_i(reg_wr_addr),
-      .reg_wr_data_i(reg_wr_data),
-      .acc_wr_en_i  (acc_wr_en),
-      .acc_wr_addr_i(acc_wr_addr),
-      .acc_wr_data_i(acc_wr_data),
-      .e1_a_o       (e1_a),
-      .e1_b_o       (e1_b),
-      .e1_c_o       (e1_c),
-      .e1_acc_o     (e1_acc),
-      .e1_store_o   (lsu.e1_wdata),
-      .e1_bsrc_o    (e1_bsrc),
-      .e1_reg_fail_o(e1_reg_fail),
-      .e1_acc_fail_o(e1_acc_fail),
-      .e1_wait_o    (operand_wait),
-      .fix_o        (file_fix)
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_ni),
+      .r_valid_i       (r_valid_q),
+      .r_bundle_i      (r_q),
+      .e1_load_i       (!hold_e1),
+      .stages_move_i   (!hold_c),
+      .e1_valid_i      (e1_valid_q),
+      .e1_bundle_i     (e1_q),
+      .e2_valid_i      (e2_valid_q),
+      .e2_bundle_i     (e2_q),
+      .e3_valid_i      (e3_valid_q),
+      .e3_bundle_i     (e3_q),
+      .e4_valid_i      (e4_valid_q),
+      .e4_bundle_i     (e4_q),
+      .c_valid_i       (c_valid_q),
+      .c_bundle_i      (c_q),
+      .res_e2_i        (res_e2),
+      .res_e3_i        (res_e3),
+      .res_e4_i        (res_e4),
+      .res_c_i         (fwd_c),
+      .load_e4_i       (lsu.res_e4),
+      .load_c_i        (lsu.res_c),
+      .load_rdy_e4_i   (lsu.rdy_e4),
+      .c_commit_i      (commit_now),
+      .c_wb_en_i       (commit_bus.c_wb_en),
+      .reg_wr_en_i     (reg_wr_en),
+      .reg_wr_addr_i   (reg_wr_addr),
+      .reg_wr_data_i   (reg_wr_data),
+      .acc_wr_en_i     (acc_wr_en),
+      .acc_wr_addr_i   (acc_wr_addr),
+      .acc_wr_data_i   (acc_wr_data),
+      .e1_a_o          (e1_a),
+      .e1_b_o          (e1_b),
+      .e1_c_o          (e1_c),
+      .e1_acc_o        (e1_acc),
+      .e1_store_o      (lsu.e1_wdata),
+      .e1_bsrc_o       (e1_bsrc),
+      .e1_reg_fail_o   (e1_reg_fail),
+      .e1_acc_fail_o   (e1_acc_fail),
+      .e1_wait_o       (operand_wait),
+      .fix_o           (file_fix),
+      .dbg_reg_rd_i    (dbg_reg_rd),
+      .dbg_reg_addr_i  (dbg_reg_addr),
+      .dbg_reg_we_i    (dbg_reg_we),
+      .dbg_reg_wdata_i (dbg_reg_wdata),
+      .dbg_reg_rdata_o (dbg_reg_rdata),
+      .dbg_reg_double_o(dbg_reg_double),
+      .dbg_acc_rd_i    (dbg_acc_rd),
+      .dbg_acc_addr_i  (dbg_acc_addr),
+      .dbg_acc_we_i    (dbg_acc_we),
+      .dbg_acc_waddr_i (dbg_acc_waddr),
+      .dbg_acc_wdata_i (dbg_acc_wdata),
+      .dbg_acc_rdata_o (dbg_acc_rdata),
+      .dbg_acc_double_o(dbg_acc_double)
   );
 
   // B SLOT AT E1
@@ -319,7 +396,7 @@ module nd_core
 
   // PIPELINE REGISTERS
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!core_rst_ni) begin
       r_valid_q  <= 1'b0;
       e1_valid_q <= 1'b0;
       e2_valid_q <= 1'b0;
@@ -335,7 +412,7 @@ module nd_core
         e3_valid_q <= e2_valid_q && !flush_young;
         e2_valid_q <= e1_valid_q && !hold_e1 && !flush_young;
       end else begin
-        c_valid_q  <= c_valid_q && !commit_bus.c_trap;
+        c_valid_q  <= c_valid_q && !commit_bus.c_trap && !commit_bus.c_halt;
         e4_valid_q <= e4_valid_q && !discard;
         e3_valid_q <= e3_valid_q && !discard;
         e2_valid_q <= e2_valid_q && !discard;
@@ -413,7 +490,7 @@ module nd_core
         .HasFma(s < NumFmaSlots)
     ) u_aslot (
         .clk_i (clk_i),
-        .rst_ni(rst_ni),
+        .rst_ni(core_rst_ni),
         .io    (slot_bus.slot)
     );
 
@@ -441,7 +518,7 @@ module nd_core
   assign lsu.v_e4 = e4_valid_q;
   assign lsu.v_c = c_valid_q;
   assign lsu.v_w = w_valid_q;
-  assign lsu.flush = commit_bus.c_trap;
+  assign lsu.flush = commit_bus.c_trap || commit_bus.c_halt;
   assign lsu.c_ext_go = commit_bus.c_ext_go;
 
   // COMMIT UNIT
@@ -467,11 +544,34 @@ module nd_core
   assign commit_bus.async_mcheck = lsu.store_ecc_err;
 
   nd_commit u_commit (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .io    (commit_bus.commit),
-      .vote  (vote_bus.vote)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .core_rst_ni(core_rst_ni),
+      .io         (commit_bus.commit),
+      .vote       (vote_bus.vote)
   );
+
+  // RUN CONTROL, BREAKPOINTS AND FAULT STATE
+  assign commit_bus.halt_req   = dbg.halt_req;
+  assign commit_bus.resume     = dbg.resume;
+  assign commit_bus.step       = dbg.step;
+  assign commit_bus.dpc_we     = dbg.dpc_we;
+  assign commit_bus.dpc_wdata  = dbg.dpc_wdata;
+  assign commit_bus.sb_empty   = lsu.sb_empty;
+  assign commit_bus.c_break    = c_q.break_hit;
+  assign commit_bus.fault_sel  = dbg.fault_sel;
+  assign commit_bus.ground_req = dbg.ground_req;
+  assign commit_bus.ground_set = dbg.ground_set;
+  assign commit_bus.ground_op  = dbg.ground_op;
+
+  assign dbg.halted            = commit_bus.halted;
+  assign dbg.reset_state       = commit_bus.reset_state;
+  assign dbg.reason            = commit_bus.reason;
+  assign dbg.break_hit         = commit_bus.break_hit;
+  assign dbg.watch_hit         = commit_bus.watch_hit;
+  assign dbg.dpc               = commit_bus.dpc;
+  assign dbg.fault_rdata       = commit_bus.fault_rdata;
+  assign dbg.ground_done       = commit_bus.ground_done;
 
   // INTERRUPT CONTROLLER AND MPU REGIONS
   logic [31:0] irq_rdata;
@@ -484,7 +584,7 @@ module nd_core
 
   nd_irq u_irq (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (core_rst_ni),
       .irq_i       (irq_i),
       .csr_we_i    (commit_bus.csr_we),
       .csr_addr_i  (commit_bus.csr_addr),
@@ -501,7 +601,7 @@ module nd_core
 
   nd_mpu u_mpu (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (core_rst_ni),
       .csr_we_i   (commit_bus.csr_we),
       .csr_addr_i (commit_bus.csr_addr),
       .csr_wdata_i(commit_bus.csr_wdata),
@@ -511,10 +611,10 @@ module nd_core
 
   assign commit_bus.csr_ext_rdata = irq_rdata | mpu_rdata;
 
-  // An interrupt requested during a vote is taken at the boundary after the
-  // voted bundle commits.
-  assign vote_bus.trap_req = commit_bus.irq_req;
-  assign vote_bus.trap_req_cause = CauseInterrupt;
+  // An interrupt or debug halt requested during a vote is taken at the
+  // boundary after the voted bundle commits. The halt goes as CauseNone.
+  assign vote_bus.trap_req = commit_bus.irq_req || commit_bus.halt_pending;
+  assign vote_bus.trap_req_cause = commit_bus.halt_pending ? CauseNone : CauseInterrupt;
 
   // FETCH CONTROL
   assign fetch.redirect = commit_bus.redirect || e1_redirect;
@@ -568,10 +668,24 @@ module nd_core
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!core_rst_ni) begin
       w_trap_q <= 1'b0;
     end else begin
       w_trap_q <= commit_bus.c_trap;
+    end
+  end
+
+  // A debug halt is listed like a trap, and a ground command with its bundle.
+  logic w_debug_q;
+  logic w_ground_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!core_rst_ni) begin
+      w_debug_q  <= 1'b0;
+      w_ground_q <= 1'b0;
+    end else begin
+      w_debug_q  <= commit_bus.c_halt;
+      w_ground_q <= commit_bus.c_ground;
     end
   end
 
@@ -615,6 +729,9 @@ module nd_core
       trace.store = '0;
       trace.ptr_wr = '0;
     end
+    trace.debug  = w_debug_q;
+    trace.ground = w_ground_q;
+    if (w_debug_q) trace.pc = commit_bus.dpc;
   end
 
   // STATUS

@@ -21,8 +21,21 @@ bind nd_mem nd_mem_checker u_checker (
     .dma_bank     (dma.addr[5:3]),
     .dma_block    (dma_block),
     .dma_gnt      (dma.gnt),
+    .dbg_req      (dbg_tcm.req),
+    .dbg_we       (dbg_tcm.we),
+    .dbg_strb     (dbg_tcm.strb),
+    .dbg_bank     (dbg_tcm.addr[5:3]),
+    .dbg_block    (dbg_block),
+    .dbg_gnt      (dbg_tcm.gnt),
+    .sb_dbg_hit   (sb_dbg_hit),
     .ext_req      (ext.req),
     .ext_issued   (lsu.c_ext_issued),
     .store_ecc_err(lsu.store_ecc_err),
-    .sb_empty     (sb_empty)
+    .sb_empty     (sb_empty),
+    .core_rst_ni  (core_rst_ni),
+    .sb_empty_o   (sb_empty_o),
+    .ext_idle     (ext.idle),
+    .fix_req      (fix_req),
+    .dbg_ptr_req  (lsu.dbg_ptr_req),
+    .upd_w        ({upd_w[1].valid, upd_w[0].valid})
 );

@@ -141,6 +141,7 @@ module nd_top (
       .fetch_enable_i (fetch_enable_i),
       .fetch          (fetch_bus.core),
       .lsu            (lsu_bus.core),
+      .dbg            (debug_bus.core),
       .fetch_ecc_fix_i(fetch_ecc_fix),
       .mem_ecc_fix_i  (mem_ecc_fix),
       .irq_i          (irq_i),
@@ -148,8 +149,7 @@ module nd_top (
       .supervisor_o   (supervisor),
       .core_halted_o  (core_halted_o),
       .machine_check_o(machine_check_o),
-      .fault_event_o  (fault_event_o),
-      .dbg            (debug_bus.core)
+      .fault_event_o  (fault_event_o)
   );
 
   // LOAD-STORE AND DTCM
