@@ -323,10 +323,14 @@ debug_random_N         random halt requests, steps and two breakpoints over
 =====================  =====================================================
 
 It prints the number of passed and failed checks and exits with an error on
-any failure. The debug programs drive the core side of nd_debug_if directly
-(by force on the interface in nd_top), not the APB registers, and do not
-cover watchpoints, the debug CSR port or the soft reset. It does not yet cover interrupts, an uncorrectable accumulator
+any failure. It does not yet cover interrupts, an uncorrectable accumulator
 read or a trap while the load-store unit holds C.
+
+The debug_* programs force the run-control, breakpoint and ground signals of
+nd_debug_if in nd_top instead of writing the APB registers. tb_core does
+not reach watchpoints, the CSR space of the debug bus or the soft reset.
+dv/unit/commit (tb_commit) covers the run control, both hit kinds, the
+debug CSR port and the soft reset of the commit unit at its interface.
 
 tb_core_regfile (make unit-core_regfile) drives nd_regfile alone. It checks
 that a marked word with a single-bit error is written back and counted

@@ -339,11 +339,13 @@ irq_ack     the boundary takes the interrupt in this cycle, as a trap with
 
 The boundary at C (nd_except) uses irq_req as one more cause. The boundary
 after a vote takes the same request and answers with irq_ack in the cycle in
-which it traps. A debug halt request goes to the vote boundary together
-with irq_req, with the cause CauseNone, and the boundary then halts instead
-of trapping. The cause is taken at the commit of the voted bundle. irq_src and irq_prio can change while irq_req stays high,
+which it traps. irq_src and irq_prio can change while irq_req stays high,
 for example when a higher source arrives, and the values in the cycle of
 irq_ack are the ones taken.
+
+A debug halt request goes to the vote boundary together with irq_req, with
+the cause CauseNone, and the boundary then halts instead of trapping. The
+cause is taken at the commit of the voted bundle.
 
 The commit unit hands the controller its CSR writes at commit (address and
 data), RTE at commit, every trap taken and STATUS bit 1, and ORs the
