@@ -631,6 +631,89 @@ bits of DSTATUS where a halt request met a breakpoint, watchpoint or step
 halt on the same bundle. The hit bits are compared for breakpoint and
 watchpoint halts only, because the documents give them for those.
 
+Debug tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Covers
+   * - dbg_control
+     - +HOLD_FETCH: the reset state, DCTRL.HALT before fetch_enable_i,
+       which then has no effect, state written before the first bundle.
+       RESUME, STEP, two commands, core state and CSRs while the core runs
+       all get pslverr, as do undefined and read-only CSRs. Requested
+       halts, a step, a breakpoint on the HALT bundle and a step over it.
+   * - dbg_break
+     - Breakpoints 0 to 3 on the four bundles of a hardware loop, hit in
+       every iteration. Watchpoints 0 and 1 on loads and stores of L0 and
+       L1, on address ranges and single words, and with the kinds swapped
+       so that none may match. A breakpoint on the bundle behind a voted
+       one, which is replayed.
+   * - dbg_pairs
+     - Requested halts at random boundaries of a loop that keeps split
+       ALU and MAC pairs open, TRFOPEN read while halted, destinations of
+       open pairs written between the halves and overwritten by the
+       duplicates, an accumulator's guard bits written before a split MAC.
+   * - dbg_vote
+     - A stuck A0 ALU voted in every pass, and a halt request written
+       from before the voted bundle reaches C to after its commit, so that
+       it lands before, during and after the vote. Fault state read over
+       the fault window each time.
+   * - dbg_ext
+     - Requested halts and steps while the AXI master waits on a memory
+       that is 30 % ready with up to 12 cycles of latency.
+   * - dbg_stores
+     - Requested halts while narrow stores on both slots fill the store
+       buffer on one bank under DMA traffic, with TCM reads through the
+       debug window.
+   * - dbg_ground
+     - Ground commands that retire and clear operators of every class
+       while the core runs, each applied at the bundle that shows
+       trace.ground, after which the same-bundle pairs write from the
+       other member. Commands and a FAULTVEC write while halted.
+   * - dbg_soft
+     - +HOLD_FETCH: a core soft reset while the program runs, after a
+       ground command. The core stays in the reset state with
+       fetch_enable_i low, its state is compared with the model (the
+       fault vector kept, the rest reset) and the program runs again over
+       the DTCM it left. Then a soft reset while halted, from which the
+       core starts at once.
+   * - dbg_irq
+     - A source raised while the core is halted: a step takes the
+       interrupt and halts before the handler with DPC at TVEC, the
+       handler is stepped through, and a second request is taken by the
+       first bundle after a resume.
+   * - debug-step-arf, debug-step-fft
+     - make debug-steps: the auto-regression loop and the FFT stage
+       stepped bundle by bundle from the reset state. Each step must give
+       one commit or trap and the trace is compared with the model at
+       every step, and the kernel's output is checked as in the free run.
+   * - random_101 to random_104
+     - Random programs (one with external accesses, one with FAULTVEC
+       marks) halted five times after a random number of commits, with
+       the whole state compared, then stepped three times.
+
+With the merged debug design, these tests passed with seed 1 under both
+simulators, make debug-steps under the project simulator. The trace of
+dbg_vote shows the request landing before the voted bundle reached C in
+two passes and during the vote, and so at the boundary after it, in the
+rest.
+
+Not covered by these tests:
+
+- Breakpoint and watchpoint writes while the core runs. The model applies
+  them to the next bundle it steps, so the tests write them while halted.
+- The hit bits of DSTATUS for request and step halts, which the documents
+  do not give.
+- Where a requested halt lands. The model takes it where the core does
+  and checks only that it is the next bundle in program order.
+- That a halt met a full store buffer or a stalled AXI master. dbg_stores
+  and dbg_ext are built so that most requests do, but no hook shows it.
+- The trace line of a debug halt may come one cycle after core_halted_o
+  rises, which the engine allows.
+
 Resets
 ------
 
@@ -760,70 +843,6 @@ the command register and the reset flop.
        program runs again on top of the kept fault state to the same
        machine check.
      -
-
-Debug tests:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Test
-     - Covers
-   * - dbg_control
-     - +HOLD_FETCH: the reset state, DCTRL.HALT before fetch_enable_i,
-       which then has no effect, state written before the first bundle.
-       RESUME, STEP, two commands, core state and CSRs while the core runs
-       all get pslverr, as do undefined and read-only CSRs. Requested
-       halts, a step, a breakpoint on the HALT bundle and a step over it.
-   * - dbg_break
-     - Breakpoints 0 to 3 on the four bundles of a hardware loop, hit in
-       every iteration. Watchpoints 0 and 1 on loads and stores of L0 and
-       L1, on address ranges and single words, and with the kinds swapped
-       so that none may match. A breakpoint on the bundle behind a voted
-       one, which is replayed.
-   * - dbg_pairs
-     - Requested halts at random boundaries of a loop that keeps split
-       ALU and MAC pairs open, TRFOPEN read while halted, destinations of
-       open pairs written between the halves and overwritten by the
-       duplicates, an accumulator's guard bits written before a split MAC.
-   * - dbg_vote
-     - A stuck A0 ALU voted in every pass, and a halt request written
-       from before the voted bundle reaches C to after its commit, so that
-       it lands before, during and after the vote. Fault state read over
-       the fault window each time.
-   * - dbg_ext
-     - Requested halts and steps while the AXI master waits on a memory
-       that is 30 % ready with up to 12 cycles of latency.
-   * - dbg_stores
-     - Requested halts while narrow stores on both slots fill the store
-       buffer on one bank under DMA traffic, with TCM reads through the
-       debug window.
-   * - dbg_ground
-     - Ground commands that retire and clear operators of every class
-       while the core runs, each applied at the bundle that shows
-       trace.ground, after which the same-bundle pairs write from the
-       other member. Commands and a FAULTVEC write while halted.
-   * - dbg_soft
-     - +HOLD_FETCH: a core soft reset while the program runs, after a
-       ground command. The core stays in the reset state with
-       fetch_enable_i low, its state is compared with the model (the
-       fault vector kept, the rest reset) and the program runs again over
-       the DTCM it left. Then a soft reset while halted, from which the
-       core starts at once.
-   * - dbg_irq
-     - A source raised while the core is halted: a step takes the
-       interrupt and halts before the handler with DPC at TVEC, the
-       handler is stepped through, and a second request is taken by the
-       first bundle after a resume.
-   * - debug-step-arf, debug-step-fft
-     - make debug-steps: the auto-regression loop and the FFT stage
-       stepped bundle by bundle from the reset state. Each step must give
-       one commit or trap and the trace is compared with the model at
-       every step, and the kernel's output is checked as in the free run.
-   * - random_101 to random_104
-     - Random programs (one with external accesses, one with FAULTVEC
-       marks) halted five times after a random number of commits, with
-       the whole state compared, then stepped three times.
 
 Tests of state access, the TCM window, the fault window and ground
 commands, whose script values come from the documents or the model:

@@ -710,10 +710,6 @@ module tb_top;
     script_go = 1'b1;
   endtask
 
-  task automatic raise_fetch_enable();
-    drive_fetch_enable(1'b1);
-  endtask
-
   task automatic drive_fetch_enable(bit level);
     @(negedge clk_i);
     fetch_enable_i = level;
