@@ -661,6 +661,13 @@ Debug tests:
        from before the voted bundle reaches C to after its commit, so that
        it lands before, during and after the vote. Fault state read over
        the fault window each time.
+   * - dbg_vote_mcheck
+     - A0 and A2 stuck at different values, so the vote of an A0/A1 pair
+       finds no majority. DCTRL.HALT is written as the pair reaches C, so
+       the request waits through the vote or at least until the handler's
+       first bundle reaches C. Machine check 11 is entered first, and the
+       core halts before the handler with DPC at TVEC, reason request, no
+       hit bits and machine_check_o set.
    * - dbg_ext
      - Requested halts and steps while the AXI master waits on a memory
        that is 30 % ready with up to 12 cycles of latency.
