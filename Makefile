@@ -91,8 +91,8 @@ KERNEL_BASE_fft_mac0 := fft
 KERNEL_BASE_biquad_fma0 := biquad
 KERNEL_BASE_biquad_fma2 := biquad
 
-# Ground commands over APB while a kernel runs may cost the recovery limit of
-# 24 cycles. A command given at a breakpoint before the timed part costs none.
+# A ground command over APB while a kernel runs may add up to 24 cycles, the
+# recovery limit. One given at a breakpoint before the timed part adds none.
 KERNEL_BASE_arf_ground_run := arf
 KERNEL_BASE_arf_ground_break := arf
 KERNEL_BASE_fir_short_ground_run := fir_short
