@@ -1021,6 +1021,7 @@ module tb_dtcm;
       c_b  <= '0;
       w_b  <= '0;
       dma_step();
+      dbg_step();
       check(!ext.req, "external request during the core reset");
       check(lsu.c_watch == '0, "watchpoint hit during the core reset");
     end else begin
@@ -2392,18 +2393,22 @@ module tb_dtcm;
 
   // CORE RESET
   // The core side is reset for two cycles while halfword stores, each a read-modify-write,
-  // wait in the buffer and a DMA stream runs on the next bank. The stores and every DMA beat
-  // must land, and the pointers read zero.
+  // wait in the buffer, a DMA stream runs on the next bank and debug accesses on another.
+  // The stores and every DMA and debug access must land, and the pointers read zero.
   task automatic case_core_reset();
     int unsigned errors_at_start = errors;
     int unsigned dma_before;
     int unsigned dma_in_reset;
+    int unsigned dbg_before;
+    int unsigned dbg_in_reset;
     logic [31:0] id;
     setup_pointers();
     wait_idle("core reset setup");
     bubble_pct = 0;
     dma_pin_bank = 3;
     dma_rate = 100;
+    dbg_pin_bank = 6;
+    dbg_rate = 100;
     for (int k = 0; k < 4; k++) begin
       push_bundle(bundle(op_mem(OpSt, SizeH, 0, 1, AmOffset, 16'(128 * k + 18), 0, 0),
                          op_mem(OpSt, SizeH, 0, 1, AmOffset, 16'(128 * k + 80), 0, 0),
@@ -2415,16 +2420,21 @@ module tb_dtcm;
     check(pipe_empty(), "pipeline not empty before the core reset");
     check(!sb_empty, "store buffer empty before the core reset, the case tests nothing");
     dma_before = dma_done;
+    dbg_before = dbg_done;
     core_rst_n = 1'b0;
     repeat (SoftResetCycles) @(negedge clk);
     dma_in_reset = dma_done - dma_before;
+    dbg_in_reset = dbg_done - dbg_before;
     core_rst_n = 1'b1;
     foreach (m_ptr[i]) m_ptr[i] = '0;
     g_ptr = m_ptr;
     check(dma_in_reset != 0, "no DMA beat granted during the core reset");
+    check(dbg_in_reset != 0, "no debug access granted during the core reset");
     repeat (10) @(negedge clk);
     dma_rate = 0;
     dma_pin_bank = -1;
+    dbg_rate = 0;
+    dbg_pin_bank = -1;
     wait_idle("core reset");
     check_image("core reset", 1'b0);
     check_ptrs("after the core reset");
