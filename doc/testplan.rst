@@ -917,9 +917,10 @@ With the merged debug design, every test of this list passed with seed 1
 under both simulators, and the five dbg tests also passed with seeds 2
 to 4 under the project simulator. A ground command in the middle of a
 kernel cost 13 cycles in each of the three kernels, and
-kernel-arf_ground_break took the fault-free 824 cycles. A store-buffer probe that was run by hand,
-and is not part of the testbench, showed that the six targeted accesses of
-dbg_tcm found their store still in the buffer with seeds 1 to 5.
+kernel-arf_ground_break took the fault-free 824 cycles. A store-buffer
+probe that was run by hand, and is not part of the testbench, showed that
+the six targeted accesses of dbg_tcm found their store still in the
+buffer with seeds 1 to 5.
 
 Not covered by these tests:
 
