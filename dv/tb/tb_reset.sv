@@ -132,8 +132,10 @@ module tb_reset
   // tb_top checks the slave readies and the valid outputs. The master's
   // bready and rready are checked here.
   bit reset_seen = 1'b0;
+  int unsigned reset_edges = 0;
 
   always @(posedge clk_i) begin
+    if (!rst_ni) reset_edges++;
     if (!rst_ni && reset_seen)
       tb_pkg::check(!tb_top.m_axi_bready && !tb_top.m_axi_rready,
                     $sformatf("reset: bready %0b rready %0b while rst_ni is low",
@@ -504,9 +506,12 @@ module tb_reset
       bit timeout;
       wait (soft_requested);
       while (master_busy && soft_requested && !in_soft_reset) begin
+        int unsigned edges;
+        edges = reset_edges;
         tb_top.u_apb.read(polls_while_open % 2 == 0 ? AddrDstatus : AddrDctrl, data, error,
                           timeout);
-        if (!rst_ni) break;
+        // A read that a reset cut, or that began during one, proves nothing.
+        if (reset_edges != edges || !rst_ni) break;
         tb_pkg::check(!error && !timeout, $sformatf(
                       "reset: status read while the soft reset waits gave error %0b timeout %0b",
                       error, timeout));
