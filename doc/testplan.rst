@@ -631,136 +631,6 @@ bits of DSTATUS where a halt request met a breakpoint, watchpoint or step
 halt on the same bundle. The hit bits are compared for breakpoint and
 watchpoint halts only, because the documents give them for those.
 
-Resets
-------
-
-Both resets are exercised by dv/tb/tb_reset.sv, which is bound into tb_top
-and works from the ports, the trace and the soft_rst_n hook of
-:doc:`interface`. A soft-reset test writes DCTRL.SOFTRESET from its APB
-script (+DBG), so that the model follows the halt and the reset. tb_reset
-watches the APB port for that write and starts its own traffic from it.
-
-Some checks run in every test:
-
-- While rst_ni is low, m_axi_bready and m_axi_rready are low (tb_top checks
-  the other readies and the valid outputs).
-- Every soft reset lasts two cycles and follows a SOFTRESET write. It
-  begins with the core halted and no master transfer open, and in both
-  cycles no m_axi valid, bready or rready is high. machine_check_o is low
-  in the first cycle after it.
-- Every DSTATUS read shows bit 18 from the SOFTRESET write until the reset
-  ends, and every DCTRL read shows bit 3 until the reset begins. A read
-  that completes on the first edge after the reset may show either value.
-
-The tests set the rest:
-
-=========================  ==================================================
-Plusarg                    Effect
-=========================  ==================================================
-+RST_FLIGHT=ADDR           16-beat DMA write and read bursts at ADDR, back to
-                           back APB reads and the program's external
-                           transfers, all open when +RESET_AT pulls rst_ni
-+RST_HOLD                  with +HOLD_FETCH, after a reset in mid-run the
-                           core must stay halted and commit nothing until
-                           the script resumes it or raises fetch_enable_i
-+SOFT_DMA=KIND,ADDR[,N]    a 16-beat DMA read or write at ADDR, started
-                           after N commits or with the SOFTRESET write. Its
-                           address and at least one beat must come before the
-                           reset and at least one beat after it, and every
-                           beat must be right (read compared with the model,
-                           write read back)
-+SOFT_EXT                  a master transfer must be open at the SOFTRESET
-                           write, and DSTATUS and DCTRL are read while it is
-+SOFT_REPEAT               a second SOFTRESET write must land while the
-                           first waits on the open master transfer
-+SOFT_CUT                  rst_ni must fall while a soft reset waits
-+SOFT_APB                  DSTATUS reads back to back from the SOFTRESET
-                           write to the end of the reset, at least one of
-                           them completing in a reset cycle
-+SOFT_FIRST                an APB read and a DMA access in the first cycle
-                           after every soft reset
-+SOFT_CHECK=ADDR,N         that DMA access reads N doublewords at ADDR and
-                           compares them with the model, otherwise it writes
-                           a scratch word
-+SOFT_HOLD[=N]             fetch_enable_i drops with the SOFTRESET write. The
-                           core must then stay halted and commit nothing until
-                           the script resumes it, or until fetch_enable_i
-                           rises N cycles after the reset. The first-cycle APB
-                           read is R1, which must read zero
-+SOFT_IMMEDIATE            the core is halted at the write, and the reset
-                           must begin within three edges of it
-+SOFT_RESETS=N             soft resets in the whole test
-=========================  ==================================================
-
-With the soft-reset settings, the first bundle after each reset must be at
-address 0. The specification gives no cycle count for "at once", so the
-three edges of +SOFT_IMMEDIATE are our allowance for the write's own edge,
-the command register and the reset flop.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 60 14
-
-   * - Test
-     - Covers
-     - Review
-   * - reset_mid-flight
-     - rst_ni for three cycles while a DMA write burst, a DMA read burst,
-       an APB read and an external store are open and all 64 interrupt
-       lines toggle, then the DMA write and APB read of the first cycle
-       and the program again from a fresh image.
-     - 9
-   * - reset_mid-hold, reset_mid-hold_enable
-     - The script pulls rst_ni after 30 commits. The core then waits in
-       the reset state with fetch_enable_i low, DSTATUS and DCTRL are read,
-       and the script starts it by an APB resume or by fetch_enable_i.
-     -
-   * - irq_reset-mid
-     - rst_ni while the second of three interrupt handlers runs and the
-       third line waits. The lines rise again in the first cycle after it
-       and are taken in priority order.
-     -
-   * - softreset_dma-read, softreset_dma-write
-     - A 16-beat DMA read of untouched words, or a 16-beat write, started
-       ten commits before the SOFTRESET write, so that the soft reset of
-       the running loop falls between its beats. fetch_enable_i stays high,
-       so the program runs again from address 0 and ends with the model's
-       image. -apb reads DSTATUS without a gap through the two reset cycles.
-     - 9
-   * - softreset_store
-     - Two stores in every bundle keep the store buffer full when the soft
-       reset is requested. The first-cycle DMA read of 256 doublewords
-       must find every committed store, the core waits in the reset state
-       for the script's status reads and check_state, and runs again after
-       the resume. -enable starts it by fetch_enable_i instead.
-     - 9
-   * - softreset_ext
-     - An external load or store waits in a slow memory (ready 10%, latency
-       up to 60 cycles) at the SOFTRESET write. The reset must not begin
-       before the response is taken. -twice writes SOFTRESET again while
-       the first waits, and exactly one reset follows. In -cut the script
-       pulls rst_ni while the soft reset waits, no soft reset may follow and
-       DSTATUS and DCTRL show none pending.
-     -
-   * - softreset_dma-halted
-     - DCTRL.HALT, then SOFTRESET of the halted core, which takes effect at
-       once. DSTATUS, DPC, DCTRL and check_state after it, then resume.
-     -
-   * - softreset_fault
-     - A stuck A0 is voted and marked (bucket, fault count, record), then
-       a pair of two marked ALUs takes machine check 2. The core is halted
-       in the handler, and the fault state (FAULTVEC, FAULTPERM, FLOGSTAT,
-       buckets, ALU fault counters, record 0) is read before and after a
-       soft reset. The reset clears machine_check_o and the architectural
-       state (check_state). After the resume the program finds the flag its
-       handler stored and halts.
-     -
-   * - vote_nomaj-softreset
-     - The same around machine check 11 with a no-majority record, and the
-       program runs again on top of the kept fault state to the same
-       machine check.
-     -
-
 Debug tests:
 
 .. list-table::
@@ -910,6 +780,163 @@ Not covered by these tests:
 - Whether an access found its store still buffered is not checked by the
   testbench, because the documents name no hook for the store buffer.
 - An APB access phase in the cycle in which a HALT bundle is at W.
+
+Resets
+------
+
+Both resets are exercised by dv/tb/tb_reset.sv, which is bound into tb_top
+and works from the ports, the trace and the soft_rst_n hook of
+:doc:`interface`. A soft-reset test writes DCTRL.SOFTRESET from its APB
+script (+DBG), so that the model follows the halt and the reset. tb_reset
+watches the APB port for that write and starts its own traffic from it.
+
+Some checks run in every test:
+
+- While rst_ni is low, m_axi_bready and m_axi_rready are low (tb_top checks
+  the other readies and the valid outputs).
+- Every soft reset lasts two cycles and follows a SOFTRESET write. It
+  begins with the core halted and no master transfer open, and in both
+  cycles no m_axi valid, bready or rready is high. machine_check_o is low
+  in the first cycle after it.
+- Every DSTATUS read shows bit 18 from the SOFTRESET write until the reset
+  ends, and every DCTRL read shows bit 3 until the reset begins. A read
+  that completes on the first edge after the reset may show either value.
+
+The tests set the rest:
+
+=========================  ==================================================
+Plusarg                    Effect
+=========================  ==================================================
++RST_FLIGHT=ADDR           16-beat DMA write and read bursts at ADDR, back to
+                           back APB reads and the program's external
+                           transfers, all open when +RESET_AT pulls rst_ni
++RST_HOLD                  with +HOLD_FETCH, after a reset in mid-run the
+                           core must stay halted and commit nothing until
+                           the script resumes it or raises fetch_enable_i
++SOFT_DMA=KIND,ADDR[,N]    a 16-beat DMA read or write at ADDR, started
+                           after N commits or with the SOFTRESET write. Its
+                           address and at least one beat must come before the
+                           reset and at least one beat after it, and every
+                           beat must be right (read compared with the model,
+                           write read back)
++SOFT_EXT                  a master transfer must be open at the SOFTRESET
+                           write, and DSTATUS and DCTRL are read while it is
++SOFT_REPEAT               a second SOFTRESET write must land while the
+                           first waits on the open master transfer
++SOFT_CUT                  rst_ni must fall while a soft reset waits
++SOFT_APB                  DSTATUS reads back to back from the SOFTRESET
+                           write to the end of the reset, at least one of
+                           them completing in a reset cycle
++SOFT_FIRST                an APB read and a DMA access in the first cycle
+                           after every soft reset
++SOFT_CHECK=ADDR,N         that DMA access reads N doublewords at ADDR and
+                           compares them with the model, otherwise it writes
+                           a scratch word
++SOFT_HOLD[=N]             fetch_enable_i drops with the SOFTRESET write. The
+                           core must then stay halted and commit nothing until
+                           the script resumes it, or until fetch_enable_i
+                           rises N cycles after the reset. The first-cycle APB
+                           read is R1, which must read zero
++SOFT_IMMEDIATE            the core is halted at the write, and the reset
+                           must begin within three edges of it
++SOFT_RESETS=N             soft resets in the whole test
+=========================  ==================================================
+
+With the soft-reset settings, the first bundle after each reset must be at
+address 0. The specification gives no cycle count for "at once", so the
+three edges of +SOFT_IMMEDIATE are our allowance for the write's own edge,
+the command register and the reset flop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 60 14
+
+   * - Test
+     - Covers
+     - Review
+   * - reset_mid-flight
+     - rst_ni for three cycles while a DMA write burst, a DMA read burst,
+       an APB read and an external store are open and all 64 interrupt
+       lines toggle, then the DMA write and APB read of the first cycle
+       and the program again from a fresh image.
+     - 9
+   * - reset_mid-hold, reset_mid-hold_enable
+     - The script pulls rst_ni after 30 commits. The core then waits in
+       the reset state with fetch_enable_i low, DSTATUS and DCTRL are read,
+       and the script starts it by an APB resume or by fetch_enable_i.
+     -
+   * - irq_reset-mid
+     - rst_ni while the second of three interrupt handlers runs and the
+       third line waits. The lines rise again in the first cycle after it
+       and are taken in priority order.
+     -
+   * - softreset_dma-read, softreset_dma-write
+     - A 16-beat DMA read of untouched words, or a 16-beat write, started
+       ten commits before the SOFTRESET write, so that the soft reset of
+       the running loop falls between its beats. fetch_enable_i stays high,
+       so the program runs again from address 0 and ends with the model's
+       image. -apb reads DSTATUS without a gap through the two reset cycles.
+     - 9
+   * - softreset_store
+     - Two stores in every bundle keep the store buffer full when the soft
+       reset is requested. The first-cycle DMA read of 256 doublewords
+       must find every committed store, the core waits in the reset state
+       for the script's status reads and check_state, and runs again after
+       the resume. -enable starts it by fetch_enable_i instead.
+     - 9
+   * - softreset_ext
+     - An external load or store waits in a slow memory (ready 10%, latency
+       up to 60 cycles) at the SOFTRESET write. The reset must not begin
+       before the response is taken. -twice writes SOFTRESET again while
+       the first waits, and exactly one reset follows. In -cut the script
+       pulls rst_ni while the soft reset waits, no soft reset may follow and
+       DSTATUS and DCTRL show none pending.
+     -
+   * - softreset_dma-halted
+     - DCTRL.HALT, then SOFTRESET of the halted core, which takes effect at
+       once. DSTATUS, DPC, DCTRL and check_state after it, then resume.
+     -
+   * - softreset_fault
+     - A stuck A0 is voted and marked (bucket, fault count, record), then
+       a pair of two marked ALUs takes machine check 2. The core is halted
+       in the handler, and the fault state (FAULTVEC, FAULTPERM, FLOGSTAT,
+       buckets, ALU fault counters, record 0) is read before and after a
+       soft reset. The reset clears machine_check_o and the architectural
+       state (check_state). After the resume the program finds the flag its
+       handler stored and halts.
+     -
+   * - vote_nomaj-softreset
+     - The same around machine check 11 with a no-majority record, and the
+       program runs again on top of the kept fault state to the same
+       machine check.
+     -
+
+We ran these tests on the merged debug design (integration commit d7cbb54)
+on 20 December 2026:
+
+==================================================  =========================
+Run                                                 Result
+==================================================  =========================
+every test above, seed 1, project simulator         all passed
+the same under Verilator (run_test.sh -v)           all passed
+every test above, seeds 2 to 4, project simulator   all passed
+==================================================  =========================
+
+No design failure was found. In the runs, a soft reset of the running loop
+ended five cycles after the SOFTRESET write, one of a halted core three
+cycles after it, and one behind an open external access 38 cycles after it.
+The 16-beat read had 7 beats before the reset and the write 12.
+
+Not covered by these tests:
+
+- Whether a committed store was still in the store buffer at the
+  SOFTRESET write is not observed, because the documents name no hook for
+  the store buffer. softreset_store makes it likely: two entries enter per
+  cycle and one drains.
+- A soft reset with an interrupt pending or during a vote, and rst_ni
+  within the two soft-reset cycles.
+- The allowance of three edges for a soft reset of a halted core is our
+  reading of "at once".
 
 Status
 ------
