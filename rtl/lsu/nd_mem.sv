@@ -267,37 +267,22 @@ module nd_mem
   assign lsu.sb_empty = sb_empty;
   assign sb_empty_o   = sb_empty;
 
-  // DMA ORDER AGAINST BUFFERED STORES
-  // The DMA also waits on a store committing at W, so the committed store lands first.
+  // DMA AND DEBUG ORDER AGAINST BUFFERED STORES
+  // Both ports also wait on a store committing at W, so the committed store lands first.
+  function automatic logic entering_at_w(logic [NumLslots-1:0] ins,
+                                         dword_t [NumLslots-1:0] ins_dword, dword_t dword);
+    for (int k = 0; k < NumLslots; k++) begin
+      if (ins[k] && ins_dword[k] == dword) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   logic dma_block;
-  logic dma_w_hit;
-
-  always_comb begin
-    dma_w_hit = 1'b0;
-    for (int k = 0; k < NumLslots; k++) begin
-      if (w_ins[k] && w_ins_dword[k] == dma.addr[16:3]) begin
-        dma_w_hit = 1'b1;
-      end
-    end
-  end
-
-  assign dma_block   = sb_dma_hit || dma_w_hit;
-  assign dma_wait_sb = dma.req && sb_dma_hit;
-
-  // DEBUG ORDER AGAINST BUFFERED STORES
   logic dbg_block;
-  logic dbg_w_hit;
 
-  always_comb begin
-    dbg_w_hit = 1'b0;
-    for (int k = 0; k < NumLslots; k++) begin
-      if (w_ins[k] && w_ins_dword[k] == dbg_tcm.addr[16:3]) begin
-        dbg_w_hit = 1'b1;
-      end
-    end
-  end
-
-  assign dbg_block   = sb_dbg_hit || dbg_w_hit;
+  assign dma_block   = sb_dma_hit || entering_at_w(w_ins, w_ins_dword, dma.addr[16:3]);
+  assign dma_wait_sb = dma.req && sb_dma_hit;
+  assign dbg_block   = sb_dbg_hit || entering_at_w(w_ins, w_ins_dword, dbg_tcm.addr[16:3]);
   assign dbg_wait_sb = dbg_tcm.req && sb_dbg_hit;
 
   // DTCM
