@@ -161,7 +161,8 @@ Address  Name      Mode  Contents
                          request waiting, bit 3 soft reset waiting
 0x004    DSTATUS   RO    bit 0 halted (core_halted_o), bits 6:4 halt
                          reason, bits 11:8 breakpoints and 13:12 watchpoints
-                         that matched the halted bundle, bit 16
+                         that matched the halted bundle (bits 13:4 are
+                         meaningful only while halted), bit 16
                          machine_check_o, bit 17 ground command waiting, bit
                          18 soft reset pending
 0x008    DPC       RW    halted: PC of the first bundle to run, bit 0 reads
