@@ -82,6 +82,20 @@ The SDC holds no exception.
 Results
 -------
 
+With the debug unit, the core soft reset and the debug arbiter ports in the
+tree, make synth on commit 83e0b6e gave 322,404 cells, 42,691 registers
+and a worst slack of -180.2 ps at 3,125 ps, with 68 failing endpoints and
+-2,915.9 ps of total negative slack. The worst family runs from the replay
+buffer's read pointer through D's decode and interlock into the fetch
+output count and the replay pointers (down to -93 ps into r_valid_q), and a
+second from the load-store E1 hold into the operand registers (-52 ps).
+Two RTL changes tried on a side branch (masking the interlock with the D
+exception at its output, and loading the FMA's E2 data registers on the live
+syllable) cleared both families but gave -172.8 ps and then -128.5 ps on
+other paths (the FMA product registers, then the voting state into the R
+register), with more failing endpoints, so they were not taken. The miss
+is in the README's known issues.
+
 The figures below were measured by make synth on commit 438af17 of 20
 December 2026, with voting, the FMA, the interrupt controller and the MPU
 in the tree. They move with every RTL change.
