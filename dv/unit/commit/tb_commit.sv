@@ -1689,6 +1689,17 @@ module tb_commit;
     start();
     dbg_csr(1'b0, CsrStatus, 0, rdata, err);
     check("debug CSR read while running refused", err === 1'b1 && rdata === '0);
+
+    // a refused debug write must leave the CSR port to a committing CSRW
+    dbg_csr_req   = 1'b1;
+    dbg_csr_we    = 1'b1;
+    dbg_csr_addr  = CsrScratch;
+    dbg_csr_wdata = Xlen'(8'h77);
+    csr_write(CsrScratch, 64'h5c);
+    dbg_csr_req = 1'b0;
+    dbg_csr_we  = 1'b0;
+    tick();
+    expect_csr("CSRW beside a debug write while running", CsrScratch, 64'h5c);
     halt_req = 1'b1;
     bundle(32'h800);
     expect_halt("halt for CSR access", 32'h800, HaltRequest);
