@@ -1219,6 +1219,19 @@ Later changes to the table:
   cycles after its own grant, because the old bound on outstanding
   responses failed on every cycle under row 2 and filled the log.
 
-In their first runs rows 31, 33 to 39, 41 to 48, 50 and 51 were caught by
-their unit tests, and rows 40 and 49 by the tests named above. make ci runs
-every row of the table.
+- The debug unit got rows 52 to 56, drawn with ``mutants.py draw --units
+  debug`` and committed before their first run, which unit-debug caught.
+- Row 23 left the table because the debug CSR port rewrote its line in
+  nd_csr. Row 57 was drawn for the commit unit in its place. It survived its
+  first run: it lets a debug CSR request that arrives while the core runs
+  take the CSR port from a committing CSRW. The debug unit never sends such
+  a request, but the commit unit's port must refuse it, so unit-commit now
+  holds a refused debug write beside a committing CSRW, and catches the row.
+- Row 7's text stands twice in nd_issue after the debug changes, so its
+  line number was updated by hand, and the line numbers of every moved row
+  were brought up to date.
+
+In their first runs rows 31, 33 to 39, 41 to 48, 50 to 56 were caught by
+their unit tests, rows 40 and 49 by the tests named above, and row 57 by
+unit-commit after the case above was added. make ci runs every row of the
+table.
