@@ -179,6 +179,25 @@ module tb_commit;
     #1;
   endtask
 
+  task automatic wait_vote_phase();
+    for (int cycles = 0; !u_dut.vote_phase && cycles < 40; cycles++) tick();
+    check("vote phase reached", u_dut.vote_phase === 1'b1);
+  endtask
+
+  // WATCHDOG
+  // A run takes about 8,000 cycles, so a wait that never ends stops here.
+  localparam int unsigned WatchdogCycles = 100000;
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("watchdog: no end after %0d cycles", WatchdogCycles);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "commit unit testbench failed");
+    end
+  end
+
   task automatic idle();
     io.c_valid       = 1'b0;
     io.c_pc          = '0;
@@ -1493,7 +1512,7 @@ module tb_commit;
     tick();
     halt_req = 1'b1;
     trap_req = 1'b1;
-    while (!u_dut.vote_phase) tick();
+    wait_vote_phase();
     expect_commit("voted bundle commits under a halt request");
     tick();
     idle();
@@ -1518,7 +1537,7 @@ module tb_commit;
     third_mode = ThirdOther;
     tick();
     halt_req = 1'b1;
-    while (!u_dut.vote_phase) tick();
+    wait_vote_phase();
     expect_trap("machine check of the vote under a halt request", CauseMcheck, 32'd11, 32'h610,
                 McNoMajority);
     tick();
@@ -1569,7 +1588,7 @@ module tb_commit;
     settle();
     check("stepped mismatch is voted", u_dut.vote_start === 1'b1);
     third_mode = ThirdOrig;
-    while (!u_dut.vote_phase) tick();
+    wait_vote_phase();
     expect_commit("stepped bundle commits with the majority");
     tick();
     idle();
@@ -1770,10 +1789,11 @@ module tb_commit;
     ground_req = 1'b1;
     ground_set = 1'b1;
     ground_op  = 4'd2;
-    while (!u_dut.vote_phase) begin
+    for (int cycles = 0; !u_dut.vote_phase && cycles < 40; cycles++) begin
       check("no ground during the vote", io.ground_done === 1'b0);
       tick();
     end
+    check("vote phase reached", u_dut.vote_phase === 1'b1);
     expect_commit("voted bundle");
     check("no ground with the voted bundle", io.ground_done === 1'b0);
     tick();
@@ -2058,6 +2078,7 @@ module tb_commit;
     test_debug_csr();
     test_ground();
     test_soft_reset();
+    $display("%0d cycles", cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("commit unit testbench failed");
     $finish;
