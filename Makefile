@@ -12,7 +12,7 @@ UNIT_DIRS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 UNIT_TESTS := $(UNIT_DIRS) $(patsubst tb_%.f,%,$(notdir $(wildcard dv/unit/*/tb_*.f)))
 
 .PHONY: tools-check all ci lint lint-verilator lint-slang lint-verilator-shipped lint-verilator-proof \
-  lint-slang-shipped lint-slang-proof elab test unit model-test top-tests top-random verilator-tests \
+  lint-slang-shipped lint-slang-proof lint-format elab test unit model-test top-tests top-random verilator-tests \
   verilator-build kernels vkernels mutants mutant-equiv mutants-ci clean model-build
 all: lint elab test
 
@@ -23,12 +23,16 @@ ci: verilator-build test verilator-tests mutants-ci lint elab
 # TOOLS
 # A missing tool fails the run here rather than as a skipped step later.
 tools-check:
-	for tool in verilator slang $(SIM) $(SYN); do \
+	for tool in verilator slang verible-verilog-format $(SIM) $(SYN); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
 # LINT
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
+
+# Every SystemVerilog file of the tree must be as the formatter writes it.
+lint-format:
+	verible-verilog-format --verify --inplace $$(git ls-files '*.sv' '*.svh')
 
 # the shipped and the proof build side by side
 lint-verilator: lint-verilator-shipped lint-verilator-proof

@@ -1,7 +1,7 @@
 // APB3 requester for the debug and control port.
 module nd_apb_bfm (
-    input  logic        clk_i,
-    input  logic        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     output logic [11:0] paddr,
     output logic        psel,
@@ -53,8 +53,7 @@ module nd_apb_bfm (
   // One transfer; timed_out is set when pready stays low for max_wait cycles
   // or a reset cuts the transfer.
   task automatic transfer(input logic [11:0] addr, input logic write, input logic [31:0] data,
-                          output logic [31:0] read_data, output logic error,
-                          output bit timed_out);
+                          output logic [31:0] read_data, output logic error, output bit timed_out);
     int unsigned waited;
     bit now = drive_now;
 

@@ -252,7 +252,9 @@ module nd_axi_dma_bfm (
     // Beats
     beat = 0;
     ok   = 1'b1;
-    while (beat < beats && !aborted(queue)) begin
+    while (beat < beats && !aborted(
+        queue
+    )) begin
       idle_cycles(queue);
       if (aborted(queue)) break;
       s_axi_rready = 1'b1;

@@ -1,7 +1,7 @@
 // External memory behind the core's AXI master, with backpressure and error ranges.
 module nd_axi_mem_bfm (
-    input  logic        clk_i,
-    input  logic        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     input  logic [ 3:0] m_axi_awid,
     input  logic [31:0] m_axi_awaddr,
@@ -39,7 +39,7 @@ module nd_axi_mem_bfm (
     output logic        m_axi_rvalid,
     input  logic        m_axi_rready,
 
-    input  logic        supervisor_i  // expected awprot[0] and arprot[0]
+    input logic supervisor_i  // expected awprot[0] and arprot[0]
 );
 
   localparam int unsigned MaxErrorRanges = 8;
@@ -69,8 +69,7 @@ module nd_axi_mem_bfm (
     memory[key] = word;
   endfunction
 
-  function automatic void add_error_range(logic [31:0] base, logic [31:0] limit,
-                                          logic [1:0] resp);
+  function automatic void add_error_range(logic [31:0] base, logic [31:0] limit, logic [1:0] resp);
     if (error_count < MaxErrorRanges) begin
       error_base[error_count]  = base;
       error_limit[error_count] = limit;
@@ -83,7 +82,7 @@ module nd_axi_mem_bfm (
 
   function automatic logic [1:0] response_for(logic [31:0] addr);
     for (int range = 0; range < error_count; range++)
-      if (addr >= error_base[range] && addr <= error_limit[range]) return error_resp[range];
+    if (addr >= error_base[range] && addr <= error_limit[range]) return error_resp[range];
     return RespOkay;
   endfunction
 
@@ -175,11 +174,11 @@ module nd_axi_mem_bfm (
         beat_t data_beat;
         data_beat = write_beats.pop_front();
         // W may lead AW, so the strobe is checked here
-        tb_pkg::check(data_beat.strb == strobe_for(request.addr, request.size),
-                      $sformatf("memory: write to %h size %0d has strobe %b", request.addr,
-                                request.size, data_beat.strb));
-        if (resp == RespOkay)
-          poke(request.addr + 32'(beat * 8), data_beat.data, data_beat.strb);
+        tb_pkg::check(
+            data_beat.strb == strobe_for(request.addr, request.size), $sformatf(
+            "memory: write to %h size %0d has strobe %b", request.addr, request.size, data_beat.strb
+            ));
+        if (resp == RespOkay) poke(request.addr + 32'(beat * 8), data_beat.data, data_beat.strb);
       end
       if (resp != RespOkay) errors_answered++;
       writes_done++;
@@ -261,40 +260,56 @@ module nd_axi_mem_bfm (
       ar_waiting  <= 1'b0;
     end else begin
       if (aw_waiting)
-        tb_pkg::check(aw_held == {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize,
+        tb_pkg::check(
+            aw_held == {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize,
                                   m_axi_awprot, m_axi_awvalid},
-                      "memory: AW changed while waiting for awready");
+            "memory: AW changed while waiting for awready");
       if (w_waiting)
         tb_pkg::check(w_held == {m_axi_wdata, m_axi_wstrb, m_axi_wlast, m_axi_wvalid},
                       "memory: W changed while waiting for wready");
       if (ar_waiting)
-        tb_pkg::check(ar_held == {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize,
+        tb_pkg::check(
+            ar_held == {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize,
                                   m_axi_arprot, m_axi_arvalid},
-                      "memory: AR changed while waiting for arready");
+            "memory: AR changed while waiting for arready");
 
       if (m_axi_awvalid && m_axi_awready) begin
-        tb_pkg::check(m_axi_awid == '0 && m_axi_awlen == '0 && m_axi_awburst == 2'b01 &&
+        tb_pkg::check(
+            m_axi_awid == '0 && m_axi_awlen == '0 && m_axi_awburst == 2'b01 &&
                       !m_axi_awlock && m_axi_awcache == 4'b0011 && m_axi_awsize <= 3'd3 &&
                       m_axi_awprot[0] == supervisor_i,
-                      $sformatf("memory: AW attributes id %0h len %0d burst %0b lock %0b cache %b size %0d prot %b",
-                                m_axi_awid, m_axi_awlen, m_axi_awburst, m_axi_awlock,
-                                m_axi_awcache, m_axi_awsize, m_axi_awprot));
-        tb_pkg::check((m_axi_awaddr & ((32'd1 << m_axi_awsize) - 1)) == 0,
-                      $sformatf("memory: AW address %h not aligned to size %0d", m_axi_awaddr,
-                                m_axi_awsize));
+            $sformatf(
+            "memory: AW attributes id %0h len %0d burst %0b lock %0b cache %b size %0d prot %b",
+            m_axi_awid,
+            m_axi_awlen,
+            m_axi_awburst,
+            m_axi_awlock,
+            m_axi_awcache,
+            m_axi_awsize,
+            m_axi_awprot
+            ));
+        tb_pkg::check((m_axi_awaddr & ((32'd1 << m_axi_awsize) - 1)) == 0, $sformatf(
+                      "memory: AW address %h not aligned to size %0d", m_axi_awaddr, m_axi_awsize));
       end
       if (m_axi_wvalid && m_axi_wready)
         tb_pkg::check(m_axi_wlast, "memory: W beat without wlast on a single-beat write");
       if (m_axi_arvalid && m_axi_arready) begin
-        tb_pkg::check(m_axi_arid == '0 && m_axi_arlen == '0 && m_axi_arburst == 2'b01 &&
+        tb_pkg::check(
+            m_axi_arid == '0 && m_axi_arlen == '0 && m_axi_arburst == 2'b01 &&
                       !m_axi_arlock && m_axi_arcache == 4'b0011 && m_axi_arsize <= 3'd3 &&
                       m_axi_arprot[0] == supervisor_i,
-                      $sformatf("memory: AR attributes id %0h len %0d burst %0b lock %0b cache %b size %0d prot %b",
-                                m_axi_arid, m_axi_arlen, m_axi_arburst, m_axi_arlock,
-                                m_axi_arcache, m_axi_arsize, m_axi_arprot));
-        tb_pkg::check((m_axi_araddr & ((32'd1 << m_axi_arsize) - 1)) == 0,
-                      $sformatf("memory: AR address %h not aligned to size %0d", m_axi_araddr,
-                                m_axi_arsize));
+            $sformatf(
+            "memory: AR attributes id %0h len %0d burst %0b lock %0b cache %b size %0d prot %b",
+            m_axi_arid,
+            m_axi_arlen,
+            m_axi_arburst,
+            m_axi_arlock,
+            m_axi_arcache,
+            m_axi_arsize,
+            m_axi_arprot
+            ));
+        tb_pkg::check((m_axi_araddr & ((32'd1 << m_axi_arsize) - 1)) == 0, $sformatf(
+                      "memory: AR address %h not aligned to size %0d", m_axi_araddr, m_axi_arsize));
       end
 
       // Outstanding count
@@ -308,13 +323,11 @@ module nd_axi_mem_bfm (
       end
 
       aw_waiting <= m_axi_awvalid && !m_axi_awready;
-      w_waiting  <= m_axi_wvalid && !m_axi_wready;
+      w_waiting <= m_axi_wvalid && !m_axi_wready;
       ar_waiting <= m_axi_arvalid && !m_axi_arready;
-      aw_held    <= {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awprot,
-                     m_axi_awvalid};
-      w_held     <= {m_axi_wdata, m_axi_wstrb, m_axi_wlast, m_axi_wvalid};
-      ar_held    <= {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arprot,
-                     m_axi_arvalid};
+      aw_held <= {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awprot, m_axi_awvalid};
+      w_held <= {m_axi_wdata, m_axi_wstrb, m_axi_wlast, m_axi_wvalid};
+      ar_held <= {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arprot, m_axi_arvalid};
     end
   end
 

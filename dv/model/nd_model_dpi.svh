@@ -1,12 +1,24 @@
 // RESET AND MEMORY
 import "DPI-C" function void nd_model_reset();
-import "DPI-C" function void nd_model_mem_write(input int unsigned addr, input longint data,
-                                               input int unsigned strb);
+import "DPI-C" function void nd_model_mem_write(
+  input int unsigned addr,
+  input longint data,
+  input int unsigned strb
+);
 import "DPI-C" function longint nd_model_mem_read(input int unsigned addr);
-import "DPI-C" function void nd_model_ext_error(input int unsigned base, input int unsigned limit,
-                                               input int resp);
-import "DPI-C" function void nd_model_ecc_error(input int unsigned addr, input int nbits);
-import "DPI-C" function void nd_model_reg_ecc_error(input int idx, input int nbits);
+import "DPI-C" function void nd_model_ext_error(
+  input int unsigned base,
+  input int unsigned limit,
+  input int resp
+);
+import "DPI-C" function void nd_model_ecc_error(
+  input int unsigned addr,
+  input int nbits
+);
+import "DPI-C" function void nd_model_reg_ecc_error(
+  input int idx,
+  input int nbits
+);
 import "DPI-C" function int nd_model_get_reg_ecc(input int idx);
 
 // EXECUTION
@@ -48,21 +60,44 @@ import "DPI-C" function int unsigned nd_model_trap_epc();
 import "DPI-C" function int unsigned nd_model_trap_tval();
 
 import "DPI-C" function int nd_model_volatile_reg();
-import "DPI-C" function void nd_model_set_reg(input int idx, input int unsigned value);
+import "DPI-C" function void nd_model_set_reg(
+  input int idx,
+  input int unsigned value
+);
 import "DPI-C" function int unsigned nd_model_volatile_mask();
 
 // INTERRUPTS
 import "DPI-C" function int nd_model_irq_pick(input longint lines);
-import "DPI-C" function void nd_model_irq_take(input int source, input int skip);
+import "DPI-C" function void nd_model_irq_take(
+  input int source,
+  input int skip
+);
 
 // FAULT INJECTION
-import "DPI-C" function void nd_model_corrupt(input int unsigned pc, input int slot);
-import "DPI-C" function void nd_model_corrupt_operator(input int slot, input int opclass,
-                                                      input int enable);
+import "DPI-C" function void nd_model_corrupt(
+  input int unsigned pc,
+  input int slot
+);
+import "DPI-C" function void nd_model_corrupt_operator(
+  input int slot,
+  input int opclass,
+  input int enable
+);
 import "DPI-C" function void nd_model_corrupt_clear();
-import "DPI-C" function void nd_model_mcheck_at(input int unsigned pc, input int mcause);
-import "DPI-C" function void nd_model_corrupt_unit(input int slot, input int unit, input int enable);
-import "DPI-C" function void nd_model_stuck_value(input int slot, input int unit, input longint value);
+import "DPI-C" function void nd_model_mcheck_at(
+  input int unsigned pc,
+  input int mcause
+);
+import "DPI-C" function void nd_model_corrupt_unit(
+  input int slot,
+  input int unit,
+  input int enable
+);
+import "DPI-C" function void nd_model_stuck_value(
+  input int slot,
+  input int unit,
+  input longint value
+);
 
 // VOTING
 import "DPI-C" function void nd_model_set_cycle(input longint cycle);
@@ -72,9 +107,15 @@ import "DPI-C" function longint nd_model_vote_warning_cycle();
 
 // DEBUG UNIT
 import "DPI-C" function void nd_model_fetch_enable(input int level);
-import "DPI-C" function int nd_model_dbg_write(input int unsigned addr, input int unsigned data);
-import "DPI-C" function int nd_model_dbg_read(input int unsigned addr, output int unsigned value,
-                                             output int unsigned mask);
+import "DPI-C" function int nd_model_dbg_write(
+  input int unsigned addr,
+  input int unsigned data
+);
+import "DPI-C" function int nd_model_dbg_read(
+  input  int unsigned addr,
+  output int unsigned value,
+  output int unsigned mask
+);
 import "DPI-C" function int nd_model_dbg_halt(input int unsigned pc);
 import "DPI-C" function int nd_model_dbg_expected();
 import "DPI-C" function int nd_model_dbg_reason();
@@ -85,5 +126,8 @@ import "DPI-C" function int nd_model_dbg_ground_waiting();
 import "DPI-C" function int unsigned nd_model_get_reg(input int idx);
 import "DPI-C" function longint nd_model_get_acc(input int idx);
 import "DPI-C" function int unsigned nd_model_get_csr(input int addr);
-import "DPI-C" function int unsigned nd_model_get_ptr(input int kind, input int idx);
+import "DPI-C" function int unsigned nd_model_get_ptr(
+  input int kind,
+  input int idx
+);
 import "DPI-C" function int nd_model_get_unchecked(input int idx);

@@ -23,7 +23,7 @@ module tb_apb_match (
         colon = -1;
         for (int i = 0; i < pair.len(); i++) if (pair.getc(i) == ":") colon = i;
         if (colon < 1 || count >= MaxMatches) $fatal(1, "apb match: cannot read %s", pair);
-        apb_addr[count] = 12'(pair.substr(0, colon - 1).atohex());
+        apb_addr[count]  = 12'(pair.substr(0, colon - 1).atohex());
         dtcm_addr[count] = pair.substr(colon + 1, pair.len() - 1).atohex();
         count++;
       end
@@ -53,7 +53,11 @@ module tb_apb_match (
       end else begin
         tb_pkg::check(last_read[apb_addr[n]] == stored, $sformatf(
                       "apb match: %h read %h over APB, the program's CSR read stored %h at %h",
-                      apb_addr[n], last_read[apb_addr[n]], stored, dtcm_addr[n]));
+                      apb_addr[n],
+                      last_read[apb_addr[n]],
+                      stored,
+                      dtcm_addr[n]
+                      ));
       end
     end
   end

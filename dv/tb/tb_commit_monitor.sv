@@ -71,12 +71,20 @@ module tb_commit_monitor
 
     if (step == StepIdle) diff = {diff, " model is already halted"};
     if (step == StepDebug)
-      diff = {diff, $sformatf(" model halts before it (reason %0d)",
-                              tb_pkg::nd_model_dbg_expected())};
+      diff = {
+        diff, $sformatf(" model halts before it (reason %0d)", tb_pkg::nd_model_dbg_expected())
+      };
     if (step == StepTrap)
-      diff = {diff, $sformatf(" model traps (cause %0h mcause %0d epc %h tval %h)",
-                              tb_pkg::nd_model_trap_cause(), tb_pkg::nd_model_trap_mcause(),
-                              tb_pkg::nd_model_trap_epc(), tb_pkg::nd_model_trap_tval())};
+      diff = {
+        diff,
+        $sformatf(
+            " model traps (cause %0h mcause %0d epc %h tval %h)",
+            tb_pkg::nd_model_trap_cause(),
+            tb_pkg::nd_model_trap_mcause(),
+            tb_pkg::nd_model_trap_epc(),
+            tb_pkg::nd_model_trap_tval()
+        )
+      };
     if (step == StepCommit || step == StepHalt) begin
       if (trace_i.pc !== tb_pkg::nd_model_pc())
         diff = {diff, $sformatf(" pc %h expected %h", trace_i.pc, tb_pkg::nd_model_pc())};
@@ -118,7 +126,7 @@ module tb_commit_monitor
 
       // CYCLE, CYCLEH and BANKSTALL reads take the core's value.
       // Fault-log reads take the core's value for the bits the model leaves open.
-      volatile_reg = tb_pkg::nd_model_volatile_reg();
+      volatile_reg  = tb_pkg::nd_model_volatile_reg();
       volatile_mask = Xlen'(tb_pkg::nd_model_volatile_mask());
       if (volatile_reg >= 0) begin
         for (int port = 0; port < NumWrPorts; port++) begin
@@ -133,31 +141,63 @@ module tb_commit_monitor
 
       for (int port = 0; port < NumWrPorts; port++) begin
         if (trace_i.reg_wr[port].valid !== expect_reg[port]) begin
-          diff = {diff, $sformatf(" reg port %0d valid %0b expected %0b", port,
-                                  trace_i.reg_wr[port].valid, expect_reg[port])};
+          diff = {
+            diff,
+            $sformatf(
+                " reg port %0d valid %0b expected %0b",
+                port,
+                trace_i.reg_wr[port].valid,
+                expect_reg[port]
+            )
+          };
           if (expect_reg[port])
             diff = {diff, $sformatf(" (r%0d=%h)", expect_reg_addr[port], expect_reg_data[port])};
           if (trace_i.reg_wr[port].valid)
-            diff = {diff, $sformatf(" (seen r%0d=%h)", trace_i.reg_wr[port].addr,
-                                    trace_i.reg_wr[port].data)};
+            diff = {
+              diff,
+              $sformatf(" (seen r%0d=%h)", trace_i.reg_wr[port].addr, trace_i.reg_wr[port].data)
+            };
         end else if (expect_reg[port] && (trace_i.reg_wr[port].addr !== expect_reg_addr[port] ||
                      ((trace_i.reg_wr[port].data ^ expect_reg_data[port]) &
                       (volatile_port[port] ? ~volatile_mask : '1)) !== '0)) begin
-          diff = {diff, $sformatf(" reg port %0d r%0d=%h expected r%0d=%h", port,
-                                  trace_i.reg_wr[port].addr, trace_i.reg_wr[port].data,
-                                  expect_reg_addr[port], expect_reg_data[port])};
+          diff = {
+            diff,
+            $sformatf(
+                " reg port %0d r%0d=%h expected r%0d=%h",
+                port,
+                trace_i.reg_wr[port].addr,
+                trace_i.reg_wr[port].data,
+                expect_reg_addr[port],
+                expect_reg_data[port]
+            )
+          };
         end
       end
 
       for (int port = 0; port < NumAslots; port++) begin
         if (trace_i.acc_wr[port].valid !== expect_acc[port]) begin
-          diff = {diff, $sformatf(" acc port %0d valid %0b expected %0b", port,
-                                  trace_i.acc_wr[port].valid, expect_acc[port])};
+          diff = {
+            diff,
+            $sformatf(
+                " acc port %0d valid %0b expected %0b",
+                port,
+                trace_i.acc_wr[port].valid,
+                expect_acc[port]
+            )
+          };
         end else if (expect_acc[port] && (trace_i.acc_wr[port].addr !== expect_acc_addr[port] ||
                      trace_i.acc_wr[port].data !== expect_acc_data[port])) begin
-          diff = {diff, $sformatf(" acc port %0d a%0d=%h expected a%0d=%h", port,
-                                  trace_i.acc_wr[port].addr, trace_i.acc_wr[port].data,
-                                  expect_acc_addr[port], expect_acc_data[port])};
+          diff = {
+            diff,
+            $sformatf(
+                " acc port %0d a%0d=%h expected a%0d=%h",
+                port,
+                trace_i.acc_wr[port].addr,
+                trace_i.acc_wr[port].data,
+                expect_acc_addr[port],
+                expect_acc_data[port]
+            )
+          };
         end
       end
 
@@ -165,33 +205,72 @@ module tb_commit_monitor
         logic [63:0] lanes;
         for (int lane = 0; lane < 8; lane++) lanes[8*lane+:8] = {8{expect_store_strb[port][lane]}};
         if (trace_i.store[port].valid !== expect_store[port]) begin
-          diff = {diff, $sformatf(" store L%0d valid %0b expected %0b", port,
-                                  trace_i.store[port].valid, expect_store[port])};
+          diff = {
+            diff,
+            $sformatf(
+                " store L%0d valid %0b expected %0b",
+                port,
+                trace_i.store[port].valid,
+                expect_store[port]
+            )
+          };
           if (expect_store[port])
-            diff = {diff, $sformatf(" (%h %h/%b)", expect_store_addr[port],
-                                    expect_store_data[port], expect_store_strb[port])};
+            diff = {
+              diff,
+              $sformatf(
+                  " (%h %h/%b)",
+                  expect_store_addr[port],
+                  expect_store_data[port],
+                  expect_store_strb[port]
+              )
+            };
         end else if (expect_store[port] && (trace_i.store[port].addr !== expect_store_addr[port] ||
                      trace_i.store[port].strb !== expect_store_strb[port] ||
                      (trace_i.store[port].data & lanes) !== (expect_store_data[port] & lanes)))
         begin
-          diff = {diff, $sformatf(" store L%0d %h %h/%b expected %h %h/%b", port,
-                                  trace_i.store[port].addr, trace_i.store[port].data,
-                                  trace_i.store[port].strb, expect_store_addr[port],
-                                  expect_store_data[port], expect_store_strb[port])};
+          diff = {
+            diff,
+            $sformatf(
+                " store L%0d %h %h/%b expected %h %h/%b",
+                port,
+                trace_i.store[port].addr,
+                trace_i.store[port].data,
+                trace_i.store[port].strb,
+                expect_store_addr[port],
+                expect_store_data[port],
+                expect_store_strb[port]
+            )
+          };
         end
       end
 
       for (int port = 0; port < NumLslots; port++) begin
         if (trace_i.ptr_wr[port].valid !== expect_ptr[port]) begin
-          diff = {diff, $sformatf(" pointer L%0d valid %0b expected %0b", port,
-                                  trace_i.ptr_wr[port].valid, expect_ptr[port])};
+          diff = {
+            diff,
+            $sformatf(
+                " pointer L%0d valid %0b expected %0b",
+                port,
+                trace_i.ptr_wr[port].valid,
+                expect_ptr[port]
+            )
+          };
         end else if (expect_ptr[port] && (trace_i.ptr_wr[port].kind !== expect_ptr_kind[port] ||
                      trace_i.ptr_wr[port].idx !== expect_ptr_idx[port] ||
                      trace_i.ptr_wr[port].data !== expect_ptr_data[port])) begin
-          diff = {diff, $sformatf(" pointer L%0d kind %0d[%0d]=%h expected kind %0d[%0d]=%h",
-                                  port, trace_i.ptr_wr[port].kind, trace_i.ptr_wr[port].idx,
-                                  trace_i.ptr_wr[port].data, expect_ptr_kind[port],
-                                  expect_ptr_idx[port], expect_ptr_data[port])};
+          diff = {
+            diff,
+            $sformatf(
+                " pointer L%0d kind %0d[%0d]=%h expected kind %0d[%0d]=%h",
+                port,
+                trace_i.ptr_wr[port].kind,
+                trace_i.ptr_wr[port].idx,
+                trace_i.ptr_wr[port].data,
+                expect_ptr_kind[port],
+                expect_ptr_idx[port],
+                expect_ptr_data[port]
+            )
+          };
         end
       end
     end
@@ -211,32 +290,45 @@ module tb_commit_monitor
   function automatic void compare_trap(int step);
     string diff = "";
     if (step == StepDebug) begin
-      diff = $sformatf(" model halts before pc %h (reason %0d)", tb_pkg::nd_model_next_pc(),
-                       tb_pkg::nd_model_dbg_expected());
+      diff = $sformatf(
+          " model halts before pc %h (reason %0d)",
+          tb_pkg::nd_model_next_pc(),
+          tb_pkg::nd_model_dbg_expected()
+      );
     end else if (step != StepTrap) begin
       diff = $sformatf(" model %s pc %h", step == StepIdle ? "is halted at" : "commits",
                        tb_pkg::nd_model_pc());
     end else begin
       if (trace_i.cause !== cause_e'(tb_pkg::nd_model_trap_cause()))
-        diff = {diff, $sformatf(" cause %0h expected %0h", trace_i.cause,
-                                tb_pkg::nd_model_trap_cause())};
+        diff = {
+          diff, $sformatf(" cause %0h expected %0h", trace_i.cause, tb_pkg::nd_model_trap_cause())
+        };
       if (trace_i.cause == CauseMcheck &&
           trace_i.mcause !== mcause_e'(tb_pkg::nd_model_trap_mcause()))
-        diff = {diff, $sformatf(" mcause %0d expected %0d", trace_i.mcause,
-                                tb_pkg::nd_model_trap_mcause())};
+        diff = {
+          diff,
+          $sformatf(" mcause %0d expected %0d", trace_i.mcause, tb_pkg::nd_model_trap_mcause())
+        };
       if (trace_i.epc !== tb_pkg::nd_model_trap_epc())
         diff = {diff, $sformatf(" epc %h expected %h", trace_i.epc, tb_pkg::nd_model_trap_epc())};
       if (trace_i.tval !== tb_pkg::nd_model_trap_tval())
-        diff = {diff, $sformatf(" tval %h expected %h", trace_i.tval,
-                                tb_pkg::nd_model_trap_tval())};
+        diff = {
+          diff, $sformatf(" tval %h expected %h", trace_i.tval, tb_pkg::nd_model_trap_tval())
+        };
     end
 
     traps++;
     if (trace_i.cause == CauseMcheck) machine_checks++;
     last_cause = trace_i.cause;
     if (print_trace)
-      $display("%t trap cause %0h mcause %0d epc %h tval %h", $time, trace_i.cause,
-               trace_i.mcause, trace_i.epc, trace_i.tval);
+      $display(
+          "%t trap cause %0h mcause %0d epc %h tval %h",
+          $time,
+          trace_i.cause,
+          trace_i.mcause,
+          trace_i.epc,
+          trace_i.tval
+      );
     if (diff != "") mismatches++;
     tb_pkg::check(diff == "", $sformatf("trap with epc %h:%s", trace_i.epc, diff));
     ->trapped;
@@ -262,9 +354,8 @@ module tb_commit_monitor
   // The ground command applies after the bundle that carries it.
   function automatic void apply_ground();
     grounds++;
-    tb_pkg::check(tb_pkg::nd_model_dbg_ground() == 0,
-                  $sformatf("ground on the bundle at pc %h, but no ground command waits",
-                            trace_i.pc));
+    tb_pkg::check(tb_pkg::nd_model_dbg_ground() == 0, $sformatf(
+                  "ground on the bundle at pc %h, but no ground command waits", trace_i.pc));
   endfunction
 
   // A commit and a younger trap may share a cycle, and the commit is older.
@@ -274,12 +365,20 @@ module tb_commit_monitor
     if (rst_ni && enable_i) begin
       cycle++;
       if ($isunknown({trace_i.valid, trace_i.trap, trace_i.debug, trace_i.ground}))
-        tb_pkg::check(1'b0, $sformatf("trace: valid %b trap %b debug %b ground %b unknown",
-                                      trace_i.valid, trace_i.trap, trace_i.debug,
-                                      trace_i.ground));
+        tb_pkg::check(1'b0, $sformatf(
+                      "trace: valid %b trap %b debug %b ground %b unknown",
+                      trace_i.valid,
+                      trace_i.trap,
+                      trace_i.debug,
+                      trace_i.ground
+                      ));
       if (trace_i.debug && (trace_i.valid || trace_i.trap))
-        tb_pkg::check(1'b0, $sformatf("trace: debug halt with valid %b trap %b at pc %h",
-                                      trace_i.valid, trace_i.trap, trace_i.pc));
+        tb_pkg::check(1'b0, $sformatf(
+                      "trace: debug halt with valid %b trap %b at pc %h",
+                      trace_i.valid,
+                      trace_i.trap,
+                      trace_i.pc
+                      ));
       if (trace_i.ground && !trace_i.valid)
         tb_pkg::check(1'b0, "trace: ground without a committing bundle");
       if (trace_i.valid) begin

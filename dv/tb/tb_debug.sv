@@ -81,7 +81,9 @@ module tb_debug
     int unsigned line = 0;
     fd = $fopen(script_file, "r");
     if (fd == 0) $fatal(1, "debug: cannot open script %s", script_file);
-    while ($fgets(text, fd) != 0) begin
+    while ($fgets(
+        text, fd
+    ) != 0) begin
       line++;
       split_line(text, words);
       if (words.size() == 0) continue;
@@ -197,17 +199,26 @@ module tb_debug
   task automatic write_checked(logic [11:0] addr, logic [31:0] data, bit want_error,
                                int unsigned line);
     logic error;
-    bit timed_out;
-    int code;
+    bit   timed_out;
+    int   code;
     apb_write(addr, data, error, timed_out);
     code = tb_pkg::nd_model_dbg_write(32'(addr), data);
     mirror_write(addr, data, code);
-    tb_pkg::check(!timed_out && error === want_error,
-                  $sformatf("debug: line %0d: write %h to %h gave pslverr %b timeout %0b", line,
-                            data, addr, error, timed_out));
-    tb_pkg::check(code == int'(want_error),
-                  $sformatf("debug: line %0d: write %h to %h, the model %s pslverr", line, data,
-                            addr, code == 1 ? "expects" : "does not expect"));
+    tb_pkg::check(!timed_out && error === want_error, $sformatf(
+                  "debug: line %0d: write %h to %h gave pslverr %b timeout %0b",
+                  line,
+                  data,
+                  addr,
+                  error,
+                  timed_out
+                  ));
+    tb_pkg::check(code == int'(want_error), $sformatf(
+                  "debug: line %0d: write %h to %h, the model %s pslverr",
+                  line,
+                  data,
+                  addr,
+                  code == 1 ? "expects" : "does not expect"
+                  ));
   endtask
 
   // A read compared with the model, whose state is that of the trace so far.
@@ -223,17 +234,27 @@ module tb_debug
     if (timed_out) begin
       tb_pkg::check(1'b0, $sformatf("debug: line %0d: read of %h timed out", line, addr));
     end else if (code == 2) begin
-      tb_pkg::check(1'b0, $sformatf(
-                    "debug: line %0d: the model cannot predict a read of %h while the core runs",
-                    line, addr));
+      tb_pkg::check(
+          1'b0, $sformatf(
+          "debug: line %0d: the model cannot predict a read of %h while the core runs", line, addr
+          ));
     end else if (code == 1) begin
       tb_pkg::check(error === 1'b1, $sformatf(
                     "debug: line %0d: read of %h gave %h without pslverr, the model expects pslverr",
-                    line, addr, data));
+                    line,
+                    addr,
+                    data
+                    ));
     end else begin
       tb_pkg::check(error === 1'b0 && (data & mask) === (value & mask), $sformatf(
                     "debug: line %0d: read of %h gave %h pslverr %b, the model expects %h (mask %h)",
-                    line, addr, data, error, value & mask, mask));
+                    line,
+                    addr,
+                    data,
+                    error,
+                    value & mask,
+                    mask
+                    ));
     end
   endtask
 
@@ -261,8 +282,8 @@ module tb_debug
       @(posedge clk_i);
       waited++;
     end
-    tb_pkg::check(core_halted_i, $sformatf("debug: line %0d: core not halted after %0d cycles",
-                                           line, limit));
+    tb_pkg::check(core_halted_i, $sformatf(
+                  "debug: line %0d: core not halted after %0d cycles", line, limit));
 
     // The monitor steps the model at the same edge, and the halt's trace
     // line may come one cycle after core_halted_o rises.
@@ -271,9 +292,11 @@ module tb_debug
       @(posedge clk_i);
       @(negedge clk_i);
     end
-    tb_pkg::check(tb_pkg::nd_model_halted() != 0,
-                  $sformatf("debug: line %0d: core halted, but the model runs before pc %h", line,
-                            tb_pkg::nd_model_next_pc()));
+    tb_pkg::check(tb_pkg::nd_model_halted() != 0, $sformatf(
+                  "debug: line %0d: core halted, but the model runs before pc %h",
+                  line,
+                  tb_pkg::nd_model_next_pc()
+                  ));
   endtask
 
   task automatic wait_running(int unsigned limit, int unsigned line);
@@ -282,16 +305,16 @@ module tb_debug
       @(posedge clk_i);
       waited++;
     end
-    tb_pkg::check(!core_halted_i, $sformatf("debug: line %0d: core still halted after %0d cycles",
-                                            line, limit));
+    tb_pkg::check(!core_halted_i, $sformatf(
+                  "debug: line %0d: core still halted after %0d cycles", line, limit));
   endtask
 
   task automatic wait_pc(logic [31:0] pc);
     do @(tb_top.u_monitor.committed); while (tb_top.u_monitor.last_pc != pc);
   endtask
 
-  task automatic poll(logic [11:0] addr, logic [31:0] value, logic [31:0] mask,
-                      int unsigned limit, int unsigned line);
+  task automatic poll(logic [11:0] addr, logic [31:0] value, logic [31:0] mask, int unsigned limit,
+                      int unsigned line);
     logic [31:0] data;
     logic error;
     bit timed_out;
@@ -300,9 +323,15 @@ module tb_debug
       apb_read(addr, data, error, timed_out);
       reads++;
     end while (!(error === 1'b0 && !timed_out && (data & mask) == value) && reads < limit);
-    tb_pkg::check(error === 1'b0 && !timed_out && (data & mask) == value,
-                  $sformatf("debug: line %0d: %h read %h pslverr %b after %0d reads, waited for %h",
-                            line, addr, data & mask, error, reads, value));
+    tb_pkg::check(error === 1'b0 && !timed_out && (data & mask) == value, $sformatf(
+                  "debug: line %0d: %h read %h pslverr %b after %0d reads, waited for %h",
+                  line,
+                  addr,
+                  data & mask,
+                  error,
+                  reads,
+                  value
+                  ));
   endtask
 
   // Steps until the HALT bundle. Each step must give exactly one commit or
@@ -316,23 +345,26 @@ module tb_debug
       wait_halted(DefaultWait, line);
       count++;
       steps_taken++;
-      tb_pkg::check(tb_top.u_monitor.commits + tb_top.u_monitor.traps == events + 1,
-                    $sformatf("debug: line %0d: step %0d gave %0d events", line, count,
-                              tb_top.u_monitor.commits + tb_top.u_monitor.traps - events));
+      tb_pkg::check(tb_top.u_monitor.commits + tb_top.u_monitor.traps == events + 1, $sformatf(
+                    "debug: line %0d: step %0d gave %0d events",
+                    line,
+                    count,
+                    tb_top.u_monitor.commits + tb_top.u_monitor.traps - events
+                    ));
       read_model(AddrDstatus, line);
       reason = tb_pkg::nd_model_dbg_reason();
       if (reason == ReasonInstr) break;
       if (tb_pkg::checks_failed != 0) break;
     end
-    tb_pkg::check(tb_pkg::nd_model_dbg_reason() == ReasonInstr,
-                  $sformatf("debug: line %0d: no HALT after %0d steps", line, count));
+    tb_pkg::check(tb_pkg::nd_model_dbg_reason() == ReasonInstr, $sformatf(
+                  "debug: line %0d: no HALT after %0d steps", line, count));
   endtask
 
   // RUN
   task automatic run_script();
     int unsigned pc = 0;
     int unsigned loop_start[$];
-    int unsigned loop_left[$];
+    int unsigned loop_left [$];
     while (pc < command.size()) begin
       string name = command[pc];
       int unsigned line = line_number[pc];
@@ -366,9 +398,14 @@ module tb_debug
           apb_read(addr, data, error, timed_out);
           // keeps the model's TCMADDR in step
           void'(tb_pkg::nd_model_dbg_read(32'(addr), model_value, model_mask));
-          tb_pkg::check(!timed_out && error === 1'b0 && (data & mask) === value,
-                        $sformatf("debug: line %0d: read of %h gave %h pslverr %b, expected %h",
-                                  line, addr, data & mask, error, value));
+          tb_pkg::check(!timed_out && error === 1'b0 && (data & mask) === value, $sformatf(
+                        "debug: line %0d: read of %h gave %h pslverr %b, expected %h",
+                        line,
+                        addr,
+                        data & mask,
+                        error,
+                        value
+                        ));
         end
         "rd_err": begin
           logic [11:0] addr = 12'(number(arg0[pc], line));
@@ -377,12 +414,11 @@ module tb_debug
           int code;
           apb_read(addr, data, error, timed_out);
           code = tb_pkg::nd_model_dbg_read(32'(addr), value, mask);
-          tb_pkg::check(!timed_out && error === 1'b1,
-                        $sformatf("debug: line %0d: read of %h gave %h without pslverr", line,
-                                  addr, data));
+          tb_pkg::check(!timed_out && error === 1'b1, $sformatf(
+                        "debug: line %0d: read of %h gave %h without pslverr", line, addr, data));
           tb_pkg::check(code == 1, $sformatf(
-                        "debug: line %0d: read of %h, the model does not expect pslverr", line,
-                        addr));
+                        "debug: line %0d: read of %h, the model does not expect pslverr", line, addr
+                        ));
         end
         "rd_model": read_model(12'(number(arg0[pc], line)), line);
         "check_state": check_state(line);
@@ -414,8 +450,11 @@ module tb_debug
 
     // A program left in a debug halt would never reach its end.
     tb_pkg::check(!tb_pkg::nd_model_halted() || tb_pkg::nd_model_dbg_reason() == ReasonInstr,
-                  $sformatf("debug: the script ends with the core halted (reason %0d) before %h",
-                            tb_pkg::nd_model_dbg_reason(), tb_pkg::nd_model_next_pc()));
+                  $sformatf(
+                  "debug: the script ends with the core halted (reason %0d) before %h",
+                  tb_pkg::nd_model_dbg_reason(),
+                  tb_pkg::nd_model_next_pc()
+                  ));
     $display("debug: %0d commands, %0d transfers, %0d steps, %0d debug halts", commands_run,
              transfers, steps_taken, tb_top.u_monitor.debug_halts);
   endtask

@@ -21,7 +21,7 @@ module tb_ecc
       string fields[3];
       int field;
       if (!$value$plusargs($sformatf("ECC%0d=%%s", n), text)) continue;
-      field = 0;
+      field  = 0;
       fields = '{"", "", ""};
       foreach (text[i]) begin
         if (text[i] == ":") field++;
@@ -40,7 +40,7 @@ module tb_ecc
   // answers with an error.
   function automatic bit uncorrectable_dtcm(logic [31:0] addr);
     for (int n = 0; n < count; n++)
-      if (space[n] == "dtcm" && bits[n] == 2 && address[n][31:3] == addr[31:3]) return 1'b1;
+    if (space[n] == "dtcm" && bits[n] == 2 && address[n][31:3] == addr[31:3]) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -57,10 +57,14 @@ module tb_ecc
         "dtcm": flip_dtcm(address[n], flip_mask(bits[n]));
         "reg":
         tb_top.u_dut.u_core.u_operands.u_regfile.words_q[address[n]] ^=
-            (Xlen + EccCheckW)'(flip_mask(bits[n]));
+            (Xlen + EccCheckW)'(flip_mask(
+            bits[n]
+        ));
         "acc":
         tb_top.u_dut.u_core.u_operands.u_accfile.words_q[address[n]] ^=
-            (AccW + EccCheckW)'(flip_mask(bits[n]));
+            (AccW + EccCheckW)'(flip_mask(
+            bits[n]
+        ));
         default: $fatal(1, "ecc: unknown space %s", space[n]);
       endcase
       case (space[n])
@@ -84,21 +88,26 @@ module tb_ecc
       if (bits[n] != 1 || (space[n] != "reg" && space[n] != "acc")) continue;
       if (space[n] == "reg") begin
         if (tb_pkg::nd_model_get_reg_ecc(int'(address[n])) != 0) continue;
-        data = AccW'(tb_top.u_dut.u_core.u_operands.u_regfile.words_q[address[n]][Xlen-1:0]);
+        data  = AccW'(tb_top.u_dut.u_core.u_operands.u_regfile.words_q[address[n]][Xlen-1:0]);
         check = tb_top.u_dut.u_core.u_operands.u_regfile.words_q[address[n]][Xlen+:EccCheckW];
         value = AccW'(tb_pkg::nd_model_get_reg(int'(address[n])));
         width = Xlen;
       end else begin
         if (tb_pkg::nd_model_get_reg_ecc('h100 + int'(address[n])) != 0) continue;
-        data = tb_top.u_dut.u_core.u_operands.u_accfile.words_q[address[n]][AccW-1:0];
+        data  = tb_top.u_dut.u_core.u_operands.u_accfile.words_q[address[n]][AccW-1:0];
         check = tb_top.u_dut.u_core.u_operands.u_accfile.words_q[address[n]][AccW+:EccCheckW];
         value = AccW'(tb_pkg::nd_model_get_acc(int'(address[n])));
         width = AccW;
       end
-      tb_pkg::check(data == value &&
-                    check == EccCheckW'(tb_pkg::secded_check(40'(value), width)),
-                    $sformatf("ecc: %s %h holds %h check %h after its correction, expected %h",
-                              space[n], address[n], data, check, value));
+      tb_pkg::check(data == value && check == EccCheckW'(tb_pkg::secded_check(40'(value), width)),
+                    $sformatf(
+                    "ecc: %s %h holds %h check %h after its correction, expected %h",
+                    space[n],
+                    address[n],
+                    data,
+                    check,
+                    value
+                    ));
     end
   endfunction
 
@@ -129,7 +138,7 @@ module tb_ecc
     logic [31:0] offset = addr - DtcmBase;
     int macro = int'({offset[5:3], offset[2]});
     int row = int'(offset[16:6]);
-`define TB_DTCM_WORD(B, H) tb_top.u_dut.u_mem.u_dtcm.g_bank[B].u_bank.g_half[H].u_ram.mem_q[row]
+    `define TB_DTCM_WORD(B, H) tb_top.u_dut.u_mem.u_dtcm.g_bank[B].u_bank.g_half[H].u_ram.mem_q[row]
     case (macro)
       0: `TB_DTCM_WORD(0, 0) ^= mask[38:0];
       1: `TB_DTCM_WORD(0, 1) ^= mask[38:0];
@@ -148,7 +157,7 @@ module tb_ecc
       14: `TB_DTCM_WORD(7, 0) ^= mask[38:0];
       default: `TB_DTCM_WORD(7, 1) ^= mask[38:0];
     endcase
-`undef TB_DTCM_WORD
+    `undef TB_DTCM_WORD
   endfunction
 
 endmodule

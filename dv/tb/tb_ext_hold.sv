@@ -26,8 +26,7 @@ module tb_ext_hold (
           release tb_top.u_memory.m_axi_awready;
           holding = 1'b0;
         end
-      end else if (!served && tb_top.rst_ni && (tb_top.m_axi_arvalid || tb_top.m_axi_awvalid))
-      begin
+      end else if (!served && tb_top.rst_ni && (tb_top.m_axi_arvalid || tb_top.m_axi_awvalid)) begin
         force tb_top.u_memory.m_axi_arready = 1'b0;
         force tb_top.u_memory.m_axi_awready = 1'b0;
         holding = 1'b1;

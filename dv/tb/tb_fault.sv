@@ -57,7 +57,7 @@ module tb_fault
 
   // Called right before fetch is enabled.
   function automatic void arm();
-    armed = 1'b1;
+    armed   = 1'b1;
     flipped = 1'b0;
     tb_pkg::nd_model_corrupt_clear();
     if (stuck_slot >= 0) begin
@@ -72,7 +72,7 @@ module tb_fault
 
   // FORCING
   // One block per slot and unit, because force needs a constant path.
-`define TB_FAULT_UNIT(UNIT, PATH, WIDTH) \
+  `define TB_FAULT_UNIT(UNIT, PATH, WIDTH) \
     always @(negedge clk_i) begin \
       if (holding``UNIT) begin \
         if (!(stuck_slot == slot && stuck_unit == UNIT)) begin \
@@ -100,14 +100,12 @@ module tb_fault
 
     `TB_FAULT_UNIT(UnitAlu, tb_top.u_dut.u_core.g_aslot[slot].u_aslot.u_alu.result, Xlen)
     `TB_FAULT_UNIT(UnitShifter, tb_top.u_dut.u_core.g_aslot[slot].u_aslot.u_shifter.result, Xlen)
-    `TB_FAULT_UNIT(UnitMac0,
-                   tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_lane[0].u_mac_lane.result,
+    `TB_FAULT_UNIT(UnitMac0, tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_lane[0].u_mac_lane.result,
                    2 * (HalfW + 1))
-    `TB_FAULT_UNIT(UnitMac1,
-                   tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_lane[1].u_mac_lane.result,
+    `TB_FAULT_UNIT(UnitMac1, tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_lane[1].u_mac_lane.result,
                    2 * (HalfW + 1))
   end
 
-`undef TB_FAULT_UNIT
+  `undef TB_FAULT_UNIT
 
 endmodule

@@ -229,9 +229,9 @@ module tb_fault_inject
     end
     if (armed && tb_top.u_dut.u_core.trace.valid) begin
       for (int i = 0; i < MaxInjects; i++) begin
-        if (!injects[i].active || injects[i].stuck || !injects[i].tell_model ||
-            is_agu(injects[i].target) || injects[i].occurrence <= 1 ||
-            tb_top.u_dut.u_core.trace.pc != injects[i].pc)
+        if (!injects[i].active || injects[i].stuck || !injects[i].tell_model || is_agu(
+                injects[i].target
+            ) || injects[i].occurrence <= 1 || tb_top.u_dut.u_core.trace.pc != injects[i].pc)
           continue;
         injects[i].commits_seen++;
         if (injects[i].commits_seen == injects[i].occurrence - 1) occurrence_due[i] = 1'b1;
@@ -248,8 +248,7 @@ module tb_fault_inject
       if (!injects[i].active || !injects[i].stuck || !injects[i].tell_model) continue;
       if (is_agu(injects[i].target)) continue;
       if (injects[i].target >= int'(FmaBase))
-        tb_pkg::nd_model_corrupt_operator(slot_of(injects[i].target), int'(OpcFma),
-                                          int'(enable));
+        tb_pkg::nd_model_corrupt_operator(slot_of(injects[i].target), int'(OpcFma), int'(enable));
       else
         tb_pkg::nd_model_corrupt_unit(injects[i].target / 4, injects[i].target % 4, int'(enable));
     end

@@ -120,7 +120,7 @@ module tb_irq_check
     if ($value$plusargs("IRQ_RESET=%s", spec)) reset_mask = tb_pkg::hex64("irq", spec);
     if ($value$plusargs("IRQ_NEVER=%s", spec)) never_mask = tb_pkg::hex64("irq", spec);
     for (int i = 0; i < MaxSchedules; i++) begin
-      epc_hits[i] = 0;
+      epc_hits[i]   = 0;
       epc_enable[i] = $value$plusargs($sformatf("IRQ_EPC%0d=%%h", i), epc_wanted[i]);
     end
     void'($value$plusargs("IRQ_EXPECT=%d", expect_taken));
@@ -182,7 +182,7 @@ module tb_irq_check
     int unsigned first = last;
     if (seen_cycle[line] <= last) return seen_cycle[line];
     while (first > 0 && cycle - first < HistoryLength - 1 && sampled[(first-1)%HistoryLength][line])
-      first--;
+    first--;
     return first;
   endfunction
 
@@ -209,7 +209,7 @@ module tb_irq_check
     bit event_seen;
     int unsigned at_c;
     trace = tb_top.u_dut.u_core.trace;
-    at_c = cycle - TraceLag;
+    at_c  = cycle - TraceLag;
 
     if (!armed || !tb_top.rst_ni || tb_top.reloading) begin
       request_since = None;
@@ -234,7 +234,10 @@ module tb_irq_check
           entry_checked++;
           tb_pkg::check(cycle - trap_cycle == EntryCycles, $sformatf(
                         "irq: handler of source %0d at C %0d cycles after the entry, expected %0d",
-                        trap_line, cycle - trap_cycle, EntryCycles));
+                        trap_line,
+                        cycle - trap_cycle,
+                        EntryCycles
+                        ));
         end
         begin
           automatic int unsigned latency = at_c - trap_seen;
@@ -250,22 +253,29 @@ module tb_irq_check
         automatic int source = int'(trace.tval);
         tb_pkg::check(source == request, $sformatf(
                       "irq: core took source %0d at pc %h in cycle %0d, the request is %0d",
-                      source, trace.epc, at_c, request));
+                      source,
+                      trace.epc,
+                      at_c,
+                      request
+                      ));
         for (int i = 0; i < MaxSchedules; i++)
-          if (epc_enable[i] && trace.epc == epc_wanted[i]) epc_hits[i]++;
+        if (epc_enable[i] && trace.epc == epc_wanted[i]) epc_hits[i]++;
         begin
-          automatic int unsigned depth = 1 + ((tb_pkg::nd_model_get_csr(int'(CsrStatus)) >>
-                                               StDepthLsb) & MaxDepth);
+          automatic
+          int unsigned
+          depth = 1 + ((tb_pkg::nd_model_get_csr(
+              int'(CsrStatus)
+          ) >> StDepthLsb) & MaxDepth);
           if (depth > deepest) deepest = depth;
         end
         if (source >= 0 && source < NumLines) begin
-          tb_pkg::check(!never_mask[source], $sformatf("irq: source %0d taken at pc %h",
-                                                       source, trace.epc));
+          tb_pkg::check(!never_mask[source], $sformatf(
+                        "irq: source %0d taken at pc %h", source, trace.epc));
           taken++;
           taken_per_line[source]++;
-          trap_line = source;
-          trap_cycle = cycle;
-          trap_seen = rise_before(source, at_c - PresentCycles);
+          trap_line   = source;
+          trap_cycle  = cycle;
+          trap_seen   = rise_before(source, at_c - PresentCycles);
           trap_direct = trap_seen + PresentCycles == at_c;
           trap_vector = tb_pkg::nd_model_get_csr(int'(CsrTvec));
           handler_due = 1'b1;
@@ -279,7 +289,12 @@ module tb_irq_check
       end else if (trace.trap && request >= 0) begin
         tb_pkg::check(1'b0, $sformatf(
                       "irq: source %0d requested at C since cycle %0d, the bundle at %h took cause %0h in cycle %0d",
-                      request, request_since, trace.epc, trace.cause, at_c));
+                      request,
+                      request_since,
+                      trace.epc,
+                      trace.cause,
+                      at_c
+                      ));
       end
 
       // A bundle whose access started before the request arrived, and a
@@ -294,9 +309,14 @@ module tb_irq_check
         end else begin
           tb_pkg::check(1'b0, $sformatf(
                         "irq: source %0d requested at C since cycle %0d, the bundle at %h committed in cycle %0d%s",
-                        request, request_since, trace.pc, at_c,
-                        bus_since == None ? "" : $sformatf(" (its access on the bus since cycle %0d)",
-                                                           bus_since)));
+                        request,
+                        request_since,
+                        trace.pc,
+                        at_c,
+                        bus_since == None ? "" : $sformatf(
+                            " (its access on the bus since cycle %0d)", bus_since
+                        )
+                        ));
         end
       end
 
@@ -374,7 +394,7 @@ module tb_irq_check
     wait (armed);
     if (random_mask != '0) begin
       for (int round = 0; round < random_raises; round++)
-        for (int line = 0; line < NumLines; line++) if (random_mask[line]) order.push_back(line);
+      for (int line = 0; line < NumLines; line++) if (random_mask[line]) order.push_back(line);
       order.shuffle();
       foreach (order[i]) begin
         repeat ($urandom_range(random_gap, 0)) @(negedge clk_i);
@@ -387,34 +407,37 @@ module tb_irq_check
   // END OF TEST
   always @(posedge tb_top.traffic_stop) begin
     if (expect_taken >= 0)
-      tb_pkg::check(taken == expect_taken, $sformatf("irq: %0d interrupts taken, expected %0d",
-                                                     taken, expect_taken));
+      tb_pkg::check(taken == expect_taken, $sformatf(
+                    "irq: %0d interrupts taken, expected %0d", taken, expect_taken));
     if (random_mask != '0) begin
       automatic int unsigned missing = 0;
       for (int line = 0; line < NumLines; line++)
-        if (random_mask[line] && taken_per_line[line] != random_raises) missing++;
+      if (random_mask[line] && taken_per_line[line] != random_raises) missing++;
       tb_pkg::check(missing == 0, $sformatf(
                     "irq: %0d random lines not taken exactly %0d times", missing, random_raises));
     end
     for (int i = 0; i < MaxSchedules; i++)
-      if (epc_enable[i])
-        tb_pkg::check(epc_hits[i] > 0, $sformatf("irq: no interrupt taken at pc %h",
-                                                 epc_wanted[i]));
+    if (epc_enable[i])
+      tb_pkg::check(epc_hits[i] > 0, $sformatf("irq: no interrupt taken at pc %h", epc_wanted[i]));
     if (taken > 0)
       tb_pkg::check(latency_min >= LatencyCycles, $sformatf(
                     "irq: handler at C %0d cycles after the sampling edge, the least is %0d",
-                    latency_min, LatencyCycles));
-    $display("irq: %0d taken, %0d in the cycle the request reached C, %0d entries timed",
-             taken, direct, entry_checked);
+                    latency_min,
+                    LatencyCycles
+                    ));
+    $display("irq: %0d taken, %0d in the cycle the request reached C, %0d entries timed", taken,
+             direct, entry_checked);
     $display("irq: sampling edge to the handler's first bundle at C, least %0d, most %0d cycles",
              taken > 0 ? latency_min : 0, latency_max);
     $display("irq: %0d boundaries with a request, %0d passed on a bus access, %0d on a vote",
              boundaries_checked, exempt_bus, exempt_vote);
-    $display("irq: deepest handler at trap depth %0d, %0d machine checks over a request",
-             deepest, mchecks_over_request);
+    $display("irq: deepest handler at trap depth %0d, %0d machine checks over a request", deepest,
+             mchecks_over_request);
     tb_pkg::check(mchecks_over_request >= expect_mchecks, $sformatf(
                   "irq: %0d machine checks over a request, expected %0d or more",
-                  mchecks_over_request, expect_mchecks));
+                  mchecks_over_request,
+                  expect_mchecks
+                  ));
     tb_pkg::check(deepest >= expect_depth, $sformatf(
                   "irq: deepest handler at trap depth %0d, expected %0d", deepest, expect_depth));
   end

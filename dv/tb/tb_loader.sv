@@ -35,7 +35,7 @@ module tb_loader
   function automatic void write_tcms(input logic [63:0] itcm_image[ItcmWords],
                                      input logic [63:0] dtcm_image[DtcmWords]);
     for (int word = 0; word < ItcmWords; word++) begin
-      itcm_macro[2*(word%4)][word/4] = codeword(itcm_image[word][31:0]);
+      itcm_macro[2*(word%4)][word/4]   = codeword(itcm_image[word][31:0]);
       itcm_macro[2*(word%4)+1][word/4] = codeword(itcm_image[word][63:32]);
     end
     for (int word = 0; word < DtcmWords; word++) begin
@@ -43,7 +43,7 @@ module tb_loader
       dtcm_macro[word%DtcmBanks][1][word/DtcmBanks] = codeword(dtcm_image[word][63:32]);
     end
 
-`define TB_ITCM(W) \
+    `define TB_ITCM(W) \
     for (int row = 0; row < MacroWords; row++) \
       tb_top.u_dut.u_fetch.u_itcm.g_bank[W].u_ram.mem_q[row] = itcm_macro[W][row];
     `TB_ITCM(0)
@@ -54,9 +54,9 @@ module tb_loader
     `TB_ITCM(5)
     `TB_ITCM(6)
     `TB_ITCM(7)
-`undef TB_ITCM
+    `undef TB_ITCM
 
-`define TB_DTCM(B, H) \
+    `define TB_DTCM(B, H) \
     for (int row = 0; row < MacroWords; row++) \
       tb_top.u_dut.u_mem.u_dtcm.g_bank[B].u_bank.g_half[H].u_ram.mem_q[row] = dtcm_macro[B][H][row];
     `TB_DTCM(0, 0)
@@ -75,7 +75,7 @@ module tb_loader
     `TB_DTCM(6, 1)
     `TB_DTCM(7, 0)
     `TB_DTCM(7, 1)
-`undef TB_DTCM
+    `undef TB_DTCM
   endfunction
 
 endmodule

@@ -78,12 +78,12 @@ module tb_reset
       soft_dma_addr = 32'(tb_pkg::hex64("reset", tb_pkg::next_field(spec)));
       soft_dma_commits = tb_pkg::next_field(spec).atoi();
     end
-    soft_ext = $test$plusargs("SOFT_EXT");
+    soft_ext   = $test$plusargs("SOFT_EXT");
     soft_first = $test$plusargs("SOFT_FIRST");
     if ($value$plusargs("SOFT_CHECK=%s", spec)) begin
       soft_check_enable = 1'b1;
-      soft_check_addr = 32'(tb_pkg::hex64("reset", tb_pkg::next_field(spec)));
-      soft_check_beats = tb_pkg::next_field(spec).atoi();
+      soft_check_addr   = 32'(tb_pkg::hex64("reset", tb_pkg::next_field(spec)));
+      soft_check_beats  = tb_pkg::next_field(spec).atoi();
       if (soft_check_beats == 0 || soft_check_beats > tb_pkg::MaxBeats)
         $fatal(1, "reset: +SOFT_CHECK takes 1 to %0d doublewords", tb_pkg::MaxBeats);
     end
@@ -137,9 +137,11 @@ module tb_reset
   always @(posedge clk_i) begin
     if (!rst_ni) reset_edges++;
     if (!rst_ni && reset_seen)
-      tb_pkg::check(!tb_top.m_axi_bready && !tb_top.m_axi_rready,
-                    $sformatf("reset: bready %0b rready %0b while rst_ni is low",
-                              tb_top.m_axi_bready, tb_top.m_axi_rready));
+      tb_pkg::check(!tb_top.m_axi_bready && !tb_top.m_axi_rready, $sformatf(
+                    "reset: bready %0b rready %0b while rst_ni is low",
+                    tb_top.m_axi_bready,
+                    tb_top.m_axi_rready
+                    ));
     reset_seen = !rst_ni;
   end
 
@@ -221,9 +223,11 @@ module tb_reset
           tb_pkg::check(open_transfers == 0, $sformatf(
                         "reset: soft reset began with %0d master transfers open", open_transfers));
           if (soft_immediate)
-            tb_pkg::check(request_while_halted && cycle - request_edge <= ImmediateEdges,
-                          $sformatf("reset: soft reset %0d edges after the write (halted %0b)",
-                                    cycle - request_edge, request_while_halted));
+            tb_pkg::check(request_while_halted && cycle - request_edge <= ImmediateEdges, $sformatf(
+                          "reset: soft reset %0d edges after the write (halted %0b)",
+                          cycle - request_edge,
+                          request_while_halted
+                          ));
           in_soft_reset = 1'b1;
           low_edges = 0;
           ->soft_reset_start;
@@ -231,8 +235,12 @@ module tb_reset
         low_edges++;
         tb_pkg::check(master_quiet, $sformatf(
                       "reset: master aw %0b w %0b ar %0b b %0b r %0b in a soft-reset cycle",
-                      tb_top.m_axi_awvalid, tb_top.m_axi_wvalid, tb_top.m_axi_arvalid,
-                      tb_top.m_axi_bready, tb_top.m_axi_rready));
+                      tb_top.m_axi_awvalid,
+                      tb_top.m_axi_wvalid,
+                      tb_top.m_axi_arvalid,
+                      tb_top.m_axi_bready,
+                      tb_top.m_axi_rready
+                      ));
       end else if (in_soft_reset) begin
         tb_pkg::check(low_edges == SoftResetCycles, $sformatf(
                       "reset: soft reset lasted %0d cycles", low_edges));
@@ -252,8 +260,11 @@ module tb_reset
       if ((expect_resets >= 0 || hold_enable) && await_first_event &&
           (tb_top.u_dut.u_core.trace.valid || tb_top.u_dut.u_core.trace.trap)) begin
         tb_pkg::check(tb_top.u_dut.u_core.trace.valid && tb_top.u_dut.u_core.trace.pc == '0,
-                      $sformatf("reset: first bundle after the reset at pc %h (trap %0b)",
-                                tb_top.u_dut.u_core.trace.pc, tb_top.u_dut.u_core.trace.trap));
+                      $sformatf(
+                      "reset: first bundle after the reset at pc %h (trap %0b)",
+                      tb_top.u_dut.u_core.trace.pc,
+                      tb_top.u_dut.u_core.trace.trap
+                      ));
         await_first_event = 1'b0;
       end
     end
@@ -274,9 +285,9 @@ module tb_reset
       if (tb_top.u_dut.u_core.trace.valid || tb_top.u_dut.u_core.trace.trap)
         tb_pkg::check(1'b0, $sformatf(
                       "reset: bundle at pc %h while the core waits in the reset state",
-                      tb_top.u_dut.u_core.trace.pc));
-      if (!tb_top.core_halted_o)
-        tb_pkg::check(1'b0, "reset: core_halted_o low in the reset state");
+                      tb_top.u_dut.u_core.trace.pc
+                      ));
+      if (!tb_top.core_halted_o) tb_pkg::check(1'b0, "reset: core_halted_o low in the reset state");
     end
     if (holding_q && !holding) begin
       tb_pkg::check(held_cycles > 0, "reset: the core was started in the first cycle");
@@ -341,13 +352,13 @@ module tb_reset
     if (soft_hold) begin
       tb_top.u_apb.read(AddrReg1, data, error, timeout);
       tb_pkg::check(!timeout && !error && data == '0, $sformatf(
-                    "reset: first-cycle R1 read gave %h error %0b timeout %0b", data, error,
-                    timeout));
+                    "reset: first-cycle R1 read gave %h error %0b timeout %0b", data, error, timeout
+                    ));
     end else begin
       tb_top.u_apb.read(AddrDstatus, data, error, timeout);
-      tb_pkg::check(!timeout && !error && !data[StatusPending] && !data[StatusMcheck],
-                    $sformatf("reset: first-cycle DSTATUS read gave %h error %0b timeout %0b",
-                              data, error, timeout));
+      tb_pkg::check(
+          !timeout && !error && !data[StatusPending] && !data[StatusMcheck], $sformatf(
+          "reset: first-cycle DSTATUS read gave %h error %0b timeout %0b", data, error, timeout));
     end
     first_accesses++;
   endtask
@@ -363,14 +374,18 @@ module tb_reset
     if (soft_check_enable) begin
       tb_top.u_dma.read_burst(soft_check_addr, soft_check_beats, 3'd3, data, read_resp, ok);
       tb_top.u_dma.max_delay = saved_delay;
-      tb_pkg::check(ok, $sformatf("reset: DMA read at %h after the soft reset broken",
-                                  soft_check_addr));
+      tb_pkg::check(ok, $sformatf(
+                    "reset: DMA read at %h after the soft reset broken", soft_check_addr));
       for (int beat = 0; beat < soft_check_beats; beat++) begin
         logic [31:0] addr = soft_check_addr + 32'(beat * 8);
         logic [63:0] expected = tb_pkg::nd_model_mem_read(addr);
         tb_pkg::check(read_resp[beat] == 2'b00 && data[beat] == expected, $sformatf(
                       "reset: DMA read of %h after the soft reset gave %h resp %0d, expected %h",
-                      addr, data[beat], read_resp[beat], expected));
+                      addr,
+                      data[beat],
+                      read_resp[beat],
+                      expected
+                      ));
       end
     end else begin
       data[0] = {$urandom(), $urandom()};
@@ -378,8 +393,8 @@ module tb_reset
       tb_top.u_dma.write_burst(scratch_addr, 1, 3'd3, data, strb, resp, ok);
       tb_top.u_dma.max_delay = saved_delay;
       tb_pkg::check(ok && resp == 2'b00, $sformatf(
-                    "reset: DMA write of %h after the soft reset answered %0d", scratch_addr,
-                    resp));
+                    "reset: DMA write of %h after the soft reset answered %0d", scratch_addr, resp
+                    ));
       tb_pkg::nd_model_mem_write(scratch_addr, data[0], 'hff);
     end
     first_accesses++;
@@ -460,12 +475,16 @@ module tb_reset
       expected[beat] = tb_pkg::nd_model_mem_read(soft_dma_addr + 32'(beat * 8));
     tb_top.u_dma.read_burst(soft_dma_addr, BurstBeats, 3'd3, data, resp, ok);
     burst_ended();
-    tb_pkg::check(ok, $sformatf("reset: DMA read at %h across the soft reset broken",
-                                soft_dma_addr));
+    tb_pkg::check(ok, $sformatf("reset: DMA read at %h across the soft reset broken", soft_dma_addr
+                  ));
     for (int beat = 0; beat < BurstBeats; beat++)
       tb_pkg::check(resp[beat] == 2'b00 && data[beat] == expected[beat], $sformatf(
                     "reset: beat %0d read across the soft reset gave %h resp %0d, expected %h",
-                    beat, data[beat], resp[beat], expected[beat]));
+                    beat,
+                    data[beat],
+                    resp[beat],
+                    expected[beat]
+                    ));
   endtask
 
   task automatic soft_write_burst();
@@ -482,8 +501,8 @@ module tb_reset
     tb_top.u_dma.write_burst(soft_dma_addr, BurstBeats, 3'd3, data, strb, resp, ok);
     burst_ended();
     tb_pkg::check(ok && resp == 2'b00, $sformatf(
-                  "reset: DMA write at %h across the soft reset answered %0d", soft_dma_addr,
-                  resp));
+                  "reset: DMA write at %h across the soft reset answered %0d", soft_dma_addr, resp
+                  ));
     for (int beat = 0; beat < BurstBeats; beat++)
       tb_pkg::nd_model_mem_write(soft_dma_addr + 32'(beat * 8), data[beat], 'hff);
     tb_top.u_dma.read_burst(soft_dma_addr, BurstBeats, 3'd3, back, back_resp, ok);
@@ -491,7 +510,10 @@ module tb_reset
     for (int beat = 0; beat < BurstBeats; beat++)
       tb_pkg::check(back_resp[beat] == 2'b00 && back[beat] == data[beat], $sformatf(
                     "reset: beat %0d written across the soft reset reads %h, expected %h",
-                    beat, back[beat], data[beat]));
+                    beat,
+                    back[beat],
+                    data[beat]
+                    ));
   endtask
 
   // SOFT RESET BEHIND A MASTER TRANSFER
@@ -514,7 +536,9 @@ module tb_reset
         if (reset_edges != edges || !rst_ni) break;
         tb_pkg::check(!error && !timeout, $sformatf(
                       "reset: status read while the soft reset waits gave error %0b timeout %0b",
-                      error, timeout));
+                      error,
+                      timeout
+                      ));
         polls_while_open++;
       end
     end
@@ -534,9 +558,10 @@ module tb_reset
       tb_top.u_apb.max_gap = 0;
       while (soft_resets == resets_before && rst_ni) begin
         tb_top.u_apb.read(AddrDstatus, data, error, timeout);
-        tb_pkg::check(!error && !timeout, $sformatf(
-                      "reset: DSTATUS read around the soft reset gave error %0b timeout %0b",
-                      error, timeout));
+        tb_pkg::check(
+            !error && !timeout, $sformatf(
+            "reset: DSTATUS read around the soft reset gave error %0b timeout %0b", error, timeout
+            ));
         tb_top.u_apb.drive_now = 1'b1;
       end
       tb_top.u_apb.drive_now = 1'b0;
@@ -572,7 +597,7 @@ module tb_reset
       wait (!rst_ni);
       wait (rst_ni);
       tb_top.u_memory.ready_percent = ready_percent;
-      tb_top.u_memory.max_latency = max_latency;
+      tb_top.u_memory.max_latency   = max_latency;
     end
   end
 
@@ -596,8 +621,7 @@ module tb_reset
     tb_pkg::burst_resp_t resp;
     bit ok;
     flight_read_open = 1'b1;
-    tb_top.u_dma.read_burst(flight_addr + 32'(BurstBeats * 8), BurstBeats, 3'd3, data, resp,
-                            ok);
+    tb_top.u_dma.read_burst(flight_addr + 32'(BurstBeats * 8), BurstBeats, 3'd3, data, resp, ok);
     flight_read_open = 1'b0;
     tb_pkg::check(!ok, "reset: DMA read burst finished before rst_ni");
   endtask
@@ -623,16 +647,17 @@ module tb_reset
   always @(posedge clk_i) begin
     if (flight_enable && !rst_ni && !flight_checked && tb_top.u_monitor.commits > 0) begin
       flight_checked = 1'b1;
-      tb_pkg::check(open_before[0] && open_before[1],
-                    $sformatf("reset: DMA write open %0b, read open %0b at rst_ni",
-                              open_before[0], open_before[1]));
+      tb_pkg::check(
+          open_before[0] && open_before[1], $sformatf(
+          "reset: DMA write open %0b, read open %0b at rst_ni", open_before[0], open_before[1]));
       tb_pkg::check(open_before[2], "reset: no APB transfer open at rst_ni");
       tb_pkg::check(open_before[3], "reset: no master transfer waiting for its response at rst_ni");
       $display("reset: rst_ni in cycle %0d with %0d master transfers open, irq_i %h",
                tb_top.u_watchdog.cycles, open_transfers, tb_top.irq_i);
     end
-    open_before = {open_transfers > 0, flight_apb_open && tb_top.psel, flight_read_open,
-                   flight_write_open};
+    open_before = {
+      open_transfers > 0, flight_apb_open && tb_top.psel, flight_read_open, flight_write_open
+    };
   end
 
   // START AFTER RST_NI
@@ -661,11 +686,13 @@ module tb_reset
     if (soft_dma_enable)
       tb_pkg::check(burst_done && burst_spanned, $sformatf(
                     "reset: the %s burst did not span a soft reset (done %0b)",
-                    soft_dma_read ? "read" : "write", burst_done));
+                    soft_dma_read ? "read" : "write",
+                    burst_done
+                    ));
     if (soft_first)
-      tb_pkg::check(first_accesses == 2 * soft_resets, $sformatf(
-                    "reset: %0d first-cycle accesses for %0d soft resets", first_accesses,
-                    soft_resets));
+      tb_pkg::check(
+          first_accesses == 2 * soft_resets, $sformatf(
+          "reset: %0d first-cycle accesses for %0d soft resets", first_accesses, soft_resets));
     if (soft_ext) begin
       tb_pkg::check(request_while_busy, "reset: no master transfer open at the soft-reset write");
       tb_pkg::check(polls_while_open > 0,
@@ -680,9 +707,13 @@ module tb_reset
     if (flight_enable) tb_pkg::check(flight_checked, "reset: rst_ni never came");
     if (hold_enable) tb_pkg::check(!holding, "reset: the core was never started again");
     if (expect_resets >= 0)
-      $display("reset: %0d soft resets, %0d status reads while a transfer was open, %0d APB %s",
-               soft_resets, polls_while_open, reads_in_reset,
-               "transfers completed in soft-reset cycles");
+      $display(
+          "reset: %0d soft resets, %0d status reads while a transfer was open, %0d APB %s",
+          soft_resets,
+          polls_while_open,
+          reads_in_reset,
+          "transfers completed in soft-reset cycles"
+      );
   end
 
 endmodule

@@ -63,16 +63,24 @@ module tb_tmr_upset
       localparam int unsigned Base = PerOperator * (NumClasses * slot + opclass);
       localparam int unsigned Copy = (NumClasses * slot + opclass) % 3;
       if (1) begin : g_mark
-        `TB_UPSET(Base, tb_top.u_dut.u_core.u_commit.u_vote.g_slot[slot].g_class[opclass].u_bucket.u_mark.g_copy[Copy].copy_q, 1)
+        `TB_UPSET(Base,
+                  tb_top.u_dut.u_core.u_commit.u_vote.g_slot[slot].g_class[opclass].u_bucket.u_mark.g_copy[Copy].copy_q,
+                  1)
       end
       if (1) begin : g_perm
-        `TB_UPSET(Base + 1, tb_top.u_dut.u_core.u_commit.u_vote.g_slot[slot].g_class[opclass].u_bucket.u_perm.g_copy[(Copy + 1) % 3].copy_q, 1)
+        `TB_UPSET(Base + 1,
+                  tb_top.u_dut.u_core.u_commit.u_vote.g_slot[slot].g_class[opclass].u_bucket.u_perm.g_copy[(Copy + 1) % 3].copy_q,
+                  1)
       end
       if (1) begin : g_level
-        `TB_UPSET(Base + 2, tb_top.u_dut.u_core.u_commit.u_vote.g_slot[slot].g_class[opclass].u_bucket.u_level.g_copy[(Copy + 2) % 3].copy_q, BucketW)
+        `TB_UPSET(Base + 2,
+                  tb_top.u_dut.u_core.u_commit.u_vote.g_slot[slot].g_class[opclass].u_bucket.u_level.g_copy[(Copy + 2) % 3].copy_q,
+                  BucketW)
       end
       if (1) begin : g_run
-        `TB_UPSET(Base + 3, tb_top.u_dut.u_core.u_commit.u_vote.g_slot[slot].g_class[opclass].u_bucket.u_run.g_copy[Copy].copy_q, ClearRunW)
+        `TB_UPSET(Base + 3,
+                  tb_top.u_dut.u_core.u_commit.u_vote.g_slot[slot].g_class[opclass].u_bucket.u_run.g_copy[Copy].copy_q,
+                  ClearRunW)
       end
     end
   end
@@ -83,10 +91,12 @@ module tb_tmr_upset
     `TB_UPSET(SharedBase, tb_top.u_dut.u_core.u_commit.u_vote.u_cfg.g_copy[0].copy_q, CfgW)
   end
   if (1) begin : g_leak_period
-    `TB_UPSET(SharedBase + 1, tb_top.u_dut.u_core.u_commit.u_vote.u_leak_period.g_copy[1].copy_q, LeakW)
+    `TB_UPSET(SharedBase + 1, tb_top.u_dut.u_core.u_commit.u_vote.u_leak_period.g_copy[1].copy_q,
+              LeakW)
   end
   if (1) begin : g_leak_count
-    `TB_UPSET(SharedBase + 2, tb_top.u_dut.u_core.u_commit.u_vote.u_leak_count.g_copy[2].copy_q, LeakW)
+    `TB_UPSET(SharedBase + 2, tb_top.u_dut.u_core.u_commit.u_vote.u_leak_count.g_copy[2].copy_q,
+              LeakW)
   end
 
   `undef TB_UPSET
@@ -95,8 +105,9 @@ module tb_tmr_upset
   always @(posedge tb_top.traffic_stop) begin
     if (period != 0) begin
       $display("tmr: %0d upsets", upsets);
-      tb_pkg::check(&hit, $sformatf("tmr: only %0d of %0d registers upset, run longer",
-                                    $countones(hit), NumTargets));
+      tb_pkg::check(&hit, $sformatf(
+                    "tmr: only %0d of %0d registers upset, run longer", $countones(hit), NumTargets
+                    ));
     end
   end
 

@@ -362,14 +362,16 @@ module tb_top;
     if (image_file == "") $fatal(1, "no +IMAGE given");
     fd = $fopen(image_file, "r");
     if (fd == 0) $fatal(1, "cannot open image %s", image_file);
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       fields = $fscanf(fd, "%h %h\n", addr, data);
       if (fields != 2) begin
         if (!$feof(fd)) $fatal(1, "image %s: unreadable line", image_file);
         break;
       end
-      if (addr[2:0] != 3'b000) $fatal(1, "image %s: address %h not 8-byte aligned", image_file,
-                                      addr);
+      if (addr[2:0] != 3'b000)
+        $fatal(1, "image %s: address %h not 8-byte aligned", image_file, addr);
       if (addr < ItcmBase + ItcmBytes) begin
         itcm_image[(addr-ItcmBase)>>3] = data;
       end else if (addr >= DtcmBase && addr < DtcmBase + DtcmBytes) begin
@@ -416,8 +418,8 @@ module tb_top;
         strb[beat] = 8'hff;
       end
       u_dma.write_burst(ItcmBase + 32'(word * 8), LoadBeats, 3'd3, data, strb, resp, ok);
-      tb_pkg::check(ok && resp == 2'b00, $sformatf("load: ITCM burst at %h answered %0d",
-                                                   ItcmBase + 32'(word * 8), resp));
+      tb_pkg::check(ok && resp == 2'b00, $sformatf(
+                    "load: ITCM burst at %h answered %0d", ItcmBase + 32'(word * 8), resp));
     end
     for (int word = 0; word < DtcmWords; word += LoadBeats) begin
       for (int beat = 0; beat < LoadBeats; beat++) begin
@@ -425,8 +427,8 @@ module tb_top;
         strb[beat] = 8'hff;
       end
       u_dma.write_burst(DtcmBase + 32'(word * 8), LoadBeats, 3'd3, data, strb, resp, ok);
-      tb_pkg::check(ok && resp == 2'b00, $sformatf("load: DTCM burst at %h answered %0d",
-                                                   DtcmBase + 32'(word * 8), resp));
+      tb_pkg::check(ok && resp == 2'b00, $sformatf(
+                    "load: DTCM burst at %h answered %0d", DtcmBase + 32'(word * 8), resp));
     end
   endtask
 
@@ -475,21 +477,31 @@ module tb_top;
           $display("external %h: %h, expected %h", addr, u_memory.memory[key], expected);
       end
     end
-    tb_pkg::check(wrong == 0, $sformatf("readback: %0d external words differ from the model",
-                                        wrong));
+    tb_pkg::check(wrong == 0, $sformatf("readback: %0d external words differ from the model", wrong
+                  ));
   endfunction
 
   // RESET
   // Checks every cycle in which the block is held in reset that no port
   // accepts a transfer and no valid output is high.
   function automatic void check_quiet_in_reset();
-    tb_pkg::check(!s_axi_awready && !s_axi_wready && !s_axi_arready && !pready,
-                  $sformatf("reset: ready high (aw %0b w %0b ar %0b apb %0b)", s_axi_awready,
-                            s_axi_wready, s_axi_arready, pready));
-    tb_pkg::check(!s_axi_bvalid && !s_axi_rvalid && !m_axi_awvalid && !m_axi_wvalid &&
-                  !m_axi_arvalid,
-                  $sformatf("reset: valid high (b %0b r %0b aw %0b w %0b ar %0b)", s_axi_bvalid,
-                            s_axi_rvalid, m_axi_awvalid, m_axi_wvalid, m_axi_arvalid));
+    tb_pkg::check(!s_axi_awready && !s_axi_wready && !s_axi_arready && !pready, $sformatf(
+                  "reset: ready high (aw %0b w %0b ar %0b apb %0b)",
+                  s_axi_awready,
+                  s_axi_wready,
+                  s_axi_arready,
+                  pready
+                  ));
+    tb_pkg::check(
+        !s_axi_bvalid && !s_axi_rvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid,
+        $sformatf(
+        "reset: valid high (b %0b r %0b aw %0b w %0b ar %0b)",
+        s_axi_bvalid,
+        s_axi_rvalid,
+        m_axi_awvalid,
+        m_axi_wvalid,
+        m_axi_arvalid
+        ));
   endfunction
 
   task automatic apply_reset(int unsigned cycles);
@@ -531,13 +543,16 @@ module tb_top;
       u_apb.read(12'h000, apb_data, apb_error, apb_timeout);
     join
     tb_pkg::check(resp == 2'b00, $sformatf("reset: first DMA write answered %0d", resp));
-    tb_pkg::check(!apb_timeout && !apb_error && apb_data == '0,
-                  $sformatf("reset: first APB read (DCTRL) gave data %h error %0b timeout %0b",
-                            apb_data, apb_error, apb_timeout));
+    tb_pkg::check(!apb_timeout && !apb_error && apb_data == '0, $sformatf(
+                  "reset: first APB read (DCTRL) gave data %h error %0b timeout %0b",
+                  apb_data,
+                  apb_error,
+                  apb_timeout
+                  ));
     u_dma.read_word(addr, data, resp);
-    tb_pkg::check(resp == 2'b00 && data == pattern,
-                  $sformatf("reset: DMA word %h reads %h resp %0d after writing %h", addr, data,
-                            resp, pattern));
+    tb_pkg::check(resp == 2'b00 && data == pattern, $sformatf(
+                  "reset: DMA word %h reads %h resp %0d after writing %h", addr, data, resp, pattern
+                  ));
     tb_pkg::nd_model_mem_write(addr, pattern, 'hff);
     u_dma.max_delay = saved_delay;
   endtask
@@ -576,10 +591,10 @@ module tb_top;
         end
         u_dma.write_burst(addr, beats, 3'd3, data, strb, resp, ok);
         if (u_dma.bursts_aborted == cut) begin
-          tb_pkg::check(ok && resp == 2'b00, $sformatf("traffic: write at %h answered %0d",
-                                                       addr, resp));
+          tb_pkg::check(ok && resp == 2'b00, $sformatf(
+                        "traffic: write at %h answered %0d", addr, resp));
           for (int beat = 0; beat < beats; beat++)
-            tb_pkg::nd_model_mem_write(addr + 32'(beat * 8), data[beat], 32'(strb[beat]));
+          tb_pkg::nd_model_mem_write(addr + 32'(beat * 8), data[beat], 32'(strb[beat]));
         end
       end else begin
         u_dma.read_burst(addr, beats, 3'd3, data, read_resp, ok);
@@ -587,9 +602,13 @@ module tb_top;
           tb_pkg::check(ok, $sformatf("traffic: read at %h broken", addr));
           for (int beat = 0; beat < beats; beat++) begin
             logic [63:0] expected = tb_pkg::nd_model_mem_read(addr + 32'(beat * 8));
-            tb_pkg::check(read_resp[beat] == 2'b00 && data[beat] == expected,
-                          $sformatf("traffic: %h reads %h resp %0d, expected %h",
-                                    addr + 32'(beat * 8), data[beat], read_resp[beat], expected));
+            tb_pkg::check(read_resp[beat] == 2'b00 && data[beat] == expected, $sformatf(
+                          "traffic: %h reads %h resp %0d, expected %h",
+                          addr + 32'(beat * 8),
+                          data[beat],
+                          read_resp[beat],
+                          expected
+                          ));
           end
         end
       end
@@ -620,18 +639,22 @@ module tb_top;
     logic [63:0] at_commit;
     logic [63:0] at_read;
     logic [63:0] pattern;
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     at_commit = tb_pkg::nd_model_mem_read(snoop_addr);
     u_dma.read_word(snoop_addr, data, resp);
     at_read = tb_pkg::nd_model_mem_read(snoop_addr);
-    tb_pkg::check(resp == 2'b00 && (data == at_commit || data == at_read),
-                  $sformatf("snoop: DMA read of %h after the store gave %h, expected %h or %h",
-                            snoop_addr, data, at_commit, at_read));
+    tb_pkg::check(resp == 2'b00 && (data == at_commit || data == at_read), $sformatf(
+                  "snoop: DMA read of %h after the store gave %h, expected %h or %h",
+                  snoop_addr,
+                  data,
+                  at_commit,
+                  at_read
+                  ));
     if (snoop_strobe != '0) begin
       pattern = {$urandom(), $urandom()};
       u_dma.write_word(snoop_addr, pattern, snoop_strobe, resp);
-      tb_pkg::check(resp == 2'b00, $sformatf("snoop: DMA write of %h answered %0d", snoop_addr,
-                                             resp));
+      tb_pkg::check(resp == 2'b00, $sformatf("snoop: DMA write of %h answered %0d", snoop_addr, resp
+                    ));
       tb_pkg::nd_model_mem_write(snoop_addr, pattern, 32'(snoop_strobe));
     end
     snoops++;
@@ -642,15 +665,15 @@ module tb_top;
   task automatic watch_doorbell();
     logic [63:0] data;
     logic [63:0] expected;
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     forever begin
       @(u_memory.write_seen);
       if (u_memory.last_write_addr[31:3] == doorbell_addr[31:3]) begin
         expected = tb_pkg::nd_model_mem_read(descriptor_addr);
         u_dma.read_word(descriptor_addr, data, resp);
-        tb_pkg::check(resp == 2'b00 && data == expected,
-                      $sformatf("doorbell: descriptor %h reads %h, expected %h",
-                                descriptor_addr, data, expected));
+        tb_pkg::check(
+            resp == 2'b00 && data == expected, $sformatf(
+            "doorbell: descriptor %h reads %h, expected %h", descriptor_addr, data, expected));
         doorbells++;
       end
     end
@@ -667,7 +690,9 @@ module tb_top;
     if (addr == 12'h104) return 1'b0;
     if (!write) return 1'b1;
     return addr == 12'h004 || (addr >= 12'h200 && addr < 12'h280) || addr >= 12'he00 ||
-           tb_pkg::nd_model_dbg_read(32'(addr), value, mask) == 1;
+           tb_pkg::nd_model_dbg_read(
+        32'(addr), value, mask
+    ) == 1;
   endfunction
 
   task automatic apb_traffic_run();
@@ -692,9 +717,14 @@ module tb_top;
         code = tb_pkg::nd_model_dbg_read(32'(addr), value, mask);
       end
       if (rst_ni && code != 2)
-        tb_pkg::check(!timeout && error === (code == 1) && (code == 0 || data == '0),
-                      $sformatf("apb: %s at %h gave data %h error %0b timeout %0b",
-                                write ? "write" : "read", addr, data, error, timeout));
+        tb_pkg::check(!timeout && error === (code == 1) && (code == 0 || data == '0), $sformatf(
+                      "apb: %s at %h gave data %h error %0b timeout %0b",
+                      write ? "write" : "read",
+                      addr,
+                      data,
+                      error,
+                      timeout
+                      ));
     end
   endtask
 
@@ -737,8 +767,12 @@ module tb_top;
       if (u_monitor.halted) break;
       if (end_on_trap && u_monitor.traps > 0) break;
       if (u_monitor.traps > max_traps) begin
-        tb_pkg::check(1'b0, $sformatf("end: trap %0d (cause %0h) over the %0d expected",
-                                      u_monitor.traps, u_monitor.last_cause, max_traps));
+        tb_pkg::check(1'b0, $sformatf(
+                      "end: trap %0d (cause %0h) over the %0d expected",
+                      u_monitor.traps,
+                      u_monitor.last_cause,
+                      max_traps
+                      ));
         break;
       end
     end
@@ -765,7 +799,7 @@ module tb_top;
     end
     void'($value$plusargs("IRQ_MASK=%h", irq_mask));
     apb_traffic = $test$plusargs("APB_TRAFFIC");
-    hold_fetch = $test$plusargs("HOLD_FETCH");
+    hold_fetch  = $test$plusargs("HOLD_FETCH");
     end_on_trap = $test$plusargs("END_ON_TRAP");
     void'($value$plusargs("MAX_TRAPS=%d", max_traps));
     begin
@@ -808,9 +842,11 @@ module tb_top;
       end
       tb_pkg::check(core_halted_o, "end: core_halted_o low 1000 cycles after HALT");
     end
-    tb_pkg::check(machine_check_o == (tb_pkg::nd_model_machine_check() != 0),
-                  $sformatf("end: machine_check_o %0b after %0d machine checks", machine_check_o,
-                            u_monitor.machine_checks));
+    tb_pkg::check(machine_check_o == (tb_pkg::nd_model_machine_check() != 0), $sformatf(
+                  "end: machine_check_o %0b after %0d machine checks",
+                  machine_check_o,
+                  u_monitor.machine_checks
+                  ));
     compare_dtcm();
     compare_external();
     tb_pkg::check(u_fault.expected_fired(), "fault: the injection never fired");
@@ -822,8 +858,7 @@ module tb_top;
              u_memory.writes_done, u_memory.reads_done);
     $display("%s: first commit in cycle %0d, last in cycle %0d", test_name,
              u_monitor.first_commit_cycle, u_monitor.last_commit_cycle);
-    $display("%s: %0d passed, %0d failed", test_name, tb_pkg::checks_passed,
-             tb_pkg::checks_failed);
+    $display("%s: %0d passed, %0d failed", test_name, tb_pkg::checks_passed, tb_pkg::checks_failed);
     if (tb_pkg::checks_failed != 0) $fatal(1, "%s failed", test_name);
     $finish;
   endtask

@@ -5,7 +5,7 @@ module nd_add_block #(
     input  logic [Width-1:0] a,
     input  logic [Width-1:0] b,
     input  logic             carry_in,
-    output logic [  Width:0] sum  // carry out on top
+    output logic [  Width:0] sum        // carry out on top
 );
 
   assign sum = {1'b0, a} + {1'b0, b} + (Width + 1)'(carry_in);

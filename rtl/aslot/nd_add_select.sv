@@ -44,7 +44,7 @@ module nd_add_select #(
         .sum     (sum_set)
     );
 
-    assign sum[Lsb+:PartW] = block_carry[k] ? sum_set[PartW-1:0] : sum_clear[PartW-1:0];
+    assign sum[Lsb+:PartW]  = block_carry[k] ? sum_set[PartW-1:0] : sum_clear[PartW-1:0];
     assign block_carry[k+1] = block_carry[k] ? sum_set[PartW] : sum_clear[PartW];
   end
 

@@ -28,11 +28,11 @@ module nd_aslot
   logic             e1_shift;
   logic  [CtlW-1:0] e1_ctl;
 
-  assign e1_kind  = io.e1_valid ? op_kind(io.e1_op.opcode) : KindNone;
+  assign e1_kind = io.e1_valid ? op_kind(io.e1_op.opcode) : KindNone;
   assign e1_lane_kind = io.e1_live ? op_kind(io.e1_op.opcode) : KindNone;
-  assign e1_mac   = io.e1_live && (aop_class(io.e1_op.opcode) == OpcMac);
+  assign e1_mac = io.e1_live && (aop_class(io.e1_op.opcode) == OpcMac);
   assign e1_shift = aop_class(io.e1_op.opcode) == OpcShf;
-  assign e1_ctl   = io.e1_op.ctl;
+  assign e1_ctl = io.e1_op.ctl;
 
   // ALU AND SHIFTER
   logic [Xlen-1:0] alu_result;
@@ -475,7 +475,7 @@ module nd_aslot
 
   logic [ClampSumW-1:0] long_addend;
 
-  assign long_base = ctl_e4[CtlZero] ? '0 : ClampSumW'($signed(acc_e4));
+  assign long_base   = ctl_e4[CtlZero] ? '0 : ClampSumW'($signed(acc_e4));
   assign long_addend = ClampSumW'($signed(long_clamp_e4));
 
   nd_add_select #(
@@ -548,13 +548,13 @@ module nd_aslot
   end
 
   // OUTPUTS
-  assign io.res_e2  = AccW'(res_e2_q);
-  assign io.res_e3  = AccW'(res_e3_q);
-  assign io.res_e4  = res_e4_q;
-  assign io.res_c   = res_c_q;
-  assign io.rdy_e2  = (kind_e2 == KindAlu);
-  assign io.rdy_e3  = (kind_e3 == KindAlu);
-  assign io.rdy_e4  = mac_kind(kind_e4) ? !long_product(kind_e4) : (kind_e4 == KindAlu);
+  assign io.res_e2 = AccW'(res_e2_q);
+  assign io.res_e3 = AccW'(res_e3_q);
+  assign io.res_e4 = res_e4_q;
+  assign io.res_c = res_c_q;
+  assign io.rdy_e2 = (kind_e2 == KindAlu);
+  assign io.rdy_e3 = (kind_e3 == KindAlu);
+  assign io.rdy_e4 = mac_kind(kind_e4) ? !long_product(kind_e4) : (kind_e4 == KindAlu);
   assign io.flags_c = flags_c_q;
   assign io.res_c_next = res_c_d;
   assign io.flags_c_next = flags_c_d;

@@ -30,19 +30,19 @@ package nd_aslot_pkg;
 
   function automatic kind_e op_kind(logic [OpcodeW-1:0] opcode);
     unique case (opcode)
-      OpMul:   return KindMul;
+      OpMul: return KindMul;
       OpMul2q: return KindMul2q;
       OpCmulq: return KindCmulq;
-      OpMac:   return KindMac;
+      OpMac: return KindMac;
       OpMac2s: return KindMac2s;
       OpCmacr: return KindCmacr;
       OpCmaci: return KindCmaci;
       OpMac32: return KindMac32;
       OpMul32: return KindMul32;
-      OpAccw:  return KindAccw;
-      OpAccr:  return KindAccr;
+      OpAccw: return KindAccw;
+      OpAccr: return KindAccr;
       OpAccrh: return KindAccrh;
-      OpExtr:  return KindExtr;
+      OpExtr: return KindExtr;
       OpFmadd, OpFmsub, OpFnmsub, OpFnmadd, OpFadd, OpFsub, OpFmul: return KindFma;
       default: return (aop_class(opcode) == OpcFma) ? KindNone : KindAlu;
     endcase

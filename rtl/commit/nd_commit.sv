@@ -4,7 +4,7 @@ module nd_commit
   import nd_commit_pkg::*;
 (
     input logic               clk_i,
-    input logic               rst_ni,  // fault state of the voting unit
+    input logic               rst_ni,       // fault state of the voting unit
     input logic               core_rst_ni,  // everything else, soft reset included
           nd_commit_if.commit io,
           nd_vote_if.vote     vote
@@ -246,76 +246,76 @@ module nd_commit
 
   // EXCEPTIONS
   nd_except u_except (
-      .clk_i          (clk_i),
-      .rst_ni         (core_rst_ni),
-      .valid_i        (io.c_valid),
-      .hold_i         (io.c_hold),
-      .ext_pending_i  (io.c_ext_pending),
-      .pc_i           (io.c_pc),
-      .next_pc_i      (io.c_next_pc),
-      .exc_i          (io.c_exc),
-      .lexc_i         (io.c_lexc),
-      .mismatch_i     (mismatch),
-      .both_marked_i  (both_marked),
-      .sched_bad_i    (sched_bad),
-      .sched_tval_i   (sched_tval),
-      .trap_instr_i   (is_trap),
-      .trap_code_i    (io.c_bop.offset[15:0]),
-      .rte_i          (is_rte),
-      .halt_i         (is_halt),
-      .vote_hold_i    (vote_hold),
-      .vote_phase_i   (vote_phase),
-      .vote_mcheck_i  (vote_mcheck),
-      .vote_mcause_i  (vote_mcause),
-      .boundary_i     (boundary),
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_ni),
+      .valid_i         (io.c_valid),
+      .hold_i          (io.c_hold),
+      .ext_pending_i   (io.c_ext_pending),
+      .pc_i            (io.c_pc),
+      .next_pc_i       (io.c_next_pc),
+      .exc_i           (io.c_exc),
+      .lexc_i          (io.c_lexc),
+      .mismatch_i      (mismatch),
+      .both_marked_i   (both_marked),
+      .sched_bad_i     (sched_bad),
+      .sched_tval_i    (sched_tval),
+      .trap_instr_i    (is_trap),
+      .trap_code_i     (io.c_bop.offset[15:0]),
+      .rte_i           (is_rte),
+      .halt_i          (is_halt),
+      .vote_hold_i     (vote_hold),
+      .vote_phase_i    (vote_phase),
+      .vote_mcheck_i   (vote_mcheck),
+      .vote_mcause_i   (vote_mcause),
+      .boundary_i      (boundary),
       .boundary_cause_i(boundary_cause),
-      .boundary_epc_i (boundary_epc),
-      .vote_start_o   (vote_start),
-      .csr_we_i       (csr_exc_we),
-      .csr_wdata_i    (csr_wdata),
-      .fetch_enable_i (io.fetch_enable),
-      .async_mcheck_i (io.async_mcheck),
-      .ext_issued_i   (io.c_ext_issued),
-      .halt_req_i     (io.halt_req),
-      .resume_i       (io.resume),
-      .step_i         (io.step),
-      .dpc_we_i       (dpc_write),
-      .dpc_wdata_i    (io.dpc_wdata[PcW-1:1]),
-      .sb_empty_i     (io.sb_empty),
-      .break_i        (io.c_break),
-      .watch_i        (io.c_watch),
-      .halt_o         (halt),
-      .halt_pc_o      (halt_pc),
-      .halt_pending_o (io.halt_pending),
-      .stopped_o      (stopped),
-      .reset_state_o  (io.reset_state),
-      .reason_o       (io.reason),
-      .break_hit_o    (io.break_hit),
-      .watch_hit_o    (io.watch_hit),
-      .dpc_o          (io.dpc),
-      .irq_req_i      (io.irq_req),
-      .irq_src_i      (io.irq_src),
-      .irq_ack_o      (io.irq_ack),
-      .irq_enable_o   (io.irq_enable),
-      .commit_o       (commit),
-      .trap_o         (trap),
-      .ext_go_o       (io.c_ext_go),
-      .trap_instr_o   (trap_instr),
-      .cause_o        (io.trap_cause),
-      .mcause_o       (io.trap_mcause),
-      .epc_o          (io.trap_epc),
-      .tval_o         (io.trap_tval),
-      .depth_o        (depth),
-      .supervisor_o   (supervisor),
-      .epc_q_o        (epc),
-      .status_o       (status),
-      .cause_q_o      (cause_q),
-      .tval_q_o       (tval_q),
-      .estatus_o      (estatus),
-      .mcause_q_o     (mcause_q),
-      .machine_check_o(io.machine_check),
-      .run_o          (io.run),
-      .halted_o       (io.halted)
+      .boundary_epc_i  (boundary_epc),
+      .vote_start_o    (vote_start),
+      .csr_we_i        (csr_exc_we),
+      .csr_wdata_i     (csr_wdata),
+      .fetch_enable_i  (io.fetch_enable),
+      .async_mcheck_i  (io.async_mcheck),
+      .ext_issued_i    (io.c_ext_issued),
+      .halt_req_i      (io.halt_req),
+      .resume_i        (io.resume),
+      .step_i          (io.step),
+      .dpc_we_i        (dpc_write),
+      .dpc_wdata_i     (io.dpc_wdata[PcW-1:1]),
+      .sb_empty_i      (io.sb_empty),
+      .break_i         (io.c_break),
+      .watch_i         (io.c_watch),
+      .halt_o          (halt),
+      .halt_pc_o       (halt_pc),
+      .halt_pending_o  (io.halt_pending),
+      .stopped_o       (stopped),
+      .reset_state_o   (io.reset_state),
+      .reason_o        (io.reason),
+      .break_hit_o     (io.break_hit),
+      .watch_hit_o     (io.watch_hit),
+      .dpc_o           (io.dpc),
+      .irq_req_i       (io.irq_req),
+      .irq_src_i       (io.irq_src),
+      .irq_ack_o       (io.irq_ack),
+      .irq_enable_o    (io.irq_enable),
+      .commit_o        (commit),
+      .trap_o          (trap),
+      .ext_go_o        (io.c_ext_go),
+      .trap_instr_o    (trap_instr),
+      .cause_o         (io.trap_cause),
+      .mcause_o        (io.trap_mcause),
+      .epc_o           (io.trap_epc),
+      .tval_o          (io.trap_tval),
+      .depth_o         (depth),
+      .supervisor_o    (supervisor),
+      .epc_q_o         (epc),
+      .status_o        (status),
+      .cause_q_o       (cause_q),
+      .tval_q_o        (tval_q),
+      .estatus_o       (estatus),
+      .mcause_q_o      (mcause_q),
+      .machine_check_o (io.machine_check),
+      .run_o           (io.run),
+      .halted_o        (io.halted)
   );
 
   // CONTROL AND STATUS REGISTERS
@@ -413,8 +413,11 @@ module nd_commit
   // later, because the request stays high until the answer.
   assign dbg_accept = io.dbg_csr_req && !dbg_done_q;
   assign dbg_side = dbg_accept && stopped;
-  assign dbg_ok = stopped && csr_defined(io.dbg_csr_addr)
-      && !(io.dbg_csr_we && csr_read_only(io.dbg_csr_addr));
+  assign dbg_ok = stopped && csr_defined(
+      io.dbg_csr_addr
+  ) && !(io.dbg_csr_we && csr_read_only(
+      io.dbg_csr_addr
+  ));
   assign dbg_write = dbg_side && dbg_ok && io.dbg_csr_we;
   assign dpc_write = io.dpc_we && stopped;
 
@@ -460,19 +463,19 @@ module nd_commit
     end
   end
 
-  assign io.c_commit      = commit;
-  assign io.c_trap        = trap;
-  assign io.c_halt        = halt;
-  assign io.c_ground      = ground_commit;
-  assign io.supervisor    = supervisor;
+  assign io.c_commit = commit;
+  assign io.c_trap = trap;
+  assign io.c_halt = halt;
+  assign io.c_ground = ground_commit;
+  assign io.supervisor = supervisor;
   assign io.redirect      = trap || halt || dpc_write || dbg_write
       || (commit && (is_rte || is_sync || is_csrw || is_halt || ground_commit));
   assign io.redirect_loop = loop_state;
 
   // INTERRUPT AND MPU CSR PORT
-  assign io.rte_commit    = commit && is_rte;
-  assign io.csr_we        = csr_write_now;
-  assign io.csr_addr      = csr_addr;
-  assign io.csr_wdata     = csr_wdata;
+  assign io.rte_commit = commit && is_rte;
+  assign io.csr_we = csr_write_now;
+  assign io.csr_addr = csr_addr;
+  assign io.csr_wdata = csr_wdata;
 
 endmodule

@@ -2,28 +2,28 @@
 module nd_commit_checker
   import nd_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  valid_i,
-    input logic                  hold_i,
-    input logic                  commit_i,
-    input logic                  trap_i,
-    input logic                  boundary_i,  // trap after a voted bundle, C empty
-    input logic                  ext_go_i,
-    input logic                  redirect_i,
-    input logic                  machine_check_i,
-    input logic                  run_i,
-    input logic                  halted_i,
-    input logic                  stopped_i,
-    input logic                  halt_i,  // debug halt taken
-    input logic                  step_i,
-    input logic                  resume_i,
-    input nd_pkg::halt_reason_e  reason_i,
-    input logic                  csr_write_i,  // CSR write at commit or from the debug port
-    input logic [    DepthW-1:0] depth_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic valid_i,
+    input logic hold_i,
+    input logic commit_i,
+    input logic trap_i,
+    input logic boundary_i,  // trap after a voted bundle, C empty
+    input logic ext_go_i,
+    input logic redirect_i,
+    input logic machine_check_i,
+    input logic run_i,
+    input logic halted_i,
+    input logic stopped_i,
+    input logic halt_i,  // debug halt taken
+    input logic step_i,
+    input logic resume_i,
+    input nd_pkg::halt_reason_e reason_i,
+    input logic csr_write_i,  // CSR write at commit or from the debug port
+    input logic [DepthW-1:0] depth_i,
     input logic [TrfEntries-1:0] trf_live_i,
     input logic [TrfEntries-1:0] trf_free_i,
-    input logic                  r0_unchecked_i
+    input logic r0_unchecked_i
 );
 
   default clocking cb @(posedge clk_i);

@@ -17,7 +17,7 @@ module nd_csr
     // DECISION
     input logic commit_i,
     input logic trap_i,
-    input logic trap_instr_i, // TRAP keeps its loop decrement
+    input logic trap_instr_i,  // TRAP keeps its loop decrement
     input logic debug_i,  // no bundle: debug halt, DPC write or debug CSR access
 
     // REGISTERS HELD BY THE TRAP LOGIC
@@ -55,28 +55,28 @@ module nd_csr
     output logic [FrmCsrW-1:0] frm_o
 );
 
-  logic       [     CsrW-1:0]          wdata;
+  logic       [    CsrW-1:0]          wdata;
   // verilator lint_off UNUSEDSIGNAL
   // The proof build reads only the low Xlen bits of a CSR.
-  logic       [     CsrW-1:0]          rdata;
+  logic       [    CsrW-1:0]          rdata;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                write_ok;
-  logic                                write_now;
+  logic                               write_ok;
+  logic                               write_now;
 
-  logic       [      PcW-1:1]          tvec_q;
-  logic       [    FlagW-1:0]          flags_q;
-  logic       [  FrmCsrW-1:0]          frm_q;
-  logic       [     CsrW-1:0]          scratch_q;
-  logic       [ NumLoops-1:0][PcW-1:0] ls_q;
-  logic       [ NumLoops-1:0][PcW-1:0] le_q;
-  loop_snap_t                          lc_q;
-  logic       [ NumLoops-1:0][PcW-1:0] ls_d;
-  logic       [ NumLoops-1:0][PcW-1:0] le_d;
-  loop_snap_t                          lc_d;
-  logic       [         63:0]          cycle_q;
-  logic       [     CsrW-1:0]          retired_q;
-  logic       [     CsrW-1:0]          bank_stall_q;
-  logic       [     CsrW-1:0]          ecc_count_q;
+  logic       [     PcW-1:1]          tvec_q;
+  logic       [   FlagW-1:0]          flags_q;
+  logic       [ FrmCsrW-1:0]          frm_q;
+  logic       [    CsrW-1:0]          scratch_q;
+  logic       [NumLoops-1:0][PcW-1:0] ls_q;
+  logic       [NumLoops-1:0][PcW-1:0] le_q;
+  loop_snap_t                         lc_q;
+  logic       [NumLoops-1:0][PcW-1:0] ls_d;
+  logic       [NumLoops-1:0][PcW-1:0] le_d;
+  loop_snap_t                         lc_d;
+  logic       [        63:0]          cycle_q;
+  logic       [    CsrW-1:0]          retired_q;
+  logic       [    CsrW-1:0]          bank_stall_q;
+  logic       [    CsrW-1:0]          ecc_count_q;
 
   assign wdata   = CsrW'(wdata_i);
   assign wdata_o = wdata;
@@ -204,8 +204,8 @@ module nd_csr
     end
   end
 
-  assign tvec_o      = {tvec_q, 1'b0};
-  assign frm_o       = frm_q;
-  assign cycle_o     = cycle_q[31:0];
+  assign tvec_o  = {tvec_q, 1'b0};
+  assign frm_o   = frm_q;
+  assign cycle_o = cycle_q[31:0];
 
 endmodule

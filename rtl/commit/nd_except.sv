@@ -4,7 +4,7 @@ module nd_except
   import nd_commit_pkg::*;
 (
     input logic clk_i,
-    input logic rst_ni,  // core reset, soft reset included
+    input logic rst_ni, // core reset, soft reset included
 
     // BUNDLE AT C
     input logic                                valid_i,
@@ -24,11 +24,11 @@ module nd_except
     input logic                                halt_i,
 
     // VOTING
-    input  logic              vote_hold_i,  // k waits for its third executions
-    input  logic              vote_phase_i,  // every pair of k is voted
+    input  logic              vote_hold_i,       // k waits for its third executions
+    input  logic              vote_phase_i,      // every pair of k is voted
     input  logic              vote_mcheck_i,
     input  mcause_e           vote_mcause_i,
-    input  logic              boundary_i,  // trap request kept during a vote
+    input  logic              boundary_i,        // trap request kept during a vote
     input  cause_e            boundary_cause_i,
     input  logic    [PcW-1:0] boundary_epc_i,
     output logic              vote_start_o,
@@ -43,23 +43,23 @@ module nd_except
     input logic ext_issued_i,
 
     // DEBUG
-    input  logic                                halt_req_i,
-    input  logic                                resume_i,
-    input  logic                                step_i,
-    input  logic                                dpc_we_i,
-    input  logic         [      PcW-1:1]        dpc_wdata_i,
-    input  logic                                sb_empty_i,
-    input  logic         [ NumBreak-1:0]        break_i,
-    input  logic         [NumLslots-1:0][NumWatch-1:0] watch_i,
-    output logic                                halt_o,  // debug halt taken in this cycle
-    output logic         [      PcW-1:0]        halt_pc_o,
-    output logic                                halt_pending_o,
-    output logic                                stopped_o,
-    output logic                                reset_state_o,
-    output halt_reason_e                        reason_o,
-    output logic         [ NumBreak-1:0]        break_hit_o,
-    output logic         [ NumWatch-1:0]        watch_hit_o,
-    output logic         [      PcW-1:0]        dpc_o,
+    input logic halt_req_i,
+    input logic resume_i,
+    input logic step_i,
+    input logic dpc_we_i,
+    input logic [PcW-1:1] dpc_wdata_i,
+    input logic sb_empty_i,
+    input logic [NumBreak-1:0] break_i,
+    input logic [NumLslots-1:0][NumWatch-1:0] watch_i,
+    output logic halt_o,  // debug halt taken in this cycle
+    output logic [PcW-1:0] halt_pc_o,
+    output logic halt_pending_o,
+    output logic stopped_o,
+    output logic reset_state_o,
+    output halt_reason_e reason_o,
+    output logic [NumBreak-1:0] break_hit_o,
+    output logic [NumWatch-1:0] watch_hit_o,
+    output logic [PcW-1:0] dpc_o,
 
     // INTERRUPT REQUEST
     input  logic       irq_req_i,
@@ -94,54 +94,54 @@ module nd_except
   localparam int unsigned EstatusW = StDepthLsb + DepthW;
   localparam logic [EstatusW-1:0] EstatusMask = {{DepthW{1'b1}}, 2'b00, 2'b11};
 
-  logic                   sup_q;
-  logic                   irq_en_q;
-  logic    [  DepthW-1:0] depth_q;
-  logic    [     PcW-1:1] epc_q;
-  cause_e                 cause_q;
-  logic    [   AddrW-1:0] tval_q;
-  logic    [EstatusW-1:0] estatus_q;
-  mcause_e                mcause_q;
-  logic                   mcheck_q;
-  logic                   async_q;  // imprecise machine check waiting for a boundary
-  logic                   ext_started_q;  // the bundle at C has its access on the bus
-  logic                   stopped_q;  // no bundle reaches C
-  logic                   reset_state_q;  // stopped since reset, fetch_enable_i starts the core
-  logic                   step_q;  // a step runs
-  logic                   step_done_q;  // the step had its event, halt the next bundle at C
-  logic                   skip_q;  // the first bundle after resume ignores break and watch
-  halt_reason_e           reason_q;
-  logic    [NumBreak-1:0] break_q;
-  logic    [NumWatch-1:0] watch_q;
-  logic    [     PcW-1:1] dpc_q;
-  logic                   w_busy_q;  // the last committed bundle is at W
+  logic sup_q;
+  logic irq_en_q;
+  logic [DepthW-1:0] depth_q;
+  logic [PcW-1:1] epc_q;
+  cause_e cause_q;
+  logic [AddrW-1:0] tval_q;
+  logic [EstatusW-1:0] estatus_q;
+  mcause_e mcause_q;
+  logic mcheck_q;
+  logic async_q;  // imprecise machine check waiting for a boundary
+  logic ext_started_q;  // the bundle at C has its access on the bus
+  logic stopped_q;  // no bundle reaches C
+  logic reset_state_q;  // stopped since reset, fetch_enable_i starts the core
+  logic step_q;  // a step runs
+  logic step_done_q;  // the step had its event, halt the next bundle at C
+  logic skip_q;  // the first bundle after resume ignores break and watch
+  halt_reason_e reason_q;
+  logic [NumBreak-1:0] break_q;
+  logic [NumWatch-1:0] watch_q;
+  logic [PcW-1:1] dpc_q;
+  logic w_busy_q;  // the last committed bundle is at W
 
-  logic                   async_take;
-  logic                   irq_take;
-  logic    [EstatusW-1:0] status_bits;
+  logic async_take;
+  logic irq_take;
+  logic [EstatusW-1:0] status_bits;
 
-  logic                   mc_hit;
-  mcause_e                mc_code;
-  logic                   sv_hit;
-  logic    [   AddrW-1:0] sv_tval;
-  logic                   ma_hit;
-  logic    [   AddrW-1:0] ma_tval;
-  logic                   ac_hit;
-  logic    [   AddrW-1:0] ac_tval;
-  logic                   be_hit;
-  logic    [   AddrW-1:0] be_tval;
-  logic                   any_cause;
-  logic                   any_mismatch;
-  cause_e                 cause;
-  mcause_e                mcause;
-  logic    [   AddrW-1:0] tval;
+  logic mc_hit;
+  mcause_e mc_code;
+  logic sv_hit;
+  logic [AddrW-1:0] sv_tval;
+  logic ma_hit;
+  logic [AddrW-1:0] ma_tval;
+  logic ac_hit;
+  logic [AddrW-1:0] ac_tval;
+  logic be_hit;
+  logic [AddrW-1:0] be_tval;
+  logic any_cause;
+  logic any_mismatch;
+  cause_e cause;
+  mcause_e mcause;
+  logic [AddrW-1:0] tval;
 
-  logic    [NumWatch-1:0] watch_any;
-  logic                   break_take;
-  logic                   watch_take;
-  logic                   c_halt;  // debug halt of the bundle at C
-  logic                   boundary_halt;  // debug halt after a voted bundle
-  halt_reason_e           halt_reason;
+  logic [NumWatch-1:0] watch_any;
+  logic break_take;
+  logic watch_take;
+  logic c_halt;  // debug halt of the bundle at C
+  logic boundary_halt;  // debug halt after a voted bundle
+  halt_reason_e halt_reason;
 
   // An imprecise machine check does not interrupt a bundle whose external
   // access is already on the bus. It waits for the next boundary.
@@ -318,7 +318,7 @@ module nd_except
   assign epc_o = boundary_i ? boundary_epc_i : (cause == CauseTrap) ? next_pc_i : pc_i;
 
   // TRAP ENTRY, RTE AND CSR WRITES
-  assign status_bits  = {depth_q, 2'b00, irq_en_q, sup_q};
+  assign status_bits = {depth_q, 2'b00, irq_en_q, sup_q};
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -152,8 +152,8 @@ module nd_trf
     flags_q <= flags_d;
   end
 
-  assign live_o = live_q;
+  assign live_o  = live_q;
   assign value_o = value_q;
-  assign free_o = commit_i ? (dropped | freed) : '0;
+  assign free_o  = commit_i ? (dropped | freed) : '0;
 
 endmodule

@@ -300,7 +300,7 @@ module nd_fetch
   logic [1:0][QueueLines-1:0][Words-1:0] next_double;
   logic [1:0][QueueLines-1:0] next_fault;
 
-  assign pops_taken = !(predict || loop_back) && !al_fault ? al_lines_used : 2'd0;
+  assign pops_taken   = !(predict || loop_back) && !al_fault ? al_lines_used : 2'd0;
   assign refill_taken = loop_back && !predict && saved_ok;
 
   always_comb begin

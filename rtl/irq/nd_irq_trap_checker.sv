@@ -2,20 +2,20 @@
 module nd_irq_trap_checker
   import nd_pkg::*;
 (
-    input logic   clk_i,
-    input logic   rst_ni,
-    input logic   valid_i,
-    input logic   irq_req_i,
-    input logic   irq_ack_i,
-    input logic   mc_hit_i,
-    input logic   voting_i,  // a mismatch at C, or its bundle is voted
-    input logic   halt_i,  // debug halt of the bundle at C
-    input logic   ext_started_i,
-    input logic   ext_go_i,
-    input logic   commit_i,
-    input logic   trap_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic valid_i,
+    input logic irq_req_i,
+    input logic irq_ack_i,
+    input logic mc_hit_i,
+    input logic voting_i,  // a mismatch at C, or its bundle is voted
+    input logic halt_i,  // debug halt of the bundle at C
+    input logic ext_started_i,
+    input logic ext_go_i,
+    input logic commit_i,
+    input logic trap_i,
     input cause_e cause_i,
-    input logic   irq_enable_i
+    input logic irq_enable_i
 );
 
   default clocking cb @(posedge clk_i);

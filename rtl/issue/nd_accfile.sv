@@ -23,7 +23,7 @@ module nd_accfile
     logic [AccW-1:0]   data;
   } word_t;
 
-  word_t words_q[NumAcc];
+  word_t              words_q        [NumAcc];
 
   // RE-CHECK OF CORRECTED WORDS
   // Words marked at E1 are read again one per cycle, lowest first, and a word that still holds a
@@ -32,8 +32,8 @@ module nd_accfile
   logic  [NumAcc-1:0] pending_q;
   logic  [NumAcc-1:0] pick;
   word_t              recheck_word;
-  logic  [AccW-1:0]    recheck_data;
-  logic  [CheckW-1:0]  recheck_check;
+  logic  [  AccW-1:0] recheck_data;
+  logic  [CheckW-1:0] recheck_check;
   logic               recheck_single;
   logic               recheck_double;
   logic               fixed_q;
@@ -43,7 +43,7 @@ module nd_accfile
   always_comb begin
     recheck_word = '0;
     for (int unsigned r = 0; r < NumAcc; r++) begin
-      recheck_word = recheck_word | ({$bits(word_t){pick[r]}} & words_q[r]);
+      recheck_word = recheck_word | ({$bits(word_t) {pick[r]}} & words_q[r]);
     end
   end
 

@@ -1,9 +1,9 @@
 // Operand bypass at E1, where the youngest matching result replaces the value read in R.
 module nd_bypass #(
-    parameter int unsigned Width   = 32,
-    parameter int unsigned IdxW    = 6,
-    parameter int unsigned NumEarly = 1,
-    parameter int unsigned NumLate = 4,
+    parameter int unsigned Width     = 32,
+    parameter int unsigned IdxW      = 6,
+    parameter int unsigned NumEarly  = 1,
+    parameter int unsigned NumLate   = 4,
     parameter bit          LateGiven = 1'b0  // the late match was found a cycle earlier
 ) (
     input  logic                           use_i,

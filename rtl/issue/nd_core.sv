@@ -251,7 +251,7 @@ module nd_core
   logic [ NumAslots-1:0][    AccW-1:0] acc_wr_data;
 
   // A split duplicate on a marked operator forwards its original's result.
-  logic [NumAslots-1:0][AccW-1:0] fwd_c;
+  logic [ NumAslots-1:0][    AccW-1:0] fwd_c;
 
   nd_dup_fwd u_dup_fwd (
       .clk_i        (clk_i),

@@ -47,10 +47,10 @@ module nd_core_checker
     input logic          [NumAslots-1:0] rdy_e3,
     input logic          [NumAslots-1:0] rdy_e4,
     input logic                          halted,
-    input logic                          state_access,  // debug access to a file or a CSR
+    input logic                          state_access,        // debug access to a file or a CSR
     input logic                          state_reg_we,
     input logic                          state_acc_we,
-    input logic                          pipe_reg_we,  // the W writes on the borrowed ports
+    input logic                          pipe_reg_we,         // the W writes on the borrowed ports
     input logic                          pipe_acc_we
     // verilator lint_on UNUSEDSIGNAL
 );

@@ -44,7 +44,7 @@ module nd_dup_fwd
 
   typedef struct packed {
     logic [DistW-1:0] distance;  // stages from the duplicate to its original, or Committed
-    logic [AccW-1:0]  value;  // the original's value once it has committed
+    logic [AccW-1:0] value;  // the original's value once it has committed
   } track_t;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -85,7 +85,9 @@ module nd_dup_fwd
       // nearest older stage first; an original in C commits at this edge
       for (int st = 0; st < NumStages; st++) begin
         for (int p = 0; p < NumAslots; p++) begin
-          if (!found && live[st] && 32'(dup.reffu) == p && opens(stage_bundle[st].aop[p], dup.refreg)) begin
+          if (!found && live[st] && 32'(dup.reffu) == p && opens(
+                  stage_bundle[st].aop[p], dup.refreg
+              )) begin
             found = 1'b1;
             if (st == NumStages - 1) begin
               track_e1[s].value = stage_res[st][p];

@@ -296,7 +296,7 @@ module nd_issue
   always_comb begin
     for (int unsigned s = 0; s < NumAslots; s++) begin
       logic forwards;
-      forwards = aop[s].valid && aop[s].wb_owner;
+      forwards   = aop[s].valid && aop[s].wb_owner;
       fwd_reg[s] = forwards && aop[s].wr_reg && reg_idx(aop[s].dst) != '0;
       fwd_acc[s] = forwards && aop[s].wr_acc;
     end

@@ -113,8 +113,8 @@ module nd_operands
     end
   end
 
-  logic [NumRegs-1:0] reg_recheck;
-  logic               reg_fixed;
+  logic [   NumRegs-1:0]               reg_recheck;
+  logic                                reg_fixed;
 
   // DEBUG PORTS OF THE REGISTER FILE
   // A halted core has no bundle in R or W, so the debug unit takes the B-slot read and
@@ -189,8 +189,8 @@ module nd_operands
     end
   end
 
-  logic [NumAcc-1:0] acc_recheck;
-  logic              acc_fixed;
+  logic [   NumAcc-1:0]              acc_recheck;
+  logic                              acc_fixed;
 
   // DEBUG PORTS OF THE ACCUMULATOR FILE
   // The debug unit takes the A0 read and write ports, as for the registers.
@@ -460,8 +460,8 @@ module nd_operands
 
   always_ff @(posedge clk_i) begin
     if (e1_load_i) begin
-      opnd_q     <= r_value;
-      first_q    <= r_first;
+      opnd_q  <= r_value;
+      first_q <= r_first;
       for (int unsigned p = 0; p < NumOperands; p++) begin
         early_hit_q[p] <= |r_first[p];
       end
@@ -599,16 +599,15 @@ module nd_operands
       late_first_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumOperands; p++) begin
-        late_first_q[p] <= (e1_load_i ? late_from_r[p] : late_from_e1[p]) &
-            {NumLate{c_commit_i}};
+        late_first_q[p] <= (e1_load_i ? late_from_r[p] : late_from_e1[p]) & {NumLate{c_commit_i}};
       end
     end
   end
 
   for (genvar p = 0; p < NumOperands; p++) begin : g_bypass
     nd_bypass #(
-        .Width   (Xlen),
-        .IdxW    (RegAddrW),
+        .Width    (Xlen),
+        .IdxW     (RegAddrW),
         .NumEarly (NumEarly),
         .NumLate  (NumLate),
         .LateGiven(1'b1)

@@ -5,13 +5,13 @@ bind nd_operands nd_operands_checker #(
     .NumEarly   (NumEarly),
     .IdxW       (nd_pkg::RegAddrW)
 ) u_operands_checker (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .e1_valid  (e1_valid_i),
-    .use_e1    (opnd_use),
-    .idx_e1    (opnd_idx),
-    .late_valid(late_valid),
-    .late_idx  (late_idx),
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .e1_valid   (e1_valid_i),
+    .use_e1     (opnd_use),
+    .idx_e1     (opnd_idx),
+    .late_valid (late_valid),
+    .late_idx   (late_idx),
     .late_first (late_first_q),
     .early_first(first_q),
     .early_hit  (early_hit_q)

@@ -26,7 +26,7 @@ module nd_regfile
     logic [Xlen-1:0]   data;
   } word_t;
 
-  word_t words_q[NumRegs];
+  word_t               words_q        [NumRegs];
 
   // RE-CHECK OF CORRECTED WORDS
   // Words marked at E1 are read again one per cycle, lowest first, and a word that still holds a
@@ -34,19 +34,19 @@ module nd_regfile
   // same cycle wins. The error is counted either way.
   logic  [NumRegs-1:0] pending_q;
   logic  [NumRegs-1:0] pick;
-  word_t              recheck_word;
-  logic  [Xlen-1:0]    recheck_data;
-  logic  [CheckW-1:0]  recheck_check;
-  logic               recheck_single;
-  logic               recheck_double;
-  logic               fixed_q;
+  word_t               recheck_word;
+  logic  [   Xlen-1:0] recheck_data;
+  logic  [ CheckW-1:0] recheck_check;
+  logic                recheck_single;
+  logic                recheck_double;
+  logic                fixed_q;
 
   assign pick = pending_q & ~(pending_q - NumRegs'(1));
 
   always_comb begin
     recheck_word = '0;
     for (int unsigned r = 0; r < NumRegs; r++) begin
-      recheck_word = recheck_word | ({$bits(word_t){pick[r]}} & words_q[r]);
+      recheck_word = recheck_word | ({$bits(word_t) {pick[r]}} & words_q[r]);
     end
   end
 

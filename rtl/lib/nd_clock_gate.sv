@@ -8,9 +8,9 @@ module nd_clock_gate (
 
 `ifdef ND_CELL_ICG
   ICGx1_ASAP7_75t_R u_icg (
-      .CLK(clk_i),
-      .ENA(en_i),
-      .SE (test_en_i),
+      .CLK (clk_i),
+      .ENA (en_i),
+      .SE  (test_en_i),
       .GCLK(clk_o)
   );
 `else

@@ -1,7 +1,7 @@
 // Single-port RAM wrapper with a one-cycle read, mapped to the PDK macro in synthesis.
 module nd_ram_sp #(
-    parameter int unsigned Words = 2048,
-    parameter int unsigned Width = 39,
+    parameter  int unsigned Words = 2048,
+    parameter  int unsigned Width = 39,
     localparam int unsigned AddrW = $clog2(Words)
 ) (
     input  logic             clk_i,

@@ -1,13 +1,13 @@
 // SECDED check and correction of one word; a single error is corrected, a double one flagged.
 module nd_secded_dec #(
-    parameter int unsigned DataW = 32,
+    parameter  int unsigned DataW  = 32,
     localparam int unsigned CheckW = nd_secded_pkg::parity_bits(DataW) + 1
 ) (
     input  logic [ DataW-1:0] data_i,
     input  logic [CheckW-1:0] check_i,
     output logic [ DataW-1:0] data_o,
     output logic              single_o,  // corrected, data_o is good
-    output logic              double_o  // uncorrectable
+    output logic              double_o   // uncorrectable
 );
 
   localparam int unsigned HamW = CheckW - 1;
@@ -23,7 +23,7 @@ module nd_secded_dec #(
       .check_o(recomputed)
   );
 
-  assign syndrome = recomputed[HamW-1:0] ^ check_i[HamW-1:0];
+  assign syndrome   = recomputed[HamW-1:0] ^ check_i[HamW-1:0];
   // the recomputed overall bit covers the data, so adding the recomputed
   // Hamming bits and the received check bits gives the parity of the codeword
   assign parity_err = recomputed[HamW] ^ (^recomputed[HamW-1:0]) ^ (^check_i);

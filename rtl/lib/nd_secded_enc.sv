@@ -1,6 +1,6 @@
 // SECDED check bits over a data word: Hamming bits plus overall parity in the top bit.
 module nd_secded_enc #(
-    parameter int unsigned DataW = 32,
+    parameter  int unsigned DataW  = 32,
     localparam int unsigned CheckW = nd_secded_pkg::parity_bits(DataW) + 1
 ) (
     input  logic [ DataW-1:0] data_i,

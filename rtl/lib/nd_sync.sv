@@ -8,8 +8,8 @@ module nd_sync #(
     output logic [Width-1:0] q_o
 );
 
-  (* keep *) logic [Width-1:0] meta_q;
-  (* keep *) logic [Width-1:0] sync_q;
+  (* keep *)logic [Width-1:0] meta_q;
+  (* keep *)logic [Width-1:0] sync_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -136,8 +136,9 @@ module nd_mem_checker
   a_sb_empty_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sb_empty_o == (sb_count == '0));
   a_core_reset_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !core_rst_ni && $past(!core_rst_ni) |-> ld_req == '0 && w_ins == '0 && fix_req == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !core_rst_ni && $past(
+      !core_rst_ni
+  ) |-> ld_req == '0 && w_ins == '0 && fix_req == '0);
   a_core_reset_no_ext :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !core_rst_ni |-> !ext_req);
   a_core_reset_ext_idle :

@@ -3,31 +3,31 @@ interface nd_aslot_if;
   import nd_pkg::*;
 
   // E1 OPERANDS, AFTER THE BYPASS
-  logic                 e1_live;   // a syllable sits in E1, held or not; steers the lanes only
-  logic                 e1_valid;  // it leaves E1 in this cycle
-  aop_t                 e1_op;
-  logic [Xlen-1:0]      e1_a;
-  logic [Xlen-1:0]      e1_b;  // immediate already substituted when use_imm is set
-  logic [Xlen-1:0]      e1_c;
-  logic [AccW-1:0]      e1_acc;
+  logic             e1_live;  // a syllable sits in E1, held or not; steers the lanes only
+  logic             e1_valid;  // it leaves E1 in this cycle
+  aop_t             e1_op;
+  logic [ Xlen-1:0] e1_a;
+  logic [ Xlen-1:0] e1_b;  // immediate already substituted when use_imm is set
+  logic [ Xlen-1:0] e1_c;
+  logic [ AccW-1:0] e1_acc;
 
   // STAGE REGISTER LOADS
-  logic                 en_e2;
-  logic                 en_e3;
-  logic                 en_e4;
-  logic                 en_c;
+  logic             en_e2;
+  logic             en_e3;
+  logic             en_e4;
+  logic             en_c;
 
   // STAGED RESULTS
-  logic [AccW-1:0]      res_e2;
-  logic [AccW-1:0]      res_e3;
-  logic [AccW-1:0]      res_e4;
-  logic [AccW-1:0]      res_c;
-  logic                 rdy_e2;  // the value in the stage register is final
-  logic                 rdy_e3;
-  logic                 rdy_e4;
-  logic [FlagW-1:0]     flags_c;
-  logic [AccW-1:0]      res_c_next;  // entering C, for the vote
-  logic [FlagW-1:0]     flags_c_next;
+  logic [ AccW-1:0] res_e2;
+  logic [ AccW-1:0] res_e3;
+  logic [ AccW-1:0] res_e4;
+  logic [ AccW-1:0] res_c;
+  logic             rdy_e2;  // the value in the stage register is final
+  logic             rdy_e3;
+  logic             rdy_e4;
+  logic [FlagW-1:0] flags_c;
+  logic [ AccW-1:0] res_c_next;  // entering C, for the vote
+  logic [FlagW-1:0] flags_c_next;
 
   modport slot(
       input e1_live,

@@ -3,94 +3,94 @@ interface nd_commit_if;
   import nd_pkg::*;
 
   // BUNDLE AT C
-  logic                                 c_valid;
-  logic [PcW-1:0]                       c_pc;
-  logic [PcW-1:0]                       c_fall_pc;  // pc plus the bundle length
-  logic [PcW-1:0]                       c_next_pc;  // resolved next bundle, loop-back and branch included
-  loop_snap_t                           c_loop_cnt;
-  exc_t                                 c_exc;  // found before C, decode and R-stage ECC included
-  aop_t [NumAslots-1:0]                 c_aop;
-  logic [NumAslots-1:0][AccW-1:0]       c_ares;
-  logic [NumAslots-1:0][FlagW-1:0]      c_aflags;
-  lop_t [NumLslots-1:0]                 c_lop;
-  exc_t [NumLslots-1:0]                 c_lexc;
-  bop_t                                 c_bop;
-  logic [Xlen-1:0]                      c_bsrc;  // B-slot register operand
-  logic                                 c_hold;  // load-store unit holds C
-  logic                                 c_ext_pending;
-  logic                                 c_ext_issued;  // the bundle's external access is on the bus
-  logic                                 fetch_enable;
-  logic [2:0]                           ecc_fix;  // corrected words: fetch, load-store, core files
-  logic                                 bank_stall;  // E1 held on a DTCM bank in this cycle
-  logic                                 async_mcheck;  // uncorrectable word under a committed store
+  logic c_valid;
+  logic [PcW-1:0] c_pc;
+  logic [PcW-1:0] c_fall_pc;  // pc plus the bundle length
+  logic [PcW-1:0] c_next_pc;  // resolved next bundle, loop-back and branch included
+  loop_snap_t c_loop_cnt;
+  exc_t c_exc;  // found before C, decode and R-stage ECC included
+  aop_t [NumAslots-1:0] c_aop;
+  logic [NumAslots-1:0][AccW-1:0] c_ares;
+  logic [NumAslots-1:0][FlagW-1:0] c_aflags;
+  lop_t [NumLslots-1:0] c_lop;
+  exc_t [NumLslots-1:0] c_lexc;
+  bop_t c_bop;
+  logic [Xlen-1:0] c_bsrc;  // B-slot register operand
+  logic c_hold;  // load-store unit holds C
+  logic c_ext_pending;
+  logic c_ext_issued;  // the bundle's external access is on the bus
+  logic fetch_enable;
+  logic [2:0] ecc_fix;  // corrected words: fetch, load-store, core files
+  logic bank_stall;  // E1 held on a DTCM bank in this cycle
+  logic async_mcheck;  // uncorrectable word under a committed store
 
   // DECISIONS
-  logic                                 c_commit;  // bundle moves to W and commits
-  logic                                 c_trap;  // bundle at C takes a trap, R to C discarded
-  logic                                 c_ext_go;
-  logic [NumAslots-1:0]                 c_wb_en;  // slot writes its destination at W
-  logic [NumAslots-1:0][AccW-1:0]       c_wb_val;
-  logic [Xlen-1:0]                      c_csr_rdata;
-  logic                                 redirect;
-  logic [PcW-1:0]                       redirect_pc;
-  loop_redirect_t                       redirect_loop;
-  fault_vec_t [NumAslots-1:0]           fault_vec;  // errOpc lookup in D
-  logic [TrfEntries-1:0][AccW-1:0]      trf_value;  // bypass of marked split duplicates
-  logic                                 run;  // core may fetch and issue
-  logic                                 halted;
-  logic                                 machine_check;
-  logic                                 supervisor;
-  logic [FrmCsrW-1:0]                   frm;  // dynamic rounding mode for decode
-  cause_e                               trap_cause;
-  mcause_e                              trap_mcause;
-  logic [PcW-1:0]                       trap_epc;
-  logic [AddrW-1:0]                     trap_tval;
+  logic c_commit;  // bundle moves to W and commits
+  logic c_trap;  // bundle at C takes a trap, R to C discarded
+  logic c_ext_go;
+  logic [NumAslots-1:0] c_wb_en;  // slot writes its destination at W
+  logic [NumAslots-1:0][AccW-1:0] c_wb_val;
+  logic [Xlen-1:0] c_csr_rdata;
+  logic redirect;
+  logic [PcW-1:0] redirect_pc;
+  loop_redirect_t redirect_loop;
+  fault_vec_t [NumAslots-1:0] fault_vec;  // errOpc lookup in D
+  logic [TrfEntries-1:0][AccW-1:0] trf_value;  // bypass of marked split duplicates
+  logic run;  // core may fetch and issue
+  logic halted;
+  logic machine_check;
+  logic supervisor;
+  logic [FrmCsrW-1:0] frm;  // dynamic rounding mode for decode
+  cause_e trap_cause;
+  mcause_e trap_mcause;
+  logic [PcW-1:0] trap_epc;
+  logic [AddrW-1:0] trap_tval;
 
   // INTERRUPTS AND CSRS OUTSIDE THE COMMIT UNIT
-  logic                                 irq_req;
-  logic [5:0]                           irq_src;
-  logic                                 irq_ack;  // the interrupt trap is taken
-  logic                                 irq_enable;  // STATUS bit 1
-  logic                                 rte_commit;
-  logic                                 csr_we;  // a CSRW commits
-  logic [CsrAddrW-1:0]                  csr_addr;
-  logic [31:0]                          csr_wdata;
-  logic [31:0]                          csr_ext_rdata;  // ORed into every CSR read
+  logic irq_req;
+  logic [5:0] irq_src;
+  logic irq_ack;  // the interrupt trap is taken
+  logic irq_enable;  // STATUS bit 1
+  logic rte_commit;
+  logic csr_we;  // a CSRW commits
+  logic [CsrAddrW-1:0] csr_addr;
+  logic [31:0] csr_wdata;
+  logic [31:0] csr_ext_rdata;  // ORed into every CSR read
 
   // RUN CONTROL
-  logic                                 halt_req;  // debug halt at the next boundary
-  logic                                 resume;
-  logic                                 step;
-  logic                                 dpc_we;  // only while halted
-  logic [PcW-1:0]                       dpc_wdata;
-  logic                                 sb_empty;
-  logic [NumBreak-1:0]                  c_break;  // breakpoint matches of the bundle at C
-  logic [NumLslots-1:0][NumWatch-1:0]   c_watch;  // watchpoint matches of the bundle at C
-  logic                                 c_halt;  // debug halt taken, R to C discarded
-  logic                                 halt_pending;  // a debug halt waits for the vote boundary
-  logic                                 reset_state;
-  halt_reason_e                         reason;
-  logic [NumBreak-1:0]                  break_hit;  // of the halted bundle
-  logic [NumWatch-1:0]                  watch_hit;
-  logic [PcW-1:0]                       dpc;
+  logic halt_req;  // debug halt at the next boundary
+  logic resume;
+  logic step;
+  logic dpc_we;  // only while halted
+  logic [PcW-1:0] dpc_wdata;
+  logic sb_empty;
+  logic [NumBreak-1:0] c_break;  // breakpoint matches of the bundle at C
+  logic [NumLslots-1:0][NumWatch-1:0] c_watch;  // watchpoint matches of the bundle at C
+  logic c_halt;  // debug halt taken, R to C discarded
+  logic halt_pending;  // a debug halt waits for the vote boundary
+  logic reset_state;
+  halt_reason_e reason;
+  logic [NumBreak-1:0] break_hit;  // of the halted bundle
+  logic [NumWatch-1:0] watch_hit;
+  logic [PcW-1:0] dpc;
 
   // CSR ACCESS WHILE HALTED
-  logic                                 dbg_csr_req;  // held until dbg_csr_done
-  logic                                 dbg_csr_we;
-  logic [CsrAddrW-1:0]                  dbg_csr_addr;
-  logic [Xlen-1:0]                      dbg_csr_wdata;
-  logic                                 dbg_csr_done;
-  logic [31:0]                          dbg_csr_rdata;
-  logic                                 dbg_csr_err;  // undefined, read-only or not halted
+  logic dbg_csr_req;  // held until dbg_csr_done
+  logic dbg_csr_we;
+  logic [CsrAddrW-1:0] dbg_csr_addr;
+  logic [Xlen-1:0] dbg_csr_wdata;
+  logic dbg_csr_done;
+  logic [31:0] dbg_csr_rdata;
+  logic dbg_csr_err;  // undefined, read-only or not halted
 
   // FAULT STATE AND GROUND COMMANDS
-  logic [FaultSelW-1:0]                 fault_sel;
-  logic [31:0]                          fault_rdata;  // for fault_sel of the previous cycle
-  logic                                 ground_req;  // held until ground_done
-  logic                                 ground_set;
-  logic [3:0]                           ground_op;
-  logic                                 ground_done;
-  logic                                 c_ground;  // the committing bundle applies a ground command
+  logic [FaultSelW-1:0] fault_sel;
+  logic [31:0] fault_rdata;  // for fault_sel of the previous cycle
+  logic ground_req;  // held until ground_done
+  logic ground_set;
+  logic [3:0] ground_op;
+  logic ground_done;
+  logic c_ground;  // the committing bundle applies a ground command
 
   modport commit(
       input c_valid,

@@ -2,17 +2,17 @@
 interface nd_ext_if;
   import nd_pkg::*;
 
-  logic                 req;
-  logic                 we;
-  logic [AddrW-1:0]     addr;
-  lsize_e               size;
-  logic [63:0]          wdata;  // lane-aligned to addr[2:0]
-  logic [7:0]           strb;
-  logic                 ack;  // request taken
-  logic                 rsp_valid;
-  logic [63:0]          rsp_rdata;  // lane-aligned to addr[2:0]
-  logic                 rsp_err;  // SLVERR or DECERR
-  logic                 idle;  // nothing outstanding
+  logic               req;
+  logic               we;
+  logic   [AddrW-1:0] addr;
+  lsize_e             size;
+  logic   [     63:0] wdata;  // lane-aligned to addr[2:0]
+  logic   [      7:0] strb;
+  logic               ack;  // request taken
+  logic               rsp_valid;
+  logic   [     63:0] rsp_rdata;  // lane-aligned to addr[2:0]
+  logic               rsp_err;  // SLVERR or DECERR
+  logic               idle;  // nothing outstanding
 
   modport host(
       output req,

@@ -3,55 +3,55 @@ interface nd_lsu_if;
   import nd_pkg::*;
 
   // R STAGE
-  logic                                 r_valid;  // bundle in R is live
-  lop_t [NumLslots-1:0]                 r_op;
+  logic r_valid;  // bundle in R is live
+  lop_t [NumLslots-1:0] r_op;
 
   // E1 STORE DATA AND POINTER SOURCE, AFTER THE BYPASS
-  logic [NumLslots-1:0][63:0]           e1_wdata;
+  logic [NumLslots-1:0][63:0] e1_wdata;
 
   // STAGE REGISTER LOADS AND LIVE BUNDLES
-  logic                                 en_e1;
-  logic                                 en_e2;
-  logic                                 en_e3;
-  logic                                 en_e4;
-  logic                                 en_c;
-  logic                                 v_e1;
-  logic                                 v_e2;
-  logic                                 v_e3;
-  logic                                 v_e4;
-  logic                                 v_c;
-  logic                                 v_w;  // bundle in W commits
-  logic                                 flush;  // trap at C: R to C are discarded
+  logic en_e1;
+  logic en_e2;
+  logic en_e3;
+  logic en_e4;
+  logic en_c;
+  logic v_e1;
+  logic v_e2;
+  logic v_e3;
+  logic v_e4;
+  logic v_c;
+  logic v_w;  // bundle in W commits
+  logic flush;  // trap at C: R to C are discarded
 
   // C STAGE HANDSHAKE FOR EXTERNAL ACCESSES
-  logic                                 c_ext_go;  // bundle at C is clean apart from its access
+  logic c_ext_go;  // bundle at C is clean apart from its access
 
   // BACK TO THE CORE
-  logic                                 stall_e1;
-  logic                                 stall_c;
-  logic [NumLslots-1:0][63:0]           res_e4;  // load data in the E4 register
-  logic [NumLslots-1:0]                 rdy_e4;
-  logic [NumLslots-1:0][63:0]           res_c;  // load or PGET data at C
-  exc_t [NumLslots-1:0]                 exc_c;
-  logic                                 c_ext_pending;  // bundle at C holds an access not yet done
-  logic                                 c_ext_issued;  // that access has gone out to the AXI master
-  trace_store_t [NumLslots-1:0]         w_store;
-  trace_ptr_t [NumLslots-1:0]           w_ptr;
-  logic                                 sb_empty;  // store buffer drained
-  logic                                 bank_stall;  // stall_e1 caused by a lost bank
-  logic                                 store_ecc_err;  // uncorrectable word under a draining store
+  logic stall_e1;
+  logic stall_c;
+  logic [NumLslots-1:0][63:0] res_e4;  // load data in the E4 register
+  logic [NumLslots-1:0] rdy_e4;
+  logic [NumLslots-1:0][63:0] res_c;  // load or PGET data at C
+  exc_t [NumLslots-1:0] exc_c;
+  logic c_ext_pending;  // bundle at C holds an access not yet done
+  logic c_ext_issued;  // that access has gone out to the AXI master
+  trace_store_t [NumLslots-1:0] w_store;
+  trace_ptr_t [NumLslots-1:0] w_ptr;
+  logic sb_empty;  // store buffer drained
+  logic bank_stall;  // stall_e1 caused by a lost bank
+  logic store_ecc_err;  // uncorrectable word under a draining store
 
   // WATCHPOINTS
-  watch_cfg_t [NumWatch-1:0]            watch_cfg;
-  logic [NumLslots-1:0][NumWatch-1:0]   c_watch;  // matches of the bundle at C, per slot
+  watch_cfg_t [NumWatch-1:0] watch_cfg;
+  logic [NumLslots-1:0][NumWatch-1:0] c_watch;  // matches of the bundle at C, per slot
 
   // POINTER FILE ACCESS OF THE DEBUG UNIT, ONLY WHILE HALTED
-  logic                                 dbg_ptr_req;  // one cycle
-  logic                                 dbg_ptr_we;
-  logic [$clog2(4*NumPtr)-1:0]          dbg_ptr_idx;  // 8 * kind + pointer
-  logic [AddrW-1:0]                     dbg_ptr_wdata;
-  logic [AddrW-1:0]                     dbg_ptr_rdata;  // in the cycle of the request
-  logic                                 dbg_ptr_double;
+  logic dbg_ptr_req;  // one cycle
+  logic dbg_ptr_we;
+  logic [$clog2(4*NumPtr)-1:0] dbg_ptr_idx;  // 8 * kind + pointer
+  logic [AddrW-1:0] dbg_ptr_wdata;
+  logic [AddrW-1:0] dbg_ptr_rdata;  // in the cycle of the request
+  logic dbg_ptr_double;
 
   modport lsu(
       input r_valid,

@@ -51,7 +51,7 @@ package nd_pkg;
 
   typedef struct packed {
     logic [AddrW-1:0] addr;
-    logic [AddrW-1:0] mask;  // 1 bits are compared
+    logic [AddrW-1:0] mask;   // 1 bits are compared
     logic             load;
     logic             store;
   } watch_cfg_t;
@@ -224,7 +224,7 @@ package nd_pkg;
     FrmRtz = 3'd1,  // toward zero
     FrmRdn = 3'd2,  // toward minus infinity
     FrmRup = 3'd3,  // toward plus infinity
-    FrmDyn = 3'd7  // from the FRM CSR
+    FrmDyn = 3'd7   // from the FRM CSR
   } frm_e;
 
   // COMPARED FLAGS
@@ -263,17 +263,17 @@ package nd_pkg;
   } lsize_e;
 
   typedef enum logic [1:0] {
-    AmOffset = 2'd0,  // P + off
+    AmOffset  = 2'd0,  // P + off
     AmPostImm = 2'd1,  // P, then P += off
     AmPostMod = 2'd2,  // P, then P += M
-    AmIndex = 2'd3  // P + M
+    AmIndex   = 2'd3   // P + M
   } amode_e;
 
   typedef enum logic [1:0] {
-    PkPtr = 2'd0,
-    PkMod = 2'd1,
+    PkPtr  = 2'd0,
+    PkMod  = 2'd1,
     PkBase = 2'd2,
-    PkLen = 2'd3
+    PkLen  = 2'd3
   } pkind_e;
 
   localparam int unsigned NumPtr = 8;
@@ -415,131 +415,131 @@ package nd_pkg;
   typedef logic [NumLoops-1:0][LoopCntW-1:0] loop_snap_t;
 
   typedef struct packed {
-    logic [NumLoops-1:0]            load_bounds;
-    logic [NumLoops-1:0][PcW-1:0]   start_pc;
-    logic [NumLoops-1:0][PcW-1:0]   end_pc;  // start of the last bundle of the body
-    loop_snap_t                     count;
+    logic [NumLoops-1:0]          load_bounds;
+    logic [NumLoops-1:0][PcW-1:0] start_pc;
+    logic [NumLoops-1:0][PcW-1:0] end_pc;       // start of the last bundle of the body
+    loop_snap_t                   count;
   } loop_redirect_t;
 
   // DECODED ARITHMETIC SYLLABLE
   typedef struct packed {
-    logic                   valid;
-    aop_e                   opcode;
-    opclass_e               opclass;
-    logic [RegFieldW-1:0]   dst;
-    logic [RegFieldW-1:0]   src1;
-    logic [RegFieldW-1:0]   src2;
-    logic [RegFieldW-1:0]   src3;
-    logic                   use_imm;
-    logic [ImmW-1:0]        imm;
-    logic [CtlW-1:0]        ctl;
-    logic                   mod;
-    logic [TrfIdxW-1:0]     refreg;
-    logic [FuIdW-1:0]       reffu;
-    logic                   wr_reg;  // writes dst of the register file
-    logic                   wr_acc;  // writes accumulator dst[2:0]
-    logic                   rd_acc;  // reads accumulator acc_src
-    logic [AccIdxW-1:0]     acc_src;
-    logic                   rd_src1;
-    logic                   rd_src2;
-    logic                   rd_src3;
-    logic [2:0]             latency;  // bundles until a consumer may issue
-    logic                   long_mul;  // 32x32, issue interval 2
-    logic                   same_bundle;  // partner is in this bundle
-    logic                   err_opc;  // this slot's operator is marked
-    logic                   wb_owner;  // this member commits the destination
+    logic                 valid;
+    aop_e                 opcode;
+    opclass_e             opclass;
+    logic [RegFieldW-1:0] dst;
+    logic [RegFieldW-1:0] src1;
+    logic [RegFieldW-1:0] src2;
+    logic [RegFieldW-1:0] src3;
+    logic                 use_imm;
+    logic [ImmW-1:0]      imm;
+    logic [CtlW-1:0]      ctl;
+    logic                 mod;
+    logic [TrfIdxW-1:0]   refreg;
+    logic [FuIdW-1:0]     reffu;
+    logic                 wr_reg;       // writes dst of the register file
+    logic                 wr_acc;       // writes accumulator dst[2:0]
+    logic                 rd_acc;       // reads accumulator acc_src
+    logic [AccIdxW-1:0]   acc_src;
+    logic                 rd_src1;
+    logic                 rd_src2;
+    logic                 rd_src3;
+    logic [2:0]           latency;      // bundles until a consumer may issue
+    logic                 long_mul;     // 32x32, issue interval 2
+    logic                 same_bundle;  // partner is in this bundle
+    logic                 err_opc;      // this slot's operator is marked
+    logic                 wb_owner;     // this member commits the destination
   } aop_t;
 
   // DECODED LOAD-STORE SYLLABLE
   typedef struct packed {
-    logic                   valid;
-    lop_e                   opcode;
-    logic [RegFieldW-1:0]   reg_idx;  // load destination or store source
-    logic [PtrIdxW-1:0]     ptr;
-    lsize_e                 size;
-    logic                   uns;
-    amode_e                 amode;
-    logic                   circ;
-    logic [PtrIdxW-1:0]     mod_idx;
-    logic [15:0]            offset;
-    pkind_e                 kind;  // PSET, PSETI, PGET
-    logic [PtrIdxW-1:0]     kind_idx;
-    logic [31:0]            imm32;
-    logic                   wr_reg;
-    logic                   wr_pair;  // 64-bit load writes reg_idx and reg_idx + 1
-    logic                   rd_reg;
-    logic                   rd_pair;
+    logic                 valid;
+    lop_e                 opcode;
+    logic [RegFieldW-1:0] reg_idx;   // load destination or store source
+    logic [PtrIdxW-1:0]   ptr;
+    lsize_e               size;
+    logic                 uns;
+    amode_e               amode;
+    logic                 circ;
+    logic [PtrIdxW-1:0]   mod_idx;
+    logic [15:0]          offset;
+    pkind_e               kind;      // PSET, PSETI, PGET
+    logic [PtrIdxW-1:0]   kind_idx;
+    logic [31:0]          imm32;
+    logic                 wr_reg;
+    logic                 wr_pair;   // 64-bit load writes reg_idx and reg_idx + 1
+    logic                 rd_reg;
+    logic                 rd_pair;
   } lop_t;
 
   // DECODED BRANCH-SLOT SYLLABLE
   typedef struct packed {
-    logic                   valid;
-    bop_e                   opcode;
-    bcond_e                 cond;
-    logic [RegFieldW-1:0]   rs;
-    logic [RegFieldW-1:0]   rd;
-    logic [BOffW-1:0]       offset;
-    logic                   loop_idx;
-    logic                   loop_reg;
-    logic [BLoopEndW-1:0]   loop_end;
-    logic [LoopCntW-1:0]    loop_count;
-    logic [CsrAddrW-1:0]    csr;
-    logic                   wr_reg;
-    logic                   rd_reg;
+    logic                 valid;
+    bop_e                 opcode;
+    bcond_e               cond;
+    logic [RegFieldW-1:0] rs;
+    logic [RegFieldW-1:0] rd;
+    logic [BOffW-1:0]     offset;
+    logic                 loop_idx;
+    logic                 loop_reg;
+    logic [BLoopEndW-1:0] loop_end;
+    logic [LoopCntW-1:0]  loop_count;
+    logic [CsrAddrW-1:0]  csr;
+    logic                 wr_reg;
+    logic                 rd_reg;
   } bop_t;
 
   // EXCEPTION RECORD CARRIED WITH A BUNDLE
   typedef struct packed {
-    logic                   valid;
-    cause_e                 cause;
-    mcause_e                mcause;
-    logic [AddrW-1:0]       tval;
+    logic             valid;
+    cause_e           cause;
+    mcause_e          mcause;
+    logic [AddrW-1:0] tval;
   } exc_t;
 
   // COMMIT TRACE
   localparam int unsigned NumWrPorts = NumAslots + 2 * NumLslots + 1;
 
   typedef struct packed {
-    logic                   valid;
-    logic [RegAddrW-1:0]    addr;
-    logic [Xlen-1:0]        data;
+    logic                valid;
+    logic [RegAddrW-1:0] addr;
+    logic [Xlen-1:0]     data;
   } trace_reg_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic [AccIdxW-1:0]     addr;
-    logic [AccW-1:0]        data;
+    logic               valid;
+    logic [AccIdxW-1:0] addr;
+    logic [AccW-1:0]    data;
   } trace_acc_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic [AddrW-1:0]       addr;  // 8-byte aligned
-    logic [63:0]            data;
-    logic [7:0]             strb;
+    logic             valid;
+    logic [AddrW-1:0] addr;   // 8-byte aligned
+    logic [63:0]      data;
+    logic [7:0]       strb;
   } trace_store_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic [PtrIdxW-1:0]     idx;
-    pkind_e                 kind;
-    logic [AddrW-1:0]       data;
+    logic               valid;
+    logic [PtrIdxW-1:0] idx;
+    pkind_e             kind;
+    logic [AddrW-1:0]   data;
   } trace_ptr_t;
 
   typedef struct packed {
-    logic                                   valid;  // a bundle committed
-    logic [PcW-1:0]                         pc;
-    trace_reg_t [NumWrPorts-1:0]            reg_wr;
-    trace_acc_t [NumAslots-1:0]             acc_wr;
-    trace_store_t [NumLslots-1:0]           store;
-    trace_ptr_t [NumLslots-1:0]             ptr_wr;
-    logic                                   trap;  // a trap was taken instead
-    cause_e                                 cause;
-    mcause_e                                mcause;
-    logic [PcW-1:0]                         epc;
-    logic [AddrW-1:0]                       tval;
-    logic                                   halt;
-    logic                                   debug;  // a debug halt was taken instead
-    logic                                   ground;  // the bundle carried a ground command
+    logic                         valid;   // a bundle committed
+    logic [PcW-1:0]               pc;
+    trace_reg_t [NumWrPorts-1:0]  reg_wr;
+    trace_acc_t [NumAslots-1:0]   acc_wr;
+    trace_store_t [NumLslots-1:0] store;
+    trace_ptr_t [NumLslots-1:0]   ptr_wr;
+    logic                         trap;    // a trap was taken instead
+    cause_e                       cause;
+    mcause_e                      mcause;
+    logic [PcW-1:0]               epc;
+    logic [AddrW-1:0]             tval;
+    logic                         halt;
+    logic                         debug;   // a debug halt was taken instead
+    logic                         ground;  // the bundle carried a ground command
   } trace_t;
 
   // FIELD EXTRACTION
@@ -559,7 +559,7 @@ package nd_pkg;
     unique casez (op)
       6'b0?????: return (op[4:3] == 2'b11) ? OpcFma : OpcAlu;
       6'b10????: return OpcShf;
-      default: return OpcMac;
+      default:   return OpcMac;
     endcase
   endfunction
 

@@ -2,15 +2,15 @@
 interface nd_tcm_if;
   import nd_pkg::*;
 
-  logic                 req;
-  logic                 we;
-  logic [AddrW-1:0]     addr;  // byte offset inside the TCM, 8-byte aligned
-  logic [63:0]          wdata;
-  logic [7:0]           strb;
-  logic                 gnt;  // request accepted in this cycle
-  logic                 rsp_valid;  // one response per grant, in grant order
-  logic [63:0]          rsp_rdata;
-  logic                 rsp_err;  // uncorrectable word, write suppressed
+  logic             req;
+  logic             we;
+  logic [AddrW-1:0] addr;  // byte offset inside the TCM, 8-byte aligned
+  logic [     63:0] wdata;
+  logic [      7:0] strb;
+  logic             gnt;  // request accepted in this cycle
+  logic             rsp_valid;  // one response per grant, in grant order
+  logic [     63:0] rsp_rdata;
+  logic             rsp_err;  // uncorrectable word, write suppressed
 
   modport host(
       output req,

@@ -3,22 +3,22 @@ interface nd_vote_if;
   import nd_pkg::*;
 
   // THIRD EXECUTION AT E1
-  logic [NumAslots-1:0]              issue_slots;  // slot executes the vote operation
+  logic   [NumAslots-1:0]            issue_slots;  // slot executes the vote operation
   aop_t                              issue_op;
-  logic [Xlen-1:0]                   issue_a;
-  logic [Xlen-1:0]                   issue_b;
-  logic [Xlen-1:0]                   issue_c;
-  logic [AccW-1:0]                   issue_acc;
+  logic   [     Xlen-1:0]            issue_a;
+  logic   [     Xlen-1:0]            issue_b;
+  logic   [     Xlen-1:0]            issue_c;
+  logic   [     AccW-1:0]            issue_acc;
 
   // OPERANDS HELD WITH EACH SLOT'S SYLLABLE AT C
-  logic [NumAslots-1:0][Xlen-1:0]    hold_a;
-  logic [NumAslots-1:0][Xlen-1:0]    hold_b;
-  logic [NumAslots-1:0][Xlen-1:0]    hold_c;
-  logic [NumAslots-1:0][AccW-1:0]    hold_acc;
+  logic   [NumAslots-1:0][ Xlen-1:0] hold_a;
+  logic   [NumAslots-1:0][ Xlen-1:0] hold_b;
+  logic   [NumAslots-1:0][ Xlen-1:0] hold_c;
+  logic   [NumAslots-1:0][ AccW-1:0] hold_acc;
 
   // SLOT RESULTS ENTERING C
-  logic [NumAslots-1:0][AccW-1:0]    res_next;
-  logic [NumAslots-1:0][FlagW-1:0]   flags_next;
+  logic   [NumAslots-1:0][ AccW-1:0] res_next;
+  logic   [NumAslots-1:0][FlagW-1:0] flags_next;
 
   // PIPELINE CONTROL
   logic                              active;  // slots advance, R to E4 are discarded

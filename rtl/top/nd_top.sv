@@ -1,7 +1,7 @@
 // Naha-DSP core with its TCMs, AXI master, AXI slave and APB port.
 module nd_top (
-    input  logic        clk_i,
-    input  logic        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // CONTROL AND STATUS
     input  logic        fetch_enable_i,
@@ -95,14 +95,14 @@ module nd_top (
     output logic        pslverr
 );
 
-  nd_fetch_if  fetch_bus ();
-  nd_lsu_if    lsu_bus ();
-  nd_tcm_if    itcm_dma ();
-  nd_tcm_if    dtcm_dma ();
-  nd_ext_if    ext_bus ();
-  nd_debug_if  debug_bus ();
-  nd_tcm_if    itcm_dbg ();
-  nd_tcm_if    dtcm_dbg ();
+  nd_fetch_if fetch_bus ();
+  nd_lsu_if lsu_bus ();
+  nd_tcm_if itcm_dma ();
+  nd_tcm_if dtcm_dma ();
+  nd_ext_if ext_bus ();
+  nd_debug_if debug_bus ();
+  nd_tcm_if itcm_dbg ();
+  nd_tcm_if dtcm_dbg ();
 
   logic fetch_ecc_fix;
   logic mem_ecc_fix;
@@ -122,15 +122,15 @@ module nd_top (
 
   // FETCH
   nd_fetch u_fetch (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .core_rst_ni  (core_rst_n),
-      .fetch        (fetch_bus.fetch),
-      .dma          (itcm_dma.mem),
-      .dbg_tcm      (itcm_dbg.mem),
-      .mpu_cfg_i    (mpu_cfg),
-      .supervisor_i (supervisor),
-      .ecc_fix_o    (fetch_ecc_fix)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .core_rst_ni (core_rst_n),
+      .fetch       (fetch_bus.fetch),
+      .dma         (itcm_dma.mem),
+      .dbg_tcm     (itcm_dbg.mem),
+      .mpu_cfg_i   (mpu_cfg),
+      .supervisor_i(supervisor),
+      .ecc_fix_o   (fetch_ecc_fix)
   );
 
   // CORE PIPELINE
@@ -154,17 +154,17 @@ module nd_top (
 
   // LOAD-STORE AND DTCM
   nd_mem u_mem (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .core_rst_ni  (core_rst_n),
-      .lsu          (lsu_bus.lsu),
-      .dma          (dtcm_dma.mem),
-      .dbg_tcm      (dtcm_dbg.mem),
-      .sb_empty_o   (sb_empty),
-      .ext          (ext_bus.host),
-      .mpu_cfg_i    (mpu_cfg),
-      .supervisor_i (supervisor),
-      .ecc_fix_o    (mem_ecc_fix)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .core_rst_ni (core_rst_n),
+      .lsu         (lsu_bus.lsu),
+      .dma         (dtcm_dma.mem),
+      .dbg_tcm     (dtcm_dbg.mem),
+      .sb_empty_o  (sb_empty),
+      .ext         (ext_bus.host),
+      .mpu_cfg_i   (mpu_cfg),
+      .supervisor_i(supervisor),
+      .ecc_fix_o   (mem_ecc_fix)
   );
 
   // AXI SLAVE INTO BOTH TCMS

@@ -12,7 +12,7 @@ module nd_bucket
     input logic                 leak_i,
 
     // VOTE
-    input  logic charge_i,  // a vote outvoted this operator
+    input logic charge_i,  // a vote outvoted this operator
     output logic charge_permanent_o,  // the charge of this cycle makes the mark permanent
 
     // FAULTVEC WRITE

@@ -10,12 +10,12 @@ module nd_fault_log
     input flog_record_t record_i,
 
     // a vote marked operator (slot, class)
-    input logic             count_i,
-    input logic [FuIdW-1:0] count_slot_i,
-    input opclass_e         count_class_i,
+    input logic                 count_i,
+    input logic     [FuIdW-1:0] count_slot_i,
+    input opclass_e             count_class_i,
 
     // CSR ACCESS AT C
-    input  logic                write_i,  // a committing CSRW
+    input  logic                write_i,   // a committing CSRW
     input  logic [CsrAddrW-1:0] addr_i,
     input  logic [FlogIdxW-1:0] select_i,  // FLOGSEL write data
     output logic                hit_o,
@@ -45,7 +45,7 @@ module nd_fault_log
   logic stat_write;
   logic select_write;
 
-  assign stat_write = write_i && addr_i == CsrFlogStat;
+  assign stat_write   = write_i && addr_i == CsrFlogStat;
   assign select_write = write_i && addr_i == CsrFlogSel;
 
   // RING

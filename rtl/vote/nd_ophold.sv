@@ -4,12 +4,12 @@ module nd_ophold
 (
     input logic clk_i,
 
-    input logic            en_i,  // E2 to C load, with the pipeline records
-    input opclass_e        e1_class_i,
-    input logic [Xlen-1:0] e1_a_i,
-    input logic [Xlen-1:0] e1_b_i,  // immediate already substituted
-    input logic [Xlen-1:0] e1_c_i,
-    input logic [AccW-1:0] e1_acc_i,
+    input logic                en_i,        // E2 to C load, with the pipeline records
+    input opclass_e            e1_class_i,
+    input logic     [Xlen-1:0] e1_a_i,
+    input logic     [Xlen-1:0] e1_b_i,      // immediate already substituted
+    input logic     [Xlen-1:0] e1_c_i,
+    input logic     [AccW-1:0] e1_acc_i,
 
     output logic [Xlen-1:0] c_a_o,
     output logic [Xlen-1:0] c_b_o,
@@ -28,11 +28,7 @@ module nd_ophold
   operands_t e1;
   operands_t stages_q[NumStages];
 
-  assign e1 = '{
-          a: e1_a_i,
-          b: e1_b_i,
-          third: (e1_class_i == OpcMac) ? e1_acc_i : AccW'(e1_c_i)
-      };
+  assign e1 = '{a: e1_a_i, b: e1_b_i, third: (e1_class_i == OpcMac) ? e1_acc_i : AccW'(e1_c_i)};
 
   // Data only, so no reset. The stage's valid bit lives in the pipeline record.
   always_ff @(posedge clk_i) begin

@@ -8,54 +8,54 @@ module nd_vote
     input logic core_rst_ni,  // sequencer and pair state
 
     // BUNDLE AT C
-    input logic       [      PcW-1:0]             pc_i,
-    input logic       [      PcW-1:0]             next_pc_i,
-    input aop_t       [NumAslots-1:0]             aop_i,
-    input logic       [NumAslots-1:0][  AccW-1:0] dup_value_i,
-    input logic       [NumAslots-1:0][ FlagW-1:0] dup_flags_i,
-    input logic       [NumAslots-1:0][  AccW-1:0] ref_value_i,  // partner or TRF value
-    input logic       [NumAslots-1:0][ FlagW-1:0] ref_flags_i,
-    input logic       [NumAslots-1:0]             mismatch_i,
-    input logic                                   start_i,
-    input logic                                   commit_i,
-    input logic                                   trap_i,
-    input logic       [NumAslots-1:0]             single_marked_i,  // exactly one member marked
-    input logic       [NumAslots-1:0]             agree_i,
-    input logic       [NumAslots-1:0][ FuIdW-1:0] marked_slot_i,
-    input logic                       [     31:0] cycle_i,
+    input logic [PcW-1:0] pc_i,
+    input logic [PcW-1:0] next_pc_i,
+    input aop_t [NumAslots-1:0] aop_i,
+    input logic [NumAslots-1:0][AccW-1:0] dup_value_i,
+    input logic [NumAslots-1:0][FlagW-1:0] dup_flags_i,
+    input logic [NumAslots-1:0][AccW-1:0] ref_value_i,  // partner or TRF value
+    input logic [NumAslots-1:0][FlagW-1:0] ref_flags_i,
+    input logic [NumAslots-1:0] mismatch_i,
+    input logic start_i,
+    input logic commit_i,
+    input logic trap_i,
+    input logic [NumAslots-1:0] single_marked_i,  // exactly one member marked
+    input logic [NumAslots-1:0] agree_i,
+    input logic [NumAslots-1:0][FuIdW-1:0] marked_slot_i,
+    input logic [31:0] cycle_i,
     // verilator lint_off UNUSEDSIGNAL
-    input logic                                   halt_i,  // debug halt taken, read by the checker
+    input logic halt_i,  // debug halt taken, read by the checker
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                   stopped_i,  // no bundle reaches C
+    input logic stopped_i,  // no bundle reaches C
 
     // CSR ACCESS AT C
-    input  logic                write_i,  // a committing CSRW
+    input  logic                write_i,     // a committing CSRW
     input  logic [CsrAddrW-1:0] addr_i,
     input  logic [    Xlen-1:0] wdata_i,
     output logic                csr_hit_o,
     output logic [        31:0] csr_rdata_o,
 
     // DECISIONS FOR THE COMMIT UNIT
-    output logic                                   hold_o,  // k waits for its votes
-    output logic                                   commit_phase_o,  // every pair of k is voted
-    output logic                                   mcheck_o,
-    output mcause_e                                mcause_o,
-    output logic       [NumAslots-1:0]             fix_o,  // the slot commits the majority
-    output logic       [NumAslots-1:0][  AccW-1:0] fix_value_o,
-    output logic       [NumAslots-1:0][ FlagW-1:0] fix_flags_o,
-    output logic                                   boundary_o,  // take the kept trap request
-    output cause_e                                 boundary_cause_o,
-    output logic       [      PcW-1:0]             boundary_epc_o,
-    output fault_vec_t [NumAslots-1:0]             fault_vec_o,
+    output logic hold_o,  // k waits for its votes
+    output logic commit_phase_o,  // every pair of k is voted
+    output logic mcheck_o,
+    output mcause_e mcause_o,
+    output logic [NumAslots-1:0] fix_o,  // the slot commits the majority
+    output logic [NumAslots-1:0][AccW-1:0] fix_value_o,
+    output logic [NumAslots-1:0][FlagW-1:0] fix_flags_o,
+    output logic boundary_o,  // take the kept trap request
+    output cause_e boundary_cause_o,
+    output logic [PcW-1:0] boundary_epc_o,
+    output fault_vec_t [NumAslots-1:0] fault_vec_o,
 
     // DEBUG READOUT AND GROUND COMMANDS
     input  logic [FaultSelW-1:0] fault_sel_i,
     output logic [         31:0] fault_rdata_o,
     input  logic                 ground_req_i,
     input  logic                 ground_set_i,
-    input  logic [          3:0] ground_op_i,  // 4 * slot + class
+    input  logic [          3:0] ground_op_i,     // 4 * slot + class
     output logic                 ground_done_o,
-    output logic                 ground_commit_o,  // applied with the committing bundle
+    output logic                 ground_commit_o, // applied with the committing bundle
 
     nd_vote_if.vote io
 );
@@ -66,28 +66,28 @@ module nd_vote
 
   // STATE OF THE VOTED PAIRS
   typedef struct packed {
-    logic [NumAslots-1:0]             third_ok;
-    logic [NumAslots-1:0][FuIdW-1:0]  third;
-    logic [NumAslots-1:0][NumAslots-1:0] slots;  // slots that execute the pair again
-    logic [NumAslots-1:0]             fix;
-    logic                             mcheck;
-    mcause_e                          mcause;
+    logic [NumAslots-1:0]                third_ok;
+    logic [NumAslots-1:0][FuIdW-1:0]     third;
+    logic [NumAslots-1:0][NumAslots-1:0] slots;     // slots that execute the pair again
+    logic [NumAslots-1:0]                fix;
+    logic                                mcheck;
+    mcause_e                             mcause;
   } pairs_t;
 
-  pairs_t pairs_q;
-  pairs_t pairs_d;
+  pairs_t                      pairs_q;
+  pairs_t                      pairs_d;
 
   // SEQUENCER
-  vote_state_e          state;
-  logic                 issue;
-  logic     [FuIdW-1:0] issue_pair;
-  logic                 e1_valid;
-  vote_tag_t            capture_tag;
-  vote_tag_t            vote_tag;
+  vote_state_e                 state;
+  logic                        issue;
+  logic        [    FuIdW-1:0] issue_pair;
+  logic                        e1_valid;
+  vote_tag_t                   capture_tag;
+  vote_tag_t                   vote_tag;
   // verilator lint_off UNUSEDSIGNAL
-  logic                 request;  // read by the checker
+  logic                        request;  // read by the checker
   // verilator lint_on UNUSEDSIGNAL
-  logic [NumAslots-1:0] two_pass;
+  logic        [NumAslots-1:0] two_pass;
 
   always_comb begin
     for (int s = 0; s < NumAslots; s++) begin
@@ -263,7 +263,7 @@ module nd_vote
       end
     end
   end
-  assign third_eq_dup = third_value == dup_value && third_flags == dup_flags;
+  assign third_eq_dup  = third_value == dup_value && third_flags == dup_flags;
   assign third_eq_orig = third_value == orig_value && third_flags == orig_flags;
 
   always_comb begin
@@ -346,7 +346,7 @@ module nd_vote
   // verilator lint_on PINCONNECTEMPTY
 
   // MAJORITY VALUES
-  logic [NumAslots-1:0][AccW-1:0] fix_value_q;
+  logic [NumAslots-1:0][ AccW-1:0] fix_value_q;
   logic [NumAslots-1:0][FlagW-1:0] fix_flags_q;
 
   always_ff @(posedge clk_i) begin
@@ -396,8 +396,8 @@ module nd_vote
   assign period_write   = write_i && addr_i == CsrLeakPeriod;
   assign faultvec_write = write_i && addr_i == CsrFaultVec;
 
-  assign leak = leak_period != '0 && leak_count >= leak_period - LeakW'(1);
-  assign leak_count_d = (leak || leak_period == '0) ? '0 : leak_count + LeakW'(1);
+  assign leak           = leak_period != '0 && leak_count >= leak_period - LeakW'(1);
+  assign leak_count_d   = (leak || leak_period == '0) ? '0 : leak_count + LeakW'(1);
 
   // verilator lint_off PINCONNECTEMPTY
   nd_tmr_reg #(
@@ -445,8 +445,7 @@ module nd_vote
   logic [NumAslots-1:0][NumOpClass-1:0] ground_we;
   logic [NumAslots-1:0][NumOpClass-1:0] ground_bit;
 
-  assign ground_now = ground_req_i
-      && (stopped_i || (commit_i && state inside {VsIdle, VsReplay}));
+  assign ground_now = ground_req_i && (stopped_i || (commit_i && state inside {VsIdle, VsReplay}));
   assign ground_done_o = ground_now;
   assign ground_commit_o = ground_now && commit_i;
 

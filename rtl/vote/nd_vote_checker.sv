@@ -3,34 +3,34 @@ module nd_vote_checker
   import nd_pkg::*;
   import nd_vote_pkg::*;
 (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input vote_state_e                          state_i,
-    input logic                                 start_i,
-    input logic        [NumAslots-1:0]          pairs_i,
-    input logic                                 commit_i,
-    input logic                                 trap_i,
-    input logic                                 halt_i,
-    input logic        [      PcW-1:0]          pc_i,
-    input logic                                 issue_i,
-    input logic                                 vote_i,  // a pair is compared
-    input logic                                 majority_i,
-    input logic                                 mark_i,
-    input logic                                 third_eq_dup_i,
-    input logic                                 third_eq_orig_i,
-    input logic                                 third_ok_i,
-    input logic                                 request_i,
-    input logic                                 boundary_i,
-    input logic                                 replay_empty_i,
-    input logic                                 faultvec_write_i,
-    input logic                                 ground_req_i,
-    input logic                                 ground_done_i,
-    input logic                                 ground_commit_i,
-    input logic                                 stopped_i,
-    input logic [NumAslots-1:0][NumOpClass-1:0] compare_i,
-    input fault_vec_t [NumAslots-1:0]           marks_i,
-    input logic [NumAslots-1:0][NumOpClass-1:0] perm_i,
-    input logic                                 fault_event_i
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input vote_state_e                                 state_i,
+    input logic                                        start_i,
+    input logic        [NumAslots-1:0]                 pairs_i,
+    input logic                                        commit_i,
+    input logic                                        trap_i,
+    input logic                                        halt_i,
+    input logic        [      PcW-1:0]                 pc_i,
+    input logic                                        issue_i,
+    input logic                                        vote_i,            // a pair is compared
+    input logic                                        majority_i,
+    input logic                                        mark_i,
+    input logic                                        third_eq_dup_i,
+    input logic                                        third_eq_orig_i,
+    input logic                                        third_ok_i,
+    input logic                                        request_i,
+    input logic                                        boundary_i,
+    input logic                                        replay_empty_i,
+    input logic                                        faultvec_write_i,
+    input logic                                        ground_req_i,
+    input logic                                        ground_done_i,
+    input logic                                        ground_commit_i,
+    input logic                                        stopped_i,
+    input logic        [NumAslots-1:0][NumOpClass-1:0] compare_i,
+    input fault_vec_t  [NumAslots-1:0]                 marks_i,
+    input logic        [NumAslots-1:0][NumOpClass-1:0] perm_i,
+    input logic                                        fault_event_i
 );
 
   // issue gaps, the pipeline from issue to vote and the vote itself
@@ -145,7 +145,9 @@ module nd_vote_checker
 
   // FAULT VECTOR
   a_marks_change :
-  assert property (!$stable(marks_i) |-> $past(
+  assert property (!$stable(
+      marks_i
+  ) |-> $past(
       vote_i || faultvec_write_i || compare_i != '0 || ground_done_i
   ))
   else $error("fault vector changed outside a vote, a ground command or a clear");

@@ -19,7 +19,7 @@ package nd_vote_pkg;
   // an operation on its way from the vote issue register to the vote
   typedef struct packed {
     logic             valid;
-    logic [FuIdW-1:0] pair;  // duplicate's slot
+    logic [FuIdW-1:0] pair;   // duplicate's slot
   } vote_tag_t;
 
   // FAULT-LOG RECORD

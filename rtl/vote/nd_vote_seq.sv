@@ -7,21 +7,21 @@ module nd_vote_seq
     input logic rst_ni,
 
     // BUNDLE AT C
-    input logic                 start_i,  // mismatch with neither member marked, no other cause
+    input logic start_i,  // mismatch with neither member marked, no other cause
     input logic [NumAslots-1:0] pairs_i,  // mismatching duplicates
     input logic [NumAslots-1:0] two_pass_i,  // the duplicate's syllable uses the lanes twice
-    input logic                 commit_i,
-    input logic                 trap_i,
-    input logic                 trap_req_i,
-    input logic                 replay_empty_i,
+    input logic commit_i,
+    input logic trap_i,
+    input logic trap_req_i,
+    input logic replay_empty_i,
 
     output vote_state_e             state_o,
-    output logic                    issue_o,  // load the vote issue register
+    output logic                    issue_o,        // load the vote issue register
     output logic        [FuIdW-1:0] issue_pair_o,
-    output logic                    e1_valid_o,  // a vote operation is at E1
+    output logic                    e1_valid_o,     // a vote operation is at E1
     output vote_tag_t               capture_tag_o,  // result enters C at the end of this cycle
-    output vote_tag_t               vote_tag_o,  // compared in this cycle
-    output logic                    request_o,  // a trap request waits for the boundary
+    output vote_tag_t               vote_tag_o,     // compared in this cycle
+    output logic                    request_o,      // a trap request waits for the boundary
     output logic                    active_o,
     output logic                    freeze_o,
     output logic                    replay_o,
@@ -31,7 +31,7 @@ module nd_vote_seq
   typedef struct packed {
     vote_state_e          state;
     logic [NumAslots-1:0] pending;  // pairs not issued yet
-    logic                 gap;  // the last issue used the lanes twice
+    logic                 gap;      // the last issue used the lanes twice
     logic                 request;
     vote_tag_t            e1;
     vote_tag_t            e2;
@@ -129,7 +129,6 @@ module nd_vote_seq
   assign active_o      = q.state inside {VsIssue, VsWait};
   assign freeze_o      = q.state != VsIdle;
   assign rewind_o      = q.state inside {VsIssue, VsWait, VsCommit};
-  assign replay_o      = q.state == VsReplay
-      || (q.state == VsCommit && commit_i && !trap_req_i);
+  assign replay_o      = q.state == VsReplay || (q.state == VsCommit && commit_i && !trap_req_i);
 
 endmodule

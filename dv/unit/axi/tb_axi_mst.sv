@@ -298,8 +298,8 @@ module tb_axi_mst;
       check(ext_bus.idle == !was_outstanding, $sformatf(
             "idle %b with a transfer open %b", ext_bus.idle, was_outstanding));
       check(idle == (!was_outstanding && !ext_bus.req), $sformatf(
-            "idle_o %b with a transfer open %b and a request %b", idle, was_outstanding,
-            ext_bus.req));
+            "idle_o %b with a transfer open %b and a request %b", idle, was_outstanding, ext_bus.req
+            ));
     end else begin
       check(!awvalid && !wvalid && !arvalid && !bready && !rready,
             "valid or ready output high in reset");

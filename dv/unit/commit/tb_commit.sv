@@ -118,16 +118,16 @@ module tb_commit;
   logic                 resume = 1'b0;
   logic                 step = 1'b0;
   logic                 dpc_we = 1'b0;
-  logic [31:0]          dpc_wdata = '0;
+  logic [         31:0] dpc_wdata = '0;
   logic                 sb_empty = 1'b1;
   logic                 dbg_csr_req = 1'b0;
   logic                 dbg_csr_we = 1'b0;
-  logic [CsrAddrW-1:0]  dbg_csr_addr = '0;
-  logic [Xlen-1:0]      dbg_csr_wdata = '0;
+  logic [ CsrAddrW-1:0] dbg_csr_addr = '0;
+  logic [     Xlen-1:0] dbg_csr_wdata = '0;
   logic [FaultSelW-1:0] fault_sel = '0;
   logic                 ground_req = 1'b0;
   logic                 ground_set = 1'b0;
-  logic [3:0]           ground_op = '0;
+  logic [          3:0] ground_op = '0;
 
   assign io.halt_req      = halt_req;
   assign io.resume        = resume;
@@ -308,7 +308,8 @@ module tb_commit;
   task automatic expect_vote(input string name, input third_e mode);
     int cycles = 0;
     settle();
-    check({name, ": held for a vote"}, io.c_commit === 1'b0 && io.c_trap === 1'b0 &&
+    check({name, ": held for a vote"},
+          io.c_commit === 1'b0 && io.c_trap === 1'b0 &&
           io.c_ext_go === 1'b0 && u_dut.vote_start === 1'b1);
     third_mode = mode;
     do begin
@@ -480,8 +481,8 @@ module tb_commit;
     csr_write(CsrFlogSel, 64'd0);
     expect_csr("record: PC", CsrFlogWord0 + 12'd1, xmask(64'h112) | (64'h112 & 64'hffff_ff00));
     expect_csr("record: slots and outcome", CsrFlogWord0 + 12'd2, xmask(64'h210000));
-    expect_csr("record: flags of original, duplicate, third", CsrFlogWord0 + 12'd7,
-               xmask(64'h000001));
+    expect_csr("record: flags of original, duplicate, third", CsrFlogWord0 + 12'd7, xmask(64'h000001
+               ));
     csr_write(CsrFaultVec, 64'h0);
 
     bundle(32'h118);
@@ -506,7 +507,8 @@ module tb_commit;
     tick();
     idle();
     settle();
-    check("request taken at the boundary", io.c_trap === 1'b1 && io.trap_epc === 32'h140 &&
+    check("request taken at the boundary",
+          io.c_trap === 1'b1 && io.trap_epc === 32'h140 &&
           io.trap_cause === CauseTrap && io.redirect === 1'b1 && io.redirect_pc === Tvec);
     trap_req = 1'b0;
     tick();
@@ -1311,8 +1313,8 @@ module tb_commit;
                              input logic [NumBreak-1:0] breaks = '0,
                              input logic [NumWatch-1:0] watches = '0);
     settle();
-    check({name, ": halt taken"}, io.c_halt === 1'b1 && io.c_commit === 1'b0 &&
-          io.c_trap === 1'b0 && io.c_ext_go === 1'b0);
+    check({name, ": halt taken"},
+          io.c_halt === 1'b1 && io.c_commit === 1'b0 && io.c_trap === 1'b0 && io.c_ext_go === 1'b0);
     check({name, ": fetch points at DPC"}, io.redirect === 1'b1 && io.redirect_pc === pc);
     tick();
     idle();
@@ -1335,9 +1337,9 @@ module tb_commit;
     tick();
     check($sformatf("debug CSR %h: done after one cycle", addr), io.dbg_csr_done === 1'b1);
     rdata = io.dbg_csr_rdata;
-    err   = io.dbg_csr_err;
+    err = io.dbg_csr_err;
     dbg_csr_req = 1'b0;
-    dbg_csr_we  = 1'b0;
+    dbg_csr_we = 1'b0;
     tick();
     check($sformatf("debug CSR %h: done for one cycle", addr), io.dbg_csr_done === 1'b0);
   endtask
@@ -1376,7 +1378,8 @@ module tb_commit;
 
   task automatic test_run_control();
     reset_dut();
-    check("reset state", io.halted === 1'b1 && io.run === 1'b0 && io.reset_state === 1'b1 &&
+    check("reset state",
+          io.halted === 1'b1 && io.run === 1'b0 && io.reset_state === 1'b1 &&
           io.reason === HaltReset && io.dpc === 32'h0);
 
     // CSR writes and DPC while halted
@@ -1393,8 +1396,8 @@ module tb_commit;
 
     halt_req = 1'b1;
     tick();
-    check("halt request in the reset state", io.reset_state === 1'b0 &&
-          io.reason === HaltRequest && io.halted === 1'b1);
+    check("halt request in the reset state",
+          io.reset_state === 1'b0 && io.reason === HaltRequest && io.halted === 1'b1);
     halt_req = 1'b0;
     io.fetch_enable = 1'b1;
     tick();
@@ -1493,7 +1496,8 @@ module tb_commit;
     idle();
     check("HALT bundle at W", io.halted === 1'b0 && io.run === 1'b0);
     tick();
-    check("HALT stops the core", io.halted === 1'b1 && io.reason === HaltInstr &&
+    check("HALT stops the core",
+          io.halted === 1'b1 && io.reason === HaltInstr &&
           io.dpc === 32'h33c && io.reset_state === 1'b0);
     command(1'b0);
     check("resume after HALT", io.run === 1'b1);
@@ -1517,10 +1521,12 @@ module tb_commit;
     tick();
     idle();
     settle();
-    check("halt at the vote boundary", io.c_halt === 1'b1 && io.c_trap === 1'b0 &&
+    check("halt at the vote boundary",
+          io.c_halt === 1'b1 && io.c_trap === 1'b0 &&
           io.redirect === 1'b1 && io.redirect_pc === 32'h60c);
     tick();
-    check("halted after the vote", io.halted === 1'b1 && io.reason === HaltRequest &&
+    check("halted after the vote",
+          io.halted === 1'b1 && io.reason === HaltRequest &&
           io.dpc === 32'h60c && io.break_hit === '0 && io.watch_hit === '0);
     halt_req = 1'b0;
     trap_req = 1'b0;
@@ -1593,11 +1599,11 @@ module tb_commit;
     tick();
     idle();
     settle();
-    check("step halts at the vote boundary", io.c_halt === 1'b1 && io.c_trap === 1'b0 &&
-          io.redirect_pc === Tvec + 32'h20);
+    check("step halts at the vote boundary",
+          io.c_halt === 1'b1 && io.c_trap === 1'b0 && io.redirect_pc === Tvec + 32'h20);
     tick();
-    check("step reason after the vote", io.halted === 1'b1 && io.reason === HaltStep &&
-          io.dpc === Tvec + 32'h20);
+    check("step reason after the vote",
+          io.halted === 1'b1 && io.reason === HaltStep && io.dpc === Tvec + 32'h20);
     dbg_write("clear the vote's mark", CsrFaultVec, 0);
 
     command(1'b1);
@@ -1607,8 +1613,8 @@ module tb_commit;
     tick();
     idle();
     tick();
-    check("stepped HALT gives reason HALT", io.halted === 1'b1 && io.reason === HaltInstr &&
-          io.dpc === Tvec + 32'h2c);
+    check("stepped HALT gives reason HALT",
+          io.halted === 1'b1 && io.reason === HaltInstr && io.dpc === Tvec + 32'h2c);
   endtask
 
   task automatic test_break_watch();
@@ -1762,7 +1768,8 @@ module tb_commit;
     bundle(32'h700);
     io.c_next_pc = 32'h70c;
     expect_commit("bundle carrying the ground command");
-    check("ground applied with the bundle", io.ground_done === 1'b1 && io.c_ground === 1'b1 &&
+    check("ground applied with the bundle",
+          io.ground_done === 1'b1 && io.c_ground === 1'b1 &&
           io.redirect === 1'b1 && io.redirect_pc === 32'h70c);
     tick();
     ground_req = 1'b0;
@@ -1843,7 +1850,8 @@ module tb_commit;
     core_rst_n = 1'b1;
     settle();
     check("soft reset clears machine_check", io.machine_check === 1'b0);
-    check("soft reset gives the reset state", io.reset_state === 1'b1 &&
+    check("soft reset gives the reset state",
+          io.reset_state === 1'b1 &&
           io.reason === HaltReset && io.dpc === 32'h0 && io.halted === 1'b1);
     check_eq("soft reset keeps the fault vector", 64'(io.fault_vec), 64'h2);
     dbg_read("soft reset clears TVEC", CsrTvec, 0);
@@ -2010,8 +2018,8 @@ module tb_commit;
           tick();
           io.c_hold = 1'b0;
           settle();
-          model.predict(io.c_valid, io.c_hold, io.c_exc, io.c_aop, io.c_ares, io.c_aflags,
-                        io.c_lop, io.c_bop);
+          model.predict(io.c_valid, io.c_hold, io.c_exc, io.c_aop, io.c_ares, io.c_aflags, io.c_lop,
+                        io.c_bop);
         end
       end
       check_eq($sformatf("random %0d: commit", n), 64'(io.c_commit), 64'(model.commit));

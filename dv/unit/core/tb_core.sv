@@ -459,7 +459,7 @@ module tb_core;
   bit                     monitor_on = 1'b0;
   int unsigned            trace_cycle;
   int unsigned            last_commit_cycle;
-  logic        [  PcW-1:0] last_commit_pc;
+  logic        [ PcW-1:0] last_commit_pc;
   int unsigned            debug_entries;
   int unsigned            debug_cycle;
   int unsigned            ground_entries;
@@ -506,11 +506,11 @@ module tb_core;
   // FLIP INJECTION
   // The ALU result of flip_slot is flipped for one cycle the first time it
   // equals flip_match. The flip may land in a bundle that is replayed later.
-  int          flip_slot = -1;
-  logic [31:0] flip_match;
-  logic [31:0] flip_mask;
-  int unsigned fault_events;
-  int unsigned last_cycles;
+  int                 flip_slot = -1;
+  logic        [31:0] flip_match;
+  logic        [31:0] flip_mask;
+  int unsigned        fault_events;
+  int unsigned        last_cycles;
 
   for (genvar s = 0; s < NumAslots; s++) begin : g_flip
     bit forcing = 1'b0;
@@ -519,7 +519,7 @@ module tb_core;
     always @(negedge clk) begin
       if (forcing) begin
         release u_dut.u_core.g_aslot[s].u_aslot.u_alu.result;
-        forcing = 1'b0;
+        forcing   = 1'b0;
         flip_slot = -1;
       end else if (flip_slot == s && u_dut.u_core.g_aslot[s].u_aslot.u_alu.result == Xlen'(flip_match)) begin
         flipped = Xlen'(flip_match ^ flip_mask);
@@ -2038,15 +2038,15 @@ module tb_core;
   // DEBUG PORT
   // The tests drive the core side of the debug interface in place of the
   // APB registers.
-  logic                          dbg_halt_req = 1'b0;
-  logic                          dbg_resume = 1'b0;
-  logic                          dbg_step = 1'b0;
-  logic [NumBreak-1:0]           dbg_break_en = '0;
-  logic [NumBreak-1:0][PcW-1:0]  dbg_break_pc = '0;
-  logic                          dbg_ground_req = 1'b0;
-  logic                          dbg_ground_set = 1'b0;
-  logic [3:0]                    dbg_ground_op = '0;
-  int unsigned                   ground_done_cycles = 0;
+  logic                                dbg_halt_req = 1'b0;
+  logic                                dbg_resume = 1'b0;
+  logic                                dbg_step = 1'b0;
+  logic        [NumBreak-1:0]          dbg_break_en = '0;
+  logic        [NumBreak-1:0][PcW-1:0] dbg_break_pc = '0;
+  logic                                dbg_ground_req = 1'b0;
+  logic                                dbg_ground_set = 1'b0;
+  logic        [         3:0]          dbg_ground_op = '0;
+  int unsigned                         ground_done_cycles = 0;
 
   initial begin
     force u_dut.debug_bus.halt_req = dbg_halt_req;
@@ -2098,8 +2098,8 @@ module tb_core;
                                       logic [NumBreak-1:0] breaks = '0);
     check(u_dut.debug_bus.reason == reason, $sformatf(
           "halt reason %0d, expected %0d", u_dut.debug_bus.reason, reason));
-    check(u_dut.debug_bus.dpc == PcW'(pc), $sformatf(
-          "DPC %h, expected %h", u_dut.debug_bus.dpc, pc));
+    check(u_dut.debug_bus.dpc == PcW'(pc), $sformatf("DPC %h, expected %h", u_dut.debug_bus.dpc, pc
+          ));
     check(u_dut.debug_bus.break_hit == breaks, $sformatf(
           "breakpoint hits %b, expected %b", u_dut.debug_bus.break_hit, breaks));
   endfunction
@@ -2128,7 +2128,7 @@ module tb_core;
   // DCTRL.HALT before the first bundle, then every bundle stepped on its own.
   task automatic test_debug_step();
     int unsigned cycles;
-    int unsigned order[$];
+    int unsigned order  [$];
     start_test("debug_step");
     countdown_program();
     order = {0, loop_body, loop_back, loop_body, loop_back, loop_body, loop_back, loop_exit};
@@ -2172,8 +2172,8 @@ module tb_core;
       wait_halted(cycles);
       halts++;
       expect_halt(HaltBreak, bundle_pc(loop_body), 4'b0100);
-      check(commits == 1 + 2 * trip, $sformatf("trip %0d: %0d commits at the breakpoint", trip,
-                                               commits));
+      check(commits == 1 + 2 * trip, $sformatf(
+            "trip %0d: %0d commits at the breakpoint", trip, commits));
       debug_command(1'b0);
     end
     cycles = 0;
@@ -2258,7 +2258,7 @@ module tb_core;
     void'(add_bundle(b));
     ground_done_cycles = 0;
     dbg_ground_set = 1'b1;
-    dbg_ground_op  = 4'd0;
+    dbg_ground_op = 4'd0;
     boot_program();
     while (commits == 0 && trace_cycle < Watchdog) @(negedge clk);
     dbg_ground_req = 1'b1;
@@ -2320,14 +2320,16 @@ module tb_core;
         check(u_dut.debug_bus.reason == HaltRequest, $sformatf(
               "halt reason %0d while running", u_dut.debug_bus.reason));
       end
-      repeat (draw(0, 3)) begin
+      repeat (draw(
+          0, 3
+      )) begin
         int unsigned first;
         first = commits;
         debug_command(1'b1);
         wait_halted(cycles);
         steps++;
-        check(commits == first + 1, $sformatf("step from %0d commits ended at %0d", first,
-                                              commits));
+        check(commits == first + 1, $sformatf("step from %0d commits ended at %0d", first, commits
+              ));
         if (halted_seen) break;
       end
       if (!halted_seen) debug_command(1'b0);
@@ -2346,12 +2348,12 @@ module tb_core;
   // DEBUG STATE ACCESS
   // The testbench drives the core side of the debug bus as the debug unit would: the request
   // is held until done and dropped in the cycle after it.
-  logic              dbg_req_v = 1'b0;
-  logic              dbg_we_v = 1'b0;
-  dbg_space_e        dbg_space_v = DbgReg;
-  logic       [11:0] dbg_idx_v = '0;
-  logic       [31:0] dbg_wdata_v = '0;
-  int unsigned       file_fix_pulses = 0;
+  logic               dbg_req_v = 1'b0;
+  logic               dbg_we_v = 1'b0;
+  dbg_space_e         dbg_space_v = DbgReg;
+  logic        [11:0] dbg_idx_v = '0;
+  logic        [31:0] dbg_wdata_v = '0;
+  int unsigned        file_fix_pulses = 0;
 
   always @(posedge clk) begin
     if (u_dut.u_core.u_operands.fix_o) file_fix_pulses++;
@@ -2389,7 +2391,7 @@ module tb_core;
     end
     check(cycles < 100, $sformatf("state access to space %0d index %0d never done", space, idx));
     rdata = u_dut.debug_bus.state_rdata;
-    err = u_dut.debug_bus.state_err;
+    err   = u_dut.debug_bus.state_err;
     @(posedge clk);
     #1;
     dbg_req_v = 1'b0;
@@ -2403,8 +2405,8 @@ module tb_core;
     logic [31:0] rdata;
     bit err;
     dbg_state(1'b0, space, idx, '0, rdata, err);
-    check(!err && rdata == value, $sformatf("%s: read %h (err %0d), expected %h", what, rdata,
-                                            err, value));
+    check(!err && rdata == value, $sformatf(
+          "%s: read %h (err %0d), expected %h", what, rdata, err, value));
   endtask
 
   task automatic dbg_expect_err(input bit we, input dbg_space_e space, input int unsigned idx,
@@ -2503,8 +2505,8 @@ module tb_core;
     dbg_expect(DbgReg, 5, 32'(regs[5]), "r5 with one bad bit");
     check(u_dut.u_core.u_operands.u_regfile.words_q[5] == word, "r5 written back by a debug read");
     repeat (20) @(posedge clk);
-    check(file_fix_pulses == fixes, $sformatf("%0d corrections counted for debug reads",
-                                              file_fix_pulses - fixes));
+    check(file_fix_pulses == fixes, $sformatf(
+          "%0d corrections counted for debug reads", file_fix_pulses - fixes));
 
     // a double error reads the raw data bits with an error
     word = u_dut.u_core.u_operands.u_regfile.words_q[9];
@@ -2513,8 +2515,11 @@ module tb_core;
     u_dut.u_core.u_operands.u_regfile.words_q[9] = word;
     dbg_state(1'b0, DbgReg, 9, '0, rdata, err);
     check(err && rdata == 32'(word[Xlen-1:0]), $sformatf(
-          "r9 with two bad bits read %h (err %0d), expected %h with an error", rdata, err,
-          word[Xlen-1:0]));
+          "r9 with two bad bits read %h (err %0d), expected %h with an error",
+          rdata,
+          err,
+          word[Xlen-1:0]
+          ));
     dbg_write(DbgReg, 9, 32'h0000_0009);
     dbg_expect(DbgReg, 9, 32'h0000_0009, "r9 rewritten after a double error");
 

@@ -29,12 +29,12 @@ module tb_dtcm;
   nd_ext_if ext ();
 
   nd_mem dut (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
       .core_rst_ni (rst_n && core_rst_n),
-      .lsu      (lsu.lsu),
-      .dma      (dma.mem),
-      .dbg_tcm  (dbg.mem),
+      .lsu         (lsu.lsu),
+      .dma         (dma.mem),
+      .dbg_tcm     (dbg.mem),
       .ext         (ext.host),
       .mpu_cfg_i   ('0),
       .supervisor_i(1'b1),
@@ -43,14 +43,14 @@ module tb_dtcm;
   );
 
   // WATCHPOINTS AND DEBUG POINTER ACCESS
-  watch_cfg_t [NumWatch-1:0] watch_cfg = '0;
-  logic              watch_check = 1'b0;  // compare the C-stage hits at commit
-  int unsigned       watch_hits = 0;
-  int unsigned       watch_misses = 0;
-  logic              dbg_req = 1'b0;
-  logic              dbg_we = 1'b0;
-  logic        [4:0] dbg_idx = '0;
-  logic       [31:0] dbg_wdata = '0;
+  watch_cfg_t  [NumWatch-1:0] watch_cfg = '0;
+  logic                       watch_check = 1'b0;  // compare the C-stage hits at commit
+  int unsigned                watch_hits = 0;
+  int unsigned                watch_misses = 0;
+  logic                       dbg_req = 1'b0;
+  logic                       dbg_we = 1'b0;
+  logic        [         4:0] dbg_idx = '0;
+  logic        [        31:0] dbg_wdata = '0;
 
   assign lsu.watch_cfg = watch_cfg;
   assign lsu.dbg_ptr_req = dbg_req;
@@ -60,16 +60,16 @@ module tb_dtcm;
 
   // BUNDLES
   typedef struct packed {
-    logic             valid;
-    logic [31:0]      id;
-    lop_t [1:0]       op;
-    logic [1:0][63:0] wdata;
-    cause_e           expect_cause;
-    mcause_e          expect_mcause;
-    logic [1:0][63:0] res;
-    logic [1:0][63:0] res_e4;
-    logic [1:0]       rdy;
-    logic [1:0][NumWatch-1:0] watch;  // c_watch seen at C
+    logic                     valid;
+    logic [31:0]              id;
+    lop_t [1:0]               op;
+    logic [1:0][63:0]         wdata;
+    cause_e                   expect_cause;
+    mcause_e                  expect_mcause;
+    logic [1:0][63:0]         res;
+    logic [1:0][63:0]         res_e4;
+    logic [1:0]               rdy;
+    logic [1:0][NumWatch-1:0] watch;          // c_watch seen at C
   } bundle_t;
 
   bundle_t prog_q[$];
@@ -321,8 +321,14 @@ module tb_dtcm;
         if (expect_hit) watch_hits++;
         else if (e[s].mem) watch_misses++;
         check(b.watch[s][w] == expect_hit, $sformatf(
-              "bundle %0d L%0d address %h watchpoint %0d: hit %0d, expected %0d", b.id, s,
-              e[s].addr, w, b.watch[s][w], expect_hit));
+              "bundle %0d L%0d address %h watchpoint %0d: hit %0d, expected %0d",
+              b.id,
+              s,
+              e[s].addr,
+              w,
+              b.watch[s][w],
+              expect_hit
+              ));
       end
     end
   endfunction
@@ -595,7 +601,7 @@ module tb_dtcm;
     logic [1:0] partial;
     dma_expect_t x;
     bad = poison.exists(dword) ? poison[dword] : 2'b00;
-    x = '0;
+    x   = '0;
     if (we) begin
       dma_write_time[dword] = $time;
       partial[0] = strb[3:0] != 4'h0 && strb[3:0] != 4'hf;
@@ -628,7 +634,7 @@ module tb_dtcm;
       if (x.read && !x.err) begin
         for (int i = 0; i < 8; i++) begin
           if (!x.keep[i]) begin
-            rdata[8*i+:8] = 8'h00;
+            rdata[8*i+:8]  = 8'h00;
             x.data[8*i+:8] = 8'h00;
           end
         end
@@ -1636,9 +1642,9 @@ module tb_dtcm;
     int unsigned upsets[$];
     int unsigned window;
     bubble_pct = 0;
-    dma_rate = 0;
+    dma_rate   = 0;
     wait_idle("scrub walk start");
-    fixes = fix_pulses;
+    fixes  = fix_pulses;
 
     // one upset per bank in words no load or DMA touches
     // The word just behind the walk is reached last, so it bounds one whole pass.
@@ -1658,11 +1664,15 @@ module tb_dtcm;
     foreach (upsets[i]) begin
       check(half_clean(upsets[i], i % 2), $sformatf(
             "single-bit error in dword %0d half %0d not scrubbed within %0d idle cycles",
-            upsets[i], i % 2, window));
+            upsets[i],
+            i % 2,
+            window
+            ));
     end
-    check(fix_pulses >= fixes + upsets.size(), $sformatf(
-          "%0d scrubber corrections counted, expected at least %0d", fix_pulses - fixes,
-          upsets.size()));
+    check(
+        fix_pulses >= fixes + upsets.size(), $sformatf(
+        "%0d scrubber corrections counted, expected at least %0d", fix_pulses - fixes, upsets.size()
+        ));
     check_image("scrub walk", 1'b1);
     run_case("scrubber pass over an idle DTCM corrects every single-bit error", errors_at_start);
   endtask
@@ -2079,8 +2089,14 @@ module tb_dtcm;
                       OpLd, SizeD, 0, 0, AmOffset, 16'(64 * (k % 16) + 40), 0, 0
                   ),
                   op_mem(
-                      k % 3 == 0 ? OpSt : OpLd, SizeB, 0, 0, AmOffset, 16'(64 * ((k + 5) % 16) + 41),
-                      0, 0
+                      k % 3 == 0 ? OpSt : OpLd,
+                      SizeB,
+                      0,
+                      0,
+                      AmOffset,
+                      16'(64 * ((k + 5) % 16) + 41),
+                      0,
+                      0
                   ),
                   64'h0,
                   64'(k)
@@ -2118,13 +2134,13 @@ module tb_dtcm;
       int unsigned waited;
       dma_dbg_together(RegionB - DtcmBase + 32'h28 + 32'(64 * trial),
                        RegionB - DtcmBase + 32'h6c + 32'(64 * trial), waited);
-      $display("%0t   debug read beside an aged narrow DMA write granted after %0d cycles",
-               $time, waited);
+      $display("%0t   debug read beside an aged narrow DMA write granted after %0d cycles", $time,
+               waited);
       repeat (3) @(negedge clk);
     end
     wait_idle("debug beside aged DMA");
-    check(max_dbg_wait >= 10, $sformatf("debug never waited behind an aged DMA merge (%0d cycles)",
-                                        max_dbg_wait));
+    check(max_dbg_wait >= 10, $sformatf(
+          "debug never waited behind an aged DMA merge (%0d cycles)", max_dbg_wait));
     dma_pin_bank = -1;
     dbg_pin_bank = -1;
     dbg_any_strb = 1'b0;
@@ -2212,8 +2228,9 @@ module tb_dtcm;
     dbg_any_strb = 1'b0;
     repeat (100) @(posedge clk);
     check_image("debug random", 1'b0);
-    $display("%0t   debug random: %0d bundles committed, %0d debug accesses, longest debug wait %0d",
-             $time, committed - start_commit, dbg_done - start_dbg, max_dbg_wait);
+    $display(
+        "%0t   debug random: %0d bundles committed, %0d debug accesses, longest debug wait %0d",
+        $time, committed - start_commit, dbg_done - start_dbg, max_dbg_wait);
     run_case($sformatf("random traffic, %0d bundles, DMA and debug streams and upsets", bundles),
              errors_at_start);
   endtask
@@ -2269,7 +2286,9 @@ module tb_dtcm;
   function automatic watch_cfg_t random_watch(logic [31:0] region);
     watch_cfg_t cfg;
     cfg.addr = region + 32'($urandom_range(RegionBytes - 1));
-    unique case ($urandom_range(3))
+    unique case ($urandom_range(
+        3
+    ))
       0: cfg.mask = 32'hffff_fff8;
       1: cfg.mask = 32'hffff_ff80;
       2: cfg.mask = 32'hffff_fc00;
@@ -2289,7 +2308,8 @@ module tb_dtcm;
     for (int round = 0; round < 6; round++) begin
       watch_cfg[0] = random_watch(RegionA);
       watch_cfg[1] = random_watch(round % 2 == 0 ? RegionB : RegionA);
-      if (round == 5) watch_cfg[1] = '{addr: ExtBase, mask: 32'hffff_f000, load: 1'b1, store: 1'b1};
+      if (round == 5)
+        watch_cfg[1] = '{addr: ExtBase, mask: 32'hffff_f000, load: 1'b1, store: 1'b1};
       watch_check = 1'b1;
       random_traffic(200, round == 5 ? 10 : 0, 0);
       wait_idle("watch traffic");
@@ -2314,7 +2334,7 @@ module tb_dtcm;
     dbg_idx = 5'(idx);
     dbg_wdata = wdata;
     #1;
-    rdata = lsu.dbg_ptr_rdata;
+    rdata  = lsu.dbg_ptr_rdata;
     double = lsu.dbg_ptr_double;
     @(negedge clk);
     dbg_req = 1'b0;
@@ -2327,8 +2347,13 @@ module tb_dtcm;
       logic double;
       dbg_ptr(1'b0, i, '0, value, double);
       check(value == m_ptr[i] && !double, $sformatf(
-            "%s: debug read of pointer %0d got %h (double %0d), expected %h", label, i, value,
-            double, m_ptr[i]));
+            "%s: debug read of pointer %0d got %h (double %0d), expected %h",
+            label,
+            i,
+            value,
+            double,
+            m_ptr[i]
+            ));
     end
   endtask
 
@@ -2347,24 +2372,32 @@ module tb_dtcm;
     check_ptrs("debug writes");
 
     // a single-bit error reads corrected
-    idx = $urandom_range(31);
+    idx  = $urandom_range(31);
     word = dut.u_ptrfile.regs_q[idx];
     @(negedge clk);
     dut.u_ptrfile.regs_q[idx] = word ^ (39'h1 << $urandom_range(38));
     dbg_ptr(1'b0, idx, '0, value, double);
     check(value == m_ptr[idx] && !double, $sformatf(
-          "pointer %0d with one bad bit read %h (double %0d), expected %h", idx, value, double,
-          m_ptr[idx]));
+          "pointer %0d with one bad bit read %h (double %0d), expected %h",
+          idx,
+          value,
+          double,
+          m_ptr[idx]
+          ));
 
     // a double error reads the raw data bits
-    idx = (idx + 1) % 32;
+    idx  = (idx + 1) % 32;
     word = dut.u_ptrfile.regs_q[idx] ^ 39'h0_0000_0005;
     @(negedge clk);
     dut.u_ptrfile.regs_q[idx] = word;
     dbg_ptr(1'b0, idx, '0, value, double);
     check(double && value == word[31:0], $sformatf(
-          "pointer %0d with two bad bits read %h (double %0d), expected raw %h", idx, value,
-          double, word[31:0]));
+          "pointer %0d with two bad bits read %h (double %0d), expected raw %h",
+          idx,
+          value,
+          double,
+          word[31:0]
+          ));
     dbg_ptr(1'b1, idx, m_ptr[idx], value, double);
     check_ptrs("after the error cases");
 
@@ -2410,9 +2443,18 @@ module tb_dtcm;
     dbg_pin_bank = 6;
     dbg_rate = 100;
     for (int k = 0; k < 4; k++) begin
-      push_bundle(bundle(op_mem(OpSt, SizeH, 0, 1, AmOffset, 16'(128 * k + 18), 0, 0),
-                         op_mem(OpSt, SizeH, 0, 1, AmOffset, 16'(128 * k + 80), 0, 0),
-                         {$urandom, $urandom}, 64'($urandom)));
+      push_bundle(bundle(
+                  op_mem(
+                      OpSt, SizeH, 0, 1, AmOffset, 16'(128 * k + 18), 0, 0
+                  ),
+                  op_mem(
+                      OpSt, SizeH, 0, 1, AmOffset, 16'(128 * k + 80), 0, 0
+                  ),
+                  {
+                    $urandom, $urandom
+                  },
+                  64'($urandom)
+                  ));
     end
     id = prog_q[$].id;
     wait_in_w(id);
@@ -2425,7 +2467,7 @@ module tb_dtcm;
     repeat (SoftResetCycles) @(negedge clk);
     dma_in_reset = dma_done - dma_before;
     dbg_in_reset = dbg_done - dbg_before;
-    core_rst_n = 1'b1;
+    core_rst_n   = 1'b1;
     foreach (m_ptr[i]) m_ptr[i] = '0;
     g_ptr = m_ptr;
     check(dma_in_reset != 0, "no DMA beat granted during the core reset");
@@ -2509,8 +2551,8 @@ module tb_dtcm;
     $display(
         "scenarios: %0d aged DMA grants, %0d locked bank cycles, %0d shared reads, %0d store ECC reports",
         aged_dma_grants, locked_cycles, shared_reads, store_ecc_pulses);
-    $display("debug: %0d accesses, %0d aged grants, %0d cycles waiting on the buffer",
-             dbg_done, aged_dbg_grants, dbg_buffer_waits);
+    $display("debug: %0d accesses, %0d aged grants, %0d cycles waiting on the buffer", dbg_done,
+             aged_dbg_grants, dbg_buffer_waits);
     $display("longest waits: load %0d cycles, ready DMA %0d cycles, ready debug %0d cycles",
              max_load_wait, max_dma_wait, max_dbg_wait);
     $display("%0d passed, %0d failed", cases_passed, cases_failed);

@@ -27,10 +27,10 @@ module tb_fetch;
   int unsigned exec_top = ItcmTop;
 
   nd_fetch dut (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
       .core_rst_ni (rst_n && core_rst_n),
-      .fetch    (fif),
+      .fetch       (fif),
       .dma         (dif),
       .dbg_tcm     (dbg_port),
       .mpu_cfg_i   (mpu_cfg),
@@ -164,7 +164,7 @@ module tb_fetch;
   function automatic void btb_model_clear();
     for (int i = 0; i < 64; i++) begin
       m_btb_valid[i] = 0;
-      m_btb_ctr[i] = 0;
+      m_btb_ctr[i]   = 0;
     end
   endfunction
 
@@ -285,34 +285,42 @@ module tb_fetch;
         end
       end
     end
-    seq = back ? back_pc : pc + 6 * n;
+    seq  = back ? back_pc : pc + 6 * n;
     pred = !fault && btb_model_taken(pc, target);
-    npc = pred ? target : seq;
+    npc  = pred ? target : seq;
 
     if (fif.pc != pc) note_mismatch($sformatf("pc %h, expected %h", fif.pc, pc));
-    if (int'(fif.nsyl) != n) note_mismatch($sformatf("pc %h nsyl %0d, expected %0d", pc,
-                                                     fif.nsyl, n));
-    if (fif.fetch_fault != fault) note_mismatch($sformatf("pc %h fetch_fault %b", pc,
-                                                          fif.fetch_fault));
-    if (fif.ecc_err != ecc) note_mismatch($sformatf("pc %h ecc_err %b, expected %b", pc,
-                                                    fif.ecc_err, ecc));
+    if (int'(fif.nsyl) != n)
+      note_mismatch($sformatf("pc %h nsyl %0d, expected %0d", pc, fif.nsyl, n));
+    if (fif.fetch_fault != fault)
+      note_mismatch($sformatf("pc %h fetch_fault %b", pc, fif.fetch_fault));
+    if (fif.ecc_err != ecc)
+      note_mismatch($sformatf("pc %h ecc_err %b, expected %b", pc, fif.ecc_err, ecc));
     if (!fault && !ecc) begin
       for (int k = 0; k < n; k++) begin
         if (fif.syl[k] !== image_syl(pc + 6 * k)) begin
-          note_mismatch($sformatf("pc %h syl[%0d] %h, expected %h", pc, k, fif.syl[k],
-                                  image_syl(pc + 6 * k)));
+          note_mismatch($sformatf(
+                        "pc %h syl[%0d] %h, expected %h", pc, k, fif.syl[k], image_syl(pc + 6 * k)
+                        ));
         end
       end
     end
-    if (fif.seq_npc != seq) note_mismatch($sformatf("pc %h seq_npc %h, expected %h", pc,
-                                                    fif.seq_npc, seq));
+    if (fif.seq_npc != seq)
+      note_mismatch($sformatf("pc %h seq_npc %h, expected %h", pc, fif.seq_npc, seq));
     if (fif.pred_taken != pred || fif.pred_npc != npc) begin
-      note_mismatch($sformatf("pc %h pred %b %h, expected %b %h", pc, fif.pred_taken,
-                              fif.pred_npc, pred, npc));
+      note_mismatch($sformatf(
+                    "pc %h pred %b %h, expected %b %h", pc, fif.pred_taken, fif.pred_npc, pred, npc
+                    ));
     end
     if (fif.loop_cnt[0] != c[0] || fif.loop_cnt[1] != c[1]) begin
-      note_mismatch($sformatf("pc %h loop_cnt %0d %0d, expected %0d %0d", pc, fif.loop_cnt[1],
-                              fif.loop_cnt[0], c[1], c[0]));
+      note_mismatch($sformatf(
+                    "pc %h loop_cnt %0d %0d, expected %0d %0d",
+                    pc,
+                    fif.loop_cnt[1],
+                    fif.loop_cnt[0],
+                    c[1],
+                    c[0]
+                    ));
     end
 
     if (!fault && (pc % 32) + 6 * n > 32) cross_seen[n]++;
@@ -396,7 +404,7 @@ module tb_fetch;
       for (int l = 0; l < 2; l++) begin
         if (fif.redirect_loop.load_bounds[l]) begin
           m_start[l] = fif.redirect_loop.start_pc[l];
-          m_end[l] = fif.redirect_loop.end_pc[l];
+          m_end[l]   = fif.redirect_loop.end_pc[l];
         end
       end
       m_stopped = 0;
@@ -405,10 +413,10 @@ module tb_fetch;
       key = m_pc;
       check_bundle();
       if (react_loop.exists(key) && react_delay < 0 && !redirect_req) begin
-        react_key = key;
+        react_key   = key;
         react_delay = int'($urandom_range(3));
-        react_cnt0 = fif.loop_cnt[0];
-        react_cnt1 = fif.loop_cnt[1];
+        react_cnt0  = fif.loop_cnt[0];
+        react_cnt1  = fif.loop_cnt[1];
       end
     end
     if (rst_n && fif.btb_train) begin
@@ -547,7 +555,7 @@ module tb_fetch;
     for (int b = 0; b < 8; b++) begin
       if (!e.keep[b]) begin
         e.rdata[8*b+:8] = 8'h00;
-        rdata[8*b+:8] = 8'h00;
+        rdata[8*b+:8]   = 8'h00;
       end
     end
     return err == e.err && (!e.check_data || rdata == e.rdata);
@@ -564,7 +572,7 @@ module tb_fetch;
         if (!dma_active) note_mismatch("DMA grant without a request");
         dma_granted();
         dma_active = 0;
-        dma_wait = 0;
+        dma_wait   = 0;
       end else if (dif.req) begin
         dma_wait++;
         if (dma_wait > dma_wait_max) dma_wait_max = dma_wait;
@@ -579,9 +587,14 @@ module tb_fetch;
           e = dma_expect.pop_front();
           if (!rsp_matches(e, dif.rsp_err, dif.rsp_rdata)) begin
             dma_rsp_bad++;
-            note_mismatch($sformatf("DMA %s rsp err %b data %h, expected err %b data %h",
-                                    e.we ? "write" : "read", dif.rsp_err, dif.rsp_rdata,
-                                    e.err, e.rdata));
+            note_mismatch($sformatf(
+                          "DMA %s rsp err %b data %h, expected err %b data %h",
+                          e.we ? "write" : "read",
+                          dif.rsp_err,
+                          dif.rsp_rdata,
+                          e.err,
+                          e.rdata
+                          ));
           end
         end
       end
@@ -610,8 +623,7 @@ module tb_fetch;
 
   task automatic dma_drain();
     int guard = 0;
-    while ((dma_queue.size() != 0 || dma_active || dma_expect.size() != 0) && guard < 200000)
-    begin
+    while ((dma_queue.size() != 0 || dma_active || dma_expect.size() != 0) && guard < 200000) begin
       @(posedge clk);
       guard++;
     end
@@ -707,7 +719,7 @@ module tb_fetch;
         if (dbg_wait >= 8) dbg_aged_grants++;
         dbg_expect.push_back(host_granted(dbg_cur, 1));
         dbg_active = 0;
-        dbg_wait = 0;
+        dbg_wait   = 0;
       end else if (dbg_port.req) begin
         dbg_wait++;
         if (dbg_wait > dbg_wait_max) dbg_wait_max = dbg_wait;
@@ -722,9 +734,14 @@ module tb_fetch;
           e = dbg_expect.pop_front();
           if (!rsp_matches(e, dbg_port.rsp_err, dbg_port.rsp_rdata)) begin
             dbg_rsp_bad++;
-            note_mismatch($sformatf("debug %s rsp err %b data %h, expected err %b data %h",
-                                    e.we ? "write" : "read", dbg_port.rsp_err,
-                                    dbg_port.rsp_rdata, e.err, e.rdata));
+            note_mismatch($sformatf(
+                          "debug %s rsp err %b data %h, expected err %b data %h",
+                          e.we ? "write" : "read",
+                          dbg_port.rsp_err,
+                          dbg_port.rsp_rdata,
+                          e.err,
+                          e.rdata
+                          ));
           end
         end
       end
@@ -754,8 +771,7 @@ module tb_fetch;
 
   task automatic dbg_drain();
     int guard = 0;
-    while ((dbg_queue.size() != 0 || dbg_active || dbg_expect.size() != 0) && guard < 200000)
-    begin
+    while ((dbg_queue.size() != 0 || dbg_active || dbg_expect.size() != 0) && guard < 200000) begin
       @(posedge clk);
       guard++;
     end
@@ -801,14 +817,14 @@ module tb_fetch;
     model_reset(0, 0, 0);
     m_start[0] = 0;
     m_start[1] = 0;
-    m_end[0] = 0;
-    m_end[1] = 0;
+    m_end[0]   = 0;
+    m_end[1]   = 0;
   endtask
 
   task automatic begin_scenario(input string name);
-    scenario = name;
+    scenario   = name;
     mismatches = 0;
-    accepted = 0;
+    accepted   = 0;
     accepted_cycle.delete();
     accepted_pc.delete();
     hist.delete();
@@ -827,7 +843,7 @@ module tb_fetch;
     int guard = 0;
     int target = accepted + count;
     checking = 1;
-    fif.run = 1'b1;
+    fif.run  = 1'b1;
     while (accepted < target && guard < limit) begin
       @(posedge clk);
       guard++;
@@ -839,10 +855,10 @@ module tb_fetch;
 
   task automatic park();
     @(negedge clk);
-    fif.run = 1'b0;
+    fif.run   = 1'b0;
     ready_pct = 0;
     repeat (4) @(negedge clk);
-    checking = 0;
+    checking  = 0;
     ready_pct = 100;
   endtask
 
@@ -871,8 +887,8 @@ module tb_fetch;
     park();
     check(mismatches == 0, "850 bundles of 1 to 7 syllables match the program");
     for (int n = 1; n <= 7; n++) begin
-      check(cross_seen[n] > 0, $sformatf("%0d-syllable bundle crossed a line (%0d times)", n,
-                                         cross_seen[n]));
+      check(cross_seen[n] > 0, $sformatf(
+            "%0d-syllable bundle crossed a line (%0d times)", n, cross_seen[n]));
     end
   endtask
 
@@ -891,14 +907,14 @@ module tb_fetch;
       ready_pct = 100;
       stream(300, 2000);
       from = accepted_cycle[20];
-      got = rate_window(from, 200);
+      got  = rate_window(from, 200);
       park();
       $display("INFO rates: %0d-syllable bundles, %0d in 200 cycles", len, got);
       if (len == 5) begin
         check(got == 200, $sformatf("5-syllable stream at one bundle per cycle (%0d/200)", got));
       end else if (len == 7) begin
-        check(got >= 150, $sformatf("7-syllable stream at 16/21 per cycle or better (%0d/200)",
-                                    got));
+        check(got >= 150, $sformatf("7-syllable stream at 16/21 per cycle or better (%0d/200)", got
+              ));
       end
       check(mismatches == 0, $sformatf("%0d-syllable stream matches", len));
     end
@@ -944,8 +960,7 @@ module tb_fetch;
       if (accepted_pc[i] == body_end) last_index = i;
     end
     span = last_index >= 156 ? accepted_cycle[last_index] - accepted_cycle[last_index-156] : -1;
-    check(span == 156, $sformatf("loop-back costs no cycle (157 bundles in %0d cycles)",
-                                 span + 1));
+    check(span == 156, $sformatf("loop-back costs no cycle (157 bundles in %0d cycles)", span + 1));
 
     // one-bundle body and a start bundle that spans three lines
     begin_scenario("loop short bodies");
@@ -1051,14 +1066,14 @@ module tb_fetch;
     place_bundle(body_end, 3);
     pc = place_run(body_end + 18, 400, 1, 7);
     load_image(0, pc + 64);
-    react_loop[0] = 0;
+    react_loop[0]  = 0;
     react_start[0] = body_start;
-    react_end[0] = body_end;
+    react_end[0]   = body_end;
     react_count[0] = 60;
     do_reset();
     ready_pct = 70;
-    checking = 1;
-    fif.run = 1'b1;
+    checking  = 1;
+    fif.run   = 1'b1;
     for (int i = 0; i < 60; i++) begin
       int target = accepted + 4 + int'($urandom_range(12));
       int guard = 0;
@@ -1079,8 +1094,8 @@ module tb_fetch;
       end
     end
     park();
-    check(mismatches == 0, $sformatf("%0d redirects inside a loop restore the counters",
-                                     redirects));
+    check(mismatches == 0, $sformatf("%0d redirects inside a loop restore the counters", redirects
+          ));
   endtask
 
   task automatic t_btb();
@@ -1114,18 +1129,18 @@ module tb_fetch;
     // the first bundle after a redirect is at D three cycles plus one per line it touches
     // after the redirect cycle
     after = (6 * bundle_len[0] + 31) / 32;
-    gap = accepted_cycle[0] - redirect_cycle;
-    $display("INFO redirect: first bundle accepted %0d cycles after the redirect, %0d lines",
-             gap, after);
-    check(gap == 3 + int'(after), $sformatf("redirect to D in %0d cycles, expected %0d", gap,
-                                            3 + after));
-    gap = accepted_cycle[i_branch + 1] - accepted_cycle[i_branch];
+    gap   = accepted_cycle[0] - redirect_cycle;
+    $display("INFO redirect: first bundle accepted %0d cycles after the redirect, %0d lines", gap,
+             after);
+    check(gap == 3 + int'(after), $sformatf(
+          "redirect to D in %0d cycles, expected %0d", gap, 3 + after));
+    gap   = accepted_cycle[i_branch+1] - accepted_cycle[i_branch];
     // the target bundle costs one cycle for every line it touches
     after = ((pcs[i_target] % 32) + 6 * bundle_len[pcs[i_target]] + 31) / 32;
     $display("INFO btb: predicted taken branch, next bundle after %0d cycles, target on %0d lines",
              gap, after);
-    check(gap - 1 == int'(after), $sformatf("predicted branch costs %0d cycles, expected %0d",
-                                            gap - 1, after));
+    check(gap - 1 == int'(after), $sformatf(
+          "predicted branch costs %0d cycles, expected %0d", gap - 1, after));
     check(mismatches == 0, "stream follows the trained target");
 
     // one not-taken update leaves the counter at 1, not predicted
@@ -1140,9 +1155,9 @@ module tb_fetch;
     train(pcs[i_branch], pcs[i_target], 1);
     train(pcs[i_branch], pcs[i_target], 1);
     train(pcs[i_branch], pcs[i_target], 1);
-    react_loop[pcs[2]] = 0;
+    react_loop[pcs[2]]  = 0;
     react_start[pcs[2]] = pcs[3];
-    react_end[pcs[2]] = pcs[i_branch];
+    react_end[pcs[2]]   = pcs[i_branch];
     react_count[pcs[2]] = 4;
     redirect_to(0, no_loops());
     ready_pct = 80;
@@ -1180,9 +1195,13 @@ module tb_fetch;
       int placed = 0;
       for (int i = 0; i < 400 && placed < 3; i++) begin
         int unsigned last_parcel = pc + 6 * bundle_len[pc] - 2;
-        if (i > 40 && i % 7 == 0 && last_parcel % 4 == 0 && !word_err.exists(last_parcel / 4)
-            && !word_err.exists(last_parcel / 4 - 1) && !word_err.exists(last_parcel / 4 + 1))
-        begin
+        if (i > 40 && i % 7 == 0 && last_parcel % 4 == 0 && !word_err.exists(
+                last_parcel / 4
+            ) && !word_err.exists(
+                last_parcel / 4 - 1
+            ) && !word_err.exists(
+                last_parcel / 4 + 1
+            )) begin
           inject(last_parcel, 2);
           placed++;
         end
@@ -1205,7 +1224,8 @@ module tb_fetch;
     dma_read(32'h9010);
     dma_read(32'h9020);
     dma_drain();
-    check(dma_rsp_bad == 0, "DMA read of a double error and a partial write over one answer rsp_err");
+    check(dma_rsp_bad == 0,
+          "DMA read of a double error and a partial write over one answer rsp_err");
 
     // a single error seen by a DMA read is repaired at once, not when the walk comes by
     inject(32'h9100, 1);
@@ -1218,18 +1238,18 @@ module tb_fetch;
     // let the scrubber walk the whole ITCM three times while fetch is idle (a pass takes
     // two cycles per line, and a line with two single errors needs two passes)
     repeat (3 * 2 * RamWords + 200) @(posedge clk);
-    check(fixes_seen == fixes_expected, $sformatf("ecc_fix pulses %0d, expected %0d",
-                                                  fixes_seen, fixes_expected));
+    check(fixes_seen == fixes_expected, $sformatf(
+          "ecc_fix pulses %0d, expected %0d", fixes_seen, fixes_expected));
     restored = 0;
-    pending = 0;
+    pending  = 0;
     foreach (inj_word[i]) begin
       if (inj_kind[i] == 1 && inj_word[i] != 32'h9020 / 4) begin
         pending++;
         if (bd_read(int'(inj_word[i] % 8), int'(inj_word[i] / 8)) == inj_orig[i]) restored++;
       end
     end
-    check(restored == pending, $sformatf("scrubber restored %0d of %0d single errors",
-                                         restored, pending));
+    check(restored == pending, $sformatf(
+          "scrubber restored %0d of %0d single errors", restored, pending));
     // a DMA write that lands between a scrub read and its write-back must survive; the
     // delay after the hinting read is swept so that one trial falls into that window
     dma_rsp_bad = 0;
@@ -1268,9 +1288,9 @@ module tb_fetch;
     place_bundle(body_end, 5);
     pc = place_run(body_end + 30, 40, 1, 7);
     load_image(0, pc + 64);
-    react_loop[0] = 0;
+    react_loop[0]  = 0;
     react_start[0] = 12;
-    react_end[0] = body_end;
+    react_end[0]   = body_end;
     react_count[0] = 100;
     do_reset();
     dma_wait_max = 0;
@@ -1283,8 +1303,8 @@ module tb_fetch;
     park();
     dma_drain();
     check(mismatches == 0, "fetch stream correct under DMA traffic");
-    check(dma_rsp_bad == 0 && dma_rsp_count > 100,
-          $sformatf("%0d DMA responses match the image", dma_rsp_count));
+    check(dma_rsp_bad == 0 && dma_rsp_count > 100, $sformatf(
+          "%0d DMA responses match the image", dma_rsp_count));
     check(dma_wait_max <= MaxWait, $sformatf("longest DMA wait %0d cycles", dma_wait_max));
   endtask
 
@@ -1302,9 +1322,9 @@ module tb_fetch;
     place_bundle(body_end, 4);
     pc = place_run(body_end + 24, 40, 1, 7);
     load_image(0, pc + 64);
-    react_loop[0] = 0;
+    react_loop[0]  = 0;
     react_start[0] = 12;
-    react_end[0] = body_end;
+    react_end[0]   = body_end;
     react_count[0] = 50;
     do_reset();
     ready_pct = 100;
@@ -1332,7 +1352,7 @@ module tb_fetch;
     end_pc = place_run(0, 600, 1, 7);
     load_image(0, end_pc + 64);
     do_reset();
-    ready_pct = 70;
+    ready_pct  = 70;
     traffic_on = 1;
     stream(100 + int'($urandom_range(100)), 5000);
     // reset while bundles and DMA requests are in flight
@@ -1398,8 +1418,8 @@ module tb_fetch;
     model_reset(0, 0, 0);
     m_start[0] = 0;
     m_start[1] = 0;
-    m_end[0] = 0;
-    m_end[1] = 0;
+    m_end[0]   = 0;
+    m_end[1]   = 0;
     check(!fif.valid, "no bundle offered right after the core reset");
     ready_pct = 70;
     stream(300, 8000);
@@ -1407,10 +1427,10 @@ module tb_fetch;
     park();
     dma_drain();
     responses = dma_rsp_count;
-    check(dma_rsp_bad == 0 && responses > 20,
-          $sformatf("%0d DMA responses across the core reset match the image", responses));
-    check(dma_gnt_in_core_reset > 0,
-          $sformatf("%0d DMA grants during the core reset", dma_gnt_in_core_reset));
+    check(dma_rsp_bad == 0 && responses > 20, $sformatf(
+          "%0d DMA responses across the core reset match the image", responses));
+    check(dma_gnt_in_core_reset > 0, $sformatf(
+          "%0d DMA grants during the core reset", dma_gnt_in_core_reset));
     check(mismatches == 0, "fetch restarts at PC 0 after the core reset");
   endtask
 
@@ -1507,9 +1527,9 @@ module tb_fetch;
     place_bundle(body_end, 5);
     pc = place_run(body_end + 30, 40, 1, 7);
     load_image(0, pc + 64);
-    react_loop[0] = 0;
+    react_loop[0]  = 0;
     react_start[0] = 12;
-    react_end[0] = body_end;
+    react_end[0]   = body_end;
     react_count[0] = 100;
     do_reset();
     dma_wait_max = 0;
@@ -1528,21 +1548,21 @@ module tb_fetch;
     park();
     dma_drain();
     dbg_drain();
-    $display("INFO debug during fetch: %0d debug responses, %0d aged grants, waits DMA %0d debug %0d",
-             dbg_rsp_count, dbg_aged_grants, dma_wait_max, dbg_wait_max);
+    $display(
+        "INFO debug during fetch: %0d debug responses, %0d aged grants, waits DMA %0d debug %0d",
+        dbg_rsp_count, dbg_aged_grants, dma_wait_max, dbg_wait_max);
     check(mismatches == 0, "fetch stream correct under DMA and debug traffic");
-    check(dma_rsp_bad == 0 && dbg_rsp_bad == 0 && dbg_rsp_count > 50,
-          $sformatf("%0d DMA and %0d debug responses match the image", dma_rsp_count,
-                    dbg_rsp_count));
+    check(dma_rsp_bad == 0 && dbg_rsp_bad == 0 && dbg_rsp_count > 50, $sformatf(
+          "%0d DMA and %0d debug responses match the image", dma_rsp_count, dbg_rsp_count));
     check(dma_wait_max <= MaxWait, $sformatf("longest DMA wait %0d cycles", dma_wait_max));
     check(dbg_wait_max <= DbgMaxWait && dbg_aged_grants > 0, $sformatf(
           "longest debug wait %0d cycles, %0d aged grants", dbg_wait_max, dbg_aged_grants));
 
     // the same with every strobe pattern on the debug port
     begin_scenario("debug any strobe");
-    react_loop[0] = 0;
+    react_loop[0]  = 0;
     react_start[0] = 12;
-    react_end[0] = body_end;
+    react_end[0]   = body_end;
     react_count[0] = 100;
     do_reset();
     dma_rsp_bad = 0;
@@ -1560,9 +1580,8 @@ module tb_fetch;
     dma_drain();
     dbg_drain();
     dbg_any_strb = 0;
-    check(mismatches == 0 && dma_rsp_bad == 0 && dbg_rsp_bad == 0 && dbg_rsp_count > 50,
-          $sformatf("fetch, DMA and %0d debug responses correct with any debug strobe",
-                    dbg_rsp_count));
+    check(mismatches == 0 && dma_rsp_bad == 0 && dbg_rsp_bad == 0 && dbg_rsp_count > 50, $sformatf(
+          "fetch, DMA and %0d debug responses correct with any debug strobe", dbg_rsp_count));
     check(dbg_wait_max <= DbgMaxWait, $sformatf("longest debug wait %0d cycles", dbg_wait_max));
   endtask
 
@@ -1629,9 +1648,9 @@ module tb_fetch;
     place_bundle(body_end, 4);
     pc = place_run(body_end + 24, 40, 1, 7);
     load_image_debug(0, pc + 64);
-    react_loop[0] = 0;
+    react_loop[0]  = 0;
     react_start[0] = 12;
-    react_end[0] = body_end;
+    react_end[0]   = body_end;
     react_count[0] = 50;
     do_reset();
     ready_pct = 100;
@@ -1648,7 +1667,8 @@ module tb_fetch;
     redirect_to(body_end, r);
     stream(40, 2000);
     park();
-    check(mismatches == 0, "loop code rewritten through the debug port is fetched after a redirect");
+    check(mismatches == 0,
+          "loop code rewritten through the debug port is fetched after a redirect");
   endtask
 
   task automatic t_debug_reset();

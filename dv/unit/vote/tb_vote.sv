@@ -72,9 +72,9 @@ module tb_vote;
     charged = leaked + int'(weight);
     if (charged > 255) charged = 255;
     if (ground_we) begin
-      m_mark = ground_bit;
-      m_perm = ground_bit;
-      m_run  = 0;
+      m_mark  = ground_bit;
+      m_perm  = ground_bit;
+      m_run   = 0;
       m_level = ground_bit ? leaked : 0;
     end else if (charge) begin
       m_mark  = 1;
@@ -142,13 +142,26 @@ module tb_vote;
   function automatic logic [31:0] model_word(int w, int index = -1);
     flog_record_t r;
     logic [31:0] word;
-    r = m_records[index < 0 ? m_select : index];
+    r = m_records[index<0?m_select : index];
     word = '0;
     unique case (w)
       0: word = r.cycle;
       1: word = r.pc;
-      2: word = {9'd0, r.third_slot, 1'b0, r.dup_slot, 1'b0, r.orig_slot, 2'd0, r.outcome, 2'd0,
-                 r.opclass, 1'b0, r.marked};
+      2:
+      word = {
+        9'd0,
+        r.third_slot,
+        1'b0,
+        r.dup_slot,
+        1'b0,
+        r.orig_slot,
+        2'd0,
+        r.outcome,
+        2'd0,
+        r.opclass,
+        1'b0,
+        r.marked
+      };
       3: word = 32'(r.orig_value[Xlen-1:0]);
       4: word = 32'(r.dup_value[Xlen-1:0]);
       5: word = 32'(r.third_value[Xlen-1:0]);
@@ -159,7 +172,9 @@ module tb_vote;
   endfunction
 
   function automatic logic [CsrAddrW-1:0] random_addr();
-    unique case ($urandom_range(3))
+    unique case ($urandom_range(
+        3
+    ))
       0: return CsrFlogStat;
       1: return CsrFlogSel;
       2: return CsrFaultCount0 + CsrAddrW'($urandom_range(15));
@@ -181,13 +196,15 @@ module tb_vote;
       expected = model_word(int'(csr_addr - CsrFlogWord0));
     end
     check(csr_hit === 1'b1, $sformatf("CSR %h not decoded", csr_addr));
-    check(csr_rdata === expected, $sformatf("CSR %h reads %h, expected %h", csr_addr, csr_rdata,
-                                            expected));
+    check(csr_rdata === expected, $sformatf(
+          "CSR %h reads %h, expected %h", csr_addr, csr_rdata, expected));
   endfunction
 
   // Debug readout: records by number, FLOGSTAT and the counters, zero elsewhere.
   function automatic logic [FaultSelW-1:0] random_sel();
-    unique case ($urandom_range(4))
+    unique case ($urandom_range(
+        4
+    ))
       0: return 8'h02;
       1: return 8'h10 + FaultSelW'($urandom_range(15));
       2, 3: return 8'h80 + FaultSelW'($urandom_range(127));
@@ -207,8 +224,8 @@ module tb_vote;
       n = int'(peek_sel - 8'h10);
       expected = (n / 4 < NumAslots) ? 32'(m_faults[n/4][n%4]) : '0;
     end
-    check(peek_rdata === expected, $sformatf("fault_sel %h reads %h, expected %h", peek_sel,
-                                             peek_rdata, expected));
+    check(peek_rdata === expected, $sformatf(
+          "fault_sel %h reads %h, expected %h", peek_sel, peek_rdata, expected));
   endfunction
 
   function automatic void model_log_step();
@@ -235,11 +252,11 @@ module tb_vote;
     rst_n = 1'b0;
     @(posedge clk);
     #1;
-    rst_n = 1'b1;
-    m_mark = 0;
-    m_perm = 0;
+    rst_n   = 1'b1;
+    m_mark  = 0;
+    m_perm  = 0;
     m_level = 0;
-    m_run = 0;
+    m_run   = 0;
     foreach (m_records[i]) m_records[i] = '0;
     m_newest = FlogEntries - 1;
     m_written = 0;
@@ -286,12 +303,18 @@ module tb_vote;
       model_bucket_step();
       model_log_step();
       #1;
-      check(mark === m_mark && perm === m_perm && int'(level) == m_level,
-            $sformatf("bucket: mark %0b perm %0b level %0d, expected %0b %0b %0d", mark, perm,
-                      level, m_mark, m_perm, m_level));
+      check(mark === m_mark && perm === m_perm && int'(level) == m_level, $sformatf(
+            "bucket: mark %0b perm %0b level %0d, expected %0b %0b %0d",
+            mark,
+            perm,
+            level,
+            m_mark,
+            m_perm,
+            m_level
+            ));
       check(flog_event === m_event, "fault_event does not follow the record write");
     end
-    flog_we = 1'b0;
+    flog_we   = 1'b0;
     csr_write = 1'b0;
   endtask
 
