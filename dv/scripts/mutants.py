@@ -45,9 +45,9 @@ FILE_TESTS = {
     "rtl/vote/nd_ophold.sv": "unit-core",
 }
 
-# survivors proved equivalent to the RTL, with the target that reruns the proof
+# survivors proved equivalent to the RTL, with the make target that reruns the proof
 EQUIVALENT = {
-    "17": "make mutant-equiv",
+    "17": "mutant-equiv",
 }
 
 # fixed operator list: (name, pattern, replacement)
@@ -245,6 +245,18 @@ def apply(mutant_id, out):
     return 0
 
 
+def prove_equivalent(mutant_id, workdir):
+    """Rerun the survivor's equivalence proof; only a passing proof counts."""
+    target = EQUIVALENT[mutant_id]
+    result = subprocess.run(["make", "-s", "-C", ROOT, target], capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    with open(os.path.join(workdir, f"m{mutant_id}-equiv.log"), "w") as handle:
+        handle.write(log)
+    if result.returncode == 0 and re.search(r"^.*\bPASS\b", log, re.MULTILINE):
+        return f"survived, proved equivalent by make {target}"
+    return f"survived, equivalence proof failed (make {target})"
+
+
 def run(ids, units):
     rows = read_table()
     if ids:
@@ -261,7 +273,7 @@ def run(ids, units):
     for row in rows:
         verdict = run_one(row, workdir)
         if verdict == "survived" and row["id"] in EQUIVALENT:
-            verdict = f"survived, proved equivalent ({EQUIVALENT[row['id']]})"
+            verdict = prove_equivalent(row["id"], workdir)
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
         if verdict == "killed" or verdict.startswith("survived, proved"):
             killed += 1
