@@ -22,6 +22,8 @@ SYN_RUN = $(SYN) $(ROOT)/tools/syn/synth.tcl
 # clock that synthesis builds nd_top for, in ps, inside the 3125 ps that timing is reported at
 SYN_TARGET = period 2700
 SYN_UNITS = python3 $(ROOT)/tools/syn/unit_report.py
+# one MAC lane alone, a flat netlist for the self-test's stuck-at coverage
+SYN_LANE_RUN = $(SYN_RUN) top nd_mac_lane
 
 # netlist simulation with the kit's cell models
 NETLIST_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
