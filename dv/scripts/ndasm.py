@@ -42,6 +42,7 @@ Directives: .org ADDR, .equ NAME, VALUE, .align N, .byte, .half, .word,
 .dword (values), .float (decimal numbers as binary32), .space N, and
 .syl VALUE for a raw 48-bit syllable
 (stop bit included by the writer), used for illegal encodings.
+.include "FILE" reads FILE, relative to the file that names it, in place.
 
 The image has one line per 64-bit word that the source touches:
 "AAAAAAAA DDDDDDDDDDDDDDDD" in hex, address 8-byte aligned, bytes not
@@ -50,6 +51,7 @@ given in the source are zero. The map lists "NAME ADDRESS" per label.
 
 import argparse
 import ast
+import os
 import re
 import struct
 import sys
@@ -487,6 +489,23 @@ class Assembler:
         raise AsmError(f'unknown directive "{name}"')
 
 
+def read_source(path, depth=0):
+    """Return the text of path with every .include line replaced by its file."""
+    if depth > 8:
+        raise AsmError(f'{path}: includes nested too deep')
+    with open(path) as f:
+        lines = f.read().splitlines()
+    text = []
+    for line in lines:
+        m = re.match(r'\s*\.include\s+"([^"]+)"\s*(;.*|//.*)?$', line)
+        if m:
+            name = os.path.join(os.path.dirname(path), m.group(1))
+            text.append(read_source(name, depth + 1))
+        else:
+            text.append(line)
+    return '\n'.join(text)
+
+
 def main():
     parser = argparse.ArgumentParser(description='Naha-DSP bundle assembler')
     parser.add_argument('source')
@@ -496,9 +515,8 @@ def main():
 
     asm = Assembler()
     try:
-        with open(args.source) as f:
-            asm.run(f.read())
-    except AsmError as err:
+        asm.run(read_source(args.source))
+    except (AsmError, OSError) as err:
         sys.exit(f'{args.source}: {err}')
 
     lines = [f'{addr:08x} {data:016x}\n' for addr, data in asm.words()]
