@@ -34,7 +34,15 @@ module tb_commit_monitor
   event trapped;
   event stopped;  // fires after each compared debug halt
 
-  initial print_trace = $test$plusargs("TRACE");
+  // With +NO_MODEL the trace is only followed, for runs whose results the
+  // model cannot predict, such as a program that reads a faulty operator
+  // through the marked member of a pair.
+  bit model_off = 1'b0;
+
+  initial begin
+    print_trace = $test$plusargs("TRACE");
+    model_off   = $test$plusargs("NO_MODEL");
+  end
 
   // Clear the end-of-test flags at a reset of the core.
   function automatic void restart();
@@ -358,6 +366,28 @@ module tb_commit_monitor
                   "ground on the bundle at pc %h, but no ground command waits", trace_i.pc));
   endfunction
 
+  // FOLLOW WITHOUT THE MODEL
+  function automatic void follow_commit();
+    if (commits == 0) first_commit_cycle = cycle;
+    last_commit_cycle = cycle;
+    commits++;
+    last_pc = trace_i.pc;
+    if (print_trace) $display("%t commit %h%s", $time, trace_i.pc, trace_i.halt ? " halt" : "");
+    if (trace_i.halt) halted = 1'b1;
+    ->committed;
+  endfunction
+
+  function automatic void follow_trap();
+    traps++;
+    if (trace_i.cause == CauseMcheck) machine_checks++;
+    last_cause = trace_i.cause;
+    if (print_trace)
+      $display(
+          "%t trap cause %0h mcause %0d epc %h", $time, trace_i.cause, trace_i.mcause, trace_i.epc
+      );
+    ->trapped;
+  endfunction
+
   // A commit and a younger trap may share a cycle, and the commit is older.
   always @(posedge clk_i) begin
     core_cycle = rst_ni ? core_cycle + 1 : 0;
@@ -381,11 +411,16 @@ module tb_commit_monitor
                       ));
       if (trace_i.ground && !trace_i.valid)
         tb_pkg::check(1'b0, "trace: ground without a committing bundle");
-      if (trace_i.valid) begin
-        compare_commit(tb_pkg::nd_model_step());
-        if (trace_i.ground) apply_ground();
+      if (model_off) begin
+        if (trace_i.valid) follow_commit();
+        if (trace_i.trap) follow_trap();
+      end else begin
+        if (trace_i.valid) begin
+          compare_commit(tb_pkg::nd_model_step());
+          if (trace_i.ground) apply_ground();
+        end
+        if (trace_i.trap) compare_trap(tb_pkg::nd_model_step());
       end
-      if (trace_i.trap) compare_trap(tb_pkg::nd_model_step());
       if (trace_i.debug && !trace_i.valid && !trace_i.trap) compare_debug();
     end
   end

@@ -424,11 +424,12 @@ module tb_fault_inject
                     aw_count,
                     ext_stores_committed
                     ));
-    tb_pkg::check(fault_events == tb_pkg::nd_model_vote_records(), $sformatf(
-                  "vote: %0d fault_event_o pulses, the model wrote %0d fault-log records",
-                  fault_events,
-                  tb_pkg::nd_model_vote_records()
-                  ));
+    if (!tb_top.u_monitor.model_off)
+      tb_pkg::check(fault_events == tb_pkg::nd_model_vote_records(), $sformatf(
+                    "vote: %0d fault_event_o pulses, the model wrote %0d fault-log records",
+                    fault_events,
+                    tb_pkg::nd_model_vote_records()
+                    ));
     tb_pkg::check(tb_pkg::nd_model_vote_warnings() == 0, $sformatf(
                   "vote: %0d votes or bucket reads, the first in cycle %0d, lie within a few %s",
                   tb_pkg::nd_model_vote_warnings(),

@@ -842,13 +842,21 @@ module tb_top;
       end
       tb_pkg::check(core_halted_o, "end: core_halted_o low 1000 cycles after HALT");
     end
-    tb_pkg::check(machine_check_o == (tb_pkg::nd_model_machine_check() != 0), $sformatf(
-                  "end: machine_check_o %0b after %0d machine checks",
-                  machine_check_o,
-                  u_monitor.machine_checks
-                  ));
-    compare_dtcm();
-    compare_external();
+    if (u_monitor.model_off) begin
+      tb_pkg::check(machine_check_o == (u_monitor.machine_checks != 0), $sformatf(
+                    "end: machine_check_o %0b after %0d machine checks",
+                    machine_check_o,
+                    u_monitor.machine_checks
+                    ));
+    end else begin
+      tb_pkg::check(machine_check_o == (tb_pkg::nd_model_machine_check() != 0), $sformatf(
+                    "end: machine_check_o %0b after %0d machine checks",
+                    machine_check_o,
+                    u_monitor.machine_checks
+                    ));
+      compare_dtcm();
+      compare_external();
+    end
     tb_pkg::check(u_fault.expected_fired(), "fault: the injection never fired");
     if (snoop_enable) tb_pkg::check(snoops > 0, "snoop: no store to the snooped word");
     if (doorbell_enable) tb_pkg::check(doorbells > 0, "doorbell: never rung");
