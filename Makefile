@@ -257,6 +257,46 @@ known-rtl:
 	cd $(SYN_DIR)/known-rtl && $(SIM_RUN) -F $(ROOT)/dv/netlist/tb_top_rtl.f \
 	  $(SIM_TOP) tb_top_netlist $(SIM_SEED) $(SEED)
 
+# SELF-TEST
+# The boot self-test of sw/ (see Boot self-test). selftest assembles it with its
+# reset entry, selftest-gen writes it again with the signatures of the
+# reference model, selftest-cycles runs it from reset and gives its length,
+# and selftest-coverage grades the operands it drives into lane 0 of A0 on the
+# synthesized lane with kyupy. The coverage target runs outside CI.
+SELFTEST_DIR := $(BUILD)/sw
+LANE_DIR := $(SYN_DIR)/mac_lane
+LANE_COVERAGE_DIR := $(BUILD)/selftest-coverage
+LANE_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+
+.PHONY: selftest selftest-gen selftest-cycles selftest-coverage synth-lane
+
+selftest:
+	mkdir -p $(SELFTEST_DIR)
+	python3 dv/scripts/ndasm.py sw/boot.s -o $(SELFTEST_DIR)/selftest.img -m $(SELFTEST_DIR)/selftest.map
+
+selftest-gen: model-build
+	python3 sw/gen_selftest.py $(BUILD)/model/ndrun --work $(SELFTEST_DIR)/gen
+
+selftest-cycles: selftest
+	dv/scripts/run_test.sh selftest_boot
+	grep -E "^mark: bundle" $(BUILD)/tb/selftest_boot/sim.log
+
+synth-lane:
+	mkdir -p $(LANE_DIR)
+	cd $(LANE_DIR) && $(SYN_LANE_RUN) out $(LANE_DIR) sdc $(ROOT)/syn/nd_mac_lane.sdc \
+	  list $(ROOT)/rtl/pkg.f list $(ROOT)/rtl/aslot.f > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	cat $(LANE_DIR)/results.txt
+
+selftest-coverage: synth-lane
+	python3 -c "import kyupy" || { echo "kyupy is not installed (pip install kyupy)"; exit 1; }
+	mkdir -p $(LANE_COVERAGE_DIR)
+	dv/scripts/run_test.sh -o $(LANE_COVERAGE_DIR) selftest_boot +LANE_TRACE=$(LANE_COVERAGE_DIR)/lane.txt
+	python3 dv/scripts/selftest_cov.py $(LANE_DIR)/nd_mac_lane.v $(LANE_COVERAGE_DIR)/lane.txt \
+	  $(LANE_LIBS) > $(LANE_COVERAGE_DIR)/coverage.txt; \
+	  status=$$?; cat $(LANE_COVERAGE_DIR)/coverage.txt; exit $$status
+
 # FORMAL
 # The TCM arbiters with free requesters: the order and wait properties by
 # k-induction, and covers that reach the longest waits.
