@@ -148,6 +148,15 @@ COUNT,HOLD                         the jth commit of PC, for the first
 +DBG=FILE                          debug script from the cases folder
 +HOLD_FETCH                        fetch_enable_i stays low until the debug
                                    script raises it
++NO_MODEL                          the trace is followed but not compared
+                                   with the model, and neither is the DTCM
+                                   at the end (see :doc:`selftest`)
++EXPECT_WORDn=ADDR,VALUE           word ADDR (n 0 to 15) must have been
+                                   stored last with VALUE, from the trace
++LANE_TRACE=FILE, +LANE_SLOT=N,    lane inputs in every cycle and the
++LANE_INDEX=L                      operands of every committed MAC-class
+                                   syllable of the slot, for make
+                                   selftest-coverage
 =================================  ==========================================
 
 While rst_ni is low we check in every cycle after the first edge that
@@ -435,6 +444,10 @@ tb_fault_inject.sv.
        pass) against the fault-free run, limit 24 extra cycles. make
        vote-marked reruns them with each operator they use marked alone
        (24 runs) and requires the fault-free cycle count.
+     -
+   * - selftest_boot, selftest_kernel
+     - The boot self-test fault-free and with a stuck operator of each
+       class, and a kernel after it (:doc:`selftest`).
      -
    * - random_N
      - Programs from randprog.py, one per line of
