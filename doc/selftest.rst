@@ -41,18 +41,18 @@ The operands come from fixed corner values and then from a generator
 (x + 0x9e3779b9, y = ror(y, 7) xor x), and the same operation list runs
 once per operand set.
 
-======  =======  =====  =================================================
-Class   Corners  Sets   Operations
-======  =======  =====  =================================================
-ALU     4        6      all 23 opcodes, both SEL cases, immediates
-Shifter 4        6      all 11 opcodes, register and immediate amounts,
-                        CLS and CLZ of shifted values
-MAC     4        14     MUL, MUL2Q and CMULQ under the sign controls,
-                        MUL32 plain, Q31 and unsigned, MAC, MAC2S, CMACR,
-                        CMACI, MAC32 Q31 and unsigned, ACCW, EXTR in three
-                        rounding and saturation modes
-FMA     5        6      the seven opcodes in RNE, RTZ, RDN and RUP
-======  =======  =====  =================================================
+=======  =======  =====  =================================================
+Class    Corners  Sets   Operations
+=======  =======  =====  =================================================
+ALU      4        6      all 23 opcodes, both SEL cases, immediates
+Shifter  4        6      all 11 opcodes, register and immediate amounts,
+                         CLS and CLZ of shifted values
+MAC      4        14     MUL, MUL2Q and CMULQ under the sign controls,
+                         MUL32 plain, Q31 and unsigned, MAC, MAC2S, CMACR,
+                         CMACI, MAC32 Q31 and unsigned, ACCW, EXTR in three
+                         rounding and saturation modes
+FMA      5        6      the seven opcodes in RNE, RTZ, RDN and RUP
+=======  =======  =====  =================================================
 
 The FMA corners are infinity times zero, an overflow, a subnormal result, a
 quiet NaN and a cancellation. Its generated operands have their exponents
@@ -74,9 +74,9 @@ What the program relies on
   sets permanence, so it cannot be cleared during the phase.
 - A FAULTVEC write applies to the bundles fetched after the CSRW restart.
 - One operator is faulty at a time. A faulty helper ALU or shifter is
-  voted like any pair: the third slot is n, or p when the class under test
-  is not the helper's class, so the majority is right and the signature
-  stays correct. The vote marks the helper, and the next FAULTVEC write
+  voted like any pair. Its third slot is n or p, whichever is lower and
+  not marked for the helper's class (n when the helper's class is the one
+  under test), so the majority is right and the signature stays correct. The vote marks the helper, and the next FAULTVEC write
   clears that mark again. The helper's own phase then finds the fault.
 - No pair ever has both members marked, so the program raises no machine
   check 2. The only marks in a phase are p's and a voted helper's, and
@@ -180,8 +180,10 @@ Stuck-at coverage of a MAC lane
 lane 0 of A0 on the synthesized nd_mac_lane, with kyupy. It synthesizes the
 lane alone for the ASAP7 slow corner (515 cells, no flops), runs
 selftest_boot with +LANE_TRACE and then ``dv/scripts/selftest_cov.py``. The
-target runs outside CI, and kyupy is installed with pip (numba, which kyupy
-uses when it is present, shortens the run from tens of minutes to a few).
+target runs outside CI. kyupy is installed with pip, and so is numba, which
+kyupy uses when it is present. Without numba kyupy falls back to plain
+Python, which was too slow for us to wait for, and with it the target takes
+a few minutes.
 
 kyupy does not know the ASAP7 cells, so the script reads the function of
 every cell from the Liberty files and builds each cell from kyupy's gates.
