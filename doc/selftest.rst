@@ -98,8 +98,11 @@ same-bundle pairs only, so it opens no TRF entry.
 Run length: the self-test returns 20,884 cycles after its CALL commits,
 in 12,578 bundles (``make selftest-cycles``, fault-free, seed 1: the CALL
 commits in cycle 12 and the bundle after the return in cycle 20,896). A
-faulty ALU or shifter adds a vote for each helper pair that it spoils, and
-those runs were not timed.
+faulty ALU or shifter also spoils helper pairs, which are voted. In the
+stuck runs below the bundle after the return committed in cycle 21,058
+(ALU of A0), 21,050 (ALU of A2), 20,978 (shifter of A1) and 20,998
+(shifter of A3). A stuck MAC lane or FMA is never a helper and costs no
+cycle (20,896).
 
 State on return:
 
