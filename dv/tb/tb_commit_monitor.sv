@@ -36,7 +36,7 @@ module tb_commit_monitor
 
   // With +NO_MODEL the trace is only followed, for runs whose results the
   // model cannot predict, such as a program that reads a faulty operator
-  // through the marked member of a pair.
+  // through a pair whose other member is marked.
   bit model_off = 1'b0;
 
   initial begin
