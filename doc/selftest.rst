@@ -203,7 +203,9 @@ It first checks that the netlist gives the exact product on every vector.
   commits. A syllable counts only when it committed and A0 was not
   marked for the MAC, which is the A0 MAC phase. Its lane inputs in both
   passes are computed from its operands as the slot steers them, and each
-  must appear among the recorded lane inputs.
+  must appear among the recorded lane inputs. The slot's result at C is
+  recorded as well, and the script's arithmetic must give that result for
+  every committed syllable, marked or not.
 - Detection. A fault is detected when it changes the committed value of at
   least one counted syllable (the register result, or the accumulator
   that the program reads back before the next accumulation). The program

@@ -6,7 +6,7 @@ Usage: selftest_cov.py NETLIST LANE_TRACE LIBERTY... [--lane N] [--min PERCENT]
 NETLIST is the flat ASAP7 netlist of nd_mac_lane. LANE_TRACE is written by
 the testbench with +LANE_TRACE: the lane inputs in every cycle (L lines)
 and every MAC-class syllable that the lane's slot committed, with its
-operands as held at C (C lines). The LIBERTY files give the function of
+operands as held at C and the slot's result at C (C lines). The LIBERTY files give the function of
 every cell, from which the cells are built for kyupy.
 
 The lane has no flop, so one time frame is exact. A fault counts as
@@ -280,8 +280,8 @@ def read_trace(path, lane):
                     applied.append(tuple(int(x, 16) for x in fields[2:6]))
                 elif fields[0] == 'C':
                     opcode, ctl, marked = int(fields[3], 16), int(fields[4], 16), int(fields[5])
-                    a, b, acc = (int(x, 16) for x in fields[6:9])
-                    executions.append((opcode, ctl, marked, a, b, acc))
+                    a, b, acc, value = (int(x, 16) for x in fields[6:10])
+                    executions.append((opcode, ctl, marked, a, b, acc, value))
                 else:
                     raise ValueError(fields[0])
             except (ValueError, IndexError):
@@ -406,19 +406,29 @@ def main():
     applied_set = set(applied)
 
     # Observed syllables: committed, unmarked, and using the lane.
+    # Every committed result must follow from the lane arithmetic here, or
+    # the detection below would grade the wrong function.
     observed = []
     unmatched = 0
-    for opcode, ctl, marked, a, b, acc in executions:
+    misread = 0
+    for opcode, ctl, marked, a, b, acc, value in executions:
         if opcode not in LANE_OPS:
             continue
         calls = lane_calls(opcode, ctl, a, b)
         for (lane, _), call in calls.items():
             if lane == args.lane and call not in applied_set:
                 unmatched += 1
+        width = ACC if opcode in (MAC, MAC2S, CMACR, CMACI, MAC32) else 32
+        mask = (1 << width) - 1
+        exact = result(opcode, ctl, acc, {key: exact_product(call) for key, call in calls.items()})
+        if (exact & mask) != (value & mask):
+            misread += 1
         if not marked:
             observed.append((opcode, ctl, acc, calls))
     if unmatched:
         sys.exit(f'selftest_cov: {unmatched} committed lane operands never seen at the lane inputs')
+    if misread:
+        sys.exit(f'selftest_cov: {misread} committed results differ from the lane arithmetic')
     vectors = sorted({call for *_, calls in observed for (lane, _), call in calls.items()
                       if lane == args.lane})
     index = {call: i for i, call in enumerate(vectors)}

@@ -15,8 +15,8 @@ module tb_selftest
   // program must have stored last with VALUE. The stores are taken from the
   // commit trace, so the check also holds with +NO_MODEL.
   // +LANE_TRACE=FILE writes the inputs of one MAC lane in every cycle, and
-  // the operands of every MAC-class syllable that its slot commits, for the
-  // stuck-at coverage of the self-test. +LANE_SLOT and +LANE_INDEX pick the
+  // the operands and result at C of every MAC-class syllable that its slot
+  // commits, for the stuck-at coverage of the self-test. +LANE_SLOT and +LANE_INDEX pick the
   // lane (slot 0, lane 0 by default).
   int unsigned words = 0;
   logic [AddrW-1:0] word_addr[MaxWords];
@@ -81,8 +81,9 @@ module tb_selftest
 
   // LANE RECORD
   // One line per cycle with the lane inputs (L), and one per committed
-  // MAC-class syllable of the slot (C) with its operands as held at C. The C
-  // record is taken in the cycle before the bundle shows at W.
+  // MAC-class syllable of the slot (C) with its operands as held at C and
+  // the slot's own result at C. The C record is taken in the cycle before
+  // the bundle shows at W.
   logic [NumAslots-1:0][NumLanes-1:0][LaneW-1:0] lane_a;
   logic [NumAslots-1:0][NumLanes-1:0][LaneW-1:0] lane_b;
   logic [NumAslots-1:0][NumLanes-1:0] lane_a_unsigned;
@@ -90,6 +91,7 @@ module tb_selftest
   logic [NumAslots-1:0][Xlen-1:0] hold_a;
   logic [NumAslots-1:0][Xlen-1:0] hold_b;
   logic [NumAslots-1:0][AccW-1:0] hold_acc;
+  logic [NumAslots-1:0][AccW-1:0] slot_result;
 
   for (genvar slot = 0; slot < NumAslots; slot++) begin : g_slot
     for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
@@ -102,15 +104,17 @@ module tb_selftest
       assign lane_b_unsigned[slot][lane] =
           tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_lane[lane].u_mac_lane.b_unsigned;
     end
-    assign hold_a[slot]   = tb_top.u_dut.u_core.g_aslot[slot].u_ophold.c_a_o;
-    assign hold_b[slot]   = tb_top.u_dut.u_core.g_aslot[slot].u_ophold.c_b_o;
+    assign hold_a[slot] = tb_top.u_dut.u_core.g_aslot[slot].u_ophold.c_a_o;
+    assign hold_b[slot] = tb_top.u_dut.u_core.g_aslot[slot].u_ophold.c_b_o;
     assign hold_acc[slot] = tb_top.u_dut.u_core.g_aslot[slot].u_ophold.c_acc_o;
+    assign slot_result[slot] = tb_top.u_dut.u_core.g_aslot[slot].slot_bus.res_c;
   end
 
   bundle_t c_bundle;
   logic [Xlen-1:0] c_a;
   logic [Xlen-1:0] c_b;
   logic [AccW-1:0] c_acc;
+  logic [AccW-1:0] c_result;
   longint unsigned lane_cycle = 0;
 
   always @(posedge clk_i) begin
@@ -123,7 +127,7 @@ module tb_selftest
           c_bundle.aop[lane_slot].valid && c_bundle.aop[lane_slot].opclass == OpcMac)
         $fdisplay(
             lane_fd,
-            "C %0d %h %h %h %0d %h %h %h",
+            "C %0d %h %h %h %0d %h %h %h %h",
             lane_cycle,
             c_bundle.pc,
             c_bundle.aop[lane_slot].opcode,
@@ -131,12 +135,14 @@ module tb_selftest
             c_bundle.aop[lane_slot].err_opc,
             c_a,
             c_b,
-            c_acc
+            c_acc,
+            c_result
         );
       c_bundle = tb_top.u_dut.u_core.c_q;
       c_a = hold_a[lane_slot];
       c_b = hold_b[lane_slot];
       c_acc = hold_acc[lane_slot];
+      c_result = slot_result[lane_slot];
     end
   end
 
