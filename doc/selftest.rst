@@ -38,7 +38,7 @@ phases. A phase for class c on slot n works as follows:
 #. FAULTVEC is written with zero.
 
 The operands come from fixed corner values and then from a generator
-(x + 0x9e3779b9, y = ror(y, 7) xor x), and the same operation list runs
+(x = x + 0x9e3779b9, then y = ror(y, 7) xor x), and the same operation list runs
 once per operand set.
 
 =======  =======  =====  =================================================
