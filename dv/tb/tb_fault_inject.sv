@@ -23,6 +23,10 @@ module tb_fault_inject
   // VALUE, and flip2 for two cycles. An AGU net is matched on its address
   // half only. stuck holds VALUE from the start of the program.
   //
+  // hold keeps the bits of MASK at the bits of VALUE from the start of the
+  // program, while the other bits follow the net. It is never told to the
+  // model, so PC must be -.
+  //
   // PC tells the model. For an arithmetic flip it is the bundle whose
   // result is corrupted, in its Nth execution (decimal, 1 when left out,
   // for bundles in a loop). For an arithmetic stuck-at any value marks the
@@ -32,6 +36,7 @@ module tb_fault_inject
   typedef struct {
     bit             active;
     bit             stuck;
+    bit             hold;          // only the bits of MASK
     int unsigned    length;        // cycles a flip holds
     int             target;
     logic [63:0]    value;
@@ -47,6 +52,11 @@ module tb_fault_inject
 
   inject_t injects[MaxInjects];
   bit armed = 1'b0;
+
+  // +INJ_AT=N starts every flip and hold in cycle N after fetch enable (as
+  // the commit monitor counts cycles), whatever the value on the net, for
+  // the fault campaign.
+  int inject_at = -1;
 
   // +INJ_WINDOW=START,END holds the stuck-ats only from the commit of the
   // bundle at START to the commit of the bundle at END, for programs that
@@ -128,6 +138,7 @@ module tb_fault_inject
     inject_t entry;
     entry.active = 1'b1;
     entry.stuck = (mode == "stuck");
+    entry.hold = (mode == "hold");
     entry.length = (mode == "flip2") ? 2 : 1;
     entry.target = target_of(net, slot.atoi());
     entry.value = tb_pkg::hex64("inject", value);
@@ -141,7 +152,10 @@ module tb_fault_inject
     entry.cycle = 0;
     if (mode == "flip" && is_agu(entry.target) && entry.tell_model)
       $fatal(1, "inject: +INJ%0d, a flipped AGU copy is retried, so PC must be -", index);
-    if ((mode != "stuck" && mode != "flip" && mode != "flip2") || entry.target < 0 || pc == "")
+    if (entry.hold && entry.tell_model)
+      $fatal(1, "inject: +INJ%0d, the model cannot follow a hold, so PC must be -", index);
+    if ((mode != "stuck" && mode != "flip" && mode != "flip2" && mode != "hold") ||
+        entry.target < 0 || pc == "")
       $fatal(1, "inject: cannot read +INJ%0d=%s", index, spec);
     injects[index] = entry;
   endfunction
@@ -171,6 +185,7 @@ module tb_fault_inject
       dma_delay = tb_pkg::next_field(text).atoi();
       dma_enable = 1'b1;
     end
+    void'($value$plusargs("INJ_AT=%d", inject_at));
     void'($value$plusargs("INJ_STORE_CHECKS=%d", store_checks_expected));
     ext_check = $test$plusargs("INJ_EXT_CHECK");
     void'($value$plusargs("INJ_EXT_READS=%d", ext_reads_expected));
@@ -270,13 +285,33 @@ module tb_fault_inject
   // FORCING
   // One block per net. The forced value sits in a static variable because a
   // force cannot reference the automatic loop index.
+  //
+  // A hold is released at every falling edge and forced again 1 ps later
+  // from the net's own value, which the release has let settle. Nothing
+  // samples the net between the edges, so each rising edge sees the value of
+  // its cycle with the held bits.
   `define TB_INJECT_NET(ID, NET, WIDTH, MATCH) \
     logic [WIDTH-1:0] forced_value; \
     int unsigned held; \
     always @(negedge clk_i) begin \
       for (int i = 0; i < MaxInjects; i++) begin \
         if (!armed || !injects[i].active || injects[i].target != (ID)) continue; \
-        if (injects[i].stuck) begin \
+        if (injects[i].hold) begin \
+          if (injects[i].holding) begin \
+            release NET; \
+            #1ps; \
+            forced_value = (NET & ~(WIDTH)'(injects[i].mask)) | \
+                           ((WIDTH)'(injects[i].value) & (WIDTH)'(injects[i].mask)); \
+            force NET = forced_value; \
+          end else if (inject_at < 0 || int'(tb_top.u_monitor.cycle) >= inject_at) begin \
+            forced_value = (NET & ~(WIDTH)'(injects[i].mask)) | \
+                           ((WIDTH)'(injects[i].value) & (WIDTH)'(injects[i].mask)); \
+            force NET = forced_value; \
+            injects[i].holding = 1'b1; \
+            injects[i].fired = 1'b1; \
+            injects[i].cycle = tb_top.u_watchdog.cycles; \
+          end \
+        end else if (injects[i].stuck) begin \
           if (injects[i].holding && window_enable && !window_open) begin \
             release NET; \
             injects[i].holding = 1'b0; \
@@ -292,6 +327,15 @@ module tb_fault_inject
         end else if (injects[i].holding) begin \
           release NET; \
           injects[i].holding = 1'b0; \
+        end else if (!injects[i].fired && inject_at >= 0) begin \
+          if (int'(tb_top.u_monitor.cycle) == inject_at) begin \
+            held = 1; \
+            forced_value = NET ^ (WIDTH)'(injects[i].mask); \
+            force NET = forced_value; \
+            injects[i].holding = 1'b1; \
+            injects[i].fired = 1'b1; \
+            injects[i].cycle = tb_top.u_watchdog.cycles; \
+          end \
         end else if (!injects[i].fired && \
                      ((NET ^ (WIDTH)'(injects[i].value)) & (WIDTH)'(MATCH)) == '0) begin \
           held = 1; \
@@ -409,6 +453,10 @@ module tb_fault_inject
       if (!injects[i].active) continue;
       tb_pkg::check(injects[i].fired, $sformatf("inject: +INJ%0d never fired", i));
       if (injects[i].fired) $display("inject: +INJ%0d fired in cycle %0d", i, injects[i].cycle);
+    end
+    if (inject_at >= 0) begin
+      $display("inject: started %0d cycles after fetch enable, machine_check_o %0b, %0d cycles",
+               inject_at, tb_top.machine_check_o, tb_top.u_watchdog.cycles);
     end
     if (window_enable)
       tb_pkg::check(window_seen && !window_open,

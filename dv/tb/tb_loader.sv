@@ -78,4 +78,40 @@ module tb_loader
     `undef TB_DTCM
   endfunction
 
+  // The DTCM as its macros hold it, for runs that skip the read-back through
+  // the AXI slave. A half whose check bits do not match its data counts in
+  // bad_halves.
+  function automatic void read_dtcm(output logic [63:0] dtcm_image[DtcmWords],
+                                    output int unsigned bad_halves);
+    `define TB_DTCM(B, H) \
+    for (int row = 0; row < MacroWords; row++) \
+      dtcm_macro[B][H][row] = tb_top.u_dut.u_mem.u_dtcm.g_bank[B].u_bank.g_half[H].u_ram.mem_q[row];
+    `TB_DTCM(0, 0)
+    `TB_DTCM(0, 1)
+    `TB_DTCM(1, 0)
+    `TB_DTCM(1, 1)
+    `TB_DTCM(2, 0)
+    `TB_DTCM(2, 1)
+    `TB_DTCM(3, 0)
+    `TB_DTCM(3, 1)
+    `TB_DTCM(4, 0)
+    `TB_DTCM(4, 1)
+    `TB_DTCM(5, 0)
+    `TB_DTCM(5, 1)
+    `TB_DTCM(6, 0)
+    `TB_DTCM(6, 1)
+    `TB_DTCM(7, 0)
+    `TB_DTCM(7, 1)
+    `undef TB_DTCM
+
+    bad_halves = 0;
+    for (int word = 0; word < DtcmWords; word++) begin
+      for (int half = 0; half < 2; half++) begin
+        logic [RamDataW-1:0] stored = dtcm_macro[word%DtcmBanks][half][word/DtcmBanks];
+        if (stored != codeword(stored[EccDataW-1:0])) bad_halves++;
+        dtcm_image[word][32*half+:32] = stored[31:0];
+      end
+    end
+  endfunction
+
 endmodule

@@ -325,6 +325,8 @@ module tb_top;
   string test_name = "unnamed";
   string image_file = "";
   string dump_file = "";
+  string readback = "";
+  bit backdoor_readback = 1'b0;  // +READBACK=backdoor
   int unsigned seed = 1;
   bit end_on_trap = 1'b0;
   int unsigned max_traps = 0;
@@ -447,6 +449,31 @@ module tb_top;
       dump_fd = $fopen(dump_file, "w");
       if (dump_fd == 0) $fatal(1, "cannot write %s", dump_file);
     end
+
+    // +READBACK=backdoor reads the macros instead, for the fault campaign,
+    // where the read-back through the slave would take most of each run.
+    if (backdoor_readback) begin
+      logic [63:0] macros[DtcmWords];
+      int unsigned bad_halves;
+      u_loader.read_dtcm(macros, bad_halves);
+      tb_pkg::check(bad_halves == 0, $sformatf(
+                    "readback: %0d DTCM halves with bad check bits", bad_halves));
+      for (int word = 0; word < DtcmWords; word++) begin
+        logic [31:0] addr = DtcmBase + 32'(word * 8);
+        if (dump_fd != 0) $fdisplay(dump_fd, "%08x %016x", addr, macros[word]);
+        if (macros[word] !== tb_pkg::nd_model_mem_read(addr)) begin
+          wrong++;
+          if (wrong <= 16)
+            $display(
+                "DTCM %h: %h, expected %h", addr, macros[word], tb_pkg::nd_model_mem_read(addr)
+            );
+        end
+      end
+      tb_pkg::check(wrong == 0, $sformatf("readback: %0d DTCM words differ from the model", wrong));
+      if (dump_fd != 0) $fclose(dump_fd);
+      return;
+    end
+
     for (int word = 0; word < DtcmWords; word += LoadBeats) begin
       u_dma.read_burst(DtcmBase + 32'(word * 8), LoadBeats, 3'd3, data, resp, ok);
       tb_pkg::check(ok, $sformatf("readback: DTCM burst at %h broken", DtcmBase + 32'(word * 8)));
@@ -782,6 +809,10 @@ module tb_top;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("IMAGE=%s", image_file));
     void'($value$plusargs("DUMP=%s", dump_file));
+    if ($value$plusargs("READBACK=%s", readback)) begin
+      if (readback == "backdoor") backdoor_readback = 1'b1;
+      else if (readback != "axi") $fatal(1, "+READBACK=%s is neither axi nor backdoor", readback);
+    end
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("TIMEOUT=%d", u_watchdog.limit));
     void'($value$plusargs("DMA_DELAY=%d", u_dma.max_delay));
