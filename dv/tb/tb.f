@@ -12,6 +12,7 @@ tb_loader.sv
 tb_debug.sv
 tb_top.sv
 tb_fault_inject.sv
+tb_stream.sv
 tb_ext_hold.sv
 tb_apb_match.sv
 tb_tmr_upset.sv
