@@ -60,7 +60,7 @@ elab:
 # The voting targets measure the recovery cost and run the random
 # programs with one injection each (see VOTING RECOVERY COST below).
 test: top-tests unit model-test agu-rtl known-rtl vote-delay vote-random vote-marked vote-kernel-flip \
-  debug-steps
+  debug-steps faults-ci
 
 # Every user of the model's programs waits for one build of them.
 model-build:
@@ -300,6 +300,21 @@ clean:
 # then with one, two or four mismatching pairs, and fails a delay over 24
 # cycles. vote-marked reruns the kernels with each operator they use marked
 # alone and requires the fault-free cycle count.
+#
+# vote-sweep flips every operator result of one loop pass of each campaign
+# kernel, one at a time, and fails a run over 24 extra cycles. It runs
+# vote-delay-long first, for the placements that the kernels lack.
+# vote-sweep-marked repeats it with the flipped operator marked beforehand
+# and requires the fault-free cycle count. Both run outside CI, which keeps
+# vote-kernel-flip and vote-marked.
+vote-sweep: model-build verilator-build vote-delay-long
+	python3 dv/scripts/faults.py --sweep flip --jobs $(JOBS) --sim $(FAULT_SIM) \
+	  --build $(BUILD)/vote-sweep
+
+vote-sweep-marked: model-build verilator-build
+	python3 dv/scripts/faults.py --sweep marked --jobs $(JOBS) --sim $(FAULT_SIM) \
+	  --build $(BUILD)/vote-sweep-marked
+
 VOTE_DELAY_TESTS := vote_multi-one vote_multi-two vote_multi-four vote_multi-orig
 VOTE_MARKED_KERNELS := $(foreach c,0 1 2 3,fir_short_mac$(c) arf_alu$(c) arf_mac$(c) fft_alu$(c) \
   fft_shf$(c) fft_mac$(c))
@@ -307,7 +322,7 @@ $(foreach k,$(filter fir_short_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k)
 $(foreach k,$(filter arf_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := arf))
 $(foreach k,$(filter fft_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := fft))
 
-.PHONY: vote-delay vote-marked vote-random
+.PHONY: vote-delay vote-delay-long vote-marked vote-random
 
 # Random programs with one flip or stuck-at each, from
 # dv/tests/cases/random_vote_seeds.txt
@@ -330,17 +345,29 @@ vote-random: model-build
 	done < $(VOTE_RANDOM_LIST); \
 	exit $$status
 
+# $(call vote_delay,CLEAN TEST,TESTS)
+define vote_delay
+base=$$(sed -n 's/^mark: bundle [0-9a-f]* committed in cycle \([0-9]*\)$$/\1/p' \
+  $(BUILD)/top/$(1)/sim.log); \
+test -n "$$base" || { echo "$(1): no fault-free commit cycle"; exit 1; }; \
+status=0; \
+for test in $(2); do \
+  bash dv/scripts/run_test.sh -n $(SEED) -o $(BUILD)/top/$$test-delay $$test +MARK_BASE=$$base \
+    || status=1; \
+  grep "^mark: [0-9]* cycles" $(BUILD)/top/$$test-delay/sim.log | sed "s/^/$$test: /"; \
+done; \
+exit $$status
+endef
+
 vote-delay: top-vote_multi-clean
-	base=$$(sed -n 's/^mark: bundle [0-9a-f]* committed in cycle \([0-9]*\)$$/\1/p' \
-	  $(BUILD)/top/vote_multi-clean/sim.log); \
-	test -n "$$base" || { echo "vote-delay: no fault-free commit cycle"; exit 1; }; \
-	status=0; \
-	for test in $(VOTE_DELAY_TESTS); do \
-	  bash dv/scripts/run_test.sh -n $(SEED) -o $(BUILD)/top/$$test-delay $$test +MARK_BASE=$$base \
-	    || status=1; \
-	  grep "^mark: [0-9]* cycles" $(BUILD)/top/$$test-delay/sim.log | sed "s/^/$$test: /"; \
-	done; \
-	exit $$status
+	$(call vote_delay,vote_multi-clean,$(VOTE_DELAY_TESTS))
+
+# The longest vote of the specification: four pairs in one bundle, one of
+# them an FMA and one a MUL32, with an external store held behind the vote.
+VOTE_LONG_TESTS := vote_long-fma vote_long-mul32 vote_long-four
+
+vote-delay-long: top-vote_long-clean
+	$(call vote_delay,vote_long-clean,$(VOTE_LONG_TESTS))
 
 vote-marked: $(addprefix kernel-,$(VOTE_MARKED_KERNELS))
 
@@ -366,6 +393,35 @@ vote-kernel-flip: model-build $(addprefix kernel-,$(VOTE_FLIP_KERNELS))
 	  done < $(BUILD)/kernels/$$kernel.flips; \
 	done; \
 	exit $$status
+
+# FAULT CAMPAIGN
+# Seeded single injections on the operator result buses of the campaign
+# kernels, each classed against the kernel's fault-free run as bit-identical,
+# machine check or escape (dv/scripts/faults.py). faults-ci runs a fixed
+# subset of 40 seeds that covers every kernel, kind and operator class.
+JOBS ?= $(shell nproc)
+FAULT_CI_JOBS ?= 2
+FAULT_SIM ?= verilator
+FAULT_BUILD := $(BUILD)/faults
+
+.PHONY: faults faults-ci vote-sweep vote-sweep-marked kernel-fir-traffic
+
+faults: model-build verilator-build
+	python3 dv/scripts/faults.py --jobs $(JOBS) --sim $(FAULT_SIM) --build $(FAULT_BUILD)
+
+faults-ci: model-build verilator-build
+	python3 dv/scripts/faults.py --ci --jobs $(FAULT_CI_JOBS) --sim $(FAULT_SIM) \
+	  --build $(FAULT_BUILD)-ci
+
+# The FIR over 4,096 samples while the DMA writes the next input block and
+# reads the previous output block at the rate of one 10 Msample/s beam at
+# 320 MHz, in bursts of 16 doublewords (one in every 1,024 cycles, one out
+# every 512), compared with the quiet run on the same simulator.
+KERNEL_ARGS_fir_traffic := +STREAM_IN=30000,2048,1024 +STREAM_OUT=34000,4096,512
+
+kernel-fir-traffic: vkernel-fir vkernel-fir_traffic
+	python3 dv/scripts/kernels.py check fir_traffic $(BUILD)/vkernels/fir_traffic.dump --timed \
+	  --against $(BUILD)/vkernels/fir.dump
 
 # DEBUG STEPS
 # Kernels stepped bundle by bundle over the debug port from the reset state,

@@ -23,6 +23,7 @@ TARGET_MACS_PER_CYCLE = 3.5
 TESTS = {
     'fir': ('fir.s', 4096, 1, 0),
     'fir_short': ('fir.s', 64, 2, 0),
+    'fir_traffic': ('fir.s', 4096, 1, 0),
     'fir_short_mac1': ('fir.s', 64, 2, 0x0040),
     'arf': ('arf.s', 48, 3, 0),
     'arf_alu2': ('arf.s', 48, 3, 0x0100),
@@ -538,24 +539,26 @@ def kernel_of(test):
 
 
 # COMMANDS
-def make_image(test, outdir):
-    program, size, seed, faultvec = TESTS[test]
+def make_image(test, outdir, faultvec=None, name=None):
+    program, size, seed, own_faultvec = TESTS[test]
+    faultvec = own_faultvec if faultvec is None else faultvec
+    name = name or test
     os.makedirs(outdir, exist_ok=True)
     source = os.path.join(CASES, program)
     with open(source) as f:
         check_placement(test, f.read())
-    code = os.path.join(outdir, f'{test}.code.img')
+    code = os.path.join(outdir, f'{name}.code.img')
     subprocess.run([sys.executable, os.path.join(HERE, 'ndasm.py'), source, '-o', code,
-                    '-m', os.path.join(outdir, f'{test}.map')], check=True)
+                    '-m', os.path.join(outdir, f'{name}.map')], check=True)
     data = Image()
     data.put(PARAM, np.zeros(8), 4)
     data.put(FAULTVEC, [faultvec], 4)
     KERNELS[kernel_of(test)][0](data, size, seed)
     with open(code) as f:
         lines = f.readlines()
-    with open(os.path.join(outdir, f'{test}.img'), 'w') as f:
+    with open(os.path.join(outdir, f'{name}.img'), 'w') as f:
         f.writelines(lines + data.lines())
-    print(f'{test}: {os.path.join(outdir, test + ".img")}')
+    print(f'{name}: {os.path.join(outdir, name + ".img")}')
 
 
 def cycle_count(dump):
@@ -563,7 +566,7 @@ def cycle_count(dump):
     return (end - start) & 0xffffffff
 
 
-def check(test, path, timed, reference, extra=None):
+def check(test, path, timed, reference, extra=None, against=None):
     _, size, seed, _ = TESTS[test]
     dump = Dump(path)
     results, useful_macs = KERNELS[kernel_of(test)][1](dump, size, seed)
@@ -605,6 +608,16 @@ def check(test, path, timed, reference, extra=None):
         else:
             print(f'FAIL {test}: {cycles} cycles, {expected_cycles} in {reference}')
             failed += 1
+    if against:
+        base = Dump(against)
+        base_cycles = cycle_count(base)
+        first, last = (int(v) for v in base.word32(BANKSTALL_START, 2))
+        base_stall = (last - first) & 0xffffffff
+        first, last = (int(v) for v in dump.word32(BANKSTALL_START, 2))
+        stall = (last - first) & 0xffffffff
+        print(f'{test}: {cycles - base_cycles} cycles more than {against}: '
+              f'{stall - base_stall} of bank-conflict stall, '
+              f'{cycles - base_cycles - stall + base_stall} of other stalls')
     if extra:
         base_cycles = cycle_count(Dump(extra[0]))
         print(f'{test}: {cycles - base_cycles} cycles more than {extra[0]}')
@@ -706,6 +719,9 @@ def main():
     p = sub.add_parser('image')
     p.add_argument('test', choices=sorted(TESTS))
     p.add_argument('outdir')
+    p.add_argument('--faultvec', type=lambda text: int(text, 0),
+                   help='FAULTVEC value in place of the test\'s own')
+    p.add_argument('--name', help='file name in place of the test name')
     p = sub.add_parser('check')
     p.add_argument('test', choices=sorted(TESTS))
     p.add_argument('dump')
@@ -715,20 +731,23 @@ def main():
                    help='require the cycle count of this earlier run')
     p.add_argument('--extra-cycles', nargs=2, metavar=('DUMP', 'LIMIT'),
                    help='allow at most LIMIT cycles more than this earlier run')
+    p.add_argument('--against', metavar='DUMP',
+                   help='split the cycles above this earlier run into bank-conflict and other stalls')
     p = sub.add_parser('flips')
     p.add_argument('image')
     p.add_argument('ndrun')
     p.add_argument('--count', type=int, default=6)
     args = parser.parse_args()
     if args.command == 'image':
-        make_image(args.test, args.outdir)
+        make_image(args.test, args.outdir, args.faultvec, args.name)
         return 0
     if args.command == 'flips':
         for placement in flip_placements(args.image, args.ndrun, args.count):
             print(placement)
         return 0
     try:
-        ok = check(args.test, args.dump, args.timed, args.same_cycles, args.extra_cycles)
+        ok = check(args.test, args.dump, args.timed, args.same_cycles, args.extra_cycles,
+                   args.against)
     except (OSError, KeyError, ValueError) as err:
         print(f'{args.test}: {err}')
         print(f'{args.test}: 0 passed, 1 failed')

@@ -1,0 +1,372 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, '..', '..'))
+sys.path.insert(0, HERE)
+import kernels  # noqa: E402
+from randprog import bundle_at, read_image  # noqa: E402
+
+CAMPAIGN_KERNELS = ('arf', 'fir_short', 'fft', 'biquad')
+KINDS = ('sa0', 'sa1', 'flip')
+WIDTH = {'alu': 32, 'shf': 32, 'lane0': 34, 'lane1': 34, 'fma': 32}
+CLASS = {'alu': 'alu', 'shf': 'shf', 'lane0': 'mac', 'lane1': 'mac', 'fma': 'fma'}
+CAUSE_MCHECK = 6
+TARGET_IDENTICAL = 0.999
+CI_COUNT = 40
+
+# The last bundle of each kernel's loop body, and the passes of that loop
+LOOP_END = {'arf': 'record_end', 'fir_short': 'group_end', 'fft': 'butterfly_end',
+            'biquad': 'sample_end'}
+ITERATIONS = {'arf': 48, 'fir_short': 16, 'fft': 16, 'biquad': 256}
+
+# Recovery sweep: the bit flipped on each net, one that reaches the
+# committed result of every opcode the kernels use, and the limit
+SWEEP_BIT = {'alu': 30, 'shf': 30, 'lane0': 24, 'fma': 30}
+RECOVERY_LIMIT = 24
+MARK_BIT = {'alu': 0, 'shf': 1, 'lane0': 2, 'fma': 3}
+
+# The CYCLE and BANKSTALL stamps of the parameter block hold times, which a
+# vote delays, so the DTCM compare leaves them out.
+TIMING_WORDS = range(kernels.CYCLE_START, kernels.BANKSTALL_START + 8, 8)
+
+
+def operator_nets(opcode):
+    if 0x01 <= opcode <= 0x17:
+        return ['alu']
+    if 0x18 <= opcode <= 0x1e:
+        return ['fma']
+    if 0x20 <= opcode <= 0x2a:
+        return ['shf']
+    if 0x30 <= opcode <= 0x3c:
+        return ['lane0', 'lane1']
+    return []
+
+
+# GOLDEN RUNS
+class Golden:
+    def __init__(self, kernel, directory):
+        self.kernel = kernel
+        self.image = os.path.join(directory, f'{kernel}.img')
+        self.operators = {}
+        self.words = {}
+        self.run_cycles = 0
+        self.end_cycles = 0
+        self.external_writes = 0
+
+
+def used_operators(image, ndrun):
+    memory = read_image(image)
+    trace = subprocess.run([ndrun, image, '-t'], check=True, capture_output=True,
+                           text=True).stdout.splitlines()
+    used = {}
+    for pc in sorted({line.split()[0] for line in trace if line.split() and
+                      len(line.split()[0]) == 8}):
+        for syllable in bundle_at(memory, int(pc, 16)):
+            slot = (syllable >> 44) & 7
+            if slot < 4:
+                for net in operator_nets((syllable >> 38) & 0x3f):
+                    used.setdefault(slot, set()).add(net)
+    return {slot: sorted(nets) for slot, nets in sorted(used.items())}
+
+
+def read_dump(path):
+    words = {}
+    with open(path) as f:
+        for line in f:
+            fields = line.split()
+            if len(fields) != 2:
+                raise ValueError(f'{path}: unparsed line {line!r}')
+            words[int(fields[0], 16)] = fields[1]
+    return words
+
+
+def run_sim(args, kernel, image, directory, plusargs):
+    command = ['bash', os.path.join(HERE, 'run_test.sh')] + (['-v'] if args.sim == 'verilator' else [])
+    command += ['-n', '1', '-i', image, '-o', directory, kernel,
+                f'+DUMP={directory}/dtcm.dump', '+READBACK=backdoor'] + plusargs + [
+                    '+verilator+error+limit+100000000']
+    subprocess.run(command, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    with open(os.path.join(directory, 'sim.log'), errors='replace') as f:
+        return f.read()
+
+
+def label_address(map_path, label):
+    with open(map_path) as f:
+        for line in f:
+            fields = line.split()
+            if len(fields) == 2 and fields[0] == label:
+                return fields[1]
+    sys.exit(f'faults: no label {label} in {map_path}')
+
+
+def make_golden(args, kernel, test=None, faultvec=None):
+    test = test or kernel
+    directory = os.path.join(args.build, 'golden')
+    os.makedirs(directory, exist_ok=True)
+    image = [sys.executable, os.path.join(HERE, 'kernels.py'), 'image', kernel, directory,
+             '--name', test]
+    if faultvec is not None:
+        image += ['--faultvec', hex(faultvec)]
+    subprocess.run(image, check=True, stdout=subprocess.DEVNULL)
+    golden = Golden(kernel, directory)
+    golden.image = os.path.join(directory, f'{test}.img')
+    loop_end = label_address(os.path.join(directory, f'{test}.map'), LOOP_END[kernel])
+    run = os.path.join(directory, f'{test}.run')
+    log = run_sim(args, kernel, golden.image, run,
+                  ['+TIMEOUT=400000', '+INJ_AT=0', f'+MARK_PC={loop_end}'])
+    summary = re.search(rf'^{kernel}: (\d+) passed, (\d+) failed$', log, re.M)
+    if not summary or summary.group(2) != '0':
+        sys.exit(f'faults: the fault-free run of {kernel} failed, see {run}/sim.log')
+    golden.run_cycles = int(re.search(r'last in cycle (\d+)', log).group(1))
+    golden.end_cycles = int(re.search(r'machine_check_o 0, (\d+) cycles', log).group(1))
+    golden.external_writes = int(re.search(r'(\d+) external writes', log).group(1))
+    golden.words = read_dump(os.path.join(run, 'dtcm.dump'))
+    golden.cycles = kernels.cycle_count(kernels.Dump(os.path.join(run, 'dtcm.dump')))
+    golden.loop_end_cycle = int(re.search(r'mark: bundle [0-9a-f]+ committed in cycle (\d+)',
+                                          log).group(1))
+    golden.iteration = -(-golden.cycles // ITERATIONS[kernel])
+    golden.operators = used_operators(golden.image, args.ndrun)
+    print(f'faults: {test} fault-free: {golden.run_cycles} cycles from fetch enable to the '
+          f'last commit, {golden.cycles} timed, operators ' +
+          ', '.join(f'A{slot} {"/".join(nets)}' for slot, nets in golden.operators.items()))
+    return golden
+
+
+# INJECTIONS
+def draw(seed, goldens):
+    rng = random.Random(seed)
+    kernel = rng.choice(CAMPAIGN_KERNELS)
+    golden = goldens[kernel]
+    slot = rng.choice(sorted(golden.operators))
+    net = rng.choice(golden.operators[slot])
+    bit = rng.randrange(WIDTH[net])
+    kind = rng.choice(KINDS)
+    start = rng.randrange(golden.run_cycles)
+    return {'seed': seed, 'kernel': kernel, 'slot': slot, 'net': net, 'bit': bit, 'kind': kind,
+            'start': start}
+
+
+def describe(inject):
+    return (f'seed {inject["seed"]}: {inject["kernel"]}, A{inject["slot"]} {inject["net"]} '
+            f'bit {inject["bit"]}, {inject["kind"]} from cycle {inject["start"]}')
+
+
+def plusargs(inject):
+    mask = 1 << inject['bit']
+    mode, value = ('flip', 0) if inject['kind'] == 'flip' else \
+        ('hold', mask if inject['kind'] == 'sa1' else 0)
+    return [f'+INJ0={mode},{inject["net"]},{inject["slot"]},{value:x},{mask:x},-',
+            f'+INJ_AT={inject["start"]}']
+
+
+def classify(log, directory, golden):
+    if re.search(r'watchdog: no end after', log):
+        return 'escape', 'watchdog'
+    trap = re.search(r'end: trap \d+ \(cause ([0-9a-f]+)\)', log)
+    if trap:
+        cause = int(trap.group(1), 16)
+        if cause == CAUSE_MCHECK:
+            return 'mcheck', 'machine check'
+        return 'escape', f'trap cause {cause:#x}'
+    if not re.search(r'inject: \+INJ0 fired', log):
+        return 'error', 'the injection did not fire or the run did not end'
+    try:
+        words = read_dump(os.path.join(directory, 'dtcm.dump'))
+    except (OSError, ValueError) as err:
+        return 'error', str(err)
+    differ = [addr for addr, data in golden.words.items()
+              if addr not in TIMING_WORDS and words.get(addr) != data]
+    if len(words) != len(golden.words) or differ:
+        return 'escape', f'{len(differ)} DTCM words differ, first at {min(differ or [0]):08x}'
+    writes = re.search(r'(\d+) external writes', log)
+    if not writes or int(writes.group(1)) != golden.external_writes or \
+            re.search(r'^external [0-9a-f]+:', log, re.M):
+        return 'escape', 'external writes differ'
+    return 'identical', ''
+
+
+def run_one(args, inject, goldens):
+    golden = goldens[inject.get('golden', inject['kernel'])]
+    directory = os.path.join(args.build, 'runs', str(inject['seed']))
+    shutil.rmtree(directory, ignore_errors=True)
+    limit = golden.end_cycles + golden.run_cycles + 50000
+    log = run_sim(args, inject['kernel'], golden.image, directory,
+                  plusargs(inject) + [f'+TIMEOUT={limit}'])
+    result, detail = classify(log, directory, golden)
+    if result == 'identical':
+        inject['extra'] = kernels.cycle_count(
+            kernels.Dump(os.path.join(directory, 'dtcm.dump'))) - golden.cycles
+        votes = re.search(r'vote: (\d+) fault_event_o pulses', log)
+        inject['votes'] = int(votes.group(1)) if votes else 0
+    if result in ('identical', 'mcheck') and not args.keep:
+        shutil.rmtree(directory, ignore_errors=True)
+    return inject, result, detail
+
+
+# RECOVERY SWEEP
+# A window of one loop pass in the steady state of each kernel, starting
+# right after the first commit of the last bundle of the body. Every cycle of
+# it and every operator net in use gets its own one-cycle flip, so every
+# syllable of the pass, original or duplicate, is hit once on its own
+# operator. MAC lane 1 is left to lane 0, which every MAC opcode uses.
+def sweep_nets(golden):
+    return [(slot, net) for slot, nets in golden.operators.items() for net in nets
+            if net != 'lane1']
+
+
+def sweep_injects(args, goldens, marked):
+    injects = []
+    for kernel in args.kernels:
+        golden = goldens[kernel]
+        for slot, net in sweep_nets(golden):
+            reference = kernel
+            if marked:
+                reference = f'{kernel}_m{slot}{net}'
+                goldens[reference] = make_golden(args, kernel, reference,
+                                                 1 << (4 * slot + MARK_BIT[net]))
+            for offset in range(golden.iteration):
+                injects.append({'seed': f'{reference}-{slot}{net}-{offset}', 'golden': reference,
+                                'kernel': kernel, 'slot': slot, 'net': net,
+                                'bit': SWEEP_BIT[net], 'kind': 'flip', 'offset': offset,
+                                'start': golden.loop_end_cycle + 1 + offset})
+    return injects
+
+
+def sweep(args, goldens):
+    marked = args.sweep == 'marked'
+    injects = sweep_injects(args, goldens, marked)
+    failed = 0
+    if marked:
+        for name, golden in goldens.items():
+            if '_m' in name and golden.cycles != goldens[golden.kernel].cycles:
+                print(f'faults: FAIL {name} with its operator marked takes {golden.cycles} '
+                      f'cycles, {goldens[golden.kernel].cycles} unmarked')
+                failed += 1
+    worst = {}
+    with open(os.path.join(args.build, f'sweep-{args.sweep}.txt'), 'w') as results, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for inject, result, detail in pool.map(lambda i: run_one(args, i, goldens), injects):
+            place = (f'{inject["golden"]}: A{inject["slot"]} {inject["net"]} bit {inject["bit"]}, '
+                     f'pass cycle {inject["offset"]} (cycle {inject["start"]})')
+            if result != 'identical':
+                print(f'faults: FAIL {place}: {result} {detail}')
+                results.write(f'{place}: {result} {detail}\n')
+                failed += 1
+                continue
+            results.write(f'{place}: {inject["extra"]} extra cycles, {inject["votes"]} votes\n')
+            limit = 0 if marked else RECOVERY_LIMIT
+            if inject['extra'] > limit or inject['extra'] < 0 or (marked and inject['votes']):
+                print(f'faults: FAIL {place}: {inject["extra"]} extra cycles, '
+                      f'{inject["votes"]} votes, limit {limit}')
+                failed += 1
+            kernel = inject['kernel']
+            entry = worst.setdefault(kernel, {'runs': 0, 'voted': 0, 'extra': -1, 'place': ''})
+            entry['runs'] += 1
+            entry['voted'] += inject['votes'] > 0
+            if inject['extra'] > entry['extra']:
+                entry['extra'], entry['place'] = inject['extra'], place
+    for kernel, entry in worst.items():
+        print(f'faults: {kernel}: {entry["runs"]} flips, {entry["voted"]} voted, largest '
+              f'{entry["extra"]} extra cycles at {entry["place"]}')
+    print(f'faults: {len(injects)} sweep runs ({args.sweep}), {failed} failed, '
+          f'{time.time() - args.begin:.0f} s with {args.jobs} jobs ({args.sim})')
+    return 0 if failed == 0 and injects else 1
+
+
+def ci_seeds(goldens, count):
+    chosen = []
+    covered = set()
+    for seed in range(1, 10000):
+        inject = draw(seed, goldens)
+        key = (inject['kernel'], inject['kind'], CLASS[inject['net']])
+        if key not in covered:
+            covered.add(key)
+            chosen.append(seed)
+    for seed in range(1, 10000):
+        if len(chosen) >= count:
+            break
+        if seed not in chosen:
+            chosen.append(seed)
+    return sorted(chosen)
+
+
+def main():
+    parser = argparse.ArgumentParser(description='seeded single-fault campaign on the kernels')
+    parser.add_argument('--count', type=int, default=2000, help='seeds 1 to COUNT')
+    parser.add_argument('--seed', type=int, action='append', help='only this seed (repeatable)')
+    parser.add_argument('--ci', action='store_true', help=f'the fixed subset of {CI_COUNT} seeds')
+    parser.add_argument('--jobs', type=int, default=os.cpu_count())
+    parser.add_argument('--sim', choices=('verilator', 'project'), default='verilator')
+    parser.add_argument('--build', default=os.path.join(ROOT, 'build', 'faults'))
+    parser.add_argument('--ndrun', default=os.path.join(ROOT, 'build', 'model', 'ndrun'))
+    parser.add_argument('--keep', action='store_true', help='keep the run folders')
+    parser.add_argument('--sweep', choices=('flip', 'marked'),
+                        help='the recovery sweep, unmarked or with the flipped operator marked')
+    parser.add_argument('--kernels', nargs='+', choices=CAMPAIGN_KERNELS,
+                        default=list(CAMPAIGN_KERNELS), help='kernels of the sweep')
+    args = parser.parse_args()
+    os.makedirs(args.build, exist_ok=True)
+    args.begin = begin = time.time()
+
+    kernels_needed = args.kernels if args.sweep else CAMPAIGN_KERNELS
+    goldens = {kernel: make_golden(args, kernel) for kernel in kernels_needed}
+    if args.sweep:
+        return sweep(args, goldens)
+    if args.seed:
+        seeds = args.seed
+    elif args.ci:
+        seeds = ci_seeds(goldens, CI_COUNT)
+    else:
+        seeds = range(1, args.count + 1)
+    injects = [draw(seed, goldens) for seed in seeds]
+
+    counts = {'identical': 0, 'mcheck': 0, 'escape': 0, 'error': 0}
+    voted = 0
+    table = {}
+    bad = []
+    with open(os.path.join(args.build, 'results.txt'), 'w') as results, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for inject, result, detail in pool.map(lambda i: run_one(args, i, goldens), injects):
+            counts[result] += 1
+            voted += inject.get('votes', 0) > 0
+            key = (inject['kernel'], CLASS[inject['net']], inject['kind'])
+            table.setdefault(key, {'identical': 0, 'mcheck': 0, 'escape': 0, 'error': 0})
+            table[key][result] += 1
+            results.write(f'{describe(inject)}: {result} {detail}\n')
+            if result in ('escape', 'error'):
+                bad.append((inject, result, detail))
+
+    print('faults: kernel     class kind  identical  mcheck  escape  error')
+    for (kernel, cls, kind), row in sorted(table.items()):
+        print(f'faults: {kernel:10} {cls:5} {kind:5} {row["identical"]:9} {row["mcheck"]:7} '
+              f'{row["escape"]:7} {row["error"]:6}')
+    for inject, result, detail in bad:
+        print(f'faults: {result.upper()} {describe(inject)}: {detail}')
+        print(f'  rerun: python3 dv/scripts/faults.py --seed {inject["seed"]} --keep'
+              f' --sim {args.sim} --jobs 1')
+    total = len(injects)
+    share = counts['identical'] / total if total else 0.0
+    elapsed = time.time() - begin
+    print(f'faults: {total} injections, {counts["identical"]} bit-identical ({100 * share:.2f} %), '
+          f'{counts["mcheck"]} machine checks, {counts["escape"]} escapes, {counts["error"]} runs '
+          f'that did not end properly, {elapsed:.0f} s with {args.jobs} jobs ({args.sim})')
+    print(f'faults: {voted} of the bit-identical runs were voted, the others left every '
+          f'compared result unchanged')
+    ok = total > 0 and counts['escape'] == 0 and counts['error'] == 0 and \
+        (args.seed or args.ci or share >= TARGET_IDENTICAL)
+    if not ok:
+        print('faults: FAIL')
+    return 0 if ok else 1
+
+
+if __name__ == '__main__':
+    sys.exit(main())
