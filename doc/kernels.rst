@@ -60,6 +60,8 @@ fft              fft.s    4     64 points, one stage  0
 fft_mac0         fft.s    4     64 points, one stage  0x0004 (A0 MAC)
 fft256           fft.s    5     256 points, one       0
                                 stage
+fir_traffic      fir.s    1     4,096 samples, DMA    0
+                                streams beside it
 ===============  =======  ====  ====================  ===================
 
 The short FIR, the ARF and the FFT stage run for a few hundred to about two
@@ -241,8 +243,53 @@ fir_short, arf and fft also pass from a random initial state of nd_top with
 testbench seeds 1 to 3. The full FIR passes from a random initial state with
 seed 3.
 
-Voting is not built yet, so a forced fault on an unmarked operator ends in a
-machine check. One flip of bit 4 of the A0 ALU result for op11 in the second
-ARF pass ended in a machine check (MCAUSE 1) at that bundle, on the RTL and
-in the reference model alike, and the run then halted in the trap handler.
-The fault campaign itself has not been run on these kernels.
+The fault campaign and the recovery sweep on these kernels are described in
+:doc:`testplan` (Fault campaign and recovery sweep).
+
+FIR under DMA streams
+---------------------
+
+In a payload the FIR shares the DTCM with the system DMA, which brings the
+next block of samples in and takes the previous block of outputs out while
+the kernel runs. fir_traffic runs the 4,096-sample FIR with that traffic on
+the AXI slave, at the rate of one beam of 10 Msample/s at 320 MHz: one
+complex Q15 sample in and one output out every 32 cycles. The testbench
+(dv/tb/tb_stream.sv) issues the streams as a DMA would, in INCR bursts of
+16 doublewords:
+
+=======  ===========  ==============  =====================  ============
+Stream   Region       Size            Burst                  Period
+=======  ===========  ==============  =====================  ============
+in       0x30000      16 KiB (ring)   16 writes, 32 samples  1,024 cycles
+out      0x34000      32 KiB (ring)   16 reads, 16 outputs   512 cycles
+=======  ===========  ==============  =====================  ============
+
+An output takes a doubleword in the kernel's layout, so the out stream
+moves twice the bytes of the in stream. The regions lie beside the kernel's
+own buffers and use every bank, so the kernel's loads and stores and the
+streams meet in the banks as the blocks of a ping-pong scheme would. Every
+written beat goes to the model, every read beat is compared with it, and a
+burst that starts later than its slot fails the run. The scrubber runs at
+its reset rate, as in every run.
+
+make kernel-fir-traffic runs fir and fir_traffic under Verilator and
+splits the cycles that fir_traffic takes above fir into bank-conflict stall
+(BANKSTALL) and other stalls:
+
+==============  =========  ===========  ===============  ============
+Test            Cycles     Useful MACs  Bank stall       Other stall
+                           per cycle    cycles           cycles
+==============  =========  ===========  ===============  ============
+fir             135,179    3.878        0
+fir_traffic     135,179    3.878        0                0
+==============  =========  ===========  ===============  ============
+
+The streams carried 133 input and 264 output bursts, none late, and the
+longest burst took 58 cycles for a write and 111 for a read, with the DMA
+model's random delays of up to three cycles a beat. The kernel lost no cycle
+to them. A load wins its bank against the DMA unless the DMA has lost 8
+cycles in a row (:doc:`memory`, Bank arbitration), and the FIR loads on L0
+only every eighth bundle, so the DMA always finds its bank free soon
+enough. The figure therefore stays at 3.878 useful MACs per cycle, above the
+target of 3.5, and the data layout of the kernel needed no change. The run
+does not show how many cycles the DMA itself waited at the banks.

@@ -1235,3 +1235,223 @@ In their first runs rows 31, 33 to 39, 41 to 48, 50 to 56 were caught by
 their unit tests, rows 40 and 49 by the tests named above, and row 57 by
 unit-commit after the case above was added. make ci runs every row of the
 table.
+
+Fault campaign and recovery sweep
+---------------------------------
+
+The campaign and the sweep inject faults on the operator result nets of
+:doc:`arith` (Fault injection) while the kernels of :doc:`kernels` run, and
+compare each run with the fault-free run of the same kernel on the same
+simulator. dv/scripts/faults.py draws the injections, runs
+dv/scripts/run_test.sh for each and classes the result. The fault-free run
+of each kernel is made once per call.
+
+Three settings of tb_fault_inject.sv and tb_top.sv serve them:
+
+==========================  ================================================
+Setting                     Effect
+==========================  ================================================
++INJ_AT=N                   every +INJn starts N cycles after fetch enable,
+                            counted as the commit monitor counts them, with
+                            no value match
++INJn=hold,NET,SLOT,V,M,-   the bits of M held at the bits of V, the other
+                            bits following the net (a stuck-at on one bit)
++READBACK=backdoor          the DTCM read from its macros at the end, with
+                            the check bits verified, instead of through the
+                            AXI slave
+==========================  ================================================
+
+A hold is released at every falling edge and forced again 1 ps later from
+the net's own settled value, so every rising edge samples the true result
+of its cycle with the held bits. The read-back through the slave takes some
+17,000 cycles, more than the short kernels themselves, which is why the
+campaign reads the macros. The model is not told of a campaign injection,
+so its fault-log and write-port checks fail in a run that votes, and
+faults.py raises Verilator's error limit so that they do not stop the run.
+The classification uses the run's end, the DTCM and the external writes
+only.
+
+Population
+~~~~~~~~~~
+
+Every seed from 1 to 2,000 draws, with Python's random module, one single
+injection:
+
+- the kernel, from the auto-regression loop (arf), the short FIR
+  (fir_short), the radix-4 FFT stage (fft) and the binary32 biquad
+  (biquad),
+- an arithmetic slot that the kernel uses, and one operator net that the
+  kernel uses in that slot (alu, shf, lane0, lane1 or fma), taken from the
+  opcodes of every bundle in the reference model's trace,
+- one bit of that net (32 bits, 34 for a lane),
+- the kind: stuck-at 0 or stuck-at 1 held to the end of the run, or a
+  one-cycle flip,
+- the start cycle, uniform over the cycles from fetch enable to the last
+  commit of the fault-free run (878 for arf, 2,185 for fir_short, 294 for
+  fft and 7,998 for biquad).
+
+Classification
+~~~~~~~~~~~~~~
+
+===============  ============================================================
+Class            Run
+===============  ============================================================
+bit-identical    ends at its HALT, and the whole DTCM and the external
+                 writes equal those of the fault-free run. The CYCLE and
+                 BANKSTALL stamps of the parameter block are left out, since
+                 a vote delays them.
+machine check    ends at a machine-check trap (cause 0x06)
+escape           anything else: a DTCM word or an external write that
+                 differs, another trap, or the cycle watchdog (set to the
+                 fault-free run plus its own length plus 50,000 cycles)
+===============  ============================================================
+
+A run that does not reach the closing summary is counted apart as not ended
+properly and fails make faults like an escape. Every escape is printed with
+its seed, the injection and the command that reruns it. make faults fails
+on any escape, or with fewer than 99.9 % bit-identical runs. make faults-ci
+runs 40 fixed seeds, which cover every kernel, kind and operator class that
+the kernels use, and is part of make test.
+
+Results
+~~~~~~~
+
+make faults JOBS=1 ran the 2,000 seeds under Verilator with seed 1 of the
+testbench in 3,556 s (one job, on a shared machine). Every run was
+bit-identical, none ended in a machine check and none escaped. In 1,463
+runs the fault was voted. In the other 537 no compare saw a difference,
+which can happen for a flip in a cycle in which the operator is idle, a
+stuck bit that equals the true bit in every later use, or a lane bit that
+the Q15 rounding drops.
+
+==========  =======  =====  ==========  ==========  =============  =======  ======
+Kernel      Class    Flips  Stuck-at 0  Stuck-at 1  Bit-identical  Machine  Escape
+                                                                   check
+==========  =======  =====  ==========  ==========  =============  =======  ======
+arf         ALU      48     59          53          160            0        0
+arf         MAC      103    135         121         359            0        0
+fir_short   MAC      156    173         156         485            0        0
+fft         ALU      41     38          41          120            0        0
+fft         shifter  44     43          52          139            0        0
+fft         MAC      73     82          77          232            0        0
+biquad      FMA      160    167         178         505            0        0
+total                625    697         678         2,000          0        0
+==========  =======  =====  ==========  ==========  =============  =======  ======
+
+The target of 99.9 % bit-identical with the rest machine checks is met.
+To show that the compare can fail, one flip was run by hand on the A0 ALU
+of arf with the A1 ALU marked, the case that the scheme does not detect
+(see Known issues in the README). It left 22 DTCM words wrong and was
+classed as an escape. The 40 seeds of make faults-ci are the first seed of
+every kernel, kind and operator class combination and then the lowest
+seeds. They are drawn against the fault-free runs, so a change of a
+kernel's cycle count moves their start cycles. make faults-ci took 44 s
+with two jobs, all 40 bit-identical and 27 of them voted.
+
+Recovery sweep
+~~~~~~~~~~~~~~
+
+make vote-sweep takes one loop pass of each campaign kernel in its steady
+state, starting at the cycle after the first commit of the last bundle of
+the loop body and as long as the timed part divided by the passes, rounded
+up (18 cycles for arf, 133 for fir_short, 15 for fft and 32 for biquad). For
+every cycle of that window and every operator net that the kernel uses, one
+run flips one bit of that net in that cycle alone (bit 30 of the ALU,
+shifter and FMA results, bit 24 of lane 0, which every MAC opcode uses).
+Every syllable drives its result net in one cycle of a pass (two for
+CMULQ), so every original and every duplicate of the pass is hit on its
+own operator. A flip that meets an idle net costs nothing and
+is counted as not voted. Each run must be bit-identical and take at most 24 cycles more than
+the fault-free run.
+
+make vote-sweep ran 952 flips with seed 1 under Verilator, one job, in
+1,546 s. Every run was bit-identical, and every flip that was voted cost
+exactly 12 extra cycles, whatever the slot, the operator, the member of the
+pair or the bundle of the pass:
+
+==========  ========  ======  ===========  ==============================
+Kernel      Window    Flips   Voted        Largest extra cycles, first
+            (cycles)                       placement that gives it
+==========  ========  ======  ===========  ==============================
+arf         18        144     60           12, A0 ALU, pass cycle 2
+fir_short   133       532     516          12, A0 lane 0, pass cycle 0
+fft         15        180     48           12, A0 ALU, pass cycle 6
+biquad      32        96      43           12, A0 FMA, pass cycle 0
+==========  ========  ======  ===========  ==============================
+
+The voted counts agree with the syllables of one pass on the nets that the
+sweep reaches: 56 in arf (28 operations), 512 CMACR and CMACI syllables in
+fir_short (the EXTR bundles drive no lane net), 34 in fft plus a second
+lane cycle for each of its ten CMULQ syllables, and 40 FMA syllables in
+biquad. The window runs one cycle past the pass, so a few syllables of the
+next pass are hit as well (four in arf, fir_short and fft, three in
+biquad). The largest recovery cost, 12 cycles, is within the limit of
+24.
+
+The placements that the kernels lack are directed tests, run first by make
+vote-sweep through make vote-delay-long. vote_long closes four split pairs in
+one bundle, an FMA pair, a MUL32 pair, a shifter pair and an ALU pair, and
+that bundle also holds an external store, which must wait for the vote. The
+FMA of A0 and lane 0 of A2 are stuck from the start, so their first uses,
+the duplicates in the closing bundle, mismatch. Their third executions take
+the FMA latency of 4 and the two passes of MUL32. The model is told of
+these faults, so the whole test is checked as usual, and +MARK_PC gives the
+commit of the next bundle against vote_long-clean. make vote-delay-long
+gave these delays under the project simulator with seed 1:
+
+=================  ===========================================  ============
+Test               Pairs voted in the closing bundle            Extra cycles
+=================  ===========================================  ============
+vote_long-fma      FMA                                          10
+vote_long-mul32    MUL32                                        10
+vote_long-four     FMA, MUL32, shifter and ALU, with the         11
+                   external store
+=================  ===========================================  ============
+
+Marked sweep
+~~~~~~~~~~~~
+
+make vote-sweep-marked repeats the sweep with the flipped operator marked
+in FAULTVEC from the kernel's parameter block before the timed part (one
+fault-free run per kernel and operator, which must itself keep the
+unmarked cycle count). The flip then lands on a marked operator, whose
+result no pair uses, and every run must be bit-identical, vote nothing and
+take exactly the fault-free cycle count.
+
+make vote-sweep-marked ran the same 952 placements with the flipped
+operator marked, 27 marked fault-free runs first, in 1,505 s under
+Verilator with one job. Every marked fault-free run kept the unmarked cycle
+count, and every flip run was bit-identical, voted nothing and took exactly
+the fault-free cycle count (824 for arf, 2,123 for fir_short, 232 for fft,
+7,943 for biquad).
+
+FIR under DMA streams
+~~~~~~~~~~~~~~~~~~~~~
+
+make kernel-fir-traffic runs the 4,096-sample FIR while the DMA streams
+the next input block in and the previous output block out at the rate of one
+10 Msample/s beam (set-up in :doc:`kernels`, FIR under DMA streams). It
+took 135,179 cycles, exactly the count of the quiet run, for 3.878 useful
+MACs per cycle (target 3.5 or more), with no cycle of bank-conflict stall
+and no other stall. The streams carried 133 input and 264 output bursts of
+16 beats, none late.
+
+Simulator
+~~~~~~~~~
+
+The campaign and the sweeps run under Verilator (run_test.sh -v), which
+took 0.9 s for a run of arf. The project simulator compiles the design
+for every run, which took 16.6 s for the same run. faults.py --sim project
+runs the campaign under the project simulator instead.
+
+Hooks and limits
+~~~~~~~~~~~~~~~~
+
+- The MAC nets carry the lane products only. The accumulator adder, and
+  the results of EXTR, ACCR and ACCRH, have no net that the testbench can
+  force, so a fault there is not part of the campaign. A lane injection in
+  a cycle in which the slot runs one of these opcodes meets an unused net.
+- No net carries the FMA flags alone (see FMA above).
+- The campaign and the sweeps draw from operator result nets only, not
+  from the address generators, the register files or the TMR registers,
+  which have tests of their own.
