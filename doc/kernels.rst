@@ -291,5 +291,10 @@ to them. A load wins its bank against the DMA unless the DMA has lost 8
 cycles in a row (:doc:`memory`, Bank arbitration), and the FIR loads on L0
 only every eighth bundle, so the DMA always finds its bank free soon
 enough. The figure therefore stays at 3.878 useful MACs per cycle, above the
-target of 3.5, and the data layout of the kernel needed no change. The run
-does not show how many cycles the DMA itself waited at the banks.
+target of 3.5, and the data layout of the kernel needed no change.
+
+The same run with the DMA model's delays off (+DMA_DELAY=0, by hand) gave
+the same cycle count, and its longest bursts took 24 cycles for 16 writes
+and 47 for 16 reads. The run does not separate the slave's own read latency
+from waits at the banks, so how many cycles the DMA lost to the kernel is
+not measured.

@@ -1408,6 +1408,10 @@ vote_long-four     FMA, MUL32, shifter and ALU, with the         11
                    external store
 =================  ===========================================  ============
 
+Each sweep takes some 25 minutes on one job, so make test keeps
+vote-kernel-flip and vote-marked, and make vote-sweep and
+vote-sweep-marked run outside CI.
+
 Marked sweep
 ~~~~~~~~~~~~
 
