@@ -1342,7 +1342,10 @@ The target of 99.9 % bit-identical with the rest machine checks is met.
 To show that the compare can fail, one flip was run by hand on the A0 ALU
 of arf with the A1 ALU marked, the case that the scheme does not detect
 (see Known issues in the README). It left 22 DTCM words wrong and was
-classed as an escape. The 40 seeds of make faults-ci are the first seed of
+classed as an escape. No campaign run ended in a machine check, so that
+class was checked on arf with the ALUs of A2 and A3 both marked, which
+takes machine check 2 at the first A2 and A3 pair and was classed as a
+machine check. The 40 seeds of make faults-ci are the first seed of
 every kernel, kind and operator class combination and then the lowest
 seeds. They are drawn against the fault-free runs, so a change of a
 kernel's cycle count moves their start cycles. make faults-ci took 44 s
