@@ -12,7 +12,7 @@ UNIT_DIRS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 UNIT_TESTS := $(UNIT_DIRS) $(patsubst tb_%.f,%,$(notdir $(wildcard dv/unit/*/tb_*.f)))
 
 .PHONY: tools-check all ci lint lint-verilator lint-slang lint-verilator-shipped lint-verilator-proof \
-  lint-slang-shipped lint-slang-proof lint-format elab test unit model-test top-tests top-random verilator-tests \
+  lint-slang-shipped lint-slang-proof lint-format elab test unit unit-fetch-seeds model-test top-tests top-random verilator-tests \
   verilator-build kernels vkernels mutants mutant-equiv mutants-ci clean model-build
 all: lint elab test
 
@@ -69,7 +69,17 @@ model-build:
 model-test: model-build
 	$(MAKE) -C dv/model test BUILD=$(BUILD)/model
 
-unit: $(addprefix unit-,$(UNIT_TESTS))
+unit: $(addprefix unit-,$(UNIT_TESTS)) unit-fetch-seeds
+
+# The fetch testbench draws its programs, stalls and bit errors from the seed,
+# so CI runs it on a range of seeds, each in its own folder.
+FETCH_SEEDS := $(shell seq 1 20)
+
+unit-fetch-seeds: $(addprefix unit-fetch-seed-,$(FETCH_SEEDS))
+
+unit-fetch-seed-%:
+	mkdir -p $(BUILD)/unit/fetch-seed$*
+	cd $(BUILD)/unit/fetch-seed$* && $(SIM_RUN) -F $(ROOT)/dv/unit/fetch/tb.f $(SIM_TOP) tb_fetch $(SIM_SEED) $*
 
 unit-%:
 	mkdir -p $(BUILD)/unit/$*

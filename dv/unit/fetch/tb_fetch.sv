@@ -68,6 +68,7 @@ module tb_fetch;
   byte unsigned want[ItcmTop];
   int bundle_len[int unsigned];
   int word_err[int unsigned];  // 1 single, 2 double
+  bit ecc_split[int unsigned];  // bundle starts made by a stop bit under a double error
   int unsigned inj_word[$];
   logic [RamDataW-1:0] inj_orig[$];
   int inj_kind[$];
@@ -154,6 +155,36 @@ module tb_fetch;
       fixes_expected++;
     end
   endtask
+
+  // Syllable as fetch decodes it. The decoder passes the stored data bits of an
+  // uncorrectable word unchanged, so a double error can move a stop bit.
+  function automatic logic [SylW-1:0] fetched_syl(input int unsigned addr);
+    logic [SylW-1:0] s;
+    for (int b = 0; b < 6; b++) begin
+      int unsigned a = (addr + b) % ItcmTop;
+      int unsigned word = a / 4;
+      if (word_err.exists(word) && word_err[word] == 2) begin
+        s[8*b+:8] = bd_read(int'(word % 8), int'(word / 8)) [8*(a%4)+:8];
+      end else begin
+        s[8*b+:8] = image[a];
+      end
+    end
+    return s;
+  endfunction
+
+  function automatic bit double_error_in(input int unsigned lo, input int unsigned hi);
+    for (int unsigned word = lo / 4; word <= (hi - 1) / 4; word++) begin
+      if (word_err.exists(word) && word_err[word] == 2) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int fetched_len(input int unsigned pc);
+    for (int k = 0; k < 7; k++) begin
+      if (fetched_syl(pc + 6 * k) [StopBit]) return k + 1;
+    end
+    return 7;
+  endfunction
 
   // BTB MODEL
   bit m_btb_valid[64];
@@ -250,6 +281,11 @@ module tb_fetch;
     if (pc >= exec_top) begin
       n = 1;
       fault = 1;
+    end else if (double_error_in(pc, pc + 42) || ecc_split.exists(pc)) begin
+      n = fetched_len(pc);
+      if (!bundle_len.exists(pc + 6 * n)) ecc_split[pc+6*n] = 1;
+      fault = pc + 6 * n > exec_top;
+      if (fault) n = 1;
     end else if (!bundle_len.exists(pc)) begin
       note_mismatch($sformatf("model pc %h is not a bundle of the program", pc));
       m_stopped = 1;
@@ -836,6 +872,7 @@ module tb_fetch;
   task automatic new_program();
     for (int unsigned a = 0; a < ItcmTop; a++) want[a] = 0;
     bundle_len.delete();
+    ecc_split.delete();
   endtask
 
   // Starts fetching from the current model PC with run and waits for count bundles.
@@ -1081,11 +1118,16 @@ module tb_fetch;
         @(posedge clk);
         guard++;
       end
+      // Stop once the loop has run out, because the waits of the remaining
+      // rounds could carry fetch past the end of the program.
+      if (m_pc >= body_end + 18 && m_cnt[0] == 0 && react_delay < 0) break;
       if (hist.size() > 4 && react_delay < 0 && m_cnt[0] > 3) begin
         hist_t h;
         loop_redirect_t r;
         int back = int'($urandom_range(3));
         h = hist[hist.size()-1-back];
+        // a bundle from before the LOOP setup would end the loop
+        if (h.cnt0 == 0) continue;
         r = '0;
         r.count[0] = LoopCntW'(h.cnt0);
         r.count[1] = LoopCntW'(h.cnt1);
@@ -1094,8 +1136,8 @@ module tb_fetch;
       end
     end
     park();
-    check(mismatches == 0, $sformatf("%0d redirects inside a loop restore the counters", redirects
-          ));
+    check(mismatches == 0 && redirects >= 10, $sformatf(
+          "%0d redirects inside a loop restore the counters", redirects));
   endtask
 
   task automatic t_btb();
@@ -1103,6 +1145,7 @@ module tb_fetch;
     int unsigned pc;
     int i_branch;
     int i_target;
+    int i_back;
     int gap;
     int unsigned after;
     begin_scenario("btb");
@@ -1120,8 +1163,12 @@ module tb_fetch;
     // allocate with one taken update: weakly taken
     i_branch = 30;
     i_target = 120;
+    // The branch back to the start must not share a BTB entry with the
+    // branch under test, or either training would evict the other.
+    i_back   = 150;
+    while ((pcs[i_back] >> 1) % 64 == (pcs[i_branch] >> 1) % 64) i_back++;
     train(pcs[i_branch], pcs[i_target], 1);
-    train(pcs[150], pcs[10], 1);
+    train(pcs[i_back], pcs[10], 1);
     redirect_to(0, no_loops());
     ready_pct = 100;
     stream(i_branch + 1 + 20, 2000);
