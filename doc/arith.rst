@@ -299,13 +299,37 @@ u_shifter.result              32     shifter result
 g_lane[0].u_mac_lane.result   34     lane 0 product, signed
 g_lane[1].u_mac_lane.result   34     lane 1 product, signed
 g_fma.u_fma.result            32     FMA result, of the syllable in E4
+g_fma.u_fma.flags             8      FMA flags, of the syllable in E4
 ============================  =====  ======================================
 
 In the cycle after CMULQ, MAC32 or MUL32 leaves E1, the lanes compute its
 second pass, so a value forced on a lane net then reaches that syllable in E2
-rather than the one in E1. The FMA net carries the rounded result of the
-syllable in E4, before the C register, and A3 has no FMA net. In the proof
-build the ALU, shifter and FMA nets are 8 bits and the lane nets 10 bits.
+rather than the one in E1. The FMA nets carry the rounded result and the
+flags of the syllable in E4, before the C register, in the bit positions of
+the compared flags (inexact 3, underflow 4, overflow 5, invalid 7). A3 has
+no FMA nets. In the proof build the ALU, shifter and FMA result nets are 8
+bits and the lane nets 10 bits.
+
+A value held on a lane net replaces that lane's product in every pass. The
+lanes form these products, in the notation of Control bits, and the
+opcode then sums, rounds and saturates them as in Results:
+
+==============================  =========================  =========================
+Opcode                          Lane 0                     Lane 1
+==============================  =========================  =========================
+MUL, MAC                        p(lo, lo)                  not used
+MUL2Q, MAC2S, CMACR             p(lo, lo)                  p(hi, hi)
+CMACI                           p(lo, hi)                  p(hi, lo)
+CMULQ, first pass               p(lo, lo)                  p(hi, hi)
+CMULQ, second pass              p(lo, hi)                  p(hi, lo)
+MAC32, MUL32, first pass        ux(s1.lo) * ux(s2.lo)      e1(s1.hi) * ux(s2.lo)
+MAC32, MUL32, second pass       ux(s1.lo) * e2(s2.hi)      e1(s1.hi) * e2(s2.hi)
+==============================  =========================  =========================
+
+For MAC32 and MUL32 the four products are added with weights 1, 2^16, 2^16
+and 2^32 (first pass lane 0 and lane 1, then second pass lane 0 and lane 1)
+in a 66-bit sum that also holds 2^30 under CtlQ31, and that sum is P, or
+Pq after the arithmetic shift right by 31.
 
 Proof build
 -----------

@@ -202,6 +202,94 @@ static uint64_t mac(int opcode, int ctl, uint32_t s1, uint32_t s2, uint64_t acc,
   }
 }
 
+/* STUCK LANES */
+/* The lane products as the slot forms them (arithmetic notes, Fault
+ * injection). A two-pass opcode uses each lane once per pass, so a stuck lane
+ * gives its value to both of its products. */
+static wide_t wrap_signed(wide_t x, int width)
+{
+  wide_t span = (wide_t)1 << width;
+  x &= span - 1;
+  return (x >> (width - 1)) & 1 ? x - span : x;
+}
+
+uint64_t arith_mac_stuck(const aop_t *op, int stuck_lanes, const int64_t stuck[2], int *flags)
+{
+  int ctl = op->in_ctl;
+  uint32_t s1 = op->in_s1, s2 = op->in_s2;
+  int u1 = ctl & 1;
+  int u2 = (ctl >> 1) & 1;
+  int64_t l1 = lane_ext(s1, u1), h1 = lane_ext(s1 >> 16, u1);
+  int64_t l2 = lane_ext(s2, u2), h2 = lane_ext(s2 >> 16, u2);
+  wide_t first[2], second[2] = {0, 0};
+  wide_t p, pq;
+  uint32_t lo, hi;
+  int flag = 0;
+  uint64_t value;
+
+  switch (op->opcode) {
+  case 0x32:
+    first[0] = (wide_t)l1 * l2;
+    first[1] = (wide_t)h1 * h2;
+    second[0] = (wide_t)l1 * h2;
+    second[1] = (wide_t)h1 * l2;
+    break;
+  case 0x36:
+    first[0] = (wide_t)l1 * h2;
+    first[1] = (wide_t)h1 * l2;
+    break;
+  case 0x37:
+  case 0x38:
+    /* the low half of s1 is always unsigned, as is the low half of s2 */
+    first[0] = (wide_t)lane_ext(s1, 1) * lane_ext(s2, 1);
+    first[1] = (wide_t)h1 * lane_ext(s2, 1);
+    second[0] = (wide_t)lane_ext(s1, 1) * h2;
+    second[1] = (wide_t)h1 * h2;
+    break;
+  default:
+    first[0] = (wide_t)l1 * l2;
+    first[1] = (wide_t)h1 * h2;
+    break;
+  }
+  for (int lane = 0; lane < 2; lane++)
+    if ((stuck_lanes >> lane) & 1)
+      first[lane] = second[lane] = wrap_signed(stuck[lane], 34);
+
+  /* the 32 x 32 sum is 66 bits wide and carries the Q31 rounding half */
+  p = wrap_signed(first[0] + first[1] * 65536 + second[0] * 65536 + second[1] * 65536 * 65536 +
+                      ((ctl & 16) ? (wide_t)1 << 30 : 0),
+                  66);
+  pq = floor_shift(p, 31);
+
+  switch (op->opcode) {
+  case 0x30: value = (uint32_t)first[0]; break;
+  case 0x31:
+    lo = (uint32_t)q15(first[0], &flag);
+    hi = (uint32_t)q15(first[1], &flag);
+    value = lanes(lo, hi);
+    break;
+  case 0x32:
+    lo = (uint32_t)q15(first[0] - first[1], &flag);
+    hi = (uint32_t)q15(second[0] + second[1], &flag);
+    value = lanes(lo, hi);
+    break;
+  case 0x33: value = accumulate(ctl, op->in_acc, first[0], &flag); break;
+  case 0x34:
+  case 0x36: value = accumulate(ctl, op->in_acc, first[0] + first[1], &flag); break;
+  case 0x35: value = accumulate(ctl, op->in_acc, first[0] - first[1], &flag); break;
+  case 0x37: value = accumulate(ctl, op->in_acc, (ctl & 16) ? pq : p, &flag); break;
+  case 0x38:
+    value = (ctl & 16) ? (uint32_t)saturate(pq, 32, &flag) : (uint32_t)(uint64_t)p;
+    break;
+  default:
+    value = op->value;
+    flag = op->flags;
+    break;
+  }
+  *flags = flag;
+  return value;
+}
+
 /* Operands are read from the state before the bundle, so every syllable of a
  * bundle sees the same register and accumulator values. */
 void arith_execute(aop_t *op, const state_t *state)
@@ -211,6 +299,11 @@ void arith_execute(aop_t *op, const state_t *state)
   uint32_t s3 = op->use_imm ? 0 : state->reg[op->src3];
   int ctl = op->use_imm ? 0 : op->ctl;
   int flag = 0;
+
+  op->in_s1 = s1;
+  op->in_s2 = s2;
+  op->in_acc = state->acc[op->acc_src];
+  op->in_ctl = ctl;
 
   switch (op->opclass) {
   case CLASS_ALU:

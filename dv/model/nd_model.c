@@ -32,6 +32,8 @@ static struct {
 } corrupt_once[MAX_CORRUPT]; /* several per slot, each for one bundle */
 static uint32_t corrupt_ops;   /* one bit per slot and operator class */
 static uint32_t corrupt_units; /* one bit per slot and unit: ALU, shifter, lane 0, lane 1 */
+static int fma_flags_mask[NUM_ASLOTS]; /* FMA flag bits held at fma_flags_value */
+static int fma_flags_value[NUM_ASLOTS];
 static struct {
   int armed;
   uint32_t pc;
@@ -345,6 +347,27 @@ static int uses_lane(int opcode, int lane)
   return lane == 0 || (opcode != 0x30 && opcode != 0x33);
 }
 
+/* A stuck lane is wrong only when the syllable's result or flag changes,
+ * which saturation and rounding can hide. A lane without a known value
+ * always counts as wrong. */
+static int lanes_bad(int slot, const aop_t *op, uint32_t units)
+{
+  int lanes = 0;
+  int64_t stuck[2] = {0, 0};
+  int flags;
+
+  for (int lane = 0; lane < 2; lane++) {
+    if (!((units >> (2 + lane)) & 1) || !uses_lane(op->opcode, lane))
+      continue;
+    if (!vote_stuck_lane(slot, lane, &stuck[lane]))
+      return 1;
+    lanes |= 1 << lane;
+  }
+  if (!lanes)
+    return 0;
+  return arith_mac_stuck(op, lanes, stuck, &flags) != op->value || flags != op->flags;
+}
+
 static int operator_bad(int slot, const aop_t *op)
 {
   uint32_t units = corrupt_units >> (4 * slot);
@@ -353,9 +376,10 @@ static int operator_bad(int slot, const aop_t *op)
     bad |= units & 1;
   else if (op->opclass == CLASS_SHF)
     bad |= (units >> 1) & 1;
-  else if (op->opclass == CLASS_MAC)
-    bad |= (((units >> 2) & 1) && uses_lane(op->opcode, 0)) ||
-           (((units >> 3) & 1) && uses_lane(op->opcode, 1));
+  else if (op->opclass == CLASS_MAC && !bad)
+    bad = lanes_bad(slot, op, units);
+  else if (op->opclass == CLASS_FMA)
+    bad |= ((op->flags ^ fma_flags_value[slot]) & fma_flags_mask[slot]) != 0;
   return bad && !vote_stuck_harmless(op, slot);
 }
 
@@ -480,6 +504,7 @@ void nd_model_reset(void)
   memset(corrupt_once, 0, sizeof(corrupt_once));
   corrupt_ops = 0;
   corrupt_units = 0;
+  memset(fma_flags_mask, 0, sizeof(fma_flags_mask));
   expected_mcheck.armed = 0;
   vote_reset();
   irq_taken.armed = 0;
@@ -642,9 +667,17 @@ void nd_model_corrupt_unit(int slot, int unit, int enable)
   corrupt_units = enable ? (corrupt_units | bit) : (corrupt_units & ~bit);
 }
 
+void nd_model_stuck_fma_flags(int slot, int mask, int value)
+{
+  if (slot < 0 || slot >= NUM_ASLOTS)
+    return;
+  fma_flags_mask[slot] = mask & 0xff;
+  fma_flags_value[slot] = value & 0xff;
+}
+
 void nd_model_stuck_value(int slot, int unit, long long value)
 {
-  if (slot >= 0 && slot < NUM_ASLOTS && unit >= 0 && unit < 2)
+  if (slot >= 0 && slot < NUM_ASLOTS && unit >= 0 && unit < 4)
     vote_stuck_value(slot, unit, (uint64_t)value);
 }
 
@@ -658,6 +691,7 @@ void nd_model_corrupt_clear(void)
   memset(corrupt_once, 0, sizeof(corrupt_once));
   corrupt_ops = 0;
   corrupt_units = 0;
+  memset(fma_flags_mask, 0, sizeof(fma_flags_mask));
   expected_mcheck.armed = 0;
 }
 

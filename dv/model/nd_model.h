@@ -87,6 +87,7 @@ void nd_model_corrupt_clear(void);
 void nd_model_mcheck_at(unsigned int pc, int mcause);
 void nd_model_corrupt_unit(int slot, int unit, int enable);
 void nd_model_stuck_value(int slot, int unit, long long value);
+void nd_model_stuck_fma_flags(int slot, int mask, int value);
 
 /* VOTING */
 void nd_model_set_cycle(long long cycle);

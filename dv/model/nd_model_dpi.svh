@@ -98,6 +98,11 @@ import "DPI-C" function void nd_model_stuck_value(
   input int unit,
   input longint value
 );
+import "DPI-C" function void nd_model_stuck_fma_flags(
+  input int slot,
+  input int mask,
+  input int value
+);
 
 // VOTING
 import "DPI-C" function void nd_model_set_cycle(input longint cycle);

@@ -150,6 +150,9 @@ typedef struct {
   int corrupt;
   uint64_t value; /* 32-bit register or 40-bit accumulator result */
   int flags;
+  uint32_t in_s1, in_s2; /* operands as executed, ctl as applied */
+  uint64_t in_acc;
+  int in_ctl;
 } aop_t;
 
 typedef struct {
@@ -303,6 +306,7 @@ void decode_bundle(bundle_t *bundle);
 
 /* ARITHMETIC */
 void arith_execute(aop_t *op, const state_t *state);
+uint64_t arith_mac_stuck(const aop_t *op, int stuck_lanes, const int64_t stuck[2], int *flags);
 
 /* FLOATING POINT */
 uint32_t fma_execute(int opcode, int rm, uint32_t s1, uint32_t s2, uint32_t s3, int *flags);
@@ -341,6 +345,7 @@ void vote_reset(void);
 void vote_set_cycle(uint64_t cycle);
 void vote_stuck_value(int slot, int unit, uint64_t value);
 int vote_stuck_harmless(const aop_t *op, int slot);
+int vote_stuck_lane(int slot, int lane, int64_t *value);
 void vote_begin(void);
 void vote_mismatch(int orig_slot, int orig_bad, uint64_t orig_value, int orig_flags,
                    const aop_t *dup);

@@ -133,7 +133,7 @@ void vote_stuck_value(int slot, int unit, uint64_t value)
 }
 
 /* A stuck ALU or shifter whose value equals the right result does no harm.
- * Any other stuck operator gives a wrong, unknown value. */
+ * Stuck MAC lanes are followed through the opcode (arith_mac_stuck). */
 int vote_stuck_harmless(const aop_t *op, int slot)
 {
   int unit = op->opclass == CLASS_SHF ? 1 : 0;
@@ -142,6 +142,14 @@ int vote_stuck_harmless(const aop_t *op, int slot)
   if (!((vote.stuck_known >> (4 * slot + unit)) & 1))
     return 0;
   return (uint32_t)vote.stuck_value[slot][unit] == (uint32_t)op->value;
+}
+
+int vote_stuck_lane(int slot, int lane, int64_t *value)
+{
+  if (!((vote.stuck_known >> (4 * slot + 2 + lane)) & 1))
+    return 0;
+  *value = (int64_t)vote.stuck_value[slot][2 + lane];
+  return 1;
 }
 
 /* PAIRS OF THE BUNDLE */

@@ -2,6 +2,7 @@
 #include <stdio.h>
 
 #include "nd_model.h"
+#include "nd_model_int.h"
 
 static int passed, failed;
 static uint32_t code_pc;
@@ -112,6 +113,34 @@ static void test_alu_pairs(void)
   run(3);
   check("slls of -1 by 31", nd_model_get_reg(3), 0x80000000);
   check("flags not set", nd_model_get_reg(4), 0);
+}
+
+/* The lane products of the stuck-lane path, with no lane stuck, must add
+ * up to the results of the arithmetic notes. */
+static void test_mac_lanes(void)
+{
+  uint64_t x = 0x9e3779b97f4a7c15ull;
+  int wrong = 0;
+  for (int i = 0; i < 200000; i++) {
+    aop_t op = {0};
+    state_t state = {0};
+    int flags;
+    x ^= x << 13;
+    x ^= x >> 7;
+    x ^= x << 17;
+    op.opclass = CLASS_MAC;
+    op.opcode = 0x30 + (int)(x % 9);
+    op.ctl = (int)(x >> 8) & 31;
+    op.src1 = 1;
+    op.src2 = 2;
+    state.reg[1] = (uint32_t)(x >> 16);
+    state.reg[2] = (uint32_t)(x >> 40) ^ (uint32_t)(x << 20);
+    state.acc[0] = (x * 0x2545f4914f6cdd1dull) & 0xffffffffffull;
+    arith_execute(&op, &state);
+    if (arith_mac_stuck(&op, 0, (const int64_t[2]){0, 0}, &flags) != op.value || flags != op.flags)
+      wrong++;
+  }
+  check("lane products add up to every MAC-class result", wrong, 0);
 }
 
 static void test_mac(void)
@@ -302,6 +331,20 @@ static void test_fma(void)
   check("rounding mode 5", run(1), ND_STEP_TRAP);
   check("rounding mode 5 is illegal", nd_model_trap_cause(), 1);
 
+  /* a stuck flag bit counts only where the flag differs */
+  start();
+  BUNDLE(arith_imm(0, 0x17, 1, 0, 0x3f80, 0, 0, 1), arith_imm(1, 0x17, 1, 0, 0x3f80, 1, 0, 0));
+  BUNDLE(arith_imm(0, 0x17, 2, 0, 0x33c0, 0, 0, 1), arith_imm(1, 0x17, 2, 0, 0x33c0, 1, 0, 0));
+  run(2);
+  nd_model_stuck_fma_flags(0, 0x08, 0x08);
+  BUNDLE(arith(0, 0x1c, 3, 1, 2, 0, 0, 0, 1), arith(1, 0x1c, 3, 1, 2, 0, 1, 0, 0));
+  run(1);
+  check("inexact stuck at 1 under an inexact fadd", nd_model_get_csr(0x020), 0);
+  BUNDLE(arith(0, 0x1c, 4, 1, 1, 0, 0, 0, 1), arith(1, 0x1c, 4, 1, 1, 0, 1, 0, 0));
+  run(1);
+  check("inexact stuck at 1 under an exact fadd", nd_model_get_csr(0x020), 0x8);
+  check("exact fadd commits the majority", nd_model_get_reg(4), 0x40000000);
+
   start();
   BUNDLE(arith_imm(0, 0x1c, 3, 1, 2, 0, 0, 1), arith_imm(1, 0x1c, 3, 1, 2, 1, 0, 0));
   check("fma immediate", run(1), ND_STEP_TRAP);
@@ -476,6 +519,40 @@ static void test_voting(void)
   set_reg(7, 9);
   run(1);
   check("harmful stuck-at", nd_model_get_csr(0x020), 0x1);
+
+  /* a stuck lane counts only where it changes the result or the flag */
+  start();
+  BUNDLE(arith_imm(0, 0x17, 1, 0, 0x8000, 0, 0, 1), arith_imm(1, 0x17, 1, 0, 0x8000, 1, 0, 0));
+  set_reg(2, 3);
+  set_reg(3, 0x8000);
+  run(3);
+  nd_model_corrupt_unit(0, 2, 1);
+  nd_model_stuck_value(0, 2, 5);
+  BUNDLE(arith(0, 0x37, 0, 1, 1, 8, 0, 0, 1), arith(1, 0x37, 0, 1, 1, 8, 1, 0, 0));
+  run(1);
+  check("stuck lane under a saturated mac32", nd_model_get_acc(0), 0x7fffffffffll);
+  check("saturated mac32 hides the lane", nd_model_get_csr(0x020), 0);
+  BUNDLE(arith(0, 0x31, 4, 2, 2, 0, 0, 0, 1), arith(1, 0x31, 4, 2, 2, 0, 1, 0, 0));
+  run(1);
+  check("mul2q lane product 9 under a stuck 5", nd_model_get_csr(0x020), 0);
+  BUNDLE(arith(0, 0x31, 4, 3, 3, 0, 0, 0, 1), arith(1, 0x31, 4, 3, 3, 0, 1, 0, 0));
+  run(1);
+  check("q15 of a stuck 5 differs from 0x8000 squared", nd_model_get_csr(0x020), 0x4);
+  start();
+  BUNDLE(arith_imm(0, 0x17, 2, 0, 0x1, 0, 0, 1), arith_imm(1, 0x17, 2, 0, 0x1, 1, 0, 0));
+  run(1);
+  nd_model_corrupt_unit(0, 3, 1);
+  nd_model_stuck_value(0, 3, 1);
+  BUNDLE(arith(0, 0x30, 4, 2, 2, 0, 0, 0, 1), arith(1, 0x30, 4, 2, 2, 0, 1, 0, 0));
+  run(1);
+  check("mul leaves lane 1 out", nd_model_get_csr(0x020), 0);
+  BUNDLE(arith(0, 0x34, 1, 2, 2, 8, 0, 0, 1), arith(1, 0x34, 1, 2, 2, 8, 1, 0, 0));
+  run(1);
+  check("mac2s with lane 1 stuck at its own product", nd_model_get_csr(0x020), 0);
+  check("mac2s sum", nd_model_get_acc(1), 1);
+  BUNDLE(arith(0, 0x37, 2, 2, 2, 8, 0, 0, 1), arith(1, 0x37, 2, 2, 2, 8, 1, 0, 0));
+  run(1);
+  check("mac32 lane 1 differs in its first pass", nd_model_get_csr(0x020), 0x4);
 
   /* leak: one unit per period, a write clears the bucket */
   start();
@@ -747,6 +824,7 @@ int main(void)
 {
   test_alu_pairs();
   test_mac();
+  test_mac_lanes();
   test_split_pairs();
   test_faults();
   test_voting();
