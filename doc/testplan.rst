@@ -113,10 +113,12 @@ _PC                                match value, model told for bundle PC
 +ECC0 to +ECC3=SPACE:ADDR:BITS     error in itcm, dtcm, reg or acc
 +LOAD=axi                          image loaded through the AXI slave
 +INJ0 to +INJ3=MODE,NET,SLOT,      flip, flip2 (two cycles) or stuck on
-VALUE,MASK,PC[,N]                  alu, shf, lane0, lane1 (arithmetic slot)
-                                   or agu0, agu1 (load-store slot), model
-                                   told for execution N of bundle PC, or
-                                   not with -
+VALUE,MASK,PC[,N]                  alu, shf, lane0, lane1, fma, fmaflags
+                                   (arithmetic slot) or agu0, agu1
+                                   (load-store slot), model told for
+                                   execution N of bundle PC, or not with -.
+                                   fmaflags is matched on the FMA result
+                                   and forces only the bits of MASK
 +INJ_WINDOW=START,END              stuck-ats held only from the commit of
                                    START to the commit of END
 +INJ_DMA=ADDR,SIZE,STRB,DATA,      one DMA write DELAY cycles after fetch
@@ -1132,6 +1134,15 @@ commit, FLAGS included.
    * - fma_vote-nomaj
      - The FMA of A0 stuck and a flip of A1 in the same pair, so the third
        execution on A2 equals neither member: machine check 11.
+   * - fma_vote-flagflip_a0, _a2
+     - A one-cycle flip of the inexact flag alone on the flags net of the
+       FMA of A0 (clearing it on an inexact FMADD) or A2 (setting it on an
+       exact FSUB). The result is right, the mismatch of the flags is voted
+       and the flipped member marked.
+   * - fma_vote-flagstuck_a1, _a2
+     - The inexact flag of A1 stuck at 1, or of A2 stuck at 0, from the
+       start. Only the FMAs whose own inexact flag differs mismatch, and the
+       model predicts which.
    * - fma_noslot-flip, -stuck
      - The FMA of A2 marked, so an A0 and A1 pair has no third slot. A flip
        is a transient and commits, a stuck-at is machine check 1.
@@ -1162,10 +1173,20 @@ dependence and at distance 4, 2 and 1. make kernel-biquad measures 7,943
 cycles for its 5,120 FMA operations, and make kernel-biquad_fma0 and
 kernel-biquad_fma2 keep that count with the FMA of A0 or A2 marked.
 
+The flags net is forced bit by bit (+INJn with the net fmaflags), so a
+stuck-at holds only the bits of its mask. A flip of the flags is matched on
+the FMA result of the same slot, because many syllables give the same
+flags. The FMA's bound checker sees the forced flags, so a flag fault that
+breaks its rules (overflow or underflow without inexact, invalid with a
+result other than the canonical NaN) fails the test under the project
+simulator. The flag tests keep to faults inside those rules. For the same
+reason fma_vote-stuck_a0 to _a2 and fma_vote-nomaj, which hold the
+non-canonical NaN 0x7fa5a5a5 on the result net, fail the checker when they
+run under the project simulator (make top-fma_vote-stuck_a2). CI runs them
+under Verilator, which builds without the checkers.
+
 Not covered:
 
-- A stuck-at that changes only a flag. The documents name no net that
-  carries the FMA flags, so it cannot be forced.
 - The 8-bit FMA format of the proof build. The model computes binary32
   only, and the top-level tests run the shipped build.
 

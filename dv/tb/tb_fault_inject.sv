@@ -12,16 +12,21 @@ module tb_fault_inject
   localparam int unsigned AguBase = 4 * NumAslots;
   localparam int unsigned FmaSlots = 3;  // A3 has no FMA
   localparam int unsigned FmaBase = AguBase + 2 * NumLslots;
+  localparam int unsigned FmaFlagsBase = FmaBase + FmaSlots;
 
   // SETTINGS
   // Each +INJn (n = 0 to 3) reads MODE,NET,SLOT,VALUE,MASK,PC[,N] with hex
   // numbers, for example +INJ0=flip,alu,2,1234,1,a0 or +INJ1=stuck,lane1,0,5,0,-.
-  // NET is alu, shf, lane0, lane1, fma (SLOT an arithmetic slot, 0 to 2 for
-  // fma) or agu0, agu1 (SLOT a load-store slot, copy 0 or 1).
+  // NET is alu, shf, lane0, lane1, fma, fmaflags (SLOT an arithmetic slot, 0
+  // to 2 for the FMA nets) or agu0, agu1 (SLOT a load-store slot, copy 0 or 1).
   //
   // flip inverts MASK for one cycle, the first in which the net equals
   // VALUE, and flip2 for two cycles. An AGU net is matched on its address
   // half only. stuck holds VALUE from the start of the program.
+  //
+  // fmaflags is matched on the FMA result of its slot, because the same
+  // flags come from many syllables, and a flip inverts the flag bits of MASK.
+  // A stuck-at holds only the flag bits of MASK at VALUE.
   //
   // PC tells the model. For an arithmetic flip it is the bundle whose
   // result is corrupted, in its Nth execution (decimal, 1 when left out,
@@ -95,13 +100,14 @@ module tb_fault_inject
   function automatic int target_of(string net, int slot);
     int unit;
     case (net)
-      "alu":   unit = 0;
-      "shf":   unit = 1;
+      "alu": unit = 0;
+      "shf": unit = 1;
       "lane0": unit = 2;
       "lane1": unit = 3;
-      "agu0":  unit = 4;
-      "agu1":  unit = 5;
-      "fma":   return (slot >= 0 && slot < int'(FmaSlots)) ? int'(FmaBase) + slot : -1;
+      "agu0": unit = 4;
+      "agu1": unit = 5;
+      "fma": return (slot >= 0 && slot < int'(FmaSlots)) ? int'(FmaBase) + slot : -1;
+      "fmaflags": return (slot >= 0 && slot < int'(FmaSlots)) ? int'(FmaFlagsBase) + slot : -1;
       default: return -1;
     endcase
     if (unit < 4) return (slot >= 0 && slot < int'(NumAslots)) ? 4 * slot + unit : -1;
@@ -109,7 +115,12 @@ module tb_fault_inject
   endfunction
 
   function automatic int slot_of(int target);
+    if (target >= int'(FmaFlagsBase)) return target - int'(FmaFlagsBase);
     return (target >= int'(FmaBase)) ? target - int'(FmaBase) : target / 4;
+  endfunction
+
+  function automatic bit is_fma_flags(int target);
+    return target >= int'(FmaFlagsBase);
   endfunction
 
   function automatic bit is_agu(int target);
@@ -191,6 +202,16 @@ module tb_fault_inject
     endcase
   endfunction
 
+  function automatic void tell_stuck(int i, bit enable);
+    int slot = slot_of(injects[i].target);
+    if (is_fma_flags(injects[i].target))
+      tb_pkg::nd_model_stuck_fma_flags(slot, enable ? int'(injects[i].mask[FlagW-1:0]) : 0,
+                                       int'(injects[i].value[FlagW-1:0]));
+    else if (injects[i].target >= int'(FmaBase))
+      tb_pkg::nd_model_corrupt_operator(slot, int'(OpcFma), int'(enable));
+    else tb_pkg::nd_model_corrupt_unit(slot, injects[i].target % 4, int'(enable));
+  endfunction
+
   always @(posedge tb_top.fetch_enable_i) begin
     for (int i = 0; i < MaxInjects; i++) begin
       if (!injects[i].active) continue;
@@ -202,10 +223,7 @@ module tb_fault_inject
       end else if (injects[i].stuck) begin
         tb_pkg::nd_model_stuck_value(injects[i].target / 4, injects[i].target % 4,
                                      longint'(injects[i].value));
-        if (!window_enable)
-          if (injects[i].target >= int'(FmaBase))
-            tb_pkg::nd_model_corrupt_operator(slot_of(injects[i].target), int'(OpcFma), 1);
-          else tb_pkg::nd_model_corrupt_unit(injects[i].target / 4, injects[i].target % 4, 1);
+        if (!window_enable) tell_stuck(i, 1'b1);
       end else if (injects[i].occurrence <= 1) begin
         tb_pkg::nd_model_corrupt(injects[i].pc, slot_of(injects[i].target));
       end
@@ -247,10 +265,7 @@ module tb_fault_inject
     for (int i = 0; i < MaxInjects; i++) begin
       if (!injects[i].active || !injects[i].stuck || !injects[i].tell_model) continue;
       if (is_agu(injects[i].target)) continue;
-      if (injects[i].target >= int'(FmaBase))
-        tb_pkg::nd_model_corrupt_operator(slot_of(injects[i].target), int'(OpcFma), int'(enable));
-      else
-        tb_pkg::nd_model_corrupt_unit(injects[i].target / 4, injects[i].target % 4, int'(enable));
+      tell_stuck(i, enable);
     end
   endfunction
 
@@ -326,6 +341,57 @@ module tb_fault_inject
   for (genvar slot = 0; slot < FmaSlots; slot++) begin : g_fma
     `TB_INJECT_NET(FmaBase + slot, tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_fma.u_fma.result,
                    Xlen, '1)
+  end
+
+  // FMA FLAGS
+  // Only the bits under MASK are forced, each on its own, so that a stuck-at
+  // leaves the other flags to the FMA.
+  for (genvar slot = 0; slot < FmaSlots; slot++) begin : g_fma_flags
+    logic [FlagW-1:0] forced_value;
+    logic [FlagW-1:0] forced_bits = '0;
+    int unsigned held;
+
+    always @(negedge clk_i) begin
+      for (int i = 0; i < MaxInjects; i++) begin
+        if (!armed || !injects[i].active || injects[i].target != FmaFlagsBase + slot) continue;
+        if (injects[i].stuck) begin
+          if (injects[i].holding && window_enable && !window_open) begin
+            forced_bits = '0;
+            injects[i].holding = 1'b0;
+          end else if (!injects[i].holding && (!window_enable || window_open)) begin
+            forced_value = FlagW'(injects[i].value);
+            forced_bits = FlagW'(injects[i].mask);
+            injects[i].holding = 1'b1;
+            injects[i].fired = 1'b1;
+            injects[i].cycle = tb_top.u_watchdog.cycles;
+          end
+        end else if (injects[i].holding && held < injects[i].length) begin
+          held++;
+        end else if (injects[i].holding) begin
+          forced_bits = '0;
+          injects[i].holding = 1'b0;
+        end else if (!injects[i].fired &&
+                     tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_fma.u_fma.result ==
+                     Xlen'(injects[i].value)) begin
+          held = 1;
+          forced_value = tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_fma.u_fma.flags ^
+              FlagW'(injects[i].mask);
+          forced_bits = FlagW'(injects[i].mask);
+          injects[i].holding = 1'b1;
+          injects[i].fired = 1'b1;
+          injects[i].cycle = tb_top.u_watchdog.cycles;
+        end
+      end
+    end
+
+    for (genvar bit_index = 0; bit_index < FlagW; bit_index++) begin : g_bit
+      always @(forced_bits[bit_index]) begin
+        if (forced_bits[bit_index])
+          force tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_fma.u_fma.flags[bit_index] =
+              forced_value[bit_index];
+        else release tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_fma.u_fma.flags[bit_index];
+      end
+    end
   end
 
   for (genvar lslot = 0; lslot < NumLslots; lslot++) begin : g_lslot

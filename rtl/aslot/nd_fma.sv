@@ -18,7 +18,7 @@ module nd_fma
     input  logic             en_e3,
     input  logic             en_e4,
     output logic [  FpW-1:0] result,    // of the syllable in E4
-    output logic [FlagW-1:0] flags
+    output wire  [FlagW-1:0] flags      // a net, so that one flag can be forced
 );
 
   localparam int unsigned SigW = FracW + 1;
@@ -376,21 +376,23 @@ module nd_fma
   );
 
   // RESULT
-  // The result leaves through a continuous assignment, so that a value the
-  // testbench forces on it ends with the release.
-  logic [FpW-1:0] result_e4;
+  // The result and the flags leave through continuous assignments, so that a
+  // value the testbench forces on either ends with the release.
+  logic [  FpW-1:0] result_e4;
+  logic [FlagW-1:0] flags_e4;
 
   always_comb begin
     if (special_e4) begin
       result_e4 = special_value_e4;
-      flags = '0;
-      flags[FlagNv] = invalid_e4;
+      flags_e4 = '0;
+      flags_e4[FlagNv] = invalid_e4;
     end else begin
       result_e4 = rounded;
-      flags     = rounded_flags;
+      flags_e4  = rounded_flags;
     end
   end
 
   assign result = result_e4;
+  assign flags  = flags_e4;
 
 endmodule
