@@ -103,6 +103,25 @@ logic is in reset, starts no transfer and keeps m_axi_bready and
 m_axi_rready low in those two cycles, which is safe because nothing is
 outstanding. Afterwards the core is in the reset state as after rst_ni.
 
+The soft reset clears ECCCOUNT, while the memories go on correcting, so
+the count that software reads afterwards is bounded rather than exact. Once
+no correction has been made for some cycles, ECCCOUNT lies between N and
+N + R:
+
+- N is the number of corrections made after the soft reset ended: ITCM
+  repairs, DTCM and pointer-file corrections and corrected register and
+  accumulator words. Every one of them is counted.
+- R is the number of ITCM repairs that had not been counted when the soft
+  reset began, together with those made in its two cycles. The ITCM passes
+  its repairs to the counter one per cycle through a queue that runs on
+  rst_ni, so those still queued after the reset are counted then, and up to
+  two that leave during the reset are lost. R is zero unless the ITCM made
+  repairs in the last few cycles before the reset ended.
+
+DTCM and pointer-file corrections made before the soft reset ended, its two
+cycles included, are never counted, because their queue is cleared with the
+core. The register files are cleared too, so they have nothing queued.
+
 Requests on one resource
 ------------------------
 
@@ -260,7 +279,16 @@ Verification hooks
 The testbench reaches these points by hierarchical reference from nd_top.
 
 - Every operator result is a net named result: u_core.g_aslot[n].u_aslot
-  followed by u_alu.result, u_shifter.result or g_lane[l].u_mac_lane.result.
+  followed by u_alu.result, u_shifter.result, g_lane[l].u_mac_lane.result
+  or, in slots 0 to 2, g_fma.u_fma.result. Beside the last,
+  g_fma.u_fma.flags carries the FMA flags and is a net, so that one flag
+  bit can be forced alone.
+- The corrections are made where ECCCOUNT's sources start:
+  u_fetch.u_itcm.fix_add (ITCM repairs of the cycle), u_mem.fix_count and
+  u_mem.ptr_fix (DTCM and pointer-file corrections) and u_core.file_fix
+  (a corrected register or accumulator word passed on). u_fetch.ecc_fix_o
+  is the ITCM queue's output, and the count is
+  u_core.u_commit.u_csr.ecc_count_q.
 - Every nd_tmr_reg keeps its three copies as separate variables,
   <instance>.g_copy[i].copy_q for i from 0 to 2, so one copy can be forced
   on its own. The voted value is <instance>.q_o.

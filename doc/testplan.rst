@@ -870,6 +870,9 @@ Plusarg                    Effect
 +SOFT_IMMEDIATE            the core is halted at the write, and the reset
                            must begin within three edges of it
 +SOFT_RESETS=N             soft resets in the whole test
++SOFT_ECC                  ECCCOUNT after the last soft reset must lie within
+                           the bounds of :doc:`interface` (Reset), sampled
+                           once no correction has been made for 64 cycles
 =========================  ==================================================
 
 With the soft-reset settings, the first bundle after each reset must be at
@@ -907,6 +910,11 @@ the command register and the reset flop.
        so the program runs again from address 0 and ends with the model's
        image. -apb reads DSTATUS without a gap through the two reset cycles.
      - 9
+   * - softreset_dma-ecc_itcm, softreset_dma-ecc_dtcm
+     - The read burst over four ITCM or DTCM words with single errors.
+       tb_reset counts the corrections where they are made (the hooks of
+       :doc:`interface`) and checks ECCCOUNT against N and N + R.
+     -
    * - softreset_store
      - Two stores in every bundle keep the store buffer full when the soft
        reset is requested. The first-cycle DMA read of 256 doublewords
@@ -965,6 +973,10 @@ Not covered by these tests:
   cycle and one drains.
 - A soft reset with an interrupt pending or during a vote, and rst_ni
   within the two soft-reset cycles.
+- A correction inside the two soft-reset cycles. In the runs of the
+  softreset_dma-ecc tests the ITCM repair came some 50 cycles after the
+  reset and the DTCM correction two to twelve cycles before it, so R was
+  zero, ECCCOUNT equalled N, and the looseness itself was not reached.
 - The allowance of three edges for a soft reset of a halted core is our
   reading of "at once".
 

@@ -44,6 +44,8 @@ module tb_reset
   // +SOFT_APB            DSTATUS reads back to back from the SOFTRESET write to
   //                      the end of the reset
   // +SOFT_RESETS=N       soft resets the test must see
+  // +SOFT_ECC            ECCCOUNT after the last soft reset lies within the
+  //                      bounds of the register map (see ECCCOUNT below)
   logic [31:0] flight_addr = '0;
   bit flight_enable = 1'b0;
   bit hold_enable = 1'b0;
@@ -64,6 +66,7 @@ module tb_reset
   bit soft_cut = 1'b0;
   bit soft_apb = 1'b0;
   int expect_resets = -1;
+  bit soft_ecc = 1'b0;
 
   initial begin
     string spec;
@@ -97,6 +100,7 @@ module tb_reset
     soft_cut = $test$plusargs("SOFT_CUT");
     soft_apb = $test$plusargs("SOFT_APB");
     void'($value$plusargs("SOFT_RESETS=%d", expect_resets));
+    soft_ecc = $test$plusargs("SOFT_ECC");
     if (soft_dma_enable && soft_first && soft_check_enable == soft_dma_read)
       $fatal(1, "reset: +SOFT_CHECK and +SOFT_DMA want the same DMA channel");
     if (flight_enable || soft_dma_enable) tb_top.u_dma.split_channels = 1'b1;
@@ -677,8 +681,83 @@ module tb_reset
     end
   end
 
+  // ECCCOUNT
+  // The corrections are counted where they are made: ITCM repairs by the
+  // scrubber and by read-modify-writes, DTCM and pointer corrections, and the
+  // register and accumulator corrections as the files pass them on. After a
+  // soft reset ECCCOUNT must lie between the corrections made since it ended
+  // and that plus the ITCM repairs that had not reached the counter when it
+  // began or that were made during it. It is sampled once no correction has
+  // been made for QuietCycles cycles, so that every queue has drained.
+  localparam int unsigned QuietCycles = 64;
+
+  wire [2:0] itcm_made_now = 3'(tb_top.u_dut.u_fetch.u_itcm.fix_add);
+  wire itcm_passed_now = tb_top.u_dut.u_fetch.ecc_fix_o;
+  wire [5:0] dtcm_made_now = 6'(tb_top.u_dut.u_mem.fix_count) + 6'(tb_top.u_dut.u_mem.ptr_fix);
+  wire file_passed_now = tb_top.u_dut.u_core.file_fix;
+  wire [31:0] ecc_count = 32'(tb_top.u_dut.u_core.u_commit.u_csr.ecc_count_q);
+
+  int unsigned itcm_waiting = 0;  // ITCM repairs made and not yet passed on
+  int unsigned ecc_made_after = 0;  // corrections since the last soft reset ended
+  int unsigned ecc_spare = 0;  // earlier ITCM repairs that may still be counted
+  int unsigned dtcm_lost = 0;  // DTCM corrections made during soft resets
+  int unsigned itcm_in_reset = 0;  // ITCM repairs made during soft resets
+  int unsigned ecc_quiet = 0;
+  bit ecc_after_reset = 1'b0;
+  bit ecc_sampled = 1'b0;
+  bit soft_rst_n_q = 1'b1;
+  int unsigned sample_count;
+  int unsigned sample_low;
+  int unsigned sample_high;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      itcm_waiting = 0;
+      ecc_after_reset = 1'b0;
+      ecc_sampled = 1'b0;
+      soft_rst_n_q = 1'b1;
+    end else if (soft_ecc) begin
+      if (!soft_rst_n) begin
+        if (soft_rst_n_q) ecc_spare = itcm_waiting;
+        ecc_spare += itcm_made_now;
+        itcm_in_reset += itcm_made_now;
+        dtcm_lost += dtcm_made_now;
+        ecc_made_after = 0;
+        ecc_after_reset = 1'b1;
+        ecc_sampled = 1'b0;
+      end else if (ecc_after_reset) begin
+        ecc_made_after += itcm_made_now + dtcm_made_now + file_passed_now;
+      end
+      itcm_waiting = itcm_waiting + itcm_made_now - itcm_passed_now;
+      if (itcm_made_now != 0 || dtcm_made_now != 0 || file_passed_now) ecc_quiet = 0;
+      else if (ecc_quiet < QuietCycles) ecc_quiet++;
+      if (ecc_after_reset && soft_rst_n && ecc_quiet == QuietCycles) begin
+        ecc_sampled  = 1'b1;
+        sample_count = ecc_count;
+        sample_low   = ecc_made_after;
+        sample_high  = ecc_made_after + ecc_spare;
+      end
+      soft_rst_n_q = soft_rst_n;
+    end
+  end
+
   // END OF TEST
   always @(posedge tb_top.traffic_stop) begin
+    if (soft_ecc) begin
+      tb_pkg::check(ecc_sampled, "reset: ECCCOUNT was never sampled after a quiet soft reset");
+      if (ecc_sampled)
+        tb_pkg::check(sample_count >= sample_low && sample_count <= sample_high, $sformatf(
+                      "reset: ECCCOUNT %0d after the soft reset, expected %0d to %0d",
+                      sample_count,
+                      sample_low,
+                      sample_high
+                      ));
+      $display("reset: ECCCOUNT %0d, %0d corrections after the soft reset, %0d %s, %0d %s, %0d %s",
+               sample_count, sample_low, sample_high - sample_low,
+               "earlier ITCM repairs may count", itcm_in_reset, "ITCM repairs during soft resets",
+               dtcm_lost, "DTCM corrections lost in them");
+    end
+
     if (expect_resets >= 0)
       tb_pkg::check(soft_resets == expect_resets, $sformatf(
                     "reset: %0d soft resets, expected %0d", soft_resets, expect_resets));
