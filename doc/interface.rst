@@ -300,4 +300,7 @@ The testbench reaches these points by hierarchical reference from nd_top.
   leak counter are u_cfg, u_leak_period and u_leak_count.
 - fault_event_o is high for one cycle after each fault-log record is
   written, so it counts records.
+- u_mem.sb_empty_o is low while the store buffer holds a store, and
+  u_mem.dbg_wait_sb is high while a debug TCM request waits for a buffered
+  store to its doubleword.
 - soft_rst_n in nd_top is low in the two cycles of a core soft reset.

@@ -150,6 +150,10 @@ COUNT,HOLD                         the jth commit of PC, for the first
 +DBG=FILE                          debug script from the cases folder
 +HOLD_FETCH                        fetch_enable_i stays low until the debug
                                    script raises it
++DBG_STORES=T,H                    at least T debug TCM accesses wait for a
+                                   buffered store to their doubleword, and
+                                   at least H DCTRL.HALT writes find the
+                                   store buffer holding a store
 =================================  ==========================================
 
 While rst_ni is low we check in every cycle after the first edge that
@@ -603,6 +607,10 @@ at_pc PC                 wait until a bundle at PC commits
 halted [MAX]             wait until core_halted_o is high (MAX cycles,
                          4000 by default), then the model must be halted
 running                  wait until core_halted_o is low (4000 cycles)
+in_soft_reset [MAX]      wait until a falling edge finds soft_rst_n low
+                         (MAX cycles, 4000 by default)
+in_vote [MAX]            wait until a falling edge finds the vote sequencer
+                         of :doc:`interface` (Verification hooks) busy
 wr ADDR DATA             write, which must not get pslverr
 wr_err ADDR DATA         write, which must get pslverr
 rd ADDR VALUE [MASK]     read, (prdata AND MASK) must equal VALUE
@@ -630,8 +638,18 @@ leaves open the bits that the model cannot know: CYCLE, CYCLEH,
 BANKSTALL and IRQPEND, the fault-log bits of dv/model/README.rst, DCTRL
 and the ground waiting bit while the core runs, and the reason and hit
 bits of DSTATUS where a halt request met a breakpoint, watchpoint or step
-halt on the same bundle. The hit bits are compared for breakpoint and
-watchpoint halts only, because the documents give them for those.
+halt on the same bundle. The hit bits are compared for every halt: the
+matches of the halted bundle, and none for a halt at the boundary after a
+vote, a HALT bundle or the reset state.
+
+A breakpoint or watchpoint write while the core runs applies to the bundles
+that reach D or E1 after it (:doc:`debug`). The model cannot tell which
+bundles were past D at the write, so the testbench tells it of every such
+write, and for the next eight model steps a bundle may halt on the old or
+the new registers. The model then predicts no halt where the two differ,
+accepts a halt that either gives, and leaves the reason and hit bits of
+that halt open. Outside the eight steps the new registers are exact. D to
+C holds at most six bundles.
 
 Debug tests:
 
@@ -689,6 +707,16 @@ Debug tests:
        fault vector kept, the rest reset) and the program runs again over
        the DTCM it left. Then a soft reset while halted, from which the
        core starts at once.
+   * - dbg_running
+     - A loop of 300 passes. A breakpoint written while it runs, a
+       watchpoint on the store of a pass some 60 passes ahead written
+       while it runs, then a breakpoint on the last bundle, each followed
+       by the halt, DSTATUS, DPC and state read.
+   * - dbg_vote-softreset
+     - The dbg_vote program with SOFTRESET written while a vote runs
+       (in_vote, +SOFT_VOTE checks the write's setup cycle). The core halts
+       after the voted bundle, the soft reset follows, and the program
+       runs again on the kept fault state.
    * - dbg_irq
      - A source raised while the core is halted: a step takes the
        interrupt and halts before the handler with DPC at TVEC, the
@@ -712,14 +740,14 @@ rest.
 
 Not covered by these tests:
 
-- Breakpoint and watchpoint writes while the core runs. The model applies
-  them to the next bundle it steps, so the tests write them while halted.
-- The hit bits of DSTATUS for request and step halts, which the documents
-  do not give.
+- A breakpoint or watchpoint write that lands while its bundle is between
+  D and C. The model accepts a halt there or none, as above.
 - Where a requested halt lands. The model takes it where the core does
   and checks only that it is the next bundle in program order.
-- That a halt met a full store buffer or a stalled AXI master. dbg_stores
-  and dbg_ext are built so that most requests do, but no hook shows it.
+- That a halt met a stalled AXI master. dbg_ext is built so that most
+  requests do, but no hook shows it. A halt over buffered stores is
+  counted (+DBG_STORES below): dbg_stores must have at least one, and had
+  6 of its 13 requests with seed 1.
 - The trace line of a debug halt may come one cycle after core_halted_o
   rises, which the engine allows.
 
@@ -797,17 +825,16 @@ under both simulators, and the five dbg tests also passed with seeds 2
 to 4 under the project simulator. A ground command in the middle of a
 kernel cost 13 cycles in each of the three kernels, and
 kernel-arf_ground_break took the fault-free 824 cycles. A store-buffer
-probe that was run by hand, and is not part of the testbench, showed that
-the six targeted accesses of dbg_tcm found their store still in the
-buffer with seeds 1 to 5.
+probe that was run by hand showed that the six targeted accesses of dbg_tcm
+found their store still in the buffer with seeds 1 to 5. tb_debug.sv now
+counts these waits on the u_mem.dbg_wait_sb hook, and dbg_tcm requires all
+six (+DBG_STORES=6,0, met with seed 1).
 
 Not covered by these tests:
 
 - That fetch keeps running old code after a debug write to the ITCM and
   before SYNC. The model applies the write at once, so the patched routine
   is only run after SYNC.
-- Whether an access found its store still buffered is not checked by the
-  testbench, because the documents name no hook for the store buffer.
 - An APB access phase in the cycle in which a HALT bundle is at W.
 
 
@@ -870,6 +897,16 @@ Plusarg                    Effect
 +SOFT_IMMEDIATE            the core is halted at the write, and the reset
                            must begin within three edges of it
 +SOFT_RESETS=N             soft resets in the whole test
++SOFT_DMA_IN_RESET         the +SOFT_DMA burst starts in the first
+                           soft-reset cycle, and its address must be taken
+                           in a soft-reset cycle
++SOFT_VOTE                 every SOFTRESET write must have its setup cycle
+                           while the vote sequencer is busy
++SOFT_IRQ                  an interrupt line must be high as every soft
+                           reset begins
++SOFT_RST_IN               rst_ni must fall in a soft-reset cycle
++SOFT_STORES               the store buffer must hold a store at every
+                           SOFTRESET write (u_mem.sb_empty_o low)
 +SOFT_ECC                  ECCCOUNT after the last soft reset must lie within
                            the bounds of :doc:`interface` (Reset), sampled
                            once no correction has been made for 64 cycles
@@ -910,6 +947,21 @@ the command register and the reset flop.
        so the program runs again from address 0 and ends with the model's
        image. -apb reads DSTATUS without a gap through the two reset cycles.
      - 9
+   * - softreset_dma-read_in_reset, softreset_dma-write_in_reset
+     - A 16-beat DMA read or write started in the first soft-reset cycle,
+       its address taken in a reset cycle, every beat right.
+     -
+   * - softreset_dma-rst_in
+     - The script waits for the first soft-reset cycle (in_soft_reset) and
+       pulls rst_ni at the next falling edge, in the second. No soft reset
+       completes, DSTATUS and DCTRL show none pending, and the program runs
+       again from a fresh image.
+     -
+   * - irq_reset-soft
+     - Soft reset while sources 0, 8 and 63 are high and not yet enabled.
+       The program runs again from address 0, finds them pending and takes
+       them in priority order.
+     -
    * - softreset_dma-ecc_itcm, softreset_dma-ecc_dtcm
      - The read burst over four ITCM or DTCM words with single errors.
        tb_reset counts the corrections where they are made (the hooks of
@@ -967,12 +1019,11 @@ The 16-beat read had 7 beats before the reset and the write 12.
 
 Not covered by these tests:
 
-- Whether a committed store was still in the store buffer at the
-  SOFTRESET write is not observed, because the documents name no hook for
-  the store buffer. softreset_store makes it likely: two entries enter per
-  cycle and one drains.
-- A soft reset with an interrupt pending or during a vote, and rst_ni
-  within the two soft-reset cycles.
+- rst_ni in the first soft-reset cycle. in_soft_reset finds the first
+  cycle at its falling edge, so the reset falls in the second.
+- An interrupt that is enabled and pending when the soft reset's halt is
+  requested. irq_reset-soft resets before the program enables its sources,
+  so that the program's own check of IRQPEND stays valid.
 - A correction inside the two soft-reset cycles. In the runs of the
   softreset_dma-ecc tests the ITCM repair came some 50 cycles after the
   reset and the DTCM correction two to twelve cycles before it, so R was

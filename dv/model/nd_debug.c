@@ -6,6 +6,12 @@
 #define NUM_WATCH 2
 #define ALL_BITS 0xffffffffu
 
+/* A breakpoint or watchpoint write while the core runs applies to bundles
+ * that reach D or E1 after it. The model does not know which bundles are
+ * past D then, so for this many steps a bundle may see the old or the new
+ * registers. D to C holds at most six bundles. */
+#define SETTLE_STEPS 8
+
 /* APB MAP */
 enum {
   APB_DCTRL = 0x000,
@@ -50,6 +56,9 @@ static struct {
   int expected; /* reason of the halt that the last ND_STEP_DEBUG predicted */
   uint32_t bp[NUM_BREAK];
   uint32_t wp_addr[NUM_WATCH], wp_mask[NUM_WATCH], wp_ctrl[NUM_WATCH];
+  int settle; /* steps left that may still see the registers below */
+  uint32_t old_bp[NUM_BREAK];
+  uint32_t old_wp_addr[NUM_WATCH], old_wp_mask[NUM_WATCH], old_wp_ctrl[NUM_WATCH];
   uint32_t tcm_addr;
   int ground_waiting;
   uint32_t ground_last;
@@ -121,23 +130,29 @@ static void enter_halt(int reason, int alt_reason, uint32_t hits)
   dbg.request = 0;
   dbg.step = STEP_NONE;
   dbg.skip = 0;
+  dbg.settle = 0;
   ground_apply();
   if (dbg.soft)
     soft_reset();
 }
 
 /* MATCHES */
-static uint32_t break_hits(uint32_t pc)
+/* old selects the registers from before a write made while running */
+static uint32_t break_hits(uint32_t pc, int old)
 {
+  const uint32_t *bp = old ? dbg.old_bp : dbg.bp;
   uint32_t hits = 0;
   for (int i = 0; i < NUM_BREAK; i++)
-    if ((dbg.bp[i] & 1) && (dbg.bp[i] & ~1u) == (pc & ~1u))
+    if ((bp[i] & 1) && (bp[i] & ~1u) == (pc & ~1u))
       hits |= 1u << i;
   return hits;
 }
 
-static uint32_t watch_hits(const bundle_t *bundle)
+static uint32_t watch_hits(const bundle_t *bundle, int old)
 {
+  const uint32_t *wp_addr = old ? dbg.old_wp_addr : dbg.wp_addr;
+  const uint32_t *wp_mask = old ? dbg.old_wp_mask : dbg.wp_mask;
+  const uint32_t *wp_ctrl = old ? dbg.old_wp_ctrl : dbg.wp_ctrl;
   bundle_t copy = *bundle;
   exc_t scratch;
   uint32_t hits = 0;
@@ -150,28 +165,22 @@ static uint32_t watch_hits(const bundle_t *bundle)
       continue;
     uint32_t kind = op->opcode == 0x01 ? 1u : 2u;
     for (int j = 0; j < NUM_WATCH; j++)
-      if ((dbg.wp_ctrl[j] & kind) && ((op->addr ^ dbg.wp_addr[j]) & dbg.wp_mask[j]) == 0)
+      if ((wp_ctrl[j] & kind) && ((op->addr ^ wp_addr[j]) & wp_mask[j]) == 0)
         hits |= 1u << (NUM_BREAK + j);
   }
   return hits;
 }
 
-/* Reason of a halt due before the bundle, or -1. A halt at the boundary
- * after a vote examines no bundle, so it shows no hits. */
-static int debug_due(const bundle_t *bundle, int decoded, uint32_t *hits)
+static uint32_t hits_of(const bundle_t *bundle, int decoded, int old)
 {
-  uint32_t found = break_hits(bundle->pc);
+  uint32_t found = break_hits(bundle->pc, old);
   if (decoded)
-    found |= watch_hits(bundle);
-  *hits = found;
+    found |= watch_hits(bundle, old);
+  return found;
+}
 
-  if (dbg.step == STEP_DONE) {
-    if (dbg.after_vote)
-      *hits = 0;
-    return ND_HALT_STEP;
-  }
-  if (dbg.skip)
-    return -1;
+static int match_reason(uint32_t found)
+{
   if (found & ((1u << NUM_BREAK) - 1))
     return ND_HALT_BREAK;
   if (found)
@@ -179,11 +188,41 @@ static int debug_due(const bundle_t *bundle, int decoded, uint32_t *hits)
   return -1;
 }
 
+/* Reason of a halt due before the bundle, or -1. A halt at the boundary
+ * after a vote examines no bundle, so it shows no hits. Inside the window
+ * of a running write the halt is due when either set of registers asks for
+ * it, and *sure is cleared when the two sets differ for this bundle. */
+static int debug_due(const bundle_t *bundle, int decoded, uint32_t *hits, int *sure)
+{
+  uint32_t found = hits_of(bundle, decoded, 0);
+  uint32_t found_old = dbg.settle ? hits_of(bundle, decoded, 1) : found;
+  *hits = found;
+  *sure = found == found_old;
+
+  if (dbg.step == STEP_DONE) {
+    if (dbg.after_vote) {
+      *hits = 0;
+      *sure = 1;
+    }
+    return ND_HALT_STEP;
+  }
+  if (dbg.skip)
+    return -1;
+  return match_reason(found | found_old);
+}
+
 /* called by the step for the bundle it is about to run */
 int debug_before(const bundle_t *bundle, int decoded)
 {
-  uint32_t hits;
-  int reason = debug_due(bundle, decoded, &hits);
+  uint32_t hits, found_old;
+  int sure;
+  int reason = debug_due(bundle, decoded, &hits, &sure);
+
+  /* the core may halt here or run on, and either is checked at the halt */
+  found_old = dbg.settle ? hits_of(bundle, decoded, 1) : hits;
+  if (reason != ND_HALT_STEP && !dbg.skip &&
+      match_reason(hits) != match_reason(found_old))
+    reason = -1;
   dbg.expected = reason;
   return reason;
 }
@@ -193,6 +232,8 @@ void debug_after(int result, int voted)
 {
   dbg.skip = 0;
   dbg.after_vote = result == ND_STEP_COMMIT && voted;
+  if (dbg.settle)
+    dbg.settle--;
   if (result == ND_STEP_HALT) {
     enter_halt(ND_HALT_INSTR, -1, 0);
     return;
@@ -207,6 +248,7 @@ int nd_model_dbg_halt(unsigned int pc)
   bundle_t bundle;
   exc_t scratch;
   uint32_t hits;
+  int sure;
   int decoded = 1;
   int alt = -1;
   int waiting = dbg.request || dbg.soft;
@@ -234,8 +276,8 @@ int nd_model_dbg_halt(unsigned int pc)
   if (decoded)
     decode_bundle(&bundle);
 
-  int reason = debug_due(&bundle, decoded, &hits);
-  if (reason >= 0 && waiting)
+  int reason = debug_due(&bundle, decoded, &hits, &sure);
+  if (reason >= 0 && (waiting || !sure))
     alt = ND_HALT_REQUEST;
   if (reason < 0) {
     if (!waiting)
@@ -371,6 +413,22 @@ static int state_read(unsigned int addr, uint32_t *value, uint32_t *mask)
 }
 
 /* APB WRITE */
+/* Called ahead of a breakpoint or watchpoint write that the core takes while
+ * it runs. The registers before it stay in force, beside the new ones, for
+ * the next SETTLE_STEPS steps. */
+void nd_model_dbg_running_write(void)
+{
+  if (nd_state.halted)
+    return;
+  if (!dbg.settle) {
+    memcpy(dbg.old_bp, dbg.bp, sizeof(dbg.bp));
+    memcpy(dbg.old_wp_addr, dbg.wp_addr, sizeof(dbg.wp_addr));
+    memcpy(dbg.old_wp_mask, dbg.wp_mask, sizeof(dbg.wp_mask));
+    memcpy(dbg.old_wp_ctrl, dbg.wp_ctrl, sizeof(dbg.wp_ctrl));
+  }
+  dbg.settle = SETTLE_STEPS;
+}
+
 int nd_model_dbg_write(unsigned int addr, unsigned int data)
 {
   int j, field;
@@ -478,10 +536,7 @@ int nd_model_dbg_read(unsigned int addr, unsigned int *value, unsigned int *mask
     *value = (uint32_t)nd_state.halted | ((uint32_t)(nd_state.halted ? dbg.reason : 0) << 4) |
              ((nd_state.halted ? dbg.hits : 0) << 8) | ((uint32_t)nd_state.machine_check << 16) |
              ((uint32_t)dbg.ground_waiting << 17) | ((uint32_t)dbg.soft << 18);
-    /* the hit bits are specified for breakpoint and watchpoint halts only */
-    *mask = 0x1u | 0x70u | (1u << 16) | (1u << 17) | (1u << 18);
-    if (nd_state.halted && (dbg.reason == ND_HALT_BREAK || dbg.reason == ND_HALT_WATCH))
-      *mask |= 0x3f00u;
+    *mask = 0x1u | 0x70u | 0x3f00u | (1u << 16) | (1u << 17) | (1u << 18);
     if (nd_state.halted && dbg.alt_reason >= 0)
       *mask &= ~0x3f70u;
     if (running)

@@ -98,6 +98,7 @@ long long nd_model_vote_warning_cycle(void);
 /* DEBUG UNIT */
 void nd_model_fetch_enable(int level);
 int nd_model_dbg_write(unsigned int addr, unsigned int data);
+void nd_model_dbg_running_write(void);
 int nd_model_dbg_read(unsigned int addr, unsigned int *value, unsigned int *mask);
 int nd_model_dbg_halt(unsigned int pc);
 int nd_model_dbg_expected(void);

@@ -112,6 +112,7 @@ import "DPI-C" function longint nd_model_vote_warning_cycle();
 
 // DEBUG UNIT
 import "DPI-C" function void nd_model_fetch_enable(input int level);
+import "DPI-C" function void nd_model_dbg_running_write();
 import "DPI-C" function int nd_model_dbg_write(
   input int unsigned addr,
   input int unsigned data

@@ -740,6 +740,27 @@ static void test_debug(void)
   check("HALT bundle", run(2), ND_STEP_HALT);
   check("reason HALT", apb_read(0x004, &error) & 0x71, 0x11);
 
+  /* a breakpoint written while the core runs may catch the bundles in
+   * flight or not, so neither is predicted */
+  start();
+  set_reg(1, 1);
+  set_reg(1, 2);
+  set_reg(1, 3);
+  BUNDLE(branch(0x0a, 0));
+  nd_model_dbg_running_write();
+  nd_model_dbg_write(0x044, 12 | 1);
+  check("running write, bundle in flight runs on", run(2), ND_STEP_COMMIT);
+  start();
+  set_reg(1, 1);
+  set_reg(1, 2);
+  set_reg(1, 3);
+  BUNDLE(branch(0x0a, 0));
+  nd_model_dbg_running_write();
+  nd_model_dbg_write(0x044, 12 | 1);
+  run(1);
+  check("running write, bundle in flight halts", nd_model_dbg_halt(12), ND_HALT_BREAK);
+  check("reason and hits not compared", apb_read(0x004, &error) & 0x3f71, 0x0001);
+
   /* watchpoint on a store of L1 */
   start();
   set_reg(3, 0x55);

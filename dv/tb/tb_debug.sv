@@ -16,6 +16,9 @@ module tb_debug
   localparam logic [11:0] AddrDctrl = 12'h000;
   localparam logic [11:0] AddrDstatus = 12'h004;
   localparam logic [11:0] AddrDpc = 12'h008;
+  localparam logic [11:0] AddrBp0 = 12'h040;
+  localparam logic [11:0] AddrWp0 = 12'h060;
+  localparam logic [11:0] AddrWpEnd = 12'h080;  // first address past the watchpoints
   localparam logic [11:0] AddrReg0 = 12'h400;
   localparam logic [11:0] AddrAcc0 = 12'h500;
   localparam logic [11:0] AddrPtr0 = 12'h580;
@@ -202,6 +205,8 @@ module tb_debug
     bit   timed_out;
     int   code;
     apb_write(addr, data, error, timed_out);
+    // The model ignores this while it is halted.
+    if (addr >= AddrBp0 && addr < AddrWpEnd) tb_pkg::nd_model_dbg_running_write();
     code = tb_pkg::nd_model_dbg_write(32'(addr), data);
     mirror_write(addr, data, code);
     tb_pkg::check(!timed_out && error === want_error, $sformatf(
@@ -360,6 +365,28 @@ module tb_debug
                   "debug: line %0d: no HALT after %0d steps", line, count));
   endtask
 
+  // Waits at falling edges until the condition holds, so that the next
+  // command starts in the middle of a cycle in which it holds.
+  task automatic wait_in_soft_reset(int unsigned limit, int unsigned line);
+    int unsigned waited = 0;
+    do begin
+      @(negedge clk_i);
+      waited++;
+    end while (tb_top.u_dut.soft_rst_n !== 1'b0 && waited < limit);
+    tb_pkg::check(tb_top.u_dut.soft_rst_n === 1'b0, $sformatf(
+                  "debug: line %0d: no soft-reset cycle within %0d cycles", line, limit));
+  endtask
+
+  task automatic wait_in_vote(int unsigned limit, int unsigned line);
+    int unsigned waited = 0;
+    do begin
+      @(negedge clk_i);
+      waited++;
+    end while (tb_top.u_dut.u_core.u_commit.u_vote.u_seq.u_state.q_o == '0 && waited < limit);
+    tb_pkg::check(tb_top.u_dut.u_core.u_commit.u_vote.u_seq.u_state.q_o != '0, $sformatf(
+                  "debug: line %0d: no vote within %0d cycles", line, limit));
+  endtask
+
   // RUN
   task automatic run_script();
     int unsigned pc = 0;
@@ -385,6 +412,8 @@ module tb_debug
           wait (tb_top.u_monitor.commits >= target);
         end
         "at_pc": wait_pc(number(arg0[pc], line));
+        "in_soft_reset": wait_in_soft_reset(number_or(arg0[pc], DefaultWait, line), line);
+        "in_vote": wait_in_vote(number_or(arg0[pc], DefaultWait, line), line);
         "halted": wait_halted(number_or(arg0[pc], DefaultWait, line), line);
         "running": wait_running(DefaultWait, line);
         "wr": write_checked(12'(number(arg0[pc], line)), number(arg1[pc], line), 1'b0, line);
@@ -455,9 +484,50 @@ module tb_debug
                   tb_pkg::nd_model_dbg_reason(),
                   tb_pkg::nd_model_next_pc()
                   ));
+    $display("debug: %0d TCM accesses waited on a buffered store, %0d %s", tcm_store_waits,
+             halts_over_stores, "halt requests found stores in the buffer");
+    if (store_checks)
+      tb_pkg::check(
+          tcm_store_waits >= min_tcm_store_waits && halts_over_stores >= min_halts_over_stores,
+          $sformatf(
+          "debug: %0d TCM waits on a buffered store and %0d halts over stores, %s",
+          tcm_store_waits,
+          halts_over_stores,
+          $sformatf(
+              "expected %0d and %0d", min_tcm_store_waits, min_halts_over_stores
+          )
+          ));
     $display("debug: %0d commands, %0d transfers, %0d steps, %0d debug halts", commands_run,
              transfers, steps_taken, tb_top.u_monitor.debug_halts);
   endtask
+
+  // BUFFERED STORES
+  // A debug TCM access meets a buffered store when u_mem.dbg_wait_sb rises,
+  // and a halt request when the store buffer is not empty in the setup
+  // cycle of its DCTRL write. +DBG_STORES=T,H asks for at least T and H.
+  int unsigned tcm_store_waits = 0;
+  int unsigned halts_over_stores = 0;
+  bit store_checks = 1'b0;
+  int unsigned min_tcm_store_waits = 0;
+  int unsigned min_halts_over_stores = 0;
+  logic tcm_wait_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (tb_top.u_dut.u_mem.dbg_wait_sb && !tcm_wait_q) tcm_store_waits++;
+    tcm_wait_q = tb_top.u_dut.u_mem.dbg_wait_sb;
+    if (tb_top.psel && !tb_top.penable && tb_top.pwrite && tb_top.paddr[11:2] == AddrDctrl[11:2] &&
+        tb_top.pwdata[0] && !tb_top.u_dut.u_mem.sb_empty_o)
+      halts_over_stores++;
+  end
+
+  initial begin
+    string spec;
+    if ($value$plusargs("DBG_STORES=%s", spec)) begin
+      store_checks = 1'b1;
+      min_tcm_store_waits = tb_pkg::next_field(spec).atoi();
+      min_halts_over_stores = tb_pkg::next_field(spec).atoi();
+    end
+  end
 
   initial begin
     if ($value$plusargs("DBG=%s", script_file)) begin

@@ -44,6 +44,14 @@ module tb_reset
   // +SOFT_APB            DSTATUS reads back to back from the SOFTRESET write to
   //                      the end of the reset
   // +SOFT_RESETS=N       soft resets the test must see
+  // +SOFT_DMA_IN_RESET   the +SOFT_DMA burst starts in the first soft-reset
+  //                      cycle instead, and its address must come in a reset
+  //                      cycle
+  // +SOFT_VOTE           every SOFTRESET write must come while a vote runs
+  // +SOFT_IRQ            an interrupt line must be high at every soft reset
+  // +SOFT_RST_IN         rst_ni must fall in a soft-reset cycle
+  // +SOFT_STORES         the store buffer must hold a store at every SOFTRESET
+  //                      write, so that the reset waits for its drain
   // +SOFT_ECC            ECCCOUNT after the last soft reset lies within the
   //                      bounds of the register map (see ECCCOUNT below)
   logic [31:0] flight_addr = '0;
@@ -67,6 +75,11 @@ module tb_reset
   bit soft_apb = 1'b0;
   int expect_resets = -1;
   bit soft_ecc = 1'b0;
+  bit soft_dma_in_reset = 1'b0;
+  bit soft_vote = 1'b0;
+  bit soft_irq = 1'b0;
+  bit soft_rst_in = 1'b0;
+  bit soft_stores = 1'b0;
 
   initial begin
     string spec;
@@ -101,6 +114,11 @@ module tb_reset
     soft_apb = $test$plusargs("SOFT_APB");
     void'($value$plusargs("SOFT_RESETS=%d", expect_resets));
     soft_ecc = $test$plusargs("SOFT_ECC");
+    soft_dma_in_reset = $test$plusargs("SOFT_DMA_IN_RESET");
+    soft_vote = $test$plusargs("SOFT_VOTE");
+    soft_irq = $test$plusargs("SOFT_IRQ");
+    soft_rst_in = $test$plusargs("SOFT_RST_IN");
+    soft_stores = $test$plusargs("SOFT_STORES");
     if (soft_dma_enable && soft_first && soft_check_enable == soft_dma_read)
       $fatal(1, "reset: +SOFT_CHECK and +SOFT_DMA want the same DMA channel");
     if (flight_enable || soft_dma_enable) tb_top.u_dma.split_channels = 1'b1;
@@ -418,9 +436,13 @@ module tb_reset
   int unsigned burst_beats_at_reset = 0;
   int unsigned burst_resets_before = 0;
   bit burst_spanned = 1'b0;
+  bit burst_addressed_in_reset = 1'b0;
 
   always @(posedge clk_i) begin
     if (burst_active && rst_ni) begin
+      if ((soft_dma_read ? tb_top.s_axi_arvalid && tb_top.s_axi_arready :
+           tb_top.s_axi_awvalid && tb_top.s_axi_awready) && !soft_rst_n)
+        burst_addressed_in_reset = 1'b1;
       if (soft_dma_read) begin
         if (tb_top.s_axi_arvalid && tb_top.s_axi_arready) burst_addressed = 1'b1;
         if (tb_top.s_axi_rvalid && tb_top.s_axi_rready) burst_beats++;
@@ -441,7 +463,8 @@ module tb_reset
   initial begin
     if (soft_dma_enable) begin
       int unsigned delay;
-      if (soft_dma_commits != 0)
+      if (soft_dma_in_reset) @(soft_reset_start);
+      else if (soft_dma_commits != 0)
         wait (tb_top.running && tb_top.u_monitor.commits >= soft_dma_commits);
       else @(soft_write_setup);
       burst_resets_before = soft_resets;
@@ -463,8 +486,10 @@ module tb_reset
   // Called when the burst has ended, before any read-back.
   function automatic void burst_ended();
     burst_active = 1'b0;
-    burst_spanned = soft_resets > burst_resets_before && burst_addressed_at_reset &&
-        burst_beats_at_reset > 0 && burst_beats_at_reset < BurstBeats;
+    if (soft_dma_in_reset) burst_spanned = burst_addressed_in_reset;
+    else
+      burst_spanned = soft_resets > burst_resets_before && burst_addressed_at_reset &&
+          burst_beats_at_reset > 0 && burst_beats_at_reset < BurstBeats;
     $display("reset: %s burst addressed before the soft reset %0b, %0d of %0d beats before it",
              soft_dma_read ? "read" : "write", burst_addressed_at_reset, burst_beats_at_reset,
              BurstBeats);
@@ -741,8 +766,48 @@ module tb_reset
     end
   end
 
+  // EVENTS AROUND THE SOFT RESET
+  int unsigned soft_writes = 0;
+  int unsigned soft_writes_in_vote = 0;
+  int unsigned resets_with_irq = 0;
+  int unsigned rst_in_soft_reset = 0;
+  int unsigned soft_writes_over_stores = 0;
+
+  always @(soft_write_setup) begin
+    soft_writes++;
+    if (!tb_top.u_dut.u_mem.sb_empty_o) soft_writes_over_stores++;
+    if (tb_top.u_dut.u_core.u_commit.u_vote.u_seq.u_state.q_o != '0) soft_writes_in_vote++;
+  end
+
+  always @(soft_reset_start) begin
+    if (tb_top.irq_i != '0) resets_with_irq++;
+  end
+
+  always @(negedge rst_ni) begin
+    if (soft_rst_n === 1'b0) rst_in_soft_reset++;
+  end
+
   // END OF TEST
   always @(posedge tb_top.traffic_stop) begin
+    if (soft_vote)
+      tb_pkg::check(
+          soft_writes > 0 && soft_writes_in_vote == soft_writes, $sformatf(
+          "reset: %0d of %0d SOFTRESET writes came during a vote", soft_writes_in_vote, soft_writes
+          ));
+    if (soft_irq)
+      tb_pkg::check(soft_resets > 0 && resets_with_irq == soft_resets, $sformatf(
+                    "reset: %0d of %0d soft resets began with an interrupt line high",
+                    resets_with_irq,
+                    soft_resets
+                    ));
+    if (soft_rst_in)
+      tb_pkg::check(rst_in_soft_reset > 0, "reset: rst_ni never fell in a soft-reset cycle");
+    if (soft_stores)
+      tb_pkg::check(soft_writes > 0 && soft_writes_over_stores == soft_writes, $sformatf(
+                    "reset: %0d of %0d SOFTRESET writes found stores in the buffer",
+                    soft_writes_over_stores,
+                    soft_writes
+                    ));
     if (soft_ecc) begin
       tb_pkg::check(ecc_sampled, "reset: ECCCOUNT was never sampled after a quiet soft reset");
       if (ecc_sampled)
