@@ -343,16 +343,18 @@ debug code rewrite         loop code written and rewritten word by word through
 debug reset                a debug write granted in the first cycle after reset
 =========================  ====================================================
 
-Before the core reset case was added, all 59 checks passed on seeds 1, 2,
-4, 5 and 6 in the simulator and on seed 1 in the proof build, and the same
-testbench built and passed under Verilator (seeds 1 to 3, and seed 1 of the
-proof build). On seed 3 in the simulator the SECDED stream check fails. A
-double error injected at random there flips the stop bit of a syllable, so
-the bundle ends early, and the model does not follow stop bits changed by a
-double error. Seeds 17 and 28 fail the same way without the debug
-scenarios. With the core reset case, the 63 checks pass on seed 1 in the
-simulator, and the other runs have not been repeated. Verilator -Wall and
-slang find nothing in either build. Linted alone, the unit needs the
+The decoder passes the stored data bits of an uncorrectable word
+unchanged, so a double error can set or clear a stop bit and move the end
+of a bundle. The model reads such words from the macros and follows the
+stop bits fetch sees. make unit-fetch-seeds runs seeds 1 to 20, and seeds
+1 to 100 passed all 63 checks in the simulator. Three testbench faults
+were found on the way: the stop bits above (seeds 2, 4, 5, 9, 12, 17 and
+21 of the earlier runs), a redirect in the redirect-restore scenario that
+restored counters from before the LOOP setup, which let fetch run past the
+end of the program, and a BTB cost check whose branch back to the start
+shared a BTB entry with the branch under test. The earlier runs under
+Verilator and of the proof build have not been repeated. Verilator -Wall
+and slang find nothing in either build. Linted alone, the unit needs the
 waivers in dv/unit/fetch/lint.vlt, because its
 interfaces have no other side.
 

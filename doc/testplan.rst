@@ -1042,10 +1042,11 @@ because the FMA's result net was driven from a procedural block, so a
 forced flip outlived its release and reached the re-execution. The net now
 has a continuous assignment and the test passes. irq_mcheck still expected
 a mismatch to be a machine check, and now raises machine check 2 by marking
-both members. random_vote_33 fails and is listed in
-dv/tests/cases/known_failures.txt: a stuck MAC lane 0 on A2 meets a MAC32
-whose accumulator saturates, so the core rightly sees no mismatch, while
-the model assumes that every stuck lane spoils a result.
+both members. random_vote_33 failed at the time: a stuck MAC lane 0 on
+A2 meets a MAC32 whose accumulator saturates, so the core rightly sees no
+mismatch, while the model assumed that every stuck lane spoils a result.
+The model now follows a stuck lane through the opcode (dv/model/README.rst,
+Faults), and random_vote_33 passes in make vote-random.
 
 Before the write-back of corrected register and accumulator words,
 ecc_regs, the ecc_writeback tests other than -inflight and probe_ecc_count
