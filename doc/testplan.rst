@@ -1245,9 +1245,11 @@ breaks its rules (overflow or underflow without inexact, invalid with a
 result other than the canonical NaN) fails the test under the project
 simulator. The flag tests keep to faults inside those rules. For the same
 reason fma_vote-stuck_a0 to _a2 and fma_vote-nomaj, which hold the
-non-canonical NaN 0x7fa5a5a5 on the result net, fail the checker when they
-run under the project simulator (make top-fma_vote-stuck_a2). CI runs them
-under Verilator, which builds without the checkers.
+non-canonical NaN 0x7fa5a5a5 on the result net, fail the checker's
+canonical-NaN assertion under the project simulator, while every other
+check passes (make top-fma_vote-stuck_a0, top-fma_vote-stuck_a2 and
+top-fma_vote-nomaj were run, _a1 holds the same value). CI runs them under
+Verilator, which builds without the checkers.
 
 Not covered:
 
