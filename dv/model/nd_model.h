@@ -87,6 +87,7 @@ void nd_model_corrupt_clear(void);
 void nd_model_mcheck_at(unsigned int pc, int mcause);
 void nd_model_corrupt_unit(int slot, int unit, int enable);
 void nd_model_stuck_value(int slot, int unit, long long value);
+void nd_model_stuck_fma_flags(int slot, int mask, int value);
 
 /* VOTING */
 void nd_model_set_cycle(long long cycle);
@@ -97,6 +98,7 @@ long long nd_model_vote_warning_cycle(void);
 /* DEBUG UNIT */
 void nd_model_fetch_enable(int level);
 int nd_model_dbg_write(unsigned int addr, unsigned int data);
+void nd_model_dbg_running_write(void);
 int nd_model_dbg_read(unsigned int addr, unsigned int *value, unsigned int *mask);
 int nd_model_dbg_halt(unsigned int pc);
 int nd_model_dbg_expected(void);

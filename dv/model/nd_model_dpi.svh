@@ -98,6 +98,11 @@ import "DPI-C" function void nd_model_stuck_value(
   input int unit,
   input longint value
 );
+import "DPI-C" function void nd_model_stuck_fma_flags(
+  input int slot,
+  input int mask,
+  input int value
+);
 
 // VOTING
 import "DPI-C" function void nd_model_set_cycle(input longint cycle);
@@ -107,6 +112,7 @@ import "DPI-C" function longint nd_model_vote_warning_cycle();
 
 // DEBUG UNIT
 import "DPI-C" function void nd_model_fetch_enable(input int level);
+import "DPI-C" function void nd_model_dbg_running_write();
 import "DPI-C" function int nd_model_dbg_write(
   input int unsigned addr,
   input int unsigned data
