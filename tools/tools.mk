@@ -26,3 +26,10 @@ SYN_UNITS = python3 $(ROOT)/tools/syn/unit_report.py
 # netlist simulation with the kit's cell models
 NETLIST_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 NETLIST_SIM_FLAGS = -nospecify
+
+# layout: the stock flow runs the router's executable in place of its own, and a hook
+# after the netlist is read has the virtual clock of the port delays follow the tree
+PNR_FLOW = OPENROAD_EXE=$(shell command -v $(PNR)) POST_SYNTH_TCL=$(ROOT)/tools/pnr/follow_tree.tcl
+
+# equivalence of a routed netlist with the RTL of its unit
+PNR_EQV = bash $(ROOT)/tools/eqv/layout_eqcheck.sh

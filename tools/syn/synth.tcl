@@ -7,6 +7,8 @@ set defines {}
 set keep {}
 set units {}
 set period ""
+set stages ""
+set boundaries {}
 foreach {key value} $argv {
   switch -- $key {
     top { set top $value }
@@ -17,6 +19,8 @@ foreach {key value} $argv {
     keep { lappend keep $value }
     unit { lappend units {*}[split $value =] }
     period { set period $value }
+    stages { set stages $value }
+    boundary { lappend boundaries {*}[split $value =] }
     default { error "synth.tcl: unknown argument $key" }
   }
 }
@@ -88,11 +92,15 @@ read_sdc $sdc
 # With period given, gatesyn builds for that clock and the reports still time against the SDC.
 # Built for the SDC clock itself, it trades every picosecond its layout estimate leaves for area,
 # and the static timing by wire loads that we report then misses by 300 to 400 ps.
-if {$period eq ""} {
-  synthesize
-} else {
-  synthesize -period $period
+# Stages are kept for the equivalence check of the layout.
+set build_options {}
+if {$period ne ""} {
+  lappend build_options -period $period
 }
+if {$stages ne ""} {
+  lappend build_options -stages $stages
+}
+synthesize {*}$build_options
 
 # RESULTS
 report_results > $out/results.txt
@@ -107,6 +115,19 @@ foreach {name pattern} $units {
   if {[llength $cells] == 0} { error "synth.tcl: unit $name matches no cell ($pattern)" }
   report_checks -to $cells -path_count 2 > $out/paths_to_$name.txt
   report_checks -from $cells -path_count 2 > $out/paths_from_$name.txt
+}
+# PATHS ACROSS UNIT BORDERS
+# The worst paths through the named nets of a kept instance, which are its ports and
+# a few kept wires, from which the port delays of its own layout are taken.
+foreach {name instance} $boundaries {
+  set nets {}
+  foreach net [get_nets -quiet $instance/*] {
+    if {![string match $instance/_* [get_full_name $net]]} {
+      lappend nets $net
+    }
+  }
+  if {[llength $nets] == 0} { error "synth.tcl: boundary $name matches no net ($instance)" }
+  report_checks -through $nets -path_count 400 > $out/boundary_$name.txt
 }
 report_estimate -path_count 4 > $out/estimate.txt
 report_memories > $out/memories.txt
