@@ -245,17 +245,30 @@ agu-rtl:
 	cd $(SYN_DIR)/agu-rtl && $(SIM_RUN) -F $(ROOT)/dv/netlist/tb_mem_rtl.f \
 	  $(SIM_TOP) tb_mem_netlist $(SIM_SEED) $(SEED)
 
-netlist-top: synth
+# Each run first idles from X with every output checked, then loads one kernel through
+# the AXI slave, runs it to its halt and checks its DTCM results and cycle count.
+NETLIST_KERNEL := fir_short
+NETLIST_MODEL := $(wildcard $(ROOT)/dv/model/nd_*.c)
+NETLIST_KERNEL_ARGS := +IMAGE=$(NETLIST_KERNEL).img +DUMP=$(NETLIST_KERNEL).dump +DUMP_BYTES=5000
+
+# $(call netlist_run,DIRECTORY,SIMULATOR SOURCES)
+define netlist_run
+mkdir -p $(1)
+cd $(1) && $(SIM_RUN) $(2) $(NETLIST_MODEL) $(SIM_TOP) tb_top_netlist $(SIM_SEED) $(SEED)
+python3 dv/scripts/kernels.py image $(NETLIST_KERNEL) $(1)
+cd $(1) && $(SIM_RUN) $(2) $(NETLIST_MODEL) $(SIM_TOP) tb_top_netlist $(SIM_SEED) $(SEED) $(NETLIST_KERNEL_ARGS)
+endef
+
+netlist-top: synth known-rtl
 	test -n "$(NETLIST_CELLS)"
-	mkdir -p $(SYN_DIR)/netlist-top
-	cd $(SYN_DIR)/netlist-top && $(SIM_RUN) $(NETLIST_SIM_FLAGS) $(NETLIST_CELLS) \
-	  $(SYN_DIR)/top/nd_top.v -F $(ROOT)/dv/netlist/tb_top_netlist.f \
-	  $(SIM_TOP) tb_top_netlist $(SIM_SEED) $(SEED)
+	$(call netlist_run,$(SYN_DIR)/netlist-top,$(NETLIST_SIM_FLAGS) $(NETLIST_CELLS) $(SYN_DIR)/top/nd_top.v \
+	  -F $(ROOT)/dv/netlist/tb_top_netlist.f)
+	python3 dv/scripts/kernels.py check $(NETLIST_KERNEL) $(SYN_DIR)/netlist-top/$(NETLIST_KERNEL).dump \
+	  --same-cycles $(SYN_DIR)/known-rtl/$(NETLIST_KERNEL).dump
 
 known-rtl:
-	mkdir -p $(SYN_DIR)/known-rtl
-	cd $(SYN_DIR)/known-rtl && $(SIM_RUN) -F $(ROOT)/dv/netlist/tb_top_rtl.f \
-	  $(SIM_TOP) tb_top_netlist $(SIM_SEED) $(SEED)
+	$(call netlist_run,$(SYN_DIR)/known-rtl,-F $(ROOT)/dv/netlist/tb_top_rtl.f)
+	python3 dv/scripts/kernels.py check $(NETLIST_KERNEL) $(SYN_DIR)/known-rtl/$(NETLIST_KERNEL).dump
 
 # FORMAL
 # The TCM arbiters with free requesters: the order and wait properties by

@@ -1,10 +1,12 @@
-// Reset and idle-run test of nd_top that checks every output is known, on the RTL or the netlist.
+// Reset, idle-run and program test of nd_top that checks every output is known, on the RTL or the netlist.
 `timescale 1ns / 1ps
 
 module tb_top_netlist;
 
   localparam int unsigned IdleCycles = 200;
   localparam int unsigned RunCycles = 2000;
+  localparam int unsigned LoadBeats = 16;
+  localparam int unsigned DtcmWords = nd_pkg::DtcmBytes / 8;
 
   // PORTS
   logic clk_i;
@@ -95,6 +97,48 @@ module tb_top_netlist;
 
   // CLOCK AND DUT
   always #5 clk_i = ~clk_i;
+
+  // The program is loaded and the DTCM read back through the AXI slave, because
+  // the netlist has no RTL memory arrays to write.
+  nd_axi_dma_bfm u_dma (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock (s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot (s_axi_awprot),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock (s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot (s_axi_arprot),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready)
+  );
 
   nd_top u_dut (
       .clk_i          (clk_i),
@@ -286,10 +330,92 @@ module tb_top_netlist;
     end
   end
 
+  // PROGRAM
+  // +IMAGE names a program image (address and 64-bit word a line) for the TCMs. Its words are
+  // written through the slave in bursts of consecutive words, and the rest of both TCMs keeps
+  // the zero start state of the memory model. +DUMP receives the first +DUMP_BYTES of the DTCM
+  // as read back after the halt, in the same format.
+  string image_file = "";
+  string dump_file = "";
+  int unsigned dump_bytes = nd_pkg::DtcmBytes;
+  int unsigned timeout = 200000;
+  logic [31:0] image_addr[$];
+  logic [63:0] image_data[$];
+
+  task automatic read_image();
+    int fd;
+    logic [31:0] addr;
+    logic [63:0] data;
+    fd = $fopen(image_file, "r");
+    if (fd == 0) $fatal(1, "cannot open image %s", image_file);
+    while ($fscanf(
+        fd, "%h %h\n", addr, data
+    ) == 2) begin
+      if (addr[2:0] != 3'b000 || addr >= nd_pkg::DtcmBase + nd_pkg::DtcmBytes) begin
+        $fatal(1, "image %s: address %h outside the TCMs or not 8-byte aligned", image_file, addr);
+      end
+      image_addr.push_back(addr);
+      image_data.push_back(data);
+    end
+    if (!$feof(fd)) $fatal(1, "image %s: unreadable line", image_file);
+    $fclose(fd);
+  endtask
+
+  task automatic load_image();
+    tb_pkg::burst_data_t data;
+    tb_pkg::burst_strb_t strb;
+    logic [1:0] resp;
+    bit ok;
+    int unsigned first = 0;
+    int unsigned beats;
+    u_dma.max_delay = 0;
+    while (first < image_addr.size()) begin
+      beats = 1;
+      while (first + beats < image_addr.size() && beats < LoadBeats &&
+             image_addr[first+beats] == image_addr[first] + 32'(beats * 8) &&
+             image_addr[first+beats][10:3] != 8'd0) begin
+        beats++;
+      end
+      for (int beat = 0; beat < beats; beat++) begin
+        data[beat] = image_data[first+beat];
+        strb[beat] = 8'hff;
+      end
+      u_dma.write_burst(image_addr[first], beats, 3'd3, data, strb, resp, ok);
+      check(ok && resp == 2'b00, $sformatf("load: burst at %h answered %0d", image_addr[first], resp
+            ));
+      first += beats;
+    end
+  endtask
+
+  task automatic dump_dtcm();
+    tb_pkg::burst_data_t data;
+    tb_pkg::burst_resp_t resp;
+    bit ok;
+    int fd;
+    fd = $fopen(dump_file, "w");
+    if (fd == 0) $fatal(1, "cannot write %s", dump_file);
+    for (int unsigned word = 0; word < dump_bytes / 8; word += LoadBeats) begin
+      u_dma.read_burst(nd_pkg::DtcmBase + 32'(word * 8), LoadBeats, 3'd3, data, resp, ok);
+      check(ok, $sformatf("readback: burst at %h broken", nd_pkg::DtcmBase + 32'(word * 8)));
+      for (int beat = 0; beat < LoadBeats; beat++) begin
+        check(
+            resp[beat] === 2'b00, $sformatf(
+            "readback: word %h answered %0d", nd_pkg::DtcmBase + 32'((word + beat) * 8), resp[beat]
+            ));
+        $fdisplay(fd, "%08x %016x", nd_pkg::DtcmBase + 32'((word + beat) * 8), data[beat]);
+      end
+    end
+    $fclose(fd);
+  endtask
+
   // TEST SEQUENCE
-  // The ITCM holds zeros, so the core runs whatever that code does. Nothing here depends on the
-  // program: only that no output goes unknown while it runs.
+  // Without +IMAGE the ITCM holds zeros, so the core runs whatever that code does, and only the
+  // known outputs are checked. With it the program must halt before the timeout.
   initial begin
+    void'($value$plusargs("IMAGE=%s", image_file));
+    void'($value$plusargs("DUMP=%s", dump_file));
+    void'($value$plusargs("DUMP_BYTES=%h", dump_bytes));
+    void'($value$plusargs("TIMEOUT=%d", timeout));
     clk_i = 1'b0;
     rst_ni = 1'b0;
     fetch_enable_i = 1'b0;
@@ -305,30 +431,6 @@ module tb_top_netlist;
     m_axi_rresp = '0;
     m_axi_rlast = 1'b0;
     m_axi_rvalid = 1'b0;
-    s_axi_awid = '0;
-    s_axi_awaddr = '0;
-    s_axi_awlen = '0;
-    s_axi_awsize = '0;
-    s_axi_awburst = '0;
-    s_axi_awlock = 1'b0;
-    s_axi_awcache = '0;
-    s_axi_awprot = '0;
-    s_axi_awvalid = 1'b0;
-    s_axi_wdata = '0;
-    s_axi_wstrb = '0;
-    s_axi_wlast = 1'b0;
-    s_axi_wvalid = 1'b0;
-    s_axi_bready = 1'b1;
-    s_axi_arid = '0;
-    s_axi_araddr = '0;
-    s_axi_arlen = '0;
-    s_axi_arsize = '0;
-    s_axi_arburst = '0;
-    s_axi_arlock = 1'b0;
-    s_axi_arcache = '0;
-    s_axi_arprot = '0;
-    s_axi_arvalid = 1'b0;
-    s_axi_rready = 1'b1;
     paddr = '0;
     psel = 1'b0;
     penable = 1'b0;
@@ -339,9 +441,31 @@ module tb_top_netlist;
     rst_ni = 1'b1;
 
     repeat (IdleCycles) @(posedge clk_i);
-    @(negedge clk_i);
-    fetch_enable_i = 1'b1;
-    repeat (RunCycles) @(posedge clk_i);
+    if (image_file != "") begin
+      int unsigned cycles;
+      cycles = 0;
+      read_image();
+      load_image();
+      @(negedge clk_i);
+      fetch_enable_i = 1'b1;
+      // core_halted_o is high until fetch starts
+      while (core_halted_o !== 1'b0 && cycles < timeout) begin
+        @(posedge clk_i);
+        cycles++;
+      end
+      while (core_halted_o !== 1'b1 && cycles < timeout) begin
+        @(posedge clk_i);
+        cycles++;
+      end
+      check(core_halted_o === 1'b1, $sformatf("program: no halt in %0d cycles", timeout));
+      $display("program halted after %0d cycles, machine check %b", cycles, machine_check_o);
+      check(machine_check_o === 1'b0, "program: machine check");
+      if (dump_file != "") dump_dtcm();
+    end else begin
+      @(negedge clk_i);
+      fetch_enable_i = 1'b1;
+      repeat (RunCycles) @(posedge clk_i);
+    end
 
     $display("%0d checks, %0d errors, %0d AW and %0d AR valid cycles, halted %b, machine check %b",
              checks, errors, awvalid_cycles, arvalid_cycles, core_halted_o, machine_check_o);
