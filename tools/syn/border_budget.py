@@ -41,38 +41,66 @@ def read_paths(path):
     return paths
 
 
-def budgets(paths, instance):
-    worst_in = None
-    worst_out = None
+SIDES = [
+    ("u_core/u_commit/u_vote", "vote"),
+    ("u_core/u_commit", "commit"),
+    ("u_core/g_aslot", "aslot"),
+    ("u_core", "core"),
+    ("u_mem/u_dtcm", "dtcm"),
+    ("u_mem", "mem"),
+    ("u_fetch", "fetch"),
+    ("u_debug", "debug"),
+    ("u_axi_slv", "axi_slv"),
+    ("u_axi_mst", "axi_mst"),
+]
+
+
+def side(pin):
+    if "/" not in pin:
+        return "port"
+    for prefix, name in SIDES:
+        if pin.startswith(prefix + "/") or pin.startswith(prefix + "."):
+            return name
+    return "top"
+
+
+def budgets(paths, instance, incoming):
+    """Worst share of the period spent outside the unit, by the unit on the other side."""
+    worst = {}
     for entry in paths:
         steps = entry["steps"]
         flags = [inside(pin, instance) for _, pin in steps]
-        # into the unit: time spent up to the last cell outside it
-        if not flags[0] and any(flags):
+        if incoming:
+            # time spent up to the last cell outside the unit
+            if flags[0] or not any(flags):
+                continue
             first = flags.index(True)
             share = steps[first - 1][0]
-            worst_in = max(worst_in or share, share)
-        # out of the unit: time from the last cell inside it to the capture, with setup
-        if flags[0] and not inside(entry["end"], instance):
+            other = side(entry["start"])
+        else:
+            # time from the last cell inside the unit to the capture, with setup
+            if not flags[0] or inside(entry["end"], instance):
+                continue
             last = len(flags) - 1 - flags[::-1].index(True)
-            setup = PERIOD - UNCERTAINTY - entry["required"]
-            share = entry["arrival"] - steps[last][0] + setup
-            worst_out = max(worst_out or share, share)
-    return worst_in, worst_out
+            share = entry["arrival"] - steps[last][0] + PERIOD - UNCERTAINTY - entry["required"]
+            other = side(entry["end"])
+        worst[other] = max(worst.get(other, share), share)
+    return worst
 
 
 def main():
-    if len(sys.argv) < 3 or len(sys.argv) % 2 == 0:
+    if len(sys.argv) < 3:
         sys.exit("usage: border_budget.py DIR NAME=INSTANCE..")
     folder = Path(sys.argv[1])
-    print(f"{'unit':10} {'input ps':>9} {'output ps':>9}  paths")
+    print(f"{'unit':8} {'way':4} {'worst ps':>8}  by the other side")
     for item in sys.argv[2:]:
         name, instance = item.split("=", 1)
         instance = re.sub(r"\?(\d)\?", r"[\1]", instance)
-        paths = read_paths(folder / f"boundary_{name}.txt")
-        worst_in, worst_out = budgets(paths, instance)
-        show = lambda value: "-" if value is None else f"{value:.1f}"
-        print(f"{name:10} {show(worst_in):>9} {show(worst_out):>9}  {len(paths)}")
+        for way, incoming in (("in", True), ("out", False)):
+            worst = budgets(read_paths(folder / f"boundary_{way}_{name}.txt"), instance, incoming)
+            total = f"{max(worst.values()):.1f}" if worst else "-"
+            sides = ", ".join(f"{other} {value:.1f}" for other, value in sorted(worst.items(), key=lambda kv: -kv[1]))
+            print(f"{name:8} {way:4} {total:>8}  {sides}")
 
 
 if __name__ == "__main__":

@@ -127,7 +127,9 @@ foreach {name instance} $boundaries {
     }
   }
   if {[llength $nets] == 0} { error "synth.tcl: boundary $name matches no net ($instance)" }
-  report_checks -through $nets -path_count 400 > $out/boundary_$name.txt
+  set cells [get_cells $instance/*]
+  report_checks -through $nets -to $cells -path_count 500 > $out/boundary_in_$name.txt
+  report_checks -from $cells -through $nets -path_count 500 > $out/boundary_out_$name.txt
 }
 report_estimate -path_count 4 > $out/estimate.txt
 report_memories > $out/memories.txt
