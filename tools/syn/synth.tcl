@@ -86,7 +86,7 @@ set_design_rules -same_polarity
 if {[llength $keep] > 0} {
   set_keep_hierarchy {*}$keep
 }
-read_sdc $sdc
+read_sdc -read_dir [file dirname $sdc] $sdc
 
 # BUILD
 # With period given, gatesyn builds for that clock and the reports still time against the SDC.
@@ -130,6 +130,21 @@ foreach {name instance} $boundaries {
   set cells [get_cells $instance/*]
   report_checks -through $nets -to $cells -path_count 500 > $out/boundary_in_$name.txt
   report_checks -from $cells -through $nets -path_count 500 > $out/boundary_out_$name.txt
+
+  # the worst path through each bus of named nets, which also finds paths that cross
+  # the unit from port to port
+  set buses {}
+  foreach net $nets {
+    dict lappend buses [regsub {\[\d+\]$} [get_full_name $net] ""] $net
+  }
+  set report $out/boundary_bus_$name.txt
+  close [open $report w]
+  dict for {bus members} $buses {
+    set channel [open $report a]
+    puts $channel "Bus $bus"
+    close $channel
+    report_checks -through $members -path_count 1 >> $report
+  }
 }
 report_estimate -path_count 4 > $out/estimate.txt
 report_memories > $out/memories.txt
