@@ -270,6 +270,56 @@ known-rtl:
 	$(call netlist_run,$(SYN_DIR)/known-rtl,-F $(ROOT)/dv/netlist/tb_top_rtl.f)
 	python3 dv/scripts/kernels.py check $(NETLIST_KERNEL) $(SYN_DIR)/known-rtl/$(NETLIST_KERNEL).dump
 
+# LAYOUT
+# Each unit is synthesized alone with the layout SDC and taken through the stock
+# flow from its netlist. The flow would synthesize again unless its own netlist and
+# SDC are named as up to date (-o).
+PNR_DIR := $(BUILD)/pnr
+PNR_KEPT := $(SYN_UNITS_KEPT) nd_debug nd_vote nd_dtcm
+PNR_BORDERS := aslot=u_core/g_aslot?0?.u_aslot vote=u_core/u_commit/u_vote debug=u_debug
+
+.PHONY: pnr pnr-budget
+
+# units laid out, and the flow's folders of one
+PNR_UNITS := debug axi_slv axi_mst aslot vote commit mem dtcm
+pnr_base = $(PNR_DIR)/$(1)/flow/$(2)/asap7/nd_$(1)/base
+
+pnr: $(addprefix pnr-eqv-after-,$(PNR_UNITS))
+
+# the routed netlist against the RTL, alone or after its layout
+pnr-eqv-%:
+	$(PNR_EQV) nd_$* $(call pnr_base,$*,results)/6_final.v $(PNR_DIR)/$*/syn/stages $(PNR_DIR)/$*/eqv \
+	  $(ROOT)/$(TOP_F)
+
+pnr-eqv-after-%: pnr-%
+	$(MAKE) --no-print-directory pnr-eqv-$*
+
+pnr-syn-%:
+	mkdir -p $(PNR_DIR)/$*/syn
+	cd $(PNR_DIR)/$*/syn && DESIGN_NAME=nd_$* LAYOUT_DIR=$(ROOT)/pnr $(SYN_RUN) top nd_$* out $(PNR_DIR)/$*/syn \
+	  sdc $(ROOT)/pnr/unit.sdc list $(ROOT)/$(TOP_F) define ND_RAM_MACRO stages $(PNR_DIR)/$*/syn/stages \
+	  > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	cat $(PNR_DIR)/$*/syn/results.txt
+
+pnr-%: pnr-syn-%
+	rm -rf $(PNR_DIR)/$*/flow
+	mkdir -p $(call pnr_base,$*,results)
+	cp $(PNR_DIR)/$*/syn/nd_$*.v $(call pnr_base,$*,results)/1_2_yosys.v
+	cp pnr/unit.sdc $(call pnr_base,$*,results)/1_2_yosys.sdc
+	cd $(PNR_DIR)/$* && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/pnr/config.mk \
+	  WORK_HOME=$(PNR_DIR)/$*/flow LAYOUT_UNIT=nd_$* LAYOUT_DIR=$(ROOT)/pnr \
+	  LAYOUT_NETLIST=$(PNR_DIR)/$*/syn/nd_$*.v NUM_CORES=3 $(PNR_FLOW) \
+	  -o $(call pnr_base,$*,results)/1_2_yosys.v -o $(call pnr_base,$*,results)/1_2_yosys.sdc \
+	  finish > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
+	python3 pnr/check_layout.py $(call pnr_base,$*,reports)
+
+# the top with the layout units kept, and the worst paths across their borders
+pnr-budget:
+	mkdir -p $(PNR_DIR)/budget
+	cd $(PNR_DIR)/budget && $(SYN_RUN) top nd_top out $(PNR_DIR)/budget sdc $(ROOT)/syn/nd_top.sdc \
+	  list $(ROOT)/$(TOP_F) define ND_RAM_MACRO $(foreach m,$(PNR_KEPT),keep $(m)) $(SYN_TARGET) \
+	  $(foreach b,$(PNR_BORDERS),boundary '$(b)') > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+
 # FORMAL
 # The TCM arbiters with free requesters: the order and wait properties by
 # k-induction, and covers that reach the longest waits.
