@@ -33,3 +33,6 @@ PNR_FLOW = OPENROAD_EXE=$(shell command -v $(PNR)) POST_SYNTH_TCL=$(ROOT)/tools/
 
 # equivalence of a routed netlist with the RTL of its unit
 PNR_EQV = bash $(ROOT)/tools/eqv/layout_eqcheck.sh
+
+# port budgets of the layout units from the border paths of make pnr-budget
+PNR_BUDGET = python3 $(ROOT)/tools/syn/border_budget.py

@@ -122,12 +122,16 @@ def bus_budgets(folder, name, instance):
 
 def main():
     if len(sys.argv) < 3:
-        sys.exit("usage: border_budget.py DIR [--tcl FILE] NAME=INSTANCE..")
+        sys.exit("usage: border_budget.py DIR [--tcl FILE] [--buses NAME,..] NAME=INSTANCE..")
     folder = Path(sys.argv[1])
     items = sys.argv[2:]
     tcl = None
+    bus_units = []
     if items[:1] == ["--tcl"]:
         tcl = Path(items[1])
+        items = items[2:]
+    if items[:1] == ["--buses"]:
+        bus_units = items[1].split(",")
         items = items[2:]
     lines = []
     print(f"{'unit':8} {'way':4} {'worst ps':>8}  by the other side")
@@ -139,7 +143,7 @@ def main():
             total = f"{max(worst.values()):.1f}" if worst else "-"
             sides = ", ".join(f"{other} {value:.1f}" for other, value in sorted(worst.items(), key=lambda kv: -kv[1]))
             print(f"{name:8} {way:4} {total:>8}  {sides}")
-        if tcl:
+        if tcl and name in bus_units:
             for port, ways in sorted(bus_budgets(folder, name, instance).items()):
                 for way in ("in", "out"):
                     if ways.get(way) is not None:

@@ -9,6 +9,7 @@ set units {}
 set period ""
 set stages ""
 set boundaries {}
+set bus_units {}
 foreach {key value} $argv {
   switch -- $key {
     top { set top $value }
@@ -21,6 +22,7 @@ foreach {key value} $argv {
     period { set period $value }
     stages { set stages $value }
     boundary { lappend boundaries {*}[split $value =] }
+    buses { lappend bus_units $value }
     default { error "synth.tcl: unknown argument $key" }
   }
 }
@@ -133,6 +135,9 @@ foreach {name instance} $boundaries {
 
   # the worst path through each bus of named nets, which also finds paths that cross
   # the unit from port to port
+  if {$name ni $bus_units} {
+    continue
+  }
   set buses {}
   foreach net $nets {
     dict lappend buses [regsub {\[\d+\]$} [get_full_name $net] ""] $net
