@@ -276,7 +276,10 @@ known-rtl:
 # SDC are named as up to date (-o).
 PNR_DIR := $(BUILD)/pnr
 PNR_KEPT := $(SYN_UNITS_KEPT) nd_debug nd_vote nd_dtcm
-PNR_BORDERS := aslot=u_core/g_aslot?0?.u_aslot vote=u_core/u_commit/u_vote debug=u_debug
+PNR_BORDERS := debug=u_debug axi_slv=u_axi_slv axi_mst=u_axi_mst aslot=u_core/g_aslot?0?.u_aslot \
+  vote=u_core/u_commit/u_vote dtcm=u_mem/u_dtcm
+# units whose port buses get budgets of their own, because paths cross them from port to port
+PNR_BUS_UNITS := aslot vote debug
 
 .PHONY: pnr pnr-budget
 
@@ -318,7 +321,10 @@ pnr-budget:
 	mkdir -p $(PNR_DIR)/budget
 	cd $(PNR_DIR)/budget && $(SYN_RUN) top nd_top out $(PNR_DIR)/budget sdc $(ROOT)/syn/nd_top.sdc \
 	  list $(ROOT)/$(TOP_F) define ND_RAM_MACRO $(foreach m,$(PNR_KEPT),keep $(m)) $(SYN_TARGET) \
-	  $(foreach b,$(PNR_BORDERS),boundary '$(b)') > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	  $(foreach b,$(PNR_BORDERS),boundary '$(b)') $(foreach u,$(PNR_BUS_UNITS),buses $(u)) \
+	  > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	$(PNR_BUDGET) $(PNR_DIR)/budget --tcl $(ROOT)/pnr/budgets.tcl --buses $(subst $(space),$(comma),$(PNR_BUS_UNITS)) \
+	  $(foreach b,$(PNR_BORDERS),'$(b)')
 
 # FORMAL
 # The TCM arbiters with free requesters: the order and wait properties by
