@@ -120,11 +120,13 @@ foreach {name pattern} $units {
 }
 # PATHS ACROSS UNIT BORDERS
 # The worst paths through the named nets of a kept instance, which are its ports and
-# a few kept wires, from which the port delays of its own layout are taken.
+# a few kept wires, from which the port delays of its own layout are taken. Nets of
+# kept modules inside it are left out.
 foreach {name instance} $boundaries {
   set nets {}
   foreach net [get_nets -quiet $instance/*] {
-    if {![string match $instance/_* [get_full_name $net]]} {
+    set local [string range [get_full_name $net] [string length $instance/] end]
+    if {![string match _* $local] && [string first / $local] < 0} {
       lappend nets $net
     }
   }
@@ -133,8 +135,8 @@ foreach {name instance} $boundaries {
   report_checks -through $nets -to $cells -path_count 500 > $out/boundary_in_$name.txt
   report_checks -from $cells -through $nets -path_count 500 > $out/boundary_out_$name.txt
 
-  # the worst path through each bus of named nets, which also finds paths that cross
-  # the unit from port to port
+  # the 20 worst endpoints through each bus of named nets, which also finds paths that
+  # cross the unit from port to port. The worst alone often stays inside the unit.
   if {$name ni $bus_units} {
     continue
   }
@@ -148,7 +150,7 @@ foreach {name instance} $boundaries {
     set channel [open $report a]
     puts $channel "Bus $bus"
     close $channel
-    report_checks -through $members -path_count 1 >> $report
+    report_checks -through $members -path_count 20 >> $report
   }
 }
 report_estimate -path_count 4 > $out/estimate.txt
