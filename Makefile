@@ -276,15 +276,15 @@ known-rtl:
 # SDC are named as up to date (-o).
 PNR_DIR := $(BUILD)/pnr
 PNR_KEPT := $(SYN_UNITS_KEPT) nd_debug nd_vote nd_dtcm
-PNR_BORDERS := debug=u_debug axi_slv=u_axi_slv axi_mst=u_axi_mst aslot=u_core/g_aslot?0?.u_aslot \
-  vote=u_core/u_commit/u_vote dtcm=u_mem/u_dtcm
+PNR_BORDERS := aslot=u_core/g_aslot?0?.u_aslot vote=u_core/u_commit/u_vote debug=u_debug axi_slv=u_axi_slv \
+  axi_mst=u_axi_mst dtcm=u_mem/u_dtcm
 # units whose port buses get budgets of their own, because paths cross them from port to port
 PNR_BUS_UNITS := aslot vote debug
 
 .PHONY: pnr pnr-budget
 
 # units laid out, and the flow's folders of one
-PNR_UNITS := debug axi_slv axi_mst aslot vote commit mem dtcm
+PNR_UNITS := debug axi_slv axi_mst aslot vote dtcm
 pnr_base = $(PNR_DIR)/$(1)/flow/$(2)/asap7/nd_$(1)/base
 
 pnr: $(addprefix pnr-eqv-after-,$(PNR_UNITS))

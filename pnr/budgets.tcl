@@ -2,4 +2,18 @@
 # worst synthesized path through each port bus of each unit in nd_top.
 # Unit, port bus, way and the share of the period spent outside the unit, in ps.
 set port_budgets {
+  nd_aslot {io.e1_a} in 1130
+  nd_aslot {io.e1_acc} in 1975
+  nd_aslot {io.e1_b} in 1165
+  nd_aslot {io.e1_c} in 1150
+  nd_aslot {io.e1_live} in 340
+  nd_aslot {io.e1_op} in 405
+  nd_aslot {io.e1_valid} in 2345
+  nd_aslot {io.flags_c} out 1905
+  nd_aslot {io.flags_c_next} out 85
+  nd_aslot {io.res_c} out 2455
+  nd_aslot {io.res_c_next} out 80
+  nd_aslot {io.res_e2} out 2280
+  nd_aslot {io.res_e3} out 2305
+  nd_aslot {io.res_e4} out 2350
 }

@@ -7,12 +7,10 @@
 # 2.4 ns into the cycle.
 set unit $::env(DESIGN_NAME)
 array set input_max {
-  nd_debug 2420 nd_axi_slv 2060 nd_axi_mst 625 nd_aslot 2345 nd_vote 2715 nd_commit 2715
-  nd_mem 1875 nd_dtcm 1695 nd_fetch 2780
+  nd_debug 2420 nd_axi_slv 2060 nd_axi_mst 625 nd_aslot 2345 nd_vote 2715 nd_dtcm 1695
 }
 array set output_max {
-  nd_debug 2310 nd_axi_slv 1780 nd_axi_mst 665 nd_aslot 2455 nd_vote 2680 nd_commit 2660
-  nd_mem 865 nd_dtcm 865 nd_fetch 2355
+  nd_debug 2310 nd_axi_slv 1780 nd_axi_mst 665 nd_aslot 2455 nd_vote 2680 nd_dtcm 865
 }
 
 # A port is driven by a register of the next unit and read by one, so the minimum
