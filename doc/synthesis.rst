@@ -61,6 +61,19 @@ make netlist-top       netlist-top/: the nd_top netlist from X, after
 make known-rtl         known-rtl/: the same test on the RTL
 =====================  ==================================================
 
+=====================  ==================================================
+Target                 Result in build/pnr
+=====================  ==================================================
+make pnr-budget        budget/: nd_top with the layout units kept, the
+                       border paths, the worst shares and pnr/budgets.tcl
+make pnr-syn-UNIT      UNIT/syn/: nd_UNIT alone with the layout SDC, and
+                       the stages of synthesis
+make pnr-UNIT          UNIT/flow/: the stock flow from that netlist, then
+                       pnr/check_layout.py on its reports
+make pnr-eqv-UNIT      UNIT/eqv/: the routed netlist against the RTL
+make pnr               every layout unit and its equivalence check
+=====================  ==================================================
+
 Synthesis target
 ----------------
 
@@ -273,22 +286,215 @@ Top-level netlist from X
 ------------------------
 
 dv/netlist/tb_top_netlist.sv runs the nd_top netlist of make synth from X,
-with the same cell models and RAM model. Reset is held for eight clocks,
-the core then idles for 200 cycles with fetch_enable_i low and runs for
-2,000 cycles from an all-zero ITCM. The AXI and APB inputs stay idle. From
-the second clock after reset, every handshake and status output must be
-known on every cycle, and AXI payloads must be known while their valid is
-high.
+with the same cell models and RAM model. Reset is held for eight clocks and
+the AXI and APB inputs stay idle. From the second clock after reset, every
+handshake and status output must be known on every cycle, and AXI payloads
+must be known while their valid is high. Each of make netlist-top and make
+known-rtl runs the testbench twice:
 
-It passes on the netlist (make netlist-top) and on the RTL (make
-known-rtl) with 2,197 checks each. Both end with machine_check_o high
-after the all-zero program. That outcome is not checked. A copy of the
-netlist with the pready driver cut fails every check. The test runs no
-program with a known result, so it is no functional test of the netlist.
+- The core idles for 200 cycles with fetch_enable_i low and then runs for
+  2,000 cycles from an all-zero ITCM. Both runs end with machine_check_o
+  high after the all-zero program, which is not checked.
+- The short FIR kernel (fir_short, 64 samples of the 32-tap complex Q15
+  FIR) is loaded through the AXI slave, from the image that kernels.py
+  writes, and runs until core_halted_o rises. The testbench then reads the
+  first 20 KiB of the DTCM back through the slave into a dump, and
+  kernels.py checks the 64 outputs against its own computation. On the
+  netlist it also requires the cycle count of the RTL run.
+
+The loader writes only the words of the image. The rest of both TCMs keeps
+the zero start state of the memory model, whose check bits are valid.
+
+On commit c63ee1b (make synth, 322,404 cells), the netlist passes with 2,197 checks in the idle run and 11,989 in the kernel
+run, the kernel halts 2,187 cycles after fetch_enable_i, and its outputs
+match with 2,123 cycles between the two CYCLE reads, as in the RTL (make
+known-rtl gives the same counts). No machine check is raised in the kernel
+run. When the idle run was first written, a copy of the netlist with the
+pready driver cut failed every check. The kernel run has not been tried on a
+broken netlist.
+
+Layout
+------
+
+We lay out the design unit by unit, each from its own synthesis, with one
+flow configuration (pnr/config.mk) and one SDC (pnr/unit.sdc). The stock
+OpenROAD flow scripts run on ASAP7 with the synthesized netlist in place of
+their own synthesis, at the slow corner (WC) for the build and at both WC
+and the fast corner (BC) for timing. The RAM macros are placed with a halo
+of 2 um and have an empty GDS view. The router and the equivalence checker
+are named in tools/README.rst.
+
+A unit is laid out whole when its synthesis stays under 40,000 cells, and
+otherwise as its sub-units:
+
+==========  ===============================  ========================
+Unit        Instance in nd_top               Laid out
+==========  ===============================  ========================
+debug       u_debug                          whole
+axi_slv     u_axi_slv                        whole
+axi_mst     u_axi_mst                        whole
+aslot       u_core/g_aslot[0].u_aslot        whole, one slot with FMA
+commit      u_core/u_commit                  44,328 cells: nd_vote
+                                             alone, the rest not yet
+mem         u_mem                            over 40,000 cells: the
+                                             DTCM banks (nd_dtcm)
+                                             alone, the rest not yet
+fetch       u_fetch                          not yet
+core        u_core                           not yet
+==========  ===============================  ========================
+
+Fetch and the core are being restructured for timing (the replay, issue
+and fetch paths and the load-store E1 hold), so they are left until that
+work has landed.
+
+Layout constraints
+------------------
+
+pnr/unit.sdc serves synthesis and layout of every unit and picks the port
+delays by the unit's name:
+
+- core_clk on clk_i at 3,125 ps, with 60 ps of setup uncertainty. Hold
+  keeps 20 ps, because jitter does not move a check that launches and
+  captures on the same edge.
+- Port delays count from a virtual clock (core_vclk) of the same period,
+  which the router aligns with the unit's clock tree at every step. The
+  registers on the other side of a port sit behind a tree like this one,
+  so an ideal port clock would charge the whole tree latency to hold.
+- The minimum delays are 20 ps on inputs (a fast clock-to-output of the
+  register on the other side) and 0 ps on outputs.
+- rst_ni and core_rst_ni are left untimed until placement has buffered
+  them. A hook before the clock tree (pnr/reset_tree.tcl) reads the SDC
+  again and gives them 625 ps, the fifth of the period that nd_top gives
+  its ports, because both come from a register or a top-level port.
+
+The maximum delays are the unit's share of the paths of nd_top. make
+pnr-budget builds nd_top (for 2,700 ps, as make synth) with the layout units
+kept, and reports the 500 worst paths into and out of each unit and the paths
+to the 20 worst endpoints through each bus of the ports of nd_debug,
+nd_aslot and nd_vote. An input budget is the arrival at the unit's pin, and
+an output budget the time from the pin to the capturing register with its
+setup. Every port first takes the worst share of its unit. In the three
+units named, a port bus then takes the worst share of those of its paths
+that cross the border, which also counts paths that cross the unit from
+port to port. A bus none of whose 20 paths crosses the border (they stay
+inside the unit, as for an output that is also read inside, or run only
+through the outside net) keeps the unit's worst share. pnr/budgets.tcl
+holds these bus figures and is generated by make pnr-budget. The worst
+shares of the units, measured on the RTL of commit c63ee1b, are:
+
+==========  ========  ========  =========================================
+Unit        In ps     Out ps    Latest input
+==========  ========  ========  =========================================
+debug       2,420     2,310     the DTCM grant (dtcm.gnt)
+axi_slv     2,060     1,780     the load-store E1 hold (e1_late_q)
+axi_mst     625       665       the top-level ports
+aslot       2,345     2,455     the load-store E1 hold
+vote        2,715     2,680     the core
+dtcm        1,695     865       the load-store E1 hold
+==========  ========  ========  =========================================
+
+With the worst share on every port, synthesis alone missed by 1,698 ps in
+nd_debug, 673 ps in nd_aslot and 2,755 ps in nd_vote, because a path that
+crosses the unit from port to port then gets both the worst input and the
+worst output share. The bus figures are used for these three units for that
+reason. The other three met the worst shares in synthesis and keep them.
+
+Layout checks
+-------------
+
+pnr/check_layout.py reads two reports of the flow and fails on any miss, a
+missing report or figure, or a line it cannot parse:
+
+- 6_layout.rpt, written by a hook after the final report
+  (pnr/layout_report.tcl): cells without fillers and taps, cell area and
+  utilization, the count of signal nets with two or more pins and no wire,
+  and the worst setup and hold slack at WC and at BC
+- 5_route_drc.rpt, the violations that the router leaves, one per
+  violation type line
+
+Every input of a small unit needs hold padding, more buffers than the
+flow's repair after the clock tree allows (20% of the instances), so a hook
+after the clock tree (pnr/hold_repair.tcl) repairs hold again without that
+limit. Hold is repaired to a margin of 20 ps (HOLD_SLACK_MARGIN), because
+nd_debug ended 16.3 ps short at BC after routing when it was repaired to 0.
+
+Layout results
+--------------
+
+Each unit was laid out from the tree of the commit given, on the RTL of
+commit c63ee1b. Cells count every instance but fillers and taps, hold
+buffers included, and area includes the RAM macros. Slack is in ps, setup
+and hold at WC and at BC. Every layout below has every net routed and no
+DRC violation left by the router.
+
+Final attempt of each unit (make pnr-UNIT, then make pnr-eqv-UNIT):
+
+========  =======  ==========  =====  ========  ========  ========  ========  ===  ==========  =======
+Unit      Cells    Area um2    Util.  Setup WC  Hold WC   Setup BC  Hold BC   DRC  Equivalent  Commit
+========  =======  ==========  =====  ========  ========  ========  ========  ===  ==========  =======
+debug     3,917    423.6       68.2%  +6.1      +11.2     +46.2     -15.5     0    yes         9c6ba4e
+axi_slv   7,062    903.0       54.7%  +263.4    +31.8     +447.4    +20.1     0    yes         35373b2
+axi_mst   1,725    179.3       93.5%  +1,516.3  +32.5     +1,632.1  +20.8     0    yes         35373b2
+aslot     15,055   1,816.4     48.6%  +73.1     +22.8     +362.3    +20.4     0    yes         37ac0eb
+vote      33,304   4,385.4     54.8%  -2,485.2  -26.1     -2,448.9  -54.7     0    yes         9c6ba4e
+dtcm      24,286   56,842.4    46.0%  -109.3    +23.6     +114.3    -61.6     0    yes         35373b2
+========  =======  ==========  =====  ========  ========  ========  ========  ===  ==========  =======
+
+Attempts and misses:
+
+- nd_aslot met everything on its second attempt. The first (setup WC
+  -390.2 ps, everything else met) took the bus figures from the single worst
+  path through each bus. For io.flags_c_next that path stays inside the
+  slot, so the port kept the worst output share of 2,455 ps, while its
+  crossing paths leave only 85 ps to the capture. The 20 endpoints per bus
+  of the second border run found them.
+- nd_debug misses hold at BC by 15.5 ps on its second attempt, on the path
+  from rst_ni to pready, which crosses the unit from port to port with one
+  gate. The hold repair left it, and the virtual clock charges the input
+  with the earliest and the output with the latest register arrival of the
+  tree. The first attempt missed setup by 101.0 ps at WC, because
+  dbg.fault_rdata kept the worst input share of 2,420 ps on its way to
+  prdata, and hold by 16.3 ps at BC with no hold margin. For the second,
+  the bus paths were taken through each bus, which gave dbg.fault_rdata its
+  arrival of 95 ps, and hold was repaired to 20 ps. Its synthesis used the
+  bus figures of commit 9c6ba4e without soft_rst_no, whose output kept the
+  worst share of 2,310 ps in place of 1,510 ps.
+- nd_vote misses setup by 2,485.2 ps at WC on its one attempt, and hold by
+  26.1 ps at WC and 54.7 ps at BC. The 20 paths through ground_req_i,
+  aop_i, ref_value_i, dup_value_i and dup_flags_i all run outside the unit,
+  so these inputs kept the worst input share of 2,715 ps. The ground
+  handshake then has no time left from ground_req_i to ground_done_o, and
+  the operand compares none into the fault log and the buckets. The figure
+  says that the bus budgets are incomplete for this unit, not that its
+  logic is too slow. Reports of the paths that end inside the unit, by bus,
+  would close the gap, and there was no time for another border run.
+- nd_dtcm misses setup at WC by 109.3 ps and hold at BC by 61.6 ps in its
+  one attempt with these constraints. The setup path starts at dma_block_i,
+  which takes the unit's worst input share (1,695 ps, the load-store E1
+  hold), and ends at a macro input behind the bank arbitration. The hold
+  misses are at the macros' data pins, after routing. nd_dtcm has no bus
+  figures, so the real arrival of dma_block_i is not used. An earlier run
+  with placeholder budgets of 1,000 ps, not counted as an attempt, met
+  both. No second attempt was made in time.
+- The equivalence checks of nd_axi_slv, nd_debug and nd_dtcm ran with
+  golden_x dont_care, because the reference of each holds an x constant
+  whose place the findings do not name. The proof of nd_dtcm compares its
+  16 macros at their pins.
 
 Not done yet
 ------------
 
-- No layout has been run, so no slack here is a sign-off figure.
-- No program with a checked result has been run on the nd_top netlist.
-- No equivalence check of these netlists has been run.
+- The core, fetch, the commit unit beside nd_vote and nd_mem beside nd_dtcm
+  are not laid out, and no layout of the whole design exists. Fetch and the
+  core wait for the timing work on their paths. The commit unit (44,328
+  cells alone) and nd_mem are over 40,000 cells, so the rest of each would
+  be laid out as its sub-units (nd_csr, nd_except, nd_trf, nd_unchecked
+  and nd_fdc, and the two nd_lsu, nd_stbuf and nd_ptrfile).
+- nd_axi_slv, nd_axi_mst and nd_dtcm have no bus figures and take their
+  worst share on every port.
+- The layout has no antenna, KLayout DRC or LVS check beyond the router's
+  own DRC, and no IR-drop figure is checked.
+- The synthesized nd_top netlist runs one kernel. No routed netlist has been
+  simulated.
+- The equivalence checks compare each routed unit with its own RTL, not the
+  synthesized nd_top netlist with the RTL of the top.
