@@ -287,14 +287,15 @@ PNR_BUS_UNITS := aslot vote debug
 PNR_UNITS := debug axi_slv axi_mst aslot vote dtcm
 pnr_base = $(PNR_DIR)/$(1)/flow/$(2)/asap7/nd_$(1)/base
 
-pnr: $(addprefix pnr-eqv-after-,$(PNR_UNITS))
+pnr: $(addprefix pnr-done-,$(PNR_UNITS))
 
 # the routed netlist against the RTL, alone or after its layout
 pnr-eqv-%:
 	$(PNR_EQV) nd_$* $(call pnr_base,$*,results)/6_final.v $(PNR_DIR)/$*/syn/stages $(PNR_DIR)/$*/eqv \
 	  $(ROOT)/$(TOP_F)
 
-pnr-eqv-after-%: pnr-%
+# a static pattern, so that make does not take pnr-eqv-% for these names
+$(addprefix pnr-done-,$(PNR_UNITS)): pnr-done-%: pnr-%
 	$(MAKE) --no-print-directory pnr-eqv-$*
 
 pnr-syn-%:
