@@ -71,7 +71,9 @@ make pnr-syn-UNIT      UNIT/syn/: nd_UNIT alone with the layout SDC, and
 make pnr-UNIT          UNIT/flow/: the stock flow from that netlist, then
                        pnr/check_layout.py on its reports
 make pnr-eqv-UNIT      UNIT/eqv/: the routed netlist against the RTL
-make pnr               every layout unit and its equivalence check
+make -k pnr            every layout unit and its equivalence check. The
+                       check of a layout that misses is skipped there, so
+                       make pnr-eqv-UNIT runs it alone.
 =====================  ==================================================
 
 Synthesis target
