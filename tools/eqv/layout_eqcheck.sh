@@ -1,7 +1,10 @@
 #!/bin/bash
-# usage: layout_eqcheck.sh TOP NETLIST STAGES OUT RTL_LIST
-# Proves a routed netlist equal to the RTL of its unit. Exit 0 only on a proof.
 set -euo pipefail
+
+if [ $# -ne 5 ]; then
+  echo "usage: layout_eqcheck.sh TOP NETLIST STAGES OUT RTL_LIST" >&2
+  exit 2
+fi
 
 top=$1
 netlist=$2

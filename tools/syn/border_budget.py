@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Port budgets of a unit from the worst synthesized paths across its border."""
 import math
 import re
 import sys
