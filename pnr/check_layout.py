@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Fail a layout that leaves a net unrouted, a router DRC violation or negative slack."""
 import re
 import sys
 from pathlib import Path
