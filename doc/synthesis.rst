@@ -312,8 +312,10 @@ run, the kernel halts 2,187 cycles after fetch_enable_i, and its outputs
 match with 2,123 cycles between the two CYCLE reads, as in the RTL (make
 known-rtl gives the same counts). No machine check is raised in the kernel
 run. When the idle run was first written, a copy of the netlist with the
-pready driver cut failed every check. The kernel run has not been tried on a
-broken netlist.
+pready driver cut failed every check. A copy with the driver of bit 5 of
+the slave's read data cut runs the kernel to its halt as before, and its
+dump then fails the kernel check. No copy with a fault in the computation
+has been tried, and a single faulty operator would be voted out.
 
 Layout
 ------
