@@ -119,9 +119,24 @@ def bus_budgets(folder, name, instance):
     return table
 
 
+def in_bus_budgets(folder, name, instance):
+    """Worst share outside the unit of the paths that end inside it, for each named input bus."""
+    table = {}
+    for bus, text in read_buses(folder / f"boundary_inbus_{name}.txt").items():
+        scratch = folder / f".inbus_{name}.txt"
+        scratch.write_text(text)
+        paths = read_paths(scratch)
+        scratch.unlink()
+        worst = budgets(paths, instance, True)
+        if not worst:
+            sys.exit(f"border_budget: no path enters {name} through {bus}")
+        table[bus[len(instance) + 1 :]] = {"in": max(worst.values())}
+    return table
+
+
 def main():
     if len(sys.argv) < 3:
-        sys.exit("usage: border_budget.py DIR [--tcl FILE] [--buses NAME,..] NAME=INSTANCE..")
+        sys.exit("usage: border_budget.py DIR [--tcl FILE] [--buses NAME,..] [--in-buses NAME,..] NAME=INSTANCE..")
     folder = Path(sys.argv[1])
     items = sys.argv[2:]
     tcl = None
@@ -131,6 +146,10 @@ def main():
         items = items[2:]
     if items[:1] == ["--buses"]:
         bus_units = items[1].split(",")
+        items = items[2:]
+    in_bus_units = []
+    if items[:1] == ["--in-buses"]:
+        in_bus_units = items[1].split(",")
         items = items[2:]
     lines = []
     print(f"{'unit':8} {'way':4} {'worst ps':>8}  by the other side")
@@ -142,8 +161,14 @@ def main():
             total = f"{max(worst.values()):.1f}" if worst else "-"
             sides = ", ".join(f"{other} {value:.1f}" for other, value in sorted(worst.items(), key=lambda kv: -kv[1]))
             print(f"{name:8} {way:4} {total:>8}  {sides}")
-        if tcl and name in bus_units:
-            for port, ways in sorted(bus_budgets(folder, name, instance).items()):
+        if tcl and (name in bus_units or name in in_bus_units):
+            table = bus_budgets(folder, name, instance) if name in bus_units else {}
+            if name in in_bus_units:
+                # inputs whose paths through the net all ran outside: the paths that end inside
+                for port, ways in in_bus_budgets(folder, name, instance).items():
+                    if table.get(port, {}).get("in") is None:
+                        table.setdefault(port, {})["in"] = ways["in"]
+            for port, ways in sorted(table.items()):
                 for way in ("in", "out"):
                     if ways.get(way) is not None:
                         lines.append(f"  nd_{name} {{{port}}} {way} {math.ceil(ways[way] / 5) * 5}")

@@ -10,6 +10,7 @@ set period ""
 set stages ""
 set boundaries {}
 set bus_units {}
+set in_buses {}
 foreach {key value} $argv {
   switch -- $key {
     top { set top $value }
@@ -23,6 +24,7 @@ foreach {key value} $argv {
     stages { set stages $value }
     boundary { lappend boundaries {*}[split $value =] }
     buses { lappend bus_units $value }
+    inbus { lappend in_buses {*}[split $value =] }
     default { error "synth.tcl: unknown argument $key" }
   }
 }
@@ -152,6 +154,26 @@ foreach {name instance} $boundaries {
     close $channel
     report_checks -through $members -path_count 20 >> $report
   }
+}
+# PATHS INTO NAMED INPUT BUSES
+# For an input whose paths through its net all run outside the unit, the 20 worst
+# endpoints inside the unit that the input reaches.
+set started {}
+foreach {name bus} $in_buses {
+  set index [lsearch -exact $boundaries $name]
+  if {$index < 0 || $index % 2 != 0} { error "synth.tcl: inbus $name has no boundary" }
+  set instance [lindex $boundaries [expr {$index + 1}]]
+  set members [get_nets -quiet [list $instance/$bus "$instance/$bus\\\[*\\\]"]]
+  if {[llength $members] == 0} { error "synth.tcl: inbus $name matches no net ($instance/$bus)" }
+  set report $out/boundary_inbus_$name.txt
+  if {$name ni $started} {
+    close [open $report w]
+    lappend started $name
+  }
+  set channel [open $report a]
+  puts $channel "Bus $instance/$bus"
+  close $channel
+  report_checks -through $members -to [get_cells $instance/*] -path_count 20 >> $report
 }
 report_estimate -path_count 4 > $out/estimate.txt
 report_memories > $out/memories.txt
