@@ -280,6 +280,11 @@ PNR_BORDERS := aslot=u_core/g_aslot?0?.u_aslot vote=u_core/u_commit/u_vote debug
   axi_mst=u_axi_mst dtcm=u_mem/u_dtcm
 # units whose port buses get budgets of their own, because paths cross them from port to port
 PNR_BUS_UNITS := aslot vote debug
+# inputs whose paths through the net all run outside the unit, measured by the paths
+# that end inside it
+PNR_IN_BUSES := vote=aop_i vote=ref_value_i vote=dup_value_i vote=dup_flags_i vote=ground_req_i \
+  dtcm=dma_block_i
+PNR_IN_BUS_UNITS = $(sort $(foreach b,$(PNR_IN_BUSES),$(firstword $(subst =, ,$(b)))))
 
 .PHONY: pnr pnr-budget
 
@@ -323,9 +328,9 @@ pnr-budget:
 	cd $(PNR_DIR)/budget && $(SYN_RUN) top nd_top out $(PNR_DIR)/budget sdc $(ROOT)/syn/nd_top.sdc \
 	  list $(ROOT)/$(TOP_F) define ND_RAM_MACRO $(foreach m,$(PNR_KEPT),keep $(m)) $(SYN_TARGET) \
 	  $(foreach b,$(PNR_BORDERS),boundary '$(b)') $(foreach u,$(PNR_BUS_UNITS),buses $(u)) \
-	  > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	  $(foreach b,$(PNR_IN_BUSES),inbus $(b)) > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
 	$(PNR_BUDGET) $(PNR_DIR)/budget --tcl $(ROOT)/pnr/budgets.tcl --buses $(subst $(space),$(comma),$(PNR_BUS_UNITS)) \
-	  $(foreach b,$(PNR_BORDERS),'$(b)')
+	  --in-buses $(subst $(space),$(comma),$(PNR_IN_BUS_UNITS)) $(foreach b,$(PNR_BORDERS),'$(b)')
 
 # FORMAL
 # The TCM arbiters with free requesters: the order and wait properties by
