@@ -18,6 +18,7 @@ set port_budgets {
   nd_aslot {io.res_e4} out 2350
   nd_vote {addr_i} in 955
   nd_vote {addr_i} out 635
+  nd_vote {aop_i} in 1380
   nd_vote {boundary_cause_o} out 1835
   nd_vote {boundary_epc_o} out 420
   nd_vote {boundary_o} out 1940
@@ -28,6 +29,8 @@ set port_budgets {
   nd_vote {csr_hit_o} out 635
   nd_vote {csr_rdata_o} in 1025
   nd_vote {csr_rdata_o} out 210
+  nd_vote {dup_flags_i} in 425
+  nd_vote {dup_value_i} in 1160
   nd_vote {fault_rdata_o} out 675
   nd_vote {fault_sel_i} in 665
   nd_vote {fault_vec_o} out 1460
@@ -125,6 +128,7 @@ set port_budgets {
   nd_vote {ground_commit_o} out 800
   nd_vote {ground_done_o} in 1640
   nd_vote {ground_op_i} in 150
+  nd_vote {ground_req_i} in 145
   nd_vote {ground_set_i} in 200
   nd_vote {hold_o} out 2680
   nd_vote {io.fault_event} out 625
@@ -150,6 +154,7 @@ set port_budgets {
   nd_vote {marked_slot_i} in 460
   nd_vote {mcause_o} out 440
   nd_vote {mcheck_o} out 1740
+  nd_vote {ref_value_i} in 1725
   nd_vote {single_marked_i} in 1205
   nd_vote {start_i} in 1890
   nd_vote {stopped_i} in 955
@@ -217,4 +222,5 @@ set port_budgets {
   nd_debug {pwdata} in 625
   nd_debug {pwrite} in 625
   nd_debug {soft_rst_no} out 1510
+  nd_dtcm {dma_block_i} in 1150
 }
