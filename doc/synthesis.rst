@@ -405,7 +405,9 @@ With the worst share on every port, synthesis alone missed by 1,698 ps in
 nd_debug, 673 ps in nd_aslot and 2,755 ps in nd_vote, because a path that
 crosses the unit from port to port then gets both the worst input and the
 worst output share. The bus figures are used for these three units for that
-reason. The other three met the worst shares in synthesis and keep them.
+reason. The other three met the worst shares in synthesis, and only
+dma_block_i of nd_dtcm was measured later, after its first layout missed
+on it.
 
 Layout checks
 -------------
