@@ -255,17 +255,92 @@ agu-rtl:
 	cd $(SYN_DIR)/agu-rtl && $(SIM_RUN) -F $(ROOT)/dv/netlist/tb_mem_rtl.f \
 	  $(SIM_TOP) tb_mem_netlist $(SIM_SEED) $(SEED)
 
-netlist-top: synth
+# Each run first idles from X with every output checked, then loads one kernel through
+# the AXI slave, runs it to its halt and checks its DTCM results and cycle count.
+NETLIST_KERNEL := fir_short
+NETLIST_MODEL := $(wildcard $(ROOT)/dv/model/nd_*.c)
+NETLIST_KERNEL_ARGS := +IMAGE=$(NETLIST_KERNEL).img +DUMP=$(NETLIST_KERNEL).dump +DUMP_BYTES=5000
+
+# $(call netlist_run,DIRECTORY,SIMULATOR SOURCES)
+define netlist_run
+mkdir -p $(1)
+cd $(1) && $(SIM_RUN) $(2) $(NETLIST_MODEL) $(SIM_TOP) tb_top_netlist $(SIM_SEED) $(SEED)
+python3 dv/scripts/kernels.py image $(NETLIST_KERNEL) $(1)
+cd $(1) && $(SIM_RUN) $(2) $(NETLIST_MODEL) $(SIM_TOP) tb_top_netlist $(SIM_SEED) $(SEED) $(NETLIST_KERNEL_ARGS)
+endef
+
+netlist-top: synth known-rtl
 	test -n "$(NETLIST_CELLS)"
-	mkdir -p $(SYN_DIR)/netlist-top
-	cd $(SYN_DIR)/netlist-top && $(SIM_RUN) $(NETLIST_SIM_FLAGS) $(NETLIST_CELLS) \
-	  $(SYN_DIR)/top/nd_top.v -F $(ROOT)/dv/netlist/tb_top_netlist.f \
-	  $(SIM_TOP) tb_top_netlist $(SIM_SEED) $(SEED)
+	$(call netlist_run,$(SYN_DIR)/netlist-top,$(NETLIST_SIM_FLAGS) $(NETLIST_CELLS) $(SYN_DIR)/top/nd_top.v \
+	  -F $(ROOT)/dv/netlist/tb_top_netlist.f)
+	python3 dv/scripts/kernels.py check $(NETLIST_KERNEL) $(SYN_DIR)/netlist-top/$(NETLIST_KERNEL).dump \
+	  --same-cycles $(SYN_DIR)/known-rtl/$(NETLIST_KERNEL).dump
 
 known-rtl:
-	mkdir -p $(SYN_DIR)/known-rtl
-	cd $(SYN_DIR)/known-rtl && $(SIM_RUN) -F $(ROOT)/dv/netlist/tb_top_rtl.f \
-	  $(SIM_TOP) tb_top_netlist $(SIM_SEED) $(SEED)
+	$(call netlist_run,$(SYN_DIR)/known-rtl,-F $(ROOT)/dv/netlist/tb_top_rtl.f)
+	python3 dv/scripts/kernels.py check $(NETLIST_KERNEL) $(SYN_DIR)/known-rtl/$(NETLIST_KERNEL).dump
+
+# LAYOUT
+# Each unit is synthesized alone with the layout SDC and taken through the stock
+# flow from its netlist. The flow would synthesize again unless its own netlist and
+# SDC are named as up to date (-o).
+PNR_DIR := $(BUILD)/pnr
+PNR_KEPT := $(SYN_UNITS_KEPT) nd_debug nd_vote nd_dtcm
+PNR_BORDERS := aslot=u_core/g_aslot?0?.u_aslot vote=u_core/u_commit/u_vote debug=u_debug axi_slv=u_axi_slv \
+  axi_mst=u_axi_mst dtcm=u_mem/u_dtcm
+# units whose port buses get budgets of their own, because paths cross them from port to port
+PNR_BUS_UNITS := aslot vote debug
+# inputs whose paths through the net all run outside the unit, measured by the paths
+# that end inside it
+PNR_IN_BUSES := vote=aop_i vote=ref_value_i vote=dup_value_i vote=dup_flags_i vote=ground_req_i \
+  dtcm=dma_block_i
+PNR_IN_BUS_UNITS = $(sort $(foreach b,$(PNR_IN_BUSES),$(firstword $(subst =, ,$(b)))))
+
+.PHONY: pnr pnr-budget
+
+# units laid out, and the flow's folders of one
+PNR_UNITS := debug axi_slv axi_mst aslot vote dtcm
+pnr_base = $(PNR_DIR)/$(1)/flow/$(2)/asap7/nd_$(1)/base
+
+pnr: $(addprefix pnr-done-,$(PNR_UNITS))
+
+# the routed netlist against the RTL, alone or after its layout
+pnr-eqv-%:
+	$(PNR_EQV) nd_$* $(call pnr_base,$*,results)/6_final.v $(PNR_DIR)/$*/syn/stages $(PNR_DIR)/$*/eqv \
+	  $(ROOT)/$(TOP_F)
+
+# a static pattern, so that make does not take pnr-eqv-% for these names
+$(addprefix pnr-done-,$(PNR_UNITS)): pnr-done-%: pnr-%
+	$(MAKE) --no-print-directory pnr-eqv-$*
+
+pnr-syn-%:
+	mkdir -p $(PNR_DIR)/$*/syn
+	cd $(PNR_DIR)/$*/syn && DESIGN_NAME=nd_$* LAYOUT_DIR=$(ROOT)/pnr $(SYN_RUN) top nd_$* out $(PNR_DIR)/$*/syn \
+	  sdc $(ROOT)/pnr/unit.sdc list $(ROOT)/$(TOP_F) define ND_RAM_MACRO stages $(PNR_DIR)/$*/syn/stages \
+	  > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	cat $(PNR_DIR)/$*/syn/results.txt
+
+pnr-%: pnr-syn-%
+	rm -rf $(PNR_DIR)/$*/flow
+	mkdir -p $(call pnr_base,$*,results)
+	cp $(PNR_DIR)/$*/syn/nd_$*.v $(call pnr_base,$*,results)/1_2_yosys.v
+	cp pnr/unit.sdc $(call pnr_base,$*,results)/1_2_yosys.sdc
+	cd $(PNR_DIR)/$* && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/pnr/config.mk \
+	  WORK_HOME=$(PNR_DIR)/$*/flow LAYOUT_UNIT=nd_$* LAYOUT_DIR=$(ROOT)/pnr \
+	  LAYOUT_NETLIST=$(PNR_DIR)/$*/syn/nd_$*.v NUM_CORES=3 $(PNR_FLOW) \
+	  -o $(call pnr_base,$*,results)/1_2_yosys.v -o $(call pnr_base,$*,results)/1_2_yosys.sdc \
+	  finish > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
+	python3 pnr/check_layout.py $(call pnr_base,$*,reports)
+
+# the top with the layout units kept, and the worst paths across their borders
+pnr-budget:
+	mkdir -p $(PNR_DIR)/budget
+	cd $(PNR_DIR)/budget && $(SYN_RUN) top nd_top out $(PNR_DIR)/budget sdc $(ROOT)/syn/nd_top.sdc \
+	  list $(ROOT)/$(TOP_F) define ND_RAM_MACRO $(foreach m,$(PNR_KEPT),keep $(m)) $(SYN_TARGET) \
+	  $(foreach b,$(PNR_BORDERS),boundary '$(b)') $(foreach u,$(PNR_BUS_UNITS),buses $(u)) \
+	  $(foreach b,$(PNR_IN_BUSES),inbus $(b)) > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	$(PNR_BUDGET) $(PNR_DIR)/budget --tcl $(ROOT)/pnr/budgets.tcl --buses $(subst $(space),$(comma),$(PNR_BUS_UNITS)) \
+	  --in-buses $(subst $(space),$(comma),$(PNR_IN_BUS_UNITS)) $(foreach b,$(PNR_BORDERS),'$(b)')
 
 # SELF-TEST
 # The boot self-test of sw/ (see Boot self-test). selftest assembles it with its
