@@ -28,3 +28,9 @@
 ../../rtl/mpu/nd_mpu_lsu_bind.sv
 ../../rtl/vote/nd_vote_checker.sv
 ../../rtl/vote/nd_vote_bind.sv
+../../rtl/commit/nd_retire_checker.sv
+../../rtl/commit/nd_retire_bind.sv
+../../rtl/commit/nd_read_checker.sv
+../../rtl/commit/nd_read_bind.sv
+../../rtl/vote/nd_vote_exit_checker.sv
+../../rtl/vote/nd_vote_exit_bind.sv

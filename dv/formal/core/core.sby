@@ -1,0 +1,84 @@
+[tasks]
+retire ret ci
+retire_full ret full
+retire_cover ret cov
+reads rd ci
+reads_full rd full
+reads_cover rd cov
+
+[options]
+ci: mode bmc
+ci: depth 17
+full: mode bmc
+full: depth 22
+cov: mode cover
+retire_cover: depth 22
+reads_cover: depth 12
+
+[engines]
+ci: abc bmc3
+full: abc bmc3
+cov: smtbmc yices
+
+[script]
+ret: read_slang -DND_PROOF -DND_CHECK_RETIRE -F core.f --top tb_core
+rd: read_slang -DND_PROOF -DND_CHECK_READS -F core.f --top tb_core
+prep -top tb_core
+
+[files]
+../../../rtl/pkg/nd_pkg.sv
+../../../rtl/lib/nd_secded_pkg.sv
+../../../rtl/pkg/nd_fetch_if.sv
+../../../rtl/pkg/nd_aslot_if.sv
+../../../rtl/pkg/nd_lsu_if.sv
+../../../rtl/pkg/nd_commit_if.sv
+../../../rtl/pkg/nd_vote_if.sv
+../../../rtl/pkg/nd_debug_if.sv
+../../../rtl/pkg/nd_tcm_if.sv
+../../../rtl/pkg/nd_ext_if.sv
+../../../rtl/lib/nd_ram_sp.sv
+../../../rtl/lib/nd_secded_enc.sv
+../../../rtl/lib/nd_secded_dec.sv
+../../../rtl/lib/nd_sync.sv
+../../../rtl/lib/nd_clock_gate.sv
+../../../rtl/lib/nd_tmr_reg.sv
+../../../rtl/irq/nd_irq_pkg.sv
+../../../rtl/irq/nd_irq.sv
+../../../rtl/mpu/nd_mpu_pkg.sv
+../../../rtl/mpu/nd_mpu_check.sv
+../../../rtl/fetch/nd_itcm.sv
+../../../rtl/fetch/nd_aligner.sv
+../../../rtl/fetch/nd_btb.sv
+../../../rtl/fetch/nd_hwloop.sv
+../../../rtl/fetch/nd_fetch.sv
+../../../rtl/aslot/nd_aslot_pkg.sv
+../../../rtl/vote/nd_vote_pkg.sv
+../../../rtl/vote/nd_bucket.sv
+../../../rtl/vote/nd_vote_seq.sv
+../../../rtl/vote/nd_vote.sv
+../../../rtl/vote/nd_ophold.sv
+../../../rtl/commit/nd_commit_pkg.sv
+../../../rtl/commit/nd_fdc.sv
+../../../rtl/commit/nd_trf.sv
+../../../rtl/commit/nd_unchecked.sv
+../../../rtl/commit/nd_csr.sv
+../../../rtl/commit/nd_except.sv
+../../../rtl/commit/nd_commit.sv
+../../../rtl/issue/nd_core_pkg.sv
+../../../rtl/issue/nd_decode.sv
+../../../rtl/issue/nd_issue.sv
+../../../rtl/issue/nd_scoreboard.sv
+../../../rtl/issue/nd_replay.sv
+../../../rtl/issue/nd_regfile.sv
+../../../rtl/issue/nd_accfile.sv
+../../../rtl/issue/nd_bypass.sv
+../../../rtl/issue/nd_dup_fwd.sv
+../../../rtl/issue/nd_bslot.sv
+../../../rtl/issue/nd_dbg_state.sv
+../../../rtl/issue/nd_core.sv
+nd_aslot_free.sv
+nd_operands_free.sv
+nd_fault_log_free.sv
+nd_mpu_free.sv
+tb_core.sv
+core.f
