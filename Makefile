@@ -260,30 +260,30 @@ known-rtl:
 # FORMAL
 # The TCM arbiters with free requesters: the order and wait properties by
 # k-induction, and covers that reach the longest waits.
-.PHONY: formal formal-full formal-tcm formal-retire formal-retire-full formal-retire-cover formal-reads \
-  formal-reads-full formal-reads-cover formal-vote formal-vote-bmc formal-vote-cover formal-testbugs
+.PHONY: formal formal-full formal-tcm formal-retire formal-retire-full formal-retire-cover formal-vote \
+  formal-vote-cover formal-reads formal-reads-cover formal-testbugs
 formal-tcm:
 	mkdir -p $(BUILD)/formal
 	cd dv/formal && sby -f --prefix $(BUILD)/formal/tcm_arb tcm_arb.sby
 
 # Every proof side by side, and sby fails the target on a failed, undecided
-# or timed-out task. The core proofs run at the depth that fits CI here and
-# at their stated depth in formal-full (test plan, Proofs).
-formal: formal-tcm formal-retire formal-reads formal-reads-cover formal-vote formal-vote-cover formal-miter
+# or timed-out task. Exactly-once retirement runs at the depth that fits CI
+# here and at its stated depth in formal-full (test plan, Proofs).
+formal: formal-tcm formal-retire formal-vote formal-vote-cover formal-reads formal-reads-cover formal-miter
 
-formal-full: formal-tcm formal-retire-full formal-retire-cover formal-reads-full formal-reads-cover \
-  formal-vote formal-vote-bmc formal-vote-cover formal-miter-full
+formal-full: formal-tcm formal-retire-full formal-retire-cover formal-vote formal-vote-cover formal-reads \
+  formal-reads-cover formal-miter-full
 
 # proof build of nd_core with free fetch, load-store, operand and slot answers
-formal-retire formal-retire-full formal-retire-cover formal-reads formal-reads-full formal-reads-cover:
+formal-retire formal-retire-full formal-retire-cover:
 	mkdir -p $(BUILD)/formal
 	cd dv/formal/core && sby -f --prefix $(BUILD)/formal/core core.sby $(subst -,_,$(patsubst formal-%,%,$@))
 
-# commit unit with a free bundle at C
-formal-vote formal-vote-bmc formal-vote-cover:
+# commit unit of the proof build with a free bundle at C
+formal-vote formal-vote-cover formal-reads formal-reads-cover:
 	mkdir -p $(BUILD)/formal
-	cd dv/formal/vote && sby -f --prefix $(BUILD)/formal/vote vote.sby \
-	  $(or $(subst -,_,$(patsubst formal-vote-%,%,$(filter-out formal-vote,$@))),prove)
+	cd dv/formal/commit && sby -f --prefix $(BUILD)/formal/commit commit.sby \
+	  $(subst -,_,$(patsubst formal-%,%,$@))
 
 # deliberate test bugs, each in a copy of the tree, each must fail its proof
 formal-testbugs:

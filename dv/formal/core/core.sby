@@ -1,10 +1,7 @@
 [tasks]
-retire ret ci
-retire_full ret full
-retire_cover ret cov
-reads rd ci
-reads_full rd full
-reads_cover rd cov
+retire ci
+retire_full full
+retire_cover cov
 
 [options]
 ci: mode bmc
@@ -13,7 +10,6 @@ full: mode bmc
 full: depth 22
 cov: mode cover
 retire_cover: depth 22
-reads_cover: depth 12
 
 [engines]
 ci: abc bmc3
@@ -21,8 +17,7 @@ full: abc bmc3
 cov: smtbmc yices
 
 [script]
-ret: read_slang -DND_PROOF -DND_CHECK_RETIRE -F core.f --top tb_core
-rd: read_slang -DND_PROOF -DND_CHECK_READS -F core.f --top tb_core
+read_slang -DND_PROOF -F core.f --top tb_core
 prep -top tb_core
 
 [files]

@@ -5,6 +5,7 @@ nd_vote_if.sv
 nd_tmr_reg.sv
 nd_irq_pkg.sv
 nd_mpu_pkg.sv
+nd_core_pkg.sv
 nd_commit_pkg.sv
 nd_fdc.sv
 nd_trf.sv
@@ -18,4 +19,4 @@ nd_vote_seq.sv
 nd_vote.sv
 nd_ophold.sv
 nd_fault_log_free.sv
-tb_vote.sv
+tb_commit.sv

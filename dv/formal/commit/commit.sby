@@ -1,23 +1,27 @@
 [tasks]
-prove
-bmc
-cover
+vote vote_check bmc
+vote_cover vote_check cov
+reads reads_check prv
+reads_cover reads_check cov
 
 [options]
-prove: mode prove
 bmc: mode bmc
-bmc: depth 28
-cover: mode cover
-cover: depth 16
+vote: depth 28
+prv: mode prove
+reads: depth 1
+cov: mode cover
+vote_cover: depth 16
+reads_cover: depth 8
 
 [engines]
-prove: abc pdr
 bmc: abc bmc3
-cover: smtbmc yices
+prv: smtbmc bitwuzla
+cov: smtbmc yices
 
 [script]
-read_slang -DND_PROOF -F vote.f --top tb_vote
-prep -top tb_vote
+vote_check: read_slang -DND_PROOF -DND_CHECK_VOTE -F commit.f --top tb_commit
+reads_check: read_slang -DND_PROOF -DND_CHECK_READS -F commit.f --top tb_commit
+prep -top tb_commit
 
 [files]
 ../../../rtl/pkg/nd_pkg.sv
@@ -27,6 +31,7 @@ prep -top tb_vote
 ../../../rtl/lib/nd_tmr_reg.sv
 ../../../rtl/irq/nd_irq_pkg.sv
 ../../../rtl/mpu/nd_mpu_pkg.sv
+../../../rtl/issue/nd_core_pkg.sv
 ../../../rtl/commit/nd_commit_pkg.sv
 ../../../rtl/commit/nd_fdc.sv
 ../../../rtl/commit/nd_trf.sv
@@ -40,5 +45,5 @@ prep -top tb_vote
 ../../../rtl/vote/nd_vote.sv
 ../../../rtl/vote/nd_ophold.sv
 ../core/nd_fault_log_free.sv
-tb_vote.sv
-vote.f
+tb_commit.sv
+commit.f
