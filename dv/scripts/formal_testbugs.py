@@ -4,6 +4,7 @@ tree and require that the named proof then fails."""
 
 import argparse
 import csv
+import re
 import shutil
 import subprocess
 import sys
@@ -72,7 +73,9 @@ def run(row, base):
     output = log.read_text()
     # Only an assertion that fails counts. A build error or time-out is no kill.
     if result.returncode != 0 and "DONE (FAIL" in output:
-        return "killed", seconds
+        failed = sorted(set(re.findall(r"failed assertion (\S+) .* step (\d+)", output)))
+        where = ", ".join(f"{name} at step {step}" for name, step in failed)
+        return f"killed ({where})" if where else "killed", seconds
     if result.returncode == 0:
         return "survived", seconds
     return "error", seconds
@@ -104,7 +107,7 @@ def main():
         except RuntimeError as error:
             verdict, seconds = f"error ({error})", 0.0
         print(f"{row['name']}: {row['proof']} {verdict} in {seconds:.0f} s", flush=True)
-        if verdict != "killed":
+        if not verdict.startswith("killed"):
             status = 1
     return status
 

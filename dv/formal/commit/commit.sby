@@ -8,7 +8,7 @@ reads_cover reads_check cov
 bmc: mode bmc
 vote: depth 28
 prv: mode prove
-reads: depth 1
+reads: depth 5
 cov: mode cover
 vote_cover: depth 16
 reads_cover: depth 8
