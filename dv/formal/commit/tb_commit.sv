@@ -248,6 +248,7 @@ module tb_commit
   logic  [NumAslots-1:0] pair_orig;
   logic  [NumAslots-1:0] pair_dup;
   logic                  bad_read;
+  logic                  closer_read;  // a split duplicate reads the register its entry opened
 
   assign depth = dut.depth;
 
@@ -304,6 +305,18 @@ module tb_commit
             reg_open_q[reg_idx(io.c_bop.rs)], depth, 1'b0, '0
         ))
       bad_read = 1'b1;
+  end
+
+  always_comb begin
+    closer_read = 1'b0;
+    for (int unsigned s = 0; s < NumAslots; s++) begin
+      open_t state;
+      state = reg_open_q[reg_idx(io.c_aop[s].src1)];
+      if (pair_dup[s] && io.c_aop[s].rd_src1 && state.open && state.depth == depth
+          && state.entry == io.c_aop[s].refreg) begin
+        closer_read = 1'b1;
+      end
+    end
   end
 
   // Closes first, then opens, so an entry reopened in one bundle stays open.
@@ -370,7 +383,7 @@ module tb_commit
       a_shadow_state : assert (shadow_same);
       c_read_trapped :
       cover (c_valid_q && io.c_trap && !dut.boundary && bad_read && io.trap_cause == CauseSchedule);
-      c_read_closer : cover (io.c_commit && |pair_dup && reg_open_q != '0);
+      c_read_closer : cover (io.c_commit && closer_read);
     end
   end
 `endif
