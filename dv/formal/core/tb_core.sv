@@ -143,19 +143,17 @@ module tb_core
   // RETIREMENT AT C
   // A bundle at C retires when it commits or traps. The trap at the
   // boundary after a voted bundle belongs to no bundle at C.
-  logic              c_valid;
-  logic              c_commit;
-  logic              c_trap;
-  logic              retire;
-  logic    [PcW-1:0] c_pc;
-  bundle_t           c_bundle;
+  logic           c_valid;
+  logic           c_commit;
+  logic           c_trap;
+  logic           retire;
+  logic [PcW-1:0] c_pc;
 
   assign c_valid = dut.c_valid_q;
   assign c_commit = dut.commit_now;
   assign c_trap = dut.commit_bus.c_trap && !dut.u_commit.boundary;
   assign retire = c_valid && (c_commit || c_trap);
   assign c_pc = dut.c_q.pc;
-  assign c_bundle = dut.c_q;
 
   // EXACTLY-ONCE RETIREMENT
   // Each retiring bundle is the one that program order names next: the
