@@ -54,7 +54,9 @@ First review
      - top-sched_depth (traps with pairs open, RTE, TRFDROP), top-irq_loop
        (an interrupt at every bundle of a loop with split pairs open),
        top-dbg_pairs (halts at random boundaries of a loop that keeps split
-       pairs open), unit-core (steps over random pair programs).
+       pairs open), unit-core (steps over random pair programs), make
+       formal-reads (no read of a register open at the current depth
+       commits, at any depth, by induction).
    * - After A0's ALU was marked, the bypass still forwarded its wrong
        result to a consumer in the next bundle.
      - high
@@ -67,7 +69,9 @@ First review
      - The return PC is the first uncommitted bundle, and the trap is taken
        right after the voted bundle commits.
      - top-irq_vote (an interrupt raised in each cycle of a voting
-       episode, the trace checked for no bundle twice and none lost)
+       episode, the trace checked for no bundle twice and none lost), make
+       formal-retire-full (exactly-once retirement with free interrupts, a
+       vote and a replay in the bound)
    * - A scrub write-back overwrote a store that drained between the
        scrubber's read and its write.
      - high
@@ -109,7 +113,11 @@ First review
      - medium
      - Voting exit and exactly-once are proved by induction, or at a stated
        depth that a cover trace shows to hold a full vote and replay.
-     - None yet: the formal harness is not built.
+     - make formal-vote (the bound on the commit unit, where a vote can
+       start in step 1, checked to depth 28, with a cover of the longest
+       vote), make formal-retire-full (depth 22, where a cover reaches the
+       commit of a replayed bundle at step 21). Exactly-once retirement
+       is not proved by induction (test plan, Proofs).
    * - A fault campaign on the 4,096-sample FIR needs about 2.8 x 10^8
        cycles for 2,000 runs.
      - medium
@@ -145,7 +153,8 @@ Second review
        per pair in consecutive cycles, before the bundle commits.
      - top-vote_multi-two, top-vote_multi-four, top-vote_multi-orig,
        top-review_two_mismatch and its variants, make vote-delay (four
-       pairs within the 24-cycle limit)
+       pairs within the 24-cycle limit), make formal-vote (every pair of a
+       bundle of the proof build voted within 24 cycles)
    * - Synthesis could merge the two AGU copies of a slot, which removes
        the address check while every RTL test still passes.
      - high

@@ -1235,3 +1235,287 @@ In their first runs rows 31, 33 to 39, 41 to 48, 50 to 56 were caught by
 their unit tests, rows 40 and 49 by the tests named above, and row 57 by
 unit-commit after the case above was added. make ci runs every row of the
 table.
+
+Proofs
+------
+
+The requirements' proofs run with SymbiYosys on the proof build (ND_PROOF:
+three arithmetic slots, 8-bit data, eight registers), read by Yosys through
+read_slang. Each property is written twice. The proof harnesses in
+dv/formal hold it as immediate assertions, which the proof tool takes, and
+a checker bound into nd_commit holds it as concurrent SVA for the top-level
+tests under the project simulator (dv/tb/checkers.f). The Verilator half of
+the tests builds without the bound checkers, as for every other unit. The
+checkers keep to constructs Verilator takes.
+
+Harnesses
+~~~~~~~~~
+
+Two harnesses share the work. Exactly-once retirement needs the pipeline
+and the replay buffer, so it runs on nd_core. Voting exit and unchecked
+reads are decided by the commit unit alone, so they run on nd_commit with a
+free bundle at C, which is small enough for a deep bound and for induction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Harness
+     - Design
+     - Cut away, and what stands in its place
+   * - dv/formal/core/tb_core.sv
+     - nd_core
+     - Fetch, replaced by a model that offers a free bundle (free syllables,
+       one to seven of them, free ITCM error and fetch fault) at a PC that
+       steps by 16 and follows every redirect, with no BTB prediction and no
+       fetch-side loop. The load-store unit, replaced by free load data,
+       free E1 holds, a free exception with a load-store syllable at C and
+       a free imprecise store machine check. The arithmetic slots, operand
+       reads, bypass and duplicate forwarding, replaced by free results at
+       every stage, so any pair can mismatch and any third result can come
+       back, and by free operands, ECC failures and operand waits
+       (dv/formal/core/nd_aslot_free.sv, nd_operands_free.sv). The fault
+       log and the MPU registers, replaced by free CSR read data. The debug
+       unit, tied off. irq_i is free on all 64 lines.
+   * - dv/formal/commit/tb_commit.sv
+     - nd_commit with nd_vote
+     - Everything before C. A free decoded bundle enters a C register that
+       holds it while the commit unit holds it, as nd_core does. Third
+       results, the replay-buffer state, interrupt requests, CSR data from
+       outside the unit and the imprecise store machine check are free.
+       Ground commands are free but keep their request until the answer,
+       so a vote can meet any fault vector. The fault log gives free CSR
+       data. The debug unit is tied off apart from ground commands.
+
+Assumptions:
+
+- Reset is low in the first cycle only.
+- C is never held by the load-store unit: no external access and no store
+  buffer without room. The wait for an external access of a voted bundle is
+  outside the 24-cycle bound, because the access goes out after the last
+  vote and takes as long as the bus does. In the top-level tests the
+  accesses are real, so nd_vote_exit_checker stops its count while the
+  load-store unit holds C.
+- Debug halts, steps, state access and DPC writes do not occur, and
+  breakpoints and watchpoints are off.
+- In the commit harness, the same-bundle bit of every syllable at C agrees
+  with its fields (partner on slot RefFU, other mod, same opcode and
+  RefReg, naming this slot back), as decode sets it.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 48 32
+
+   * - Property
+     - Statement
+     - Harness and method
+   * - a_retire_in_order
+     - A bundle that commits or traps at C has the PC that program order
+       names: the resolved next PC of the last commit, or the target of the
+       last redirect from C (trap, RTE, SYNC, CSRW, HALT). A bundle skipped,
+       retired twice or out of order breaks the chain. The trap at the
+       boundary after a voted bundle belongs to no bundle and only sets
+       the next target.
+     - tb_core, bounded (abc bmc3)
+   * - a_retire_once
+     - No bundle commits and traps in one cycle.
+     - tb_core, bounded
+   * - a_vote_exit
+     - From the cycle a vote starts (a mismatch at C, cycle 0), the voted
+       bundle commits or takes its machine check by cycle 24.
+     - tb_commit, bounded (abc bmc3)
+   * - a_vote_bundle
+     - The voted bundle stays at C until then.
+     - tb_commit, bounded
+   * - a_read_checked
+     - A committing bundle reads no register, accumulator or register
+       pair that is open at the current trap depth, unless the reader is
+       the split duplicate of the entry that opened it. The open state is
+       kept in the harness from the pair rules alone: a split original opens
+       its destination with the trap depth and its entry, the split
+       duplicate of that entry that writes it closes it, and TRFDROP closes
+       a depth. The reads are src1 to src3 and the accumulator of the
+       arithmetic syllables, the register (and reg + 1) of the load-store
+       syllables and rs of the B slot.
+     - tb_commit, k-induction (smtbmc with Bitwuzla)
+   * - a_shadow_state
+     - The open state above equals the unchecked bits, depths and entries
+       of nd_unchecked. It is the strengthening that makes the induction
+       go through, and it is proved with the property.
+     - tb_commit, k-induction
+
+Covers show that the bounds hold the behaviour they are meant for:
+c_vote_replay (tb_core) reaches the commit of a bundle replayed after a
+vote, c_vote_commit, c_vote_mcheck, c_vote_three and c_vote_longest
+(tb_commit) reach a vote that commits, one that ends in a machine check,
+one with all three pairs of a bundle mismatching and the longest vote the
+proof build has (three pairs, commit in cycle 11), and
+c_read_trapped and c_read_closer (tb_commit) reach a read of an open
+register that takes the schedule violation and a split duplicate that
+commits a read of the register its own entry opened.
+
+Pointer reads have no rule of their own. Pointers are written by PSET
+from a register, by PSETI and by their own post-modify updates, never by a
+pair, and the register read of PSET is covered by a_read_checked. The
+proofs do not cover the values on the bypass: the operands are cut away in
+tb_core and do not exist in tb_commit, so a bypass that forwarded a split
+original's result to its own in-place duplicate would not be found here.
+The top-level test pair_split checks that case by value.
+
+The retirement chain has two known gaps. A bundle whose resolved next PC
+is its own PC could commit twice without breaking the chain, and a bundle
+lost with no later bundle retiring would not be seen within the bound.
+
+Depths and results
+~~~~~~~~~~~~~~~~~~
+
+With free fetch the first bundle reaches C in step 7, much earlier than the
+30 cycles that a vote needs from reset behind the real fetch. The core
+harness is still too large for induction, and the BMC steps grow hard (step
+20 alone took about six minutes of solver time, step 21 about fifteen), so
+exactly-once retirement is bounded. Its stated depth is 22, because the
+cover c_vote_replay reaches the commit of a bundle replayed after a vote at
+step 21. CI runs depth 20, which holds the bundles that reach C by step 19
+(about thirteen) with their traps, exceptions, interrupts, branches and
+votes, but not the commit of a bundle replayed after a vote. The vote bound
+is checked at depth 28 on the commit harness, where a vote can start in
+step 1, so every vote that starts by step 3 is followed past cycle 24, and
+the longest vote of the proof build (commit in cycle 11) fits in it. The
+vote bound is not proved by induction, because the voting sequencer and the
+cycle count of the checker need invariants that were not written. Unchecked
+reads are proved for every depth by k-induction of length 5.
+
+The runs below were made on this tree on 21 December 2026, one or two
+targets at a time on the shared eight-core machine. Run times are wall
+clock from the sby summary and include building the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 28 18 14 16
+
+   * - Target
+     - Checks
+     - Depth, solver
+     - Result
+     - Run time
+   * - make formal-retire
+     - a_retire_in_order, a_retire_once
+     - BMC 20, abc bmc3
+     - pass
+     - 5 min 15 s
+   * - make formal-retire-full
+     - a_retire_in_order, a_retire_once
+     - BMC 22, abc bmc3
+     - pass
+     - 27 min 7 s
+   * - make formal-retire-cover
+     - c_vote_replay
+     - cover 22, smtbmc yices
+     - reached at step 21
+     - 4 min 58 s
+   * - make formal-vote
+     - a_vote_exit, a_vote_bundle
+     - BMC 28, abc bmc3
+     - pass
+     - 70 s
+   * - make formal-vote-cover
+     - c_vote_commit, c_vote_mcheck, c_vote_three, c_vote_longest
+     - cover 16, smtbmc yices
+     - all reached, the longest vote at step 14
+     - 43 s
+   * - make formal-reads
+     - a_read_checked, a_shadow_state
+     - k-induction 5, smtbmc Bitwuzla
+     - proved for every depth
+     - 51 s
+   * - make formal-reads-cover
+     - c_read_trapped, c_read_closer
+     - cover 8, smtbmc yices
+     - both reached at step 3
+     - 21 s
+
+make formal runs formal-tcm, formal-retire, formal-vote, formal-vote-cover,
+formal-reads, formal-reads-cover and formal-miter side by side, and
+make formal-full adds formal-retire-full and formal-retire-cover and takes
+formal-miter-full in place of formal-miter. The miter targets come from
+the fault-miter work and are not part of these figures. make formal as a
+whole was not run on this branch, because formal-miter has no rule here
+until the merge. Of its parts here, formal-tcm took 1 min 35 s with its
+four tasks side by side and formal-retire is the longest at 5 min 15 s, so
+the CI set fits the ten-minute aim on eight cores unless the miter needs
+more.
+
+No proof found a bug in the RTL.
+
+The bound checkers were run under the project simulator in 19 top-level
+tests, which all passed: vote_multi-one, vote_multi-four, vote_multi-orig,
+vote_multi-two, irq_vote, sched_depth, sched_rules, pair_split,
+vote_branch, vote_loop, dbg_pairs, irq_loop, review_two_mismatch,
+exc_causes, vote_nomaj, vote_exc, dbg_vote_mcheck, fault_errop and
+vote_noslot (seed 1). The rest of make test was not run with the new
+checkers.
+
+To see that the checkers can fire, the replay restart of the rewind test
+bug below was applied by hand to a copy of the tree, and vote_multi-two
+then failed on nd_retire_checker ("bundle 00000096 retired where program
+order names 00000198") beside the core checker's own replay assertion.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+dv/formal/testbugs.tsv lists deliberate test bugs, one line of RTL each.
+dv/scripts/formal_testbugs.py copies the tree, applies one row, runs the
+proof the row names and requires it to fail on an assertion. A build error
+or a time-out does not count as a catch. make formal-testbugs runs every
+row and is not part of CI. These are deliberate test bugs, applied only to
+copies of the tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 34 18 28
+
+   * - Row
+     - Test bug
+     - Proof
+     - Result
+   * - retire_e1_hold_copy
+     - A bundle held at E1 also moves on to E2, so it retires twice.
+     - make formal-retire
+     - failed, a_retire_in_order at step 9 (253 s)
+   * - retire_rewind_self
+     - Replay restarts at the voted bundle itself instead of the bundle
+       after it, so the voted bundle commits twice.
+     - make formal-retire-full
+     - run started, not finished when this table was written (the bound takes
+       about 25 minutes)
+   * - vote_wait_replay
+     - The vote waits for an empty replay buffer before its commit, which
+       never comes while discarded bundles wait in it.
+     - make formal-vote
+     - failed, a_vote_exit at step 26 (88 s)
+   * - vote_pair_kept
+     - A pair stays pending after its third issue, so the vote never stops
+       issuing.
+     - make formal-vote
+     - failed, a_vote_exit at step 27 (82 s)
+   * - reads_skip_src2
+     - The schedule check ignores src2 of the arithmetic syllables.
+     - make formal-reads
+     - failed, a_read_checked at step 3 (59 s)
+   * - reads_closer_any_entry
+     - Any split duplicate may read an unchecked register, whatever entry
+       opened it.
+     - make formal-reads
+     - failed, a_read_checked at step 3 (57 s)
+   * - reads_skip_bslot
+     - The schedule check ignores rs of the B slot.
+     - make formal-reads
+     - failed, a_read_checked at step 3 (52 s)
+
+A vote whose third issue is delayed by a cycle per pair is not among the
+rows and was not run. With at most three pairs in the proof build, the
+cycle count of Pair checking (Voting and recovery) puts its commit at
+cycle 14, inside the 24-cycle bound, so a_vote_exit would rightly hold.
