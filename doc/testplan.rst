@@ -1489,8 +1489,8 @@ copies of the tree.
      - Replay restarts at the voted bundle itself instead of the bundle
        after it, so the voted bundle commits twice.
      - make formal-retire-full
-     - run started, not finished when this table was written (the bound takes
-       about 25 minutes)
+     - failed, a_retire_in_order at step 21 (18 min). The CI depth of 20
+       does not reach it.
    * - vote_wait_replay
      - The vote waits for an empty replay buffer before its commit, which
        never comes while discarded bundles wait in it.
