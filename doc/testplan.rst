@@ -1372,8 +1372,8 @@ lost with no later bundle retiring would not be seen within the bound.
 Depths and results
 ~~~~~~~~~~~~~~~~~~
 
-With free fetch the first bundle reaches C in step 7, much earlier than the
-30 cycles that a vote needs from reset behind the real fetch. The core
+With free fetch the first bundle reaches C in step 7. Behind the real fetch
+the first vote cannot finish before about cycle 30 from reset. The core
 harness is still too large for induction, and the BMC steps grow hard (step
 20 alone took about six minutes of solver time, step 21 about fifteen), so
 exactly-once retirement is bounded. Its stated depth is 22, because the
@@ -1388,9 +1388,11 @@ vote bound is not proved by induction, because the voting sequencer and the
 cycle count of the checker need invariants that were not written. Unchecked
 reads are proved for every depth by k-induction of length 5.
 
-The runs below were made on this tree on 21 December 2026, one or two
-targets at a time on the shared eight-core machine. Run times are wall
-clock from the sby summary and include building the model.
+The runs below were made on 21 December 2026 on the shared eight-core
+machine, with other work running beside them. Run times are wall clock
+from the sby summary and include building the model. formal-retire-full
+and formal-retire-cover ran before one unused signal was dropped from the
+core harness, and every other run was made on this tree.
 
 .. list-table::
    :header-rows: 1
@@ -1420,7 +1422,7 @@ clock from the sby summary and include building the model.
      - a_vote_exit, a_vote_bundle
      - BMC 28, abc bmc3
      - pass
-     - 70 s
+     - 49 s
    * - make formal-vote-cover
      - c_vote_commit, c_vote_mcheck, c_vote_three, c_vote_longest
      - cover 16, smtbmc yices
