@@ -1452,13 +1452,20 @@ more.
 
 No proof found a bug in the RTL.
 
-The bound checkers were run under the project simulator in 19 top-level
-tests, which all passed: vote_multi-one, vote_multi-four, vote_multi-orig,
-vote_multi-two, irq_vote, sched_depth, sched_rules, pair_split,
-vote_branch, vote_loop, dbg_pairs, irq_loop, review_two_mismatch,
-exc_causes, vote_nomaj, vote_exc, dbg_vote_mcheck, fault_errop and
-vote_noslot (seed 1). The rest of make test was not run with the new
-checkers.
+The bound checkers were run under the project simulator with seed 1 in
+these 34 top-level tests, which all passed: vote_multi-one, vote_multi-
+four, vote_multi-orig, vote_multi-two, irq_vote, sched_depth, sched_rules,
+pair_split, vote_branch, vote_loop, dbg_pairs, irq_loop,
+review_two_mismatch, exc_causes, vote_nomaj, vote_exc, dbg_vote_mcheck,
+fault_errop, vote_noslot, vote_sticky, vote_clear, vote_reref, fma_vote,
+fma_vote-flip_split_dup, review_two_mismatch-stuck, probe_trap_loop,
+probe_mark_trap, probe_ext_trap, vote_loop-inner_first, vote_branch-far,
+dbg_vote, vote_nomaj-softreset, vote_noslot-stuck and fault_errop-stuck.
+fma_vote-nomaj was run as well and fails on a_nan_canonical of
+nd_fma_checker, as it does on the tree before these proofs, because its
+stuck FMA value is a NaN that is not the canonical one. It runs under
+Verilator in CI, without the checkers. The new checkers did not fire in it.
+The rest of make test was not run with the new checkers.
 
 To see that the checkers can fire, the replay restart of the rewind test
 bug below was applied by hand to a copy of the tree, and vote_multi-two
