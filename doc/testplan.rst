@@ -1453,9 +1453,9 @@ more.
 No proof found a bug in the RTL.
 
 The bound checkers were run under the project simulator with seed 1 in
-these 34 top-level tests, which all passed: vote_multi-one, vote_multi-
-four, vote_multi-orig, vote_multi-two, irq_vote, sched_depth, sched_rules,
-pair_split, vote_branch, vote_loop, dbg_pairs, irq_loop,
+these 34 top-level tests, which all passed: vote_multi-one,
+vote_multi-four, vote_multi-orig, vote_multi-two, irq_vote, sched_depth,
+sched_rules, pair_split, vote_branch, vote_loop, dbg_pairs, irq_loop,
 review_two_mismatch, exc_causes, vote_nomaj, vote_exc, dbg_vote_mcheck,
 fault_errop, vote_noslot, vote_sticky, vote_clear, vote_reref, fma_vote,
 fma_vote-flip_split_dup, review_two_mismatch-stuck, probe_trap_loop,
