@@ -1,0 +1,204 @@
+// Formal harness of the proof build of nd_core with free fetch, load-store and slot answers.
+module tb_core
+  import nd_pkg::*;
+  import nd_core_pkg::*;
+(
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic                                    fetch_valid,
+    input logic [            MaxSyl-1:0][SylW-1:0] fetch_syl,
+    input logic [             NsylW-1:0]           fetch_nsyl,
+    input logic                                    fetch_ecc_err,
+    input logic                                    fetch_fault,
+    input logic                                    lsu_stall_e1,
+    input logic [         NumLslots-1:0][    63:0] lsu_res_e4,
+    input logic [         NumLslots-1:0]           lsu_rdy_e4,
+    input logic [         NumLslots-1:0][    63:0] lsu_res_c,
+    input exc_t [         NumLslots-1:0]           lsu_exc_c,
+    input logic                                    lsu_store_ecc_err,
+    input logic [nd_irq_pkg::NumIrq-1:0]           irq
+);
+
+  // RESET
+  // The first cycle is in reset and every later one is out of it.
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  always_comb begin
+    assume (rst_ni == !init_q);
+  end
+
+  // FETCH
+  // Fetch gives a new bundle at the next PC and follows every redirect,
+  // so the PC of a committed bundle names it in program order.
+  localparam logic [PcW-1:0] BundleStep = PcW'(16);
+
+  nd_fetch_if fetch ();
+  logic [PcW-1:0] fetch_pc_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fetch_pc_q <= '0;
+    end else if (fetch.redirect) begin
+      fetch_pc_q <= fetch.redirect_pc;
+    end else if (fetch.valid && fetch.ready) begin
+      fetch_pc_q <= fetch_pc_q + BundleStep;
+    end
+  end
+
+  assign fetch.valid = fetch_valid;
+  assign fetch.pc = fetch_pc_q;
+  assign fetch.syl = fetch_syl;
+  assign fetch.nsyl = fetch_nsyl;
+  assign fetch.seq_npc = fetch_pc_q + BundleStep;
+  assign fetch.pred_npc = fetch_pc_q + BundleStep;
+  assign fetch.pred_taken = 1'b0;
+  assign fetch.loop_cnt = '0;
+  assign fetch.ecc_err = fetch_ecc_err;
+  assign fetch.fetch_fault = fetch_fault;
+
+  always_comb begin
+    assume (fetch_nsyl != '0 && fetch_nsyl <= NsylW'(MaxSyl));
+  end
+
+  // LOAD-STORE UNIT
+  // No external access and no full store buffer, so C is never held by it.
+  nd_lsu_if lsu ();
+
+  assign lsu.stall_e1 = lsu_stall_e1;
+  assign lsu.stall_c = 1'b0;
+  assign lsu.res_e4 = lsu_res_e4;
+  assign lsu.rdy_e4 = lsu_rdy_e4;
+  assign lsu.res_c = lsu_res_c;
+  assign lsu.c_ext_pending = 1'b0;
+  assign lsu.c_ext_issued = 1'b0;
+  assign lsu.w_store = '0;
+  assign lsu.w_ptr = '0;
+  assign lsu.sb_empty = 1'b1;
+  assign lsu.bank_stall = 1'b0;
+  assign lsu.store_ecc_err = lsu_store_ecc_err;
+  assign lsu.c_watch = '0;
+  assign lsu.dbg_ptr_rdata = '0;
+  assign lsu.dbg_ptr_double = 1'b0;
+
+  // A load-store exception only comes with a load-store syllable at C.
+  exc_t [NumLslots-1:0] exc_c;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLslots; l++) begin
+      assume (lsu_exc_c[l] == '0 || dut.c_q.lop[l].valid);
+      exc_c[l] = lsu_exc_c[l];
+    end
+  end
+
+  assign lsu.exc_c = exc_c;
+
+  // DEBUG UNIT
+  nd_debug_if dbg ();
+
+  assign dbg.halt_req = 1'b0;
+  assign dbg.resume = 1'b0;
+  assign dbg.step = 1'b0;
+  assign dbg.dpc_we = 1'b0;
+  assign dbg.dpc_wdata = '0;
+  assign dbg.break_en = '0;
+  assign dbg.break_pc = '0;
+  assign dbg.watch = '0;
+  assign dbg.state_req = 1'b0;
+  assign dbg.state_we = 1'b0;
+  assign dbg.state_space = DbgReg;
+  assign dbg.state_idx = '0;
+  assign dbg.state_wdata = '0;
+  assign dbg.fault_sel = '0;
+  assign dbg.ground_req = 1'b0;
+  assign dbg.ground_set = 1'b0;
+  assign dbg.ground_op = '0;
+
+  // CORE
+  nd_mpu_pkg::mpu_cfg_t mpu_cfg;
+  logic                 supervisor;
+  logic                 halted;
+  logic                 machine_check;
+  logic                 fault_event;
+
+  nd_core dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .core_rst_ni    (rst_ni),
+      .fetch_enable_i (1'b1),
+      .fetch          (fetch.core),
+      .lsu            (lsu.core),
+      .dbg            (dbg.core),
+      .fetch_ecc_fix_i(1'b0),
+      .mem_ecc_fix_i  (1'b0),
+      .irq_i          (irq),
+      .mpu_cfg_o      (mpu_cfg),
+      .supervisor_o   (supervisor),
+      .core_halted_o  (halted),
+      .machine_check_o(machine_check),
+      .fault_event_o  (fault_event)
+  );
+
+  // RETIREMENT AT C
+  // A bundle at C retires when it commits or traps. The trap at the
+  // boundary after a voted bundle belongs to no bundle at C.
+  logic           c_valid;
+  logic           c_commit;
+  logic           c_trap;
+  logic           retire;
+  logic [PcW-1:0] c_pc;
+
+  assign c_valid = dut.c_valid_q;
+  assign c_commit = dut.commit_now;
+  assign c_trap = dut.commit_bus.c_trap && !dut.u_commit.boundary;
+  assign retire = c_valid && (c_commit || c_trap);
+  assign c_pc = dut.c_q.pc;
+
+  // EXACTLY-ONCE RETIREMENT
+  // Each retiring bundle is the one that program order names next: the
+  // resolved next PC of the last commit, or the target of the last redirect
+  // from C. A bundle skipped, retired twice or out of order breaks the chain.
+  logic           expect_valid_q;
+  logic [PcW-1:0] expect_pc_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      expect_valid_q <= 1'b0;
+    end else if (dut.commit_bus.redirect) begin
+      expect_valid_q <= 1'b1;
+      expect_pc_q    <= dut.commit_bus.redirect_pc;
+    end else if (c_commit) begin
+      expect_valid_q <= 1'b1;
+      expect_pc_q    <= dut.c_q.next_pc;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      a_retire_in_order : assert (!(retire && expect_valid_q && c_pc != expect_pc_q));
+      a_retire_once : assert (!(c_commit && c_trap));
+    end
+  end
+
+  // a vote, its commit and the commit of a replayed bundle
+  logic voted_q;
+  logic replayed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      voted_q    <= 1'b0;
+      replayed_q <= 1'b0;
+    end else begin
+      if (c_commit && dut.u_commit.vote_phase) voted_q <= 1'b1;
+      if (voted_q && dut.issue && dut.replaying) replayed_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      c_vote_replay : cover (replayed_q && c_commit && expect_valid_q);
+    end
+  end
+
+endmodule
