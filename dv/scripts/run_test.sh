@@ -54,8 +54,12 @@ verilator_build() {
       gcc -O2 -c "$source" -o "$objects/model/$(basename "$source" .c).o"
     done
     ar rcs "$objects/libndmodel.a" "$objects/model/"*.o
+    # Line, branch and cover-point counts, the bound checkers and a random
+    # start state are built in, so every run leaves its own coverage.dat.
     verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --assert -O2 \
-      -F "$root/rtl/nd_top.f" -F "$root/dv/tb/tb.f" "$objects/libndmodel.a" \
+      --coverage-line --coverage-user --x-assign unique --x-initial unique \
+      -F "$root/rtl/nd_top.f" -F "$root/dv/tb/checkers.f" -F "$root/dv/tb/cover.f" \
+      -F "$root/dv/tb/tb.f" "$objects/libndmodel.a" \
       --top-module tb_top -Mdir "$objects" -j "$(nproc)" \
       > "$objects/build.log" 2>&1 || { tail -20 "$objects/build.log"; exit 1; }
     cp "$objects/Vtb_top" "$binary.new"
@@ -139,7 +143,9 @@ log=$out/sim.log
 # tool settings of the Makefile.
 if [ $verilator = 1 ]; then
   verilator_build
-  (cd "$out" && "$binary" +verilator+seed+"$seed" +verilator+error+limit+1000 "${plusargs[@]}") \
+  rm -f "$out/coverage.dat"
+  (cd "$out" && "$binary" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+error+limit+1000 "${plusargs[@]}") \
     > "$log" 2>&1 && status=0 || status=$?
 else
   simvar() {
@@ -149,8 +155,6 @@ else
   sim_top=${SIM_TOP:-$(simvar '$(SIM_TOP)')}
   sim_seed=${SIM_SEED:-$(simvar '$(SIM_SEED)')}
   random_init=$(simvar "\$(call SIM_RANDOM_INIT,$seed,nd_top)")
-  # The units' bound checkers run here. Verilator builds without them until
-  # each has been brought through its build.
   # shellcheck disable=SC2086
   (cd "$out" && $sim_run -F "$root/rtl/nd_top.f" -F "$root/dv/tb/checkers.f" \
     -F "$root/dv/tb/tb.f" "${model[@]}" \
@@ -167,7 +171,13 @@ if [ -z "$summary" ]; then
   echo "$test: 0 passed, 1 failed"
   exit 1
 fi
-grep -E "^(ERROR|FATAL|%Error|%Fatal)" "$log" | head -10 || true
+grep -E "^(\[[0-9]+\] )?(ERROR|FATAL|%Error|%Fatal)" "$log" | head -10 || true
+# Verilator exits with 0 after a failed assertion under its error limit, so
+# its error messages are counted too.
+errors=0
+if [ $verilator = 1 ]; then
+  errors=$(grep -cE "^(\[[0-9]+\] )?%(Error|Fatal)" "$log" || true)
+fi
 echo "$summary"
 failed=$(echo "$summary" | sed -E 's/.* ([0-9]+) failed$/\1/')
-[ "$status" = 0 ] && [ "$failed" = 0 ]
+[ "$status" = 0 ] && [ "$failed" = 0 ] && [ "$errors" = 0 ]
