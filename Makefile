@@ -18,7 +18,7 @@ all: lint elab test
 
 # CI: lint, elaboration, tests and the mutants of the units that have joined.
 # Under make -j the longest jobs are listed first, so that they start first.
-ci: verilator-build test verilator-tests mutants-ci lint elab
+ci: verilator-build test coverage mutants-ci lint elab
 
 # TOOLS
 # A missing tool fails the run here rather than as a skipped step later.
@@ -112,20 +112,18 @@ RANDOM_LIST := dv/tests/cases/random_seeds.txt
 RANDOM_SEEDS := $(shell awk '$$1 !~ /^\#/ && NF { print $$1 }' $(RANDOM_LIST))
 
 # SIMULATOR SPLIT
-# Each top-level test, kernel and random program runs under one of the two
-# simulators: under the project simulator when the CRC-32 of its name is a
-# multiple of SPLIT, under Verilator otherwise. A kernel variant goes by the
-# name of the kernel it is compared with, so that both count cycles on the
-# same simulator. SPLIT=1 runs everything under both. Once a coverage target
-# exists, Verilator will run every test and the project simulator keeps its
-# share.
+# Verilator runs every top-level test, kernel and random program, with the
+# bound checkers and coverage built in (see COVERAGE). The project simulator
+# runs its share: the names whose CRC-32 is a multiple of SPLIT. A kernel
+# variant goes by the name of the kernel it is compared with, so that both
+# count cycles on the same simulator. SPLIT=1 gives it every test.
 SPLIT ?= 2
 kernel_key = $(or $(KERNEL_BASE_$(1)),$(1))
 SPLIT_KEYS := $(TOP_TESTS) $(sort $(foreach k,$(KERNEL_TESTS),$(call kernel_key,$(k)))) \
   $(addprefix random_,$(RANDOM_SEEDS))
 SIM_KEYS := $(if $(filter 1,$(SPLIT)),$(SPLIT_KEYS),$(shell python3 -c 'import sys, zlib; \
   print(*[name for name in sys.argv[1:] if zlib.crc32(name.encode()) % $(SPLIT) == 0])' $(SPLIT_KEYS)))
-VLT_KEYS := $(if $(filter 1,$(SPLIT)),$(SPLIT_KEYS),$(filter-out $(SIM_KEYS),$(SPLIT_KEYS)))
+VLT_KEYS := $(SPLIT_KEYS)
 split_kernels = $(foreach k,$(KERNEL_TESTS),$(if $(filter $(call kernel_key,$(k)),$(1)),$(k)))
 split_random = $(patsubst random_%,%,$(filter random_%,$(1)))
 
@@ -192,6 +190,37 @@ kernel-%: $$(if $$(KERNEL_BASE_$$*),kernel-$$(KERNEL_BASE_$$*))
 
 vkernel-%: verilator-build $$(if $$(KERNEL_BASE_$$*),vkernel-$$(KERNEL_BASE_$$*))
 	$(call kernel_run,$*,$(BUILD)/vkernels,-v)
+
+# COVERAGE
+# Lines and branches of the shipped RTL and the cover points of the test
+# plan, merged over every Verilator run. Checker, bind and cover modules are
+# not counted. Excluded lines and unreached bins are listed with their
+# reasons in dv/coverage_exclusions.txt. A missing data file fails the run.
+.PHONY: coverage
+COVERAGE_UNITS := fma
+COVERAGE_DATA := $(foreach t,$(TOP_TESTS),$(BUILD)/vtop/$(t)/coverage.dat) \
+  $(foreach k,$(KERNEL_TESTS),$(BUILD)/vkernels/$(k).run/coverage.dat) \
+  $(foreach s,$(RANDOM_SEEDS),$(BUILD)/vrandom/random_$(s)/coverage.dat) \
+  $(foreach u,$(COVERAGE_UNITS),$(BUILD)/vunit/$(u)/coverage.dat)
+VUNIT_COVER_fma := dv/tb/tb_cover_fma.sv dv/tb/tb_cover_fma_bind.sv
+
+coverage: verilator-tests $(addprefix vunit-,$(COVERAGE_UNITS))
+	python3 dv/scripts/coverage.py --exclusions dv/coverage_exclusions.txt --out $(BUILD)/coverage \
+	  $(COVERAGE_DATA)
+
+# A unit testbench under Verilator, with its checkers and cover points.
+vunit-%:
+	mkdir -p $(BUILD)/vunit/$*
+	dir=$(firstword $(subst _, ,$*)); \
+	list=dv/unit/$$dir/tb.f; [ "$$dir" = "$*" ] || list=dv/unit/$$dir/tb_$*.f; \
+	if [ -f dv/unit/$$dir/gen.py ]; then python3 dv/unit/$$dir/gen.py $(BUILD)/vunit/$*; fi; \
+	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --assert -O2 \
+	  --coverage-line --coverage-user --x-assign unique --x-initial unique \
+	  -F $$list $(VUNIT_COVER_$*) --top-module tb_$* -Mdir $(BUILD)/vunit/$*/obj -j "$$(nproc)" \
+	  > $(BUILD)/vunit/$*/build.log 2>&1 || { tail -20 $(BUILD)/vunit/$*/build.log; exit 1; }; \
+	cd $(BUILD)/vunit/$* && rm -f coverage.dat && { ./obj/Vtb_$* +verilator+seed+$(SEED) \
+	  +verilator+rand+reset+2 +verilator+error+limit+1000 +OUTDIR=$(BUILD)/vunit/$* > sim.log 2>&1; \
+	  status=$$?; tail -5 sim.log; ! grep -E "^(\[[0-9]+\] )?%(Error|Fatal)" sim.log && [ $$status = 0 ]; }
 
 SYN_DIR := $(BUILD)/syn
 SYN_UNITS_KEPT := nd_fetch nd_core nd_aslot nd_commit nd_mem nd_axi_slv nd_axi_mst
