@@ -8,6 +8,6 @@ bind nd_fma tb_cover_fma #(
     .valid_e3_i(valid_e3),
     .en_e4_i   (en_e4),
     .rounding_i(rounding_e4),
-    .result_i  (result),
+    .result_i  (result_e4),
     .flags_i   (flags)
 );

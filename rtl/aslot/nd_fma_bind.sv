@@ -1,4 +1,6 @@
 // Attaches the FMA checker to every FMA.
+// The checker reads the rounded result ahead of the output net, because the
+// testbench forces faults on that net.
 bind nd_fma nd_fma_checker #(
     .ExpW (ExpW),
     .FracW(FracW)
@@ -9,6 +11,6 @@ bind nd_fma nd_fma_checker #(
     .en_e2 (en_e2),
     .en_e3 (en_e3),
     .en_e4 (en_e4),
-    .result(result),
+    .result(result_e4),
     .flags (flags)
 );
