@@ -392,6 +392,10 @@ tb_fault_inject.sv.
        five bundles behind the voted bundle (-near, -far), so it is
        discarded and replayed against its kept prediction.
      - S4
+   * - vote_branch_taken
+     - The voted pair shares its bundle with the taken branch, so the
+       redirect waits for the vote.
+     -
    * - vote_exc
      - A flip in a bundle that takes a misaligned trap is not voted and
        the handler returns past it. Flips in a bundle with an external
@@ -1310,11 +1314,11 @@ name, so indexed bins are written as covergroup bins or as cover properties
 of their own.
 
 We ran ``make -j2 -k coverage`` with seed 1 on 21 December 2026, and then
-fma_errop-stuck, fma_noslot-stuck, arith_alu-dma_decerr and
-vote_multi-three on their own before the merge by dv/scripts/coverage.py
-(the two stuck-at tests had failed the FMA checker, which then read the
-forced output net, and the two new tests were written after the run
-started):
+fma_errop-stuck, fma_noslot-stuck, arith_alu-dma_decerr,
+vote_multi-three and vote_branch_taken on their own before the merge by
+dv/scripts/coverage.py (the two stuck-at tests had failed the FMA checker,
+which then read the forced output net, and the three new tests were
+written after the run started):
 
 ====================================  ==============  ======
 Figure (make coverage)                Value           Target
@@ -1323,8 +1327,8 @@ lines of the RTL                      2,244 of 2,279  90%
                                       (98.5%)
 branches of the RTL                   1,202 of 1,246  90%
                                       (96.5%)
-cover bins reached                    120 of 131
-runs merged                           269
+cover bins reached                    121 of 131
+runs merged                           270
 excluded lines and branches           none
 ====================================  ==============  ======
 
@@ -1344,7 +1348,8 @@ short:
   and review_two_mismatch. One to four pairs: the dbg\_ tests,
   review_two_mismatch, vote_multi-three and vote_multi-four.
 - A kept trap request during a vote: dbg_vote and irq_vote. An external
-  access in the voted bundle: vote_exc and review_ext_access-mismatch.
+  access in the voted bundle: vote_exc and review_ext_access-mismatch. A
+  taken branch in the voted bundle: vote_branch_taken.
   The last bundle of loop 0: fault_loop and vote_loop-inner_first, of
   loop 1: vote_loop-outer_first. A mark cleared: vote_clear and
   vote_sticky. Fault-log overflow: dbg_vote and irq_vote. A re-execution
@@ -1373,10 +1378,6 @@ Bins not reached, as listed in dv/coverage_exclusions.txt:
   no hook into the pointer file, so no test puts an error there.
 - DECERR on R of s_axi. No testbench setting makes a DMA read outside the
   TCMs, because the descriptor and snoop reads expect OKAY.
-- A vote in a bundle whose branch is taken (c_vote_branch). The vote_branch
-  tests vote next to branches, but the cover point saw no bundle whose next
-  PC differs from its fall-through at the start of a vote, and we did not
-  find out why before the run ended.
 - Interrupt entry into depths 5, 6 and 7. No test nests more than four
   interrupts.
 
