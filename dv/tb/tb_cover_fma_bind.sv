@@ -9,5 +9,5 @@ bind nd_fma tb_cover_fma #(
     .en_e4_i   (en_e4),
     .rounding_i(rounding_e4),
     .result_i  (result_e4),
-    .flags_i   (flags)
+    .flags_i   (flags_e4)
 );

@@ -1,6 +1,6 @@
 // Attaches the FMA checker to every FMA.
-// The checker reads the rounded result ahead of the output net, because the
-// testbench forces faults on that net.
+// The checker reads the rounded result and flags ahead of the output nets,
+// because the testbench forces faults on those nets.
 bind nd_fma nd_fma_checker #(
     .ExpW (ExpW),
     .FracW(FracW)
@@ -12,5 +12,5 @@ bind nd_fma nd_fma_checker #(
     .en_e3 (en_e3),
     .en_e4 (en_e4),
     .result(result_e4),
-    .flags (flags)
+    .flags (flags_e4)
 );
