@@ -1258,16 +1258,9 @@ kernel-biquad_fma2 keep that count with the FMA of A0 or A2 marked.
 The flags net is forced bit by bit (+INJn with the net fmaflags), so a
 stuck-at holds only the bits of its mask. A flip of the flags is matched on
 the FMA result of the same slot, because many syllables give the same
-flags. The FMA's bound checker sees the forced flags, so a flag fault that
-breaks its rules (overflow or underflow without inexact, invalid with a
-result other than the canonical NaN) fails the test under the project
-simulator. The flag tests keep to faults inside those rules. For the same
-reason fma_vote-stuck_a0 to _a2 and fma_vote-nomaj, which hold the
-non-canonical NaN 0x7fa5a5a5 on the result net, fail the checker's
-canonical-NaN assertion under the project simulator, while every other
-check passes (make top-fma_vote-stuck_a0, top-fma_vote-stuck_a2 and
-top-fma_vote-nomaj were run, _a1 holds the same value). CI runs them under
-Verilator, which builds without the checkers.
+flags. The FMA's bound checker and cover points read the rounded result
+and flags ahead of the two forced nets, so they check the FMA's own
+arithmetic whatever the testbench forces after it.
 
 Not covered:
 
