@@ -70,7 +70,7 @@ module nd_core
   assign commit_now = c_valid_q && commit_bus.c_commit && !lsu.stall_c;
   assign e1_redirect = e1_valid_q && b_redirect && !hold_e1 && !flush_young;
   assign replaying = vote_bus.replay && !replay_empty;
-  assign replay_side = vote_bus.freeze && !vote_bus.active && !replay_empty;
+  assign replay_side = !replay_empty;
   assign d_valid = replaying
       || (fetch.valid && (!vote_bus.freeze || (vote_bus.replay && replay_empty)));
   assign issue = d_valid && commit_bus.run && !interlock && !(replay_full && !replaying)
@@ -79,8 +79,10 @@ module nd_core
   // D STAGE
   // A replayed bundle comes from its replay entry, with the prediction and
   // loop snapshot that fetch gave it the first time. The entry is picked
-  // from the registered vote state, to keep decode and the interlock off the
-  // commit decision at C. D is not valid in the extra cycles this selects.
+  // whenever one waits for its replay, by the buffer's registered empty flag,
+  // to keep decode and the interlock off the vote state and the commit
+  // decision at C. Entries wait only while the vote freezes fetch, and D is
+  // not valid in the extra cycles this selects.
   bundle_t d_bundle;
   replay_entry_t fetch_entry;
   replay_entry_t replay_next;

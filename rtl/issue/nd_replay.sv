@@ -30,6 +30,7 @@ module nd_replay
   logic [PtrW-1:0] head_q;  // oldest
   logic [PtrW-1:0] tail_q;  // next free
   logic [PtrW-1:0] rd_q;
+  logic empty_q;  // rd_q equals tail_q
   logic [PtrW-1:0] count;
   logic [PtrW-1:0] kept;  // end of the entries kept by a mispredict
 
@@ -58,6 +59,22 @@ module nd_replay
     end
   end
 
+  // The empty flag is kept in its own flop, so D does not wait for a pointer compare. Its
+  // next value is picked from compares of the registered pointers.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      empty_q <= 1'b1;
+    end else if (drop_i) begin
+      empty_q <= 1'b1;
+    end else if (push_i) begin
+      empty_q <= empty_q;
+    end else if (replay_i) begin
+      empty_q <= rd_q + PtrW'(1) == tail_q;
+    end else if (rewind_i) begin
+      empty_q <= head_q + PtrW'(1) == tail_q;
+    end
+  end
+
   // STORAGE
   // The free entry at the tail takes every bundle that fetch offers, and
   // only the push keeps it. The write enable therefore does not wait for the
@@ -68,11 +85,34 @@ module nd_replay
     end
   end
 
+  // READ WINDOW
+  // D reads the entry at rd_q from one of two registers, so the read mux and its pointer
+  // decode stay out of decode and the interlock. Every cycle the slot at window_head_q
+  // reloads the entry at rd_q and the other slot the entry after it, and a replay only
+  // flips window_head_q. A rewind moves rd_q without a replay, so the window is one cycle
+  // behind it. A rewind only happens while the vote runs, several cycles before D reads.
+  replay_entry_t [1:0] window_q;
+  logic window_head_q;  // slot holding the entry at rd_q
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      window_q[s] <= entries_q[rd_q[ReplayIdxW-1:0]+ReplayIdxW'(1'(s)^window_head_q)];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      window_head_q <= 1'b0;
+    end else if (!drop_i && !push_i && replay_i) begin
+      window_head_q <= !window_head_q;
+    end
+  end
+
   assign full_o         = count == PtrW'(ReplayEntries);
   assign count_o        = count;
   assign oldest_o       = entries_q[head_q[ReplayIdxW-1:0]];
-  assign replay_empty_o = rd_q == tail_q;
+  assign replay_empty_o = empty_q;
   assign waiting_o      = tail_q - rd_q;
-  assign replay_o       = entries_q[rd_q[ReplayIdxW-1:0]];
+  assign replay_o       = window_q[window_head_q];
 
 endmodule

@@ -6,3 +6,5 @@
 ../../../rtl/mpu/nd_mpu_bind.sv
 ../../../rtl/issue/nd_operands_checker.sv
 ../../../rtl/issue/nd_operands_bind.sv
+../../../rtl/issue/nd_replay_checker.sv
+../../../rtl/issue/nd_replay_bind.sv
