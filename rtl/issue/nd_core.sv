@@ -24,8 +24,8 @@ module nd_core
   nd_vote_if vote_bus ();
 
   // STAGE RECORDS
-  bundle_t r_q;
-  bundle_t e1_q;
+  bundle_t r_bundle;  // picked from the registers of R AND E1 RECORDS
+  bundle_t e1_bundle;
   bundle_t e2_q;
   bundle_t e3_q;
   bundle_t e4_q;
@@ -122,9 +122,9 @@ module nd_core
       .d_valid_i  (d_valid),
       .d_bundle_i (d_bundle),
       .r_valid_i  (r_valid_q),
-      .r_bundle_i (r_q),
+      .r_bundle_i (r_bundle),
       .e1_valid_i (e1_valid_q),
-      .e1_bundle_i(e1_q),
+      .e1_bundle_i(e1_bundle),
       .e2_valid_i (e2_valid_q),
       .e2_bundle_i(e2_q),
       .e3_valid_i (e3_valid_q),
@@ -258,7 +258,7 @@ module nd_core
   nd_dup_fwd u_dup_fwd (
       .clk_i        (clk_i),
       .stages_move_i(!hold_c),
-      .e1_bundle_i  (e1_q),
+      .e1_bundle_i  (e1_bundle),
       .e2_valid_i   (e2_valid_q),
       .e2_bundle_i  (e2_q),
       .e3_valid_i   (e3_valid_q),
@@ -282,11 +282,11 @@ module nd_core
       .clk_i           (clk_i),
       .rst_ni          (core_rst_ni),
       .r_valid_i       (r_valid_q),
-      .r_bundle_i      (r_q),
+      .r_bundle_i      (r_bundle),
       .e1_load_i       (!hold_e1),
       .stages_move_i   (!hold_c),
       .e1_valid_i      (e1_valid_q),
-      .e1_bundle_i     (e1_q),
+      .e1_bundle_i     (e1_bundle),
       .e2_valid_i      (e2_valid_q),
       .e2_bundle_i     (e2_q),
       .e3_valid_i      (e3_valid_q),
@@ -346,7 +346,7 @@ module nd_core
 
   nd_bslot u_bslot (
       .valid_i        (e1_valid_q),
-      .bundle_i       (e1_q),
+      .bundle_i       (e1_bundle),
       .rs_i           (e1_bsrc),
       .next_pc_o      (b_next_pc),
       .taken_o        (b_taken),
@@ -358,7 +358,7 @@ module nd_core
   );
 
   always_comb begin
-    e1_next = e1_q;
+    e1_next = e1_bundle;
     e1_next.next_pc = b_next_pc;
     e1_next.b_taken = b_taken;
     e1_next.b_target = b_target;
@@ -367,7 +367,7 @@ module nd_core
     e1_next.b_wdata = b_link;
 
     // An uncorrectable operand outranks every cause found in D but a fetch machine check.
-    if (!(e1_q.exc.valid && e1_q.exc.cause == CauseMcheck)) begin
+    if (!(e1_bundle.exc.valid && e1_bundle.exc.cause == CauseMcheck)) begin
       if (e1_reg_fail) begin
         e1_next.exc = '{
             valid: 1'b1,
@@ -437,15 +437,51 @@ module nd_core
       e3_q <= e2_q;
       e2_q <= e1_next;
     end
-    if (!hold_e1) begin
-      e1_q <= r_q;
-      r_q  <= d_bundle;
-    end
     if (commit_now) begin
       w_q        <= c_next;
       w_wb_en_q  <= commit_bus.c_wb_en;
       w_wb_val_q <= commit_bus.c_wb_val;
       w_load_q   <= lsu.res_c;
+    end
+  end
+
+  // R AND E1 RECORDS
+  // The E1 hold settles late in the cycle, after the bank and address checks of
+  // the load-store unit, and must not select the input of every R and E1
+  // register. Three records are therefore loaded every cycle, the bundle from
+  // D, the R record and the E1 record, and registered copies of the hold pick R
+  // and E1 among them. Each copy selects one group of bits to keep its select
+  // tree short, and keep stops synthesis from merging the copies.
+  localparam int unsigned RecordW = $bits(bundle_t);
+  localparam int unsigned TookGroupW = 64;
+  localparam int unsigned TookCopies = (RecordW + TookGroupW - 1) / TookGroupW;
+
+  bundle_t r_next_q;  // the bundle D offered
+  bundle_t r_last_q;  // R a cycle ago
+  bundle_t e1_last_q;  // E1 a cycle ago
+  (* keep *) logic [TookCopies-1:0] took_r_q;  // E1 moved at the last edge
+  (* keep *) logic [TookCopies-1:0] took_e1_q;
+
+  always_ff @(posedge clk_i) begin
+    r_next_q  <= d_bundle;
+    r_last_q  <= r_bundle;
+    e1_last_q <= e1_bundle;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!core_rst_ni) begin
+      took_r_q  <= '1;
+      took_e1_q <= '1;
+    end else begin
+      took_r_q  <= {TookCopies{!hold_e1}};
+      took_e1_q <= {TookCopies{!hold_e1}};
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < RecordW; b++) begin
+      r_bundle[b]  = took_r_q[b/TookGroupW] ? r_next_q[b] : r_last_q[b];
+      e1_bundle[b] = took_e1_q[b/TookGroupW] ? r_last_q[b] : e1_last_q[b];
     end
   end
 
@@ -457,10 +493,10 @@ module nd_core
     // A third execution enters E1 only while R to E4 are empty, and the
     // slot's E2 to E4 then advance under the held bundle at C.
     assign vote_op = vote_bus.issue_slots[s];
-    assign slot_bus.e1_live = vote_op || (e1_valid_q && e1_q.aop[s].valid);
+    assign slot_bus.e1_live = vote_op || (e1_valid_q && e1_bundle.aop[s].valid);
     assign slot_bus.e1_valid = vote_op
-        || (e1_valid_q && e1_q.aop[s].valid && !hold_e1 && !flush_young);
-    assign slot_bus.e1_op = vote_op ? vote_bus.issue_op : e1_q.aop[s];
+        || (e1_valid_q && e1_bundle.aop[s].valid && !hold_e1 && !flush_young);
+    assign slot_bus.e1_op = vote_op ? vote_bus.issue_op : e1_bundle.aop[s];
     assign slot_bus.e1_a = vote_op ? vote_bus.issue_a : e1_a[s];
     assign slot_bus.e1_b = vote_op ? vote_bus.issue_b : e1_b[s];
     assign slot_bus.e1_c = vote_op ? vote_bus.issue_c : e1_c[s];
@@ -474,7 +510,7 @@ module nd_core
     nd_ophold u_ophold (
         .clk_i     (clk_i),
         .en_i      (!hold_c),
-        .e1_class_i(e1_q.aop[s].opclass),
+        .e1_class_i(e1_bundle.aop[s].opclass),
         .e1_a_i    (e1_a[s]),
         .e1_b_i    (e1_b[s]),
         .e1_c_i    (e1_c[s]),
@@ -508,7 +544,7 @@ module nd_core
 
   // LOAD-STORE SLOTS
   assign lsu.r_valid = r_valid_q;
-  assign lsu.r_op = r_q.lop;
+  assign lsu.r_op = r_bundle.lop;
   assign lsu.en_e1 = !hold_e1;
   assign lsu.en_e2 = !hold_c;
   assign lsu.en_e3 = !hold_c;

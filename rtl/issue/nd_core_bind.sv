@@ -9,7 +9,7 @@ bind nd_core nd_core_checker u_core_checker (
     .e4_valid          (e4_valid_q),
     .c_valid           (c_valid_q),
     .w_valid           (w_valid_q),
-    .e1_bundle         (e1_q),
+    .e1_bundle         (e1_bundle),
     .e2_bundle         (e2_q),
     .e3_bundle         (e3_q),
     .e4_bundle         (e4_q),

@@ -436,53 +436,94 @@ module nd_operands
   end
 
   // E1 OPERAND REGISTERS
-  // While E1 is held the registers take their own bypassed value each cycle,
-  // because a producer that leaves W during the hold is no longer in the bypass.
-  logic   [NumOperands-1:0][    Xlen-1:0] opnd_q;
+  // While E1 is held the operands take their own bypassed value each cycle,
+  // because a producer that leaves W during the hold is no longer in the bypass,
+  // and the registered select follows its producer when E2 to C move on.
+  // The hold settles late, so it selects no register input here. The values for
+  // a bundle that enters E1 and for one that stays are both registered every
+  // cycle, and a registered copy of the load picks one of them at E1. Each
+  // operand has its own copy to keep the select trees short, and keep stops
+  // synthesis from merging them.
+  (* keep *)logic   [NumOperands-1:0]               took_q;  // E1 took the bundle in R at the last edge
+  (* keep *)logic   [  NumAslots-1:0]               acc_took_q;
+  logic   [NumOperands-1:0][    Xlen-1:0] opnd_next_q;
+  logic   [NumOperands-1:0][    Xlen-1:0] opnd_kept_q;
+  logic   [NumOperands-1:0][    Xlen-1:0] opnd_reg;
   logic   [NumOperands-1:0][    Xlen-1:0] opnd;
-  early_t [NumOperands-1:0]               first_q;
-  logic   [NumOperands-1:0]               early_hit_q;  // any bit of first_q
+  early_t [NumOperands-1:0]               first_next_q;
+  early_t [NumOperands-1:0]               first_kept_q;
+  early_t [NumOperands-1:0]               early_first;
+  logic   [NumOperands-1:0]               early_hit_next_q;
+  logic   [NumOperands-1:0]               early_hit_kept_q;
+  logic   [NumOperands-1:0]               early_hit;  // any bit of early_first
   logic   [NumOperands-1:0]               opnd_use;
   logic   [NumOperands-1:0][RegAddrW-1:0] opnd_idx;
   logic   [NumOperands-1:0]               opnd_wait;
   logic   [  NumAslots-1:0]               acc_wait;
-  logic   [  NumAslots-1:0][    AccW-1:0] acc_q;
+  logic   [  NumAslots-1:0][    AccW-1:0] acc_next_q;
+  logic   [  NumAslots-1:0][    AccW-1:0] acc_kept_q;
+  logic   [  NumAslots-1:0][    AccW-1:0] acc_reg;
   logic   [  NumAslots-1:0][    AccW-1:0] acc;
   logic   [NumOperands-1:0]               opnd_hit;
   logic   [  NumAslots-1:0]               acc_hit;
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      took_q     <= '1;
+      acc_took_q <= '1;
+    end else begin
+      took_q     <= {NumOperands{e1_load_i}};
+      acc_took_q <= {NumAslots{e1_load_i}};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    opnd_next_q  <= r_value;
+    opnd_kept_q  <= opnd;
+    acc_next_q   <= acc_rd_data;
+    acc_kept_q   <= acc;
+    first_next_q <= r_first;
+    for (int unsigned p = 0; p < NumOperands; p++) begin
+      early_hit_next_q[p] <= |r_first[p];
+      if (stages_move_i) begin
+        first_kept_q[p] <= advance(early_first[p]);
+        early_hit_kept_q[p] <= |advance(early_first[p]);
+      end else begin
+        first_kept_q[p] <= early_first[p];
+        early_hit_kept_q[p] <= early_hit[p];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumOperands; p++) begin
+      opnd_reg[p] = took_q[p] ? opnd_next_q[p] : opnd_kept_q[p];
+      early_first[p] = took_q[p] ? first_next_q[p] : first_kept_q[p];
+      early_hit[p] = took_q[p] ? early_hit_next_q[p] : early_hit_kept_q[p];
+    end
+    for (int unsigned s = 0; s < NumAslots; s++) begin
+      acc_reg[s] = acc_took_q[s] ? acc_next_q[s] : acc_kept_q[s];
+    end
+  end
+
   // An error in a word read in R matters only if E1 takes that operand from
   // the files, so the flags travel with the operands and a bypass hit clears them.
-  logic   [NumOperands-1:0]               fix_q;
-  logic   [NumOperands-1:0]               fail_q;
-  logic   [  NumAslots-1:0]               acc_fix_q;
-  logic   [  NumAslots-1:0]               acc_fail_q;
+  logic [NumOperands-1:0] fix_q;
+  logic [NumOperands-1:0] fail_q;
+  logic [  NumAslots-1:0] acc_fix_q;
+  logic [  NumAslots-1:0] acc_fail_q;
 
   always_ff @(posedge clk_i) begin
     if (e1_load_i) begin
-      opnd_q  <= r_value;
-      first_q <= r_first;
-      for (int unsigned p = 0; p < NumOperands; p++) begin
-        early_hit_q[p] <= |r_first[p];
-      end
-      acc_q      <= acc_rd_data;
       fix_q      <= rd_fix;
       fail_q     <= rd_fail;
       acc_fix_q  <= acc_rd_fix;
       acc_fail_q <= acc_rd_fail;
     end else begin
-      opnd_q     <= opnd;
-      acc_q      <= acc;
       fix_q      <= fix_q & ~opnd_hit & ~{NumOperands{e1_valid_i}};
       fail_q     <= fail_q & ~opnd_hit;
       acc_fix_q  <= acc_fix_q & ~acc_hit & ~{NumAslots{e1_valid_i}};
       acc_fail_q <= acc_fail_q & ~acc_hit;
-      if (stages_move_i) begin
-        for (int unsigned p = 0; p < NumOperands; p++) begin
-          first_q[p] <= advance(first_q[p]);
-          early_hit_q[p] <= |advance(first_q[p]);
-        end
-      end
     end
   end
 
@@ -558,7 +599,9 @@ module nd_operands
   logic  [    NumLate-1:0][RegAddrW-1:0] next_idx_w;
   late_t [NumOperands-1:0]               late_from_r;
   late_t [NumOperands-1:0]               late_from_e1;
-  late_t [NumOperands-1:0]               late_first_q;
+  late_t [NumOperands-1:0]               late_next_q;
+  late_t [NumOperands-1:0]               late_kept_q;
+  late_t [NumOperands-1:0]               late_first;
 
   always_comb begin
     logic [NumWrPorts-1:0]               wr_en;
@@ -596,11 +639,19 @@ module nd_operands
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      late_first_q <= '0;
+      late_next_q <= '0;
+      late_kept_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumOperands; p++) begin
-        late_first_q[p] <= (e1_load_i ? late_from_r[p] : late_from_e1[p]) & {NumLate{c_commit_i}};
+        late_next_q[p] <= late_from_r[p] & {NumLate{c_commit_i}};
+        late_kept_q[p] <= late_from_e1[p] & {NumLate{c_commit_i}};
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumOperands; p++) begin
+      late_first[p] = took_q[p] ? late_next_q[p] : late_kept_q[p];
     end
   end
 
@@ -614,15 +665,15 @@ module nd_operands
     ) u_bypass (
         .use_i        (opnd_use[p]),
         .idx_i        (opnd_idx[p]),
-        .read_i       (opnd_q[p]),
-        .early_first_i(first_q[p]),
-        .early_hit_i  (early_hit_q[p]),
+        .read_i       (opnd_reg[p]),
+        .early_first_i(early_first[p]),
+        .early_hit_i  (early_hit[p]),
         .early_data_i (early_data),
         .early_ready_i(early_ready),
         .late_valid_i (late_valid),
         .late_idx_i   (late_idx),
         .late_data_i  (late_data),
-        .late_first_i (late_first_q[p]),
+        .late_first_i (late_first[p]),
         .data_o       (opnd[p]),
         .wait_o       (opnd_wait[p]),
         .hit_o        (opnd_hit[p])
@@ -640,7 +691,7 @@ module nd_operands
     ) u_bypass (
         .use_i        (e1_bundle_i.aop[s].rd_acc),
         .idx_i        (e1_bundle_i.aop[s].acc_src),
-        .read_i       (acc_q[s]),
+        .read_i       (acc_reg[s]),
         .early_first_i(1'b0),
         .early_hit_i  (1'b0),
         .early_data_i ('0),

@@ -12,7 +12,7 @@ bind nd_operands nd_operands_checker #(
     .idx_e1     (opnd_idx),
     .late_valid (late_valid),
     .late_idx   (late_idx),
-    .late_first (late_first_q),
-    .early_first(first_q),
-    .early_hit  (early_hit_q)
+    .late_first (late_first),
+    .early_first(early_first),
+    .early_hit  (early_hit)
 );
