@@ -223,10 +223,17 @@ selects. A bound checker (nd_operands_checker) asserts that this select
 equals a compare at E1 for every live bundle. Accumulator operands are
 compared at E1 against every source.
 
-While E1 is held, the operand registers reload their own bypassed value
-every cycle, and the registered select follows its producer when E2 to C
-move on. A producer that leaves W during the hold is then no longer needed
-in the bypass.
+While E1 is held, the operands take their own bypassed value every cycle,
+and the registered select follows its producer when E2 to C move on. A
+producer that leaves W during the hold is then no longer needed in the
+bypass.
+
+The E1 hold is decided late in the cycle, so it selects no operand register
+input. Each operand has two registers that load every cycle, one with the
+value read in R and one with the bypassed value at E1, and so have the early
+and W selects and the accumulator operands. A registered copy of the load,
+one per operand, picks the pair at E1. The R and E1 records are built the
+same way (see Timing).
 
 A load through the AXI master has no data at E4 (the load-store unit keeps
 rdy_e4 low for it). When the youngest producer of an E1 operand is such a
@@ -267,8 +274,19 @@ The replay buffer has eight entries. Each keeps the raw syllables, the
 syllable count, the PC, the loop counters after the bundle and the
 predicted next PC (435 bits, 3,480 in all). An entry is written when its
 bundle issues and freed when it commits. A mispredict at E1 removes the
-bundle in R, and a redirect or trap from C empties the buffer. Nothing reads
-the entries until voting is built, so synthesis removes them for now.
+bundle in R, and a redirect or trap from C empties the buffer.
+
+D reads the entry at the read pointer from a window of two registers, so the
+eight-way read mux stays out of decode and the interlock. Every cycle the
+window's head reloads the entry at the read pointer and the other register
+the entry after it, and a replay only flips the head. The rewind to the
+bundle after C moves the read pointer without a replay, which leaves the
+window a cycle behind. It happens only while the vote runs, several cycles
+before D reads. D takes its bundle from the buffer whenever an entry waits
+for its replay, which is only while the vote freezes fetch, and the empty
+flag that decides this is kept in its own flop. nd_replay_checker asserts
+the flag against the pointers and the window against the entry on every
+replay.
 
 Commit trace
 ------------
@@ -286,12 +304,22 @@ The known long paths of the core are the operand path and the holds. SECDED
 correction stays in R, and the W-stage matches are found a cycle ahead, so
 only the one-hot data mux of the bypass is left in front of the slots at
 E1. The slots steer their lane operands by the registered E1 valid, so the
-load-store unit's late E1 stall only decides what E2 takes. In the last run
-of make synth (doc/synthesis.rst) the paths with the least margin run from
-the bypass selects through the bypass mux into the lane multipliers, 48.8 ps
-inside 3.125 ns. The E1 hold itself still reaches the R and E1 records
-and the operand registers late in the cycle. The issue decision in D only
-moves the head of fetch's bundle queue.
+load-store unit's late E1 stall only decides what E2 takes.
+
+The E1 hold settles after the load-store unit's bank and address checks,
+too late to select the input of the R and E1 records and the operand
+registers, some 2,700 flops. The core therefore loads three records every
+cycle, the bundle from D, the last R record and the last E1 record, and
+registered copies of the hold pick R and E1 from them. Each copy selects a
+group of 64 bits, and the keep attribute stops synthesis from merging the
+copies. The operand path does the same per operand (see Bypass). The
+hold still selects the read-error flags of the operands, the valid bits and
+the load-store unit's E1 registers.
+
+The issue decision in D only moves the head of fetch's bundle queue and the
+replay pointers. D reads fetch's queue or the replay window, both registers,
+chosen by the replay buffer's registered empty flag. The figures of the last
+run are in :doc:`synthesis`.
 
 Verification
 ------------

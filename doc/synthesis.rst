@@ -82,52 +82,81 @@ The SDC holds no exception.
 Results
 -------
 
-With the debug unit, the core soft reset and the debug arbiter ports in the
-tree, make synth on commit 83e0b6e gave 322,404 cells, 42,691 registers
-and a worst slack of -180.2 ps at 3,125 ps, with 68 failing endpoints and
--2,915.9 ps of total negative slack. The worst family runs from the replay
-buffer's read pointer through D's decode and interlock into the fetch
-output count and the replay pointers (down to -93 ps into r_valid_q), and a
-second from the load-store E1 hold into the operand registers (-52 ps).
-Two RTL changes tried on a side branch (masking the interlock with the D
-exception at its output, and loading the FMA's E2 data registers on the live
-syllable) cleared both families but gave -172.8 ps and then -128.5 ps on
-other paths (the FMA product registers, then the voting state into the R
-register), with more failing endpoints, so they were not taken. The miss
-is in the README's known issues.
+make synth on commit 094b552 of 20 December 2026 meets 3,125 ps with a
+worst slack of +113.0 ps and no failing endpoint, for 328,770 cells, 45,747
+registers and 124,998.5 um2. The worst path runs from the bundle record at
+C through the commit decision and the E1 hold into the enables of the FMA's
+E2 data registers in A0. The next runs from the load-store unit's E1
+pointer select through the address generators and the E1 hold into the same
+registers of A2 (+148.3 ps). Fetch is reached with +205.6 ps (the bundle
+queue count) and the load-store unit with +199.9 ps (its E1 pointers). The
+figures move with every RTL change.
 
-The figures below were measured by make synth on commit 438af17 of 20
-December 2026, with voting, the FMA, the interrupt controller and the MPU
-in the tree. They move with every RTL change.
-
-Area and cells (make synth). The aslot row covers all four slots and the
-three FMAs, and the commit row the voting unit and its triplicated state.
+Area and cells (make synth, commit 094b552). The aslot row covers all four
+slots and the three FMAs, and the commit row the voting unit and its
+triplicated state.
 
 ==========  =======  =========  ======  ==========  ==========
 Unit        Cells    Registers  Macros  Area um2    Logic um2
 ==========  =======  =========  ======  ==========  ==========
-fetch       33,086   7,171      8       31,566.6    4,735.7
-core        138,373  15,593     0       18,573.2    18,573.2
-aslot       52,750   4,333      0       6,405.9     6,405.9
-commit      40,831   7,340      0       5,556.6     5,556.6
-mem         46,442   6,023      16      59,936.0    6,274.3
-bus         5,914    1,457      0       846.3       846.3
-top level   179      1          0       13.2        13.2
-total       317,575  41,918     24      122,897.8   42,405.2
+fetch       33,498   7,179      8       31,579.9    4,749.0
+core        141,737  18,743     0       19,703.6    19,703.6
+aslot       53,019   4,333      0       6,446.6     6,446.6
+commit      43,096   7,454      0       5,894.0     5,894.0
+mem         49,379   6,124      16      60,245.3    6,583.5
+bus         5,937    1,457      0       849.0       849.0
+top level   2,080    457        0       280.0       280.0
+total       328,746  45,747     24      124,998.3   44,505.7
 ==========  =======  =========  ======  ==========  ==========
 
-Timing (make synth), static timing of the unrepaired netlist with an ideal
-clock and wire loads by fan-out, at 3,125 ps: the worst slack is +90.3 ps
-and no endpoint fails. The worst paths run from the load-store unit's E1
-slot state (e1_late_slot_q) into the loop registers of fetch. The worst
-endpoint of the core is the replay read pointer, at +116.5 ps.
+The total row counts cells without the 24 macros, which the figure of
+328,770 cells includes.
+
+With the debug unit in the tree, make synth on commit 83e0b6e missed the
+clock by 180.2 ps over 68 endpoints (322,404 cells, 42,691 registers and
+-2,915.9 ps of total negative slack), where commit 438af17 before the debug
+unit had met it with +90.3 ps. One family ran from the replay
+buffer's read pointer through the read mux, D's decode and the interlock
+into the fetch queue count and the replay pointers, the other from the
+load-store unit's E1 hold into the operand registers (-52.1 ps). Two
+changes remove them:
+
+- D reads a replayed bundle from a window of two registers, which reload
+  the entry at the read pointer and the one after it every cycle, so a
+  replay only flips the window's head. D picks between fetch's queue and
+  the window by the replay buffer's empty flag, now a flop of its own,
+  instead of the vote state and a pointer compare. The paths from fetch's
+  queue through decode into the queue count had +133.7 ps on 83e0b6e, and
+  the replay side now starts from registers as well.
+- The E1 hold selects no R or E1 record and no operand register. The core
+  loads the bundle from D, the last R record and the last E1 record every
+  cycle, and the operand path loads the value read in R and the bypassed
+  E1 value with their selects. Registered copies of the hold, one per 64
+  bits of a record and one per operand, pick among them. In the core the
+  late hold now reaches some 100 flops instead of some 2,700
+  (:doc:`core`, Timing).
+
+The two changes cost 6,366 cells (2.0%), 3,056 registers and 1,457 um2
+(1.2%). A first version that took only the operand data registers off the
+hold cleared the replay family, but the late hold then missed by 170.4 ps
+over 998 endpoints, all in the R and E1 records and the early bypass
+selects, because its buffer tree to them was deeper in that build. The
+records and selects were then taken off the hold as well. Two RTL changes
+tried earlier on a side branch (masking the interlock with the D exception
+at its output, and loading the FMA's E2 data registers on the live
+syllable) had cleared both families but gave -172.8 ps and then -128.5 ps
+on other paths, and were not taken.
+
+The pipeline, the bypass and every latency that a program or a cycle count
+can see are unchanged, and so are the kernel cycle counts and recovery
+costs of make kernels and make vote-delay.
 
 When voting was first merged, make synth missed by 597.4 ps over 3,858
 endpoints. The path ran from the bundle record at C through the pair
 compare and the commit decision into D's choice between fetch and the
 replay buffer, the interlock and the issue decision, and ended in the
 replay buffer's read pointer and entry write enables. Two changes removed
-it: D now picks the replay entry from the registered vote state alone, and
+it: D picked the replay entry from the registered vote state alone, and
 the free replay entry is written whenever fetch offers a bundle, so that
 only the tail pointer waits for the issue decision. After the first change
 the build missed by 73.6 ps over 1,352 endpoints, and after the second it
@@ -202,16 +231,22 @@ What is left:
   3,125 ps build moves by hundreds of picoseconds between builds, because
   synthesis places its savings wherever its layout estimate allows.
 - The load-store E1 hold stays a combinational signal that settles late in
-  the cycle and enables several thousand registers in the same cycle.
-  Registering the hold decision changes the load-store protocol and the
-  core's hold rules, and is not done.
-- The E1 bypass into the multiplier has the least margin. Splitting the
-  lane multiply into a carry-save E1 part and an E2 final add would give
-  it more.
+  the cycle. Since commit 094b552 it no longer selects the R and E1
+  records or the operand registers, but it still enables the E1 registers
+  of the load-store unit, and through e1_valid the E2 data registers of
+  the FMAs, which now carry the worst path of make synth (+113.0 ps from
+  C, +148.3 ps from the address generators). Registering the hold decision
+  changes the load-store protocol and the core's hold rules, and is not
+  done.
+- The E1 bypass into the multiplier is no longer among the ten worst paths
+  of make synth on commit 094b552, which all end in the FMA E2 registers
+  (+113.0 to +158.6 ps). Splitting the lane multiply into a carry-save E1
+  part and an E2 final add would give it more.
 - With voting in the tree, the issue decision still waits for the commit
-  decision through hold_c and the replay signal of the vote sequencer, and
-  the replay read pointer keeps only 116.5 ps. A registered hint that C
-  will not move would take the compare out of that path.
+  decision through hold_c and the replay signal of the vote sequencer. In
+  the same run the worst path into fetch ends in the bundle queue count
+  (+205.6 ps from the bundle record at C). A registered hint that C will
+  not move would take the compare out of that path.
 
 One nd_fma alone (make synth-fma, on commit 4b16a6d) has
 5,871 cells, 535 registers and 724.2 um2. Its worst static slack is
