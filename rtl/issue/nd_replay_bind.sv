@@ -5,6 +5,8 @@ bind nd_replay nd_replay_checker #(
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .replay     (replay_i),
+    .drop       (drop_i),
+    .clear      (clear_i),
     .rd         (rd_q),
     .tail       (tail_q),
     .empty      (replay_empty_o),

@@ -7,6 +7,8 @@ module nd_replay_checker
     input logic                     clk_i,
     input logic                     rst_ni,
     input logic                     replay,      // D issues the entry at rd
+    input logic                     drop,        // redirect at E1
+    input logic                     clear,       // redirect or trap from C
     input logic          [PtrW-1:0] rd,
     input logic          [PtrW-1:0] tail,
     input logic                     empty,
@@ -21,6 +23,10 @@ module nd_replay_checker
   // EMPTY FLAG
   a_empty_flag :
   assert property (empty == (rd == tail));
+
+  // REDIRECTS
+  a_redirect_leaves_none_waiting :
+  assert property (drop || clear |=> rd == tail);
 
   // READ WINDOW
   a_window_replays_rd :
