@@ -226,7 +226,11 @@ compared at E1 against every source.
 While E1 is held, the operands take their own bypassed value every cycle,
 and the registered select follows its producer when E2 to C move on. A
 producer that leaves W during the hold is then no longer needed in the
-bypass.
+bypass. The read-error flags of an operand are cleared at every held edge
+at which the bypass replaces it, so the flags of the word read in R are
+gone before the select falls back to the operand's own register. A bad
+word that was overwritten therefore raises no machine check however long
+the hold lasts (top-ecc_hold).
 
 The E1 hold is decided late in the cycle, so it selects no operand register
 input. Each operand has two registers that load every cycle, one with the
@@ -273,8 +277,20 @@ Replay buffer
 The replay buffer has eight entries. Each keeps the raw syllables, the
 syllable count, the PC, the loop counters after the bundle and the
 predicted next PC (435 bits, 3,480 in all). An entry is written when its
-bundle issues and freed when it commits. A mispredict at E1 removes the
-bundle in R, and a redirect or trap from C empties the buffer.
+bundle issues and freed when it commits.
+
+A redirect at E1 (a mispredict or a LOOP) drops every entry younger than
+the branch. Both pointers move to the entry after the branch, found as the
+read pointer, less one when R holds a bundle, so no entry waits afterwards.
+Outside replay this removes the bundle in R. In replay a branch that the vote discarded before it resolved
+has at most one entry behind it, the bundle in R, because the branch sat
+in E1, R or D at the vote and a held E1 stops issue.
+
+Every redirect or trap from C empties the buffer. These include a debug
+halt (breakpoint, watchpoint, step or request, also at the boundary after a
+vote) and the machine check of a vote without a majority, so RESUME or the
+handler starts with nothing left to replay. nd_replay_checker asserts that
+no entry waits in the cycle after a redirect at E1 or C.
 
 D reads the entry at the read pointer from a window of two registers, so the
 eight-way read mux stays out of decode and the interlock. Every cycle the
@@ -313,8 +329,8 @@ cycle, the bundle from D, the last R record and the last E1 record, and
 registered copies of the hold pick R and E1 from them. Each copy selects a
 group of 64 bits, and the keep attribute stops synthesis from merging the
 copies. The operand path does the same per operand (see Bypass). The
-hold still selects the read-error flags of the operands, the valid bits and
-the load-store unit's E1 registers.
+hold still selects the read-error flags of the operands (two per operand),
+the valid bits and the load-store unit's E1 registers.
 
 The issue decision in D only moves the head of fetch's bundle queue and the
 replay pointers. D reads fetch's queue or the replay window, both registers,

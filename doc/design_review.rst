@@ -232,3 +232,68 @@ them was reviewed in the same way before any RTL was written.
      - Such a GROUND write gets pslverr, and the reasons rank breakpoint,
        watchpoint, step, request.
      - unit-debug, top-dbg_retire, top-dbg_control
+
+Review of the replay window and the late E1 hold
+------------------------------------------------
+
+The replay window and the registered picks of the R, E1 and operand
+registers were reviewed in the same way after the RTL was written. We
+checked each case on the RTL and wrote a top-level test that reaches it.
+Two of the three cases do not occur in the RTL, and the tests pass on it.
+For both we ran the test once on a copy of the RTL with the suspected fault
+put in, and it failed there. These faulty copies are deliberate test bugs
+and are not part of the tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A mispredict at E1 in replay moved only the write pointer back by
+       one, so an entry younger than the branch kept waiting and D issued
+       a wrong-path bundle after the redirect.
+     - high
+     - None needed in the RTL. A redirect at E1 (mispredict or LOOP) already
+       sets both pointers to the entry after the branch, found from the
+       read pointer and the valid bit of R, so nothing waits. The case
+       with two entries waiting behind the branch cannot arise. A branch
+       the vote discards unresolved sat in E1, R or D, and issue stops
+       while E1 is held, so at most the bundle in R follows it. A branch
+       that resolved before the vote had its wrong path dropped then, and
+       fetch needs four cycles to deliver the target. The Core pipeline
+       note (Replay buffer) now states the rule, and nd_replay_checker
+       asserts that no entry waits after any E1 or C redirect. With the
+       bundle in R kept on a drop (deliberate test bug) the test fails.
+     - top-vote_replay_redirect-branch, top-vote_replay_redirect-loop
+   * - A held operand whose producer left W during the hold kept the
+       uncorrectable flag of the word read in R, which raised a false
+       machine check (MCAUSE 4 or 5).
+     - medium
+     - None needed in the RTL. The flags are cleared at every held edge
+       at which the bypass replaces the operand, which is the first edge
+       of the hold, before the producer leaves W. The Core pipeline note
+       (Bypass) now states this. With the flags kept through the hold
+       (deliberate test bug) the test takes machine check 4 at the first
+       consumer.
+     - top-ecc_hold (holds of one cycle with the producer in W and of
+       three cycles from the producer at C, registers and accumulators)
+   * - The rule that empties the replay buffer did not name a debug halt or
+       a vote ending in a machine check, so RESUME could have replayed
+       waiting entries ahead of the bundle at DPC.
+     - low
+     - None needed in the RTL. Every halt and every trap, the machine
+       check of a vote included, restarts fetch from C and empties the
+       buffer. The Core pipeline note (Replay buffer) now names both. In
+       the tests a breakpoint on a replayed bundle finds the buffer
+       drained, because the replay issues one entry a cycle and is done
+       before the first replayed bundle reaches C. Only a long hold of E1
+       by the load-store unit in the replay could leave entries waiting
+       there, and no test reaches that. Waiting entries meet a halt at the
+       boundary after a vote.
+     - top-dbg_break (breakpoint on a replayed bundle), top-dbg_vote
+       (halts at the boundary after the vote with entries waiting),
+       top-dbg_vote_mcheck and top-vote_nomaj (machine check of a vote
+       with entries waiting), all under the new assertion

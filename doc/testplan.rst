@@ -273,6 +273,15 @@ tb_fault_inject.sv.
      - A corrected word, then machine check 4 (register) or 5
        (accumulator) at the first read of a double-bit error.
      -
+   * - ecc_hold
+     - Double-bit errors in r5, r9, a3 and a5, each overwritten by a
+       producer and then read in R by a consumer that is still too close
+       to see the new value there. The load-store unit holds the consumer
+       in E1 while the producer passes W: for one cycle with the producer
+       in W (two loads on one bank), or for three cycles from the producer
+       at C (a load three bundles behind a store to its word). The consumer
+       must take the producer's value and raise no machine check.
+     - R2
    * - force_mismatch
      - Stuck ALU on A0, voted at the first A0 pair and marked, the rest of
        the program on A1's results.
@@ -392,6 +401,13 @@ tb_fault_inject.sv.
        five bundles behind the voted bundle (-near, -far), so it is
        discarded and replayed against its kept prediction.
      - S4
+   * - vote_replay_redirect
+     - A branch that the cold BTB predicts not taken (-branch) or a LOOP
+       (-loop) four bundles behind the voted bundle. It sits in E1 at the
+       vote and is discarded unresolved, with its wrong-path bundle in R.
+       In the replay it redirects at E1 with that bundle in R, which must
+       be dropped from the replay buffer with nothing left to replay.
+     - R1
    * - vote_exc
      - A flip in a bundle that takes a misaligned trap is not voted and
        the handler returns past it. Flips in a bundle with an external
@@ -445,8 +461,10 @@ tb_fault_inject.sv.
 
 The review column gives the finding in :doc:`design_review` that the test
 answers from the top level: a number for a row of the first review, in
-order, and S with a number for a row of the second. Finding 9, the soft
-reset in the middle of a DMA burst, is answered by the tests under Resets.
+order, S with a number for a row of the second, and R with a number for a
+row of the review of the replay window and the late E1 hold. Finding 9,
+the soft reset in the middle of a DMA burst, is answered by the tests under
+Resets.
 
 Interrupts and the MPU
 ----------------------
