@@ -238,11 +238,11 @@ Review of the replay window and the late E1 hold
 
 The replay window and the registered picks of the R, E1 and operand
 registers were reviewed in the same way after the RTL was written. We
-checked each case on the RTL and wrote a top-level test that reaches it.
-Two of the three cases do not occur in the RTL, and the tests pass on it.
-For both we ran the test once on a copy of the RTL with the suspected fault
-put in, and it failed there. These faulty copies are deliberate test bugs
-and are not part of the tree.
+checked each case on the RTL and ran a top-level test that reaches it.
+None of the three occurs in the RTL, and the third was a gap in the
+specification only. For the first two we also ran the test on a copy of the
+RTL with a fault of the kind described put in, and it failed there. These
+faulty copies are deliberate test bugs and are not part of the tree.
 
 .. list-table::
    :header-rows: 1
@@ -266,7 +266,9 @@ and are not part of the tree.
        fetch needs four cycles to deliver the target. The Core pipeline
        note (Replay buffer) now states the rule, and nd_replay_checker
        asserts that no entry waits after any E1 or C redirect. With the
-       bundle in R kept on a drop (deliberate test bug) the test fails.
+       bundle in R kept on a drop (deliberate test bug) both variants
+       fail, and with the read pointer left in place the new assertion
+       fires.
      - top-vote_replay_redirect-branch, top-vote_replay_redirect-loop
    * - A held operand whose producer left W during the hold kept the
        uncorrectable flag of the word read in R, which raised a false

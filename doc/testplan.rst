@@ -1009,6 +1009,14 @@ stale write beat on the bus, which the AXI slave correctly took as the
 first beat after reset. The AXI unit testbench has had a one-edge reset
 case with bursts in flight on both channels since then.
 
+After the replay window and the late E1 hold, vote_replay_redirect (with
+-branch and -loop), ecc_hold and every vote\_, ecc\_ and dbg_break,
+dbg_vote and dbg_vote_mcheck test were run with seed 1 under the project
+simulator with the checkers bound (make top-NAME), and the vote\_ and ecc\_
+tests also under Verilator (make vtop-NAME). All passed. dbg_vote,
+dbg_vote_mcheck and vote_nomaj reach a halt or a trap with replay entries
+still waiting.
+
 The fault and review tests are run and tracked with tb_fault_inject.sv.
 Every test that injects a fault also checks that fault_event_o pulsed once
 per fault-log record of the model, and that no vote or bucket read fell
