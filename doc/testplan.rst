@@ -288,6 +288,15 @@ tb_fault_inject.sv.
      - A corrected word, then machine check 4 (register) or 5
        (accumulator) at the first read of a double-bit error.
      -
+   * - ecc_hold
+     - Double-bit errors in r5, r9, a3 and a5, each overwritten by a
+       producer and then read in R by a consumer that is still too close
+       to see the new value there. The load-store unit holds the consumer
+       in E1 while the producer passes W: for one cycle with the producer
+       in W (two loads on one bank), or for three cycles from the producer
+       at C (a load three bundles behind a store to its word). The consumer
+       must take the producer's value and raise no machine check.
+     - R2
    * - force_mismatch
      - Stuck ALU on A0, voted at the first A0 pair and marked, the rest of
        the program on A1's results.
@@ -411,6 +420,13 @@ tb_fault_inject.sv.
      - The voted pair shares its bundle with the taken branch, so the
        redirect waits for the vote.
      -
+   * - vote_replay_redirect
+     - A branch that the cold BTB predicts not taken (-branch) or a LOOP
+       (-loop) four bundles behind the voted bundle. It sits in E1 at the
+       vote and is discarded unresolved, with its wrong-path bundle in R.
+       In the replay it redirects at E1 with that bundle in R, which must
+       be dropped from the replay buffer with nothing left to replay.
+     - R1
    * - vote_exc
      - A flip in a bundle that takes a misaligned trap is not voted and
        the handler returns past it. Flips in a bundle with an external
@@ -468,8 +484,10 @@ tb_fault_inject.sv.
 
 The review column gives the finding in :doc:`design_review` that the test
 answers from the top level: a number for a row of the first review, in
-order, and S with a number for a row of the second. Finding 9, the soft
-reset in the middle of a DMA burst, is answered by the tests under Resets.
+order, S with a number for a row of the second, and R with a number for a
+row of the review of the replay window and the late E1 hold. Finding 9,
+the soft reset in the middle of a DMA burst, is answered by the tests under
+Resets.
 
 Interrupts and the MPU
 ----------------------
@@ -1073,6 +1091,14 @@ valid after a reset that cut its burst short: a one-edge reset left one
 stale write beat on the bus, which the AXI slave correctly took as the
 first beat after reset. The AXI unit testbench has had a one-edge reset
 case with bursts in flight on both channels since then.
+
+After the replay window and the late E1 hold, vote_replay_redirect (with
+-branch and -loop), ecc_hold and every vote\_, ecc\_ and dbg_break,
+dbg_vote and dbg_vote_mcheck test were run with seed 1 under the project
+simulator with the checkers bound (make top-NAME), and the vote\_ and ecc\_
+tests also under Verilator (make vtop-NAME). All passed. dbg_vote,
+dbg_vote_mcheck and vote_nomaj reach a halt or a trap with replay entries
+still waiting.
 
 The fault and review tests are run and tracked with tb_fault_inject.sv.
 Every test that injects a fault also checks that fault_event_o pulsed once
