@@ -265,6 +265,34 @@ formal-tcm:
 	mkdir -p $(BUILD)/formal
 	cd dv/formal && sby -f --prefix $(BUILD)/formal/tcm_arb tcm_arb.sby
 
+# Fault miter: a fault-free and a faulty proof-build core on one free
+# program, their architectural writes compared in order. formal-miter runs
+# the CI depth, formal-miter-full the stated depth and the covers. The
+# store buffer is read with $$onehot spelled out, which the formal reader
+# lacks.
+MITER_DIR := $(BUILD)/formal/miter
+MITER_CI_DEPTH ?= 14
+MITER_FULL_DEPTH ?= 30
+MITER_COVER_DEPTH ?= 40
+MITER_SOLVER ?= yices
+MITER_ROOT ?= $(ROOT)
+
+.PHONY: formal-miter formal-miter-full formal-miter-setup
+formal-miter-setup:
+	mkdir -p $(MITER_DIR)
+	sed 's/\$$onehot(overlap)/(overlap != '"'"'0 \&\& (overlap \& (overlap - 1'"'"'b1)) == '"'"'0)/' \
+	  $(MITER_ROOT)/rtl/lsu/nd_stbuf.sv > $(MITER_DIR)/nd_stbuf.sv
+	grep -q 'overlap - 1' $(MITER_DIR)/nd_stbuf.sv
+	sed -e 's#@ROOT@#$(MITER_ROOT)#g' -e 's#@BUILD@#$(BUILD)#g' -e 's#@CI_DEPTH@#$(MITER_CI_DEPTH)#g' \
+	  -e 's#@FULL_DEPTH@#$(MITER_FULL_DEPTH)#g' -e 's#@COVER_DEPTH@#$(MITER_COVER_DEPTH)#g' -e 's#@SOLVER@#$(MITER_SOLVER)#g' \
+	  $(MITER_ROOT)/dv/formal/miter/miter.sby > $(MITER_DIR)/miter.sby
+
+formal-miter: formal-miter-setup
+	cd $(MITER_DIR) && TMPDIR=/tmp sby -f miter.sby ci
+
+formal-miter-full: formal-miter-setup
+	cd $(MITER_DIR) && TMPDIR=/tmp sby -f miter.sby full cover
+
 # MUTANTS
 # Units whose own tests pass take part in CI with their rows of the table.
 MUTANT_UNITS := fetch issue aslot commit lsu bus fma irq mpu vote debug

@@ -1,0 +1,155 @@
+[tasks]
+ci
+full
+cover
+
+[options]
+ci: mode bmc
+ci: depth @CI_DEPTH@
+full: mode bmc
+full: depth @FULL_DEPTH@
+cover: mode cover
+cover: depth @COVER_DEPTH@
+
+[engines]
+smtbmc @SOLVER@
+
+[script]
+read_slang -DND_PROOF --top tb_miter nd_pkg.sv nd_secded_pkg.sv nd_fetch_if.sv nd_aslot_if.sv nd_lsu_if.sv nd_commit_if.sv nd_vote_if.sv nd_debug_if.sv nd_tcm_if.sv nd_ext_if.sv nd_secded_enc.sv nd_secded_dec.sv nd_sync.sv nd_clock_gate.sv nd_tmr_reg.sv nd_irq_pkg.sv nd_irq.sv nd_mpu_pkg.sv nd_mpu_check.sv nd_mpu.sv nd_aslot_pkg.sv nd_alu.sv nd_shifter.sv nd_mac_lane.sv nd_add_block.sv nd_add_select.sv nd_sat.sv nd_round_shift.sv nd_satround.sv nd_fma_class.sv nd_fma_mul.sv nd_fma_align.sv nd_fma_lzc.sv nd_fma_adder.sv nd_fma_add.sv nd_fma_round.sv nd_fma.sv nd_aslot.sv nd_vote_pkg.sv nd_bucket.sv nd_fault_log.sv nd_vote_seq.sv nd_vote.sv nd_ophold.sv nd_commit_pkg.sv nd_fdc.sv nd_trf.sv nd_unchecked.sv nd_csr.sv nd_except.sv nd_commit.sv nd_core_pkg.sv nd_decode.sv nd_issue.sv nd_scoreboard.sv nd_replay.sv nd_regfile.sv nd_accfile.sv nd_bypass.sv nd_dup_fwd.sv nd_operands.sv nd_bslot.sv nd_dbg_state.sv nd_core.sv nd_lsu_pkg.sv nd_agu.sv nd_agu_check.sv nd_ptrfile.sv nd_lsu.sv nd_dtcm_bank.sv nd_scrub.sv nd_dtcm_rsp.sv nd_dtcm.sv nd_mem.sv nd_stbuf.sv nd_ram_sp_sparse.sv tb_miter.sv
+hierarchy -top tb_miter
+flatten
+setundef -anyconst w:prog_syl %ci1 w:prog_nsyl %ci1 w:irq_level %ci1 w:fault_slot %ci1 w:fault_class %ci1
+setundef -anyseq w:fault_alu %ci1 w:fault_shf %ci1 w:fault_lane0 %ci1 w:fault_lane1 %ci1 w:fault_fma %ci1
+cd tb_miter
+rename g_copy[1].u_core.g_aslot[0].u_aslot.u_alu.result cut_alu_0
+rename g_copy[1].u_core.g_aslot[1].u_aslot.u_alu.result cut_alu_1
+rename g_copy[1].u_core.g_aslot[2].u_aslot.u_alu.result cut_alu_2
+rename g_copy[1].u_core.g_aslot[0].u_aslot.u_shifter.result cut_shf_0
+rename g_copy[1].u_core.g_aslot[1].u_aslot.u_shifter.result cut_shf_1
+rename g_copy[1].u_core.g_aslot[2].u_aslot.u_shifter.result cut_shf_2
+rename g_copy[1].u_core.g_aslot[0].u_aslot.g_lane[0].u_mac_lane.result cut_lane0_0
+rename g_copy[1].u_core.g_aslot[1].u_aslot.g_lane[0].u_mac_lane.result cut_lane0_1
+rename g_copy[1].u_core.g_aslot[2].u_aslot.g_lane[0].u_mac_lane.result cut_lane0_2
+rename g_copy[1].u_core.g_aslot[0].u_aslot.g_lane[1].u_mac_lane.result cut_lane1_0
+rename g_copy[1].u_core.g_aslot[1].u_aslot.g_lane[1].u_mac_lane.result cut_lane1_1
+rename g_copy[1].u_core.g_aslot[2].u_aslot.g_lane[1].u_mac_lane.result cut_lane1_2
+rename g_copy[1].u_core.g_aslot[0].u_aslot.g_fma.u_fma.result cut_fma_0
+rename g_copy[1].u_core.g_aslot[1].u_aslot.g_fma.u_fma.result cut_fma_1
+rename g_copy[1].u_core.g_aslot[2].u_aslot.g_fma.u_fma.result cut_fma_2
+expose -cut w:cut_*
+delete -port w:cut_* w:tap_*
+connect -set tap_alu[7:0] cut_alu_0
+connect -set cut_alu_0.i inject_alu[7:0]
+connect -set tap_alu[15:8] cut_alu_1
+connect -set cut_alu_1.i inject_alu[15:8]
+connect -set tap_alu[23:16] cut_alu_2
+connect -set cut_alu_2.i inject_alu[23:16]
+connect -set tap_shf[7:0] cut_shf_0
+connect -set cut_shf_0.i inject_shf[7:0]
+connect -set tap_shf[15:8] cut_shf_1
+connect -set cut_shf_1.i inject_shf[15:8]
+connect -set tap_shf[23:16] cut_shf_2
+connect -set cut_shf_2.i inject_shf[23:16]
+connect -set tap_lane0[9:0] cut_lane0_0
+connect -set cut_lane0_0.i inject_lane0[9:0]
+connect -set tap_lane0[19:10] cut_lane0_1
+connect -set cut_lane0_1.i inject_lane0[19:10]
+connect -set tap_lane0[29:20] cut_lane0_2
+connect -set cut_lane0_2.i inject_lane0[29:20]
+connect -set tap_lane1[9:0] cut_lane1_0
+connect -set cut_lane1_0.i inject_lane1[9:0]
+connect -set tap_lane1[19:10] cut_lane1_1
+connect -set cut_lane1_1.i inject_lane1[19:10]
+connect -set tap_lane1[29:20] cut_lane1_2
+connect -set cut_lane1_2.i inject_lane1[29:20]
+connect -set tap_fma[7:0] cut_fma_0
+connect -set cut_fma_0.i inject_fma[7:0]
+connect -set tap_fma[15:8] cut_fma_1
+connect -set cut_fma_1.i inject_fma[15:8]
+connect -set tap_fma[23:16] cut_fma_2
+connect -set cut_fma_2.i inject_fma[23:16]
+cd ..
+memory -nomap
+memory_map
+opt_clean
+setundef -zero -init
+opt -fast
+
+[files]
+@ROOT@/rtl/pkg/nd_pkg.sv
+@ROOT@/rtl/lib/nd_secded_pkg.sv
+@ROOT@/rtl/pkg/nd_fetch_if.sv
+@ROOT@/rtl/pkg/nd_aslot_if.sv
+@ROOT@/rtl/pkg/nd_lsu_if.sv
+@ROOT@/rtl/pkg/nd_commit_if.sv
+@ROOT@/rtl/pkg/nd_vote_if.sv
+@ROOT@/rtl/pkg/nd_debug_if.sv
+@ROOT@/rtl/pkg/nd_tcm_if.sv
+@ROOT@/rtl/pkg/nd_ext_if.sv
+@ROOT@/rtl/lib/nd_secded_enc.sv
+@ROOT@/rtl/lib/nd_secded_dec.sv
+@ROOT@/rtl/lib/nd_sync.sv
+@ROOT@/rtl/lib/nd_clock_gate.sv
+@ROOT@/rtl/lib/nd_tmr_reg.sv
+@ROOT@/rtl/irq/nd_irq_pkg.sv
+@ROOT@/rtl/irq/nd_irq.sv
+@ROOT@/rtl/mpu/nd_mpu_pkg.sv
+@ROOT@/rtl/mpu/nd_mpu_check.sv
+@ROOT@/rtl/mpu/nd_mpu.sv
+@ROOT@/rtl/aslot/nd_aslot_pkg.sv
+@ROOT@/rtl/aslot/nd_alu.sv
+@ROOT@/rtl/aslot/nd_shifter.sv
+@ROOT@/rtl/aslot/nd_mac_lane.sv
+@ROOT@/rtl/aslot/nd_add_block.sv
+@ROOT@/rtl/aslot/nd_add_select.sv
+@ROOT@/rtl/aslot/nd_sat.sv
+@ROOT@/rtl/aslot/nd_round_shift.sv
+@ROOT@/rtl/aslot/nd_satround.sv
+@ROOT@/rtl/aslot/nd_fma_class.sv
+@ROOT@/rtl/aslot/nd_fma_mul.sv
+@ROOT@/rtl/aslot/nd_fma_align.sv
+@ROOT@/rtl/aslot/nd_fma_lzc.sv
+@ROOT@/rtl/aslot/nd_fma_adder.sv
+@ROOT@/rtl/aslot/nd_fma_add.sv
+@ROOT@/rtl/aslot/nd_fma_round.sv
+@ROOT@/rtl/aslot/nd_fma.sv
+@ROOT@/rtl/aslot/nd_aslot.sv
+@ROOT@/rtl/vote/nd_vote_pkg.sv
+@ROOT@/rtl/vote/nd_bucket.sv
+@ROOT@/rtl/vote/nd_fault_log.sv
+@ROOT@/rtl/vote/nd_vote_seq.sv
+@ROOT@/rtl/vote/nd_vote.sv
+@ROOT@/rtl/vote/nd_ophold.sv
+@ROOT@/rtl/commit/nd_commit_pkg.sv
+@ROOT@/rtl/commit/nd_fdc.sv
+@ROOT@/rtl/commit/nd_trf.sv
+@ROOT@/rtl/commit/nd_unchecked.sv
+@ROOT@/rtl/commit/nd_csr.sv
+@ROOT@/rtl/commit/nd_except.sv
+@ROOT@/rtl/commit/nd_commit.sv
+@ROOT@/rtl/issue/nd_core_pkg.sv
+@ROOT@/rtl/issue/nd_decode.sv
+@ROOT@/rtl/issue/nd_issue.sv
+@ROOT@/rtl/issue/nd_scoreboard.sv
+@ROOT@/rtl/issue/nd_replay.sv
+@ROOT@/rtl/issue/nd_regfile.sv
+@ROOT@/rtl/issue/nd_accfile.sv
+@ROOT@/rtl/issue/nd_bypass.sv
+@ROOT@/rtl/issue/nd_dup_fwd.sv
+@ROOT@/rtl/issue/nd_operands.sv
+@ROOT@/rtl/issue/nd_bslot.sv
+@ROOT@/rtl/issue/nd_dbg_state.sv
+@ROOT@/rtl/issue/nd_core.sv
+@ROOT@/rtl/lsu/nd_lsu_pkg.sv
+@ROOT@/rtl/lsu/nd_agu.sv
+@ROOT@/rtl/lsu/nd_agu_check.sv
+@ROOT@/rtl/lsu/nd_ptrfile.sv
+@ROOT@/rtl/lsu/nd_lsu.sv
+@ROOT@/rtl/lsu/nd_dtcm_bank.sv
+@ROOT@/rtl/lsu/nd_scrub.sv
+@ROOT@/rtl/lsu/nd_dtcm_rsp.sv
+@ROOT@/rtl/lsu/nd_dtcm.sv
+@ROOT@/rtl/lsu/nd_mem.sv
+@BUILD@/formal/miter/nd_stbuf.sv
+@ROOT@/dv/formal/miter/nd_ram_sp_sparse.sv
+@ROOT@/dv/formal/miter/tb_miter.sv

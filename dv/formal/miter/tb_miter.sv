@@ -1,0 +1,389 @@
+// Fault miter of the proof build: a fault-free and a faulty core on one program.
+module tb_miter
+  import nd_pkg::*;
+#(
+    parameter int unsigned QueueDepth = 16
+) (
+    input logic                              clk_i,
+    // Operator results of the faulty copy, joined to the cut nets by the proof script
+    input logic [NumAslots-1:0][   Xlen-1:0] tap_alu,
+    input logic [NumAslots-1:0][   Xlen-1:0] tap_shf,
+    input logic [NumAslots-1:0][2*HalfW+1:0] tap_lane0,
+    input logic [NumAslots-1:0][2*HalfW+1:0] tap_lane1,
+    input logic [NumAslots-1:0][   Xlen-1:0] tap_fma
+);
+
+  localparam int unsigned Copies = 2;  // copy 0 is fault-free, copy 1 carries the fault
+  localparam int unsigned ProgEntries = 8;
+  localparam int unsigned ProgIdxW = $clog2(ProgEntries);
+  localparam int unsigned LaneW = 2 * HalfW + 2;
+  localparam int unsigned ResetCycles = 2;
+  localparam int unsigned CountW = $clog2(QueueDepth + 1);
+
+  // FREE VALUES
+  // Left undriven on purpose: the proof script makes the program, the
+  // interrupt levels and the fault site free constants and the fault values
+  // free in every cycle.
+  logic     [       ProgEntries-1:0][MaxSyl-1:0][SylW-1:0] prog_syl;
+  logic     [       ProgEntries-1:0][ NsylW-1:0]           prog_nsyl;
+  logic     [nd_irq_pkg::NumIrq-1:0]                       irq_level;
+  logic     [                   1:0]                       fault_slot;
+  opclass_e                                                fault_class;
+  logic     [         NumAslots-1:0][  Xlen-1:0]           fault_alu;
+  logic     [         NumAslots-1:0][  Xlen-1:0]           fault_shf;
+  logic     [         NumAslots-1:0][ LaneW-1:0]           fault_lane0;
+  logic     [         NumAslots-1:0][ LaneW-1:0]           fault_lane1;
+  logic     [         NumAslots-1:0][  Xlen-1:0]           fault_fma;
+
+  // RESET
+  logic     [                   1:0]                       reset_count_q = '0;
+  logic                                                    rst_n;
+
+  always @(posedge clk_i) begin
+    if (reset_count_q != 2'(ResetCycles)) reset_count_q <= reset_count_q + 2'd1;
+  end
+
+  assign rst_n = reset_count_q == 2'(ResetCycles);
+
+  // FAULT SITE
+  // One operator of the faulty copy: its result bus takes a free value in
+  // every cycle, which may equal the right one.
+  logic [NumAslots-1:0][ Xlen-1:0] inject_alu;
+  logic [NumAslots-1:0][ Xlen-1:0] inject_shf;
+  logic [NumAslots-1:0][LaneW-1:0] inject_lane0;
+  logic [NumAslots-1:0][LaneW-1:0] inject_lane1;
+  logic [NumAslots-1:0][ Xlen-1:0] inject_fma;
+
+  always @* assume (32'(fault_slot) < NumAslots);
+
+  for (genvar s = 0; s < NumAslots; s++) begin : g_site
+    logic here;
+
+    assign here = 32'(fault_slot) == s;
+    assign inject_alu[s] = here && fault_class == OpcAlu ? fault_alu[s] : tap_alu[s];
+    assign inject_shf[s] = here && fault_class == OpcShf ? fault_shf[s] : tap_shf[s];
+    assign inject_lane0[s] = here && fault_class == OpcMac ? fault_lane0[s] : tap_lane0[s];
+    assign inject_lane1[s] = here && fault_class == OpcMac ? fault_lane1[s] : tap_lane1[s];
+    assign inject_fma[s] = here && fault_class == OpcFma ? fault_fma[s] : tap_fma[s];
+  end
+
+  // PROGRAM
+  // The bundle at a PC is a free constant of the table, so both copies read
+  // the same program whatever their timing. Unrelated PCs may share an entry,
+  // which is still a valid program.
+  // fields a pair shares: all but the stop bit, slot, mod and RefFU
+  localparam logic [SylW-1:0] PairMask = 48'h0fff_ffff_ffbc;
+
+  function automatic logic csr_allowed(logic [CsrAddrW-1:0] addr);
+    return addr <= CsrFrm || addr == CsrTrfOpen || addr == CsrVoteCfg
+        || addr == CsrLeakPeriod || addr == CsrHartId;
+  endfunction
+
+  for (genvar e = 0; e < ProgEntries; e++) begin : g_prog
+    logic [MaxSyl-1:0][SylW-1:0] syl;
+    logic [ NsylW-1:0]           nsyl;
+
+    assign syl  = prog_syl[e];
+    assign nsyl = prog_nsyl[e];
+
+    always @* begin
+      assume (nsyl != '0 && 32'(nsyl) <= MaxSyl);
+      for (int unsigned i = 0; i < MaxSyl; i++) begin
+        if (i < 32'(nsyl)) begin
+          assume (syl[i][StopBit] == (i + 1 == 32'(nsyl)));
+
+          // one syllable a slot
+          for (int unsigned j = i + 1; j < MaxSyl; j++) begin
+            if (j < 32'(nsyl)) assume (syl_slot(syl[i]) != syl_slot(syl[j]));
+          end
+
+          // Every arithmetic syllable has its same-bundle partner on slot RefFU.
+          if (32'(syl_slot(syl[i])) < NumAslots) begin
+            logic paired;
+            paired = 1'b0;
+            for (int unsigned j = 0; j < MaxSyl; j++) begin
+              if (j < 32'(nsyl) && j != i && syl_slot(
+                      syl[j]
+                  ) == SlotIdW'(syl[i][ARefFuLsb+:FuIdW]) &&
+                      syl[j][ARefFuLsb+:FuIdW] == FuIdW'(syl_slot(
+                      syl[i]
+                  )) && syl[j][AModBit] != syl[i][AModBit] &&
+                      (syl[j] & PairMask) == (syl[i] & PairMask)) begin
+                paired = 1'b1;
+              end
+            end
+            assume (paired);
+          end
+
+          // no hardware loops, no fault state or counters
+          if (syl_slot(syl[i]) == SlotB) begin
+            assume (syl_opcode(syl[i]) != OpLoop);
+            if (syl_opcode(syl[i]) == OpCsrr || syl_opcode(syl[i]) == OpCsrw) begin
+              assume (csr_allowed(syl[i][BCsrLsb+:CsrAddrW]));
+            end
+          end
+        end else begin
+          assume (syl[i] == '0);
+        end
+      end
+    end
+  end
+
+  // CORES
+  trace_t     [Copies-1:0]                entry;
+  logic       [Copies-1:0]                csr_write_q;
+  logic       [Copies-1:0][ CsrAddrW-1:0] csr_addr_q;
+  logic       [Copies-1:0][         31:0] csr_data_q;
+  logic       [Copies-1:0]                pushes;
+  logic       [Copies-1:0]                voting;
+  logic       [Copies-1:0]                replaying;
+  fault_vec_t [Copies-1:0][NumAslots-1:0] fault_vec;
+  logic       [Copies-1:0][NumAslots-1:0] err_opc;
+
+  for (genvar c = 0; c < Copies; c++) begin : g_copy
+    nd_fetch_if fetch ();
+    nd_lsu_if lsu ();
+    nd_debug_if debug ();
+    nd_tcm_if dma ();
+    nd_tcm_if dbg_tcm ();
+    nd_ext_if ext ();
+
+    nd_mpu_pkg::mpu_cfg_t                mpu_cfg;
+    logic                                supervisor;
+    logic                                mem_ecc_fix;
+    logic                                sb_empty;
+    logic                                halted;
+    logic                                machine_check;
+    logic                                fault_event;
+
+    // Fetch below the ITCM: the bundle of the table entry at the PC, no BTB
+    logic                 [     PcW-1:0] pc_q;
+    logic                                valid_q;
+    logic                 [ProgIdxW-1:0] index;
+
+    assign index = pc_q[1+:ProgIdxW];
+
+    always @(posedge clk_i) begin
+      if (!rst_n) begin
+        pc_q    <= '0;
+        valid_q <= 1'b0;
+      end else if (fetch.redirect) begin
+        pc_q    <= fetch.redirect_pc;
+        valid_q <= 1'b0;
+      end else begin
+        if (valid_q && fetch.ready) pc_q <= fetch.seq_npc;
+        valid_q <= fetch.run || (valid_q && !fetch.ready);
+      end
+    end
+
+    assign fetch.valid       = valid_q;
+    assign fetch.pc          = pc_q;
+    assign fetch.syl         = prog_syl[index];
+    assign fetch.nsyl        = prog_nsyl[index];
+    assign fetch.seq_npc     = pc_q + PcW'(SylW / 8) * PcW'(prog_nsyl[index]);
+    assign fetch.pred_npc    = fetch.seq_npc;
+    assign fetch.pred_taken  = 1'b0;
+    assign fetch.loop_cnt    = '0;
+    assign fetch.ecc_err     = 1'b0;
+    assign fetch.fetch_fault = 1'b0;
+
+    // debug unit and DMA idle
+    assign debug.halt_req    = 1'b0;
+    assign debug.resume      = 1'b0;
+    assign debug.step        = 1'b0;
+    assign debug.dpc_we      = 1'b0;
+    assign debug.dpc_wdata   = '0;
+    assign debug.break_en    = '0;
+    assign debug.break_pc    = '0;
+    assign debug.watch       = '0;
+    assign debug.state_req   = 1'b0;
+    assign debug.state_we    = 1'b0;
+    assign debug.state_space = DbgReg;
+    assign debug.state_idx   = '0;
+    assign debug.state_wdata = '0;
+    assign debug.fault_sel   = '0;
+    assign debug.ground_req  = 1'b0;
+    assign debug.ground_set  = 1'b0;
+    assign debug.ground_op   = '0;
+    assign dma.req           = 1'b0;
+    assign dma.we            = 1'b0;
+    assign dma.addr          = '0;
+    assign dma.wdata         = '0;
+    assign dma.strb          = '0;
+    assign dbg_tcm.req       = 1'b0;
+    assign dbg_tcm.we        = 1'b0;
+    assign dbg_tcm.addr      = '0;
+    assign dbg_tcm.wdata     = '0;
+    assign dbg_tcm.strb      = '0;
+
+    // External bus: every request taken at once and answered with zero a cycle later
+    logic ext_busy_q;
+
+    always @(posedge clk_i) begin
+      if (!rst_n) ext_busy_q <= 1'b0;
+      else ext_busy_q <= ext.req;
+    end
+
+    assign ext.ack       = ext.req;
+    assign ext.rsp_valid = ext_busy_q;
+    assign ext.rsp_rdata = '0;
+    assign ext.rsp_err   = 1'b0;
+    assign ext.idle      = !ext_busy_q;
+
+    nd_core u_core (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .core_rst_ni    (rst_n),
+        .fetch_enable_i (1'b1),
+        .fetch          (fetch.core),
+        .lsu            (lsu.core),
+        .dbg            (debug.core),
+        .fetch_ecc_fix_i(1'b0),
+        .mem_ecc_fix_i  (mem_ecc_fix),
+        .irq_i          (irq_level),
+        .mpu_cfg_o      (mpu_cfg),
+        .supervisor_o   (supervisor),
+        .core_halted_o  (halted),
+        .machine_check_o(machine_check),
+        .fault_event_o  (fault_event)
+    );
+
+    nd_mem u_mem (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .core_rst_ni (rst_n),
+        .lsu         (lsu.lsu),
+        .dma         (dma.mem),
+        .dbg_tcm     (dbg_tcm.mem),
+        .ext         (ext.host),
+        .mpu_cfg_i   (mpu_cfg),
+        .supervisor_i(supervisor),
+        .ecc_fix_o   (mem_ecc_fix),
+        .sb_empty_o  (sb_empty)
+    );
+
+    // Architectural writes: the commit trace at W and the CSR write made at C
+    always @(posedge clk_i) begin
+      csr_write_q[c] <= u_core.u_commit.csr_write_now;
+      csr_addr_q[c]  <= u_core.u_commit.csr_addr;
+      csr_data_q[c]  <= 32'(u_core.u_commit.csr_src);
+    end
+
+    assign entry[c]     = u_core.trace;
+    assign pushes[c]    = rst_n && (u_core.trace.valid || u_core.trace.trap);
+    assign voting[c]    = u_core.u_commit.vote_start;
+    assign replaying[c] = u_core.replaying;
+    assign fault_vec[c] = u_core.commit_bus.fault_vec;
+
+    for (genvar s = 0; s < NumAslots; s++) begin : g_err
+      assign err_opc[c][s] = u_core.u_issue.aop[s].valid && u_core.u_issue.aop[s].err_opc;
+    end
+  end
+
+  // WRITE STREAMS
+  typedef struct packed {
+    trace_t              trace;
+    logic                csr_write;
+    logic [CsrAddrW-1:0] csr_addr;
+    logic [31:0]         csr_data;
+  } write_t;
+
+  write_t [Copies-1:0] write;
+
+  for (genvar c = 0; c < Copies; c++) begin : g_write
+    assign write[c] = '{
+            trace: entry[c],
+            csr_write: csr_write_q[c] && entry[c].valid,
+            csr_addr: csr_write_q[c] && entry[c].valid ? csr_addr_q[c] : '0,
+            csr_data: csr_write_q[c] && entry[c].valid ? csr_data_q[c] : '0
+        };
+  end
+
+  // The queue holds the writes of whichever copy is ahead, and the other
+  // copy's writes are compared with its head in order.
+  write_t [QueueDepth-1:0] queue_q;
+  logic   [    CountW-1:0] count_q = '0;
+  logic                    lead_q = 1'b0;  // copy whose writes wait
+  logic                    mcheck_q = 1'b0;  // the faulty copy took a machine check
+
+  logic   [    CountW-1:0] count_next;
+  logic                    lead_next;
+  logic                    compare;
+  write_t                  leader;
+  write_t                  follower;
+  logic                    overflow;
+  logic                    faulty_mcheck;
+
+  assign faulty_mcheck = pushes[1] && write[1].trace.trap && write[1].trace.cause == CauseMcheck;
+
+  always_comb begin
+    count_next = count_q;
+    lead_next  = lead_q;
+    compare    = 1'b0;
+    leader     = queue_q[0];
+    follower   = write[!lead_q];
+    overflow   = 1'b0;
+    if (count_q == '0) begin
+      lead_next = pushes[1] && !pushes[0];
+      if (pushes[0] && pushes[1]) begin
+        compare  = 1'b1;
+        leader   = write[0];
+        follower = write[1];
+      end else if (pushes[0] || pushes[1]) begin
+        count_next = CountW'(1);
+      end
+    end else begin
+      compare    = pushes[!lead_q];
+      count_next = count_q - CountW'(pushes[!lead_q]) + CountW'(pushes[lead_q]);
+      overflow   = count_q == CountW'(QueueDepth) && pushes[lead_q] && !pushes[!lead_q];
+    end
+  end
+
+  always @(posedge clk_i) begin
+    count_q  <= count_next;
+    lead_q   <= lead_next;
+    mcheck_q <= mcheck_q || faulty_mcheck;
+    if (count_q == '0) begin
+      queue_q[0] <= pushes[0] ? write[0] : write[1];
+    end else begin
+      for (int unsigned k = 0; k < QueueDepth; k++) begin
+        if (pushes[!lead_q]) begin
+          if (k + 1 < 32'(count_q)) queue_q[k] <= queue_q[k+1];
+          else if (k + 1 == 32'(count_q) && pushes[lead_q]) queue_q[k] <= write[lead_q];
+        end else if (k == 32'(count_q) && pushes[lead_q]) begin
+          queue_q[k] <= write[lead_q];
+        end
+      end
+    end
+  end
+
+  // PROPERTIES
+  // The faulty copy makes the same writes in the same order, or it stops at
+  // a machine check, after which nothing is compared.
+  always @* begin
+    if (rst_n) begin
+      if (compare && !mcheck_q && !faulty_mcheck) assert (leader == follower);
+      if (!mcheck_q) assert (!overflow);
+    end
+  end
+
+  // COVERS
+  logic [NumAslots-1:0][NumOpClass-1:0] fault_vec_q = '0;
+  logic                                 discarded_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    fault_vec_q <= fault_vec[1];
+    if (voting[1]) discarded_q <= 1'b1;
+  end
+
+  always @* begin
+    if (rst_n) begin
+      cover (voting[1]);
+      cover (fault_vec[1] != '0);
+      cover (err_opc[1] != '0);
+      cover ((fault_vec_q & ~fault_vec[1]) != '0);
+      cover (discarded_q && replaying[1]);
+    end
+  end
+
+endmodule
