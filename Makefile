@@ -277,7 +277,7 @@ MITER_COVER_DEPTH ?= 40
 MITER_SOLVER ?= yices
 MITER_ROOT ?= $(ROOT)
 
-.PHONY: formal-miter formal-miter-full formal-miter-setup
+.PHONY: formal-miter formal-miter-full formal-miter-setup formal-miter-sim formal-testbugs
 formal-miter-setup:
 	mkdir -p $(MITER_DIR)
 	sed 's/\$$onehot(overlap)/(overlap != '"'"'0 \&\& (overlap \& (overlap - 1'"'"'b1)) == '"'"'0)/' \
@@ -292,6 +292,21 @@ formal-miter: formal-miter-setup
 
 formal-miter-full: formal-miter-setup
 	cd $(MITER_DIR) && TMPDIR=/tmp sby -f miter.sby full cover
+
+# the same harness under the simulator, the fault forced on a random
+# operator and the properties checked by the bound checker
+formal-miter-sim:
+	mkdir -p $(BUILD)/formal/miter-sim
+	cd $(BUILD)/formal/miter-sim && $(SIM_RUN) $(SIM_DEFINE)ND_PROOF -F $(ROOT)/dv/formal/miter/sim.f \
+	  $(SIM_TOP) tb_miter_sim $(SIM_SEED) $(SEED)
+
+# deliberate test bugs of dv/formal/testbugs.tsv, each on a copy of the tree
+FORMAL_TESTBUGS := $(shell python3 dv/scripts/formal_testbugs.py list)
+
+formal-testbugs: $(addprefix formal-testbug-,$(FORMAL_TESTBUGS))
+
+formal-testbug-%:
+	python3 dv/scripts/formal_testbugs.py run $* --build $(BUILD)
 
 # MUTANTS
 # Units whose own tests pass take part in CI with their rows of the table.

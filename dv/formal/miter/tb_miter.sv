@@ -281,22 +281,63 @@ module tb_miter
   end
 
   // WRITE STREAMS
+  // Register and accumulator writes are kept by register, because the write
+  // port that carries them depends on which member of a pair writes.
   typedef struct packed {
-    trace_t              trace;
-    logic                csr_write;
-    logic [CsrAddrW-1:0] csr_addr;
-    logic [31:0]         csr_data;
+    logic                         commit;
+    logic [PcW-1:0]               pc;
+    logic [NumRegs-1:0]           reg_written;
+    logic [NumRegs-1:0][Xlen-1:0] reg_data;
+    logic [NumAcc-1:0]            acc_written;
+    logic [NumAcc-1:0][AccW-1:0]  acc_data;
+    trace_store_t [NumLslots-1:0] store;
+    trace_ptr_t [NumLslots-1:0]   ptr;
+    logic                         csr_write;
+    logic [CsrAddrW-1:0]          csr_addr;
+    logic [31:0]                  csr_data;
+    logic                         halt;
+    logic                         trap;
+    cause_e                       cause;
+    mcause_e                      mcause;
+    logic [PcW-1:0]               epc;
+    logic [AddrW-1:0]             tval;
   } write_t;
 
   write_t [Copies-1:0] write;
 
   for (genvar c = 0; c < Copies; c++) begin : g_write
-    assign write[c] = '{
-            trace: entry[c],
-            csr_write: csr_write_q[c] && entry[c].valid,
-            csr_addr: csr_write_q[c] && entry[c].valid ? csr_addr_q[c] : '0,
-            csr_data: csr_write_q[c] && entry[c].valid ? csr_data_q[c] : '0
-        };
+    always_comb begin
+      write[c] = '0;
+      write[c].commit = entry[c].valid;
+      write[c].pc = entry[c].pc;
+      for (int unsigned p = 0; p < NumWrPorts; p++) begin
+        if (entry[c].reg_wr[p].valid) begin
+          write[c].reg_written[entry[c].reg_wr[p].addr] = 1'b1;
+          write[c].reg_data[entry[c].reg_wr[p].addr] = entry[c].reg_wr[p].data;
+        end
+      end
+      for (int unsigned s = 0; s < NumAslots; s++) begin
+        if (entry[c].acc_wr[s].valid) begin
+          write[c].acc_written[entry[c].acc_wr[s].addr] = 1'b1;
+          write[c].acc_data[entry[c].acc_wr[s].addr] = entry[c].acc_wr[s].data;
+        end
+      end
+      for (int unsigned l = 0; l < NumLslots; l++) begin
+        if (entry[c].store[l].valid) write[c].store[l] = entry[c].store[l];
+        if (entry[c].ptr_wr[l].valid) write[c].ptr[l] = entry[c].ptr_wr[l];
+      end
+      if (entry[c].valid && csr_write_q[c]) begin
+        write[c].csr_write = 1'b1;
+        write[c].csr_addr  = csr_addr_q[c];
+        write[c].csr_data  = csr_data_q[c];
+      end
+      write[c].halt   = entry[c].halt;
+      write[c].trap   = entry[c].trap;
+      write[c].cause  = entry[c].cause;
+      write[c].mcause = entry[c].mcause;
+      write[c].epc    = entry[c].epc;
+      write[c].tval   = entry[c].tval;
+    end
   end
 
   // The queue holds the writes of whichever copy is ahead, and the other
@@ -314,7 +355,7 @@ module tb_miter
   logic                    overflow;
   logic                    faulty_mcheck;
 
-  assign faulty_mcheck = pushes[1] && write[1].trace.trap && write[1].trace.cause == CauseMcheck;
+  assign faulty_mcheck = pushes[1] && write[1].trap && write[1].cause == CauseMcheck;
 
   always_comb begin
     count_next = count_q;
@@ -359,13 +400,16 @@ module tb_miter
 
   // PROPERTIES
   // The faulty copy makes the same writes in the same order, or it stops at
-  // a machine check, after which nothing is compared.
+  // a machine check, after which nothing is compared. Simulation checks the
+  // same in tb_miter_checker.
+`ifdef FORMAL
   always @* begin
     if (rst_n) begin
       if (compare && !mcheck_q && !faulty_mcheck) assert (leader == follower);
       if (!mcheck_q) assert (!overflow);
     end
   end
+`endif
 
   // COVERS
   logic [NumAslots-1:0][NumOpClass-1:0] fault_vec_q = '0;
@@ -376,6 +420,7 @@ module tb_miter
     if (voting[1]) discarded_q <= 1'b1;
   end
 
+`ifdef FORMAL
   always @* begin
     if (rst_n) begin
       cover (voting[1]);
@@ -385,5 +430,6 @@ module tb_miter
       cover (discarded_q && replaying[1]);
     end
   end
+`endif
 
 endmodule

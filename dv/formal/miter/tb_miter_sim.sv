@@ -1,0 +1,175 @@
+// Simulation of the fault miter: a random paired program and a random result on one operator.
+module tb_miter_sim;
+  import nd_pkg::*;
+
+  localparam int unsigned ProgEntries = 8;
+  localparam int unsigned LaneW = 2 * HalfW + 2;
+
+  localparam aop_e Ops[20] = '{
+      OpAdd,
+      OpSub,
+      OpAdds,
+      OpSubs,
+      OpAnd,
+      OpOr,
+      OpXor,
+      OpMin,
+      OpMaxu,
+      OpAbs,
+      OpSll,
+      OpSrl,
+      OpSra,
+      OpRor,
+      OpMul,
+      OpMac,
+      OpMul2q,
+      OpFadd,
+      OpFmul,
+      OpFmadd
+  };
+
+  logic clk = 1'b0;
+
+  always #1 clk = !clk;
+
+  tb_miter u_miter (
+      .clk_i    (clk),
+      .tap_alu  ('0),
+      .tap_shf  ('0),
+      .tap_lane0('0),
+      .tap_lane1('0),
+      .tap_fma  ('0)
+  );
+
+  // PROGRAM
+  // Each bundle holds one same-bundle pair on two random slots, and
+  // sometimes a load-store and a branch-slot no-op.
+  logic        [ProgEntries-1:0][MaxSyl-1:0][SylW-1:0] prog_syl;
+  logic        [ProgEntries-1:0][ NsylW-1:0]           prog_nsyl;
+  int unsigned                                         fault_slot;
+  int unsigned                                         fault_class;
+  int unsigned                                         cycles;
+
+  function automatic logic [SylW-1:0] arith(int unsigned slot, int unsigned partner, logic mod,
+                                            logic [SylW-1:0] fields);
+    logic [SylW-1:0] syl;
+    syl = fields;
+    syl[SlotLsb+:SlotIdW] = SlotIdW'(slot);
+    syl[AModBit] = mod;
+    syl[ARefFuLsb+:FuIdW] = FuIdW'(partner);
+    return syl;
+  endfunction
+
+  initial begin
+    cycles = 400;
+    void'($value$plusargs("CYCLES=%d", cycles));
+    fault_slot  = $urandom_range(NumAslots - 1);
+    fault_class = $urandom_range(NumOpClass - 1);
+    void'($value$plusargs("FAULT_SLOT=%d", fault_slot));
+    void'($value$plusargs("FAULT_CLASS=%d", fault_class));
+
+    for (int unsigned e = 0; e < ProgEntries; e++) begin
+      int unsigned            first;
+      int unsigned            second;
+      int unsigned            count;
+      logic        [SylW-1:0] fields;
+
+      first  = $urandom_range(NumAslots - 1);
+      second = (first + 1 + $urandom_range(NumAslots - 2)) % NumAslots;
+      if (first > second) begin
+        int unsigned swap;
+        swap   = first;
+        first  = second;
+        second = swap;
+      end
+      fields = '0;
+      fields[OpcodeLsb+:OpcodeW] = Ops[$urandom_range(19)];
+      fields[ADstLsb+:RegFieldW] = RegFieldW'($urandom_range(NumRegs - 1));
+      fields[ASrc1Lsb+:RegFieldW] = RegFieldW'($urandom_range(NumRegs - 1));
+      fields[ASrc2Lsb+:RegFieldW] = RegFieldW'($urandom_range(NumRegs - 1));
+      fields[ASrc3Lsb+:RegFieldW] = RegFieldW'($urandom_range(NumRegs - 1));
+      fields[ARefRegLsb+:TrfIdxW] = TrfIdxW'($urandom_range(TrfEntries - 1));
+
+      // The first bundle puts the faulty operator to work.
+      if (e == 0) begin
+        localparam aop_e ClassOp[NumOpClass] = '{OpAdd, OpSll, OpMul, OpFadd};
+        first = fault_slot;
+        second = (fault_slot + 1) % NumAslots;
+        fields[OpcodeLsb+:OpcodeW] = ClassOp[fault_class];
+      end
+
+      // only the ALU and the shifter take an immediate
+      if (fields[OpcodeLsb+:OpcodeW] < OpFmadd
+          || (fields[OpcodeLsb+:OpcodeW] >= OpSll && fields[OpcodeLsb+:OpcodeW] < OpMul)) begin
+        fields[AImmBit] = 1'($urandom_range(1));
+      end
+
+      prog_syl[e] = '0;
+      prog_syl[e][0] = arith(first, second, 1'b0, fields);
+      prog_syl[e][1] = arith(second, first, 1'b1, fields);
+      count = 2;
+      if ($urandom_range(1) != 0) begin
+        prog_syl[e][count][SlotLsb+:SlotIdW]   = SlotL0;
+        prog_syl[e][count][OpcodeLsb+:OpcodeW] = OpLnop;
+        count++;
+      end
+      if ($urandom_range(1) != 0) begin
+        prog_syl[e][count][SlotLsb+:SlotIdW]   = SlotB;
+        prog_syl[e][count][OpcodeLsb+:OpcodeW] = OpBnop;
+        count++;
+      end
+      prog_syl[e][count-1][StopBit] = 1'b1;
+      prog_nsyl[e] = NsylW'(count);
+    end
+
+    force u_miter.prog_syl = prog_syl;
+    force u_miter.prog_nsyl = prog_nsyl;
+    force u_miter.irq_level = '0;
+    force u_miter.fault_slot = 2'(fault_slot);
+    force u_miter.fault_class = opclass_e'(fault_class);
+    $display("miter: fault on slot %0d, class %0d", fault_slot, fault_class);
+  end
+
+  // FAULT
+  // One block per slot and unit, because force needs a constant path. The
+  // forced value changes on every falling edge.
+  `define TB_MITER_FAULT(CLASS, PATH, WIDTH) \
+    always @(negedge clk) begin \
+      if (fault_slot == slot && fault_class == CLASS) force PATH = WIDTH'($urandom); \
+    end
+
+  for (genvar slot = 0; slot < NumAslots; slot++) begin : g_slot
+    `TB_MITER_FAULT(OpcAlu, u_miter.g_copy[1].u_core.g_aslot[slot].u_aslot.u_alu.result, Xlen)
+    `TB_MITER_FAULT(OpcShf, u_miter.g_copy[1].u_core.g_aslot[slot].u_aslot.u_shifter.result, Xlen)
+    `TB_MITER_FAULT(
+        OpcMac, u_miter.g_copy[1].u_core.g_aslot[slot].u_aslot.g_lane[0].u_mac_lane.result, LaneW)
+    `TB_MITER_FAULT(
+        OpcMac, u_miter.g_copy[1].u_core.g_aslot[slot].u_aslot.g_lane[1].u_mac_lane.result, LaneW)
+    `TB_MITER_FAULT(OpcFma, u_miter.g_copy[1].u_core.g_aslot[slot].u_aslot.g_fma.u_fma.result, Xlen)
+  end
+
+  `undef TB_MITER_FAULT
+
+  // RESULT
+  // The run must have compared writes and voted at least once, or it
+  // checked nothing of the scheme.
+  int unsigned votes = 0;
+
+  always @(posedge clk) begin
+    if (u_miter.voting[1]) votes <= votes + 1;
+  end
+
+  initial begin
+    int unsigned failed;
+    repeat (cycles) @(posedge clk);
+    failed = u_miter.u_checker.mismatches;
+    if (u_miter.u_checker.compares == 0) failed++;
+    if (votes == 0) failed++;
+    $display("miter: %0d writes compared, %0d votes, machine check %0d, %0d in the queue",
+             u_miter.u_checker.compares, votes, u_miter.mcheck_q, u_miter.count_q);
+    $display("TEST: %0d passed, %0d failed", u_miter.u_checker.compares, failed);
+    if (failed != 0) $error("miter: failed");
+    $finish;
+  end
+
+endmodule
