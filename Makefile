@@ -274,7 +274,7 @@ MITER_DIR := $(BUILD)/formal/miter
 MITER_CI_DEPTH ?= 14
 MITER_FULL_DEPTH ?= 30
 MITER_COVER_DEPTH ?= 40
-MITER_SOLVER ?= yices
+MITER_ENGINE ?= abc bmc3
 MITER_ROOT ?= $(ROOT)
 
 .PHONY: formal-miter formal-miter-full formal-miter-setup formal-miter-sim formal-testbugs
@@ -284,14 +284,17 @@ formal-miter-setup:
 	  $(MITER_ROOT)/rtl/lsu/nd_stbuf.sv > $(MITER_DIR)/nd_stbuf.sv
 	grep -q 'overlap - 1' $(MITER_DIR)/nd_stbuf.sv
 	sed -e 's#@ROOT@#$(MITER_ROOT)#g' -e 's#@BUILD@#$(BUILD)#g' -e 's#@CI_DEPTH@#$(MITER_CI_DEPTH)#g' \
-	  -e 's#@FULL_DEPTH@#$(MITER_FULL_DEPTH)#g' -e 's#@COVER_DEPTH@#$(MITER_COVER_DEPTH)#g' -e 's#@SOLVER@#$(MITER_SOLVER)#g' \
+	  -e 's#@FULL_DEPTH@#$(MITER_FULL_DEPTH)#g' -e 's#@COVER_DEPTH@#$(MITER_COVER_DEPTH)#g' -e 's#@ENGINE@#$(MITER_ENGINE)#g' \
 	  $(MITER_ROOT)/dv/formal/miter/miter.sby > $(MITER_DIR)/miter.sby
 
 formal-miter: formal-miter-setup
 	cd $(MITER_DIR) && TMPDIR=/tmp sby -f miter.sby ci
 
+# The two tasks run one after the other, to keep to one solver at a time.
 formal-miter-full: formal-miter-setup
-	cd $(MITER_DIR) && TMPDIR=/tmp sby -f miter.sby full cover
+	cd $(MITER_DIR) && TMPDIR=/tmp sby -f miter.sby full; full=$$?; \
+	  TMPDIR=/tmp sby -f miter.sby cover; cover=$$?; \
+	  test $$full -eq 0 && test $$cover -eq 0
 
 # the same harness under the simulator, the fault forced on a random
 # operator and the properties checked by the bound checker

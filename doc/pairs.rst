@@ -369,3 +369,32 @@ TRFDROP d frees the TRF entries and clears the unchecked bits opened at
 depth d, for handlers that do not return. It is a supervisor operation and
 is an illegal syllable in user mode. An entry opened by a split original in
 the TRFDROP bundle itself is kept.
+
+Proof build assumptions
+-----------------------
+
+The fault miter on the proof build (see :doc:`testplan`, Fault miter)
+checks the scheme on programs as the scheme's compiler emits them. The
+scheme depends on these rules, so we state them here as the assumptions of
+that proof:
+
+- Every arithmetic syllable has its partner in its own bundle. The
+  original (mod = 0) and the duplicate (mod = 1) sit on two different
+  arithmetic slots that name each other in RefFU, and they agree in every
+  other field: opcode, destination, sources, immediate bit, immediate or
+  ctl, and RefReg. Split pairs are not part of the proof.
+- A bundle holds at most one syllable a slot, and only its last syllable
+  carries the stop bit.
+- The program does not write FAULTVEC, because a ground command from the
+  program can retire the healthy member of a pair, and the scheme then
+  cannot see a fault on the other member (see Marked operators).
+- The program does not read the fault state (FAULTVEC, FAULTPERM, the
+  buckets, the fault log and the fault counters) or the cycle and event
+  counters. Their values after a vote differ from those of a fault-free run
+  by design, and a program that branches on them is not expected to write
+  the same values.
+
+The proof narrows the control registers further than these rules, to the
+registers from STATUS to FRM, TRFOPEN, VOTECFG, LEAKPERIOD and HARTID, and
+leaves out LOOP. Those limits belong to the proof's cuts and are listed
+with it.

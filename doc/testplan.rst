@@ -1235,3 +1235,109 @@ In their first runs rows 31, 33 to 39, 41 to 48, 50 to 56 were caught by
 their unit tests, rows 40 and 49 by the tests named above, and row 57 by
 unit-commit after the case above was added. make ci runs every row of the
 table.
+
+Fault miter
+-----------
+
+The fault miter checks the repair scheme as a whole on the proof build
+(three arithmetic slots, 8-bit data, eight registers). Two copies of the
+core run the same program side by side. Copy 0 is fault-free. In copy 1
+one operator, a slot and an operator class that the solver picks once,
+has its result bus replaced by a free value in every cycle, so it may be
+right in one cycle and wrong in the next. The harness is
+dv/formal/miter/tb_miter.sv, and SymbiYosys runs it from
+dv/formal/miter/miter.sby.
+
+Property
+~~~~~~~~
+
+Every bundle that reaches W, and every trap, makes one record of
+architectural writes:
+
+- the commit and its PC, or the trap with its cause, MCAUSE, EPC and TVAL
+- for each register and each accumulator, whether it is written and the
+  value
+- the store of each load-store slot with address, data and strobes, and
+  its pointer write
+- the CSR write with address and data, taken at C and joined to the record
+  of its bundle
+- HALT
+
+Registers and accumulators are kept by index and not by write port, because
+which member of a pair writes back, and so which port carries the write,
+changes when an operator is marked. That is not an architectural
+difference.
+
+The copy that is ahead puts its records into a queue of 16, and the records
+of the other copy are compared with the head in order. We assert that every
+compared pair of records is equal and that the queue never overflows. The
+faulty copy may instead take a machine check (MCAUSE 1 or 11), which the
+requirements allow when the scheme cannot vote. Its machine-check record and
+everything after it are not compared. Nothing else is exempt, so a vote
+that commits the wrong value, a missed mismatch, a wrong mark or a replay
+that loses or repeats a bundle all fail the proof.
+
+The proof form is a set of immediate assertions in tb_miter. The same two
+properties are written as concurrent assertions in
+dv/formal/miter/tb_miter_checker.sv, which is bound into the harness in
+simulation.
+
+Assumptions
+~~~~~~~~~~~
+
+The program is a table of eight bundles that the solver picks once. The
+bundle at PC p is entry p[3:1]. Both copies therefore see the same program
+whatever their timing, and unrelated PCs may share an entry, which is still
+a valid program. Every entry is held to the rules of the scheme's compiler
+given in :doc:`pairs` (Proof build assumptions):
+
+- every arithmetic syllable is in a same-bundle pair, original and
+  duplicate on two slots that name each other in RefFU and agree in every
+  other field, so no split pairs are reached
+- at most one syllable a slot, the stop bit on the last syllable only
+- CSRR and CSRW only on STATUS to FRM, TRFOPEN, VOTECFG, LEAKPERIOD and
+  HARTID, so no fault state, counters, loop, interrupt or MPU registers
+- no LOOP
+
+Everything else is free: opcodes, registers, immediates, RefReg, loads,
+stores, pointer setup, branches, traps, RTE, TRFDROP, SYNC and HALT.
+Undefined encodings are allowed too and take their exception in both
+copies.
+
+Cuts
+~~~~
+
+The harness instantiates nd_core and nd_mem below nd_top, twice. What the
+cuts leave out:
+
+- Fetch and the ITCM. The harness feeds D directly from the table, with
+  the sequential PC as prediction, so the BTB, the fetch buffer, the
+  aligner, hardware loops, fetch ECC errors and fetch faults are not in the
+  proof. A redirect restarts the harness's PC one cycle later.
+- The DTCM macros. Each of the 16 macros of a copy is a model that keeps
+  two written words and reads zero elsewhere, the reset content of the
+  behavioural RAM. Runs that write a third word into one macro are left
+  out by an assumption inside the model. The banks, the scrubber, the
+  store buffer and the load-store pipeline are the RTL.
+- The AXI master. External accesses are taken at once and answered with
+  zero and OKAY one cycle later, so bus errors and wait states are not in
+  the proof.
+- The debug unit, the AXI slave and DMA are idle, and soft reset is not
+  used.
+- The interrupt lines are one free constant shared by both copies, and the
+  program cannot enable them. An interrupt that arrives while the faulty
+  copy votes is taken at a later bundle than in the fault-free copy, which
+  is not a fault effect, so interrupts are not in the proof.
+- Every flop and memory word without a reset starts at zero in both copies
+  (register, accumulator and pointer files, TRF, stage registers), so
+  the copies start from one state.
+- The fault replaces the value bus of the operator (u_alu.result,
+  u_shifter.result, both MAC lanes' result, the FMA's result). Flags are
+  computed from the true result. MAC-class operations that do not go
+  through the lanes (ACCR, ACCRH, EXTR, ACCW) are not hit.
+- The formal reader lacks $onehot, so the make target reads nd_stbuf.sv
+  with that one call spelled out.
+
+The result nets of copy 1 are cut in the proof script (expose -cut), and
+each is driven by a multiplexer in the harness that takes the free value on
+the chosen operator and the operator's own result elsewhere.

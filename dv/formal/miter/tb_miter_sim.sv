@@ -167,7 +167,8 @@ module tb_miter_sim;
     if (votes == 0) failed++;
     $display("miter: %0d writes compared, %0d votes, machine check %0d, %0d in the queue",
              u_miter.u_checker.compares, votes, u_miter.mcheck_q, u_miter.count_q);
-    $display("TEST: %0d passed, %0d failed", u_miter.u_checker.compares, failed);
+    $display("TEST: %0d passed, %0d failed",
+             u_miter.u_checker.compares - u_miter.u_checker.mismatches, failed);
     if (failed != 0) $error("miter: failed");
     $finish;
   end
