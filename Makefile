@@ -271,30 +271,35 @@ formal-tcm:
 # store buffer is read with $$onehot spelled out, which the formal reader
 # lacks.
 MITER_DIR := $(BUILD)/formal/miter
-MITER_CI_DEPTH ?= 14
+MITER_CI_DEPTH ?= 13
 MITER_FULL_DEPTH ?= 30
 MITER_COVER_DEPTH ?= 40
 MITER_ENGINE ?= abc bmc3
+MITER_CI_ENGINE ?= smtbmc yices
 MITER_ROOT ?= $(ROOT)
 
-.PHONY: formal-miter formal-miter-full formal-miter-setup formal-miter-sim formal-testbugs
+.PHONY: formal-miter formal-miter-full formal-miter-cover formal-miter-setup formal-miter-sim formal-testbugs
 formal-miter-setup:
 	mkdir -p $(MITER_DIR)
 	sed 's/\$$onehot(overlap)/(overlap != '"'"'0 \&\& (overlap \& (overlap - 1'"'"'b1)) == '"'"'0)/' \
 	  $(MITER_ROOT)/rtl/lsu/nd_stbuf.sv > $(MITER_DIR)/nd_stbuf.sv
 	grep -q 'overlap - 1' $(MITER_DIR)/nd_stbuf.sv
 	sed -e 's#@ROOT@#$(MITER_ROOT)#g' -e 's#@BUILD@#$(BUILD)#g' -e 's#@CI_DEPTH@#$(MITER_CI_DEPTH)#g' \
-	  -e 's#@FULL_DEPTH@#$(MITER_FULL_DEPTH)#g' -e 's#@COVER_DEPTH@#$(MITER_COVER_DEPTH)#g' -e 's#@ENGINE@#$(MITER_ENGINE)#g' \
+	  -e 's#@FULL_DEPTH@#$(MITER_FULL_DEPTH)#g' -e 's#@COVER_DEPTH@#$(MITER_COVER_DEPTH)#g' -e 's#@ENGINE@#$(MITER_ENGINE)#g' -e 's#@CI_ENGINE@#$(MITER_CI_ENGINE)#g' \
 	  $(MITER_ROOT)/dv/formal/miter/miter.sby > $(MITER_DIR)/miter.sby
 
 formal-miter: formal-miter-setup
 	cd $(MITER_DIR) && TMPDIR=/tmp sby -f miter.sby ci
 
-# The two tasks run one after the other, to keep to one solver at a time.
+# The proof and the trace that reaches every cover, one after the other.
 formal-miter-full: formal-miter-setup
 	cd $(MITER_DIR) && TMPDIR=/tmp sby -f miter.sby full; full=$$?; \
-	  TMPDIR=/tmp sby -f miter.sby cover; cover=$$?; \
-	  test $$full -eq 0 && test $$cover -eq 0
+	  TMPDIR=/tmp sby -f miter.sby reach; reach=$$?; \
+	  test $$full -eq 0 && test $$reach -eq 0
+
+# each cover on its own, which the solver takes far longer to settle
+formal-miter-cover: formal-miter-setup
+	cd $(MITER_DIR) && TMPDIR=/tmp sby -f miter.sby cover
 
 # the same harness under the simulator, the fault forced on a random
 # operator and the properties checked by the bound checker

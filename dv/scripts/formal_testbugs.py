@@ -3,6 +3,7 @@ import argparse
 import csv
 import pathlib
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -58,7 +59,7 @@ def run(name, build):
     apply(row, tree)
 
     log = work / "proof.log"
-    command = ["make", "-C", str(tree), f"BUILD={work / 'build'}"] + row["proof"].split()
+    command = ["make", "-C", str(tree), f"BUILD={work / 'build'}"] + shlex.split(row["proof"])
     with open(log, "w") as handle:
         result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
     text = log.read_text()

@@ -2,6 +2,7 @@
 ci
 full
 cover
+reach
 
 [options]
 ci: mode bmc
@@ -10,14 +11,19 @@ full: mode bmc
 full: depth @FULL_DEPTH@
 cover: mode cover
 cover: depth @COVER_DEPTH@
+reach: mode bmc
+reach: depth @COVER_DEPTH@
+reach: expect fail
 
 [engines]
-ci: @ENGINE@
+ci: @CI_ENGINE@
 full: @ENGINE@
 cover: smtbmc yices
+reach: abc bmc3
 
 [script]
-read_slang -DND_PROOF -DFORMAL --top tb_miter nd_pkg.sv nd_secded_pkg.sv nd_fetch_if.sv nd_aslot_if.sv nd_lsu_if.sv nd_commit_if.sv nd_vote_if.sv nd_debug_if.sv nd_tcm_if.sv nd_ext_if.sv nd_secded_enc.sv nd_secded_dec.sv nd_sync.sv nd_clock_gate.sv nd_tmr_reg.sv nd_irq_pkg.sv nd_irq.sv nd_mpu_pkg.sv nd_mpu_check.sv nd_mpu.sv nd_aslot_pkg.sv nd_alu.sv nd_shifter.sv nd_mac_lane.sv nd_add_block.sv nd_add_select.sv nd_sat.sv nd_round_shift.sv nd_satround.sv nd_fma_class.sv nd_fma_mul.sv nd_fma_align.sv nd_fma_lzc.sv nd_fma_adder.sv nd_fma_add.sv nd_fma_round.sv nd_fma.sv nd_aslot.sv nd_vote_pkg.sv nd_bucket.sv nd_fault_log.sv nd_vote_seq.sv nd_vote.sv nd_ophold.sv nd_commit_pkg.sv nd_fdc.sv nd_trf.sv nd_unchecked.sv nd_csr.sv nd_except.sv nd_commit.sv nd_core_pkg.sv nd_decode.sv nd_issue.sv nd_scoreboard.sv nd_replay.sv nd_regfile.sv nd_accfile.sv nd_bypass.sv nd_dup_fwd.sv nd_operands.sv nd_bslot.sv nd_dbg_state.sv nd_core.sv nd_lsu_pkg.sv nd_agu.sv nd_agu_check.sv nd_ptrfile.sv nd_lsu.sv nd_dtcm_bank.sv nd_scrub.sv nd_dtcm_rsp.sv nd_dtcm.sv nd_mem.sv nd_stbuf.sv nd_ram_sp_sparse.sv tb_miter.sv
+~reach: read_slang -DND_PROOF -DFORMAL --top tb_miter nd_pkg.sv nd_secded_pkg.sv nd_fetch_if.sv nd_aslot_if.sv nd_lsu_if.sv nd_commit_if.sv nd_vote_if.sv nd_debug_if.sv nd_tcm_if.sv nd_ext_if.sv nd_secded_enc.sv nd_secded_dec.sv nd_sync.sv nd_clock_gate.sv nd_tmr_reg.sv nd_irq_pkg.sv nd_irq.sv nd_mpu_pkg.sv nd_mpu_check.sv nd_mpu.sv nd_aslot_pkg.sv nd_alu.sv nd_shifter.sv nd_mac_lane.sv nd_add_block.sv nd_add_select.sv nd_sat.sv nd_round_shift.sv nd_satround.sv nd_fma_class.sv nd_fma_mul.sv nd_fma_align.sv nd_fma_lzc.sv nd_fma_adder.sv nd_fma_add.sv nd_fma_round.sv nd_fma.sv nd_aslot.sv nd_vote_pkg.sv nd_bucket.sv nd_fault_log.sv nd_vote_seq.sv nd_vote.sv nd_ophold.sv nd_commit_pkg.sv nd_fdc.sv nd_trf.sv nd_unchecked.sv nd_csr.sv nd_except.sv nd_commit.sv nd_core_pkg.sv nd_decode.sv nd_issue.sv nd_scoreboard.sv nd_replay.sv nd_regfile.sv nd_accfile.sv nd_bypass.sv nd_dup_fwd.sv nd_operands.sv nd_bslot.sv nd_dbg_state.sv nd_core.sv nd_lsu_pkg.sv nd_agu.sv nd_agu_check.sv nd_ptrfile.sv nd_lsu.sv nd_dtcm_bank.sv nd_scrub.sv nd_dtcm_rsp.sv nd_dtcm.sv nd_mem.sv nd_stbuf.sv nd_ram_sp_sparse.sv tb_miter.sv
+reach: read_slang -DND_PROOF -DFORMAL -DMITER_REACH --top tb_miter nd_pkg.sv nd_secded_pkg.sv nd_fetch_if.sv nd_aslot_if.sv nd_lsu_if.sv nd_commit_if.sv nd_vote_if.sv nd_debug_if.sv nd_tcm_if.sv nd_ext_if.sv nd_secded_enc.sv nd_secded_dec.sv nd_sync.sv nd_clock_gate.sv nd_tmr_reg.sv nd_irq_pkg.sv nd_irq.sv nd_mpu_pkg.sv nd_mpu_check.sv nd_mpu.sv nd_aslot_pkg.sv nd_alu.sv nd_shifter.sv nd_mac_lane.sv nd_add_block.sv nd_add_select.sv nd_sat.sv nd_round_shift.sv nd_satround.sv nd_fma_class.sv nd_fma_mul.sv nd_fma_align.sv nd_fma_lzc.sv nd_fma_adder.sv nd_fma_add.sv nd_fma_round.sv nd_fma.sv nd_aslot.sv nd_vote_pkg.sv nd_bucket.sv nd_fault_log.sv nd_vote_seq.sv nd_vote.sv nd_ophold.sv nd_commit_pkg.sv nd_fdc.sv nd_trf.sv nd_unchecked.sv nd_csr.sv nd_except.sv nd_commit.sv nd_core_pkg.sv nd_decode.sv nd_issue.sv nd_scoreboard.sv nd_replay.sv nd_regfile.sv nd_accfile.sv nd_bypass.sv nd_dup_fwd.sv nd_operands.sv nd_bslot.sv nd_dbg_state.sv nd_core.sv nd_lsu_pkg.sv nd_agu.sv nd_agu_check.sv nd_ptrfile.sv nd_lsu.sv nd_dtcm_bank.sv nd_scrub.sv nd_dtcm_rsp.sv nd_dtcm.sv nd_mem.sv nd_stbuf.sv nd_ram_sp_sparse.sv tb_miter.sv
 hierarchy -top tb_miter
 flatten
 setundef -anyconst w:prog_syl %ci1 w:prog_nsyl %ci1 w:irq_level %ci1 w:fault_slot %ci1 w:fault_class %ci1

@@ -403,12 +403,14 @@ module tb_miter
   // a machine check, after which nothing is compared. Simulation checks the
   // same in tb_miter_checker.
 `ifdef FORMAL
+`ifndef MITER_REACH
   always @* begin
     if (rst_n) begin
       if (compare && !mcheck_q && !faulty_mcheck) assert (leader == follower);
       if (!mcheck_q) assert (!overflow);
     end
   end
+`endif
 `endif
 
   // COVERS
@@ -420,7 +422,28 @@ module tb_miter
     if (voting[1]) discarded_q <= 1'b1;
   end
 
+  logic [4:0] events;
+  logic [4:0] seen_q = '0;
+
+  assign events = {
+    voting[1],
+    fault_vec[1] != '0,
+    err_opc[1] != '0,
+    (fault_vec_q & ~fault_vec[1]) != '0,
+    discarded_q && replaying[1]
+  };
+
+  always @(posedge clk_i) begin
+    if (rst_n) seen_q <= seen_q | events;
+  end
+
 `ifdef FORMAL
+  // The reach task looks for one trace with all five events, which BMC
+  // finds faster than the cover search of each.
+`ifdef MITER_REACH
+  always @* assert (seen_q != '1);
+`endif
+
   always @* begin
     if (rst_n) begin
       cover (voting[1]);
