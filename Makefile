@@ -271,7 +271,7 @@ formal-tcm:
 # store buffer is read with $$onehot spelled out, which the formal reader
 # lacks.
 MITER_DIR := $(BUILD)/formal/miter
-MITER_CI_DEPTH ?= 13
+MITER_CI_DEPTH ?= 12
 MITER_FULL_DEPTH ?= 30
 MITER_COVER_DEPTH ?= 40
 MITER_ENGINE ?= abc bmc3

@@ -1341,3 +1341,90 @@ cuts leave out:
 The result nets of copy 1 are cut in the proof script (expose -cut), and
 each is driven by a multiplexer in the harness that takes the free value on
 the chosen operator and the operator's own result elsewhere.
+
+Runs
+~~~~
+
+The runs below were made on 20 and 21 December 2026 on a shared machine
+with a load of 20 to 34 on eight cores, so the times are long for one core.
+Building the model (reading, flattening and the cuts) takes 6 to 10 minutes
+of that.
+
+==========================  ========================  =====================
+Target                      Result                    Time
+==========================  ========================  =====================
+make formal-miter           pass, steps 0 to 11       806 s, 523 s CPU
+(smtbmc, Yices, depth 12)
+make formal-miter-full,     no failure in steps 0 to  step 12 unfinished
+proof task (ABC bmc3,       11, depth 30 not reached  after 34 min
+depth 30)
+make formal-miter-cover     the vote reached in step  stopped in step 17
+(smtbmc, Yices, depth 40)   10, the other four not    after 22 min
+                            reached by step 16
+==========================  ========================  =====================
+
+The stated depth of 30 is not reached. smtbmc with Yices needed about 2
+minutes for step 11 and was stopped in step 12 to try ABC, and ABC bmc3
+needed 70 s for frame 11 and did not finish frame 12. Bitwuzla, Boolector
+and ABC pdr were not tried. Only the one set of cuts above was tried, so
+the second attempt at a smaller model is still open. Candidates are a
+smaller stimulus (syllables in slot order at fixed places of the bundle,
+four table entries) and one fixed fault site a run.
+
+Note what 12 steps cover. The first bundle reaches C in step 10, and a
+voted bundle commits about seven cycles later, so no record of a voted
+bundle is compared within the depth. The proof shows that no faulty result
+reaches an architectural write unchecked in the first bundles (the
+miter_value_unchecked row below fails in step 11), but the outcome of a
+vote, the marks and the replay are checked only by the simulation below.
+
+The reach task of make formal-miter-full looks for one trace with all five
+events (vote, mark, errOpc of a marked operator, a cleared mark, a replay
+after the voted bundle) by BMC and expects to fail. It was built but not run
+to the end in this round.
+
+Simulation counterpart
+~~~~~~~~~~~~~~~~~~~~~~
+
+make formal-miter-sim runs the same harness under the simulator
+(dv/formal/miter/tb_miter_sim.sv), with the concurrent assertions of
+tb_miter_checker. The program is random: every bundle holds one
+same-bundle pair on two random slots with a random operation, registers and
+RefReg, and sometimes an L-slot and a B-slot no-op. The first bundle puts
+the faulty operator to work. The faulty operator is random (+FAULT_SLOT,
++FAULT_CLASS) and its result net is forced to a new random value on every
+falling edge, through the hook paths of :doc:`interface`. The DTCM is the
+behavioural RAM. A run fails on a failed assertion, and also when no write
+was compared or no vote happened.
+
+Seeds 1 to 12 were run with 2,000 cycles each (20 December 2026). All
+twelve passed, with 1,186 to 1,976 records compared a run. Every run voted
+once, marked the operator and replayed the discarded bundles, and ten of
+them decoded a syllable with errOpc afterwards. No run cleared a mark,
+because a random result almost never agrees eight times in a row. The
+records left in the queue at the end (6 to 12) are the fault-free copy's
+lead after one vote.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+The rows of dv/formal/testbugs.tsv are deliberate test bugs. make
+formal-testbug-NAME (dv/scripts/formal_testbugs.py) copies the tree,
+applies the row's text change and requires the named proof to end in a
+failed assertion. A build error or a time-out does not count.
+
+========================  ===========================  ====================
+Row                       Change                       Result
+========================  ===========================  ====================
+miter_value_unchecked     nd_fdc compares the flags    make formal-miter
+                          of a pair but not the        fails in step 11
+                          values                       (13 min)
+miter_majority_outvoted   nd_vote writes back the      proof not run to its
+                          outvoted member's value      end, see below
+========================  ===========================  ====================
+
+miter_majority_outvoted needs the first voted bundle to commit, about step
+17, which is beyond what the proof reached, so its row runs the miter at
+depth 30 with ABC bmc3 and was not run to the end. The same change applied
+by hand to a copy of the RTL fails make formal-miter-sim with seeds 1, 2
+and 3 (659, 1 and 1 mismatching records).

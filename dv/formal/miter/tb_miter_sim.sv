@@ -61,7 +61,7 @@ module tb_miter_sim;
   endfunction
 
   initial begin
-    cycles = 400;
+    cycles = 2000;
     void'($value$plusargs("CYCLES=%d", cycles));
     fault_slot  = $urandom_range(NumAslots - 1);
     fault_class = $urandom_range(NumOpClass - 1);
@@ -165,6 +165,9 @@ module tb_miter_sim;
     failed = u_miter.u_checker.mismatches;
     if (u_miter.u_checker.compares == 0) failed++;
     if (votes == 0) failed++;
+    $display("miter: vote %0d, mark %0d, errOpc %0d, mark cleared %0d, replay %0d",
+             u_miter.seen_q[4], u_miter.seen_q[3], u_miter.seen_q[2], u_miter.seen_q[1],
+             u_miter.seen_q[0]);
     $display("miter: %0d writes compared, %0d votes, machine check %0d, %0d in the queue",
              u_miter.u_checker.compares, votes, u_miter.mcheck_q, u_miter.count_q);
     $display("TEST: %0d passed, %0d failed",
