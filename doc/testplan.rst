@@ -1880,6 +1880,194 @@ rows and was not run. With at most three pairs in the proof build, the
 cycle count of Pair checking (Voting and recovery) puts its commit at
 cycle 14, inside the 24-cycle bound, so a_vote_exit would rightly hold.
 
+
+The miter rows of the same table:
+
+========================  ===========================  ====================
+Row                       Change                       Result
+========================  ===========================  ====================
+miter_value_unchecked     nd_fdc compares the flags    make formal-miter
+                          of a pair but not the        fails in step 11
+                          values                       (13 min)
+miter_majority_outvoted   nd_vote writes back the      proof not run to its
+                          outvoted member's value      end, see below
+========================  ===========================  ====================
+
+miter_majority_outvoted needs the first voted bundle to commit, about step
+17, which is beyond what the proof reached, so its row runs the miter at
+depth 30 with ABC bmc3 and was not run to the end. The same change applied
+by hand to a copy of the RTL fails make formal-miter-sim with seeds 1, 2
+and 3 (659, 1 and 1 mismatching records).
+
+Fault miter
+-----------
+
+The fault miter checks the repair scheme as a whole on the proof build
+(three arithmetic slots, 8-bit data, eight registers). Two copies of the
+core run the same program side by side. Copy 0 is fault-free. In copy 1
+one operator, a slot and an operator class that the solver picks once,
+has its result bus replaced by a free value in every cycle, so it may be
+right in one cycle and wrong in the next. The harness is
+dv/formal/miter/tb_miter.sv, and SymbiYosys runs it from
+dv/formal/miter/miter.sby.
+
+Property
+~~~~~~~~
+
+Every bundle that reaches W, and every trap, makes one record of
+architectural writes:
+
+- the commit and its PC, or the trap with its cause, MCAUSE, EPC and TVAL
+- for each register and each accumulator, whether it is written and the
+  value
+- the store of each load-store slot with address, data and strobes, and
+  its pointer write
+- the CSR write with address and data, taken at C and joined to the record
+  of its bundle
+- HALT
+
+Registers and accumulators are kept by index and not by write port, because
+which member of a pair writes back, and so which port carries the write,
+changes when an operator is marked. That is not an architectural
+difference.
+
+The copy that is ahead puts its records into a queue of 16, and the records
+of the other copy are compared with the head in order. We assert that every
+compared pair of records is equal and that the queue never overflows. The
+faulty copy may instead take a machine check (MCAUSE 1 or 11), which the
+requirements allow when the scheme cannot vote. Its machine-check record and
+everything after it are not compared. Nothing else is exempt, so a vote
+that commits the wrong value, a missed mismatch, a wrong mark or a replay
+that loses or repeats a bundle all fail the proof.
+
+The proof form is a set of immediate assertions in tb_miter. The same two
+properties are written as concurrent assertions in
+dv/formal/miter/tb_miter_checker.sv, which is bound into the harness in
+simulation.
+
+Assumptions
+~~~~~~~~~~~
+
+The program is a table of eight bundles that the solver picks once. The
+bundle at PC p is entry p[3:1]. Both copies therefore see the same program
+whatever their timing, and unrelated PCs may share an entry, which is still
+a valid program. Every entry is held to the rules of the scheme's compiler
+given in :doc:`pairs` (Proof build assumptions):
+
+- every arithmetic syllable is in a same-bundle pair, original and
+  duplicate on two slots that name each other in RefFU and agree in every
+  other field, so no split pairs are reached
+- at most one syllable a slot, the stop bit on the last syllable only
+- CSRR and CSRW only on STATUS to FRM, TRFOPEN, VOTECFG, LEAKPERIOD and
+  HARTID, so no fault state, counters, loop, interrupt or MPU registers
+- no LOOP
+
+Everything else is free: opcodes, registers, immediates, RefReg, loads,
+stores, pointer setup, branches, traps, RTE, TRFDROP, SYNC and HALT.
+Undefined encodings are allowed too and take their exception in both
+copies.
+
+Cuts
+~~~~
+
+The harness instantiates nd_core and nd_mem below nd_top, twice. What the
+cuts leave out:
+
+- Fetch and the ITCM. The harness feeds D directly from the table, with
+  the sequential PC as prediction, so the BTB, the fetch buffer, the
+  aligner, hardware loops, fetch ECC errors and fetch faults are not in the
+  proof. A redirect restarts the harness's PC one cycle later.
+- The DTCM macros. Each of the 16 macros of a copy is a model that keeps
+  two written words and reads zero elsewhere, the reset content of the
+  behavioural RAM. Runs that write a third word into one macro are left
+  out by an assumption inside the model. The banks, the scrubber, the
+  store buffer and the load-store pipeline are the RTL.
+- The AXI master. External accesses are taken at once and answered with
+  zero and OKAY one cycle later, so bus errors and wait states are not in
+  the proof.
+- The debug unit, the AXI slave and DMA are idle, and soft reset is not
+  used.
+- The interrupt lines are one free constant shared by both copies, and the
+  program cannot enable them. An interrupt that arrives while the faulty
+  copy votes is taken at a later bundle than in the fault-free copy, which
+  is not a fault effect, so interrupts are not in the proof.
+- Every flop and memory word without a reset starts at zero in both copies
+  (register, accumulator and pointer files, TRF, stage registers), so
+  the copies start from one state.
+- The fault replaces the value bus of the operator (u_alu.result,
+  u_shifter.result, both MAC lanes' result, the FMA's result). Flags are
+  computed from the true result. MAC-class operations that do not go
+  through the lanes (ACCR, ACCRH, EXTR, ACCW) are not hit.
+- The formal reader lacks $onehot, so the make target reads nd_stbuf.sv
+  with that one call spelled out.
+
+The result nets of copy 1 are cut in the proof script (expose -cut), and
+each is driven by a multiplexer in the harness that takes the free value on
+the chosen operator and the operator's own result elsewhere.
+
+Runs
+~~~~
+
+The runs below were made on 20 and 21 December 2026 on a shared machine
+with a load of 20 to 34 on eight cores, so the times are long for one core.
+Building the model (reading, flattening and the cuts) takes 6 to 10 minutes
+of that.
+
+==========================  ========================  =====================
+Target                      Result                    Time
+==========================  ========================  =====================
+make formal-miter           pass, steps 0 to 11       806 s, 523 s CPU
+(smtbmc, Yices, depth 12)
+make formal-miter-full,     no failure in steps 0 to  step 12 unfinished
+proof task (ABC bmc3,       11, depth 30 not reached  after 34 min
+depth 30)
+make formal-miter-cover     the vote reached in step  stopped in step 17
+(smtbmc, Yices, depth 40)   10, the other four not    after 22 min
+                            reached by step 16
+==========================  ========================  =====================
+
+The stated depth of 30 is not reached. smtbmc with Yices needed about 2
+minutes for step 11 and was stopped in step 12 to try ABC, and ABC bmc3
+needed 70 s for frame 11 and did not finish frame 12. Bitwuzla, Boolector
+and ABC pdr were not tried. Only the one set of cuts above was tried, so
+the second attempt at a smaller model is still open. Candidates are a
+smaller stimulus (syllables in slot order at fixed places of the bundle,
+four table entries) and one fixed fault site a run.
+
+Note what 12 steps cover. The first bundle reaches C in step 10, and a
+voted bundle commits about seven cycles later, so no record of a voted
+bundle is compared within the depth. The proof shows that no faulty result
+reaches an architectural write unchecked in the first bundles (the
+miter_value_unchecked row below fails in step 11), but the outcome of a
+vote, the marks and the replay are checked only by the simulation below.
+
+The reach task of make formal-miter-full looks for one trace with all five
+events (vote, mark, errOpc of a marked operator, a cleared mark, a replay
+after the voted bundle) by BMC and expects to fail. It was built but not run
+to the end in this round.
+
+Simulation counterpart
+~~~~~~~~~~~~~~~~~~~~~~
+
+make formal-miter-sim runs the same harness under the simulator
+(dv/formal/miter/tb_miter_sim.sv), with the concurrent assertions of
+tb_miter_checker. The program is random: every bundle holds one
+same-bundle pair on two random slots with a random operation, registers and
+RefReg, and sometimes an L-slot and a B-slot no-op. The first bundle puts
+the faulty operator to work. The faulty operator is random (+FAULT_SLOT,
++FAULT_CLASS) and its result net is forced to a new random value on every
+falling edge, through the hook paths of :doc:`interface`. The DTCM is the
+behavioural RAM. A run fails on a failed assertion, and also when no write
+was compared or no vote happened.
+
+Seeds 1 to 12 were run with 2,000 cycles each (20 December 2026). All
+twelve passed, with 1,186 to 1,976 records compared a run. Every run voted
+once, marked the operator and replayed the discarded bundles, and ten of
+them decoded a syllable with errOpc afterwards. No run cleared a mark,
+because a random result almost never agrees eight times in a row. The
+records left in the queue at the end (6 to 12) are the fault-free copy's
+lead after one vote.
+
 Coverage
 --------
 

@@ -5,6 +5,7 @@ tree and require that the named proof then fails."""
 import argparse
 import csv
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -67,7 +68,7 @@ def run(row, base):
     log = base / f"{row['name']}.log"
     start = time.monotonic()
     with open(log, "w") as handle:
-        result = subprocess.run(["make", "-C", str(tree), row["proof"], f"BUILD={tree}/build"],
+        result = subprocess.run(["make", "-C", str(tree), *shlex.split(row["proof"]), f"BUILD={tree}/build"],
                                 stdout=handle, stderr=subprocess.STDOUT)
     seconds = time.monotonic() - start
     output = log.read_text()
