@@ -16,9 +16,9 @@ UNIT_TESTS := $(UNIT_DIRS) $(patsubst tb_%.f,%,$(notdir $(wildcard dv/unit/*/tb_
   verilator-build kernels vkernels mutants mutant-equiv mutants-ci clean model-build
 all: lint elab test
 
-# CI: lint, elaboration, tests and the mutants of the units that have joined.
-# Under make -j the longest jobs are listed first, so that they start first.
-ci: verilator-build test coverage mutants-ci lint elab
+# CI: the six targets. Under make -j the longest jobs are listed first, so
+# that they start first.
+ci: verilator-build coverage test formal mutants lint elab
 
 # TOOLS
 # A missing tool fails the run here rather than as a skipped step later.
@@ -60,7 +60,7 @@ elab:
 # The voting targets measure the recovery cost and run the random
 # programs with one injection each (see VOTING RECOVERY COST below).
 test: top-tests unit model-test agu-rtl known-rtl vote-delay vote-random vote-marked vote-kernel-flip \
-  debug-steps faults-ci
+  debug-steps faults-ci formal-miter-sim
 
 # Every user of the model's programs waits for one build of them.
 model-build:
