@@ -23,7 +23,7 @@ ci: verilator-build coverage test formal mutants lint elab
 # TOOLS
 # A missing tool fails the run here rather than as a skipped step later.
 tools-check:
-	for tool in verilator slang verible-verilog-format $(SIM) $(SYN); do \
+	for tool in verilator verilator_coverage slang verible-verilog-format sby eqy yosys $(SIM) $(SYN); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
