@@ -1,7 +1,8 @@
 Design review
 =============
 
-The plan was reviewed twice, each time by reviewers who had only the
+The plan was reviewed before design work, and each later change of the
+architecture was reviewed again, each time by reviewers who had only the
 requirements and the plan. Every case below held for the plan, and the plan
 was changed as the fix column says. The last column names the make target
 of the test or run that covers the case (unit-NAME, top-NAME or another
@@ -123,9 +124,9 @@ First review
      - medium
      - Campaign kernels of a few thousand cycles, run in parallel outside
        the per-landing CI, with a fixed-seed subset inside it.
-     - None yet: the 2,000-run campaign is not built. The fixed-seed fault
-       tests (top-fault_*, top-vote_*) and make vote-random (random programs
-       with one injection each) run inside make test.
+     - make faults (2,000 injections into the auto-regression loop, the
+       short FIR, the FFT stage and the biquad, outside CI), make faults-ci
+       (40 fixed seeds inside make test)
    * - A 32 x 32 product on 16 x 16 lanes read an unsigned low half as
        negative, and its second pass arrived one stage after the interlock
        expected it.
