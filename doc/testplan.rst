@@ -2060,7 +2060,7 @@ falling edge, through the hook paths of :doc:`interface`. The DTCM is the
 behavioural RAM. A run fails on a failed assertion, and also when no write
 was compared or no vote happened.
 
-Seeds 1 to 12 were run with 2,000 cycles each (20 December 2026). All
+Seeds 1 to 12 were run with 2,000 cycles each. All
 twelve passed, with 1,186 to 1,976 records compared a run. Every run voted
 once, marked the operator and replayed the discarded bundles, and ten of
 them decoded a syllable with errOpc afterwards. No run cleared a mark,
