@@ -1356,11 +1356,12 @@ Target                      Result                    Time
 make formal-miter           pass, steps 0 to 11       806 s, 523 s CPU
 (smtbmc, Yices, depth 12)
 make formal-miter-full,     no failure in steps 0 to  step 12 unfinished
-proof task (ABC bmc3,       11, depth 30 not reached  after 34 min
+proof task (ABC bmc3,       11, depth 30 not reached  after 69 min
 depth 30)
-make formal-miter-cover     the vote reached in step  stopped in step 17
-(smtbmc, Yices, depth 40)   10, the other four not    after 22 min
-                            reached by step 16
+make formal-miter-cover     vote in step 10, mark     stopped in step 22
+(smtbmc, Yices, depth 40)   and replay in step 17,    after 28 min of
+                            errOpc and cleared mark   solving
+                            not reached by step 21
 ==========================  ========================  =====================
 
 The stated depth of 30 is not reached. smtbmc with Yices needed about 2
@@ -1370,6 +1371,11 @@ and ABC pdr were not tried. Only the one set of cuts above was tried, so
 the second attempt at a smaller model is still open. Candidates are a
 smaller stimulus (syllables in slot order at fixed places of the bundle,
 four table entries) and one fixed fault site a run.
+
+An earlier cover run under a heavier load reached only the vote by step 16
+in 22 minutes. The mark and the replay come in the cycle after the vote
+decides, the errOpc cover needs a replayed or later bundle that uses the
+marked operator, and a cleared mark needs eight agreeing compares after it.
 
 Note what 12 steps cover. The first bundle reaches C in step 10, and a
 voted bundle commits about seven cycles later, so no record of a voted

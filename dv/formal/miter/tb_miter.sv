@@ -71,8 +71,7 @@ module tb_miter
   // The bundle at a PC is a free constant of the table, so both copies read
   // the same program whatever their timing. Unrelated PCs may share an entry,
   // which is still a valid program.
-  // fields a pair shares: all but the stop bit, slot, mod and RefFU
-  localparam logic [SylW-1:0] PairMask = 48'h0fff_ffff_ffbc;
+  localparam logic [SylW-1:0] PairMask = 48'h0fff_ffff_ffbc;  // all but stop, slot, mod, RefFU
 
   function automatic logic csr_allowed(logic [CsrAddrW-1:0] addr);
     return addr <= CsrFrm || addr == CsrTrfOpen || addr == CsrVoteCfg
