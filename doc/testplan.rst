@@ -2146,30 +2146,26 @@ Verilator gives every cover property inside a generate loop one shared
 name, so indexed bins are written as covergroup bins or as cover properties
 of their own.
 
-We ran ``make -j2 -k coverage`` with seed 1 on 21 December 2026, and then
-fma_errop-stuck, fma_noslot-stuck, arith_alu-dma_decerr,
-vote_multi-three and vote_branch_taken on their own before the merge by
-dv/scripts/coverage.py (the two stuck-at tests had failed the FMA checker,
-which then read the forced output net, and the three new tests were
-written after the run started):
+In a run of make ci on the merged tree (seed 1, eight jobs, with the
+checkers of the proofs and the FMA checker reading ahead of its forced nets)
+every Verilator run passed and make coverage gave:
 
 ====================================  ==============  ======
 Figure (make coverage)                Value           Target
 ====================================  ==============  ======
-lines of the RTL                      2,244 of 2,279  90%
+lines of the RTL                      2,284 of 2,318  90%
                                       (98.5%)
-branches of the RTL                   1,202 of 1,246  90%
-                                      (96.5%)
+branches of the RTL                   1,225 of 1,266  90%
+                                      (96.8%)
 cover bins reached                    121 of 131
-runs merged                           270
+runs merged                           307
 excluded lines and branches           none
 ====================================  ==============  ======
 
-Every Verilator run passed with the checkers built in once the two
-stuck-at tests were fixed. The run took 3,318 s with two jobs on a machine
-shared with other work (load average 30 to 40), including one rebuild of
-the Verilator testbench of some 17 minutes, so it is no measure of CI time
-on eight idle cores.
+The first run of the coverage work, with two jobs, had found the two FMA
+stuck-at tests failing the FMA checker, which then read the forced output
+net. That first run took 3,318 s with two jobs on a machine shared with
+other work, so it is no measure of CI time.
 
 The runs that reach each bin are written to build/coverage/bins.txt. In
 short:
