@@ -415,7 +415,7 @@ selftest-coverage: synth-lane
 # The TCM arbiters with free requesters: the order and wait properties by
 # k-induction, and covers that reach the longest waits.
 .PHONY: formal formal-full formal-tcm formal-retire formal-retire-full formal-retire-cover formal-vote \
-  formal-vote-cover formal-reads formal-reads-cover formal-testbugs
+  formal-vote-cover formal-reads formal-reads-cover formal-bypass formal-bypass-cover formal-testbugs
 formal-tcm:
 	mkdir -p $(BUILD)/formal
 	cd dv/formal && sby -f --prefix $(BUILD)/formal/tcm_arb tcm_arb.sby
@@ -423,10 +423,11 @@ formal-tcm:
 # Every proof side by side, and sby fails the target on a failed, undecided
 # or timed-out task. Exactly-once retirement runs at the depth that fits CI
 # here and at its stated depth in formal-full (test plan, Proofs).
-formal: formal-tcm formal-retire formal-vote formal-vote-cover formal-reads formal-reads-cover formal-miter
+formal: formal-tcm formal-retire formal-vote formal-vote-cover formal-reads formal-reads-cover \
+  formal-bypass formal-bypass-cover formal-miter
 
 formal-full: formal-tcm formal-retire-full formal-retire-cover formal-vote formal-vote-cover formal-reads \
-  formal-reads-cover formal-miter-full
+  formal-reads-cover formal-bypass formal-bypass-cover formal-miter-full
 
 # proof build of nd_core with free fetch, load-store, operand and slot answers
 formal-retire formal-retire-full formal-retire-cover:
@@ -437,6 +438,12 @@ formal-retire formal-retire-full formal-retire-cover:
 formal-vote formal-vote-cover formal-reads formal-reads-cover:
 	mkdir -p $(BUILD)/formal
 	cd dv/formal/commit && sby -f --prefix $(BUILD)/formal/commit commit.sby \
+	  $(subst -,_,$(patsubst formal-%,%,$@))
+
+# the same core with the real operand path and bypass, checked at E1
+formal-bypass formal-bypass-cover:
+	mkdir -p $(BUILD)/formal
+	cd dv/formal/bypass && sby -f --prefix $(BUILD)/formal/bypass bypass.sby \
 	  $(subst -,_,$(patsubst formal-%,%,$@))
 
 # deliberate test bugs, each in a copy of the tree, each must fail its proof

@@ -22,6 +22,8 @@
 ../../rtl/issue/nd_operands_bind.sv
 ../../rtl/issue/nd_replay_checker.sv
 ../../rtl/issue/nd_replay_bind.sv
+../../rtl/issue/nd_bypass_checker.sv
+../../rtl/issue/nd_bypass_bind.sv
 ../../rtl/lsu/nd_mem_checker.sv
 ../../rtl/lsu/nd_mem_bind.sv
 ../../rtl/mpu/nd_mpu_checker.sv

@@ -140,6 +140,9 @@ module tb_core
       .fault_event_o  (fault_event)
   );
 
+  // The bypass proof leaves retirement to formal-retire.
+`ifndef ND_CHECK_BYPASS
+
   // RETIREMENT AT C
   // A bundle at C retires when it commits or traps. The trap at the
   // boundary after a voted bundle belongs to no bundle at C.
@@ -200,5 +203,7 @@ module tb_core
       c_vote_replay : cover (replayed_q && c_commit && expect_valid_q);
     end
   end
+
+`endif
 
 endmodule
