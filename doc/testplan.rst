@@ -1602,10 +1602,13 @@ checkers keep to constructs Verilator takes.
 Harnesses
 ~~~~~~~~~
 
-Two harnesses share the work. Exactly-once retirement needs the pipeline
+Three harnesses share the work. Exactly-once retirement needs the pipeline
 and the replay buffer, so it runs on nd_core. Voting exit and unchecked
 reads are decided by the commit unit alone, so they run on nd_commit with a
 free bundle at C, which is small enough for a deep bound and for induction.
+The bypass proof needs the real operand path together with the decode of
+pairs and errOpc, the pipeline and the commit unit, so it runs on nd_core
+with the operand path put back.
 
 .. list-table::
    :header-rows: 1
@@ -1628,6 +1631,11 @@ free bundle at C, which is small enough for a deep bound and for induction.
        (dv/formal/core/nd_aslot_free.sv, nd_operands_free.sv). The fault
        log and the MPU registers, replaced by free CSR read data. The debug
        unit, tied off. irq_i is free on all 64 lines.
+   * - dv/formal/bypass/bypass.sby (tb_core with ND_CHECK_BYPASS)
+     - nd_core with nd_operands, nd_bypass and nd_dup_fwd
+     - As tb_core, but nd_operands, its register and accumulator files and
+       its bypass are the real RTL. The slot results stay free at every
+       stage. The retirement assertions of tb_core are left out.
    * - dv/formal/commit/tb_commit.sv
      - nd_commit with nd_vote
      - Everything before C. A free decoded bundle enters a C register that
@@ -1697,6 +1705,22 @@ Properties
        of nd_unchecked. It is the strengthening that makes the induction
        go through, and it is proved with the property.
      - tb_commit, k-induction
+   * - f_bypass_writer
+     - Every operand that E1 passes to E2 and takes from the bypass comes
+       from an operation that the pair rules let write that register: a
+       same-bundle duplicate, or its original when only the duplicate is
+       marked, or a split duplicate. A split original (TRF only) and the
+       marked member of a same-bundle pair with a healthy partner never
+       qualify. A load source must be a load that writes the register, and
+       a W source must be a write port whose operation qualifies.
+     - bypass harness, bounded (abc bmc3)
+   * - f_bypass_value
+     - The operand equals the result of that operation: the slot's own
+       result in its stage, except for a marked split duplicate, and the
+       value that the commit unit hands to W (c_wb_val) when the producer
+       commits at C in the same cycle, which also covers the marked split
+       duplicate. An operand from a W port equals that port's write data.
+     - bypass harness, bounded
 
 Covers show that the bounds hold the behaviour they are meant for:
 c_vote_replay (tb_core) reaches the commit of a bundle replayed after a
@@ -1711,10 +1735,39 @@ commits a read of the register its own entry opened.
 Pointer reads have no rule of their own. Pointers are written by PSET
 from a register, by PSETI and by their own post-modify updates, never by a
 pair, and the register read of PSET is covered by a_read_checked. The
-proofs do not cover the values on the bypass: the operands are cut away in
-tb_core and do not exist in tb_commit, so a bypass that forwarded a split
-original's result to its own in-place duplicate would not be found here.
-The top-level test pair_split checks that case by value.
+operands are cut away in tb_core and do not exist in tb_commit, so the
+values on the bypass are left to the bypass harness below. The top-level
+test pair_split also checks by value that a split duplicate reads the
+register and not its original's result.
+
+Operand bypass
+~~~~~~~~~~~~~~
+
+The specification lets a consumer read a result before its pair compares,
+because a mismatch discards every younger bundle before it commits. It
+never lets a consumer use a value that the register file would never hold.
+f_bypass_writer and f_bypass_value state this at E1, for every operand of
+a bundle that E1 hands to E2 (E1 valid, not held, no flush). The producer
+is the early source that nd_operands selected (u_operands.early_first,
+numbered as its source list) or the W port it selected (late_first). The
+rule for which member writes is written again in the checker from the
+pair rules, from the syllable fields mod, same_bundle, err_opc and the
+partner on RefFU, and does not read wb_owner or fwd_reg.
+
+Both assertions and their covers live in one bound checker,
+rtl/issue/nd_bypass_checker.sv, bound into nd_core by nd_bypass_bind.sv.
+In simulation they are concurrent assertions (a_bypass_writer,
+a_bypass_value and the covers c_bypass_*). The proof build defines
+ND_CHECK_BYPASS and the same flags are then asserted as immediate
+assertions (f_bypass_*), as in the other harnesses.
+
+The slot results are free at every stage, so a result forwarded from E2
+is compared with the slot's E2 result, not followed to its W. The value
+at W is compared only for a producer at C that commits in the same cycle.
+A marked split duplicate in E2 to E4 is checked for its writer rule but
+not for its value. Operators are marked by the program itself through a
+CSRW of the fault vector, as software may do, so no cut is needed for
+errOpc.
 
 The retirement chain has two known gaps. A bundle whose resolved next PC
 is its own PC could commit twice without breaking the chain, and a bundle

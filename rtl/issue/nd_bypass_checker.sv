@@ -65,23 +65,38 @@ module nd_bypass_checker
   // Sources are numbered youngest first as in nd_operands: per stage the
   // loads of E4 and C (high word, then low word, later slot first), then
   // the arithmetic slots, later slot first.
-  logic    [NumStages-1:0]                          live;
-  bundle_t [NumStages-1:0]                          stage;
-  logic    [NumStages-1:0][NumAslots-1:0][AccW-1:0] slot;
+  logic    [NumStages-1:0]           live;
+  bundle_t [NumStages-1:0]           stage;
+  logic    [NumAslots-1:0][Xlen-1:0] slot  [NumStages];
 
   assign live  = {c_valid, e4_valid, e3_valid, e2_valid};
   assign stage = {c_bundle, e4_bundle, e3_bundle, e2_bundle};
-  assign slot  = {slot_c, slot_e4, slot_e3, slot_e2};
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumAslots; s++) begin
+      slot[0][s] = slot_e2[s][Xlen-1:0];
+      slot[1][s] = slot_e3[s][Xlen-1:0];
+      slot[2][s] = slot_e4[s][Xlen-1:0];
+      slot[3][s] = slot_c[s][Xlen-1:0];
+    end
+  end
 
   logic [NumOperands-1:0] bad_writer;  // the producer may not write the register
   logic [NumOperands-1:0] bad_value;  // the value is not the producer's result at W
+  logic [NumOperands-1:0] bad_own;  // differs from the slot's result in its stage
+  logic [NumOperands-1:0] bad_commit;  // differs from what W writes for the bundle in C
+  logic [NumOperands-1:0] bad_late;  // differs from the W port it was taken from
   logic [NumOperands-1:0] from_split;  // the producer is a marked split duplicate
   logic [NumOperands-1:0] from_pair;  // the producer is a member of a same-bundle pair
   logic [NumOperands-1:0][NumStages-1:0] from_stage;
 
+  assign bad_value = bad_own | bad_commit | bad_late;
+
   always_comb begin
     bad_writer = '0;
-    bad_value  = '0;
+    bad_own    = '0;
+    bad_commit = '0;
+    bad_late   = '0;
     from_split = '0;
     from_pair  = '0;
     from_stage = '0;
@@ -120,14 +135,14 @@ module nd_bypass_checker
             end
             if (split_marked(stage[st], s)) begin
               from_split[p] = 1'b1;
-            end else if (opnd[p] != slot[st][s][Xlen-1:0]) begin
-              bad_value[p] = 1'b1;
+            end else if (opnd[p] != slot[st][s]) begin
+              bad_own[p] = 1'b1;
             end
             if (stage[st].aop[s].same_bundle) from_pair[p] = 1'b1;
             // the value W will write is known once the bundle commits
             if (st == NumStages - 1 && commit_now && c_wb_en[s]
                 && opnd[p] != c_wb_val[s][Xlen-1:0]) begin
-              bad_value[p] = 1'b1;
+              bad_commit[p] = 1'b1;
             end
           end
           n++;
@@ -141,7 +156,7 @@ module nd_bypass_checker
         if (late_first[p][j] && early_first[p] == '0) begin
           if (!reg_wr_en[port] || reg_wr_addr[port] != opnd_idx[p]
               || opnd[p] != reg_wr_data[port]) begin
-            bad_value[p] = 1'b1;
+            bad_late[p] = 1'b1;
           end
           if (port < NumAslots && !rule_writer(w_bundle, port)) bad_writer[p] = 1'b1;
           if (port >= NumAslots && port < NumAslots + LoadPorts && !w_bundle.lop[(port-NumAslots)/2].valid) begin
@@ -152,11 +167,35 @@ module nd_bypass_checker
 
       if (!opnd_use[p]) begin
         bad_writer[p] = 1'b0;
-        bad_value[p]  = 1'b0;
+        bad_own[p]    = 1'b0;
+        bad_commit[p] = 1'b0;
+        bad_late[p]   = 1'b0;
       end
     end
   end
 
+  // The proof takes the same flags as immediate assertions.
+`ifdef ND_CHECK_BYPASS
+  logic [NumStages-1:0] stage_hit;
+
+  always_comb begin
+    stage_hit = '0;
+    for (int unsigned p = 0; p < NumOperands; p++) begin
+      if (opnd_use[p]) stage_hit |= from_stage[p];
+    end
+    if (rst_ni) begin
+      f_bypass_writer : assert (!(e1_leave && bad_writer != '0));
+      f_bypass_commit : assert (!(e1_leave && bad_commit != '0));
+      f_bypass_late : assert (!(e1_leave && bad_late != '0));
+      f_bypass_e2 : cover (e1_leave && stage_hit[0]);
+      f_bypass_e3 : cover (e1_leave && stage_hit[1]);
+      f_bypass_e4 : cover (e1_leave && stage_hit[2]);
+      f_bypass_c : cover (e1_leave && stage_hit[3]);
+      f_bypass_split : cover (e1_leave && (from_split & opnd_use) != '0);
+      f_bypass_pair : cover (e1_leave && (from_pair & opnd_use) != '0);
+    end
+  end
+`else
   // An operand that E1 passes on comes from an operation that the pair rules
   // let write the register, and it is the value that operation writes at W.
   a_bypass_writer :
@@ -184,5 +223,7 @@ module nd_bypass_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni) e1_leave && (from_split & opnd_use) != '0);
   c_bypass_pair :
   cover property (@(posedge clk_i) disable iff (!rst_ni) e1_leave && (from_pair & opnd_use) != '0);
+
+`endif
 
 endmodule
