@@ -24,6 +24,7 @@ bind nd_core nd_bypass_checker u_bypass_checker (
     .commit_now (commit_now),
     .c_wb_en    (commit_bus.c_wb_en),
     .c_wb_val   (commit_bus.c_wb_val),
+    .c_fix      (u_commit.fix),
     .reg_wr_en  (reg_wr_en),
     .reg_wr_addr(reg_wr_addr),
     .reg_wr_data(reg_wr_data)

@@ -32,6 +32,7 @@ module nd_bypass_checker
     input logic commit_now,
     input logic [NumAslots-1:0] c_wb_en,
     input logic [NumAslots-1:0][AccW-1:0] c_wb_val,  // what W writes for the bundle in C
+    input logic [NumAslots-1:0] c_fix,  // a vote's majority replaces the result
     input logic [NumWrPorts-1:0] reg_wr_en,
     input logic [NumWrPorts-1:0][RegAddrW-1:0] reg_wr_addr,
     input logic [NumWrPorts-1:0][Xlen-1:0] reg_wr_data
@@ -139,8 +140,9 @@ module nd_bypass_checker
               bad_own[p] = 1'b1;
             end
             if (stage[st].aop[s].same_bundle) from_pair[p] = 1'b1;
-            // the value W will write is known once the bundle commits
-            if (st == NumStages - 1 && commit_now && c_wb_en[s]
+            // The value W will write is known once the bundle commits. After a vote
+            // every younger bundle is discarded, so a voted result is left out.
+            if (st == NumStages - 1 && commit_now && c_wb_en[s] && !c_fix[s]
                 && opnd[p] != c_wb_val[s][Xlen-1:0]) begin
               bad_commit[p] = 1'b1;
             end

@@ -15,6 +15,7 @@ cov: smtbmc yices
 [script]
 read_slang -DND_PROOF -DND_CHECK_BYPASS -F bypass.f --top tb_core
 prep -top tb_core
+setundef -undriven -anyseq
 
 [files]
 ../../../rtl/pkg/nd_pkg.sv
