@@ -1796,7 +1796,15 @@ vote_multi-two, vote_multi-four, vote_multi-orig, vote_sticky,
 vote_sticky-tmr, vote_noslot, vote_branch, vote_clear, vote_exc,
 vote_long, vote_loop, vote_nomaj, vote_replay_redirect, vote_reref,
 ecc_regs, ecc_dtcm, ecc_hold, ecc_itcm, ecc_writeback and
-ecc_writeback-inflight. It was not shown to fire in simulation.
+ecc_writeback-inflight. Verilator took the checker, and pair_split,
+sched_rules, fault_errop, vote_multi-two and ecc_regs passed under it
+(make vtop-NAME, seed 1). The checker was not shown to fire in
+simulation.
+
+Both bypass test bugs fail on f_bypass_writer at step 5, earlier than the
+unexplained f_bypass_commit failure of the unchanged tree at step 8, which
+f_bypass_writer never reached. This shows that the writer rule catches
+them, but it is no clean kill while the proof itself fails.
 
 The retirement chain has two known gaps. A bundle whose resolved next PC
 is its own PC could commit twice without breaking the chain, and a bundle
@@ -1959,12 +1967,12 @@ copies of the tree.
    * - bypass_split_original
      - A split original drives the register bypass.
      - make formal-bypass
-     - not run, because the proof fails without it
+     - failed, f_bypass_writer at step 5 (287 s)
    * - bypass_marked_member
      - Both members of a same-bundle pair drive the register bypass, so a
        marked member in the later slot wins.
      - make formal-bypass
-     - not run, because the proof fails without it
+     - failed, f_bypass_writer at step 5 (193 s)
 
 A vote whose third issue is delayed by a cycle per pair is not among the
 rows and was not run. With at most three pairs in the proof build, the
