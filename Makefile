@@ -16,9 +16,13 @@ UNIT_TESTS := $(UNIT_DIRS) $(patsubst tb_%.f,%,$(notdir $(wildcard dv/unit/*/tb_
   verilator-build kernels vkernels mutants mutant-equiv mutants-ci clean model-build
 all: lint elab test
 
-# CI: the six targets. Under make -j the longest jobs are listed first, so
-# that they start first.
-ci: verilator-build coverage test formal mutants lint elab
+# CI: the six targets. Make starts prerequisites in the order given, so the
+# Verilator build, the proofs and the longest single runs come first and
+# overlap the build, and the many short runs fill the cores after them.
+CI_FIRST := verilator-build formal faults-ci debug-steps vote-kernel-flip vote-random known-rtl \
+  kernel-fir vkernel-fir vkernel-fft256 mutants
+
+ci: $(CI_FIRST) coverage test lint elab
 
 # TOOLS
 # A missing tool fails the run here rather than as a skipped step later.
@@ -558,22 +562,24 @@ $(foreach k,$(filter fft_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := ff
 # dv/tests/cases/random_vote_seeds.txt
 VOTE_RANDOM_LIST := dv/tests/cases/random_vote_seeds.txt
 
-vote-random: model-build
+VOTE_RANDOM_SEEDS := $(shell awk '$$1 !~ /^\#/ && NF { print $$1 }' $(VOTE_RANDOM_LIST))
+
+# one target a program, so that they run side by side
+vote-random: $(addprefix vote-random-,$(VOTE_RANDOM_SEEDS))
+
+vote-random-%: model-build
 	mkdir -p $(BUILD)/random
-	status=0; \
-	while read -r seed kind rest; do \
-	  case $$seed in ''|'#'*) continue;; esac; \
-	  name=random_vote_$$seed; base=$(BUILD)/random/$$name; \
-	  gen=""; plus=""; \
-	  for word in $$rest; do case $$word in +*) plus="$$plus $$word";; *) gen="$$gen $$word";; esac; done; \
-	  python3 dv/scripts/randprog.py --seed $$seed $$gen -o $$base.s && \
-	  python3 dv/scripts/ndasm.py $$base.s -o $$base.img -m $$base.map && \
-	  fault=$$(python3 dv/scripts/randprog.py --seed $$seed --pick $$kind $$base.img \
-	    --ndrun $(BUILD)/model/ndrun) || exit 1; \
-	  echo "$$name: $$fault"; \
-	  bash dv/scripts/known_failure.sh $$name bash dv/scripts/run_test.sh -o $$base -i $$base.img $$name $$fault $$plus || status=1; \
-	done < $(VOTE_RANDOM_LIST); \
-	exit $$status
+	line=$$(awk -v seed=$* '$$1 == seed { print; found = 1 } END { exit !found }' $(VOTE_RANDOM_LIST)) \
+	  || { echo "random_vote_$*: no line in $(VOTE_RANDOM_LIST)"; exit 1; }; \
+	set -- $$line; kind=$$2; shift 2; \
+	name=random_vote_$*; base=$(BUILD)/random/$$name; gen=""; plus=""; \
+	for word in "$$@"; do case $$word in +*) plus="$$plus $$word";; *) gen="$$gen $$word";; esac; done; \
+	python3 dv/scripts/randprog.py --seed $* $$gen -o $$base.s && \
+	python3 dv/scripts/ndasm.py $$base.s -o $$base.img -m $$base.map && \
+	fault=$$(python3 dv/scripts/randprog.py --seed $* --pick $$kind $$base.img \
+	  --ndrun $(BUILD)/model/ndrun) || exit 1; \
+	echo "$$name: $$fault"; \
+	bash dv/scripts/known_failure.sh $$name bash dv/scripts/run_test.sh -o $$base -i $$base.img $$name $$fault $$plus
 
 # $(call vote_delay,CLEAN TEST,TESTS)
 define vote_delay
@@ -607,21 +613,20 @@ VOTE_FLIP_KERNELS := arf fir_short fft
 
 .PHONY: vote-kernel-flip
 
-vote-kernel-flip: model-build $(addprefix kernel-,$(VOTE_FLIP_KERNELS))
-	status=0; \
-	for kernel in $(VOTE_FLIP_KERNELS); do \
-	  python3 dv/scripts/kernels.py flips $(BUILD)/kernels/$$kernel.img $(BUILD)/model/ndrun \
-	    > $(BUILD)/kernels/$$kernel.flips || exit 1; \
-	  n=0; \
-	  while read -r fault; do \
-	    n=$$((n + 1)); run=$(BUILD)/kernels/$$kernel-flip$$n; \
-	    echo "$$kernel-flip$$n: $$fault"; \
-	    bash dv/scripts/run_test.sh -n $(SEED) -i $(BUILD)/kernels/$$kernel.img -o $$run.run \
-	      $$kernel $$fault +DUMP=$$run.dump +TIMEOUT=400000 || status=1; \
-	    python3 dv/scripts/kernels.py check $$kernel $$run.dump \
-	      --extra-cycles $(BUILD)/kernels/$$kernel.dump 24 || status=1; \
-	  done < $(BUILD)/kernels/$$kernel.flips; \
-	done; \
+vote-kernel-flip: $(addprefix vote-kernel-flip-,$(VOTE_FLIP_KERNELS))
+
+vote-kernel-flip-%: model-build kernel-%
+	python3 dv/scripts/kernels.py flips $(BUILD)/kernels/$*.img $(BUILD)/model/ndrun \
+	  > $(BUILD)/kernels/$*.flips
+	status=0; n=0; \
+	while read -r fault; do \
+	  n=$$((n + 1)); run=$(BUILD)/kernels/$*-flip$$n; \
+	  echo "$*-flip$$n: $$fault"; \
+	  bash dv/scripts/run_test.sh -n $(SEED) -i $(BUILD)/kernels/$*.img -o $$run.run \
+	    $* $$fault +DUMP=$$run.dump +TIMEOUT=400000 || status=1; \
+	  python3 dv/scripts/kernels.py check $* $$run.dump \
+	    --extra-cycles $(BUILD)/kernels/$*.dump 24 || status=1; \
+	done < $(BUILD)/kernels/$*.flips; \
 	exit $$status
 
 # FAULT CAMPAIGN
