@@ -1,0 +1,3 @@
+-F ../../../rtl/nd_top.f
+header_values.c
+tb_header.sv
