@@ -80,6 +80,10 @@ AXI slave view: the ITCM at offset 0x0_0000 and the DTCM at offset 0x2_0000.
 Only address bits 17:0 are decoded, and addresses in 0x1_0000 to 0x1_FFFF
 get DECERR.
 
+Software takes these addresses, the CSR addresses and fields and the APB
+offsets below from the C header include/naha_dsp.h, which make unit-header
+checks against the RTL.
+
 Reset
 -----
 

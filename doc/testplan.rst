@@ -1165,6 +1165,51 @@ Not covered yet
 - The kernel flip placements are spread over each kernel, not searched for
   the worst case. All 18 cost the same 12 cycles.
 
+Register header
+---------------
+
+``make unit-header`` checks the C register header include/naha_dsp.h
+against the RTL. dv/unit/header/header_values.c includes the header and
+hands every value to tb_header through DPI-C, with each function-like macro
+taken at every slot, operator, register and record it can name. tb_header
+compares the values with nd_pkg and the unit packages, with the parameters
+and decode functions of nd_debug and nd_axi_slv read through the instance,
+and, where the RTL has no named constant, with the behaviour of nd_top:
+
+- every APB offset is written or read with the core halted, and we compare
+  the register that answers, the space and index on the debug bus, the
+  breakpoint and watchpoint outputs and the DTCM bank that the TCM window
+  reaches,
+- every CSR address of the header is read through the debug unit after
+  reset, and every CSR but CYCLE, which counts, is compared with the reset
+  values of the CSR table,
+- GROUND, FAULTVEC, VOTECFG, MPUCFG and MPUCTL writes are compared with the
+  marks, bucket inputs and MPU settings they produce,
+- the field macros are applied to the words that the RTL returns.
+
+No vote runs, so the fault counters, bucket levels, FLOGSTAT fields and
+fault-log records are forced where the voting unit keeps them. The DSTATUS
+hit bits and machine-check bit are forced at the debug unit's inputs, and
+each single-bit field is taken as the bit that changes between two reads.
+The IRQPRIO fields and the schedule-violation TVAL bits are compared with
+the package constants only.
+
+gen.py lists the names that the header defines. A name that tb_header does
+not check fails the run, and so does an entry of the C table that no check
+takes. To see the test fail, we changed one value at a time in a scratch
+copy of the header (ND_CSR_FRM, ND_DBG_FLOG, ND_FLOG_DUP_SLOT, ND_DTCM_BANK,
+ND_DSTATUS_GROUND, ND_DSTATUS_MCHECK, ND_FLOGSTAT_OVERFLOW,
+ND_DSTATUS_SOFTRESET, ND_DCTRL_STEP, ND_VOTECFG_RESET, ND_CSR_FAULTCOUNT,
+ND_DBG_PTR, ND_MPU_SX) and added one unchecked name. Every run failed and
+named the changed value.
+
+=========================  ============================================
+Run                        Result
+=========================  ============================================
+``make unit-header``       5,759 passed, 0 failed, every one of the 181
+                           names of the header checked
+=========================  ============================================
+
 FMA
 ---
 
