@@ -1183,30 +1183,37 @@ and, where the RTL has no named constant, with the behaviour of nd_top:
 - every CSR address of the header is read through the debug unit after
   reset, and every CSR but CYCLE, which counts, is compared with the reset
   values of the CSR table,
-- GROUND, FAULTVEC, VOTECFG, MPUCFG and MPUCTL writes are compared with the
-  marks, bucket inputs and MPU settings they produce,
+- GROUND, FAULTVEC, VOTECFG, MPUCFG, MPUCTL, IRQEN and IRQPRIO writes are
+  compared with the marks, bucket inputs, MPU settings, enables and
+  priorities they produce, and IRQPEND with two raised irq_i lines,
+- the bundles of dv/unit/header/header_prog.s, loaded through the TCM
+  window, run from DPC into a schedule violation on a register, an
+  accumulator and a TRF entry, a breakpoint on each of the four, a load
+  and a store on each watchpoint, and a machine check with both members
+  of a pair marked, and CAUSE, TVAL, MCAUSE and DSTATUS are read after each,
 - the field macros are applied to the words that the RTL returns.
 
 No vote runs, so the fault counters, bucket levels, FLOGSTAT fields and
-fault-log records are forced where the voting unit keeps them. The DSTATUS
-hit bits and machine-check bit are forced at the debug unit's inputs, and
-each single-bit field is taken as the bit that changes between two reads.
-The IRQPRIO fields and the schedule-violation TVAL bits are compared with
-the package constants only.
+fault-log records are forced where the voting unit keeps them. Each
+single-bit field of DSTATUS, DCTRL and FLOGSTAT is also taken as the bit
+that changes between two reads, with the machine-check input and the hit
+bits forced at nd_debug for DSTATUS. IRQACT is only read at reset, because
+no interrupt is taken.
 
-gen.py lists the names that the header defines. A name that tb_header does
-not check fails the run, and so does an entry of the C table that no check
-takes. To see the test fail, we changed one value at a time in a scratch
-copy of the header (ND_CSR_FRM, ND_DBG_FLOG, ND_FLOG_DUP_SLOT, ND_DTCM_BANK,
-ND_DSTATUS_GROUND, ND_DSTATUS_MCHECK, ND_FLOGSTAT_OVERFLOW,
-ND_DSTATUS_SOFTRESET, ND_DCTRL_STEP, ND_VOTECFG_RESET, ND_CSR_FAULTCOUNT,
-ND_DBG_PTR, ND_MPU_SX) and added one unchecked name. Every run failed and
-named the changed value.
+gen.py lists the names that the header defines and assembles the bundles.
+A name that tb_header does not check fails the run, and so does an entry of
+the C table that no check takes. To see the test fail, we changed one value
+at a time in a scratch copy of the header (ND_CSR_FRM, ND_DBG_FLOG,
+ND_FLOG_DUP_SLOT, ND_DTCM_BANK, ND_DSTATUS_GROUND, ND_DSTATUS_MCHECK,
+ND_FLOGSTAT_OVERFLOW, ND_DSTATUS_SOFTRESET, ND_DCTRL_STEP, ND_VOTECFG_RESET,
+ND_CSR_FAULTCOUNT, ND_DBG_PTR, ND_MPU_SX, ND_TVAL_ACC, ND_DSTATUS_WATCH,
+ND_IRQ_PRIO_SHIFT, ND_CSR_IRQPEND, ND_PTR_P) and added one unchecked name.
+Every run failed and named the changed value.
 
 =========================  ============================================
 Run                        Result
 =========================  ============================================
-``make unit-header``       5,759 passed, 0 failed, every one of the 181
+``make unit-header``       6,974 passed, 0 failed, every one of the 181
                            names of the header checked
 =========================  ============================================
 

@@ -1,12 +1,15 @@
 #!/usr/bin/env python3
-"""Lists the names that include/naha_dsp.h defines, one a line, for the header testbench.
-A preprocessor line that is not a plain #define, the include guard or #endif stops the run."""
+"""Lists the names that include/naha_dsp.h defines, one a line, and assembles the bundles
+that the header testbench runs. A preprocessor line that is not a plain #define, the
+include guard or #endif stops the run."""
 import os
 import re
+import subprocess
 import sys
 
-HEADER = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', '..', 'include',
-                      'naha_dsp.h')
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.join(HERE, '..', '..', '..')
+HEADER = os.path.join(ROOT, 'include', 'naha_dsp.h')
 GUARD = 'NAHA_DSP_H'
 
 
@@ -30,6 +33,9 @@ def main():
     with open(os.path.join(out, 'header_names.txt'), 'w') as listing:
         listing.write(''.join(name + '\n' for name in names))
     print(f'header: {len(names)} names defined')
+    subprocess.run([sys.executable, os.path.join(ROOT, 'dv', 'scripts', 'ndasm.py'),
+                    os.path.join(HERE, 'header_prog.s'), '-o', os.path.join(out, 'header_prog.img'),
+                    '-m', os.path.join(out, 'header_prog.map')], check=True)
 
 
 if __name__ == '__main__':

@@ -4,6 +4,7 @@ module tb_header;
 
   localparam int unsigned MaxWaits = 200;
   localparam int unsigned HaltLimit = 2000;
+  localparam int unsigned WatchData = 32'h0002_0100;  // DTCM word that header_prog.s loads
 
   // Every name the header must define, and this testbench checks. The list is compared
   // with the names parsed from the header, so a new #define fails the run until it is
@@ -297,6 +298,7 @@ module tb_header;
   logic penable = 1'b0;
   logic pwrite = 1'b0;
   logic [31:0] pwdata = '0;
+  logic [63:0] irq = '0;
   logic [31:0] prdata;
   logic pready;
   logic pslverr;
@@ -308,7 +310,7 @@ module tb_header;
       .core_halted_o  (),
       .machine_check_o(),
       .fault_event_o  (),
-      .irq_i          ('0),
+      .irq_i          (irq),
       .m_axi_awid     (),
       .m_axi_awaddr   (),
       .m_axi_awlen    (),
@@ -457,11 +459,11 @@ module tb_header;
   endtask
 
   // HEADER TABLE AND NAMES
-  string parsed[$];
+  string parsed [$];
+  string outdir;
 
   task automatic load_header();
     int count;
-    string outdir;
     string name;
     int file;
     count = hdr_count();
@@ -1130,6 +1132,185 @@ module tb_header;
     compare("ND_MPUCTL_ENABLE cleared", 0, dut.mpu_cfg.enable);
   endtask
 
+  // INTERRUPT CSRS AS THE CONTROLLER RECEIVES THEM
+  task automatic check_irq();
+    int unsigned value;
+    int unsigned group;
+
+    for (int unsigned source = 0; source < nd_irq_pkg::NumIrq; source++) begin
+      apb_write("ND_IRQ_PRIO_CSR", hv(key1("ND_DBG_CSR", hv(key1("ND_IRQ_PRIO_CSR", source)))),
+                (source % 7 + 1) << hv(key1("ND_IRQ_PRIO_SHIFT", source)));
+      repeat (2) @(negedge clk);
+      compare(key1("ND_IRQ_PRIO_CSR and ND_IRQ_PRIO_SHIFT", source), source % 7 + 1,
+              dut.u_core.u_irq.prio_q[source]);
+      group = source / nd_irq_pkg::GroupSize * nd_irq_pkg::GroupSize;
+      for (int unsigned other = group; other < group + nd_irq_pkg::GroupSize; other++) begin
+        if (other != source) begin
+          driven($sformatf("priority of source %0d after the write for source %0d", other, source),
+                 dut.u_core.u_irq.prio_q[other], 0);
+        end
+      end
+    end
+    for (int unsigned group_csr = 0; group_csr < nd_irq_pkg::NumGroups; group_csr++) begin
+      apb_write("ND_CSR_IRQPRIO", hv(key1("ND_DBG_CSR", hv(key1("ND_CSR_IRQPRIO", group_csr)))), 0);
+    end
+
+    // enables, source 32w+n in bit n of IRQENw
+    for (int unsigned word = 0; word < 2; word++) begin
+      apb_write("ND_CSR_IRQEN", hv(key1("ND_DBG_CSR", hv(key1("ND_CSR_IRQEN", word)))),
+                32'h0000_0021 << (3 * word));
+      repeat (2) @(negedge clk);
+      compare(key1("ND_CSR_IRQEN", word), 64'(32'h0000_0021 << (3 * word)) << (32 * word),
+              dut.u_core.u_irq.enable_q);
+      apb_write("ND_CSR_IRQEN", hv(key1("ND_DBG_CSR", hv(key1("ND_CSR_IRQEN", word)))), 0);
+    end
+
+    // pending requests, sources 3 and 37 raised on irq_i
+    irq = (64'd1 << 3) | (64'd1 << 37);
+    repeat (8) @(negedge clk);
+    apb_read("ND_CSR_IRQPEND", hv(key1("ND_DBG_CSR", hv(key1("ND_CSR_IRQPEND", 0)))), value);
+    driven("ND_CSR_IRQPEND(0) with sources 3 and 37 raised", value, irq[31:0]);
+    apb_read("ND_CSR_IRQPEND", hv(key1("ND_DBG_CSR", hv(key1("ND_CSR_IRQPEND", 1)))), value);
+    driven("ND_CSR_IRQPEND(1) with sources 3 and 37 raised", value, irq[63:32]);
+    irq = '0;
+    repeat (8) @(negedge clk);
+  endtask
+
+  // PROGRAM RUNS
+  int unsigned labels[string];
+
+  function automatic int unsigned label(string name);
+    if (!labels.exists(name)) begin
+      failed++;
+      $display("FAIL no label %s in header_prog.map", name);
+      return 0;
+    end
+    return labels[name];
+  endfunction
+
+  task automatic load_program();
+    int file;
+    int unsigned address;
+    logic [63:0] data;
+    string name;
+    int words = 0;
+    file = $fopen({outdir, "/header_prog.img"}, "r");
+    if (file == 0) $fatal(1, "tb_header: no %s/header_prog.img", outdir);
+    while ($fscanf(
+        file, "%h %h\n", address, data
+    ) == 2) begin
+      apb_write("ND_DBG_TCMADDR", hv("ND_DBG_TCMADDR"), hv("ND_SLV_ITCM_OFFSET") + address - hv(
+                "ND_ITCM_BASE"));
+      apb_write("ND_DBG_TCMDATA", hv("ND_DBG_TCMDATA"), data[31:0]);
+      apb_write("ND_DBG_TCMDATA", hv("ND_DBG_TCMDATA"), data[63:32]);
+      words++;
+    end
+    $fclose(file);
+    if (words == 0) $fatal(1, "tb_header: header_prog.img is empty");
+    file = $fopen({outdir, "/header_prog.map"}, "r");
+    if (file == 0) $fatal(1, "tb_header: no %s/header_prog.map", outdir);
+    while ($fscanf(file, "%s %h\n", name, address) == 2) labels[name] = address;
+    $fclose(file);
+  endtask
+
+  task automatic run_from(string name);
+    int cycles = 0;
+    apb_write("ND_DBG_DPC", hv("ND_DBG_DPC"), label(name));
+    apb_write("ND_DCTRL_RESUME", hv("ND_DBG_DCTRL"), hv("ND_DCTRL_RESUME"));
+    while (dut.debug_bus.halted && cycles < 50) begin
+      @(negedge clk);
+      cycles++;
+    end
+    expect_true(!dut.debug_bus.halted, {name, ": the core starts"});
+    wait_halted(name);
+  endtask
+
+  // a trap that ended in the handler's HALT
+  task automatic check_trap(string name, string cause_key, output int unsigned tval);
+    int unsigned value;
+    apb_read("ND_DBG_DSTATUS", hv("ND_DBG_DSTATUS"), value);
+    compare({"ND_HALT_INSTR after ", name}, hv("ND_HALT_INSTR"), dut.debug_bus.reason);
+    compare({"ND_DSTATUS_REASON after ", name}, field("ND_DSTATUS_REASON", value),
+            dut.debug_bus.reason);
+    apb_read("ND_CSR_CAUSE", hv(key1("ND_DBG_CSR", hv("ND_CSR_CAUSE"))), value);
+    compare({cause_key, " from ", name}, hv(cause_key), value);
+    apb_read("ND_CSR_TVAL", hv(key1("ND_DBG_CSR", hv("ND_CSR_TVAL"))), tval);
+  endtask
+
+  task automatic check_programs();
+    int unsigned value;
+    int unsigned tval;
+
+    load_program();
+    apb_write("ND_CSR_TVEC", hv(key1("ND_DBG_CSR", hv("ND_CSR_TVEC"))), label("handler"));
+
+    // schedule violations: register r10, accumulator a2 and TRF entry 4
+    run_from("sched_reg");
+    check_trap("sched_reg", "ND_CAUSE_SCHEDULE", tval);
+    driven("TVAL of the violation on r10", tval, 10);
+    run_from("sched_acc");
+    check_trap("sched_acc", "ND_CAUSE_SCHEDULE", tval);
+    compare("ND_TVAL_ACC with accumulator a2", hv("ND_TVAL_ACC") | 2, tval);
+    run_from("sched_trf");
+    check_trap("sched_trf", "ND_CAUSE_SCHEDULE", tval);
+    compare("ND_TVAL_TRF with TRF entry 4", hv("ND_TVAL_TRF") | 4, tval);
+
+    // breakpoints, on the second bundle because the first one after RESUME ignores them
+    for (int unsigned i = 0; i < NumBreak; i++) begin
+      apb_write("ND_DBG_BP", hv(key1("ND_DBG_BP", i)), label("bp_target") | hv("ND_BP_ENABLE"));
+      run_from("bp_start");
+      apb_read("ND_DBG_DSTATUS", hv("ND_DBG_DSTATUS"), value);
+      compare(key1("ND_DSTATUS_BREAK at breakpoint", i), field("ND_DSTATUS_BREAK", value), 1 << i);
+      compare(key1("ND_HALT_BREAK at breakpoint", i), hv("ND_HALT_BREAK"), dut.debug_bus.reason);
+      compare(key1("ND_DSTATUS_REASON at breakpoint", i), field("ND_DSTATUS_REASON", value),
+              dut.debug_bus.reason);
+      apb_read("ND_DBG_DPC", hv("ND_DBG_DPC"), value);
+      driven(key1("DPC at breakpoint", i), value, label("bp_target"));
+      apb_write("ND_DBG_BP", hv(key1("ND_DBG_BP", i)), 0);
+    end
+
+    // watchpoints on a load and a store through p2
+    apb_write("ND_DBG_PTR", hv(key2("ND_DBG_PTR", hv("ND_PTR_P"), 2)), WatchData);
+    for (int unsigned j = 0; j < NumWatch; j++) begin
+      apb_write("ND_DBG_WPADDR", hv(key1("ND_DBG_WPADDR", j)), WatchData);
+      apb_write("ND_DBG_WPMASK", hv(key1("ND_DBG_WPMASK", j)), 32'hffff_ffff);
+      apb_write("ND_DBG_WPCTRL", hv(key1("ND_DBG_WPCTRL", j)), hv("ND_WPCTRL_LOAD"));
+      run_from("wp_start");
+      apb_read("ND_DBG_DSTATUS", hv("ND_DBG_DSTATUS"), value);
+      compare(key1("ND_DSTATUS_WATCH at a load", j), field("ND_DSTATUS_WATCH", value), 1 << j);
+      compare(key1("ND_HALT_WATCH at a load", j), hv("ND_HALT_WATCH"), dut.debug_bus.reason);
+      compare(key1("ND_DSTATUS_REASON at a load", j), field("ND_DSTATUS_REASON", value),
+              dut.debug_bus.reason);
+      apb_read("ND_DBG_DPC", hv("ND_DBG_DPC"), value);
+      driven(key1("DPC at the watched load", j), value, label("wp_load"));
+
+      apb_write("ND_DBG_WPADDR", hv(key1("ND_DBG_WPADDR", j)), WatchData + 8);
+      apb_write("ND_DBG_WPCTRL", hv(key1("ND_DBG_WPCTRL", j)), hv("ND_WPCTRL_STORE"));
+      run_from("wp_start");
+      apb_read("ND_DBG_DSTATUS", hv("ND_DBG_DSTATUS"), value);
+      compare(key1("ND_DSTATUS_WATCH at a store", j), field("ND_DSTATUS_WATCH", value), 1 << j);
+      compare(key1("ND_HALT_WATCH at a store", j), hv("ND_HALT_WATCH"), dut.debug_bus.reason);
+      apb_read("ND_DBG_DPC", hv("ND_DBG_DPC"), value);
+      driven(key1("DPC at the watched store", j), value, label("wp_store"));
+      apb_write("ND_DBG_WPCTRL", hv(key1("ND_DBG_WPCTRL", j)), 0);
+    end
+
+    // machine check: both members of an A0 and A1 pair marked for the ALU
+    apb_write("ND_DBG_GROUND", hv("ND_DBG_GROUND"), hv(key2("ND_GROUND_OP", 0, hv("ND_OP_ALU"))
+              ) | hv("ND_GROUND_RETIRE"));
+    apb_write("ND_DBG_GROUND", hv("ND_DBG_GROUND"), hv(key2("ND_GROUND_OP", 1, hv("ND_OP_ALU"))
+              ) | hv("ND_GROUND_RETIRE"));
+    run_from("mc_start");
+    check_trap("mc_start", "ND_CAUSE_MCHECK", tval);
+    apb_read("ND_CSR_MCAUSE", hv(key1("ND_DBG_CSR", hv("ND_CSR_MCAUSE"))), value);
+    compare("ND_MC_BOTH_MARKED from mc_start", hv("ND_MC_BOTH_MARKED"), value);
+    apb_read("ND_DBG_DSTATUS", hv("ND_DBG_DSTATUS"), value);
+    expect_true(dut.machine_check_o, "machine_check_o after mc_start");
+    bit_set("ND_DSTATUS_MCHECK after mc_start", hv("ND_DSTATUS_MCHECK"), value);
+    apb_write("ND_DBG_GROUND", hv("ND_DBG_GROUND"), hv(key2("ND_GROUND_OP", 0, hv("ND_OP_ALU"))));
+    apb_write("ND_DBG_GROUND", hv("ND_DBG_GROUND"), hv(key2("ND_GROUND_OP", 1, hv("ND_OP_ALU"))));
+  endtask
+
   // RUN CONTROL AND DSTATUS
   task automatic check_run_control();
     int unsigned value;
@@ -1275,7 +1456,9 @@ module tb_header;
     check_debug_registers();
     check_fault_state();
     check_mpu();
+    check_irq();
     check_run_control();
+    check_programs();
     check_names();
 
     $display("tb_header: %0d passed, %0d failed", passed, failed);
