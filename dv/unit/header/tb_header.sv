@@ -222,7 +222,7 @@ module tb_header;
     end
   endfunction
 
-  // a driven check, where the header gave the offset of the last transfer and the expected value
+  // checks of a driven unit, printed with the offset of the last transfer
   function automatic void driven(string name, longint unsigned observed, longint unsigned expected);
     if (observed == expected) begin
       passed++;
@@ -725,9 +725,7 @@ module tb_header;
   endtask
 
   // CSRS AFTER RESET
-  // Every CSR of the header is read through the debug unit while the core waits in the
-  // reset state. A read decodes to the CSR space at that address, gets no pslverr and
-  // returns the reset value of the CSR table: CYCLE counts, the others are fixed.
+  // CYCLE counts, so only its decode is checked.
   task automatic check_csr_reset();
     int unsigned address;
     int unsigned value;
@@ -754,7 +752,7 @@ module tb_header;
 
   // CORE STATE WINDOW
   // The decode of each window is read on the debug bus to the core, and the values written
-  // are read back where the core keeps them.
+  // are read back over APB.
   task automatic check_core_state();
     int unsigned value;
     logic [31:0] written;
@@ -886,7 +884,7 @@ module tb_header;
   logic [NumAslots-1:0][NumOpClass-1:0][FaultCountW-1:0] counts;
   logic [NumAslots-1:0][NumOpClass-1:0][BucketW-1:0] levels;
 
-  // a record word as the fault-log table of the voting note lays it out
+  // expected record words
   function automatic logic [31:0] record_word(int unsigned r, int unsigned w);
     nd_vote_pkg::flog_record_t rec;
     rec = records[r];
