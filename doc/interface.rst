@@ -81,7 +81,7 @@ Only address bits 17:0 are decoded, and addresses in 0x1_0000 to 0x1_FFFF
 get DECERR.
 
 Software takes these addresses, the CSR addresses and fields and the APB
-offsets below from the C header include/naha_dsp.h, which make unit-header
+offsets below from the C header include/naha_dsp.h, which ``make unit-header``
 checks against the RTL.
 
 Reset
