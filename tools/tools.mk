@@ -36,5 +36,6 @@ PNR_FLOW = OPENROAD_EXE=$(shell command -v $(PNR)) POST_SYNTH_TCL=$(ROOT)/tools/
 # equivalence of a routed netlist with the RTL of its unit
 PNR_EQV = bash $(ROOT)/tools/eqv/layout_eqcheck.sh
 
-# port budgets of the layout units from the border paths of make pnr-budget
+# port times of the layout units in the netlist of make pnr-budget, and their budgets
+PNR_TIMES = $(PNR) -exit -no_splash $(ROOT)/tools/pnr/border_times.tcl
 PNR_BUDGET = python3 $(ROOT)/tools/syn/border_budget.py

@@ -6,179 +6,106 @@ from pathlib import Path
 
 PERIOD = 3125.0
 UNCERTAINTY = 60.0
-STEP = re.compile(r"^\s+(-?[\d.]+)\s+(-?[\d.]+)\s+[v^]\s+\d+\s+[\d.]+\s+[\d.]+\s+(\S+)")
-ARRIVAL = re.compile(r"^\s+(-?[\d.]+)\s+arrival at (\S+)")
-REQUIRED = re.compile(r"^\s+(-?[\d.]+)\s+required")
-START = re.compile(r"^Startpoint (\S+?),")
+SKIPPED = {"clk_i", "rst_ni", "core_rst_ni"}
 
 
-def inside(pin, instance):
-    return pin.startswith(instance + "/") or pin.startswith(instance + ".")
+def up(value):
+    return max(0, math.ceil(value / 5) * 5)
 
 
-def read_paths(path):
-    paths = []
-    current = None
+def read_times(path):
+    """Port, way and time in nd_top of each port bit of one unit, as the router's timer gave them."""
+    times = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
-        if line.startswith("Endpoint "):
-            current = {"steps": []}
-            paths.append(current)
-        elif (match := START.match(line)) and current is not None:
-            current["start"] = match.group(1)
-        elif (match := STEP.match(line)) and current is not None:
-            current["steps"].append((float(match.group(2)), match.group(3)))
-        elif (match := ARRIVAL.match(line)) and current is not None:
-            current["arrival"] = float(match.group(1))
-            current["end"] = match.group(2)
-        elif (match := REQUIRED.match(line)) and current is not None:
-            current["required"] = float(match.group(1))
-    for entry in paths:
-        for key in ("start", "arrival", "end", "required"):
-            if key not in entry or not entry["steps"]:
-                sys.exit(f"border_budget: {path}: a path lacks its {key}")
-    return paths
+        match = re.fullmatch(r"\{?([^ {}]+)\}? (in|out) (-?\d+(?:\.\d+)?|none)", line)
+        if not match:
+            sys.exit(f"border_budget: {path}:{number}: cannot parse '{line}'")
+        port, way, time = match.groups()
+        times.append((port, way, None if time == "none" else float(time)))
+    if not times:
+        sys.exit(f"border_budget: {path}: no port")
+    return times
 
 
-SIDES = [
-    ("u_core/u_commit/u_vote", "vote"),
-    ("u_core/u_commit", "commit"),
-    ("u_core/g_aslot", "aslot"),
-    ("u_core", "core"),
-    ("u_mem/u_dtcm", "dtcm"),
-    ("u_mem", "mem"),
-    ("u_fetch", "fetch"),
-    ("u_debug", "debug"),
-    ("u_axi_slv", "axi_slv"),
-    ("u_axi_mst", "axi_mst"),
-]
-
-
-def side(pin):
-    if "/" not in pin:
-        return "port"
-    for prefix, name in SIDES:
-        if pin.startswith(prefix + "/") or pin.startswith(prefix + "."):
-            return name
-    return "top"
-
-
-def budgets(paths, instance, incoming):
-    """Worst share of the period spent outside the unit, by the unit on the other side."""
-    worst = {}
-    for entry in paths:
-        steps = entry["steps"]
-        flags = [inside(pin, instance) for _, pin in steps]
-        if incoming:
-            # time spent up to the last cell outside the unit
-            if flags[0] or not any(flags):
-                continue
-            first = flags.index(True)
-            share = steps[first - 1][0]
-            other = side(entry["start"])
-        else:
-            # time from the last cell inside the unit to the capture, with setup
-            if not any(flags) or inside(entry["end"], instance):
-                continue
-            last = len(flags) - 1 - flags[::-1].index(True)
-            share = entry["arrival"] - steps[last][0] + PERIOD - UNCERTAINTY - entry["required"]
-            other = side(entry["end"])
-        worst[other] = max(worst.get(other, share), share)
-    return worst
-
-
-def read_buses(path):
-    """The worst path through each bus of the unit's ports, as bus -> text."""
-    sections = {}
-    current = None
-    for line in path.read_text().splitlines(keepends=True):
-        match = re.match(r"^Bus (\S+)$", line.rstrip("\n"))
-        if match:
-            current = match.group(1)
-            sections[current] = ""
-        elif current is None:
-            sys.exit(f"border_budget: {path}: text before the first bus")
-        else:
-            sections[current] += line
-    if not sections:
-        sys.exit(f"border_budget: {path}: no bus")
-    return sections
-
-
-def bus_budgets(folder, name, instance):
-    """Worst share outside the unit of the paths through each bus of its ports, both ways."""
+def shares(times):
+    """Share of the period spent outside the unit: the arrival of an input, and for an
+    output the time from its pin to the capture with setup."""
     table = {}
-    for bus, text in read_buses(folder / f"boundary_bus_{name}.txt").items():
-        scratch = folder / f".bus_{name}.txt"
-        scratch.write_text(text)
-        paths = read_paths(scratch)
-        scratch.unlink()
-        port = bus[len(instance) + 1 :]
-        for way, incoming in (("in", True), ("out", False)):
-            worst = budgets(paths, instance, incoming)
-            table.setdefault(port, {})[way] = max(worst.values()) if worst else None
+    for port, way, time in times:
+        if port.split("[")[0] in SKIPPED:
+            continue
+        if time is None:
+            share = None
+        elif way == "in":
+            share = time
+        else:
+            share = PERIOD - UNCERTAINTY - time
+        table[(port, way)] = share
     return table
 
 
-def in_bus_budgets(folder, name, instance):
-    """Worst share outside the unit of the paths that end inside it, for each named input bus."""
-    table = {}
-    for bus, text in read_buses(folder / f"boundary_inbus_{name}.txt").items():
-        scratch = folder / f".inbus_{name}.txt"
-        scratch.write_text(text)
-        paths = read_paths(scratch)
-        scratch.unlink()
-        worst = budgets(paths, instance, True)
-        if not worst:
-            sys.exit(f"border_budget: no path enters {name} through {bus}")
-        table[bus[len(instance) + 1 :]] = {"in": max(worst.values())}
-    return table
+def ranges(indexes):
+    """Bit indexes as ranges, such as 0-7 12."""
+    parts = []
+    for index in sorted(indexes):
+        if parts and parts[-1][1] == index - 1:
+            parts[-1][1] = index
+        else:
+            parts.append([index, index])
+    return " ".join(str(low) if low == high else f"{low}-{high}" for low, high in parts)
+
+
+def bus_lines(unit, table):
+    """One line for each figure of a bus, with the bits that take it, or none if all do."""
+    buses = {}
+    for (port, way), share in table.items():
+        match = re.fullmatch(r"(.*)\[(\d+)\]", port)
+        bus, index = (match.group(1), int(match.group(2))) if match else (port, None)
+        figure = 0 if share is None else up(share)
+        buses.setdefault((bus, way), {}).setdefault(figure, []).append(index)
+    lines = []
+    for (bus, way), figures in sorted(buses.items()):
+        if len(figures) == 1 or None in next(iter(figures.values())):
+            figure, indexes = next(iter(figures.items()))
+            lines.append(f"  {unit} {{{bus}}} {way} {figure} {{}}")
+            continue
+        for figure, indexes in sorted(figures.items()):
+            lines.append(f"  {unit} {{{bus}}} {way} {figure} {{{ranges(indexes)}}}")
+    return lines
 
 
 def main():
-    if len(sys.argv) < 3:
-        sys.exit("usage: border_budget.py DIR [--tcl FILE] [--buses NAME,..] [--in-buses NAME,..] NAME=INSTANCE..")
+    if len(sys.argv) < 4 or sys.argv[2] != "--tcl":
+        sys.exit("usage: border_budget.py DIR --tcl FILE NAME..")
     folder = Path(sys.argv[1])
-    items = sys.argv[2:]
-    tcl = None
-    bus_units = []
-    if items[:1] == ["--tcl"]:
-        tcl = Path(items[1])
-        items = items[2:]
-    if items[:1] == ["--buses"]:
-        bus_units = items[1].split(",")
-        items = items[2:]
-    in_bus_units = []
-    if items[:1] == ["--in-buses"]:
-        in_bus_units = items[1].split(",")
-        items = items[2:]
+    tcl = Path(sys.argv[3])
     lines = []
-    print(f"{'unit':8} {'way':4} {'worst ps':>8}  by the other side")
-    for item in items:
-        name, instance = item.split("=", 1)
-        instance = re.sub(r"\?(\d)\?", r"[\1]", instance)
-        for way, incoming in (("in", True), ("out", False)):
-            worst = budgets(read_paths(folder / f"boundary_{way}_{name}.txt"), instance, incoming)
-            total = f"{max(worst.values()):.1f}" if worst else "-"
-            sides = ", ".join(f"{other} {value:.1f}" for other, value in sorted(worst.items(), key=lambda kv: -kv[1]))
-            print(f"{name:8} {way:4} {total:>8}  {sides}")
-        if tcl and (name in bus_units or name in in_bus_units):
-            table = bus_budgets(folder, name, instance) if name in bus_units else {}
-            if name in in_bus_units:
-                # inputs whose paths through the net all ran outside: the paths that end inside
-                for port, ways in in_bus_budgets(folder, name, instance).items():
-                    if table.get(port, {}).get("in") is None:
-                        table.setdefault(port, {})["in"] = ways["in"]
-            for port, ways in sorted(table.items()):
-                for way in ("in", "out"):
-                    if ways.get(way) is not None:
-                        lines.append(f"  nd_{name} {{{port}}} {way} {math.ceil(ways[way] / 5) * 5}")
-    if tcl:
-        tcl.write_text(
-            "# Generated by make pnr-budget (border_budget.py of the synthesis tools) from the\n"
-            "# worst synthesized paths through each port bus of each unit in nd_top.\n"
-            "# Unit, port bus, way and the share of the period spent outside the unit, in ps.\n"
-            "set port_budgets {\n" + "\n".join(lines) + "\n}\n"
+    worst_lines = []
+    print(f"{'unit':12} {'inputs':>6} {'outputs':>7} {'untimed':>7} {'worst in':>8} {'worst out':>9}")
+    for name in sys.argv[4:]:
+        table = shares(read_times(folder / f"times_{name}.txt"))
+        timed = {key: share for key, share in table.items() if share is not None}
+        worst = {
+            way: max((share for (_, port_way), share in timed.items() if port_way == way), default=0.0)
+            for way in ("in", "out")
+        }
+        counts = {way: sum(1 for (_, port_way) in table if port_way == way) for way in ("in", "out")}
+        untimed = len(table) - len(timed)
+        print(
+            f"nd_{name:9} {counts['in']:6} {counts['out']:7} {untimed:7} {worst['in']:8.1f} {worst['out']:9.1f}"
         )
+        worst_lines.append(f"  nd_{name} {{{up(worst['in'])} {up(worst['out'])}}}")
+        lines.extend(bus_lines(f"nd_{name}", table))
+    tcl.write_text(
+        "# Generated by make pnr-budget (border_budget.py of the synthesis tools) from the\n"
+        "# times at the ports of each layout unit in the synthesized nd_top.\n"
+        "# Unit, worst input and output share of the period spent outside it, in ps.\n"
+        "set unit_worst {\n" + "\n".join(worst_lines) + "\n}\n"
+        "# Unit, port, way, share in ps and the bits that take it (all if none are given).\n"
+        "# A port that no timed path of nd_top crosses (a constant, or an output that nothing\n"
+        "# timed reads) has 0.\n"
+        "set port_budgets {\n" + "\n".join(lines) + "\n}\n"
+    )
 
 
 if __name__ == "__main__":

@@ -8,9 +8,7 @@ set keep {}
 set units {}
 set period ""
 set stages ""
-set boundaries {}
-set bus_units {}
-set in_buses {}
+set borders {}
 foreach {key value} $argv {
   switch -- $key {
     top { set top $value }
@@ -22,9 +20,7 @@ foreach {key value} $argv {
     unit { lappend units {*}[split $value =] }
     period { set period $value }
     stages { set stages $value }
-    boundary { lappend boundaries {*}[split $value =] }
-    buses { lappend bus_units $value }
-    inbus { lappend in_buses {*}[split $value =] }
+    border { lappend borders {*}[split $value =] }
     default { error "synth.tcl: unknown argument $key" }
   }
 }
@@ -120,60 +116,63 @@ foreach {name pattern} $units {
   report_checks -to $cells -path_count 2 > $out/paths_to_$name.txt
   report_checks -from $cells -path_count 2 > $out/paths_from_$name.txt
 }
-# PATHS ACROSS UNIT BORDERS
-# The worst paths through the named nets of a kept instance, which are its ports and
-# a few kept wires, from which the port delays of its own layout are taken. Nets of
-# kept modules inside it are left out.
-foreach {name instance} $boundaries {
-  set nets {}
+# PINS ACROSS UNIT BORDERS
+# For each named net of a kept instance whose leaf pins lie on both sides of its
+# border (its ports), the port, its way and the pins outside: the driver of an input,
+# the loads of an output. The router's timer reads them from the flat netlist, whose
+# names join levels with a period. Nets of modules kept inside the unit are left out.
+proc flat_pin {name} {
+  set last [string last / $name]
+  return "[string map {/ .} [string range $name 0 [expr {$last - 1}]]]/[string range $name [expr {$last + 1}] end]"
+}
+foreach {name instance} $borders {
+  set report [open $out/border_$name.txt w]
+  set count 0
   foreach net [get_nets -quiet $instance/*] {
     set local [string range [get_full_name $net] [string length $instance/] end]
-    if {![string match _* $local] && [string first / $local] < 0} {
-      lappend nets $net
+    if {[string match _* $local] || [string first / $local] >= 0} {
+      continue
     }
+    set inner {}
+    set outer {}
+    set way ""
+    foreach pin [get_pins -quiet -of_objects $net] {
+      set full [get_full_name $pin]
+      set inside [string match $instance/* $full]
+      if {[$pin is_driver]} {
+        set way [expr {$inside ? "out" : "in"}]
+      }
+      if {$inside} {
+        lappend inner $full
+      } else {
+        lappend outer [list pin [flat_pin $full] [expr {[$pin is_driver] ? "driver" : "load"}]]
+      }
+    }
+    foreach port [get_ports -quiet -of_objects $net] {
+      if {[get_property $port direction] eq "input"} {
+        set way in
+      }
+      lappend outer [list port [get_full_name $port] [expr {[get_property $port direction] eq "input" ? "driver" : "load"}]]
+    }
+    if {[llength $inner] == 0 || [llength $outer] == 0} {
+      continue
+    }
+    if {$way eq ""} {
+      set way in
+    }
+    puts $report [list $local $way $outer]
+    incr count
   }
-  if {[llength $nets] == 0} { error "synth.tcl: boundary $name matches no net ($instance)" }
-  set cells [get_cells $instance/*]
-  report_checks -through $nets -to $cells -path_count 500 > $out/boundary_in_$name.txt
-  report_checks -from $cells -through $nets -path_count 500 > $out/boundary_out_$name.txt
-
-  # the 20 worst endpoints through each bus of named nets, which also finds paths that
-  # cross the unit from port to port. The worst alone often stays inside the unit.
-  if {$name ni $bus_units} {
-    continue
-  }
-  set buses {}
-  foreach net $nets {
-    dict lappend buses [regsub {\[\d+\]$} [get_full_name $net] ""] $net
-  }
-  set report $out/boundary_bus_$name.txt
-  close [open $report w]
-  dict for {bus members} $buses {
-    set channel [open $report a]
-    puts $channel "Bus $bus"
-    close $channel
-    report_checks -through $members -path_count 20 >> $report
-  }
+  close $report
+  if {$count == 0} { error "synth.tcl: border $name matches no port net ($instance)" }
 }
-# PATHS INTO NAMED INPUT BUSES
-# For an input whose paths through its net all run outside the unit, the 20 worst
-# endpoints inside the unit that the input reaches.
-set started {}
-foreach {name bus} $in_buses {
-  set index [lsearch -exact $boundaries $name]
-  if {$index < 0 || $index % 2 != 0} { error "synth.tcl: inbus $name has no boundary" }
-  set instance [lindex $boundaries [expr {$index + 1}]]
-  set members [get_nets -quiet [list $instance/$bus "$instance/$bus\\\[*\\\]"]]
-  if {[llength $members] == 0} { error "synth.tcl: inbus $name matches no net ($instance/$bus)" }
-  set report $out/boundary_inbus_$name.txt
-  if {$name ni $started} {
-    close [open $report w]
-    lappend started $name
+if {[llength $borders] > 0} {
+  set loads [open $out/net_loads.txt w]
+  foreach net [get_nets *] {
+    puts $loads [list [string map {/ .} [get_full_name $net]] [get_property $net capacitance]]
   }
-  set channel [open $report a]
-  puts $channel "Bus $instance/$bus"
-  close $channel
-  report_checks -through $members -to [get_cells $instance/*] -path_count 20 >> $report
+  close $loads
+  write_netlist -flat $out/${top}_flat.v
 }
 report_estimate -path_count 4 > $out/estimate.txt
 report_memories > $out/memories.txt
