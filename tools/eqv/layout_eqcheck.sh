@@ -31,6 +31,12 @@ if grep -q -E '^(x|undriven|full_case|parallel_case)\b' "$out/in/findings.txt"; 
   golden_x=dont_care
 fi
 
+# A unit without registers, such as nd_fdc, has no clock to name.
+clocks="clock: ['clk_i']"
+if ! grep -q -E '^\s*input\s+(\[[^]]*\]\s*)?clk_i\s*;' "$out/in/net.v"; then
+  clocks=""
+fi
+
 libs=""
 for lib in "$lib_dir"/asap7sc7p5t_{AO,OA,SIMPLE}_RVT_SS_nldm_211120.lib.gz \
   "$lib_dir"/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -49,7 +55,7 @@ liberty_files: [${libs%, }]
 mode: replace
 golden_x: $golden_x
 coarse_cells: true
-clock: ['clk_i']
+$clocks
 hints: ['in/stages']
 budget_wall_s: 1800
 report_json: 'report.json'
