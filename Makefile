@@ -314,21 +314,31 @@ known-rtl:
 # flow from its netlist. The flow would synthesize again unless its own netlist and
 # SDC are named as up to date (-o).
 PNR_DIR := $(BUILD)/pnr
-PNR_KEPT := $(SYN_UNITS_KEPT) nd_debug nd_vote nd_dtcm
-PNR_BORDERS := aslot=u_core/g_aslot?0?.u_aslot vote=u_core/u_commit/u_vote debug=u_debug axi_slv=u_axi_slv \
-  axi_mst=u_axi_mst dtcm=u_mem/u_dtcm
-# units whose port buses get budgets of their own, because paths cross them from port to port
-PNR_BUS_UNITS := aslot vote debug
-# inputs whose paths through the net all run outside the unit, measured by the paths
-# that end inside it
-PNR_IN_BUSES := vote=aop_i vote=ref_value_i vote=dup_value_i vote=dup_flags_i vote=ground_req_i \
-  dtcm=dma_block_i
-PNR_IN_BUS_UNITS = $(sort $(foreach b,$(PNR_IN_BUSES),$(firstword $(subst =, ,$(b)))))
+PNR_CORES ?= 3
+# layout units, smallest first, and their instances in nd_top
+PNR_BORDERS := axi_mst=u_axi_mst irq=u_core/u_irq mpu=u_core/u_mpu debug=u_debug \
+  fdc=u_core/u_commit/g_fdc?0?.u_fdc unchecked=u_core/u_commit/u_unchecked except=u_core/u_commit/u_except \
+  trf=u_core/u_commit/u_trf csr=u_core/u_commit/u_csr axi_slv=u_axi_slv ptrfile=u_mem/u_ptrfile \
+  stbuf=u_mem/u_stbuf lsu=u_mem/g_lslot?0?.u_lsu aslot=u_core/g_aslot?0?.u_aslot dtcm=u_mem/u_dtcm \
+  vote=u_core/u_commit/u_vote dbg_state=u_core/u_dbg_state dup_fwd=u_core/u_dup_fwd \
+  scoreboard=u_core/u_scoreboard replay=u_core/u_replay bslot=u_core/u_bslot issue=u_core/u_issue \
+  operands=u_core/u_operands fetch=u_fetch
+# Units whose ports need a longer edge than their cells give at 45% are laid out at
+# the utilization that leaves room for every port bit on one track of M4 or M5.
+PNR_UTIL_fdc := 30
+PNR_UTIL_except := 30
+PNR_UTIL_issue := 35
+PNR_UTIL_lsu := 40
+PNR_UTIL_operands := 40
+PNR_UTIL_bslot := 8
+PNR_UTIL_scoreboard := 6
+PNR_UTIL_dup_fwd := 6
+PNR_KEPT := $(SYN_UNITS_KEPT) $(foreach b,$(PNR_BORDERS),nd_$(firstword $(subst =, ,$(b))))
 
 .PHONY: pnr pnr-budget
 
 # units laid out, and the flow's folders of one
-PNR_UNITS := debug axi_slv axi_mst aslot vote dtcm
+PNR_UNITS := $(foreach b,$(PNR_BORDERS),$(firstword $(subst =, ,$(b))))
 pnr_base = $(PNR_DIR)/$(1)/flow/$(2)/asap7/nd_$(1)/base
 
 pnr: $(addprefix pnr-done-,$(PNR_UNITS))
@@ -356,20 +366,23 @@ pnr-%: pnr-syn-%
 	cp pnr/unit.sdc $(call pnr_base,$*,results)/1_2_yosys.sdc
 	cd $(PNR_DIR)/$* && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/pnr/config.mk \
 	  WORK_HOME=$(PNR_DIR)/$*/flow LAYOUT_UNIT=nd_$* LAYOUT_DIR=$(ROOT)/pnr \
-	  LAYOUT_NETLIST=$(PNR_DIR)/$*/syn/nd_$*.v NUM_CORES=3 $(PNR_FLOW) \
+	  LAYOUT_NETLIST=$(PNR_DIR)/$*/syn/nd_$*.v NUM_CORES=$(PNR_CORES) $(PNR_FLOW) \
+	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
 	  -o $(call pnr_base,$*,results)/1_2_yosys.v -o $(call pnr_base,$*,results)/1_2_yosys.sdc \
 	  finish > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
 	python3 pnr/check_layout.py $(call pnr_base,$*,reports)
 
-# the top with the layout units kept, and the worst paths across their borders
+# The top with the layout units kept, and the time of each of their ports in it. The
+# router's timer reads the flat netlist with the net loads of synthesis.
 pnr-budget:
 	mkdir -p $(PNR_DIR)/budget
 	cd $(PNR_DIR)/budget && $(SYN_RUN) top nd_top out $(PNR_DIR)/budget sdc $(ROOT)/syn/nd_top.sdc \
-	  list $(ROOT)/$(TOP_F) define ND_RAM_MACRO $(foreach m,$(PNR_KEPT),keep $(m)) $(SYN_TARGET) \
-	  $(foreach b,$(PNR_BORDERS),boundary '$(b)') $(foreach u,$(PNR_BUS_UNITS),buses $(u)) \
-	  $(foreach b,$(PNR_IN_BUSES),inbus $(b)) > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
-	$(PNR_BUDGET) $(PNR_DIR)/budget --tcl $(ROOT)/pnr/budgets.tcl --buses $(subst $(space),$(comma),$(PNR_BUS_UNITS)) \
-	  --in-buses $(subst $(space),$(comma),$(PNR_IN_BUS_UNITS)) $(foreach b,$(PNR_BORDERS),'$(b)')
+	  list $(ROOT)/$(TOP_F) define ND_RAM_MACRO $(foreach m,$(sort $(PNR_KEPT)),keep $(m)) \
+	  $(SYN_TARGET) $(foreach b,$(PNR_BORDERS),border '$(b)') > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	cd $(PNR_DIR)/budget && BUDGET_DIR=$(PNR_DIR)/budget BUDGET_TOP=nd_top BUDGET_SDC=$(ROOT)/syn/nd_top.sdc \
+	  BUDGET_UNITS=$(subst $(space),$(comma),$(PNR_UNITS)) $(PNR_TIMES) > times.log 2>&1 \
+	  || { tail -20 times.log; exit 1; }
+	$(PNR_BUDGET) $(PNR_DIR)/budget --tcl $(ROOT)/pnr/budgets.tcl $(PNR_UNITS)
 
 # SELF-TEST
 # The boot self-test of sw/ (see Boot self-test). selftest assembles it with its

@@ -18,6 +18,9 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 45
+# Pins take every track of their layers, because several units have more port bits
+# than cells.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY_LB_ADDON ?= 0.15
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100

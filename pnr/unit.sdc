@@ -1,21 +1,16 @@
 # PORT BUDGETS
-# Maximum input and output delay of each unit in ps: the worst share of the period
-# spent outside the unit by the paths across its border in nd_top, as make
-# pnr-budget reports it (rounded up to 5 ps). An input budget is the arrival at
-# the unit's pin, an output budget the time from its pin to the capturing register
-# with its setup. Most late inputs are the load-store E1 hold, which settles 1.7 to
-# 2.4 ns into the cycle.
+# Maximum delays come from the time of each port in the synthesized nd_top (make
+# pnr-budget). An input takes the arrival at the unit's pin, and an output the time
+# from its pin to the capturing register with its setup, each rounded up to 5 ps.
+# A path that crosses the unit from port to port then keeps the time that the unit
+# spends on it in nd_top, and is not charged the worst share of both ports.
 set unit $::env(DESIGN_NAME)
-array set input_max {
-  nd_debug 2420 nd_axi_slv 2060 nd_axi_mst 625 nd_aslot 2345 nd_vote 2715 nd_dtcm 1695
-}
-array set output_max {
-  nd_debug 2310 nd_axi_slv 1780 nd_axi_mst 665 nd_aslot 2455 nd_vote 2680 nd_dtcm 865
-}
+source [file join $::env(LAYOUT_DIR) budgets.tcl]
 
 # A port is driven by a register of the next unit and read by one, so the minimum
-# delays are a fast clock-to-output on the way in and no hold time on the way out.
-set input_min 20
+# delays are the fastest clock-to-output of the kit's flops at BC (32 ps at the least
+# slew and load) on the way in, and no hold time on the way out.
+set input_min 30
 set output_min 0
 
 # rst_ni comes from the top-level port and core_rst_ni from a register of the debug
@@ -44,24 +39,63 @@ if {[info exists ::env(LAYOUT_RESET_TREE)]} {
   set_clock_uncertainty -hold 20 [get_clocks {core_clk core_vclk}]
 
   # DATA PORTS
-  # Every port first takes the worst share of its unit. A port bus that a path of
-  # nd_top crosses then takes the share of its own worst path (pnr/budgets.tcl).
   set data_inputs [delete_from_list [all_inputs] [concat [get_ports clk_i] $reset_ports]]
-  set_input_delay -max $input_max($unit) -clock core_vclk $data_inputs
   set_input_delay -min $input_min -clock core_vclk $data_inputs
-  set_output_delay -max $output_max($unit) -clock core_vclk [all_outputs]
   set_output_delay -min $output_min -clock core_vclk [all_outputs]
 
-  source [file join $::env(LAYOUT_DIR) budgets.tcl]
-  foreach {name bus way delay} $port_budgets {
+  set named {}
+  set bus_latest {}
+  foreach {name port way delay bits} $port_budgets {
     if {$name ne $unit} {
       continue
     }
-    set patterns [list $bus "$bus\\\[*\\\]"]
-    if {$way eq "in"} {
-      set_input_delay -max $delay -clock core_vclk [get_ports -quiet -filter "direction == input" $patterns]
+    if {[llength $bits] == 0} {
+      set patterns [list $port "$port\\\[*\\\]"]
     } else {
-      set_output_delay -max $delay -clock core_vclk [get_ports -quiet -filter "direction == output" $patterns]
+      set patterns {}
+      foreach range $bits {
+        lassign [split $range -] low high
+        if {$high eq ""} {
+          set high $low
+        }
+        for {set index $low} {$index <= $high} {incr index} {
+          lappend patterns "$port\\\[$index\\\]"
+        }
+      }
+    }
+    set direction [expr {$way eq "in" ? "input" : "output"}]
+    set ports [get_ports -quiet -filter "direction == $direction" $patterns]
+    if {$way eq "in"} {
+      set_input_delay -max $delay -clock core_vclk $ports
+    } else {
+      set_output_delay -max $delay -clock core_vclk $ports
+    }
+    foreach object $ports {
+      dict set named [get_full_name $object] 1
+    }
+    if {![dict exists $bus_latest $port,$way] || [dict get $bus_latest $port,$way] < $delay} {
+      dict set bus_latest $port,$way $delay
+    }
+  }
+
+  # Synthesis of nd_top takes off a unit the ports that nothing reads, that are
+  # constant or that equal another port, so such a port has no figure of its own. An
+  # output taken off is read by nothing in nd_top, or equals an output that keeps its
+  # figure and its loads, so it takes 0 ps. An input taken off may equal another input
+  # whose arrival cannot be told, so it takes the latest figure of its bus, or the
+  # worst input share of its unit if no bit of the bus has one.
+  set worst_in [lindex [dict get $unit_worst $unit] 0]
+  foreach object $data_inputs {
+    set name [get_full_name $object]
+    if {![dict exists $named $name]} {
+      set bus [regsub {\[\d+\]$} $name ""]
+      set delay [expr {[dict exists $bus_latest $bus,in] ? [dict get $bus_latest $bus,in] : $worst_in}]
+      set_input_delay -max $delay -clock core_vclk $object
+    }
+  }
+  foreach object [all_outputs] {
+    if {![dict exists $named [get_full_name $object]]} {
+      set_output_delay -max 0 -clock core_vclk $object
     }
   }
 }
