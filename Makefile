@@ -333,12 +333,14 @@ PNR_UTIL_operands := 40
 PNR_UTIL_bslot := 8
 PNR_UTIL_scoreboard := 6
 PNR_UTIL_dup_fwd := 6
-PNR_KEPT := $(SYN_UNITS_KEPT) $(foreach b,$(PNR_BORDERS),nd_$(firstword $(subst =, ,$(b))))
+PNR_BUDGETED := $(foreach b,$(PNR_BORDERS),$(firstword $(subst =, ,$(b))))
+PNR_KEPT := $(SYN_UNITS_KEPT) $(addprefix nd_,$(PNR_BUDGETED))
 
 .PHONY: pnr pnr-budget
 
-# units laid out, and the flow's folders of one
-PNR_UNITS := $(foreach b,$(PNR_BORDERS),$(firstword $(subst =, ,$(b))))
+# units laid out, and the flow's folders of one. nd_operands (83,440 cells alone) is
+# past 40,000 cells and is budgeted but not laid out.
+PNR_UNITS := $(filter-out operands,$(foreach b,$(PNR_BORDERS),$(firstword $(subst =, ,$(b)))))
 pnr_base = $(PNR_DIR)/$(1)/flow/$(2)/asap7/nd_$(1)/base
 
 pnr: $(addprefix pnr-done-,$(PNR_UNITS))
@@ -380,9 +382,9 @@ pnr-budget:
 	  list $(ROOT)/$(TOP_F) define ND_RAM_MACRO $(foreach m,$(sort $(PNR_KEPT)),keep $(m)) \
 	  $(SYN_TARGET) $(foreach b,$(PNR_BORDERS),border '$(b)') > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
 	cd $(PNR_DIR)/budget && BUDGET_DIR=$(PNR_DIR)/budget BUDGET_TOP=nd_top BUDGET_SDC=$(ROOT)/syn/nd_top.sdc \
-	  BUDGET_UNITS=$(subst $(space),$(comma),$(PNR_UNITS)) $(PNR_TIMES) > times.log 2>&1 \
+	  BUDGET_UNITS=$(subst $(space),$(comma),$(PNR_BUDGETED)) $(PNR_TIMES) > times.log 2>&1 \
 	  || { tail -20 times.log; exit 1; }
-	$(PNR_BUDGET) $(PNR_DIR)/budget --tcl $(ROOT)/pnr/budgets.tcl $(PNR_UNITS)
+	$(PNR_BUDGET) $(PNR_DIR)/budget --tcl $(ROOT)/pnr/budgets.tcl $(PNR_BUDGETED)
 
 # SELF-TEST
 # The boot self-test of sw/ (see Boot self-test). selftest assembles it with its
