@@ -65,7 +65,8 @@ make known-rtl         known-rtl/: the same test on the RTL
 Target                 Result in build/pnr
 =====================  ==================================================
 make pnr-budget        budget/: nd_top with the layout units kept, the
-                       border paths, the worst shares and pnr/budgets.tcl
+                       time of each of their port bits, the worst shares
+                       and pnr/budgets.tcl
 make pnr-syn-UNIT      UNIT/syn/: nd_UNIT alone with the layout SDC, and
                        the stages of synthesis
 make pnr-UNIT          UNIT/flow/: the stock flow from that netlist, then
@@ -364,33 +365,49 @@ of 2 um and have an empty GDS view. The router and the equivalence checker
 are named in tools/README.rst.
 
 A unit is laid out whole when its synthesis stays under 40,000 cells, and
-otherwise as its sub-units:
+otherwise as its sub-units. A sub-unit that occurs more than once (the
+slots) is laid out once, as its first instance:
 
-==========  ===============================  ========================
-Unit        Instance in nd_top               Laid out
-==========  ===============================  ========================
-debug       u_debug                          whole
-axi_slv     u_axi_slv                        whole
-axi_mst     u_axi_mst                        whole
-aslot       u_core/g_aslot[0].u_aslot        whole, one slot with FMA
-commit      u_core/u_commit                  44,328 cells: nd_vote
-                                             alone, the rest not yet
-mem         u_mem                            over 40,000 cells: the
-                                             DTCM banks (nd_dtcm)
-                                             alone, the rest not yet
-fetch       u_fetch                          not yet
-core        u_core                           not yet
-==========  ===============================  ========================
+==========  =================================  ===============================
+Unit        Instance in nd_top                 Laid out
+==========  =================================  ===============================
+axi_mst     u_axi_mst                          whole
+axi_slv     u_axi_slv                          whole
+debug       u_debug                            whole
+fetch       u_fetch                            whole, with the ITCM and its
+                                               eight macros
+core        u_core                             as sub-units: nd_issue,
+                                               nd_scoreboard, nd_replay,
+                                               nd_dbg_state, nd_dup_fwd,
+                                               nd_bslot, nd_irq, nd_mpu and
+                                               nd_aslot (g_aslot[0], with
+                                               its FMA)
+commit      u_core/u_commit                    as its parts: nd_vote, nd_csr,
+                                               nd_except, nd_trf,
+                                               nd_unchecked and nd_fdc
+                                               (g_fdc[0])
+mem         u_mem                              as sub-units: nd_dtcm (with
+                                               its 16 macros and the
+                                               scrubber), nd_stbuf,
+                                               nd_ptrfile and nd_lsu
+                                               (g_lslot[0])
+==========  =================================  ===============================
 
-Fetch and the core are being restructured for timing (the replay, issue
-and fetch paths and the load-store E1 hold), so they are left until that
-work has landed.
+The logic that nd_core, nd_commit and nd_mem hold themselves, between their
+sub-units, is not laid out, and neither is nd_operands (83,440 cells alone),
+which holds the register file.
+
+Units whose ports need a longer edge than their cells give at 45%
+utilization are laid out at a lower one (PNR_UTIL_UNIT in the Makefile),
+chosen so that every port bit has a track of M4 or M5, and pins take every
+track (PLACE_PINS_ARGS). nd_scoreboard and nd_dup_fwd read whole bundle
+records at five stages: the first has 4,636 port bits for 4,600 cells, the
+second 6,556 for 8,016, and both are laid out at 6%.
 
 Layout constraints
 ------------------
 
-pnr/unit.sdc serves synthesis and layout of every unit and picks the port
-delays by the unit's name:
+pnr/unit.sdc serves synthesis and layout of every unit:
 
 - core_clk on clk_i at 3,125 ps, with 60 ps of setup uncertainty. Hold
   keeps 20 ps, because jitter does not move a check that launches and
@@ -399,50 +416,74 @@ delays by the unit's name:
   which the router aligns with the unit's clock tree at every step. The
   registers on the other side of a port sit behind a tree like this one,
   so an ideal port clock would charge the whole tree latency to hold.
-- The minimum delays are 20 ps on inputs (a fast clock-to-output of the
-  register on the other side) and 0 ps on outputs.
+- The minimum delay of an input is 30 ps, the fastest clock-to-output of
+  the kit's flops at BC (32.2 ps for DFFHQNx1 at the least slew and load),
+  because every input comes from a register. Outputs have 0 ps.
 - rst_ni and core_rst_ni are left untimed until placement has buffered
   them. A hook before the clock tree (pnr/reset_tree.tcl) reads the SDC
   again and gives them 625 ps, the fifth of the period that nd_top gives
   its ports, because both come from a register or a top-level port.
 
-The maximum delays are the unit's share of the paths of nd_top. make
-pnr-budget builds nd_top (for 2,700 ps, as make synth) with the layout units
-kept, and reports the 500 worst paths into and out of each unit and the paths
-to the 20 worst endpoints through each bus of the ports of nd_debug,
-nd_aslot and nd_vote. An input budget is the arrival at the unit's pin, and
-an output budget the time from the pin to the capturing register with its
-setup. Every port first takes the worst share of its unit. In the three
-units named, a port bus then takes the worst share of those of its paths
-that cross the border, which also counts paths that cross the unit from
-port to port. A bus none of whose 20 paths crosses the border (they stay
-inside the unit, as for an output that is also read inside, or run only
-through the outside net) keeps the unit's worst share. For five inputs of
-nd_vote (aop_i, ref_value_i, dup_value_i, dup_flags_i and ground_req_i)
-and dma_block_i of nd_dtcm, all 20 paths ran outside, so their budget is
-taken from the 20 worst paths that end inside the unit (PNR_IN_BUSES).
-pnr/budgets.tcl holds these bus figures and is generated by make
-pnr-budget. The worst
-shares of the units, measured on the RTL of commit c63ee1b, are:
+The maximum delays are the time of each port bit in nd_top. make pnr-budget
+builds nd_top (for 2,700 ps, as make synth) with every layout unit kept,
+and times it again with the wire loads of synthesis. An input takes the
+latest arrival at its pin, and an output the time from its pin to the
+capturing register with its setup, both rounded up to 5 ps. A bus whose
+bits differ gets one figure per group of bits. pnr/budgets.tcl holds them
+and is generated by make pnr-budget.
 
-==========  ========  ========  =========================================
-Unit        In ps     Out ps    Latest input
-==========  ========  ========  =========================================
-debug       2,420     2,310     the DTCM grant (dtcm.gnt)
-axi_slv     2,060     1,780     the load-store E1 hold (e1_late_q)
-axi_mst     625       665       the top-level ports
-aslot       2,345     2,455     the load-store E1 hold
-vote        2,715     2,680     the core
-dtcm        1,695     865       the load-store E1 hold
-==========  ========  ========  =========================================
+Because each bit keeps its own time, a path that crosses a unit from port
+to port is checked in the unit against the arrival and required time of
+its ports in nd_top, where the same path met them. The unit then has at
+least the time that the path leaves it in nd_top. The earlier budgets gave
+a port the worst share of its unit or bus, and such a path was charged two
+worst shares. That was the cause of nd_vote's setup miss of 1,397.7 ps
+(commit_i to ground_done_o, and the operand compares from ref_flags_i).
+The hold misses of nd_vote, nd_debug and nd_dtcm were on paths of this kind
+too. The SDC holds no timing exception.
 
-With the worst share on every port, synthesis alone missed by 1,698 ps in
-nd_debug, 673 ps in nd_aslot and 2,755 ps in nd_vote, because a path that
-crosses the unit from port to port then gets both the worst input and the
-worst output share. The bus figures are used for these three units for that
-reason. The other three met the worst shares in synthesis, and only
-dma_block_i of nd_dtcm was measured later, after its first layout missed
-on it.
+Synthesis of nd_top takes a port off a kept unit when nothing reads it, it
+is constant, or it equals another port of the unit. Such a port has no
+figure. An output taken off is read by nothing in nd_top or equals an
+output that keeps its figure and its loads, so it takes 0 ps. An input
+taken off may equal another input (io.en_e3 and io.en_e4 of nd_aslot are
+io.en_e2), so it takes the latest figure of its bus, or the worst input
+share of its unit when no bit of the bus has one. Keeping every port of
+the text in the budget build (set_keep_hierarchy -ports) stops logic from
+crossing the borders, and that nd_top missed the clock by 1,736.7 ps, so
+its times are not used.
+
+The budget build on the RTL of commit 063a5ad has 328,751 cells and a
+worst slack of +116.9 ps at 3,125 ps by synthesis, and +104.2 ps timed
+again with the loads. The worst shares by unit are:
+
+============  ========  ========
+Unit          In ps     Out ps
+============  ========  ========
+axi_mst       625       661
+irq           1,794     1,379
+mpu           1,794     1,838
+debug         2,283     2,299
+fdc           872       2,450
+unchecked     1,565     1,477
+except        1,822     2,524
+trf           1,565     1,875
+csr           2,243     393
+axi_slv       2,108     1,707
+ptrfile       800       533
+stbuf         2,148     2,243
+lsu           2,472     2,755
+aslot         2,474     2,586
+dtcm          2,185     758
+vote          2,775     2,576
+dbg_state     2,187     2,087
+dup_fwd       1,726     2,214
+scoreboard    2,089     248
+replay        2,654     2,573
+bslot         1,082     542
+issue         1,586     874
+fetch         2,631     2,481
+============  ========  ========
 
 Layout checks
 -------------
@@ -461,93 +502,111 @@ Every input of a small unit needs hold padding, more buffers than the
 flow's repair after the clock tree allows (20% of the instances), so a hook
 after the clock tree (pnr/hold_repair.tcl) repairs hold again without that
 limit. Hold is repaired to a margin of 20 ps (HOLD_SLACK_MARGIN), because
-nd_debug ended 16.3 ps short at BC after routing when it was repaired to 0.
+the checks move after routing (nd_debug ended 16.3 ps short at BC when it
+was repaired to 0). The flow repairs hold again after global routing, and
+not after detailed routing.
+
+The virtual clock of the ports has one latency for both corners. At BC an
+output is therefore checked for hold against the latest arrival of the tree
+at WC (about 320 ps in nd_dtcm, where the tree reaches its registers at BC
+after 160 to 180 ps), and the router warns that ports then read worse than
+they are. A path into an output, from a register or from an input, must
+then be padded by that difference at BC.
 
 Layout results
 --------------
 
-Each unit was laid out from the tree of the commit given, on the RTL of
-commit c63ee1b. Cells count every instance but fillers and taps, hold
-buffers included, and area includes the RAM macros. Slack is in ps, setup
-and hold at WC and at BC. Every layout below has every net routed and no
-DRC violation left by the router.
+Every unit was laid out from the tree of commit d5bdcf1, on the RTL of
+commit 063a5ad, with make pnr-UNIT and then make pnr-eqv-UNIT. Cells count
+every instance but fillers and taps, hold buffers included, and area
+includes the RAM macros. Utilization is the cell area over the core area,
+after hold repair. Slack is in ps, setup and hold at WC and at BC. Every
+layout below has every net routed and no DRC violation left by the router,
+and every routed netlist was proved equal to the RTL of its unit.
 
-Final attempt of each unit (make pnr-UNIT, then make pnr-eqv-UNIT):
+==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
+Unit        Cells    Area um2    Util.   Setup WC  Hold WC   Setup BC  Hold BC   DRC  Equivalent
+==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
+axi_mst     1,687    173.0       90.2%   +1,549.2  +33.8     +1,671.0  +21.2     0    yes
+irq         3,396    417.0       49.7%   +1,005.5  +32.0     +1,099.1  +20.0     0    yes
+mpu         3,488    395.3       66.7%   +947.3    +38.6     +1,071.6  +20.3     0    yes
+debug       3,817    414.4       67.9%   +515.5    +28.4     +644.0    +21.2     0    yes
+axi_slv     6,833    887.0       53.7%   +359.3    +28.4     +610.2    +20.1     0    yes
+fetch       44,113   32,726.4    46.4%   +47.2     +27.7     +152.9    +20.2     0    yes
+issue       4,655    472.4       44.7%   +301.6    +36.2     +502.1    +24.0     0    yes
+dbg_state   1,047    104.8       87.7%   +453.1    +30.8     +583.9    +20.4     0    yes
+dup_fwd     12,838   1,478.6     8.2%    +120.9    +27.8     +288.1    +19.3     0    yes
+scoreboard  5,185    540.0       6.6%    +256.1    +75.6     +548.7    +41.3     0    yes
+replay      27,193   3,626.4     54.8%   +83.5     +30.3     +189.7    +23.4     0    yes
+bslot       987      87.1        14.1%   +600.4    +59.2     +1,061.8  +34.7     0    yes
+aslot       15,172   1,829.6     48.6%   +132.8    +29.2     +329.8    +18.4     0    yes
+vote        33,436   4,256.9     55.2%   +13.7     +31.7     +101.8    +20.8     0    yes
+csr         3,744    419.6       59.7%   +190.1    +26.7     +537.7    +20.0     0    yes
+except      2,471    241.8       55.4%   +67.1     +27.2     +280.0    +21.9     0    yes
+trf         10,253   1,245.2     62.4%   +278.1    +35.7     +628.8    +22.3     0    yes
+unchecked   8,846    992.9       48.5%   +281.5    +47.4     +698.0    +21.7     0    yes
+fdc         506      48.8        59.7%   +223.9    +77.5     +289.1    +41.9     0    yes
+dtcm        18,750   56,307.2    45.6%   +36.4     +30.3     +209.1    -2.2      0    yes
+stbuf       3,583    423.9       54.5%   +182.5    +23.7     +253.1    +22.1     0    yes
+ptrfile     18,107   2,281.6     50.3%   +605.5    +55.5     +1,498.9  +23.2     0    yes
+lsu         15,052   1,789.1     53.9%   +10.5     +30.0     +96.5     +9.9      0    yes
+==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
 
-========  =======  ==========  =====  ========  ========  ========  ========  ===  ==========  =======
-Unit      Cells    Area um2    Util.  Setup WC  Hold WC   Setup BC  Hold BC   DRC  Equivalent  Commit
-========  =======  ==========  =====  ========  ========  ========  ========  ===  ==========  =======
-debug     3,917    423.6       68.2%  +6.1      +11.2     +46.2     -15.5     0    yes         9c6ba4e
-axi_slv   7,062    903.0       54.7%  +263.4    +31.8     +447.4    +20.1     0    yes         35373b2
-axi_mst   1,725    179.3       93.5%  +1,516.3  +32.5     +1,632.1  +20.8     0    yes         35373b2
-aslot     15,055   1,816.4     48.6%  +73.1     +22.8     +362.3    +20.4     0    yes         37ac0eb
-vote      32,053   4,216.3     53.9%  -1,397.7  -17.1     -1,363.2  -47.1     0    yes         becd3a3
-dtcm      20,884   56,543.5    45.8%  +5.7      +3.3      +175.1    -70.9     0    yes         becd3a3
-========  =======  ==========  =====  ========  ========  ========  ========  ===  ==========  =======
 
-Attempts and misses:
+All units but nd_dtcm meet setup and hold at both corners on their first
+attempt. nd_dtcm misses hold at BC:
 
-- nd_aslot met everything on its second attempt. The first (setup WC
-  -390.2 ps, everything else met) took the bus figures from the single worst
-  path through each bus. For io.flags_c_next that path stays inside the
-  slot, so the port kept the worst output share of 2,455 ps, while its
-  crossing paths leave only 85 ps to the capture. The 20 endpoints per bus
-  of the second border run found them.
-- nd_debug misses hold at BC by 15.5 ps on its second attempt, on the path
-  from rst_ni to pready, which crosses the unit from port to port with one
-  gate. The hold repair left it, and the virtual clock charges the input
-  with the earliest and the output with the latest register arrival of the
-  tree. The first attempt missed setup by 101.0 ps at WC, because
-  dbg.fault_rdata kept the worst input share of 2,420 ps on its way to
-  prdata, and hold by 16.3 ps at BC with no hold margin. For the second,
-  the bus paths were taken through each bus, which gave dbg.fault_rdata its
-  arrival of 95 ps, and hold was repaired to 20 ps. Its synthesis used the
-  bus figures of commit 9c6ba4e without soft_rst_no, whose output kept the
-  worst share of 2,310 ps in place of 1,510 ps.
-- nd_vote misses setup by 1,397.7 ps at WC and hold by 17.1 ps at WC and
-  47.1 ps at BC on its second attempt. The first (setup -2,485.2 ps at WC,
-  hold -26.1 ps at WC and -54.7 ps at BC) gave aop_i, ref_value_i,
-  dup_value_i, dup_flags_i and ground_req_i the worst input share of
-  2,715 ps, because their 20 paths through the net all ran outside the
-  unit. The second measured these five by the paths that end inside the
-  unit (145 to 1,725 ps). It still gives ref_flags_i the worst input share
-  and ground_done_o the worst output share (2,680 ps), so the operand
-  compares into the fault log and the buckets, and the ground handshake
-  from commit_i to ground_done_o, have no time left. The figures say that
-  the budgets of this unit are incomplete, not that its logic is too slow.
-  The worst hold miss (-47.1 ps at BC) is on the same path from commit_i to
-  ground_done_o.
-- nd_dtcm meets setup (+5.7 ps at WC) on its second attempt and misses hold
-  at BC by 70.9 ps, on the path from sb_urgent_i to sb_gnt_o, which crosses
-  the unit from port to port. The first (setup -109.3 ps at WC, hold
-  -61.6 ps at BC at the macros' data pins) gave dma_block_i the worst input
-  share of 1,695 ps on its way to a macro input behind the bank
-  arbitration. The second measured it by the paths that end inside the unit
-  (1,150 ps). An earlier run with placeholder budgets of 1,000 ps, not
-  counted as an attempt, met both.
-- The equivalence checks of nd_axi_slv, nd_debug and nd_dtcm ran with
-  golden_x dont_care, because the reference of each holds an x constant
-  whose place the findings do not name. The proof of nd_dtcm compares its
-  16 macros at their pins.
+- The first attempt (the row above) misses by 2.2 ps on the path from
+  ld_req_i[0] to ld_gnt_o[0], which crosses the unit from port to port
+  through the bank arbitration. The repair had padded it with a hold
+  buffer, and it ended 22.2 ps short of the margin of 20 ps after routing.
+  Every other check of the unit is met (setup +36.4 ps at WC).
+- The second attempt repaired hold to 40 ps (HOLD_SLACK_MARGIN=40 on the
+  command line of make pnr-dtcm) and missed by 27.9 ps at BC, from
+  ld_req_i[1] to bank_gnt_o[8], and by 24.9 ps on ld_gnt_o[0], with setup
+  +44.5 ps at WC and hold +45.5 ps at WC. The wider margin did not carry
+  through routing, so the Makefile keeps the settings of the first.
+
+Both misses are on outputs that the virtual clock checks against the tree
+latency of WC at BC (Layout checks). The equivalence check passed on both
+routed netlists.
+
+Runs of nd_fdc, nd_dbg_state, nd_bslot and nd_axi_mst with an earlier rule
+for ports that have no figure (0 ps on inputs as well) met every check and
+are not counted. The layouts of the RTL of commit c63ee1b are replaced by
+those above. There, nd_vote missed setup by 1,397.7 ps and hold by
+47.1 ps, nd_debug hold by 15.5 ps and nd_dtcm hold by 70.9 ps, mostly on
+paths that cross the unit from port to port.
+
+The equivalence checks of nd_axi_slv, nd_debug, nd_dbg_state and nd_dtcm
+ran with golden_x dont_care, because the reference of each holds an x
+constant whose place the findings do not name. The others ran with
+golden_x free. The proof of nd_dtcm and of fetch compares their macros at
+their pins.
 
 Not done yet
 ------------
 
-- The core, fetch, the commit unit beside nd_vote and nd_mem beside nd_dtcm
-  are not laid out, and no layout of the whole design exists. Fetch and the
-  core wait for the timing work on their paths. The commit unit (44,328
-  cells alone) and nd_mem are over 40,000 cells, so the rest of each would
-  be laid out as its sub-units (nd_csr, nd_except, nd_trf, nd_unchecked
-  and nd_fdc, and the two nd_lsu, nd_stbuf and nd_ptrfile).
-- nd_axi_slv and nd_axi_mst have no bus figures and take their worst share
-  on every port, and nd_dtcm has one (dma_block_i).
-- The hold misses of nd_debug, nd_vote and nd_dtcm are on paths that cross
-  the unit from port to port, which the aligned port clock charges with the
-  earliest arrival on the way in and the latest on the way out. They were
-  not repaired after routing.
+- nd_dtcm misses hold at BC by 2.2 ps after two attempts (Layout results).
+- nd_operands (83,440 cells alone, with the register file) and the logic
+  that nd_core, nd_commit and nd_mem hold between their sub-units are not
+  laid out, and no layout of the whole design exists. Of the repeated
+  sub-units only the first instance is laid out (slot 0 of nd_aslot, which
+  has an FMA, nd_fdc and nd_lsu).
+- A port that synthesis of nd_top took off its unit has no time of its
+  own. An input takes the latest figure of its bus or the worst share of
+  its unit, which is pessimistic unless it equals another input. An output
+  takes 0 ps, which is only right while it is unread or equal to an output
+  that keeps its figure.
+- The port times come from one synthesized nd_top with the wire loads of
+  synthesis. A neighbour's layout can be slower than its synthesis, and
+  the times move with every RTL change and every build, so make
+  pnr-budget must be run again after a change.
+- The virtual clock spans both corners, so the hold checks of outputs at
+  BC are pessimistic by the difference of the tree latencies. A mode for
+  each corner would give each its own latency.
 - The layout has no antenna, KLayout DRC or LVS check beyond the router's
   own DRC, and no IR-drop figure is checked.
-- The synthesized nd_top netlist runs one kernel. No routed netlist has been
-  simulated.
-- The equivalence checks compare each routed unit with its own RTL, not the
-  synthesized nd_top netlist with the RTL of the top.
+- No routed netlist has been simulated. The equivalence checks compare
+  each routed unit with its own RTL, not the synthesized nd_top netlist
+  with the RTL of the top.
