@@ -517,7 +517,8 @@ Layout results
 --------------
 
 Every unit was laid out from the tree of commit d5bdcf1, on the RTL of
-commit 063a5ad, with make pnr-UNIT and then make pnr-eqv-UNIT. Cells count
+commit 063a5ad, with make pnr-UNIT PNR_CORES=2 and then make
+pnr-eqv-UNIT, two units at a time. Cells count
 every instance but fillers and taps, hold buffers included, and area
 includes the RAM macros. Utilization is the cell area over the core area,
 after hold repair. Slack is in ps, setup and hold at WC and at BC. Every
