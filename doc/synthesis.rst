@@ -353,6 +353,15 @@ the slave's read data cut runs the kernel to its halt as before, and its
 dump then fails the kernel check. No copy with a fault in the computation
 has been tried, and a single faulty operator would be voted out.
 
+make netlist-top on the RTL of commit 063a5ad (make synth, 328,770 cells,
++113.0 ps) gives the same counts: 2,197 checks in the idle run, which ends
+with the machine check of the all-zero program, and 11,989 in the kernel
+run, which halts 2,187 cycles after fetch_enable_i with 2,123 cycles
+between the two CYCLE reads, as make known-rtl does on the RTL. The kernel
+check of the dump passes (4 passed, 0 failed, the cycle count of the RTL
+run included), no check of the testbench failed and no machine check was
+raised in the kernel run.
+
 Layout
 ------
 
