@@ -616,8 +616,8 @@ Not done yet
   by 109.0 ps and nd_issue by 32.7 ps, and the other units would still
   meet. With the times of the build that keeps every port on those bits
   instead, nd_fdc, nd_vote and nd_issue meet, nd_lsu misses by 88.6 ps at
-  WC, and nd_except and nd_trf miss by over 800 ps on outputs whose times
-  there are later than the period, since that build misses the clock
+  WC, and nd_except and nd_trf miss by over 800 ps on outputs whose share
+  in that build exceeds the period, since that build misses the clock
   itself. The twin of each such output has not been traced, so their own
   figures are not known.
 - The port times come from one synthesized nd_top with the wire loads of
