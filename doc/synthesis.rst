@@ -573,8 +573,8 @@ attempt. nd_dtcm misses hold at BC:
   through the bank arbitration. The repair had padded it with a hold
   buffer, and it ended 22.2 ps short of the margin of 20 ps after routing.
   Every other check of the unit is met (setup +36.4 ps at WC).
-- The second attempt repaired hold to 40 ps (HOLD_SLACK_MARGIN=40 on the
-  command line of make pnr-dtcm) and missed by 27.9 ps at BC, from
+- The second attempt repaired hold to 40 ps (HOLD_SLACK_MARGIN=40 given
+  to the flow) and missed by 27.9 ps at BC, from
   ld_req_i[1] to bank_gnt_o[8], and by 24.9 ps on ld_gnt_o[0], with setup
   +44.5 ps at WC and hold +45.5 ps at WC. The wider margin did not carry
   through routing, so the Makefile keeps the settings of the first.
