@@ -564,7 +564,6 @@ ptrfile     18,107   2,281.6     50.3%   +605.5    +55.5     +1,498.9  +23.2    
 lsu         15,052   1,789.1     53.9%   +10.5     +30.0     +96.5     +9.9      0    yes
 ==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
 
-
 All units but nd_dtcm meet setup and hold at both corners on their first
 attempt. nd_dtcm misses hold at BC:
 
@@ -574,9 +573,9 @@ attempt. nd_dtcm misses hold at BC:
   buffer, and it ended 22.2 ps short of the margin of 20 ps after routing.
   Every other check of the unit is met (setup +36.4 ps at WC).
 - The second attempt repaired hold to 40 ps (HOLD_SLACK_MARGIN=40 given
-  to the flow) and missed by 27.9 ps at BC, from
-  ld_req_i[1] to bank_gnt_o[8], and by 24.9 ps on ld_gnt_o[0], with setup
-  +44.5 ps at WC and hold +45.5 ps at WC. The wider margin did not carry
+  to the flow) and missed by 27.9 ps at BC, from ld_req_i[1] to
+  bank_gnt_o[8], and by 24.9 ps on ld_gnt_o[0], with setup +44.5 ps and
+  hold +45.5 ps at WC. The wider margin did not carry
   through routing, so the Makefile keeps the settings of the first.
 
 Both misses are on outputs that the virtual clock checks against the tree
@@ -603,8 +602,8 @@ Not done yet
 - nd_operands (83,440 cells alone, with the register file) and the logic
   that nd_core, nd_commit and nd_mem hold between their sub-units are not
   laid out, and no layout of the whole design exists. Of the repeated
-  sub-units only the first instance is laid out (slot 0 of nd_aslot, which
-  has an FMA, nd_fdc and nd_lsu).
+  sub-units only the first instance is laid out (g_aslot[0] with its FMA,
+  g_fdc[0] and g_lslot[0]).
 - A port that synthesis of nd_top took off its unit has no time of its
   own (Layout constraints). An input then takes a pessimistic figure, and
   an output mostly 0 ps, which is right only while nothing reads it or it
