@@ -1,12 +1,11 @@
 [tasks]
-vote vote_check bmc
+vote vote_check prv
 vote_cover vote_check cov
 reads reads_check prv
 reads_cover reads_check cov
 
 [options]
-bmc: mode bmc
-vote: depth 28
+vote: depth 14
 prv: mode prove
 reads: depth 5
 cov: mode cover
@@ -14,7 +13,6 @@ vote_cover: depth 16
 reads_cover: depth 8
 
 [engines]
-bmc: abc bmc3
 prv: smtbmc bitwuzla
 cov: smtbmc yices
 

@@ -215,10 +215,94 @@ module tb_commit
     end
   end
 
+  // SEQUENCER INVARIANTS
+  // These carry the induction. The sequencer runs exactly while a vote is
+  // open, every pair that still mismatches is pending, in flight or decided,
+  // and the cycle count is bounded by the issues and tags still to come.
+  nd_vote_pkg::vote_state_e state;
+  logic [NumAslots-1:0] pending;
+  logic gap;
+  nd_vote_pkg::vote_tag_t [4:0] tags;  // E1 to E4, then the vote
+  logic [NumAslots-1:0] in_flight;
+  logic [2:0] youngest;  // first valid tag, 1 for E1 to 5 for the vote
+  logic [3:0] issue_cost;  // two cycles a pending pair, one for a gap
+  logic seq_copies_same;
+  logic pairs_copies_same;
+  logic pairs_settled;
+
+  assign state = dut.u_vote.u_seq.q.state;
+  assign pending = dut.u_vote.u_seq.q.pending;
+  assign gap = dut.u_vote.u_seq.q.gap;
+  assign tags = {
+    dut.u_vote.u_seq.q.vote,
+    dut.u_vote.u_seq.q.e4,
+    dut.u_vote.u_seq.q.e3,
+    dut.u_vote.u_seq.q.e2,
+    dut.u_vote.u_seq.q.e1
+  };
+
+  always_comb begin
+    in_flight = '0;
+    youngest  = '0;
+    for (int t = 4; t >= 0; t--) begin
+      if (tags[t].valid) begin
+        youngest = 3'(t + 1);
+        for (int unsigned s = 0; s < NumAslots; s++) begin
+          if (tags[t].pair == FuIdW'(s)) in_flight[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    issue_cost = 4'(gap);
+    for (int unsigned s = 0; s < NumAslots; s++) begin
+      if (pending[s]) issue_cost = issue_cost + 4'd2;
+    end
+  end
+
+  // A pair still mismatching is pending, on its way to the vote, fixed by
+  // it or covered by the machine check.
+  always_comb begin
+    pairs_settled = 1'b1;
+    for (int unsigned s = 0; s < NumAslots; s++) begin
+      if (dut.mismatch[s] && !pending[s] && !in_flight[s] && !dut.u_vote.pairs_q.fix[s]
+          && !dut.u_vote.pairs_q.mcheck) begin
+        pairs_settled = 1'b0;
+      end
+    end
+  end
+
+  assign seq_copies_same = dut.u_vote.u_seq.u_state.g_copy[0].copy_q
+      == dut.u_vote.u_seq.u_state.g_copy[1].copy_q
+      && dut.u_vote.u_seq.u_state.g_copy[1].copy_q
+      == dut.u_vote.u_seq.u_state.g_copy[2].copy_q;
+  assign pairs_copies_same = dut.u_vote.u_pairs.g_copy[0].copy_q
+      == dut.u_vote.u_pairs.g_copy[1].copy_q
+      && dut.u_vote.u_pairs.g_copy[1].copy_q == dut.u_vote.u_pairs.g_copy[2].copy_q;
+
   always_comb begin
     if (rst_ni) begin
       a_vote_exit : assert (!(vote_open_q && !retire && vote_cycle_q >= 5'(VoteLimit)));
       a_vote_bundle : assert (!(vote_open_q && !c_valid_q));
+
+      a_seq_copies : assert (seq_copies_same && pairs_copies_same);
+      a_seq_state : assert (state <= nd_vote_pkg::VsReplay);
+      a_seq_open :
+      assert (vote_open_q == (state inside {nd_vote_pkg::VsIssue, nd_vote_pkg::VsWait,
+                                            nd_vote_pkg::VsCommit}));
+      a_seq_drained :
+      assert (!(state inside {nd_vote_pkg::VsWait, nd_vote_pkg::VsCommit} && pending != '0)
+          && !(state == nd_vote_pkg::VsCommit && youngest != '0));
+      a_seq_ext_idle : assert (!dut.u_except.ext_started_q);
+      a_seq_issue :
+      assert (!(state == nd_vote_pkg::VsIssue && (pending == '0 || 5'(issue_cost) + vote_cycle_q > 5'd7)));
+      a_seq_wait :
+      assert (!(state == nd_vote_pkg::VsWait && (youngest == '0 || vote_cycle_q > 5'(youngest) + 5'd5)));
+      a_seq_commit :
+      assert (!(state == nd_vote_pkg::VsCommit && (vote_cycle_q > 5'd11 || !retire)));
+      a_seq_pairs : assert (!(vote_open_q && !pairs_settled));
+
       c_vote_commit : cover (vote_open_q && io.c_commit);
       c_vote_mcheck : cover (vote_open_q && io.c_trap);
       c_vote_three : cover (vote_open_q && retire && vote_pairs_q == '1);
