@@ -23,7 +23,15 @@ module nd_commit_checker
     input logic [DepthW-1:0] depth_i,
     input logic [TrfEntries-1:0] trf_live_i,
     input logic [TrfEntries-1:0] trf_free_i,
-    input logic r0_unchecked_i
+    input logic r0_unchecked_i,
+    input logic vote_start_i,
+    input logic [NumAslots-1:0] mismatch_i,
+    input nd_vote_pkg::vote_state_e vote_state_i,
+    input logic [NumAslots-1:0] vote_pending_i,  // pairs not issued yet
+    input logic vote_gap_i,
+    input nd_vote_pkg::vote_tag_t [4:0] vote_tags_i,  // E1 to E4, then the vote
+    input logic [NumAslots-1:0] vote_fix_i,
+    input logic vote_mcheck_i
 );
 
   default clocking cb @(posedge clk_i);
@@ -133,5 +141,87 @@ module nd_commit_checker
   a_step_reason :
   assert property (stepping_q && halt_i |=> reason_i != nd_pkg::HaltStep || events_q == 2'd1)
   else $error("step halt without exactly one event");
+
+  // VOTE SEQUENCER
+  // The voting sequencer runs exactly while a vote is open. Every pair that
+  // still mismatches is pending, on its way to the vote, fixed or covered by
+  // the machine check, and the age is bounded by the issues and tags still to
+  // come, so the longest vote commits in cycle 11. The age stops while the
+  // load-store unit holds C, as in nd_vote_exit_checker.
+  logic                 vote_retire;
+  logic                 vote_open_q;
+  logic [          4:0] vote_age_q;
+  logic [          2:0] vote_youngest;  // first valid tag, 1 for E1 to 5 for the vote
+  logic [NumAslots-1:0] vote_in_flight;
+  logic [          3:0] vote_issue_cost;  // two cycles a pending pair, one for a gap
+  logic                 vote_settled;
+
+  assign vote_retire = valid_i && (commit_i || (trap_i && !boundary_i));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      vote_open_q <= 1'b0;
+      vote_age_q  <= '0;
+    end else if (vote_start_i) begin
+      vote_open_q <= 1'b1;
+      vote_age_q  <= 5'd1;
+    end else if (vote_retire) begin
+      vote_open_q <= 1'b0;
+    end else if (vote_open_q && !hold_i && vote_age_q != '1) begin
+      vote_age_q <= vote_age_q + 5'd1;
+    end
+  end
+
+  always_comb begin
+    vote_in_flight = '0;
+    vote_youngest  = '0;
+    for (int t = 4; t >= 0; t--) begin
+      if (vote_tags_i[t].valid) begin
+        vote_youngest = 3'(t + 1);
+        for (int unsigned s = 0; s < NumAslots; s++) begin
+          if (vote_tags_i[t].pair == FuIdW'(s)) vote_in_flight[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    vote_issue_cost = 4'(vote_gap_i);
+    for (int unsigned s = 0; s < NumAslots; s++) begin
+      if (vote_pending_i[s]) vote_issue_cost = vote_issue_cost + 4'd2;
+    end
+  end
+
+  assign vote_settled = (mismatch_i & ~vote_pending_i & ~vote_in_flight & ~vote_fix_i) == '0
+      || vote_mcheck_i;
+
+  a_vote_seq_open :
+  assert property (vote_open_q == (vote_state_i inside {nd_vote_pkg::VsIssue, nd_vote_pkg::VsWait,
+                                                        nd_vote_pkg::VsCommit}))
+  else $error("voting sequencer in state %0d with the vote open %b", vote_state_i, vote_open_q);
+
+  a_vote_seq_drained :
+  assert property (vote_state_i inside {nd_vote_pkg::VsWait, nd_vote_pkg::VsCommit}
+      |-> vote_pending_i == '0 && (vote_state_i != nd_vote_pkg::VsCommit || vote_youngest == '0))
+  else $error("pairs pending or in flight in state %0d", vote_state_i);
+
+  a_vote_seq_issue :
+  assert property (vote_state_i == nd_vote_pkg::VsIssue
+      |-> vote_pending_i != '0 && 5'(vote_issue_cost) + vote_age_q <= 5'd7)
+  else $error("vote issue late, age %0d, pending %b", vote_age_q, vote_pending_i);
+
+  a_vote_seq_wait :
+  assert property (vote_state_i == nd_vote_pkg::VsWait
+      |-> vote_youngest != '0 && vote_age_q <= 5'(vote_youngest) + 5'd5)
+  else $error("vote wait late, age %0d, youngest tag %0d", vote_age_q, vote_youngest);
+
+  a_vote_seq_commit :
+  assert property (vote_state_i == nd_vote_pkg::VsCommit
+      |-> vote_age_q <= 5'd11 && (vote_retire || hold_i))
+  else $error("voted bundle not retired in the commit phase, age %0d", vote_age_q);
+
+  a_vote_seq_pairs :
+  assert property (vote_open_q |-> vote_settled)
+  else $error("mismatching pairs %b neither pending, in flight nor decided", mismatch_i);
 
 endmodule
