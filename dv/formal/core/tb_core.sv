@@ -184,6 +184,113 @@ module tb_core
     end
   end
 
+  // BUNDLE TAGS
+  // Each bundle takes a tag at its first issue, in issue order, and the tag
+  // waits beside its replay entry. In R to C a bundle carries its tag and the
+  // replay position it issued from, and both move under the same holds as
+  // the pipeline registers.
+  localparam int unsigned TagW = 6;
+  localparam int unsigned PtrW = ReplayIdxW + 1;
+
+  logic [TagW-1:0] next_tag_q;
+  logic [TagW-1:0] entry_tag_q [ReplayEntries];
+  logic            first_issue;
+  logic [PtrW-1:0] head;
+  logic [PtrW-1:0] rd;
+  logic [PtrW-1:0] tail;
+
+  typedef struct packed {
+    logic [TagW-1:0] tag;
+    logic [PtrW-1:0] pos;
+  } mark_t;
+
+  mark_t d_mark;
+  mark_t r_mark_q;
+  mark_t e1_mark_q;
+  mark_t e2_mark_q;
+  mark_t e3_mark_q;
+  mark_t e4_mark_q;
+  mark_t c_mark_q;
+
+  assign head = dut.u_replay.head_q;
+  assign rd = dut.u_replay.rd_q;
+  assign tail = dut.u_replay.tail_q;
+  assign first_issue = dut.issue && !dut.replaying;
+  assign d_mark = '{tag: dut.replaying ? entry_tag_q[rd[ReplayIdxW-1:0]] : next_tag_q, pos: rd};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      next_tag_q <= '0;
+    end else if (first_issue) begin
+      next_tag_q <= next_tag_q + TagW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (first_issue) entry_tag_q[tail[ReplayIdxW-1:0]] <= next_tag_q;
+    if (!dut.hold_e1) begin
+      r_mark_q  <= d_mark;
+      e1_mark_q <= r_mark_q;
+    end
+    if (!dut.hold_c) begin
+      e2_mark_q <= e1_mark_q;
+      e3_mark_q <= e2_mark_q;
+      e4_mark_q <= e3_mark_q;
+      c_mark_q  <= e4_mark_q;
+    end
+  end
+
+  // EVERY BUNDLE IN ONE PLACE
+  // The bundles in R to C, oldest first, issued from the replay positions
+  // from the head up to the read pointer, and the entries after it wait for
+  // their replay. A bundle lost or copied in the pipeline, or issued again
+  // while it is still in flight, breaks this at once.
+  logic  [5:0] stage_valid;
+  mark_t [5:0] stage_mark;
+  logic        in_flight_ok;
+
+  assign stage_valid = {
+    dut.c_valid_q, dut.e4_valid_q, dut.e3_valid_q, dut.e2_valid_q, dut.e1_valid_q, dut.r_valid_q
+  };
+  assign stage_mark = {c_mark_q, e4_mark_q, e3_mark_q, e2_mark_q, e1_mark_q, r_mark_q};
+
+  always_comb begin
+    logic [PtrW-1:0] next_pos;
+    next_pos = head;
+    in_flight_ok = 1'b1;
+    for (int s = 5; s >= 0; s--) begin
+      if (stage_valid[s]) begin
+        if (stage_mark[s].pos != next_pos) in_flight_ok = 1'b0;
+        next_pos = next_pos + PtrW'(1);
+      end
+    end
+    if (next_pos != rd) in_flight_ok = 1'b0;
+  end
+
+  // Tags retire in issue order, each one once.
+  logic            retired_q;
+  logic [TagW-1:0] retired_tag_q;
+  logic [TagW-1:0] tag_step;
+
+  assign tag_step = c_mark_q.tag - retired_tag_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      retired_q     <= 1'b0;
+      retired_tag_q <= '0;
+    end else if (retire) begin
+      retired_q     <= 1'b1;
+      retired_tag_q <= c_mark_q.tag;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      a_retire_in_flight : assert (in_flight_ok);
+      a_retire_tag : assert (!(retire && retired_q && (tag_step == '0 || tag_step[TagW-1])));
+    end
+  end
+
   // a vote, its commit and the commit of a replayed bundle
   logic voted_q;
   logic replayed_q;
