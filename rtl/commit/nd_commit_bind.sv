@@ -27,6 +27,7 @@ bind nd_commit nd_commit_checker u_checker (
     .vote_state_i(u_vote.u_seq.q.state),
     .vote_pending_i(u_vote.u_seq.q.pending),
     .vote_gap_i(u_vote.u_seq.q.gap),
+    .vote_two_pass_i(u_vote.two_pass),
     .vote_tags_i({
       u_vote.u_seq.q.vote,
       u_vote.u_seq.q.e4,

@@ -29,6 +29,7 @@ module nd_commit_checker
     input nd_vote_pkg::vote_state_e vote_state_i,
     input logic [NumAslots-1:0] vote_pending_i,  // pairs not issued yet
     input logic vote_gap_i,
+    input logic [NumAslots-1:0] vote_two_pass_i,  // the pair uses the lanes twice
     input nd_vote_pkg::vote_tag_t [4:0] vote_tags_i,  // E1 to E4, then the vote
     input logic [NumAslots-1:0] vote_fix_i,
     input logic vote_mcheck_i
@@ -146,8 +147,12 @@ module nd_commit_checker
   // The voting sequencer runs exactly while a vote is open. Every pair that
   // still mismatches is pending, on its way to the vote, fixed or covered by
   // the machine check, and the age is bounded by the issues and tags still to
-  // come, so the longest vote commits in cycle 11. The age stops while the
-  // load-store unit holds C, as in nd_vote_exit_checker.
+  // come. Every pair issues by cycle 2 * NumAslots - 1 and reaches the vote
+  // five cycles later, so the longest vote commits in cycle 2 * NumAslots + 5
+  // (11 in the proof build). The age stops while the load-store unit holds
+  // C, as in nd_vote_exit_checker.
+  localparam int unsigned IssueEnd = 2 * NumAslots + 1;
+
   logic                 vote_retire;
   logic                 vote_open_q;
   logic [          4:0] vote_age_q;
@@ -192,6 +197,35 @@ module nd_commit_checker
     end
   end
 
+  // The issues take a cycle each, and a pair that uses the lanes twice one
+  // more, so the cycle in Issue is known from the pairs already issued. This
+  // count does not stop for the load-store unit, because the sequencer
+  // does not either.
+  logic [NumAslots-1:0] vote_pairs_q;
+  logic [          4:0] vote_cycle_q;
+  logic [          4:0] vote_issue_cycle;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      vote_pairs_q <= '0;
+      vote_cycle_q <= '0;
+    end else if (vote_start_i) begin
+      vote_pairs_q <= mismatch_i;
+      vote_cycle_q <= 5'd1;
+    end else if (vote_cycle_q != '1) begin
+      vote_cycle_q <= vote_cycle_q + 5'd1;
+    end
+  end
+
+  always_comb begin
+    vote_issue_cycle = 5'd1 - 5'(vote_gap_i);
+    for (int unsigned s = 0; s < NumAslots; s++) begin
+      if (vote_pairs_q[s] && !vote_pending_i[s]) begin
+        vote_issue_cycle = vote_issue_cycle + 5'd1 + 5'(vote_two_pass_i[s]);
+      end
+    end
+  end
+
   assign vote_settled = (mismatch_i & ~vote_pending_i & ~vote_in_flight & ~vote_fix_i) == '0
       || vote_mcheck_i;
 
@@ -207,17 +241,22 @@ module nd_commit_checker
 
   a_vote_seq_issue :
   assert property (vote_state_i == nd_vote_pkg::VsIssue
-      |-> vote_pending_i != '0 && 5'(vote_issue_cost) + vote_age_q <= 5'd7)
+      |-> vote_pending_i != '0 && 5'(vote_issue_cost) + vote_age_q <= 5'(IssueEnd))
   else $error("vote issue late, age %0d, pending %b", vote_age_q, vote_pending_i);
+
+  a_vote_seq_issue_cycle :
+  assert property (vote_state_i == nd_vote_pkg::VsIssue
+      |-> (vote_pending_i & ~vote_pairs_q) == '0 && vote_cycle_q == vote_issue_cycle)
+  else $error("vote issue in cycle %0d, due in cycle %0d", vote_cycle_q, vote_issue_cycle);
 
   a_vote_seq_wait :
   assert property (vote_state_i == nd_vote_pkg::VsWait
-      |-> vote_youngest != '0 && vote_age_q <= 5'(vote_youngest) + 5'd5)
+      |-> vote_youngest != '0 && vote_age_q <= 5'(vote_youngest) + 5'(IssueEnd - 2))
   else $error("vote wait late, age %0d, youngest tag %0d", vote_age_q, vote_youngest);
 
   a_vote_seq_commit :
   assert property (vote_state_i == nd_vote_pkg::VsCommit
-      |-> vote_age_q <= 5'd11 && (vote_retire || hold_i))
+      |-> vote_age_q <= 5'(IssueEnd + 4) && (vote_retire || hold_i))
   else $error("voted bundle not retired in the commit phase, age %0d", vote_age_q);
 
   a_vote_seq_pairs :

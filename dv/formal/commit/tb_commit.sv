@@ -219,6 +219,10 @@ module tb_commit
   // These carry the induction. The sequencer runs exactly while a vote is
   // open, every pair that still mismatches is pending, in flight or decided,
   // and the cycle count is bounded by the issues and tags still to come.
+  // Every pair issues by cycle 5 and reaches the vote five cycles later, so
+  // the longest vote commits in cycle 11.
+  localparam int unsigned IssueEnd = 2 * NumAslots + 1;
+
   nd_vote_pkg::vote_state_e state;
   logic [NumAslots-1:0] pending;
   logic gap;
@@ -261,6 +265,19 @@ module tb_commit
     end
   end
 
+  // The issues take a cycle each, and a pair that uses the lanes twice one
+  // more, so the cycle count in Issue is known from the pairs already issued.
+  logic [4:0] issue_cycle;
+
+  always_comb begin
+    issue_cycle = 5'd1 - 5'(gap);
+    for (int unsigned s = 0; s < NumAslots; s++) begin
+      if (vote_pairs_q[s] && !pending[s]) begin
+        issue_cycle = issue_cycle + 5'd1 + 5'(dut.u_vote.two_pass[s]);
+      end
+    end
+  end
+
   // A pair still mismatching is pending, on its way to the vote, fixed by
   // it or covered by the machine check.
   always_comb begin
@@ -296,11 +313,14 @@ module tb_commit
           && !(state == nd_vote_pkg::VsCommit && youngest != '0));
       a_seq_ext_idle : assert (!dut.u_except.ext_started_q);
       a_seq_issue :
-      assert (!(state == nd_vote_pkg::VsIssue && (pending == '0 || 5'(issue_cost) + vote_cycle_q > 5'd7)));
+      assert (!(state == nd_vote_pkg::VsIssue && (pending == '0 || 5'(issue_cost) + vote_cycle_q > 5'(IssueEnd))));
+      a_seq_issue_cycle :
+      assert (!(state == nd_vote_pkg::VsIssue
+          && ((pending & ~vote_pairs_q) != '0 || vote_cycle_q != issue_cycle)));
       a_seq_wait :
-      assert (!(state == nd_vote_pkg::VsWait && (youngest == '0 || vote_cycle_q > 5'(youngest) + 5'd5)));
+      assert (!(state == nd_vote_pkg::VsWait && (youngest == '0 || vote_cycle_q > 5'(youngest) + 5'(IssueEnd - 2))));
       a_seq_commit :
-      assert (!(state == nd_vote_pkg::VsCommit && (vote_cycle_q > 5'd11 || !retire)));
+      assert (!(state == nd_vote_pkg::VsCommit && (vote_cycle_q > 5'(IssueEnd + 4) || !retire)));
       a_seq_pairs : assert (!(vote_open_q && !pairs_settled));
 
       c_vote_commit : cover (vote_open_q && io.c_commit);
