@@ -1594,10 +1594,12 @@ The requirements' proofs run with SymbiYosys on the proof build (ND_PROOF:
 three arithmetic slots, 8-bit data, eight registers), read by Yosys through
 read_slang. Each property is written twice. The proof harnesses in
 dv/formal hold it as immediate assertions, which the proof tool takes, and
-a checker bound into nd_commit holds it as concurrent SVA for the top-level
-tests under the project simulator (dv/tb/checkers.f). The Verilator half of
-the tests builds without the bound checkers, as for every other unit. The
-checkers keep to constructs Verilator takes.
+a bound checker holds it as concurrent SVA for the top-level tests
+(dv/tb/checkers.f). Retirement is checked by nd_retire_checker, bound into
+nd_core, because it needs the pipeline and the replay buffer. The voting
+exit and its sequencer invariants are checked by nd_vote_exit_checker and
+nd_commit_checker, bound into nd_commit. The checkers keep to constructs
+Verilator takes.
 
 Harnesses
 ~~~~~~~~~
@@ -1674,21 +1676,64 @@ Properties
    * - a_retire_in_order
      - A bundle that commits or traps at C has the PC that program order
        names: the resolved next PC of the last commit, or the target of the
-       last redirect from C (trap, RTE, SYNC, CSRW, HALT). A bundle skipped,
-       retired twice or out of order breaks the chain. The trap at the
-       boundary after a voted bundle belongs to no bundle and only sets
-       the next target.
+       last redirect from C (trap, RTE, SYNC, CSRW, HALT). A bundle skipped
+       or out of order breaks the chain. The trap at the boundary after a
+       voted bundle belongs to no bundle and only sets the next target.
      - tb_core, bounded (abc bmc3)
    * - a_retire_once
      - No bundle commits and traps in one cycle.
      - tb_core, bounded
+   * - a_retire_in_flight
+     - Every bundle takes a tag at its first issue, in issue order, and
+       the tag waits beside its replay entry. In R to C a bundle carries its
+       tag and the replay position it issued from, under the same holds as
+       the pipeline registers. In every cycle the valid stages R to C,
+       oldest first, hold the positions from the replay buffer's head up to
+       its read pointer, one each. A bundle lost, copied or issued again
+       while in flight breaks this in the cycle it happens, whether or not
+       anything retires after it.
+     - tb_core, bounded
+   * - a_retire_tag
+     - The tags of retiring bundles increase. A bundle that retires twice
+       is seen even when its resolved next PC is its own PC.
+     - tb_core, bounded
    * - a_vote_exit
      - From the cycle a vote starts (a mismatch at C, cycle 0), the voted
        bundle commits or takes its machine check by cycle 24.
-     - tb_commit, bounded (abc bmc3)
+     - tb_commit, k-induction (smtbmc with Bitwuzla)
    * - a_vote_bundle
      - The voted bundle stays at C until then.
-     - tb_commit, bounded
+     - tb_commit, k-induction
+   * - a_seq_open, a_seq_state, a_seq_drained
+     - The voting sequencer is in Issue, Wait or Commit exactly while a
+       vote is open, in a defined state, and has no pair pending in Wait and
+       Commit and no tag in flight in Commit. Helper invariants, proved with
+       a_vote_exit.
+     - tb_commit, k-induction
+   * - a_seq_issue, a_seq_wait, a_seq_commit
+     - In Issue at least one pair is pending and the cycle count plus two
+       cycles a pending pair plus one for a gap is at most 7. In Wait a
+       tag is in flight and the cycle count is at most 5 plus the stage of
+       the youngest tag (E1 is 1, the vote 5). In Commit the cycle count
+       is at most 11 and the bundle commits or traps. Helper invariants,
+       which put the commit of the longest vote at cycle 11.
+     - tb_commit, k-induction
+   * - a_seq_issue_cycle
+     - In Issue the cycle count is 1, plus one for every pair already
+       issued and one more for each of them that uses the lanes twice
+       (long_mul), less one while the gap after such a pair runs. Helper
+       invariant, which fixes the cycle of every third issue.
+     - tb_commit, k-induction
+   * - a_seq_pairs
+     - While a vote is open, every pair that still mismatches is pending,
+       has a tag in flight, has its fix bit set, or the vote's machine check
+       is set. Helper invariant.
+     - tb_commit, k-induction
+   * - a_seq_copies, a_seq_ext_idle
+     - The three copies of the sequencer and pair registers agree, and no
+       external access is started (the harness has none). Helper
+       invariants about the harness, proved with the rest.
+     - tb_commit, k-induction
    * - a_read_checked
      - A committing bundle reads no register, accumulator or register
        pair that is open at the current trap depth, unless the reader is
@@ -1723,6 +1768,18 @@ Properties
        to equal the slot's own result in its stage, except for a marked
        split duplicate.
      - bypass harness, bounded
+
+The PC chain alone left two gaps, which the tags close. A bundle whose
+resolved next PC is its own PC could commit twice without breaking the
+chain, and a bundle lost with no later bundle retiring was not seen
+within the bound. a_retire_tag sees the first, and a_retire_in_flight sees
+both in the cycle they happen.
+
+The tags are kept by the harness from the issue, hold and replay signals
+of nd_core and the replay buffer's pointers, and not from the bundle
+data, which the PC chain checks. A tag checks where a bundle is, so a
+bundle that the replay buffer hands out from the wrong entry is left to
+the PC chain.
 
 Covers show that the bounds hold the behaviour they are meant for:
 c_vote_replay (tb_core) reaches the commit of a bundle replayed after a
@@ -1808,34 +1865,42 @@ unexplained f_bypass_commit failure of the unchanged tree at step 8, which
 f_bypass_writer never reached. This shows that the writer rule catches
 them, but it is no clean kill while the proof itself fails.
 
-The retirement chain has two known gaps. A bundle whose resolved next PC
-is its own PC could commit twice without breaking the chain, and a bundle
-lost with no later bundle retiring would not be seen within the bound.
 
 Depths and results
 ~~~~~~~~~~~~~~~~~~
 
 With free fetch the first bundle reaches C in step 7. Behind the real fetch
 the first vote cannot finish before about cycle 30 from reset. The core
-harness is still too large for induction, and the BMC steps grow hard (step
-20 alone took about six minutes of solver time, step 21 about fifteen), so
+harness is still too large for induction, and the BMC steps grow hard, so
 exactly-once retirement is bounded. Its stated depth is 22, because the
 cover c_vote_replay reaches the commit of a bundle replayed after a vote at
-step 21. CI runs depth 20, which holds the bundles that reach C by step 19
-(about thirteen) with their traps, exceptions, interrupts, branches and
-votes, but not the commit of a bundle replayed after a vote. The vote bound
-is checked at depth 28 on the commit harness, where a vote can start in
-step 1, so every vote that starts by step 3 is followed past cycle 24, and
-the longest vote of the proof build (commit in cycle 11) fits in it. The
-vote bound is not proved by induction, because the voting sequencer and the
-cycle count of the checker need invariants that were not written. Unchecked
-reads are proved for every depth by k-induction of length 5.
+step 21. Depth 22 took 19 minutes on the busy machine, and every step past
+step 18 took about twice as long as the one before, so it does not fit
+the ten minutes of make formal. CI therefore runs depth 20, and
+make formal-full runs depth 22 with the cover.
+
+Depth 20 holds the bundles that reach C by step 19 (about thirteen) with
+their traps, exceptions, interrupts, branches and votes. Because
+a_retire_in_flight is checked in every cycle, it also follows the rewind
+at the start of a vote and the replayed bundles on their way to C, but not
+the commit of a replayed bundle. We kept the cuts of the harness as they
+were. With only two of the 64 interrupt lines left free, the unrolled
+model at step 17 had 3 % fewer variables, too little to matter.
+
+The voting exit is proved for every depth by k-induction on the commit
+harness, with the helper invariants a_seq_* of the table above. smtbmc
+reports the induction successful after its second step. The length is 14,
+so that the base case holds the longest vote of the proof build from its
+start in step 1 to its commit in cycle 11, and a test bug that breaks a
+helper invariant fails there with a trace. Unchecked reads are proved for
+every depth by k-induction of length 5.
 
 The runs below were made on 21 December 2026 on the shared eight-core
-machine, with other work running beside them. Run times are wall clock
-from the sby summary and include building the model. formal-retire-full
-and formal-retire-cover ran before one unused signal was dropped from the
-core harness, and every other run was made on this tree.
+machine while other work kept it busy (load average about 25), so the run
+times are well above those of a quiet machine. Run times are wall clock
+from the sby summary and include building the model. The reads runs are
+from the tree before the tags and the vote invariants, which did not
+change their harness.
 
 .. list-table::
    :header-rows: 1
@@ -1847,30 +1912,30 @@ core harness, and every other run was made on this tree.
      - Result
      - Run time
    * - make formal-retire
-     - a_retire_in_order, a_retire_once
+     - a_retire_in_order, a_retire_once, a_retire_in_flight, a_retire_tag
      - BMC 20, abc bmc3
      - pass
-     - 5 min 15 s
+     - 4 min 37 s
    * - make formal-retire-full
-     - a_retire_in_order, a_retire_once
+     - a_retire_in_order, a_retire_once, a_retire_in_flight, a_retire_tag
      - BMC 22, abc bmc3
      - pass
-     - 27 min 7 s
+     - 18 min 52 s
    * - make formal-retire-cover
      - c_vote_replay
      - cover 22, smtbmc yices
      - reached at step 21
-     - 4 min 58 s
+     - 1 min 35 s
    * - make formal-vote
-     - a_vote_exit, a_vote_bundle
-     - BMC 28, abc bmc3
-     - pass
-     - 49 s
+     - a_vote_exit, a_vote_bundle and the helpers a_seq_*
+     - k-induction 14, smtbmc Bitwuzla
+     - proved for every depth
+     - 1 min 14 s
    * - make formal-vote-cover
      - c_vote_commit, c_vote_mcheck, c_vote_three, c_vote_longest
      - cover 16, smtbmc yices
      - all reached, the longest vote at step 14
-     - 43 s
+     - 18 s
    * - make formal-reads
      - a_read_checked, a_shadow_state
      - k-induction 5, smtbmc Bitwuzla
@@ -1885,35 +1950,35 @@ core harness, and every other run was made on this tree.
 make formal runs formal-tcm, formal-retire, formal-vote, formal-vote-cover,
 formal-reads, formal-reads-cover and formal-miter side by side, and
 make formal-full adds formal-retire-full and formal-retire-cover and takes
-formal-miter-full in place of formal-miter. The miter targets come from
-the fault-miter work and are not part of these figures. make formal as a
-whole was not run on this branch, because formal-miter has no rule here
-until the merge. Of its parts here, formal-tcm took 1 min 35 s with its
-four tasks side by side and formal-retire is the longest at 5 min 15 s, so
-the CI set fits the ten-minute aim on eight cores unless the miter needs
-more.
+formal-miter-full in place of formal-miter. make formal as a whole was not
+run for these figures. Of the parts above, formal-retire is the longest at
+4 min 37 s on the busy machine.
 
 No proof found a bug in the RTL.
 
-The bound checkers were run under the project simulator with seed 1 in
-these 34 top-level tests, which all passed: vote_multi-one,
-vote_multi-four, vote_multi-orig, vote_multi-two, irq_vote, sched_depth,
-sched_rules, pair_split, vote_branch, vote_loop, dbg_pairs, irq_loop,
-review_two_mismatch, exc_causes, vote_nomaj, vote_exc, dbg_vote_mcheck,
-fault_errop, vote_noslot, vote_sticky, vote_clear, vote_reref, fma_vote,
-fma_vote-flip_split_dup, review_two_mismatch-stuck, probe_trap_loop,
-probe_mark_trap, probe_ext_trap, vote_loop-inner_first, vote_branch-far,
-dbg_vote, vote_nomaj-softreset, vote_noslot-stuck and fault_errop-stuck.
-fma_vote-nomaj was run as well and fails on a_nan_canonical of
-nd_fma_checker, as it does on the tree before these proofs, because its
-stuck FMA value is a NaN that is not the canonical one. It runs under
-Verilator in CI, without the checkers. The new checkers did not fire in it.
-The rest of make test was not run with the new checkers.
+The bound checkers, with the tags of nd_retire_checker and the sequencer
+invariants of nd_commit_checker, were run under the project simulator with
+seed 1 (make top-NAME) in these 27 top-level tests, which all passed:
+vote_multi-one, vote_multi-two, vote_multi-four, vote_multi-orig,
+vote_long, irq_vote, vote_replay_redirect, vote_branch, vote_loop,
+vote_exc, vote_nomaj, vote_clear, vote_reref, vote_sticky,
+vote_sticky-tmr, vote_noslot, dbg_vote, dbg_vote_mcheck, fma_vote,
+review_two_mismatch, pair_split, sched_rules, irq_loop, exc_causes,
+fault_errop, probe_trap_loop and vote_nomaj-softreset. A first version of
+the sequencer invariants used the cycle numbers of the proof build and
+fired in vote_multi-four and vote_multi-orig, which vote four pairs. The
+bounds now follow NumAslots (the longest vote commits in cycle
+2 * NumAslots + 5, 13 in the shipped build). Verilator took the checkers
+(verilator --lint-only with rtl/nd_top.f and dv/tb/checkers.f). The rest
+of make test was not run with the new checkers.
 
-To see that the checkers can fire, the replay restart of the rewind test
-bug below was applied by hand to a copy of the tree, and vote_multi-two
-then failed on nd_retire_checker ("bundle 00000096 retired where program
-order names 00000198") beside the core checker's own replay assertion.
+To see that the checkers can fire, test bugs below were applied to copies
+of the tree (dv/scripts/formal_testbugs.py's copy and row) and run under
+the project simulator. With retire_replay_twice, vote_multi-two failed on
+nd_retire_checker ("bundles in R to C (valid 000011) do not match replay
+positions 12 to 12") beside the replay and core checkers' own assertions.
+With vote_issue_late, vote_multi-two failed on a_vote_seq_issue_cycle of
+nd_commit_checker ("vote issue in cycle 3, due in cycle 2").
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1936,23 +2001,50 @@ copies of the tree.
    * - retire_e1_hold_copy
      - A bundle held at E1 also moves on to E2, so it retires twice.
      - make formal-retire
-     - failed, a_retire_in_order at step 9 (253 s)
+     - failed, a_retire_in_flight at step 5 (121 s). The PC chain alone
+       failed at step 9.
    * - retire_rewind_self
      - Replay restarts at the voted bundle itself instead of the bundle
        after it, so the voted bundle commits twice.
-     - make formal-retire-full
-     - failed, a_retire_in_order at step 21 (18 min). The CI depth of 20
-       does not reach it.
+     - make formal-retire
+     - failed, a_retire_in_flight at step 10 (111 s), when the vote
+       rewinds. The PC chain alone failed at step 21, beyond the CI depth.
+   * - retire_replay_twice
+     - A replay does not move the read pointer, so the replayed bundle
+       issues twice.
+     - make formal-retire
+     - failed, a_retire_in_flight at step 16 (200 s), when the replayed
+       bundle enters R
+   * - retire_self_loop_twice
+     - A bundle whose resolved next PC is its own PC stays at C after its
+       commit and commits again.
+     - make formal-retire
+     - failed, a_retire_in_flight and a_retire_tag at step 9 (112 s).
+       With the PC chain alone the proof passed at depth 20.
+   * - retire_lost_last
+     - A bundle leaving E3 is lost when nothing follows it in E2.
+     - make formal-retire
+     - failed, a_retire_in_flight at step 7 (93 s), in the cycle of the
+       loss. The PC chain alone failed at step 11, when a later bundle
+       retired.
    * - vote_wait_replay
      - The vote waits for an empty replay buffer before its commit, which
        never comes while discarded bundles wait in it.
      - make formal-vote
-     - failed, a_vote_exit at step 26 (88 s)
+     - failed, a_seq_wait at step 9 (402 s, most of it writing the
+       traces)
    * - vote_pair_kept
      - A pair stays pending after its third issue, so the vote never stops
        issuing.
      - make formal-vote
-     - failed, a_vote_exit at step 27 (82 s)
+     - failed, a_seq_drained at step 4 (33 s)
+   * - vote_issue_late
+     - After every third issue the sequencer waits a cycle, as it should
+       only after a pair that uses the lanes twice, so each pair issues a
+       cycle late.
+     - make formal-vote
+     - failed, a_seq_issue_cycle at step 5 (77 s). a_vote_exit holds,
+       see below
    * - reads_skip_src2
      - The schedule check ignores src2 of the arithmetic syllables.
      - make formal-reads
@@ -1976,10 +2068,20 @@ copies of the tree.
      - make formal-bypass
      - failed, f_bypass_writer at step 5 (193 s)
 
-A vote whose third issue is delayed by a cycle per pair is not among the
-rows and was not run. With at most three pairs in the proof build, the
-cycle count of Pair checking (Voting and recovery) puts its commit at
-cycle 14, inside the 24-cycle bound, so a_vote_exit would rightly hold.
+The retirement and vote rows were run on the final harnesses by
+dv/scripts/formal_testbugs.py with their names, the other rows were not
+run again. The results of the PC chain alone come from copies with the
+core harness before the tags (retire_self_loop_twice, retire_lost_last)
+or from the earlier runs of this table (retire_e1_hold_copy,
+retire_rewind_self).
+
+vote_issue_late leaves the voting exit within its bound. With three pairs
+that use the lanes once, its commit comes in cycle 11 instead of 9, no
+later than the longest vote of the design, so a_vote_exit and the bounds
+of a_seq_issue and a_seq_wait rightly hold. The proof fails on the helper
+a_seq_issue_cycle, which ties every issue to the cycle the sequencer
+design gives it. A bug of this kind is found by the schedule of the
+proof, not by the requirement.
 
 
 The miter rows of the same table:
