@@ -1598,7 +1598,9 @@ a bound checker holds it as concurrent SVA for the top-level tests
 (dv/tb/checkers.f). Retirement is checked by nd_retire_checker, bound into
 nd_core, because it needs the pipeline and the replay buffer. The voting
 exit and its sequencer invariants are checked by nd_vote_exit_checker and
-nd_commit_checker, bound into nd_commit. The checkers keep to constructs
+nd_commit_checker, bound into nd_commit, where the invariants are named
+a_vote_seq_*. Their bounds, like a_vote_exit there, leave out the cycles
+in which the load-store unit holds C. The checkers keep to constructs
 Verilator takes.
 
 Harnesses
@@ -1732,7 +1734,9 @@ Properties
    * - a_seq_copies, a_seq_ext_idle
      - The three copies of the sequencer and pair registers agree, and no
        external access is started (the harness has none). Helper
-       invariants about the harness, proved with the rest.
+       invariants about the harness, proved with the rest. They are left
+       out of the simulation checkers, because top-level tests upset TMR
+       copies and make external accesses.
      - tb_commit, k-induction
    * - a_read_checked
      - A committing bundle reads no register, accumulator or register
