@@ -1972,9 +1972,11 @@ fault_errop, probe_trap_loop and vote_nomaj-softreset. A first version of
 the sequencer invariants used the cycle numbers of the proof build and
 fired in vote_multi-four and vote_multi-orig, which vote four pairs. The
 bounds now follow NumAslots (the longest vote commits in cycle
-2 * NumAslots + 5, 13 in the shipped build). Verilator took the checkers
-(verilator --lint-only with rtl/nd_top.f and dv/tb/checkers.f). The rest
-of make test was not run with the new checkers.
+2 * NumAslots + 5, 13 in the shipped build). make verilator-tests, which
+runs every top-level test, kernel and random program under Verilator with
+the bound checkers built in, passed with the final checkers (seed 1, 306
+runs, none failed). The other runs of make test under the project
+simulator were not repeated with the new checkers.
 
 To see that the checkers can fire, test bugs below were applied to copies
 of the tree (dv/scripts/formal_testbugs.py's copy and row) and run under
