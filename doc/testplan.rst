@@ -1902,9 +1902,9 @@ every depth by k-induction of length 5.
 The runs below were made on 21 December 2026 on the shared eight-core
 machine while other work kept it busy (load average about 25), so the run
 times are well above those of a quiet machine. Run times are wall clock
-from the sby summary and include building the model. The reads runs are
-from the tree before the tags and the vote invariants, which did not
-change their harness.
+from the sby summary and include building the model. formal-reads-cover
+is from the tree before the tags and the vote invariants, which did not
+change its harness.
 
 .. list-table::
    :header-rows: 1
@@ -1944,7 +1944,7 @@ change their harness.
      - a_read_checked, a_shadow_state
      - k-induction 5, smtbmc Bitwuzla
      - proved for every depth
-     - 51 s
+     - 18 s
    * - make formal-reads-cover
      - c_read_trapped, c_read_closer
      - cover 8, smtbmc yices
