@@ -1902,9 +1902,7 @@ every depth by k-induction of length 5.
 The runs below were made on 21 December 2026 on the shared eight-core
 machine while other work kept it busy (load average about 25), so the run
 times are well above those of a quiet machine. Run times are wall clock
-from the sby summary and include building the model. formal-reads-cover
-is from the tree before the tags and the vote invariants, which did not
-change its harness.
+from the sby summary and include building the model.
 
 .. list-table::
    :header-rows: 1
@@ -1949,7 +1947,7 @@ change its harness.
      - c_read_trapped, c_read_closer
      - cover 8, smtbmc yices
      - both reached at step 3
-     - 21 s
+     - 9 s
 
 make formal runs formal-tcm, formal-retire, formal-vote, formal-vote-cover,
 formal-reads, formal-reads-cover and formal-miter side by side, and
