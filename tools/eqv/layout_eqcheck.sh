@@ -1,8 +1,8 @@
 #!/bin/bash
 set -euo pipefail
 
-if [ $# -ne 5 ]; then
-  echo "usage: layout_eqcheck.sh TOP NETLIST STAGES OUT RTL_LIST" >&2
+if [ $# -lt 5 ]; then
+  echo "usage: layout_eqcheck.sh TOP NETLIST STAGES OUT RTL_LIST [DEFINE...]" >&2
   exit 2
 fi
 
@@ -11,6 +11,14 @@ netlist=$2
 stages=$3
 out=$4
 rtl_list=$5
+shift 5
+
+# the unit's own build defines, as its synthesis had them
+defines=(-D ND_RAM_MACRO)
+for name in "$@"; do
+  defines+=(-D "$name")
+done
+
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 
 # INPUTS
@@ -22,7 +30,7 @@ out=$(realpath "$out")
 cp "$netlist" "$out/in/net.v"
 cp -r "$stages" "$out/in/stages"
 
-gatesyn ref --top "$top" --lib "$lib_dir/fakeram7_2048x39.lib" -D ND_RAM_MACRO -F "$rtl_list" \
+gatesyn ref --top "$top" --lib "$lib_dir/fakeram7_2048x39.lib" "${defines[@]}" -F "$rtl_list" \
   --findings "$out/in/findings.txt" -o "$out/in/ref.v" > "$out/ref.log" 2>&1
 
 # An x of the reference may take any value only where the findings name one.
