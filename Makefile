@@ -337,14 +337,17 @@ PNR_UTIL_operands := 40
 PNR_UTIL_bslot := 8
 PNR_UTIL_scoreboard := 6
 PNR_UTIL_dup_fwd := 6
+# nd_operands is past 40,000 cells and is laid out with 8 of its 64 registers, which
+# narrows its register addresses
+PNR_DEFINES_operands := ND_LAYOUT_REGS
+PNR_NARROWED_operands := reg_wr_addr_i dbg_reg_addr_i
 PNR_BUDGETED := $(foreach b,$(PNR_BORDERS),$(firstword $(subst =, ,$(b))))
 PNR_KEPT := $(SYN_UNITS_KEPT) $(addprefix nd_,$(PNR_BUDGETED))
 
 .PHONY: pnr pnr-budget
 
-# units laid out, and the flow's folders of one. nd_operands (83,440 cells alone) is
-# past 40,000 cells and is budgeted but not laid out.
-PNR_UNITS := $(filter-out operands,$(foreach b,$(PNR_BORDERS),$(firstword $(subst =, ,$(b)))))
+# units laid out, and the flow's folders of one
+PNR_UNITS := $(PNR_BUDGETED)
 pnr_base = $(PNR_DIR)/$(1)/flow/$(2)/asap7/nd_$(1)/base
 
 pnr: $(addprefix pnr-done-,$(PNR_UNITS))
@@ -352,7 +355,7 @@ pnr: $(addprefix pnr-done-,$(PNR_UNITS))
 # the routed netlist against the RTL, alone or after its layout
 pnr-eqv-%:
 	$(PNR_EQV) nd_$* $(call pnr_base,$*,results)/6_final.v $(PNR_DIR)/$*/syn/stages $(PNR_DIR)/$*/eqv \
-	  $(ROOT)/$(TOP_F)
+	  $(ROOT)/$(TOP_F) $(PNR_DEFINES_$*)
 
 # a static pattern, so that make does not take pnr-eqv-% for these names
 $(addprefix pnr-done-,$(PNR_UNITS)): pnr-done-%: pnr-%
@@ -360,8 +363,9 @@ $(addprefix pnr-done-,$(PNR_UNITS)): pnr-done-%: pnr-%
 
 pnr-syn-%:
 	mkdir -p $(PNR_DIR)/$*/syn
-	cd $(PNR_DIR)/$*/syn && DESIGN_NAME=nd_$* LAYOUT_DIR=$(ROOT)/pnr $(SYN_RUN) top nd_$* out $(PNR_DIR)/$*/syn \
-	  sdc $(ROOT)/pnr/unit.sdc list $(ROOT)/$(TOP_F) define ND_RAM_MACRO stages $(PNR_DIR)/$*/syn/stages \
+	cd $(PNR_DIR)/$*/syn && DESIGN_NAME=nd_$* LAYOUT_DIR=$(ROOT)/pnr LAYOUT_NARROWED='$(PNR_NARROWED_$*)' $(SYN_RUN) top nd_$* out $(PNR_DIR)/$*/syn \
+	  sdc $(ROOT)/pnr/unit.sdc list $(ROOT)/$(TOP_F) define ND_RAM_MACRO $(foreach d,$(PNR_DEFINES_$*),define $(d)) \
+	  stages $(PNR_DIR)/$*/syn/stages \
 	  > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
 	cat $(PNR_DIR)/$*/syn/results.txt
 
@@ -371,7 +375,7 @@ pnr-%: pnr-syn-%
 	cp $(PNR_DIR)/$*/syn/nd_$*.v $(call pnr_base,$*,results)/1_2_yosys.v
 	cp pnr/unit.sdc $(call pnr_base,$*,results)/1_2_yosys.sdc
 	cd $(PNR_DIR)/$* && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/pnr/config.mk \
-	  WORK_HOME=$(PNR_DIR)/$*/flow LAYOUT_UNIT=nd_$* LAYOUT_DIR=$(ROOT)/pnr \
+	  WORK_HOME=$(PNR_DIR)/$*/flow LAYOUT_UNIT=nd_$* LAYOUT_DIR=$(ROOT)/pnr LAYOUT_NARROWED='$(PNR_NARROWED_$*)' \
 	  LAYOUT_NETLIST=$(PNR_DIR)/$*/syn/nd_$*.v NUM_CORES=$(PNR_CORES) $(PNR_FLOW) \
 	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
 	  -o $(call pnr_base,$*,results)/1_2_yosys.v -o $(call pnr_base,$*,results)/1_2_yosys.sdc \

@@ -43,10 +43,27 @@ if {[info exists ::env(LAYOUT_RESET_TREE)]} {
   set_input_delay -min $input_min -clock core_vclk $data_inputs
   set_output_delay -min $output_min -clock core_vclk [all_outputs]
 
+  # A unit laid out at a reduced size (nd_operands) has input buses narrower than in
+  # nd_top, whose bits no longer sit at the same index. Every bit of such a bus
+  # (LAYOUT_NARROWED) takes the latest figure of the bus, as an input taken off does.
+  set narrowed {}
+  if {[info exists ::env(LAYOUT_NARROWED)]} {
+    set narrowed $::env(LAYOUT_NARROWED)
+  }
+
   set named {}
   set bus_latest {}
   foreach {name port way delay bits} $port_budgets {
     if {$name ne $unit} {
+      continue
+    }
+    if {![dict exists $bus_latest $port,$way] || [dict get $bus_latest $port,$way] < $delay} {
+      dict set bus_latest $port,$way $delay
+    }
+    if {$port in $narrowed} {
+      if {$way ne "in"} {
+        error "unit.sdc: $port is narrowed but is not an input"
+      }
       continue
     }
     if {[llength $bits] == 0} {
@@ -72,9 +89,6 @@ if {[info exists ::env(LAYOUT_RESET_TREE)]} {
     }
     foreach object $ports {
       dict set named [get_full_name $object] 1
-    }
-    if {![dict exists $bus_latest $port,$way] || [dict get $bus_latest $port,$way] < $delay} {
-      dict set bus_latest $port,$way $delay
     }
   }
 

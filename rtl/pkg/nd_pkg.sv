@@ -8,6 +8,12 @@ package nd_pkg;
   localparam int unsigned NumAslots = 3;
   localparam int unsigned Xlen = 8;
   localparam int unsigned NumRegs = 8;
+`elsif ND_LAYOUT_REGS
+  // Only the layout of nd_operands takes this build. It keeps the width and the
+  // slots and has 8 registers, which brings the unit under 40,000 cells.
+  localparam int unsigned NumAslots = 4;
+  localparam int unsigned Xlen = 32;
+  localparam int unsigned NumRegs = 8;
 `else
   localparam int unsigned NumAslots = 4;
   localparam int unsigned Xlen = 32;
