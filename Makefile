@@ -341,6 +341,9 @@ PNR_UTIL_dup_fwd := 6
 # narrows its register addresses
 PNR_DEFINES_operands := ND_LAYOUT_REGS
 PNR_NARROWED_operands := reg_wr_addr_i dbg_reg_addr_i
+# Setup is repaired to 40 ps in nd_operands, to leave room for the hold buffers of
+# the paths that cross it from port to port.
+PNR_SETTINGS_operands := SETUP_SLACK_MARGIN=40
 PNR_BUDGETED := $(foreach b,$(PNR_BORDERS),$(firstword $(subst =, ,$(b))))
 PNR_KEPT := $(SYN_UNITS_KEPT) $(addprefix nd_,$(PNR_BUDGETED))
 
@@ -377,7 +380,7 @@ pnr-%: pnr-syn-%
 	cd $(PNR_DIR)/$* && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/pnr/config.mk \
 	  WORK_HOME=$(PNR_DIR)/$*/flow LAYOUT_UNIT=nd_$* LAYOUT_DIR=$(ROOT)/pnr LAYOUT_NARROWED='$(PNR_NARROWED_$*)' \
 	  LAYOUT_NETLIST=$(PNR_DIR)/$*/syn/nd_$*.v NUM_CORES=$(PNR_CORES) $(PNR_FLOW) \
-	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
+	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) $(PNR_SETTINGS_$*) \
 	  -o $(call pnr_base,$*,results)/1_2_yosys.v -o $(call pnr_base,$*,results)/1_2_yosys.sdc \
 	  finish > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
 	python3 pnr/check_layout.py $(call pnr_base,$*,reports)
