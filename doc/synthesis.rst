@@ -68,7 +68,8 @@ make pnr-budget        budget/: nd_top with the layout units kept, the
                        time of each of their port bits, the worst shares
                        and pnr/budgets.tcl
 make pnr-syn-UNIT      UNIT/syn/: nd_UNIT alone with the layout SDC, and
-                       the stages of synthesis
+                       the stages of synthesis (nd_operands with
+                       ND_LAYOUT_REGS)
 make pnr-UNIT          UNIT/flow/: the stock flow from that netlist, then
                        pnr/check_layout.py on its reports
 make pnr-eqv-UNIT      UNIT/eqv/: the routed netlist against the RTL
@@ -388,9 +389,10 @@ fetch       u_fetch                            whole, with the ITCM and its
 core        u_core                             as sub-units: nd_issue,
                                                nd_scoreboard, nd_replay,
                                                nd_dbg_state, nd_dup_fwd,
-                                               nd_bslot, nd_irq, nd_mpu and
+                                               nd_bslot, nd_irq, nd_mpu,
                                                nd_aslot (g_aslot[0], with
-                                               its FMA)
+                                               its FMA) and nd_operands
+                                               with 8 of its 64 registers
 commit      u_core/u_commit                    as its parts: nd_vote, nd_csr,
                                                nd_except, nd_trf,
                                                nd_unchecked and nd_fdc
@@ -403,8 +405,8 @@ mem         u_mem                              as sub-units: nd_dtcm (with
 ==========  =================================  ===============================
 
 The logic that nd_core, nd_commit and nd_mem hold themselves, between their
-sub-units, is not laid out, and neither is nd_operands (83,440 cells alone),
-which holds the register file.
+sub-units, is not laid out. nd_operands is past 40,000 cells and is laid out
+at a reduced size (Reduced size of nd_operands).
 
 Units whose ports need a longer edge than their cells give at 45%
 utilization are laid out at a lower one (PNR_UTIL_UNIT in the Makefile),
@@ -412,6 +414,69 @@ chosen so that every port bit has a track of M4 or M5, and pins take every
 track (PLACE_PINS_ARGS). nd_scoreboard and nd_dup_fwd read whole bundle
 records at five stages: the first has 4,636 port bits for 4,600 cells, the
 second 6,556 for 8,016, and both are laid out at 6%.
+
+Reduced size of nd_operands
+---------------------------
+
+nd_operands holds the register and accumulator files with their SECDED
+checks, the operand reads in R and the bypass into E1. At its full size it
+has 83,055 cells, 5,580 registers and 11,131.1 um2 in make synth with
+nd_operands added to SYN_UNITS_KEPT, which gives it a module of its own in
+the cell report (329,532 cells and +13.3 ps for nd_top in that run).
+Synthesized alone with the layout SDC (make pnr-syn-operands with
+PNR_DEFINES_operands empty) it has 82,960 cells. Most of it grows with the
+register count, because each of the 17 read ports has a mux over every
+register and each of the 9 write ports a decoder.
+
+We lay it out with fewer registers and keep the 32-bit data, the four A
+slots, the accumulators and every read and write port. The define
+ND_LAYOUT_REGS in the build parameters of the package selects this build,
+and the Makefile gives it to the synthesis and the equivalence check of
+this unit alone (PNR_DEFINES_operands). No test, lint or proof build uses
+it. make pnr-syn-operands gives, without the define for 64 registers and
+with the count that the define selects changed for each other run:
+
+=========  =======  =====
+Registers  Cells    Flops
+=========  =======  =====
+64         82,960   5,580
+32         57,762   4,299
+16         44,519   3,658
+8          38,234   3,338
+=========  =======  =====
+
+Only 8 registers bring the unit under 40,000 cells, so the layout has 8,
+the count of the proof build, at the full width. The reduction leaves out:
+
+- the deeper read mux of 64 registers. Each read port selects among 8 words
+  by 3 address bits instead of 64 by 6, and each read address bit drives
+  an eighth of the loads. The paths from the
+  bundle in R through the read, the SECDED correction and the operand
+  select into the E1 operand registers are therefore shorter than at full
+  size.
+- the write decoders, write selection and scrub of the other 56 words, and
+  the upper three bits of the register addresses (reg_wr_addr_i and
+  dbg_reg_addr_i have 3 bits per address instead of 6, and the register
+  fields of the bundle are read by their low three bits).
+
+The worst paths do not depend on the register count. In the synthesis of
+the full unit none of the 100 worst endpoints lies on a register read.
+The worst run from the registered bypass selects (took_q) and the result
+inputs into e1_a_o and e1_b_o, with +2.9 ps, and the synthesis of 8
+registers has its worst paths in the same family (-30.7 ps before any
+repair, by wires estimated from fan-out).
+
+The port budgets are those of nd_operands in pnr/budgets.tcl, which make
+pnr-budget took from the full unit in nd_top (worst shares 2,495 ps in and
+1,945 ps out). Every port of the reduced unit has the same name and width
+as at full size, except the two register-address buses. Their bits no
+longer sit at the index of the same bit in nd_top (reg_wr_addr_i holds
+nine addresses of 3 bits instead of 6), so every bit of each takes the
+latest figure of its bus, 220 ps for reg_wr_addr_i and 225 ps for
+dbg_reg_addr_i. The Makefile names them in PNR_NARROWED_operands, and
+pnr/unit.sdc reads that list from LAYOUT_NARROWED. The unit keeps
+CORE_UTILIZATION 40, set for its full size. Its die is 117.1 um a side,
+which gives some 9,700 tracks of M4 and M5 on its edges for 7,838 pins.
 
 Layout constraints
 ------------------
@@ -527,8 +592,8 @@ then be padded by that difference at BC.
 Layout results
 --------------
 
-Every unit was laid out from the tree of commit d5bdcf1, on the RTL of
-commit 063a5ad, with make pnr-UNIT PNR_CORES=2 and then make
+Every unit but nd_operands was laid out from the tree of commit d5bdcf1,
+on the RTL of commit 063a5ad, with make pnr-UNIT PNR_CORES=2 and then make
 pnr-eqv-UNIT, two units at a time. Cells count
 every instance but fillers and taps, hold buffers included, and area
 includes the RAM macros. Utilization is the cell area over the core area,
@@ -562,10 +627,11 @@ dtcm        18,750   56,307.2    45.6%   +36.4     +30.3     +209.1    -2.2     
 stbuf       3,583    423.9       54.5%   +182.5    +23.7     +253.1    +22.1     0    yes
 ptrfile     18,107   2,281.6     50.3%   +605.5    +55.5     +1,498.9  +23.2     0    yes
 lsu         15,052   1,789.1     53.9%   +10.5     +30.0     +96.5     +9.9      0    yes
+operands    50,800   6,381.8     48.2%   +25.0     +37.1     +115.0    -22.4     0    yes
 ==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
 
-All units but nd_dtcm meet setup and hold at both corners on their first
-attempt. nd_dtcm misses hold at BC:
+All units but nd_dtcm and nd_operands meet setup and hold at both corners
+on their first attempt. nd_dtcm misses hold at BC:
 
 - The first attempt (the row above) misses by 2.2 ps on the path from
   ld_req_i[0] to ld_gnt_o[0], which crosses the unit from port to port
@@ -581,6 +647,38 @@ attempt. nd_dtcm misses hold at BC:
 Both misses are on outputs that the virtual clock checks against the tree
 latency of WC at BC (Layout checks). The equivalence check passed on both
 routed netlists.
+
+nd_operands was laid out with 8 registers (Reduced size of nd_operands) on
+the same RTL, from the tree of commit 6a6937d, with make pnr-operands and
+then make pnr-eqv-operands, the two attempts side by side with
+PNR_CORES=2 and PNR_CORES=1. Both have every net routed and no DRC
+violation, meet setup at both corners and hold at WC, and were proved
+equal to the RTL of the same build. Both miss hold at BC on outputs of the
+bypass:
+
+- The first attempt, with the settings of the other units, missed by
+  27.2 ps on 16 bits of e1_a_o and e1_b_o, worst from res_e3_i[96] to
+  e1_a_o[48], with setup +10.6 ps and hold +35.0 ps at WC (50,613 cells,
+  48.0%).
+- The second attempt repaired setup to 40 ps (SETUP_SLACK_MARGIN=40 given
+  to the flow), to leave room for hold buffers on the same paths. It
+  missed by 22.4 ps on 17 bits, worst from res_e3_i[3] to e1_a_o[35],
+  with setup +25.0 ps at WC. It is the row above, and the Makefile keeps
+  its margin for this unit (PNR_SETTINGS_operands).
+
+Every miss is on a path from a result input through the bypass into an E1
+operand output, which crosses the unit from port to port. The virtual
+clock launches such a path at BC with the tree latency of BC (104.6 ps)
+and captures it with that of WC (204.8 ps), and the setup check at WC does
+the reverse, so the path loses some 100 ps at both checks. After global
+routing the repair took back its hold buffers on 35 endpoints of this kind
+in the first attempt and 43 in the second, because they cost setup slack
+that setup repair could not win back. The worst setup paths are of the
+same kind (res_e3_i[138] to e1_b_o[50], +25.0 ps at WC). The RTL was not
+changed for them, because in nd_top the bypass value goes on into the E1
+logic of the slots, and its hold check lies at their E2 registers. A run
+in which the register-address inputs took the figures of the full unit bit
+by bit missed hold at BC by 24.9 ps and is not counted.
 
 Runs of nd_fdc, nd_dbg_state, nd_bslot and nd_axi_mst with an earlier rule
 for ports that have no figure (0 ps on inputs as well) met every check and
@@ -599,11 +697,14 @@ Not done yet
 ------------
 
 - nd_dtcm misses hold at BC by 2.2 ps after two attempts (Layout results).
-- nd_operands (83,440 cells alone, with the register file) and the logic
-  that nd_core, nd_commit and nd_mem hold between their sub-units are not
-  laid out, and no layout of the whole design exists. Of the repeated
-  sub-units only the first instance is laid out (g_aslot[0] with its FMA,
-  g_fdc[0] and g_lslot[0]).
+- nd_operands misses hold at BC by 22.4 ps after two attempts, on paths
+  that cross it from port to port (Layout results).
+- nd_operands is laid out with 8 of its 64 registers, so the read mux of
+  the full register file has no layout (Reduced size of nd_operands).
+- The logic that nd_core, nd_commit and nd_mem hold between their
+  sub-units is not laid out, and no layout of the whole design exists. Of
+  the repeated sub-units only the first instance is laid out (g_aslot[0]
+  with its FMA, g_fdc[0] and g_lslot[0]).
 - A port that synthesis of nd_top took off its unit has no time of its
   own (Layout constraints). An input then takes a pessimistic figure, and
   an output mostly 0 ps, which is right only while nothing reads it or it
