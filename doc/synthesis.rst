@@ -653,8 +653,8 @@ the same RTL, from the tree of commit 6a6937d, with make pnr-operands and
 then make pnr-eqv-operands, the two attempts side by side with
 PNR_CORES=2 and PNR_CORES=1. Both have every net routed and no DRC
 violation, meet setup at both corners and hold at WC, and were proved
-equal to the RTL of the same build. Both miss hold at BC on outputs of the
-bypass:
+equal to the RTL of the same build (golden_x free). Both miss hold at BC
+on outputs of the bypass:
 
 - The first attempt, with the settings of the other units, missed by
   27.2 ps on 16 bits of e1_a_o and e1_b_o, worst from res_e3_i[96] to
@@ -664,7 +664,9 @@ bypass:
   to the flow), to leave room for hold buffers on the same paths. It
   missed by 22.4 ps on 17 bits, worst from res_e3_i[3] to e1_a_o[35],
   with setup +25.0 ps at WC. It is the row above, and the Makefile keeps
-  its margin for this unit (PNR_SETTINGS_operands).
+  its margin for this unit (PNR_SETTINGS_operands). make pnr-operands
+  PNR_CORES=1 from commit fb2dbba, which sets it there, gave the same
+  report and the same routed netlist, again proved equal to the RTL.
 
 Every miss is on a path from a result input through the bypass into an E1
 operand output, which crosses the unit from port to port. The virtual
