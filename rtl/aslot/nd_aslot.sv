@@ -350,8 +350,11 @@ module nd_aslot
   // E3 RESULT
   logic [LongW-1:0] long_product_e3;
   logic [ Xlen-1:0] guard_word;
-  logic [ AccW-1:0] mac_result;
+  logic [ AccW-1:0] mac_value;
+  logic [ AccW-1:0] mac_result;  // one-pass MAC-class result
   logic             mac_sat;
+  logic [ AccW-1:0] e3_result;
+  logic             e3_sat;
 
   assign guard_word = Xlen'($signed(acc_e3[AccW-1:Xlen]));
 
@@ -409,31 +412,34 @@ module nd_aslot
   );
 
   always_comb begin
-    mac_result = '0;
-    mac_sat = 1'b0;
+    mac_value = '0;
+    mac_sat   = 1'b0;
     unique case (kind_e3)
-      KindAlu: begin
-        mac_result = AccW'(res_e3_q);
-        mac_sat = sat_e3_q;
-      end
-      KindMul:   mac_result = AccW'(sum_e3[Xlen-1:0]);
+      KindMul:   mac_value = AccW'(sum_e3[Xlen-1:0]);
       KindMul2q, KindCmulq: begin
-        mac_result = AccW'({round_out[1][HalfW-1:0], round_out[0][HalfW-1:0]});
-        mac_sat = |round_sat;
+        mac_value = AccW'({round_out[1][HalfW-1:0], round_out[0][HalfW-1:0]});
+        mac_sat   = |round_sat;
       end
       KindMac, KindMac2s, KindCmacr, KindCmaci, KindAccw: begin
-        mac_result = acc_next;
-        mac_sat = acc_sat;
+        mac_value = acc_next;
+        mac_sat   = acc_sat;
       end
-      KindAccr:  mac_result = AccW'(acc_e3[Xlen-1:0]);
-      KindAccrh: mac_result = AccW'(guard_word);
+      KindAccr:  mac_value = AccW'(acc_e3[Xlen-1:0]);
+      KindAccrh: mac_value = AccW'(guard_word);
       KindExtr: begin
-        mac_result = AccW'(extract_out);
-        mac_sat = extract_sat;
+        mac_value = AccW'(extract_out);
+        mac_sat   = extract_sat;
       end
       default:   ;
     endcase
   end
+
+  // The MAC-class result leaves through a continuous assignment, so that a
+  // value the testbench forces on it ends with the release. MAC32 and MUL32
+  // finish in E4 on long_result, which is driven the same way.
+  assign mac_result = mac_value;
+  assign e3_result  = (kind_e3 == KindAlu) ? AccW'(res_e3_q) : mac_result;
+  assign e3_sat     = (kind_e3 == KindAlu) ? sat_e3_q : mac_sat;
 
   // E4 REGISTERS
   kind_e              kind_e4;
@@ -456,8 +462,8 @@ module nd_aslot
   always_ff @(posedge clk_i) begin
     if (io.en_e4) begin
       ctl_e4           <= ctl_e3;
-      res_e4_q         <= mac_result;
-      sat_e4_q         <= mac_sat;
+      res_e4_q         <= e3_result;
+      sat_e4_q         <= e3_sat;
       long_clamp_e4    <= long_clamp_e3;
       long_word_e4     <= ctl_e3[CtlQ31] ? long_word_e3 : long_product_e3[Xlen-1:0];
       long_word_sat_e4 <= ctl_e3[CtlQ31] && long_word_sat_e3;
