@@ -13,12 +13,14 @@ module tb_fault_inject
   localparam int unsigned FmaSlots = 3;  // A3 has no FMA
   localparam int unsigned FmaBase = AguBase + 2 * NumLslots;
   localparam int unsigned FmaFlagsBase = FmaBase + FmaSlots;
+  localparam int unsigned MacBase = FmaFlagsBase + FmaSlots;
 
   // SETTINGS
   // Each +INJn (n = 0 to 3) reads MODE,NET,SLOT,VALUE,MASK,PC[,N] with hex
   // numbers, for example +INJ0=flip,alu,2,1234,1,a0 or +INJ1=stuck,lane1,0,5,0,-.
-  // NET is alu, shf, lane0, lane1, fma, fmaflags (SLOT an arithmetic slot, 0
-  // to 2 for the FMA nets) or agu0, agu1 (SLOT a load-store slot, copy 0 or 1).
+  // NET is alu, shf, lane0, lane1, mac, fma, fmaflags (SLOT an arithmetic
+  // slot, 0 to 2 for the FMA nets) or agu0, agu1 (SLOT a load-store slot,
+  // copy 0 or 1).
   //
   // flip inverts MASK for one cycle, the first in which the net equals
   // VALUE, and flip2 for two cycles. An AGU net is matched on its address
@@ -27,6 +29,10 @@ module tb_fault_inject
   // hold keeps the bits of MASK at the bits of VALUE from the start of the
   // program, while the other bits follow the net. It is never told to the
   // model, so PC must be -.
+  //
+  // mac is the MAC-class result, which the one-pass opcodes deliver on
+  // mac_result in E3 and MAC32 and MUL32 on long_result in E4 (see MAC
+  // RESULT below).
   //
   // fmaflags is matched on the FMA result of its slot, because the same
   // flags come from many syllables, and a flip inverts the flag bits of MASK.
@@ -118,6 +124,7 @@ module tb_fault_inject
       "agu1": unit = 5;
       "fma": return (slot >= 0 && slot < int'(FmaSlots)) ? int'(FmaBase) + slot : -1;
       "fmaflags": return (slot >= 0 && slot < int'(FmaSlots)) ? int'(FmaFlagsBase) + slot : -1;
+      "mac": return (slot >= 0 && slot < int'(NumAslots)) ? int'(MacBase) + slot : -1;
       default: return -1;
     endcase
     if (unit < 4) return (slot >= 0 && slot < int'(NumAslots)) ? 4 * slot + unit : -1;
@@ -125,12 +132,13 @@ module tb_fault_inject
   endfunction
 
   function automatic int slot_of(int target);
+    if (target >= int'(MacBase)) return target - int'(MacBase);
     if (target >= int'(FmaFlagsBase)) return target - int'(FmaFlagsBase);
     return (target >= int'(FmaBase)) ? target - int'(FmaBase) : target / 4;
   endfunction
 
   function automatic bit is_fma_flags(int target);
-    return target >= int'(FmaFlagsBase);
+    return target >= int'(FmaFlagsBase) && target < int'(MacBase);
   endfunction
 
   function automatic bit is_agu(int target);
@@ -209,6 +217,7 @@ module tb_fault_inject
   // The testbench clears the model's fault list right before it raises
   // fetch_enable_i, so the model is told here, on that edge.
   function automatic int class_of(int target);
+    if (target >= int'(MacBase)) return int'(OpcMac);
     if (target >= int'(FmaBase)) return int'(OpcFma);
     case (target % 4)
       0: return int'(OpcAlu);
@@ -223,7 +232,7 @@ module tb_fault_inject
       tb_pkg::nd_model_stuck_fma_flags(slot, enable ? int'(injects[i].mask[FlagW-1:0]) : 0,
                                        int'(injects[i].value[FlagW-1:0]));
     else if (injects[i].target >= int'(FmaBase))
-      tb_pkg::nd_model_corrupt_operator(slot, int'(OpcFma), int'(enable));
+      tb_pkg::nd_model_corrupt_operator(slot, class_of(injects[i].target), int'(enable));
     else tb_pkg::nd_model_corrupt_unit(slot, injects[i].target % 4, int'(enable));
   endfunction
 
@@ -236,8 +245,9 @@ module tb_fault_inject
       if (is_agu(injects[i].target)) begin
         tb_pkg::nd_model_mcheck_at(injects[i].pc, int'(McAgu));
       end else if (injects[i].stuck) begin
-        tb_pkg::nd_model_stuck_value(injects[i].target / 4, injects[i].target % 4,
-                                     longint'(injects[i].value));
+        if (injects[i].target < int'(AguBase))
+          tb_pkg::nd_model_stuck_value(injects[i].target / 4, injects[i].target % 4,
+                                       longint'(injects[i].value));
         if (!window_enable) tell_stuck(i, 1'b1);
       end else if (injects[i].occurrence <= 1) begin
         tb_pkg::nd_model_corrupt(injects[i].pc, slot_of(injects[i].target));
@@ -437,6 +447,83 @@ module tb_fault_inject
       end
     end
   end
+
+  // MAC RESULT
+  // Both nets of a slot are forced together. In any cycle at most one of
+  // them carries a result that the slot uses, because issue leaves a bubble
+  // behind a two-pass syllable, and a flip that waits for VALUE compares it
+  // with that one.
+  `define TB_INJECT_MAC(ID, ASLOT) \
+    logic [AccW-1:0] forced_short; \
+    logic [AccW-1:0] forced_long; \
+    int unsigned held; \
+    always @(negedge clk_i) begin \
+      for (int i = 0; i < MaxInjects; i++) begin \
+        if (!armed || !injects[i].active || injects[i].target != (ID)) continue; \
+        if (injects[i].hold) begin \
+          if (injects[i].holding) begin \
+            release ASLOT.mac_result; \
+            release ASLOT.long_result; \
+            #1ps; \
+          end \
+          if (injects[i].holding || inject_at < 0 || \
+              int'(tb_top.u_monitor.cycle) >= inject_at) begin \
+            forced_short = (ASLOT.mac_result & ~AccW'(injects[i].mask)) | \
+                           (AccW'(injects[i].value) & AccW'(injects[i].mask)); \
+            forced_long = (ASLOT.long_result & ~AccW'(injects[i].mask)) | \
+                          (AccW'(injects[i].value) & AccW'(injects[i].mask)); \
+            force ASLOT.mac_result = forced_short; \
+            force ASLOT.long_result = forced_long; \
+            if (!injects[i].holding) begin \
+              injects[i].holding = 1'b1; \
+              injects[i].fired = 1'b1; \
+              injects[i].cycle = tb_top.u_watchdog.cycles; \
+            end \
+          end \
+        end else if (injects[i].stuck) begin \
+          if (injects[i].holding && window_enable && !window_open) begin \
+            release ASLOT.mac_result; \
+            release ASLOT.long_result; \
+            injects[i].holding = 1'b0; \
+          end else if (!injects[i].holding && (!window_enable || window_open)) begin \
+            forced_short = AccW'(injects[i].value); \
+            forced_long = AccW'(injects[i].value); \
+            force ASLOT.mac_result = forced_short; \
+            force ASLOT.long_result = forced_long; \
+            injects[i].holding = 1'b1; \
+            injects[i].fired = 1'b1; \
+            injects[i].cycle = tb_top.u_watchdog.cycles; \
+          end \
+        end else if (injects[i].holding && held < injects[i].length) begin \
+          held++; \
+        end else if (injects[i].holding) begin \
+          release ASLOT.mac_result; \
+          release ASLOT.long_result; \
+          injects[i].holding = 1'b0; \
+        end else if (!injects[i].fired && (inject_at >= 0 ? \
+                     int'(tb_top.u_monitor.cycle) == inject_at : \
+                     (nd_aslot_pkg::mac_kind(ASLOT.kind_e3) && \
+                      !nd_aslot_pkg::long_product(ASLOT.kind_e3) && \
+                      ASLOT.mac_result == AccW'(injects[i].value)) || \
+                     (nd_aslot_pkg::long_product(ASLOT.kind_e4) && \
+                      ASLOT.long_result == AccW'(injects[i].value)))) begin \
+          held = 1; \
+          forced_short = ASLOT.mac_result ^ AccW'(injects[i].mask); \
+          forced_long = ASLOT.long_result ^ AccW'(injects[i].mask); \
+          force ASLOT.mac_result = forced_short; \
+          force ASLOT.long_result = forced_long; \
+          injects[i].holding = 1'b1; \
+          injects[i].fired = 1'b1; \
+          injects[i].cycle = tb_top.u_watchdog.cycles; \
+        end \
+      end \
+    end
+
+  for (genvar slot = 0; slot < NumAslots; slot++) begin : g_mac
+    `TB_INJECT_MAC(MacBase + slot, tb_top.u_dut.u_core.g_aslot[slot].u_aslot)
+  end
+
+  `undef TB_INJECT_MAC
 
   for (genvar lslot = 0; lslot < NumLslots; lslot++) begin : g_lslot
     for (genvar copy = 0; copy < 2; copy++) begin : g_agu

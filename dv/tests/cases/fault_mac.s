@@ -45,6 +45,7 @@ chain_dup:
   A0: mac a1, r11, r5 d4>A3
 { A1: cmaci a1, r2, r3 o5>A2 | A2: cmaci a1, r2, r3 d5>A1 }
 { A2: mac a1, r4, r5 neg o6>A3 | A3: mac a1, r4, r5 neg d6>A2 }
+reads:
 { A0: accr r12, a1 o7>A1 | A1: accr r12, a1 d7>A0 | A2: accrh r13, a1 o8>A3 | A3: accrh r13, a1 d8>A2 }
 { A0: accr r14, a2 o9>A2 | A2: accr r14, a2 d9>A0 }
   L0: st.d r10, p7, 8 | L1: st.d r12, p7, 16
