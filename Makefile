@@ -594,7 +594,9 @@ vote-delay: top-vote_multi-clean
 
 # The longest vote of the specification: four pairs in one bundle, one of
 # them an FMA and one a MUL32, with an external store held behind the vote.
-VOTE_LONG_TESTS := vote_long-fma vote_long-mul32 vote_long-four
+# The MUL32 pair is broken on a lane and on the MAC result net.
+VOTE_LONG_TESTS := vote_long-fma vote_long-mul32 vote_long-mul32_result vote_long-mul32_flip \
+  vote_long-four
 
 vote-delay-long: top-vote_long-clean
 	$(call vote_delay,vote_long-clean,$(VOTE_LONG_TESTS))

@@ -17,8 +17,9 @@ from randprog import bundle_at, read_image  # noqa: E402
 
 CAMPAIGN_KERNELS = ('arf', 'fir_short', 'fft', 'biquad')
 KINDS = ('sa0', 'sa1', 'flip')
-WIDTH = {'alu': 32, 'shf': 32, 'lane0': 34, 'lane1': 34, 'fma': 32}
-CLASS = {'alu': 'alu', 'shf': 'shf', 'lane0': 'mac', 'lane1': 'mac', 'fma': 'fma'}
+WIDTH = {'alu': 32, 'shf': 32, 'lane0': 34, 'lane1': 34, 'mac': 40, 'fma': 32}
+CLASS = {'alu': 'alu', 'shf': 'shf', 'lane0': 'lane', 'lane1': 'lane', 'mac': 'mac',
+         'fma': 'fma'}
 CAUSE_MCHECK = 6
 TARGET_IDENTICAL = 0.999
 CI_COUNT = 40
@@ -30,9 +31,9 @@ ITERATIONS = {'arf': 48, 'fir_short': 16, 'fft': 16, 'biquad': 256}
 
 # Recovery sweep: the bit flipped on each net, one that reaches the
 # committed result of every opcode the kernels use, and the limit
-SWEEP_BIT = {'alu': 30, 'shf': 30, 'lane0': 24, 'fma': 30}
+SWEEP_BIT = {'alu': 30, 'shf': 30, 'lane0': 24, 'lane1': 24, 'mac': 30, 'fma': 30}
 RECOVERY_LIMIT = 24
-MARK_BIT = {'alu': 0, 'shf': 1, 'lane0': 2, 'fma': 3}
+MARK_BIT = {'alu': 0, 'shf': 1, 'lane0': 2, 'lane1': 2, 'mac': 2, 'fma': 3}
 
 # The CYCLE and BANKSTALL stamps of the parameter block hold times, which a
 # vote delays, so the DTCM compare leaves them out.
@@ -47,7 +48,7 @@ def operator_nets(opcode):
     if 0x20 <= opcode <= 0x2a:
         return ['shf']
     if 0x30 <= opcode <= 0x3c:
-        return ['lane0', 'lane1']
+        return ['lane0', 'lane1', 'mac']
     return []
 
 
@@ -216,11 +217,10 @@ def run_one(args, inject, goldens):
 # A window of one loop pass in the steady state of each kernel, starting
 # right after the first commit of the last bundle of the body. Every cycle of
 # it and every operator net in use gets its own one-cycle flip, so every
-# syllable of the pass, original or duplicate, is hit once on its own
-# operator. MAC lane 1 is left to lane 0, which every MAC opcode uses.
+# syllable of the pass, original or duplicate, is hit once on each net it
+# drives.
 def sweep_nets(golden):
-    return [(slot, net) for slot, nets in golden.operators.items() for net in nets
-            if net != 'lane1']
+    return [(slot, net) for slot, nets in golden.operators.items() for net in nets]
 
 
 def sweep_injects(args, goldens, marked):
@@ -268,15 +268,20 @@ def sweep(args, goldens):
                 print(f'faults: FAIL {place}: {inject["extra"]} extra cycles, '
                       f'{inject["votes"]} votes, limit {limit}')
                 failed += 1
-            kernel = inject['kernel']
-            entry = worst.setdefault(kernel, {'runs': 0, 'voted': 0, 'extra': -1, 'place': ''})
-            entry['runs'] += 1
-            entry['voted'] += inject['votes'] > 0
-            if inject['extra'] > entry['extra']:
-                entry['extra'], entry['place'] = inject['extra'], place
-    for kernel, entry in worst.items():
-        print(f'faults: {kernel}: {entry["runs"]} flips, {entry["voted"]} voted, largest '
-              f'{entry["extra"]} extra cycles at {entry["place"]}')
+            for key in (inject['kernel'], f'{inject["kernel"]} {inject["net"]}'):
+                entry = worst.setdefault(key, {'runs': 0, 'voted': 0, 'extra': -1, 'place': '',
+                                               'costs': {}})
+                entry['runs'] += 1
+                entry['voted'] += inject['votes'] > 0
+                if inject['votes']:
+                    entry['costs'][inject['extra']] = entry['costs'].get(inject['extra'], 0) + 1
+                if inject['extra'] > entry['extra']:
+                    entry['extra'], entry['place'] = inject['extra'], place
+    for key, entry in sorted(worst.items()):
+        costs = ', '.join(f'{count} x {extra}' for extra, count in sorted(entry['costs'].items()))
+        print(f'faults: {key}: {entry["runs"]} flips, {entry["voted"]} voted '
+              f'(extra cycles {costs or "none"}), largest {entry["extra"]} extra cycles at '
+              f'{entry["place"]}')
     print(f'faults: {len(injects)} sweep runs ({args.sweep}), {failed} failed, '
           f'{time.time() - args.begin:.0f} s with {args.jobs} jobs ({args.sim})')
     return 0 if failed == 0 and injects else 1
