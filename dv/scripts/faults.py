@@ -34,6 +34,7 @@ ITERATIONS = {'arf': 48, 'fir_short': 16, 'fft': 16, 'biquad': 256}
 SWEEP_BIT = {'alu': 30, 'shf': 30, 'lane0': 24, 'lane1': 24, 'mac': 30, 'fma': 30}
 RECOVERY_LIMIT = 24
 MARK_BIT = {'alu': 0, 'shf': 1, 'lane0': 2, 'lane1': 2, 'mac': 2, 'fma': 3}
+FAULTVEC_CLASS = ('alu', 'shf', 'mac', 'fma')
 
 # The CYCLE and BANKSTALL stamps of the parameter block hold times, which a
 # vote delays, so the DTCM compare leaves them out.
@@ -225,19 +226,24 @@ def sweep_nets(golden):
 
 def sweep_injects(args, goldens, marked):
     injects = []
+    references = {}
     for kernel in args.kernels:
         golden = goldens[kernel]
         for slot, net in sweep_nets(golden):
             reference = kernel
             if marked:
-                reference = f'{kernel}_m{slot}{net}'
-                goldens[reference] = make_golden(args, kernel, reference,
-                                                 1 << (4 * slot + MARK_BIT[net]))
+                # the lanes and the MAC result share the FAULTVEC bit of the MAC
+                reference = f'{kernel}_m{slot}{FAULTVEC_CLASS[MARK_BIT[net]]}'
+                references[reference] = (kernel, 1 << (4 * slot + MARK_BIT[net]))
             for offset in range(golden.iteration):
                 injects.append({'seed': f'{reference}-{slot}{net}-{offset}', 'golden': reference,
                                 'kernel': kernel, 'slot': slot, 'net': net,
                                 'bit': SWEEP_BIT[net], 'kind': 'flip', 'offset': offset,
                                 'start': golden.loop_end_cycle + 1 + offset})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        made = pool.map(lambda item: (item[0], make_golden(args, item[1][0], item[0], item[1][1])),
+                        sorted(references.items()))
+        goldens.update(made)
     return injects
 
 
