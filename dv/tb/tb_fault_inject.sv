@@ -66,7 +66,9 @@ module tb_fault_inject
 
   // +INJ_AT=N starts every flip and hold in cycle N after fetch enable (as
   // the commit monitor counts cycles), whatever the value on the net, for
-  // the fault campaign.
+  // the fault campaign. Cycle 0 is the falling edge that raises fetch
+  // enable, which may come before the injections are armed, so a flip for
+  // cycle 0 then lands in cycle 1.
   int inject_at = -1;
 
   // +INJ_WINDOW=START,END holds the stuck-ats only from the commit of the
@@ -353,7 +355,7 @@ module tb_fault_inject
           release NET; \
           injects[i].holding = 1'b0; \
         end else if (!injects[i].fired && inject_at >= 0) begin \
-          if (int'(tb_top.u_monitor.cycle) == inject_at) begin \
+          if (int'(tb_top.u_monitor.cycle) >= inject_at) begin \
             held = 1; \
             forced_value = NET ^ (WIDTH)'(injects[i].mask); \
             force NET = forced_value; \
@@ -501,7 +503,7 @@ module tb_fault_inject
           release ASLOT.long_result; \
           injects[i].holding = 1'b0; \
         end else if (!injects[i].fired && (inject_at >= 0 ? \
-                     int'(tb_top.u_monitor.cycle) == inject_at : \
+                     int'(tb_top.u_monitor.cycle) >= inject_at : \
                      (nd_aslot_pkg::mac_kind(ASLOT.kind_e3) && \
                       !nd_aslot_pkg::long_product(ASLOT.kind_e3) && \
                       ASLOT.mac_result == AccW'(injects[i].value)) || \
