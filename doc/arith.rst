@@ -289,7 +289,8 @@ Fault injection
 
 Every operator drives its output through a net named result, so a stuck-at
 or a one-cycle flip can be forced on it. The nets below are inside each
-nd_aslot instance, and each carries the value of the syllable in E1.
+nd_aslot instance, and each carries the value of the syllable in E1 unless
+the table names another stage.
 
 ============================  =====  ======================================
 Net                           Bits   Contents
@@ -298,6 +299,10 @@ u_alu.result                  32     ALU result
 u_shifter.result              32     shifter result
 g_lane[0].u_mac_lane.result   34     lane 0 product, signed
 g_lane[1].u_mac_lane.result   34     lane 1 product, signed
+mac_result                    40     MAC-class result, of the syllable in
+                                     E3
+long_result                   40     MAC32 and MUL32 result, of the
+                                     syllable in E4
 g_fma.u_fma.result            32     FMA result, of the syllable in E4
 g_fma.u_fma.flags             8      FMA flags, of the syllable in E4
 ============================  =====  ======================================
@@ -308,7 +313,15 @@ rather than the one in E1. The FMA nets carry the rounded result and the
 flags of the syllable in E4, before the C register, in the bit positions of
 the compared flags (inexact 3, underflow 4, overflow 5, invalid 7). A3 has
 no FMA nets. In the proof build the ALU, shifter and FMA result nets are 8
-bits and the lane nets 10 bits.
+bits, the lane nets 10 bits and the MAC result nets 16 bits.
+
+The two MAC result nets carry what the slot delivers toward the compare
+and the write-back for a MAC-class syllable, after the accumulator adder,
+extraction, rounding and saturation. The one-pass opcodes are final in E3
+on mac_result, and MAC32 and MUL32 in E4 on long_result. The saturation
+flag has no net of its own. An ALU or shifter result passes E3 and E4
+beside these nets, so a value forced on them reaches MAC-class syllables
+only.
 
 A value held on a lane net replaces that lane's product in every pass. The
 lanes form these products, in the notation of Control bits, and the

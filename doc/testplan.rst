@@ -113,7 +113,7 @@ _PC                                match value, model told for bundle PC
 +ECC0 to +ECC3=SPACE:ADDR:BITS     error in itcm, dtcm, reg or acc
 +LOAD=axi                          image loaded through the AXI slave
 +INJ0 to +INJ3=MODE,NET,SLOT,      flip, flip2 (two cycles) or stuck on
-VALUE,MASK,PC[,N]                  alu, shf, lane0, lane1, fma, fmaflags
+VALUE,MASK,PC[,N]                  alu, shf, lane0, lane1, mac, fma, fmaflags
                                    (arithmetic slot) or agu0, agu1
                                    (load-store slot), model told for
                                    execution N of bundle PC, or not with -.
@@ -345,7 +345,11 @@ tb_fault_inject.sv.
        to A0 and the same-bundle pair from A1 to A2, so every slot is hit
        as an original and as a duplicate. The MAC flips cover lane 0 and
        lane 1 on the original and the duplicate of the same-bundle and the
-       split pair. Stuck lane 1 on every slot.
+       split pair. Stuck lane 1 on every slot. The -flip_result and
+       -stuck_a2_result, -stuck_a3_result variants force the MAC result
+       net (mac): a flip of the original and of the duplicate of the
+       accumulator chain and of an ACCRH original, and a stuck-at on A2
+       and A3.
        Every fault is voted, the faulty operator is marked and the healthy
        one never is, and the program ends by reading FAULTVEC, FAULTPERM,
        FLOGSTAT, the buckets, the fault counters and records 0 and 1 of
@@ -1366,7 +1370,9 @@ Fault campaign and recovery sweep
 The campaign and the sweep inject faults on the operator result nets of
 :doc:`arith` (Fault injection) while the kernels of :doc:`kernels` run, and
 compare each run with the fault-free run of the same kernel on the same
-simulator. dv/scripts/faults.py draws the injections, runs
+simulator. These are the ALU, shifter, lane and FMA results and the MAC
+result, which the slot delivers for a MAC-class syllable after the
+accumulator adder, extraction, rounding and saturation. dv/scripts/faults.py draws the injections, runs
 dv/scripts/run_test.sh for each and classes the result. The fault-free run
 of each kernel is made once per call.
 
@@ -1405,9 +1411,10 @@ injection:
   (fir_short), the radix-4 FFT stage (fft) and the binary32 biquad
   (biquad),
 - an arithmetic slot that the kernel uses, and one operator net that the
-  kernel uses in that slot (alu, shf, lane0, lane1 or fma), taken from the
-  opcodes of every bundle in the reference model's trace,
-- one bit of that net (32 bits, 34 for a lane),
+  kernel uses in that slot (alu, shf, lane0, lane1, mac or fma), taken from
+  the opcodes of every bundle in the reference model's trace. Every
+  MAC-class opcode brings in both lanes and the MAC result (mac),
+- one bit of that net (32 bits, 34 for a lane, 40 for the MAC result),
 - the kind: stuck-at 0 or stuck-at 1 held to the end of the run, or a
   one-cycle flip,
 - the start cycle, uniform over the cycles from fetch enable to the last
@@ -1440,29 +1447,50 @@ the kernels use, and is part of make test.
 Results
 ~~~~~~~
 
-make faults JOBS=1 ran the 2,000 seeds under Verilator with seed 1 of the
-testbench in 3,556 s (one job, on a shared machine). Every run was
-bit-identical, none ended in a machine check and none escaped. In 1,463
-runs the fault was voted. In the other 537 no compare saw a difference,
-which can happen for a flip in a cycle in which the operator is idle, a
-stuck bit that equals the true bit in every later use, or a lane bit that
-the Q15 rounding drops.
+make faults JOBS=3 ran the 2,000 seeds under Verilator with seed 1 of the
+testbench in 2,374 s (three jobs, on a shared machine). The MAC result net
+drew 410 of them. 1,999 runs were bit-identical, none ended in a machine
+check and none escaped. In 1,473 runs the fault was voted. In the other
+526 no compare saw a difference, which can happen for a flip in a cycle in
+which the operator is idle, a stuck bit that equals the true bit in every
+later use, or a lane bit that the Q15 rounding drops.
+
+One run did not end properly, so that make faults failed: seed 1570, a
+flip of bit 22 of lane 0 of A0 in arf, drawn for cycle 0. A flip was
+placed only in the exact cycle that +INJ_AT names, and cycle 0 is the
+falling edge that raises fetch enable, which came before the testbench
+armed its injections. The flip never fired, and the testbench failed the
+run for it. tb_fault_inject.sv now places a flip in the first armed cycle
+from +INJ_AT on, which is cycle 1 for this seed, while the pipeline is
+still empty. make faults was not run again in full after that fix.
+Seed 1570 alone, rerun with the fix (faults.py --seed 1570 under
+Verilator), fired in cycle 1 and was bit-identical without a vote. With
+that rerun in place of its first run, all 2,000 seeds are bit-identical,
+which meets the target of 99.9 % bit-identical with the rest machine
+checks. make faults-ci passed with the fix as well (40 bit-identical, 30
+voted).
 
 ==========  =======  =====  ==========  ==========  =============  =======  ======
 Kernel      Class    Flips  Stuck-at 0  Stuck-at 1  Bit-identical  Machine  Escape
                                                                    check
 ==========  =======  =====  ==========  ==========  =============  =======  ======
-arf         ALU      48     59          53          160            0        0
-arf         MAC      103    135         121         359            0        0
-fir_short   MAC      156    173         156         485            0        0
-fft         ALU      41     38          41          120            0        0
-fft         shifter  44     43          52          139            0        0
-fft         MAC      73     82          77          232            0        0
+arf         ALU      31     37          39          107            0        0
+arf         lanes    89     89          94          271            0        0
+arf         MAC      48     51          41          140            0        0
+fir_short   lanes    106    102         109         317            0        0
+fir_short   MAC      49     63          56          168            0        0
+fft         ALU      34     32          31          97             0        0
+fft         shifter  43     33          36          112            0        0
+fft         lanes    52     63          65          180            0        0
+fft         MAC      35     34          33          102            0        0
 biquad      FMA      160    167         178         505            0        0
-total                625    697         678         2,000          0        0
+total                647    671         682         1,999          0        0
 ==========  =======  =====  ==========  ==========  =============  =======  ======
 
-The target of 99.9 % bit-identical with the rest machine checks is met.
+In the table, lanes stands for the two lane nets and MAC for the MAC
+result. The arf lanes row holds seed 1570, so its bit-identical count is
+one short of its runs.
+
 To show that the compare can fail, one flip was run by hand on the A0 ALU
 of arf with the A1 ALU marked, the case that the scheme does not detect
 (see Known issues in the README). It left 22 DTCM words wrong and was
@@ -1470,10 +1498,12 @@ classed as an escape. No campaign run ended in a machine check, so that
 class was checked on arf with the ALUs of A2 and A3 both marked, which
 takes machine check 2 at the first A2 and A3 pair and was classed as a
 machine check. The 40 seeds of make faults-ci are the first seed of
-every kernel, kind and operator class combination and then the lowest
-seeds. They are drawn against the fault-free runs, so a change of a
-kernel's cycle count moves their start cycles. make faults-ci took 44 s
-with two jobs, all 40 bit-identical and 27 of them voted.
+every kernel, kind and operator class combination (30 of them, the lanes
+and the MAC result counted as two classes) and then the lowest seeds.
+They are drawn against the fault-free runs, so a change of a kernel's
+cycle count moves their start cycles. make faults-ci took 51 s with two
+jobs, all 40 bit-identical and 30 of them voted. Ten of the 40 are on
+the MAC result.
 
 Recovery sweep
 ~~~~~~~~~~~~~~
@@ -1483,37 +1513,48 @@ state, starting at the cycle after the first commit of the last bundle of
 the loop body and as long as the timed part divided by the passes, rounded
 up (18 cycles for arf, 133 for fir_short, 15 for fft and 32 for biquad). For
 every cycle of that window and every operator net that the kernel uses, one
-run flips one bit of that net in that cycle alone (bit 30 of the ALU,
-shifter and FMA results, bit 24 of lane 0, which every MAC opcode uses).
-Every syllable drives its result net in one cycle of a pass (two for
-CMULQ), so every original and every duplicate of the pass is hit on its
-own operator. A flip that meets an idle net costs nothing and
-is counted as not voted. Each run must be bit-identical and take at most 24 cycles more than
-the fault-free run.
+run flips one bit of that net in that cycle alone. The bit is 30 for the
+ALU, shifter, MAC and FMA results and 24 for both lanes. Every syllable
+drives its result net in one cycle of a pass and each lane it uses in one
+cycle (two for CMULQ), so every original and every duplicate of the pass
+is hit on each net it drives. A flip that meets an idle net costs nothing
+and is counted as not voted. Each run must be bit-identical and take at
+most 24 cycles more than the fault-free run.
 
-make vote-sweep ran 952 flips with seed 1 under Verilator, one job, in
-1,546 s. Every run was bit-identical, and every flip that was voted cost
-exactly 12 extra cycles, whatever the slot, the operator, the member of the
-pair or the bundle of the pass:
+make vote-sweep ran 2,280 flips with seed 1 under Verilator, three jobs,
+in 1,866 s. Every run was bit-identical and none exceeded the limit. Every
+voted flip cost exactly 12 extra cycles, except 17 FMA flips of biquad that
+cost 9:
 
-==========  ========  ======  ===========  ==============================
-Kernel      Window    Flips   Voted        Largest extra cycles, first
-            (cycles)                       placement that gives it
-==========  ========  ======  ===========  ==============================
-arf         18        144     60           12, A0 ALU, pass cycle 2
-fir_short   133       532     516          12, A0 lane 0, pass cycle 0
-fft         15        180     48           12, A0 ALU, pass cycle 6
-biquad      32        96      43           12, A0 FMA, pass cycle 0
-==========  ========  ======  ===========  ==============================
+==========  =======  ========  ======  =====  ==============================
+Kernel      Net      Window    Flips   Voted  Extra cycles of each voted
+                     (cycles)                 flip
+==========  =======  ========  ======  =====  ==============================
+arf         ALU      18        72      24     12
+arf         lane 0   18        72      36     12
+arf         lane 1   18        72      36     12
+arf         MAC      18        72      32     12
+fir_short   lane 0   133       532     516    12
+fir_short   lane 1   133       532     516    12
+fir_short   MAC      133       532     532    12
+fft         ALU      15        60      16     12
+fft         shifter  15        60      8      12
+fft         lane 0   15        60      24     12
+fft         lane 1   15        60      24     12
+fft         MAC      15        60      10     12
+biquad      FMA      32        96      43     12 (26 flips), 9 (17 flips)
+==========  =======  ========  ======  =====  ==============================
 
-The voted counts agree with the syllables of one pass on the nets that the
-sweep reaches: 56 in arf (28 operations), 512 CMACR and CMACI syllables in
-fir_short (the EXTR bundles drive no lane net), 34 in fft plus a second
-lane cycle for each of its ten CMULQ syllables, and 40 FMA syllables in
-biquad. The window runs one cycle past the pass, so a few syllables of the
-next pass are hit as well (four in arf, fir_short and fft, three in
-biquad). The largest recovery cost, 12 cycles, is within the limit of
-24.
+The voted counts agree with the syllables of one pass. arf has 28
+operations, 12 on the ALU and 16 MAC-class, whose 32 syllables each drive
+both lanes and the MAC result. fir_short has 512 CMACR and CMACI syllables
+on the lanes, and with the EXTR syllables the MAC result carries a result
+on every slot in every cycle of the window. fft has ten CMULQ syllables,
+which drive the MAC result once and each lane twice, and 24 ALU and
+shifter syllables. biquad has 40 FMA syllables. The window runs one cycle
+past the pass, so a few syllables of the next pass are hit as well on the
+nets of E1 (four in arf, fir_short and fft, three in biquad). The largest
+recovery cost, 12 cycles, is within the limit of 24.
 
 The placements that the kernels lack are directed tests, run first by make
 vote-sweep through make vote-delay-long. vote_long closes four split pairs in
@@ -1523,19 +1564,23 @@ FMA of A0 and lane 0 of A2 are stuck from the start, so their first uses,
 the duplicates in the closing bundle, mismatch. Their third executions take
 the FMA latency of 4 and the two passes of MUL32. The model is told of
 these faults, so the whole test is checked as usual, and +MARK_PC gives the
-commit of the next bundle against vote_long-clean. make vote-delay-long
-gave these delays under the project simulator with seed 1:
+commit of the next bundle against vote_long-clean. vote_long-mul32_result
+and vote_long-mul32_flip break the MUL32 pair on the MAC result of A2
+instead (long_result in E4), stuck and flipped. make vote-delay-long gave
+these delays under the project simulator with seed 1:
 
-=================  ===========================================  ============
-Test               Pairs voted in the closing bundle            Extra cycles
-=================  ===========================================  ============
-vote_long-fma      FMA                                          10
-vote_long-mul32    MUL32                                        10
-vote_long-four     FMA, MUL32, shifter and ALU, with the         11
-                   external store
-=================  ===========================================  ============
+======================  ======================================  ============
+Test                    Pairs voted in the closing bundle       Extra cycles
+======================  ======================================  ============
+vote_long-fma           FMA                                     10
+vote_long-mul32         MUL32, lane 0 stuck                     10
+vote_long-mul32_result  MUL32, MAC result stuck                 10
+vote_long-mul32_flip    MUL32, MAC result flipped               10
+vote_long-four          FMA, MUL32, shifter and ALU, with the   11
+                        external store
+======================  ======================================  ============
 
-Each sweep takes some 25 minutes on one job, so make test keeps
+Each sweep takes some 30 minutes on three jobs, so make test keeps
 vote-kernel-flip and vote-marked, and make vote-sweep and
 vote-sweep-marked run outside CI.
 
@@ -1544,16 +1589,18 @@ Marked sweep
 
 make vote-sweep-marked repeats the sweep with the flipped operator marked
 in FAULTVEC from the kernel's parameter block before the timed part (one
-fault-free run per kernel and operator, which must itself keep the
-unmarked cycle count). The flip then lands on a marked operator, whose
-result no pair uses, and every run must be bit-identical, vote nothing and
-take exactly the fault-free cycle count.
+fault-free run per kernel and marked operator, which must itself keep the
+unmarked cycle count). Both lanes and the MAC result of a slot share the
+mark of its MAC, so they share that run. The flip then lands on a marked
+operator, whose result no pair uses, and every run must be
+bit-identical, vote nothing and take exactly the fault-free cycle count.
 
-make vote-sweep-marked ran the same 952 placements with the flipped
-operator marked, 27 marked fault-free runs first, in 1,505 s under
-Verilator with one job. Every marked fault-free run kept the unmarked cycle
-count, and every flip run was bit-identical, voted nothing and took exactly
-the fault-free cycle count (824 for arf, 2,123 for fir_short, 232 for fft,
+make vote-sweep-marked ran the same 2,280 placements with the flipped
+operator marked, 27 marked fault-free runs first, in 1,593 s under
+Verilator with three jobs. Every marked fault-free run kept the unmarked
+cycle count, and every flip run, the 664 on the MAC result and the 664 on
+lane 1 among them, was bit-identical, voted nothing and took exactly the
+fault-free cycle count (824 for arf, 2,123 for fir_short, 232 for fft,
 7,943 for biquad).
 
 FIR under DMA streams
@@ -1578,11 +1625,27 @@ runs the campaign under the project simulator instead.
 Hooks and limits
 ~~~~~~~~~~~~~~~~
 
-- The MAC nets carry the lane products only. The accumulator adder, and
-  the results of EXTR, ACCR and ACCRH, have no net that the testbench can
-  force, so a fault there is not part of the campaign. A lane injection in
-  a cycle in which the slot runs one of these opcodes meets an unused net.
-- No net carries the FMA flags alone (see FMA above).
+- The MAC result is forced on two nets of the slot, mac_result in E3 for
+  the one-pass opcodes and long_result in E4 for MAC32 and MUL32 (see
+  :doc:`arith`, Fault injection). tb_fault_inject.sv forces both together
+  as the net mac, and at most one of them is in use in any cycle. A value
+  forced there reaches every consumer of the result, the E4 operand
+  bypass included, but leaves the ALU and shifter results that pass the
+  same stages alone. The saturation flag of a MAC-class syllable has no
+  net of its own.
+- A stuck-at that the model is told of (+INJn=stuck,mac with a PC) counts
+  every MAC-class result of the slot as wrong, so its value must differ
+  from every result the program makes there. The checker of nd_aslot
+  fails a register result with a guard bit set, so the directed cases use
+  a value that fits 32 bits. In the campaign such a checker failure is
+  ignored like the model's.
+- A lane injection in a cycle in which the slot runs ACCW, ACCR, ACCRH or
+  EXTR meets an unused net.
+- The falling edge that raises fetch enable, cycle 0 of +INJ_AT, comes
+  before the injections are armed, so a flip drawn for cycle 0 is placed
+  in cycle 1. The pipeline is still empty in both.
+- The campaign and the sweeps draw nothing on the FMA flags net
+  (fmaflags), which has directed tests of its own (see FMA above).
 - The campaign and the sweeps draw from operator result nets only, not
   from the address generators, the register files or the TMR registers,
   which have tests of their own.
