@@ -1467,8 +1467,7 @@ Seed 1570 alone, rerun with the fix (faults.py --seed 1570 under
 Verilator), fired in cycle 1 and was bit-identical without a vote. With
 that rerun in place of its first run, all 2,000 seeds are bit-identical,
 which meets the target of 99.9 % bit-identical with the rest machine
-checks. make faults-ci passed with the fix as well (40 bit-identical, 30
-voted).
+checks.
 
 ==========  =======  =====  ==========  ==========  =============  =======  ======
 Kernel      Class    Flips  Stuck-at 0  Stuck-at 1  Bit-identical  Machine  Escape
@@ -1501,8 +1500,8 @@ machine check. The 40 seeds of make faults-ci are the first seed of
 every kernel, kind and operator class combination (30 of them, the lanes
 and the MAC result counted as two classes) and then the lowest seeds.
 They are drawn against the fault-free runs, so a change of a kernel's
-cycle count moves their start cycles. make faults-ci took 51 s with two
-jobs, all 40 bit-identical and 30 of them voted. Ten of the 40 are on
+cycle count moves their start cycles. make faults-ci took 27 s with two
+jobs after the fix, all 40 bit-identical and 30 of them voted. Ten of the 40 are on
 the MAC result.
 
 Recovery sweep
