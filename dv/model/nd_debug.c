@@ -370,6 +370,7 @@ static int state_write(unsigned int addr, uint32_t data)
   if (addr < APB_CSR0) {
     int n = (int)(addr - APB_PTR0) / 4;
     nd_state.ptr[n / NUM_PTRS][n % NUM_PTRS] = data;
+    nd_state.ptr_ecc[n / NUM_PTRS][n % NUM_PTRS] = 0;
     return 0;
   }
   int csr = (int)(addr - APB_CSR0) / 4;
@@ -398,7 +399,7 @@ static int state_read(unsigned int addr, uint32_t *value, uint32_t *mask)
   if (addr < APB_CSR0) {
     int n = (int)(addr - APB_PTR0) / 4;
     *value = nd_state.ptr[n / NUM_PTRS][n % NUM_PTRS];
-    return 0;
+    return nd_state.ptr_ecc[n / NUM_PTRS][n % NUM_PTRS] != 0;
   }
   int csr = (int)(addr - APB_CSR0) / 4;
   if (!csr_legal(csr, 0, 1))

@@ -32,6 +32,23 @@ static void address(lop_t *op)
   }
 }
 
+/* POINTER ECC */
+/* A syllable uses P[ptr], M[mod] in the post-modify and indexed modes, and
+ * for a circular update L[ptr], and B[ptr] once L[ptr] is not zero. */
+static int pointer_bad(const lop_t *op)
+{
+  int (*bad)[NUM_PTRS] = nd_state.ptr_ecc;
+  if (op->opcode == 0x05)
+    return bad[op->kind][op->index] != 0;
+  if (op->opcode != 0x01 && op->opcode != 0x02)
+    return 0;
+  if (bad[0][op->ptr] || (op->amode >= 2 && bad[1][op->mod]))
+    return 1;
+  if (op->circ && op->ptr_update)
+    return bad[3][op->ptr] || (nd_state.ptr[3][op->ptr] != 0 && bad[2][op->ptr]);
+  return 0;
+}
+
 static int in_itcm(uint32_t addr) { return addr < ITCM_BYTES; }
 static int in_dtcm(uint32_t addr) { return addr >= DTCM_BASE && addr - DTCM_BASE < DTCM_BYTES; }
 
@@ -73,6 +90,8 @@ void lsu_address(bundle_t *bundle, exc_t *exc)
     lop_t *op = &bundle->l[i];
     if (!op->valid)
       continue;
+    if (pointer_bad(op))
+      exc_raise(exc, CAUSE_MCHECK, MC_PTR_ECC, MC_PTR_ECC, EARLY(op->slot));
 
     switch (op->opcode) {
     case 0x01:
@@ -139,6 +158,7 @@ static void record_ptr(int port, int kind, int index, uint32_t value)
 {
   int n = nd_record.nptr++;
   nd_state.ptr[kind][index] = value;
+  nd_state.ptr_ecc[kind][index] = 0;
   nd_record.ptr_port[n] = port;
   nd_record.ptr_kind[n] = kind;
   nd_record.ptr_idx[n] = index;

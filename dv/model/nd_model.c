@@ -578,6 +578,27 @@ int nd_model_get_reg_ecc(int idx)
   return 0;
 }
 
+/* The pointer scrubber rewrites a word with a single-bit error within a few
+ * cycles of the error, whether or not a syllable reads it, and counts it
+ * then. The model counts it at once, so a test reads ECCCOUNT some bundles
+ * after the injection. An uncorrectable word stays until it is written. */
+void nd_model_ptr_ecc_error(int idx, int nbits)
+{
+  if (idx < 0 || idx >= 4 * NUM_PTRS)
+    return;
+  if (nbits == 1)
+    nd_state.ecc_count++;
+  else
+    nd_state.ptr_ecc[idx / NUM_PTRS][idx % NUM_PTRS] = 2;
+}
+
+int nd_model_get_ptr_ecc(int idx)
+{
+  if (idx < 0 || idx >= 4 * NUM_PTRS)
+    return 0;
+  return nd_state.ptr_ecc[idx / NUM_PTRS][idx % NUM_PTRS];
+}
+
 /* EXECUTION STATE */
 int nd_model_halted(void) { return nd_state.halted; }
 unsigned int nd_model_next_pc(void) { return nd_state.pc; }

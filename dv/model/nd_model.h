@@ -33,6 +33,8 @@ void nd_model_ext_error(unsigned int base, unsigned int limit, int resp);
 void nd_model_ecc_error(unsigned int addr, int nbits);
 void nd_model_reg_ecc_error(int idx, int nbits);
 int nd_model_get_reg_ecc(int idx);
+void nd_model_ptr_ecc_error(int idx, int nbits);
+int nd_model_get_ptr_ecc(int idx);
 
 /* EXECUTION */
 int nd_model_step(void);

@@ -20,6 +20,11 @@ import "DPI-C" function void nd_model_reg_ecc_error(
   input int nbits
 );
 import "DPI-C" function int nd_model_get_reg_ecc(input int idx);
+import "DPI-C" function void nd_model_ptr_ecc_error(
+  input int idx,
+  input int nbits
+);
+import "DPI-C" function int nd_model_get_ptr_ecc(input int idx);
 
 // EXECUTION
 import "DPI-C" function int nd_model_step();

@@ -63,6 +63,7 @@ enum {
   MC_ACC_ECC = 5,
   MC_LOAD_ECC = 6,
   MC_DEPTH = 9,
+  MC_PTR_ECC = 10,
   MC_NO_MAJORITY = 11
 };
 
@@ -266,6 +267,7 @@ typedef struct {
   int machine_check;
   int reg_ecc[NUM_REGS];
   int acc_ecc[NUM_ACCS];
+  int ptr_ecc[4][NUM_PTRS]; /* uncorrectable pointer words, P, M, B, L */
 } state_t;
 
 /* BUNDLE UNDER EXECUTION */

@@ -381,6 +381,42 @@ static void test_memory_errors(void)
   check("load of the bad word", run(1), ND_STEP_TRAP);
   check("load machine check", nd_model_trap_mcause(), 6);
 
+  /* pointer file: P1, M2 and B1 bad, P3 corrected */
+  start();
+  nd_model_ptr_ecc_error(1, 2);
+  nd_model_ptr_ecc_error(8 + 2, 2);
+  nd_model_ptr_ecc_error(16 + 1, 2);
+  nd_model_ptr_ecc_error(3, 1);
+  check("pointer correction counted", nd_model_get_csr(0x040), 1);
+  BUNDLE(pseti(4, 0, 2, 0x20010));
+  BUNDLE(lsu(4, 0x01, 5, 2, 2, 0, 4));
+  BUNDLE(lsu(5, 0x01, 6, 2, 2, 2, 0) | (2ull << 20));
+  check("offset load leaves M2 alone", run(2), ND_STEP_COMMIT);
+  check("post-modify load with a bad M2", run(1), ND_STEP_TRAP);
+  check("bad M2 mcause", nd_model_trap_mcause(), 10);
+  nd_model_reset();
+  code_pc = 0;
+  nd_model_ptr_ecc_error(1, 2);
+  nd_model_ptr_ecc_error(16 + 1, 2);
+  BUNDLE(pseti(4, 3, 1, 0));
+  BUNDLE(lsu(4, 0x01, 5, 1, 2, 1, 4) | (1ull << 23));
+  check("linear circular update ignores B", run(1), ND_STEP_COMMIT);
+  check("load through a bad P1", run(1), ND_STEP_TRAP);
+  check("bad P1 mcause", nd_model_trap_mcause(), 10);
+  nd_model_reset();
+  code_pc = 0;
+  nd_model_ptr_ecc_error(1, 2);
+  BUNDLE(((uint64_t)5 << 44) | (5ull << 38) | (7ull << 32) | (1ull << 27));
+  check("PGET of a bad P1", run(1), ND_STEP_TRAP);
+  check("PGET mcause", nd_model_trap_mcause(), 10);
+  nd_model_reset();
+  code_pc = 0;
+  nd_model_ptr_ecc_error(1, 2);
+  BUNDLE(pseti(4, 0, 1, 0x20020));
+  BUNDLE(lsu(4, 0x01, 5, 1, 2, 0, 0));
+  check("PSETI repairs P1", run(2), ND_STEP_COMMIT);
+  check("repaired P1 clean", nd_model_get_ptr_ecc(1), 0);
+
   start();
   BUNDLE(branch(0x0d, 0));
   nd_model_mcheck_at(0, 7);
