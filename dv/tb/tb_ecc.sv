@@ -3,35 +3,47 @@ module tb_ecc
   import nd_pkg::*;
 ();
 
-  localparam int MaxErrors = 4;
+  localparam int MaxErrors = 10;
   localparam int SingleBit = 5;  // data bit flipped for a correctable error
   localparam int SecondBit = 22;  // second data bit of an uncorrectable one
 
   // SETTINGS
-  // +ECC<n>=SPACE:ADDRESS:BITS with SPACE itcm, dtcm, reg or acc, ADDRESS a
-  // hex byte address or register number and BITS 1 or 2.
+  // +ECC<n>=SPACE:ADDRESS:BITS[:PC] with SPACE itcm, dtcm, reg, acc or ptr,
+  // ADDRESS a hex byte address, register number or pointer-file index
+  // (8 * kind + register, kind 0 P, 1 M, 2 B, 3 L) and BITS 1 or 2. With PC
+  // the error is made on the falling edge after the first commit of the
+  // bundle at PC, otherwise before fetch starts.
   string space[MaxErrors];
   logic [31:0] address[MaxErrors];
   int bits[MaxErrors];
+  bit timed[MaxErrors];
+  logic [31:0] timed_pc[MaxErrors];
+  bit done[MaxErrors];
   int count = 0;
 
   initial begin
     for (int n = 0; n < MaxErrors; n++) begin
       string text;
-      string fields[3];
+      string fields[4];
       int field;
       if (!$value$plusargs($sformatf("ECC%0d=%%s", n), text)) continue;
       field  = 0;
-      fields = '{"", "", ""};
+      fields = '{"", "", "", ""};
       foreach (text[i]) begin
         if (text[i] == ":") field++;
-        else if (field < 3) fields[field] = {fields[field], string'(text[i])};
+        else if (field < 4) fields[field] = {fields[field], string'(text[i])};
       end
-      if (field != 2) $fatal(1, "ecc: +ECC%0d=%s is not SPACE:ADDRESS:BITS", n, text);
+      if (field != 2 && field != 3)
+        $fatal(1, "ecc: +ECC%0d=%s is not SPACE:ADDRESS:BITS[:PC]", n, text);
       space[count] = fields[0];
       address[count] = fields[1].atohex();
       bits[count] = fields[2].atoi();
+      timed[count] = field == 3;
+      timed_pc[count] = fields[3].atohex();
+      done[count] = 1'b0;
       if (bits[count] < 1 || bits[count] > 2) $fatal(1, "ecc: +ECC%0d flips 1 or 2 bits", n);
+      if (space[count] == "ptr" && address[count] >= 32)
+        $fatal(1, "ecc: +ECC%0d names pointer-file index %0h", n, address[count]);
       count++;
     end
   end
@@ -52,6 +64,26 @@ module tb_ecc
   // Called after the image is loaded and the model reset, before fetch.
   function automatic void inject_all();
     for (int n = 0; n < count; n++) begin
+      done[n] = 1'b0;
+      if (!timed[n]) inject(n);
+    end
+  endfunction
+
+  // The trace lists a bundle at W, so younger bundles may already have read
+  // the word. A program gives the timed word no reader for some bundles.
+  always @(negedge tb_top.clk_i) begin
+    trace_t trace;
+    trace = tb_top.u_dut.u_core.trace;
+    if (tb_top.rst_ni && tb_top.running && trace.valid) begin
+      for (int n = 0; n < count; n++) begin
+        if (timed[n] && !done[n] && trace.pc == timed_pc[n]) inject(n);
+      end
+    end
+  end
+
+  function automatic void inject(int n);
+    begin
+      done[n] = 1'b1;
       case (space[n])
         "itcm": flip_itcm(address[n], flip_mask(bits[n]));
         "dtcm": flip_dtcm(address[n], flip_mask(bits[n]));
@@ -65,15 +97,24 @@ module tb_ecc
             (AccW + EccCheckW)'(flip_mask(
             bits[n]
         ));
+        "ptr":
+        tb_top.u_dut.u_mem.u_ptrfile.regs_q[address[n]] ^= (AddrW + EccCheckW)'(flip_mask(bits[n]));
         default: $fatal(1, "ecc: unknown space %s", space[n]);
       endcase
       case (space[n])
         "itcm", "dtcm": tb_pkg::nd_model_ecc_error(address[n], bits[n]);
         "reg": tb_pkg::nd_model_reg_ecc_error(int'(address[n]), bits[n]);
+        "ptr": tb_pkg::nd_model_ptr_ecc_error(int'(address[n]), bits[n]);
         default: tb_pkg::nd_model_reg_ecc_error('h100 + int'(address[n]), bits[n]);
       endcase
-      $display("ecc: %0d-bit error in %s %h", bits[n], space[n], address[n]);
+      $display("ecc: %0d-bit error in %s %h%s", bits[n], space[n], address[n], timed[n] ? $sformatf
+               (" after the commit of %h", timed_pc[n]) : "");
     end
+  endfunction
+
+  function automatic bit all_done();
+    for (int n = 0; n < count; n++) if (!done[n]) return 1'b0;
+    return 1'b1;
   endfunction
 
   // WRITE-BACK
@@ -85,6 +126,10 @@ module tb_ecc
       logic [AccW-1:0] value;
       logic [EccCheckW-1:0] check;
       int width;
+      if (space[n] == "ptr") begin
+        check_pointer(n);
+        continue;
+      end
       if (bits[n] != 1 || (space[n] != "reg" && space[n] != "acc")) continue;
       if (space[n] == "reg") begin
         if (tb_pkg::nd_model_get_reg_ecc(int'(address[n])) != 0) continue;
@@ -109,6 +154,28 @@ module tb_ecc
                     value
                     ));
     end
+  endfunction
+
+  // A pointer word with a single-bit error is rewritten by the scrubber, and
+  // one with two bad bits stays bad until the program writes it.
+  function automatic void check_pointer(int n);
+    logic [AddrW+EccCheckW-1:0] word;
+    logic [AddrW-1:0] value;
+    int kind = int'(address[n]) / 8;
+    int index = int'(address[n]) % 8;
+    tb_pkg::check(done[n], $sformatf("ecc: ptr %h was never injected", address[n]));
+    if (!done[n] || tb_pkg::nd_model_get_ptr_ecc(int'(address[n])) != 0) return;
+    word  = tb_top.u_dut.u_mem.u_ptrfile.regs_q[address[n]];
+    value = tb_pkg::nd_model_get_ptr(kind, index);
+    tb_pkg::check(
+        word[AddrW-1:0] == value && word[AddrW+:EccCheckW] == EccCheckW'(tb_pkg::secded_check(
+        40'(value), AddrW)), $sformatf(
+        "ecc: ptr %h holds %h check %h at the end, expected %h",
+        address[n],
+        word[AddrW-1:0],
+        word[AddrW+:EccCheckW],
+        value
+        ));
   endfunction
 
   initial begin
