@@ -56,9 +56,13 @@ module tb_cover_commit
   cover property (voted_i && outcome_i == VotePermanent);
 
   // MISMATCHING PAIRS IN ONE BUNDLE
-  covergroup cg_vote_pairs;
+  // The covergroups take their values as arguments of sample(). Verilator
+  // does not count a coverpoint's own reads as reads of the calling block,
+  // so it may run a sample() without arguments after the flops of the same
+  // edge have taken their new values.
+  covergroup cg_vote_pairs with function sample (logic [NumAslots-1:0] mismatch);
     cp_pairs: coverpoint $countones(
-        mismatch_i
+        mismatch
     ) {
       bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};
     }
@@ -67,7 +71,7 @@ module tb_cover_commit
   cg_vote_pairs vote_pairs = new;
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni && vote_start_i) vote_pairs.sample();
+    if (rst_ni && vote_start_i) vote_pairs.sample(mismatch_i);
   end
 
   // BUNDLE CONTENTS AT THE VOTE
@@ -101,8 +105,8 @@ module tb_cover_commit
 
   // INTERRUPT NESTING
   // An interrupt taken at depth d - 1 runs its handler at depth d.
-  covergroup cg_irq_depth;
-    cp_depth: coverpoint depth_i {
+  covergroup cg_irq_depth with function sample (logic [DepthW-1:0] depth);
+    cp_depth: coverpoint depth {
       bins depth1 = {0};
       bins depth2 = {1};
       bins depth3 = {2};
@@ -116,7 +120,7 @@ module tb_cover_commit
   cg_irq_depth irq_depth = new;
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni && irq_ack_i) irq_depth.sample();
+    if (rst_ni && irq_ack_i) irq_depth.sample(depth_i);
   end
 
   c_depth_mcheck :
