@@ -15,6 +15,8 @@ module tb_irq_check
   localparam int unsigned LineBytes = 32;
   localparam int StartToValid = 2;  // an external access starts, ARVALID or AWVALID follows
   localparam int None = -1;
+  localparam int CsrActive0 = 'h07c;  // IRQACT0, sources 31:0
+  localparam int CsrActive1 = 'h07d;
 
   // SETTINGS
   // +IRQ_ACK=ADDR names a DTCM word. A committed store of a word W to it
@@ -37,6 +39,9 @@ module tb_irq_check
   // +IRQ_DEPTH=N the trap depth some interrupt handler must reach.
   // +IRQ_MCHECKS=N is the least number of machine checks that must win over
   // a standing request.
+  //
+  // +IRQ_ORDER=LIST gives every handler entry (eN, source N) and return (rN)
+  // in order, comma-separated, as the model's IRQACT shows them.
   typedef struct {
     bit          active;
     bit          on_pc;
@@ -61,6 +66,8 @@ module tb_irq_check
   int unsigned expect_depth = 0;
   int unsigned expect_mchecks = 0;
   logic [63:0] never_mask = '0;
+  bit order_enable = 1'b0;
+  string order_expected = "";
   bit epc_enable[MaxSchedules];
   logic [31:0] epc_wanted[MaxSchedules];
   int unsigned epc_hits[MaxSchedules];
@@ -77,6 +84,8 @@ module tb_irq_check
   int unsigned exempt_vote = 0;
   int unsigned deepest = 0;  // trap depth of the deepest interrupt handler
   int unsigned mchecks_over_request = 0;  // machine checks taken while a request stood
+  string order_seen = "";
+  logic [63:0] active_last = '0;
 
 
   initial begin
@@ -126,6 +135,7 @@ module tb_irq_check
     void'($value$plusargs("IRQ_EXPECT=%d", expect_taken));
     void'($value$plusargs("IRQ_DEPTH=%d", expect_depth));
     void'($value$plusargs("IRQ_MCHECKS=%d", expect_mchecks));
+    order_enable = $value$plusargs("IRQ_ORDER=%s", order_expected);
   end
 
   // LINES
@@ -327,6 +337,31 @@ module tb_irq_check
     end
   end
 
+  // ORDER
+  // The commit monitor steps the model on the rising edge, so by the next
+  // falling edge IRQACT holds the sources the core has entered and not yet
+  // returned from. A return is listed before an entry of the same step, and
+  // several bits of one step from the highest source down.
+  function automatic void note_order(string kind, int unsigned source);
+    order_seen = {order_seen, order_seen == "" ? "" : ",", $sformatf("%s%0d", kind, source)};
+  endfunction
+
+  always @(negedge clk_i) begin
+    logic [63:0] active;
+    if (!armed || !tb_top.rst_ni || tb_top.reloading) begin
+      active_last = '0;
+    end else begin
+      active = {
+        32'(tb_pkg::nd_model_get_csr(CsrActive1)), 32'(tb_pkg::nd_model_get_csr(CsrActive0))
+      };
+      for (int line = NumLines - 1; line >= 0; line--)
+      if (active_last[line] && !active[line]) note_order("r", line);
+      for (int line = NumLines - 1; line >= 0; line--)
+      if (!active_last[line] && active[line]) note_order("e", line);
+      active_last = active;
+    end
+  end
+
   // DOORBELL
   always @(negedge clk_i) begin
     trace_t trace;
@@ -440,6 +475,10 @@ module tb_irq_check
                   ));
     tb_pkg::check(deepest >= expect_depth, $sformatf(
                   "irq: deepest handler at trap depth %0d, expected %0d", deepest, expect_depth));
+    if (order_enable || print_trace) $display("irq: order %s", order_seen);
+    if (order_enable)
+      tb_pkg::check(order_seen == order_expected, $sformatf(
+                    "irq: entries and returns %s, expected %s", order_seen, order_expected));
   end
 
 endmodule
