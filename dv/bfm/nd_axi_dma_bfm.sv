@@ -287,6 +287,105 @@ module nd_axi_dma_bfm (
     release_port(queue);
   endtask
 
+  // BACK-TO-BACK READS
+  // The second AR is raised in the cycle after the first AR's handshake, so
+  // both bursts are in the slave at once. gap is the number of cycles from
+  // the first handshake to the second, 1 when the slave took them back to
+  // back. R beats are taken in order, first burst first.
+  int unsigned edges = 0;
+
+  always @(posedge clk_i) edges++;
+
+  task automatic read_pair(input logic [31:0] first_addr, input int first_beats,
+                           input logic [2:0] first_size, input logic [31:0] second_addr,
+                           input int second_beats, input logic [2:0] second_size,
+                           output burst_data_t first_data, output burst_resp_t first_resp,
+                           output burst_data_t second_data, output burst_resp_t second_resp,
+                           output int unsigned gap, output bit ok);
+    logic [3:0] first_id;
+    logic [3:0] second_id;
+    int unsigned first_edge;
+    int queue = queue_for(1'b1);
+    acquire(queue);
+    first_id = next_id;
+    second_id = next_id + 4'd1;
+    next_id = next_id + 4'd2;
+    ok = 1'b1;
+    gap = 0;
+
+    fork
+      begin : address_phase
+        idle_cycles(queue);
+        if (!aborted(queue)) begin
+          s_axi_arid    = first_id;
+          s_axi_araddr  = first_addr;
+          s_axi_arlen   = 8'(first_beats - 1);
+          s_axi_arsize  = first_size;
+          s_axi_arburst = BurstIncr;
+          s_axi_arvalid = 1'b1;
+          do @(posedge clk_i); while (!s_axi_arready && !aborted(queue));
+          first_edge = edges;
+          @(negedge clk_i);
+          s_axi_arid   = second_id;
+          s_axi_araddr = second_addr;
+          s_axi_arlen  = 8'(second_beats - 1);
+          s_axi_arsize = second_size;
+          do @(posedge clk_i); while (!s_axi_arready && !aborted(queue));
+          gap = edges - first_edge;
+          @(negedge clk_i);
+          s_axi_arvalid = 1'b0;
+        end
+      end
+      begin : data_phase
+        for (int beat = 0; beat < first_beats + second_beats && !aborted(queue); beat++) begin
+          bit second;
+          int index;
+          int beats;
+          second = beat >= first_beats;
+          index  = second ? beat - first_beats : beat;
+          beats  = second ? second_beats : first_beats;
+          idle_cycles(queue);
+          if (aborted(queue)) break;
+          s_axi_rready = 1'b1;
+          do @(posedge clk_i); while (!s_axi_rvalid && !aborted(queue));
+          if (!aborted(queue)) begin
+            if (second) begin
+              second_data[index] = s_axi_rdata;
+              second_resp[index] = s_axi_rresp;
+            end else begin
+              first_data[index] = s_axi_rdata;
+              first_resp[index] = s_axi_rresp;
+            end
+            if (s_axi_rid != (second ? second_id : first_id) ||
+                s_axi_rlast != (index == beats - 1)) begin
+              tb_pkg::check(1'b0, $sformatf(
+                            "dma: beat %0d of read %0d has id %0h rlast %0b, expected %0h %0b",
+                            index,
+                            second ? 2 : 1,
+                            s_axi_rid,
+                            s_axi_rlast,
+                            second ? second_id : first_id,
+                            index == beats - 1
+                            ));
+              ok = 1'b0;
+            end
+          end
+          @(negedge clk_i);
+          s_axi_rready = 1'b0;
+        end
+      end
+    join
+
+    if (aborted(queue)) begin
+      ok = 1'b0;
+      idle_read();
+      bursts_aborted++;
+    end else begin
+      bursts_done += 2;
+    end
+    release_port(queue);
+  endtask
+
   // SINGLE WORDS
   task automatic write_word(input logic [31:0] addr, input logic [63:0] data,
                             input logic [7:0] strb, output logic [1:0] resp);
