@@ -38,8 +38,9 @@ Bus-functional models and monitors:
 File                                Role
 ==================================  =========================================
 dv/bfm/nd_axi_dma_bfm.sv            AXI master on s_axi: bursts with random
-                                    delays, response ID, rlast and stability
-                                    checks
+                                    delays, pairs of reads with the second
+                                    AR right after the first, response ID,
+                                    rlast and stability checks
 dv/bfm/nd_axi_mem_bfm.sv            memory on m_axi: backpressure, latency,
                                     SLVERR or DECERR ranges, checks of the
                                     interface rules (single beat, ID 0, INCR,
@@ -54,14 +55,18 @@ dv/tb/tb_commit_monitor.sv          trace against the model
 dv/tb/tb_fault.sv                   stuck-at or one-cycle flip on a result
                                     bus, told to the model
 dv/tb/tb_ecc.sv                     one- or two-bit flips in ITCM, DTCM,
-                                    register or accumulator words
+                                    register, accumulator or pointer-file
+                                    words, before fetch or after a commit
 dv/tb/tb_fault_inject.sv            flips and stuck-ats on operator and
                                     address-generator results, a timed DMA
                                     write, the store machine check handed to
                                     the model, external access counts
 dv/tb/tb_irq_check.sv               interrupt schedules and the doorbell
                                     word, the request at every boundary,
-                                    the source taken and the entry timing
+                                    the source taken and the entry timing,
+                                    the order of entries and returns
+dv/tb/tb_dma_hole.sv                DMA reads of the unmapped window beside
+                                    mapped reads, checked against the model
 dv/tb/tb_watchdog.sv                cycle limit
 ==================================  =========================================
 
@@ -110,7 +115,10 @@ Plusarg                            Effect
 +STUCK_SLOT, _UNIT, _VALUE         stuck-at on alu, shifter, mac0 or mac1
 +FLIP_SLOT, _UNIT, _MATCH, _MASK,  one-cycle flip when the bus equals the
 _PC                                match value, model told for bundle PC
-+ECC0 to +ECC3=SPACE:ADDR:BITS     error in itcm, dtcm, reg or acc
++ECC0 to +ECC9=SPACE:ADDR:BITS     error in itcm, dtcm, reg, acc or ptr
+[:PC]                              (ADDR 8 * kind + register for ptr),
+                                   before fetch, or after the first commit
+                                   of PC
 +LOAD=axi                          image loaded through the AXI slave
 +INJ0 to +INJ3=MODE,NET,SLOT,      flip, flip2 (two cycles) or stuck on
 VALUE,MASK,PC[,N]                  alu, shf, lane0, lane1, fma, fmaflags
@@ -146,6 +154,13 @@ COUNT,HOLD                         the jth commit of PC, for the first
 +IRQ_MCHECKS=N                     one, the trap depth a handler must
                                    reach, machine checks that must win over
                                    a standing request
++IRQ_ORDER=LIST                    handler entries (eN for source N) and
+                                   returns (rN) in order, read from the
+                                   model's IRQACT after every step
++DMA_HOLE=DELAY,ADDR               pairs of DMA reads, one of them in
+                                   0x1_0000 to 0x1_FFFF, from DELAY cycles
+                                   after fetch starts, mapped beats from the
+                                   ITCM and from DTCM doubleword ADDR up
 +DUMP=FILE                         DTCM as read back, in the image format
 +DBG=FILE                          debug script from the cases folder
 +HOLD_FETCH                        fetch_enable_i stays low until the debug
@@ -245,6 +260,19 @@ tb_fault_inject.sv.
    * - ext_error-decerr
      - The same with DECERR.
      -
+   * - dma_hole
+     - DMA reads of the window 0x1_0000 to 0x1_FFFF while a load and store
+       loop runs: one beat, 16 beats, four narrow beats from an unaligned
+       start, an alias with address bits 31:18 set, and the last
+       doubleword of the window. Each read is paired with another whose AR
+       comes in the cycle after the first handshake, a mapped ITCM or DTCM
+       read or a second window read, in both orders, so a window read
+       also arrives while an eight-beat DTCM burst is in flight. Every
+       window beat must answer DECERR with zero data, every mapped beat
+       OKAY with the model's word, and rid and rlast must match. A burst
+       that starts mapped and runs into the window would cross a 4 KiB
+       boundary, which AXI forbids, so none is made.
+     -
    * - exc_causes
      - Illegal syllables (zero, slot 7, a slot twice, a bad opcode beside
        a pair), misaligned load and store, access faults (ITCM, two
@@ -287,6 +315,17 @@ tb_fault_inject.sv.
    * - ecc_writeback-reg2, ecc_writeback-acc2
      - A corrected word, then machine check 4 (register) or 5
        (accumulator) at the first read of a double-bit error.
+     -
+   * - ecc_ptr
+     - Pointer-file errors. P2 and M3 with one bad bit before fetch are
+       read as zero, and M6 with one bad bit right before a post-modify
+       load gives the right address. Each counts once in ECCCOUNT, read
+       some bundles after the error, and the word holds a clean codeword
+       at the end. M2, L4 and P7 with two bad bits before fetch, and P1
+       and L3 with two bad bits in mid-run, give machine check 10 at the
+       first use (post-modify, PGET, an offset load, a circular update),
+       and the handler rewrites the word and returns. P7 is written by
+       PSETI before its first use and B5 is never used, so neither traps.
      -
    * - ecc_hold
      - Double-bit errors in r5, r9, a3 and a5, each overwritten by a
@@ -519,6 +558,11 @@ predicts every check. Programs raise and drop their own lines through the
 doorbell word of +IRQ_ACK, and handlers drop their source there before
 RTE.
 
+With +IRQ_ORDER the checker also lists every handler entry and return, as
+they appear in the model's IRQACT after each step of the trace, and
+compares the list with the one given. An RTE clears the bit of the source
+whose handler returns, because a level holds one source at a time.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -531,6 +575,14 @@ RTE.
        then 4 once the level drops, two equal priorities raised together,
        a source disabled while level 7 holds it off and not taken once
        the level drops, the widths of IRQPRIO and IRQEN.
+   * - irq_nest7
+     - Seven deep: sources at priorities 1 to 7, each raised by the
+       handler one level below with interrupts enabled again, so every
+       entry preempts at trap depths 1 to 7. At depth 7 a pair is flipped
+       on A1 and voted, and IRQACT, STATUS, FLOGSTAT and FAULTVEC are read.
+       A second priority-1 source raised there is held off by every level
+       on the way down and taken once the last RTE reaches level 0.
+       +IRQ_ORDER checks the fifteen entries and returns.
    * - irq_nest
      - Three deep: priority 2 raises 1 (held off) and 5 (taken), which
        raises 5 (held off) and 7 (taken). The held ones follow as the
@@ -1082,6 +1134,18 @@ A2 meets a MAC32 whose accumulator saturates, so the core rightly sees no
 mismatch, while the model assumed that every stuck lane spoils a result.
 The model now follows a stuck lane through the opcode (dv/model/README.rst,
 Faults), and random_vote_33 passes in make vote-random.
+
+irq_nest7, ecc_ptr and dma_hole passed with seeds 1 to 5 under both
+simulators (make top-NAME and make vtop-NAME for seed 1, run_test.sh -n
+SEED for the rest). After the change of the commit covergroups, the 42
+interrupt, ECC and DMA error tests of this plan, the three new ones among
+them, were run again under Verilator with seed 1 and passed. Each of four
+deliberate test bugs, made in a copy of the testbench, failed its test: the
+model told of a single bad bit in place of each uncorrectable pointer word
+(74 failed checks), the flip at depth 7 kept from the model (14), the
+window reads expected as mapped reads (26) and two returns swapped in
++IRQ_ORDER (1). None of these runs found a difference between the RTL and
+the specification.
 
 Before the write-back of corrected register and accumulator words,
 ecc_regs, the ecc_writeback tests other than -inflight and probe_ecc_count
@@ -2286,8 +2350,10 @@ short:
   beside an FMA in flight: the fma_vote-flip tests.
 - Every FMA bin is reached by fma_ops, fma_random, fma_frm and fma_holds,
   and by the FMA unit testbench.
-- Interrupt nesting up to four deep: irq_nest and irq_random. The depth
-  machine check: irq_depth, exc_nested and probe_trap_loop.
+- Interrupt entry at depths 1 to 7: irq_nest7, which alone goes deeper
+  than four. irq_random reaches depth 4, irq_nest 3 and irq_timed 2, and
+  every interrupt test depth 1. The depth machine check: irq_depth,
+  exc_nested and probe_trap_loop.
 - MPU hit and miss for both modes, fetch and data: mpu_perms, with
   mpu_boundary, mpu_mismatch and irq_user for supervisor mode.
 - Halt causes: every test for the reset and HALT causes, dbg_break for
@@ -2295,32 +2361,34 @@ short:
 - Bank conflicts: dbg_tcm reaches all pairs with the debug port, and the
   kernels, fma_holds, ldst_banks and the random programs the others.
 - AXI: ext_error and ext_error-decerr on m_axi, review_store_ecc (SLVERR
-  on B and R), ecc_dtcm (SLVERR on R) and arith_alu-dma_decerr (DECERR on
-  B) on s_axi.
+  on B and R), ecc_dtcm (SLVERR on R), arith_alu-dma_decerr (DECERR on
+  B) and dma_hole (DECERR on R) on s_axi.
 - Corrected words and double errors: the ecc\_ and probe_ecc tests,
-  review_store_ecc for machine check 8.
+  review_store_ecc for machine check 8, ecc_ptr for a corrected pointer
+  word and machine check 10.
 
 Bins not reached, as listed in dv/coverage_exclusions.txt:
 
 - EXOKAY on B and R of both ports (four bins). The slave ignores AxLOCK,
   and the master ties it to 0, so no exclusive access is ever made.
-- A corrected word and a double error in the pointer file. tb_ecc.sv has
-  no hook into the pointer file, so no test puts an error there.
-- DECERR on R of s_axi. No testbench setting makes a DMA read outside the
-  TCMs, because the descriptor and snoop reads expect OKAY.
-- Interrupt entry into depths 5, 6 and 7. No test nests more than four
-  interrupts.
 
 Known weaknesses of the cover points:
 
-- Verilator 5.052 samples a covergroup called from an always_ff block with
-  the values after that edge's flop updates. cg_irq_depth therefore reads
-  the depth one higher than the depth the interrupt was taken at
-  (irq_levels, whose handlers run at depth 1 only, lands in bin depth2),
-  so bin depth1 can never be hit and bins depth2 to depth5 stand for
-  entries into depths 1 to 4. cg_fma_result reads E4 one cycle late, so
-  back-to-back results may pair a mode with the next result. The cover
-  properties are not affected. Sampling registered copies one cycle later
-  would fix both, and was not done because it needs a new full run.
+- Verilator 5.052 does not count the reads of a coverpoint expression as
+  reads of the block that calls sample(), and the earlier make coverage
+  run showed cg_irq_depth reading the depth after the entry had raised it
+  (irq_levels, whose handlers run at depth 1 only, landed in bin depth2).
+  In a build in which the same block also printed depth_i, the old form
+  sampled the right cycle, so the outcome follows how Verilator orders the
+  block. cg_irq_depth and cg_vote_pairs now take their values as arguments
+  of sample(), which the calling block reads at the edge like any other
+  statement. Under Verilator the entries of irq_levels now land in bin
+  depth1, and irq_nest7 puts one entry into each bin from depth2 to
+  depth7 and two into depth1. The project simulator does not build the
+  cover modules in make test. Built with them by hand for irq_nest7, it
+  reported cg_irq_depth fully covered with either form, where a sample
+  one cycle late would have missed bin depth1. cg_fma_result in
+  tb_cover_fma.sv still samples without arguments and may pair a mode
+  with the next result.
 - The MPU bins take a hit as any enabled region covering the granule,
   not as an allowed access.
