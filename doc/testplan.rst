@@ -2311,21 +2311,25 @@ Verilator gives every cover property inside a generate loop one shared
 name, so indexed bins are written as covergroup bins or as cover properties
 of their own.
 
-In a run of make ci on the merged tree (seed 1, eight jobs, with the
-checkers of the proofs and the FMA checker reading ahead of its forced nets)
-every Verilator run passed and make coverage gave:
+With irq_nest7, ecc_ptr and dma_hole added and the commit covergroups
+sampled with arguments, make coverage was run with seed 1 and two jobs
+(2,430 s on a shared machine). Every Verilator run passed, and it gave:
 
 ====================================  ==============  ======
 Figure (make coverage)                Value           Target
 ====================================  ==============  ======
 lines of the RTL                      2,284 of 2,318  90%
                                       (98.5%)
-branches of the RTL                   1,225 of 1,266  90%
+branches of the RTL                   1,226 of 1,266  90%
                                       (96.8%)
-cover bins reached                    121 of 131
-runs merged                           307
+cover bins reached                    127 of 131
+runs merged                           310
 excluded lines and branches           none
 ====================================  ==============  ======
+
+The run of make ci before them (eight jobs, with the checkers of the proofs
+and the FMA checker reading ahead of its forced nets) had merged 307 runs
+and reached 121 bins and 1,225 branches, with the same lines.
 
 The first run of the coverage work, with two jobs, had found the two FMA
 stuck-at tests failing the FMA checker, which then read the forced output
