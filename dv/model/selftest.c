@@ -396,11 +396,13 @@ static void test_memory_errors(void)
   check("bad M2 mcause", nd_model_trap_mcause(), 10);
   nd_model_reset();
   code_pc = 0;
-  nd_model_ptr_ecc_error(1, 2);
   nd_model_ptr_ecc_error(16 + 1, 2);
+  BUNDLE(pseti(4, 0, 1, 0x20040));
   BUNDLE(pseti(4, 3, 1, 0));
   BUNDLE(lsu(4, 0x01, 5, 1, 2, 1, 4) | (1ull << 23));
-  check("linear circular update ignores B", run(1), ND_STEP_COMMIT);
+  check("circular update with L1 zero ignores B1", run(3), ND_STEP_COMMIT);
+  nd_model_ptr_ecc_error(1, 2);
+  BUNDLE(lsu(4, 0x01, 5, 1, 2, 0, 0));
   check("load through a bad P1", run(1), ND_STEP_TRAP);
   check("bad P1 mcause", nd_model_trap_mcause(), 10);
   nd_model_reset();

@@ -112,11 +112,6 @@ module tb_ecc
     end
   endfunction
 
-  function automatic bit all_done();
-    for (int n = 0; n < count; n++) if (!done[n]) return 1'b0;
-    return 1'b1;
-  endfunction
-
   // WRITE-BACK
   // Once the program has halted, a register or accumulator whose single-bit
   // error the model has counted must hold a clean codeword of its value.
@@ -161,8 +156,10 @@ module tb_ecc
   function automatic void check_pointer(int n);
     logic [AddrW+EccCheckW-1:0] word;
     logic [AddrW-1:0] value;
-    int kind = int'(address[n]) / 8;
-    int index = int'(address[n]) % 8;
+    int kind;
+    int index;
+    kind  = int'(address[n]) / 8;
+    index = int'(address[n]) % 8;
     tb_pkg::check(done[n], $sformatf("ecc: ptr %h was never injected", address[n]));
     if (!done[n] || tb_pkg::nd_model_get_ptr_ecc(int'(address[n])) != 0) return;
     word  = tb_top.u_dut.u_mem.u_ptrfile.regs_q[address[n]];
