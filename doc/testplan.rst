@@ -2378,21 +2378,21 @@ Bins not reached, as listed in dv/coverage_exclusions.txt:
 
 Known weaknesses of the cover points:
 
-- Verilator 5.052 does not count the reads of a coverpoint expression as
-  reads of the block that calls sample(), and the earlier make coverage
-  run showed cg_irq_depth reading the depth after the entry had raised it
-  (irq_levels, whose handlers run at depth 1 only, landed in bin depth2).
-  In a build in which the same block also printed depth_i, the old form
-  sampled the right cycle, so the outcome follows how Verilator orders the
-  block. cg_irq_depth and cg_vote_pairs now take their values as arguments
-  of sample(), which the calling block reads at the edge like any other
-  statement. Under Verilator the entries of irq_levels now land in bin
-  depth1, and irq_nest7 puts one entry into each bin from depth2 to
+- The earlier make coverage run found cg_irq_depth reading the depth after
+  the entry had raised it under Verilator 5.052 (irq_levels, whose
+  handlers run at depth 1 only, landed in bin depth2). We could not make
+  this tree do it again: in one Verilator build with the old form and a
+  display of depth_i in its block, and in another with the old and the new
+  form side by side, both sampled the cycle of the entry. A coverpoint
+  reads its signals outside the block that calls sample(), so when it
+  samples may depend on how the simulator orders that block. cg_irq_depth
+  and cg_vote_pairs therefore take their values as arguments of sample(),
+  which the calling block reads at the edge like any other statement. Under Verilator the entries of irq_levels land in
+  bin depth1, and irq_nest7 puts one entry into each bin from depth2 to
   depth7 and two into depth1. The project simulator does not build the
   cover modules in make test. Built with them by hand for irq_nest7, it
-  reported cg_irq_depth fully covered with either form, where a sample
-  one cycle late would have missed bin depth1. cg_fma_result in
-  tb_cover_fma.sv still samples without arguments and may pair a mode
-  with the next result.
+  reported cg_irq_depth fully covered with either form, where a sample one
+  cycle late would have missed bin depth1. cg_fma_result in
+  tb_cover_fma.sv still samples without arguments.
 - The MPU bins take a hit as any enabled region covering the granule,
   not as an allowed access.

@@ -56,10 +56,9 @@ module tb_cover_commit
   cover property (voted_i && outcome_i == VotePermanent);
 
   // MISMATCHING PAIRS IN ONE BUNDLE
-  // The covergroups take their values as arguments of sample(). Verilator
-  // does not count a coverpoint's own reads as reads of the calling block,
-  // so it may run a sample() without arguments after the flops of the same
-  // edge have taken their new values.
+  // The covergroups take their values as arguments of sample(), which the
+  // calling block reads at the edge. A coverpoint that read the ports itself
+  // was once seen under Verilator to sample after the flops of that edge.
   covergroup cg_vote_pairs with function sample (logic [NumAslots-1:0] mismatch);
     cp_pairs: coverpoint $countones(
         mismatch
