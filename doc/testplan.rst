@@ -582,7 +582,7 @@ whose handler returns, because a level holds one source at a time.
        on A1 and voted, and IRQACT, STATUS, FLOGSTAT and FAULTVEC are read.
        A second priority-1 source raised there is held off by every level
        on the way down and taken once the last RTE reaches level 0.
-       +IRQ_ORDER checks the fifteen entries and returns.
+       +IRQ_ORDER checks the eight entries and eight returns in order.
    * - irq_nest
      - Three deep: priority 2 raises 1 (held off) and 5 (taken), which
        raises 5 (held off) and 7 (taken). The held ones follow as the
