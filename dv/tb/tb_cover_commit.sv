@@ -56,9 +56,12 @@ module tb_cover_commit
   cover property (voted_i && outcome_i == VotePermanent);
 
   // MISMATCHING PAIRS IN ONE BUNDLE
-  covergroup cg_vote_pairs;
+  // The covergroups take their values as arguments of sample(), which the
+  // calling block reads at the edge. A coverpoint that read the ports itself
+  // was once seen under Verilator to sample after the flops of that edge.
+  covergroup cg_vote_pairs with function sample (logic [NumAslots-1:0] mismatch);
     cp_pairs: coverpoint $countones(
-        mismatch_i
+        mismatch
     ) {
       bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};
     }
@@ -67,7 +70,7 @@ module tb_cover_commit
   cg_vote_pairs vote_pairs = new;
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni && vote_start_i) vote_pairs.sample();
+    if (rst_ni && vote_start_i) vote_pairs.sample(mismatch_i);
   end
 
   // BUNDLE CONTENTS AT THE VOTE
@@ -101,8 +104,8 @@ module tb_cover_commit
 
   // INTERRUPT NESTING
   // An interrupt taken at depth d - 1 runs its handler at depth d.
-  covergroup cg_irq_depth;
-    cp_depth: coverpoint depth_i {
+  covergroup cg_irq_depth with function sample (logic [DepthW-1:0] depth);
+    cp_depth: coverpoint depth {
       bins depth1 = {0};
       bins depth2 = {1};
       bins depth3 = {2};
@@ -116,7 +119,7 @@ module tb_cover_commit
   cg_irq_depth irq_depth = new;
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni && irq_ack_i) irq_depth.sample();
+    if (rst_ni && irq_ack_i) irq_depth.sample(depth_i);
   end
 
   c_depth_mcheck :
