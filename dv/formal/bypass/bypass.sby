@@ -13,9 +13,13 @@ check: abc bmc3
 cov: smtbmc yices
 
 [script]
+# The free slot results are undriven nets that the reader ties to x. They
+# are made free before prep, because its optimizer would otherwise copy the
+# x into every net of the path, and each copy would become a free value of
+# its own.
 read_slang -DND_PROOF -DND_CHECK_BYPASS -F bypass.f --top tb_core
-prep -top tb_core
 setundef -undriven -anyseq
+prep -top tb_core
 
 [files]
 ../../../rtl/pkg/nd_pkg.sv
