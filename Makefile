@@ -415,21 +415,21 @@ selftest-coverage: synth-lane
 # The TCM arbiters with free requesters: the order and wait properties by
 # k-induction, and covers that reach the longest waits.
 .PHONY: formal formal-full formal-tcm formal-retire formal-retire-full formal-retire-cover formal-vote \
-  formal-vote-cover formal-reads formal-reads-cover formal-bypass formal-bypass-cover formal-testbugs
+  formal-vote-cover formal-reads formal-reads-cover formal-bypass formal-bypass-full formal-bypass-cover \
+  formal-testbugs
 formal-tcm:
 	mkdir -p $(BUILD)/formal
 	cd dv/formal && sby -f --prefix $(BUILD)/formal/tcm_arb tcm_arb.sby
 
 # Every proof side by side, and sby fails the target on a failed, undecided
-# or timed-out task. Exactly-once retirement runs at the depth that fits CI
-# here and at its stated depth in formal-full (test plan, Proofs). The
-# bypass proof fails for a reason not yet found, so it runs on its own as
-# make formal-bypass and is listed among the known issues.
+# or timed-out task. Exactly-once retirement and the bypass proof run at the
+# depth that fits CI here and at their stated depth in formal-full (test
+# plan, Proofs).
 formal: formal-tcm formal-retire formal-vote formal-vote-cover formal-reads formal-reads-cover \
-  formal-miter
+  formal-miter formal-bypass
 
 formal-full: formal-tcm formal-retire-full formal-retire-cover formal-vote formal-vote-cover formal-reads \
-  formal-reads-cover formal-miter-full
+  formal-reads-cover formal-miter-full formal-bypass-full
 
 # proof build of nd_core with free fetch, load-store, operand and slot answers
 formal-retire formal-retire-full formal-retire-cover:
@@ -443,7 +443,7 @@ formal-vote formal-vote-cover formal-reads formal-reads-cover:
 	  $(subst -,_,$(patsubst formal-%,%,$@))
 
 # the same core with the real operand path and bypass, checked at E1
-formal-bypass formal-bypass-cover:
+formal-bypass formal-bypass-full formal-bypass-cover:
 	mkdir -p $(BUILD)/formal
 	cd dv/formal/bypass && sby -f --prefix $(BUILD)/formal/bypass bypass.sby \
 	  $(subst -,_,$(patsubst formal-%,%,$@))

@@ -1,15 +1,19 @@
 [tasks]
-bypass check
+bypass ci
+bypass_full full
 bypass_cover cov
 
 [options]
-check: mode bmc
-check: depth 14
+ci: mode bmc
+ci: depth 12
+full: mode bmc
+full: depth 14
 cov: mode cover
 cov: depth 14
 
 [engines]
-check: abc bmc3
+ci: smtbmc bitwuzla
+full: smtbmc bitwuzla
 cov: smtbmc yices
 
 [script]
