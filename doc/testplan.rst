@@ -1713,7 +1713,7 @@ Properties
        marked member of a same-bundle pair with a healthy partner never
        qualify. A load source must be a load that writes the register, and
        a W source must be a write port whose operation qualifies.
-     - bypass harness, bounded (abc bmc3)
+     - bypass harness, bounded (smtbmc Bitwuzla)
    * - f_bypass_commit, f_bypass_late
      - The operand equals the value that the commit unit hands to W
        (c_wb_val) when its producer commits at C in the same cycle and
@@ -1770,43 +1770,135 @@ because a vote discards every younger bundle. Operators are marked by the
 program itself through a CSRW of the fault vector, as software may do, so
 errOpc needs no cut.
 
-make formal-bypass (BMC 14, abc bmc3) fails, and the failure is not
-understood yet. f_bypass_commit fails at step 8: slot 0 at C holds an
-unmarked same-bundle duplicate that is not voted, the bypass forwards
-0x10 from nd_dup_fwd's C output (res_c_o) and the commit unit's write
-value for the same slot is 0x00. In the RTL both are the slot's res_c,
-because nd_dup_fwd only substitutes for a marked split duplicate, so we
-take it for an artefact of the free slot results in the harness rather
-than an RTL bug. The own-result check failed in the same way at step 5
-(operand and E2 result both zero in the trace, check set), so it was
-taken out of the proof and kept in simulation only. Adding
-setundef -undriven -anyseq to the script, and an anyseq attribute on the
-free results, did not change the outcome. The proof stays failing until
-the cause is found. It is kept as make formal-bypass, outside make formal
-and make formal-full, so that CI does not fail on it, and it is listed
-among the README's known issues.
+Until the harness was corrected, make formal-bypass failed on
+f_bypass_commit at step 8. Read signal by signal, the trace is this case:
+
+- Bundle B0 (PC 0x00) holds a same-bundle pair that writes r6, the
+  duplicate in A0 and its original in A2, neither marked. A0 therefore
+  writes r6 and alone drives the register bypass. A1 holds a split
+  original (TRF entry 4).
+- B1 (PC 0x10) and B2 (PC 0x20) hold no bypass source of r6. The
+  load-store unit holds E1 in step 6, so a bubble follows B1.
+- In step 8 B0 is at C and commits without a vote (u_commit.fix clear),
+  B1 is in E4, the bubble in E3 and B2 in E2. B3 (PC 0x30) leaves E1 with
+  r6 as src1 of A2.
+- nd_operands selects early source 19, which is A0 at C. E1 takes 0x10,
+  A0's result at C as nd_dup_fwd passes it on, while the commit unit hands
+  0x00 to W for A0 (c_wb_en set).
+
+In the RTL both values are the same net, res_c of A0, so the difference
+cannot come from the design, and the model that the solver was given had
+no connection between them. The harness leaves the slot results as
+undriven nets (nd_aslot_free), and the SystemVerilog reader drives such a
+net from an x constant. prep ran before setundef, and its optimizer copied
+the x into every net along the path. free_c, slot_bus.res_c, res_c, the
+input and the output of nd_dup_fwd, commit_bus.c_ares, the result_i port
+of nd_fdc and the checker's slot_c were each left tied to an x of their
+own, and setundef -undriven -anyseq, in the script or in the flow's own
+preparation that follows it, then made each of them a separate free input.
+The harness thus let one slot show the bypass one result and the commit
+unit another in the same cycle. The real core never does that, because
+both read the one res_c output of the slot. The E2 to E4 results were
+split in the same way, which explains the failure of the own-result check
+at step 5. The earlier attempts with setundef and an anyseq attribute did
+not help, because both still acted after prep.
+
+The RTL is correct and was not changed. The harness now runs
+setundef -undriven -anyseq directly after the reader and before prep
+(dv/formal/bypass/bypass.sby), so every undriven net and every x constant
+of the RTL becomes one free input that all its readers share. The checker
+is unchanged.
+
+The core harness (dv/formal/core/core.sby) uses the same order, and so
+its copies of one free result are independent as well. That only adds
+behaviour, but the optimizer may also fold a compare of two copies of one
+x to a constant. Its proofs were not re-run with the new order.
+
+The case is the directed test pair_bypass: the pair of B0 in A0 and A2
+commits at C while a reader in E1 takes r6, with the load-use wait of the
+third bundle leaving a bubble in E3. The same pair is then read one to
+five bundles behind it, behind load-use bubbles, as store data and by the
+B slot, and with the original and then the duplicate marked through the
+fault vector. Expected values come from the reference model through the
+testbench's trace compare. A temporary probe on the checker, not kept in
+the tree, showed that the reader of the case takes r6 from A0 at C in the
+cycle that B0 commits, and that the test takes 15 operands from a pair
+member at C. make top-pair_bypass and make vtop-pair_bypass (seed 1) pass.
+
+The concurrent assertions of the checker ran under the project simulator
+(make top-NAME, seed 1) in pair_bypass, pair_split, fault_errop and
+vote_multi-two, and all four passed. To see them fire, the test bug
+bypass_marked_member below was applied by hand to a copy of the tree.
+a_bypass_writer then fired 10 times in fault_errop and 14 times in
+pair_bypass, and a_bypass_value never fired. With the stuck operators of
+fault_errop-stuck the trace compare also failed 19 times.
+
+Results with the corrected harness:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 18 12 14
+
+   * - Target
+     - Checks
+     - Depth, solver
+     - Result
+     - Run time
+   * - make formal-bypass
+     - f_bypass_writer, f_bypass_commit, f_bypass_late
+     - BMC 12, smtbmc Bitwuzla
+     - pass
+     - 8 min 42 s (370 s)
+   * - make formal-bypass-full
+     - f_bypass_writer, f_bypass_commit, f_bypass_late
+     - BMC 14, smtbmc Bitwuzla
+     - pass
+     - 18 min 55 s (747 s)
+
+The run times were taken on a machine shared with other jobs (load about
+24 on eight cores). The figures in parentheses are the processor time that
+sby reports, which is closer to what an idle machine takes. make formal
+runs formal-bypass, the CI depth, and make formal-full the stated depth 14.
+Bitwuzla replaced abc bmc3, which was much slower here: with abc the same
+depth 14 had not finished step 9 after 40 minutes, and depth 9 took 16 min
+25 s (177 s of processor time). The value check alone (f_bypass_writer
+removed with chformal on a copy of the script) also passed at BMC 14 with
+Bitwuzla in 11 min 54 s. The own-result check stays in simulation only
+and was not put back into the proof.
 
 The covers (make formal-bypass-cover, cover 14, smtbmc yices) reached
 f_bypass_e2 and f_bypass_pair at step 5 on an earlier version of the
 checker with the same source numbering. The run was stopped before the
-other covers, and it was not repeated on the final checker.
+other covers, and it was not repeated on the final checker or with the
+corrected harness.
 
 The checker was run under the project simulator with seed 1 in these 27
-top-level tests, which all passed: pair_split, sched_rules, sched_depth,
-fault_errop, fault_errop-stuck, fault_errop-traffic, vote_multi-one,
-vote_multi-two, vote_multi-four, vote_multi-orig, vote_sticky,
-vote_sticky-tmr, vote_noslot, vote_branch, vote_clear, vote_exc,
-vote_long, vote_loop, vote_nomaj, vote_replay_redirect, vote_reref,
-ecc_regs, ecc_dtcm, ecc_hold, ecc_itcm, ecc_writeback and
-ecc_writeback-inflight. Verilator took the checker, and pair_split,
-sched_rules, fault_errop, vote_multi-two and ecc_regs passed under it
-(make vtop-NAME, seed 1). The checker was not shown to fire in
-simulation.
+top-level tests, before the harness was corrected, and all passed:
+pair_split, sched_rules, sched_depth, fault_errop, fault_errop-stuck,
+fault_errop-traffic, vote_multi-one, vote_multi-two, vote_multi-four,
+vote_multi-orig, vote_sticky, vote_sticky-tmr, vote_noslot, vote_branch,
+vote_clear, vote_exc, vote_long, vote_loop, vote_nomaj,
+vote_replay_redirect, vote_reref, ecc_regs, ecc_dtcm, ecc_hold, ecc_itcm,
+ecc_writeback and ecc_writeback-inflight. Verilator took the checker, and
+pair_split, sched_rules, fault_errop, vote_multi-two and ecc_regs passed
+under it (make vtop-NAME, seed 1).
 
-Both bypass test bugs fail on f_bypass_writer at step 5, earlier than the
-unexplained f_bypass_commit failure of the unchanged tree at step 8, which
-f_bypass_writer never reached. This shows that the writer rule catches
-them, but it is no clean kill while the proof itself fails.
+Both bypass test bugs below fail on f_bypass_writer at step 5, now a clean
+kill because the unchanged tree passes. Neither can fail on the value
+check, because of how that check is stated. It compares the operand with
+the W value of the slot that supplied it, and only when that slot writes.
+A split original and a marked member with a healthy partner never write
+at W (c_wb_en clear), and their own result is exactly what E1 took, so
+f_bypass_commit, f_bypass_late and the own-result check all hold. The
+simulation run above agrees: a_bypass_value stayed silent while
+a_bypass_writer fired, even when the stuck operators of fault_errop-stuck
+made the operand wrong. Both rows were also applied by hand to copies of
+the tree whose script removes f_bypass_writer (chformal), and make
+formal-bypass-full then passed in both, in 11 min 21 s and 11 min 34 s.
+The value check therefore catches a wrong value from a producer that
+writes, and the writer check catches a producer that does not. A check of
+the operand against the value that the register itself holds after W
+would catch both test bugs on its own, and it is not written yet.
 
 The retirement chain has two known gaps. A bundle whose resolved next PC
 is its own PC could commit twice without breaking the chain, and a bundle
@@ -1969,12 +2061,14 @@ copies of the tree.
    * - bypass_split_original
      - A split original drives the register bypass.
      - make formal-bypass
-     - failed, f_bypass_writer at step 5 (287 s)
+     - failed, f_bypass_writer at step 5 (238 s). Without the writer
+       check it passes BMC 14 (Operand bypass).
    * - bypass_marked_member
      - Both members of a same-bundle pair drive the register bypass, so a
        marked member in the later slot wins.
      - make formal-bypass
-     - failed, f_bypass_writer at step 5 (193 s)
+     - failed, f_bypass_writer at step 5 (207 s). Without the writer
+       check it passes BMC 14 (Operand bypass).
 
 A vote whose third issue is delayed by a cycle per pair is not among the
 rows and was not run. With at most three pairs in the proof build, the
