@@ -1866,11 +1866,17 @@ removed with chformal on a copy of the script) also passed at BMC 14 with
 Bitwuzla in 11 min 54 s. The own-result check stays in simulation only
 and was not put back into the proof.
 
-The covers (make formal-bypass-cover, cover 14, smtbmc yices) reached
-f_bypass_e2 and f_bypass_pair at step 5 on an earlier version of the
-checker with the same source numbering. The run was stopped before the
-other covers, and it was not repeated on the final checker or with the
-corrected harness.
+With the corrected harness, make formal-bypass-cover (cover 14, smtbmc
+yices) reached f_bypass_e2 and f_bypass_pair at step 5, f_bypass_e3 at
+step 6, f_bypass_e4 at step 7 and f_bypass_c at step 8, so the bound holds
+operands taken from every stage and from a same-bundle pair. The run was
+stopped in step 12 after 23 minutes, and a copy of the script with
+Bitwuzla as the cover solver ran to the end of cover 14 (17 min 11 s) and
+left f_bypass_split unreached. A marked split duplicate as the source of
+an operand is therefore not within the proof's bound, because its mark
+needs a committed CSRW of the fault vector and a refetch before the pair
+can issue. That case is exercised in simulation only (faultvec_bypass,
+fault_errop), and make formal-bypass-cover fails on the unreached cover.
 
 The checker was run under the project simulator with seed 1 in these 27
 top-level tests, before the harness was corrected, and all passed:
