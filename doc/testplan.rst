@@ -1873,10 +1873,12 @@ operands taken from every stage and from a same-bundle pair. The run was
 stopped in step 12 after 23 minutes, and a copy of the script with
 Bitwuzla as the cover solver ran to the end of cover 14 (17 min 11 s) and
 left f_bypass_split unreached. A marked split duplicate as the source of
-an operand is therefore not within the proof's bound, because its mark
-needs a committed CSRW of the fault vector and a refetch before the pair
-can issue. That case is exercised in simulation only (faultvec_bypass,
-fault_errop), and make formal-bypass-cover fails on the unreached cover.
+an operand is therefore not within the proof's bound, probably because
+its mark needs a committed CSRW of the fault vector and a refetch before
+the pair can issue. The same temporary probe counted 3 such operands in
+each of faultvec_bypass and fault_errop under the project simulator,
+where the checker passed, so that case rests on simulation. make
+formal-bypass-cover fails on the unreached cover.
 
 The checker was run under the project simulator with seed 1 in these 27
 top-level tests, before the harness was corrected, and all passed:
