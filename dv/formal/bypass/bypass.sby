@@ -1,21 +1,29 @@
 [tasks]
-bypass check
+bypass ci
+bypass_full full
 bypass_cover cov
 
 [options]
-check: mode bmc
-check: depth 14
+ci: mode bmc
+ci: depth 12
+full: mode bmc
+full: depth 14
 cov: mode cover
 cov: depth 14
 
 [engines]
-check: abc bmc3
+ci: smtbmc bitwuzla
+full: smtbmc bitwuzla
 cov: smtbmc yices
 
 [script]
+# The free slot results are undriven nets that the reader ties to x. They
+# are made free before prep, because its optimizer would otherwise copy the
+# x into every net of the path, and each copy would become a free value of
+# its own.
 read_slang -DND_PROOF -DND_CHECK_BYPASS -F bypass.f --top tb_core
-prep -top tb_core
 setundef -undriven -anyseq
+prep -top tb_core
 
 [files]
 ../../../rtl/pkg/nd_pkg.sv
