@@ -14,6 +14,8 @@ tb_top.sv
 tb_fault_inject.sv
 tb_selftest.sv
 tb_stream.sv
+tb_bank_monitor.sv
+tb_bank_monitor_bind.sv
 tb_ext_hold.sv
 tb_apb_match.sv
 tb_tmr_upset.sv
