@@ -646,12 +646,33 @@ faults-ci: model-build verilator-build
 # The FIR over 4,096 samples while the DMA writes the next input block and
 # reads the previous output block at the rate of one 10 Msample/s beam at
 # 320 MHz, in bursts of 16 doublewords (one in every 1,024 cycles, one out
-# every 512), compared with the quiet run on the same simulator.
+# every 512), compared with the quiet run on the same simulator. The bank
+# monitor's counts of the run are reported beside the MAC rate.
+# kernel-fir-dma-full runs the DMA at the slave's full rate instead, in
+# bursts of 256 doublewords back to back on both channels: it writes the
+# kernel's own input data back over 14 KiB of its input buffer and reads
+# the ring at 0x34000.
+# TRAFFIC_SIM=project runs both on the project simulator.
 KERNEL_ARGS_fir_traffic := +STREAM_IN=30000,2048,1024 +STREAM_OUT=34000,4096,512
+KERNEL_ARGS_fir_dma_full := +STREAM_IN=20800,1792,0 +STREAM_OUT=34000,4096,0 +STREAM_BURST=256 \
+  +STREAM_KEEP +STREAM_SPLIT +DMA_DELAY=0
+TRAFFIC_SIM ?= verilator
+traffic_dir := $(if $(filter project,$(TRAFFIC_SIM)),kernels,vkernels)
+traffic_run := $(if $(filter project,$(TRAFFIC_SIM)),kernel,vkernel)
 
-kernel-fir-traffic: vkernel-fir vkernel-fir_traffic
-	python3 dv/scripts/kernels.py check fir_traffic $(BUILD)/vkernels/fir_traffic.dump --timed \
-	  --against $(BUILD)/vkernels/fir.dump
+.PHONY: kernel-fir-dma-full
+
+# $(call traffic_check,NAME)
+define traffic_check
+python3 dv/scripts/kernels.py check $(1) $(BUILD)/$(traffic_dir)/$(1).dump --timed \
+  --against $(BUILD)/$(traffic_dir)/fir.dump --banks $(BUILD)/$(traffic_dir)/$(1).run/sim.log
+endef
+
+kernel-fir-traffic: $(traffic_run)-fir $(traffic_run)-fir_traffic
+	$(call traffic_check,fir_traffic)
+
+kernel-fir-dma-full: $(traffic_run)-fir $(traffic_run)-fir_dma_full
+	$(call traffic_check,fir_dma_full)
 
 # DEBUG STEPS
 # Kernels stepped bundle by bundle over the debug port from the reset state,

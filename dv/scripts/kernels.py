@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import os
+import re
 import subprocess
 import sys
 
@@ -24,6 +25,7 @@ TESTS = {
     'fir': ('fir.s', 4096, 1, 0),
     'fir_short': ('fir.s', 64, 2, 0),
     'fir_traffic': ('fir.s', 4096, 1, 0),
+    'fir_dma_full': ('fir.s', 4096, 1, 0),
     'fir_short_mac1': ('fir.s', 64, 2, 0x0040),
     'arf': ('arf.s', 48, 3, 0),
     'arf_alu2': ('arf.s', 48, 3, 0x0100),
@@ -566,7 +568,63 @@ def cycle_count(dump):
     return (end - start) & 0xffffffff
 
 
-def check(test, path, timed, reference, extra=None, against=None):
+# BANK COUNTS
+# Lines that the bank monitor bound into the DTCM prints at the end of a run
+BANK_LINES = {
+    'conflicts': (r'banks: (\d+) cycles, conflicts L0/L1 (\d+), load/DMA (\d+), store/DMA (\d+), '
+                  r'load/scrubber (\d+), store/scrubber (\d+), DMA/scrubber (\d+), debug (\d+), '
+                  r'debug/scrubber (\d+)',
+                  ('cycles', 'l0_l1', 'load_dma', 'store_dma', 'load_scrub', 'store_scrub',
+                   'dma_scrub', 'debug', 'debug_scrub')),
+    'dma': (r'banks: DMA (\d+) grants, wait (\d+) cycles, longest (\d+), (\d+) cycles on a '
+            r'buffered store, (\d+) changed while waiting, (\d+) over the bound of (\d+)',
+            ('dma_grants', 'dma_wait', 'dma_longest', 'dma_blocked', 'dma_changed', 'over_bound',
+             'dma_bound')),
+    'scrubber': (r'banks: scrubber (\d+) grants, wait (\d+) cycles, longest (\d+)',
+                 ('scrub_grants', 'scrub_wait', 'scrub_longest')),
+    'debug': (r'banks: debug (\d+) grants, wait (\d+) cycles, longest (\d+)',
+              ('debug_grants', 'debug_wait', 'debug_longest')),
+}
+
+
+def bank_counts(log):
+    counts = {}
+    with open(log) as f:
+        lines = f.read().splitlines()
+    for kind, (pattern, names) in BANK_LINES.items():
+        found = [m for m in (re.fullmatch(pattern, line) for line in lines) if m]
+        if not found:
+            raise ValueError(f'{log}: no bank monitor line for {kind}')
+        counts.update(zip(names, (int(v) for v in found[-1].groups())))
+    return counts
+
+
+def report_banks(test, log):
+    c = bank_counts(log)
+    if c['cycles'] == 0:
+        raise ValueError(f'{log}: the bank monitor counted no cycle')
+    print(f'{test}: bank conflicts over {c["cycles"]} cycles: L0/L1 {c["l0_l1"]}, '
+          f'core/DMA {c["load_dma"] + c["store_dma"]} (loads {c["load_dma"]}, '
+          f'store buffer {c["store_dma"]}), '
+          f'core/scrubber {c["load_scrub"] + c["store_scrub"]} (loads {c["load_scrub"]}, '
+          f'store buffer {c["store_scrub"]}), DMA/scrubber {c["dma_scrub"]}, '
+          f'debug {c["debug"] + c["debug_scrub"]}')
+    print(f'{test}: DMA {c["dma_grants"]} beats, {c["dma_grants"] / c["cycles"]:.3f} a cycle, '
+          f'wait {c["dma_wait"]} cycles, longest {c["dma_longest"]} (bound {c["dma_bound"]}), '
+          f'{c["dma_blocked"]} cycles on a buffered store, '
+          f'{c["dma_changed"]} requests changed before their grant')
+    print(f'{test}: scrubber {c["scrub_grants"]} reads, wait {c["scrub_wait"]} cycles, '
+          f'longest {c["scrub_longest"]}')
+    if c['debug_grants']:
+        print(f'{test}: debug {c["debug_grants"]} accesses, wait {c["debug_wait"]} cycles, '
+              f'longest {c["debug_longest"]}')
+    if c['over_bound']:
+        print(f'FAIL {test}: {c["over_bound"]} DMA waits over the bound of {c["dma_bound"]} cycles')
+        return False
+    return True
+
+
+def check(test, path, timed, reference, extra=None, against=None, banks=None):
     _, size, seed, _ = TESTS[test]
     dump = Dump(path)
     results, useful_macs = KERNELS[kernel_of(test)][1](dump, size, seed)
@@ -625,6 +683,11 @@ def check(test, path, timed, reference, extra=None, against=None):
             passed += 1
         else:
             print(f'FAIL {test}: {cycles} cycles, {base_cycles} fault-free, limit {extra[1]} more')
+            failed += 1
+    if banks:
+        if report_banks(test, banks):
+            passed += 1
+        else:
             failed += 1
     print(f'{test}: {passed} passed, {failed} failed')
     return failed == 0
@@ -733,6 +796,8 @@ def main():
                    help='allow at most LIMIT cycles more than this earlier run')
     p.add_argument('--against', metavar='DUMP',
                    help='split the cycles above this earlier run into bank-conflict and other stalls')
+    p.add_argument('--banks', metavar='LOG',
+                   help='report the bank monitor counts of this run log and check the DMA bound')
     p = sub.add_parser('flips')
     p.add_argument('image')
     p.add_argument('ndrun')
@@ -747,7 +812,7 @@ def main():
         return 0
     try:
         ok = check(args.test, args.dump, args.timed, args.same_cycles, args.extra_cycles,
-                   args.against)
+                   args.against, args.banks)
     except (OSError, KeyError, ValueError) as err:
         print(f'{args.test}: {err}')
         print(f'{args.test}: 0 passed, 1 failed')

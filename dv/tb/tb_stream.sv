@@ -1,16 +1,18 @@
-// Rate-paced DMA streams into and out of the DTCM beside a running program.
+// Rate-paced or back-to-back DMA streams into and out of the DTCM beside a running program.
 module tb_stream (
     input logic clk_i
 );
 
-  localparam int unsigned BurstBeats = 16;
-
   // SETTINGS
   // +STREAM_IN=ADDR,BEATS,PERIOD writes random doublewords into BEATS
-  // doublewords from ADDR (hex), one burst of BurstBeats every PERIOD cycles
-  // from fetch enable, and starts over at ADDR at the end of the buffer.
-  // +STREAM_OUT=ADDR,BEATS,PERIOD reads the same way. Writes go to the
-  // model, and reads are compared with it.
+  // doublewords from ADDR (hex), one burst every PERIOD cycles from fetch
+  // enable, and starts over at ADDR at the end of the buffer. PERIOD 0 starts
+  // every burst as soon as the last one is done. +STREAM_OUT=ADDR,BEATS,PERIOD
+  // reads the same way. Writes go to the model, and reads are compared with it.
+  // +STREAM_BURST=N sets the beats of a burst (16). +STREAM_KEEP writes back
+  // the model's own data, so that a stream can run through a kernel's input.
+  // +STREAM_SPLIT runs the read stream beside the write stream on the slave's
+  // two channels instead of taking turns for the port.
   typedef struct {
     bit          enable;
     logic [31:0] base;
@@ -22,6 +24,8 @@ module tb_stream (
   } stream_t;
 
   stream_t streams[2];
+  int unsigned burst_beats = 16;
+  bit keep = 1'b0;
   int unsigned cycle = 0;
   bit running = 1'b0;
 
@@ -35,7 +39,7 @@ module tb_stream (
     entry.bursts = 0;
     entry.late = 0;
     entry.longest = 0;
-    if (entry.beats < BurstBeats || entry.beats % BurstBeats != 0 || entry.period == 0)
+    if (entry.beats < burst_beats || entry.beats % burst_beats != 0)
       $fatal(1, "stream: cannot read %s", spec);
     return entry;
   endfunction
@@ -44,6 +48,11 @@ module tb_stream (
     string spec;
     streams[0].enable = 1'b0;
     streams[1].enable = 1'b0;
+    void'($value$plusargs("STREAM_BURST=%d", burst_beats));
+    if (burst_beats == 0 || burst_beats > tb_pkg::MaxBeats)
+      $fatal(1, "stream: no burst of %0d beats", burst_beats);
+    keep = $test$plusargs("STREAM_KEEP");
+    if ($test$plusargs("STREAM_SPLIT")) tb_top.u_dma.split_channels = 1'b1;
     if ($value$plusargs("STREAM_IN=%s", spec)) streams[0] = parse(spec);
     if ($value$plusargs("STREAM_OUT=%s", spec)) streams[1] = parse(spec);
   end
@@ -64,22 +73,25 @@ module tb_stream (
       int unsigned start;
       while (cycle < due && !tb_top.traffic_stop) @(posedge clk_i);
       if (tb_top.traffic_stop) break;
-      if (cycle > due + 1) streams[index].late++;
+      if (streams[index].period != 0 && cycle > due + 1) streams[index].late++;
+      if (addr[11:0] + 13'(burst_beats * 8) > 13'h1000)
+        $fatal(1, "stream: a burst of %0d beats at %h crosses 4 KiB", burst_beats, addr);
       start = cycle;
       if (index == 0) begin
-        for (int beat = 0; beat < BurstBeats; beat++) begin
-          data[beat] = {$urandom(), $urandom()};
+        for (int beat = 0; beat < burst_beats; beat++) begin
+          data[beat] = keep ?
+              tb_pkg::nd_model_mem_read(addr + 32'(beat * 8)) : {$urandom(), $urandom()};
           strb[beat] = 8'hff;
         end
-        tb_top.u_dma.write_burst(addr, BurstBeats, 3'd3, data, strb, resp, ok);
+        tb_top.u_dma.write_burst(addr, burst_beats, 3'd3, data, strb, resp, ok);
         tb_pkg::check(ok && resp == 2'b00, $sformatf("stream: write at %h answered %0d", addr, resp
                       ));
-        for (int beat = 0; beat < BurstBeats; beat++)
+        for (int beat = 0; beat < burst_beats; beat++)
         tb_pkg::nd_model_mem_write(addr + 32'(beat * 8), data[beat], 'hff);
       end else begin
-        tb_top.u_dma.read_burst(addr, BurstBeats, 3'd3, data, read_resp, ok);
+        tb_top.u_dma.read_burst(addr, burst_beats, 3'd3, data, read_resp, ok);
         tb_pkg::check(ok, $sformatf("stream: read at %h broken", addr));
-        for (int beat = 0; beat < BurstBeats; beat++) begin
+        for (int beat = 0; beat < burst_beats; beat++) begin
           logic [63:0] expected = tb_pkg::nd_model_mem_read(addr + 32'(beat * 8));
           tb_pkg::check(read_resp[beat] == 2'b00 && data[beat] == expected, $sformatf(
                         "stream: %h reads %h resp %0d, expected %h",
@@ -92,7 +104,7 @@ module tb_stream (
       end
       streams[index].bursts++;
       if (cycle - start > streams[index].longest) streams[index].longest = cycle - start;
-      offset = (offset + BurstBeats) % streams[index].beats;
+      offset = (offset + burst_beats) % streams[index].beats;
       due += streams[index].period;
     end
   endtask
@@ -112,9 +124,12 @@ module tb_stream (
   always @(posedge tb_top.traffic_stop) begin
     for (int index = 0; index < 2; index++) begin
       if (!streams[index].enable) continue;
-      $display("stream: %s %0d bursts of %0d beats, every %0d cycles, %0d late, longest %0d cycles",
-               index == 0 ? "in" : "out", streams[index].bursts, BurstBeats, streams[index].period,
-               streams[index].late, streams[index].longest);
+      $display(
+          "stream: %s %0d bursts of %0d beats, %s, %0d late, longest %0d cycles, %0d beats in %0d cycles",
+          index == 0 ? "in" : "out", streams[index].bursts, burst_beats,
+          streams[index].period == 0 ? "back to back" : $sformatf("every %0d cycles",
+                                                                  streams[index].period),
+          streams[index].late, streams[index].longest, streams[index].bursts * burst_beats, cycle);
       tb_pkg::check(
           streams[index].bursts > 0 && streams[index].late == 0, $sformatf(
           "stream: %0d of %0d bursts started late", streams[index].late, streams[index].bursts));
