@@ -62,6 +62,8 @@ fft256           fft.s    5     256 points, one       0
                                 stage
 fir_traffic      fir.s    1     4,096 samples, DMA    0
                                 streams beside it
+fir_dma_full     fir.s    1     4,096 samples, DMA    0
+                                at its full rate
 ===============  =======  ====  ====================  ===================
 
 The short FIR, the ARF and the FFT stage run for a few hundred to about two
@@ -253,48 +255,118 @@ In a payload the FIR shares the DTCM with the system DMA, which brings the
 next block of samples in and takes the previous block of outputs out while
 the kernel runs. fir_traffic runs the 4,096-sample FIR with that traffic on
 the AXI slave, at the rate of one beam of 10 Msample/s at 320 MHz: one
-complex Q15 sample in and one output out every 32 cycles. The testbench
-(dv/tb/tb_stream.sv) issues the streams as a DMA would, in INCR bursts of
-16 doublewords:
+complex Q15 sample in and one output out every 32 cycles. fir_dma_full runs
+the same kernel with the DMA at the slave's full rate. The testbench
+(dv/tb/tb_stream.sv) issues the streams as a DMA would, in INCR bursts:
 
-=======  ===========  ==============  =====================  ============
-Stream   Region       Size            Burst                  Period
-=======  ===========  ==============  =====================  ============
-in       0x30000      16 KiB (ring)   16 writes, 32 samples  1,024 cycles
-out      0x34000      32 KiB (ring)   16 reads, 16 outputs   512 cycles
-=======  ===========  ==============  =====================  ============
+============  ======  =========================  =====  ==============
+Test          Stream  Region                     Burst  Period
+============  ======  =========================  =====  ==============
+fir_traffic   in      0x30000, 16 KiB ring       16     1,024 cycles
+fir_traffic   out     0x34000, 32 KiB ring       16     512 cycles
+fir_dma_full  in      0x20800, 14 KiB ring       256    back to back
+fir_dma_full  out     0x34000, 32 KiB ring       256    back to back
+============  ======  =========================  =====  ==============
 
-An output takes a doubleword in the kernel's layout, so the out stream
-moves twice the bytes of the in stream. The regions lie beside the kernel's
-own buffers and use every bank, so the kernel's loads and stores and the
-streams meet in the banks as the blocks of a ping-pong scheme would. Every
-written beat goes to the model, every read beat is compared with it, and a
-burst that starts later than its slot fails the run. The scrubber runs at
-its reset rate, as in every run.
+An output takes a doubleword in the kernel's layout, so the out stream of
+fir_traffic moves twice the bytes of its in stream. Every written beat goes
+to the model, every read beat is compared with it, and a paced burst that
+starts later than its slot fails the run. The scrubber runs at its reset
+rate, as in every run.
 
-make kernel-fir-traffic runs fir and fir_traffic under Verilator and
-splits the cycles that fir_traffic takes above fir into bank-conflict stall
-(BANKSTALL) and other stalls:
+The bank of a doubleword is address bits 5:3, so every stream walks all
+eight banks, one bank per beat, and meets the kernel's loads and stores in
+whichever bank they use. In fir_dma_full the in stream writes the kernel's
+own input samples back over the part of its input buffer from 0x20800 to
+0x23FFF (+STREAM_KEEP), so the DMA writes the very rows that the FIR is
+reading and the output check still holds. Its bursts are the longest that
+AXI allows (256 beats), the read and the write channel run side by side
+(+STREAM_SPLIT), and the DMA model's random delays are off (+DMA_DELAY=0).
 
-==============  =========  ===========  ===============  ============
-Test            Cycles     Useful MACs  Bank stall       Other stall
-                           per cycle    cycles           cycles
-==============  =========  ===========  ===============  ============
-fir             135,179    3.878        0
-fir_traffic     135,179    3.878        0                0
-==============  =========  ===========  ===============  ============
+Bank monitor
+~~~~~~~~~~~~
 
-The streams carried 133 input and 264 output bursts, none late, and the
-longest burst took 58 cycles for a write and 111 for a read, with the DMA
-model's random delays of up to three cycles a beat. The kernel lost no cycle
-to them. A load wins its bank against the DMA unless the DMA has lost 8
-cycles in a row (:doc:`memory`, Bank arbitration), and the FIR loads on L0
-only every eighth bundle, so the DMA always finds its bank free soon
-enough. The figure therefore stays at 3.878 useful MACs per cycle, above the
-target of 3.5, and the data layout of the kernel needed no change.
+dv/tb/tb_bank_monitor.sv is bound into nd_dtcm in every top-level run. It
+only reads the arbiter's requests and grants, and from fetch enable to the
+end of the run it counts:
 
-The same run with the DMA model's delays off (+DMA_DELAY=0, by hand) gave
-the same cycle count, and its longest bursts took 24 cycles for 16 writes
-and 47 for 16 reads. The run does not separate the slave's own read latency
-from waits at the banks, so how many cycles the DMA lost to the kernel is
-not measured.
+=================  ========================================================
+Count              Cycles counted
+=================  ========================================================
+L0/L1              both loads want one bank at different rows
+core/DMA           a load or the store buffer wants the bank of a DMA
+                   request that is not waiting on a buffered store
+core/scrubber      a load or the store buffer wants the scrubber's bank
+DMA/scrubber       the DMA and the scrubber want one bank
+debug              the debug port and any other requester want one bank
+DMA wait           a DMA request that is not waiting on a buffered store
+                   is not granted
+scrubber wait      the scrubber requests and is not granted
+=================  ========================================================
+
+A cycle in which three requesters want one bank counts once for each pair.
+The longest wait is the longest run of such cycles in a row, which for the
+DMA is what make formal-tcm bounds. A DMA request that loses more than 9
+cycles in a row fails the run with an error, in every top-level test.
+kernels.py reads the counts from the run log (``check --banks LOG``) and
+fails a run whose log lacks them.
+
+Results
+~~~~~~~
+
+make kernel-fir-traffic and make kernel-fir-dma-full run fir and the
+traffic test under Verilator, split the cycles that the traffic test takes
+above fir into bank-conflict stall (BANKSTALL) and other stalls, and report
+the monitor's counts. The counting window is 135,242 cycles in both runs.
+
+=========================================  ==============  ================
+Figure                                     fir_traffic     fir_dma_full
+=========================================  ==============  ================
+Cycles (fir: 135,179)                      135,179         135,179
+Useful MACs per cycle (target 3.5)         3.878           3.878
+Core stall cycles, bank and other          0 and 0         0 and 0
+DMA beats (per cycle)                      6,368 (0.047)   131,141 (0.970)
+L0/L1 conflicts                            0               0
+core/DMA conflicts (loads, store buffer)   162 (148, 14)   3,331 (2,818,
+                                                           513)
+core/scrubber conflicts (loads, store      836 (537, 299)  901 (645, 256)
+buffer)
+DMA/scrubber conflicts                     436             1,147
+debug conflicts                            0               0
+DMA wait, total and longest (cycles)       148 and 1       2,818 and 1
+DMA cycles on a buffered store             0               0
+scrubber wait, total and longest (cycles)  1,263 and 2     2,048 and 2
+=========================================  ==============  ================
+
+The same two runs on the project simulator (TRAFFIC_SIM=project) gave the
+same cycle counts and MAC rate and no stall. Their counts differ a little
+because the DMA model draws its delays from the simulator's random numbers:
+fir_traffic had 6,367 DMA beats, 154 core/DMA conflicts (132 of them with
+loads), 853 core/scrubber and 421 DMA/scrubber conflicts and a DMA wait of
+132 cycles, longest 1, with the scrubber's wait unchanged. fir_dma_full,
+whose DMA model has no delays, gave exactly the counts of the Verilator
+run.
+
+Bank conflicts are live in both runs, and they cost the kernel nothing. A
+load goes before the DMA and the DMA before a store buffer that need not
+drain (:doc:`memory`, Bank arbitration), so every cycle that the DMA waits
+is a cycle in which a load has its bank (the DMA wait equals the load/DMA
+count in both runs), and the store buffer gives way to the DMA. The FIR's loop loads 18 times in 132 bundles, all on L0,
+so the DMA never lost more than one cycle in a row, far from the 8 after
+which it goes first and the 9 that make formal-tcm proves. The two load
+slots never met in one bank, because L1 only stores in the loop and the
+paired loads before it read neighbouring doublewords. The scrubber, which
+yields to everyone, waited at most 2 cycles.
+
+At full rate the DMA port was busy in 97% of the cycles. The slave gives
+the DTCM one beat per cycle, which the two channels share. The DMA model
+starts a burst only when the previous one on its channel is over (the B
+response or the last R beat). The two channels take turns at the port and
+carried exactly 256 bursts each, so they run in step and are between
+bursts at about the same time, for a few cycles every 256 beats.
+Overlapping bursts would close that gap, and the model does not issue
+them.
+
+The paced run took its longest bursts in 58 cycles for a write and 111 for
+a read with the DMA model's delays of up to three cycles a beat, and none
+started late.

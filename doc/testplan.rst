@@ -1559,13 +1559,73 @@ the fault-free cycle count (824 for arf, 2,123 for fir_short, 232 for fft,
 FIR under DMA streams
 ~~~~~~~~~~~~~~~~~~~~~
 
-make kernel-fir-traffic runs the 4,096-sample FIR while the DMA streams
-the next input block in and the previous output block out at the rate of one
-10 Msample/s beam (set-up in :doc:`kernels`, FIR under DMA streams). It
-took 135,179 cycles, exactly the count of the quiet run, for 3.878 useful
-MACs per cycle (target 3.5 or more), with no cycle of bank-conflict stall
-and no other stall. The streams carried 133 input and 264 output bursts of
-16 beats, none late.
+The requirement is that the fully checked 4,096-sample FIR keeps 3.5
+useful MACs per cycle with bank conflicts live. Two runs measure it (set-up
+and figures in :doc:`kernels`, FIR under DMA streams):
+
+- make kernel-fir-traffic, with the DMA streaming one 10 Msample/s beam in
+  and out through the AXI slave
+- make kernel-fir-dma-full, with the DMA at the slave's full rate, bursts
+  of 256 beats back to back on both channels, writing over the rows that
+  the FIR reads
+
+Each run's output is checked against the kernel's reference, its DTCM
+against the model, and its cycle count is compared with the quiet run of
+fir on the same simulator. The bank monitor (dv/tb/tb_bank_monitor.sv,
+bound into nd_dtcm) counts the bank conflicts and the DMA, scrubber and
+debug waits, and kernels.py reports them beside the MAC rate. A DMA
+request that loses more than 9 cycles in a row, the bound that make
+formal-tcm proves, fails the run with an error. The monitor is part of
+every top-level run, so that check covers all of them.
+
+Both runs passed under Verilator and under the project simulator, seed 1,
+each with 3.878 useful MACs per cycle, exactly the 135,179 cycles of fir
+and no stall. The DMA waited at most one cycle at a time in either run, and
+the scrubber at most two. Nothing missed its target.
+
+The counts are checked by make unit-banks (and vunit-banks under
+Verilator), a directed testbench on nd_dtcm alone in dv/unit/banks. Each
+requester holds its request until it is granted, the array holds valid
+all-zero words so that nothing locks a bank, and every case expects the
+counts that the arbitration order of :doc:`memory` gives:
+
+=========================================  ================================
+Case                                       Expected
+=========================================  ================================
+two loads of one bundle, one bank,         L0/L1 1, grants one cycle apart
+different rows
+two loads of one bundle, one row           L0/L1 0, both in one cycle
+a load and a DMA write, one bank           load/DMA 1, DMA wait 1
+two loads and a DMA write, one bank        L0/L1 1, load/DMA 2, DMA wait 2,
+                                           longest 2
+a DMA write behind a stream of 20 loads    load/DMA 9, DMA wait 8 (granted
+                                           once it has lost 8), one wait
+                                           over a bound of 7 in a second
+                                           monitor
+a DMA write and a store that need not      store/DMA 1, no DMA wait, store
+drain                                      one cycle later
+a DMA write and an urgent drain            store/DMA 1, DMA wait 1
+a DMA write held 6 cycles on a buffered    6 cycles on the store, no wait,
+store beside a load stream                 no conflict, grant in the
+                                           seventh cycle
+a debug read and a load, one bank          debug 1, debug wait 1
+the scrubber behind 64 loads on one bank   one wait of 48 to 64 cycles,
+                                           equal to load/scrubber
+the scrubber behind 64 DMA writes on one   one wait of 48 to 64 cycles,
+bank                                       equal to DMA/scrubber
+the scrubber alone for 85 cycles           no wait, 41 to 43 reads
+=========================================  ================================
+
+The scrubber ranges assume that the walk goes through the doublewords in
+address order, one every two cycles on free banks, so that it reaches a
+held bank within 16 cycles. :doc:`memory` gives the rate but not the order.
+
+make unit-banks passed all 12 cases on both simulators. Six faults put
+into copies of the monitor were all caught by it: rows ignored in the
+L0/L1 count, the longest DMA wait not kept, the bound compared with
+greater-or-equal, granted scrubber cycles counted as waits, a debug
+conflict counted without a second requester, and DMA cycles on a buffered
+store counted as waits.
 
 Simulator
 ~~~~~~~~~
