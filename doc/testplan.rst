@@ -1576,7 +1576,11 @@ bound into nd_dtcm) counts the bank conflicts and the DMA, scrubber and
 debug waits, and kernels.py reports them beside the MAC rate. A DMA
 request that loses more than 9 cycles in a row, the bound that make
 formal-tcm proves, fails the run with an error. The monitor is part of
-every top-level run, so that check covers all of them.
+every top-level run, so that check covers all of them. make
+verilator-tests passed with it (276 top-level tests, 18 kernel runs and 12
+random programs, seed 1), and the longest DMA wait in any of them was 8
+cycles, in dbg_tcm. The project simulator's share of the top-level tests
+was not run with the monitor.
 
 Both runs passed under Verilator and under the project simulator, seed 1,
 each with 3.878 useful MACs per cycle, exactly the 135,179 cycles of fir
@@ -1625,7 +1629,10 @@ into copies of the monitor were all caught by it: rows ignored in the
 L0/L1 count, the longest DMA wait not kept, the bound compared with
 greater-or-equal, granted scrubber cycles counted as waits, a debug
 conflict counted without a second requester, and DMA cycles on a buffered
-store counted as waits.
+store counted as waits. A copy of the tree with the monitor's DMA bound set
+to 0 failed a run of fir_short beside full-rate DMA streams on the project
+simulator, with one error for each DMA wait, which shows that the bound
+fails a top-level run.
 
 Simulator
 ~~~~~~~~~
