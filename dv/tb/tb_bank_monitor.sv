@@ -173,6 +173,8 @@ module tb_bank_monitor
              counts.debug_wait, counts.debug_longest);
   endfunction
 
-  always @(negedge count_i) if (Report) report();
+  // The counts are printed at the very end, because a test can finish in the
+  // time step in which its counting window closes.
+  final if (Report) report();
 
 endmodule

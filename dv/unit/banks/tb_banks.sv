@@ -158,6 +158,7 @@ module tb_banks;
     expect_exact("requests left at the time-out", busy, 0);
     repeat (20) @(negedge clk);
     counting = 1'b0;
+    dut.u_bank_monitor.report();
     for (int r = 0; r < Requesters; r++)
       if (first_grant[r] != 0) first_grant[r] = first_grant[r] - case_start;
   endtask
