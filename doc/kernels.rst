@@ -288,7 +288,8 @@ Bank monitor
 
 dv/tb/tb_bank_monitor.sv is bound into nd_dtcm in every top-level run. It
 only reads the arbiter's requests and grants, and from fetch enable to the
-end of the run it counts:
+end of the run it counts the following, which it prints at the end of the
+simulation:
 
 =================  ========================================================
 Count              Cycles counted
@@ -308,8 +309,10 @@ A cycle in which three requesters want one bank counts once for each pair.
 The longest wait is the longest run of such cycles in a row, which for the
 DMA is what make formal-tcm bounds. A DMA request that loses more than 9
 cycles in a row fails the run with an error, in every top-level test.
-kernels.py reads the counts from the run log (``check --banks LOG``) and
-fails a run whose log lacks them.
+The proof assumes that the DMA holds a request and its fields until the
+grant, so the monitor also counts DMA requests whose address or direction
+changed while they waited. kernels.py reads the counts from the run log
+(``check --banks LOG``) and fails a run whose log lacks them.
 
 Results
 ~~~~~~~
@@ -356,7 +359,8 @@ so the DMA never lost more than one cycle in a row, far from the 8 after
 which it goes first and the 9 that make formal-tcm proves. The two load
 slots never met in one bank, because L1 only stores in the loop and the
 paired loads before it read neighbouring doublewords. The scrubber, which
-yields to everyone, waited at most 2 cycles.
+yields to everyone, waited at most 2 cycles. No DMA request changed while
+it waited, in these runs or in any run of make verilator-tests.
 
 At full rate the DMA port was busy in 97% of the cycles. The slave gives
 the DTCM one beat per cycle, which the two channels share. The DMA model

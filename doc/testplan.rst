@@ -1579,8 +1579,13 @@ formal-tcm proves, fails the run with an error. The monitor is part of
 every top-level run, so that check covers all of them. make
 verilator-tests passed with it (276 top-level tests, 18 kernel runs and 12
 random programs, seed 1), and the longest DMA wait in any of them was 8
-cycles, in dbg_tcm. The project simulator's share of the top-level tests
-was not run with the monitor.
+cycles, in dbg_tcm. make top-tests, the project simulator's share (146
+runs), passed with it too, its longest DMA wait being 3 cycles (ldst_banks).
+Seven self-test runs of that share printed no counts, because they finish
+in the time step in which the counting window closes, so the monitor now
+prints its counts at the end of the simulation. That version was run again
+on selftest_boot-mac0_a2, make unit-banks and both FIR runs, not on the
+whole regression.
 
 Both runs passed under Verilator and under the project simulator, seed 1,
 each with 3.878 useful MACs per cycle, exactly the 135,179 cycles of fir
