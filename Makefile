@@ -453,36 +453,50 @@ formal-testbugs:
 	python3 dv/scripts/formal_testbugs.py --build $(BUILD)/formal/testbugs
 
 # Fault miter: a fault-free and a faulty proof-build core on one free
-# program, their architectural writes compared in order. formal-miter runs
-# the CI depth, formal-miter-full the stated depth and the covers. The
+# program, their architectural writes compared in order. One task per
+# operator class carries the fault, and the tasks run side by side. The
 # store buffer is read with $$onehot spelled out, which the formal reader
-# lacks.
+# lacks. A timed-out task fails its target.
 MITER_DIR := $(BUILD)/formal/miter
+MITER_CLASSES ?= alu shf mac fma
 MITER_CI_DEPTH ?= 12
+MITER_CI_SKIP ?= 0
 MITER_FULL_DEPTH ?= 30
+MITER_WIDE_DEPTH ?= 30
 MITER_COVER_DEPTH ?= 40
+MITER_REACH_DEPTH ?= 24
 MITER_ENGINE ?= abc bmc3
+MITER_WIDE_ENGINE ?= abc bmc3
 MITER_CI_ENGINE ?= smtbmc yices
+MITER_TIMEOUT ?= 7200
+MITER_JOBS ?= 4
 MITER_ROOT ?= $(ROOT)
+MITER_SED := -e 's|@ROOT@|$(MITER_ROOT)|g' -e 's|@BUILD@|$(BUILD)|g' -e 's|@TIMEOUT@|$(MITER_TIMEOUT)|g' \
+  -e 's|@CI_DEPTH@|$(MITER_CI_DEPTH)|g' -e 's|@CI_SKIP@|$(MITER_CI_SKIP)|g' -e 's|@CI_ENGINE@|$(MITER_CI_ENGINE)|g' \
+  -e 's|@FULL_DEPTH@|$(MITER_FULL_DEPTH)|g' -e 's|@ENGINE@|$(MITER_ENGINE)|g' \
+  -e 's|@WIDE_DEPTH@|$(MITER_WIDE_DEPTH)|g' -e 's|@WIDE_ENGINE@|$(MITER_WIDE_ENGINE)|g' \
+  -e 's|@COVER_DEPTH@|$(MITER_COVER_DEPTH)|g' -e 's|@REACH_DEPTH@|$(MITER_REACH_DEPTH)|g'
 
-.PHONY: formal-miter formal-miter-full formal-miter-cover formal-miter-setup formal-miter-sim
+.PHONY: formal-miter formal-miter-full formal-miter-wide formal-miter-cover formal-miter-setup formal-miter-sim
 formal-miter-setup:
 	mkdir -p $(MITER_DIR)
 	sed 's/\$$onehot(overlap)/(overlap != '"'"'0 \&\& (overlap \& (overlap - 1'"'"'b1)) == '"'"'0)/' \
 	  $(MITER_ROOT)/rtl/lsu/nd_stbuf.sv > $(MITER_DIR)/nd_stbuf.sv
 	grep -q 'overlap - 1' $(MITER_DIR)/nd_stbuf.sv
-	sed -e 's#@ROOT@#$(MITER_ROOT)#g' -e 's#@BUILD@#$(BUILD)#g' -e 's#@CI_DEPTH@#$(MITER_CI_DEPTH)#g' \
-	  -e 's#@FULL_DEPTH@#$(MITER_FULL_DEPTH)#g' -e 's#@COVER_DEPTH@#$(MITER_COVER_DEPTH)#g' -e 's#@ENGINE@#$(MITER_ENGINE)#g' -e 's#@CI_ENGINE@#$(MITER_CI_ENGINE)#g' \
-	  $(MITER_ROOT)/dv/formal/miter/miter.sby > $(MITER_DIR)/miter.sby
+	sed $(MITER_SED) $(MITER_ROOT)/dv/formal/miter/miter.sby > $(MITER_DIR)/miter.sby
 
 formal-miter: formal-miter-setup
-	cd $(MITER_DIR) && TMPDIR=/tmp sby -f miter.sby ci
+	cd $(MITER_DIR) && TMPDIR=/tmp sby -f -j $(MITER_JOBS) miter.sby $(addprefix ci_,$(MITER_CLASSES))
 
-# The proof and the trace that reaches every cover, one after the other.
+# The proof tasks side by side, then the trace that compares a voted bundle.
 formal-miter-full: formal-miter-setup
-	cd $(MITER_DIR) && TMPDIR=/tmp sby -f miter.sby full; full=$$?; \
+	cd $(MITER_DIR) && TMPDIR=/tmp sby -f -j $(MITER_JOBS) miter.sby $(addprefix full_,$(MITER_CLASSES)); full=$$?; \
 	  TMPDIR=/tmp sby -f miter.sby reach; reach=$$?; \
 	  test $$full -eq 0 && test $$reach -eq 0
+
+# the whole program table, with load-store and branch-slot syllables
+formal-miter-wide: formal-miter-setup
+	cd $(MITER_DIR) && TMPDIR=/tmp sby -f -j $(MITER_JOBS) miter.sby $(addprefix wide_,$(MITER_CLASSES))
 
 # each cover on its own, which the solver takes far longer to settle
 formal-miter-cover: formal-miter-setup

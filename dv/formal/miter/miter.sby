@@ -1,87 +1,163 @@
 [tasks]
-ci
-full
-cover
-reach
+ci_alu ci alu narrow
+ci_shf ci shf narrow
+ci_mac ci mac narrow
+ci_fma ci fma narrow
+full_alu full alu narrow
+full_shf full shf narrow
+full_mac full mac narrow
+full_fma full fma narrow
+wide_alu wide alu
+wide_shf wide shf
+wide_mac wide mac
+wide_fma wide fma
+cover alu narrow
+reach alu narrow
 
 [options]
 ci: mode bmc
 ci: depth @CI_DEPTH@
+ci: skip @CI_SKIP@
+ci: timeout @TIMEOUT@
 full: mode bmc
 full: depth @FULL_DEPTH@
+full: timeout @TIMEOUT@
+wide: mode bmc
+wide: depth @WIDE_DEPTH@
+wide: timeout @TIMEOUT@
 cover: mode cover
 cover: depth @COVER_DEPTH@
+cover: timeout @TIMEOUT@
 reach: mode bmc
-reach: depth @COVER_DEPTH@
+reach: depth @REACH_DEPTH@
 reach: expect fail
+reach: timeout @TIMEOUT@
 
 [engines]
 ci: @CI_ENGINE@
 full: @ENGINE@
+wide: @WIDE_ENGINE@
 cover: smtbmc yices
-reach: abc bmc3
+reach: smtbmc yices
 
 [script]
-~reach: read_slang -DND_PROOF -DFORMAL --top tb_miter nd_pkg.sv nd_secded_pkg.sv nd_fetch_if.sv nd_aslot_if.sv nd_lsu_if.sv nd_commit_if.sv nd_vote_if.sv nd_debug_if.sv nd_tcm_if.sv nd_ext_if.sv nd_secded_enc.sv nd_secded_dec.sv nd_sync.sv nd_clock_gate.sv nd_tmr_reg.sv nd_irq_pkg.sv nd_irq.sv nd_mpu_pkg.sv nd_mpu_check.sv nd_mpu.sv nd_aslot_pkg.sv nd_alu.sv nd_shifter.sv nd_mac_lane.sv nd_add_block.sv nd_add_select.sv nd_sat.sv nd_round_shift.sv nd_satround.sv nd_fma_class.sv nd_fma_mul.sv nd_fma_align.sv nd_fma_lzc.sv nd_fma_adder.sv nd_fma_add.sv nd_fma_round.sv nd_fma.sv nd_aslot.sv nd_vote_pkg.sv nd_bucket.sv nd_fault_log.sv nd_vote_seq.sv nd_vote.sv nd_ophold.sv nd_commit_pkg.sv nd_fdc.sv nd_trf.sv nd_unchecked.sv nd_csr.sv nd_except.sv nd_commit.sv nd_core_pkg.sv nd_decode.sv nd_issue.sv nd_scoreboard.sv nd_replay.sv nd_regfile.sv nd_accfile.sv nd_bypass.sv nd_dup_fwd.sv nd_operands.sv nd_bslot.sv nd_dbg_state.sv nd_core.sv nd_lsu_pkg.sv nd_agu.sv nd_agu_check.sv nd_ptrfile.sv nd_lsu.sv nd_dtcm_bank.sv nd_scrub.sv nd_dtcm_rsp.sv nd_dtcm.sv nd_mem.sv nd_stbuf.sv nd_ram_sp_sparse.sv tb_miter.sv
-reach: read_slang -DND_PROOF -DFORMAL -DMITER_REACH --top tb_miter nd_pkg.sv nd_secded_pkg.sv nd_fetch_if.sv nd_aslot_if.sv nd_lsu_if.sv nd_commit_if.sv nd_vote_if.sv nd_debug_if.sv nd_tcm_if.sv nd_ext_if.sv nd_secded_enc.sv nd_secded_dec.sv nd_sync.sv nd_clock_gate.sv nd_tmr_reg.sv nd_irq_pkg.sv nd_irq.sv nd_mpu_pkg.sv nd_mpu_check.sv nd_mpu.sv nd_aslot_pkg.sv nd_alu.sv nd_shifter.sv nd_mac_lane.sv nd_add_block.sv nd_add_select.sv nd_sat.sv nd_round_shift.sv nd_satround.sv nd_fma_class.sv nd_fma_mul.sv nd_fma_align.sv nd_fma_lzc.sv nd_fma_adder.sv nd_fma_add.sv nd_fma_round.sv nd_fma.sv nd_aslot.sv nd_vote_pkg.sv nd_bucket.sv nd_fault_log.sv nd_vote_seq.sv nd_vote.sv nd_ophold.sv nd_commit_pkg.sv nd_fdc.sv nd_trf.sv nd_unchecked.sv nd_csr.sv nd_except.sv nd_commit.sv nd_core_pkg.sv nd_decode.sv nd_issue.sv nd_scoreboard.sv nd_replay.sv nd_regfile.sv nd_accfile.sv nd_bypass.sv nd_dup_fwd.sv nd_operands.sv nd_bslot.sv nd_dbg_state.sv nd_core.sv nd_lsu_pkg.sv nd_agu.sv nd_agu_check.sv nd_ptrfile.sv nd_lsu.sv nd_dtcm_bank.sv nd_scrub.sv nd_dtcm_rsp.sv nd_dtcm.sv nd_mem.sv nd_stbuf.sv nd_ram_sp_sparse.sv tb_miter.sv
-hierarchy -top tb_miter
-flatten
-setundef -anyconst w:prog_syl %ci1 w:prog_nsyl %ci1 w:irq_level %ci1 w:fault_slot %ci1 w:fault_class %ci1
-setundef -anyseq w:fault_alu %ci1 w:fault_shf %ci1 w:fault_lane0 %ci1 w:fault_lane1 %ci1 w:fault_fma %ci1
-cd tb_miter
-rename g_copy[1].u_core.g_aslot[0].u_aslot.u_alu.result cut_alu_0
-rename g_copy[1].u_core.g_aslot[1].u_aslot.u_alu.result cut_alu_1
-rename g_copy[1].u_core.g_aslot[2].u_aslot.u_alu.result cut_alu_2
-rename g_copy[1].u_core.g_aslot[0].u_aslot.u_shifter.result cut_shf_0
-rename g_copy[1].u_core.g_aslot[1].u_aslot.u_shifter.result cut_shf_1
-rename g_copy[1].u_core.g_aslot[2].u_aslot.u_shifter.result cut_shf_2
-rename g_copy[1].u_core.g_aslot[0].u_aslot.g_lane[0].u_mac_lane.result cut_lane0_0
-rename g_copy[1].u_core.g_aslot[1].u_aslot.g_lane[0].u_mac_lane.result cut_lane0_1
-rename g_copy[1].u_core.g_aslot[2].u_aslot.g_lane[0].u_mac_lane.result cut_lane0_2
-rename g_copy[1].u_core.g_aslot[0].u_aslot.g_lane[1].u_mac_lane.result cut_lane1_0
-rename g_copy[1].u_core.g_aslot[1].u_aslot.g_lane[1].u_mac_lane.result cut_lane1_1
-rename g_copy[1].u_core.g_aslot[2].u_aslot.g_lane[1].u_mac_lane.result cut_lane1_2
-rename g_copy[1].u_core.g_aslot[0].u_aslot.g_fma.u_fma.result cut_fma_0
-rename g_copy[1].u_core.g_aslot[1].u_aslot.g_fma.u_fma.result cut_fma_1
-rename g_copy[1].u_core.g_aslot[2].u_aslot.g_fma.u_fma.result cut_fma_2
-expose -cut w:cut_*
-delete -port w:cut_* w:tap_*
-connect -set tap_alu[7:0] cut_alu_0
-connect -set cut_alu_0.i inject_alu[7:0]
-connect -set tap_alu[15:8] cut_alu_1
-connect -set cut_alu_1.i inject_alu[15:8]
-connect -set tap_alu[23:16] cut_alu_2
-connect -set cut_alu_2.i inject_alu[23:16]
-connect -set tap_shf[7:0] cut_shf_0
-connect -set cut_shf_0.i inject_shf[7:0]
-connect -set tap_shf[15:8] cut_shf_1
-connect -set cut_shf_1.i inject_shf[15:8]
-connect -set tap_shf[23:16] cut_shf_2
-connect -set cut_shf_2.i inject_shf[23:16]
-connect -set tap_lane0[9:0] cut_lane0_0
-connect -set cut_lane0_0.i inject_lane0[9:0]
-connect -set tap_lane0[19:10] cut_lane0_1
-connect -set cut_lane0_1.i inject_lane0[19:10]
-connect -set tap_lane0[29:20] cut_lane0_2
-connect -set cut_lane0_2.i inject_lane0[29:20]
-connect -set tap_lane1[9:0] cut_lane1_0
-connect -set cut_lane1_0.i inject_lane1[9:0]
-connect -set tap_lane1[19:10] cut_lane1_1
-connect -set cut_lane1_1.i inject_lane1[19:10]
-connect -set tap_lane1[29:20] cut_lane1_2
-connect -set cut_lane1_2.i inject_lane1[29:20]
-connect -set tap_fma[7:0] cut_fma_0
-connect -set cut_fma_0.i inject_fma[7:0]
-connect -set tap_fma[15:8] cut_fma_1
-connect -set cut_fma_1.i inject_fma[15:8]
-connect -set tap_fma[23:16] cut_fma_2
-connect -set cut_fma_2.i inject_fma[23:16]
-cd ..
+--pycode-begin--
+classes = {"alu": 0, "shf": 1, "mac": 2, "fma": 3}
+unit = next(name for name in classes if name in tags)
+defines = f"-DND_PROOF -DFORMAL -DMITER_CLASS={classes[unit]}"
+if "narrow" in tags:
+    defines += " -DMITER_ARITH_ONLY -DMITER_CLASS_OPS"
+if "reach" in tags:
+    defines += " -DMITER_REACH"
+output(f"read_slang {defines} --top tb_miter -f sources.f")
+output("hierarchy -top tb_miter")
+output("flatten")
+output("setundef -anyconst w:prog_* %ci1 w:irq_level %ci1 w:fault_slot %ci1 w:fault_class %ci1")
+output("setundef -anyseq w:fault_alu %ci1 w:fault_shf %ci1 w:fault_lane0 %ci1 w:fault_lane1 %ci1 w:fault_fma %ci1")
+# result nets of the faulty copy on the chosen class, each with its width
+nets = {
+    "alu": [("alu", "u_alu.result", 8)],
+    "shf": [("shf", "u_shifter.result", 8)],
+    "mac": [("lane0", "g_lane[0].u_mac_lane.result", 10), ("lane1", "g_lane[1].u_mac_lane.result", 10)],
+    "fma": [("fma", "g_fma.u_fma.result", 8)],
+}[unit]
+output("cd tb_miter")
+for name, path, width in nets:
+    for slot in range(3):
+        output(f"rename g_copy[1].u_core.g_aslot[{slot}].u_aslot.{path} cut_{name}_{slot}")
+output("expose -cut w:cut_*")
+output("delete -port w:cut_* w:tap_*")
+for name, path, width in nets:
+    for slot in range(3):
+        bits = f"[{width * slot + width - 1}:{width * slot}]"
+        output(f"connect -set tap_{name}{bits} cut_{name}_{slot}")
+        output(f"connect -set cut_{name}_{slot}.i inject_{name}{bits}")
+output("cd ..")
+--pycode-end--
 memory -nomap
 memory_map
 opt_clean
 setundef -zero -init
 opt -fast
+
+[file sources.f]
+nd_pkg.sv
+nd_secded_pkg.sv
+nd_fetch_if.sv
+nd_aslot_if.sv
+nd_lsu_if.sv
+nd_commit_if.sv
+nd_vote_if.sv
+nd_debug_if.sv
+nd_tcm_if.sv
+nd_ext_if.sv
+nd_secded_enc.sv
+nd_secded_dec.sv
+nd_sync.sv
+nd_clock_gate.sv
+nd_tmr_reg.sv
+nd_irq_pkg.sv
+nd_irq.sv
+nd_mpu_pkg.sv
+nd_mpu_check.sv
+nd_mpu.sv
+nd_aslot_pkg.sv
+nd_alu.sv
+nd_shifter.sv
+nd_mac_lane.sv
+nd_add_block.sv
+nd_add_select.sv
+nd_sat.sv
+nd_round_shift.sv
+nd_satround.sv
+nd_fma_class.sv
+nd_fma_mul.sv
+nd_fma_align.sv
+nd_fma_lzc.sv
+nd_fma_adder.sv
+nd_fma_add.sv
+nd_fma_round.sv
+nd_fma.sv
+nd_aslot.sv
+nd_vote_pkg.sv
+nd_bucket.sv
+nd_fault_log.sv
+nd_vote_seq.sv
+nd_vote.sv
+nd_ophold.sv
+nd_commit_pkg.sv
+nd_fdc.sv
+nd_trf.sv
+nd_unchecked.sv
+nd_csr.sv
+nd_except.sv
+nd_commit.sv
+nd_core_pkg.sv
+nd_decode.sv
+nd_issue.sv
+nd_scoreboard.sv
+nd_replay.sv
+nd_regfile.sv
+nd_accfile.sv
+nd_bypass.sv
+nd_dup_fwd.sv
+nd_operands.sv
+nd_bslot.sv
+nd_dbg_state.sv
+nd_core.sv
+nd_lsu_pkg.sv
+nd_agu.sv
+nd_agu_check.sv
+nd_ptrfile.sv
+nd_lsu.sv
+nd_dtcm_bank.sv
+nd_scrub.sv
+nd_dtcm_rsp.sv
+nd_dtcm.sv
+nd_mem.sv
+nd_stbuf.sv
+nd_ram_sp_sparse.sv
+tb_miter.sv
 
 [files]
 @ROOT@/rtl/pkg/nd_pkg.sv

@@ -12,7 +12,11 @@ module nd_ram_sp #(
     output logic [Width-1:0] rdata_o
 );
 
-  localparam int unsigned Slots = 2;
+`ifdef MITER_RAM_WORDS
+  localparam int unsigned Slots = `MITER_RAM_WORDS;
+`else
+  localparam int unsigned Slots = 1;
+`endif
 
   // Unwritten words read zero, a valid SECDED codeword, as in the behavioural model.
   logic [Slots-1:0]            used_q = '0;

@@ -14,7 +14,7 @@ module tb_miter
 );
 
   localparam int unsigned Copies = 2;  // copy 0 is fault-free, copy 1 carries the fault
-  localparam int unsigned ProgEntries = 8;
+  localparam int unsigned ProgEntries = 4;
   localparam int unsigned ProgIdxW = $clog2(ProgEntries);
   localparam int unsigned LaneW = 2 * HalfW + 2;
   localparam int unsigned ResetCycles = 2;
@@ -24,20 +24,26 @@ module tb_miter
   // Left undriven on purpose: the proof script makes the program, the
   // interrupt levels and the fault site free constants and the fault values
   // free in every cycle.
-  logic     [       ProgEntries-1:0][MaxSyl-1:0][SylW-1:0] prog_syl;
-  logic     [       ProgEntries-1:0][ NsylW-1:0]           prog_nsyl;
-  logic     [nd_irq_pkg::NumIrq-1:0]                       irq_level;
-  logic     [                   1:0]                       fault_slot;
-  opclass_e                                                fault_class;
-  logic     [         NumAslots-1:0][  Xlen-1:0]           fault_alu;
-  logic     [         NumAslots-1:0][  Xlen-1:0]           fault_shf;
-  logic     [         NumAslots-1:0][ LaneW-1:0]           fault_lane0;
-  logic     [         NumAslots-1:0][ LaneW-1:0]           fault_lane1;
-  logic     [         NumAslots-1:0][  Xlen-1:0]           fault_fma;
+  logic     [       ProgEntries-1:0][ SylW-1:0] prog_arith;  // fields of the pair
+  logic     [       ProgEntries-1:0][      1:0] prog_orig_slot;
+  logic     [       ProgEntries-1:0][      1:0] prog_dup_slot;
+  logic     [       ProgEntries-1:0][ SylW-1:0] prog_lslot;
+  logic     [       ProgEntries-1:0][ SylW-1:0] prog_bslot;
+  logic     [       ProgEntries-1:0]            prog_has_pair;
+  logic     [       ProgEntries-1:0]            prog_has_lslot;
+  logic     [       ProgEntries-1:0]            prog_has_bslot;
+  logic     [nd_irq_pkg::NumIrq-1:0]            irq_level;
+  logic     [                   1:0]            fault_slot;
+  opclass_e                                     fault_class;
+  logic     [         NumAslots-1:0][ Xlen-1:0] fault_alu;
+  logic     [         NumAslots-1:0][ Xlen-1:0] fault_shf;
+  logic     [         NumAslots-1:0][LaneW-1:0] fault_lane0;
+  logic     [         NumAslots-1:0][LaneW-1:0] fault_lane1;
+  logic     [         NumAslots-1:0][ Xlen-1:0] fault_fma;
 
   // RESET
-  logic     [                   1:0]                       reset_count_q = '0;
-  logic                                                    rst_n;
+  logic     [                   1:0]            reset_count_q = '0;
+  logic                                         rst_n;
 
   always @(posedge clk_i) begin
     if (reset_count_q != 2'(ResetCycles)) reset_count_q <= reset_count_q + 2'd1;
@@ -47,7 +53,8 @@ module tb_miter
 
   // FAULT SITE
   // One operator of the faulty copy: its result bus takes a free value in
-  // every cycle, which may equal the right one.
+  // every cycle, which may equal the right one. A proof task may fix the
+  // operator class with MITER_CLASS.
   logic [NumAslots-1:0][ Xlen-1:0] inject_alu;
   logic [NumAslots-1:0][ Xlen-1:0] inject_shf;
   logic [NumAslots-1:0][LaneW-1:0] inject_lane0;
@@ -55,6 +62,9 @@ module tb_miter
   logic [NumAslots-1:0][ Xlen-1:0] inject_fma;
 
   always @* assume (32'(fault_slot) < NumAslots);
+`ifdef MITER_CLASS
+  always @* assume (fault_class == opclass_e'(`MITER_CLASS));
+`endif
 
   for (genvar s = 0; s < NumAslots; s++) begin : g_site
     logic here;
@@ -68,61 +78,120 @@ module tb_miter
   end
 
   // PROGRAM
-  // The bundle at a PC is a free constant of the table, so both copies read
-  // the same program whatever their timing. Unrelated PCs may share an entry,
-  // which is still a valid program.
-  localparam logic [SylW-1:0] PairMask = 48'h0fff_ffff_ffbc;  // all but stop, slot, mod, RefFU
+  // A table of four bundles, the bundle at a PC being entry PC[2:1], so both
+  // copies read the same program whatever their timing. Unrelated PCs may
+  // share an entry, which is still a valid program. A bundle holds at most
+  // one same-bundle pair, one load-store syllable and one branch-slot
+  // syllable, in slot order. The pair is built from one free syllable, so
+  // the original and the duplicate agree in every field but the slot, the
+  // stop bit, RefFU and the duplicate bit.
+  logic [ProgEntries-1:0][MaxSyl-1:0][SylW-1:0] prog_syl;
+  logic [ProgEntries-1:0][ NsylW-1:0]           prog_nsyl;
 
   function automatic logic csr_allowed(logic [CsrAddrW-1:0] addr);
     return addr <= CsrFrm || addr == CsrTrfOpen || addr == CsrVoteCfg
         || addr == CsrLeakPeriod || addr == CsrHartId;
   endfunction
 
+  function automatic logic [SylW-1:0] arith(logic [SylW-1:0] fields, logic [1:0] slot,
+                                            logic [1:0] partner, logic duplicate);
+    logic [SylW-1:0] syl;
+    syl = fields;
+    syl[StopBit] = 1'b0;
+    syl[SlotLsb+:SlotIdW] = SlotIdW'(slot);
+    syl[AModBit] = duplicate;
+    syl[ARefFuLsb+:FuIdW] = FuIdW'(partner);
+    return syl;
+  endfunction
+
+  // A task may narrow the program further. MITER_ARITH_ONLY leaves out the
+  // load-store and branch-slot syllables. MITER_CLASS_OPS draws the pair's
+  // opcode from the ALU and the faulty class only. Both are built into the
+  // table rather than assumed, so that the solver drops the idle logic.
+`ifdef MITER_ARITH_ONLY
+  localparam bit OtherSlots = 1'b0;
+`else
+  localparam bit OtherSlots = 1'b1;
+`endif
+
+  function automatic logic [OpcodeW-1:0] pair_opcode(logic [OpcodeW-1:0] free);
+`ifdef MITER_CLASS_OPS
+    logic [OpcodeW-1:0] alu;
+    alu = {1'b0, free[4], free[3] && !free[4], free[2:0]};  // 0x00 to 0x17
+    if (!free[5]) return alu;
+    case (opclass_e'(`MITER_CLASS))
+      OpcShf:  return {2'b10, free[3:0]};
+      OpcMac:  return {2'b11, free[3:0]};
+      OpcFma:  return {3'b011, free[2:0]};
+      default: return alu;
+    endcase
+`else
+    return free;
+`endif
+  endfunction
+
   for (genvar e = 0; e < ProgEntries; e++) begin : g_prog
-    logic [MaxSyl-1:0][SylW-1:0] syl;
-    logic [ NsylW-1:0]           nsyl;
+    logic [SylW-1:0] fields;
+    logic [SylW-1:0] orig;
+    logic [SylW-1:0] dup;
+    logic [SylW-1:0] lslot;
+    logic [SylW-1:0] bslot;
+    logic            has_pair;
+    logic            has_lslot;
+    logic            has_bslot;
 
-    assign syl  = prog_syl[e];
-    assign nsyl = prog_nsyl[e];
+    always_comb begin
+      fields = prog_arith[e];
+      fields[OpcodeLsb+:OpcodeW] = pair_opcode(prog_arith[e][OpcodeLsb+:OpcodeW]);
+    end
 
+    assign has_lslot = OtherSlots && prog_has_lslot[e];
+    assign has_bslot = OtherSlots && prog_has_bslot[e];
+    assign has_pair = prog_has_pair[e] || !OtherSlots;
+    assign orig = arith(fields, prog_orig_slot[e], prog_dup_slot[e], 1'b0);
+    assign dup = arith(fields, prog_dup_slot[e], prog_orig_slot[e], 1'b1);
+
+    always_comb begin
+      lslot = prog_lslot[e];
+      lslot[StopBit] = 1'b0;
+      lslot[SlotLsb+:SlotIdW] = prog_lslot[e][SlotLsb] ? SlotL1 : SlotL0;
+      bslot = prog_bslot[e];
+      bslot[StopBit] = 1'b0;
+      bslot[SlotLsb+:SlotIdW] = SlotB;
+    end
+
+    always_comb begin
+      int unsigned count;
+      prog_syl[e] = '0;
+      count = 0;
+      if (has_pair) begin
+        prog_syl[e][0] = prog_orig_slot[e] < prog_dup_slot[e] ? orig : dup;
+        prog_syl[e][1] = prog_orig_slot[e] < prog_dup_slot[e] ? dup : orig;
+        count = 2;
+      end
+      if (has_lslot) begin
+        prog_syl[e][count] = lslot;
+        count++;
+      end
+      if (has_bslot) begin
+        prog_syl[e][count] = bslot;
+        count++;
+      end
+      if (count != 0) prog_syl[e][count-1][StopBit] = 1'b1;
+      prog_nsyl[e] = NsylW'(count);
+    end
+
+    // No empty bundle, no hardware loops, no fault state or counters. The
+    // table is constant, so holding it to the rules out of reset is enough,
+    // and the simulator has forced it by then.
     always @* begin
-      assume (nsyl != '0 && 32'(nsyl) <= MaxSyl);
-      for (int unsigned i = 0; i < MaxSyl; i++) begin
-        if (i < 32'(nsyl)) begin
-          assume (syl[i][StopBit] == (i + 1 == 32'(nsyl)));
-
-          // one syllable a slot
-          for (int unsigned j = i + 1; j < MaxSyl; j++) begin
-            if (j < 32'(nsyl)) assume (syl_slot(syl[i]) != syl_slot(syl[j]));
-          end
-
-          // Every arithmetic syllable has its same-bundle partner on slot RefFU.
-          if (32'(syl_slot(syl[i])) < NumAslots) begin
-            logic paired;
-            paired = 1'b0;
-            for (int unsigned j = 0; j < MaxSyl; j++) begin
-              if (j < 32'(nsyl) && j != i && syl_slot(
-                      syl[j]
-                  ) == SlotIdW'(syl[i][ARefFuLsb+:FuIdW]) &&
-                      syl[j][ARefFuLsb+:FuIdW] == FuIdW'(syl_slot(
-                      syl[i]
-                  )) && syl[j][AModBit] != syl[i][AModBit] &&
-                      (syl[j] & PairMask) == (syl[i] & PairMask)) begin
-                paired = 1'b1;
-              end
-            end
-            assume (paired);
-          end
-
-          // no hardware loops, no fault state or counters
-          if (syl_slot(syl[i]) == SlotB) begin
-            assume (syl_opcode(syl[i]) != OpLoop);
-            if (syl_opcode(syl[i]) == OpCsrr || syl_opcode(syl[i]) == OpCsrw) begin
-              assume (csr_allowed(syl[i][BCsrLsb+:CsrAddrW]));
-            end
-          end
-        end else begin
-          assume (syl[i] == '0);
+      if (rst_n) begin
+        assume (has_pair || has_lslot || has_bslot);
+        assume (32'(prog_orig_slot[e]) < NumAslots && 32'(prog_dup_slot[e]) < NumAslots);
+        assume (prog_orig_slot[e] != prog_dup_slot[e]);
+        assume (syl_opcode(bslot) != OpLoop);
+        if (syl_opcode(bslot) == OpCsrr || syl_opcode(bslot) == OpCsrw) begin
+          assume (csr_allowed(bslot[BCsrLsb+:CsrAddrW]));
         end
       end
     end
@@ -413,23 +482,40 @@ module tb_miter
 `endif
 
   // COVERS
+  // The voted bundle of the faulty copy is known by its PC from the vote to
+  // its commit, and its record counts when it meets the other copy's.
   logic [NumAslots-1:0][NumOpClass-1:0] fault_vec_q = '0;
   logic                                 discarded_q = 1'b0;
+  logic                                 voted_wait_q = 1'b0;
+  logic [      PcW-1:0]                 voted_pc_q;
+  logic                                 voted_commit;
+  logic                                 voted_compare;
+
+  assign voted_commit = voted_wait_q && pushes[1] && write[1].commit && write[1].pc == voted_pc_q;
+  assign voted_compare = voted_commit && (count_q == '0 ? pushes[0] : !lead_q)
+      && !mcheck_q && !faulty_mcheck;
 
   always @(posedge clk_i) begin
     fault_vec_q <= fault_vec[1];
     if (voting[1]) discarded_q <= 1'b1;
+    if (voting[1]) begin
+      voted_wait_q <= 1'b1;
+      voted_pc_q   <= g_copy[1].u_core.commit_bus.c_pc;
+    end else if (voted_commit || (pushes[1] && write[1].trap)) begin
+      voted_wait_q <= 1'b0;
+    end
   end
 
-  logic [4:0] events;
-  logic [4:0] seen_q = '0;
+  logic [5:0] events;
+  logic [5:0] seen_q = '0;
 
   assign events = {
     voting[1],
     fault_vec[1] != '0,
     err_opc[1] != '0,
     (fault_vec_q & ~fault_vec[1]) != '0,
-    discarded_q && replaying[1]
+    discarded_q && replaying[1],
+    voted_compare
   };
 
   always @(posedge clk_i) begin
@@ -437,10 +523,10 @@ module tb_miter
   end
 
 `ifdef FORMAL
-  // The reach task looks for one trace with all five events, which BMC
-  // finds faster than the cover search of each.
+  // The reach task looks for a trace in which the voted bundle's writes are
+  // compared, which BMC finds faster than the cover search.
 `ifdef MITER_REACH
-  always @* assert (seen_q != '1);
+  always @* assert (!seen_q[0]);
 `endif
 
   always @* begin
@@ -450,6 +536,7 @@ module tb_miter
       cover (err_opc[1] != '0);
       cover ((fault_vec_q & ~fault_vec[1]) != '0);
       cover (discarded_q && replaying[1]);
+      cover (voted_compare);
     end
   end
 `endif

@@ -2,7 +2,7 @@
 module tb_miter_sim;
   import nd_pkg::*;
 
-  localparam int unsigned ProgEntries = 8;
+  localparam int unsigned ProgEntries = 4;
   localparam int unsigned LaneW = 2 * HalfW + 2;
 
   localparam aop_e Ops[20] = '{
@@ -44,21 +44,14 @@ module tb_miter_sim;
   // PROGRAM
   // Each bundle holds one same-bundle pair on two random slots, and
   // sometimes a load-store and a branch-slot no-op.
-  logic        [ProgEntries-1:0][MaxSyl-1:0][SylW-1:0] prog_syl;
-  logic        [ProgEntries-1:0][ NsylW-1:0]           prog_nsyl;
-  int unsigned                                         fault_slot;
-  int unsigned                                         fault_class;
-  int unsigned                                         cycles;
-
-  function automatic logic [SylW-1:0] arith(int unsigned slot, int unsigned partner, logic mod,
-                                            logic [SylW-1:0] fields);
-    logic [SylW-1:0] syl;
-    syl = fields;
-    syl[SlotLsb+:SlotIdW] = SlotIdW'(slot);
-    syl[AModBit] = mod;
-    syl[ARefFuLsb+:FuIdW] = FuIdW'(partner);
-    return syl;
-  endfunction
+  logic        [ProgEntries-1:0][SylW-1:0] arith;
+  logic        [ProgEntries-1:0][     1:0] orig_slot;
+  logic        [ProgEntries-1:0][     1:0] dup_slot;
+  logic        [ProgEntries-1:0]           has_lslot;
+  logic        [ProgEntries-1:0]           has_bslot;
+  int unsigned                             fault_slot;
+  int unsigned                             fault_class;
+  int unsigned                             cycles;
 
   initial begin
     cycles = 2000;
@@ -69,19 +62,12 @@ module tb_miter_sim;
     void'($value$plusargs("FAULT_CLASS=%d", fault_class));
 
     for (int unsigned e = 0; e < ProgEntries; e++) begin
-      int unsigned            first;
-      int unsigned            second;
-      int unsigned            count;
+      int unsigned            orig;
+      int unsigned            dup;
       logic        [SylW-1:0] fields;
 
-      first  = $urandom_range(NumAslots - 1);
-      second = (first + 1 + $urandom_range(NumAslots - 2)) % NumAslots;
-      if (first > second) begin
-        int unsigned swap;
-        swap   = first;
-        first  = second;
-        second = swap;
-      end
+      orig = $urandom_range(NumAslots - 1);
+      dup = (orig + 1 + $urandom_range(NumAslots - 2)) % NumAslots;
       fields = '0;
       fields[OpcodeLsb+:OpcodeW] = Ops[$urandom_range(19)];
       fields[ADstLsb+:RegFieldW] = RegFieldW'($urandom_range(NumRegs - 1));
@@ -93,8 +79,8 @@ module tb_miter_sim;
       // The first bundle puts the faulty operator to work.
       if (e == 0) begin
         localparam aop_e ClassOp[NumOpClass] = '{OpAdd, OpSll, OpMul, OpFadd};
-        first = fault_slot;
-        second = (fault_slot + 1) % NumAslots;
+        orig = fault_slot;
+        dup = (fault_slot + 1) % NumAslots;
         fields[OpcodeLsb+:OpcodeW] = ClassOp[fault_class];
       end
 
@@ -104,26 +90,22 @@ module tb_miter_sim;
         fields[AImmBit] = 1'($urandom_range(1));
       end
 
-      prog_syl[e] = '0;
-      prog_syl[e][0] = arith(first, second, 1'b0, fields);
-      prog_syl[e][1] = arith(second, first, 1'b1, fields);
-      count = 2;
-      if ($urandom_range(1) != 0) begin
-        prog_syl[e][count][SlotLsb+:SlotIdW]   = SlotL0;
-        prog_syl[e][count][OpcodeLsb+:OpcodeW] = OpLnop;
-        count++;
-      end
-      if ($urandom_range(1) != 0) begin
-        prog_syl[e][count][SlotLsb+:SlotIdW]   = SlotB;
-        prog_syl[e][count][OpcodeLsb+:OpcodeW] = OpBnop;
-        count++;
-      end
-      prog_syl[e][count-1][StopBit] = 1'b1;
-      prog_nsyl[e] = NsylW'(count);
+      arith[e] = fields;
+      orig_slot[e] = 2'(orig);
+      dup_slot[e] = 2'(dup);
+      has_lslot[e] = 1'($urandom_range(1));
+      has_bslot[e] = 1'($urandom_range(1));
     end
 
-    force u_miter.prog_syl = prog_syl;
-    force u_miter.prog_nsyl = prog_nsyl;
+    force u_miter.prog_arith = arith;
+    force u_miter.prog_orig_slot = orig_slot;
+    force u_miter.prog_dup_slot = dup_slot;
+    force u_miter.prog_has_pair = '1;
+    force u_miter.prog_has_lslot = has_lslot;
+    force u_miter.prog_has_bslot = has_bslot;
+
+    force u_miter.prog_lslot = {ProgEntries{{1'b0, SlotL0, OpLnop, 38'h0}}};
+    force u_miter.prog_bslot = {ProgEntries{{1'b0, SlotB, OpBnop, 38'h0}}};
     force u_miter.irq_level = '0;
     force u_miter.fault_slot = 2'(fault_slot);
     force u_miter.fault_class = opclass_e'(fault_class);
@@ -165,9 +147,10 @@ module tb_miter_sim;
     failed = u_miter.u_checker.mismatches;
     if (u_miter.u_checker.compares == 0) failed++;
     if (votes == 0) failed++;
-    $display("miter: vote %0d, mark %0d, errOpc %0d, mark cleared %0d, replay %0d",
-             u_miter.seen_q[4], u_miter.seen_q[3], u_miter.seen_q[2], u_miter.seen_q[1],
-             u_miter.seen_q[0]);
+    $display(
+        "miter: vote %0d, mark %0d, errOpc %0d, mark cleared %0d, replay %0d, voted compare %0d",
+        u_miter.seen_q[5], u_miter.seen_q[4], u_miter.seen_q[3], u_miter.seen_q[2],
+        u_miter.seen_q[1], u_miter.seen_q[0]);
     $display("miter: %0d writes compared, %0d votes, machine check %0d, %0d in the queue",
              u_miter.u_checker.compares, votes, u_miter.mcheck_q, u_miter.count_q);
     $display("TEST: %0d passed, %0d failed",
