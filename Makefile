@@ -470,6 +470,7 @@ MITER_WIDE_ENGINE ?= abc bmc3
 MITER_CI_ENGINE ?= smtbmc yices
 MITER_TIMEOUT ?= 7200
 MITER_JOBS ?= 4
+MITER_FULL_TASKS ?= $(addprefix full_,$(MITER_CLASSES)) reach
 MITER_ROOT ?= $(ROOT)
 MITER_SED := -e 's|@ROOT@|$(MITER_ROOT)|g' -e 's|@BUILD@|$(BUILD)|g' -e 's|@TIMEOUT@|$(MITER_TIMEOUT)|g' \
   -e 's|@CI_DEPTH@|$(MITER_CI_DEPTH)|g' -e 's|@CI_SKIP@|$(MITER_CI_SKIP)|g' -e 's|@CI_ENGINE@|$(MITER_CI_ENGINE)|g' \
@@ -488,11 +489,9 @@ formal-miter-setup:
 formal-miter: formal-miter-setup
 	cd $(MITER_DIR) && TMPDIR=/tmp sby -f -j $(MITER_JOBS) miter.sby $(addprefix ci_,$(MITER_CLASSES))
 
-# The proof tasks side by side, then the trace that compares a voted bundle.
+# the proof tasks and the trace that compares a voted bundle, side by side
 formal-miter-full: formal-miter-setup
-	cd $(MITER_DIR) && TMPDIR=/tmp sby -f -j $(MITER_JOBS) miter.sby $(addprefix full_,$(MITER_CLASSES)); full=$$?; \
-	  TMPDIR=/tmp sby -f miter.sby reach; reach=$$?; \
-	  test $$full -eq 0 && test $$reach -eq 0
+	cd $(MITER_DIR) && TMPDIR=/tmp sby -f -j $(MITER_JOBS) miter.sby $(MITER_FULL_TASKS)
 
 # the whole program table, with load-store and branch-slot syllables
 formal-miter-wide: formal-miter-setup

@@ -1,4 +1,4 @@
-// RAM wrapper for the fault miter that keeps only the few words a short run writes.
+// RAM wrapper for the fault miter that keeps only the one word a short run writes.
 module nd_ram_sp #(
     parameter  int unsigned Words = 2048,
     parameter  int unsigned Width = 39,
@@ -12,11 +12,7 @@ module nd_ram_sp #(
     output logic [Width-1:0] rdata_o
 );
 
-`ifdef MITER_RAM_WORDS
-  localparam int unsigned Slots = `MITER_RAM_WORDS;
-`else
   localparam int unsigned Slots = 1;
-`endif
 
   // Unwritten words read zero, a valid SECDED codeword, as in the behavioural model.
   logic [Slots-1:0]            used_q = '0;

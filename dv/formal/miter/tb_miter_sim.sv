@@ -133,8 +133,9 @@ module tb_miter_sim;
   `undef TB_MITER_FAULT
 
   // RESULT
-  // The run must have compared writes and voted at least once, or it
-  // checked nothing of the scheme.
+  // The run must have compared writes, voted at least once and compared
+  // the voted bundle's writes, or it checked nothing of the scheme. A
+  // machine check of the faulty copy is the one excuse for the last.
   int unsigned votes = 0;
 
   always @(posedge clk) begin
@@ -147,6 +148,7 @@ module tb_miter_sim;
     failed = u_miter.u_checker.mismatches;
     if (u_miter.u_checker.compares == 0) failed++;
     if (votes == 0) failed++;
+    if (!u_miter.seen_q[0] && !u_miter.mcheck_q) failed++;
     $display(
         "miter: vote %0d, mark %0d, errOpc %0d, mark cleared %0d, replay %0d, voted compare %0d",
         u_miter.seen_q[5], u_miter.seen_q[4], u_miter.seen_q[3], u_miter.seen_q[2],
