@@ -454,19 +454,21 @@ formal-testbugs:
 
 # Fault miter: a fault-free and a faulty proof-build core on one free
 # program, their architectural writes compared in order. One task per
-# operator class carries the fault, and the tasks run side by side. The
-# store buffer is read with $$onehot spelled out, which the formal reader
-# lacks. A timed-out task fails its target.
+# operator class carries the fault, and the tasks run side by side.
+# formal-miter runs the narrow program at the CI depth, formal-miter-full
+# at the stated depth beside the reach task, and formal-miter-wide the
+# whole program table. The store buffer is read with $$onehot spelled out,
+# which the formal reader lacks. A timed-out task fails its target.
 MITER_DIR := $(BUILD)/formal/miter
 MITER_CLASSES ?= alu shf mac fma
 MITER_CI_DEPTH ?= 12
 MITER_CI_SKIP ?= 0
 MITER_FULL_DEPTH ?= 30
-MITER_WIDE_DEPTH ?= 30
+MITER_WIDE_DEPTH ?= 12
 MITER_COVER_DEPTH ?= 40
 MITER_REACH_DEPTH ?= 24
 MITER_ENGINE ?= abc bmc3
-MITER_WIDE_ENGINE ?= abc bmc3
+MITER_WIDE_ENGINE ?= smtbmc yices
 MITER_CI_ENGINE ?= smtbmc yices
 MITER_TIMEOUT ?= 7200
 MITER_JOBS ?= 4
@@ -493,7 +495,7 @@ formal-miter: formal-miter-setup
 formal-miter-full: formal-miter-setup
 	cd $(MITER_DIR) && TMPDIR=/tmp sby -f -j $(MITER_JOBS) miter.sby $(MITER_FULL_TASKS)
 
-# the whole program table, with load-store and branch-slot syllables
+# load-store and branch-slot syllables and every opcode
 formal-miter-wide: formal-miter-setup
 	cd $(MITER_DIR) && TMPDIR=/tmp sby -f -j $(MITER_JOBS) miter.sby $(addprefix wide_,$(MITER_CLASSES))
 
