@@ -1984,21 +1984,32 @@ cycle 14, inside the 24-cycle bound, so a_vote_exit would rightly hold.
 
 The miter rows of the same table:
 
-========================  ===========================  ====================
-Row                       Change                       Result
-========================  ===========================  ====================
-miter_value_unchecked     nd_fdc compares the flags    make formal-miter
-                          of a pair but not the        fails in step 11
-                          values                       (13 min)
-miter_majority_outvoted   nd_vote writes back the      proof not run to its
-                          outvoted member's value      end, see below
-========================  ===========================  ====================
+.. list-table::
+   :header-rows: 1
 
-miter_majority_outvoted needs the first voted bundle to commit, about step
-17, which is beyond what the proof reached, so its row runs the miter at
-depth 30 with ABC bmc3 and was not run to the end. The same change applied
-by hand to a copy of the RTL fails make formal-miter-sim with seeds 1, 2
-and 3 (659, 1 and 1 mismatching records).
+   * - Row
+     - Change
+     - Proof
+     - Result
+   * - miter_value_unchecked
+     - nd_fdc compares the flags of a pair but not the values.
+     - make formal-miter MITER_CLASSES=alu
+     - failed, the record compare at step 11 (481 s)
+   * - miter_majority_outvoted
+     - nd_vote writes back the outvoted member's value.
+     - make formal-miter MITER_CLASSES=alu MITER_CI_DEPTH=19 MITER_CI_SKIP=18
+     - failed, the record compare at step 18 (1,025 s)
+
+The outvoted majority is only seen when a voted bundle commits, in step 18
+at the earliest (Fault miter, Runs), which is beyond the depth that the
+proof reaches. Its row therefore checks step 18 alone: the solver's skip
+option unrolls steps 0 to 17 without checking them. The failure is a trace from
+reset in which the faulty copy votes on its first bundle in step 10 and
+that bundle's record, its first after the vote, differs from the
+fault-free copy's in step 18. So the miter catches this bug, but the row
+is no proof that steps 0 to 17 hold. The same change applied by hand to a copy of the
+RTL fails make formal-miter-sim with seeds 1, 2 and 3 (1, 1 and 495
+mismatching records).
 
 Fault miter
 -----------
@@ -2006,9 +2017,9 @@ Fault miter
 The fault miter checks the repair scheme as a whole on the proof build
 (three arithmetic slots, 8-bit data, eight registers). Two copies of the
 core run the same program side by side. Copy 0 is fault-free. In copy 1
-one operator, a slot and an operator class that the solver picks once,
-has its result bus replaced by a free value in every cycle, so it may be
-right in one cycle and wrong in the next. The harness is
+one operator, of the class that the proof task names and on a slot that
+the solver picks once, has its result bus replaced by a free value in
+every cycle, so it may be right in one cycle and wrong in the next. The harness is
 dv/formal/miter/tb_miter.sv, and SymbiYosys runs it from
 dv/formal/miter/miter.sby.
 
@@ -2049,16 +2060,23 @@ simulation.
 Assumptions
 ~~~~~~~~~~~
 
-The program is a table of eight bundles that the solver picks once. The
-bundle at PC p is entry p[3:1]. Both copies therefore see the same program
+The program is a table of four bundles that the solver picks once. The
+bundle at PC p is entry p[2:1]. Both copies therefore see the same program
 whatever their timing, and unrelated PCs may share an entry, which is still
-a valid program. Every entry is held to the rules of the scheme's compiler
-given in :doc:`pairs` (Proof build assumptions):
+a valid program. A bundle is built in slot order from up to three parts,
+each present or not:
 
-- every arithmetic syllable is in a same-bundle pair, original and
-  duplicate on two slots that name each other in RefFU and agree in every
-  other field, so no split pairs are reached
-- at most one syllable a slot, the stop bit on the last syllable only
+- a same-bundle pair, made from one free arithmetic syllable placed on two
+  different slots that name each other in RefFU, the original with the
+  duplicate bit clear, so the members agree in every other field and no
+  split pairs are reached
+- one load-store syllable on L0 or L1
+- one branch-slot syllable
+
+A bundle holds at least one syllable and the stop bit is set on its last.
+These rules follow the scheme's compiler as given in :doc:`pairs` (Proof
+build assumptions), and two more are assumed:
+
 - CSRR and CSRW only on STATUS to FRM, TRFOPEN, VOTECFG, LEAKPERIOD and
   HARTID, so no fault state, counters, loop, interrupt or MPU registers
 - no LOOP
@@ -2067,6 +2085,33 @@ Everything else is free: opcodes, registers, immediates, RefReg, loads,
 stores, pointer setup, branches, traps, RTE, TRFDROP, SYNC and HALT.
 Undefined encodings are allowed too and take their exception in both
 copies.
+
+Tasks
+~~~~~
+
+Each task fixes the operator class that carries the fault (ALU, shifter,
+MAC lanes or FMA), and the slot stays free. The four classes run as four
+tasks side by side and together cover every fault site, as one task with a
+free class would, but each task's model carries the cuts of its own class
+only.
+
+The narrow tasks (ci, full, cover and reach) shorten the program further to
+what a vote, a mark and a replay need. Every bundle is one pair, and the
+pair's opcode is an ALU operation (0x00 to 0x17) or, in all tasks but the
+ALU one, an operation of the faulty class (shifter 0x20 to 0x2f, MAC 0x30
+to 0x3f, FMA 0x18 to 0x1f, undefined codes among them included). Both
+limits are built into the table rather than assumed, so that the tools
+can treat the missing syllables and opcode bits as constants. The wide
+tasks keep the whole table above.
+
+What the narrow tasks leave out:
+
+- loads, stores, pointer updates, branches, CSR accesses, traps other than
+  those of undefined arithmetic opcodes, RTE, TRFDROP, SYNC and HALT, so
+  the records compared hold register and accumulator writes and the
+  exception records only
+- a program that mixes operations of two classes other than the ALU
+- the undefined codes outside the ranges above
 
 Cuts
 ~~~~
@@ -2079,8 +2124,8 @@ cuts leave out:
   aligner, hardware loops, fetch ECC errors and fetch faults are not in the
   proof. A redirect restarts the harness's PC one cycle later.
 - The DTCM macros. Each of the 16 macros of a copy is a model that keeps
-  two written words and reads zero elsewhere, the reset content of the
-  behavioural RAM. Runs that write a third word into one macro are left
+  one written word and reads zero elsewhere, the reset content of the
+  behavioural RAM. Runs that write a second word into one macro are left
   out by an assumption inside the model. The banks, the scrubber, the
   store buffer and the load-store pipeline are the RTL.
 - The AXI master. External accesses are taken at once and answered with
@@ -2102,78 +2147,132 @@ cuts leave out:
 - The formal reader lacks $onehot, so the make target reads nd_stbuf.sv
   with that one call spelled out.
 
-The result nets of copy 1 are cut in the proof script (expose -cut), and
-each is driven by a multiplexer in the harness that takes the free value on
-the chosen operator and the operator's own result elsewhere.
+The result nets of the faulty class in copy 1 are cut in the proof script
+(expose -cut), and each is driven by a multiplexer in the harness that
+takes the free value on the chosen slot and the operator's own result on
+the others.
+
+We kept nd_mem in both copies. Replacing it by a small memory behind the
+load-store interface would also replace the load-store pipeline, the
+pointer file and the store buffer, whose timing decides when a bundle
+commits, and the narrow tasks remove its load-store traffic anyway.
 
 Runs
 ~~~~
 
-The runs below were made on 20 and 21 December 2026 on a shared machine
-with a load of 20 to 34 on eight cores, so the times are long for one core.
-Building the model (reading, flattening and the cuts) takes 6 to 10 minutes
-of that.
+The runs below were made on 21 December 2026 on a shared machine with a
+load of 18 to 26 on eight cores, so every time is two to four times what
+one free core would take. The model build (reading, flattening, the cuts
+and the solver's own model) took 6 to 9 minutes of each task's wall time
+here and about 3 minutes of CPU time. ABC needs an AIG model on top, which
+took another 4 minutes of CPU time (7 minutes here).
 
-==========================  ========================  =====================
-Target                      Result                    Time
-==========================  ========================  =====================
-make formal-miter           pass, steps 0 to 11       806 s, 523 s CPU
-(smtbmc, Yices, depth 12)
-make formal-miter-full,     no failure in steps 0 to  step 12 unfinished
-proof task (ABC bmc3,       11, depth 30 not reached  after 69 min
-depth 30)
-make formal-miter-cover     vote in step 10, mark     stopped in step 22
-(smtbmc, Yices, depth 40)   and replay in step 17,    after 28 min of
-                            errOpc and cleared mark   solving
-                            not reached by step 21
-==========================  ========================  =====================
+.. list-table::
+   :header-rows: 1
 
-The stated depth of 30 is not reached. smtbmc with Yices needed about 2
-minutes for step 11 and was stopped in step 12 to try ABC, and ABC bmc3
-needed 70 s for frame 11 and did not finish frame 12. Bitwuzla, Boolector
-and ABC pdr were not tried. Only the one set of cuts above was tried, so
-the second attempt at a smaller model is still open. Candidates are a
-smaller stimulus (syllables in slot order at fixed places of the bundle,
-four table entries) and one fixed fault site a run.
+   * - Target
+     - Tasks, depth, engine
+     - Result
+     - Time
+   * - make formal-miter MITER_JOBS=2
+     - ci_alu, ci_shf, ci_mac, ci_fma, depth 12, smtbmc yices
+     - all four pass, steps 0 to 11
+     - 22 min 12 s, 1,178 s CPU for the four
+   * - make formal-miter-full MITER_TIMEOUT=4500
+       MITER_FULL_TASKS='full_alu full_shf reach' MITER_JOBS=3
+     - full_alu, depth 30, ABC bmc3
+     - no failure in steps 0 to 13 (frame 12 done after 472 s of the
+       solver, frame 13 after 2,764 s), step 14 unfinished, time-out, so a
+       failure
+     - 75 min
+   * - (same run)
+     - full_shf, depth 30, ABC bmc3
+     - no failure in steps 0 to 12 (frame 12 done after 436 s), step 13
+       unfinished, time-out, so a failure
+     - 75 min
+   * - (same run)
+     - reach, depth 24, smtbmc yices
+     - expected failure found: the voted bundle's writes compared in step
+       18
+     - 11 min 35 s
+   * - make formal-miter-full MITER_FULL_TASKS=full_mac
+       MITER_FULL_DEPTH=13 MITER_TIMEOUT=3300 MITER_JOBS=1
+     - full_mac, depth 13, ABC bmc3
+     - pass, steps 0 to 12 (frame 12 done after 2,294 s)
+     - 53 min
+   * - not run
+     - full_fma at any depth beyond the CI depth
+     - the FMA class is checked to step 11 only
+     - none
 
-An earlier cover run under a heavier load reached only the vote by step 16
-in 22 minutes. The mark and the replay come in the cycle after the vote
-decides, the errOpc cover needs a replayed or later bundle that uses the
-marked operator, and a cleared mark needs eight agreeing compares after it.
+The stated depth of 30 is not reached in this second attempt either. The
+best depth is 14 (steps 0 to 13 without a failure) on the ALU task of make
+formal-miter-full, after 75 minutes and a time-out in step 14. The
+shifter and MAC tasks reach depth 13 and the FMA task the CI depth of 12.
+The first attempt stopped in step 12 after 69 minutes on one task with a
+free class, so the cuts gained two steps on the ALU task.
 
-Note what 12 steps cover. The first bundle reaches C in step 10, and a
-voted bundle commits about seven cycles later, so no record of a voted
-bundle is compared within the depth. The proof shows that no faulty result
-reaches an architectural write unchecked in the first bundles (the
-miter_value_unchecked row below fails in step 11), but the outcome of a
-vote, the marks and the replay are checked only by the simulation below.
+A proof at depth 19 is what it takes to check a voted bundle's writes. The
+reach task found the first trace in which they are compared: the first
+bundle reaches C in step 10, votes, and its record is compared in step 18,
+after the vote, the mark and the errOpc of a replayed bundle. The same trace
+shows the replay after the discarded bundles, so five of the six covers
+are reached by step 18. The cleared mark is not in it, because clearing
+needs eight agreeing compares after the mark. make formal-miter-cover,
+which searches each of the six covers on its own, was not run in this
+round, so the cleared mark is still unreached in the proof.
 
-The reach task of make formal-miter-full looks for one trace with all five
-events (vote, mark, errOpc of a marked operator, a cleared mark, a replay
-after the voted bundle) by BMC and expects to fail. It was built but not run
-to the end in this round.
+Before the runs above we measured the engines on the ALU task, by hand from
+the generated proof script with only its engine lines changed:
+
+- The narrow task with ABC bmc3 solves frames 0 to 11 in 3.5 s, frame 12
+  in 378 s, and had not finished frame 13 after 17 minutes.
+- The wide task with smtbmc and Yices needed 2.5 minutes for steps 0 to
+  10 and had not finished step 11 after 5 minutes. Bitwuzla was slower
+  (step 8 unfinished after 7 minutes) and was stopped.
+- In the narrow task smtbmc with Yices solves step 11 in about a minute,
+  where ABC needs under a second, but smtbmc saves the 7 minutes of the AIG
+  model, so CI uses smtbmc.
+
+Boolector and ABC pdr were not tried, because the CPU budget of this round
+went to the runs above. We did not find out why the cost grows so steeply
+after frame 11. Our guess is that the free result is taken in every cycle,
+also while the operator is idle, so copy 1's stage registers part from
+copy 0's at once and the solver cannot merge the two copies' logic. A next
+attempt could let the free value in only while the slot holds a valid
+operation, which narrows the fault model and would have to be argued, or
+try an engine that first proves the copies' registers equal by induction.
+
+CI runs make formal-miter, the narrow tasks at depth 12. On the figures
+above each task needs about 5 minutes of CPU time, so the four side by side
+on eight cores should take about 5 to 6 minutes with the model build, down
+from 13. That is an estimate from the CPU times: the target was not run on
+an idle machine.
 
 Simulation counterpart
 ~~~~~~~~~~~~~~~~~~~~~~
 
 make formal-miter-sim runs the same harness under the simulator
 (dv/formal/miter/tb_miter_sim.sv), with the concurrent assertions of
-tb_miter_checker. The program is random: every bundle holds one
-same-bundle pair on two random slots with a random operation, registers and
-RefReg, and sometimes an L-slot and a B-slot no-op. The first bundle puts
-the faulty operator to work. The faulty operator is random (+FAULT_SLOT,
-+FAULT_CLASS) and its result net is forced to a new random value on every
-falling edge, through the hook paths of :doc:`interface`. The DTCM is the
-behavioural RAM. A run fails on a failed assertion, and also when no write
-was compared or no vote happened.
+tb_miter_checker. The program is random and fills the same four-entry
+table: every bundle holds one pair on two random slots with a random
+operation, registers and RefReg, and sometimes a load-store and a
+branch-slot no-op. The first bundle puts the faulty operator to work. The
+faulty operator is random (+FAULT_SLOT, +FAULT_CLASS) and its result net is
+forced to a new random value on every falling edge, through the hook paths
+of :doc:`interface`. The DTCM is the behavioural RAM. A run fails on a
+failed assertion, and also when no write was compared, no vote happened or
+the voted bundle's writes were never compared (unless the faulty copy took
+a machine check).
 
-Seeds 1 to 12 were run with 2,000 cycles each. All
-twelve passed, with 1,186 to 1,976 records compared a run. Every run voted
-once, marked the operator and replayed the discarded bundles, and ten of
-them decoded a syllable with errOpc afterwards. No run cleared a mark,
-because a random result almost never agrees eight times in a row. The
-records left in the queue at the end (6 to 12) are the fault-free copy's
-lead after one vote.
+Seeds 1 to 12 were run with 2,000 cycles each. All twelve passed, with 495
+to 1,976 records compared a run. Every run voted once, marked the operator,
+replayed the discarded bundles and compared the voted bundle's writes, and
+eight of them decoded a syllable with errOpc afterwards. No run cleared a
+mark, because a random result almost never agrees eight times in a row.
+The records left in the queue at the end (3 to 12) are the fault-free
+copy's lead after one vote.
+
 
 Coverage
 --------
