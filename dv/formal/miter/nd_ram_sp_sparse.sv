@@ -1,4 +1,4 @@
-// RAM wrapper for the fault miter that keeps only the few words a short run writes.
+// RAM wrapper for the fault miter that keeps only the one word a short run writes.
 module nd_ram_sp #(
     parameter  int unsigned Words = 2048,
     parameter  int unsigned Width = 39,
@@ -12,7 +12,7 @@ module nd_ram_sp #(
     output logic [Width-1:0] rdata_o
 );
 
-  localparam int unsigned Slots = 2;
+  localparam int unsigned Slots = 1;
 
   // Unwritten words read zero, a valid SECDED codeword, as in the behavioural model.
   logic [Slots-1:0]            used_q = '0;
