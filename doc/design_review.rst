@@ -71,8 +71,9 @@ First review
        right after the voted bundle commits.
      - top-irq_vote (an interrupt raised in each cycle of a voting
        episode, the trace checked for no bundle twice and none lost), make
-       formal-retire-full (exactly-once retirement with free interrupts, a
-       vote and a replay in the bound)
+       formal-retire (depth 20, every bundle tagged at first issue and held
+       at exactly one place from the vote's rewind through the replay), make
+       formal-retire-full (depth 22, with the commit of a replayed bundle)
    * - A scrub write-back overwrote a store that drained between the
        scrubber's read and its write.
      - high
@@ -114,11 +115,11 @@ First review
      - medium
      - Voting exit and exactly-once are proved by induction, or at a stated
        depth that a cover trace shows to hold a full vote and replay.
-     - make formal-vote (the bound on the commit unit, where a vote can
-       start in step 1, checked to depth 28, with a cover of the longest
+     - make formal-vote (the 24-cycle bound on the commit unit, proved for
+       every depth by k-induction of length 14, with a cover of the longest
        vote), make formal-retire-full (depth 22, where a cover reaches the
        commit of a replayed bundle at step 21). Exactly-once retirement
-       is not proved by induction (test plan, Proofs).
+       is bounded, not proved by induction (test plan, Proofs).
    * - A fault campaign on the 4,096-sample FIR needs about 2.8 x 10^8
        cycles for 2,000 runs.
      - medium
@@ -154,8 +155,9 @@ Second review
        per pair in consecutive cycles, before the bundle commits.
      - top-vote_multi-two, top-vote_multi-four, top-vote_multi-orig,
        top-review_two_mismatch and its variants, make vote-delay (four
-       pairs within the 24-cycle limit), make formal-vote (every pair of a
-       bundle of the proof build voted within 24 cycles)
+       pairs within the 24-cycle limit), make formal-vote (every mismatching
+       pair of a bundle of the proof build stays pending, in flight or
+       decided until the bundle commits within 24 cycles, for every depth)
    * - Synthesis could merge the two AGU copies of a slot, which removes
        the address check while every RTL test still passes.
      - high
@@ -309,3 +311,103 @@ faulty copies are deliberate test bugs and are not part of the tree.
        (halts at the boundary after the vote with entries waiting),
        top-dbg_vote_mcheck and top-vote_nomaj (machine check of a vote
        with entries waiting), all under the new assertion
+
+Closure review
+--------------
+
+The landing of the proofs, the campaign, coverage, timing and the first
+layouts was read again against the requirements. Each gap below was
+checked on the tree, and the fix column says what was done about it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The bypass proof failed at step 8: an operand that E1 took from a
+       committing same-bundle duplicate at C differed from the value W
+       wrote for that slot, with no cause found.
+     - high
+     - None needed in the RTL, where both values are one net. The harness
+       made its undriven slot results free after prep, whose optimizer
+       had copied each into about eight nets that then became free apart.
+       The harness now makes them free before prep, in the bypass and the
+       core harness alike, and the unchanged value check holds.
+     - top-pair_bypass (the counterexample's bundles, stage by stage,
+       under both simulators), make formal-bypass (BMC 12 in make formal),
+       make formal-bypass-full (BMC 14)
+   * - The CI depth of the retirement proof held votes but no commit of a
+       replayed bundle, and the PC chain missed a bundle committed twice
+       with its own PC as next PC, or a bundle lost with nothing after it.
+     - medium
+     - Every bundle is tagged at its first issue. The valid stages from
+       R to C must sit at the replay positions from the head to the read
+       pointer, one each, and retiring tags must increase. Both gaps now
+       fail within the bound. The commit of a replayed bundle stays at
+       depth 22, outside CI (README, Known issues).
+     - make formal-retire (depth 20), make formal-retire-full (depth 22),
+       make formal-retire-cover, make formal-testbugs (retire rows)
+   * - The voting-exit bound held only for votes that start by step 3.
+     - medium
+     - Proved for every depth by k-induction of length 14, with sequencer
+       invariants that are asserted and proved, none assumed.
+     - make formal-vote, make formal-vote-cover, make formal-testbugs
+       (vote rows)
+   * - The campaign and the sweep forced the MAC lane products only, not
+       what the slot delivers for a MAC-class syllable after the
+       accumulator adder, extraction, rounding and saturation.
+     - medium
+     - The MAC-class result of each slot has its own continuously
+       assigned net (one-pass results at E3, MUL32 and MAC32 at E4), which
+       the testbench forces as net mac.
+     - make faults, make vote-sweep, make vote-sweep-marked,
+       top-fault_mac-* and top-vote_long-mul32_*
+   * - Interrupt nesting depths 1, 6 and 7 were never reached.
+     - low
+     - The commit covergroups take their values as arguments of sample().
+       A test nests all seven priorities with a vote at depth 7.
+     - top-irq_nest7, make coverage
+   * - The pointer file carries SECDED, but no test put an error in it.
+     - medium
+     - Single and double errors are put into pointer words at the top
+       level, and the model predicts the correction, the count and
+       machine check 10.
+     - top-ecc_ptr
+   * - No DMA read reached outside both TCMs, so DECERR on the slave's
+       read channel was never seen.
+     - low
+     - DMA reads of the unmapped window, alone, as 16-beat bursts and
+       back to back with the next transfer in the following cycle.
+     - top-dma_hole
+   * - The FIR under DMA traffic did not show how long the DMA and the
+       scrubber waited at the banks.
+     - low
+     - A monitor bound into the bank arbiters counts every conflict and
+       wait and fails a run in which a DMA request waits longer than the
+       proved bound. A second run streams at the slave's full rate into
+       the rows the FIR reads.
+     - make kernel-fir-traffic, make kernel-fir-dma-full, make unit-banks
+   * - nd_vote missed setup by 1.4 ns because every port took the worst
+       share of its bus, so a path through the unit was charged twice.
+     - medium
+     - Every port bit takes its own time from the synthesized nd_top,
+       timed by the router's timer. No timing exception was needed.
+     - make pnr-budget, make pnr-vote
+   * - Hold at BC missed in nd_debug and nd_dtcm, and the core, fetch,
+       the commit unit, nd_mem, the interrupt controller and the MPU had
+       no layout.
+     - medium
+     - Hold is repaired in the flow with minimum input delays from the
+       launching register. Every unit is laid out, nd_operands with 8 of
+       its 64 registers. nd_dtcm and nd_operands still miss hold at BC by
+       a few picoseconds after two attempts (README, Known issues).
+     - make pnr (doc/synthesis.rst, Layout results)
+   * - .ci/run took 34 minutes against the half-hour aim.
+     - low
+     - The voting random programs and the kernel flips are targets of
+       their own, and make ci starts the proofs and the longest runs
+       first.
+     - .ci/run (README, Measured results)

@@ -2120,10 +2120,11 @@ setundef -undriven -anyseq directly after the reader and before prep
 of the RTL becomes one free input that all its readers share. The checker
 is unchanged.
 
-The core harness (dv/formal/core/core.sby) uses the same order, and so
-its copies of one free result are independent as well. That only adds
-behaviour, but the optimizer may also fold a compare of two copies of one
-x to a constant. Its proofs were not re-run with the new order.
+The core harness (dv/formal/core/core.sby) had the same order, so its
+copies of one free result were independent as well. It now makes its
+undriven nets free before prep too. With that order make formal-retire
+(BMC 20) passed and make formal-retire-cover reached c_vote_replay at step
+21 again. make formal-retire-full was not run with the new order.
 
 The case is the directed test pair_bypass: the pair of B0 in A0 and A2
 commits at C while a reader in E1 takes r6, with the load-use wait of the

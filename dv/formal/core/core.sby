@@ -18,6 +18,10 @@ cov: smtbmc yices
 
 [script]
 read_slang -DND_PROOF -F core.f --top tb_core
+# The free slot, operand and memory answers are undriven nets. They are made
+# free before prep, so that its optimizer cannot copy one undriven value into
+# several nets that then become free apart.
+setundef -undriven -anyseq
 prep -top tb_core
 
 [files]
