@@ -356,6 +356,16 @@ checked on the tree, and the fix column says what was done about it.
        invariants that are asserted and proved, none assumed.
      - make formal-vote, make formal-vote-cover, make formal-testbugs
        (vote rows)
+   * - The fault miter stopped in step 12 of the 30 required, so no
+       voted bundle's writes were compared inside the proof.
+     - medium
+     - A second cut: a table of four paired bundles, one proof task per
+       operator class, one kept word a DTCM macro. The ALU task reaches
+       depth 14, and a voted bundle's writes are first compared at step
+       18, which the reach task finds. Depth 30 is still not reached
+       (README, Known issues).
+     - make formal-miter (depth 12), make formal-miter-full, make
+       formal-miter-sim, make formal-testbugs (miter rows)
    * - The campaign and the sweep forced the MAC lane products only, not
        what the slot delivers for a MAC-class syllable after the
        accumulator adder, extraction, rounding and saturation.
