@@ -616,7 +616,7 @@ dup_fwd     12,838   1,478.6     8.2%    +120.9    +27.8     +288.1    +19.3    
 scoreboard  5,185    540.0       6.6%    +256.1    +75.6     +548.7    +41.3     0    yes
 replay      27,193   3,626.4     54.8%   +83.5     +30.3     +189.7    +23.4     0    yes
 bslot       987      87.1        14.1%   +600.4    +59.2     +1,061.8  +34.7     0    yes
-aslot       15,172   1,829.6     48.6%   +132.8    +29.2     +329.8    +18.4     0    yes
+aslot       14,727   1,792.0     48.0%   +177.1    +24.3     +355.8    +18.7     0    yes
 vote        33,436   4,256.9     55.2%   +13.7     +31.7     +101.8    +20.8     0    yes
 csr         3,744    419.6       59.7%   +190.1    +26.7     +537.7    +20.0     0    yes
 except      2,471    241.8       55.4%   +67.1     +27.2     +280.0    +21.9     0    yes
@@ -629,6 +629,12 @@ ptrfile     18,107   2,281.6     50.3%   +605.5    +55.5     +1,498.9  +23.2    
 lsu         15,052   1,789.1     53.9%   +10.5     +30.0     +96.5     +9.9      0    yes
 operands    50,800   6,381.8     48.2%   +25.0     +37.1     +115.0    -22.4     0    yes
 ==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
+
+The aslot row is of a later run, on the RTL of commit 369cb71, in which
+the MAC-class result of the slot has a net of its own (make pnr-done-aslot
+PNR_CORES=3, equivalence proved with golden_x free). On the RTL of 063a5ad
+the same unit had 15,172 cells, 1,829.6 um2 and +132.8 ps of setup slack at
+WC, and met every check as well.
 
 All units but nd_dtcm and nd_operands meet setup and hold at both corners
 on their first attempt. nd_dtcm misses hold at BC:
