@@ -2425,9 +2425,10 @@ copies of the tree.
      - failed, f_bypass_writer at step 5 (207 s). Without the writer
        check it passes BMC 14 (Operand bypass).
 
-The retirement and vote rows were run on the final harnesses by
-dv/scripts/formal_testbugs.py with their names, the other rows were not
-run again. The results of the PC chain alone come from copies with the
+The retirement and vote rows were run by dv/scripts/formal_testbugs.py
+with their names, the other rows were not run again. The core harness was
+changed after these runs to make its undriven nets free before prep
+(Operand bypass), and the retirement rows were not run again after it. The results of the PC chain alone come from copies with the
 core harness before the tags (retire_self_loop_twice, retire_lost_last)
 or from the earlier runs of this table (retire_e1_hold_copy,
 retire_rewind_self).
