@@ -1563,34 +1563,30 @@ the kernels use, and is part of make test.
 Results
 ~~~~~~~
 
-make faults JOBS=3 ran the 2,000 seeds under Verilator with seed 1 of the
-testbench in 2,374 s (three jobs, on a shared machine). The MAC result net
-drew 410 of them. 1,999 runs were bit-identical, none ended in a machine
-check and none escaped. In 1,473 runs the fault was voted. In the other
-526 no compare saw a difference, which can happen for a flip in a cycle in
-which the operator is idle, a stuck bit that equals the true bit in every
-later use, or a lane bit that the Q15 rounding drops.
+make faults JOBS=4 ran the 2,000 seeds under Verilator with seed 1 of the
+testbench in 700 s (four jobs, on a shared machine), on the tree of commit
+3465e62. The MAC result net drew 410 of them. All 2,000 runs were
+bit-identical, none ended in a machine check, none escaped and every run
+ended properly. In 1,473 runs the fault was voted. In the other 527 no
+compare saw a difference, which can happen for a flip in a cycle in which
+the operator is idle, a stuck bit that equals the true bit in every later
+use, or a lane bit that the Q15 rounding drops.
 
-One run did not end properly, so that make faults failed: seed 1570, a
-flip of bit 22 of lane 0 of A0 in arf, drawn for cycle 0. A flip was
-placed only in the exact cycle that +INJ_AT names, and cycle 0 is the
-falling edge that raises fetch enable, which came before the testbench
-armed its injections. The flip never fired, and the testbench failed the
-run for it. tb_fault_inject.sv now places a flip in the first armed cycle
-from +INJ_AT on, which is cycle 1 for this seed, while the pipeline is
-still empty. make faults was not run again in full after that fix.
-Seed 1570 alone, rerun with the fix (faults.py --seed 1570 under
-Verilator), fired in cycle 1 and was bit-identical without a vote. With
-that rerun in place of its first run, all 2,000 seeds are bit-identical,
-which meets the target of 99.9 % bit-identical with the rest machine
-checks.
+An earlier full run, before the fix below, had one run that did not end
+properly: seed 1570, a flip of bit 22 of lane 0 of A0 in arf, drawn for
+cycle 0. A flip was placed only in the exact cycle that +INJ_AT names, and
+cycle 0 is the falling edge that raises fetch enable, which came before
+the testbench armed its injections, so the flip never fired.
+tb_fault_inject.sv now places a flip in the first armed cycle from
++INJ_AT on, which is cycle 1 for this seed, while the pipeline is still
+empty. The table below is of the run after the fix.
 
 ==========  =======  =====  ==========  ==========  =============  =======  ======
 Kernel      Class    Flips  Stuck-at 0  Stuck-at 1  Bit-identical  Machine  Escape
                                                                    check
 ==========  =======  =====  ==========  ==========  =============  =======  ======
 arf         ALU      31     37          39          107            0        0
-arf         lanes    89     89          94          271            0        0
+arf         lanes    89     89          94          272            0        0
 arf         MAC      48     51          41          140            0        0
 fir_short   lanes    106    102         109         317            0        0
 fir_short   MAC      49     63          56          168            0        0
@@ -1599,12 +1595,11 @@ fft         shifter  43     33          36          112            0        0
 fft         lanes    52     63          65          180            0        0
 fft         MAC      35     34          33          102            0        0
 biquad      FMA      160    167         178         505            0        0
-total                647    671         682         1,999          0        0
+total                647    671         682         2,000          0        0
 ==========  =======  =====  ==========  ==========  =============  =======  ======
 
 In the table, lanes stands for the two lane nets and MAC for the MAC
-result. The arf lanes row holds seed 1570, so its bit-identical count is
-one short of its runs.
+result.
 
 To show that the compare can fail, one flip was run by hand on the A0 ALU
 of arf with the A1 ALU marked, the case that the scheme does not detect
