@@ -440,7 +440,7 @@ selftest-coverage: synth-lane
 # FORMAL
 # The TCM arbiters with free requesters: the order and wait properties by
 # k-induction, and covers that reach the longest waits.
-.PHONY: formal formal-full formal-tcm formal-retire formal-retire-full formal-retire-cover formal-vote \
+.PHONY: formal formal-full formal-core-full formal-commit formal-tcm formal-retire formal-retire-full formal-retire-cover formal-vote \
   formal-vote-cover formal-reads formal-reads-cover formal-bypass formal-bypass-full formal-bypass-cover \
   formal-testbugs
 formal-tcm:
@@ -451,22 +451,32 @@ formal-tcm:
 # or timed-out task. Exactly-once retirement and the bypass proof run at the
 # depth that fits CI here and at their stated depth in formal-full (test
 # plan, Proofs).
-formal: formal-tcm formal-retire formal-vote formal-vote-cover formal-reads formal-reads-cover \
-  formal-miter formal-bypass
+formal: formal-tcm formal-retire formal-commit formal-miter formal-bypass
 
-formal-full: formal-tcm formal-retire-full formal-retire-cover formal-vote formal-vote-cover formal-reads \
-  formal-reads-cover formal-miter-full formal-bypass-full
+formal-full: formal-tcm formal-core-full formal-commit formal-miter-full formal-bypass-full
 
 # proof build of nd_core with free fetch, load-store, operand and slot answers
 formal-retire formal-retire-full formal-retire-cover:
 	mkdir -p $(BUILD)/formal
 	cd dv/formal/core && sby -f --prefix $(BUILD)/formal/core core.sby $(subst -,_,$(patsubst formal-%,%,$@))
 
+# Tasks of one proof file that run together go to one call, because the
+# proof tool keeps one status database a prefix, which calls side by side
+# corrupt.
+formal-core-full:
+	mkdir -p $(BUILD)/formal
+	cd dv/formal/core && sby -f -j 2 --prefix $(BUILD)/formal/core core.sby retire_full retire_cover
+
 # commit unit of the proof build with a free bundle at C
 formal-vote formal-vote-cover formal-reads formal-reads-cover:
 	mkdir -p $(BUILD)/formal
 	cd dv/formal/commit && sby -f --prefix $(BUILD)/formal/commit commit.sby \
 	  $(subst -,_,$(patsubst formal-%,%,$@))
+
+formal-commit:
+	mkdir -p $(BUILD)/formal
+	cd dv/formal/commit && sby -f -j 4 --prefix $(BUILD)/formal/commit commit.sby vote vote_cover reads \
+	  reads_cover
 
 # the same core with the real operand path and bypass, checked at E1
 formal-bypass formal-bypass-full formal-bypass-cover:

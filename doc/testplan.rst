@@ -2225,15 +2225,17 @@ harness is still too large for induction, and the BMC steps grow hard, so
 exactly-once retirement is bounded. Its stated depth is 22, because the
 cover c_vote_replay reaches the commit of a bundle replayed after a vote at
 step 21. Depth 22 took 19 minutes on the busy machine, and every step past
-step 18 took about twice as long as the one before, so it does not fit
-the ten minutes of make formal. CI therefore runs depth 20, and
-make formal-full runs depth 22 with the cover.
+step 18 took about twice as long as the one before. CI runs depth 22 all
+the same, so that it checks the commit of a replayed bundle, and make ci
+starts the proof first so that it runs beside the tests. make formal
+therefore takes longer than ten minutes, and make formal-full runs the
+same depth with the cover.
 
-Depth 20 holds the bundles that reach C by step 19 (about thirteen) with
-their traps, exceptions, interrupts, branches and votes. Because
-a_retire_in_flight is checked in every cycle, it also follows the rewind
-at the start of a vote and the replayed bundles on their way to C, but not
-the commit of a replayed bundle. We kept the cuts of the harness as they
+Depth 22 holds the bundles that reach C by step 21 with their traps,
+exceptions, interrupts, branches and votes, and the commit of a bundle
+replayed after a vote. Because a_retire_in_flight is checked in every
+cycle, it also follows the rewind at the start of a vote and the replayed
+bundles on their way to C. We kept the cuts of the harness as they
 were. With only two of the 64 interrupt lines left free, the unrolled
 model at step 17 had 3 % fewer variables, too little to matter.
 
@@ -2259,7 +2261,7 @@ from the sby summary and include building the model.
      - Depth, solver
      - Result
      - Run time
-   * - make formal-retire
+   * - make formal-retire (depth 20 before CI took depth 22)
      - a_retire_in_order, a_retire_once, a_retire_in_flight, a_retire_tag
      - BMC 20, abc bmc3
      - pass
@@ -2295,12 +2297,15 @@ from the sby summary and include building the model.
      - both reached at step 3
      - 9 s
 
-make formal runs formal-tcm, formal-retire, formal-vote, formal-vote-cover,
-formal-reads, formal-reads-cover and formal-miter side by side, and
-make formal-full adds formal-retire-full and formal-retire-cover and takes
-formal-miter-full in place of formal-miter. make formal as a whole was not
-run for these figures. Of the parts above, formal-retire is the longest at
-4 min 37 s on the busy machine.
+make formal runs formal-tcm, formal-retire, formal-commit (the vote and
+reads tasks and their covers in one call), formal-miter and formal-bypass
+side by side. The tasks of one proof file share a status database of the
+proof tool, and four calls on one file side by side failed on it, so they
+run in one call. make formal-full takes formal-core-full (formal-retire-full
+and formal-retire-cover in one call), formal-miter-full and
+formal-bypass-full in place of their CI forms. make formal as a whole was
+not run for these figures. Its time in CI is part of the README's .ci/run
+figure.
 
 No proof found a bug in the RTL.
 

@@ -5,7 +5,7 @@ retire_cover cov
 
 [options]
 ci: mode bmc
-ci: depth 20
+ci: depth 22
 full: mode bmc
 full: depth 22
 cov: mode cover
