@@ -71,9 +71,9 @@ First review
        right after the voted bundle commits.
      - top-irq_vote (an interrupt raised in each cycle of a voting
        episode, the trace checked for no bundle twice and none lost), make
-       formal-retire (depth 20, every bundle tagged at first issue and held
-       at exactly one place from the vote's rewind through the replay), make
-       formal-retire-full (depth 22, with the commit of a replayed bundle)
+       formal-retire (depth 22, every bundle tagged at first issue and held
+       at exactly one place from the vote's rewind through the replay, and
+       the commit of a replayed bundle)
    * - A scrub write-back overwrote a store that drained between the
        scrubber's read and its write.
      - high
@@ -346,10 +346,10 @@ checked on the tree, and the fix column says what was done about it.
      - Every bundle is tagged at its first issue. The valid stages from
        R to C must sit at the replay positions from the head to the read
        pointer, one each, and retiring tags must increase. Both gaps now
-       fail within the bound. The commit of a replayed bundle stays at
-       depth 22, outside CI (README, Known issues).
-     - make formal-retire (depth 20), make formal-retire-full (depth 22),
-       make formal-retire-cover, make formal-testbugs (retire rows)
+       fail within the bound. CI runs depth 22, which holds the commit of
+       a replayed bundle.
+     - make formal-retire (depth 22), make formal-retire-cover, make
+       formal-testbugs (retire rows)
    * - The voting-exit bound held only for votes that start by step 3.
      - medium
      - Proved for every depth by k-induction of length 14, with sequencer
