@@ -7,6 +7,494 @@ from these documents alone. The testbench and the tests were written from
 the documents, nd_pkg and the port list of nd_top, without reading the RTL
 of the units.
 
+Make targets
+------------
+
+Every target runs from the top of the tree and writes under build/. SEED
+(1 by default) seeds the testbenches, and JOBS, FAULT_CI_JOBS, MITER_JOBS
+and PNR_CORES set how many jobs or cores a target takes. A pattern target
+(NAME, SEED, KERNEL, UNIT, ID) has one row. The run times are the ones
+stated elsewhere in this plan or in the README, most of them taken on a
+machine shared with other work. An empty cell means that none is stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 12 14
+
+   * - Target
+     - What it runs
+     - In make ci
+     - Run time
+   * - make ci
+     - lint, elab, test, coverage, formal and mutants. The Verilator
+       build, the proofs, faults-ci, debug-steps, vote-kernel-flip,
+       vote-random, known-rtl, kernel-fir, vkernel-fir, vkernel-fft256
+       and the mutants start first, because they run longest. .ci/run
+       installs the Python packages, then runs make tools-check and
+       make -j"$(nproc)" ci.
+     - the target itself
+     - 1,273 s through .ci/run on eight cores with nothing else running
+       (README)
+   * - make all
+     - lint, elab and test
+     - no
+     -
+   * - make tools-check
+     - fails when Verilator, verilator_coverage, slang, the Verible
+       formatter, sby, eqy, yosys, the simulator or synthesis is missing
+     - no, .ci/run runs it first
+     -
+   * - make lint
+     - Verilator -Wall with rtl/lint_waivers.vlt and slang, each on the
+       shipped and the proof build (lint-verilator-shipped,
+       lint-verilator-proof, lint-slang-shipped, lint-slang-proof), and
+       the Verible format check of every .sv and .svh file (lint-format)
+     - yes
+     -
+   * - make elab
+     - the elaboration check of synthesis on nd_top, shipped and proof
+       build: no latch, loop, undriven or multiply driven net
+     - yes
+     -
+   * - make test
+     - top-tests, unit, model-test, agu-rtl, known-rtl, vote-delay,
+       vote-random, vote-marked, vote-kernel-flip, debug-steps, faults-ci
+       and formal-miter-sim
+     - yes
+     -
+   * - make top-tests
+     - the project simulator's share of the top-level tests, kernels and
+       random programs: the names whose CRC-32 is a multiple of SPLIT (2
+       by default, SPLIT=1 gives it every test). A kernel variant goes
+       with its base kernel.
+     - yes
+     -
+   * - make verilator-tests
+     - every top-level test, kernel and random program under Verilator,
+       with the bound checkers and coverage built in
+     - yes
+     -
+   * - make verilator-build
+     - the one Verilator build that every Verilator run shares
+     - yes
+     -
+   * - make top-NAME
+     - one top-level test under the project simulator, the program
+       dv/tests/cases/NAME.s with its settings file, or for a name
+       NAME-VARIANT the program NAME.s with NAME-VARIANT.args. A test
+       listed in dv/tests/cases/known_failures.txt reports its failure
+       without failing the target.
+     - its share
+     -
+   * - make vtop-NAME
+     - the same under Verilator
+     - every test
+     -
+   * - make random-SEED, make vrandom-SEED
+     - the random program of that line of dv/tests/cases/random_seeds.txt
+       (randprog.py, the assembler, @label replaced by its address) under
+       the project simulator or Verilator
+     - its share, every seed under Verilator
+     -
+   * - make top-random
+     - every random program under the project simulator
+     - its share
+     -
+   * - make kernel-NAME, make vkernel-NAME
+     - one kernel of dv/scripts/kernels.py, run and checked against its
+       reference, with its cycle count. A variant must take the cycle
+       count of its base kernel, or at most KERNEL_LIMIT cycles more (24
+       for the ground-command runs). The names are those of KERNEL_TESTS,
+       the vote-marked variants and fir_traffic and fir_dma_full.
+     - its share, vote-marked, kernel-fir, every vkernel-NAME of
+       KERNEL_TESTS
+     -
+   * - make kernels, make vkernels
+     - the 18 kernels of KERNEL_TESTS on one simulator
+     - vkernels only
+     -
+   * - make unit
+     - every unit testbench under the project simulator, one for each
+       dv/unit/*/tb.f and dv/unit/*/tb_*.f (20), and unit-fetch-seeds
+     - yes
+     -
+   * - make unit-NAME
+     - one unit testbench: dv/unit/NAME/tb.f, or dv/unit/DIR/tb_NAME.f
+       for a name DIR_REST (aslot_proof, axi_mst, core_regfile,
+       debug_proof, fma_proof, irq_proof). gen.py of the folder, where
+       there is one, writes its inputs first.
+     - yes
+     -
+   * - make unit-header
+     - the C register header against the RTL (Register header)
+     - yes
+     -
+   * - make unit-fetch-seeds, make unit-fetch-seed-N
+     - the fetch testbench with seeds 1 to 20, each in its own folder
+     - yes
+     -
+   * - make vunit-NAME
+     - one unit testbench under Verilator with its checkers, cover points
+       and line coverage
+     - vunit-fma only
+     -
+   * - make model-build, make model-test
+     - the reference model's programs, and the model's own tests, the
+       FMA against SoftFloat among them (FMA)
+     - yes
+     -
+   * - make coverage
+     - verilator-tests and vunit-fma, merged by dv/scripts/coverage.py
+       with dv/coverage_exclusions.txt. Fails below 90 % of lines or
+       branches and on an unreached bin without a listed reason.
+     - yes
+     - 2,430 s with two jobs (Coverage)
+   * - make debug-steps, make debug-step-KERNEL
+     - arf and fft stepped bundle by bundle over the debug port from
+       reset
+     - yes
+     -
+   * - make vote-delay
+     - vote_multi-clean, then vote_multi-one, -two, -four and -orig
+       against its commit cycle. Fails a delay over 24 cycles.
+     - yes
+     -
+   * - make vote-delay-long
+     - vote_long-clean, then vote_long-fma, -mul32, -mul32_result,
+       -mul32_flip and -four in the same way
+     - no, vote-sweep runs it
+     -
+   * - make vote-marked
+     - fir_short, arf and fft with each operator they use marked alone (24
+       kernel runs) in the fault-free cycle count
+     - yes
+     -
+   * - make vote-random, make vote-random-SEED
+     - the 12 programs of dv/tests/cases/random_vote_seeds.txt, each with
+       the flip or stuck-at that randprog.py --pick chooses
+     - yes
+     -
+   * - make vote-kernel-flip, make vote-kernel-flip-KERNEL
+     - arf, fir_short and fft with one flip at each of six placements, at
+       most 24 cycles over the fault-free run
+     - yes
+     -
+   * - make vote-sweep
+     - vote-delay-long, then one flip on every operator result net in
+       every cycle of one loop pass of arf, fir_short, fft and biquad
+       (2,280 runs, faults.py --sweep flip) under Verilator with JOBS jobs
+     - no
+     - 1,866 s with three jobs
+   * - make vote-sweep-marked
+     - the same placements with the flipped operator marked beforehand,
+       in the fault-free cycle count (faults.py --sweep marked)
+     - no
+     - 1,593 s with three jobs
+   * - make faults
+     - the fault campaign: 2,000 seeded single injections into arf,
+       fir_short, fft and biquad under Verilator (FAULT_SIM) with JOBS
+       jobs, all cores by default. Fails on an escape or under 99.9 %
+       bit-identical.
+     - no
+     - 700 s with four jobs
+   * - make faults-ci
+     - 40 fixed seeds of the campaign with two jobs (FAULT_CI_JOBS)
+     - yes
+     - 27 s
+   * - make kernel-fir-traffic
+     - fir and fir_traffic, one 10 Msample/s beam streamed in and out
+       through the AXI slave, under Verilator (TRAFFIC_SIM=project for the
+       project simulator), against the quiet run, with the bank monitor's
+       counts
+     - no
+     -
+   * - make kernel-fir-dma-full
+     - the same with the DMA at the slave's full rate over the rows the
+       FIR reads (fir_dma_full)
+     - no
+     -
+   * - make formal
+     - formal-tcm, formal-retire, formal-commit, formal-miter and
+       formal-bypass side by side
+     - yes
+     - formal-retire took 19 min of the clean CI run (README)
+   * - make formal-tcm
+     - the TCM arbiters with free requesters: order and wait properties
+       by k-induction of length 16, covers of the longest waits to depth
+       24, smtbmc Yices
+     - yes
+     -
+   * - make formal-retire
+     - exactly-once retirement on tb_core, BMC 22, ABC bmc3
+     - yes
+     -
+   * - make formal-retire-full
+     - the same task at its stated depth, also 22
+     - no
+     - 18 min 52 s (Proofs, Depths and results)
+   * - make formal-retire-cover
+     - c_vote_replay, cover 22, smtbmc Yices
+     - no
+     - 1 min 35 s
+   * - make formal-core-full
+     - formal-retire-full and formal-retire-cover in one call of the proof
+       tool, two jobs
+     - no
+     -
+   * - make formal-commit
+     - the vote, vote_cover, reads and reads_cover tasks in one call, four
+       jobs
+     - yes
+     -
+   * - make formal-vote
+     - a_vote_exit, a_vote_bundle and the a_seq_* helpers on tb_commit,
+       k-induction of length 14, smtbmc Bitwuzla
+     - yes
+     - 1 min 14 s
+   * - make formal-vote-cover
+     - the vote covers, cover 16, smtbmc Yices
+     - yes
+     - 18 s
+   * - make formal-reads
+     - a_read_checked and a_shadow_state, k-induction of length 5, smtbmc
+       Bitwuzla
+     - yes
+     - 18 s
+   * - make formal-reads-cover
+     - c_read_trapped and c_read_closer, cover 8, smtbmc Yices
+     - yes
+     - 9 s
+   * - make formal-bypass
+     - f_bypass_writer, f_bypass_commit and f_bypass_late on the bypass
+       harness, BMC 12, smtbmc Bitwuzla
+     - yes
+     - see Operand bypass
+   * - make formal-bypass-full
+     - the same at BMC 14
+     - no
+     - see Operand bypass
+   * - make formal-bypass-cover
+     - the bypass covers, cover 14, smtbmc Yices
+     - no
+     -
+   * - make formal-miter
+     - the narrow miter tasks ci_alu, ci_shf, ci_mac and ci_fma at depth
+       12 (MITER_CI_DEPTH), smtbmc Yices, four jobs (MITER_JOBS), a
+       time-out of 7,200 s a task
+     - yes
+     - 22 min 12 s with two jobs (Fault miter, Runs)
+   * - make formal-miter-full
+     - full_alu, full_shf, full_mac and full_fma at depth 30 with ABC
+       bmc3, and the reach task (depth 24, a failure expected), a time-out
+       of 7,200 s a task
+     - no
+     - times out (Fault miter, Runs)
+   * - make formal-miter-wide
+     - wide_alu, wide_shf, wide_mac and wide_fma, the whole program table
+       at depth 12, smtbmc Yices
+     - no
+     - never run
+   * - make formal-miter-cover
+     - the six miter covers, each on its own, cover 40
+     - no
+     - never run
+   * - make formal-miter-sim
+     - the miter harness under the project simulator, a random program and
+       one operator forced to random values, seed SEED
+     - yes
+     -
+   * - make formal-full
+     - formal-tcm, formal-core-full, formal-commit, formal-miter-full and
+       formal-bypass-full
+     - no
+     -
+   * - make formal-testbugs
+     - every row of dv/formal/testbugs.tsv (15) on a copy of the tree,
+       which must fail its proof on an assertion
+     - no
+     -
+   * - make mutants, make mutant-ID
+     - every row of dv/mutants/mutants.tsv (54) on a copy of the tree
+       against the test it names. The survivor of row 17 counts only if
+       make mutant-equiv passes again.
+     - yes
+     -
+   * - make mutant-equiv
+     - the equivalence proof (eqy) of mutant row 17 against the RTL
+     - yes, through row 17
+     -
+   * - make mutants-ci
+     - the rows of the units in MUTANT_UNITS, today all eleven
+     - no, make ci runs every row
+     -
+   * - make synth
+     - nd_top with the RAM macros at the ASAP7 slow corner, built for
+       2,700 ps and timed at 3,125 ps, with the address-generator check
+       of the netlist and the report by unit
+     - no
+     -
+   * - make synth-mem, make synth-fma, make synth-debug
+     - nd_mem with the address-generator check, one nd_fma, and nd_debug
+       with the top-level port delays, each alone
+     - no
+     -
+   * - make netlist-mem
+     - synth-mem, then the address-generator test on the nd_mem netlist
+       with the ASAP7 cell models
+     - no
+     -
+   * - make agu-rtl
+     - the address-generator test on the RTL
+     - yes
+     -
+   * - make netlist-top
+     - synth and known-rtl, then the nd_top netlist from X with every
+       output checked, and fir_short loaded through the AXI slave, whose
+       output and cycle count must equal those of known-rtl
+     - no
+     -
+   * - make known-rtl
+     - the same two runs on the RTL
+     - yes
+     -
+   * - make pnr
+     - pnr-UNIT and then pnr-eqv-UNIT for each of the 24 layout units
+     - no
+     -
+   * - make pnr-budget
+     - nd_top with the layout units kept, and the time of each of their
+       port bits, written to pnr/budgets.tcl
+     - no
+     -
+   * - make pnr-syn-UNIT
+     - nd_UNIT alone with pnr/unit.sdc, with its synthesis stages
+     - no
+     -
+   * - make pnr-UNIT
+     - pnr-syn-UNIT, then the stock OpenROAD flow to the end with
+       PNR_CORES cores (3 by default) and pnr/check_layout.py on its
+       reports
+     - no
+     -
+   * - make pnr-eqv-UNIT
+     - the routed netlist of nd_UNIT against its RTL in the equivalence
+       checker
+     - no
+     -
+   * - make selftest
+     - sw/boot.s assembled into build/sw/selftest.img
+     - no
+     -
+   * - make selftest-gen
+     - the self-test written again with the reference model's signatures
+     - no
+     -
+   * - make selftest-cycles
+     - selftest_boot from reset, and its length
+     - no
+     -
+   * - make synth-lane
+     - one MAC lane alone, a flat netlist
+     - no
+     -
+   * - make selftest-coverage
+     - synth-lane, selftest_boot with +LANE_TRACE, and the stuck-at
+       coverage of lane 0 of A0 under its operands with kyupy
+     - no
+     - a few minutes with numba (:doc:`selftest`)
+   * - make clean
+     - removes build/
+     - no
+     -
+
+Runs for release 1.0
+--------------------
+
+Every run below is made on the release commit with seed 1 and recorded
+here with its commit and result. The row of make ci stands for every
+target that make ci runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 24 36
+
+   * - Run
+     - Commit
+     - Result
+   * - make ci through .ci/run
+     - to be run
+     - to be run
+   * - make pnr
+     - to be run
+     - to be run
+   * - make faults
+     - to be run
+     - to be run
+   * - make selftest-coverage
+     - to be run
+     - to be run
+   * - make synth
+     - to be run
+     - to be run
+   * - make netlist-top
+     - to be run
+     - to be run
+   * - make formal-full
+     - to be run
+     - to be run
+   * - make formal-miter-wide
+     - to be run
+     - to be run
+   * - make vote-sweep
+     - to be run
+     - to be run
+   * - make vote-sweep-marked
+     - to be run
+     - to be run
+   * - make kernel-fir-dma-full
+     - to be run
+     - to be run
+   * - make formal-testbugs
+     - to be run
+     - to be run
+
+Not run for the release, or not to its target:
+
+- The fault miter at depth 30. make formal-miter-full timed out in step
+  14 on the ALU task after 75 minutes and in step 13 on the shifter task,
+  the MAC task reached depth 13 alone, and the FMA task has not been run
+  past the CI depth of 12 (Fault miter, Runs). make formal-full therefore
+  fails on its miter time-outs.
+- make formal-miter-wide has never been run. In the engine trial the wide
+  ALU task had not finished step 11 after 5 minutes. Loads, stores,
+  branches and CSR accesses under a fault are otherwise checked only in
+  make formal-miter-sim.
+- make formal-miter-cover has never been run, so the cover of a cleared
+  mark is not reached in the proof.
+- make formal-bypass-cover is not part of make formal-full. It fails,
+  because an operand from a marked split duplicate is not reached within
+  14 steps (README, Known issues), and that case rests on simulation.
+- Exactly-once retirement is bounded at depth 22. The core harness is too
+  large for induction.
+- A layout of the whole design. make pnr lays out 24 units, nd_operands
+  with 8 of its 64 registers, and nd_dtcm and nd_operands miss hold at BC,
+  so make pnr fails on those two. The read mux of the full register file
+  and the logic between the sub-units of nd_core, nd_commit and nd_mem are
+  not laid out (README, Known issues).
+- make kernel-fir-traffic and make selftest-cycles are not among the runs
+  above. Their figures in the README come from the runs described in FIR
+  under DMA streams and in :doc:`selftest`.
+- make netlist-mem, make synth-mem, make synth-fma, make synth-debug and
+  make pnr-budget are not among the runs above. make synth repeats the
+  address-generator check of make synth-mem on the nd_top netlist, and
+  make pnr lays out with the committed pnr/budgets.tcl.
+- Directed tests at seeds other than 1 (Not covered yet), every test
+  under the project simulator (SPLIT=1), and the campaign under the
+  project simulator (faults.py --sim project).
+- Only the FMA unit testbench runs under Verilator, and the other unit
+  testbenches run under the project simulator only (README, Known
+  issues).
+
 Testbench
 ---------
 
