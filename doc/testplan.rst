@@ -1908,8 +1908,8 @@ dv/scripts/mutants.py drew 30 one-line faults with shuf, 15 on control
 lines and 15 on data lines, into dv/mutants/mutants.tsv. The table was
 committed before the first run, and its rows are deliberate test bugs that
 are only ever applied to a copy of the tree. make mutants runs every row
-against the test the table names, and make ci runs the rows of the units
-that have joined CI, which today are all six.
+against the test the table names, and make mutants-ci the rows of the
+units in MUTANT_UNITS, which today are all eleven.
 
 In the first run, 25 rows were caught and five survived:
 
@@ -3312,7 +3312,9 @@ excluded lines and branches           none
 
 The run of make ci before them (eight jobs, with the checkers of the proofs
 and the FMA checker reading ahead of its forced nets) had merged 307 runs
-and reached 121 bins and 1,225 branches, with the same lines.
+and reached 121 bins and 1,225 branches, with the same lines. The README
+(Measured results) gives the figures of a later run over 318 runs, which
+replace those of the table above.
 
 The first run of the coverage work, with two jobs, had found the two FMA
 stuck-at tests failing the FMA checker, which then read the forced output
