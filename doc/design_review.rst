@@ -3,10 +3,12 @@ Design review
 
 The plan was reviewed before design work, and each later change of the
 architecture was reviewed again, each time by reviewers who had only the
-requirements and the plan. Every case below held for the plan, and the plan
-was changed as the fix column says. The last column names the make target
-of the test or run that covers the case (unit-NAME, top-NAME or another
-target), or says that none exists yet.
+requirements and the plan. Every case of the first two reviews and of the
+review of the debug unit held for the plan, and the plan was changed as
+the fix column says. The later reviews were made on the RTL, and their
+fix column gives the change or the reason why none was needed. The last
+column names the make targets of the tests and runs that cover the case
+(unit-NAME, top-NAME or another target).
 
 First review
 ------------
@@ -31,9 +33,15 @@ First review
        doorbell store through the AXI master, and a later DMA write was then
        overwritten by the older store.
      - high
-     - AXI master accesses wait for an empty store buffer. AXI slave
-       accesses to a buffered word wait until it has drained.
-     - top-stbuf_order, top-stbuf_order-ontop
+     - AXI master accesses, a halt and a soft reset wait for an empty
+       store buffer. AXI slave and debug accesses to a buffered word wait
+       until it has drained.
+     - top-stbuf_order (descriptor and doorbell, a DMA read and a narrow
+       DMA write of a stored word right after each store to it),
+       top-stbuf_order-ontop (a DMA write right after a committed
+       store), top-dbg_stores (halts with the store buffer holding
+       stores), top-dbg_tcm (debug accesses right after stores to their
+       doubleword), top-softreset_store
    * - Two halfword stores of one bundle to one 32-bit half both read the
        old half, and the second write lost the first.
      - high
@@ -54,16 +62,19 @@ First review
        the trap depth, and open pairs complete after the return.
      - top-sched_depth (traps with pairs open, RTE, TRFDROP), top-irq_loop
        (an interrupt at every bundle of a loop with split pairs open),
-       top-dbg_pairs (halts at random boundaries of a loop that keeps split
-       pairs open), unit-core (steps over random pair programs), make
-       formal-reads (no read of a register open at the current depth
-       commits, at any depth, by induction).
+       top-dbg_pairs (halts and steps at random boundaries of a loop that
+       keeps split pairs open), unit-core (steps over random pair
+       programs), make formal-reads (no read of a register open at the
+       current depth commits, at any depth, by induction).
    * - After A0's ALU was marked, the bypass still forwarded its wrong
        result to a consumer in the next bundle.
      - high
      - errOpc is looked up in D and steers the bypass and the write-back to
-       the healthy member. A fault-vector change resynchronizes the pipeline.
-     - top-faultvec_bypass, top-faultvec_bypass-mac, top-fault_errop
+       the healthy member. A fault-vector change, over APB as well,
+       resynchronizes the pipeline.
+     - top-faultvec_bypass, top-faultvec_bypass-mac (an accumulator
+       chain), top-fault_errop, top-dbg_ground (ground commands while the
+       core runs, each applied at the bundle that carries it)
    * - An interrupt taken after voting returned to a bundle that had already
        committed during the replay.
      - high
@@ -79,14 +90,16 @@ First review
      - high
      - Scrub and correction write-backs are atomic on their bank, and the
        load path hands the corrected word to the scrubber.
-     - unit-dtcm (scrub and correction against a store to the same word), top-ecc_dtcm
+     - unit-dtcm (scrub and correction against a store to the same
+       word), top-ecc_dtcm
    * - A soft reset in the middle of a 16-beat DMA read lost a beat and
        dropped committed stores.
      - high
      - The soft reset keeps the TCMs, arbiters, store buffer, scrubber and
        AXI slave, and waits for an empty store buffer and an idle master.
      - top-softreset_dma-read and top-softreset_dma-write (a 16-beat burst
-       with beats on both sides of the soft reset), top-softreset_store
+       with beats on both sides of the soft reset and a DMA access in the
+       first cycle after it), top-softreset_store
        (stores committed just before it), top-reset_mid-flight (rst_ni in
        mid-traffic)
    * - A load stalled on a partly covering buffered store kept winning the
@@ -108,33 +121,36 @@ First review
        after a run of agreeing compares, and a second vote within the leak
        window makes it permanent.
      - top-vote_sticky, top-vote_sticky-tmr, top-vote_clear, make
-       vote-marked (kernels with a marked operator in the fault-free cycle
-       count)
+       vote-kernel-flip (one flip at six placements of each kernel, within
+       24 extra cycles), make vote-marked (kernels with a marked operator
+       in the fault-free cycle count)
    * - A proof bounded at depth 30 cannot contain a 24-cycle voting window
        that starts at about step 10.
      - medium
      - Voting exit and exactly-once are proved by induction, or at a stated
        depth that a cover trace shows to hold a full vote and replay.
      - make formal-vote (the 24-cycle bound on the commit unit, proved for
-       every depth by k-induction of length 14, with a cover of the longest
-       vote), make formal-retire-full (depth 22, where a cover reaches the
-       commit of a replayed bundle at step 21). Exactly-once retirement
-       is bounded, not proved by induction (test plan, Proofs).
+       every depth by k-induction of length 14), make formal-vote-cover
+       (the longest vote), make formal-retire-full (depth 22), make
+       formal-retire-cover (the commit of a replayed bundle at step 21).
+       Exactly-once retirement is bounded, not proved by induction (test
+       plan, Proofs).
    * - A fault campaign on the 4,096-sample FIR needs about 2.8 x 10^8
        cycles for 2,000 runs.
      - medium
      - Campaign kernels of a few thousand cycles, run in parallel outside
        the per-landing CI, with a fixed-seed subset inside it.
      - make faults (2,000 injections into the auto-regression loop, the
-       short FIR, the FFT stage and the biquad, outside CI), make faults-ci
-       (40 fixed seeds inside make test)
+       short FIR, the FFT stage and the biquad, run outside CI in 700 s
+       with four jobs), make faults-ci (40 fixed seeds inside make test)
    * - A 32 x 32 product on 16 x 16 lanes read an unsigned low half as
        negative, and its second pass arrived one stage after the interlock
        expected it.
      - medium
      - 17 x 17 lanes with sign control, and 32 x 32 operations with latency 4
        and issue interval 2.
-     - unit-aslot (32 x 32 corners), top-arith_mul32 (consumers at distance 1 to 4)
+     - unit-aslot (32 x 32 corners), top-arith_mul32 (consumers at
+       distance 1 to 4)
 
 Second review
 -------------
@@ -163,7 +179,9 @@ Second review
      - high
      - Both AGU copies and their comparator carry keep and keep-hierarchy
        attributes.
-     - make synth-mem (both copies and the comparator survive), make netlist-mem (flip retried and stuck-at machine check on the netlist)
+     - make synth-mem and make synth (both copies and the comparator
+       survive in the netlist of nd_mem and of nd_top), make netlist-mem
+       (flip retried and stuck-at machine check on the netlist)
    * - A byte store drained over a word with a double-bit error and wrote
        fresh check bits over the corrupt bytes.
      - high
@@ -182,12 +200,14 @@ Second review
      - high
      - At most one external access per bundle, and it issues only when every
        other check of the bundle has passed.
-     - top-review_ext_access, top-review_ext_access-mismatch, top-exc_causes (two external accesses)
+     - top-review_ext_access, top-review_ext_access-mismatch,
+       top-exc_causes (two external accesses)
    * - An interrupt handler with a split pair hit a TRF entry held by the
        interrupted code.
      - medium
      - Handlers use same-bundle pairs, which need no TRF entry.
-     - top-sched_depth (handlers with same-bundle pairs while the interrupted code holds entries)
+     - top-sched_depth (handlers with same-bundle pairs while the
+       interrupted code holds entries)
 
 Review of the debug unit
 ------------------------
