@@ -31,7 +31,7 @@ machine shared with other work. An empty cell means that none is stated.
        vote-random, known-rtl, kernel-fir, vkernel-fir, vkernel-fft256
        and the mutants start first, because they run longest. .ci/run
        installs the Python packages, then runs make tools-check and
-       make -j"$(nproc)" ci.
+       ``make -j"$(nproc)" ci``.
      - the target itself
      - 1,273 s through .ci/run on eight cores with nothing else running
        (README)
@@ -482,8 +482,10 @@ Not run for the release, or not to its target:
   and the logic between the sub-units of nd_core, nd_commit and nd_mem are
   not laid out (README, Known issues).
 - make kernel-fir-traffic and make selftest-cycles are not among the runs
-  above. Their figures in the README come from the runs described in FIR
-  under DMA streams and in :doc:`selftest`.
+  above. Their figures in the README come from the runs described in
+  :doc:`kernels` (FIR under DMA streams) and :doc:`selftest`.
+- make selftest-coverage grades lane 0 of A0 only, and its 95 % target
+  holds over the faults that can be detected (README, Known issues).
 - make netlist-mem, make synth-mem, make synth-fma, make synth-debug and
   make pnr-budget are not among the runs above. make synth repeats the
   address-generator check of make synth-mem on the nd_top netlist, and
