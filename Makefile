@@ -219,7 +219,7 @@ COVERAGE_DATA := $(foreach t,$(TOP_TESTS),$(BUILD)/vtop/$(t)/coverage.dat) \
 VUNIT_COVER_fma := dv/tb/tb_cover_fma.sv dv/tb/tb_cover_fma_bind.sv
 
 coverage: verilator-tests $(addprefix vunit-,$(COVERAGE_UNITS))
-	python3 dv/scripts/coverage.py --exclusions dv/coverage_exclusions.txt --out $(BUILD)/coverage \
+	python3 dv/scripts/cover_merge.py --exclusions dv/coverage_exclusions.txt --out $(BUILD)/coverage \
 	  $(COVERAGE_DATA)
 
 # A unit testbench under Verilator, with its checkers and cover points.

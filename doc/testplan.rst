@@ -144,7 +144,7 @@ machine shared with other work. An empty cell means that none is stated.
      - yes
      -
    * - make coverage
-     - verilator-tests and vunit-fma, merged by dv/scripts/coverage.py
+     - verilator-tests and vunit-fma, merged by dv/scripts/cover_merge.py
        with dv/coverage_exclusions.txt. Fails below 90 % of lines or
        branches and on an unreached bin without a listed reason.
      - yes
@@ -3239,7 +3239,7 @@ line of its log.
 
 ``make coverage`` runs every top-level test, kernel and random program under
 Verilator, and the FMA unit testbench (``make vunit-fma``, the only unit
-testbench built under Verilator so far). dv/scripts/coverage.py merges the
+testbench built under Verilator so far). dv/scripts/cover_merge.py merges the
 data files with verilator_coverage and counts:
 
 - Lines are the source lines of Verilator's statement blocks and branches
