@@ -9,43 +9,62 @@ handshake inputs of its own channel.
 Ports
 -----
 
-==================  =====  =====  ==========================================
-Port                Dir    Width  Meaning
-==================  =====  =====  ==========================================
-clk_i               in     1      core clock, 320 MHz target
-rst_ni              in     1      synchronous reset, active low
-fetch_enable_i      in     1      start fetching at DPC (0 after reset),
-                                  only in the reset state
-core_halted_o       out    1      the core is halted (reset, HALT, debug)
-machine_check_o     out    1      a machine check was taken, held until
-                                  rst_ni or a core soft reset
-fault_event_o       out    1      one-cycle pulse per fault-log record
-                                  written by a vote
-irq_i               in     64     level interrupt requests, asynchronous,
-                                  active high
-m_axi_aw*           out           AXI4 master write address: awid (4),
-                                  awaddr (32), awlen (8), awsize (3),
-                                  awburst (2), awlock, awcache (4),
-                                  awprot (3), awvalid; awready in
-m_axi_w*            out           wdata (64), wstrb (8), wlast, wvalid;
-                                  wready in
-m_axi_b*            in            bid (4), bresp (2), bvalid; bready out
-m_axi_ar*           out           arid, araddr, arlen, arsize, arburst,
-                                  arlock, arcache, arprot, arvalid;
-                                  arready in
-m_axi_r*            in            rid, rdata (64), rresp, rlast, rvalid;
-                                  rready out
-s_axi_*             mixed         AXI4 slave with the same channels and
-                                  widths, directions reversed
-paddr               in     12     APB3 address, byte address
+==================  =====  =====  ==============  ============================
+Port                Dir    Width  Reset           Meaning
+==================  =====  =====  ==============  ============================
+clk_i               in     1                      core clock, 320 MHz target
+rst_ni              in     1                      synchronous reset, active
+                                                  low
+fetch_enable_i      in     1                      start fetching at DPC (0
+                                                  after reset), only in the
+                                                  reset state
+core_halted_o       out    1      1               the core is halted (reset,
+                                                  HALT, debug)
+machine_check_o     out    1      0               a machine check was taken,
+                                                  held until rst_ni or a core
+                                                  soft reset
+fault_event_o       out    1      0               one-cycle pulse per
+                                                  fault-log record written by
+                                                  a vote
+irq_i               in     64                     level interrupt requests,
+                                                  asynchronous, active high
+m_axi_aw*           out           awvalid 0       AXI4 master write address:
+                                                  awid (4), awaddr (32),
+                                                  awlen (8), awsize (3),
+                                                  awburst (2), awlock,
+                                                  awcache (4), awprot (3),
+                                                  awvalid; awready in
+m_axi_w*            out           wvalid 0        wdata (64), wstrb (8),
+                                                  wlast, wvalid; wready in
+m_axi_b*            in            bready 0        bid (4), bresp (2), bvalid;
+                                                  bready out
+m_axi_ar*           out           arvalid 0       arid, araddr, arlen,
+                                                  arsize, arburst, arlock,
+                                                  arcache, arprot, arvalid;
+                                                  arready in
+m_axi_r*            in            rready 0        rid, rdata (64), rresp,
+                                                  rlast, rvalid; rready out
+s_axi_*             mixed         every ready     AXI4 slave with the same
+                                  and valid 0     channels and widths,
+                                                  directions reversed
+paddr               in     12                     APB3 address, byte address
 psel                in     1
 penable             in     1
 pwrite              in     1
 pwdata              in     32
-prdata              out    32
-pready              out    1
-pslverr             out    1
-==================  =====  =====  ==========================================
+prdata              out    32     0
+pready              out    1      0
+pslverr             out    1      0
+==================  =====  =====  ==============  ============================
+
+The Reset column gives the value of an output while rst_ni is low.
+core_halted_o, machine_check_o, fault_event_o and prdata come from flops
+and take it at the first rising edge at which rst_ni is low. The valid and
+ready outputs, pready and pslverr are gated by rst_ni and take it at once.
+The master's fixed fields hold the values given below at all times. Its
+address, size, protection, data and strobe outputs and the slave's ID,
+data, response and last outputs carry no meaning while their valid is low,
+and are not defined after power-up.
 
 The AXI master issues single-beat transfers (awlen and arlen zero) with ID
 zero, awsize and arsize from the access size, INCR burst type, awlock and
@@ -129,6 +148,12 @@ core. The register files are cleared too, so they have nothing queued.
 Requests on one resource
 ------------------------
 
+A core store commits at C and enters the store buffer at W, in the next
+cycle. A DMA access is a TCM request of the AXI slave, and a debug access a
+TCMDATA transfer. Each is granted whole, so a word is never seen half
+written. "Order is free" means that the reference model must accept either
+outcome given.
+
 ==============================================  ==============================
 Case                                            Outcome
 ==============================================  ==============================
@@ -136,21 +161,54 @@ two stores of one bundle to the same byte       L1's byte is kept
 load and store of one bundle to the same byte   the load reads the old value
 load after a committed store that is still in   the load sees the store
 the store buffer
+core load and DMA write to the same word in     order is free: the load
+the same cycle                                  returns either the old or
+                                                the new word, never a mix
+                                                of the two
+core load and debug write to the same word in   order is free, as for a DMA
+the same cycle                                  write
+core load and debug read of the same word in    both return the stored word
+the same cycle
 DMA write to a word with a buffered core store  the buffered store drains
                                                 first, the DMA write lands
                                                 on top
 DMA read of a word with a buffered core store   the buffered store drains
                                                 first, the DMA read sees it
-core load and DMA write to the same word in     order is free: the load
-the same cycle                                  returns either the old or
-                                                the new word, never a mix
-                                                of the two
-fetch and DMA on the ITCM in the same cycle     fetch wins, the DMA waits at
-                                                most 8 cycles
-DMA write to ITCM code that is already fetched  fetch sees the new code only
-                                                after a SYNC bundle
+DMA write to a word in the cycle in which a     the DMA write waits for the
+store to it enters the store buffer             entry to drain and lands on
+                                                top
+DMA read of a word in the cycle in which a      the DMA read waits for the
+store to it enters the store buffer             entry to drain and sees the
+                                                store
+DMA write to a word in the cycle in which a     order is free: either write
+store to it commits                             lands on top of the other,
+                                                each whole
+debug read or write of a word with a buffered   the store drains first, the
+core store, or with a store that enters the     read sees it and the write
+store buffer in the same cycle                  lands on top
+debug write to a word in the cycle in which a   order is free, as for a DMA
+store to it commits                             write
 narrow DMA write and a core byte store to the   each read-modify-write is
 same word                                       atomic, both land
+debug and DMA request the same DTCM bank in     the DMA goes first unless
+the same cycle                                  debug has lost 8 cycles in a
+                                                row and the DMA has not, with
+                                                the waits of :doc:`memory`
+                                                (Bank arbitration)
+debug write and DMA write to the same word      order is free, each write
+                                                lands whole
+fetch and DMA on the ITCM in the same cycle     fetch wins, the DMA waits at
+                                                most 8 cycles
+fetch and a debug access on the ITCM in the     fetch wins, the debug access
+same cycle                                      waits at most 9 cycles, 10
+                                                behind an aged partial DMA
+                                                write
+DMA or debug write to ITCM code that is         order is free until a SYNC
+already fetched                                 bundle commits after the
+                                                write's response: fetch may
+                                                run the old or the new code
+                                                before it, and runs the new
+                                                code after it
 ==============================================  ==============================
 
 APB registers
@@ -176,105 +234,285 @@ pslverr, with no effect and prdata zero unless stated, when it:
 
 Control and status:
 
-=======  ========  ====  ===================================================
-Address  Name      Mode  Contents
-=======  ========  ====  ===================================================
-0x000    DCTRL     RW    write: bit 0 HALT, bit 1 RESUME, bit 2 STEP, bit 3
-                         SOFTRESET, at most one set. Read: bit 0 halt
-                         request waiting, bit 3 soft reset waiting
-0x004    DSTATUS   RO    bit 0 halted (core_halted_o), bits 6:4 halt
-                         reason, bits 11:8 breakpoints and 13:12 watchpoints
-                         that matched the halted bundle (bits 13:4 are
-                         meaningful only while halted), bit 16
-                         machine_check_o, bit 17 ground command waiting, bit
-                         18 soft reset pending
-0x008    DPC       RW    halted: PC of the first bundle to run, bit 0 reads
-                         zero
-=======  ========  ====  ===================================================
+=======  ========  ====  ===========  ========================================
+Address  Name      Mode  Reset        Contents
+=======  ========  ====  ===========  ========================================
+0x000    DCTRL     RW    0x0000_0000  write: bit 0 HALT, bit 1 RESUME, bit 2
+                                      STEP, bit 3 SOFTRESET, at most one set.
+                                      Read: bit 0 halt request waiting, bit
+                                      3 soft reset waiting
+0x004    DSTATUS   RO    0x0000_0001  bit 0 halted (core_halted_o), bits 6:4
+                                      halt reason, bits 11:8 breakpoints and
+                                      13:12 watchpoints that matched the
+                                      halted bundle (bits 13:4 are meaningful
+                                      only while halted), bit 16
+                                      machine_check_o, bit 17 ground command
+                                      waiting, bit 18 soft reset pending
+0x008    DPC       RW    0x0000_0000  halted: PC of the first bundle to run,
+                                      bit 0 reads zero
+=======  ========  ====  ===========  ========================================
 
 DCTRL.HALT sets the halt request, which stays until the core halts. It has
 no effect while the core is halted, except in the reset state and while a
-soft reset is pending (see :doc:`debug`). DCTRL.SOFTRESET is accepted at any time, and a second one
-while the first waits has no further effect.
+soft reset is pending (see :doc:`debug`). DCTRL.SOFTRESET is accepted at
+any time, and a second one while the first waits has no further effect.
 
-Breakpoints and watchpoints, all zero after rst_ni:
+Breakpoints and watchpoints:
 
-==============  =======  ====  =============================================
-Address         Name     Mode  Contents
-==============  =======  ====  =============================================
-0x040 + 4i      BPi      RW    bits 31:1 bundle PC bits 31:1, bit 0 enable,
-                               i from 0 to 3
-0x060 + 16j     WPADDRj  RW    watched byte address, j 0 or 1
-0x064 + 16j     WPMASKj  RW    address bits that are compared
-0x068 + 16j     WPCTRLj  RW    bit 0 loads, bit 1 stores
-==============  =======  ====  =============================================
+==============  =======  ====  =====  ========================================
+Address         Name     Mode  Reset  Contents
+==============  =======  ====  =====  ========================================
+0x040 + 4i      BPi      RW    0      bits 31:1 bundle PC bits 31:1, bit 0
+                                      enable, i from 0 to 3
+0x060 + 16j     WPADDRj  RW    0      watched byte address, j 0 or 1
+0x064 + 16j     WPMASKj  RW    0      address bits that are compared
+0x068 + 16j     WPCTRLj  RW    0      bit 0 loads, bit 1 stores
+==============  =======  ====  =====  ========================================
 
 TCM window, usable at any time:
 
-=======  ========  ====  ===================================================
-Address  Name      Mode  Contents
-=======  ========  ====  ===================================================
-0x100    TCMADDR   RW    bits 17:2 word address in the AXI slave view,
-                         bits 1:0 read zero
-0x104    TCMDATA   RW    the 32-bit word at TCMADDR, then TCMADDR + 4.
-                         pready stays low until the TCM answers
-=======  ========  ====  ===================================================
+=======  ========  ====  =====  ==============================================
+Address  Name      Mode  Reset  Contents
+=======  ========  ====  =====  ==============================================
+0x100    TCMADDR   RW    0      bits 17:2 word address in the AXI slave view,
+                                bits 1:0 read zero
+0x104    TCMDATA   RW           the 32-bit word at TCMADDR, then TCMADDR + 4.
+                                pready stays low until the TCM answers
+=======  ========  ====  =====  ==============================================
 
 Fault state, readable at any time:
 
-==================  ==========  ====  ======================================
-Address             Name        Mode  Contents
-==================  ==========  ====  ======================================
-0x200               FAULTVEC    RO    as CSR 0x020
-0x204               FAULTPERM   RO    as CSR 0x021
-0x208               FLOGSTAT    RO    as CSR 0x02c, reading clears nothing
-0x210 + 4n          BUCKETn     RO    as CSR 0x028 + n
-0x240 + 16n + 4c    FAULTCOUNT  RO    as CSR 0x050 + 4n + c
-0x280               GROUND      RW    write: bits 3:0 operator 4n + c, bit
-                                      8 set retires, clear clears. Read:
-                                      bit 31 command waiting, bits 8:0 the
-                                      last command
-0xe00 + 32r + 4w    FLOGr_w     RO    word w (0 to 7) of fault-log record r
-                                      (0 to 15), as FLOGWORDw
-==================  ==========  ====  ======================================
+==================  ==========  ====  ===========  ===========================
+Address             Name        Mode  Reset        Contents
+==================  ==========  ====  ===========  ===========================
+0x200               FAULTVEC    RO    0            as CSR 0x020
+0x204               FAULTPERM   RO    0            as CSR 0x021
+0x208               FLOGSTAT    RO    0x0000_0f00  as CSR 0x02c, reading
+                                                   clears nothing
+0x210 + 4n          BUCKETn     RO    0            as CSR 0x028 + n
+0x240 + 16n + 4c    FAULTCOUNT  RO    0            as CSR 0x050 + 4n + c
+0x280               GROUND      RW    0            write: bits 3:0 operator
+                                                   4n + c, bit 8 set retires,
+                                                   clear clears. Read: bit 31
+                                                   command waiting, bits 8:0
+                                                   the last command
+0xe00 + 32r + 4w    FLOGr_w     RO    0            word w (0 to 7) of
+                                                   fault-log record r (0 to
+                                                   15), as FLOGWORDw
+==================  ==========  ====  ===========  ===========================
 
 Core state, halted only (pready may stay low for a few cycles):
 
-==================  ==========  ====  ======================================
-Address             Name        Mode  Contents
-==================  ==========  ====  ======================================
-0x400 + 4i          Ri          RW    register i, 0 to 63
-0x500 + 8a          ACCa_LO     RW    accumulator a bits 31:0
-0x504 + 8a          ACCa_HI     RW    accumulator a bits 39:32 in bits 7:0
-0x580 + 32k + 4p    PTRk_p      RW    pointer-file register p (0 to 7) of
-                                      kind k: 0 P, 1 M, 2 B, 3 L
-0x800 + 4a          CSRa        RW    CSR at address a (0x000 to 0x0ff),
-                                      with the access rules of CSRW
-==================  ==========  ====  ======================================
+==================  ==========  ====  =====  =================================
+Address             Name        Mode  Reset  Contents
+==================  ==========  ====  =====  =================================
+0x400 + 4i          Ri          RW    0      register i, 0 to 63
+0x500 + 8a          ACCa_LO     RW    0      accumulator a bits 31:0
+0x504 + 8a          ACCa_HI     RW    0      accumulator a bits 39:32 in bits
+                                             7:0
+0x580 + 32k + 4p    PTRk_p      RW    0      pointer-file register p (0 to 7)
+                                             of kind k: 0 P, 1 M, 2 B, 3 L
+0x800 + 4a          CSRa        RW    CSR    CSR at address a (0x000 to
+                                             0x0ff), with the access rules of
+                                             CSRW
+==================  ==========  ====  =====  =================================
+
+The Reset column gives the value read after rst_ni. A CSR reads its own
+reset value, given in :doc:`traps` (Control and status registers). The core
+soft reset returns DSTATUS bits 16 and 13:0, DPC, the registers,
+accumulators and pointer file and the CSRs outside the fault state to these
+values. It keeps the fault state (the fault window, VOTECFG, LEAKPERIOD and
+FLOGSEL) and every other APB register. DSTATUS shows reason 2 (request)
+instead of 0 when DCTRL.HALT was written while the soft reset was pending.
 
 In the proof build only registers 0 to 7 exist, and the others get
 pslverr.
 
-Requests meeting on one resource:
+Requests meeting on one resource
+--------------------------------
+
+A vote of bundle k (see :doc:`pairs`) has three phases. It starts when k
+reaches C with a mismatch, the third executions then run while C is held,
+and after k commits the bundles younger than k issue again from the replay
+buffer (the replay). The rows below name the phase in which a request
+arrives. An interrupt is raised when its irq_i bit rises, and requested
+while it is enabled, pending and presented at C. The TCM requests of the
+debug unit are in the table above.
+
+Ground commands and FAULTVEC writes:
 
 ==============================================  ==============================
 Case                                            Outcome
 ==============================================  ==============================
-debug and AXI slave request the same TCM bank   the AXI slave goes first,
-in the same cycle                               and each is granted after at
-                                                most 8 lost cycles, 9 for
-                                                debug when both are aged
-debug TCM write and DMA write to the same word  order is free, each write
-                                                lands whole
-debug TCM access to a word with a buffered      the store drains first
-core store
+GROUND while the core is halted                 applied in the next cycle
 GROUND while the core runs                      applied with the next bundle
-                                                that commits outside a vote
+                                                that commits outside a vote.
+                                                Every younger bundle is
+                                                fetched again and decoded
+                                                with the new marks
 GROUND and a FAULTVEC write in the same bundle  GROUND is applied on top
-DCTRL.HALT and an interrupt at the same bundle  the halt wins, the interrupt
+GROUND waiting when k reaches C, or written     k is voted first. The command
+during the third executions of k                is applied with the first
+                                                bundle that commits after k,
+                                                in the replay or in a trap
+                                                handler, or in the next cycle
+                                                when the core halts after k
+GROUND written during the replay after k        applied with the next bundle
+                                                that commits. The rest of the
+                                                replay is dropped and fetched
+                                                again
+GROUND naming an operator that the vote of k    the vote's mark and charge
+marks                                           come first and the command
+                                                lands on top of them, so a
+                                                clear removes the mark and
+                                                the bucket level and a retire
+                                                makes the mark permanent. The
+                                                fault count and the record of
+                                                the vote stay
+GROUND or a FAULTVEC write applied with a       k is fetched again and decoded
+bundle older than k                             with the new marks, so it is
+                                                voted only if a pair of it
+                                                still has neither member
+                                                marked and mismatches
+FAULTVEC write in k                             the vote's marks are set
+                                                during the third executions,
+                                                and the write is applied on
+                                                top of them when k commits
+FAULTVEC write in a bundle younger than k       applied when that bundle
+                                                commits in the replay, on top
+                                                of the vote's marks
+==============================================  ==============================
+
+Interrupts:
+
+==============================================  ==============================
+Case                                            Outcome
+==============================================  ==============================
+interrupt requested when k reaches C            the vote goes first. The
+                                                interrupt is taken at the
+                                                boundary after k, with EPC
+                                                the next PC of k, if it is
+                                                still requested in the cycle
+                                                in which k commits
+interrupt raised during the third executions    as above, and a request
+of k                                            withdrawn before k commits is
+                                                not taken
+interrupt requested during the replay after k   taken at the next bundle at
+                                                C, with EPC its PC.
+                                                The rest of the replay is
+                                                dropped and fetched again
+                                                after RTE
+interrupt requested when the vote of k ends in  the machine check is taken
+a machine check                                 and the interrupt stays
+                                                pending
+interrupt and DCTRL.HALT at the same bundle     the halt wins, the interrupt
                                                 is taken after resume
-DCTRL.HALT during a vote                        taken after the voted bundle
-DCTRL.SOFTRESET during a DMA burst              the burst completes whole
+interrupt and DCTRL.HALT at the boundary after  the halt wins with DPC the
+a vote                                          next PC of k, the interrupt
+                                                is taken after resume
+interrupt and a breakpoint or watchpoint at     the core halts with reason
+the same bundle                                 breakpoint or watchpoint. On
+                                                resume the bundle takes the
+                                                interrupt, and the match
+                                                halts the core again when RTE
+                                                returns to the bundle
+interrupt requested at a STEP                   the stepped bundle takes it,
+                                                and the core halts before the
+                                                first handler bundle with DPC
+                                                equal to TVEC
+interrupt raised during a step                  order is free: either the
+                                                stepped bundle commits, the
+                                                core halts with reason step
+                                                and the interrupt waits for
+                                                the next STEP or RESUME, or
+                                                the bundle takes it as above
+interrupt raised while the core is halted       not taken while halted. Once
+                                                requested, it is taken by the
+                                                first bundle after RESUME or
+                                                STEP
+==============================================  ==============================
+
+Debug halts, breakpoints and watchpoints:
+
+==============================================  ==============================
+Case                                            Outcome
+==============================================  ==============================
+DCTRL.HALT requested when k reaches C           the core halts before k with
+                                                DPC k and nothing is voted. k
+                                                runs again after resume, and
+                                                is voted if it mismatches
+DCTRL.HALT during the third executions of k     the core halts at the
+                                                boundary after k with DPC the
+                                                next PC of k, reason request
+                                                and no hit bits
+DCTRL.HALT during the replay after k            the core halts at the next
+                                                replayed bundle at C, with
+                                                DPC its PC. The rest of the
+                                                replay is dropped
+DCTRL.HALT when the vote of k ends in a         the machine check is entered
+machine check                                   and the core halts before the
+                                                first handler bundle, with
+                                                DPC equal to TVEC and reason
+                                                request
+DCTRL.HALT and a breakpoint or watchpoint at    the reason is breakpoint or
+the same bundle                                 watchpoint
+breakpoint or watchpoint on k                   the core halts before k with
+                                                DPC k and nothing is voted.
+                                                On resume k ignores the match
+                                                and is voted if it mismatches
+breakpoint or watchpoint on a bundle younger    the core halts when the
+than k                                          bundle reaches C in the
+                                                replay, before it commits
+STEP of k                                       k is voted and commits, and
+                                                the core halts at the
+                                                boundary after it with DPC
+                                                the next PC of k and reason
+                                                step
+==============================================  ==============================
+
+Soft reset and open transfers:
+
+==============================================  ==============================
+Case                                            Outcome
+==============================================  ==============================
+DCTRL.SOFTRESET with an AXI slave write burst   the burst completes, every
+open (address taken, beats pending)             beat lands and the B response
+                                                is sent
+DCTRL.SOFTRESET with an AXI slave read burst    the burst completes, every
+open                                            beat returns the TCM data
+AXI slave request in a soft reset cycle         taken and served as in any
+                                                other cycle
+DCTRL.SOFTRESET with an AXI master load or      the reset waits for the
+store outstanding                               response. The bundle commits
+                                                (or takes its bus error), the
+                                                core halts before the next
+                                                bundle and the reset follows,
+                                                so no transfer is abandoned.
+                                                A response that never comes
+                                                keeps the reset waiting until
+                                                rst_ni
+DCTRL.SOFTRESET with stores in the store        every buffered store drains
+buffer                                          before the reset
+first AXI master transfer after the soft reset  an ordinary transfer, no
+                                                response is outstanding
+APB transfer while a soft reset is pending      as at any time, except that
+                                                halted-only registers, RESUME
+                                                and STEP get pslverr
+first APB transfer after the soft reset         every register answers.
+                                                Halted-only registers are
+                                                open from the cycle in which
+                                                DSTATUS bit 18 reads zero,
+                                                and hold their reset values
+DCTRL.SOFTRESET during a vote                   the core halts at the
+                                                boundary after k and the
+                                                reset follows
+DCTRL.HALT while a soft reset is pending        kept, so the core leaves the
+                                                reset halted with reason
+                                                request and fetch_enable_i
+                                                does not start it
+DCTRL.SOFTRESET while one is pending            no further effect
+rst_ni while a soft reset is pending or runs    the block is reset and no
+                                                soft reset remains pending
 ==============================================  ==============================
 
 Verification hooks
