@@ -1,4 +1,4 @@
-// Fault-log ring of vote records, its status, the record select and the fault counters.
+// Fault log of vote records and the fault counters.
 module nd_fault_log
   import nd_pkg::*;
   import nd_vote_pkg::*;
@@ -29,6 +29,7 @@ module nd_fault_log
 );
 
   localparam int unsigned WordW = 32;
+  localparam int unsigned WordIdxW = $clog2(FlogWords);
   localparam int unsigned GuardLsb = Xlen;
   localparam int unsigned CsrCountLast = 32'(CsrFaultCount0) + 4 * 4 - 1;
   localparam int unsigned CsrWordLast = 32'(CsrFlogWord0) + FlogWords - 1;
@@ -93,7 +94,7 @@ module nd_fault_log
   end
 
   // READ
-  function automatic logic [WordW-1:0] record_word(flog_record_t rec, logic [2:0] idx);
+  function automatic logic [WordW-1:0] record_word(flog_record_t rec, logic [WordIdxW-1:0] idx);
     logic [WordW-1:0] word;
     word = '0;
     unique case (idx)

@@ -1,4 +1,4 @@
-// Voting unit: third-slot choice, vote issue, majority, write-back correction, buckets and fault log.
+// Majority vote over the third execution of a mismatched pair.
 module nd_vote
   import nd_pkg::*;
   import nd_vote_pkg::*;

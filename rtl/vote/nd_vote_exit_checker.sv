@@ -1,7 +1,5 @@
 // Bound on the time from a vote's start to the commit or machine check of its bundle.
-module nd_vote_exit_checker
-  import nd_pkg::*;
-#(
+module nd_vote_exit_checker #(
     parameter int unsigned VoteLimit = 24
 ) (
     input logic clk_i,
@@ -22,9 +20,11 @@ module nd_vote_exit_checker
   // The age counts the cycles after cycle 0. An external access of the
   // voted bundle is released after the last vote, and its wait at C is not
   // part of the bound, so the age stops while the access is outstanding.
-  logic       retire;
-  logic       open_q;
-  logic [5:0] age_q;
+  localparam int unsigned AgeW = 6;
+
+  logic            retire;
+  logic            open_q;
+  logic [AgeW-1:0] age_q;
 
   assign retire = valid_i && (commit_i || (trap_i && !boundary_i));
 
@@ -34,16 +34,16 @@ module nd_vote_exit_checker
       age_q  <= '0;
     end else if (start_i) begin
       open_q <= 1'b1;
-      age_q  <= 6'd1;
+      age_q  <= AgeW'(1);
     end else if (retire) begin
       open_q <= 1'b0;
     end else if (open_q && !c_hold_i && age_q != '1) begin
-      age_q <= age_q + 6'd1;
+      age_q <= age_q + AgeW'(1);
     end
   end
 
   a_vote_exit :
-  assert property (open_q && age_q >= 6'(VoteLimit) |-> retire)
+  assert property (open_q && age_q >= AgeW'(VoteLimit) |-> retire)
   else $error("voted bundle still at C %0d cycles after the vote started", age_q);
 
   a_vote_bundle :

@@ -1,4 +1,4 @@
-// Voting-mode sequencer: holds the bundle at C, issues the third executions and hands back to replay.
+// Sequencer of voting mode, from the held bundle at C to the replay.
 module nd_vote_seq
   import nd_pkg::*;
   import nd_vote_pkg::*;
