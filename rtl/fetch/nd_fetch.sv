@@ -1,4 +1,4 @@
-// Fetch unit: line fetcher, fetch buffer and aligner, branch target buffer and hardware loops.
+// Instruction fetch from the ITCM to the bundle queue of D.
 module nd_fetch
   import nd_pkg::*;
 (

@@ -31,6 +31,8 @@ module nd_fetch_checker
     input logic [       1:0]           waiting
 );
 
+  localparam int unsigned QueueLines = 5;
+  localparam int unsigned OutDepth = 2;
   localparam int unsigned MaxLost = 8;
   localparam int unsigned DbgMaxLost = 10;
   localparam int unsigned RspLatency = 2;
@@ -54,14 +56,14 @@ module nd_fetch_checker
   assert property (@(posedge clk_i) disable iff (!core_rst_ni) !run |=> waiting <= $past(waiting));
 
   a_waiting_bound :
-  assert property (@(posedge clk_i) disable iff (!core_rst_ni) waiting <= 2'd2 && valid == (waiting != '0));
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) waiting <= 2'(OutDepth) && valid == (waiting != '0));
 
   a_redirect_clears :
   assert property (@(posedge clk_i) disable iff (!core_rst_ni) redirect |=> !valid);
 
   // FETCH BUFFER
   a_buffer_bound :
-  assert property (@(posedge clk_i) disable iff (!core_rst_ni) 32'(count) + 32'(f2_valid) <= 5);
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) 32'(count) + 32'(f2_valid) <= QueueLines);
 
   // The ITCM and its arbiter stay out of the core reset, so fetch must not ask them then.
   a_no_fetch_in_core_reset :
@@ -171,8 +173,6 @@ module nd_fetch_checker
   a_rsp_after_gnt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dma_rsp_valid |-> outstanding_q != 0);
 
-  // Each grant is checked on its own, so a lost response fails once and not on every later
-  // cycle.
   a_rsp_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dma_gnt |-> ##RspLatency dma_rsp_valid);
 

@@ -1,4 +1,4 @@
-// Instruction TCM with SECDED, fetch, DMA and debug arbitration, and the background scrubber.
+// Instruction TCM with SECDED, its port arbiter and a background scrubber.
 module nd_itcm
   import nd_pkg::*;
 #(
