@@ -1,4 +1,4 @@
-// Accumulator file in flops with SECDED per word, one read and one write port per arithmetic slot.
+// Accumulator file in flops, with SECDED per word.
 module nd_accfile
   import nd_pkg::*;
 (
@@ -147,6 +147,5 @@ module nd_accfile
     assign single_o[p]  = rd_en_i[p] && !through && fix;
     assign double_o[p]  = rd_en_i[p] && !through && fail;
   end
-
 
 endmodule

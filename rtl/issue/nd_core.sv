@@ -24,7 +24,7 @@ module nd_core
   nd_vote_if vote_bus ();
 
   // STAGE RECORDS
-  bundle_t r_bundle;  // picked from the registers of R AND E1 RECORDS
+  bundle_t r_bundle;  // picked in R AND E1 RECORDS
   bundle_t e1_bundle;
   bundle_t e2_q;
   bundle_t e3_q;

@@ -108,10 +108,11 @@ module nd_core_checker
   // REPLAY BUFFER
   // The buffer holds exactly the bundles in R to C and those waiting for
   // their replay, and its oldest entry is the one at C.
-  logic [ReplayIdxW:0] in_flight;
-  assign in_flight = (ReplayIdxW + 1)'(r_valid) + (ReplayIdxW + 1)'(e1_valid)
-      + (ReplayIdxW + 1)'(e2_valid) + (ReplayIdxW + 1)'(e3_valid)
-      + (ReplayIdxW + 1)'(e4_valid) + (ReplayIdxW + 1)'(c_valid);
+  localparam int unsigned CountW = ReplayIdxW + 1;
+
+  logic [CountW-1:0] in_flight;
+  assign in_flight = CountW'(r_valid) + CountW'(e1_valid) + CountW'(e2_valid) + CountW'(e3_valid)
+      + CountW'(e4_valid) + CountW'(c_valid);
 
   a_replay_count :
   assert property (replay_count == in_flight + replay_waiting);
@@ -132,33 +133,31 @@ module nd_core_checker
 
   // PROGRAM ORDER
   // Each committed bundle starts where the previous one said the next one would.
-  logic           expect_known_q;
   logic [PcW-1:0] expect_pc_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      expect_known_q <= 1'b1;
       expect_pc_q <= '0;
     end else if (commit_redirect) begin
-      expect_known_q <= 1'b1;
       expect_pc_q <= commit_redirect_pc;
     end else if (commit_now) begin
-      expect_known_q <= 1'b1;
       expect_pc_q <= c_bundle.next_pc;
     end
   end
 
   a_in_order :
-  assert property (commit_now && expect_known_q |-> c_bundle.pc == expect_pc_q);
+  assert property (commit_now |-> c_bundle.pc == expect_pc_q);
 
   // OPERANDS AT E1
   // The youngest producer of every register an E1 syllable reads must hold its
   // final value, which is what the interlock promises.
   function automatic logic stale_operand(logic [RegFieldW-1:0] field);
+    logic [RegAddrW-1:0] target;
     logic found;
     logic stale;
-    found = 1'b0;
-    stale = 1'b0;
+    target = reg_idx(field);
+    found  = 1'b0;
+    stale  = 1'b0;
     for (int unsigned stage = 0; stage < 3; stage++) begin
       // verilator lint_off UNUSEDSIGNAL
       bundle_t b;
@@ -184,29 +183,20 @@ module nd_core_checker
       endcase
       if (live && !found) begin
         for (int unsigned s = 0; s < NumAslots; s++) begin
-          if (b.aop[s].valid && b.aop[s].wb_owner && b.aop[s].wr_reg && reg_idx(
-                  b.aop[s].dst
-              ) == reg_idx(
-                  field
-              ) && reg_idx(
-                  field
-              ) != '0) begin
+          logic writes;
+          writes = b.aop[s].valid && b.aop[s].wb_owner && b.aop[s].wr_reg;
+          if (writes && reg_idx(b.aop[s].dst) == target && target != '0) begin
             found = 1'b1;
             stale |= !ready[s];
           end
         end
         for (int unsigned l = 0; l < NumLslots; l++) begin
-          if ((b.lop[l].wr_reg && reg_idx(
-                  b.lop[l].reg_idx
-              ) == reg_idx(
-                  field
-              ) || b.lop[l].wr_pair && reg_idx(
-                  reg_next(b.lop[l].reg_idx)
-              ) == reg_idx(
-                  field
-              )) && reg_idx(
-                  field
-              ) != '0) begin
+          logic [RegAddrW-1:0] low;
+          logic [RegAddrW-1:0] high;
+          low  = reg_idx(b.lop[l].reg_idx);
+          high = reg_idx(reg_next(b.lop[l].reg_idx));
+          if ((b.lop[l].wr_reg && low == target || b.lop[l].wr_pair && high == target)
+              && target != '0) begin
             found = 1'b1;
             // A load that will trap keeps rdy_e4 low and its consumers are
             // discarded with it, so only the stage is checked for loads.

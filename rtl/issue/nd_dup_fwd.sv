@@ -1,4 +1,4 @@
-// Bypass value of a split duplicate on a marked operator: its original's result in place of its own.
+// Bypass value of a split duplicate on a marked operator.
 module nd_dup_fwd
   import nd_pkg::*;
   import nd_core_pkg::*;
@@ -82,7 +82,7 @@ module nd_dup_fwd
       for (int i = 0; i < TrfEntries; i++) begin
         if (32'(dup.refreg) == i) track_e1[s].value = trf_value_i[i];
       end
-      // nearest older stage first; an original in C commits at this edge
+      // nearest older stage first, an original in C commits at this edge
       for (int st = 0; st < NumStages; st++) begin
         for (int p = 0; p < NumAslots; p++) begin
           if (!found && live[st] && 32'(dup.reffu) == p && opens(

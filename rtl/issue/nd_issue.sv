@@ -1,4 +1,4 @@
-// D stage, which routes the syllables of a bundle to their slots and decodes them.
+// D stage, routing and decoding the syllables of a bundle.
 module nd_issue
   import nd_pkg::*;
   import nd_core_pkg::*;
@@ -35,18 +35,14 @@ module nd_issue
     doubled = '0;
     slot_missing = 1'b0;
     for (int unsigned i = 0; i < MaxSyl; i++) begin
+      logic [SlotIdW-1:0] slot;
+      slot = syl_slot(syl_i[i]);
       if (i < 32'(nsyl_i)) begin
-        if (32'(syl_slot(
-                syl_i[i]
-            )) >= NumSlotIds || (32'(syl_slot(
-                syl_i[i]
-            )) >= NumAslots && syl_slot(
-                syl_i[i]
-            ) < SlotL0)) begin
+        if (32'(slot) >= NumSlotIds || (32'(slot) >= NumAslots && slot < SlotL0)) begin
           slot_missing = 1'b1;
         end
         for (int unsigned k = 0; k < NumSlotIds; k++) begin
-          if (32'(syl_slot(syl_i[i])) == k) begin
+          if (32'(slot) == k) begin
             doubled[k] |= (hit[k] != '0);
             hit[k][i] = 1'b1;
             routed[k] |= syl_i[i];

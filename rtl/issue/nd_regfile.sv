@@ -1,4 +1,4 @@
-// Register file in flops with SECDED per word, corrected on read and written back, with write-through.
+// Register file in flops, with SECDED per word.
 module nd_regfile
   import nd_pkg::*;
 #(
@@ -161,6 +161,5 @@ module nd_regfile
       end
     end
   end
-
 
 endmodule

@@ -1,4 +1,4 @@
-// Issue interlock that holds a bundle in D until every operand it reads will be in the bypass at E1.
+// Issue interlock of the bundle in D.
 module nd_scoreboard
   import nd_pkg::*;
   import nd_core_pkg::*;
