@@ -702,6 +702,12 @@ void nd_model_stuck_value(int slot, int unit, long long value)
     vote_stuck_value(slot, unit, (uint64_t)value);
 }
 
+void nd_model_stuck_bits(int slot, int unit, long long mask, long long value)
+{
+  if (slot >= 0 && slot < NUM_ASLOTS && (unit == 0 || unit == 1))
+    vote_stuck_bits(slot, unit, (uint64_t)mask, (uint64_t)value);
+}
+
 void nd_model_set_cycle(long long cycle) { vote_set_cycle((uint64_t)cycle); }
 int nd_model_vote_records(void) { return vote_records(); }
 int nd_model_vote_warnings(void) { return vote_warnings(); }

@@ -89,6 +89,7 @@ void nd_model_corrupt_clear(void);
 void nd_model_mcheck_at(unsigned int pc, int mcause);
 void nd_model_corrupt_unit(int slot, int unit, int enable);
 void nd_model_stuck_value(int slot, int unit, long long value);
+void nd_model_stuck_bits(int slot, int unit, long long mask, long long value);
 void nd_model_stuck_fma_flags(int slot, int mask, int value);
 
 /* VOTING */

@@ -103,6 +103,12 @@ import "DPI-C" function void nd_model_stuck_value(
   input int unit,
   input longint value
 );
+import "DPI-C" function void nd_model_stuck_bits(
+  input int slot,
+  input int unit,
+  input longint mask,
+  input longint value
+);
 import "DPI-C" function void nd_model_stuck_fma_flags(
   input int slot,
   input int mask,

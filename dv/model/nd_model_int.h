@@ -346,6 +346,7 @@ int mpu_allows(uint32_t addr, uint32_t user_bit);
 void vote_reset(void);
 void vote_set_cycle(uint64_t cycle);
 void vote_stuck_value(int slot, int unit, uint64_t value);
+void vote_stuck_bits(int slot, int unit, uint64_t mask, uint64_t value);
 int vote_stuck_harmless(const aop_t *op, int slot);
 int vote_stuck_lane(int slot, int lane, int64_t *value);
 void vote_begin(void);

@@ -51,6 +51,7 @@ static struct {
   int ncompares;
   uint32_t stuck_known; /* one bit per slot and unit: the stuck value is known */
   uint64_t stuck_value[NUM_ASLOTS][4];
+  uint64_t stuck_mask[NUM_ASLOTS][4]; /* bits held at stuck_value, the rest follow the result */
   uint8_t since_clear[NUM_ASLOTS][4]; /* commits since a clear run cleared the mark */
   uint8_t uncertain[NUM_ASLOTS][4];   /* the bucket may be one lower than modelled */
 } vote;
@@ -128,12 +129,19 @@ static int buckets_nonzero(int slot)
 /* STUCK OPERATORS */
 void vote_stuck_value(int slot, int unit, uint64_t value)
 {
-  vote.stuck_known |= 1u << (4 * slot + unit);
-  vote.stuck_value[slot][unit] = value;
+  vote_stuck_bits(slot, unit, ~(uint64_t)0, value);
 }
 
-/* A stuck ALU or shifter whose value equals the right result does no harm.
- * Stuck MAC lanes are followed through the opcode (arith_mac_stuck). */
+void vote_stuck_bits(int slot, int unit, uint64_t mask, uint64_t value)
+{
+  vote.stuck_known |= 1u << (4 * slot + unit);
+  vote.stuck_value[slot][unit] = value;
+  vote.stuck_mask[slot][unit] = mask;
+}
+
+/* A stuck ALU or shifter whose held bits equal those of the right result
+ * does no harm. Stuck MAC lanes are followed through the opcode
+ * (arith_mac_stuck) and are stuck on every bit. */
 int vote_stuck_harmless(const aop_t *op, int slot)
 {
   int unit = op->opclass == CLASS_SHF ? 1 : 0;
@@ -141,7 +149,7 @@ int vote_stuck_harmless(const aop_t *op, int slot)
     return 0;
   if (!((vote.stuck_known >> (4 * slot + unit)) & 1))
     return 0;
-  return (uint32_t)vote.stuck_value[slot][unit] == (uint32_t)op->value;
+  return (uint32_t)((vote.stuck_value[slot][unit] ^ op->value) & vote.stuck_mask[slot][unit]) == 0;
 }
 
 int vote_stuck_lane(int slot, int lane, int64_t *value)

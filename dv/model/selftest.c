@@ -558,6 +558,20 @@ static void test_voting(void)
   run(1);
   check("harmful stuck-at", nd_model_get_csr(0x020), 0x1);
 
+  /* one bit held at zero is wrong only where the right result has it set */
+  start();
+  set_reg(1, 3);
+  run(1);
+  nd_model_corrupt_unit(0, 0, 1);
+  nd_model_stuck_bits(0, 0, 0x10, 0);
+  pair_add(0, 1, 2);
+  run(1);
+  check("held bit that agrees", nd_model_get_csr(0x020), 0);
+  set_reg(3, 0x10);
+  run(1);
+  check("held bit that differs", nd_model_get_csr(0x020), 0x1);
+  check("majority under a held bit", nd_model_get_reg(3), 0x10);
+
   /* a stuck lane counts only where it changes the result or the flag */
   start();
   BUNDLE(arith_imm(0, 0x17, 1, 0, 0x8000, 0, 0, 1), arith_imm(1, 0x17, 1, 0, 0x8000, 1, 0, 0));
