@@ -27,8 +27,9 @@ module tb_fault_inject
   // half only. stuck holds VALUE from the start of the program.
   //
   // hold keeps the bits of MASK at the bits of VALUE from the start of the
-  // program, while the other bits follow the net. It is never told to the
-  // model, so PC must be -.
+  // program, while the other bits follow the net. On alu and shf the model
+  // can be told (any PC), and then counts a result as wrong only where a
+  // held bit differs from the right one. On other nets PC must be -.
   //
   // mac is the MAC-class result, which the one-pass opcodes deliver on
   // mac_result in E3 and MAC32 and MUL32 on long_result in E4 (see MAC
@@ -114,6 +115,44 @@ module tb_fault_inject
   int mark_cycle = -1;
   int unsigned fault_events = 0;
 
+  // +CYCLE_LOG=FILE writes the PC and cycle of every commit, counted from
+  // the first commit. +CYCLE_BASE=FILE reads the log of the fault-free run,
+  // whose commits must come in the same order. A vote then costs the delay
+  // of the second commit after its first fault_event_o pulse (the bundle
+  // after the voted one) less the delay before that pulse, each within
+  // +MARK_LIMIT. +CYCLE_SAME instead requires the fault-free cycle at
+  // every commit and no vote.
+  string cycle_log = "";
+  string cycle_base = "";
+  bit cycle_same = 1'b0;
+  int cycle_log_fd = 0;
+  logic [PcW-1:0] base_pc[$];
+  int base_cycle[$];
+  int unsigned cost_cycle = 0;
+  int first_commit = -1;
+  int unsigned commit_index = 0;
+  bit order_broken = 1'b0;
+  int last_delay = 0;
+  int vote_before = 0;
+  int vote_commits = -1;  // commits since the vote's first pulse, -1 while none is open
+  logic [PcW-1:0] vote_pc;
+  int vote_costs[$];
+
+
+  task automatic read_cycle_base();
+    int fd = $fopen(cycle_base, "r");
+    logic [PcW-1:0] pc;
+    int cycle;
+    if (fd == 0) $fatal(1, "cost: cannot open %s", cycle_base);
+    while ($fscanf(
+        fd, "%h %d\n", pc, cycle
+    ) == 2) begin
+      base_pc.push_back(pc);
+      base_cycle.push_back(cycle);
+    end
+    $fclose(fd);
+    if (base_pc.size() == 0) $fatal(1, "cost: no commit in %s", cycle_base);
+  endtask
 
   function automatic int target_of(string net, int slot);
     int unit;
@@ -173,8 +212,10 @@ module tb_fault_inject
     entry.cycle = 0;
     if (mode == "flip" && is_agu(entry.target) && entry.tell_model)
       $fatal(1, "inject: +INJ%0d, a flipped AGU copy is retried, so PC must be -", index);
-    if (entry.hold && entry.tell_model)
-      $fatal(1, "inject: +INJ%0d, the model cannot follow a hold, so PC must be -", index);
+    if (entry.hold && entry.tell_model && (entry.target >= int'(AguBase) || entry.target % 4 > 1))
+      $fatal(
+          1, "inject: +INJ%0d, the model follows a hold on alu and shf only, so PC must be -", index
+      );
     if ((mode != "stuck" && mode != "flip" && mode != "flip2" && mode != "hold") ||
         entry.target < 0 || pc == "")
       $fatal(1, "inject: cannot read +INJ%0d=%s", index, spec);
@@ -213,6 +254,9 @@ module tb_fault_inject
     if ($value$plusargs("MARK_PC=%h", mark_pc)) mark_enable = 1'b1;
     void'($value$plusargs("MARK_BASE=%d", mark_base));
     void'($value$plusargs("MARK_LIMIT=%d", mark_limit));
+    void'($value$plusargs("CYCLE_LOG=%s", cycle_log));
+    cycle_same = $test$plusargs("CYCLE_SAME");
+    if ($value$plusargs("CYCLE_BASE=%s", cycle_base)) read_cycle_base();
   end
 
   // ARMING
@@ -251,6 +295,10 @@ module tb_fault_inject
           tb_pkg::nd_model_stuck_value(injects[i].target / 4, injects[i].target % 4,
                                        longint'(injects[i].value));
         if (!window_enable) tell_stuck(i, 1'b1);
+      end else if (injects[i].hold) begin
+        tb_pkg::nd_model_stuck_bits(injects[i].target / 4, injects[i].target % 4,
+                                    longint'(injects[i].mask), longint'(injects[i].value));
+        tb_pkg::nd_model_corrupt_unit(injects[i].target / 4, injects[i].target % 4, 1);
       end else if (injects[i].occurrence <= 1) begin
         tb_pkg::nd_model_corrupt(injects[i].pc, slot_of(injects[i].target));
       end
@@ -601,6 +649,81 @@ module tb_fault_inject
       mark_cycle = int'(tb_top.u_monitor.cycle);
   end
 
+  // RECOVERY COST PER VOTE
+  function automatic void close_vote(int delay);
+    int cost = delay - vote_before;
+    vote_costs.push_back(cost);
+    $display("cost: vote %0d at pc %h, %0d extra cycles", vote_costs.size(), vote_pc, cost);
+    tb_pkg::check(cost <= mark_limit, $sformatf(
+                  "cost: vote %0d at pc %h took %0d extra cycles, limit %0d",
+                  vote_costs.size(),
+                  vote_pc,
+                  cost,
+                  mark_limit
+                  ));
+    vote_commits = -1;
+  endfunction
+
+  function automatic void cost_commit(logic [PcW-1:0] pc);
+    int cycle;
+    int delay;
+    if (first_commit < 0) first_commit = int'(cost_cycle);
+    cycle = int'(cost_cycle) - first_commit;
+    if (cycle_log_fd != 0) $fdisplay(cycle_log_fd, "%h %0d", pc, cycle);
+    if (base_pc.size() != 0 && !order_broken) begin
+      if (commit_index >= base_pc.size() || base_pc[commit_index] != pc) begin
+        order_broken = 1'b1;
+        tb_pkg::check(1'b0, $sformatf(
+                      "cost: commit %0d at pc %h, the fault-free run has %s",
+                      commit_index,
+                      pc,
+                      commit_index >= base_pc.size() ? "fewer commits" : $sformatf(
+                          "pc %h", base_pc[commit_index]
+                      )
+                      ));
+      end else begin
+        delay = cycle - base_cycle[commit_index];
+        if (cycle_same && delay != 0 && last_delay == 0)
+          tb_pkg::check(1'b0, $sformatf(
+                        "cost: commit %0d at pc %h comes %0d cycles after the fault-free run",
+                        commit_index,
+                        pc,
+                        delay
+                        ));
+        last_delay = delay;
+        if (vote_commits >= 0) begin
+          vote_commits++;
+          if (vote_commits == 1) vote_pc = pc;
+          if (vote_commits == 2) close_vote(delay);
+        end
+      end
+    end
+    commit_index++;
+  endfunction
+
+  // A second pulse before the voted bundle commits belongs to another pair
+  // of the same bundle.
+  always @(posedge clk_i) begin
+    if (armed && tb_top.rst_ni && (cycle_log != "" || base_pc.size() != 0)) begin
+      cost_cycle++;
+      if (tb_top.fault_event_o && base_pc.size() != 0) begin
+        if (vote_commits > 0) close_vote(last_delay);
+        if (vote_commits < 0) begin
+          vote_before  = last_delay;
+          vote_commits = 0;
+        end
+      end
+      if (tb_top.u_dut.u_core.trace.valid) cost_commit(tb_top.u_dut.u_core.trace.pc);
+    end
+  end
+
+  always @(posedge tb_top.fetch_enable_i) begin
+    if (cycle_log != "" && cycle_log_fd == 0) begin
+      cycle_log_fd = $fopen(cycle_log, "w");
+      if (cycle_log_fd == 0) $fatal(1, "cost: cannot write %s", cycle_log);
+    end
+  end
+
   // END OF TEST
   // Runs when finish_test raises traffic_stop, ahead of the closing line.
   always @(posedge tb_top.traffic_stop) begin
@@ -651,7 +774,29 @@ module tb_fault_inject
     if (ext_reads_expected >= 0)
       tb_pkg::check(ar_count == ext_reads_expected, $sformatf(
                     "inject: %0d reads on m_axi, expected %0d", ar_count, ext_reads_expected));
+    if (cycle_log_fd != 0) $fclose(cycle_log_fd);
+    if (base_pc.size() != 0) report_cost();
   end
+
+  function automatic void report_cost();
+    int total = 0;
+    tb_pkg::check(vote_commits != 0, "cost: a voted bundle that never committed");
+    if (vote_commits > 0) close_vote(last_delay);
+    foreach (vote_costs[i]) total += vote_costs[i];
+    $display("cost: %0d commits, %0d votes, %0d extra cycles at the last commit, %0d %s",
+             commit_index, vote_costs.size(), last_delay, total, "in the votes");
+    tb_pkg::check(commit_index == base_pc.size(), $sformatf(
+                  "cost: %0d commits, the fault-free run has %0d", commit_index, base_pc.size()));
+    if (cycle_same) begin
+      tb_pkg::check(fault_events == 0 && last_delay == 0, $sformatf(
+                    "cost: %0d votes and %0d extra cycles, expected the fault-free run",
+                    fault_events,
+                    last_delay
+                    ));
+    end else begin
+      tb_pkg::check(vote_costs.size() != 0, "cost: no vote to measure");
+    end
+  endfunction
 
 endmodule
 
