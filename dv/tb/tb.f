@@ -17,6 +17,7 @@ tb_stream.sv
 tb_bank_monitor.sv
 tb_bank_monitor_bind.sv
 tb_ext_hold.sv
+tb_replay_watch.sv
 tb_apb_match.sv
 tb_tmr_upset.sv
 tb_irq_check.sv
