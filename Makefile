@@ -63,8 +63,8 @@ elab:
 # TESTS
 # The voting targets measure the recovery cost and run the random
 # programs with one injection each (see VOTING RECOVERY COST below).
-test: top-tests unit model-test agu-rtl known-rtl vote-delay vote-random vote-marked vote-kernel-flip \
-  debug-steps faults-ci formal-miter-sim
+test: top-tests unit model-test agu-rtl known-rtl vote-delay vote-delay-stuck vote-random vote-marked \
+  vote-kernel-flip debug-steps faults-ci formal-miter-sim
 
 # Every user of the model's programs waits for one build of them.
 model-build:
@@ -603,7 +603,7 @@ $(foreach k,$(filter fir_short_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k)
 $(foreach k,$(filter arf_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := arf))
 $(foreach k,$(filter fft_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := fft))
 
-.PHONY: vote-delay vote-delay-long vote-marked vote-random
+.PHONY: vote-delay vote-delay-long vote-delay-stuck vote-marked vote-random
 
 # Random programs with one flip or stuck-at each, from
 # dv/tests/cases/random_vote_seeds.txt
@@ -653,6 +653,21 @@ VOTE_LONG_TESTS := vote_long-fma vote_long-mul32 vote_long-mul32_result vote_lon
 
 vote-delay-long: top-vote_long-clean
 	$(call vote_delay,vote_long-clean,$(VOTE_LONG_TESTS))
+
+# A stuck-at on bit 4 of the A0 ALU that mismatches one compare in four of a
+# loop, against the commit cycles of the fault-free run: each vote within 24
+# extra cycles, and with the operator retired beforehand the fault-free
+# cycle at every commit.
+VOTE_STUCK_TESTS := vote_stuck_bit vote_stuck_bit-marked
+
+vote-delay-stuck: top-vote_stuck_bit-clean
+	status=0; \
+	for test in $(VOTE_STUCK_TESTS); do \
+	  bash dv/scripts/run_test.sh -n $(SEED) -o $(BUILD)/top/$$test-cost $$test \
+	    +CYCLE_BASE=$(BUILD)/top/vote_stuck_bit-clean/cycles.txt || status=1; \
+	  grep "^cost: " $(BUILD)/top/$$test-cost/sim.log | sed "s/^/$$test: /"; \
+	done; \
+	exit $$status
 
 vote-marked: $(addprefix kernel-,$(VOTE_MARKED_KERNELS))
 
