@@ -123,7 +123,10 @@ First review
      - top-vote_sticky, top-vote_sticky-tmr, top-vote_clear, make
        vote-kernel-flip (one flip at six placements of each kernel, within
        24 extra cycles), make vote-marked (kernels with a marked operator
-       in the fault-free cycle count)
+       in the fault-free cycle count), make vote-delay-stuck (one result
+       bit of the A0 ALU stuck, mismatching one compare in four of a loop:
+       each vote within 24 extra cycles, and the fault-free count with the
+       operator retired first)
    * - A proof bounded at depth 30 cannot contain a 24-cycle voting window
        that starts at about step 10.
      - medium
@@ -320,17 +323,19 @@ faulty copies are deliberate test bugs and are not part of the tree.
      - low
      - None needed in the RTL. Every halt and every trap, the machine
        check of a vote included, restarts fetch from C and empties the
-       buffer. The Core pipeline note (Replay buffer) now names both. In
-       the tests a breakpoint on a replayed bundle finds the buffer
-       drained, because the replay issues one entry a cycle and is done
-       before the first replayed bundle reaches C. Only a long hold of E1
-       by the load-store unit in the replay could leave entries waiting
-       there, and no test reaches that. Waiting entries meet a halt at the
-       boundary after a vote.
+       buffer. The Core pipeline note (Replay buffer) now names both. A
+       breakpoint on a replayed bundle finds the buffer drained when the
+       replay issues one entry a cycle, because it is done before the
+       first replayed bundle reaches C. A hold of E1 by the load-store
+       unit in the replay leaves entries waiting there, and waiting
+       entries also meet a halt at the boundary after a vote.
      - top-dbg_break (breakpoint on a replayed bundle), top-dbg_vote
        (halts at the boundary after the vote with entries waiting),
        top-dbg_vote_mcheck and top-vote_nomaj (machine check of a vote
-       with entries waiting), all under the new assertion
+       with entries waiting), top-dbg_replay_hold and
+       top-dbg_replay_hold-request (a breakpoint and halt requests at the
+       bundle ahead of a load held in E1 in the replay, with entries
+       waiting), all under the new assertion
 
 Closure review
 --------------

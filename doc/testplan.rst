@@ -58,8 +58,8 @@ machine shared with other work. An empty cell means that none is stated.
      -
    * - make test
      - top-tests, unit, model-test, agu-rtl, known-rtl, vote-delay,
-       vote-random, vote-marked, vote-kernel-flip, debug-steps, faults-ci
-       and formal-miter-sim
+       vote-delay-stuck, vote-random, vote-marked, vote-kernel-flip,
+       debug-steps, faults-ci and formal-miter-sim
      - yes
      -
    * - make top-tests
@@ -163,6 +163,12 @@ machine shared with other work. An empty cell means that none is stated.
      - vote_long-clean, then vote_long-fma, -mul32, -mul32_result,
        -mul32_flip and -four in the same way
      - no, vote-sweep runs it
+     -
+   * - make vote-delay-stuck
+     - vote_stuck_bit-clean, then vote_stuck_bit and vote_stuck_bit-marked
+       against its commit cycles. Fails a vote over 24 extra cycles, and
+       for -marked any commit away from its fault-free cycle.
+     - yes
      -
    * - make vote-marked
      - fir_short, arf and fft with each operator they use marked alone (24
@@ -555,6 +561,9 @@ dv/tb/tb_irq_check.sv               interrupt schedules and the doorbell
                                     word, the request at every boundary,
                                     the source taken and the entry timing,
                                     the order of entries and returns
+dv/tb/tb_replay_watch.sv            tagged bundles followed through E1 over a
+                                    vote and its replay, replay entries
+                                    still waiting at a debug halt
 dv/tb/tb_dma_hole.sv                DMA reads of the unmapped window beside
                                     mapped reads, checked against the model
 dv/tb/tb_watchdog.sv                cycle limit
@@ -616,7 +625,9 @@ VALUE,MASK,PC[,N]                  alu, shf, lane0, lane1, mac, fma, fmaflags
                                    (load-store slot), model told for
                                    execution N of bundle PC, or not with -.
                                    fmaflags is matched on the FMA result
-                                   and forces only the bits of MASK
+                                   and forces only the bits of MASK. hold
+                                   keeps only the bits of MASK at VALUE,
+                                   and the model is told on alu and shf
 +INJ_WINDOW=START,END              stuck-ats held only from the commit of
                                    START to the commit of END
 +INJ_DMA=ADDR,SIZE,STRB,DATA,      one DMA write DELAY cycles after fetch
@@ -668,6 +679,18 @@ COUNT,HOLD                         the jth commit of PC, for the first
                                    buffered store to their doubleword, and
                                    at least H DCTRL.HALT writes find the
                                    store buffer holding a store
++APB_GAP=N                         at most N idle cycles before an APB
+                                   transfer (7 by default)
++REPLAY_TAGS=SLOT,BASE,            ALU results BASE + n of that slot tag
++REPLAY_WAITING=N                  bundle n in E1, and at least N debug
+                                   halts at C in a replay must find replay
+                                   entries still waiting
++CYCLE_LOG=FILE                    PC and cycle of every commit, counted
+                                   from the first commit
++CYCLE_BASE=FILE, +CYCLE_SAME      the same commits as in FILE, each vote
+                                   within +MARK_LIMIT extra cycles (24),
+                                   or with +CYCLE_SAME the cycles of FILE
+                                   at every commit and no vote
 =================================  ==========================================
 
 While rst_ni is low we check in every cycle after the first edge that
@@ -990,6 +1013,13 @@ tb_fault_inject.sv.
        permanence, buckets, clear runs, VOTECFG, LEAKPERIOD, the leak
        counter) during DMA traffic, with no effect on the trace.
      -
+   * - vote_stuck_bit
+     - Bit 4 of A0's ALU result stuck at zero in a loop of 64 passes,
+       whose A0 and A1 pair mismatches in four passes of every sixteen:
+       voted, cleared by the agreeing run after it, voted again and
+       permanent. -marked retires the operator over APB before fetch, and
+       -clean has no fault. make vote-delay-stuck measures each vote.
+     - 12
    * - random_vote_N
      - make vote-random: programs from randprog.py, one per line of
        dv/tests/cases/random_vote_seeds.txt, each with one flip or one
@@ -1293,6 +1323,20 @@ Debug tests:
        watchpoint on the store of a pass some 60 passes ahead written
        while it runs, then a breakpoint on the last bundle, each followed
        by the halt, DSTATUS, DPC and state read.
+   * - dbg_replay_hold
+     - Sixteen passes of a vote on an A0 and A1 pair, the duplicate on A1
+       stuck. Before the vote the load two bundles behind the voted one
+       reads the stuck address from the bypass and passes E1. In the
+       replay it reads the voted address, which the store of the bundle
+       ahead is writing, so the load-store unit holds it in E1. A
+       breakpoint on that bundle ahead halts it at C in every pass with
+       replay entries still waiting (tb_replay_watch.sv), and RESUME must
+       commit it and the rest in program order.
+   * - dbg_replay_hold-request
+     - The same program with DCTRL.HALT written one cycle later in each
+       pass, from the vote's first cycle on, so that the request is taken
+       at the boundary after the vote, at the bundle ahead of the held
+       load with entries waiting, and after the replay.
    * - dbg_vote-softreset
      - The dbg_vote program with SOFTRESET written while a vote runs
        (in_vote, +SOFT_VOTE checks the write's setup cycle). The core halts
@@ -1658,6 +1702,22 @@ tests also under Verilator (make vtop-NAME). All passed. dbg_vote,
 dbg_vote_mcheck and vote_nomaj reach a halt or a trap with replay entries
 still waiting.
 
+dbg_replay_hold and dbg_replay_hold-request reach a halt at C in a replay
+whose entries wait behind a load that the load-store unit holds in E1. A
+hold caused by the program's own accesses also holds the same bundle before
+the vote and stops issue there, so the replay never falls behind the first
+issue. The load therefore reads another address before the vote, taken
+from the stuck duplicate's value in the bypass. tb_replay_watch.sv reads
+the A2 ALU result, a tag that each bundle writes, and the vote sequencer
+state, both hooks of :doc:`interface`, and reports the bundle issued last
+before the vote and the bundle held in E1 at each halt. With seed 1, under
+the project simulator and Verilator alike, each of the 16 breakpoint halts
+found the load's bundle held in E1 for 4 cycles and bundle 4 issued before
+the vote, so at least one entry waiting (two by the pipeline, because the
+bundle in R at the vote is not seen). Of the 16 requests, 6 were taken at
+the boundary after the vote, 6 at the bundle ahead of the held load with
+entries waiting and 4 later in the replay.
+
 The fault and review tests are run and tracked with tb_fault_inject.sv.
 Every test that injects a fault also checks that fault_event_o pulsed once
 per fault-log record of the model, and that no vote or bucket read fell
@@ -1675,6 +1735,9 @@ auto-regression loop, one flip, 6 places   12 each       make vote-kernel-flip
 short FIR, one flip, 6 places              12 each       make vote-kernel-flip
 FFT stage, one flip, 6 places              12 each       make vote-kernel-flip
 the three kernels, one operator marked     0 (24 runs)   make vote-marked
+bit 4 of the A0 ALU stuck at zero, each    12, 12        make vote-delay-stuck
+of the two votes of a 64-pass loop
+the same with the A0 ALU retired first     0             make vote-delay-stuck
 =========================================  ============  ===================
 
 The limit is 24 cycles for a first detection and the fault-free count for
