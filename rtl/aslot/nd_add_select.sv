@@ -48,7 +48,7 @@ module nd_add_select #(
     assign block_carry[k+1] = block_carry[k] ? sum_set[PartW] : sum_clear[PartW];
   end
 
-  // the carry out of the top block is not needed
+  // UNUSED CARRY OUT
   logic unused_carry;
   assign unused_carry = block_carry[NumBlocks];
 

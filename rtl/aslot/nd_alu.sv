@@ -17,10 +17,8 @@ module nd_alu
   localparam logic [HalfW-1:0] LaneMaxNeg = {1'b1, {(HalfW - 1) {1'b0}}};
 
   // ADDER AND SUBTRACTOR
-  // The subtractor serves SUB, SUBS, the compares and MIN/MAX; its carry out
-  // gives the unsigned order and its overflow the signed one. Both run in
-  // parallel and the opcode picks one at the end, because the opcode decode
-  // is as slow as the operands that come through the bypass.
+  // Both run in parallel and the opcode picks one at the end, because the
+  // opcode decode is as slow as the operands that come through the bypass.
   logic            subtract;
   logic [Xlen-1:0] addend;
   logic [  Xlen:0] sum_plus;

@@ -1,4 +1,4 @@
-// One arithmetic slot: ALU, shifter, two MAC lanes and an FMA with their E2 to C registers.
+// One arithmetic slot with its ALU, shifter, MAC lanes and FMA.
 module nd_aslot
   import nd_pkg::*;
   import nd_aslot_pkg::*;
@@ -254,14 +254,14 @@ module nd_aslot
 
   always_ff @(posedge clk_i) begin
     if (io.en_e3) begin
-      ctl_e3    <= ctl_e2;
-      extract_shifted_e3 <= extract_shifted_e2;
+      ctl_e3               <= ctl_e2;
+      extract_shifted_e3   <= extract_shifted_e2;
       extract_increment_e3 <= extract_increment_e2;
-      res_e3_q  <= res_e2_q;
-      sat_e3_q  <= sat_e2_q;
-      sum_e3    <= long_product(kind_e2) ? first_pass_sum : LongW'($signed(term_e2));
-      prod_e3   <= two_pass_e2_q ? lane_result : prod_e2;
-      acc_e3    <= acc_e2;
+      res_e3_q             <= res_e2_q;
+      sat_e3_q             <= sat_e2_q;
+      sum_e3               <= long_product(kind_e2) ? first_pass_sum : LongW'($signed(term_e2));
+      prod_e3              <= two_pass_e2_q ? lane_result : prod_e2;
+      acc_e3               <= acc_e2;
     end
   end
 

@@ -1,4 +1,4 @@
-// IEEE 754 fused multiply-add of an arithmetic slot, E1 to E4, one syllable per cycle.
+// IEEE 754 fused multiply-add of an arithmetic slot.
 module nd_fma
   import nd_pkg::*;
 #(

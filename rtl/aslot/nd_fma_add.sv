@@ -1,4 +1,4 @@
-// E3 of the FMA: adds or subtracts product and addend and counts leading zeros.
+// Sum or difference of product and addend in FMA stage E3, with its leading zeros.
 module nd_fma_add #(
     parameter  int unsigned FracW  = 23,
     localparam int unsigned SigW   = FracW + 1,

@@ -1,4 +1,4 @@
-// E2 of the FMA: aligns the addend significand against the product in the sum frame.
+// Alignment of the addend significand against the product in FMA stage E2.
 module nd_fma_align #(
     parameter  int unsigned ExpW     = 8,
     parameter  int unsigned FracW    = 23,
@@ -8,7 +8,7 @@ module nd_fma_align #(
 ) (
     input logic [SigW-1:0] addend_sig,
     input logic [ExpW-1:0] addend_exp,
-    input  logic signed [ExpCalcW-1:0] distance,    // places the addend LSB sits below its highest place
+    input logic signed [ExpCalcW-1:0] distance,  // addend shift down from the frame top
     output logic [FrameW-1:0] addend,
     output logic sticky,
     output logic signed [ExpCalcW-1:0] frame_exp  // biased exponent of frame bit 0

@@ -1,6 +1,4 @@
 // Attaches the FMA checker to every FMA.
-// The checker reads the rounded result and flags ahead of the output nets,
-// because the testbench forces faults on those nets.
 bind nd_fma nd_fma_checker #(
     .ExpW (ExpW),
     .FracW(FracW)
@@ -11,6 +9,6 @@ bind nd_fma nd_fma_checker #(
     .en_e2 (en_e2),
     .en_e3 (en_e3),
     .en_e4 (en_e4),
-    .result(result_e4),
+    .result(result_e4),  // ahead of the forced output nets
     .flags (flags_e4)
 );

@@ -1,4 +1,4 @@
-// E4 of the FMA: normalizes, rounds once and packs the result with its flags.
+// Normalization, single rounding and packing of the FMA result in E4.
 module nd_fma_round
   import nd_pkg::*;
 #(

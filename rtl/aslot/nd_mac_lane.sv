@@ -1,4 +1,4 @@
-// One MAC lane: a 17x17 signed multiplier with per-operand sign control.
+// One MAC lane, a 17x17 signed multiplier with a sign control per operand.
 module nd_mac_lane
   import nd_pkg::*;
   import nd_aslot_pkg::*;

@@ -4,7 +4,7 @@ module nd_shifter
 (
     input  aop_e            opcode,
     input  logic [Xlen-1:0] a,
-    // Only the low bits of s2 give the amount; the rest is ignored by definition.
+    // only the low bits give the amount
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [Xlen-1:0] b,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -76,8 +76,8 @@ module nd_shifter
   end
 
   // BIT COUNTS
-  // Redundant sign bits are the leading zeros of the neighbour differences;
-  // bit 0 is forced so that 0 and -1 count Xlen - 1.
+  // Redundant sign bits are the leading zeros of the neighbour differences.
+  // Bit 0 is forced, so that 0 and -1 count Xlen - 1.
   logic [CountW-1:0] zeros;
   logic [CountW-1:0] sign_bits;
 
