@@ -1,4 +1,4 @@
-// Latch-based clock gate; synthesis maps it to the PDK's integrated gate cell.
+// Latch-based clock gate, mapped to the integrated gate cell of the PDK.
 module nd_clock_gate (
     input  logic clk_i,
     input  logic en_i,

@@ -37,7 +37,7 @@ module nd_ram_sp #(
     end
   end
 
-  // plain always: the array also has an initial block, which always_ff forbids
+  // A plain always, because always_ff forbids the initial block of the array.
   always @(posedge clk_i) begin
     if (ce_i) begin
       if (we_i) begin

@@ -1,4 +1,4 @@
-// SECDED check and correction of one word; a single error is corrected, a double one flagged.
+// SECDED check and correction of one word.
 module nd_secded_dec #(
     parameter  int unsigned DataW  = 32,
     localparam int unsigned CheckW = nd_secded_pkg::parity_bits(DataW) + 1
@@ -24,8 +24,8 @@ module nd_secded_dec #(
   );
 
   assign syndrome   = recomputed[HamW-1:0] ^ check_i[HamW-1:0];
-  // the recomputed overall bit covers the data, so adding the recomputed
-  // Hamming bits and the received check bits gives the parity of the codeword
+  // The recomputed overall bit covers only the data, so the recomputed Hamming
+  // bits and the received check bits are added to give the codeword parity.
   assign parity_err = recomputed[HamW] ^ (^recomputed[HamW-1:0]) ^ (^check_i);
 
   always_comb begin

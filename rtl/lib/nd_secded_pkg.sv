@@ -2,11 +2,11 @@
 package nd_secded_pkg;
 
   function automatic int unsigned parity_bits(int unsigned data_w);
-    int unsigned p = 1;
-    while ((1 << p) < data_w + p + 1) begin
-      p++;
+    int unsigned bits = 1;
+    while ((1 << bits) < data_w + bits + 1) begin
+      bits++;
     end
-    return p;
+    return bits;
   endfunction
 
   // codeword position (1-based, never a power of two) of data bit i
