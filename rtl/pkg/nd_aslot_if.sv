@@ -3,7 +3,7 @@ interface nd_aslot_if;
   import nd_pkg::*;
 
   // E1 OPERANDS, AFTER THE BYPASS
-  logic             e1_live;  // a syllable sits in E1, held or not; steers the lanes only
+  logic             e1_live;  // a syllable sits in E1, held or not, for the lanes only
   logic             e1_valid;  // it leaves E1 in this cycle
   aop_t             e1_op;
   logic [ Xlen-1:0] e1_a;

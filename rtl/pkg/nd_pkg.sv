@@ -2,8 +2,8 @@
 package nd_pkg;
 
   // BUILD PARAMETERS
-  // The proof build is selected with +define+ND_PROOF and keeps every
-  // pipeline depth; only the slot count and the widths shrink.
+  // The proof build (ND_PROOF) keeps every pipeline depth and shrinks only
+  // the slot count and the widths.
 `ifdef ND_PROOF
   localparam int unsigned NumAslots = 3;
   localparam int unsigned Xlen = 8;
@@ -46,7 +46,7 @@ package nd_pkg;
     HaltWatch = 3'd5  // data watchpoint
   } halt_reason_e;
 
-  // Core state reached over APB while halted
+  // core state spaces of the debug port
   typedef enum logic [2:0] {
     DbgReg = 3'd0,  // idx 0 to NumRegs-1
     DbgAccLow = 3'd1,  // accumulator bits 31:0
@@ -210,18 +210,18 @@ package nd_pkg;
     OpExtr = 6'h3c
   } aop_e;
 
-  // MAC control bits (ctl field)
+  // MAC CONTROL BITS
   localparam int unsigned CtlUns1 = 0;  // src1 lanes unsigned
   localparam int unsigned CtlUns2 = 1;  // src2 lanes unsigned
   localparam int unsigned CtlNeg = 2;  // subtract the product
   localparam int unsigned CtlZero = 3;  // start from zero, not the accumulator
   localparam int unsigned CtlQ31 = 4;  // 32x32: Q31 product instead of integer
 
-  // EXTR control bits (ctl field)
+  // EXTR CONTROL BITS
   localparam int unsigned CtlRndLsb = 0;  // 0 truncate, 1 half-up, 2 convergent
   localparam int unsigned CtlSatLsb = 2;  // 0 wrap, 1 Q31, 2 Q15
 
-  // FMA rounding mode (ctl bits 2:0)
+  // FMA ROUNDING MODE
   localparam int unsigned CtlFrmLsb = 0;
   localparam int unsigned FrmW = 3;
   localparam int unsigned FrmCsrW = 2;  // CSR FRM holds a static mode
@@ -398,7 +398,7 @@ package nd_pkg;
     VoteMcheck = 2'd3  // no majority, machine check
   } vote_outcome_e;
 
-  // STATUS bits
+  // STATUS BITS
   localparam int unsigned StSupervisor = 0;
   localparam int unsigned StIrqEnable = 1;
   localparam int unsigned StDepthLsb = 4;  // 3 bits, read only
