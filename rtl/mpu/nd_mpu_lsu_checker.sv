@@ -16,7 +16,10 @@ module nd_mpu_lsu_checker
 
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_denied_faults :
+  default disable iff (!rst_ni);
+
+  // ACCESS FAULTS
+  a_denied_faults :
   assert property (v_e2_i && e2_denied_i && en_e3_i && !flush_i |=> e3_exc_i.valid
                    && e3_exc_i.cause == CauseAccess && e3_exc_i.tval == $past(
       e2_addr_i

@@ -29,7 +29,7 @@ package nd_mpu_pkg;
     mpu_region_t [NumRegions-1:0] region;
   } mpu_cfg_t;
 
-  // MPUCFGn fields
+  // MPUCFG FIELDS
   localparam int unsigned CfgUserLsb = 0;
   localparam int unsigned CfgSupLsb = 4;
   localparam int unsigned CfgEnableBit = 7;
