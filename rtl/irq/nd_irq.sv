@@ -1,4 +1,4 @@
-// Interrupt controller: synchronizers, enables and priorities, a two-stage priority tree and the level.
+// Interrupt controller with a two-stage priority tree and a nesting level.
 module nd_irq
   import nd_pkg::*;
   import nd_irq_pkg::*;

@@ -20,7 +20,10 @@ module nd_irq_trap_checker
 
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_ack_is_interrupt :
+  default disable iff (!rst_ni);
+
+  // INTERRUPT TRAPS
+  a_ack_is_interrupt :
   assert property (irq_ack_i |-> trap_i && cause_i == CauseInterrupt && irq_req_i)
   else $error("interrupt acknowledged without an interrupt trap");
 
