@@ -1,4 +1,4 @@
-// APB debug unit: run control, breakpoints, TCM window, fault readout and the core soft reset.
+// Debug unit of the core behind the APB port.
 module nd_debug
   import nd_pkg::*;
   import nd_core_pkg::NumFmaSlots;

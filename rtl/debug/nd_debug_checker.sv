@@ -1,4 +1,4 @@
-// Bound assertions on the APB port, the TCM requests, the run-control commands and the soft reset.
+// Bound assertions on the APB port and the commands of the debug unit.
 module nd_debug_checker
   import nd_pkg::*;
 (
