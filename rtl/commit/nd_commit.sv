@@ -68,8 +68,8 @@ module nd_commit
   cause_e                                          boundary_cause;
   logic           [          PcW-1:0]              boundary_epc;
   logic                                            vote_csr_hit;
-  logic           [             31:0]              vote_csr_rdata;
-  logic           [             31:0]              cycle;
+  logic           [         CsrW-1:0]              vote_csr_rdata;
+  logic           [         CsrW-1:0]              cycle;
 
   // SCHEDULE CHECKS
   logic           [NumCheckSlots-1:0]              sched_bad;
@@ -101,7 +101,7 @@ module nd_commit
   logic                                            stopped;
   logic                                            ground_commit;
   logic                                            dbg_done_q;
-  logic           [             31:0]              dbg_rdata_q;
+  logic           [         CsrW-1:0]              dbg_rdata_q;
   logic                                            dbg_err_q;
   logic                                            dbg_accept;
   logic                                            dbg_side;  // the CSR port serves the debug unit
@@ -437,7 +437,7 @@ module nd_commit
   end
 
   always_ff @(posedge clk_i) begin
-    if (dbg_accept) dbg_rdata_q <= dbg_ok ? 32'(csr_rdata) : '0;
+    if (dbg_accept) dbg_rdata_q <= dbg_ok ? CsrW'(csr_rdata) : '0;
   end
 
   assign io.c_csr_rdata   = csr_rdata;

@@ -144,13 +144,9 @@ module nd_commit_checker
   else $error("step halt without exactly one event");
 
   // VOTE SEQUENCER
-  // The voting sequencer runs exactly while a vote is open. Every pair that
-  // still mismatches is pending, on its way to the vote, fixed or covered by
-  // the machine check, and the age is bounded by the issues and tags still to
-  // come. Every pair issues by cycle 2 * NumAslots - 1 and reaches the vote
-  // five cycles later, so the longest vote commits in cycle 2 * NumAslots + 5
-  // (11 in the proof build). The age stops while the load-store unit holds
-  // C, as in nd_vote_exit_checker.
+  // Every pair issues by cycle 2 * NumAslots - 1 and reaches the vote five
+  // cycles later, so the longest vote commits in cycle 2 * NumAslots + 5 (11
+  // in the proof build). The age stops while the load-store unit holds C.
   localparam int unsigned IssueEnd = 2 * NumAslots + 1;
 
   logic                 vote_retire;
@@ -197,10 +193,9 @@ module nd_commit_checker
     end
   end
 
-  // The issues take a cycle each, and a pair that uses the lanes twice one
-  // more, so the cycle in Issue is known from the pairs already issued. This
-  // count does not stop for the load-store unit, because the sequencer
-  // does not either.
+  // ISSUE CYCLE
+  // A pair that uses the lanes twice issues over two cycles. This count does
+  // not stop for the load-store unit, because the sequencer does not either.
   logic [NumAslots-1:0] vote_pairs_q;
   logic [          4:0] vote_cycle_q;
   logic [          4:0] vote_issue_cycle;

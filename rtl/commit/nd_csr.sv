@@ -1,4 +1,4 @@
-// Control and status registers, counters, fault vectors and loop registers.
+// Control and status registers, counters and loop registers of the commit unit.
 module nd_csr
   import nd_pkg::*;
   import nd_commit_pkg::*;
@@ -47,9 +47,9 @@ module nd_csr
     input logic             bank_stall_i,
 
     // VOTING REGISTERS
-    input  logic        vote_hit_i,
-    input  logic [31:0] vote_rdata_i,
-    output logic [31:0] cycle_o,
+    input  logic            vote_hit_i,
+    input  logic [CsrW-1:0] vote_rdata_i,
+    output logic [CsrW-1:0] cycle_o,
 
     output logic [    PcW-1:0] tvec_o,
     output logic [FrmCsrW-1:0] frm_o

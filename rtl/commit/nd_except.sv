@@ -1,4 +1,4 @@
-// Cause ranking, trap entry and return, machine check and run control.
+// Trap decision, exception registers and run control of the commit unit.
 module nd_except
   import nd_pkg::*;
   import nd_commit_pkg::*;
@@ -62,10 +62,10 @@ module nd_except
     output logic [PcW-1:0] dpc_o,
 
     // INTERRUPT REQUEST
-    input  logic       irq_req_i,
-    input  logic [5:0] irq_src_i,
-    output logic       irq_ack_o,
-    output logic       irq_enable_o,
+    input  logic                           irq_req_i,
+    input  logic [nd_irq_pkg::IrqIdxW-1:0] irq_src_i,
+    output logic                           irq_ack_o,
+    output logic                           irq_enable_o,
 
     // DECISIONS
     output logic                commit_o,
@@ -122,14 +122,14 @@ module nd_except
 
   logic mc_hit;
   mcause_e mc_code;
-  logic sv_hit;
-  logic [AddrW-1:0] sv_tval;
-  logic ma_hit;
-  logic [AddrW-1:0] ma_tval;
-  logic ac_hit;
-  logic [AddrW-1:0] ac_tval;
-  logic be_hit;
-  logic [AddrW-1:0] be_tval;
+  logic sched_hit;
+  logic [AddrW-1:0] sched_tval;
+  logic misaligned_hit;
+  logic [AddrW-1:0] misaligned_tval;
+  logic access_hit;
+  logic [AddrW-1:0] access_tval;
+  logic bus_error_hit;
+  logic [AddrW-1:0] bus_error_tval;
   logic any_cause;
   logic any_mismatch;
   cause_e cause;
@@ -143,10 +143,10 @@ module nd_except
   logic boundary_halt;  // debug halt after a voted bundle
   halt_reason_e halt_reason;
 
-  // An imprecise machine check does not interrupt a bundle whose external
-  // access is already on the bus. It waits for the next boundary.
-  // It also waits while a bundle is being voted. A mismatch is voted before
-  // an interrupt, which then waits for the boundary after the vote.
+  // ASYNCHRONOUS EVENTS
+  // An imprecise machine check or an interrupt waits for the next boundary
+  // while the bundle at C has its external access on the bus or is being
+  // voted. A mismatch is voted before an interrupt.
   assign async_take = async_q && !ext_started_q && !vote_hold_i && !vote_phase_i;
   assign any_mismatch = mismatch_i != '0;
   assign irq_take = irq_req_i && !ext_started_q && !any_mismatch && !vote_hold_i && !vote_phase_i;
@@ -182,16 +182,16 @@ module nd_except
 
   // SCHEDULE
   always_comb begin
-    sv_hit  = 1'b1;
-    sv_tval = '0;
+    sched_hit  = 1'b1;
+    sched_tval = '0;
     if (exc_i.valid && exc_i.cause == CauseSchedule) begin
-      sv_tval = exc_i.tval;
+      sched_tval = exc_i.tval;
     end else begin
-      sv_hit = 1'b0;
+      sched_hit = 1'b0;
       for (int s = NumCheckSlots - 1; s >= 0; s--) begin
         if (sched_bad_i[s]) begin
-          sv_hit  = 1'b1;
-          sv_tval = sched_tval_i[s];
+          sched_hit  = 1'b1;
+          sched_tval = sched_tval_i[s];
         end
       end
     end
@@ -218,9 +218,9 @@ module nd_except
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    ma_hit = ls_hit(exc_i, lexc_i, CauseMisaligned, ma_tval);
-    ac_hit = ls_hit(exc_i, lexc_i, CauseAccess, ac_tval);
-    be_hit = ls_hit(exc_i, lexc_i, CauseBusError, be_tval);
+    misaligned_hit = ls_hit(exc_i, lexc_i, CauseMisaligned, misaligned_tval);
+    access_hit = ls_hit(exc_i, lexc_i, CauseAccess, access_tval);
+    bus_error_hit = ls_hit(exc_i, lexc_i, CauseBusError, bus_error_tval);
   end
 
   // RANKING
@@ -244,18 +244,18 @@ module nd_except
     end else if (exc_i.valid && exc_i.cause == CauseIllegal) begin
       cause = CauseIllegal;
       tval  = exc_i.tval;
-    end else if (sv_hit) begin
+    end else if (sched_hit) begin
       cause = CauseSchedule;
-      tval  = sv_tval;
-    end else if (ma_hit) begin
+      tval  = sched_tval;
+    end else if (misaligned_hit) begin
       cause = CauseMisaligned;
-      tval  = ma_tval;
-    end else if (ac_hit) begin
+      tval  = misaligned_tval;
+    end else if (access_hit) begin
       cause = CauseAccess;
-      tval  = ac_tval;
-    end else if (be_hit) begin
+      tval  = access_tval;
+    end else if (bus_error_hit) begin
       cause = CauseBusError;
-      tval  = be_tval;
+      tval  = bus_error_tval;
     end else if (trap_instr_i) begin
       cause = CauseTrap;
       tval  = AddrW'(trap_code_i);
@@ -344,7 +344,6 @@ module nd_except
         mcheck_q <= 1'b1;
       end
     end else begin
-      // CSR writes come from a committing CSRW or from the debug port.
       if (commit_o && rte_i) begin
         sup_q    <= estatus_q[StSupervisor];
         irq_en_q <= estatus_q[StIrqEnable];
