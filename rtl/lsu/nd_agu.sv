@@ -1,4 +1,4 @@
-// Address generation for one load-store syllable: effective address and updated pointer.
+// Effective address and updated pointer of one load-store syllable.
 module nd_agu
   import nd_pkg::*;
 (

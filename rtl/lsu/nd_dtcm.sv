@@ -1,4 +1,4 @@
-// DTCM of eight banks with per-bank arbitration, the DMA and debug ports and the scrubber.
+// DTCM banks with their arbiters, host ports and scrubber.
 module nd_dtcm
   import nd_pkg::*;
   import nd_lsu_pkg::*;

@@ -1,4 +1,4 @@
-// One DTCM bank: two 32-bit halves with SECDED and an atomic read-modify-write.
+// One DTCM bank of two SECDED halves with an atomic read-modify-write.
 module nd_dtcm_bank
   import nd_pkg::*;
   import nd_lsu_pkg::*;

@@ -1,4 +1,4 @@
-// Response stage of one DTCM host port, answering two cycles after each grant.
+// Response stage of one DTCM host port.
 module nd_dtcm_rsp
   import nd_pkg::*;
   import nd_lsu_pkg::*;

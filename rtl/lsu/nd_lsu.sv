@@ -1,4 +1,4 @@
-// One load-store slot from R to W: decode, checked address generation, load data and exceptions.
+// One load-store slot of the core, from R to W.
 module nd_lsu
   import nd_pkg::*;
   import nd_lsu_pkg::*;
@@ -180,11 +180,11 @@ module nd_lsu
   // E1 OPERANDS
   // A pointer written by the bundle that was in E1 while this one was in R is taken from E2 in
   // the first E1 cycle, so the post-increment chain needs no stall.
-  logic [PtrPorts-1:0][AddrW-1:0] opv;
+  logic [PtrPorts-1:0][AddrW-1:0] operand;
 
   always_comb begin
     for (int p = 0; p < PtrPorts; p++) begin
-      opv[p] = e1_late_q[p] ? upd_e2_all_i[e1_late_slot_q[p]].data : e1_ptr_q[p];
+      operand[p] = e1_late_q[p] ? upd_e2_all_i[e1_late_slot_q[p]].data : e1_ptr_q[p];
     end
   end
 
@@ -199,15 +199,15 @@ module nd_lsu
   assign e1_mem = e1_op_q.valid && (e1_op_q.opcode == OpLd || e1_op_q.opcode == OpSt);
   assign e1_ld  = e1_op_q.valid && e1_op_q.opcode == OpLd;
   assign e1_st  = e1_op_q.valid && e1_op_q.opcode == OpSt;
-  assign step   = opv[PortM];
+  assign step   = operand[PortM];
 
   for (genvar k = 0; k < 2; k++) begin : g_agu
     (* keep, keep_hierarchy *)
     nd_agu u_agu (
-        .ptr_i   (opv[PortP]),
+        .ptr_i   (operand[PortP]),
         .step_i  (step),
-        .base_i  (opv[PortB]),
-        .len_i   (opv[PortL]),
+        .base_i  (operand[PortB]),
+        .len_i   (operand[PortL]),
         .amode_i (e1_op_q.amode),
         .circ_i  (e1_op_q.circ),
         .result_o(agu_result[k])
@@ -370,7 +370,7 @@ module nd_lsu
         {8{mask[3]}}, {8{mask[2]}}, {8{mask[1]}}, {8{mask[0]}}};
     e1_out.upd = e1_upd;
     e1_out.exc = e1_exc;
-    e1_out.result = {32'h0, opv[PortP]};
+    e1_out.result = {32'h0, operand[PortP]};
   end
 
   // E2 STAGE

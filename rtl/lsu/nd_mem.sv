@@ -1,4 +1,4 @@
-// Load-store unit and DTCM: two load-store slots, pointer file, store buffer, banks and scrubber.
+// Load-store unit of the core with its pointer file, store buffer and DTCM.
 module nd_mem
   import nd_pkg::*;
   import nd_lsu_pkg::*;

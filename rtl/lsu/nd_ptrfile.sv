@@ -1,4 +1,4 @@
-// Pointer, modifier, base and length registers with SECDED, forwarding and a background scrub.
+// Pointer register file with SECDED, forwarding and a background scrub.
 module nd_ptrfile
   import nd_pkg::*;
   import nd_lsu_pkg::*;

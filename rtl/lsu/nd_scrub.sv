@@ -1,4 +1,4 @@
-// DTCM scrubber: walks every doubleword in free bank cycles and rewrites single-bit errors.
+// DTCM scrubber that rewrites single-bit errors in free bank cycles.
 module nd_scrub
   import nd_pkg::*;
   import nd_lsu_pkg::*;

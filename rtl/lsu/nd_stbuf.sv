@@ -1,4 +1,4 @@
-// Four-entry store buffer of committed DTCM stores, merged per doubleword and drained in order.
+// Store buffer of committed DTCM stores, merged per doubleword.
 module nd_stbuf
   import nd_pkg::*;
   import nd_lsu_pkg::*;
