@@ -29,6 +29,10 @@ export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 20
 
 # HOOKS
+# The steps that time the layout behind the clock tree take a mode for each corner
+# (corner_modes.tcl). The hook before the tree reads it after the reset delays.
 export PRE_CTS_TCL = $(LAYOUT_DIR)/reset_tree.tcl
 export POST_CTS_TCL = $(LAYOUT_DIR)/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)/corner_modes.tcl
+export PRE_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_modes.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/layout_report.tcl

@@ -2,3 +2,5 @@
 # like the data inputs. The SDC adds only their delays when LAYOUT_RESET_TREE is set.
 set ::env(LAYOUT_RESET_TREE) 1
 read_sdc [file join [file dirname [info script]] unit.sdc]
+
+source [file join [file dirname [info script]] corner_modes.tcl]
