@@ -498,6 +498,28 @@ pnr/unit.sdc serves synthesis and layout of every unit:
   again and gives them 625 ps, the fifth of the period that nd_top gives
   its ports, because both come from a register or a top-level port.
 
+From the clock tree on, each corner is timed in a mode of its own, so that
+core_vclk takes the tree latency of the corner at which a port is checked.
+pnr/corner_modes.tcl writes the constraints of the step, reads them into a
+mode WC and a mode BC, and defines in each a scene of its corner's
+libraries under the corner's name. Each step of the flow loads one mode
+from the SDC of the step before, so the hooks before the clock tree (after
+the reset delays), before global routing and before the final report read
+it again. The scenes that the flow defines for its libraries stay in a
+mode without constraints and check nothing. Before the tree the clocks
+are ideal, and one mode serves both corners.
+
+With one mode for both corners, core_vclk took the earliest tree arrival
+at BC as its early latency and a late arrival at WC as its late one. A hold
+check at BC then captured an output with the WC latency, and a setup check
+at WC captured it with the BC one. A path that crosses a unit from port to
+port lost the difference at both checks. In the layouts of nd_dtcm and
+nd_operands below, timed again with one mode, the early and late latency
+are 162.3 and 318.9 ps in nd_dtcm and 104.2 and 203.9 ps in nd_operands.
+With a mode for each corner they are 162.3 and 181.3 ps at BC and 293.4 and 318.9 ps
+at WC in nd_dtcm, and 104.2 and 115.6 ps at BC and 192.5 and 203.9 ps at
+WC in nd_operands.
+
 The maximum delays are the time of each port bit in nd_top. make pnr-budget
 builds nd_top (for 2,700 ps, as make synth) with every layout unit kept,
 and times it again with the wire loads of synthesis. An input takes the
@@ -582,19 +604,14 @@ the checks move after routing (nd_debug ended 16.3 ps short at BC when it
 was repaired to 0). The flow repairs hold again after global routing, and
 not after detailed routing.
 
-The virtual clock of the ports has one latency for both corners. At BC an
-output is therefore checked for hold against the latest arrival of the tree
-at WC (about 320 ps in nd_dtcm, where the tree reaches its registers at BC
-after 160 to 180 ps), and the router warns that ports then read worse than
-they are. A path into an output, from a register or from an input, must
-then be padded by that difference at BC.
-
 Layout results
 --------------
 
-Every unit but nd_operands was laid out from the tree of commit d5bdcf1,
-on the RTL of commit 063a5ad, with make pnr-UNIT PNR_CORES=2 and then make
-pnr-eqv-UNIT, two units at a time. Cells count
+Every unit was laid out from the tree of commit 00257f5, with a mode for
+each corner from the clock tree on (Layout constraints), by make pnr-UNIT
+and then make pnr-eqv-UNIT. nd_dtcm and nd_operands ran side by side with
+PNR_CORES=2, and the other units four at a time with PNR_CORES=1.
+nd_operands has 8 registers (Reduced size of nd_operands). Cells count
 every instance but fillers and taps, hold buffers included, and area
 includes the RAM macros. Utilization is the cell area over the core area,
 after hold repair. Slack is in ps, setup and hold at WC and at BC. Every
@@ -604,99 +621,96 @@ and every routed netlist was proved equal to the RTL of its unit.
 ==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
 Unit        Cells    Area um2    Util.   Setup WC  Hold WC   Setup BC  Hold BC   DRC  Equivalent
 ==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
-axi_mst     1,687    173.0       90.2%   +1,549.2  +33.8     +1,671.0  +21.2     0    yes
-irq         3,396    417.0       49.7%   +1,005.5  +32.0     +1,099.1  +20.0     0    yes
-mpu         3,488    395.3       66.7%   +947.3    +38.6     +1,071.6  +20.3     0    yes
-debug       3,817    414.4       67.9%   +515.5    +28.4     +644.0    +21.2     0    yes
-axi_slv     6,833    887.0       53.7%   +359.3    +28.4     +610.2    +20.1     0    yes
-fetch       44,113   32,726.4    46.4%   +47.2     +27.7     +152.9    +20.2     0    yes
+axi_mst     1,081    124.8       65.1%   +1,665.2  +35.2     +1,745.0  +20.2     0    yes
+irq         3,264    409.2       48.8%   +1,018.4  +48.9     +1,147.9  +19.9     0    yes
+mpu         2,508    318.3       53.7%   +949.5    +50.2     +1,113.6  +26.0     0    yes
+debug       2,891    339.7       55.7%   +621.6    +44.7     +700.6    +21.1     0    yes
+axi_slv     6,168    828.8       50.2%   +387.3    +36.7     +677.5    +19.0     0    yes
+fetch       38,262   32,243.6    45.7%   +188.5    +33.7     +313.1    +19.9     0    yes
 issue       4,655    472.4       44.7%   +301.6    +36.2     +502.1    +24.0     0    yes
-dbg_state   1,047    104.8       87.7%   +453.1    +30.8     +583.9    +20.4     0    yes
-dup_fwd     12,838   1,478.6     8.2%    +120.9    +27.8     +288.1    +19.3     0    yes
+dbg_state   742      79.8        66.7%   +541.7    +35.7     +634.3    +19.8     0    yes
+dup_fwd     11,179   1,335.9     7.4%    +274.6    +65.6     +405.6    +21.3     0    yes
 scoreboard  5,185    540.0       6.6%    +256.1    +75.6     +548.7    +41.3     0    yes
-replay      27,193   3,626.4     54.8%   +83.5     +30.3     +189.7    +23.4     0    yes
+replay      22,767   3,257.9     49.3%   +208.3    +47.7     +312.7    +25.3     0    yes
 bslot       987      87.1        14.1%   +600.4    +59.2     +1,061.8  +34.7     0    yes
-aslot       14,727   1,792.0     48.0%   +177.1    +24.3     +355.8    +18.7     0    yes
-vote        33,436   4,256.9     55.2%   +13.7     +31.7     +101.8    +20.8     0    yes
-csr         3,744    419.6       59.7%   +190.1    +26.7     +537.7    +20.0     0    yes
-except      2,471    241.8       55.4%   +67.1     +27.2     +280.0    +21.9     0    yes
-trf         10,253   1,245.2     62.4%   +278.1    +35.7     +628.8    +22.3     0    yes
-unchecked   8,846    992.9       48.5%   +281.5    +47.4     +698.0    +21.7     0    yes
+aslot       14,221   1,750.0     46.9%   +251.2    +45.0     +410.4    +20.0     0    yes
+vote        27,668   3,807.4     49.4%   +176.0    +35.6     +228.9    +20.7     0    yes
+csr         3,349    385.7       54.9%   +239.7    +39.9     +603.5    +20.1     0    yes
+except      1,961    196.6       45.0%   +139.5    +37.8     +336.8    +20.6     0    yes
+trf         8,054    1,037.7     52.0%   +379.2    +62.8     +700.1    +30.5     0    yes
+unchecked   8,622    974.3       47.6%   +371.8    +64.2     +769.7    +28.3     0    yes
 fdc         506      48.8        59.7%   +223.9    +77.5     +289.1    +41.9     0    yes
-dtcm        18,750   56,307.2    45.6%   +36.4     +30.3     +209.1    -2.2      0    yes
-stbuf       3,583    423.9       54.5%   +182.5    +23.7     +253.1    +22.1     0    yes
-ptrfile     18,107   2,281.6     50.3%   +605.5    +55.5     +1,498.9  +23.2     0    yes
-lsu         15,052   1,789.1     53.9%   +10.5     +30.0     +96.5     +9.9      0    yes
-operands    50,800   6,381.8     48.2%   +25.0     +37.1     +115.0    -22.4     0    yes
+dtcm        15,714   56,057.7    45.4%   +152.4    +51.3     +340.7    +15.7     0    yes
+stbuf       3,323    402.4       51.7%   +280.0    +34.0     +319.1    +19.7     0    yes
+ptrfile     17,563   2,237.8     49.3%   +703.9    +78.5     +1,570.3  +26.8     0    yes
+lsu         12,867   1,595.2     48.1%   +158.3    +40.5     +188.4    +19.1     0    yes
+operands    47,180   6,031.6     45.6%   +108.2    +74.5     +198.7    +23.5     0    yes
 ==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
 
-The aslot row is of a later run, on the RTL of commit 369cb71, in which
-the MAC-class result of the slot has a net of its own (make pnr-done-aslot
-PNR_CORES=3, equivalence proved with golden_x free). On the RTL of 063a5ad
-the same unit had 15,172 cells, 1,829.6 um2 and +132.8 ps of setup slack at
-WC, and met every check as well.
+Every unit meets setup and hold at both corners. nd_issue, nd_scoreboard,
+nd_bslot and nd_fdc have no registers and no clock tree, so their layouts
+are those of one mode. The other units have 2.5% (nd_unchecked) to 35.9%
+(nd_axi_mst) fewer cells than in the layouts with one mode, 34,797 in
+all, because an input is no longer padded for hold at WC against the early
+latency of BC, nor an output at BC against the late latency of WC.
+Setup at WC gained 2.2 ps (nd_mpu) to 162.3 ps (nd_vote, from +13.7 to
++176.0 ps), and the worst setup slack of all units went from +10.5 ps
+(nd_lsu) to +108.2 ps (nd_operands). The layout of fetch took 16
+minutes, of nd_vote 14, and every other under 12. No equivalence check
+took over 34 s.
 
-All units but nd_dtcm and nd_operands meet setup and hold at both corners
-on their first attempt. nd_dtcm misses hold at BC:
+With one mode for both corners, nd_dtcm and nd_operands missed hold at BC
+in two attempts each, on paths that cross the unit from port to port:
 
-- The first attempt (the row above) misses by 2.2 ps on the path from
-  ld_req_i[0] to ld_gnt_o[0], which crosses the unit from port to port
-  through the bank arbitration. The repair had padded it with a hold
-  buffer, and it ended 22.2 ps short of the margin of 20 ps after routing.
-  Every other check of the unit is met (setup +36.4 ps at WC).
-- The second attempt repaired hold to 40 ps (HOLD_SLACK_MARGIN=40 given
-  to the flow) and missed by 27.9 ps at BC, from ld_req_i[1] to
-  bank_gnt_o[8], and by 24.9 ps on ld_gnt_o[0], with setup +44.5 ps and
-  hold +45.5 ps at WC. The wider margin did not carry
-  through routing, so the Makefile keeps the settings of the first.
+- nd_dtcm missed by 2.2 ps from ld_req_i[0] to ld_gnt_o[0] through the
+  bank arbitration, with setup +36.4 ps at WC and 18,750 cells. With hold
+  repaired to 40 ps (HOLD_SLACK_MARGIN=40) it missed by 27.9 ps from
+  ld_req_i[1] to bank_gnt_o[8].
+- nd_operands missed by 27.2 ps on 16 bits of e1_a_o and e1_b_o, worst
+  from res_e3_i[96] to e1_a_o[48]. With setup repaired to 40 ps
+  (SETUP_SLACK_MARGIN=40, which PNR_SETTINGS_operands still gives) it
+  missed by 22.4 ps on 17 bits, worst from res_e3_i[3] to e1_a_o[35], with
+  setup +25.0 ps at WC and 50,800 cells.
 
-Both misses are on outputs that the virtual clock checks against the tree
-latency of WC at BC (Layout checks). The equivalence check passed on both
-routed netlists.
+Such a path was captured at BC with the tree latency of WC (Layout
+constraints). The repair padded it after the clock tree, and in
+nd_operands took the buffers back after global routing, because they cost
+setup slack at WC, where the same path was captured with the latency of
+BC. The RTL was not changed for these paths, because in nd_top the bypass
+value goes on into the E1 logic of the slots, and its hold check lies at
+their E2 registers. A run of nd_operands in which the register-address
+inputs took the figures of the full unit bit by bit missed hold at BC by
+24.9 ps and is not counted.
 
-nd_operands was laid out with 8 registers (Reduced size of nd_operands) on
-the same RTL, from the tree of commit 6a6937d, with make pnr-operands and
-then make pnr-eqv-operands, the two attempts side by side with
-PNR_CORES=2 and PNR_CORES=1. Both have every net routed and no DRC
-violation, meet setup at both corners and hold at WC, and were proved
-equal to the RTL of the same build (golden_x free). Both miss hold at BC
-on outputs of the bypass:
+The third attempt is the mode for each corner, with the settings and the
+SDC otherwise unchanged, and gives the rows above. The path figures below,
+and the latencies in Layout constraints, come from timing the final
+layouts again by hand in the router with their extracted parasitics,
+through pnr/corner_modes.tcl or without it. No make target runs that
+timing, and with the modes it gave the worst slacks of make pnr-dtcm and
+make pnr-operands. nd_dtcm has +108.1 ps of
+hold at BC from ld_req_i[0] to ld_gnt_o[0], and its worst hold at BC
+(+15.7 ps) is from a register into a RAM address pin (row_q[4] of bank 4).
+Its layout took 8.3 minutes and the equivalence check 16 s. nd_operands has
++69.8 ps of hold at BC from res_e3_i[3] to e1_a_o[35]. Its worst setup path
+at WC is still one of the bypass (res_e3_i[81] to e1_a_o[65], +108.2 ps).
+Its layout took 10.3 minutes and the equivalence check 15 s.
 
-- The first attempt, with the settings of the other units, missed by
-  27.2 ps on 16 bits of e1_a_o and e1_b_o, worst from res_e3_i[96] to
-  e1_a_o[48], with setup +10.6 ps and hold +35.0 ps at WC (50,613 cells,
-  48.0%).
-- The second attempt repaired setup to 40 ps (SETUP_SLACK_MARGIN=40 given
-  to the flow), to leave room for hold buffers on the same paths. It
-  missed by 22.4 ps on 17 bits, worst from res_e3_i[3] to e1_a_o[35],
-  with setup +25.0 ps at WC. It is the row above, and the Makefile keeps
-  its margin for this unit (PNR_SETTINGS_operands). make pnr-operands
-  PNR_CORES=1 from commit fb2dbba, which sets it there, gave the same
-  report and the same routed netlist, again proved equal to the RTL.
-
-Every miss is on a path from a result input through the bypass into an E1
-operand output, which crosses the unit from port to port. The virtual
-clock launches such a path at BC with the tree latency of BC (104.6 ps)
-and captures it with that of WC (204.8 ps), and the setup check at WC does
-the reverse, so the path loses some 100 ps at both checks. After global
-routing the repair took back its hold buffers on 35 endpoints of this kind
-in the first attempt and 43 in the second, because they cost setup slack
-that setup repair could not win back. The worst setup paths are of the
-same kind (res_e3_i[138] to e1_b_o[50], +25.0 ps at WC). The RTL was not
-changed for them, because in nd_top the bypass value goes on into the E1
-logic of the slots, and its hold check lies at their E2 registers. A run
-in which the register-address inputs took the figures of the full unit bit
-by bit missed hold at BC by 24.9 ps and is not counted.
+Timed again with one mode for both corners, the same layouts miss hold by
+104.1 ps at BC and 79.8 ps at WC in nd_dtcm, and by 44.7 and 8.8 ps in
+nd_operands, because they hold no padding for the latency of the other
+corner. Their figures stand only with a mode for each corner.
 
 Runs of nd_fdc, nd_dbg_state, nd_bslot and nd_axi_mst with an earlier rule
 for ports that have no figure (0 ps on inputs as well) met every check and
-are not counted. The layouts of the RTL of commit c63ee1b are replaced by
+are not counted. The layouts with one mode (from the trees of commits
+d5bdcf1 and 6a6937d) and those of the RTL of commit c63ee1b are replaced by
 those above. There, nd_vote missed setup by 1,397.7 ps and hold by
 47.1 ps, nd_debug hold by 15.5 ps and nd_dtcm hold by 70.9 ps, mostly on
 paths that cross the unit from port to port.
 
-The equivalence checks of nd_axi_slv, nd_debug, nd_dbg_state and nd_dtcm
-ran with golden_x dont_care, because the reference of each holds an x
+The equivalence checks of nd_axi_slv, nd_debug, nd_dbg_state, nd_dtcm and
+fetch ran with golden_x dont_care, because the reference of each holds an x
 constant whose place the findings do not name. The others ran with
 golden_x free. The proof of nd_dtcm and of fetch compares their macros at
 their pins.
@@ -704,9 +718,9 @@ their pins.
 Not done yet
 ------------
 
-- nd_dtcm misses hold at BC by 2.2 ps after two attempts (Layout results).
-- nd_operands misses hold at BC by 22.4 ps after two attempts, on paths
-  that cross it from port to port (Layout results).
+- nd_operands still repairs setup to 40 ps (PNR_SETTINGS_operands), as
+  set for its second attempt with one mode. No layout of it with the
+  settings of the other units has been run with a mode for each corner.
 - nd_operands is laid out with 8 of its 64 registers, so the read mux of
   the full register file has no layout (Reduced size of nd_operands).
 - The logic that nd_core, nd_commit and nd_mem hold between their
@@ -727,14 +741,17 @@ Not done yet
   WC, and nd_except and nd_trf miss by over 800 ps on outputs whose share
   in that build exceeds the period, since that build misses the clock
   itself. The twin of each such output has not been traced, so their own
-  figures are not known.
+  figures are not known. These figures are of the layouts with one mode.
 - The port times come from one synthesized nd_top with the wire loads of
   synthesis. A neighbour's layout can be slower than its synthesis, and
   the times move with every RTL change and every build, so make
   pnr-budget must be run again after a change.
-- The virtual clock spans both corners, so the hold checks of outputs at
-  BC are pessimistic by the difference of the tree latencies. A mode for
-  each corner would give each its own latency.
+- The late latency of core_vclk in a mode is the latest early arrival of
+  the tree at the unit's registers, which is the router's rule, and not
+  the latest arrival. At BC it lies 7.1 ps before the latest arrival in
+  nd_dtcm (181.3 against 188.4 ps, at a RAM clock pin) and 5.6 ps in
+  nd_operands (115.6 against 121.3 ps), within the 20 ps of hold
+  uncertainty kept for skew between units.
 - The layout has no antenna, KLayout DRC or LVS check beyond the router's
   own DRC, and no IR-drop figure is checked.
 - No routed netlist has been simulated. The equivalence checks compare
