@@ -719,8 +719,12 @@ Not done yet
 ------------
 
 - nd_operands still repairs setup to 40 ps (PNR_SETTINGS_operands), as
-  set for its second attempt with one mode. No layout of it with the
-  settings of the other units has been run with a mode for each corner.
+  set for its second attempt with one mode. With the settings of the
+  other units (make pnr-operands PNR_SETTINGS_operands= PNR_CORES=2, and
+  BUILD set to a folder of its own) it also met every check, with 47,179
+  cells, setup +93.1 ps at WC and hold +24.1 ps at BC, and make
+  pnr-eqv-operands proved it equal to the RTL. The setting can therefore
+  go, but the Makefile keeps it until the table above is taken without it.
 - nd_operands is laid out with 8 of its 64 registers, so the read mux of
   the full register file has no layout (Reduced size of nd_operands).
 - The logic that nd_core, nd_commit and nd_mem hold between their
