@@ -372,12 +372,14 @@ pnr-syn-%:
 	  > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
 	cat $(PNR_DIR)/$*/syn/results.txt
 
+# The flow runs one step at a time in its own make. Under the jobserver of a
+# parallel make pnr, the flow's make found no rule for the SDC of the floorplan.
 pnr-%: pnr-syn-%
 	rm -rf $(PNR_DIR)/$*/flow
 	mkdir -p $(call pnr_base,$*,results)
 	cp $(PNR_DIR)/$*/syn/nd_$*.v $(call pnr_base,$*,results)/1_2_yosys.v
 	cp pnr/unit.sdc $(call pnr_base,$*,results)/1_2_yosys.sdc
-	cd $(PNR_DIR)/$* && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/pnr/config.mk \
+	cd $(PNR_DIR)/$* && MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/pnr/config.mk \
 	  WORK_HOME=$(PNR_DIR)/$*/flow LAYOUT_UNIT=nd_$* LAYOUT_DIR=$(ROOT)/pnr LAYOUT_NARROWED='$(PNR_NARROWED_$*)' \
 	  LAYOUT_NETLIST=$(PNR_DIR)/$*/syn/nd_$*.v NUM_CORES=$(PNR_CORES) $(PNR_FLOW) \
 	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) $(PNR_SETTINGS_$*) \
