@@ -750,6 +750,19 @@ Not done yet
   synthesis. A neighbour's layout can be slower than its synthesis, and
   the times move with every RTL change and every build, so make
   pnr-budget must be run again after a change.
+- pnr/budgets.tcl is the output of make pnr-budget on the RTL of commit
+  063a5ad. Since then the synthesized logic has changed only in the MAC
+  result net of the arithmetic slot and the reduced build of nd_operands.
+  make pnr-budget on the RTL of commit 72c609a, which differs from the
+  release in comments and local names only, moved the worst share of a
+  unit by up to 281 ps (nd_csr inputs, 2,243 to 2,524 ps), and by 247 ps on the
+  inputs of nd_except and 190 ps on the outputs of nd_vote. Those budgets
+  were not committed, and no unit has been laid out with them.
+- The router warns (once a step and cell) that the XOR2 and XNOR2 cells of
+  the BC library have an A-to-Y timing group that the linked WC cells lack.
+  That group is the unconditional non-unate arc. Both libraries hold the
+  positive-unate and negative-unate arcs from A to Y under the state of B,
+  and those are timed at BC.
 - The late latency of core_vclk in a mode is the latest early arrival of
   the tree at the unit's registers, which is the router's rule, and not
   the latest arrival. At BC it lies 7.1 ps before the latest arrival in
