@@ -437,9 +437,14 @@ checked on the tree, and the fix column says what was done about it.
      - medium
      - Hold is repaired in the flow with minimum input delays from the
        launching register. Every unit is laid out, nd_operands with 8 of
-       its 64 registers. nd_dtcm and nd_operands still miss hold at BC by
-       a few picoseconds after two attempts (README, Known issues).
-     - make pnr (doc/synthesis.rst, Layout results)
+       its 64 registers. With one timing mode for both corners, nd_dtcm
+       and nd_operands still missed hold at BC by a few picoseconds on
+       paths from port to port, because the BC run took the clock latency
+       of WC. From the clock tree on, each corner now has a mode of its
+       own with its own latency, and every unit meets setup and hold at
+       both corners.
+     - make pnr (doc/synthesis.rst, Layout constraints and Layout
+       results)
    * - .ci/run took 34 minutes against the half-hour aim.
      - low
      - The voting random programs and the kernel flips are targets of
