@@ -374,12 +374,15 @@ pnr-syn-%:
 
 # The flow runs one step at a time in its own make. Under the jobserver of a
 # parallel make pnr, the flow's make found no rule for the SDC of the floorplan.
+# The flow's make is called through FLOW_MAKE, so make -n prints it and runs nothing.
+FLOW_MAKE := $(MAKE)
+
 pnr-%: pnr-syn-%
 	rm -rf $(PNR_DIR)/$*/flow
 	mkdir -p $(call pnr_base,$*,results)
 	cp $(PNR_DIR)/$*/syn/nd_$*.v $(call pnr_base,$*,results)/1_2_yosys.v
 	cp pnr/unit.sdc $(call pnr_base,$*,results)/1_2_yosys.sdc
-	cd $(PNR_DIR)/$* && MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/pnr/config.mk \
+	cd $(PNR_DIR)/$* && MAKEFLAGS= $(FLOW_MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/pnr/config.mk \
 	  WORK_HOME=$(PNR_DIR)/$*/flow LAYOUT_UNIT=nd_$* LAYOUT_DIR=$(ROOT)/pnr LAYOUT_NARROWED='$(PNR_NARROWED_$*)' \
 	  LAYOUT_NETLIST=$(PNR_DIR)/$*/syn/nd_$*.v NUM_CORES=$(PNR_CORES) $(PNR_FLOW) \
 	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) $(PNR_SETTINGS_$*) \
@@ -422,7 +425,7 @@ selftest-gen: model-build
 	python3 sw/gen_selftest.py $(BUILD)/model/ndrun --work $(SELFTEST_DIR)/gen
 
 selftest-cycles: selftest
-	dv/scripts/run_test.sh selftest_boot
+	dv/scripts/run_test.sh -o $(BUILD)/tb/selftest_boot selftest_boot
 	grep -E "^mark: bundle" $(BUILD)/tb/selftest_boot/sim.log
 
 synth-lane:
@@ -527,19 +530,19 @@ formal-miter-setup:
 	sed $(MITER_SED) $(MITER_ROOT)/dv/formal/miter/miter.sby > $(MITER_DIR)/miter.sby
 
 formal-miter: formal-miter-setup
-	cd $(MITER_DIR) && TMPDIR=/tmp sby -f -j $(MITER_JOBS) miter.sby $(addprefix ci_,$(MITER_CLASSES))
+	cd $(MITER_DIR) && sby -f -j $(MITER_JOBS) miter.sby $(addprefix ci_,$(MITER_CLASSES))
 
 # the proof tasks and the trace that compares a voted bundle, side by side
 formal-miter-full: formal-miter-setup
-	cd $(MITER_DIR) && TMPDIR=/tmp sby -f -j $(MITER_JOBS) miter.sby $(MITER_FULL_TASKS)
+	cd $(MITER_DIR) && sby -f -j $(MITER_JOBS) miter.sby $(MITER_FULL_TASKS)
 
 # load-store and branch-slot syllables and every opcode
 formal-miter-wide: formal-miter-setup
-	cd $(MITER_DIR) && TMPDIR=/tmp sby -f -j $(MITER_JOBS) miter.sby $(addprefix wide_,$(MITER_CLASSES))
+	cd $(MITER_DIR) && sby -f -j $(MITER_JOBS) miter.sby $(addprefix wide_,$(MITER_CLASSES))
 
 # each cover on its own, which the solver takes far longer to settle
 formal-miter-cover: formal-miter-setup
-	cd $(MITER_DIR) && TMPDIR=/tmp sby -f miter.sby cover
+	cd $(MITER_DIR) && sby -f miter.sby cover
 
 # the same harness under the simulator, the fault forced on a random
 # operator and the properties checked by the bound checker
