@@ -3442,7 +3442,12 @@ Known weaknesses of the cover points:
   depth7 and two into depth1. The project simulator does not build the
   cover modules in make test. Built with them by hand for irq_nest7, it
   reported cg_irq_depth fully covered with either form, where a sample one
-  cycle late would have missed bin depth1. cg_fma_result in
-  tb_cover_fma.sv still samples without arguments.
+  cycle late would have missed bin depth1. cg_fma_result takes the
+  rounding mode, class and flags of a new E4 result as arguments in the
+  same way. In the FMA unit testbench under Verilator each of its 49 bins
+  now counts the same results as the reference vectors, where the old form
+  differed in 24 bins, most of them flag bins. The project simulator, built
+  with the cover modules by hand, reports all 49 bins covered with either
+  form.
 - The MPU bins take a hit as any enabled region covering the granule,
   not as an allowed access.

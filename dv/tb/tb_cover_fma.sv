@@ -44,21 +44,27 @@ module tb_cover_fma
   end
 
   // MODE AGAINST CLASS AND FLAG
-  covergroup cg_fma_result;
-    cp_mode: coverpoint rounding_i {
+  // Mode, class and flags are passed to sample(), so that the calling block
+  // reads all three at the edge that ends the cycle of the fresh E4 result.
+  // A coverpoint that read the ports itself was seen under Verilator to pair
+  // the flags of one syllable with the mode of another.
+  covergroup cg_fma_result with function sample (
+      frm_e mode, result_class_e value_class, logic [FlagW-1:0] value_flags
+  );
+    cp_mode: coverpoint mode {
       bins rne = {FrmRne}; bins rtz = {FrmRtz}; bins rdn = {FrmRdn}; bins rup = {FrmRup};
     }
-    cp_class: coverpoint result_class {
+    cp_class: coverpoint value_class {
       bins zero = {ClassZero};
       bins subnormal = {ClassSubnormal};
       bins normal = {ClassNormal};
       bins infinity = {ClassInfinity};
       bins nan = {ClassNan};
     }
-    cp_nx: coverpoint flags_i[FlagNx] {bins set = {1'b1};}
-    cp_uf: coverpoint flags_i[FlagUf] {bins set = {1'b1};}
-    cp_of: coverpoint flags_i[FlagOf] {bins set = {1'b1};}
-    cp_nv: coverpoint flags_i[FlagNv] {bins set = {1'b1};}
+    cp_nx: coverpoint value_flags[FlagNx] {bins set = {1'b1};}
+    cp_uf: coverpoint value_flags[FlagUf] {bins set = {1'b1};}
+    cp_of: coverpoint value_flags[FlagOf] {bins set = {1'b1};}
+    cp_nv: coverpoint value_flags[FlagNv] {bins set = {1'b1};}
     mode_class: cross cp_mode, cp_class;
     mode_nx: cross cp_mode, cp_nx;
     mode_uf: cross cp_mode, cp_uf;
@@ -69,7 +75,7 @@ module tb_cover_fma
   cg_fma_result fma_result = new;
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni && fresh_q) fma_result.sample();
+    if (rst_ni && fresh_q) fma_result.sample(rounding_i, result_class, flags_i);
   end
 
 endmodule
