@@ -701,8 +701,7 @@ because the store buffer is dropped by the reset (:doc:`memory`).
 Tests
 -----
 
-The arithmetic, pair and schedule programs (arith\_, pair\_, sched\_) and
-the kernels run on the same testbench and are described with their
+The kernels run on the same testbench and are described with their
 programs. The fault and review tests at the end of the table use
 tb_fault_inject.sv.
 
@@ -713,6 +712,69 @@ tb_fault_inject.sv.
    * - Test
      - Covers
      - Review
+   * - arith_alu
+     - Every two-operand ALU opcode (ADD, SUB, their saturating and lane
+       forms, AND, ANDN, OR, XOR, MIN, MAX and the compares) on corner
+       operands, then ABS, ABSS, SEL and LUI, and the immediate forms at
+       the limits of the 18-bit immediate, as same-bundle pairs on rotating
+       slots.
+     -
+   * - arith_alu-dma_decerr
+     - The same with a doubleword DMA write to 0x1_8000, in the unmapped
+       window, 30 cycles after fetch starts, which must get DECERR.
+     -
+   * - arith_shift
+     - SLL, SRL, SRA and ROR on 32 bits and on lanes, the saturating SLLS
+       and SLLS2, by register and by immediate amounts, then CLZ and CLS.
+     -
+   * - arith_mac
+     - MUL, MUL2Q, MUL32 and CMULQ on corner operands with the unsigned
+       and Q31 controls, then MAC, MAC2S, MAC32, CMACR and CMACI into the
+       accumulators with the zero and negate controls, ACCW and 40-bit
+       saturation, and EXTR with each rounding and saturation setting,
+       read back with ACCR and ACCRH.
+     -
+   * - arith_mul32
+     - MUL32 on unsigned low halves and with Q31, consumers at distance
+       one to four, back-to-back MAC32 on one slot beside MAC and CMULQ,
+       and a split MAC32 pair whose duplicate comes four bundles late.
+     - 15
+   * - arith_flags
+     - The sticky saturation flag: set by a saturating pair and kept, a
+       CSRW to FLAGS ORed with the flags of its own bundle, a split
+       original that sets nothing until its duplicate commits, and each
+       saturating opcode alone (SUBS, ADDS2, SUBS2, SLLS, SLLS2, CMULQ,
+       MUL32 with Q31, MAC32 and EXTR).
+     -
+   * - pair_split
+     - Split pairs at distance one to three, an in-place split ALU pair and
+       an in-place split accumulating MAC, overlapping pairs, same-bundle
+       pairs feeding the next bundle, an entry reused right after its
+       close, a pair across a loop back edge, and every slot order, same
+       bundle and split.
+     - 1
+   * - pair_bypass
+     - A duplicate in A0 that commits at C while a reader in E1 takes its
+       result, with a load-use bubble in E3. The same pair read one to five
+       bundles behind, behind load-use bubbles, as store data and by the B
+       slot, and with the original and then the duplicate marked (Proofs,
+       Operand bypass).
+     -
+   * - sched_rules
+     - Each schedule rule broken once per operand kind: rule 1 on
+       arithmetic, accumulator, load-store and B-slot operands, rule 2 on
+       a live entry, rule 3 on a duplicate without a matching entry and
+       rule 4 on RefFU naming its own slot. Also the lowest slot deciding
+       TVAL, two writes of one register (illegal syllable) and the legal
+       close and reopen of an entry in one bundle. Each trap resumes past
+       its case (35 traps).
+     -
+   * - sched_depth
+     - Pairs open across traps: a handler that reads and writes a register
+       unchecked at depth 0, a duplicate in a handler for an entry of depth
+       0, RTE with a pair open at its own depth, and TRFDROP of the
+       interrupted depth.
+     - 5, S6
    * - fetch_lengths
      - Bundles of one to seven syllables in ascending, descending and
        shuffled order, so that every length starts at every parcel of a
@@ -849,6 +911,114 @@ tb_fault_inject.sv.
        at C (a load three bundles behind a store to its word). The consumer
        must take the producer's value and raise no machine check.
      - R2
+   * - probe_bslot
+     - CSRW right after each producer class (a pair, MUL32, a DTCM and an
+       external load, PGET, a split pair) with the value read back, then
+       JR, CALL, a conditional branch and a loop count on fresh values,
+       with the ALU of A1 marked.
+     -
+   * - probe_ecc_bypass
+     - Double-bit errors in r5 and a3, each overwritten before any read
+       and then read while the new value is still in flight, so no machine
+       check may follow (ACCW under CtlZero does not read a3).
+     -
+   * - probe_ecc_count
+     - A single-bit error in r5 read only on the wrong path behind a taken
+       branch, which must not count in ECCCOUNT, then one used read, which
+       counts once.
+     -
+   * - probe_ecc_dtcm
+     - Single and double errors in one DTCM table: corrected loads, a word
+       store over a double error read from memory and from the store
+       buffer, a byte store merged into a word with a single error, and a
+       load of the clean half beside a double error.
+     -
+   * - probe_ecc_itcm
+     - A double-bit error in the ITCM word of the first loop-body bundle,
+       which takes machine check 3. The handler logs MCAUSE and EPC.
+     -
+   * - probe_erropc
+     - The ALU of A0 stuck and marked before its first use. Same-bundle
+       pairs in both orders, split originals and duplicates on A0, and a
+       store and a branch on a same-bundle result, each with its consumer
+       0 to 5 bundles behind, with no hold, behind an external load and
+       behind a bank conflict.
+     -
+   * - probe_erropc_mac
+     - Both MAC lanes of A0 stuck and the MAC of A0 marked before use: an
+       accumulator chain with the original marked, split accumulating pairs
+       with the duplicate marked and consumers at once, a split MUL32 with
+       an external load between its halves, and MAC32, CMULQ and MUL32 on
+       the marked slot with healthy partners.
+     -
+   * - probe_ext_dtcm
+     - An external load followed by a DTCM load, with circular and
+       post-modify addressing, in a two-bundle loop body and without the
+       loop.
+     -
+   * - probe_ext_trap
+     - SLVERR on an external load and on a store, then external stores in
+       a bundle with a schedule violation, in a TRAP bundle, behind a
+       misaligned load and beside a second external access, each of which
+       traps. Last, a store and a load of one external word.
+     -
+   * - probe_ext_wait
+     - A DTCM load in the bundle that waits in E1 for an external load,
+       with one and with both load-store slots on the DTCM.
+     -
+   * - probe_extuse
+     - Consumers of an external load at distance 3, 4 and 5, a store of an
+       externally loaded word and a branch on one. It has no settings
+       file.
+     -
+   * - probe_holds
+     - MUL32, CMULQ, MUL and ADD pairs with an external load, an external
+       store or a bank conflict holding the pipeline before the operation
+       or before its consumer, 0 to 5 bundles away, and split MUL32 pairs
+       across each kind of hold.
+     -
+   * - probe_loop_branch
+     - An exit branch in the last bundle of a loop body, taken in the
+       fourth pass, with a cold and with a trained BTB, a TRF entry closed
+       and reopened in one bundle ahead of a one-bundle loop, a nested
+       one-bundle inner loop with a branch out of the outer body, and CALL
+       in the last bundle of a body. It has no settings file.
+     -
+   * - probe_mark_trap
+     - A split pair open over a TRAP whose handler marks the duplicate's
+       ALU, and one whose handler marks the original's ALU. FAULTVEC is
+       read at the end.
+     -
+   * - probe_ptr_flush
+     - Post-increments behind a trap at C, behind SYNC and behind CSRW,
+       each with a reader right behind it, a post-increment on the wrong
+       path of a taken branch, and a circular update behind a TRAP while
+       its base and length change.
+     -
+   * - probe_sb_full
+     - Stores on both load-store slots in every bundle, the sub-word ones
+       with a read-modify-write, loads of the same bank and external stores
+       between them, under DMA bursts with no delay, loaded through the AXI
+       slave.
+     -
+   * - probe_trap_holds
+     - A misaligned load, a TRAP and two external accesses in one bundle,
+       each trapping at C while a bank conflict or an external wait holds
+       the bundle behind it in E1, 0 to 4 bundles apart (30 traps).
+     -
+   * - probe_trap_loop
+     - TRAP as the last and as the first bundle of a loop body, a
+       misaligned load in the last bundle whose handler fixes the pointer,
+       SYNC and CSRW in the last bundle, a CSRW to LC0 inside a body, a
+       loop by register with a zero count, and nested traps up to the
+       depth machine check.
+     -
+   * - probe_user
+     - User mode entered by RTE at depth 0. FLAGS and RETIRED are read and
+       FLAGS written, then STATUS, SCRATCH, RTE, TRFDROP and HARTID each
+       give an illegal syllable, and TRAP follows. The handler logs CAUSE,
+       EPC, TVAL and ESTATUS.
+     -
    * - force_mismatch
      - Stuck ALU on A0, voted at the first A0 pair and marked, the rest of
        the program on A1's results.
@@ -956,6 +1126,19 @@ tb_fault_inject.sv.
        Every pair is voted and recorded in order. +MARK_PC gives the
        commit cycle of the next bundle, and make vote-delay runs -clean
        first and fails a delay over 24 cycles.
+     -
+   * - vote_long, vote_long-clean
+     - Four split pairs (FMA, MUL32, shifter and ALU) closed in one bundle
+       that also holds an external store, without a fault. -clean gives
+       make vote-delay-long the commit cycle of the next bundle.
+     -
+   * - vote_long-fma, -mul32,
+       -mul32_result, -mul32_flip,
+       -four
+     - Only the FMA pair mismatches, or only the MUL32 pair (lane 0 stuck,
+       or the MAC result of A2 stuck or flipped in E4), or all four pairs.
+       The store waits for the vote, and make vote-delay-long fails a
+       delay over 24 cycles (Recovery sweep).
      -
    * - vote_reref
      - A0 stuck and marked by a vote. A flip on A1, its reference, in a
@@ -1572,6 +1755,11 @@ the command register and the reset flop.
        so the program runs again from address 0 and ends with the model's
        image. -apb reads DSTATUS without a gap through the two reset cycles.
      - 9
+   * - softreset_dma-apb
+     - The softreset_dma program with DSTATUS read back to back from the
+       SOFTRESET write to the end of the reset, at least one read completing
+       in a reset cycle (+SOFT_APB).
+     -
    * - softreset_dma-read_in_reset, softreset_dma-write_in_reset
      - A 16-beat DMA read or write started in the first soft-reset cycle,
        its address taken in a reset cycle, every beat right.
