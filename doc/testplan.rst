@@ -1092,10 +1092,21 @@ tb_fault_inject.sv.
        last iteration, and of the original in the third, each voted at
        the last bundle of that iteration, and the loop goes on.
      -
+   * - fault_loop-flip_dup,
+       -flip_last, -flip_orig
+     - One flip each: the duplicate in the second iteration and in the last,
+       and the original in the third.
+     -
    * - fault_agu
      - Address-generator copies of both load-store slots. A one-cycle flip
        of either copy (address or pointer half) is retried with no effect.
        A two-cycle flip or a stuck-at gives machine check 7 at the load.
+     - 11
+   * - fault_agu-flip_l0, -flip_l1,
+       -flip2_l0, -flip2_l1,
+       -stuck_l0, -stuck_l1
+     - One fault each on an address-generator copy of L0 or L1: a one-cycle
+       flip, a two-cycle flip or a stuck-at.
      - 11
    * - review_two_mismatch
      - A faulty A0 corrupts the original of one split pair and the
@@ -1140,6 +1151,10 @@ tb_fault_inject.sv.
        The store waits for the vote, and make vote-delay-long fails a
        delay over 24 cycles (Recovery sweep).
      -
+   * - vote_multi-three
+     - Three of the four duplicates flipped (the ALU of A0, MAC lane 0 of A2
+       and the shifter of A1). make vote-delay does not run it.
+     -
    * - vote_reref
      - A0 stuck and marked by a vote. A flip on A1, its reference, in a
        pair with a healthy A2 is voted on A3 and marks A1. The next A0/A1
@@ -1149,6 +1164,14 @@ tb_fault_inject.sv.
      - Nested hardware loops whose last bundles hold a pair. Flips in the
        inner loop's first and final iteration and in the outer loop's
        first and final iteration, voted while the loop-back waits.
+     -
+   * - vote_loop-inner_first,
+       -inner_last, -outer_first,
+       -outer_last
+     - One flip each: the duplicate of the inner pair in its first iteration,
+       the original of the inner pair in the last iteration of the last outer
+       one, the original of the outer pair in its first iteration and its
+       duplicate in the last.
      -
    * - vote_branch
      - A taken branch that the cold BTB predicts not taken sits one or
@@ -1220,6 +1243,20 @@ tb_fault_inject.sv.
    * - selftest_boot, selftest_kernel
      - The boot self-test fault-free and with a stuck operator of each
        class, and a kernel after it (:doc:`selftest`).
+     -
+   * - selftest_boot-alu_a0, -alu_a2,
+       -fma_a1, -fma_a2, -mac0_a2,
+       -mac0_a3, -mac1_a0, -shf_a1,
+       -shf_a3
+     - The boot self-test with the named operator stuck (ALU, FMA, MAC lane
+       0 or 1, shifter) on the named slot, not compared with the model. The
+       pass word must name the failing operator.
+     -
+   * - selftest_kernel-alu_a1,
+       -fma_a0, -mac0_a2, -mac1_a3,
+       -shf_a0
+     - The same before a kernel, whose output words must equal those of the
+       fault-free run while the marked operator's partners carry its pairs.
      -
    * - random_N
      - Programs from randprog.py, one per line of
@@ -1755,6 +1792,10 @@ the command register and the reset flop.
        so the program runs again from address 0 and ends with the model's
        image. -apb reads DSTATUS without a gap through the two reset cycles.
      - 9
+   * - softreset_dma
+     - The loop of the softreset_dma tests alone, with no script and no soft
+       reset.
+     -
    * - softreset_dma-apb
      - The softreset_dma program with DSTATUS read back to back from the
        SOFTRESET write to the end of the reset, at least one read completing
@@ -2115,6 +2156,8 @@ commit, FLAGS included.
    * - fma_noslot-flip, -stuck
      - The FMA of A2 marked, so an A0 and A1 pair has no third slot. A flip
        is a transient and commits, a stuck-at is machine check 1.
+   * - fma_vote, fma_noslot
+     - The programs of the fma_vote and fma_noslot tests without a fault.
    * - kernel-biquad
      - Four binary32 biquad sections (transposed direct form II, five FMA
        opcodes per section and sample) over 256 samples of subnormal
