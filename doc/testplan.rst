@@ -51,6 +51,12 @@ machine shared with other work. An empty cell means that none is stated.
        the Verible format check of every .sv and .svh file (lint-format)
      - yes
      -
+   * - make lint-verilator, make lint-slang
+     - Verilator -Wall with rtl/lint_waivers.vlt, or slang, on the shipped
+       and on the proof build (lint-verilator-shipped and
+       lint-verilator-proof, lint-slang-shipped and lint-slang-proof)
+     - yes, through make lint
+     -
    * - make elab
      - the elaboration check of synthesis on nd_top, shipped and proof
        build: no latch, loop, undriven or multiply driven net
@@ -289,6 +295,13 @@ machine shared with other work. An empty cell means that none is stated.
        time-out of 7,200 s a task
      - yes
      - 22 min 12 s with two jobs (Fault miter, Runs)
+   * - make formal-miter-setup
+     - the miter's folder under build/formal/miter: a copy of nd_stbuf.sv
+       with $onehot spelled out, which the formal reader lacks, and
+       miter.sby with the depths, engines, time-out and paths filled in.
+       Every miter proof target runs it first.
+     - yes, through make formal-miter
+     -
    * - make formal-miter-full
      - full_alu, full_shf, full_mac and full_fma at depth 30 with ABC
        bmc3, and the reach task (depth 24, a failure expected), a time-out
@@ -387,6 +400,11 @@ machine shared with other work. An empty cell means that none is stated.
        checker
      - no
      -
+   * - make pnr-done-UNIT
+     - pnr-UNIT, then pnr-eqv-UNIT in a make of its own. make pnr runs it
+       for every layout unit.
+     - no
+     -
    * - make selftest
      - sw/boot.s assembled into build/sw/selftest.img
      - no
@@ -463,6 +481,18 @@ target that make ci runs.
    * - make formal-testbugs
      - to be run
      - to be run
+   * - make kernel-fir-traffic
+     - to be run
+     - to be run
+   * - make selftest-cycles
+     - to be run
+     - to be run
+   * - make formal-bypass-cover
+     - to be run
+     - to be run
+   * - make formal-miter-cover
+     - to be run
+     - to be run
 
 Not run for the release, or not to its target:
 
@@ -487,9 +517,9 @@ Not run for the release, or not to its target:
   so make pnr fails on those two. The read mux of the full register file
   and the logic between the sub-units of nd_core, nd_commit and nd_mem are
   not laid out (README, Known issues).
-- make kernel-fir-traffic and make selftest-cycles are not among the runs
-  above. Their figures in the README come from the runs described in
-  :doc:`kernels` (FIR under DMA streams) and :doc:`selftest`.
+- make kernel-fir-traffic and make selftest-cycles have not been run on
+  the release commit. Their figures in the README come from the runs
+  described in :doc:`kernels` (FIR under DMA streams) and :doc:`selftest`.
 - make selftest-coverage grades lane 0 of A0 only, and its 95 % target
   holds over the faults that can be detected (README, Known issues).
 - make netlist-mem, make synth-mem, make synth-fma, make synth-debug and
