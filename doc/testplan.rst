@@ -513,8 +513,9 @@ Not run for the release, or not to its target:
 - Exactly-once retirement is bounded at depth 22. The core harness is too
   large for induction.
 - A layout of the whole design. make pnr lays out 24 units, nd_operands
-  with 8 of its 64 registers, and nd_dtcm and nd_operands miss hold at BC,
-  so make pnr fails on those two. The read mux of the full register file
+  with 8 of its 64 registers. With a timing mode for each corner, every
+  unit meets setup and hold at WC and at BC (:doc:`synthesis`, Layout
+  results). The read mux of the full register file
   and the logic between the sub-units of nd_core, nd_commit and nd_mem are
   not laid out (README, Known issues).
 - make kernel-fir-traffic and make selftest-cycles have not been run on
