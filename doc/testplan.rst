@@ -3623,25 +3623,13 @@ of their own.
 
 With irq_nest7, ecc_ptr and dma_hole added and the commit covergroups
 sampled with arguments, make coverage was run with seed 1 and two jobs
-(2,430 s on a shared machine). Every Verilator run passed, and it gave:
-
-====================================  ==============  ======
-Figure (make coverage)                Value           Target
-====================================  ==============  ======
-lines of the RTL                      2,284 of 2,318  90%
-                                      (98.5%)
-branches of the RTL                   1,226 of 1,266  90%
-                                      (96.8%)
-cover bins reached                    127 of 131
-runs merged                           310
-excluded lines and branches           none
-====================================  ==============  ======
+(2,430 s on a shared machine), and every Verilator run passed. The figures
+of the latest run of make coverage (lines, branches, cover bins and runs
+merged) are given in the README, Measured results.
 
 The run of make ci before them (eight jobs, with the checkers of the proofs
 and the FMA checker reading ahead of its forced nets) had merged 307 runs
-and reached 121 bins and 1,225 branches, with the same lines. The README
-(Measured results) gives the figures of a later run over 318 runs, which
-replace those of the table above.
+and reached 121 bins and 1,225 branches.
 
 The first run of the coverage work, with two jobs, had found the two FMA
 stuck-at tests failing the FMA checker, which then read the forced output
