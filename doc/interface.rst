@@ -28,25 +28,76 @@ fault_event_o       out    1      0               one-cycle pulse per
                                                   a vote
 irq_i               in     64                     level interrupt requests,
                                                   asynchronous, active high
-m_axi_aw*           out           awvalid 0       AXI4 master write address:
-                                                  awid (4), awaddr (32),
-                                                  awlen (8), awsize (3),
-                                                  awburst (2), awlock,
-                                                  awcache (4), awprot (3),
-                                                  awvalid; awready in
-m_axi_w*            out           wvalid 0        wdata (64), wstrb (8),
-                                                  wlast, wvalid; wready in
-m_axi_b*            in            bready 0        bid (4), bresp (2), bvalid;
-                                                  bready out
-m_axi_ar*           out           arvalid 0       arid, araddr, arlen,
-                                                  arsize, arburst, arlock,
-                                                  arcache, arprot, arvalid;
-                                                  arready in
-m_axi_r*            in            rready 0        rid, rdata (64), rresp,
-                                                  rlast, rvalid; rready out
-s_axi_*             mixed         every ready     AXI4 slave with the same
-                                  and valid 0     channels and widths,
-                                                  directions reversed
+m_axi_awid          out    4                      AXI4 master write address
+m_axi_awaddr        out    32
+m_axi_awlen         out    8
+m_axi_awsize        out    3
+m_axi_awburst       out    2
+m_axi_awlock        out    1
+m_axi_awcache       out    4
+m_axi_awprot        out    3
+m_axi_awvalid       out    1      0
+m_axi_awready       in     1
+m_axi_wdata         out    64                     AXI4 master write data
+m_axi_wstrb         out    8
+m_axi_wlast         out    1
+m_axi_wvalid        out    1      0
+m_axi_wready        in     1
+m_axi_bid           in     4                      AXI4 master write response
+m_axi_bresp         in     2
+m_axi_bvalid        in     1
+m_axi_bready        out    1      0
+m_axi_arid          out    4                      AXI4 master read address
+m_axi_araddr        out    32
+m_axi_arlen         out    8
+m_axi_arsize        out    3
+m_axi_arburst       out    2
+m_axi_arlock        out    1
+m_axi_arcache       out    4
+m_axi_arprot        out    3
+m_axi_arvalid       out    1      0
+m_axi_arready       in     1
+m_axi_rid           in     4                      AXI4 master read data
+m_axi_rdata         in     64
+m_axi_rresp         in     2
+m_axi_rlast         in     1
+m_axi_rvalid        in     1
+m_axi_rready        out    1      0
+s_axi_awid          in     4                      AXI4 slave write address
+s_axi_awaddr        in     32
+s_axi_awlen         in     8
+s_axi_awsize        in     3
+s_axi_awburst       in     2
+s_axi_awlock        in     1
+s_axi_awcache       in     4
+s_axi_awprot        in     3
+s_axi_awvalid       in     1
+s_axi_awready       out    1      0
+s_axi_wdata         in     64                     AXI4 slave write data
+s_axi_wstrb         in     8
+s_axi_wlast         in     1
+s_axi_wvalid        in     1
+s_axi_wready        out    1      0
+s_axi_bid           out    4                      AXI4 slave write response
+s_axi_bresp         out    2
+s_axi_bvalid        out    1      0
+s_axi_bready        in     1
+s_axi_arid          in     4                      AXI4 slave read address
+s_axi_araddr        in     32
+s_axi_arlen         in     8
+s_axi_arsize        in     3
+s_axi_arburst       in     2
+s_axi_arlock        in     1
+s_axi_arcache       in     4
+s_axi_arprot        in     3
+s_axi_arvalid       in     1
+s_axi_arready       out    1      0
+s_axi_rid           out    4                      AXI4 slave read data
+s_axi_rdata         out    64
+s_axi_rresp         out    2
+s_axi_rlast         out    1
+s_axi_rvalid        out    1      0
+s_axi_rready        in     1
 paddr               in     12                     APB3 address, byte address
 psel                in     1
 penable             in     1
