@@ -546,10 +546,9 @@ an output that keeps its figure and its loads, so it takes 0 ps, unless
 its bus has one line. An input taken off may equal another input (io.en_e3
 and io.en_e4 of nd_aslot are io.en_e2), so it takes the latest figure of
 its bus, or the worst input share of its unit when no bit of the bus has
-one. Keeping every port of
-the text in the budget build (set_keep_hierarchy -ports) stops logic from
-crossing the borders, and that nd_top missed the clock by 1,736.7 ps, so
-its times are not used.
+one. A budget build in which synthesis keeps the hierarchy of each unit
+and every port of its text stops logic from crossing the borders, and that
+nd_top missed the clock by 1,736.7 ps, so its times are not used.
 
 The budget build on the RTL of commit 063a5ad has 328,751 cells and a
 worst slack of +116.9 ps at 3,125 ps by synthesis, and +104.2 ps timed
@@ -710,10 +709,10 @@ those above. There, nd_vote missed setup by 1,397.7 ps and hold by
 paths that cross the unit from port to port.
 
 The equivalence checks of nd_axi_slv, nd_debug, nd_dbg_state, nd_dtcm and
-fetch ran with golden_x dont_care, because the reference of each holds an x
-constant whose place the findings do not name. The others ran with
-golden_x free. The proof of nd_dtcm and of fetch compares their macros at
-their pins.
+fetch treated an X in the reference as don't care, because the reference of
+each holds an x constant whose place the findings do not name. The others
+treated such an X as a free value. The proof of nd_dtcm and of fetch
+compares their macros at their pins.
 
 Not done yet
 ------------
