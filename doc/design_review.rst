@@ -1,14 +1,14 @@
 Design review
 =============
 
-The plan was reviewed before design work, and each later change of the
-architecture was reviewed again, each time by reviewers who had only the
-requirements and the plan. Every case of the first two reviews and of the
-review of the debug unit held for the plan, and the plan was changed as
-the fix column says. The later reviews were made on the RTL, and their
-fix column gives the change or the reason why none was needed. The last
-column names the make targets of the tests and runs that cover the case
-(unit-NAME, top-NAME or another target).
+The design's plan was reviewed before design work, and each later change
+of the architecture was reviewed again, each time by reviewers who had only
+the specification and that plan. Every case of the first two reviews and of
+the review of the debug unit held for the plan as reviewed, which was then
+changed as the fix column says. The later reviews were made on the RTL, and
+their fix column gives the change or the reason why none was needed. The
+last column names the make targets of the tests and runs that cover the
+case (unit-NAME, top-NAME or another target).
 
 First review
 ------------
@@ -142,7 +142,7 @@ First review
        cycles for 2,000 runs.
      - medium
      - Campaign kernels of a few thousand cycles, run in parallel outside
-       the per-landing CI, with a fixed-seed subset inside it.
+       make ci, with a fixed-seed subset inside it.
      - make faults (2,000 injections into the auto-regression loop, the
        short FIR, the FFT stage and the biquad, run outside CI in 700 s
        with four jobs), make faults-ci (40 fixed seeds inside make test)
@@ -215,8 +215,8 @@ Second review
 Review of the debug unit
 ------------------------
 
-The debug unit and the core soft reset were planned later, and the plan for
-them was reviewed in the same way before any RTL was written.
+The debug unit and the core soft reset were planned later, and the design's
+plan for them was reviewed in the same way before any RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -340,9 +340,9 @@ faulty copies are deliberate test bugs and are not part of the tree.
 Closure review
 --------------
 
-The landing of the proofs, the campaign, coverage, timing and the first
-layouts was read again against the requirements. Each gap below was
-checked on the tree, and the fix column says what was done about it.
+Once the proofs, the campaign, coverage, timing and the first layouts were
+in the tree, they were read again against the specification. Each gap below
+was checked on the tree, and the fix column says what was done about it.
 
 .. list-table::
    :header-rows: 1
