@@ -126,10 +126,11 @@ Auto-regression filter
 
 This is the auto-regression filter (ARF) benchmark of *Reduced Triple Modular
 Redundancy for Built-In Self-Repair in VLIW Processors*, section 4 (Figure 6):
-16 multiplications and 12 additions per pass. The figure's edges cannot be
-read from the text copy we have, so we use the common form of this benchmark,
-whose critical path is eight operations long (multiply, add, add, multiply,
-add, multiply, add, add). The 28 operations are numbered as in that form.
+16 multiplications and 12 additions per pass. The edges of the published
+graph cannot be read from the text of the paper, so we use the common form
+of this benchmark, whose critical path is eight operations long (multiply,
+add, add, multiply, add, multiply, add, add). The 28 operations are numbered
+as in that form.
 
 Every register carries two independent channels in its 16-bit lanes.
 Multiplications are MUL2Q (Q15, rounded and saturated) and additions are
@@ -220,9 +221,9 @@ fft        244        232                                       pass
 fft256     916        904                                       pass
 =========  =========  =========  ============  ===============  =========
 
-The FIR exceeds the 3.5 useful MACs per cycle of the requirements. The 11
-cycles above 1,024 passes of 132 bundles are the LOOP restart and the stores
-of the last group. With DMA traffic on the AXI slave (random bursts of one to
+The FIR exceeds its target of 3.5 useful MACs per cycle. The 11 cycles
+above 1,024 passes of 132 bundles are the LOOP restart and the stores of
+the last group. With DMA traffic on the AXI slave (random bursts of one to
 eight beats into a separate 32 KiB region at 0x38000, no delay between bursts)
 the FIR loses 435 cycles to bank conflicts and reaches 3.866 useful MACs per
 cycle.
