@@ -2650,7 +2650,7 @@ Hooks and limits
 Proofs
 ------
 
-The requirements' proofs run with SymbiYosys on the proof build (ND_PROOF:
+The proofs of this plan run with SymbiYosys on the proof build (ND_PROOF:
 three arithmetic slots, 8-bit data, eight registers), read by Yosys through
 read_slang. Each property is written twice. The proof harnesses in
 dv/formal hold it as immediate assertions, which the proof tool takes, and
@@ -3322,10 +3322,10 @@ The copy that is ahead puts its records into a queue of 16, and the records
 of the other copy are compared with the head in order. We assert that every
 compared pair of records is equal and that the queue never overflows. The
 faulty copy may instead take a machine check (MCAUSE 1 or 11), which the
-requirements allow when the scheme cannot vote. Its machine-check record and
-everything after it are not compared. Nothing else is exempt, so a vote
-that commits the wrong value, a missed mismatch, a wrong mark or a replay
-that loses or repeats a bundle all fail the proof.
+specification allows when the scheme cannot vote (:doc:`pairs`, Outcomes).
+Its machine-check record and everything after it are not compared. Nothing
+else is exempt, so a vote that commits the wrong value, a missed mismatch, a
+wrong mark or a replay that loses or repeats a bundle all fail the proof.
 
 The proof form is a set of immediate assertions in tb_miter. The same two
 properties are written as concurrent assertions in
