@@ -5,8 +5,9 @@ We synthesize the full-size nd_top for the ASAP7 slow corner (regular
 threshold voltage) at one core clock of 3.125 ns (320 MHz). Every RAM over
 4,096 bits maps to the fakeram7_2048x39 macro through the RAM wrapper
 (rtl/lib/nd_ram_sp.sv, built with ND_RAM_MACRO), which gives the 24 macros
-of the plan. Registers keep the polarity of the RTL, so equivalence checks
-can pair them. The tool and its versions are named in tools/README.rst.
+of the ITCM (eight) and the DTCM (sixteen). Registers keep the polarity of
+the RTL, so equivalence checks can pair them. The tool and its versions
+are named in tools/README.rst.
 
 The design units are kept as separate modules, so their figures can be read
 off the netlist and each long path can be traced to the unit that owns it:
