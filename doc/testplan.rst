@@ -51,6 +51,12 @@ machine shared with other work. An empty cell means that none is stated.
        the Verible format check of every .sv and .svh file (lint-format)
      - yes
      -
+   * - make lint-verilator, make lint-slang
+     - Verilator -Wall with rtl/lint_waivers.vlt, or slang, on the shipped
+       and on the proof build (lint-verilator-shipped and
+       lint-verilator-proof, lint-slang-shipped and lint-slang-proof)
+     - yes, through make lint
+     -
    * - make elab
      - the elaboration check of synthesis on nd_top, shipped and proof
        build: no latch, loop, undriven or multiply driven net
@@ -289,6 +295,13 @@ machine shared with other work. An empty cell means that none is stated.
        time-out of 7,200 s a task
      - yes
      - 22 min 12 s with two jobs (Fault miter, Runs)
+   * - make formal-miter-setup
+     - the miter's folder under build/formal/miter: a copy of nd_stbuf.sv
+       with $onehot spelled out, which the formal reader lacks, and
+       miter.sby with the depths, engines, time-out and paths filled in.
+       Every miter proof target runs it first.
+     - yes, through make formal-miter
+     -
    * - make formal-miter-full
      - full_alu, full_shf, full_mac and full_fma at depth 30 with ABC
        bmc3, and the reach task (depth 24, a failure expected), a time-out
@@ -387,6 +400,11 @@ machine shared with other work. An empty cell means that none is stated.
        checker
      - no
      -
+   * - make pnr-done-UNIT
+     - pnr-UNIT, then pnr-eqv-UNIT in a make of its own. make pnr runs it
+       for every layout unit.
+     - no
+     -
    * - make selftest
      - sw/boot.s assembled into build/sw/selftest.img
      - no
@@ -463,6 +481,18 @@ target that make ci runs.
    * - make formal-testbugs
      - to be run
      - to be run
+   * - make kernel-fir-traffic
+     - to be run
+     - to be run
+   * - make selftest-cycles
+     - to be run
+     - to be run
+   * - make formal-bypass-cover
+     - to be run
+     - to be run
+   * - make formal-miter-cover
+     - to be run
+     - to be run
 
 Not run for the release, or not to its target:
 
@@ -483,13 +513,14 @@ Not run for the release, or not to its target:
 - Exactly-once retirement is bounded at depth 22. The core harness is too
   large for induction.
 - A layout of the whole design. make pnr lays out 24 units, nd_operands
-  with 8 of its 64 registers, and nd_dtcm and nd_operands miss hold at BC,
-  so make pnr fails on those two. The read mux of the full register file
+  with 8 of its 64 registers. With a timing mode for each corner, every
+  unit meets setup and hold at WC and at BC (:doc:`synthesis`, Layout
+  results). The read mux of the full register file
   and the logic between the sub-units of nd_core, nd_commit and nd_mem are
   not laid out (README, Known issues).
-- make kernel-fir-traffic and make selftest-cycles are not among the runs
-  above. Their figures in the README come from the runs described in
-  :doc:`kernels` (FIR under DMA streams) and :doc:`selftest`.
+- make kernel-fir-traffic and make selftest-cycles have not been run on
+  the release commit. Their figures in the README come from the runs
+  described in :doc:`kernels` (FIR under DMA streams) and :doc:`selftest`.
 - make selftest-coverage grades lane 0 of A0 only, and its 95 % target
   holds over the faults that can be detected (README, Known issues).
 - make netlist-mem, make synth-mem, make synth-fma, make synth-debug and
@@ -701,8 +732,7 @@ because the store buffer is dropped by the reset (:doc:`memory`).
 Tests
 -----
 
-The arithmetic, pair and schedule programs (arith\_, pair\_, sched\_) and
-the kernels run on the same testbench and are described with their
+The kernels run on the same testbench and are described with their
 programs. The fault and review tests at the end of the table use
 tb_fault_inject.sv.
 
@@ -713,6 +743,69 @@ tb_fault_inject.sv.
    * - Test
      - Covers
      - Review
+   * - arith_alu
+     - Every two-operand ALU opcode (ADD, SUB, their saturating and lane
+       forms, AND, ANDN, OR, XOR, MIN, MAX and the compares) on corner
+       operands, then ABS, ABSS, SEL and LUI, and the immediate forms at
+       the limits of the 18-bit immediate, as same-bundle pairs on rotating
+       slots.
+     -
+   * - arith_alu-dma_decerr
+     - The same with a doubleword DMA write to 0x1_8000, in the unmapped
+       window, 30 cycles after fetch starts, which must get DECERR.
+     -
+   * - arith_shift
+     - SLL, SRL, SRA and ROR on 32 bits and on lanes, the saturating SLLS
+       and SLLS2, by register and by immediate amounts, then CLZ and CLS.
+     -
+   * - arith_mac
+     - MUL, MUL2Q, MUL32 and CMULQ on corner operands with the unsigned
+       and Q31 controls, then MAC, MAC2S, MAC32, CMACR and CMACI into the
+       accumulators with the zero and negate controls, ACCW and 40-bit
+       saturation, and EXTR with each rounding and saturation setting,
+       read back with ACCR and ACCRH.
+     -
+   * - arith_mul32
+     - MUL32 on unsigned low halves and with Q31, consumers at distance
+       one to four, back-to-back MAC32 on one slot beside MAC and CMULQ,
+       and a split MAC32 pair whose duplicate comes four bundles late.
+     - 15
+   * - arith_flags
+     - The sticky saturation flag: set by a saturating pair and kept, a
+       CSRW to FLAGS ORed with the flags of its own bundle, a split
+       original that sets nothing until its duplicate commits, and each
+       saturating opcode alone (SUBS, ADDS2, SUBS2, SLLS, SLLS2, CMULQ,
+       MUL32 with Q31, MAC32 and EXTR).
+     -
+   * - pair_split
+     - Split pairs at distance one to three, an in-place split ALU pair and
+       an in-place split accumulating MAC, overlapping pairs, same-bundle
+       pairs feeding the next bundle, an entry reused right after its
+       close, a pair across a loop back edge, and every slot order, same
+       bundle and split.
+     - 1
+   * - pair_bypass
+     - A duplicate in A0 that commits at C while a reader in E1 takes its
+       result, with a load-use bubble in E3. The same pair read one to five
+       bundles behind, behind load-use bubbles, as store data and by the B
+       slot, and with the original and then the duplicate marked (Proofs,
+       Operand bypass).
+     -
+   * - sched_rules
+     - Each schedule rule broken once per operand kind: rule 1 on
+       arithmetic, accumulator, load-store and B-slot operands, rule 2 on
+       a live entry, rule 3 on a duplicate without a matching entry and
+       rule 4 on RefFU naming its own slot. Also the lowest slot deciding
+       TVAL, two writes of one register (illegal syllable) and the legal
+       close and reopen of an entry in one bundle. Each trap resumes past
+       its case (35 traps).
+     -
+   * - sched_depth
+     - Pairs open across traps: a handler that reads and writes a register
+       unchecked at depth 0, a duplicate in a handler for an entry of depth
+       0, RTE with a pair open at its own depth, and TRFDROP of the
+       interrupted depth.
+     - 5, S6
    * - fetch_lengths
      - Bundles of one to seven syllables in ascending, descending and
        shuffled order, so that every length starts at every parcel of a
@@ -849,6 +942,114 @@ tb_fault_inject.sv.
        at C (a load three bundles behind a store to its word). The consumer
        must take the producer's value and raise no machine check.
      - R2
+   * - probe_bslot
+     - CSRW right after each producer class (a pair, MUL32, a DTCM and an
+       external load, PGET, a split pair) with the value read back, then
+       JR, CALL, a conditional branch and a loop count on fresh values,
+       with the ALU of A1 marked.
+     -
+   * - probe_ecc_bypass
+     - Double-bit errors in r5 and a3, each overwritten before any read
+       and then read while the new value is still in flight, so no machine
+       check may follow (ACCW under CtlZero does not read a3).
+     -
+   * - probe_ecc_count
+     - A single-bit error in r5 read only on the wrong path behind a taken
+       branch, which must not count in ECCCOUNT, then one used read, which
+       counts once.
+     -
+   * - probe_ecc_dtcm
+     - Single and double errors in one DTCM table: corrected loads, a word
+       store over a double error read from memory and from the store
+       buffer, a byte store merged into a word with a single error, and a
+       load of the clean half beside a double error.
+     -
+   * - probe_ecc_itcm
+     - A double-bit error in the ITCM word of the first loop-body bundle,
+       which takes machine check 3. The handler logs MCAUSE and EPC.
+     -
+   * - probe_erropc
+     - The ALU of A0 stuck and marked before its first use. Same-bundle
+       pairs in both orders, split originals and duplicates on A0, and a
+       store and a branch on a same-bundle result, each with its consumer
+       0 to 5 bundles behind, with no hold, behind an external load and
+       behind a bank conflict.
+     -
+   * - probe_erropc_mac
+     - Both MAC lanes of A0 stuck and the MAC of A0 marked before use: an
+       accumulator chain with the original marked, split accumulating pairs
+       with the duplicate marked and consumers at once, a split MUL32 with
+       an external load between its halves, and MAC32, CMULQ and MUL32 on
+       the marked slot with healthy partners.
+     -
+   * - probe_ext_dtcm
+     - An external load followed by a DTCM load, with circular and
+       post-modify addressing, in a two-bundle loop body and without the
+       loop.
+     -
+   * - probe_ext_trap
+     - SLVERR on an external load and on a store, then external stores in
+       a bundle with a schedule violation, in a TRAP bundle, behind a
+       misaligned load and beside a second external access, each of which
+       traps. Last, a store and a load of one external word.
+     -
+   * - probe_ext_wait
+     - A DTCM load in the bundle that waits in E1 for an external load,
+       with one and with both load-store slots on the DTCM.
+     -
+   * - probe_extuse
+     - Consumers of an external load at distance 3, 4 and 5, a store of an
+       externally loaded word and a branch on one. It has no settings
+       file.
+     -
+   * - probe_holds
+     - MUL32, CMULQ, MUL and ADD pairs with an external load, an external
+       store or a bank conflict holding the pipeline before the operation
+       or before its consumer, 0 to 5 bundles away, and split MUL32 pairs
+       across each kind of hold.
+     -
+   * - probe_loop_branch
+     - An exit branch in the last bundle of a loop body, taken in the
+       fourth pass, with a cold and with a trained BTB, a TRF entry closed
+       and reopened in one bundle ahead of a one-bundle loop, a nested
+       one-bundle inner loop with a branch out of the outer body, and CALL
+       in the last bundle of a body. It has no settings file.
+     -
+   * - probe_mark_trap
+     - A split pair open over a TRAP whose handler marks the duplicate's
+       ALU, and one whose handler marks the original's ALU. FAULTVEC is
+       read at the end.
+     -
+   * - probe_ptr_flush
+     - Post-increments behind a trap at C, behind SYNC and behind CSRW,
+       each with a reader right behind it, a post-increment on the wrong
+       path of a taken branch, and a circular update behind a TRAP while
+       its base and length change.
+     -
+   * - probe_sb_full
+     - Stores on both load-store slots in every bundle, the sub-word ones
+       with a read-modify-write, loads of the same bank and external stores
+       between them, under DMA bursts with no delay, loaded through the AXI
+       slave.
+     -
+   * - probe_trap_holds
+     - A misaligned load, a TRAP and two external accesses in one bundle,
+       each trapping at C while a bank conflict or an external wait holds
+       the bundle behind it in E1, 0 to 4 bundles apart (30 traps).
+     -
+   * - probe_trap_loop
+     - TRAP as the last and as the first bundle of a loop body, a
+       misaligned load in the last bundle whose handler fixes the pointer,
+       SYNC and CSRW in the last bundle, a CSRW to LC0 inside a body, a
+       loop by register with a zero count, and nested traps up to the
+       depth machine check.
+     -
+   * - probe_user
+     - User mode entered by RTE at depth 0. FLAGS and RETIRED are read and
+       FLAGS written, then STATUS, SCRATCH, RTE, TRFDROP and HARTID each
+       give an illegal syllable, and TRAP follows. The handler logs CAUSE,
+       EPC, TVAL and ESTATUS.
+     -
    * - force_mismatch
      - Stuck ALU on A0, voted at the first A0 pair and marked, the rest of
        the program on A1's results.
@@ -922,10 +1123,21 @@ tb_fault_inject.sv.
        last iteration, and of the original in the third, each voted at
        the last bundle of that iteration, and the loop goes on.
      -
+   * - fault_loop-flip_dup,
+       -flip_last, -flip_orig
+     - One flip each: the duplicate in the second iteration and in the last,
+       and the original in the third.
+     -
    * - fault_agu
      - Address-generator copies of both load-store slots. A one-cycle flip
        of either copy (address or pointer half) is retried with no effect.
        A two-cycle flip or a stuck-at gives machine check 7 at the load.
+     - 11
+   * - fault_agu-flip_l0, -flip_l1,
+       -flip2_l0, -flip2_l1,
+       -stuck_l0, -stuck_l1
+     - One fault each on an address-generator copy of L0 or L1: a one-cycle
+       flip, a two-cycle flip or a stuck-at.
      - 11
    * - review_two_mismatch
      - A faulty A0 corrupts the original of one split pair and the
@@ -957,6 +1169,23 @@ tb_fault_inject.sv.
        commit cycle of the next bundle, and make vote-delay runs -clean
        first and fails a delay over 24 cycles.
      -
+   * - vote_long, vote_long-clean
+     - Four split pairs (FMA, MUL32, shifter and ALU) closed in one bundle
+       that also holds an external store, without a fault. -clean gives
+       make vote-delay-long the commit cycle of the next bundle.
+     -
+   * - vote_long-fma, -mul32,
+       -mul32_result, -mul32_flip,
+       -four
+     - Only the FMA pair mismatches, or only the MUL32 pair (lane 0 stuck,
+       or the MAC result of A2 stuck or flipped in E4), or all four pairs.
+       The store waits for the vote, and make vote-delay-long fails a
+       delay over 24 cycles (Recovery sweep).
+     -
+   * - vote_multi-three
+     - Three of the four duplicates flipped (the ALU of A0, MAC lane 0 of A2
+       and the shifter of A1). make vote-delay does not run it.
+     -
    * - vote_reref
      - A0 stuck and marked by a vote. A flip on A1, its reference, in a
        pair with a healthy A2 is voted on A3 and marks A1. The next A0/A1
@@ -966,6 +1195,14 @@ tb_fault_inject.sv.
      - Nested hardware loops whose last bundles hold a pair. Flips in the
        inner loop's first and final iteration and in the outer loop's
        first and final iteration, voted while the loop-back waits.
+     -
+   * - vote_loop-inner_first,
+       -inner_last, -outer_first,
+       -outer_last
+     - One flip each: the duplicate of the inner pair in its first iteration,
+       the original of the inner pair in the last iteration of the last outer
+       one, the original of the outer pair in its first iteration and its
+       duplicate in the last.
      -
    * - vote_branch
      - A taken branch that the cold BTB predicts not taken sits one or
@@ -1037,6 +1274,20 @@ tb_fault_inject.sv.
    * - selftest_boot, selftest_kernel
      - The boot self-test fault-free and with a stuck operator of each
        class, and a kernel after it (:doc:`selftest`).
+     -
+   * - selftest_boot-alu_a0, -alu_a2,
+       -fma_a1, -fma_a2, -mac0_a2,
+       -mac0_a3, -mac1_a0, -shf_a1,
+       -shf_a3
+     - The boot self-test with the named operator stuck (ALU, FMA, MAC lane
+       0 or 1, shifter) on the named slot, not compared with the model. The
+       pass word must name the failing operator.
+     -
+   * - selftest_kernel-alu_a1,
+       -fma_a0, -mac0_a2, -mac1_a3,
+       -shf_a0
+     - The same before a kernel, whose output words must equal those of the
+       fault-free run while the marked operator's partners carry its pairs.
      -
    * - random_N
      - Programs from randprog.py, one per line of
@@ -1572,6 +1823,15 @@ the command register and the reset flop.
        so the program runs again from address 0 and ends with the model's
        image. -apb reads DSTATUS without a gap through the two reset cycles.
      - 9
+   * - softreset_dma
+     - The loop of the softreset_dma tests alone, with no script and no soft
+       reset.
+     -
+   * - softreset_dma-apb
+     - The softreset_dma program with DSTATUS read back to back from the
+       SOFTRESET write to the end of the reset, at least one read completing
+       in a reset cycle (+SOFT_APB).
+     -
    * - softreset_dma-read_in_reset, softreset_dma-write_in_reset
      - A 16-beat DMA read or write started in the first soft-reset cycle,
        its address taken in a reset cycle, every beat right.
@@ -1927,6 +2187,8 @@ commit, FLAGS included.
    * - fma_noslot-flip, -stuck
      - The FMA of A2 marked, so an A0 and A1 pair has no third slot. A flip
        is a transient and commits, a stuck-at is machine check 1.
+   * - fma_vote, fma_noslot
+     - The programs of the fma_vote and fma_noslot tests without a fault.
    * - kernel-biquad
      - Four binary32 biquad sections (transposed direct form II, five FMA
        opcodes per section and sample) over 256 samples of subnormal
@@ -2388,7 +2650,7 @@ Hooks and limits
 Proofs
 ------
 
-The requirements' proofs run with SymbiYosys on the proof build (ND_PROOF:
+The proofs of this plan run with SymbiYosys on the proof build (ND_PROOF:
 three arithmetic slots, 8-bit data, eight registers), read by Yosys through
 read_slang. Each property is written twice. The proof harnesses in
 dv/formal hold it as immediate assertions, which the proof tool takes, and
@@ -3060,10 +3322,10 @@ The copy that is ahead puts its records into a queue of 16, and the records
 of the other copy are compared with the head in order. We assert that every
 compared pair of records is equal and that the queue never overflows. The
 faulty copy may instead take a machine check (MCAUSE 1 or 11), which the
-requirements allow when the scheme cannot vote. Its machine-check record and
-everything after it are not compared. Nothing else is exempt, so a vote
-that commits the wrong value, a missed mismatch, a wrong mark or a replay
-that loses or repeats a bundle all fail the proof.
+specification allows when the scheme cannot vote (:doc:`pairs`, Outcomes).
+Its machine-check record and everything after it are not compared. Nothing
+else is exempt, so a vote that commits the wrong value, a missed mismatch, a
+wrong mark or a replay that loses or repeats a bundle all fail the proof.
 
 The proof form is a set of immediate assertions in tb_miter. The same two
 properties are written as concurrent assertions in
@@ -3361,25 +3623,13 @@ of their own.
 
 With irq_nest7, ecc_ptr and dma_hole added and the commit covergroups
 sampled with arguments, make coverage was run with seed 1 and two jobs
-(2,430 s on a shared machine). Every Verilator run passed, and it gave:
-
-====================================  ==============  ======
-Figure (make coverage)                Value           Target
-====================================  ==============  ======
-lines of the RTL                      2,284 of 2,318  90%
-                                      (98.5%)
-branches of the RTL                   1,226 of 1,266  90%
-                                      (96.8%)
-cover bins reached                    127 of 131
-runs merged                           310
-excluded lines and branches           none
-====================================  ==============  ======
+(2,430 s on a shared machine), and every Verilator run passed. The figures
+of the latest run of make coverage (lines, branches, cover bins and runs
+merged) are given in the README, Measured results.
 
 The run of make ci before them (eight jobs, with the checkers of the proofs
 and the FMA checker reading ahead of its forced nets) had merged 307 runs
-and reached 121 bins and 1,225 branches, with the same lines. The README
-(Measured results) gives the figures of a later run over 318 runs, which
-replace those of the table above.
+and reached 121 bins and 1,225 branches.
 
 The first run of the coverage work, with two jobs, had found the two FMA
 stuck-at tests failing the FMA checker, which then read the forced output
