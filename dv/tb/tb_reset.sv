@@ -50,10 +50,13 @@ module tb_reset
   // +SOFT_VOTE           every SOFTRESET write must come while a vote runs
   // +SOFT_IRQ            an interrupt line must be high at every soft reset
   // +SOFT_RST_IN         rst_ni must fall in a soft-reset cycle
+  // +SOFT_RST_AT=N       rst_ni falls in cycle N of the soft reset, 3 being the
+  //                      first cycle after it, and the program runs again
   // +SOFT_STORES         the store buffer must hold a store at every SOFTRESET
   //                      write, so that the reset waits for its drain
-  // +SOFT_ECC            ECCCOUNT after the last soft reset lies within the
-  //                      bounds of the register map (see ECCCOUNT below)
+  // +SOFT_ECC[=N]        ECCCOUNT after the last soft reset lies within the
+  //                      bounds of the register map (see ECCCOUNT below), and
+  //                      at least N corrections are made in soft-reset cycles
   logic [31:0] flight_addr = '0;
   bit flight_enable = 1'b0;
   bit hold_enable = 1'b0;
@@ -79,7 +82,9 @@ module tb_reset
   bit soft_vote = 1'b0;
   bit soft_irq = 1'b0;
   bit soft_rst_in = 1'b0;
+  int unsigned soft_rst_at = 0;
   bit soft_stores = 1'b0;
+  int unsigned ecc_in_reset_min = 0;
 
   initial begin
     string spec;
@@ -114,10 +119,13 @@ module tb_reset
     soft_apb = $test$plusargs("SOFT_APB");
     void'($value$plusargs("SOFT_RESETS=%d", expect_resets));
     soft_ecc = $test$plusargs("SOFT_ECC");
+    void'($value$plusargs("SOFT_ECC=%d", ecc_in_reset_min));
     soft_dma_in_reset = $test$plusargs("SOFT_DMA_IN_RESET");
     soft_vote = $test$plusargs("SOFT_VOTE");
     soft_irq = $test$plusargs("SOFT_IRQ");
     soft_rst_in = $test$plusargs("SOFT_RST_IN");
+    void'($value$plusargs("SOFT_RST_AT=%d", soft_rst_at));
+    if (soft_rst_at > 3) $fatal(1, "reset: +SOFT_RST_AT takes 1 to 3");
     soft_stores = $test$plusargs("SOFT_STORES");
     if (soft_dma_enable && soft_first && soft_check_enable == soft_dma_read)
       $fatal(1, "reset: +SOFT_CHECK and +SOFT_DMA want the same DMA channel");
@@ -200,10 +208,27 @@ module tb_reset
       tb_pkg::check(flag === 1'b0, $sformatf("reset: %s shows a soft reset pending", name));
   endfunction
 
+  task automatic end_soft_reset();
+    tb_pkg::check(low_edges == SoftResetCycles, $sformatf(
+                  "reset: soft reset lasted %0d cycles", low_edges));
+    tb_pkg::check(!tb_top.machine_check_o,
+                  "reset: machine_check_o still high after the soft reset");
+    in_soft_reset = 1'b0;
+    soft_requested = 1'b0;
+    await_first_event = 1'b1;
+    soft_resets++;
+    $display("reset: soft reset %0d ended in cycle %0d, %0d cycles after the write", soft_resets,
+             tb_top.u_watchdog.cycles, cycle - request_edge);
+    ->soft_reset_end;
+  endtask
+
   always @(posedge clk_i) begin
     cycle++;
     if (!rst_ni) begin
-      if (soft_requested && !in_soft_reset) requests_cut++;
+      // A soft reset that ended at the edge before this one is complete,
+      // and one that rst_ni meets in its first cycle was no longer waiting.
+      if (in_soft_reset && soft_rst_n) end_soft_reset();
+      else if (soft_requested && !in_soft_reset && soft_rst_n) requests_cut++;
       soft_requested = 1'b0;
       in_soft_reset = 1'b0;
       low_edges = 0;
@@ -264,17 +289,7 @@ module tb_reset
                       tb_top.m_axi_rready
                       ));
       end else if (in_soft_reset) begin
-        tb_pkg::check(low_edges == SoftResetCycles, $sformatf(
-                      "reset: soft reset lasted %0d cycles", low_edges));
-        tb_pkg::check(!tb_top.machine_check_o,
-                      "reset: machine_check_o still high after the soft reset");
-        in_soft_reset = 1'b0;
-        soft_requested = 1'b0;
-        await_first_event = 1'b1;
-        soft_resets++;
-        $display("reset: soft reset %0d ended in cycle %0d, %0d cycles after the write",
-                 soft_resets, tb_top.u_watchdog.cycles, cycle - request_edge);
-        ->soft_reset_end;
+        end_soft_reset();
       end
       halted_before = tb_top.core_halted_o;
 
@@ -346,11 +361,18 @@ module tb_reset
   end
 
   // FIRST CYCLE AFTER A SOFT RESET
+  // rst_ni is taken from the last rising edge, because +SOFT_RST_AT=3 pulls it
+  // at this falling edge and the accesses must start either way. An access
+  // that rst_ni cuts is counted but not judged.
   logic soft_last = 1'b1;
+  logic rst_at_edge = 1'b0;
   int unsigned first_accesses = 0;
+  int unsigned first_cut = 0;
+
+  always @(posedge clk_i) rst_at_edge <= rst_ni;
 
   always @(negedge clk_i) begin
-    if (soft_first && rst_ni && soft_rst_n && !soft_last) begin
+    if (soft_first && rst_at_edge && soft_rst_n && !soft_last) begin
       tb_pkg::check(!tb_top.u_apb.locked,
                     "reset: APB port busy in the first cycle after the soft reset");
       tb_pkg::check(!tb_top.u_dma.queue_busy[tb_top.u_dma.queue_for(soft_check_enable)],
@@ -371,18 +393,20 @@ module tb_reset
     logic [31:0] data;
     logic error;
     bit timeout;
-    if (soft_hold) begin
-      tb_top.u_apb.read(AddrReg1, data, error, timeout);
+    int unsigned edges = reset_edges;
+    tb_top.u_apb.read(soft_hold ? AddrReg1 : AddrDstatus, data, error, timeout);
+    first_accesses++;
+    if (reset_edges != edges || !rst_ni) begin
+      first_cut++;
+    end else if (soft_hold) begin
       tb_pkg::check(!timeout && !error && data == '0, $sformatf(
                     "reset: first-cycle R1 read gave %h error %0b timeout %0b", data, error, timeout
                     ));
     end else begin
-      tb_top.u_apb.read(AddrDstatus, data, error, timeout);
       tb_pkg::check(
           !timeout && !error && !data[StatusPending] && !data[StatusMcheck], $sformatf(
           "reset: first-cycle DSTATUS read gave %h error %0b timeout %0b", data, error, timeout));
     end
-    first_accesses++;
   endtask
 
   task automatic first_dma_access();
@@ -392,10 +416,21 @@ module tb_reset
     tb_pkg::burst_resp_t read_resp;
     logic [1:0] resp;
     bit ok;
+    int unsigned edges = reset_edges;
     tb_top.u_dma.max_delay = 0;
     if (soft_check_enable) begin
       tb_top.u_dma.read_burst(soft_check_addr, soft_check_beats, 3'd3, data, read_resp, ok);
       tb_top.u_dma.max_delay = saved_delay;
+    end else begin
+      data[0] = {$urandom(), $urandom()};
+      strb[0] = 8'hff;
+      tb_top.u_dma.write_burst(scratch_addr, 1, 3'd3, data, strb, resp, ok);
+      tb_top.u_dma.max_delay = saved_delay;
+    end
+    first_accesses++;
+    if (reset_edges != edges || !rst_ni) begin
+      first_cut++;
+    end else if (soft_check_enable) begin
       tb_pkg::check(ok, $sformatf(
                     "reset: DMA read at %h after the soft reset broken", soft_check_addr));
       for (int beat = 0; beat < soft_check_beats; beat++) begin
@@ -410,16 +445,11 @@ module tb_reset
                       ));
       end
     end else begin
-      data[0] = {$urandom(), $urandom()};
-      strb[0] = 8'hff;
-      tb_top.u_dma.write_burst(scratch_addr, 1, 3'd3, data, strb, resp, ok);
-      tb_top.u_dma.max_delay = saved_delay;
       tb_pkg::check(ok && resp == 2'b00, $sformatf(
                     "reset: DMA write of %h after the soft reset answered %0d", scratch_addr, resp
                     ));
       tb_pkg::nd_model_mem_write(scratch_addr, data[0], 'hff);
     end
-    first_accesses++;
   endtask
 
   // DMA BURST ACROSS THE SOFT RESET
@@ -689,6 +719,40 @@ module tb_reset
     };
   end
 
+  // RST_NI AROUND THE SOFT RESET
+  // Pulled at the falling edge of the chosen cycle, so that the edge ending it
+  // is the first to see rst_ni low. The edge is judged apart, from soft_rst_n
+  // at that edge and the two before it.
+  localparam int unsigned CutCycles = 3;
+
+  logic [1:0] soft_history = 2'b11;  // soft_rst_n at the last two edges, newest in bit 0
+  logic rst_before = 1'b0;
+  int unsigned rst_fall_cycle = 0;
+  bit apb_at_fall = 1'b0;
+  bit dma_at_fall = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni && rst_before) begin
+      if (!soft_rst_n) rst_fall_cycle = soft_history[0] ? 1 : 2;
+      else if (soft_history == 2'b00) rst_fall_cycle = 3;
+      else rst_fall_cycle = 0;
+      apb_at_fall = tb_top.psel;
+      dma_at_fall = tb_top.s_axi_awvalid || tb_top.s_axi_wvalid || tb_top.s_axi_arvalid;
+    end
+    soft_history = {soft_history[0], soft_rst_n};
+    rst_before   = rst_ni;
+  end
+
+  initial begin
+    if (soft_rst_at != 0) begin
+      @(soft_write_setup);
+      @(negedge soft_rst_n);
+      if (soft_rst_at == 2) @(posedge clk_i);
+      if (soft_rst_at == 3) @(posedge soft_rst_n);
+      tb_top.reset_and_reload(CutCycles);
+    end
+  end
+
   // START AFTER RST_NI
   // With +HOLD_FETCH the testbench leaves fetch_enable_i low after a reset in
   // mid-run, and the script starts the core by a resume or by raising it.
@@ -802,6 +866,17 @@ module tb_reset
                     ));
     if (soft_rst_in)
       tb_pkg::check(rst_in_soft_reset > 0, "reset: rst_ni never fell in a soft-reset cycle");
+    if (soft_rst_at != 0) begin
+      tb_pkg::check(rst_fall_cycle == soft_rst_at, $sformatf(
+                    "reset: rst_ni fell in cycle %0d of the soft reset, expected %0d",
+                    rst_fall_cycle,
+                    soft_rst_at
+                    ));
+      if (soft_first)
+        tb_pkg::check(soft_rst_at != 3 || first_cut == 2, $sformatf(
+                      "reset: rst_ni cut %0d of the first-cycle accesses, expected both", first_cut
+                      ));
+    end
     if (soft_stores)
       tb_pkg::check(soft_writes > 0 && soft_writes_over_stores == soft_writes, $sformatf(
                     "reset: %0d of %0d SOFTRESET writes found stores in the buffer",
@@ -810,6 +885,11 @@ module tb_reset
                     ));
     if (soft_ecc) begin
       tb_pkg::check(ecc_sampled, "reset: ECCCOUNT was never sampled after a quiet soft reset");
+      tb_pkg::check(itcm_in_reset + dtcm_lost >= ecc_in_reset_min, $sformatf(
+                    "reset: %0d corrections in soft-reset cycles, expected at least %0d",
+                    itcm_in_reset + dtcm_lost,
+                    ecc_in_reset_min
+                    ));
       if (ecc_sampled)
         tb_pkg::check(sample_count >= sample_low && sample_count <= sample_high, $sformatf(
                       "reset: ECCCOUNT %0d after the soft reset, expected %0d to %0d",
@@ -857,6 +937,15 @@ module tb_reset
           polls_while_open,
           reads_in_reset,
           "transfers completed in soft-reset cycles"
+      );
+    if (soft_rst_at != 0)
+      $display(
+          "reset: rst_ni fell in cycle %0d of the soft reset, psel %0b, DMA valid %0b, %0d %s",
+          rst_fall_cycle,
+          apb_at_fall,
+          dma_at_fall,
+          first_cut,
+          "first-cycle accesses cut"
       );
   end
 
