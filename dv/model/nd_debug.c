@@ -50,6 +50,7 @@ static struct {
   uint32_t hits;  /* breakpoints in bits 3:0, watchpoints in 5:4 */
   int request;
   int soft;
+  int soft_halt; /* DCTRL.HALT written while the soft reset was pending */
   int step;
   int skip;
   int after_vote;
@@ -85,6 +86,7 @@ static void enter_reset_state(void)
   dbg.hits = 0;
   dbg.request = 0;
   dbg.soft = 0;
+  dbg.soft_halt = 0;
   dbg.step = STEP_NONE;
   dbg.skip = 0;
   dbg.after_vote = 0;
@@ -103,12 +105,19 @@ void debug_reset(void)
 static void soft_reset(void)
 {
   uint32_t faultvec = nd_state.faultvec;
+  int halt_kept = dbg.soft_halt;
 
   memset(&nd_state, 0, sizeof(nd_state));
   nd_state.status = ST_SUPERVISOR;
   nd_state.faultvec = faultvec;
   model_soft_reset();
   enter_reset_state();
+
+  /* the core leaves the reset halted, and fetch_enable_i cannot start it */
+  if (halt_kept) {
+    nd_state.halted = 1;
+    dbg.reason = ND_HALT_REQUEST;
+  }
 }
 
 /* GROUND */
@@ -450,6 +459,8 @@ int nd_model_dbg_write(unsigned int addr, unsigned int data)
     if ((command & (CMD_RESUME | CMD_STEP)) && dbg.soft)
       return 1;
     if (command == CMD_HALT) {
+      if (dbg.soft)
+        dbg.soft_halt = 1;
       if (!nd_state.halted)
         dbg.request = 1;
       else if (dbg.reason == ND_HALT_RESET)
