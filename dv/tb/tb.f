@@ -23,3 +23,4 @@ tb_tmr_upset.sv
 tb_irq_check.sv
 tb_dma_hole.sv
 tb_reset.sv
+tb_halt_ext.sv
