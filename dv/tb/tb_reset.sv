@@ -29,8 +29,9 @@ module tb_reset
   // +RST_HOLD            after a reset in mid-run the core commits nothing until
   //                      the script resumes it or raises fetch_enable_i
   // +SOFT_DMA=KIND,ADDR[,N]
-  //                      a 16-beat DMA read or write at ADDR across the soft
-  //                      reset, started after N commits or with the write
+  //                      a 16-beat DMA read, write or narrow write (bytes 0
+  //                      and 4 of each beat) at ADDR across the soft reset,
+  //                      started after N commits or with the write
   // +SOFT_EXT            the soft reset is requested with a master transfer open
   // +SOFT_FIRST          an APB and a DMA access in the first cycle after each
   //                      soft reset
@@ -62,6 +63,7 @@ module tb_reset
   bit hold_enable = 1'b0;
   bit soft_dma_enable = 1'b0;
   bit soft_dma_read = 1'b0;
+  logic [7:0] soft_dma_strobe = 8'hff;
   logic [31:0] soft_dma_addr = '0;
   int unsigned soft_dma_commits = 0;
   bit soft_ext = 1'b0;
@@ -95,7 +97,8 @@ module tb_reset
       kind = tb_pkg::next_field(spec);
       soft_dma_enable = 1'b1;
       soft_dma_read = (kind == "read");
-      if (kind != "read" && kind != "write") $fatal(1, "reset: +SOFT_DMA kind %s", kind);
+      if (kind == "narrow") soft_dma_strobe = 8'h11;
+      else if (kind != "read" && kind != "write") $fatal(1, "reset: +SOFT_DMA kind %s", kind);
       soft_dma_addr = 32'(tb_pkg::hex64("reset", tb_pkg::next_field(spec)));
       soft_dma_commits = tb_pkg::next_field(spec).atoi();
     end
@@ -555,7 +558,7 @@ module tb_reset
     bit ok;
     for (int beat = 0; beat < BurstBeats; beat++) begin
       data[beat] = {$urandom(), $urandom()};
-      strb[beat] = 8'hff;
+      strb[beat] = soft_dma_strobe;
     end
     tb_top.u_dma.write_burst(soft_dma_addr, BurstBeats, 3'd3, data, strb, resp, ok);
     burst_ended();
@@ -563,16 +566,18 @@ module tb_reset
                   "reset: DMA write at %h across the soft reset answered %0d", soft_dma_addr, resp
                   ));
     for (int beat = 0; beat < BurstBeats; beat++)
-      tb_pkg::nd_model_mem_write(soft_dma_addr + 32'(beat * 8), data[beat], 'hff);
+      tb_pkg::nd_model_mem_write(soft_dma_addr + 32'(beat * 8), data[beat], soft_dma_strobe);
     tb_top.u_dma.read_burst(soft_dma_addr, BurstBeats, 3'd3, back, back_resp, ok);
     tb_pkg::check(ok, $sformatf("reset: read-back at %h broken", soft_dma_addr));
-    for (int beat = 0; beat < BurstBeats; beat++)
-      tb_pkg::check(back_resp[beat] == 2'b00 && back[beat] == data[beat], $sformatf(
+    for (int beat = 0; beat < BurstBeats; beat++) begin
+      logic [63:0] expected = tb_pkg::nd_model_mem_read(soft_dma_addr + 32'(beat * 8));
+      tb_pkg::check(back_resp[beat] == 2'b00 && back[beat] == expected, $sformatf(
                     "reset: beat %0d written across the soft reset reads %h, expected %h",
                     beat,
                     back[beat],
-                    data[beat]
+                    expected
                     ));
+    end
   endtask
 
   // SOFT RESET BEHIND A MASTER TRANSFER
