@@ -566,6 +566,8 @@ dv/tb/tb_replay_watch.sv            tagged bundles followed through E1 over a
                                     still waiting at a debug halt
 dv/tb/tb_dma_hole.sv                DMA reads of the unmapped window beside
                                     mapped reads, checked against the model
+dv/tb/tb_halt_ext.sv                halt requests that find an AXI master
+                                    transfer open, followed to the halt
 dv/tb/tb_watchdog.sv                cycle limit
 ==================================  =========================================
 
@@ -681,6 +683,13 @@ COUNT,HOLD                         the jth commit of PC, for the first
                                    store buffer holding a store
 +APB_GAP=N                         at most N idle cycles before an APB
                                    transfer (7 by default)
++HALT_EXT=N                        at least N DCTRL.HALT or SOFTRESET writes
+                                   find a master transfer open while the
+                                   core runs. From each write's setup phase
+                                   to the halt on the trace, the transfer
+                                   must get exactly one response, no new
+                                   request may start, and exactly one
+                                   bundle may commit or trap
 +REPLAY_TAGS=SLOT,BASE,            ALU results BASE + n of that slot tag
 +REPLAY_WAITING=N                  bundle n in E1, and at least N debug
                                    halts at C in a replay must find replay
@@ -1302,6 +1311,11 @@ Debug tests:
    * - dbg_ext
      - Requested halts and steps while the AXI master waits on a memory
        that is 30 % ready with up to 12 cycles of latency.
+   * - dbg_ext-stall
+     - The dbg_ext program and script with a memory that is 10 % ready with
+       up to 60 cycles of latency. At least 6 of the 11 requests must meet
+       an open transfer (+HALT_EXT). Every AW must belong to a committed
+       store and the reads on m_axi must number the program's 300.
    * - dbg_stores
      - Requested halts while narrow stores on both slots fill the store
        buffer on one bank under DMA traffic, with TCM reads through the
@@ -1369,9 +1383,10 @@ Not covered by these tests:
   D and C. The model accepts a halt there or none, as above.
 - Where a requested halt lands. The model takes it where the core does
   and checks only that it is the next bundle in program order.
-- That a halt met a stalled AXI master. dbg_ext is built so that most
-  requests do, but no hook shows it. A halt over buffered stores is
-  counted (+DBG_STORES below): dbg_stores must have at least one, and had
+- Where a requested halt that meets no master transfer lands. Those that
+  meet one are followed by tb_halt_ext.sv in dbg_ext-stall, which had 10
+  of its 11 requests on an open transfer with seed 1. A halt over
+  buffered stores is counted (+DBG_STORES below): dbg_stores must have at least one, and had
   6 of its 13 requests with seed 1.
 - The trace line of a debug halt may come one cycle after core_halted_o
   rises, which the engine allows.
@@ -1495,11 +1510,12 @@ Plusarg                    Effect
 +RST_HOLD                  with +HOLD_FETCH, after a reset in mid-run the
                            core must stay halted and commit nothing until
                            the script resumes it or raises fetch_enable_i
-+SOFT_DMA=KIND,ADDR[,N]    a 16-beat DMA read or write at ADDR, started
-                           after N commits or with the SOFTRESET write. Its
-                           address and at least one beat must come before the
-                           reset and at least one beat after it, and every
-                           beat must be right (read compared with the model,
++SOFT_DMA=KIND,ADDR[,N]    a 16-beat DMA read, write or narrow write (bytes
+                           0 and 4 of every beat) at ADDR, started after N
+                           commits or with the SOFTRESET write. Its address
+                           and at least one beat must come before the reset
+                           and at least one beat after it, and every beat
+                           must be right (read compared with the model,
                            write read back)
 +SOFT_EXT                  a master transfer must be open at the SOFTRESET
                            write, and DSTATUS and DCTRL are read while it is
@@ -1510,7 +1526,8 @@ Plusarg                    Effect
                            write to the end of the reset, at least one of
                            them completing in a reset cycle
 +SOFT_FIRST                an APB read and a DMA access in the first cycle
-                           after every soft reset
+                           after every soft reset. An access that rst_ni cuts
+                           is counted and not judged
 +SOFT_CHECK=ADDR,N         that DMA access reads N doublewords at ADDR and
                            compares them with the model, otherwise it writes
                            a scratch word
@@ -1530,11 +1547,19 @@ Plusarg                    Effect
 +SOFT_IRQ                  an interrupt line must be high as every soft
                            reset begins
 +SOFT_RST_IN               rst_ni must fall in a soft-reset cycle
++SOFT_RST_AT=N             tb_reset pulls rst_ni for three cycles so that the
+                           first edge to see it low ends cycle N of the soft
+                           reset (1 or 2), or with 3 the first cycle after it,
+                           and the program runs again from a fresh image. That
+                           edge is checked against soft_rst_n at it and at the
+                           two edges before
 +SOFT_STORES               the store buffer must hold a store at every
                            SOFTRESET write (u_mem.sb_empty_o low)
-+SOFT_ECC                  ECCCOUNT after the last soft reset must lie within
++SOFT_ECC[=N]              ECCCOUNT after the last soft reset must lie within
                            the bounds of :doc:`interface` (Reset), sampled
-                           once no correction has been made for 64 cycles
+                           once no correction has been made for 64 cycles.
+                           With N, at least N corrections must be made in
+                           soft-reset cycles
 =========================  ==================================================
 
 With the soft-reset settings, the first bundle after each reset must be at
@@ -1582,15 +1607,52 @@ the command register and the reset flop.
        completes, DSTATUS and DCTRL show none pending, and the program runs
        again from a fresh image.
      -
+   * - softreset_dma-rst_first, softreset_dma-rst_after
+     - The same with rst_ni falling in the first soft-reset cycle
+       (+SOFT_RST_AT=1), or in the first cycle after the soft reset
+       (+SOFT_RST_AT=3), where it meets the APB read and the DMA write of
+       +SOFT_FIRST. In -after the soft reset is complete, in -first none
+       is. The first cycle after rst_ni carries the DMA write and the DCTRL
+       read of every reset, which must read zero.
+     -
    * - irq_reset-soft
      - Soft reset while sources 0, 8 and 63 are high and not yet enabled.
        The program runs again from address 0, finds them pending and takes
        them in priority order.
      -
+   * - irq_soft
+     - The handler of source 3 (priority 3) enables interrupts again and
+       raises source 9 (priority 1), which its level holds off, so the soft
+       reset comes with source 9 enabled and pending. The core waits in the
+       reset state (+SOFT_HOLD), where STATUS reads 1, IRQACT, IRQEN and
+       IRQPRIO read zero, IRQPEND shows both lines and no interrupt is
+       taken, and check_state compares the rest. After the resume the
+       program finds its run count in the DTCM, waits for the lines in
+       IRQPEND, enables them and takes 12, 3 and 9 in priority order
+       (+IRQ_ORDER, the reset listed as returns).
+     -
+   * - irq_soft-nested
+     - The same with the soft reset in the handler of source 12 (priority
+       6), which preempted that of source 3, so at trap depth 2 with source
+       9 pending. ESTATUS reads zero after the reset as well.
+     -
    * - softreset_dma-ecc_itcm, softreset_dma-ecc_dtcm
      - The read burst over four ITCM or DTCM words with single errors.
        tb_reset counts the corrections where they are made (the hooks of
        :doc:`interface`) and checks ECCCOUNT against N and N + R.
+     -
+   * - softreset_dma-ecc_in_reset
+     - A 16-beat DMA read at the full rate over ten DTCM doublewords with
+       single errors, timed with no APB gap so that a correction is made in
+       a soft-reset cycle (+SOFT_ECC=1). That correction must not reach
+       ECCCOUNT, which must equal the corrections made after the reset.
+     -
+   * - softreset_dma-ecc_itcm_in_reset
+     - A narrow 16-beat DMA write at the full rate over ten ITCM
+       doublewords with single errors. Each beat is a read-modify-write
+       that repairs its word, and one repair falls in a soft-reset cycle,
+       so R is 1 and ECCCOUNT may lie one above the count made after the
+       reset.
      -
    * - softreset_store
      - Two stores in every bundle keep the store buffer full when the soft
@@ -1606,6 +1668,16 @@ the command register and the reset flop.
        the first waits, and exactly one reset follows. In -cut the script
        pulls rst_ni while the soft reset waits, no soft reset may follow and
        DSTATUS and DCTRL show none pending.
+     -
+   * - softreset_ext-halt, softreset_ext-halt_late
+     - DCTRL.HALT and SOFTRESET written while one external access waits,
+       the halt first in -halt and the reset first in -halt_late
+       (+HALT_EXT=1). The access completes once, its bundle commits and the
+       core halts at the next one before the reset. A halt written first
+       is taken by that halt, so the core runs again on fetch_enable_i. One
+       written while the soft reset waits is kept, so the core leaves the
+       reset halted with reason request, DPC 0 and DCTRL zero, stays there
+       with fetch_enable_i high, and runs after the resume.
      -
    * - softreset_dma-halted
      - DCTRL.HALT, then SOFTRESET of the halted core, which takes effect at
@@ -1642,17 +1714,37 @@ ended five cycles after the SOFTRESET write, one of a halted core three
 cycles after it, and one behind an open external access 38 cycles after it.
 The 16-beat read had 7 beats before the reset and the write 12.
 
+The tests for rst_ni in the first soft-reset cycle and in the cycle after
+it, for interrupts standing at the soft reset, for halts behind a stalled
+master and for corrections inside the reset (softreset_dma-rst_first to
+softreset_ext-halt_late above and dbg_ext-stall) passed with seed 1 under
+both simulators, and every other test of this section and of Debug scripts
+passed again beside them. softreset_dma-ecc_in_reset and
+softreset_dma-ecc_itcm_in_reset also passed with seeds 2 and 3 under the
+project simulator. softreset_ext-halt_late first failed against the model,
+which dropped a DCTRL.HALT written while the soft reset waited and ran on
+after the reset, where :doc:`interface` keeps the request. The model now
+keeps it (dv/model/README.rst), and no design failure was found. The
+requests of dbg_ext-stall met an open transfer 10 times in 11 under the
+project simulator and 8 times under Verilator, with waits of up to 64
+cycles, and the DTCM correction and the ITCM repair each fell once in the
+reset cycles, with ECCCOUNT at the lower bound in both.
+
 Not covered by these tests:
 
-- rst_ni in the first soft-reset cycle. in_soft_reset finds the first
-  cycle at its falling edge, so the reset falls in the second.
-- An interrupt that is enabled and pending when the soft reset's halt is
-  requested. irq_reset-soft resets before the program enables its sources,
-  so that the program's own check of IRQPEND stays valid.
-- A correction inside the two soft-reset cycles. In the runs of the
-  softreset_dma-ecc tests the ITCM repair came some 50 cycles after the
-  reset and the DTCM correction two to twelve cycles before it, so R was
-  zero, ECCCOUNT equalled N, and the looseness itself was not reached.
+- A DMA valid raised in the cycle in which rst_ni falls. The DMA model
+  holds its valid low once it sees rst_ni low, as AXI asks of a master,
+  and in softreset_dma-rst_after rst_ni fell first, so only psel was high
+  at that edge.
+- An interrupt request that meets the soft reset's halt at the same
+  bundle. In irq_soft the pending source is held off by the level, so the
+  halt meets no request.
+- Which side of the bound ECCCOUNT takes. In
+  softreset_dma-ecc_itcm_in_reset the repair made in the reset was not
+  counted, which the bound allows, and a count of one more would pass as
+  well. A DMA read of a bad ITCM word only hints its line to the scrubber,
+  and in our tries those repairs came after the reset, so the test uses
+  the read-modify-write of a narrow write.
 - The allowance of three edges for a soft reset of a halted core is our
   reading of "at once".
 
