@@ -103,8 +103,9 @@ module tb_debug
   endtask
 
   // NUMBERS
-  // Decimal or 0x hex, an APB register name, or a sum of these (labels
-  // arrive as 0x numbers, so @label+1 is a sum).
+  // Decimal or 0x hex, an APB register name, I for the pass of the innermost
+  // loop (from 0), or a sum of these (labels arrive as 0x numbers, so
+  // @label+1 is a sum).
   function automatic logic [31:0] name_value(string text, output bit found);
     found = 1'b1;
     case (text)
@@ -138,11 +139,18 @@ module tb_debug
     endcase
   endfunction
 
+  // passes made by each open loop, the innermost last
+  int unsigned loop_pass[$];
+
   function automatic logic [31:0] term(string text, int unsigned line);
     logic [31:0] value = '0;
     bit found;
     value = name_value(text, found);
     if (found) return value;
+    if (text == "I") begin
+      if (loop_pass.size() == 0) $fatal(1, "debug: line %0d: I outside a loop", line);
+      return loop_pass[$];
+    end
     if (text.len() > 2 && text.substr(0, 1) == "0x") begin
       for (int i = 2; i < text.len(); i++) begin
         int c = int'(text.getc(i));
@@ -387,6 +395,117 @@ module tb_debug
                   "debug: line %0d: no vote within %0d cycles", line, limit));
   endtask
 
+  // INTERRUPT LINES
+  task automatic drive_irq(int unsigned source, int unsigned level, int unsigned line);
+    logic [63:0] lines;
+    if (source >= 64) $fatal(1, "debug: line %0d: no interrupt line %0d", line, source);
+    @(negedge clk_i);
+    lines = tb_top.irq_i;
+    lines[source] = level != 0;
+    tb_top.u_irq.drive(lines);
+  endtask
+
+  // GROUND LANDING
+  // After ground_check, a GROUND write taken while the core runs must land
+  // on the first bundle that commits at C outside a vote, counting from the
+  // cycle after its setup cycle, or in the halt when the core halts first.
+  // A voted bundle is one that commits after fault_event_o. Each write is
+  // counted by the phase of the vote it meets, and ground_check gives the
+  // least count of the first four phases that the script must reach.
+  localparam int NumGroundPhases = 5;
+  localparam int PhaseOlder = 0;  // lands before the next vote
+  localparam int PhaseAtC = 1;  // waits while k is voted
+  localparam int PhaseThird = 2;  // written while the sequencer votes
+  localparam int PhaseReplay = 3;  // written within six commits after k
+  localparam int PhaseHalt = 4;  // the core halts before a bundle carries it
+  localparam int unsigned ReplayBundles = 6;  // D to C
+  localparam logic [11:0] AddrGround = 12'h280;
+
+  bit ground_checks = 1'b0;
+  int unsigned ground_min[NumGroundPhases] = '{default: 0};
+  int unsigned ground_seen[NumGroundPhases] = '{default: 0};
+  int unsigned ground_cycle = 0;
+  bit ground_pending = 1'b0;
+  int unsigned ground_from = 0;  // first cycle at C that may carry the command
+  int ground_phase = PhaseOlder;
+  bit ground_crossed = 1'b0;  // a voted bundle committed while it waited
+  bit ground_vote_seen = 1'b0;
+  bit ground_voted_once = 1'b0;
+  int unsigned commits_since_vote = 0;
+
+  always @(posedge clk_i) begin
+    ground_cycle++;
+    if (ground_checks && !ground_pending && !core_halted_i && tb_top.psel && !tb_top.penable &&
+        tb_top.pwrite && tb_top.paddr[11:2] == AddrGround[11:2]) begin
+      ground_pending = 1'b1;
+      ground_from = ground_cycle;
+      ground_crossed = 1'b0;
+      if (tb_top.u_dut.u_core.u_commit.u_vote.u_seq.u_state.q_o != '0) ground_phase = PhaseThird;
+      else if (ground_voted_once && commits_since_vote < ReplayBundles) ground_phase = PhaseReplay;
+      else ground_phase = -1;
+    end
+  end
+
+  always @(negedge clk_i) begin
+    trace_t trace;
+    bit voted;
+    int unsigned at_c;
+    trace = tb_top.u_dut.u_core.trace;
+    at_c  = ground_cycle - 1;
+    if (tb_top.fault_event_o) ground_vote_seen = 1'b1;
+    voted = ground_vote_seen;
+    if (ground_checks && tb_top.rst_ni && trace.valid) begin
+      if (ground_pending && at_c >= ground_from && !voted) begin
+        tb_pkg::check(trace.ground, $sformatf(
+                      "debug: GROUND written in cycle %0d, the bundle at %h committed in cycle %0d without it",
+                      ground_from - 1,
+                      trace.pc,
+                      at_c
+                      ));
+        if (ground_phase < 0) ground_phase = ground_crossed ? PhaseAtC : PhaseOlder;
+        ground_seen[ground_phase]++;
+        ground_pending = 1'b0;
+      end else begin
+        tb_pkg::check(!trace.ground, $sformatf(
+                      "debug: the %sbundle at %h carries a ground command in cycle %0d%s",
+                      voted ? "voted " : "",
+                      trace.pc,
+                      at_c,
+                      ground_pending ? $sformatf(
+                          ", written in cycle %0d", ground_from - 1
+                      ) : ""
+                      ));
+      end
+      if (voted) begin
+        ground_voted_once  = 1'b1;
+        commits_since_vote = 0;
+        if (ground_pending) ground_crossed = 1'b1;
+      end else begin
+        commits_since_vote++;
+      end
+    end
+    if (ground_pending && (trace.debug || core_halted_i)) begin
+      ground_seen[PhaseHalt]++;
+      ground_pending = 1'b0;
+    end
+    if (trace.valid || trace.trap || trace.debug) ground_vote_seen = 1'b0;
+  end
+
+  function automatic void ground_summary();
+    $display("debug: GROUND writes %0d before a vote, %0d %s, %0d %s, %0d %s, %0d in a halt",
+             ground_seen[PhaseOlder], ground_seen[PhaseAtC], "waiting through it",
+             ground_seen[PhaseThird], "in the third executions", ground_seen[PhaseReplay],
+             "in the replay", ground_seen[PhaseHalt]);
+    tb_pkg::check(!ground_pending, "debug: a GROUND write was never applied");
+    for (int phase = 0; phase < PhaseHalt; phase++)
+    tb_pkg::check(ground_seen[phase] >= ground_min[phase], $sformatf(
+                  "debug: %0d GROUND writes in phase %0d, expected %0d or more",
+                  ground_seen[phase],
+                  phase,
+                  ground_min[phase]
+                  ));
+  endfunction
+
   // RUN
   task automatic run_script();
     int unsigned pc = 0;
@@ -460,16 +579,30 @@ module tb_debug
         "loop": begin
           loop_start.push_back(pc);
           loop_left.push_back(number(arg0[pc], line));
+          loop_pass.push_back(0);
         end
         "endloop": begin
           if (loop_left.size() == 0) $fatal(1, "debug: line %0d: endloop without loop", line);
           if (loop_left[$] > 1) begin
             loop_left[$]--;
+            loop_pass[$]++;
             pc = loop_start[$];
           end else begin
             void'(loop_left.pop_back());
             void'(loop_start.pop_back());
+            void'(loop_pass.pop_back());
           end
+        end
+        "irq": drive_irq(number(arg0[pc], line), number(arg1[pc], line), line);
+        "apb_gap": tb_top.u_apb.max_gap = number(arg0[pc], line);
+        "ground_check": begin
+          ground_checks = 1'b1;
+          for (int phase = 0; phase < NumGroundPhases; phase++)
+          ground_min[phase] = number_or(
+              phase == 0 ? arg0[pc] : phase == 1 ? arg1[pc] : phase == 2 ? arg2[pc] : arg3[pc],
+              0,
+              line
+          );
         end
         "end": break;
         default: $fatal(1, "debug: line %0d: unknown command %s", line, name);
@@ -499,6 +632,7 @@ module tb_debug
           ));
     $display("debug: %0d commands, %0d transfers, %0d steps, %0d debug halts", commands_run,
              transfers, steps_taken, tb_top.u_monitor.debug_halts);
+    if (ground_checks) ground_summary();
   endtask
 
   // BUFFERED STORES
