@@ -160,6 +160,30 @@ after_vote4:
   B: bnop
   B: bnop
 
+  B: csrw faultvec, r0
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+before_vote5:
+  B: bnop
+vote5:
+{ A0: add r15, r15, 0x11 o12>A1 | A1: add r15, r15, 0x11 d12>A0 }
+after_vote5:
+  L0: st.w r15, p6, 0x50
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+
 ; SPIN
 spin:
   B: loop0 spin_last, 3000
