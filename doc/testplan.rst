@@ -990,6 +990,18 @@ tb_fault_inject.sv.
        permanence, buckets, clear runs, VOTECFG, LEAKPERIOD, the leak
        counter) during DMA traffic, with no effect on the trace.
      -
+   * - vote_ground
+     - GROUND retiring A2's ALU, the third slot, one cycle later in each
+       pass, from before the voted bundle reaches C to after the replay.
+     -
+   * - vote_ground-marked
+     - GROUND clearing and retiring the ALU that the vote marks, and one
+       applied in the halt after the vote.
+     -
+   * - vote_faultvec
+     - FAULTVEC written in the voted bundle and in two replayed bundles, on
+       top of the vote's mark.
+     -
    * - random_vote_N
      - make vote-random: programs from randprog.py, one per line of
        dv/tests/cases/random_vote_seeds.txt, each with one flip or one
@@ -1132,6 +1144,12 @@ whose handler returns, because a level holds one source at a time.
      - A stuck ALU on A0 makes one pair per pass mismatch, and FAULTVEC is
        cleared each pass, so every pass votes. The interrupt arrives in
        every cycle of the vote.
+   * - irq_vote_mcheck
+     - A vote without majority in every pass, the request arriving one
+       cycle later each pass: machine check 11 first, then the interrupt.
+   * - irq_vote_mcheck-ground
+     - The same with GROUND written during each vote, carried by the
+       handler's first bundle.
    * - mpu_perms
      - Each permission bit alone, none and all, and a disabled region,
        for fetch, load and store in both modes. User access to the MPU,
@@ -1176,7 +1194,9 @@ test. A halt request is taken where the core takes it.
 One command a line, # starts a comment. Numbers are decimal or 0x hex, a
 sum such as @loop+1, or one of the names DCTRL, DSTATUS, DPC, BP0 to BP3,
 WPADDRj, WPMASKj, WPCTRLj, TCMADDR, TCMDATA, FAULTVEC, FAULTPERM, FLOGSTAT,
-GROUND, HALT, RESUME, STEP and SOFTRESET.
+GROUND, HALT, RESUME, STEP and SOFTRESET. I stands for the pass of the
+innermost loop, counted from 0, so ``cycles I`` moves a write one cycle
+later in each pass.
 
 =======================  ==================================================
 Command                  Action
@@ -1206,6 +1226,12 @@ step_until_halt [MAX]    STEP until the HALT bundle: each step must give
                          exactly one commit or trap entry and DSTATUS is
                          compared with the model after it
 fetch_enable [LEVEL]     drive fetch_enable_i (high by default)
+irq LINE LEVEL           drive irq_i bit LINE at the next falling edge
+apb_gap N                at most N idle cycles before each APB transfer
+                         (7 by default)
+ground_check A B C D     from here on, check where each GROUND write lands
+                         (below), and at the end require at least A, B, C
+                         and D writes in the four phases
 rst N                    rst_ni low for N cycles, then the image is loaded
                          again as with +RESET_AT
 loop N, endloop          run the commands between them N times
@@ -1222,6 +1248,16 @@ bits of DSTATUS where a halt request met a breakpoint, watchpoint or step
 halt on the same bundle. The hit bits are compared for every halt: the
 matches of the halted bundle, and none for a halt at the boundary after a
 vote, a HALT bundle or the reset state.
+
+After ground_check, a GROUND write that the core takes while it runs must
+be carried by the first bundle that reaches C in or after the cycle that
+follows its setup cycle and commits outside a vote. A bundle that commits
+after fault_event_o is a voted one. If the core halts first, the trace
+shows no ground and the command is applied in the halt. Each write is
+counted by phase: it lands before the next vote, it waits through a vote
+that began after it, it is written while the vote sequencer is busy, or it
+is written within six commits after a voted bundle (the replay). The
+summary line lists the counts, and writes applied in a halt apart.
 
 A breakpoint or watchpoint write while the core runs applies to the bundles
 that reach D or E1 after it (:doc:`debug`). The model cannot tell which
@@ -1303,6 +1339,13 @@ Debug tests:
        interrupt and halts before the handler with DPC at TVEC, the
        handler is stepped through, and a second request is taken by the
        first bundle after a resume.
+   * - dbg_meet
+     - DCTRL.HALT with a breakpoint and with a watchpoint at one bundle, a
+       breakpoint and a watchpoint on a voted bundle, a STEP of it, a
+       watchpoint on the replayed bundle after it.
+   * - dbg_meet-irq
+     - An interrupt with DCTRL.HALT, a breakpoint or a watchpoint at one
+       bundle, with DCTRL.HALT after a vote, and raised during a step.
    * - debug-step-arf, debug-step-fft
      - make debug-steps: the auto-regression loop and the FFT stage
        stepped bundle by bundle from the reset state. Each step must give
@@ -1331,6 +1374,56 @@ Not covered by these tests:
   6 of its 13 requests with seed 1.
 - The trace line of a debug halt may come one cycle after core_halted_o
   rises, which the engine allows.
+
+The ground, interrupt and debug-halt rows of :doc:`interface` (Requests
+meeting on one resource) are covered as follows. k is the voted bundle.
+
+==============================================  ==============================
+Row                                             Tests
+==============================================  ==============================
+GROUND while halted or running                  dbg_ground, dbg_retire
+GROUND and a FAULTVEC write in one bundle       dbg_retire
+GROUND waiting when k reaches C, or written     vote_ground,
+during the third executions                     vote_ground-marked (halt
+                                                after k),
+                                                irq_vote_mcheck-ground
+                                                (handler)
+GROUND written during the replay                vote_ground
+GROUND naming the operator the vote marks       vote_ground-marked
+GROUND or FAULTVEC applied before k             vote_ground (k still voted),
+                                                faultvec_bypass (k not
+                                                voted, FAULTVEC only)
+FAULTVEC write in k or in a younger bundle      vote_faultvec
+interrupt at k, in the vote or the replay       irq_vote
+interrupt when the vote ends in a machine       irq_vote_mcheck
+check
+interrupt and DCTRL.HALT at one bundle or       dbg_meet-irq
+after a vote
+interrupt and a breakpoint or watchpoint at     dbg_meet-irq
+one bundle
+interrupt at a STEP or while halted             dbg_irq
+interrupt raised during a step                  dbg_meet-irq
+DCTRL.HALT at k, in the vote or the replay      dbg_vote
+DCTRL.HALT when the vote ends in a machine      dbg_vote_mcheck
+check
+DCTRL.HALT and a breakpoint or watchpoint at    dbg_meet
+one bundle
+breakpoint or watchpoint on k                   dbg_meet
+breakpoint on a younger bundle                  dbg_break, and a watchpoint in
+                                                dbg_meet
+STEP of k                                       dbg_meet
+==============================================  ==============================
+
+The seven new tests passed with seed 1 under both simulators (make
+top-NAME and make vtop-NAME), and ground_check checked where each of their
+GROUND writes landed. In vote_ground the 34 writes landed 7
+times before the vote, 9 times after waiting through it, 12 times after
+being written in the third executions and 6 times in the replay. In
+irq_vote_mcheck 8 of the 14 machine checks were taken over a standing
+request. In the step sweep of dbg_meet-irq the stepped bundle took the
+interrupt at the first six offsets and committed at the other ten, so
+the alternative of the next STEP taking it is not exercised, because a
+RESUME follows every step.
 
 Tests of state access, the TCM window, the fault window and ground
 commands, whose script values come from the documents or the model:
