@@ -388,6 +388,8 @@ module tb_debug
   endtask
 
   // RUN
+  int unsigned sweep_runs[int unsigned];  // earlier runs of each sweep line
+
   task automatic run_script();
     int unsigned pc = 0;
     int unsigned loop_start[$];
@@ -404,6 +406,13 @@ module tb_debug
           int unsigned low = number(arg0[pc], line);
           int unsigned high = number_or(arg1[pc], low, line);
           repeat ($urandom_range(high, low)) @(posedge clk_i);
+        end
+        "sweep": begin
+          int unsigned first = number(arg0[pc], line);
+          int unsigned step = number_or(arg1[pc], 1, line);
+          int unsigned runs = sweep_runs.exists(pc) ? sweep_runs[pc] : 0;
+          repeat (first + step * runs) @(posedge clk_i);
+          sweep_runs[pc] = runs + 1;
         end
         "commits": begin
           int unsigned low = number(arg0[pc], line);

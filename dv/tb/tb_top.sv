@@ -818,6 +818,7 @@ module tb_top;
     void'($value$plusargs("DMA_DELAY=%d", u_dma.max_delay));
     void'($value$plusargs("MEM_READY=%d", u_memory.ready_percent));
     void'($value$plusargs("MEM_LATENCY=%d", u_memory.max_latency));
+    void'($value$plusargs("APB_GAP=%d", u_apb.max_gap));
     void'($value$plusargs("RESET_AT=%d", reset_at));
     void'($value$plusargs("RESET_CYCLES=%d", reset_cycles));
     if ($value$plusargs("TRAFFIC_BASE=%h", traffic_base))
