@@ -20,5 +20,6 @@ tb_ext_hold.sv
 tb_apb_match.sv
 tb_tmr_upset.sv
 tb_irq_check.sv
+tb_meet_debug.sv
 tb_dma_hole.sv
 tb_reset.sv
