@@ -67,6 +67,13 @@ dv/tb/tb_irq_check.sv               interrupt schedules and the doorbell
                                     the order of entries and returns
 dv/tb/tb_dma_hole.sv                DMA reads of the unmapped window beside
                                     mapped reads, checked against the model
+dv/tb/tb_meet_debug.sv              where a ground command or a halt request
+                                    lands against a vote or an interrupt
+dv/tb/tb_meet_dma.sv                DMA writes and reads timed against a
+                                    load, a buffered store, a debug write
+                                    and fetch
+dv/tb/tb_meet_soft.sv               soft resets over every beat of DMA
+                                    bursts with a master transfer held open
 dv/tb/tb_watchdog.sv                cycle limit
 ==================================  =========================================
 
@@ -178,6 +185,15 @@ COUNT,HOLD                         the jth commit of PC, for the first
                                    buffered store to their doubleword, and
                                    at least H DCTRL.HALT writes find the
                                    store buffer holding a store
++APB_GAP=N                         largest idle gap of the APB model before
+                                   a transfer (7 by default)
++MEET_GROUND=N, +MEET_HALT=V,I     ground commands and halt requests must
+                                   land as in Requests that meet, with at
+                                   least N or V writes in a vote and I halts
+                                   at a standing interrupt
++MEET_LOAD, +MEET_STBUF,           the timed DMA accesses of Requests that
++MEET_DEBUG, +MEET_ITCM,           meet
++MEET_SOFT
 =================================  ==========================================
 
 While rst_ni is low we check in every cycle after the first edge that
@@ -524,6 +540,38 @@ tb_fault_inject.sv.
        backpressure or DMA traffic, and with FAULTVEC marks whose
        operators are stuck while marked (+INJ_WINDOW).
      -
+   * - meet_load_write
+     - A DMA write of a doubleword swept over a core load of it: the load
+       returns the old or the new doubleword whole, never a mix.
+     -
+   * - meet_stbuf
+     - DMA reads and writes of a word whose store waits in the store
+       buffer: the read sees the store, the write lands on top.
+     -
+   * - meet_dma_itcm
+     - DMA writes of a bundle ahead of fetch, swept over the fetch of its
+       line: the new bundle runs after SYNC.
+     -
+   * - meet_dbg_dma
+     - A debug TCM write and a DMA write of one word swept over each
+       other with four strobe patterns: both land whole, in either order.
+     -
+   * - meet_vote_debug-ground
+     - GROUND written in every cycle of a vote: applied with the first
+       bundle that commits outside it.
+     -
+   * - meet_vote_debug-halt
+     - DCTRL.HALT written in every cycle of a vote: the core halts right
+       after the voted bundle.
+     -
+   * - meet_irq_halt
+     - DCTRL.HALT and an interrupt swept over each other: the halt wins
+       and the interrupt is taken after resume.
+     -
+   * - meet_soft
+     - Soft resets after every beat of DMA read and write bursts, each
+       with an external store or load held open: every beat is right.
+     -
 
 The review column gives the finding in :doc:`design_review` that the test
 answers from the top level: a number for a row of the first review, in
@@ -692,6 +740,8 @@ GROUND, HALT, RESUME, STEP and SOFTRESET.
 Command                  Action
 =======================  ==================================================
 cycles N [M]             wait N cycles, or a random count from N to M
+sweep N [S]              wait N + k * S cycles (S 1 by default), where k
+                         counts the earlier runs of this line
 commits N [M]            wait until N more bundles have committed, or a
                          random count from N to M
 at_pc PC                 wait until a bundle at PC commits

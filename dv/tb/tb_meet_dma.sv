@@ -24,9 +24,10 @@ module tb_meet_dma
   //     flight, and the new one from LoadLag edges after its response.
   // +MEET_STBUF=ADDR,TRIGGER,N
   //     after the jth commit of TRIGGER, which stores to ADDR, a DMA read
-  //     (j even) or write (j odd) of ADDR j % 8 cycles later. The read must
-  //     see the store, and the program's later load the write on top. At
-  //     least N accesses must wait on a buffered store.
+  //     (j even) or write (j odd, every other one of bytes 4 and 5 alone) of
+  //     ADDR j % 8 cycles later. The read must see the store, and the
+  //     program's later load the write on top. At least N accesses must
+  //     wait on a buffered store.
   // +MEET_DEBUG=ADDR,PASSES
   //     a debug TCM write of the low word of doubleword ADDR and a DMA write
   //     of it, the DMA from six cycles ahead to six cycles behind, with four
@@ -193,11 +194,12 @@ module tb_meet_dma
           "meet: DMA read of %h after the store gave %h, expected %h", stbuf_addr, data, expected));
       stbuf_reads++;
     end else begin
+      automatic logic [7:0] strb = pass % 4 == 1 ? 8'hff : 8'h30;
       data = {$urandom(), $urandom()};
-      tb_top.u_dma.write_word(stbuf_addr, data, 8'hff, resp);
+      tb_top.u_dma.write_word(stbuf_addr, data, strb, resp);
       tb_pkg::check(resp == 2'b00, $sformatf(
                     "meet: DMA write of %h after the store answered %0d", stbuf_addr, resp));
-      tb_pkg::nd_model_mem_write(stbuf_addr, data, 'hff);
+      tb_pkg::nd_model_mem_write(stbuf_addr, data, 32'(strb));
       stbuf_writes++;
     end
     if (dma_blocked() != blocked) stbuf_waits++;

@@ -1,10 +1,10 @@
 .equ WORD, 0x2b000
 .equ OUT, 0x20000
 
-; Each pass stores to WORD and then keeps its bank busy with loads of two
-; other rows, so that the store waits in the buffer. The DMA reads or
-; writes WORD right after the store, and the pass loads WORD well after
-; the DMA is done.
+; Each pass stores to the low word of WORD and then keeps its bank busy
+; with loads of two other rows, so that the store waits in the buffer. The
+; DMA reads or writes WORD right after the store, half of the writes to
+; bytes 4 and 5 alone, and the pass loads WORD well after the DMA is done.
   L0: pseti p1, WORD | L1: pseti p2, WORD + 0x40
   L0: pseti p3, WORD + 0x80 | L1: pseti p6, OUT
 
@@ -47,11 +47,11 @@ store:
 { A2: add r31, r30, 20 o1>A3 | A3: add r31, r30, 20 d1>A2 }
 { A0: add r32, r31, 21 o2>A1 | A1: add r32, r31, 21 d2>A0 }
 { A2: add r33, r32, 22 o3>A3 | A3: add r33, r32, 22 d3>A2 }
-  L0: ld.w r28, p1, 0
+  L0: ld.d r28, p1, 0
 { A0: add r30, r33, 3 o4>A1 | A1: add r30, r33, 3 d4>A0 }
 { A2: add r31, r30, 4 o5>A3 | A3: add r31, r30, 4 d5>A2 }
 { A0: add r32, r31, 5 o6>A1 | A1: add r32, r31, 5 d6>A0 }
-  L0: st.w r28, p6+=4
+  L0: st.d r28, p6+=8
 pass_end:
 { A0: add r10, r10, 0x1357 o5>A1 | A1: add r10, r10, 0x1357 d5>A0 }
 
