@@ -507,8 +507,6 @@ module tb_debug
   endfunction
 
   // RUN
-  int unsigned sweep_runs[int unsigned];  // earlier runs of each sweep line
-
   task automatic run_script();
     int unsigned pc = 0;
     int unsigned loop_start[$];
@@ -525,13 +523,6 @@ module tb_debug
           int unsigned low = number(arg0[pc], line);
           int unsigned high = number_or(arg1[pc], low, line);
           repeat ($urandom_range(high, low)) @(posedge clk_i);
-        end
-        "sweep": begin
-          int unsigned first = number(arg0[pc], line);
-          int unsigned step = number_or(arg1[pc], 1, line);
-          int unsigned runs = sweep_runs.exists(pc) ? sweep_runs[pc] : 0;
-          repeat (first + step * runs) @(posedge clk_i);
-          sweep_runs[pc] = runs + 1;
         end
         "commits": begin
           int unsigned low = number(arg0[pc], line);
@@ -603,7 +594,6 @@ module tb_debug
           end
         end
         "irq": drive_irq(number(arg0[pc], line), number(arg1[pc], line), line);
-        "apb_gap": tb_top.u_apb.max_gap = number(arg0[pc], line);
         "ground_check": begin
           ground_checks = 1'b1;
           for (int phase = 0; phase < NumGroundPhases; phase++)
