@@ -21,7 +21,6 @@ tb_replay_watch.sv
 tb_apb_match.sv
 tb_tmr_upset.sv
 tb_irq_check.sv
-tb_meet_debug.sv
 tb_meet_dma.sv
 tb_meet_soft.sv
 tb_dma_hole.sv

@@ -433,8 +433,38 @@ module tb_debug
   bit ground_voted_once = 1'b0;
   int unsigned commits_since_vote = 0;
 
+  // HALT LANDING
+  // After halt_check, a DCTRL.HALT write taken while the core runs must halt
+  // the core before the first bundle or trap entry at C from the cycle after
+  // its setup cycle. Only a voted bundle k that reached C before that cycle
+  // may go first, and the halt must then follow it at the next boundary.
+  // k reached C seven cycles before the first fault_event_o of its vote.
+  localparam int unsigned VoteEventCycle = 7;
+
+  bit halt_checks = 1'b0;
+  int unsigned halt_min_vote = 0;
+  int unsigned halt_min_irq = 0;
+  bit halt_pending = 1'b0;
+  int unsigned halt_from = 0;  // first cycle at C that must not commit
+  bit halt_after_vote = 1'b0;  // a voted bundle went first
+  int unsigned halt_vote_commit = 0;
+  int unsigned halt_writes = 0;
+  int unsigned halts_in_vote = 0;
+  int unsigned halts_over_irq = 0;
+  bit halt_offsets[int unsigned];  // cycles from k at C to the setup cycle
+  int unsigned vote_at_c = 0;  // cycle in which the last voted bundle reached C
+  bit vote_pulse_seen = 1'b0;
+  int unsigned vote_shortest = '1;  // k at C to its commit
+
   always @(posedge clk_i) begin
     ground_cycle++;
+    if (halt_checks && !halt_pending && !core_halted_i && tb_top.psel && !tb_top.penable &&
+        tb_top.pwrite && tb_top.paddr[11:2] == AddrDctrl[11:2] && tb_top.pwdata[0]) begin
+      halt_pending = 1'b1;
+      halt_from = ground_cycle;
+      halt_after_vote = 1'b0;
+      halt_writes++;
+    end
     if (ground_checks && !ground_pending && !core_halted_i && tb_top.psel && !tb_top.penable &&
         tb_top.pwrite && tb_top.paddr[11:2] == AddrGround[11:2]) begin
       ground_pending = 1'b1;
@@ -488,8 +518,55 @@ module tb_debug
       ground_seen[PhaseHalt]++;
       ground_pending = 1'b0;
     end
-    if (trace.valid || trace.trap || trace.debug) ground_vote_seen = 1'b0;
+    if (tb_top.fault_event_o && !vote_pulse_seen) begin
+      vote_pulse_seen = 1'b1;
+      vote_at_c = ground_cycle - VoteEventCycle;
+    end
+    if (halt_checks && tb_top.rst_ni) check_halt(trace, voted, at_c);
+    if (trace.valid || trace.trap || trace.debug) begin
+      ground_vote_seen = 1'b0;
+      vote_pulse_seen  = 1'b0;
+    end
   end
+
+  function automatic void check_halt(trace_t trace, bit voted, int unsigned at_c);
+    if (!halt_pending) return;
+    if (trace.debug) begin
+      if (tb_pkg::nd_model_irq_pick(longint'(tb_top.u_irq_check.presented(at_c))) >= 0)
+        halts_over_irq++;
+      if (halt_after_vote)
+        tb_pkg::check(at_c == halt_vote_commit + 1, $sformatf(
+                      "debug: halt before %h at C in cycle %0d, %0d cycles after the voted bundle",
+                      trace.pc,
+                      at_c,
+                      at_c - halt_vote_commit
+                      ));
+      halt_pending = 1'b0;
+    end else if ((trace.valid || trace.trap) && at_c >= halt_from) begin
+      if (voted && vote_at_c < halt_from) begin
+        int unsigned offset = halt_from - 1 - vote_at_c;
+        if (at_c - vote_at_c < vote_shortest) vote_shortest = at_c - vote_at_c;
+        if (offset < at_c - vote_at_c) begin
+          halts_in_vote++;
+          halt_offsets[offset] = 1'b1;
+        end
+        // A machine check of k is entered first, and the halt comes before
+        // the handler's first bundle, which takes longer than one cycle.
+        halt_after_vote  = trace.valid;
+        halt_vote_commit = at_c;
+      end else begin
+        tb_pkg::check(1'b0, $sformatf(
+                      "debug: DCTRL.HALT written in cycle %0d, the %s at %h in cycle %0d went ahead%s",
+                      halt_from - 1,
+                      trace.trap ? "trap entry" : voted ? "voted bundle" : "bundle",
+                      trace.valid ? trace.pc : trace.epc,
+                      at_c,
+                      voted ? $sformatf(", its vote from cycle %0d", vote_at_c) : ""
+                      ));
+        halt_pending = 1'b0;
+      end
+    end
+  endfunction
 
   function automatic void ground_summary();
     $display("debug: GROUND writes %0d before a vote, %0d %s, %0d %s, %0d %s, %0d in a halt",
@@ -504,6 +581,25 @@ module tb_debug
                   phase,
                   ground_min[phase]
                   ));
+  endfunction
+
+  function automatic void halt_summary();
+    string missing = "";
+    if (halt_min_vote > 0)
+      for (int unsigned offset = 0; offset < vote_shortest; offset++)
+      if (!halt_offsets.exists(offset)) missing = {missing, $sformatf(" %0d", offset)};
+    $display("debug: DCTRL.HALT writes %0d while running, %0d in a vote, %0d halts %s", halt_writes,
+             halts_in_vote, halts_over_irq, "over an interrupt request");
+    tb_pkg::check(!halt_pending, "debug: a DCTRL.HALT write was never taken");
+    tb_pkg::check(halts_in_vote >= halt_min_vote && halts_over_irq >= halt_min_irq, $sformatf(
+                  "debug: %0d halt requests in a vote and %0d over an interrupt, expected %0d and %0d",
+                  halts_in_vote,
+                  halts_over_irq,
+                  halt_min_vote,
+                  halt_min_irq
+                  ));
+    tb_pkg::check(missing == "", $sformatf(
+                  "debug: no halt request in cycles%s of a %0d-cycle vote", missing, vote_shortest));
   endfunction
 
   // RUN
@@ -603,6 +699,11 @@ module tb_debug
               line
           );
         end
+        "halt_check": begin
+          halt_checks   = 1'b1;
+          halt_min_vote = number_or(arg0[pc], 0, line);
+          halt_min_irq  = number_or(arg1[pc], 0, line);
+        end
         "end": break;
         default: $fatal(1, "debug: line %0d: unknown command %s", line, name);
       endcase
@@ -632,6 +733,7 @@ module tb_debug
     $display("debug: %0d commands, %0d transfers, %0d steps, %0d debug halts", commands_run,
              transfers, steps_taken, tb_top.u_monitor.debug_halts);
     if (ground_checks) ground_summary();
+    if (halt_checks) halt_summary();
   endtask
 
   // BUFFERED STORES
