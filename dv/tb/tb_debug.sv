@@ -561,7 +561,9 @@ module tb_debug
                       trace.trap ? "trap entry" : voted ? "voted bundle" : "bundle",
                       trace.valid ? trace.pc : trace.epc,
                       at_c,
-                      voted ? $sformatf(", its vote from cycle %0d", vote_at_c) : ""
+                      voted ? $sformatf(
+                          ", its vote from cycle %0d", vote_at_c
+                      ) : ""
                       ));
         halt_pending = 1'b0;
       end
@@ -588,8 +590,8 @@ module tb_debug
     if (halt_min_vote > 0)
       for (int unsigned offset = 0; offset < vote_shortest; offset++)
       if (!halt_offsets.exists(offset)) missing = {missing, $sformatf(" %0d", offset)};
-    $display("debug: DCTRL.HALT writes %0d while running, %0d in a vote, %0d halts %s", halt_writes,
-             halts_in_vote, halts_over_irq, "over an interrupt request");
+    $display("debug: DCTRL.HALT writes %0d while running, %0d in a vote, %0d halts %s",
+             halt_writes, halts_in_vote, halts_over_irq, "over an interrupt request");
     tb_pkg::check(!halt_pending, "debug: a DCTRL.HALT write was never taken");
     tb_pkg::check(halts_in_vote >= halt_min_vote && halts_over_irq >= halt_min_irq, $sformatf(
                   "debug: %0d halt requests in a vote and %0d over an interrupt, expected %0d and %0d",
@@ -599,7 +601,8 @@ module tb_debug
                   halt_min_irq
                   ));
     tb_pkg::check(missing == "", $sformatf(
-                  "debug: no halt request in cycles%s of a %0d-cycle vote", missing, vote_shortest));
+                  "debug: no halt request in cycles%s of a %0d-cycle vote", missing, vote_shortest
+                  ));
   endfunction
 
   // RUN
