@@ -17,11 +17,12 @@ module tb_meet_dma
   localparam int unsigned ArbiterLoss = 8;
 
   // SETTINGS
-  // +MEET_LOAD=ADDR,TRIGGER,LOAD,REG
+  // +MEET_LOAD=ADDR,TRIGGER,LOAD,REG[,debug]
   //     after the jth commit of TRIGGER, a DMA write of doubleword ADDR
   //     j % 16 cycles later. The load at LOAD (a doubleword load into REG) must
   //     return the old or the new doubleword whole while the write is in
-  //     flight, and the new one from LoadLag edges after its response.
+  //     flight, and the new one from LoadLag edges after its response. With
+  //     debug the write is a TCMDATA write of the low word.
   // +MEET_STBUF=ADDR,TRIGGER,N
   //     after the jth commit of TRIGGER, which stores to ADDR, a DMA read
   //     (j even) or write (j odd, every other one of bytes 4 and 5 alone) of
@@ -45,6 +46,7 @@ module tb_meet_dma
   logic [31:0] load_trigger;
   logic [31:0] load_pc;
   int unsigned load_reg;
+  bit load_debug = 1'b0;
   bit stbuf_enable = 1'b0;
   logic [31:0] stbuf_addr;
   logic [31:0] stbuf_trigger;
@@ -65,6 +67,7 @@ module tb_meet_dma
       load_trigger = tb_pkg::next_field(spec).atohex();
       load_pc = tb_pkg::next_field(spec).atohex();
       load_reg = tb_pkg::next_field(spec).atoi();
+      load_debug = tb_pkg::next_field(spec) == "debug";
     end
     if ($value$plusargs("MEET_STBUF=%s", spec)) begin
       stbuf_enable = 1'b1;
@@ -111,13 +114,27 @@ module tb_meet_dma
 
   task automatic load_write(int unsigned pass);
     logic [1:0] resp;
+    logic error;
+    bit timeout;
+    if (load_debug) begin
+      tb_top.u_apb.write(12'h100, load_addr & 32'h3fffc, error, timeout);
+      tb_pkg::check(!error && !timeout, "meet: TCMADDR write refused");
+    end
     repeat (pass % 16) @(posedge clk_i);
     load_old = tb_pkg::nd_model_mem_read(load_addr);
-    load_new = {$urandom(), $urandom()};
+    load_new = {load_debug ? load_old[63:32] : $urandom(), $urandom()};
     load_window = 1'b1;
     load_close = '1;
-    tb_top.u_dma.write_word(load_addr, load_new, 8'hff, resp);
-    tb_pkg::check(resp == 2'b00, $sformatf("meet: DMA write of %h answered %0d", load_addr, resp));
+    if (load_debug) begin
+      tb_top.u_apb.write(12'h104, load_new[31:0], error, timeout);
+      tb_pkg::check(
+          !error && !timeout, $sformatf(
+          "meet: debug write of %h gave pslverr %0b timeout %0b", load_addr, error, timeout));
+    end else begin
+      tb_top.u_dma.write_word(load_addr, load_new, 8'hff, resp);
+      tb_pkg::check(resp == 2'b00, $sformatf("meet: DMA write of %h answered %0d", load_addr, resp
+                    ));
+    end
     load_close = edge_count + LoadLag;
     load_writes++;
   endtask
@@ -394,12 +411,11 @@ module tb_meet_dma
   // END OF TEST
   always @(posedge tb_top.traffic_stop) begin
     if (load_enable) begin
-      $display("meet: %0d DMA writes against the load, %0d loads in flight saw the old word, %s",
-               load_writes, loads_old, $sformatf("%0d the new one, %0d loads after them",
-                                                 loads_new, loads_after));
+      $display("meet: %0d %s writes against the load, %0d loads in flight saw the old word, %s",
+               load_writes, load_debug ? "debug" : "DMA", loads_old,
+               $sformatf("%0d the new one, %0d loads after them", loads_new, loads_after));
       tb_pkg::check(load_writes == load_triggers && load_writes > 0, $sformatf(
-                    "meet: %0d of %0d DMA writes against the load done", load_writes, load_triggers
-                    ));
+                    "meet: %0d of %0d writes against the load done", load_writes, load_triggers));
       tb_pkg::check(loads_old > 0 && loads_new > 0, $sformatf(
                     "meet: loads during the writes saw the old word %0d times, the new %0d times",
                     loads_old,
