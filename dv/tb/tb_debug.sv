@@ -436,18 +436,22 @@ module tb_debug
   // HALT LANDING
   // After halt_check, a DCTRL.HALT write taken while the core runs must halt
   // the core before the first bundle or trap entry at C from the cycle after
-  // its setup cycle. Only a voted bundle k that reached C before that cycle
-  // may go first, and the halt must then follow it at the next boundary.
-  // k reached C seven cycles before the first fault_event_o of its vote.
+  // its setup cycle. Only a voted bundle k that reached C before that cycle,
+  // or a bundle whose external access had started, may go first. After k the
+  // halt must come at the next boundary. k reached C seven cycles before the
+  // first fault_event_o of its vote.
   localparam int unsigned VoteEventCycle = 7;
 
   bit halt_checks = 1'b0;
   int unsigned halt_min_vote = 0;
   int unsigned halt_min_irq = 0;
+  bit halt_every_cycle = 1'b0;
   bit halt_pending = 1'b0;
   int unsigned halt_from = 0;  // first cycle at C that must not commit
-  bit halt_after_vote = 1'b0;  // a voted bundle went first
-  int unsigned halt_vote_commit = 0;
+  bit halt_bus = 1'b0;  // an external access had started at the write
+  bit halt_follows = 1'b0;  // a bundle went first, and the halt must follow it
+  int unsigned halt_first_commit = 0;
+  bit bus_open = 1'b0;
   int unsigned halt_writes = 0;
   int unsigned halts_in_vote = 0;
   int unsigned halts_over_irq = 0;
@@ -458,13 +462,17 @@ module tb_debug
 
   always @(posedge clk_i) begin
     ground_cycle++;
+    if (tb_top.m_axi_arvalid || tb_top.m_axi_awvalid) bus_open = 1'b1;
     if (halt_checks && !halt_pending && !core_halted_i && tb_top.psel && !tb_top.penable &&
         tb_top.pwrite && tb_top.paddr[11:2] == AddrDctrl[11:2] && tb_top.pwdata[0]) begin
       halt_pending = 1'b1;
       halt_from = ground_cycle;
-      halt_after_vote = 1'b0;
+      halt_bus = bus_open;
+      halt_follows = 1'b0;
       halt_writes++;
     end
+    if (tb_top.m_axi_rvalid && tb_top.m_axi_rready || tb_top.m_axi_bvalid && tb_top.m_axi_bready)
+      bus_open = 1'b0;
     if (ground_checks && !ground_pending && !core_halted_i && tb_top.psel && !tb_top.penable &&
         tb_top.pwrite && tb_top.paddr[11:2] == AddrGround[11:2]) begin
       ground_pending = 1'b1;
@@ -534,12 +542,13 @@ module tb_debug
     if (trace.debug) begin
       if (tb_pkg::nd_model_irq_pick(longint'(tb_top.u_irq_check.presented(at_c))) >= 0)
         halts_over_irq++;
-      if (halt_after_vote)
-        tb_pkg::check(at_c == halt_vote_commit + 1, $sformatf(
-                      "debug: halt before %h at C in cycle %0d, %0d cycles after the voted bundle",
+      if (halt_follows)
+        tb_pkg::check(at_c == halt_first_commit + 1, $sformatf(
+                      "debug: halt before %h at C in cycle %0d, %0d cycles after the bundle %s",
                       trace.pc,
                       at_c,
-                      at_c - halt_vote_commit
+                      at_c - halt_first_commit,
+                      "that went first"
                       ));
       halt_pending = 1'b0;
     end else if ((trace.valid || trace.trap) && at_c >= halt_from) begin
@@ -552,8 +561,12 @@ module tb_debug
         end
         // A machine check of k is entered first, and the halt comes before
         // the handler's first bundle, which takes longer than one cycle.
-        halt_after_vote  = trace.valid;
-        halt_vote_commit = at_c;
+        halt_follows = trace.valid;
+        halt_first_commit = at_c;
+      end else if (trace.valid && halt_bus) begin
+        // The next bundle may wait in D on this one's load, so the halt is
+        // not timed, but nothing else may commit before it.
+        halt_bus = 1'b0;
       end else begin
         tb_pkg::check(1'b0, $sformatf(
                       "debug: DCTRL.HALT written in cycle %0d, the %s at %h in cycle %0d went ahead%s",
@@ -587,7 +600,7 @@ module tb_debug
 
   function automatic void halt_summary();
     string missing = "";
-    if (halt_min_vote > 0)
+    if (halt_every_cycle)
       for (int unsigned offset = 0; offset < vote_shortest; offset++)
       if (!halt_offsets.exists(offset)) missing = {missing, $sformatf(" %0d", offset)};
     $display("debug: DCTRL.HALT writes %0d while running, %0d in a vote, %0d halts %s",
@@ -703,9 +716,10 @@ module tb_debug
           );
         end
         "halt_check": begin
-          halt_checks   = 1'b1;
+          halt_checks = 1'b1;
           halt_min_vote = number_or(arg0[pc], 0, line);
-          halt_min_irq  = number_or(arg1[pc], 0, line);
+          halt_min_irq = number_or(arg1[pc], 0, line);
+          halt_every_cycle = arg2[pc] == "every";
         end
         "end": break;
         default: $fatal(1, "debug: line %0d: unknown command %s", line, name);
