@@ -112,14 +112,24 @@ module tb_meet_dma
   int unsigned loads_new = 0;
   int unsigned loads_after = 0;
 
+  // TCMADDR is set ahead of each pass, so that the sweep times the TCMDATA
+  // write alone.
+  task automatic load_tcm_addr();
+    logic error;
+    bit   timeout;
+    tb_top.u_apb.write(12'h100, load_addr & 32'h3fffc, error, timeout);
+    tb_pkg::check(!error && !timeout, "meet: TCMADDR write refused");
+  endtask
+
+  initial begin
+    wait (load_enable && load_debug && tb_top.running);
+    load_tcm_addr();
+  end
+
   task automatic load_write(int unsigned pass);
     logic [1:0] resp;
     logic error;
     bit timeout;
-    if (load_debug) begin
-      tb_top.u_apb.write(12'h100, load_addr & 32'h3fffc, error, timeout);
-      tb_pkg::check(!error && !timeout, "meet: TCMADDR write refused");
-    end
     repeat (pass % 16) @(posedge clk_i);
     load_old = tb_pkg::nd_model_mem_read(load_addr);
     load_new = {load_debug ? load_old[63:32] : $urandom(), $urandom()};
@@ -130,6 +140,7 @@ module tb_meet_dma
       tb_pkg::check(
           !error && !timeout, $sformatf(
           "meet: debug write of %h gave pslverr %0b timeout %0b", load_addr, error, timeout));
+      load_tcm_addr();
     end else begin
       tb_top.u_dma.write_word(load_addr, load_new, 8'hff, resp);
       tb_pkg::check(resp == 2'b00, $sformatf("meet: DMA write of %h answered %0d", load_addr, resp
