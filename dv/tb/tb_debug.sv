@@ -439,8 +439,10 @@ module tb_debug
   // its setup cycle. Only a voted bundle k that reached C before that cycle,
   // or a bundle whose external access had started, may go first. After k the
   // halt must come at the next boundary. k reached C seven cycles before the
-  // first fault_event_o of its vote.
+  // first fault_event_o of its vote, and an access starts two cycles before
+  // ARVALID or AWVALID rises.
   localparam int unsigned VoteEventCycle = 7;
+  localparam int unsigned BusStartCycles = 2;
 
   bit halt_checks = 1'b0;
   int unsigned halt_min_vote = 0;
@@ -448,10 +450,11 @@ module tb_debug
   bit halt_every_cycle = 1'b0;
   bit halt_pending = 1'b0;
   int unsigned halt_from = 0;  // first cycle at C that must not commit
-  bit halt_bus = 1'b0;  // an external access had started at the write
   bit halt_follows = 1'b0;  // a bundle went first, and the halt must follow it
   int unsigned halt_first_commit = 0;
-  bit bus_open = 1'b0;
+  bit bus_valid_q = 1'b0;
+  bit bus_rise_seen = 1'b0;  // the bundle at C raised ARVALID or AWVALID
+  int unsigned bus_rise = 0;
   int unsigned halt_writes = 0;
   int unsigned halts_in_vote = 0;
   int unsigned halts_over_irq = 0;
@@ -462,17 +465,18 @@ module tb_debug
 
   always @(posedge clk_i) begin
     ground_cycle++;
-    if (tb_top.m_axi_arvalid || tb_top.m_axi_awvalid) bus_open = 1'b1;
+    if ((tb_top.m_axi_arvalid || tb_top.m_axi_awvalid) && !bus_valid_q && !bus_rise_seen) begin
+      bus_rise_seen = 1'b1;
+      bus_rise = ground_cycle - 1;
+    end
+    bus_valid_q = tb_top.m_axi_arvalid || tb_top.m_axi_awvalid;
     if (halt_checks && !halt_pending && !core_halted_i && tb_top.psel && !tb_top.penable &&
         tb_top.pwrite && tb_top.paddr[11:2] == AddrDctrl[11:2] && tb_top.pwdata[0]) begin
       halt_pending = 1'b1;
       halt_from = ground_cycle;
-      halt_bus = bus_open;
       halt_follows = 1'b0;
       halt_writes++;
     end
-    if (tb_top.m_axi_rvalid && tb_top.m_axi_rready || tb_top.m_axi_bvalid && tb_top.m_axi_bready)
-      bus_open = 1'b0;
     if (ground_checks && !ground_pending && !core_halted_i && tb_top.psel && !tb_top.penable &&
         tb_top.pwrite && tb_top.paddr[11:2] == AddrGround[11:2]) begin
       ground_pending = 1'b1;
@@ -533,7 +537,8 @@ module tb_debug
     if (halt_checks && tb_top.rst_ni) check_halt(trace, voted, at_c);
     if (trace.valid || trace.trap || trace.debug) begin
       ground_vote_seen = 1'b0;
-      vote_pulse_seen  = 1'b0;
+      vote_pulse_seen = 1'b0;
+      bus_rise_seen = 1'b0;
     end
   end
 
@@ -563,10 +568,9 @@ module tb_debug
         // the handler's first bundle, which takes longer than one cycle.
         halt_follows = trace.valid;
         halt_first_commit = at_c;
-      end else if (trace.valid && halt_bus) begin
+      end else if (trace.valid && bus_rise_seen && bus_rise < halt_from + BusStartCycles) begin
         // The next bundle may wait in D on this one's load, so the halt is
         // not timed, but nothing else may commit before it.
-        halt_bus = 1'b0;
       end else begin
         tb_pkg::check(1'b0, $sformatf(
                       "debug: DCTRL.HALT written in cycle %0d, the %s at %h in cycle %0d went ahead%s",
