@@ -423,7 +423,7 @@ module tb_meet_dma
   always @(posedge tb_top.traffic_stop) begin
     if (load_enable) begin
       $display("meet: %0d %s writes against the load, %0d loads in flight saw the old word, %s",
-               load_writes, load_debug ? "debug" : "DMA", loads_old,
+               load_writes, load_debug ? string'("debug") : string'("DMA"), loads_old,
                $sformatf("%0d the new one, %0d loads after them", loads_new, loads_after));
       tb_pkg::check(load_writes == load_triggers && load_writes > 0, $sformatf(
                     "meet: %0d of %0d writes against the load done", load_writes, load_triggers));

@@ -14,10 +14,11 @@ module tb_meet_soft
   // +MEET_SOFT=ADDR,LEAD,LAG
   //     for every offset from -LEAD to LAG and in both directions, one soft
   //     reset requested while the program's external store (read bursts) or
-  //     load (write bursts) is held on m_axi, and a 16-beat DMA burst at ADDR that starts OFFSET cycles
-  //     after the access is let go (before it for a negative offset). Every
-  //     beat must be right, and the resets must fall after every beat from
-  //     the first to the fifteenth in both directions.
+  //     load (write bursts) is held on m_axi, and a 16-beat DMA burst at
+  //     ADDR that starts OFFSET cycles after the access is let go (before it
+  //     for a negative offset). Every beat must be right, and the resets must
+  //     fall after every beat from the first to the fifteenth in both
+  //     directions.
   bit enable = 1'b0;
   logic [31:0] burst_addr;
   int first_offset = 0;
