@@ -566,8 +566,6 @@ dv/tb/tb_replay_watch.sv            tagged bundles followed through E1 over a
                                     still waiting at a debug halt
 dv/tb/tb_dma_hole.sv                DMA reads of the unmapped window beside
                                     mapped reads, checked against the model
-dv/tb/tb_meet_debug.sv              where a ground command or a halt request
-                                    lands against a vote or an interrupt
 dv/tb/tb_meet_dma.sv                DMA writes and reads timed against a
                                     load, a buffered store, a debug write
                                     and fetch
@@ -698,13 +696,35 @@ COUNT,HOLD                         the jth commit of PC, for the first
                                    within +MARK_LIMIT extra cycles (24),
                                    or with +CYCLE_SAME the cycles of FILE
                                    at every commit and no vote
-+MEET_GROUND=N, +MEET_HALT=V,I     ground commands and halt requests must
-                                   land as in Requests that meet, with at
-                                   least N or V writes in a vote and I halts
-                                   at a standing interrupt
-+MEET_LOAD, +MEET_STBUF,           the timed DMA accesses of Requests that
-+MEET_DEBUG, +MEET_ITCM,           meet
-+MEET_SOFT
++MEET_LOAD=ADDR,TRIGGER,LOAD,REG   after the jth commit of TRIGGER, a DMA
+[,debug]                           write of doubleword ADDR j % 16 cycles
+                                   later, or with debug a TCMDATA write of
+                                   its low word. The doubleword load at
+                                   LOAD into REG and REG + 1 must return the
+                                   old or the new doubleword while the write
+                                   is in flight, and the new one once it is
+                                   answered. Both outcomes must be seen
++MEET_STBUF=ADDR,TRIGGER,N         after the jth commit of TRIGGER, a store
+                                   to ADDR, a DMA read (j even) or write (j
+                                   odd, bytes 5:4 alone in every other one)
+                                   of ADDR j % 8 cycles later. The read must
+                                   see the store and the program's later
+                                   load the write on top. At least N
+                                   accesses must wait in the bank arbiter
++MEET_DEBUG=ADDR,PASSES            a TCMDATA write of the low word of ADDR
+                                   and a DMA write of ADDR, the DMA from six
+                                   cycles ahead to six behind, with four
+                                   strobe patterns. Each write must land
+                                   whole, both orders must be seen, and the
+                                   bank arbiter must keep the rule of
+                                   :doc:`interface` (Requests on one
+                                   resource)
++MEET_ITCM=PATCH,TRIGGER,SYNC      after the jth commit of TRIGGER, a DMA
+                                   write j cycles later gives both syllables
+                                   of the bundle at PATCH the immediate
+                                   0x100 + j. It must be answered before the
+                                   SYNC bundle at SYNC commits, and the
+                                   model runs the new bundle after it
 =================================  ==========================================
 
 While rst_ni is low we check in every cycle after the first edge that
@@ -773,6 +793,23 @@ tb_fault_inject.sv.
    * - stbuf_order-ontop
      - A DMA write right after a committed store lands on top of it.
      - 2
+   * - stbuf_dma
+     - DMA reads and writes, full and narrow, of a word whose store has
+       just committed, swept over eight cycles while loads of other rows
+       keep the store in the buffer. The read sees the store and the
+       write lands on top (+MEET_STBUF).
+     -
+   * - dma_load
+     - A DMA write of a doubleword swept over a core load of it. The load
+       returns the old or the new doubleword whole (+MEET_LOAD).
+     -
+   * - dma_load-debug
+     - The same with a TCMDATA write of the low word.
+     -
+   * - dma_itcm
+     - DMA writes of a bundle ahead of fetch, swept over the fetch of its
+       line. The new bundle runs after SYNC (+MEET_ITCM).
+     -
    * - ext_bus
      - External loads and stores of every size, external and DTCM
        accesses mixed, with backpressure and latency.
@@ -1070,38 +1107,6 @@ tb_fault_inject.sv.
        backpressure or DMA traffic, and with FAULTVEC marks whose
        operators are stuck while marked (+INJ_WINDOW).
      -
-   * - meet_load_write
-     - A DMA write of a doubleword swept over a core load of it: the load
-       returns the old or the new doubleword whole, never a mix.
-     -
-   * - meet_stbuf
-     - DMA reads and writes of a word whose store waits in the store
-       buffer: the read sees the store, the write lands on top.
-     -
-   * - meet_dma_itcm
-     - DMA writes of a bundle ahead of fetch, swept over the fetch of its
-       line: the new bundle runs after SYNC.
-     -
-   * - meet_dbg_dma
-     - A debug TCM write and a DMA write of one word swept over each
-       other with four strobe patterns: both land whole, in either order.
-     -
-   * - meet_vote_debug-ground
-     - GROUND written in every cycle of a vote: applied with the first
-       bundle that commits outside it.
-     -
-   * - meet_vote_debug-halt
-     - DCTRL.HALT written in every cycle of a vote: the core halts right
-       after the voted bundle.
-     -
-   * - meet_irq_halt
-     - DCTRL.HALT and an interrupt swept over each other: the halt wins
-       and the interrupt is taken after resume.
-     -
-   * - meet_soft
-     - Soft resets after every beat of DMA read and write bursts, each
-       with an external store or load held open: every beat is right.
-     -
 
 The review column gives the finding in :doc:`design_review` that the test
 answers from the top level: a number for a row of the first review, in
@@ -1278,8 +1283,6 @@ later in each pass.
 Command                  Action
 =======================  ==================================================
 cycles N [M]             wait N cycles, or a random count from N to M
-sweep N [S]              wait N + k * S cycles (S 1 by default), where k
-                         counts the earlier runs of this line
 commits N [M]            wait until N more bundles have committed, or a
                          random count from N to M
 at_pc PC                 wait until a bundle at PC commits
@@ -1305,11 +1308,14 @@ step_until_halt [MAX]    STEP until the HALT bundle: each step must give
                          compared with the model after it
 fetch_enable [LEVEL]     drive fetch_enable_i (high by default)
 irq LINE LEVEL           drive irq_i bit LINE at the next falling edge
-apb_gap N                at most N idle cycles before each APB transfer
-                         (7 by default)
 ground_check A B C D     from here on, check where each GROUND write lands
                          (below), and at the end require at least A, B, C
                          and D writes in the four phases
+halt_check [V] [I]       from here on, check where each DCTRL.HALT write
+[every]                  lands (below), and at the end require at least V
+                         writes during a vote and I halts taken over an
+                         interrupt request. With every, the writes during
+                         votes must meet every cycle of the shortest vote
 rst N                    rst_ni low for N cycles, then the image is loaded
                          again as with +RESET_AT
 loop N, endloop          run the commands between them N times
@@ -1336,6 +1342,20 @@ counted by phase: it lands before the next vote, it waits through a vote
 that began after it, it is written while the vote sequencer is busy, or it
 is written within six commits after a voted bundle (the replay). The
 summary line lists the counts, and writes applied in a halt apart.
+
+After halt_check, a DCTRL.HALT write that the core takes while it runs
+must halt the core before the first bundle or trap entry that reaches C in
+or after the cycle that follows its setup cycle. Two kinds of bundle may
+commit first. A voted bundle k that reached C before that cycle is voted
+and commits, and the halt must come at the next boundary, or before the
+first handler bundle when the vote ends in a machine check. k reached C
+seven cycles before the first fault_event_o of its vote (:doc:`pairs`,
+Voting and recovery). A bundle whose external access had started by the
+setup cycle commits first as well, and nothing else may commit before the
+halt. An access starts two cycles before ARVALID or AWVALID rises
+(:doc:`traps`, Boundary). A write whose setup cycle lies between k at C and its commit counts
+as written during the vote. A halt counts as taken over an interrupt when the
+model picks a source from the lines presented at C in its cycle.
 
 A breakpoint or watchpoint write while the core runs applies to the bundles
 that reach D or E1 after it (:doc:`debug`). The model cannot tell which
@@ -1375,7 +1395,7 @@ Debug tests:
      - A stuck A0 ALU voted in every pass, and a halt request written
        from before the voted bundle reaches C to after its commit, so that
        it lands before, during and after the vote. Fault state read over
-       the fault window each time.
+       the fault window each time. halt_check checks each landing.
    * - dbg_vote_mcheck
      - A0 and A2 stuck at different values, so the vote of an A0/A1 pair
        finds no majority. DCTRL.HALT is written as the pair reaches C, so
@@ -1385,7 +1405,8 @@ Debug tests:
        hit bits and machine_check_o set.
    * - dbg_ext
      - Requested halts and steps while the AXI master waits on a memory
-       that is 30 % ready with up to 12 cycles of latency.
+       that is 30 % ready with up to 12 cycles of latency, under
+       halt_check.
    * - dbg_stores
      - Requested halts while narrow stores on both slots fill the store
        buffer on one bank under DMA traffic, with TCM reads through the
@@ -1438,6 +1459,19 @@ Debug tests:
    * - dbg_meet-irq
      - An interrupt with DCTRL.HALT, a breakpoint or a watchpoint at one
        bundle, with DCTRL.HALT after a vote, and raised during a step.
+       halt_check requires one request during a vote and one halt over a
+       standing interrupt.
+   * - dbg_vote_halt
+     - A stuck A0 ALU voted in every pass and DCTRL.HALT written one cycle
+       later in each of 30 passes, from before the voted bundle reaches C
+       to after the replay. halt_check requires every cycle of the vote
+       to be met and each halt to land as the rows of :doc:`interface`
+       give it.
+   * - dbg_irq_halt
+     - DCTRL.HALT at a fixed time in each pass and source 2 raised one
+       cycle later in each of 22 passes, under halt_check. The halt wins
+       where both meet at one bundle, and the interrupt is taken after
+       the resume.
    * - debug-step-arf, debug-step-fft
      - make debug-steps: the auto-regression loop and the FFT stage
        stepped bundle by bundle from the reset state. Each step must give
@@ -1458,64 +1492,15 @@ Not covered by these tests:
 
 - A breakpoint or watchpoint write that lands while its bundle is between
   D and C. The model accepts a halt there or none, as above.
-- Where a requested halt lands. The model takes it where the core does
-  and checks only that it is the next bundle in program order.
+- Where a requested halt lands, outside the tests that use halt_check.
+  The model takes it where the core does and checks only that it is the
+  next bundle in program order.
 - That a halt met a stalled AXI master. dbg_ext is built so that most
   requests do, but no hook shows it. A halt over buffered stores is
   counted (+DBG_STORES below): dbg_stores must have at least one, and had
   6 of its 13 requests with seed 1.
 - The trace line of a debug halt may come one cycle after core_halted_o
   rises, which the engine allows.
-
-The ground, interrupt and debug-halt rows of :doc:`interface` (Requests
-meeting on one resource) are covered as follows. k is the voted bundle.
-
-==============================================  ==============================
-Row                                             Tests
-==============================================  ==============================
-GROUND while halted or running                  dbg_ground, dbg_retire
-GROUND and a FAULTVEC write in one bundle       dbg_retire
-GROUND waiting when k reaches C, or written     vote_ground,
-during the third executions                     vote_ground-marked (halt
-                                                after k),
-                                                irq_vote_mcheck-ground
-                                                (handler)
-GROUND written during the replay                vote_ground
-GROUND naming the operator the vote marks       vote_ground-marked
-GROUND or FAULTVEC applied before k             vote_ground (k still voted),
-                                                faultvec_bypass (k not
-                                                voted, FAULTVEC only)
-FAULTVEC write in k or in a younger bundle      vote_faultvec
-interrupt at k, in the vote or the replay       irq_vote
-interrupt when the vote ends in a machine       irq_vote_mcheck
-check
-interrupt and DCTRL.HALT at one bundle or       dbg_meet-irq
-after a vote
-interrupt and a breakpoint or watchpoint at     dbg_meet-irq
-one bundle
-interrupt at a STEP or while halted             dbg_irq
-interrupt raised during a step                  dbg_meet-irq
-DCTRL.HALT at k, in the vote or the replay      dbg_vote
-DCTRL.HALT when the vote ends in a machine      dbg_vote_mcheck
-check
-DCTRL.HALT and a breakpoint or watchpoint at    dbg_meet
-one bundle
-breakpoint or watchpoint on k                   dbg_meet
-breakpoint on a younger bundle                  dbg_break, and a watchpoint in
-                                                dbg_meet
-STEP of k                                       dbg_meet
-==============================================  ==============================
-
-The seven new tests passed with seed 1 under both simulators (make
-top-NAME and make vtop-NAME), and ground_check checked where each of their
-GROUND writes landed. In vote_ground the 34 writes landed 7
-times before the vote, 9 times after waiting through it, 12 times after
-being written in the third executions and 6 times in the replay. In
-irq_vote_mcheck 8 of the 14 machine checks were taken over a standing
-request. In the step sweep of dbg_meet-irq the stepped bundle took the
-interrupt at the first six offsets and committed at the other ten, so
-the alternative of the next STEP taking it is not exercised, because a
-RESUME follows every step.
 
 Tests of state access, the TCM window, the fault window and ground
 commands, whose script values come from the documents or the model:
@@ -1554,6 +1539,10 @@ commands, whose script values come from the documents or the model:
        same bank keep the store waiting in the buffer. The program then
        loads the written words. Last, the code of a routine it has
        already run is patched and is run again after SYNC.
+   * - dbg_tcm_dma
+     - A TCMDATA write and a DMA write of one word swept over each other
+       with four strobe patterns, under loads and stores on the same bank.
+       Both land whole, in either order (+MEET_DEBUG).
    * - dbg_fault
      - Two mismatching pairs in one bundle (A0 ALU and A2 MAC lane 0).
        While the program runs on, FAULTVEC, FAULTPERM, FLOGSTAT, the
@@ -1676,6 +1665,13 @@ Plusarg                    Effect
 +SOFT_ECC                  ECCCOUNT after the last soft reset must lie within
                            the bounds of :doc:`interface` (Reset), sampled
                            once no correction has been made for 64 cycles
++MEET_SOFT=ADDR,LEAD,LAG   for every offset from -LEAD to LAG, a soft reset
+                           requested while the program's external store or
+                           load is held on m_axi, and a 16-beat DMA read or
+                           write at ADDR started that many cycles after the
+                           access is let go. Every beat must be right, and
+                           the resets must fall after each of beats 1 to 15
+                           of both kinds
 =========================  ==================================================
 
 With the soft-reset settings, the first bundle after each reset must be at
@@ -1748,6 +1744,12 @@ the command register and the reset flop.
        pulls rst_ni while the soft reset waits, no soft reset may follow and
        DSTATUS and DCTRL show none pending.
      -
+   * - softreset_bursts
+     - A soft reset requested while an external store or load is held on
+       the bus, with a 16-beat DMA read or write started 16 cycles ahead
+       to 16 behind the access's release, so that the reset falls after
+       every beat of both kinds (+MEET_SOFT).
+     - 9
    * - softreset_dma-halted
      - DCTRL.HALT, then SOFTRESET of the halted core, which takes effect at
        once. DSTATUS, DPC, DCTRL and check_state after it, then resume.
@@ -1796,6 +1798,150 @@ Not covered by these tests:
   zero, ECCCOUNT equalled N, and the looseness itself was not reached.
 - The allowance of three edges for a soft reset of a halted core is our
   reading of "at once".
+
+Requests that meet
+------------------
+
+The rows of :doc:`interface` (Requests on one resource and Requests
+meeting on one resource) are brought about by the tests below. k is the
+voted bundle. A row marked none has no test yet and is explained after the
+tables.
+
+Requests on one resource:
+
+==============================================  ==============================
+Row                                             Tests
+==============================================  ==============================
+two stores of one bundle to one byte            ldst_modes
+load and store of one bundle to one byte        ldst_modes
+load after a buffered store                     ldst_modes, ldst_banks
+core load and DMA write of one word             dma_load
+core load and debug write of one word           dma_load-debug
+core load and debug read of one word            dbg_tcm, and make unit-banks
+                                                for the bank
+DMA read or write of a word with a buffered     stbuf_dma, stbuf_order-ontop
+store
+DMA read or write as a store to the word        none (below)
+enters the buffer
+DMA write as a store to the word commits        none (below)
+debug read or write with a buffered store       dbg_tcm, dbg_stores
+debug read or write as a store to the word      none (below)
+enters the buffer
+debug write as a store to the word commits      none (below)
+narrow DMA write and a byte store to one word   stbuf_order, stbuf_dma
+debug and DMA on one DTCM bank                  dbg_tcm_dma
+debug write and DMA write of one word           dbg_tcm_dma
+fetch and DMA on the ITCM                       dma_itcm
+fetch and a debug access on the ITCM            dbg_tcm
+DMA or debug write to ITCM code already         dma_itcm (DMA), dbg_tcm
+fetched                                         (debug)
+==============================================  ==============================
+
+Requests meeting on one resource:
+
+==============================================  ==============================
+Row                                             Tests
+==============================================  ==============================
+GROUND while halted or running                  dbg_ground, dbg_retire
+GROUND and a FAULTVEC write in one bundle       dbg_retire
+GROUND waiting when k reaches C, or written     vote_ground,
+during the third executions                     vote_ground-marked (halt
+                                                after k),
+                                                irq_vote_mcheck-ground
+                                                (handler)
+GROUND written during the replay                vote_ground
+GROUND naming the operator the vote marks       vote_ground-marked
+GROUND or FAULTVEC applied before k             vote_ground (k still voted),
+                                                faultvec_bypass (k not
+                                                voted, FAULTVEC only)
+FAULTVEC write in k or in a younger bundle      vote_faultvec
+interrupt at k, in the vote or the replay       irq_vote
+interrupt when the vote ends in a machine       irq_vote_mcheck
+check
+interrupt and DCTRL.HALT at one bundle          dbg_meet-irq, dbg_irq_halt
+interrupt and DCTRL.HALT after a vote           dbg_meet-irq
+interrupt and a breakpoint or watchpoint at     dbg_meet-irq
+one bundle
+interrupt at a STEP or while halted             dbg_irq
+interrupt raised during a step                  dbg_meet-irq
+DCTRL.HALT at k, in the vote or the replay      dbg_vote, dbg_vote_halt
+DCTRL.HALT when the vote ends in a machine      dbg_vote_mcheck
+check
+DCTRL.HALT and a breakpoint or watchpoint at    dbg_meet
+one bundle
+breakpoint or watchpoint on k                   dbg_meet
+breakpoint or watchpoint on a younger bundle    dbg_break, dbg_meet
+STEP of k                                       dbg_meet
+SOFTRESET with a DMA write or read burst open   softreset_dma-write,
+                                                softreset_dma-read,
+                                                softreset_bursts
+AXI slave request in a soft reset cycle         softreset_dma-read_in_reset,
+                                                softreset_dma-write_in_reset
+SOFTRESET with a master transfer outstanding    softreset_ext,
+                                                softreset_bursts,
+                                                softreset_ext-cut (no
+                                                response before rst_ni)
+SOFTRESET with stores in the store buffer       softreset_store
+first master transfer after the soft reset      softreset_ext,
+                                                softreset_bursts
+APB transfer while a soft reset is pending      softreset_ext, softreset_dma-apb
+                                                (halted-only registers
+                                                not reached, below)
+first APB transfer after the soft reset         softreset_dma-apb,
+                                                softreset_store
+SOFTRESET during a vote                         dbg_vote-softreset
+DCTRL.HALT while a soft reset is pending        none (below)
+SOFTRESET while one is pending                  softreset_ext-twice
+rst_ni while a soft reset is pending or runs    softreset_ext-cut,
+                                                softreset_dma-rst_in
+==============================================  ==============================
+
+vote_ground, vote_ground-marked, vote_faultvec, irq_vote_mcheck,
+irq_vote_mcheck-ground, dbg_meet, dbg_meet-irq, dbg_vote_halt,
+dbg_irq_halt, dma_load, dma_load-debug, stbuf_dma, dma_itcm, dbg_tcm_dma
+and softreset_bursts passed with seed 1 under both simulators (make
+top-NAME and make vtop-NAME), and so did the debug, soft-reset and
+interrupt tests beside them that share tb_debug.sv. With the project
+simulator the runs gave:
+
+- vote_ground: of 34 GROUND writes, 7 landed before the vote, 9 waited
+  through it, 12 were written in the third executions and 6 in the replay.
+- dbg_vote_halt: 30 halt requests, 7 of them during a vote, one on each of
+  its 7 cycles. dbg_vote had 10 of 21 during a vote.
+- dbg_irq_halt: 22 halts, one of them over a standing interrupt.
+- dma_load: of the loads that met a write, 22 saw the old doubleword and 3
+  the new one. With -debug 19 and 9.
+- stbuf_dma: 16 reads and 16 writes, 28 of them held behind the store.
+- dma_itcm: 32 writes answered in 9 to 10 cycles, each patched bundle run
+  after SYNC.
+- dbg_tcm_dma: 52 passes. The DMA write landed on top of the debug write
+  in 21 and under it in 18. In the others both orders give one value.
+- softreset_bursts: 66 soft resets, one after each beat of both kinds.
+
+Not covered by these tests:
+
+- A DMA or debug access in the cycle in which a store to the same word
+  commits or enters the store buffer. stbuf_dma starts its sweep from the
+  store's line in the trace, one cycle after the commit, so its first DMA
+  request comes after the store has entered the buffer. dbg_tcm writes
+  TCMDATA after the commit as well.
+- A halted-only register, RESUME or STEP while a soft reset is pending,
+  and DCTRL.HALT written then. In the reference model a halt request
+  written while the soft reset waits is cleared when the reset enters the
+  reset state, so the core's halt with reason request after the reset
+  would not be predicted.
+- Where a GROUND write lands in the cycles of a vote is counted by phase
+  only. vote_ground meets every cycle because it moves the write one
+  cycle a pass, but ground_check does not require it.
+- The aging rule of the bank arbiter between debug and DMA. In
+  dbg_tcm_dma the two met on one bank in 4 cycles, and debug lost at most
+  4 in a row, so the debug grant after 8 lost cycles is not reached at
+  the top level.
+- The next STEP or RESUME taking an interrupt raised during a step.
+  dbg_meet-irq follows every step with a RESUME.
+- A halt request written in the cycle before an external access starts.
+  The boundary of the exemption in halt_check is not met by dbg_ext or
+  dbg_meet with seed 1.
 
 Status
 ------
@@ -1900,8 +2046,6 @@ Not covered yet
   fault_event_o pulsing no later than the bundle's commit.
 - IRQPEND reads are copied from the core into the model, not predicted.
 - An active source whose priority is changed before its RTE.
-- ITCM words written by the DMA after the program started, and the SYNC
-  rule for them.
 - Random seeds beyond seed 1 for the directed tests. Every test starts
   from a random state under Verilator (see Coverage), and the project
   simulator's share starts from one as well.
