@@ -51,6 +51,12 @@ machine shared with other work. An empty cell means that none is stated.
        the Verible format check of every .sv and .svh file (lint-format)
      - yes
      -
+   * - make lint-verilator, make lint-slang
+     - Verilator -Wall with rtl/lint_waivers.vlt, or slang, on the shipped
+       and on the proof build (lint-verilator-shipped and
+       lint-verilator-proof, lint-slang-shipped and lint-slang-proof)
+     - yes, through make lint
+     -
    * - make elab
      - the elaboration check of synthesis on nd_top, shipped and proof
        build: no latch, loop, undriven or multiply driven net
@@ -289,6 +295,13 @@ machine shared with other work. An empty cell means that none is stated.
        time-out of 7,200 s a task
      - yes
      - 22 min 12 s with two jobs (Fault miter, Runs)
+   * - make formal-miter-setup
+     - the miter's folder under build/formal/miter: a copy of nd_stbuf.sv
+       with $onehot spelled out, which the formal reader lacks, and
+       miter.sby with the depths, engines, time-out and paths filled in.
+       Every miter proof target runs it first.
+     - yes, through make formal-miter
+     -
    * - make formal-miter-full
      - full_alu, full_shf, full_mac and full_fma at depth 30 with ABC
        bmc3, and the reach task (depth 24, a failure expected), a time-out
@@ -387,6 +400,11 @@ machine shared with other work. An empty cell means that none is stated.
        checker
      - no
      -
+   * - make pnr-done-UNIT
+     - pnr-UNIT, then pnr-eqv-UNIT in a make of its own. make pnr runs it
+       for every layout unit.
+     - no
+     -
    * - make selftest
      - sw/boot.s assembled into build/sw/selftest.img
      - no
@@ -463,6 +481,18 @@ target that make ci runs.
    * - make formal-testbugs
      - to be run
      - to be run
+   * - make kernel-fir-traffic
+     - to be run
+     - to be run
+   * - make selftest-cycles
+     - to be run
+     - to be run
+   * - make formal-bypass-cover
+     - to be run
+     - to be run
+   * - make formal-miter-cover
+     - to be run
+     - to be run
 
 Not run for the release, or not to its target:
 
@@ -483,13 +513,14 @@ Not run for the release, or not to its target:
 - Exactly-once retirement is bounded at depth 22. The core harness is too
   large for induction.
 - A layout of the whole design. make pnr lays out 24 units, nd_operands
-  with 8 of its 64 registers, and nd_dtcm and nd_operands miss hold at BC,
-  so make pnr fails on those two. The read mux of the full register file
+  with 8 of its 64 registers. With a timing mode for each corner, every
+  unit meets setup and hold at WC and at BC (:doc:`synthesis`, Layout
+  results). The read mux of the full register file
   and the logic between the sub-units of nd_core, nd_commit and nd_mem are
   not laid out (README, Known issues).
-- make kernel-fir-traffic and make selftest-cycles are not among the runs
-  above. Their figures in the README come from the runs described in
-  :doc:`kernels` (FIR under DMA streams) and :doc:`selftest`.
+- make kernel-fir-traffic and make selftest-cycles have not been run on
+  the release commit. Their figures in the README come from the runs
+  described in :doc:`kernels` (FIR under DMA streams) and :doc:`selftest`.
 - make selftest-coverage grades lane 0 of A0 only, and its 95 % target
   holds over the faults that can be detected (README, Known issues).
 - make netlist-mem, make synth-mem, make synth-fma, make synth-debug and
@@ -571,6 +602,8 @@ dv/tb/tb_meet_dma.sv                DMA writes and reads timed against a
                                     and fetch
 dv/tb/tb_meet_soft.sv               soft resets over every beat of DMA
                                     bursts with a master transfer held open
+dv/tb/tb_halt_ext.sv                halt requests that find an AXI master
+                                    transfer open, followed to the halt
 dv/tb/tb_watchdog.sv                cycle limit
 ==================================  =========================================
 
@@ -686,6 +719,13 @@ COUNT,HOLD                         the jth commit of PC, for the first
                                    store buffer holding a store
 +APB_GAP=N                         at most N idle cycles before an APB
                                    transfer (7 by default)
++HALT_EXT=N                        at least N DCTRL.HALT or SOFTRESET writes
+                                   find a master transfer open while the
+                                   core runs. From each write's setup phase
+                                   to the halt on the trace, the transfer
+                                   must get exactly one response, no new
+                                   request may start, and exactly one
+                                   bundle may commit or trap
 +REPLAY_TAGS=SLOT,BASE,            ALU results BASE + n of that slot tag
 +REPLAY_WAITING=N                  bundle n in E1, and at least N debug
                                    halts at C in a replay must find replay
@@ -735,8 +775,7 @@ because the store buffer is dropped by the reset (:doc:`memory`).
 Tests
 -----
 
-The arithmetic, pair and schedule programs (arith\_, pair\_, sched\_) and
-the kernels run on the same testbench and are described with their
+The kernels run on the same testbench and are described with their
 programs. The fault and review tests at the end of the table use
 tb_fault_inject.sv.
 
@@ -747,6 +786,69 @@ tb_fault_inject.sv.
    * - Test
      - Covers
      - Review
+   * - arith_alu
+     - Every two-operand ALU opcode (ADD, SUB, their saturating and lane
+       forms, AND, ANDN, OR, XOR, MIN, MAX and the compares) on corner
+       operands, then ABS, ABSS, SEL and LUI, and the immediate forms at
+       the limits of the 18-bit immediate, as same-bundle pairs on rotating
+       slots.
+     -
+   * - arith_alu-dma_decerr
+     - The same with a doubleword DMA write to 0x1_8000, in the unmapped
+       window, 30 cycles after fetch starts, which must get DECERR.
+     -
+   * - arith_shift
+     - SLL, SRL, SRA and ROR on 32 bits and on lanes, the saturating SLLS
+       and SLLS2, by register and by immediate amounts, then CLZ and CLS.
+     -
+   * - arith_mac
+     - MUL, MUL2Q, MUL32 and CMULQ on corner operands with the unsigned
+       and Q31 controls, then MAC, MAC2S, MAC32, CMACR and CMACI into the
+       accumulators with the zero and negate controls, ACCW and 40-bit
+       saturation, and EXTR with each rounding and saturation setting,
+       read back with ACCR and ACCRH.
+     -
+   * - arith_mul32
+     - MUL32 on unsigned low halves and with Q31, consumers at distance
+       one to four, back-to-back MAC32 on one slot beside MAC and CMULQ,
+       and a split MAC32 pair whose duplicate comes four bundles late.
+     - 15
+   * - arith_flags
+     - The sticky saturation flag: set by a saturating pair and kept, a
+       CSRW to FLAGS ORed with the flags of its own bundle, a split
+       original that sets nothing until its duplicate commits, and each
+       saturating opcode alone (SUBS, ADDS2, SUBS2, SLLS, SLLS2, CMULQ,
+       MUL32 with Q31, MAC32 and EXTR).
+     -
+   * - pair_split
+     - Split pairs at distance one to three, an in-place split ALU pair and
+       an in-place split accumulating MAC, overlapping pairs, same-bundle
+       pairs feeding the next bundle, an entry reused right after its
+       close, a pair across a loop back edge, and every slot order, same
+       bundle and split.
+     - 1
+   * - pair_bypass
+     - A duplicate in A0 that commits at C while a reader in E1 takes its
+       result, with a load-use bubble in E3. The same pair read one to five
+       bundles behind, behind load-use bubbles, as store data and by the B
+       slot, and with the original and then the duplicate marked (Proofs,
+       Operand bypass).
+     -
+   * - sched_rules
+     - Each schedule rule broken once per operand kind: rule 1 on
+       arithmetic, accumulator, load-store and B-slot operands, rule 2 on
+       a live entry, rule 3 on a duplicate without a matching entry and
+       rule 4 on RefFU naming its own slot. Also the lowest slot deciding
+       TVAL, two writes of one register (illegal syllable) and the legal
+       close and reopen of an entry in one bundle. Each trap resumes past
+       its case (35 traps).
+     -
+   * - sched_depth
+     - Pairs open across traps: a handler that reads and writes a register
+       unchecked at depth 0, a duplicate in a handler for an entry of depth
+       0, RTE with a pair open at its own depth, and TRFDROP of the
+       interrupted depth.
+     - 5, S6
    * - fetch_lengths
      - Bundles of one to seven syllables in ascending, descending and
        shuffled order, so that every length starts at every parcel of a
@@ -900,6 +1002,114 @@ tb_fault_inject.sv.
        at C (a load three bundles behind a store to its word). The consumer
        must take the producer's value and raise no machine check.
      - R2
+   * - probe_bslot
+     - CSRW right after each producer class (a pair, MUL32, a DTCM and an
+       external load, PGET, a split pair) with the value read back, then
+       JR, CALL, a conditional branch and a loop count on fresh values,
+       with the ALU of A1 marked.
+     -
+   * - probe_ecc_bypass
+     - Double-bit errors in r5 and a3, each overwritten before any read
+       and then read while the new value is still in flight, so no machine
+       check may follow (ACCW under CtlZero does not read a3).
+     -
+   * - probe_ecc_count
+     - A single-bit error in r5 read only on the wrong path behind a taken
+       branch, which must not count in ECCCOUNT, then one used read, which
+       counts once.
+     -
+   * - probe_ecc_dtcm
+     - Single and double errors in one DTCM table: corrected loads, a word
+       store over a double error read from memory and from the store
+       buffer, a byte store merged into a word with a single error, and a
+       load of the clean half beside a double error.
+     -
+   * - probe_ecc_itcm
+     - A double-bit error in the ITCM word of the first loop-body bundle,
+       which takes machine check 3. The handler logs MCAUSE and EPC.
+     -
+   * - probe_erropc
+     - The ALU of A0 stuck and marked before its first use. Same-bundle
+       pairs in both orders, split originals and duplicates on A0, and a
+       store and a branch on a same-bundle result, each with its consumer
+       0 to 5 bundles behind, with no hold, behind an external load and
+       behind a bank conflict.
+     -
+   * - probe_erropc_mac
+     - Both MAC lanes of A0 stuck and the MAC of A0 marked before use: an
+       accumulator chain with the original marked, split accumulating pairs
+       with the duplicate marked and consumers at once, a split MUL32 with
+       an external load between its halves, and MAC32, CMULQ and MUL32 on
+       the marked slot with healthy partners.
+     -
+   * - probe_ext_dtcm
+     - An external load followed by a DTCM load, with circular and
+       post-modify addressing, in a two-bundle loop body and without the
+       loop.
+     -
+   * - probe_ext_trap
+     - SLVERR on an external load and on a store, then external stores in
+       a bundle with a schedule violation, in a TRAP bundle, behind a
+       misaligned load and beside a second external access, each of which
+       traps. Last, a store and a load of one external word.
+     -
+   * - probe_ext_wait
+     - A DTCM load in the bundle that waits in E1 for an external load,
+       with one and with both load-store slots on the DTCM.
+     -
+   * - probe_extuse
+     - Consumers of an external load at distance 3, 4 and 5, a store of an
+       externally loaded word and a branch on one. It has no settings
+       file.
+     -
+   * - probe_holds
+     - MUL32, CMULQ, MUL and ADD pairs with an external load, an external
+       store or a bank conflict holding the pipeline before the operation
+       or before its consumer, 0 to 5 bundles away, and split MUL32 pairs
+       across each kind of hold.
+     -
+   * - probe_loop_branch
+     - An exit branch in the last bundle of a loop body, taken in the
+       fourth pass, with a cold and with a trained BTB, a TRF entry closed
+       and reopened in one bundle ahead of a one-bundle loop, a nested
+       one-bundle inner loop with a branch out of the outer body, and CALL
+       in the last bundle of a body. It has no settings file.
+     -
+   * - probe_mark_trap
+     - A split pair open over a TRAP whose handler marks the duplicate's
+       ALU, and one whose handler marks the original's ALU. FAULTVEC is
+       read at the end.
+     -
+   * - probe_ptr_flush
+     - Post-increments behind a trap at C, behind SYNC and behind CSRW,
+       each with a reader right behind it, a post-increment on the wrong
+       path of a taken branch, and a circular update behind a TRAP while
+       its base and length change.
+     -
+   * - probe_sb_full
+     - Stores on both load-store slots in every bundle, the sub-word ones
+       with a read-modify-write, loads of the same bank and external stores
+       between them, under DMA bursts with no delay, loaded through the AXI
+       slave.
+     -
+   * - probe_trap_holds
+     - A misaligned load, a TRAP and two external accesses in one bundle,
+       each trapping at C while a bank conflict or an external wait holds
+       the bundle behind it in E1, 0 to 4 bundles apart (30 traps).
+     -
+   * - probe_trap_loop
+     - TRAP as the last and as the first bundle of a loop body, a
+       misaligned load in the last bundle whose handler fixes the pointer,
+       SYNC and CSRW in the last bundle, a CSRW to LC0 inside a body, a
+       loop by register with a zero count, and nested traps up to the
+       depth machine check.
+     -
+   * - probe_user
+     - User mode entered by RTE at depth 0. FLAGS and RETIRED are read and
+       FLAGS written, then STATUS, SCRATCH, RTE, TRFDROP and HARTID each
+       give an illegal syllable, and TRAP follows. The handler logs CAUSE,
+       EPC, TVAL and ESTATUS.
+     -
    * - force_mismatch
      - Stuck ALU on A0, voted at the first A0 pair and marked, the rest of
        the program on A1's results.
@@ -973,10 +1183,21 @@ tb_fault_inject.sv.
        last iteration, and of the original in the third, each voted at
        the last bundle of that iteration, and the loop goes on.
      -
+   * - fault_loop-flip_dup,
+       -flip_last, -flip_orig
+     - One flip each: the duplicate in the second iteration and in the last,
+       and the original in the third.
+     -
    * - fault_agu
      - Address-generator copies of both load-store slots. A one-cycle flip
        of either copy (address or pointer half) is retried with no effect.
        A two-cycle flip or a stuck-at gives machine check 7 at the load.
+     - 11
+   * - fault_agu-flip_l0, -flip_l1,
+       -flip2_l0, -flip2_l1,
+       -stuck_l0, -stuck_l1
+     - One fault each on an address-generator copy of L0 or L1: a one-cycle
+       flip, a two-cycle flip or a stuck-at.
      - 11
    * - review_two_mismatch
      - A faulty A0 corrupts the original of one split pair and the
@@ -1008,6 +1229,23 @@ tb_fault_inject.sv.
        commit cycle of the next bundle, and make vote-delay runs -clean
        first and fails a delay over 24 cycles.
      -
+   * - vote_long, vote_long-clean
+     - Four split pairs (FMA, MUL32, shifter and ALU) closed in one bundle
+       that also holds an external store, without a fault. -clean gives
+       make vote-delay-long the commit cycle of the next bundle.
+     -
+   * - vote_long-fma, -mul32,
+       -mul32_result, -mul32_flip,
+       -four
+     - Only the FMA pair mismatches, or only the MUL32 pair (lane 0 stuck,
+       or the MAC result of A2 stuck or flipped in E4), or all four pairs.
+       The store waits for the vote, and make vote-delay-long fails a
+       delay over 24 cycles (Recovery sweep).
+     -
+   * - vote_multi-three
+     - Three of the four duplicates flipped (the ALU of A0, MAC lane 0 of A2
+       and the shifter of A1). make vote-delay does not run it.
+     -
    * - vote_reref
      - A0 stuck and marked by a vote. A flip on A1, its reference, in a
        pair with a healthy A2 is voted on A3 and marks A1. The next A0/A1
@@ -1017,6 +1255,14 @@ tb_fault_inject.sv.
      - Nested hardware loops whose last bundles hold a pair. Flips in the
        inner loop's first and final iteration and in the outer loop's
        first and final iteration, voted while the loop-back waits.
+     -
+   * - vote_loop-inner_first,
+       -inner_last, -outer_first,
+       -outer_last
+     - One flip each: the duplicate of the inner pair in its first iteration,
+       the original of the inner pair in the last iteration of the last outer
+       one, the original of the outer pair in its first iteration and its
+       duplicate in the last.
      -
    * - vote_branch
      - A taken branch that the cold BTB predicts not taken sits one or
@@ -1100,6 +1346,20 @@ tb_fault_inject.sv.
    * - selftest_boot, selftest_kernel
      - The boot self-test fault-free and with a stuck operator of each
        class, and a kernel after it (:doc:`selftest`).
+     -
+   * - selftest_boot-alu_a0, -alu_a2,
+       -fma_a1, -fma_a2, -mac0_a2,
+       -mac0_a3, -mac1_a0, -shf_a1,
+       -shf_a3
+     - The boot self-test with the named operator stuck (ALU, FMA, MAC lane
+       0 or 1, shifter) on the named slot, not compared with the model. The
+       pass word must name the failing operator.
+     -
+   * - selftest_kernel-alu_a1,
+       -fma_a0, -mac0_a2, -mac1_a3,
+       -shf_a0
+     - The same before a kernel, whose output words must equal those of the
+       fault-free run while the marked operator's partners carry its pairs.
      -
    * - random_N
      - Programs from randprog.py, one per line of
@@ -1407,6 +1667,11 @@ Debug tests:
      - Requested halts and steps while the AXI master waits on a memory
        that is 30 % ready with up to 12 cycles of latency, under
        halt_check.
+   * - dbg_ext-stall
+     - The dbg_ext program and script with a memory that is 10 % ready with
+       up to 60 cycles of latency. At least 6 of the 11 requests must meet
+       an open transfer (+HALT_EXT). Every AW must belong to a committed
+       store and the reads on m_axi must number the program's 300.
    * - dbg_stores
      - Requested halts while narrow stores on both slots fill the store
        buffer on one bank under DMA traffic, with TCM reads through the
@@ -1494,11 +1759,11 @@ Not covered by these tests:
   D and C. The model accepts a halt there or none, as above.
 - Where a requested halt lands, outside the tests that use halt_check.
   The model takes it where the core does and checks only that it is the
-  next bundle in program order.
-- That a halt met a stalled AXI master. dbg_ext is built so that most
-  requests do, but no hook shows it. A halt over buffered stores is
-  counted (+DBG_STORES below): dbg_stores must have at least one, and had
-  6 of its 13 requests with seed 1.
+  next bundle in program order. Requests that meet a master transfer are
+  followed by tb_halt_ext.sv in dbg_ext-stall, which had 10 of its 11
+  requests on an open transfer with seed 1.
+- A halt over buffered stores is counted (+DBG_STORES below). dbg_stores
+  must have at least one, and had 6 of its 13 requests with seed 1.
 - The trace line of a debug halt may come one cycle after core_halted_o
   rises, which the engine allows.
 
@@ -1625,11 +1890,12 @@ Plusarg                    Effect
 +RST_HOLD                  with +HOLD_FETCH, after a reset in mid-run the
                            core must stay halted and commit nothing until
                            the script resumes it or raises fetch_enable_i
-+SOFT_DMA=KIND,ADDR[,N]    a 16-beat DMA read or write at ADDR, started
-                           after N commits or with the SOFTRESET write. Its
-                           address and at least one beat must come before the
-                           reset and at least one beat after it, and every
-                           beat must be right (read compared with the model,
++SOFT_DMA=KIND,ADDR[,N]    a 16-beat DMA read, write or narrow write (bytes
+                           0 and 4 of every beat) at ADDR, started after N
+                           commits or with the SOFTRESET write. Its address
+                           and at least one beat must come before the reset
+                           and at least one beat after it, and every beat
+                           must be right (read compared with the model,
                            write read back)
 +SOFT_EXT                  a master transfer must be open at the SOFTRESET
                            write, and DSTATUS and DCTRL are read while it is
@@ -1640,7 +1906,8 @@ Plusarg                    Effect
                            write to the end of the reset, at least one of
                            them completing in a reset cycle
 +SOFT_FIRST                an APB read and a DMA access in the first cycle
-                           after every soft reset
+                           after every soft reset. An access that rst_ni cuts
+                           is counted and not judged
 +SOFT_CHECK=ADDR,N         that DMA access reads N doublewords at ADDR and
                            compares them with the model, otherwise it writes
                            a scratch word
@@ -1660,11 +1927,19 @@ Plusarg                    Effect
 +SOFT_IRQ                  an interrupt line must be high as every soft
                            reset begins
 +SOFT_RST_IN               rst_ni must fall in a soft-reset cycle
++SOFT_RST_AT=N             tb_reset pulls rst_ni for three cycles so that the
+                           first edge to see it low ends cycle N of the soft
+                           reset (1 or 2), or with 3 the first cycle after it,
+                           and the program runs again from a fresh image. That
+                           edge is checked against soft_rst_n at it and at the
+                           two edges before
 +SOFT_STORES               the store buffer must hold a store at every
                            SOFTRESET write (u_mem.sb_empty_o low)
-+SOFT_ECC                  ECCCOUNT after the last soft reset must lie within
++SOFT_ECC[=N]              ECCCOUNT after the last soft reset must lie within
                            the bounds of :doc:`interface` (Reset), sampled
-                           once no correction has been made for 64 cycles
+                           once no correction has been made for 64 cycles.
+                           With N, at least N corrections must be made in
+                           soft-reset cycles
 +MEET_SOFT=ADDR,LEAD,LAG   for every offset from -LEAD to LAG, a soft reset
                            requested while the program's external store or
                            load is held on m_axi, and a 16-beat DMA read or
@@ -1709,6 +1984,15 @@ the command register and the reset flop.
        so the program runs again from address 0 and ends with the model's
        image. -apb reads DSTATUS without a gap through the two reset cycles.
      - 9
+   * - softreset_dma
+     - The loop of the softreset_dma tests alone, with no script and no soft
+       reset.
+     -
+   * - softreset_dma-apb
+     - The softreset_dma program with DSTATUS read back to back from the
+       SOFTRESET write to the end of the reset, at least one read completing
+       in a reset cycle (+SOFT_APB).
+     -
    * - softreset_dma-read_in_reset, softreset_dma-write_in_reset
      - A 16-beat DMA read or write started in the first soft-reset cycle,
        its address taken in a reset cycle, every beat right.
@@ -1719,15 +2003,52 @@ the command register and the reset flop.
        completes, DSTATUS and DCTRL show none pending, and the program runs
        again from a fresh image.
      -
+   * - softreset_dma-rst_first, softreset_dma-rst_after
+     - The same with rst_ni falling in the first soft-reset cycle
+       (+SOFT_RST_AT=1), or in the first cycle after the soft reset
+       (+SOFT_RST_AT=3), where it meets the APB read and the DMA write of
+       +SOFT_FIRST. In -after the soft reset is complete, in -first none
+       is. The first cycle after rst_ni carries the DMA write and the DCTRL
+       read of every reset, which must read zero.
+     -
    * - irq_reset-soft
      - Soft reset while sources 0, 8 and 63 are high and not yet enabled.
        The program runs again from address 0, finds them pending and takes
        them in priority order.
      -
+   * - irq_soft
+     - The handler of source 3 (priority 3) enables interrupts again and
+       raises source 9 (priority 1), which its level holds off, so the soft
+       reset comes with source 9 enabled and pending. The core waits in the
+       reset state (+SOFT_HOLD), where STATUS reads 1, IRQACT, IRQEN and
+       IRQPRIO read zero, IRQPEND shows both lines and no interrupt is
+       taken, and check_state compares the rest. After the resume the
+       program finds its run count in the DTCM, waits for the lines in
+       IRQPEND, enables them and takes 12, 3 and 9 in priority order
+       (+IRQ_ORDER, the reset listed as returns).
+     -
+   * - irq_soft-nested
+     - The same with the soft reset in the handler of source 12 (priority
+       6), which preempted that of source 3, so at trap depth 2 with source
+       9 pending. ESTATUS reads zero after the reset as well.
+     -
    * - softreset_dma-ecc_itcm, softreset_dma-ecc_dtcm
      - The read burst over four ITCM or DTCM words with single errors.
        tb_reset counts the corrections where they are made (the hooks of
        :doc:`interface`) and checks ECCCOUNT against N and N + R.
+     -
+   * - softreset_dma-ecc_in_reset
+     - A 16-beat DMA read at the full rate over ten DTCM doublewords with
+       single errors, timed with no APB gap so that a correction is made in
+       a soft-reset cycle (+SOFT_ECC=1). That correction must not reach
+       ECCCOUNT, which must equal the corrections made after the reset.
+     -
+   * - softreset_dma-ecc_itcm_in_reset
+     - A narrow 16-beat DMA write at the full rate over ten ITCM
+       doublewords with single errors. Each beat is a read-modify-write
+       that repairs its word, and one repair falls in a soft-reset cycle,
+       so R is 1 and ECCCOUNT may lie one above the count made after the
+       reset.
      -
    * - softreset_store
      - Two stores in every bundle keep the store buffer full when the soft
@@ -1750,6 +2071,16 @@ the command register and the reset flop.
        to 16 behind the access's release, so that the reset falls after
        every beat of both kinds (+MEET_SOFT).
      - 9
+   * - softreset_ext-halt, softreset_ext-halt_late
+     - DCTRL.HALT and SOFTRESET written while one external access waits,
+       the halt first in -halt and the reset first in -halt_late
+       (+HALT_EXT=1). The access completes once, its bundle commits and the
+       core halts at the next one before the reset. A halt written first
+       is taken by that halt, so the core runs again on fetch_enable_i. One
+       written while the soft reset waits is kept, so the core leaves the
+       reset halted with reason request, DPC 0 and DCTRL zero, stays there
+       with fetch_enable_i high, and runs after the resume.
+     -
    * - softreset_dma-halted
      - DCTRL.HALT, then SOFTRESET of the halted core, which takes effect at
        once. DSTATUS, DPC, DCTRL and check_state after it, then resume.
@@ -1785,17 +2116,37 @@ ended five cycles after the SOFTRESET write, one of a halted core three
 cycles after it, and one behind an open external access 38 cycles after it.
 The 16-beat read had 7 beats before the reset and the write 12.
 
+The tests for rst_ni in the first soft-reset cycle and in the cycle after
+it, for interrupts standing at the soft reset, for halts behind a stalled
+master and for corrections inside the reset (softreset_dma-rst_first to
+softreset_ext-halt_late above and dbg_ext-stall) passed with seed 1 under
+both simulators, and every other test of this section and of Debug scripts
+passed again beside them. softreset_dma-ecc_in_reset and
+softreset_dma-ecc_itcm_in_reset also passed with seeds 2 and 3 under the
+project simulator. softreset_ext-halt_late first failed against the model,
+which dropped a DCTRL.HALT written while the soft reset waited and ran on
+after the reset, where :doc:`interface` keeps the request. The model now
+keeps it (dv/model/README.rst), and no design failure was found. The
+requests of dbg_ext-stall met an open transfer 10 times in 11 under the
+project simulator and 8 times under Verilator, with waits of up to 64
+cycles, and the DTCM correction and the ITCM repair each fell once in the
+reset cycles, with ECCCOUNT at the lower bound in both.
+
 Not covered by these tests:
 
-- rst_ni in the first soft-reset cycle. in_soft_reset finds the first
-  cycle at its falling edge, so the reset falls in the second.
-- An interrupt that is enabled and pending when the soft reset's halt is
-  requested. irq_reset-soft resets before the program enables its sources,
-  so that the program's own check of IRQPEND stays valid.
-- A correction inside the two soft-reset cycles. In the runs of the
-  softreset_dma-ecc tests the ITCM repair came some 50 cycles after the
-  reset and the DTCM correction two to twelve cycles before it, so R was
-  zero, ECCCOUNT equalled N, and the looseness itself was not reached.
+- A DMA valid raised in the cycle in which rst_ni falls. The DMA model
+  holds its valid low once it sees rst_ni low, as AXI asks of a master,
+  and in softreset_dma-rst_after rst_ni fell first, so only psel was high
+  at that edge.
+- An interrupt request that meets the soft reset's halt at the same
+  bundle. In irq_soft the pending source is held off by the level, so the
+  halt meets no request.
+- Which side of the bound ECCCOUNT takes. In
+  softreset_dma-ecc_itcm_in_reset the repair made in the reset was not
+  counted, which the bound allows, and a count of one more would pass as
+  well. A DMA read of a bad ITCM word only hints its line to the scrubber,
+  and in our tries those repairs came after the reset, so the test uses
+  the read-modify-write of a narrow write.
 - The allowance of three edges for a soft reset of a halted core is our
   reading of "at once".
 
@@ -1878,6 +2229,7 @@ SOFTRESET with a DMA write or read burst open   softreset_dma-write,
 AXI slave request in a soft reset cycle         softreset_dma-read_in_reset,
                                                 softreset_dma-write_in_reset
 SOFTRESET with a master transfer outstanding    softreset_ext,
+                                                softreset_ext-halt,
                                                 softreset_bursts,
                                                 softreset_ext-cut (no
                                                 response before rst_ni)
@@ -1890,7 +2242,7 @@ APB transfer while a soft reset is pending      softreset_ext, softreset_dma-apb
 first APB transfer after the soft reset         softreset_dma-apb,
                                                 softreset_store
 SOFTRESET during a vote                         dbg_vote-softreset
-DCTRL.HALT while a soft reset is pending        none (below)
+DCTRL.HALT while a soft reset is pending        softreset_ext-halt_late
 SOFTRESET while one is pending                  softreset_ext-twice
 rst_ni while a soft reset is pending or runs    softreset_ext-cut,
                                                 softreset_dma-rst_in
@@ -1925,11 +2277,10 @@ Not covered by these tests:
   store's line in the trace, one cycle after the commit, so its first DMA
   request comes after the store has entered the buffer. dbg_tcm writes
   TCMDATA after the commit as well.
-- A halted-only register, RESUME or STEP while a soft reset is pending,
-  and DCTRL.HALT written then. In the reference model a halt request
-  written while the soft reset waits is cleared when the reset enters the
-  reset state, so the core's halt with reason request after the reset
-  would not be predicted.
+- A halted-only register, RESUME or STEP while the core is halted and a
+  soft reset is still pending. A soft reset of a halted core follows within
+  three edges, and the model applies it at the write, so no test reads in
+  between.
 - Where a GROUND write lands in the cycles of a vote is counted by phase
   only. vote_ground meets every cycle because it moves the write one
   cycle a pass, but ground_check does not require it.
@@ -2212,6 +2563,8 @@ commit, FLAGS included.
    * - fma_noslot-flip, -stuck
      - The FMA of A2 marked, so an A0 and A1 pair has no third slot. A flip
        is a transient and commits, a stuck-at is machine check 1.
+   * - fma_vote, fma_noslot
+     - The programs of the fma_vote and fma_noslot tests without a fault.
    * - kernel-biquad
      - Four binary32 biquad sections (transposed direct form II, five FMA
        opcodes per section and sample) over 256 samples of subnormal
@@ -2673,7 +3026,7 @@ Hooks and limits
 Proofs
 ------
 
-The requirements' proofs run with SymbiYosys on the proof build (ND_PROOF:
+The proofs of this plan run with SymbiYosys on the proof build (ND_PROOF:
 three arithmetic slots, 8-bit data, eight registers), read by Yosys through
 read_slang. Each property is written twice. The proof harnesses in
 dv/formal hold it as immediate assertions, which the proof tool takes, and
@@ -3345,10 +3698,10 @@ The copy that is ahead puts its records into a queue of 16, and the records
 of the other copy are compared with the head in order. We assert that every
 compared pair of records is equal and that the queue never overflows. The
 faulty copy may instead take a machine check (MCAUSE 1 or 11), which the
-requirements allow when the scheme cannot vote. Its machine-check record and
-everything after it are not compared. Nothing else is exempt, so a vote
-that commits the wrong value, a missed mismatch, a wrong mark or a replay
-that loses or repeats a bundle all fail the proof.
+specification allows when the scheme cannot vote (:doc:`pairs`, Outcomes).
+Its machine-check record and everything after it are not compared. Nothing
+else is exempt, so a vote that commits the wrong value, a missed mismatch, a
+wrong mark or a replay that loses or repeats a bundle all fail the proof.
 
 The proof form is a set of immediate assertions in tb_miter. The same two
 properties are written as concurrent assertions in
@@ -3646,25 +3999,13 @@ of their own.
 
 With irq_nest7, ecc_ptr and dma_hole added and the commit covergroups
 sampled with arguments, make coverage was run with seed 1 and two jobs
-(2,430 s on a shared machine). Every Verilator run passed, and it gave:
-
-====================================  ==============  ======
-Figure (make coverage)                Value           Target
-====================================  ==============  ======
-lines of the RTL                      2,284 of 2,318  90%
-                                      (98.5%)
-branches of the RTL                   1,226 of 1,266  90%
-                                      (96.8%)
-cover bins reached                    127 of 131
-runs merged                           310
-excluded lines and branches           none
-====================================  ==============  ======
+(2,430 s on a shared machine), and every Verilator run passed. The figures
+of the latest run of make coverage (lines, branches, cover bins and runs
+merged) are given in the README, Measured results.
 
 The run of make ci before them (eight jobs, with the checkers of the proofs
 and the FMA checker reading ahead of its forced nets) had merged 307 runs
-and reached 121 bins and 1,225 branches, with the same lines. The README
-(Measured results) gives the figures of a later run over 318 runs, which
-replace those of the table above.
+and reached 121 bins and 1,225 branches.
 
 The first run of the coverage work, with two jobs, had found the two FMA
 stuck-at tests failing the FMA checker, which then read the forced output
@@ -3727,7 +4068,12 @@ Known weaknesses of the cover points:
   depth7 and two into depth1. The project simulator does not build the
   cover modules in make test. Built with them by hand for irq_nest7, it
   reported cg_irq_depth fully covered with either form, where a sample one
-  cycle late would have missed bin depth1. cg_fma_result in
-  tb_cover_fma.sv still samples without arguments.
+  cycle late would have missed bin depth1. cg_fma_result takes the
+  rounding mode, class and flags of a new E4 result as arguments in the
+  same way. In the FMA unit testbench under Verilator each of its 49 bins
+  now counts the same results as the reference vectors, where the old form
+  differed in 24 bins, most of them flag bins. The project simulator, built
+  with the cover modules by hand, reports all 49 bins covered with either
+  form.
 - The MPU bins take a hit as any enabled region covering the granule,
   not as an allowed access.

@@ -25,3 +25,4 @@ tb_meet_dma.sv
 tb_meet_soft.sv
 tb_dma_hole.sv
 tb_reset.sv
+tb_halt_ext.sv
