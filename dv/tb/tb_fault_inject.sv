@@ -26,6 +26,11 @@ module tb_fault_inject
   // VALUE, and flip2 for two cycles. An AGU net is matched on its address
   // half only. stuck holds VALUE from the start of the program.
   //
+  // On alu and shf the match also needs the slot's e1_valid, the cycle in
+  // which the syllable leaves E1. A bundle held in E1, or the data of one
+  // that a redirect discarded, can show VALUE earlier, and a flip there
+  // never reaches E2.
+  //
   // hold keeps the bits of MASK at the bits of VALUE from the start of the
   // program, while the other bits follow the net. On alu and shf the model
   // can be told (any PC), and then counts a result as wrong only where a
@@ -365,7 +370,7 @@ module tb_fault_inject
   // from the net's own value, which the release has let settle. Nothing
   // samples the net between the edges, so each rising edge sees the value of
   // its cycle with the held bits.
-  `define TB_INJECT_NET(ID, NET, WIDTH, MATCH) \
+  `define TB_INJECT_NET(ID, NET, WIDTH, MATCH, LIVE) \
     logic [WIDTH-1:0] forced_value; \
     int unsigned held; \
     always @(negedge clk_i) begin \
@@ -411,7 +416,7 @@ module tb_fault_inject
             injects[i].fired = 1'b1; \
             injects[i].cycle = tb_top.u_watchdog.cycles; \
           end \
-        end else if (!injects[i].fired && \
+        end else if (!injects[i].fired && (LIVE) && \
                      ((NET ^ (WIDTH)'(injects[i].value)) & (WIDTH)'(MATCH)) == '0) begin \
           held = 1; \
           forced_value = (WIDTH)'(injects[i].value ^ injects[i].mask); \
@@ -424,27 +429,30 @@ module tb_fault_inject
     end
 
   for (genvar slot = 0; slot < NumAslots; slot++) begin : g_alu
-    `TB_INJECT_NET(4 * slot, tb_top.u_dut.u_core.g_aslot[slot].u_aslot.u_alu.result, Xlen, '1)
+    `TB_INJECT_NET(4 * slot, tb_top.u_dut.u_core.g_aslot[slot].u_aslot.u_alu.result, Xlen, '1,
+                   tb_top.u_dut.u_core.g_aslot[slot].slot_bus.e1_valid)
   end
 
   for (genvar slot = 0; slot < NumAslots; slot++) begin : g_shf
     `TB_INJECT_NET(4 * slot + 1, tb_top.u_dut.u_core.g_aslot[slot].u_aslot.u_shifter.result, Xlen,
-                   '1)
+                   '1, tb_top.u_dut.u_core.g_aslot[slot].slot_bus.e1_valid)
   end
 
   for (genvar slot = 0; slot < NumAslots; slot++) begin : g_lane0
     `TB_INJECT_NET(4 * slot + 2,
-                   tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_lane[0].u_mac_lane.result, LaneW, '1)
+                   tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_lane[0].u_mac_lane.result, LaneW, '1,
+                   1'b1)
   end
 
   for (genvar slot = 0; slot < NumAslots; slot++) begin : g_lane1
     `TB_INJECT_NET(4 * slot + 3,
-                   tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_lane[1].u_mac_lane.result, LaneW, '1)
+                   tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_lane[1].u_mac_lane.result, LaneW, '1,
+                   1'b1)
   end
 
   for (genvar slot = 0; slot < FmaSlots; slot++) begin : g_fma
     `TB_INJECT_NET(FmaBase + slot, tb_top.u_dut.u_core.g_aslot[slot].u_aslot.g_fma.u_fma.result,
-                   Xlen, '1)
+                   Xlen, '1, 1'b1)
   end
 
   // FMA FLAGS
@@ -579,7 +587,7 @@ module tb_fault_inject
     for (genvar copy = 0; copy < 2; copy++) begin : g_agu
       `TB_INJECT_NET(AguBase + 2 * lslot + copy,
                      tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.g_agu[copy].u_agu.result, AguW,
-                     AguMatch)
+                     AguMatch, 1'b1)
     end
   end
 
