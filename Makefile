@@ -12,7 +12,7 @@ UNIT_DIRS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 UNIT_TESTS := $(UNIT_DIRS) $(patsubst tb_%.f,%,$(notdir $(wildcard dv/unit/*/tb_*.f)))
 
 .PHONY: tools-check all ci lint lint-verilator lint-slang lint-verilator-shipped lint-verilator-proof \
-  lint-slang-shipped lint-slang-proof lint-format elab test unit unit-fetch-seeds model-test top-tests top-random verilator-tests \
+  lint-slang-shipped lint-slang-proof lint-format elab test unit unit-fetch-seeds model-test top-tests top-random random-sweep verilator-tests \
   verilator-build kernels vkernels mutants mutant-equiv mutants-ci clean model-build
 all: lint elab test
 
@@ -153,6 +153,11 @@ verilator-tests: $(addprefix vkernel-,$(call split_kernels,$(VLT_KEYS))) \
 kernels: $(addprefix kernel-,$(KERNEL_TESTS))
 vkernels: $(addprefix vkernel-,$(KERNEL_TESTS))
 top-random: $(addprefix random-,$(RANDOM_SEEDS))
+
+# seeds FIRST to LAST of SWEEP outside the lists, SWEEP_SIM=v for Verilator
+random-sweep:
+	mkdir -p $(BUILD) && seq $(SWEEP) | awk '{ print $$0, "$(SWEEP_OPTIONS)" }' > $(BUILD)/sweep_seeds.txt
+	$(MAKE) -k $$(seq $(SWEEP) | sed 's/^/$(SWEEP_SIM)random-/') RANDOM_LIST=$(BUILD)/sweep_seeds.txt
 
 top-%:
 	bash dv/scripts/known_failure.sh $* bash dv/scripts/run_test.sh -n $(SEED) -o $(BUILD)/top/$* $*

@@ -100,6 +100,13 @@ machine shared with other work. An empty cell means that none is stated.
      - every random program under the project simulator
      - its share
      -
+   * - make random-sweep SWEEP="FIRST LAST"
+     - the random programs of seeds FIRST to LAST, which need no line in
+       the lists, each with the generator options and plusargs of
+       SWEEP_OPTIONS, under the project simulator or, with SWEEP_SIM=v,
+       under Verilator
+     - no
+     -
    * - make kernel-NAME, make vkernel-NAME
      - one kernel of dv/scripts/kernels.py, run and checked against its
        reference, with its cycle count. A variant must take the cycle
