@@ -18,9 +18,11 @@ writes VOTECFG first.
 --pick chooses one fault for a program that is already assembled and
 prints it as a +INJ0 setting. A flip takes an ALU or shifter result that
 the reference model's trace shows written, in a bundle at least eight
-commits away from any redirect, whose value the trace has not shown
-before, and hits either member of a same-bundle pair or the duplicate of
-a split pair. A stuck-at takes any operator net and value.
+commits after the last jump in the trace's PCs (a LOOP setup or a
+mispredicted fall-through does not show as one), whose value the trace
+has not shown before, and hits either member of a same-bundle pair or
+the duplicate of a split pair. A stuck-at takes any operator net and
+value.
 """
 
 import argparse
