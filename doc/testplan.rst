@@ -636,8 +636,8 @@ VALUE,MASK,PC[,N]                  alu, shf, lane0, lane1, mac, fma, fmaflags
                                    keeps only the bits of MASK at VALUE,
                                    and the model is told on alu and shf.
                                    A flip on alu or shf waits for VALUE in
-                                   a cycle in which the syllable leaves E1
-                                   (e1_valid)
+                                   a cycle in which a syllable of that
+                                   class leaves E1 (e1_valid)
 +INJ_WINDOW=START,END              stuck-ats held only from the commit of
                                    START to the commit of END
 +INJ_DMA=ADDR,SIZE,STRB,DATA,      one DMA write DELAY cycles after fetch

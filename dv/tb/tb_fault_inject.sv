@@ -26,10 +26,10 @@ module tb_fault_inject
   // VALUE, and flip2 for two cycles. An AGU net is matched on its address
   // half only. stuck holds VALUE from the start of the program.
   //
-  // On alu and shf the match also needs the slot's e1_valid, the cycle in
-  // which the syllable leaves E1. A bundle held in E1, or the data of one
-  // that a redirect discarded, can show VALUE earlier, and a flip there
-  // never reaches E2.
+  // On alu and shf the match also needs a syllable of that class leaving
+  // E1 (e1_valid). A bundle held in E1, the data of one that a redirect
+  // discarded, or a syllable of another class can show VALUE earlier, and
+  // a flip there reaches no result.
   //
   // hold keeps the bits of MASK at the bits of VALUE from the start of the
   // program, while the other bits follow the net. On alu and shf the model
@@ -430,12 +430,15 @@ module tb_fault_inject
 
   for (genvar slot = 0; slot < NumAslots; slot++) begin : g_alu
     `TB_INJECT_NET(4 * slot, tb_top.u_dut.u_core.g_aslot[slot].u_aslot.u_alu.result, Xlen, '1,
-                   tb_top.u_dut.u_core.g_aslot[slot].slot_bus.e1_valid)
+                   tb_top.u_dut.u_core.g_aslot[slot].slot_bus.e1_valid &&
+                   tb_top.u_dut.u_core.g_aslot[slot].slot_bus.e1_op.opclass == OpcAlu)
   end
 
   for (genvar slot = 0; slot < NumAslots; slot++) begin : g_shf
     `TB_INJECT_NET(4 * slot + 1, tb_top.u_dut.u_core.g_aslot[slot].u_aslot.u_shifter.result, Xlen,
-                   '1, tb_top.u_dut.u_core.g_aslot[slot].slot_bus.e1_valid)
+                   '1,
+                   tb_top.u_dut.u_core.g_aslot[slot].slot_bus.e1_valid &&
+                   tb_top.u_dut.u_core.g_aslot[slot].slot_bus.e1_op.opclass == OpcShf)
   end
 
   for (genvar slot = 0; slot < NumAslots; slot++) begin : g_lane0
