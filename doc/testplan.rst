@@ -183,7 +183,7 @@ machine shared with other work. An empty cell means that none is stated.
      - yes
      -
    * - make vote-random, make vote-random-SEED
-     - the 14 programs of dv/tests/cases/random_vote_seeds.txt, each with
+     - the 15 programs of dv/tests/cases/random_vote_seeds.txt, each with
        the flip or stuck-at that randprog.py --pick chooses
      - yes
      -
