@@ -1774,10 +1774,6 @@ Not covered yet
 - Random seeds beyond seed 1 for the directed tests. Every test starts
   from a random state under Verilator (see Coverage), and the project
   simulator's share starts from one as well.
-- Operator flips are matched on a value. Bundles discarded behind a
-  redirect at C still compute in E1, and after a hold in D a result net was
-  seen to show the held bundle's value one cycle early, in a bubble. Flip
-  targets are therefore kept clear of redirects and interlock holds.
 - A one-cycle AGU flip has no visible effect, so its variants cannot show
   that the flip met the live syllable. The two-cycle flip on the same
   bundle shows that the value match lands on it.
@@ -1786,10 +1782,14 @@ Not covered yet
   cannot predict it. vote_reref covers the later vote of that member.
 - Faults in the few bundles after a clear run clears a mark, and faults
   in a two-pass third execution (MAC32, MUL32, CMULQ).
-- Flips are matched on a value, so a target must stay out of the bundles
-  that a redirect, a trap or an earlier vote discards, and out of bubbles
-  behind a LOOP restart. The vote tests keep eight bundles of padding
-  there.
+- Flips are matched on a value. On the ALU and shifter nets the match
+  also needs a syllable of that class leaving E1, so a bubble, a bundle
+  held in E1 or the copy that a redirect at E1 discards no longer takes
+  the flip. A bundle that leaves E1 and is then discarded at C, by a trap
+  or an earlier vote, still can, and the lane, MAC and FMA nets are
+  matched on the value alone. Flip targets are therefore kept out of the
+  bundles that a trap or vote discards, and the vote tests keep eight
+  bundles of padding there.
 - The leak phase after a LEAKPERIOD write is not given by the
   specification. The model's choice (a counter from reset that keeps
   running) agreed with the core in vote_clear, with and without traffic.
