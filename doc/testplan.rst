@@ -1759,6 +1759,38 @@ doc/traps.rst. With the checker's presentation delay set one cycle short
 or long by hand, irq_levels, irq_loop and irq_deassert fail, so the
 boundary check does see a one-cycle error.
 
+Before release we ran random programs of 442 seeds outside both lists on
+commit 2c67fb1, 553 runs in all, a quarter of the seeds under both
+simulators. 67 of the programs had 1,000 bundles and the rest 300. The
+programs outside vote-random ran with testbench seeds drawn from 1 to 999,
+the voting ones with seed 1. make vote-random-SEED runs on the project
+simulator only, so its Verilator runs took the same image and fault to
+run_test.sh -v. The FAULTVEC programs had up to four marks, each marked
+operator stuck while marked, and 20 of them also used the AXI master.
+
+=====================================  =====  =========  =========  ======
+Kind                                   Seeds  Simulator  Verilator  Failed
+=====================================  =====  =========  =========  ======
+plain                                  120    83         70         0
+external, MEM_READY 10 to 90           70     45         44         0
+external, DMA traffic, +LOAD=axi       40     25         23         0
+FAULTVEC marks, stuck while marked     70     46         42         0
++DBG=dbg_random.dbg                    60     38         38         0
+one stuck-at (vote-random stuck)       60     33         42         0
+one flip (vote-random flip)            22     15         9          10
+one flip, on commit 62a0da6            60     60         60         0
+=====================================  =====  =========  =========  ======
+
+The 10 failed flips, of 8 seeds, had hit the ALU or shifter net one to six
+cycles before their bundle left E1, for example on the copy of the bundle
+after a LOOP setup that the redirect discards (6054). The core
+rightly saw no mismatch while the model had been told of one. With the
+match tied to e1_valid, seed 6010 failed the same way on a MAC-class
+syllable of the slot, so the match now also needs the class. With both,
+on the testbench of commit 62a0da6, the 60 flip seeds passed under both
+simulators, random_vote_6003, 6054 and 6010 among them. None of these
+runs found a difference between the RTL and the specification.
+
 Not covered yet
 ---------------
 
