@@ -106,6 +106,13 @@ machine shared with other work. An empty cell means that none is stated.
      - every random program under the project simulator
      - its share
      -
+   * - make random-sweep SWEEP="FIRST LAST"
+     - the random programs of seeds FIRST to LAST, which need no line in
+       the lists, each with the generator options and plusargs of
+       SWEEP_OPTIONS, under the project simulator or, with SWEEP_SIM=v,
+       under Verilator
+     - no
+     -
    * - make kernel-NAME, make vkernel-NAME
      - one kernel of dv/scripts/kernels.py, run and checked against its
        reference, with its cycle count. A variant must take the cycle
@@ -182,7 +189,7 @@ machine shared with other work. An empty cell means that none is stated.
      - yes
      -
    * - make vote-random, make vote-random-SEED
-     - the 12 programs of dv/tests/cases/random_vote_seeds.txt, each with
+     - the 15 programs of dv/tests/cases/random_vote_seeds.txt, each with
        the flip or stuck-at that randprog.py --pick chooses
      - yes
      -
@@ -665,7 +672,10 @@ VALUE,MASK,PC[,N]                  alu, shf, lane0, lane1, mac, fma, fmaflags
                                    fmaflags is matched on the FMA result
                                    and forces only the bits of MASK. hold
                                    keeps only the bits of MASK at VALUE,
-                                   and the model is told on alu and shf
+                                   and the model is told on alu and shf.
+                                   A flip on alu or shf waits for VALUE in
+                                   a cycle in which a syllable of that
+                                   class leaves E1 (e1_valid)
 +INJ_WINDOW=START,END              stuck-ats held only from the commit of
                                    START to the commit of END
 +INJ_DMA=ADDR,SIZE,STRB,DATA,      one DMA write DELAY cycles after fetch
@@ -2387,6 +2397,38 @@ doc/traps.rst. With the checker's presentation delay set one cycle short
 or long by hand, irq_levels, irq_loop and irq_deassert fail, so the
 boundary check does see a one-cycle error.
 
+Before release we ran random programs of 442 seeds outside both lists on
+commit 2c67fb1, 553 runs in all, a quarter of the seeds under both
+simulators. 67 of the programs had 1,000 bundles and the rest 300. The
+programs outside vote-random ran with testbench seeds drawn from 1 to 999,
+the voting ones with seed 1. make vote-random-SEED runs on the project
+simulator only, so its Verilator runs took the same image and fault to
+run_test.sh -v. The FAULTVEC programs had up to four marks, each marked
+operator stuck while marked, and 20 of them also used the AXI master.
+
+=====================================  =====  =========  =========  ======
+Kind                                   Seeds  Simulator  Verilator  Failed
+=====================================  =====  =========  =========  ======
+plain                                  120    83         70         0
+external, MEM_READY 10 to 90           70     45         44         0
+external, DMA traffic, +LOAD=axi       40     25         23         0
+FAULTVEC marks, stuck while marked     70     46         42         0
++DBG=dbg_random.dbg                    60     38         38         0
+one stuck-at (vote-random stuck)       60     33         42         0
+one flip (vote-random flip)            22     15         9          10
+one flip, on commit 62a0da6            60     60         60         0
+=====================================  =====  =========  =========  ======
+
+The 10 failed flips, of 8 seeds, had hit the ALU or shifter net one to six
+cycles before their bundle left E1, for example on the copy of the bundle
+after a LOOP setup that the redirect discards (6054). The core
+rightly saw no mismatch while the model had been told of one. With the
+match tied to e1_valid, seed 6010 failed the same way on a MAC-class
+syllable of the slot, so the match now also needs the class. With both,
+on the testbench of commit 62a0da6, the 60 flip seeds passed under both
+simulators, random_vote_6003, 6054 and 6010 among them. None of these
+runs found a difference between the RTL and the specification.
+
 Not covered yet
 ---------------
 
@@ -2400,10 +2442,6 @@ Not covered yet
 - Random seeds beyond seed 1 for the directed tests. Every test starts
   from a random state under Verilator (see Coverage), and the project
   simulator's share starts from one as well.
-- Operator flips are matched on a value. Bundles discarded behind a
-  redirect at C still compute in E1, and after a hold in D a result net was
-  seen to show the held bundle's value one cycle early, in a bubble. Flip
-  targets are therefore kept clear of redirects and interlock holds.
 - A one-cycle AGU flip has no visible effect, so its variants cannot show
   that the flip met the live syllable. The two-cycle flip on the same
   bundle shows that the value match lands on it.
@@ -2412,10 +2450,14 @@ Not covered yet
   cannot predict it. vote_reref covers the later vote of that member.
 - Faults in the few bundles after a clear run clears a mark, and faults
   in a two-pass third execution (MAC32, MUL32, CMULQ).
-- Flips are matched on a value, so a target must stay out of the bundles
-  that a redirect, a trap or an earlier vote discards, and out of bubbles
-  behind a LOOP restart. The vote tests keep eight bundles of padding
-  there.
+- Flips are matched on a value. On the ALU and shifter nets the match
+  also needs a syllable of that class leaving E1, so a bubble, a bundle
+  held in E1 or the copy that a redirect at E1 discards no longer takes
+  the flip. A bundle that leaves E1 and is then discarded at C, by a trap
+  or an earlier vote, still can, and the lane, MAC and FMA nets are
+  matched on the value alone. Flip targets are therefore kept out of the
+  bundles that a trap or vote discards, and the vote tests keep eight
+  bundles of padding there.
 - The leak phase after a LEAKPERIOD write is not given by the
   specification. The model's choice (a counter from reset that keeps
   running) agreed with the core in vote_clear, with and without traffic.
