@@ -29,6 +29,17 @@ module tb_meet_dma
   //     ADDR j % 8 cycles later. The read must see the store, and the
   //     program's later load the write on top. At least N accesses must
   //     wait on a buffered store.
+  // +MEET_STBUF=ADDR,TRIGGER,N,STORE,SPAN,MEETS[,debug]
+  //     TRIGGER is a bundle some cycles ahead of STORE, the bundle that
+  //     stores to ADDR. The access of pass j starts (j / 4) % SPAN cycles
+  //     after the line of TRIGGER in the trace and is a DMA read (j even),
+  //     full write
+  //     (j % 4 == 1) or narrow write of bytes 5:2 (j % 4 == 3), or with debug
+  //     a TCMDATA read (j even) or write of the low word. Its first cycle at
+  //     the DTCM arbiter is counted from the commit of STORE. Each outcome
+  //     must be one that Requests on one resource allows, and every access
+  //     kind must reach the arbiter at least MEETS times in the commit cycle
+  //     and MEETS times in the cycle the store enters the buffer.
   // +MEET_DEBUG=ADDR,PASSES
   //     a debug TCM write of the low word of doubleword ADDR and a DMA write
   //     of it, the DMA from six cycles ahead to six cycles behind, with four
@@ -51,6 +62,11 @@ module tb_meet_dma
   logic [31:0] stbuf_addr;
   logic [31:0] stbuf_trigger;
   int unsigned stbuf_min = 0;
+  bit stbuf_sweep = 1'b0;
+  logic [31:0] stbuf_store;
+  int unsigned stbuf_span = 8;
+  int unsigned stbuf_meets = 0;
+  bit stbuf_debug = 1'b0;
   bit debug_enable = 1'b0;
   logic [31:0] debug_addr;
   int unsigned debug_passes = 0;
@@ -74,6 +90,14 @@ module tb_meet_dma
       stbuf_addr = tb_pkg::next_field(spec).atohex();
       stbuf_trigger = tb_pkg::next_field(spec).atohex();
       stbuf_min = tb_pkg::next_field(spec).atoi();
+      if (spec != "") begin
+        stbuf_sweep = 1'b1;
+        stbuf_store = tb_pkg::next_field(spec).atohex();
+        stbuf_span  = tb_pkg::next_field(spec).atoi();
+        stbuf_meets = tb_pkg::next_field(spec).atoi();
+        stbuf_debug = tb_pkg::next_field(spec) == "debug";
+        if (stbuf_span == 0) $fatal(1, "meet: +MEET_STBUF needs a SPAN of at least one cycle");
+      end
     end
     if ($value$plusargs("MEET_DEBUG=%s", spec)) begin
       debug_enable = 1'b1;
@@ -243,12 +267,208 @@ module tb_meet_dma
       fork
         begin
           @(posedge clk_i);
-          @(negedge clk_i);
-          stbuf_access(pass);
+          if (stbuf_sweep) begin
+            stbuf_meet(pass);
+          end else begin
+            @(negedge clk_i);
+            stbuf_access(pass);
+          end
         end
       join_none
     end
   end
+
+  // SWEEP OVER THE COMMIT OF THE STORE
+  // A store is listed in the trace at W, so it committed in the cycle before
+  // its line and enters the buffer in the cycle of the line.
+  localparam int unsigned MeetKinds = 3;  // read, full write, narrow write
+  localparam int MeetFirst = -6;  // offsets from the commit that are counted
+  localparam int MeetLast = 6;
+  localparam logic [7:0] NarrowStrobe = 8'h3c;  // across both words, two bytes of the store
+
+  int unsigned stbuf_stores = 0;
+  int unsigned store_cycles[int unsigned];
+  logic [7:0] store_strobes[int unsigned];
+  int unsigned stbuf_done = 0;
+  int unsigned stbuf_held = 0;
+  int unsigned stbuf_met[MeetKinds][MeetLast-MeetFirst+1];
+  int unsigned stbuf_outside = 0;  // accesses that reached the arbiter outside the counted offsets
+  int unsigned reads_old = 0;
+  int unsigned reads_new = 0;
+  int unsigned writes_under = 0;  // the store landed on top of the access
+  int unsigned writes_over = 0;
+  int unsigned writes_commit_under = 0;
+  int unsigned writes_commit_over = 0;
+
+  bit access_armed = 1'b0;
+  int access_arrival;
+  bit access_blocked;
+
+  function automatic string kind_name(int kind);
+    if (kind == 0) return stbuf_debug ? "debug read" : "DMA read";
+    if (kind == 1) return stbuf_debug ? "debug write" : "DMA write";
+    return "narrow DMA write";
+  endfunction
+
+  // store of the pass
+  always @(negedge clk_i) begin
+    trace_t trace;
+    trace = tb_top.u_dut.u_core.trace;
+    if (stbuf_enable && stbuf_sweep && tb_top.running && tb_top.rst_ni && trace.valid &&
+        trace.pc == stbuf_store) begin
+      automatic logic [7:0] strb = '0;
+      for (int slot = 0; slot < NumLslots; slot++)
+      if (trace.store[slot].valid && trace.store[slot].addr == {stbuf_addr[31:3], 3'b000})
+        strb |= trace.store[slot].strb;
+      store_cycles[stbuf_stores]  = edge_count;
+      store_strobes[stbuf_stores] = strb;
+      stbuf_stores++;
+    end
+  end
+
+  // first cycle of the access at the arbiter
+  // The bus models drive at the falling edge, so the requests are sampled at
+  // the rising edge that ends their cycle. A counter of its own keeps the
+  // cycle number free of the race with edge_count.
+  int unsigned cycles_ended = 0;
+
+  always @(posedge clk_i) begin
+    if (access_armed) begin
+      automatic bit request;
+      automatic bit blocked;
+      automatic nd_lsu_pkg::dword_t dword;
+      if (stbuf_debug) begin
+        request = tb_top.u_dut.u_mem.u_dtcm.dbg_req_i;
+        blocked = tb_top.u_dut.u_mem.u_dtcm.dbg_block_i;
+        dword   = tb_top.u_dut.u_mem.u_dtcm.dbg_dword_i;
+      end else begin
+        request = tb_top.u_dut.u_mem.u_dtcm.dma_req_i;
+        blocked = tb_top.u_dut.u_mem.u_dtcm.dma_block_i;
+        dword   = tb_top.u_dut.u_mem.u_dtcm.dma_dword_i;
+      end
+      if (request && dword == nd_lsu_pkg::dword_t'(stbuf_addr >> 3)) begin
+        if (access_arrival < 0) access_arrival = int'(cycles_ended);
+        if (blocked) access_blocked = 1'b1;
+      end
+    end
+    cycles_ended++;
+  end
+
+  task automatic stbuf_tcm_addr();
+    logic error;
+    bit   timeout;
+    tb_top.u_apb.write(12'h100, stbuf_addr & 32'h3fffc, error, timeout);
+    tb_pkg::check(!error && !timeout, "meet: TCMADDR write refused");
+  endtask
+
+  initial begin
+    wait (stbuf_enable && stbuf_sweep && stbuf_debug && tb_top.running);
+    stbuf_tcm_addr();
+  end
+
+  task automatic stbuf_meet(int unsigned pass);
+    int unsigned delay = (pass / 4) % stbuf_span;
+    int kind = stbuf_debug ? int'(pass % 2) : (pass % 4 == 3 ? 2 : int'(pass % 2));
+    logic [7:0] strb = kind == 2 ? NarrowStrobe : stbuf_debug ? 8'h0f : 8'hff;
+    logic [63:0] data = {$urandom(), $urandom()};
+    logic [63:0] old;
+    logic [63:0] stored;
+    logic [63:0] got;
+    logic [63:0] access_last;
+    logic [63:0] store_last;
+    logic [1:0] resp = 2'b00;
+    logic [31:0] word;
+    logic error = 1'b0;
+    bit timeout = 1'b0;
+    int offset;
+    string name;
+    string what;
+
+    // The store of this pass is still ahead, so the model holds the old word.
+    old = tb_pkg::nd_model_mem_read(stbuf_addr);
+    repeat (delay) @(posedge clk_i);
+
+    access_arrival = -1;
+    access_blocked = 1'b0;
+    access_armed   = 1'b1;
+    if (stbuf_debug) begin
+      if (kind == 0) tb_top.u_apb.read(12'h104, word, error, timeout);
+      else tb_top.u_apb.write(12'h104, data[31:0], error, timeout);
+    end else if (kind == 0) begin
+      tb_top.u_dma.read_word(stbuf_addr, got, resp);
+    end else begin
+      tb_top.u_dma.write_word(stbuf_addr, data, strb, resp);
+    end
+    access_armed = 1'b0;
+    if (stbuf_debug) begin
+      got = {old[63:32], word};
+      stbuf_tcm_addr();
+    end
+
+    // Wait for the model to step the store.
+    wait (stbuf_stores > pass);
+    @(posedge clk_i);
+    @(negedge clk_i);
+    stored = tb_pkg::nd_model_mem_read(stbuf_addr);
+    offset = access_arrival - (int'(store_cycles[pass]) - 1);
+    name = kind_name(kind);
+    what = $sformatf(
+        "meet: pass %0d, %s of %h reached the arbiter %0d cycles from the commit",
+        pass,
+        name,
+        stbuf_addr,
+        offset
+    );
+    tb_pkg::check(access_arrival >= 0, $sformatf("%s, never seen at the arbiter", what));
+    tb_pkg::check(resp == 2'b00 && !error && !timeout, $sformatf(
+                  "%s, answered %0d, pslverr %0b, timeout %0b", what, resp, error, timeout));
+
+    if (kind == 0) begin
+      // A read that reaches the arbiter once the store is at W must see it.
+      // TCMDATA returns the low word alone.
+      logic [63:0] seen = stbuf_debug ? 64'h0000_0000_ffff_ffff : '1;
+      if (offset >= 1)
+        tb_pkg::check((got & seen) == (stored & seen), $sformatf(
+                      "%s, read %h, expected the store's %h over %h", what, got, stored, old));
+      else
+        tb_pkg::check((got & seen) == (old & seen) || (got & seen) == (stored & seen), $sformatf(
+                      "%s, read %h, expected %h or %h", what, got, old, stored));
+      if ((got & seen) == (stored & seen)) reads_new++;
+      else if ((got & seen) == (old & seen)) reads_old++;
+    end else begin
+      // A write that reaches the arbiter once the store is at W lands on top.
+      access_last = merge(stored, data, strb);
+      store_last  = merge(merge(old, data, strb), stored, store_strobes[pass]);
+      tb_top.u_dma.read_word(stbuf_addr, got, resp);
+      tb_pkg::check(resp == 2'b00, $sformatf("%s, read back answered %0d", what, resp));
+      if (offset >= 1)
+        tb_pkg::check(got == access_last, $sformatf(
+                      "%s, %h holds %h, expected %h with the write on top of the store",
+                      what,
+                      stbuf_addr,
+                      got,
+                      access_last
+                      ));
+      else
+        tb_pkg::check(
+            got == access_last || got == store_last, $sformatf(
+            "%s, %h holds %h, expected %h or %h", what, stbuf_addr, got, access_last, store_last));
+      if (access_last != store_last) begin
+        if (got == access_last) writes_over++;
+        if (got == store_last) writes_under++;
+        if (offset == 0 && got == access_last) writes_commit_over++;
+        if (offset == 0 && got == store_last) writes_commit_under++;
+      end
+      tb_pkg::nd_model_mem_write(stbuf_addr, got, 'hff);
+    end
+
+    if (access_blocked) what = {what, ", held by the store"};
+    $display("%s, word %h", what, got);
+    if (offset >= MeetFirst && offset <= MeetLast) stbuf_met[kind][offset-MeetFirst]++;
+    else stbuf_outside++;
+    if (access_blocked) stbuf_held++;
+    stbuf_done++;
+  endtask
 
   // DEBUG WRITE AGAINST A DMA WRITE
   // Both start from a rising edge, so the APB setup phase and the AW of the
@@ -433,7 +653,41 @@ module tb_meet_dma
                     loads_new
                     ));
     end
-    if (stbuf_enable) begin
+    if (stbuf_enable && stbuf_sweep) begin
+      for (int kind = 0; kind < (stbuf_debug ? 2 : MeetKinds); kind++) begin
+        automatic int unsigned at_commit = stbuf_met[kind][-MeetFirst];
+        automatic int unsigned at_entry = stbuf_met[kind][1-MeetFirst];
+        automatic string name = kind_name(kind);
+        automatic string line = "";
+        for (int offset = MeetFirst; offset <= MeetLast; offset++)
+        line = {line, $sformatf(" %0d", stbuf_met[kind][offset-MeetFirst])};
+        $display("meet: %s passes by offset from the commit, %0d to %0d:%s", name, MeetFirst,
+                 MeetLast, line);
+        tb_pkg::check(at_commit >= stbuf_meets && at_entry >= stbuf_meets, $sformatf(
+                      "meet: %s met the commit %0d times and the entry %0d times, expected %0d",
+                      name,
+                      at_commit,
+                      at_entry,
+                      stbuf_meets
+                      ));
+      end
+      $display("meet: %0d reads saw the old word, %0d the store, %0d writes landed on top, %s",
+               reads_old, reads_new, writes_over,
+               $sformatf(
+                   "%0d under it (at the commit %0d and %0d), %0d held by the store, %0d outside",
+                   writes_under, writes_commit_over, writes_commit_under, stbuf_held,
+                   stbuf_outside));
+      tb_pkg::check(stbuf_done == stbuf_triggers && stbuf_triggers > 0, $sformatf(
+                    "meet: %0d of %0d accesses against the store done", stbuf_done, stbuf_triggers
+                    ));
+      tb_pkg::check(stbuf_held >= stbuf_min, $sformatf(
+                    "meet: %0d accesses held by the store, expected %0d", stbuf_held, stbuf_min));
+      tb_pkg::check(writes_commit_over > 0 && writes_commit_under > 0, $sformatf(
+                    "meet: writes at the commit landed on top %0d times and under %0d times",
+                    writes_commit_over,
+                    writes_commit_under
+                    ));
+    end else if (stbuf_enable) begin
       $display("meet: %0d DMA reads and %0d writes after a store, %0d waited on it", stbuf_reads,
                stbuf_writes, stbuf_waits);
       tb_pkg::check(stbuf_reads + stbuf_writes == stbuf_triggers && stbuf_triggers > 0, $sformatf(
