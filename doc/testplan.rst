@@ -750,7 +750,25 @@ COUNT,HOLD                         the jth commit of PC, for the first
                                    of ADDR j % 8 cycles later. The read must
                                    see the store and the program's later
                                    load the write on top. At least N
-                                   accesses must wait in the bank arbiter
+                                   accesses must wait in the bank arbiter.
+[,STORE,SPAN,MEETS[,debug]]        With STORE, TRIGGER is a bundle some
+                                   cycles ahead of the store at STORE, and
+                                   access j starts (j / 4) % SPAN cycles
+                                   after the line of TRIGGER in the trace. In
+                                   turn it is a DMA read, full write, read
+                                   and write of bytes 5:2, or with debug a
+                                   TCMDATA read and write of the low word.
+                                   Its first cycle at the DTCM arbiter is
+                                   counted from the commit of the store. An
+                                   access that arrives in the commit cycle or
+                                   before it may see the old or the new word
+                                   and may land under or over the store, each
+                                   whole. A later read must see the store and
+                                   a later write land on top. Every kind must
+                                   arrive MEETS times in the commit cycle and
+                                   MEETS times in the cycle the store enters
+                                   the buffer, and writes in the commit cycle
+                                   must land both ways
 +MEET_DEBUG=ADDR,PASSES            a TCMDATA write of the low word of ADDR
                                    and a DMA write of ADDR, the DMA from six
                                    cycles ahead to six behind, with four
@@ -900,6 +918,20 @@ tb_fault_inject.sv.
        just committed, swept over eight cycles while loads of other rows
        keep the store in the buffer. The read sees the store and the
        write lands on top (+MEET_STBUF).
+     -
+   * - stbuf_meet
+     - DMA reads, full writes and writes of bytes 5:2 of a word that reach
+       the DTCM arbiter from four cycles before the commit of a store to
+       the word to five after it, the commit cycle and the cycle the store
+       enters the buffer among them. The loads behind the store use
+       another bank in the first 40 passes and the store's bank in the
+       last 40, so the bank is free or busy at the commit. An access from
+       the entry on sees the store or lands on top, an earlier one gives
+       either order, each whole (+MEET_STBUF with STORE).
+     -
+   * - stbuf_meet-debug
+     - The same with TCMDATA reads and writes of the stored word, from five
+       cycles before the commit to four after it.
      -
    * - dma_load
      - A DMA write of a doubleword swept over a core load of it. The load
@@ -2155,8 +2187,7 @@ Requests that meet
 
 The rows of :doc:`interface` (Requests on one resource and Requests
 meeting on one resource) are brought about by the tests below. k is the
-voted bundle. A row marked none has no test yet and is explained after the
-tables.
+voted bundle.
 
 Requests on one resource:
 
@@ -2172,13 +2203,13 @@ core load and debug read of one word            dbg_tcm, and make unit-banks
                                                 for the bank
 DMA read or write of a word with a buffered     stbuf_dma, stbuf_order-ontop
 store
-DMA read or write as a store to the word        none (below)
+DMA read or write as a store to the word        stbuf_meet
 enters the buffer
-DMA write as a store to the word commits        none (below)
+DMA write as a store to the word commits        stbuf_meet
 debug read or write with a buffered store       dbg_tcm, dbg_stores
-debug read or write as a store to the word      none (below)
+debug read or write as a store to the word      stbuf_meet-debug
 enters the buffer
-debug write as a store to the word commits      none (below)
+debug write as a store to the word commits      stbuf_meet-debug
 narrow DMA write and a byte store to one word   stbuf_order, stbuf_dma
 debug and DMA on one DTCM bank                  dbg_tcm_dma
 debug write and DMA write of one word           dbg_tcm_dma
@@ -2250,8 +2281,9 @@ rst_ni while a soft reset is pending or runs    softreset_ext-cut,
 
 vote_ground, vote_ground-marked, vote_faultvec, irq_vote_mcheck,
 irq_vote_mcheck-ground, dbg_meet, dbg_meet-irq, dbg_vote_halt,
-dbg_irq_halt, dma_load, dma_load-debug, stbuf_dma, dma_itcm, dbg_tcm_dma
-and softreset_bursts passed with seed 1 under both simulators (make
+dbg_irq_halt, dma_load, dma_load-debug, stbuf_dma, stbuf_meet,
+stbuf_meet-debug, dma_itcm, dbg_tcm_dma and softreset_bursts passed with
+seed 1 under both simulators (make
 top-NAME and make vtop-NAME), and so did the debug, soft-reset and
 interrupt tests beside them that share tb_debug.sv. With the project
 simulator the runs gave:
@@ -2264,6 +2296,20 @@ simulator the runs gave:
 - dma_load: of the loads that met a write, 22 saw the old doubleword and 3
   the new one. With -debug 19 and 9.
 - stbuf_dma: 16 reads and 16 writes, 28 of them held behind the store.
+- stbuf_meet: 80 passes reached the arbiter from 4 cycles before the
+  commit to 5 after it, 8 of them in the commit cycle and 8 in the entry
+  cycle (4 reads, 2 full and 2 narrow writes each). Of the 20 writes that
+  came in the commit cycle or before it, 12 landed under the store and 8
+  on top, 2 of each in the commit cycle. 44 accesses were held by the
+  store. Both simulators gave the same cycles.
+- stbuf_meet-debug: 80 passes from 5 cycles before the commit to 4 after
+  it, 8 in each of the two cycles (4 reads and 4 writes). Of the 24 writes
+  in the commit cycle or before it, 16 landed under the store and 8 on
+  top, 2 of each in the commit cycle. 40 accesses were held by the store.
+- In a copy of the testbench, stbuf_meet failed 20 checks when the store
+  was expected on top of a later write, 4 when the sweep was cut to 3
+  cycles so that it ended before the commit, and 1 when the commit was
+  taken as the cycle of the store's trace line.
 - dma_itcm: 32 writes answered in 9 to 10 cycles, each patched bundle run
   after SYNC.
 - dbg_tcm_dma: 52 passes. The DMA write landed on top of the debug write
@@ -2272,11 +2318,12 @@ simulator the runs gave:
 
 Not covered by these tests:
 
-- A DMA or debug access in the cycle in which a store to the same word
-  commits or enters the store buffer. stbuf_dma starts its sweep from the
-  store's line in the trace, one cycle after the commit, so its first DMA
-  request comes after the store has entered the buffer. dbg_tcm writes
-  TCMDATA after the commit as well.
+- A DMA or debug read in the cycle in which a store to the word commits
+  has no row in :doc:`interface` (Requests on one resource). stbuf_meet
+  accepts the old or the new word, whole. The read saw the old word when
+  the bank was free in that cycle and the store when loads held the bank.
+- stbuf_meet and stbuf_meet-debug time an access by its first cycle at the
+  DTCM arbiter, not by its handshake on the AXI slave or the APB port.
 - A halted-only register, RESUME or STEP while the core is halted and a
   soft reset is still pending. A soft reset of a halted core follows within
   three edges, and the model applies it at the write, so no test reads in
