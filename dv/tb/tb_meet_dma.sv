@@ -320,6 +320,8 @@ module tb_meet_dma
       for (int slot = 0; slot < NumLslots; slot++)
       if (trace.store[slot].valid && trace.store[slot].addr == {stbuf_addr[31:3], 3'b000})
         strb |= trace.store[slot].strb;
+      tb_pkg::check(strb != '0, $sformatf(
+                    "meet: the bundle at %h stored nothing to %h", stbuf_store, stbuf_addr));
       store_cycles[stbuf_stores]  = edge_count;
       store_strobes[stbuf_stores] = strb;
       stbuf_stores++;
