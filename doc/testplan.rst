@@ -597,9 +597,9 @@ dv/tb/tb_replay_watch.sv            tagged bundles followed through E1 over a
                                     still waiting at a debug halt
 dv/tb/tb_dma_hole.sv                DMA reads of the unmapped window beside
                                     mapped reads, checked against the model
-dv/tb/tb_meet_dma.sv                DMA writes and reads timed against a
-                                    load, a buffered store, a debug write
-                                    and fetch
+dv/tb/tb_meet_dma.sv                DMA and debug accesses timed against a
+                                    load, the commit of a store, a buffered
+                                    store, a debug write and fetch
 dv/tb/tb_meet_soft.sv               soft resets over every beat of DMA
                                     bursts with a master transfer held open
 dv/tb/tb_halt_ext.sv                halt requests that find an AXI master
