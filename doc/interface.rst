@@ -239,6 +239,9 @@ core store, or with a store that enters the     read sees it and the write
 store buffer in the same cycle                  lands on top
 debug write to a word in the cycle in which a   order is free, as for a DMA
 store to it commits                             write
+DMA or debug read of a word in the cycle in     order is free: the read
+which a store to it commits, or earlier         returns either the old or
+                                                the stored word, never a mix
 narrow DMA write and a core byte store to the   each read-modify-write is
 same word                                       atomic, both land
 debug and DMA request the same DTCM bank in     the DMA goes first unless

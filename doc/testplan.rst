@@ -2328,10 +2328,11 @@ simulator the runs gave:
 
 Not covered by these tests:
 
-- A DMA or debug read in the cycle in which a store to the word commits
-  has no row in :doc:`interface` (Requests on one resource). stbuf_meet
-  accepts the old or the new word, whole. The read saw the old word when
-  the bank was free in that cycle and the store when loads held the bank.
+- Which word a DMA or debug read takes in the cycle in which a store to
+  the word commits. :doc:`interface` leaves the order free there, and
+  stbuf_meet accepts the old or the new word, whole. The read saw the old
+  word when the bank was free in that cycle and the store when loads held
+  the bank.
 - stbuf_meet and stbuf_meet-debug time an access by its first cycle at the
   DTCM arbiter, not by its handshake on the AXI slave or the APB port.
 - A halted-only register, RESUME or STEP while the core is halted and a
