@@ -48,7 +48,7 @@ nd_dup_fwd.sv
 nd_bslot.sv
 nd_dbg_state.sv
 nd_core.sv
-nd_aslot_free.sv
+nd_aslot_staged.sv
 nd_operands.sv
 nd_fault_log_free.sv
 nd_mpu_free.sv

@@ -16,7 +16,11 @@ module tb_core
     input logic [         NumLslots-1:0][    63:0] lsu_res_c,
     input exc_t [         NumLslots-1:0]           lsu_exc_c,
     input logic                                    lsu_store_ecc_err,
-    input logic [nd_irq_pkg::NumIrq-1:0]           irq
+    input logic [nd_irq_pkg::NumIrq-1:0]           irq,
+    input logic                                    start,
+    input logic                                    ground_req,
+    input logic                                    ground_set,
+    input logic [                   3:0]           ground_op
 );
 
   // RESET
@@ -111,9 +115,6 @@ module tb_core
   assign dbg.state_idx = '0;
   assign dbg.state_wdata = '0;
   assign dbg.fault_sel = '0;
-  assign dbg.ground_req = 1'b0;
-  assign dbg.ground_set = 1'b0;
-  assign dbg.ground_op = '0;
 
   // CORE
   nd_mpu_pkg::mpu_cfg_t mpu_cfg;
@@ -121,12 +122,13 @@ module tb_core
   logic                 halted;
   logic                 machine_check;
   logic                 fault_event;
+  logic                 fetch_enable;
 
   nd_core dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .core_rst_ni    (rst_ni),
-      .fetch_enable_i (1'b1),
+      .fetch_enable_i (fetch_enable),
       .fetch          (fetch.core),
       .lsu            (lsu.core),
       .dbg            (dbg.core),
@@ -140,8 +142,65 @@ module tb_core
       .fault_event_o  (fault_event)
   );
 
+  // START AND GROUND COMMANDS
+  // The bypass proof lets ground commands mark operators while the core waits
+  // in its reset state, and the core starts when the solver picks. Marks then
+  // exist from the first bundle, as after a ground command before start, and
+  // no vote or FAULTVEC write is needed to reach a marked operator.
+`ifdef ND_CHECK_BYPASS
+  logic started_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) started_q <= 1'b0;
+    else if (start) started_q <= 1'b1;
+  end
+
+  assign fetch_enable   = started_q || start;
+  assign dbg.ground_req = ground_req;
+  assign dbg.ground_set = ground_set;
+  assign dbg.ground_op  = ground_op;
+
+  always_comb begin
+    assume (!ground_req || (halted && !started_q));
+  end
+`else
+  assign fetch_enable   = 1'b1;
+  assign dbg.ground_req = 1'b0;
+  assign dbg.ground_set = 1'b0;
+  assign dbg.ground_op  = '0;
+
+  logic unused_ground;
+  assign unused_ground = ^{start, ground_req, ground_set, ground_op};
+`endif
+
+`ifdef ND_CHECK_BYPASS
+
+  // LOAD RESULTS
+  // The E4 result stays while C is held, and a load that is final in E4 keeps
+  // its result in C, as in nd_lsu. Only an external load gets its value at C.
+  logic                       held_q;
+  logic [NumLslots-1:0][63:0] load_e4_q;
+  logic [NumLslots-1:0]       load_final_q;
+  logic [NumLslots-1:0][63:0] load_value_q;
+
+  always_ff @(posedge clk_i) begin
+    held_q    <= rst_ni && dut.hold_c;
+    load_e4_q <= lsu_res_e4;
+    if (!dut.hold_c) begin
+      load_final_q <= lsu_rdy_e4;
+      load_value_q <= lsu_res_e4;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLslots; l++) begin
+      assume (!(rst_ni && held_q) || lsu_res_e4[l] == load_e4_q[l]);
+      assume (!(rst_ni && dut.c_valid_q && load_final_q[l]) || lsu_res_c[l] == load_value_q[l]);
+    end
+  end
+
   // The bypass proof leaves retirement to formal-retire.
-`ifndef ND_CHECK_BYPASS
+`else
 
   // RETIREMENT AT C
   // A bundle at C retires when it commits or traps. The trap at the
