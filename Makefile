@@ -478,11 +478,17 @@ formal-commit:
 	cd dv/formal/commit && sby -f -j 4 --prefix $(BUILD)/formal/commit commit.sby vote vote_cover reads \
 	  reads_cover
 
-# the same core with the real operand path and bypass, checked at E1
-formal-bypass formal-bypass-full formal-bypass-cover:
+# the same core with the real operand path and bypass, checked at E1, and
+# the operands again once their producer has written at W, in a task of its
+# own at a lower depth
+formal-bypass formal-bypass-full:
 	mkdir -p $(BUILD)/formal
-	cd dv/formal/bypass && sby -f --prefix $(BUILD)/formal/bypass bypass.sby \
-	  $(subst -,_,$(patsubst formal-%,%,$@))
+	cd dv/formal/bypass && sby -f -j 2 --prefix $(BUILD)/formal/bypass bypass.sby \
+	  $(subst -,_,$(patsubst formal-%,%,$@)) bypass_reg
+
+formal-bypass-cover:
+	mkdir -p $(BUILD)/formal
+	cd dv/formal/bypass && sby -f --prefix $(BUILD)/formal/bypass bypass.sby bypass_cover
 
 # deliberate test bugs, each in a copy of the tree, each must fail its proof
 formal-testbugs:

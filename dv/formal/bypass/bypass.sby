@@ -1,6 +1,7 @@
 [tasks]
 bypass ci
 bypass_full full
+bypass_reg reg
 bypass_cover cov
 
 [options]
@@ -8,12 +9,17 @@ ci: mode bmc
 ci: depth 12
 full: mode bmc
 full: depth 14
+reg: mode bmc
+reg: depth 9
 cov: mode cover
 cov: depth 14
 
 [engines]
 ci: smtbmc bitwuzla
 full: smtbmc bitwuzla
+# A test bug fails the writer check at E1 before the check after W, so the
+# solver carries on past a failure and shows every check that it breaks.
+reg: smtbmc --keep-going bitwuzla
 cov: smtbmc yices
 
 [script]
@@ -21,7 +27,10 @@ cov: smtbmc yices
 # are made free before prep, because its optimizer would otherwise copy the
 # x into every net of the path, and each copy would become a free value of
 # its own.
-read_slang -DND_PROOF -DND_CHECK_BYPASS -F bypass.f --top tb_core
+ci: read_slang -DND_PROOF -DND_CHECK_BYPASS -F bypass.f --top tb_core
+full: read_slang -DND_PROOF -DND_CHECK_BYPASS -F bypass.f --top tb_core
+reg: read_slang -DND_PROOF -DND_CHECK_BYPASS -DND_CHECK_BYPASS_W -F bypass.f --top tb_core
+cov: read_slang -DND_PROOF -DND_CHECK_BYPASS -DND_CHECK_BYPASS_W -F bypass.f --top tb_core
 setundef -undriven -anyseq
 prep -top tb_core
 
@@ -78,7 +87,7 @@ prep -top tb_core
 ../../../rtl/issue/nd_core.sv
 ../../../rtl/issue/nd_bypass_checker.sv
 ../../../rtl/issue/nd_bypass_bind.sv
-../core/nd_aslot_free.sv
+nd_aslot_staged.sv
 ../../../rtl/issue/nd_operands.sv
 ../core/nd_fault_log_free.sv
 ../core/nd_mpu_free.sv
