@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Apply each deliberate test bug of dv/formal/testbugs.tsv to a copy of the
-tree and require that the named proof then fails."""
+tree and require that the named proof then fails, on the assertions that the
+row expects when it names any."""
 
 import argparse
 import csv
@@ -14,7 +15,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "formal" / "testbugs.tsv"
-COLUMNS = ["name", "file", "old", "new", "proof"]
+COLUMNS = ["name", "file", "old", "new", "proof", "expect"]
 
 
 def unescape(text):
@@ -76,6 +77,10 @@ def run(row, base):
     if result.returncode != 0 and "DONE (FAIL" in output:
         failed = sorted(set(re.findall(r"failed assertion (\S+) .* step (\d+)", output)))
         where = ", ".join(f"{name} at step {step}" for name, step in failed)
+        names = {name.rsplit(".", 1)[-1] for name, _ in failed}
+        missing = [name for name in row["expect"].split() if name not in names]
+        if missing:
+            return f"missed {' '.join(missing)} ({where or 'no assertion named'})", seconds
         return f"killed ({where})" if where else "killed", seconds
     if result.returncode == 0:
         return "survived", seconds
@@ -97,7 +102,7 @@ def main():
         rows = [row for row in rows if row["name"] in args.names]
     if args.list:
         for row in rows:
-            print(f"{row['name']}\t{row['file']}\t{row['proof']}")
+            print(f"{row['name']}\t{row['file']}\t{row['proof']}\t{row['expect']}")
         return 0
 
     args.build.mkdir(parents=True, exist_ok=True)
