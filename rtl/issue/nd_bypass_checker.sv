@@ -212,12 +212,17 @@ module nd_bypass_checker
   // must hold exactly what E1 took. A voted bundle drops what was taken from
   // it, because the vote discards every bundle that took it.
 `ifdef ND_CHECK_BYPASS
-  // The proof follows one register, which the solver picks in reset. Any
-  // failure shows for the register it concerns, and the state stays small.
+  // The proof follows one operand of one bundle, which the solver picks as it
+  // leaves E1, on a register picked in reset. Any failure shows for the
+  // operand it concerns, and no two operands meet in one record.
   localparam int unsigned NumWatched = 1;
+  localparam int unsigned OperandW = $clog2(NumOperands);
 
   logic [RegAddrW-1:0] watch_pick;  // left undriven, so the proof makes it free
   logic [RegAddrW-1:0] watch_q;
+  logic watch_take;  // undriven as well
+  logic [OperandW-1:0] watch_operand;  // undriven as well
+  logic watch_busy;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) watch_q <= watch_pick;
@@ -250,6 +255,18 @@ module nd_bypass_checker
   taken_t [NumStages-1:0][NumWatched-1:0] taken;  // with what E1 takes now
   taken_t [NumWatched-1:0] taken_w_q;
 
+  logic [NumOperands-1:0] follow;  // the operand is kept if taken from E2 to C
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumOperands; p++) begin
+`ifdef ND_CHECK_BYPASS
+      follow[p] = watch_take && !watch_busy && OperandW'(p) == watch_operand;
+`else
+      follow[p] = 1'b1;
+`endif
+    end
+  end
+
   always_comb begin
     for (int unsigned st = 0; st < NumStages; st++) begin
       for (int unsigned i = 0; i < NumWatched; i++) begin
@@ -260,7 +277,8 @@ module nd_bypass_checker
     for (int unsigned p = 0; p < NumOperands; p++) begin
       for (int unsigned st = 0; st < NumStages; st++) begin
         for (int unsigned i = 0; i < NumWatched; i++) begin
-          if (e1_leave && opnd_use[p] && take_stage[p][st] && opnd_idx[p] == watched[i]) begin
+          if (e1_leave && follow[p] && opnd_use[p] && take_stage[p][st]
+              && opnd_idx[p] == watched[i]) begin
             if (taken[st][i].valid && (taken[st][i].value != opnd[p]
                 || taken[st][i].place != take_place[p])) begin
               taken[st][i].clash = 1'b1;
@@ -288,6 +306,15 @@ module nd_bypass_checker
       taken_q   <= taken;
     end
   end
+
+`ifdef ND_CHECK_BYPASS
+  always_comb begin
+    watch_busy = taken_w_q[0].valid;
+    for (int unsigned st = 0; st < NumStages; st++) begin
+      if (taken_q[st][0].valid) watch_busy = 1'b1;
+    end
+  end
+`endif
 
   // KEPT ON THE WAY
   // While the producer moves to W, the place it was taken from still writes
@@ -450,6 +477,8 @@ module nd_bypass_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni) e1_leave && (from_split & opnd_use) != '0);
   c_bypass_pair :
   cover property (@(posedge clk_i) disable iff (!rst_ni) e1_leave && (from_pair & opnd_use) != '0);
+  c_bypass_reg :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) after_checked);
   c_bypass_reg_split :
   cover property (@(posedge clk_i) disable iff (!rst_ni) after_split);
 

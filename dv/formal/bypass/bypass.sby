@@ -10,7 +10,7 @@ ci: depth 12
 full: mode bmc
 full: depth 14
 reg: mode bmc
-reg: depth 9
+reg: depth 10
 cov: mode cover
 cov: depth 14
 
