@@ -1883,8 +1883,11 @@ with the operand path put back.
    * - dv/formal/bypass/bypass.sby (tb_core with ND_CHECK_BYPASS)
      - nd_core with nd_operands, nd_bypass and nd_dup_fwd
      - As tb_core, but nd_operands, its register and accumulator files and
-       its bypass are the real RTL. The slot results stay free at every
-       stage. The retirement assertions of tb_core are left out.
+       its bypass are the real RTL. A slot result is free until the stage
+       where it is final and then moves on unchanged to C
+       (dv/formal/bypass/nd_aslot_staged.sv). The core starts when the
+       solver picks, and ground commands may mark operators before that.
+       The retirement assertions of tb_core are left out.
    * - dv/formal/commit/tb_commit.sv
      - nd_commit with nd_vote
      - Everything before C. A free decoded bundle enters a C register that
@@ -1909,6 +1912,9 @@ Assumptions:
 - In the commit harness, the same-bundle bit of every syllable at C agrees
   with its fields (partner on slot RefFU, other mod, same opcode and
   RefReg, naming this slot back), as decode sets it.
+- In the bypass harness, ground commands come only while the core waits
+  for its start. The load result in E4 stays while C is held, and a load
+  that is final in E4 keeps its result in C, as in nd_lsu.
 
 Properties
 ~~~~~~~~~~
@@ -2017,6 +2023,21 @@ Properties
        to equal the slot's own result in its stage, except for a marked
        split duplicate.
      - bypass harness, bounded
+   * - f_bypass_reg
+     - Every operand that E1 takes from E2 to C equals the register once
+       the bundle that supplied it has written at W, and an operand taken
+       from a W port equals the register after that W. A producer that
+       never writes the register, or writes another value, breaks it. A
+       voted producer is left out, because the vote discards every bundle
+       that took its result.
+     - bypass harness, bounded (task bypass_reg)
+   * - f_bypass_ready, f_bypass_kept
+     - The result was final in the stage it was taken from, and until its
+       bundle leaves C the same place still writes the register by the
+       pair rules and offers the value E1 took. The value of a marked split
+       duplicate is not followed. Helper invariants, proved with
+       f_bypass_reg.
+     - bypass harness, bounded (task bypass_reg)
 
 The PC chain alone left two gaps, which the tags close. A bundle whose
 resolved next PC is its own PC could commit twice without breaking the
@@ -2065,16 +2086,17 @@ partner on RefFU, and does not read wb_owner or fwd_reg.
 Both assertions and their covers live in one bound checker,
 rtl/issue/nd_bypass_checker.sv, bound into nd_core by nd_bypass_bind.sv.
 In simulation they are concurrent assertions (a_bypass_writer,
-a_bypass_value and the covers c_bypass_*). The proof build defines
+a_bypass_value, a_bypass_reg, a_bypass_kept and the covers c_bypass_*). The proof build defines
 ND_CHECK_BYPASS and the same flags are then asserted as immediate
 assertions (f_bypass_*), as in the other harnesses.
 
-The slot results are free at every stage, so a result forwarded from E2
-to E4 is not followed to its W. The value at W is compared only for a
+f_bypass_commit and f_bypass_late compare the value at W only for a
 producer at C that commits in the same cycle. A voted result is left out,
-because a vote discards every younger bundle. Operators are marked by the
-program itself through a CSRW of the fault vector, as software may do, so
-errOpc needs no cut.
+because a vote discards every younger bundle. f_bypass_reg (Check after W
+below) follows every other operand to the W of its producer. Operators are
+marked by ground commands before the core starts, or by the program itself
+through a CSRW of the fault vector, as software may do, so errOpc needs no
+cut.
 
 Until the harness was corrected, make formal-bypass failed on
 f_bypass_commit at step 8. Read signal by signal, the trace is this case:
@@ -2140,7 +2162,8 @@ a_bypass_writer then fired 10 times in fault_errop and 14 times in
 pair_bypass, and a_bypass_value never fired. With the stuck operators of
 fault_errop-stuck the trace compare also failed 19 times.
 
-Results with the corrected harness:
+Results with the corrected harness, before the staged slots and the
+check after W (see Check after W for the current figures):
 
 .. list-table::
    :header-rows: 1
@@ -2214,6 +2237,97 @@ The value check therefore catches a wrong value from a producer that
 writes, and the writer check catches a producer that does not. A check of
 the operand against the value that the register itself holds after W
 would catch both test bugs on its own, and it is not written yet.
+
+Check after W
+~~~~~~~~~~~~~
+
+The checks at E1 see a producer only in the cycle its result is taken, so a
+producer that never writes the register was left to the writer check.
+f_bypass_reg closes that gap. Every operand that E1 takes from E2 to C is
+kept with the bundle that supplied it and moves on with that bundle under
+the same holds. When the bundle commits, the record moves to W, and there
+the register after the W writes (the later port winning, as in the
+register file) must equal the operand. A record is dropped when its bundle
+is flushed or voted, because either discards every bundle that took it.
+An operand taken from a W port is compared with the register after that W
+in the same cycle.
+
+In simulation, a_bypass_reg keeps one record per register and stage, so
+two operands that took one register from one bundle must also agree with
+each other. The proof follows one operand. An undriven net, which the proof
+makes free, picks the register in reset, and two more pick the operand
+and the cycle in which it leaves E1. Any failure shows for the operand it
+concerns, and the solver never has to reason about two operands at once.
+With every operand of a register in one record (the form that simulation
+uses), step 9 of the proof did not finish in 24 minutes.
+
+Two helpers carry the record to W, so that the solver needs only the last
+cycle before W:
+
+- f_bypass_ready: the slot an operand was taken from had its result final
+  in that stage (rdy_e2 to rdy_e4 of the slot, every result in C). In
+  simulation a_operands_final of nd_core_checker states the same.
+- f_bypass_kept: until the bundle leaves C, the place the operand was taken
+  from still writes the register by the pair rules and still offers the
+  value (a_bypass_kept in simulation). The value of a marked split
+  duplicate is not followed, because its original may be of another
+  class, and its bundle then takes the schedule violation at C and never
+  reaches W. f_bypass_reg still compares it at W.
+
+The check after W and its helpers are compiled with ND_CHECK_BYPASS_W and
+run in the task bypass_reg, which make formal-bypass and make
+formal-bypass-full run beside the E1 checks. Its depth is 10. The first W
+of an operand taken from E2 comes at step 9 (taken at step 5), and a cover
+run reached f_bypass_reg_w there. Below depth 10 the check has nothing to
+compare. Depth 10 follows the operands of the first bundles only, from
+every stage, and a deeper bound grows too slow for CI.
+
+We changed the bypass harness in three ways before the check was run,
+because each would otherwise let the harness break the check where the
+core cannot:
+
+- nd_aslot_free let a result change between stages after it was final, so
+  an ALU result taken from E2 could reach C as another value.
+  nd_aslot_staged.sv keeps the kind of each syllable by stage as nd_aslot
+  does. A stage where the result is not final yet holds a free value, and
+  a final result moves on unchanged (from E2 for the ALU and shifter, from
+  E4 for the one-pass MAC kinds, in C for MAC32, MUL32 and the FMA).
+- The load result in E4 was free in every cycle, also while C was held. It
+  now stays while C is held, and a load that is final in E4 keeps its
+  result in C, as in nd_lsu. Only an external load gets its value in C,
+  and the harness has none.
+- A marked split duplicate was out of reach within 14 steps, because a mark
+  needed a committed CSRW of the fault vector and a refetch. The core now
+  starts when the solver picks, and ground commands may mark operators
+  while it waits, as the debug unit can do while the core is stopped.
+
+make formal-bypass runs both tasks side by side and passed in 12 min
+48 s on the busy machine (load about 30 on eight cores). The E1 checks at
+depth 12 took 12 min 47 s of it, against 8 min 42 s before the harness
+changes, because the marked paths are open from the first bundle, and
+bypass_reg took 10 min 55 s (401 s of processor time). An earlier run of
+the E1 checks at depth 12 with the changed harness, at a higher load, took
+28 min 33 s (557 s). A cover run with the changed harness (smtbmc yices) reached
+f_bypass_e2, f_bypass_split and f_bypass_pair at step 5, f_bypass_e3 at
+step 6, f_bypass_e4 at step 7, f_bypass_c at step 8 and f_bypass_reg_w at
+step 9. It was stopped in step 10 after 56 minutes with f_bypass_reg_split,
+a marked split duplicate followed to W, not reached. That case rests on
+simulation, where c_bypass_reg_split was reached once each in
+faultvec_bypass, faultvec_bypass-mac and fault_errop.
+
+In simulation the new assertions held in pair_bypass, pair_split,
+faultvec_bypass, faultvec_bypass-mac, fault_errop, fault_errop-stuck,
+vote_multi-two and vote_multi-orig under the simulator, and in
+pair_bypass, pair_split, faultvec_bypass, faultvec_bypass-mac,
+fault_errop and vote_multi-two under Verilator (seed 1 throughout). The Verilator cover counts of c_bypass_reg were 17 in
+pair_bypass, 45 in pair_split, 13 in each of faultvec_bypass,
+faultvec_bypass-mac and fault_errop, and 1 in vote_multi-two. With
+bypass_split_original applied to a copy of the tree, pair_split failed
+under the simulator with a_bypass_writer, a_bypass_reg and a_bypass_kept.
+With bypass_marked_member, pair_bypass failed on a_bypass_writer and
+a_bypass_kept only, because its marked member computes the right value,
+and fault_errop-stuck, whose stuck operator makes the value wrong, also
+failed on a_bypass_reg (2 times).
 
 
 Depths and results
@@ -2340,8 +2454,10 @@ Deliberate test bugs
 
 dv/formal/testbugs.tsv lists deliberate test bugs, one line of RTL each.
 dv/scripts/formal_testbugs.py copies the tree, applies one row, runs the
-proof the row names and requires it to fail on an assertion. A build error
-or a time-out does not count as a catch. make formal-testbugs runs every
+proof the row names and requires it to fail on an assertion. When the
+expect column names assertions, every one of them must fail, so that a row
+can require two independent checks to see its bug. A build error or a
+time-out does not count as a catch. make formal-testbugs runs every
 row and is not part of CI. These are deliberate test bugs, applied only to
 copies of the tree.
 
@@ -2415,18 +2531,19 @@ copies of the tree.
      - failed, a_read_checked at step 3 (52 s)
    * - bypass_split_original
      - A split original drives the register bypass.
-     - make formal-bypass
-     - failed, f_bypass_writer at step 5 (238 s). Without the writer
-       check it passes BMC 14 (Operand bypass).
+     - make formal-bypass, expects f_bypass_writer and f_bypass_reg
+     - failed, f_bypass_writer at step 5 and, in bypass_reg, f_bypass_ready
+       and f_bypass_kept at step 5 and f_bypass_reg at step 9 (1,072 s)
    * - bypass_marked_member
      - Both members of a same-bundle pair drive the register bypass, so a
        marked member in the later slot wins.
-     - make formal-bypass
-     - failed, f_bypass_writer at step 5 (207 s). Without the writer
-       check it passes BMC 14 (Operand bypass).
+     - make formal-bypass, expects f_bypass_writer and f_bypass_reg
+     - failed, f_bypass_writer at step 5 and, in bypass_reg, f_bypass_ready
+       and f_bypass_kept at step 5 and f_bypass_reg at step 9 (1,141 s)
 
 The retirement and vote rows were run by dv/scripts/formal_testbugs.py
-with their names, the other rows were not run again. The core harness was
+with their names. The two bypass rows were run the same way after the
+check after W was added, the other rows were not run again. The core harness was
 changed after these runs to make its undriven nets free before prep
 (Operand bypass), and the retirement rows were not run again after it. The results of the PC chain alone come from copies with the
 core harness before the tags (retire_self_loop_twice, retire_lost_last)
