@@ -2307,7 +2307,10 @@ depth 12 took 12 min 47 s of it, against 8 min 42 s before the harness
 changes, because the marked paths are open from the first bundle, and
 bypass_reg took 10 min 55 s (401 s of processor time). An earlier run of
 the E1 checks at depth 12 with the changed harness, at a higher load, took
-28 min 33 s (557 s). A cover run with the changed harness (smtbmc yices) reached
+28 min 33 s (557 s). make formal-bypass-full passed in 19 min 8 s, with
+the E1 checks at depth 14 taking all of it and bypass_reg 5 min 53 s.
+
+A cover run with the changed harness (smtbmc yices) reached
 f_bypass_e2, f_bypass_split and f_bypass_pair at step 5, f_bypass_e3 at
 step 6, f_bypass_e4 at step 7, f_bypass_c at step 8 and f_bypass_reg_w at
 step 9. It was stopped in step 10 after 56 minutes with f_bypass_reg_split,
