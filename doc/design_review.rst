@@ -364,6 +364,23 @@ was checked on the tree, and the fix column says what was done about it.
      - top-pair_bypass (the counterexample's bundles, stage by stage,
        under both simulators), make formal-bypass (BMC 12 in make formal),
        make formal-bypass-full (BMC 14)
+   * - The bypass value check compared an operand only with the W value of
+       the slot that supplied it, so a source that never writes the
+       register (a split original, or a marked member with a healthy
+       partner) passed it. The free slot results of the harness could also
+       change between stages after they were final.
+     - medium
+     - None needed in the RTL. The checker follows an operand taken from
+       E2 to C with its producer's bundle and compares it with the
+       register after that bundle's W, with helper checks that the source
+       was final and keeps the value on its way. The harness keeps final
+       slot results unchanged and marks operators by ground command before
+       the core starts. The check after W is bounded at depth 10 (README,
+       Known issues).
+     - make formal-bypass (task bypass_reg, BMC 10), make formal-testbugs
+       (bypass rows, which fail the check after W at step 9),
+       top-pair_split and top-fault_errop-stuck with the test bugs applied
+       to a copy
    * - The CI depth of the retirement proof held votes but no commit of a
        replayed bundle, and the PC chain missed a bundle committed twice
        with its own PC as next PC, or a bundle lost with nothing after it.
