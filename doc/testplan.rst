@@ -514,9 +514,10 @@ Not run for the release, or not to its target:
   make formal-miter-sim.
 - make formal-miter-cover has never been run, so the cover of a cleared
   mark is not reached in the proof.
-- make formal-bypass-cover is not part of make formal-full. It fails,
-  because an operand from a marked split duplicate is not reached within
-  14 steps (README, Known issues), and that case rests on simulation.
+- make formal-bypass-cover is not part of make formal-full and was not
+  run to its end. A run stopped at step 10 reached every cover but a
+  marked split duplicate followed to W (Check after W), and that case
+  rests on simulation.
 - Exactly-once retirement is bounded at depth 22. The core harness is too
   large for induction.
 - A layout of the whole design. make pnr lays out 24 units, nd_operands
