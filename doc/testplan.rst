@@ -441,9 +441,11 @@ machine shared with other work. An empty cell means that none is stated.
 Runs for release 1.0
 --------------------
 
-Every run below is made on the release commit with seed 1 and recorded
-here with its commit and result. The row of make ci stands for every
-target that make ci runs.
+Every run below was made with seed 1 and is recorded with its commit and
+result. The release commit is 43922ba. Commit 2c67fb1 has the same syn/,
+pnr/ and synthesized RTL, and its rtl/ differs only in the bypass checker,
+which is not synthesized. The row of make ci stands for every target that
+make ci runs.
 
 .. list-table::
    :header-rows: 1
@@ -453,53 +455,68 @@ target that make ci runs.
      - Commit
      - Result
    * - make ci through .ci/run
-     - to be run
-     - to be run
+     - 43922ba
+     - passed in a fresh clone with an empty HOME, 2,334 s with make faults
+       and proofs beside it. Lines 98.7 %, branches 97.1 %, 127 of 131 cover
+       bins, 349 coverage runs, 53 mutants caught and 1 proved equivalent,
+       every proof of make formal passed
    * - make pnr
-     - to be run
-     - to be run
+     - 2c67fb1
+     - passed, 24 units routed with no DRC violation, setup and hold met at
+       WC and BC in every unit, every routed netlist equivalent to its RTL,
+       1,802 s with make -j5 pnr PNR_CORES=1
    * - make faults
-     - to be run
-     - to be run
+     - 43922ba
+     - passed, 2,000 injections bit-identical (1,473 voted, 410 on the MAC
+       result), 0 machine checks, 0 escapes, 1,133 s with 4 jobs. Also
+       passed on 2c67fb1 with the same figures
    * - make selftest-coverage
-     - to be run
-     - to be run
+     - 2c67fb1
+     - passed, 100.00 % of 3,720 testable faults, 91.72 % of 4,056, 96 s
    * - make synth
-     - to be run
-     - to be run
+     - 2c67fb1
+     - passed, 329,684 cells, worst slack +62.4 ps at 3,125 ps, the
+       address-generator check passed, 122 s
    * - make netlist-top
-     - to be run
-     - to be run
+     - 2c67fb1
+     - passed, 64 FIR outputs right in 2,123 cycles as on the RTL, 149 s
    * - make formal-full
-     - to be run
-     - to be run
+     - not run
+     - make formal-miter-full is known to time out (below). make
+       formal-bypass-full passed in 19 min on the tree of the bypass check
+       after W before its merge, not on the release commit
    * - make formal-miter-wide
-     - to be run
-     - to be run
+     - not run
+     - never run (below)
    * - make vote-sweep
-     - to be run
-     - to be run
+     - not run
+     - last run on 3465e62
    * - make vote-sweep-marked
-     - to be run
-     - to be run
+     - not run
+     - last run on 3465e62
    * - make kernel-fir-dma-full
-     - to be run
-     - to be run
+     - 43922ba
+     - passed, 3.878 useful MACs a cycle, 3,331 core/DMA conflicts, DMA wait
+       2,818 cycles, longest 1, 312 s
    * - make formal-testbugs
-     - to be run
-     - to be run
+     - 2c67fb1 and 43922ba
+     - all 15 rows killed. The 13 retirement, vote, read and miter rows ran
+       on 2c67fb1, the 2 bypass rows on 43922ba, which fail f_bypass_writer
+       at step 5 and f_bypass_reg at step 9
    * - make kernel-fir-traffic
-     - to be run
-     - to be run
+     - 43922ba
+     - passed, 3.878 useful MACs a cycle, 162 core/DMA and 836 core/scrubber
+       conflicts, DMA wait 148 cycles, longest 1, 795 s
    * - make selftest-cycles
-     - to be run
-     - to be run
+     - 43922ba
+     - passed, 20,884 cycles from the CALL, 49 s
    * - make formal-bypass-cover
-     - to be run
-     - to be run
+     - not run
+     - a run made before the check after W was merged was stopped at
+       step 10 (Check after W)
    * - make formal-miter-cover
-     - to be run
-     - to be run
+     - not run
+     - never run (below)
 
 Not run for the release, or not to its target:
 
@@ -526,9 +543,6 @@ Not run for the release, or not to its target:
   results). The read mux of the full register file
   and the logic between the sub-units of nd_core, nd_commit and nd_mem are
   not laid out (README, Known issues).
-- make kernel-fir-traffic and make selftest-cycles have not been run on
-  the release commit. Their figures in the README come from the runs
-  described in :doc:`kernels` (FIR under DMA streams) and :doc:`selftest`.
 - make selftest-coverage grades lane 0 of A0 only, and its 95 % target
   holds over the faults that can be detected (README, Known issues).
 - make netlist-mem, make synth-mem, make synth-fma, make synth-debug and
