@@ -14,6 +14,7 @@ interface nd_commit_if;
   logic [NumAslots-1:0][FlagW-1:0] c_aflags;
   lop_t [NumLslots-1:0] c_lop;
   exc_t [NumLslots-1:0] c_lexc;
+  gen_c_t [NumLslots-1:0] c_gen;  // generator compare of each access
   bop_t c_bop;
   logic [Xlen-1:0] c_bsrc;  // B-slot register operand
   logic c_hold;  // load-store unit holds C
@@ -35,6 +36,13 @@ interface nd_commit_if;
   logic [PcW-1:0] redirect_pc;
   loop_redirect_t redirect_loop;
   fault_vec_t [NumAslots-1:0] fault_vec;  // errOpc lookup in D
+  gen_vec_t [NumLslots-1:0] gen_vec;  // generator marks, errOpc lookup in D
+  logic third_req;  // third generation of a vote, see nd_lsu_if
+  logic [LsIdxW-1:0] third_access;
+  logic [LsIdxW-1:0] third_slot;
+  logic third_chk;
+  logic third_valid;
+  logic [GenValueW-1:0] third_value;
   logic [TrfEntries-1:0][AccW-1:0] trf_value;  // bypass of marked split duplicates
   logic run;  // core may fetch and issue
   logic halted;
@@ -88,7 +96,7 @@ interface nd_commit_if;
   logic [31:0] fault_rdata;  // for fault_sel of the previous cycle
   logic ground_req;  // held until ground_done
   logic ground_set;
-  logic [3:0] ground_op;
+  logic [GroundOpW-1:0] ground_op;
   logic ground_done;
   logic c_ground;  // the committing bundle applies a ground command
 
@@ -104,6 +112,7 @@ interface nd_commit_if;
       input c_aflags,
       input c_lop,
       input c_lexc,
+      input c_gen,
       input c_bop,
       input c_bsrc,
       input c_hold,
@@ -123,6 +132,13 @@ interface nd_commit_if;
       output redirect_pc,
       output redirect_loop,
       output fault_vec,
+      output gen_vec,
+      output third_req,
+      output third_access,
+      output third_slot,
+      output third_chk,
+      input third_valid,
+      input third_value,
       output trf_value,
       output run,
       output halted,
@@ -185,6 +201,7 @@ interface nd_commit_if;
       output c_aflags,
       output c_lop,
       output c_lexc,
+      output c_gen,
       output c_bop,
       output c_bsrc,
       output c_hold,
@@ -204,6 +221,13 @@ interface nd_commit_if;
       input redirect_pc,
       input redirect_loop,
       input fault_vec,
+      input gen_vec,
+      input third_req,
+      input third_access,
+      input third_slot,
+      input third_chk,
+      output third_valid,
+      output third_value,
       input trf_value,
       input run,
       input halted,

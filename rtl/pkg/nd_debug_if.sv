@@ -37,7 +37,7 @@ interface nd_debug_if;
   // GROUND COMMAND
   logic ground_req;  // held until ground_done
   logic ground_set;  // 1 retires the operator, 0 clears it
-  logic [3:0] ground_op;  // 4 * slot + class
+  logic [GroundOpW-1:0] ground_op;  // 4 * slot + class, or GenFaultLsb + generator
   logic ground_done;  // one cycle, the fault vector has changed
 
   modport debug(

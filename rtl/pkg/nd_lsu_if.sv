@@ -5,6 +5,7 @@ interface nd_lsu_if;
   // R STAGE
   logic r_valid;  // bundle in R is live
   lop_t [NumLslots-1:0] r_op;
+  logic [NumLslots-1:0][SylW-1:0] r_syl;  // raw syllables, decoded again by the checkers
 
   // E1 STORE DATA AND POINTER SOURCE, AFTER THE BYPASS
   logic [NumLslots-1:0][63:0] e1_wdata;
@@ -41,6 +42,20 @@ interface nd_lsu_if;
   logic bank_stall;  // stall_e1 caused by a lost bank
   logic store_ecc_err;  // uncorrectable word under a draining store
 
+  // GENERATOR COMPARE OF THE BUNDLE AT C
+  gen_c_t [NumLslots-1:0] c_gen;
+
+  // THIRD GENERATION OF A VOTE
+  // Only while the bundle at C is voted and nothing younger is in flight. The
+  // generator reads the pointer file through its own ports and answers two
+  // cycles after the request.
+  logic third_req;
+  logic [LsIdxW-1:0] third_access;  // load-store slot whose syllable at C is generated
+  logic [LsIdxW-1:0] third_slot;  // slot of the generator that serves
+  logic third_chk;  // the checker of that slot serves, not its AGU
+  logic third_valid;
+  logic [GenValueW-1:0] third_value;
+
   // WATCHPOINTS
   watch_cfg_t [NumWatch-1:0] watch_cfg;
   logic [NumLslots-1:0][NumWatch-1:0] c_watch;  // matches of the bundle at C, per slot
@@ -56,6 +71,7 @@ interface nd_lsu_if;
   modport lsu(
       input r_valid,
       input r_op,
+      input r_syl,
       input e1_wdata,
       input en_e1,
       input en_e2,
@@ -83,6 +99,13 @@ interface nd_lsu_if;
       output sb_empty,
       output bank_stall,
       output store_ecc_err,
+      output c_gen,
+      input third_req,
+      input third_access,
+      input third_slot,
+      input third_chk,
+      output third_valid,
+      output third_value,
       input watch_cfg,
       output c_watch,
       input dbg_ptr_req,
@@ -96,6 +119,7 @@ interface nd_lsu_if;
   modport core(
       output r_valid,
       output r_op,
+      output r_syl,
       output e1_wdata,
       output en_e1,
       output en_e2,
@@ -123,6 +147,13 @@ interface nd_lsu_if;
       input sb_empty,
       input bank_stall,
       input store_ecc_err,
+      input c_gen,
+      output third_req,
+      output third_access,
+      output third_slot,
+      output third_chk,
+      input third_valid,
+      input third_value,
       output watch_cfg,
       input c_watch,
       output dbg_ptr_req,

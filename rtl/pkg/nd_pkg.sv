@@ -80,8 +80,8 @@ package nd_pkg;
 
   // SLOTS
   localparam int unsigned SlotIdW = 3;
-  localparam int unsigned NumLslots = 2;
-  localparam int unsigned NumSlotIds = 7;
+  localparam int unsigned NumLslots = 3;
+  localparam int unsigned NumSlotIds = 8;
   localparam logic [SlotIdW-1:0] SlotA0 = 3'd0;
   localparam logic [SlotIdW-1:0] SlotA1 = 3'd1;
   localparam logic [SlotIdW-1:0] SlotA2 = 3'd2;
@@ -89,6 +89,8 @@ package nd_pkg;
   localparam logic [SlotIdW-1:0] SlotL0 = 3'd4;
   localparam logic [SlotIdW-1:0] SlotL1 = 3'd5;
   localparam logic [SlotIdW-1:0] SlotB = 3'd6;
+  localparam logic [SlotIdW-1:0] SlotL2 = 3'd7;
+  localparam int unsigned LsIdxW = 2;  // load-store slot index, L0 to L2
   localparam int unsigned FuIdW = 2;  // RefFU names an arithmetic slot
 
   // PAIR CHECKING
@@ -107,6 +109,25 @@ package nd_pkg;
 
   // per slot, one bit per operator class
   typedef logic [NumOpClass-1:0] fault_vec_t;
+
+  // ADDRESS GENERATORS
+  // Every load-store slot has its own generator (AGU) and a checker (CHK) that
+  // generates the access of the slot before it, so access l is checked in slot
+  // chk_slot(l). Generator 2l+g is kind g of slot l.
+  localparam int unsigned NumGenKinds = 2;
+  localparam int unsigned GenAgu = 0;
+  localparam int unsigned GenChk = 1;
+  localparam int unsigned NumGens = NumLslots * NumGenKinds;
+  localparam int unsigned GenIdxW = 3;
+  localparam logic [GenIdxW-1:0] NoGen = 3'd7;  // generator field that names none
+  localparam int unsigned GenValueW = 2 * AddrW;  // {updated pointer, effective address}
+
+  // per load-store slot, bit 0 AGU, bit 1 CHK
+  typedef logic [NumGenKinds-1:0] gen_vec_t;
+
+  // FAULTVEC and FAULTPERM bit, and GROUND operator code, of generator 0
+  localparam int unsigned GenFaultLsb = 16;
+  localparam int unsigned GroundOpW = 5;
 
   // COMMON SYLLABLE FIELDS
   localparam int unsigned StopBit = 47;
@@ -337,7 +358,7 @@ package nd_pkg;
     McRegEcc = 4'd4,
     McAccEcc = 4'd5,
     McLoadEcc = 4'd6,
-    McAgu = 4'd7,
+    McAgu = 4'd7,  // an access mismatched again after a replay without a third
     McStoreEcc = 4'd8,
     McDepth = 4'd9,
     McPtrEcc = 4'd10,
@@ -366,6 +387,7 @@ package nd_pkg;
   localparam logic [CsrAddrW-1:0] CsrTrfOpen = 12'h022;
   localparam logic [CsrAddrW-1:0] CsrVoteCfg = 12'h023;
   localparam logic [CsrAddrW-1:0] CsrLeakPeriod = 12'h024;
+  localparam logic [CsrAddrW-1:0] CsrLsBucket0 = 12'h025;  // one per load-store slot
   localparam logic [CsrAddrW-1:0] CsrBucket0 = 12'h028;  // one per arithmetic slot
   localparam logic [CsrAddrW-1:0] CsrFlogStat = 12'h02c;
   localparam logic [CsrAddrW-1:0] CsrFlogSel = 12'h02d;
@@ -376,6 +398,8 @@ package nd_pkg;
   localparam logic [CsrAddrW-1:0] CsrEccCount = 12'h040;
   localparam logic [CsrAddrW-1:0] CsrFaultCount0 = 12'h050;  // slot * 4 + class
   localparam logic [CsrAddrW-1:0] CsrFlogWord0 = 12'h060;  // eight words of the selected record
+  localparam logic [CsrAddrW-1:0] CsrFlogWord8 = 12'h068;  // pointer words 8 to 10
+  localparam logic [CsrAddrW-1:0] CsrGenCount0 = 12'h0a0;  // generator 2l+g at 0x0a0 + 2l + g
   localparam logic [CsrAddrW-1:0] CsrHartId = 12'h0ff;
 
   // VOTING AND CLASSIFICATION
@@ -390,6 +414,7 @@ package nd_pkg;
   localparam int unsigned FlogEntries = 16;
   localparam int unsigned FlogIdxW = 4;
   localparam int unsigned FlogWords = 8;
+  localparam int unsigned FlogPtrWords = 3;  // words 8 to 10, pointers of a generator record
 
   typedef enum logic [1:0] {
     VoteMarked = 2'd0,  // the third execution outvoted one member
@@ -475,6 +500,8 @@ package nd_pkg;
     logic                 wr_pair;   // 64-bit load writes reg_idx and reg_idx + 1
     logic                 rd_reg;
     logic                 rd_pair;
+    logic                 agu_err;   // the slot's AGU is marked
+    logic                 chk_err;   // the checker of this access is marked
   } lop_t;
 
   // DECODED BRANCH-SLOT SYLLABLE
@@ -548,6 +575,16 @@ package nd_pkg;
     logic                         ground;  // the bundle carried a ground command
   } trace_t;
 
+  // GENERATOR RESULTS OF ONE ACCESS AT C
+  typedef struct packed {
+    logic                 valid;      // LD or ST, both copies generated it
+    logic                 diff;       // the copies differed in some E1 cycle
+    logic                 agu_err;
+    logic                 chk_err;
+    logic [GenValueW-1:0] agu_value;  // of the first differing cycle, else the last
+    logic [GenValueW-1:0] chk_value;
+  } gen_c_t;
+
   // FIELD EXTRACTION
   function automatic logic [SlotIdW-1:0] syl_slot(logic [SylW-1:0] syl);
     return syl[SlotLsb+:SlotIdW];
@@ -559,6 +596,20 @@ package nd_pkg;
 
   function automatic logic [OpcodeW-1:0] syl_opcode(logic [SylW-1:0] syl);
     return syl[OpcodeLsb+:OpcodeW];
+  endfunction
+
+  // slot code of load-store slot l
+  function automatic logic [SlotIdW-1:0] ls_slot_code(int unsigned l);
+    return (l == 2) ? SlotL2 : SlotL0 + SlotIdW'(l);
+  endfunction
+
+  // load-store slot whose checker generates access l, and back
+  function automatic logic [LsIdxW-1:0] chk_slot(logic [LsIdxW-1:0] l);
+    return (32'(l) == NumLslots - 1) ? '0 : l + LsIdxW'(1);
+  endfunction
+
+  function automatic logic [LsIdxW-1:0] checked_slot(logic [LsIdxW-1:0] l);
+    return (l == '0) ? LsIdxW'(NumLslots - 1) : l - LsIdxW'(1);
   endfunction
 
   function automatic opclass_e aop_class(logic [OpcodeW-1:0] op);
