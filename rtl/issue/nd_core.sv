@@ -545,6 +545,7 @@ module nd_core
   // LOAD-STORE SLOTS
   assign lsu.r_valid = r_valid_q;
   assign lsu.r_op = r_bundle.lop;
+  assign lsu.r_syl = r_bundle.lsyl;
   assign lsu.en_e1 = !hold_e1;
   assign lsu.en_e2 = !hold_c;
   assign lsu.en_e3 = !hold_c;

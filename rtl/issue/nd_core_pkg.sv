@@ -43,24 +43,25 @@ package nd_core_pkg;
 
   // BUNDLE RECORD
   typedef struct packed {
-    logic [PcW-1:0]       pc;
-    logic [PcW-1:0]       fall_pc;
-    logic [PcW-1:0]       seq_npc;
-    logic [PcW-1:0]       pred_npc;
-    logic [PcW-1:0]       next_pc;    // resolved at E1
-    loop_snap_t           loop_cnt;
-    exc_t                 exc;
-    aop_t [NumAslots-1:0] aop;
-    lop_t [NumLslots-1:0] lop;
-    bop_t                 bop;
-    logic [PcW-1:0]       b_target;   // pc plus the offset of BR and CALL
-    logic                 b_taken;
-    logic [Xlen-1:0]      b_src;
-    logic [Xlen-1:0]      b_wdata;
-    logic [NumAslots-1:0] fwd_reg;    // the slot drives the register bypass
-    logic [NumAslots-1:0] fwd_acc;    // the slot drives the accumulator bypass
-    logic [NumLslots-1:0] fwd_load;   // the load writes a register other than r0
-    logic [NumBreak-1:0]  break_hit;  // PC breakpoints matched in D
+    logic [PcW-1:0]                 pc;
+    logic [PcW-1:0]                 fall_pc;
+    logic [PcW-1:0]                 seq_npc;
+    logic [PcW-1:0]                 pred_npc;
+    logic [PcW-1:0]                 next_pc;    // resolved at E1
+    loop_snap_t                     loop_cnt;
+    exc_t                           exc;
+    aop_t [NumAslots-1:0]           aop;
+    lop_t [NumLslots-1:0]           lop;
+    logic [NumLslots-1:0][SylW-1:0] lsyl;       // raw load-store syllables for the checkers
+    bop_t                           bop;
+    logic [PcW-1:0]                 b_target;   // pc plus the offset of BR and CALL
+    logic                           b_taken;
+    logic [Xlen-1:0]                b_src;
+    logic [Xlen-1:0]                b_wdata;
+    logic [NumAslots-1:0]           fwd_reg;    // the slot drives the register bypass
+    logic [NumAslots-1:0]           fwd_acc;    // the slot drives the accumulator bypass
+    logic [NumLslots-1:0]           fwd_load;   // the load writes a register other than r0
+    logic [NumBreak-1:0]            break_hit;  // PC breakpoints matched in D
   } bundle_t;
 
   // HELPERS

@@ -75,7 +75,8 @@ module nd_issue
           .bop_o    (unused_bop),
           .illegal_o(illegal[s])
       );
-    end else if (s >= SlotL0 && s < SlotB) begin : g_ls
+    end else if ((s >= SlotL0 && s < SlotB) || s == SlotL2) begin : g_ls
+      localparam int unsigned LsIdx = (s == SlotL2) ? 2 : s - 32'(SlotL0);
       aop_t unused_aop;
       bop_t unused_bop;
       nd_decode #(
@@ -84,7 +85,7 @@ module nd_issue
           .present_i(present[s]),
           .syl_i    (routed[s]),
           .aop_o    (unused_aop),
-          .lop_o    (lop[s-SlotL0]),
+          .lop_o    (lop[LsIdx]),
           .bop_o    (unused_bop),
           .illegal_o(illegal[s])
       );
@@ -331,6 +332,9 @@ module nd_issue
     if (valid_i && !exc.valid) begin
       bundle_o.aop = aop;
       bundle_o.lop = lop;
+      for (int unsigned l = 0; l < NumLslots; l++) begin
+        bundle_o.lsyl[l] = routed[ls_slot_code(l)];
+      end
       bundle_o.bop = bop;
       bundle_o.fwd_reg = fwd_reg;
       bundle_o.fwd_acc = fwd_acc;
