@@ -38,6 +38,10 @@ package nd_vote_pkg;
     logic [FlagW-1:0]     orig_flags;
     logic [FlagW-1:0]     dup_flags;
     logic [FlagW-1:0]     third_flags;
+    logic                 gen;          // generator vote, the slot fields name generators
+    logic [AddrW-1:0]     orig_ptr;     // pointer values of a generator vote
+    logic [AddrW-1:0]     dup_ptr;
+    logic [AddrW-1:0]     third_ptr;
   } flog_record_t;
 
 endpackage
