@@ -111,6 +111,7 @@ module nd_core
       .ecc_err_i    (d_entry.ecc_err),
       .fetch_fault_i(d_entry.fetch_fault),
       .fault_vec_i  (commit_bus.fault_vec),
+      .gen_vec_i    (commit_bus.gen_vec),
       .supervisor_i (commit_bus.supervisor),
       .frm_i        (commit_bus.frm),
       .break_en_i   (dbg.break_en),
@@ -560,6 +561,14 @@ module nd_core
   assign lsu.flush = commit_bus.c_trap || commit_bus.c_halt;
   assign lsu.c_ext_go = commit_bus.c_ext_go;
 
+  // THIRD GENERATION OF A VOTE
+  assign lsu.third_req = commit_bus.third_req;
+  assign lsu.third_access = commit_bus.third_access;
+  assign lsu.third_slot = commit_bus.third_slot;
+  assign lsu.third_chk = commit_bus.third_chk;
+  assign commit_bus.third_valid = lsu.third_valid;
+  assign commit_bus.third_value = lsu.third_value;
+
   // COMMIT UNIT
   assign commit_bus.c_valid = c_valid_q;
   assign commit_bus.c_pc = c_q.pc;
@@ -572,6 +581,7 @@ module nd_core
   assign commit_bus.c_aflags = flags_c;
   assign commit_bus.c_lop = c_q.lop;
   assign commit_bus.c_lexc = lsu.exc_c;
+  assign commit_bus.c_gen = lsu.c_gen;
   assign commit_bus.c_bop = c_q.bop;
   assign commit_bus.c_bsrc = c_q.b_src;
   assign commit_bus.c_hold = lsu.stall_c;

@@ -1,9 +1,11 @@
 // Assertions on the operand bypass of nd_operands, bound into it.
-module nd_operands_checker #(
-    parameter int unsigned NumOperands = 17,
-    parameter int unsigned NumLate = 9,
-    parameter int unsigned NumEarly = 24,
-    parameter int unsigned IdxW = 6
+module nd_operands_checker
+  import nd_pkg::*;
+#(
+    parameter int unsigned NumOperands = 3 * NumAslots + 2 * NumLslots + 1,
+    parameter int unsigned NumLate = NumWrPorts,
+    parameter int unsigned NumEarly = 4 * NumAslots + 4 * NumLslots,
+    parameter int unsigned IdxW = RegAddrW
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
