@@ -1127,6 +1127,157 @@ module tb_core;
     expect_reg(11, 'h1234);
   endtask
 
+  // L2 loads, stores and pointer updates beside L0 and L1, with a 64-bit load from L2 used in
+  // the next bundle and a bundle of seven syllables.
+  task automatic test_load_store_l2();
+    syl_t b[$];
+    start_test("load_store_l2");
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 2, 0, 'h2222, 0);
+    pair_imm(b, 2, 3, OpAdd, 3, 0, 'h3333, 1);
+    void'(add_bundle(b));
+    b = {
+      ls_pseti(SlotL0, PkPtr, 0, DtcmBase),
+      ls_pseti(SlotL1, PkPtr, 1, DtcmBase + 'h100),
+      ls_pseti(SlotL2, PkPtr, 2, DtcmBase + 'h200)
+    };
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 'h1111, 0);
+    pair_imm(b, 2, 3, OpAdd, 5, 0, -7, 1);
+    void'(add_bundle(b));
+    b = {
+      ls_mem(SlotL0, OpSt, 1, 0, SizeW, 0),
+      ls_mem(SlotL1, OpSt, 5, 1, SizeW, 4),
+      ls_mem(SlotL2, OpSt, 2, 2, SizeD, 8, 1'b0, AmPostImm)
+    };
+    void'(add_bundle(b));
+    b = {
+      ls_mem(SlotL0, OpLd, 8, 0, SizeW, 0),
+      ls_mem(SlotL1, OpLd, 9, 1, SizeW, 4),
+      ls_mem(SlotL2, OpLd, 6, 2, SizeD, -8)
+    };
+    void'(add_bundle(b));
+    b = {};
+    pair(b, 0, 1, OpAdd, 10, 6, 7, 0);
+    pair(b, 2, 3, OpAdd, 11, 8, 9, 1);
+    void'(add_bundle(b));
+    b = {ls_pget(SlotL2, 12, PkPtr, 2), ls_mem(SlotL0, OpLd, 13, 1, SizeH, 4, 1'b1)};
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL2, OpSt, 10, 1, SizeW, 8)};
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL1, OpLd, 14, 1, SizeW, 8), ls_mem(SlotL2, OpLd, 15, 0, SizeB, 0)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_commits(9);
+    expect_reg(6, 'h2222);
+    expect_reg(7, 'h3333);
+    expect_reg(8, 'h1111);
+    expect_reg(9, 'hffff_fff9);
+    expect_reg(10, 'h5555);
+    expect_reg(11, 'h110a);
+    expect_reg(12, DtcmBase + 'h208);
+    expect_reg(13, 'hfff9);
+    expect_reg(14, 'h5555);
+    expect_reg(15, 'h11);
+  endtask
+
+  // Three stores of one bundle to one word: the byte of the highest load-store slot is kept.
+  task automatic test_store_order_l2();
+    syl_t b[$];
+    start_test("store_order_l2");
+    b = {ls_pseti(SlotL0, PkPtr, 0, DtcmBase + 'h40)};
+    pair_imm(b, 0, 1, OpAdd, 1, 0, 'h0101, 0);
+    pair_imm(b, 2, 3, OpAdd, 2, 0, 'h0202, 1);
+    void'(add_bundle(b));
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 3, 0, 'h0303, 0);
+    void'(add_bundle(b));
+    b = {
+      ls_mem(SlotL0, OpSt, 1, 0, SizeW, 0),
+      ls_mem(SlotL1, OpSt, 2, 0, SizeH, 0),
+      ls_mem(SlotL2, OpSt, 3, 0, SizeB, 0)
+    };
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL2, OpLd, 4, 0, SizeW, 0)};
+    void'(add_bundle(b));
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    run_program();
+    expect_commits(5);
+    expect_reg(4, 'h0203);
+  endtask
+
+  // The marks of the generators that D looks up for each load-store syllable.
+  typedef struct packed {
+    logic valid;
+    logic agu;
+    logic chk;
+  } seen_mark_t;
+
+  seen_mark_t           seen_marks[NumLslots];
+  logic       [PcW-1:0] mark_pc;
+
+  always @(posedge clk) begin
+    if (monitor_on && rst_n && u_dut.u_core.issue && u_dut.u_core.d_entry.pc == mark_pc) begin
+      for (int l = 0; l < NumLslots; l++) begin
+        seen_marks[l] = '{
+            valid: u_dut.u_core.d_bundle.lop[l].valid,
+            agu: u_dut.u_core.d_bundle.lop[l].agu_err,
+            chk: u_dut.u_core.d_bundle.lop[l].chk_err
+        };
+      end
+    end
+  end
+
+  task automatic gen_marks_run(input gen_vec_t [NumLslots-1:0] marks, input bit pseti_on_l2,
+                               input seen_mark_t expected[NumLslots]);
+    syl_t b[$];
+    int unsigned marked;
+    start_test($sformatf("gen_marks_%0b%0b%0b_%0d", marks[2], marks[1], marks[0], pseti_on_l2));
+    b = {
+      ls_pseti(SlotL0, PkPtr, 0, DtcmBase),
+      ls_pseti(SlotL1, PkPtr, 1, DtcmBase + 'h80),
+      ls_pseti(SlotL2, PkPtr, 2, DtcmBase + 'h100)
+    };
+    void'(add_bundle(b));
+    b = {ls_mem(SlotL0, OpLd, 1, 0, SizeW, 0), ls_mem(SlotL1, OpSt, 0, 1, SizeW, 0)};
+    if (pseti_on_l2) b.push_back(ls_pseti(SlotL2, PkMod, 3, 32'h10));
+    else b.push_back(ls_mem(SlotL2, OpLd, 2, 2, SizeW, 4, 1'b0, AmPostImm));
+    marked = add_bundle(b);
+    b = {branch(OpHalt)};
+    void'(add_bundle(b));
+    mark_pc = bundle_pc(marked);
+    seen_marks = '{default: '0};
+    force u_dut.u_core.commit_bus.gen_vec = marks;
+    run_program();
+    release u_dut.u_core.commit_bus.gen_vec;
+    expect_commits(3);
+    for (int l = 0; l < NumLslots; l++) begin
+      check(seen_marks[l] == expected[l], $sformatf(
+            "L%0d: valid %0b AGU mark %0b CHK mark %0b, expected %0b %0b %0b",
+            l,
+            seen_marks[l].valid,
+            seen_marks[l].agu,
+            seen_marks[l].chk,
+            expected[l].valid,
+            expected[l].agu,
+            expected[l].chk
+            ));
+    end
+  endtask
+
+  // Access l takes the AGU mark of slot l and the CHK mark of slot l+1 mod 3. PSETI has no
+  // generated address and takes no mark.
+  task automatic test_gen_marks();
+    gen_marks_run('{2'b00, 2'b01, 2'b10}, 1'b0,
+                  '{'{1'b1, 1'b0, 1'b0}, '{1'b1, 1'b1, 1'b0}, '{1'b1, 1'b0, 1'b1}});
+    gen_marks_run('{2'b01, 2'b10, 2'b00}, 1'b0,
+                  '{'{1'b1, 1'b0, 1'b1}, '{1'b1, 1'b0, 1'b0}, '{1'b1, 1'b1, 1'b0}});
+    gen_marks_run('{2'b01, 2'b10, 2'b00}, 1'b1,
+                  '{'{1'b1, 1'b0, 1'b1}, '{1'b1, 1'b0, 1'b0}, '{1'b1, 1'b0, 1'b0}});
+  endtask
+
   // Twelve trips are enough for the BTB to learn the back edge and to miss at the exit.
   task automatic test_btb_loop();
     syl_t b[$];
@@ -1528,6 +1679,43 @@ module tb_core;
     b = {};
     pair(b, 0, 2, aop_e'(6'h1f), 9, 0, 0, 0);
     run_illegal("illegal_fma_opcode", b);
+
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 9, 0, 1, 0);
+    b.push_back(ls_pseti(SlotL0, PkPtr, 3, DtcmBase));
+    b.push_back(ls_pseti(SlotL2, PkPtr, 3, DtcmBase + 'h10));
+    run_illegal("illegal_pointer_l0_l2", b);
+
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 9, 0, 1, 0);
+    b.push_back(ls_mem(SlotL1, OpLd, 10, 4, SizeW, 4, 1'b0, AmPostImm));
+    b.push_back(ls_mem(SlotL2, OpSt, 11, 4, SizeW, 0, 1'b0, AmPostImm));
+    run_illegal("illegal_pointer_l1_l2", b);
+
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 9, 0, 1, 0);
+    b.push_back(ls_pseti(SlotL0, PkMod, 5, 32'h4));
+    b.push_back(ls_mem(SlotL1, OpLd, 10, 2, SizeW, 0));
+    b.push_back(ls_pseti(SlotL2, PkMod, 5, 32'h8));
+    run_illegal("illegal_pointer_l0_l2_mod", b);
+
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 9, 0, 1, 0);
+    b.push_back(ls_mem(SlotL2, OpLd, 10, 0, SizeW, 0));
+    b.push_back(ls_mem(SlotL2, OpLd, 11, 0, SizeW, 4));
+    run_illegal("illegal_two_l2", b);
+
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 9, 0, 1, 0);
+    b.push_back(ls_mem(SlotL0, OpLd, 12, 0, SizeW, 0));
+    b.push_back(ls_mem(SlotL2, OpLd, 12, 0, SizeW, 4));
+    run_illegal("illegal_two_writers_l2", b);
+
+    b = {};
+    pair_imm(b, 0, 1, OpAdd, 9, 0, 1, 0);
+    b.push_back(ls_mem(SlotL1, OpLd, 12, 0, SizeD, 0));
+    b.push_back(ls_mem(SlotL2, OpLd, 13, 0, SizeW, 8));
+    run_illegal("illegal_pair_writer_l2", b);
   endtask
 
   // INTERRUPT ENTRY
@@ -2585,6 +2773,9 @@ module tb_core;
     test_load_store();
     test_btb_loop();
     test_bank_conflict();
+    test_load_store_l2();
+    test_store_order_l2();
+    test_gen_marks();
     test_b_results();
     test_reg_ecc();
     test_external();
