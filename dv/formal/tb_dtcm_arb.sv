@@ -36,22 +36,22 @@ module tb_dtcm_arb
   localparam int unsigned DbgBound = 11;
 
   // DUT
-  logic [NumLslots-1:0]           ld_gnt;
-  logic                           sb_gnt;
-  logic                           sb_rmw_done;
-  logic                           sb_rmw_err;
-  logic                           dma_gnt;
-  logic                           dma_rsp_valid;
-  logic [         63:0]           dma_rsp_rdata;
-  logic                           dma_rsp_err;
-  logic                           dbg_gnt;
-  logic                           dbg_rsp_valid;
-  logic [         63:0]           dbg_rsp_rdata;
-  logic                           dbg_rsp_err;
-  logic [DtcmBanks-1:0][RawW-1:0] bank_rdata;
-  logic [DtcmBanks-1:0][     5:0] bank_gnt;
-  logic [DtcmBanks-1:0]           bank_locked;
-  logic [          4:0]           fix_count;
+  logic [NumLslots-1:0]             ld_gnt;
+  logic                             sb_gnt;
+  logic                             sb_rmw_done;
+  logic                             sb_rmw_err;
+  logic                             dma_gnt;
+  logic                             dma_rsp_valid;
+  logic [         63:0]             dma_rsp_rdata;
+  logic                             dma_rsp_err;
+  logic                             dbg_gnt;
+  logic                             dbg_rsp_valid;
+  logic [         63:0]             dbg_rsp_rdata;
+  logic                             dbg_rsp_err;
+  logic [DtcmBanks-1:0][  RawW-1:0] bank_rdata;
+  logic [DtcmBanks-1:0][NumGnt-1:0] bank_gnt;
+  logic [DtcmBanks-1:0]             bank_locked;
+  logic [          4:0]             fix_count;
 
   nd_dtcm dut (
       .clk_i          (clk_i),
@@ -169,11 +169,11 @@ module tb_dtcm_arb
     logic [4:0] owners;
 
     assign owners = {
-      bank_gnt[b][5],
-      bank_gnt[b][4],
-      bank_gnt[b][1],
-      bank_gnt[b][0],
-      bank_gnt[b][2] || bank_gnt[b][3]
+      bank_gnt[b][GntDbg],
+      bank_gnt[b][GntScrub],
+      bank_gnt[b][GntSb],
+      bank_gnt[b][GntDma],
+      bank_gnt[b][GntLd+:NumLslots] != '0
     };
 
     always @* begin
@@ -181,6 +181,59 @@ module tb_dtcm_arb
         assert ((owners & (owners - 5'd1)) == '0);
         if (bank_locked[b]) assert (bank_gnt[b] == '0);
       end
+    end
+
+    // LOAD ROTATION
+    // After slot w wins a conflict the order is w+1, w+2, w. The loads on the first slot's row
+    // share its read.
+    logic [NumLslots-1:0] on_bank;
+    logic [NumLslots-1:0] load_gnt;
+    logic [NumLslots-1:0] expect_gnt;
+    logic [          1:0] first;
+    logic [          1:0] last_q = 2'd2;
+    logic                 rows_differ;
+    logic                 ahead;  // a requester that goes before every load
+
+    for (genvar s = 0; s < NumLslots; s++) begin : g_slot
+      assign on_bank[s] = ld_req[s] && ld_bank[s] == BankW'(b);
+      assign expect_gnt[s] = on_bank[s] && ld_row[s] == ld_row[first];
+    end
+
+    assign load_gnt = bank_gnt[b][GntLd+:NumLslots];
+    assign rows_differ = expect_gnt != on_bank;
+    assign ahead = bank_locked[b] || (dma_req && dma_bank == BankW'(b)) ||
+        (dbg_req && dbg_bank == BankW'(b)) || (sb_req && sb_urgent && sb_bank == BankW'(b));
+
+    always @* begin
+      case (last_q)
+        2'd0: first = on_bank[1] ? 2'd1 : (on_bank[2] ? 2'd2 : 2'd0);
+        2'd1: first = on_bank[2] ? 2'd2 : (on_bank[0] ? 2'd0 : 2'd1);
+        default: first = on_bank[0] ? 2'd0 : (on_bank[1] ? 2'd1 : 2'd2);
+      endcase
+    end
+
+    always @(posedge clk_i) begin
+      if (!rst_ni) begin
+        last_q <= 2'd2;
+      end else if (load_gnt != '0 && rows_differ) begin
+        last_q <= first;
+      end
+    end
+
+    always @* begin
+      if (started && rst_ni) begin
+        if (load_gnt != '0) assert (load_gnt == expect_gnt);
+        if (on_bank != '0 && !ahead) assert (load_gnt != '0);
+        assert (last_q == dut.g_bank[b].last_q);
+        cover (on_bank == '1 && rows_differ && load_gnt == 3'b100);
+        cover (on_bank == '1 && !rows_differ && load_gnt == '1);
+      end
+    end
+  end
+
+  always @* begin
+    if (started && rst_ni) begin
+      assert ((ld_gnt & ~ld_req) == '0);
     end
   end
 

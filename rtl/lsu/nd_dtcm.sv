@@ -54,18 +54,11 @@ module nd_dtcm
     output logic          dbg_rsp_err_o,
 
     // READ DATA AND STATUS
-    output logic [DtcmBanks-1:0][RawW-1:0] bank_rdata_o,
-    output logic [DtcmBanks-1:0][     5:0] bank_gnt_o,     // one bit per Gnt index
-    output logic [DtcmBanks-1:0]           bank_locked_o,
-    output logic [          4:0]           fix_count_o
+    output logic      [DtcmBanks-1:0][RawW-1:0] bank_rdata_o,
+    output bank_gnt_t [DtcmBanks-1:0]           bank_gnt_o,
+    output logic      [DtcmBanks-1:0]           bank_locked_o,
+    output logic      [          4:0]           fix_count_o
 );
-
-  localparam int unsigned GntDma = 0;
-  localparam int unsigned GntSb = 1;
-  localparam int unsigned GntL0 = 2;
-  localparam int unsigned GntL1 = 3;
-  localparam int unsigned GntScrub = 4;
-  localparam int unsigned GntDbg = 5;
 
   // SCRUBBER
   logic               sc_req;
@@ -135,34 +128,83 @@ module nd_dtcm
   assign dbg_rmw   = dbg_we_i && needs_rmw(dbg_strb_i);
 
   // BANK ARBITRATION
-  logic [DtcmBanks-1:0]      rmw_done;
-  logic [DtcmBanks-1:0]      rmw_err;
-  logic [DtcmBanks-1:0][1:0] rmw_fixed;
-  logic [DtcmBanks-1:0]      alt_q;  // L1 goes first on the next load conflict
-  logic [DtcmBanks-1:0]      conflict;
+  logic [DtcmBanks-1:0]                rmw_done;
+  logic [DtcmBanks-1:0]                rmw_err;
+  logic [DtcmBanks-1:0][          1:0] rmw_fixed;
+
+  // Rows are compared pairwise and not against a selected row, so the compare runs beside the
+  // priority pick.
+  logic [NumLslots-1:0][NumLslots-1:0] same_row;
+
+  always_comb begin
+    for (int i = 0; i < NumLslots; i++) begin
+      for (int j = 0; j < NumLslots; j++) begin
+        same_row[i][j] = ld_row_i[i] == ld_row_i[j];
+      end
+    end
+  end
 
   for (genvar b = 0; b < DtcmBanks; b++) begin : g_bank
-    logic            l0;
-    logic            l1;
-    logic            dma;
-    logic            dbg;
-    logic            sb;
-    logic            scrub;
-    logic [     5:0] gnt;
-    logic            op;
-    logic            write;
-    logic            rmw;
-    logic [RowW-1:0] row;
-    logic [    63:0] wdata;
-    logic [     7:0] strb;
+    logic      [NumLslots-1:0] ld;
+    logic      [NumLslots-1:0] ld_win;
+    logic                      dma;
+    logic                      dbg;
+    logic                      sb;
+    logic                      scrub;
+    bank_gnt_t                 gnt;
+    logic                      op;
+    logic                      write;
+    logic                      rmw;
+    logic      [     RowW-1:0] row;
+    logic      [         63:0] wdata;
+    logic      [          7:0] strb;
 
-    assign l0 = ld_req_i[0] && ld_bank_i[0] == BankW'(b);
-    assign l1 = ld_req_i[1] && ld_bank_i[1] == BankW'(b);
+    for (genvar s = 0; s < NumLslots; s++) begin : g_ld
+      assign ld[s] = ld_req_i[s] && ld_bank_i[s] == BankW'(b);
+    end
+
     assign dma = dma_ready && dma_bank == BankW'(b);
     assign dbg = dbg_ready && dbg_bank == BankW'(b);
     assign sb = sb_req_i && sb_bank_i == BankW'(b);
     assign scrub = sc_req && sc_bank == BankW'(b);
-    assign conflict[b] = l0 && l1 && ld_row_i[0] != ld_row_i[1];
+
+    // LOAD PRIORITY
+    // The slot after the last winner goes first and the last winner goes last. Every load on
+    // the winner's row shares its read.
+    logic [LsIdxW-1:0] last_q;  // load slot that won the last conflict
+    logic [LsIdxW-1:0] winner;
+    logic [LsIdxW-1:0] slot;
+    logic              found;
+    logic              conflict;
+
+    always_comb begin
+      winner = last_q;
+      slot   = last_q;
+      found  = 1'b0;
+      for (int i = 0; i < NumLslots; i++) begin
+        slot = (32'(slot) == NumLslots - 1) ? '0 : slot + LsIdxW'(1);
+        if (ld[slot] && !found) begin
+          winner = slot;
+          found  = 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      conflict = 1'b0;
+      for (int s = 0; s < NumLslots; s++) begin
+        ld_win[s] = ld[s] && same_row[s][winner];
+        conflict |= ld[s] && !same_row[s][winner];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        last_q <= LsIdxW'(NumLslots - 1);
+      end else if (conflict && gnt[GntLd+:NumLslots] != '0) begin
+        last_q <= winner;
+      end
+    end
 
     always_comb begin
       gnt = '0;
@@ -174,14 +216,8 @@ module nd_dtcm
         gnt[GntDbg] = 1'b1;
       end else if (sb && sb_urgent_i) begin
         gnt[GntSb] = 1'b1;
-      end else if (l0 || l1) begin
-        if (conflict[b]) begin
-          gnt[GntL0] = !alt_q[b];
-          gnt[GntL1] = alt_q[b];
-        end else begin
-          gnt[GntL0] = l0;
-          gnt[GntL1] = l1;
-        end
+      end else if (ld != '0) begin
+        gnt[GntLd+:NumLslots] = ld_win;
       end else if (dma) begin
         gnt[GntDma] = 1'b1;
       end else if (sb) begin
@@ -198,7 +234,7 @@ module nd_dtcm
       op    = gnt != '0;
       write = 1'b0;
       rmw   = 1'b0;
-      row   = ld_row_i[gnt[GntL1]];
+      row   = ld_row_i[winner];
       wdata = sb_wdata_i;
       strb  = sb_strb_i;
       if (gnt[GntDma]) begin
@@ -251,8 +287,7 @@ module nd_dtcm
     dbg_gnt_o = 1'b0;
     sc_gnt = 1'b0;
     for (int b = 0; b < DtcmBanks; b++) begin
-      ld_gnt_o[0] |= bank_gnt_o[b][GntL0];
-      ld_gnt_o[1] |= bank_gnt_o[b][GntL1];
+      ld_gnt_o |= bank_gnt_o[b][GntLd+:NumLslots];
       sb_gnt_o |= bank_gnt_o[b][GntSb];
       dma_gnt_o |= bank_gnt_o[b][GntDma];
       dbg_gnt_o |= bank_gnt_o[b][GntDbg];
@@ -262,15 +297,9 @@ module nd_dtcm
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      alt_q <= '0;
       dma_lost_q <= '0;
       dbg_lost_q <= '0;
     end else begin
-      for (int b = 0; b < DtcmBanks; b++) begin
-        if (conflict[b] && (bank_gnt_o[b][GntL0] || bank_gnt_o[b][GntL1])) begin
-          alt_q[b] <= !alt_q[b];
-        end
-      end
       if (dma_gnt_o || !dma_ready) begin
         dma_lost_q <= '0;
       end else if (!dma_aged) begin

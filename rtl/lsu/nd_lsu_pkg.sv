@@ -15,6 +15,16 @@ package nd_lsu_pkg;
 
   typedef logic [DwordW-1:0] dword_t;
 
+  // DTCM BANK GRANTS
+  localparam int unsigned GntDma = 0;
+  localparam int unsigned GntSb = 1;
+  localparam int unsigned GntLd = 2;  // load slot l at GntLd + l
+  localparam int unsigned GntScrub = GntLd + NumLslots;
+  localparam int unsigned GntDbg = GntScrub + 1;
+  localparam int unsigned NumGnt = GntDbg + 1;
+
+  typedef logic [NumGnt-1:0] bank_gnt_t;
+
   // pointer-file write carried down the pipeline
   typedef struct packed {
     logic               valid;

@@ -63,11 +63,12 @@ module nd_mem
   logic                                                 stall_c;
 
   logic     [DtcmBanks-1:0][     RawW-1:0]              bank_rdata;
-  logic     [DtcmBanks-1:0][          5:0]              bank_gnt;
+  logic     [DtcmBanks-1:0][   NumGnt-1:0]              bank_gnt;
   logic     [DtcmBanks-1:0]                             bank_locked;
 
   // CROSS-SLOT CHECKS AT E1
-  assign both_ext = ext_e1[0] && ext_e1[1];
+  // Every external access of a bundle with more than one takes the access exception.
+  assign both_ext = !$onehot0(ext_e1);
   assign withdraw = stall_c || slot_wait != '0;
 
   // A load is held while an older DTCM store to the same bytes is still between E2 and W.
@@ -223,7 +224,13 @@ module nd_mem
   logic             dbg_wait_sb;
   logic             ext_wait_sb;
 
-  assign need_c = 2'(c_store[0].valid) + 2'(c_store[1].valid);
+  always_comb begin
+    need_c = '0;
+    for (int k = 0; k < NumLslots; k++) begin
+      need_c = need_c + 2'(c_store[k].valid);
+    end
+  end
+
   assign load_wait_sb = (sb_hit & ~sb_cover) != '0;
 
   nd_stbuf u_stbuf (
@@ -341,17 +348,27 @@ module nd_mem
     ExtDone
   } ext_state_e;
 
-  ext_state_e ext_state_q;
-  logic       ext_slot_q;
-  logic       ext_dropped_q;  // the bundle was flushed with its access outstanding
-  logic       ext_any;
-  logic       ext_slot;
-  logic       w_stores;
-  logic       ext_go;
-  logic       ext_pending;
+  ext_state_e              ext_state_q;
+  logic       [LsIdxW-1:0] ext_slot_q;
+  logic                    ext_dropped_q;  // the bundle was flushed with its access outstanding
+  logic                    ext_any;
+  logic       [LsIdxW-1:0] ext_slot;
+  logic                    w_stores;
+  logic                    ext_go;
+  logic                    ext_pending;
 
   assign ext_any = c_ext != '0;
-  assign ext_slot = !c_ext[0];
+
+  // lowest slot with an access
+  always_comb begin
+    ext_slot = '0;
+    for (int k = NumLslots - 1; k >= 0; k--) begin
+      if (c_ext[k]) begin
+        ext_slot = LsIdxW'(k);
+      end
+    end
+  end
+
   assign w_stores = w_ins != '0;
   // A drain that fails in this cycle turns into a machine check on the waiting
   // bundle one cycle later, so the access must not leave before that.
@@ -363,7 +380,7 @@ module nd_mem
   always_ff @(posedge clk_i) begin
     if (!core_rst_ni) begin
       ext_state_q <= ExtIdle;
-      ext_slot_q <= 1'b0;
+      ext_slot_q <= '0;
       ext_dropped_q <= 1'b0;
     end else begin
       unique case (ext_state_q)

@@ -37,5 +37,5 @@ bind nd_mem nd_mem_checker u_checker (
     .ext_idle     (ext.idle),
     .fix_req      (fix_req),
     .dbg_ptr_req  (lsu.dbg_ptr_req),
-    .upd_w        ({upd_w[1].valid, upd_w[0].valid})
+    .upd_w        ({upd_w[2].valid, upd_w[1].valid, upd_w[0].valid})
 );

@@ -12,7 +12,7 @@ module nd_mem_checker
 ) (
     input logic                           clk_i,
     input logic                           rst_ni,
-    input logic [DtcmBanks-1:0][     5:0] bank_gnt,
+    input logic [DtcmBanks-1:0][GntDbg:0] bank_gnt,
     input logic [DtcmBanks-1:0]           bank_locked,
     input logic [NumLslots-1:0]           ld_req,
     input logic [NumLslots-1:0]           ld_gnt,
@@ -50,13 +50,6 @@ module nd_mem_checker
     input logic [NumLslots-1:0]           upd_w
 );
 
-  localparam int unsigned GntDma = 0;
-  localparam int unsigned GntSb = 1;
-  localparam int unsigned GntL0 = 2;
-  localparam int unsigned GntL1 = 3;
-  localparam int unsigned GntScrub = 4;
-  localparam int unsigned GntDbg = 5;
-
   // ONE GRANT PER BANK
   for (genvar b = 0; b < DtcmBanks; b++) begin : g_bank
     logic [4:0] owners;
@@ -66,16 +59,20 @@ module nd_mem_checker
       bank_gnt[b][GntDma],
       bank_gnt[b][GntSb],
       bank_gnt[b][GntScrub],
-      bank_gnt[b][GntL0] || bank_gnt[b][GntL1]
+      bank_gnt[b][GntLd+:NumLslots] != '0
     };
 
     a_one_owner :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(owners));
 
-    // Two loads share a grant only when they read the same row.
-    a_shared_row :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        bank_gnt[b][GntL0] && bank_gnt[b][GntL1] |-> ld_row[0] == ld_row[1]);
+    // Loads share a grant only when they read the same row.
+    for (genvar i = 0; i < NumLslots; i++) begin : g_first
+      for (genvar j = i + 1; j < NumLslots; j++) begin : g_second
+        a_shared_row :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            bank_gnt[b][GntLd+i] && bank_gnt[b][GntLd+j] |-> ld_row[i] == ld_row[j]);
+      end
+    end
 
     // ATOMIC READ-MODIFY-WRITE
     a_locked_idle :
@@ -117,9 +114,12 @@ module nd_mem_checker
 
   // NO WRITE LOST
   // A store reaching W always finds room, because C was held until it would.
+  int unsigned w_stores;
+
+  assign w_stores = $countones(w_ins);
+
   a_sb_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(sb_count) + 32'(w_ins[0]) + 32'(w_ins[1]) <= SbEntries);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(sb_count) + w_stores <= SbEntries);
 
   a_issue_then_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ext_issued |=> ext_req);

@@ -31,7 +31,7 @@ module nd_stbuf
     output logic   dbg_hit_o,
 
     // ROOM AND URGENCY
-    input  logic [1:0] need_c_i,      // entries the bundle at C will take
+    input  logic [1:0] need_c_i,      // entries the bundle at C will take, up to three
     output logic       room_stall_o,
     input  logic       load_wait_i,
     input  logic       dma_wait_i,
@@ -73,22 +73,30 @@ module nd_stbuf
     return merged;
   endfunction
 
-  // COMBINE THE TWO STORES OF ONE BUNDLE
-  // L1 comes second in program order, so its bytes win.
+  // COMBINE THE STORES OF ONE BUNDLE
+  // Stores to one doubleword fold into the highest of their slots, lowest slot first, so the
+  // highest slot's byte is kept.
   logic   [NumLslots-1:0]       ins;
   dword_t [NumLslots-1:0]       ins_dword;
   logic   [NumLslots-1:0][63:0] ins_data;
   logic   [NumLslots-1:0][ 7:0] ins_strb;
 
   always_comb begin
-    ins       = ins_i;
     ins_dword = ins_dword_i;
-    ins_data  = ins_data_i;
-    ins_strb  = ins_strb_i;
-    if (ins_i[0] && ins_i[1] && ins_dword_i[0] == ins_dword_i[1]) begin
-      ins[0]      = 1'b0;
-      ins_data[1] = merge_bytes(ins_data_i[0], ins_data_i[1], ins_strb_i[1]);
-      ins_strb[1] = ins_strb_i[0] | ins_strb_i[1];
+    for (int k = 0; k < NumLslots; k++) begin
+      ins[k] = ins_i[k];
+      ins_data[k] = '0;
+      ins_strb[k] = '0;
+      for (int j = 0; j < NumLslots; j++) begin
+        if (ins_i[j] && ins_dword_i[j] == ins_dword_i[k]) begin
+          if (j > k) begin
+            ins[k] = 1'b0;
+          end else begin
+            ins_data[k] = merge_bytes(ins_data[k], ins_data_i[j], ins_strb_i[j]);
+            ins_strb[k] = ins_strb[k] | ins_strb_i[j];
+          end
+        end
+      end
     end
   end
 
@@ -154,10 +162,19 @@ module nd_stbuf
   end
 
   // ROOM FOR THE BUNDLE AT C
-  logic [SbIdxW:0] w_takes;
+  // The stores at W are counted before their merges, which can only leave more room.
+  localparam int unsigned RoomW = SbIdxW + 2;
 
-  assign w_takes = (SbIdxW + 1)'(ins[0]) + (SbIdxW + 1)'(ins[1]);
-  assign room_stall_o = {1'b0, need_c_i} + count_q + w_takes > (SbIdxW + 1)'(SbEntries);
+  logic [RoomW-1:0] room_need;
+
+  always_comb begin
+    room_need = RoomW'(need_c_i) + RoomW'(count_q);
+    for (int k = 0; k < NumLslots; k++) begin
+      room_need = room_need + RoomW'(ins[k]);
+    end
+  end
+
+  assign room_stall_o = room_need > RoomW'(SbEntries);
 
   // LOOKUPS
   for (genvar k = 0; k < NumLslots; k++) begin : g_query
