@@ -3,12 +3,13 @@ module tb_banks;
   import nd_pkg::*;
   import nd_lsu_pkg::*;
 
-  localparam int unsigned Requesters = 5;
+  localparam int unsigned Requesters = 6;
   localparam int unsigned L0 = 0;
   localparam int unsigned L1 = 1;
-  localparam int unsigned Dma = 2;
-  localparam int unsigned Store = 3;
-  localparam int unsigned Debug = 4;
+  localparam int unsigned L2 = 2;
+  localparam int unsigned Dma = 3;
+  localparam int unsigned Store = 4;
+  localparam int unsigned Debug = 5;
   localparam int unsigned Timeout = 200;
 
   // CLOCK, RESET AND DUT
@@ -85,7 +86,7 @@ module tb_banks;
       .fix_count_o    ()
   );
 
-  assign granted = {dbg_gnt, sb_gnt, dma_gnt, ld_gnt[1], ld_gnt[0]};
+  assign granted = {dbg_gnt, sb_gnt, dma_gnt, ld_gnt};
 
   for (genvar s = 0; s < NumLslots; s++) begin : g_load
     assign ld_req[s]  = pending[s] != 0;
@@ -104,12 +105,61 @@ module tb_banks;
     end
   end
 
+  // LOAD ORDER REFERENCE
+  // Loads on one row share a read. On a bank where the loads read different rows, the slot
+  // after the last winner goes first and the winner goes last, and only such a conflict
+  // moves the turn. Whenever the loads get a bank, the granted set must be the first load and
+  // the loads on its row.
+  int unsigned last_winner[DtcmBanks];
+  int unsigned order_errors = 0;
+  int unsigned order_checks = 0;
+  int unsigned turns_moved = 0;
+
+  function automatic int unsigned first_load(int unsigned which_bank,
+                                             logic [NumLslots-1:0] on_bank);
+    int unsigned slot;
+    slot = last_winner[which_bank];
+    for (int i = 0; i < NumLslots; i++) begin
+      slot = (slot + 1) % NumLslots;
+      if (on_bank[slot]) return slot;
+    end
+    return last_winner[which_bank];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < DtcmBanks; b++) last_winner[b] = NumLslots - 1;
+    end else begin
+      for (int b = 0; b < DtcmBanks; b++) begin
+        logic        [NumLslots-1:0] on_bank;
+        logic        [NumLslots-1:0] expected;
+        int unsigned                 first;
+        for (int s = 0; s < NumLslots; s++) on_bank[s] = ld_req[s] && ld_bank[s] == BankW'(b);
+        if (on_bank != '0 && (ld_gnt & on_bank) != '0) begin
+          first = first_load(b, on_bank);
+          for (int s = 0; s < NumLslots; s++)
+          expected[s] = on_bank[s] && ld_row[s] == ld_row[first];
+          order_checks++;
+          if ((ld_gnt & on_bank) != expected) begin
+            order_errors++;
+            $display("ERROR bank %0d load grants %b, expected %b", b, ld_gnt & on_bank, expected);
+          end
+          if (expected != on_bank) begin
+            last_winner[b] = first;
+            turns_moved++;
+          end
+        end
+      end
+    end
+  end
+
   // CHECKS
   int unsigned errors = 0;
   int unsigned cases_passed = 0;
   int unsigned cases_failed = 0;
   int unsigned case_errors = 0;
   int unsigned case_start = 0;
+  int unsigned case_order_errors = 0;
 
   function automatic void expect_count(string what, longint unsigned seen, longint unsigned low,
                                        longint unsigned high);
@@ -134,7 +184,8 @@ module tb_banks;
     dut.u_tight_monitor.clear();
     for (int r = 0; r < Requesters; r++) first_grant[r] = 0;
     case_start = cycle;
-    counting   = 1'b1;
+    case_order_errors = order_errors;
+    counting = 1'b1;
   endtask
 
   task automatic request(int unsigned who, int unsigned which_bank, int unsigned first_row,
@@ -164,6 +215,7 @@ module tb_banks;
   endtask
 
   task automatic end_case();
+    expect_exact("load grants against the reference order", order_errors - case_order_errors, 0);
     if (case_errors == 0) cases_passed++;
     else cases_failed++;
     sb_urgent = 1'b0;
@@ -219,6 +271,68 @@ module tb_banks;
     expect_core(0, 0, 0, 0, 0, 0);
     expect_exact("cycles between the two load grants", first_grant[L0] - first_grant[L1], 0);
     end_case();
+
+    // Three loads of one row share one read.
+    start_case("three loads of one bundle to one row");
+    request(L0, 3, 12, 1);
+    request(L1, 3, 12, 1);
+    request(L2, 3, 12, 1);
+    run_case();
+    expect_core(0, 0, 0, 0, 0, 0);
+    expect_exact("L1 grant after the L0 grant", first_grant[L1] - first_grant[L0], 0);
+    expect_exact("L2 grant after the L0 grant", first_grant[L2] - first_grant[L0], 0);
+    end_case();
+
+    // Three loads of one bundle to three banks go in one cycle.
+    start_case("three loads of one bundle to three banks");
+    request(L0, 1, 20, 1);
+    request(L1, 2, 21, 1);
+    request(L2, 5, 22, 1);
+    run_case();
+    expect_core(0, 0, 0, 0, 0, 0);
+    expect_exact("L1 grant after the L0 grant", first_grant[L1] - first_grant[L0], 0);
+    expect_exact("L2 grant after the L0 grant", first_grant[L2] - first_grant[L0], 0);
+    end_case();
+
+    // L0 and L2 read one row and share a read, and L1 takes its turn before or after them.
+    start_case("two loads on one row and one on another");
+    begin
+      int unsigned l1_first;
+      l1_first = first_load(6, 3'b111) == L1;
+      request(L0, 6, 30, 1);
+      request(L1, 6, 31, 1);
+      request(L2, 6, 30, 1);
+      run_case();
+      expect_exact("L2 grant beside the L0 grant", first_grant[L2] - first_grant[L0], 0);
+      expect_exact("cycles between the two reads",
+                   first_grant[L0] > first_grant[L1] ?
+                       first_grant[L0] - first_grant[L1] : first_grant[L1] - first_grant[L0],
+                   1);
+      expect_exact("L1 before the shared read", first_grant[L1] < first_grant[L0], l1_first);
+    end
+    end_case();
+
+    // Three loads to one bank and three rows go one per cycle, starting after the winner of
+    // the last conflict there, so the first slot changes from round to round.
+    for (int round = 0; round < 6; round++) begin
+      int unsigned order [NumLslots];
+      int unsigned l0_l1;
+      start_case($sformatf("three loads of one bundle to one bank, round %0d", round));
+      order[0] = first_load(4, 3'b111);
+      order[1] = (order[0] + 1) % NumLslots;
+      order[2] = (order[0] + 2) % NumLslots;
+      l0_l1 = order[0] == L2 ? 2 : 1;
+      request(L0, 4, 40 + 3 * round, 1);
+      request(L1, 4, 41 + 3 * round, 1);
+      request(L2, 4, 42 + 3 * round, 1);
+      run_case();
+      expect_core(l0_l1, 0, 0, 0, 0, 0);
+      for (int k = 1; k < NumLslots; k++) begin
+        expect_exact($sformatf("grant of turn %0d after turn %0d", k, k - 1),
+                     first_grant[order[k]] - first_grant[order[k-1]], 1);
+      end
+      end_case();
+    end
 
     // A load goes before the DMA, which waits one cycle.
     start_case("a DMA write to the bank a load reads");
@@ -327,6 +441,13 @@ module tb_banks;
     expect_count("scrubber grants", dut.u_bank_monitor.counts.scrub_grants, 41, 43);
     end_case();
 
+    // The reference must have seen load grants and moved the turn, or it checked nothing.
+    if (order_checks == 0 || turns_moved == 0) begin
+      $display("ERROR load order reference idle: %0d checks, %0d turns", order_checks, turns_moved);
+      cases_failed++;
+    end
+    $display("load order: %0d checks, %0d turns moved, %0d errors", order_checks, turns_moved,
+             order_errors);
     $display("%0d passed, %0d failed", cases_passed, cases_failed);
     if (cases_failed != 0) $error("tb_banks: %0d cases failed", cases_failed);
     $finish;
