@@ -60,16 +60,16 @@ module tb_dtcm;
 
   // BUNDLES
   typedef struct packed {
-    logic                     valid;
-    logic [31:0]              id;
-    lop_t [1:0]               op;
-    logic [1:0][63:0]         wdata;
-    cause_e                   expect_cause;
-    mcause_e                  expect_mcause;
-    logic [1:0][63:0]         res;
-    logic [1:0][63:0]         res_e4;
-    logic [1:0]               rdy;
-    logic [1:0][NumWatch-1:0] watch;          // c_watch seen at C
+    logic                               valid;
+    logic [31:0]                        id;
+    lop_t [NumLslots-1:0]               op;
+    logic [NumLslots-1:0][63:0]         wdata;
+    cause_e                             expect_cause;
+    mcause_e                            expect_mcause;
+    logic [NumLslots-1:0][63:0]         res;
+    logic [NumLslots-1:0][63:0]         res_e4;
+    logic [NumLslots-1:0]               rdy;
+    logic [NumLslots-1:0][NumWatch-1:0] watch;          // c_watch seen at C
   } bundle_t;
 
   bundle_t prog_q[$];
@@ -97,7 +97,7 @@ module tb_dtcm;
   int unsigned cycle_count = 0;
   int unsigned locked_cycles = 0;
   int unsigned shared_reads = 0;
-  int unsigned load_wait[2] = '{0, 0};
+  int unsigned load_wait[NumLslots] = '{default: 0};
   int unsigned dma_wait = 0;
   int unsigned max_load_wait = 0;
   int unsigned max_dma_wait = 0;
@@ -182,7 +182,8 @@ module tb_dtcm;
   endfunction
 
   function automatic bundle_t bundle(lop_t op0, lop_t op1, logic [63:0] data0 = 64'h0,
-                                     logic [63:0] data1 = 64'h0);
+                                     logic [63:0] data1 = 64'h0, lop_t op2 = '0,
+                                     logic [63:0] data2 = 64'h0);
     bundle_t b;
     b = '0;
     b.valid = 1'b1;
@@ -190,6 +191,8 @@ module tb_dtcm;
     b.op[1] = op1;
     b.wdata[0] = data0;
     b.wdata[1] = data1;
+    b.op[2] = op2;
+    b.wdata[2] = data2;
     b.expect_cause = CauseNone;
     b.expect_mcause = McNone;
     return b;
@@ -301,16 +304,16 @@ module tb_dtcm;
   endfunction
 
   function automatic void apply_ptrs(bundle_t b, ref logic [31:0] ptrs[32]);
-    eff_t e[2];
-    for (int s = 0; s < 2; s++) e[s] = effect(b.op[s], b.wdata[s], ptrs);
-    for (int s = 0; s < 2; s++) begin
+    eff_t e[NumLslots];
+    for (int s = 0; s < NumLslots; s++) e[s] = effect(b.op[s], b.wdata[s], ptrs);
+    for (int s = 0; s < NumLslots; s++) begin
       if (e[s].upd) ptrs[e[s].upd_reg] = e[s].upd_data;
     end
   endfunction
 
   // WATCHPOINT MATCHES OF A COMMITTING BUNDLE
-  function automatic void check_watch(bundle_t b, eff_t e[2]);
-    for (int s = 0; s < 2; s++) begin
+  function automatic void check_watch(bundle_t b, eff_t e[NumLslots]);
+    for (int s = 0; s < NumLslots; s++) begin
       for (int w = 0; w < NumWatch; w++) begin
         logic kind_ok;
         logic expect_hit;
@@ -335,16 +338,16 @@ module tb_dtcm;
 
   // COMMIT OF ONE BUNDLE AT W
   task automatic model_commit(bundle_t b);
-    eff_t e[2];
+    eff_t e[NumLslots];
     logic [63:0] expect_value;
     logic [63:0] lanes;
     logic [7:0] strb;
     committed++;
     check(b.expect_cause == CauseNone, $sformatf("bundle %0d committed, a trap was expected", b.id
           ));
-    for (int s = 0; s < 2; s++) e[s] = effect(b.op[s], b.wdata[s], m_ptr);
+    for (int s = 0; s < NumLslots; s++) e[s] = effect(b.op[s], b.wdata[s], m_ptr);
     if (watch_check) check_watch(b, e);
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumLslots; s++) begin
       lop_t op;
       op = b.op[s];
       // loads and PGET
@@ -414,9 +417,9 @@ module tb_dtcm;
         check(!lsu.w_ptr[s].valid, $sformatf("bundle %0d L%0d unexpected pointer write", b.id, s));
       end
     end
-    // L0 first, so L1 keeps a byte both store. A partial store onto a half with an
-    // uncorrectable error is dropped whole and reported.
-    for (int s = 0; s < 2; s++) begin
+    // Slot order, so the highest slot keeps a byte that several store. A partial store onto a
+    // half with an uncorrectable error is dropped whole and reported.
+    for (int s = 0; s < NumLslots; s++) begin
       if (b.op[s].valid && b.op[s].opcode == OpSt) begin
         int unsigned dword;
         logic [1:0] bad;
@@ -443,7 +446,7 @@ module tb_dtcm;
         end
       end
     end
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumLslots; s++) begin
       if (e[s].upd) m_ptr[e[s].upd_reg] = e[s].upd_data;
     end
   endtask
@@ -463,17 +466,19 @@ module tb_dtcm;
   endfunction
 
   logic flush;
-  assign flush = c_b.valid && (lsu.exc_c[0].valid || lsu.exc_c[1].valid);
+  always_comb begin
+    flush = 1'b0;
+    for (int s = 0; s < NumLslots; s++) flush |= c_b.valid && lsu.exc_c[s].valid;
+  end
 
+  // The highest-ranked cause wins, and among equal causes the lowest slot.
   task automatic take_trap(bundle_t b);
     exc_t win;
-    win = lsu.exc_c[0].valid ? lsu.exc_c[0] : lsu.exc_c[1];
-    if (lsu.exc_c[0].valid && lsu.exc_c[1].valid && rank(
-            lsu.exc_c[1].cause
-        ) < rank(
-            lsu.exc_c[0].cause
-        )) begin
-      win = lsu.exc_c[1];
+    win = '0;
+    for (int s = 0; s < NumLslots; s++) begin
+      if (lsu.exc_c[s].valid && (!win.valid || rank(lsu.exc_c[s].cause) < rank(win.cause))) begin
+        win = lsu.exc_c[s];
+      end
     end
     traps++;
     last_cause  = win.cause;
@@ -1047,12 +1052,18 @@ module tb_dtcm;
       if (lsu.stall_c && !lsu.c_ext_pending) room_stall_cycles++;
       if (dut.g_lslot[0].u_lsu.take_fwd) forwarded_loads++;
       if (dut.g_lslot[1].u_lsu.take_fwd) forwarded_loads++;
+      if (dut.g_lslot[2].u_lsu.take_fwd) forwarded_loads++;
       if (dut.g_lslot[0].u_lsu.e1_late_q != '0) late_pointer_reads++;
       if (dut.g_lslot[1].u_lsu.e1_late_q != '0) late_pointer_reads++;
+      if (dut.g_lslot[2].u_lsu.e1_late_q != '0) late_pointer_reads++;
       if (dma.gnt && dut.u_dtcm.dma_aged) aged_dma_grants++;
       if (dut.bank_locked != '0) locked_cycles++;
-      if (dut.ld_gnt == 2'b11 && dut.ld_bank[0] == dut.ld_bank[1]) shared_reads++;
-      for (int s = 0; s < 2; s++) begin
+      for (int i = 0; i < NumLslots; i++) begin
+        for (int j = i + 1; j < NumLslots; j++) begin
+          if (dut.ld_gnt[i] && dut.ld_gnt[j] && dut.ld_bank[i] == dut.ld_bank[j]) shared_reads++;
+        end
+      end
+      for (int s = 0; s < NumLslots; s++) begin
         load_wait[s] = (dut.ld_req[s] && !dut.ld_gnt[s]) ? load_wait[s] + 1 : 0;
         if (load_wait[s] > max_load_wait) max_load_wait = load_wait[s];
       end
@@ -1280,12 +1291,12 @@ module tb_dtcm;
   endfunction
 
   function automatic bundle_t random_bundle(int unsigned ext_pct);
-    lop_t op[2];
+    lop_t op[NumLslots];
     logic [7:0] used_ptrs;
     logic ext_slot_used;
     used_ptrs = '0;
     ext_slot_used = 1'b0;
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumLslots; s++) begin
       int unsigned kind = $urandom_range(99);
       if (kind < 75) begin
         op[s] = random_mem_op(!ext_slot_used && $urandom_range(99) < ext_pct, used_ptrs);
@@ -1309,14 +1320,25 @@ module tb_dtcm;
     // M0 is written at W; an indexed access in the same bundle still reads the old value, which
     // is aligned as well, so nothing more is needed here.
     return bundle(
-        op[0], op[1], {$urandom, $urandom}, {32'h0, 32'(8 * $urandom_range(RegionBytes / 8 - 1))}
+        op[0],
+        op[1],
+        {
+          $urandom, $urandom
+        },
+        {
+          32'h0, 32'(8 * $urandom_range(RegionBytes / 8 - 1))
+        },
+        op[2],
+        {
+          $urandom, $urandom
+        }
     );
   endfunction
 
   // PSET takes its value from the store-data bus, so slot data must be a legal M0 when it is
-  // the PSET; random_bundle puts an aligned value into slot 1 and slot 0 is fixed up here.
+  // the PSET; random_bundle puts an aligned value into slot 1 and the others are fixed up here.
   function automatic bundle_t legal_pset(bundle_t b);
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumLslots; s++) begin
       if (b.op[s].valid && b.op[s].opcode == OpPset) begin
         b.wdata[s] = {32'h0, 32'(8 * $urandom_range(RegionBytes / 8 - 1))};
       end
@@ -1866,6 +1888,195 @@ module tb_dtcm;
     run_case("external access ordering against the store buffer", errors_at_start);
   endtask
 
+  // THREE LOAD-STORE SLOTS
+  function automatic lop_t st_b(lsize_e size, logic [15:0] offset);
+    return op_mem(OpSt, size, 1'b0, 3'd1, AmOffset, offset, 3'd0, 1'b0);
+  endfunction
+
+  function automatic lop_t ld_b(lsize_e size, logic uns, logic [15:0] offset);
+    return op_mem(OpLd, size, uns, 3'd1, AmOffset, offset, 3'd0, 1'b0);
+  endfunction
+
+  function automatic lop_t ext_op(lop_e opcode, logic [15:0] offset);
+    return op_mem(opcode, SizeW, 1'b0, 3'd2, AmOffset, offset, 3'd0, 1'b0);
+  endfunction
+
+  task automatic case_three_slots();
+    int unsigned errors_at_start = errors;
+    int unsigned shared_before;
+    int unsigned stalls_before;
+    int unsigned requests;
+    int unsigned traps_before;
+    bubble_pct = 0;
+    setup_pointers();
+
+    // one byte stored by all three slots of a bundle, the highest slot's byte is kept
+    push_bundle(bundle(
+                st_b(
+                    SizeW, 16'h130
+                ),
+                st_b(
+                    SizeH, 16'h132
+                ),
+                64'h1111_1111,
+                64'h2222,
+                st_b(
+                    SizeB, 16'h133
+                ),
+                64'h33
+                ));
+    push_bundle(bundle(
+                st_b(
+                    SizeD, 16'h138
+                ),
+                st_b(
+                    SizeB, 16'h138
+                ),
+                64'h0807_0605_0403_0201,
+                64'h99,
+                st_b(
+                    SizeB, 16'h138
+                ),
+                64'haa
+                ));
+    push_bundle(
+        bundle(
+        st_b(SizeB, 16'h141), st_b(SizeH, 16'h148), 64'h5a, 64'h6b6b, st_b(SizeB, 16'h141), 64'h7c
+        ));
+    // a load beside two stores of its byte reads the old value
+    push_bundle(bundle(
+                st_b(
+                    SizeB, 16'h130
+                ),
+                ld_b(
+                    SizeW, 1'b1, 16'h130
+                ),
+                64'hee,
+                64'h0,
+                st_b(
+                    SizeB, 16'h131
+                ),
+                64'hdd
+                ));
+    wait_idle("three stores");
+
+    // three narrow stores to three doublewords per bundle drain by read-modify-write, so the
+    // bundle at C waits for room
+    stalls_before = room_stall_cycles;
+    for (int k = 0; k < 8; k++) begin
+      push_bundle(bundle(
+                  st_b(
+                      SizeB, 16'(16'h180 + 8 * k)
+                  ),
+                  st_b(
+                      SizeB, 16'(16'h1c0 + 8 * k + 1)
+                  ),
+                  64'(k + 1),
+                  64'(k + 17),
+                  st_b(
+                      SizeH, 16'(16'h200 + 8 * k + 2)
+                  ),
+                  64'(k + 33)
+                  ));
+    end
+    wait_idle("three stores per bundle");
+    check(room_stall_cycles > stalls_before, "three stores per bundle never waited for room");
+
+    // three loads of one doubleword share a read, of one bank take turns, of three banks go
+    // together
+    shared_before = shared_reads;
+    push_bundle(bundle(
+                ld_b(
+                    SizeB, 1'b1, 16'h130
+                ),
+                ld_b(
+                    SizeH, 1'b0, 16'h132
+                ),
+                64'h0,
+                64'h0,
+                ld_b(
+                    SizeW, 1'b0, 16'h134)
+                ));
+    push_bundle(bundle(
+                ld_b(
+                    SizeD, 1'b0, 16'h130
+                ),
+                ld_b(
+                    SizeD, 1'b0, 16'h170
+                ),
+                64'h0,
+                64'h0,
+                ld_b(
+                    SizeD, 1'b0, 16'h1b0)
+                ));
+    push_bundle(bundle(
+                ld_b(
+                    SizeD, 1'b0, 16'h138
+                ),
+                ld_b(
+                    SizeD, 1'b0, 16'h140
+                ),
+                64'h0,
+                64'h0,
+                ld_b(
+                    SizeD, 1'b0, 16'h148)
+                ));
+    push_bundle(bundle(
+                ld_b(
+                    SizeW, 1'b0, 16'h180
+                ),
+                ld_b(
+                    SizeW, 1'b0, 16'h1c0
+                ),
+                64'h0,
+                64'h0,
+                ld_b(
+                    SizeW, 1'b0, 16'h180)
+                ));
+    for (int k = 0; k < 8; k++) begin
+      push_bundle(bundle(
+                  ld_b(
+                      SizeD, 1'b0, 16'(16'h180 + 8 * k)
+                  ),
+                  ld_b(
+                      SizeD, 1'b0, 16'(16'h1c0 + 8 * k)
+                  ),
+                  64'h0,
+                  64'h0,
+                  ld_b(
+                      SizeD, 1'b0, 16'(16'h200 + 8 * k))
+                  ));
+    end
+    wait_idle("three loads");
+    check(shared_reads > shared_before, "three loads of one doubleword shared no read");
+
+    // an external access from L2 alone, then two and three in one bundle
+    push_bundle(bundle(op_nop(), op_nop(), 64'h0, 64'h0, ext_op(OpSt, 16'h20), 64'h1234_5678));
+    push_bundle(bundle(ld_b(SizeW, 1'b0, 16'h130), op_nop(), 64'h0, 64'h0, ext_op(OpLd, 16'h20)));
+    wait_idle("external from L2");
+    requests = ext_requests;
+    traps_before = traps;
+    push_bundle(bundle(op_nop(), ext_op(OpLd, 16'h40), 64'h0, 64'h0, ext_op(OpSt, 16'h44), 64'h0));
+    prog_q[$].expect_cause = CauseAccess;
+    push_bundle(bundle(op_nop(), op_nop()));
+    wait_idle("two external in L1 and L2");
+    check(traps == traps_before + 1 && last_tval == ExtBase + 32'h40, $sformatf(
+          "L1 and L2 external: %0d traps, tval %h", traps - traps_before, last_tval));
+    traps_before = traps;
+    push_bundle(bundle(
+                ext_op(OpLd, 16'h50), ext_op(OpSt, 16'h54), 64'h0, 64'h0, ext_op(OpLd, 16'h58)));
+    prog_q[$].expect_cause = CauseAccess;
+    push_bundle(bundle(op_nop(), op_nop()));
+    wait_idle("three external");
+    check(traps == traps_before + 1 && last_tval == ExtBase + 32'h50, $sformatf(
+          "three external: %0d traps, tval %h", traps - traps_before, last_tval));
+    check(ext_requests == requests, "a bundle with several external accesses reached the bus");
+
+    check_image("three slots", 1'b0);
+    run_case("three load-store slots: one byte stored three times, shared and turned loads",
+             errors_at_start);
+  endtask
+
   task automatic case_streams();
     int unsigned errors_at_start = errors;
     bubble_pct = 0;
@@ -2321,7 +2532,7 @@ module tb_dtcm;
     check(watch_hits > 20 && watch_misses > 20, $sformatf(
           "watch traffic too narrow: %0d hits, %0d misses", watch_hits, watch_misses));
     $display("%0t   watch: %0d hits, %0d misses", $time, watch_hits, watch_misses);
-    run_case("watchpoint matches of loads and stores in both slots", errors_at_start);
+    run_case("watchpoint matches of loads and stores in every slot", errors_at_start);
   endtask
 
   // DEBUG ACCESS TO THE POINTER FILE
@@ -2531,6 +2742,7 @@ module tb_dtcm;
     case_scrub_walk();
     case_agu();
     case_ext_order();
+    case_three_slots();
     case_exceptions();
     case_watch();
     case_dbg_ptr();
