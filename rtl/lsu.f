@@ -1,6 +1,7 @@
 lsu/nd_lsu_pkg.sv
 lsu/nd_agu.sv
-lsu/nd_agu_check.sv
+lsu/nd_lsu_gen_decode.sv
+lsu/nd_lsu_gen_ops.sv
 lsu/nd_ptrfile.sv
 lsu/nd_lsu.sv
 lsu/nd_stbuf.sv

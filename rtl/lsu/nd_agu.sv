@@ -17,7 +17,8 @@ module nd_agu
   logic [  AddrW-1:0] sum_plus_len;
   logic [  AddrW-1:0] wrapped;
   logic [  AddrW-1:0] address;
-  logic [2*AddrW-1:0] result;
+  // Fault injection forces this net, so it stays a named net at the output.
+  wire  [2*AddrW-1:0] result;
 
   // The wrap candidates are three-operand sums next to the plain sum, so only the compare and
   // a mux follow the adders.
@@ -40,7 +41,6 @@ module nd_agu
 
   assign address  = (amode_i == AmOffset || amode_i == AmIndex) ? sum : ptr_i;
 
-  // Fault injection forces this net, so it must stay a named net at the output.
   assign result   = {wrapped, address};
   assign result_o = result;
 

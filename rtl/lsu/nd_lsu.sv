@@ -4,7 +4,6 @@ module nd_lsu
   import nd_lsu_pkg::*;
   import nd_mpu_pkg::mpu_cfg_t;
   import nd_mpu_pkg::GranuleLsb;
-  import nd_mpu_pkg::GranuleW;
   import nd_mpu_pkg::AccRead;
   import nd_mpu_pkg::AccWrite;
 (
@@ -33,7 +32,28 @@ module nd_lsu
     input  logic [PtrPorts-1:0][  AddrW-1:0] rd_data_i,
     input  logic [PtrPorts-1:0]              rd_bad_i,
     input  logic [PtrPorts-1:0]              rd_late_i,
-    input  logic [PtrPorts-1:0]              rd_late_slot_i,
+    input  logic [PtrPorts-1:0][ LsIdxW-1:0] rd_late_slot_i,
+
+    // CHECKER AT R, FOR THE ACCESS OF checked_slot
+    input  logic [    SylW-1:0]              chk_syl_i,
+    output logic [PtrPorts-1:0][PtrRegW-1:0] chk_rd_reg_o,
+    output logic [PtrPorts-1:0]              chk_rd_used_o,
+    input  logic [PtrPorts-1:0][  AddrW-1:0] chk_rd_data_i,
+    input  logic [PtrPorts-1:0]              chk_rd_bad_i,
+    input  logic [PtrPorts-1:0]              chk_rd_late_i,
+    input  logic [PtrPorts-1:0][ LsIdxW-1:0] chk_rd_late_slot_i,
+
+    // GENERATORS
+    output logic        [GenValueW-1:0] agu_result_o,
+    output logic        [GenValueW-1:0] chk_result_o,    // access of checked_slot
+    output logic                        chk_bad_o,
+    input  logic        [GenValueW-1:0] chk_result_i,    // this access, from chk_slot
+    input  logic                        chk_bad_i,
+    input  logic                        third_agu_i,
+    input  logic                        third_chk_i,
+    input  gen_fields_t                 third_fields_i,
+    output gen_fields_t                 c_fields_o,
+    output gen_c_t                      c_gen_o,
 
     // E1 STAGE
     input  logic     [         63:0] e1_wdata_i,
@@ -118,108 +138,184 @@ module nd_lsu
     exc_t                exc;
     logic [63:0]         result;
     logic [NumWatch-1:0] watch;
+    gen_fields_t         fields;   // for a third generation at C
+    gen_c_t              gen;
   } stage_t;
 
   // R STAGE DECODE
-  logic r_mem;
-  logic r_post;
+  gen_fields_t r_fields;
+  gen_fields_t chk_fields;
+  logic        r_pget;
 
-  assign r_mem  = r_valid_i && r_op_i.valid && (r_op_i.opcode == OpLd || r_op_i.opcode == OpSt);
-  assign r_post = r_op_i.amode == AmPostImm || r_op_i.amode == AmPostMod;
+  assign r_fields = '{
+          ld: r_valid_i && r_op_i.valid && r_op_i.opcode == OpLd,
+          st: r_valid_i && r_op_i.valid && r_op_i.opcode == OpSt,
+          ptr: r_op_i.ptr,
+          amode: r_op_i.amode,
+          circ: r_op_i.circ,
+          mod_idx: r_op_i.mod_idx,
+          offset: r_op_i.offset
+      };
+  assign r_pget = r_valid_i && r_op_i.valid && r_op_i.opcode == OpPget;
 
-  // The offset modes put the sign-extended offset in the modifier operand at R, so E1 has
-  // no mode mux in front of the adder.
-  logic [AddrW-1:0] r_step;
+  (* keep_hierarchy *)
+  nd_lsu_gen_decode u_chk_decode (
+      .syl_i   (chk_syl_i),
+      .valid_i (r_valid_i),
+      .fields_o(chk_fields)
+  );
 
-  assign r_step = (r_op_i.amode == AmOffset || r_op_i.amode == AmPostImm) ?
-      {{(AddrW - 16) {r_op_i.offset[15]}}, r_op_i.offset} : rd_data_i[PortM];
+  // GENERATOR OPERANDS
+  logic   [PtrPorts-1:0][AddrW-1:0] agu_operand;
+  logic   [PtrPorts-1:0][AddrW-1:0] chk_operand;
+  amode_e                           agu_amode;
+  amode_e                           chk_amode;
+  logic                             agu_circ;
+  logic                             chk_circ;
 
-  always_comb begin
-    rd_reg_o[PortP] = (r_op_i.opcode == OpPget) ? ptr_reg(r_op_i.kind, r_op_i.kind_idx) :
-        ptr_reg(PkPtr, r_op_i.ptr);
-    rd_reg_o[PortM] = ptr_reg(PkMod, r_op_i.mod_idx);
-    rd_reg_o[PortB] = ptr_reg(PkBase, r_op_i.ptr);
-    rd_reg_o[PortL] = ptr_reg(PkLen, r_op_i.ptr);
-    rd_used_o[PortP] = r_mem || (r_valid_i && r_op_i.valid && r_op_i.opcode == OpPget);
-    rd_used_o[PortM] = r_mem && (r_op_i.amode == AmPostMod || r_op_i.amode == AmIndex);
-    rd_used_o[PortB] = r_mem && r_post && r_op_i.circ;
-    rd_used_o[PortL] = r_mem && r_post && r_op_i.circ;
-  end
+  (* keep_hierarchy *)
+  nd_lsu_gen_ops u_agu_ops (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_i        (en_e1_i),
+      .flush_i       (flush_i),
+      .third_i       (third_agu_i),
+      .r_fields_i    (r_fields),
+      .third_fields_i(third_fields_i),
+      .pget_i        (r_pget),
+      .pget_reg_i    (ptr_reg(r_op_i.kind, r_op_i.kind_idx)),
+      .rd_reg_o      (rd_reg_o),
+      .rd_used_o     (rd_used_o),
+      .rd_data_i     (rd_data_i),
+      .rd_late_i     (rd_late_i),
+      .rd_late_slot_i(rd_late_slot_i),
+      .upd_e2_all_i  (upd_e2_all_i),
+      .operand_o     (agu_operand),
+      .amode_o       (agu_amode),
+      .circ_o        (agu_circ)
+  );
+
+  (* keep_hierarchy *)
+  nd_lsu_gen_ops u_chk_ops (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_i        (en_e1_i),
+      .flush_i       (flush_i),
+      .third_i       (third_chk_i),
+      .r_fields_i    (chk_fields),
+      .third_fields_i(third_fields_i),
+      .pget_i        (1'b0),
+      .pget_reg_i    ('0),
+      .rd_reg_o      (chk_rd_reg_o),
+      .rd_used_o     (chk_rd_used_o),
+      .rd_data_i     (chk_rd_data_i),
+      .rd_late_i     (chk_rd_late_i),
+      .rd_late_slot_i(chk_rd_late_slot_i),
+      .upd_e2_all_i  (upd_e2_all_i),
+      .operand_o     (chk_operand),
+      .amode_o       (chk_amode),
+      .circ_o        (chk_circ)
+  );
 
   // E1 REGISTERS
-  lop_t                           e1_op_q;
-  logic [PtrPorts-1:0][AddrW-1:0] e1_ptr_q;
-  logic [PtrPorts-1:0]            e1_bad_q;
-  logic [PtrPorts-1:0]            e1_late_q;
-  logic [PtrPorts-1:0]            e1_late_slot_q;
-  logic                           done_q;  // load data obtained for the bundle in E1
-  logic                           retried_q;
-  logic                           agu_fail_q;
-  logic                           gnt_prev_q;  // granted last cycle and still in E1
-  logic                           hold_fwd_q;
-  logic [   BankW-1:0]            bank_q;
-  logic [    RawW-1:0]            hold_raw_q;
-  logic [        63:0]            hold_fwd_data_q;
+  lop_t                e1_op_q;
+  logic [PtrPorts-1:0] e1_bad_q;
+  logic                chk_bad_q;
+  logic                done_q;  // load data obtained for the bundle in E1
+  logic                gnt_prev_q;  // granted last cycle and still in E1
+  logic                hold_fwd_q;
+  logic [   BankW-1:0] bank_q;
+  logic [    RawW-1:0] hold_raw_q;
+  logic [        63:0] hold_fwd_data_q;
 
   always_ff @(posedge clk_i) begin
     if (en_e1_i) begin
-      e1_op_q         <= r_op_i;
-      e1_ptr_q        <= rd_data_i;
-      e1_ptr_q[PortM] <= r_step;
-      e1_bad_q        <= rd_bad_i & rd_used_o;
-      e1_late_slot_q  <= rd_late_slot_i;
-    end else if (e1_late_q != '0) begin
-      for (int p = 0; p < PtrPorts; p++) begin
-        if (e1_late_q[p]) begin
-          e1_ptr_q[p] <= upd_e2_all_i[e1_late_slot_q[p]].data;
-        end
-      end
+      e1_op_q   <= r_op_i;
+      e1_bad_q  <= rd_bad_i & rd_used_o;
+      chk_bad_q <= (chk_rd_bad_i & chk_rd_used_o) != '0;
     end
   end
 
-  // E1 OPERANDS
-  // A pointer written by the bundle that was in E1 while this one was in R is taken from E2 in
-  // the first E1 cycle, so the post-increment chain needs no stall.
-  logic [PtrPorts-1:0][AddrW-1:0] operand;
-
-  always_comb begin
-    for (int p = 0; p < PtrPorts; p++) begin
-      operand[p] = e1_late_q[p] ? upd_e2_all_i[e1_late_slot_q[p]].data : e1_ptr_q[p];
-    end
-  end
-
-  // DUPLICATED ADDRESS GENERATION
-  logic                          e1_mem;
-  logic                          e1_ld;
-  logic                          e1_st;
-  logic [AddrW-1:0]              step;
-  logic [      1:0][2*AddrW-1:0] agu_result;
-  logic                          agu_mismatch;
+  // ADDRESS GENERATORS
+  logic                 e1_mem;
+  logic                 e1_ld;
+  logic                 e1_st;
+  logic [GenValueW-1:0] agu_result;
+  logic [GenValueW-1:0] chk_result;
 
   assign e1_mem = e1_op_q.valid && (e1_op_q.opcode == OpLd || e1_op_q.opcode == OpSt);
   assign e1_ld  = e1_op_q.valid && e1_op_q.opcode == OpLd;
   assign e1_st  = e1_op_q.valid && e1_op_q.opcode == OpSt;
-  assign step   = operand[PortM];
-
-  for (genvar k = 0; k < 2; k++) begin : g_agu
-    (* keep, keep_hierarchy *)
-    nd_agu u_agu (
-        .ptr_i   (operand[PortP]),
-        .step_i  (step),
-        .base_i  (operand[PortB]),
-        .len_i   (operand[PortL]),
-        .amode_i (e1_op_q.amode),
-        .circ_i  (e1_op_q.circ),
-        .result_o(agu_result[k])
-    );
-  end
 
   (* keep, keep_hierarchy *)
-  nd_agu_check u_agu_check (
-      .copy_a_i  (agu_result[0]),
-      .copy_b_i  (agu_result[1]),
-      .mismatch_o(agu_mismatch)
+  nd_agu u_agu (
+      .ptr_i   (agu_operand[PortP]),
+      .step_i  (agu_operand[PortM]),
+      .base_i  (agu_operand[PortB]),
+      .len_i   (agu_operand[PortL]),
+      .amode_i (agu_amode),
+      .circ_i  (agu_circ),
+      .result_o(agu_result)
   );
+
+  (* keep, keep_hierarchy *)
+  nd_agu u_chk (
+      .ptr_i   (chk_operand[PortP]),
+      .step_i  (chk_operand[PortM]),
+      .base_i  (chk_operand[PortB]),
+      .len_i   (chk_operand[PortL]),
+      .amode_i (chk_amode),
+      .circ_i  (chk_circ),
+      .result_o(chk_result)
+  );
+
+  assign agu_result_o = agu_result;
+  assign chk_result_o = chk_result;
+  assign chk_bad_o    = chk_bad_q;
+
+  // ACCESS SELECT
+  // The mark is a register, so the select adds one mux level to the bank request path and the
+  // compare stays off it.
+  logic [GenValueW-1:0] gen_value;
+
+  assign gen_value = e1_op_q.agu_err ? chk_result_i : agu_result;
+
+  // GENERATOR COMPARE
+  // The first differing E1 cycle is kept for C, so a held syllable reports the values that
+  // may have reached a bank.
+  logic                   gen_diff;
+  logic                   gen_diff_q;
+  logic   [GenValueW-1:0] kept_agu_q;
+  logic   [GenValueW-1:0] kept_chk_q;
+  gen_c_t                 e1_gen;
+
+  assign gen_diff = e1_mem && agu_result != chk_result_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      gen_diff_q <= 1'b0;
+    end else if (en_e1_i || flush_i) begin
+      gen_diff_q <= 1'b0;
+    end else if (v_e1_i && gen_diff) begin
+      gen_diff_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!gen_diff_q) begin
+      kept_agu_q <= agu_result;
+      kept_chk_q <= chk_result_i;
+    end
+  end
+
+  assign e1_gen = '{
+          valid: e1_mem,
+          diff: e1_mem && (gen_diff_q || gen_diff),
+          agu_err: e1_op_q.agu_err,
+          chk_err: e1_op_q.chk_err,
+          agu_value: gen_diff_q ? kept_agu_q : agu_result,
+          chk_value: gen_diff_q ? kept_chk_q : chk_result_i
+      };
 
   // E1 CLASSIFICATION AND EXCEPTIONS
   logic [AddrW-1:0] addr;
@@ -228,15 +324,16 @@ module nd_lsu
   logic             misaligned;
   logic             in_dtcm;
   logic             in_itcm;
-  logic             agu_fail;
+  logic             ptr_bad;
   exc_t             e1_exc;
 
-  assign addr = agu_result[0][AddrW-1:0];
-  assign next_ptr = agu_result[0][2*AddrW-1:AddrW];
+  assign addr = gen_value[AddrW-1:0];
+  assign next_ptr = gen_value[2*AddrW-1:AddrW];
   assign mask = size_mask(e1_op_q.size, addr[2:0]);
   assign in_dtcm = addr[AddrW-1:17] == DtcmBase[AddrW-1:17];
   assign in_itcm = addr[AddrW-1:16] == ItcmBase[AddrW-1:16];
-  assign agu_fail = e1_mem && (agu_fail_q || (agu_mismatch && retried_q));
+  // Either generator's reads can find the uncorrectable register.
+  assign ptr_bad = e1_bad_q != '0 || chk_bad_i;
 
   always_comb begin
     unique case (e1_op_q.size)
@@ -251,10 +348,8 @@ module nd_lsu
 
   always_comb begin
     e1_exc = '0;
-    if (e1_bad_q != '0) begin
+    if (ptr_bad) begin
       e1_exc = '{valid: 1'b1, cause: CauseMcheck, mcause: McPtrEcc, tval: AddrW'(McPtrEcc)};
-    end else if (agu_fail) begin
-      e1_exc = '{valid: 1'b1, cause: CauseMcheck, mcause: McAgu, tval: AddrW'(McAgu)};
     end else if (e1_mem && misaligned) begin
       e1_exc = '{valid: 1'b1, cause: CauseMisaligned, mcause: McNone, tval: addr};
     end else if (e1_mem && (in_itcm || both_ext_i)) begin
@@ -287,53 +382,40 @@ module nd_lsu
   end
 
   // BANK REQUEST
-  logic pend;
   logic req_ok;
   logic take_gnt;
   logic take_fwd;
-  logic first_mismatch;
   logic e1_moves;
 
-  // The bank request leaves out the copy compare, so the arbiters and the grants do not wait
-  // for it. A read for a syllable that then fails its compare is dropped.
-  assign req_ok = v_e1_i && e1_ld && in_dtcm && !misaligned && e1_bad_q == '0 && !done_q;
-  assign pend = req_ok && !agu_fail;
+  // A mismatch does not block a grant or a forward. It is acted on at C, where the kept values
+  // include the address that was used.
+  assign req_ok = v_e1_i && e1_ld && in_dtcm && !misaligned && !ptr_bad && !done_q;
   assign query_o = req_ok;
   assign query_dword_o = addr[16:3];
   assign query_mask_o = mask;
   assign req_o = req_ok && !flight_hit_i && !sb_hit_i && !withdraw_i;
   assign req_bank_o = addr[5:3];
   assign req_row_o = addr[16:6];
-  assign take_gnt = req_o && gnt_i && !agu_mismatch;
-  assign take_fwd = req_ok && !flight_hit_i && sb_hit_i && sb_cover_i && !agu_mismatch;
-  assign first_mismatch = v_e1_i && e1_mem && agu_mismatch && !retried_q;
+  assign take_gnt = req_o && gnt_i;
+  assign take_fwd = req_ok && !flight_hit_i && sb_hit_i && sb_cover_i;
   // E1 moves exactly when it reloads. en_e2 may also load a bubble while E1 is held.
   assign e1_moves = en_e1_i && !flush_i;
 
   assign wait_o = req_ok && (flight_hit_i || (sb_hit_i && !sb_cover_i));
   assign lost_o = req_o && !gnt_i;
-  assign stall_o = first_mismatch || (pend && !take_gnt && !take_fwd);
+  assign stall_o = req_ok && !take_gnt && !take_fwd;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      e1_late_q  <= '0;
       done_q     <= 1'b0;
-      retried_q  <= 1'b0;
-      agu_fail_q <= 1'b0;
       gnt_prev_q <= 1'b0;
       hold_fwd_q <= 1'b0;
     end else if (en_e1_i || flush_i) begin
-      e1_late_q  <= en_e1_i && !flush_i ? rd_late_i & rd_used_o : '0;
       done_q     <= 1'b0;
-      retried_q  <= 1'b0;
-      agu_fail_q <= 1'b0;
       gnt_prev_q <= 1'b0;
       hold_fwd_q <= 1'b0;
     end else begin
-      e1_late_q  <= '0;
       done_q     <= done_q || take_gnt || take_fwd;
-      retried_q  <= retried_q || first_mismatch;
-      agu_fail_q <= agu_fail_q || (v_e1_i && agu_fail);
       gnt_prev_q <= take_gnt && !e1_moves;
       hold_fwd_q <= hold_fwd_q || (take_fwd && !e1_moves);
     end
@@ -370,7 +452,17 @@ module nd_lsu
         {8{mask[3]}}, {8{mask[2]}}, {8{mask[1]}}, {8{mask[0]}}};
     e1_out.upd = e1_upd;
     e1_out.exc = e1_exc;
-    e1_out.result = {32'h0, operand[PortP]};
+    e1_out.result = {32'h0, agu_operand[PortP]};
+    e1_out.fields = '{
+        ld: e1_ld,
+        st: e1_st,
+        ptr: e1_op_q.ptr,
+        amode: e1_op_q.amode,
+        circ: e1_op_q.circ,
+        mod_idx: e1_op_q.mod_idx,
+        offset: e1_op_q.offset
+    };
+    e1_out.gen = e1_gen;
   end
 
   // E2 STAGE
@@ -401,33 +493,22 @@ module nd_lsu
     end
   end
 
-  // MPU CHECK OF BOTH ADDRESS COPIES
-  // The regions are compared one stage after the adders, off the E1 paths.
-  // Each generator copy is checked on its own and either denial is taken.
-  // The access fault rides to C, and a denied DTCM load then also skips its
-  // SECDED check in E3.
-  logic   [GranuleW-1:0] e2_granule_b_q;
-  logic   [         1:0] e2_allowed;
-  logic                  e2_denied;
-  stage_t                e2_out;
+  // MPU CHECK
+  // The regions are compared one stage after the adders, off the E1 paths. The access fault
+  // rides to C, and a denied DTCM load then also skips its SECDED check in E3.
+  logic   e2_allowed;
+  logic   e2_denied;
+  stage_t e2_out;
 
-  always_ff @(posedge clk_i) begin
-    if (en_e2_i) begin
-      e2_granule_b_q <= agu_result[1][AddrW-1:GranuleLsb];
-    end
-  end
+  nd_mpu_check u_mpu_check (
+      .cfg_i       (mpu_cfg_i),
+      .granule_i   (e2_q.addr[AddrW-1:GranuleLsb]),
+      .supervisor_i(supervisor_i),
+      .access_i    (e2_q.is_st ? AccWrite : AccRead),
+      .allowed_o   (e2_allowed)
+  );
 
-  for (genvar k = 0; k < 2; k++) begin : g_mpu
-    nd_mpu_check u_mpu_check (
-        .cfg_i       (mpu_cfg_i),
-        .granule_i   (k == 0 ? e2_q.addr[AddrW-1:GranuleLsb] : e2_granule_b_q),
-        .supervisor_i(supervisor_i),
-        .access_i    (e2_q.is_st ? AccWrite : AccRead),
-        .allowed_o   (e2_allowed[k])
-    );
-  end
-
-  assign e2_denied = (e2_q.is_ld || e2_q.is_st) && !e2_q.exc.valid && e2_allowed != 2'b11;
+  assign e2_denied = (e2_q.is_ld || e2_q.is_st) && !e2_q.exc.valid && !e2_allowed;
 
   // WATCHPOINT MATCH
   // The E1 address is compared from its E2 register. The adder outputs feed the bank
@@ -545,6 +626,13 @@ module nd_lsu
   assign c_wdata_o = c_q.wdata;
   assign c_strb_o = c_q.is_st ? c_q.strb : size_mask(c_q.size, c_q.addr[2:0]);
   assign c_watch_o = v_c_i ? c_q.watch : '0;
+  assign c_fields_o = c_q.fields;
+
+  always_comb begin
+    c_gen_o = c_q.gen;
+    c_gen_o.valid = v_c_i && c_q.gen.valid;
+    c_gen_o.diff = v_c_i && c_q.gen.diff;
+  end
 
   // W STAGE
   // W follows C every cycle, and v_w says whether the copy is a committing bundle.
@@ -630,7 +718,7 @@ module nd_lsu
 
   // Register fields that only R decodes.
   logic unused_op;
-  assign unused_op = ^{e1_op_q.reg_idx, e1_op_q.mod_idx, e1_op_q.wr_reg, e1_op_q.wr_pair,
-                       e1_op_q.rd_reg, e1_op_q.rd_pair, e1_op_q.offset, c_q.is_pget};
+  assign unused_op = ^{e1_op_q.reg_idx, e1_op_q.wr_reg, e1_op_q.wr_pair, e1_op_q.rd_reg,
+                       e1_op_q.rd_pair, c_q.is_pget};
 
 endmodule

@@ -23,6 +23,17 @@ package nd_lsu_pkg;
     logic [AddrW-1:0]   data;
   } ptr_upd_t;
 
+  // syllable fields that an address generator reads
+  typedef struct packed {
+    logic               ld;
+    logic               st;
+    logic [PtrIdxW-1:0] ptr;
+    amode_e             amode;
+    logic               circ;
+    logic [PtrIdxW-1:0] mod_idx;
+    logic [15:0]        offset;
+  } gen_fields_t;
+
   // DTCM store seen by a younger load
   typedef struct packed {
     logic       valid;

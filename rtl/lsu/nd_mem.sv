@@ -22,7 +22,7 @@ module nd_mem
   logic     [NumLslots-1:0][ PtrPorts-1:0][  AddrW-1:0] rd_data;
   logic     [NumLslots-1:0][ PtrPorts-1:0]              rd_bad;
   logic     [NumLslots-1:0][ PtrPorts-1:0]              rd_late;
-  logic     [NumLslots-1:0][ PtrPorts-1:0]              rd_late_slot;
+  logic     [NumLslots-1:0][ PtrPorts-1:0][ LsIdxW-1:0] rd_late_slot;
   ptr_upd_t [NumLslots-1:0]                             upd_e1;
   ptr_upd_t [NumLslots-1:0][          4:0]              upd_fwd;
   ptr_upd_t [          4:0][NumLslots-1:0]              upd_by_stage;
@@ -97,17 +97,41 @@ module nd_mem
   end
 
   // POINTER FILE
-  logic ptr_fix;
+  // Ports of both generators of every slot, the AGU's first.
+  logic [NumLslots-1:0][NumGenKinds-1:0][PtrPorts-1:0][PtrRegW-1:0] port_reg;
+  logic [NumLslots-1:0][NumGenKinds-1:0][PtrPorts-1:0]              port_used;
+  logic [NumLslots-1:0][NumGenKinds-1:0]                            port_skip_c;
+  logic [NumLslots-1:0][NumGenKinds-1:0][PtrPorts-1:0][  AddrW-1:0] port_data;
+  logic [NumLslots-1:0][NumGenKinds-1:0][PtrPorts-1:0]              port_bad;
+  logic [NumLslots-1:0][NumGenKinds-1:0][PtrPorts-1:0]              port_late;
+  logic [NumLslots-1:0][NumGenKinds-1:0][PtrPorts-1:0][ LsIdxW-1:0] port_late_slot;
+  logic [NumLslots-1:0][   PtrPorts-1:0][ PtrRegW-1:0]              chk_rd_reg;
+  logic [NumLslots-1:0][   PtrPorts-1:0]                            chk_rd_used;
+  logic                                                             ptr_fix;
+
+  always_comb begin
+    for (int k = 0; k < NumLslots; k++) begin
+      port_reg[k][GenAgu] = rd_reg[k];
+      port_reg[k][GenChk] = chk_rd_reg[k];
+      port_used[k][GenAgu] = rd_used[k];
+      port_used[k][GenChk] = chk_rd_used[k];
+      rd_data[k] = port_data[k][GenAgu];
+      rd_bad[k] = port_bad[k][GenAgu];
+      rd_late[k] = port_late[k][GenAgu];
+      rd_late_slot[k] = port_late_slot[k][GenAgu];
+    end
+  end
 
   nd_ptrfile u_ptrfile (
       .clk_i         (clk_i),
       .rst_ni        (core_rst_ni),
-      .rd_reg_i      (rd_reg),
-      .rd_used_i     (rd_used),
-      .rd_data_o     (rd_data),
-      .rd_bad_o      (rd_bad),
-      .rd_late_o     (rd_late),
-      .rd_late_slot_o(rd_late_slot),
+      .rd_reg_i      (port_reg),
+      .rd_used_i     (port_used),
+      .rd_skip_c_i   (port_skip_c),
+      .rd_data_o     (port_data),
+      .rd_bad_o      (port_bad),
+      .rd_late_o     (port_late),
+      .rd_late_slot_o(port_late_slot),
       .upd_e1_i      (upd_e1),
       .upd_fwd_i     (upd_by_stage),
       .upd_w_i       (upd_w),
@@ -120,81 +144,160 @@ module nd_mem
       .dbg_double_o  (lsu.dbg_ptr_double)
   );
 
+  // GENERATORS AND THIRD GENERATION
+  // The checker of slot s generates the access of checked_slot(s). A third generation loads
+  // the named generator's operand registers in the request cycle, generates in the next one
+  // and answers from a register in the cycle after.
+  logic        [NumLslots-1:0][GenValueW-1:0] agu_result;
+  logic        [NumLslots-1:0][GenValueW-1:0] chk_result;
+  logic        [NumLslots-1:0]                chk_bad;
+  gen_fields_t [NumLslots-1:0]                c_fields;
+  gen_fields_t                                third_fields;
+  logic        [NumLslots-1:0]                third_agu;
+  logic        [NumLslots-1:0]                third_chk;
+  logic                                       third_gen_q;
+  logic                                       third_valid_q;
+  logic        [   LsIdxW-1:0]                third_slot_q;
+  logic                                       third_kind_q;
+  logic        [GenValueW-1:0]                third_value_q;
+  logic        [GenValueW-1:0]                third_result;
+
+  always_comb begin
+    third_fields = '0;
+    third_result = '0;
+    for (int k = 0; k < NumLslots; k++) begin
+      third_agu[k]   = lsu.third_req && lsu.third_slot == LsIdxW'(k) && !lsu.third_chk;
+      third_chk[k]   = lsu.third_req && lsu.third_slot == LsIdxW'(k) && lsu.third_chk;
+      port_skip_c[k] = {third_chk[k], third_agu[k]};
+      if (lsu.third_access == LsIdxW'(k)) begin
+        third_fields = c_fields[k];
+      end
+      if (third_slot_q == LsIdxW'(k)) begin
+        third_result = third_kind_q ? chk_result[k] : agu_result[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!core_rst_ni) begin
+      third_gen_q   <= 1'b0;
+      third_valid_q <= 1'b0;
+      third_slot_q  <= '0;
+      third_kind_q  <= 1'b0;
+    end else begin
+      third_gen_q   <= lsu.third_req;
+      third_valid_q <= third_gen_q;
+      if (lsu.third_req) begin
+        third_slot_q <= lsu.third_slot;
+        third_kind_q <= lsu.third_chk;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (third_gen_q) begin
+      third_value_q <= third_result;
+    end
+  end
+
+  assign lsu.third_valid = third_valid_q;
+  assign lsu.third_value = third_value_q;
+
   // LOAD-STORE SLOTS
   for (genvar s = 0; s < NumLslots; s++) begin : g_lslot
+    localparam logic [LsIdxW-1:0] Checked = checked_slot(LsIdxW'(s));
+    localparam logic [LsIdxW-1:0] Checker = chk_slot(LsIdxW'(s));
+
     nd_lsu u_lsu (
-        .clk_i         (clk_i),
-        .rst_ni        (core_rst_ni),
-        .en_e1_i       (lsu.en_e1),
-        .en_e2_i       (lsu.en_e2),
-        .en_e3_i       (lsu.en_e3),
-        .en_e4_i       (lsu.en_e4),
-        .en_c_i        (lsu.en_c),
-        .v_e1_i        (lsu.v_e1),
-        .v_e2_i        (lsu.v_e2),
-        .v_e3_i        (lsu.v_e3),
-        .v_e4_i        (lsu.v_e4),
-        .v_c_i         (lsu.v_c),
-        .v_w_i         (lsu.v_w),
-        .flush_i       (lsu.flush),
-        .r_valid_i     (lsu.r_valid),
-        .r_op_i        (lsu.r_op[s]),
-        .rd_reg_o      (rd_reg[s]),
-        .rd_used_o     (rd_used[s]),
-        .rd_data_i     (rd_data[s]),
-        .rd_bad_i      (rd_bad[s]),
-        .rd_late_i     (rd_late[s]),
-        .rd_late_slot_i(rd_late_slot[s]),
-        .e1_wdata_i    (lsu.e1_wdata[s]),
-        .mpu_cfg_i     (mpu_cfg_i),
-        .supervisor_i  (supervisor_i),
-        .upd_e2_all_i  (upd_e2),
-        .both_ext_i    (both_ext),
-        .flight_hit_i  (flight_hit[s]),
-        .sb_hit_i      (sb_hit[s]),
-        .sb_cover_i    (sb_cover[s]),
-        .sb_data_i     (sb_data[s]),
-        .withdraw_i    (withdraw),
-        .gnt_i         (ld_gnt[s]),
-        .upd_e1_o      (upd_e1[s]),
-        .ext_e1_o      (ext_e1[s]),
-        .query_o       (query[s]),
-        .query_dword_o (query_dword[s]),
-        .query_mask_o  (query_mask[s]),
-        .req_o         (ld_req[s]),
-        .req_bank_o    (ld_bank[s]),
-        .req_row_o     (ld_row[s]),
-        .stall_o       (slot_stall[s]),
-        .wait_o        (slot_wait[s]),
-        .lost_o        (slot_lost[s]),
-        .bank_rdata_i  (bank_rdata),
-        .upd_fwd_o     (upd_fwd[s]),
-        .upd_w_o       (upd_w[s]),
-        .st_fwd_o      (st_fwd[s]),
-        .fix_req_o     (fix_req[s]),
-        .fix_dword_o   (fix_dword[s]),
-        .res_e4_o      (lsu.res_e4[s]),
-        .rdy_e4_o      (lsu.rdy_e4[s]),
-        .res_c_o       (lsu.res_c[s]),
-        .exc_c_o       (lsu.exc_c[s]),
-        .c_store_o     (c_store[s]),
-        .c_ext_o       (c_ext[s]),
-        .c_we_o        (c_we[s]),
-        .c_addr_o      (c_addr[s]),
-        .c_size_o      (c_size[s]),
-        .c_wdata_o     (c_wdata[s]),
-        .c_strb_o      (c_strb[s]),
-        .ext_done_i    (ext_done[s]),
-        .ext_rdata_i   (ext.rsp_rdata),
-        .ext_err_i     (ext.rsp_err),
-        .w_ins_o       (w_ins[s]),
-        .w_ins_dword_o (w_ins_dword[s]),
-        .w_ins_data_o  (w_ins_data[s]),
-        .w_ins_strb_o  (w_ins_strb[s]),
-        .w_store_o     (lsu.w_store[s]),
-        .w_ptr_o       (lsu.w_ptr[s]),
-        .watch_cfg_i   (lsu.watch_cfg),
-        .c_watch_o     (lsu.c_watch[s])
+        .clk_i             (clk_i),
+        .rst_ni            (core_rst_ni),
+        .en_e1_i           (lsu.en_e1),
+        .en_e2_i           (lsu.en_e2),
+        .en_e3_i           (lsu.en_e3),
+        .en_e4_i           (lsu.en_e4),
+        .en_c_i            (lsu.en_c),
+        .v_e1_i            (lsu.v_e1),
+        .v_e2_i            (lsu.v_e2),
+        .v_e3_i            (lsu.v_e3),
+        .v_e4_i            (lsu.v_e4),
+        .v_c_i             (lsu.v_c),
+        .v_w_i             (lsu.v_w),
+        .flush_i           (lsu.flush),
+        .r_valid_i         (lsu.r_valid),
+        .r_op_i            (lsu.r_op[s]),
+        .chk_syl_i         (lsu.r_syl[Checked]),
+        .rd_reg_o          (rd_reg[s]),
+        .rd_used_o         (rd_used[s]),
+        .rd_data_i         (rd_data[s]),
+        .rd_bad_i          (rd_bad[s]),
+        .rd_late_i         (rd_late[s]),
+        .rd_late_slot_i    (rd_late_slot[s]),
+        .chk_rd_reg_o      (chk_rd_reg[s]),
+        .chk_rd_used_o     (chk_rd_used[s]),
+        .chk_rd_data_i     (port_data[s][GenChk]),
+        .chk_rd_bad_i      (port_bad[s][GenChk]),
+        .chk_rd_late_i     (port_late[s][GenChk]),
+        .chk_rd_late_slot_i(port_late_slot[s][GenChk]),
+        .agu_result_o      (agu_result[s]),
+        .chk_result_o      (chk_result[s]),
+        .chk_bad_o         (chk_bad[s]),
+        .chk_result_i      (chk_result[Checker]),
+        .chk_bad_i         (chk_bad[Checker]),
+        .third_agu_i       (third_agu[s]),
+        .third_chk_i       (third_chk[s]),
+        .third_fields_i    (third_fields),
+        .c_fields_o        (c_fields[s]),
+        .c_gen_o           (lsu.c_gen[s]),
+        .e1_wdata_i        (lsu.e1_wdata[s]),
+        .mpu_cfg_i         (mpu_cfg_i),
+        .supervisor_i      (supervisor_i),
+        .upd_e2_all_i      (upd_e2),
+        .both_ext_i        (both_ext),
+        .flight_hit_i      (flight_hit[s]),
+        .sb_hit_i          (sb_hit[s]),
+        .sb_cover_i        (sb_cover[s]),
+        .sb_data_i         (sb_data[s]),
+        .withdraw_i        (withdraw),
+        .gnt_i             (ld_gnt[s]),
+        .upd_e1_o          (upd_e1[s]),
+        .ext_e1_o          (ext_e1[s]),
+        .query_o           (query[s]),
+        .query_dword_o     (query_dword[s]),
+        .query_mask_o      (query_mask[s]),
+        .req_o             (ld_req[s]),
+        .req_bank_o        (ld_bank[s]),
+        .req_row_o         (ld_row[s]),
+        .stall_o           (slot_stall[s]),
+        .wait_o            (slot_wait[s]),
+        .lost_o            (slot_lost[s]),
+        .bank_rdata_i      (bank_rdata),
+        .upd_fwd_o         (upd_fwd[s]),
+        .upd_w_o           (upd_w[s]),
+        .st_fwd_o          (st_fwd[s]),
+        .fix_req_o         (fix_req[s]),
+        .fix_dword_o       (fix_dword[s]),
+        .res_e4_o          (lsu.res_e4[s]),
+        .rdy_e4_o          (lsu.rdy_e4[s]),
+        .res_c_o           (lsu.res_c[s]),
+        .exc_c_o           (lsu.exc_c[s]),
+        .c_store_o         (c_store[s]),
+        .c_ext_o           (c_ext[s]),
+        .c_we_o            (c_we[s]),
+        .c_addr_o          (c_addr[s]),
+        .c_size_o          (c_size[s]),
+        .c_wdata_o         (c_wdata[s]),
+        .c_strb_o          (c_strb[s]),
+        .ext_done_i        (ext_done[s]),
+        .ext_rdata_i       (ext.rsp_rdata),
+        .ext_err_i         (ext.rsp_err),
+        .w_ins_o           (w_ins[s]),
+        .w_ins_dword_o     (w_ins_dword[s]),
+        .w_ins_data_o      (w_ins_data[s]),
+        .w_ins_strb_o      (w_ins_strb[s]),
+        .w_store_o         (lsu.w_store[s]),
+        .w_ptr_o           (lsu.w_ptr[s]),
+        .watch_cfg_i       (lsu.watch_cfg),
+        .c_watch_o         (lsu.c_watch[s])
     );
   end
 

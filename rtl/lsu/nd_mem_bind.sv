@@ -37,5 +37,14 @@ bind nd_mem nd_mem_checker u_checker (
     .ext_idle     (ext.idle),
     .fix_req      (fix_req),
     .dbg_ptr_req  (lsu.dbg_ptr_req),
-    .upd_w        ({upd_w[1].valid, upd_w[0].valid})
+    .upd_w        ({upd_w[2].valid, upd_w[1].valid, upd_w[0].valid}),
+    .third_req    (lsu.third_req),
+    .third_valid  (lsu.third_valid),
+    .r_valid      (lsu.r_valid),
+    .v_e1         (lsu.v_e1),
+    .v_e2         (lsu.v_e2),
+    .v_e3         (lsu.v_e3),
+    .v_e4         (lsu.v_e4),
+    .c_gen_valid  ({lsu.c_gen[2].valid, lsu.c_gen[1].valid, lsu.c_gen[0].valid}),
+    .c_gen_diff   ({lsu.c_gen[2].diff, lsu.c_gen[1].diff, lsu.c_gen[0].diff})
 );

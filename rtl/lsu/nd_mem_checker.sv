@@ -47,7 +47,16 @@ module nd_mem_checker
     input logic                           ext_idle,
     input logic [NumLslots-1:0]           fix_req,
     input logic                           dbg_ptr_req,
-    input logic [NumLslots-1:0]           upd_w
+    input logic [NumLslots-1:0]           upd_w,
+    input logic                           third_req,
+    input logic                           third_valid,
+    input logic                           r_valid,
+    input logic                           v_e1,
+    input logic                           v_e2,
+    input logic                           v_e3,
+    input logic                           v_e4,
+    input logic [NumLslots-1:0]           c_gen_valid,
+    input logic [NumLslots-1:0]           c_gen_diff
 );
 
   localparam int unsigned GntDma = 0;
@@ -147,6 +156,26 @@ module nd_mem_checker
   // DEBUG POINTER ACCESS
   a_dbg_ptr_no_commit :
   assert property (@(posedge clk_i) disable iff (!core_rst_ni) dbg_ptr_req |-> upd_w == '0);
+
+  // GENERATORS
+  a_gen_diff_valid :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) (c_gen_diff & ~c_gen_valid) == '0);
+
+  // A third generation answers exactly two cycles after its request, and is asked for only
+  // while R to E4 hold nothing that could read or write the pointer file.
+  a_third_answer :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) third_req |-> ##2 third_valid);
+
+  a_third_asked :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) third_valid |-> $past(
+      third_req, 2
+  ) && $past(
+      core_rst_ni, 2
+  ));
+
+  a_third_quiet :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni)
+      third_req |-> !(r_valid || v_e1 || v_e2 || v_e3 || v_e4));
 
   // BOUNDED WAITS
   int unsigned dma_wait_q;

@@ -5,12 +5,13 @@ module nd_ptrfile
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic [NumLslots-1:0][PtrPorts-1:0][PtrRegW-1:0] rd_reg_i,
-    input logic [NumLslots-1:0][PtrPorts-1:0] rd_used_i,
-    output logic [NumLslots-1:0][PtrPorts-1:0][AddrW-1:0] rd_data_o,
-    output logic [NumLslots-1:0][PtrPorts-1:0] rd_bad_o,  // uncorrectable
-    output logic [NumLslots-1:0][PtrPorts-1:0] rd_late_o,  // take E2's write instead
-    output logic [NumLslots-1:0][PtrPorts-1:0] rd_late_slot_o,
+    input logic [NumLslots-1:0][NumGenKinds-1:0][PtrPorts-1:0][PtrRegW-1:0] rd_reg_i,
+    input logic [NumLslots-1:0][NumGenKinds-1:0][PtrPorts-1:0] rd_used_i,
+    input logic [NumLslots-1:0][NumGenKinds-1:0] rd_skip_c_i,  // no forwarding from C
+    output logic [NumLslots-1:0][NumGenKinds-1:0][PtrPorts-1:0][AddrW-1:0] rd_data_o,
+    output logic [NumLslots-1:0][NumGenKinds-1:0][PtrPorts-1:0] rd_bad_o,  // uncorrectable
+    output logic [NumLslots-1:0][NumGenKinds-1:0][PtrPorts-1:0] rd_late_o,  // take E2's write
+    output logic [NumLslots-1:0][NumGenKinds-1:0][PtrPorts-1:0][LsIdxW-1:0] rd_late_slot_o,
     input ptr_upd_t [NumLslots-1:0] upd_e1_i,  // target only, value not ready
     input ptr_upd_t [4:0][NumLslots-1:0] upd_fwd_i,  // E2, E3, E4, C, W, live only
     input ptr_upd_t [NumLslots-1:0] upd_w_i,  // committing in this cycle
@@ -24,6 +25,7 @@ module nd_ptrfile
 );
 
   localparam int unsigned WordW = AddrW + EccCheckW;
+  localparam int StageC = 3;  // index of C in upd_fwd_i
 
   logic [NumPtrRegs-1:0][WordW-1:0] regs_q;
   logic [NumPtrRegs-1:0][WordW-1:0] regs_d;
@@ -40,62 +42,67 @@ module nd_ptrfile
   end
 
   // READ PORTS
+  // Every generator has its own ports and forwarding, kept so that synthesis does not share
+  // them between the two generators of one access.
   for (genvar s = 0; s < NumLslots; s++) begin : g_slot
-    for (genvar p = 0; p < PtrPorts; p++) begin : g_port
-      logic [WordW-1:0] raw;
-      logic [AddrW-1:0] corrected;
-      logic             single;
-      logic             double;
-      logic             forwarded;
-      logic [AddrW-1:0] fwd_data;
+    for (genvar g = 0; g < NumGenKinds; g++) begin : g_gen
+      for (genvar p = 0; p < PtrPorts; p++) begin : g_port
+        logic [  WordW-1:0] raw;
+        (* keep *)logic [  AddrW-1:0] corrected;
+        logic               single;
+        logic               double;
+        logic               forwarded;
+        (* keep *)logic [  AddrW-1:0] fwd_data;
+        logic [PtrRegW-1:0] reg_idx;
 
-      assign raw = regs_q[rd_reg_i[s][p]];
+        assign reg_idx = rd_reg_i[s][g][p];
+        assign raw = regs_q[reg_idx];
 
-      nd_secded_dec #(
-          .DataW(AddrW)
-      ) u_dec (
-          .data_i  (raw[AddrW-1:0]),
-          .check_i (raw[WordW-1:AddrW]),
-          .data_o  (corrected),
-          .single_o(single),
-          .double_o(double)
-      );
+        nd_secded_dec #(
+            .DataW(AddrW)
+        ) u_dec (
+            .data_i  (raw[AddrW-1:0]),
+            .check_i (raw[WordW-1:AddrW]),
+            .data_o  (corrected),
+            .single_o(single),
+            .double_o(double)
+        );
 
-      // Older stages are searched first, so the youngest writer wins.
-      always_comb begin
-        forwarded = 1'b0;
-        fwd_data  = '0;
-        for (int stage = 4; stage >= 0; stage--) begin
-          for (int k = 0; k < NumLslots; k++) begin
-            if (upd_fwd_i[stage][k].valid && ptr_reg(
-                    upd_fwd_i[stage][k].kind, upd_fwd_i[stage][k].idx
-                ) == rd_reg_i[s][p]) begin
-              forwarded = 1'b1;
-              fwd_data  = upd_fwd_i[stage][k].data;
+        // Older stages are searched first, so the youngest writer wins.
+        always_comb begin
+          forwarded = 1'b0;
+          fwd_data  = '0;
+          for (int stage = 4; stage >= 0; stage--) begin
+            for (int k = 0; k < NumLslots; k++) begin
+              if (upd_fwd_i[stage][k].valid && !(stage == StageC && rd_skip_c_i[s][g]) && ptr_reg(
+                      upd_fwd_i[stage][k].kind, upd_fwd_i[stage][k].idx
+                  ) == reg_idx) begin
+                forwarded = 1'b1;
+                fwd_data  = upd_fwd_i[stage][k].data;
+              end
             end
           end
         end
-      end
 
-      always_comb begin
-        rd_late_o[s][p] = 1'b0;
-        rd_late_slot_o[s][p] = 1'b0;
-        for (int k = 0; k < NumLslots; k++) begin
-          if (upd_e1_i[k].valid && ptr_reg(
-                  upd_e1_i[k].kind, upd_e1_i[k].idx
-              ) == rd_reg_i[s][p]) begin
-            rd_late_o[s][p] = 1'b1;
-            rd_late_slot_o[s][p] = 1'(k);
+        always_comb begin
+          rd_late_o[s][g][p] = 1'b0;
+          rd_late_slot_o[s][g][p] = '0;
+          for (int k = 0; k < NumLslots; k++) begin
+            if (upd_e1_i[k].valid && ptr_reg(upd_e1_i[k].kind, upd_e1_i[k].idx) == reg_idx) begin
+              rd_late_o[s][g][p] = 1'b1;
+              rd_late_slot_o[s][g][p] = LsIdxW'(k);
+            end
           end
         end
+
+        // A single-bit error is corrected here and rewritten by the scrub below.
+        logic unused_single;
+        assign unused_single = single;
+
+        assign rd_data_o[s][g][p] = forwarded ? fwd_data : corrected;
+        assign rd_bad_o[s][g][p] = rd_used_i[s][g][p] && !forwarded && !rd_late_o[s][g][p] &&
+            double;
       end
-
-      // A single-bit error is corrected here and rewritten by the scrub below.
-      logic unused_single;
-      assign unused_single   = single;
-
-      assign rd_data_o[s][p] = forwarded ? fwd_data : corrected;
-      assign rd_bad_o[s][p]  = rd_used_i[s][p] && !forwarded && !rd_late_o[s][p] && double;
     end
   end
 

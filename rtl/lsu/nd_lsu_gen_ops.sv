@@ -1,0 +1,107 @@
+// Pointer-file reads and E1 operand registers of one address generator.
+module nd_lsu_gen_ops
+  import nd_pkg::*;
+  import nd_lsu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                      load_i,          // E1 takes the syllable in R
+    input logic                      flush_i,
+    input logic                      third_i,         // a third generation takes third_fields_i
+    input gen_fields_t               r_fields_i,
+    input gen_fields_t               third_fields_i,
+    input logic                      pget_i,          // port P reads pget_reg_i instead
+    input logic        [PtrRegW-1:0] pget_reg_i,
+
+    // POINTER-FILE PORTS
+    output logic [PtrPorts-1:0][PtrRegW-1:0] rd_reg_o,
+    output logic [PtrPorts-1:0]              rd_used_o,
+    input  logic [PtrPorts-1:0][  AddrW-1:0] rd_data_i,
+    input  logic [PtrPorts-1:0]              rd_late_i,
+    input  logic [PtrPorts-1:0][ LsIdxW-1:0] rd_late_slot_i,
+
+    // E1 OPERANDS
+    input  ptr_upd_t [NumLslots-1:0]            upd_e2_all_i,
+    output logic     [ PtrPorts-1:0][AddrW-1:0] operand_o,
+    output amode_e                              amode_o,
+    output logic                                circ_o
+);
+
+  localparam int unsigned PortP = 0;
+  localparam int unsigned PortM = 1;
+  localparam int unsigned PortB = 2;
+  localparam int unsigned PortL = 3;
+
+  // R STAGE
+  gen_fields_t             fields;
+  logic                    mem;
+  logic                    post;
+  logic        [AddrW-1:0] step;
+
+  assign fields = third_i ? third_fields_i : r_fields_i;
+  assign mem    = fields.ld || fields.st;
+  assign post   = fields.amode == AmPostImm || fields.amode == AmPostMod;
+
+  // A third generation reads without ECC reports, and never takes the late path.
+  always_comb begin
+    rd_reg_o[PortP]  = (pget_i && !third_i) ? pget_reg_i : ptr_reg(PkPtr, fields.ptr);
+    rd_reg_o[PortM]  = ptr_reg(PkMod, fields.mod_idx);
+    rd_reg_o[PortB]  = ptr_reg(PkBase, fields.ptr);
+    rd_reg_o[PortL]  = ptr_reg(PkLen, fields.ptr);
+    rd_used_o[PortP] = !third_i && (mem || pget_i);
+    rd_used_o[PortM] = !third_i && mem && (fields.amode == AmPostMod || fields.amode == AmIndex);
+    rd_used_o[PortB] = !third_i && mem && post && fields.circ;
+    rd_used_o[PortL] = !third_i && mem && post && fields.circ;
+  end
+
+  // The offset modes put the sign-extended offset in the modifier operand here, so E1 has no
+  // mode mux in front of the adder.
+  assign step = (fields.amode == AmOffset || fields.amode == AmPostImm) ?
+      {{(AddrW - 16) {fields.offset[15]}}, fields.offset} : rd_data_i[PortM];
+
+  // OPERAND REGISTERS
+  // Kept apart from the other generator's copy, which holds the same values.
+  (* keep *)logic   [PtrPorts-1:0][ AddrW-1:0] ptr_q;
+  (* keep *)amode_e                            amode_q;
+  (* keep *)logic                              circ_q;
+  logic   [PtrPorts-1:0]             late_q;
+  logic   [PtrPorts-1:0][LsIdxW-1:0] late_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    if (load_i || third_i) begin
+      ptr_q        <= rd_data_i;
+      ptr_q[PortM] <= step;
+      amode_q      <= fields.amode;
+      circ_q       <= fields.circ;
+      late_slot_q  <= rd_late_slot_i;
+    end else if (late_q != '0) begin
+      for (int p = 0; p < PtrPorts; p++) begin
+        if (late_q[p]) begin
+          ptr_q[p] <= upd_e2_all_i[late_slot_q[p]].data;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      late_q <= '0;
+    end else begin
+      late_q <= (load_i && !flush_i && !third_i) ? rd_late_i & rd_used_o : '0;
+    end
+  end
+
+  // LATE FORWARDING
+  // A pointer written by the bundle that was in E1 while this one was in R is taken from E2 in
+  // the first E1 cycle, so the post-increment chain needs no stall.
+  always_comb begin
+    for (int p = 0; p < PtrPorts; p++) begin
+      operand_o[p] = late_q[p] ? upd_e2_all_i[late_slot_q[p]].data : ptr_q[p];
+    end
+  end
+
+  assign amode_o = amode_q;
+  assign circ_o  = circ_q;
+
+endmodule
