@@ -2,6 +2,8 @@
 module nd_commit
   import nd_pkg::*;
   import nd_commit_pkg::*;
+  import nd_vote_pkg::gen_voted;
+  import nd_vote_pkg::gen_both_marked;
 (
     input logic               clk_i,
     input logic               rst_ni,       // fault state of the voting unit
@@ -70,6 +72,10 @@ module nd_commit
   logic                                            vote_csr_hit;
   logic           [         CsrW-1:0]              vote_csr_rdata;
   logic           [         CsrW-1:0]              cycle;
+  logic           [    NumLslots-1:0]              gen_mismatch;
+  logic           [    NumLslots-1:0]              gen_both;
+  logic                                            gen_retry;
+  logic                                            gen_req;
 
   // SCHEDULE CHECKS
   logic           [NumCheckSlots-1:0]              sched_bad;
@@ -180,6 +186,14 @@ module nd_commit
     end
   end
 
+  // GENERATOR COMPARE
+  always_comb begin
+    for (int l = 0; l < NumLslots; l++) begin
+      gen_mismatch[l] = gen_voted(io.c_gen[l]);
+      gen_both[l]     = gen_both_marked(io.c_gen[l]);
+    end
+  end
+
   // TEMPORARY REGISTER FILE
   nd_trf u_trf (
       .clk_i       (clk_i),
@@ -246,76 +260,79 @@ module nd_commit
 
   // EXCEPTIONS
   nd_except u_except (
-      .clk_i           (clk_i),
-      .rst_ni          (core_rst_ni),
-      .valid_i         (io.c_valid),
-      .hold_i          (io.c_hold),
-      .ext_pending_i   (io.c_ext_pending),
-      .pc_i            (io.c_pc),
-      .next_pc_i       (io.c_next_pc),
-      .exc_i           (io.c_exc),
-      .lexc_i          (io.c_lexc),
-      .mismatch_i      (mismatch),
-      .both_marked_i   (both_marked),
-      .sched_bad_i     (sched_bad),
-      .sched_tval_i    (sched_tval),
-      .trap_instr_i    (is_trap),
-      .trap_code_i     (io.c_bop.offset[15:0]),
-      .rte_i           (is_rte),
-      .halt_i          (is_halt),
-      .vote_hold_i     (vote_hold),
-      .vote_phase_i    (vote_phase),
-      .vote_mcheck_i   (vote_mcheck),
-      .vote_mcause_i   (vote_mcause),
-      .boundary_i      (boundary),
-      .boundary_cause_i(boundary_cause),
-      .boundary_epc_i  (boundary_epc),
-      .vote_start_o    (vote_start),
-      .csr_we_i        (csr_exc_we),
-      .csr_wdata_i     (csr_wdata),
-      .fetch_enable_i  (io.fetch_enable),
-      .async_mcheck_i  (io.async_mcheck),
-      .ext_issued_i    (io.c_ext_issued),
-      .halt_req_i      (io.halt_req),
-      .resume_i        (io.resume),
-      .step_i          (io.step),
-      .dpc_we_i        (dpc_write),
-      .dpc_wdata_i     (io.dpc_wdata[PcW-1:1]),
-      .sb_empty_i      (io.sb_empty),
-      .break_i         (io.c_break),
-      .watch_i         (io.c_watch),
-      .halt_o          (halt),
-      .halt_pc_o       (halt_pc),
-      .halt_pending_o  (io.halt_pending),
-      .stopped_o       (stopped),
-      .reset_state_o   (io.reset_state),
-      .reason_o        (io.reason),
-      .break_hit_o     (io.break_hit),
-      .watch_hit_o     (io.watch_hit),
-      .dpc_o           (io.dpc),
-      .irq_req_i       (io.irq_req),
-      .irq_src_i       (io.irq_src),
-      .irq_ack_o       (io.irq_ack),
-      .irq_enable_o    (io.irq_enable),
-      .commit_o        (commit),
-      .trap_o          (trap),
-      .ext_go_o        (io.c_ext_go),
-      .trap_instr_o    (trap_instr),
-      .cause_o         (io.trap_cause),
-      .mcause_o        (io.trap_mcause),
-      .epc_o           (io.trap_epc),
-      .tval_o          (io.trap_tval),
-      .depth_o         (depth),
-      .supervisor_o    (supervisor),
-      .epc_q_o         (epc),
-      .status_o        (status),
-      .cause_q_o       (cause_q),
-      .tval_q_o        (tval_q),
-      .estatus_o       (estatus),
-      .mcause_q_o      (mcause_q),
-      .machine_check_o (io.machine_check),
-      .run_o           (io.run),
-      .halted_o        (io.halted)
+      .clk_i            (clk_i),
+      .rst_ni           (core_rst_ni),
+      .valid_i          (io.c_valid),
+      .hold_i           (io.c_hold),
+      .ext_pending_i    (io.c_ext_pending),
+      .pc_i             (io.c_pc),
+      .next_pc_i        (io.c_next_pc),
+      .exc_i            (io.c_exc),
+      .lexc_i           (io.c_lexc),
+      .mismatch_i       (mismatch),
+      .both_marked_i    (both_marked),
+      .gen_mismatch_i   (gen_mismatch),
+      .gen_both_marked_i(gen_both),
+      .gen_retry_i      (gen_retry),
+      .sched_bad_i      (sched_bad),
+      .sched_tval_i     (sched_tval),
+      .trap_instr_i     (is_trap),
+      .trap_code_i      (io.c_bop.offset[15:0]),
+      .rte_i            (is_rte),
+      .halt_i           (is_halt),
+      .vote_hold_i      (vote_hold),
+      .vote_phase_i     (vote_phase),
+      .vote_mcheck_i    (vote_mcheck),
+      .vote_mcause_i    (vote_mcause),
+      .boundary_i       (boundary),
+      .boundary_cause_i (boundary_cause),
+      .boundary_epc_i   (boundary_epc),
+      .vote_start_o     (vote_start),
+      .csr_we_i         (csr_exc_we),
+      .csr_wdata_i      (csr_wdata),
+      .fetch_enable_i   (io.fetch_enable),
+      .async_mcheck_i   (io.async_mcheck),
+      .ext_issued_i     (io.c_ext_issued),
+      .halt_req_i       (io.halt_req),
+      .resume_i         (io.resume),
+      .step_i           (io.step),
+      .dpc_we_i         (dpc_write),
+      .dpc_wdata_i      (io.dpc_wdata[PcW-1:1]),
+      .sb_empty_i       (io.sb_empty),
+      .break_i          (io.c_break),
+      .watch_i          (io.c_watch),
+      .halt_o           (halt),
+      .halt_pc_o        (halt_pc),
+      .halt_pending_o   (io.halt_pending),
+      .stopped_o        (stopped),
+      .reset_state_o    (io.reset_state),
+      .reason_o         (io.reason),
+      .break_hit_o      (io.break_hit),
+      .watch_hit_o      (io.watch_hit),
+      .dpc_o            (io.dpc),
+      .irq_req_i        (io.irq_req),
+      .irq_src_i        (io.irq_src),
+      .irq_ack_o        (io.irq_ack),
+      .irq_enable_o     (io.irq_enable),
+      .commit_o         (commit),
+      .trap_o           (trap),
+      .ext_go_o         (io.c_ext_go),
+      .trap_instr_o     (trap_instr),
+      .cause_o          (io.trap_cause),
+      .mcause_o         (io.trap_mcause),
+      .epc_o            (io.trap_epc),
+      .tval_o           (io.trap_tval),
+      .depth_o          (depth),
+      .supervisor_o     (supervisor),
+      .epc_q_o          (epc),
+      .status_o         (status),
+      .cause_q_o        (cause_q),
+      .tval_q_o         (tval_q),
+      .estatus_o        (estatus),
+      .mcause_q_o       (mcause_q),
+      .machine_check_o  (io.machine_check),
+      .run_o            (io.run),
+      .halted_o         (io.halted)
   );
 
   // CONTROL AND STATUS REGISTERS
@@ -372,7 +389,10 @@ module nd_commit
       .ref_value_i     (ref_value),
       .ref_flags_i     (ref_flags),
       .mismatch_i      (mismatch),
+      .valid_i         (io.c_valid),
+      .gen_i           (io.c_gen),
       .start_i         (vote_start),
+      .gen_start_i     (gen_mismatch != '0),
       .commit_i        (commit),
       .trap_i          (trap),
       .single_marked_i (single_marked),
@@ -381,6 +401,9 @@ module nd_commit
       .cycle_i         (cycle),
       .halt_i          (halt),
       .stopped_i       (stopped),
+      .leave_i         (commit || trap || halt),
+      .gen_req_i       (gen_req),
+      .gen_req_cause_i (io.halt_req ? CauseNone : CauseInterrupt),
       .write_i         (csr_write_now),
       .addr_i          (csr_addr),
       .wdata_i         (csr_src),
@@ -397,6 +420,13 @@ module nd_commit
       .boundary_cause_o(boundary_cause),
       .boundary_epc_o  (boundary_epc),
       .fault_vec_o     (io.fault_vec),
+      .gen_vec_o       (io.gen_vec),
+      .gen_retry_o     (gen_retry),
+      .third_req_o     (io.third_req),
+      .third_access_o  (io.third_access),
+      .third_slot_o    (io.third_slot),
+      .third_chk_o     (io.third_chk),
+      .third_value_i   (io.third_value),
       .fault_sel_i     (io.fault_sel),
       .fault_rdata_o   (io.fault_rdata),
       .ground_req_i    (io.ground_req),
@@ -406,6 +436,10 @@ module nd_commit
       .ground_commit_o (ground_commit),
       .io              (vote)
   );
+
+  // A step is left out of the request before a generator-voted k, because
+  // the step ends after the replayed k commits.
+  assign gen_req = io.irq_req || io.halt_req;
 
   // DEBUG CSR PORT
   // The port borrows the CSR access of the bundle at C, which is empty while

@@ -2,7 +2,7 @@
 package nd_commit_pkg;
   import nd_pkg::*;
 
-  localparam int unsigned NumCheckSlots = NumAslots + NumLslots + 1;  // A slots, L0, L1, B
+  localparam int unsigned NumCheckSlots = NumAslots + NumLslots + 1;  // A slots, L0 to L2, B
   localparam int unsigned CsrW = 32;
   localparam int unsigned TvalAccBit = 8;  // schedule TVAL names an accumulator
   localparam int unsigned TvalTrfBit = 9;  // schedule TVAL names a TRF entry
@@ -31,8 +31,11 @@ package nd_commit_pkg;
   // Decode and the debug CSR port share these, so both reject the same accesses.
   function automatic logic csr_counter_window(logic [CsrAddrW-1:0] addr);
     return addr inside {[CsrBucket0 : CsrBucket0 + 12'd3],
+                        [CsrLsBucket0 : CsrLsBucket0 + 12'd2],
                         [CsrFaultCount0 : CsrFaultCount0 + 12'hf],
-                        [CsrFlogWord0 : CsrFlogWord0 + 12'd7]};
+                        [CsrFlogWord0 : CsrFlogWord0 + 12'd7],
+                        [CsrFlogWord8 : CsrFlogWord8 + 12'd2],
+                        [CsrGenCount0 : CsrGenCount0 + 12'd5]};
   endfunction
 
   function automatic logic csr_defined(logic [CsrAddrW-1:0] addr);

@@ -16,6 +16,9 @@ module nd_except
     input exc_t [    NumLslots-1:0]            lexc_i,
     input logic [    NumAslots-1:0]            mismatch_i,
     input logic [    NumAslots-1:0]            both_marked_i,
+    input logic [    NumLslots-1:0]            gen_mismatch_i,     // neither generator marked
+    input logic [    NumLslots-1:0]            gen_both_marked_i,
+    input logic                                gen_retry_i,        // again after a replay
     input logic [NumCheckSlots-1:0]            sched_bad_i,
     input logic [NumCheckSlots-1:0][AddrW-1:0] sched_tval_i,
     input logic                                trap_instr_i,
@@ -132,6 +135,9 @@ module nd_except
   logic [AddrW-1:0] bus_error_tval;
   logic any_cause;
   logic any_mismatch;
+  logic gen_vote;  // k is voted for its generators, and its own causes are dropped
+  logic own_exc;
+  exc_t [NumLslots-1:0] own_lexc;
   cause_e cause;
   mcause_e mcause;
   logic [AddrW-1:0] tval;
@@ -148,7 +154,19 @@ module nd_except
   // while the bundle at C has its external access on the bus or is being
   // voted. A mismatch is voted before an interrupt.
   assign async_take = async_q && !ext_started_q && !vote_hold_i && !vote_phase_i;
-  assign any_mismatch = mismatch_i != '0;
+  assign any_mismatch = mismatch_i != '0 || gen_mismatch_i != '0;
+
+  // GENERATOR MISMATCH
+  // An address that the generators disagree on may have caused any exception
+  // of k, so k's own causes wait for the replay after the vote.
+  assign gen_vote = gen_mismatch_i != '0;
+  assign own_exc = exc_i.valid && !gen_vote;
+
+  always_comb begin
+    for (int l = 0; l < NumLslots; l++) begin
+      own_lexc[l] = gen_vote ? '0 : lexc_i[l];
+    end
+  end
   assign irq_take = irq_req_i && !ext_started_q && !any_mismatch && !vote_hold_i && !vote_phase_i;
 
   // MACHINE CHECK
@@ -157,23 +175,33 @@ module nd_except
     mc_code = McNone;
     if (async_take) begin
       mc_code = McStoreEcc;
-    end else if (exc_i.valid && exc_i.cause == CauseMcheck) begin
+    end else if (gen_retry_i) begin
+      mc_code = McAgu;
+    end else if (own_exc && exc_i.cause == CauseMcheck) begin
       mc_code = exc_i.mcause;
     end else if (vote_mcheck_i) begin
       mc_code = vote_mcause_i;
     end else begin
       mc_hit = 1'b0;
-      for (int s = NumAslots - 1; s >= 0; s--) begin
-        if (both_marked_i[s]) begin
-          mc_hit  = 1'b1;
-          mc_code = McBothMarked;
+      if (!gen_vote) begin
+        for (int s = NumAslots - 1; s >= 0; s--) begin
+          if (both_marked_i[s]) begin
+            mc_hit  = 1'b1;
+            mc_code = McBothMarked;
+          end
+        end
+        for (int l = NumLslots - 1; l >= 0; l--) begin
+          if (gen_both_marked_i[l]) begin
+            mc_hit  = 1'b1;
+            mc_code = McBothMarked;
+          end
         end
       end
       if (!mc_hit) begin
         for (int l = NumLslots - 1; l >= 0; l--) begin
-          if (lexc_i[l].valid && lexc_i[l].cause == CauseMcheck) begin
+          if (own_lexc[l].valid && own_lexc[l].cause == CauseMcheck) begin
             mc_hit  = 1'b1;
-            mc_code = lexc_i[l].mcause;
+            mc_code = own_lexc[l].mcause;
           end
         end
       end
@@ -184,12 +212,12 @@ module nd_except
   always_comb begin
     sched_hit  = 1'b1;
     sched_tval = '0;
-    if (exc_i.valid && exc_i.cause == CauseSchedule) begin
+    if (own_exc && exc_i.cause == CauseSchedule) begin
       sched_tval = exc_i.tval;
     end else begin
       sched_hit = 1'b0;
       for (int s = NumCheckSlots - 1; s >= 0; s--) begin
-        if (sched_bad_i[s]) begin
+        if (sched_bad_i[s] && !gen_vote) begin
           sched_hit  = 1'b1;
           sched_tval = sched_tval_i[s];
         end
@@ -200,10 +228,10 @@ module nd_except
   // LOAD-STORE CAUSES
   // verilator lint_off UNUSEDSIGNAL
   // MCAUSE is not needed for these causes.
-  function automatic logic ls_hit(exc_t bundle, exc_t [NumLslots-1:0] slots, cause_e code,
-                                  output logic [AddrW-1:0] value);
+  function automatic logic ls_hit(logic bundle_valid, exc_t bundle, exc_t [NumLslots-1:0] slots,
+                                  cause_e code, output logic [AddrW-1:0] value);
     value = '0;
-    if (bundle.valid && bundle.cause == code) begin
+    if (bundle_valid && bundle.cause == code) begin
       value = bundle.tval;
       return 1'b1;
     end
@@ -218,9 +246,9 @@ module nd_except
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    misaligned_hit = ls_hit(exc_i, lexc_i, CauseMisaligned, misaligned_tval);
-    access_hit = ls_hit(exc_i, lexc_i, CauseAccess, access_tval);
-    bus_error_hit = ls_hit(exc_i, lexc_i, CauseBusError, bus_error_tval);
+    misaligned_hit = ls_hit(own_exc, exc_i, own_lexc, CauseMisaligned, misaligned_tval);
+    access_hit = ls_hit(own_exc, exc_i, own_lexc, CauseAccess, access_tval);
+    bus_error_hit = ls_hit(own_exc, exc_i, own_lexc, CauseBusError, bus_error_tval);
   end
 
   // RANKING
@@ -238,10 +266,10 @@ module nd_except
     end else if (irq_take) begin
       cause = CauseInterrupt;
       tval  = AddrW'(irq_src_i);
-    end else if (exc_i.valid && exc_i.cause == CauseFetchAccess) begin
+    end else if (own_exc && exc_i.cause == CauseFetchAccess) begin
       cause = CauseFetchAccess;
       tval  = exc_i.tval;
-    end else if (exc_i.valid && exc_i.cause == CauseIllegal) begin
+    end else if (own_exc && exc_i.cause == CauseIllegal) begin
       cause = CauseIllegal;
       tval  = exc_i.tval;
     end else if (sched_hit) begin
@@ -256,7 +284,7 @@ module nd_except
     end else if (bus_error_hit) begin
       cause = CauseBusError;
       tval  = bus_error_tval;
-    end else if (trap_instr_i) begin
+    end else if (trap_instr_i && !gen_vote) begin
       cause = CauseTrap;
       tval  = AddrW'(trap_code_i);
     end else begin
@@ -277,12 +305,13 @@ module nd_except
   always_comb begin
     watch_any = '0;
     for (int l = 0; l < NumLslots; l++) watch_any |= watch_i[l];
+    if (gen_vote) watch_any = '0;
   end
 
   assign break_take = !skip_q && break_i != '0;
   assign watch_take = !skip_q && watch_any != '0;
   assign c_halt = valid_i && (halt_req_i || step_done_q || break_take || watch_take)
-      && !ext_started_q && !vote_hold_i && !vote_phase_i;
+      && !ext_started_q && !vote_hold_i && !vote_phase_i && !boundary_i;
   assign boundary_halt = boundary_i && boundary_cause_i == CauseNone;
 
   always_comb begin
@@ -300,8 +329,8 @@ module nd_except
   // DECISIONS
   // A mismatch with neither member marked is voted when it is the only cause.
   assign commit_o = valid_i && !hold_i && !any_cause && !any_mismatch && !vote_hold_i && !c_halt;
-  assign trap_o = (valid_i && any_cause && !(ext_started_q && hold_i) && !vote_hold_i && !c_halt)
-      || (boundary_i && !boundary_halt);
+  assign trap_o = (valid_i && any_cause && !(ext_started_q && hold_i) && !vote_hold_i && !c_halt
+      && !boundary_i) || (boundary_i && !boundary_halt);
   assign halt_o = c_halt || boundary_halt;
   assign halt_pc_o = boundary_halt ? boundary_epc_i : pc_i;
   assign halt_pending_o = halt_req_i || step_q;

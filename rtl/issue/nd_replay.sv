@@ -3,23 +3,24 @@ module nd_replay
   import nd_pkg::*;
   import nd_core_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         offer_i,          // fetch holds a bundle
-    input  logic                         push_i,           // bundle issues from fetch
-    input  replay_entry_t                entry_i,
-    input  logic                         pop_i,            // oldest bundle commits
-    input  logic                         drop_youngest_i,  // bundle in R discarded by a mispredict
-    input  logic                         drop_i,           // mispredict at E1: drop what follows it
-    input  logic                         clear_i,          // everything in flight discarded
-    input  logic                         rewind_i,         // replay restarts after the oldest
-    input  logic                         replay_i,         // the next entry issues again from D
-    output logic                         full_o,
-    output logic          [ReplayIdxW:0] count_o,
-    output replay_entry_t                oldest_o,
-    output logic                         replay_empty_o,   // every entry has issued
-    output logic          [ReplayIdxW:0] waiting_o,        // entries not issued again yet
-    output replay_entry_t                replay_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic offer_i,  // fetch holds a bundle
+    input logic push_i,  // bundle issues from fetch
+    input replay_entry_t entry_i,
+    input logic pop_i,  // oldest bundle commits
+    input logic drop_youngest_i,  // bundle in R discarded by a mispredict
+    input logic drop_i,  // mispredict at E1: drop what follows it
+    input logic clear_i,  // everything in flight discarded
+    input logic rewind_i,  // replay restarts after the oldest
+    input logic rewind_k_i = 1'b0,  // replay restarts at the oldest entry, which did not commit
+    input logic replay_i,  // the next entry issues again from D
+    output logic full_o,
+    output logic [ReplayIdxW:0] count_o,
+    output replay_entry_t oldest_o,
+    output logic replay_empty_o,  // every entry has issued
+    output logic [ReplayIdxW:0] waiting_o,  // entries not issued again yet
+    output replay_entry_t replay_o
 );
 
   // Pointers carry a wrap bit. rd_q is the next entry to issue, and equals
@@ -53,6 +54,8 @@ module nd_replay
         rd_q   <= rd_q + PtrW'(1);
       end else if (replay_i) begin
         rd_q <= rd_q + PtrW'(1);
+      end else if (rewind_k_i) begin
+        rd_q <= head_q;
       end else if (rewind_i) begin
         rd_q <= head_q + PtrW'(1);
       end
@@ -70,6 +73,8 @@ module nd_replay
       empty_q <= empty_q;
     end else if (replay_i) begin
       empty_q <= rd_q + PtrW'(1) == tail_q;
+    end else if (rewind_k_i) begin
+      empty_q <= head_q == tail_q;
     end else if (rewind_i) begin
       empty_q <= head_q + PtrW'(1) == tail_q;
     end
@@ -91,17 +96,26 @@ module nd_replay
   // reloads the entry at rd_q and the other slot the entry after it, and a replay only
   // flips window_head_q. A rewind moves rd_q without a replay, so the window is one cycle
   // behind it. A rewind only happens while the vote runs, several cycles before D reads.
+  // A rewind to the oldest entry comes in the cycle before D may read, so it
+  // loads the window from the head itself.
   replay_entry_t [1:0] window_q;
   logic window_head_q;  // slot holding the entry at rd_q
+  logic [ReplayIdxW-1:0] window_base;
+  logic window_flip;
+
+  assign window_base = rewind_k_i ? head_q[ReplayIdxW-1:0] : rd_q[ReplayIdxW-1:0];
+  assign window_flip = rewind_k_i ? 1'b0 : window_head_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < 2; s++) begin
-      window_q[s] <= entries_q[rd_q[ReplayIdxW-1:0]+ReplayIdxW'(1'(s)^window_head_q)];
+      window_q[s] <= entries_q[window_base+ReplayIdxW'(1'(s)^window_flip)];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
+      window_head_q <= 1'b0;
+    end else if (rewind_k_i) begin
       window_head_q <= 1'b0;
     end else if (!drop_i && !push_i && replay_i) begin
       window_head_q <= !window_head_q;

@@ -16,7 +16,10 @@ module nd_vote
     input logic [NumAslots-1:0][AccW-1:0] ref_value_i,  // partner or TRF value
     input logic [NumAslots-1:0][FlagW-1:0] ref_flags_i,
     input logic [NumAslots-1:0] mismatch_i,
+    input logic valid_i,
+    input gen_c_t [NumLslots-1:0] gen_i,
     input logic start_i,
+    input logic gen_start_i,  // k has a generator mismatch with neither generator marked
     input logic commit_i,
     input logic trap_i,
     input logic [NumAslots-1:0] single_marked_i,  // exactly one member marked
@@ -27,6 +30,9 @@ module nd_vote
     input logic halt_i,  // debug halt taken, read by the checker
     // verilator lint_on UNUSEDSIGNAL
     input logic stopped_i,  // no bundle reaches C
+    input logic leave_i,  // the bundle at C commits, traps or halts
+    input logic gen_req_i,  // trap request without a step, taken before a replayed k
+    input cause_e gen_req_cause_i,
 
     // CSR ACCESS AT C
     input  logic                write_i,     // a committing CSRW
@@ -47,13 +53,22 @@ module nd_vote
     output cause_e boundary_cause_o,
     output logic [PcW-1:0] boundary_epc_o,
     output fault_vec_t [NumAslots-1:0] fault_vec_o,
+    output gen_vec_t [NumLslots-1:0] gen_vec_o,
+    output logic gen_retry_o,  // k mismatched again after a replay without a third
+
+    // THIRD GENERATION
+    output logic                 third_req_o,
+    output logic [   LsIdxW-1:0] third_access_o,
+    output logic [   LsIdxW-1:0] third_slot_o,
+    output logic                 third_chk_o,
+    input  logic [GenValueW-1:0] third_value_i,
 
     // DEBUG READOUT AND GROUND COMMANDS
     input  logic [FaultSelW-1:0] fault_sel_i,
     output logic [         31:0] fault_rdata_o,
     input  logic                 ground_req_i,
     input  logic                 ground_set_i,
-    input  logic [          3:0] ground_op_i,     // 4 * slot + class
+    input  logic [GroundOpW-1:0] ground_op_i,     // 4 * slot + class, or GenFaultLsb + generator
     output logic                 ground_done_o,
     output logic                 ground_commit_o, // applied with the committing bundle
 
@@ -74,20 +89,34 @@ module nd_vote
     mcause_e                             mcause;
   } pairs_t;
 
-  pairs_t                      pairs_q;
-  pairs_t                      pairs_d;
+  pairs_t                                    pairs_q;
+  pairs_t                                    pairs_d;
 
   // SEQUENCER
-  vote_state_e                 state;
-  logic                        issue;
-  logic        [    FuIdW-1:0] issue_pair;
-  logic                        e1_valid;
-  vote_tag_t                   capture_tag;
-  vote_tag_t                   vote_tag;
+  vote_state_e                               state;
+  logic                                      issue;
+  logic         [    FuIdW-1:0]              issue_pair;
+  logic                                      e1_valid;
+  vote_tag_t                                 capture_tag;
+  vote_tag_t                                 vote_tag;
   // verilator lint_off UNUSEDSIGNAL
-  logic                        request;  // read by the checker
+  logic                                      request;  // read by the checker
   // verilator lint_on UNUSEDSIGNAL
-  logic        [NumAslots-1:0] two_pass;
+  logic         [NumAslots-1:0]              two_pass;
+  logic                                      gen_episode;
+  logic                                      gen_idle;
+  logic                                      rewind_k;
+  logic                                      gen_fail;
+  logic                                      gen_vote;
+  flog_record_t                              gen_record;
+  logic                                      gen_count;
+  logic         [  GenIdxW-1:0]              gen_count_idx;
+  logic         [  NumGens-1:0]              gen_marks;
+  logic         [  NumGens-1:0]              gen_perm;
+  logic         [  NumGens-1:0][BucketW-1:0] gen_level;
+  // verilator lint_off UNUSEDSIGNAL
+  logic         [  NumGens-1:0]              gen_compare;  // read by the checker
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     for (int s = 0; s < NumAslots; s++) begin
@@ -100,9 +129,13 @@ module nd_vote
       .rst_ni        (core_rst_ni),
       .start_i       (start_i),
       .pairs_i       (mismatch_i),
+      .gen_i         (gen_start_i),
+      .gen_idle_i    (gen_idle),
+      .gen_req_i     (gen_req_i),
       .two_pass_i    (two_pass),
       .commit_i      (commit_i),
       .trap_i        (trap_i),
+      .mcheck_i      (mcheck_o),
       .trap_req_i    (io.trap_req),
       .replay_empty_i(io.replay_empty),
       .state_o       (state),
@@ -115,8 +148,12 @@ module nd_vote
       .active_o      (io.active),
       .freeze_o      (io.freeze),
       .replay_o      (io.replay),
-      .rewind_o      (io.rewind)
+      .rewind_o      (io.rewind),
+      .rewind_k_o    (rewind_k),
+      .gen_o         (gen_episode)
   );
+
+  assign io.rewind_k = rewind_k;
 
   // THIRD SLOT
   // The lowest slot that is neither member, has the class and is healthy for it.
@@ -360,22 +397,24 @@ module nd_vote
   logic [PcW-1:0] boundary_epc_q;
   cause_e boundary_cause_q;
 
+  // The cause is taken with the request at the commit of k, so a debug halt
+  // that joins a waiting interrupt wins. After a generator vote k did not
+  // commit, and the trap is taken before it.
   always_ff @(posedge clk_i) begin
-    if (state == VsCommit && commit_i) begin
-      boundary_epc_q <= next_pc_i;
-    end
-    // The cause is taken with the request at the commit of k, so a debug
-    // halt that joins a waiting interrupt wins.
-    if (state == VsCommit && commit_i) begin
+    if (state == VsCommit && gen_episode) begin
+      boundary_epc_q   <= pc_i;
+      boundary_cause_q <= gen_req_cause_i;
+    end else if (state == VsCommit && commit_i) begin
+      boundary_epc_q   <= next_pc_i;
       boundary_cause_q <= io.trap_req_cause;
     end
   end
 
   assign hold_o           = state inside {VsIssue, VsWait};
   assign commit_phase_o   = state == VsCommit;
-  assign mcheck_o         = commit_phase_o && pairs_q.mcheck;
-  assign mcause_o         = pairs_q.mcause;
-  assign fix_o            = commit_phase_o ? pairs_q.fix : '0;
+  assign mcheck_o         = commit_phase_o && (pairs_q.mcheck || gen_fail);
+  assign mcause_o         = pairs_q.mcheck ? pairs_q.mcause : McNoMajority;
+  assign fix_o            = commit_phase_o && !gen_episode ? pairs_q.fix : '0;
   assign fix_value_o      = fix_value_q;
   assign fix_flags_o      = fix_flags_q;
   assign boundary_o       = state == VsBoundary;
@@ -483,6 +522,21 @@ module nd_vote
     end
   end
 
+  logic [NumGens-1:0] gen_ground_we;
+  logic [NumGens-1:0] gen_ground_bit;
+
+  always_comb begin
+    for (int g = 0; g < NumGens; g++) begin
+      if (ground_now && 32'(ground_op_i) == GenFaultLsb + g) begin
+        gen_ground_we[g]  = 1'b1;
+        gen_ground_bit[g] = ground_set_i;
+      end else begin
+        gen_ground_we[g]  = faultvec_write;
+        gen_ground_bit[g] = wide_wdata[GenFaultLsb+g];
+      end
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < NumAslots; s++) begin
       for (int c = 0; c < NumOpClass; c++) begin
@@ -521,16 +575,68 @@ module nd_vote
 
   assign fault_vec_o = marks;
 
+  // GENERATOR VOTES
+
+  nd_gen_vote u_gen (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .core_rst_ni   (core_rst_ni),
+      .valid_i       (valid_i),
+      .pc_i          (pc_i),
+      .gen_i         (gen_i),
+      .start_i       (start_i),
+      .commit_i      (commit_i),
+      .leave_i       (leave_i),
+      .active_i      (io.active),
+      .log_busy_i    (vote_tag.valid),
+      .rewind_k_i    (rewind_k),
+      .cycle_i       (cycle_i),
+      .idle_o        (gen_idle),
+      .fail_o        (gen_fail),
+      .retry_o       (gen_retry_o),
+      .third_req_o   (third_req_o),
+      .third_access_o(third_access_o),
+      .third_slot_o  (third_slot_o),
+      .third_chk_o   (third_chk_o),
+      .third_value_i (third_value_i),
+      .vote_o        (gen_vote),
+      .record_o      (gen_record),
+      .count_o       (gen_count),
+      .count_idx_o   (gen_count_idx),
+      .weight_i      (cfg[0+:BucketW]),
+      .threshold_i   (cfg[BucketW+:BucketW]),
+      .run_length_i  (cfg[2*BucketW+:ClearRunW]),
+      .leak_i        (leak),
+      .ground_we_i   (gen_ground_we),
+      .ground_bit_i  (gen_ground_bit),
+      .marks_o       (gen_marks),
+      .perm_o        (gen_perm),
+      .level_o       (gen_level),
+      .compare_o     (gen_compare)
+  );
+
+  always_comb begin
+    for (int l = 0; l < NumLslots; l++) begin
+      gen_vec_o[l] = gen_marks[NumGenKinds*l+:NumGenKinds];
+    end
+  end
+
   // FAULT LOG
+  // Generator votes only take cycles without an arithmetic vote.
   logic [31:0] log_rdata;
   logic log_hit;
   logic [31:0] log_peek;
+  logic [31:0] fault_vec_word;
+  logic [31:0] fault_perm_word;
+
+  assign fault_vec_word  = 32'(marks) | (32'(gen_marks) << GenFaultLsb);
+  assign fault_perm_word = 32'(perm) | (32'(gen_perm) << GenFaultLsb);
 
   nd_fault_log u_log (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .we_i         (vote_tag.valid),
-      .record_i     (record),
+      .we_i         (vote_tag.valid || gen_vote),
+      .record_i     (vote_tag.valid ? record : gen_record),
       .count_i      (vote_tag.valid && majority && mark),
       .count_slot_i (mark_slot),
       .count_class_i(vote_class),
@@ -549,13 +655,20 @@ module nd_vote
     csr_hit_o   = 1'b1;
     csr_rdata_o = '0;
     unique case (addr_i)
-      CsrFaultVec:   csr_rdata_o = 32'(marks);
-      CsrFaultPerm:  csr_rdata_o = 32'(perm);
+      CsrFaultVec:   csr_rdata_o = fault_vec_word;
+      CsrFaultPerm:  csr_rdata_o = fault_perm_word;
       CsrVoteCfg:    csr_rdata_o = 32'(cfg);
       CsrLeakPeriod: csr_rdata_o = 32'(leak_period);
       CsrBucket0, CsrBucket0 + 12'd1, CsrBucket0 + 12'd2, CsrBucket0 + 12'd3: begin
         for (int s = 0; s < NumAslots; s++) begin
           if (addr_i == CsrBucket0 + CsrAddrW'(s)) csr_rdata_o = 32'(level[s]);
+        end
+      end
+      CsrLsBucket0, CsrLsBucket0 + 12'd1, CsrLsBucket0 + 12'd2: begin
+        for (int l = 0; l < NumLslots; l++) begin
+          if (addr_i == CsrLsBucket0 + CsrAddrW'(l)) begin
+            csr_rdata_o = 32'(gen_level[NumGenKinds*l+:NumGenKinds]);
+          end
         end
       end
       default: begin
@@ -569,6 +682,7 @@ module nd_vote
   localparam logic [FaultSelW-1:0] SelFaultVec = 8'h00;
   localparam logic [FaultSelW-1:0] SelFaultPerm = 8'h01;
   localparam logic [FaultSelW-1:0] SelBucket0 = 8'h04;
+  localparam logic [FaultSelW-1:0] SelLsBucket0 = 8'h08;
 
   logic [31:0] fault_rdata;
   logic [31:0] fault_rdata_q;
@@ -576,12 +690,17 @@ module nd_vote
   always_comb begin
     fault_rdata = log_peek;
     if (fault_sel_i == SelFaultVec) begin
-      fault_rdata = 32'(marks);
+      fault_rdata = fault_vec_word;
     end else if (fault_sel_i == SelFaultPerm) begin
-      fault_rdata = 32'(perm);
+      fault_rdata = fault_perm_word;
     end else begin
       for (int s = 0; s < NumAslots; s++) begin
         if (fault_sel_i == SelBucket0 + FaultSelW'(s)) fault_rdata = 32'(level[s]);
+      end
+      for (int l = 0; l < NumLslots; l++) begin
+        if (fault_sel_i == SelLsBucket0 + FaultSelW'(l)) begin
+          fault_rdata = 32'(gen_level[NumGenKinds*l+:NumGenKinds]);
+        end
       end
     end
   end

@@ -44,4 +44,25 @@ package nd_vote_pkg;
     logic [AddrW-1:0]     third_ptr;
   } flog_record_t;
 
+  // GENERATOR PAIRS
+  // verilator lint_off UNUSEDSIGNAL
+  // The compare flags are read from the whole record of an access.
+  function automatic logic [GenIdxW-1:0] gen_index(logic [LsIdxW-1:0] slot, int unsigned kind);
+    return GenIdxW'(NumGenKinds * 32'(slot) + kind);
+  endfunction
+
+  // a mismatch of an access with neither generator marked is voted
+  function automatic logic gen_voted(gen_c_t access);
+    return access.valid && access.diff && !access.agu_err && !access.chk_err;
+  endfunction
+
+  function automatic logic gen_single_marked(gen_c_t access);
+    return access.valid && (access.agu_err != access.chk_err);
+  endfunction
+
+  function automatic logic gen_both_marked(gen_c_t access);
+    return access.valid && access.agu_err && access.chk_err;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
 endpackage

@@ -9,9 +9,13 @@ module nd_vote_seq
     // BUNDLE AT C
     input logic start_i,  // mismatch with neither member marked, no other cause
     input logic [NumAslots-1:0] pairs_i,  // mismatching duplicates
+    input logic gen_i,  // k has a generator vote and never commits from this attempt
+    input logic gen_idle_i,  // no generator vote after this cycle
+    input logic gen_req_i,  // interrupt or debug halt request, steps left out
     input logic [NumAslots-1:0] two_pass_i,  // the duplicate's syllable uses the lanes twice
     input logic commit_i,
     input logic trap_i,
+    input logic mcheck_i,  // a vote of k failed
     input logic trap_req_i,
     input logic replay_empty_i,
 
@@ -25,11 +29,14 @@ module nd_vote_seq
     output logic                    active_o,
     output logic                    freeze_o,
     output logic                    replay_o,
-    output logic                    rewind_o
+    output logic                    rewind_o,
+    output logic                    rewind_k_o,     // k is dropped and replayed first
+    output logic                    gen_o
 );
 
   typedef struct packed {
     vote_state_e          state;
+    logic                 gen;
     logic [NumAslots-1:0] pending;  // pairs not issued yet
     logic                 gap;      // the last issue used the lanes twice
     logic                 request;
@@ -72,6 +79,7 @@ module nd_vote_seq
         d.request = 1'b0;
         if (start_i) begin
           d.state   = VsIssue;
+          d.gen     = gen_i;
           d.pending = pairs_i;
           d.gap     = 1'b0;
           d.request = trap_req_i;
@@ -81,7 +89,9 @@ module nd_vote_seq
       end
       VsIssue: begin
         d.gap = 1'b0;
-        if (issue_o) begin
+        if (q.pending == '0) begin
+          d.state = VsWait;
+        end else if (issue_o) begin
           d.pending[next_pair] = 1'b0;
           for (int s = 0; s < NumAslots; s++) begin
             if (next_pair == FuIdW'(s)) d.gap = two_pass_i[s];
@@ -90,11 +100,13 @@ module nd_vote_seq
         end
       end
       VsWait: begin
-        if (q.vote.valid && !in_flight) d.state = VsCommit;
+        if (!in_flight && gen_idle_i) d.state = VsCommit;
       end
       VsCommit: begin
         if (trap_i) begin
           d.state = VsIdle;
+        end else if (q.gen) begin
+          d.state = gen_req_i ? VsBoundary : VsReplay;
         end else if (commit_i) begin
           // A request withdrawn during the vote is not taken.
           d.state = trap_req_i ? VsBoundary : VsReplay;
@@ -129,6 +141,8 @@ module nd_vote_seq
   assign active_o      = q.state inside {VsIssue, VsWait};
   assign freeze_o      = q.state != VsIdle;
   assign rewind_o      = q.state inside {VsIssue, VsWait, VsCommit};
+  assign rewind_k_o    = q.state == VsCommit && q.gen && !mcheck_i && !gen_req_i;
+  assign gen_o         = q.gen;
   assign replay_o      = q.state == VsReplay || (q.state == VsCommit && commit_i && !trap_req_i);
 
 endmodule

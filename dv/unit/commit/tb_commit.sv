@@ -210,6 +210,7 @@ module tb_commit;
     io.c_aflags      = '0;
     io.c_lop         = '0;
     io.c_lexc        = '0;
+    io.c_gen         = '0;
     io.c_bop         = '0;
     io.c_bsrc        = '0;
     io.c_hold        = 1'b0;
