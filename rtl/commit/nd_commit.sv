@@ -426,6 +426,7 @@ module nd_commit
       .third_access_o  (io.third_access),
       .third_slot_o    (io.third_slot),
       .third_chk_o     (io.third_chk),
+      .third_valid_i   (io.third_valid),
       .third_value_i   (io.third_value),
       .fault_sel_i     (io.fault_sel),
       .fault_rdata_o   (io.fault_rdata),

@@ -36,5 +36,9 @@ bind nd_commit nd_commit_checker u_checker (
       u_vote.u_seq.q.e1
     }),
     .vote_fix_i(u_vote.pairs_q.fix),
-    .vote_mcheck_i(u_vote.pairs_q.mcheck)
+    .vote_mcheck_i(u_vote.pairs_q.mcheck || u_vote.gen_fail),
+    .vote_gen_i(u_vote.gen_episode),
+    .rewind_k_i(vote.rewind_k),
+    .gen_mismatch_i(gen_mismatch),
+    .gen_both_marked_i(gen_both)
 );

@@ -32,7 +32,11 @@ module nd_commit_checker
     input logic [NumAslots-1:0] vote_two_pass_i,  // the pair uses the lanes twice
     input nd_vote_pkg::vote_tag_t [4:0] vote_tags_i,  // E1 to E4, then the vote
     input logic [NumAslots-1:0] vote_fix_i,
-    input logic vote_mcheck_i
+    input logic vote_mcheck_i,
+    input logic vote_gen_i,  // the episode votes generators, k does not commit
+    input logic rewind_k_i,
+    input logic [NumLslots-1:0] gen_mismatch_i,  // neither generator marked
+    input logic [NumLslots-1:0] gen_both_marked_i
 );
 
   default clocking cb @(posedge clk_i);
@@ -150,6 +154,7 @@ module nd_commit_checker
   localparam int unsigned IssueEnd = 2 * NumAslots + 1;
 
   logic                 vote_retire;
+  logic                 vote_exit;  // k retires, or leaves C after a generator vote
   logic                 vote_open_q;
   logic [          4:0] vote_age_q;
   logic [          2:0] vote_youngest;  // first valid tag, 1 for E1 to 5 for the vote
@@ -158,6 +163,7 @@ module nd_commit_checker
   logic                 vote_settled;
 
   assign vote_retire = valid_i && (commit_i || (trap_i && !boundary_i));
+  assign vote_exit   = vote_retire || (vote_state_i == nd_vote_pkg::VsCommit && vote_gen_i);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -166,7 +172,7 @@ module nd_commit_checker
     end else if (vote_start_i) begin
       vote_open_q <= 1'b1;
       vote_age_q  <= 5'd1;
-    end else if (vote_retire) begin
+    end else if (vote_exit) begin
       vote_open_q <= 1'b0;
     end else if (vote_open_q && !hold_i && vote_age_q != '1) begin
       vote_age_q <= vote_age_q + 5'd1;
@@ -236,7 +242,7 @@ module nd_commit_checker
 
   a_vote_seq_issue :
   assert property (vote_state_i == nd_vote_pkg::VsIssue
-      |-> vote_pending_i != '0 && 5'(vote_issue_cost) + vote_age_q <= 5'(IssueEnd))
+      |-> (vote_pending_i != '0 || vote_gen_i) && 5'(vote_issue_cost) + vote_age_q <= 5'(IssueEnd))
   else $error("vote issue late, age %0d, pending %b", vote_age_q, vote_pending_i);
 
   a_vote_seq_issue_cycle :
@@ -244,18 +250,35 @@ module nd_commit_checker
       |-> (vote_pending_i & ~vote_pairs_q) == '0 && vote_cycle_q == vote_issue_cycle)
   else $error("vote issue in cycle %0d, due in cycle %0d", vote_cycle_q, vote_issue_cycle);
 
+  // Generator votes take the cycles that the arithmetic votes leave free,
+  // from cycle 5 on, so k still leaves C by cycle IssueEnd + 4.
   a_vote_seq_wait :
   assert property (vote_state_i == nd_vote_pkg::VsWait
-      |-> vote_youngest != '0 && vote_age_q <= 5'(vote_youngest) + 5'(IssueEnd - 2))
+      |-> (vote_youngest != '0 && vote_age_q <= 5'(vote_youngest) + 5'(IssueEnd - 2))
+      || (vote_gen_i && vote_age_q <= 5'(IssueEnd + 3)))
   else $error("vote wait late, age %0d, youngest tag %0d", vote_age_q, vote_youngest);
 
   a_vote_seq_commit :
   assert property (vote_state_i == nd_vote_pkg::VsCommit
-      |-> vote_age_q <= 5'(IssueEnd + 4) && (vote_retire || hold_i))
+      |-> vote_age_q <= 5'(IssueEnd + 4) && (vote_retire || hold_i || vote_gen_i))
   else $error("voted bundle not retired in the commit phase, age %0d", vote_age_q);
 
   a_vote_seq_pairs :
   assert property (vote_open_q |-> vote_settled)
   else $error("mismatching pairs %b neither pending, in flight nor decided", mismatch_i);
+
+  // GENERATOR VOTES
+  a_gen_no_commit :
+  assert property (valid_i && gen_mismatch_i != '0 |-> !commit_i && !ext_go_i)
+  else $error("bundle with a generator mismatch committed or released its access");
+
+  a_gen_both_marked :
+  assert property (commit_i |-> gen_both_marked_i == '0)
+  else $error("bundle committed with both generators of an access marked");
+
+  a_gen_rewind :
+  assert property (rewind_k_i |-> vote_state_i == nd_vote_pkg::VsCommit && vote_gen_i
+      && valid_i && !commit_i && !trap_i && !halt_i)
+  else $error("replay restarted at k outside the end of a generator vote");
 
 endmodule

@@ -13,6 +13,7 @@ bind nd_core nd_retire_checker u_retire_checker (
     .commit_i     (commit_now),
     .trap_i       (commit_bus.c_trap),
     .boundary_i   (u_commit.boundary),
+    .rewind_k_i   (vote_bus.rewind_k),
     .pc_i         (c_q.pc),
     .next_pc_i    (c_q.next_pc),
     .redirect_i   (commit_bus.redirect),

@@ -18,6 +18,7 @@ module nd_retire_checker
     input logic                commit_i,
     input logic                trap_i,
     input logic                boundary_i,     // trap after a voted bundle, no bundle at C
+    input logic                rewind_k_i,     // the bundle at C is dropped and issues again
     input logic [     PcW-1:0] pc_i,
     input logic [     PcW-1:0] next_pc_i,      // resolved next PC of the bundle at C
     input logic                redirect_i,
@@ -159,6 +160,16 @@ module nd_retire_checker
         head_i,
         rd_i
     );
+
+  // A bundle dropped after a generator vote keeps its replay position and
+  // tag, so it retires once, from its replay.
+  a_rewind_no_retire :
+  assert property (rewind_k_i |-> valid && !commit_i && !trap_i)
+  else $error("bundle %h retired in the cycle it was dropped for its replay", pc_i);
+
+  a_rewind_drops :
+  assert property (rewind_k_i |=> stage_valid_i == '0 && rd_i == head_i)
+  else $error("replay after a generator vote does not restart at the dropped bundle");
 
   a_retire_tag :
   assert property (retire && retired_q |-> tag_step != '0 && !tag_step[TagW-1])

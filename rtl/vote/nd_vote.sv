@@ -61,6 +61,9 @@ module nd_vote
     output logic [   LsIdxW-1:0] third_access_o,
     output logic [   LsIdxW-1:0] third_slot_o,
     output logic                 third_chk_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                 third_valid_i,   // read by the checker
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [GenValueW-1:0] third_value_i,
 
     // DEBUG READOUT AND GROUND COMMANDS

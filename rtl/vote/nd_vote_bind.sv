@@ -27,5 +27,17 @@ bind nd_vote nd_vote_checker u_checker (
     .compare_i       (compare),
     .marks_i         (marks),
     .perm_i          (perm),
-    .fault_event_i   (io.fault_event)
+    .fault_event_i   (io.fault_event),
+    .gen_start_i     (gen_start_i),
+    .gen_episode_i   (gen_episode),
+    .gen_vote_i      (gen_vote),
+    .gen_mark_i      (u_gen.mark),
+    .gen_majority_i  (u_gen.majority),
+    .gen_third_ok_i  (u_gen.has_third),
+    .third_req_i     (third_req_o),
+    .third_valid_i   (third_valid_i),
+    .rewind_k_i      (rewind_k),
+    .gen_compare_i   (gen_compare),
+    .gen_marks_i     (gen_marks),
+    .gen_perm_i      (gen_perm)
 );

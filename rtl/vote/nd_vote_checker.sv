@@ -30,7 +30,19 @@ module nd_vote_checker
     input logic        [NumAslots-1:0][NumOpClass-1:0] compare_i,
     input fault_vec_t  [NumAslots-1:0]                 marks_i,
     input logic        [NumAslots-1:0][NumOpClass-1:0] perm_i,
-    input logic                                        fault_event_i
+    input logic                                        fault_event_i,
+    input logic                                        gen_start_i,
+    input logic                                        gen_episode_i,
+    input logic                                        gen_vote_i,
+    input logic                                        gen_mark_i,
+    input logic                                        gen_majority_i,
+    input logic                                        gen_third_ok_i,
+    input logic                                        third_req_i,
+    input logic                                        third_valid_i,
+    input logic                                        rewind_k_i,
+    input logic        [  NumGens-1:0]                 gen_compare_i,
+    input logic        [  NumGens-1:0]                 gen_marks_i,
+    input logic        [  NumGens-1:0]                 gen_perm_i
 );
 
   // issue gaps, the pipeline from issue to vote and the vote itself
@@ -70,11 +82,12 @@ module nd_vote_checker
   else $error("vote sequencer left commit for a wrong state");
 
   a_commit_leaves :
-  assert property (state_i == VsCommit && (commit_i || trap_i) |=> state_i != VsCommit)
+  assert property (state_i == VsCommit && (commit_i || trap_i || gen_episode_i) |=> state_i != VsCommit)
   else $error("vote sequencer stayed in commit after the decision");
 
   a_commit_waits :
-  assert property (state_i == VsCommit && !commit_i && !trap_i |=> state_i == VsCommit)
+  assert property (state_i == VsCommit && !commit_i && !trap_i && !gen_episode_i
+      |=> state_i == VsCommit)
   else $error("vote sequencer left commit without a decision");
 
   a_boundary_next :
@@ -99,7 +112,7 @@ module nd_vote_checker
 
   // BUNDLE k
   a_start_pairs :
-  assert property (start_i |-> pairs_i != '0 && state_i inside {VsIdle, VsReplay})
+  assert property (start_i |-> (pairs_i != '0 || gen_start_i) && state_i inside {VsIdle, VsReplay})
   else $error("vote started without a mismatching pair or during a vote");
 
   a_no_decision_while_voting :
@@ -136,21 +149,55 @@ module nd_vote_checker
   else $error("mark without a majority of three");
 
   a_event_per_record :
-  assert property (vote_i |=> fault_event_i)
+  assert property (vote_i || gen_vote_i |=> fault_event_i)
   else $error("record written without fault_event_o");
 
   a_event_only_record :
-  assert property (fault_event_i |-> $past(vote_i))
+  assert property (fault_event_i |-> $past(vote_i || gen_vote_i))
   else $error("fault_event_o without a record");
+
+  // GENERATOR VOTES
+  a_gen_one_record :
+  assert property (!(vote_i && gen_vote_i))
+  else $error("arithmetic and generator records in one cycle");
+
+  a_gen_vote_state :
+  assert property (gen_vote_i || third_req_i |-> state_i inside {VsIssue, VsWait} && gen_episode_i)
+  else $error("generator vote or third request outside a generator vote");
+
+  a_gen_third_late :
+  assert property (third_req_i |-> $past(state_i) inside {VsIssue, VsWait})
+  else $error("third request in the first cycle of a vote");
+
+  a_gen_third_answer :
+  assert property (third_req_i |-> ##2 third_valid_i)
+  else $error("third generation not answered two cycles after its request");
+
+  a_gen_mark_majority :
+  assert property (gen_vote_i && gen_mark_i |-> gen_majority_i && gen_third_ok_i)
+  else $error("generator mark without a majority of three");
+
+  a_gen_rewind :
+  assert property (rewind_k_i |-> state_i == VsCommit && gen_episode_i && !commit_i)
+  else $error("replay restarted at k outside the end of a generator vote");
+
+  a_gen_no_fix :
+  assert property (state_i == VsCommit && gen_episode_i |-> !commit_i)
+  else $error("bundle committed from the attempt with a generator vote");
 
   // FAULT VECTOR
   a_marks_change :
   assert property (!$stable(
-      marks_i
+      {gen_marks_i, marks_i}
   ) |-> $past(
-      vote_i || faultvec_write_i || compare_i != '0 || ground_done_i
+      vote_i || gen_vote_i || faultvec_write_i || compare_i != '0 || gen_compare_i != '0
+      || ground_done_i
   ))
   else $error("fault vector changed outside a vote, a ground command or a clear");
+
+  a_gen_perm_marked :
+  assert property (gen_perm_i == (gen_perm_i & gen_marks_i))
+  else $error("permanent generator bit without a mark");
 
   // GROUND COMMANDS
   a_ground_requested :

@@ -7,5 +7,7 @@ bind nd_commit nd_vote_exit_checker u_vote_exit_checker (
     .commit_i  (commit),
     .trap_i    (trap),
     .boundary_i(boundary),
+    .halt_i    (halt),
+    .rewind_k_i(vote.rewind_k),
     .c_hold_i  (io.c_hold)
 );

@@ -127,7 +127,7 @@ module tb_commit;
   logic [FaultSelW-1:0] fault_sel = '0;
   logic                 ground_req = 1'b0;
   logic                 ground_set = 1'b0;
-  logic [          3:0] ground_op = '0;
+  logic [GroundOpW-1:0] ground_op = '0;
 
   assign io.halt_req      = halt_req;
   assign io.resume        = resume;
@@ -1763,7 +1763,7 @@ module tb_commit;
     // while running: applied with the next committing bundle
     ground_req = 1'b1;
     ground_set = 1'b1;
-    ground_op  = 4'd4;
+    ground_op  = 5'd4;
     settle();
     check("ground waits for a bundle", io.ground_done === 1'b0);
     bundle(32'h700);
@@ -1783,7 +1783,7 @@ module tb_commit;
     // on top of a FAULTVEC write of the same bundle
     ground_req = 1'b1;
     ground_set = 1'b0;
-    ground_op  = 4'd1;
+    ground_op  = 5'd1;
     csr_write(CsrFaultVec, 64'h3);
     ground_req = 1'b0;
     check_eq("ground on top of FAULTVEC", 64'(io.fault_vec), 64'h1);
@@ -1796,7 +1796,7 @@ module tb_commit;
     third_mode = ThirdOrig;
     ground_req = 1'b1;
     ground_set = 1'b1;
-    ground_op  = 4'd2;
+    ground_op  = 5'd2;
     for (int cycles = 0; !u_dut.vote_phase && cycles < 40; cycles++) begin
       check("no ground during the vote", io.ground_done === 1'b0);
       tick();
@@ -1824,7 +1824,7 @@ module tb_commit;
     halt_req   = 1'b0;
     ground_req = 1'b1;
     ground_set = 1'b0;
-    ground_op  = 4'd4;
+    ground_op  = 5'd4;
     settle();
     check("ground applied while halted", io.ground_done === 1'b1 && io.c_ground === 1'b0);
     tick();
@@ -2062,6 +2062,389 @@ module tb_commit;
     $display("  votes: %0d", votes);
   endtask
 
+  // GENERATOR VOTES
+  // The load-store stand-in answers a third request two cycles later with
+  // the AGU copy, the checker copy or a value that equals neither.
+  typedef enum int {
+    GenThirdAgu,
+    GenThirdChk,
+    GenThirdOther
+  } gen_third_e;
+
+  gen_third_e gen_mode = GenThirdAgu;
+  logic [1:0] third_ask_q = '0;
+  logic [1:0][LsIdxW-1:0] third_access_q = '0;
+  int third_asks[$];  // generator index 2l+g of every request
+  int third_access_seen[$];
+  nd_vote_pkg::flog_record_t gen_records[$];
+
+  always @(posedge clk) begin
+    third_ask_q[1] <= third_ask_q[0];
+    third_access_q[1] <= third_access_q[0];
+    third_ask_q[0] <= io.third_req === 1'b1;
+    third_access_q[0] <= io.third_access;
+    if (io.third_req === 1'b1) begin
+      third_asks.push_back(2 * int'(io.third_slot) + int'(io.third_chk));
+      third_access_seen.push_back(int'(io.third_access));
+    end
+    if (u_dut.u_vote.gen_vote === 1'b1) gen_records.push_back(u_dut.u_vote.gen_record);
+  end
+
+  always_comb begin
+    gen_c_t copies;
+    copies = io.c_gen[third_access_q[1]];
+    io.third_valid = third_ask_q[1];
+    unique case (gen_mode)
+      GenThirdAgu: io.third_value = copies.agu_value;
+      GenThirdChk: io.third_value = copies.chk_value;
+      default: io.third_value = copies.agu_value ^ copies.chk_value ^ 64'h1_0000_0004;
+    endcase
+  end
+
+  function automatic int next_slot(int l);
+    return (l + 1) % NumLslots;
+  endfunction
+
+  function automatic int marks_of_gens();
+    int marks;
+    marks = 0;
+    for (int l = 0; l < NumLslots; l++) marks |= int'(io.gen_vec[l]) << (2 * l);
+    return marks;
+  endfunction
+
+  // Third generator as the generator rules give it: the AGU of the slot
+  // outside the pair, else the lowest healthy generator outside every voted pair.
+  function automatic int ref_third(int access, int marks, int voted);
+    int busy;
+    int own;
+    busy = 0;
+    for (int l = 0; l < NumLslots; l++) begin
+      if (voted[l]) busy |= (1 << (2 * l)) | (1 << (2 * next_slot(l) + 1));
+    end
+    own = 2 * next_slot(next_slot(access));
+    if (!marks[own] && !busy[own]) return own;
+    for (int g = 0; g < 2 * NumLslots; g++) begin
+      if (!marks[g] && !busy[g]) return g;
+    end
+    return 7;
+  endfunction
+
+  task automatic set_gen(input int l, input logic [63:0] agu, input logic [63:0] chk,
+                         input bit agu_err = 1'b0, input bit chk_err = 1'b0);
+    io.c_gen[l] = '{
+        valid: 1'b1,
+        diff: agu != chk,
+        agu_err: agu_err,
+        chk_err: chk_err,
+        agu_value: agu,
+        chk_value: chk
+    };
+  endtask
+
+  // Runs the vote of the bundle at C and stops in its last cycle at C:
+  // the rewind to k, the boundary trap before k or the machine check.
+  task automatic expect_gen_vote(input string name, input gen_third_e mode, input int bound,
+                                 output int cycles, input bit raise_irq = 1'b0,
+                                 input bit raise_halt = 1'b0);
+    settle();
+    check({name, ": held for a generator vote"},
+          io.c_commit === 1'b0 && io.c_trap === 1'b0 && io.c_halt === 1'b0 &&
+          io.c_ext_go === 1'b0 && u_dut.vote_start === 1'b1);
+    gen_mode = mode;
+    third_asks.delete();
+    third_access_seen.delete();
+    gen_records.delete();
+    cycles = 0;
+    do begin
+      tick();
+      cycles++;
+      if (cycles == 1 && raise_irq) begin
+        io.irq_req = 1'b1;
+        io.irq_src = 6'd3;
+      end
+      if (cycles == 1 && raise_halt) halt_req = 1'b1;
+      settle();
+      if (!u_dut.vote_phase && !u_dut.boundary) begin
+        check({name, ": k neither commits nor traps during the vote"},
+              io.c_commit === 1'b0 && io.c_trap === 1'b0 && io.c_ext_go === 1'b0);
+      end
+    end while (!u_dut.vote_phase && cycles < 40);
+    check({name, $sformatf(": votes end within %0d cycles", bound)}, cycles <= bound);
+    check({name, ": k does not commit after a generator vote"}, io.c_commit === 1'b0);
+  endtask
+
+  task automatic expect_rewind(input string name);
+    settle();
+    check({name, ": replay restarts at k"},
+          vio.rewind_k === 1'b1 && io.c_commit === 1'b0 && io.c_trap === 1'b0 &&
+          io.c_halt === 1'b0 && vio.replay === 1'b0);
+    tick();
+    idle();
+    settle();
+    check({name, ": replay after the rewind"}, vio.replay === 1'b1 && vio.rewind_k === 1'b0);
+  endtask
+
+  task automatic check_gen_record(input string name, input int access, input int third,
+                                  input int marked, input vote_outcome_e outcome,
+                                  input logic [63:0] agu, input logic [63:0] chk,
+                                  input logic [63:0] third_value);
+    nd_vote_pkg::flog_record_t r;
+    check({name, ": one generator record"}, gen_records.size() == 1);
+    if (gen_records.size() == 0) return;
+    r = gen_records[0];
+    check({name, ": record names generators"}, r.gen === 1'b1);
+    check_eq({name, ": record PC"}, 64'(r.pc), 64'(io.c_pc));
+    check_eq({name, ": record AGU"}, 64'(r.orig_slot), 64'(2 * access));
+    check_eq({name, ": record checker"}, 64'(r.dup_slot), 64'(2 * next_slot(access) + 1));
+    check_eq({name, ": record third"}, 64'(r.third_slot), 64'(third));
+    check_eq({name, ": record marked"}, 64'(r.marked), 64'(marked));
+    check_eq({name, ": record outcome"}, 64'(r.outcome), 64'(outcome));
+    check_eq({name, ": record AGU address"}, 64'(r.orig_value), 64'(AccW'(agu[31:0])));
+    check_eq({name, ": record checker address"}, 64'(r.dup_value), 64'(AccW'(chk[31:0])));
+    check_eq({name, ": record third address"}, 64'(r.third_value), 64'(AccW'(third_value[31:0])));
+    check_eq({name, ": record AGU pointer"}, 64'(r.orig_ptr), agu[63:32]);
+    check_eq({name, ": record checker pointer"}, 64'(r.dup_ptr), chk[63:32]);
+    check_eq({name, ": record third pointer"}, 64'(r.third_ptr), third_value[63:32]);
+    check_eq({name, ": record flags"}, 64'({r.orig_flags, r.dup_flags, r.third_flags}), 0);
+  endtask
+
+  task automatic test_gen_vote();
+    int cycles;
+    int third;
+    logic [63:0] agu;
+    logic [63:0] chk;
+    start();
+
+    // third agrees with the AGU: the checker of L0, in slot L1, is outvoted
+    agu = 64'h0000_1008_0000_1000;
+    chk = 64'h0000_1008_0000_1400;
+    bundle(32'h1000);
+    io.c_next_pc = 32'h100c;
+    set_gen(0, agu, chk);
+    io.c_ext_pending = 1'b1;
+    io.c_lexc[1] = '{valid: 1'b1, cause: CauseMisaligned, mcause: McNone, tval: 32'h33};
+    io.c_exc = '{valid: 1'b1, cause: CauseIllegal, mcause: McNone, tval: 32'h5};
+    third = ref_third(0, marks_of_gens(), 'b001);
+    expect_gen_vote("generator vote, AGU kept", GenThirdAgu, 10, cycles);
+    check_eq("one third request", 64'(third_asks.size()), 1);
+    if (third_asks.size() == 1) begin
+      check_eq("third generator", 64'(third_asks[0]), 64'(third));
+      check_eq("third access", 64'(third_access_seen[0]), 0);
+    end
+    check_gen_record("AGU kept, values", 0, third, 3, VoteMarked, agu, chk, agu);
+    expect_rewind("AGU kept");
+    check_eq("checker of L0 marked", 64'(io.gen_vec[1]), 64'b10);
+    expect_csr("FAULTVEC generator bit 19", CsrFaultVec, 64'h8_0000);
+    expect_csr("LSBUCKET1 checker level", CsrLsBucket0 + 12'd1, 64'h0800);
+    fault_read("LSBUCKET1 readout", 8'h09, 64'h0800);
+    fault_read("FAULTVEC readout", 8'h00, 64'h8_0000);
+
+    // the replayed k sees the checker marked and commits without a vote
+    bundle(32'h1000);
+    io.c_next_pc = 32'h100c;
+    set_gen(0, agu, chk, 1'b0, 1'b1);
+    expect_commit("replayed k with the checker marked");
+    check("no vote for one marked generator", u_dut.vote_start === 1'b0);
+    tick();
+
+    // clear run of a marked checker: eight agreeing compares clear the mark
+    for (int n = 0; n < int'(ClearRunReset); n++) begin
+      bundle(32'h1010 + 32'(n) * 32'h10);
+      set_gen(0, agu, agu, 1'b0, 1'b1);
+      expect_commit($sformatf("agreeing compare %0d", n));
+      tick();
+    end
+    idle();
+    check_eq("clear run clears the checker", 64'(io.gen_vec[1]), 0);
+
+    // third agrees with the checker: the AGU of L2 is outvoted
+    agu = 64'h0000_2000_0000_3ff0;
+    chk = 64'h0000_2000_0000_2ff0;
+    bundle(32'h1100);
+    set_gen(2, agu, chk);
+    third = ref_third(2, marks_of_gens(), 'b100);
+    expect_gen_vote("generator vote, checker kept", GenThirdChk, 10, cycles);
+    check("third of L2 is the AGU of L1",
+          third == 2 && third_asks.size() == 1 && third_asks[0] == third);
+    check_gen_record("checker kept", 2, third, 4, VoteMarked, agu, chk, chk);
+    expect_rewind("checker kept");
+    check_eq("AGU of L2 marked", 64'(io.gen_vec[2]), 64'b01);
+    expect_csr("FAULTVEC generator bit 20", CsrFaultVec, 64'h10_0000);
+    csr_write(CsrFaultVec, 0);
+
+    // no majority: machine check at k
+    bundle(32'h1200);
+    set_gen(1, 64'h10, 64'h20);
+    expect_gen_vote("generator vote without a majority", GenThirdOther, 10, cycles);
+    expect_trap("generator no majority", CauseMcheck, 32'd11, 32'h1200, McNoMajority);
+    check_eq("no generator marked", 64'(marks_of_gens()), 0);
+    check("record of the failed vote",
+          gen_records.size() == 1 && gen_records[0].outcome == VoteMcheck &&
+          gen_records[0].marked == 3'd7);
+    tick();
+    idle();
+    rte(32'h1200);
+
+    // two accesses and an arithmetic pair in one episode
+    agu = 64'h0000_0040_0000_0040;
+    bundle(32'h1300);
+    io.c_next_pc = 32'h130c;
+    set_aop(0, alu(3, 1, 2, 0, 4, 1, 1), 64'h5a);
+    set_aop(1, alu(3, 1, 2, 1, 4, 0, 1), 64'h5b);
+    set_gen(0, agu, agu + 64'h4);
+    set_gen(1, agu + 64'h8, agu + 64'hc);
+    third_mode = ThirdOrig;
+    check_eq("third of L0 beside a voted L1", 64'(ref_third(0, 0, 'b011)), 4);
+    check_eq("third of L1 beside a voted L0", 64'(ref_third(1, 0, 'b011)), 1);
+    expect_gen_vote("two accesses and a pair", GenThirdAgu, 14, cycles);
+    check("two third requests, L0 first",
+          third_asks.size() == 2 && third_asks[0] == 4 && third_asks[1] == 1 &&
+          third_access_seen[0] == 0 && third_access_seen[1] == 1);
+    check_eq("two generator records", 64'(gen_records.size()), 2);
+    check_eq("no majority value kept", 64'(u_dut.fix), 0);
+    expect_rewind("two accesses and a pair");
+    check_eq("checkers of L0 and L1 marked", 64'(marks_of_gens()), 64'b10_1000);
+    expect_csr("duplicate's ALU and both checkers", CsrFaultVec, 64'h28_0010);
+    csr_write(CsrFaultVec, 0);
+
+    // no eligible third: transient, replay, and machine check on a repeat
+    csr_write(CsrFaultVec, 64'h36_0000);
+    agu = 64'h0000_0100_0000_0100;
+    bundle(32'h1400);
+    set_gen(0, agu, agu + 64'h10);
+    check_eq("no third left", 64'(ref_third(0, marks_of_gens(), 'b001)), 7);
+    expect_gen_vote("no eligible third", GenThirdAgu, 8, cycles);
+    check_eq("no third request", 64'(third_asks.size()), 0);
+    check_gen_record("no eligible third", 0, 7, 7, VoteTransient, agu, agu + 64'h10, 0);
+    expect_rewind("no eligible third");
+    bundle(32'h1400);
+    set_gen(0, agu, agu + 64'h10);
+    expect_trap("mismatch again after the replay", CauseMcheck, 32'd7, 32'h1400, McAgu);
+    tick();
+    idle();
+    rte(32'h1400);
+
+    bundle(32'h1500);
+    set_gen(0, agu, agu + 64'h10);
+    expect_gen_vote("no eligible third, second time", GenThirdAgu, 8, cycles);
+    expect_rewind("no eligible third, second time");
+    bundle(32'h1500);
+    set_gen(0, agu, agu);
+    expect_commit("replayed k agrees");
+    tick();
+    bundle(32'h1500);
+    set_gen(0, agu, agu + 64'h10);
+    settle();
+    check("retry ends with the commit of k", u_dut.vote_start === 1'b1 && u_dut.gen_retry === 1'b0);
+    expect_gen_vote("later mismatch of the same bundle is voted", GenThirdAgu, 8, cycles);
+    expect_rewind("later mismatch of the same bundle");
+    csr_write(CsrFaultVec, 0);
+
+    // both generators marked, with or without a difference
+    csr_write(CsrFaultVec, 64'h1_0000 | 64'h8_0000);
+    bundle(32'h1600);
+    set_gen(0, agu, agu, 1'b1, 1'b1);
+    expect_trap("both generators marked", CauseMcheck, 32'd2, 32'h1600, McBothMarked);
+    tick();
+    idle();
+    rte(32'h1600);
+    csr_write(CsrFaultVec, 0);
+
+    // a breakpoint keeps its precedence, a watchpoint of k is dropped
+    bundle(32'h1700);
+    set_gen(0, agu, agu + 64'h10);
+    io.c_watch[0] = 2'b01;
+    settle();
+    check("watchpoint of a mismatching k dropped", io.c_halt === 1'b0 && u_dut.vote_start === 1'b1);
+    expect_gen_vote("vote beside a watchpoint", GenThirdAgu, 10, cycles);
+    expect_rewind("vote beside a watchpoint");
+    csr_write(CsrFaultVec, 0);
+  endtask
+
+  // Trap requests and steps around a generator vote.
+  task automatic test_gen_requests();
+    int cycles;
+    logic [63:0] agu;
+    agu = 64'h0000_0200_0000_0200;
+    start();
+
+    // an interrupt waiting at the end of the votes is taken before k
+    bundle(32'h1800);
+    io.c_next_pc = 32'h180c;
+    set_gen(1, agu, agu + 64'h20);
+    expect_gen_vote("generator vote under an interrupt", GenThirdChk, 10, cycles, 1'b1);
+    settle();
+    check("no rewind under a request", vio.rewind_k === 1'b0 && io.c_trap === 1'b0);
+    tick();
+    expect_trap("interrupt before the voted bundle", CauseInterrupt, 32'd3, 32'h1800);
+    check("no replay after the boundary trap", vio.replay === 1'b0);
+    tick();
+    idle();
+    settle();
+    check("one boundary trap", io.c_trap === 1'b0);
+    rte(32'h1800);
+    csr_write(CsrFaultVec, 0);
+
+    // a debug halt waiting at the end of the votes halts before k
+    bundle(32'h1900);
+    set_gen(1, agu, agu + 64'h20);
+    expect_gen_vote("generator vote under a halt request", GenThirdChk, 10, cycles, 1'b0, 1'b1);
+    tick();
+    settle();
+    check("halt before the voted bundle",
+          io.c_halt === 1'b1 && io.c_trap === 1'b0 && io.redirect_pc === 32'h1900);
+    tick();
+    idle();
+    check("halted before k",
+          io.halted === 1'b1 && io.dpc === 32'h1900 && io.reason === HaltRequest);
+    halt_req = 1'b0;
+    dbg_write("clear the generator mark", CsrFaultVec, 0);
+    command(1'b0);
+
+    // a step of k: voted, replayed, committed, then the halt
+    halt_req = 1'b1;
+    bundle(32'h1a00);
+    expect_halt("halt before the stepped vote", 32'h1a00, HaltRequest);
+    halt_req = 1'b0;
+    command(1'b1);
+    bundle(32'h1a00);
+    io.c_next_pc = 32'h1a0c;
+    set_gen(2, agu, agu + 64'h20);
+    expect_gen_vote("stepped generator vote", GenThirdAgu, 10, cycles);
+    expect_rewind("stepped generator vote");
+    bundle(32'h1a00);
+    io.c_next_pc = 32'h1a0c;
+    set_gen(2, agu, agu + 64'h20, 1'b0, 1'b1);
+    expect_commit("stepped k commits after its replay");
+    tick();
+    bundle(32'h1a0c);
+    expect_halt("step halts after the replayed k", 32'h1a0c, HaltStep);
+    dbg_write("clear the generator mark", CsrFaultVec, 0);
+    command(1'b0);
+
+    // ground commands name generators from 16 on
+    ground_req = 1'b1;
+    ground_set = 1'b1;
+    ground_op  = 5'd21;
+    bundle(32'h1b00);
+    expect_commit("bundle carrying a generator ground command");
+    check("generator ground applied", io.ground_done === 1'b1);
+    tick();
+    ground_req = 1'b0;
+    idle();
+    check_eq("ground retires the checker of L2", 64'(io.gen_vec[2]), 64'b10);
+    fault_read("FAULTPERM generator bit 21", 8'h01, 64'h20_0000);
+    ground_req = 1'b1;
+    ground_set = 1'b0;
+    ground_op  = 5'd21;
+    bundle(32'h1b10);
+    expect_commit("bundle carrying a generator clear");
+    tick();
+    ground_req = 1'b0;
+    idle();
+    check_eq("ground clears the checker of L2", 64'(io.gen_vec[2]), 0);
+  endtask
+
   initial begin
     $display("build: %0d arithmetic slots, %0d-bit data, %0d registers", NumAslots, Xlen, NumRegs);
     idle();
@@ -2087,6 +2470,8 @@ module tb_commit;
     test_debug_csr();
     test_ground();
     test_soft_reset();
+    test_gen_vote();
+    test_gen_requests();
     $display("%0d cycles", cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("commit unit testbench failed");
