@@ -3,29 +3,31 @@ module tb_commit
   import nd_pkg::*;
   import nd_core_pkg::*;
 (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic                            next_valid,
-    input logic [      PcW-1:0]            next_pc,
-    input logic [      PcW-1:0]            next_next_pc,
-    input exc_t                            next_exc,
-    input aop_t [NumAslots-1:0]            next_aop,
-    input logic [NumAslots-1:0][ AccW-1:0] next_ares,
-    input logic [NumAslots-1:0][FlagW-1:0] next_aflags,
-    input lop_t [NumLslots-1:0]            next_lop,
-    input exc_t [NumLslots-1:0]            next_lexc,
-    input bop_t                            next_bop,
-    input logic [     Xlen-1:0]            next_bsrc,
-    input logic [NumAslots-1:0][ AccW-1:0] third_res,
-    input logic [NumAslots-1:0][FlagW-1:0] third_flags,
-    input logic                            async_mcheck,
-    input logic                            irq_req,
-    input logic [          5:0]            irq_src,
-    input logic                            replay_empty,
-    input logic [         31:0]            csr_ext_rdata,
-    input logic                            ground_req,
-    input logic                            ground_set,
-    input logic [          3:0]            ground_op
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              next_valid,
+    input logic   [      PcW-1:0]            next_pc,
+    input logic   [      PcW-1:0]            next_next_pc,
+    input exc_t                              next_exc,
+    input aop_t   [NumAslots-1:0]            next_aop,
+    input logic   [NumAslots-1:0][ AccW-1:0] next_ares,
+    input logic   [NumAslots-1:0][FlagW-1:0] next_aflags,
+    input lop_t   [NumLslots-1:0]            next_lop,
+    input exc_t   [NumLslots-1:0]            next_lexc,
+    input gen_c_t [NumLslots-1:0]            next_gen,
+    input logic   [GenValueW-1:0]            third_value,
+    input bop_t                              next_bop,
+    input logic   [     Xlen-1:0]            next_bsrc,
+    input logic   [NumAslots-1:0][ AccW-1:0] third_res,
+    input logic   [NumAslots-1:0][FlagW-1:0] third_flags,
+    input logic                              async_mcheck,
+    input logic                              irq_req,
+    input logic   [          5:0]            irq_src,
+    input logic                              replay_empty,
+    input logic   [         31:0]            csr_ext_rdata,
+    input logic                              ground_req,
+    input logic                              ground_set,
+    input logic   [GroundOpW-1:0]            ground_op
 );
 
   // RESET
@@ -52,11 +54,13 @@ module tb_commit
   logic [NumAslots-1:0][FlagW-1:0] c_aflags_q;
   lop_t [NumLslots-1:0] c_lop_q;
   exc_t [NumLslots-1:0] c_lexc_q;
+  gen_c_t [NumLslots-1:0] c_gen_q;
   bop_t c_bop_q;
   logic [Xlen-1:0] c_bsrc_q;
   logic hold_c;
 
-  assign hold_c = c_valid_q && !io.c_commit && !io.c_trap && !io.c_halt;
+  // After a generator vote the bundle at C is dropped for its replay.
+  assign hold_c = c_valid_q && !io.c_commit && !io.c_trap && !io.c_halt && !vote.rewind_k;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -76,6 +80,7 @@ module tb_commit
       c_aflags_q  <= next_aflags;
       c_lop_q     <= next_lop;
       c_lexc_q    <= next_lexc;
+      c_gen_q     <= next_gen;
       c_bop_q     <= next_bop;
       c_bsrc_q    <= next_bsrc;
     end
@@ -111,6 +116,31 @@ module tb_commit
   assign io.c_aflags = c_aflags_q;
   assign io.c_lop = c_lop_q;
   assign io.c_lexc = c_lexc_q;
+  assign io.c_gen = c_gen_q;
+
+  // Both generators give an address for every load and store at C. The
+  // difference flag stands for a disagreement of the kept values.
+  always_comb begin
+    for (int unsigned l = 0; l < NumLslots; l++) begin
+      assume (!c_gen_q[l].valid || c_lop_q[l].valid);
+      assume (c_gen_q[l].diff == (c_gen_q[l].agu_value != c_gen_q[l].chk_value));
+    end
+  end
+
+  // THIRD GENERATIONS
+  // Any value comes back two cycles after the request.
+  logic [1:0] third_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      third_q <= '0;
+    end else begin
+      third_q <= {third_q[0], io.third_req};
+    end
+  end
+
+  assign io.third_valid = third_q[1];
+  assign io.third_value = third_value;
   assign io.c_bop = c_bop_q;
   assign io.c_bsrc = c_bsrc_q;
 
@@ -147,9 +177,9 @@ module tb_commit
   // A ground command marks or clears operators in a few cycles, so a vote
   // can meet any fault vector. Its request is held with its operands until
   // the unit answers, as the debug unit does.
-  logic       ground_wait_q;
-  logic       ground_set_q;
-  logic [3:0] ground_op_q;
+  logic                 ground_wait_q;
+  logic                 ground_set_q;
+  logic [GroundOpW-1:0] ground_op_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -197,7 +227,17 @@ module tb_commit
   logic [          4:0] vote_cycle_q;
   logic [NumAslots-1:0] vote_pairs_q;
 
+  // After a generator vote k leaves C unretired, at the rewind or for the
+  // trap taken before it. Its replay reaches C and commits seven cycles
+  // after the rewind, so the rewind must come by cycle VoteLimit - 7.
+  localparam int unsigned RefillCycles = 7;
+
+  logic gen_episode;
+  logic gen_exit;
+
   assign retire = c_valid_q && (io.c_commit || (io.c_trap && !dut.boundary));
+  assign gen_episode = dut.u_vote.u_seq.q.gen;
+  assign gen_exit = gen_episode && dut.u_vote.u_seq.q.state == nd_vote_pkg::VsCommit;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -208,7 +248,7 @@ module tb_commit
       vote_open_q  <= 1'b1;
       vote_cycle_q <= 5'd1;
       vote_pairs_q <= dut.mismatch;
-    end else if (retire) begin
+    end else if (retire || gen_exit) begin
       vote_open_q <= 1'b0;
     end else if (vote_open_q && vote_cycle_q != '1) begin
       vote_cycle_q <= vote_cycle_q + 5'd1;
@@ -296,7 +336,22 @@ module tb_commit
       == dut.u_vote.u_seq.u_state.g_copy[2].copy_q;
   assign pairs_copies_same = dut.u_vote.u_pairs.g_copy[0].copy_q
       == dut.u_vote.u_pairs.g_copy[1].copy_q
-      && dut.u_vote.u_pairs.g_copy[1].copy_q == dut.u_vote.u_pairs.g_copy[2].copy_q;
+      && dut.u_vote.u_pairs.g_copy[1].copy_q == dut.u_vote.u_pairs.g_copy[2].copy_q
+      && dut.u_vote.u_gen.u_state.g_copy[0].copy_q
+      == dut.u_vote.u_gen.u_state.g_copy[1].copy_q
+      && dut.u_vote.u_gen.u_state.g_copy[1].copy_q
+      == dut.u_vote.u_gen.u_state.g_copy[2].copy_q;
+
+  // GENERATOR EPISODE
+  // Requests leave one a cycle from cycle 2, their answers are voted from
+  // cycle 5 in the cycles the arithmetic votes leave free. Outside a vote
+  // nothing of an episode is left.
+  logic gen_quiet;
+  logic gen_late;
+
+  assign gen_quiet = dut.u_vote.u_gen.q.requests == '0 && dut.u_vote.u_gen.q.votes == '0
+      && !dut.u_vote.u_gen.q.ask.valid && !dut.u_vote.u_gen.q.answer.valid;
+  assign gen_late = !gen_quiet && (vote_cycle_q > 5'(IssueEnd + 3) || !gen_episode);
 
   always_comb begin
     if (rst_ni) begin
@@ -313,20 +368,33 @@ module tb_commit
           && !(state == nd_vote_pkg::VsCommit && youngest != '0));
       a_seq_ext_idle : assert (!dut.u_except.ext_started_q);
       a_seq_issue :
-      assert (!(state == nd_vote_pkg::VsIssue && (pending == '0 || 5'(issue_cost) + vote_cycle_q > 5'(IssueEnd))));
+      assert (!(state == nd_vote_pkg::VsIssue && ((pending == '0 && !gen_episode)
+          || 5'(issue_cost) + vote_cycle_q > 5'(IssueEnd))));
       a_seq_issue_cycle :
       assert (!(state == nd_vote_pkg::VsIssue
           && ((pending & ~vote_pairs_q) != '0 || vote_cycle_q != issue_cycle)));
       a_seq_wait :
-      assert (!(state == nd_vote_pkg::VsWait && (youngest == '0 || vote_cycle_q > 5'(youngest) + 5'(IssueEnd - 2))));
+      assert (!(state == nd_vote_pkg::VsWait && (youngest == '0 && !gen_episode
+          || youngest != '0 && vote_cycle_q > 5'(youngest) + 5'(IssueEnd - 2)
+          || vote_cycle_q > 5'(IssueEnd + 3))));
       a_seq_commit :
-      assert (!(state == nd_vote_pkg::VsCommit && (vote_cycle_q > 5'(IssueEnd + 4) || !retire)));
+      assert (!(state == nd_vote_pkg::VsCommit && (vote_cycle_q > 5'(IssueEnd + 4)
+          || !retire && !gen_episode)));
+      a_gen_quiet : assert (!(gen_late || !vote_open_q && !gen_quiet));
+      a_gen_exit : assert (!(gen_exit && vote_cycle_q > 5'(VoteLimit - RefillCycles)));
       a_seq_pairs : assert (!(vote_open_q && !pairs_settled));
 
       c_vote_commit : cover (vote_open_q && io.c_commit);
       c_vote_mcheck : cover (vote_open_q && io.c_trap);
       c_vote_three : cover (vote_open_q && retire && vote_pairs_q == '1);
       c_vote_longest : cover (vote_open_q && retire && vote_pairs_q == '1 && vote_cycle_q == 5'd11);
+      c_gen_rewind : cover (vote_open_q && vote.rewind_k);
+      c_gen_mixed : cover (vote_open_q && vote.rewind_k && vote_pairs_q != '0);
+      c_gen_three :
+      cover (gen_exit && dut.u_vote.u_gen.q.fail == 1'b0 && $countones(
+          dut.gen_mismatch
+      ) == NumLslots);
+      c_gen_mcheck : cover (gen_exit && io.c_trap);
     end
   end
 

@@ -3,24 +3,26 @@ module tb_core
   import nd_pkg::*;
   import nd_core_pkg::*;
 (
-    input logic                                    clk_i,
-    input logic                                    rst_ni,
-    input logic                                    fetch_valid,
-    input logic [            MaxSyl-1:0][SylW-1:0] fetch_syl,
-    input logic [             NsylW-1:0]           fetch_nsyl,
-    input logic                                    fetch_ecc_err,
-    input logic                                    fetch_fault,
-    input logic                                    lsu_stall_e1,
-    input logic [         NumLslots-1:0][    63:0] lsu_res_e4,
-    input logic [         NumLslots-1:0]           lsu_rdy_e4,
-    input logic [         NumLslots-1:0][    63:0] lsu_res_c,
-    input exc_t [         NumLslots-1:0]           lsu_exc_c,
-    input logic                                    lsu_store_ecc_err,
-    input logic [nd_irq_pkg::NumIrq-1:0]           irq,
-    input logic                                    start,
-    input logic                                    ground_req,
-    input logic                                    ground_set,
-    input logic [                   3:0]           ground_op
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      fetch_valid,
+    input logic   [            MaxSyl-1:0][SylW-1:0] fetch_syl,
+    input logic   [             NsylW-1:0]           fetch_nsyl,
+    input logic                                      fetch_ecc_err,
+    input logic                                      fetch_fault,
+    input logic                                      lsu_stall_e1,
+    input logic   [         NumLslots-1:0][    63:0] lsu_res_e4,
+    input logic   [         NumLslots-1:0]           lsu_rdy_e4,
+    input logic   [         NumLslots-1:0][    63:0] lsu_res_c,
+    input exc_t   [         NumLslots-1:0]           lsu_exc_c,
+    input gen_c_t [         NumLslots-1:0]           lsu_gen_c,
+    input logic   [         GenValueW-1:0]           lsu_third_value,
+    input logic                                      lsu_store_ecc_err,
+    input logic   [nd_irq_pkg::NumIrq-1:0]           irq,
+    input logic                                      start,
+    input logic                                      ground_req,
+    input logic                                      ground_set,
+    input logic   [                   3:0]           ground_op
 );
 
   // RESET
@@ -97,6 +99,42 @@ module tb_core
   end
 
   assign lsu.exc_c = exc_c;
+
+  // GENERATOR COMPARE
+  // Both generators answer for every load and store at C, and the answer
+  // stays while C holds. A third generation comes back two cycles after its
+  // request with any value.
+  logic gen_held_q;
+  gen_c_t [NumLslots-1:0] gen_q;
+  logic [1:0] third_q;
+
+  always_ff @(posedge clk_i) begin
+    gen_held_q <= rst_ni && dut.hold_c;
+    gen_q      <= lsu_gen_c;
+    if (!rst_ni) begin
+      third_q <= '0;
+    end else begin
+      third_q <= {third_q[0], lsu.third_req};
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLslots; l++) begin
+      assume (!lsu_gen_c[l].valid || (dut.c_valid_q && dut.c_q.lop[l].valid));
+      assume (lsu_gen_c[l].diff == (lsu_gen_c[l].agu_value != lsu_gen_c[l].chk_value));
+      assume (!gen_held_q || lsu_gen_c[l] == gen_q[l]);
+    end
+  end
+
+  assign lsu.c_gen = lsu_gen_c;
+  assign lsu.third_valid = third_q[1];
+  assign lsu.third_value = lsu_third_value;
+
+  // The commit unit reads the compare through the core, which passes it on
+  // unchanged.
+  always_comb begin
+    assume (dut.commit_bus.c_gen == lsu.c_gen);
+  end
 
   // DEBUG UNIT
   nd_debug_if dbg ();

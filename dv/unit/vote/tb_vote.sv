@@ -1,4 +1,4 @@
-// Random testbench of the leaky bucket and the fault log against models written from doc/pairs.rst.
+// Random testbench of the leaky bucket, the fault log and the generator votes against models of their rules.
 module tb_vote;
   import nd_pkg::*;
   import nd_vote_pkg::*;
@@ -326,9 +326,345 @@ module tb_vote;
     return charged > 255 ? 255 : charged;
   endfunction
 
+  // GENERATOR VOTES
+  // Episodes of nd_gen_vote against a model of the generator rules: the
+  // third pick, the vote, the record, the bucket charge and the retry.
+  logic g_valid = 1'b0;
+  logic [PcW-1:0] g_pc = '0;
+  gen_c_t [NumLslots-1:0] g_gen = '0;
+  logic g_start = 1'b0;
+  logic g_commit = 1'b0;
+  logic g_leave = 1'b0;
+  logic g_active = 1'b0;
+  logic g_log_busy = 1'b0;
+  logic g_rewind = 1'b0;
+  logic [GenValueW-1:0] g_third_value = '0;
+  logic [NumGens-1:0] g_ground_we = '0;
+  logic [NumGens-1:0] g_ground_bit = '0;
+  logic g_idle;
+  logic g_fail;
+  logic g_retry;
+  logic g_third_req;
+  logic [LsIdxW-1:0] g_third_access;
+  logic [LsIdxW-1:0] g_third_slot;
+  logic g_third_chk;
+  logic g_vote;
+  flog_record_t g_record;
+  logic g_count;
+  logic [GenIdxW-1:0] g_count_idx;
+  logic [NumGens-1:0] g_marks;
+  logic [NumGens-1:0] g_perm;
+  logic [NumGens-1:0][BucketW-1:0] g_level;
+  logic [NumGens-1:0] g_compare;
+
+  nd_gen_vote u_gen (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .core_rst_ni   (rst_n),
+      .valid_i       (g_valid),
+      .pc_i          (g_pc),
+      .gen_i         (g_gen),
+      .start_i       (g_start),
+      .commit_i      (g_commit),
+      .leave_i       (g_leave),
+      .active_i      (g_active),
+      .log_busy_i    (g_log_busy),
+      .rewind_k_i    (g_rewind),
+      .cycle_i       (32'(n_cycle)),
+      .idle_o        (g_idle),
+      .fail_o        (g_fail),
+      .retry_o       (g_retry),
+      .third_req_o   (g_third_req),
+      .third_access_o(g_third_access),
+      .third_slot_o  (g_third_slot),
+      .third_chk_o   (g_third_chk),
+      .third_value_i (g_third_value),
+      .vote_o        (g_vote),
+      .record_o      (g_record),
+      .count_o       (g_count),
+      .count_idx_o   (g_count_idx),
+      .weight_i      (BucketWeightReset),
+      .threshold_i   (BucketThresholdReset),
+      .run_length_i  ('0),
+      .leak_i        (1'b0),
+      .ground_we_i   (g_ground_we),
+      .ground_bit_i  (g_ground_bit),
+      .marks_o       (g_marks),
+      .perm_o        (g_perm),
+      .level_o       (g_level),
+      .compare_o     (g_compare)
+  );
+
+  int n_cycle = 0;
+  int gen_votes = 0;
+  int gen_marked = 0;
+  int gen_failed = 0;
+  int gen_transient = 0;
+  int gen_retries = 0;
+  always @(posedge clk) n_cycle++;
+
+  // generator model
+  bit gm_mark [NumGens];
+  int gm_level[NumGens];
+
+  function automatic int nxt(int l);
+    return (l + 1) % NumLslots;
+  endfunction
+
+  function automatic int gm_third(int access, int voted);
+    int busy;
+    int own;
+    busy = 0;
+    for (int l = 0; l < NumLslots; l++) begin
+      if (voted[l]) busy |= (1 << (2 * l)) | (1 << (2 * nxt(l) + 1));
+    end
+    own = 2 * nxt(nxt(access));
+    if (!gm_mark[own] && !busy[own]) return own;
+    for (int g = 0; g < NumGens; g++) begin
+      if (!gm_mark[g] && !busy[g]) return g;
+    end
+    return 7;
+  endfunction
+
+  function automatic logic [GenValueW-1:0] small_value();
+    return {30'd0, 2'($urandom_range(3)), 30'd0, 2'($urandom_range(3))};
+  endfunction
+
+  task automatic gen_tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // One bundle at C: voted if it mismatches, then rewound or committed.
+  // The retry of an access voted without a third is checked on the bundle
+  // that follows a rewind.
+  task automatic gen_episode(input bit retry_expected, input int retry_mask, input logic [31:0] pc,
+                             output int transient_mask, output bit rewound);
+    int voted;
+    int third[NumLslots];
+    int answer[NumLslots];  // 0 AGU copy, 1 checker copy, 2 neither
+    int recorded;
+    int cycles;
+    bit fail_expected;
+    bit retry_seen;
+    logic [1:0] ask_q;
+    logic [1:0][LsIdxW-1:0] access_q;
+
+    transient_mask = 0;
+    rewound = 0;
+    g_valid = 1'b1;
+    g_pc = pc;
+    voted = 0;
+    for (int l = 0; l < NumLslots; l++) begin
+      g_gen[l].valid = chance(70);
+      g_gen[l].agu_value = small_value();
+      g_gen[l].chk_value = chance(50) ? g_gen[l].agu_value : small_value();
+      g_gen[l].diff = g_gen[l].agu_value != g_gen[l].chk_value;
+      g_gen[l].agu_err = gm_mark[2*l];
+      g_gen[l].chk_err = gm_mark[2*nxt(l)+1];
+      if (!g_gen[l].valid) g_gen[l] = '0;
+      if (g_gen[l].valid && g_gen[l].diff && !g_gen[l].agu_err && !g_gen[l].chk_err)
+        voted |= 1 << l;
+      answer[l] = $urandom_range(2);
+    end
+    #1;
+    retry_seen = retry_expected && (voted & retry_mask) != 0;
+    check(g_retry === retry_seen, $sformatf("retry %b, expected %b", g_retry, retry_seen));
+    if (retry_seen) gen_retries++;
+    if (voted == 0 || retry_seen) begin
+      // commit or take the machine check, and count the marked compares
+      g_commit = !retry_seen;
+      g_leave  = 1'b1;
+      #1;
+      for (int g = 0; g < NumGens; g++) begin
+        bit expected;
+        expected = 0;
+        for (int l = 0; l < NumLslots; l++) begin
+          if (g_commit && g_gen[l].valid && g_gen[l].agu_err != g_gen[l].chk_err
+              && g == (g_gen[l].agu_err ? 2 * l : 2 * nxt(
+                  l
+              ) + 1))
+            expected = 1;
+        end
+        check(g_compare[g] === expected, $sformatf("compare of generator %0d", g));
+      end
+      gen_tick();
+      g_commit = 1'b0;
+      g_leave  = 1'b0;
+      g_valid  = 1'b0;
+      return;
+    end
+
+    for (int l = 0; l < NumLslots; l++) third[l] = voted[l] ? gm_third(l, voted) : 7;
+    g_start = 1'b1;
+    gen_tick();
+    g_start = 1'b0;
+    g_active = 1'b1;
+    recorded = 0;
+    fail_expected = 0;
+    ask_q = '0;
+    access_q = '0;
+    cycles = 0;
+    forever begin
+      g_log_busy = chance(30);
+      // answer of a request two cycles old
+      if (ask_q[1]) begin
+        int a;
+        a = int'(access_q[1]);
+        unique case (answer[a])
+          0: g_third_value = g_gen[a].agu_value;
+          1: g_third_value = g_gen[a].chk_value;
+          default: g_third_value = g_gen[a].agu_value ^ g_gen[a].chk_value ^ 64'h10_0000_0010;
+        endcase
+      end else begin
+        g_third_value = 64'(chance(50) ? $urandom : 0);
+      end
+      #1;
+      if (g_third_req) begin
+        int a;
+        a = int'(g_third_access);
+        check(cycles > 0, "third request in the first cycle of the vote");
+        check(voted[a] && third[a] != 7, $sformatf("third request for access %0d", a));
+        check(2 * int'(g_third_slot) + int'(g_third_chk) == third[a], $sformatf(
+              "third of access %0d is generator %0d, expected %0d",
+              a,
+              2 * int'(g_third_slot) + int'(g_third_chk),
+              third[a]
+              ));
+      end
+      check(!(g_vote && g_log_busy), "generator vote beside an arithmetic vote");
+      if (g_vote) begin
+        int a;
+        int mark;
+        vote_outcome_e outcome;
+        flog_record_t r;
+        a = int'(g_record.orig_slot) / 2;
+        check(voted[a] && !recorded[a], $sformatf("record for access %0d", a));
+        gen_votes++;
+        recorded |= 1 << a;
+        r = '0;
+        r.cycle = 32'(n_cycle);
+        r.pc = pc;
+        r.gen = 1'b1;
+        r.orig_slot = FlogSlotW'(2 * a);
+        r.dup_slot = FlogSlotW'(2 * nxt(a) + 1);
+        r.third_slot = FlogSlotW'(third[a]);
+        r.orig_value = AccW'(g_gen[a].agu_value[31:0]);
+        r.dup_value = AccW'(g_gen[a].chk_value[31:0]);
+        r.orig_ptr = g_gen[a].agu_value[63:32];
+        r.dup_ptr = g_gen[a].chk_value[63:32];
+        mark = 7;
+        outcome = VoteTransient;
+        if (third[a] == 7) begin
+          transient_mask |= 1 << a;
+          gen_transient++;
+        end else begin
+          logic [GenValueW-1:0] t;
+          t = answer[a] == 0 ? g_gen[a].agu_value : answer[a] == 1 ? g_gen[a].chk_value
+              : g_gen[a].agu_value ^ g_gen[a].chk_value ^ 64'h10_0000_0010;
+          r.third_value = AccW'(t[31:0]);
+          r.third_ptr = t[63:32];
+          if (answer[a] == 2) begin
+            outcome = VoteMcheck;
+            fail_expected = 1;
+            gen_failed++;
+          end else begin
+            mark = answer[a] == 0 ? 2 * nxt(a) + 1 : 2 * a;
+            gm_level[mark] = gm_level[mark] + 8 > 255 ? 255 : gm_level[mark] + 8;
+            outcome = gm_level[mark] > int'(BucketThresholdReset) ? VotePermanent : VoteMarked;
+            gm_mark[mark] = 1;
+            gen_marked++;
+          end
+        end
+        r.marked  = FlogSlotW'(mark);
+        r.outcome = outcome;
+        check(g_record === r, $sformatf("record of access %0d: %h, expected %h", a, g_record, r));
+        check(g_count === (mark != 7) && (mark == 7 || int'(g_count_idx) == mark),
+              "generator fault count");
+      end
+      ask_q[1] = ask_q[0];
+      access_q[1] = access_q[0];
+      ask_q[0] = g_third_req;
+      access_q[0] = g_third_access;
+      cycles++;
+      if (g_idle || cycles >= 30) break;
+      gen_tick();
+    end
+    check(g_idle && cycles <= 12, $sformatf("generator votes end after %0d cycles", cycles));
+    gen_tick();
+    g_active   = 1'b0;
+    g_log_busy = 1'b0;
+    check(recorded == voted, $sformatf("records %b for voted accesses %b", recorded, voted));
+    check(g_fail === fail_expected, "no-majority flag");
+    for (int g = 0; g < NumGens; g++) begin
+      check(g_marks[g] === gm_mark[g] && int'(g_level[g]) == gm_level[g], $sformatf(
+            "generator %0d mark %b level %0d, expected %b %0d",
+            g,
+            g_marks[g],
+            g_level[g],
+            gm_mark[g],
+            gm_level[g]
+            ));
+    end
+    if (fail_expected) begin
+      g_leave = 1'b1;
+      gen_tick();
+      g_leave = 1'b0;
+    end else begin
+      g_rewind = 1'b1;
+      rewound  = 1;
+      gen_tick();
+      g_rewind = 1'b0;
+    end
+    g_valid = 1'b0;
+    gen_tick();
+  endtask
+
+  task automatic run_gen(int unsigned seed, int episodes);
+    int transient;
+    bit rewound;
+    bit retry;
+    int retry_mask;
+    logic [31:0] pc;
+    void'($urandom(seed));
+    reset_all();
+    foreach (gm_mark[g]) begin
+      gm_mark[g]  = 0;
+      gm_level[g] = 0;
+    end
+    retry = 0;
+    retry_mask = 0;
+    pc = 32'h100;
+    for (int e = 0; e < episodes; e++) begin
+      // FAULTVEC write: a 1 sets the mark, a 0 clears mark and level
+      if (chance(20)) begin
+        for (int g = 0; g < NumGens; g++) begin
+          g_ground_bit[g] = chance(25);
+          if (g_ground_bit[g]) begin
+            gm_mark[g] = 1;
+          end else begin
+            gm_mark[g]  = 0;
+            gm_level[g] = 0;
+          end
+        end
+        g_ground_we = '1;
+        gen_tick();
+        g_ground_we = '0;
+      end
+      if (!retry) pc = pc + 32'h10;
+      gen_episode(retry, retry_mask, pc, transient, rewound);
+      retry = rewound && transient != 0;
+      retry_mask = transient;
+    end
+    $display(
+        "generator votes: %0d, %0d marked, %0d without majority, %0d without a third, %0d retries",
+        gen_votes, gen_marked, gen_failed, gen_transient, gen_retries);
+  endtask
+
   initial begin
     run_random(1, 3);
     run_random(2, 40);
+    run_gen(3, 3000);
     $display("tb_vote: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_vote failed");
     $finish;
