@@ -35,6 +35,16 @@ module nd_debug
   localparam logic [9:0] WordTcmAddr = 10'h040;
   localparam logic [9:0] WordTcmData = 10'h041;
   localparam logic [9:0] WordGround = 10'h0a0;
+  localparam logic [9:0] WordFault = 10'h080;  // FAULTVEC, 64 words of fault state
+  localparam logic [9:0] WordFlogPtr = 10'h340;  // words 8 to 10 of the records, every 4 words
+  localparam logic [9:0] WordFlog = 10'h380;  // words 0 to 7 of the records, every 8 words
+
+  // fault-state words from WordFault
+  localparam logic [5:0] FaultFlogStat = 6'h02;
+  localparam logic [5:0] FaultBucket0 = 6'h04;
+  localparam logic [5:0] FaultLsBucket0 = 6'h08;
+  localparam logic [5:0] FaultCount0 = 6'h10;
+  localparam logic [5:0] FaultGenCount0 = 6'h30;
 
   localparam int unsigned DctrlHalt = 0;
   localparam int unsigned DctrlResume = 1;
@@ -95,7 +105,7 @@ module nd_debug
   logic        [       PcW-1:0]       dpc_wdata_q;
   logic                               ground_req_q;
   logic                               ground_set_q;
-  logic        [           3:0]       ground_op_q;
+  logic        [ GroundOpW-1:0]       ground_op_q;
   soft_state_e                        soft_state_q;
   logic        [SoftCountW-1:0]       soft_left_q;
   logic                               soft_rst_nq;
@@ -114,6 +124,27 @@ module nd_debug
   dbg_space_e        space;
   logic       [11:0] index;
   logic              index_ok;
+
+  // FAULT STATE DECODE
+  logic       [ 5:0] fault_word;
+  logic              fault_listed;
+
+  assign fault_word = word[5:0];
+
+  always_comb begin
+    fault_listed = 1'b0;
+    if (fault_word <= FaultFlogStat) begin
+      fault_listed = 1'b1;
+    end else if (fault_word >= FaultBucket0 && fault_word < FaultBucket0 + 6'd4) begin
+      fault_listed = 1'b1;
+    end else if (fault_word >= FaultLsBucket0 && 32'(fault_word - FaultLsBucket0) < NumLslots) begin
+      fault_listed = 1'b1;
+    end else if (fault_word >= FaultCount0 && fault_word < FaultCount0 + 6'd16) begin
+      fault_listed = 1'b1;
+    end else if (fault_word >= FaultGenCount0 && 32'(fault_word - FaultGenCount0) < NumGens) begin
+      fault_listed = 1'b1;
+    end
+  end
 
   always_comb begin
     target      = TargetNone;
@@ -160,16 +191,19 @@ module nd_debug
       target = TargetTcm;
     end else if (word == WordGround) begin
       target = TargetReg;
-      reg_rdata = {ground_req_q, 22'h0, ground_set_q, 4'h0, ground_op_q};
+      reg_rdata = {ground_req_q, 22'h0, ground_set_q, 3'h0, ground_op_q};
 
-      // fault window: FAULTVEC, FAULTPERM, FLOGSTAT, BUCKETn, FAULTCOUNTn_c
-    end else if (word[9:6] == 4'h2 && (word[5:4] == 2'd1 || (word[5:4] == 2'd0 &&
-                 (word[3:2] == 2'd1 || (word[3:2] == 2'd0 && word[1:0] != 2'd3))))) begin
+      // fault window: FAULTVEC, FAULTPERM, FLOGSTAT, BUCKETn, LSBUCKETl,
+      // FAULTCOUNTn_c, GENCOUNTk
+    end else if (word[9:6] == WordFault[9:6] && fault_listed) begin
       target = TargetFault;
       read_only = 1'b1;
 
-      // fault-log records, 16 of 8 words
-    end else if (word[9:7] == 3'b111) begin
+      // fault-log records, 16 of 8 words and their pointer words 8 to 10
+    end else if (word[9:7] == WordFlog[9:7]) begin
+      target = TargetFault;
+      read_only = 1'b1;
+    end else if (word[9:6] == WordFlogPtr[9:6] && word[1:0] != 2'd3) begin
       target = TargetFault;
       read_only = 1'b1;
 
@@ -209,9 +243,16 @@ module nd_debug
   assign cmd = pwdata[3:0];
   assign cmd_multiple = (cmd & (cmd - 4'd1)) != 4'd0;
   assign run_cmd_refused = (cmd[DctrlResume] || cmd[DctrlStep]) && (!dbg.halted || soft_pending);
-  // A3 has no FMA, and the proof build has no slot 3.
-  assign ground_missing = 32'(pwdata[3:2]) >= NumAslots ||
-      (pwdata[1:0] == OpcFma && 32'(pwdata[3:2]) >= NumFmaSlots);
+  // A3 has no FMA, the proof build has no slot 3, and codes from
+  // GenFaultLsb + NumGens up name nothing.
+  logic [GroundOpW-1:0] ground_op;
+  logic                 ground_gen;
+
+  assign ground_op = pwdata[GroundOpW-1:0];
+  assign ground_gen = 32'(ground_op) >= GenFaultLsb;
+  assign ground_missing = ground_gen ? 32'(ground_op) >= GenFaultLsb + NumGens :
+      32'(ground_op[3:2]) >= NumAslots ||
+      (ground_op[1:0] == OpcFma && 32'(ground_op[3:2]) >= NumFmaSlots);
 
   always_comb begin
     refused = target == TargetNone || !index_ok;
@@ -389,7 +430,7 @@ module nd_debug
     end else if (reg_write && word == WordGround) begin
       ground_req_q <= 1'b1;
       ground_set_q <= pwdata[8];
-      ground_op_q  <= pwdata[3:0];
+      ground_op_q  <= ground_op;
     end else if (dbg.ground_done) begin
       ground_req_q <= 1'b0;
     end
@@ -427,8 +468,20 @@ module nd_debug
   logic fault_out_q;
 
   assign fault_read = setup && target == TargetFault && !refused;
-  // zero between transfers, so an idle paddr never reaches the readout
-  assign dbg.fault_sel = !psel ? '0 : (word[9] ? {1'b1, word[6:0]} : {2'b00, word[5:0]});
+  // Zero between transfers, so an idle paddr never reaches the readout. The
+  // records give 0x80 + 8r + w, their pointer words 0x40 + 4r + j, and the
+  // fault window its word.
+  always_comb begin
+    if (!psel) begin
+      dbg.fault_sel = '0;
+    end else if (word[9:7] == WordFlog[9:7]) begin
+      dbg.fault_sel = {1'b1, word[6:0]};
+    end else if (word[9:6] == WordFlogPtr[9:6]) begin
+      dbg.fault_sel = {2'b01, word[5:0]};
+    end else begin
+      dbg.fault_sel = {2'b00, word[5:0]};
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

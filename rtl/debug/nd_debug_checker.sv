@@ -27,7 +27,7 @@ module nd_debug_checker
     input logic [         47:0] state_fields,   // we, space, idx and wdata
     input logic                 ground_req,
     input logic                 ground_done,
-    input logic [          4:0] ground_fields,
+    input logic [  GroundOpW:0] ground_fields,  // set and operator
     input logic [FaultSelW-1:0] fault_sel,
 
     // TCM PORTS, index 0 ITCM and 1 DTCM
@@ -161,6 +161,14 @@ module nd_debug_checker
   else begin
     failures++;
     $error("debug: ground command dropped or changed before ground_done");
+  end
+
+  a_ground_exists :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ground_req |-> 32'(ground_fields[GroundOpW-1:0]) < GenFaultLsb + NumGens)
+  else begin
+    failures++;
+    $error("debug: ground command names no operator");
   end
 
   a_fault_sel_idle :

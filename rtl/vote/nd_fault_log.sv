@@ -9,10 +9,12 @@ module nd_fault_log
     input logic         we_i,
     input flog_record_t record_i,
 
-    // a vote marked operator (slot, class)
-    input logic                 count_i,
-    input logic     [FuIdW-1:0] count_slot_i,
-    input opclass_e             count_class_i,
+    // a vote marked operator (slot, class) or generator
+    input logic                   count_i,
+    input logic     [  FuIdW-1:0] count_slot_i,
+    input opclass_e               count_class_i,
+    input logic                   count_gen_i,     // the count is for generator count_gen_idx_i
+    input logic     [GenIdxW-1:0] count_gen_idx_i,
 
     // CSR ACCESS AT C
     input  logic                write_i,   // a committing CSRW
@@ -29,10 +31,13 @@ module nd_fault_log
 );
 
   localparam int unsigned WordW = 32;
-  localparam int unsigned WordIdxW = $clog2(FlogWords);
+  localparam int unsigned WordIdxW = $clog2(FlogWords + FlogPtrWords);
   localparam int unsigned GuardLsb = Xlen;
+  localparam int unsigned GenBit = 24;  // word 2, set in the record of a generator vote
   localparam int unsigned CsrCountLast = 32'(CsrFaultCount0) + 4 * 4 - 1;
   localparam int unsigned CsrWordLast = 32'(CsrFlogWord0) + FlogWords - 1;
+  localparam int unsigned CsrPtrWordLast = 32'(CsrFlogWord8) + FlogPtrWords - 1;
+  localparam int unsigned CsrGenCountLast = 32'(CsrGenCount0) + NumGens - 1;
   localparam logic [FlogIdxW-1:0] NewestReset = FlogIdxW'(FlogEntries - 1);
 
   flog_record_t [FlogEntries-1:0] records_q;
@@ -41,6 +46,7 @@ module nd_fault_log
   logic overflow_q;
   logic [FlogIdxW-1:0] select_q;
   logic [NumAslots-1:0][NumOpClass-1:0][FaultCountW-1:0] faults_q;
+  logic [NumGens-1:0][FaultCountW-1:0] gen_faults_q;
   logic event_q;
 
   logic stat_write;
@@ -81,12 +87,21 @@ module nd_fault_log
   end
 
   // FAULT COUNTERS
+  // The generator test comes first, so a count with count_gen_i low or left
+  // open still reaches the arithmetic counters.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      faults_q <= '0;
-    end else begin
+      faults_q     <= '0;
+      gen_faults_q <= '0;
+    end else if (count_i && count_gen_i) begin
+      for (int unsigned k = 0; k < NumGens; k++) begin
+        if (count_gen_idx_i == GenIdxW'(k) && gen_faults_q[k] != '1) begin
+          gen_faults_q[k] <= gen_faults_q[k] + 1'b1;
+        end
+      end
+    end else if (count_i) begin
       for (int unsigned s = 0; s < NumAslots; s++) begin
-        if (count_i && count_slot_i == FuIdW'(s) && faults_q[s][count_class_i] != '1) begin
+        if (count_slot_i == FuIdW'(s) && faults_q[s][count_class_i] != '1) begin
           faults_q[s][count_class_i] <= faults_q[s][count_class_i] + 1'b1;
         end
       end
@@ -94,33 +109,44 @@ module nd_fault_log
   end
 
   // READ
+  // Words 6 and 7 of a generator record and words 8 to 10 of an arithmetic
+  // record read zero.
   function automatic logic [WordW-1:0] record_word(flog_record_t rec, logic [WordIdxW-1:0] idx);
     logic [WordW-1:0] word;
     word = '0;
     unique case (idx)
-      3'd0: word = rec.cycle;
-      3'd1: word = rec.pc;
-      3'd2: begin
-        word[2:0]   = rec.marked;
-        word[5:4]   = rec.opclass;
-        word[9:8]   = rec.outcome;
-        word[14:12] = rec.orig_slot;
-        word[18:16] = rec.dup_slot;
-        word[22:20] = rec.third_slot;
+      4'd0: word = rec.cycle;
+      4'd1: word = rec.pc;
+      4'd2: begin
+        word[2:0]    = rec.marked;
+        word[5:4]    = rec.opclass;
+        word[9:8]    = rec.outcome;
+        word[14:12]  = rec.orig_slot;
+        word[18:16]  = rec.dup_slot;
+        word[22:20]  = rec.third_slot;
+        word[GenBit] = rec.gen;
       end
-      3'd3: word = WordW'(rec.orig_value[Xlen-1:0]);
-      3'd4: word = WordW'(rec.dup_value[Xlen-1:0]);
-      3'd5: word = WordW'(rec.third_value[Xlen-1:0]);
-      3'd6: begin
-        word[7:0]   = rec.orig_value[GuardLsb+:GuardW];
-        word[15:8]  = rec.dup_value[GuardLsb+:GuardW];
-        word[23:16] = rec.third_value[GuardLsb+:GuardW];
+      4'd3: word = WordW'(rec.orig_value[Xlen-1:0]);
+      4'd4: word = WordW'(rec.dup_value[Xlen-1:0]);
+      4'd5: word = WordW'(rec.third_value[Xlen-1:0]);
+      4'd6: begin
+        if (!rec.gen) begin
+          word[7:0]   = rec.orig_value[GuardLsb+:GuardW];
+          word[15:8]  = rec.dup_value[GuardLsb+:GuardW];
+          word[23:16] = rec.third_value[GuardLsb+:GuardW];
+        end
       end
-      default: begin
-        word[7:0]   = rec.orig_flags;
-        word[15:8]  = rec.dup_flags;
-        word[23:16] = rec.third_flags;
+      4'd7: begin
+        if (!rec.gen) begin
+          word[7:0]   = rec.orig_flags;
+          word[15:8]  = rec.dup_flags;
+          word[23:16] = rec.third_flags;
+        end
       end
+      4'd8: word = rec.gen ? rec.orig_ptr : '0;
+      4'd9: word = rec.gen ? rec.dup_ptr : '0;
+      4'd10: word = rec.gen ? rec.third_ptr : '0;
+      default: word = '0;
     endcase
     return word;
   endfunction
@@ -135,7 +161,18 @@ module nd_fault_log
     stat_word[31] = overflow_q;
   end
 
-  assign word = record_word(records_q[select_q], addr_i[2:0]);
+  // FLOGWORD0 to 7, then FLOGWORD8 to 10
+  logic [WordIdxW-1:0] csr_word_idx;
+
+  always_comb begin
+    if (32'(addr_i) >= 32'(CsrFlogWord8) && 32'(addr_i) <= CsrPtrWordLast) begin
+      csr_word_idx = WordIdxW'(FlogWords) + WordIdxW'(addr_i - CsrFlogWord8);
+    end else begin
+      csr_word_idx = WordIdxW'(addr_i - CsrFlogWord0);
+    end
+  end
+
+  assign word = record_word(records_q[select_q], csr_word_idx);
 
   always_comb begin
     hit_o   = 1'b1;
@@ -153,7 +190,13 @@ module nd_fault_log
           end
         end
       end
+    end else if (32'(addr_i) >= 32'(CsrGenCount0) && 32'(addr_i) <= CsrGenCountLast) begin
+      for (int unsigned k = 0; k < NumGens; k++) begin
+        if (32'(addr_i) == 32'(CsrGenCount0) + k) rdata_o[FaultCountW-1:0] = gen_faults_q[k];
+      end
     end else if (32'(addr_i) >= 32'(CsrFlogWord0) && 32'(addr_i) <= CsrWordLast) begin
+      rdata_o = word;
+    end else if (32'(addr_i) >= 32'(CsrFlogWord8) && 32'(addr_i) <= CsrPtrWordLast) begin
       rdata_o = word;
     end else begin
       hit_o = 1'b0;
@@ -161,14 +204,25 @@ module nd_fault_log
   end
 
   // DEBUG READOUT
-  // fault_sel 0x02 FLOGSTAT, 0x10 + 4n + c FAULTCOUNTn_c, 0x80 + 8r + w word w of record r
+  // 0x02 FLOGSTAT, 0x10 + 4n + c FAULTCOUNTn_c, 0x30 + k GENCOUNTk,
+  // 0x40 + 4r + j word 8 + j of record r, 0x80 + 8r + w word w of record r
   localparam logic [FaultSelW-1:0] SelFlogStat = 8'h02;
   localparam logic [FaultSelW-1:0] SelCount0 = 8'h10;
+  localparam logic [FaultSelW-1:0] SelGenCount0 = 8'h30;
+  localparam logic [1:0] SelPtrWords = 2'b01;  // sel bits 7:6
+
+  // j = 3 names no word and reads zero
+  logic [WordIdxW-1:0] peek_ptr_idx;
+
+  assign peek_ptr_idx = (peek_sel_i[1:0] == 2'd3) ? WordIdxW'(FlogWords + FlogPtrWords) :
+      WordIdxW'(FlogWords) + WordIdxW'(peek_sel_i[1:0]);
 
   always_comb begin
     peek_rdata_o = '0;
     if (peek_sel_i[FaultSelW-1]) begin
-      peek_rdata_o = record_word(records_q[peek_sel_i[3+:FlogIdxW]], peek_sel_i[2:0]);
+      peek_rdata_o = record_word(records_q[peek_sel_i[3+:FlogIdxW]], WordIdxW'(peek_sel_i[2:0]));
+    end else if (peek_sel_i[FaultSelW-2+:2] == SelPtrWords) begin
+      peek_rdata_o = record_word(records_q[peek_sel_i[2+:FlogIdxW]], peek_ptr_idx);
     end else if (peek_sel_i == SelFlogStat) begin
       peek_rdata_o = stat_word;
     end else begin
@@ -177,6 +231,11 @@ module nd_fault_log
           if (32'(peek_sel_i) == 32'(SelCount0) + 4 * s + c) begin
             peek_rdata_o[FaultCountW-1:0] = faults_q[s][c];
           end
+        end
+      end
+      for (int unsigned k = 0; k < NumGens; k++) begin
+        if (32'(peek_sel_i) == 32'(SelGenCount0) + k) begin
+          peek_rdata_o[FaultCountW-1:0] = gen_faults_q[k];
         end
       end
     end
