@@ -36,6 +36,7 @@
 #define ND_CSR_TRFOPEN          0x022u
 #define ND_CSR_VOTECFG          0x023u
 #define ND_CSR_LEAKPERIOD       0x024u
+#define ND_CSR_LSBUCKET(ls)     (0x025u + (ls))
 #define ND_CSR_BUCKET(slot)     (0x028u + (slot))
 #define ND_CSR_FLOGSTAT         0x02cu
 #define ND_CSR_FLOGSEL          0x02du
@@ -54,6 +55,7 @@
 #define ND_CSR_MPULIMIT(n)      (0x081u + 4u * (n))
 #define ND_CSR_MPUCFG(n)        (0x082u + 4u * (n))
 #define ND_CSR_MPUCTL           0x083u
+#define ND_CSR_GENCOUNT(gen)    (0x0a0u + (gen))
 #define ND_CSR_HARTID           0x0ffu
 
 /* STATUS AND ESTATUS FIELDS */
@@ -106,6 +108,17 @@
 #define ND_OP_MAC               2u
 #define ND_OP_FMA               3u
 #define ND_FAULTVEC_BIT(slot, op) (1u << (4u * (slot) + (op)))
+
+/* ADDRESS GENERATORS: generator 2 * ls + kind, FAULTVEC bits 21:16 */
+#define ND_LS_SLOTS             3u
+#define ND_GEN_AGU              0u
+#define ND_GEN_CHK              1u
+#define ND_GENS                 6u
+#define ND_GEN(ls, kind)        (2u * (ls) + (kind))
+#define ND_GEN_CHK_SLOT(ls)     (((ls) + 1u) % ND_LS_SLOTS)
+#define ND_FAULTVEC_GEN_SHIFT   16u
+#define ND_FAULTVEC_GEN_MASK    (0x3fu << ND_FAULTVEC_GEN_SHIFT)
+#define ND_FAULTVEC_GEN_BIT(ls, kind) (1u << (ND_FAULTVEC_GEN_SHIFT + ND_GEN(ls, kind)))
 
 /* CAUSE CODES */
 #define ND_CAUSE_ILLEGAL        0x01u
@@ -167,6 +180,11 @@
 /* FAULT-LOG RECORD WORDS 6 AND 7: original, duplicate, third */
 #define ND_FLOG_BYTE(w, n)      (((w) >> (8u * (n))) & 0xffu)
 
+/* FAULT-LOG GENERATOR RECORDS: generators in the slot fields of word 2,
+   addresses in words 3 to 5, pointer values in words 8 to 10 */
+#define ND_FLOG_GEN             (1u << 24)
+#define ND_FLOG_GEN_WORDS       11u
+
 /* DEBUG UNIT: APB OFFSETS */
 #define ND_DBG_DCTRL            0x000u
 #define ND_DBG_DSTATUS          0x004u
@@ -181,14 +199,16 @@
 #define ND_DBG_FAULTPERM        0x204u
 #define ND_DBG_FLOGSTAT         0x208u
 #define ND_DBG_BUCKET(slot)     (0x210u + 4u * (slot))
+#define ND_DBG_LSBUCKET(ls)     (0x220u + 4u * (ls))
 #define ND_DBG_FAULTCOUNT(slot, op) (0x240u + 16u * (slot) + 4u * (op))
 #define ND_DBG_GROUND           0x280u
+#define ND_DBG_GENCOUNT(gen)    (0x2c0u + 4u * (gen))
 #define ND_DBG_REG(i)           (0x400u + 4u * (i))
 #define ND_DBG_ACC_LO(a)        (0x500u + 8u * (a))
 #define ND_DBG_ACC_HI(a)        (0x504u + 8u * (a))
 #define ND_DBG_PTR(kind, p)     (0x580u + 32u * (kind) + 4u * (p))
 #define ND_DBG_CSR(a)           (0x800u + 4u * (a))
-#define ND_DBG_FLOG(r, w)       (0xe00u + 32u * (r) + 4u * (w))
+#define ND_DBG_FLOG(r, w)       ((w) < 8u ? 0xe00u + 32u * (r) + 4u * (w) : 0xd00u + 16u * (r) + 4u * ((w) - 8u))
 
 /* DEBUG UNIT: FIELDS */
 #define ND_DCTRL_HALT           (1u << 0)
@@ -207,6 +227,7 @@
 #define ND_WPCTRL_STORE         (1u << 1)
 #define ND_TCMADDR_MASK         0x3fffcu
 #define ND_GROUND_OP(slot, op)  (4u * (slot) + (op))
+#define ND_GROUND_GEN(ls, kind) (16u + ND_GEN(ls, kind))
 #define ND_GROUND_RETIRE        (1u << 8)
 #define ND_GROUND_WAITING       (1u << 31)
 

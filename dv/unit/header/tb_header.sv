@@ -40,6 +40,7 @@ module tb_header;
       "ND_CSR_TRFOPEN",
       "ND_CSR_VOTECFG",
       "ND_CSR_LEAKPERIOD",
+      "ND_CSR_LSBUCKET",
       "ND_CSR_BUCKET",
       "ND_CSR_FLOGSTAT",
       "ND_CSR_FLOGSEL",
@@ -58,6 +59,7 @@ module tb_header;
       "ND_CSR_MPULIMIT",
       "ND_CSR_MPUCFG",
       "ND_CSR_MPUCTL",
+      "ND_CSR_GENCOUNT",
       "ND_CSR_HARTID",
       "ND_STATUS_SUPERVISOR",
       "ND_STATUS_IRQ_ENABLE",
@@ -98,6 +100,15 @@ module tb_header;
       "ND_OP_MAC",
       "ND_OP_FMA",
       "ND_FAULTVEC_BIT",
+      "ND_LS_SLOTS",
+      "ND_GEN_AGU",
+      "ND_GEN_CHK",
+      "ND_GENS",
+      "ND_GEN",
+      "ND_GEN_CHK_SLOT",
+      "ND_FAULTVEC_GEN_SHIFT",
+      "ND_FAULTVEC_GEN_MASK",
+      "ND_FAULTVEC_GEN_BIT",
       "ND_CAUSE_ILLEGAL",
       "ND_CAUSE_SCHEDULE",
       "ND_CAUSE_MISALIGNED",
@@ -141,6 +152,8 @@ module tb_header;
       "ND_FLOG_DUP_SLOT",
       "ND_FLOG_THIRD_SLOT",
       "ND_FLOG_NO_SLOT",
+      "ND_FLOG_GEN",
+      "ND_FLOG_GEN_WORDS",
       "ND_FLOG_BYTE",
       "ND_DBG_DCTRL",
       "ND_DBG_DSTATUS",
@@ -155,8 +168,10 @@ module tb_header;
       "ND_DBG_FAULTPERM",
       "ND_DBG_FLOGSTAT",
       "ND_DBG_BUCKET",
+      "ND_DBG_LSBUCKET",
       "ND_DBG_FAULTCOUNT",
       "ND_DBG_GROUND",
+      "ND_DBG_GENCOUNT",
       "ND_DBG_REG",
       "ND_DBG_ACC_LO",
       "ND_DBG_ACC_HI",
@@ -179,6 +194,7 @@ module tb_header;
       "ND_WPCTRL_STORE",
       "ND_TCMADDR_MASK",
       "ND_GROUND_OP",
+      "ND_GROUND_GEN",
       "ND_GROUND_RETIRE",
       "ND_GROUND_WAITING",
       "ND_HALT_RESET",
@@ -397,8 +413,13 @@ module tb_header;
   int soft_reset_cycles = 0;
   logic [2:0] dtcm_bank;  // bank of the last debug DTCM request
   bit dtcm_seen = 1'b0;
+  logic [FaultSelW-1:0] fault_sel_seen;  // in the setup phase of the last transfer
+  logic [GroundOpW:0] ground_seen;  // set and operator of the last ground command
 
   always @(posedge clk) begin
+    if (psel && !penable) fault_sel_seen <= dut.debug_bus.fault_sel;
+    if (dut.debug_bus.ground_req)
+      ground_seen <= {dut.debug_bus.ground_set, dut.debug_bus.ground_op};
     if (dut.debug_bus.resume) resume_pulses++;
     if (dut.debug_bus.step) step_pulses++;
     if (rst_n && !dut.soft_rst_n) soft_reset_cycles++;
@@ -571,6 +592,17 @@ module tb_header;
       csr(key1("ND_CSR_FLOGWORD", word), CsrFlogWord0 + word);
     end
 
+    // The core's CSR decode does not list these yet, so they are left out of the sweep.
+    for (int unsigned word = 0; word < FlogPtrWords; word++) begin
+      check_value(key1("ND_CSR_FLOGWORD", FlogWords + word), CsrFlogWord8 + word);
+    end
+    for (int unsigned ls = 0; ls < NumLslots; ls++) begin
+      check_value(key1("ND_CSR_LSBUCKET", ls), CsrLsBucket0 + ls);
+    end
+    for (int unsigned gen = 0; gen < NumGens; gen++) begin
+      check_value(key1("ND_CSR_GENCOUNT", gen), CsrGenCount0 + gen);
+    end
+
     // interrupt controller
     csr(key1("ND_CSR_IRQEN", 0), nd_irq_pkg::CsrIrqEn0);
     csr(key1("ND_CSR_IRQEN", 1), nd_irq_pkg::CsrIrqEn1);
@@ -656,6 +688,25 @@ module tb_header;
       end
     end
 
+    // address generators, generator 2l+g in FAULTVEC bit GenFaultLsb + 2l + g
+    check_value("ND_LS_SLOTS", NumLslots);
+    check_value("ND_GEN_AGU", GenAgu);
+    check_value("ND_GEN_CHK", GenChk);
+    check_value("ND_GENS", NumGens);
+    check_value("ND_FAULTVEC_GEN_SHIFT", GenFaultLsb);
+    check_value("ND_FAULTVEC_GEN_MASK", ((64'd1 << NumGens) - 1) << GenFaultLsb);
+    for (int unsigned ls = 0; ls < NumLslots; ls++) begin
+      check_value(key1("ND_GEN_CHK_SLOT", ls), chk_slot(LsIdxW'(ls)));
+      for (int unsigned kind = 0; kind < NumGenKinds; kind++) begin
+        check_value(key2("ND_GEN", ls, kind), NumGenKinds * ls + kind);
+        check_value(key2("ND_FAULTVEC_GEN_BIT", ls, kind),
+                    64'd1 << (GenFaultLsb + NumGenKinds * ls + kind));
+        check_value(key2("ND_GROUND_GEN", ls, kind), GenFaultLsb + NumGenKinds * ls + kind);
+        expect_true(hv(key2("ND_GROUND_GEN", ls, kind)) < (1 << GroundOpW), key2(
+                    "ND_GROUND_GEN fits the ground operator field", ls, kind));
+      end
+    end
+
     // causes and machine checks
     check_value("ND_CAUSE_ILLEGAL", CauseIllegal);
     check_value("ND_CAUSE_SCHEDULE", CauseSchedule);
@@ -690,6 +741,8 @@ module tb_header;
     check_value("ND_FLOG_RECORDS", FlogEntries);
     check_value("ND_FLOG_WORDS", FlogWords);
     check_value("ND_FLOG_NO_SLOT", nd_vote_pkg::NoSlot);
+    check_value("ND_FLOG_GEN", 64'd1 << dut.u_core.u_commit.u_vote.u_log.GenBit);
+    check_value("ND_FLOG_GEN_WORDS", FlogWords + FlogPtrWords);
 
     // debug unit: register words of its decode and DCTRL command bits
     check_value("ND_DBG_DCTRL", 4 * dut.u_debug.WordDctrl);
@@ -706,6 +759,10 @@ module tb_header;
     check_value("ND_DBG_TCMADDR", 4 * dut.u_debug.WordTcmAddr);
     check_value("ND_DBG_TCMDATA", 4 * dut.u_debug.WordTcmData);
     check_value("ND_DBG_GROUND", 4 * dut.u_debug.WordGround);
+    for (int unsigned ls = 0; ls < NumLslots; ls++) begin
+      check_value(key1("ND_DBG_LSBUCKET", ls),
+                  4 * (dut.u_debug.WordFault + dut.u_debug.FaultLsBucket0 + ls));
+    end
     check_value("ND_DCTRL_HALT", 64'd1 << dut.u_debug.DctrlHalt);
     check_value("ND_DCTRL_RESUME", 64'd1 << dut.u_debug.DctrlResume);
     check_value("ND_DCTRL_STEP", 64'd1 << dut.u_debug.DctrlStep);
@@ -882,9 +939,11 @@ module tb_header;
   // FAULT STATE
   nd_vote_pkg::flog_record_t [FlogEntries-1:0] records;
   logic [NumAslots-1:0][NumOpClass-1:0][FaultCountW-1:0] counts;
+  logic [NumGens-1:0][FaultCountW-1:0] gen_counts;
   logic [NumAslots-1:0][NumOpClass-1:0][BucketW-1:0] levels;
 
-  // expected record words
+  // Expected record words. A generator record reads zero in words 6 and 7, an
+  // arithmetic record in words 8 to 10.
   function automatic logic [31:0] record_word(int unsigned r, int unsigned w);
     nd_vote_pkg::flog_record_t rec;
     rec = records[r];
@@ -893,7 +952,9 @@ module tb_header;
       1: return rec.pc;
       2:
       return {
-        9'h0,
+        7'h0,
+        rec.gen,
+        1'b0,
         rec.third_slot,
         1'b0,
         rec.dup_slot,
@@ -909,8 +970,14 @@ module tb_header;
       3: return rec.orig_value[31:0];
       4: return rec.dup_value[31:0];
       5: return rec.third_value[31:0];
-      6: return {8'h0, rec.third_value[39:32], rec.dup_value[39:32], rec.orig_value[39:32]};
-      default: return {8'h0, rec.third_flags, rec.dup_flags, rec.orig_flags};
+      6:
+      return rec.gen ? 32'h0 : {
+        8'h0, rec.third_value[39:32], rec.dup_value[39:32], rec.orig_value[39:32]
+      };
+      7: return rec.gen ? 32'h0 : {8'h0, rec.third_flags, rec.dup_flags, rec.orig_flags};
+      8: return rec.gen ? rec.orig_ptr : 32'h0;
+      9: return rec.gen ? rec.dup_ptr : 32'h0;
+      default: return rec.gen ? rec.third_ptr : 32'h0;
     endcase
   endfunction
 
@@ -925,13 +992,14 @@ module tb_header;
       compare("ND_FLOG_ORIG_SLOT", field("ND_FLOG_ORIG_SLOT", value), rec.orig_slot);
       compare("ND_FLOG_DUP_SLOT", field("ND_FLOG_DUP_SLOT", value), rec.dup_slot);
       compare("ND_FLOG_THIRD_SLOT", field("ND_FLOG_THIRD_SLOT", value), rec.third_slot);
+      compare("ND_FLOG_GEN", (value & hv("ND_FLOG_GEN")) != 0, rec.gen);
     end
-    if (w == 6) begin
+    if (w == 6 && !rec.gen) begin
       compare("ND_FLOG_BYTE(w6,0)", field("ND_FLOG_BYTE", value, 0), rec.orig_value[39:32]);
       compare("ND_FLOG_BYTE(w6,1)", field("ND_FLOG_BYTE", value, 1), rec.dup_value[39:32]);
       compare("ND_FLOG_BYTE(w6,2)", field("ND_FLOG_BYTE", value, 2), rec.third_value[39:32]);
     end
-    if (w == 7) begin
+    if (w == 7 && !rec.gen) begin
       compare("ND_FLOG_BYTE(w7,0)", field("ND_FLOG_BYTE", value, 0), rec.orig_flags);
       compare("ND_FLOG_BYTE(w7,1)", field("ND_FLOG_BYTE", value, 1), rec.dup_flags);
       compare("ND_FLOG_BYTE(w7,2)", field("ND_FLOG_BYTE", value, 2), rec.third_flags);
@@ -980,6 +1048,26 @@ module tb_header;
                 dut.u_core.u_commit.u_vote.fault_vec_o);
       end
     end
+
+    // generator ground commands as the debug unit hands them to the core
+    for (int unsigned ls = 0; ls < NumLslots; ls++) begin
+      for (int unsigned kind = 0; kind < NumGenKinds; kind++) begin
+        command = hv(key2("ND_GROUND_GEN", ls, kind)) | hv("ND_GROUND_RETIRE");
+        apb_write("ND_DBG_GROUND", hv("ND_DBG_GROUND"), command);
+        repeat (2) @(negedge clk);
+        driven(key2("ND_GROUND_GEN retires the RTL's generator", ls, kind), ground_seen, {
+               1'b1, GroundOpW'(GenFaultLsb + NumGenKinds * ls + kind)});
+        apb_read("ND_DBG_GROUND", hv("ND_DBG_GROUND"), value);
+        driven(key2("ND_DBG_GROUND last generator command", ls, kind), value, command);
+        apb_write("ND_DBG_GROUND", hv("ND_DBG_GROUND"), hv(key2("ND_GROUND_GEN", ls, kind)));
+        repeat (2) @(negedge clk);
+        driven(key2("ND_GROUND_GEN clears the RTL's generator", ls, kind), ground_seen, {
+               1'b0, GroundOpW'(GenFaultLsb + NumGenKinds * ls + kind)});
+      end
+    end
+    apb(1'b1, hv("ND_DBG_GROUND"), hv(key2("ND_GROUND_GEN", NumLslots - 1, NumGenKinds - 1)) + 1,
+        rdata, error);
+    expect_true(error, "GROUND naming the code after the last generator gets pslverr");
 
     // FAULTVEC written as a CSR, one bit at a time
     for (int unsigned slot = 0; slot < NumAslots; slot++) begin
@@ -1032,8 +1120,21 @@ module tb_header;
         counts[slot][op] = 16'h1000 * (slot + 1) + 16'h100 * op + 16'h5a;
       end
     end
+    for (int unsigned gen = 0; gen < NumGens; gen++) begin
+      gen_counts[gen] = 16'h0c00 + 16'h111 * gen;
+    end
     force dut.u_core.u_commit.u_vote.level = levels;
     force dut.u_core.u_commit.u_vote.u_log.faults_q = counts;
+    force dut.u_core.u_commit.u_vote.u_log.gen_faults_q = gen_counts;
+    for (int unsigned gen = 0; gen < NumGens; gen++) begin
+      apb_read("ND_DBG_GENCOUNT", hv(key1("ND_DBG_GENCOUNT", gen)), value);
+      driven(key1("ND_DBG_GENCOUNT", gen), value, gen_counts[gen]);
+    end
+    // the vote unit answers these
+    for (int unsigned ls = 0; ls < NumLslots; ls++) begin
+      apb_read("ND_DBG_LSBUCKET", hv(key1("ND_DBG_LSBUCKET", ls)), value);
+      driven(key1("fault select of ND_DBG_LSBUCKET", ls), fault_sel_seen, 8'h08 + ls);
+    end
     for (int unsigned slot = 0; slot < NumAslots; slot++) begin
       apb_read("ND_DBG_BUCKET", hv(key1("ND_DBG_BUCKET", slot)), value);
       driven(key1("ND_DBG_BUCKET", slot), value, levels[slot]);
@@ -1049,6 +1150,7 @@ module tb_header;
     end
     release dut.u_core.u_commit.u_vote.level;
     release dut.u_core.u_commit.u_vote.u_log.faults_q;
+    release dut.u_core.u_commit.u_vote.u_log.gen_faults_q;
 
     // FLOGSTAT fields
     force dut.u_core.u_commit.u_vote.u_log.count_q = 8'ha5;
@@ -1082,12 +1184,16 @@ module tb_header;
           third_value: {8'(8'h50 + r), 32'h5000_0000 + r},
           orig_flags: 8'(8'h80 + r),
           dup_flags: 8'(8'ha0 + r),
-          third_flags: 8'(8'hc0 + r)
+          third_flags: 8'(8'hc0 + r),
+          gen: r % 2 == 1,
+          orig_ptr: 32'h6000_0000 + r,
+          dup_ptr: 32'h7000_0000 + r,
+          third_ptr: 32'h8000_0000 + r
       };
     end
     force dut.u_core.u_commit.u_vote.u_log.records_q = records;
     for (int unsigned r = 0; r < FlogEntries; r++) begin
-      for (int unsigned w = 0; w < FlogWords; w++) begin
+      for (int unsigned w = 0; w < FlogWords + FlogPtrWords; w++) begin
         apb_read("ND_DBG_FLOG", hv(key2("ND_DBG_FLOG", r, w)), value);
         check_record_word(r, w, value, "ND_DBG_FLOG");
       end
