@@ -295,9 +295,12 @@ module tb_debug;
         12'h108,
         12'h1fc,
         12'h20c,
-        12'h220,
+        12'h22c,
+        12'h230,
         12'h23c,
         12'h284,
+        12'h2bc,
+        12'h2d8,
         12'h2fc,
         12'h300,
         12'h3fc,
@@ -306,6 +309,9 @@ module tb_debug;
         12'h600,
         12'h7fc,
         12'hc00,
+        12'hcfc,
+        12'hd0c,
+        12'hd5c,
         12'hdfc
     };
     logic [31:0] bp_before;
@@ -326,6 +332,12 @@ module tb_debug;
     write_err(12'h200, 32'h1);
     write_err(12'h21c, 32'h1);
     write_err(12'h27c, 32'h1);
+    write_err(12'h220, 32'h1);
+    write_err(12'h228, 32'h1);
+    write_err(12'h2c0, 32'h1);
+    write_err(12'h2d4, 32'h1);
+    write_err(12'hd00, 32'h1);
+    write_err(12'hdf8, 32'h1);
     write_err(12'he00, 32'h1);
     write_err(12'hffc, 32'h1);
 
@@ -338,11 +350,14 @@ module tb_debug;
     logic [11:0] addrs[$];
     addrs = '{12'h200, 12'h204, 12'h208};
     for (int n = 0; n < 4; n++) addrs.push_back(12'h210 + 12'(4 * n));
+    for (int l = 0; l < 3; l++) addrs.push_back(12'h220 + 12'(4 * l));
     for (int n = 0; n < 4; n++) begin
       for (int c = 0; c < 4; c++) addrs.push_back(12'h240 + 12'(16 * n + 4 * c));
     end
+    for (int k = 0; k < 6; k++) addrs.push_back(12'h2c0 + 12'(4 * k));
     for (int r = 0; r < 16; r++) begin
       for (int w = 0; w < 8; w++) addrs.push_back(12'he00 + 12'(32 * r + 4 * w));
+      for (int j = 0; j < 3; j++) addrs.push_back(12'hd00 + 12'(16 * r + 4 * j));
     end
     foreach (addrs[k]) begin
       read_expect(addrs[k], fault_value(fault_sel_of(addrs[k])));
@@ -522,7 +537,7 @@ module tb_debug;
     check(waits == 0, "GROUND write takes no wait state");
     idle(2);
     read_expect(Ground, 32'h0000_0105);
-    check(u_core.ground_log.size() == logged + 1 && u_core.ground_log[$] == 5'h15,
+    check(u_core.ground_log.size() == logged + 1 && u_core.ground_log[$] == 6'h25,
           "ground retire of operator 5 reaches the core");
 
     // running: the command waits, and a second write gets pslverr
@@ -536,18 +551,38 @@ module tb_debug;
     wait (!dbg_bus.ground_req);
     idle(1);
     read_expect(Ground, 32'h0000_000a);
-    check(u_core.ground_log.size() == logged + 2 && u_core.ground_log[$] == 5'h0a,
+    check(u_core.ground_log.size() == logged + 2 && u_core.ground_log[$] == 6'h0a,
           "one ground clear of operator 10 reaches the core");
 
-    // operators that do not exist: the A3 FMA, and slot 3 in the proof build
-    for (int op = 0; op < 16; op++) begin
+    // a generator, with bits 7:5 of the write ignored
+    write_ok(Ground, 32'h0000_01f2);
+    read_expect(Ground, 32'h8000_0112);
+    wait (!dbg_bus.ground_req);
+    idle(1);
+    read_expect(Ground, 32'h0000_0112);
+    check(u_core.ground_log.size() == logged + 3 && u_core.ground_log[$] == 6'h32,
+          "ground retire of generator 2 reaches the core");
+    write_ok(Ground, 32'h0000_0015);
+    wait (!dbg_bus.ground_req);
+    idle(1);
+    read_expect(Ground, 32'h0000_0015);
+    check(u_core.ground_log.size() == logged + 4 && u_core.ground_log[$] == 6'h15,
+          "ground clear of generator 5 reaches the core");
+
+    // Operators that do not exist: the A3 FMA, slot 3 in the proof build and
+    // the codes after the six generators. Every other code reaches the core.
+    for (int op = 0; op < 32; op++) begin
       bit missing;
-      missing = op == 15 || op / 4 >= NumAslots;
-      apb(1'b1, Ground, 32'(op));
+      missing = op >= 22 || (op < 16 && (op == 15 || op / 4 >= NumAslots));
+      apb(1'b1, Ground, 32'(op) | (32'(op % 2) << 8));
       check(err == missing, $sformatf("GROUND naming operator %0d", op));
-      if (!missing) wait (!dbg_bus.ground_req);
+      if (!missing) begin
+        wait (!dbg_bus.ground_req);
+        check(u_core.ground_log[$] == {1'(op % 2), 5'(op)}, $sformatf(
+              "GROUND operator %0d reaches the core", op));
+      end
     end
-    check(u_core.ground_log.size() == logged + 2 + (NumAslots == 4 ? 15 : 12),
+    check(u_core.ground_log.size() == logged + 4 + (NumAslots == 4 ? 15 : 12) + 6,
           "a GROUND write naming a missing operator has no effect");
 
     // halt again for the later tests

@@ -23,7 +23,7 @@ module tb_debug_core (
   } state_access_t;
 
   state_access_t state_log[$];
-  logic [4:0] ground_log[$];
+  logic [GroundOpW:0] ground_log[$];  // set and operator
   logic [31:0] dpc_log[$];
   int resumes = 0;
   int steps = 0;

@@ -26,7 +26,10 @@ package tb_debug_pkg;
   // FAULT SELECT OF AN APB ADDRESS, FROM THE REGISTER MAP
   function automatic logic [7:0] fault_sel_of(logic [11:0] addr);
     if (addr >= 12'he00) return 8'h80 + 8'((addr - 12'he00) / 32 * 8 + (addr % 32) / 4);
+    if (addr >= 12'hd00) return 8'h40 + 8'((addr - 12'hd00) / 16 * 4 + (addr % 16) / 4);
+    if (addr >= 12'h2c0) return 8'h30 + 8'((addr - 12'h2c0) / 4);
     if (addr >= 12'h240) return 8'h10 + 8'((addr - 12'h240) / 16 * 4 + (addr % 16) / 4);
+    if (addr >= 12'h220) return 8'h08 + 8'((addr - 12'h220) / 4);
     if (addr >= 12'h210) return 8'h04 + 8'((addr - 12'h210) / 4);
     return 8'((addr - 12'h200) / 4);
   endfunction
