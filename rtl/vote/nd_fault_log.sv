@@ -9,11 +9,11 @@ module nd_fault_log
     input logic         we_i,
     input flog_record_t record_i,
 
-    // a vote marked operator (slot, class) or generator
+    // a vote marked operator (slot, class), and a vote marked generator
     input logic                   count_i,
     input logic     [  FuIdW-1:0] count_slot_i,
     input opclass_e               count_class_i,
-    input logic                   count_gen_i,     // the count is for generator count_gen_idx_i
+    input logic                   count_gen_i,
     input logic     [GenIdxW-1:0] count_gen_idx_i,
 
     // CSR ACCESS AT C
@@ -87,22 +87,25 @@ module nd_fault_log
   end
 
   // FAULT COUNTERS
-  // The generator test comes first, so a count with count_gen_i low or left
-  // open still reaches the arithmetic counters.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      faults_q     <= '0;
-      gen_faults_q <= '0;
-    end else if (count_i && count_gen_i) begin
-      for (int unsigned k = 0; k < NumGens; k++) begin
-        if (count_gen_idx_i == GenIdxW'(k) && gen_faults_q[k] != '1) begin
-          gen_faults_q[k] <= gen_faults_q[k] + 1'b1;
-        end
-      end
+      faults_q <= '0;
     end else if (count_i) begin
       for (int unsigned s = 0; s < NumAslots; s++) begin
         if (count_slot_i == FuIdW'(s) && faults_q[s][count_class_i] != '1) begin
           faults_q[s][count_class_i] <= faults_q[s][count_class_i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      gen_faults_q <= '0;
+    end else if (count_gen_i) begin
+      for (int unsigned k = 0; k < NumGens; k++) begin
+        if (count_gen_idx_i == GenIdxW'(k) && gen_faults_q[k] != '1) begin
+          gen_faults_q[k] <= gen_faults_q[k] + 1'b1;
         end
       end
     end
