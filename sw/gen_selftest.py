@@ -152,6 +152,10 @@ STORE_BYTES = 0x40
 CIRC_BASE = TABLE + 0x40  # circular buffer of the loads
 CIRC_BYTES = 0x80
 STORE_VALUES = (0x1357_9bdf, 0xeca8_6420)
+# two DTCM words whose address bits 16:3 are complements, and two pointer values
+# with every bit toggled, for the bits that the table leaves constant
+SCATTER = (0x2aaa8, 0x35550)
+POINTER_PATTERNS = (0xaaaa_aaaa, 0x5555_5555)
 SAVED_M7, SAVED_B7, SAVED_L7 = 'r52', 'r53', 'r54'
 LOAD, LOAD_HIGH, PTR_VALUE = 40, 41, 42
 STORE_LOW, STORE_HIGH, ZERO_LOW, ZERO_HIGH = 44, 45, 46, 47
@@ -505,6 +509,12 @@ class Writer:
         self.pseti(other, 'm', -0x7c)
         self.access(access, False, 'w', LOAD, ('mod', 'circ'))
 
+        # updated pointers with every bit toggled
+        for offset, pattern in zip((0x10, 0x14), POINTER_PATTERNS):
+            self.pseti(other, 'p', TABLE + offset)
+            self.pseti(other, 'm', pattern - TABLE - offset)
+            self.access(access, False, 'w', LOAD, ('mod', 'linear'))
+
         # stores, every mode
         for reg, value in zip((STORE_LOW, STORE_HIGH), STORE_VALUES):
             self.constant((0, 1), f'r{reg}', value + gen)
@@ -525,12 +535,19 @@ class Writer:
         self.pseti(other, 'm', -0x3e)
         self.access(access, True, 'b', STORE_HIGH, ('mod', 'circ'))
         self.pseti(other, 'l', 0)
+        for reg, addr in zip((STORE_LOW, STORE_HIGH), SCATTER):
+            self.pseti(other, 'p', addr // 2)
+            self.pseti(other, 'm', addr - addr // 2)
+            self.access(access, True, 'w', reg, ('idx',))
         self.bundle('B: csrw faultvec, r0')
 
-        # the store area through the other slot, with nothing marked
+        # the stores through the other slot, with nothing marked
         self.pseti(other, 'p', STORE_AREA)
         for offset in range(0, STORE_BYTES, 8):
             self.access(other, False, 'd', LOAD, ('off', offset))
+        for addr in SCATTER:
+            self.pseti(other, 'p', addr)
+            self.access(other, False, 'w', LOAD, ('off', 0))
 
         # compare with the signature of this computation
         self.constant((0, 1), SCRATCH, model.sig)

@@ -1851,6 +1851,22 @@ done_fma_a2:
 { L0: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L1: pseti p7, 0x3fd10 }
+{ L1: pseti m7, 0xaaa6ad9a }
+{ L0: ld.w r40, p7+=m7 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pget r42, p7 }
+{ A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L1: pseti p7, 0x3fd14 }
+{ L1: pseti m7, 0x55515841 }
+{ L0: ld.w r40, p7+=m7 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pget r42, p7 }
+{ A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: lui r44, 0x1357 o1>A1 | A1: lui r44, 0x1357 d1>A0 }
 { A0: add r44, r44, 0x9bdf o1>A1 | A1: add r44, r44, 0x9bdf d1>A0 }
 { A0: lui r45, 0xeca8 o1>A1 | A1: lui r45, 0xeca8 d1>A0 }
@@ -1886,6 +1902,12 @@ done_fma_a2:
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L1: pseti l7, 0x0 }
+{ L1: pseti p7, 0x15554 }
+{ L1: pseti m7, 0x15554 }
+{ L0: st.w r44, p7+m7 }
+{ L1: pseti p7, 0x1aaa8 }
+{ L1: pseti m7, 0x1aaa8 }
+{ L0: st.w r45, p7+m7 }
 { B: csrw faultvec, r0 }
 { L1: pseti p7, 0x3fe00 }
 { L1: ld.d r40, p7, 0 }
@@ -1928,8 +1950,16 @@ done_fma_a2:
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: xor r59, r59, r41 o0>A1 | A1: xor r59, r59, r41 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-{ A0: lui r58, 0xc20e o1>A1 | A1: lui r58, 0xc20e d1>A0 }
-{ A0: add r58, r58, 0x72e6 o1>A1 | A1: add r58, r58, 0x72e6 d1>A0 }
+{ L1: pseti p7, 0x2aaa8 }
+{ L1: ld.w r40, p7, 0 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L1: pseti p7, 0x35550 }
+{ L1: ld.w r40, p7, 0 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ A0: lui r58, 0x4304 o1>A1 | A1: lui r58, 0x4304 d1>A0 }
+{ A0: add r58, r58, 0xb070 o1>A1 | A1: add r58, r58, 0xb070 d1>A0 }
 gencheck_agu_l0:
 { A0: cmpeq r58, r59, r58 o1>A1 | A1: cmpeq r58, r59, r58 d1>A0 }
 { A0: sub r58, r58, 1 o1>A1 | A1: sub r58, r58, 1 d1>A0 }
@@ -2096,6 +2126,26 @@ gencheck_agu_l0:
 .syl 0xf16a38000000
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pseti p7, 0x3fd10 }
+{ L0: pseti m7, 0xaaa6ad9a }
+; { L2: ld.w r40, p7+=m7 }
+.syl 0xf068f2700000
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+; { L2: pget r42, p7 }
+.syl 0xf16a38000000
+{ A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pseti p7, 0x3fd14 }
+{ L0: pseti m7, 0x55515841 }
+; { L2: ld.w r40, p7+=m7 }
+.syl 0xf068f2700000
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+; { L2: pget r42, p7 }
+.syl 0xf16a38000000
+{ A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: lui r44, 0x1357 o1>A1 | A1: lui r44, 0x1357 d1>A0 }
 { A0: add r44, r44, 0x9be0 o1>A1 | A1: add r44, r44, 0x9be0 d1>A0 }
 { A0: lui r45, 0xeca8 o1>A1 | A1: lui r45, 0xeca8 d1>A0 }
@@ -2146,6 +2196,14 @@ gencheck_agu_l0:
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti l7, 0x0 }
+{ L0: pseti p7, 0x15554 }
+{ L0: pseti m7, 0x15554 }
+; { L2: st.w r44, p7+m7 }
+.syl 0xf0acf3700000
+{ L0: pseti p7, 0x1aaa8 }
+{ L0: pseti m7, 0x1aaa8 }
+; { L2: st.w r45, p7+m7 }
+.syl 0xf0adf3700000
 { B: csrw faultvec, r0 }
 { L0: pseti p7, 0x3fe00 }
 { L0: ld.d r40, p7, 0 }
@@ -2188,8 +2246,16 @@ gencheck_agu_l0:
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: xor r59, r59, r41 o0>A1 | A1: xor r59, r59, r41 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-{ A0: lui r58, 0xda32 o1>A1 | A1: lui r58, 0xda32 d1>A0 }
-{ A0: add r58, r58, 0x69e6 o1>A1 | A1: add r58, r58, 0x69e6 d1>A0 }
+{ L0: pseti p7, 0x2aaa8 }
+{ L0: ld.w r40, p7, 0 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pseti p7, 0x35550 }
+{ L0: ld.w r40, p7, 0 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ A0: lui r58, 0x3f4 o1>A1 | A1: lui r58, 0x3f4 d1>A0 }
+{ A0: add r58, r58, 0xdc8c o1>A1 | A1: add r58, r58, 0xdc8c d1>A0 }
 gencheck_chk_l0:
 { A0: cmpeq r58, r59, r58 o1>A1 | A1: cmpeq r58, r59, r58 d1>A0 }
 { A0: sub r58, r58, 1 o1>A1 | A1: sub r58, r58, 1 d1>A0 }
@@ -2322,6 +2388,22 @@ gencheck_chk_l0:
 { L1: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pseti p7, 0x3fd10 }
+{ L0: pseti m7, 0xaaa6ad9a }
+{ L1: ld.w r40, p7+=m7 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L1: pget r42, p7 }
+{ A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pseti p7, 0x3fd14 }
+{ L0: pseti m7, 0x55515841 }
+{ L1: ld.w r40, p7+=m7 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L1: pget r42, p7 }
+{ A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: lui r44, 0x1357 o1>A1 | A1: lui r44, 0x1357 d1>A0 }
 { A0: add r44, r44, 0x9be1 o1>A1 | A1: add r44, r44, 0x9be1 d1>A0 }
 { A0: lui r45, 0xeca8 o1>A1 | A1: lui r45, 0xeca8 d1>A0 }
@@ -2357,6 +2439,12 @@ gencheck_chk_l0:
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti l7, 0x0 }
+{ L0: pseti p7, 0x15554 }
+{ L0: pseti m7, 0x15554 }
+{ L1: st.w r44, p7+m7 }
+{ L0: pseti p7, 0x1aaa8 }
+{ L0: pseti m7, 0x1aaa8 }
+{ L1: st.w r45, p7+m7 }
 { B: csrw faultvec, r0 }
 { L0: pseti p7, 0x3fe00 }
 { L0: ld.d r40, p7, 0 }
@@ -2399,8 +2487,16 @@ gencheck_chk_l0:
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: xor r59, r59, r41 o0>A1 | A1: xor r59, r59, r41 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-{ A0: lui r58, 0xf23e o1>A1 | A1: lui r58, 0xf23e d1>A0 }
-{ A0: add r58, r58, 0xc4e6 o1>A1 | A1: add r58, r58, 0xc4e6 d1>A0 }
+{ L0: pseti p7, 0x2aaa8 }
+{ L0: ld.w r40, p7, 0 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pseti p7, 0x35550 }
+{ L0: ld.w r40, p7, 0 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ A0: lui r58, 0xc3c6 o1>A1 | A1: lui r58, 0xc3c6 d1>A0 }
+{ A0: add r58, r58, 0x6888 o1>A1 | A1: add r58, r58, 0x6888 d1>A0 }
 gencheck_agu_l1:
 { A0: cmpeq r58, r59, r58 o1>A1 | A1: cmpeq r58, r59, r58 d1>A0 }
 { A0: sub r58, r58, 1 o1>A1 | A1: sub r58, r58, 1 d1>A0 }
@@ -2533,6 +2629,22 @@ gencheck_agu_l1:
 { L0: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L1: pseti p7, 0x3fd10 }
+{ L1: pseti m7, 0xaaa6ad9a }
+{ L0: ld.w r40, p7+=m7 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pget r42, p7 }
+{ A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L1: pseti p7, 0x3fd14 }
+{ L1: pseti m7, 0x55515841 }
+{ L0: ld.w r40, p7+=m7 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pget r42, p7 }
+{ A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: lui r44, 0x1357 o1>A1 | A1: lui r44, 0x1357 d1>A0 }
 { A0: add r44, r44, 0x9be2 o1>A1 | A1: add r44, r44, 0x9be2 d1>A0 }
 { A0: lui r45, 0xeca8 o1>A1 | A1: lui r45, 0xeca8 d1>A0 }
@@ -2568,6 +2680,12 @@ gencheck_agu_l1:
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L1: pseti l7, 0x0 }
+{ L1: pseti p7, 0x15554 }
+{ L1: pseti m7, 0x15554 }
+{ L0: st.w r44, p7+m7 }
+{ L1: pseti p7, 0x1aaa8 }
+{ L1: pseti m7, 0x1aaa8 }
+{ L0: st.w r45, p7+m7 }
 { B: csrw faultvec, r0 }
 { L1: pseti p7, 0x3fe00 }
 { L1: ld.d r40, p7, 0 }
@@ -2610,8 +2728,16 @@ gencheck_agu_l1:
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: xor r59, r59, r41 o0>A1 | A1: xor r59, r59, r41 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-{ A0: lui r58, 0xea39 o1>A1 | A1: lui r58, 0xea39 d1>A0 }
-{ A0: add r58, r58, 0x27e6 o1>A1 | A1: add r58, r58, 0x27e6 d1>A0 }
+{ L1: pseti p7, 0x2aaa8 }
+{ L1: ld.w r40, p7, 0 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L1: pseti p7, 0x35550 }
+{ L1: ld.w r40, p7, 0 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ A0: lui r58, 0x83d9 o1>A1 | A1: lui r58, 0x83d9 d1>A0 }
+{ A0: add r58, r58, 0xe484 o1>A1 | A1: add r58, r58, 0xe484 d1>A0 }
 gencheck_chk_l1:
 { A0: cmpeq r58, r59, r58 o1>A1 | A1: cmpeq r58, r59, r58 d1>A0 }
 { A0: sub r58, r58, 1 o1>A1 | A1: sub r58, r58, 1 d1>A0 }
@@ -2778,6 +2904,26 @@ gencheck_chk_l1:
 .syl 0xf16a38000000
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pseti p7, 0x3fd10 }
+{ L0: pseti m7, 0xaaa6ad9a }
+; { L2: ld.w r40, p7+=m7 }
+.syl 0xf068f2700000
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+; { L2: pget r42, p7 }
+.syl 0xf16a38000000
+{ A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pseti p7, 0x3fd14 }
+{ L0: pseti m7, 0x55515841 }
+; { L2: ld.w r40, p7+=m7 }
+.syl 0xf068f2700000
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+; { L2: pget r42, p7 }
+.syl 0xf16a38000000
+{ A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: lui r44, 0x1357 o1>A1 | A1: lui r44, 0x1357 d1>A0 }
 { A0: add r44, r44, 0x9be3 o1>A1 | A1: add r44, r44, 0x9be3 d1>A0 }
 { A0: lui r45, 0xeca8 o1>A1 | A1: lui r45, 0xeca8 d1>A0 }
@@ -2828,6 +2974,14 @@ gencheck_chk_l1:
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti l7, 0x0 }
+{ L0: pseti p7, 0x15554 }
+{ L0: pseti m7, 0x15554 }
+; { L2: st.w r44, p7+m7 }
+.syl 0xf0acf3700000
+{ L0: pseti p7, 0x1aaa8 }
+{ L0: pseti m7, 0x1aaa8 }
+; { L2: st.w r45, p7+m7 }
+.syl 0xf0adf3700000
 { B: csrw faultvec, r0 }
 { L0: pseti p7, 0x3fe00 }
 { L0: ld.d r40, p7, 0 }
@@ -2870,8 +3024,16 @@ gencheck_chk_l1:
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: xor r59, r59, r41 o0>A1 | A1: xor r59, r59, r41 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-{ A0: lui r58, 0xa227 o1>A1 | A1: lui r58, 0xa227 d1>A0 }
-{ A0: add r58, r58, 0x9ee6 o1>A1 | A1: add r58, r58, 0x9ee6 d1>A0 }
+{ L0: pseti p7, 0x2aaa8 }
+{ L0: ld.w r40, p7, 0 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pseti p7, 0x35550 }
+{ L0: ld.w r40, p7, 0 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ A0: lui r58, 0x43a3 o1>A1 | A1: lui r58, 0x43a3 d1>A0 }
+{ A0: add r58, r58, 0x81 o1>A1 | A1: add r58, r58, 0x81 d1>A0 }
 gencheck_agu_l2:
 { A0: cmpeq r58, r59, r58 o1>A1 | A1: cmpeq r58, r59, r58 d1>A0 }
 { A0: sub r58, r58, 1 o1>A1 | A1: sub r58, r58, 1 d1>A0 }
@@ -3004,6 +3166,22 @@ gencheck_agu_l2:
 { L1: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pseti p7, 0x3fd10 }
+{ L0: pseti m7, 0xaaa6ad9a }
+{ L1: ld.w r40, p7+=m7 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L1: pget r42, p7 }
+{ A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pseti p7, 0x3fd14 }
+{ L0: pseti m7, 0x55515841 }
+{ L1: ld.w r40, p7+=m7 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L1: pget r42, p7 }
+{ A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: lui r44, 0x1357 o1>A1 | A1: lui r44, 0x1357 d1>A0 }
 { A0: add r44, r44, 0x9be4 o1>A1 | A1: add r44, r44, 0x9be4 d1>A0 }
 { A0: lui r45, 0xeca8 o1>A1 | A1: lui r45, 0xeca8 d1>A0 }
@@ -3039,6 +3217,12 @@ gencheck_agu_l2:
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti l7, 0x0 }
+{ L0: pseti p7, 0x15554 }
+{ L0: pseti m7, 0x15554 }
+{ L1: st.w r44, p7+m7 }
+{ L0: pseti p7, 0x1aaa8 }
+{ L0: pseti m7, 0x1aaa8 }
+{ L1: st.w r45, p7+m7 }
 { B: csrw faultvec, r0 }
 { L0: pseti p7, 0x3fe00 }
 { L0: ld.d r40, p7, 0 }
@@ -3081,8 +3265,16 @@ gencheck_agu_l2:
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: xor r59, r59, r41 o0>A1 | A1: xor r59, r59, r41 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-{ A0: lui r58, 0xba24 o1>A1 | A1: lui r58, 0xba24 d1>A0 }
-{ A0: add r58, r58, 0xf5e6 o1>A1 | A1: add r58, r58, 0xf5e6 d1>A0 }
+{ L0: pseti p7, 0x2aaa8 }
+{ L0: ld.w r40, p7, 0 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ L0: pseti p7, 0x35550 }
+{ L0: ld.w r40, p7, 0 }
+{ A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
+{ A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
+{ A0: lui r58, 0x3ae o1>A1 | A1: lui r58, 0x3ae d1>A0 }
+{ A0: add r58, r58, 0xac9d o1>A1 | A1: add r58, r58, 0xac9d d1>A0 }
 gencheck_chk_l2:
 { A0: cmpeq r58, r59, r58 o1>A1 | A1: cmpeq r58, r59, r58 d1>A0 }
 { A0: sub r58, r58, 1 o1>A1 | A1: sub r58, r58, 1 d1>A0 }
