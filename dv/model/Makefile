@@ -2,7 +2,7 @@ BUILD ?= ../../build/model
 CC ?= gcc
 CFLAGS ?= -O2 -Wall -Wextra
 
-SOURCES := nd_model.c nd_arith.c nd_decode.c nd_pairs.c nd_lsu.c nd_branch.c nd_vote.c nd_fma.c nd_debug.c
+SOURCES := nd_model.c nd_arith.c nd_decode.c nd_pairs.c nd_lsu.c nd_branch.c nd_vote.c nd_fma.c nd_debug.c nd_gen.c
 HEADERS := nd_model.h nd_model_int.h
 
 .PHONY: all test clean

@@ -25,12 +25,15 @@ enum {
   APB_FAULTPERM = 0x204,
   APB_FLOGSTAT = 0x208,
   APB_BUCKET0 = 0x210,
+  APB_LSBUCKET0 = 0x220,
   APB_FAULTCOUNT0 = 0x240,
   APB_GROUND = 0x280,
+  APB_GENCOUNT0 = 0x2c0,
   APB_REG0 = 0x400,
   APB_ACC0 = 0x500,
   APB_PTR0 = 0x580,
   APB_CSR0 = 0x800,
+  APB_FLOGPTR0 = 0xd00,
   APB_FLOG0 = 0xe00
 };
 
@@ -41,7 +44,9 @@ enum { STEP_NONE = 0, STEP_ARMED = 1, STEP_DONE = 2 };
 #define TCM_HOLE_BASE 0x10000u
 #define TCM_HOLE_LIMIT 0x1ffffu
 #define TCM_ADDR_MASK 0x3fffcu
-#define GROUND_MASK 0x10fu
+#define GROUND_MASK 0x11fu
+#define GROUND_OPERATOR 0x1fu
+#define GROUND_LIMIT (GEN_FAULT_LSB + NUM_GENS)
 #define GROUND_RETIRE 0x100u
 
 static struct {
@@ -126,7 +131,7 @@ static void ground_apply(void)
   if (!dbg.ground_waiting)
     return;
   dbg.ground_waiting = 0;
-  vote_ground((int)(dbg.ground_last & 0xf), (dbg.ground_last & GROUND_RETIRE) != 0);
+  vote_ground((int)(dbg.ground_last & GROUND_OPERATOR), (dbg.ground_last & GROUND_RETIRE) != 0);
 }
 
 /* HALT ENTRY */
@@ -509,7 +514,8 @@ int nd_model_dbg_write(unsigned int addr, unsigned int data)
   }
   if (addr == APB_GROUND) {
     /* operator 15 would be the FMA of A3, which does not exist */
-    if (dbg.ground_waiting || (data & 0xfu) == 4u * (NUM_ASLOTS - 1) + CLASS_FMA)
+    uint32_t op = data & GROUND_OPERATOR;
+    if (dbg.ground_waiting || op == 4u * (NUM_ASLOTS - 1) + CLASS_FMA || op >= GROUND_LIMIT)
       return 1;
     dbg.ground_last = data & GROUND_MASK;
     dbg.ground_waiting = 1;
@@ -599,6 +605,24 @@ int nd_model_dbg_read(unsigned int addr, unsigned int *value, unsigned int *mask
   }
   if (addr >= APB_BUCKET0 && addr < APB_BUCKET0 + 4 * NUM_ASLOTS) {
     *value = csr_read(CSR_BUCKET0 + (int)(addr - APB_BUCKET0) / 4);
+    return 0;
+  }
+  if (addr >= APB_LSBUCKET0 && addr < APB_LSBUCKET0 + 4 * NUM_LSLOTS) {
+    *value = csr_read(CSR_LSBUCKET0 + (int)(addr - APB_LSBUCKET0) / 4);
+    return 0;
+  }
+  if (addr >= APB_GENCOUNT0 && addr < APB_GENCOUNT0 + 4 * NUM_GENS) {
+    *value = csr_read(CSR_GENCOUNT0 + (int)(addr - APB_GENCOUNT0) / 4);
+    return 0;
+  }
+  /* words 8 to 10 of each record, the fourth word of a group is not predicted */
+  if (addr >= APB_FLOGPTR0 && addr < APB_FLOG0) {
+    int record = (int)(addr - APB_FLOGPTR0) / 16;
+    int word = (int)(addr - APB_FLOGPTR0) % 16 / 4;
+    if (word == 3)
+      return 2;
+    *value = vote_log_word(record, 8 + word);
+    *mask = ~vote_log_unknown(record, 8 + word);
     return 0;
   }
   if (addr >= APB_FAULTCOUNT0 && addr < APB_FAULTCOUNT0 + 16 * NUM_ASLOTS) {

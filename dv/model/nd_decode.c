@@ -198,30 +198,39 @@ void decode_bundle(bundle_t *bundle)
     int slot = (int)field(syl, 44, 3);
     int legal;
 
-    if (seen[slot]++ || slot == 7) {
+    if (seen[slot]++) {
       bundle->illegal = 1;
       continue;
     }
     if (slot < NUM_ASLOTS)
       legal = decode_arith(syl, slot, &bundle->a[slot]);
-    else if (slot < SLOT_B)
-      legal = decode_lsu(syl, slot, &bundle->l[slot - SLOT_L0]);
-    else
+    else if (slot == SLOT_B)
       legal = decode_branch(syl, &bundle->b, supervisor);
+    else
+      legal = decode_lsu(syl, slot, &bundle->l[lsu_index(slot)]);
     if (!legal)
       bundle->illegal = 1;
   }
 
-  /* two updates of one pointer-file register */
-  lop_t *l0 = &bundle->l[0];
-  lop_t *l1 = &bundle->l[1];
-  if (l0->valid && l1->valid) {
-    int k0 = -1, i0 = -1, k1 = -1, i1 = -1;
-    if (l0->ptr_update) k0 = 0, i0 = l0->ptr;
-    if (l0->opcode == 0x03 || l0->opcode == 0x04) k0 = l0->kind, i0 = l0->index;
-    if (l1->ptr_update) k1 = 0, i1 = l1->ptr;
-    if (l1->opcode == 0x03 || l1->opcode == 0x04) k1 = l1->kind, i1 = l1->index;
-    if (k0 >= 0 && k0 == k1 && i0 == i1)
-      bundle->illegal = 1;
+  /* two updates of one pointer-file register, any two of the slots */
+  int kind[NUM_LSLOTS], index[NUM_LSLOTS];
+  for (int l = 0; l < NUM_LSLOTS; l++) {
+    const lop_t *op = &bundle->l[l];
+    kind[l] = -1;
+    index[l] = -1;
+    if (!op->valid)
+      continue;
+    if (op->ptr_update) {
+      kind[l] = 0;
+      index[l] = op->ptr;
+    }
+    if (op->opcode == 0x03 || op->opcode == 0x04) {
+      kind[l] = op->kind;
+      index[l] = op->index;
+    }
   }
+  for (int l = 0; l < NUM_LSLOTS; l++)
+    for (int m = l + 1; m < NUM_LSLOTS; m++)
+      if (kind[l] >= 0 && kind[l] == kind[m] && index[l] == index[m])
+        bundle->illegal = 1;
 }

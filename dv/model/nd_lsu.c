@@ -1,5 +1,10 @@
 #include "nd_model_int.h"
 
+/* SLOTS */
+int lsu_index(int slot) { return slot == SLOT_L2 ? 2 : slot - SLOT_L0; }
+
+int chk_slot(int l) { return l == NUM_LSLOTS - 1 ? 0 : l + 1; }
+
 /* ADDRESS GENERATION */
 static uint32_t wrap_circular(int ptr, uint32_t updated)
 {
@@ -25,11 +30,31 @@ static void address(lop_t *op)
   default: op->addr = p + m; break;
   }
 
-  if (op->ptr_update) {
-    op->new_ptr = p + increment;
-    if (op->circ && nd_state.ptr[3][op->ptr] != 0)
-      op->new_ptr = wrap_circular(op->ptr, op->new_ptr);
-  }
+  op->new_ptr = p + increment;
+  if (op->ptr_update && op->circ && nd_state.ptr[3][op->ptr] != 0)
+    op->new_ptr = wrap_circular(op->ptr, op->new_ptr);
+}
+
+/* Both generators of the access run with their marks from D, and the access
+ * takes the AGU's result unless the AGU is marked. */
+static void generate(lop_t *op, uint32_t pc)
+{
+  int l = lsu_index(op->slot);
+  int agu = 2 * l + GEN_AGU;
+  int chk = 2 * chk_slot(l) + GEN_CHK;
+  uint64_t used;
+
+  address(op);
+  op->generated = 1;
+  op->gen_right = ((uint64_t)op->new_ptr << 32) | op->addr;
+  op->gen_agu = gen_output(agu, pc, op->gen_right);
+  op->gen_chk = gen_output(chk, pc, op->gen_right);
+  op->agu_err = gen_marked(agu);
+  op->chk_err = gen_marked(chk);
+  op->diff = op->gen_agu != op->gen_chk;
+  used = op->agu_err ? op->gen_chk : op->gen_agu;
+  op->addr = (uint32_t)used;
+  op->new_ptr = (uint32_t)(used >> 32);
 }
 
 /* POINTER ECC */
@@ -84,6 +109,7 @@ int mpu_allows(uint32_t addr, uint32_t user_bit)
 /* EXECUTE */
 void lsu_address(bundle_t *bundle, exc_t *exc)
 {
+  uint32_t pc = bundle->pc;
   int external = 0;
 
   for (int i = 0; i < NUM_LSLOTS; i++) {
@@ -97,7 +123,7 @@ void lsu_address(bundle_t *bundle, exc_t *exc)
     case 0x01:
     case 0x02: {
       int bytes = 1 << op->size;
-      address(op);
+      generate(op, pc);
       if (op->addr & (uint32_t)(bytes - 1)) {
         exc_raise(exc, CAUSE_MISALIGNED, 0, op->addr, op->slot);
         break;
@@ -206,7 +232,7 @@ void lsu_commit(bundle_t *bundle)
       record_ptr(i, op->kind, op->index, (uint32_t)op->data);
   }
 
-  /* stores, L1 last so it wins on a shared byte */
+  /* stores in slot order, so the highest slot wins on a shared byte */
   for (int i = 0; i < NUM_LSLOTS; i++) {
     lop_t *op = &bundle->l[i];
     if (!op->valid || op->opcode != 0x02)

@@ -384,64 +384,122 @@ static int operator_bad(int slot, const aop_t *op)
 }
 
 /* STEP */
+/* Fetches, decodes and executes the bundle at pc up to C. Returns the
+ * accesses with an unmarked generator mismatch, or -1 when a debug halt is
+ * due before the bundle. */
+static int attempt(bundle_t *bundle, exc_t *exc, ecc_reads_t *ecc_reads, int first)
+{
+  int mismatch = 0;
+
+  memset(exc, 0, sizeof(*exc));
+  memset(bundle, 0, sizeof(*bundle));
+  bundle->pc = nd_state.pc;
+  vote_begin();
+
+  fetch(bundle, exc);
+  if (exc->cause == CAUSE_NONE) {
+    int was_illegal = bundle->illegal;
+    decode_bundle(bundle);
+    bundle->illegal |= was_illegal;
+    if (!bundle->illegal) {
+      pairs_match(bundle);
+      bundle->illegal = pairs_double_write(bundle);
+    }
+    if (bundle->illegal)
+      exc_raise(exc, CAUSE_ILLEGAL, 0, (uint32_t)bundle->syl[0], 0);
+  }
+
+  /* a debug halt before the bundle ranks above every cause of it */
+  if (first && debug_before(bundle, exc->cause != CAUSE_FETCH) >= 0)
+    return -1;
+
+  if ((exc->cause == CAUSE_NONE || exc->cause == CAUSE_MCHECK) && !bundle->illegal) {
+    for (int i = 0; i < NUM_ASLOTS; i++) {
+      aop_t *op = &bundle->a[i];
+      if (!op->valid)
+        continue;
+      arith_execute(op, &nd_state);
+      op->corrupt = operator_bad(i, op);
+      for (int n = 0; n < MAX_CORRUPT; n++)
+        if (corrupt_once[n].armed && corrupt_once[n].slot == i && corrupt_once[n].pc == bundle->pc) {
+          op->corrupt = 1;
+          corrupt_once[n].armed = 0;
+          break;
+        }
+    }
+    check_reg_ecc(bundle, exc, ecc_reads);
+    pairs_check(bundle, exc);
+    lsu_address(bundle, exc);
+    branch_check(bundle, exc);
+    pairs_compare(bundle, exc);
+    mismatch = gen_check(bundle, exc);
+  }
+  return mismatch;
+}
+
+/* An interrupt loses only to a machine check of the bundle itself, and the
+ * bundle then runs again after RTE. */
+static int trap_out(const bundle_t *bundle, exc_t *exc, int interrupt)
+{
+  if (interrupt && exc->cause != CAUSE_MCHECK) {
+    exc->cause = CAUSE_INTERRUPT;
+    exc->mcause = 0;
+    exc->tval = (uint32_t)irq_taken.source;
+  }
+  if (exc->cause == CAUSE_NONE)
+    return 0;
+  take_trap(bundle, exc);
+  debug_after(ND_STEP_TRAP, 0);
+  return 1;
+}
+
+/* A bundle with an unmarked generator mismatch drops its own exceptions and
+ * never commits from that attempt. Its arithmetic pairs are voted with it,
+ * and after the votes it runs again with the new marks. */
+#define MAX_ATTEMPTS 8
+
 int nd_model_step(void)
 {
   bundle_t bundle;
   exc_t exc;
   ecc_reads_t ecc_reads = {0, 0};
+  int interrupt = 0;
+  int mismatch;
 
   if (nd_state.halted)
     return ND_STEP_IDLE;
 
-  memset(&exc, 0, sizeof(exc));
-
   memset(&nd_record, 0, sizeof(nd_record));
   nd_record.volatile_reg = -1;
-  memset(&bundle, 0, sizeof(bundle));
-  bundle.pc = nd_state.pc;
-  nd_record.pc = bundle.pc;
-  vote_begin();
+  nd_record.pc = nd_state.pc;
+  int records = vote_records();
 
-  fetch(&bundle, &exc);
-  if (exc.cause == CAUSE_NONE) {
-    int was_illegal = bundle.illegal;
-    decode_bundle(&bundle);
-    bundle.illegal |= was_illegal;
-    if (!bundle.illegal) {
-      pairs_match(&bundle);
-      bundle.illegal = pairs_double_write(&bundle);
-    }
-    if (bundle.illegal)
-      exc_raise(&exc, CAUSE_ILLEGAL, 0, (uint32_t)bundle.syl[0], 0);
-  }
+  for (int n = 0;; n++) {
+    mismatch = attempt(&bundle, &exc, &ecc_reads, n == 0);
+    if (mismatch < 0)
+      return ND_STEP_DEBUG;
+    if (n == 0)
+      interrupt = irq_taken.armed && irq_taken.skip-- == 0;
+    if (!mismatch || n == MAX_ATTEMPTS - 1)
+      break;
 
-  /* a debug halt before the bundle ranks above every cause of it */
-  if (debug_before(&bundle, exc.cause != CAUSE_FETCH) >= 0)
-    return ND_STEP_DEBUG;
-
-  if (exc.cause == CAUSE_NONE || exc.cause == CAUSE_MCHECK) {
-    if (!bundle.illegal) {
-      for (int i = 0; i < NUM_ASLOTS; i++) {
-        aop_t *op = &bundle.a[i];
-        if (!op->valid)
-          continue;
-        arith_execute(op, &nd_state);
-        op->corrupt = operator_bad(i, op);
-        for (int n = 0; n < MAX_CORRUPT; n++)
-          if (corrupt_once[n].armed && corrupt_once[n].slot == i &&
-              corrupt_once[n].pc == bundle.pc) {
-            op->corrupt = 1;
-            corrupt_once[n].armed = 0;
-            break;
-          }
-      }
-      check_reg_ecc(&bundle, &exc, &ecc_reads);
-      pairs_check(&bundle, &exc);
-      lsu_address(&bundle, &exc);
-      branch_check(&bundle, &exc);
-      pairs_compare(&bundle, &exc);
+    memset(&exc, 0, sizeof(exc));
+    ecc_write_back(&ecc_reads);
+    memset(&ecc_reads, 0, sizeof(ecc_reads));
+    int mcause = vote_run(&bundle, 0, operator_bad);
+    int gen_mcause = gen_vote(&bundle, mismatch);
+    gen_attempt_done(bundle.pc);
+    if (!mcause)
+      mcause = gen_mcause;
+    if (mcause)
+      exc_raise(&exc, CAUSE_MCHECK, mcause, (uint32_t)mcause, -16);
+    if (trap_out(&bundle, &exc, interrupt)) {
+      if (interrupt)
+        irq_taken.armed = 0;
+      return ND_STEP_TRAP;
     }
   }
+  gen_attempt_done(bundle.pc);
 
   if (expected_mcheck.armed && expected_mcheck.pc == bundle.pc) {
     expected_mcheck.armed = 0;
@@ -450,29 +508,16 @@ int nd_model_step(void)
 
   ecc_write_back(&ecc_reads);
   /* A bus error comes after the vote, because the access waits for it. */
-  int records = vote_records();
   if (!bundle.illegal) {
     int mcause = vote_run(&bundle, exc.cause != CAUSE_NONE && exc.cause != CAUSE_BUS, operator_bad);
     if (mcause)
       exc_raise(&exc, CAUSE_MCHECK, mcause, (uint32_t)mcause, -16);
   }
 
-  /* An interrupt loses only to a machine check of the bundle itself, and
-   * the bundle then runs again after RTE. */
-  if (irq_taken.armed && irq_taken.skip-- == 0) {
+  if (interrupt)
     irq_taken.armed = 0;
-    if (exc.cause != CAUSE_MCHECK) {
-      exc.cause = CAUSE_INTERRUPT;
-      exc.mcause = 0;
-      exc.tval = (uint32_t)irq_taken.source;
-    }
-  }
-
-  if (exc.cause != CAUSE_NONE) {
-    take_trap(&bundle, &exc);
-    debug_after(ND_STEP_TRAP, 0);
+  if (trap_out(&bundle, &exc, interrupt))
     return ND_STEP_TRAP;
-  }
 
   /* commit */
   vote_commit();
@@ -506,6 +551,7 @@ void nd_model_reset(void)
   corrupt_units = 0;
   memset(fma_flags_mask, 0, sizeof(fma_flags_mask));
   expected_mcheck.armed = 0;
+  gen_reset();
   vote_reset();
   irq_taken.armed = 0;
   debug_reset();
@@ -720,6 +766,7 @@ void nd_model_corrupt_clear(void)
   corrupt_units = 0;
   memset(fma_flags_mask, 0, sizeof(fma_flags_mask));
   expected_mcheck.armed = 0;
+  nd_model_gen_clear();
 }
 
 void nd_model_mcheck_at(unsigned int pc, int mcause)

@@ -91,6 +91,9 @@ void nd_model_corrupt_unit(int slot, int unit, int enable);
 void nd_model_stuck_value(int slot, int unit, long long value);
 void nd_model_stuck_bits(int slot, int unit, long long mask, long long value);
 void nd_model_stuck_fma_flags(int slot, int mask, int value);
+void nd_model_gen_stuck_bits(int gen, long long mask, long long value);
+void nd_model_gen_flip(unsigned int pc, int gen, long long mask);
+void nd_model_gen_clear(void);
 
 /* VOTING */
 void nd_model_set_cycle(long long cycle);

@@ -114,6 +114,17 @@ import "DPI-C" function void nd_model_stuck_fma_flags(
   input int mask,
   input int value
 );
+import "DPI-C" function void nd_model_gen_stuck_bits(
+  input int gen,
+  input longint mask,
+  input longint value
+);
+import "DPI-C" function void nd_model_gen_flip(
+  input int unsigned pc,
+  input int gen,
+  input longint mask
+);
+import "DPI-C" function void nd_model_gen_clear();
 
 // VOTING
 import "DPI-C" function void nd_model_set_cycle(input longint cycle);

@@ -7,7 +7,8 @@
 
 /* BUILD */
 #define NUM_ASLOTS 4
-#define NUM_LSLOTS 2
+#define NUM_LSLOTS 3
+#define NUM_GENS (2 * NUM_LSLOTS)
 #define NUM_REGS 64
 #define NUM_ACCS 8
 #define NUM_PTRS 8
@@ -20,6 +21,13 @@
 #define SLOT_L0 4
 #define SLOT_L1 5
 #define SLOT_B 6
+#define SLOT_L2 7
+
+/* generator 2l+g is kind g (0 AGU, 1 checker) sitting in load-store slot l */
+#define GEN_AGU 0
+#define GEN_CHK 1
+#define GEN_NONE 7
+#define GEN_FAULT_LSB 16
 
 #define ACC_MASK 0xffffffffffull
 #define ITCM_BYTES 0x10000u
@@ -62,6 +70,7 @@ enum {
   MC_REG_ECC = 4,
   MC_ACC_ECC = 5,
   MC_LOAD_ECC = 6,
+  MC_AGU = 7,
   MC_DEPTH = 9,
   MC_PTR_ECC = 10,
   MC_NO_MAJORITY = 11
@@ -90,6 +99,7 @@ enum {
   CSR_TRFOPEN = 0x022,
   CSR_VOTECFG = 0x023,
   CSR_LEAKPERIOD = 0x024,
+  CSR_LSBUCKET0 = 0x025,
   CSR_BUCKET0 = 0x028,
   CSR_FLOGSTAT = 0x02c,
   CSR_FLOGSEL = 0x02d,
@@ -100,6 +110,7 @@ enum {
   CSR_ECCCOUNT = 0x040,
   CSR_FAULTCOUNT0 = 0x050,
   CSR_FLOGWORD0 = 0x060,
+  CSR_FLOGWORD8 = 0x068,
   CSR_IRQEN0 = 0x070,
   CSR_IRQEN1 = 0x071,
   CSR_IRQPRIO0 = 0x072,
@@ -111,6 +122,7 @@ enum {
   CSR_MPU_FIRST = 0x080,
   CSR_MPUCTL = 0x083,
   CSR_MPU_LAST = 0x09f,
+  CSR_GENCOUNT0 = 0x0a0,
   CSR_HARTID = 0x0ff
 };
 
@@ -177,6 +189,11 @@ typedef struct {
   uint32_t new_ptr;
   uint64_t data; /* store data or loaded value, read before the bundle */
   int ecc;
+  int generated;      /* LD or ST, generated twice and compared */
+  uint64_t gen_right; /* {updated pointer, address} of a healthy generator */
+  uint64_t gen_agu, gen_chk;
+  int agu_err, chk_err; /* marks looked up in D */
+  int diff;
 } lop_t;
 
 typedef struct {
@@ -325,6 +342,8 @@ void pairs_drop(int depth);
 int arith_class(int opcode);
 
 /* LOAD-STORE */
+int lsu_index(int slot);
+int chk_slot(int l);
 void lsu_address(bundle_t *bundle, exc_t *exc);
 void lsu_commit(bundle_t *bundle);
 
@@ -341,6 +360,14 @@ uint32_t status_read(void);
 int irq_pick(uint64_t lines);
 void irq_return(void);
 int mpu_allows(uint32_t addr, uint32_t user_bit);
+
+/* ADDRESS GENERATORS */
+int gen_marked(int gen);
+uint64_t gen_output(int gen, uint32_t pc, uint64_t right);
+void gen_attempt_done(uint32_t pc);
+void gen_reset(void);
+int gen_check(bundle_t *bundle, exc_t *exc);
+int gen_vote(bundle_t *bundle, int mismatch);
 
 /* VOTING */
 void vote_reset(void);
@@ -360,6 +387,8 @@ int vote_csr_legal(int csr, int write, int supervisor);
 uint32_t vote_csr_read(int csr);
 uint32_t vote_csr_unknown(int csr);
 void vote_csr_write(int csr, uint32_t value);
+void vote_gen_compare(int gen, int agree);
+int vote_gen_decide(uint32_t pc, const int gens[3], const uint64_t value[3], int pointer_known);
 int vote_records(void);
 int vote_recently_cleared(int slot, int opclass);
 int vote_warnings(void);

@@ -3,7 +3,8 @@
 #include "nd_model_int.h"
 
 #define FLOG_ENTRIES 16
-#define FLOG_WORDS 8
+#define FLOG_WORDS 11
+#define FLOG_GEN_RECORD (1u << 24)
 #define NO_SLOT 7
 
 /* Leak ticks closer than this to the commit of a voted bundle or of a
@@ -54,6 +55,11 @@ static struct {
   uint64_t stuck_mask[NUM_ASLOTS][4]; /* bits held at stuck_value, the rest follow the result */
   uint8_t since_clear[NUM_ASLOTS][4]; /* commits since a clear run cleared the mark */
   uint8_t uncertain[NUM_ASLOTS][4];   /* the bucket may be one lower than modelled */
+  uint8_t gen_bucket[NUM_GENS];
+  uint8_t gen_run[NUM_GENS];
+  uint16_t gen_count[NUM_GENS];
+  uint8_t gen_uncertain[NUM_GENS];
+  int gen_compare[NUM_GENS]; /* compare of a generator with one marked member, -1 for none */
 } vote;
 
 /* commits after a clear in which a bundle decoded before it may still commit */
@@ -100,6 +106,9 @@ static void leak_tick(void)
     for (int c = 0; c < 4; c++)
       if (vote.bucket[s][c])
         vote.bucket[s][c]--;
+  for (int g = 0; g < NUM_GENS; g++)
+    if (vote.gen_bucket[g])
+      vote.gen_bucket[g]--;
 }
 
 void vote_set_cycle(uint64_t cycle)
@@ -165,6 +174,8 @@ void vote_begin(void)
 {
   vote.npairs = 0;
   vote.ncompares = 0;
+  for (int g = 0; g < NUM_GENS; g++)
+    vote.gen_compare[g] = -1;
 }
 
 static int slot_has(int slot, int opclass) { return opclass != CLASS_FMA || slot < 3; }
@@ -215,19 +226,36 @@ void vote_marked_compare(int slot, int opclass, int agree)
 /* FAULT LOG */
 static uint32_t guard(uint64_t value) { return (uint32_t)(value >> 32) & 0xff; }
 
+/* The next record, cleared, with its cycle and PC. */
+static int log_open(uint32_t pc)
+{
+  int idx = (vote.newest + 1) % FLOG_ENTRIES;
+  memset(vote.log[idx], 0, sizeof(vote.log[idx]));
+  memset(vote.unknown[idx], 0, sizeof(vote.unknown[idx]));
+  vote.log[idx][0] = (uint32_t)vote.now;
+  vote.unknown[idx][0] = 0xffffffffu;
+  vote.log[idx][1] = pc;
+  return idx;
+}
+
+static void log_close(int idx)
+{
+  vote.newest = idx;
+  if (vote.written < 255)
+    vote.written++;
+  if (vote.written > FLOG_ENTRIES)
+    vote.overflow = 1;
+  vote.records++;
+}
+
 static void log_record(uint32_t pc, const vote_pair_t *p, int marked_slot, int outcome,
                        const exe_t *third)
 {
-  int idx = (vote.newest + 1) % FLOG_ENTRIES;
+  int idx = log_open(pc);
   uint32_t *w = vote.log[idx];
   uint32_t *u = vote.unknown[idx];
   const exe_t *e[3] = {&p->e[0], &p->e[1], third};
 
-  memset(w, 0, FLOG_WORDS * sizeof(uint32_t));
-  memset(u, 0, FLOG_WORDS * sizeof(uint32_t));
-  w[0] = (uint32_t)vote.now;
-  u[0] = 0xffffffffu;
-  w[1] = pc;
   w[2] = (uint32_t)marked_slot | ((uint32_t)p->opclass << 4) | ((uint32_t)outcome << 8) |
          ((uint32_t)p->orig << 12) | ((uint32_t)p->dup << 16) |
          ((uint32_t)(p->third < 0 ? NO_SLOT : p->third) << 20);
@@ -241,43 +269,72 @@ static void log_record(uint32_t pc, const vote_pair_t *p, int marked_slot, int o
       u[7] |= 0xffu << (8 * i);
     }
   }
+  log_close(idx);
+}
 
-  vote.newest = idx;
-  if (vote.written < 255)
-    vote.written++;
-  if (vote.written > FLOG_ENTRIES)
-    vote.overflow = 1;
-  vote.records++;
+/* Words 3 to 5 hold the addresses and 8 to 10 the pointer values of the AGU
+ * copy, the checker copy and the third. The pointer half of a syllable that
+ * updates no pointer is not predicted. */
+static void log_generator(uint32_t pc, const int gens[3], int marked_gen, int outcome,
+                          const uint64_t value[3], int pointer_known)
+{
+  int idx = log_open(pc);
+  uint32_t *w = vote.log[idx];
+  uint32_t *u = vote.unknown[idx];
+
+  w[2] = (uint32_t)marked_gen | ((uint32_t)outcome << 8) | ((uint32_t)gens[0] << 12) |
+         ((uint32_t)gens[1] << 16) | ((uint32_t)gens[2] << 20) | FLOG_GEN_RECORD;
+  for (int i = 0; i < 3; i++) {
+    if (i == 2 && gens[2] == GEN_NONE)
+      continue;
+    w[3 + i] = (uint32_t)value[i];
+    w[8 + i] = (uint32_t)(value[i] >> 32);
+    if (!pointer_known)
+      u[8 + i] = 0xffffffffu;
+  }
+  log_close(idx);
 }
 
 /* VOTE */
 /* A charge of an empty bucket next to a leak tick leaves it one unit
  * uncertain, and a permanence decision that one unit would change cannot be
  * predicted. */
-static void mark(int slot, int opclass, int *outcome)
+static void charge(uint8_t *bucket, uint8_t *run, uint16_t *count, uint8_t *uncertain, uint32_t bit,
+                   int *outcome)
 {
-  uint8_t *bucket = &vote.bucket[slot][opclass];
   uint32_t sum = *bucket + vote.weight;
-  uint32_t bit = 1u << (4 * slot + opclass);
   int near = leak_near(vote.now);
 
-  if ((near || vote.uncertain[slot][opclass]) && *bucket > 0 &&
-      (sum - 1 > vote.threshold) != (sum > vote.threshold))
+  if ((near || *uncertain) && *bucket > 0 && (sum - 1 > vote.threshold) != (sum > vote.threshold))
     warn();
   if (near && *bucket == 0)
-    vote.uncertain[slot][opclass] = 1;
+    *uncertain = 1;
 
   *bucket = (uint8_t)(sum > 255 ? 255 : sum);
   nd_state.faultvec |= bit;
-  vote.run[slot][opclass] = 0;
-  if (vote.count[slot][opclass] < 0xffff)
-    vote.count[slot][opclass]++;
+  *run = 0;
+  if (*count < 0xffff)
+    (*count)++;
   if (*bucket > vote.threshold) {
     vote.perm |= bit;
     *outcome = OUT_PERMANENT;
   } else {
     *outcome = OUT_MARKED;
   }
+}
+
+static void mark(int slot, int opclass, int *outcome)
+{
+  charge(&vote.bucket[slot][opclass], &vote.run[slot][opclass], &vote.count[slot][opclass],
+         &vote.uncertain[slot][opclass], 1u << (4 * slot + opclass), outcome);
+}
+
+static int gen_mark(int gen)
+{
+  int outcome;
+  charge(&vote.gen_bucket[gen], &vote.gen_run[gen], &vote.gen_count[gen], &vote.gen_uncertain[gen],
+         1u << (GEN_FAULT_LSB + gen), &outcome);
+  return outcome;
 }
 
 static int third_slot(const vote_pair_t *p)
@@ -336,6 +393,36 @@ int vote_run(bundle_t *bundle, int other_trap, int (*operator_bad)(int slot, con
   return mcause;
 }
 
+/* GENERATOR VOTE */
+/* A generator counts once per bundle, and a disagreement wins. */
+void vote_gen_compare(int gen, int agree)
+{
+  int *compare = &vote.gen_compare[gen];
+  *compare = *compare < 0 ? agree : (*compare & agree);
+}
+
+/* gens holds the AGU, the checker and the third or GEN_NONE, value their
+ * results. Returns the machine-check code or 0. */
+int vote_gen_decide(uint32_t pc, const int gens[3], const uint64_t value[3], int pointer_known)
+{
+  if (gens[2] == GEN_NONE) {
+    log_generator(pc, gens, GEN_NONE, OUT_TRANSIENT, value, pointer_known);
+    return 0;
+  }
+  if (value[2] == value[0]) {
+    int outcome = gen_mark(gens[1]);
+    log_generator(pc, gens, gens[1], outcome, value, pointer_known);
+    return 0;
+  }
+  if (value[2] == value[1]) {
+    int outcome = gen_mark(gens[0]);
+    log_generator(pc, gens, gens[0], outcome, value, pointer_known);
+    return 0;
+  }
+  log_generator(pc, gens, GEN_NONE, OUT_MCHECK, value, pointer_known);
+  return MC_NO_MAJORITY;
+}
+
 /* CLEAR RUNS */
 int vote_recently_cleared(int slot, int opclass) { return vote.since_clear[slot][opclass] != 0; }
 
@@ -364,6 +451,23 @@ void vote_commit(void)
       vote.since_clear[m->slot][m->opclass] = CLEAR_SHADOW;
     }
   }
+
+  for (int g = 0; g < NUM_GENS; g++) {
+    uint32_t bit = 1u << (GEN_FAULT_LSB + g);
+    uint8_t *run = &vote.gen_run[g];
+    if (vote.gen_compare[g] < 0 || !(nd_state.faultvec & bit))
+      continue;
+    if (!vote.gen_compare[g]) {
+      *run = 0;
+      continue;
+    }
+    if (*run < 255)
+      (*run)++;
+    if (vote.clear_run && !(vote.perm & bit) && *run >= vote.clear_run) {
+      nd_state.faultvec &= ~bit;
+      *run = 0;
+    }
+  }
 }
 
 /* CSRS */
@@ -371,6 +475,8 @@ int vote_csr(int csr)
 {
   return csr == CSR_FAULTVEC || csr == CSR_FAULTPERM || csr == CSR_VOTECFG ||
          csr == CSR_LEAKPERIOD || (csr >= CSR_BUCKET0 && csr < CSR_BUCKET0 + NUM_ASLOTS) ||
+         (csr >= CSR_LSBUCKET0 && csr < CSR_LSBUCKET0 + NUM_LSLOTS) ||
+         (csr >= CSR_GENCOUNT0 && csr < CSR_GENCOUNT0 + NUM_GENS) ||
          csr == CSR_FLOGSTAT || csr == CSR_FLOGSEL ||
          (csr >= CSR_FAULTCOUNT0 && csr < CSR_FAULTCOUNT0 + 4 * NUM_ASLOTS) ||
          (csr >= CSR_FLOGWORD0 && csr < CSR_FLOGWORD0 + FLOG_WORDS);
@@ -403,6 +509,17 @@ uint32_t vote_csr_read(int csr)
     return (uint32_t)vote.bucket[slot][0] | ((uint32_t)vote.bucket[slot][1] << 8) |
            ((uint32_t)vote.bucket[slot][2] << 16) | ((uint32_t)vote.bucket[slot][3] << 24);
   }
+  if (csr >= CSR_LSBUCKET0 && csr < CSR_LSBUCKET0 + NUM_LSLOTS) {
+    int l = csr - CSR_LSBUCKET0;
+    int agu = 2 * l + GEN_AGU;
+    int chk = 2 * l + GEN_CHK;
+    if (vote.gen_uncertain[agu] || vote.gen_uncertain[chk] ||
+        ((vote.gen_bucket[agu] || vote.gen_bucket[chk]) && leak_near(vote.now)))
+      warn();
+    return (uint32_t)vote.gen_bucket[agu] | ((uint32_t)vote.gen_bucket[chk] << 8);
+  }
+  if (csr >= CSR_GENCOUNT0 && csr < CSR_GENCOUNT0 + NUM_GENS)
+    return vote.gen_count[csr - CSR_GENCOUNT0];
   if (csr == CSR_FLOGSTAT)
     return (uint32_t)vote.written | ((uint32_t)vote.newest << 8) |
            ((uint32_t)vote.overflow << 31);
@@ -443,6 +560,8 @@ void vote_csr_write(int csr, uint32_t value)
           vote.uncertain[s][c] = 0;
         }
       }
+    for (int g = 0; g < NUM_GENS; g++)
+      vote_ground(GEN_FAULT_LSB + g, (value >> (GEN_FAULT_LSB + g)) & 1);
   } else if (csr == CSR_VOTECFG) {
     vote.weight = value & 0xff;
     vote.threshold = (value >> 8) & 0xff;
@@ -462,8 +581,6 @@ void vote_csr_write(int csr, uint32_t value)
  * bucket and the clear run, as a FAULTVEC write does. */
 void vote_ground(int op, int retire)
 {
-  int slot = op / 4;
-  int opclass = op % 4;
   uint32_t bit = 1u << op;
 
   if (retire) {
@@ -473,14 +590,28 @@ void vote_ground(int op, int retire)
   }
   nd_state.faultvec &= ~bit;
   vote.perm &= ~bit;
-  vote.bucket[slot][opclass] = 0;
-  vote.run[slot][opclass] = 0;
-  vote.uncertain[slot][opclass] = 0;
+  if (op >= GEN_FAULT_LSB) {
+    int gen = op - GEN_FAULT_LSB;
+    vote.gen_bucket[gen] = 0;
+    vote.gen_run[gen] = 0;
+    vote.gen_uncertain[gen] = 0;
+  } else {
+    vote.bucket[op / 4][op % 4] = 0;
+    vote.run[op / 4][op % 4] = 0;
+    vote.uncertain[op / 4][op % 4] = 0;
+  }
 }
 
 /* FAULT LOG BY RECORD */
-uint32_t vote_log_word(int record, int word) { return vote.log[record & 15][word & 7]; }
-uint32_t vote_log_unknown(int record, int word) { return vote.unknown[record & 15][word & 7]; }
+uint32_t vote_log_word(int record, int word)
+{
+  return word < FLOG_WORDS ? vote.log[record & 15][word] : 0;
+}
+
+uint32_t vote_log_unknown(int record, int word)
+{
+  return word < FLOG_WORDS ? vote.unknown[record & 15][word] : 0;
+}
 
 /* TESTBENCH VIEW */
 int vote_records(void) { return vote.records; }
