@@ -893,6 +893,265 @@ static void test_debug(void)
   check("TCM hole", error, 1);
 }
 
+/* THIRD LOAD-STORE SLOT */
+#define L2 7
+
+static uint64_t csrr(int reg, int csr) { return branch(0x06, ((uint64_t)reg << 29) | (uint64_t)csr); }
+
+static void test_third_slot(void)
+{
+  /* L2 loads, stores and updates pointers like L0 and L1 */
+  start();
+  nd_model_mem_write(0x20100, 0x1122334455667788ll, 0xff);
+  set_reg(3, 0x99);
+  BUNDLE(pseti(L2, 0, 2, 0x20100));
+  BUNDLE(lsu(L2, 0x01, 4, 2, 3, 1, 8));
+  check("L2 load commits", run(3), ND_STEP_COMMIT);
+  check("L2 load low word", nd_model_get_reg(4), 0x55667788);
+  check("L2 load high word", nd_model_get_reg(5), 0x11223344);
+  check("L2 low port", nd_model_reg_wr_port(0), 8);
+  check("L2 high port", nd_model_reg_wr_port(1), 9);
+  check("L2 pointer port", nd_model_ptr_wr_port(0), 2);
+  check("L2 post-increment", nd_model_get_ptr(0, 2), 0x20108);
+  BUNDLE(lsu(L2, 0x02, 3, 2, 0, 0, -8));
+  run(1);
+  check("L2 store port", nd_model_store_port(0), 2);
+  check("L2 store lands", nd_model_mem_read(0x20100), 0x1122334455667799ll);
+  BUNDLE(csrr(6, 0x008));
+  run(1);
+  check("B writes on port 10", nd_model_reg_wr_port(0), 10);
+
+  /* three stores to one byte: the highest slot's byte is kept */
+  start();
+  nd_model_mem_write(0x20200, 0, 0xff);
+  set_reg(1, 0x11);
+  set_reg(2, 0x22);
+  set_reg(3, 0x33);
+  BUNDLE(pseti(4, 0, 1, 0x20200), pseti(5, 0, 2, 0x20200), pseti(L2, 0, 3, 0x20200));
+  BUNDLE(lsu(4, 0x02, 1, 1, 0, 0, 1), lsu(5, 0x02, 2, 2, 0, 0, 1), lsu(L2, 0x02, 3, 3, 0, 0, 1));
+  run(5);
+  check("three stores", nd_model_store_count(), 3);
+  check("L2 byte kept", nd_model_mem_read(0x20200), 0x3300);
+  BUNDLE(lsu(L2, 0x02, 3, 3, 0, 0, 2), lsu(4, 0x02, 1, 1, 1, 0, 2));
+  run(1);
+  check("L2 byte over an L0 halfword", nd_model_mem_read(0x20200), 0x00333300);
+  BUNDLE(lsu(5, 0x02, 2, 2, 0, 0, 3), lsu(4, 0x02, 1, 1, 1, 0, 2));
+  run(1);
+  check("L1 byte over an L0 halfword", nd_model_mem_read(0x20200), 0x22113300);
+
+  /* a load in L2 reads the value from before a store of L0 */
+  BUNDLE(lsu(4, 0x02, 1, 1, 0, 0, 1), lsu(L2, 0x01, 7, 3, 0, 0, 1));
+  run(1);
+  check("L2 load before same-bundle store", nd_model_get_reg(7), 0x33);
+  check("L0 store after it", nd_model_mem_read(0x20200) & 0xff00, 0x1100);
+
+  /* two pointer writes of one register, in any two of the slots */
+  start();
+  BUNDLE(lsu(4, 0x01, 2, 1, 2, 1, 4), pseti(L2, 0, 1, 0x20000));
+  check("L0 and L2 clash", run(1), ND_STEP_TRAP);
+  check("L0 and L2 clash cause", nd_model_trap_cause(), 1);
+  start();
+  BUNDLE(pseti(5, 1, 3, 4), pseti(L2, 1, 3, 8));
+  check("L1 and L2 clash", run(1), ND_STEP_TRAP);
+  check("L1 and L2 clash cause", nd_model_trap_cause(), 1);
+  start();
+  BUNDLE(pseti(4, 1, 3, 4), pseti(5, 1, 4, 8), pseti(L2, 0, 3, 0x20000));
+  check("three different pointers", run(1), ND_STEP_COMMIT);
+  check("three pointer writes", nd_model_ptr_wr_count(), 3);
+  check("pointer write of L2", nd_model_get_ptr(0, 3), 0x20000);
+
+  /* more than one external access */
+  start();
+  BUNDLE(pseti(4, 0, 1, 0x80000000u), pseti(5, 0, 2, 0x80000010u), pseti(L2, 0, 3, 0x80000020u));
+  BUNDLE(lsu(4, 0x01, 4, 1, 2, 0, 0), lsu(5, 0x01, 5, 2, 2, 0, 0), lsu(L2, 0x01, 6, 3, 2, 0, 0));
+  check("three external loads", run(2), ND_STEP_TRAP);
+  check("three external cause", nd_model_trap_cause(), 4);
+  check("three external tval", nd_model_trap_tval(), 0x80000000u);
+  BUNDLE(lsu(5, 0x01, 5, 2, 2, 0, 0), lsu(L2, 0x02, 6, 3, 2, 0, 0));
+  nd_state.pc = code_pc - 12;
+  check("L1 and L2 external", run(1), ND_STEP_TRAP);
+  check("L1 and L2 external tval", nd_model_trap_tval(), 0x80000010u);
+  BUNDLE(lsu(L2, 0x01, 6, 3, 2, 0, 0));
+  nd_state.pc = code_pc - 6;
+  check("one external access in L2", run(1), ND_STEP_COMMIT);
+
+  /* code 7 was illegal in 1.0 and is L2 now */
+  start();
+  BUNDLE(lsu(L2, 0x06, 0, 0, 0, 0, 0));
+  check("LNOP in L2", run(1), ND_STEP_COMMIT);
+  BUNDLE(lsu(L2, 0x06, 0, 0, 0, 0, 0), lsu(L2, 0x06, 0, 0, 0, 0, 0));
+  check("two syllables for L2", run(1), ND_STEP_TRAP);
+}
+
+/* GENERATOR VOTES */
+#define FAULTVEC 0x020
+#define FAULTPERM 0x021
+#define FLOGSTAT 0x02c
+#define LSBUCKET(l) (0x025 + (l))
+#define GENCOUNT(k) (0x0a0 + (k))
+#define GEN_BIT(k) (1u << (16 + (k)))
+
+static uint32_t gen_record(int gen_marked, int outcome, int l, int third)
+{
+  int chk = 2 * (l == 2 ? 0 : l + 1) + 1;
+  return (uint32_t)gen_marked | ((uint32_t)outcome << 8) | ((uint32_t)(2 * l) << 12) |
+         ((uint32_t)chk << 16) | ((uint32_t)third << 20) | (1u << 24);
+}
+
+/* p1 at 0x20000, then an LD with post-increment in the given slot */
+static uint32_t gen_program(int slot)
+{
+  start();
+  nd_model_mem_write(0x20000, 0x0102030405060708ll, 0xff);
+  BUNDLE(pseti(4, 0, 1, 0x20000));
+  run(1);
+  uint32_t pc = code_pc;
+  if (slot >= 0)
+    BUNDLE(lsu(slot, 0x01, 2, 1, 2, 1, 4));
+  return pc;
+}
+
+static void set_faultvec(uint32_t value)
+{
+  set_reg(9, (int)(value >> 12));
+  BUNDLE(arith_imm(0, 0x20, 9, 9, 12, 0, 0, 1), arith_imm(1, 0x20, 9, 9, 12, 1, 0, 0));
+  BUNDLE(csrw(FAULTVEC, 9));
+  run(3);
+}
+
+static void test_generators(void)
+{
+  /* a flip of the AGU of L0: the AGU of L2 is the third and agrees with the checker in L1 */
+  uint32_t pc = gen_program(4);
+  nd_model_gen_flip(pc, 0, 0x10);
+  check("voted bundle commits", run(1), ND_STEP_COMMIT);
+  check("commits once from its replay", nd_model_get_ptr(0, 1), 0x20004);
+  check("load of the right address", nd_model_get_reg(2), 0x05060708);
+  check("AGU of L0 marked", nd_model_get_csr(FAULTVEC), GEN_BIT(0));
+  check("not permanent", nd_model_get_csr(FAULTPERM), 0);
+  check("LSBUCKET0", nd_model_get_csr(LSBUCKET(0)), 8);
+  check("GENCOUNT0", nd_model_get_csr(GENCOUNT(0)), 1);
+  check("no other count", nd_model_get_csr(GENCOUNT(3)), 0);
+  check("one record", nd_model_vote_records(), 1);
+  check("record fields", record_word(0, 2), gen_record(0, 0, 0, 4));
+  check("record pc", record_word(0, 1), pc);
+  check("record AGU address", record_word(0, 3), 0x20010);
+  check("record checker address", record_word(0, 4), 0x20000);
+  check("record third address", record_word(0, 5), 0x20000);
+  check("record word 6", record_word(0, 6), 0);
+  check("record AGU pointer", record_word(0, 8), 0x20004);
+  check("record third pointer", record_word(0, 10), 0x20004);
+
+  /* the marked AGU is left out, and agreeing compares clear it */
+  for (int i = 0; i < 6; i++)
+    BUNDLE(lsu(4, 0x01, 2, 1, 2, 1, 4));
+  run(6);
+  check("mark kept after the replay and six agreements", nd_model_get_csr(FAULTVEC), GEN_BIT(0));
+  BUNDLE(lsu(4, 0x01, 2, 1, 2, 1, 4));
+  run(1);
+  check("mark cleared after the replay and seven", nd_model_get_csr(FAULTVEC), 0);
+  check("bucket stays", nd_model_get_csr(LSBUCKET(0)), 8);
+
+  /* a second vote of the same generator makes it permanent */
+  pc = code_pc;
+  BUNDLE(lsu(4, 0x01, 2, 1, 2, 1, 4));
+  nd_model_gen_flip(pc, 0, 0x10);
+  run(1);
+  check("second vote permanent", nd_model_get_csr(FAULTPERM), GEN_BIT(0));
+  check("two marks counted", nd_model_get_csr(GENCOUNT(0)), 2);
+  int error;
+  check("APB LSBUCKET0", apb_read(0x220, &error), 16);
+  check("APB GENCOUNT0", apb_read(0x2c0, &error), 2);
+  check("APB record 0 pointer word 8", apb_read(0xd00, &error), 0x20004);
+  check("APB record 0 pointer word 9", apb_read(0xd04, &error), 0x20004);
+  check("APB record 1 pointer word 8", apb_read(0xd10, &error), 0x20024);
+  check("APB record 1 pointer word 10", apb_read(0xd18, &error), 0x20024);
+  check("APB record 1 fields", apb_read(0xe08 + 32, &error), gen_record(0, 1, 0, 4));
+  check("APB record 1 AGU address", apb_read(0xe0c + 32, &error), 0x20030);
+
+  /* a stuck checker of L2 (generating L1's access) is outvoted by the AGU of L0 */
+  pc = gen_program(5);
+  nd_model_gen_stuck_bits(5, 0x4, 0x4);
+  check("stuck checker voted", run(1), ND_STEP_COMMIT);
+  check("checker of L2 marked", nd_model_get_csr(FAULTVEC), GEN_BIT(5));
+  check("LSBUCKET2 checker byte", nd_model_get_csr(LSBUCKET(2)), 8 << 8);
+  check("GENCOUNT5", nd_model_get_csr(GENCOUNT(5)), 1);
+  check("record of L1", record_word(0, 2), gen_record(5, 0, 1, 0));
+  check("right address used", nd_model_get_ptr(0, 1), 0x20004);
+  BUNDLE(lsu(5, 0x01, 2, 1, 2, 1, 4));
+  int records = nd_model_vote_records();
+  run(1);
+  check("marked checker not voted again", nd_model_vote_records(), records);
+  check("its access uses the AGU", nd_model_get_ptr(0, 1), 0x20008);
+
+  /* the checker takes over from a marked AGU, and its own fault goes to memory */
+  gen_program(-1);
+  set_faultvec(GEN_BIT(4));
+  BUNDLE(lsu(L2, 0x01, 2, 1, 2, 1, 4));
+  nd_model_gen_stuck_bits(1, 0x4, 0x4);
+  run(1);
+  check("marked AGU: checker of L0 gives the address", nd_model_get_reg(2), 0x01020304);
+
+  /* both generators of an access marked */
+  gen_program(-1);
+  set_faultvec(GEN_BIT(0) | GEN_BIT(3));
+  BUNDLE(lsu(4, 0x01, 2, 1, 2, 1, 4));
+  check("both marked traps", run(1), ND_STEP_TRAP);
+  check("both marked mcause", nd_model_trap_mcause(), 2);
+
+  /* no eligible third: a transient is replayed, a stuck generator takes McAgu */
+  gen_program(-1);
+  set_faultvec(GEN_BIT(1) | GEN_BIT(2) | GEN_BIT(4) | GEN_BIT(5));
+  pc = code_pc;
+  BUNDLE(lsu(4, 0x01, 2, 1, 2, 1, 4));
+  nd_model_gen_flip(pc, 3, 0x100);
+  check("transient commits", run(1), ND_STEP_COMMIT);
+  check("transient once", nd_model_get_ptr(0, 1), 0x20004);
+  check("transient marks nothing", nd_model_get_csr(FAULTVEC), GEN_BIT(1) | GEN_BIT(2) | GEN_BIT(4) | GEN_BIT(5));
+  check("transient record", record_word(0, 2), gen_record(7, 2, 0, 7));
+  check("transient third address", record_word(0, 5), 0);
+  check("transient counts nothing", nd_model_get_csr(GENCOUNT(3)), 0);
+  BUNDLE(lsu(4, 0x01, 2, 1, 2, 1, 4));
+  nd_model_gen_stuck_bits(3, 0x100, 0x100);
+  check("mismatch again after the replay", run(1), ND_STEP_TRAP);
+  check("McAgu", nd_model_trap_mcause(), 7);
+
+  /* preferred third marked: the first healthy generator outside the pair */
+  gen_program(-1);
+  set_faultvec(GEN_BIT(4));
+  pc = code_pc;
+  BUNDLE(lsu(4, 0x01, 2, 1, 2, 1, 4));
+  nd_model_gen_flip(pc, 3, 0x1);
+  run(1);
+  check("fallback third is the checker of L0", record_word(0, 2), gen_record(3, 0, 0, 1));
+
+  /* all three differ */
+  pc = gen_program(4);
+  nd_model_gen_flip(pc, 0, 0x10);
+  nd_model_gen_flip(pc, 4, 0x20);
+  check("no majority traps", run(1), ND_STEP_TRAP);
+  check("no majority mcause", nd_model_trap_mcause(), 11);
+  nd_state.pc = code_pc;
+  check("nothing marked", nd_model_get_csr(FAULTVEC), 0);
+  check("pointer not written", nd_model_get_ptr(0, 1), 0x20000);
+  check("no-majority record", record_word(0, 2), gen_record(7, 3, 0, 4));
+
+  /* a voted bundle drops its own exceptions, and its arithmetic pair is voted with it */
+  gen_program(-1);
+  set_reg(1, 3);
+  pc = code_pc;
+  BUNDLE(lsu(4, 0x01, 2, 1, 2, 0, 2), arith(0, 0x01, 2 + 10, 1, 1, 0, 0, 0, 1),
+         arith(1, 0x01, 12, 1, 1, 0, 1, 0, 0));
+  nd_model_gen_flip(pc, 3, 0x2);
+  nd_model_corrupt(pc, 1);
+  check("misaligned after the replay", run(2), ND_STEP_TRAP);
+  check("misaligned cause", nd_model_trap_cause(), 3);
+  check("both votes marked", nd_model_get_csr(FAULTVEC), GEN_BIT(3) | 0x10);
+  check("two records", nd_model_vote_records(), 2);
+
+  check("ground of operator 22 refused", nd_model_dbg_write(0x280, 22), 1);
+}
+
 int main(void)
 {
   test_alu_pairs();
@@ -909,6 +1168,8 @@ int main(void)
   test_protection();
   test_fma();
   test_debug();
+  test_third_slot();
+  test_generators();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }

@@ -5,7 +5,7 @@ Usage: ndasm.py SOURCE [-o IMAGE] [-m MAP]
 
 A bundle is one line, with its syllables separated by '|', or a group in
 braces with one syllable per line. Every syllable starts with its slot
-(A0: to A3:, L0:, L1:, B:), and the assembler sets the stop bit on the last
+(A0: to A3:, L0:, L1:, L2:, B:), and the assembler sets the stop bit on the last
 syllable of the bundle. Comments start with ';' or '//'. Numbers are
 decimal or 0x hex, and operands may be expressions of numbers, labels and
 .equ names with + - * << >> & | and parentheses.
@@ -79,7 +79,7 @@ ROUNDING = {'rne': 0, 'rtz': 1, 'rdn': 2, 'rup': 3, 'dyn': 7}
 SIZES = {'b': 0, 'h': 1, 'w': 2, 'd': 3}
 CONDS = {'al': 0, 'eqz': 1, 'nez': 2, 'ltz': 3, 'gez': 4, 'gtz': 5, 'lez': 6}
 KINDS = {'p': 0, 'm': 1, 'b': 2, 'l': 3}
-SLOTS = {'A0': 0, 'A1': 1, 'A2': 2, 'A3': 3, 'L0': 4, 'L1': 5, 'B': 6}
+SLOTS = {'A0': 0, 'A1': 1, 'A2': 2, 'A3': 3, 'L0': 4, 'L1': 5, 'B': 6, 'L2': 7}
 CSRS = {
     'status': 0x000, 'epc': 0x001, 'cause': 0x002, 'tvec': 0x003,
     'tval': 0x004, 'estatus': 0x005, 'mcause': 0x006, 'flags': 0x007,
@@ -91,7 +91,9 @@ CSRS = {
     'bucket0': 0x028, 'bucket1': 0x029, 'bucket2': 0x02a, 'bucket3': 0x02b,
     'flogstat': 0x02c, 'flogsel': 0x02d,
 }
-CSRS.update({f'flogword{w}': 0x060 + w for w in range(8)})
+CSRS.update({f'flogword{w}': 0x060 + w for w in range(11)})
+CSRS.update({f'lsbucket{l}': 0x025 + l for l in range(3)})
+CSRS.update({f'gencount{k}': 0x0a0 + k for k in range(6)})
 CSRS.update({f'faultcount{n}_{c}': 0x050 + 4 * n + c for n in range(4) for c in range(4)})
 
 
@@ -361,7 +363,7 @@ class Assembler:
         raise AsmError(f'unknown branch-slot operation "{mnemonic}"')
 
     def syllable(self, pc, text):
-        m = re.fullmatch(r'\s*(A[0-3]|L[01]|B)\s*:\s*([\w.]+)\s*(.*?)\s*', text)
+        m = re.fullmatch(r'\s*(A[0-3]|L[0-2]|B)\s*:\s*([\w.]+)\s*(.*?)\s*', text)
         if not m:
             raise AsmError(f'syllable without a slot: "{text.strip()}"')
         slot = SLOTS[m.group(1)]
@@ -371,9 +373,9 @@ class Assembler:
                 if mnemonic not in ALU_SHF_MAC:
                     raise AsmError(f'unknown arithmetic operation "{mnemonic}"')
                 return self.arith(slot, mnemonic, m.group(3))
-            if slot < 6:
-                return self.lsu(slot, mnemonic, m.group(3))
-            return self.branch(pc, mnemonic, m.group(3))
+            if slot == SLOTS['B']:
+                return self.branch(pc, mnemonic, m.group(3))
+            return self.lsu(slot, mnemonic, m.group(3))
         except (IndexError, KeyError, ValueError):
             raise AsmError(f'missing or bad operand in "{text.strip()}"')
 
