@@ -45,11 +45,12 @@ static void print_record(int result)
     printf(" a%d=%010llx@%d", nd_model_acc_wr_addr(i),
            (unsigned long long)nd_model_acc_wr_data(i), nd_model_acc_wr_port(i));
   for (int i = 0; i < nd_model_ptr_wr_count(); i++)
-    printf(" %c%d=%08x", kind_names[nd_model_ptr_wr_kind(i)], nd_model_ptr_wr_idx(i),
-           nd_model_ptr_wr_data(i));
+    printf(" %c%d=%08x@L%d", kind_names[nd_model_ptr_wr_kind(i)], nd_model_ptr_wr_idx(i),
+           nd_model_ptr_wr_data(i), nd_model_ptr_wr_port(i));
   for (int i = 0; i < nd_model_store_count(); i++)
-    printf(" [%08x]=%016llx/%02x", nd_model_store_addr(i),
-           (unsigned long long)nd_model_store_data(i), nd_model_store_strb(i));
+    printf(" [%08x]=%016llx/%02x@L%d", nd_model_store_addr(i),
+           (unsigned long long)nd_model_store_data(i), nd_model_store_strb(i),
+           nd_model_store_port(i));
   if (result == ND_STEP_HALT)
     printf(" halt");
   printf("\n");
