@@ -16,15 +16,18 @@ module tb_fault_inject
   localparam int unsigned MacBase = FmaFlagsBase + FmaSlots;
 
   // SETTINGS
-  // Each +INJn (n = 0 to 3) reads MODE,NET,SLOT,VALUE,MASK,PC[,N] with hex
-  // numbers, for example +INJ0=flip,alu,2,1234,1,a0 or +INJ1=stuck,lane1,0,5,0,-.
-  // NET is alu, shf, lane0, lane1, mac, fma, fmaflags (SLOT an arithmetic
-  // slot, 0 to 2 for the FMA nets) or agu0, agu1 (SLOT a load-store slot,
-  // copy 0 or 1).
+  // Each +INJn (n = 0 to 3) reads MODE,NET,SLOT,VALUE,MASK,PC[,N[,SKIP]] with
+  // hex numbers, for example +INJ0=flip,alu,2,1234,1,a0 or
+  // +INJ1=stuck,lane1,0,5,0,-. NET is alu, shf, lane0, lane1, mac, fma,
+  // fmaflags (SLOT an arithmetic slot, 0 to 2 for the FMA nets) or agu, chk
+  // (SLOT a load-store slot). The chk net of slot l generates the access of
+  // slot l-1 mod 3, so generator 2l+g is agu (g 0) or chk (g 1) of slot l.
   //
   // flip inverts MASK for one cycle, the first in which the net equals
-  // VALUE, and flip2 for two cycles. An AGU net is matched on its address
-  // half only. stuck holds VALUE from the start of the program.
+  // VALUE, and flip2 for two cycles. A generator net is matched on its
+  // address half only, and SKIP (decimal) lets that many matching cycles
+  // pass first, to reach a later cycle of a held E1. stuck holds VALUE from
+  // the start of the program.
   //
   // On alu and shf the match also needs a syllable of that class leaving
   // E1 (e1_valid). A bundle held in E1, the data of one that a redirect
@@ -34,7 +37,8 @@ module tb_fault_inject
   // hold keeps the bits of MASK at the bits of VALUE from the start of the
   // program, while the other bits follow the net. On alu and shf the model
   // can be told (any PC), and then counts a result as wrong only where a
-  // held bit differs from the right one. On other nets PC must be -.
+  // held bit differs from the right one. On a generator net the model is
+  // told the held bits. On the other nets PC must be -.
   //
   // mac is the MAC-class result, which the one-pass opcodes deliver on
   // mac_result in E3 and MAC32 and MUL32 on long_result in E4 (see MAC
@@ -44,12 +48,10 @@ module tb_fault_inject
   // flags come from many syllables, and a flip inverts the flag bits of MASK.
   // A stuck-at holds only the flag bits of MASK at VALUE.
   //
-  // PC tells the model. For an arithmetic flip it is the bundle whose
-  // result is corrupted, in its Nth execution (decimal, 1 when left out,
-  // for bundles in a loop). For an arithmetic stuck-at any value marks the
-  // whole operator, and for an AGU flip2 or stuck-at it is the bundle that
-  // takes the machine check (MCAUSE 7). "-" keeps the model out of it, as
-  // for a one-cycle AGU flip, which is retried.
+  // PC tells the model. For a flip it is the bundle whose result is
+  // corrupted, in its Nth execution (decimal, 1 when left out, for bundles
+  // in a loop). For a stuck-at or hold any value marks the whole operator or
+  // generator. "-" keeps the model out of it.
   typedef struct {
     bit             active;
     bit             stuck;
@@ -61,6 +63,8 @@ module tb_fault_inject
     bit             tell_model;
     logic [PcW-1:0] pc;
     int unsigned    occurrence;    // execution of PC that the flip hits
+    int unsigned    skip;          // matching cycles let pass before a flip
+    int unsigned    skipped;
     int unsigned    commits_seen;
     bit             fired;
     bit             holding;
@@ -104,6 +108,9 @@ module tb_fault_inject
   int unsigned store_checks = 0;
 
   bit ext_check = 1'b0;  // every AW must belong to a committed store
+  bit ext_never_enable = 1'b0;  // +INJ_EXT_NEVER=ADDR, a faulty address that must not go out
+  logic [31:0] ext_never;
+  int unsigned ext_never_seen = 0;
   int ext_reads_expected = -1;
   int unsigned aw_count = 0;
   int unsigned ar_count = 0;
@@ -119,6 +126,16 @@ module tb_fault_inject
   int mark_limit = 24;
   int mark_cycle = -1;
   int unsigned fault_events = 0;
+
+  // +SPAN=START,END reports the cycles from the first commit of the bundle
+  // at START to the first commit of the bundle at END. With +SPAN_BASE=N,
+  // the span of the fault-free run, it must be exactly N.
+  bit span_enable = 1'b0;
+  logic [PcW-1:0] span_start;
+  logic [PcW-1:0] span_end;
+  int span_base = -1;
+  int span_start_cycle = -1;
+  int span_end_cycle = -1;
 
   // +CYCLE_LOG=FILE writes the PC and cycle of every commit, counted from
   // the first commit. +CYCLE_BASE=FILE reads the log of the fault-free run,
@@ -166,8 +183,8 @@ module tb_fault_inject
       "shf": unit = 1;
       "lane0": unit = 2;
       "lane1": unit = 3;
-      "agu0": unit = 4;
-      "agu1": unit = 5;
+      "agu": unit = 4;
+      "chk": unit = 5;
       "fma": return (slot >= 0 && slot < int'(FmaSlots)) ? int'(FmaBase) + slot : -1;
       "fmaflags": return (slot >= 0 && slot < int'(FmaSlots)) ? int'(FmaFlagsBase) + slot : -1;
       "mac": return (slot >= 0 && slot < int'(NumAslots)) ? int'(MacBase) + slot : -1;
@@ -200,6 +217,7 @@ module tb_fault_inject
     string   mask = tb_pkg::next_field(text);
     string   pc = tb_pkg::next_field(text);
     string   occurrence = tb_pkg::next_field(text);
+    string   skip = tb_pkg::next_field(text);
     inject_t entry;
     entry.active = 1'b1;
     entry.stuck = (mode == "stuck");
@@ -211,16 +229,21 @@ module tb_fault_inject
     entry.tell_model = (pc != "-");
     entry.pc = pc.atohex();
     entry.occurrence = (occurrence == "") ? 1 : occurrence.atoi();
+    entry.skip = (skip == "") ? 0 : skip.atoi();
     entry.commits_seen = 0;
     entry.fired = 1'b0;
     entry.holding = 1'b0;
     entry.cycle = 0;
-    if (mode == "flip" && is_agu(entry.target) && entry.tell_model)
-      $fatal(1, "inject: +INJ%0d, a flipped AGU copy is retried, so PC must be -", index);
-    if (entry.hold && entry.tell_model && (entry.target >= int'(AguBase) || entry.target % 4 > 1))
+    if (entry.hold && entry.tell_model && !is_agu(entry.target) &&
+        (entry.target >= int'(FmaBase) || entry.target % 4 > 1))
       $fatal(
-          1, "inject: +INJ%0d, the model follows a hold on alu and shf only, so PC must be -", index
+          1,
+          "inject: +INJ%0d, the model follows a hold on alu, shf and the generators only, %s",
+          index,
+          "so PC must be -"
       );
+    if (entry.skip != 0 && !is_agu(entry.target))
+      $fatal(1, "inject: +INJ%0d, SKIP is for the generator nets only", index);
     if ((mode != "stuck" && mode != "flip" && mode != "flip2" && mode != "hold") ||
         entry.target < 0 || pc == "")
       $fatal(1, "inject: cannot read +INJ%0d=%s", index, spec);
@@ -256,9 +279,17 @@ module tb_fault_inject
     void'($value$plusargs("INJ_STORE_CHECKS=%d", store_checks_expected));
     ext_check = $test$plusargs("INJ_EXT_CHECK");
     void'($value$plusargs("INJ_EXT_READS=%d", ext_reads_expected));
+    if ($value$plusargs("INJ_EXT_NEVER=%h", ext_never)) ext_never_enable = 1'b1;
     if ($value$plusargs("MARK_PC=%h", mark_pc)) mark_enable = 1'b1;
     void'($value$plusargs("MARK_BASE=%d", mark_base));
     void'($value$plusargs("MARK_LIMIT=%d", mark_limit));
+    if ($value$plusargs("SPAN=%s", spec)) begin
+      text = spec;
+      span_start = tb_pkg::next_field(text).atohex();
+      span_end = tb_pkg::next_field(text).atohex();
+      span_enable = 1'b1;
+    end
+    void'($value$plusargs("SPAN_BASE=%d", span_base));
     void'($value$plusargs("CYCLE_LOG=%s", cycle_log));
     cycle_same = $test$plusargs("CYCLE_SAME");
     if ($value$plusargs("CYCLE_BASE=%s", cycle_base)) read_cycle_base();
@@ -287,14 +318,31 @@ module tb_fault_inject
     else tb_pkg::nd_model_corrupt_unit(slot, injects[i].target % 4, int'(enable));
   endfunction
 
+  // GENERATORS
+  // The model learns a generator fault through nd_model_gen_fault (generator
+  // 2l+g, kind 0 for bits of MASK held at VALUE and 1 for one flip of MASK
+  // in the access of the bundle at PC). A model without it fails the run.
+  function automatic void tell_generator(int i);
+    int generator = injects[i].target - int'(AguBase);
+    bit held = injects[i].stuck || injects[i].hold;
+    logic [63:0] mask = injects[i].stuck ? '1 : injects[i].mask;
+`ifdef ND_MODEL_GEN_FAULT
+    tb_pkg::nd_model_gen_fault(generator, held ? 0 : 1, longint'(injects[i].value),
+                               longint'(mask), injects[i].pc, int'(injects[i].occurrence));
+`else
+    $fatal(1, "inject: the model has no nd_model_gen_fault for generator %0d", generator);
+`endif
+  endfunction
+
   always @(posedge tb_top.fetch_enable_i) begin
     for (int i = 0; i < MaxInjects; i++) begin
       if (!injects[i].active) continue;
       injects[i].fired = 1'b0;
       injects[i].commits_seen = 0;
+      injects[i].skipped = 0;
       if (!injects[i].tell_model) continue;
       if (is_agu(injects[i].target)) begin
-        tb_pkg::nd_model_mcheck_at(injects[i].pc, int'(McAgu));
+        if (injects[i].stuck || injects[i].hold || injects[i].occurrence <= 1) tell_generator(i);
       end else if (injects[i].stuck) begin
         if (injects[i].target < int'(AguBase))
           tb_pkg::nd_model_stuck_value(injects[i].target / 4, injects[i].target % 4,
@@ -322,14 +370,15 @@ module tb_fault_inject
 
   always @(negedge clk_i) begin
     for (int i = 0; i < MaxInjects; i++) begin
-      if (occurrence_due[i]) tb_pkg::nd_model_corrupt(injects[i].pc, slot_of(injects[i].target));
+      if (occurrence_due[i] && is_agu(injects[i].target)) tell_generator(i);
+      else if (occurrence_due[i])
+        tb_pkg::nd_model_corrupt(injects[i].pc, slot_of(injects[i].target));
       occurrence_due[i] = 1'b0;
     end
     if (armed && tb_top.u_dut.u_core.trace.valid) begin
       for (int i = 0; i < MaxInjects; i++) begin
-        if (!injects[i].active || injects[i].stuck || !injects[i].tell_model || is_agu(
-                injects[i].target
-            ) || injects[i].occurrence <= 1 || tb_top.u_dut.u_core.trace.pc != injects[i].pc)
+        if (!injects[i].active || injects[i].stuck || injects[i].hold || !injects[i].tell_model ||
+            injects[i].occurrence <= 1 || tb_top.u_dut.u_core.trace.pc != injects[i].pc)
           continue;
         injects[i].commits_seen++;
         if (injects[i].commits_seen == injects[i].occurrence - 1) occurrence_due[i] = 1'b1;
@@ -417,9 +466,13 @@ module tb_fault_inject
             injects[i].cycle = tb_top.u_watchdog.cycles; \
           end \
         end else if (!injects[i].fired && (LIVE) && \
+                     ((NET ^ (WIDTH)'(injects[i].value)) & (WIDTH)'(MATCH)) == '0 && \
+                     injects[i].skipped < injects[i].skip) begin \
+          injects[i].skipped++; \
+        end else if (!injects[i].fired && (LIVE) && \
                      ((NET ^ (WIDTH)'(injects[i].value)) & (WIDTH)'(MATCH)) == '0) begin \
           held = 1; \
-          forced_value = (WIDTH)'(injects[i].value ^ injects[i].mask); \
+          forced_value = NET ^ (WIDTH)'(injects[i].mask); \
           force NET = forced_value; \
           injects[i].holding = 1'b1; \
           injects[i].fired = 1'b1; \
@@ -586,11 +639,17 @@ module tb_fault_inject
 
   `undef TB_INJECT_MAC
 
+  // GENERATOR RESULTS
+  // A flip inverts MASK in the whole result, so a mask above bit 31 breaks
+  // the updated pointer and leaves the address alone.
   for (genvar lslot = 0; lslot < NumLslots; lslot++) begin : g_lslot
-    for (genvar copy = 0; copy < 2; copy++) begin : g_agu
-      `TB_INJECT_NET(AguBase + 2 * lslot + copy,
-                     tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.g_agu[copy].u_agu.result, AguW,
-                     AguMatch, 1'b1)
+    begin : g_agu
+      `TB_INJECT_NET(AguBase + 2 * lslot, tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.u_agu.result,
+                     AguW, AguMatch, 1'b1)
+    end
+    begin : g_chk
+      `TB_INJECT_NET(AguBase + 2 * lslot + 1,
+                     tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.u_chk.result, AguW, AguMatch, 1'b1)
     end
   end
 
@@ -641,6 +700,10 @@ module tb_fault_inject
     if (armed && tb_top.rst_ni) begin
       if (tb_top.m_axi_awvalid && tb_top.m_axi_awready) aw_count++;
       if (tb_top.m_axi_arvalid && tb_top.m_axi_arready) ar_count++;
+      if (ext_never_enable &&
+          ((tb_top.m_axi_awvalid && tb_top.m_axi_awaddr[31:3] == ext_never[31:3]) ||
+           (tb_top.m_axi_arvalid && tb_top.m_axi_araddr[31:3] == ext_never[31:3])))
+        ext_never_seen++;
       if (tb_top.u_dut.u_core.trace.valid) begin
         for (int port = 0; port < NumLslots; port++) begin
           trace_store_t store;
@@ -658,6 +721,15 @@ module tb_fault_inject
     if (armed && mark_enable && mark_cycle < 0 && tb_top.u_dut.u_core.trace.valid &&
         tb_top.u_dut.u_core.trace.pc == mark_pc)
       mark_cycle = int'(tb_top.u_monitor.cycle);
+  end
+
+  always @(posedge clk_i) begin
+    if (armed && span_enable && tb_top.u_dut.u_core.trace.valid) begin
+      if (span_start_cycle < 0 && tb_top.u_dut.u_core.trace.pc == span_start)
+        span_start_cycle = int'(tb_top.u_monitor.cycle);
+      if (span_end_cycle < 0 && tb_top.u_dut.u_core.trace.pc == span_end)
+        span_end_cycle = int'(tb_top.u_monitor.cycle);
+    end
   end
 
   // RECOVERY COST PER VOTE
@@ -782,6 +854,27 @@ module tb_fault_inject
                       "mark: %0d cycles of delay, limit %0d", mark_cycle - mark_base, mark_limit));
       end
     end
+    if (span_enable) begin
+      tb_pkg::check(span_start_cycle >= 0 && span_end_cycle > span_start_cycle, $sformatf(
+                    "span: the bundles at %h and %h did not commit in that order",
+                    span_start,
+                    span_end
+                    ));
+      $display("span: %0d cycles from %h to %h", span_end_cycle - span_start_cycle, span_start,
+               span_end);
+      if (span_base >= 0)
+        tb_pkg::check(span_end_cycle - span_start_cycle == span_base, $sformatf(
+                      "span: %0d cycles, the fault-free run takes %0d",
+                      span_end_cycle - span_start_cycle,
+                      span_base
+                      ));
+    end
+    if (ext_never_enable)
+      tb_pkg::check(ext_never_seen == 0, $sformatf(
+                    "inject: the faulty address %h went out on m_axi in %0d cycles",
+                    ext_never,
+                    ext_never_seen
+                    ));
     if (ext_reads_expected >= 0)
       tb_pkg::check(ar_count == ext_reads_expected, $sformatf(
                     "inject: %0d reads on m_axi, expected %0d", ar_count, ext_reads_expected));
