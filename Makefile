@@ -658,14 +658,22 @@ done; \
 exit $$status
 endef
 
-vote-delay: top-vote_multi-clean
-	$(call vote_delay,vote_multi-clean,$(VOTE_DELAY_TESTS))
+# The generator votes of gen_delay: a load, a store and an external store of
+# one bundle, alone and two and three at a time.
+GEN_DELAY_TESTS := gen_delay-load gen_delay-store gen_delay-ext gen_delay-two gen_delay-three
+
+vote-delay: top-vote_multi-clean top-gen_delay
+	status=0; \
+	( $(call vote_delay,vote_multi-clean,$(VOTE_DELAY_TESTS)) ) || status=1; \
+	( $(call vote_delay,gen_delay,$(GEN_DELAY_TESTS)) ) || status=1; \
+	exit $$status
 
 # The longest vote of the specification: four pairs in one bundle, one of
 # them an FMA and one a MUL32, with an external store held behind the vote.
 # The MUL32 pair is broken on a lane and on the MAC result net.
+# A generator vote on that external store, alone and beside the FMA pair.
 VOTE_LONG_TESTS := vote_long-fma vote_long-mul32 vote_long-mul32_result vote_long-mul32_flip \
-  vote_long-four
+  vote_long-four vote_long-gen vote_long-gen_fma
 
 vote-delay-long: top-vote_long-clean
 	$(call vote_delay,vote_long-clean,$(VOTE_LONG_TESTS))
@@ -674,15 +682,36 @@ vote-delay-long: top-vote_long-clean
 # loop, against the commit cycles of the fault-free run: each vote within 24
 # extra cycles, and with the operator retired beforehand the fault-free
 # cycle at every commit.
+#
+# A generator held or stuck in gen_vote and fault_agu is voted, marked,
+# cleared, voted again and permanent, and the span after that must take the
+# cycles of the fault-free run.
 VOTE_STUCK_TESTS := vote_stuck_bit vote_stuck_bit-marked
+GEN_STUCK_TESTS := $(foreach g,agu0 chk0 agu1 chk1 agu2 chk2,gen_vote-stuck_$(g))
+AGU_STUCK_TESTS := fault_agu-stuck_l0 fault_agu-stuck_l1 fault_agu-stuck_l2
 
-vote-delay-stuck: top-vote_stuck_bit-clean
+# $(call span_same,CLEAN TEST,TESTS)
+define span_same
+base=$$(sed -n 's/^span: \([0-9]*\) cycles from .*/\1/p' $(BUILD)/top/$(1)/sim.log); \
+test -n "$$base" || { echo "$(1): no fault-free span"; exit 1; }; \
+status=0; \
+for test in $(2); do \
+  bash dv/scripts/run_test.sh -n $(SEED) -o $(BUILD)/top/$$test-span $$test +SPAN_BASE=$$base \
+    || status=1; \
+  grep "^span: " $(BUILD)/top/$$test-span/sim.log | sed "s/^/$$test: /"; \
+done; \
+exit $$status
+endef
+
+vote-delay-stuck: top-vote_stuck_bit-clean top-gen_vote top-fault_agu
 	status=0; \
 	for test in $(VOTE_STUCK_TESTS); do \
 	  bash dv/scripts/run_test.sh -n $(SEED) -o $(BUILD)/top/$$test-cost $$test \
 	    +CYCLE_BASE=$(BUILD)/top/vote_stuck_bit-clean/cycles.txt || status=1; \
 	  grep "^cost: " $(BUILD)/top/$$test-cost/sim.log | sed "s/^/$$test: /"; \
 	done; \
+	( $(call span_same,gen_vote,$(GEN_STUCK_TESTS)) ) || status=1; \
+	( $(call span_same,fault_agu,$(AGU_STUCK_TESTS)) ) || status=1; \
 	exit $$status
 
 vote-marked: $(addprefix kernel-,$(VOTE_MARKED_KERNELS))
