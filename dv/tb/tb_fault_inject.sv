@@ -234,8 +234,9 @@ module tb_fault_inject
     entry.fired = 1'b0;
     entry.holding = 1'b0;
     entry.cycle = 0;
-    if (entry.hold && entry.tell_model && !is_agu(entry.target) &&
-        (entry.target >= int'(FmaBase) || entry.target % 4 > 1))
+    if (entry.hold && entry.tell_model && !is_agu(
+            entry.target
+        ) && (entry.target >= int'(FmaBase) || entry.target % 4 > 1))
       $fatal(
           1,
           "inject: +INJ%0d, the model follows a hold on alu, shf and the generators only, %s",
@@ -319,19 +320,16 @@ module tb_fault_inject
   endfunction
 
   // GENERATORS
-  // The model learns a generator fault through nd_model_gen_fault (generator
-  // 2l+g, kind 0 for bits of MASK held at VALUE and 1 for one flip of MASK
-  // in the access of the bundle at PC). A model without it fails the run.
+  // Generator 2l+g is told as held bits or as one flip of the access of the
+  // bundle at PC in its next execution.
   function automatic void tell_generator(int i);
     int generator = injects[i].target - int'(AguBase);
-    bit held = injects[i].stuck || injects[i].hold;
-    logic [63:0] mask = injects[i].stuck ? '1 : injects[i].mask;
-`ifdef ND_MODEL_GEN_FAULT
-    tb_pkg::nd_model_gen_fault(generator, held ? 0 : 1, longint'(injects[i].value),
-                               longint'(mask), injects[i].pc, int'(injects[i].occurrence));
-`else
-    $fatal(1, "inject: the model has no nd_model_gen_fault for generator %0d", generator);
-`endif
+    if (injects[i].stuck)
+      tb_pkg::nd_model_gen_stuck_bits(generator, '1, longint'(injects[i].value));
+    else if (injects[i].hold)
+      tb_pkg::nd_model_gen_stuck_bits(generator, longint'(injects[i].mask),
+                                      longint'(injects[i].value));
+    else tb_pkg::nd_model_gen_flip(injects[i].pc, generator, longint'(injects[i].mask));
   endfunction
 
   always @(posedge tb_top.fetch_enable_i) begin
@@ -648,8 +646,8 @@ module tb_fault_inject
                      AguW, AguMatch, 1'b1)
     end
     begin : g_chk
-      `TB_INJECT_NET(AguBase + 2 * lslot + 1,
-                     tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.u_chk.result, AguW, AguMatch, 1'b1)
+      `TB_INJECT_NET(AguBase + 2 * lslot + 1, tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.u_chk.result,
+                     AguW, AguMatch, 1'b1)
     end
   end
 
@@ -855,11 +853,9 @@ module tb_fault_inject
       end
     end
     if (span_enable) begin
-      tb_pkg::check(span_start_cycle >= 0 && span_end_cycle > span_start_cycle, $sformatf(
-                    "span: the bundles at %h and %h did not commit in that order",
-                    span_start,
-                    span_end
-                    ));
+      tb_pkg::check(
+          span_start_cycle >= 0 && span_end_cycle > span_start_cycle, $sformatf(
+          "span: the bundles at %h and %h did not commit in that order", span_start, span_end));
       $display("span: %0d cycles from %h to %h", span_end_cycle - span_start_cycle, span_start,
                span_end);
       if (span_base >= 0)
@@ -870,11 +866,10 @@ module tb_fault_inject
                       ));
     end
     if (ext_never_enable)
-      tb_pkg::check(ext_never_seen == 0, $sformatf(
-                    "inject: the faulty address %h went out on m_axi in %0d cycles",
-                    ext_never,
-                    ext_never_seen
-                    ));
+      tb_pkg::check(
+          ext_never_seen == 0, $sformatf(
+          "inject: the faulty address %h went out on m_axi in %0d cycles", ext_never, ext_never_seen
+          ));
     if (ext_reads_expected >= 0)
       tb_pkg::check(ar_count == ext_reads_expected, $sformatf(
                     "inject: %0d reads on m_axi, expected %0d", ar_count, ext_reads_expected));

@@ -18,10 +18,10 @@
   L2: ld.d r14, p0, 8
   L0: ld.d r16, p0, 16 | L2: ld.d r18, p0, 24
   L0: st.d r2, p7+=16 | L1: st.d r4, p7, 8 | L2: st.d r6, p7, 24
-  L0: st.d r8, p7+=32 | L2: st.d r10, p7, -8
+  L0: st.d r8, p7+=32 | L2: st.d r10, p7, 24
   L2: st.d r12, p7+=8
   L2: st.d r14, p7+=8
-  L1: st.d r16, p7+=16 | L2: st.d r18, p7, -8
+  L1: st.d r16, p7+=16 | L2: st.d r18, p7, 8
 
 ; EVERY STORE SIZE AT EVERY LANE ON L2
   L2: st.b r16, p1, 0
@@ -35,8 +35,8 @@
   L0: ld.d r20, p1, 0 | L1: ld.d r22, p1, 8 | L2: ld.d r24, p1, 16
   L2: ld.d r26, p1, 24
   L2: ld.d r28, p1, 32
-  L0: st.d r20, p7+=24 | L1: st.d r22, p7, -16 | L2: st.d r24, p7, -8
-  L1: st.d r26, p7+=16 | L2: st.d r28, p7, -8
+  L0: st.d r20, p7+=24 | L1: st.d r22, p7, 8 | L2: st.d r24, p7, 16
+  L1: st.d r26, p7+=16 | L2: st.d r28, p7, 8
 
 ; POST-INCREMENT, POST-MODIFY, INDEXED AND OFFSET ON L2
   L0: pseti m3, 12 | L1: pseti m4, -4 | L2: pseti p3, TABLE + 8
@@ -49,8 +49,8 @@
   L2: ld.w r36, p3, -4
   L0: pget r37, p3 | L1: pget r38, p4 | L2: pget r39, m3
   L2: pget r40, p4
-  L0: st.d r30, p7+=16 | L2: st.d r32, p7, -8
-  L1: st.d r34, p7+=16 | L2: st.d r36, p7, -8
+  L0: st.d r30, p7+=16 | L2: st.d r32, p7, 8
+  L1: st.d r34, p7+=16 | L2: st.d r36, p7, 8
   L2: st.d r38, p7+=8
   L2: st.w r40, p7+=8
 
@@ -60,7 +60,7 @@
   L2: pset p6, r37
   L2: lnop
   L0: pget r41, m6 | L1: pget r42, b6 | L2: pget r43, l6
-  L2: st.w r41, p7+=4
+  L2: st.w r41, p7+=8
   L2: st.d r42, p7+=8
 
 ; CIRCULAR BUFFER ON L2, FORWARD AND BACKWARD WRAP
@@ -77,7 +77,7 @@ ring_end:
   L0: pget r48, p5 | L2: pget r49, p6
   L2: ld.d r50, p6+=-12 circ
   L2: pget r52, p6
-  L0: st.d r46, p7+=16 | L2: st.d r48, p7, -8
+  L0: st.d r46, p7+=16 | L2: st.d r48, p7, 8
   L1: st.d r50, p7+=8 | L2: st.w r52, p7, 8
   L2: ld.w r53, p0, 0x20
   L2: st.w r53, p7+=16
@@ -94,9 +94,9 @@ ring_end:
   L0: ld.w r13, p1+=4
   L0: ld.w r15, p2+=m4 | L1: ld.w r16, p3+=m3 | L2: ld.w r14, p1, 0
   L0: pget r17, p1 | L1: pget r18, p2 | L2: pget r19, p3
-  L0: st.d r2, p7+=24 | L1: st.d r4, p7, -16 | L2: st.d r6, p7, -8
-  L0: st.d r8, p7+=24 | L1: st.d r10, p7, -16 | L2: st.d r12, p7, -8
-  L0: st.d r14, p7+=24 | L1: st.d r16, p7, -16 | L2: st.d r18, p7, -8
+  L0: st.d r2, p7+=24 | L1: st.d r4, p7, 8 | L2: st.d r6, p7, 16
+  L0: st.d r8, p7+=24 | L1: st.d r10, p7, 8 | L2: st.d r12, p7, 16
+  L0: st.d r14, p7+=24 | L1: st.d r16, p7, 8 | L2: st.d r18, p7, 16
   B: halt
 
 .org TABLE

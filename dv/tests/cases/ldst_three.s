@@ -26,12 +26,12 @@
 ; THREE LOADS OF THREE BANKS
   L0: ld.w r27, p0, 0x10 | L1: ld.w r28, p0, 0x18 | L2: ld.w r29, p0, 0x20
   L0: ld.d r30, p0, 0x28 | L1: ld.d r32, p0, 0x30 | L2: ld.d r34, p0, 0x38
-  L0: st.d r2, p7+=24 | L1: st.d r4, p7, -16 | L2: st.d r6, p7, -8
-  L0: st.d r8, p7+=24 | L1: st.d r10, p7, -16 | L2: st.d r12, p7, -8
-  L0: st.d r14, p7+=24 | L1: st.d r16, p7, -16 | L2: st.d r18, p7, -8
-  L0: st.d r20, p7+=24 | L1: st.d r22, p7, -16 | L2: st.d r24, p7, -8
-  L0: st.d r26, p7+=24 | L1: st.d r28, p7, -16 | L2: st.d r30, p7, -8
-  L0: st.d r32, p7+=16 | L1: st.d r34, p7, -8
+  L0: st.d r2, p7+=24 | L1: st.d r4, p7, 8 | L2: st.d r6, p7, 16
+  L0: st.d r8, p7+=24 | L1: st.d r10, p7, 8 | L2: st.d r12, p7, 16
+  L0: st.d r14, p7+=24 | L1: st.d r16, p7, 8 | L2: st.d r18, p7, 16
+  L0: st.d r20, p7+=24 | L1: st.d r22, p7, 8 | L2: st.d r24, p7, 16
+  L0: st.d r26, p7+=24 | L1: st.d r28, p7, 8 | L2: st.d r30, p7, 16
+  L0: st.d r32, p7+=16 | L1: st.d r34, p7, 8
 
 ; THREE STORES OF ONE BYTE
 ; The highest slot's byte is kept.
@@ -58,10 +58,10 @@
   L0: ld.d r42, p1, 0 | L1: ld.d r44, p1, 8 | L2: ld.d r46, p1, 16
   L0: ld.d r48, p1, 0x48 | L1: ld.d r50, p1, 0x50 | L2: ld.d r52, p1, 0x58
   L0: ld.d r54, p1, 0x60 | L1: ld.d r56, p1, 0x68 | L2: ld.d r58, p1, 0x70
-  L0: st.d r36, p7+=24 | L1: st.d r38, p7, -16 | L2: st.d r40, p7, -8
-  L0: st.d r42, p7+=24 | L1: st.d r44, p7, -16 | L2: st.d r46, p7, -8
-  L0: st.d r48, p7+=24 | L1: st.d r50, p7, -16 | L2: st.d r52, p7, -8
-  L0: st.d r54, p7+=24 | L1: st.d r56, p7, -16 | L2: st.d r58, p7, -8
+  L0: st.d r36, p7+=24 | L1: st.d r38, p7, 8 | L2: st.d r40, p7, 16
+  L0: st.d r42, p7+=24 | L1: st.d r44, p7, 8 | L2: st.d r46, p7, 16
+  L0: st.d r48, p7+=24 | L1: st.d r50, p7, 8 | L2: st.d r52, p7, 16
+  L0: st.d r54, p7+=24 | L1: st.d r56, p7, 8 | L2: st.d r58, p7, 16
 
 ; STORE BUFFER FILLED BY THREE-STORE BUNDLES
 ; Nine doublewords in three bundles need more than the four entries, so the
@@ -76,8 +76,8 @@ fill_end:
   L0: pseti p2, FILL | L1: pseti p3, FILL + 0x48 | L2: pseti p4, FILL + 0x90
   L0: ld.d r2, p2, 0 | L1: ld.d r4, p3, 0x10 | L2: ld.d r6, p4, 0x20
   L0: ld.d r8, p2, 0x98 | L1: ld.d r10, p3, 0xa8 | L2: ld.d r12, p4, 0xb8
-  L0: st.d r2, p7+=24 | L1: st.d r4, p7, -16 | L2: st.d r6, p7, -8
-  L0: st.d r8, p7+=24 | L1: st.d r10, p7, -16 | L2: st.d r12, p7, -8
+  L0: st.d r2, p7+=24 | L1: st.d r4, p7, 8 | L2: st.d r6, p7, 16
+  L0: st.d r8, p7+=24 | L1: st.d r10, p7, 8 | L2: st.d r12, p7, 16
   B: halt
 
 .org TABLE
