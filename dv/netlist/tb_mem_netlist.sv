@@ -1,4 +1,4 @@
-// Address-generator fault test of nd_mem that runs on the RTL and on the synthesized netlist.
+// Generator fault test of nd_mem that runs on the RTL and on the synthesized netlist.
 `timescale 1ns / 1ps
 
 module tb_mem_netlist;
@@ -6,7 +6,9 @@ module tb_mem_netlist;
 
   localparam logic [31:0] BaseL0 = DtcmBase + 32'h0100;
   localparam logic [31:0] BaseL1 = DtcmBase + 32'h0240;
-  localparam logic [63:0] BadResult = 64'hffff_ffff_ffff_fff0;  // outside the DTCM
+  localparam logic [31:0] BaseL2 = DtcmBase + 32'h0388;
+  localparam logic [31:0] BadAddr = DtcmBase + 32'h1f00;  // a word that no case stores to
+  localparam logic [63:0] BadResult = {BadAddr, BadAddr};
   localparam int unsigned Timeout = 2000;
 
   // CLOCK, RESET AND DUT
@@ -32,6 +34,7 @@ module tb_mem_netlist;
       .supervisor_i        (1'b1),
       .\lsu.r_valid        (lsu.r_valid),
       .\lsu.r_op           (lsu.r_op),
+      .\lsu.r_syl          (lsu.r_syl),
       .\lsu.e1_wdata       (lsu.e1_wdata),
       .\lsu.en_e1          (lsu.en_e1),
       .\lsu.en_e2          (lsu.en_e2),
@@ -53,6 +56,14 @@ module tb_mem_netlist;
       .\lsu.res_c          (lsu.res_c),
       .\lsu.exc_c          (lsu.exc_c),
       .\lsu.c_ext_pending  (lsu.c_ext_pending),
+      .\lsu.c_ext_issued   (lsu.c_ext_issued),
+      .\lsu.c_gen          (lsu.c_gen),
+      .\lsu.third_req      (lsu.third_req),
+      .\lsu.third_access   (lsu.third_access),
+      .\lsu.third_slot     (lsu.third_slot),
+      .\lsu.third_chk      (lsu.third_chk),
+      .\lsu.third_valid    (lsu.third_valid),
+      .\lsu.third_value    (lsu.third_value),
       .\lsu.w_store        (lsu.w_store),
       .\lsu.w_ptr          (lsu.w_ptr),
       .\lsu.sb_empty       (lsu.sb_empty),
@@ -143,13 +154,14 @@ module tb_mem_netlist;
 
   // BUNDLES
   typedef struct packed {
-    logic             valid;
-    logic [31:0]      id;
-    lop_t [1:0]       op;
-    logic [1:0][63:0] wdata;
-    logic [1:0][31:0] expect_load;  // load data from the testbench memory model
-    logic             expect_trap;
-    logic [1:0][63:0] res;
+    logic                                valid;
+    logic [31:0]                         id;
+    lop_t [NumLslots-1:0]                op;
+    logic [NumLslots-1:0][63:0]          wdata;
+    logic [NumLslots-1:0][31:0]          expect_load;  // load data from the testbench memory model
+    logic [NumLslots-1:0][GenValueW-1:0] right;        // {pointer, address} of each access
+    logic                                expect_trap;
+    logic [NumLslots-1:0][63:0]          res;
   } bundle_t;
 
   bundle_t prog_q[$];
@@ -194,42 +206,92 @@ module tb_mem_netlist;
     return op;
   endfunction
 
-  function automatic void push(lop_t op0, lop_t op1, logic [63:0] data0 = '0,
-                               logic [63:0] data1 = '0);
+  // RAW SYLLABLES
+  // The checkers decode the raw syllable again, so it is built from the same fields, as
+  // the instruction set lays them out.
+  function automatic logic [SylW-1:0] syllable(lop_t op, int unsigned slot);
+    logic [SylW-1:0] syl = '0;
+    syl[SlotLsb+:SlotIdW]   = ls_slot_code(slot);
+    syl[OpcodeLsb+:OpcodeW] = OpcodeW'(op.opcode);
+    if (op.opcode == OpPseti) begin
+      syl[37:36] = op.kind;
+      syl[35:33] = op.kind_idx;
+      syl[31:0]  = op.imm32;
+    end else if (op.opcode == OpLd || op.opcode == OpSt) begin
+      syl[37:32] = op.reg_idx;
+      syl[31:29] = op.ptr;
+      syl[28:27] = op.size;
+      syl[26]    = op.uns;
+      syl[25:24] = op.amode;
+      syl[23]    = op.circ;
+      syl[22:20] = op.mod_idx;
+      syl[15:0]  = op.offset;
+    end
+    return syl;
+  endfunction
+
+  function automatic logic [31:0] slot_base(int unsigned slot);
+    return slot == 0 ? BaseL0 : slot == 1 ? BaseL1 : BaseL2;
+  endfunction
+
+  function automatic void push(lop_t op[NumLslots], logic [63:0] wdata[NumLslots]);
     bundle_t b;
     b = '0;
     b.valid = 1'b1;
     b.id = next_id++;
-    b.op[0] = op0;
-    b.op[1] = op1;
-    b.wdata[0] = data0;
-    b.wdata[1] = data1;
+    for (int s = 0; s < NumLslots; s++) begin
+      b.op[s] = op[s];
+      b.wdata[s] = wdata[s];
+      if (op[s].opcode == OpLd || op[s].opcode == OpSt)
+        b.right[s] = {slot_base(s), slot_base(s) + 32'(signed'(op[s].offset))};
+    end
     prog_q.push_back(b);
   endfunction
 
-  function automatic logic [31:0] slot_base(int unsigned slot);
-    return slot == 0 ? BaseL0 : BaseL1;
-  endfunction
-
   // PIPELINE CONTROL AS THE CORE DRIVES IT
-  // Every stage loads during reset, so the stage registers without a reset leave X.
+  // Every stage loads during reset, so the stage registers without a reset leave X. A
+  // bundle at C with an unmarked generator mismatch is held there, and the case that
+  // votes it discards it with vote_flush and pushes its replay.
   logic flush;
+  logic vote_flush = 1'b0;
+  logic hold_c;
+  logic [NumLslots-1:0] mismatch;
   int unsigned traps = 0;
   int unsigned committed = 0;
   int unsigned stall_cycles = 0;
   cause_e last_cause;
   mcause_e last_mcause;
   logic [31:0] last_trap_id;
+  logic third_req = 1'b0;
+  logic [LsIdxW-1:0] third_access = '0;
+  logic [LsIdxW-1:0] third_slot = '0;
+  logic third_chk = 1'b0;
 
-  assign flush = c_b.valid && (lsu.exc_c[0].valid || lsu.exc_c[1].valid);
+  always_comb begin
+    for (int s = 0; s < NumLslots; s++)
+    mismatch[s] = lsu.c_gen[s].valid && lsu.c_gen[s].diff && !lsu.c_gen[s].agu_err &&
+          !lsu.c_gen[s].chk_err;
+  end
+
+  function automatic logic any_exc();
+    logic found = 1'b0;
+    for (int s = 0; s < NumLslots; s++) found |= lsu.exc_c[s].valid;
+    return found;
+  endfunction
+
+  assign hold_c = c_b.valid && |mismatch;
+  assign flush  = (c_b.valid && !hold_c && any_exc()) || vote_flush;
+  for (genvar s = 0; s < NumLslots; s++) begin : g_drive
+    assign lsu.r_op[s]  = r_b.valid ? r_b.op[s] : '0;
+    assign lsu.r_syl[s] = r_b.valid ? syllable(r_b.op[s], s) : '0;
+  end
   assign lsu.r_valid = r_b.valid;
-  assign lsu.r_op = r_b.valid ? r_b.op : '0;
   assign lsu.e1_wdata = e1_b.wdata;
-  assign lsu.en_c = !rst_n || !lsu.stall_c || flush;
+  assign lsu.en_c = !rst_n || (!lsu.stall_c && !hold_c) || flush;
   assign lsu.en_e4 = lsu.en_c;
   assign lsu.en_e3 = lsu.en_c;
   assign lsu.en_e2 = lsu.en_c;
-  assign lsu.en_e1 = !rst_n || (!lsu.stall_c && !lsu.stall_e1) || flush;
+  assign lsu.en_e1 = !rst_n || (!lsu.stall_c && !hold_c && !lsu.stall_e1) || flush;
   assign lsu.v_e1 = e1_b.valid;
   assign lsu.v_e2 = e2_b.valid;
   assign lsu.v_e3 = e3_b.valid;
@@ -242,19 +304,29 @@ module tb_mem_netlist;
   assign lsu.dbg_ptr_we = 1'b0;
   assign lsu.dbg_ptr_idx = '0;
   assign lsu.dbg_ptr_wdata = '0;
-  assign lsu.c_ext_go = c_b.valid && !flush;
+  assign lsu.c_ext_go = c_b.valid && !flush && !hold_c;
+  assign lsu.third_req = third_req;
+  assign lsu.third_access = third_access;
+  assign lsu.third_slot = third_slot;
+  assign lsu.third_chk = third_chk;
 
   task automatic commit(bundle_t b);
     committed++;
     check(!b.expect_trap, $sformatf("bundle %0d committed, a machine check was expected", b.id));
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NumLslots; s++) begin
       if (b.op[s].opcode == OpLd) begin
         check(b.res[s][31:0] === b.expect_load[s], $sformatf(
               "bundle %0d L%0d load: got %h, expected %h", b.id, s, b.res[s][31:0], b.expect_load[s]
               ));
       end
       if (b.op[s].opcode == OpSt) begin
-        check(lsu.w_store[s].valid === 1'b1, $sformatf("bundle %0d L%0d store not traced", b.id, s
+        check(lsu.w_store[s].valid === 1'b1 && lsu.w_store[s].addr === b.right[s][31:0], $sformatf(
+              "bundle %0d L%0d store: traced %b at %h, expected %h",
+              b.id,
+              s,
+              lsu.w_store[s].valid,
+              lsu.w_store[s].addr,
+              b.right[s][31:0]
               ));
       end
     end
@@ -274,14 +346,18 @@ module tb_mem_netlist;
       if (w_b.valid) commit(w_b);
       if (lsu.stall_e1 === 1'b1) stall_cycles++;
       if (flush) begin
-        exc_t win;
-        win = lsu.exc_c[0].valid ? lsu.exc_c[0] : lsu.exc_c[1];
-        traps++;
-        last_cause   = win.cause;
-        last_mcause  = win.mcause;
-        last_trap_id = c_b.id;
-        check(c_b.expect_trap, $sformatf(
-              "bundle %0d trapped with cause %0d mcause %0d", c_b.id, win.cause, win.mcause));
+        if (!vote_flush) begin
+          exc_t win;
+          win = '0;
+          for (int s = NumLslots - 1; s >= 0; s--) if (lsu.exc_c[s].valid) win = lsu.exc_c[s];
+          traps++;
+          last_cause   = win.cause;
+          last_mcause  = win.mcause;
+          last_trap_id = c_b.id;
+          check(c_b.expect_trap, $sformatf(
+                "bundle %0d trapped with cause %0d mcause %0d", c_b.id, win.cause, win.mcause));
+          prog_q.delete();
+        end
         r_b  <= '0;
         e1_b <= '0;
         e2_b <= '0;
@@ -289,8 +365,7 @@ module tb_mem_netlist;
         e4_b <= '0;
         c_b  <= '0;
         w_b  <= '0;
-        prog_q.delete();
-      end else if (!lsu.stall_c) begin
+      end else if (!lsu.stall_c && !hold_c) begin
         moving = c_b;
         moving.res = lsu.res_c;
         w_b  <= moving;
@@ -330,17 +405,14 @@ module tb_mem_netlist;
               lsu.sb_empty,
               lsu.bank_stall,
               lsu.store_ecc_err,
-              lsu.w_store[0].valid,
-              lsu.w_store[1].valid,
-              lsu.w_ptr[0].valid,
-              lsu.w_ptr[1].valid,
+              lsu.third_valid,
               dma.gnt,
               dma.rsp_valid,
               ext.req,
               ecc_fix
             }
             ), $sformatf(
-            "a control output is unknown: stall %b%b rdy %b pend %b sb %b bank %b ecc %b store %b%b ptr %b%b dma %b%b ext %b fix %b",
+            "a control output is unknown: stall %b%b rdy %b pend %b sb %b bank %b ecc %b third %b dma %b%b ext %b fix %b",
             lsu.stall_e1,
             lsu.stall_c,
             lsu.rdy_e4,
@@ -348,97 +420,81 @@ module tb_mem_netlist;
             lsu.sb_empty,
             lsu.bank_stall,
             lsu.store_ecc_err,
-            lsu.w_store[0].valid,
-            lsu.w_store[1].valid,
-            lsu.w_ptr[0].valid,
-            lsu.w_ptr[1].valid,
+            lsu.third_valid,
             dma.gnt,
             dma.rsp_valid,
             ext.req,
             ecc_fix
             ));
-      if (c_b.valid) begin
-        check(
-            !$isunknown({lsu.exc_c[0].valid, lsu.exc_c[1].valid}), $sformatf(
-            "bundle %0d at C: exception valid %b%b", c_b.id, lsu.exc_c[0].valid, lsu.exc_c[1].valid
-            ));
-      end else if ($isunknown({lsu.exc_c[0].valid, lsu.exc_c[1].valid})) begin
-        bubble_x_cycles++;
+      for (int s = 0; s < NumLslots; s++) begin
+        check(!$isunknown({lsu.w_store[s].valid, lsu.w_ptr[s].valid}), $sformatf(
+              "L%0d: store or pointer trace valid unknown", s));
+        if (c_b.valid) begin
+          check(!$isunknown({lsu.exc_c[s].valid, lsu.c_gen[s].valid, lsu.c_gen[s].diff}), $sformatf(
+                "bundle %0d at C, L%0d: exception %b generators %b diff %b",
+                c_b.id,
+                s,
+                lsu.exc_c[s].valid,
+                lsu.c_gen[s].valid,
+                lsu.c_gen[s].diff
+                ));
+        end else if ($isunknown(lsu.exc_c[s].valid)) begin
+          bubble_x_cycles++;
+        end
       end
     end
   end
 
-  // FORCING ONE ADDRESS-GENERATOR COPY
-  // The RTL forces the copy's internal result net, the netlist the output port of its kept
-  // instance, which is the net that the comparator reads.
+  // FORCING ONE GENERATOR
+  // Generator 2l+g is the AGU (g 0) or the checker (g 1) of slot l. The checker of slot l
+  // generates the access of slot l-1 mod 3. The RTL forces the generator's result net, the
+  // netlist the output port of its kept instance.
   logic [63:0] force_value;
 
-  task automatic agu_force(int unsigned slot, int unsigned copy, logic [63:0] value);
+  task automatic gen_force(int unsigned generator, logic [63:0] value);
     force_value = value;
 `ifdef ND_NETLIST
-    unique case ({
-      slot[0], copy[0]
-    })
-      2'b00:   force dut.\g_lslot[0].u_lsu.g_agu[0].u_agu .result_o = force_value;
-      2'b01:   force dut.\g_lslot[0].u_lsu.g_agu[1].u_agu .result_o = force_value;
-      2'b10:   force dut.\g_lslot[1].u_lsu.g_agu[0].u_agu .result_o = force_value;
-      default: force dut.\g_lslot[1].u_lsu.g_agu[1].u_agu .result_o = force_value;
+    unique case (generator)
+      0: force dut.\g_lslot[0].u_lsu.u_agu .result_o = force_value;
+      1: force dut.\g_lslot[0].u_lsu.u_chk .result_o = force_value;
+      2: force dut.\g_lslot[1].u_lsu.u_agu .result_o = force_value;
+      3: force dut.\g_lslot[1].u_lsu.u_chk .result_o = force_value;
+      4: force dut.\g_lslot[2].u_lsu.u_agu .result_o = force_value;
+      default: force dut.\g_lslot[2].u_lsu.u_chk .result_o = force_value;
     endcase
 `else
-    unique case ({
-      slot[0], copy[0]
-    })
-      2'b00:   force dut.g_lslot[0].u_lsu.g_agu[0].u_agu.result = force_value;
-      2'b01:   force dut.g_lslot[0].u_lsu.g_agu[1].u_agu.result = force_value;
-      2'b10:   force dut.g_lslot[1].u_lsu.g_agu[0].u_agu.result = force_value;
-      default: force dut.g_lslot[1].u_lsu.g_agu[1].u_agu.result = force_value;
+    unique case (generator)
+      0: force dut.g_lslot[0].u_lsu.u_agu.result = force_value;
+      1: force dut.g_lslot[0].u_lsu.u_chk.result = force_value;
+      2: force dut.g_lslot[1].u_lsu.u_agu.result = force_value;
+      3: force dut.g_lslot[1].u_lsu.u_chk.result = force_value;
+      4: force dut.g_lslot[2].u_lsu.u_agu.result = force_value;
+      default: force dut.g_lslot[2].u_lsu.u_chk.result = force_value;
     endcase
 `endif
   endtask
 
-  task automatic agu_release(int unsigned slot, int unsigned copy);
+  task automatic gen_release(int unsigned generator);
 `ifdef ND_NETLIST
-    unique case ({
-      slot[0], copy[0]
-    })
-      2'b00:   release dut.\g_lslot[0].u_lsu.g_agu[0].u_agu .result_o;
-      2'b01:   release dut.\g_lslot[0].u_lsu.g_agu[1].u_agu .result_o;
-      2'b10:   release dut.\g_lslot[1].u_lsu.g_agu[0].u_agu .result_o;
-      default: release dut.\g_lslot[1].u_lsu.g_agu[1].u_agu .result_o;
+    unique case (generator)
+      0: release dut.\g_lslot[0].u_lsu.u_agu .result_o;
+      1: release dut.\g_lslot[0].u_lsu.u_chk .result_o;
+      2: release dut.\g_lslot[1].u_lsu.u_agu .result_o;
+      3: release dut.\g_lslot[1].u_lsu.u_chk .result_o;
+      4: release dut.\g_lslot[2].u_lsu.u_agu .result_o;
+      default: release dut.\g_lslot[2].u_lsu.u_chk .result_o;
     endcase
 `else
-    unique case ({
-      slot[0], copy[0]
-    })
-      2'b00:   release dut.g_lslot[0].u_lsu.g_agu[0].u_agu.result;
-      2'b01:   release dut.g_lslot[0].u_lsu.g_agu[1].u_agu.result;
-      2'b10:   release dut.g_lslot[1].u_lsu.g_agu[0].u_agu.result;
-      default: release dut.g_lslot[1].u_lsu.g_agu[1].u_agu.result;
+    unique case (generator)
+      0: release dut.g_lslot[0].u_lsu.u_agu.result;
+      1: release dut.g_lslot[0].u_lsu.u_chk.result;
+      2: release dut.g_lslot[1].u_lsu.u_agu.result;
+      3: release dut.g_lslot[1].u_lsu.u_chk.result;
+      4: release dut.g_lslot[2].u_lsu.u_agu.result;
+      default: release dut.g_lslot[2].u_lsu.u_chk.result;
     endcase
 `endif
   endtask
-
-  function automatic logic [63:0] agu_value(int unsigned slot, int unsigned copy);
-`ifdef ND_NETLIST
-    unique case ({
-      slot[0], copy[0]
-    })
-      2'b00:   return dut.\g_lslot[0].u_lsu.g_agu[0].u_agu .result_o;
-      2'b01:   return dut.\g_lslot[0].u_lsu.g_agu[1].u_agu .result_o;
-      2'b10:   return dut.\g_lslot[1].u_lsu.g_agu[0].u_agu .result_o;
-      default: return dut.\g_lslot[1].u_lsu.g_agu[1].u_agu .result_o;
-    endcase
-`else
-    unique case ({
-      slot[0], copy[0]
-    })
-      2'b00:   return dut.g_lslot[0].u_lsu.g_agu[0].u_agu.result_o;
-      2'b01:   return dut.g_lslot[0].u_lsu.g_agu[1].u_agu.result_o;
-      2'b10:   return dut.g_lslot[1].u_lsu.g_agu[0].u_agu.result_o;
-      default: return dut.g_lslot[1].u_lsu.g_agu[1].u_agu.result_o;
-    endcase
-`endif
-  endfunction
 
   // SEQUENCING HELPERS
   function automatic logic pipe_empty();
@@ -456,103 +512,133 @@ module tb_mem_netlist;
     repeat (3) @(posedge clk);
   endtask
 
-  task automatic wait_in_e1(logic [31:0] id);
+  task automatic wait_at(logic [31:0] id, bit at_c);
     int unsigned cycles = 0;
-    while (!(e1_b.valid && e1_b.id == id) && cycles < Timeout) begin
+    while (!(at_c ? (c_b.valid && c_b.id == id) : (e1_b.valid && e1_b.id == id)) &&
+           cycles < Timeout) begin
       @(negedge clk);
       cycles++;
     end
-    check(cycles < Timeout, $sformatf("bundle %0d never reached E1", id));
+    check(cycles < Timeout, $sformatf("bundle %0d never reached %s", id, at_c ? "C" : "E1"));
   endtask
 
   task automatic store_word(int unsigned slot, logic [15:0] offset, logic [31:0] data);
-    lop_t op[2];
-    logic [63:0] wdata[2];
-    op[0] = op_nop();
-    op[1] = op_nop();
-    wdata[0] = '0;
-    wdata[1] = '0;
+    lop_t op[NumLslots];
+    logic [63:0] wdata[NumLslots];
+    for (int s = 0; s < NumLslots; s++) begin
+      op[s] = op_nop();
+      wdata[s] = '0;
+    end
     op[slot] = op_word(OpSt, 3'(slot), offset);
     wdata[slot] = {32'h0, data};
-    push(op[0], op[1], wdata[0], wdata[1]);
+    push(op, wdata);
     model_word[slot_base(slot)+offset] = data;
   endtask
 
   function automatic logic [31:0] push_load(int unsigned slot, logic [15:0] offset,
-                                            logic expect_trap);
-    lop_t op[2];
-    op[0] = op_nop();
-    op[1] = op_nop();
+                                            logic [NumGenKinds-1:0] marks);
+    lop_t op[NumLslots];
+    logic [63:0] wdata[NumLslots];
+    for (int s = 0; s < NumLslots; s++) begin
+      op[s] = op_nop();
+      wdata[s] = '0;
+    end
     op[slot] = op_word(OpLd, 3'(slot), offset);
-    push(op[0], op[1]);
+    op[slot].agu_err = marks[GenAgu];
+    op[slot].chk_err = marks[GenChk];
+    push(op, wdata);
     prog_q[$].expect_load[slot] = model_word[slot_base(slot)+offset];
-    prog_q[$].expect_trap = expect_trap;
     return prog_q[$].id;
   endfunction
 
   // CASES
-  // One-cycle flip on one copy: the slot must hold E1 for a retry, the other copy must not
-  // follow the forced value, and the load must return the stored word without a trap.
-  task automatic case_flip(int unsigned slot, int unsigned copy, logic [15:0] offset);
-    int unsigned errors_at_start = errors;
-    int unsigned traps_before = traps;
-    logic [31:0] id;
-    id = push_load(slot, offset, 1'b0);
-    push(op_nop(), op_nop());
-    wait_in_e1(id);
-    agu_force(slot, copy, BadResult);
-    #1;
-    check(agu_value(slot, 1 - copy) !== BadResult, $sformatf(
-          "L%0d copy %0d follows the force on copy %0d", slot, 1 - copy, copy));
-    check(lsu.stall_e1 === 1'b1, $sformatf("L%0d copy %0d flip: E1 not held for a retry", slot, copy
-          ));
-    @(negedge clk);
-    agu_release(slot, copy);
-    check(e1_b.valid && e1_b.id == id, $sformatf("L%0d copy %0d flip: bundle left E1", slot, copy));
-    wait_idle("flip");
-    check(traps == traps_before, $sformatf("L%0d copy %0d flip raised a trap", slot, copy));
-    check(committed != 0, "nothing committed");
-    if (errors == errors_at_start) begin
-      $display("%0t PASS flip on L%0d copy %0d retried", $time, slot, copy);
-    end else begin
-      $display("%0t FAIL flip on L%0d copy %0d", $time, slot, copy);
-    end
-  endtask
+  // Generator g of access l: the AGU of slot l or the checker in slot chk_slot(l). The
+  // load's first attempt must reach C with the mismatch and both copies, be held there and
+  // leave the third to the AGU of the remaining slot, whose value must be the right one two
+  // cycles after the request. The attempt is discarded and replayed with the losing
+  // generator marked, and the replay must load the stored word from the other copy. A
+  // stuck generator still differs in the replay, which is reported but not held.
+  function automatic int unsigned generator_of(int unsigned access, int unsigned kind);
+    return kind == GenAgu ? 2 * access : 2 * int'(chk_slot(LsIdxW'(access))) + 1;
+  endfunction
 
-  // Persistent force on one copy: the retry mismatches again and the bundle takes a machine
-  // check (McAgu). A clean load afterwards shows that the slot recovers.
-  task automatic case_stuck(int unsigned slot, int unsigned copy, logic [15:0] offset);
+  task automatic case_vote(int unsigned access, int unsigned kind, logic [15:0] offset, bit stuck);
     int unsigned errors_at_start = errors;
     int unsigned traps_before = traps;
+    int unsigned generator = generator_of(access, kind);
+    int unsigned remaining = chk_slot(chk_slot(LsIdxW'(access)));
+    logic [NumGenKinds-1:0] marks = '0;
+    logic [GenValueW-1:0] right;
+    logic [GenValueW-1:0] seen_agu;
+    logic [GenValueW-1:0] seen_chk;
     logic [31:0] id;
-    id = push_load(slot, offset, 1'b1);
-    wait_in_e1(id);
-    agu_force(slot, copy, BadResult);
-    repeat (8) @(negedge clk);
-    agu_release(slot, copy);
-    wait_idle("stuck");
-    check(traps == traps_before + 1, $sformatf(
-          "L%0d copy %0d stuck: %0d traps, expected 1", slot, copy, traps - traps_before));
-    check(last_cause == CauseMcheck && last_mcause == McAgu && last_trap_id == id, $sformatf(
-          "L%0d copy %0d stuck: cause %0d mcause %0d on bundle %0d",
-          slot,
-          copy,
-          last_cause,
-          last_mcause,
-          last_trap_id
-          ));
-    void'(push_load(slot, offset, 1'b0));
-    wait_idle("after stuck");
-    if (errors == errors_at_start) begin
-      $display("%0t PASS stuck-at on L%0d copy %0d gave a machine check", $time, slot, copy);
-    end else begin
-      $display("%0t FAIL stuck-at on L%0d copy %0d", $time, slot, copy);
+    string what = $sformatf(
+        "%s on generator %0d (access L%0d)", stuck ? "stuck-at" : "flip", generator, access
+    );
+
+    id = push_load(access, offset, marks);
+    right = prog_q[$].right[access];
+    wait_at(id, 1'b0);
+    gen_force(generator, BadResult);
+    if (!stuck) begin
+      @(negedge clk);
+      gen_release(generator);
     end
+    wait_at(id, 1'b1);
+    seen_agu = lsu.c_gen[access].agu_value;
+    seen_chk = lsu.c_gen[access].chk_value;
+    check(lsu.c_gen[access].valid && lsu.c_gen[access].diff && hold_c, $sformatf(
+          "%s: at C valid %b diff %b", what, lsu.c_gen[access].valid, lsu.c_gen[access].diff));
+    check(
+        (kind == GenAgu ? seen_agu : seen_chk) === BadResult &&
+          (kind == GenAgu ? seen_chk : seen_agu) === right,
+        $sformatf("%s: AGU copy %h, checker copy %h, right %h", what, seen_agu, seen_chk, right));
+
+    // third generation in the remaining slot's AGU
+    @(negedge clk);
+    third_access = LsIdxW'(access);
+    third_slot = LsIdxW'(remaining);
+    third_chk = 1'b0;
+    third_req = 1'b1;
+    @(negedge clk);
+    third_req = 1'b0;
+    check(lsu.third_valid !== 1'b1, $sformatf("%s: third answered after one cycle", what));
+    @(negedge clk);
+    check(lsu.third_valid === 1'b1 && lsu.third_value === right, $sformatf(
+          "%s: third valid %b value %h, right %h", what, lsu.third_valid, lsu.third_value, right));
+    check(c_b.valid && c_b.id == id, $sformatf("%s: the voted bundle left C", what));
+
+    // discard and replay with the outvoted copy marked
+    vote_flush = 1'b1;
+    @(negedge clk);
+    vote_flush = 1'b0;
+    marks[kind] = 1'b1;
+    id = push_load(access, offset, marks);
+    wait_at(id, 1'b1);
+    check(
+        lsu.c_gen[access].valid && lsu.c_gen[access].diff === stuck &&
+          lsu.c_gen[access].agu_err === marks[GenAgu] &&
+          lsu.c_gen[access].chk_err === marks[GenChk] && !hold_c,
+        $sformatf(
+        "%s: replay at C valid %b diff %b marks %b%b",
+        what,
+        lsu.c_gen[access].valid,
+        lsu.c_gen[access].diff,
+        lsu.c_gen[access].chk_err,
+        lsu.c_gen[access].agu_err
+        ));
+    wait_idle("replay");
+    if (stuck) gen_release(generator);
+    check(traps == traps_before, $sformatf("%s: %0d traps", what, traps - traps_before));
+    if (errors == errors_at_start) $display("%0t PASS %s voted and replayed", $time, what);
+    else $display("%0t FAIL %s", $time, what);
   endtask
 
   // TEST SEQUENCE
   initial begin
     int unsigned seed;
+    lop_t op[NumLslots];
+    logic [63:0] wdata[NumLslots];
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     repeat (6) @(posedge clk);
@@ -560,23 +646,25 @@ module tb_mem_netlist;
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
 
-    push(op_pseti(3'd0, BaseL0), op_pseti(3'd1, BaseL1));
-    for (int i = 0; i < 4; i++) begin
-      store_word(0, 16'(8 * i), $urandom);
-      store_word(1, 16'(8 * i + 4), $urandom);
+    for (int s = 0; s < NumLslots; s++) begin
+      op[s] = op_pseti(3'(s), slot_base(s));
+      wdata[s] = '0;
     end
-    void'(push_load(0, 16'h0, 1'b0));
-    void'(push_load(1, 16'h4, 1'b0));
+    push(op, wdata);
+    for (int i = 0; i < 6; i++) begin
+      for (int s = 0; s < NumLslots; s++) store_word(s, 16'(8 * i + 4 * (s % 2)), $urandom);
+    end
+    for (int s = 0; s < NumLslots; s++) void'(push_load(s, 16'(4 * (s % 2)), '0));
     wait_idle("setup");
-    check(traps == 0 && committed > 10, $sformatf(
+    check(traps == 0 && committed > 20, $sformatf(
           "setup: %0d committed, %0d traps", committed, traps));
 
-    case_flip(0, 0, 16'h08);
-    case_flip(0, 1, 16'h10);
-    case_flip(1, 0, 16'h0c);
-    case_flip(1, 1, 16'h14);
-    case_stuck(0, 0, 16'h18);
-    case_stuck(1, 1, 16'h1c);
+    for (int access = 0; access < NumLslots; access ++) begin
+      for (int kind = 0; kind < NumGenKinds; kind++) begin
+        case_vote(access, kind, 16'(8 + 8 * kind + 4 * (access % 2)), 1'b0);
+        case_vote(access, kind, 16'(24 + 8 * kind + 4 * (access % 2)), 1'b1);
+      end
+    end
 
     $display("%0d checks, %0d errors, %0d bundles committed, %0d traps, %0d E1 stall cycles",
              checks, errors, committed, traps, stall_cycles);
