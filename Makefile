@@ -100,7 +100,7 @@ unit-%:
 TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.s dv/tests/cases/*.args))))
 KERNEL_TESTS := fir fir_short fir_short_mac1 arf arf_alu2 arf_alu3 arf_mac3 fft fft_mac0 fft256 \
   biquad biquad_fma0 biquad_fma2 fmalat arf_ground_run arf_ground_break fir_short_ground_run \
-  fft_ground_run
+  fft_ground_run fft3
 KERNEL_BASE_fir_short_mac1 := fir_short
 KERNEL_BASE_arf_alu2 := arf
 KERNEL_BASE_arf_alu3 := arf
@@ -613,13 +613,19 @@ vote-sweep-marked: model-build verilator-build
 	  --build $(BUILD)/vote-sweep-marked
 
 VOTE_DELAY_TESTS := vote_multi-one vote_multi-two vote_multi-four vote_multi-orig
+# The address generators that fir_short and fft3 use are marked one at a time
+# in the same way (vote-marked-gen).
 VOTE_MARKED_KERNELS := $(foreach c,0 1 2 3,fir_short_mac$(c) arf_alu$(c) arf_mac$(c) fft_alu$(c) \
   fft_shf$(c) fft_mac$(c))
-$(foreach k,$(filter fir_short_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := fir_short))
+VOTE_MARKED_GEN_KERNELS := fir_short_agu0 fir_short_chk1 fir_short_agu1 fir_short_chk2 \
+  $(foreach l,0 1 2,fft3_agu$(l) fft3_chk$(l))
+$(foreach k,$(filter fir_short_%,$(VOTE_MARKED_KERNELS) $(VOTE_MARKED_GEN_KERNELS)),$(eval \
+  KERNEL_BASE_$(k) := fir_short))
 $(foreach k,$(filter arf_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := arf))
 $(foreach k,$(filter fft_%,$(VOTE_MARKED_KERNELS)),$(eval KERNEL_BASE_$(k) := fft))
+$(foreach k,$(filter fft3_%,$(VOTE_MARKED_GEN_KERNELS)),$(eval KERNEL_BASE_$(k) := fft3))
 
-.PHONY: vote-delay vote-delay-long vote-delay-stuck vote-marked vote-random
+.PHONY: vote-delay vote-delay-long vote-delay-stuck vote-marked vote-marked-gen vote-random
 
 # Random programs with one flip or stuck-at each, from
 # dv/tests/cases/random_vote_seeds.txt
@@ -714,7 +720,9 @@ vote-delay-stuck: top-vote_stuck_bit-clean top-gen_vote top-fault_agu
 	( $(call span_same,fault_agu,$(AGU_STUCK_TESTS)) ) || status=1; \
 	exit $$status
 
-vote-marked: $(addprefix kernel-,$(VOTE_MARKED_KERNELS))
+vote-marked: $(addprefix kernel-,$(VOTE_MARKED_KERNELS)) vote-marked-gen
+
+vote-marked-gen: $(addprefix kernel-,$(VOTE_MARKED_GEN_KERNELS))
 
 # Each kernel again with one flip at six placements spread over its timed
 # part, each against the fault-free run (limit 24 cycles).

@@ -34,6 +34,7 @@ TESTS = {
     'fft': ('fft.s', 64, 4, 0),
     'fft_mac0': ('fft.s', 64, 4, 0x0004),
     'fft256': ('fft.s', 256, 5, 0),
+    'fft3': ('fft3.s', 64, 4, 0),  # the same stage with three accesses a bundle
     'biquad': ('biquad.s', 256, 6, 0),
     'biquad_fma0': ('biquad.s', 256, 6, 0x0008),
     'biquad_fma2': ('biquad.s', 256, 6, 0x0800),
@@ -56,6 +57,17 @@ GROUND_RUNS = {'arf_ground_run': 'arf', 'arf_ground_break': 'arf',
                'fir_short_ground_run': 'fir_short', 'fft_ground_run': 'fft'}
 for name, base in GROUND_RUNS.items():
     TESTS[name] = TESTS[base][:3] + (0,)
+
+# Every address generator that a kernel uses, marked alone before the timed
+# part (FAULTVEC bit 16 + 2l + g). fir_short uses L0 and L1 only.
+GEN_FAULT_LSB = 16
+MARKED_GENERATORS = {'fir_short': (0, 2, 3, 5), 'fft3': range(6)}
+for base, generators in MARKED_GENERATORS.items():
+    for generator in generators:
+        program, size, seed, _ = TESTS[base]
+        kind = 'chk' if generator % 2 else 'agu'
+        TESTS[f'{base}_{kind}{generator // 2}'] = (program, size, seed,
+                                                   1 << (GEN_FAULT_LSB + generator))
 
 # FIR PLACEMENT
 FIR_TAPS = 32
@@ -537,7 +549,8 @@ def check_placement(test, source):
 
 
 def kernel_of(test):
-    return TESTS[test][0].split('.')[0]
+    program = TESTS[test][0].split('.')[0]
+    return 'fft' if program == 'fft3' else program
 
 
 # COMMANDS
