@@ -3,11 +3,11 @@
 
 Usage: randprog.py --seed N [--bundles M] [--faultvec MASK] [--votecfg VALUE]
                    [--external] [-o FILE]
-       randprog.py --seed N --pick flip|stuck IMAGE --ndrun NDRUN
+       randprog.py --seed N --pick flip|stuck|genflip|genstuck IMAGE --ndrun NDRUN
 
 The program is assembler source for ndasm.py. It mixes same-bundle and
-split pairs of ALU, shifter and MAC operations, loads and stores into a
-DTCM area, short hardware loops and forward branches, and ends by storing
+split pairs of ALU, shifter and MAC operations, loads and stores of the
+three load-store slots into a DTCM area, short hardware loops and forward branches, and ends by storing
 every register and accumulator, then HALT. The same seed always gives the
 same program. With --faultvec the body runs with that FAULTVEC, and no pair
 is placed with both members marked, so errOpc steering is exercised without
@@ -23,6 +23,13 @@ mispredicted fall-through does not show as one), whose value the trace
 has not shown before, and hits either member of a same-bundle pair or
 the duplicate of a split pair. A stuck-at takes any operator net and
 value.
+
+genflip flips one address or updated-pointer bit of one generator (the
+AGU or the checker of the access) in a load or store whose address, worked
+out from the pointer writes of the trace, no access of its slot has had
+before, under the same distance from a jump. genstuck holds one address or
+pointer bit that DTCM accesses change, in the result of one of the six
+generators, at 0 or 1 from the start.
 """
 
 import argparse
@@ -271,12 +278,13 @@ class Generator:
         return syllables
 
     def memory(self, busy_regs, in_loop):
-        """Zero to two load-store syllables."""
+        """Zero to three load-store syllables."""
         rng = self.rng
         syllables = []
         # at most one access per bundle goes to the AXI master (ring P4)
-        external_slot = rng.choice(['L0', 'L1']) if self.external and rng.random() < 0.3 else None
-        for slot in ('L0', 'L1'):
+        external_slot = (rng.choice(['L0', 'L1', 'L2']) if self.external and rng.random() < 0.3
+                         else None)
+        for slot in ('L0', 'L1', 'L2'):
             if rng.random() < 0.45 and slot != external_slot:
                 continue
             if slot != external_slot and rng.random() < 0.05:
@@ -309,8 +317,8 @@ class Generator:
             mnemonic = ('st.' if store else 'ld.') + size
             if not store and size in 'bh' and rng.random() < 0.5:
                 mnemonic += 'u'
-            # rings P2 (L0) and P3 (L1) advance; P1 is a fixed base
-            ring = 2 if slot == 'L0' else 3
+            # rings P2 (L0), P3 (L1) and P7 (L2) advance; P1 is a fixed base
+            ring = {'L0': 2, 'L1': 3, 'L2': 7}[slot]
             mode = rng.choice(['offset', 'ring', 'ring', 'modify', 'indexed'] if not in_loop
                               else ['ring', 'modify', 'indexed'])
             if slot == external_slot:
@@ -334,7 +342,7 @@ class Generator:
         self.opening = []
         syllables = self.bundle(allow_split=allow_split and not in_loop)
         syllables += self.memory(self.busy_regs, in_loop)
-        if self.rng.random() < 0.04:
+        if self.rng.random() < 0.04 and len(syllables) < 7:
             reg = self.dst_reg(self.busy_regs)
             if reg is not None:
                 syllables.append(f'B: csrr r{reg}, {self.rng.choice(["flags", "retired", "trfopen"])}')
@@ -380,10 +388,13 @@ class Generator:
         out += ['.equ DATA, 0x%x' % DATA_BASE, '.equ OUT, 0x%x' % OUT_BASE, '',
                 '; REGISTERS AND POINTERS',
                 '  L0: pseti p0, INIT | L1: pseti p1, DATA + 0x%x' % (DATA_BYTES // 2),
-                '  L0: pseti p2, DATA | L1: pseti b2, DATA',
-                '  L0: pseti p3, DATA + 0x%x | L1: pseti b3, DATA + 0x%x' % (RING_BYTES, RING_BYTES),
-                '  L0: pseti l2, %d | L1: pseti l3, %d' % (RING_BYTES, RING_BYTES),
-                '  L0: pseti m2, 8 | L1: pseti m3, -16',
+                '  L0: pseti p2, DATA | L1: pseti b2, DATA | L2: pseti p7, DATA + 0x%x'
+                % (2 * RING_BYTES),
+                '  L0: pseti p3, DATA + 0x%x | L1: pseti b3, DATA + 0x%x | L2: pseti b7, DATA + 0x%x'
+                % (RING_BYTES, RING_BYTES, 2 * RING_BYTES),
+                '  L0: pseti l2, %d | L1: pseti l3, %d | L2: pseti l7, %d'
+                % (RING_BYTES, RING_BYTES, RING_BYTES),
+                '  L0: pseti m2, 8 | L1: pseti m3, -16 | L2: pseti m7, 24',
                 '  L0: pseti m4, %d | L1: pseti m5, %d' % (-0x100, 0x248),
                 '  L0: pseti p4, 0x%x | L1: pseti b4, 0x%x' % (EXT_BASE, EXT_BASE),
                 '  L0: pseti l4, %d' % RING_BYTES]
@@ -539,6 +550,75 @@ def pick_flip(rng, image, ndrun):
     return f'+INJ0=flip,{unit},{slot},{value:08x},{mask:x},{pc:x},{run}'
 
 
+# GENERATOR FAULTS
+LS_SLOTS = {4: 0, 5: 1, 7: 2}  # slot code to load-store slot
+
+
+def chk_slot(slot):
+    return (slot + 1) % 3
+
+
+def signed16(value):
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def pick_genflip(rng, image, ndrun):
+    memory = read_image(image)
+    trace = subprocess.run([ndrun, image, '-t'], check=True, capture_output=True,
+                           text=True).stdout.splitlines()
+    pointers = {}
+    seen = {0: set(), 1: set(), 2: set()}
+    runs = {}
+    candidates = []
+    since_redirect = 0
+    expected_pc = None
+    for line in trace:
+        fields = line.split()
+        if not fields or not re.fullmatch(r'[0-9a-f]{8}', fields[0]):
+            continue
+        pc = int(fields[0], 16)
+        if 'trap' in fields:
+            break
+        runs[pc] = runs.get(pc, 0) + 1
+        since_redirect = since_redirect + 1 if pc == expected_pc else 0
+        syllables = bundle_at(memory, pc)
+        expected_pc = pc + 6 * len(syllables)
+        for syl in syllables:
+            slot = LS_SLOTS.get((syl >> 44) & 7)
+            opcode = (syl >> 38) & 0x3f
+            if slot is None or opcode not in (1, 2):
+                continue
+            ptr = (syl >> 29) & 7
+            amode = (syl >> 24) & 3
+            base = pointers.get(('P', ptr), 0)
+            modifier = pointers.get(('M', (syl >> 20) & 7), 0)
+            offset = signed16(syl & 0xffff)
+            address = {0: base + offset, 3: base + modifier}.get(amode, base) & 0xffffffff
+            if since_redirect >= 8 and address not in seen[slot] and runs[pc] == 1:
+                candidates.append((slot, address, amode, pc))
+            seen[slot].add(address)
+        for write in fields[1:]:
+            match = re.fullmatch(r'([PMBL])(\d)=([0-9a-f]{8})', write)
+            if match:
+                pointers[(match.group(1), int(match.group(2)))] = int(match.group(3), 16)
+    if not candidates:
+        raise SystemExit('no access to flip')
+    slot, address, amode, pc = rng.choice(candidates)
+    if rng.random() < 0.5:
+        net, net_slot = 'agu', slot
+    else:
+        net, net_slot = 'chk', chk_slot(slot)
+    bit = rng.randrange(32) if amode in (0, 3) or rng.random() < 0.5 else 32 + rng.randrange(32)
+    return f'+INJ0=flip,{net},{net_slot},{address:08x},{1 << bit:x},{pc:x}'
+
+
+def pick_genstuck(rng):
+    # bits that DTCM addresses and pointers change, in either half
+    bit = rng.choice(list(range(2, 17)) + list(range(34, 49)))
+    value = rng.getrandbits(1) << bit
+    return f'+INJ0=hold,{rng.choice(["agu", "chk"])},{rng.randrange(3)},{value:x},{1 << bit:x},all'
+
+
 def pick_stuck(rng):
     unit = rng.choice(['alu', 'shf', 'lane0', 'lane1'])
     bits = 34 if unit.startswith('lane') else 32
@@ -556,14 +636,20 @@ def main():
     parser.add_argument('--votecfg', type=lambda v: int(v, 0),
                         help='VOTECFG written before the body')
     parser.add_argument('--pick', nargs=2, metavar=('KIND', 'IMAGE'),
-                        help='print one flip or stuck-at for an assembled program')
-    parser.add_argument('--ndrun', help='the reference model runner, for --pick flip')
+                        help='print one flip, stuck-at, generator flip (genflip) or generator '
+                        'stuck-at (genstuck) for an assembled program')
+    parser.add_argument('--ndrun', help='the reference model runner, for --pick flip and genflip')
     parser.add_argument('-o', '--output')
     args = parser.parse_args()
     if args.pick:
         rng = random.Random(args.seed * 7919 + 1)
         kind, image = args.pick
-        print(pick_flip(rng, image, args.ndrun) if kind == 'flip' else pick_stuck(rng))
+        picks = {'flip': lambda: pick_flip(rng, image, args.ndrun), 'stuck': lambda: pick_stuck(rng),
+                 'genflip': lambda: pick_genflip(rng, image, args.ndrun),
+                 'genstuck': lambda: pick_genstuck(rng)}
+        if kind not in picks:
+            raise SystemExit(f'unknown fault kind {kind}')
+        print(picks[kind]())
         return
     text = Generator(args.seed, args.faultvec, args.external,
                      args.votecfg).program(args.bundles)
