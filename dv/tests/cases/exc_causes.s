@@ -13,10 +13,13 @@
   .syl 0x800000000000
 after_zero:
 
-; ILLEGAL: SLOT 7
-{ A0: add r60, r0, after_slot7 o0>A1 | A1: add r60, r0, after_slot7 d0>A0 }
-  .syl 0xf04000000000
-after_slot7:
+; ILLEGAL: L0 AND L2 WRITE ONE POINTER, THEN L1 AND L2
+{ A0: add r60, r0, after_clash_l0 o0>A1 | A1: add r60, r0, after_clash_l0 d0>A0 }
+  L0: ld.w r18, p1+=4 | L2: pseti p1, DATA + 8
+after_clash_l0:
+{ A0: add r60, r0, after_clash_l1 o0>A1 | A1: add r60, r0, after_clash_l1 d0>A0 }
+  L1: ld.w r18, p1+=4 | L2: st.w r10, p1+=8
+after_clash_l1:
 
 ; ILLEGAL: TWO SYLLABLES ON L0, THE FIRST A PAIR THAT MUST NOT COMMIT
 { A0: add r60, r0, after_twice o0>A1 | A1: add r60, r0, after_twice d0>A0 }
@@ -39,13 +42,19 @@ after_misaligned:
   L0: st.w r10, p1, 8 | L1: st.d r10, p1, 4
 after_misaligned_st:
 
-; ACCESS FAULT: LOAD FROM THE ITCM, TWO EXTERNAL ACCESSES IN ONE BUNDLE
+; ACCESS FAULT: LOAD FROM THE ITCM, TWO AND THREE EXTERNAL ACCESSES IN ONE BUNDLE
 { A0: add r60, r0, after_itcm o0>A1 | A1: add r60, r0, after_itcm d0>A0 }
   L0: ld.w r12, p2, 0 | L1: pseti p4, 0x1234
 after_itcm:
 { A0: add r60, r0, after_two_ext o0>A1 | A1: add r60, r0, after_two_ext d0>A0 }
   L0: ld.w r13, p3, 0 | L1: st.w r10, p3, 8
 after_two_ext:
+{ A0: add r60, r0, after_three_ext o0>A1 | A1: add r60, r0, after_three_ext d0>A0 }
+  L0: ld.w r13, p3, 0 | L1: st.w r10, p3, 8 | L2: ld.w r19, p3, 16
+after_three_ext:
+{ A0: add r60, r0, after_two_ext_l2 o0>A1 | A1: add r60, r0, after_two_ext_l2 d0>A0 }
+  L0: ld.w r13, p1, 0 | L1: st.w r10, p3, 8 | L2: ld.w r19, p3, 16
+after_two_ext_l2:
 
 ; TRAP, RETURNS TO THE FALL-THROUGH
 { A0: add r60, r0, after_trap o0>A1 | A1: add r60, r0, after_trap d0>A0 }
