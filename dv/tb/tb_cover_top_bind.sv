@@ -30,8 +30,7 @@ bind nd_top tb_cover_top u_cover_top (
           || u_mem.g_lslot[0].u_lsu.e2_q.is_st) && !u_mem.g_lslot[0].u_lsu.e2_q.exc.valid
     }),
     .data_hit_i({
-      u_mem.g_lslot[1].u_lsu.u_mpu_check.hit != '0,
-      u_mem.g_lslot[0].u_lsu.u_mpu_check.hit != '0
+      u_mem.g_lslot[1].u_lsu.u_mpu_check.hit != '0, u_mem.g_lslot[0].u_lsu.u_mpu_check.hit != '0
     }),
     .vote_issue_i(u_core.u_commit.u_vote.issue),
     .vote_slots_i(u_core.u_commit.u_vote.pairs_q.slots[u_core.u_commit.u_vote.issue_pair]),
