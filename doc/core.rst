@@ -20,8 +20,8 @@ carries the illegal-syllable exception to C with TVAL set to bits 31:0 of
 its first syllable in memory order, and none of its syllables reads,
 writes or redirects anything.
 
-- Two syllables name the same slot, a syllable names slot 7, or it names
-  an arithmetic slot that the build does not have.
+- Two syllables name the same slot, or one names an arithmetic slot that
+  the build does not have. Slot code 7 is load-store slot L2.
 - The last syllable that fetch delivered has no stop bit (seven syllables
   without a stop bit).
 - An opcode is not defined for its class (0x1f among the FMA opcodes), an
@@ -35,9 +35,9 @@ writes or redirects anything.
   mod with amode 0 or 1, offset with amode 2 or 3, bits 26:0 of PSET and
   PGET, bit 32 of PSETI and bits 37:0 of LNOP.
 - A doubleword load or store names an odd register.
-- L0 and L1 both update one pointer-file register (a post-increment or
-  post-modify of the same pointer, or PSET and PSETI of the same kind and
-  index).
+- Two of L0, L1 and L2 update one pointer-file register (a post-increment
+  or post-modify of the same pointer, or PSET and PSETI of the same kind
+  and index).
 - A BR with cond AL names a register other than r0, or cond is 7.
 - Two syllables write the same register or accumulator. The member of a
   same-bundle pair that does not write back, and a split original, count as

@@ -50,7 +50,9 @@ whose external access has started completes first, as for an interrupt
 
 A halt request that arrives during a vote is taken at the boundary right
 after the voted bundle k commits, as an interrupt is. DPC is then k + 1 and
-the rest of the replay buffer is dropped. When the vote ends in a machine
+the rest of the replay buffer is dropped. After a generator vote k does not
+commit, and the halt is taken at the boundary before the replayed k, with
+DPC k. When the vote ends in a machine
 check instead, the machine check is entered first and the core halts
 before the first handler bundle, with DPC equal to TVEC and reason
 request.
@@ -78,7 +80,9 @@ bundle or the entry of one trap:
   first handler bundle, with DPC equal to TVEC. An interrupt that is
   pending and enabled at resume is therefore taken by the stepped bundle.
 - The bundle mismatches. It is voted, commits with the majority and the
-  core halts at the boundary after it, with DPC the next bundle. The fault
+  core halts at the boundary after it, with DPC the next bundle. With a
+  generator mismatch it is voted, replayed and then commits, and the core
+  halts after it in the same way. The fault
   vector, buckets, log and counters change as in a free run.
 - The bundle is a HALT bundle. It commits and the reason is HALT.
 
@@ -99,15 +103,18 @@ for every loop iteration and for bundles replayed after a vote. The core
 halts before the bundle commits, with DPC the bundle's PC and reason
 breakpoint.
 
-Watchpoint j (0 and 1) matches a load or store of either load-store slot
-whose effective address (the address of its first byte) satisfies
+Watchpoint j (0 and 1) matches a load or store of any load-store slot
+whose effective address (the address of its first byte, as the access
+uses it) satisfies
 ((address XOR WPADDRj) AND WPMASKj) = 0, where WPCTRLj bit 0 enables loads
 and bit 1 enables stores. To cover every byte of an aligned 64-bit word,
 clear the three low bits of WPMASKj. The match is made in E1 and travels
 with the bundle, and the core halts before the bundle commits, so a
 watched load has not written its destination and a watched store has not
 entered the store buffer. The halted bundle runs again on resume and
-ignores the match then, as above.
+ignores the match then, as above. The matches of a bundle with a
+generator mismatch are dropped with its other causes, and its replay
+matches on the majority address.
 
 DSTATUS bits 11:8 and 13:12 show which breakpoints and watchpoints matched
 the halted bundle. When several reasons meet at one bundle, the reason is
@@ -159,13 +166,14 @@ ECCCOUNT as a DMA read does.
 Fault state and ground commands
 -------------------------------
 
-FAULTVEC, FAULTPERM, FLOGSTAT, the buckets, the fault counters and the 16
-fault-log records can be read over APB at any time. Reading them changes
+FAULTVEC, FAULTPERM, FLOGSTAT, the buckets of the arithmetic and the
+load-store slots, the fault counters of the operators and the generators
+and the 16 fault-log records can be read over APB at any time. Reading them changes
 nothing, and the fault-log window addresses records directly, so FLOGSEL is
 not used.
 
-A write to GROUND names one operator (4n + c for slot n and class c) and
-either retires it (bit 8 set) or clears it. Retiring sets the mark and its
+A write to GROUND names one operator (4n + c for slot n and class c, or
+16 + 2l + g for generator 2l + g) and either retires it (bit 8 set) or clears it. Retiring sets the mark and its
 permanence, clearing removes the mark, its permanence, its bucket level and
 its clear run, as a FAULTVEC write does. While the core is halted the
 command takes effect in the next cycle. While it runs, the command waits for
@@ -175,8 +183,8 @@ and fetch restarts at the next bundle, so every later bundle is decoded
 with the new marks. When that bundle also writes FAULTVEC, the ground
 command is applied on top of it. GROUND reads bit 31 high while a command
 waits, and a write while one waits gets pslverr. So does a write that names
-an operator that does not exist (the FMA of A3, operator 15, and in the
-proof build every operator of slot 3).
+an operator that does not exist (the FMA of A3, operator 15, codes 22 to
+31, and in the proof build every operator of slot 3).
 
 Core soft reset
 ---------------
@@ -227,6 +235,24 @@ GROUND registers answer in the first access cycle. The fault state answers
 in the first access cycle too. We drive fault_sel from paddr during the
 setup phase (zero while psel is low), the core registers its readout, and
 prdata passes fault_rdata through one multiplexer in the access cycle.
+The 8-bit select names one word of the fault state:
+
+================  ========================  ==============================
+paddr             Select                    Word
+================  ========================  ==============================
+0x200 to 0x2fc    (paddr - 0x200) / 4       0x00 FAULTVEC, 0x01 FAULTPERM,
+                                            0x02 FLOGSTAT, 0x04 + n
+                                            BUCKETn, 0x08 + l LSBUCKETl,
+                                            0x10 + 4n + c FAULTCOUNTn_c,
+                                            0x30 + k GENCOUNTk
+0xd00 to 0xdfc    0x40 + (paddr - 0xd00)    record r word 8 + j at
+                  / 4                       0x40 + 4r + j
+0xe00 to 0xffc    0x80 + (paddr - 0xe00)    record r word w at
+                  / 4                       0x80 + 8r + w
+================  ========================  ==============================
+
+The vote unit answers the selects of FAULTVEC, FAULTPERM and the buckets,
+and the fault log all others.
 
 ================================  ============================================
 Transfer                          Wait states (pready low)

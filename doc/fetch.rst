@@ -6,21 +6,21 @@ fetcher, the fetch buffer and aligner, the branch target buffer (BTB) and the
 two hardware loops. It hands one bundle per cycle to D through nd_fetch_if and
 serves the AXI slave and the debug unit through nd_tcm_if.
 
-==========  =====================  ==========================================
-Port        Type                   Use
-==========  =====================  ==========================================
-clk_i       input                  core clock
-rst_ni      input                  synchronous reset, active low, for the
-                                   ITCM, its arbiter and scrubber
-core_rst_ni input                  synchronous reset, active low, for
-                                   everything else, low also during a soft
-                                   reset
-fetch       nd_fetch_if.fetch      bundles to D, redirects, BTB training, run
-dma         nd_tcm_if.mem          AXI slave access to the ITCM
-dbg_tcm     nd_tcm_if.mem          debug unit access to the ITCM
-ecc_fix_o   output                 one-cycle pulse per corrected word written
-                                   back, for the ECC counter
-==========  =====================  ==========================================
+===========  =====================  ==========================================
+Port         Type                   Use
+===========  =====================  ==========================================
+clk_i        input                  core clock
+rst_ni       input                  synchronous reset, active low, for the
+                                    ITCM, its arbiter and scrubber
+core_rst_ni  input                  synchronous reset, active low, for
+                                    everything else, low also during a soft
+                                    reset
+fetch        nd_fetch_if.fetch      bundles to D, redirects, BTB training, run
+dma          nd_tcm_if.mem          AXI slave access to the ITCM
+dbg_tcm      nd_tcm_if.mem          debug unit access to the ITCM
+ecc_fix_o    output                 one-cycle pulse per corrected word written
+                                    back, for the ECC counter
+===========  =====================  ==========================================
 
 ===========  ======  ==============================================
 Module       Stage   Contents

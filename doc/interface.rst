@@ -208,8 +208,11 @@ outcome given.
 ==============================================  ==============================
 Case                                            Outcome
 ==============================================  ==============================
-two stores of one bundle to the same byte       L1's byte is kept
-load and store of one bundle to the same byte   the load reads the old value
+two or three stores of one bundle to the same   the byte of the highest
+byte                                            load-store slot is kept (L2
+                                                over L1 over L0)
+a load and a store of one bundle to the same    the load reads the old value
+byte
 load after a committed store that is still in   the load sees the store
 the store buffer
 core load and DMA write to the same word in     order is free: the load
@@ -281,7 +284,8 @@ pslverr, with no effect and prdata zero unless stated, when it:
   sets more than one command bit of DCTRL,
 - reads a TCM word with two bad bits, names the hole at 0x1_0000 to
   0x1_FFFF, writes GROUND while a ground command waits, or names an
-  operator in GROUND that does not exist,
+  operator in GROUND that does not exist (a code of 22 or more, or an
+  arithmetic slot or class that the build lacks),
 - is an access phase without its setup phase in the cycle before, which
   happens when rst_ni rises during a transfer. pready is then high in the
   first access cycle, and the transfer has no effect.
@@ -344,12 +348,20 @@ Address             Name        Mode  Reset        Contents
 0x208               FLOGSTAT    RO    0x0000_0f00  as CSR 0x02c, reading
                                                    clears nothing
 0x210 + 4n          BUCKETn     RO    0            as CSR 0x028 + n
+0x220 + 4l          LSBUCKETl   RO    0            as CSR 0x025 + l
 0x240 + 16n + 4c    FAULTCOUNT  RO    0            as CSR 0x050 + 4n + c
-0x280               GROUND      RW    0            write: bits 3:0 operator
-                                                   4n + c, bit 8 set retires,
-                                                   clear clears. Read: bit 31
-                                                   command waiting, bits 8:0
-                                                   the last command
+0x280               GROUND      RW    0            write: bits 4:0 operator
+                                                   (0 to 15 arithmetic 4n + c,
+                                                   16 to 21 generator
+                                                   16 + 2l + g), bit 8 set
+                                                   retires, clear clears.
+                                                   Read: bit 31 command
+                                                   waiting, bits 8:0 the last
+                                                   command
+0x2c0 + 4k          GENCOUNTk   RO    0            as CSR 0x0a0 + k
+0xd00 + 16r + 4j    FLOGr_8+j   RO    0            word 8 + j (j 0 to 2) of
+                                                   fault-log record r, as
+                                                   FLOGWORD(8 + j)
 0xe00 + 32r + 4w    FLOGr_w     RO    0            word w (0 to 7) of
                                                    fault-log record r (0 to
                                                    15), as FLOGWORDw
@@ -391,7 +403,9 @@ and after k commits the bundles younger than k issue again from the replay
 buffer (the replay). The rows below name the phase in which a request
 arrives. An interrupt is raised when its irq_i bit rises, and requested
 while it is enabled, pending and presented at C. The TCM requests of the
-debug unit are in the table above.
+debug unit are in the table above. The tables below hold for a vote whose
+mismatches are all arithmetic. A vote with a generator mismatch replays k
+itself, and its rows follow them.
 
 Ground commands and FAULTVEC writes:
 
@@ -524,6 +538,65 @@ STEP of k                                       k is voted and commits, and
                                                 step
 ==============================================  ==============================
 
+Generator votes. k has an access whose two generators differ with neither
+marked. The votes run while C is held, k does not commit, and the replay
+starts at k (see :doc:`pairs`, Generator votes):
+
+==============================================  ==============================
+Case                                            Outcome
+==============================================  ==============================
+interrupt requested when k reaches C            the votes go first. If the
+                                                interrupt is still requested
+                                                when they end, it is taken at
+                                                the boundary before the
+                                                replayed k with EPC the PC of
+                                                k. The replay buffer is
+                                                dropped and k is fetched
+                                                again after RTE
+interrupt raised during the generator votes     as above, and a request
+of k                                            withdrawn before the votes end
+                                                is not taken
+interrupt requested during the replay from k    taken at the next bundle at
+                                                C, k included, with EPC its
+                                                PC
+interrupt when a generator vote of k ends in    the machine check is taken
+a machine check                                 and the interrupt stays
+                                                pending
+DCTRL.HALT or a breakpoint when k reaches C     the core halts before k with
+                                                DPC k and nothing is voted
+DCTRL.HALT during the generator votes of k      the core halts at the
+                                                boundary before the replayed
+                                                k, with DPC the PC of k,
+                                                reason request and no hit
+                                                bits. k is voted again after
+                                                resume if it mismatches
+watchpoint matched by k                         dropped with k's other
+                                                causes. The replayed k
+                                                halts the core only if its
+                                                majority address matches
+STEP of k                                       k is voted, replayed and
+                                                commits, and the core halts
+                                                after it with DPC the next PC
+                                                of k and reason step
+DCTRL.SOFTRESET during the generator votes of   the core halts at the
+k                                               boundary before the replayed
+                                                k and the reset follows. k is
+                                                not committed
+GROUND waiting when k reaches C, or written     k is voted first. The command
+during the generator votes                      is applied with the first
+                                                bundle that commits after the
+                                                votes, which is the replayed
+                                                k unless a trap comes first,
+                                                or in the next cycle when the
+                                                core halts before the
+                                                replayed k
+GROUND naming a generator that the vote of k    the vote's mark and charge
+marks                                           come first and the command
+                                                lands on top of them. The
+                                                fault count and the record
+                                                of the vote stay
+==============================================  ==============================
+
 Soft reset and open transfers:
 
 ==============================================  ==============================
@@ -579,6 +652,12 @@ The testbench reaches these points by hierarchical reference from nd_top.
   or, in slots 0 to 2, g_fma.u_fma.result. Beside the last,
   g_fma.u_fma.flags carries the FMA flags and is a net, so that one flag
   bit can be forced alone.
+- Every address generator drives its 64-bit result {updated pointer,
+  effective address} on a net named result, two per load-store slot l:
+  u_mem.g_lslot[l].u_lsu.u_agu.result (the AGU, access l) and
+  u_mem.g_lslot[l].u_lsu.u_chk.result (the checker, access l - 1 mod 3).
+  A force on either reaches the access, the compare and any third
+  generation made in that generator.
 - The corrections are made where ECCCOUNT's sources start:
   u_fetch.u_itcm.fix_add (ITCM repairs of the cycle), u_mem.fix_count and
   u_mem.ptr_fix (DTCM and pointer-file corrections) and u_core.file_fix

@@ -4,13 +4,18 @@ Instruction set
 Naha-DSP issues one bundle per cycle. A bundle is one to seven 48-bit
 syllables stored back to back in the ITCM, and the last syllable of a bundle
 has its stop bit set. Every syllable names the slot that executes it, and a
-bundle holds at most one syllable per slot. A bundle may start at any 16-bit
+bundle holds at most one syllable per slot. There are eight slots (four
+arithmetic, three load-store and the branch slot), so a bundle always
+leaves at least one slot empty. A bundle may start at any 16-bit
 parcel and may cross a 256-bit fetch line. Bundle PCs are byte addresses with
 bit 0 clear. Syllables are little-endian: parcel 0 of a syllable holds bits
 15:0, parcel 2 holds bits 47:32.
 
 The register file has 64 registers of 32 bits (r0 to r63). r0 reads as zero
-and writes to it are discarded. There are eight 40-bit accumulators (a0 to
+and writes to it are discarded. It has 16 read ports and 8 write ports:
+three reads and one write per arithmetic slot, one 64-bit register-pair
+read (store data) and one 64-bit pair write (load data) per load-store
+slot, and one read and one write for the B slot. There are eight 40-bit accumulators (a0 to
 a7), eight pointer registers (P0 to P7) with modifiers (M0 to M7), and a
 circular base (B0 to B7) and length (L0 to L7) per pointer. After reset every
 register, accumulator and pointer-file register reads zero.
@@ -23,12 +28,12 @@ Bits       Field   Meaning
 =========  ======  =====================================================
 47         stop    last syllable of the bundle
 46:44      slot    0 to 3 arithmetic A0 to A3, 4 and 5 load-store L0 and
-                   L1, 6 branch slot B, 7 illegal
+                   L1, 6 branch slot B, 7 load-store L2
 43:38      opcode  per slot class, opcode 0 is illegal in every class
 =========  ======  =====================================================
 
 A bundle is illegal when two syllables name the same slot, when a syllable
-names slot 7, names an arithmetic slot that the build does not have, or uses an
+names an arithmetic slot that the build does not have, or uses an
 opcode that its class does not define, or when a reserved field is not zero.
 A bundle is also illegal when seven syllables follow one another without a
 stop bit, and when two of its syllables write the same register or the same
@@ -170,6 +175,10 @@ The flags are in :doc:`arith`.
 Load-store syllables
 --------------------
 
+L0, L1 and L2 take the same syllables and are equal in every respect. The
+assembler names them l0, l1 and l2. Slot code 7 was illegal in release
+1.0, so code written for two load-store slots runs unchanged.
+
 =========  ==========  ================================================
 Bits       Field       Meaning
 =========  ==========  ================================================
@@ -226,13 +235,20 @@ The effective address must be naturally aligned, or the misaligned exception
 is raised. A load or store to the ITCM window raises the access exception.
 Addresses in the DTCM window are served by the DTCM, every other address by
 the AXI master. At most one syllable of a bundle may address the AXI master.
-When both load-store syllables of a bundle do, the bundle raises the access
-exception and neither goes out on the bus.
+When two or three load-store syllables of a bundle do, the bundle raises the
+access exception with TVAL the address of the lowest of those slots, and
+none of them goes out on the bus.
 
-When L0 and L1 update the same pointer register in one bundle, the bundle is
-illegal. When they store to the same byte in one bundle, L1's data is kept.
-A load in the same bundle as a store to the same bytes reads the value from
-before the bundle.
+A bundle in which two load-store syllables write the same pointer-file
+register (post-increment or post-modify of the same pointer, or PSET and
+PSETI of the same kind and index) is illegal. When two or three syllables of
+a bundle store to the same byte, the byte of the highest load-store slot is
+kept (L2 over L1 over L0). A load in the same bundle as a store to the same
+bytes reads the value from before the bundle.
+
+The address of every LD and ST is generated twice, in two different
+load-store slots, and a mismatch is voted like an arithmetic mismatch (see
+:doc:`memory` and :doc:`pairs`). The syllable has no field for it.
 
 Branch-slot syllables
 ---------------------

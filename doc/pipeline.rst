@@ -17,14 +17,16 @@ F3        SECDED correct, fetch buffer, aligner, stop-bit scan
 D         routing, decode, errOpc lookup, interlock, replay-buffer write
 R         register, accumulator and pointer reads with SECDED, pointer
           forwarding
-E1        operand bypass, ALU, shifter, MAC 1, FMA multiply, dual AGU,
-          bank request, B-slot branch and loop resolve
+E1        operand bypass, ALU, shifter, MAC 1, FMA multiply, AGU and
+          checker per load-store slot with their compare and the select
+          of the address used, bank request, B-slot branch and loop
+          resolve
 E2        MAC 2, FMA align, DTCM read
 E3        MAC 3 (accumulate, round, saturate), FMA add, load SECDED and
           align
 E4        MAC 4 (32 x 32 accumulate), FMA normalize and round
-C         pair compare, vote, schedule checks, exception and trap decision,
-          external access
+C         pair and generator compare outcome, vote, schedule checks,
+          exception and trap decision, external access
 W         register, accumulator, pointer, TRF and unchecked-bit writes,
           store-buffer entry, CSR update
 ========  ==============================================================
@@ -44,8 +46,9 @@ nd_aslot (one per slot)    ALU, shifter, two MAC lanes, E2 to C result
 nd_commit                  pair compare, voting unit (nd_vote), TRF,
                            unchecked bits, schedule checks, exceptions,
                            CSRs, fault vectors
-nd_mem                     two load-store slots, pointer file, DTCM,
-                           store buffer, scrubber
+nd_mem                     three load-store slots with two address
+                           generators each, pointer file, DTCM, store
+                           buffer, scrubber
 nd_axi_slv, nd_axi_mst     the two AXI4 ports
 nd_irq (in nd_core)        interrupt synchronizers, enables, priorities,
                            priority tree, interrupt level
@@ -69,8 +72,8 @@ every older one while the younger stages drain:
 Hold           Cause                                      Bubble into
 =============  =========================================  ===============
 hold at D      interlock, replay buffer full              R
-hold at E1     load lost its bank, AGU retry, load waits  E2
-               on a partly covering buffered store
+hold at E1     load lost its bank, load waits on a        E2
+               partly covering buffered store
 hold at C      external access outstanding, store         W
                buffer without room for the bundle's
                stores
@@ -85,6 +88,30 @@ bundles issue again from the replay buffer through D, and fetch resumes
 once the buffer is drained (doc/pairs.rst). A trap, RTE, SYNC, CSRW or
 HALT at C discards everything younger than C and restarts fetch; for a trap
 the bundle at C itself does not commit.
+
+Address generation at E1
+------------------------
+
+Both generators of an access work in every E1 cycle of its syllable. The
+compare of their 64-bit results runs in each of those cycles and a
+mismatch sticks until C, while the access goes on with the selected
+result: the AGU's, or the checker's when D found the AGU marked. A bank
+grant or store-buffer forward in a held E1 cycle takes that cycle's
+address. Nothing is decided at E1, so a mismatch never holds the pipeline
+there. The commit unit acts on it at C (:doc:`memory`, Address
+generation).
+
+A generator vote holds k at C, discards R to E4 and freezes fetch and D,
+as an arithmetic vote does. For each mismatching access the vote unit sends
+one third request, at most one a cycle, and the third value comes back two
+cycles after its request. The LSU reads the pointer file through the third
+generator's own ports without forwarding, which is exact because every
+older bundle has committed and nothing younger is in flight. Once every
+vote of the episode has updated the fault vectors, the replay starts at k
+itself rather than after it: k issues again from the replay buffer as its
+oldest entry and passes D with the new marks, and the younger bundles
+follow. k then commits with the access made from the majority side, and
+k + 1 commits about 11 cycles later than in the fault-free run.
 
 Interlock and bypass
 --------------------
@@ -120,7 +147,7 @@ Commit
 
 At C the commit unit sees the whole bundle with its results. The bundle
 commits unless it has an exception, a schedule violation, a mismatch or a
-machine check. At W the bundle writes the register file (seven ports: one per
+machine check. At W the bundle writes the register file (eight ports: one per
 arithmetic slot, a 64-bit pair per load-store slot, one for B), the
 accumulators (one port per arithmetic slot), the pointer file, the TRF, the
 unchecked bits and the CSRs, and its stores enter the store buffer.
@@ -145,6 +172,8 @@ bundle is listed in the cycle after that bundle's own entry. trace.ground
 is high with the committing bundle that carried a ground command, whose
 fault-vector change applies to every later bundle.
 
-Register writes are listed per write port: arithmetic slots first, then L0
-low and high word, L1 low and high word, then B. Writes to r0 are not
+Register writes are listed per write port (NumWrPorts = 11): ports 0 to 3
+for the arithmetic slots, 4 + 2l and 5 + 2l for the low and high word of
+load-store slot l, and 10 for B. Stores (trace.store) and pointer writes
+(trace.ptr_wr) are listed per load-store slot. Writes to r0 are not
 listed.

@@ -51,8 +51,8 @@ that is not executable takes the same exception with its own PC.
 A load or store without permission is an access fault (cause 0x04) with
 the effective address in TVAL and the bundle PC in EPC. It ranks with the
 other access faults (see :doc:`traps`): a misaligned access or an ITCM data
-address of the same syllable, found earlier, wins, and between L0 and L1
-the lower slot gives TVAL. Nothing of the bundle commits. Its stores do not
+address of the same syllable, found earlier, wins, and among L0, L1 and L2
+the lowest slot gives TVAL. Nothing of the bundle commits. Its stores do not
 enter the store buffer, its external access does not start, and a DTCM load
 that was denied reports no uncorrectable-word machine check.
 
@@ -64,11 +64,11 @@ registered line address, and keeps the result with the line in the fetch
 buffer and in the saved loop lines, next to the flag of a line outside the
 ITCM. The aligner then marks a bundle that uses such a line.
 
-In each load-store slot both address generators keep their effective
-address into E2, and each copy is checked there by its own comparator.
-A violation found by either check is taken. The check is one stage after
-the adder, so it adds nothing to the E1 paths. The result rides with the
-syllable to C.
+Each load-store slot checks the address that its access uses (the AGU's,
+or the checker's when the AGU is marked) in E2. The check is one stage
+after the adder, so it adds nothing to the E1 paths. The result rides with
+the syllable to C. A bundle with an unmarked generator mismatch drops it
+with its other causes, and its replay checks the majority address.
 
 CSRs
 ----

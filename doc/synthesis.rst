@@ -278,6 +278,11 @@ registers.
 Address generators
 ------------------
 
+This section describes the in-slot copy pair of release 1.0, which the
+cross-slot generators of :doc:`memory` (Address generation) replace. The
+new generators have not been synthesized, and dv/netlist/check_agu.py and
+the netlist runs below have not been brought to them.
+
 Both address-generator copies of each load-store slot and their comparator
 stay in the netlist. For every slot, dv/netlist/check_agu.py checks that:
 

@@ -91,12 +91,15 @@ Address  Name        Mode  Contents
 0x015    LC1         RW    loop 1 count, bits 15:0
 0x020    FAULTVEC    RW    marks, 4 bits per arithmetic slot, slot n in
                            bits 4n+3:4n, bit 0 ALU, 1 shifter, 2 MAC,
-                           3 FMA
+                           3 FMA. Bits 21:16 generators, generator
+                           2l+g in bit 16+2l+g
 0x021    FAULTPERM   RO    permanent marks, same layout
 0x022    TRFOPEN     RO    one bit per open TRF entry
 0x023    VOTECFG     RW    bits 7:0 bucket weight, 15:8 threshold,
                            23:16 clear run length
 0x024    LEAKPERIOD  RW    bits 15:0 cycles per leak unit, 0 no leak
+0x025+l  LSBUCKETl   RO    buckets of load-store slot l, bits 7:0 AGU,
+                           15:8 checker
 0x028+n  BUCKETn     RO    buckets of slot n, class c in bits 8c+7:8c
 0x02c    FLOGSTAT    RW    bits 7:0 records since the last write
                            (saturating), 11:8 newest record, bit 31
@@ -112,6 +115,8 @@ Address  Name        Mode  Contents
                            saturating
 0x060+w  FLOGWORDw   RO    word w (0 to 7) of the selected fault-log
                            record
+0x068+j  FLOGWORD    RO    word 8+j (j 0 to 2) of the selected record,
+         (8+j)             the pointer values of a generator vote
 0x070    IRQEN0      RW    interrupt enables, source n in bit n
 0x071    IRQEN1      RW    interrupt enables, source 32+n in bit n
 0x072+k  IRQPRIOk    RW    priorities of sources 8k to 8k+7, source
@@ -122,6 +127,8 @@ Address  Name        Mode  Contents
 0x07d    IRQACT1     RO    active sources 63:32
 0x080+   MPU         RW    MPUCTL and the region registers, see
 0x09f                      :doc:`protection`
+0x0a0+k  GENCOUNTk   RO    votes that marked generator k = 2l+g, 16 bits,
+                           saturating
 0x0ff    HARTID      RO    zero
 =======  ==========  ====  ==============================================
 
@@ -149,7 +156,10 @@ Notes on single registers:
   clear run. It takes effect for the bundles fetched after the restart.
   Voting, buckets and the fault log are described in pairs.rst.
 - BUCKETn and FAULTCOUNTn_c are defined for n from 0 to 3 in both builds,
-  and read zero for a slot the build lacks.
+  and read zero for a slot the build lacks. Both builds have three
+  load-store slots, so LSBUCKETl and GENCOUNTk always exist.
+- The generator bits of FAULTVEC are set and cleared by a write like the
+  arithmetic bits.
 - CYCLE counts every clock cycle after reset. ECCCOUNT adds up to three
   corrections per cycle (fetch, load-store, core register files).
 - STATUS bits 10:8 hold the interrupt level. An interrupt entry raises it,
@@ -161,12 +171,27 @@ Notes on single registers:
   STATUS and ESTATUS, so software can neither read nor write it there. A
   CSRW to STATUS or ESTATUS leaves the level and its saved copy unchanged.
 
-Machine-check codes in MCAUSE: 1 pair mismatch with no healthy third slot
-whose two re-executions disagree, 2 both members of a pair marked, 3 uncorrectable fetch, 4 uncorrectable
-register read, 5 uncorrectable accumulator read, 6 uncorrectable load,
-7 address generation mismatch after the retry, 8 uncorrectable word under a
-committed store, 9 trap depth overflow, 10 uncorrectable pointer read, 11 no majority (the
-third execution equals neither member).
+Machine-check codes in MCAUSE:
+
+====  ===============================================================
+Code  Reason
+====  ===============================================================
+1     pair mismatch with no healthy third slot, whose two
+      re-executions disagree
+2     both members of a pair marked, or both generators of one access
+3     uncorrectable fetch
+4     uncorrectable register read
+5     uncorrectable accumulator read
+6     uncorrectable load
+7     an access mismatched again after a replay without a third
+      generator
+8     uncorrectable word under a committed store
+9     trap depth overflow
+10    uncorrectable pointer read
+11    no majority: the third execution or generation equals neither
+      member
+====  ===============================================================
+
 
 Interrupts
 ----------
@@ -242,11 +267,12 @@ bundle and for the bundle at a hardware-loop end, whose loop counters are
 restored from before the bundle as for any trap. A core halted by HALT
 takes no interrupt, because no bundle reaches C.
 
-Once pair voting is built, a mismatch at C is voted first. An interrupt
-requested during the vote is taken at the boundary right after the voted
-bundle commits. EPC is then the first uncommitted bundle, and the rest of
-the replay buffer is dropped. Until then a mismatch is a machine check and
-ranks above the interrupt.
+A mismatch at C is voted first. An interrupt requested during the vote is
+taken at the boundary right after the voted bundle commits. EPC is then
+the first uncommitted bundle, and the rest of the replay buffer is
+dropped. After a generator vote the voted bundle does not commit, and the
+interrupt is taken at the boundary before its replay, with EPC its own PC
+(see :doc:`pairs`, Generator votes).
 
 Run control
 -----------
@@ -311,7 +337,9 @@ redirect        with c_trap (to TVEC), with c_halt (to DPC), with
                 with a DPC or debug CSR write (to DPC).
 redirect_loop   loop state for fetch, both loops loaded on every redirect
 vote_start      the bundle mismatches with neither member marked and has
-                no other cause. It neither commits nor traps and is voted.
+                no other cause, or has a generator mismatch with neither
+                copy marked, whatever its other causes. It neither commits
+                nor traps and is voted.
 c_halt          a debug halt is taken, at C or at the boundary after a
                 vote. Nothing commits and R to C are discarded.
 ==============  ==========================================================
