@@ -337,6 +337,108 @@ faulty copies are deliberate test bugs and are not part of the tree.
        bundle ahead of a load held in E1 in the replay, with entries
        waiting), all under the new assertion
 
+Review of three-way checked address generation
+----------------------------------------------
+
+The third load-store slot and the cross-slot address generators were
+planned after release 1.0, and the plan was reviewed before any RTL was
+written by one reviewer who had the requirements and the whole plan. Each
+case below held for the plan as reviewed, which was then changed as the
+fix column says. The design replaces the in-slot copy pair with its retry
+and machine check, which the first two reviews dealt with, and the keep
+attributes now sit on the cross-slot generators. Tests in the last column
+that the test plan lists as not yet written are named as they will be.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Bundle k with loads on L0 and L1, and a one-cycle flip on L0's AGU
+       while L1's lost bank holds E1. L0 took its data from the wrong row
+       in the held cycle, the flip was gone by the compare, and k
+       committed the wrong doubleword.
+     - high
+     - The compare covers the address the access used. A grant or
+       store-buffer forward in a held E1 cycle uses that cycle's address,
+       a mismatch in any E1 cycle sticks until C, and the values of the
+       first differing cycle are kept for the vote.
+     - top-gen_hold-bank and top-gen_hold-stbuf (a one-cycle flip in each
+       cycle of a held E1, the load served by the bank and by the store
+       buffer)
+   * - k holds a load on L0 and a store to the same word on L1. The third
+       load waited for k's own store, which drains only after k commits,
+       so the vote never ended. Without that wait, a third load that
+       skipped the store buffer read the old word under an older buffered
+       store.
+     - high
+     - The third only generates and never touches memory. k is replayed
+       after the vote, and its load then follows the store-buffer rules
+       like any load.
+     - top-gen_vote_store (a same-bundle store to the loaded word),
+       top-gen_vote_store-dma (an older store to the word still buffered
+       under a DMA stream)
+   * - Four buffered byte stores to one bank under a DMA stream and a
+       partial overlap with k's load. The third load waited for four
+       drains, and k committed at about cycle 31.
+     - high
+     - As above. Voting mode holds only the third generation and the
+       vote, and the replayed load waits as in the fault-free run.
+     - make vote-delay with generator votes on a load, a store and an
+       external access, top-gen_vote_store-dma, make formal-vote with
+       generator votes
+   * - A flip on bit 31 of L0's AGU turned a DTCM load into an external
+       one beside an external load on L1, and the rule on two external
+       accesses trapped before the vote. A wrong address on a word with a
+       latent double error gave a machine check.
+     - high
+     - A bundle with an unmarked generator mismatch takes none of its
+       exceptions, machine checks, external accesses or watchpoints. It is
+       voted and replayed, and the replay raises them from the majority
+       side.
+     - top-gen_exc-misaligned, top-gen_exc-mpu, top-gen_exc-ext and
+       top-gen_exc-ecc (the faulty address misaligned, MPU-denied,
+       external beside another external access, and on a word with a
+       double error), top-gen_watch
+   * - The generators could not be named in the register encodings. GROUND
+       had no operator codes left, the next FAULTCOUNT and BUCKET
+       addresses were GROUND, FLOGSTAT and FLOGWORD0, slot code 7 meant no
+       mark in the log, and a 40-bit log value cannot hold an address and
+       a pointer.
+     - medium
+     - New encodings that reuse no address or code of release 1.0:
+       FAULTVEC and FAULTPERM bits 21:16, LSBUCKETl, GENCOUNTk, GROUND
+       codes 16 to 21, a generator flag in word 2 of a fault-log record
+       and words 8 to 10 for its pointer values (doc/traps.rst,
+       doc/interface.rst).
+     - top-gen_ground (retire and clear of each of the six generators
+       over APB, with FAULTVEC, GENCOUNT and log readout),
+       top-gen_flip-l2_agu (the log record of an L2 generator vote),
+       unit-header, unit-debug
+   * - The whole-core miter cannot reach a generator vote. An access needs
+       a pointer set-up bundle, so a vote lands after step 20, and the
+       best depth of any miter task of release 1.0 is 14.
+     - medium
+     - The generator task may start both copies from one free
+       pointer-file state, and its depth and whether a vote lies inside
+       it are stated. The voting-exit and retirement proofs include
+       generator votes.
+     - make formal with the generator task and the cover of a generator
+       vote, not yet built (README, Known issues)
+   * - With L0 and L1 both mismatching, L1's third was L0's faulty AGU.
+       With the remaining slot's AGU marked, both copies ran again while
+       other generators sat idle.
+     - medium
+     - A generator of a mismatching pair never serves as a third, and any
+       other unmarked generator may serve, the first in the order 0 to 5.
+       With none left, k is replayed without a mark, and a second
+       mismatch of the same access is machine check 7.
+     - top-gen_multi-two, top-gen_multi-three (no eligible third),
+       top-gen_third_marked
+
 Closure review
 --------------
 

@@ -2220,7 +2220,9 @@ Requests on one resource:
 Row                                             Tests
 ==============================================  ==============================
 two stores of one bundle to one byte            ldst_modes
-load and store of one bundle to one byte        ldst_modes
+three stores of one bundle to one byte          ldst_three-stores
+load and store of one bundle to one byte        ldst_modes,
+                                                ldst_three-stores
 load after a buffered store                     ldst_modes, ldst_banks
 core load and DMA write of one word             dma_load
 core load and debug write of one word           dma_load-debug
@@ -2302,6 +2304,24 @@ DCTRL.HALT while a soft reset is pending        softreset_ext-halt_late
 SOFTRESET while one is pending                  softreset_ext-twice
 rst_ni while a soft reset is pending or runs    softreset_ext-cut,
                                                 softreset_dma-rst_in
+==============================================  ==============================
+
+Requests meeting a generator vote, with tests that are not yet written
+(Three-way checked address generation, below):
+
+==============================================  ==============================
+Row                                             Tests
+==============================================  ==============================
+interrupt at k, in the votes or the replay      gen_irq
+interrupt when a generator vote ends in a       gen_irq
+machine check
+DCTRL.HALT or a breakpoint at k, DCTRL.HALT     gen_halt
+in the votes
+watchpoint matched by k                         gen_watch
+STEP of k                                       gen_step
+DCTRL.SOFTRESET during the votes                gen_softreset
+GROUND waiting at k or written in the votes,    gen_ground
+and GROUND naming the generator the vote marks
 ==============================================  ==============================
 
 vote_ground, vote_ground-marked, vote_faultvec, irq_vote_mcheck,
@@ -2526,6 +2546,153 @@ Not covered yet
   running) agreed with the core in vote_clear, with and without traffic.
 - The kernel flip placements are spread over each kernel, not searched for
   the worst case. All 18 cost the same 12 cycles.
+
+Three-way checked address generation
+------------------------------------
+
+These tests cover the third load-store slot and the cross-slot generators
+(:doc:`memory`, Address generation, and :doc:`pairs`, Generator votes).
+They run under both simulators with the expected values from the model.
+A flip or stuck-at is forced on the result net of one generator, u_agu.result or u_chk.result of a slot,
+through tb_fault_inject.sv. In a test name, K is one of l0_agu, l0_chk,
+l1_agu, l1_chk, l2_agu and l2_chk, and each K is its own variant.
+
+None of these tests is written yet, so none has run. The release 1.0
+tests fault_agu-flip_l0 to fault_agu-stuck_l1 expect the retry and
+machine check 7 of the in-slot copy pair, which no longer exist, and they
+are not yet changed. The unit testbenches of nd_mem (unit-dtcm) and of the
+vote sequencer are not yet brought to three slots and generator votes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 54 8 14
+
+   * - Test
+     - Covers
+     - Review
+     - Status
+   * - ldst_l2
+     - L2 in every load and store size and addressing mode, circular
+       wrap in both directions, PSET, PSETI, PGET and LNOP, with
+       consumers of its loads at distance 3 and 4.
+     -
+     - not yet written
+   * - ldst_three-loads
+     - Three loads in one bundle to one row of one bank (one shared
+       read), to one bank with different rows (the rotating priority
+       over many bundles) and to three banks.
+     -
+     - not yet written
+   * - ldst_three-stores
+     - Three stores in one bundle to one byte (L2's byte kept), to one
+       word and to three banks, and a load and a store of one bundle to
+       one byte.
+     -
+     - not yet written
+   * - ldst_three-ext
+     - Two and three external accesses in one bundle: the access
+       exception with TVAL the lowest slot's address, and nothing on the
+       bus.
+     -
+     - not yet written
+   * - stbuf_three
+     - The store buffer filled by three-store bundles under a DMA stream.
+     -
+     - not yet written
+   * - ldst_ptr_chain
+     - A post-increment chain on one pointer through L0, L1 and L2 in
+       consecutive bundles, forwarded to both generators of each access,
+       and two slots of one bundle writing one pointer (illegal).
+     -
+     - not yet written
+   * - gen_flip-K
+     - A one-cycle flip: vote, replay from k, the mark, and the mark
+       cleared after the agreeing run. gen_flip-l2_agu also reads the
+       log record with words 8 to 10.
+     - 20
+     - not yet written
+   * - gen_stuck-K
+     - A stuck-at: vote, mark, permanent on the second vote, and the
+       fault-free cycle count afterwards.
+     -
+     - not yet written
+   * - gen_ground
+     - Retire and clear of each generator over APB (codes 16 to 21), a
+       code of 22 (pslverr), with FAULTVEC, LSBUCKET, GENCOUNT and log
+       readout, GROUND met with a generator vote.
+     - 20
+     - not yet written
+   * - gen_hold-bank, gen_hold-stbuf
+     - A one-cycle flip in each cycle of a held E1, the load served by
+       the bank and by the store buffer.
+     - 16
+     - not yet written
+   * - gen_vote_store, gen_vote_store-dma
+     - A vote on a load with a same-bundle store to its word, and with an
+       older store to its word still buffered under a DMA stream.
+     - 17, 18
+     - not yet written
+   * - gen_exc-misaligned, gen_exc-mpu, gen_exc-ext, gen_exc-ecc
+     - A faulty address that is misaligned, MPU-denied, external beside
+       another external access, and on a word with a double error. No
+       trap, the replay from the majority side.
+     - 19
+     - not yet written
+   * - gen_multi-two, gen_multi-three
+     - Two and three generator mismatches in one bundle. With three there
+       is no eligible third, k is replayed without a mark, and a stuck
+       fault then takes machine check 7.
+     - 22
+     - not yet written
+   * - gen_third_marked
+     - A vote with the remaining slot's AGU marked, served by the first
+       eligible generator.
+     - 22
+     - not yet written
+   * - gen_arith
+     - A generator and an arithmetic mismatch in one bundle: both voted
+       in one episode, the arithmetic pairs run again in the replay.
+     -
+     - not yet written
+   * - gen_irq, gen_halt, gen_step, gen_softreset
+     - An interrupt, a debug halt, a single step and a soft reset request
+       arriving in each cycle of a generator vote.
+     -
+     - not yet written
+   * - gen_loop
+     - A generator mismatch in the last bundle of a hardware loop.
+     -
+     - not yet written
+   * - gen_watch
+     - A watchpoint on the faulty and on the majority address.
+     - 19
+     - not yet written
+   * - gen_marked_fwd
+     - A back-to-back pointer consumer after a marked AGU, which must see
+       the checker's value.
+     -
+     - not yet written
+   * - gen_ext
+     - An external access behind a vote, which must never go out with
+       the faulty address.
+     -
+     - not yet written
+   * - kernel fft_three
+     - The FFT stage with three accesses a bundle, its cycle count
+       reported. FIR, FFT stage, ARF and biquad keep their counts.
+     -
+     - not yet written
+   * - make vote-delay, make vote-delay-long
+     - Generator votes on a load, a store and an external access (target:
+       24 extra cycles or fewer), and a kernel with a marked generator in
+       its fault-free count.
+     - 18
+     - not yet changed
+   * - random programs
+     - L2 in the drawn programs, generator faults among the drawn faults,
+       and the voting seed lists of CI with them.
+     -
+     - not yet changed
 
 Register header
 ---------------
