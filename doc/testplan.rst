@@ -2552,10 +2552,11 @@ Three-way checked address generation
 
 These tests cover the third load-store slot and the cross-slot generators
 (:doc:`memory`, Address generation, and :doc:`pairs`, Generator votes).
-They run under both simulators with the expected values from the model.
-A flip or stuck-at is forced on the result net of one generator, u_agu.result or u_chk.result of a slot,
-through tb_fault_inject.sv. In a test name, K is one of l0_agu, l0_chk,
-l1_agu, l1_chk, l2_agu and l2_chk, and each K is its own variant.
+They run under both simulators with the expected values from the model. A
+flip or stuck-at is forced on the result net of one generator,
+u_agu.result or u_chk.result of a slot, through tb_fault_inject.sv. In a
+test name, K is one of l0_agu, l0_chk, l1_agu, l1_chk, l2_agu and l2_chk,
+and each K is its own variant.
 
 None of these tests is written yet, so none has run. The release 1.0
 tests fault_agu-flip_l0 to fault_agu-stuck_l1 expect the retry and
