@@ -168,23 +168,24 @@ Fault state and ground commands
 
 FAULTVEC, FAULTPERM, FLOGSTAT, the buckets of the arithmetic and the
 load-store slots, the fault counters of the operators and the generators
-and the 16 fault-log records can be read over APB at any time. Reading them changes
-nothing, and the fault-log window addresses records directly, so FLOGSEL is
-not used.
+and the 16 fault-log records can be read over APB at any time. Reading
+them changes nothing, and the fault-log window addresses records directly,
+so FLOGSEL is not used.
 
 A write to GROUND names one operator (4n + c for slot n and class c, or
-16 + 2l + g for generator 2l + g) and either retires it (bit 8 set) or clears it. Retiring sets the mark and its
-permanence, clearing removes the mark, its permanence, its bucket level and
-its clear run, as a FAULTVEC write does. While the core is halted the
-command takes effect in the next cycle. While it runs, the command waits for
-the next bundle that commits at C outside a vote. That bundle commits, the
-fault vector changes in the same cycle, every younger bundle is discarded
-and fetch restarts at the next bundle, so every later bundle is decoded
-with the new marks. When that bundle also writes FAULTVEC, the ground
-command is applied on top of it. GROUND reads bit 31 high while a command
-waits, and a write while one waits gets pslverr. So does a write that names
-an operator that does not exist (the FMA of A3, operator 15, codes 22 to
-31, and in the proof build every operator of slot 3).
+16 + 2l + g for generator 2l + g) and either retires it (bit 8 set) or
+clears it. Retiring sets the mark and its permanence, clearing removes the mark,
+its permanence, its bucket level and its clear run, as a FAULTVEC write
+does. While the core is halted the command takes effect in the next cycle.
+While it runs, the command waits for the next bundle that commits at C
+outside a vote. That bundle commits, the fault vector changes in the same
+cycle, every younger bundle is discarded and fetch restarts at the next
+bundle, so every later bundle is decoded with the new marks. When that
+bundle also writes FAULTVEC, the ground command is applied on top of it.
+GROUND reads bit 31 high while a command waits, and a write while one
+waits gets pslverr. So does a write that names an operator that does not
+exist (the FMA of A3, operator 15, codes 22 to 31, and in the proof build
+every operator of slot 3).
 
 Core soft reset
 ---------------

@@ -2,23 +2,24 @@ Instruction set
 ===============
 
 Naha-DSP issues one bundle per cycle. A bundle is one to seven 48-bit
-syllables stored back to back in the ITCM, and the last syllable of a bundle
-has its stop bit set. Every syllable names the slot that executes it, and a
-bundle holds at most one syllable per slot. There are eight slots (four
-arithmetic, three load-store and the branch slot), so a bundle always
-leaves at least one slot empty. A bundle may start at any 16-bit
-parcel and may cross a 256-bit fetch line. Bundle PCs are byte addresses with
-bit 0 clear. Syllables are little-endian: parcel 0 of a syllable holds bits
-15:0, parcel 2 holds bits 47:32.
+syllables stored back to back in the ITCM, and the last syllable of a
+bundle has its stop bit set. Every syllable names the slot that executes
+it, and a bundle holds at most one syllable per slot. There are eight
+slots (four arithmetic, three load-store and the branch slot), so a bundle
+always leaves at least one slot empty. A bundle may start at any 16-bit
+parcel and may cross a 256-bit fetch line. Bundle PCs are byte addresses
+with bit 0 clear. Syllables are little-endian: parcel 0 of a syllable
+holds bits 15:0, parcel 2 holds bits 47:32.
 
-The register file has 64 registers of 32 bits (r0 to r63). r0 reads as zero
-and writes to it are discarded. It has 16 read ports and 8 write ports:
-three reads and one write per arithmetic slot, one 64-bit register-pair
-read (store data) and one 64-bit pair write (load data) per load-store
-slot, and one read and one write for the B slot. There are eight 40-bit accumulators (a0 to
-a7), eight pointer registers (P0 to P7) with modifiers (M0 to M7), and a
-circular base (B0 to B7) and length (L0 to L7) per pointer. After reset every
-register, accumulator and pointer-file register reads zero.
+The register file has 64 registers of 32 bits (r0 to r63). r0 reads as
+zero and writes to it are discarded. It has 16 read ports and 8 write
+ports: three reads and one write per arithmetic slot, one 64-bit
+register-pair read (store data) and one 64-bit pair write (load data) per
+load-store slot, and one read and one write for the B slot. There are
+eight 40-bit accumulators (a0 to a7), eight pointer registers (P0 to P7)
+with modifiers (M0 to M7), and a circular base (B0 to B7) and length (L0
+to L7) per pointer. After reset every register, accumulator and
+pointer-file register reads zero.
 
 Common fields
 -------------
@@ -33,13 +34,14 @@ Bits       Field   Meaning
 =========  ======  =====================================================
 
 A bundle is illegal when two syllables name the same slot, when a syllable
-names an arithmetic slot that the build does not have, or uses an
-opcode that its class does not define, or when a reserved field is not zero.
-A bundle is also illegal when seven syllables follow one another without a
-stop bit, and when two of its syllables write the same register or the same
-accumulator, unless they are the two members of a same-bundle pair.
-An illegal bundle raises the illegal-syllable exception at C and nothing of it
-commits. An all-zero syllable is illegal, so uninitialised memory traps.
+names an arithmetic slot that the build does not have, or uses an opcode
+that its class does not define, or when a reserved field is not zero. A
+bundle is also illegal when seven syllables follow one another without a
+stop bit, and when two of its syllables write the same register or the
+same accumulator, unless they are the two members of a same-bundle pair.
+An illegal bundle raises the illegal-syllable exception at C and nothing
+of it commits. An all-zero syllable is illegal, so uninitialised memory
+traps.
 
 Arithmetic syllables
 --------------------

@@ -147,10 +147,10 @@ Commit
 
 At C the commit unit sees the whole bundle with its results. The bundle
 commits unless it has an exception, a schedule violation, a mismatch or a
-machine check. At W the bundle writes the register file (eight ports: one per
-arithmetic slot, a 64-bit pair per load-store slot, one for B), the
-accumulators (one port per arithmetic slot), the pointer file, the TRF, the
-unchecked bits and the CSRs, and its stores enter the store buffer.
+machine check. At W the bundle writes the register file (eight ports: one
+per arithmetic slot, a 64-bit pair per load-store slot, one for B), the
+accumulators (one port per arithmetic slot), the pointer file, the TRF,
+the unchecked bits and the CSRs, and its stores enter the store buffer.
 
 Commit trace
 ------------
