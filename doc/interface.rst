@@ -538,9 +538,9 @@ STEP of k                                       k is voted and commits, and
                                                 step
 ==============================================  ==============================
 
-Generator votes. k has an access whose two generators differ with neither
-marked. The votes run while C is held, k does not commit, and the replay
-starts at k (see :doc:`pairs`, Generator votes):
+Generator votes, in which k has an access whose two generators differ
+with neither marked, k does not commit and the replay starts at k (see
+:doc:`pairs`, Generator votes):
 
 ==============================================  ==============================
 Case                                            Outcome
