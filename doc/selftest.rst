@@ -1,8 +1,9 @@
 Boot self-test
 ==============
 
-The boot self-test runs every operator of every arithmetic slot against a
-known signature and marks each operator that fails in the fault vector. It
+The boot self-test runs every operator of every arithmetic slot and every
+address generator against a known signature and marks each operator that
+fails in the fault vector. It
 ships as a bundle program in ``sw/selftest.s``, a subroutine that the reset
 code calls. ``sw/boot.s`` is the reset entry we build it with: it calls the
 self-test from PC 0 and halts where the application would start.
@@ -65,6 +66,40 @@ At the end FAULTVEC is written with its value at entry ORed with the
 failure mask, which marks every failing operator permanently, and the
 pass/fail word is stored.
 
+Address generators
+~~~~~~~~~~~~~~~~~~
+
+After the arithmetic phases, one phase per generator reads that generator
+alone. The copies of an access do not vote while one of them is marked,
+so a phase marks the other copy of an access that the generator serves,
+and the access then uses the generator under test (:doc:`pairs`, Address
+generators):
+
+==============  ==============  ======================
+Generator       Access          Marked
+==============  ==============  ======================
+AGU of slot l   l               checker of l + 1 mod 3
+CHK of slot l   l - 1 mod 3     AGU of l - 1 mod 3
+==============  ==============  ======================
+
+A phase fills a table of 64 words at 0x0003_FD00, each holding its own
+address, and clears a 64-byte store area behind it. Then it runs, through
+P7 on the access's slot, loads in every size with offset, post-increment
+and post-modify, indexed and circular addressing (wrapping up and down),
+two updates that toggle every pointer bit, and stores in every size and
+mode. Another slot sets P7, M7, B7 and L7 between the accesses. Every
+loaded value (a word load returns the address that the generator
+produced) and every updated pointer, read back with PGET, is folded into
+the signature. After
+FAULTVEC is cleared, the store area is read back through another slot and
+folded in as well. A difference from the phase's constant sets bit
+16 + 2l + g of the failure mask, the generator's FAULTVEC bit.
+
+The generator signatures are computed by sw/gen_selftest.py from the
+address arithmetic of :doc:`isa`, not taken from the model, and are
+checked against the model's trace where the model runs that far. M7, B7
+and L7 are saved before the generator phases and restored after them.
+
 What the program relies on
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -81,6 +116,8 @@ What the program relies on
 - No pair ever has both members marked, so the program raises no machine
   check 2. The only marks in a phase are p's and a voted helper's, and
   neither is a member of the other's pairs.
+- In a generator phase only the other copy of the access is marked, so no
+  access has both generators marked.
 - With two faulty operators a helper vote may find no majority (machine
   check 11) or no third slot (machine check 1). The program does not
   handle this, and the trap goes to TVEC.
@@ -94,6 +131,10 @@ The self-test is called with ``call r63, selftest`` and returns with ``jr
 r63``. It must be called in supervisor mode with interrupts disabled, as
 after reset, and with no split pair open on r32 to r63 or a4 to a7. It uses
 same-bundle pairs only, so it opens no TRF entry.
+
+The figures of this section and of Tests and Stuck-at coverage below were
+taken before the generator phases were added, and have not been measured
+again.
 
 Run length: the self-test returns 20,884 cycles after its CALL commits,
 in 12,578 bundles (``make selftest-cycles``, fault-free, seed 1: the CALL
@@ -111,7 +152,8 @@ State               On return
 ==================  ======================================================
 r32 to r63          overwritten (r63 holds the return address)
 a4 to a7            overwritten
-P7, FLAGS           restored to their values at entry
+P7, M7, B7, L7,     restored to their values at entry
+FLAGS
 FAULTVEC            value at entry ORed with the failing operators; every
                     mark it sets is permanent in FAULTPERM
 buckets, clear      cleared for every operator that is not marked at
@@ -129,7 +171,8 @@ Pass/fail word, at DTCM address 0x0003_FFFC:
 Bits   Contents
 =====  ==================================================================
 31     1 when the program ran to its end
-30:16  zero
+30:22  zero
+21:16  failing generators, bit 16 + 2l + g, as in FAULTVEC
 15:0   failing operators, bit 4n + c for slot n and class c (0 ALU,
        1 shifter, 2 MAC, 3 FMA), as in FAULTVEC
 =====  ==================================================================
