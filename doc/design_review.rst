@@ -366,7 +366,8 @@ that the test plan lists as not yet written are named as they will be.
        store-buffer forward in a held E1 cycle uses that cycle's address,
        a mismatch in any E1 cycle sticks until C, and the values of the
        first differing cycle are kept for the vote.
-     - top-gen_hold-bank and top-gen_hold-stbuf (a one-cycle flip in each
+     - top-gen_review-held_bank0 to -held_bank2 and
+       top-gen_review-held_sb0 and -held_sb1 (a one-cycle flip in each
        cycle of a held E1, the load served by the bank and by the store
        buffer)
    * - k holds a load on L0 and a store to the same word on L1. The third
@@ -378,18 +379,19 @@ that the test plan lists as not yet written are named as they will be.
      - The third only generates and never touches memory. k is replayed
        after the vote, and its load then follows the store-buffer rules
        like any load.
-     - top-gen_vote_store (a same-bundle store to the loaded word),
-       top-gen_vote_store-dma (an older store to the word still buffered
-       under a DMA stream)
+     - top-gen_review-same_store (a same-bundle store to the loaded
+       word), top-gen_review-older_store (an older store to the word still
+       buffered under a DMA stream)
    * - Four buffered byte stores to one bank under a DMA stream and a
        partial overlap with k's load. The third load waited for four
        drains, and k committed at about cycle 31.
      - high
      - As above. Voting mode holds only the third generation and the
        vote, and the replayed load waits as in the fault-free run.
-     - make vote-delay with generator votes on a load, a store and an
-       external access, top-gen_vote_store-dma, make formal-vote with
-       generator votes
+     - make vote-delay (gen_delay-load, -store and -ext), make
+       vote-delay-long (vote_long-gen), top-gen_review-older_store. make
+       formal-vote with generator votes is not yet built (README, Known
+       issues)
    * - A flip on bit 31 of L0's AGU turned a DTCM load into an external
        one beside an external load on L1, and the rule on two external
        accesses trapped before the vote. A wrong address on a word with a
@@ -399,10 +401,10 @@ that the test plan lists as not yet written are named as they will be.
        exceptions, machine checks, external accesses or watchpoints. It is
        voted and replayed, and the replay raises them from the majority
        side.
-     - top-gen_exc-misaligned, top-gen_exc-mpu, top-gen_exc-ext and
-       top-gen_exc-ecc (the faulty address misaligned, MPU-denied,
-       external beside another external access, and on a word with a
-       double error), top-gen_watch
+     - top-gen_review-misaligned, -denied, -ext_pair and -ecc (the faulty
+       address misaligned, MPU-denied, external beside another external
+       access, and on a word with a double error),
+       top-gen_vote-watch_faulty
    * - The generators could not be named in the register encodings. GROUND
        had no operator codes left, the next FAULTCOUNT and BUCKET
        addresses were GROUND, FLOGSTAT and FLOGWORD0, slot code 7 meant no
@@ -414,10 +416,10 @@ that the test plan lists as not yet written are named as they will be.
        codes 16 to 21, a generator flag in word 2 of a fault-log record
        and words 8 to 10 for its pointer values (doc/traps.rst,
        doc/interface.rst).
-     - top-gen_ground (retire and clear of each of the six generators
-       over APB, with FAULTVEC, GENCOUNT and log readout),
-       top-gen_flip-l2_agu (the log record of an L2 generator vote),
-       unit-header, unit-debug
+     - top-gen_vote-ground (retire and clear of each of the six
+       generators over APB), top-gen_vote-flip_agu2 (FAULTVEC, LSBUCKET,
+       GENCOUNT and the log record of an L2 generator vote with its
+       pointer words), unit-header, unit-debug
    * - The whole-core miter cannot reach a generator vote. An access needs
        a pointer set-up bundle, so a vote lands after step 20, and the
        best depth of any miter task of release 1.0 is 14.
@@ -436,8 +438,10 @@ that the test plan lists as not yet written are named as they will be.
        other unmarked generator may serve, the first in the order 0 to 5.
        With none left, k is replayed without a mark, and a second
        mismatch of the same access is machine check 7.
-     - top-gen_multi-two, top-gen_multi-three (no eligible third),
-       top-gen_third_marked
+     - top-gen_delay-two, top-gen_delay-three (no eligible third),
+       top-gen_vote-ground (the AGU of the remaining slot retired, the
+       third from the checker in L0), top-gen_delay-three_stuck (machine
+       check 7, not yet written)
 
 Closure review
 --------------

@@ -2220,9 +2220,8 @@ Requests on one resource:
 Row                                             Tests
 ==============================================  ==============================
 two stores of one bundle to one byte            ldst_modes
-three stores of one bundle to one byte          ldst_three-stores
-load and store of one bundle to one byte        ldst_modes,
-                                                ldst_three-stores
+three stores of one bundle to one byte          ldst_three
+load and store of one bundle to one byte        ldst_modes, ldst_three
 load after a buffered store                     ldst_modes, ldst_banks
 core load and DMA write of one word             dma_load
 core load and debug write of one word           dma_load-debug
@@ -2306,22 +2305,24 @@ rst_ni while a soft reset is pending or runs    softreset_ext-cut,
                                                 softreset_dma-rst_in
 ==============================================  ==============================
 
-Requests meeting a generator vote, with tests that are not yet written
-(Three-way checked address generation, below):
+Requests meeting a generator vote (Three-way checked address generation,
+below):
 
 ==============================================  ==============================
 Row                                             Tests
 ==============================================  ==============================
-interrupt at k, in the votes or the replay      gen_irq
-interrupt when a generator vote ends in a       gen_irq
-machine check
-DCTRL.HALT or a breakpoint at k, DCTRL.HALT     gen_halt
-in the votes
-watchpoint matched by k                         gen_watch
-STEP of k                                       gen_step
-DCTRL.SOFTRESET during the votes                gen_softreset
-GROUND waiting at k or written in the votes,    gen_ground
-and GROUND naming the generator the vote marks
+interrupt at k, in the votes or the replay      gen_modes-irq
+interrupt when a generator vote ends in a       gen_delay-nomaj (not yet
+machine check                                   written)
+DCTRL.HALT at k or in the votes                 gen_modes-halt
+breakpoint on k                                 gen_modes-break (not yet
+                                                written)
+watchpoint matched by k                         gen_vote-watch_faulty,
+                                                gen_vote-watch_majority
+STEP of k                                       gen_modes-step
+DCTRL.SOFTRESET during the votes                gen_modes-softreset
+GROUND waiting at k or written in the votes,    gen_modes-ground (not yet
+and GROUND naming the generator the vote marks  written)
 ==============================================  ==============================
 
 vote_ground, vote_ground-marked, vote_faultvec, irq_vote_mcheck,
@@ -2552,17 +2553,12 @@ Three-way checked address generation
 
 These tests cover the third load-store slot and the cross-slot generators
 (:doc:`memory`, Address generation, and :doc:`pairs`, Generator votes).
-They run under both simulators with the expected values from the model. A
-flip or stuck-at is forced on the result net of one generator,
-u_agu.result or u_chk.result of a slot, through tb_fault_inject.sv. In a
-test name, K is one of l0_agu, l0_chk, l1_agu, l1_chk, l2_agu and l2_chk,
-and each K is its own variant.
-
-None of these tests is written yet, so none has run. The release 1.0
-tests fault_agu-flip_l0 to fault_agu-stuck_l1 expect the retry and
-machine check 7 of the in-slot copy pair, which no longer exist, and they
-are not yet changed. The unit testbenches of nd_mem (unit-dtcm) and of the
-vote sequencer are not yet brought to three slots and generator votes.
+They run under both simulators with the expected values from the model.
+tb_fault_inject.sv forces a flip, a stuck value or a held bit on the
+result net of one generator (u_agu.result or u_chk.result of a slot), and
+the vote tests check fault_event_o against the model's records as the
+arithmetic ones do. No result of these tests is recorded here yet. Tests
+marked not yet written are named as they will be.
 
 .. list-table::
    :header-rows: 1
@@ -2573,127 +2569,154 @@ vote sequencer are not yet brought to three slots and generator votes.
      - Review
      - Status
    * - ldst_l2
-     - L2 in every load and store size and addressing mode, circular
-       wrap in both directions, PSET, PSETI, PGET and LNOP, with
-       consumers of its loads at distance 3 and 4.
+     - L2 in every load size and sign, every store size at every lane,
+       offset, post-increment, post-modify and indexed addressing, PSET,
+       PSETI, PGET and LNOP, the circular wrap in both directions, and a
+       post-increment chain through L0, L1 and L2 in which every pointer
+       read is forwarded from another slot.
      -
-     - not yet written
-   * - ldst_three-loads
-     - Three loads in one bundle to one row of one bank (one shared
-       read), to one bank with different rows (the rotating priority
-       over many bundles) and to three banks.
+     - written
+   * - ldst_three, ldst_three-dma
+     - Three loads of one bundle to one row, to one bank with three rows
+       (each loser held once, the winner last in the next bundle) and to
+       three banks. Three stores to one byte (L2's byte kept), to one word
+       and to three banks, a load and a store of one bundle to one byte,
+       and the store buffer filled by three-store bundles. -dma adds a
+       DMA write and a read stream beside them.
      -
-     - not yet written
-   * - ldst_three-stores
-     - Three stores in one bundle to one byte (L2's byte kept), to one
-       word and to three banks, and a load and a store of one bundle to
-       one byte.
+     - written
+   * - exc_causes
+     - L0 and L2, then L1 and L2, writing one pointer (illegal), and two
+       and three external accesses in one bundle (access exception, TVAL
+       of the lowest slot).
      -
-     - not yet written
-   * - ldst_three-ext
-     - Two and three external accesses in one bundle: the access
-       exception with TVAL the lowest slot's address, and nothing on the
-       bus.
+     - changed
+   * - fault_agu-flip_l0 to -flip_l2, -flip2_l0, -flip2_l1
+     - One-cycle flips of the AGU of each slot and two-cycle flips of the
+       checkers of L0 and L1, on address and pointer bits: voted, marked
+       and replayed.
      -
-     - not yet written
-   * - stbuf_three
-     - The store buffer filled by three-store bundles under a DMA stream.
+     - changed
+   * - fault_agu-stuck_l0 to -stuck_l2
+     - The AGU of each slot stuck: voted and marked, cleared in an
+       agreeing section, voted again and permanent, then the span in the
+       fault-free count (make vote-delay-stuck).
      -
-     - not yet written
-   * - ldst_ptr_chain
-     - A post-increment chain on one pointer through L0, L1 and L2 in
-       consecutive bundles, forwarded to both generators of each access,
-       and two slots of one bundle writing one pointer (illegal).
-     -
-     - not yet written
-   * - gen_flip-K
-     - A one-cycle flip: vote, replay from k, the mark, and the mark
-       cleared after the agreeing run. gen_flip-l2_agu also reads the
-       log record with words 8 to 10.
+     - changed
+   * - gen_vote-flip_agu0 to -flip_agu2, -flip_chk0 to -flip_chk2
+     - A one-cycle flip of each of the six generators: vote, replay from
+       k, the mark cleared after four agreeing compares. The program reads
+       FAULTVEC, FAULTPERM, LSBUCKETl, GENCOUNTk and the first two log
+       records with words 8 to 10, L2's among them.
      - 20
-     - not yet written
-   * - gen_stuck-K
-     - A stuck-at: vote, mark, permanent on the second vote, and the
-       fault-free cycle count afterwards.
+     - written
+   * - gen_vote-stuck_agu0 to -stuck_chk2
+     - One bit of each generator held at zero: voted, cleared by the
+       agreeing run, voted again and permanent, then the span in the
+       fault-free count (make vote-delay-stuck).
      -
-     - not yet written
-   * - gen_ground
-     - Retire and clear of each generator over APB (codes 16 to 21), a
-       code of 22 (pslverr), with FAULTVEC, LSBUCKET, GENCOUNT and log
-       readout, GROUND met with a generator vote.
-     - 20
-     - not yet written
-   * - gen_hold-bank, gen_hold-stbuf
-     - A one-cycle flip in each cycle of a held E1, the load served by
-       the bank and by the store buffer.
+     - written
+   * - gen_vote-ground
+     - Every generator retired and cleared over APB before fetch, the AGU
+       of L2 retired for the run, and votes on access L0 that therefore
+       take their third from the checker in L0.
+     - 20, 22
+     - written
+   * - gen_vote-consumer
+     - Post-increment loads after the AGU of L0 became permanent read the
+       pointer that the bundle before wrote, which must be the checker's.
+     -
+     - written
+   * - gen_vote-loop_last
+     - A flip in the store that ends the last pass of a hardware loop.
+     -
+     - written
+   * - gen_vote-watch_faulty, gen_vote-watch_majority
+     - A load watchpoint on the faulty address (the match is dropped) and
+       on the right address (the replay halts).
+     - 19
+     - written
+   * - gen_review-held_bank0 to -held_bank2, -held_sb0, -held_sb1
+     - A flip in each E1 cycle of a held bundle, the load served by the
+       bank and by the store buffer.
      - 16
-     - not yet written
-   * - gen_vote_store, gen_vote_store-dma
-     - A vote on a load with a same-bundle store to its word, and with an
-       older store to its word still buffered under a DMA stream.
+     - written
+   * - gen_review-same_store, gen_review-older_store
+     - A vote on a load whose word the same bundle stores, and on a load
+       whose word an older store still holds in the buffer under a DMA
+       write stream.
      - 17, 18
-     - not yet written
-   * - gen_exc-misaligned, gen_exc-mpu, gen_exc-ext, gen_exc-ecc
-     - A faulty address that is misaligned, MPU-denied, external beside
-       another external access, and on a word with a double error. No
-       trap, the replay from the majority side.
+     - written
+   * - gen_review-misaligned, -denied, -ext_pair, -ecc
+     - A flipped copy that is misaligned, denied by the MPU, external
+       beside L1's external load (one read on m_axi, never at the faulty
+       address) and on a word with a double error: no trap from the voted
+       attempt.
      - 19
-     - not yet written
-   * - gen_multi-two, gen_multi-three
-     - Two and three generator mismatches in one bundle. With three there
-       is no eligible third, k is replayed without a mark, and a stuck
-       fault then takes machine check 7.
-     - 22
-     - not yet written
-   * - gen_third_marked
-     - A vote with the remaining slot's AGU marked, served by the first
-       eligible generator.
-     - 22
-     - not yet written
-   * - gen_arith
-     - A generator and an arithmetic mismatch in one bundle: both voted
-       in one episode, the arithmetic pairs run again in the replay.
+     - written
+   * - gen_modes-irq, -halt, -step, -softreset
+     - An interrupt, DCTRL.HALT, single steps and a soft reset arriving in
+       every cycle of a generator vote, every bundle committed once.
      -
-     - not yet written
-   * - gen_irq, gen_halt, gen_step, gen_softreset
-     - An interrupt, a debug halt, a single step and a soft reset request
-       arriving in each cycle of a generator vote.
+     - written
+   * - gen_delay-load, -store, -ext, -two, -three
+     - make vote-delay: a generator vote on a load, a store and an
+       external store of one bundle, two votes in one episode, and three
+       mismatching accesses with no eligible third (a transient record and
+       a replay that commits). The external store never goes out at the
+       faulty address.
+     - 18, 22
+     - written
+   * - vote_long-gen, vote_long-gen_fma
+     - make vote-delay-long: a generator vote with an external store held
+       behind it, and a generator and an FMA pair voted in one episode and
+       replayed from k.
      -
-     - not yet written
-   * - gen_loop
-     - A generator mismatch in the last bundle of a hardware loop.
+     - written
+   * - kernel fft3, make vote-marked-gen
+     - The FFT stage with three accesses a bundle, and fir_short and fft3
+       with one generator marked at a time, in their fault-free counts.
      -
-     - not yet written
-   * - gen_watch
-     - A watchpoint on the faulty and on the majority address.
-     - 19
-     - not yet written
-   * - gen_marked_fwd
-     - A back-to-back pointer consumer after a marked AGU, which must see
-       the checker's value.
-     -
-     - not yet written
-   * - gen_ext
-     - An external access behind a vote, which must never go out with
-       the faulty address.
-     -
-     - not yet written
-   * - kernel fft_three
-     - The FFT stage with three accesses a bundle, its cycle count
-       reported. FIR, FFT stage, ARF and biquad keep their counts.
-     -
-     - not yet written
-   * - make vote-delay, make vote-delay-long
-     - Generator votes on a load, a store and an external access (target:
-       24 extra cycles or fewer), and a kernel with a marked generator in
-       its fault-free count.
-     - 18
-     - not yet changed
+     - written
    * - random programs
-     - L2 in the drawn programs, generator faults among the drawn faults,
-       and the voting seed lists of CI with them.
+     - L2 in the drawn programs, and generator flips and held bits among
+       the voting seeds of CI.
      -
-     - not yet changed
+     - changed
+   * - gen_delay-three_stuck
+     - Three mismatching accesses with no eligible third and a fault that
+       stays, so the replayed k takes machine check 7.
+     - 22
+     - not yet written
+   * - gen_delay-nomaj
+     - A generator vote with no majority (machine check 11), with an
+       interrupt and a halt request waiting.
+     -
+     - not yet written
+   * - gen_vote-both_marked
+     - Both generators of one access marked by FAULTVEC: machine check 2
+       at the first LD or ST of that access, with and without a mismatch.
+     -
+     - not yet written
+   * - gen_modes-ground
+     - GROUND written in every cycle of a generator vote, and GROUND naming
+       the generator that the vote marks, with a code of 22 (pslverr).
+     - 20
+     - not yet written
+   * - gen_modes-break
+     - A breakpoint on a bundle with a generator mismatch: the core halts
+       before it and nothing is voted, then the vote after resume.
+     -
+     - not yet written
+
+The unit testbenches of the changed units were extended beside these:
+unit-dtcm and unit-banks (three load requesters, shared rows and the turn
+order, three stores a bundle), unit-core (L2, store order over three
+slots, generator marks in D and illegal L2 bundles), the commit-unit
+testbench (generator votes), unit-debug and unit-header (the new
+registers and codes), and make agu-rtl (a flip and a stuck-at on each of
+the six generators of nd_mem, voted on a third and replayed). Their
+results are not recorded here either.
 
 Register header
 ---------------
