@@ -169,24 +169,35 @@ machine shared with other work. An empty cell means that none is stated.
      -
    * - make vote-delay
      - vote_multi-clean, then vote_multi-one, -two, -four and -orig
-       against its commit cycle. Fails a delay over 24 cycles.
+       against its commit cycle, and gen_delay, then gen_delay-load,
+       -store, -ext, -two and -three against its own. Fails a delay over
+       24 cycles.
      - yes
      -
    * - make vote-delay-long
      - vote_long-clean, then vote_long-fma, -mul32, -mul32_result,
-       -mul32_flip and -four in the same way
+       -mul32_flip, -four, -gen and -gen_fma in the same way
      - no, vote-sweep runs it
      -
    * - make vote-delay-stuck
      - vote_stuck_bit-clean, then vote_stuck_bit and vote_stuck_bit-marked
        against its commit cycles. Fails a vote over 24 extra cycles, and
-       for -marked any commit away from its fault-free cycle.
+       for -marked any commit away from its fault-free cycle. Then the
+       span of gen_vote-stuck_agu0 to -stuck_chk2 against gen_vote, and of
+       fault_agu-stuck_l0 to -stuck_l2 against fault_agu, each in the
+       fault-free count.
      - yes
      -
    * - make vote-marked
      - fir_short, arf and fft with each operator they use marked alone (24
-       kernel runs) in the fault-free cycle count
+       kernel runs) in the fault-free cycle count, then make
+       vote-marked-gen
      - yes
+     -
+   * - make vote-marked-gen
+     - fir_short and fft3 with each address generator they use marked
+       alone (10 kernel runs) in the fault-free cycle count
+     - yes, through make vote-marked
      -
    * - make vote-random, make vote-random-SEED
      - the 15 programs of dv/tests/cases/random_vote_seeds.txt, each with
