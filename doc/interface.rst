@@ -672,7 +672,8 @@ The testbench reaches these points by hierarchical reference from nd_top.
   .u_perm (1 bit), .u_level (8 bits) and .u_run (8 bits). The sequencer
   state is u_seq.u_state, the third slots, majority flags and machine-check
   code of the bundle being voted are u_pairs. VOTECFG, LEAKPERIOD and the
-  leak counter are u_cfg, u_leak_period and u_leak_count.
+  leak counter are u_cfg, u_leak_period and u_leak_count. Generator k
+  (2l + g) has the same four instances under u_gen.g_gen[k].u_bucket.
 - fault_event_o is high for one cycle after each fault-log record is
   written, so it counts records.
 - u_mem.sb_empty_o is low while the store buffer holds a store, and
