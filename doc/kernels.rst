@@ -64,6 +64,13 @@ fir_traffic      fir.s    1     4,096 samples, DMA    0
                                 streams beside it
 fir_dma_full     fir.s    1     4,096 samples, DMA    0
                                 at its full rate
+fft3             fft3.s   4     64 points, one stage  0
+fir_short_agu0,  fir.s    2     64 samples            one generator of
+-chk1, -agu1,                                         L0 or L1, bit
+-chk2                                                 16 + 2l + g
+fft3_agu0 to     fft3.s   4     64 points, one stage  one generator,
+-agu2, -chk0                                          bit 16 + 2l + g
+to -chk2
 ===============  =======  ====  ====================  ===================
 
 The short FIR, the ARF and the FFT stage run for a few hundred to about two
@@ -202,6 +209,14 @@ cycles, so the five CMULQ pairs go into alternate bundles. Besides the
 bit-exact check, ``kernels.py`` compares the output with the same stage in
 floating point and requires a distance below 8 LSB. Truncation of the
 scaled inputs alone accounts for up to 3 LSB per part.
+
+fft3 is the same stage scheduled for three load-store slots. The next
+butterfly's three twiddle loads share one bundle on three banks, and the
+three stores of the remaining outputs share the last bundle. The four
+quarters of one butterfly lie in one bank, so their loads keep to one a
+bundle. fft3 is checked against the same expected output as fft, and
+its cycle count has not yet been recorded. The generator variants
+(make vote-marked-gen) must run in the cycle count of their base test.
 
 Results
 -------
