@@ -381,7 +381,9 @@ machine shared with other work. An empty cell means that none is stated.
      - no
      -
    * - make agu-rtl
-     - the address-generator test on the RTL
+     - the address-generator test of nd_mem on the RTL: a flip and a
+       stuck-at on each of the six generators, voted on a third and
+       replayed
      - yes
      -
    * - make netlist-top
@@ -1257,15 +1259,14 @@ tb_fault_inject.sv.
        and the original in the third.
      -
    * - fault_agu
-     - Address-generator copies of both load-store slots. A one-cycle flip
-       of either copy (address or pointer half) is retried with no effect.
-       A two-cycle flip or a stuck-at gives machine check 7 at the load.
+     - Loads and stores on the three load-store slots with no fault, the
+       base of the span of make vote-delay-stuck. Its fault variants are
+       described under Three-way checked address generation.
      - 11
-   * - fault_agu-flip_l0, -flip_l1,
-       -flip2_l0, -flip2_l1,
-       -stuck_l0, -stuck_l1
-     - One fault each on an address-generator copy of L0 or L1: a one-cycle
-       flip, a two-cycle flip or a stuck-at.
+   * - fault_agu-flip_l0 to -flip_l2, -flip2_l0, -flip2_l1,
+       -stuck_l0 to -stuck_l2
+     - One fault each on an address generator, voted and replayed (Three-way
+       checked address generation).
      - 11
    * - review_two_mismatch
      - A faulty A0 corrupts the original of one split pair and the
@@ -2537,9 +2538,6 @@ Not covered yet
 - Random seeds beyond seed 1 for the directed tests. Every test starts
   from a random state under Verilator (see Coverage), and the project
   simulator's share starts from one as well.
-- A one-cycle AGU flip has no visible effect, so its variants cannot show
-  that the flip met the live syllable. The two-cycle flip on the same
-  bundle shows that the value match lands on it.
 - A second fault on the healthy member of a pair whose partner is marked.
   The scheme does not detect it, the wrong value is written and the model
   cannot predict it. vote_reref covers the later vote of that member.
