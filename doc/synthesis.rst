@@ -280,8 +280,10 @@ Address generators
 
 This section describes the in-slot copy pair of release 1.0, which the
 cross-slot generators of :doc:`memory` (Address generation) replace. The
-new generators have not been synthesized, and dv/netlist/check_agu.py and
-the netlist runs below have not been brought to them.
+new generators have not been synthesized. dv/netlist/tb_mem_netlist.sv now
+forces them and votes (make agu-rtl on the RTL), while
+dv/netlist/check_agu.py and the netlist results below are of release
+1.0.
 
 Both address-generator copies of each load-store slot and their comparator
 stay in the netlist. For every slot, dv/netlist/check_agu.py checks that:
