@@ -338,8 +338,9 @@ redirect        with c_trap (to TVEC), with c_halt (to DPC), with
 redirect_loop   loop state for fetch, both loops loaded on every redirect
 vote_start      the bundle mismatches with neither member marked and has
                 no other cause, or has a generator mismatch with neither
-                copy marked, whatever its other causes. It neither commits
-                nor traps and is voted.
+                copy marked, whatever its own other causes. It neither
+                commits nor traps and is voted. A debug halt or
+                breakpoint at the bundle still wins.
 c_halt          a debug halt is taken, at C or at the boundary after a
                 vote. Nothing commits and R to C are discarded.
 ==============  ==========================================================
