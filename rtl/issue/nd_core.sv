@@ -153,6 +153,7 @@ module nd_core
       .drop_i         (e1_redirect),
       .clear_i        (flush_young),
       .rewind_i       (vote_bus.rewind),
+      .rewind_k_i     (vote_bus.rewind_k),
       .replay_i       (issue && replaying),
       .full_o         (replay_full),
       .count_o        (replay_count),

@@ -636,21 +636,23 @@ module nd_vote
   assign fault_perm_word = 32'(perm) | (32'(gen_perm) << GenFaultLsb);
 
   nd_fault_log u_log (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .we_i         (vote_tag.valid || gen_vote),
-      .record_i     (vote_tag.valid ? record : gen_record),
-      .count_i      (vote_tag.valid && majority && mark),
-      .count_slot_i (mark_slot),
-      .count_class_i(vote_class),
-      .write_i      (write_i),
-      .addr_i       (addr_i),
-      .select_i     (wdata_i[FlogIdxW-1:0]),
-      .hit_o        (log_hit),
-      .rdata_o      (log_rdata),
-      .peek_sel_i   (fault_sel_i),
-      .peek_rdata_o (log_peek),
-      .event_o      (io.fault_event)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .we_i           (vote_tag.valid || gen_vote),
+      .record_i       (vote_tag.valid ? record : gen_record),
+      .count_i        (vote_tag.valid && majority && mark),
+      .count_slot_i   (mark_slot),
+      .count_class_i  (vote_class),
+      .count_gen_i    (gen_count),
+      .count_gen_idx_i(gen_count_idx),
+      .write_i        (write_i),
+      .addr_i         (addr_i),
+      .select_i       (wdata_i[FlogIdxW-1:0]),
+      .hit_o          (log_hit),
+      .rdata_o        (log_rdata),
+      .peek_sel_i     (fault_sel_i),
+      .peek_rdata_o   (log_peek),
+      .event_o        (io.fault_event)
   );
 
   // CSR READ
