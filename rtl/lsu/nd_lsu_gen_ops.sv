@@ -38,6 +38,7 @@ module nd_lsu_gen_ops
   logic                    mem;
   logic                    post;
   logic        [AddrW-1:0] step;
+  logic                    take;
 
   assign fields = third_i ? third_fields_i : r_fields_i;
   assign mem    = fields.ld || fields.st;
@@ -61,6 +62,10 @@ module nd_lsu_gen_ops
       {{(AddrW - 16) {fields.offset[15]}}, fields.offset} : rd_data_i[PortM];
 
   // OPERAND REGISTERS
+  // Only a syllable that uses the generator loads them. The others leave the last access on the
+  // adders, which saves their toggling and keeps the result net quiet for fault injection.
+  assign take = (load_i && (mem || pget_i)) || third_i;
+
   // Kept apart from the other generator's copy, which holds the same values.
   (* keep *)logic   [PtrPorts-1:0][ AddrW-1:0] ptr_q;
   (* keep *)amode_e                            amode_q;
@@ -69,7 +74,7 @@ module nd_lsu_gen_ops
   logic   [PtrPorts-1:0][LsIdxW-1:0] late_slot_q;
 
   always_ff @(posedge clk_i) begin
-    if (load_i || third_i) begin
+    if (take) begin
       ptr_q        <= rd_data_i;
       ptr_q[PortM] <= step;
       amode_q      <= fields.amode;
@@ -88,7 +93,7 @@ module nd_lsu_gen_ops
     if (!rst_ni) begin
       late_q <= '0;
     end else begin
-      late_q <= (load_i && !flush_i && !third_i) ? rd_late_i & rd_used_o : '0;
+      late_q <= (take && !flush_i && !third_i) ? rd_late_i & rd_used_o : '0;
     end
   end
 
