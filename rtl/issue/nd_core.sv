@@ -399,6 +399,8 @@ module nd_core
   end
 
   // PIPELINE REGISTERS
+  // A bundle with a generator vote never commits from that attempt. rewind_k drops it from C,
+  // and it issues again from the replay buffer.
   always_ff @(posedge clk_i) begin
     if (!core_rst_ni) begin
       r_valid_q  <= 1'b0;
@@ -416,7 +418,7 @@ module nd_core
         e3_valid_q <= e2_valid_q && !flush_young;
         e2_valid_q <= e1_valid_q && !hold_e1 && !flush_young;
       end else begin
-        c_valid_q  <= c_valid_q && !commit_bus.c_trap && !commit_bus.c_halt;
+        c_valid_q  <= c_valid_q && !commit_bus.c_trap && !commit_bus.c_halt && !vote_bus.rewind_k;
         e4_valid_q <= e4_valid_q && !discard;
         e3_valid_q <= e3_valid_q && !discard;
         e2_valid_q <= e2_valid_q && !discard;
@@ -559,7 +561,7 @@ module nd_core
   assign lsu.v_e4 = e4_valid_q;
   assign lsu.v_c = c_valid_q;
   assign lsu.v_w = w_valid_q;
-  assign lsu.flush = commit_bus.c_trap || commit_bus.c_halt;
+  assign lsu.flush = commit_bus.c_trap || commit_bus.c_halt || vote_bus.rewind_k;
   assign lsu.c_ext_go = commit_bus.c_ext_go;
 
   // THIRD GENERATION OF A VOTE

@@ -37,6 +37,7 @@ bind nd_core nd_core_checker u_core_checker (
     .replay_full       (replay_full),
     .vote_active       (vote_bus.active),
     .vote_freeze       (vote_bus.freeze),
+    .vote_rewind_k     (vote_bus.rewind_k),
     .fetch_ready       (fetch.ready),
     .replay_oldest     (replay_oldest),
     .rdy_e2            (rdy_e2),

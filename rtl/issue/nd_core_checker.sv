@@ -41,6 +41,7 @@ module nd_core_checker
     input logic                          replay_full,
     input logic                          vote_active,
     input logic                          vote_freeze,
+    input logic                          vote_rewind_k,
     input logic                          fetch_ready,
     input replay_entry_t                 replay_oldest,
     input logic          [NumAslots-1:0] rdy_e2,
@@ -89,9 +90,12 @@ module nd_core_checker
   a_c_hold_bubble :
   assert property (hold_c |=> !w_valid);
   a_c_held_in_place :
-  assert property (hold_c && c_valid && !c_trap && !c_halt |=> c_valid && c_bundle.pc == $past(
+  assert property (hold_c && c_valid && !c_trap && !c_halt && !vote_rewind_k |=> c_valid
+      && c_bundle.pc == $past(
       c_bundle.pc
   ));
+  a_rewind_k_drops_c :
+  assert property (vote_rewind_k |=> !c_valid);
 
   // FLUSHES
   a_flush_empties :
