@@ -1661,7 +1661,7 @@ module tb_core;
 
     b = {};
     pair_imm(b, 0, 1, OpAdd, 9, 0, 1, 0);
-    b.push_back(csr_op(OpCsrr, 10, 'h025));
+    b.push_back(csr_op(OpCsrr, 10, 'h02e));
     run_illegal("illegal_csr", b);
 
     b = {};
