@@ -2070,6 +2070,16 @@ module tb_dtcm;
     wait_idle("three external");
     check(traps == traps_before + 1 && last_tval == ExtBase + 32'h50, $sformatf(
           "three external: %0d traps, tval %h", traps - traps_before, last_tval));
+    // a DTCM access beside two external ones keeps its own slot clean, so the trap names L1
+    traps_before = traps;
+    push_bundle(bundle(
+                ld_b(SizeW, 1'b0, 16'h130), ext_op(OpLd, 16'h60), 64'h0, 64'h0, ext_op(OpLd, 16'h64)
+                ));
+    prog_q[$].expect_cause = CauseAccess;
+    push_bundle(bundle(op_nop(), op_nop()));
+    wait_idle("DTCM beside two external");
+    check(traps == traps_before + 1 && last_tval == ExtBase + 32'h60, $sformatf(
+          "DTCM and two external: %0d traps, tval %h", traps - traps_before, last_tval));
     check(ext_requests == requests, "a bundle with several external accesses reached the bus");
 
     check_image("three slots", 1'b0);
