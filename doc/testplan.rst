@@ -169,24 +169,35 @@ machine shared with other work. An empty cell means that none is stated.
      -
    * - make vote-delay
      - vote_multi-clean, then vote_multi-one, -two, -four and -orig
-       against its commit cycle. Fails a delay over 24 cycles.
+       against its commit cycle, and gen_delay, then gen_delay-load,
+       -store, -ext, -two and -three against its own. Fails a delay over
+       24 cycles.
      - yes
      -
    * - make vote-delay-long
      - vote_long-clean, then vote_long-fma, -mul32, -mul32_result,
-       -mul32_flip and -four in the same way
+       -mul32_flip, -four, -gen and -gen_fma in the same way
      - no, vote-sweep runs it
      -
    * - make vote-delay-stuck
      - vote_stuck_bit-clean, then vote_stuck_bit and vote_stuck_bit-marked
        against its commit cycles. Fails a vote over 24 extra cycles, and
-       for -marked any commit away from its fault-free cycle.
+       for -marked any commit away from its fault-free cycle. Then the
+       span of gen_vote-stuck_agu0 to -stuck_chk2 against gen_vote, and of
+       fault_agu-stuck_l0 to -stuck_l2 against fault_agu, each in the
+       fault-free count.
      - yes
      -
    * - make vote-marked
      - fir_short, arf and fft with each operator they use marked alone (24
-       kernel runs) in the fault-free cycle count
+       kernel runs) in the fault-free cycle count, then make
+       vote-marked-gen
      - yes
+     -
+   * - make vote-marked-gen
+     - fir_short and fft3 with each address generator they use marked
+       alone (10 kernel runs) in the fault-free cycle count
+     - yes, through make vote-marked
      -
    * - make vote-random, make vote-random-SEED
      - the 15 programs of dv/tests/cases/random_vote_seeds.txt, each with
@@ -370,7 +381,9 @@ machine shared with other work. An empty cell means that none is stated.
      - no
      -
    * - make agu-rtl
-     - the address-generator test on the RTL
+     - the address-generator test of nd_mem on the RTL: a flip and a
+       stuck-at on each of the six generators, voted on a third and
+       replayed
      - yes
      -
    * - make netlist-top
@@ -1246,15 +1259,14 @@ tb_fault_inject.sv.
        and the original in the third.
      -
    * - fault_agu
-     - Address-generator copies of both load-store slots. A one-cycle flip
-       of either copy (address or pointer half) is retried with no effect.
-       A two-cycle flip or a stuck-at gives machine check 7 at the load.
+     - Loads and stores on the three load-store slots with no fault, the
+       base of the span of make vote-delay-stuck. Its fault variants are
+       described under Three-way checked address generation.
      - 11
-   * - fault_agu-flip_l0, -flip_l1,
-       -flip2_l0, -flip2_l1,
-       -stuck_l0, -stuck_l1
-     - One fault each on an address-generator copy of L0 or L1: a one-cycle
-       flip, a two-cycle flip or a stuck-at.
+   * - fault_agu-flip_l0 to -flip_l2, -flip2_l0, -flip2_l1,
+       -stuck_l0 to -stuck_l2
+     - One fault each on an address generator, voted and replayed (Three-way
+       checked address generation).
      - 11
    * - review_two_mismatch
      - A faulty A0 corrupts the original of one split pair and the
@@ -2220,7 +2232,8 @@ Requests on one resource:
 Row                                             Tests
 ==============================================  ==============================
 two stores of one bundle to one byte            ldst_modes
-load and store of one bundle to one byte        ldst_modes
+three stores of one bundle to one byte          ldst_three
+load and store of one bundle to one byte        ldst_modes, ldst_three
 load after a buffered store                     ldst_modes, ldst_banks
 core load and DMA write of one word             dma_load
 core load and debug write of one word           dma_load-debug
@@ -2302,6 +2315,26 @@ DCTRL.HALT while a soft reset is pending        softreset_ext-halt_late
 SOFTRESET while one is pending                  softreset_ext-twice
 rst_ni while a soft reset is pending or runs    softreset_ext-cut,
                                                 softreset_dma-rst_in
+==============================================  ==============================
+
+Requests meeting a generator vote (Three-way checked address generation,
+below):
+
+==============================================  ==============================
+Row                                             Tests
+==============================================  ==============================
+interrupt at k, in the votes or the replay      gen_modes-irq
+interrupt when a generator vote ends in a       gen_delay-nomaj (not yet
+machine check                                   written)
+DCTRL.HALT at k or in the votes                 gen_modes-halt
+breakpoint on k                                 gen_modes-break (not yet
+                                                written)
+watchpoint matched by k                         gen_vote-watch_faulty,
+                                                gen_vote-watch_majority
+STEP of k                                       gen_modes-step
+DCTRL.SOFTRESET during the votes                gen_modes-softreset
+GROUND waiting at k or written in the votes,    gen_modes-ground (not yet
+and GROUND naming the generator the vote marks  written)
 ==============================================  ==============================
 
 vote_ground, vote_ground-marked, vote_faultvec, irq_vote_mcheck,
@@ -2505,9 +2538,6 @@ Not covered yet
 - Random seeds beyond seed 1 for the directed tests. Every test starts
   from a random state under Verilator (see Coverage), and the project
   simulator's share starts from one as well.
-- A one-cycle AGU flip has no visible effect, so its variants cannot show
-  that the flip met the live syllable. The two-cycle flip on the same
-  bundle shows that the value match lands on it.
 - A second fault on the healthy member of a pair whose partner is marked.
   The scheme does not detect it, the wrong value is written and the model
   cannot predict it. vote_reref covers the later vote of that member.
@@ -2526,6 +2556,176 @@ Not covered yet
   running) agreed with the core in vote_clear, with and without traffic.
 - The kernel flip placements are spread over each kernel, not searched for
   the worst case. All 18 cost the same 12 cycles.
+
+Three-way checked address generation
+------------------------------------
+
+These tests cover the third load-store slot and the cross-slot generators
+(:doc:`memory`, Address generation, and :doc:`pairs`, Generator votes).
+They run under both simulators with the expected values from the model.
+tb_fault_inject.sv forces a flip, a stuck value or a held bit on the
+result net of one generator (u_agu.result or u_chk.result of a slot), and
+the vote tests check fault_event_o against the model's records as the
+arithmetic ones do. No result of these tests is recorded here yet. Tests
+marked not yet written are named as they will be.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 54 8 14
+
+   * - Test
+     - Covers
+     - Review
+     - Status
+   * - ldst_l2
+     - L2 in every load size and sign, every store size at every lane,
+       offset, post-increment, post-modify and indexed addressing, PSET,
+       PSETI, PGET and LNOP, the circular wrap in both directions, and a
+       post-increment chain through L0, L1 and L2 in which every pointer
+       read is forwarded from another slot.
+     -
+     - written
+   * - ldst_three, ldst_three-dma
+     - Three loads of one bundle to one row, to one bank with three rows
+       (each loser held once, the winner last in the next bundle) and to
+       three banks. Three stores to one byte (L2's byte kept), to one word
+       and to three banks, a load and a store of one bundle to one byte,
+       and the store buffer filled by three-store bundles. -dma adds a
+       DMA write and a read stream beside them.
+     -
+     - written
+   * - exc_causes
+     - L0 and L2, then L1 and L2, writing one pointer (illegal), and two
+       and three external accesses in one bundle (access exception, TVAL
+       of the lowest slot).
+     -
+     - changed
+   * - fault_agu-flip_l0 to -flip_l2, -flip2_l0, -flip2_l1
+     - One-cycle flips of the AGU of each slot and two-cycle flips of the
+       checkers of L0 and L1, on address and pointer bits: voted, marked
+       and replayed.
+     -
+     - changed
+   * - fault_agu-stuck_l0 to -stuck_l2
+     - The AGU of each slot stuck: voted and marked, cleared in an
+       agreeing section, voted again and permanent, then the span in the
+       fault-free count (make vote-delay-stuck).
+     -
+     - changed
+   * - gen_vote-flip_agu0 to -flip_agu2, -flip_chk0 to -flip_chk2
+     - A one-cycle flip of each of the six generators: vote, replay from
+       k, the mark cleared after four agreeing compares. The program reads
+       FAULTVEC, FAULTPERM, LSBUCKETl, GENCOUNTk and the first two log
+       records with words 8 to 10, L2's among them.
+     - 20
+     - written
+   * - gen_vote-stuck_agu0 to -stuck_chk2
+     - One bit of each generator held at zero: voted, cleared by the
+       agreeing run, voted again and permanent, then the span in the
+       fault-free count (make vote-delay-stuck).
+     -
+     - written
+   * - gen_vote-ground
+     - Every generator retired and cleared over APB before fetch, the AGU
+       of L2 retired for the run, and votes on access L0 that therefore
+       take their third from the checker in L0.
+     - 20, 22
+     - written
+   * - gen_vote-consumer
+     - Post-increment loads after the AGU of L0 became permanent read the
+       pointer that the bundle before wrote, which must be the checker's.
+     -
+     - written
+   * - gen_vote-loop_last
+     - A flip in the store that ends the last pass of a hardware loop.
+     -
+     - written
+   * - gen_vote-watch_faulty, gen_vote-watch_majority
+     - A load watchpoint on the faulty address (the match is dropped) and
+       on the right address (the replay halts).
+     - 19
+     - written
+   * - gen_review-held_bank0 to -held_bank2, -held_sb0, -held_sb1
+     - A flip in each E1 cycle of a held bundle, the load served by the
+       bank and by the store buffer.
+     - 16
+     - written
+   * - gen_review-same_store, gen_review-older_store
+     - A vote on a load whose word the same bundle stores, and on a load
+       whose word an older store still holds in the buffer under a DMA
+       write stream.
+     - 17, 18
+     - written
+   * - gen_review-misaligned, -denied, -ext_pair, -ecc
+     - A flipped copy that is misaligned, denied by the MPU, external
+       beside L1's external load (one read on m_axi, never at the faulty
+       address) and on a word with a double error: no trap from the voted
+       attempt.
+     - 19
+     - written
+   * - gen_modes-irq, -halt, -step, -softreset
+     - An interrupt, DCTRL.HALT, single steps and a soft reset arriving in
+       every cycle of a generator vote, every bundle committed once.
+     -
+     - written
+   * - gen_delay-load, -store, -ext, -two, -three
+     - make vote-delay: a generator vote on a load, a store and an
+       external store of one bundle, two votes in one episode, and three
+       mismatching accesses with no eligible third (a transient record and
+       a replay that commits). The external store never goes out at the
+       faulty address.
+     - 18, 22
+     - written
+   * - vote_long-gen, vote_long-gen_fma
+     - make vote-delay-long: a generator vote with an external store held
+       behind it, and a generator and an FMA pair voted in one episode and
+       replayed from k.
+     -
+     - written
+   * - kernel fft3, make vote-marked-gen
+     - The FFT stage with three accesses a bundle, and fir_short and fft3
+       with one generator marked at a time, in their fault-free counts.
+     -
+     - written
+   * - random programs
+     - L2 in the drawn programs, and generator flips and held bits among
+       the voting seeds of CI.
+     -
+     - changed
+   * - gen_delay-three_stuck
+     - Three mismatching accesses with no eligible third and a fault that
+       stays, so the replayed k takes machine check 7.
+     - 22
+     - not yet written
+   * - gen_delay-nomaj
+     - A generator vote with no majority (machine check 11), with an
+       interrupt and a halt request waiting.
+     -
+     - not yet written
+   * - gen_vote-both_marked
+     - Both generators of one access marked by FAULTVEC: machine check 2
+       at the first LD or ST of that access, with and without a mismatch.
+     -
+     - not yet written
+   * - gen_modes-ground
+     - GROUND written in every cycle of a generator vote, and GROUND naming
+       the generator that the vote marks, with a code of 22 (pslverr).
+     - 20
+     - not yet written
+   * - gen_modes-break
+     - A breakpoint on a bundle with a generator mismatch: the core halts
+       before it and nothing is voted, then the vote after resume.
+     -
+     - not yet written
+
+The unit testbenches of the changed units were extended beside these:
+unit-dtcm and unit-banks (three load requesters, shared rows and the turn
+order, three stores a bundle), unit-core (L2, store order over three
+slots, generator marks in D and illegal L2 bundles), the commit-unit
+testbench (generator votes), unit-debug and unit-header (the new
+registers and codes), and make agu-rtl (a flip and a stuck-at on each of
+the six generators of nd_mem, voted on a third and replayed). Their
+results are not recorded here either.
 
 Register header
 ---------------
