@@ -58,6 +58,12 @@ module tb_dtcm;
   assign lsu.dbg_ptr_idx = dbg_idx;
   assign lsu.dbg_ptr_wdata = dbg_wdata;
 
+  // No vote runs here, so no third generation is requested.
+  assign lsu.third_req = 1'b0;
+  assign lsu.third_access = '0;
+  assign lsu.third_slot = '0;
+  assign lsu.third_chk = 1'b0;
+
   // BUNDLES
   typedef struct packed {
     logic                               valid;
@@ -70,6 +76,9 @@ module tb_dtcm;
     logic [NumLslots-1:0][63:0]         res_e4;
     logic [NumLslots-1:0]               rdy;
     logic [NumLslots-1:0][NumWatch-1:0] watch;          // c_watch seen at C
+    gen_c_t [NumLslots-1:0]             gen;            // c_gen seen at C
+    logic [NumLslots-1:0]               forced;         // one generator copy is forced
+    logic [63:0]                        force_value;
   } bundle_t;
 
   bundle_t prog_q[$];
@@ -88,7 +97,6 @@ module tb_dtcm;
   int unsigned store_ecc_pulses = 0;
   int unsigned stall_e1_cycles = 0;
   int unsigned bank_stall_cycles = 0;
-  int unsigned retry_seen = 0;
   int unsigned sb_full_cycles = 0;
   int unsigned room_stall_cycles = 0;
   int unsigned forwarded_loads = 0;
@@ -270,6 +278,85 @@ module tb_dtcm;
     return e;
   endfunction
 
+  // {updated pointer, address} of an LD or ST, the value both generator copies must give
+  function automatic logic [63:0] gen_expect(lop_t op, logic [31:0] ptrs[32]);
+    logic [31:0] p;
+    logic [31:0] step;
+    logic [31:0] sum;
+    logic [31:0] addr;
+    p = ptrs[preg(PkPtr, op.ptr)];
+    step = (op.amode == AmOffset || op.amode == AmPostImm) ? {{16{op.offset[15]}}, op.offset} :
+        ptrs[preg(PkMod, op.mod_idx)];
+    sum = p + step;
+    addr = (op.amode == AmOffset || op.amode == AmIndex) ? sum : p;
+    if (op.circ) sum = wrap(sum, ptrs[preg(PkBase, op.ptr)], ptrs[preg(PkLen, op.ptr)]);
+    return {sum, addr};
+  endfunction
+
+  // Generator results at C. An unforced access must show two equal copies of the reference
+  // value, and a forced one the forced value in the copy that was forced and the reference
+  // in the copy the access used.
+  function automatic void check_gen(bundle_t b);
+    for (int s = 0; s < NumLslots; s++) begin
+      lop_t op;
+      logic [63:0] expected;
+      op = b.op[s];
+      if (op.valid && op.opcode inside {OpLd, OpSt}) begin
+        expected = gen_expect(op, m_ptr);
+        check(b.gen[s].valid && b.gen[s].agu_err == op.agu_err && b.gen[s].chk_err == op.chk_err,
+              $sformatf(
+              "bundle %0d L%0d generator report: valid %0d marks %0d%0d",
+              b.id,
+              s,
+              b.gen[s].valid,
+              b.gen[s].agu_err,
+              b.gen[s].chk_err
+              ));
+        if (!b.forced[s]) begin
+          check(!b.gen[s].diff && b.gen[s].agu_value == expected && b.gen[s].chk_value == expected,
+                $sformatf(
+                "bundle %0d L%0d generators: diff %0d AGU %h checker %h, expected %h",
+                b.id,
+                s,
+                b.gen[s].diff,
+                b.gen[s].agu_value,
+                b.gen[s].chk_value,
+                expected
+                ));
+        end else if (op.agu_err) begin
+          check(
+              b.gen[s].diff && b.gen[s].agu_value == b.force_value &&
+                    b.gen[s].chk_value == expected,
+              $sformatf(
+              "bundle %0d L%0d forced AGU: diff %0d AGU %h checker %h, expected %h",
+              b.id,
+              s,
+              b.gen[s].diff,
+              b.gen[s].agu_value,
+              b.gen[s].chk_value,
+              expected
+              ));
+        end else begin
+          check(
+              b.gen[s].diff && b.gen[s].agu_value == expected &&
+                    b.gen[s].chk_value == b.force_value,
+              $sformatf(
+              "bundle %0d L%0d forced checker: diff %0d AGU %h checker %h, expected %h",
+              b.id,
+              s,
+              b.gen[s].diff,
+              b.gen[s].agu_value,
+              b.gen[s].chk_value,
+              expected
+              ));
+        end
+      end else begin
+        check(!b.gen[s].valid, $sformatf(
+              "bundle %0d L%0d generator report without an access", b.id, s));
+      end
+    end
+  endfunction
+
   function automatic logic in_dtcm(logic [31:0] addr);
     return addr >= DtcmBase && addr < DtcmBase + DtcmBytes;
   endfunction
@@ -347,6 +434,7 @@ module tb_dtcm;
           ));
     for (int s = 0; s < NumLslots; s++) e[s] = effect(b.op[s], b.wdata[s], m_ptr);
     if (watch_check) check_watch(b, e);
+    check_gen(b);
     for (int s = 0; s < NumLslots; s++) begin
       lop_t op;
       op = b.op[s];
@@ -500,7 +588,29 @@ module tb_dtcm;
   assign lsu.r_valid = r_b.valid;
   assign lsu.r_op = r_b.valid ? r_b.op : '0;
   assign lsu.e1_wdata = e1_b.wdata;
-  assign lsu.en_c = !lsu.stall_c || flush;
+
+  // The checkers decode the raw syllables, so R also carries them, encoded from the fields.
+  function automatic logic [SylW-1:0] encode_syl(lop_t op, int unsigned slot);
+    logic [SylW-1:0] syl;
+    syl = '0;
+    if (!op.valid) return syl;
+    syl[SlotLsb+:SlotIdW] = ls_slot_code(slot);
+    syl[OpcodeLsb+:OpcodeW] = op.opcode;
+    syl[LRegLsb+:6] = op.reg_idx;
+    syl[LPtrLsb+:PtrIdxW] = op.ptr;
+    syl[LSizeLsb+:2] = op.size;
+    syl[LUnsBit] = op.uns;
+    syl[LModeLsb+:2] = op.amode;
+    syl[LCircBit] = op.circ;
+    syl[LModLsb+:PtrIdxW] = op.mod_idx;
+    syl[LOffLsb+:16] = op.offset;
+    return syl;
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < NumLslots; s++) lsu.r_syl[s] = r_b.valid ? encode_syl(r_b.op[s], s) : '0;
+  end
+  assign lsu.en_c  = !lsu.stall_c || flush;
   assign lsu.en_e4 = lsu.en_c;
   assign lsu.en_e3 = lsu.en_c;
   assign lsu.en_e2 = lsu.en_c;  // loads a bubble while E1 is held
@@ -1053,9 +1163,9 @@ module tb_dtcm;
       if (dut.g_lslot[0].u_lsu.take_fwd) forwarded_loads++;
       if (dut.g_lslot[1].u_lsu.take_fwd) forwarded_loads++;
       if (dut.g_lslot[2].u_lsu.take_fwd) forwarded_loads++;
-      if (dut.g_lslot[0].u_lsu.e1_late_q != '0) late_pointer_reads++;
-      if (dut.g_lslot[1].u_lsu.e1_late_q != '0) late_pointer_reads++;
-      if (dut.g_lslot[2].u_lsu.e1_late_q != '0) late_pointer_reads++;
+      if (dut.g_lslot[0].u_lsu.u_agu_ops.late_q != '0) late_pointer_reads++;
+      if (dut.g_lslot[1].u_lsu.u_agu_ops.late_q != '0) late_pointer_reads++;
+      if (dut.g_lslot[2].u_lsu.u_agu_ops.late_q != '0) late_pointer_reads++;
       if (dma.gnt && dut.u_dtcm.dma_aged) aged_dma_grants++;
       if (dut.bank_locked != '0) locked_cycles++;
       for (int i = 0; i < NumLslots; i++) begin
@@ -1092,6 +1202,7 @@ module tb_dtcm;
         moving = c_b;
         moving.res = lsu.res_c;
         moving.watch = lsu.c_watch;
+        moving.gen = lsu.c_gen;
         w_b <= moving;
         moving = e4_b;
         moving.res_e4 = lsu.res_e4;
@@ -1372,27 +1483,30 @@ module tb_dtcm;
   endtask
 
   // FAULT INJECTION ON THE ADDRESS GENERATORS
-  logic [63:0] agu_force_value;
-
-  task automatic agu_force(int unsigned slot, int unsigned copy);
+  // The AGU of slot l generates access l, and the checker of slot l access l-1 mod 3.
+  task automatic gen_force(int unsigned slot, logic chk, logic [63:0] value);
     unique case ({
-      slot[0], copy[0]
+      slot[1:0], chk
     })
-      2'b00:   force dut.g_lslot[0].u_lsu.g_agu[0].u_agu.result = agu_force_value;
-      2'b01:   force dut.g_lslot[0].u_lsu.g_agu[1].u_agu.result = agu_force_value;
-      2'b10:   force dut.g_lslot[1].u_lsu.g_agu[0].u_agu.result = agu_force_value;
-      default: force dut.g_lslot[1].u_lsu.g_agu[1].u_agu.result = agu_force_value;
+      3'b000:  force dut.g_lslot[0].u_lsu.u_agu.result = value;
+      3'b001:  force dut.g_lslot[0].u_lsu.u_chk.result = value;
+      3'b010:  force dut.g_lslot[1].u_lsu.u_agu.result = value;
+      3'b011:  force dut.g_lslot[1].u_lsu.u_chk.result = value;
+      3'b100:  force dut.g_lslot[2].u_lsu.u_agu.result = value;
+      default: force dut.g_lslot[2].u_lsu.u_chk.result = value;
     endcase
   endtask
 
-  task automatic agu_release(int unsigned slot, int unsigned copy);
+  task automatic gen_release(int unsigned slot, logic chk);
     unique case ({
-      slot[0], copy[0]
+      slot[1:0], chk
     })
-      2'b00:   release dut.g_lslot[0].u_lsu.g_agu[0].u_agu.result;
-      2'b01:   release dut.g_lslot[0].u_lsu.g_agu[1].u_agu.result;
-      2'b10:   release dut.g_lslot[1].u_lsu.g_agu[0].u_agu.result;
-      default: release dut.g_lslot[1].u_lsu.g_agu[1].u_agu.result;
+      3'b000:  release dut.g_lslot[0].u_lsu.u_agu.result;
+      3'b001:  release dut.g_lslot[0].u_lsu.u_chk.result;
+      3'b010:  release dut.g_lslot[1].u_lsu.u_agu.result;
+      3'b011:  release dut.g_lslot[1].u_lsu.u_chk.result;
+      3'b100:  release dut.g_lslot[2].u_lsu.u_agu.result;
+      default: release dut.g_lslot[2].u_lsu.u_chk.result;
     endcase
   endtask
 
@@ -1732,50 +1846,44 @@ module tb_dtcm;
     run_case("64-bit load partly covered by a buffered 32-bit store", errors_at_start);
   endtask
 
-  task automatic case_agu();
+  // A forced copy is reported at C and the access takes the other one. Only the bundles of
+  // the access under test pass E1 while the force is on.
+  task automatic gen_forced_pair(int unsigned access, logic marked_agu, logic [63:0] value);
+    lop_t st;
+    lop_t ld;
+    bundle_t b[2];
+    st = op_mem(OpSt, SizeW, 1'b0, 3'd1, AmOffset, 16'(16'h300 + 8 * access), 3'd0, 1'b0);
+    ld = op_mem(OpLd, SizeW, 1'b0, 3'd1, AmOffset, 16'(16'h300 + 8 * access), 3'd0, 1'b0);
+    st.agu_err = marked_agu;
+    ld.agu_err = marked_agu;
+    for (int k = 0; k < 2; k++) begin
+      b[k] = bundle(op_nop(), op_nop());
+      b[k].op[access] = k == 0 ? st : ld;
+      b[k].wdata[access] = 64'(32'hc0de_0000 + 32'(access));
+      b[k].forced[access] = 1'b1;
+      b[k].force_value = value;
+    end
+    if (marked_agu) gen_force(access, 1'b0, value);
+    else gen_force(chk_slot(LsIdxW'(access)), 1'b1, value);
+    push_bundle(b[0]);
+    push_bundle(b[1]);
+    wait_idle("forced generator");
+    if (marked_agu) gen_release(access, 1'b0);
+    else gen_release(chk_slot(LsIdxW'(access)), 1'b1);
+  endtask
+
+  task automatic case_generators();
     int unsigned errors_at_start = errors;
     int unsigned traps_before;
-    logic [31:0] id;
-    bubble_pct = 0;
-    // one-cycle flip on copy 0 of L0: retried, no effect
-    push_bundle(bundle(op_mem(OpLd, SizeW, 0, 0, AmOffset, 16'h8, 0, 0), op_nop()));
-    id = prog_q[$].id;
-    wait_in_e1(id);
+    bubble_pct   = 0;
     traps_before = traps;
-    agu_force_value = 64'hffff_ffff_ffff_fff0;
-    agu_force(0, 0);
-    @(negedge clk);
-    check(lsu.stall_e1 || e1_b.id == id, "AGU retry did not hold E1");
-    agu_release(0, 0);
-    wait_idle("agu flip");
-    // one-cycle flip on copy 1 of L1 in a post-increment stream
-    push_bundle(bundle(op_nop(), op_mem(OpLd, SizeD, 0, 4, AmPostImm, 16'h8, 0, 1)));
-    push_bundle(bundle(op_nop(), op_mem(OpLd, SizeD, 0, 4, AmPostImm, 16'h8, 0, 1)));
-    id = prog_q[0].id;
-    wait_in_e1(id);
-    agu_force_value = '0;
-    agu_force(1, 1);
-    @(negedge clk);
-    check(e1_b.id == id, "AGU retry did not hold E1 in the stream");
-    agu_release(1, 1);
-    wait_idle("agu flip stream");
-    check(traps == traps_before, "a single AGU flip raised a trap");
-    // stuck-at on copy 1 of L1: machine check 7
-    traps_before = traps;
-    push_bundle(bundle(op_nop(), op_mem(OpLd, SizeW, 0, 0, AmOffset, 16'h20, 0, 0)));
-    prog_q[$].expect_cause  = CauseMcheck;
-    prog_q[$].expect_mcause = McAgu;
-    push_bundle(bundle(op_nop(), op_nop()));
-    id = prog_q[$-1].id;
-    wait_in_e1(id);
-    agu_force_value = 64'h0;
-    agu_force(1, 1);
-    repeat (8) @(negedge clk);
-    agu_release(1, 1);
-    wait_idle("agu stuck");
-    check(traps == traps_before + 1 && last_mcause == McAgu, "AGU stuck-at gave no machine check");
-    check_image("agu", 1'b0);
-    run_case("AGU flip retried and stuck-at machine check", errors_at_start);
+    for (int access = 0; access < NumLslots; access ++) begin
+      gen_forced_pair(access, 1'b0, 64'hffff_fff0_0000_0ff0);
+      gen_forced_pair(access, 1'b1, 64'h0000_0010_8000_0100);
+    end
+    check(traps == traps_before, "a forced generator copy raised a trap in the load-store unit");
+    check_image("generators", 1'b0);
+    run_case("forced AGU and checker copies of every access, reported at C", errors_at_start);
   endtask
 
   task automatic case_ecc();
@@ -2750,7 +2858,7 @@ module tb_dtcm;
     case_error_under_store();
     case_ecc();
     case_scrub_walk();
-    case_agu();
+    case_generators();
     case_ext_order();
     case_three_slots();
     case_exceptions();
