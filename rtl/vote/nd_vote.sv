@@ -112,8 +112,11 @@ module nd_vote
   logic                                      gen_fail;
   logic                                      gen_vote;
   flog_record_t                              gen_record;
+  // verilator lint_off UNUSEDSIGNAL
+  // The fault log counts these once it has its generator count ports.
   logic                                      gen_count;
   logic         [  GenIdxW-1:0]              gen_count_idx;
+  // verilator lint_on UNUSEDSIGNAL
   logic         [  NumGens-1:0]              gen_marks;
   logic         [  NumGens-1:0]              gen_perm;
   logic         [  NumGens-1:0][BucketW-1:0] gen_level;
@@ -629,11 +632,6 @@ module nd_vote
   logic [31:0] log_rdata;
   logic log_hit;
   logic [31:0] log_peek;
-  logic [31:0] fault_vec_word;
-  logic [31:0] fault_perm_word;
-
-  assign fault_vec_word  = 32'(marks) | (32'(gen_marks) << GenFaultLsb);
-  assign fault_perm_word = 32'(perm) | (32'(gen_perm) << GenFaultLsb);
 
   nd_fault_log u_log (
       .clk_i        (clk_i),
@@ -653,65 +651,25 @@ module nd_vote
       .event_o      (io.fault_event)
   );
 
-  // CSR READ
-  always_comb begin
-    csr_hit_o   = 1'b1;
-    csr_rdata_o = '0;
-    unique case (addr_i)
-      CsrFaultVec:   csr_rdata_o = fault_vec_word;
-      CsrFaultPerm:  csr_rdata_o = fault_perm_word;
-      CsrVoteCfg:    csr_rdata_o = 32'(cfg);
-      CsrLeakPeriod: csr_rdata_o = 32'(leak_period);
-      CsrBucket0, CsrBucket0 + 12'd1, CsrBucket0 + 12'd2, CsrBucket0 + 12'd3: begin
-        for (int s = 0; s < NumAslots; s++) begin
-          if (addr_i == CsrBucket0 + CsrAddrW'(s)) csr_rdata_o = 32'(level[s]);
-        end
-      end
-      CsrLsBucket0, CsrLsBucket0 + 12'd1, CsrLsBucket0 + 12'd2: begin
-        for (int l = 0; l < NumLslots; l++) begin
-          if (addr_i == CsrLsBucket0 + CsrAddrW'(l)) begin
-            csr_rdata_o = 32'(gen_level[NumGenKinds*l+:NumGenKinds]);
-          end
-        end
-      end
-      default: begin
-        csr_hit_o   = log_hit;
-        csr_rdata_o = log_rdata;
-      end
-    endcase
-  end
-
-  // FAULT STATE READOUT
-  localparam logic [FaultSelW-1:0] SelFaultVec = 8'h00;
-  localparam logic [FaultSelW-1:0] SelFaultPerm = 8'h01;
-  localparam logic [FaultSelW-1:0] SelBucket0 = 8'h04;
-  localparam logic [FaultSelW-1:0] SelLsBucket0 = 8'h08;
-
-  logic [31:0] fault_rdata;
-  logic [31:0] fault_rdata_q;
-
-  always_comb begin
-    fault_rdata = log_peek;
-    if (fault_sel_i == SelFaultVec) begin
-      fault_rdata = fault_vec_word;
-    end else if (fault_sel_i == SelFaultPerm) begin
-      fault_rdata = fault_perm_word;
-    end else begin
-      for (int s = 0; s < NumAslots; s++) begin
-        if (fault_sel_i == SelBucket0 + FaultSelW'(s)) fault_rdata = 32'(level[s]);
-      end
-      for (int l = 0; l < NumLslots; l++) begin
-        if (fault_sel_i == SelLsBucket0 + FaultSelW'(l)) begin
-          fault_rdata = 32'(gen_level[NumGenKinds*l+:NumGenKinds]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fault_rdata_q <= fault_rdata;
-  end
-
-  assign fault_rdata_o = fault_rdata_q;
+  // CSR READ AND FAULT STATE READOUT
+  nd_fault_read u_read (
+      .clk_i        (clk_i),
+      .marks_i      (marks),
+      .perm_i       (perm),
+      .level_i      (level),
+      .gen_marks_i  (gen_marks),
+      .gen_perm_i   (gen_perm),
+      .gen_level_i  (gen_level),
+      .cfg_i        (cfg),
+      .leak_period_i(leak_period),
+      .addr_i       (addr_i),
+      .log_hit_i    (log_hit),
+      .log_rdata_i  (log_rdata),
+      .csr_hit_o    (csr_hit_o),
+      .csr_rdata_o  (csr_rdata_o),
+      .fault_sel_i  (fault_sel_i),
+      .log_peek_i   (log_peek),
+      .fault_rdata_o(fault_rdata_o)
+  );
 
 endmodule

@@ -27,6 +27,8 @@ nd_aslot_pkg.sv
 nd_vote_pkg.sv
 nd_bucket.sv
 nd_vote_seq.sv
+nd_gen_vote.sv
+nd_fault_read.sv
 nd_vote.sv
 nd_ophold.sv
 nd_commit_pkg.sv

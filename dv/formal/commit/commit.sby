@@ -41,6 +41,7 @@ prep -top tb_commit
 ../../../rtl/vote/nd_bucket.sv
 ../../../rtl/vote/nd_vote_seq.sv
 ../../../rtl/vote/nd_gen_vote.sv
+../../../rtl/vote/nd_fault_read.sv
 ../../../rtl/vote/nd_vote.sv
 ../../../rtl/vote/nd_ophold.sv
 ../core/nd_fault_log_free.sv

@@ -55,6 +55,7 @@ prep -top tb_core
 ../../../rtl/vote/nd_bucket.sv
 ../../../rtl/vote/nd_vote_seq.sv
 ../../../rtl/vote/nd_gen_vote.sv
+../../../rtl/vote/nd_fault_read.sv
 ../../../rtl/vote/nd_vote.sv
 ../../../rtl/vote/nd_ophold.sv
 ../../../rtl/commit/nd_commit_pkg.sv

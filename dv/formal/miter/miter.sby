@@ -123,6 +123,8 @@ nd_vote_pkg.sv
 nd_bucket.sv
 nd_fault_log.sv
 nd_vote_seq.sv
+nd_gen_vote.sv
+nd_fault_read.sv
 nd_vote.sv
 nd_ophold.sv
 nd_commit_pkg.sv
@@ -202,6 +204,8 @@ tb_miter.sv
 @ROOT@/rtl/vote/nd_bucket.sv
 @ROOT@/rtl/vote/nd_fault_log.sv
 @ROOT@/rtl/vote/nd_vote_seq.sv
+@ROOT@/rtl/vote/nd_gen_vote.sv
+@ROOT@/rtl/vote/nd_fault_read.sv
 @ROOT@/rtl/vote/nd_vote.sv
 @ROOT@/rtl/vote/nd_ophold.sv
 @ROOT@/rtl/commit/nd_commit_pkg.sv
