@@ -155,6 +155,7 @@ module nd_except
   // voted. A mismatch is voted before an interrupt.
   assign async_take = async_q && !ext_started_q && !vote_hold_i && !vote_phase_i;
   assign any_mismatch = mismatch_i != '0 || gen_mismatch_i != '0;
+  assign irq_take = irq_req_i && !ext_started_q && !any_mismatch && !vote_hold_i && !vote_phase_i;
 
   // GENERATOR MISMATCH
   // An address that the generators disagree on may have caused any exception
@@ -167,7 +168,6 @@ module nd_except
       own_lexc[l] = gen_vote ? '0 : lexc_i[l];
     end
   end
-  assign irq_take = irq_req_i && !ext_started_q && !any_mismatch && !vote_hold_i && !vote_phase_i;
 
   // MACHINE CHECK
   always_comb begin
