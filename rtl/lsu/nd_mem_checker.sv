@@ -12,7 +12,7 @@ module nd_mem_checker
 ) (
     input logic                           clk_i,
     input logic                           rst_ni,
-    input logic [DtcmBanks-1:0][     5:0] bank_gnt,
+    input logic [DtcmBanks-1:0][GntDbg:0] bank_gnt,
     input logic [DtcmBanks-1:0]           bank_locked,
     input logic [NumLslots-1:0]           ld_req,
     input logic [NumLslots-1:0]           ld_gnt,
@@ -47,15 +47,17 @@ module nd_mem_checker
     input logic                           ext_idle,
     input logic [NumLslots-1:0]           fix_req,
     input logic                           dbg_ptr_req,
-    input logic [NumLslots-1:0]           upd_w
+    input logic [NumLslots-1:0]           upd_w,
+    input logic                           third_req,
+    input logic                           third_valid,
+    input logic                           r_valid,
+    input logic                           v_e1,
+    input logic                           v_e2,
+    input logic                           v_e3,
+    input logic                           v_e4,
+    input logic [NumLslots-1:0]           c_gen_valid,
+    input logic [NumLslots-1:0]           c_gen_diff
 );
-
-  localparam int unsigned GntDma = 0;
-  localparam int unsigned GntSb = 1;
-  localparam int unsigned GntL0 = 2;
-  localparam int unsigned GntL1 = 3;
-  localparam int unsigned GntScrub = 4;
-  localparam int unsigned GntDbg = 5;
 
   // ONE GRANT PER BANK
   for (genvar b = 0; b < DtcmBanks; b++) begin : g_bank
@@ -66,16 +68,20 @@ module nd_mem_checker
       bank_gnt[b][GntDma],
       bank_gnt[b][GntSb],
       bank_gnt[b][GntScrub],
-      bank_gnt[b][GntL0] || bank_gnt[b][GntL1]
+      bank_gnt[b][GntLd+:NumLslots] != '0
     };
 
     a_one_owner :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(owners));
 
-    // Two loads share a grant only when they read the same row.
-    a_shared_row :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        bank_gnt[b][GntL0] && bank_gnt[b][GntL1] |-> ld_row[0] == ld_row[1]);
+    // Loads share a grant only when they read the same row.
+    for (genvar i = 0; i < NumLslots; i++) begin : g_first
+      for (genvar j = i + 1; j < NumLslots; j++) begin : g_second
+        a_shared_row :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            bank_gnt[b][GntLd+i] && bank_gnt[b][GntLd+j] |-> ld_row[i] == ld_row[j]);
+      end
+    end
 
     // ATOMIC READ-MODIFY-WRITE
     a_locked_idle :
@@ -117,9 +123,12 @@ module nd_mem_checker
 
   // NO WRITE LOST
   // A store reaching W always finds room, because C was held until it would.
+  int unsigned w_stores;
+
+  assign w_stores = $countones(w_ins);
+
   a_sb_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(sb_count) + 32'(w_ins[0]) + 32'(w_ins[1]) <= SbEntries);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(sb_count) + w_stores <= SbEntries);
 
   a_issue_then_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ext_issued |=> ext_req);
@@ -147,6 +156,26 @@ module nd_mem_checker
   // DEBUG POINTER ACCESS
   a_dbg_ptr_no_commit :
   assert property (@(posedge clk_i) disable iff (!core_rst_ni) dbg_ptr_req |-> upd_w == '0);
+
+  // GENERATORS
+  a_gen_diff_valid :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) (c_gen_diff & ~c_gen_valid) == '0);
+
+  // A third generation answers exactly two cycles after its request, and is asked for only
+  // while R to E4 hold nothing that could read or write the pointer file.
+  a_third_answer :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) third_req |-> ##2 third_valid);
+
+  a_third_asked :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni) third_valid |-> $past(
+      third_req, 2
+  ) && $past(
+      core_rst_ni, 2
+  ));
+
+  a_third_quiet :
+  assert property (@(posedge clk_i) disable iff (!core_rst_ni)
+      third_req |-> !(r_valid || v_e1 || v_e2 || v_e3 || v_e4));
 
   // BOUNDED WAITS
   int unsigned dma_wait_q;
