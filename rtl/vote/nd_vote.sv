@@ -112,11 +112,8 @@ module nd_vote
   logic                                      gen_fail;
   logic                                      gen_vote;
   flog_record_t                              gen_record;
-  // verilator lint_off UNUSEDSIGNAL
-  // The fault log counts these once it has its generator count ports.
   logic                                      gen_count;
   logic         [  GenIdxW-1:0]              gen_count_idx;
-  // verilator lint_on UNUSEDSIGNAL
   logic         [  NumGens-1:0]              gen_marks;
   logic         [  NumGens-1:0]              gen_perm;
   logic         [  NumGens-1:0][BucketW-1:0] gen_level;

@@ -10,6 +10,8 @@ module nd_fault_log
     input  logic                         count_i,
     input  logic         [    FuIdW-1:0] count_slot_i,
     input  opclass_e                     count_class_i,
+    input  logic                         count_gen_i,
+    input  logic         [  GenIdxW-1:0] count_gen_idx_i,
     input  logic                         write_i,
     input  logic         [ CsrAddrW-1:0] addr_i,
     input  logic         [ FlogIdxW-1:0] select_i,
@@ -33,7 +35,7 @@ module nd_fault_log
   assign event_o = free_event;
 
   logic unused_ports;
-  assign unused_ports = ^{clk_i, rst_ni, we_i, record_i, count_i, count_slot_i, count_class_i, write_i,
+  assign unused_ports = ^{clk_i, rst_ni, we_i, record_i, count_i, count_slot_i, count_class_i, count_gen_i, count_gen_idx_i, write_i,
                           select_i, peek_sel_i};
 
 endmodule

@@ -103,6 +103,8 @@ module tb_vote;
   logic count_we = 1'b0;
   logic [FuIdW-1:0] count_slot = '0;
   opclass_e count_class = OpcAlu;
+  logic count_gen_we = 1'b0;
+  logic [GenIdxW-1:0] count_gen_idx = '0;
   logic csr_write = 1'b0;
   logic [CsrAddrW-1:0] csr_addr = '0;
   logic [FlogIdxW-1:0] select = '0;
@@ -113,21 +115,23 @@ module tb_vote;
   logic [31:0] peek_rdata;
 
   nd_fault_log u_log (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .we_i         (flog_we),
-      .record_i     (record),
-      .count_i      (count_we),
-      .count_slot_i (count_slot),
-      .count_class_i(count_class),
-      .write_i      (csr_write),
-      .addr_i       (csr_addr),
-      .select_i     (select),
-      .hit_o        (csr_hit),
-      .rdata_o      (csr_rdata),
-      .peek_sel_i   (peek_sel),
-      .peek_rdata_o (peek_rdata),
-      .event_o      (flog_event)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .we_i           (flog_we),
+      .record_i       (record),
+      .count_i        (count_we),
+      .count_slot_i   (count_slot),
+      .count_class_i  (count_class),
+      .count_gen_i    (count_gen_we),
+      .count_gen_idx_i(count_gen_idx),
+      .write_i        (csr_write),
+      .addr_i         (csr_addr),
+      .select_i       (select),
+      .hit_o          (csr_hit),
+      .rdata_o        (csr_rdata),
+      .peek_sel_i     (peek_sel),
+      .peek_rdata_o   (peek_rdata),
+      .event_o        (flog_event)
   );
 
   // fault-log model
@@ -137,6 +141,7 @@ module tb_vote;
   bit m_overflow;
   int m_select;
   int m_faults[NumAslots][NumOpClass];
+  int m_gen_faults[NumGens];
   bit m_event;
 
   function automatic logic [31:0] model_word(int w, int index = -1);
@@ -149,7 +154,9 @@ module tb_vote;
       1: word = r.pc;
       2:
       word = {
-        9'd0,
+        7'd0,
+        r.gen,
+        1'b0,
         r.third_slot,
         1'b0,
         r.dup_slot,
@@ -165,19 +172,26 @@ module tb_vote;
       3: word = 32'(r.orig_value[Xlen-1:0]);
       4: word = 32'(r.dup_value[Xlen-1:0]);
       5: word = 32'(r.third_value[Xlen-1:0]);
-      6: word = {8'd0, r.third_value[AccW-1-:8], r.dup_value[AccW-1-:8], r.orig_value[AccW-1-:8]};
-      default: word = {8'd0, r.third_flags, r.dup_flags, r.orig_flags};
+      6:
+      word = r.gen ? '0 :
+          {8'd0, r.third_value[AccW-1-:8], r.dup_value[AccW-1-:8], r.orig_value[AccW-1-:8]};
+      7: word = r.gen ? '0 : {8'd0, r.third_flags, r.dup_flags, r.orig_flags};
+      8: word = r.gen ? r.orig_ptr : '0;
+      9: word = r.gen ? r.dup_ptr : '0;
+      default: word = r.gen ? r.third_ptr : '0;
     endcase
     return word;
   endfunction
 
   function automatic logic [CsrAddrW-1:0] random_addr();
     unique case ($urandom_range(
-        3
+        5
     ))
       0: return CsrFlogStat;
       1: return CsrFlogSel;
       2: return CsrFaultCount0 + CsrAddrW'($urandom_range(15));
+      3: return CsrGenCount0 + CsrAddrW'($urandom_range(NumGens - 1));
+      4: return CsrFlogWord8 + CsrAddrW'($urandom_range(2));
       default: return CsrFlogWord0 + CsrAddrW'($urandom_range(7));
     endcase
   endfunction
@@ -192,6 +206,10 @@ module tb_vote;
     end else if (csr_addr >= CsrFaultCount0 && csr_addr < CsrFaultCount0 + 12'd16) begin
       n = int'(csr_addr - CsrFaultCount0);
       expected = (n / 4 < NumAslots) ? 32'(m_faults[n/4][n%4]) : '0;
+    end else if (csr_addr >= CsrGenCount0 && csr_addr < CsrGenCount0 + 12'(NumGens)) begin
+      expected = 32'(m_gen_faults[int'(csr_addr-CsrGenCount0)]);
+    end else if (csr_addr >= CsrFlogWord8) begin
+      expected = model_word(8 + int'(csr_addr - CsrFlogWord8));
     end else begin
       expected = model_word(int'(csr_addr - CsrFlogWord0));
     end
@@ -206,7 +224,14 @@ module tb_vote;
         4
     ))
       0: return 8'h02;
-      1: return 8'h10 + FaultSelW'($urandom_range(15));
+      1:
+      return chance(
+          50
+      ) ? 8'h10 + FaultSelW'($urandom_range(
+          15
+      )) : 8'h30 + FaultSelW'($urandom_range(
+          NumGens - 1
+      ));
       2, 3: return 8'h80 + FaultSelW'($urandom_range(127));
       default: return FaultSelW'($urandom);
     endcase
@@ -218,6 +243,11 @@ module tb_vote;
     expected = '0;
     if (peek_sel >= 8'h80) begin
       expected = model_word(int'(peek_sel[2:0]), int'(peek_sel[6:3]));
+    end else if (peek_sel >= 8'h40) begin
+      expected = peek_sel[1:0] == 2'd3 ? '0 :
+          model_word(8 + int'(peek_sel[1:0]), int'(peek_sel[5:2]));
+    end else if (peek_sel >= 8'h30 && peek_sel < 8'h30 + FaultSelW'(NumGens)) begin
+      expected = 32'(m_gen_faults[int'(peek_sel-8'h30)]);
     end else if (peek_sel == 8'h02) begin
       expected = 32'(m_written) | (32'(m_newest) << 8) | (32'(m_overflow) << 31);
     end else if (peek_sel >= 8'h10 && peek_sel < 8'h20) begin
@@ -245,6 +275,7 @@ module tb_vote;
     if (count_we && int'(count_slot) < NumAslots && m_faults[count_slot][count_class] < 65535) begin
       m_faults[count_slot][count_class]++;
     end
+    if (count_gen_we && m_gen_faults[count_gen_idx] < 65535) m_gen_faults[count_gen_idx]++;
   endfunction
 
   // STIMULUS
@@ -264,6 +295,7 @@ module tb_vote;
     m_select = 0;
     m_event = 0;
     foreach (m_faults[s, c]) m_faults[s][c] = 0;
+    foreach (m_gen_faults[k]) m_gen_faults[k] = 0;
   endtask
 
   task automatic run_random(int unsigned seed, int burst);
@@ -289,6 +321,8 @@ module tb_vote;
       count_we = chance(burst);
       count_slot = FuIdW'($urandom_range(NumAslots - 1));
       count_class = opclass_e'($urandom_range(3));
+      count_gen_we = chance(burst);
+      count_gen_idx = GenIdxW'($urandom_range(NumGens - 1));
       csr_addr = random_addr();
       csr_write = !flog_we && chance(5) && csr_addr inside {CsrFlogStat, CsrFlogSel};
       select = FlogIdxW'($urandom);
