@@ -130,12 +130,6 @@ module tb_core
   assign lsu.third_valid = third_q[1];
   assign lsu.third_value = lsu_third_value;
 
-  // The commit unit reads the compare through the core, which passes it on
-  // unchanged.
-  always_comb begin
-    assume (dut.commit_bus.c_gen == lsu.c_gen);
-  end
-
   // DEBUG UNIT
   nd_debug_if dbg ();
 
