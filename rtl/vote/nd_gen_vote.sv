@@ -162,14 +162,21 @@ module nd_gen_vote
   logic [NumGens-1:0] charge_permanent;
   vote_outcome_e outcome;
 
+  // Accesses are voted in the order L0, L1, L2, so one without a third
+  // waits for a lower one whose third is still on its way.
+  logic [NumLslots-1:0] waiting;
+
   always_comb begin
+    waiting = q.requests;
+    if (q.ask.valid) waiting[q.ask.access] = 1'b1;
+    if (q.answer.valid) waiting[q.answer.access] = 1'b1;
     access = '0;
     for (int l = NumLslots - 1; l >= 0; l--) begin
-      if (q.votes[l]) access = LsIdxW'(l);
+      if (q.votes[l] || waiting[l]) access = LsIdxW'(l);
     end
   end
 
-  assign vote_o = q.votes != '0 && !log_busy_i;
+  assign vote_o = q.votes[access] && !log_busy_i;
 
   always_comb begin
     agu_value   = '0;

@@ -574,6 +574,7 @@ module tb_vote;
         flog_record_t r;
         a = int'(g_record.orig_slot) / 2;
         check(voted[a] && !recorded[a], $sformatf("record for access %0d", a));
+        check((recorded >> a) == 0, $sformatf("access %0d voted after a higher one", a));
         gen_votes++;
         recorded |= 1 << a;
         r = '0;
