@@ -639,15 +639,18 @@ module tb_fault_inject
 
   // GENERATOR RESULTS
   // A flip inverts MASK in the whole result, so a mask above bit 31 breaks
-  // the updated pointer and leaves the address alone.
+  // the updated pointer and leaves the address alone. The match needs a live
+  // bundle in E1, because a bubble there can leave the syllable that has
+  // just left, with its pointer already forwarded, and show the address of
+  // its next run a cycle early.
   for (genvar lslot = 0; lslot < NumLslots; lslot++) begin : g_lslot
     begin : g_agu
       `TB_INJECT_NET(AguBase + 2 * lslot, tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.u_agu.result,
-                     AguW, AguMatch, 1'b1)
+                     AguW, AguMatch, tb_top.u_dut.lsu_bus.v_e1)
     end
     begin : g_chk
       `TB_INJECT_NET(AguBase + 2 * lslot + 1, tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.u_chk.result,
-                     AguW, AguMatch, 1'b1)
+                     AguW, AguMatch, tb_top.u_dut.lsu_bus.v_e1)
     end
   end
 
