@@ -509,8 +509,9 @@ formal-testbugs:
 # operator class carries the fault, and the tasks run side by side.
 # formal-miter runs the narrow program at the CI depth, formal-miter-full
 # at the stated depth beside the reach task, and formal-miter-wide the
-# whole program table. The store buffer is read with $$onehot spelled out,
-# which the formal reader lacks. A timed-out task fails its target.
+# whole program table. The store buffer and nd_mem are read with $$onehot and
+# $$onehot0 spelled out, which the formal reader lacks. A timed-out task fails
+# its target.
 MITER_DIR := $(BUILD)/formal/miter
 MITER_CLASSES ?= alu shf mac fma
 MITER_CI_DEPTH ?= 12
@@ -538,6 +539,9 @@ formal-miter-setup:
 	sed 's/\$$onehot(overlap)/(overlap != '"'"'0 \&\& (overlap \& (overlap - 1'"'"'b1)) == '"'"'0)/' \
 	  $(MITER_ROOT)/rtl/lsu/nd_stbuf.sv > $(MITER_DIR)/nd_stbuf.sv
 	grep -q 'overlap - 1' $(MITER_DIR)/nd_stbuf.sv
+	sed 's/\$$onehot0(ext_e1)/((ext_e1 \& (ext_e1 - 1'"'"'b1)) == '"'"'0)/' \
+	  $(MITER_ROOT)/rtl/lsu/nd_mem.sv > $(MITER_DIR)/nd_mem.sv
+	grep -q 'ext_e1 - 1' $(MITER_DIR)/nd_mem.sv
 	sed $(MITER_SED) $(MITER_ROOT)/dv/formal/miter/miter.sby > $(MITER_DIR)/miter.sby
 
 formal-miter: formal-miter-setup

@@ -27,6 +27,7 @@ nd_aslot_pkg.sv
 nd_vote_pkg.sv
 nd_bucket.sv
 nd_vote_seq.sv
+nd_gen_vote.sv
 nd_vote.sv
 nd_ophold.sv
 nd_commit_pkg.sv
@@ -55,3 +56,4 @@ nd_mpu_free.sv
 nd_bypass_checker.sv
 nd_bypass_bind.sv
 tb_core.sv
+tb_bypass_gen.sv

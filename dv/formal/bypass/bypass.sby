@@ -64,6 +64,7 @@ prep -top tb_core
 ../../../rtl/vote/nd_vote_pkg.sv
 ../../../rtl/vote/nd_bucket.sv
 ../../../rtl/vote/nd_vote_seq.sv
+../../../rtl/vote/nd_gen_vote.sv
 ../../../rtl/vote/nd_vote.sv
 ../../../rtl/vote/nd_ophold.sv
 ../../../rtl/commit/nd_commit_pkg.sv
@@ -89,7 +90,8 @@ prep -top tb_core
 ../../../rtl/issue/nd_bypass_bind.sv
 nd_aslot_staged.sv
 ../../../rtl/issue/nd_operands.sv
-../core/nd_fault_log_free.sv
+nd_fault_log_free.sv
+tb_bypass_gen.sv
 ../core/nd_mpu_free.sv
 ../core/tb_core.sv
 bypass.f

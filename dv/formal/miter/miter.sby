@@ -123,6 +123,7 @@ nd_vote_pkg.sv
 nd_bucket.sv
 nd_fault_log.sv
 nd_vote_seq.sv
+nd_gen_vote.sv
 nd_vote.sv
 nd_ophold.sv
 nd_commit_pkg.sv
@@ -147,7 +148,8 @@ nd_dbg_state.sv
 nd_core.sv
 nd_lsu_pkg.sv
 nd_agu.sv
-nd_agu_check.sv
+nd_lsu_gen_decode.sv
+nd_lsu_gen_ops.sv
 nd_ptrfile.sv
 nd_lsu.sv
 nd_dtcm_bank.sv
@@ -202,6 +204,7 @@ tb_miter.sv
 @ROOT@/rtl/vote/nd_bucket.sv
 @ROOT@/rtl/vote/nd_fault_log.sv
 @ROOT@/rtl/vote/nd_vote_seq.sv
+@ROOT@/rtl/vote/nd_gen_vote.sv
 @ROOT@/rtl/vote/nd_vote.sv
 @ROOT@/rtl/vote/nd_ophold.sv
 @ROOT@/rtl/commit/nd_commit_pkg.sv
@@ -226,14 +229,15 @@ tb_miter.sv
 @ROOT@/rtl/issue/nd_core.sv
 @ROOT@/rtl/lsu/nd_lsu_pkg.sv
 @ROOT@/rtl/lsu/nd_agu.sv
-@ROOT@/rtl/lsu/nd_agu_check.sv
+@ROOT@/rtl/lsu/nd_lsu_gen_decode.sv
+@ROOT@/rtl/lsu/nd_lsu_gen_ops.sv
 @ROOT@/rtl/lsu/nd_ptrfile.sv
 @ROOT@/rtl/lsu/nd_lsu.sv
 @ROOT@/rtl/lsu/nd_dtcm_bank.sv
 @ROOT@/rtl/lsu/nd_scrub.sv
 @ROOT@/rtl/lsu/nd_dtcm_rsp.sv
 @ROOT@/rtl/lsu/nd_dtcm.sv
-@ROOT@/rtl/lsu/nd_mem.sv
+@BUILD@/formal/miter/nd_mem.sv
 @BUILD@/formal/miter/nd_stbuf.sv
 @ROOT@/dv/formal/miter/nd_ram_sp_sparse.sv
 @ROOT@/dv/formal/miter/tb_miter.sv

@@ -81,10 +81,10 @@ module tb_miter
   // A table of four bundles, the bundle at a PC being entry PC[2:1], so both
   // copies read the same program whatever their timing. Unrelated PCs may
   // share an entry, which is still a valid program. A bundle holds at most
-  // one same-bundle pair, one load-store syllable and one branch-slot
-  // syllable, in slot order. The pair is built from one free syllable, so
-  // the original and the duplicate agree in every field but the slot, the
-  // stop bit, RefFU and the duplicate bit.
+  // one same-bundle pair, one load-store syllable on L0, L1 or L2 and one
+  // branch-slot syllable, in that order. The pair is built from one free
+  // syllable, so the original and the duplicate agree in every field but
+  // the slot, the stop bit, RefFU and the duplicate bit.
   logic [ProgEntries-1:0][MaxSyl-1:0][SylW-1:0] prog_syl;
   logic [ProgEntries-1:0][ NsylW-1:0]           prog_nsyl;
 
@@ -154,7 +154,8 @@ module tb_miter
     always_comb begin
       lslot = prog_lslot[e];
       lslot[StopBit] = 1'b0;
-      lslot[SlotLsb+:SlotIdW] = prog_lslot[e][SlotLsb] ? SlotL1 : SlotL0;
+      lslot[SlotLsb+:SlotIdW] =
+          ls_slot_code(prog_lslot[e][SlotLsb+1] ? 2 : 32'(prog_lslot[e][SlotLsb]));
       bslot = prog_bslot[e];
       bslot[StopBit] = 1'b0;
       bslot[SlotLsb+:SlotIdW] = SlotB;
@@ -207,6 +208,7 @@ module tb_miter
   logic       [Copies-1:0]                replaying;
   fault_vec_t [Copies-1:0][NumAslots-1:0] fault_vec;
   logic       [Copies-1:0][NumAslots-1:0] err_opc;
+  logic       [Copies-1:0]                gen_mismatch;
 
   for (genvar c = 0; c < Copies; c++) begin : g_copy
     nd_fetch_if fetch ();
@@ -346,6 +348,16 @@ module tb_miter
     for (genvar s = 0; s < NumAslots; s++) begin : g_err
       assign err_opc[c][s] = u_core.u_issue.aop[s].valid && u_core.u_issue.aop[s].err_opc;
     end
+
+    // The address generators carry no fault in either copy, and no free
+    // value of the harness reaches them apart from the program, so a
+    // mismatch at C would be a fault of the design itself.
+    always_comb begin
+      gen_mismatch[c] = 1'b0;
+      for (int unsigned l = 0; l < NumLslots; l++) begin
+        if (lsu.c_gen[l].valid && lsu.c_gen[l].diff) gen_mismatch[c] = 1'b1;
+      end
+    end
   end
 
   // WRITE STREAMS
@@ -468,14 +480,15 @@ module tb_miter
 
   // PROPERTIES
   // The faulty copy makes the same writes in the same order, or it stops at
-  // a machine check, after which nothing is compared. Simulation checks the
-  // same in tb_miter_checker.
+  // a machine check, after which nothing is compared. Neither copy reports
+  // a generator mismatch. Simulation checks the same in tb_miter_checker.
 `ifdef FORMAL
 `ifndef MITER_REACH
   always @* begin
     if (rst_n) begin
       if (compare && !mcheck_q && !faulty_mcheck) assert (leader == follower);
       if (!mcheck_q) assert (!overflow);
+      assert (gen_mismatch == '0);
     end
   end
 `endif

@@ -43,12 +43,13 @@ module tb_miter_sim;
 
   // PROGRAM
   // Each bundle holds one same-bundle pair on two random slots, and
-  // sometimes a load-store and a branch-slot no-op.
+  // sometimes a no-op on a random load-store slot and one on the branch slot.
   logic        [ProgEntries-1:0][SylW-1:0] arith;
   logic        [ProgEntries-1:0][     1:0] orig_slot;
   logic        [ProgEntries-1:0][     1:0] dup_slot;
   logic        [ProgEntries-1:0]           has_lslot;
   logic        [ProgEntries-1:0]           has_bslot;
+  logic        [ProgEntries-1:0][SylW-1:0] lslot;
   int unsigned                             fault_slot;
   int unsigned                             fault_class;
   int unsigned                             cycles;
@@ -95,6 +96,7 @@ module tb_miter_sim;
       dup_slot[e] = 2'(dup);
       has_lslot[e] = 1'($urandom_range(1));
       has_bslot[e] = 1'($urandom_range(1));
+      lslot[e] = {1'b0, ls_slot_code($urandom_range(NumLslots - 1)), OpLnop, 38'h0};
     end
 
     force u_miter.prog_arith = arith;
@@ -104,7 +106,7 @@ module tb_miter_sim;
     force u_miter.prog_has_lslot = has_lslot;
     force u_miter.prog_has_bslot = has_bslot;
 
-    force u_miter.prog_lslot = {ProgEntries{{1'b0, SlotL0, OpLnop, 38'h0}}};
+    force u_miter.prog_lslot = lslot;
     force u_miter.prog_bslot = {ProgEntries{{1'b0, SlotB, OpBnop, 38'h0}}};
     force u_miter.irq_level = '0;
     force u_miter.fault_slot = 2'(fault_slot);
