@@ -435,7 +435,11 @@ module tb_miter
   logic                    overflow;
   logic                    faulty_mcheck;
 
-  assign faulty_mcheck = pushes[1] && write[1].trap && write[1].cause == CauseMcheck;
+  // Only a vote that finds no majority (MCAUSE 1 or 11) excuses the faulty
+  // copy. A generator machine check never does, because no generator carries
+  // the fault.
+  assign faulty_mcheck = pushes[1] && write[1].trap && write[1].cause == CauseMcheck
+      && (write[1].mcause == McMismatch || write[1].mcause == McNoMajority);
 
   always_comb begin
     count_next = count_q;
