@@ -13,7 +13,7 @@ module nd_replay
     input logic drop_i,  // mispredict at E1: drop what follows it
     input logic clear_i,  // everything in flight discarded
     input logic rewind_i,  // replay restarts after the oldest
-    input logic rewind_k_i = 1'b0,  // replay restarts at the oldest entry, which did not commit
+    input logic rewind_k_i,  // replay restarts at the oldest entry, which did not commit
     input logic replay_i,  // the next entry issues again from D
     output logic full_o,
     output logic [ReplayIdxW:0] count_o,
