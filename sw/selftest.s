@@ -1976,174 +1976,136 @@ gencheck_agu_l0:
 { L0: pseti m7, 0x28 }
 { L0: pseti b7, 0x3fd40 }
 { L0: pseti l7, 0x80 }
-; { L2: ld.w r40, p7, 0 }
-.syl 0xf068f0000000
+{ L2: ld.w r40, p7, 0 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.w r40, p7, -68 }
-.syl 0xf068f000ffbc
+{ L2: ld.w r40, p7, -68 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.d r40, p7, 56 }
-.syl 0xf068f8000038
+{ L2: ld.d r40, p7, 56 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: xor r59, r59, r41 o0>A1 | A1: xor r59, r59, r41 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.h r40, p7, 22 }
-.syl 0xf068e8000016
+{ L2: ld.h r40, p7, 22 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.bu r40, p7, -125 }
-.syl 0xf068e400ff83
+{ L2: ld.bu r40, p7, -125 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.b r40, p7, 127 }
-.syl 0xf068e000007f
+{ L2: ld.b r40, p7, 127 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.hu r40, p7, -114 }
-.syl 0xf068ec00ff8e
+{ L2: ld.hu r40, p7, -114 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.w r40, p7+=8 }
-.syl 0xf068f1000008
+{ L2: ld.w r40, p7+=8 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.d r40, p7+=-40 }
-.syl 0xf068f900ffd8
+{ L2: ld.d r40, p7+=-40 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: xor r59, r59, r41 o0>A1 | A1: xor r59, r59, r41 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.h r40, p7+=50 }
-.syl 0xf068e9000032
+{ L2: ld.h r40, p7+=50 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.b r40, p7+=-17 }
-.syl 0xf068e100ffef
+{ L2: ld.b r40, p7+=-17 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.bu r40, p7+=m7 }
-.syl 0xf068e6700000
+{ L2: ld.bu r40, p7+=m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti p7, 0x3fda8 }
-; { L2: ld.w r40, p7+=m7 }
-.syl 0xf068f2700000
+{ L2: ld.w r40, p7+=m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti m7, 0xffffffb8 }
-; { L2: ld.d r40, p7+=m7 }
-.syl 0xf068fa700000
+{ L2: ld.d r40, p7+=m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: xor r59, r59, r41 o0>A1 | A1: xor r59, r59, r41 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.w r40, p7+m7 }
-.syl 0xf068f3700000
+{ L2: ld.w r40, p7+m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti m7, 0x74 }
-; { L2: ld.w r40, p7+m7 }
-.syl 0xf068f3700000
+{ L2: ld.w r40, p7+m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.hu r40, p7+m7 }
-.syl 0xf068ef700000
+{ L2: ld.hu r40, p7+m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti p7, 0x3fdb8 }
-; { L2: ld.w r40, p7+=16 circ }
-.syl 0xf068f1800010
+{ L2: ld.w r40, p7+=16 circ }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.d r40, p7+=-16 circ }
-.syl 0xf068f980fff0
+{ L2: ld.d r40, p7+=-16 circ }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: xor r59, r59, r41 o0>A1 | A1: xor r59, r59, r41 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.w r40, p7+=4 circ }
-.syl 0xf068f1800004
+{ L2: ld.w r40, p7+=4 circ }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti m7, 0x44 }
-; { L2: ld.w r40, p7+=m7 circ }
-.syl 0xf068f2f00000
+{ L2: ld.w r40, p7+=m7 circ }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti m7, 0xffffff84 }
-; { L2: ld.w r40, p7+=m7 circ }
-.syl 0xf068f2f00000
+{ L2: ld.w r40, p7+=m7 circ }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti p7, 0x3fd10 }
 { L0: pseti m7, 0xaaa6ad9a }
-; { L2: ld.w r40, p7+=m7 }
-.syl 0xf068f2700000
+{ L2: ld.w r40, p7+=m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti p7, 0x3fd14 }
 { L0: pseti m7, 0x55515841 }
-; { L2: ld.w r40, p7+=m7 }
-.syl 0xf068f2700000
+{ L2: ld.w r40, p7+=m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: lui r44, 0x1357 o1>A1 | A1: lui r44, 0x1357 d1>A0 }
@@ -2152,58 +2114,41 @@ gencheck_agu_l0:
 { A0: add r45, r45, 0x6421 o1>A1 | A1: add r45, r45, 0x6421 d1>A0 }
 { L0: pseti p7, 0x3fe00 }
 { L0: pseti m7, 0x4 }
-; { L2: st.w r44, p7, 12 }
-.syl 0xf0acf000000c
-; { L2: st.h r45, p7, 18 }
-.syl 0xf0ade8000012
-; { L2: st.b r44, p7, 29 }
-.syl 0xf0ace000001d
-; { L2: st.d r44, p7+=24 }
-.syl 0xf0acf9000018
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: st.w r44, p7, 12 }
+{ L2: st.h r45, p7, 18 }
+{ L2: st.b r44, p7, 29 }
+{ L2: st.d r44, p7+=24 }
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: st.w r45, p7+=m7 }
-.syl 0xf0adf2700000
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: st.w r45, p7+=m7 }
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: st.b r45, p7+m7 }
-.syl 0xf0ade3700000
+{ L2: st.b r45, p7+m7 }
 { L0: pseti b7, 0x3fe00 }
 { L0: pseti l7, 0x40 }
-; { L2: st.w r44, p7+=40 circ }
-.syl 0xf0acf1800028
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: st.w r44, p7+=40 circ }
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: st.h r45, p7+=-10 circ }
-.syl 0xf0ade980fff6
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: st.h r45, p7+=-10 circ }
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: st.h r44, p7, 0 }
-.syl 0xf0ace8000000
+{ L2: st.h r44, p7, 0 }
 { L0: pseti m7, 0xffffffc2 }
-; { L2: st.b r45, p7+=m7 circ }
-.syl 0xf0ade2f00000
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: st.b r45, p7+=m7 circ }
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti l7, 0x0 }
 { L0: pseti p7, 0x15554 }
 { L0: pseti m7, 0x15554 }
-; { L2: st.w r44, p7+m7 }
-.syl 0xf0acf3700000
+{ L2: st.w r44, p7+m7 }
 { L0: pseti p7, 0x1aaa8 }
 { L0: pseti m7, 0x1aaa8 }
-; { L2: st.w r45, p7+m7 }
-.syl 0xf0adf3700000
+{ L2: st.w r45, p7+m7 }
 { B: csrw faultvec, r0 }
 { L0: pseti p7, 0x3fe00 }
 { L0: ld.d r40, p7, 0 }
@@ -2754,174 +2699,136 @@ gencheck_chk_l1:
 { L0: pseti m7, 0x28 }
 { L0: pseti b7, 0x3fd40 }
 { L0: pseti l7, 0x80 }
-; { L2: ld.w r40, p7, 0 }
-.syl 0xf068f0000000
+{ L2: ld.w r40, p7, 0 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.w r40, p7, -68 }
-.syl 0xf068f000ffbc
+{ L2: ld.w r40, p7, -68 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.d r40, p7, 56 }
-.syl 0xf068f8000038
+{ L2: ld.d r40, p7, 56 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: xor r59, r59, r41 o0>A1 | A1: xor r59, r59, r41 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.h r40, p7, 22 }
-.syl 0xf068e8000016
+{ L2: ld.h r40, p7, 22 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.bu r40, p7, -125 }
-.syl 0xf068e400ff83
+{ L2: ld.bu r40, p7, -125 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.b r40, p7, 127 }
-.syl 0xf068e000007f
+{ L2: ld.b r40, p7, 127 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.hu r40, p7, -114 }
-.syl 0xf068ec00ff8e
+{ L2: ld.hu r40, p7, -114 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.w r40, p7+=8 }
-.syl 0xf068f1000008
+{ L2: ld.w r40, p7+=8 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.d r40, p7+=-40 }
-.syl 0xf068f900ffd8
+{ L2: ld.d r40, p7+=-40 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: xor r59, r59, r41 o0>A1 | A1: xor r59, r59, r41 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.h r40, p7+=50 }
-.syl 0xf068e9000032
+{ L2: ld.h r40, p7+=50 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.b r40, p7+=-17 }
-.syl 0xf068e100ffef
+{ L2: ld.b r40, p7+=-17 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.bu r40, p7+=m7 }
-.syl 0xf068e6700000
+{ L2: ld.bu r40, p7+=m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti p7, 0x3fda8 }
-; { L2: ld.w r40, p7+=m7 }
-.syl 0xf068f2700000
+{ L2: ld.w r40, p7+=m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti m7, 0xffffffb8 }
-; { L2: ld.d r40, p7+=m7 }
-.syl 0xf068fa700000
+{ L2: ld.d r40, p7+=m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: xor r59, r59, r41 o0>A1 | A1: xor r59, r59, r41 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.w r40, p7+m7 }
-.syl 0xf068f3700000
+{ L2: ld.w r40, p7+m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti m7, 0x74 }
-; { L2: ld.w r40, p7+m7 }
-.syl 0xf068f3700000
+{ L2: ld.w r40, p7+m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.hu r40, p7+m7 }
-.syl 0xf068ef700000
+{ L2: ld.hu r40, p7+m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti p7, 0x3fdb8 }
-; { L2: ld.w r40, p7+=16 circ }
-.syl 0xf068f1800010
+{ L2: ld.w r40, p7+=16 circ }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.d r40, p7+=-16 circ }
-.syl 0xf068f980fff0
+{ L2: ld.d r40, p7+=-16 circ }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: xor r59, r59, r41 o0>A1 | A1: xor r59, r59, r41 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: ld.w r40, p7+=4 circ }
-.syl 0xf068f1800004
+{ L2: ld.w r40, p7+=4 circ }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti m7, 0x44 }
-; { L2: ld.w r40, p7+=m7 circ }
-.syl 0xf068f2f00000
+{ L2: ld.w r40, p7+=m7 circ }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti m7, 0xffffff84 }
-; { L2: ld.w r40, p7+=m7 circ }
-.syl 0xf068f2f00000
+{ L2: ld.w r40, p7+=m7 circ }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti p7, 0x3fd10 }
 { L0: pseti m7, 0xaaa6ad9a }
-; { L2: ld.w r40, p7+=m7 }
-.syl 0xf068f2700000
+{ L2: ld.w r40, p7+=m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti p7, 0x3fd14 }
 { L0: pseti m7, 0x55515841 }
-; { L2: ld.w r40, p7+=m7 }
-.syl 0xf068f2700000
+{ L2: ld.w r40, p7+=m7 }
 { A0: xor r59, r59, r40 o0>A1 | A1: xor r59, r59, r40 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { A0: lui r44, 0x1357 o1>A1 | A1: lui r44, 0x1357 d1>A0 }
@@ -2930,58 +2837,41 @@ gencheck_chk_l1:
 { A0: add r45, r45, 0x6424 o1>A1 | A1: add r45, r45, 0x6424 d1>A0 }
 { L0: pseti p7, 0x3fe00 }
 { L0: pseti m7, 0x4 }
-; { L2: st.w r44, p7, 12 }
-.syl 0xf0acf000000c
-; { L2: st.h r45, p7, 18 }
-.syl 0xf0ade8000012
-; { L2: st.b r44, p7, 29 }
-.syl 0xf0ace000001d
-; { L2: st.d r44, p7+=24 }
-.syl 0xf0acf9000018
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: st.w r44, p7, 12 }
+{ L2: st.h r45, p7, 18 }
+{ L2: st.b r44, p7, 29 }
+{ L2: st.d r44, p7+=24 }
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: st.w r45, p7+=m7 }
-.syl 0xf0adf2700000
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: st.w r45, p7+=m7 }
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: st.b r45, p7+m7 }
-.syl 0xf0ade3700000
+{ L2: st.b r45, p7+m7 }
 { L0: pseti b7, 0x3fe00 }
 { L0: pseti l7, 0x40 }
-; { L2: st.w r44, p7+=40 circ }
-.syl 0xf0acf1800028
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: st.w r44, p7+=40 circ }
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: st.h r45, p7+=-10 circ }
-.syl 0xf0ade980fff6
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: st.h r45, p7+=-10 circ }
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
-; { L2: st.h r44, p7, 0 }
-.syl 0xf0ace8000000
+{ L2: st.h r44, p7, 0 }
 { L0: pseti m7, 0xffffffc2 }
-; { L2: st.b r45, p7+=m7 circ }
-.syl 0xf0ade2f00000
-; { L2: pget r42, p7 }
-.syl 0xf16a38000000
+{ L2: st.b r45, p7+=m7 circ }
+{ L2: pget r42, p7 }
 { A0: xor r59, r59, r42 o0>A1 | A1: xor r59, r59, r42 d0>A0 }
 { A0: ror r59, r59, 31 o0>A1 | A1: ror r59, r59, 31 d0>A0 }
 { L0: pseti l7, 0x0 }
 { L0: pseti p7, 0x15554 }
 { L0: pseti m7, 0x15554 }
-; { L2: st.w r44, p7+m7 }
-.syl 0xf0acf3700000
+{ L2: st.w r44, p7+m7 }
 { L0: pseti p7, 0x1aaa8 }
 { L0: pseti m7, 0x1aaa8 }
-; { L2: st.w r45, p7+m7 }
-.syl 0xf0adf3700000
+{ L2: st.w r45, p7+m7 }
 { B: csrw faultvec, r0 }
 { L0: pseti p7, 0x3fe00 }
 { L0: ld.d r40, p7, 0 }
