@@ -119,6 +119,8 @@
 #define ND_FAULTVEC_GEN_SHIFT   16u
 #define ND_FAULTVEC_GEN_MASK    (0x3fu << ND_FAULTVEC_GEN_SHIFT)
 #define ND_FAULTVEC_GEN_BIT(ls, kind) (1u << (ND_FAULTVEC_GEN_SHIFT + ND_GEN(ls, kind)))
+#define ND_LSBUCKET_AGU(v)      ((v) & 0xffu)
+#define ND_LSBUCKET_CHK(v)      (((v) >> 8) & 0xffu)
 
 /* CAUSE CODES */
 #define ND_CAUSE_ILLEGAL        0x01u

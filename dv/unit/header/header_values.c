@@ -279,6 +279,8 @@ unsigned hdr_extract(const char *name, unsigned arg, unsigned word, int *known) 
   if (!strcmp(name, "ND_FLOG_DUP_SLOT")) return ND_FLOG_DUP_SLOT(word);
   if (!strcmp(name, "ND_FLOG_THIRD_SLOT")) return ND_FLOG_THIRD_SLOT(word);
   if (!strcmp(name, "ND_FLOG_BYTE")) return ND_FLOG_BYTE(word, arg);
+  if (!strcmp(name, "ND_LSBUCKET_AGU")) return ND_LSBUCKET_AGU(word);
+  if (!strcmp(name, "ND_LSBUCKET_CHK")) return ND_LSBUCKET_CHK(word);
   if (!strcmp(name, "ND_DSTATUS_REASON")) return ND_DSTATUS_REASON(word);
   if (!strcmp(name, "ND_DSTATUS_BREAK")) return ND_DSTATUS_BREAK(word);
   if (!strcmp(name, "ND_DSTATUS_WATCH")) return ND_DSTATUS_WATCH(word);

@@ -109,6 +109,8 @@ module tb_header;
       "ND_FAULTVEC_GEN_SHIFT",
       "ND_FAULTVEC_GEN_MASK",
       "ND_FAULTVEC_GEN_BIT",
+      "ND_LSBUCKET_AGU",
+      "ND_LSBUCKET_CHK",
       "ND_CAUSE_ILLEGAL",
       "ND_CAUSE_SCHEDULE",
       "ND_CAUSE_MISALIGNED",
@@ -592,15 +594,14 @@ module tb_header;
       csr(key1("ND_CSR_FLOGWORD", word), CsrFlogWord0 + word);
     end
 
-    // The core's CSR decode does not list these yet, so they are left out of the sweep.
     for (int unsigned word = 0; word < FlogPtrWords; word++) begin
-      check_value(key1("ND_CSR_FLOGWORD", FlogWords + word), CsrFlogWord8 + word);
+      csr(key1("ND_CSR_FLOGWORD", FlogWords + word), CsrFlogWord8 + word);
     end
     for (int unsigned ls = 0; ls < NumLslots; ls++) begin
-      check_value(key1("ND_CSR_LSBUCKET", ls), CsrLsBucket0 + ls);
+      csr(key1("ND_CSR_LSBUCKET", ls), CsrLsBucket0 + ls);
     end
     for (int unsigned gen = 0; gen < NumGens; gen++) begin
-      check_value(key1("ND_CSR_GENCOUNT", gen), CsrGenCount0 + gen);
+      csr(key1("ND_CSR_GENCOUNT", gen), CsrGenCount0 + gen);
     end
 
     // interrupt controller
@@ -940,6 +941,7 @@ module tb_header;
   nd_vote_pkg::flog_record_t [FlogEntries-1:0] records;
   logic [NumAslots-1:0][NumOpClass-1:0][FaultCountW-1:0] counts;
   logic [NumGens-1:0][FaultCountW-1:0] gen_counts;
+  logic [NumGens-1:0][BucketW-1:0] gen_levels;
   logic [NumAslots-1:0][NumOpClass-1:0][BucketW-1:0] levels;
 
   // Expected record words. A generator record reads zero in words 6 and 7, an
@@ -1057,12 +1059,40 @@ module tb_header;
         repeat (2) @(negedge clk);
         driven(key2("ND_GROUND_GEN retires the RTL's generator", ls, kind), ground_seen, {
                1'b1, GroundOpW'(GenFaultLsb + NumGenKinds * ls + kind)});
+        driven(key2("ND_GROUND_GEN marks the RTL's generator", ls, kind),
+               dut.u_core.u_commit.u_vote.gen_marks, 1 << (NumGenKinds * ls + kind));
+        apb_read("ND_DBG_FAULTVEC", hv("ND_DBG_FAULTVEC"), value);
+        compare(key2("ND_FAULTVEC_GEN_BIT over ND_DBG_FAULTVEC", ls, kind), hv(
+                key2("ND_FAULTVEC_GEN_BIT", ls, kind)), value);
+        apb_read("ND_DBG_FAULTPERM", hv("ND_DBG_FAULTPERM"), value);
+        compare(key2("ND_FAULTVEC_GEN_BIT over ND_DBG_FAULTPERM", ls, kind), hv(
+                key2("ND_FAULTVEC_GEN_BIT", ls, kind)), value);
+        apb_read("ND_CSR_FAULTVEC", hv(key1("ND_DBG_CSR", hv("ND_CSR_FAULTVEC"))), value);
+        compare(key2("ND_FAULTVEC_GEN_BIT over ND_CSR_FAULTVEC", ls, kind), hv(
+                key2("ND_FAULTVEC_GEN_BIT", ls, kind)), value);
+        compare(key2("ND_FAULTVEC_GEN_MASK holds", ls, kind), value & hv("ND_FAULTVEC_GEN_MASK"),
+                value);
         apb_read("ND_DBG_GROUND", hv("ND_DBG_GROUND"), value);
         driven(key2("ND_DBG_GROUND last generator command", ls, kind), value, command);
         apb_write("ND_DBG_GROUND", hv("ND_DBG_GROUND"), hv(key2("ND_GROUND_GEN", ls, kind)));
         repeat (2) @(negedge clk);
         driven(key2("ND_GROUND_GEN clears the RTL's generator", ls, kind), ground_seen, {
                1'b0, GroundOpW'(GenFaultLsb + NumGenKinds * ls + kind)});
+        driven(key2("ND_GROUND_GEN clears the generator mark", ls, kind),
+               dut.u_core.u_commit.u_vote.gen_marks, 0);
+      end
+    end
+
+    // generator marks written as FAULTVEC
+    for (int unsigned ls = 0; ls < NumLslots; ls++) begin
+      for (int unsigned kind = 0; kind < NumGenKinds; kind++) begin
+        apb_write("ND_CSR_FAULTVEC", hv(key1("ND_DBG_CSR", hv("ND_CSR_FAULTVEC"))), hv(
+                  key2("ND_FAULTVEC_GEN_BIT", ls, kind)));
+        repeat (2) @(negedge clk);
+        driven(key2("ND_FAULTVEC_GEN_BIT as the RTL's generator", ls, kind),
+               dut.u_core.u_commit.u_vote.gen_marks, 1 << (NumGenKinds * ls + kind));
+        driven(key2("ND_FAULTVEC_GEN_BIT marks no operator", ls, kind),
+               dut.u_core.u_commit.u_vote.fault_vec_o, 0);
       end
     end
     apb(1'b1, hv("ND_DBG_GROUND"), hv(key2("ND_GROUND_GEN", NumLslots - 1, NumGenKinds - 1)) + 1,
@@ -1126,14 +1156,25 @@ module tb_header;
     force dut.u_core.u_commit.u_vote.level = levels;
     force dut.u_core.u_commit.u_vote.u_log.faults_q = counts;
     force dut.u_core.u_commit.u_vote.u_log.gen_faults_q = gen_counts;
+    for (int unsigned gen = 0; gen < NumGens; gen++) gen_levels[gen] = 8'h21 + 8'h13 * gen;
+    force dut.u_core.u_commit.u_vote.gen_level = gen_levels;
     for (int unsigned gen = 0; gen < NumGens; gen++) begin
       apb_read("ND_DBG_GENCOUNT", hv(key1("ND_DBG_GENCOUNT", gen)), value);
       driven(key1("ND_DBG_GENCOUNT", gen), value, gen_counts[gen]);
     end
-    // the vote unit answers these
+    for (int unsigned gen = 0; gen < NumGens; gen++) begin
+      apb_read("ND_CSR_GENCOUNT", hv(key1("ND_DBG_CSR", hv(key1("ND_CSR_GENCOUNT", gen)))), value);
+      driven(key1("ND_CSR_GENCOUNT", gen), value, gen_counts[gen]);
+    end
     for (int unsigned ls = 0; ls < NumLslots; ls++) begin
       apb_read("ND_DBG_LSBUCKET", hv(key1("ND_DBG_LSBUCKET", ls)), value);
       driven(key1("fault select of ND_DBG_LSBUCKET", ls), fault_sel_seen, 8'h08 + ls);
+      compare(key1("ND_LSBUCKET_AGU over ND_DBG_LSBUCKET", ls), field("ND_LSBUCKET_AGU", value),
+              gen_levels[NumGenKinds*ls+GenAgu]);
+      compare(key1("ND_LSBUCKET_CHK over ND_DBG_LSBUCKET", ls), field("ND_LSBUCKET_CHK", value),
+              gen_levels[NumGenKinds*ls+GenChk]);
+      apb_read("ND_CSR_LSBUCKET", hv(key1("ND_DBG_CSR", hv(key1("ND_CSR_LSBUCKET", ls)))), rdata);
+      driven(key1("ND_CSR_LSBUCKET against ND_DBG_LSBUCKET", ls), rdata, value);
     end
     for (int unsigned slot = 0; slot < NumAslots; slot++) begin
       apb_read("ND_DBG_BUCKET", hv(key1("ND_DBG_BUCKET", slot)), value);
@@ -1151,6 +1192,7 @@ module tb_header;
     release dut.u_core.u_commit.u_vote.level;
     release dut.u_core.u_commit.u_vote.u_log.faults_q;
     release dut.u_core.u_commit.u_vote.u_log.gen_faults_q;
+    release dut.u_core.u_commit.u_vote.gen_level;
 
     // FLOGSTAT fields
     force dut.u_core.u_commit.u_vote.u_log.count_q = 8'ha5;
@@ -1198,7 +1240,7 @@ module tb_header;
         check_record_word(r, w, value, "ND_DBG_FLOG");
       end
       apb_write("ND_CSR_FLOGSEL", hv(key1("ND_DBG_CSR", hv("ND_CSR_FLOGSEL"))), r);
-      for (int unsigned w = 0; w < FlogWords; w++) begin
+      for (int unsigned w = 0; w < FlogWords + FlogPtrWords; w++) begin
         apb_read("ND_CSR_FLOGWORD", hv(key1("ND_DBG_CSR", hv(key1("ND_CSR_FLOGWORD", w)))), value);
         check_record_word(r, w, value, "ND_CSR_FLOGWORD");
       end
