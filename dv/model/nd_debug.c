@@ -615,12 +615,12 @@ int nd_model_dbg_read(unsigned int addr, unsigned int *value, unsigned int *mask
     *value = csr_read(CSR_GENCOUNT0 + (int)(addr - APB_GENCOUNT0) / 4);
     return 0;
   }
-  /* words 8 to 10 of each record, the fourth word of a group is not predicted */
+  /* words 8 to 10 of each record, the fourth address of a group is unlisted */
   if (addr >= APB_FLOGPTR0 && addr < APB_FLOG0) {
     int record = (int)(addr - APB_FLOGPTR0) / 16;
     int word = (int)(addr - APB_FLOGPTR0) % 16 / 4;
     if (word == 3)
-      return 2;
+      return 1;
     *value = vote_log_word(record, 8 + word);
     *mask = ~vote_log_unknown(record, 8 + word);
     return 0;

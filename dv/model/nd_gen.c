@@ -115,7 +115,7 @@ int gen_vote(bundle_t *bundle, int mismatch)
     value[0] = op->gen_agu;
     value[1] = op->gen_chk;
     value[2] = third[l] == GEN_NONE ? 0 : gen_output(third[l], bundle->pc, op->gen_right);
-    int code = vote_gen_decide(bundle->pc, gens, value, op->ptr_update);
+    int code = vote_gen_decide(bundle->pc, gens, value);
     if (code && !mcause)
       mcause = code;
     if (third[l] == GEN_NONE) {

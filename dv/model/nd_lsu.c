@@ -30,7 +30,8 @@ static void address(lop_t *op)
   default: op->addr = p + m; break;
   }
 
-  op->new_ptr = p + increment;
+  /* without a pointer update the upper half of a generator result repeats the address */
+  op->new_ptr = op->ptr_update ? p + increment : op->addr;
   if (op->ptr_update && op->circ && nd_state.ptr[3][op->ptr] != 0)
     op->new_ptr = wrap_circular(op->ptr, op->new_ptr);
 }

@@ -455,7 +455,9 @@ static int trap_out(const bundle_t *bundle, exc_t *exc, int interrupt)
 
 /* A bundle with an unmarked generator mismatch drops its own exceptions and
  * never commits from that attempt. Its arithmetic pairs are voted with it,
- * and after the votes it runs again with the new marks. */
+ * after the generators because their thirds return later, and after the
+ * votes it runs again with the new marks. A failing arithmetic pair gives
+ * the MCAUSE. */
 #define MAX_ATTEMPTS 8
 
 int nd_model_step(void)
@@ -486,8 +488,8 @@ int nd_model_step(void)
     memset(&exc, 0, sizeof(exc));
     ecc_write_back(&ecc_reads);
     memset(&ecc_reads, 0, sizeof(ecc_reads));
-    int mcause = vote_run(&bundle, 0, operator_bad);
     int gen_mcause = gen_vote(&bundle, mismatch);
+    int mcause = vote_run(&bundle, 0, operator_bad);
     gen_attempt_done(bundle.pc);
     if (!mcause)
       mcause = gen_mcause;

@@ -388,7 +388,7 @@ uint32_t vote_csr_read(int csr);
 uint32_t vote_csr_unknown(int csr);
 void vote_csr_write(int csr, uint32_t value);
 void vote_gen_compare(int gen, int agree);
-int vote_gen_decide(uint32_t pc, const int gens[3], const uint64_t value[3], int pointer_known);
+int vote_gen_decide(uint32_t pc, const int gens[3], const uint64_t value[3]);
 int vote_records(void);
 int vote_recently_cleared(int slot, int opclass);
 int vote_warnings(void);

@@ -272,15 +272,13 @@ static void log_record(uint32_t pc, const vote_pair_t *p, int marked_slot, int o
   log_close(idx);
 }
 
-/* Words 3 to 5 hold the addresses and 8 to 10 the pointer values of the AGU
- * copy, the checker copy and the third. The pointer half of a syllable that
- * updates no pointer is not predicted. */
+/* Words 3 to 5 hold the addresses and 8 to 10 the updated pointers of the
+ * AGU copy, the checker copy and the third. */
 static void log_generator(uint32_t pc, const int gens[3], int marked_gen, int outcome,
-                          const uint64_t value[3], int pointer_known)
+                          const uint64_t value[3])
 {
   int idx = log_open(pc);
   uint32_t *w = vote.log[idx];
-  uint32_t *u = vote.unknown[idx];
 
   w[2] = (uint32_t)marked_gen | ((uint32_t)outcome << 8) | ((uint32_t)gens[0] << 12) |
          ((uint32_t)gens[1] << 16) | ((uint32_t)gens[2] << 20) | FLOG_GEN_RECORD;
@@ -289,8 +287,6 @@ static void log_generator(uint32_t pc, const int gens[3], int marked_gen, int ou
       continue;
     w[3 + i] = (uint32_t)value[i];
     w[8 + i] = (uint32_t)(value[i] >> 32);
-    if (!pointer_known)
-      u[8 + i] = 0xffffffffu;
   }
   log_close(idx);
 }
@@ -403,23 +399,23 @@ void vote_gen_compare(int gen, int agree)
 
 /* gens holds the AGU, the checker and the third or GEN_NONE, value their
  * results. Returns the machine-check code or 0. */
-int vote_gen_decide(uint32_t pc, const int gens[3], const uint64_t value[3], int pointer_known)
+int vote_gen_decide(uint32_t pc, const int gens[3], const uint64_t value[3])
 {
   if (gens[2] == GEN_NONE) {
-    log_generator(pc, gens, GEN_NONE, OUT_TRANSIENT, value, pointer_known);
+    log_generator(pc, gens, GEN_NONE, OUT_TRANSIENT, value);
     return 0;
   }
   if (value[2] == value[0]) {
     int outcome = gen_mark(gens[1]);
-    log_generator(pc, gens, gens[1], outcome, value, pointer_known);
+    log_generator(pc, gens, gens[1], outcome, value);
     return 0;
   }
   if (value[2] == value[1]) {
     int outcome = gen_mark(gens[0]);
-    log_generator(pc, gens, gens[0], outcome, value, pointer_known);
+    log_generator(pc, gens, gens[0], outcome, value);
     return 0;
   }
-  log_generator(pc, gens, GEN_NONE, OUT_MCHECK, value, pointer_known);
+  log_generator(pc, gens, GEN_NONE, OUT_MCHECK, value);
   return MC_NO_MAJORITY;
 }
 

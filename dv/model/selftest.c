@@ -1148,6 +1148,11 @@ static void test_generators(void)
   check("misaligned cause", nd_model_trap_cause(), 3);
   check("both votes marked", nd_model_get_csr(FAULTVEC), GEN_BIT(3) | 0x10);
   check("two records", nd_model_vote_records(), 2);
+  nd_state.pc = code_pc;
+  check("generator record first", record_word(0, 2) >> 24, 1);
+  check("arithmetic record after it", record_word(1, 2), 1 | (0 << 12) | (1 << 16) | (2 << 20));
+  check("offset mode pointer word repeats the address", record_word(0, 8), 0x20002);
+  check("arithmetic record has no pointer words", record_word(1, 8), 0);
 
   check("ground of operator 22 refused", nd_model_dbg_write(0x280, 22), 1);
 }
