@@ -256,6 +256,9 @@ void debug_after(int result, int voted)
     dbg.step = STEP_DONE;
 }
 
+/* a halt right after the votes of a bundle shows no hits */
+void debug_voted(void) { dbg.after_vote = 1; }
+
 /* THE CORE HALTED BEFORE PC */
 int nd_model_dbg_halt(unsigned int pc)
 {

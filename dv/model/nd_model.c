@@ -384,10 +384,30 @@ static int operator_bad(int slot, const aop_t *op)
 }
 
 /* STEP */
+/* An unmarked generator mismatch of a decoded bundle, found without side
+ * effects. Such a bundle drops its watchpoint matches. */
+static int gen_probe(const bundle_t *bundle, const exc_t *exc)
+{
+  bundle_t copy = *bundle;
+  exc_t scratch;
+  int mismatch = 0;
+
+  if (bundle->illegal || (exc->cause != CAUSE_NONE && exc->cause != CAUSE_MCHECK))
+    return 0;
+  memset(&scratch, 0, sizeof(scratch));
+  lsu_address(&copy, &scratch);
+  for (int l = 0; l < NUM_LSLOTS; l++) {
+    const lop_t *op = &copy.l[l];
+    if (op->valid && op->generated && op->diff && !op->agu_err && !op->chk_err)
+      mismatch = 1;
+  }
+  return mismatch;
+}
+
 /* Fetches, decodes and executes the bundle at pc up to C. Returns the
  * accesses with an unmarked generator mismatch, or -1 when a debug halt is
  * due before the bundle. */
-static int attempt(bundle_t *bundle, exc_t *exc, ecc_reads_t *ecc_reads, int first)
+static int attempt(bundle_t *bundle, exc_t *exc, ecc_reads_t *ecc_reads, int first, int debug)
 {
   int mismatch = 0;
 
@@ -409,8 +429,9 @@ static int attempt(bundle_t *bundle, exc_t *exc, ecc_reads_t *ecc_reads, int fir
       exc_raise(exc, CAUSE_ILLEGAL, 0, (uint32_t)bundle->syl[0], 0);
   }
 
-  /* a debug halt before the bundle ranks above every cause of it */
-  if (first && debug_before(bundle, exc->cause != CAUSE_FETCH) >= 0)
+  /* A debug halt before the bundle ranks above every cause of it. The
+   * replay of a voted bundle can still halt on a watchpoint. */
+  if (debug && debug_before(bundle, exc->cause != CAUSE_FETCH && !(first && gen_probe(bundle, exc))) >= 0)
     return -1;
 
   if ((exc->cause == CAUSE_NONE || exc->cause == CAUSE_MCHECK) && !bundle->illegal) {
@@ -477,7 +498,7 @@ int nd_model_step(void)
   int records = vote_records();
 
   for (int n = 0;; n++) {
-    mismatch = attempt(&bundle, &exc, &ecc_reads, n == 0);
+    mismatch = attempt(&bundle, &exc, &ecc_reads, n == 0, 1);
     if (mismatch < 0)
       return ND_STEP_DEBUG;
     if (n == 0)
@@ -539,6 +560,40 @@ int nd_model_step(void)
   }
   debug_after(ND_STEP_COMMIT, vote_records() != records);
   return ND_STEP_COMMIT;
+}
+
+/* VOTES BEFORE A HALT */
+/* The core halted at the boundary before the replay of a voted bundle. The
+ * votes of the model's next bundle are made without a commit, and the
+ * number of records they wrote is returned. */
+int nd_model_vote_before_halt(void)
+{
+  bundle_t bundle;
+  exc_t exc;
+  ecc_reads_t ecc_reads = {0, 0};
+  int records = vote_records();
+
+  if (nd_state.halted)
+    return 0;
+  memset(&exc, 0, sizeof(exc));
+  memset(&bundle, 0, sizeof(bundle));
+  bundle.pc = nd_state.pc;
+  fetch(&bundle, &exc);
+  if (exc.cause != CAUSE_NONE)
+    return 0;
+  decode_bundle(&bundle);
+  if (bundle.illegal || !gen_probe(&bundle, &exc))
+    return 0;
+
+  int mismatch = attempt(&bundle, &exc, &ecc_reads, 0, 0);
+  if (mismatch > 0) {
+    ecc_write_back(&ecc_reads);
+    gen_vote(&bundle, mismatch);
+    vote_run(&bundle, 0, operator_bad);
+    gen_attempt_done(bundle.pc);
+    debug_voted();
+  }
+  return vote_records() - records;
 }
 
 /* RESET AND MEMORY ACCESS */

@@ -99,6 +99,7 @@ void nd_model_gen_clear(void);
 void nd_model_set_cycle(long long cycle);
 int nd_model_vote_records(void);
 int nd_model_vote_warnings(void);
+int nd_model_vote_before_halt(void);
 long long nd_model_vote_warning_cycle(void);
 
 /* DEBUG UNIT */

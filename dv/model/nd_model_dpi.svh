@@ -130,6 +130,7 @@ import "DPI-C" function void nd_model_gen_clear();
 import "DPI-C" function void nd_model_set_cycle(input longint cycle);
 import "DPI-C" function int nd_model_vote_records();
 import "DPI-C" function int nd_model_vote_warnings();
+import "DPI-C" function int nd_model_vote_before_halt();
 import "DPI-C" function longint nd_model_vote_warning_cycle();
 
 // DEBUG UNIT

@@ -398,6 +398,7 @@ long long vote_warning_cycle(void);
 void debug_reset(void);
 int debug_before(const bundle_t *bundle, int decoded);
 void debug_after(int result, int voted);
+void debug_voted(void);
 void model_soft_reset(void);
 void vote_ground(int op, int retire);
 uint32_t vote_log_word(int record, int word);

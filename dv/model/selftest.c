@@ -1155,6 +1155,30 @@ static void test_generators(void)
   check("arithmetic record has no pointer words", record_word(1, 8), 0);
 
   check("ground of operator 22 refused", nd_model_dbg_write(0x280, 22), 1);
+
+  /* a watchpoint on the faulty address is dropped, one on the majority address halts the replay */
+  pc = gen_program(4);
+  nd_model_dbg_write(0x060, 0x20010);
+  nd_model_dbg_write(0x064, 0xffffffff);
+  nd_model_dbg_write(0x068, 1);
+  nd_model_gen_flip(pc, 0, 0x10);
+  check("watchpoint of the faulty copy dropped", run(1), ND_STEP_COMMIT);
+  check("and the bundle voted", nd_model_vote_records(), 1);
+  pc = code_pc;
+  BUNDLE(lsu(5, 0x01, 2, 1, 2, 1, 4));
+  nd_model_dbg_write(0x060, 0x20004);
+  nd_model_gen_flip(pc, 2, 0x10);
+  check("replay halts on the majority address", run(1), ND_STEP_DEBUG);
+  check("after its vote", nd_model_vote_records(), 2);
+
+  /* a halt request during the votes: the votes are made, then the halt */
+  pc = gen_program(4);
+  nd_model_gen_flip(pc, 0, 0x10);
+  nd_model_dbg_write(0x000, 1);
+  check("votes before the halt", nd_model_vote_before_halt(), 1);
+  check("halt before the replayed bundle", nd_model_dbg_halt(pc), ND_HALT_REQUEST);
+  check("AGU marked at the halt", nd_model_get_csr(FAULTVEC), GEN_BIT(0));
+  check("halt after votes shows no hits", apb_read(0x004, &error) & 0x3f00, 0);
 }
 
 int main(void)

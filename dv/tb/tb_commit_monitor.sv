@@ -5,6 +5,7 @@ module tb_commit_monitor
     input logic   clk_i,
     input logic   rst_ni,
     input logic   enable_i,
+    input logic   fault_event_i,
     input trace_t trace_i
 );
 
@@ -26,6 +27,7 @@ module tb_commit_monitor
   logic [PcW-1:0] last_pc;
   int unsigned cycle = 0;  // cycles since fetch was enabled
   longint unsigned core_cycle = 0;  // cycles since reset, as CYCLE counts them
+  int unsigned fault_events = 0;  // fault_event_i pulses since the last trace event
   int unsigned first_commit_cycle = 0;
   int unsigned last_commit_cycle = 0;
   bit print_trace = 1'b0;
@@ -345,13 +347,26 @@ module tb_commit_monitor
   // DEBUG HALT
   // The model predicts breakpoint, watchpoint and step halts, and takes a
   // requested halt where the core takes it.
+  // A halt after the generator votes of a bundle comes before its replay, so
+  // the model makes those votes first. Pulses left over from the vote of the
+  // last committed bundle find no votes to make.
   function automatic void compare_debug();
-    int reason = tb_pkg::nd_model_dbg_halt(trace_i.pc);
+    int reason;
     string diff = "";
+    if (fault_events != 0) begin
+      int records = tb_pkg::nd_model_vote_before_halt();
+      if (records != 0 && records != int'(fault_events))
+        diff = $sformatf(
+            " %0d fault_event_o pulses before it, the model votes %0d records",
+            fault_events,
+            records
+        );
+    end
+    reason = tb_pkg::nd_model_dbg_halt(trace_i.pc);
     if (reason == -2)
-      diff = $sformatf(" the model's next bundle is %h", tb_pkg::nd_model_next_pc());
+      diff = {diff, $sformatf(" the model's next bundle is %h", tb_pkg::nd_model_next_pc())};
     else if (reason < 0)
-      diff = tb_pkg::nd_model_halted() ? " the model is already halted" : " no halt is due";
+      diff = {diff, tb_pkg::nd_model_halted() ? " the model is already halted" : " no halt is due"};
     debug_halts++;
     if (print_trace) $display("%t debug halt before %h reason %0d", $time, trace_i.pc, reason);
     if (diff != "") mismatches++;
@@ -391,6 +406,8 @@ module tb_commit_monitor
   // A commit and a younger trap may share a cycle, and the commit is older.
   always @(posedge clk_i) begin
     core_cycle = rst_ni ? core_cycle + 1 : 0;
+    if (!rst_ni) fault_events = 0;
+    else if (fault_event_i) fault_events++;
     tb_pkg::nd_model_set_cycle(longint'(core_cycle));
     if (rst_ni && enable_i) begin
       cycle++;
@@ -422,6 +439,7 @@ module tb_commit_monitor
         if (trace_i.trap) compare_trap(tb_pkg::nd_model_step());
       end
       if (trace_i.debug && !trace_i.valid && !trace_i.trap) compare_debug();
+      if (trace_i.valid || trace_i.trap || trace_i.debug) fault_events = 0;
     end
   end
 

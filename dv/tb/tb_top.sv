@@ -294,10 +294,11 @@ module tb_top;
   logic running = 1'b0;
 
   tb_commit_monitor u_monitor (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .enable_i(running),
-      .trace_i (u_dut.u_core.trace)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (running),
+      .fault_event_i(fault_event_o),
+      .trace_i      (u_dut.u_core.trace)
   );
 
   tb_watchdog u_watchdog (
