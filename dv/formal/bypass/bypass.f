@@ -57,3 +57,4 @@ nd_mpu_free.sv
 nd_bypass_checker.sv
 nd_bypass_bind.sv
 tb_core.sv
+tb_bypass_gen.sv
