@@ -128,6 +128,10 @@ module nd_dtcm
   assign dbg_rmw   = dbg_we_i && needs_rmw(dbg_strb_i);
 
   // BANK ARBITRATION
+  function automatic int unsigned slot_after(int unsigned slot, int unsigned distance);
+    return slot + distance >= NumLslots ? slot + distance - NumLslots : slot + distance;
+  endfunction
+
   logic [DtcmBanks-1:0]                rmw_done;
   logic [DtcmBanks-1:0]                rmw_err;
   logic [DtcmBanks-1:0][          1:0] rmw_fixed;
@@ -170,32 +174,39 @@ module nd_dtcm
 
     // LOAD PRIORITY
     // The slot after the last winner goes first and the last winner goes last. Every load on
-    // the winner's row shares its read.
-    logic [LsIdxW-1:0] last_q;  // load slot that won the last conflict
-    logic [LsIdxW-1:0] winner;
-    logic [LsIdxW-1:0] slot;
-    logic              found;
-    logic              conflict;
+    // the first slot's row shares its read. Slot indices are constants here, so no select
+    // can read past the last slot.
+    logic [   LsIdxW-1:0] last_q;  // load slot that won the last conflict
+    logic [NumLslots-1:0] first;
+    logic [   LsIdxW-1:0] winner;
+    logic [     RowW-1:0] first_row;
+    logic                 conflict;
 
     always_comb begin
-      winner = last_q;
-      slot   = last_q;
-      found  = 1'b0;
-      for (int i = 0; i < NumLslots; i++) begin
-        slot = (32'(slot) == NumLslots - 1) ? '0 : slot + LsIdxW'(1);
-        if (ld[slot] && !found) begin
-          winner = slot;
-          found  = 1'b1;
+      first = '0;
+      for (int l = 0; l < NumLslots; l++) begin
+        if (l == NumLslots - 1 ? 32'(last_q) >= l : 32'(last_q) == l) begin
+          for (int i = NumLslots; i >= 1; i--) begin
+            if (ld[slot_after(l, i)]) begin
+              first = '0;
+              first[slot_after(l, i)] = 1'b1;
+            end
+          end
         end
       end
     end
 
     always_comb begin
-      conflict = 1'b0;
+      winner = '0;
+      first_row = '0;
       for (int s = 0; s < NumLslots; s++) begin
-        ld_win[s] = ld[s] && same_row[s][winner];
-        conflict |= ld[s] && !same_row[s][winner];
+        ld_win[s] = ld[s] && (first & same_row[s]) != '0;
+        if (first[s]) begin
+          winner = LsIdxW'(s);
+          first_row = ld_row_i[s];
+        end
       end
+      conflict = (ld & ~ld_win) != '0;
     end
 
     always_ff @(posedge clk_i) begin
@@ -234,7 +245,7 @@ module nd_dtcm
       op    = gnt != '0;
       write = 1'b0;
       rmw   = 1'b0;
-      row   = ld_row_i[winner];
+      row   = first_row;
       wdata = sb_wdata_i;
       strb  = sb_strb_i;
       if (gnt[GntDma]) begin

@@ -462,12 +462,28 @@ module nd_mem
 
   assign ext_any = c_ext != '0;
 
-  // lowest slot with an access
+  // lowest slot with an access and its fields
+  logic               ext_we;
+  logic   [AddrW-1:0] ext_addr;
+  lsize_e             ext_size;
+  logic   [     63:0] ext_wdata;
+  logic   [      7:0] ext_strb;
+
   always_comb begin
-    ext_slot = '0;
+    ext_slot  = '0;
+    ext_we    = c_we[0];
+    ext_addr  = c_addr[0];
+    ext_size  = c_size[0];
+    ext_wdata = c_wdata[0];
+    ext_strb  = c_strb[0];
     for (int k = NumLslots - 1; k >= 0; k--) begin
       if (c_ext[k]) begin
-        ext_slot = LsIdxW'(k);
+        ext_slot  = LsIdxW'(k);
+        ext_we    = c_we[k];
+        ext_addr  = c_addr[k];
+        ext_size  = c_size[k];
+        ext_wdata = c_wdata[k];
+        ext_strb  = c_strb[k];
       end
     end
   end
@@ -520,19 +536,21 @@ module nd_mem
 
   always_ff @(posedge clk_i) begin
     if (ext_go) begin
-      ext.we <= c_we[ext_slot];
-      ext.addr <= c_addr[ext_slot];
-      ext.size <= c_size[ext_slot];
-      ext.wdata <= c_wdata[ext_slot];
-      ext.strb <= c_strb[ext_slot];
+      ext.we <= ext_we;
+      ext.addr <= ext_addr;
+      ext.size <= ext_size;
+      ext.wdata <= ext_wdata;
+      ext.strb <= ext_strb;
     end
   end
 
   assign ext.req = core_rst_ni && ext_state_q == ExtReq;
 
   always_comb begin
-    ext_done = '0;
-    ext_done[ext_slot_q] = ext_state_q == ExtWait && ext.rsp_valid && !ext_dropped_q && !lsu.flush;
+    for (int k = 0; k < NumLslots; k++) begin
+      ext_done[k] = ext_slot_q == LsIdxW'(k) && ext_state_q == ExtWait && ext.rsp_valid &&
+          !ext_dropped_q && !lsu.flush;
+    end
   end
 
   assign lsu.c_ext_pending = ext_pending;
