@@ -352,7 +352,7 @@ module nd_lsu
       e1_exc = '{valid: 1'b1, cause: CauseMcheck, mcause: McPtrEcc, tval: AddrW'(McPtrEcc)};
     end else if (e1_mem && misaligned) begin
       e1_exc = '{valid: 1'b1, cause: CauseMisaligned, mcause: McNone, tval: addr};
-    end else if (e1_mem && (in_itcm || both_ext_i)) begin
+    end else if (e1_mem && (in_itcm || (both_ext_i && !in_dtcm))) begin
       e1_exc = '{valid: 1'b1, cause: CauseAccess, mcause: McNone, tval: addr};
     end
   end
