@@ -61,6 +61,18 @@ module nd_lsu_gen_ops
   assign step = (fields.amode == AmOffset || fields.amode == AmPostImm) ?
       {{(AddrW - 16) {fields.offset[15]}}, fields.offset} : rd_data_i[PortM];
 
+  // A slot index of 3 names no slot, so the E2 write is picked by compare.
+  function automatic logic [AddrW-1:0] e2_data(logic [LsIdxW-1:0] slot);
+    logic [AddrW-1:0] data;
+    data = '0;
+    for (int k = 0; k < NumLslots; k++) begin
+      if (slot == LsIdxW'(k)) begin
+        data = upd_e2_all_i[k].data;
+      end
+    end
+    return data;
+  endfunction
+
   // OPERAND REGISTERS
   // Only a syllable that uses the generator loads them. The others leave the last access on the
   // adders, which saves their toggling and keeps the result net quiet for fault injection.
@@ -83,7 +95,7 @@ module nd_lsu_gen_ops
     end else if (late_q != '0) begin
       for (int p = 0; p < PtrPorts; p++) begin
         if (late_q[p]) begin
-          ptr_q[p] <= upd_e2_all_i[late_slot_q[p]].data;
+          ptr_q[p] <= e2_data(late_slot_q[p]);
         end
       end
     end
@@ -102,7 +114,7 @@ module nd_lsu_gen_ops
   // the first E1 cycle, so the post-increment chain needs no stall.
   always_comb begin
     for (int p = 0; p < PtrPorts; p++) begin
-      operand_o[p] = late_q[p] ? upd_e2_all_i[late_slot_q[p]].data : ptr_q[p];
+      operand_o[p] = late_q[p] ? e2_data(late_slot_q[p]) : ptr_q[p];
     end
   end
 
