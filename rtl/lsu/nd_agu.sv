@@ -30,7 +30,7 @@ module nd_agu
   // CIRCULAR WRAP
   always_comb begin
     wrapped = sum;
-    if (circ_i && len_i != '0) begin
+    if (circ_i && len_i != '0 && (amode_i == AmPostImm || amode_i == AmPostMod)) begin
       if (sum >= buffer_end) begin
         wrapped = sum_less_len;
       end else if (sum < base_i) begin
