@@ -13,7 +13,7 @@ UNIT_TESTS := $(UNIT_DIRS) $(patsubst tb_%.f,%,$(notdir $(wildcard dv/unit/*/tb_
 
 .PHONY: tools-check all ci lint lint-verilator lint-slang lint-verilator-shipped lint-verilator-proof \
   lint-slang-shipped lint-slang-proof lint-format elab test unit unit-fetch-seeds model-test top-tests top-random random-sweep verilator-tests \
-  verilator-build kernels vkernels mutants mutant-equiv mutants-ci clean model-build
+  verilator-build kernels vkernels mutants mutants-ci clean model-build
 all: lint elab test
 
 # CI: the six targets. Make starts prerequisites in the order given, so the
@@ -582,14 +582,6 @@ mutants: $(addprefix mutant-,$(MUTANT_IDS))
 
 mutant-%:
 	python3 dv/scripts/mutants.py run $*
-
-# the equivalence proof of the one survivor that no test can catch
-mutant-equiv:
-	mkdir -p $(BUILD)/mutants/m17-equiv $(BUILD)/mutants/eqy
-	python3 dv/scripts/mutants.py apply 17 $(BUILD)/mutants/m17-equiv/nd_lsu.sv
-	sed 's#@ROOT@#$(ROOT)#g; s#@BUILD@#$(BUILD)#g' dv/mutants/m17.eqy > $(BUILD)/mutants/eqy/m17.eqy
-	rm -rf $(BUILD)/mutants/eqy/m17
-	eqy -f $(BUILD)/mutants/eqy/m17.eqy -d $(BUILD)/mutants/eqy/m17
 
 mutants-ci: $(addprefix mutant-,$(MUTANT_CI_IDS))
 

@@ -351,14 +351,9 @@ machine shared with other work. An empty cell means that none is stated.
      - no
      -
    * - make mutants, make mutant-ID
-     - every row of dv/mutants/mutants.tsv (54) on a copy of the tree
-       against the test it names. The survivor of row 17 counts only if
-       make mutant-equiv passes again.
+     - every row of dv/mutants/mutants.tsv (53) on a copy of the tree
+       against the test it names
      - yes
-     -
-   * - make mutant-equiv
-     - the equivalence proof (eqy) of mutant row 17 against the RTL
-     - yes, through row 17
      -
    * - make mutants-ci
      - the rows of the units in MUTANT_UNITS, today all eleven
@@ -2930,12 +2925,18 @@ In the first run, 25 rows were caught and five survived:
 - Row 15 keeps the scrubber busy on a stale correction request. The DTCM
   testbench now checks that an idle walk corrects a single-bit error in
   every bank within one pass.
-- Row 17 inverts the parity of a sink signal that exists only to mark unused
-  fields. make mutant-equiv proves the mutated nd_lsu equivalent to the RTL
-  (eqy, SAT strategy, depth 5).
+- Row 17 inverted the parity of a sink signal that exists only to mark
+  unused fields, and an equivalence proof (eqy, SAT strategy, depth 5)
+  showed the mutated nd_lsu equal to the RTL. The row has since left the
+  table (below).
 
 Later changes to the table:
 
+- Row 17 left the table, with its equivalence proof (make mutant-equiv),
+  because the third load-store slot rewrote the line it mutated. Rows 4,
+  7, 52 and 55 name lines whose text now also occurs elsewhere in their
+  file, so their line numbers were brought up to date, and so were the
+  others that had moved.
 - Row 1 left the table because the fetch timing fixes rewrote its line.
   Row 31 was drawn for fetch in its place.
 - The FMA (rows 32 to 36), the interrupt controller (rows 37 to 41), the

@@ -47,7 +47,6 @@ FILE_TESTS = {
 
 # survivors proved equivalent to the RTL, with the make target that reruns the proof
 EQUIVALENT = {
-    "17": "mutant-equiv",
 }
 
 # fixed operator list: (name, pattern, replacement)
