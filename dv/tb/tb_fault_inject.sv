@@ -640,17 +640,21 @@ module tb_fault_inject
   // GENERATOR RESULTS
   // A flip inverts MASK in the whole result, so a mask above bit 31 breaks
   // the updated pointer and leaves the address alone. The match needs a live
-  // bundle in E1, because a bubble there can leave the syllable that has
-  // just left, with its pointer already forwarded, and show the address of
-  // its next run a cycle early.
+  // bundle in E1 with an LD or ST on the slot of the access. A generator
+  // keeps its last result under a bubble and under a bundle without that
+  // syllable, so the address of a discarded or finished pass can show there.
   for (genvar lslot = 0; lslot < NumLslots; lslot++) begin : g_lslot
+    localparam int unsigned Checked = (lslot + NumLslots - 1) % NumLslots;  // access of the CHK
+
     begin : g_agu
       `TB_INJECT_NET(AguBase + 2 * lslot, tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.u_agu.result,
-                     AguW, AguMatch, tb_top.u_dut.lsu_bus.v_e1)
+                     AguW, AguMatch,
+                     tb_top.u_dut.lsu_bus.v_e1 && tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.e1_mem)
     end
     begin : g_chk
       `TB_INJECT_NET(AguBase + 2 * lslot + 1, tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.u_chk.result,
-                     AguW, AguMatch, tb_top.u_dut.lsu_bus.v_e1)
+                     AguW, AguMatch,
+                     tb_top.u_dut.lsu_bus.v_e1 && tb_top.u_dut.u_mem.g_lslot[Checked].u_lsu.e1_mem)
     end
   end
 

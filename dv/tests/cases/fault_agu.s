@@ -13,6 +13,15 @@
   B: csrw votecfg, r1
   B: csrw leakperiod, r0
 
+; DRAIN
+; Each CSRW restarts fetch at C and discards the four bundles behind it, so
+; four bundles without a load-store syllable keep load_l0 out of E1 until
+; then. A flip on a discarded pass reaches no compare at C.
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+
 ; LOADS AND STORES ON THE THREE SLOTS
 load_l0:
   L0: ld.w r10, p1, 0x18
