@@ -9,10 +9,11 @@
 ; four compares, and the leak is off.
   L0: pseti p1, DATA | L1: pseti p2, DATA + 0x48 | L2: pseti p3, DATA + 0x90
   L0: pseti p4, OUT | L1: pseti p5, OUT + 0x48 | L2: pseti p6, OUT + 0x90
-  L0: pseti m7, VOTECFG_RUN4 | L1: pseti m6, 1
-  L0: pget r1, m7 | L1: pget r2, m6
+  L0: pseti m7, VOTECFG_RUN4 | L1: pseti m6, 1 | L2: pseti m5, handler
+  L0: pget r1, m7 | L1: pget r2, m6 | L2: pget r63, m5
   B: csrw votecfg, r1
   B: csrw leakperiod, r0
+  B: csrw tvec, r63
 
 ; PASSES
   B: loop0 pass_end, 24
@@ -76,6 +77,17 @@ span_end:
   L0: pseti p7, OUT + 0x400
   L0: st.d r32, p7, 0 | L1: st.d r34, p7, 8 | L2: st.d r36, p7, 16
   L0: st.d r38, p7, 24 | L1: st.d r40, p7, 32 | L2: st.d r42, p7, 40
+  B: halt
+
+; HANDLER
+; A trap stops the program with its cause, code and EPC in registers.
+.align 32
+handler:
+  B: csrr r60, cause
+  B: csrr r61, mcause
+  B: csrr r62, epc
+  B: csrr r63, tval
+  B: csrr r59, faultvec
   B: halt
 
 .org DATA
