@@ -438,10 +438,10 @@ module tb_debug
   // the core before the first bundle or trap entry at C from the cycle after
   // its setup cycle. Only a voted bundle k that reached C before that cycle,
   // or a bundle whose external access had started, may go first. After k the
-  // halt must come at the next boundary. k reached C seven cycles before the
-  // first fault_event_o of its vote, and an access starts two cycles before
-  // ARVALID or AWVALID rises.
-  localparam int unsigned VoteEventCycle = 7;
+  // halt must come at the next boundary. After a generator vote k does not
+  // commit, and the halt comes at the boundary before the replayed k. k
+  // reached C in the cycle before the vote sequencer left idle, and an access
+  // starts two cycles before ARVALID or AWVALID rises.
   localparam int unsigned BusStartCycles = 2;
 
   bit halt_checks = 1'b0;
@@ -460,8 +460,8 @@ module tb_debug
   int unsigned halts_over_irq = 0;
   bit halt_offsets[int unsigned];  // cycles from k at C to the setup cycle
   int unsigned vote_at_c = 0;  // cycle in which the last voted bundle reached C
-  bit vote_pulse_seen = 1'b0;
-  int unsigned vote_shortest = '1;  // k at C to its commit
+  bit vote_issue_q = 1'b0;
+  int unsigned vote_shortest = '1;  // k at C to its commit, or to the replayed k's
 
   always @(posedge clk_i) begin
     ground_cycle++;
@@ -492,6 +492,7 @@ module tb_debug
     trace_t trace;
     bit voted;
     int unsigned at_c;
+    bit vote_issue;
     trace = tb_top.u_dut.u_core.trace;
     at_c  = ground_cycle - 1;
     if (tb_top.fault_event_o) ground_vote_seen = 1'b1;
@@ -530,14 +531,17 @@ module tb_debug
       ground_seen[PhaseHalt]++;
       ground_pending = 1'b0;
     end
-    if (tb_top.fault_event_o && !vote_pulse_seen) begin
-      vote_pulse_seen = 1'b1;
-      vote_at_c = ground_cycle - VoteEventCycle;
-    end
+    vote_issue = tb_top.u_dut.u_core.u_commit.u_vote.u_seq.state_o == nd_vote_pkg::VsIssue;
+    if (vote_issue && !vote_issue_q) vote_at_c = at_c;
+    vote_issue_q = vote_issue;
+    // A halt during a generator vote never meets a commit of k, so the vote
+    // is timed by the commits of replayed bundles.
+    if (trace.valid && voted && tb_top.u_dut.u_core.u_commit.u_vote.u_seq.gen_o &&
+        at_c - vote_at_c < vote_shortest)
+      vote_shortest = at_c - vote_at_c;
     if (halt_checks && tb_top.rst_ni) check_halt(trace, voted, at_c);
     if (trace.valid || trace.trap || trace.debug) begin
       ground_vote_seen = 1'b0;
-      vote_pulse_seen = 1'b0;
       bus_rise_seen = 1'b0;
     end
   end
@@ -555,6 +559,10 @@ module tb_debug
                       at_c - halt_first_commit,
                       "that went first"
                       ));
+      if (voted && vote_at_c < halt_from) begin
+        halts_in_vote++;
+        halt_offsets[halt_from-1-vote_at_c] = 1'b1;
+      end
       halt_pending = 1'b0;
     end else if ((trace.valid || trace.trap) && at_c >= halt_from) begin
       if (voted && vote_at_c < halt_from) begin
@@ -604,7 +612,9 @@ module tb_debug
 
   function automatic void halt_summary();
     string missing = "";
-    if (halt_every_cycle)
+    tb_pkg::check(!halt_every_cycle || vote_shortest != '1,
+                  "debug: no voted bundle committed, so the vote cycles are unknown");
+    if (halt_every_cycle && vote_shortest != '1)
       for (int unsigned offset = 0; offset < vote_shortest; offset++)
       if (!halt_offsets.exists(offset)) missing = {missing, $sformatf(" %0d", offset)};
     $display("debug: DCTRL.HALT writes %0d while running, %0d in a vote, %0d halts %s",
