@@ -8,7 +8,8 @@
 ; mark, so every pass votes again. Source 2 is raised one cycle later in
 ; each pass, and the debug scripts write their request one cycle later in
 ; each pass, so over the passes a request arrives in every cycle of the
-; vote. The setup and the handler keep off L2.
+; vote. The setup and the handler keep off L2. The leak is off, so that
+; bucket reads do not depend on when the halts fall.
   L0: pseti p7, ACK | L1: pseti p6, OUT | L2: pseti p5, OUT + 0x200
   L0: pseti m7, 0x500 | L1: pseti m6, 0x4
   L0: pget r40, m7 | L1: pget r41, m6
@@ -18,6 +19,7 @@
   B: csrw IRQPRIO0, r40
   B: csrw IRQEN0, r41
   B: csrw status, r42
+  B: csrw leakperiod, r0
 { A2: add r20, r0, 0x102 o2>A3 | A3: add r20, r0, 0x102 d2>A2 }
 { A2: add r21, r0, 0x10000 o3>A3 | A3: add r21, r0, 0x10000 d3>A2 }
 
