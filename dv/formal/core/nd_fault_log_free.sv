@@ -29,7 +29,9 @@ module nd_fault_log
   // The hit still follows the CSR map, so other CSRs read their own data.
   assign hit_o = addr_i == CsrFlogStat || addr_i == CsrFlogSel
       || (32'(addr_i) >= 32'(CsrFlogWord0) && 32'(addr_i) < 32'(CsrFlogWord0) + FlogWords)
-      || (32'(addr_i) >= 32'(CsrFaultCount0) && 32'(addr_i) < 32'(CsrFaultCount0) + 16);
+      || (32'(addr_i) >= 32'(CsrFlogWord8) && 32'(addr_i) < 32'(CsrFlogWord8) + FlogPtrWords)
+      || (32'(addr_i) >= 32'(CsrFaultCount0) && 32'(addr_i) < 32'(CsrFaultCount0) + 16)
+      || (32'(addr_i) >= 32'(CsrGenCount0) && 32'(addr_i) < 32'(CsrGenCount0) + NumGens);
   assign rdata_o = free_rdata;
   assign peek_rdata_o = '0;
   assign event_o = free_event;

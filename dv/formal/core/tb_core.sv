@@ -22,7 +22,7 @@ module tb_core
     input logic                                      start,
     input logic                                      ground_req,
     input logic                                      ground_set,
-    input logic   [                   3:0]           ground_op
+    input logic   [         GroundOpW-1:0]           ground_op
 );
 
   // RESET
@@ -118,13 +118,35 @@ module tb_core
     end
   end
 
+  // The bundle at C is dropped at the rewind after a generator vote, so the
+  // answer is kept only while C still holds a bundle.
   always_comb begin
     for (int unsigned l = 0; l < NumLslots; l++) begin
       assume (!lsu_gen_c[l].valid || (dut.c_valid_q && dut.c_q.lop[l].valid));
       assume (lsu_gen_c[l].diff == (lsu_gen_c[l].agu_value != lsu_gen_c[l].chk_value));
-      assume (!gen_held_q || lsu_gen_c[l] == gen_q[l]);
+      assume (!gen_held_q || !dut.c_valid_q || lsu_gen_c[l] == gen_q[l]);
     end
   end
+
+`ifndef ND_CHECK_BYPASS
+  // The bypass harness binds the same rules from tb_bypass_gen.
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned l = 0; l < NumLslots; l++) begin
+        // Only LD and ST have a generated address, and both generators
+        // compare it for every such syllable at C.
+        assume (lsu_gen_c[l].valid == (dut.c_valid_q && dut.c_q.lop[l].valid
+            && (dut.c_q.lop[l].opcode == OpLd || dut.c_q.lop[l].opcode == OpSt)));
+
+        // The LSU reports the marks that decode set from the fault vector.
+        if (lsu_gen_c[l].valid) begin
+          assume (lsu_gen_c[l].agu_err == dut.c_q.lop[l].agu_err);
+          assume (lsu_gen_c[l].chk_err == dut.c_q.lop[l].chk_err);
+        end
+      end
+    end
+  end
+`endif
 
   assign lsu.c_gen = lsu_gen_c;
   assign lsu.third_valid = third_q[1];
