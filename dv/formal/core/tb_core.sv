@@ -353,6 +353,39 @@ module tb_core
     end
   end
 
+  // BRANCH OPERAND OF A REWOUND BUNDLE
+  // After a generator vote k issues again while every older bundle has
+  // committed, so its B slot reads the register it read at its first E1
+  // and resolves the same way. The free operand would let it turn the
+  // other way while fetch already follows its first resolution.
+  logic [Xlen-1:0] first_bsrc_q  [ReplayEntries];
+  logic            rewound_q;
+  logic [PtrW-1:0] rewound_pos_q;
+  logic            rewound_e1;
+
+  assign rewound_e1 = rewound_q && dut.e1_valid_q && e1_mark_q.pos == rewound_pos_q;
+
+  always_ff @(posedge clk_i) begin
+    if (dut.e1_valid_q && !dut.hold_e1 && !rewound_e1) begin
+      first_bsrc_q[e1_mark_q.pos[ReplayIdxW-1:0]] <= dut.e1_bsrc;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rewound_q <= 1'b0;
+    end else if (dut.vote_bus.rewind_k) begin
+      rewound_q     <= 1'b1;
+      rewound_pos_q <= head;
+    end else if (rewound_e1 && !dut.hold_e1) begin
+      rewound_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    assume (!rewound_e1 || dut.hold_e1 || dut.e1_bsrc == first_bsrc_q[rewound_pos_q[ReplayIdxW-1:0]]);
+  end
+
   // EVERY BUNDLE IN ONE PLACE
   // The bundles in R to C, oldest first, issued from the replay positions
   // from the head up to the read pointer, and the entries after it wait for
@@ -418,9 +451,23 @@ module tb_core
     end
   end
 
+  // a generator vote and the commit of its bundle from the replay
+  logic           gen_voted_q;
+  logic [PcW-1:0] gen_pc_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      gen_voted_q <= 1'b0;
+    end else if (dut.vote_bus.rewind_k) begin
+      gen_voted_q <= 1'b1;
+      gen_pc_q    <= c_pc;
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       c_vote_replay : cover (replayed_q && c_commit && expect_valid_q);
+      c_gen_replay : cover (gen_voted_q && c_commit && c_pc == gen_pc_q);
     end
   end
 
