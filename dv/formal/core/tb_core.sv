@@ -22,7 +22,7 @@ module tb_core
     input logic                                      start,
     input logic                                      ground_req,
     input logic                                      ground_set,
-    input logic   [                   3:0]           ground_op
+    input logic   [         GroundOpW-1:0]           ground_op
 );
 
   // RESET
@@ -118,13 +118,35 @@ module tb_core
     end
   end
 
+  // The bundle at C is dropped at the rewind after a generator vote, so the
+  // answer is kept only while C still holds a bundle.
   always_comb begin
     for (int unsigned l = 0; l < NumLslots; l++) begin
       assume (!lsu_gen_c[l].valid || (dut.c_valid_q && dut.c_q.lop[l].valid));
       assume (lsu_gen_c[l].diff == (lsu_gen_c[l].agu_value != lsu_gen_c[l].chk_value));
-      assume (!gen_held_q || lsu_gen_c[l] == gen_q[l]);
+      assume (!gen_held_q || !dut.c_valid_q || lsu_gen_c[l] == gen_q[l]);
     end
   end
+
+`ifndef ND_CHECK_BYPASS
+  // The bypass harness binds the same rules from tb_bypass_gen.
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned l = 0; l < NumLslots; l++) begin
+        // Only LD and ST have a generated address, and both generators
+        // compare it for every such syllable at C.
+        assume (lsu_gen_c[l].valid == (dut.c_valid_q && dut.c_q.lop[l].valid
+            && (dut.c_q.lop[l].opcode == OpLd || dut.c_q.lop[l].opcode == OpSt)));
+
+        // The LSU reports the marks that decode set from the fault vector.
+        if (lsu_gen_c[l].valid) begin
+          assume (lsu_gen_c[l].agu_err == dut.c_q.lop[l].agu_err);
+          assume (lsu_gen_c[l].chk_err == dut.c_q.lop[l].chk_err);
+        end
+      end
+    end
+  end
+`endif
 
   assign lsu.c_gen = lsu_gen_c;
   assign lsu.third_valid = third_q[1];
@@ -331,6 +353,39 @@ module tb_core
     end
   end
 
+  // BRANCH OPERAND OF A REWOUND BUNDLE
+  // After a generator vote k issues again while every older bundle has
+  // committed, so its B slot reads the register it read at its first E1
+  // and resolves the same way. The free operand would let it turn the
+  // other way while fetch already follows its first resolution.
+  logic [Xlen-1:0] first_bsrc_q  [ReplayEntries];
+  logic            rewound_q;
+  logic [PtrW-1:0] rewound_pos_q;
+  logic            rewound_e1;
+
+  assign rewound_e1 = rewound_q && dut.e1_valid_q && e1_mark_q.pos == rewound_pos_q;
+
+  always_ff @(posedge clk_i) begin
+    if (dut.e1_valid_q && !dut.hold_e1 && !rewound_e1) begin
+      first_bsrc_q[e1_mark_q.pos[ReplayIdxW-1:0]] <= dut.e1_bsrc;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rewound_q <= 1'b0;
+    end else if (dut.vote_bus.rewind_k) begin
+      rewound_q     <= 1'b1;
+      rewound_pos_q <= head;
+    end else if (rewound_e1 && !dut.hold_e1) begin
+      rewound_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    assume (!rewound_e1 || dut.hold_e1 || dut.e1_bsrc == first_bsrc_q[rewound_pos_q[ReplayIdxW-1:0]]);
+  end
+
   // EVERY BUNDLE IN ONE PLACE
   // The bundles in R to C, oldest first, issued from the replay positions
   // from the head up to the read pointer, and the entries after it wait for
@@ -396,9 +451,23 @@ module tb_core
     end
   end
 
+  // a generator vote and the commit of its bundle from the replay
+  logic           gen_voted_q;
+  logic [PcW-1:0] gen_pc_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      gen_voted_q <= 1'b0;
+    end else if (dut.vote_bus.rewind_k) begin
+      gen_voted_q <= 1'b1;
+      gen_pc_q    <= c_pc;
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       c_vote_replay : cover (replayed_q && c_commit && expect_valid_q);
+      c_gen_replay : cover (gen_voted_q && c_commit && c_pc == gen_pc_q);
     end
   end
 
