@@ -1673,8 +1673,11 @@ or after the cycle that follows its setup cycle. Two kinds of bundle may
 commit first. A voted bundle k that reached C before that cycle is voted
 and commits, and the halt must come at the next boundary, or before the
 first handler bundle when the vote ends in a machine check. k reached C
-seven cycles before the first fault_event_o of its vote (:doc:`pairs`,
-Voting and recovery). A bundle whose external access had started by the
+in the cycle before the vote sequencer leaves idle (:doc:`pairs`, Voting
+and recovery). After a generator vote k does not commit from that attempt,
+so the halt comes at the boundary before the replayed k. It counts as a
+halt in the vote, and the vote is timed to the commit of the replayed k.
+A bundle whose external access had started by the
 setup cycle commits first as well, and nothing else may commit before the
 halt. An access starts two cycles before ARVALID or AWVALID rises
 (:doc:`traps`, Boundary). A write whose setup cycle lies between k at C and its commit counts
