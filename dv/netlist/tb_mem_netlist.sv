@@ -243,7 +243,7 @@ module tb_mem_netlist;
       b.op[s] = op[s];
       b.wdata[s] = wdata[s];
       if (op[s].opcode == OpLd || op[s].opcode == OpSt)
-        b.right[s] = {slot_base(s), slot_base(s) + 32'(signed'(op[s].offset))};
+        b.right[s] = {2{slot_base(s) + 32'(signed'(op[s].offset))}};
     end
     prog_q.push_back(b);
   endfunction
@@ -320,7 +320,8 @@ module tb_mem_netlist;
               ));
       end
       if (b.op[s].opcode == OpSt) begin
-        check(lsu.w_store[s].valid === 1'b1 && lsu.w_store[s].addr === b.right[s][31:0], $sformatf(
+        check(lsu.w_store[s].valid === 1'b1 && lsu.w_store[s].addr === {b.right[s][31:3], 3'b000},
+              $sformatf(
               "bundle %0d L%0d store: traced %b at %h, expected %h",
               b.id,
               s,

@@ -598,7 +598,7 @@ def pick_genflip(rng, image, ndrun):
                 candidates.append((slot, address, amode, pc))
             seen[slot].add(address)
         for write in fields[1:]:
-            match = re.fullmatch(r'([PMBL])(\d)=([0-9a-f]{8})', write)
+            match = re.fullmatch(r'([PMBL])(\d)=([0-9a-f]{8})(?:@L\d)?', write)
             if match:
                 pointers[(match.group(1), int(match.group(2)))] = int(match.group(3), 16)
     if not candidates:
