@@ -25,9 +25,10 @@ module tb_fault_inject
   //
   // flip inverts MASK for one cycle, the first in which the net equals
   // VALUE, and flip2 for two cycles. A generator net is matched on its
-  // address half only, and SKIP (decimal) lets that many matching cycles
-  // pass first, to reach a later cycle of a held E1. stuck holds VALUE from
-  // the start of the program.
+  // address half only, in E1 cycles of the bundle at PC (of any bundle with
+  // PC -) that give the generator an LD or ST, and SKIP (decimal) lets that
+  // many matching cycles pass first, to reach a later cycle of a held E1.
+  // stuck holds VALUE from the start of the program.
   //
   // On alu and shf the match also needs a syllable of that class leaving
   // E1 (e1_valid). A bundle held in E1, the data of one that a redirect
@@ -639,18 +640,32 @@ module tb_fault_inject
 
   // GENERATOR RESULTS
   // A flip inverts MASK in the whole result, so a mask above bit 31 breaks
-  // the updated pointer and leaves the address alone. The match needs a live
-  // bundle in E1, because a bubble there can leave the syllable that has
-  // just left, with its pointer already forwarded, and show the address of
-  // its next run a cycle early.
+  // the updated pointer and leaves the address alone.
+  //
+  // The match needs the generated access live in E1 and, when the model is
+  // told, the bundle at PC there. The operand registers load only for an LD
+  // or ST, so the net keeps the last access through the bundles after it,
+  // and an older access to the same address can match before the bundle at
+  // PC arrives. A bubble can also leave the syllable that has just left,
+  // with its pointer already forwarded, and show the address of its next
+  // run a cycle early.
+  function automatic bit at_pc(int i);
+    return !injects[i].tell_model || tb_top.u_dut.u_core.e1_bundle.pc == injects[i].pc;
+  endfunction
+
   for (genvar lslot = 0; lslot < NumLslots; lslot++) begin : g_lslot
+    localparam int unsigned Checked = (lslot + NumLslots - 1) % NumLslots;
+
     begin : g_agu
-      `TB_INJECT_NET(AguBase + 2 * lslot, tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.u_agu.result,
-                     AguW, AguMatch, tb_top.u_dut.lsu_bus.v_e1)
+      `TB_INJECT_NET(
+          AguBase + 2 * lslot, tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.u_agu.result, AguW, AguMatch,
+          tb_top.u_dut.lsu_bus.v_e1 && tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.e1_mem && at_pc(i))
     end
     begin : g_chk
-      `TB_INJECT_NET(AguBase + 2 * lslot + 1, tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.u_chk.result,
-                     AguW, AguMatch, tb_top.u_dut.lsu_bus.v_e1)
+      `TB_INJECT_NET(
+          AguBase + 2 * lslot + 1, tb_top.u_dut.u_mem.g_lslot[lslot].u_lsu.u_chk.result, AguW,
+          AguMatch,
+          tb_top.u_dut.lsu_bus.v_e1 && tb_top.u_dut.u_mem.g_lslot[Checked].u_lsu.e1_mem && at_pc(i))
     end
   end
 
