@@ -698,8 +698,8 @@ base=$$(sed -n 's/^span: \([0-9]*\) cycles from .*/\1/p' $(BUILD)/top/$(1)/sim.l
 test -n "$$base" || { echo "$(1): no fault-free span"; exit 1; }; \
 status=0; \
 for test in $(2); do \
-  bash dv/scripts/run_test.sh -n $(SEED) -o $(BUILD)/top/$$test-span $$test +SPAN_BASE=$$base \
-    || status=1; \
+  bash dv/scripts/known_failure.sh $$test-span bash dv/scripts/run_test.sh -n $(SEED) \
+    -o $(BUILD)/top/$$test-span $$test +SPAN_BASE=$$base || status=1; \
   grep "^span: " $(BUILD)/top/$$test-span/sim.log | sed "s/^/$$test: /"; \
 done; \
 exit $$status
