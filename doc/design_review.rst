@@ -346,8 +346,7 @@ written by one reviewer who had the requirements and the whole plan. Each
 case below held for the plan as reviewed, which was then changed as the
 fix column says. The design replaces the in-slot copy pair with its retry
 and machine check, which the first two reviews dealt with, and the keep
-attributes now sit on the cross-slot generators. Tests in the last column
-that the test plan lists as not yet written are named as they will be.
+attributes now sit on the cross-slot generators.
 
 .. list-table::
    :header-rows: 1
@@ -441,7 +440,7 @@ that the test plan lists as not yet written are named as they will be.
      - top-gen_delay-two, top-gen_delay-three (no eligible third),
        top-gen_vote-ground (the AGU of the remaining slot retired, the
        third from the checker in L0), top-gen_delay-three_stuck (machine
-       check 7, not yet written)
+       check 7)
 
 Closure review
 --------------

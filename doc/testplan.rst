@@ -2564,8 +2564,8 @@ They run under both simulators with the expected values from the model.
 tb_fault_inject.sv forces a flip, a stuck value or a held bit on the
 result net of one generator (u_agu.result or u_chk.result of a slot), and
 the vote tests check fault_event_o against the model's records as the
-arithmetic ones do. No result of these tests is recorded here yet. Tests
-marked not yet written are named as they will be.
+arithmetic ones do. Two of them are known failures of the testbench
+(dv/tests/cases/known_failures.txt), listed in the README.
 
 .. list-table::
    :header-rows: 1
@@ -2694,27 +2694,31 @@ marked not yet written are named as they will be.
      - Three mismatching accesses with no eligible third and a fault that
        stays, so the replayed k takes machine check 7.
      - 22
-     - not yet written
+     - written
    * - gen_delay-nomaj
      - A generator vote with no majority (machine check 11), with an
-       interrupt and a halt request waiting.
+       interrupt request waiting. The variant with a halt request waiting
+       is not written.
      -
-     - not yet written
+     - written
    * - gen_vote-both_marked
      - Both generators of one access marked by FAULTVEC: machine check 2
-       at the first LD or ST of that access, with and without a mismatch.
+       at the first LD or ST of that access, without a mismatch and with
+       one (gen_vote-both_marked_diff).
      -
-     - not yet written
+     - written
    * - gen_modes-ground
      - GROUND written in every cycle of a generator vote, and GROUND naming
        the generator that the vote marks, with a code of 22 (pslverr).
      - 20
-     - not yet written
+     - written, known failure: the testbench's landing check counts every
+       commit after a fault_event_o pulse as voted, which holds for
+       arithmetic votes only
    * - gen_modes-break
      - A breakpoint on a bundle with a generator mismatch: the core halts
        before it and nothing is voted, then the vote after resume.
      -
-     - not yet written
+     - written
 
 The unit testbenches of the changed units were extended beside these:
 unit-dtcm and unit-banks (three load requesters, shared rows and the turn
