@@ -185,7 +185,8 @@ machine shared with other work. An empty cell means that none is stated.
        for -marked any commit away from its fault-free cycle. Then the
        span of gen_vote-stuck_agu0 to -stuck_chk2 against gen_vote, and of
        fault_agu-stuck_l0 to -stuck_l2 against fault_agu, each in the
-       fault-free count.
+       fault-free count. The three fault_agu spans are known failures
+       (the second vote falls inside the span) and do not fail the target.
      - yes
      -
    * - make vote-marked
@@ -2607,7 +2608,9 @@ arithmetic ones do. Two of them are known failures of the testbench
    * - fault_agu-stuck_l0 to -stuck_l2
      - The AGU of each slot stuck: voted and marked, cleared in an
        agreeing section, voted again and permanent, then the span in the
-       fault-free count (make vote-delay-stuck).
+       fault-free count (make vote-delay-stuck). The runs pass against the
+       model, but the second vote falls inside the span, which takes 23
+       cycles against 10, so the span runs are known failures.
      -
      - changed
    * - gen_vote-flip_agu0 to -flip_agu2, -flip_chk0 to -flip_chk2
