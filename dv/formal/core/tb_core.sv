@@ -353,38 +353,39 @@ module tb_core
     end
   end
 
-  // BRANCH OPERAND OF A REWOUND BUNDLE
-  // After a generator vote k issues again while every older bundle has
-  // committed, so its B slot reads the register it read at its first E1
-  // and resolves the same way. The free operand would let it turn the
-  // other way while fetch already follows its first resolution.
-  logic [Xlen-1:0] first_bsrc_q  [ReplayEntries];
-  logic            rewound_q;
-  logic [PtrW-1:0] rewound_pos_q;
-  logic            rewound_e1;
+  // BRANCH OPERAND OF A BUNDLE ISSUED AGAIN
+  // The interlock holds a branch until the producers of its operand have
+  // committed, so a bundle whose first pass left E1 read a committed register
+  // that nothing changes before it issues again from the replay buffer, after
+  // a generator vote or behind an arithmetic one. It reads the operand it read
+  // then and resolves the same way. The free operand would let it turn the
+  // other way while fetch follows its first resolution.
+  logic [Xlen-1:0] first_bsrc_q[ReplayEntries];
+  logic [ReplayEntries-1:0] left_e1_q;  // the entry's first pass has left E1
+  logic [ReplayIdxW-1:0] e1_entry;
+  logic e1_again;
 
-  assign rewound_e1 = rewound_q && dut.e1_valid_q && e1_mark_q.pos == rewound_pos_q;
-
-  always_ff @(posedge clk_i) begin
-    if (dut.e1_valid_q && !dut.hold_e1 && !rewound_e1) begin
-      first_bsrc_q[e1_mark_q.pos[ReplayIdxW-1:0]] <= dut.e1_bsrc;
-    end
-  end
+  assign e1_entry = e1_mark_q.pos[ReplayIdxW-1:0];
+  assign e1_again = dut.e1_valid_q && left_e1_q[e1_entry];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      rewound_q <= 1'b0;
-    end else if (dut.vote_bus.rewind_k) begin
-      rewound_q     <= 1'b1;
-      rewound_pos_q <= head;
-    end else if (rewound_e1 && !dut.hold_e1) begin
-      rewound_q <= 1'b0;
+      left_e1_q <= '0;
+    end else begin
+      if (dut.e1_valid_q && !dut.hold_e1 && !e1_again) begin
+        left_e1_q[e1_entry]    <= 1'b1;
+        first_bsrc_q[e1_entry] <= dut.e1_bsrc;
+      end
+      if (first_issue) left_e1_q[tail[ReplayIdxW-1:0]] <= 1'b0;
     end
   end
 
+`ifndef ND_CHECK_BYPASS
+  // The bypass tasks read the operand from the real register file.
   always_comb begin
-    assume (!rewound_e1 || dut.hold_e1 || dut.e1_bsrc == first_bsrc_q[rewound_pos_q[ReplayIdxW-1:0]]);
+    assume (!e1_again || dut.hold_e1 || dut.e1_bsrc == first_bsrc_q[e1_entry]);
   end
+`endif
 
   // EVERY BUNDLE IN ONE PLACE
   // The bundles in R to C, oldest first, issued from the replay positions
