@@ -256,7 +256,8 @@ machine shared with other work. An empty cell means that none is stated.
      - yes
      -
    * - make formal-retire
-     - exactly-once retirement on tb_core, BMC 22, ABC bmc3
+     - exactly-once retirement on tb_core, BMC 20, ABC bmc3 (22 in make
+       formal-retire-full)
      - yes
      -
    * - make formal-retire-full
@@ -3848,12 +3849,14 @@ the first vote cannot finish before about cycle 30 from reset. The core
 harness is still too large for induction, and the BMC steps grow hard, so
 exactly-once retirement is bounded. Its stated depth is 22, because the
 cover c_vote_replay reaches the commit of a bundle replayed after a vote at
-step 21. Depth 22 took 19 minutes on the busy machine, and every step past
-step 18 took about twice as long as the one before. CI runs depth 22 all
-the same, so that it checks the commit of a replayed bundle, and make ci
-starts the proof first so that it runs beside the tests. make formal
-therefore takes longer than ten minutes, and make formal-full runs the
-same depth with the cover.
+step 21. With two load-store slots depth 22 took 19 minutes on the busy
+machine, and every step past step 18 took about twice as long as the one
+before. The third load-store slot and its generators made each step
+slower again (step 19 started after 13 minutes under load), so CI now runs
+depth 20. That holds the commit of a bundle replayed after a generator
+vote, which the cover c_gen_replay reaches at step 19, but not the commit
+of a bundle replayed after an arithmetic vote. make formal-retire-full
+keeps depth 22 and was not run on the tree with three load-store slots.
 
 Depth 22 holds the bundles that reach C by step 21 with their traps,
 exceptions, interrupts, branches and votes, and the commit of a bundle

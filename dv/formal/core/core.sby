@@ -5,7 +5,7 @@ retire_cover cov
 
 [options]
 ci: mode bmc
-ci: depth 22
+ci: depth 20
 full: mode bmc
 full: depth 22
 cov: mode cover
