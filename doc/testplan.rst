@@ -545,8 +545,9 @@ Not run for the release, or not to its target:
   run to its end. A run stopped at step 10 reached every cover but a
   marked split duplicate followed to W (Check after W), and that case
   rests on simulation.
-- Exactly-once retirement is bounded at depth 22. The core harness is too
-  large for induction.
+- Exactly-once retirement is bounded at depth 22 (depth 20 in CI since
+  the third load-store slot). The core harness is too large for
+  induction.
 - A layout of the whole design. make pnr lays out 24 units, nd_operands
   with 8 of its 64 registers. With a timing mode for each corner, every
   unit meets setup and hold at WC and at BC (:doc:`synthesis`, Layout
