@@ -2731,8 +2731,28 @@ order, three stores a bundle), unit-core (L2, store order over three
 slots, generator marks in D and illegal L2 bundles), the commit-unit
 testbench (generator votes), unit-debug and unit-header (the new
 registers and codes), and make agu-rtl (a flip and a stuck-at on each of
-the six generators of nd_mem, voted on a third and replayed). Their
-results are not recorded here either.
+the six generators of nd_mem, voted on a third and replayed).
+
+Runs on the integration commits, seed 1, before this tree was merged:
+
+- The project simulator ran every top-level test, kernel and random
+  program of the lists except the last few hundred in name order, and
+  then every test named above. Verilator ran the tests named above
+  from the generator, three-slot and changed AGU sets. Every one passed
+  except the two known failures.
+- make unit-dtcm, unit-banks, unit-core, unit-core_regfile, unit-commit,
+  unit-vote, unit-debug, unit-debug_proof and unit-header passed, and so
+  did make agu-rtl, vote-delay, vote-delay-long, vote-marked (with
+  vote-marked-gen), model-test and the voting random seeds with generator
+  faults.
+- make formal-tcm, formal-commit, formal-bypass and formal-miter passed,
+  and make formal-retire passed at its CI depth of 20 in 24 minutes
+  under load (steps 0 to 19). make mutants caught all 53 rows.
+- A clean .ci/run in a fresh clone with an empty HOME was started on the
+  last integration commit but one, whose retirement harness still lacked
+  the branch-operand rule. It failed make formal-retire at step 21 as
+  expected and had passed everything else that had finished when the
+  tree was merged. Its end was not awaited.
 
 Register header
 ---------------
