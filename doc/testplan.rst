@@ -2735,11 +2735,10 @@ the six generators of nd_mem, voted on a third and replayed).
 
 Runs on the integration commits, seed 1, before this tree was merged:
 
-- The project simulator ran every top-level test, kernel and random
-  program of the lists except the last few hundred in name order, and
-  then every test named above. Verilator ran the tests named above
-  from the generator, three-slot and changed AGU sets. Every one passed
-  except the two known failures.
+- The project simulator ran the first 262 top-level tests in name order
+  and every test named above, and its share of the lists in the clean
+  CI run below. Verilator ran every test named above. Every one passed
+  except the known failures.
 - make unit-dtcm, unit-banks, unit-core, unit-core_regfile, unit-commit,
   unit-vote, unit-debug, unit-debug_proof and unit-header passed, and so
   did make agu-rtl, vote-delay, vote-delay-long, vote-marked (with
