@@ -2745,8 +2745,10 @@ Runs on the integration commits, seed 1, before this tree was merged:
   vote-marked-gen), model-test and the voting random seeds with generator
   faults.
 - make formal-tcm, formal-commit, formal-bypass and formal-miter passed,
-  and make formal-retire passed at its CI depth of 20 in 24 minutes
-  under load (steps 0 to 19). make mutants caught all 53 rows.
+  and the retirement proof with the branch-operand rule found no
+  counterexample in steps 0 to 19, its new CI depth of 20, in 24 minutes
+  under load (a run at depth 22, stopped in step 20). make mutants caught
+  all 53 rows.
 - A clean .ci/run in a fresh clone with an empty HOME was started on the
   last integration commit but one, whose retirement harness still lacked
   the branch-operand rule. It failed make formal-retire at step 21 as
