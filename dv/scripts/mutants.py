@@ -28,6 +28,7 @@ UNITS = {
     "mpu": ("rtl/mpu.f", "unit-mpu"),
     "vote": ("rtl/vote.f", "unit-vote"),
     "debug": ("rtl/debug.f", "unit-debug"),
+    "pkg": ("rtl/pkg.f", "unit-core"),
 }
 
 # units that share a file list with another unit take only the files whose
@@ -43,6 +44,7 @@ FILE_TESTS = {
     "rtl/vote/nd_vote_seq.sv": "unit-commit",
     "rtl/vote/nd_vote.sv": "unit-commit",
     "rtl/vote/nd_ophold.sv": "unit-core",
+    "rtl/vote/nd_fault_read.sv": "unit-commit",
 }
 
 # survivors proved equivalent to the RTL, with the make target that reruns the proof
@@ -71,6 +73,9 @@ CONTROL_WORDS = re.compile(
     r"\b(if|case|unique|priority)\b|"
     r"(valid|ready|stall|hold|flush|kill|req|gnt|grant|state|commit|trap|"
     r"redirect|busy|full|empty|sel|go|ack|en|live|pending|drain|retry)\w*\s*(<=|=)")
+# macros of the shipped build; lines of other `ifdef branches are not drawn
+SHIPPED_DEFINES = set()
+DIRECTIVE = re.compile(r"^\s*`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)")
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|localparam|"
                   r"parameter|typedef|logic|`|assert|cover|assume|\)|\(|\.|for\s*\()")
 INDEX = re.compile(r"\[[^\[\]]*\]")
@@ -96,20 +101,71 @@ def sources(unit):
     return files
 
 
-def candidates(units):
+def shipped_lines(lines):
+    """Flags of the lines that the shipped build compiles."""
+    stack = []
+    flags = []
+    for text in lines:
+        match = DIRECTIVE.match(text)
+        if match:
+            kind, name = match.groups()
+            if kind in ("ifdef", "ifndef"):
+                taken = (name in SHIPPED_DEFINES) == (kind == "ifdef")
+                stack.append([taken, taken])
+            elif kind == "elsif" and stack:
+                taken = not stack[-1][1] and name in SHIPPED_DEFINES
+                stack[-1] = [taken, stack[-1][1] or taken]
+            elif kind == "else" and stack:
+                stack[-1] = [not stack[-1][1], True]
+            elif kind == "endif" and stack:
+                stack.pop()
+            flags.append(False)
+            continue
+        flags.append(all(taken for taken, _ in stack))
+    return flags
+
+
+def added_lines(since):
+    """Line numbers, per file, that the commits after since added to rtl/."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", "--no-color", since, "HEAD", "--", "rtl/"],
+                          capture_output=True, text=True, check=True).stdout
+    added = {}
+    path = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+            continue
+        hunk = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk and path:
+            first = int(hunk.group(1))
+            count = int(hunk.group(2)) if hunk.group(2) is not None else 1
+            added.setdefault(path, set()).update(range(first, first + count))
+    return added
+
+
+def candidates(units, since=None):
     control, data = [], []
+    added = added_lines(since) if since else None
     for unit in units or UNITS:
         for path in sources(unit):
+            if added is not None and path not in added:
+                continue
             with open(os.path.join(ROOT, path)) as handle:
-                for number, text in enumerate(handle, 1):
-                    code = text.split("//")[0]
-                    if SKIP.match(code) or not code.strip():
-                        continue
-                    if not any(re.search(pattern, outside_index(code))
-                               for _, pattern, _ in OPERATORS):
-                        continue
-                    row = f"{unit}\t{path}\t{number}"
-                    (control if CONTROL_WORDS.search(code) else data).append(row)
+                lines = handle.read().splitlines()
+            shipped = shipped_lines(lines)
+            for number, text in enumerate(lines, 1):
+                if added is not None and number not in added[path]:
+                    continue
+                if not shipped[number - 1]:
+                    continue
+                code = text.split("//")[0]
+                if SKIP.match(code) or not code.strip():
+                    continue
+                if not any(re.search(pattern, outside_index(code))
+                           for _, pattern, _ in OPERATORS):
+                    continue
+                row = f"{unit}\t{path}\t{number}"
+                (control if CONTROL_WORDS.search(code) else data).append(row)
     return control, data
 
 
@@ -134,10 +190,22 @@ def read_table():
     return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:]]
 
 
-def write_table(rows):
+def read_draws():
+    """The comment lines that record later draws, below the note."""
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        comments = [line for line in handle.read().splitlines() if line.startswith("#")]
+    return comments[NOTE.count("\n"):]
+
+
+def write_table(rows, draws=None):
+    draws = read_draws() if draws is None else draws
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w") as handle:
         handle.write(NOTE)
+        for line in draws:
+            handle.write(line + "\n")
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
@@ -163,10 +231,11 @@ def mutate(text, index):
     return None
 
 
-def draw(count, seed, units):
+def draw(count, seed, units, since):
     rows = read_table()
+    draws = read_draws()
     taken = {(row["file"], row["line"]) for row in rows}
-    control, data = candidates(units)
+    control, data = candidates(units, since)
     control = [row for row in control if tuple(row.split("\t")[1:]) not in taken]
     data = [row for row in data if tuple(row.split("\t")[1:]) not in taken]
     half = count // 2
@@ -184,8 +253,13 @@ def draw(count, seed, units):
                      "class": kind, "old": old.strip(), "new": new.strip(),
                      "test": FILE_TESTS.get(path, UNITS[unit][1])})
         next_id += 1
-    write_table(rows)
-    print(f"{len(picked)} rows drawn, {len(rows)} in the table")
+    if since:
+        first = next_id - len(picked)
+        draws.append(f"# rows {first} to {next_id - 1}: draw --count {count} --seed {seed} "
+                     f"--since {since}, over the lines added to rtl/ after {since}")
+    write_table(rows, draws)
+    print(f"{len(picked)} rows drawn from {len(control)} control and {len(data)} data lines, "
+          f"{len(rows)} in the table")
 
 
 def find_line(lines, row):
@@ -289,6 +363,8 @@ def main():
     draw_args.add_argument("--count", type=int, default=30)
     draw_args.add_argument("--seed", default="naha-dsp")
     draw_args.add_argument("--units", default="")
+    draw_args.add_argument("--since", default="",
+                           help="draw only from lines added to rtl/ after this commit")
     run_args = sub.add_parser("run")
     run_args.add_argument("--units", default="")
     run_args.add_argument("ids", nargs="*")
@@ -301,7 +377,8 @@ def main():
     if args.command == "apply":
         return apply(args.id, args.out)
     if args.command == "draw":
-        draw(args.count, args.seed, [unit for unit in args.units.split(",") if unit])
+        draw(args.count, args.seed, [unit for unit in args.units.split(",") if unit],
+             args.since)
         return 0
     units = [unit for unit in args.units.split(",") if unit]
     if args.command == "list":
