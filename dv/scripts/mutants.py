@@ -53,10 +53,11 @@ EQUIVALENT = {
 
 # survivors waived, at most two in the table, each with its reason
 WAIVED = {
-    "66": "thirds are asked and answered in access order, so no higher access is ready "
-          "to vote while the third of a lower one is on its way, and the marks of the "
-          "asked access change nothing (eqy fails only on the waiting net, because it "
-          "does not know that order)",
+    "66": "an episode starts only once the last one is idle, so thirds are asked and "
+          "answered in access order and no higher access is ready to vote while the third "
+          "of a lower one is on its way. eqy fails only on the waiting net, and the "
+          "counterexample of a miter of the unit alone starts an episode while a third is "
+          "on its way",
     "73": "the reset value of the rotating load priority only decides which load of "
           "the first bank conflict after reset reads first, both leave E1 in the same "
           "cycle either way, and the reset order is left open by the memory document",
