@@ -214,7 +214,10 @@ vkernel-%: verilator-build $$(if $$(KERNEL_BASE_$$*),vkernel-$$(KERNEL_BASE_$$*)
 # Lines and branches of the shipped RTL and the cover points of the test
 # plan, merged over every Verilator run. Checker, bind and cover modules are
 # not counted. Excluded lines and unreached bins are listed with their
-# reasons in dv/coverage_exclusions.txt. A missing data file fails the run.
+# reasons in dv/coverage_exclusions.txt. A missing data file fails the run,
+# unless its test is listed in dv/tests/cases/known_failures.txt, whose
+# failure may stop it before the data are written. Such a run is printed as
+# not counted.
 .PHONY: coverage
 COVERAGE_UNITS := fma
 COVERAGE_DATA := $(foreach t,$(TOP_TESTS),$(BUILD)/vtop/$(t)/coverage.dat) \
@@ -225,7 +228,7 @@ VUNIT_COVER_fma := dv/tb/tb_cover_fma.sv dv/tb/tb_cover_fma_bind.sv
 
 coverage: verilator-tests $(addprefix vunit-,$(COVERAGE_UNITS))
 	python3 dv/scripts/cover_merge.py --exclusions dv/coverage_exclusions.txt --out $(BUILD)/coverage \
-	  $(COVERAGE_DATA)
+	  --known-failures dv/tests/cases/known_failures.txt $(COVERAGE_DATA)
 
 # A unit testbench under Verilator, with its checkers and cover points.
 vunit-%:

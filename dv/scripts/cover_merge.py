@@ -90,6 +90,22 @@ def read_exclusions(path):
     return ranges, bins
 
 
+def read_known(path):
+    """Test names of the known failures, the first word of each line."""
+    names = set()
+    for text in path.read_text().splitlines():
+        words = text.split()
+        if words and not words[0].startswith("#"):
+            names.add(words[0])
+    return names
+
+
+def run_name(path):
+    """A data file lies in its run's folder, which a kernel run names NAME.run."""
+    name = path.parent.name
+    return name[:-len(".run")] if name.endswith(".run") else name
+
+
 def excluded(ranges, path, lines):
     for entry in ranges:
         if entry[0] == path and any(entry[1] <= line <= entry[2] for line in lines):
@@ -102,13 +118,22 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--exclusions", type=Path, required=True)
     parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--known-failures", type=Path, required=True)
     parser.add_argument("data", nargs="+", type=Path, help="coverage.dat of every run")
     args = parser.parse_args()
 
-    missing = [str(path) for path in args.data if not path.is_file()]
-    if missing:
-        print("coverage: missing data file\n  " + "\n  ".join(missing))
+    # MISSING DATA
+    # A known failure may stop before its data are written, so only its file may be missing.
+    known = read_known(args.known_failures)
+    missing = [path for path in args.data if not path.is_file()]
+    for path in missing:
+        if run_name(path) in known:
+            print(f"coverage: not counted, known failure without data: {run_name(path)} ({path})")
+    unexpected = [str(path) for path in missing if run_name(path) not in known]
+    if unexpected:
+        print("coverage: missing data file\n  " + "\n  ".join(unexpected))
         return 1
+    args.data = [path for path in args.data if path.is_file()]
 
     # MERGE
     args.out.mkdir(parents=True, exist_ok=True)
@@ -204,7 +229,8 @@ def main():
         f"target {BRANCH_TARGET:.0f}%",
         f"cover bins {len(cover_hits) - len(unreached)} of {len(cover_hits)} reached, "
         f"{len(unreached) - len(unexplained)} unreached with a listed reason",
-        f"runs {len(args.data)}, exclusions {len(ranges)}",
+        f"runs {len(args.data)}, {len(missing)} known failures not counted, "
+        f"exclusions {len(ranges)}",
     ]
     (args.out / "summary.txt").write_text("".join(line + "\n" for line in summary))
     print("\n".join("coverage: " + line for line in summary))
