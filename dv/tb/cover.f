@@ -6,3 +6,7 @@ tb_cover_fma.sv
 tb_cover_fma_bind.sv
 tb_cover_dtcm.sv
 tb_cover_dtcm_bind.sv
+tb_cover_gen.sv
+tb_cover_gen_bind.sv
+tb_cover_stbuf.sv
+tb_cover_stbuf_bind.sv

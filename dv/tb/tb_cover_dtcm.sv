@@ -35,6 +35,20 @@ module tb_cover_dtcm
     return request[first] && request[second] && bank[first] == bank[second];
   endfunction
 
+  logic all_loads;
+  logic one_bank;
+  logic three_banks;
+  logic one_row;
+  logic three_rows;
+
+  assign all_loads = load_i == '1;
+  assign one_bank = load_bank_i[0] == load_bank_i[1] && load_bank_i[1] == load_bank_i[2];
+  assign three_banks = load_bank_i[0] != load_bank_i[1] && load_bank_i[0] != load_bank_i[2]
+      && load_bank_i[1] != load_bank_i[2];
+  assign one_row = load_row_i[0] == load_row_i[1] && load_row_i[1] == load_row_i[2];
+  assign three_rows = load_row_i[0] != load_row_i[1] && load_row_i[0] != load_row_i[2]
+      && load_row_i[1] != load_row_i[2];
+
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); c_conflict_l0_l1 :
@@ -81,5 +95,15 @@ module tb_cover_dtcm
 
   c_conflict_store_scrub :
   cover property (clash(4, 5));
+
+  // THREE LOADS OF ONE BUNDLE
+  c_three_loads_one_row :
+  cover property (all_loads && one_bank && one_row);
+
+  c_three_loads_one_bank_three_rows :
+  cover property (all_loads && one_bank && three_rows);
+
+  c_three_loads_three_banks :
+  cover property (all_loads && three_banks);
 
 endmodule
