@@ -82,7 +82,7 @@ module tb_cover_gen
   cover property (no_third[2]);
 
   // MISMATCHES IN ONE BUNDLE
-  // The values are taken as arguments of sample(), as in tb_cover_commit.
+  // sampled through arguments, which are read at the edge
   covergroup cg_gen_accesses with function sample (logic [NumLslots-1:0] mismatch);
     cp_accesses: coverpoint $countones(mismatch) {bins one = {1}; bins two = {2}; bins three = {3};}
   endgroup
