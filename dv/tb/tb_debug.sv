@@ -409,9 +409,13 @@ module tb_debug
   // After ground_check, a GROUND write taken while the core runs must land
   // on the first bundle that commits at C outside a vote, counting from the
   // cycle after its setup cycle, or in the halt when the core halts first.
-  // A voted bundle is one that commits after fault_event_o. Each write is
-  // counted by the phase of the vote it meets, and ground_check gives the
-  // least count of the first four phases that the script must reach.
+  // Only k of an arithmetic vote commits inside it, in the cycle of its last
+  // fault_event_o pulse, and the trace shows that commit one cycle later.
+  // After a generator vote k does not commit, so the replayed k, or the
+  // first bundle of a trap handler, carries the command.
+  // Each write is counted by the phase of the vote it meets, and
+  // ground_check gives the least count of the first four phases that the
+  // script must reach.
   localparam int NumGroundPhases = 5;
   localparam int PhaseOlder = 0;  // lands before the next vote
   localparam int PhaseAtC = 1;  // waits while k is voted
@@ -428,8 +432,9 @@ module tb_debug
   bit ground_pending = 1'b0;
   int unsigned ground_from = 0;  // first cycle at C that may carry the command
   int ground_phase = PhaseOlder;
-  bit ground_crossed = 1'b0;  // a voted bundle committed while it waited
+  bit ground_crossed = 1'b0;  // a vote ended while it waited
   bit ground_vote_seen = 1'b0;
+  bit fault_event_q = 1'b0;
   bit ground_voted_once = 1'b0;
   int unsigned commits_since_vote = 0;
 
@@ -491,14 +496,21 @@ module tb_debug
   always @(negedge clk_i) begin
     trace_t trace;
     bit voted;
+    bit vote_commit;
     int unsigned at_c;
     bit vote_issue;
     trace = tb_top.u_dut.u_core.trace;
     at_c  = ground_cycle - 1;
     if (tb_top.fault_event_o) ground_vote_seen = 1'b1;
     voted = ground_vote_seen;
+    vote_commit = trace.valid && fault_event_q;
+    if (ground_checks && tb_top.rst_ni && tb_top.fault_event_o) begin
+      ground_voted_once  = 1'b1;
+      commits_since_vote = 0;
+      if (ground_pending) ground_crossed = 1'b1;
+    end
     if (ground_checks && tb_top.rst_ni && trace.valid) begin
-      if (ground_pending && at_c >= ground_from && !voted) begin
+      if (ground_pending && at_c >= ground_from && !vote_commit) begin
         tb_pkg::check(trace.ground, $sformatf(
                       "debug: GROUND written in cycle %0d, the bundle at %h committed in cycle %0d without it",
                       ground_from - 1,
@@ -511,7 +523,7 @@ module tb_debug
       end else begin
         tb_pkg::check(!trace.ground, $sformatf(
                       "debug: the %sbundle at %h carries a ground command in cycle %0d%s",
-                      voted ? "voted " : "",
+                      vote_commit ? "voted " : "",
                       trace.pc,
                       at_c,
                       ground_pending ? $sformatf(
@@ -519,14 +531,9 @@ module tb_debug
                       ) : ""
                       ));
       end
-      if (voted) begin
-        ground_voted_once  = 1'b1;
-        commits_since_vote = 0;
-        if (ground_pending) ground_crossed = 1'b1;
-      end else begin
-        commits_since_vote++;
-      end
+      if (!vote_commit) commits_since_vote++;
     end
+    fault_event_q = tb_top.fault_event_o;
     if (ground_pending && (trace.debug || core_halted_i)) begin
       ground_seen[PhaseHalt]++;
       ground_pending = 1'b0;
