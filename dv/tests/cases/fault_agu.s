@@ -53,6 +53,18 @@ store_l2:
   L0: ld.w r20, p1, 0 | L1: ld.w r21, p4, 0 | L2: ld.w r22, p5, 0
 
 ; SECOND VOTE
+; The mark clears when the second agreeing bundle commits, and the bundles
+; then in D to E4 were decoded with it. Eight bundles without an access
+; keep the next access behind them, so that it is voted here and the mark
+; is permanent before the span.
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
+  B: bnop
 again:
   L0: ld.w r23, p1, 0x1c | L1: ld.w r24, p3, 0 | L2: ld.w r25, p5, 0x10
 
