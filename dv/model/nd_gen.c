@@ -40,6 +40,13 @@ void gen_attempt_done(uint32_t pc)
       gen.flip[n].armed = 0;
 }
 
+/* A halt at the boundary before the replayed bundle drops the replay, so the
+ * bundle is voted again after resume rather than taking machine check 7. */
+void gen_replay_dropped(void)
+{
+  gen.again_accesses = 0;
+}
+
 /* COMPARE AT C */
 /* Returns the accesses with a mismatch of two unmarked generators, one bit
  * per load-store slot, and raises the machine checks of the compare. */

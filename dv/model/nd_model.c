@@ -589,6 +589,7 @@ int nd_model_vote_before_halt(void)
   if (mismatch > 0) {
     ecc_write_back(&ecc_reads);
     gen_vote(&bundle, mismatch);
+    gen_replay_dropped();
     vote_run(&bundle, 0, operator_bad);
     gen_attempt_done(bundle.pc);
     debug_voted();

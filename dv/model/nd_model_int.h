@@ -368,6 +368,7 @@ void gen_attempt_done(uint32_t pc);
 void gen_reset(void);
 int gen_check(bundle_t *bundle, exc_t *exc);
 int gen_vote(bundle_t *bundle, int mismatch);
+void gen_replay_dropped(void);
 
 /* VOTING */
 void vote_reset(void);
