@@ -583,8 +583,12 @@ A test goes through the same steps every time:
    is stepped once and the PC, every register, accumulator, pointer and
    store write, the halt flag and the trap fields are compared.
 #. The test ends at the HALT bundle, or at a trap with +END_ON_TRAP. The
-   whole DTCM is read back through the AXI slave and compared with the
-   model, and so is every word of the AXI memory model.
+   whole DTCM is compared with the model, and so is every word of the AXI
+   memory model. The DTCM is read from its macros, with every check bit
+   verified, unless the test loads through the AXI slave or its +ECCn
+   settings leave errors in the DTCM. Those tests read it back through the
+   slave, which answers a word with an uncorrectable half with an error.
+   +READBACK=axi or backdoor chooses either way for one test.
 
 A cycle watchdog (+TIMEOUT, 500,000 cycles by default, counted from time
 zero) fails a test that does not end. A trap beyond +MAX_TRAPS (zero by
@@ -3033,8 +3037,7 @@ Setting                     Effect
 +INJn=hold,NET,SLOT,V,M,-   the bits of M held at the bits of V, the other
                             bits following the net (a stuck-at on one bit)
 +READBACK=backdoor          the DTCM read from its macros at the end, with
-                            the check bits verified, instead of through the
-                            AXI slave
+                            the check bits verified, as in most tests
 ==========================  ================================================
 
 A hold is released at every falling edge and forced again 1 ps later from

@@ -48,6 +48,11 @@ module tb_ecc
     end
   end
 
+  function automatic bit names_dtcm();
+    for (int n = 0; n < count; n++) if (space[n] == "dtcm") return 1'b1;
+    return 1'b0;
+  endfunction
+
   // A DMA read of a DTCM doubleword that still holds an uncorrectable half
   // answers with an error.
   function automatic bit uncorrectable_dtcm(logic [31:0] addr);

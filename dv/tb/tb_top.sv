@@ -326,8 +326,7 @@ module tb_top;
   string test_name = "unnamed";
   string image_file = "";
   string dump_file = "";
-  string readback = "";
-  bit backdoor_readback = 1'b0;  // +READBACK=backdoor
+  string readback = "";  // +READBACK=axi or backdoor, empty for the default
   int unsigned seed = 1;
   bit end_on_trap = 1'b0;
   int unsigned max_traps = 0;
@@ -451,9 +450,13 @@ module tb_top;
       if (dump_fd == 0) $fatal(1, "cannot write %s", dump_file);
     end
 
-    // +READBACK=backdoor reads the macros instead, for the fault campaign,
-    // where the read-back through the slave would take most of each run.
-    if (backdoor_readback) begin
+    // The macros are read by backdoor, with their check bits checked, unless
+    // the run loads through the slave or leaves DTCM check-bit errors, whose
+    // answers only the slave gives. Reading 16,384 words through the slave
+    // took most of the time of a short test. +READBACK=axi or backdoor forces
+    // either way.
+    if (readback == "backdoor" || (readback == "" && !u_loader.through_slave && !u_ecc.names_dtcm()))
+    begin
       logic [63:0] macros[DtcmWords];
       int unsigned bad_halves;
       u_loader.read_dtcm(macros, bad_halves);
@@ -810,10 +813,8 @@ module tb_top;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("IMAGE=%s", image_file));
     void'($value$plusargs("DUMP=%s", dump_file));
-    if ($value$plusargs("READBACK=%s", readback)) begin
-      if (readback == "backdoor") backdoor_readback = 1'b1;
-      else if (readback != "axi") $fatal(1, "+READBACK=%s is neither axi nor backdoor", readback);
-    end
+    if ($value$plusargs("READBACK=%s", readback) && readback != "axi" && readback != "backdoor")
+      $fatal(1, "+READBACK=%s is neither axi nor backdoor", readback);
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("TIMEOUT=%d", u_watchdog.limit));
     void'($value$plusargs("DMA_DELAY=%d", u_dma.max_delay));
