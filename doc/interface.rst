@@ -590,6 +590,9 @@ during the generator votes                      is applied with the first
                                                 or in the next cycle when the
                                                 core halts before the
                                                 replayed k
+GROUND written during the replay from k         applied with the next bundle
+                                                that commits, the replayed k
+                                                included
 GROUND naming a generator that the vote of k    the vote's mark and charge
 marks                                           come first and the command
                                                 lands on top of them. The
