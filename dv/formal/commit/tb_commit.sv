@@ -353,6 +353,92 @@ module tb_commit
       && !dut.u_vote.u_gen.q.ask.valid && !dut.u_vote.u_gen.q.answer.valid;
   assign gen_late = !gen_quiet && (vote_cycle_q > 5'(IssueEnd + 3) || !gen_episode);
 
+  // GENERATOR THIRDS
+  // The pair of access l is the AGU of slot l and the checker of slot
+  // l + 1 mod 3, and the preferred third is the AGU of slot l + 2 mod 3.
+  // Marks are those of the fault vector when the vote starts.
+  logic [NumLslots-1:0] gen_pair_voted;
+  logic [NumGens-1:0] start_marks;
+  logic [NumGens-1:0] pair_members;
+  logic [NumLslots-1:0][GenIdxW-1:0] spec_third;
+  logic [NumLslots-1:0] third_voted_q;
+  logic [NumLslots-1:0][GenIdxW-1:0] third_expect_q;
+
+  function automatic int unsigned agu_of(int unsigned slot);
+    return NumGenKinds * (slot % NumLslots);
+  endfunction
+
+  function automatic int unsigned chk_of(int unsigned slot);
+    return NumGenKinds * (slot % NumLslots) + 1;
+  endfunction
+
+  always_comb begin
+    pair_members = '0;
+    for (int unsigned l = 0; l < NumLslots; l++) begin
+      gen_pair_voted[l] = c_gen_q[l].valid && c_gen_q[l].diff && !c_gen_q[l].agu_err
+          && !c_gen_q[l].chk_err;
+      start_marks[agu_of(l)] = io.gen_vec[l][0];
+      start_marks[chk_of(l)] = io.gen_vec[l][1];
+      if (gen_pair_voted[l]) begin
+        pair_members[agu_of(l)]   = 1'b1;
+        pair_members[chk_of(l+1)] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLslots; l++) begin
+      spec_third[l] = NoGen;
+      for (int g = NumGens - 1; g >= 0; g--) begin
+        if (!start_marks[g] && !pair_members[g]) spec_third[l] = GenIdxW'(g);
+      end
+      if (!start_marks[agu_of(l+2)] && !pair_members[agu_of(l+2)]) begin
+        spec_third[l] = GenIdxW'(agu_of(l + 2));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dut.vote_start) begin
+      third_voted_q  <= gen_pair_voted;
+      third_expect_q <= spec_third;
+    end
+  end
+
+  // the access and generator of a third request, and its expected generator
+  logic [GenIdxW-1:0] asked_gen;
+  logic [GenIdxW-1:0] asked_expect;
+  logic asked_voted;
+  logic [GenIdxW-1:0] asked_preferred;
+  logic thirds_held;
+
+  assign asked_gen = GenIdxW'(NumGenKinds * 32'(io.third_slot) + 32'(io.third_chk));
+
+  always_comb begin
+    asked_expect = NoGen;
+    asked_voted = 1'b0;
+    asked_preferred = NoGen;
+    for (int unsigned l = 0; l < NumLslots; l++) begin
+      if (32'(io.third_access) == l) begin
+        asked_expect = third_expect_q[l];
+        asked_voted = third_voted_q[l];
+        asked_preferred = GenIdxW'(agu_of(l + 2));
+      end
+    end
+  end
+
+  // The choice is held from the start of the vote. A third is asked for a
+  // voted access only.
+  always_comb begin
+    thirds_held = 1'b1;
+    for (int unsigned l = 0; l < NumLslots; l++) begin
+      if (third_voted_q[l] && dut.u_vote.u_gen.q.third[l] != third_expect_q[l]) begin
+        thirds_held = 1'b0;
+      end
+      if (dut.u_vote.u_gen.q.requests[l] && !third_voted_q[l]) thirds_held = 1'b0;
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       a_vote_exit : assert (!(vote_open_q && !retire && vote_cycle_q >= 5'(VoteLimit)));
@@ -383,6 +469,11 @@ module tb_commit
       a_gen_quiet : assert (!(gen_late || !vote_open_q && !gen_quiet));
       a_gen_exit : assert (!(gen_exit && vote_cycle_q > 5'(VoteLimit - RefillCycles)));
       a_seq_pairs : assert (!(vote_open_q && !pairs_settled));
+      a_gen_no_commit : assert (!(io.c_commit && gen_pair_voted != '0));
+      a_gen_third : assert (!(vote_open_q && !thirds_held));
+      a_gen_third_req :
+      assert (!(io.third_req && (!asked_voted || asked_expect == NoGen
+          || asked_gen != asked_expect)));
 
       c_vote_commit : cover (vote_open_q && io.c_commit);
       c_vote_mcheck : cover (vote_open_q && io.c_trap);
@@ -395,6 +486,10 @@ module tb_commit
           dut.gen_mismatch
       ) == NumLslots);
       c_gen_mcheck : cover (gen_exit && io.c_trap);
+      c_gen_third_member :
+      cover (io.third_req && pair_members[asked_preferred] && asked_gen != asked_preferred);
+      c_gen_third_marked :
+      cover (io.third_req && !pair_members[asked_preferred] && asked_gen != asked_preferred);
     end
   end
 
