@@ -91,7 +91,7 @@ prep -top tb_core
 ../../../rtl/issue/nd_bypass_bind.sv
 nd_aslot_staged.sv
 ../../../rtl/issue/nd_operands.sv
-nd_fault_log_free.sv
+../core/nd_fault_log_free.sv
 tb_bypass_gen.sv
 ../core/nd_mpu_free.sv
 ../core/tb_core.sv
