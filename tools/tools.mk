@@ -18,7 +18,8 @@ ELAB_TOP = --top
 SYN_VERSION = $(SYN) --version
 
 # synthesis script and its per-unit report
-SYN_RUN = $(SYN) $(ROOT)/tools/syn/synth.tcl
+SYN_THREADS ?= 3
+SYN_RUN = $(SYN) $(ROOT)/tools/syn/synth.tcl threads $(SYN_THREADS)
 # clock that synthesis builds nd_top for, in ps, inside the 3125 ps that timing is reported at
 SYN_TARGET = period 2700
 SYN_UNITS = python3 $(ROOT)/tools/syn/unit_report.py

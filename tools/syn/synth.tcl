@@ -9,6 +9,7 @@ set units {}
 set period ""
 set stages ""
 set borders {}
+set threads 1
 foreach {key value} $argv {
   switch -- $key {
     top { set top $value }
@@ -21,6 +22,7 @@ foreach {key value} $argv {
     period { set period $value }
     stages { set stages $value }
     border { lappend borders {*}[split $value =] }
+    threads { set threads $value }
     default { error "synth.tcl: unknown argument $key" }
   }
 }
@@ -62,6 +64,8 @@ set sources {}
 foreach list $lists {
   lappend sources {*}[expand_list $list 1]
 }
+
+set_thread_count $threads
 
 # LIBRARIES
 # Slow corner, regular threshold voltage. The RAM macro comes last because the first
