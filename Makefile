@@ -255,7 +255,7 @@ synth:
 	cd $(SYN_DIR)/top && $(SYN_RUN) top nd_top out $(SYN_DIR)/top sdc $(ROOT)/syn/nd_top.sdc \
 	  list $(ROOT)/$(TOP_F) define ND_RAM_MACRO $(foreach m,$(SYN_UNITS_KEPT),keep $(m)) \
 	  $(SYN_TARGET) $(foreach u,$(SYN_UNIT_CELLS),unit '$(u)') > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
-	python3 dv/netlist/check_agu.py $(SYN_DIR)/top/nd_top.v
+	python3 syn/check_generators.py $(SYN_DIR)/top/nd_top.v
 	$(SYN_UNITS) nd_top $(SYN_DIR)/top > $(SYN_DIR)/top/units.txt
 	cat $(SYN_DIR)/top/results.txt $(SYN_DIR)/top/units.txt
 
