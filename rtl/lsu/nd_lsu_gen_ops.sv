@@ -38,6 +38,7 @@ module nd_lsu_gen_ops
   logic                    mem;
   logic                    post;
   logic        [AddrW-1:0] step;
+  logic                    used;
   logic                    take;
 
   assign fields = third_i ? third_fields_i : r_fields_i;
@@ -76,49 +77,65 @@ module nd_lsu_gen_ops
   // OPERAND REGISTERS
   // Only a syllable that uses the generator loads them. The others leave the last access on the
   // adders, which saves their toggling and keeps the result net quiet for fault injection.
+  assign used = mem || pget_i || third_i;
   assign take = (load_i && (mem || pget_i)) || third_i;
 
-  // Kept apart from the other generator's copy, which holds the same values.
-  (* keep *)logic   [PtrPorts-1:0][ AddrW-1:0] ptr_q;
-  (* keep *)amode_e                            amode_q;
-  (* keep *)logic                              circ_q;
+  // The E1 load enable settles late, after the bank checks of every slot, so it reaches no data
+  // register here. The value in E1 is loaded every cycle and the syllable in R whenever it uses
+  // the generator, and a registered copy of the enable picks between them.
+  (* keep *)logic   [PtrPorts-1:0][ AddrW-1:0] next_ptr_q;  // kept apart from the other copy
+  (* keep *)amode_e                            next_amode_q;
+  (* keep *)logic                              next_circ_q;
+  (* keep *)logic   [PtrPorts-1:0][ AddrW-1:0] kept_ptr_q;
+  (* keep *)amode_e                            kept_amode_q;
+  (* keep *)logic                              kept_circ_q;
+  logic                              took_q;  // E1 took the syllable in R at the last edge
+  logic   [PtrPorts-1:0][ AddrW-1:0] ptr;
+  amode_e                            amode;
+  logic                              circ;
   logic   [PtrPorts-1:0]             late_q;
   logic   [PtrPorts-1:0][LsIdxW-1:0] late_slot_q;
 
   always_ff @(posedge clk_i) begin
-    if (take) begin
-      ptr_q        <= rd_data_i;
-      ptr_q[PortM] <= step;
-      amode_q      <= fields.amode;
-      circ_q       <= fields.circ;
-      late_slot_q  <= rd_late_slot_i;
-    end else if (late_q != '0) begin
-      for (int p = 0; p < PtrPorts; p++) begin
-        if (late_q[p]) begin
-          ptr_q[p] <= e2_data(late_slot_q[p]);
-        end
-      end
+    if (used) begin
+      next_ptr_q        <= rd_data_i;
+      next_ptr_q[PortM] <= step;
+      next_amode_q      <= fields.amode;
+      next_circ_q       <= fields.circ;
+      late_slot_q       <= rd_late_slot_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    kept_ptr_q   <= operand_o;
+    kept_amode_q <= amode;
+    kept_circ_q  <= circ;
+  end
+
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      took_q <= 1'b0;
       late_q <= '0;
     end else begin
+      took_q <= take;
       late_q <= (take && !flush_i && !third_i) ? rd_late_i & rd_used_o : '0;
     end
   end
+
+  assign ptr   = took_q ? next_ptr_q : kept_ptr_q;
+  assign amode = took_q ? next_amode_q : kept_amode_q;
+  assign circ  = took_q ? next_circ_q : kept_circ_q;
 
   // LATE FORWARDING
   // A pointer written by the bundle that was in E1 while this one was in R is taken from E2 in
   // the first E1 cycle, so the post-increment chain needs no stall.
   always_comb begin
     for (int p = 0; p < PtrPorts; p++) begin
-      operand_o[p] = late_q[p] ? e2_data(late_slot_q[p]) : ptr_q[p];
+      operand_o[p] = late_q[p] ? e2_data(late_slot_q[p]) : ptr[p];
     end
   end
 
-  assign amode_o = amode_q;
-  assign circ_o  = circ_q;
+  assign amode_o = amode;
+  assign circ_o  = circ;
 
 endmodule
