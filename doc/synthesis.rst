@@ -14,8 +14,9 @@ off the netlist and each long path can be traced to the unit that owns it:
 
 - nd_fetch, nd_core, nd_aslot (four instances), nd_commit, nd_mem,
   nd_axi_slv and nd_axi_mst
-- the two address-generator copies and the comparator of each load-store
-  slot, which carry keep_hierarchy attributes in the RTL
+- the AGU and the checker (CHK) of each load-store slot, their operand
+  registers and the checker's decode, which carry keep_hierarchy
+  attributes in the RTL
 
 Logic is not optimised across these borders.
 
@@ -100,35 +101,68 @@ The SDC holds no exception.
 Results
 -------
 
-make synth on commit 094b552 of 20 December 2026 meets 3,125 ps with a
-worst slack of +113.0 ps and no failing endpoint, for 328,770 cells, 45,747
-registers and 124,998.5 um2. The worst path runs from the bundle record at
-C through the commit decision and the E1 hold into the enables of the FMA's
-E2 data registers in A0. The next runs from the load-store unit's E1
-pointer select through the address generators and the E1 hold into the same
-registers of A2 (+148.3 ps). Fetch is reached with +205.6 ps (the bundle
-queue count) and the load-store unit with +199.9 ps (its E1 pointers). The
-figures move with every RTL change.
+make synth on the tree with the third load-store slot (commit 5277c2a)
+meets 3,125 ps with a worst slack of +105.5 ps and no failing endpoint, for
+388,404 cells, 54,460 registers and 133,348.7 um2. The tree holds the
+third slot, the AGU and CHK of every slot with their select and compare,
+the grant-address register and the register file with 16 read and 8 write
+ports. The worst path runs from the late-forward flag of L2's AGU operands
+(late_q) through the E2 pointer mux and the circular-addressing adders of
+the AGU into the generator compare (gen_diff_q). The next runs from the
+registered E1 load of L0's AGU operands (took_q) through the AGU, the bank
+checks and the E1 hold into fetch's line register (+148.0 ps). The figures
+move with every RTL change.
 
-Area and cells (make synth, commit 094b552). The aslot row covers all four
-slots and the three FMAs, and the commit row the voting unit and its
-triplicated state.
+syn/check_generators.py then checks the netlist as the address-generator
+section describes, and passes for all three slots.
+
+Area and cells (make synth, commit 5277c2a). The aslot row covers all four
+slots and the three FMAs, and the commit row the voting unit with the
+generator votes and its triplicated state.
 
 ==========  =======  =========  ======  ==========  ==========
 Unit        Cells    Registers  Macros  Area um2    Logic um2
 ==========  =======  =========  ======  ==========  ==========
-fetch       33,498   7,179      8       31,579.9    4,749.0
-core        141,737  18,743     0       19,703.6    19,703.6
-aslot       53,019   4,333      0       6,446.6     6,446.6
-commit      43,096   7,454      0       5,894.0     5,894.0
-mem         49,379   6,124      16      60,245.3    6,583.5
-bus         5,937    1,457      0       849.0       849.0
-top level   2,080    457        0       280.0       280.0
-total       328,746  45,747     24      124,998.3   44,505.7
+fetch       33,923   7,179      8       31,586.2    4,755.4
+core        156,219  19,739     0       21,569.0    21,569.0
+aslot       52,306   4,333      0       6,359.0     6,359.0
+commit      54,373   9,854      0       7,551.9     7,551.9
+mem         83,615   11,440     16      65,157.6    11,495.9
+bus         5,823    1,457      0       842.4       842.4
+top level   2,121    458        0       282.3       282.3
+total       388,380  54,460     24      133,348.4   52,855.9
 ==========  =======  =========  ======  ==========  ==========
 
 The total row counts cells without the 24 macros, which the figure of
-328,770 cells includes.
+388,404 cells includes. Against release 1.0 (328,770 cells, 45,747
+registers, 124,998.5 um2) the tree has 18.1% more cells and 6.7% more
+area. Of the 59,634 cells added, nd_mem holds 34,236, the core outside
+the slots and the commit unit 14,482 and the commit unit 11,277.
+
+The first build of this tree missed the clock by 167.3 ps over 95
+endpoints (-6,181.8 ps in all). The E1 hold of the core, which waits for
+the bank checks of all three slots, enabled the operand registers of every
+generator (next to 800 flops) and settled about 2.4 ns into the cycle.
+The family ran from an E2 register of L1 through the late forward of L0's
+AGU, the AGU, the bank request and the hold into the checker operands
+of L1 (-167.3 ps), and the same hold missed by 38.9 ps at the core's
+registered copies of the hold (took_r_q, took_e1_q, and took_q and
+acc_took_q of nd_operands) and by 8.3 ps at a DTCM write-data pin. One
+change in rtl/lsu/nd_lsu_gen_ops.sv removed all three:
+
+- The operand registers of a generator no longer wait for the hold. One
+  set loads the syllable in R whenever it uses the generator, another the
+  operands on the adders every cycle, and a registered copy of the load
+  (took_q) picks between them, as the core does for its records. The late
+  forward from E2 stays the last mux in front of the adders.
+
+The change costs 792 registers (six generators of 132 bits) and 0.1% of
+the area. The pipeline and every cycle count are unchanged.
+
+Before the third load-store slot, make synth on commit 094b552 of 20
+December 2026 met 3,125 ps with +113.0 ps for 328,770 cells. Its worst
+path ran from the bundle record at C through the commit decision and the
+E1 hold into the enables of the FMA's E2 data registers in A0.
 
 With the debug unit in the tree, make synth on commit 83e0b6e missed the
 clock by 180.2 ps over 68 endpoints (322,404 cells, 42,691 registers and
@@ -278,12 +312,18 @@ registers.
 Address generators
 ------------------
 
-This section describes the in-slot copy pair of release 1.0, which the
-cross-slot generators of :doc:`memory` (Address generation) replace. The
-new generators have not been synthesized. dv/netlist/tb_mem_netlist.sv now
-forces them and votes (make agu-rtl on the RTL), while
-dv/netlist/check_agu.py and the netlist results below are of release
-1.0.
+make synth checks the cross-slot generators of :doc:`memory` (Address
+generation) with syn/check_generators.py. For every load-store slot the
+AGU, the CHK and the operand registers of both are modules with cells of
+their own, the AGU and CHK results are separate nets of equal width, and
+every result bit is read outside its generator (by the compare, the access
+select and the third generation). It passes on the netlist of make synth.
+
+The rest of this section describes the in-slot copy pair of release 1.0,
+which the cross-slot generators replace. dv/netlist/tb_mem_netlist.sv now
+forces the new generators and votes (make agu-rtl on the RTL), while
+dv/netlist/check_agu.py (still run by make synth-mem) and the netlist
+results below are of release 1.0.
 
 Both address-generator copies of each load-store slot and their comparator
 stay in the netlist. For every slot, dv/netlist/check_agu.py checks that:
