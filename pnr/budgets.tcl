@@ -2,70 +2,68 @@
 # times at the ports of each layout unit in the synthesized nd_top.
 # Unit, worst input and output share of the period spent outside it, in ps.
 set unit_worst {
-  nd_axi_mst {625 665}
-  nd_irq {1795 1380}
-  nd_mpu {1795 1840}
-  nd_debug {2285 2300}
-  nd_fdc {875 2450}
-  nd_unchecked {1570 1480}
-  nd_except {1825 2525}
-  nd_trf {1570 1875}
-  nd_csr {2245 395}
-  nd_axi_slv {2110 1710}
-  nd_ptrfile {800 535}
-  nd_stbuf {2150 2245}
-  nd_lsu {2475 2760}
-  nd_aslot {2475 2590}
-  nd_dtcm {2185 760}
-  nd_vote {2780 2580}
-  nd_dbg_state {2190 2090}
-  nd_dup_fwd {1730 2215}
-  nd_scoreboard {2090 250}
-  nd_replay {2655 2575}
-  nd_bslot {1085 545}
-  nd_issue {1590 875}
-  nd_operands {2495 1945}
-  nd_fetch {2635 2485}
+  nd_axi_mst {625 695}
+  nd_irq {1845 1550}
+  nd_mpu {1755 1770}
+  nd_debug {2280 2485}
+  nd_fdc {980 2380}
+  nd_unchecked {1750 1600}
+  nd_except {1940 2430}
+  nd_trf {1590 1930}
+  nd_csr {2335 335}
+  nd_axi_slv {2165 1795}
+  nd_ptrfile {1010 535}
+  nd_stbuf {2160 2410}
+  nd_lsu {2665 2715}
+  nd_aslot {2435 2525}
+  nd_dtcm {1850 690}
+  nd_vote {2680 2735}
+  nd_dbg_state {2375 2250}
+  nd_dup_fwd {1690 2200}
+  nd_scoreboard {2180 255}
+  nd_replay {2685 2700}
+  nd_bslot {1170 520}
+  nd_issue {1735 890}
+  nd_operands {2415 1925}
+  nd_fetch {2640 2560}
 }
 # Unit, port, way, share in ps and the bits that take it (all if none are given).
 # A port that no timed path of nd_top crosses (a constant, or an output that nothing
 # timed reads) has 0.
 set port_budgets {
-  nd_axi_mst {ext.ack} out 310 {}
-  nd_axi_mst {ext.addr} in 105 {}
-  nd_axi_mst {ext.req} in 550 {}
-  nd_axi_mst {ext.rsp_err} out 475 {}
-  nd_axi_mst {ext.rsp_rdata} out 165 {2}
-  nd_axi_mst {ext.rsp_rdata} out 170 {0-1 3-6}
-  nd_axi_mst {ext.rsp_rdata} out 180 {33 35-38}
-  nd_axi_mst {ext.rsp_rdata} out 185 {34}
-  nd_axi_mst {ext.rsp_rdata} out 190 {21-22}
-  nd_axi_mst {ext.rsp_rdata} out 195 {8 11 13 16-20 32 40}
-  nd_axi_mst {ext.rsp_rdata} out 200 {9-10 12 14}
-  nd_axi_mst {ext.rsp_rdata} out 210 {41-46 50}
-  nd_axi_mst {ext.rsp_rdata} out 215 {48-49 51-54}
-  nd_axi_mst {ext.rsp_rdata} out 245 {24-30}
-  nd_axi_mst {ext.rsp_rdata} out 255 {57-62}
-  nd_axi_mst {ext.rsp_rdata} out 260 {56}
-  nd_axi_mst {ext.rsp_rdata} out 460 {7}
-  nd_axi_mst {ext.rsp_rdata} out 465 {15}
-  nd_axi_mst {ext.rsp_rdata} out 470 {39}
-  nd_axi_mst {ext.rsp_rdata} out 475 {47}
+  nd_axi_mst {ext.ack} out 300 {}
+  nd_axi_mst {ext.addr} in 100 {}
+  nd_axi_mst {ext.req} in 325 {}
+  nd_axi_mst {ext.rsp_err} out 645 {}
+  nd_axi_mst {ext.rsp_rdata} out 195 {0-6}
+  nd_axi_mst {ext.rsp_rdata} out 200 {8-14}
+  nd_axi_mst {ext.rsp_rdata} out 205 {32}
+  nd_axi_mst {ext.rsp_rdata} out 210 {33-38 40-46}
+  nd_axi_mst {ext.rsp_rdata} out 240 {16-20 22}
+  nd_axi_mst {ext.rsp_rdata} out 250 {21 24-26 28-30}
+  nd_axi_mst {ext.rsp_rdata} out 255 {27}
+  nd_axi_mst {ext.rsp_rdata} out 265 {48-54}
+  nd_axi_mst {ext.rsp_rdata} out 275 {56 58 60-62}
+  nd_axi_mst {ext.rsp_rdata} out 280 {57 59}
+  nd_axi_mst {ext.rsp_rdata} out 435 {15 47}
+  nd_axi_mst {ext.rsp_rdata} out 470 {7}
   nd_axi_mst {ext.rsp_rdata} out 480 {23}
-  nd_axi_mst {ext.rsp_rdata} out 500 {55}
-  nd_axi_mst {ext.rsp_rdata} out 510 {31}
-  nd_axi_mst {ext.rsp_rdata} out 515 {63}
-  nd_axi_mst {ext.rsp_valid} out 545 {}
-  nd_axi_mst {ext.size} in 105 {}
-  nd_axi_mst {ext.strb} in 105 {}
-  nd_axi_mst {ext.wdata} in 105 {}
+  nd_axi_mst {ext.rsp_rdata} out 485 {39}
+  nd_axi_mst {ext.rsp_rdata} out 495 {31}
+  nd_axi_mst {ext.rsp_rdata} out 505 {55}
+  nd_axi_mst {ext.rsp_rdata} out 520 {63}
+  nd_axi_mst {ext.rsp_valid} out 695 {}
+  nd_axi_mst {ext.size} in 100 {}
+  nd_axi_mst {ext.strb} in 100 {}
+  nd_axi_mst {ext.wdata} in 100 {0-5 7-8 10 12-19 21-23 25-27 29 31 33-40 42-47 49-61 63}
+  nd_axi_mst {ext.wdata} in 105 {6 9 11 20 24 28 30 32 41 48 62}
   nd_axi_mst {ext.we} in 120 {}
-  nd_axi_mst {idle_o} out 240 {}
+  nd_axi_mst {idle_o} out 210 {}
   nd_axi_mst {m_axi_arready} in 625 {}
   nd_axi_mst {m_axi_arsize} out 665 {}
   nd_axi_mst {m_axi_arvalid} out 625 {}
   nd_axi_mst {m_axi_awaddr} out 665 {}
-  nd_axi_mst {m_axi_awprot} out 665 {}
+  nd_axi_mst {m_axi_awprot} out 660 {}
   nd_axi_mst {m_axi_awready} in 625 {}
   nd_axi_mst {m_axi_awvalid} out 625 {}
   nd_axi_mst {m_axi_bready} out 625 {}
@@ -79,492 +77,554 @@ set port_budgets {
   nd_axi_mst {m_axi_wready} in 625 {}
   nd_axi_mst {m_axi_wstrb} out 625 {}
   nd_axi_mst {m_axi_wvalid} out 625 {}
-  nd_axi_mst {supervisor_i} in 235 {}
-  nd_irq {ack_i} in 1720 {}
-  nd_irq {csr_addr_i} in 780 {8-11}
-  nd_irq {csr_addr_i} in 830 {7}
-  nd_irq {csr_addr_i} in 835 {5}
-  nd_irq {csr_addr_i} in 845 {6}
-  nd_irq {csr_addr_i} in 860 {2}
-  nd_irq {csr_addr_i} in 865 {3}
-  nd_irq {csr_addr_i} in 890 {1 4}
-  nd_irq {csr_addr_i} in 895 {0}
-  nd_irq {csr_rdata_o} out 130 {3}
-  nd_irq {csr_rdata_o} out 155 {6 8 13-14}
-  nd_irq {csr_rdata_o} out 160 {15}
-  nd_irq {csr_rdata_o} out 170 {31}
-  nd_irq {csr_rdata_o} out 175 {4 11-12 19 27}
-  nd_irq {csr_rdata_o} out 180 {2 5 9}
-  nd_irq {csr_rdata_o} out 185 {23}
-  nd_irq {csr_rdata_o} out 190 {10}
-  nd_irq {csr_rdata_o} out 205 {0 7}
-  nd_irq {csr_rdata_o} out 215 {21 30}
-  nd_irq {csr_rdata_o} out 220 {20 24 29}
-  nd_irq {csr_rdata_o} out 240 {26 28}
-  nd_irq {csr_rdata_o} out 245 {18 25}
-  nd_irq {csr_rdata_o} out 250 {16}
-  nd_irq {csr_rdata_o} out 255 {1 17 22}
-  nd_irq {csr_wdata_i} in 850 {3}
-  nd_irq {csr_wdata_i} in 865 {14}
-  nd_irq {csr_wdata_i} in 875 {29}
-  nd_irq {csr_wdata_i} in 880 {2 11 15 18 24-28 30}
-  nd_irq {csr_wdata_i} in 885 {4 17 19 23 31}
-  nd_irq {csr_wdata_i} in 890 {0-1}
-  nd_irq {csr_wdata_i} in 895 {7 12-13 16}
-  nd_irq {csr_wdata_i} in 900 {8-10}
-  nd_irq {csr_wdata_i} in 915 {5-6 20 22}
-  nd_irq {csr_wdata_i} in 925 {21}
-  nd_irq {csr_we_i} in 1795 {}
-  nd_irq {irq_enable_i} in 115 {}
+  nd_axi_mst {supervisor_i} in 290 {}
+  nd_irq {ack_i} in 1725 {}
+  nd_irq {csr_addr_i} in 785 {8-11}
+  nd_irq {csr_addr_i} in 830 {5}
+  nd_irq {csr_addr_i} in 840 {3}
+  nd_irq {csr_addr_i} in 845 {2}
+  nd_irq {csr_addr_i} in 850 {6}
+  nd_irq {csr_addr_i} in 855 {4 7}
+  nd_irq {csr_addr_i} in 885 {1}
+  nd_irq {csr_addr_i} in 940 {0}
+  nd_irq {csr_rdata_o} out 135 {13}
+  nd_irq {csr_rdata_o} out 145 {3}
+  nd_irq {csr_rdata_o} out 155 {7}
+  nd_irq {csr_rdata_o} out 160 {9 12 14}
+  nd_irq {csr_rdata_o} out 165 {15}
+  nd_irq {csr_rdata_o} out 175 {5}
+  nd_irq {csr_rdata_o} out 180 {10}
+  nd_irq {csr_rdata_o} out 190 {4}
+  nd_irq {csr_rdata_o} out 195 {8}
+  nd_irq {csr_rdata_o} out 200 {6}
+  nd_irq {csr_rdata_o} out 205 {0-2}
+  nd_irq {csr_rdata_o} out 210 {11}
+  nd_irq {csr_rdata_o} out 215 {17}
+  nd_irq {csr_rdata_o} out 220 {20}
+  nd_irq {csr_rdata_o} out 230 {19 31}
+  nd_irq {csr_rdata_o} out 235 {23 30}
+  nd_irq {csr_rdata_o} out 240 {18 26}
+  nd_irq {csr_rdata_o} out 245 {16 27}
+  nd_irq {csr_rdata_o} out 255 {21 29}
+  nd_irq {csr_rdata_o} out 265 {25}
+  nd_irq {csr_rdata_o} out 270 {24}
+  nd_irq {csr_rdata_o} out 275 {22 28}
+  nd_irq {csr_wdata_i} in 870 {3}
+  nd_irq {csr_wdata_i} in 875 {23}
+  nd_irq {csr_wdata_i} in 885 {11 24-25 27-30}
+  nd_irq {csr_wdata_i} in 890 {2 15 22}
+  nd_irq {csr_wdata_i} in 895 {4 16-18 26 31}
+  nd_irq {csr_wdata_i} in 900 {0-1 19}
+  nd_irq {csr_wdata_i} in 905 {8 12-13}
+  nd_irq {csr_wdata_i} in 910 {7 20-21}
+  nd_irq {csr_wdata_i} in 920 {5 10 14}
+  nd_irq {csr_wdata_i} in 925 {6 9}
+  nd_irq {csr_we_i} in 1755 {}
+  nd_irq {irq_enable_i} in 110 {}
   nd_irq {irq_i} in 625 {}
-  nd_irq {req_o} out 1380 {}
-  nd_irq {rte_i} in 1620 {}
-  nd_irq {src_o} out 130 {0-2}
-  nd_irq {src_o} out 140 {3}
-  nd_irq {src_o} out 225 {4-5}
-  nd_irq {trap_i} in 1670 {}
-  nd_mpu {cfg_o} out 490 {59}
-  nd_mpu {cfg_o} out 495 {56}
-  nd_mpu {cfg_o} out 515 {117 120}
-  nd_mpu {cfg_o} out 520 {488}
-  nd_mpu {cfg_o} out 575 {55}
-  nd_mpu {cfg_o} out 580 {54}
-  nd_mpu {cfg_o} out 605 {57-58}
-  nd_mpu {cfg_o} out 615 {181}
-  nd_mpu {cfg_o} out 620 {178}
-  nd_mpu {cfg_o} out 640 {116}
-  nd_mpu {cfg_o} out 645 {115}
-  nd_mpu {cfg_o} out 670 {118-119}
-  nd_mpu {cfg_o} out 675 {177}
-  nd_mpu {cfg_o} out 680 {176}
-  nd_mpu {cfg_o} out 685 {238}
-  nd_mpu {cfg_o} out 690 {60 237}
-  nd_mpu {cfg_o} out 700 {179-180}
-  nd_mpu {cfg_o} out 705 {242}
-  nd_mpu {cfg_o} out 710 {239}
-  nd_mpu {cfg_o} out 715 {26 300 303}
-  nd_mpu {cfg_o} out 720 {364}
-  nd_mpu {cfg_o} out 725 {361}
-  nd_mpu {cfg_o} out 730 {87}
-  nd_mpu {cfg_o} out 740 {240-241}
-  nd_mpu {cfg_o} out 755 {299}
+  nd_irq {req_o} out 1550 {}
+  nd_irq {rte_i} in 1845 {}
+  nd_irq {src_o} out 125 {0-3}
+  nd_irq {src_o} out 145 {4}
+  nd_irq {src_o} out 160 {5}
+  nd_irq {trap_i} in 1640 {}
+  nd_mpu {cfg_o} out 390 {56 59}
+  nd_mpu {cfg_o} out 475 {178 181}
+  nd_mpu {cfg_o} out 490 {117 120}
+  nd_mpu {cfg_o} out 545 {303}
+  nd_mpu {cfg_o} out 550 {300}
+  nd_mpu {cfg_o} out 555 {361 364}
+  nd_mpu {cfg_o} out 565 {239 242}
+  nd_mpu {cfg_o} out 575 {54}
+  nd_mpu {cfg_o} out 580 {55}
+  nd_mpu {cfg_o} out 590 {422 425}
+  nd_mpu {cfg_o} out 600 {483 488}
+  nd_mpu {cfg_o} out 610 {57-58}
+  nd_mpu {cfg_o} out 615 {115-116}
+  nd_mpu {cfg_o} out 630 {60}
+  nd_mpu {cfg_o} out 640 {53 486}
+  nd_mpu {cfg_o} out 645 {118-119}
+  nd_mpu {cfg_o} out 655 {121}
+  nd_mpu {cfg_o} out 665 {176 179}
+  nd_mpu {cfg_o} out 680 {237 240}
+  nd_mpu {cfg_o} out 685 {26 182}
+  nd_mpu {cfg_o} out 695 {177}
+  nd_mpu {cfg_o} out 700 {87 180}
+  nd_mpu {cfg_o} out 710 {238}
+  nd_mpu {cfg_o} out 715 {241}
+  nd_mpu {cfg_o} out 720 {114}
+  nd_mpu {cfg_o} out 725 {148}
+  nd_mpu {cfg_o} out 735 {52}
   nd_mpu {cfg_o} out 760 {298}
-  nd_mpu {cfg_o} out 785 {53}
-  nd_mpu {cfg_o} out 790 {52}
-  nd_mpu {cfg_o} out 795 {121 301}
-  nd_mpu {cfg_o} out 800 {302}
-  nd_mpu {cfg_o} out 820 {25 114 359-360}
-  nd_mpu {cfg_o} out 830 {113 148 182}
-  nd_mpu {cfg_o} out 835 {24 175 425 483}
-  nd_mpu {cfg_o} out 840 {422 486}
-  nd_mpu {cfg_o} out 845 {51 174}
-  nd_mpu {cfg_o} out 850 {50}
-  nd_mpu {cfg_o} out 855 {48-49}
-  nd_mpu {cfg_o} out 870 {22 243 362-363}
-  nd_mpu {cfg_o} out 875 {23 111-112}
-  nd_mpu {cfg_o} out 880 {420-421}
-  nd_mpu {cfg_o} out 890 {85 304}
-  nd_mpu {cfg_o} out 895 {86}
-  nd_mpu {cfg_o} out 905 {172-173 236}
-  nd_mpu {cfg_o} out 910 {47}
-  nd_mpu {cfg_o} out 915 {46}
-  nd_mpu {cfg_o} out 925 {20-21 270}
-  nd_mpu {cfg_o} out 930 {209 235 423-424}
-  nd_mpu {cfg_o} out 935 {109-110}
-  nd_mpu {cfg_o} out 940 {146}
-  nd_mpu {cfg_o} out 945 {83-84 481-482}
-  nd_mpu {cfg_o} out 950 {365}
-  nd_mpu {cfg_o} out 955 {147}
-  nd_mpu {cfg_o} out 960 {170-171}
-  nd_mpu {cfg_o} out 965 {45 297 331}
-  nd_mpu {cfg_o} out 970 {44}
-  nd_mpu {cfg_o} out 975 {18 234 296}
-  nd_mpu {cfg_o} out 980 {19}
-  nd_mpu {cfg_o} out 985 {233 487}
-  nd_mpu {cfg_o} out 990 {108 144}
-  nd_mpu {cfg_o} out 995 {81 358 484-485}
-  nd_mpu {cfg_o} out 1000 {82 107 145 357}
-  nd_mpu {cfg_o} out 1010 {169}
-  nd_mpu {cfg_o} out 1015 {295}
-  nd_mpu {cfg_o} out 1025 {43 168 294 392}
-  nd_mpu {cfg_o} out 1030 {16 232}
-  nd_mpu {cfg_o} out 1035 {17 42 142 231 453}
-  nd_mpu {cfg_o} out 1040 {268 426}
-  nd_mpu {cfg_o} out 1045 {143 207}
-  nd_mpu {cfg_o} out 1050 {79 269}
-  nd_mpu {cfg_o} out 1055 {80 208}
-  nd_mpu {cfg_o} out 1060 {105-106}
-  nd_mpu {cfg_o} out 1065 {355-356}
-  nd_mpu {cfg_o} out 1075 {292-293}
-  nd_mpu {cfg_o} out 1080 {140 167}
-  nd_mpu {cfg_o} out 1085 {14 166 230 266}
-  nd_mpu {cfg_o} out 1090 {15 41 141 206 229}
-  nd_mpu {cfg_o} out 1095 {267}
-  nd_mpu {cfg_o} out 1100 {205}
-  nd_mpu {cfg_o} out 1105 {40 77-78 329-330}
-  nd_mpu {cfg_o} out 1115 {138}
-  nd_mpu {cfg_o} out 1120 {103-104 354 480}
-  nd_mpu {cfg_o} out 1125 {290}
-  nd_mpu {cfg_o} out 1130 {353}
-  nd_mpu {cfg_o} out 1135 {12 203 228 264 291 479}
-  nd_mpu {cfg_o} out 1140 {13 139 227}
-  nd_mpu {cfg_o} out 1145 {164-165 204 265}
-  nd_mpu {cfg_o} out 1155 {328 390}
-  nd_mpu {cfg_o} out 1160 {39 75-76 327 391}
-  nd_mpu {cfg_o} out 1165 {38 136}
-  nd_mpu {cfg_o} out 1170 {289 477-478}
-  nd_mpu {cfg_o} out 1180 {201 262 452}
-  nd_mpu {cfg_o} out 1185 {101-102 137 288 419}
-  nd_mpu {cfg_o} out 1190 {11 202 225-226 263 352}
-  nd_mpu {cfg_o} out 1195 {10 451}
-  nd_mpu {cfg_o} out 1200 {351 418}
-  nd_mpu {cfg_o} out 1205 {163}
-  nd_mpu {cfg_o} out 1210 {73 162 326 388-389}
-  nd_mpu {cfg_o} out 1215 {74 325}
-  nd_mpu {cfg_o} out 1220 {134-135}
-  nd_mpu {cfg_o} out 1225 {37 475-476}
-  nd_mpu {cfg_o} out 1230 {199 449-450}
-  nd_mpu {cfg_o} out 1235 {36 260-261 417}
-  nd_mpu {cfg_o} out 1240 {200 287}
-  nd_mpu {cfg_o} out 1245 {8 99-100 416}
-  nd_mpu {cfg_o} out 1250 {9 286}
-  nd_mpu {cfg_o} out 1255 {224 350}
-  nd_mpu {cfg_o} out 1260 {223}
-  nd_mpu {cfg_o} out 1265 {71-72 323-324 349 386-387}
-  nd_mpu {cfg_o} out 1270 {133 160-161}
-  nd_mpu {cfg_o} out 1275 {132 197}
-  nd_mpu {cfg_o} out 1280 {415 447 473-474}
-  nd_mpu {cfg_o} out 1285 {198 448}
-  nd_mpu {cfg_o} out 1290 {35 258-259 414}
-  nd_mpu {cfg_o} out 1300 {6 34}
-  nd_mpu {cfg_o} out 1305 {7 98}
-  nd_mpu {cfg_o} out 1310 {97 284-285}
-  nd_mpu {cfg_o} out 1315 {222 384}
-  nd_mpu {cfg_o} out 1320 {69 195 321-322 348 385}
-  nd_mpu {cfg_o} out 1325 {70 131 221 413}
-  nd_mpu {cfg_o} out 1330 {130 158-159 196 347}
-  nd_mpu {cfg_o} out 1335 {445}
-  nd_mpu {cfg_o} out 1340 {412 446 471-472}
-  nd_mpu {cfg_o} out 1345 {256-257}
-  nd_mpu {cfg_o} out 1355 {4}
-  nd_mpu {cfg_o} out 1360 {5 33}
-  nd_mpu {cfg_o} out 1370 {0 32 95-96 193 283 320 382-383}
-  nd_mpu {cfg_o} out 1375 {67 282 319 411}
-  nd_mpu {cfg_o} out 1380 {68 128-129 194}
-  nd_mpu {cfg_o} out 1385 {220 410}
-  nd_mpu {cfg_o} out 1390 {346 443-444 470}
-  nd_mpu {cfg_o} out 1395 {156-157 219 254}
-  nd_mpu {cfg_o} out 1400 {255 345 469}
-  nd_mpu {cfg_o} out 1405 {1}
-  nd_mpu {cfg_o} out 1410 {2-3}
-  nd_mpu {cfg_o} out 1415 {191}
-  nd_mpu {cfg_o} out 1420 {94 408}
-  nd_mpu {cfg_o} out 1425 {31 192 318 380-381}
-  nd_mpu {cfg_o} out 1430 {65-66 93 317 409}
-  nd_mpu {cfg_o} out 1435 {30 126-127 280-281}
-  nd_mpu {cfg_o} out 1440 {61 442}
-  nd_mpu {cfg_o} out 1445 {122 441}
-  nd_mpu {cfg_o} out 1450 {189 218 252-253}
-  nd_mpu {cfg_o} out 1455 {62 155 344}
-  nd_mpu {cfg_o} out 1460 {123 154 217}
-  nd_mpu {cfg_o} out 1465 {343 406 467-468}
-  nd_mpu {cfg_o} out 1470 {190}
-  nd_mpu {cfg_o} out 1475 {407}
-  nd_mpu {cfg_o} out 1480 {63 315-316 378-379}
-  nd_mpu {cfg_o} out 1485 {27 64 279}
-  nd_mpu {cfg_o} out 1490 {29 92 124-125}
-  nd_mpu {cfg_o} out 1495 {91 278 439}
-  nd_mpu {cfg_o} out 1500 {28 188 440}
-  nd_mpu {cfg_o} out 1505 {187 250-251}
-  nd_mpu {cfg_o} out 1510 {466}
-  nd_mpu {cfg_o} out 1515 {153 183 216 405}
-  nd_mpu {cfg_o} out 1525 {152 184 215 341 404 465}
-  nd_mpu {cfg_o} out 1530 {377}
-  nd_mpu {cfg_o} out 1535 {313-314 342 376}
-  nd_mpu {cfg_o} out 1540 {88}
-  nd_mpu {cfg_o} out 1545 {90}
-  nd_mpu {cfg_o} out 1550 {438}
-  nd_mpu {cfg_o} out 1555 {89 186 248 437}
-  nd_mpu {cfg_o} out 1560 {185 249 276-277}
-  nd_mpu {cfg_o} out 1565 {403}
-  nd_mpu {cfg_o} out 1570 {244 402}
-  nd_mpu {cfg_o} out 1575 {149}
-  nd_mpu {cfg_o} out 1580 {151 245}
-  nd_mpu {cfg_o} out 1585 {214 312 374 464}
-  nd_mpu {cfg_o} out 1590 {150 311 340 375 463}
-  nd_mpu {cfg_o} out 1595 {213}
-  nd_mpu {cfg_o} out 1600 {339}
-  nd_mpu {cfg_o} out 1605 {435-436}
-  nd_mpu {cfg_o} out 1610 {246}
-  nd_mpu {cfg_o} out 1615 {247}
-  nd_mpu {cfg_o} out 1620 {274-275}
-  nd_mpu {cfg_o} out 1625 {400}
-  nd_mpu {cfg_o} out 1635 {401}
-  nd_mpu {cfg_o} out 1640 {309-310 372-373 462}
-  nd_mpu {cfg_o} out 1645 {210}
-  nd_mpu {cfg_o} out 1650 {212 461}
-  nd_mpu {cfg_o} out 1655 {305 338}
-  nd_mpu {cfg_o} out 1660 {211 433-434}
-  nd_mpu {cfg_o} out 1665 {271 306}
-  nd_mpu {cfg_o} out 1670 {273 337}
-  nd_mpu {cfg_o} out 1680 {272}
-  nd_mpu {cfg_o} out 1690 {399}
-  nd_mpu {cfg_o} out 1695 {307-308 370-371}
-  nd_mpu {cfg_o} out 1700 {398}
-  nd_mpu {cfg_o} out 1705 {366}
-  nd_mpu {cfg_o} out 1710 {460}
-  nd_mpu {cfg_o} out 1715 {367 431-432 459}
-  nd_mpu {cfg_o} out 1725 {336 427}
-  nd_mpu {cfg_o} out 1735 {335 428}
-  nd_mpu {cfg_o} out 1750 {368-369}
-  nd_mpu {cfg_o} out 1760 {397}
-  nd_mpu {cfg_o} out 1765 {458}
-  nd_mpu {cfg_o} out 1770 {396 429-430}
-  nd_mpu {cfg_o} out 1775 {457}
-  nd_mpu {cfg_o} out 1785 {332}
-  nd_mpu {cfg_o} out 1790 {334}
-  nd_mpu {cfg_o} out 1800 {333}
-  nd_mpu {cfg_o} out 1820 {393}
-  nd_mpu {cfg_o} out 1825 {395 454}
-  nd_mpu {cfg_o} out 1835 {394 455}
-  nd_mpu {cfg_o} out 1840 {456}
-  nd_mpu {csr_addr_i} in 780 {8-11}
-  nd_mpu {csr_addr_i} in 830 {7}
-  nd_mpu {csr_addr_i} in 835 {5}
-  nd_mpu {csr_addr_i} in 845 {6}
-  nd_mpu {csr_addr_i} in 860 {2}
-  nd_mpu {csr_addr_i} in 865 {3}
-  nd_mpu {csr_addr_i} in 890 {1 4}
-  nd_mpu {csr_addr_i} in 895 {0}
-  nd_mpu {csr_rdata_o} out 155 {4}
-  nd_mpu {csr_rdata_o} out 160 {2}
-  nd_mpu {csr_rdata_o} out 165 {0}
-  nd_mpu {csr_rdata_o} out 175 {5-6 8-9 11-13 15}
-  nd_mpu {csr_rdata_o} out 190 {10 14}
-  nd_mpu {csr_rdata_o} out 200 {1 7}
-  nd_mpu {csr_rdata_o} out 215 {21 29-31}
-  nd_mpu {csr_rdata_o} out 220 {24 27}
-  nd_mpu {csr_rdata_o} out 225 {20}
-  nd_mpu {csr_rdata_o} out 235 {19}
-  nd_mpu {csr_rdata_o} out 240 {18 23 25-26 28}
-  nd_mpu {csr_rdata_o} out 250 {16-17 22}
-  nd_mpu {csr_wdata_i} in 865 {14}
-  nd_mpu {csr_wdata_i} in 875 {29}
-  nd_mpu {csr_wdata_i} in 880 {2 11 15 18 24-28 30}
-  nd_mpu {csr_wdata_i} in 885 {4 17 19 23 31}
-  nd_mpu {csr_wdata_i} in 890 {0-1}
-  nd_mpu {csr_wdata_i} in 895 {7 12-13 16}
-  nd_mpu {csr_wdata_i} in 900 {8-10}
-  nd_mpu {csr_wdata_i} in 915 {5-6 20 22}
-  nd_mpu {csr_wdata_i} in 925 {21}
-  nd_mpu {csr_we_i} in 1795 {}
-  nd_debug {dbg.break_en} out 140 {3}
-  nd_debug {dbg.break_en} out 150 {2}
-  nd_debug {dbg.break_en} out 190 {0}
-  nd_debug {dbg.break_en} out 205 {1}
-  nd_debug {dbg.break_hit} in 105 {}
-  nd_debug {dbg.break_pc} out 130 {1}
-  nd_debug {dbg.break_pc} out 150 {33 65}
-  nd_debug {dbg.break_pc} out 170 {97}
-  nd_debug {dbg.break_pc} out 180 {30 109}
-  nd_debug {dbg.break_pc} out 185 {75 84 98}
-  nd_debug {dbg.break_pc} out 190 {73 82 99 110}
-  nd_debug {dbg.break_pc} out 195 {29 31 66 100 111-112}
-  nd_debug {dbg.break_pc} out 200 {62 67-68 81}
-  nd_debug {dbg.break_pc} out 205 {25 27 39 45-46 74 76 83}
-  nd_debug {dbg.break_pc} out 210 {47}
-  nd_debug {dbg.break_pc} out 215 {18 20 22 24 37-38 40 48 61 63}
-  nd_debug {dbg.break_pc} out 220 {105 107 114}
-  nd_debug {dbg.break_pc} out 225 {57 59 103 106}
-  nd_debug {dbg.break_pc} out 230 {17 19 21 23 77 86 88}
-  nd_debug {dbg.break_pc} out 235 {2 13 26 28 50 71 101-102 104}
-  nd_debug {dbg.break_pc} out 240 {3-4 78 108 113 117}
-  nd_debug {dbg.break_pc} out 245 {14 41 43 69-70 72 79-80 85 87 94 115 119}
-  nd_debug {dbg.break_pc} out 250 {10 12 34 53 55}
-  nd_debug {dbg.break_pc} out 255 {15 35-36 42 44 49 51 58 60}
-  nd_debug {dbg.break_pc} out 260 {93 95}
-  nd_debug {dbg.break_pc} out 265 {118}
-  nd_debug {dbg.break_pc} out 270 {89 91 116 120 126}
-  nd_debug {dbg.break_pc} out 275 {7 54}
-  nd_debug {dbg.break_pc} out 280 {52 56}
-  nd_debug {dbg.break_pc} out 285 {5-6 8 11 127}
-  nd_debug {dbg.break_pc} out 290 {9 121 125}
-  nd_debug {dbg.break_pc} out 295 {124}
-  nd_debug {dbg.break_pc} out 300 {16 90 92}
-  nd_debug {dbg.break_pc} out 315 {122}
-  nd_debug {dbg.break_pc} out 320 {123}
-  nd_debug {dbg.dpc} in 105 {3 9-16 18}
-  nd_debug {dbg.dpc} in 110 {7-8 24 27 31}
-  nd_debug {dbg.dpc} in 115 {1-2 5-6 17 19-23 25-26 28-30}
-  nd_debug {dbg.dpc} in 120 {4}
-  nd_debug {dbg.dpc_wdata} out 250 {4}
-  nd_debug {dbg.dpc_wdata} out 260 {1}
-  nd_debug {dbg.dpc_wdata} out 270 {2}
-  nd_debug {dbg.dpc_wdata} out 295 {10}
-  nd_debug {dbg.dpc_wdata} out 310 {3}
-  nd_debug {dbg.dpc_wdata} out 320 {14}
-  nd_debug {dbg.dpc_wdata} out 325 {7}
-  nd_debug {dbg.dpc_wdata} out 330 {5 12 23}
-  nd_debug {dbg.dpc_wdata} out 335 {16 20}
-  nd_debug {dbg.dpc_wdata} out 340 {11 26 30}
-  nd_debug {dbg.dpc_wdata} out 345 {8-9 13 15 18-19 21}
-  nd_debug {dbg.dpc_wdata} out 350 {6 17 31}
-  nd_debug {dbg.dpc_wdata} out 355 {25 28}
-  nd_debug {dbg.dpc_wdata} out 365 {29}
-  nd_debug {dbg.dpc_wdata} out 370 {24}
-  nd_debug {dbg.dpc_wdata} out 390 {27}
-  nd_debug {dbg.dpc_wdata} out 400 {22}
-  nd_debug {dbg.dpc_we} out 930 {}
+  nd_mpu {cfg_o} out 765 {301}
+  nd_mpu {cfg_o} out 780 {359 362}
+  nd_mpu {cfg_o} out 790 {299}
+  nd_mpu {cfg_o} out 795 {302}
+  nd_mpu {cfg_o} out 800 {24 423}
+  nd_mpu {cfg_o} out 805 {175 420}
+  nd_mpu {cfg_o} out 810 {25 50 113 360 363}
+  nd_mpu {cfg_o} out 815 {209 243}
+  nd_mpu {cfg_o} out 820 {51 270}
+  nd_mpu {cfg_o} out 825 {421 424}
+  nd_mpu {cfg_o} out 835 {174}
+  nd_mpu {cfg_o} out 840 {22}
+  nd_mpu {cfg_o} out 845 {236}
+  nd_mpu {cfg_o} out 850 {235 331}
+  nd_mpu {cfg_o} out 855 {23}
+  nd_mpu {cfg_o} out 860 {304 365}
+  nd_mpu {cfg_o} out 875 {48 85}
+  nd_mpu {cfg_o} out 880 {111}
+  nd_mpu {cfg_o} out 885 {49 86}
+  nd_mpu {cfg_o} out 890 {112 146-147}
+  nd_mpu {cfg_o} out 895 {20}
+  nd_mpu {cfg_o} out 900 {21 234}
+  nd_mpu {cfg_o} out 905 {233 484}
+  nd_mpu {cfg_o} out 910 {83}
+  nd_mpu {cfg_o} out 915 {172 481}
+  nd_mpu {cfg_o} out 920 {173 426}
+  nd_mpu {cfg_o} out 930 {84 419}
+  nd_mpu {cfg_o} out 940 {46 145 358}
+  nd_mpu {cfg_o} out 945 {18-19 109 144}
+  nd_mpu {cfg_o} out 950 {47 297 357}
+  nd_mpu {cfg_o} out 955 {110 231-232 392}
+  nd_mpu {cfg_o} out 960 {296 482 485}
+  nd_mpu {cfg_o} out 965 {81}
+  nd_mpu {cfg_o} out 970 {207 453}
+  nd_mpu {cfg_o} out 980 {82 170 208}
+  nd_mpu {cfg_o} out 985 {269 329-330}
+  nd_mpu {cfg_o} out 990 {171 268 355}
+  nd_mpu {cfg_o} out 995 {17 142-143 294 356 487}
+  nd_mpu {cfg_o} out 1000 {16}
+  nd_mpu {cfg_o} out 1005 {295}
+  nd_mpu {cfg_o} out 1010 {44 229-230}
+  nd_mpu {cfg_o} out 1015 {79-80 107 205}
+  nd_mpu {cfg_o} out 1020 {45 108}
+  nd_mpu {cfg_o} out 1025 {206 418}
+  nd_mpu {cfg_o} out 1030 {292}
+  nd_mpu {cfg_o} out 1035 {328}
+  nd_mpu {cfg_o} out 1040 {266-267 327}
+  nd_mpu {cfg_o} out 1045 {169 354}
+  nd_mpu {cfg_o} out 1050 {14 140-141 293}
+  nd_mpu {cfg_o} out 1055 {15 168 353}
+  nd_mpu {cfg_o} out 1060 {228}
+  nd_mpu {cfg_o} out 1065 {203 227}
+  nd_mpu {cfg_o} out 1070 {77-78 204}
+  nd_mpu {cfg_o} out 1075 {42}
+  nd_mpu {cfg_o} out 1080 {105}
+  nd_mpu {cfg_o} out 1085 {43 290}
+  nd_mpu {cfg_o} out 1090 {75-76 106 265 325-326 391}
+  nd_mpu {cfg_o} out 1095 {264 291 390}
+  nd_mpu {cfg_o} out 1100 {138}
+  nd_mpu {cfg_o} out 1105 {139 352 480}
+  nd_mpu {cfg_o} out 1110 {12-13 166 201}
+  nd_mpu {cfg_o} out 1115 {225-226 351 479}
+  nd_mpu {cfg_o} out 1120 {167 202}
+  nd_mpu {cfg_o} out 1125 {416}
+  nd_mpu {cfg_o} out 1135 {289 417 452}
+  nd_mpu {cfg_o} out 1140 {41 324 451}
+  nd_mpu {cfg_o} out 1145 {73-74 103 263 288 323 388-389}
+  nd_mpu {cfg_o} out 1150 {40 262 477}
+  nd_mpu {cfg_o} out 1155 {104 136-137 200}
+  nd_mpu {cfg_o} out 1160 {11 224 478}
+  nd_mpu {cfg_o} out 1165 {10 199 350}
+  nd_mpu {cfg_o} out 1170 {223 414}
+  nd_mpu {cfg_o} out 1175 {349}
+  nd_mpu {cfg_o} out 1180 {164 415}
+  nd_mpu {cfg_o} out 1185 {165}
+  nd_mpu {cfg_o} out 1190 {449-450}
+  nd_mpu {cfg_o} out 1195 {287 322 387 475}
+  nd_mpu {cfg_o} out 1200 {198 260-261 321 386}
+  nd_mpu {cfg_o} out 1205 {286 476}
+  nd_mpu {cfg_o} out 1210 {39 134-135 197}
+  nd_mpu {cfg_o} out 1215 {9 102 412}
+  nd_mpu {cfg_o} out 1220 {8 38 101}
+  nd_mpu {cfg_o} out 1225 {222 413}
+  nd_mpu {cfg_o} out 1230 {348}
+  nd_mpu {cfg_o} out 1235 {221}
+  nd_mpu {cfg_o} out 1240 {347 448}
+  nd_mpu {cfg_o} out 1245 {162 447 473}
+  nd_mpu {cfg_o} out 1250 {319-320 385}
+  nd_mpu {cfg_o} out 1255 {163 196 258-259 384 474}
+  nd_mpu {cfg_o} out 1260 {132 195}
+  nd_mpu {cfg_o} out 1265 {72 133 284-285 410}
+  nd_mpu {cfg_o} out 1270 {7 71 411}
+  nd_mpu {cfg_o} out 1275 {6 37}
+  nd_mpu {cfg_o} out 1280 {100}
+  nd_mpu {cfg_o} out 1285 {36 220 407}
+  nd_mpu {cfg_o} out 1290 {99 471}
+  nd_mpu {cfg_o} out 1295 {219 446}
+  nd_mpu {cfg_o} out 1300 {345-346 445 472}
+  nd_mpu {cfg_o} out 1305 {318 382-383}
+  nd_mpu {cfg_o} out 1310 {161 193-194 256-257 317 408}
+  nd_mpu {cfg_o} out 1315 {130-131 406}
+  nd_mpu {cfg_o} out 1320 {69-70 160 283 409}
+  nd_mpu {cfg_o} out 1325 {4-5}
+  nd_mpu {cfg_o} out 1330 {282}
+  nd_mpu {cfg_o} out 1340 {0 469}
+  nd_mpu {cfg_o} out 1345 {35 98 470}
+  nd_mpu {cfg_o} out 1350 {1 34 344 443-444}
+  nd_mpu {cfg_o} out 1355 {97 217-218 380}
+  nd_mpu {cfg_o} out 1360 {315-316 343 381}
+  nd_mpu {cfg_o} out 1365 {191-192 254-255}
+  nd_mpu {cfg_o} out 1370 {128-129}
+  nd_mpu {cfg_o} out 1375 {67-68}
+  nd_mpu {cfg_o} out 1380 {2-3 158 281}
+  nd_mpu {cfg_o} out 1385 {159}
+  nd_mpu {cfg_o} out 1390 {280}
+  nd_mpu {cfg_o} out 1395 {405}
+  nd_mpu {cfg_o} out 1400 {467-468}
+  nd_mpu {cfg_o} out 1405 {404 441-442}
+  nd_mpu {cfg_o} out 1410 {33}
+  nd_mpu {cfg_o} out 1415 {96 190 253 313-314 342 378-379}
+  nd_mpu {cfg_o} out 1420 {32 127 189 215-216 252}
+  nd_mpu {cfg_o} out 1425 {95 126 341}
+  nd_mpu {cfg_o} out 1430 {65-66}
+  nd_mpu {cfg_o} out 1440 {61 122 279}
+  nd_mpu {cfg_o} out 1445 {123 157}
+  nd_mpu {cfg_o} out 1450 {62 278}
+  nd_mpu {cfg_o} out 1455 {156 466}
+  nd_mpu {cfg_o} out 1460 {403 439-440}
+  nd_mpu {cfg_o} out 1465 {465}
+  nd_mpu {cfg_o} out 1470 {188 214 251 311-312 376-377 402}
+  nd_mpu {cfg_o} out 1475 {31 125 187 250 340}
+  nd_mpu {cfg_o} out 1480 {64 94 124 213}
+  nd_mpu {cfg_o} out 1485 {30 63 183 339}
+  nd_mpu {cfg_o} out 1490 {93}
+  nd_mpu {cfg_o} out 1495 {184}
+  nd_mpu {cfg_o} out 1505 {277}
+  nd_mpu {cfg_o} out 1510 {155}
+  nd_mpu {cfg_o} out 1515 {276 437-438 464}
+  nd_mpu {cfg_o} out 1520 {154 310 375}
+  nd_mpu {cfg_o} out 1525 {186 210 249 309 374 463}
+  nd_mpu {cfg_o} out 1530 {185 212 248 401}
+  nd_mpu {cfg_o} out 1535 {305 338 400}
+  nd_mpu {cfg_o} out 1540 {27 211 244}
+  nd_mpu {cfg_o} out 1545 {29 92 306 337}
+  nd_mpu {cfg_o} out 1550 {28 245}
+  nd_mpu {cfg_o} out 1555 {91}
+  nd_mpu {cfg_o} out 1565 {275}
+  nd_mpu {cfg_o} out 1570 {435-436}
+  nd_mpu {cfg_o} out 1575 {274 308 373 462}
+  nd_mpu {cfg_o} out 1580 {152 246-247 307 372}
+  nd_mpu {cfg_o} out 1585 {153 461}
+  nd_mpu {cfg_o} out 1595 {399}
+  nd_mpu {cfg_o} out 1600 {336}
+  nd_mpu {cfg_o} out 1605 {398}
+  nd_mpu {cfg_o} out 1610 {88 335}
+  nd_mpu {cfg_o} out 1615 {90}
+  nd_mpu {cfg_o} out 1620 {89 271 434}
+  nd_mpu {cfg_o} out 1625 {433}
+  nd_mpu {cfg_o} out 1630 {273 371}
+  nd_mpu {cfg_o} out 1635 {272 370}
+  nd_mpu {cfg_o} out 1640 {149 460}
+  nd_mpu {cfg_o} out 1645 {151 366}
+  nd_mpu {cfg_o} out 1650 {459}
+  nd_mpu {cfg_o} out 1655 {150 332 367}
+  nd_mpu {cfg_o} out 1660 {334 397}
+  nd_mpu {cfg_o} out 1670 {333 396}
+  nd_mpu {cfg_o} out 1675 {432}
+  nd_mpu {cfg_o} out 1680 {431}
+  nd_mpu {cfg_o} out 1685 {368-369}
+  nd_mpu {cfg_o} out 1690 {427}
+  nd_mpu {cfg_o} out 1700 {428 458}
+  nd_mpu {cfg_o} out 1710 {457}
+  nd_mpu {cfg_o} out 1725 {393}
+  nd_mpu {cfg_o} out 1730 {395 430}
+  nd_mpu {cfg_o} out 1735 {394 429}
+  nd_mpu {cfg_o} out 1760 {454}
+  nd_mpu {cfg_o} out 1765 {456}
+  nd_mpu {cfg_o} out 1770 {455}
+  nd_mpu {csr_addr_i} in 785 {8-11}
+  nd_mpu {csr_addr_i} in 830 {5}
+  nd_mpu {csr_addr_i} in 840 {3}
+  nd_mpu {csr_addr_i} in 845 {2}
+  nd_mpu {csr_addr_i} in 850 {6}
+  nd_mpu {csr_addr_i} in 855 {4 7}
+  nd_mpu {csr_addr_i} in 885 {1}
+  nd_mpu {csr_addr_i} in 940 {0}
+  nd_mpu {csr_rdata_o} out 150 {13}
+  nd_mpu {csr_rdata_o} out 175 {5}
+  nd_mpu {csr_rdata_o} out 180 {9-10 12 14-15}
+  nd_mpu {csr_rdata_o} out 190 {8}
+  nd_mpu {csr_rdata_o} out 195 {4 7}
+  nd_mpu {csr_rdata_o} out 200 {6}
+  nd_mpu {csr_rdata_o} out 205 {0}
+  nd_mpu {csr_rdata_o} out 210 {2}
+  nd_mpu {csr_rdata_o} out 215 {1}
+  nd_mpu {csr_rdata_o} out 235 {11 30}
+  nd_mpu {csr_rdata_o} out 240 {16 18 26}
+  nd_mpu {csr_rdata_o} out 245 {27}
+  nd_mpu {csr_rdata_o} out 255 {20-21 29}
+  nd_mpu {csr_rdata_o} out 260 {17}
+  nd_mpu {csr_rdata_o} out 265 {25}
+  nd_mpu {csr_rdata_o} out 270 {19 22-24 31}
+  nd_mpu {csr_rdata_o} out 275 {28}
+  nd_mpu {csr_wdata_i} in 875 {23}
+  nd_mpu {csr_wdata_i} in 885 {11 24-25 27-30}
+  nd_mpu {csr_wdata_i} in 890 {2 15 22}
+  nd_mpu {csr_wdata_i} in 895 {4 16-18 26 31}
+  nd_mpu {csr_wdata_i} in 900 {0-1 19}
+  nd_mpu {csr_wdata_i} in 905 {8 12-13}
+  nd_mpu {csr_wdata_i} in 910 {7 20-21}
+  nd_mpu {csr_wdata_i} in 920 {5 10 14}
+  nd_mpu {csr_wdata_i} in 925 {6 9}
+  nd_mpu {csr_we_i} in 1755 {}
+  nd_debug {dbg.break_en} out 385 {1}
+  nd_debug {dbg.break_en} out 390 {0}
+  nd_debug {dbg.break_en} out 510 {3}
+  nd_debug {dbg.break_en} out 635 {2}
+  nd_debug {dbg.break_hit} in 100 {1-3}
+  nd_debug {dbg.break_hit} in 105 {0}
+  nd_debug {dbg.break_pc} out 115 {62}
+  nd_debug {dbg.break_pc} out 120 {95 127}
+  nd_debug {dbg.break_pc} out 125 {29-31}
+  nd_debug {dbg.break_pc} out 130 {63}
+  nd_debug {dbg.break_pc} out 165 {60}
+  nd_debug {dbg.break_pc} out 170 {126}
+  nd_debug {dbg.break_pc} out 175 {94}
+  nd_debug {dbg.break_pc} out 180 {59 61}
+  nd_debug {dbg.break_pc} out 185 {27}
+  nd_debug {dbg.break_pc} out 190 {26}
+  nd_debug {dbg.break_pc} out 195 {28}
+  nd_debug {dbg.break_pc} out 200 {25}
+  nd_debug {dbg.break_pc} out 220 {125}
+  nd_debug {dbg.break_pc} out 225 {93}
+  nd_debug {dbg.break_pc} out 245 {57}
+  nd_debug {dbg.break_pc} out 265 {58}
+  nd_debug {dbg.break_pc} out 270 {55}
+  nd_debug {dbg.break_pc} out 275 {92}
+  nd_debug {dbg.break_pc} out 285 {21}
+  nd_debug {dbg.break_pc} out 290 {24}
+  nd_debug {dbg.break_pc} out 305 {19}
+  nd_debug {dbg.break_pc} out 310 {56}
+  nd_debug {dbg.break_pc} out 315 {23 121}
+  nd_debug {dbg.break_pc} out 320 {54 91 123}
+  nd_debug {dbg.break_pc} out 335 {50 122}
+  nd_debug {dbg.break_pc} out 340 {124}
+  nd_debug {dbg.break_pc} out 350 {17-18}
+  nd_debug {dbg.break_pc} out 355 {47 51}
+  nd_debug {dbg.break_pc} out 360 {49}
+  nd_debug {dbg.break_pc} out 365 {7 22}
+  nd_debug {dbg.break_pc} out 370 {14 16 40 46 48 53 90}
+  nd_debug {dbg.break_pc} out 380 {39}
+  nd_debug {dbg.break_pc} out 395 {6}
+  nd_debug {dbg.break_pc} out 400 {8 15 34}
+  nd_debug {dbg.break_pc} out 405 {2 120}
+  nd_debug {dbg.break_pc} out 410 {3 11 35 42-43}
+  nd_debug {dbg.break_pc} out 415 {1 38 45 115 117}
+  nd_debug {dbg.break_pc} out 420 {52 89 119}
+  nd_debug {dbg.break_pc} out 425 {33 41 44}
+  nd_debug {dbg.break_pc} out 445 {37}
+  nd_debug {dbg.break_pc} out 450 {5}
+  nd_debug {dbg.break_pc} out 455 {13}
+  nd_debug {dbg.break_pc} out 460 {9 12 20}
+  nd_debug {dbg.break_pc} out 465 {10 113}
+  nd_debug {dbg.break_pc} out 470 {36 118}
+  nd_debug {dbg.break_pc} out 475 {114}
+  nd_debug {dbg.break_pc} out 480 {4}
+  nd_debug {dbg.break_pc} out 490 {103 112}
+  nd_debug {dbg.break_pc} out 495 {110}
+  nd_debug {dbg.break_pc} out 510 {104}
+  nd_debug {dbg.break_pc} out 515 {102}
+  nd_debug {dbg.break_pc} out 520 {111}
+  nd_debug {dbg.break_pc} out 525 {98}
+  nd_debug {dbg.break_pc} out 530 {88}
+  nd_debug {dbg.break_pc} out 535 {99 107}
+  nd_debug {dbg.break_pc} out 540 {83}
+  nd_debug {dbg.break_pc} out 545 {85 87}
+  nd_debug {dbg.break_pc} out 550 {97}
+  nd_debug {dbg.break_pc} out 560 {101}
+  nd_debug {dbg.break_pc} out 565 {109}
+  nd_debug {dbg.break_pc} out 570 {105 116}
+  nd_debug {dbg.break_pc} out 575 {106}
+  nd_debug {dbg.break_pc} out 585 {81 108}
+  nd_debug {dbg.break_pc} out 590 {100}
+  nd_debug {dbg.break_pc} out 595 {82 86}
+  nd_debug {dbg.break_pc} out 615 {71}
+  nd_debug {dbg.break_pc} out 620 {78 80}
+  nd_debug {dbg.break_pc} out 635 {72}
+  nd_debug {dbg.break_pc} out 640 {70}
+  nd_debug {dbg.break_pc} out 645 {79}
+  nd_debug {dbg.break_pc} out 650 {66}
+  nd_debug {dbg.break_pc} out 660 {67 75}
+  nd_debug {dbg.break_pc} out 675 {65}
+  nd_debug {dbg.break_pc} out 685 {69}
+  nd_debug {dbg.break_pc} out 690 {77}
+  nd_debug {dbg.break_pc} out 695 {76 84}
+  nd_debug {dbg.break_pc} out 700 {73-74}
+  nd_debug {dbg.break_pc} out 715 {68}
+  nd_debug {dbg.dpc} in 105 {3-4 8 16}
+  nd_debug {dbg.dpc} in 110 {1 7 11 17-18 31}
+  nd_debug {dbg.dpc} in 115 {2 5-6 9-10 12-15 19-30}
+  nd_debug {dbg.dpc_wdata} out 295 {15}
+  nd_debug {dbg.dpc_wdata} out 315 {1 29}
+  nd_debug {dbg.dpc_wdata} out 325 {3-4 9}
+  nd_debug {dbg.dpc_wdata} out 330 {7}
+  nd_debug {dbg.dpc_wdata} out 335 {13-14 24-25}
+  nd_debug {dbg.dpc_wdata} out 340 {11-12 26 31}
+  nd_debug {dbg.dpc_wdata} out 345 {2 10}
+  nd_debug {dbg.dpc_wdata} out 350 {16-18 20 22-23}
+  nd_debug {dbg.dpc_wdata} out 355 {21}
+  nd_debug {dbg.dpc_wdata} out 360 {8 28}
+  nd_debug {dbg.dpc_wdata} out 370 {19}
+  nd_debug {dbg.dpc_wdata} out 380 {27 30}
+  nd_debug {dbg.dpc_wdata} out 385 {5-6}
+  nd_debug {dbg.dpc_we} out 980 {}
   nd_debug {dbg.fault_rdata} in 95 {1-31}
   nd_debug {dbg.fault_rdata} in 100 {0}
-  nd_debug {dbg.fault_sel} out 640 {6}
-  nd_debug {dbg.fault_sel} out 660 {2}
-  nd_debug {dbg.fault_sel} out 885 {7}
-  nd_debug {dbg.fault_sel} out 960 {1}
-  nd_debug {dbg.fault_sel} out 995 {4}
-  nd_debug {dbg.fault_sel} out 1000 {3}
-  nd_debug {dbg.fault_sel} out 1185 {0 5}
-  nd_debug {dbg.ground_done} in 1680 {}
-  nd_debug {dbg.ground_op} out 460 {3}
-  nd_debug {dbg.ground_op} out 470 {2}
-  nd_debug {dbg.ground_op} out 485 {0}
-  nd_debug {dbg.ground_op} out 495 {1}
-  nd_debug {dbg.ground_req} out 865 {}
-  nd_debug {dbg.ground_set} out 340 {}
-  nd_debug {dbg.halt_req} out 1615 {}
-  nd_debug {dbg.halted} in 320 {}
-  nd_debug {dbg.reason} in 100 {2}
-  nd_debug {dbg.reason} in 105 {1}
-  nd_debug {dbg.reason} in 115 {0}
-  nd_debug {dbg.reset_state} in 130 {}
-  nd_debug {dbg.resume} out 290 {}
+  nd_debug {dbg.fault_sel} out 1070 {7}
+  nd_debug {dbg.fault_sel} out 1085 {1}
+  nd_debug {dbg.fault_sel} out 1115 {0}
+  nd_debug {dbg.fault_sel} out 1190 {5}
+  nd_debug {dbg.fault_sel} out 1205 {2}
+  nd_debug {dbg.fault_sel} out 1245 {4}
+  nd_debug {dbg.fault_sel} out 1275 {6}
+  nd_debug {dbg.fault_sel} out 1300 {3}
+  nd_debug {dbg.ground_done} in 1710 {}
+  nd_debug {dbg.ground_op} out 525 {0 4}
+  nd_debug {dbg.ground_op} out 550 {3}
+  nd_debug {dbg.ground_op} out 555 {2}
+  nd_debug {dbg.ground_op} out 570 {1}
+  nd_debug {dbg.ground_req} out 755 {}
+  nd_debug {dbg.ground_set} out 365 {}
+  nd_debug {dbg.halt_req} out 1735 {}
+  nd_debug {dbg.halted} in 300 {}
+  nd_debug {dbg.reason} in 100 {1-2}
+  nd_debug {dbg.reason} in 110 {0}
+  nd_debug {dbg.reset_state} in 120 {}
+  nd_debug {dbg.resume} out 275 {}
   nd_debug {dbg.state_done} in 115 {}
   nd_debug {dbg.state_err} in 100 {}
-  nd_debug {dbg.state_idx} out 2020 {1}
-  nd_debug {dbg.state_idx} out 2035 {2}
-  nd_debug {dbg.state_idx} out 2105 {0}
-  nd_debug {dbg.state_idx} out 2250 {3-4}
-  nd_debug {dbg.state_idx} out 2255 {6-7}
-  nd_debug {dbg.state_idx} out 2260 {5}
-  nd_debug {dbg.state_rdata} in 100 {0 8}
-  nd_debug {dbg.state_rdata} in 105 {1-7 14 18-19 23 31}
-  nd_debug {dbg.state_rdata} in 110 {9-13 15-17 20-22 24-30}
-  nd_debug {dbg.state_req} out 2215 {}
-  nd_debug {dbg.state_space} out 2255 {2}
-  nd_debug {dbg.state_space} out 2295 {0}
-  nd_debug {dbg.state_space} out 2300 {1}
-  nd_debug {dbg.state_wdata} out 1030 {27}
-  nd_debug {dbg.state_wdata} out 1045 {26}
-  nd_debug {dbg.state_wdata} out 1050 {11}
-  nd_debug {dbg.state_wdata} out 1120 {30}
-  nd_debug {dbg.state_wdata} out 1135 {14}
-  nd_debug {dbg.state_wdata} out 1145 {18}
-  nd_debug {dbg.state_wdata} out 1150 {4 31}
-  nd_debug {dbg.state_wdata} out 1170 {12}
-  nd_debug {dbg.state_wdata} out 1190 {15}
-  nd_debug {dbg.state_wdata} out 1200 {22}
-  nd_debug {dbg.state_wdata} out 1205 {24-25}
-  nd_debug {dbg.state_wdata} out 1210 {7}
-  nd_debug {dbg.state_wdata} out 1275 {23}
-  nd_debug {dbg.state_wdata} out 1280 {1}
-  nd_debug {dbg.state_wdata} out 1290 {10}
-  nd_debug {dbg.state_wdata} out 1295 {13 19 28}
-  nd_debug {dbg.state_wdata} out 1300 {17}
-  nd_debug {dbg.state_wdata} out 1320 {3}
-  nd_debug {dbg.state_wdata} out 1325 {21 29}
-  nd_debug {dbg.state_wdata} out 1335 {16}
-  nd_debug {dbg.state_wdata} out 1340 {6}
-  nd_debug {dbg.state_wdata} out 1345 {20}
-  nd_debug {dbg.state_wdata} out 1355 {8}
-  nd_debug {dbg.state_wdata} out 1365 {9}
-  nd_debug {dbg.state_wdata} out 1395 {0 2 5}
-  nd_debug {dbg.state_we} out 1780 {}
-  nd_debug {dbg.step} out 255 {}
-  nd_debug {dbg.watch} out 210 {82}
-  nd_debug {dbg.watch} out 220 {114}
-  nd_debug {dbg.watch} out 265 {14 80 84 86}
-  nd_debug {dbg.watch} out 270 {3 11 69 77-78 88}
-  nd_debug {dbg.watch} out 275 {12}
-  nd_debug {dbg.watch} out 280 {5 30 46 71 109 112 116 118 120}
-  nd_debug {dbg.watch} out 285 {43 110}
-  nd_debug {dbg.watch} out 290 {35 37 44 99 101}
-  nd_debug {dbg.watch} out 295 {25 27 62 103}
-  nd_debug {dbg.watch} out 310 {57 59 131}
-  nd_debug {dbg.watch} out 315 {21 90}
-  nd_debug {dbg.watch} out 320 {17 22}
-  nd_debug {dbg.watch} out 325 {19 79 85 87 94}
-  nd_debug {dbg.watch} out 330 {2 6 72 76 93 122}
-  nd_debug {dbg.watch} out 335 {49 53-54 91 125}
-  nd_debug {dbg.watch} out 340 {4 8 10 13 51 70 89 108 111 117 123 126}
-  nd_debug {dbg.watch} out 345 {38 40 104 119 121}
-  nd_debug {dbg.watch} out 350 {28 31-32 34 36 42 45 68 102}
-  nd_debug {dbg.watch} out 355 {29 95}
-  nd_debug {dbg.watch} out 360 {60 63-64}
-  nd_debug {dbg.watch} out 365 {24 26 61 100}
-  nd_debug {dbg.watch} out 370 {127}
-  nd_debug {dbg.watch} out 375 {56 58 96}
-  nd_debug {dbg.watch} out 380 {1 33}
-  nd_debug {dbg.watch} out 385 {0 20 92}
-  nd_debug {dbg.watch} out 390 {15-16 23 128}
-  nd_debug {dbg.watch} out 395 {7 9 18 52 65 74-75 81 83 124}
-  nd_debug {dbg.watch} out 400 {47-48 55 66-67 73 113 115}
-  nd_debug {dbg.watch} out 405 {41 50 106-107}
-  nd_debug {dbg.watch} out 410 {39 105}
-  nd_debug {dbg.watch} out 425 {98}
-  nd_debug {dbg.watch} out 435 {130}
-  nd_debug {dbg.watch} out 445 {97}
-  nd_debug {dbg.watch} out 455 {129}
+  nd_debug {dbg.state_idx} out 2140 {1-2}
+  nd_debug {dbg.state_idx} out 2160 {0}
+  nd_debug {dbg.state_idx} out 2390 {7}
+  nd_debug {dbg.state_idx} out 2395 {6}
+  nd_debug {dbg.state_idx} out 2430 {3}
+  nd_debug {dbg.state_idx} out 2435 {4}
+  nd_debug {dbg.state_idx} out 2460 {5}
+  nd_debug {dbg.state_rdata} in 100 {0-2}
+  nd_debug {dbg.state_rdata} in 105 {3-8 16-17 19-31}
+  nd_debug {dbg.state_rdata} in 110 {9-15 18}
+  nd_debug {dbg.state_req} out 2390 {}
+  nd_debug {dbg.state_space} out 2445 {2}
+  nd_debug {dbg.state_space} out 2475 {1}
+  nd_debug {dbg.state_space} out 2485 {0}
+  nd_debug {dbg.state_wdata} out 1165 {29}
+  nd_debug {dbg.state_wdata} out 1245 {14}
+  nd_debug {dbg.state_wdata} out 1250 {7}
+  nd_debug {dbg.state_wdata} out 1255 {18}
+  nd_debug {dbg.state_wdata} out 1290 {19}
+  nd_debug {dbg.state_wdata} out 1315 {22}
+  nd_debug {dbg.state_wdata} out 1370 {15 23}
+  nd_debug {dbg.state_wdata} out 1400 {5 21 25}
+  nd_debug {dbg.state_wdata} out 1405 {20}
+  nd_debug {dbg.state_wdata} out 1410 {8 26}
+  nd_debug {dbg.state_wdata} out 1415 {27}
+  nd_debug {dbg.state_wdata} out 1420 {2}
+  nd_debug {dbg.state_wdata} out 1425 {10 12 30}
+  nd_debug {dbg.state_wdata} out 1430 {6 28}
+  nd_debug {dbg.state_wdata} out 1435 {11}
+  nd_debug {dbg.state_wdata} out 1440 {13 31}
+  nd_debug {dbg.state_wdata} out 1445 {9}
+  nd_debug {dbg.state_wdata} out 1460 {17}
+  nd_debug {dbg.state_wdata} out 1465 {16}
+  nd_debug {dbg.state_wdata} out 1600 {4}
+  nd_debug {dbg.state_wdata} out 1625 {24}
+  nd_debug {dbg.state_wdata} out 1645 {3}
+  nd_debug {dbg.state_wdata} out 1665 {0-1}
+  nd_debug {dbg.state_we} out 1990 {}
+  nd_debug {dbg.step} out 270 {}
+  nd_debug {dbg.watch} out 245 {9}
+  nd_debug {dbg.watch} out 250 {76}
+  nd_debug {dbg.watch} out 255 {41}
+  nd_debug {dbg.watch} out 260 {108}
+  nd_debug {dbg.watch} out 265 {82}
+  nd_debug {dbg.watch} out 275 {114}
+  nd_debug {dbg.watch} out 295 {71-72}
+  nd_debug {dbg.watch} out 305 {6}
+  nd_debug {dbg.watch} out 310 {5 79 86 99 104}
+  nd_debug {dbg.watch} out 315 {89 103}
+  nd_debug {dbg.watch} out 320 {38 73}
+  nd_debug {dbg.watch} out 325 {37 111 118 131}
+  nd_debug {dbg.watch} out 330 {105 121}
+  nd_debug {dbg.watch} out 340 {70 75}
+  nd_debug {dbg.watch} out 345 {16 28 107}
+  nd_debug {dbg.watch} out 350 {81 102}
+  nd_debug {dbg.watch} out 355 {8 60 113}
+  nd_debug {dbg.watch} out 360 {3 33}
+  nd_debug {dbg.watch} out 365 {2 14-15 23 32 48 90}
+  nd_debug {dbg.watch} out 370 {4 27 35 47 68 85 87}
+  nd_debug {dbg.watch} out 375 {36 65 80 92 98 112}
+  nd_debug {dbg.watch} out 380 {7 34 40 55 59 64 69 74 122}
+  nd_debug {dbg.watch} out 385 {10 20 39 88 93 100-101 117 119 124}
+  nd_debug {dbg.watch} out 390 {46 106 120 125 130}
+  nd_debug {dbg.watch} out 395 {26}
+  nd_debug {dbg.watch} out 400 {42 52}
+  nd_debug {dbg.watch} out 410 {24 78}
+  nd_debug {dbg.watch} out 415 {21 58 110}
+  nd_debug {dbg.watch} out 420 {11 66-67}
+  nd_debug {dbg.watch} out 425 {22 56 97}
+  nd_debug {dbg.watch} out 430 {53 84 95}
+  nd_debug {dbg.watch} out 435 {17 29 91 127}
+  nd_debug {dbg.watch} out 440 {43 54 123 129}
+  nd_debug {dbg.watch} out 445 {49 61 77 83}
+  nd_debug {dbg.watch} out 450 {94 109 115-116 126}
+  nd_debug {dbg.watch} out 455 {19}
+  nd_debug {dbg.watch} out 460 {13}
+  nd_debug {dbg.watch} out 465 {45 51}
+  nd_debug {dbg.watch} out 470 {1 30}
+  nd_debug {dbg.watch} out 475 {0 62}
+  nd_debug {dbg.watch} out 485 {25}
+  nd_debug {dbg.watch} out 490 {12 18 31 57}
+  nd_debug {dbg.watch} out 495 {50 96}
+  nd_debug {dbg.watch} out 500 {44 63 128}
   nd_debug {dbg.watch_hit} in 100 {}
-  nd_debug {dtcm.addr} out 1730 {3 5 7}
-  nd_debug {dtcm.addr} out 1740 {13}
-  nd_debug {dtcm.addr} out 1745 {11}
-  nd_debug {dtcm.addr} out 1765 {4}
-  nd_debug {dtcm.addr} out 1775 {6}
-  nd_debug {dtcm.addr} out 1780 {9}
-  nd_debug {dtcm.addr} out 1785 {8 10 14-15}
-  nd_debug {dtcm.addr} out 1790 {12}
-  nd_debug {dtcm.addr} out 1835 {16}
-  nd_debug {dtcm.gnt} in 2285 {}
-  nd_debug {dtcm.req} out 1385 {}
-  nd_debug {dtcm.rsp_err} in 100 {}
-  nd_debug {dtcm.rsp_rdata} in 100 {0-17 20-30 32-50 63}
-  nd_debug {dtcm.rsp_rdata} in 105 {18-19 31 51-62}
-  nd_debug {dtcm.rsp_valid} in 105 {}
-  nd_debug {dtcm.strb} out 1320 {}
-  nd_debug {dtcm.wdata} out 810 {29}
-  nd_debug {dtcm.wdata} out 835 {30}
-  nd_debug {dtcm.wdata} out 845 {8}
-  nd_debug {dtcm.wdata} out 850 {5 26}
-  nd_debug {dtcm.wdata} out 855 {3}
-  nd_debug {dtcm.wdata} out 860 {12}
-  nd_debug {dtcm.wdata} out 875 {9}
-  nd_debug {dtcm.wdata} out 880 {13 22}
-  nd_debug {dtcm.wdata} out 890 {4 7}
-  nd_debug {dtcm.wdata} out 895 {14}
-  nd_debug {dtcm.wdata} out 905 {11}
-  nd_debug {dtcm.wdata} out 910 {18 20}
-  nd_debug {dtcm.wdata} out 915 {23}
-  nd_debug {dtcm.wdata} out 920 {10 27}
-  nd_debug {dtcm.wdata} out 925 {0-1 16 19 24 28 31}
-  nd_debug {dtcm.wdata} out 930 {2 15 21}
-  nd_debug {dtcm.wdata} out 945 {6 17 25}
-  nd_debug {ext_idle_i} in 610 {}
-  nd_debug {itcm.gnt} in 1315 {}
-  nd_debug {itcm.req} out 1495 {}
-  nd_debug {itcm.rsp_err} in 150 {}
-  nd_debug {itcm.rsp_rdata} in 145 {40}
-  nd_debug {itcm.rsp_rdata} in 150 {34 44}
-  nd_debug {itcm.rsp_rdata} in 155 {1-3 5-6 12 16 22 26-27 35 43 50 63}
-  nd_debug {itcm.rsp_rdata} in 160 {9-11 14-15 17 20 23 30 33 37 39 59}
-  nd_debug {itcm.rsp_rdata} in 165 {0 4 7-8 13 18 21 24 31 36 38 41 55 57 60 62}
-  nd_debug {itcm.rsp_rdata} in 170 {25 28 45 48 56 61}
-  nd_debug {itcm.rsp_rdata} in 175 {19 29 32 47 52 58}
-  nd_debug {itcm.rsp_rdata} in 180 {42 46 51 53-54}
-  nd_debug {itcm.rsp_rdata} in 185 {49}
-  nd_debug {itcm.rsp_valid} in 140 {}
-  nd_debug {itcm.strb} out 1325 {}
-  nd_debug {itcm.we} out 1160 {}
-  nd_debug {machine_check_i} in 120 {}
+  nd_debug {dtcm.addr} out 1660 {5}
+  nd_debug {dtcm.addr} out 1665 {8}
+  nd_debug {dtcm.addr} out 1670 {6 14-15}
+  nd_debug {dtcm.addr} out 1695 {13}
+  nd_debug {dtcm.addr} out 1705 {3 11}
+  nd_debug {dtcm.addr} out 1710 {4 10 16}
+  nd_debug {dtcm.addr} out 1715 {7 12}
+  nd_debug {dtcm.addr} out 1720 {9}
+  nd_debug {dtcm.gnt} in 2280 {}
+  nd_debug {dtcm.req} out 1390 {}
+  nd_debug {dtcm.rsp_err} in 95 {}
+  nd_debug {dtcm.rsp_rdata} in 100 {0-2 9-15 32-33 35-50 63}
+  nd_debug {dtcm.rsp_rdata} in 105 {3-8 16-31 34 51-62}
+  nd_debug {dtcm.rsp_valid} in 100 {}
+  nd_debug {dtcm.strb} out 1305 {}
+  nd_debug {dtcm.wdata} out 930 {45}
+  nd_debug {dtcm.wdata} out 940 {35}
+  nd_debug {dtcm.wdata} out 945 {34}
+  nd_debug {dtcm.wdata} out 955 {40}
+  nd_debug {dtcm.wdata} out 980 {42}
+  nd_debug {dtcm.we} out 1185 {}
+  nd_debug {ext_idle_i} in 400 {}
+  nd_debug {itcm.gnt} in 1235 {}
+  nd_debug {itcm.req} out 1615 {}
+  nd_debug {itcm.rsp_err} in 155 {}
+  nd_debug {itcm.rsp_rdata} in 155 {60}
+  nd_debug {itcm.rsp_rdata} in 160 {62}
+  nd_debug {itcm.rsp_rdata} in 165 {5-6 34-35 54 61}
+  nd_debug {itcm.rsp_rdata} in 170 {2-4 7-9 26 32 37-43 48-49 52-53 55-56 58-59 63}
+  nd_debug {itcm.rsp_rdata} in 175 {0-1 10-11 13-14 18-19 21 24 28 33 36 45 50-51 57}
+  nd_debug {itcm.rsp_rdata} in 180 {12 15-17 20 22 25 27 29-30 44 46-47}
+  nd_debug {itcm.rsp_rdata} in 190 {23 31}
+  nd_debug {itcm.rsp_valid} in 130 {}
+  nd_debug {itcm.wdata} out 850 {26}
+  nd_debug {itcm.wdata} out 870 {60}
+  nd_debug {itcm.wdata} out 885 {62}
+  nd_debug {itcm.wdata} out 890 {61}
+  nd_debug {itcm.wdata} out 895 {36 44 59}
+  nd_debug {itcm.wdata} out 910 {7 22 63}
+  nd_debug {itcm.wdata} out 920 {14 47}
+  nd_debug {itcm.wdata} out 925 {17 20 24 48 53 55 57}
+  nd_debug {itcm.wdata} out 935 {37 43}
+  nd_debug {itcm.wdata} out 940 {32-33}
+  nd_debug {itcm.wdata} out 955 {18 41}
+  nd_debug {itcm.wdata} out 960 {38 51}
+  nd_debug {machine_check_i} in 105 {}
   nd_debug {paddr} in 625 {}
   nd_debug {penable} in 625 {}
   nd_debug {prdata} out 625 {}
@@ -573,765 +633,776 @@ set port_budgets {
   nd_debug {pslverr} out 625 {}
   nd_debug {pwdata} in 625 {}
   nd_debug {pwrite} in 625 {}
-  nd_debug {sb_empty_i} in 185 {}
-  nd_debug {soft_rst_no} out 1680 {}
-  nd_fdc {agree_o} out 470 {}
-  nd_fdc {aop_i} in 120 {22}
-  nd_fdc {aop_i} in 130 {15 80}
-  nd_fdc {aop_i} in 175 {1}
-  nd_fdc {aop_i} in 185 {16}
-  nd_fdc {aop_i} in 195 {14}
-  nd_fdc {aop_i} in 210 {17}
-  nd_fdc {aop_i} in 240 {73}
+  nd_debug {sb_empty_i} in 180 {}
+  nd_debug {soft_rst_no} out 1425 {}
+  nd_fdc {agree_o} out 495 {}
+  nd_fdc {aop_i} in 115 {22}
+  nd_fdc {aop_i} in 140 {16-17}
+  nd_fdc {aop_i} in 150 {15}
+  nd_fdc {aop_i} in 175 {80}
+  nd_fdc {aop_i} in 185 {14}
+  nd_fdc {aop_i} in 225 {2}
+  nd_fdc {aop_i} in 245 {1}
   nd_fdc {aop_i} in 260 {72}
-  nd_fdc {aop_i} in 265 {2}
-  nd_fdc {both_marked_o} out 1545 {}
-  nd_fdc {entry_bad_i} in 875 {}
-  nd_fdc {entry_i} in 690 {12}
-  nd_fdc {entry_i} in 700 {11}
-  nd_fdc {entry_i} in 710 {15 40}
-  nd_fdc {entry_i} in 720 {6}
-  nd_fdc {entry_i} in 725 {5 23}
-  nd_fdc {entry_i} in 730 {21 25}
-  nd_fdc {entry_i} in 745 {22 24 48}
-  nd_fdc {entry_i} in 750 {16 45}
-  nd_fdc {entry_i} in 755 {13 28}
-  nd_fdc {entry_i} in 760 {14 44}
-  nd_fdc {entry_i} in 785 {0}
-  nd_fdc {entry_i} in 790 {43}
-  nd_fdc {entry_i} in 815 {7 18-19 26 29 32 34 38-39}
-  nd_fdc {entry_i} in 820 {2 4 10 17 20 30 33 35 47}
-  nd_fdc {entry_i} in 825 {9}
-  nd_fdc {entry_i} in 830 {1 3 8 27}
-  nd_fdc {entry_i} in 845 {31 36-37}
+  nd_fdc {aop_i} in 265 {73}
+  nd_fdc {both_marked_o} out 1610 {}
+  nd_fdc {entry_bad_i} in 980 {}
+  nd_fdc {entry_i} in 770 {8-9 32 34-35 37}
+  nd_fdc {entry_i} in 775 {17}
+  nd_fdc {entry_i} in 795 {48}
+  nd_fdc {entry_i} in 805 {19}
+  nd_fdc {entry_i} in 810 {0-1 3 15 21 23 26 30 33}
+  nd_fdc {entry_i} in 815 {10 14 20 25 39 47}
+  nd_fdc {entry_i} in 820 {40 43-45}
+  nd_fdc {entry_i} in 825 {7 11 13 18 22 27 29}
+  nd_fdc {entry_i} in 835 {4-6 12 16 24 28 31 36 38}
+  nd_fdc {entry_i} in 840 {2}
   nd_fdc {fix_flags_i} in 105 {}
-  nd_fdc {fix_i} in 440 {}
-  nd_fdc {fix_value_i} in 100 {0 33-34 36 38-39}
-  nd_fdc {fix_value_i} in 105 {1-32 35 37}
-  nd_fdc {flags_i} in 235 {3}
-  nd_fdc {flags_i} in 240 {4}
-  nd_fdc {flags_i} in 245 {0 5}
-  nd_fdc {flags_i} in 250 {7}
-  nd_fdc {marked_slot_o} out 555 {}
-  nd_fdc {mismatch_o} out 1455 {}
-  nd_fdc {partner_flags_i} in 525 {}
-  nd_fdc {partner_marked_i} in 530 {}
-  nd_fdc {partner_result_i} in 520 {21}
-  nd_fdc {partner_result_i} in 525 {0-2 4-5 8-20 23-38}
-  nd_fdc {partner_result_i} in 530 {3 6-7 22 39}
-  nd_fdc {ref_flags_o} out 1150 {5 7}
-  nd_fdc {ref_flags_o} out 1165 {4}
-  nd_fdc {ref_flags_o} out 1205 {0 3}
-  nd_fdc {ref_value_o} out 1120 {36-37}
-  nd_fdc {ref_value_o} out 1140 {16}
-  nd_fdc {ref_value_o} out 1150 {20 35}
-  nd_fdc {ref_value_o} out 1160 {17 27}
-  nd_fdc {ref_value_o} out 1165 {12}
-  nd_fdc {ref_value_o} out 1175 {32}
-  nd_fdc {ref_value_o} out 1180 {25-26 28}
-  nd_fdc {ref_value_o} out 1190 {23 29}
-  nd_fdc {ref_value_o} out 1195 {22}
-  nd_fdc {ref_value_o} out 1200 {21}
-  nd_fdc {ref_value_o} out 1205 {24}
-  nd_fdc {ref_value_o} out 1210 {13 31 33}
-  nd_fdc {ref_value_o} out 1215 {7 14-15}
-  nd_fdc {ref_value_o} out 1220 {10-11}
-  nd_fdc {ref_value_o} out 1225 {18-19 34 38}
-  nd_fdc {ref_value_o} out 1230 {30}
-  nd_fdc {ref_value_o} out 1245 {6}
-  nd_fdc {ref_value_o} out 1250 {8}
-  nd_fdc {ref_value_o} out 1255 {2}
-  nd_fdc {ref_value_o} out 1260 {1 3 9}
-  nd_fdc {ref_value_o} out 1265 {0 5 39}
-  nd_fdc {ref_value_o} out 1315 {4}
-  nd_fdc {reffu_bad_o} out 1500 {}
-  nd_fdc {result_i} in 190 {20}
-  nd_fdc {result_i} in 195 {17}
-  nd_fdc {result_i} in 225 {2-3 21}
-  nd_fdc {result_i} in 230 {1}
-  nd_fdc {result_i} in 235 {0 9 24 27}
-  nd_fdc {result_i} in 240 {4-5 7-8 13 19 22-23 25}
-  nd_fdc {result_i} in 245 {6 10-12 14-15 18 29-30 34 36 38}
-  nd_fdc {result_i} in 250 {16 26 28 31 33 39}
-  nd_fdc {result_i} in 255 {32 35 37}
-  nd_fdc {single_marked_o} out 585 {}
-  nd_fdc {split_dup_o} out 2450 {}
-  nd_fdc {split_orig_o} out 1830 {}
-  nd_fdc {wb_en_o} out 535 {}
-  nd_fdc {wb_flags_o} out 225 {3-5 7}
-  nd_fdc {wb_flags_o} out 270 {0}
-  nd_fdc {wb_val_o} out 65 {}
-  nd_unchecked {aop_i} in 105 {7-9 88-90 171}
-  nd_unchecked {aop_i} in 110 {13 94 170 175 250-251 256}
-  nd_unchecked {aop_i} in 115 {169}
-  nd_unchecked {aop_i} in 120 {12 53 65 93 146 174 215 252 255}
-  nd_unchecked {aop_i} in 125 {52 64 92 145 227 254 307-308}
-  nd_unchecked {aop_i} in 130 {10 15 80 91 133-134 140 177 214 221 226 242 253 295-296}
-  nd_unchecked {aop_i} in 135 {11 48-50 96 141-143 172-173 211-212 220 291-292 304-305 323}
-  nd_unchecked {aop_i} in 140 {51 58-62 129-130 139 223 258 298 301-303}
-  nd_unchecked {aop_i} in 145 {131 224 293}
-  nd_unchecked {aop_i} in 150 {54 56 63 101 136-137 216-218 225 264 297 299 306}
-  nd_unchecked {aop_i} in 155 {19 55 57 95 102 135 182 219 222 257 263}
-  nd_unchecked {aop_i} in 160 {21 100 132 144 210 213 261-262}
-  nd_unchecked {aop_i} in 165 {18 99 138 181 183 294 300}
-  nd_unchecked {aop_i} in 170 {20}
-  nd_unchecked {aop_i} in 175 {180}
-  nd_unchecked {aop_i} in 180 {161}
-  nd_unchecked {aop_i} in 185 {176 228 231 310}
-  nd_unchecked {aop_i} in 195 {14}
-  nd_unchecked {aop_i} in 210 {151}
-  nd_unchecked {aop_i} in 215 {152}
-  nd_unchecked {aop_i} in 220 {70-71 150 312 314}
-  nd_unchecked {aop_i} in 225 {66 148 313}
-  nd_unchecked {aop_i} in 230 {67 147 149 232 309}
-  nd_unchecked {aop_i} in 235 {229}
-  nd_unchecked {aop_i} in 240 {69 233}
-  nd_unchecked {aop_i} in 245 {230}
-  nd_unchecked {aop_i} in 255 {68}
-  nd_unchecked {aop_i} in 265 {311}
-  nd_unchecked {bad_o} out 1410 {2}
-  nd_unchecked {bad_o} out 1430 {5}
-  nd_unchecked {bad_o} out 1435 {4}
-  nd_unchecked {bad_o} out 1440 {1}
-  nd_unchecked {bad_o} out 1450 {0 3}
-  nd_unchecked {bad_o} out 1470 {6}
+  nd_fdc {fix_i} in 450 {}
+  nd_fdc {fix_value_i} in 100 {15}
+  nd_fdc {fix_value_i} in 105 {0-14 16-39}
+  nd_fdc {flags_i} in 245 {0 7}
+  nd_fdc {flags_i} in 250 {3-4}
+  nd_fdc {flags_i} in 255 {5}
+  nd_fdc {marked_slot_o} out 455 {1}
+  nd_fdc {marked_slot_o} out 480 {0}
+  nd_fdc {mismatch_o} out 1550 {}
+  nd_fdc {partner_flags_i} in 450 {3}
+  nd_fdc {partner_flags_i} in 455 {4-5 7}
+  nd_fdc {partner_flags_i} in 460 {0}
+  nd_fdc {partner_marked_i} in 445 {}
+  nd_fdc {partner_result_i} in 465 {1-2 5 7 12-13 15 17-18 24-25 27 29 32-33 35-36 38}
+  nd_fdc {partner_result_i} in 470 {0 3-4 6 10-11 14 16 19-23 26 28 30-31 37 39}
+  nd_fdc {partner_result_i} in 485 {8-9 34}
+  nd_fdc {ref_flags_o} out 995 {0}
+  nd_fdc {ref_flags_o} out 1010 {5}
+  nd_fdc {ref_flags_o} out 1050 {3-4}
+  nd_fdc {ref_flags_o} out 1055 {7}
+  nd_fdc {ref_value_o} out 945 {7 23-24 28}
+  nd_fdc {ref_value_o} out 950 {1-2 19}
+  nd_fdc {ref_value_o} out 960 {39}
+  nd_fdc {ref_value_o} out 965 {5-6 10}
+  nd_fdc {ref_value_o} out 985 {0}
+  nd_fdc {ref_value_o} out 990 {4 8-9 13-14 32 36 38}
+  nd_fdc {ref_value_o} out 995 {3 17-18 20 35}
+  nd_fdc {ref_value_o} out 1000 {27 30}
+  nd_fdc {ref_value_o} out 1005 {16 31 34}
+  nd_fdc {ref_value_o} out 1010 {15 26 37}
+  nd_fdc {ref_value_o} out 1015 {25}
+  nd_fdc {ref_value_o} out 1045 {21}
+  nd_fdc {ref_value_o} out 1050 {12 33}
+  nd_fdc {ref_value_o} out 1055 {29}
+  nd_fdc {ref_value_o} out 1100 {11 22}
+  nd_fdc {reffu_bad_o} out 1610 {}
+  nd_fdc {result_i} in 180 {15}
+  nd_fdc {result_i} in 190 {2}
+  nd_fdc {result_i} in 195 {3}
+  nd_fdc {result_i} in 220 {0}
+  nd_fdc {result_i} in 225 {4 7 22}
+  nd_fdc {result_i} in 230 {9-10 20-21 23}
+  nd_fdc {result_i} in 235 {1 5-6 11 13 16 18-19 24-25 27 30}
+  nd_fdc {result_i} in 240 {8 12 14 26 31}
+  nd_fdc {result_i} in 245 {17 28-29}
+  nd_fdc {result_i} in 250 {37}
+  nd_fdc {result_i} in 255 {34-35 39}
+  nd_fdc {result_i} in 260 {38}
+  nd_fdc {result_i} in 265 {32-33 36}
+  nd_fdc {single_marked_o} out 530 {}
+  nd_fdc {split_dup_o} out 2380 {}
+  nd_fdc {split_orig_o} out 1945 {}
+  nd_fdc {wb_en_o} out 590 {}
+  nd_fdc {wb_flags_o} out 215 {}
+  nd_fdc {wb_val_o} out 60 {20}
+  nd_fdc {wb_val_o} out 65 {0-1 3-9 11-19 21 23 25-39}
+  nd_fdc {wb_val_o} out 70 {22}
+  nd_fdc {wb_val_o} out 75 {2 10 24}
+  nd_unchecked {aop_i} in 105 {7 9 13 88-90 94 169-170}
+  nd_unchecked {aop_i} in 110 {8 175 250-251 256}
+  nd_unchecked {aop_i} in 115 {252}
+  nd_unchecked {aop_i} in 120 {65 93 134 174 215 227 255}
+  nd_unchecked {aop_i} in 125 {11-12 133 146 214 221 226 296}
+  nd_unchecked {aop_i} in 130 {10 52-53 140 145 171 173 295 302}
+  nd_unchecked {aop_i} in 135 {58-62 91 129-131 139 141 143 172 210 220 222-224 253-254 303 305 307-308}
+  nd_unchecked {aop_i} in 140 {64 142 176 182 211-212 304}
+  nd_unchecked {aop_i} in 145 {48-50 92 135-137 216-218 258 291-294 301}
+  nd_unchecked {aop_i} in 150 {15 21 54-56 144 225 297-299}
+  nd_unchecked {aop_i} in 155 {63 132 213 242}
+  nd_unchecked {aop_i} in 160 {57 138 219 263 323}
+  nd_unchecked {aop_i} in 165 {51 161 177 306}
+  nd_unchecked {aop_i} in 170 {300}
+  nd_unchecked {aop_i} in 175 {80 100-101}
+  nd_unchecked {aop_i} in 180 {19 96}
+  nd_unchecked {aop_i} in 185 {14 95}
+  nd_unchecked {aop_i} in 190 {18 102 257}
+  nd_unchecked {aop_i} in 195 {261}
+  nd_unchecked {aop_i} in 200 {20 68}
+  nd_unchecked {aop_i} in 205 {66 231}
+  nd_unchecked {aop_i} in 210 {148 183 229 310}
+  nd_unchecked {aop_i} in 215 {69 147 181 228 264 309}
+  nd_unchecked {aop_i} in 225 {71 262}
+  nd_unchecked {aop_i} in 230 {70 180}
+  nd_unchecked {aop_i} in 235 {67}
+  nd_unchecked {aop_i} in 240 {99 150 152 233 311-312}
+  nd_unchecked {aop_i} in 245 {232}
+  nd_unchecked {aop_i} in 250 {151 313-314}
+  nd_unchecked {aop_i} in 260 {149}
+  nd_unchecked {aop_i} in 265 {230}
+  nd_unchecked {bad_o} out 1490 {1}
+  nd_unchecked {bad_o} out 1505 {2}
+  nd_unchecked {bad_o} out 1530 {3}
+  nd_unchecked {bad_o} out 1555 {0}
+  nd_unchecked {bad_o} out 1560 {4 6}
+  nd_unchecked {bad_o} out 1565 {5}
+  nd_unchecked {bad_o} out 1600 {7}
   nd_unchecked {bop_i} in 115 {0}
-  nd_unchecked {bop_i} in 125 {79}
-  nd_unchecked {bop_i} in 130 {78}
-  nd_unchecked {bop_i} in 135 {1}
-  nd_unchecked {bop_i} in 140 {74-76 89}
-  nd_unchecked {bop_i} in 145 {77}
-  nd_unchecked {bop_i} in 185 {70}
-  nd_unchecked {bop_i} in 195 {68}
-  nd_unchecked {bop_i} in 215 {69 72}
-  nd_unchecked {bop_i} in 225 {73}
-  nd_unchecked {bop_i} in 250 {71}
-  nd_unchecked {commit_i} in 1570 {}
-  nd_unchecked {depth_i} in 170 {0}
-  nd_unchecked {depth_i} in 200 {1}
-  nd_unchecked {depth_i} in 230 {2}
-  nd_unchecked {drop_depth_i} in 310 {}
-  nd_unchecked {drop_i} in 525 {}
-  nd_unchecked {lop_i} in 105 {0 82-83}
-  nd_unchecked {lop_i} in 110 {1}
-  nd_unchecked {lop_i} in 120 {81 163}
-  nd_unchecked {lop_i} in 135 {85}
-  nd_unchecked {lop_i} in 145 {3}
-  nd_unchecked {lop_i} in 180 {70 152}
-  nd_unchecked {lop_i} in 185 {153}
-  nd_unchecked {lop_i} in 205 {71}
-  nd_unchecked {lop_i} in 215 {84}
-  nd_unchecked {lop_i} in 235 {72 154}
-  nd_unchecked {lop_i} in 240 {2}
-  nd_unchecked {lop_i} in 255 {69}
-  nd_unchecked {lop_i} in 260 {151}
-  nd_unchecked {lop_i} in 300 {155}
-  nd_unchecked {lop_i} in 310 {73-74 156}
-  nd_unchecked {orig_dst_bad_o} out 1445 {1 3}
-  nd_unchecked {orig_dst_bad_o} out 1450 {0}
-  nd_unchecked {orig_dst_bad_o} out 1480 {2}
-  nd_unchecked {split_dup_i} in 340 {2}
-  nd_unchecked {split_dup_i} in 410 {1}
-  nd_unchecked {split_dup_i} in 465 {3}
-  nd_unchecked {split_dup_i} in 470 {0}
+  nd_unchecked {bop_i} in 130 {79}
+  nd_unchecked {bop_i} in 135 {78}
+  nd_unchecked {bop_i} in 140 {1 74-76}
+  nd_unchecked {bop_i} in 150 {89}
+  nd_unchecked {bop_i} in 155 {77}
+  nd_unchecked {bop_i} in 180 {69-70}
+  nd_unchecked {bop_i} in 185 {68}
+  nd_unchecked {bop_i} in 215 {73}
+  nd_unchecked {bop_i} in 220 {72}
+  nd_unchecked {bop_i} in 235 {71}
+  nd_unchecked {commit_i} in 1750 {}
+  nd_unchecked {depth_i} in 185 {0}
+  nd_unchecked {depth_i} in 190 {2}
+  nd_unchecked {depth_i} in 255 {1}
+  nd_unchecked {drop_depth_i} in 280 {}
+  nd_unchecked {drop_i} in 530 {}
+  nd_unchecked {lop_i} in 105 {2 86-87 170-171}
+  nd_unchecked {lop_i} in 110 {3 83}
+  nd_unchecked {lop_i} in 120 {167}
+  nd_unchecked {lop_i} in 125 {251}
+  nd_unchecked {lop_i} in 135 {89 173}
+  nd_unchecked {lop_i} in 160 {5}
+  nd_unchecked {lop_i} in 175 {74}
+  nd_unchecked {lop_i} in 180 {242}
+  nd_unchecked {lop_i} in 185 {172}
+  nd_unchecked {lop_i} in 190 {71}
+  nd_unchecked {lop_i} in 195 {4 88 158}
+  nd_unchecked {lop_i} in 210 {244}
+  nd_unchecked {lop_i} in 215 {76 160}
+  nd_unchecked {lop_i} in 240 {75 156 159}
+  nd_unchecked {lop_i} in 245 {155 157 240}
+  nd_unchecked {lop_i} in 250 {239 241 243}
+  nd_unchecked {lop_i} in 255 {73}
+  nd_unchecked {lop_i} in 260 {72}
+  nd_unchecked {orig_dst_bad_o} out 1535 {3}
+  nd_unchecked {orig_dst_bad_o} out 1555 {1-2}
+  nd_unchecked {orig_dst_bad_o} out 1560 {0}
+  nd_unchecked {split_dup_i} in 385 {3}
+  nd_unchecked {split_dup_i} in 395 {1}
+  nd_unchecked {split_dup_i} in 415 {2}
+  nd_unchecked {split_dup_i} in 445 {0}
   nd_unchecked {split_orig_i} in 495 {1}
-  nd_unchecked {split_orig_i} in 535 {3}
-  nd_unchecked {split_orig_i} in 580 {0}
-  nd_unchecked {split_orig_i} in 590 {2}
-  nd_unchecked {tval_o} out 145 {161-163}
-  nd_unchecked {tval_o} out 180 {160}
-  nd_unchecked {tval_o} out 185 {40}
-  nd_unchecked {tval_o} out 190 {8 72 164-165}
-  nd_unchecked {tval_o} out 215 {104}
-  nd_unchecked {tval_o} out 220 {130-131}
-  nd_unchecked {tval_o} out 230 {196-197}
-  nd_unchecked {tval_o} out 235 {194-195}
-  nd_unchecked {tval_o} out 250 {128-129 132-133}
-  nd_unchecked {tval_o} out 270 {99}
-  nd_unchecked {tval_o} out 275 {98}
-  nd_unchecked {tval_o} out 280 {100-101}
-  nd_unchecked {tval_o} out 285 {0-1}
-  nd_unchecked {tval_o} out 290 {192-193}
-  nd_unchecked {tval_o} out 295 {32-33}
-  nd_unchecked {tval_o} out 310 {64-65}
-  nd_unchecked {tval_o} out 315 {96-97}
-  nd_unchecked {tval_o} out 335 {2-3}
-  nd_unchecked {tval_o} out 345 {4-5 34-35 67}
-  nd_unchecked {tval_o} out 350 {36-37 66}
-  nd_unchecked {tval_o} out 355 {68-69}
+  nd_unchecked {split_orig_i} in 500 {0}
+  nd_unchecked {split_orig_i} in 515 {2}
+  nd_unchecked {split_orig_i} in 610 {3}
+  nd_unchecked {tval_o} out 75 {196-197}
+  nd_unchecked {tval_o} out 110 {192-195}
+  nd_unchecked {tval_o} out 140 {229}
+  nd_unchecked {tval_o} out 145 {129-131}
+  nd_unchecked {tval_o} out 150 {225-227}
+  nd_unchecked {tval_o} out 155 {228}
+  nd_unchecked {tval_o} out 160 {224}
+  nd_unchecked {tval_o} out 175 {128}
+  nd_unchecked {tval_o} out 180 {132-133 160-163}
+  nd_unchecked {tval_o} out 190 {164-165}
+  nd_unchecked {tval_o} out 220 {97-98}
+  nd_unchecked {tval_o} out 225 {72 96 99}
+  nd_unchecked {tval_o} out 240 {104}
+  nd_unchecked {tval_o} out 245 {100-101}
+  nd_unchecked {tval_o} out 265 {66 68-69}
+  nd_unchecked {tval_o} out 270 {64-65 67}
+  nd_unchecked {tval_o} out 290 {8}
+  nd_unchecked {tval_o} out 300 {40}
+  nd_unchecked {tval_o} out 315 {2 4-5 32 36-37}
+  nd_unchecked {tval_o} out 320 {0-1 3 33-35}
   nd_except {async_mcheck_i} in 110 {}
-  nd_except {both_marked_i} in 945 {2}
-  nd_except {both_marked_i} in 955 {3}
-  nd_except {both_marked_i} in 980 {0}
-  nd_except {both_marked_i} in 1100 {1}
-  nd_except {boundary_cause_i} in 115 {3}
-  nd_except {boundary_cause_i} in 120 {0}
+  nd_except {both_marked_i} in 930 {2}
+  nd_except {both_marked_i} in 1090 {0}
+  nd_except {both_marked_i} in 1120 {1}
+  nd_except {both_marked_i} in 1160 {3}
+  nd_except {boundary_cause_i} in 120 {}
   nd_except {boundary_epc_i} in 105 {0}
-  nd_except {boundary_epc_i} in 110 {2}
-  nd_except {boundary_epc_i} in 115 {1 3-31}
-  nd_except {boundary_i} in 315 {}
-  nd_except {break_hit_o} out 195 {1-3}
-  nd_except {break_hit_o} out 220 {0}
+  nd_except {boundary_epc_i} in 110 {3-5 8-10 12 15 26-30}
+  nd_except {boundary_epc_i} in 120 {1-2 6-7 11 13-14 16-25 31}
+  nd_except {boundary_i} in 350 {}
+  nd_except {break_hit_o} out 130 {1-3}
+  nd_except {break_hit_o} out 165 {0}
   nd_except {break_i} in 110 {}
-  nd_except {cause_q_o} out 240 {0}
-  nd_except {cause_q_o} out 275 {3}
-  nd_except {cause_q_o} out 280 {2}
-  nd_except {cause_q_o} out 285 {4 6}
-  nd_except {cause_q_o} out 295 {1 7}
-  nd_except {cause_q_o} out 315 {5}
-  nd_except {commit_o} out 1225 {}
-  nd_except {csr_wdata_i} in 850 {3}
-  nd_except {csr_wdata_i} in 865 {14}
-  nd_except {csr_wdata_i} in 875 {29}
-  nd_except {csr_wdata_i} in 880 {2 11 15 18 24-28 30}
-  nd_except {csr_wdata_i} in 885 {4 17 19 23 31}
-  nd_except {csr_wdata_i} in 890 {0-1}
-  nd_except {csr_wdata_i} in 895 {7 12-13 16}
-  nd_except {csr_wdata_i} in 900 {8-10}
-  nd_except {csr_wdata_i} in 915 {5-6 20 22}
-  nd_except {csr_wdata_i} in 925 {21}
-  nd_except {csr_we_i} in 1800 {2}
-  nd_except {csr_we_i} in 1805 {3-4}
-  nd_except {csr_we_i} in 1810 {0}
-  nd_except {csr_we_i} in 1825 {1}
-  nd_except {dpc_o} out 185 {10}
-  nd_except {dpc_o} out 220 {7}
-  nd_except {dpc_o} out 225 {5 12}
-  nd_except {dpc_o} out 230 {16 23}
-  nd_except {dpc_o} out 235 {11}
-  nd_except {dpc_o} out 240 {8-9 13 15 26 30}
-  nd_except {dpc_o} out 245 {6 14 19 28}
-  nd_except {dpc_o} out 250 {20}
-  nd_except {dpc_o} out 255 {21 25}
-  nd_except {dpc_o} out 260 {3 29}
-  nd_except {dpc_o} out 265 {18 31}
-  nd_except {dpc_o} out 270 {24}
-  nd_except {dpc_o} out 290 {27}
-  nd_except {dpc_o} out 300 {22}
-  nd_except {dpc_o} out 305 {4}
-  nd_except {dpc_o} out 315 {1}
-  nd_except {dpc_o} out 325 {2}
-  nd_except {dpc_o} out 345 {17}
-  nd_except {dpc_wdata_i} in 105 {1-4 18-31}
-  nd_except {dpc_wdata_i} in 110 {5-17}
-  nd_except {dpc_we_i} in 465 {}
-  nd_except {epc_q_o} out 270 {7}
-  nd_except {epc_q_o} out 290 {2-4 11-12 20 23}
-  nd_except {epc_q_o} out 295 {8-9 13 15 18-19 26 30}
-  nd_except {epc_q_o} out 300 {1 6 16-17 21}
-  nd_except {epc_q_o} out 305 {10 14 28 31}
-  nd_except {epc_q_o} out 310 {25}
-  nd_except {epc_q_o} out 315 {29}
-  nd_except {epc_q_o} out 320 {5 24}
-  nd_except {epc_q_o} out 340 {27}
-  nd_except {epc_q_o} out 350 {22}
-  nd_except {estatus_o} out 240 {0}
-  nd_except {estatus_o} out 260 {5}
-  nd_except {estatus_o} out 295 {1}
-  nd_except {estatus_o} out 340 {4 6}
-  nd_except {exc_i} in 105 {4-10 12-34}
-  nd_except {exc_i} in 110 {0-3 11}
-  nd_except {exc_i} in 115 {39}
-  nd_except {exc_i} in 120 {38}
-  nd_except {exc_i} in 125 {36}
-  nd_except {exc_i} in 130 {37}
-  nd_except {exc_i} in 135 {44}
+  nd_except {cause_q_o} out 265 {5}
+  nd_except {cause_q_o} out 280 {4}
+  nd_except {cause_q_o} out 290 {6}
+  nd_except {cause_q_o} out 295 {7}
+  nd_except {cause_q_o} out 305 {3}
+  nd_except {cause_q_o} out 310 {0 2}
+  nd_except {cause_q_o} out 340 {1}
+  nd_except {commit_o} out 1340 {}
+  nd_except {csr_wdata_i} in 870 {3}
+  nd_except {csr_wdata_i} in 875 {23}
+  nd_except {csr_wdata_i} in 885 {11 24-25 27-30}
+  nd_except {csr_wdata_i} in 890 {2 15 22}
+  nd_except {csr_wdata_i} in 895 {4 16-18 26 31}
+  nd_except {csr_wdata_i} in 900 {0-1 19}
+  nd_except {csr_wdata_i} in 905 {8 12-13}
+  nd_except {csr_wdata_i} in 910 {7 20-21}
+  nd_except {csr_wdata_i} in 920 {5 10 14}
+  nd_except {csr_wdata_i} in 925 {6 9}
+  nd_except {csr_we_i} in 1935 {0-1}
+  nd_except {csr_we_i} in 1940 {2-4}
+  nd_except {depth_o} out 2405 {1}
+  nd_except {depth_o} out 2430 {0}
+  nd_except {dpc_o} out 190 {15}
+  nd_except {dpc_o} out 210 {1}
+  nd_except {dpc_o} out 215 {29}
+  nd_except {dpc_o} out 220 {3 9}
+  nd_except {dpc_o} out 225 {4 7}
+  nd_except {dpc_o} out 230 {13-14 24}
+  nd_except {dpc_o} out 235 {12 25}
+  nd_except {dpc_o} out 240 {11 26 31}
+  nd_except {dpc_o} out 245 {2 10 16 21 23}
+  nd_except {dpc_o} out 250 {17 20 22}
+  nd_except {dpc_o} out 260 {8 28}
+  nd_except {dpc_o} out 265 {18-19}
+  nd_except {dpc_o} out 280 {5 27 30}
+  nd_except {dpc_o} out 285 {6}
+  nd_except {dpc_wdata_i} in 105 {}
+  nd_except {dpc_we_i} in 435 {}
+  nd_except {epc_q_o} out 265 {1}
+  nd_except {epc_q_o} out 275 {3-4}
+  nd_except {epc_q_o} out 285 {13}
+  nd_except {epc_q_o} out 290 {7 11 26}
+  nd_except {epc_q_o} out 295 {2}
+  nd_except {epc_q_o} out 300 {16 18 20 29}
+  nd_except {epc_q_o} out 305 {17 21-25 31}
+  nd_except {epc_q_o} out 310 {9-10 14-15 28}
+  nd_except {epc_q_o} out 320 {12 19}
+  nd_except {epc_q_o} out 330 {8 27 30}
+  nd_except {epc_q_o} out 335 {5-6}
+  nd_except {estatus_o} out 195 {5}
+  nd_except {estatus_o} out 215 {4}
+  nd_except {estatus_o} out 220 {6}
+  nd_except {estatus_o} out 235 {0}
+  nd_except {estatus_o} out 240 {1}
+  nd_except {exc_i} in 105 {0-3 6-34}
+  nd_except {exc_i} in 110 {4-5 38}
+  nd_except {exc_i} in 115 {39 44}
+  nd_except {exc_i} in 125 {37}
+  nd_except {exc_i} in 130 {36}
   nd_except {ext_go_o} out 515 {}
-  nd_except {ext_issued_i} in 1790 {}
-  nd_except {ext_pending_i} in 430 {}
+  nd_except {ext_issued_i} in 1925 {}
+  nd_except {ext_pending_i} in 490 {}
   nd_except {fetch_enable_i} in 625 {}
-  nd_except {halt_i} in 335 {}
-  nd_except {halt_o} out 1160 {}
-  nd_except {halt_pc_o} out 195 {0}
-  nd_except {halt_pc_o} out 250 {4}
-  nd_except {halt_pc_o} out 260 {1}
-  nd_except {halt_pc_o} out 270 {2}
-  nd_except {halt_pc_o} out 295 {10}
-  nd_except {halt_pc_o} out 315 {3}
-  nd_except {halt_pc_o} out 320 {7}
-  nd_except {halt_pc_o} out 325 {14}
-  nd_except {halt_pc_o} out 330 {5 12 16}
-  nd_except {halt_pc_o} out 335 {23}
-  nd_except {halt_pc_o} out 340 {11 20}
-  nd_except {halt_pc_o} out 345 {8-9 13 15 17 26}
-  nd_except {halt_pc_o} out 350 {6 18-19 21 30}
-  nd_except {halt_pc_o} out 355 {31}
-  nd_except {halt_pc_o} out 360 {25 28}
-  nd_except {halt_pc_o} out 370 {29}
-  nd_except {halt_pc_o} out 375 {24}
-  nd_except {halt_pc_o} out 395 {27}
-  nd_except {halt_pc_o} out 405 {22}
-  nd_except {halt_pending_o} out 1290 {}
-  nd_except {halt_req_i} in 100 {}
-  nd_except {halted_o} out 2170 {}
-  nd_except {hold_i} in 970 {}
-  nd_except {irq_ack_o} out 340 {}
-  nd_except {irq_enable_o} out 1535 {}
-  nd_except {irq_req_i} in 320 {}
-  nd_except {irq_src_i} in 170 {0-3}
-  nd_except {irq_src_i} in 175 {4-5}
-  nd_except {lexc_i} in 100 {0-8 10-31 33-35 50-52 54-59 61 70-78}
-  nd_except {lexc_i} in 105 {9 32 45-49 53 60 62-69 79-80}
-  nd_except {lexc_i} in 110 {82}
-  nd_except {lexc_i} in 115 {37}
-  nd_except {lexc_i} in 120 {83}
-  nd_except {lexc_i} in 135 {36 38}
-  nd_except {lexc_i} in 140 {44 81 89}
+  nd_except {gen_both_marked_i} in 380 {1-2}
+  nd_except {gen_both_marked_i} in 395 {0}
+  nd_except {gen_mismatch_i} in 395 {1}
+  nd_except {gen_mismatch_i} in 410 {2}
+  nd_except {gen_mismatch_i} in 430 {0}
+  nd_except {gen_retry_i} in 580 {}
+  nd_except {halt_i} in 325 {}
+  nd_except {halt_o} out 1125 {}
+  nd_except {halt_pc_o} out 225 {0}
+  nd_except {halt_pc_o} out 300 {15}
+  nd_except {halt_pc_o} out 320 {1 29}
+  nd_except {halt_pc_o} out 330 {3 9}
+  nd_except {halt_pc_o} out 335 {4 7}
+  nd_except {halt_pc_o} out 340 {13-14 24-25}
+  nd_except {halt_pc_o} out 345 {11-12 26 31}
+  nd_except {halt_pc_o} out 350 {2 10}
+  nd_except {halt_pc_o} out 355 {16-18 20 22-23}
+  nd_except {halt_pc_o} out 360 {21}
+  nd_except {halt_pc_o} out 365 {28}
+  nd_except {halt_pc_o} out 370 {8 19}
+  nd_except {halt_pc_o} out 385 {27 30}
+  nd_except {halt_pc_o} out 390 {5-6}
+  nd_except {halt_pending_o} out 1280 {}
+  nd_except {halt_req_i} in 125 {}
+  nd_except {halted_o} out 2340 {}
+  nd_except {hold_i} in 910 {}
+  nd_except {irq_ack_o} out 330 {}
+  nd_except {irq_enable_o} out 1705 {}
+  nd_except {irq_req_i} in 315 {}
+  nd_except {irq_src_i} in 145 {0-4}
+  nd_except {irq_src_i} in 160 {5}
+  nd_except {lexc_i} in 100 {0-5 16-31 34 49 54 61-76 78-80 91-93 95-96 98-99 109 115 121 123 125}
+  nd_except {lexc_i} in 105 {6-15 46-48 50-53 55-60 90 94 97 100-108 110-114 116-120 124}
+  nd_except {lexc_i} in 110 {33 35 45}
+  nd_except {lexc_i} in 115 {81-82 126 128}
+  nd_except {lexc_i} in 120 {36 38 83 127}
+  nd_except {lexc_i} in 125 {37}
+  nd_except {lexc_i} in 145 {44 89 134}
   nd_except {machine_check_o} out 625 {}
-  nd_except {mcause_q_o} out 245 {0}
-  nd_except {mcause_q_o} out 275 {2}
-  nd_except {mcause_q_o} out 285 {3}
-  nd_except {mcause_q_o} out 290 {1}
-  nd_except {mismatch_i} in 1120 {2}
-  nd_except {mismatch_i} in 1125 {3}
-  nd_except {mismatch_i} in 1150 {0}
-  nd_except {mismatch_i} in 1180 {1}
-  nd_except {next_pc_i} in 125 {}
-  nd_except {pc_i} in 215 {2 4 6 8 10 12}
-  nd_except {pc_i} in 220 {3 5 7 9 11 13 15-16 27 31}
-  nd_except {pc_i} in 225 {0 14 17-24 26 29-30}
-  nd_except {pc_i} in 230 {1 25 28}
-  nd_except {reason_o} out 200 {0 2}
-  nd_except {reason_o} out 225 {1}
-  nd_except {reset_state_o} out 265 {}
-  nd_except {resume_i} in 445 {}
-  nd_except {rte_i} in 350 {}
-  nd_except {run_o} out 1375 {}
-  nd_except {sb_empty_i} in 185 {}
-  nd_except {sched_bad_i} in 1160 {4}
-  nd_except {sched_bad_i} in 1210 {6}
-  nd_except {sched_bad_i} in 1215 {5}
-  nd_except {sched_bad_i} in 1280 {2}
-  nd_except {sched_bad_i} in 1300 {0}
-  nd_except {sched_bad_i} in 1320 {1}
-  nd_except {sched_bad_i} in 1330 {3}
-  nd_except {sched_tval_i} in 1200 {128}
-  nd_except {sched_tval_i} in 1205 {129-133}
-  nd_except {sched_tval_i} in 1235 {160}
-  nd_except {sched_tval_i} in 1245 {201}
-  nd_except {sched_tval_i} in 1260 {161-165}
-  nd_except {sched_tval_i} in 1340 {41 105}
-  nd_except {sched_tval_i} in 1345 {72}
-  nd_except {sched_tval_i} in 1350 {73 196-197}
-  nd_except {sched_tval_i} in 1360 {192-195}
-  nd_except {sched_tval_i} in 1405 {8 68}
-  nd_except {sched_tval_i} in 1410 {9 69}
-  nd_except {sched_tval_i} in 1420 {67}
-  nd_except {sched_tval_i} in 1425 {4-5}
-  nd_except {sched_tval_i} in 1445 {36-37 40 100-101 104}
-  nd_except {sched_tval_i} in 1450 {99}
-  nd_except {sched_tval_i} in 1455 {98}
-  nd_except {sched_tval_i} in 1460 {96}
-  nd_except {sched_tval_i} in 1465 {3 32-35}
-  nd_except {sched_tval_i} in 1470 {0-2}
-  nd_except {sched_tval_i} in 1485 {64-66 97}
-  nd_except {status_o} out 1235 {0}
-  nd_except {status_o} out 2270 {4}
-  nd_except {status_o} out 2455 {6}
-  nd_except {status_o} out 2525 {5}
-  nd_except {step_i} in 440 {}
-  nd_except {stopped_o} out 2090 {}
-  nd_except {trap_code_i} in 100 {3-5}
-  nd_except {trap_code_i} in 105 {6-11}
-  nd_except {trap_code_i} in 110 {12-15}
-  nd_except {trap_code_i} in 310 {0-2}
-  nd_except {trap_instr_i} in 305 {}
-  nd_except {trap_instr_o} out 440 {}
-  nd_except {trap_o} out 1120 {}
-  nd_except {tval_q_o} out 240 {0}
-  nd_except {tval_q_o} out 265 {21 29-31}
-  nd_except {tval_q_o} out 270 {20 24 27}
-  nd_except {tval_q_o} out 280 {3 19}
-  nd_except {tval_q_o} out 285 {2 18 23}
-  nd_except {tval_q_o} out 290 {4 6 8-9 11-13 15 25-26 28}
-  nd_except {tval_q_o} out 295 {1}
-  nd_except {tval_q_o} out 300 {10 14 16-17 22}
-  nd_except {tval_q_o} out 305 {7}
-  nd_except {tval_q_o} out 320 {5}
-  nd_except {valid_i} in 290 {}
-  nd_except {vote_hold_i} in 340 {}
-  nd_except {vote_mcause_i} in 150 {}
-  nd_except {vote_mcheck_i} in 445 {}
-  nd_except {vote_phase_i} in 370 {}
-  nd_except {vote_start_o} out 400 {}
-  nd_except {watch_hit_o} out 190 {}
-  nd_except {watch_i} in 255 {}
-  nd_trf {commit_i} in 1570 {}
-  nd_trf {depth_i} in 170 {0}
-  nd_trf {depth_i} in 200 {1}
-  nd_trf {depth_i} in 230 {2}
-  nd_trf {drop_depth_i} in 310 {}
-  nd_trf {drop_i} in 525 {}
-  nd_trf {dup_bad_o} out 1610 {2}
-  nd_trf {dup_bad_o} out 1615 {3}
-  nd_trf {dup_bad_o} out 1620 {0}
-  nd_trf {dup_bad_o} out 1645 {1}
-  nd_trf {entry_o} out 1605 {219}
-  nd_trf {entry_o} out 1650 {48}
-  nd_trf {entry_o} out 1655 {57 105}
-  nd_trf {entry_o} out 1660 {59}
-  nd_trf {entry_o} out 1665 {82}
-  nd_trf {entry_o} out 1670 {58}
-  nd_trf {entry_o} out 1680 {60}
-  nd_trf {entry_o} out 1685 {97}
-  nd_trf {entry_o} out 1690 {61-62 67 76}
-  nd_trf {entry_o} out 1695 {75 77 92}
-  nd_trf {entry_o} out 1700 {81 86 91}
-  nd_trf {entry_o} out 1705 {64 79-80 162}
-  nd_trf {entry_o} out 1710 {5 8 69-70 204}
-  nd_trf {entry_o} out 1715 {4 15-16 177 179 209 211}
-  nd_trf {entry_o} out 1720 {3 7 9-10 14 21-22 28 68 74 83-84 176 178 210}
-  nd_trf {entry_o} out 1725 {25 27 73 85 201-202 218}
-  nd_trf {entry_o} out 1730 {23 71-72 78 87 100-101 104 174}
-  nd_trf {entry_o} out 1735 {17 89-90 172-173 175}
-  nd_trf {entry_o} out 1740 {26 29 88 93-96 102 188 203 215}
-  nd_trf {entry_o} out 1745 {214 216}
-  nd_trf {entry_o} out 1750 {1}
-  nd_trf {entry_o} out 1755 {20 34-36 43}
-  nd_trf {entry_o} out 1760 {2 18 24 31 37 66 131 148-149}
-  nd_trf {entry_o} out 1765 {0 19 65 171 184-187 189 194-195}
-  nd_trf {entry_o} out 1770 {47 63 193 196-197 208}
-  nd_trf {entry_o} out 1775 {30 32-33 38-39 45 180-183 190-192 198-199 205-207}
-  nd_trf {entry_o} out 1780 {13 40 44 133-134 154 200}
-  nd_trf {entry_o} out 1785 {11 132}
-  nd_trf {entry_o} out 1790 {12}
-  nd_trf {entry_o} out 1800 {6 140-143}
-  nd_trf {entry_o} out 1805 {119 122 138 144}
-  nd_trf {entry_o} out 1810 {120 123 127 136-137 145 150-151}
-  nd_trf {entry_o} out 1815 {121 125-126}
-  nd_trf {entry_o} out 1820 {124}
-  nd_trf {entry_o} out 1825 {128-130 135 158}
-  nd_trf {entry_o} out 1830 {152-153 157}
-  nd_trf {entry_o} out 1835 {117-118}
-  nd_trf {entry_o} out 1870 {114 116 139 146-147 159 161}
-  nd_trf {entry_o} out 1875 {115}
-  nd_trf {flags_i} in 235 {3}
-  nd_trf {flags_i} in 240 {4 11}
-  nd_trf {flags_i} in 245 {0 5 8 19 24}
-  nd_trf {flags_i} in 250 {7 12-13 15 23}
-  nd_trf {flags_i} in 260 {16}
-  nd_trf {flags_i} in 265 {20-21}
-  nd_trf {live_o} out 235 {10 14}
-  nd_trf {live_o} out 245 {0}
-  nd_trf {live_o} out 285 {3 9 11 13 15}
-  nd_trf {live_o} out 290 {2 8 12}
-  nd_trf {live_o} out 295 {4 6}
-  nd_trf {live_o} out 305 {1 7}
-  nd_trf {live_o} out 320 {5}
-  nd_trf {marked_i} in 175 {0}
-  nd_trf {marked_i} in 180 {3}
-  nd_trf {marked_i} in 185 {2}
-  nd_trf {marked_i} in 190 {1}
-  nd_trf {opclass_i} in 200 {6}
-  nd_trf {opclass_i} in 240 {1}
-  nd_trf {opclass_i} in 250 {2-3 7}
+  nd_except {mcause_q_o} out 240 {2-3}
+  nd_except {mcause_q_o} out 245 {0-1}
+  nd_except {mismatch_i} in 1195 {2}
+  nd_except {mismatch_i} in 1205 {0}
+  nd_except {mismatch_i} in 1265 {3}
+  nd_except {mismatch_i} in 1285 {1}
+  nd_except {next_pc_i} in 130 {1-2 4-18 22 24-31}
+  nd_except {next_pc_i} in 135 {3 19-21 23}
+  nd_except {pc_i} in 160 {20 24}
+  nd_except {pc_i} in 175 {2 6}
+  nd_except {pc_i} in 180 {1}
+  nd_except {pc_i} in 225 {4 8 12}
+  nd_except {pc_i} in 230 {3 9-10 26-28}
+  nd_except {pc_i} in 235 {0 5 15 29-30}
+  nd_except {pc_i} in 240 {7 13-14}
+  nd_except {pc_i} in 245 {11 16-17 19 21-22 25 31}
+  nd_except {pc_i} in 250 {18 23}
+  nd_except {reason_o} out 165 {0}
+  nd_except {reason_o} out 205 {1-2}
+  nd_except {reset_state_o} out 250 {}
+  nd_except {resume_i} in 415 {}
+  nd_except {rte_i} in 365 {}
+  nd_except {run_o} out 1405 {}
+  nd_except {sb_empty_i} in 180 {}
+  nd_except {sched_bad_i} in 940 {6}
+  nd_except {sched_bad_i} in 975 {5}
+  nd_except {sched_bad_i} in 1000 {4}
+  nd_except {sched_bad_i} in 1100 {7}
+  nd_except {sched_bad_i} in 1280 {0}
+  nd_except {sched_bad_i} in 1345 {2}
+  nd_except {sched_bad_i} in 1360 {3}
+  nd_except {sched_bad_i} in 1375 {1}
+  nd_except {sched_tval_i} in 980 {196-197}
+  nd_except {sched_tval_i} in 985 {193-195}
+  nd_except {sched_tval_i} in 995 {192}
+  nd_except {sched_tval_i} in 1020 {161-165}
+  nd_except {sched_tval_i} in 1030 {160}
+  nd_except {sched_tval_i} in 1040 {129-133}
+  nd_except {sched_tval_i} in 1045 {128}
+  nd_except {sched_tval_i} in 1105 {233}
+  nd_except {sched_tval_i} in 1215 {228-229}
+  nd_except {sched_tval_i} in 1220 {226-227}
+  nd_except {sched_tval_i} in 1225 {225}
+  nd_except {sched_tval_i} in 1230 {224}
+  nd_except {sched_tval_i} in 1270 {9}
+  nd_except {sched_tval_i} in 1340 {73}
+  nd_except {sched_tval_i} in 1365 {105}
+  nd_except {sched_tval_i} in 1375 {4-5 8}
+  nd_except {sched_tval_i} in 1380 {0-3 41}
+  nd_except {sched_tval_i} in 1445 {68-69 72}
+  nd_except {sched_tval_i} in 1455 {64-67}
+  nd_except {sched_tval_i} in 1470 {100-101 104}
+  nd_except {sched_tval_i} in 1475 {96-99}
+  nd_except {sched_tval_i} in 1485 {36-37}
+  nd_except {sched_tval_i} in 1490 {32-35 40}
+  nd_except {status_o} out 2410 {}
+  nd_except {step_i} in 410 {}
+  nd_except {stopped_o} out 2120 {}
+  nd_except {supervisor_o} out 1360 {}
+  nd_except {trap_code_i} in 105 {3-7 10-15}
+  nd_except {trap_code_i} in 110 {8-9}
+  nd_except {trap_code_i} in 280 {0-2}
+  nd_except {trap_instr_i} in 315 {}
+  nd_except {trap_instr_o} out 515 {}
+  nd_except {trap_o} out 1070 {}
+  nd_except {tval_q_o} out 195 {5}
+  nd_except {tval_q_o} out 220 {4}
+  nd_except {tval_q_o} out 225 {6}
+  nd_except {tval_q_o} out 235 {7}
+  nd_except {tval_q_o} out 245 {0 2-3}
+  nd_except {tval_q_o} out 275 {11 30}
+  nd_except {tval_q_o} out 280 {18 26}
+  nd_except {tval_q_o} out 285 {13 16 27}
+  nd_except {tval_q_o} out 295 {20-21 29}
+  nd_except {tval_q_o} out 305 {17 25}
+  nd_except {tval_q_o} out 310 {9-10 14-15 19 22-24 31}
+  nd_except {tval_q_o} out 315 {28}
+  nd_except {tval_q_o} out 320 {12}
+  nd_except {tval_q_o} out 330 {8}
+  nd_except {tval_q_o} out 340 {1}
+  nd_except {valid_i} in 240 {}
+  nd_except {vote_hold_i} in 400 {}
+  nd_except {vote_mcause_i} in 225 {2}
+  nd_except {vote_mcause_i} in 270 {0}
+  nd_except {vote_mcause_i} in 275 {1 3}
+  nd_except {vote_mcheck_i} in 430 {}
+  nd_except {vote_phase_i} in 335 {}
+  nd_except {vote_start_o} out 660 {}
+  nd_except {watch_hit_o} out 130 {}
+  nd_except {watch_i} in 310 {2-5}
+  nd_except {watch_i} in 320 {0-1}
+  nd_trf {commit_i} in 1590 {}
+  nd_trf {depth_i} in 255 {1}
+  nd_trf {depth_i} in 440 {0}
+  nd_trf {depth_i} in 485 {2}
+  nd_trf {drop_depth_i} in 280 {}
+  nd_trf {drop_i} in 530 {}
+  nd_trf {dup_bad_o} out 1650 {1}
+  nd_trf {dup_bad_o} out 1660 {2}
+  nd_trf {dup_bad_o} out 1680 {0 3}
+  nd_trf {entry_o} out 1730 {219}
+  nd_trf {entry_o} out 1750 {105}
+  nd_trf {entry_o} out 1765 {162}
+  nd_trf {entry_o} out 1780 {48}
+  nd_trf {entry_o} out 1805 {152 161 201}
+  nd_trf {entry_o} out 1815 {214-215 218}
+  nd_trf {entry_o} out 1820 {203}
+  nd_trf {entry_o} out 1830 {62 153}
+  nd_trf {entry_o} out 1835 {91}
+  nd_trf {entry_o} out 1840 {115 123 154 157}
+  nd_trf {entry_o} out 1845 {114 121 158-159}
+  nd_trf {entry_o} out 1850 {64 126 192}
+  nd_trf {entry_o} out 1855 {24 78 117-120 122 125 127}
+  nd_trf {entry_o} out 1860 {23 116 150 180}
+  nd_trf {entry_o} out 1865 {20 22 25 124 148-149 151 188 190 216}
+  nd_trf {entry_o} out 1870 {68 73 171 189}
+  nd_trf {entry_o} out 1875 {66 72 74 76-77 84 181-183 191}
+  nd_trf {entry_o} out 1880 {63 65 67 69-70 75 92-94 198 204 206-207}
+  nd_trf {entry_o} out 1885 {35 37 88-90 131 135 200 202 210}
+  nd_trf {entry_o} out 1890 {71 87 136 139 173 184 186 205}
+  nd_trf {entry_o} out 1895 {59 95 101-102 104 134 175 187 209 211}
+  nd_trf {entry_o} out 1900 {38 60 96-97 100 133 138 172 174 208}
+  nd_trf {entry_o} out 1905 {8-10 18 21 30 33-34 45 58 143 145 147 194-195}
+  nd_trf {entry_o} out 1910 {2 6 11-16 28 31 36 40 43-44 47 57 141-142 144 179 185 196}
+  nd_trf {entry_o} out 1915 {5 19 27 29 32 39 83 129-130 132 146 193 197}
+  nd_trf {entry_o} out 1920 {0 4 26 61 82 85 137}
+  nd_trf {entry_o} out 1925 {1 3 17 79-80 86 140 176-178 199}
+  nd_trf {entry_o} out 1930 {7 81 128}
+  nd_trf {flags_i} in 240 {11}
+  nd_trf {flags_i} in 245 {0 7 12 16 20}
+  nd_trf {flags_i} in 250 {3-4 8 13 19}
+  nd_trf {flags_i} in 255 {5 21 23}
+  nd_trf {flags_i} in 260 {15}
+  nd_trf {flags_i} in 270 {24}
+  nd_trf {live_o} out 250 {1}
+  nd_trf {live_o} out 270 {11}
+  nd_trf {live_o} out 275 {5}
+  nd_trf {live_o} out 285 {13}
+  nd_trf {live_o} out 290 {4}
+  nd_trf {live_o} out 300 {3 6-7}
+  nd_trf {live_o} out 310 {9}
+  nd_trf {live_o} out 315 {0 2 10 14-15}
+  nd_trf {live_o} out 320 {12}
+  nd_trf {live_o} out 330 {8}
+  nd_trf {marked_i} in 175 {2}
+  nd_trf {marked_i} in 245 {0-1}
+  nd_trf {marked_i} in 260 {3}
+  nd_trf {opclass_i} in 210 {6}
+  nd_trf {opclass_i} in 245 {7}
+  nd_trf {opclass_i} in 250 {3}
   nd_trf {opclass_i} in 255 {4}
-  nd_trf {opclass_i} in 260 {0}
-  nd_trf {opclass_i} in 265 {5}
-  nd_trf {open_after_o} out 1470 {}
-  nd_trf {open_idx_o} out 225 {3}
-  nd_trf {open_idx_o} out 230 {2}
-  nd_trf {open_idx_o} out 285 {0-1}
-  nd_trf {orig_bad_o} out 1480 {2}
-  nd_trf {orig_bad_o} out 1495 {1}
-  nd_trf {orig_bad_o} out 1500 {3}
-  nd_trf {orig_bad_o} out 1505 {0}
-  nd_trf {reffu_i} in 155 {7}
-  nd_trf {reffu_i} in 160 {6}
-  nd_trf {reffu_i} in 165 {4}
-  nd_trf {reffu_i} in 175 {5}
-  nd_trf {reffu_i} in 185 {0}
-  nd_trf {reffu_i} in 200 {2}
-  nd_trf {reffu_i} in 210 {1 3}
-  nd_trf {refreg_i} in 150 {6 15}
-  nd_trf {refreg_i} in 155 {1 7 10 14}
-  nd_trf {refreg_i} in 160 {3 5 12-13}
-  nd_trf {refreg_i} in 165 {0 4 9 11}
-  nd_trf {refreg_i} in 170 {2}
-  nd_trf {refreg_i} in 175 {8}
-  nd_trf {result_i} in 180 {41}
-  nd_trf {result_i} in 185 {128}
-  nd_trf {result_i} in 190 {20 80 88}
-  nd_trf {result_i} in 195 {17 48}
-  nd_trf {result_i} in 200 {147}
-  nd_trf {result_i} in 210 {121}
-  nd_trf {result_i} in 215 {100 122}
-  nd_trf {result_i} in 220 {61 82 101 120}
-  nd_trf {result_i} in 225 {2-3 21}
-  nd_trf {result_i} in 230 {1 42 57 83 85 89-90 93 95 97 99 102 109 113 116 118 146 155 157}
-  nd_trf {result_i} in 235 {0 9 24 27 40 43 51 55 71 84 87 91 103 111-112 115 153}
-  nd_trf {result_i} in 240 {4-5 7-8 13 19 22-23 25 56 58-60 63 67 70 86 92 96 104-108 114 119 125 130 134}
-  nd_trf {result_i} in 245 {6 10-12 14-15 18 29-30 34 36 38 44-45 47 49 53 62 69 76 94 98 127 129 139 142 144 150}
-  nd_trf {result_i} in 250 {16 26 28 31 33 39 50 52 54 65-66 72-73 75 77-78 110 117 126 132 136 138 156 159}
-  nd_trf {result_i} in 255 {32 35 37 46 64 68 74 79 131 133 141 145 148-149}
-  nd_trf {result_i} in 260 {135 152}
-  nd_trf {result_i} in 265 {123 140 151}
-  nd_trf {result_i} in 270 {137 143 154 158}
-  nd_trf {result_i} in 275 {124}
-  nd_trf {result_i} in 340 {81}
-  nd_trf {split_dup_i} in 340 {2}
-  nd_trf {split_dup_i} in 410 {1}
-  nd_trf {split_dup_i} in 465 {3}
-  nd_trf {split_dup_i} in 470 {0}
+  nd_trf {opclass_i} in 260 {0 2}
+  nd_trf {opclass_i} in 265 {1}
+  nd_trf {opclass_i} in 270 {5}
+  nd_trf {open_after_o} out 1600 {}
+  nd_trf {open_idx_o} out 155 {1-3}
+  nd_trf {open_idx_o} out 170 {0}
+  nd_trf {orig_bad_o} out 1560 {1}
+  nd_trf {orig_bad_o} out 1575 {3}
+  nd_trf {orig_bad_o} out 1590 {2}
+  nd_trf {orig_bad_o} out 1615 {0}
+  nd_trf {reffu_i} in 130 {6}
+  nd_trf {reffu_i} in 135 {2 5}
+  nd_trf {reffu_i} in 140 {0-1 3-4}
+  nd_trf {reffu_i} in 235 {7}
+  nd_trf {refreg_i} in 140 {10}
+  nd_trf {refreg_i} in 150 {3-4}
+  nd_trf {refreg_i} in 160 {14}
+  nd_trf {refreg_i} in 175 {5-6}
+  nd_trf {refreg_i} in 180 {1}
+  nd_trf {refreg_i} in 190 {0 7}
+  nd_trf {refreg_i} in 195 {12}
+  nd_trf {refreg_i} in 200 {2}
+  nd_trf {refreg_i} in 210 {11}
+  nd_trf {refreg_i} in 215 {9 15}
+  nd_trf {refreg_i} in 225 {13}
+  nd_trf {refreg_i} in 230 {8}
+  nd_trf {result_i} in 180 {15}
+  nd_trf {result_i} in 190 {2}
+  nd_trf {result_i} in 195 {3 55 95}
+  nd_trf {result_i} in 200 {42 49}
+  nd_trf {result_i} in 215 {122}
+  nd_trf {result_i} in 220 {0 80 128 135}
+  nd_trf {result_i} in 225 {4 7 22 84}
+  nd_trf {result_i} in 230 {9-10 20-21 23 40 82 90 100 103 111 144}
+  nd_trf {result_i} in 235 {1 5-6 11 13 16 18-19 24-25 27 30 79 81 83 86 89 91 93-94 96 102 104 107}
+  nd_trf {result_i} in 240 {8 12 14 26 31 47 78 85 87-88 92 97-99 101 105-106 108-109 119 137 153}
+  nd_trf {result_i} in 245 {17 28-29 41 44 56 58 110 115 118 141 150}
+  nd_trf {result_i} in 250 {37 43 46 51 60 62 65 67 70 74 114 129 131 133 138-139 145 151}
+  nd_trf {result_i} in 255 {34-35 39 50 53 63-64 69 71 75 112-113 130 134 146 148 158}
+  nd_trf {result_i} in 260 {38 45 48 52 54 57 59 61 66 68 72-73 76 116-117 121 123-127 132 140 142 152 156}
+  nd_trf {result_i} in 265 {32-33 36 77 120 136 143 147 149 154}
+  nd_trf {result_i} in 270 {155 157 159}
+  nd_trf {split_dup_i} in 385 {3}
+  nd_trf {split_dup_i} in 395 {1}
+  nd_trf {split_dup_i} in 415 {2}
+  nd_trf {split_dup_i} in 445 {0}
   nd_trf {split_orig_i} in 495 {1}
-  nd_trf {split_orig_i} in 535 {3}
-  nd_trf {split_orig_i} in 580 {0}
-  nd_trf {split_orig_i} in 590 {2}
-  nd_trf {value_o} out 175 {507 547}
-  nd_trf {value_o} out 180 {481 519}
-  nd_trf {value_o} out 190 {282 296 319 339 379 559}
-  nd_trf {value_o} out 195 {80 291 344 380 384 387 483-484 501 503 511 517}
-  nd_trf {value_o} out 200 {94 96 216 258 280-281 284 288 290 294-295 297 300 307 374 385 399 480 486 515 521 523 545 571 578 593}
-  nd_trf {value_o} out 205 {7 12 24 81 84 86 88-91 95 100 102 119 218 232 263 273 289 298 347 360-361 363-364 370 375 378 381-382 390-391 398 429 433 505 509 514 520 524 541 555}
-  nd_trf {value_o} out 210 {1 14 21 25 27 36 39 82 98 106 124 129 147 149 202 208 222 302-303 321 323 334 341 345 352 355-356 359 362 365 368-369 371 389 392 418 458 525 543 549 584}
-  nd_trf {value_o} out 215 {3 19 28 32 34 41-43 61 63 65 107 120-121 135 137 151 159-160 164 169 210-211 214 220 233 242 306 320 322 324 328-331 335-337 343 346 350-351 393 395-396 469 482 485 522 526 557}
-  nd_trf {value_o} out 220 {0 2 4 8-11 13 15-16 23 26 30-31 35 38 44 103 157 161 175 187 189 191 197 199 227 230 236 238 264 286 325 354 358 377 383 386 394 473 487-488 490 493 496 499-500 502 518 527 530 532 537 539 542 551 575 592}
-  nd_trf {value_o} out 225 {5-6 17 40 45 64 97 144 177 206 223 246 326 353 357 397 492 494 497 506 510 528-529 533 536 540 550 554 558}
-  nd_trf {value_o} out 230 {33 37 46 53 69 71 134 152 155-156 174 184 207 224 226 228 239 247-248 250 256 262 272 276 278-279 327 349 366 431 471 489 546 587 624}
-  nd_trf {value_o} out 235 {29 47-48 50 52 55-56 72-73 75 78 130 136 139-140 143 158 170 176 180 183 192 195-196 215 219 235 241 255 259-260 266 268 333 348 373 422 462 534 581 588 596 621}
-  nd_trf {value_o} out 240 {59 66 76-77 92 116 127 141 145-146 154 179 186 198 200-201 217 234 253 270 275 292 299 304 316 332 367 372 388 419 424 428 432 436-438 460 464 468 476 478 538 585 597 625 627 636}
-  nd_trf {value_o} out 245 {49 68 79 83 93 99 101 104 108 111 123 131-132 138 148 163 167 185 194 203 240 243-244 249 254 287 293 308 311 314-315 318 401 406 412 420 439 441 446-447 452 454 459 466 477 491 498 513 531 560 562-564 583 599 601-603 628 639}
-  nd_trf {value_o} out 250 {20 51 54 57 70 87 115 118 122 126 128 133 150 171-172 178 181 188 204 209 212-213 225 231 245 251-252 257 261 265 271 283 301 340 400 403-404 407-411 413-415 423 426 430 435 440 442-444 450-451 453 455 463 470 475 553 561 565 589 595 600 604-605 611 615 618 623 629 632-633 635}
-  nd_trf {value_o} out 255 {60 114 125 142 153 162 165-166 168 173 182 190 205 221 305 310 402 416-417 421 425 448-449 457 461 465 479 637}
-  nd_trf {value_o} out 260 {18 58 105 109-110 112-113 193 269 277 309 313 317 338}
-  nd_trf {value_o} out 265 {229 267 285 312 342 405 445 456 504 544}
-  nd_trf {value_o} out 270 {67 85 117 237 274 376 467 472 566 591 606 631}
-  nd_trf {value_o} out 275 {22 62 74 427 495 579 607 610 613 619 622 634}
-  nd_trf {value_o} out 280 {434 474 508 512 535 548 552 567-568 570 572-573 576 580 582 586 594 598 608 612 616 620 626 638}
-  nd_trf {value_o} out 285 {516 556 577 617}
-  nd_trf {value_o} out 290 {569 574 590 609 614 630}
-  nd_csr {addr_i} in 780 {8-11}
-  nd_csr {addr_i} in 830 {7}
-  nd_csr {addr_i} in 835 {5}
-  nd_csr {addr_i} in 845 {6}
-  nd_csr {addr_i} in 860 {2}
-  nd_csr {addr_i} in 865 {3}
-  nd_csr {addr_i} in 890 {1 4}
-  nd_csr {addr_i} in 895 {0}
-  nd_csr {bank_stall_i} in 2130 {}
-  nd_csr {cause_i} in 100 {1-3}
-  nd_csr {cause_i} in 105 {0 7}
-  nd_csr {cause_i} in 110 {4-6}
-  nd_csr {commit_i} in 1570 {}
-  nd_csr {cycle_o} out 110 {1 5-6 8 10-15 20-23 29 31}
-  nd_csr {cycle_o} out 115 {2-4 7 16-19 24-28 30}
-  nd_csr {cycle_o} out 120 {0}
-  nd_csr {cycle_o} out 125 {9}
-  nd_csr {debug_i} in 875 {}
-  nd_csr {ecc_fix_i} in 175 {0}
+  nd_trf {split_orig_i} in 500 {0}
+  nd_trf {split_orig_i} in 515 {2}
+  nd_trf {split_orig_i} in 610 {3}
+  nd_trf {value_o} out 155 {349 627}
+  nd_trf {value_o} out 160 {547 584}
+  nd_trf {value_o} out 165 {142 145 151 340 380 420 504 587 624}
+  nd_trf {value_o} out 170 {427 507 544}
+  nd_trf {value_o} out 175 {122 135-136 630}
+  nd_trf {value_o} out 180 {131}
+  nd_trf {value_o} out 185 {120 126 130 132 327 362 364 373 375-376 415}
+  nd_trf {value_o} out 190 {146 150 320 323 329-331 334 339 350 366 377 549 589 607 609 629}
+  nd_trf {value_o} out 195 {141 152 338 347 353 365 372 405 412 417 482 491 493 518-519 522 603 614 619}
+  nd_trf {value_o} out 200 {144 159 348 352 359 361 368 387-388 399 401 406 408 428 430 439 484 495-496 524 531 533 535-536 552 562 564 573 598-600 610-611 618 639}
+  nd_trf {value_o} out 205 {140 149 157 389-390 402 404 413 416 429 431-432 487 509-510 527 550 559 567 569 571 575-576 590 592 632-633}
+  nd_trf {value_o} out 210 {153 268 277 351 391-392 424 483 489 497 508 512 525-526 529 532 548 561 568}
+  nd_trf {value_o} out 215 {143 147-148 154 158 160 162-164 166 168-169 173-174 177 187 192 195 199-203 205 208-210 212 214-215 217-222 225-227 229-234 236-239 260 263-264 267 269 273 278 300 307-309 317-318 344 358 384 438 480-481 485-486 490 492 494 498-499 511 520-521 523 528 530 534 537-539 551 553 557-558 560 563 565-566 570 572 574 577-579 638}
+  nd_trf {value_o} out 220 {104-106 108 161 165 167 170-172 175-176 178-183 185-186 188-191 193-194 196-198 204 206-207 211 213 216 223 228 235 266 270 272 279 303-304 306 310 312-313 319 357 393 397-398 433 437 451 455 476-479 488 513 517 593}
+  nd_trf {value_o} out 225 {3 14 25 38-39 41 43-44 57-60 70 76 78-80 86 90-92 95 100-103 107 109-114 116 118-119 155-156 442-443 447 452 456 460 467-470 472-475 500 540 580}
+  nd_trf {value_o} out 230 {1 4-5 7-9 13 17-23 26-37 45 47-49 53-54 56 61 63-69 71-75 77 82 96 115 117 247 256 449 620}
+  nd_trf {value_o} out 235 {15-16 42 55 93 242 244 251 253 255 287 293 295-296 322 335-336 440-441 444-446 448 450 453-454 457-459 464}
+  nd_trf {value_o} out 240 {2 11 24 51 87 124 127 133 184 224 245 250 254 257-259 262 271 282-284 291 302 324 333 371 407 411 471 602 613 615-616}
+  nd_trf {value_o} out 245 {0 6 40 46 50 62 83-84 89 94 97 99 121 123 128-129 137 139 240-241 243 246 248 252 261 265 280-281 285 288 290 292 294 297-299 311 337 367 414 604}
+  nd_trf {value_o} out 250 {10 12 52 81 85 88 98 125 134 138 249 286 289 301 305 321 325-326 328 332 363 369 400 403 409-410 418-419 601 617}
+  nd_trf {value_o} out 255 {360 370 374 378-379 605-606 608 612 623 628}
+  nd_trf {value_o} out 260 {582-583 585-586 588 622 625-626}
+  nd_trf {value_o} out 265 {274 422-423 425-426}
+  nd_trf {value_o} out 270 {316 356 462-463 465-466 591 597 631}
+  nd_trf {value_o} out 275 {275-276 314-315 354-355 395-396 434-436 581 621 636-637}
+  nd_trf {value_o} out 280 {394 421 635}
+  nd_trf {value_o} out 285 {461 556}
+  nd_trf {value_o} out 290 {514-516 554-555 595-596}
+  nd_trf {value_o} out 310 {503 543}
+  nd_trf {value_o} out 315 {502 505-506 542 545-546 594}
+  nd_trf {value_o} out 320 {343 345 383 634}
+  nd_trf {value_o} out 325 {342 346 382 385-386}
+  nd_trf {value_o} out 330 {501 541}
+  nd_trf {value_o} out 335 {341}
+  nd_trf {value_o} out 340 {381}
+  nd_csr {addr_i} in 785 {8-11}
+  nd_csr {addr_i} in 830 {5}
+  nd_csr {addr_i} in 840 {3}
+  nd_csr {addr_i} in 845 {2}
+  nd_csr {addr_i} in 850 {6}
+  nd_csr {addr_i} in 855 {4 7}
+  nd_csr {addr_i} in 885 {1}
+  nd_csr {addr_i} in 940 {0}
+  nd_csr {bank_stall_i} in 2335 {}
+  nd_csr {cause_i} in 105 {4-7}
+  nd_csr {cause_i} in 110 {0-3}
+  nd_csr {commit_i} in 1750 {}
+  nd_csr {cycle_o} out 110 {1 5-7 12-14 16 18-19 22-24 26 28-31}
+  nd_csr {cycle_o} out 115 {0 2-4 8-11 15 17 21 25 27}
+  nd_csr {cycle_o} out 125 {20}
+  nd_csr {debug_i} in 1045 {}
+  nd_csr {ecc_fix_i} in 180 {0}
   nd_csr {ecc_fix_i} in 245 {1}
-  nd_csr {ecc_fix_i} in 250 {2}
-  nd_csr {epc_i} in 115 {10 14 17}
-  nd_csr {epc_i} in 120 {1-9 11-13 15-16 18-31}
-  nd_csr {estatus_i} in 105 {0-1}
-  nd_csr {estatus_i} in 110 {4-6}
-  nd_csr {exc_we_o} out 150 {2}
-  nd_csr {exc_we_o} out 155 {0}
-  nd_csr {exc_we_o} out 185 {4}
-  nd_csr {exc_we_o} out 385 {1}
-  nd_csr {exc_we_o} out 395 {3}
-  nd_csr {ext_rdata_i} in 1375 {3}
-  nd_csr {ext_rdata_i} in 1565 {4}
-  nd_csr {ext_rdata_i} in 1600 {5-7}
-  nd_csr {ext_rdata_i} in 1605 {16}
-  nd_csr {ext_rdata_i} in 1620 {10-15 17-31}
-  nd_csr {ext_rdata_i} in 1635 {9}
-  nd_csr {ext_rdata_i} in 1645 {1}
-  nd_csr {ext_rdata_i} in 1650 {8}
-  nd_csr {ext_rdata_i} in 1660 {2}
-  nd_csr {ext_rdata_i} in 1685 {0}
-  nd_csr {fall_pc_i} in 110 {20 22}
-  nd_csr {fall_pc_i} in 120 {0-19 21 23-31}
-  nd_csr {flags_i} in 1060 {0}
-  nd_csr {flags_i} in 1080 {3 5 7}
-  nd_csr {flags_i} in 1085 {4}
-  nd_csr {frm_o} out 170 {}
-  nd_csr {loop_cnt_i} in 130 {}
-  nd_csr {loop_count_i} in 105 {}
-  nd_csr {loop_end_i} in 100 {1 3 5 7 9 11}
-  nd_csr {loop_end_i} in 110 {0 2 4 6 8 10}
-  nd_csr {loop_idx_i} in 115 {}
-  nd_csr {loop_o} out 100 {150-151}
-  nd_csr {loop_o} out 105 {78 86-87 152 157}
-  nd_csr {loop_o} out 110 {32-66 68 70-77 79 81-82 84-85 88-89 91-94 96-149 153 155 158-159}
-  nd_csr {loop_o} out 120 {67 69 80 83 90 95 154 156}
-  nd_csr {loop_o} out 125 {0-15 17-31}
-  nd_csr {loop_o} out 150 {16}
-  nd_csr {loop_reg_i} in 190 {}
+  nd_csr {ecc_fix_i} in 255 {2}
+  nd_csr {epc_i} in 105 {4 20-24 26 28 30-31}
+  nd_csr {epc_i} in 110 {1-3 5-19 25 27 29}
+  nd_csr {estatus_i} in 100 {5-6}
+  nd_csr {estatus_i} in 105 {0-1 4}
+  nd_csr {exc_we_o} out 140 {2}
+  nd_csr {exc_we_o} out 195 {0}
+  nd_csr {exc_we_o} out 230 {3-4}
+  nd_csr {exc_we_o} out 335 {1}
+  nd_csr {ext_rdata_i} in 1490 {3}
+  nd_csr {ext_rdata_i} in 1605 {28}
+  nd_csr {ext_rdata_i} in 1610 {4 29}
+  nd_csr {ext_rdata_i} in 1620 {27}
+  nd_csr {ext_rdata_i} in 1630 {25}
+  nd_csr {ext_rdata_i} in 1635 {22-24}
+  nd_csr {ext_rdata_i} in 1645 {6 11-13}
+  nd_csr {ext_rdata_i} in 1650 {1 30-31}
+  nd_csr {ext_rdata_i} in 1655 {0}
+  nd_csr {ext_rdata_i} in 1660 {5}
+  nd_csr {ext_rdata_i} in 1665 {15 17 19-21 26}
+  nd_csr {ext_rdata_i} in 1675 {9}
+  nd_csr {ext_rdata_i} in 1680 {14}
+  nd_csr {ext_rdata_i} in 1685 {7}
+  nd_csr {ext_rdata_i} in 1690 {2}
+  nd_csr {ext_rdata_i} in 1700 {10 16 18}
+  nd_csr {ext_rdata_i} in 1720 {8}
+  nd_csr {fall_pc_i} in 110 {19}
+  nd_csr {fall_pc_i} in 115 {5 10-11}
+  nd_csr {fall_pc_i} in 120 {0-4 6-9 12-18 20-31}
+  nd_csr {flags_i} in 1025 {3-5}
+  nd_csr {flags_i} in 1065 {7}
+  nd_csr {flags_i} in 1080 {0}
+  nd_csr {frm_o} out 160 {1}
+  nd_csr {frm_o} out 185 {0}
+  nd_csr {loop_cnt_i} in 125 {1-7 9-18 20-24 26-31}
+  nd_csr {loop_cnt_i} in 130 {0 8 19 25}
+  nd_csr {loop_count_i} in 110 {}
+  nd_csr {loop_end_i} in 105 {1 3 5 7 9 11}
+  nd_csr {loop_end_i} in 115 {0 2 4 6 8 10}
+  nd_csr {loop_idx_i} in 125 {}
+  nd_csr {loop_o} out 105 {32-35 37-38 41 43-45 47-48 50 52 54 57-63 97 101 104-106 110-111 113 117 119-120 123-124 145-146 150}
+  nd_csr {loop_o} out 110 {39-40 42 46 49 51 55 64-87 89-95 99-100 102-103 128-132 135-137 139-144 147-149 151-159}
+  nd_csr {loop_o} out 115 {56 133-134 138}
+  nd_csr {loop_o} out 120 {36 53 96 98 107-109 112 114-116 118 121-122 125-127}
+  nd_csr {loop_o} out 125 {6 30}
+  nd_csr {loop_o} out 130 {0-1 15-16 88}
+  nd_csr {loop_o} out 135 {17-29 31}
+  nd_csr {loop_o} out 140 {2 4-5 7-14}
+  nd_csr {loop_o} out 145 {3}
+  nd_csr {loop_reg_i} in 195 {}
   nd_csr {loop_setup_i} in 270 {}
-  nd_csr {mcause_i} in 100 {1-2}
-  nd_csr {mcause_i} in 110 {3}
-  nd_csr {mcause_i} in 120 {0}
-  nd_csr {pc_i} in 215 {2 4 6 8 10 12}
-  nd_csr {pc_i} in 220 {3 5 7 9 11 13 15-16 27 31}
-  nd_csr {pc_i} in 225 {0 14 17-24 26 29-30}
-  nd_csr {pc_i} in 230 {1 25 28}
-  nd_csr {rdata_o} out 55 {26 28}
-  nd_csr {rdata_o} out 60 {21 29}
-  nd_csr {rdata_o} out 65 {17-18 20 22 25}
-  nd_csr {rdata_o} out 70 {24 31}
-  nd_csr {rdata_o} out 75 {30}
-  nd_csr {rdata_o} out 80 {2-6 8-9 11-13 15-16 19 27}
-  nd_csr {rdata_o} out 85 {0-1 7 10 14 23}
-  nd_csr {status_i} in 115 {1}
-  nd_csr {status_i} in 120 {6}
-  nd_csr {status_i} in 170 {4}
-  nd_csr {status_i} in 200 {5}
-  nd_csr {status_i} in 235 {0}
-  nd_csr {trap_i} in 1585 {}
-  nd_csr {trap_instr_i} in 1685 {}
-  nd_csr {trf_open_i} in 160 {3}
-  nd_csr {trf_open_i} in 165 {1 5 7 9 11 13 15}
-  nd_csr {trf_open_i} in 190 {14}
-  nd_csr {trf_open_i} in 195 {0}
-  nd_csr {trf_open_i} in 200 {2 4 6 10 12}
-  nd_csr {trf_open_i} in 205 {8}
-  nd_csr {tval_i} in 100 {10 14}
-  nd_csr {tval_i} in 105 {0-5 8-9 11-13 15 17-24}
-  nd_csr {tval_i} in 110 {6-7 16 25-31}
-  nd_csr {tvec_o} out 190 {10}
-  nd_csr {tvec_o} out 215 {7}
-  nd_csr {tvec_o} out 225 {5}
-  nd_csr {tvec_o} out 230 {12 16 23}
-  nd_csr {tvec_o} out 235 {11}
-  nd_csr {tvec_o} out 240 {8-9 13 19}
-  nd_csr {tvec_o} out 245 {6 15 30}
-  nd_csr {tvec_o} out 250 {14 20 25-26 31}
-  nd_csr {tvec_o} out 255 {28}
-  nd_csr {tvec_o} out 260 {3 18 24}
-  nd_csr {tvec_o} out 265 {21}
-  nd_csr {tvec_o} out 270 {17 29}
-  nd_csr {tvec_o} out 295 {22}
-  nd_csr {tvec_o} out 300 {4 27}
-  nd_csr {tvec_o} out 315 {1}
-  nd_csr {tvec_o} out 320 {2}
-  nd_csr {vote_hit_i} in 1575 {}
-  nd_csr {vote_rdata_i} in 1820 {1 10}
-  nd_csr {vote_rdata_i} in 1825 {3}
-  nd_csr {vote_rdata_i} in 1830 {14}
-  nd_csr {vote_rdata_i} in 1840 {15}
-  nd_csr {vote_rdata_i} in 1845 {6}
-  nd_csr {vote_rdata_i} in 1850 {4}
-  nd_csr {vote_rdata_i} in 1855 {7 12-13}
-  nd_csr {vote_rdata_i} in 1860 {5}
-  nd_csr {vote_rdata_i} in 1865 {8}
-  nd_csr {vote_rdata_i} in 1870 {0}
-  nd_csr {vote_rdata_i} in 1880 {9}
-  nd_csr {vote_rdata_i} in 1890 {11}
-  nd_csr {vote_rdata_i} in 1905 {2}
-  nd_csr {vote_rdata_i} in 2130 {19 23}
-  nd_csr {vote_rdata_i} in 2135 {18}
-  nd_csr {vote_rdata_i} in 2140 {20}
-  nd_csr {vote_rdata_i} in 2145 {16 29}
-  nd_csr {vote_rdata_i} in 2160 {26}
-  nd_csr {vote_rdata_i} in 2170 {30}
-  nd_csr {vote_rdata_i} in 2190 {21 28 31}
-  nd_csr {vote_rdata_i} in 2200 {24-25}
-  nd_csr {vote_rdata_i} in 2215 {27}
-  nd_csr {vote_rdata_i} in 2245 {17 22}
-  nd_csr {wdata_i} in 850 {3}
-  nd_csr {wdata_i} in 865 {14}
-  nd_csr {wdata_i} in 875 {29}
-  nd_csr {wdata_i} in 880 {2 11 15 18 24-28 30}
-  nd_csr {wdata_i} in 885 {4 17 19 23 31}
-  nd_csr {wdata_i} in 890 {0-1}
-  nd_csr {wdata_i} in 895 {7 12-13 16}
-  nd_csr {wdata_i} in 900 {8-10}
-  nd_csr {wdata_i} in 915 {5-6 20 22}
-  nd_csr {wdata_i} in 925 {21}
-  nd_csr {write_i} in 1670 {}
-  nd_axi_slv {dtcm.addr} out 1645 {3}
-  nd_axi_slv {dtcm.addr} out 1650 {4-5}
-  nd_axi_slv {dtcm.addr} out 1655 {10}
-  nd_axi_slv {dtcm.addr} out 1660 {8-9}
-  nd_axi_slv {dtcm.addr} out 1665 {6-7 16}
-  nd_axi_slv {dtcm.addr} out 1670 {12}
-  nd_axi_slv {dtcm.addr} out 1680 {11}
-  nd_axi_slv {dtcm.addr} out 1700 {13}
-  nd_axi_slv {dtcm.addr} out 1705 {15}
-  nd_axi_slv {dtcm.addr} out 1710 {14}
-  nd_axi_slv {dtcm.gnt} in 2110 {}
-  nd_axi_slv {dtcm.req} out 1290 {}
-  nd_axi_slv {dtcm.rsp_err} in 150 {}
-  nd_axi_slv {dtcm.rsp_rdata} in 140 {1 10 34}
-  nd_axi_slv {dtcm.rsp_rdata} in 145 {0 2-3 5-6 9 11-12 14-16 26-27 40 44 48 63}
-  nd_axi_slv {dtcm.rsp_rdata} in 150 {4 7-8 13 17-18 20 22 24 31 43 61}
-  nd_axi_slv {dtcm.rsp_rdata} in 155 {21 23 30 33 39 46 50 52}
-  nd_axi_slv {dtcm.rsp_rdata} in 160 {19 25 35 37 41 49 51 53 55-56 59 62}
-  nd_axi_slv {dtcm.rsp_rdata} in 165 {28-29 38 45 47 54 57 60}
-  nd_axi_slv {dtcm.rsp_rdata} in 170 {58}
-  nd_axi_slv {dtcm.rsp_rdata} in 175 {32 36 42}
+  nd_csr {mcause_i} in 100 {2-3}
+  nd_csr {mcause_i} in 105 {0-1}
+  nd_csr {pc_i} in 160 {20 24}
+  nd_csr {pc_i} in 175 {2 6}
+  nd_csr {pc_i} in 180 {1}
+  nd_csr {pc_i} in 225 {4 8 12}
+  nd_csr {pc_i} in 230 {3 9-10 26-28}
+  nd_csr {pc_i} in 235 {0 5 15 29-30}
+  nd_csr {pc_i} in 240 {7 13-14}
+  nd_csr {pc_i} in 245 {11 16-17 19 21-22 25 31}
+  nd_csr {pc_i} in 250 {18 23}
+  nd_csr {rdata_o} out 55 {5 30}
+  nd_csr {rdata_o} out 60 {26}
+  nd_csr {rdata_o} out 65 {4 12}
+  nd_csr {rdata_o} out 70 {6-7 11 17-18 25}
+  nd_csr {rdata_o} out 75 {8 13 16}
+  nd_csr {rdata_o} out 80 {27-28}
+  nd_csr {rdata_o} out 85 {19-24 29 31}
+  nd_csr {rdata_o} out 95 {0-3 9-10 14-15}
+  nd_csr {status_i} in 110 {1}
+  nd_csr {status_i} in 185 {4}
+  nd_csr {status_i} in 190 {6}
+  nd_csr {status_i} in 255 {5}
+  nd_csr {status_i} in 290 {0}
+  nd_csr {trap_i} in 1645 {}
+  nd_csr {trap_instr_i} in 1805 {}
+  nd_csr {trf_open_i} in 160 {3 9 13}
+  nd_csr {trf_open_i} in 165 {1 5 7}
+  nd_csr {trf_open_i} in 175 {11}
+  nd_csr {trf_open_i} in 185 {15}
+  nd_csr {trf_open_i} in 195 {8 12 14}
+  nd_csr {trf_open_i} in 200 {0 4 10}
+  nd_csr {trf_open_i} in 215 {6}
+  nd_csr {trf_open_i} in 220 {2}
+  nd_csr {tval_i} in 105 {0 2-7 9-24 26-31}
+  nd_csr {tval_i} in 110 {1 8 25}
+  nd_csr {tvec_o} out 190 {15}
+  nd_csr {tvec_o} out 210 {1}
+  nd_csr {tvec_o} out 215 {29}
+  nd_csr {tvec_o} out 220 {9}
+  nd_csr {tvec_o} out 225 {3-4}
+  nd_csr {tvec_o} out 230 {7 13-14}
+  nd_csr {tvec_o} out 235 {12 24}
+  nd_csr {tvec_o} out 240 {2 11 25-26 31}
+  nd_csr {tvec_o} out 245 {10}
+  nd_csr {tvec_o} out 250 {16-18 20 22-23}
+  nd_csr {tvec_o} out 255 {21}
+  nd_csr {tvec_o} out 260 {8}
+  nd_csr {tvec_o} out 265 {19 28}
+  nd_csr {tvec_o} out 275 {30}
+  nd_csr {tvec_o} out 280 {27}
+  nd_csr {tvec_o} out 285 {6}
+  nd_csr {tvec_o} out 290 {5}
+  nd_csr {vote_hit_i} in 1655 {}
+  nd_csr {vote_rdata_i} in 1680 {24}
+  nd_csr {vote_rdata_i} in 1695 {19}
+  nd_csr {vote_rdata_i} in 1750 {23}
+  nd_csr {vote_rdata_i} in 1775 {1}
+  nd_csr {vote_rdata_i} in 1795 {3 22 31}
+  nd_csr {vote_rdata_i} in 1805 {9 14}
+  nd_csr {vote_rdata_i} in 1835 {10}
+  nd_csr {vote_rdata_i} in 1850 {0 2}
+  nd_csr {vote_rdata_i} in 1935 {15}
+  nd_csr {vote_rdata_i} in 2210 {11}
+  nd_csr {vote_rdata_i} in 2215 {6}
+  nd_csr {vote_rdata_i} in 2225 {29}
+  nd_csr {vote_rdata_i} in 2230 {8 27 30}
+  nd_csr {vote_rdata_i} in 2235 {7 25}
+  nd_csr {vote_rdata_i} in 2240 {5 12-13 18 28}
+  nd_csr {vote_rdata_i} in 2245 {17 21}
+  nd_csr {vote_rdata_i} in 2255 {16}
+  nd_csr {vote_rdata_i} in 2270 {4 26}
+  nd_csr {vote_rdata_i} in 2275 {20}
+  nd_csr {wdata_i} in 870 {3}
+  nd_csr {wdata_i} in 875 {23}
+  nd_csr {wdata_i} in 885 {11 24-25 27-30}
+  nd_csr {wdata_i} in 890 {2 15 22}
+  nd_csr {wdata_i} in 895 {4 16-18 26 31}
+  nd_csr {wdata_i} in 900 {0-1 19}
+  nd_csr {wdata_i} in 905 {8 12-13}
+  nd_csr {wdata_i} in 910 {7 20-21}
+  nd_csr {wdata_i} in 920 {5 10 14}
+  nd_csr {wdata_i} in 925 {6 9}
+  nd_csr {write_i} in 1715 {}
+  nd_axi_slv {dtcm.addr} out 1695 {8}
+  nd_axi_slv {dtcm.addr} out 1715 {4 6}
+  nd_axi_slv {dtcm.addr} out 1720 {3 12}
+  nd_axi_slv {dtcm.addr} out 1725 {5 9 11}
+  nd_axi_slv {dtcm.addr} out 1730 {10}
+  nd_axi_slv {dtcm.addr} out 1735 {7 13 16}
+  nd_axi_slv {dtcm.addr} out 1765 {14}
+  nd_axi_slv {dtcm.addr} out 1795 {15}
+  nd_axi_slv {dtcm.gnt} in 2165 {}
+  nd_axi_slv {dtcm.req} out 1375 {}
+  nd_axi_slv {dtcm.rsp_err} in 120 {}
+  nd_axi_slv {dtcm.rsp_rdata} in 145 {60}
+  nd_axi_slv {dtcm.rsp_rdata} in 150 {62}
+  nd_axi_slv {dtcm.rsp_rdata} in 155 {5 61}
+  nd_axi_slv {dtcm.rsp_rdata} in 160 {2-3 10 21 32 34-35 41-42 54 56}
+  nd_axi_slv {dtcm.rsp_rdata} in 165 {1 4 6-7 9 12 25-26 29 31 33 37-40 43-45 48-49 52-53 55 57-59 63}
+  nd_axi_slv {dtcm.rsp_rdata} in 170 {0 8 11 13-14 16 18-20 22-24 27-28 30 36 46-47 50-51}
+  nd_axi_slv {dtcm.rsp_rdata} in 175 {15 17}
   nd_axi_slv {dtcm.rsp_valid} in 135 {}
-  nd_axi_slv {dtcm.strb} out 1280 {1-2}
-  nd_axi_slv {dtcm.strb} out 1300 {0}
-  nd_axi_slv {dtcm.wdata} out 705 {7}
-  nd_axi_slv {dtcm.wdata} out 710 {18}
-  nd_axi_slv {dtcm.wdata} out 715 {20}
-  nd_axi_slv {dtcm.wdata} out 740 {22}
-  nd_axi_slv {dtcm.wdata} out 745 {24 26}
-  nd_axi_slv {dtcm.wdata} out 770 {5}
-  nd_axi_slv {dtcm.wdata} out 800 {11 62}
-  nd_axi_slv {dtcm.wdata} out 805 {1 8}
-  nd_axi_slv {dtcm.wdata} out 810 {4 12 25 28}
-  nd_axi_slv {dtcm.wdata} out 815 {9-10 29}
-  nd_axi_slv {dtcm.wdata} out 820 {14}
-  nd_axi_slv {dtcm.wdata} out 825 {13}
-  nd_axi_slv {dtcm.wdata} out 830 {27 31}
-  nd_axi_slv {dtcm.wdata} out 840 {2}
-  nd_axi_slv {dtcm.wdata} out 845 {23}
-  nd_axi_slv {dtcm.wdata} out 850 {15 19 21 44}
-  nd_axi_slv {dtcm.wdata} out 855 {16-17}
-  nd_axi_slv {dtcm.wdata} out 860 {3 6}
-  nd_axi_slv {dtcm.wdata} out 880 {0 54}
-  nd_axi_slv {dtcm.wdata} out 885 {45}
-  nd_axi_slv {dtcm.wdata} out 890 {52}
-  nd_axi_slv {dtcm.wdata} out 895 {46}
-  nd_axi_slv {dtcm.wdata} out 900 {36}
-  nd_axi_slv {dtcm.wdata} out 905 {32}
-  nd_axi_slv {dtcm.wdata} out 915 {56}
-  nd_axi_slv {dtcm.wdata} out 920 {47 51}
-  nd_axi_slv {dtcm.wdata} out 925 {42 55 60}
-  nd_axi_slv {dtcm.wdata} out 935 {49}
-  nd_axi_slv {dtcm.wdata} out 945 {57}
-  nd_axi_slv {dtcm.we} out 890 {}
-  nd_axi_slv {itcm.addr} out 445 {9}
-  nd_axi_slv {itcm.addr} out 490 {7 10 13-15}
-  nd_axi_slv {itcm.addr} out 495 {5-6 8 11}
-  nd_axi_slv {itcm.addr} out 510 {12}
-  nd_axi_slv {itcm.addr} out 1145 {3}
-  nd_axi_slv {itcm.addr} out 1165 {4}
-  nd_axi_slv {itcm.gnt} in 1315 {}
-  nd_axi_slv {itcm.req} out 1525 {}
-  nd_axi_slv {itcm.rsp_err} in 150 {}
-  nd_axi_slv {itcm.rsp_rdata} in 145 {40}
-  nd_axi_slv {itcm.rsp_rdata} in 150 {34 44}
-  nd_axi_slv {itcm.rsp_rdata} in 155 {1-3 5-6 12 16 22 26-27 35 43 50 63}
-  nd_axi_slv {itcm.rsp_rdata} in 160 {9-11 14-15 17 20 23 30 33 37 39 59}
-  nd_axi_slv {itcm.rsp_rdata} in 165 {0 4 7-8 13 18 21 24 31 36 38 41 55 57 60 62}
-  nd_axi_slv {itcm.rsp_rdata} in 170 {25 28 45 48 56 61}
-  nd_axi_slv {itcm.rsp_rdata} in 175 {19 29 32 47 52 58}
-  nd_axi_slv {itcm.rsp_rdata} in 180 {42 46 51 53-54}
-  nd_axi_slv {itcm.rsp_rdata} in 185 {49}
-  nd_axi_slv {itcm.rsp_valid} in 170 {}
-  nd_axi_slv {itcm.strb} out 1300 {3}
-  nd_axi_slv {itcm.strb} out 1315 {5}
-  nd_axi_slv {itcm.strb} out 1320 {4 6-7}
-  nd_axi_slv {itcm.wdata} out 765 {61}
-  nd_axi_slv {itcm.wdata} out 840 {35}
-  nd_axi_slv {itcm.wdata} out 845 {30}
-  nd_axi_slv {itcm.wdata} out 850 {40}
-  nd_axi_slv {itcm.wdata} out 855 {37 58}
-  nd_axi_slv {itcm.wdata} out 860 {39}
-  nd_axi_slv {itcm.wdata} out 875 {41}
-  nd_axi_slv {itcm.wdata} out 885 {43}
-  nd_axi_slv {itcm.wdata} out 890 {59}
-  nd_axi_slv {itcm.wdata} out 895 {53}
-  nd_axi_slv {itcm.wdata} out 905 {34 63}
-  nd_axi_slv {itcm.wdata} out 910 {50}
-  nd_axi_slv {itcm.wdata} out 915 {48}
-  nd_axi_slv {itcm.wdata} out 925 {38}
-  nd_axi_slv {itcm.wdata} out 935 {33}
-  nd_axi_slv {itcm.we} out 1175 {}
+  nd_axi_slv {dtcm.strb} out 1295 {}
+  nd_axi_slv {dtcm.wdata} out 810 {14}
+  nd_axi_slv {dtcm.wdata} out 830 {45}
+  nd_axi_slv {dtcm.wdata} out 835 {58}
+  nd_axi_slv {dtcm.wdata} out 845 {2}
+  nd_axi_slv {dtcm.wdata} out 850 {9}
+  nd_axi_slv {dtcm.wdata} out 870 {16}
+  nd_axi_slv {dtcm.wdata} out 875 {12}
+  nd_axi_slv {dtcm.wdata} out 880 {36 61}
+  nd_axi_slv {dtcm.wdata} out 885 {30}
+  nd_axi_slv {dtcm.wdata} out 900 {29}
+  nd_axi_slv {dtcm.wdata} out 925 {1 35 37}
+  nd_axi_slv {dtcm.wdata} out 940 {34 41}
+  nd_axi_slv {dtcm.wdata} out 945 {10 38}
+  nd_axi_slv {dtcm.we} out 915 {}
+  nd_axi_slv {itcm.addr} out 505 {5-15}
+  nd_axi_slv {itcm.addr} out 1155 {3}
+  nd_axi_slv {itcm.addr} out 1190 {4}
+  nd_axi_slv {itcm.gnt} in 1160 {}
+  nd_axi_slv {itcm.req} out 1515 {}
+  nd_axi_slv {itcm.rsp_err} in 155 {}
+  nd_axi_slv {itcm.rsp_rdata} in 155 {60}
+  nd_axi_slv {itcm.rsp_rdata} in 160 {62}
+  nd_axi_slv {itcm.rsp_rdata} in 165 {5-6 34-35 54 61}
+  nd_axi_slv {itcm.rsp_rdata} in 170 {2-4 7-9 26 32 37-43 48-49 52-53 55-56 58-59 63}
+  nd_axi_slv {itcm.rsp_rdata} in 175 {0-1 10-11 13-14 18-19 21 24 28 33 36 45 50-51 57}
+  nd_axi_slv {itcm.rsp_rdata} in 180 {12 15-17 20 22 25 27 29-30 44 46-47}
+  nd_axi_slv {itcm.rsp_rdata} in 190 {23 31}
+  nd_axi_slv {itcm.rsp_valid} in 205 {}
+  nd_axi_slv {itcm.strb} out 1270 {0-1}
+  nd_axi_slv {itcm.strb} out 1295 {2}
+  nd_axi_slv {itcm.strb} out 1300 {6-7}
+  nd_axi_slv {itcm.strb} out 1305 {4-5}
+  nd_axi_slv {itcm.wdata} out 795 {19}
+  nd_axi_slv {itcm.wdata} out 800 {26}
+  nd_axi_slv {itcm.wdata} out 825 {18 21}
+  nd_axi_slv {itcm.wdata} out 830 {15}
+  nd_axi_slv {itcm.wdata} out 840 {4}
+  nd_axi_slv {itcm.wdata} out 850 {7 28}
+  nd_axi_slv {itcm.wdata} out 855 {8 22 27 62}
+  nd_axi_slv {itcm.wdata} out 860 {6}
+  nd_axi_slv {itcm.wdata} out 865 {5 60}
+  nd_axi_slv {itcm.wdata} out 870 {20}
+  nd_axi_slv {itcm.wdata} out 875 {23-24}
+  nd_axi_slv {itcm.wdata} out 880 {3}
+  nd_axi_slv {itcm.wdata} out 885 {25 44 59}
+  nd_axi_slv {itcm.wdata} out 895 {39}
+  nd_axi_slv {itcm.wdata} out 900 {63}
+  nd_axi_slv {itcm.wdata} out 905 {17 47 54}
+  nd_axi_slv {itcm.wdata} out 910 {43 49}
+  nd_axi_slv {itcm.wdata} out 915 {52}
+  nd_axi_slv {itcm.wdata} out 920 {46 48 56}
+  nd_axi_slv {itcm.wdata} out 925 {13 31 53 57}
+  nd_axi_slv {itcm.wdata} out 930 {11 55}
+  nd_axi_slv {itcm.wdata} out 935 {0 32-33}
+  nd_axi_slv {itcm.wdata} out 940 {40}
+  nd_axi_slv {itcm.wdata} out 945 {50}
+  nd_axi_slv {itcm.wdata} out 960 {51}
+  nd_axi_slv {itcm.wdata} out 965 {42}
+  nd_axi_slv {itcm.we} out 1210 {}
   nd_axi_slv {s_axi_araddr} in 625 {}
   nd_axi_slv {s_axi_arburst} in 625 {}
   nd_axi_slv {s_axi_arid} in 625 {}
@@ -1360,3478 +1431,3772 @@ set port_budgets {
   nd_axi_slv {s_axi_wready} out 625 {}
   nd_axi_slv {s_axi_wstrb} in 625 {}
   nd_axi_slv {s_axi_wvalid} in 625 {}
-  nd_ptrfile {dbg_double_o} out 115 {}
-  nd_ptrfile {dbg_idx_i} in 150 {2}
-  nd_ptrfile {dbg_idx_i} in 160 {0}
-  nd_ptrfile {dbg_idx_i} in 165 {1}
-  nd_ptrfile {dbg_idx_i} in 205 {4}
-  nd_ptrfile {dbg_idx_i} in 250 {3}
-  nd_ptrfile {dbg_rdata_o} out 60 {30}
-  nd_ptrfile {dbg_rdata_o} out 65 {8 26-27 29 31}
-  nd_ptrfile {dbg_rdata_o} out 80 {28}
-  nd_ptrfile {dbg_rdata_o} out 125 {10-13 15-18 21-22 24-25}
-  nd_ptrfile {dbg_rdata_o} out 135 {14}
-  nd_ptrfile {dbg_rdata_o} out 150 {9 19-20 23}
-  nd_ptrfile {dbg_rdata_o} out 160 {1 3-7}
-  nd_ptrfile {dbg_rdata_o} out 165 {0 2}
-  nd_ptrfile {dbg_req_i} in 435 {}
-  nd_ptrfile {dbg_wdata_i} in 125 {8-14 18-25 27-28 31}
-  nd_ptrfile {dbg_wdata_i} in 130 {15 17 26 29-30}
-  nd_ptrfile {dbg_wdata_i} in 135 {0}
-  nd_ptrfile {dbg_wdata_i} in 140 {1 6 16}
-  nd_ptrfile {dbg_wdata_i} in 145 {2-3 5 7}
-  nd_ptrfile {dbg_wdata_i} in 150 {4}
-  nd_ptrfile {dbg_we_i} in 135 {}
+  nd_ptrfile {dbg_double_o} out 150 {}
+  nd_ptrfile {dbg_idx_i} in 145 {4}
+  nd_ptrfile {dbg_idx_i} in 165 {3}
+  nd_ptrfile {dbg_idx_i} in 175 {2}
+  nd_ptrfile {dbg_idx_i} in 205 {0}
+  nd_ptrfile {dbg_idx_i} in 210 {1}
+  nd_ptrfile {dbg_rdata_o} out 110 {2}
+  nd_ptrfile {dbg_rdata_o} out 115 {20 23}
+  nd_ptrfile {dbg_rdata_o} out 125 {10 25-31}
+  nd_ptrfile {dbg_rdata_o} out 150 {8-9 11-19 21-22 24}
+  nd_ptrfile {dbg_rdata_o} out 160 {3-7}
+  nd_ptrfile {dbg_rdata_o} out 165 {0-1}
+  nd_ptrfile {dbg_req_i} in 515 {}
+  nd_ptrfile {dbg_wdata_i} in 130 {8 11-13 15-17 19 22-31}
+  nd_ptrfile {dbg_wdata_i} in 135 {9-10 14 18 21}
+  nd_ptrfile {dbg_wdata_i} in 140 {2 5-7}
+  nd_ptrfile {dbg_wdata_i} in 145 {0-1 3-4 20}
+  nd_ptrfile {dbg_we_i} in 160 {}
   nd_ptrfile {fix_o} out 535 {}
-  nd_ptrfile {rd_bad_o} out 70 {4-5}
-  nd_ptrfile {rd_bad_o} out 75 {0-3 6}
-  nd_ptrfile {rd_bad_o} out 110 {7}
-  nd_ptrfile {rd_data_o} out 50 {12 14 16-17 24 69-70 82 86 191 240}
-  nd_ptrfile {rd_data_o} out 55 {176-177 179 183-185 189}
-  nd_ptrfile {rd_data_o} out 65 {1 3 7-9 13 20 23 37 45 64 66 68 71-72 78-80 84 93 97 99 101 105 107 109-111 114-115 117-119 121 123 125 128 135-137 139-140 142-144 148-149 154 158-159 178 180-182 186-188 190 194-195 199 215 226 228-231 234 238 242 244-245 247 251 253}
-  nd_ptrfile {rd_data_o} out 70 {74-75 77 81 87 89 91-92 150}
-  nd_ptrfile {rd_data_o} out 75 {169 173-174}
-  nd_ptrfile {rd_data_o} out 80 {108}
-  nd_ptrfile {rd_data_o} out 85 {21 25 44 67 85 129-130 147 167 200-202 210 214 216-217 252}
-  nd_ptrfile {rd_data_o} out 90 {36 46 96 98 100 102-104 106 112-113 116 120 122 124 126-127 131 134 138 141 145 151-153 155-157 224-225 227 232-233 235-237 239 241 243 246 248-250 254-255}
-  nd_ptrfile {rd_data_o} out 95 {0 2 4-6 10-11 15 18-19 22 26-31 65 73 76 83 88 90 94-95 132-133 146 192-193 196-198 203-209 211-213 218-223}
-  nd_ptrfile {rd_data_o} out 100 {41-43 47-51 54-55 57-58 60-61 160 162 164 168}
-  nd_ptrfile {rd_data_o} out 105 {33 39-40 172 175}
-  nd_ptrfile {rd_data_o} out 110 {166}
-  nd_ptrfile {rd_data_o} out 125 {52-53 56 59 62-63}
-  nd_ptrfile {rd_data_o} out 130 {38}
-  nd_ptrfile {rd_data_o} out 135 {32 34-35 161 163 165 170-171}
-  nd_ptrfile {rd_late_o} out 40 {2}
-  nd_ptrfile {rd_late_o} out 45 {6}
-  nd_ptrfile {rd_late_o} out 75 {0-1 5 7}
-  nd_ptrfile {rd_late_o} out 80 {3}
-  nd_ptrfile {rd_late_o} out 85 {4}
-  nd_ptrfile {rd_late_slot_o} out 50 {0 2-3 6-7}
-  nd_ptrfile {rd_late_slot_o} out 65 {1 4}
-  nd_ptrfile {rd_late_slot_o} out 90 {5}
-  nd_ptrfile {rd_reg_i} in 325 {6}
-  nd_ptrfile {rd_reg_i} in 330 {7}
-  nd_ptrfile {rd_reg_i} in 340 {25}
-  nd_ptrfile {rd_reg_i} in 355 {27}
-  nd_ptrfile {rd_reg_i} in 360 {5}
-  nd_ptrfile {rd_reg_i} in 365 {26 30 32}
-  nd_ptrfile {rd_reg_i} in 405 {31}
-  nd_ptrfile {rd_reg_i} in 420 {11-12}
-  nd_ptrfile {rd_reg_i} in 455 {10}
-  nd_ptrfile {rd_reg_i} in 470 {23}
-  nd_ptrfile {rd_reg_i} in 475 {24}
-  nd_ptrfile {rd_reg_i} in 485 {3-4}
-  nd_ptrfile {rd_reg_i} in 510 {20}
-  nd_ptrfile {rd_reg_i} in 545 {22}
-  nd_ptrfile {rd_reg_i} in 550 {21}
-  nd_ptrfile {rd_reg_i} in 555 {1-2}
-  nd_ptrfile {rd_reg_i} in 605 {0}
-  nd_ptrfile {rd_used_i} in 475 {5}
-  nd_ptrfile {rd_used_i} in 480 {0}
-  nd_ptrfile {rd_used_i} in 500 {4}
-  nd_ptrfile {rd_used_i} in 565 {1}
-  nd_ptrfile {rd_used_i} in 605 {6}
-  nd_ptrfile {rd_used_i} in 800 {2}
-  nd_ptrfile {upd_e1_i} in 355 {73}
-  nd_ptrfile {upd_e1_i} in 360 {74}
-  nd_ptrfile {upd_e1_i} in 365 {35}
-  nd_ptrfile {upd_e1_i} in 385 {36}
-  nd_ptrfile {upd_e1_i} in 435 {37}
-  nd_ptrfile {upd_e1_i} in 445 {34}
-  nd_ptrfile {upd_e1_i} in 450 {32-33}
-  nd_ptrfile {upd_e1_i} in 475 {70-72}
-  nd_ptrfile {upd_e1_i} in 495 {75}
-  nd_ptrfile {upd_fwd_i} in 120 {245-259}
-  nd_ptrfile {upd_fwd_i} in 125 {274 282 284}
-  nd_ptrfile {upd_fwd_i} in 130 {36 73 115 159-167 210 220 235-244 286 288-290 295}
-  nd_ptrfile {upd_fwd_i} in 135 {99-100 111 154 169-171 173-174 176-178 182-183 199 211 213-214 216 219 221 228-234 283 291 293-294 297 340}
-  nd_ptrfile {upd_fwd_i} in 140 {2 74 92 96 102 105 117 152-153 155-156 158 172 175 179 181 191 197-198 200 205 207-209 212 215 217-218 264 273 275-281 285 287 292 296 301}
-  nd_ptrfile {upd_fwd_i} in 145 {43 48 56 86-87 91 98 101 103-104 112 114 120 135 140 142 145 149 157 168 180 188 190 192-196 201-204 206 225 263 269 302}
-  nd_ptrfile {upd_fwd_i} in 150 {11 18 20 24 35 42 44-46 53 89 94 97 106 118 128 131 150 187 226 266-267 270-272 378}
-  nd_ptrfile {upd_fwd_i} in 155 {3 22 41 50-51 55 57 77-80 85 107 122 124 129 139 268}
-  nd_ptrfile {upd_fwd_i} in 160 {8 19 23 34 49 67 81 84 90 121 123 132 138 141 143 262 299}
-  nd_ptrfile {upd_fwd_i} in 165 {0 9-10 30 39 76 88 93 95 116 119 127 134 148 223-224 261 300 339}
-  nd_ptrfile {upd_fwd_i} in 170 {4 68 82-83 108 125-126 130 136-137 144 185-186 222 260 298}
-  nd_ptrfile {upd_fwd_i} in 175 {5 7 16 32 40 71-72 110 133 146 184}
-  nd_ptrfile {upd_fwd_i} in 180 {15 21 27 33 58 62 147}
-  nd_ptrfile {upd_fwd_i} in 185 {17 25 29 38 52 70 109}
-  nd_ptrfile {upd_fwd_i} in 190 {14 63 66 377}
-  nd_ptrfile {upd_fwd_i} in 195 {26 28 47 59-60 64}
-  nd_ptrfile {upd_fwd_i} in 200 {1 6 336 358}
-  nd_ptrfile {upd_fwd_i} in 205 {31 69 338 357 368 375-376}
-  nd_ptrfile {upd_fwd_i} in 210 {13 61 65 337}
-  nd_ptrfile {upd_fwd_i} in 215 {12 374}
-  nd_ptrfile {upd_fwd_i} in 220 {316-318 320 334}
-  nd_ptrfile {upd_fwd_i} in 225 {54 315 323}
-  nd_ptrfile {upd_fwd_i} in 230 {303 305 314 319 330}
-  nd_ptrfile {upd_fwd_i} in 235 {265 304 306-308 311 313 359 361-363 366}
-  nd_ptrfile {upd_fwd_i} in 240 {309 367}
-  nd_ptrfile {upd_fwd_i} in 245 {310 341 354-356 365 371}
-  nd_ptrfile {upd_fwd_i} in 250 {342 345 347 350 360 364}
-  nd_ptrfile {upd_fwd_i} in 255 {343-344 351 370 372-373}
-  nd_ptrfile {upd_fwd_i} in 260 {346 349 352 369 379}
-  nd_ptrfile {upd_fwd_i} in 265 {348}
-  nd_ptrfile {upd_fwd_i} in 310 {324 329}
-  nd_ptrfile {upd_fwd_i} in 315 {328 331-333}
-  nd_ptrfile {upd_fwd_i} in 320 {312 321 326-327}
-  nd_ptrfile {upd_fwd_i} in 325 {322}
-  nd_ptrfile {upd_fwd_i} in 330 {189 227 325}
-  nd_ptrfile {upd_fwd_i} in 340 {335}
-  nd_ptrfile {upd_fwd_i} in 355 {353}
-  nd_ptrfile {upd_fwd_i} in 360 {75}
-  nd_ptrfile {upd_fwd_i} in 365 {37}
-  nd_ptrfile {upd_fwd_i} in 420 {113 151}
-  nd_stbuf {bank_o} out 1200 {1}
-  nd_stbuf {bank_o} out 1240 {0}
-  nd_stbuf {bank_o} out 1260 {2}
+  nd_ptrfile {rd_bad_o} out 60 {8 16}
+  nd_ptrfile {rd_bad_o} out 70 {1 3 9-11 17-19}
+  nd_ptrfile {rd_bad_o} out 75 {0 2}
+  nd_ptrfile {rd_bad_o} out 110 {4 21}
+  nd_ptrfile {rd_bad_o} out 115 {5 7 20 22}
+  nd_ptrfile {rd_bad_o} out 120 {6 23}
+  nd_ptrfile {rd_bad_o} out 135 {12-13 15}
+  nd_ptrfile {rd_bad_o} out 140 {14}
+  nd_ptrfile {rd_data_o} out 50 {18 35-38 40-41 161 163 168 170-173 192 201 288-294 296-300 363 366 369-370 372-373 375 377 416 419 421-422 424-429 468 512 516 524-525 531 533-534 536 541-542 555-557 561 564-565 568 672-675 677 680-682 684 686}
+  nd_ptrfile {rd_data_o} out 55 {664 667 670}
+  nd_ptrfile {rd_data_o} out 60 {6-7 11 14 27 30-31 77 85 89 128 149 198 222 256 258-259 264 268 270 273 281 285-286 322 324 327 333 339-340 343 345 354 384 450 455 461 475-476 478-479 513-514 518-520 526 532 584 590 595 602 606 609-610 618 623-624 629 638-640 644 646 648-649 656 661 665 694}
+  nd_ptrfile {rd_data_o} out 65 {2 4 17 19-21 23-24 39 54 57-60 62-70 74-75 79-81 83-84 90 92-96 99-100 102 105-106 109-113 115 117 119-121 124 129 131 134-135 137-146 150 152-158 160 162 164-167 169 174-175 177 180 183 185-186 189-190 204-206 209-214 217 224-229 231-233 235-237 240-244 246-248 250-253 255 257 261-262 265-266 269 271-272 276-277 279-280 283-284 287 303-316 318-321 323 325-326 328-332 334-338 341-342 344 346-351 356 360 367 371 374 378-379 381-383 385-389 392 394-398 400-402 406-407 409 411 415 417-418 420 423 430 433-434 437-441 473-474 480-486 489-499 502 504-506 508-511 517 521-522 527-529 535 538-540 559-560 563 567 569 575-576 580 585-586 594 601 604-605 608 611-617 619-621 625 627-628 631-633 641-643 645 650-651 653-654 657-658 660 662 668-669 671 690 698-699 701 705-709 712-730 733-735 737-740 742 745-746 748 751-764 766-767}
+  nd_ptrfile {rd_data_o} out 70 {1 3 9-10 13 15 22 25-26 28-29 32-34 42-46 48 51 71 118 148 193 195 199-200 202 220 238 260 274 295 301-302 352-353 355 357-359 368 477 543-554 558 566 577 583 588 593 603 635-636 676 678-679 683 685}
+  nd_ptrfile {rd_data_o} out 75 {0 5 8 12 16 47 49-50 52-53 61 72-73 76 78 82 86-88 91 97-98 101 103-104 107-108 114 116 122-123 125-127 130 132-133 136 147 151 159 196-197 203 207-208 215-216 218-219 221 223 230 234 239 245 249 254 267 275 361 364-365 380 390-391 393 399 403-405 408 410 412-414 443 448-449 451-454 456-460 462-467 469-472 487-488 500-501 503 507 515 523 530 537 562 579 581-582 587 589 591-592 596-600 622 626 630 634 637 647 652 655 659 663 666 688-689 704 710-711 731-732 736 741 743-744 747 749-750 765}
+  nd_ptrfile {rd_data_o} out 80 {55-56 176 178-179 181-182 184 187-188 191 194 263 278 282 317 362 431-432 435-436 442 444-447 570-574 607 687 691-693 695-697 700 702-703}
+  nd_ptrfile {rd_data_o} out 85 {376 578}
+  nd_ptrfile {rd_late_o} out 40 {23}
+  nd_ptrfile {rd_late_o} out 45 {22}
+  nd_ptrfile {rd_late_o} out 60 {2-4 18-19}
+  nd_ptrfile {rd_late_o} out 65 {20}
+  nd_ptrfile {rd_late_o} out 70 {6-8 12 14-15 21}
+  nd_ptrfile {rd_late_o} out 75 {0 5 9 16-17}
+  nd_ptrfile {rd_late_o} out 80 {1 10-11 13}
+  nd_ptrfile {rd_late_slot_o} out 55 {0 12}
+  nd_ptrfile {rd_late_slot_o} out 60 {2 4 6 8 14 16 18 20 22 24 26 30 32 34 36 38 41-42}
+  nd_ptrfile {rd_late_slot_o} out 65 {11 45 47}
+  nd_ptrfile {rd_late_slot_o} out 70 {10 28 40 44 46}
+  nd_ptrfile {rd_late_slot_o} out 75 {1 13 29 43}
+  nd_ptrfile {rd_late_slot_o} out 80 {5 9 15 17 21 23 25 27 31 33}
+  nd_ptrfile {rd_late_slot_o} out 85 {3 7 19 35 37 39}
+  nd_ptrfile {rd_reg_i} in 775 {4}
+  nd_ptrfile {rd_reg_i} in 780 {5}
+  nd_ptrfile {rd_reg_i} in 800 {45 47}
+  nd_ptrfile {rd_reg_i} in 805 {106}
+  nd_ptrfile {rd_reg_i} in 810 {107}
+  nd_ptrfile {rd_reg_i} in 815 {6 105}
+  nd_ptrfile {rd_reg_i} in 820 {12 84}
+  nd_ptrfile {rd_reg_i} in 825 {3 7}
+  nd_ptrfile {rd_reg_i} in 835 {52}
+  nd_ptrfile {rd_reg_i} in 840 {27 43-44 46 51}
+  nd_ptrfile {rd_reg_i} in 850 {26}
+  nd_ptrfile {rd_reg_i} in 855 {0 86}
+  nd_ptrfile {rd_reg_i} in 860 {50}
+  nd_ptrfile {rd_reg_i} in 865 {66}
+  nd_ptrfile {rd_reg_i} in 870 {10-11 65 67 92}
+  nd_ptrfile {rd_reg_i} in 875 {83 90-91}
+  nd_ptrfile {rd_reg_i} in 885 {25}
+  nd_ptrfile {rd_reg_i} in 900 {21}
+  nd_ptrfile {rd_reg_i} in 905 {20 22}
+  nd_ptrfile {rd_reg_i} in 910 {85 87}
+  nd_ptrfile {rd_reg_i} in 915 {1}
+  nd_ptrfile {rd_reg_i} in 920 {100}
+  nd_ptrfile {rd_reg_i} in 945 {62}
+  nd_ptrfile {rd_reg_i} in 950 {2}
+  nd_ptrfile {rd_reg_i} in 955 {41-42 61}
+  nd_ptrfile {rd_reg_i} in 965 {60}
+  nd_ptrfile {rd_reg_i} in 980 {102}
+  nd_ptrfile {rd_reg_i} in 985 {101}
+  nd_ptrfile {rd_reg_i} in 995 {40}
+  nd_ptrfile {rd_reg_i} in 1000 {81}
+  nd_ptrfile {rd_reg_i} in 1005 {82}
+  nd_ptrfile {rd_reg_i} in 1010 {80}
+  nd_ptrfile {rd_skip_c_i} in 595 {0}
+  nd_ptrfile {rd_skip_c_i} in 600 {2 5}
+  nd_ptrfile {rd_skip_c_i} in 605 {1 3}
+  nd_ptrfile {rd_skip_c_i} in 620 {4}
+  nd_ptrfile {rd_used_i} in 770 {12}
+  nd_ptrfile {rd_used_i} in 795 {4}
+  nd_ptrfile {rd_used_i} in 815 {1}
+  nd_ptrfile {rd_used_i} in 845 {5}
+  nd_ptrfile {rd_used_i} in 850 {9 13}
+  nd_ptrfile {rd_used_i} in 855 {8}
+  nd_ptrfile {rd_used_i} in 860 {20}
+  nd_ptrfile {rd_used_i} in 870 {2}
+  nd_ptrfile {rd_used_i} in 890 {10}
+  nd_ptrfile {rd_used_i} in 900 {6 17}
+  nd_ptrfile {rd_used_i} in 905 {0}
+  nd_ptrfile {rd_used_i} in 910 {16 21}
+  nd_ptrfile {rd_used_i} in 930 {14 18 22}
+  nd_ptrfile {upd_e1_i} in 355 {73-74}
+  nd_ptrfile {upd_e1_i} in 370 {35}
+  nd_ptrfile {upd_e1_i} in 375 {36}
+  nd_ptrfile {upd_e1_i} in 395 {112}
+  nd_ptrfile {upd_e1_i} in 400 {111}
+  nd_ptrfile {upd_e1_i} in 405 {75}
+  nd_ptrfile {upd_e1_i} in 445 {37 113}
+  nd_ptrfile {upd_e1_i} in 480 {72}
+  nd_ptrfile {upd_e1_i} in 485 {70}
+  nd_ptrfile {upd_e1_i} in 490 {71}
+  nd_ptrfile {upd_e1_i} in 525 {109}
+  nd_ptrfile {upd_e1_i} in 530 {108 110}
+  nd_ptrfile {upd_e1_i} in 535 {32-33}
+  nd_ptrfile {upd_e1_i} in 540 {34}
+  nd_ptrfile {upd_fwd_i} in 130 {149 339}
+  nd_ptrfile {upd_fwd_i} in 135 {36 111 188 263 302}
+  nd_ptrfile {upd_fwd_i} in 140 {35 73-74 225 264 301 340 453-454}
+  nd_ptrfile {upd_fwd_i} in 145 {187 378 415-416}
+  nd_ptrfile {upd_fwd_i} in 150 {112 150 377}
+  nd_ptrfile {upd_fwd_i} in 160 {226}
+  nd_ptrfile {upd_fwd_i} in 165 {0}
+  nd_ptrfile {upd_fwd_i} in 185 {435}
+  nd_ptrfile {upd_fwd_i} in 195 {57 81 273 290 294 315}
+  nd_ptrfile {upd_fwd_i} in 200 {47 85 95 154 157 161 232 269-270 276 278-279 285 292 321 382-383 385 390 411 422}
+  nd_ptrfile {upd_fwd_i} in 205 {14 19 191 257 268 274 281 287-288 291 293 305 310 331 389 419 441 443 447}
+  nd_ptrfile {upd_fwd_i} in 210 {247 252 256 266 271 280 284 286 342 425-426 431 433-434 440 442 444 448}
+  nd_ptrfile {upd_fwd_i} in 215 {60 62 123 130 201 207 229 233-236 238 240-241 243 251 253-255 258-259 272 275 283 334-335 356 418 423 428-429 437-438}
+  nd_ptrfile {upd_fwd_i} in 220 {132 228 239 245-246 248-250 267 277 282 289 343 345 347 349 353-354 358 363 371 421 430 436 439 445-446 449}
+  nd_ptrfile {upd_fwd_i} in 225 {24 91 230-231 237 244 344 348 350 355 359 362 367-368 370 372 420 424 427 432}
+  nd_ptrfile {upd_fwd_i} in 230 {15 22 125 137 351-352 357 361 364-365 369 373}
+  nd_ptrfile {upd_fwd_i} in 235 {360 366}
+  nd_ptrfile {upd_fwd_i} in 240 {16}
+  nd_ptrfile {upd_fwd_i} in 245 {20 53}
+  nd_ptrfile {upd_fwd_i} in 250 {17 61 96 398}
+  nd_ptrfile {upd_fwd_i} in 255 {21 29 92 171 182 380}
+  nd_ptrfile {upd_fwd_i} in 260 {18 56 93 98 102 105 151 156 175 197 220 311 319 392 397 401 403 417}
+  nd_ptrfile {upd_fwd_i} in 265 {54 58-59 64 67 107 152 164 181 214 221 307 388 402 404-406 451 455}
+  nd_ptrfile {upd_fwd_i} in 270 {55 68 97 101 136 155 159 165-166 168 172 176 183 189 200 212 216 242 304 312 381 386 393 400 407-408 414 450}
+  nd_ptrfile {upd_fwd_i} in 275 {69 114 116 121 127 139-140 153 158 160 169 180 193 198 203 206 210 218-219 308 316 324 387 391 394-395 399}
+  nd_ptrfile {upd_fwd_i} in 280 {23 100 118 133 142 144 170 173-174 178 195 205 213 227 262 296-298 314 323 326 332 374 384 396 409-410}
+  nd_ptrfile {upd_fwd_i} in 285 {30 122 124 126 131 135 138 163 177 199 217 260 295 306 309 313 317 320 322 330 337 346 412 452}
+  nd_ptrfile {upd_fwd_i} in 290 {63 115 119 128-129 134 141 143 148 162 179 184 190 192 196 222 318 327 329 338}
+  nd_ptrfile {upd_fwd_i} in 295 {145-147 167 186 202 204 208-209 215 223 299-300 325 333 336 375}
+  nd_ptrfile {upd_fwd_i} in 300 {31 33 99 117 194 261 376}
+  nd_ptrfile {upd_fwd_i} in 305 {32 70 76 83 103 120 211 328 413}
+  nd_ptrfile {upd_fwd_i} in 310 {34 104 106 109 224}
+  nd_ptrfile {upd_fwd_i} in 315 {2 4-6 38 42 65-66 72 77 82 108 185}
+  nd_ptrfile {upd_fwd_i} in 320 {10 13 26 40 46 78}
+  nd_ptrfile {upd_fwd_i} in 325 {1 3 7 9 27 71 80 86-87 90 110}
+  nd_ptrfile {upd_fwd_i} in 330 {8 25 41 45 79 84 379}
+  nd_ptrfile {upd_fwd_i} in 335 {12 39 44}
+  nd_ptrfile {upd_fwd_i} in 340 {11 48 89}
+  nd_ptrfile {upd_fwd_i} in 345 {43 49 88}
+  nd_ptrfile {upd_fwd_i} in 355 {51-52 265}
+  nd_ptrfile {upd_fwd_i} in 360 {28 50 341}
+  nd_ptrfile {upd_fwd_i} in 375 {303}
+  nd_ptrfile {upd_fwd_i} in 380 {75}
+  nd_ptrfile {upd_fwd_i} in 390 {113}
+  nd_ptrfile {upd_fwd_i} in 395 {37 94}
+  nd_ptrfile {upd_w_i} in 135 {74}
+  nd_ptrfile {upd_w_i} in 155 {112}
+  nd_ptrfile {upd_w_i} in 160 {36}
+  nd_ptrfile {upd_w_i} in 185 {111}
+  nd_ptrfile {upd_w_i} in 195 {35}
+  nd_ptrfile {upd_w_i} in 205 {73}
+  nd_ptrfile {upd_w_i} in 225 {109}
+  nd_ptrfile {upd_w_i} in 230 {47 108 110}
+  nd_ptrfile {upd_w_i} in 240 {48 51}
+  nd_ptrfile {upd_w_i} in 245 {11 30 39-40 52 64 84}
+  nd_ptrfile {upd_w_i} in 250 {2 50 54 56 62 97 99}
+  nd_ptrfile {upd_w_i} in 255 {12 14 18 53 57-60 69 94 96 98 101 106}
+  nd_ptrfile {upd_w_i} in 260 {1 17 55 66-67 91 102-103}
+  nd_ptrfile {upd_w_i} in 265 {13 65 71 76 80 82 85 92 95 100 104-105 107}
+  nd_ptrfile {upd_w_i} in 270 {15 19 26 28 61 63 77 86-87 89}
+  nd_ptrfile {upd_w_i} in 275 {8 16 20-23 25 27 31 33 43-44 68 78}
+  nd_ptrfile {upd_w_i} in 280 {7 24 29 32 46 70 93}
+  nd_ptrfile {upd_w_i} in 285 {38 42 45 49 88 113}
+  nd_ptrfile {upd_w_i} in 290 {3-4 9-10 90}
+  nd_ptrfile {upd_w_i} in 295 {5-6 37}
+  nd_ptrfile {upd_w_i} in 300 {0 72 79 83}
+  nd_ptrfile {upd_w_i} in 305 {34 41}
+  nd_ptrfile {upd_w_i} in 310 {75}
+  nd_ptrfile {upd_w_i} in 320 {81}
+  nd_stbuf {bank_o} out 1250 {0}
+  nd_stbuf {bank_o} out 1255 {1}
+  nd_stbuf {bank_o} out 1285 {2}
+  nd_stbuf {cover_o} out 1280 {2}
+  nd_stbuf {cover_o} out 1310 {1}
   nd_stbuf {cover_o} out 1315 {0}
-  nd_stbuf {cover_o} out 1320 {1}
-  nd_stbuf {data_o} out 115 {1 20 30 44 59-60 62 64}
-  nd_stbuf {data_o} out 120 {6 10 16 24 29 39 49 56 66 81 84 118}
-  nd_stbuf {data_o} out 125 {0 2-5 7-8 11-14 17-18 22-23 25-26 31-33 37 41 46 51-52 54-55 57 61 63 65 67-76 78-80 82-83 85-88 90-93 95-96 98 102-104 106 109-112 114-115 117 119 121-127}
-  nd_stbuf {data_o} out 130 {43 108 116}
-  nd_stbuf {data_o} out 135 {15 28 34 42 45 50 53 77 120}
-  nd_stbuf {data_o} out 140 {19 35-36 40 47 58 89 94 97 99 101 105 107 113}
-  nd_stbuf {data_o} out 145 {9 21 27}
-  nd_stbuf {data_o} out 150 {38 48 100}
-  nd_stbuf {dbg_dword_i} in 175 {2}
-  nd_stbuf {dbg_dword_i} in 180 {1}
-  nd_stbuf {dbg_dword_i} in 185 {0}
-  nd_stbuf {dbg_dword_i} in 210 {11 13}
-  nd_stbuf {dbg_dword_i} in 215 {6}
-  nd_stbuf {dbg_dword_i} in 220 {3-4 7-8}
-  nd_stbuf {dbg_dword_i} in 225 {5 9-10 12}
-  nd_stbuf {dbg_hit_o} out 1420 {}
-  nd_stbuf {dbg_wait_i} in 660 {}
-  nd_stbuf {dma_dword_i} in 760 {0}
-  nd_stbuf {dma_dword_i} in 775 {1-2}
-  nd_stbuf {dma_dword_i} in 790 {10}
-  nd_stbuf {dma_dword_i} in 795 {5 8 12}
-  nd_stbuf {dma_dword_i} in 805 {6}
-  nd_stbuf {dma_dword_i} in 810 {3-4 7 9 11}
-  nd_stbuf {dma_dword_i} in 815 {13}
-  nd_stbuf {dma_hit_o} out 1325 {}
-  nd_stbuf {dma_wait_i} in 1210 {}
-  nd_stbuf {empty_o} out 2245 {}
-  nd_stbuf {ext_wait_i} in 1575 {}
-  nd_stbuf {gnt_i} in 2150 {}
-  nd_stbuf {hit_o} out 1335 {1}
-  nd_stbuf {hit_o} out 1340 {0}
-  nd_stbuf {ins_data_i} in 100 {64-127}
-  nd_stbuf {ins_data_i} in 135 {43 48}
-  nd_stbuf {ins_data_i} in 140 {0-42 44-47 49-63}
-  nd_stbuf {ins_dword_i} in 175 {27}
-  nd_stbuf {ins_dword_i} in 180 {15 17 19 22 26}
-  nd_stbuf {ins_dword_i} in 185 {16 18 20 23-25}
-  nd_stbuf {ins_dword_i} in 190 {9 13-14 21}
-  nd_stbuf {ins_dword_i} in 195 {2-3 5 7 11-12}
-  nd_stbuf {ins_dword_i} in 200 {0-1 4 8 10}
-  nd_stbuf {ins_dword_i} in 205 {6}
-  nd_stbuf {ins_i} in 255 {1}
-  nd_stbuf {ins_i} in 275 {0}
-  nd_stbuf {ins_strb_i} in 115 {8 10 13-14}
-  nd_stbuf {ins_strb_i} in 120 {15}
-  nd_stbuf {ins_strb_i} in 125 {9 11-12}
-  nd_stbuf {ins_strb_i} in 150 {3}
-  nd_stbuf {ins_strb_i} in 155 {5}
-  nd_stbuf {ins_strb_i} in 160 {0}
-  nd_stbuf {ins_strb_i} in 165 {1}
-  nd_stbuf {ins_strb_i} in 175 {6}
-  nd_stbuf {ins_strb_i} in 185 {2 7}
-  nd_stbuf {ins_strb_i} in 190 {4}
-  nd_stbuf {load_wait_i} in 1620 {}
-  nd_stbuf {need_c_i} in 430 {1}
-  nd_stbuf {need_c_i} in 480 {0}
-  nd_stbuf {query_dword_i} in 710 {0}
-  nd_stbuf {query_dword_i} in 740 {3}
-  nd_stbuf {query_dword_i} in 750 {2}
-  nd_stbuf {query_dword_i} in 760 {1}
-  nd_stbuf {query_dword_i} in 785 {4}
-  nd_stbuf {query_dword_i} in 805 {5}
-  nd_stbuf {query_dword_i} in 810 {11}
-  nd_stbuf {query_dword_i} in 815 {6}
-  nd_stbuf {query_dword_i} in 820 {12 14}
-  nd_stbuf {query_dword_i} in 830 {19}
-  nd_stbuf {query_dword_i} in 835 {8}
-  nd_stbuf {query_dword_i} in 845 {10}
-  nd_stbuf {query_dword_i} in 850 {16}
-  nd_stbuf {query_dword_i} in 855 {7 9 15 23}
-  nd_stbuf {query_dword_i} in 870 {22}
-  nd_stbuf {query_dword_i} in 875 {18 21 27}
-  nd_stbuf {query_dword_i} in 885 {24}
-  nd_stbuf {query_dword_i} in 890 {17}
-  nd_stbuf {query_dword_i} in 895 {20}
-  nd_stbuf {query_dword_i} in 900 {25-26}
-  nd_stbuf {query_dword_i} in 940 {13}
-  nd_stbuf {query_i} in 1315 {0}
-  nd_stbuf {query_i} in 1375 {1}
-  nd_stbuf {query_mask_i} in 760 {7}
-  nd_stbuf {query_mask_i} in 765 {11}
-  nd_stbuf {query_mask_i} in 775 {8}
-  nd_stbuf {query_mask_i} in 790 {10}
-  nd_stbuf {query_mask_i} in 800 {15}
-  nd_stbuf {query_mask_i} in 850 {13}
-  nd_stbuf {query_mask_i} in 855 {12}
-  nd_stbuf {query_mask_i} in 875 {9}
-  nd_stbuf {query_mask_i} in 900 {2-3 14}
-  nd_stbuf {query_mask_i} in 910 {0-1}
-  nd_stbuf {query_mask_i} in 930 {4}
-  nd_stbuf {query_mask_i} in 945 {5}
-  nd_stbuf {query_mask_i} in 1005 {6}
-  nd_stbuf {req_o} out 1250 {}
-  nd_stbuf {rmw_done_i} in 455 {}
-  nd_stbuf {rmw_err_i} in 1280 {}
-  nd_stbuf {rmw_o} out 755 {}
-  nd_stbuf {room_stall_o} out 1480 {}
-  nd_stbuf {row_o} out 315 {0 2-4 6-7}
-  nd_stbuf {row_o} out 320 {1}
-  nd_stbuf {row_o} out 335 {5 8-10}
-  nd_stbuf {store_ecc_err_o} out 630 {}
-  nd_stbuf {strb_o} out 315 {4-5 7}
-  nd_stbuf {strb_o} out 320 {6}
-  nd_stbuf {strb_o} out 380 {3}
-  nd_stbuf {strb_o} out 385 {2}
-  nd_stbuf {strb_o} out 390 {0}
-  nd_stbuf {strb_o} out 405 {1}
-  nd_stbuf {urgent_o} out 1180 {}
-  nd_stbuf {wdata_o} out 550 {26}
-  nd_stbuf {wdata_o} out 615 {11}
-  nd_stbuf {wdata_o} out 625 {14 19 58}
-  nd_stbuf {wdata_o} out 630 {18}
-  nd_stbuf {wdata_o} out 645 {29}
-  nd_stbuf {wdata_o} out 650 {46}
-  nd_stbuf {wdata_o} out 675 {21}
-  nd_stbuf {wdata_o} out 685 {28 44}
-  nd_stbuf {wdata_o} out 695 {7 37}
-  nd_stbuf {wdata_o} out 700 {13 16 36}
-  nd_stbuf {wdata_o} out 705 {0 6 20 27 61}
-  nd_stbuf {wdata_o} out 710 {4 31 40 43 62}
-  nd_stbuf {wdata_o} out 715 {1 3 15}
-  nd_stbuf {wdata_o} out 720 {12 30 50 60}
-  nd_stbuf {wdata_o} out 725 {17 52}
-  nd_stbuf {wdata_o} out 730 {8 22 48 63}
-  nd_stbuf {wdata_o} out 735 {9 51}
-  nd_stbuf {wdata_o} out 740 {2 24}
-  nd_stbuf {wdata_o} out 745 {23 39 41 59}
-  nd_stbuf {wdata_o} out 750 {42 49 55}
-  nd_stbuf {wdata_o} out 755 {5 34 47 53}
-  nd_stbuf {wdata_o} out 760 {25 33 45}
-  nd_stbuf {wdata_o} out 765 {10 56}
-  nd_stbuf {wdata_o} out 770 {38}
-  nd_stbuf {wdata_o} out 780 {32}
-  nd_stbuf {wdata_o} out 785 {35 57}
-  nd_stbuf {wdata_o} out 815 {54}
+  nd_stbuf {data_o} out 105 {128-134 136 138 141 143-145 148 150 152-156 159 161 163-165 167 169-172 175-177 179 182 185-186 188-191}
+  nd_stbuf {data_o} out 110 {147 180}
+  nd_stbuf {data_o} out 125 {135 137 139-140 142 146 149 151 157-158 160 162 166 168 173-174 178 181 183-184 187}
+  nd_stbuf {data_o} out 130 {16 24-26 33 37-38 40 48 52-54 56 62 68-70 73 78 81-82 86 96 100-101 105 108 113 118-120 123 126-127}
+  nd_stbuf {data_o} out 135 {0-3 5 8-9 11-13 15 18-21 23 27-32 34 41-47 49-51 55 57-61 64-67 71-72 74-77 79-80 83-85 87-95 97-99 102-104 106-107 109-112 114-116 122 124-125}
+  nd_stbuf {data_o} out 150 {4 6-7 10 14 17 22 35-36 39 63 117 121}
+  nd_stbuf {dbg_dword_i} in 145 {1-2}
+  nd_stbuf {dbg_dword_i} in 150 {0}
+  nd_stbuf {dbg_dword_i} in 155 {8}
+  nd_stbuf {dbg_dword_i} in 160 {13}
+  nd_stbuf {dbg_dword_i} in 170 {3-6 9-10 12}
+  nd_stbuf {dbg_dword_i} in 175 {7 11}
+  nd_stbuf {dbg_hit_o} out 1425 {}
+  nd_stbuf {dbg_wait_i} in 595 {}
+  nd_stbuf {dma_dword_i} in 685 {0-1}
+  nd_stbuf {dma_dword_i} in 690 {8}
+  nd_stbuf {dma_dword_i} in 695 {2-3 6-7 9-12}
+  nd_stbuf {dma_dword_i} in 700 {5}
+  nd_stbuf {dma_dword_i} in 710 {4}
+  nd_stbuf {dma_dword_i} in 770 {13}
+  nd_stbuf {dma_hit_o} out 1370 {}
+  nd_stbuf {dma_wait_i} in 1170 {}
+  nd_stbuf {empty_o} out 2410 {}
+  nd_stbuf {ext_wait_i} in 1695 {}
+  nd_stbuf {gnt_i} in 2160 {}
+  nd_stbuf {hit_o} out 1315 {2}
+  nd_stbuf {hit_o} out 1330 {1}
+  nd_stbuf {hit_o} out 1345 {0}
+  nd_stbuf {ins_data_i} in 95 {0-7}
+  nd_stbuf {ins_data_i} in 100 {10 13 15 17 20 24-25 29 31 68-73 75-76 78-80 82-88 90-92 94-191}
+  nd_stbuf {ins_data_i} in 105 {8-9 11-12 14 16 18-19 21-23 26-28 30 32-67 74 77 81 89 93}
+  nd_stbuf {ins_dword_i} in 160 {2}
+  nd_stbuf {ins_dword_i} in 175 {26}
+  nd_stbuf {ins_dword_i} in 180 {6 30-31}
+  nd_stbuf {ins_dword_i} in 185 {18 33}
+  nd_stbuf {ins_dword_i} in 190 {12 14 16-17 20 22-23 27-28 34}
+  nd_stbuf {ins_dword_i} in 195 {1 3 7-8 13 15 19 25 29 32 37-39}
+  nd_stbuf {ins_dword_i} in 200 {0 10-11 21 24}
+  nd_stbuf {ins_dword_i} in 205 {4-5 9 41}
+  nd_stbuf {ins_dword_i} in 210 {35 40}
+  nd_stbuf {ins_dword_i} in 215 {36}
+  nd_stbuf {ins_i} in 270 {0 2}
+  nd_stbuf {ins_i} in 340 {1}
+  nd_stbuf {ins_strb_i} in 140 {22}
+  nd_stbuf {ins_strb_i} in 165 {0}
+  nd_stbuf {ins_strb_i} in 170 {14 18}
+  nd_stbuf {ins_strb_i} in 175 {8 10 15-16 23}
+  nd_stbuf {ins_strb_i} in 180 {5-6 11 17 19}
+  nd_stbuf {ins_strb_i} in 185 {9 12-13 20-21}
+  nd_stbuf {ins_strb_i} in 205 {3}
+  nd_stbuf {ins_strb_i} in 215 {1}
+  nd_stbuf {ins_strb_i} in 225 {2}
+  nd_stbuf {ins_strb_i} in 250 {4}
+  nd_stbuf {ins_strb_i} in 255 {7}
+  nd_stbuf {load_wait_i} in 1690 {}
+  nd_stbuf {need_c_i} in 395 {1}
+  nd_stbuf {need_c_i} in 445 {0}
+  nd_stbuf {query_dword_i} in 800 {15}
+  nd_stbuf {query_dword_i} in 820 {14}
+  nd_stbuf {query_dword_i} in 840 {2}
+  nd_stbuf {query_dword_i} in 845 {1}
+  nd_stbuf {query_dword_i} in 850 {20}
+  nd_stbuf {query_dword_i} in 860 {17}
+  nd_stbuf {query_dword_i} in 870 {0 8}
+  nd_stbuf {query_dword_i} in 880 {3}
+  nd_stbuf {query_dword_i} in 885 {5 19}
+  nd_stbuf {query_dword_i} in 890 {10 16 18}
+  nd_stbuf {query_dword_i} in 895 {4 36}
+  nd_stbuf {query_dword_i} in 905 {6-7}
+  nd_stbuf {query_dword_i} in 915 {22 26 28}
+  nd_stbuf {query_dword_i} in 920 {9 23}
+  nd_stbuf {query_dword_i} in 925 {30}
+  nd_stbuf {query_dword_i} in 930 {13}
+  nd_stbuf {query_dword_i} in 935 {25}
+  nd_stbuf {query_dword_i} in 940 {11-12 21 24 31}
+  nd_stbuf {query_dword_i} in 945 {29 32}
+  nd_stbuf {query_dword_i} in 955 {27}
+  nd_stbuf {query_dword_i} in 960 {33}
+  nd_stbuf {query_dword_i} in 970 {38}
+  nd_stbuf {query_dword_i} in 975 {35 40}
+  nd_stbuf {query_dword_i} in 980 {34}
+  nd_stbuf {query_dword_i} in 995 {37}
+  nd_stbuf {query_dword_i} in 1005 {41}
+  nd_stbuf {query_dword_i} in 1010 {39}
+  nd_stbuf {query_i} in 1300 {0}
+  nd_stbuf {query_i} in 1335 {1}
+  nd_stbuf {query_i} in 1395 {2}
+  nd_stbuf {query_mask_i} in 800 {7}
+  nd_stbuf {query_mask_i} in 815 {1}
+  nd_stbuf {query_mask_i} in 825 {9}
+  nd_stbuf {query_mask_i} in 850 {3 11}
+  nd_stbuf {query_mask_i} in 860 {0}
+  nd_stbuf {query_mask_i} in 865 {2}
+  nd_stbuf {query_mask_i} in 875 {5-6}
+  nd_stbuf {query_mask_i} in 880 {23}
+  nd_stbuf {query_mask_i} in 905 {8 10}
+  nd_stbuf {query_mask_i} in 910 {4}
+  nd_stbuf {query_mask_i} in 930 {12}
+  nd_stbuf {query_mask_i} in 940 {14}
+  nd_stbuf {query_mask_i} in 955 {15}
+  nd_stbuf {query_mask_i} in 965 {13}
+  nd_stbuf {query_mask_i} in 1040 {16 19}
+  nd_stbuf {query_mask_i} in 1060 {18}
+  nd_stbuf {query_mask_i} in 1075 {21}
+  nd_stbuf {query_mask_i} in 1080 {20}
+  nd_stbuf {query_mask_i} in 1100 {17}
+  nd_stbuf {query_mask_i} in 1125 {22}
+  nd_stbuf {req_o} out 1290 {}
+  nd_stbuf {rmw_done_i} in 420 {}
+  nd_stbuf {rmw_err_i} in 1295 {}
+  nd_stbuf {rmw_o} out 760 {}
+  nd_stbuf {room_stall_o} out 1550 {}
+  nd_stbuf {row_o} out 375 {2 5}
+  nd_stbuf {row_o} out 380 {9}
+  nd_stbuf {row_o} out 385 {4 10}
+  nd_stbuf {row_o} out 390 {0-1 3 6-8}
+  nd_stbuf {store_ecc_err_o} out 615 {}
+  nd_stbuf {strb_o} out 345 {4}
+  nd_stbuf {strb_o} out 355 {7}
+  nd_stbuf {strb_o} out 360 {5}
+  nd_stbuf {strb_o} out 380 {2}
+  nd_stbuf {strb_o} out 390 {3}
+  nd_stbuf {strb_o} out 425 {0}
+  nd_stbuf {strb_o} out 430 {1}
+  nd_stbuf {strb_o} out 435 {6}
+  nd_stbuf {urgent_o} out 1175 {}
+  nd_stbuf {wdata_o} out 725 {29 50}
+  nd_stbuf {wdata_o} out 735 {31}
+  nd_stbuf {wdata_o} out 740 {7}
+  nd_stbuf {wdata_o} out 745 {12}
+  nd_stbuf {wdata_o} out 750 {30}
+  nd_stbuf {wdata_o} out 755 {4 24}
+  nd_stbuf {wdata_o} out 760 {8 10 26}
+  nd_stbuf {wdata_o} out 765 {5 11 23 27}
+  nd_stbuf {wdata_o} out 770 {3 9 15}
+  nd_stbuf {wdata_o} out 775 {2 6 13 25 28}
+  nd_stbuf {wdata_o} out 780 {54}
+  nd_stbuf {wdata_o} out 790 {20 55}
+  nd_stbuf {wdata_o} out 795 {21 43}
+  nd_stbuf {wdata_o} out 800 {1 32-33}
+  nd_stbuf {wdata_o} out 805 {0 14 17}
+  nd_stbuf {wdata_o} out 810 {19 41-42 44 59}
+  nd_stbuf {wdata_o} out 815 {16 46 53}
+  nd_stbuf {wdata_o} out 820 {34 37 45 62}
+  nd_stbuf {wdata_o} out 825 {36 38 40}
+  nd_stbuf {wdata_o} out 830 {35 39 51}
+  nd_stbuf {wdata_o} out 835 {18 22 52 56}
+  nd_stbuf {wdata_o} out 840 {47 57}
+  nd_stbuf {wdata_o} out 845 {49 58 63}
+  nd_stbuf {wdata_o} out 850 {48 61}
+  nd_stbuf {wdata_o} out 865 {60}
+  nd_lsu {agu_result_o} out 65 {7 13 16 37 54}
+  nd_lsu {agu_result_o} out 75 {6 8-9}
+  nd_lsu {agu_result_o} out 80 {5 10-11 14-15 17 25 28 30-31}
+  nd_lsu {agu_result_o} out 85 {3 29}
+  nd_lsu {agu_result_o} out 105 {58}
+  nd_lsu {agu_result_o} out 110 {26-27 40}
+  nd_lsu {agu_result_o} out 115 {48}
+  nd_lsu {agu_result_o} out 120 {33 38 42 44 46 56}
+  nd_lsu {agu_result_o} out 130 {0-2 36 41 49 53}
+  nd_lsu {agu_result_o} out 135 {12 21 23 32 34-35 39 43 45 47 51-52 57 59-60 62}
+  nd_lsu {agu_result_o} out 140 {19 22 24 61 63}
+  nd_lsu {agu_result_o} out 145 {18}
+  nd_lsu {agu_result_o} out 150 {4 20}
+  nd_lsu {agu_result_o} out 160 {55}
+  nd_lsu {agu_result_o} out 170 {50}
   nd_lsu {bank_rdata_i} in 220 {}
-  nd_lsu {both_ext_i} in 1515 {}
-  nd_lsu {c_addr_o} out 75 {17-31}
-  nd_lsu {c_addr_o} out 110 {0}
-  nd_lsu {c_addr_o} out 130 {1-2}
-  nd_lsu {c_ext_o} out 1575 {}
-  nd_lsu {c_size_o} out 110 {1}
-  nd_lsu {c_size_o} out 115 {0}
-  nd_lsu {c_store_o} out 1730 {}
-  nd_lsu {c_strb_o} out 80 {2 4-6}
-  nd_lsu {c_strb_o} out 85 {7}
-  nd_lsu {c_strb_o} out 90 {0-1}
-  nd_lsu {c_strb_o} out 100 {3}
-  nd_lsu {c_watch_o} out 1665 {}
-  nd_lsu {c_wdata_o} out 100 {31-63}
-  nd_lsu {c_wdata_o} out 105 {0-30}
-  nd_lsu {c_we_o} out 155 {}
-  nd_lsu {e1_wdata_i} in 1155 {9 23-24}
-  nd_lsu {e1_wdata_i} in 1160 {1-2 6-7 10 13-17 19 21-22}
-  nd_lsu {e1_wdata_i} in 1165 {3-4 20 25-31}
-  nd_lsu {e1_wdata_i} in 1170 {0}
-  nd_lsu {e1_wdata_i} in 1180 {47}
-  nd_lsu {e1_wdata_i} in 1190 {12 32-38 41-46 48-62}
-  nd_lsu {e1_wdata_i} in 1195 {39-40}
-  nd_lsu {e1_wdata_i} in 1200 {8}
-  nd_lsu {e1_wdata_i} in 1205 {11 18}
-  nd_lsu {e1_wdata_i} in 1210 {5}
-  nd_lsu {e1_wdata_i} in 1235 {63}
-  nd_lsu {en_c_i} in 2025 {}
-  nd_lsu {en_e1_i} in 2475 {}
-  nd_lsu {en_e2_i} in 2060 {}
-  nd_lsu {en_e3_i} in 2100 {}
-  nd_lsu {en_e4_i} in 2095 {}
-  nd_lsu {exc_c_o} out 75 {29}
-  nd_lsu {exc_c_o} out 80 {6 16-28 30-31}
-  nd_lsu {exc_c_o} out 105 {4-5 7 10-13 15}
-  nd_lsu {exc_c_o} out 110 {14}
-  nd_lsu {exc_c_o} out 125 {0-3}
-  nd_lsu {exc_c_o} out 145 {9}
-  nd_lsu {exc_c_o} out 160 {8}
-  nd_lsu {exc_c_o} out 280 {35}
-  nd_lsu {exc_c_o} out 315 {32}
-  nd_lsu {exc_c_o} out 320 {33}
-  nd_lsu {exc_c_o} out 330 {34}
-  nd_lsu {exc_c_o} out 1640 {36}
-  nd_lsu {exc_c_o} out 1660 {37}
-  nd_lsu {exc_c_o} out 1665 {38}
-  nd_lsu {exc_c_o} out 1675 {44}
-  nd_lsu {ext_done_i} in 1820 {}
-  nd_lsu {ext_e1_o} out 370 {}
-  nd_lsu {ext_err_i} in 125 {}
-  nd_lsu {ext_rdata_i} in 105 {21}
-  nd_lsu {ext_rdata_i} in 110 {1-2 7 16-20 22-31}
-  nd_lsu {ext_rdata_i} in 115 {0 3 6}
-  nd_lsu {ext_rdata_i} in 120 {4-5 11 13}
-  nd_lsu {ext_rdata_i} in 125 {8-10 12 14-15}
-  nd_lsu {ext_rdata_i} in 130 {36-37}
-  nd_lsu {ext_rdata_i} in 135 {32-33 35 38-40}
-  nd_lsu {ext_rdata_i} in 140 {34 50}
-  nd_lsu {ext_rdata_i} in 145 {41-49 51-53 55-63}
-  nd_lsu {ext_rdata_i} in 155 {54}
-  nd_lsu {fix_req_o} out 290 {}
-  nd_lsu {flight_hit_i} in 1295 {}
-  nd_lsu {flush_i} in 1635 {}
-  nd_lsu {gnt_i} in 2020 {}
-  nd_lsu {lost_o} out 495 {}
-  nd_lsu {mpu_cfg_i} in 115 {54 57 115 118 179 237 240 298 301 359 362 481 484}
-  nd_lsu {mpu_cfg_i} in 120 {55 116 176 238 299 360 420 423 482}
-  nd_lsu {mpu_cfg_i} in 125 {58 119 177 363 421 424}
-  nd_lsu {mpu_cfg_i} in 130 {488}
-  nd_lsu {mpu_cfg_i} in 135 {180 241 302 485}
-  nd_lsu {mpu_cfg_i} in 140 {88 122 210 244 366 454}
-  nd_lsu {mpu_cfg_i} in 145 {61 365}
-  nd_lsu {mpu_cfg_i} in 150 {27 121 149 271 332 393}
-  nd_lsu {mpu_cfg_i} in 155 {0 183 243 305 426-427 487}
-  nd_lsu {mpu_cfg_i} in 160 {60 87 175 209}
-  nd_lsu {mpu_cfg_i} in 165 {182 270 304 430 436}
-  nd_lsu {mpu_cfg_i} in 170 {3-26 62-85 92 99 109 114 123-124 152-153 157-160 163 166-168 170 172-173 186-192 195-208 211 220-221 245-246 276-277 284 286 316 331 367-368 394 398-403 405-411 413 415 417 431-435 437 439-447 449-453 455}
-  nd_lsu {mpu_cfg_i} in 175 {86 90 148 156 161 165 169 171 174 212 309 396 412 418-419 448 456}
-  nd_lsu {mpu_cfg_i} in 180 {1-2 28 30 35 38 42 45 48-49 51 53 89 93 96 102-108 110-113 125-146 150 164 184-185 193-194 215 224-225 231 236 247-268 272 274 281 285 288-292 294-297 306-308 310-313 315 317-329 333 346-347 349 353 369-390 392 416 428-429 438 457 462 464-465 468-469 471-472 478-480}
-  nd_lsu {mpu_cfg_i} in 185 {29 31-34 36-37 39 41 43-44 46-47 50 52 91 94 97-98 100-101 147 151 154-155 162 213-214 216-219 222-223 226-228 230 232 234-235 269 273 275 278-279 282-283 287 293 314 330 334 336 338-345 348 350-352 354 356-358 391 395 397 404 414 458 460 463 466-467 470 473-477}
-  nd_lsu {mpu_cfg_i} in 190 {40 95 229 233 280 335 337 355 459 461}
-  nd_lsu {query_dword_o} out 1755 {13}
-  nd_lsu {query_dword_o} out 1840 {6}
-  nd_lsu {query_mask_o} out 1860 {6}
-  nd_lsu {query_mask_o} out 1875 {4}
-  nd_lsu {query_mask_o} out 1900 {5}
-  nd_lsu {query_mask_o} out 1915 {2}
-  nd_lsu {query_mask_o} out 1920 {7}
-  nd_lsu {query_mask_o} out 1935 {0-1}
-  nd_lsu {query_mask_o} out 1940 {3}
-  nd_lsu {query_o} out 1380 {}
-  nd_lsu {r_op_i} in 260 {63-65}
-  nd_lsu {r_op_i} in 265 {60 75 77}
-  nd_lsu {r_op_i} in 270 {61 76 81}
-  nd_lsu {r_op_i} in 320 {4-6 8-16 18-31 33-35 41 46 50 52}
-  nd_lsu {r_op_i} in 325 {56}
-  nd_lsu {r_op_i} in 330 {7 32 39 42-44 47 49 53 55}
-  nd_lsu {r_op_i} in 340 {38}
-  nd_lsu {r_op_i} in 360 {48}
-  nd_lsu {r_op_i} in 370 {17 36-37 40 45 51 54}
-  nd_lsu {r_op_i} in 420 {67-68}
-  nd_lsu {r_op_i} in 455 {66}
-  nd_lsu {r_op_i} in 485 {62}
-  nd_lsu {r_valid_i} in 265 {}
-  nd_lsu {rd_bad_i} in 1630 {1}
-  nd_lsu {rd_bad_i} in 1750 {2}
-  nd_lsu {rd_bad_i} in 1785 {3}
-  nd_lsu {rd_bad_i} in 1970 {0}
-  nd_lsu {rd_data_i} in 1735 {61}
-  nd_lsu {rd_data_i} in 1750 {39}
-  nd_lsu {rd_data_i} in 1795 {40 55}
-  nd_lsu {rd_data_i} in 1810 {36}
-  nd_lsu {rd_data_i} in 1815 {35 38 42 51 58-59}
-  nd_lsu {rd_data_i} in 1820 {37 41 43}
-  nd_lsu {rd_data_i} in 1825 {46 49 53 57}
-  nd_lsu {rd_data_i} in 1830 {34 56 63}
-  nd_lsu {rd_data_i} in 1835 {48 52}
-  nd_lsu {rd_data_i} in 1840 {44 50 54}
-  nd_lsu {rd_data_i} in 1845 {33 47}
-  nd_lsu {rd_data_i} in 1870 {32 45 62}
-  nd_lsu {rd_data_i} in 1900 {60}
-  nd_lsu {rd_data_i} in 1920 {74}
-  nd_lsu {rd_data_i} in 1935 {90}
-  nd_lsu {rd_data_i} in 1945 {65 82 89}
-  nd_lsu {rd_data_i} in 1950 {91-95}
-  nd_lsu {rd_data_i} in 1955 {88}
-  nd_lsu {rd_data_i} in 1960 {71 75 79-80}
-  nd_lsu {rd_data_i} in 1965 {76-78 81 87}
-  nd_lsu {rd_data_i} in 1970 {73 83}
-  nd_lsu {rd_data_i} in 1975 {68}
-  nd_lsu {rd_data_i} in 1990 {67}
-  nd_lsu {rd_data_i} in 1995 {86 112}
-  nd_lsu {rd_data_i} in 2000 {64 66 72 127}
-  nd_lsu {rd_data_i} in 2005 {84-85 101 113 115}
-  nd_lsu {rd_data_i} in 2010 {117 119 124 126}
-  nd_lsu {rd_data_i} in 2015 {70 96-98 100 104-105 116 120 122-123 125}
-  nd_lsu {rd_data_i} in 2020 {99 102-103 106 121}
-  nd_lsu {rd_data_i} in 2025 {107-109 111}
-  nd_lsu {rd_data_i} in 2030 {114}
-  nd_lsu {rd_data_i} in 2040 {69}
-  nd_lsu {rd_data_i} in 2045 {110 118}
-  nd_lsu {rd_data_i} in 2070 {26 28}
-  nd_lsu {rd_data_i} in 2080 {11 27 29}
-  nd_lsu {rd_data_i} in 2085 {31}
-  nd_lsu {rd_data_i} in 2095 {5 7}
-  nd_lsu {rd_data_i} in 2105 {0-1 4 8}
-  nd_lsu {rd_data_i} in 2110 {2-3 6 9-10 30}
-  nd_lsu {rd_data_i} in 2135 {12-16 19 21 23-25}
-  nd_lsu {rd_data_i} in 2140 {17}
-  nd_lsu {rd_data_i} in 2165 {20}
-  nd_lsu {rd_data_i} in 2195 {18 22}
-  nd_lsu {rd_late_i} in 810 {3}
-  nd_lsu {rd_late_i} in 820 {1}
-  nd_lsu {rd_late_i} in 830 {2}
-  nd_lsu {rd_late_i} in 905 {0}
-  nd_lsu {rd_late_slot_i} in 690 {1}
-  nd_lsu {rd_late_slot_i} in 765 {3}
-  nd_lsu {rd_late_slot_i} in 785 {2}
-  nd_lsu {rd_late_slot_i} in 825 {0}
-  nd_lsu {rd_reg_o} out 1670 {1}
-  nd_lsu {rd_reg_o} out 1685 {3}
-  nd_lsu {rd_reg_o} out 1690 {4}
-  nd_lsu {rd_reg_o} out 1725 {2}
-  nd_lsu {rd_reg_o} out 1735 {0}
-  nd_lsu {rd_used_o} out 140 {1}
-  nd_lsu {rd_used_o} out 145 {2}
-  nd_lsu {rd_used_o} out 170 {0}
-  nd_lsu {rdy_e4_o} out 935 {}
-  nd_lsu {req_bank_o} out 1905 {}
-  nd_lsu {req_o} out 1170 {}
-  nd_lsu {req_row_o} out 1220 {4}
-  nd_lsu {req_row_o} out 1230 {10}
-  nd_lsu {req_row_o} out 1235 {9}
-  nd_lsu {req_row_o} out 1300 {5-6}
-  nd_lsu {req_row_o} out 1310 {8}
-  nd_lsu {req_row_o} out 1315 {1}
-  nd_lsu {req_row_o} out 1320 {2}
-  nd_lsu {req_row_o} out 1325 {0 3}
-  nd_lsu {req_row_o} out 1330 {7}
-  nd_lsu {res_c_o} out 1935 {61}
-  nd_lsu {res_c_o} out 1945 {29}
-  nd_lsu {res_c_o} out 1950 {46}
-  nd_lsu {res_c_o} out 1965 {60}
-  nd_lsu {res_c_o} out 1975 {14 44 62}
-  nd_lsu {res_c_o} out 1980 {12-13 30 45}
-  nd_lsu {res_c_o} out 2000 {27}
-  nd_lsu {res_c_o} out 2005 {28 59}
-  nd_lsu {res_c_o} out 2010 {24}
-  nd_lsu {res_c_o} out 2030 {56}
-  nd_lsu {res_c_o} out 2035 {11}
-  nd_lsu {res_c_o} out 2045 {41}
-  nd_lsu {res_c_o} out 2050 {6 38}
-  nd_lsu {res_c_o} out 2055 {40}
-  nd_lsu {res_c_o} out 2060 {8 31 42-43 63}
-  nd_lsu {res_c_o} out 2070 {9 47 57}
-  nd_lsu {res_c_o} out 2085 {25}
-  nd_lsu {res_c_o} out 2090 {15}
-  nd_lsu {res_c_o} out 2095 {26}
-  nd_lsu {res_c_o} out 2100 {10}
-  nd_lsu {res_c_o} out 2105 {7 58}
-  nd_lsu {res_c_o} out 2110 {39}
-  nd_lsu {res_c_o} out 2135 {50 54}
-  nd_lsu {res_c_o} out 2140 {0 18}
-  nd_lsu {res_c_o} out 2150 {32}
-  nd_lsu {res_c_o} out 2155 {3 37}
-  nd_lsu {res_c_o} out 2160 {5 35}
-  nd_lsu {res_c_o} out 2165 {16 48}
-  nd_lsu {res_c_o} out 2170 {22-23 55}
-  nd_lsu {res_c_o} out 2180 {33}
-  nd_lsu {res_c_o} out 2200 {20 52-53}
-  nd_lsu {res_c_o} out 2210 {21}
-  nd_lsu {res_c_o} out 2220 {4}
-  nd_lsu {res_c_o} out 2225 {1 36}
-  nd_lsu {res_c_o} out 2245 {17 34}
-  nd_lsu {res_c_o} out 2255 {49}
-  nd_lsu {res_c_o} out 2265 {2}
-  nd_lsu {res_c_o} out 2270 {51}
-  nd_lsu {res_c_o} out 2280 {19}
-  nd_lsu {res_e4_o} out 1920 {29 61}
-  nd_lsu {res_e4_o} out 1930 {13}
-  nd_lsu {res_e4_o} out 1950 {46}
-  nd_lsu {res_e4_o} out 1960 {44-45}
-  nd_lsu {res_e4_o} out 1965 {12}
-  nd_lsu {res_e4_o} out 1970 {14 30}
-  nd_lsu {res_e4_o} out 1980 {62}
-  nd_lsu {res_e4_o} out 1985 {60}
-  nd_lsu {res_e4_o} out 1990 {28}
-  nd_lsu {res_e4_o} out 2005 {24}
-  nd_lsu {res_e4_o} out 2010 {27}
+  nd_lsu {both_ext_i} in 1665 {}
+  nd_lsu {c_addr_o} out 80 {17 19-23 26-31}
+  nd_lsu {c_addr_o} out 95 {1}
+  nd_lsu {c_addr_o} out 105 {0}
+  nd_lsu {c_addr_o} out 120 {18 24-25}
+  nd_lsu {c_addr_o} out 150 {2}
+  nd_lsu {c_ext_o} out 1680 {}
+  nd_lsu {c_fields_o} out 265 {0}
+  nd_lsu {c_fields_o} out 270 {14}
+  nd_lsu {c_fields_o} out 280 {7}
+  nd_lsu {c_fields_o} out 285 {1-2 4-6 8-10 12-13}
+  nd_lsu {c_fields_o} out 290 {3 11}
+  nd_lsu {c_fields_o} out 380 {15}
+  nd_lsu {c_fields_o} out 450 {19}
+  nd_lsu {c_fields_o} out 560 {20}
+  nd_lsu {c_fields_o} out 640 {21}
+  nd_lsu {c_fields_o} out 1185 {25}
+  nd_lsu {c_fields_o} out 1190 {26}
+  nd_lsu {c_fields_o} out 1895 {18}
+  nd_lsu {c_fields_o} out 1920 {16}
+  nd_lsu {c_fields_o} out 1960 {17}
+  nd_lsu {c_fields_o} out 2100 {22}
+  nd_lsu {c_fields_o} out 2110 {23}
+  nd_lsu {c_fields_o} out 2145 {24}
+  nd_lsu {c_gen_o} out 900 {12-15}
+  nd_lsu {c_gen_o} out 915 {0-1 8-11 32-39}
+  nd_lsu {c_gen_o} out 920 {2-3 56}
+  nd_lsu {c_gen_o} out 925 {48-49 51 57-58}
+  nd_lsu {c_gen_o} out 930 {16-18 40-43 50 59}
+  nd_lsu {c_gen_o} out 935 {19}
+  nd_lsu {c_gen_o} out 950 {26}
+  nd_lsu {c_gen_o} out 955 {25}
+  nd_lsu {c_gen_o} out 960 {4-5 24}
+  nd_lsu {c_gen_o} out 965 {6-7 27 52 60-61}
+  nd_lsu {c_gen_o} out 970 {44-45 53-55 62-63}
+  nd_lsu {c_gen_o} out 975 {20-23 46-47}
+  nd_lsu {c_gen_o} out 1020 {28-29}
+  nd_lsu {c_gen_o} out 1025 {30-31}
+  nd_lsu {c_gen_o} out 1050 {100}
+  nd_lsu {c_gen_o} out 1055 {101-103}
+  nd_lsu {c_gen_o} out 1060 {88-89 91-95}
+  nd_lsu {c_gen_o} out 1065 {90}
+  nd_lsu {c_gen_o} out 1070 {69-71 80 99 109 122}
+  nd_lsu {c_gen_o} out 1075 {68 72-73 81-83 96-98 108 110-111 120 123}
+  nd_lsu {c_gen_o} out 1080 {74-75 121}
+  nd_lsu {c_gen_o} out 1115 {64-67 84 87 104-106}
+  nd_lsu {c_gen_o} out 1120 {76-79 85-86 107 124-125}
+  nd_lsu {c_gen_o} out 1125 {126-127}
+  nd_lsu {c_gen_o} out 1140 {112-113 115}
+  nd_lsu {c_gen_o} out 1145 {114}
+  nd_lsu {c_gen_o} out 1180 {116}
+  nd_lsu {c_gen_o} out 1185 {117-119}
+  nd_lsu {c_gen_o} out 1975 {130-131}
+  nd_lsu {c_gen_o} out 1995 {128-129}
+  nd_lsu {c_size_o} out 160 {0}
+  nd_lsu {c_size_o} out 170 {1}
+  nd_lsu {c_store_o} out 2010 {}
+  nd_lsu {c_strb_o} out 105 {1}
+  nd_lsu {c_strb_o} out 110 {0 2-7}
+  nd_lsu {c_watch_o} out 1780 {1}
+  nd_lsu {c_watch_o} out 1785 {0}
+  nd_lsu {c_wdata_o} out 80 {1-2 5 7 9 11-13 19 22-24 30-34 36-41 46-48 52-53 56-58 61-62}
+  nd_lsu {c_wdata_o} out 85 {0 3 6 8 10 14-18 20-21 25-29 35 42-44 49-51 54 59-60 63}
+  nd_lsu {c_wdata_o} out 120 {55}
+  nd_lsu {c_wdata_o} out 125 {4 45}
+  nd_lsu {c_we_o} out 170 {}
+  nd_lsu {chk_bad_i} in 100 {}
+  nd_lsu {chk_bad_o} out 1645 {}
+  nd_lsu {chk_rd_bad_i} in 2190 {1}
+  nd_lsu {chk_rd_bad_i} in 2215 {3}
+  nd_lsu {chk_rd_bad_i} in 2385 {0}
+  nd_lsu {chk_rd_bad_i} in 2410 {2}
+  nd_lsu {chk_rd_data_i} in 2225 {39}
+  nd_lsu {chk_rd_data_i} in 2265 {32 54 60}
+  nd_lsu {chk_rd_data_i} in 2270 {46 61}
+  nd_lsu {chk_rd_data_i} in 2275 {35}
+  nd_lsu {chk_rd_data_i} in 2280 {36 42 50-51 53}
+  nd_lsu {chk_rd_data_i} in 2285 {38 45}
+  nd_lsu {chk_rd_data_i} in 2300 {37 41 56}
+  nd_lsu {chk_rd_data_i} in 2305 {52}
+  nd_lsu {chk_rd_data_i} in 2310 {40 106}
+  nd_lsu {chk_rd_data_i} in 2315 {57 102}
+  nd_lsu {chk_rd_data_i} in 2320 {49 55}
+  nd_lsu {chk_rd_data_i} in 2330 {43 58}
+  nd_lsu {chk_rd_data_i} in 2340 {33 47 62}
+  nd_lsu {chk_rd_data_i} in 2350 {119}
+  nd_lsu {chk_rd_data_i} in 2355 {44 115-116}
+  nd_lsu {chk_rd_data_i} in 2360 {59 114 118}
+  nd_lsu {chk_rd_data_i} in 2365 {109-110}
+  nd_lsu {chk_rd_data_i} in 2370 {34 48 63 99 101 108 113 123-124}
+  nd_lsu {chk_rd_data_i} in 2375 {96 120}
+  nd_lsu {chk_rd_data_i} in 2380 {105 107 111 122 126}
+  nd_lsu {chk_rd_data_i} in 2390 {125}
+  nd_lsu {chk_rd_data_i} in 2395 {117 121}
+  nd_lsu {chk_rd_data_i} in 2400 {98 112 127}
+  nd_lsu {chk_rd_data_i} in 2405 {97}
+  nd_lsu {chk_rd_data_i} in 2410 {103-104}
+  nd_lsu {chk_rd_data_i} in 2415 {100}
+  nd_lsu {chk_rd_data_i} in 2450 {28}
+  nd_lsu {chk_rd_data_i} in 2460 {0 9}
+  nd_lsu {chk_rd_data_i} in 2470 {3 6 81}
+  nd_lsu {chk_rd_data_i} in 2475 {7 79}
+  nd_lsu {chk_rd_data_i} in 2480 {1 30}
+  nd_lsu {chk_rd_data_i} in 2490 {13 15 26-27 29 68-69 84}
+  nd_lsu {chk_rd_data_i} in 2500 {10 17-18 21-22 70 85}
+  nd_lsu {chk_rd_data_i} in 2505 {65 67 83}
+  nd_lsu {chk_rd_data_i} in 2510 {88}
+  nd_lsu {chk_rd_data_i} in 2515 {2 5 31 72 87}
+  nd_lsu {chk_rd_data_i} in 2525 {8 66 73 82}
+  nd_lsu {chk_rd_data_i} in 2530 {64 74 89}
+  nd_lsu {chk_rd_data_i} in 2535 {77-78 80}
+  nd_lsu {chk_rd_data_i} in 2540 {4 75-76}
+  nd_lsu {chk_rd_data_i} in 2555 {90}
+  nd_lsu {chk_rd_data_i} in 2560 {86}
+  nd_lsu {chk_rd_data_i} in 2565 {71 91-93 95}
+  nd_lsu {chk_rd_data_i} in 2570 {11-12 14 16 24-25}
+  nd_lsu {chk_rd_data_i} in 2580 {20}
+  nd_lsu {chk_rd_data_i} in 2590 {23 94}
+  nd_lsu {chk_rd_data_i} in 2610 {19}
+  nd_lsu {chk_rd_late_i} in 1220 {1}
+  nd_lsu {chk_rd_late_i} in 1330 {3}
+  nd_lsu {chk_rd_late_i} in 1350 {0}
+  nd_lsu {chk_rd_late_i} in 1385 {2}
+  nd_lsu {chk_rd_late_slot_i} in 1140 {3}
+  nd_lsu {chk_rd_late_slot_i} in 1190 {2}
+  nd_lsu {chk_rd_late_slot_i} in 1285 {1}
+  nd_lsu {chk_rd_late_slot_i} in 1295 {7}
+  nd_lsu {chk_rd_late_slot_i} in 1305 {5}
+  nd_lsu {chk_rd_late_slot_i} in 1340 {0}
+  nd_lsu {chk_rd_late_slot_i} in 1360 {6}
+  nd_lsu {chk_rd_late_slot_i} in 1375 {4}
+  nd_lsu {chk_rd_reg_o} out 1550 {5}
+  nd_lsu {chk_rd_reg_o} out 1565 {7}
+  nd_lsu {chk_rd_reg_o} out 1575 {6}
+  nd_lsu {chk_rd_reg_o} out 1745 {0}
+  nd_lsu {chk_rd_reg_o} out 1770 {1}
+  nd_lsu {chk_rd_reg_o} out 1780 {2}
+  nd_lsu {chk_rd_used_o} out 185 {1}
+  nd_lsu {chk_rd_used_o} out 225 {0}
+  nd_lsu {chk_rd_used_o} out 230 {3}
+  nd_lsu {chk_result_i} in 490 {0}
+  nd_lsu {chk_result_i} in 580 {1-2}
+  nd_lsu {chk_result_i} in 690 {5}
+  nd_lsu {chk_result_i} in 720 {6}
+  nd_lsu {chk_result_i} in 740 {4 8}
+  nd_lsu {chk_result_i} in 750 {7}
+  nd_lsu {chk_result_i} in 760 {3 9}
+  nd_lsu {chk_result_i} in 765 {11}
+  nd_lsu {chk_result_i} in 770 {10}
+  nd_lsu {chk_result_i} in 775 {12}
+  nd_lsu {chk_result_i} in 785 {13}
+  nd_lsu {chk_result_i} in 800 {15}
+  nd_lsu {chk_result_i} in 815 {14 16}
+  nd_lsu {chk_result_i} in 890 {18}
+  nd_lsu {chk_result_i} in 925 {23}
+  nd_lsu {chk_result_i} in 950 {17}
+  nd_lsu {chk_result_i} in 955 {19}
+  nd_lsu {chk_result_i} in 980 {24}
+  nd_lsu {chk_result_i} in 990 {20}
+  nd_lsu {chk_result_i} in 995 {26}
+  nd_lsu {chk_result_i} in 1035 {25}
+  nd_lsu {chk_result_i} in 1045 {22}
+  nd_lsu {chk_result_i} in 1055 {21}
+  nd_lsu {chk_result_i} in 1060 {28}
+  nd_lsu {chk_result_i} in 1065 {29}
+  nd_lsu {chk_result_i} in 1080 {27 30}
+  nd_lsu {chk_result_i} in 1125 {31}
+  nd_lsu {chk_result_i} in 2540 {32}
+  nd_lsu {chk_result_i} in 2605 {61}
+  nd_lsu {chk_result_i} in 2610 {57-60}
+  nd_lsu {chk_result_i} in 2615 {33 35 37 39 41 43 45 47 49-54 56 63}
+  nd_lsu {chk_result_i} in 2625 {62}
+  nd_lsu {chk_result_i} in 2640 {38 40 46 55}
+  nd_lsu {chk_result_i} in 2645 {36 42 44}
+  nd_lsu {chk_result_i} in 2665 {34 48}
+  nd_lsu {chk_result_o} out 200 {63}
+  nd_lsu {chk_result_o} out 205 {60 62}
+  nd_lsu {chk_result_o} out 210 {61}
+  nd_lsu {chk_result_o} out 220 {42}
+  nd_lsu {chk_result_o} out 225 {50}
+  nd_lsu {chk_result_o} out 230 {36 38}
+  nd_lsu {chk_result_o} out 235 {57}
+  nd_lsu {chk_result_o} out 240 {33-35 51 58}
+  nd_lsu {chk_result_o} out 245 {32 39-41 46 59}
+  nd_lsu {chk_result_o} out 250 {37 43-45 47-49 52 54-55}
+  nd_lsu {chk_result_o} out 255 {53 56}
+  nd_lsu {chk_result_o} out 1470 {31}
+  nd_lsu {chk_result_o} out 1485 {29-30}
+  nd_lsu {chk_result_o} out 1515 {28}
+  nd_lsu {chk_result_o} out 1540 {27}
+  nd_lsu {chk_result_o} out 1550 {24 26}
+  nd_lsu {chk_result_o} out 1555 {20}
+  nd_lsu {chk_result_o} out 1565 {22}
+  nd_lsu {chk_result_o} out 1575 {17 21 25}
+  nd_lsu {chk_result_o} out 1580 {23}
+  nd_lsu {chk_result_o} out 1595 {19}
+  nd_lsu {chk_result_o} out 1625 {18}
+  nd_lsu {chk_result_o} out 1840 {14}
+  nd_lsu {chk_result_o} out 1860 {5}
+  nd_lsu {chk_result_o} out 1870 {9 11 16}
+  nd_lsu {chk_result_o} out 1875 {15}
+  nd_lsu {chk_result_o} out 1885 {10}
+  nd_lsu {chk_result_o} out 1895 {12}
+  nd_lsu {chk_result_o} out 1900 {7-8 13}
+  nd_lsu {chk_result_o} out 1905 {6}
+  nd_lsu {chk_result_o} out 1930 {3}
+  nd_lsu {chk_result_o} out 1935 {4}
+  nd_lsu {chk_result_o} out 2040 {1}
+  nd_lsu {chk_result_o} out 2060 {0}
+  nd_lsu {chk_result_o} out 2220 {2}
+  nd_lsu {chk_syl_i} in 325 {22 29-31 40-43}
+  nd_lsu {chk_syl_i} in 330 {24-25}
+  nd_lsu {chk_syl_i} in 335 {38-39}
+  nd_lsu {chk_syl_i} in 340 {23}
+  nd_lsu {chk_syl_i} in 670 {15}
+  nd_lsu {chk_syl_i} in 675 {21}
+  nd_lsu {chk_syl_i} in 685 {0-14}
+  nd_lsu {chk_syl_i} in 710 {20}
+  nd_lsu {e1_wdata_i} in 1285 {5}
+  nd_lsu {e1_wdata_i} in 1290 {1}
+  nd_lsu {e1_wdata_i} in 1295 {10}
+  nd_lsu {e1_wdata_i} in 1310 {0 31}
+  nd_lsu {e1_wdata_i} in 1315 {13}
+  nd_lsu {e1_wdata_i} in 1320 {6}
+  nd_lsu {e1_wdata_i} in 1325 {2 8 27}
+  nd_lsu {e1_wdata_i} in 1335 {7 21 28}
+  nd_lsu {e1_wdata_i} in 1340 {18 26}
+  nd_lsu {e1_wdata_i} in 1345 {11 24}
+  nd_lsu {e1_wdata_i} in 1355 {9 19-20}
+  nd_lsu {e1_wdata_i} in 1360 {23 25}
+  nd_lsu {e1_wdata_i} in 1365 {3 30}
+  nd_lsu {e1_wdata_i} in 1370 {17 62}
+  nd_lsu {e1_wdata_i} in 1375 {4 29 46-47 49}
+  nd_lsu {e1_wdata_i} in 1380 {15-16 22 36 51-52 55}
+  nd_lsu {e1_wdata_i} in 1385 {12 33 37-39 43}
+  nd_lsu {e1_wdata_i} in 1390 {57}
+  nd_lsu {e1_wdata_i} in 1400 {14}
+  nd_lsu {e1_wdata_i} in 1405 {58 61}
+  nd_lsu {e1_wdata_i} in 1410 {34 44 48}
+  nd_lsu {e1_wdata_i} in 1415 {63}
+  nd_lsu {e1_wdata_i} in 1420 {50}
+  nd_lsu {e1_wdata_i} in 1425 {32 35 40-42 45 56}
+  nd_lsu {e1_wdata_i} in 1430 {53}
+  nd_lsu {e1_wdata_i} in 1435 {59-60}
+  nd_lsu {e1_wdata_i} in 1450 {54}
+  nd_lsu {en_c_i} in 1895 {}
+  nd_lsu {en_e1_i} in 2455 {}
+  nd_lsu {en_e2_i} in 1785 {}
+  nd_lsu {en_e3_i} in 1885 {}
+  nd_lsu {en_e4_i} in 1765 {}
+  nd_lsu {exc_c_o} out 110 {16-31}
+  nd_lsu {exc_c_o} out 130 {6-8 10-13 15}
+  nd_lsu {exc_c_o} out 160 {14}
+  nd_lsu {exc_c_o} out 255 {9}
+  nd_lsu {exc_c_o} out 310 {33 35}
+  nd_lsu {exc_c_o} out 320 {0 3 34}
+  nd_lsu {exc_c_o} out 325 {1-2}
+  nd_lsu {exc_c_o} out 330 {4-5}
+  nd_lsu {exc_c_o} out 1705 {37}
+  nd_lsu {exc_c_o} out 1710 {44}
+  nd_lsu {exc_c_o} out 1715 {36 38}
+  nd_lsu {ext_done_i} in 1935 {}
+  nd_lsu {ext_e1_o} out 320 {}
+  nd_lsu {ext_err_i} in 140 {}
+  nd_lsu {ext_rdata_i} in 110 {10 14 21 25 29-30}
+  nd_lsu {ext_rdata_i} in 115 {7 16-20 22-24 26-28 31}
+  nd_lsu {ext_rdata_i} in 120 {0-6 8-9 11-13 15}
+  nd_lsu {ext_rdata_i} in 145 {32-38 40-47}
+  nd_lsu {ext_rdata_i} in 155 {61-62}
+  nd_lsu {ext_rdata_i} in 160 {39 48-60 63}
+  nd_lsu {fix_dword_o} out 1625 {13}
+  nd_lsu {fix_dword_o} out 1650 {12}
+  nd_lsu {fix_dword_o} out 1665 {9}
+  nd_lsu {fix_dword_o} out 1670 {7}
+  nd_lsu {fix_dword_o} out 1685 {11}
+  nd_lsu {fix_dword_o} out 1690 {4 10}
+  nd_lsu {fix_dword_o} out 1700 {0 5}
+  nd_lsu {fix_dword_o} out 1705 {1}
+  nd_lsu {fix_dword_o} out 1710 {3}
+  nd_lsu {fix_dword_o} out 1720 {6}
+  nd_lsu {fix_dword_o} out 1735 {8}
+  nd_lsu {fix_dword_o} out 1740 {2}
+  nd_lsu {fix_req_o} out 400 {}
+  nd_lsu {flight_hit_i} in 1350 {}
+  nd_lsu {flush_i} in 1770 {}
+  nd_lsu {gnt_i} in 2275 {}
+  nd_lsu {lost_o} out 395 {}
+  nd_lsu {mpu_cfg_i} in 125 {302}
+  nd_lsu {mpu_cfg_i} in 130 {54-55 57 116 118-119 177 179 210 238 240 298-299 301 360 362-363 420-421 423-424 482 484 488}
+  nd_lsu {mpu_cfg_i} in 135 {0 61 149 176 244 304-305 332 359 366}
+  nd_lsu {mpu_cfg_i} in 140 {58 115 121 180 241 271 365 481 485}
+  nd_lsu {mpu_cfg_i} in 145 {26-27 88 209 297 392-393 453-454}
+  nd_lsu {mpu_cfg_i} in 150 {87 122 183 211 237 270 426-427 487}
+  nd_lsu {mpu_cfg_i} in 155 {53 60 148 182 204 212 236 243 280 294-296 333 358}
+  nd_lsu {mpu_cfg_i} in 160 {1-8 15 17-25 33 36-37 49 51 62-75 78 86 97 99 104 114 125-127 129-131 133-136 150-151 159 161-171 173 187-199 201-203 205-206 245-246 253-258 260-262 264-266 268 306-308 329 334-357 367-368 370 372-374 389 391 396 398 402 408 412 442-448 450-452}
+  nd_lsu {mpu_cfg_i} in 165 {213 215-219 221 223-235 272 274 276-279 282-293 331 455}
+  nd_lsu {mpu_cfg_i} in 170 {9-14 16 28 30-32 34-35 38-41 43 45-47 76-77 79-85 89 91-96 98 100-102 106-110 112 123-124 128 132 137-147 152-158 160 172 174-175 184-186 200 207-208 214 220 222 247-252 259 263 267 269 273 275 281 309-328 330 369 371 375-388 390 394 397 400-401 404-407 409-411 413-419 428-441 449 457 459-461 463 465 467-479}
+  nd_lsu {mpu_cfg_i} in 175 {29 42 44 48 50 52 90 103 105 111 113 395 399 403 456 458 462 464 466}
+  nd_lsu {mpu_cfg_i} in 180 {480}
+  nd_lsu {query_dword_o} out 1775 {13}
+  nd_lsu {query_dword_o} out 1805 {10}
+  nd_lsu {query_dword_o} out 1830 {6 12}
+  nd_lsu {query_dword_o} out 1840 {0 11}
+  nd_lsu {query_dword_o} out 1850 {3}
+  nd_lsu {query_dword_o} out 1855 {5 8}
+  nd_lsu {query_dword_o} out 1870 {4 7}
+  nd_lsu {query_dword_o} out 1875 {9}
+  nd_lsu {query_dword_o} out 1900 {2}
+  nd_lsu {query_dword_o} out 1925 {1}
+  nd_lsu {query_mask_o} out 1810 {2 7}
+  nd_lsu {query_mask_o} out 1825 {1 6}
+  nd_lsu {query_mask_o} out 1875 {5}
+  nd_lsu {query_mask_o} out 1895 {0 3}
+  nd_lsu {query_mask_o} out 1900 {4}
+  nd_lsu {query_o} out 1390 {}
+  nd_lsu {r_op_i} in 295 {66-67}
+  nd_lsu {r_op_i} in 300 {62}
+  nd_lsu {r_op_i} in 310 {38 43-47 51-56 58 63-64 78-79}
+  nd_lsu {r_op_i} in 320 {40 48}
+  nd_lsu {r_op_i} in 325 {0-1 6-37 77}
+  nd_lsu {r_op_i} in 330 {60}
+  nd_lsu {r_op_i} in 340 {42 65}
+  nd_lsu {r_op_i} in 345 {39 41 49-50 57 59 61 68 70}
+  nd_lsu {r_op_i} in 350 {69 83}
+  nd_lsu {r_valid_i} in 205 {}
+  nd_lsu {rd_bad_i} in 2220 {3}
+  nd_lsu {rd_bad_i} in 2235 {2}
+  nd_lsu {rd_bad_i} in 2325 {1}
+  nd_lsu {rd_bad_i} in 2410 {0}
+  nd_lsu {rd_data_i} in 2325 {75-76 90-91 125}
+  nd_lsu {rd_data_i} in 2330 {52-53 78}
+  nd_lsu {rd_data_i} in 2335 {47 56 93}
+  nd_lsu {rd_data_i} in 2340 {33 37 41 72-73 87-88 99 104-105}
+  nd_lsu {rd_data_i} in 2345 {32 38 40 92 106-108 122-123}
+  nd_lsu {rd_data_i} in 2350 {36 62 97-98 101 116 126-127}
+  nd_lsu {rd_data_i} in 2355 {94 110}
+  nd_lsu {rd_data_i} in 2365 {79 81 83-85 89 111-113 119-121}
+  nd_lsu {rd_data_i} in 2370 {35 50 54 77 80 103}
+  nd_lsu {rd_data_i} in 2375 {34 58-61 63 100 102 115 117}
+  nd_lsu {rd_data_i} in 2380 {39 42 114 118}
+  nd_lsu {rd_data_i} in 2385 {95-96 109}
+  nd_lsu {rd_data_i} in 2390 {124}
+  nd_lsu {rd_data_i} in 2395 {43 45-46 55 82 86}
+  nd_lsu {rd_data_i} in 2400 {44 48 51}
+  nd_lsu {rd_data_i} in 2405 {64-68}
+  nd_lsu {rd_data_i} in 2410 {69-70 74}
+  nd_lsu {rd_data_i} in 2420 {49}
+  nd_lsu {rd_data_i} in 2425 {71}
+  nd_lsu {rd_data_i} in 2435 {57}
+  nd_lsu {rd_data_i} in 2510 {29}
+  nd_lsu {rd_data_i} in 2535 {28}
+  nd_lsu {rd_data_i} in 2545 {26-27}
+  nd_lsu {rd_data_i} in 2550 {11 19 21 24}
+  nd_lsu {rd_data_i} in 2555 {14 20}
+  nd_lsu {rd_data_i} in 2560 {13 17 30}
+  nd_lsu {rd_data_i} in 2565 {12 15}
+  nd_lsu {rd_data_i} in 2570 {16}
+  nd_lsu {rd_data_i} in 2575 {31}
+  nd_lsu {rd_data_i} in 2585 {5 9 25}
+  nd_lsu {rd_data_i} in 2590 {0-1 3 8 10}
+  nd_lsu {rd_data_i} in 2595 {23}
+  nd_lsu {rd_data_i} in 2600 {2 4 6}
+  nd_lsu {rd_data_i} in 2610 {22}
+  nd_lsu {rd_data_i} in 2620 {7}
+  nd_lsu {rd_data_i} in 2640 {18}
+  nd_lsu {rd_late_i} in 1140 {1}
+  nd_lsu {rd_late_i} in 1185 {3}
+  nd_lsu {rd_late_i} in 1265 {2}
+  nd_lsu {rd_late_i} in 1270 {0}
+  nd_lsu {rd_late_slot_i} in 1105 {3}
+  nd_lsu {rd_late_slot_i} in 1150 {7}
+  nd_lsu {rd_late_slot_i} in 1160 {2}
+  nd_lsu {rd_late_slot_i} in 1190 {1}
+  nd_lsu {rd_late_slot_i} in 1205 {6}
+  nd_lsu {rd_late_slot_i} in 1225 {5}
+  nd_lsu {rd_late_slot_i} in 1260 {0}
+  nd_lsu {rd_late_slot_i} in 1290 {4}
+  nd_lsu {rd_reg_o} out 1590 {12}
+  nd_lsu {rd_reg_o} out 1630 {4 11}
+  nd_lsu {rd_reg_o} out 1635 {7 10}
+  nd_lsu {rd_reg_o} out 1640 {6}
+  nd_lsu {rd_reg_o} out 1725 {5}
+  nd_lsu {rd_reg_o} out 1730 {2}
+  nd_lsu {rd_reg_o} out 1745 {0}
+  nd_lsu {rd_reg_o} out 1775 {1 3}
+  nd_lsu {rd_used_o} out 185 {1}
+  nd_lsu {rd_used_o} out 190 {2}
+  nd_lsu {rd_used_o} out 205 {0}
+  nd_lsu {rdy_e4_o} out 925 {}
+  nd_lsu {req_bank_o} out 1235 {1}
+  nd_lsu {req_bank_o} out 1240 {0}
+  nd_lsu {req_bank_o} out 1260 {2}
+  nd_lsu {req_o} out 1175 {}
+  nd_lsu {req_row_o} out 1170 {6}
+  nd_lsu {req_row_o} out 1210 {8}
+  nd_lsu {req_row_o} out 1215 {5}
+  nd_lsu {req_row_o} out 1220 {0}
+  nd_lsu {req_row_o} out 1230 {9}
+  nd_lsu {req_row_o} out 1235 {2}
+  nd_lsu {req_row_o} out 1240 {3 7}
+  nd_lsu {req_row_o} out 1250 {1 10}
+  nd_lsu {req_row_o} out 1260 {4}
+  nd_lsu {res_c_o} out 1965 {45}
+  nd_lsu {res_c_o} out 1970 {10}
+  nd_lsu {res_c_o} out 1975 {13 42-43 61}
+  nd_lsu {res_c_o} out 1980 {11 14 29 46 58}
+  nd_lsu {res_c_o} out 1985 {26}
+  nd_lsu {res_c_o} out 2020 {27}
+  nd_lsu {res_c_o} out 2025 {9 24 41}
+  nd_lsu {res_c_o} out 2030 {12 56}
+  nd_lsu {res_c_o} out 2035 {8 44 59}
+  nd_lsu {res_c_o} out 2040 {40}
+  nd_lsu {res_c_o} out 2050 {7 39 47}
+  nd_lsu {res_c_o} out 2055 {28}
+  nd_lsu {res_c_o} out 2060 {15 31}
+  nd_lsu {res_c_o} out 2065 {30 60 62}
+  nd_lsu {res_c_o} out 2070 {36}
+  nd_lsu {res_c_o} out 2075 {6 63}
+  nd_lsu {res_c_o} out 2080 {4-5 54}
+  nd_lsu {res_c_o} out 2085 {37-38}
+  nd_lsu {res_c_o} out 2100 {22 25}
+  nd_lsu {res_c_o} out 2105 {53 57}
+  nd_lsu {res_c_o} out 2110 {21}
+  nd_lsu {res_c_o} out 2120 {20 52}
+  nd_lsu {res_c_o} out 2125 {16}
+  nd_lsu {res_c_o} out 2140 {2 48 55}
+  nd_lsu {res_c_o} out 2150 {23 34}
+  nd_lsu {res_c_o} out 2155 {0 50}
+  nd_lsu {res_c_o} out 2160 {32}
+  nd_lsu {res_c_o} out 2165 {18 35}
+  nd_lsu {res_c_o} out 2175 {3}
+  nd_lsu {res_c_o} out 2185 {1}
+  nd_lsu {res_c_o} out 2190 {33}
+  nd_lsu {res_c_o} out 2195 {51}
+  nd_lsu {res_c_o} out 2200 {19}
+  nd_lsu {res_c_o} out 2235 {17}
+  nd_lsu {res_c_o} out 2245 {49}
+  nd_lsu {res_e4_o} out 1960 {61}
+  nd_lsu {res_e4_o} out 1970 {58}
+  nd_lsu {res_e4_o} out 1975 {42-43 45}
+  nd_lsu {res_e4_o} out 1980 {10-11 13 26 29 46}
+  nd_lsu {res_e4_o} out 1985 {14}
+  nd_lsu {res_e4_o} out 2020 {9 27 41}
   nd_lsu {res_e4_o} out 2025 {59}
-  nd_lsu {res_e4_o} out 2030 {56}
-  nd_lsu {res_e4_o} out 2040 {38}
-  nd_lsu {res_e4_o} out 2045 {6 11 43}
-  nd_lsu {res_e4_o} out 2050 {9 31 47}
-  nd_lsu {res_e4_o} out 2055 {8 15 63}
-  nd_lsu {res_e4_o} out 2065 {40-41}
-  nd_lsu {res_e4_o} out 2075 {25}
-  nd_lsu {res_e4_o} out 2080 {42 57}
-  nd_lsu {res_e4_o} out 2085 {10}
-  nd_lsu {res_e4_o} out 2090 {26}
-  nd_lsu {res_e4_o} out 2105 {39}
-  nd_lsu {res_e4_o} out 2110 {58}
-  nd_lsu {res_e4_o} out 2120 {7}
-  nd_lsu {res_e4_o} out 2125 {53}
-  nd_lsu {res_e4_o} out 2135 {5}
-  nd_lsu {res_e4_o} out 2140 {36}
-  nd_lsu {res_e4_o} out 2145 {3 18 50 54}
-  nd_lsu {res_e4_o} out 2150 {35 37}
-  nd_lsu {res_e4_o} out 2155 {4 16}
-  nd_lsu {res_e4_o} out 2160 {0}
-  nd_lsu {res_e4_o} out 2165 {21 23 32}
-  nd_lsu {res_e4_o} out 2170 {55}
-  nd_lsu {res_e4_o} out 2175 {48}
-  nd_lsu {res_e4_o} out 2190 {22}
-  nd_lsu {res_e4_o} out 2195 {17 52}
-  nd_lsu {res_e4_o} out 2200 {20}
-  nd_lsu {res_e4_o} out 2205 {49}
-  nd_lsu {res_e4_o} out 2220 {33}
-  nd_lsu {res_e4_o} out 2235 {1}
-  nd_lsu {res_e4_o} out 2255 {2 34}
+  nd_lsu {res_e4_o} out 2030 {7 39-40 56}
+  nd_lsu {res_e4_o} out 2035 {44}
+  nd_lsu {res_e4_o} out 2040 {8}
+  nd_lsu {res_e4_o} out 2045 {12 15 24}
+  nd_lsu {res_e4_o} out 2050 {60}
+  nd_lsu {res_e4_o} out 2055 {28}
+  nd_lsu {res_e4_o} out 2060 {36 47 63}
+  nd_lsu {res_e4_o} out 2065 {31}
+  nd_lsu {res_e4_o} out 2070 {4 57}
+  nd_lsu {res_e4_o} out 2075 {30 62}
+  nd_lsu {res_e4_o} out 2080 {38}
+  nd_lsu {res_e4_o} out 2085 {6}
+  nd_lsu {res_e4_o} out 2090 {37 54}
+  nd_lsu {res_e4_o} out 2095 {5}
+  nd_lsu {res_e4_o} out 2100 {22 25}
+  nd_lsu {res_e4_o} out 2105 {21}
+  nd_lsu {res_e4_o} out 2115 {20 52-53}
+  nd_lsu {res_e4_o} out 2125 {48}
+  nd_lsu {res_e4_o} out 2135 {2 16 34 55}
+  nd_lsu {res_e4_o} out 2145 {23}
+  nd_lsu {res_e4_o} out 2150 {32}
+  nd_lsu {res_e4_o} out 2165 {0}
+  nd_lsu {res_e4_o} out 2175 {33}
+  nd_lsu {res_e4_o} out 2180 {3 35}
+  nd_lsu {res_e4_o} out 2185 {1}
+  nd_lsu {res_e4_o} out 2240 {50}
+  nd_lsu {res_e4_o} out 2245 {49}
+  nd_lsu {res_e4_o} out 2255 {17-18}
   nd_lsu {res_e4_o} out 2280 {51}
-  nd_lsu {res_e4_o} out 2290 {19}
-  nd_lsu {sb_cover_i} in 1555 {}
-  nd_lsu {sb_data_i} in 1720 {0 2-4 6-8 10-20 22-25 27 29-31 33 37 39-47 51-52 54 56-63}
-  nd_lsu {sb_data_i} in 1725 {1 5 9 21 26 28 32 34-36 38 48-50 53 55}
-  nd_lsu {sb_hit_i} in 1455 {}
-  nd_lsu {st_fwd_o} out 1550 {52}
-  nd_lsu {st_fwd_o} out 1555 {75}
-  nd_lsu {st_fwd_o} out 1580 {50-51}
-  nd_lsu {st_fwd_o} out 1585 {27 76}
-  nd_lsu {st_fwd_o} out 1590 {28-29}
-  nd_lsu {st_fwd_o} out 1595 {6 53}
-  nd_lsu {st_fwd_o} out 1600 {71 73-74}
-  nd_lsu {st_fwd_o} out 1605 {48}
-  nd_lsu {st_fwd_o} out 1610 {36 41 61 86}
-  nd_lsu {st_fwd_o} out 1615 {37 90}
-  nd_lsu {st_fwd_o} out 1620 {67 72 98}
-  nd_lsu {st_fwd_o} out 1625 {15}
-  nd_lsu {st_fwd_o} out 1635 {64 85}
-  nd_lsu {st_fwd_o} out 1640 {5 25 30 38-39}
-  nd_lsu {st_fwd_o} out 1645 {4 18 31 35 49}
-  nd_lsu {st_fwd_o} out 1650 {33 45 96}
-  nd_lsu {st_fwd_o} out 1655 {40 44 46}
-  nd_lsu {st_fwd_o} out 1660 {47 69-70}
-  nd_lsu {st_fwd_o} out 1665 {83 87-88}
-  nd_lsu {st_fwd_o} out 1670 {62 65 68 92}
-  nd_lsu {st_fwd_o} out 1675 {2 16 19 32 34}
-  nd_lsu {st_fwd_o} out 1680 {7}
-  nd_lsu {st_fwd_o} out 1685 {42-43 78 81}
-  nd_lsu {st_fwd_o} out 1690 {8 21 54 56 63 77}
-  nd_lsu {st_fwd_o} out 1695 {59-60}
-  nd_lsu {st_fwd_o} out 1700 {17 82}
-  nd_lsu {st_fwd_o} out 1705 {24}
-  nd_lsu {st_fwd_o} out 1710 {12 23 26 84 89}
-  nd_lsu {st_fwd_o} out 1715 {1 13-14 20}
-  nd_lsu {st_fwd_o} out 1720 {58}
-  nd_lsu {st_fwd_o} out 1725 {0 22 66}
-  nd_lsu {st_fwd_o} out 1735 {3}
-  nd_lsu {st_fwd_o} out 1745 {55}
-  nd_lsu {st_fwd_o} out 1755 {57 80}
-  nd_lsu {st_fwd_o} out 1760 {9}
-  nd_lsu {st_fwd_o} out 1765 {79}
-  nd_lsu {st_fwd_o} out 1780 {11}
-  nd_lsu {st_fwd_o} out 1790 {10}
-  nd_lsu {st_fwd_o} out 2015 {103}
-  nd_lsu {st_fwd_o} out 2020 {105}
-  nd_lsu {st_fwd_o} out 2025 {101}
-  nd_lsu {st_fwd_o} out 2075 {100 104}
-  nd_lsu {st_fwd_o} out 2085 {107}
-  nd_lsu {st_fwd_o} out 2090 {110 112}
-  nd_lsu {st_fwd_o} out 2135 {106}
-  nd_lsu {st_fwd_o} out 2145 {109}
-  nd_lsu {st_fwd_o} out 2150 {113}
-  nd_lsu {stall_o} out 600 {}
-  nd_lsu {supervisor_i} in 235 {}
-  nd_lsu {upd_e1_o} out 310 {37}
-  nd_lsu {upd_e1_o} out 345 {35-36}
-  nd_lsu {upd_e1_o} out 420 {32}
-  nd_lsu {upd_e1_o} out 425 {33}
-  nd_lsu {upd_e1_o} out 430 {34}
-  nd_lsu {upd_e2_all_i} in 130 {1 36}
-  nd_lsu {upd_e2_all_i} in 140 {2}
-  nd_lsu {upd_e2_all_i} in 145 {43 48 56}
-  nd_lsu {upd_e2_all_i} in 150 {11 18 20 24 35 42 44-46 53}
-  nd_lsu {upd_e2_all_i} in 155 {3 22 41 50-51 55 57}
-  nd_lsu {upd_e2_all_i} in 160 {8 19 23 34 49 67}
-  nd_lsu {upd_e2_all_i} in 165 {0 9-10 30 39}
-  nd_lsu {upd_e2_all_i} in 170 {4 68}
-  nd_lsu {upd_e2_all_i} in 175 {5 7 16 32 40}
-  nd_lsu {upd_e2_all_i} in 180 {15 21 27 33 58 62}
-  nd_lsu {upd_e2_all_i} in 185 {17 25 29 38 52}
-  nd_lsu {upd_e2_all_i} in 190 {14 63 66}
-  nd_lsu {upd_e2_all_i} in 195 {26 28 47 59-60 64}
-  nd_lsu {upd_e2_all_i} in 200 {6}
-  nd_lsu {upd_e2_all_i} in 205 {31 69}
-  nd_lsu {upd_e2_all_i} in 210 {13 61 65}
-  nd_lsu {upd_e2_all_i} in 215 {12}
-  nd_lsu {upd_e2_all_i} in 225 {54}
-  nd_lsu {upd_fwd_o} out 285 {43}
-  nd_lsu {upd_fwd_o} out 290 {42}
-  nd_lsu {upd_fwd_o} out 295 {39}
-  nd_lsu {upd_fwd_o} out 300 {45}
-  nd_lsu {upd_fwd_o} out 320 {44}
-  nd_lsu {upd_fwd_o} out 325 {38 40-41}
-  nd_lsu {upd_fwd_o} out 340 {47 52-53 60}
-  nd_lsu {upd_fwd_o} out 345 {46}
-  nd_lsu {upd_fwd_o} out 350 {49 54}
-  nd_lsu {upd_fwd_o} out 355 {50}
-  nd_lsu {upd_fwd_o} out 360 {57}
-  nd_lsu {upd_fwd_o} out 365 {65}
-  nd_lsu {upd_fwd_o} out 370 {48 56 63}
-  nd_lsu {upd_fwd_o} out 380 {55 66}
-  nd_lsu {upd_fwd_o} out 385 {51}
-  nd_lsu {upd_fwd_o} out 390 {61 119}
-  nd_lsu {upd_fwd_o} out 395 {58 67}
-  nd_lsu {upd_fwd_o} out 400 {126-127}
-  nd_lsu {upd_fwd_o} out 405 {118}
-  nd_lsu {upd_fwd_o} out 410 {124-125 128-129}
-  nd_lsu {upd_fwd_o} out 415 {62 68 121-122 130}
-  nd_lsu {upd_fwd_o} out 420 {64 69}
-  nd_lsu {upd_fwd_o} out 425 {59}
-  nd_lsu {upd_fwd_o} out 430 {115 123 131 136 139 142}
-  nd_lsu {upd_fwd_o} out 435 {120}
-  nd_lsu {upd_fwd_o} out 440 {114 116-117 134 137 141 143}
-  nd_lsu {upd_fwd_o} out 455 {133}
-  nd_lsu {upd_fwd_o} out 465 {135 138 140 144-145}
-  nd_lsu {upd_fwd_o} out 470 {132}
-  nd_lsu {upd_fwd_o} out 480 {81}
-  nd_lsu {upd_fwd_o} out 485 {89}
-  nd_lsu {upd_fwd_o} out 490 {88}
-  nd_lsu {upd_fwd_o} out 495 {80 86}
-  nd_lsu {upd_fwd_o} out 500 {84 87 90-91 95 98 101}
-  nd_lsu {upd_fwd_o} out 505 {83 93-94 102 105}
-  nd_lsu {upd_fwd_o} out 510 {99 104}
-  nd_lsu {upd_fwd_o} out 515 {85}
-  nd_lsu {upd_fwd_o} out 520 {77 92 107}
-  nd_lsu {upd_fwd_o} out 525 {78-79 82 96-97 103 106}
-  nd_lsu {upd_fwd_o} out 530 {100}
-  nd_lsu {upd_fwd_o} out 535 {76}
-  nd_lsu {upd_fwd_o} out 1030 {75}
-  nd_lsu {upd_fwd_o} out 1045 {74}
-  nd_lsu {upd_fwd_o} out 1100 {73}
-  nd_lsu {upd_fwd_o} out 1110 {157}
-  nd_lsu {upd_fwd_o} out 1155 {159 161}
-  nd_lsu {upd_fwd_o} out 1160 {176}
-  nd_lsu {upd_fwd_o} out 1165 {151}
-  nd_lsu {upd_fwd_o} out 1180 {160 167 182}
-  nd_lsu {upd_fwd_o} out 1185 {70 150 172}
-  nd_lsu {upd_fwd_o} out 1190 {71-72 179}
-  nd_lsu {upd_fwd_o} out 1200 {183}
-  nd_lsu {upd_fwd_o} out 1225 {155}
-  nd_lsu {upd_fwd_o} out 1235 {149}
-  nd_lsu {upd_fwd_o} out 1240 {146}
-  nd_lsu {upd_fwd_o} out 1245 {169}
-  nd_lsu {upd_fwd_o} out 1280 {180}
-  nd_lsu {upd_fwd_o} out 1285 {156}
-  nd_lsu {upd_fwd_o} out 1315 {158}
-  nd_lsu {upd_fwd_o} out 1350 {152}
-  nd_lsu {upd_fwd_o} out 1355 {113}
-  nd_lsu {upd_fwd_o} out 1365 {148}
-  nd_lsu {upd_fwd_o} out 1370 {111-112}
-  nd_lsu {upd_fwd_o} out 1375 {165}
-  nd_lsu {upd_fwd_o} out 1395 {153}
-  nd_lsu {upd_fwd_o} out 1410 {147}
-  nd_lsu {upd_fwd_o} out 1440 {109}
-  nd_lsu {upd_fwd_o} out 1530 {108}
-  nd_lsu {upd_fwd_o} out 1560 {110}
-  nd_lsu {upd_fwd_o} out 2625 {4}
-  nd_lsu {upd_fwd_o} out 2710 {5}
-  nd_lsu {upd_fwd_o} out 2750 {0}
-  nd_lsu {upd_fwd_o} out 2760 {6}
-  nd_lsu {upd_w_o} out 925 {37}
-  nd_lsu {upd_w_o} out 935 {36}
-  nd_lsu {upd_w_o} out 1010 {18}
-  nd_lsu {upd_w_o} out 1015 {35}
-  nd_lsu {upd_w_o} out 1065 {33}
-  nd_lsu {upd_w_o} out 1075 {14}
-  nd_lsu {upd_w_o} out 1100 {32}
-  nd_lsu {upd_w_o} out 1130 {16}
-  nd_lsu {upd_w_o} out 1155 {22}
-  nd_lsu {upd_w_o} out 1160 {29}
-  nd_lsu {upd_w_o} out 1200 {34}
-  nd_lsu {upd_w_o} out 1225 {25}
-  nd_lsu {upd_w_o} out 1275 {19}
-  nd_lsu {upd_w_o} out 1295 {2}
-  nd_lsu {upd_w_o} out 1315 {12}
-  nd_lsu {upd_w_o} out 1330 {26}
-  nd_lsu {upd_w_o} out 1340 {21}
-  nd_lsu {upd_w_o} out 1345 {23}
-  nd_lsu {upd_w_o} out 1360 {11}
-  nd_lsu {upd_w_o} out 1400 {10}
-  nd_lsu {v_c_i} in 165 {}
-  nd_lsu {v_e1_i} in 255 {}
-  nd_lsu {v_e2_i} in 285 {}
-  nd_lsu {v_e3_i} in 330 {}
-  nd_lsu {v_e4_i} in 255 {}
-  nd_lsu {v_w_i} in 165 {}
-  nd_lsu {w_ins_data_o} out 190 {36 43 50 58}
-  nd_lsu {w_ins_data_o} out 200 {0-35 37-42 44-47 49 51-57 59-63}
-  nd_lsu {w_ins_data_o} out 205 {48}
-  nd_lsu {w_ins_dword_o} out 2065 {2}
-  nd_lsu {w_ins_dword_o} out 2090 {8}
-  nd_lsu {w_ins_dword_o} out 2150 {11}
-  nd_lsu {w_ins_o} out 1810 {}
-  nd_lsu {w_ins_strb_o} out 1640 {2}
-  nd_lsu {w_ins_strb_o} out 1650 {5}
-  nd_lsu {w_ins_strb_o} out 1655 {1}
-  nd_lsu {w_ins_strb_o} out 1670 {3 7}
-  nd_lsu {wait_o} out 1285 {}
-  nd_lsu {watch_cfg_i} in 120 {0-1 66-67}
-  nd_lsu {watch_cfg_i} in 125 {21}
-  nd_lsu {watch_cfg_i} in 130 {22-32 41 50-51 54-64 78 87 120-130}
-  nd_lsu {watch_cfg_i} in 135 {4 7 10 18-20 33 53 71 77 79-85 88-98 116-117 119}
-  nd_lsu {watch_cfg_i} in 140 {2-3 6 34-35 37 40 43-49 52 65 68-69 100-102 104-109}
-  nd_lsu {watch_cfg_i} in 150 {5 8-9 11-17 36 38-39 42 70 72-76 86 99 103 110-115 118 131}
-  nd_lsu {withdraw_i} in 1660 {}
-  nd_aslot {io.e1_a} in 1025 {22}
-  nd_aslot {io.e1_a} in 1035 {20}
-  nd_aslot {io.e1_a} in 1040 {3 6 15}
-  nd_aslot {io.e1_a} in 1050 {14 30}
-  nd_aslot {io.e1_a} in 1055 {24}
-  nd_aslot {io.e1_a} in 1060 {9 28}
-  nd_aslot {io.e1_a} in 1065 {2 7 26}
-  nd_aslot {io.e1_a} in 1080 {8}
-  nd_aslot {io.e1_a} in 1085 {4}
-  nd_aslot {io.e1_a} in 1095 {29}
-  nd_aslot {io.e1_a} in 1100 {31}
-  nd_aslot {io.e1_a} in 1110 {1 17}
-  nd_aslot {io.e1_a} in 1115 {27}
-  nd_aslot {io.e1_a} in 1120 {19 23}
-  nd_aslot {io.e1_a} in 1125 {11}
-  nd_aslot {io.e1_a} in 1130 {10}
-  nd_aslot {io.e1_a} in 1135 {16}
-  nd_aslot {io.e1_a} in 1145 {18 21}
-  nd_aslot {io.e1_a} in 1155 {5 13}
-  nd_aslot {io.e1_a} in 1160 {25}
-  nd_aslot {io.e1_a} in 1175 {12}
-  nd_aslot {io.e1_a} in 1185 {0}
-  nd_aslot {io.e1_acc} in 2175 {1-4 7 9 11-12 15-16 20-21 23 26-30}
-  nd_aslot {io.e1_acc} in 2195 {0}
-  nd_aslot {io.e1_acc} in 2200 {5-6 8 10 13-14 17-19 22 24-25 31}
-  nd_aslot {io.e1_acc} in 2235 {32-39}
-  nd_aslot {io.e1_b} in 1040 {3 6 17 20 24}
-  nd_aslot {io.e1_b} in 1045 {0-1 7 21}
-  nd_aslot {io.e1_b} in 1050 {16}
-  nd_aslot {io.e1_b} in 1055 {19 23}
-  nd_aslot {io.e1_b} in 1060 {5 8 22}
-  nd_aslot {io.e1_b} in 1070 {18}
-  nd_aslot {io.e1_b} in 1075 {11-12 29}
-  nd_aslot {io.e1_b} in 1080 {4 26}
-  nd_aslot {io.e1_b} in 1085 {30}
-  nd_aslot {io.e1_b} in 1095 {10}
-  nd_aslot {io.e1_b} in 1105 {2}
-  nd_aslot {io.e1_b} in 1120 {9 28}
-  nd_aslot {io.e1_b} in 1170 {14 27}
-  nd_aslot {io.e1_b} in 1180 {13 31}
-  nd_aslot {io.e1_b} in 1185 {25}
-  nd_aslot {io.e1_b} in 1235 {15}
-  nd_aslot {io.e1_c} in 1215 {19}
-  nd_aslot {io.e1_c} in 1225 {16 18 25}
-  nd_aslot {io.e1_c} in 1240 {5-6 20-21 26 28 30-31}
-  nd_aslot {io.e1_c} in 1250 {9 22-23 29}
-  nd_aslot {io.e1_c} in 1255 {1}
-  nd_aslot {io.e1_c} in 1265 {7 10 27}
-  nd_aslot {io.e1_c} in 1270 {12 15 17}
-  nd_aslot {io.e1_c} in 1275 {4 8 11 24}
-  nd_aslot {io.e1_c} in 1280 {0}
-  nd_aslot {io.e1_c} in 1290 {2 13}
-  nd_aslot {io.e1_c} in 1295 {14}
-  nd_aslot {io.e1_c} in 1310 {3}
-  nd_aslot {io.e1_live} in 510 {}
-  nd_aslot {io.e1_op} in 480 {78}
-  nd_aslot {io.e1_op} in 490 {24 27}
-  nd_aslot {io.e1_op} in 495 {26}
-  nd_aslot {io.e1_op} in 505 {25}
-  nd_aslot {io.e1_op} in 510 {23 74}
-  nd_aslot {io.e1_op} in 515 {75-76}
-  nd_aslot {io.e1_op} in 525 {79}
-  nd_aslot {io.e1_op} in 535 {77}
-  nd_aslot {io.e1_op} in 555 {59}
-  nd_aslot {io.e1_op} in 575 {58}
-  nd_aslot {io.e1_op} in 600 {55 57}
-  nd_aslot {io.e1_op} in 605 {56}
-  nd_aslot {io.e1_op} in 615 {54}
-  nd_aslot {io.e1_valid} in 2475 {}
-  nd_aslot {io.en_c} in 1955 {}
-  nd_aslot {io.en_e2} in 1730 {}
-  nd_aslot {io.flags_c} out 1875 {0}
-  nd_aslot {io.flags_c} out 1945 {4}
-  nd_aslot {io.flags_c} out 1950 {3}
-  nd_aslot {io.flags_c} out 1985 {7}
-  nd_aslot {io.flags_c} out 2000 {5}
-  nd_aslot {io.flags_c_next} out 60 {3}
-  nd_aslot {io.flags_c_next} out 75 {4 7}
-  nd_aslot {io.flags_c_next} out 80 {0 5}
-  nd_aslot {io.res_c} out 1895 {37}
-  nd_aslot {io.res_c} out 1910 {36 38}
-  nd_aslot {io.res_c} out 1915 {35 39}
-  nd_aslot {io.res_c} out 1925 {34}
-  nd_aslot {io.res_c} out 1975 {32}
-  nd_aslot {io.res_c} out 2000 {33}
-  nd_aslot {io.res_c} out 2300 {29}
-  nd_aslot {io.res_c} out 2305 {8}
-  nd_aslot {io.res_c} out 2315 {25 30}
-  nd_aslot {io.res_c} out 2325 {28}
-  nd_aslot {io.res_c} out 2355 {26 31}
-  nd_aslot {io.res_c} out 2365 {13}
-  nd_aslot {io.res_c} out 2400 {12}
-  nd_aslot {io.res_c} out 2410 {2}
-  nd_aslot {io.res_c} out 2415 {14 20}
-  nd_aslot {io.res_c} out 2420 {11}
-  nd_aslot {io.res_c} out 2425 {9 24}
-  nd_aslot {io.res_c} out 2430 {0 6}
-  nd_aslot {io.res_c} out 2440 {15}
-  nd_aslot {io.res_c} out 2445 {27}
-  nd_aslot {io.res_c} out 2450 {4 7}
-  nd_aslot {io.res_c} out 2470 {1}
-  nd_aslot {io.res_c} out 2475 {10 19}
-  nd_aslot {io.res_c} out 2500 {18}
-  nd_aslot {io.res_c} out 2510 {5}
-  nd_aslot {io.res_c} out 2515 {3}
-  nd_aslot {io.res_c} out 2520 {23}
-  nd_aslot {io.res_c} out 2535 {17}
-  nd_aslot {io.res_c} out 2555 {22}
-  nd_aslot {io.res_c} out 2565 {16}
-  nd_aslot {io.res_c} out 2590 {21}
-  nd_aslot {io.res_c_next} out 65 {0 9 13 18-22 24-30}
-  nd_aslot {io.res_c_next} out 70 {39}
-  nd_aslot {io.res_c_next} out 75 {1-8 10-12 14-17 23 31-38}
-  nd_aslot {io.res_e2} out 2040 {29}
-  nd_aslot {io.res_e2} out 2075 {14}
+  nd_lsu {res_e4_o} out 2285 {19}
+  nd_lsu {sb_cover_i} in 1420 {}
+  nd_lsu {sb_data_i} in 1675 {13-14 16 20 22 24-26 32-35 37-38 40-47 49-60 63}
+  nd_lsu {sb_data_i} in 1680 {0-12 15 17-19 21 23 27-31 36 39 48 61-62}
+  nd_lsu {sb_hit_i} in 1350 {}
+  nd_lsu {st_fwd_o} out 1605 {6 25 52 75}
+  nd_lsu {st_fwd_o} out 1610 {5 30}
+  nd_lsu {st_fwd_o} out 1620 {27 67 84}
+  nd_lsu {st_fwd_o} out 1625 {20 26 51 53 87}
+  nd_lsu {st_fwd_o} out 1630 {7 21 50 76 89}
+  nd_lsu {st_fwd_o} out 1635 {4 73-74 86}
+  nd_lsu {st_fwd_o} out 1640 {60-61}
+  nd_lsu {st_fwd_o} out 1645 {28 79}
+  nd_lsu {st_fwd_o} out 1650 {29 48-49 65}
+  nd_lsu {st_fwd_o} out 1655 {23-24}
+  nd_lsu {st_fwd_o} out 1660 {63}
+  nd_lsu {st_fwd_o} out 1665 {45}
+  nd_lsu {st_fwd_o} out 1670 {18 59 71-72 77 81-82 90}
+  nd_lsu {st_fwd_o} out 1675 {10 22 85}
+  nd_lsu {st_fwd_o} out 1680 {16 88}
+  nd_lsu {st_fwd_o} out 1685 {2-3 68}
+  nd_lsu {st_fwd_o} out 1690 {15 58 62 64 83}
+  nd_lsu {st_fwd_o} out 1695 {46-47}
+  nd_lsu {st_fwd_o} out 1700 {13 54 56}
+  nd_lsu {st_fwd_o} out 1705 {19 55}
+  nd_lsu {st_fwd_o} out 1710 {8 66}
+  nd_lsu {st_fwd_o} out 1720 {9}
+  nd_lsu {st_fwd_o} out 1725 {12 69-70}
+  nd_lsu {st_fwd_o} out 1730 {11}
+  nd_lsu {st_fwd_o} out 1735 {0}
+  nd_lsu {st_fwd_o} out 1740 {1 80}
+  nd_lsu {st_fwd_o} out 1745 {17 78}
+  nd_lsu {st_fwd_o} out 1760 {57}
+  nd_lsu {st_fwd_o} out 1780 {14}
+  nd_lsu {stall_o} out 585 {}
+  nd_lsu {supervisor_i} in 290 {}
+  nd_lsu {third_agu_i} in 595 {}
+  nd_lsu {third_chk_i} in 605 {}
+  nd_lsu {third_fields_i} in 560 {16 22-26}
+  nd_lsu {third_fields_i} in 565 {17-18 20-21}
+  nd_lsu {third_fields_i} in 570 {19}
+  nd_lsu {third_fields_i} in 575 {15}
+  nd_lsu {third_fields_i} in 585 {0}
+  nd_lsu {third_fields_i} in 595 {14}
+  nd_lsu {third_fields_i} in 600 {7 12}
+  nd_lsu {third_fields_i} in 605 {1-6 8-11 13}
+  nd_lsu {upd_e1_o} out 475 {37}
+  nd_lsu {upd_e1_o} out 495 {35}
+  nd_lsu {upd_e1_o} out 535 {36}
+  nd_lsu {upd_e1_o} out 775 {32}
+  nd_lsu {upd_e1_o} out 780 {33}
+  nd_lsu {upd_e1_o} out 800 {34}
+  nd_lsu {upd_e2_all_i} in 120 {44}
+  nd_lsu {upd_e2_all_i} in 145 {76}
+  nd_lsu {upd_e2_all_i} in 150 {40}
+  nd_lsu {upd_e2_all_i} in 155 {2 38}
+  nd_lsu {upd_e2_all_i} in 160 {45 80}
+  nd_lsu {upd_fwd_o} out 295 {142}
+  nd_lsu {upd_fwd_o} out 300 {141}
+  nd_lsu {upd_fwd_o} out 305 {81-82 102 107 119 126}
+  nd_lsu {upd_fwd_o} out 310 {76 83-85 88-89 91 93 95 123-124 128 131 133 143}
+  nd_lsu {upd_fwd_o} out 315 {47 77 80 87 90 92 94 96-99 101 106 116 144-145}
+  nd_lsu {upd_fwd_o} out 320 {103 114-115 117 121-122 132 135 139-140}
+  nd_lsu {upd_fwd_o} out 325 {49 61 86 100 104-105 127 130 134 137}
+  nd_lsu {upd_fwd_o} out 330 {42 54 56-57 64 78-79 136}
+  nd_lsu {upd_fwd_o} out 335 {38 43 55 62 65 69 138}
+  nd_lsu {upd_fwd_o} out 340 {45-46 66 68 118 129}
+  nd_lsu {upd_fwd_o} out 345 {44 51 63 120 125}
+  nd_lsu {upd_fwd_o} out 350 {39 50 53 58-59}
+  nd_lsu {upd_fwd_o} out 355 {40 52 67}
+  nd_lsu {upd_fwd_o} out 360 {48}
+  nd_lsu {upd_fwd_o} out 365 {41 60}
+  nd_lsu {upd_fwd_o} out 1035 {37}
+  nd_lsu {upd_fwd_o} out 1055 {35}
+  nd_lsu {upd_fwd_o} out 1110 {150}
+  nd_lsu {upd_fwd_o} out 1120 {36 113}
+  nd_lsu {upd_fwd_o} out 1130 {75}
+  nd_lsu {upd_fwd_o} out 1135 {74}
+  nd_lsu {upd_fwd_o} out 1140 {111-112}
+  nd_lsu {upd_fwd_o} out 1155 {73}
+  nd_lsu {upd_fwd_o} out 1190 {149}
+  nd_lsu {upd_fwd_o} out 1200 {151}
+  nd_lsu {upd_fwd_o} out 1355 {33}
+  nd_lsu {upd_fwd_o} out 1365 {32 34 146}
+  nd_lsu {upd_fwd_o} out 1395 {110}
+  nd_lsu {upd_fwd_o} out 1400 {72}
+  nd_lsu {upd_fwd_o} out 1405 {108 148}
+  nd_lsu {upd_fwd_o} out 1410 {71}
+  nd_lsu {upd_fwd_o} out 1415 {70 109}
+  nd_lsu {upd_fwd_o} out 1435 {147}
+  nd_lsu {upd_fwd_o} out 2275 {28}
+  nd_lsu {upd_fwd_o} out 2285 {26-27}
+  nd_lsu {upd_fwd_o} out 2375 {23}
+  nd_lsu {upd_fwd_o} out 2415 {25}
+  nd_lsu {upd_fwd_o} out 2465 {9}
+  nd_lsu {upd_fwd_o} out 2480 {20 22}
+  nd_lsu {upd_fwd_o} out 2485 {10}
+  nd_lsu {upd_fwd_o} out 2490 {7 12}
+  nd_lsu {upd_fwd_o} out 2500 {14-15}
+  nd_lsu {upd_fwd_o} out 2505 {5-6 8 21}
+  nd_lsu {upd_fwd_o} out 2510 {13}
+  nd_lsu {upd_fwd_o} out 2515 {16}
+  nd_lsu {upd_fwd_o} out 2525 {18}
+  nd_lsu {upd_fwd_o} out 2530 {17}
+  nd_lsu {upd_fwd_o} out 2535 {11}
+  nd_lsu {upd_fwd_o} out 2555 {3-4}
+  nd_lsu {upd_fwd_o} out 2680 {1}
+  nd_lsu {upd_fwd_o} out 2685 {2}
+  nd_lsu {upd_fwd_o} out 2715 {0}
+  nd_lsu {upd_w_o} out 1035 {27-28}
+  nd_lsu {upd_w_o} out 1040 {26}
+  nd_lsu {upd_w_o} out 1065 {12}
+  nd_lsu {upd_w_o} out 1100 {37}
+  nd_lsu {upd_w_o} out 1105 {13 18}
+  nd_lsu {upd_w_o} out 1110 {5 11}
+  nd_lsu {upd_w_o} out 1130 {2}
+  nd_lsu {upd_w_o} out 1140 {1}
+  nd_lsu {upd_w_o} out 1145 {6}
+  nd_lsu {upd_w_o} out 1160 {35}
+  nd_lsu {upd_w_o} out 1170 {36}
+  nd_lsu {upd_w_o} out 1185 {4 20}
+  nd_lsu {upd_w_o} out 1205 {0}
+  nd_lsu {upd_w_o} out 1215 {10}
+  nd_lsu {upd_w_o} out 1225 {21}
+  nd_lsu {upd_w_o} out 1230 {19}
+  nd_lsu {upd_w_o} out 1235 {7 9}
+  nd_lsu {upd_w_o} out 1250 {14}
+  nd_lsu {upd_w_o} out 1285 {16}
+  nd_lsu {upd_w_o} out 1300 {3}
+  nd_lsu {upd_w_o} out 1305 {15 22}
+  nd_lsu {upd_w_o} out 1310 {8}
+  nd_lsu {upd_w_o} out 1315 {17}
+  nd_lsu {upd_w_o} out 1325 {24}
+  nd_lsu {upd_w_o} out 1335 {25}
+  nd_lsu {upd_w_o} out 1340 {23}
+  nd_lsu {upd_w_o} out 1345 {29}
+  nd_lsu {upd_w_o} out 1360 {31}
+  nd_lsu {upd_w_o} out 1380 {30}
+  nd_lsu {upd_w_o} out 1415 {33}
+  nd_lsu {upd_w_o} out 1420 {32}
+  nd_lsu {upd_w_o} out 1445 {34}
+  nd_lsu {v_c_i} in 195 {}
+  nd_lsu {v_e1_i} in 200 {}
+  nd_lsu {v_e2_i} in 300 {}
+  nd_lsu {v_e3_i} in 210 {}
+  nd_lsu {v_e4_i} in 270 {}
+  nd_lsu {v_w_i} in 180 {}
+  nd_lsu {w_ins_data_o} out 205 {30 41}
+  nd_lsu {w_ins_data_o} out 210 {8-9 12 14 16 19 22-23 26-28 33 37-40 42-43 45-46 48-50 52-57 62-63}
+  nd_lsu {w_ins_data_o} out 215 {21 32 34-36 58-61}
+  nd_lsu {w_ins_data_o} out 220 {0-7 11 18 44 47 51}
+  nd_lsu {w_ins_data_o} out 240 {13}
+  nd_lsu {w_ins_data_o} out 250 {10 17 20 24-25 29}
+  nd_lsu {w_ins_data_o} out 265 {15 31}
+  nd_lsu {w_ins_dword_o} out 2090 {6}
+  nd_lsu {w_ins_dword_o} out 2100 {11}
+  nd_lsu {w_ins_dword_o} out 2140 {3}
+  nd_lsu {w_ins_dword_o} out 2150 {10}
+  nd_lsu {w_ins_dword_o} out 2155 {7}
+  nd_lsu {w_ins_dword_o} out 2160 {4 8 12}
+  nd_lsu {w_ins_dword_o} out 2170 {13}
+  nd_lsu {w_ins_dword_o} out 2175 {0}
+  nd_lsu {w_ins_dword_o} out 2185 {1}
+  nd_lsu {w_ins_dword_o} out 2195 {2 9}
+  nd_lsu {w_ins_dword_o} out 2215 {5}
+  nd_lsu {w_ins_o} out 1870 {}
+  nd_lsu {w_ins_strb_o} out 1650 {6}
+  nd_lsu {w_ins_strb_o} out 1655 {5}
+  nd_lsu {w_ins_strb_o} out 1670 {2-3}
+  nd_lsu {w_ins_strb_o} out 1685 {4}
+  nd_lsu {w_ins_strb_o} out 1690 {0 7}
+  nd_lsu {w_ins_strb_o} out 1705 {1}
+  nd_lsu {wait_o} out 1290 {}
+  nd_lsu {watch_cfg_i} in 125 {0-1 66-67}
+  nd_lsu {watch_cfg_i} in 135 {84}
+  nd_lsu {watch_cfg_i} in 140 {15 22 25-27 29-31 78 85 87 92 119}
+  nd_lsu {watch_cfg_i} in 145 {8 14 21 23-24 28 32 43-47 53-64 74 77 81 83 91 93-94 96 113 120-130}
+  nd_lsu {watch_cfg_i} in 150 {2-3 7 16-20 34-36 41 50 52 65 68-73 75-76 79-80 82 88-90 95 97-101 103-104 108 116}
+  nd_lsu {watch_cfg_i} in 155 {40}
+  nd_lsu {watch_cfg_i} in 160 {4-6 9-13 33 37-39 42 48-49 51 86 102 105 107 109-112 114-115 117-118 131}
+  nd_lsu {watch_cfg_i} in 165 {106}
+  nd_lsu {withdraw_i} in 1675 {}
+  nd_aslot {io.e1_a} in 970 {1}
+  nd_aslot {io.e1_a} in 985 {4}
+  nd_aslot {io.e1_a} in 1000 {22}
+  nd_aslot {io.e1_a} in 1010 {0 2 16 25}
+  nd_aslot {io.e1_a} in 1015 {3}
+  nd_aslot {io.e1_a} in 1025 {6}
+  nd_aslot {io.e1_a} in 1030 {7-8 31}
+  nd_aslot {io.e1_a} in 1035 {21}
+  nd_aslot {io.e1_a} in 1040 {11 24}
+  nd_aslot {io.e1_a} in 1045 {12}
+  nd_aslot {io.e1_a} in 1055 {5 13 17 23}
+  nd_aslot {io.e1_a} in 1060 {9}
+  nd_aslot {io.e1_a} in 1065 {30}
+  nd_aslot {io.e1_a} in 1070 {18}
+  nd_aslot {io.e1_a} in 1080 {26 28}
+  nd_aslot {io.e1_a} in 1085 {10 29}
+  nd_aslot {io.e1_a} in 1090 {20}
+  nd_aslot {io.e1_a} in 1100 {27}
+  nd_aslot {io.e1_a} in 1105 {19}
+  nd_aslot {io.e1_a} in 1130 {14}
+  nd_aslot {io.e1_a} in 1135 {15}
+  nd_aslot {io.e1_acc} in 2060 {0-6 9-13 16-22 27-28 30-36}
+  nd_aslot {io.e1_acc} in 2070 {23}
+  nd_aslot {io.e1_acc} in 2085 {7-8 24 29}
+  nd_aslot {io.e1_acc} in 2090 {14-15 25}
+  nd_aslot {io.e1_acc} in 2135 {37}
+  nd_aslot {io.e1_acc} in 2145 {26}
+  nd_aslot {io.e1_acc} in 2160 {38-39}
+  nd_aslot {io.e1_b} in 1000 {17 20-21}
+  nd_aslot {io.e1_b} in 1005 {4}
+  nd_aslot {io.e1_b} in 1010 {15-16}
+  nd_aslot {io.e1_b} in 1015 {1 7-8}
+  nd_aslot {io.e1_b} in 1020 {0 3}
+  nd_aslot {io.e1_b} in 1025 {18 23-24}
+  nd_aslot {io.e1_b} in 1030 {2 22 25}
+  nd_aslot {io.e1_b} in 1040 {9 26 31}
+  nd_aslot {io.e1_b} in 1055 {29}
+  nd_aslot {io.e1_b} in 1065 {6}
+  nd_aslot {io.e1_b} in 1070 {5 11 13 19}
+  nd_aslot {io.e1_b} in 1075 {28}
+  nd_aslot {io.e1_b} in 1085 {27}
+  nd_aslot {io.e1_b} in 1100 {14}
+  nd_aslot {io.e1_b} in 1115 {10}
+  nd_aslot {io.e1_b} in 1130 {30}
+  nd_aslot {io.e1_b} in 1140 {12}
+  nd_aslot {io.e1_c} in 1320 {31}
+  nd_aslot {io.e1_c} in 1325 {1 3}
+  nd_aslot {io.e1_c} in 1335 {5}
+  nd_aslot {io.e1_c} in 1355 {10 17 28}
+  nd_aslot {io.e1_c} in 1360 {30}
+  nd_aslot {io.e1_c} in 1365 {11 19}
+  nd_aslot {io.e1_c} in 1370 {18}
+  nd_aslot {io.e1_c} in 1375 {8 13}
+  nd_aslot {io.e1_c} in 1385 {21}
+  nd_aslot {io.e1_c} in 1390 {14 16}
+  nd_aslot {io.e1_c} in 1395 {9}
+  nd_aslot {io.e1_c} in 1400 {15 22-23}
+  nd_aslot {io.e1_c} in 1410 {20}
+  nd_aslot {io.e1_c} in 1425 {7}
+  nd_aslot {io.e1_c} in 1440 {6}
+  nd_aslot {io.e1_c} in 1445 {0 26}
+  nd_aslot {io.e1_c} in 1455 {2 24-25}
+  nd_aslot {io.e1_c} in 1460 {12 27 29}
+  nd_aslot {io.e1_c} in 1480 {4}
+  nd_aslot {io.e1_live} in 585 {}
+  nd_aslot {io.e1_op} in 455 {27}
+  nd_aslot {io.e1_op} in 465 {26}
+  nd_aslot {io.e1_op} in 475 {25}
+  nd_aslot {io.e1_op} in 485 {23-24}
+  nd_aslot {io.e1_op} in 490 {78}
+  nd_aslot {io.e1_op} in 500 {74 77}
+  nd_aslot {io.e1_op} in 505 {75}
+  nd_aslot {io.e1_op} in 510 {76}
+  nd_aslot {io.e1_op} in 515 {79}
+  nd_aslot {io.e1_op} in 620 {56 59}
+  nd_aslot {io.e1_op} in 625 {57}
+  nd_aslot {io.e1_op} in 645 {55 58}
+  nd_aslot {io.e1_op} in 655 {54}
+  nd_aslot {io.e1_valid} in 2435 {}
+  nd_aslot {io.en_c} in 1875 {}
+  nd_aslot {io.en_e4} in 1705 {}
+  nd_aslot {io.flags_c} out 2005 {0}
+  nd_aslot {io.flags_c} out 2015 {7}
+  nd_aslot {io.flags_c} out 2025 {3 5}
+  nd_aslot {io.flags_c} out 2030 {4}
+  nd_aslot {io.flags_c_next} out 70 {5}
+  nd_aslot {io.flags_c_next} out 75 {3-4}
+  nd_aslot {io.flags_c_next} out 80 {7}
+  nd_aslot {io.flags_c_next} out 100 {0}
+  nd_aslot {io.res_c} out 2010 {37}
+  nd_aslot {io.res_c} out 2020 {34}
+  nd_aslot {io.res_c} out 2025 {35}
+  nd_aslot {io.res_c} out 2035 {38}
+  nd_aslot {io.res_c} out 2045 {33 36}
+  nd_aslot {io.res_c} out 2050 {32}
+  nd_aslot {io.res_c} out 2060 {39}
+  nd_aslot {io.res_c} out 2265 {26}
+  nd_aslot {io.res_c} out 2270 {14}
+  nd_aslot {io.res_c} out 2280 {24}
+  nd_aslot {io.res_c} out 2285 {8 15}
+  nd_aslot {io.res_c} out 2310 {12-13}
+  nd_aslot {io.res_c} out 2315 {3}
+  nd_aslot {io.res_c} out 2320 {29}
+  nd_aslot {io.res_c} out 2325 {7}
+  nd_aslot {io.res_c} out 2330 {28}
+  nd_aslot {io.res_c} out 2340 {27}
+  nd_aslot {io.res_c} out 2345 {6 10}
+  nd_aslot {io.res_c} out 2360 {31}
+  nd_aslot {io.res_c} out 2375 {9}
+  nd_aslot {io.res_c} out 2390 {19}
+  nd_aslot {io.res_c} out 2395 {22 25}
+  nd_aslot {io.res_c} out 2400 {30}
+  nd_aslot {io.res_c} out 2405 {11}
+  nd_aslot {io.res_c} out 2425 {21}
+  nd_aslot {io.res_c} out 2430 {4}
+  nd_aslot {io.res_c} out 2440 {5}
+  nd_aslot {io.res_c} out 2445 {2}
+  nd_aslot {io.res_c} out 2455 {1 20}
+  nd_aslot {io.res_c} out 2490 {23}
+  nd_aslot {io.res_c} out 2505 {16-17}
+  nd_aslot {io.res_c} out 2525 {0 18}
+  nd_aslot {io.res_c_next} out 60 {7}
+  nd_aslot {io.res_c_next} out 65 {0-1}
+  nd_aslot {io.res_c_next} out 70 {17-18 21-22}
+  nd_aslot {io.res_c_next} out 75 {2-6 8-16 20 23-38}
+  nd_aslot {io.res_c_next} out 80 {19 39}
   nd_aslot {io.res_e2} out 2085 {13}
-  nd_aslot {io.res_e2} out 2115 {28}
-  nd_aslot {io.res_e2} out 2140 {12}
-  nd_aslot {io.res_e2} out 2145 {30}
-  nd_aslot {io.res_e2} out 2150 {26}
-  nd_aslot {io.res_e2} out 2170 {10 25 27}
-  nd_aslot {io.res_e2} out 2175 {9}
-  nd_aslot {io.res_e2} out 2180 {8}
-  nd_aslot {io.res_e2} out 2190 {6 31}
-  nd_aslot {io.res_e2} out 2205 {24}
-  nd_aslot {io.res_e2} out 2210 {23}
-  nd_aslot {io.res_e2} out 2220 {11}
-  nd_aslot {io.res_e2} out 2225 {4 15}
-  nd_aslot {io.res_e2} out 2250 {2 21}
-  nd_aslot {io.res_e2} out 2260 {18 20}
-  nd_aslot {io.res_e2} out 2265 {7 22}
-  nd_aslot {io.res_e2} out 2285 {1 5 16}
-  nd_aslot {io.res_e2} out 2290 {17 19}
-  nd_aslot {io.res_e2} out 2295 {3}
-  nd_aslot {io.res_e2} out 2300 {0}
-  nd_aslot {io.res_e3} out 2100 {14 29}
-  nd_aslot {io.res_e3} out 2110 {13}
-  nd_aslot {io.res_e3} out 2155 {28}
-  nd_aslot {io.res_e3} out 2175 {30}
-  nd_aslot {io.res_e3} out 2190 {27}
-  nd_aslot {io.res_e3} out 2195 {9 26}
-  nd_aslot {io.res_e3} out 2200 {8}
-  nd_aslot {io.res_e3} out 2210 {31}
-  nd_aslot {io.res_e3} out 2215 {25}
-  nd_aslot {io.res_e3} out 2220 {12}
-  nd_aslot {io.res_e3} out 2225 {6 24}
-  nd_aslot {io.res_e3} out 2230 {23}
-  nd_aslot {io.res_e3} out 2235 {10}
-  nd_aslot {io.res_e3} out 2245 {11 15}
-  nd_aslot {io.res_e3} out 2275 {21}
-  nd_aslot {io.res_e3} out 2285 {4 18 20}
-  nd_aslot {io.res_e3} out 2290 {22}
-  nd_aslot {io.res_e3} out 2300 {2}
-  nd_aslot {io.res_e3} out 2305 {5}
-  nd_aslot {io.res_e3} out 2310 {1 7 19}
-  nd_aslot {io.res_e3} out 2315 {17}
-  nd_aslot {io.res_e3} out 2320 {0 3}
-  nd_aslot {io.res_e3} out 2330 {16}
-  nd_aslot {io.res_e4} out 645 {36 38}
-  nd_aslot {io.res_e4} out 655 {35}
-  nd_aslot {io.res_e4} out 660 {32}
-  nd_aslot {io.res_e4} out 665 {37}
-  nd_aslot {io.res_e4} out 675 {34 39}
-  nd_aslot {io.res_e4} out 680 {33}
-  nd_aslot {io.res_e4} out 2120 {29}
-  nd_aslot {io.res_e4} out 2165 {28}
-  nd_aslot {io.res_e4} out 2180 {13 30}
-  nd_aslot {io.res_e4} out 2220 {14 31}
-  nd_aslot {io.res_e4} out 2225 {8}
-  nd_aslot {io.res_e4} out 2235 {12 25}
-  nd_aslot {io.res_e4} out 2240 {26}
-  nd_aslot {io.res_e4} out 2245 {24}
-  nd_aslot {io.res_e4} out 2250 {6 27}
-  nd_aslot {io.res_e4} out 2255 {9}
-  nd_aslot {io.res_e4} out 2260 {11}
-  nd_aslot {io.res_e4} out 2265 {15}
-  nd_aslot {io.res_e4} out 2290 {10}
-  nd_aslot {io.res_e4} out 2295 {4}
-  nd_aslot {io.res_e4} out 2305 {20 23}
-  nd_aslot {io.res_e4} out 2320 {2}
-  nd_aslot {io.res_e4} out 2325 {0 18}
-  nd_aslot {io.res_e4} out 2330 {3}
-  nd_aslot {io.res_e4} out 2335 {5 7}
-  nd_aslot {io.res_e4} out 2340 {17}
-  nd_aslot {io.res_e4} out 2350 {19}
-  nd_aslot {io.res_e4} out 2355 {1}
-  nd_aslot {io.res_e4} out 2370 {16}
-  nd_aslot {io.res_e4} out 2375 {21-22}
-  nd_dtcm {bank_rdata_o} out 205 {367}
-  nd_dtcm {bank_rdata_o} out 210 {174 184 187 189-190 194 203 209 214-215 219 229 261 289 322 324 326 329 332 336-337 341 349 351 356 361 374 376 379 381-382 386 389 438 462 490 510 513 520 522}
-  nd_dtcm {bank_rdata_o} out 215 {109 169 171 177-179 182 186 198-199 201 204 208 210 221 224 228 244-246 248 250-251 253-254 258-259 263 270-271 273 275 278 280 283-285 290-291 294-296 298 300-301 303-305 308 311 331 339 362 369 372 405 412 420 424 432-433 435 442 444 455 463 483 511 515-516 527 533 540}
-  nd_dtcm {bank_rdata_o} out 220 {99 104 154 211 232 287 352 437 443 445 449 498 502 523 541}
-  nd_dtcm {bank_rdata_o} out 225 {11 16 36 41 46 51 56 61 66 71 89 94 114 119 124 129 134 139 144 149 191 195 222 227 233 247 252 257 262 267 272 274 292 297 302 335 340 345 350 365 370 375 380 403 407-409 413 418-419 423 425 427-429 434 439-440 448 450 452-454 457-460 464 467 487 491 496 501 505-507 512 517-518 521 528 530-532 535 537-538 542 545 557 562 587 602 607}
-  nd_dtcm {bank_rdata_o} out 230 {167-168 170 173 175-176 181 183 185 192-193 200 202 205-207 212 216-218 220 223 225-226 230 325 330 400 402 404 410 414-415 417 430 447 478 480-482 485-486 488 492-493 495 497 503 525-526 536 582 592 597 612 617}
-  nd_dtcm {bank_rdata_o} out 235 {79 84 157 162 166 172 180 196-197 213 237-239 241-243 315-317 319-321 508}
-  nd_dtcm {bank_rdata_o} out 240 {543}
-  nd_dtcm {bank_rdata_o} out 245 {3-5 7-9 18 37-38 74 77-78 80-83 85-87 96 112-113 115-116 151-153 155-156 158-161 163-165 231 235 313 348 383 391-393 396-397 426 461 465 504 539 583-584 623}
-  nd_dtcm {bank_rdata_o} out 250 {1 10 12-14 17 19-20 23-25 27-29 33 39-40 44 49-50 53 55 57-58 60 63-64 67-70 88 90-93 95 97-98 100-103 105-108 111 117-118 120-123 125-128 130-133 135-138 141-143 145-148 150 323 328 353 358 363 368 373 378 390 394-395 398-399 401 406 411 416 421 431 436 441 446 451 456 468-477 547 549-551 553-555 564 570 603 613-615 620}
-  nd_dtcm {bank_rdata_o} out 255 {479 484 489 494 499 509 514 519 524 529 534 556 558-560 563 565-566 569 571 573-575 579 585-586 590 595-596 599 601 604 606 609-610 616}
-  nd_dtcm {bank_rdata_o} out 260 {286 299 314 327 333-334 338 354-355 357 360 366 384 546 552 576-577 580 593 605 619}
-  nd_dtcm {bank_rdata_o} out 265 {0 2 6 15 21-22 26 30-31 34 42-43 45 47-48 52 54 59 65 72-73 76 234 236 240 249 255-256 260 264-265 268 276-277 279 281-282 288 293 306-307 310 312 318 342-343 346 359 364 371 377 385 548 561 567-568 572 581 588-589 591 594 598 600 611 618 622}
-  nd_dtcm {bank_rdata_o} out 270 {35 269 347}
-  nd_dtcm {bank_rdata_o} out 275 {62 140 608}
-  nd_dtcm {bank_rdata_o} out 280 {388 466}
-  nd_dtcm {bank_rdata_o} out 285 {188 544}
-  nd_dtcm {bank_rdata_o} out 290 {110 387 422 621}
-  nd_dtcm {bank_rdata_o} out 295 {75 309 500}
-  nd_dtcm {bank_rdata_o} out 325 {32 344 578}
-  nd_dtcm {bank_rdata_o} out 330 {266}
-  nd_dtcm {dbg_block_i} in 655 {}
-  nd_dtcm {dbg_dword_i} in 175 {2}
-  nd_dtcm {dbg_dword_i} in 180 {1}
-  nd_dtcm {dbg_dword_i} in 185 {0}
-  nd_dtcm {dbg_dword_i} in 210 {11 13}
-  nd_dtcm {dbg_dword_i} in 215 {6}
-  nd_dtcm {dbg_dword_i} in 220 {3-4 7-8}
-  nd_dtcm {dbg_dword_i} in 225 {5 9-10 12}
-  nd_dtcm {dbg_gnt_o} out 190 {}
+  nd_aslot {io.res_e2} out 2090 {29}
+  nd_aslot {io.res_e2} out 2095 {24}
+  nd_aslot {io.res_e2} out 2110 {9}
+  nd_aslot {io.res_e2} out 2130 {11}
+  nd_aslot {io.res_e2} out 2135 {8}
+  nd_aslot {io.res_e2} out 2140 {14}
+  nd_aslot {io.res_e2} out 2155 {6 26}
+  nd_aslot {io.res_e2} out 2160 {7}
+  nd_aslot {io.res_e2} out 2165 {4 25}
+  nd_aslot {io.res_e2} out 2170 {5 10 12}
+  nd_aslot {io.res_e2} out 2180 {28}
+  nd_aslot {io.res_e2} out 2185 {27}
+  nd_aslot {io.res_e2} out 2190 {31}
+  nd_aslot {io.res_e2} out 2220 {15}
+  nd_aslot {io.res_e2} out 2225 {21}
+  nd_aslot {io.res_e2} out 2240 {0 3}
+  nd_aslot {io.res_e2} out 2255 {22-23}
+  nd_aslot {io.res_e2} out 2260 {20 30}
+  nd_aslot {io.res_e2} out 2265 {1-2 18}
+  nd_aslot {io.res_e2} out 2275 {16}
+  nd_aslot {io.res_e2} out 2280 {19}
+  nd_aslot {io.res_e2} out 2345 {17}
+  nd_aslot {io.res_e3} out 2145 {29}
+  nd_aslot {io.res_e3} out 2150 {13}
+  nd_aslot {io.res_e3} out 2165 {24}
+  nd_aslot {io.res_e3} out 2170 {14}
+  nd_aslot {io.res_e3} out 2175 {8}
+  nd_aslot {io.res_e3} out 2185 {9 11}
+  nd_aslot {io.res_e3} out 2195 {10 12}
+  nd_aslot {io.res_e3} out 2200 {4}
+  nd_aslot {io.res_e3} out 2205 {5 7}
+  nd_aslot {io.res_e3} out 2210 {6 26 28}
+  nd_aslot {io.res_e3} out 2215 {31}
+  nd_aslot {io.res_e3} out 2220 {27}
+  nd_aslot {io.res_e3} out 2225 {25}
+  nd_aslot {io.res_e3} out 2230 {15}
+  nd_aslot {io.res_e3} out 2260 {0 3 21}
+  nd_aslot {io.res_e3} out 2270 {22}
+  nd_aslot {io.res_e3} out 2280 {2 20}
+  nd_aslot {io.res_e3} out 2285 {23}
+  nd_aslot {io.res_e3} out 2290 {16 30}
+  nd_aslot {io.res_e3} out 2295 {18}
+  nd_aslot {io.res_e3} out 2305 {19}
+  nd_aslot {io.res_e3} out 2315 {1}
+  nd_aslot {io.res_e3} out 2380 {17}
+  nd_aslot {io.res_e4} out 550 {32-36}
+  nd_aslot {io.res_e4} out 560 {38-39}
+  nd_aslot {io.res_e4} out 610 {37}
+  nd_aslot {io.res_e4} out 2150 {29}
+  nd_aslot {io.res_e4} out 2155 {13}
+  nd_aslot {io.res_e4} out 2170 {14 24}
+  nd_aslot {io.res_e4} out 2180 {9}
+  nd_aslot {io.res_e4} out 2190 {8 10}
+  nd_aslot {io.res_e4} out 2195 {11-12}
+  nd_aslot {io.res_e4} out 2205 {7}
+  nd_aslot {io.res_e4} out 2215 {4 6}
+  nd_aslot {io.res_e4} out 2225 {22 26-27}
+  nd_aslot {io.res_e4} out 2230 {28}
+  nd_aslot {io.res_e4} out 2235 {15 25 31}
+  nd_aslot {io.res_e4} out 2255 {2}
+  nd_aslot {io.res_e4} out 2265 {0 21}
+  nd_aslot {io.res_e4} out 2275 {5}
+  nd_aslot {io.res_e4} out 2280 {20 30}
+  nd_aslot {io.res_e4} out 2285 {23}
+  nd_aslot {io.res_e4} out 2290 {3}
+  nd_aslot {io.res_e4} out 2295 {16}
+  nd_aslot {io.res_e4} out 2310 {19}
+  nd_aslot {io.res_e4} out 2315 {1 18}
+  nd_aslot {io.res_e4} out 2390 {17}
+  nd_dtcm {bank_rdata_o} out 205 {183 228 239 261 271 290 306}
+  nd_dtcm {bank_rdata_o} out 210 {274 283 289 291 297 317}
+  nd_dtcm {bank_rdata_o} out 215 {241 251 254 273 275 287 298 310 332 350 352 367 371 375}
+  nd_dtcm {bank_rdata_o} out 220 {193 203 208 212 223 244 247 257 272 276 280 282 288 293 295 302 308-309 365-366 376 380 387}
+  nd_dtcm {bank_rdata_o} out 225 {161 173 178 187 196-197 200 205 211 213 215 217 219 222 225 278 300 322 325 335 358 360 368 386 388 395 428 473 476 488 508 511 521-524 527 531 536 542-544}
+  nd_dtcm {bank_rdata_o} out 230 {77 163 176 180 182 194-195 202 209-210 220 224 230-232 256 265 281 286 301 320 370 372-373 377 382 385 398 410 430 433 436 441 443-446 449-451 453-455 458 464-466 506 514 519 528-529 532-533 623}
+  nd_dtcm {bank_rdata_o} out 235 {62 140 155 157 160 164 166 169-170 179 198 204 214 216 218 221 226-227 229 233 235 242-243 248 260 285 294 296 305 307 311 355 362-363 400 403 413 438 440 448 460 463 478 481 491 513 516 518 526 538 541 608}
+  nd_dtcm {bank_rdata_o} out 240 {165 199 206-207 277 284 292 299 303-304 435}
+  nd_dtcm {bank_rdata_o} out 245 {258 353 357 369 503 525}
+  nd_dtcm {bank_rdata_o} out 250 {43 58 121 136 188 201 238 266 327 340 425 431 447 509}
+  nd_dtcm {bank_rdata_o} out 255 {1 27 45 60 65 72 79 123 138 150 171 184 249 262 279 319 326 329 347 349 354 418 475 477 482-483 485 495-496 505 507 510 517 540 547 589 591 604 606 618}
+  nd_dtcm {bank_rdata_o} out 260 {4 16 82 94 105 143 172 177 191 250 255 269 321 339 351 361 384 397 399 404-405 407 417 427 429 432 439 462 562 573 611}
+  nd_dtcm {bank_rdata_o} out 265 {52 57 67 115 130 135 145 147 328 333 338 378 383 390 392 416 468 470-471 474 480 486 493-494 498 501 534 539 550}
+  nd_dtcm {bank_rdata_o} out 270 {34 37 47 56 69 112 125 134 393 396 402 406 408 411 415 420 423 456 461 484 489 512 580 583 598 603 613 615}
+  nd_dtcm {bank_rdata_o} out 275 {5 14 17 20-21 24 31 35 38 40 44 49 55 59 63 66 70 73 83 92 95 98-99 102 109 113 116 118 122 127 133 137 141 144 148 151 181 312 314-315 318 342 345 348 356 434 504 520 545 551 560 567 577 586 590 593 601-602 605 609 612 616 619}
+  nd_dtcm {bank_rdata_o} out 280 {0 7 12 15 22 26 28-29 32-33 36 39 41 46 48 50-51 53-54 61 64 68 71 74-76 78 84-85 88 90 93 100 104 106-107 110-111 114 117 119 124 126 128-129 131-132 139 142 146 149 152-154 156 158-159 162 167-168 174 185-186 189-190 192 245-246 252 259 313 323-324 330 334 337 343-344 346 364 389 401 412 422 426 442 467 469 479 487 490 497 499-500 502 515 530 535 546 561 563 566 570 572 581 584 587 592 595 599-600 607 614 617 620-622}
+  nd_dtcm {bank_rdata_o} out 285 {2-3 6 8 10-11 13 18-19 23 25 30 42 86 91 97 101 120 234 236-237 240 263-264 267-268 270 331 359 374 379 381 391 421 424 437 452 457 537 552-554 556 558 565 568 574-575 578-579 582 585 594 596-597 610}
+  nd_dtcm {bank_rdata_o} out 290 {80-81 87 89 96 103 108 341 409 459 492 559 564 569 588}
+  nd_dtcm {bank_rdata_o} out 295 {9 175 253 336 414 419 472 548-549 555 557 571 576}
+  nd_dtcm {bank_rdata_o} out 300 {316 394}
+  nd_dtcm {dbg_block_i} in 590 {}
+  nd_dtcm {dbg_dword_i} in 145 {1-2}
+  nd_dtcm {dbg_dword_i} in 150 {0}
+  nd_dtcm {dbg_dword_i} in 155 {8}
+  nd_dtcm {dbg_dword_i} in 160 {13}
+  nd_dtcm {dbg_dword_i} in 170 {3-6 9-10 12}
+  nd_dtcm {dbg_dword_i} in 175 {7 11}
+  nd_dtcm {dbg_gnt_o} out 185 {}
   nd_dtcm {dbg_req_i} in 115 {}
-  nd_dtcm {dbg_rsp_err_o} out 600 {}
-  nd_dtcm {dbg_rsp_rdata_o} out 115 {34}
-  nd_dtcm {dbg_rsp_rdata_o} out 125 {18 31 50 63}
-  nd_dtcm {dbg_rsp_rdata_o} out 150 {32-33 36-38 41-49}
-  nd_dtcm {dbg_rsp_rdata_o} out 155 {9-17}
-  nd_dtcm {dbg_rsp_rdata_o} out 165 {35 39-40}
-  nd_dtcm {dbg_rsp_rdata_o} out 175 {20-30}
-  nd_dtcm {dbg_rsp_rdata_o} out 180 {2 19}
-  nd_dtcm {dbg_rsp_rdata_o} out 190 {51-62}
-  nd_dtcm {dbg_rsp_rdata_o} out 205 {0-1 4-6}
-  nd_dtcm {dbg_rsp_rdata_o} out 215 {3 7-8}
-  nd_dtcm {dbg_rsp_valid_o} out 760 {}
-  nd_dtcm {dbg_strb_i} in 200 {0}
-  nd_dtcm {dbg_strb_i} in 375 {4}
-  nd_dtcm {dbg_wdata_i} in 145 {2}
-  nd_dtcm {dbg_wdata_i} in 150 {3 11 22}
-  nd_dtcm {dbg_wdata_i} in 155 {0-1 4 15 18 26 29-30}
-  nd_dtcm {dbg_wdata_i} in 160 {5 10 12-14 16-17 24 28 31}
-  nd_dtcm {dbg_wdata_i} in 165 {6-9 23}
-  nd_dtcm {dbg_wdata_i} in 170 {20-21 25}
-  nd_dtcm {dbg_wdata_i} in 180 {19 27}
-  nd_dtcm {dbg_we_i} in 190 {}
-  nd_dtcm {dma_block_i} in 1215 {}
-  nd_dtcm {dma_dword_i} in 760 {0}
-  nd_dtcm {dma_dword_i} in 775 {1-2}
-  nd_dtcm {dma_dword_i} in 790 {10}
-  nd_dtcm {dma_dword_i} in 795 {5 8 12}
-  nd_dtcm {dma_dword_i} in 805 {6}
-  nd_dtcm {dma_dword_i} in 810 {3-4 7 9 11}
-  nd_dtcm {dma_dword_i} in 815 {13}
-  nd_dtcm {dma_gnt_o} out 750 {}
-  nd_dtcm {dma_req_i} in 375 {}
-  nd_dtcm {dma_rsp_err_o} out 190 {}
-  nd_dtcm {dma_rsp_rdata_o} out 105 {61}
-  nd_dtcm {dma_rsp_rdata_o} out 125 {41 50 53}
-  nd_dtcm {dma_rsp_rdata_o} out 130 {45 51 54 57}
-  nd_dtcm {dma_rsp_rdata_o} out 135 {22 32 36 42 58}
-  nd_dtcm {dma_rsp_rdata_o} out 140 {19 21 23 25 28-30 35 37 56 59 62}
-  nd_dtcm {dma_rsp_rdata_o} out 145 {1 34 60}
-  nd_dtcm {dma_rsp_rdata_o} out 150 {0 2-4 12-18 20 24 26-27 31 44 63}
-  nd_dtcm {dma_rsp_rdata_o} out 155 {39}
-  nd_dtcm {dma_rsp_rdata_o} out 170 {43}
-  nd_dtcm {dma_rsp_rdata_o} out 180 {10 38 55}
-  nd_dtcm {dma_rsp_rdata_o} out 185 {5-6 9 11 33 40}
-  nd_dtcm {dma_rsp_rdata_o} out 190 {7-8 52}
-  nd_dtcm {dma_rsp_rdata_o} out 195 {48-49}
-  nd_dtcm {dma_rsp_rdata_o} out 205 {47}
-  nd_dtcm {dma_rsp_rdata_o} out 210 {46}
-  nd_dtcm {dma_rsp_valid_o} out 655 {}
-  nd_dtcm {dma_strb_i} in 430 {0 3}
-  nd_dtcm {dma_strb_i} in 475 {2}
-  nd_dtcm {dma_strb_i} in 480 {1}
-  nd_dtcm {dma_strb_i} in 495 {5 7}
-  nd_dtcm {dma_strb_i} in 500 {4 6}
-  nd_dtcm {dma_wdata_i} in 445 {40 57}
-  nd_dtcm {dma_wdata_i} in 455 {39}
-  nd_dtcm {dma_wdata_i} in 460 {38}
-  nd_dtcm {dma_wdata_i} in 465 {53}
-  nd_dtcm {dma_wdata_i} in 470 {51-52 59}
-  nd_dtcm {dma_wdata_i} in 475 {32 34-35 54}
-  nd_dtcm {dma_wdata_i} in 480 {14 21 50 63}
-  nd_dtcm {dma_wdata_i} in 485 {6-9 17-20 26 29 31 43 46-48 56 61-62}
-  nd_dtcm {dma_wdata_i} in 490 {1 4-5 11-13 15-16 22-24 27-28 30 36-37 41-42 44-45 49 55 58 60}
-  nd_dtcm {dma_wdata_i} in 495 {0 3 10 25 33}
-  nd_dtcm {dma_wdata_i} in 505 {2}
-  nd_dtcm {dma_we_i} in 450 {}
+  nd_dtcm {dbg_rsp_err_o} out 500 {}
+  nd_dtcm {dbg_rsp_rdata_o} out 125 {18 50}
+  nd_dtcm {dbg_rsp_rdata_o} out 150 {32-33 37-39 46-47 63}
+  nd_dtcm {dbg_rsp_rdata_o} out 155 {14-15}
+  nd_dtcm {dbg_rsp_rdata_o} out 165 {35-36 40}
+  nd_dtcm {dbg_rsp_rdata_o} out 175 {2 49}
+  nd_dtcm {dbg_rsp_rdata_o} out 180 {17 19-30 34}
+  nd_dtcm {dbg_rsp_rdata_o} out 185 {41-45 48 51-57 59-62}
+  nd_dtcm {dbg_rsp_rdata_o} out 190 {9-13 58}
+  nd_dtcm {dbg_rsp_rdata_o} out 195 {16}
+  nd_dtcm {dbg_rsp_rdata_o} out 200 {0-1}
+  nd_dtcm {dbg_rsp_rdata_o} out 205 {5-7 31}
+  nd_dtcm {dbg_rsp_rdata_o} out 220 {3-4 8}
+  nd_dtcm {dbg_rsp_valid_o} out 605 {}
+  nd_dtcm {dbg_strb_i} in 175 {0}
+  nd_dtcm {dbg_strb_i} in 290 {4}
+  nd_dtcm {dbg_wdata_i} in 130 {5 14}
+  nd_dtcm {dbg_wdata_i} in 135 {4 9 21 23 25 29}
+  nd_dtcm {dbg_wdata_i} in 140 {0 3 6 8 10 16 22 31}
+  nd_dtcm {dbg_wdata_i} in 145 {2 7 12-13 17 20 28}
+  nd_dtcm {dbg_wdata_i} in 150 {1 19 27 30}
+  nd_dtcm {dbg_wdata_i} in 155 {11 15 24 26}
+  nd_dtcm {dbg_wdata_i} in 165 {18}
+  nd_dtcm {dbg_we_i} in 175 {}
+  nd_dtcm {dma_block_i} in 1170 {}
+  nd_dtcm {dma_dword_i} in 685 {0-1}
+  nd_dtcm {dma_dword_i} in 690 {8}
+  nd_dtcm {dma_dword_i} in 695 {2-3 6-7 9-12}
+  nd_dtcm {dma_dword_i} in 700 {5}
+  nd_dtcm {dma_dword_i} in 770 {13}
+  nd_dtcm {dma_dword_i} in 835 {4}
+  nd_dtcm {dma_gnt_o} out 690 {}
+  nd_dtcm {dma_req_i} in 430 {}
+  nd_dtcm {dma_rsp_err_o} out 275 {}
+  nd_dtcm {dma_rsp_rdata_o} out 120 {2-3 5 61}
+  nd_dtcm {dma_rsp_rdata_o} out 125 {0-1 6 8 10-12 14 16 18 20 23 25 27-29 31 33 35-37 44-45 47-51 53 63}
+  nd_dtcm {dma_rsp_rdata_o} out 130 {15 17 22 30 46 57}
+  nd_dtcm {dma_rsp_rdata_o} out 135 {4 9 13 19 21 24 32 34 38-42 52 54-56}
+  nd_dtcm {dma_rsp_rdata_o} out 140 {7 26 43}
+  nd_dtcm {dma_rsp_rdata_o} out 160 {58-59}
+  nd_dtcm {dma_rsp_rdata_o} out 180 {60}
+  nd_dtcm {dma_rsp_rdata_o} out 190 {62}
+  nd_dtcm {dma_rsp_valid_o} out 595 {}
+  nd_dtcm {dma_strb_i} in 380 {0-1}
+  nd_dtcm {dma_strb_i} in 395 {6}
+  nd_dtcm {dma_strb_i} in 400 {2-3 7}
+  nd_dtcm {dma_strb_i} in 405 {4}
+  nd_dtcm {dma_strb_i} in 410 {5}
+  nd_dtcm {dma_wdata_i} in 355 {58}
+  nd_dtcm {dma_wdata_i} in 370 {42}
+  nd_dtcm {dma_wdata_i} in 375 {18 46}
+  nd_dtcm {dma_wdata_i} in 380 {34 36 39-41 45 62}
+  nd_dtcm {dma_wdata_i} in 385 {14 32 35 37-38 43 49 56 60-61 63}
+  nd_dtcm {dma_wdata_i} in 390 {0 16 22 24 44 47-48 51-54 59}
+  nd_dtcm {dma_wdata_i} in 395 {1-2 5-6 10 12 17 19-20 28 57}
+  nd_dtcm {dma_wdata_i} in 400 {3-4 7-9 13 15 21 27 30 33 55}
+  nd_dtcm {dma_wdata_i} in 405 {23}
+  nd_dtcm {dma_wdata_i} in 410 {11 29}
+  nd_dtcm {dma_wdata_i} in 415 {26 50}
+  nd_dtcm {dma_wdata_i} in 420 {25 31}
+  nd_dtcm {dma_we_i} in 430 {}
   nd_dtcm {fix_count_o} out 210 {4}
   nd_dtcm {fix_count_o} out 280 {3}
   nd_dtcm {fix_count_o} out 355 {2}
-  nd_dtcm {fix_count_o} out 405 {1}
-  nd_dtcm {fix_count_o} out 460 {0}
-  nd_dtcm {fix_dword_i} in 125 {10}
-  nd_dtcm {fix_dword_i} in 130 {7-8}
-  nd_dtcm {fix_dword_i} in 135 {0 4 9 11-13 16 18-22 26-27}
-  nd_dtcm {fix_dword_i} in 140 {1-3 5-6 14-15 17 23}
-  nd_dtcm {fix_dword_i} in 145 {25}
-  nd_dtcm {fix_dword_i} in 150 {24}
-  nd_dtcm {fix_i} in 2180 {1}
-  nd_dtcm {fix_i} in 2185 {0}
-  nd_dtcm {ld_bank_i} in 710 {0}
-  nd_dtcm {ld_bank_i} in 750 {2}
-  nd_dtcm {ld_bank_i} in 760 {1}
-  nd_dtcm {ld_bank_i} in 820 {3}
-  nd_dtcm {ld_bank_i} in 855 {4}
-  nd_dtcm {ld_bank_i} in 965 {5}
-  nd_dtcm {ld_gnt_o} out 720 {1}
-  nd_dtcm {ld_gnt_o} out 745 {0}
-  nd_dtcm {ld_req_i} in 1745 {1}
-  nd_dtcm {ld_req_i} in 1755 {0}
-  nd_dtcm {ld_row_i} in 865 {3}
-  nd_dtcm {ld_row_i} in 880 {0}
-  nd_dtcm {ld_row_i} in 890 {11}
-  nd_dtcm {ld_row_i} in 900 {8}
-  nd_dtcm {ld_row_i} in 915 {12}
-  nd_dtcm {ld_row_i} in 920 {1}
-  nd_dtcm {ld_row_i} in 925 {16}
-  nd_dtcm {ld_row_i} in 935 {2 4}
-  nd_dtcm {ld_row_i} in 950 {9}
-  nd_dtcm {ld_row_i} in 960 {17}
-  nd_dtcm {ld_row_i} in 965 {5}
-  nd_dtcm {ld_row_i} in 970 {7 13}
-  nd_dtcm {ld_row_i} in 980 {18}
-  nd_dtcm {ld_row_i} in 995 {6}
-  nd_dtcm {ld_row_i} in 1005 {15 21}
-  nd_dtcm {ld_row_i} in 1020 {20}
-  nd_dtcm {ld_row_i} in 1030 {14}
-  nd_dtcm {ld_row_i} in 1040 {19}
-  nd_dtcm {ld_row_i} in 1070 {10}
-  nd_dtcm {sb_bank_i} in 685 {2}
-  nd_dtcm {sb_bank_i} in 700 {1}
-  nd_dtcm {sb_bank_i} in 705 {0}
-  nd_dtcm {sb_gnt_o} out 440 {}
-  nd_dtcm {sb_req_i} in 270 {}
-  nd_dtcm {sb_rmw_done_o} out 490 {}
+  nd_dtcm {fix_count_o} out 410 {1}
+  nd_dtcm {fix_count_o} out 465 {0}
+  nd_dtcm {fix_dword_i} in 125 {25}
+  nd_dtcm {fix_dword_i} in 130 {3 12 23 35}
+  nd_dtcm {fix_dword_i} in 135 {8 11 15-17 36 40}
+  nd_dtcm {fix_dword_i} in 140 {0-1 4 9-10 13 27 29 31 33}
+  nd_dtcm {fix_dword_i} in 145 {2 5-7 28 32 37-38}
+  nd_dtcm {fix_dword_i} in 150 {20 30 41}
+  nd_dtcm {fix_dword_i} in 155 {34 39}
+  nd_dtcm {fix_dword_i} in 160 {14 18-19}
+  nd_dtcm {fix_dword_i} in 165 {21-22 24}
+  nd_dtcm {fix_dword_i} in 170 {26}
+  nd_dtcm {fix_i} in 1845 {0 2}
+  nd_dtcm {fix_i} in 1850 {1}
+  nd_dtcm {ld_bank_i} in 840 {2 4}
+  nd_dtcm {ld_bank_i} in 850 {3}
+  nd_dtcm {ld_bank_i} in 885 {1}
+  nd_dtcm {ld_bank_i} in 915 {5}
+  nd_dtcm {ld_bank_i} in 935 {6}
+  nd_dtcm {ld_bank_i} in 955 {0}
+  nd_dtcm {ld_bank_i} in 970 {7}
+  nd_dtcm {ld_bank_i} in 990 {8}
+  nd_dtcm {ld_gnt_o} out 605 {0}
+  nd_dtcm {ld_gnt_o} out 630 {2}
+  nd_dtcm {ld_gnt_o} out 655 {1}
+  nd_dtcm {ld_req_i} in 1710 {2}
+  nd_dtcm {ld_req_i} in 1770 {0-1}
+  nd_dtcm {ld_row_i} in 900 {0}
+  nd_dtcm {ld_row_i} in 910 {3 14}
+  nd_dtcm {ld_row_i} in 915 {11}
+  nd_dtcm {ld_row_i} in 925 {18}
+  nd_dtcm {ld_row_i} in 930 {2 5 13}
+  nd_dtcm {ld_row_i} in 935 {7}
+  nd_dtcm {ld_row_i} in 940 {1}
+  nd_dtcm {ld_row_i} in 955 {10 12}
+  nd_dtcm {ld_row_i} in 965 {6}
+  nd_dtcm {ld_row_i} in 970 {4 16}
+  nd_dtcm {ld_row_i} in 975 {20}
+  nd_dtcm {ld_row_i} in 980 {17 19 24}
+  nd_dtcm {ld_row_i} in 990 {9 23}
+  nd_dtcm {ld_row_i} in 995 {15 27}
+  nd_dtcm {ld_row_i} in 1000 {22}
+  nd_dtcm {ld_row_i} in 1005 {8}
+  nd_dtcm {ld_row_i} in 1015 {21 29}
+  nd_dtcm {ld_row_i} in 1020 {26 31}
+  nd_dtcm {ld_row_i} in 1030 {32}
+  nd_dtcm {ld_row_i} in 1040 {25}
+  nd_dtcm {ld_row_i} in 1045 {28}
+  nd_dtcm {ld_row_i} in 1050 {30}
+  nd_dtcm {sb_bank_i} in 380 {2}
+  nd_dtcm {sb_bank_i} in 390 {0}
+  nd_dtcm {sb_bank_i} in 395 {1}
+  nd_dtcm {sb_gnt_o} out 435 {}
+  nd_dtcm {sb_req_i} in 245 {}
+  nd_dtcm {sb_rmw_done_o} out 470 {}
   nd_dtcm {sb_rmw_err_o} out 70 {}
-  nd_dtcm {sb_rmw_i} in 1010 {}
-  nd_dtcm {sb_row_i} in 730 {4}
-  nd_dtcm {sb_row_i} in 755 {1 8 10}
-  nd_dtcm {sb_row_i} in 760 {2-3 9}
-  nd_dtcm {sb_row_i} in 765 {0 5-7}
-  nd_dtcm {sb_strb_i} in 715 {2}
-  nd_dtcm {sb_strb_i} in 720 {3}
-  nd_dtcm {sb_strb_i} in 725 {0-1}
-  nd_dtcm {sb_strb_i} in 770 {7}
-  nd_dtcm {sb_strb_i} in 775 {4-5}
-  nd_dtcm {sb_strb_i} in 780 {6}
-  nd_dtcm {sb_urgent_i} in 975 {}
-  nd_dtcm {sb_wdata_i} in 700 {38-39}
-  nd_dtcm {sb_wdata_i} in 715 {59}
-  nd_dtcm {sb_wdata_i} in 720 {52 54}
-  nd_dtcm {sb_wdata_i} in 725 {34 51}
-  nd_dtcm {sb_wdata_i} in 730 {19 35 43 50 53 56}
-  nd_dtcm {sb_wdata_i} in 735 {12 18 22 32 61 63}
-  nd_dtcm {sb_wdata_i} in 740 {7 9 11 14 20 24 26 29 33 36-37 40 45 47-48 58}
-  nd_dtcm {sb_wdata_i} in 745 {4 6 8 10 13 15-16 21 41-42 46 49 55 57}
-  nd_dtcm {sb_wdata_i} in 750 {3 5 17 23 25 27-28 30-31 44 60 62}
-  nd_dtcm {sb_wdata_i} in 755 {0-1}
-  nd_dtcm {sb_wdata_i} in 760 {2}
-  nd_vote {addr_i} in 780 {8-11}
-  nd_vote {addr_i} in 830 {7}
-  nd_vote {addr_i} in 835 {5}
-  nd_vote {addr_i} in 845 {6}
-  nd_vote {addr_i} in 860 {2}
-  nd_vote {addr_i} in 865 {3}
-  nd_vote {addr_i} in 890 {1 4}
-  nd_vote {addr_i} in 895 {0}
-  nd_vote {agree_i} in 1065 {2}
-  nd_vote {agree_i} in 1175 {3}
-  nd_vote {agree_i} in 1195 {0}
-  nd_vote {agree_i} in 1225 {1}
-  nd_vote {aop_i} in 105 {3 23-24 84 104 106-108 155-160 186 188-189 246 268-270 317-322}
-  nd_vote {aop_i} in 110 {25-27 74-79 105 165 185 187 236-241 266-267}
-  nd_vote {aop_i} in 130 {140 221}
-  nd_vote {aop_i} in 135 {220}
-  nd_vote {aop_i} in 140 {58-59 139 298 301-302}
-  nd_vote {aop_i} in 150 {54 56 136-137 216-218 297 299}
-  nd_vote {aop_i} in 155 {55 57 135 219 260}
-  nd_vote {aop_i} in 160 {259}
-  nd_vote {aop_i} in 165 {138 178 300}
-  nd_vote {aop_i} in 175 {179}
-  nd_vote {aop_i} in 185 {16}
-  nd_vote {aop_i} in 200 {97 315}
-  nd_vote {aop_i} in 210 {17 98}
-  nd_vote {aop_i} in 240 {73}
-  nd_vote {aop_i} in 250 {153-154 316}
+  nd_dtcm {sb_rmw_i} in 665 {}
+  nd_dtcm {sb_row_i} in 470 {2 4}
+  nd_dtcm {sb_row_i} in 475 {5-6 8-10}
+  nd_dtcm {sb_row_i} in 480 {0-1 3 7}
+  nd_dtcm {sb_strb_i} in 460 {0-1}
+  nd_dtcm {sb_strb_i} in 470 {2-3 7}
+  nd_dtcm {sb_strb_i} in 475 {6}
+  nd_dtcm {sb_strb_i} in 480 {4}
+  nd_dtcm {sb_strb_i} in 495 {5}
+  nd_dtcm {sb_urgent_i} in 930 {}
+  nd_dtcm {sb_wdata_i} in 405 {35-36}
+  nd_dtcm {sb_wdata_i} in 410 {37 39-42 45 58 60}
+  nd_dtcm {sb_wdata_i} in 415 {46 49 61-63}
+  nd_dtcm {sb_wdata_i} in 420 {34 38 44 47 51}
+  nd_dtcm {sb_wdata_i} in 425 {43 48 53 57}
+  nd_dtcm {sb_wdata_i} in 430 {2 52 54 56 59}
+  nd_dtcm {sb_wdata_i} in 435 {32}
+  nd_dtcm {sb_wdata_i} in 440 {55}
+  nd_dtcm {sb_wdata_i} in 445 {14 26 33}
+  nd_dtcm {sb_wdata_i} in 455 {0 16}
+  nd_dtcm {sb_wdata_i} in 460 {1 3 6 15 18 50}
+  nd_dtcm {sb_wdata_i} in 465 {5 12 19-20 22}
+  nd_dtcm {sb_wdata_i} in 470 {4 9-11 13 17 27}
+  nd_dtcm {sb_wdata_i} in 475 {7-8 23-24}
+  nd_dtcm {sb_wdata_i} in 480 {28}
+  nd_dtcm {sb_wdata_i} in 485 {21 25 30}
+  nd_dtcm {sb_wdata_i} in 490 {29}
+  nd_dtcm {sb_wdata_i} in 500 {31}
+  nd_vote {addr_i} in 785 {8-11}
+  nd_vote {addr_i} in 830 {5}
+  nd_vote {addr_i} in 840 {3}
+  nd_vote {addr_i} in 845 {2}
+  nd_vote {addr_i} in 850 {6}
+  nd_vote {addr_i} in 855 {4 7}
+  nd_vote {addr_i} in 885 {1}
+  nd_vote {addr_i} in 940 {0}
+  nd_vote {agree_i} in 1130 {0}
+  nd_vote {agree_i} in 1200 {3}
+  nd_vote {agree_i} in 1205 {2}
+  nd_vote {agree_i} in 1220 {1}
+  nd_vote {aop_i} in 105 {3 74-79 104-108 155-160 165 185-189 246 266-270 317-322}
+  nd_vote {aop_i} in 110 {23-27 84 236-241}
+  nd_vote {aop_i} in 125 {221}
+  nd_vote {aop_i} in 130 {140 259 302}
+  nd_vote {aop_i} in 135 {58-59 97 139 179 220}
+  nd_vote {aop_i} in 140 {16-17 98 178}
+  nd_vote {aop_i} in 145 {135-137 216-218 301}
+  nd_vote {aop_i} in 150 {54-56 297-299}
+  nd_vote {aop_i} in 160 {57 138 219}
+  nd_vote {aop_i} in 170 {300}
+  nd_vote {aop_i} in 210 {315}
+  nd_vote {aop_i} in 235 {260}
+  nd_vote {aop_i} in 245 {316}
+  nd_vote {aop_i} in 250 {154}
   nd_vote {aop_i} in 255 {234}
-  nd_vote {aop_i} in 260 {72}
-  nd_vote {aop_i} in 265 {235}
-  nd_vote {boundary_cause_o} out 1535 {}
-  nd_vote {boundary_epc_o} out 245 {0}
-  nd_vote {boundary_epc_o} out 315 {4}
-  nd_vote {boundary_epc_o} out 325 {1}
-  nd_vote {boundary_epc_o} out 335 {2}
-  nd_vote {boundary_epc_o} out 360 {10}
-  nd_vote {boundary_epc_o} out 385 {3}
-  nd_vote {boundary_epc_o} out 390 {7 14}
-  nd_vote {boundary_epc_o} out 395 {5}
-  nd_vote {boundary_epc_o} out 400 {12 16}
-  nd_vote {boundary_epc_o} out 405 {11 23}
-  nd_vote {boundary_epc_o} out 410 {8-9 13 15 20}
-  nd_vote {boundary_epc_o} out 415 {6}
-  nd_vote {boundary_epc_o} out 420 {17-19 21 26 30}
-  nd_vote {boundary_epc_o} out 425 {31}
-  nd_vote {boundary_epc_o} out 430 {25 28}
-  nd_vote {boundary_epc_o} out 440 {29}
-  nd_vote {boundary_epc_o} out 445 {24}
-  nd_vote {boundary_epc_o} out 465 {27}
-  nd_vote {boundary_epc_o} out 475 {22}
-  nd_vote {boundary_o} out 1550 {}
-  nd_vote {commit_i} in 1490 {}
-  nd_vote {commit_phase_o} out 1680 {}
-  nd_vote {csr_hit_o} out 325 {}
-  nd_vote {csr_rdata_o} out 95 {26}
-  nd_vote {csr_rdata_o} out 100 {18 28}
-  nd_vote {csr_rdata_o} out 105 {25}
-  nd_vote {csr_rdata_o} out 110 {17 22}
-  nd_vote {csr_rdata_o} out 115 {16 21 29 31}
-  nd_vote {csr_rdata_o} out 120 {20 24 30}
-  nd_vote {csr_rdata_o} out 125 {27}
-  nd_vote {csr_rdata_o} out 130 {19}
-  nd_vote {csr_rdata_o} out 135 {23}
-  nd_vote {csr_rdata_o} out 150 {1}
-  nd_vote {csr_rdata_o} out 185 {2-3 8-9 11-13 15}
-  nd_vote {csr_rdata_o} out 190 {7}
-  nd_vote {csr_rdata_o} out 195 {10}
-  nd_vote {csr_rdata_o} out 200 {4-6 14}
-  nd_vote {csr_rdata_o} out 225 {0}
-  nd_vote {cycle_i} in 195 {16 18 24 26 30}
-  nd_vote {cycle_i} in 200 {1 14 22}
-  nd_vote {cycle_i} in 205 {17 19 25 29}
-  nd_vote {cycle_i} in 210 {2 4 10 27-28}
-  nd_vote {cycle_i} in 215 {5 13 15 20 23}
-  nd_vote {cycle_i} in 220 {0 3 12}
-  nd_vote {cycle_i} in 225 {7-8 21 31}
-  nd_vote {cycle_i} in 235 {6 9}
-  nd_vote {cycle_i} in 240 {11}
-  nd_vote {dup_flags_i} in 235 {3}
-  nd_vote {dup_flags_i} in 240 {4 11}
-  nd_vote {dup_flags_i} in 245 {0 5 8 19 24}
-  nd_vote {dup_flags_i} in 250 {7 12-13 15 23}
-  nd_vote {dup_flags_i} in 260 {16}
-  nd_vote {dup_flags_i} in 265 {20-21}
-  nd_vote {dup_value_i} in 180 {41}
-  nd_vote {dup_value_i} in 185 {128}
-  nd_vote {dup_value_i} in 190 {20 80 88}
-  nd_vote {dup_value_i} in 195 {17 48}
-  nd_vote {dup_value_i} in 200 {147}
-  nd_vote {dup_value_i} in 210 {121}
-  nd_vote {dup_value_i} in 215 {100 122}
-  nd_vote {dup_value_i} in 220 {61 82 101 120}
-  nd_vote {dup_value_i} in 225 {2-3 21}
-  nd_vote {dup_value_i} in 230 {1 42 57 83 85 89-90 93 95 97 99 102 109 113 116 118 146 155 157}
-  nd_vote {dup_value_i} in 235 {0 9 24 27 40 43 51 55 71 84 87 91 103 111-112 115 153}
-  nd_vote {dup_value_i} in 240 {4-5 7-8 13 19 22-23 25 56 58-60 63 67 70 86 92 96 104-108 114 119 125 130 134}
-  nd_vote {dup_value_i} in 245 {6 10-12 14-15 18 29-30 34 36 38 44-45 47 49 53 62 69 76 94 98 127 129 139 142 144 150}
-  nd_vote {dup_value_i} in 250 {16 26 28 31 33 39 50 52 54 65-66 72-73 75 77-78 110 117 126 132 136 138 156 159}
-  nd_vote {dup_value_i} in 255 {32 35 37 46 64 68 74 79 131 133 141 145 148-149}
-  nd_vote {dup_value_i} in 260 {135 152}
-  nd_vote {dup_value_i} in 265 {123 140 151}
-  nd_vote {dup_value_i} in 270 {137 143 154 158}
-  nd_vote {dup_value_i} in 275 {124}
-  nd_vote {dup_value_i} in 340 {81}
+  nd_vote {aop_i} in 260 {72 153}
+  nd_vote {aop_i} in 265 {73}
+  nd_vote {aop_i} in 270 {235}
+  nd_vote {boundary_cause_o} out 1525 {}
+  nd_vote {boundary_epc_o} out 295 {0}
+  nd_vote {boundary_epc_o} out 365 {15}
+  nd_vote {boundary_epc_o} out 390 {1 3 29}
+  nd_vote {boundary_epc_o} out 395 {4 9}
+  nd_vote {boundary_epc_o} out 405 {7}
+  nd_vote {boundary_epc_o} out 410 {12-14 24-26}
+  nd_vote {boundary_epc_o} out 415 {10}
+  nd_vote {boundary_epc_o} out 420 {11 20 23 31}
+  nd_vote {boundary_epc_o} out 425 {2 16 18 21}
+  nd_vote {boundary_epc_o} out 430 {8 17 22 28}
+  nd_vote {boundary_epc_o} out 440 {19}
+  nd_vote {boundary_epc_o} out 450 {27}
+  nd_vote {boundary_epc_o} out 455 {30}
+  nd_vote {boundary_epc_o} out 460 {5}
+  nd_vote {boundary_epc_o} out 465 {6}
+  nd_vote {boundary_o} out 1750 {}
+  nd_vote {commit_i} in 1590 {}
+  nd_vote {commit_phase_o} out 1755 {}
+  nd_vote {csr_hit_o} out 650 {}
+  nd_vote {csr_rdata_o} out 105 {7 12 17 25}
+  nd_vote {csr_rdata_o} out 110 {8 30}
+  nd_vote {csr_rdata_o} out 115 {26 28}
+  nd_vote {csr_rdata_o} out 120 {18}
+  nd_vote {csr_rdata_o} out 125 {16 27}
+  nd_vote {csr_rdata_o} out 135 {20-21 29}
+  nd_vote {csr_rdata_o} out 140 {13}
+  nd_vote {csr_rdata_o} out 145 {22 31}
+  nd_vote {csr_rdata_o} out 150 {11 19 23-24}
+  nd_vote {csr_rdata_o} out 155 {4}
+  nd_vote {csr_rdata_o} out 160 {6}
+  nd_vote {csr_rdata_o} out 175 {5}
+  nd_vote {csr_rdata_o} out 180 {3 14-15}
+  nd_vote {csr_rdata_o} out 195 {9-10}
+  nd_vote {csr_rdata_o} out 210 {2}
+  nd_vote {csr_rdata_o} out 215 {1}
+  nd_vote {csr_rdata_o} out 235 {0}
+  nd_vote {cycle_i} in 195 {15}
+  nd_vote {cycle_i} in 200 {5 13}
+  nd_vote {cycle_i} in 205 {12 16}
+  nd_vote {cycle_i} in 210 {2-4 8-10 17 27}
+  nd_vote {cycle_i} in 215 {1 6-7 18-19 24 28-31}
+  nd_vote {cycle_i} in 220 {0 14 21 25}
+  nd_vote {cycle_i} in 225 {11 20 22 26}
+  nd_vote {cycle_i} in 230 {23}
+  nd_vote {dup_flags_i} in 240 {11}
+  nd_vote {dup_flags_i} in 245 {0 7 12 16 20}
+  nd_vote {dup_flags_i} in 250 {3-4 8 13 19}
+  nd_vote {dup_flags_i} in 255 {5 21 23}
+  nd_vote {dup_flags_i} in 260 {15}
+  nd_vote {dup_flags_i} in 270 {24}
+  nd_vote {dup_value_i} in 180 {15}
+  nd_vote {dup_value_i} in 190 {2}
+  nd_vote {dup_value_i} in 195 {3 55 95}
+  nd_vote {dup_value_i} in 200 {42 49}
+  nd_vote {dup_value_i} in 215 {122}
+  nd_vote {dup_value_i} in 220 {0 80 128 135}
+  nd_vote {dup_value_i} in 225 {4 7 22 84}
+  nd_vote {dup_value_i} in 230 {9-10 20-21 23 40 82 90 100 103 111 144}
+  nd_vote {dup_value_i} in 235 {1 5-6 11 13 16 18-19 24-25 27 30 79 81 83 86 89 91 93-94 96 102 104 107}
+  nd_vote {dup_value_i} in 240 {8 12 14 26 31 47 78 85 87-88 92 97-99 101 105-106 108-109 119 137 153}
+  nd_vote {dup_value_i} in 245 {17 28-29 41 44 56 58 110 115 118 141 150}
+  nd_vote {dup_value_i} in 250 {37 43 46 51 60 62 65 67 70 74 114 129 131 133 138-139 145 151}
+  nd_vote {dup_value_i} in 255 {34-35 39 50 53 63-64 69 71 75 112-113 130 134 146 148 158}
+  nd_vote {dup_value_i} in 260 {38 45 48 52 54 57 59 61 66 68 72-73 76 116-117 121 123-127 132 140 142 152 156}
+  nd_vote {dup_value_i} in 265 {32-33 36 77 120 136 143 147 149 154}
+  nd_vote {dup_value_i} in 270 {155 157 159}
   nd_vote {fault_rdata_o} out 670 {1-31}
   nd_vote {fault_rdata_o} out 675 {0}
-  nd_vote {fault_sel_i} in 665 {0 3-5}
-  nd_vote {fault_sel_i} in 675 {1}
-  nd_vote {fault_sel_i} in 680 {7}
-  nd_vote {fault_sel_i} in 710 {2}
-  nd_vote {fault_sel_i} in 730 {6}
-  nd_vote {fault_vec_o} out 1475 {14}
-  nd_vote {fault_vec_o} out 1480 {7 15}
-  nd_vote {fault_vec_o} out 1490 {11}
-  nd_vote {fault_vec_o} out 1495 {5 13}
-  nd_vote {fault_vec_o} out 1505 {1 12}
-  nd_vote {fault_vec_o} out 1520 {0 6}
-  nd_vote {fault_vec_o} out 1525 {2}
-  nd_vote {fault_vec_o} out 1530 {3 9-10}
-  nd_vote {fault_vec_o} out 1535 {4 8}
-  nd_vote {fix_flags_o} out 230 {27-29 31}
-  nd_vote {fix_flags_o} out 245 {11-13 15}
-  nd_vote {fix_flags_o} out 290 {3-5 7 20}
-  nd_vote {fix_flags_o} out 295 {19 21 23}
-  nd_vote {fix_flags_o} out 335 {24}
-  nd_vote {fix_flags_o} out 340 {16}
-  nd_vote {fix_flags_o} out 370 {0 8}
-  nd_vote {fix_o} out 1550 {3}
-  nd_vote {fix_o} out 1555 {1}
-  nd_vote {fix_o} out 1590 {0}
-  nd_vote {fix_o} out 1640 {2}
-  nd_vote {fix_value_o} out 130 {0 33-34 36 38-39 121 125 127-129 136 138 142 144-147 153 155-157 159}
-  nd_vote {fix_value_o} out 135 {2 40 44 49 83 86 89 101 106-107 122-124 126 130-135 137}
-  nd_vote {fix_value_o} out 140 {1 3-32 35 37 98-100 102-105 108-120 139-141 143 148-152 154 158}
-  nd_vote {fix_value_o} out 145 {41-43 45-48 50-82 84-85 88 90-97}
-  nd_vote {fix_value_o} out 155 {87}
-  nd_vote {ground_commit_o} out 790 {}
-  nd_vote {ground_done_o} out 85 {}
-  nd_vote {ground_op_i} in 125 {1}
-  nd_vote {ground_op_i} in 130 {0}
-  nd_vote {ground_op_i} in 140 {2}
-  nd_vote {ground_op_i} in 150 {3}
-  nd_vote {ground_req_i} in 150 {}
-  nd_vote {ground_set_i} in 195 {}
-  nd_vote {hold_o} out 1665 {}
+  nd_vote {fault_sel_i} in 680 {1}
+  nd_vote {fault_sel_i} in 690 {4-5}
+  nd_vote {fault_sel_i} in 705 {3}
+  nd_vote {fault_sel_i} in 720 {0 2}
+  nd_vote {fault_sel_i} in 725 {7}
+  nd_vote {fault_sel_i} in 890 {6}
+  nd_vote {fault_vec_o} out 1465 {15}
+  nd_vote {fault_vec_o} out 1470 {14}
+  nd_vote {fault_vec_o} out 1490 {13}
+  nd_vote {fault_vec_o} out 1495 {12}
+  nd_vote {fault_vec_o} out 1510 {7 11}
+  nd_vote {fault_vec_o} out 1520 {6}
+  nd_vote {fault_vec_o} out 1525 {2 10}
+  nd_vote {fault_vec_o} out 1530 {3 9}
+  nd_vote {fault_vec_o} out 1540 {8}
+  nd_vote {fault_vec_o} out 1555 {0}
+  nd_vote {fault_vec_o} out 1565 {4}
+  nd_vote {fault_vec_o} out 1575 {5}
+  nd_vote {fault_vec_o} out 1585 {1}
+  nd_vote {fix_flags_o} out 220 {27-29 31}
+  nd_vote {fix_flags_o} out 230 {19-21 23}
+  nd_vote {fix_flags_o} out 235 {16 24}
+  nd_vote {fix_flags_o} out 280 {3-5 7 11}
+  nd_vote {fix_flags_o} out 285 {0 8 12-13 15}
+  nd_vote {fix_o} out 1665 {3}
+  nd_vote {fix_o} out 1690 {1}
+  nd_vote {fix_o} out 1695 {2}
+  nd_vote {fix_o} out 1705 {0}
+  nd_vote {fix_value_o} out 130 {15 49 51 55 58 129 133 137 141 144-145 150 152-154 156-157}
+  nd_vote {fix_value_o} out 135 {20 74 79 113-114}
+  nd_vote {fix_value_o} out 140 {0-14 16-19 21 23-39 101 121-128 130-132 134 136 138-140 142-143 146-149 151 155 158-159}
+  nd_vote {fix_value_o} out 145 {40-48 50 52-54 56-57 59 61-73 75-78 80-84 86-100 102-107 109-112 115-120}
+  nd_vote {fix_value_o} out 150 {22}
+  nd_vote {fix_value_o} out 155 {60 85 108 135}
+  nd_vote {gen_i} in 100 {264 266-268 271-274 276-279 281-286 288-291 293-296 301-307 311-314 319-330 333-338 340 342-344 346-360 363-369 371 373-375 377-379 382-391}
+  nd_vote {gen_i} in 105 {0-2 8 10-16 18 22 26 28-32 34-36 38-39 41-47 49 52-54 56 58 61 68 70-73 76 78-80 82-83 87-91 94-96 99-100 102-103 105-106 108 113-114 117 119-120 125-127 132-139 141-142 144-148 150-154 156-157 161-162 166-167 169 171-172 174-176 178-179 182 186-187 189-192 194-198 200-205 208-209 211 215-216 220 223-230 232 234 236 239-240 242-244 248-252 255 257 275 287 297 300 308-310 315-317 331-332 339 341 345 361-362 370 372 376 380-381}
+  nd_vote {gen_i} in 110 {3-4 6-7 17 19-21 27 33 37 40 48 50 55 57 59-60 62-66 75 84-86 92-93 101 104 107 109-111 118 121-124 140 149 155 159-160 164 168 170 173 185 188 193 199 213 217 219 221-222 233 235 237-238 245 247 253-254 256}
+  nd_vote {gen_i} in 115 {265 269-270 280 292 298-299 318}
+  nd_vote {gen_i} in 120 {5 9 23-25 51 67 69 74 77 81 97-98 112 115-116 143 158 163 165 177 180-181 183-184 206-207 210 212 214 218 231 241 246 258-259}
+  nd_vote {gen_i} in 125 {392}
+  nd_vote {gen_i} in 130 {128 260}
+  nd_vote {gen_i} in 135 {129 393}
+  nd_vote {gen_i} in 155 {261}
+  nd_vote {gen_i} in 325 {262}
+  nd_vote {gen_i} in 335 {263 395}
+  nd_vote {gen_i} in 345 {131 394}
+  nd_vote {gen_i} in 360 {130}
+  nd_vote {gen_req_cause_i} in 160 {}
+  nd_vote {gen_req_i} in 360 {}
+  nd_vote {gen_retry_o} out 1570 {}
+  nd_vote {gen_start_i} in 465 {}
+  nd_vote {gen_vec_o} out 70 {1 4}
+  nd_vote {gen_vec_o} out 75 {5}
+  nd_vote {gen_vec_o} out 80 {0 2-3}
+  nd_vote {ground_commit_o} out 705 {}
+  nd_vote {ground_done_o} out 90 {}
+  nd_vote {ground_op_i} in 120 {4}
+  nd_vote {ground_op_i} in 125 {2-3}
+  nd_vote {ground_op_i} in 140 {1}
+  nd_vote {ground_op_i} in 155 {0}
+  nd_vote {ground_req_i} in 145 {}
+  nd_vote {ground_set_i} in 245 {}
+  nd_vote {hold_o} out 1740 {}
   nd_vote {io.fault_event} out 625 {}
-  nd_vote {io.flags_next} in 385 {23}
-  nd_vote {io.flags_next} in 405 {7 15}
-  nd_vote {io.flags_next} in 1810 {16}
-  nd_vote {io.flags_next} in 1825 {24}
-  nd_vote {io.flags_next} in 1840 {0}
-  nd_vote {io.flags_next} in 1865 {8}
-  nd_vote {io.flags_next} in 2285 {5}
-  nd_vote {io.flags_next} in 2320 {3}
-  nd_vote {io.flags_next} in 2460 {4}
-  nd_vote {io.flags_next} in 2525 {21}
-  nd_vote {io.flags_next} in 2570 {13 19}
-  nd_vote {io.flags_next} in 2610 {11}
-  nd_vote {io.flags_next} in 2680 {20}
-  nd_vote {io.flags_next} in 2690 {12}
-  nd_vote {io.freeze} out 1190 {}
+  nd_vote {io.flags_next} in 315 {15}
+  nd_vote {io.flags_next} in 320 {23}
+  nd_vote {io.flags_next} in 485 {7}
+  nd_vote {io.flags_next} in 1740 {16}
+  nd_vote {io.flags_next} in 2025 {24}
+  nd_vote {io.flags_next} in 2030 {8}
+  nd_vote {io.flags_next} in 2035 {0}
+  nd_vote {io.flags_next} in 2110 {5}
+  nd_vote {io.flags_next} in 2115 {21}
+  nd_vote {io.flags_next} in 2145 {3}
+  nd_vote {io.flags_next} in 2160 {19}
+  nd_vote {io.flags_next} in 2260 {4}
+  nd_vote {io.flags_next} in 2265 {20}
+  nd_vote {io.flags_next} in 2470 {13}
+  nd_vote {io.flags_next} in 2480 {12}
+  nd_vote {io.flags_next} in 2520 {11}
+  nd_vote {io.freeze} out 1185 {}
   nd_vote {io.hold_a} in 105 {32-63 96-127}
   nd_vote {io.hold_a} in 110 {0-31 64-95}
-  nd_vote {io.hold_acc} in 100 {74-79}
-  nd_vote {io.hold_acc} in 105 {32-37 39 72-73 118 152-153}
-  nd_vote {io.hold_acc} in 110 {38 112-117 119 154-159}
-  nd_vote {io.hold_b} in 100 {32-59}
-  nd_vote {io.hold_b} in 105 {60-63 86 90 96-127}
-  nd_vote {io.hold_b} in 110 {0-31 64-85 87-89 91-95}
-  nd_vote {io.hold_c} in 105 {40 44 50 55}
-  nd_vote {io.hold_c} in 110 {32-39 41-43 45-49 51-54 56-63 96-103 105-107 109-113 115-118 120-127}
-  nd_vote {io.hold_c} in 115 {0-11 13-31 76 104 108 114 119}
-  nd_vote {io.hold_c} in 120 {68-69 80 83-84 94}
-  nd_vote {io.hold_c} in 125 {12 64-67 70-75 77-79 81-82 85-93 95}
-  nd_vote {io.issue_a} out 1700 {29}
-  nd_vote {io.issue_a} out 1715 {30}
-  nd_vote {io.issue_a} out 1750 {14}
-  nd_vote {io.issue_a} out 1770 {13}
-  nd_vote {io.issue_a} out 1780 {12 25 27}
-  nd_vote {io.issue_a} out 1790 {28}
-  nd_vote {io.issue_a} out 1795 {31}
-  nd_vote {io.issue_a} out 1800 {26}
-  nd_vote {io.issue_a} out 1820 {8}
-  nd_vote {io.issue_a} out 1825 {6}
-  nd_vote {io.issue_a} out 1840 {10 24}
-  nd_vote {io.issue_a} out 1860 {9}
-  nd_vote {io.issue_a} out 1865 {17}
-  nd_vote {io.issue_a} out 1880 {7 11 15}
-  nd_vote {io.issue_a} out 1885 {18 23}
-  nd_vote {io.issue_a} out 1890 {19}
-  nd_vote {io.issue_a} out 1895 {20}
-  nd_vote {io.issue_a} out 1900 {4}
-  nd_vote {io.issue_a} out 1910 {2}
-  nd_vote {io.issue_a} out 1915 {21}
-  nd_vote {io.issue_a} out 1925 {0}
-  nd_vote {io.issue_a} out 1930 {16}
-  nd_vote {io.issue_a} out 1940 {3 5}
-  nd_vote {io.issue_a} out 1955 {22}
-  nd_vote {io.issue_a} out 1970 {1}
-  nd_vote {io.issue_acc} out 125 {3 5-9 14 17-18 22-24 27-28 31-32}
-  nd_vote {io.issue_acc} out 130 {0-2 4 10-11 13 15-16 19-21 25 33-39}
-  nd_vote {io.issue_acc} out 135 {12 26 29-30}
-  nd_vote {io.issue_b} out 1665 {29}
-  nd_vote {io.issue_b} out 1670 {28}
-  nd_vote {io.issue_b} out 1675 {31}
-  nd_vote {io.issue_b} out 1690 {14}
-  nd_vote {io.issue_b} out 1700 {12}
-  nd_vote {io.issue_b} out 1705 {13 30}
-  nd_vote {io.issue_b} out 1730 {27}
-  nd_vote {io.issue_b} out 1745 {24}
-  nd_vote {io.issue_b} out 1755 {8}
-  nd_vote {io.issue_b} out 1760 {26}
-  nd_vote {io.issue_b} out 1765 {25}
-  nd_vote {io.issue_b} out 1770 {15}
-  nd_vote {io.issue_b} out 1775 {7}
-  nd_vote {io.issue_b} out 1790 {6}
-  nd_vote {io.issue_b} out 1795 {10}
-  nd_vote {io.issue_b} out 1800 {9 11 23}
-  nd_vote {io.issue_b} out 1805 {22}
-  nd_vote {io.issue_b} out 1845 {4}
-  nd_vote {io.issue_b} out 1855 {0}
-  nd_vote {io.issue_b} out 1875 {5}
-  nd_vote {io.issue_b} out 1880 {20}
-  nd_vote {io.issue_b} out 1890 {16}
-  nd_vote {io.issue_b} out 1895 {2 21}
-  nd_vote {io.issue_b} out 1900 {3}
-  nd_vote {io.issue_b} out 1910 {17-18}
-  nd_vote {io.issue_b} out 1920 {19}
-  nd_vote {io.issue_b} out 1925 {1}
-  nd_vote {io.issue_c} out 715 {31}
-  nd_vote {io.issue_c} out 725 {0}
-  nd_vote {io.issue_c} out 735 {22}
-  nd_vote {io.issue_c} out 750 {21}
-  nd_vote {io.issue_c} out 755 {1}
-  nd_vote {io.issue_c} out 760 {2-3}
-  nd_vote {io.issue_c} out 765 {4-8}
-  nd_vote {io.issue_c} out 770 {9}
-  nd_vote {io.issue_c} out 775 {10 16}
-  nd_vote {io.issue_c} out 780 {11-12 14-15}
-  nd_vote {io.issue_c} out 785 {13}
-  nd_vote {io.issue_c} out 825 {17}
-  nd_vote {io.issue_c} out 830 {19}
-  nd_vote {io.issue_c} out 835 {18 20}
-  nd_vote {io.issue_c} out 1075 {23}
-  nd_vote {io.issue_c} out 1080 {24 27}
-  nd_vote {io.issue_c} out 1085 {25-26}
-  nd_vote {io.issue_c} out 1095 {28-29}
-  nd_vote {io.issue_c} out 1100 {30}
-  nd_vote {io.issue_op} out 130 {54-59}
-  nd_vote {io.issue_op} out 150 {26-27}
-  nd_vote {io.issue_op} out 370 {25}
-  nd_vote {io.issue_op} out 1685 {24}
-  nd_vote {io.issue_op} out 1710 {23}
-  nd_vote {io.issue_op} out 2330 {74}
-  nd_vote {io.issue_op} out 2340 {76}
-  nd_vote {io.issue_op} out 2355 {75}
-  nd_vote {io.issue_op} out 2425 {77}
-  nd_vote {io.issue_op} out 2435 {78}
-  nd_vote {io.issue_op} out 2445 {79}
-  nd_vote {io.issue_slots} out 2385 {2}
-  nd_vote {io.issue_slots} out 2450 {3}
-  nd_vote {io.issue_slots} out 2565 {0}
-  nd_vote {io.issue_slots} out 2580 {1}
-  nd_vote {io.replay} out 1170 {}
-  nd_vote {io.replay_empty} in 245 {}
-  nd_vote {io.res_next} in 1665 {119}
-  nd_vote {io.res_next} in 1710 {39}
-  nd_vote {io.res_next} in 1715 {159}
-  nd_vote {io.res_next} in 1730 {79}
-  nd_vote {io.res_next} in 1945 {111-118}
-  nd_vote {io.res_next} in 1975 {32-38}
-  nd_vote {io.res_next} in 1980 {152-158}
-  nd_vote {io.res_next} in 1985 {120-151}
-  nd_vote {io.res_next} in 1990 {71}
-  nd_vote {io.res_next} in 2005 {72-78}
-  nd_vote {io.res_next} in 2040 {31}
-  nd_vote {io.res_next} in 2400 {26-27 29}
-  nd_vote {io.res_next} in 2405 {24-25 28 30}
-  nd_vote {io.res_next} in 2460 {7 23}
-  nd_vote {io.res_next} in 2475 {11 14 16-17}
-  nd_vote {io.res_next} in 2480 {3 5-6}
-  nd_vote {io.res_next} in 2485 {0 2 4 13}
-  nd_vote {io.res_next} in 2495 {8-9 12 18-22}
-  nd_vote {io.res_next} in 2515 {1 10 15}
-  nd_vote {io.res_next} in 2660 {64-65 67 69-70}
-  nd_vote {io.res_next} in 2665 {63 66}
-  nd_vote {io.res_next} in 2670 {68}
-  nd_vote {io.res_next} in 2675 {105-107 110}
-  nd_vote {io.res_next} in 2680 {83 104 108-109}
-  nd_vote {io.res_next} in 2685 {80}
-  nd_vote {io.res_next} in 2690 {99 102}
-  nd_vote {io.res_next} in 2695 {81}
-  nd_vote {io.res_next} in 2700 {85}
-  nd_vote {io.res_next} in 2725 {89 94 98 100}
-  nd_vote {io.res_next} in 2730 {97}
-  nd_vote {io.res_next} in 2735 {91}
-  nd_vote {io.res_next} in 2740 {92}
-  nd_vote {io.res_next} in 2745 {82 84 86-87 103}
-  nd_vote {io.res_next} in 2750 {47}
-  nd_vote {io.res_next} in 2755 {40}
-  nd_vote {io.res_next} in 2760 {41-42 44-46}
-  nd_vote {io.res_next} in 2765 {43 49 53 60 93 96 101}
-  nd_vote {io.res_next} in 2775 {48 62 88 90 95}
-  nd_vote {io.res_next} in 2780 {50-52 54-59 61}
-  nd_vote {io.rewind} out 210 {}
+  nd_vote {io.hold_acc} in 105 {72-79 112-119 152-159}
+  nd_vote {io.hold_acc} in 110 {32-39}
+  nd_vote {io.hold_b} in 105 {32-63 96-127}
+  nd_vote {io.hold_b} in 110 {0-31 64-95}
+  nd_vote {io.hold_c} in 110 {32-63 96-127}
+  nd_vote {io.hold_c} in 115 {64 67 72 77 82 87 92}
+  nd_vote {io.hold_c} in 120 {0 5 11 65-66 68-71 73-76 78-81 83-86 88-91 93-95}
+  nd_vote {io.hold_c} in 125 {1-4 6-10 12-31}
+  nd_vote {io.issue_a} out 1630 {14}
+  nd_vote {io.issue_a} out 1685 {26}
+  nd_vote {io.issue_a} out 1700 {13}
+  nd_vote {io.issue_a} out 1715 {24}
+  nd_vote {io.issue_a} out 1725 {10}
+  nd_vote {io.issue_a} out 1730 {6 9 27 29}
+  nd_vote {io.issue_a} out 1740 {12}
+  nd_vote {io.issue_a} out 1745 {11}
+  nd_vote {io.issue_a} out 1770 {7-8 25}
+  nd_vote {io.issue_a} out 1775 {4}
+  nd_vote {io.issue_a} out 1780 {31}
+  nd_vote {io.issue_a} out 1785 {15}
+  nd_vote {io.issue_a} out 1790 {22-23}
+  nd_vote {io.issue_a} out 1800 {20}
+  nd_vote {io.issue_a} out 1820 {5 30}
+  nd_vote {io.issue_a} out 1825 {2 28}
+  nd_vote {io.issue_a} out 1840 {3}
+  nd_vote {io.issue_a} out 1845 {16 19}
+  nd_vote {io.issue_a} out 1855 {1 21}
+  nd_vote {io.issue_a} out 1865 {0 17}
+  nd_vote {io.issue_a} out 1910 {18}
+  nd_vote {io.issue_acc} out 135 {16}
+  nd_vote {io.issue_acc} out 140 {0-15 17-39}
+  nd_vote {io.issue_b} out 1645 {13}
+  nd_vote {io.issue_b} out 1660 {29}
+  nd_vote {io.issue_b} out 1665 {12}
+  nd_vote {io.issue_b} out 1670 {14}
+  nd_vote {io.issue_b} out 1700 {10}
+  nd_vote {io.issue_b} out 1705 {11 15 28}
+  nd_vote {io.issue_b} out 1710 {30}
+  nd_vote {io.issue_b} out 1730 {8}
+  nd_vote {io.issue_b} out 1740 {7}
+  nd_vote {io.issue_b} out 1750 {9 26}
+  nd_vote {io.issue_b} out 1755 {31}
+  nd_vote {io.issue_b} out 1760 {24}
+  nd_vote {io.issue_b} out 1765 {4-5}
+  nd_vote {io.issue_b} out 1775 {27}
+  nd_vote {io.issue_b} out 1780 {6}
+  nd_vote {io.issue_b} out 1800 {22-23}
+  nd_vote {io.issue_b} out 1810 {20}
+  nd_vote {io.issue_b} out 1815 {21}
+  nd_vote {io.issue_b} out 1825 {25}
+  nd_vote {io.issue_b} out 1830 {0}
+  nd_vote {io.issue_b} out 1865 {3 16}
+  nd_vote {io.issue_b} out 1885 {19}
+  nd_vote {io.issue_b} out 1890 {2 18}
+  nd_vote {io.issue_b} out 1910 {1}
+  nd_vote {io.issue_b} out 1945 {17}
+  nd_vote {io.issue_c} out 725 {13}
+  nd_vote {io.issue_c} out 735 {31}
+  nd_vote {io.issue_c} out 755 {7 16}
+  nd_vote {io.issue_c} out 765 {8-9 11-12 14-15 17}
+  nd_vote {io.issue_c} out 775 {0-2}
+  nd_vote {io.issue_c} out 795 {22}
+  nd_vote {io.issue_c} out 820 {3}
+  nd_vote {io.issue_c} out 825 {4 6 10}
+  nd_vote {io.issue_c} out 830 {5 18}
+  nd_vote {io.issue_c} out 835 {19-21}
+  nd_vote {io.issue_c} out 1055 {23}
+  nd_vote {io.issue_c} out 1075 {28}
+  nd_vote {io.issue_c} out 1080 {30}
+  nd_vote {io.issue_c} out 1085 {29}
+  nd_vote {io.issue_c} out 1115 {25-26}
+  nd_vote {io.issue_c} out 1120 {24}
+  nd_vote {io.issue_c} out 1125 {27}
+  nd_vote {io.issue_op} out 115 {54-59}
+  nd_vote {io.issue_op} out 130 {27}
+  nd_vote {io.issue_op} out 145 {26}
+  nd_vote {io.issue_op} out 360 {25}
+  nd_vote {io.issue_op} out 1695 {24}
+  nd_vote {io.issue_op} out 1775 {23}
+  nd_vote {io.issue_op} out 2455 {74}
+  nd_vote {io.issue_op} out 2465 {76-77}
+  nd_vote {io.issue_op} out 2480 {75}
+  nd_vote {io.issue_op} out 2565 {79}
+  nd_vote {io.issue_op} out 2570 {78}
+  nd_vote {io.issue_slots} out 2380 {2}
+  nd_vote {io.issue_slots} out 2540 {0}
+  nd_vote {io.issue_slots} out 2555 {1}
+  nd_vote {io.issue_slots} out 2735 {3}
+  nd_vote {io.replay} out 1140 {}
+  nd_vote {io.replay_empty} in 260 {}
+  nd_vote {io.res_next} in 1605 {119}
+  nd_vote {io.res_next} in 1875 {112}
+  nd_vote {io.res_next} in 1880 {113-118}
+  nd_vote {io.res_next} in 1915 {111}
+  nd_vote {io.res_next} in 1920 {79}
+  nd_vote {io.res_next} in 1930 {39 159}
+  nd_vote {io.res_next} in 2170 {120 122-123 127-128 130 132-134 138 141 143-146 149 152 154-158}
+  nd_vote {io.res_next} in 2175 {150-151 153}
+  nd_vote {io.res_next} in 2180 {121 124-126 129 131 135-137 139-140 142 147-148}
+  nd_vote {io.res_next} in 2215 {104-106 108-110}
+  nd_vote {io.res_next} in 2220 {27 107}
+  nd_vote {io.res_next} in 2235 {31 85}
+  nd_vote {io.res_next} in 2240 {81}
+  nd_vote {io.res_next} in 2250 {84 86 92 96 103}
+  nd_vote {io.res_next} in 2255 {72-78}
+  nd_vote {io.res_next} in 2260 {94 101}
+  nd_vote {io.res_next} in 2265 {32-38}
+  nd_vote {io.res_next} in 2275 {23 71 91 100}
+  nd_vote {io.res_next} in 2285 {4 89-90 95 97 102}
+  nd_vote {io.res_next} in 2290 {2-3 5-6}
+  nd_vote {io.res_next} in 2295 {17-18 21-22}
+  nd_vote {io.res_next} in 2305 {19 83 98-99}
+  nd_vote {io.res_next} in 2310 {1 7 82 87}
+  nd_vote {io.res_next} in 2315 {0}
+  nd_vote {io.res_next} in 2320 {8-15 88}
+  nd_vote {io.res_next} in 2325 {16}
+  nd_vote {io.res_next} in 2330 {93}
+  nd_vote {io.res_next} in 2340 {80}
+  nd_vote {io.res_next} in 2360 {20}
+  nd_vote {io.res_next} in 2365 {24 26 28-30}
+  nd_vote {io.res_next} in 2370 {25}
+  nd_vote {io.res_next} in 2515 {67}
+  nd_vote {io.res_next} in 2575 {63}
+  nd_vote {io.res_next} in 2615 {64-66 68-70}
+  nd_vote {io.res_next} in 2630 {42}
+  nd_vote {io.res_next} in 2635 {46}
+  nd_vote {io.res_next} in 2640 {56 58}
+  nd_vote {io.res_next} in 2645 {41 43 45}
+  nd_vote {io.res_next} in 2650 {40 44 48-55 57 61}
+  nd_vote {io.res_next} in 2655 {47 59}
+  nd_vote {io.res_next} in 2680 {60 62}
+  nd_vote {io.rewind} out 200 {}
+  nd_vote {io.rewind_k} out 945 {}
   nd_vote {io.trap_req} in 365 {}
-  nd_vote {io.trap_req_cause} in 205 {}
-  nd_vote {marked_slot_i} in 255 {6-7}
-  nd_vote {marked_slot_i} in 260 {5}
-  nd_vote {marked_slot_i} in 280 {2}
-  nd_vote {marked_slot_i} in 285 {4}
-  nd_vote {marked_slot_i} in 310 {3}
-  nd_vote {marked_slot_i} in 320 {0-1}
-  nd_vote {mcause_o} out 225 {0}
-  nd_vote {mcause_o} out 240 {1}
-  nd_vote {mcause_o} out 260 {3}
-  nd_vote {mcause_o} out 280 {2}
-  nd_vote {mcheck_o} out 1635 {}
-  nd_vote {mismatch_i} in 1120 {2}
-  nd_vote {mismatch_i} in 1125 {3}
-  nd_vote {mismatch_i} in 1150 {0}
-  nd_vote {mismatch_i} in 1180 {1}
-  nd_vote {next_pc_i} in 110 {0}
-  nd_vote {next_pc_i} in 125 {1-31}
-  nd_vote {pc_i} in 215 {2 4 6 8 10 12}
-  nd_vote {pc_i} in 220 {3 5 7 9 11 13 15-16 27 31}
-  nd_vote {pc_i} in 225 {0 14 17-24 26 29-30}
-  nd_vote {pc_i} in 230 {1 25 28}
-  nd_vote {ref_flags_i} in 735 {31}
-  nd_vote {ref_flags_i} in 755 {27-29}
-  nd_vote {ref_flags_i} in 760 {20 23}
-  nd_vote {ref_flags_i} in 770 {0 21}
-  nd_vote {ref_flags_i} in 790 {16}
-  nd_vote {ref_flags_i} in 795 {19}
-  nd_vote {ref_flags_i} in 800 {13}
-  nd_vote {ref_flags_i} in 805 {5}
-  nd_vote {ref_flags_i} in 825 {4}
-  nd_vote {ref_flags_i} in 835 {24}
-  nd_vote {ref_flags_i} in 840 {3}
-  nd_vote {ref_flags_i} in 865 {8}
-  nd_vote {ref_flags_i} in 880 {7}
-  nd_vote {ref_flags_i} in 890 {11-12}
-  nd_vote {ref_flags_i} in 900 {15}
-  nd_vote {ref_value_i} in 735 {80 82 91-92 94-95 97 99 102-103 105 110 113}
-  nd_vote {ref_value_i} in 740 {81 86-89 96 98 100-101 104 106-108 111-112 114-119}
-  nd_vote {ref_value_i} in 745 {12 109}
-  nd_vote {ref_value_i} in 750 {93}
-  nd_vote {ref_value_i} in 755 {11}
-  nd_vote {ref_value_i} in 760 {85 151}
-  nd_vote {ref_value_i} in 765 {15 83 152}
-  nd_vote {ref_value_i} in 770 {5 90}
-  nd_vote {ref_value_i} in 785 {6 21 23 25}
-  nd_vote {ref_value_i} in 790 {49 58 70 75 84}
-  nd_vote {ref_value_i} in 795 {59}
-  nd_vote {ref_value_i} in 800 {22 24 57 66-68 74 77 137}
-  nd_vote {ref_value_i} in 805 {13 16 28 46 48 60 71-73 76 78-79}
-  nd_vote {ref_value_i} in 810 {41}
-  nd_vote {ref_value_i} in 815 {14}
-  nd_vote {ref_value_i} in 835 {125 132 154}
-  nd_vote {ref_value_i} in 845 {0 120-121 123-124 129-130 134-136 140 150 157}
-  nd_vote {ref_value_i} in 850 {122 126-128 131 133 138 143-145 153 158-159}
-  nd_vote {ref_value_i} in 860 {139 141-142 146-149 155-156}
-  nd_vote {ref_value_i} in 870 {18-19 26 29 32 34 38 42}
-  nd_vote {ref_value_i} in 875 {4 7 10 20 35 39}
-  nd_vote {ref_value_i} in 880 {2 8 17 27 30 33 43}
-  nd_vote {ref_value_i} in 885 {1 9 51 62}
-  nd_vote {ref_value_i} in 890 {3 55 63-65}
-  nd_vote {ref_value_i} in 895 {31 36-37}
-  nd_vote {ref_value_i} in 900 {69}
-  nd_vote {ref_value_i} in 905 {44 52 56}
-  nd_vote {ref_value_i} in 910 {40 45 47 50 53-54 61}
-  nd_vote {single_marked_i} in 950 {2}
-  nd_vote {single_marked_i} in 965 {3}
-  nd_vote {single_marked_i} in 985 {0}
-  nd_vote {single_marked_i} in 1105 {1}
-  nd_vote {start_i} in 1620 {}
-  nd_vote {stopped_i} in 200 {}
-  nd_vote {trap_i} in 1630 {}
-  nd_vote {wdata_i} in 850 {3}
-  nd_vote {wdata_i} in 865 {14}
-  nd_vote {wdata_i} in 880 {2 11 15 18}
-  nd_vote {wdata_i} in 885 {4 17 19 23}
-  nd_vote {wdata_i} in 890 {0-1}
-  nd_vote {wdata_i} in 895 {7 12-13 16}
-  nd_vote {wdata_i} in 900 {8-10}
-  nd_vote {wdata_i} in 915 {5-6 20 22}
-  nd_vote {wdata_i} in 925 {21}
-  nd_vote {write_i} in 1795 {}
-  nd_dbg_state {acc_double_i} in 1965 {}
-  nd_dbg_state {acc_rd_o} out 1715 {}
-  nd_dbg_state {acc_rdata_i} in 2085 {29}
-  nd_dbg_state {acc_rdata_i} in 2090 {14}
-  nd_dbg_state {acc_rdata_i} in 2100 {20 35-36}
-  nd_dbg_state {acc_rdata_i} in 2105 {21 33}
-  nd_dbg_state {acc_rdata_i} in 2110 {5-6 18}
-  nd_dbg_state {acc_rdata_i} in 2115 {11 15-17 31}
-  nd_dbg_state {acc_rdata_i} in 2120 {1-3 32}
-  nd_dbg_state {acc_rdata_i} in 2125 {26}
-  nd_dbg_state {acc_rdata_i} in 2135 {0 9 13}
-  nd_dbg_state {acc_rdata_i} in 2140 {12}
-  nd_dbg_state {acc_rdata_i} in 2145 {8 22 37-38}
-  nd_dbg_state {acc_rdata_i} in 2150 {4 7 19 34}
-  nd_dbg_state {acc_rdata_i} in 2155 {30}
-  nd_dbg_state {acc_rdata_i} in 2160 {28}
-  nd_dbg_state {acc_rdata_i} in 2165 {10}
-  nd_dbg_state {acc_rdata_i} in 2175 {24}
-  nd_dbg_state {acc_rdata_i} in 2180 {23 39}
-  nd_dbg_state {acc_rdata_i} in 2185 {27}
-  nd_dbg_state {acc_rdata_i} in 2190 {25}
-  nd_dbg_state {acc_waddr_o} out 1040 {2}
-  nd_dbg_state {acc_waddr_o} out 1085 {0}
-  nd_dbg_state {acc_waddr_o} out 1090 {1}
-  nd_dbg_state {acc_wdata_o} out 1085 {26}
-  nd_dbg_state {acc_wdata_o} out 1090 {18}
-  nd_dbg_state {acc_wdata_o} out 1110 {27}
-  nd_dbg_state {acc_wdata_o} out 1120 {2}
-  nd_dbg_state {acc_wdata_o} out 1145 {19}
-  nd_dbg_state {acc_wdata_o} out 1165 {14}
-  nd_dbg_state {acc_wdata_o} out 1175 {3}
-  nd_dbg_state {acc_wdata_o} out 1190 {15}
-  nd_dbg_state {acc_wdata_o} out 1205 {16}
-  nd_dbg_state {acc_wdata_o} out 1215 {32}
-  nd_dbg_state {acc_wdata_o} out 1220 {9}
-  nd_dbg_state {acc_wdata_o} out 1230 {12}
-  nd_dbg_state {acc_wdata_o} out 1245 {28 37}
-  nd_dbg_state {acc_wdata_o} out 1250 {36}
+  nd_vote {io.trap_req_cause} in 210 {}
+  nd_vote {leave_i} in 1825 {}
+  nd_vote {marked_slot_i} in 255 {5}
+  nd_vote {marked_slot_i} in 320 {4}
+  nd_vote {marked_slot_i} in 340 {2}
+  nd_vote {marked_slot_i} in 365 {7}
+  nd_vote {marked_slot_i} in 370 {6}
+  nd_vote {marked_slot_i} in 415 {0}
+  nd_vote {marked_slot_i} in 420 {1 3}
+  nd_vote {mcause_o} out 245 {2}
+  nd_vote {mcause_o} out 270 {1}
+  nd_vote {mcause_o} out 275 {0}
+  nd_vote {mcause_o} out 295 {3}
+  nd_vote {mcheck_o} out 1600 {}
+  nd_vote {mismatch_i} in 1195 {2}
+  nd_vote {mismatch_i} in 1205 {0}
+  nd_vote {mismatch_i} in 1265 {3}
+  nd_vote {mismatch_i} in 1285 {1}
+  nd_vote {next_pc_i} in 115 {0}
+  nd_vote {next_pc_i} in 130 {1-2 4-18 22 24-31}
+  nd_vote {next_pc_i} in 135 {3 19-21 23}
+  nd_vote {pc_i} in 160 {20 24}
+  nd_vote {pc_i} in 175 {2 6}
+  nd_vote {pc_i} in 180 {1}
+  nd_vote {pc_i} in 225 {4 8 12}
+  nd_vote {pc_i} in 230 {3 9-10 26-28}
+  nd_vote {pc_i} in 235 {0 5 15 29-30}
+  nd_vote {pc_i} in 240 {7 13-14}
+  nd_vote {pc_i} in 245 {11 16-17 19 21-22 25 31}
+  nd_vote {pc_i} in 250 {18 23}
+  nd_vote {ref_flags_i} in 790 {20-21}
+  nd_vote {ref_flags_i} in 820 {16}
+  nd_vote {ref_flags_i} in 825 {23}
+  nd_vote {ref_flags_i} in 870 {7}
+  nd_vote {ref_flags_i} in 875 {0 3-5}
+  nd_vote {ref_flags_i} in 905 {19}
+  nd_vote {ref_flags_i} in 910 {31}
+  nd_vote {ref_flags_i} in 915 {27}
+  nd_vote {ref_flags_i} in 920 {11-13}
+  nd_vote {ref_flags_i} in 925 {8 28}
+  nd_vote {ref_flags_i} in 930 {24}
+  nd_vote {ref_flags_i} in 960 {15 29}
+  nd_vote {ref_value_i} in 765 {108}
+  nd_vote {ref_value_i} in 770 {102}
+  nd_vote {ref_value_i} in 780 {85}
+  nd_vote {ref_value_i} in 795 {82 84 91 96 103 107 116 118}
+  nd_vote {ref_value_i} in 800 {83 117}
+  nd_vote {ref_value_i} in 805 {99}
+  nd_vote {ref_value_i} in 815 {104 119}
+  nd_vote {ref_value_i} in 820 {98 106}
+  nd_vote {ref_value_i} in 825 {34 94 114}
+  nd_vote {ref_value_i} in 830 {8-9 32 35 37 90 95 97 105 109 115}
+  nd_vote {ref_value_i} in 835 {101}
+  nd_vote {ref_value_i} in 840 {17 93 100}
+  nd_vote {ref_value_i} in 850 {45}
+  nd_vote {ref_value_i} in 855 {67 74 76-77}
+  nd_vote {ref_value_i} in 860 {50 58-59 66 75}
+  nd_vote {ref_value_i} in 865 {15 21 23 30 33 52-53 61 68-69}
+  nd_vote {ref_value_i} in 870 {10 14 20 25}
+  nd_vote {ref_value_i} in 875 {0-1 3 13 18-19 26 39 87 111 113}
+  nd_vote {ref_value_i} in 880 {11 22 27 29 80 110}
+  nd_vote {ref_value_i} in 885 {16 24 38 81 86 88 92 129 145 155 158}
+  nd_vote {ref_value_i} in 890 {5-6 12 28 31 36 89 112 134 154}
+  nd_vote {ref_value_i} in 895 {2 4 51 130-131 138 141}
+  nd_vote {ref_value_i} in 900 {7 132 140}
+  nd_vote {ref_value_i} in 905 {122 133 136 148}
+  nd_vote {ref_value_i} in 910 {143}
+  nd_vote {ref_value_i} in 915 {49 57 159}
+  nd_vote {ref_value_i} in 920 {41 48 125 135 156}
+  nd_vote {ref_value_i} in 925 {47 64 121 127 153}
+  nd_vote {ref_value_i} in 930 {55 123 126 128 139 144 146 149 151}
+  nd_vote {ref_value_i} in 935 {46 137 147 150}
+  nd_vote {ref_value_i} in 940 {40 65 78 124}
+  nd_vote {ref_value_i} in 945 {42-44 56 63 70-71 73 79 120 142 152 157}
+  nd_vote {ref_value_i} in 950 {60}
+  nd_vote {ref_value_i} in 955 {62 72}
+  nd_vote {ref_value_i} in 960 {54}
+  nd_vote {single_marked_i} in 990 {2}
+  nd_vote {single_marked_i} in 1085 {0}
+  nd_vote {single_marked_i} in 1125 {3}
+  nd_vote {single_marked_i} in 1190 {1}
+  nd_vote {start_i} in 1640 {}
+  nd_vote {stopped_i} in 160 {}
+  nd_vote {third_access_o} out 2350 {0}
+  nd_vote {third_access_o} out 2355 {1}
+  nd_vote {third_chk_o} out 2245 {}
+  nd_vote {third_req_o} out 2210 {}
+  nd_vote {third_slot_o} out 2250 {1}
+  nd_vote {third_slot_o} out 2255 {0}
+  nd_vote {third_value_i} in 110 {}
+  nd_vote {trap_i} in 1645 {}
+  nd_vote {valid_i} in 240 {}
+  nd_vote {wdata_i} in 870 {3}
+  nd_vote {wdata_i} in 875 {23}
+  nd_vote {wdata_i} in 885 {11}
+  nd_vote {wdata_i} in 890 {2 15 22}
+  nd_vote {wdata_i} in 895 {4 16-18}
+  nd_vote {wdata_i} in 900 {0-1 19}
+  nd_vote {wdata_i} in 905 {8 12-13}
+  nd_vote {wdata_i} in 910 {7 20-21}
+  nd_vote {wdata_i} in 920 {5 10 14}
+  nd_vote {wdata_i} in 925 {6 9}
+  nd_vote {write_i} in 1755 {}
+  nd_dbg_state {acc_double_i} in 2070 {}
+  nd_dbg_state {acc_rd_o} out 1830 {}
+  nd_dbg_state {acc_rdata_i} in 2210 {11-12}
+  nd_dbg_state {acc_rdata_i} in 2215 {14 29}
+  nd_dbg_state {acc_rdata_i} in 2225 {27}
+  nd_dbg_state {acc_rdata_i} in 2240 {0-1 3 15 17 25 32}
+  nd_dbg_state {acc_rdata_i} in 2245 {2 10 13 16 26}
+  nd_dbg_state {acc_rdata_i} in 2265 {30}
+  nd_dbg_state {acc_rdata_i} in 2270 {4 31}
+  nd_dbg_state {acc_rdata_i} in 2275 {5-6 19-21 34 36}
+  nd_dbg_state {acc_rdata_i} in 2280 {8 23 28}
+  nd_dbg_state {acc_rdata_i} in 2285 {9 24 39}
+  nd_dbg_state {acc_rdata_i} in 2290 {7 22}
+  nd_dbg_state {acc_rdata_i} in 2295 {35}
+  nd_dbg_state {acc_rdata_i} in 2300 {37-38}
+  nd_dbg_state {acc_rdata_i} in 2315 {33}
+  nd_dbg_state {acc_rdata_i} in 2335 {18}
+  nd_dbg_state {acc_waddr_o} out 860 {2}
+  nd_dbg_state {acc_waddr_o} out 890 {1}
+  nd_dbg_state {acc_waddr_o} out 895 {0}
+  nd_dbg_state {acc_wdata_o} out 850 {7}
+  nd_dbg_state {acc_wdata_o} out 860 {33}
+  nd_dbg_state {acc_wdata_o} out 870 {27}
+  nd_dbg_state {acc_wdata_o} out 890 {5}
+  nd_dbg_state {acc_wdata_o} out 900 {29 35}
+  nd_dbg_state {acc_wdata_o} out 935 {9}
+  nd_dbg_state {acc_wdata_o} out 945 {37}
+  nd_dbg_state {acc_wdata_o} out 950 {2}
+  nd_dbg_state {acc_wdata_o} out 965 {39}
+  nd_dbg_state {acc_wdata_o} out 990 {31}
+  nd_dbg_state {acc_wdata_o} out 1095 {26 28}
+  nd_dbg_state {acc_wdata_o} out 1110 {30}
+  nd_dbg_state {acc_wdata_o} out 1115 {22}
+  nd_dbg_state {acc_wdata_o} out 1140 {32}
+  nd_dbg_state {acc_wdata_o} out 1145 {24}
+  nd_dbg_state {acc_wdata_o} out 1165 {12}
+  nd_dbg_state {acc_wdata_o} out 1180 {38}
+  nd_dbg_state {acc_wdata_o} out 1185 {11}
+  nd_dbg_state {acc_wdata_o} out 1220 {8 23}
+  nd_dbg_state {acc_wdata_o} out 1235 {0 4 6}
+  nd_dbg_state {acc_wdata_o} out 1240 {34 36}
   nd_dbg_state {acc_wdata_o} out 1255 {13}
-  nd_dbg_state {acc_wdata_o} out 1260 {35}
-  nd_dbg_state {acc_wdata_o} out 1265 {17 29 39}
-  nd_dbg_state {acc_wdata_o} out 1270 {38}
-  nd_dbg_state {acc_wdata_o} out 1275 {8 20}
-  nd_dbg_state {acc_wdata_o} out 1290 {33}
-  nd_dbg_state {acc_wdata_o} out 1305 {7 31}
-  nd_dbg_state {acc_wdata_o} out 1310 {4-5}
-  nd_dbg_state {acc_wdata_o} out 1315 {21}
-  nd_dbg_state {acc_wdata_o} out 1320 {34}
-  nd_dbg_state {acc_wdata_o} out 1325 {30}
-  nd_dbg_state {acc_wdata_o} out 1355 {6}
-  nd_dbg_state {acc_wdata_o} out 1375 {1 11}
-  nd_dbg_state {acc_wdata_o} out 1400 {0}
-  nd_dbg_state {acc_wdata_o} out 1415 {25}
-  nd_dbg_state {acc_wdata_o} out 1420 {22 24}
-  nd_dbg_state {acc_wdata_o} out 1490 {10 23}
-  nd_dbg_state {acc_we_o} out 1765 {}
-  nd_dbg_state {csr_done_i} in 115 {}
+  nd_dbg_state {acc_wdata_o} out 1260 {25}
+  nd_dbg_state {acc_wdata_o} out 1270 {1}
+  nd_dbg_state {acc_wdata_o} out 1280 {3}
+  nd_dbg_state {acc_wdata_o} out 1285 {10}
+  nd_dbg_state {acc_wdata_o} out 1300 {18}
+  nd_dbg_state {acc_wdata_o} out 1325 {14 19}
+  nd_dbg_state {acc_wdata_o} out 1335 {20}
+  nd_dbg_state {acc_wdata_o} out 1355 {15-16}
+  nd_dbg_state {acc_wdata_o} out 1360 {21}
+  nd_dbg_state {acc_wdata_o} out 1380 {17}
+  nd_dbg_state {acc_we_o} out 1610 {}
+  nd_dbg_state {csr_done_i} in 105 {}
   nd_dbg_state {csr_err_i} in 95 {}
-  nd_dbg_state {csr_rdata_i} in 100 {25-31}
-  nd_dbg_state {csr_rdata_i} in 105 {2 14-18 21-24}
-  nd_dbg_state {csr_rdata_i} in 110 {0-1 3-13 19-20}
-  nd_dbg_state {csr_req_o} out 2085 {}
-  nd_dbg_state {done_o} out 735 {}
-  nd_dbg_state {err_o} out 175 {}
-  nd_dbg_state {halted_i} in 260 {}
-  nd_dbg_state {idx_i} in 110 {3-5}
-  nd_dbg_state {idx_i} in 120 {7}
-  nd_dbg_state {idx_i} in 125 {6}
-  nd_dbg_state {idx_i} in 150 {2}
-  nd_dbg_state {idx_i} in 160 {0}
-  nd_dbg_state {idx_i} in 165 {1}
-  nd_dbg_state {ptr_double_i} in 1560 {}
-  nd_dbg_state {ptr_rdata_i} in 1580 {1 14-15 19-21 23-25}
-  nd_dbg_state {ptr_rdata_i} in 1585 {11-13}
-  nd_dbg_state {ptr_rdata_i} in 1590 {28}
-  nd_dbg_state {ptr_rdata_i} in 1595 {0 3 6 9}
-  nd_dbg_state {ptr_rdata_i} in 1600 {16-17}
-  nd_dbg_state {ptr_rdata_i} in 1605 {30}
-  nd_dbg_state {ptr_rdata_i} in 1610 {2 8 10}
-  nd_dbg_state {ptr_rdata_i} in 1630 {4-5}
-  nd_dbg_state {ptr_rdata_i} in 1635 {26-27 29 31}
-  nd_dbg_state {ptr_rdata_i} in 1645 {7}
-  nd_dbg_state {ptr_rdata_i} in 1655 {18 22}
-  nd_dbg_state {ptr_req_o} out 2090 {}
-  nd_dbg_state {rdata_o} out 110 {0-1 4-6}
-  nd_dbg_state {rdata_o} out 115 {3 7-8}
-  nd_dbg_state {rdata_o} out 120 {2}
-  nd_dbg_state {rdata_o} out 130 {18 31}
-  nd_dbg_state {rdata_o} out 160 {9-17}
-  nd_dbg_state {rdata_o} out 180 {19 23}
-  nd_dbg_state {rdata_o} out 185 {20-22 24-30}
-  nd_dbg_state {reg_double_i} in 1970 {}
-  nd_dbg_state {reg_rd_o} out 1710 {}
-  nd_dbg_state {reg_rdata_i} in 2015 {28-30}
-  nd_dbg_state {reg_rdata_i} in 2025 {26}
-  nd_dbg_state {reg_rdata_i} in 2030 {13 27}
-  nd_dbg_state {reg_rdata_i} in 2040 {24}
-  nd_dbg_state {reg_rdata_i} in 2045 {0 21-23 25 31}
-  nd_dbg_state {reg_rdata_i} in 2050 {12 14 18-19}
-  nd_dbg_state {reg_rdata_i} in 2055 {4 9 11 15 17}
-  nd_dbg_state {reg_rdata_i} in 2065 {6 8 16}
-  nd_dbg_state {reg_rdata_i} in 2070 {20}
-  nd_dbg_state {reg_rdata_i} in 2080 {7}
-  nd_dbg_state {reg_rdata_i} in 2090 {1-3 10}
-  nd_dbg_state {reg_rdata_i} in 2095 {5}
-  nd_dbg_state {reg_we_o} out 1700 {}
+  nd_dbg_state {csr_rdata_i} in 105 {1 4-8 11-13 16-18 20-21 25-30}
+  nd_dbg_state {csr_rdata_i} in 110 {0 2-3 9-10 14-15 19 22-24 31}
+  nd_dbg_state {csr_req_o} out 2145 {}
+  nd_dbg_state {done_o} out 515 {}
+  nd_dbg_state {err_o} out 170 {}
+  nd_dbg_state {halted_i} in 245 {}
+  nd_dbg_state {idx_i} in 145 {4}
+  nd_dbg_state {idx_i} in 150 {6-7}
+  nd_dbg_state {idx_i} in 165 {3}
+  nd_dbg_state {idx_i} in 175 {2}
+  nd_dbg_state {idx_i} in 205 {0 5}
+  nd_dbg_state {idx_i} in 210 {1}
+  nd_dbg_state {ptr_double_i} in 1730 {}
+  nd_dbg_state {ptr_rdata_i} in 1730 {30}
+  nd_dbg_state {ptr_rdata_i} in 1740 {6 13}
+  nd_dbg_state {ptr_rdata_i} in 1745 {7}
+  nd_dbg_state {ptr_rdata_i} in 1750 {21}
+  nd_dbg_state {ptr_rdata_i} in 1755 {12}
+  nd_dbg_state {ptr_rdata_i} in 1760 {2 11 18 26-27 31}
+  nd_dbg_state {ptr_rdata_i} in 1775 {28}
+  nd_dbg_state {ptr_rdata_i} in 1780 {8 19 23-24 29}
+  nd_dbg_state {ptr_rdata_i} in 1785 {25}
+  nd_dbg_state {ptr_rdata_i} in 1790 {20 22}
+  nd_dbg_state {ptr_rdata_i} in 1795 {3}
+  nd_dbg_state {ptr_rdata_i} in 1800 {4-5 17}
+  nd_dbg_state {ptr_rdata_i} in 1810 {0}
+  nd_dbg_state {ptr_rdata_i} in 1815 {9 14 16}
+  nd_dbg_state {ptr_rdata_i} in 1820 {1}
+  nd_dbg_state {ptr_rdata_i} in 1825 {10 15}
+  nd_dbg_state {ptr_req_o} out 2250 {}
+  nd_dbg_state {rdata_o} out 110 {0-1 5-7 31}
+  nd_dbg_state {rdata_o} out 115 {2-4 8}
+  nd_dbg_state {rdata_o} out 130 {18}
+  nd_dbg_state {rdata_o} out 160 {14-15}
+  nd_dbg_state {rdata_o} out 175 {17}
+  nd_dbg_state {rdata_o} out 180 {19-30}
+  nd_dbg_state {rdata_o} out 195 {9-13 16}
+  nd_dbg_state {reg_double_i} in 2215 {}
+  nd_dbg_state {reg_rd_o} out 1890 {}
+  nd_dbg_state {reg_rdata_i} in 2265 {17}
+  nd_dbg_state {reg_rdata_i} in 2280 {26}
+  nd_dbg_state {reg_rdata_i} in 2285 {3}
+  nd_dbg_state {reg_rdata_i} in 2290 {11}
+  nd_dbg_state {reg_rdata_i} in 2300 {7}
+  nd_dbg_state {reg_rdata_i} in 2305 {18}
+  nd_dbg_state {reg_rdata_i} in 2310 {22 28}
+  nd_dbg_state {reg_rdata_i} in 2315 {29}
+  nd_dbg_state {reg_rdata_i} in 2320 {27}
+  nd_dbg_state {reg_rdata_i} in 2335 {14 19 25}
+  nd_dbg_state {reg_rdata_i} in 2340 {13 23}
+  nd_dbg_state {reg_rdata_i} in 2345 {1-2 4 6 8-9 15 20 24 30}
+  nd_dbg_state {reg_rdata_i} in 2350 {0 5 10 16 31}
+  nd_dbg_state {reg_rdata_i} in 2365 {21}
+  nd_dbg_state {reg_rdata_i} in 2375 {12}
+  nd_dbg_state {reg_we_o} out 1775 {}
   nd_dbg_state {req_i} in 105 {}
   nd_dbg_state {space_i} in 105 {2}
-  nd_dbg_state {space_i} in 110 {0}
   nd_dbg_state {space_i} in 120 {1}
-  nd_dbg_state {wdata_i} in 125 {8-14 18-25 27-28 31}
-  nd_dbg_state {wdata_i} in 130 {15 17 26 29-30}
-  nd_dbg_state {wdata_i} in 135 {0}
-  nd_dbg_state {wdata_i} in 140 {1 6 16}
-  nd_dbg_state {wdata_i} in 145 {2-3 5 7}
-  nd_dbg_state {wdata_i} in 150 {4}
-  nd_dbg_state {we_i} in 135 {}
-  nd_dup_fwd {c_bundle_i} in 110 {468 630}
-  nd_dup_fwd {c_bundle_i} in 120 {387 549 610}
-  nd_dup_fwd {c_bundle_i} in 130 {367 445 607}
-  nd_dup_fwd {c_bundle_i} in 135 {448 688}
-  nd_dup_fwd {c_bundle_i} in 145 {529}
-  nd_dup_fwd {c_bundle_i} in 150 {466 629}
-  nd_dup_fwd {c_bundle_i} in 155 {384 467 547 628}
-  nd_dup_fwd {c_bundle_i} in 160 {386 465 626-627}
-  nd_dup_fwd {c_bundle_i} in 165 {383 464 546 548}
-  nd_dup_fwd {c_bundle_i} in 170 {385}
-  nd_dup_fwd {c_bundle_i} in 175 {366 545}
-  nd_dup_fwd {c_bundle_i} in 180 {526 609}
-  nd_dup_fwd {c_bundle_i} in 185 {528}
-  nd_dup_fwd {c_bundle_i} in 190 {447}
-  nd_dup_fwd {c_valid_i} in 130 {}
-  nd_dup_fwd {e1_bundle_i} in 295 {544}
-  nd_dup_fwd {e1_bundle_i} in 310 {543}
-  nd_dup_fwd {e1_bundle_i} in 335 {548}
-  nd_dup_fwd {e1_bundle_i} in 345 {545-546 625}
-  nd_dup_fwd {e1_bundle_i} in 355 {624}
-  nd_dup_fwd {e1_bundle_i} in 400 {547}
-  nd_dup_fwd {e1_bundle_i} in 415 {629}
-  nd_dup_fwd {e1_bundle_i} in 430 {382}
-  nd_dup_fwd {e1_bundle_i} in 440 {381 628}
-  nd_dup_fwd {e1_bundle_i} in 455 {627}
-  nd_dup_fwd {e1_bundle_i} in 480 {626}
-  nd_dup_fwd {e1_bundle_i} in 490 {463}
-  nd_dup_fwd {e1_bundle_i} in 495 {385 462}
-  nd_dup_fwd {e1_bundle_i} in 505 {383}
-  nd_dup_fwd {e1_bundle_i} in 535 {386}
-  nd_dup_fwd {e1_bundle_i} in 555 {384}
-  nd_dup_fwd {e1_bundle_i} in 575 {467}
-  nd_dup_fwd {e1_bundle_i} in 600 {466}
-  nd_dup_fwd {e1_bundle_i} in 605 {464}
-  nd_dup_fwd {e1_bundle_i} in 625 {465}
-  nd_dup_fwd {e2_bundle_i} in 110 {366 528 609-610}
-  nd_dup_fwd {e2_bundle_i} in 115 {445 526}
-  nd_dup_fwd {e2_bundle_i} in 120 {367 387 447 468 529 549 630 688}
-  nd_dup_fwd {e2_bundle_i} in 125 {448 607}
-  nd_dup_fwd {e2_bundle_i} in 130 {463 625}
-  nd_dup_fwd {e2_bundle_i} in 140 {381-382 384 386 464 467 543-544}
-  nd_dup_fwd {e2_bundle_i} in 145 {385 465-466}
-  nd_dup_fwd {e2_bundle_i} in 150 {383 462 546 548 624 626 629}
-  nd_dup_fwd {e2_bundle_i} in 155 {545 547 627-628}
-  nd_dup_fwd {e2_valid_i} in 135 {}
-  nd_dup_fwd {e3_bundle_i} in 105 {366 447-448 528-529 609-610}
-  nd_dup_fwd {e3_bundle_i} in 115 {367 526}
-  nd_dup_fwd {e3_bundle_i} in 125 {387 445 468 549 607 630 688}
-  nd_dup_fwd {e3_bundle_i} in 140 {381-383 386 462-464 466-467 543-545 624 626-629}
-  nd_dup_fwd {e3_bundle_i} in 145 {384-385 465 546-548}
-  nd_dup_fwd {e3_bundle_i} in 150 {625}
-  nd_dup_fwd {e3_valid_i} in 115 {}
-  nd_dup_fwd {e4_bundle_i} in 110 {366 382 528 609}
-  nd_dup_fwd {e4_bundle_i} in 115 {381 549}
-  nd_dup_fwd {e4_bundle_i} in 120 {387 445 447-448 468 607 630}
-  nd_dup_fwd {e4_bundle_i} in 125 {367 462-463 526 529 544 610 624-625 688}
-  nd_dup_fwd {e4_bundle_i} in 130 {543}
-  nd_dup_fwd {e4_bundle_i} in 135 {383 386 464-465 545 626-627 629}
-  nd_dup_fwd {e4_bundle_i} in 140 {384-385 466-467 546-548 628}
-  nd_dup_fwd {e4_valid_i} in 120 {}
-  nd_dup_fwd {res_c_i} in 180 {41}
-  nd_dup_fwd {res_c_i} in 185 {128}
-  nd_dup_fwd {res_c_i} in 190 {20 80 88}
-  nd_dup_fwd {res_c_i} in 195 {17 48}
-  nd_dup_fwd {res_c_i} in 200 {147}
-  nd_dup_fwd {res_c_i} in 210 {121}
-  nd_dup_fwd {res_c_i} in 215 {100 122}
-  nd_dup_fwd {res_c_i} in 220 {61 82 101 120}
-  nd_dup_fwd {res_c_i} in 225 {2-3 21}
-  nd_dup_fwd {res_c_i} in 230 {1 42 57 83 85 89-90 93 95 97 99 102 109 113 116 118 146 155 157}
-  nd_dup_fwd {res_c_i} in 235 {0 9 24 27 40 43 51 55 71 84 87 91 103 111-112 115 153}
-  nd_dup_fwd {res_c_i} in 240 {4-5 7-8 13 19 22-23 25 56 58-60 63 67 70 86 92 96 104-108 114 119 125 130 134}
-  nd_dup_fwd {res_c_i} in 245 {6 10-12 14-15 18 29-30 34 36 38 44-45 47 49 53 62 69 76 94 98 127 129 139 142 144 150}
-  nd_dup_fwd {res_c_i} in 250 {16 26 28 31 33 39 50 52 54 65-66 72-73 75 77-78 110 117 126 132 136 138 156 159}
-  nd_dup_fwd {res_c_i} in 255 {32 35 37 46 64 68 74 79 131 133 141 145 148-149}
-  nd_dup_fwd {res_c_i} in 260 {135 152}
-  nd_dup_fwd {res_c_i} in 265 {123 140 151}
-  nd_dup_fwd {res_c_i} in 270 {137 143 154 158}
-  nd_dup_fwd {res_c_i} in 275 {124}
-  nd_dup_fwd {res_c_i} in 340 {81}
-  nd_dup_fwd {res_c_o} out 310 {154}
-  nd_dup_fwd {res_c_o} out 345 {34 114}
-  nd_dup_fwd {res_c_o} out 385 {74}
-  nd_dup_fwd {res_c_o} out 395 {75-77 116-117}
-  nd_dup_fwd {res_c_o} out 400 {35-38 72 78 112 115}
-  nd_dup_fwd {res_c_o} out 405 {32 73 79 118}
-  nd_dup_fwd {res_c_o} out 410 {39}
-  nd_dup_fwd {res_c_o} out 415 {33 113 119}
-  nd_dup_fwd {res_c_o} out 435 {155-158}
-  nd_dup_fwd {res_c_o} out 445 {152 159}
-  nd_dup_fwd {res_c_o} out 460 {153}
-  nd_dup_fwd {res_c_o} out 1915 {109}
-  nd_dup_fwd {res_c_o} out 1930 {52 69 132 149}
-  nd_dup_fwd {res_c_o} out 1935 {29}
-  nd_dup_fwd {res_c_o} out 1940 {14 134}
-  nd_dup_fwd {res_c_o} out 1945 {12 133}
-  nd_dup_fwd {res_c_o} out 1950 {54 94}
-  nd_dup_fwd {res_c_o} out 1955 {53 92 110}
-  nd_dup_fwd {res_c_o} out 1960 {13}
-  nd_dup_fwd {res_c_o} out 1965 {28 70 150}
-  nd_dup_fwd {res_c_o} out 1970 {30 68 93}
-  nd_dup_fwd {res_c_o} out 1975 {108 148}
-  nd_dup_fwd {res_c_o} out 1995 {24 31}
-  nd_dup_fwd {res_c_o} out 2000 {64 147}
-  nd_dup_fwd {res_c_o} out 2005 {27 104}
-  nd_dup_fwd {res_c_o} out 2010 {67 144 151}
-  nd_dup_fwd {res_c_o} out 2015 {65 105 145}
-  nd_dup_fwd {res_c_o} out 2020 {25 71 107 111}
-  nd_dup_fwd {res_c_o} out 2025 {86 126}
-  nd_dup_fwd {res_c_o} out 2030 {66 106 129}
-  nd_dup_fwd {res_c_o} out 2035 {46 128 135}
-  nd_dup_fwd {res_c_o} out 2040 {8 124}
-  nd_dup_fwd {res_c_o} out 2045 {6 49 89 131}
-  nd_dup_fwd {res_c_o} out 2050 {9 11 48 130}
-  nd_dup_fwd {res_c_o} out 2055 {50}
-  nd_dup_fwd {res_c_o} out 2060 {51 90-91}
-  nd_dup_fwd {res_c_o} out 2065 {47 55}
-  nd_dup_fwd {res_c_o} out 2070 {15 44 88}
-  nd_dup_fwd {res_c_o} out 2075 {10 95 146}
-  nd_dup_fwd {res_c_o} out 2080 {4}
-  nd_dup_fwd {res_c_o} out 2090 {23 26 42}
-  nd_dup_fwd {res_c_o} out 2095 {99 103 143}
-  nd_dup_fwd {res_c_o} out 2100 {45 87 127}
-  nd_dup_fwd {res_c_o} out 2105 {63}
-  nd_dup_fwd {res_c_o} out 2110 {7 84}
-  nd_dup_fwd {res_c_o} out 2120 {58-59 100}
-  nd_dup_fwd {res_c_o} out 2125 {2 18 82 98 138}
-  nd_dup_fwd {res_c_o} out 2130 {43 140}
-  nd_dup_fwd {res_c_o} out 2135 {60 141}
-  nd_dup_fwd {res_c_o} out 2140 {20 80 120 122}
-  nd_dup_fwd {res_c_o} out 2145 {56 85 101}
-  nd_dup_fwd {res_c_o} out 2150 {17 21 40 83 125 139}
-  nd_dup_fwd {res_c_o} out 2155 {0 41 62 102 137 142}
-  nd_dup_fwd {res_c_o} out 2160 {3 5 57 96-97}
-  nd_dup_fwd {res_c_o} out 2165 {22 61 123}
-  nd_dup_fwd {res_c_o} out 2170 {16 136}
-  nd_dup_fwd {res_c_o} out 2175 {19}
-  nd_dup_fwd {res_c_o} out 2205 {81}
-  nd_dup_fwd {res_c_o} out 2210 {1}
-  nd_dup_fwd {res_c_o} out 2215 {121}
-  nd_dup_fwd {res_e2_i} in 105 {54 59 81 92 94 96 98 107 110 123 141 151}
-  nd_dup_fwd {res_e2_i} in 110 {0 2-3 5 7-23 25-29 31 41-42 46 48 50 52 55-56 58 60-62 64 66 68-69 71 80 83-84 86-87 89-91 95 97 100 102-105 108-109 120-122 128-131 133 135 137-140 143-147 150}
-  nd_dup_fwd {res_e2_i} in 115 {40 43-45 47 49 53 82 85 88 99 101 106 111 124-127 132 134 149}
-  nd_dup_fwd {res_e2_i} in 120 {1 4 6 30 51 63 65 70 93 136}
-  nd_dup_fwd {res_e2_i} in 125 {57 67 142 148}
-  nd_dup_fwd {res_e2_i} in 130 {24}
-  nd_dup_fwd {res_e2_o} out 440 {75-78}
-  nd_dup_fwd {res_e2_o} out 445 {35-38}
-  nd_dup_fwd {res_e2_o} out 450 {32 72 79}
-  nd_dup_fwd {res_e2_o} out 455 {39 73}
-  nd_dup_fwd {res_e2_o} out 460 {33}
-  nd_dup_fwd {res_e2_o} out 470 {74}
-  nd_dup_fwd {res_e2_o} out 475 {34}
-  nd_dup_fwd {res_e2_o} out 490 {115 155}
-  nd_dup_fwd {res_e2_o} out 495 {117 156-158}
-  nd_dup_fwd {res_e2_o} out 500 {116 118 152}
-  nd_dup_fwd {res_e2_o} out 505 {112 159}
-  nd_dup_fwd {res_e2_o} out 510 {113 119 153}
-  nd_dup_fwd {res_e2_o} out 525 {154}
-  nd_dup_fwd {res_e2_o} out 530 {114}
-  nd_dup_fwd {res_e2_o} out 1820 {29}
-  nd_dup_fwd {res_e2_o} out 1860 {69 109}
-  nd_dup_fwd {res_e2_o} out 1875 {149}
-  nd_dup_fwd {res_e2_o} out 1880 {93}
-  nd_dup_fwd {res_e2_o} out 1885 {134}
-  nd_dup_fwd {res_e2_o} out 1895 {71 133}
-  nd_dup_fwd {res_e2_o} out 1900 {28 110 150}
-  nd_dup_fwd {res_e2_o} out 1905 {13}
-  nd_dup_fwd {res_e2_o} out 1915 {31}
-  nd_dup_fwd {res_e2_o} out 1930 {14 53 92 94}
-  nd_dup_fwd {res_e2_o} out 1935 {66}
-  nd_dup_fwd {res_e2_o} out 1940 {50}
-  nd_dup_fwd {res_e2_o} out 1945 {26 30 111 151}
-  nd_dup_fwd {res_e2_o} out 1950 {108}
-  nd_dup_fwd {res_e2_o} out 1955 {54 70 147}
-  nd_dup_fwd {res_e2_o} out 1960 {68 86 106 132 145}
-  nd_dup_fwd {res_e2_o} out 1965 {10 12 25 27 89 126 128}
-  nd_dup_fwd {res_e2_o} out 1970 {129 148}
-  nd_dup_fwd {res_e2_o} out 1975 {9 49 88}
-  nd_dup_fwd {res_e2_o} out 1980 {48 55 146}
-  nd_dup_fwd {res_e2_o} out 1985 {91}
-  nd_dup_fwd {res_e2_o} out 1990 {8 105 131}
-  nd_dup_fwd {res_e2_o} out 1995 {15 67 95}
-  nd_dup_fwd {res_e2_o} out 2000 {6 64 107 135 144}
-  nd_dup_fwd {res_e2_o} out 2005 {24 104}
-  nd_dup_fwd {res_e2_o} out 2015 {11 65 124 141}
-  nd_dup_fwd {res_e2_o} out 2020 {44}
-  nd_dup_fwd {res_e2_o} out 2025 {98 101 143}
-  nd_dup_fwd {res_e2_o} out 2030 {51 61 90}
-  nd_dup_fwd {res_e2_o} out 2035 {127}
-  nd_dup_fwd {res_e2_o} out 2040 {4 46 87 130}
-  nd_dup_fwd {res_e2_o} out 2045 {21 52}
-  nd_dup_fwd {res_e2_o} out 2055 {2 7 20 23 60 100 138 140}
-  nd_dup_fwd {res_e2_o} out 2060 {18 58 122}
-  nd_dup_fwd {res_e2_o} out 2065 {63 97}
-  nd_dup_fwd {res_e2_o} out 2070 {82 103}
-  nd_dup_fwd {res_e2_o} out 2075 {84}
-  nd_dup_fwd {res_e2_o} out 2080 {1 40 45 80-81 85 120 123 125}
-  nd_dup_fwd {res_e2_o} out 2085 {0 5 42-43 59 99}
-  nd_dup_fwd {res_e2_o} out 2090 {3 19 137}
-  nd_dup_fwd {res_e2_o} out 2095 {17 41 47 57 96}
-  nd_dup_fwd {res_e2_o} out 2100 {16 83 121}
-  nd_dup_fwd {res_e2_o} out 2115 {136}
-  nd_dup_fwd {res_e2_o} out 2120 {142}
-  nd_dup_fwd {res_e2_o} out 2130 {22 62 139}
-  nd_dup_fwd {res_e2_o} out 2140 {56 102}
-  nd_dup_fwd {res_e3_i} in 135 {121 127 132 139 145 149}
-  nd_dup_fwd {res_e3_i} in 140 {122-126 135 141}
-  nd_dup_fwd {res_e3_i} in 145 {0 2 7-16 18-19 22 24-27 29-30 48 51-53 61 65 67 69 82 86-93 95-96 98 102 104-109 120 142 146 148}
-  nd_dup_fwd {res_e3_i} in 150 {17 20 23 28 31 40 47 49-50 55 58-59 62-64 66 80 84-85 94 97 99-101 110}
-  nd_dup_fwd {res_e3_i} in 155 {1 5-6 21 54 56-57 60 70-71 81 83 103 128-131 133 144 147 150}
-  nd_dup_fwd {res_e3_i} in 160 {3-4 42 44 46 68 134 137-138 140 143}
-  nd_dup_fwd {res_e3_i} in 165 {41 43 45 136 151}
-  nd_dup_fwd {res_e3_i} in 170 {111}
-  nd_dup_fwd {res_e3_o} out 330 {157}
-  nd_dup_fwd {res_e3_o} out 335 {156}
-  nd_dup_fwd {res_e3_o} out 340 {118 152 158}
-  nd_dup_fwd {res_e3_o} out 345 {37 116}
-  nd_dup_fwd {res_e3_o} out 350 {153}
-  nd_dup_fwd {res_e3_o} out 355 {32}
-  nd_dup_fwd {res_e3_o} out 360 {155 159}
-  nd_dup_fwd {res_e3_o} out 370 {33 114}
-  nd_dup_fwd {res_e3_o} out 380 {36 154}
-  nd_dup_fwd {res_e3_o} out 385 {38}
-  nd_dup_fwd {res_e3_o} out 390 {115 117}
-  nd_dup_fwd {res_e3_o} out 395 {112}
-  nd_dup_fwd {res_e3_o} out 400 {119}
-  nd_dup_fwd {res_e3_o} out 405 {35 75-78 113}
-  nd_dup_fwd {res_e3_o} out 415 {39 72 79}
-  nd_dup_fwd {res_e3_o} out 420 {34 74}
-  nd_dup_fwd {res_e3_o} out 430 {73}
-  nd_dup_fwd {res_e3_o} out 1825 {149}
-  nd_dup_fwd {res_e3_o} out 1840 {29}
-  nd_dup_fwd {res_e3_o} out 1850 {109}
-  nd_dup_fwd {res_e3_o} out 1865 {69}
-  nd_dup_fwd {res_e3_o} out 1870 {13}
-  nd_dup_fwd {res_e3_o} out 1875 {53}
-  nd_dup_fwd {res_e3_o} out 1880 {54}
-  nd_dup_fwd {res_e3_o} out 1885 {94}
-  nd_dup_fwd {res_e3_o} out 1890 {14 110 150}
-  nd_dup_fwd {res_e3_o} out 1895 {93}
-  nd_dup_fwd {res_e3_o} out 1900 {28 68 70}
-  nd_dup_fwd {res_e3_o} out 1910 {31 108 111 148 151}
-  nd_dup_fwd {res_e3_o} out 1930 {147}
-  nd_dup_fwd {res_e3_o} out 1950 {64 107 146}
-  nd_dup_fwd {res_e3_o} out 1955 {6 27 65 71 92 104}
-  nd_dup_fwd {res_e3_o} out 1960 {9 25 67 105 130}
-  nd_dup_fwd {res_e3_o} out 1965 {24 30 86 144-145}
-  nd_dup_fwd {res_e3_o} out 1970 {133}
-  nd_dup_fwd {res_e3_o} out 1975 {8 12 46 48 52 88-89 128-129}
-  nd_dup_fwd {res_e3_o} out 1980 {15 49 134}
-  nd_dup_fwd {res_e3_o} out 1985 {11 26 55 66 95 106}
-  nd_dup_fwd {res_e3_o} out 1995 {51 91}
-  nd_dup_fwd {res_e3_o} out 2010 {84 131}
-  nd_dup_fwd {res_e3_o} out 2015 {124 132 135}
-  nd_dup_fwd {res_e3_o} out 2020 {50 90 126 141}
-  nd_dup_fwd {res_e3_o} out 2025 {101}
-  nd_dup_fwd {res_e3_o} out 2030 {10}
-  nd_dup_fwd {res_e3_o} out 2035 {0 21 40 63 143}
-  nd_dup_fwd {res_e3_o} out 2040 {7 47 87}
-  nd_dup_fwd {res_e3_o} out 2045 {5 20 44 60-61}
-  nd_dup_fwd {res_e3_o} out 2050 {4 140}
-  nd_dup_fwd {res_e3_o} out 2055 {23 80}
-  nd_dup_fwd {res_e3_o} out 2060 {2 98}
-  nd_dup_fwd {res_e3_o} out 2065 {82 138}
-  nd_dup_fwd {res_e3_o} out 2070 {41-42 45 100}
-  nd_dup_fwd {res_e3_o} out 2075 {59}
-  nd_dup_fwd {res_e3_o} out 2080 {19 85 103 123 125 139}
-  nd_dup_fwd {res_e3_o} out 2085 {1 83 120 122}
-  nd_dup_fwd {res_e3_o} out 2090 {3 18 56 58 81 97}
-  nd_dup_fwd {res_e3_o} out 2095 {16 127 137}
-  nd_dup_fwd {res_e3_o} out 2100 {43 62}
-  nd_dup_fwd {res_e3_o} out 2105 {121}
-  nd_dup_fwd {res_e3_o} out 2110 {17}
-  nd_dup_fwd {res_e3_o} out 2115 {96}
-  nd_dup_fwd {res_e3_o} out 2120 {57}
-  nd_dup_fwd {res_e3_o} out 2125 {22}
-  nd_dup_fwd {res_e3_o} out 2130 {99}
-  nd_dup_fwd {res_e3_o} out 2135 {142}
-  nd_dup_fwd {res_e3_o} out 2140 {102 136}
-  nd_dup_fwd {res_e4_i} in 155 {121-126 132 142}
-  nd_dup_fwd {res_e4_i} in 160 {127 135 137 140 143-147 149}
-  nd_dup_fwd {res_e4_i} in 165 {63 75 79-80 102-104 106-107 120 128-131 139 141 148 151}
-  nd_dup_fwd {res_e4_i} in 170 {0-2 5-6 8 13-18 20 40-43 45-51 55 67 73 77 81-82 85-91 95 97 100 110-111 114 138}
-  nd_dup_fwd {res_e4_i} in 175 {3-4 7 9-12 19 22-23 29 34 36 38 44 53 57-59 62 65-66 71 83-84 92-93 98-99 101 105 109 118 133-134 150}
-  nd_dup_fwd {res_e4_i} in 180 {21 24-25 27-28 30 32 60-61 94 96 108 112 116 136 159}
-  nd_dup_fwd {res_e4_i} in 185 {26 37 52 54 64 68-69 152-153 157}
-  nd_dup_fwd {res_e4_i} in 190 {31 35 39 56 72 74 76 78 155}
-  nd_dup_fwd {res_e4_i} in 195 {70 154 156}
-  nd_dup_fwd {res_e4_i} in 200 {33 119 158}
-  nd_dup_fwd {res_e4_i} in 205 {113 115 117}
-  nd_dup_fwd {res_e4_o} out 305 {34}
-  nd_dup_fwd {res_e4_o} out 315 {74 77}
-  nd_dup_fwd {res_e4_o} out 320 {76}
-  nd_dup_fwd {res_e4_o} out 325 {78}
-  nd_dup_fwd {res_e4_o} out 335 {73}
-  nd_dup_fwd {res_e4_o} out 350 {79}
-  nd_dup_fwd {res_e4_o} out 355 {75}
-  nd_dup_fwd {res_e4_o} out 370 {154}
-  nd_dup_fwd {res_e4_o} out 380 {114-115 117 156}
-  nd_dup_fwd {res_e4_o} out 385 {72 112 116 158}
-  nd_dup_fwd {res_e4_o} out 390 {118-119}
-  nd_dup_fwd {res_e4_o} out 395 {113}
-  nd_dup_fwd {res_e4_o} out 405 {155 157}
-  nd_dup_fwd {res_e4_o} out 410 {152}
-  nd_dup_fwd {res_e4_o} out 415 {153 159}
-  nd_dup_fwd {res_e4_o} out 430 {35 37}
-  nd_dup_fwd {res_e4_o} out 435 {36 38}
-  nd_dup_fwd {res_e4_o} out 440 {32}
-  nd_dup_fwd {res_e4_o} out 445 {39}
-  nd_dup_fwd {res_e4_o} out 450 {33}
-  nd_dup_fwd {res_e4_o} out 1855 {149}
-  nd_dup_fwd {res_e4_o} out 1870 {69 109}
-  nd_dup_fwd {res_e4_o} out 1885 {29-30}
-  nd_dup_fwd {res_e4_o} out 1890 {70 110}
-  nd_dup_fwd {res_e4_o} out 1895 {150}
-  nd_dup_fwd {res_e4_o} out 1905 {133 148}
-  nd_dup_fwd {res_e4_o} out 1910 {53 108}
-  nd_dup_fwd {res_e4_o} out 1915 {68}
-  nd_dup_fwd {res_e4_o} out 1920 {28 93}
-  nd_dup_fwd {res_e4_o} out 1925 {134}
-  nd_dup_fwd {res_e4_o} out 1935 {71}
-  nd_dup_fwd {res_e4_o} out 1945 {13 31}
-  nd_dup_fwd {res_e4_o} out 1950 {145}
-  nd_dup_fwd {res_e4_o} out 1955 {65 92 146-147}
-  nd_dup_fwd {res_e4_o} out 1960 {94}
-  nd_dup_fwd {res_e4_o} out 1965 {52 105 132}
-  nd_dup_fwd {res_e4_o} out 1970 {25 128}
-  nd_dup_fwd {res_e4_o} out 1975 {129}
-  nd_dup_fwd {res_e4_o} out 1980 {64 126 131 144}
-  nd_dup_fwd {res_e4_o} out 1985 {12 107 151}
-  nd_dup_fwd {res_e4_o} out 1990 {54 135}
-  nd_dup_fwd {res_e4_o} out 1995 {104}
-  nd_dup_fwd {res_e4_o} out 2000 {14 24 67 111}
-  nd_dup_fwd {res_e4_o} out 2005 {44}
-  nd_dup_fwd {res_e4_o} out 2010 {130}
-  nd_dup_fwd {res_e4_o} out 2015 {51 124}
-  nd_dup_fwd {res_e4_o} out 2020 {27 86 91}
-  nd_dup_fwd {res_e4_o} out 2025 {46 49 106}
-  nd_dup_fwd {res_e4_o} out 2030 {6 11 122}
-  nd_dup_fwd {res_e4_o} out 2035 {15 48 63 66 88-90}
-  nd_dup_fwd {res_e4_o} out 2040 {9 55 127 141}
-  nd_dup_fwd {res_e4_o} out 2045 {8}
-  nd_dup_fwd {res_e4_o} out 2050 {4 42 95}
-  nd_dup_fwd {res_e4_o} out 2055 {50 84 140 143}
-  nd_dup_fwd {res_e4_o} out 2060 {26 103}
-  nd_dup_fwd {res_e4_o} out 2065 {23}
-  nd_dup_fwd {res_e4_o} out 2070 {2 10 41 120}
-  nd_dup_fwd {res_e4_o} out 2075 {99}
-  nd_dup_fwd {res_e4_o} out 2080 {19 125}
-  nd_dup_fwd {res_e4_o} out 2085 {59 123 138-139}
-  nd_dup_fwd {res_e4_o} out 2090 {57 87}
-  nd_dup_fwd {res_e4_o} out 2095 {3 47 83 137}
-  nd_dup_fwd {res_e4_o} out 2100 {7 60}
-  nd_dup_fwd {res_e4_o} out 2105 {81-82 101}
-  nd_dup_fwd {res_e4_o} out 2110 {100}
-  nd_dup_fwd {res_e4_o} out 2115 {5 62 85 121}
-  nd_dup_fwd {res_e4_o} out 2120 {20}
-  nd_dup_fwd {res_e4_o} out 2125 {56 61 96 136 142}
-  nd_dup_fwd {res_e4_o} out 2130 {16 98}
-  nd_dup_fwd {res_e4_o} out 2135 {0-1 40 45 80}
-  nd_dup_fwd {res_e4_o} out 2140 {43 102}
-  nd_dup_fwd {res_e4_o} out 2145 {22}
-  nd_dup_fwd {res_e4_o} out 2155 {21 58}
-  nd_dup_fwd {res_e4_o} out 2160 {18}
-  nd_dup_fwd {res_e4_o} out 2165 {97}
-  nd_dup_fwd {res_e4_o} out 2180 {17}
-  nd_dup_fwd {stages_move_i} in 1730 {}
-  nd_dup_fwd {trf_value_i} in 145 {1 30 35 38 88 106 119 386 427 430 433 435 437 466 510 596 634}
-  nd_dup_fwd {trf_value_i} in 150 {9 19-20 26-27 34 36 39 49 86 89 113 116 361 378-379 390 393-395 409 426 434 436 438-439 459 467 473 475 481 489 513 517 557 593 619-620 626 635 637-639}
-  nd_dup_fwd {trf_value_i} in 155 {18 28 33 48 66-67 73 77 81 98-99 107 115 117-118 397 408 419 441 458 460 469-470 472 477 487 515 521 527 540 547 549 561-562 566 578 590 595 601 607-609 618 627 629-630 633 636}
-  nd_dup_fwd {trf_value_i} in 160 {8 17 31-32 37 41-42 47 57 59-60 70 74 78 92 94 96 100 102 108 110 114 139 146 149 368-370 380 387 389 392 398-399 401 407 410 418 429 432 443-444 446 448-449 454 474 478-479 482 488 500 507 509 518 522 528 530 538-539 550 558 569 575 580 586-587 597-599 617 621 628 631}
-  nd_dup_fwd {trf_value_i} in 165 {7 10 12 14 16 21 23-25 29 46 52 58 63 69 76 80 83-84 87 90 95 97 101 109 111-112 122 127 130 136 138 145 353 377 396 405 411 413 420 424 447 450 456 462-463 468 476 480 483-484 490-491 494 498-499 504 506 516 519 523-524 529 531 534 537 544 546 553-554 559-560 563-564 567-568 579 581 583-584 588 592 594 600 602 610-615 622-624 632}
-  nd_dup_fwd {trf_value_i} in 170 {2 4-5 13 44 50 53 55-56 62 71-72 75 79 91 103 121 123-125 129 132-134 137 140 143 147 151-152 200 253 293 327 329 337 339 342 344 346 348 351-352 362 367 400 402 406 417 428 431 442 445 455 457 461 465 471 497 508 511 514 520 525 542 545 551 555 565 570-574 577 582 589 591 603-606 616 625}
-  nd_dup_fwd {trf_value_i} in 175 {3 6 15 22 43 45 51 64-65 68 82 93 104-105 120 128 131 141-142 150 154 157-159 205 207 247 264 269 273 279 309-310 319 323-326 330-331 334-335 343 350 355 357 359-360 363-366 374 388 412 425 440 452 464 485-486 493 495 501-502 512 526 536 552 556 576 585}
-  nd_dup_fwd {trf_value_i} in 180 {0 11 54 85 144 153 155 160 203 206 211 233 262 283 292 294 296 312 320 328 340 345 347 358 382 384-385 391 403-404 414-415 421 453 492 496 503 505 532-533 541 548}
-  nd_dup_fwd {trf_value_i} in 185 {40 61 126 176 183 185 192 202 208 210 214-216 218 221 223 225 228 235-237 250 254-258 263 265 270 278 280 284-285 287-288 290 295 297 301-306 308 313-314 316-318 321-322 333 336 338 341 356 371-373 375-376 381 383 422 451 535 543}
-  nd_dup_fwd {trf_value_i} in 190 {135 148 156 162-163 165 170-171 174 180 186 190 197 201 204 212 220 222 226-227 232 243-246 248-249 252 261 266-268 271-272 275-277 281-282 286 291 298-300 307 315 332 349 354 416 423}
-  nd_dup_fwd {trf_value_i} in 195 {161 164 177 181-182 187-189 191 193 209 213 217 219 224 229-231 234 238-239 241 251 260 289 311}
-  nd_dup_fwd {trf_value_i} in 200 {167 169 172-173 178 194-195 198-199 240 259}
-  nd_dup_fwd {trf_value_i} in 205 {179 184 196 242 274}
-  nd_dup_fwd {trf_value_i} in 210 {166 168 175}
-  nd_scoreboard {d_bundle_i} in 1880 {353}
-  nd_scoreboard {d_bundle_i} in 1895 {185}
-  nd_scoreboard {d_bundle_i} in 1905 {186}
-  nd_scoreboard {d_bundle_i} in 1920 {271}
-  nd_scoreboard {d_bundle_i} in 1925 {274-275}
-  nd_scoreboard {d_bundle_i} in 1930 {506}
-  nd_scoreboard {d_bundle_i} in 1935 {428 688}
-  nd_scoreboard {d_bundle_i} in 1940 {270 356-357 372 420 425-426 526 668-669}
-  nd_scoreboard {d_bundle_i} in 1945 {189 273 413 415 429-430 619}
-  nd_scoreboard {d_bundle_i} in 1950 {419 445}
-  nd_scoreboard {d_bundle_i} in 1955 {187-188 417 507 588-589}
-  nd_scoreboard {d_bundle_i} in 1960 {190 414 416 418 421 427 494 587 607}
-  nd_scoreboard {d_bundle_i} in 1965 {576 578-579 582-583 585}
-  nd_scoreboard {d_bundle_i} in 1970 {352 354 424 575 577 581 584 586}
-  nd_scoreboard {d_bundle_i} in 1975 {272 355 456}
-  nd_scoreboard {d_bundle_i} in 1980 {580}
-  nd_scoreboard {d_bundle_i} in 1985 {616 621}
-  nd_scoreboard {d_bundle_i} in 1990 {455 615 620 656 660-662}
-  nd_scoreboard {d_bundle_i} in 1995 {422 458 497-498 501-502 657-658 670 672 681}
-  nd_scoreboard {d_bundle_i} in 2000 {373-374 423 495-496 499-500 508 618 664 666 671 673}
-  nd_scoreboard {d_bundle_i} in 2005 {111 375 511 659}
-  nd_scoreboard {d_bundle_i} in 2010 {503 509-510 519 534-535 600 617 667}
-  nd_scoreboard {d_bundle_i} in 2015 {459 504 518 599 663 680}
-  nd_scoreboard {d_bundle_i} in 2020 {202 378 437-438 592 665}
-  nd_scoreboard {d_bundle_i} in 2025 {284 453 590}
-  nd_scoreboard {d_bundle_i} in 2030 {201 283 540}
-  nd_scoreboard {d_bundle_i} in 2035 {505 536 591}
-  nd_scoreboard {d_bundle_i} in 2040 {376-377 538-539}
-  nd_scoreboard {d_bundle_i} in 2045 {537}
-  nd_scoreboard {d_bundle_i} in 2065 {454}
-  nd_scoreboard {d_bundle_i} in 2090 {457}
-  nd_scoreboard {d_valid_i} in 1590 {}
-  nd_scoreboard {e1_bundle_i} in 230 {526}
-  nd_scoreboard {e1_bundle_i} in 240 {607}
-  nd_scoreboard {e1_bundle_i} in 260 {541}
-  nd_scoreboard {e1_bundle_i} in 265 {527 531-533}
-  nd_scoreboard {e1_bundle_i} in 270 {542}
-  nd_scoreboard {e1_bundle_i} in 330 {622 688}
-  nd_scoreboard {e1_bundle_i} in 335 {608}
-  nd_scoreboard {e1_bundle_i} in 340 {613-614}
-  nd_scoreboard {e1_bundle_i} in 345 {612 623}
-  nd_scoreboard {e1_bundle_i} in 355 {112 183}
-  nd_scoreboard {e1_bundle_i} in 360 {182 184}
-  nd_scoreboard {e1_bundle_i} in 365 {180-181}
-  nd_scoreboard {e1_bundle_i} in 375 {179 379 517}
-  nd_scoreboard {e1_bundle_i} in 385 {370 380 513}
-  nd_scoreboard {e1_bundle_i} in 390 {365 369 371}
-  nd_scoreboard {e1_bundle_i} in 405 {678}
-  nd_scoreboard {e1_bundle_i} in 415 {446 515 675}
-  nd_scoreboard {e1_bundle_i} in 425 {445}
-  nd_scoreboard {e1_bundle_i} in 430 {512}
-  nd_scoreboard {e1_bundle_i} in 435 {679}
-  nd_scoreboard {e1_bundle_i} in 445 {451 460-461}
-  nd_scoreboard {e1_bundle_i} in 450 {514}
-  nd_scoreboard {e1_bundle_i} in 455 {450 452 674}
-  nd_scoreboard {e1_bundle_i} in 465 {516 598}
-  nd_scoreboard {e1_bundle_i} in 475 {594 676}
-  nd_scoreboard {e1_bundle_i} in 495 {677}
-  nd_scoreboard {e1_bundle_i} in 500 {203 285 596}
-  nd_scoreboard {e1_bundle_i} in 505 {352 354}
-  nd_scoreboard {e1_bundle_i} in 510 {353}
-  nd_scoreboard {e1_bundle_i} in 520 {595 597}
-  nd_scoreboard {e1_bundle_i} in 525 {593}
-  nd_scoreboard {e1_bundle_i} in 535 {431 436}
-  nd_scoreboard {e1_bundle_i} in 545 {270 274}
-  nd_scoreboard {e1_bundle_i} in 550 {271 355 432}
-  nd_scoreboard {e1_bundle_i} in 570 {356}
-  nd_scoreboard {e1_bundle_i} in 575 {272 275}
-  nd_scoreboard {e1_bundle_i} in 580 {204 357 433}
-  nd_scoreboard {e1_bundle_i} in 590 {434-435}
-  nd_scoreboard {e1_bundle_i} in 595 {273}
-  nd_scoreboard {e1_bundle_i} in 610 {286}
-  nd_scoreboard {e1_valid_i} in 255 {}
-  nd_scoreboard {e2_bundle_i} in 110 {365 446 527 542 608 623}
-  nd_scoreboard {e2_bundle_i} in 115 {445 460 526}
-  nd_scoreboard {e2_bundle_i} in 120 {452 461 533 614 688}
-  nd_scoreboard {e2_bundle_i} in 125 {112 182-183 203 270 380 541 607 622}
-  nd_scoreboard {e2_bundle_i} in 130 {184 204}
-  nd_scoreboard {e2_bundle_i} in 135 {181 271 371}
-  nd_scoreboard {e2_bundle_i} in 140 {285}
-  nd_scoreboard {e2_bundle_i} in 145 {180 352 379}
-  nd_scoreboard {e2_bundle_i} in 150 {273}
-  nd_scoreboard {e2_bundle_i} in 155 {179}
-  nd_scoreboard {e2_bundle_i} in 165 {272 286 353}
-  nd_scoreboard {e2_bundle_i} in 175 {274-275 676}
-  nd_scoreboard {e2_bundle_i} in 180 {357}
-  nd_scoreboard {e2_bundle_i} in 185 {356}
-  nd_scoreboard {e2_bundle_i} in 190 {354-355 675}
-  nd_scoreboard {e2_bundle_i} in 200 {513}
-  nd_scoreboard {e2_bundle_i} in 205 {674}
-  nd_scoreboard {e2_bundle_i} in 210 {598}
-  nd_scoreboard {e2_bundle_i} in 215 {678}
-  nd_scoreboard {e2_bundle_i} in 225 {431 436 517 679}
-  nd_scoreboard {e2_bundle_i} in 230 {435 597}
-  nd_scoreboard {e2_bundle_i} in 250 {516}
-  nd_scoreboard {e2_bundle_i} in 255 {594}
-  nd_scoreboard {e2_bundle_i} in 260 {515 595}
-  nd_scoreboard {e2_bundle_i} in 265 {677}
-  nd_scoreboard {e2_bundle_i} in 270 {432 434}
-  nd_scoreboard {e2_bundle_i} in 275 {433 514 596}
-  nd_scoreboard {e2_bundle_i} in 285 {512 593}
-  nd_scoreboard {e2_valid_i} in 285 {}
-  nd_scoreboard {e3_bundle_i} in 105 {365 369-371 446 450-452 527 531-533 608 612-614}
-  nd_scoreboard {e3_bundle_i} in 115 {379-380 460-461 526 541-542 622-623}
-  nd_scoreboard {e3_bundle_i} in 125 {112 182-183 445 607 688}
-  nd_scoreboard {e3_bundle_i} in 130 {184 204}
-  nd_scoreboard {e3_bundle_i} in 135 {181}
-  nd_scoreboard {e3_bundle_i} in 140 {203}
-  nd_scoreboard {e3_bundle_i} in 145 {180}
-  nd_scoreboard {e3_bundle_i} in 150 {286}
-  nd_scoreboard {e3_bundle_i} in 155 {179}
-  nd_scoreboard {e3_bundle_i} in 160 {285}
-  nd_scoreboard {e3_bundle_i} in 195 {593 674}
-  nd_scoreboard {e3_bundle_i} in 220 {436}
-  nd_scoreboard {e3_bundle_i} in 225 {517 679}
-  nd_scoreboard {e3_bundle_i} in 230 {354 433 435 598}
-  nd_scoreboard {e3_bundle_i} in 235 {352 355 515}
-  nd_scoreboard {e3_bundle_i} in 245 {516 597 677-678}
-  nd_scoreboard {e3_bundle_i} in 250 {273 431}
-  nd_scoreboard {e3_bundle_i} in 255 {271-272 514}
-  nd_scoreboard {e3_bundle_i} in 260 {270 274-275 434 675}
-  nd_scoreboard {e3_bundle_i} in 265 {595}
-  nd_scoreboard {e3_bundle_i} in 270 {513 676}
-  nd_scoreboard {e3_bundle_i} in 280 {353 596}
-  nd_scoreboard {e3_bundle_i} in 285 {357 432 594}
-  nd_scoreboard {e3_bundle_i} in 295 {356}
-  nd_scoreboard {e3_bundle_i} in 300 {512}
-  nd_scoreboard {e3_valid_i} in 330 {}
-  nd_scoreboard {r_bundle_i} in 250 {379-380}
-  nd_scoreboard {r_bundle_i} in 255 {183}
-  nd_scoreboard {r_bundle_i} in 260 {184 370-371}
-  nd_scoreboard {r_bundle_i} in 265 {365}
-  nd_scoreboard {r_bundle_i} in 275 {180}
-  nd_scoreboard {r_bundle_i} in 280 {179}
-  nd_scoreboard {r_bundle_i} in 285 {182}
-  nd_scoreboard {r_bundle_i} in 290 {181 368}
-  nd_scoreboard {r_bundle_i} in 295 {446}
-  nd_scoreboard {r_bundle_i} in 300 {436 451-452 461 688}
-  nd_scoreboard {r_bundle_i} in 305 {112 432 435}
-  nd_scoreboard {r_bundle_i} in 310 {433 541}
-  nd_scoreboard {r_bundle_i} in 315 {431 434 445 527 530 542}
-  nd_scoreboard {r_bundle_i} in 320 {532-533}
-  nd_scoreboard {r_bundle_i} in 330 {517 526 675}
-  nd_scoreboard {r_bundle_i} in 335 {515-516 676}
-  nd_scoreboard {r_bundle_i} in 340 {513 674 677}
-  nd_scoreboard {r_bundle_i} in 350 {512}
-  nd_scoreboard {r_bundle_i} in 360 {679}
-  nd_scoreboard {r_bundle_i} in 365 {678}
-  nd_scoreboard {r_bundle_i} in 375 {449 460}
-  nd_scoreboard {r_bundle_i} in 380 {514}
-  nd_scoreboard {r_bundle_i} in 385 {356}
-  nd_scoreboard {r_bundle_i} in 390 {355}
-  nd_scoreboard {r_bundle_i} in 395 {270}
-  nd_scoreboard {r_bundle_i} in 400 {272 608 611 622-623}
-  nd_scoreboard {r_bundle_i} in 410 {613-614}
-  nd_scoreboard {r_bundle_i} in 415 {274 353}
-  nd_scoreboard {r_bundle_i} in 420 {352 354 594 597}
-  nd_scoreboard {r_bundle_i} in 430 {273 275 596 598}
-  nd_scoreboard {r_bundle_i} in 435 {593}
-  nd_scoreboard {r_bundle_i} in 440 {357}
-  nd_scoreboard {r_bundle_i} in 445 {271 595 607}
-  nd_scoreboard {r_bundle_i} in 450 {286}
-  nd_scoreboard {r_bundle_i} in 480 {203 285}
-  nd_scoreboard {r_bundle_i} in 540 {204}
-  nd_scoreboard {r_valid_i} in 265 {}
-  nd_scoreboard {stall_o} out 250 {}
-  nd_replay {clear_i} in 1740 {}
-  nd_replay {drop_i} in 2485 {}
-  nd_replay {drop_youngest_i} in 2530 {}
-  nd_replay {entry_i} in 315 {417}
-  nd_replay {entry_i} in 340 {131 269 412}
-  nd_replay {entry_i} in 345 {133 177 222 362 449}
-  nd_replay {entry_i} in 350 {5 144 220 354 415}
-  nd_replay {entry_i} in 355 {130 132 224 370}
-  nd_replay {entry_i} in 360 {176 368 465}
-  nd_replay {entry_i} in 365 {137 147 179 272 457}
-  nd_replay {entry_i} in 370 {265 361 403 460 466}
-  nd_replay {entry_i} in 375 {164 169 178 217 221 245 266 308-309 316-317 339 355-357 372 383-385 389 396 400 405 410 413 418 421 432-434 448 451}
-  nd_replay {entry_i} in 380 {104-105 149 160 172-173 180 191-192 194 207 210 212 229 240 256 258-259 288 304 306 310 318 320 323-325 336 338 345 352 364-365 382 409 419 430 444 453 461}
-  nd_replay {entry_i} in 385 {35 40 145-146 151 167 239 247 268 287 294 299-300 307 326-327 348 367 439 441-442 463 468}
-  nd_replay {entry_i} in 390 {223 231 282 319 322 423 462}
-  nd_replay {entry_i} in 395 {134 139 143 170 196 219 225 227 274 281 297 315 321 329 342 369 377 387 411 414 435 437 445-446}
-  nd_replay {entry_i} in 400 {3-4 6 13 15-18 20 23 25 27-29 33 141 148 153 157 161 185 193 195 197 201 209 226 233 249 257 273 275 289 292 301 313 333 341 402 420}
-  nd_replay {entry_i} in 405 {82 142 241 314 378 386 388 393-395 401 404 426 436 450 452 464 467}
-  nd_replay {entry_i} in 410 {71 81 83-87 90 92-94 96-97 138 154 186 202 208 218 228 234 242 244 250 290 298 305 330 337 340 346-347 353 371 373 375 380-381 391 397 399 407 416 425 429 431 447 455 458}
-  nd_replay {entry_i} in 415 {162-163 181 183 188-189 199 204-205 211 213 236-237 243 252-253 277 284-285 291 293 303 311 332 335 343 349 351 359 408 454 456}
-  nd_replay {entry_i} in 420 {0 140 165 182 187 190 214-215 230 260-261 263 279 350 358 360 376 379 390 392 398 424 428 438 440 443}
-  nd_replay {entry_i} in 425 {88 91 95 136 150 152 155-156 158-159 168 184 198 200 203 206 216 232 246 248 251 254-255 262 271 280 286 295-296 302 312 328 344 427}
-  nd_replay {entry_i} in 430 {1 37 66-70 72-80 89 99 103 106-129 135 166 174 270 276 278 366 374 406 422}
-  nd_replay {entry_i} in 435 {2 7-12 14 19 21-22 24 26 30-32 34 36 38-39 41-55 57-65 98 100-102 175 235 238 283 331 334}
-  nd_replay {entry_i} in 440 {56 264}
-  nd_replay {entry_i} in 455 {459}
-  nd_replay {entry_i} in 465 {171 363}
-  nd_replay {entry_i} in 470 {267}
-  nd_replay {full_o} out 395 {}
+  nd_dbg_state {space_i} in 135 {0}
+  nd_dbg_state {wdata_i} in 130 {8 11-13 15-17 19 22-31}
+  nd_dbg_state {wdata_i} in 135 {9-10 14 18 21}
+  nd_dbg_state {wdata_i} in 140 {2 5-7}
+  nd_dbg_state {wdata_i} in 145 {0-1 3-4 20}
+  nd_dbg_state {we_i} in 160 {}
+  nd_dup_fwd {c_bundle_i} in 110 {600 863}
+  nd_dup_fwd {c_bundle_i} in 115 {620 681 782}
+  nd_dup_fwd {c_bundle_i} in 120 {701}
+  nd_dup_fwd {c_bundle_i} in 125 {762 778}
+  nd_dup_fwd {c_bundle_i} in 130 {779 843 860}
+  nd_dup_fwd {c_bundle_i} in 140 {780}
+  nd_dup_fwd {c_bundle_i} in 150 {619 697}
+  nd_dup_fwd {c_bundle_i} in 155 {840}
+  nd_dup_fwd {c_bundle_i} in 160 {861 921}
+  nd_dup_fwd {c_bundle_i} in 165 {699-700 759}
+  nd_dup_fwd {c_bundle_i} in 175 {678 698 761}
+  nd_dup_fwd {c_bundle_i} in 180 {617}
+  nd_dup_fwd {c_bundle_i} in 190 {616}
+  nd_dup_fwd {c_bundle_i} in 195 {859}
+  nd_dup_fwd {c_bundle_i} in 200 {618}
+  nd_dup_fwd {c_bundle_i} in 210 {781}
+  nd_dup_fwd {c_bundle_i} in 215 {862}
+  nd_dup_fwd {c_bundle_i} in 245 {599 680}
+  nd_dup_fwd {c_bundle_i} in 260 {842}
+  nd_dup_fwd {c_valid_i} in 135 {}
+  nd_dup_fwd {e1_bundle_i} in 280 {858}
+  nd_dup_fwd {e1_bundle_i} in 320 {857}
+  nd_dup_fwd {e1_bundle_i} in 345 {862}
+  nd_dup_fwd {e1_bundle_i} in 365 {861}
+  nd_dup_fwd {e1_bundle_i} in 370 {860}
+  nd_dup_fwd {e1_bundle_i} in 395 {859}
+  nd_dup_fwd {e1_bundle_i} in 405 {614}
+  nd_dup_fwd {e1_bundle_i} in 415 {615}
+  nd_dup_fwd {e1_bundle_i} in 445 {776}
+  nd_dup_fwd {e1_bundle_i} in 450 {777}
+  nd_dup_fwd {e1_bundle_i} in 480 {619}
+  nd_dup_fwd {e1_bundle_i} in 510 {616 618}
+  nd_dup_fwd {e1_bundle_i} in 515 {617}
+  nd_dup_fwd {e1_bundle_i} in 530 {695-696 699}
+  nd_dup_fwd {e1_bundle_i} in 535 {781}
+  nd_dup_fwd {e1_bundle_i} in 565 {780}
+  nd_dup_fwd {e1_bundle_i} in 575 {779}
+  nd_dup_fwd {e1_bundle_i} in 580 {778}
+  nd_dup_fwd {e1_bundle_i} in 600 {700}
+  nd_dup_fwd {e1_bundle_i} in 635 {697}
+  nd_dup_fwd {e1_bundle_i} in 645 {698}
+  nd_dup_fwd {e2_bundle_i} in 105 {599 680 762}
+  nd_dup_fwd {e2_bundle_i} in 110 {681 843}
+  nd_dup_fwd {e2_bundle_i} in 115 {701 761}
+  nd_dup_fwd {e2_bundle_i} in 120 {600 782 840 842 863}
+  nd_dup_fwd {e2_bundle_i} in 125 {620 678 921}
+  nd_dup_fwd {e2_bundle_i} in 130 {759 776-777}
+  nd_dup_fwd {e2_bundle_i} in 135 {614-615 617 858}
+  nd_dup_fwd {e2_bundle_i} in 140 {616 618-619 695-700 778-781 859-862}
+  nd_dup_fwd {e2_bundle_i} in 170 {857}
+  nd_dup_fwd {e2_valid_i} in 120 {}
+  nd_dup_fwd {e3_bundle_i} in 105 {680 701 842-843}
+  nd_dup_fwd {e3_bundle_i} in 110 {599 620 681 759 762 863}
+  nd_dup_fwd {e3_bundle_i} in 115 {921}
+  nd_dup_fwd {e3_bundle_i} in 120 {600 614-615 678 696 761}
+  nd_dup_fwd {e3_bundle_i} in 125 {782}
+  nd_dup_fwd {e3_bundle_i} in 130 {695 777}
+  nd_dup_fwd {e3_bundle_i} in 135 {616-619 697 699-700 778-781 840 857-862}
+  nd_dup_fwd {e3_bundle_i} in 140 {698}
+  nd_dup_fwd {e3_bundle_i} in 145 {776}
+  nd_dup_fwd {e3_valid_i} in 130 {}
+  nd_dup_fwd {e4_bundle_i} in 105 {599 782 843}
+  nd_dup_fwd {e4_bundle_i} in 110 {600 681 761-762 842 863 921}
+  nd_dup_fwd {e4_bundle_i} in 115 {620 680 696}
+  nd_dup_fwd {e4_bundle_i} in 120 {678 701 840}
+  nd_dup_fwd {e4_bundle_i} in 125 {614-615 695 759 777}
+  nd_dup_fwd {e4_bundle_i} in 130 {776 857}
+  nd_dup_fwd {e4_bundle_i} in 135 {616-619 697-700 778-781 858-862}
+  nd_dup_fwd {e4_valid_i} in 115 {}
+  nd_dup_fwd {res_c_i} in 180 {15}
+  nd_dup_fwd {res_c_i} in 190 {2}
+  nd_dup_fwd {res_c_i} in 195 {3 55 95}
+  nd_dup_fwd {res_c_i} in 200 {42 49}
+  nd_dup_fwd {res_c_i} in 215 {122}
+  nd_dup_fwd {res_c_i} in 220 {0 80 128 135}
+  nd_dup_fwd {res_c_i} in 225 {4 7 22 84}
+  nd_dup_fwd {res_c_i} in 230 {9-10 20-21 23 40 82 90 100 103 111 144}
+  nd_dup_fwd {res_c_i} in 235 {1 5-6 11 13 16 18-19 24-25 27 30 79 81 83 86 89 91 93-94 96 102 104 107}
+  nd_dup_fwd {res_c_i} in 240 {8 12 14 26 31 47 78 85 87-88 92 97-99 101 105-106 108-109 119 137 153}
+  nd_dup_fwd {res_c_i} in 245 {17 28-29 41 44 56 58 110 115 118 141 150}
+  nd_dup_fwd {res_c_i} in 250 {37 43 46 51 60 62 65 67 70 74 114 129 131 133 138-139 145 151}
+  nd_dup_fwd {res_c_i} in 255 {34-35 39 50 53 63-64 69 71 75 112-113 130 134 146 148 158}
+  nd_dup_fwd {res_c_i} in 260 {38 45 48 52 54 57 59 61 66 68 72-73 76 116-117 121 123-127 132 140 142 152 156}
+  nd_dup_fwd {res_c_i} in 265 {32-33 36 77 120 136 143 147 149 154}
+  nd_dup_fwd {res_c_i} in 270 {155 157 159}
+  nd_dup_fwd {res_c_o} out 335 {32-33 38-39 158}
+  nd_dup_fwd {res_c_o} out 340 {34 37 72-76 159}
+  nd_dup_fwd {res_c_o} out 345 {35 78-79 112-116 118-119 152-156}
+  nd_dup_fwd {res_c_o} out 370 {36}
+  nd_dup_fwd {res_c_o} out 390 {77 157}
+  nd_dup_fwd {res_c_o} out 395 {117}
+  nd_dup_fwd {res_c_o} out 1910 {90}
+  nd_dup_fwd {res_c_o} out 1915 {54}
+  nd_dup_fwd {res_c_o} out 1935 {13 53}
+  nd_dup_fwd {res_c_o} out 1945 {12 29 50}
+  nd_dup_fwd {res_c_o} out 1950 {10 93 131 133}
+  nd_dup_fwd {res_c_o} out 1955 {11 14 69 134 149}
+  nd_dup_fwd {res_c_o} out 1960 {26 147}
+  nd_dup_fwd {res_c_o} out 1965 {51 66 130 146}
+  nd_dup_fwd {res_c_o} out 1970 {7 48 64 68 91 107 109}
+  nd_dup_fwd {res_c_o} out 1975 {94}
+  nd_dup_fwd {res_c_o} out 1980 {106}
+  nd_dup_fwd {res_c_o} out 1985 {87}
+  nd_dup_fwd {res_c_o} out 1990 {31 47 49}
+  nd_dup_fwd {res_c_o} out 1995 {9 27 127}
+  nd_dup_fwd {res_c_o} out 2000 {86 89 110 129}
+  nd_dup_fwd {res_c_o} out 2005 {15 135}
+  nd_dup_fwd {res_c_o} out 2010 {8 24 145}
+  nd_dup_fwd {res_c_o} out 2015 {70 104 128 144}
+  nd_dup_fwd {res_c_o} out 2020 {67}
+  nd_dup_fwd {res_c_o} out 2025 {132}
+  nd_dup_fwd {res_c_o} out 2030 {5 71 92 105 123 151}
+  nd_dup_fwd {res_c_o} out 2035 {25 30 52 55 65 88}
+  nd_dup_fwd {res_c_o} out 2040 {3 28 44 83 85 108 111 148}
+  nd_dup_fwd {res_c_o} out 2045 {60 150}
+  nd_dup_fwd {res_c_o} out 2050 {46 84 102 126}
+  nd_dup_fwd {res_c_o} out 2055 {22 61-62}
+  nd_dup_fwd {res_c_o} out 2065 {20 142}
+  nd_dup_fwd {res_c_o} out 2070 {6}
+  nd_dup_fwd {res_c_o} out 2075 {100 120 140}
+  nd_dup_fwd {res_c_o} out 2080 {16 80 101}
+  nd_dup_fwd {res_c_o} out 2090 {4 21 141}
+  nd_dup_fwd {res_c_o} out 2100 {43}
+  nd_dup_fwd {res_c_o} out 2105 {45 125}
+  nd_dup_fwd {res_c_o} out 2110 {81 124}
+  nd_dup_fwd {res_c_o} out 2115 {1 41 56 95 136}
+  nd_dup_fwd {res_c_o} out 2120 {96 121}
+  nd_dup_fwd {res_c_o} out 2125 {0 40 82}
+  nd_dup_fwd {res_c_o} out 2130 {2 138 143}
+  nd_dup_fwd {res_c_o} out 2135 {98 103}
+  nd_dup_fwd {res_c_o} out 2140 {18 23}
+  nd_dup_fwd {res_c_o} out 2145 {58}
+  nd_dup_fwd {res_c_o} out 2155 {57}
+  nd_dup_fwd {res_c_o} out 2170 {139}
+  nd_dup_fwd {res_c_o} out 2175 {19 122}
+  nd_dup_fwd {res_c_o} out 2180 {17 59 97}
+  nd_dup_fwd {res_c_o} out 2185 {99}
+  nd_dup_fwd {res_c_o} out 2190 {42 137}
+  nd_dup_fwd {res_c_o} out 2200 {63}
+  nd_dup_fwd {res_e2_i} in 105 {16-17 42 48-49 64 123 145 148-149 151}
+  nd_dup_fwd {res_e2_i} in 110 {1 4-5 8-13 15 18-23 25-27 29-31 41 43-44 46-47 50-54 56 59-63 65-67 69-70 81-84 86-91 93-95 98 102-111 121-122 124-125 128-129 132-133 136-137 140-141 144 147}
+  nd_dup_fwd {res_e2_i} in 115 {0 2-3 6-7 14 45 55 57-58 68 71 85 96-97 100 130 138}
+  nd_dup_fwd {res_e2_i} in 120 {24 28 80 120 126 135 142-143 146 150}
+  nd_dup_fwd {res_e2_i} in 125 {92 101 139}
+  nd_dup_fwd {res_e2_i} in 130 {40 99 127 131 134}
+  nd_dup_fwd {res_e2_o} out 340 {38-39 152-156}
+  nd_dup_fwd {res_e2_o} out 345 {32-34 36 158-159}
+  nd_dup_fwd {res_e2_o} out 350 {35 72-76 112-116}
+  nd_dup_fwd {res_e2_o} out 355 {78-79 118-119}
+  nd_dup_fwd {res_e2_o} out 395 {37 117 157}
+  nd_dup_fwd {res_e2_o} out 405 {77}
+  nd_dup_fwd {res_e2_o} out 1845 {53}
+  nd_dup_fwd {res_e2_o} out 1855 {13 109}
+  nd_dup_fwd {res_e2_o} out 1875 {29 93 134}
+  nd_dup_fwd {res_e2_o} out 1880 {128}
+  nd_dup_fwd {res_e2_o} out 1895 {12 69 130 149}
+  nd_dup_fwd {res_e2_o} out 1910 {24 54 88 90}
+  nd_dup_fwd {res_e2_o} out 1915 {89}
+  nd_dup_fwd {res_e2_o} out 1920 {108 146 148}
+  nd_dup_fwd {res_e2_o} out 1925 {8 11 48-49 91 132}
+  nd_dup_fwd {res_e2_o} out 1930 {7 104 127 133}
+  nd_dup_fwd {res_e2_o} out 1935 {6 52 86 94 131 150}
+  nd_dup_fwd {res_e2_o} out 1940 {14 45 50}
+  nd_dup_fwd {res_e2_o} out 1945 {46 92 129}
+  nd_dup_fwd {res_e2_o} out 1950 {4 10 26 67-68 135}
+  nd_dup_fwd {res_e2_o} out 1955 {51 144-145 147}
+  nd_dup_fwd {res_e2_o} out 1960 {105}
+  nd_dup_fwd {res_e2_o} out 1965 {25 27 31 71 87 107 151}
+  nd_dup_fwd {res_e2_o} out 1970 {9 47 64 84 124}
+  nd_dup_fwd {res_e2_o} out 1975 {28}
+  nd_dup_fwd {res_e2_o} out 1985 {126 141}
+  nd_dup_fwd {res_e2_o} out 1990 {44 66 85}
+  nd_dup_fwd {res_e2_o} out 1995 {15 55 95 106 111 142}
+  nd_dup_fwd {res_e2_o} out 2000 {62 70 102-103}
+  nd_dup_fwd {res_e2_o} out 2005 {61 65 82 120}
+  nd_dup_fwd {res_e2_o} out 2010 {5 63}
+  nd_dup_fwd {res_e2_o} out 2015 {125}
+  nd_dup_fwd {res_e2_o} out 2020 {21 40 110 123}
+  nd_dup_fwd {res_e2_o} out 2025 {0 16 83 140}
+  nd_dup_fwd {res_e2_o} out 2030 {23 43 80}
+  nd_dup_fwd {res_e2_o} out 2035 {22 30}
+  nd_dup_fwd {res_e2_o} out 2040 {20 101}
+  nd_dup_fwd {res_e2_o} out 2045 {2 60 100 143}
+  nd_dup_fwd {res_e2_o} out 2050 {56 122}
+  nd_dup_fwd {res_e2_o} out 2055 {96 136}
+  nd_dup_fwd {res_e2_o} out 2065 {98}
+  nd_dup_fwd {res_e2_o} out 2070 {42}
+  nd_dup_fwd {res_e2_o} out 2075 {1 19 59 99}
+  nd_dup_fwd {res_e2_o} out 2080 {3 139}
+  nd_dup_fwd {res_e2_o} out 2090 {58}
+  nd_dup_fwd {res_e2_o} out 2095 {138}
+  nd_dup_fwd {res_e2_o} out 2100 {18}
+  nd_dup_fwd {res_e2_o} out 2105 {41 121}
+  nd_dup_fwd {res_e2_o} out 2115 {17}
+  nd_dup_fwd {res_e2_o} out 2140 {57}
+  nd_dup_fwd {res_e2_o} out 2150 {81 97}
+  nd_dup_fwd {res_e2_o} out 2160 {137}
+  nd_dup_fwd {res_e3_i} in 135 {41 135}
+  nd_dup_fwd {res_e3_i} in 140 {31 55 66 71 129}
+  nd_dup_fwd {res_e3_i} in 145 {9 49 54 56 121}
+  nd_dup_fwd {res_e3_i} in 150 {0 10 26 30 45 50 81-82 138 141 147 151}
+  nd_dup_fwd {res_e3_i} in 155 {1-2 4 7 13 25 43 46 51 53 62-63 70 80 83 89-90 93 95 99-100 106 111 120 122 125-126 134 140 145 150}
+  nd_dup_fwd {res_e3_i} in 160 {3 5 8 11-12 14-15 18 23 27 40 42 44 47-48 52 57 60 67 69 96 102 107 123 130 137 144 146 148}
+  nd_dup_fwd {res_e3_i} in 165 {16 29 65 85 87 97-98 101 103-104 109-110 124 131 133 142 149}
+  nd_dup_fwd {res_e3_i} in 170 {6 17 19 21 24 58 61 68 88 92 94 105 127-128 139}
+  nd_dup_fwd {res_e3_i} in 175 {20 28 59 64 84 86 91 108 132 136 143}
+  nd_dup_fwd {res_e3_i} in 180 {22}
+  nd_dup_fwd {res_e3_o} out 330 {36}
+  nd_dup_fwd {res_e3_o} out 335 {72 74 76}
+  nd_dup_fwd {res_e3_o} out 340 {32-35 73 158-159}
+  nd_dup_fwd {res_e3_o} out 345 {75 112-116 152-155}
+  nd_dup_fwd {res_e3_o} out 350 {118-119 156}
+  nd_dup_fwd {res_e3_o} out 355 {78-79}
+  nd_dup_fwd {res_e3_o} out 360 {38-39}
+  nd_dup_fwd {res_e3_o} out 395 {157}
+  nd_dup_fwd {res_e3_o} out 400 {37 77 117}
+  nd_dup_fwd {res_e3_o} out 1835 {54}
+  nd_dup_fwd {res_e3_o} out 1845 {53 109}
+  nd_dup_fwd {res_e3_o} out 1855 {13 52}
+  nd_dup_fwd {res_e3_o} out 1860 {50 94}
+  nd_dup_fwd {res_e3_o} out 1865 {14 29}
+  nd_dup_fwd {res_e3_o} out 1875 {93}
+  nd_dup_fwd {res_e3_o} out 1885 {11}
+  nd_dup_fwd {res_e3_o} out 1890 {8}
+  nd_dup_fwd {res_e3_o} out 1895 {69 133-134}
+  nd_dup_fwd {res_e3_o} out 1900 {49 89 91}
+  nd_dup_fwd {res_e3_o} out 1905 {9}
+  nd_dup_fwd {res_e3_o} out 1910 {10 24 144}
+  nd_dup_fwd {res_e3_o} out 1920 {7 64}
+  nd_dup_fwd {res_e3_o} out 1925 {6 48 88 131}
+  nd_dup_fwd {res_e3_o} out 1930 {28 47 87 95 149}
+  nd_dup_fwd {res_e3_o} out 1935 {86 90}
+  nd_dup_fwd {res_e3_o} out 1940 {27 130}
+  nd_dup_fwd {res_e3_o} out 1945 {31 46 51 65 132 146-147}
+  nd_dup_fwd {res_e3_o} out 1950 {67 92 106-107 135}
+  nd_dup_fwd {res_e3_o} out 1955 {15 66 84}
+  nd_dup_fwd {res_e3_o} out 1960 {25 44 104 127}
+  nd_dup_fwd {res_e3_o} out 1965 {3 22 55 108 129}
+  nd_dup_fwd {res_e3_o} out 1970 {61 70 105 148}
+  nd_dup_fwd {res_e3_o} out 1975 {4 80 110 150}
+  nd_dup_fwd {res_e3_o} out 1980 {12 21 101 124}
+  nd_dup_fwd {res_e3_o} out 1985 {20 26 60 63 68 140 142-143}
+  nd_dup_fwd {res_e3_o} out 1990 {45 103 126 141}
+  nd_dup_fwd {res_e3_o} out 1995 {5 30 100 136 145}
+  nd_dup_fwd {res_e3_o} out 2005 {0 43 62 102 128}
+  nd_dup_fwd {res_e3_o} out 2010 {23 96 151}
+  nd_dup_fwd {res_e3_o} out 2015 {85 123}
+  nd_dup_fwd {res_e3_o} out 2020 {71 99}
+  nd_dup_fwd {res_e3_o} out 2025 {19 40 59 83 120}
+  nd_dup_fwd {res_e3_o} out 2030 {58 139}
+  nd_dup_fwd {res_e3_o} out 2035 {111 122}
+  nd_dup_fwd {res_e3_o} out 2040 {41 56 98}
+  nd_dup_fwd {res_e3_o} out 2045 {2}
+  nd_dup_fwd {res_e3_o} out 2050 {16 18}
+  nd_dup_fwd {res_e3_o} out 2055 {1}
+  nd_dup_fwd {res_e3_o} out 2065 {42 81}
+  nd_dup_fwd {res_e3_o} out 2075 {121}
+  nd_dup_fwd {res_e3_o} out 2080 {82}
+  nd_dup_fwd {res_e3_o} out 2085 {125}
+  nd_dup_fwd {res_e3_o} out 2090 {138}
+  nd_dup_fwd {res_e3_o} out 2100 {17}
+  nd_dup_fwd {res_e3_o} out 2105 {57 137}
+  nd_dup_fwd {res_e3_o} out 2110 {97}
+  nd_dup_fwd {res_e4_i} in 155 {9}
+  nd_dup_fwd {res_e4_i} in 160 {87 92 97 99 104-107 129 133}
+  nd_dup_fwd {res_e4_i} in 165 {7 12-13 39-40 42 49 89 96 98 100 108 111 120-121 123-125 138 141}
+  nd_dup_fwd {res_e4_i} in 170 {21 35-36 43 45 51 55 71 91 94 110 122 134-135 137 140 144-145 148 150}
+  nd_dup_fwd {res_e4_i} in 175 {5 8 11 17 27 31-34 38 46 54 61 70 80 83-86 88 93 102 109 113 130-131 136 143 147}
+  nd_dup_fwd {res_e4_i} in 180 {0 3 6 18 22-23 29-30 37 41 44 48 50 53 56-57 65 81-82 90 95 112 114 116 118-119 126 132 139 142 146}
+  nd_dup_fwd {res_e4_i} in 185 {2 14 16 19 24 47 52 58-60 66 68-69 73-75 79 101 115 127-128 153 156}
+  nd_dup_fwd {res_e4_i} in 190 {1 10 20 25 28 62 64 67 72 76 78 103 149 151 154-155 157 159}
+  nd_dup_fwd {res_e4_i} in 195 {4 15 26 63 77 117 152 158}
+  nd_dup_fwd {res_e4_o} out 335 {74}
+  nd_dup_fwd {res_e4_o} out 340 {72-73 75-76 79 118-119}
+  nd_dup_fwd {res_e4_o} out 345 {32-36 78 112-116}
+  nd_dup_fwd {res_e4_o} out 350 {38-39 158-159}
+  nd_dup_fwd {res_e4_o} out 355 {152-156}
+  nd_dup_fwd {res_e4_o} out 390 {77 117}
+  nd_dup_fwd {res_e4_o} out 400 {37 157}
+  nd_dup_fwd {res_e4_o} out 1880 {29 134}
+  nd_dup_fwd {res_e4_o} out 1885 {53 93}
+  nd_dup_fwd {res_e4_o} out 1890 {69 94 109 149}
+  nd_dup_fwd {res_e4_o} out 1895 {14 54}
+  nd_dup_fwd {res_e4_o} out 1920 {51 62}
+  nd_dup_fwd {res_e4_o} out 1930 {13 91 133}
+  nd_dup_fwd {res_e4_o} out 1935 {67 147}
+  nd_dup_fwd {res_e4_o} out 1940 {11 27 102 132}
+  nd_dup_fwd {res_e4_o} out 1945 {48 66 92 129}
+  nd_dup_fwd {res_e4_o} out 1950 {26 52 55 106}
+  nd_dup_fwd {res_e4_o} out 1955 {12 31 47 130}
+  nd_dup_fwd {res_e4_o} out 1960 {7-8 95 107 146 148}
+  nd_dup_fwd {res_e4_o} out 1965 {10 28 30 50 90 127}
+  nd_dup_fwd {res_e4_o} out 1970 {9 24 68 87 89 108}
+  nd_dup_fwd {res_e4_o} out 1975 {15 85 144}
+  nd_dup_fwd {res_e4_o} out 1980 {71 86 142 150}
+  nd_dup_fwd {res_e4_o} out 1985 {6 63 128}
+  nd_dup_fwd {res_e4_o} out 1995 {22 46 124 131 135}
+  nd_dup_fwd {res_e4_o} out 2000 {56 125}
+  nd_dup_fwd {res_e4_o} out 2005 {23}
+  nd_dup_fwd {res_e4_o} out 2010 {64 103 110 151}
+  nd_dup_fwd {res_e4_o} out 2015 {49 65 104-105 111 126}
+  nd_dup_fwd {res_e4_o} out 2020 {21 25 43 61 70 96}
+  nd_dup_fwd {res_e4_o} out 2025 {44 83 143 145}
+  nd_dup_fwd {res_e4_o} out 2030 {16 88}
+  nd_dup_fwd {res_e4_o} out 2035 {2 84}
+  nd_dup_fwd {res_e4_o} out 2040 {3-4 20 60 101}
+  nd_dup_fwd {res_e4_o} out 2045 {42 123 141}
+  nd_dup_fwd {res_e4_o} out 2050 {0}
+  nd_dup_fwd {res_e4_o} out 2055 {100 136}
+  nd_dup_fwd {res_e4_o} out 2060 {5 81 120}
+  nd_dup_fwd {res_e4_o} out 2065 {140}
+  nd_dup_fwd {res_e4_o} out 2070 {1 19 82}
+  nd_dup_fwd {res_e4_o} out 2075 {18 40 59 99 139}
+  nd_dup_fwd {res_e4_o} out 2085 {138}
+  nd_dup_fwd {res_e4_o} out 2090 {121}
+  nd_dup_fwd {res_e4_o} out 2095 {41}
+  nd_dup_fwd {res_e4_o} out 2100 {58 80}
+  nd_dup_fwd {res_e4_o} out 2115 {45 122}
+  nd_dup_fwd {res_e4_o} out 2130 {98}
+  nd_dup_fwd {res_e4_o} out 2150 {17 57}
+  nd_dup_fwd {res_e4_o} out 2155 {137}
+  nd_dup_fwd {res_e4_o} out 2170 {97}
+  nd_dup_fwd {stages_move_i} in 1690 {}
+  nd_dup_fwd {trf_value_i} in 150 {112 114 477}
+  nd_dup_fwd {trf_value_i} in 155 {111 434 437}
+  nd_dup_fwd {trf_value_i} in 160 {46 48 93 104-106 108 110 113 115 117 234 238 250 268 323 395 397 407 409 412 430 432 553 555 557 632}
+  nd_dup_fwd {trf_value_i} in 165 {8 41 70 83 87-88 94-95 101-103 107 177 210 217 308 372 392 402 405 408 410 413-415 418-419 425 433 435-436 438 449 455 472 476 489 492 528 532 550 552 554 556 568 592 594 597 608-609 627 630-631 637 639}
+  nd_dup_fwd {trf_value_i} in 170 {1 7 30-31 33 71 76-77 85-86 89 91-92 116 118-119 154 166 169 218-219 221 230 232-233 237 245 251 253-254 257-259 261 277-278 283 316-317 321 337 347 353 356 366 369 373 394 400-401 403-404 416-417 426 428-429 439-441 448 451 453 458 461 473-475 478-480 486 488 511-512 514 517-518 522 534 544 547-549 551 566 569 572 590-591 601 605 618 621 625 628-629 633-636 638}
+  nd_dup_fwd {trf_value_i} in 175 {6 14 25 32 35 37 45 47 49 54 61 72-73 75 78 80-82 84 90 96-97 99-100 109 121-122 126 128 137 153 162 164 168 174 195 201 203 205 208-209 212-215 220 222 225-227 229 231 235-236 239-240 244 246-247 255-256 260 262 264-265 267 269 271 273 276 279 290 295 306-307 314 318 320 322 324-327 330-333 335-336 338-341 343-345 349 351 355 358-359 364 368 387 393 396 406 421-424 427 431 444 446-447 465 481 483 487 493 497 505 510 519-520 523-527 529-530 535-541 543 546 558-560 585 599 603 606-607 611-614 619 622-623 626}
+  nd_dup_fwd {trf_value_i} in 180 {3 34 40 43-44 50 52 57-59 65 74 98 123 129 139 144 150 157 161 163 165 167 170 172-173 175 178-179 183 185-186 188 190-194 196-197 200 202 206-207 211 216 223-224 228 243 252 263 266 274 280 284-285 293-294 297-299 301-302 309 319 329 334 342 348 350 354 357 361 367 375 378 385 389-390 399 411 452 454 457 467 469 484-485 490 494 499 501-504 506-508 513 515 531 533 542 545 567 570 580-583 595 598 602 610 615-617 620 624}
+  nd_dup_fwd {trf_value_i} in 185 {0 5 9 12 21 24 28 36 38-39 55 62 64 67-69 79 120 130 132 135 146 151-152 159-160 184 204 241-242 248-249 270 275 281 291-292 300 315 328 346 352 362-363 365 371 376-377 386 388 398 420 462 464 470 482 491 495-496 498 521 561-565 573 577-578 584 586 588 593 600}
+  nd_dup_fwd {trf_value_i} in 190 {4 15 22 26 53 56 60 66 124-125 127 131 134 136 138 142-143 145 147-148 155 171 176 182 187 189 198-199 272 282 286-289 304 312-313 360 370 374 383-384 391 442-443 445 450 463 466 471 500 509 574-575 579 587 589 604}
+  nd_dup_fwd {trf_value_i} in 195 {11 13 18 20 27 29 42 51 63 140-141 149 156 158 180-181 296 303 305 310-311 379 381 456 468 571 576}
+  nd_dup_fwd {trf_value_i} in 200 {2 17 19 23 133 459-460 516 596}
+  nd_dup_fwd {trf_value_i} in 205 {10 16 380 382}
+  nd_scoreboard {d_bundle_i} in 1975 {112 419}
+  nd_scoreboard {d_bundle_i} in 1985 {186}
+  nd_scoreboard {d_bundle_i} in 1990 {187 422 503 505 921}
+  nd_scoreboard {d_bundle_i} in 1995 {417 652-653 902}
+  nd_scoreboard {d_bundle_i} in 2000 {502 586 733}
+  nd_scoreboard {d_bundle_i} in 2005 {504 587 759}
+  nd_scoreboard {d_bundle_i} in 2010 {188 418 432 516 732}
+  nd_scoreboard {d_bundle_i} in 2015 {896}
+  nd_scoreboard {d_bundle_i} in 2020 {646 649 727-728 731 738 897}
+  nd_scoreboard {d_bundle_i} in 2025 {420-421 506 647 650 889 891}
+  nd_scoreboard {d_bundle_i} in 2030 {349 517 651 660 734 743-744 851 892 895 898}
+  nd_scoreboard {d_bundle_i} in 2035 {433 654 656-657 659 752 810 812-813 815 817 819 833 849 854 901 914}
+  nd_scoreboard {d_bundle_i} in 2040 {661 663 691 729 737 742 751 808-809 811 814 832 890 894 913}
+  nd_scoreboard {d_bundle_i} in 2045 {348 655 730 735-736 741 816 818 820-821 824-825 893 904-905}
+  nd_scoreboard {d_bundle_i} in 2050 {590 850 900 906}
+  nd_scoreboard {d_bundle_i} in 2055 {585 588 648 658 689 899}
+  nd_scoreboard {d_bundle_i} in 2060 {589 686}
+  nd_scoreboard {d_bundle_i} in 2065 {739 823 853 903}
+  nd_scoreboard {d_bundle_i} in 2070 {607 662 670-671 769 822 852}
+  nd_scoreboard {d_bundle_i} in 2075 {189 848}
+  nd_scoreboard {d_bundle_i} in 2080 {190 687 692}
+  nd_scoreboard {d_bundle_i} in 2085 {191 501 688 740 840}
+  nd_scoreboard {d_bundle_i} in 2095 {610}
+  nd_scoreboard {d_bundle_i} in 2100 {678}
+  nd_scoreboard {d_bundle_i} in 2105 {609}
+  nd_scoreboard {d_bundle_i} in 2110 {771}
+  nd_scoreboard {d_bundle_i} in 2120 {768 770}
+  nd_scoreboard {d_bundle_i} in 2130 {608}
+  nd_scoreboard {d_bundle_i} in 2140 {772}
+  nd_scoreboard {d_bundle_i} in 2155 {605 767 773}
+  nd_scoreboard {d_bundle_i} in 2160 {690}
+  nd_scoreboard {d_bundle_i} in 2180 {606 611}
+  nd_scoreboard {d_valid_i} in 1735 {}
+  nd_scoreboard {e1_bundle_i} in 255 {841 847 856}
+  nd_scoreboard {e1_bundle_i} in 260 {350 845-846 855}
+  nd_scoreboard {e1_bundle_i} in 265 {840}
+  nd_scoreboard {e1_bundle_i} in 275 {351}
+  nd_scoreboard {e1_bundle_i} in 280 {518}
+  nd_scoreboard {e1_bundle_i} in 300 {519}
+  nd_scoreboard {e1_bundle_i} in 345 {921}
+  nd_scoreboard {e1_bundle_i} in 370 {113}
+  nd_scoreboard {e1_bundle_i} in 380 {604 612-613}
+  nd_scoreboard {e1_bundle_i} in 385 {598 602-603}
+  nd_scoreboard {e1_bundle_i} in 405 {181 184-185 775}
+  nd_scoreboard {e1_bundle_i} in 410 {505 774}
+  nd_scoreboard {e1_bundle_i} in 415 {183}
+  nd_scoreboard {e1_bundle_i} in 420 {502 504}
+  nd_scoreboard {e1_bundle_i} in 425 {182 503 506}
+  nd_scoreboard {e1_bundle_i} in 430 {180}
+  nd_scoreboard {e1_bundle_i} in 435 {760 766}
+  nd_scoreboard {e1_bundle_i} in 440 {501}
+  nd_scoreboard {e1_bundle_i} in 445 {434 764-765}
+  nd_scoreboard {e1_bundle_i} in 460 {435}
+  nd_scoreboard {e1_bundle_i} in 470 {759}
+  nd_scoreboard {e1_bundle_i} in 490 {830}
+  nd_scoreboard {e1_bundle_i} in 495 {587 589 678}
+  nd_scoreboard {e1_bundle_i} in 505 {586 685 693-694 826-827}
+  nd_scoreboard {e1_bundle_i} in 510 {679 683-684}
+  nd_scoreboard {e1_bundle_i} in 515 {588}
+  nd_scoreboard {e1_bundle_i} in 520 {745-746}
+  nd_scoreboard {e1_bundle_i} in 530 {585 748 912}
+  nd_scoreboard {e1_bundle_i} in 535 {910}
+  nd_scoreboard {e1_bundle_i} in 540 {421 908-909}
+  nd_scoreboard {e1_bundle_i} in 545 {831 911}
+  nd_scoreboard {e1_bundle_i} in 555 {419-420 590 829}
+  nd_scoreboard {e1_bundle_i} in 560 {907}
+  nd_scoreboard {e1_bundle_i} in 570 {417 749 828}
+  nd_scoreboard {e1_bundle_i} in 575 {418 750}
+  nd_scoreboard {e1_bundle_i} in 580 {422}
+  nd_scoreboard {e1_bundle_i} in 590 {669}
+  nd_scoreboard {e1_bundle_i} in 595 {664}
+  nd_scoreboard {e1_bundle_i} in 600 {747}
+  nd_scoreboard {e1_bundle_i} in 615 {665}
+  nd_scoreboard {e1_bundle_i} in 620 {667-668}
+  nd_scoreboard {e1_bundle_i} in 625 {666}
+  nd_scoreboard {e1_valid_i} in 200 {}
+  nd_scoreboard {e2_bundle_i} in 115 {350 434 518 598 612 679 693 760 774-775 841 855-856}
+  nd_scoreboard {e2_bundle_i} in 120 {840}
+  nd_scoreboard {e2_bundle_i} in 125 {181 184-185 417 501 585 613 678 694 921}
+  nd_scoreboard {e2_bundle_i} in 130 {113 351 435 519 759}
+  nd_scoreboard {e2_bundle_i} in 135 {180 418-420 586-588}
+  nd_scoreboard {e2_bundle_i} in 140 {589-590}
+  nd_scoreboard {e2_bundle_i} in 145 {182 421-422 504}
+  nd_scoreboard {e2_bundle_i} in 155 {183 502 506}
+  nd_scoreboard {e2_bundle_i} in 160 {505}
+  nd_scoreboard {e2_bundle_i} in 165 {503}
+  nd_scoreboard {e2_bundle_i} in 175 {749}
+  nd_scoreboard {e2_bundle_i} in 180 {668}
+  nd_scoreboard {e2_bundle_i} in 185 {748}
+  nd_scoreboard {e2_bundle_i} in 190 {667}
+  nd_scoreboard {e2_bundle_i} in 195 {750}
+  nd_scoreboard {e2_bundle_i} in 200 {908 910}
+  nd_scoreboard {e2_bundle_i} in 205 {664 669 747 826 830 907 912}
+  nd_scoreboard {e2_bundle_i} in 210 {665-666 828}
+  nd_scoreboard {e2_bundle_i} in 215 {827 829}
+  nd_scoreboard {e2_bundle_i} in 220 {909 911}
+  nd_scoreboard {e2_bundle_i} in 225 {746}
+  nd_scoreboard {e2_bundle_i} in 230 {745}
+  nd_scoreboard {e2_bundle_i} in 240 {685}
+  nd_scoreboard {e2_bundle_i} in 260 {604 831}
+  nd_scoreboard {e2_bundle_i} in 300 {766}
+  nd_scoreboard {e2_bundle_i} in 310 {847}
+  nd_scoreboard {e2_valid_i} in 300 {}
+  nd_scoreboard {e3_bundle_i} in 100 {598 604 679 685 766 841 847}
+  nd_scoreboard {e3_bundle_i} in 105 {602-603 683-684 760 764-765 845-846}
+  nd_scoreboard {e3_bundle_i} in 110 {612-613 693-694 759 774-775 856}
+  nd_scoreboard {e3_bundle_i} in 115 {921}
+  nd_scoreboard {e3_bundle_i} in 120 {185 678 855}
+  nd_scoreboard {e3_bundle_i} in 125 {113 180 434 518}
+  nd_scoreboard {e3_bundle_i} in 130 {184 350-351 435 519}
+  nd_scoreboard {e3_bundle_i} in 135 {840}
+  nd_scoreboard {e3_bundle_i} in 145 {182}
+  nd_scoreboard {e3_bundle_i} in 155 {181 183}
+  nd_scoreboard {e3_bundle_i} in 180 {590}
+  nd_scoreboard {e3_bundle_i} in 185 {668}
+  nd_scoreboard {e3_bundle_i} in 190 {829}
+  nd_scoreboard {e3_bundle_i} in 195 {505}
+  nd_scoreboard {e3_bundle_i} in 200 {417 422 506 585 664 826}
+  nd_scoreboard {e3_bundle_i} in 205 {420 501 587 589 666 746 827-828 830 907-908}
+  nd_scoreboard {e3_bundle_i} in 210 {419 504 588 665 747 749 909}
+  nd_scoreboard {e3_bundle_i} in 215 {669 745}
+  nd_scoreboard {e3_bundle_i} in 220 {421 502-503 748 750 910-911}
+  nd_scoreboard {e3_bundle_i} in 225 {667 912}
+  nd_scoreboard {e3_bundle_i} in 235 {418}
+  nd_scoreboard {e3_bundle_i} in 240 {586 831}
+  nd_scoreboard {e3_valid_i} in 400 {}
+  nd_scoreboard {r_bundle_i} in 280 {763 766}
+  nd_scoreboard {r_bundle_i} in 290 {760 775 921}
+  nd_scoreboard {r_bundle_i} in 295 {746 759 774 911}
+  nd_scoreboard {r_bundle_i} in 300 {745 827 907-908}
+  nd_scoreboard {r_bundle_i} in 305 {826}
+  nd_scoreboard {r_bundle_i} in 310 {434 765 910 912}
+  nd_scoreboard {r_bundle_i} in 315 {830}
+  nd_scoreboard {r_bundle_i} in 320 {601 603-604 612 682 685 693-694 749 829}
+  nd_scoreboard {r_bundle_i} in 325 {748}
+  nd_scoreboard {r_bundle_i} in 330 {435 598 831}
+  nd_scoreboard {r_bundle_i} in 335 {519 665}
+  nd_scoreboard {r_bundle_i} in 340 {518 664 668 828}
+  nd_scoreboard {r_bundle_i} in 350 {113 684 747}
+  nd_scoreboard {r_bundle_i} in 355 {750}
+  nd_scoreboard {r_bundle_i} in 360 {350 667 679}
+  nd_scoreboard {r_bundle_i} in 365 {351 613 678 909}
+  nd_scoreboard {r_bundle_i} in 385 {666 669}
+  nd_scoreboard {r_bundle_i} in 405 {841 844 846-847 856}
+  nd_scoreboard {r_bundle_i} in 410 {183}
+  nd_scoreboard {r_bundle_i} in 415 {855}
+  nd_scoreboard {r_bundle_i} in 420 {182 184-185}
+  nd_scoreboard {r_bundle_i} in 425 {181 840}
+  nd_scoreboard {r_bundle_i} in 430 {180}
+  nd_scoreboard {r_bundle_i} in 450 {587}
+  nd_scoreboard {r_bundle_i} in 455 {418 586}
+  nd_scoreboard {r_bundle_i} in 460 {506}
+  nd_scoreboard {r_bundle_i} in 470 {421}
+  nd_scoreboard {r_bundle_i} in 475 {417 419 422 585}
+  nd_scoreboard {r_bundle_i} in 480 {420 589-590}
+  nd_scoreboard {r_bundle_i} in 485 {505}
+  nd_scoreboard {r_bundle_i} in 500 {501 503 588}
+  nd_scoreboard {r_bundle_i} in 510 {504}
+  nd_scoreboard {r_bundle_i} in 535 {502}
+  nd_scoreboard {r_valid_i} in 205 {}
+  nd_scoreboard {stall_o} out 255 {}
+  nd_replay {clear_i} in 2015 {}
+  nd_replay {drop_i} in 2480 {}
+  nd_replay {drop_youngest_i} in 2475 {}
+  nd_replay {entry_i} in 280 {132}
+  nd_replay {entry_i} in 285 {131}
+  nd_replay {entry_i} in 350 {16 20}
+  nd_replay {entry_i} in 360 {130 137 362-363}
+  nd_replay {entry_i} in 365 {139}
+  nd_replay {entry_i} in 370 {10 17 19 21 45 47-48 50 57 114-117 415}
+  nd_replay {entry_i} in 375 {8 83-88 90-96 125 136 141-144 172-173 175 180 220 222 269-271 365 409 412 425 441 460-461}
+  nd_replay {entry_i} in 380 {2-3 5-6 11-12 14 26 33-34 37 42-43 71 81-82 133 135 145-147 153 169 176 201 217 228 231 233 249 265 297 313 320 324 361 367}
+  nd_replay {entry_i} in 385 {9 185-186 188 252 257 266 281-282 321 331 337 346 378 426}
+  nd_replay {entry_i} in 390 {44 284 385 410 458}
+  nd_replay {entry_i} in 395 {138 140 154-155 170-171 289 300 305 314 329 377 393 413 463}
+  nd_replay {entry_i} in 400 {368 416 435 462 464 468}
+  nd_replay {entry_i} in 405 {0 89 97 134 174 221 223-224 237 272 315 374 411 414 420-424 427 429-434 436-440 442-454 456-457 465}
+  nd_replay {entry_i} in 410 {1 4 7 13 15 18 22-25 27-32 35-36 38-41 46 49 51-56 58-70 72-80 98-113 118-124 126-129 148-152 156-168 181-184 187 189-200 202-211 213-216 227 229-230 232 234-236 238-248 250-251 253-256 258 260-264 267 276-278 283 285-288 290-296 298-299 301-304 307 309-311 317 319 325-328 330 332-336 338-345 347-360 364 366 372-373 375-376 379 381-384 386-392 394-401 405-408 428 455}
+  nd_replay {entry_i} in 415 {212 218-219 225 259 279-280 306 308 312 318 402-404 417 467}
+  nd_replay {entry_i} in 420 {273 323 380 419}
+  nd_replay {entry_i} in 425 {179 226 268 274 322 370}
+  nd_replay {entry_i} in 430 {177 369 418}
+  nd_replay {entry_i} in 445 {178 275 459}
+  nd_replay {entry_i} in 450 {316 371 466}
+  nd_replay {full_o} out 435 {}
   nd_replay {offer_i} in 220 {}
-  nd_replay {pop_i} in 1680 {}
-  nd_replay {push_i} in 2635 {}
-  nd_replay {replay_empty_o} out 2575 {}
-  nd_replay {replay_i} in 2655 {}
-  nd_replay {replay_o} out 65 {18 35 40 50 53 57-58}
-  nd_replay {replay_o} out 70 {2-17 19-34 36-39 41-49 51-52 54-56 59-97}
-  nd_replay {replay_o} out 125 {98}
-  nd_replay {replay_o} out 390 {128}
-  nd_replay {replay_o} out 445 {125}
-  nd_replay {replay_o} out 455 {129}
-  nd_replay {replay_o} out 460 {124}
-  nd_replay {replay_o} out 470 {127}
-  nd_replay {replay_o} out 475 {126}
-  nd_replay {replay_o} out 480 {123}
-  nd_replay {replay_o} out 530 {122}
-  nd_replay {replay_o} out 585 {121}
-  nd_replay {replay_o} out 615 {120}
-  nd_replay {replay_o} out 705 {119}
-  nd_replay {replay_o} out 725 {118}
-  nd_replay {replay_o} out 825 {117}
-  nd_replay {replay_o} out 850 {116}
-  nd_replay {replay_o} out 885 {115}
-  nd_replay {replay_o} out 1105 {106}
-  nd_replay {replay_o} out 1115 {108 112}
-  nd_replay {replay_o} out 1120 {111}
-  nd_replay {replay_o} out 1135 {105}
-  nd_replay {replay_o} out 1145 {107 109}
-  nd_replay {replay_o} out 1155 {113-114}
-  nd_replay {replay_o} out 1215 {104}
-  nd_replay {replay_o} out 1225 {110}
-  nd_replay {replay_o} out 1260 {1 103}
-  nd_replay {replay_o} out 1305 {0}
-  nd_replay {replay_o} out 1355 {102}
-  nd_replay {replay_o} out 1430 {99}
-  nd_replay {replay_o} out 1495 {100-101}
-  nd_replay {replay_o} out 1540 {180 420}
-  nd_replay {replay_o} out 1545 {372}
-  nd_replay {replay_o} out 1550 {324}
-  nd_replay {replay_o} out 1560 {468}
-  nd_replay {replay_o} out 1575 {276}
-  nd_replay {replay_o} out 1600 {228}
-  nd_replay {replay_o} out 1710 {247 336 346}
-  nd_replay {replay_o} out 1715 {251 342 344}
-  nd_replay {replay_o} out 1720 {255 327}
-  nd_replay {replay_o} out 1725 {340}
-  nd_replay {replay_o} out 1730 {252 335 444}
-  nd_replay {replay_o} out 1735 {183 238 253 300}
-  nd_replay {replay_o} out 1740 {142 156 236 348 396}
-  nd_replay {replay_o} out 1745 {146 334 429 433 435}
-  nd_replay {replay_o} out 1750 {145 237 240 328-329 333 431-432}
-  nd_replay {replay_o} out 1755 {186 197 204 447}
-  nd_replay {replay_o} out 1760 {135 239 293 343 347 430 434 443}
-  nd_replay {replay_o} out 1765 {138 141 144 155 332 445}
-  nd_replay {replay_o} out 1770 {147 245 297 299 325 330 337 345 351 439 441}
-  nd_replay {replay_o} out 1775 {143 151-153 188 194 249 303 338 349 388-389 392 395 446}
-  nd_replay {replay_o} out 1780 {140 154 157-159 233 250 254 301 339 391 426 437}
-  nd_replay {replay_o} out 1785 {136 199 230 234 282 290 295 298 353 378 399 436 442}
-  nd_replay {replay_o} out 1790 {150 184 198 200 203 207 248 294 302 331 341 390 438}
-  nd_replay {replay_o} out 1795 {148-149 196 201 231-232 246 286 393 440}
-  nd_replay {replay_o} out 1800 {134 139 278 296 394}
-  nd_replay {replay_o} out 1805 {190 193 241}
-  nd_replay {replay_o} out 1810 {182 185 202 206 235 242 350 380 383-385}
-  nd_replay {replay_o} out 1815 {192 229 244 352 374 379 382 387 422 428}
-  nd_replay {replay_o} out 1820 {181 243 377 381 386 425}
-  nd_replay {replay_o} out 1825 {133 137 189 195 256 326 397-398 421}
-  nd_replay {replay_o} out 1830 {187 191 375-376 423 427 448}
-  nd_replay {replay_o} out 1835 {160 208 400 424}
-  nd_replay {replay_o} out 1840 {288 292 449}
-  nd_replay {replay_o} out 1845 {205 257 287 373}
-  nd_replay {replay_o} out 1850 {304 401}
-  nd_replay {replay_o} out 1855 {161 209}
-  nd_replay {replay_o} out 1865 {281}
-  nd_replay {replay_o} out 1870 {283-285 305}
-  nd_replay {replay_o} out 1875 {279}
-  nd_replay {replay_o} out 1880 {277 289 291}
-  nd_replay {replay_o} out 1890 {280}
-  nd_replay {replay_o} out 1905 {458}
-  nd_replay {replay_o} out 1925 {313}
-  nd_replay {replay_o} out 1930 {163 402 456}
-  nd_replay {replay_o} out 1945 {211 410}
-  nd_replay {replay_o} out 1950 {218 314 457}
-  nd_replay {replay_o} out 1955 {264}
-  nd_replay {replay_o} out 1960 {168 361 409}
-  nd_replay {replay_o} out 1965 {216-217}
-  nd_replay {replay_o} out 1970 {360 362 406}
-  nd_replay {replay_o} out 1975 {170 312 408}
-  nd_replay {replay_o} out 1980 {169 266}
-  nd_replay {replay_o} out 1985 {214 265}
-  nd_replay {replay_o} out 1995 {162 311 404}
-  nd_replay {replay_o} out 2005 {258 310 354}
-  nd_replay {replay_o} out 2010 {210 403}
-  nd_replay {replay_o} out 2015 {262 454}
-  nd_replay {replay_o} out 2020 {166 260}
-  nd_replay {replay_o} out 2025 {164 358}
-  nd_replay {replay_o} out 2030 {306 450}
-  nd_replay {replay_o} out 2035 {259 355-356}
-  nd_replay {replay_o} out 2040 {167 309 357 359 455}
-  nd_replay {replay_o} out 2045 {213 215 261 407}
-  nd_replay {replay_o} out 2050 {308 453}
-  nd_replay {replay_o} out 2055 {165 212 263 451}
-  nd_replay {replay_o} out 2065 {452}
-  nd_replay {replay_o} out 2075 {307}
-  nd_replay {replay_o} out 2080 {405}
-  nd_replay {replay_o} out 2155 {174}
-  nd_replay {replay_o} out 2170 {320}
-  nd_replay {replay_o} out 2175 {176}
-  nd_replay {replay_o} out 2180 {173 223 272 319 463}
-  nd_replay {replay_o} out 2185 {220 224 270 368 460}
-  nd_replay {replay_o} out 2190 {175 364 464}
-  nd_replay {replay_o} out 2195 {222 271 365}
-  nd_replay {replay_o} out 2200 {171 414}
-  nd_replay {replay_o} out 2205 {317 366 416}
-  nd_replay {replay_o} out 2210 {415}
-  nd_replay {replay_o} out 2215 {268-269 367}
-  nd_replay {replay_o} out 2220 {411 461}
-  nd_replay {replay_o} out 2225 {221 267 412 462}
-  nd_replay {replay_o} out 2230 {316}
-  nd_replay {replay_o} out 2235 {318 413}
-  nd_replay {replay_o} out 2240 {172 363}
-  nd_replay {replay_o} out 2245 {219}
-  nd_replay {replay_o} out 2250 {315 459}
-  nd_replay {replay_o} out 2290 {177 179 371 417 419}
-  nd_replay {replay_o} out 2300 {225}
-  nd_replay {replay_o} out 2310 {418}
-  nd_replay {replay_o} out 2315 {465}
-  nd_replay {replay_o} out 2320 {226}
-  nd_replay {replay_o} out 2325 {227 370 467}
-  nd_replay {replay_o} out 2335 {321 323}
-  nd_replay {replay_o} out 2340 {178 369 466}
-  nd_replay {replay_o} out 2350 {322}
-  nd_replay {replay_o} out 2395 {275}
-  nd_replay {replay_o} out 2400 {273}
-  nd_replay {replay_o} out 2415 {274}
-  nd_replay {replay_o} out 2455 {131}
-  nd_replay {replay_o} out 2475 {132}
-  nd_replay {replay_o} out 2480 {130}
-  nd_replay {rewind_i} in 355 {}
-  nd_bslot {bundle_i} in 315 {734 750}
-  nd_bslot {bundle_i} in 320 {128-131 134-135 138-140 142 144 146 148 150}
-  nd_bslot {bundle_i} in 325 {132-133 136-137 143 147 154 735-749 751-765}
-  nd_bslot {bundle_i} in 330 {145 149 151-152}
-  nd_bslot {bundle_i} in 335 {141}
-  nd_bslot {bundle_i} in 340 {126-127 832-845 847-850 852-853 856 858-859 861}
-  nd_bslot {bundle_i} in 345 {79-110 125 846 851 854-855 857 860}
-  nd_bslot {bundle_i} in 355 {191}
-  nd_bslot {bundle_i} in 370 {863-877 879-882 884-893}
-  nd_bslot {bundle_i} in 380 {878 883}
-  nd_bslot {bundle_i} in 385 {895}
-  nd_bslot {bundle_i} in 400 {198-199}
-  nd_bslot {bundle_i} in 410 {153 194 196-197 862 894}
-  nd_bslot {bundle_i} in 425 {193 195}
-  nd_bslot {bundle_i} in 430 {192}
-  nd_bslot {bundle_i} in 460 {200}
-  nd_bslot {bundle_i} in 530 {896 898 900 902 904 907 925}
-  nd_bslot {bundle_i} in 535 {912-923}
-  nd_bslot {bundle_i} in 540 {897 899 901 903 905-906 911 924}
-  nd_bslot {bundle_i} in 545 {909}
-  nd_bslot {bundle_i} in 550 {908}
-  nd_bslot {bundle_i} in 555 {830-831 910}
-  nd_bslot {bundle_i} in 560 {798-812 814-818 820-829}
-  nd_bslot {bundle_i} in 565 {813}
-  nd_bslot {bundle_i} in 570 {819}
-  nd_bslot {next_pc_o} out 150 {10}
-  nd_bslot {next_pc_o} out 155 {0}
-  nd_bslot {next_pc_o} out 165 {1 3-4}
-  nd_bslot {next_pc_o} out 175 {7}
-  nd_bslot {next_pc_o} out 180 {2 5 12 23}
-  nd_bslot {next_pc_o} out 185 {6 16}
-  nd_bslot {next_pc_o} out 190 {8 26}
-  nd_bslot {next_pc_o} out 195 {9 11 15 28 30}
-  nd_bslot {next_pc_o} out 200 {13 17 19}
-  nd_bslot {next_pc_o} out 205 {14 20 25 31}
-  nd_bslot {next_pc_o} out 210 {24}
-  nd_bslot {next_pc_o} out 220 {18 21 29}
-  nd_bslot {next_pc_o} out 240 {27}
-  nd_bslot {next_pc_o} out 245 {22}
-  nd_bslot {redirect_loop_o} out 105 {52-62 86-87}
-  nd_bslot {redirect_loop_o} out 110 {70 72 74 76 78-79 82 84-85 88-89 91-94 150-151}
-  nd_bslot {redirect_loop_o} out 115 {42 44 46-48 50-51 63-66 68-69 75 81 128-149 152-153 155 157-159}
-  nd_bslot {redirect_loop_o} out 120 {0 32-34 36 38 40 43 45 49 83 90 96-127}
-  nd_bslot {redirect_loop_o} out 125 {35 37 39 41 71 73 77 80}
-  nd_bslot {redirect_loop_o} out 130 {18-21 24 27 29 67 95 154 156}
-  nd_bslot {redirect_loop_o} out 135 {1-15 17 22-23 25-26 28 30-31}
-  nd_bslot {redirect_loop_o} out 150 {16}
-  nd_bslot {redirect_loop_o} out 320 {160}
-  nd_bslot {redirect_loop_o} out 425 {161}
-  nd_bslot {redirect_o} out 545 {}
-  nd_bslot {rs_i} in 955 {8}
-  nd_bslot {rs_i} in 965 {18}
-  nd_bslot {rs_i} in 975 {11}
-  nd_bslot {rs_i} in 980 {23}
-  nd_bslot {rs_i} in 985 {2-3 13}
-  nd_bslot {rs_i} in 990 {24}
-  nd_bslot {rs_i} in 995 {0 15 20}
-  nd_bslot {rs_i} in 1000 {22 28}
-  nd_bslot {rs_i} in 1005 {10 21}
-  nd_bslot {rs_i} in 1010 {7 29}
-  nd_bslot {rs_i} in 1015 {4}
-  nd_bslot {rs_i} in 1020 {26 30}
-  nd_bslot {rs_i} in 1025 {5 16}
-  nd_bslot {rs_i} in 1030 {17 31}
-  nd_bslot {rs_i} in 1035 {6}
-  nd_bslot {rs_i} in 1040 {1 27}
-  nd_bslot {rs_i} in 1050 {9}
-  nd_bslot {rs_i} in 1055 {19}
-  nd_bslot {rs_i} in 1060 {12}
-  nd_bslot {rs_i} in 1065 {14}
-  nd_bslot {rs_i} in 1085 {25}
-  nd_bslot {taken_o} out 65 {}
-  nd_bslot {target_o} out 60 {0 2-5 8 11 13 18 20-21 23-24 26}
-  nd_bslot {target_o} out 75 {1 6-7 9-10 12 14-17 19 22 25 27-31}
-  nd_bslot {valid_i} in 255 {}
+  nd_replay {pop_i} in 1735 {}
+  nd_replay {push_i} in 2640 {}
+  nd_replay {replay_empty_o} out 2700 {}
+  nd_replay {replay_i} in 2685 {}
+  nd_replay {replay_o} out 70 {2-63 65-97}
+  nd_replay {replay_o} out 75 {64}
+  nd_replay {replay_o} out 130 {98}
+  nd_replay {replay_o} out 315 {129}
+  nd_replay {replay_o} out 340 {128}
+  nd_replay {replay_o} out 390 {127}
+  nd_replay {replay_o} out 495 {125}
+  nd_replay {replay_o} out 505 {124}
+  nd_replay {replay_o} out 515 {126}
+  nd_replay {replay_o} out 625 {123}
+  nd_replay {replay_o} out 665 {122}
+  nd_replay {replay_o} out 755 {121}
+  nd_replay {replay_o} out 775 {120}
+  nd_replay {replay_o} out 860 {119}
+  nd_replay {replay_o} out 895 {118}
+  nd_replay {replay_o} out 990 {117}
+  nd_replay {replay_o} out 1015 {116}
+  nd_replay {replay_o} out 1125 {115}
+  nd_replay {replay_o} out 1210 {107}
+  nd_replay {replay_o} out 1240 {106}
+  nd_replay {replay_o} out 1245 {108}
+  nd_replay {replay_o} out 1310 {114}
+  nd_replay {replay_o} out 1350 {105 110}
+  nd_replay {replay_o} out 1360 {109}
+  nd_replay {replay_o} out 1375 {104}
+  nd_replay {replay_o} out 1395 {113}
+  nd_replay {replay_o} out 1400 {112}
+  nd_replay {replay_o} out 1405 {111}
+  nd_replay {replay_o} out 1470 {102-103}
+  nd_replay {replay_o} out 1525 {1}
+  nd_replay {replay_o} out 1570 {0}
+  nd_replay {replay_o} out 1590 {101}
+  nd_replay {replay_o} out 1595 {100}
+  nd_replay {replay_o} out 1615 {99}
+  nd_replay {replay_o} out 1665 {348}
+  nd_replay {replay_o} out 1680 {180}
+  nd_replay {replay_o} out 1685 {420}
+  nd_replay {replay_o} out 1690 {228 346}
+  nd_replay {replay_o} out 1705 {351}
+  nd_replay {replay_o} out 1710 {147 276}
+  nd_replay {replay_o} out 1715 {468}
+  nd_replay {replay_o} out 1720 {241 243-244 372 395}
+  nd_replay {replay_o} out 1725 {145 324}
+  nd_replay {replay_o} out 1730 {255 447}
+  nd_replay {replay_o} out 1735 {242 345}
+  nd_replay {replay_o} out 1740 {159}
+  nd_replay {replay_o} out 1745 {249 299 352 399 439}
+  nd_replay {replay_o} out 1750 {185 433 440 443}
+  nd_replay {replay_o} out 1755 {153 155 191 207 252 300}
+  nd_replay {replay_o} out 1760 {303 341 343 387 438 441 444}
+  nd_replay {replay_o} out 1765 {156 195 201 297-298 342 396 432}
+  nd_replay {replay_o} out 1770 {140-141 151 204 293 344 435 442}
+  nd_replay {replay_o} out 1775 {148 154 203 245-247 250 394 431}
+  nd_replay {replay_o} out 1780 {136 143 152 237 248 353 383 393 437}
+  nd_replay {replay_o} out 1785 {150 192 199-200 202 238 251 338 349}
+  nd_replay {replay_o} out 1790 {240 347 380 385}
+  nd_replay {replay_o} out 1795 {139 146 149 189 193-194 198 236 290 384}
+  nd_replay {replay_o} out 1800 {196 339 389 434}
+  nd_replay {replay_o} out 1805 {197 285 294-295 327 386}
+  nd_replay {replay_o} out 1810 {187 231 288 296 334 381}
+  nd_replay {replay_o} out 1815 {135 137 142 232 337 375 423}
+  nd_replay {replay_o} out 1820 {144 183 230 292 301 373 377 429}
+  nd_replay {replay_o} out 1825 {133 181 229 340 350 388 390 392 397}
+  nd_replay {replay_o} out 1830 {239 256 287 333 335 376 382 391 421}
+  nd_replay {replay_o} out 1835 {134 233 235 302 329 336 374 379 426 428 436}
+  nd_replay {replay_o} out 1840 {161 209 278 282-283 286 427}
+  nd_replay {replay_o} out 1845 {160 184 186 190 257 425 449}
+  nd_replay {replay_o} out 1850 {138 188 205 208 234 277 325 328 330 378}
+  nd_replay {replay_o} out 1855 {158 182 279 281 289 291 326 331 400 422 424}
+  nd_replay {replay_o} out 1860 {280 304 332 398 401 448}
+  nd_replay {replay_o} out 1865 {157 305 430}
+  nd_replay {replay_o} out 1875 {206 254}
+  nd_replay {replay_o} out 1880 {253 284}
+  nd_replay {replay_o} out 1885 {445-446}
+  nd_replay {replay_o} out 1905 {410}
+  nd_replay {replay_o} out 1955 {218}
+  nd_replay {replay_o} out 1960 {407-408}
+  nd_replay {replay_o} out 1975 {361 409}
+  nd_replay {replay_o} out 1980 {170 217 313-314}
+  nd_replay {replay_o} out 1985 {211 266}
+  nd_replay {replay_o} out 1990 {458}
+  nd_replay {replay_o} out 1995 {210 406 456}
+  nd_replay {replay_o} out 2000 {169 212 215 405}
+  nd_replay {replay_o} out 2005 {263 265}
+  nd_replay {replay_o} out 2010 {259 355 455}
+  nd_replay {replay_o} out 2015 {403 451}
+  nd_replay {replay_o} out 2020 {167 311}
+  nd_replay {replay_o} out 2025 {168 360}
+  nd_replay {replay_o} out 2030 {216 307}
+  nd_replay {replay_o} out 2035 {165}
+  nd_replay {replay_o} out 2040 {258 312 362 457}
+  nd_replay {replay_o} out 2045 {163 260}
+  nd_replay {replay_o} out 2050 {162 264 359}
+  nd_replay {replay_o} out 2060 {354 402 450}
+  nd_replay {replay_o} out 2065 {261 356}
+  nd_replay {replay_o} out 2070 {166 262 310 454}
+  nd_replay {replay_o} out 2075 {213-214 309 404}
+  nd_replay {replay_o} out 2080 {164 452-453}
+  nd_replay {replay_o} out 2085 {358}
+  nd_replay {replay_o} out 2090 {306 308}
+  nd_replay {replay_o} out 2110 {357}
+  nd_replay {replay_o} out 2120 {223}
+  nd_replay {replay_o} out 2135 {224 411 413}
+  nd_replay {replay_o} out 2140 {176 363 368 416}
+  nd_replay {replay_o} out 2145 {365}
+  nd_replay {replay_o} out 2150 {222}
+  nd_replay {replay_o} out 2155 {174 318 459}
+  nd_replay {replay_o} out 2160 {172-173 315 414}
+  nd_replay {replay_o} out 2165 {171}
+  nd_replay {replay_o} out 2170 {267-268 461 464}
+  nd_replay {replay_o} out 2175 {272 317}
+  nd_replay {replay_o} out 2180 {175 221 366}
+  nd_replay {replay_o} out 2185 {271 364 462}
+  nd_replay {replay_o} out 2190 {219 270}
+  nd_replay {replay_o} out 2195 {319 412}
+  nd_replay {replay_o} out 2200 {269 320 367 463}
+  nd_replay {replay_o} out 2205 {415}
+  nd_replay {replay_o} out 2210 {460}
+  nd_replay {replay_o} out 2220 {220}
+  nd_replay {replay_o} out 2225 {316}
+  nd_replay {replay_o} out 2240 {371 467}
+  nd_replay {replay_o} out 2255 {274}
+  nd_replay {replay_o} out 2260 {465}
+  nd_replay {replay_o} out 2265 {225 275 466}
+  nd_replay {replay_o} out 2270 {273}
+  nd_replay {replay_o} out 2275 {369}
+  nd_replay {replay_o} out 2280 {370}
+  nd_replay {replay_o} out 2300 {226-227}
+  nd_replay {replay_o} out 2305 {419}
+  nd_replay {replay_o} out 2320 {418}
+  nd_replay {replay_o} out 2325 {179 417}
+  nd_replay {replay_o} out 2330 {177}
+  nd_replay {replay_o} out 2335 {178}
+  nd_replay {replay_o} out 2385 {130-131}
+  nd_replay {replay_o} out 2510 {323}
+  nd_replay {replay_o} out 2515 {322}
+  nd_replay {replay_o} out 2520 {321}
+  nd_replay {replay_o} out 2560 {132}
+  nd_replay {rewind_i} in 330 {}
+  nd_replay {rewind_k_i} in 720 {}
+  nd_bslot {bundle_i} in 325 {1158}
+  nd_bslot {bundle_i} in 330 {1154-1156}
+  nd_bslot {bundle_i} in 335 {1152-1153 1157}
+  nd_bslot {bundle_i} in 345 {1088-1094 1129 1131 1133 1135 1137}
+  nd_bslot {bundle_i} in 350 {126 1132 1143-1151}
+  nd_bslot {bundle_i} in 355 {127 1130 1134 1136 1138-1139}
+  nd_bslot {bundle_i} in 360 {1127-1128 1140-1142}
+  nd_bslot {bundle_i} in 365 {80-108 110-111 1031}
+  nd_bslot {bundle_i} in 370 {109 1095-1126}
+  nd_bslot {bundle_i} in 375 {1064-1087}
+  nd_bslot {bundle_i} in 380 {128-138 140 143 145 147 149 151 1032-1041 1043-1062}
+  nd_bslot {bundle_i} in 385 {139 1042 1063}
+  nd_bslot {bundle_i} in 390 {141 144 146 148 150 152-153 155}
+  nd_bslot {bundle_i} in 395 {199-200}
+  nd_bslot {bundle_i} in 400 {142 194 196}
+  nd_bslot {bundle_i} in 405 {195}
+  nd_bslot {bundle_i} in 410 {197-198}
+  nd_bslot {bundle_i} in 415 {192}
+  nd_bslot {bundle_i} in 420 {193}
+  nd_bslot {bundle_i} in 430 {201}
+  nd_bslot {bundle_i} in 480 {154}
+  nd_bslot {bundle_i} in 560 {967-982}
+  nd_bslot {bundle_i} in 565 {983}
+  nd_bslot {bundle_i} in 570 {984-998}
+  nd_bslot {next_pc_o} out 145 {15}
+  nd_bslot {next_pc_o} out 165 {1 29}
+  nd_bslot {next_pc_o} out 175 {9}
+  nd_bslot {next_pc_o} out 180 {0 3-4 7 13-14 25}
+  nd_bslot {next_pc_o} out 185 {24}
+  nd_bslot {next_pc_o} out 190 {12 17 20 26 31}
+  nd_bslot {next_pc_o} out 195 {11 16 18 22-23}
+  nd_bslot {next_pc_o} out 200 {2 10 21}
+  nd_bslot {next_pc_o} out 205 {19 28}
+  nd_bslot {next_pc_o} out 210 {8}
+  nd_bslot {next_pc_o} out 215 {27}
+  nd_bslot {next_pc_o} out 220 {30}
+  nd_bslot {next_pc_o} out 230 {5}
+  nd_bslot {next_pc_o} out 235 {6}
+  nd_bslot {redirect_loop_o} out 105 {58}
+  nd_bslot {redirect_loop_o} out 110 {55 57 93}
+  nd_bslot {redirect_loop_o} out 115 {32-34 38 40 42 45-50 52 54 59-63 88-90 97 99 101-106 110-111 113 117 119-120 123-124 145-146 150}
+  nd_bslot {redirect_loop_o} out 120 {16 37 41 43-44 51 64-66 68 70 72 74 77-87 91-92 94-95 100 128-144 147-149 151-159}
+  nd_bslot {redirect_loop_o} out 125 {0 35 39 56}
+  nd_bslot {redirect_loop_o} out 130 {6 30 36 53 69 71 73 75-76 96 98 107-109 112 114-116 118 121-122 125-127}
+  nd_bslot {redirect_loop_o} out 135 {1 15 67}
+  nd_bslot {redirect_loop_o} out 140 {17-29 31}
+  nd_bslot {redirect_loop_o} out 145 {2 5 8-14}
+  nd_bslot {redirect_loop_o} out 150 {3-4 7}
+  nd_bslot {redirect_loop_o} out 435 {161}
+  nd_bslot {redirect_loop_o} out 440 {160}
+  nd_bslot {redirect_o} out 520 {}
+  nd_bslot {rs_i} in 1065 {22}
+  nd_bslot {rs_i} in 1075 {30}
+  nd_bslot {rs_i} in 1100 {16 23}
+  nd_bslot {rs_i} in 1105 {1 3 21}
+  nd_bslot {rs_i} in 1110 {4 27}
+  nd_bslot {rs_i} in 1115 {7 12 28-29}
+  nd_bslot {rs_i} in 1120 {8-9}
+  nd_bslot {rs_i} in 1125 {15 20}
+  nd_bslot {rs_i} in 1130 {17 24}
+  nd_bslot {rs_i} in 1140 {14}
+  nd_bslot {rs_i} in 1145 {5 10 31}
+  nd_bslot {rs_i} in 1155 {11}
+  nd_bslot {rs_i} in 1160 {2}
+  nd_bslot {rs_i} in 1165 {0 6 13 19}
+  nd_bslot {rs_i} in 1170 {18 25-26}
+  nd_bslot {taken_o} out 60 {}
+  nd_bslot {target_o} out 65 {1-6 8-21 23-29 31}
+  nd_bslot {target_o} out 75 {0 7 22 30}
+  nd_bslot {valid_i} in 200 {}
   nd_issue {break_en_i} in 120 {}
-  nd_issue {break_pc_i} in 115 {16-17 52 54 56 58 60-62 77 80-81 83-88 90 92-94 105-108 110-113}
-  nd_issue {break_pc_i} in 120 {1-8 11 13 18-24 26 28-31 34-40 48-51 53 55 57 59 63 66-76 78-79 82 89 91 95 98-104 109 114 116 118 120 122-123 125-127}
-  nd_issue {break_pc_i} in 125 {10 12 25 27 65 97 115 117 119 121 124}
-  nd_issue {break_pc_i} in 130 {33}
-  nd_issue {break_pc_i} in 135 {9 14-15 41-47}
-  nd_issue {bundle_o} out 10 {634 643 650-651 733}
-  nd_issue {bundle_o} out 15 {371 533 614 624-630 637-642 644-649 652-654 873-893}
-  nd_issue {bundle_o} out 20 {85 87 89 91}
-  nd_issue {bundle_o} out 30 {0-13 80 82 84 86 88 90 92-93 95-97 99 101 103-110 112-113 121 123-124 126-127 130-132 134 137-152 158-159 179-184 191-199 203-269 276-278 282 285-351 358-360 364-370 379-392 394-412 431-436 439-444 446-452 460-473 475-493 512-517 520-525 527-532 541-546 548-554 556-574 593-598 601-606 608-613 622-623 631-633 635 655 674-679 682-687 689-720 863-866 868-872}
-  nd_issue {bundle_o} out 35 {81 547}
-  nd_issue {bundle_o} out 40 {83 94 98 100 102 200 867}
-  nd_issue {bundle_o} out 50 {725 728}
-  nd_issue {bundle_o} out 370 {284}
-  nd_issue {bundle_o} out 375 {455 534}
-  nd_issue {bundle_o} out 385 {617}
-  nd_issue {bundle_o} out 390 {283}
-  nd_issue {bundle_o} out 395 {111}
-  nd_issue {bundle_o} out 405 {454}
-  nd_issue {bundle_o} out 410 {453 536}
-  nd_issue {bundle_o} out 415 {535 615}
-  nd_issue {bundle_o} out 420 {616}
-  nd_issue {bundle_o} out 430 {201}
-  nd_issue {bundle_o} out 440 {372-373}
-  nd_issue {bundle_o} out 445 {374}
-  nd_issue {bundle_o} out 450 {540 621}
-  nd_issue {bundle_o} out 455 {459 539}
-  nd_issue {bundle_o} out 460 {202}
-  nd_issue {bundle_o} out 480 {378}
-  nd_issue {bundle_o} out 485 {620}
-  nd_issue {bundle_o} out 495 {377}
-  nd_issue {bundle_o} out 530 {458 519 600}
-  nd_issue {bundle_o} out 545 {526 607 681 688}
-  nd_issue {bundle_o} out 555 {438}
-  nd_issue {bundle_o} out 560 {680}
-  nd_issue {bundle_o} out 565 {437 445 518 599}
-  nd_issue {bundle_o} out 590 {538}
-  nd_issue {bundle_o} out 605 {376}
-  nd_issue {bundle_o} out 615 {619}
-  nd_issue {bundle_o} out 640 {457}
-  nd_issue {bundle_o} out 665 {592}
-  nd_issue {bundle_o} out 670 {590-591}
-  nd_issue {bundle_o} out 675 {537}
-  nd_issue {bundle_o} out 680 {499 579 589 660 672}
-  nd_issue {bundle_o} out 685 {504 580 586 618 673}
-  nd_issue {bundle_o} out 690 {497 510 666 671}
-  nd_issue {bundle_o} out 695 {503 508-509 511 584 659 664 667}
-  nd_issue {bundle_o} out 700 {496 498 505 577-578}
-  nd_issue {bundle_o} out 705 {502 661 665}
-  nd_issue {bundle_o} out 710 {375 583}
-  nd_issue {bundle_o} out 715 {421 585 658 670}
-  nd_issue {bundle_o} out 725 {188 456 581 663}
-  nd_issue {bundle_o} out 730 {575 656}
-  nd_issue {bundle_o} out 735 {355 422-423 501 657}
-  nd_issue {bundle_o} out 740 {576}
-  nd_issue {bundle_o} out 745 {187 190 587 662}
-  nd_issue {bundle_o} out 750 {357}
-  nd_issue {bundle_o} out 755 {420 494-495 500 582}
-  nd_issue {bundle_o} out 760 {669}
-  nd_issue {bundle_o} out 765 {588}
-  nd_issue {bundle_o} out 770 {415-416 419 668}
-  nd_issue {bundle_o} out 775 {270}
-  nd_issue {bundle_o} out 780 {275 354 356 418 424}
-  nd_issue {bundle_o} out 785 {189 352 426-427}
-  nd_issue {bundle_o} out 790 {272 413 507}
-  nd_issue {bundle_o} out 795 {417 428-430 506}
-  nd_issue {bundle_o} out 800 {273}
-  nd_issue {bundle_o} out 805 {274 414}
-  nd_issue {bundle_o} out 810 {271}
-  nd_issue {bundle_o} out 815 {425}
-  nd_issue {bundle_o} out 830 {353}
-  nd_issue {bundle_o} out 840 {186}
-  nd_issue {bundle_o} out 875 {185}
-  nd_issue {ecc_err_i} in 525 {}
-  nd_issue {fault_vec_i} in 160 {12 14}
-  nd_issue {fault_vec_i} in 165 {5 13}
-  nd_issue {fault_vec_i} in 170 {1 9 15}
-  nd_issue {fault_vec_i} in 175 {2 4 7}
-  nd_issue {fault_vec_i} in 180 {0 3 11}
-  nd_issue {fault_vec_i} in 185 {8}
-  nd_issue {fault_vec_i} in 190 {10}
-  nd_issue {fault_vec_i} in 195 {6}
-  nd_issue {fetch_fault_i} in 560 {}
-  nd_issue {frm_i} in 120 {0}
-  nd_issue {frm_i} in 125 {1}
-  nd_issue {nsyl_i} in 340 {1-2}
-  nd_issue {nsyl_i} in 355 {0}
-  nd_issue {pc_i} in 475 {6}
-  nd_issue {pc_i} in 515 {0 8}
-  nd_issue {pc_i} in 520 {1}
-  nd_issue {pc_i} in 525 {7 19 21 31}
-  nd_issue {pc_i} in 530 {3 5 29}
-  nd_issue {pc_i} in 535 {4 23}
-  nd_issue {pc_i} in 540 {17}
-  nd_issue {pc_i} in 545 {12 15-16}
-  nd_issue {pc_i} in 550 {14}
-  nd_issue {pc_i} in 560 {2 10 25 27 30}
-  nd_issue {pc_i} in 570 {20}
-  nd_issue {pc_i} in 575 {18}
-  nd_issue {pc_i} in 580 {9 13 22}
-  nd_issue {pc_i} in 585 {26}
-  nd_issue {pc_i} in 590 {11 24 28}
-  nd_issue {supervisor_i} in 235 {}
-  nd_issue {syl_i} in 345 {285}
-  nd_issue {syl_i} in 350 {141}
-  nd_issue {syl_i} in 365 {94 237}
-  nd_issue {syl_i} in 375 {45 93 140}
-  nd_issue {syl_i} in 380 {284 333}
-  nd_issue {syl_i} in 385 {188 236 238}
-  nd_issue {syl_i} in 390 {92 142 189-190 286 332}
-  nd_issue {syl_i} in 395 {334}
-  nd_issue {syl_i} in 400 {44}
-  nd_issue {syl_i} in 420 {283}
-  nd_issue {syl_i} in 425 {29 46 282}
-  nd_issue {syl_i} in 430 {221}
-  nd_issue {syl_i} in 435 {87 136 239}
-  nd_issue {syl_i} in 440 {38}
-  nd_issue {syl_i} in 445 {47 91 187 191 229}
-  nd_issue {syl_i} in 450 {31 89 175 331}
-  nd_issue {syl_i} in 455 {279 327 335}
-  nd_issue {syl_i} in 460 {40 43 90 125-126 132 184 222 228 234 316 330}
-  nd_issue {syl_i} in 465 {135 186 192 232 235 281 326}
-  nd_issue {syl_i} in 470 {77 139 203 223 230 324}
-  nd_issue {syl_i} in 475 {11 79 88 134 173 194 224 287}
-  nd_issue {syl_i} in 480 {4 36 270-271 277 297}
-  nd_issue {syl_i} in 485 {0 39 95 133 176-177 180 183 231 250 272 278}
-  nd_issue {syl_i} in 490 {14 34 64 84 112 143 256 267 276 280 299 315 318 329}
-  nd_issue {syl_i} in 495 {86 96 185 219 249 252 263 290 300 311 325 328}
-  nd_issue {syl_i} in 500 {1 13 16 37 50 59 107 127 166 182 212 251 301 306 308 313 323}
-  nd_issue {syl_i} in 505 {18 30 41 78 81 123 149 164 196 205 269 288 302 304 320}
-  nd_issue {syl_i} in 510 {12 27 52 61 114 155 167 174 181 193 206 233 244 309 312}
-  nd_issue {syl_i} in 515 {6 58 98 106 161 171 209 215 254 273 293 317 319 322}
-  nd_issue {syl_i} in 520 {5 9 24 74 85 116 138 148 168 240 245 247 262 298 321}
-  nd_issue {syl_i} in 525 {10 20 48 63 76 80 124 169 197 200 208 210 214 255 258 268 274 296 314}
-  nd_issue {syl_i} in 530 {8 15 28 53 57 60 75 82 103-104 108 137 156-157 159-160 226 242 275 292 295 310}
-  nd_issue {syl_i} in 535 {2 7 19 32-33 49 55 62 97 100 117 120 129-130 151 154 158 165 178 199 213 217 227 241 243 246 248 253 261 264 303}
-  nd_issue {syl_i} in 540 {21 25 35 42 51 66 68 71 73 83 101 105 109 121-122 128 153 170 195 204 216 220 225 257 259-260 289 291 305 307}
-  nd_issue {syl_i} in 545 {3 54 111 119 145 152 162 179 218 265-266 294}
-  nd_issue {syl_i} in 550 {22 56 72 115 118 146 172 198 202 207 211}
-  nd_issue {syl_i} in 555 {17 23 69 99 110 113 144 147}
-  nd_issue {syl_i} in 560 {65 67 102 131 150 163 201}
-  nd_issue {syl_i} in 570 {26 70}
-  nd_issue {valid_i} in 1590 {}
-  nd_operands {acc_wr_addr_i} in 180 {5}
-  nd_operands {acc_wr_addr_i} in 185 {8 11}
-  nd_operands {acc_wr_addr_i} in 190 {10}
-  nd_operands {acc_wr_addr_i} in 195 {3 9}
-  nd_operands {acc_wr_addr_i} in 200 {4 7}
-  nd_operands {acc_wr_addr_i} in 205 {6}
-  nd_operands {acc_wr_addr_i} in 235 {0}
-  nd_operands {acc_wr_addr_i} in 240 {1}
-  nd_operands {acc_wr_addr_i} in 250 {2}
-  nd_operands {acc_wr_data_i} in 125 {0}
-  nd_operands {acc_wr_data_i} in 130 {25 35-39}
-  nd_operands {acc_wr_data_i} in 135 {8 14 22-23 30}
-  nd_operands {acc_wr_data_i} in 140 {1-2 16 32-34 86}
-  nd_operands {acc_wr_data_i} in 145 {7 10-11 27 87}
-  nd_operands {acc_wr_data_i} in 150 {9 44}
-  nd_operands {acc_wr_data_i} in 155 {49 56 68}
-  nd_operands {acc_wr_data_i} in 160 {18 29 31 48 63 67 89 101 107 109}
-  nd_operands {acc_wr_data_i} in 165 {4-6 21 51 85 91 100 104 120}
-  nd_operands {acc_wr_data_i} in 170 {13 54 62 83 93 99 102 105 108 126 144}
-  nd_operands {acc_wr_data_i} in 175 {12 15 20 24 47 55 125 129 134 139 142 151}
-  nd_operands {acc_wr_data_i} in 180 {28 41-42 59 66 80-81 95 98 141}
-  nd_operands {acc_wr_data_i} in 185 {26 70 96 110 137-138 140 143 145 150}
-  nd_operands {acc_wr_data_i} in 190 {3 19 53 60 65 69 124 128 131 133 135}
-  nd_operands {acc_wr_data_i} in 195 {45-46 52 75-76 78 122 127 130 148-149}
-  nd_operands {acc_wr_data_i} in 200 {17 40 58 61 77 79}
-  nd_operands {acc_wr_data_i} in 205 {64 73 84 97 121 123 146}
-  nd_operands {acc_wr_data_i} in 210 {71 82 92 111 114 117-118}
-  nd_operands {acc_wr_data_i} in 215 {43 74 90 112-113}
-  nd_operands {acc_wr_data_i} in 220 {57 72 88 103 116}
-  nd_operands {acc_wr_data_i} in 225 {106 119 147}
-  nd_operands {acc_wr_data_i} in 230 {132 157 159}
-  nd_operands {acc_wr_data_i} in 235 {50 94 115 153-154 156}
-  nd_operands {acc_wr_data_i} in 240 {136 158}
-  nd_operands {acc_wr_data_i} in 245 {152}
-  nd_operands {acc_wr_data_i} in 250 {155}
-  nd_operands {acc_wr_en_i} in 190 {0}
-  nd_operands {acc_wr_en_i} in 195 {3}
-  nd_operands {acc_wr_en_i} in 200 {2}
-  nd_operands {acc_wr_en_i} in 210 {1}
-  nd_operands {c_bundle_i} in 120 {6-9}
-  nd_operands {c_bundle_i} in 130 {380 542}
-  nd_operands {c_bundle_i} in 135 {112 286 461}
-  nd_operands {c_bundle_i} in 140 {623}
-  nd_operands {c_bundle_i} in 145 {204}
-  nd_operands {c_bundle_i} in 180 {271 353}
-  nd_operands {c_bundle_i} in 185 {181 354 593 596 675}
-  nd_operands {c_bundle_i} in 195 {179}
-  nd_operands {c_bundle_i} in 205 {272}
-  nd_operands {c_bundle_i} in 210 {516}
-  nd_operands {c_bundle_i} in 215 {180 183 285 517}
-  nd_operands {c_bundle_i} in 220 {435-436 515 677 679}
-  nd_operands {c_bundle_i} in 225 {184 431 513 678}
-  nd_operands {c_bundle_i} in 230 {432 512 514 597 674}
-  nd_operands {c_bundle_i} in 235 {273 355 594}
-  nd_operands {c_bundle_i} in 240 {203 434 598}
-  nd_operands {c_bundle_i} in 245 {595}
-  nd_operands {c_bundle_i} in 250 {182}
-  nd_operands {c_bundle_i} in 255 {270 433}
-  nd_operands {c_bundle_i} in 260 {352}
-  nd_operands {c_bundle_i} in 265 {676}
-  nd_operands {c_bundle_i} in 300 {356}
-  nd_operands {c_bundle_i} in 310 {274-275 357}
-  nd_operands {c_commit_i} in 1620 {}
-  nd_operands {c_valid_i} in 290 {}
-  nd_operands {c_wb_en_i} in 615 {2}
-  nd_operands {c_wb_en_i} in 680 {3}
-  nd_operands {c_wb_en_i} in 700 {1}
-  nd_operands {c_wb_en_i} in 705 {0}
-  nd_operands {dbg_acc_addr_i} in 150 {2}
-  nd_operands {dbg_acc_addr_i} in 160 {0}
-  nd_operands {dbg_acc_addr_i} in 165 {1}
-  nd_operands {dbg_acc_double_o} out 165 {}
-  nd_operands {dbg_acc_rd_i} in 600 {}
-  nd_operands {dbg_acc_rdata_o} out 85 {10-11 24-25}
-  nd_operands {dbg_acc_rdata_o} out 90 {12-14 18 21-22}
-  nd_operands {dbg_acc_rdata_o} out 95 {15-17 19}
-  nd_operands {dbg_acc_rdata_o} out 100 {9 20 23}
-  nd_operands {dbg_acc_rdata_o} out 105 {4-6 33-34 37-39}
-  nd_operands {dbg_acc_rdata_o} out 110 {7 32 35-36}
-  nd_operands {dbg_acc_rdata_o} out 115 {1-3}
-  nd_operands {dbg_acc_rdata_o} out 120 {0}
-  nd_operands {dbg_acc_rdata_o} out 130 {8 26-31}
-  nd_operands {dbg_acc_waddr_i} in 115 {2}
-  nd_operands {dbg_acc_waddr_i} in 135 {0-1}
-  nd_operands {dbg_acc_wdata_i} in 100 {0 2-31}
-  nd_operands {dbg_acc_wdata_i} in 105 {1 32-39}
-  nd_operands {dbg_acc_we_i} in 215 {}
-  nd_operands {dbg_reg_addr_i} in 180 {3}
-  nd_operands {dbg_reg_addr_i} in 215 {5}
-  nd_operands {dbg_reg_addr_i} in 225 {4}
-  nd_operands {dbg_reg_double_o} out 115 {}
-  nd_operands {dbg_reg_rd_i} in 445 {}
-  nd_operands {dbg_reg_rdata_o} out 50 {5}
-  nd_operands {dbg_reg_rdata_o} out 55 {0-3 6-7 19}
-  nd_operands {dbg_reg_rdata_o} out 65 {4 8-12 14 16 18 23 25-27 31}
-  nd_operands {dbg_reg_rdata_o} out 70 {20}
-  nd_operands {dbg_reg_rdata_o} out 75 {15 21-22 24 29}
-  nd_operands {dbg_reg_rdata_o} out 80 {13 17 28 30}
-  nd_operands {dbg_reg_wdata_i} in 125 {8-14 18-25 27-28 31}
-  nd_operands {dbg_reg_wdata_i} in 130 {15 17 26 29-30}
-  nd_operands {dbg_reg_wdata_i} in 135 {0}
-  nd_operands {dbg_reg_wdata_i} in 140 {1 6 16}
-  nd_operands {dbg_reg_wdata_i} in 145 {2-3 5 7}
-  nd_operands {dbg_reg_wdata_i} in 150 {4}
-  nd_operands {dbg_reg_we_i} in 510 {}
-  nd_operands {e1_a_o} out 1490 {110}
-  nd_operands {e1_a_o} out 1505 {109}
-  nd_operands {e1_a_o} out 1515 {108}
-  nd_operands {e1_a_o} out 1570 {10 107}
-  nd_operands {e1_a_o} out 1575 {14}
-  nd_operands {e1_a_o} out 1580 {111}
-  nd_operands {e1_a_o} out 1590 {106}
-  nd_operands {e1_a_o} out 1595 {24 27}
-  nd_operands {e1_a_o} out 1600 {93}
-  nd_operands {e1_a_o} out 1615 {61}
-  nd_operands {e1_a_o} out 1620 {103 125}
-  nd_operands {e1_a_o} out 1625 {7}
-  nd_operands {e1_a_o} out 1630 {95 105}
-  nd_operands {e1_a_o} out 1645 {15 76}
-  nd_operands {e1_a_o} out 1650 {126}
-  nd_operands {e1_a_o} out 1655 {22 58}
-  nd_operands {e1_a_o} out 1660 {4}
-  nd_operands {e1_a_o} out 1665 {26 104}
-  nd_operands {e1_a_o} out 1670 {20}
-  nd_operands {e1_a_o} out 1675 {9 102 124}
-  nd_operands {e1_a_o} out 1680 {127}
-  nd_operands {e1_a_o} out 1685 {86}
-  nd_operands {e1_a_o} out 1695 {12 30 62}
-  nd_operands {e1_a_o} out 1700 {29 45 87 92}
-  nd_operands {e1_a_o} out 1710 {19 94}
-  nd_operands {e1_a_o} out 1715 {8 85 121}
-  nd_operands {e1_a_o} out 1720 {28 41}
-  nd_operands {e1_a_o} out 1725 {11}
-  nd_operands {e1_a_o} out 1730 {46 89 101}
-  nd_operands {e1_a_o} out 1735 {13 78}
-  nd_operands {e1_a_o} out 1740 {74 99}
-  nd_operands {e1_a_o} out 1745 {5 36 40 122}
-  nd_operands {e1_a_o} out 1750 {3}
-  nd_operands {e1_a_o} out 1755 {17 25 59 77 82 120}
-  nd_operands {e1_a_o} out 1765 {16 44 91 100}
-  nd_operands {e1_a_o} out 1770 {6 63 123}
-  nd_operands {e1_a_o} out 1775 {0 18 38 57}
-  nd_operands {e1_a_o} out 1785 {31 60}
-  nd_operands {e1_a_o} out 1790 {2 21 47 90}
-  nd_operands {e1_a_o} out 1795 {112}
-  nd_operands {e1_a_o} out 1800 {23 97}
-  nd_operands {e1_a_o} out 1805 {33 37 49 72 83 98}
-  nd_operands {e1_a_o} out 1810 {1 96}
-  nd_operands {e1_a_o} out 1815 {70 81 88}
-  nd_operands {e1_a_o} out 1820 {51 80 119}
-  nd_operands {e1_a_o} out 1825 {56}
-  nd_operands {e1_a_o} out 1830 {42 50}
-  nd_operands {e1_a_o} out 1845 {114}
-  nd_operands {e1_a_o} out 1850 {66 73 117}
-  nd_operands {e1_a_o} out 1855 {84 118}
-  nd_operands {e1_a_o} out 1860 {71 116}
-  nd_operands {e1_a_o} out 1865 {52 75 113}
-  nd_operands {e1_a_o} out 1870 {55 68 79}
-  nd_operands {e1_a_o} out 1875 {39 43}
-  nd_operands {e1_a_o} out 1890 {115}
-  nd_operands {e1_a_o} out 1895 {64}
-  nd_operands {e1_a_o} out 1900 {34}
-  nd_operands {e1_a_o} out 1905 {35 53}
-  nd_operands {e1_a_o} out 1915 {32}
-  nd_operands {e1_a_o} out 1920 {48}
-  nd_operands {e1_a_o} out 1930 {67 69}
-  nd_operands {e1_a_o} out 1935 {65}
-  nd_operands {e1_a_o} out 1945 {54}
-  nd_operands {e1_acc_fail_o} out 465 {}
-  nd_operands {e1_acc_o} out 105 {114}
-  nd_operands {e1_acc_o} out 110 {72 80 82-84 89 91 97 101-102 105 111-112 115-117 123 143 155-158}
-  nd_operands {e1_acc_o} out 115 {0 5-6 8 10 13-14 17-19 22 24-25 41-44 47 50 56 65 68 81 87 90 96 103 110 113 118-119 121-122 124-129 132 134 137-138 142 144 147-148 151}
-  nd_operands {e1_acc_o} out 120 {1-4 7 9 11-12 15-16 20-21 23 26-40 45-46 48-49 51-55 57-64 66-67 69-71 73 75-79 85-86 88 93-95 99-100 120 131 136 140-141 146 149-150 152-154 159}
-  nd_operands {e1_acc_o} out 125 {74 92 98 104 106-109 130 133 135 139 145}
-  nd_operands {e1_b_o} out 1500 {30}
-  nd_operands {e1_b_o} out 1530 {12}
-  nd_operands {e1_b_o} out 1540 {15}
-  nd_operands {e1_b_o} out 1550 {10}
-  nd_operands {e1_b_o} out 1560 {11}
-  nd_operands {e1_b_o} out 1565 {29}
-  nd_operands {e1_b_o} out 1585 {14 63 108}
-  nd_operands {e1_b_o} out 1590 {46}
-  nd_operands {e1_b_o} out 1595 {111}
-  nd_operands {e1_b_o} out 1600 {13}
-  nd_operands {e1_b_o} out 1605 {28 109}
-  nd_operands {e1_b_o} out 1610 {31}
-  nd_operands {e1_b_o} out 1615 {94}
-  nd_operands {e1_b_o} out 1620 {95}
-  nd_operands {e1_b_o} out 1625 {124-125}
-  nd_operands {e1_b_o} out 1630 {9}
-  nd_operands {e1_b_o} out 1640 {98 127}
-  nd_operands {e1_b_o} out 1645 {6-7 105}
-  nd_operands {e1_b_o} out 1650 {26-27 72 93}
-  nd_operands {e1_b_o} out 1655 {61}
-  nd_operands {e1_b_o} out 1660 {44 77 92 107 110}
-  nd_operands {e1_b_o} out 1665 {60 79 101}
-  nd_operands {e1_b_o} out 1670 {8 100 106}
-  nd_operands {e1_b_o} out 1675 {76}
-  nd_operands {e1_b_o} out 1680 {62 78 123}
-  nd_operands {e1_b_o} out 1685 {25}
-  nd_operands {e1_b_o} out 1690 {20}
-  nd_operands {e1_b_o} out 1695 {16}
-  nd_operands {e1_b_o} out 1700 {45}
-  nd_operands {e1_b_o} out 1705 {5 22 24 88 122}
-  nd_operands {e1_b_o} out 1710 {71 104}
-  nd_operands {e1_b_o} out 1715 {89 126}
-  nd_operands {e1_b_o} out 1720 {23 59 73-74 91 114}
-  nd_operands {e1_b_o} out 1725 {64 97 103 119}
-  nd_operands {e1_b_o} out 1735 {56 121}
-  nd_operands {e1_b_o} out 1740 {0}
-  nd_operands {e1_b_o} out 1745 {21 69 117}
-  nd_operands {e1_b_o} out 1750 {4 19 86-87 120}
-  nd_operands {e1_b_o} out 1755 {3 40 47 57 70 90}
-  nd_operands {e1_b_o} out 1760 {55 58 96}
-  nd_operands {e1_b_o} out 1765 {39 75}
-  nd_operands {e1_b_o} out 1770 {18 102}
-  nd_operands {e1_b_o} out 1775 {41 43}
-  nd_operands {e1_b_o} out 1780 {2 17 38}
-  nd_operands {e1_b_o} out 1785 {68 85 116}
-  nd_operands {e1_b_o} out 1790 {42 54}
-  nd_operands {e1_b_o} out 1795 {1 113 118}
-  nd_operands {e1_b_o} out 1800 {67}
-  nd_operands {e1_b_o} out 1810 {80 83-84 99}
-  nd_operands {e1_b_o} out 1820 {65}
-  nd_operands {e1_b_o} out 1825 {112}
-  nd_operands {e1_b_o} out 1830 {66}
-  nd_operands {e1_b_o} out 1835 {36-37 115}
-  nd_operands {e1_b_o} out 1850 {32}
-  nd_operands {e1_b_o} out 1855 {82}
-  nd_operands {e1_b_o} out 1865 {34}
-  nd_operands {e1_b_o} out 1875 {81}
-  nd_operands {e1_b_o} out 1880 {52-53}
-  nd_operands {e1_b_o} out 1885 {48}
-  nd_operands {e1_b_o} out 1890 {33}
-  nd_operands {e1_b_o} out 1900 {35 50}
-  nd_operands {e1_b_o} out 1905 {51}
-  nd_operands {e1_b_o} out 1915 {49}
-  nd_operands {e1_bsrc_o} out 1280 {19}
-  nd_operands {e1_bsrc_o} out 1305 {14}
-  nd_operands {e1_bsrc_o} out 1320 {6 10}
-  nd_operands {e1_bsrc_o} out 1325 {1 7 15-18 20 27-29}
-  nd_operands {e1_bsrc_o} out 1330 {0 2 9 21-22}
-  nd_operands {e1_bsrc_o} out 1340 {3-5 26}
-  nd_operands {e1_bsrc_o} out 1365 {8}
-  nd_operands {e1_bsrc_o} out 1370 {13}
-  nd_operands {e1_bsrc_o} out 1380 {11-12}
-  nd_operands {e1_bsrc_o} out 1385 {30-31}
-  nd_operands {e1_bsrc_o} out 1390 {23-24}
-  nd_operands {e1_bsrc_o} out 1395 {25}
-  nd_operands {e1_bundle_i} in 300 {534-536}
-  nd_operands {e1_bundle_i} in 350 {540}
-  nd_operands {e1_bundle_i} in 355 {538}
-  nd_operands {e1_bundle_i} in 365 {575}
-  nd_operands {e1_bundle_i} in 370 {539}
-  nd_operands {e1_bundle_i} in 375 {517 537}
-  nd_operands {e1_bundle_i} in 385 {513 615-617}
-  nd_operands {e1_bundle_i} in 390 {189-190 667 673}
-  nd_operands {e1_bundle_i} in 395 {111 187-188 660-661 672}
-  nd_operands {e1_bundle_i} in 400 {577-578 588}
-  nd_operands {e1_bundle_i} in 405 {186 583-584 678}
-  nd_operands {e1_bundle_i} in 410 {587 590 658-659 666 669-671}
-  nd_operands {e1_bundle_i} in 415 {515 580 589 591-592 657 675}
-  nd_operands {e1_bundle_i} in 420 {586 663 665}
-  nd_operands {e1_bundle_i} in 425 {579 656 664 668}
-  nd_operands {e1_bundle_i} in 430 {185 374 512 621}
-  nd_operands {e1_bundle_i} in 435 {372-373 576 662 679}
-  nd_operands {e1_bundle_i} in 440 {582}
-  nd_operands {e1_bundle_i} in 450 {514}
-  nd_operands {e1_bundle_i} in 455 {499 581 618-619 674}
-  nd_operands {e1_bundle_i} in 460 {10-13 201 283}
-  nd_operands {e1_bundle_i} in 465 {202 284 516 598}
-  nd_operands {e1_bundle_i} in 475 {418 424 430 585 594 676}
-  nd_operands {e1_bundle_i} in 480 {378 429 620}
-  nd_operands {e1_bundle_i} in 490 {417 423}
-  nd_operands {e1_bundle_i} in 495 {414 416 428 677}
-  nd_operands {e1_bundle_i} in 500 {415 426 596}
-  nd_operands {e1_bundle_i} in 505 {352 354 420 422 425 453-455}
-  nd_operands {e1_bundle_i} in 510 {353 413 421}
-  nd_operands {e1_bundle_i} in 515 {377 427}
-  nd_operands {e1_bundle_i} in 520 {375-376 419 495 501 505 595 597}
-  nd_operands {e1_bundle_i} in 525 {496-497 508-509 593}
-  nd_operands {e1_bundle_i} in 535 {431 436 494 500 504 507}
-  nd_operands {e1_bundle_i} in 545 {270 274 510-511}
-  nd_operands {e1_bundle_i} in 550 {271 355 432 498}
-  nd_operands {e1_bundle_i} in 555 {459 502-503 506}
-  nd_operands {e1_bundle_i} in 570 {356}
-  nd_operands {e1_bundle_i} in 575 {272 275}
-  nd_operands {e1_bundle_i} in 580 {357 433}
-  nd_operands {e1_bundle_i} in 590 {434-435 457}
-  nd_operands {e1_bundle_i} in 595 {273 456 458}
-  nd_operands {e1_c_o} out 615 {112}
-  nd_operands {e1_c_o} out 620 {111 114 121-123 126}
-  nd_operands {e1_c_o} out 625 {104 113 115 124-125}
-  nd_operands {e1_c_o} out 630 {107 120}
-  nd_operands {e1_c_o} out 635 {108 127}
-  nd_operands {e1_c_o} out 640 {18}
-  nd_operands {e1_c_o} out 655 {31}
-  nd_operands {e1_c_o} out 660 {16}
-  nd_operands {e1_c_o} out 665 {13 17 19 119}
-  nd_operands {e1_c_o} out 670 {2-3 14 99 101 109 116-118}
-  nd_operands {e1_c_o} out 675 {1 4 11-12 96-97 100 102-103 105-106}
-  nd_operands {e1_c_o} out 680 {98}
-  nd_operands {e1_c_o} out 685 {110}
-  nd_operands {e1_c_o} out 700 {63}
-  nd_operands {e1_c_o} out 705 {64}
-  nd_operands {e1_c_o} out 710 {5-6 15}
-  nd_operands {e1_c_o} out 715 {0 53 85 95}
-  nd_operands {e1_c_o} out 720 {9-10 20-21 32 39-40 86}
-  nd_operands {e1_c_o} out 725 {7-8 22}
-  nd_operands {e1_c_o} out 735 {54}
-  nd_operands {e1_c_o} out 740 {33}
-  nd_operands {e1_c_o} out 745 {34-36}
-  nd_operands {e1_c_o} out 750 {65}
-  nd_operands {e1_c_o} out 755 {66-67 69-70}
-  nd_operands {e1_c_o} out 760 {37-38 68 72}
-  nd_operands {e1_c_o} out 765 {42 71}
-  nd_operands {e1_c_o} out 770 {41 43 45 47-48 73-74}
-  nd_operands {e1_c_o} out 775 {44 46 75-76 78 80}
-  nd_operands {e1_c_o} out 780 {77 79}
-  nd_operands {e1_c_o} out 820 {49-51}
-  nd_operands {e1_c_o} out 825 {52 81}
-  nd_operands {e1_c_o} out 830 {82-84}
-  nd_operands {e1_c_o} out 995 {90}
-  nd_operands {e1_c_o} out 1010 {23}
-  nd_operands {e1_c_o} out 1020 {91}
-  nd_operands {e1_c_o} out 1025 {88}
-  nd_operands {e1_c_o} out 1030 {30}
-  nd_operands {e1_c_o} out 1035 {28 89}
-  nd_operands {e1_c_o} out 1040 {29}
-  nd_operands {e1_c_o} out 1045 {56 58}
-  nd_operands {e1_c_o} out 1050 {57}
-  nd_operands {e1_c_o} out 1055 {59}
-  nd_operands {e1_c_o} out 1060 {87}
-  nd_operands {e1_c_o} out 1065 {92 94}
-  nd_operands {e1_c_o} out 1070 {27}
-  nd_operands {e1_c_o} out 1075 {25 55}
-  nd_operands {e1_c_o} out 1080 {24 26 93}
-  nd_operands {e1_c_o} out 1095 {60-62}
-  nd_operands {e1_load_i} in 2495 {}
-  nd_operands {e1_reg_fail_o} out 480 {}
-  nd_operands {e1_store_o} out 135 {121}
-  nd_operands {e1_store_o} out 140 {56-58 60-63 120 122 125}
-  nd_operands {e1_store_o} out 145 {117-118 127}
-  nd_operands {e1_store_o} out 150 {22-23 52 54 114 119}
-  nd_operands {e1_store_o} out 155 {25 29 55 59 86}
-  nd_operands {e1_store_o} out 160 {17 21 24 26 28 30 48-50 112-113 123-124 126}
-  nd_operands {e1_store_o} out 165 {16 18 20 53 80 82 85 87-89 93 95}
-  nd_operands {e1_store_o} out 170 {27 31 51 81 94 115-116}
-  nd_operands {e1_store_o} out 180 {90}
-  nd_operands {e1_store_o} out 185 {19 92}
-  nd_operands {e1_store_o} out 190 {9 13 83-84 91}
-  nd_operands {e1_store_o} out 200 {6 14 41 45-46}
-  nd_operands {e1_store_o} out 205 {42 44 98 102-106 109 111}
-  nd_operands {e1_store_o} out 210 {10 12 36 38 43 107-108}
-  nd_operands {e1_store_o} out 215 {4 11 15 40 47 70 72-74 77 79 96-97 101 110}
-  nd_operands {e1_store_o} out 220 {2 8 34 39 66 71}
-  nd_operands {e1_store_o} out 225 {5 7 37 64 75-76 78 99-100}
-  nd_operands {e1_store_o} out 230 {32-33 35 65 69}
-  nd_operands {e1_store_o} out 240 {0-1 3}
-  nd_operands {e1_store_o} out 250 {67-68}
-  nd_operands {e1_valid_i} in 255 {}
-  nd_operands {e1_wait_o} out 730 {}
-  nd_operands {e2_bundle_i} in 115 {10-13}
-  nd_operands {e2_bundle_i} in 135 {6-8}
-  nd_operands {e2_bundle_i} in 140 {9}
-  nd_operands {e2_bundle_i} in 175 {676}
-  nd_operands {e2_bundle_i} in 190 {675}
-  nd_operands {e2_bundle_i} in 200 {513}
-  nd_operands {e2_bundle_i} in 205 {674}
-  nd_operands {e2_bundle_i} in 210 {598}
-  nd_operands {e2_bundle_i} in 215 {678}
-  nd_operands {e2_bundle_i} in 225 {431 436 517 679}
-  nd_operands {e2_bundle_i} in 230 {435 597}
-  nd_operands {e2_bundle_i} in 250 {516}
-  nd_operands {e2_bundle_i} in 255 {594}
-  nd_operands {e2_bundle_i} in 260 {515 595}
-  nd_operands {e2_bundle_i} in 265 {677}
-  nd_operands {e2_bundle_i} in 270 {432 434}
-  nd_operands {e2_bundle_i} in 275 {433 514 596}
-  nd_operands {e2_bundle_i} in 285 {512 593}
-  nd_operands {e2_valid_i} in 285 {}
-  nd_operands {e3_bundle_i} in 110 {10-11 13}
-  nd_operands {e3_bundle_i} in 115 {4-5 12}
-  nd_operands {e3_bundle_i} in 130 {6-9}
-  nd_operands {e3_bundle_i} in 140 {203}
-  nd_operands {e3_bundle_i} in 160 {285}
-  nd_operands {e3_bundle_i} in 195 {593 674}
-  nd_operands {e3_bundle_i} in 220 {436}
-  nd_operands {e3_bundle_i} in 225 {517 679}
-  nd_operands {e3_bundle_i} in 230 {354 433 435 598}
-  nd_operands {e3_bundle_i} in 235 {352 355 515}
-  nd_operands {e3_bundle_i} in 245 {516 597 677-678}
-  nd_operands {e3_bundle_i} in 250 {273 431}
-  nd_operands {e3_bundle_i} in 255 {271-272 514}
-  nd_operands {e3_bundle_i} in 260 {270 274-275 434 675}
-  nd_operands {e3_bundle_i} in 265 {595}
-  nd_operands {e3_bundle_i} in 270 {513 676}
-  nd_operands {e3_bundle_i} in 280 {353 596}
-  nd_operands {e3_bundle_i} in 285 {357 432 594}
-  nd_operands {e3_bundle_i} in 295 {356}
-  nd_operands {e3_bundle_i} in 300 {512}
-  nd_operands {e3_valid_i} in 330 {}
-  nd_operands {e4_bundle_i} in 100 {4-5 10 12-13}
-  nd_operands {e4_bundle_i} in 105 {11}
-  nd_operands {e4_bundle_i} in 110 {203 285}
-  nd_operands {e4_bundle_i} in 130 {6-9}
-  nd_operands {e4_bundle_i} in 195 {357 436}
-  nd_operands {e4_bundle_i} in 200 {275 435 597}
-  nd_operands {e4_bundle_i} in 205 {273 517 598 679}
-  nd_operands {e4_bundle_i} in 210 {272}
-  nd_operands {e4_bundle_i} in 215 {353-354 434}
-  nd_operands {e4_bundle_i} in 220 {355 596 678}
-  nd_operands {e4_bundle_i} in 225 {274 515}
-  nd_operands {e4_bundle_i} in 230 {356}
-  nd_operands {e4_bundle_i} in 235 {271 595 677}
-  nd_operands {e4_bundle_i} in 240 {594 676}
-  nd_operands {e4_bundle_i} in 245 {516}
-  nd_operands {e4_bundle_i} in 250 {432-433 513}
-  nd_operands {e4_bundle_i} in 255 {431 514 593}
-  nd_operands {e4_bundle_i} in 260 {270 352 674-675}
-  nd_operands {e4_bundle_i} in 270 {512}
-  nd_operands {e4_valid_i} in 255 {}
-  nd_operands {fix_o} out 1475 {}
-  nd_operands {load_c_i} in 165 {101 107}
-  nd_operands {load_c_i} in 170 {22 112}
-  nd_operands {load_c_i} in 175 {7 88 111 116}
-  nd_operands {load_c_i} in 180 {24 32 34 47 55 87 89 96 115}
-  nd_operands {load_c_i} in 185 {37 42 48 50 54 57 71 86 109 120}
-  nd_operands {load_c_i} in 190 {35 40-41 67 72-74 118-119}
-  nd_operands {load_c_i} in 195 {39 82 99 103-105 114}
-  nd_operands {load_c_i} in 200 {23 66 98 106 108 121}
-  nd_operands {load_c_i} in 205 {11 43 51 69 93 100 125}
-  nd_operands {load_c_i} in 210 {59 68 70 75 80 92 102 124}
-  nd_operands {load_c_i} in 215 {5-6 21 76 79}
-  nd_operands {load_c_i} in 220 {27 58}
-  nd_operands {load_c_i} in 225 {36}
-  nd_operands {load_c_i} in 230 {16 18 26 29 38 46 60-61 65 84 91}
-  nd_operands {load_c_i} in 235 {1 4 12 14-15 17 19 56 62 83 90 94 110}
-  nd_operands {load_c_i} in 240 {0 8-10 13 25 30 33 44 52 78 97}
-  nd_operands {load_c_i} in 245 {2-3 20 28 81 113 122-123 126}
-  nd_operands {load_c_i} in 250 {31 63-64 77 85 95}
-  nd_operands {load_c_i} in 255 {49 53}
-  nd_operands {load_c_i} in 260 {45 117 127}
-  nd_operands {load_e4_i} in 160 {11}
-  nd_operands {load_e4_i} in 165 {24 39 47 59}
-  nd_operands {load_e4_i} in 170 {27 29 43 107}
-  nd_operands {load_e4_i} in 175 {15 23 35-36 38 55 61 69 82 114 119 123}
-  nd_operands {load_e4_i} in 180 {51-52 80 83 87 91-93 97 115-116 125}
-  nd_operands {load_e4_i} in 185 {37 86 88-89 94 96 102 108 110 112-113 122}
-  nd_operands {load_e4_i} in 190 {64 84 95 100-101 106 111 118 120-121 124}
-  nd_operands {load_e4_i} in 195 {98 103 109}
-  nd_operands {load_e4_i} in 200 {99 104-105}
-  nd_operands {load_e4_i} in 205 {45 50 53}
-  nd_operands {load_e4_i} in 210 {9 21}
-  nd_operands {load_e4_i} in 215 {1 5 26}
-  nd_operands {load_e4_i} in 220 {2 4 7 17-18 44 56 85}
-  nd_operands {load_e4_i} in 225 {0 3 6 8 12 20 22 25 32 40 42 46 68 75 90}
-  nd_operands {load_e4_i} in 230 {10 13 16 19 54 71 76}
-  nd_operands {load_e4_i} in 235 {14 28 41 58 65}
-  nd_operands {load_e4_i} in 240 {30 33-34 48 57 60 62-63}
-  nd_operands {load_e4_i} in 245 {31 67 70 117 126}
-  nd_operands {load_e4_i} in 250 {49 78}
-  nd_operands {load_e4_i} in 255 {66 74 79 81 127}
-  nd_operands {load_e4_i} in 260 {72 77}
-  nd_operands {load_e4_i} in 265 {73}
-  nd_operands {load_rdy_e4_i} in 345 {}
-  nd_operands {r_bundle_i} in 250 {188 372-374 378}
-  nd_operands {r_bundle_i} in 255 {376-377}
-  nd_operands {r_bundle_i} in 260 {283-284}
-  nd_operands {r_bundle_i} in 275 {668}
-  nd_operands {r_bundle_i} in 285 {396 402 405-406 411}
-  nd_operands {r_bundle_i} in 290 {111 404}
-  nd_operands {r_bundle_i} in 295 {375 394 397-401 403 408-410 482 654}
-  nd_operands {r_bundle_i} in 310 {645-649}
-  nd_operands {r_bundle_i} in 315 {534 536 540 559 561 563-564 568-569 573 580 643-644}
-  nd_operands {r_bundle_i} in 320 {201-202 407 535 556-558 562 565-567 571 581 641-642 650 652}
-  nd_operands {r_bundle_i} in 325 {395 669}
-  nd_operands {r_bundle_i} in 335 {640 670}
-  nd_operands {r_bundle_i} in 340 {189-190 671-673}
-  nd_operands {r_bundle_i} in 345 {187 456}
-  nd_operands {r_bundle_i} in 350 {657}
-  nd_operands {r_bundle_i} in 355 {560 570 572 651 653}
-  nd_operands {r_bundle_i} in 360 {539}
-  nd_operands {r_bundle_i} in 365 {185 538}
-  nd_operands {r_bundle_i} in 375 {453-455 459 478 484-485 487 492}
-  nd_operands {r_bundle_i} in 380 {475-477 479-481 483 488-491 508 537}
-  nd_operands {r_bundle_i} in 385 {356 486}
-  nd_operands {r_bundle_i} in 390 {186 355}
-  nd_operands {r_bundle_i} in 395 {270 509}
-  nd_operands {r_bundle_i} in 400 {272 412 426 615-617 621 637-639}
-  nd_operands {r_bundle_i} in 410 {415 418 655}
-  nd_operands {r_bundle_i} in 415 {274 353 413 495 506}
-  nd_operands {r_bundle_i} in 420 {352 354 414 416 421 458 497 504 507 510-511 574 664 666}
-  nd_operands {r_bundle_i} in 425 {417 419-420 430 499 505}
-  nd_operands {r_bundle_i} in 430 {273 275 423 427 457 498}
-  nd_operands {r_bundle_i} in 435 {422 424-425 429 494 503 575}
-  nd_operands {r_bundle_i} in 440 {357 428 496 500-502}
-  nd_operands {r_bundle_i} in 445 {271 662}
-  nd_operands {r_bundle_i} in 450 {667}
-  nd_operands {r_bundle_i} in 455 {620 663 665}
-  nd_operands {r_bundle_i} in 460 {661}
-  nd_operands {r_bundle_i} in 465 {619 659}
-  nd_operands {r_bundle_i} in 470 {618}
-  nd_operands {r_bundle_i} in 485 {493}
-  nd_operands {r_bundle_i} in 525 {578 589 591}
-  nd_operands {r_bundle_i} in 530 {577 579 582-585 588 590 656}
-  nd_operands {r_bundle_i} in 535 {576 586-587 660}
-  nd_operands {r_bundle_i} in 550 {592}
-  nd_operands {r_bundle_i} in 560 {658}
-  nd_operands {r_valid_i} in 265 {}
-  nd_operands {reg_wr_addr_i} in 125 {49 52}
-  nd_operands {reg_wr_addr_i} in 130 {51}
-  nd_operands {reg_wr_addr_i} in 135 {48 53}
-  nd_operands {reg_wr_addr_i} in 140 {50}
-  nd_operands {reg_wr_addr_i} in 180 {26-27 29 40}
-  nd_operands {reg_wr_addr_i} in 195 {21}
-  nd_operands {reg_wr_addr_i} in 200 {15}
-  nd_operands {reg_wr_addr_i} in 205 {9 22-23}
-  nd_operands {reg_wr_addr_i} in 210 {16-17 24-25 28 36}
-  nd_operands {reg_wr_addr_i} in 215 {4-5 10-11 37-39 41}
-  nd_operands {reg_wr_addr_i} in 220 {3}
-  nd_operands {reg_wr_data_i} in 110 {134 145 158 161-162 165 167-170 172-174 176-179 181 183-184 186 188-189 191 217 221-222 229 232-233 235-236 240 242-243 245-247 250-253}
-  nd_operands {reg_wr_data_i} in 115 {153 160 171 187 190 224-226 230 238-239 241}
-  nd_operands {reg_wr_data_i} in 120 {128-130 135-136 142 144 147 149-150 154-155 157 163 193 196-197 199-205 209-211 213-214 218 227 249 254}
-  nd_operands {reg_wr_data_i} in 125 {133 137 139 146 151 182 194 206 208 216 219-220 264}
-  nd_operands {reg_wr_data_i} in 130 {66 143 152}
-  nd_operands {reg_wr_data_i} in 135 {244 256 263}
-  nd_operands {reg_wr_data_i} in 140 {140 164 207 215}
-  nd_operands {reg_wr_data_i} in 145 {198 212 273 276 278}
-  nd_operands {reg_wr_data_i} in 150 {272}
-  nd_operands {reg_wr_data_i} in 155 {268 277 279}
-  nd_operands {reg_wr_data_i} in 160 {132 223 255 257-258 262 265-267 271 275 281}
-  nd_operands {reg_wr_data_i} in 165 {228 260 269-270 282}
-  nd_operands {reg_wr_data_i} in 170 {261 280 283}
-  nd_operands {reg_wr_data_i} in 175 {284 286}
-  nd_operands {reg_wr_data_i} in 180 {141 148 259 274 285}
-  nd_operands {reg_wr_data_i} in 185 {156 192}
-  nd_operands {reg_wr_data_i} in 190 {234 287}
-  nd_operands {reg_wr_data_i} in 200 {195}
-  nd_operands {reg_wr_data_i} in 205 {138}
-  nd_operands {reg_wr_data_i} in 210 {185}
-  nd_operands {reg_wr_data_i} in 220 {131}
-  nd_operands {reg_wr_data_i} in 235 {237}
-  nd_operands {reg_wr_data_i} in 245 {159}
-  nd_operands {reg_wr_data_i} in 250 {248}
-  nd_operands {reg_wr_data_i} in 260 {175}
-  nd_operands {reg_wr_data_i} in 265 {166}
-  nd_operands {reg_wr_data_i} in 270 {180}
-  nd_operands {reg_wr_data_i} in 295 {231}
-  nd_operands {reg_wr_en_i} in 200 {0-1}
-  nd_operands {reg_wr_en_i} in 210 {8}
-  nd_operands {reg_wr_en_i} in 225 {4}
-  nd_operands {reg_wr_en_i} in 230 {5 7}
-  nd_operands {reg_wr_en_i} in 235 {3}
-  nd_operands {reg_wr_en_i} in 250 {6}
-  nd_operands {reg_wr_en_i} in 260 {2}
-  nd_operands {res_c_i} in 465 {34 36}
-  nd_operands {res_c_i} in 470 {32-33}
-  nd_operands {res_c_i} in 475 {35 37-39 80}
-  nd_operands {res_c_i} in 485 {82}
-  nd_operands {res_c_i} in 495 {123 147}
-  nd_operands {res_c_i} in 500 {2 17-18 31 156 158-159}
-  nd_operands {res_c_i} in 505 {8 24-25 125 155 157}
-  nd_operands {res_c_i} in 510 {154}
-  nd_operands {res_c_i} in 515 {74 152}
-  nd_operands {res_c_i} in 520 {1 153}
-  nd_operands {res_c_i} in 525 {72 75 100}
-  nd_operands {res_c_i} in 530 {73 119}
-  nd_operands {res_c_i} in 535 {0 3 19 22 141}
-  nd_operands {res_c_i} in 540 {23 76-79 99 113 118 135 138 143 145}
-  nd_operands {res_c_i} in 545 {6 20 26 41 115 127-129 137}
-  nd_operands {res_c_i} in 550 {5 7 112 114 121}
-  nd_operands {res_c_i} in 555 {15 21}
-  nd_operands {res_c_i} in 560 {28 52 62 116-117 126}
-  nd_operands {res_c_i} in 565 {4 9-12 29}
-  nd_operands {res_c_i} in 570 {13-14 16 64 87 120}
-  nd_operands {res_c_i} in 575 {27 98 102 105 132 148-149}
-  nd_operands {res_c_i} in 580 {30 83-85 104}
-  nd_operands {res_c_i} in 585 {40 86 122 146}
-  nd_operands {res_c_i} in 590 {60}
-  nd_operands {res_c_i} in 595 {97}
-  nd_operands {res_c_i} in 600 {90 136}
-  nd_operands {res_c_i} in 605 {61 142 151}
-  nd_operands {res_c_i} in 610 {48 58 130 133}
-  nd_operands {res_c_i} in 615 {44-45 50 65 68 96 107}
-  nd_operands {res_c_i} in 620 {94-95 101 106 110 139 150}
-  nd_operands {res_c_i} in 625 {42 46 91 108}
-  nd_operands {res_c_i} in 630 {54 66 71 89 93 109 134}
-  nd_operands {res_c_i} in 635 {69 111}
-  nd_operands {res_c_i} in 640 {55 88 131 144}
-  nd_operands {res_c_i} in 645 {51 67 103}
-  nd_operands {res_c_i} in 650 {56 70 92}
-  nd_operands {res_c_i} in 655 {57 59}
-  nd_operands {res_c_i} in 660 {47 49 63}
-  nd_operands {res_c_i} in 665 {43 53}
-  nd_operands {res_c_i} in 675 {124}
-  nd_operands {res_c_i} in 690 {140}
-  nd_operands {res_c_i} in 735 {81}
-  nd_operands {res_e2_i} in 610 {115}
-  nd_operands {res_e2_i} in 615 {113}
-  nd_operands {res_e2_i} in 620 {117 119}
-  nd_operands {res_e2_i} in 625 {84 96 99 114}
-  nd_operands {res_e2_i} in 630 {85 87-90 97-98 100 104}
-  nd_operands {res_e2_i} in 635 {80 82 86 94 101-103 105-107 109 116 118 121}
-  nd_operands {res_e2_i} in 640 {81 83 91-93 108}
-  nd_operands {res_e2_i} in 645 {110 153 155 157 159}
-  nd_operands {res_e2_i} in 655 {112}
-  nd_operands {res_e2_i} in 660 {124 134 136 144 146-147 152 154 156 158}
-  nd_operands {res_e2_i} in 665 {125-128 130-131 133 137-138 141-142 145 148 150}
-  nd_operands {res_e2_i} in 670 {95 123 129 143}
-  nd_operands {res_e2_i} in 675 {122}
-  nd_operands {res_e2_i} in 680 {120 139}
-  nd_operands {res_e2_i} in 685 {111}
-  nd_operands {res_e2_i} in 690 {75}
-  nd_operands {res_e2_i} in 695 {73 79}
-  nd_operands {res_e2_i} in 700 {77 132 149}
-  nd_operands {res_e2_i} in 715 {140}
-  nd_operands {res_e2_i} in 720 {45 48 53 135}
-  nd_operands {res_e2_i} in 725 {37 41 47 51 55-56 59 69-70}
-  nd_operands {res_e2_i} in 730 {49 58 61 64 67-68 151}
-  nd_operands {res_e2_i} in 735 {35 39 42-44 46 50 57 60 62 65-66 72 74 76}
-  nd_operands {res_e2_i} in 740 {33 78}
-  nd_operands {res_e2_i} in 745 {40 54}
-  nd_operands {res_e2_i} in 750 {32 63 71}
-  nd_operands {res_e2_i} in 755 {0 4 7-8 17 22}
-  nd_operands {res_e2_i} in 760 {1-2 6 11-14 16 18 24 52}
-  nd_operands {res_e2_i} in 765 {5 19-21 23 25 30}
-  nd_operands {res_e2_i} in 770 {3 9 26 28-29}
-  nd_operands {res_e2_i} in 775 {36 38}
-  nd_operands {res_e2_i} in 780 {34}
-  nd_operands {res_e2_i} in 810 {10}
-  nd_operands {res_e2_i} in 815 {15 27}
-  nd_operands {res_e2_i} in 840 {31}
-  nd_operands {res_e3_i} in 740 {35}
-  nd_operands {res_e3_i} in 745 {34 36 38-39}
-  nd_operands {res_e3_i} in 750 {32}
-  nd_operands {res_e3_i} in 755 {27 79 115}
-  nd_operands {res_e3_i} in 760 {8 10-11 16 22 76 112-113}
-  nd_operands {res_e3_i} in 765 {9 26 73-75 117 119}
-  nd_operands {res_e3_i} in 770 {7 18 25 30-31 114 118 142}
-  nd_operands {res_e3_i} in 775 {20 37 66 103 116 124 127-128 131}
-  nd_operands {res_e3_i} in 780 {4 15 24 33 41 50 64 77 86-87 101 106 137-138}
-  nd_operands {res_e3_i} in 785 {13-14 21 28 46 48 65 78 80 84-85 89 98 125-126 145}
-  nd_operands {res_e3_i} in 790 {2 17 29 47 51 55 62 70 72 81 83 90-91 93 95 100 102 104 123 129 143 147}
-  nd_operands {res_e3_i} in 795 {0 3 5 23 44-45 56 58 67 69 82 88 94 97 99 109 132 146}
-  nd_operands {res_e3_i} in 800 {60-61 136}
-  nd_operands {res_e3_i} in 805 {19 43 59 63}
-  nd_operands {res_e3_i} in 810 {1 6 57 92 110 122 139 141 151}
-  nd_operands {res_e3_i} in 815 {42 53 68 120 140 144 148-150}
-  nd_operands {res_e3_i} in 820 {54 108}
-  nd_operands {res_e3_i} in 825 {121 133 153-157 159}
-  nd_operands {res_e3_i} in 830 {12 40 96 152 158}
-  nd_operands {res_e3_i} in 840 {135}
-  nd_operands {res_e3_i} in 845 {49 52 111}
-  nd_operands {res_e3_i} in 855 {134}
-  nd_operands {res_e3_i} in 860 {130}
-  nd_operands {res_e3_i} in 865 {105 107}
-  nd_operands {res_e3_i} in 870 {71}
-  nd_operands {res_e4_i} in 505 {131 153}
-  nd_operands {res_e4_i} in 510 {155 157 159}
-  nd_operands {res_e4_i} in 515 {125-126 147}
-  nd_operands {res_e4_i} in 520 {113 115-119 128 130 132 146}
-  nd_operands {res_e4_i} in 525 {123-124 129 142-143 145 150}
-  nd_operands {res_e4_i} in 530 {112 114 127 133 135 137-138 148}
-  nd_operands {res_e4_i} in 535 {120 134 139}
-  nd_operands {res_e4_i} in 545 {90}
-  nd_operands {res_e4_i} in 550 {87-88 144 149}
-  nd_operands {res_e4_i} in 555 {89 92 95 111}
-  nd_operands {res_e4_i} in 560 {91 94 108}
-  nd_operands {res_e4_i} in 565 {93 103-105 110}
-  nd_operands {res_e4_i} in 570 {109}
-  nd_operands {res_e4_i} in 575 {80 102}
-  nd_operands {res_e4_i} in 580 {84 106-107}
-  nd_operands {res_e4_i} in 595 {96 98}
-  nd_operands {res_e4_i} in 600 {85}
-  nd_operands {res_e4_i} in 605 {86}
-  nd_operands {res_e4_i} in 615 {72}
-  nd_operands {res_e4_i} in 625 {49 55 73 75-79}
-  nd_operands {res_e4_i} in 630 {65 74}
-  nd_operands {res_e4_i} in 635 {60}
-  nd_operands {res_e4_i} in 640 {48 54 61 67}
-  nd_operands {res_e4_i} in 645 {40 45 50-52 62-63 66 68-69 152}
-  nd_operands {res_e4_i} in 650 {154 156}
-  nd_operands {res_e4_i} in 655 {53 56 70}
-  nd_operands {res_e4_i} in 660 {43 46 64 136}
-  nd_operands {res_e4_i} in 670 {47 99 158}
-  nd_operands {res_e4_i} in 675 {58 101 122 140}
-  nd_operands {res_e4_i} in 680 {82}
-  nd_operands {res_e4_i} in 685 {59}
-  nd_operands {res_e4_i} in 690 {32-34 36 38-39}
-  nd_operands {res_e4_i} in 695 {42 97}
-  nd_operands {res_e4_i} in 700 {35 37 100}
-  nd_operands {res_e4_i} in 705 {71}
-  nd_operands {res_e4_i} in 720 {81 83}
-  nd_operands {res_e4_i} in 725 {44 141}
-  nd_operands {res_e4_i} in 730 {151}
-  nd_operands {res_e4_i} in 735 {18}
-  nd_operands {res_e4_i} in 745 {17}
-  nd_operands {res_e4_i} in 750 {0 57}
-  nd_operands {res_e4_i} in 760 {1 10}
-  nd_operands {res_e4_i} in 770 {4-5 8 11 26 31}
-  nd_operands {res_e4_i} in 775 {2 6-7 12 21-22 29 121}
-  nd_operands {res_e4_i} in 780 {20 25 27 41}
-  nd_operands {res_e4_i} in 785 {3 9 14 16 19 23-24}
-  nd_operands {res_e4_i} in 790 {28}
-  nd_operands {res_e4_i} in 795 {30}
-  nd_operands {res_e4_i} in 800 {13 15}
-  nd_operands {stages_move_i} in 1730 {}
-  nd_fetch {dbg_tcm.addr} in 175 {5}
-  nd_fetch {dbg_tcm.addr} in 180 {4}
-  nd_fetch {dbg_tcm.addr} in 185 {3}
-  nd_fetch {dbg_tcm.addr} in 210 {14}
-  nd_fetch {dbg_tcm.addr} in 215 {9}
-  nd_fetch {dbg_tcm.addr} in 220 {6-7 10-11}
-  nd_fetch {dbg_tcm.addr} in 225 {8 12-13 15}
-  nd_fetch {dbg_tcm.gnt} out 180 {}
+  nd_issue {break_pc_i} in 115 {13 16 48 51-53 56-62 88 105-109 111-112 116-117}
+  nd_issue {break_pc_i} in 120 {1-4 6 9-12 18 20-21 24 31 34-36 38 41-45 50 54-55 63 65-68 70 73-77 79-80 82 84-86 97-100 102 110 113-115 119-124}
+  nd_issue {break_pc_i} in 125 {5 7-8 19 22-23 37 39 69 71-72 78 81 83 87 95 101 103-104 118 125-127}
+  nd_issue {break_pc_i} in 130 {33 40}
+  nd_issue {break_pc_i} in 135 {14-15 17 25-30 46-47 49 89-94}
+  nd_issue {bundle_o} out 15 {95 922-953 1102 1104-1125}
+  nd_issue {bundle_o} out 20 {87 89 91 97 99 101 103 105 107 109}
+  nd_issue {bundle_o} out 30 {0-14 81-82 84 86 88 90 92 98 100 102 104 106 108 110-111 113-119 121 142-154 162 164-167 171 180-185 192 194-200 202-217 222-227 231-233 240-245 250-265 270-275 279-281 288-293 298-313 318-323 327-329 336-341 346-347 350-416 423-425 429-431 434-500 507-509 513-515 518-584 591-593 597-604 612-625 627-645 664-669 672-677 679-685 693-706 708-711 713-716 718-726 745-750 753-758 760-766 774-787 789-807 826-831 834-839 841-843 845-847 855-868 870 872 875 877-882 884-885 887-888 907-912 915-920 958 966 1096 1098-1099 1101 1103 1126}
+  nd_issue {bundle_o} out 35 {168-170 712 717 844 871 873-874 876 883 886 1097}
+  nd_issue {bundle_o} out 40 {83 85 93-94 96 201 1100}
+  nd_issue {bundle_o} out 45 {961}
+  nd_issue {bundle_o} out 370 {605}
+  nd_issue {bundle_o} out 380 {687}
+  nd_issue {bundle_o} out 385 {768}
+  nd_issue {bundle_o} out 405 {606}
+  nd_issue {bundle_o} out 410 {686 849}
+  nd_issue {bundle_o} out 415 {688 769 850}
+  nd_issue {bundle_o} out 425 {848}
+  nd_issue {bundle_o} out 430 {348}
+  nd_issue {bundle_o} out 435 {516 767}
+  nd_issue {bundle_o} out 440 {349}
+  nd_issue {bundle_o} out 445 {607}
+  nd_issue {bundle_o} out 455 {611}
+  nd_issue {bundle_o} out 460 {433 610}
+  nd_issue {bundle_o} out 480 {112}
+  nd_issue {bundle_o} out 490 {517}
+  nd_issue {bundle_o} out 495 {432 854}
+  nd_issue {bundle_o} out 500 {692 773}
+  nd_issue {bundle_o} out 545 {691 772}
+  nd_issue {bundle_o} out 555 {853}
+  nd_issue {bundle_o} out 565 {609}
+  nd_issue {bundle_o} out 585 {752 833 914}
+  nd_issue {bundle_o} out 590 {671}
+  nd_issue {bundle_o} out 600 {678 751 832 840 913 921}
+  nd_issue {bundle_o} out 605 {670 759 852}
+  nd_issue {bundle_o} out 630 {690 771}
+  nd_issue {bundle_o} out 655 {608}
+  nd_issue {bundle_o} out 665 {811}
+  nd_issue {bundle_o} out 680 {809 812 891}
+  nd_issue {bundle_o} out 685 {651 808 810 813}
+  nd_issue {bundle_o} out 695 {814 816 893}
+  nd_issue {bundle_o} out 700 {648}
+  nd_issue {bundle_o} out 705 {894}
+  nd_issue {bundle_o} out 710 {650 661-662 735-736 823 905}
+  nd_issue {bundle_o} out 715 {732 822 825 851 892 904}
+  nd_issue {bundle_o} out 720 {506 738 815 817-818}
+  nd_issue {bundle_o} out 725 {647 649 652-654 689 731 770 890 898-899 906}
+  nd_issue {bundle_o} out 730 {663 727-728 741 743-744}
+  nd_issue {bundle_o} out 735 {191 655 819 824}
+  nd_issue {bundle_o} out 740 {590 889}
+  nd_issue {bundle_o} out 745 {188 646 656 730 734 737 740 820-821 903}
+  nd_issue {bundle_o} out 750 {505 585 733 900}
+  nd_issue {bundle_o} out 755 {421-422 657 660 729 896}
+  nd_issue {bundle_o} out 760 {190 417 589 895 901}
+  nd_issue {bundle_o} out 770 {739}
+  nd_issue {bundle_o} out 775 {659}
+  nd_issue {bundle_o} out 780 {742}
+  nd_issue {bundle_o} out 785 {189 503 587 897}
+  nd_issue {bundle_o} out 795 {658}
+  nd_issue {bundle_o} out 800 {187 504}
+  nd_issue {bundle_o} out 805 {419 588}
+  nd_issue {bundle_o} out 810 {420}
+  nd_issue {bundle_o} out 815 {501}
+  nd_issue {bundle_o} out 820 {186 902}
+  nd_issue {bundle_o} out 855 {586}
+  nd_issue {bundle_o} out 890 {418 502}
+  nd_issue {ecc_err_i} in 495 {}
+  nd_issue {fault_vec_i} in 165 {4 15}
+  nd_issue {fault_vec_i} in 170 {5 9 13}
+  nd_issue {fault_vec_i} in 175 {1 7 11}
+  nd_issue {fault_vec_i} in 180 {0 2-3 8 14}
+  nd_issue {fault_vec_i} in 185 {6 12}
+  nd_issue {fault_vec_i} in 195 {10}
+  nd_issue {fetch_fault_i} in 540 {}
+  nd_issue {frm_i} in 115 {}
+  nd_issue {gen_vec_i} in 160 {1-2 4-5}
+  nd_issue {gen_vec_i} in 165 {0 3}
+  nd_issue {nsyl_i} in 295 {1}
+  nd_issue {nsyl_i} in 335 {2}
+  nd_issue {nsyl_i} in 350 {0}
+  nd_issue {pc_i} in 475 {0}
+  nd_issue {pc_i} in 485 {16}
+  nd_issue {pc_i} in 490 {17}
+  nd_issue {pc_i} in 495 {19 27}
+  nd_issue {pc_i} in 505 {21}
+  nd_issue {pc_i} in 510 {1 18}
+  nd_issue {pc_i} in 520 {5 23 25}
+  nd_issue {pc_i} in 525 {7 14 26}
+  nd_issue {pc_i} in 530 {3 13 31}
+  nd_issue {pc_i} in 535 {4 29}
+  nd_issue {pc_i} in 540 {9-11 15 28 30}
+  nd_issue {pc_i} in 545 {2}
+  nd_issue {pc_i} in 550 {8 20 22 24}
+  nd_issue {pc_i} in 560 {6 12}
+  nd_issue {supervisor_i} in 290 {}
+  nd_issue {syl_i} in 380 {188}
+  nd_issue {syl_i} in 385 {332}
+  nd_issue {syl_i} in 390 {286 334}
+  nd_issue {syl_i} in 395 {190}
+  nd_issue {syl_i} in 400 {44 94 189 236 284}
+  nd_issue {syl_i} in 405 {238 285}
+  nd_issue {syl_i} in 410 {46 92}
+  nd_issue {syl_i} in 420 {45 140-142}
+  nd_issue {syl_i} in 425 {237 324}
+  nd_issue {syl_i} in 430 {230}
+  nd_issue {syl_i} in 435 {135}
+  nd_issue {syl_i} in 440 {84 93 191}
+  nd_issue {syl_i} in 445 {180 228 232}
+  nd_issue {syl_i} in 450 {40 47 89 277 325-326 328 333}
+  nd_issue {syl_i} in 455 {6 43 95}
+  nd_issue {syl_i} in 460 {37 39 181 287 335}
+  nd_issue {syl_i} in 465 {132 183 229 327}
+  nd_issue {syl_i} in 470 {36 136-137 143 239 280}
+  nd_issue {syl_i} in 475 {87 279 282}
+  nd_issue {syl_i} in 480 {38 52 85 91 133 138 323}
+  nd_issue {syl_i} in 485 {4 29 32 42 90 187 276 278 281 318 329}
+  nd_issue {syl_i} in 490 {30-31 78 88 100 134 182 184 222 234-235 283}
+  nd_issue {syl_i} in 495 {3 12 41 231 233}
+  nd_issue {syl_i} in 500 {0 2 53 98 149 292 330}
+  nd_issue {syl_i} in 505 {11 103 126-127 151 185 213 247 270}
+  nd_issue {syl_i} in 510 {7 9-10 34 124-125 174 178 241 244 273 293 317 321 331}
+  nd_issue {syl_i} in 515 {1 8 13-14 68 116 164 167 176 227 245 308}
+  nd_issue {syl_i} in 520 {20 33 35 48 81-82 86 119 144 156 177 198 221 240 252 272 274-275 306 319}
+  nd_issue {syl_i} in 525 {55 77 83 128-130 139 145 148 150 160-161 186 196 210 215 219 223 226 288 295 298 307 316}
+  nd_issue {syl_i} in 530 {5 18 21-22 28 58 80 97 99 102 104-105 108 110 122 153 163 166 194 214 216 243 246 248 251 290-291 305 309 312 314}
+  nd_issue {syl_i} in 535 {25 49-50 54 76 79 96 111-112 121 123 131 146 152 158 162 165 168 192 200 204 211-212 218 225 242 254 264 266 269 289 296 300 304 310 313 320}
+  nd_issue {syl_i} in 540 {17 19 26 51 56 59 101 107 118 147 155 157 169 172 195 197 199 201 203 205 207-209 217 220 255 260 271 294 299 301-302 311}
+  nd_issue {syl_i} in 545 {15 24 27 57 60 62 65-67 74-75 113-115 120 159 193 202 250 257 259 261-263 267 297 303 322}
+  nd_issue {syl_i} in 550 {16 71-73 106 109 117 154 170-171 179 206 249 256 258 265 268}
+  nd_issue {syl_i} in 555 {23 64 70 224 315}
+  nd_issue {syl_i} in 560 {63 69 173}
+  nd_issue {syl_i} in 565 {61 175}
+  nd_issue {syl_i} in 570 {253}
+  nd_issue {valid_i} in 1735 {}
+  nd_operands {acc_wr_data_i} in 150 {32-37 39}
+  nd_operands {acc_wr_data_i} in 155 {38}
+  nd_operands {acc_wr_data_i} in 235 {115-116}
+  nd_operands {acc_wr_data_i} in 240 {138 153}
+  nd_operands {acc_wr_data_i} in 245 {112-114 119 155}
+  nd_operands {acc_wr_data_i} in 250 {117-118 152 154 157}
+  nd_operands {acc_wr_data_i} in 255 {101 156}
+  nd_operands {acc_wr_data_i} in 260 {78 158-159}
+  nd_operands {acc_wr_data_i} in 265 {72 74 76 79}
+  nd_operands {acc_wr_data_i} in 270 {73 75 77}
+  nd_operands {acc_wr_en_i} in 245 {0}
+  nd_operands {acc_wr_en_i} in 275 {2}
+  nd_operands {acc_wr_en_i} in 285 {1}
+  nd_operands {acc_wr_en_i} in 300 {3}
+  nd_operands {c_bundle_i} in 120 {7-10}
+  nd_operands {c_bundle_i} in 135 {435 519}
+  nd_operands {c_bundle_i} in 140 {113}
+  nd_operands {c_bundle_i} in 145 {856}
+  nd_operands {c_bundle_i} in 150 {613}
+  nd_operands {c_bundle_i} in 160 {351}
+  nd_operands {c_bundle_i} in 165 {775}
+  nd_operands {c_bundle_i} in 175 {420}
+  nd_operands {c_bundle_i} in 180 {181-182 588 694}
+  nd_operands {c_bundle_i} in 185 {180 518}
+  nd_operands {c_bundle_i} in 190 {417}
+  nd_operands {c_bundle_i} in 195 {350 434 504}
+  nd_operands {c_bundle_i} in 200 {666}
+  nd_operands {c_bundle_i} in 205 {664 829}
+  nd_operands {c_bundle_i} in 210 {590 746 827 908}
+  nd_operands {c_bundle_i} in 215 {185 422 506 667 745 826 907}
+  nd_operands {c_bundle_i} in 220 {184}
+  nd_operands {c_bundle_i} in 225 {669}
+  nd_operands {c_bundle_i} in 230 {668}
+  nd_operands {c_bundle_i} in 235 {183 665}
+  nd_operands {c_bundle_i} in 240 {421 502 505 748 750 831 909-910}
+  nd_operands {c_bundle_i} in 245 {501 503 586 830}
+  nd_operands {c_bundle_i} in 250 {585 587 589 749 911-912}
+  nd_operands {c_bundle_i} in 255 {419}
+  nd_operands {c_bundle_i} in 260 {418 747}
+  nd_operands {c_bundle_i} in 265 {828}
+  nd_operands {c_commit_i} in 1660 {}
+  nd_operands {c_valid_i} in 240 {}
+  nd_operands {c_wb_en_i} in 585 {2}
+  nd_operands {c_wb_en_i} in 590 {1}
+  nd_operands {c_wb_en_i} in 635 {0}
+  nd_operands {c_wb_en_i} in 705 {3}
+  nd_operands {dbg_acc_double_o} out 100 {}
+  nd_operands {dbg_acc_rd_i} in 610 {}
+  nd_operands {dbg_acc_rdata_o} out 75 {27 30-31 37}
+  nd_operands {dbg_acc_rdata_o} out 80 {10 25-26 29 33}
+  nd_operands {dbg_acc_rdata_o} out 85 {20 28}
+  nd_operands {dbg_acc_rdata_o} out 90 {22-23}
+  nd_operands {dbg_acc_rdata_o} out 95 {18}
+  nd_operands {dbg_acc_rdata_o} out 100 {8-9 11-17 19 21 24 35 38}
+  nd_operands {dbg_acc_rdata_o} out 105 {1 5 7}
+  nd_operands {dbg_acc_rdata_o} out 110 {2 32 36 39}
+  nd_operands {dbg_acc_rdata_o} out 115 {0 3 6}
+  nd_operands {dbg_acc_rdata_o} out 120 {4}
+  nd_operands {dbg_acc_rdata_o} out 170 {34}
+  nd_operands {dbg_acc_waddr_i} in 110 {2}
+  nd_operands {dbg_acc_waddr_i} in 130 {0-1}
+  nd_operands {dbg_acc_wdata_i} in 100 {0-2}
+  nd_operands {dbg_acc_wdata_i} in 105 {3-39}
+  nd_operands {dbg_acc_we_i} in 225 {}
+  nd_operands {dbg_reg_addr_i} in 145 {4}
+  nd_operands {dbg_reg_addr_i} in 165 {3}
+  nd_operands {dbg_reg_addr_i} in 175 {2}
+  nd_operands {dbg_reg_addr_i} in 205 {0 5}
+  nd_operands {dbg_reg_addr_i} in 210 {1}
+  nd_operands {dbg_reg_double_o} out 150 {}
+  nd_operands {dbg_reg_rd_i} in 555 {}
+  nd_operands {dbg_reg_rdata_o} out 50 {0 12 22}
+  nd_operands {dbg_reg_rdata_o} out 55 {21}
+  nd_operands {dbg_reg_rdata_o} out 60 {10}
+  nd_operands {dbg_reg_rdata_o} out 65 {2 4-5 7 15-16 19 29 31}
+  nd_operands {dbg_reg_rdata_o} out 70 {3 6 8-9 11 13-14 17-18 24}
+  nd_operands {dbg_reg_rdata_o} out 75 {25}
+  nd_operands {dbg_reg_rdata_o} out 80 {1 23 27 30}
+  nd_operands {dbg_reg_rdata_o} out 85 {20 26 28}
+  nd_operands {dbg_reg_wdata_i} in 130 {8 11-13 15-17 19 22-31}
+  nd_operands {dbg_reg_wdata_i} in 135 {9-10 14 18 21}
+  nd_operands {dbg_reg_wdata_i} in 140 {2 5-7}
+  nd_operands {dbg_reg_wdata_i} in 145 {0-1 3-4 20}
+  nd_operands {dbg_reg_we_i} in 605 {}
+  nd_operands {e1_a_o} out 1430 {79}
+  nd_operands {e1_a_o} out 1455 {14 78}
+  nd_operands {e1_a_o} out 1470 {15}
+  nd_operands {e1_a_o} out 1490 {13}
+  nd_operands {e1_a_o} out 1495 {95}
+  nd_operands {e1_a_o} out 1520 {12}
+  nd_operands {e1_a_o} out 1530 {31}
+  nd_operands {e1_a_o} out 1555 {76}
+  nd_operands {e1_a_o} out 1560 {30 38}
+  nd_operands {e1_a_o} out 1570 {10}
+  nd_operands {e1_a_o} out 1575 {28 91}
+  nd_operands {e1_a_o} out 1580 {75 90}
+  nd_operands {e1_a_o} out 1590 {9 11 92}
+  nd_operands {e1_a_o} out 1595 {29 77}
+  nd_operands {e1_a_o} out 1600 {73 126}
+  nd_operands {e1_a_o} out 1605 {8 46 88}
+  nd_operands {e1_a_o} out 1610 {93}
+  nd_operands {e1_a_o} out 1615 {72}
+  nd_operands {e1_a_o} out 1620 {74 94 110}
+  nd_operands {e1_a_o} out 1625 {70-71}
+  nd_operands {e1_a_o} out 1630 {56}
+  nd_operands {e1_a_o} out 1640 {26 69 106 123}
+  nd_operands {e1_a_o} out 1650 {45 47 109}
+  nd_operands {e1_a_o} out 1660 {41 86 104 125}
+  nd_operands {e1_a_o} out 1665 {63 124}
+  nd_operands {e1_a_o} out 1670 {68 121-122}
+  nd_operands {e1_a_o} out 1675 {6 35 58 67 89 120}
+  nd_operands {e1_a_o} out 1680 {59 107}
+  nd_operands {e1_a_o} out 1685 {7 39}
+  nd_operands {e1_a_o} out 1700 {42}
+  nd_operands {e1_a_o} out 1705 {5}
+  nd_operands {e1_a_o} out 1715 {24 44 61 105 108}
+  nd_operands {e1_a_o} out 1720 {27 43 101}
+  nd_operands {e1_a_o} out 1725 {40 102}
+  nd_operands {e1_a_o} out 1730 {52 84}
+  nd_operands {e1_a_o} out 1735 {66}
+  nd_operands {e1_a_o} out 1740 {16 64 85}
+  nd_operands {e1_a_o} out 1745 {97 103 112}
+  nd_operands {e1_a_o} out 1750 {34 81}
+  nd_operands {e1_a_o} out 1755 {4 25 65 82 98 119}
+  nd_operands {e1_a_o} out 1760 {21 36 55 57 99}
+  nd_operands {e1_a_o} out 1765 {22 116 118}
+  nd_operands {e1_a_o} out 1770 {100}
+  nd_operands {e1_a_o} out 1775 {20}
+  nd_operands {e1_a_o} out 1780 {54 83 87 117 127}
+  nd_operands {e1_a_o} out 1785 {23 111}
+  nd_operands {e1_a_o} out 1790 {48}
+  nd_operands {e1_a_o} out 1795 {49 51}
+  nd_operands {e1_a_o} out 1800 {3 37 96 115}
+  nd_operands {e1_a_o} out 1805 {62}
+  nd_operands {e1_a_o} out 1810 {80 113}
+  nd_operands {e1_a_o} out 1815 {2}
+  nd_operands {e1_a_o} out 1820 {0 60 114}
+  nd_operands {e1_a_o} out 1830 {33}
+  nd_operands {e1_a_o} out 1840 {18}
+  nd_operands {e1_a_o} out 1845 {1 19 53}
+  nd_operands {e1_a_o} out 1850 {32}
+  nd_operands {e1_a_o} out 1855 {17}
+  nd_operands {e1_a_o} out 1905 {50}
+  nd_operands {e1_acc_fail_o} out 360 {}
+  nd_operands {e1_acc_o} out 110 {152 158-159}
+  nd_operands {e1_acc_o} out 115 {0-13 16-24 26-37 40-79 96 120 123-126 130 135-136 140 142-143 146 153-154 156-157}
+  nd_operands {e1_acc_o} out 120 {14-15 25 38-39 80 84 88 90 92-95 97-109 112-119 121-122 127-129 131-134 137-139 141 144-145 147-151 155}
+  nd_operands {e1_acc_o} out 125 {81-83 85-87 89 91 110-111}
+  nd_operands {e1_b_o} out 1525 {76}
+  nd_operands {e1_b_o} out 1545 {94}
+  nd_operands {e1_b_o} out 1555 {90 92}
+  nd_operands {e1_b_o} out 1575 {14 93}
+  nd_operands {e1_b_o} out 1590 {47}
+  nd_operands {e1_b_o} out 1595 {75 78}
+  nd_operands {e1_b_o} out 1600 {13 45}
+  nd_operands {e1_b_o} out 1610 {44}
+  nd_operands {e1_b_o} out 1615 {43 79}
+  nd_operands {e1_b_o} out 1620 {69 72 108-109}
+  nd_operands {e1_b_o} out 1625 {70}
+  nd_operands {e1_b_o} out 1630 {77 86}
+  nd_operands {e1_b_o} out 1635 {10 30 125}
+  nd_operands {e1_b_o} out 1640 {71 89 91}
+  nd_operands {e1_b_o} out 1645 {15 124}
+  nd_operands {e1_b_o} out 1650 {8 61 88}
+  nd_operands {e1_b_o} out 1655 {29 73}
+  nd_operands {e1_b_o} out 1660 {12 60}
+  nd_operands {e1_b_o} out 1665 {11 62 74}
+  nd_operands {e1_b_o} out 1670 {46 66}
+  nd_operands {e1_b_o} out 1675 {102 110}
+  nd_operands {e1_b_o} out 1680 {59 85 122}
+  nd_operands {e1_b_o} out 1685 {40}
+  nd_operands {e1_b_o} out 1690 {5 26 104 106}
+  nd_operands {e1_b_o} out 1695 {28 42 64 95}
+  nd_operands {e1_b_o} out 1700 {24 67}
+  nd_operands {e1_b_o} out 1705 {107}
+  nd_operands {e1_b_o} out 1710 {7 41 87 111 126}
+  nd_operands {e1_b_o} out 1715 {9 31 55 101 105 120}
+  nd_operands {e1_b_o} out 1720 {39}
+  nd_operands {e1_b_o} out 1725 {38 63}
+  nd_operands {e1_b_o} out 1730 {27 118}
+  nd_operands {e1_b_o} out 1735 {3 68 103 123}
+  nd_operands {e1_b_o} out 1745 {4 21 58}
+  nd_operands {e1_b_o} out 1750 {2 82}
+  nd_operands {e1_b_o} out 1755 {25 36-37 56 100 127}
+  nd_operands {e1_b_o} out 1760 {54}
+  nd_operands {e1_b_o} out 1770 {23 32 65}
+  nd_operands {e1_b_o} out 1775 {6 57 80}
+  nd_operands {e1_b_o} out 1780 {19 84 117}
+  nd_operands {e1_b_o} out 1785 {83}
+  nd_operands {e1_b_o} out 1790 {0 35 119}
+  nd_operands {e1_b_o} out 1795 {48 116}
+  nd_operands {e1_b_o} out 1800 {18 22}
+  nd_operands {e1_b_o} out 1805 {20}
+  nd_operands {e1_b_o} out 1810 {16 53 121}
+  nd_operands {e1_b_o} out 1815 {52 81}
+  nd_operands {e1_b_o} out 1820 {96}
+  nd_operands {e1_b_o} out 1825 {1 34}
+  nd_operands {e1_b_o} out 1840 {51 99}
+  nd_operands {e1_b_o} out 1850 {50 98}
+  nd_operands {e1_b_o} out 1855 {114}
+  nd_operands {e1_b_o} out 1865 {17 33}
+  nd_operands {e1_b_o} out 1870 {112 115}
+  nd_operands {e1_b_o} out 1885 {97}
+  nd_operands {e1_b_o} out 1910 {49}
+  nd_operands {e1_b_o} out 1925 {113}
+  nd_operands {e1_bsrc_o} out 1280 {28}
+  nd_operands {e1_bsrc_o} out 1285 {5}
+  nd_operands {e1_bsrc_o} out 1295 {3 9 11 14}
+  nd_operands {e1_bsrc_o} out 1320 {2 6}
+  nd_operands {e1_bsrc_o} out 1330 {0 18}
+  nd_operands {e1_bsrc_o} out 1335 {1 8 12 16 27 31}
+  nd_operands {e1_bsrc_o} out 1340 {4 7 10 13 29}
+  nd_operands {e1_bsrc_o} out 1345 {19 21 26}
+  nd_operands {e1_bsrc_o} out 1350 {30}
+  nd_operands {e1_bsrc_o} out 1355 {15 17 20 22-25}
+  nd_operands {e1_bundle_i} in 285 {849}
+  nd_operands {e1_bundle_i} in 290 {850}
+  nd_operands {e1_bundle_i} in 300 {848}
+  nd_operands {e1_bundle_i} in 305 {348}
+  nd_operands {e1_bundle_i} in 310 {349 890}
+  nd_operands {e1_bundle_i} in 325 {892}
+  nd_operands {e1_bundle_i} in 330 {889 893 895}
+  nd_operands {e1_bundle_i} in 335 {517}
+  nd_operands {e1_bundle_i} in 340 {516}
+  nd_operands {e1_bundle_i} in 360 {854 891}
+  nd_operands {e1_bundle_i} in 365 {894}
+  nd_operands {e1_bundle_i} in 390 {853}
+  nd_operands {e1_bundle_i} in 405 {607 852}
+  nd_operands {e1_bundle_i} in 410 {505 899}
+  nd_operands {e1_bundle_i} in 420 {502 504 606}
+  nd_operands {e1_bundle_i} in 425 {112 503 506 851}
+  nd_operands {e1_bundle_i} in 430 {605}
+  nd_operands {e1_bundle_i} in 440 {501}
+  nd_operands {e1_bundle_i} in 450 {187}
+  nd_operands {e1_bundle_i} in 460 {186 769}
+  nd_operands {e1_bundle_i} in 465 {188 191 768}
+  nd_operands {e1_bundle_i} in 470 {189-190 813}
+  nd_operands {e1_bundle_i} in 480 {767 905-906}
+  nd_operands {e1_bundle_i} in 485 {810-811 821-824}
+  nd_operands {e1_bundle_i} in 490 {816-817 825 830 896}
+  nd_operands {e1_bundle_i} in 495 {432 587 589 815}
+  nd_operands {e1_bundle_i} in 500 {433 610-611 808-809 902-903}
+  nd_operands {e1_bundle_i} in 505 {586 826-827 897-898 904}
+  nd_operands {e1_bundle_i} in 510 {729-730 736 740 742 814 818 900}
+  nd_operands {e1_bundle_i} in 515 {588 692 728 735 741 819-820}
+  nd_operands {e1_bundle_i} in 520 {739 745-746}
+  nd_operands {e1_bundle_i} in 525 {11-14 727 731 901}
+  nd_operands {e1_bundle_i} in 530 {585 608-609 688 732 734 738 744 748 912}
+  nd_operands {e1_bundle_i} in 535 {649 660 910}
+  nd_operands {e1_bundle_i} in 540 {421 654-655 657 687 690 737 743 812 908-909}
+  nd_operands {e1_bundle_i} in 545 {733 831 911}
+  nd_operands {e1_bundle_i} in 555 {419-420 590 647-648 659 661 773 829}
+  nd_operands {e1_bundle_i} in 560 {653 656 907}
+  nd_operands {e1_bundle_i} in 565 {646 658 771}
+  nd_operands {e1_bundle_i} in 570 {417 652 749 772 828}
+  nd_operands {e1_bundle_i} in 575 {418 686 750 770}
+  nd_operands {e1_bundle_i} in 580 {422 650 663}
+  nd_operands {e1_bundle_i} in 585 {662}
+  nd_operands {e1_bundle_i} in 590 {669}
+  nd_operands {e1_bundle_i} in 595 {664}
+  nd_operands {e1_bundle_i} in 600 {747}
+  nd_operands {e1_bundle_i} in 615 {665}
+  nd_operands {e1_bundle_i} in 620 {667-668}
+  nd_operands {e1_bundle_i} in 625 {666}
+  nd_operands {e1_bundle_i} in 630 {651 691}
+  nd_operands {e1_bundle_i} in 640 {689}
+  nd_operands {e1_c_o} out 665 {33}
+  nd_operands {e1_c_o} out 670 {38 45 47-48}
+  nd_operands {e1_c_o} out 675 {32 34 49}
+  nd_operands {e1_c_o} out 680 {99}
+  nd_operands {e1_c_o} out 685 {96-98 124}
+  nd_operands {e1_c_o} out 690 {31 101-102 125-126}
+  nd_operands {e1_c_o} out 695 {95 100 103 108}
+  nd_operands {e1_c_o} out 700 {109 111 119 127}
+  nd_operands {e1_c_o} out 705 {43-44 110 112 115-116}
+  nd_operands {e1_c_o} out 710 {8}
+  nd_operands {e1_c_o} out 715 {0 2 7 9 11 40 46 77}
+  nd_operands {e1_c_o} out 720 {1 10 13 16-17 21 35-37 41 78}
+  nd_operands {e1_c_o} out 725 {12 39 54}
+  nd_operands {e1_c_o} out 730 {63 86}
+  nd_operands {e1_c_o} out 740 {123}
+  nd_operands {e1_c_o} out 745 {67-68 120-122}
+  nd_operands {e1_c_o} out 750 {69 72-73 79-81 104 106-107 114}
+  nd_operands {e1_c_o} out 755 {15 71 105 113 117-118}
+  nd_operands {e1_c_o} out 760 {14 75-76}
+  nd_operands {e1_c_o} out 770 {42 50 66}
+  nd_operands {e1_c_o} out 775 {18-19 53 64-65 70}
+  nd_operands {e1_c_o} out 780 {20 51-52}
+  nd_operands {e1_c_o} out 785 {22}
+  nd_operands {e1_c_o} out 815 {4 6}
+  nd_operands {e1_c_o} out 820 {3 5}
+  nd_operands {e1_c_o} out 825 {74 82}
+  nd_operands {e1_c_o} out 830 {84-85}
+  nd_operands {e1_c_o} out 835 {83}
+  nd_operands {e1_c_o} out 990 {27}
+  nd_operands {e1_c_o} out 995 {24}
+  nd_operands {e1_c_o} out 1005 {25-26}
+  nd_operands {e1_c_o} out 1010 {55}
+  nd_operands {e1_c_o} out 1025 {56 58}
+  nd_operands {e1_c_o} out 1030 {57}
+  nd_operands {e1_c_o} out 1040 {28}
+  nd_operands {e1_c_o} out 1045 {23}
+  nd_operands {e1_c_o} out 1050 {87}
+  nd_operands {e1_c_o} out 1055 {30}
+  nd_operands {e1_c_o} out 1065 {29 92-94}
+  nd_operands {e1_c_o} out 1075 {59-60}
+  nd_operands {e1_c_o} out 1080 {61-62}
+  nd_operands {e1_c_o} out 1115 {88-90}
+  nd_operands {e1_c_o} out 1120 {91}
+  nd_operands {e1_load_i} in 2415 {}
+  nd_operands {e1_reg_fail_o} out 360 {}
+  nd_operands {e1_store_o} out 110 {127}
+  nd_operands {e1_store_o} out 115 {120-126 185}
+  nd_operands {e1_store_o} out 120 {188}
+  nd_operands {e1_store_o} out 130 {177}
+  nd_operands {e1_store_o} out 140 {56-57 59-62 184 186-187 189-191}
+  nd_operands {e1_store_o} out 145 {58 63 90}
+  nd_operands {e1_store_o} out 150 {24 49-52 54}
+  nd_operands {e1_store_o} out 155 {31 48 53 92 154 157-159 176 178-179 181}
+  nd_operands {e1_store_o} out 160 {25-30 144-145 153 155}
+  nd_operands {e1_store_o} out 165 {16-22 89 94-95 111 146 151-152 156 180 182-183}
+  nd_operands {e1_store_o} out 170 {91 93 112-119 147-148 150}
+  nd_operands {e1_store_o} out 175 {55 82-83 85-88 149}
+  nd_operands {e1_store_o} out 180 {23 80-81 84 169}
+  nd_operands {e1_store_o} out 190 {8}
+  nd_operands {e1_store_o} out 195 {10 13 39 43 46 106 109-110}
+  nd_operands {e1_store_o} out 200 {7 9 11-12 14 40-42 44-45 47 74 77-78 136 161 168 172}
+  nd_operands {e1_store_o} out 205 {15 37-38 79 137 140 170-171 173-175}
+  nd_operands {e1_store_o} out 210 {0-6 32-36 138-139 141-142}
+  nd_operands {e1_store_o} out 215 {104-105 107-108 130 143 160}
+  nd_operands {e1_store_o} out 220 {72-73 75-76 128-129 132 162-167}
+  nd_operands {e1_store_o} out 225 {97 131 133-135}
+  nd_operands {e1_store_o} out 230 {64-65 69 96 98 100-103}
+  nd_operands {e1_store_o} out 235 {66-68 70-71}
+  nd_operands {e1_store_o} out 240 {99}
+  nd_operands {e1_valid_i} in 200 {}
+  nd_operands {e1_wait_o} out 635 {}
+  nd_operands {e2_bundle_i} in 115 {11-14}
+  nd_operands {e2_bundle_i} in 135 {7-10}
+  nd_operands {e2_bundle_i} in 175 {749}
+  nd_operands {e2_bundle_i} in 180 {668}
+  nd_operands {e2_bundle_i} in 185 {748}
+  nd_operands {e2_bundle_i} in 190 {667}
+  nd_operands {e2_bundle_i} in 195 {750}
+  nd_operands {e2_bundle_i} in 200 {908 910}
+  nd_operands {e2_bundle_i} in 205 {664 669 747 826 830 907 912}
+  nd_operands {e2_bundle_i} in 210 {665-666 828}
+  nd_operands {e2_bundle_i} in 215 {827 829}
+  nd_operands {e2_bundle_i} in 220 {909 911}
+  nd_operands {e2_bundle_i} in 225 {746}
+  nd_operands {e2_bundle_i} in 230 {745}
+  nd_operands {e2_bundle_i} in 260 {831}
+  nd_operands {e2_valid_i} in 300 {}
+  nd_operands {e3_bundle_i} in 115 {11-14}
+  nd_operands {e3_bundle_i} in 120 {4-6}
+  nd_operands {e3_bundle_i} in 125 {434 518}
+  nd_operands {e3_bundle_i} in 130 {7-10 350}
+  nd_operands {e3_bundle_i} in 180 {590}
+  nd_operands {e3_bundle_i} in 185 {668}
+  nd_operands {e3_bundle_i} in 190 {829}
+  nd_operands {e3_bundle_i} in 195 {505}
+  nd_operands {e3_bundle_i} in 200 {417 422 506 585 664 826}
+  nd_operands {e3_bundle_i} in 205 {420 501 587 589 666 746 827-828 830 907-908}
+  nd_operands {e3_bundle_i} in 210 {419 504 588 665 747 749 909}
+  nd_operands {e3_bundle_i} in 215 {669 745}
+  nd_operands {e3_bundle_i} in 220 {421 502-503 748 750 910-911}
+  nd_operands {e3_bundle_i} in 225 {667 912}
+  nd_operands {e3_bundle_i} in 235 {418}
+  nd_operands {e3_bundle_i} in 240 {586 831}
+  nd_operands {e3_valid_i} in 400 {}
+  nd_operands {e4_bundle_i} in 100 {11 13}
+  nd_operands {e4_bundle_i} in 105 {4-6 12 14}
+  nd_operands {e4_bundle_i} in 110 {350 434 518}
+  nd_operands {e4_bundle_i} in 130 {7-10}
+  nd_operands {e4_bundle_i} in 175 {585}
+  nd_operands {e4_bundle_i} in 180 {505}
+  nd_operands {e4_bundle_i} in 185 {747 909}
+  nd_operands {e4_bundle_i} in 195 {501}
+  nd_operands {e4_bundle_i} in 200 {504 749 907}
+  nd_operands {e4_bundle_i} in 205 {422 745-746 911}
+  nd_operands {e4_bundle_i} in 210 {506 908}
+  nd_operands {e4_bundle_i} in 215 {590 664-666 826-828}
+  nd_operands {e4_bundle_i} in 220 {667 669 829 831}
+  nd_operands {e4_bundle_i} in 225 {668}
+  nd_operands {e4_bundle_i} in 230 {420-421 748}
+  nd_operands {e4_bundle_i} in 235 {419 587-589 750 912}
+  nd_operands {e4_bundle_i} in 245 {418 502 830}
+  nd_operands {e4_bundle_i} in 250 {586}
+  nd_operands {e4_bundle_i} in 255 {503 910}
+  nd_operands {e4_bundle_i} in 260 {417}
+  nd_operands {e4_valid_i} in 270 {}
+  nd_operands {fix_o} out 1480 {}
+  nd_operands {load_c_i} in 165 {102 108-109 117 125}
+  nd_operands {load_c_i} in 170 {175}
+  nd_operands {load_c_i} in 175 {66 160 179}
+  nd_operands {load_c_i} in 180 {104 146 163}
+  nd_operands {load_c_i} in 185 {114 120 154 167 191}
+  nd_operands {load_c_i} in 190 {2 103 164}
+  nd_operands {load_c_i} in 195 {162}
+  nd_operands {load_c_i} in 200 {98 130 184}
+  nd_operands {load_c_i} in 205 {100}
+  nd_operands {load_c_i} in 210 {1 3 16-17 20 33 35 37 43-49 52 61-62 78-79 92-93 97 99 101 105-107 110-113 115-116 118 131 142 144 161 165 172 174 180 186-187 189-190}
+  nd_operands {load_c_i} in 215 {5 10 12-15 19 24 26 28 53 56 58 60 70-71 76-77 81 124 133-134 141 143 166 173 177 188}
+  nd_operands {load_c_i} in 220 {9 65 69 72 75 80 84 87 90-91 119 129 135 139 145 168 181}
+  nd_operands {load_c_i} in 225 {11 21 23 55 67 73 85 137 140 149 169 178 183}
+  nd_operands {load_c_i} in 230 {6-7 29 38-40 82-83 94 136 151 156-158 171 176}
+  nd_operands {load_c_i} in 235 {42 88-89 148}
+  nd_operands {load_c_i} in 240 {4 8 22 30-32 34 51 64 74 86 95 127 132 147 152 170}
+  nd_operands {load_c_i} in 245 {25 27 36 41 50 54 63 96 128 159}
+  nd_operands {load_c_i} in 250 {0 68 126 153 155 182}
+  nd_operands {load_c_i} in 255 {18 138 150 185}
+  nd_operands {load_c_i} in 260 {59 121-122}
+  nd_operands {load_c_i} in 265 {123}
+  nd_operands {load_c_i} in 270 {57}
+  nd_operands {load_e4_i} in 160 {61 69}
+  nd_operands {load_e4_i} in 165 {48 143 180}
+  nd_operands {load_e4_i} in 170 {15 60 120 132 136 175-176 183 189}
+  nd_operands {load_e4_i} in 175 {28 39 57 96 107 116 135 138 140 156 159 167 171 188 191}
+  nd_operands {load_e4_i} in 180 {2 7 20 40 52 58 104 106 115 130 160 168}
+  nd_operands {load_e4_i} in 185 {19 35 64 108 154 163 170 179 186-187}
+  nd_operands {load_e4_i} in 190 {32 36 88 99-100 122 162 178 184}
+  nd_operands {load_e4_i} in 195 {26 50-51 82}
+  nd_operands {load_e4_i} in 200 {34 90}
+  nd_operands {load_e4_i} in 205 {66 131}
+  nd_operands {load_e4_i} in 210 {17 37 43-44 47 49 95 97 110-111 124 127 164-165 169 172-173 177 181 190}
+  nd_operands {load_e4_i} in 215 {1 16 29 33 45-46 53 56 65 77-78 93 101 109 113 139 141-142 145 147-148 161 174}
+  nd_operands {load_e4_i} in 220 {21 23 68 71-72 80-81 84-85 98 103 112 119 125 152 157}
+  nd_operands {load_e4_i} in 225 {8 38 63 79 87 102 114 117 137 151 166}
+  nd_operands {load_e4_i} in 230 {31 55 62 133}
+  nd_operands {load_e4_i} in 235 {6 9 14 27 30 67 70 92 129}
+  nd_operands {load_e4_i} in 240 {0 5 11 13 24 41 75 86 105 121 134 144 149 155 158}
+  nd_operands {load_e4_i} in 245 {12 18 22 42 76 94 126 128 150}
+  nd_operands {load_e4_i} in 250 {4 10 123 146}
+  nd_operands {load_e4_i} in 255 {3 54 59 73 89 182}
+  nd_operands {load_e4_i} in 260 {83 153 185}
+  nd_operands {load_e4_i} in 265 {25 74 91 118}
+  nd_operands {load_rdy_e4_i} in 355 {2}
+  nd_operands {load_rdy_e4_i} in 370 {0}
+  nd_operands {load_rdy_e4_i} in 375 {1}
+  nd_operands {r_bundle_i} in 250 {793}
+  nd_operands {r_bundle_i} in 255 {794 796 798-799 802-803}
+  nd_operands {r_bundle_i} in 260 {815}
+  nd_operands {r_bundle_i} in 280 {711 725 767}
+  nd_operands {r_bundle_i} in 285 {708 710 712-713 715-719 721-724 792}
+  nd_operands {r_bundle_i} in 290 {768-769 773 789 801 804-806}
+  nd_operands {r_bundle_i} in 295 {432-433 790-791 795 797}
+  nd_operands {r_bundle_i} in 305 {731 738}
+  nd_operands {r_bundle_i} in 315 {692}
+  nd_operands {r_bundle_i} in 320 {516-517 605-607 611 634 644 686-688 709 714 720}
+  nd_operands {r_bundle_i} in 325 {348-349 608-610 627 630-633 635-638 640-643}
+  nd_operands {r_bundle_i} in 330 {112 771-772 800}
+  nd_operands {r_bundle_i} in 335 {639}
+  nd_operands {r_bundle_i} in 345 {770}
+  nd_operands {r_bundle_i} in 365 {690}
+  nd_operands {r_bundle_i} in 370 {628-629}
+  nd_operands {r_bundle_i} in 380 {906}
+  nd_operands {r_bundle_i} in 385 {818}
+  nd_operands {r_bundle_i} in 390 {726 903}
+  nd_operands {r_bundle_i} in 395 {817}
+  nd_operands {r_bundle_i} in 400 {734 737 739 819}
+  nd_operands {r_bundle_i} in 405 {735 807 811 848-850 870 872-873 887}
+  nd_operands {r_bundle_i} in 410 {727 733 812-813 854}
+  nd_operands {r_bundle_i} in 415 {691 871 874-878 880-886}
+  nd_operands {r_bundle_i} in 420 {689}
+  nd_operands {r_bundle_i} in 425 {728 730}
+  nd_operands {r_bundle_i} in 435 {741 808 810 897 900}
+  nd_operands {r_bundle_i} in 440 {647 736 740 743-744 809 899}
+  nd_operands {r_bundle_i} in 445 {742}
+  nd_operands {r_bundle_i} in 450 {587}
+  nd_operands {r_bundle_i} in 455 {418 586}
+  nd_operands {r_bundle_i} in 460 {506 816}
+  nd_operands {r_bundle_i} in 465 {853}
+  nd_operands {r_bundle_i} in 470 {421 656 660 851-852}
+  nd_operands {r_bundle_i} in 475 {417 419 422 585 653-654 659}
+  nd_operands {r_bundle_i} in 480 {420 589-590 652 655 662 814}
+  nd_operands {r_bundle_i} in 485 {505 645 657-658 663 905}
+  nd_operands {r_bundle_i} in 490 {661 879}
+  nd_operands {r_bundle_i} in 500 {501 503 588}
+  nd_operands {r_bundle_i} in 510 {504}
+  nd_operands {r_bundle_i} in 520 {824}
+  nd_operands {r_bundle_i} in 525 {729 732 821-822 901-902}
+  nd_operands {r_bundle_i} in 530 {825 904}
+  nd_operands {r_bundle_i} in 535 {502}
+  nd_operands {r_bundle_i} in 540 {888 898}
+  nd_operands {r_bundle_i} in 550 {823 896}
+  nd_operands {r_bundle_i} in 560 {651 820 890}
+  nd_operands {r_bundle_i} in 565 {650}
+  nd_operands {r_bundle_i} in 570 {649}
+  nd_operands {r_bundle_i} in 580 {186 191}
+  nd_operands {r_bundle_i} in 585 {188 190}
+  nd_operands {r_bundle_i} in 590 {648}
+  nd_operands {r_bundle_i} in 595 {189}
+  nd_operands {r_bundle_i} in 600 {187}
+  nd_operands {r_bundle_i} in 610 {646}
+  nd_operands {r_bundle_i} in 615 {889}
+  nd_operands {r_bundle_i} in 635 {893-894}
+  nd_operands {r_bundle_i} in 640 {891}
+  nd_operands {r_bundle_i} in 705 {892}
+  nd_operands {r_bundle_i} in 715 {895}
+  nd_operands {r_valid_i} in 205 {}
+  nd_operands {reg_wr_addr_i} in 125 {64}
+  nd_operands {reg_wr_addr_i} in 130 {60 62}
+  nd_operands {reg_wr_addr_i} in 135 {65}
+  nd_operands {reg_wr_addr_i} in 140 {61 63}
+  nd_operands {reg_wr_addr_i} in 190 {8}
+  nd_operands {reg_wr_addr_i} in 195 {7 14 19-20}
+  nd_operands {reg_wr_addr_i} in 205 {12}
+  nd_operands {reg_wr_addr_i} in 210 {6 35}
+  nd_operands {reg_wr_addr_i} in 215 {16 23 32 43-44 47}
+  nd_operands {reg_wr_addr_i} in 220 {3 17 28 33 53}
+  nd_operands {reg_wr_addr_i} in 225 {5 9 11 13 15 21-22 25 36 45 55-57}
+  nd_operands {reg_wr_addr_i} in 230 {1-2 4 10 24 46 48}
+  nd_operands {reg_wr_addr_i} in 235 {58}
+  nd_operands {reg_wr_addr_i} in 240 {18}
+  nd_operands {reg_wr_addr_i} in 255 {0}
+  nd_operands {reg_wr_data_i} in 110 {128 130 132-133 135-137 142-144 147-148 150-154 156-159 176 188 191 218 221 247 251 258 280 284 287 289-293 295 298 304-305 308 311 319}
+  nd_operands {reg_wr_data_i} in 115 {134 139 145 149 155 181 192 199 212 259 265 276 279 282 299 303 306 313 315 317-318}
+  nd_operands {reg_wr_data_i} in 120 {193-196 198 203 207-209 211 213 215 217 219-220 222 257 263-264 273 277 281 283 285 300}
+  nd_operands {reg_wr_data_i} in 125 {20 138 140-141 202 206 262 267 271-272 275 301}
+  nd_operands {reg_wr_data_i} in 130 {0 16 19 22 28 256 260 268 278}
+  nd_operands {reg_wr_data_i} in 135 {9 14 17 25 31 131 216 296 309}
+  nd_operands {reg_wr_data_i} in 140 {27 29 204-205 214 270}
+  nd_operands {reg_wr_data_i} in 145 {2 129 286 320 328 344}
+  nd_operands {reg_wr_data_i} in 150 {4 12 24 183 261 324 327 331 335}
+  nd_operands {reg_wr_data_i} in 155 {3 64 200 341}
+  nd_operands {reg_wr_data_i} in 160 {6 23 81 93 96 232 322-323 336 348 350}
+  nd_operands {reg_wr_data_i} in 165 {1 8 13 18 21 35 53 63 84 321 334 340 342-343 347}
+  nd_operands {reg_wr_data_i} in 170 {56 103 168 225 266 330 333 349 351}
+  nd_operands {reg_wr_data_i} in 175 {5 7 15 42 54 65 68 201 314 325 329 338-339 346}
+  nd_operands {reg_wr_data_i} in 180 {10 55 67 71 76 80 100 102 112 116 127 332 337 345}
+  nd_operands {reg_wr_data_i} in 185 {11 32 39 66 124 307 326}
+  nd_operands {reg_wr_data_i} in 190 {33-34 37 41 47 51 75 77 79 94 98-99 108 110-111 120 241}
+  nd_operands {reg_wr_data_i} in 195 {44 48-49 52 86 115 121 125 274}
+  nd_operands {reg_wr_data_i} in 200 {40 43 46 78 90-91 105 123 166 230}
+  nd_operands {reg_wr_data_i} in 205 {26 59 61 95 269}
+  nd_operands {reg_wr_data_i} in 210 {30 36 50 58 60 210 223}
+  nd_operands {reg_wr_data_i} in 215 {62 88 162}
+  nd_operands {reg_wr_data_i} in 220 {97 160 197 227 245 252}
+  nd_operands {reg_wr_data_i} in 225 {74 83 104 126 146 226 288}
+  nd_operands {reg_wr_data_i} in 230 {249}
+  nd_operands {reg_wr_data_i} in 235 {38 106 302}
+  nd_operands {reg_wr_data_i} in 240 {82 113 165 178}
+  nd_operands {reg_wr_data_i} in 245 {107 119}
+  nd_operands {reg_wr_data_i} in 250 {70 109 171}
+  nd_operands {reg_wr_data_i} in 255 {73 101 175 180 182 189}
+  nd_operands {reg_wr_data_i} in 260 {69 72 92 167 169 174 187 190 235 294}
+  nd_operands {reg_wr_data_i} in 265 {45 117-118 122 163 173 186 229 236 238 240 242 244 250}
+  nd_operands {reg_wr_data_i} in 270 {177 231 234 237 239 243 246 253-254}
+  nd_operands {reg_wr_data_i} in 275 {87 161 228 248}
+  nd_operands {reg_wr_data_i} in 280 {185 224 233 310}
+  nd_operands {reg_wr_data_i} in 285 {89 312}
+  nd_operands {reg_wr_data_i} in 290 {179 184 297}
+  nd_operands {reg_wr_data_i} in 295 {172 316}
+  nd_operands {reg_wr_data_i} in 300 {57 164 255}
+  nd_operands {reg_wr_data_i} in 305 {170}
+  nd_operands {reg_wr_en_i} in 185 {6}
+  nd_operands {reg_wr_en_i} in 230 {10}
+  nd_operands {reg_wr_en_i} in 240 {4}
+  nd_operands {reg_wr_en_i} in 255 {2}
+  nd_operands {reg_wr_en_i} in 260 {7}
+  nd_operands {reg_wr_en_i} in 265 {0 8-9}
+  nd_operands {reg_wr_en_i} in 280 {5}
+  nd_operands {reg_wr_en_i} in 290 {1 3}
+  nd_operands {res_c_i} in 480 {82}
+  nd_operands {res_c_i} in 485 {112 117}
+  nd_operands {res_c_i} in 495 {113-116}
+  nd_operands {res_c_i} in 500 {118-119}
+  nd_operands {res_c_i} in 515 {99}
+  nd_operands {res_c_i} in 520 {80 101}
+  nd_operands {res_c_i} in 525 {85 87 93 95 97-98 103-104}
+  nd_operands {res_c_i} in 530 {84 96 100 102 105}
+  nd_operands {res_c_i} in 550 {89}
+  nd_operands {res_c_i} in 560 {111}
+  nd_operands {res_c_i} in 575 {110 148 158}
+  nd_operands {res_c_i} in 585 {83 88 109 153 157 159}
+  nd_operands {res_c_i} in 590 {86 91 106 152 154-155}
+  nd_operands {res_c_i} in 595 {92 156}
+  nd_operands {res_c_i} in 600 {32 81}
+  nd_operands {res_c_i} in 605 {38}
+  nd_operands {res_c_i} in 610 {36-37 44}
+  nd_operands {res_c_i} in 615 {33-35 39}
+  nd_operands {res_c_i} in 620 {3 8 121 123 126 131 134 144-145}
+  nd_operands {res_c_i} in 625 {40 48 50 62 128 133 136-139 141-143 146 150-151}
+  nd_operands {res_c_i} in 630 {0 5 14 17 19-20 31 46 64 120 140}
+  nd_operands {res_c_i} in 635 {7 16 22 24 26 30 42-43 63 90 124}
+  nd_operands {res_c_i} in 640 {1-2 12 18 25 125}
+  nd_operands {res_c_i} in 645 {29 94}
+  nd_operands {res_c_i} in 650 {107-108 122}
+  nd_operands {res_c_i} in 655 {129}
+  nd_operands {res_c_i} in 660 {10 135}
+  nd_operands {res_c_i} in 665 {15 72 149}
+  nd_operands {res_c_i} in 670 {4 73-74 76-77}
+  nd_operands {res_c_i} in 675 {9 21 75}
+  nd_operands {res_c_i} in 680 {6 65 78-79 127}
+  nd_operands {res_c_i} in 685 {11 51}
+  nd_operands {res_c_i} in 690 {13 27 52 54}
+  nd_operands {res_c_i} in 695 {23 28 56 71 132}
+  nd_operands {res_c_i} in 700 {41 53 57 59-61 66}
+  nd_operands {res_c_i} in 705 {130}
+  nd_operands {res_c_i} in 710 {68 147}
+  nd_operands {res_c_i} in 715 {47 49 58 69}
+  nd_operands {res_c_i} in 720 {45}
+  nd_operands {res_c_i} in 740 {55}
+  nd_operands {res_c_i} in 760 {67}
+  nd_operands {res_c_i} in 790 {70}
+  nd_operands {res_e2_i} in 655 {99}
+  nd_operands {res_e2_i} in 660 {85}
+  nd_operands {res_e2_i} in 670 {83}
+  nd_operands {res_e2_i} in 675 {87 117}
+  nd_operands {res_e2_i} in 680 {97 101}
+  nd_operands {res_e2_i} in 685 {86 98 103 144}
+  nd_operands {res_e2_i} in 690 {80 100 106 111-116 118-119 125 127}
+  nd_operands {res_e2_i} in 695 {82 84 91 94-96 102 109-110}
+  nd_operands {res_e2_i} in 700 {43 81 90 92 108 124 154-155 157-159}
+  nd_operands {res_e2_i} in 705 {44 61 104-105 139 152-153 156}
+  nd_operands {res_e2_i} in 710 {60 143 147}
+  nd_operands {res_e2_i} in 715 {2 63 126 133-134 148}
+  nd_operands {res_e2_i} in 720 {57 66 107 129 137 145-146}
+  nd_operands {res_e2_i} in 725 {5 65 89 135 142 150}
+  nd_operands {res_e2_i} in 730 {40 59 70 136}
+  nd_operands {res_e2_i} in 735 {8 11 25 39 47 51 53-54 56 64 67 69 88 128}
+  nd_operands {res_e2_i} in 740 {38 55 72-79}
+  nd_operands {res_e2_i} in 745 {7 23 37 45-46 48 68 121 131-132}
+  nd_operands {res_e2_i} in 750 {58 93 120 138 149 151}
+  nd_operands {res_e2_i} in 755 {19 22 32-36 42 62 71 130}
+  nd_operands {res_e2_i} in 760 {0 14 24 29 123}
+  nd_operands {res_e2_i} in 765 {3 16 21 41 50}
+  nd_operands {res_e2_i} in 770 {6 17-18 31 52 140}
+  nd_operands {res_e2_i} in 775 {4 9 15 26 49}
+  nd_operands {res_e2_i} in 780 {122 141}
+  nd_operands {res_e2_i} in 785 {10 20 28}
+  nd_operands {res_e2_i} in 790 {13}
+  nd_operands {res_e2_i} in 800 {1}
+  nd_operands {res_e2_i} in 805 {27}
+  nd_operands {res_e2_i} in 810 {30}
+  nd_operands {res_e2_i} in 830 {12}
+  nd_operands {res_e3_i} in 585 {97 101}
+  nd_operands {res_e3_i} in 605 {96 116}
+  nd_operands {res_e3_i} in 610 {113 117}
+  nd_operands {res_e3_i} in 615 {98}
+  nd_operands {res_e3_i} in 620 {85}
+  nd_operands {res_e3_i} in 625 {87 89 106}
+  nd_operands {res_e3_i} in 630 {80 140}
+  nd_operands {res_e3_i} in 635 {88 119}
+  nd_operands {res_e3_i} in 640 {84 102}
+  nd_operands {res_e3_i} in 645 {105 111-112 114 128 130}
+  nd_operands {res_e3_i} in 650 {95 115 118 144 154}
+  nd_operands {res_e3_i} in 655 {100 107 158-159}
+  nd_operands {res_e3_i} in 660 {92-93 104 145}
+  nd_operands {res_e3_i} in 665 {90 124 142 150 152-153 155 157}
+  nd_operands {res_e3_i} in 670 {58-59 99 127 141 156}
+  nd_operands {res_e3_i} in 675 {47 63 65 83 108 110}
+  nd_operands {res_e3_i} in 680 {56 77 79 82 86}
+  nd_operands {res_e3_i} in 685 {60 81 94 126}
+  nd_operands {res_e3_i} in 690 {76 78 133 135 147}
+  nd_operands {res_e3_i} in 695 {44 67 75 103 132}
+  nd_operands {res_e3_i} in 700 {53 72-74 122 137-138}
+  nd_operands {res_e3_i} in 705 {46 55 109}
+  nd_operands {res_e3_i} in 710 {64 66 70 134 149}
+  nd_operands {res_e3_i} in 715 {50}
+  nd_operands {res_e3_i} in 720 {69 129}
+  nd_operands {res_e3_i} in 725 {61 68 125 131 148}
+  nd_operands {res_e3_i} in 730 {4 6 43 45 123 146}
+  nd_operands {res_e3_i} in 735 {18-19 36 48 136}
+  nd_operands {res_e3_i} in 740 {32-34 38-39 42 57 62 120 139 143}
+  nd_operands {res_e3_i} in 745 {0 37 54 71}
+  nd_operands {res_e3_i} in 750 {121 151}
+  nd_operands {res_e3_i} in 755 {35 41}
+  nd_operands {res_e3_i} in 760 {21 24 51}
+  nd_operands {res_e3_i} in 765 {7 28}
+  nd_operands {res_e3_i} in 770 {5 16 22-23}
+  nd_operands {res_e3_i} in 775 {9 25 31 40 49}
+  nd_operands {res_e3_i} in 780 {29}
+  nd_operands {res_e3_i} in 785 {91}
+  nd_operands {res_e3_i} in 790 {13 27}
+  nd_operands {res_e3_i} in 795 {12 17 52}
+  nd_operands {res_e3_i} in 800 {1 15}
+  nd_operands {res_e3_i} in 805 {11}
+  nd_operands {res_e3_i} in 810 {20}
+  nd_operands {res_e3_i} in 815 {2 26}
+  nd_operands {res_e3_i} in 820 {3}
+  nd_operands {res_e3_i} in 830 {30}
+  nd_operands {res_e3_i} in 835 {8 10}
+  nd_operands {res_e3_i} in 840 {14}
+  nd_operands {res_e4_i} in 580 {74}
+  nd_operands {res_e4_i} in 585 {72 75-79}
+  nd_operands {res_e4_i} in 590 {40 57 73}
+  nd_operands {res_e4_i} in 595 {23}
+  nd_operands {res_e4_i} in 605 {19 26 31}
+  nd_operands {res_e4_i} in 610 {21 28 45}
+  nd_operands {res_e4_i} in 615 {59}
+  nd_operands {res_e4_i} in 620 {6 42 47 50 63 81 83 89}
+  nd_operands {res_e4_i} in 625 {17 49 61 64 66-68 107}
+  nd_operands {res_e4_i} in 630 {24 46 48 51 53-54 71 90-91 95 104 108 137}
+  nd_operands {res_e4_i} in 635 {52 65 70 88 94 99}
+  nd_operands {res_e4_i} in 640 {9 20 69 86 97}
+  nd_operands {res_e4_i} in 645 {16 85 93 105 109-110 117-119}
+  nd_operands {res_e4_i} in 650 {7 92 106 112-116}
+  nd_operands {res_e4_i} in 655 {11 122}
+  nd_operands {res_e4_i} in 660 {4 8 22 56 62 151}
+  nd_operands {res_e4_i} in 665 {5 10 13 43 55 131}
+  nd_operands {res_e4_i} in 670 {0 2-3 15 18 123 126 157-159}
+  nd_operands {res_e4_i} in 675 {30 101}
+  nd_operands {res_e4_i} in 680 {12 25 87 129 152-156}
+  nd_operands {res_e4_i} in 685 {82 98 100 130 133}
+  nd_operands {res_e4_i} in 690 {41 111 145}
+  nd_operands {res_e4_i} in 695 {84 135}
+  nd_operands {res_e4_i} in 700 {58 138 143}
+  nd_operands {res_e4_i} in 705 {34 44}
+  nd_operands {res_e4_i} in 710 {14 27 32-33 35-36 60 141}
+  nd_operands {res_e4_i} in 715 {1 37 125}
+  nd_operands {res_e4_i} in 720 {29 38-39 121}
+  nd_operands {res_e4_i} in 725 {80 96 124}
+  nd_operands {res_e4_i} in 730 {102}
+  nd_operands {res_e4_i} in 735 {103 120}
+  nd_operands {res_e4_i} in 740 {136}
+  nd_operands {res_e4_i} in 745 {134 142 147-148}
+  nd_operands {res_e4_i} in 750 {132 140}
+  nd_operands {res_e4_i} in 755 {128 139 144 150}
+  nd_operands {res_e4_i} in 760 {127 146 149}
+  nd_operands {stages_move_i} in 1690 {}
+  nd_fetch {dbg_tcm.addr} in 145 {4-5}
+  nd_fetch {dbg_tcm.addr} in 150 {3}
+  nd_fetch {dbg_tcm.addr} in 155 {11}
+  nd_fetch {dbg_tcm.addr} in 170 {6-9 12-13 15}
+  nd_fetch {dbg_tcm.addr} in 175 {10 14}
+  nd_fetch {dbg_tcm.gnt} out 165 {}
   nd_fetch {dbg_tcm.req} in 120 {}
-  nd_fetch {dbg_tcm.rsp_err} out 665 {}
-  nd_fetch {dbg_tcm.rsp_rdata} out 140 {56 61}
-  nd_fetch {dbg_tcm.rsp_rdata} out 145 {50-51 53-54 59-60}
-  nd_fetch {dbg_tcm.rsp_rdata} out 150 {57-58 62}
-  nd_fetch {dbg_tcm.rsp_rdata} out 160 {18 31 52 63}
-  nd_fetch {dbg_tcm.rsp_rdata} out 165 {9 12 16 41 45}
-  nd_fetch {dbg_tcm.rsp_rdata} out 170 {10-11 13-15 17 37 42-44}
-  nd_fetch {dbg_tcm.rsp_rdata} out 175 {33 36 38-39 55}
-  nd_fetch {dbg_tcm.rsp_rdata} out 180 {40}
-  nd_fetch {dbg_tcm.rsp_rdata} out 185 {32}
-  nd_fetch {dbg_tcm.rsp_rdata} out 190 {26-27 34 48-49}
-  nd_fetch {dbg_tcm.rsp_rdata} out 195 {20-24 30}
-  nd_fetch {dbg_tcm.rsp_rdata} out 200 {2 19 25 28}
-  nd_fetch {dbg_tcm.rsp_rdata} out 205 {29 47}
-  nd_fetch {dbg_tcm.rsp_rdata} out 210 {1 5-6 46}
-  nd_fetch {dbg_tcm.rsp_rdata} out 215 {0 4}
-  nd_fetch {dbg_tcm.rsp_rdata} out 235 {3}
-  nd_fetch {dbg_tcm.rsp_rdata} out 240 {7-8}
-  nd_fetch {dbg_tcm.rsp_valid} out 785 {}
-  nd_fetch {dbg_tcm.strb} in 200 {0}
-  nd_fetch {dbg_tcm.strb} in 375 {4}
-  nd_fetch {dbg_tcm.wdata} in 145 {2}
-  nd_fetch {dbg_tcm.wdata} in 150 {3 11 22}
-  nd_fetch {dbg_tcm.wdata} in 155 {0-1 4 15 18 26 29-30}
-  nd_fetch {dbg_tcm.wdata} in 160 {5 10 12-14 16-17 24 28 31}
-  nd_fetch {dbg_tcm.wdata} in 165 {6-9 23}
-  nd_fetch {dbg_tcm.wdata} in 170 {20-21 25}
-  nd_fetch {dbg_tcm.wdata} in 180 {19 27}
-  nd_fetch {dbg_tcm.we} in 190 {}
-  nd_fetch {dma.addr} in 635 {5-11 13-15}
-  nd_fetch {dma.addr} in 640 {3-4 12}
-  nd_fetch {dma.gnt} out 945 {}
-  nd_fetch {dma.req} in 390 {}
-  nd_fetch {dma.rsp_rdata} out 185 {}
-  nd_fetch {dma.rsp_valid} out 575 {}
-  nd_fetch {dma.strb} in 430 {0 3}
-  nd_fetch {dma.strb} in 475 {2}
-  nd_fetch {dma.strb} in 480 {1}
-  nd_fetch {dma.strb} in 495 {5 7}
-  nd_fetch {dma.strb} in 500 {4 6}
-  nd_fetch {dma.wdata} in 445 {40 57}
-  nd_fetch {dma.wdata} in 455 {39}
-  nd_fetch {dma.wdata} in 460 {38}
-  nd_fetch {dma.wdata} in 465 {53}
-  nd_fetch {dma.wdata} in 470 {51-52 59}
-  nd_fetch {dma.wdata} in 475 {32 34-35 54}
-  nd_fetch {dma.wdata} in 480 {14 21 50 63}
-  nd_fetch {dma.wdata} in 485 {6-9 17-20 26 29 31 43 46-48 56 61-62}
-  nd_fetch {dma.wdata} in 490 {1 4-5 11-13 15-16 22-24 27-28 30 36-37 41-42 44-45 49 55 58 60}
-  nd_fetch {dma.wdata} in 495 {0 3 10 25 33}
-  nd_fetch {dma.wdata} in 505 {2}
-  nd_fetch {dma.we} in 410 {}
+  nd_fetch {dbg_tcm.rsp_err} out 525 {}
+  nd_fetch {dbg_tcm.rsp_rdata} out 175 {14}
+  nd_fetch {dbg_tcm.rsp_rdata} out 185 {17}
+  nd_fetch {dbg_tcm.rsp_rdata} out 195 {12}
+  nd_fetch {dbg_tcm.rsp_rdata} out 200 {21 24 26 28}
+  nd_fetch {dbg_tcm.rsp_rdata} out 205 {2 6}
+  nd_fetch {dbg_tcm.rsp_rdata} out 210 {7 9 11 13 31}
+  nd_fetch {dbg_tcm.rsp_rdata} out 215 {0}
+  nd_fetch {dbg_tcm.rsp_rdata} out 240 {4 8}
+  nd_fetch {dbg_tcm.rsp_valid} out 605 {}
+  nd_fetch {dbg_tcm.strb} in 175 {0}
+  nd_fetch {dbg_tcm.strb} in 290 {4}
+  nd_fetch {dbg_tcm.wdata} in 130 {5 14}
+  nd_fetch {dbg_tcm.wdata} in 135 {4 9 21 23 25 29}
+  nd_fetch {dbg_tcm.wdata} in 140 {0 3 6 8 10 16 22 31}
+  nd_fetch {dbg_tcm.wdata} in 145 {2 7 12-13 17 20 28}
+  nd_fetch {dbg_tcm.wdata} in 150 {1 19 27 30}
+  nd_fetch {dbg_tcm.wdata} in 155 {11 15 24 26}
+  nd_fetch {dbg_tcm.wdata} in 165 {18}
+  nd_fetch {dbg_tcm.we} in 175 {}
+  nd_fetch {dma.addr} in 710 {5-15}
+  nd_fetch {dma.addr} in 715 {4}
+  nd_fetch {dma.addr} in 720 {3}
+  nd_fetch {dma.gnt} out 805 {}
+  nd_fetch {dma.req} in 430 {}
+  nd_fetch {dma.rsp_rdata} out 140 {50-57 61}
+  nd_fetch {dma.rsp_rdata} out 145 {18 58-59}
+  nd_fetch {dma.rsp_rdata} out 150 {34 49}
+  nd_fetch {dma.rsp_rdata} out 155 {48}
+  nd_fetch {dma.rsp_rdata} out 170 {46-47}
+  nd_fetch {dma.rsp_rdata} out 175 {15}
+  nd_fetch {dma.rsp_rdata} out 180 {62}
+  nd_fetch {dma.rsp_rdata} out 185 {32-33 35 37-39 63}
+  nd_fetch {dma.rsp_rdata} out 190 {36 40 60}
+  nd_fetch {dma.rsp_rdata} out 200 {19 23}
+  nd_fetch {dma.rsp_rdata} out 205 {5 20 22 25 27 29-30}
+  nd_fetch {dma.rsp_rdata} out 210 {10 16 41-43 45}
+  nd_fetch {dma.rsp_rdata} out 215 {1 44}
+  nd_fetch {dma.rsp_rdata} out 240 {3}
+  nd_fetch {dma.rsp_valid} out 510 {}
+  nd_fetch {dma.strb} in 380 {0-1}
+  nd_fetch {dma.strb} in 395 {6}
+  nd_fetch {dma.strb} in 400 {2-3 7}
+  nd_fetch {dma.strb} in 405 {4}
+  nd_fetch {dma.strb} in 410 {5}
+  nd_fetch {dma.wdata} in 355 {58}
+  nd_fetch {dma.wdata} in 370 {42}
+  nd_fetch {dma.wdata} in 375 {18 46}
+  nd_fetch {dma.wdata} in 380 {34 36 39-41 45 62}
+  nd_fetch {dma.wdata} in 385 {14 32 35 37-38 43 49 56 60-61 63}
+  nd_fetch {dma.wdata} in 390 {0 16 22 24 44 47-48 51-54 59}
+  nd_fetch {dma.wdata} in 395 {1-2 5-6 10 12 17 19-20 28 57}
+  nd_fetch {dma.wdata} in 400 {3-4 7-9 13 15 21 27 30 33 55}
+  nd_fetch {dma.wdata} in 405 {23}
+  nd_fetch {dma.wdata} in 410 {11 29}
+  nd_fetch {dma.wdata} in 415 {26 50}
+  nd_fetch {dma.wdata} in 420 {25 31}
+  nd_fetch {dma.we} in 470 {}
   nd_fetch {ecc_fix_o} out 1605 {}
-  nd_fetch {fetch.btb_pc} in 105 {0 16 19-22 25-26 28 31}
-  nd_fetch {fetch.btb_pc} in 110 {17-18 24 27 29-30}
-  nd_fetch {fetch.btb_pc} in 115 {23}
-  nd_fetch {fetch.btb_pc} in 120 {1 5}
-  nd_fetch {fetch.btb_pc} in 125 {2 6}
-  nd_fetch {fetch.btb_pc} in 220 {3}
-  nd_fetch {fetch.btb_pc} in 230 {4}
+  nd_fetch {fetch.btb_pc} in 105 {0 16-31}
+  nd_fetch {fetch.btb_pc} in 120 {1-2}
+  nd_fetch {fetch.btb_pc} in 140 {3-4}
+  nd_fetch {fetch.btb_pc} in 210 {6}
+  nd_fetch {fetch.btb_pc} in 230 {5}
   nd_fetch {fetch.btb_pc} in 285 {7-15}
   nd_fetch {fetch.btb_taken} in 120 {}
-  nd_fetch {fetch.btb_target} in 225 {27}
-  nd_fetch {fetch.btb_target} in 275 {0 3-26 28-31}
-  nd_fetch {fetch.btb_target} in 280 {1-2}
-  nd_fetch {fetch.btb_train} in 240 {}
-  nd_fetch {fetch.ecc_err} out 1275 {}
-  nd_fetch {fetch.fetch_fault} out 1300 {}
-  nd_fetch {fetch.loop_cnt} out 105 {0-4 6-14 22-23 25 29}
-  nd_fetch {fetch.loop_cnt} out 110 {5 15-21 24 26-28 30-31}
-  nd_fetch {fetch.nsyl} out 2450 {1}
-  nd_fetch {fetch.nsyl} out 2480 {0}
-  nd_fetch {fetch.nsyl} out 2485 {2}
-  nd_fetch {fetch.pc} out 160 {0}
-  nd_fetch {fetch.pc} out 415 {30}
-  nd_fetch {fetch.pc} out 455 {27}
-  nd_fetch {fetch.pc} out 475 {31}
-  nd_fetch {fetch.pc} out 485 {26 29}
-  nd_fetch {fetch.pc} out 490 {28}
-  nd_fetch {fetch.pc} out 495 {25}
-  nd_fetch {fetch.pc} out 535 {24}
-  nd_fetch {fetch.pc} out 595 {23}
-  nd_fetch {fetch.pc} out 610 {22}
-  nd_fetch {fetch.pc} out 720 {20-21}
-  nd_fetch {fetch.pc} out 840 {19}
-  nd_fetch {fetch.pc} out 855 {18}
-  nd_fetch {fetch.pc} out 905 {17}
-  nd_fetch {fetch.pc} out 1125 {8}
-  nd_fetch {fetch.pc} out 1135 {10 14}
-  nd_fetch {fetch.pc} out 1140 {13}
-  nd_fetch {fetch.pc} out 1150 {7}
-  nd_fetch {fetch.pc} out 1165 {9 11}
-  nd_fetch {fetch.pc} out 1170 {16}
-  nd_fetch {fetch.pc} out 1175 {15}
-  nd_fetch {fetch.pc} out 1225 {6}
-  nd_fetch {fetch.pc} out 1245 {12}
-  nd_fetch {fetch.pc} out 1280 {5}
-  nd_fetch {fetch.pc} out 1380 {4}
-  nd_fetch {fetch.pc} out 1445 {1}
-  nd_fetch {fetch.pc} out 1515 {2}
-  nd_fetch {fetch.pc} out 1525 {3}
-  nd_fetch {fetch.pred_npc} out 105 {0 5-10 12 17 19-20 22 24 28-30}
-  nd_fetch {fetch.pred_npc} out 110 {1-4 11 13-16 18 21 23 25-27 31}
-  nd_fetch {fetch.ready} in 2635 {}
-  nd_fetch {fetch.redirect} in 2515 {}
-  nd_fetch {fetch.redirect_loop} in 1760 {160}
-  nd_fetch {fetch.redirect_loop} in 1765 {161}
-  nd_fetch {fetch.redirect_loop} in 2215 {0 3 6 9 16 24 27 31}
-  nd_fetch {fetch.redirect_loop} in 2220 {1-2 4-5 7-8 10-15 17-23 25-26 28-30}
-  nd_fetch {fetch.redirect_loop} in 2265 {69}
-  nd_fetch {fetch.redirect_loop} in 2270 {67 128-153 155 157-159}
-  nd_fetch {fetch.redirect_loop} in 2275 {96-127 154 156}
-  nd_fetch {fetch.redirect_loop} in 2300 {64-66 68 70-72 74 76-77 79 81-82 84-89 91-94}
-  nd_fetch {fetch.redirect_loop} in 2305 {80 83 90 95}
-  nd_fetch {fetch.redirect_loop} in 2315 {73 75}
-  nd_fetch {fetch.redirect_loop} in 2325 {32-34 36-41 44-63}
-  nd_fetch {fetch.redirect_loop} in 2335 {78}
-  nd_fetch {fetch.redirect_loop} in 2345 {35 42-43}
-  nd_fetch {fetch.redirect_pc} in 1840 {0}
-  nd_fetch {fetch.redirect_pc} in 1845 {17}
-  nd_fetch {fetch.redirect_pc} in 1910 {1 4-5 14 20}
-  nd_fetch {fetch.redirect_pc} in 1915 {2-3 7 16 18 22 25-26 30}
-  nd_fetch {fetch.redirect_pc} in 1920 {9 13 15 19 21 23}
-  nd_fetch {fetch.redirect_pc} in 1925 {6 10 12 27-29}
-  nd_fetch {fetch.redirect_pc} in 1930 {8 11 31}
-  nd_fetch {fetch.redirect_pc} in 1935 {24}
-  nd_fetch {fetch.run} in 150 {}
+  nd_fetch {fetch.btb_target} in 280 {}
+  nd_fetch {fetch.btb_train} in 295 {}
+  nd_fetch {fetch.ecc_err} out 1545 {}
+  nd_fetch {fetch.fetch_fault} out 1590 {}
+  nd_fetch {fetch.loop_cnt} out 105 {0-4 6-14 23 31}
+  nd_fetch {fetch.loop_cnt} out 110 {5 15-22 24-30}
+  nd_fetch {fetch.nsyl} out 2360 {0}
+  nd_fetch {fetch.nsyl} out 2385 {1}
+  nd_fetch {fetch.nsyl} out 2560 {2}
+  nd_fetch {fetch.pc} out 150 {0}
+  nd_fetch {fetch.pc} out 330 {31}
+  nd_fetch {fetch.pc} out 355 {30}
+  nd_fetch {fetch.pc} out 415 {29}
+  nd_fetch {fetch.pc} out 520 {27}
+  nd_fetch {fetch.pc} out 530 {28}
+  nd_fetch {fetch.pc} out 535 {26}
+  nd_fetch {fetch.pc} out 645 {25}
+  nd_fetch {fetch.pc} out 680 {24}
+  nd_fetch {fetch.pc} out 775 {23}
+  nd_fetch {fetch.pc} out 790 {22}
+  nd_fetch {fetch.pc} out 875 {21}
+  nd_fetch {fetch.pc} out 915 {20}
+  nd_fetch {fetch.pc} out 1025 {19}
+  nd_fetch {fetch.pc} out 1040 {18}
+  nd_fetch {fetch.pc} out 1150 {17}
+  nd_fetch {fetch.pc} out 1235 {9}
+  nd_fetch {fetch.pc} out 1255 {8}
+  nd_fetch {fetch.pc} out 1265 {10}
+  nd_fetch {fetch.pc} out 1325 {16}
+  nd_fetch {fetch.pc} out 1370 {7 12}
+  nd_fetch {fetch.pc} out 1385 {11}
+  nd_fetch {fetch.pc} out 1390 {6}
+  nd_fetch {fetch.pc} out 1410 {14}
+  nd_fetch {fetch.pc} out 1415 {13 15}
+  nd_fetch {fetch.pc} out 1485 {4}
+  nd_fetch {fetch.pc} out 1490 {5}
+  nd_fetch {fetch.pc} out 1605 {3}
+  nd_fetch {fetch.pc} out 1620 {2}
+  nd_fetch {fetch.pc} out 1625 {1}
+  nd_fetch {fetch.pred_npc} out 105 {0 2 5 8 11 13 15-17 19-23 25-30}
+  nd_fetch {fetch.pred_npc} out 110 {1 3-4 6-7 9-10 12 14 18 24 31}
+  nd_fetch {fetch.ready} in 2640 {}
+  nd_fetch {fetch.redirect} in 2425 {}
+  nd_fetch {fetch.redirect_loop} in 1995 {160-161}
+  nd_fetch {fetch.redirect_loop} in 2300 {1}
+  nd_fetch {fetch.redirect_loop} in 2310 {41}
+  nd_fetch {fetch.redirect_loop} in 2315 {88}
+  nd_fetch {fetch.redirect_loop} in 2320 {0}
+  nd_fetch {fetch.redirect_loop} in 2325 {39 43 56}
+  nd_fetch {fetch.redirect_loop} in 2330 {3 6 15 30 64-87 89-95}
+  nd_fetch {fetch.redirect_loop} in 2335 {2 4-5 7 10-12 14 17-18 21-22 24 26-29 31}
+  nd_fetch {fetch.redirect_loop} in 2350 {8-9 13 19-20 23 25}
+  nd_fetch {fetch.redirect_loop} in 2355 {16}
+  nd_fetch {fetch.redirect_loop} in 2400 {145-146 150}
+  nd_fetch {fetch.redirect_loop} in 2405 {128-132 135-137 140-144 147-149 151-159}
+  nd_fetch {fetch.redirect_loop} in 2410 {58}
+  nd_fetch {fetch.redirect_loop} in 2415 {32-35 37-38 40 42 44-52 54 57 59-63 133-134 138}
+  nd_fetch {fetch.redirect_loop} in 2420 {36 53}
+  nd_fetch {fetch.redirect_loop} in 2425 {55 139}
+  nd_fetch {fetch.redirect_loop} in 2530 {97 99-106 110-111 113 117 119-120 123-124}
+  nd_fetch {fetch.redirect_loop} in 2540 {96 98 107-109 112 114-116 118 121-122 125-127}
+  nd_fetch {fetch.redirect_pc} in 2040 {0-2 4 6 10 15}
+  nd_fetch {fetch.redirect_pc} in 2045 {3 5 7 9 11 13-14 23-25 28-29}
+  nd_fetch {fetch.redirect_pc} in 2050 {8 12 16-20 22 26 31}
+  nd_fetch {fetch.redirect_pc} in 2055 {27 30}
+  nd_fetch {fetch.redirect_pc} in 2060 {21}
+  nd_fetch {fetch.run} in 220 {}
   nd_fetch {fetch.seq_npc} out 105 {}
-  nd_fetch {fetch.syl} out 1545 {47}
-  nd_fetch {fetch.syl} out 1555 {239 287}
-  nd_fetch {fetch.syl} out 1560 {191}
-  nd_fetch {fetch.syl} out 1570 {335}
-  nd_fetch {fetch.syl} out 1590 {143}
-  nd_fetch {fetch.syl} out 1630 {95}
-  nd_fetch {fetch.syl} out 1725 {114 118 203 209 213}
-  nd_fetch {fetch.syl} out 1730 {122 211}
-  nd_fetch {fetch.syl} out 1740 {202 207 311}
-  nd_fetch {fetch.syl} out 1745 {105}
-  nd_fetch {fetch.syl} out 1750 {23 50 103 119-120 215 263}
-  nd_fetch {fetch.syl} out 1755 {167 194 196 302}
-  nd_fetch {fetch.syl} out 1760 {107 296 299-300}
-  nd_fetch {fetch.syl} out 1765 {53 71 104 195 199 201 314}
-  nd_fetch {fetch.syl} out 1770 {9 12-13 106 297-298 301 310 313}
-  nd_fetch {fetch.syl} out 1775 {2 64 200 210}
-  nd_fetch {fetch.syl} out 1780 {8 11 112 197 214 218 306 308 312}
-  nd_fetch {fetch.syl} out 1785 {5 14 18 22 61 160 166 170 204 212 255 293}
-  nd_fetch {fetch.syl} out 1790 {7 10 19 26 116-117 164 205-206 256 258 262 304}
-  nd_fetch {fetch.syl} out 1795 {3 20-21 55 100 162 259 266 303 309}
-  nd_fetch {fetch.syl} out 1800 {24-25 66 74 101 115 145 149 161 165 220 257 305 307}
-  nd_fetch {fetch.syl} out 1805 {17 51 63 65 67 121 157 192 198 208 245}
-  nd_fetch {fetch.syl} out 1810 {15-16 70 98-99 113 163 168-169 216 260-261 294}
-  nd_fetch {fetch.syl} out 1815 {48 108 153}
-  nd_fetch {fetch.syl} out 1820 {1 6 49 52 57 68-69 97 102 109 252}
-  nd_fetch {fetch.syl} out 1825 {59-60 111 219 241 246 249-250 254 295}
-  nd_fetch {fetch.syl} out 1830 {217 244 247-248 251 253 289}
-  nd_fetch {fetch.syl} out 1835 {56 62 73 110 123}
-  nd_fetch {fetch.syl} out 1840 {0 4 96 264 288 290 292 315}
-  nd_fetch {fetch.syl} out 1845 {27 54 75 193 242-243 265 267 291}
-  nd_fetch {fetch.syl} out 1850 {58 155 159 240 316}
-  nd_fetch {fetch.syl} out 1855 {124}
-  nd_fetch {fetch.syl} out 1860 {72 171 268}
-  nd_fetch {fetch.syl} out 1865 {28 76 154}
-  nd_fetch {fetch.syl} out 1875 {148}
-  nd_fetch {fetch.syl} out 1880 {172}
-  nd_fetch {fetch.syl} out 1885 {152}
-  nd_fetch {fetch.syl} out 1890 {144 146 150-151 158}
-  nd_fetch {fetch.syl} out 1900 {147 156}
-  nd_fetch {fetch.syl} out 1935 {323}
-  nd_fetch {fetch.syl} out 1940 {180 325}
-  nd_fetch {fetch.syl} out 1945 {30 269}
-  nd_fetch {fetch.syl} out 1955 {78}
-  nd_fetch {fetch.syl} out 1960 {181}
-  nd_fetch {fetch.syl} out 1965 {229 277}
-  nd_fetch {fetch.syl} out 1970 {228 324}
-  nd_fetch {fetch.syl} out 1975 {35 83 85 131 275}
-  nd_fetch {fetch.syl} out 1980 {179 227 273 276}
-  nd_fetch {fetch.syl} out 1985 {84}
-  nd_fetch {fetch.syl} out 1990 {29 37}
-  nd_fetch {fetch.syl} out 1995 {132}
-  nd_fetch {fetch.syl} out 2000 {81 133}
-  nd_fetch {fetch.syl} out 2005 {36}
-  nd_fetch {fetch.syl} out 2010 {178 221 271}
-  nd_fetch {fetch.syl} out 2015 {177}
-  nd_fetch {fetch.syl} out 2020 {77 125}
-  nd_fetch {fetch.syl} out 2030 {31 33 129 270 321}
-  nd_fetch {fetch.syl} out 2035 {127}
-  nd_fetch {fetch.syl} out 2040 {173 225}
-  nd_fetch {fetch.syl} out 2045 {222-223 317}
-  nd_fetch {fetch.syl} out 2050 {126 224}
-  nd_fetch {fetch.syl} out 2055 {34 175}
-  nd_fetch {fetch.syl} out 2060 {176 226 274 322}
-  nd_fetch {fetch.syl} out 2065 {79-80 82 128 320}
-  nd_fetch {fetch.syl} out 2070 {318-319}
-  nd_fetch {fetch.syl} out 2075 {32 130}
-  nd_fetch {fetch.syl} out 2090 {174}
-  nd_fetch {fetch.syl} out 2100 {272}
-  nd_fetch {fetch.syl} out 2170 {41}
-  nd_fetch {fetch.syl} out 2175 {187}
-  nd_fetch {fetch.syl} out 2185 {331}
-  nd_fetch {fetch.syl} out 2190 {327}
-  nd_fetch {fetch.syl} out 2195 {40 90 233 330}
-  nd_fetch {fetch.syl} out 2200 {38 42-43 87 186 231 281 283}
-  nd_fetch {fetch.syl} out 2205 {89 137 139}
-  nd_fetch {fetch.syl} out 2210 {91 138 235 282}
-  nd_fetch {fetch.syl} out 2215 {232}
-  nd_fetch {fetch.syl} out 2220 {136 184}
-  nd_fetch {fetch.syl} out 2225 {279}
-  nd_fetch {fetch.syl} out 2230 {134-135 234 278}
-  nd_fetch {fetch.syl} out 2235 {88 230 328-329}
-  nd_fetch {fetch.syl} out 2245 {185 326}
-  nd_fetch {fetch.syl} out 2250 {39 86 183 280}
-  nd_fetch {fetch.syl} out 2255 {182}
-  nd_fetch {fetch.syl} out 2290 {238 284}
-  nd_fetch {fetch.syl} out 2295 {286}
-  nd_fetch {fetch.syl} out 2300 {44 46 92}
+  nd_fetch {fetch.syl} out 1680 {215}
+  nd_fetch {fetch.syl} out 1695 {47 287}
+  nd_fetch {fetch.syl} out 1705 {95 213}
+  nd_fetch {fetch.syl} out 1720 {218}
+  nd_fetch {fetch.syl} out 1725 {14 335}
+  nd_fetch {fetch.syl} out 1730 {108 110 143 191 262}
+  nd_fetch {fetch.syl} out 1735 {111 239}
+  nd_fetch {fetch.syl} out 1745 {12}
+  nd_fetch {fetch.syl} out 1750 {109 122 212}
+  nd_fetch {fetch.syl} out 1755 {314}
+  nd_fetch {fetch.syl} out 1760 {26 58 116 266 310}
+  nd_fetch {fetch.syl} out 1765 {20 22 166-167}
+  nd_fetch {fetch.syl} out 1770 {52 74 119 208 210 219 299-300 306-308 311}
+  nd_fetch {fetch.syl} out 1775 {170 254 263}
+  nd_fetch {fetch.syl} out 1780 {23 62 71 164 209 305 309}
+  nd_fetch {fetch.syl} out 1785 {21 68 104 117 165 211 247 298 302}
+  nd_fetch {fetch.syl} out 1790 {7-8 56 70 113 220 260}
+  nd_fetch {fetch.syl} out 1795 {10 15 18-19 105 112 114-115 160 205}
+  nd_fetch {fetch.syl} out 1800 {17 59 216 248 261 304}
+  nd_fetch {fetch.syl} out 1805 {3 66-67 69 107 118 157 250-251}
+  nd_fetch {fetch.syl} out 1810 {6 13 60 63 65 214 252 301}
+  nd_fetch {fetch.syl} out 1815 {16 61 97 103 206 253}
+  nd_fetch {fetch.syl} out 1820 {152 194 290}
+  nd_fetch {fetch.syl} out 1825 {64 98 162 242 256}
+  nd_fetch {fetch.syl} out 1830 {50 99 106 155 161 204 240 296}
+  nd_fetch {fetch.syl} out 1835 {2 4 9 11 54 163 168 201 244}
+  nd_fetch {fetch.syl} out 1840 {0 48 159 202 264 288}
+  nd_fetch {fetch.syl} out 1845 {57 75 96 100 123 149-150 154 200 207 217 243 249 255 295}
+  nd_fetch {fetch.syl} out 1850 {1 102 171 197 203 246 257-259 293 303}
+  nd_fetch {fetch.syl} out 1855 {27-28 53 76 153 169 196 241 316}
+  nd_fetch {fetch.syl} out 1860 {5 51 124 145 192 245 291-292}
+  nd_fetch {fetch.syl} out 1865 {49 55 72 144 147 195 199}
+  nd_fetch {fetch.syl} out 1870 {25 101 156 193 198 267-268 289 294 315}
+  nd_fetch {fetch.syl} out 1875 {146 148 158 172 297}
+  nd_fetch {fetch.syl} out 1880 {265}
+  nd_fetch {fetch.syl} out 1885 {24}
+  nd_fetch {fetch.syl} out 1890 {73 121 151}
+  nd_fetch {fetch.syl} out 1895 {120}
+  nd_fetch {fetch.syl} out 1900 {312-313}
+  nd_fetch {fetch.syl} out 1920 {277}
+  nd_fetch {fetch.syl} out 1960 {274}
+  nd_fetch {fetch.syl} out 1970 {85}
+  nd_fetch {fetch.syl} out 1975 {275}
+  nd_fetch {fetch.syl} out 1985 {133 276}
+  nd_fetch {fetch.syl} out 1990 {228}
+  nd_fetch {fetch.syl} out 1995 {37 180-181}
+  nd_fetch {fetch.syl} out 2000 {78}
+  nd_fetch {fetch.syl} out 2005 {77 84 323 325}
+  nd_fetch {fetch.syl} out 2010 {82 273}
+  nd_fetch {fetch.syl} out 2015 {79 130}
+  nd_fetch {fetch.syl} out 2020 {272}
+  nd_fetch {fetch.syl} out 2025 {36 126 222}
+  nd_fetch {fetch.syl} out 2030 {132 270 322}
+  nd_fetch {fetch.syl} out 2035 {83 318 324}
+  nd_fetch {fetch.syl} out 2040 {34-35 178}
+  nd_fetch {fetch.syl} out 2045 {174 227 229}
+  nd_fetch {fetch.syl} out 2050 {32}
+  nd_fetch {fetch.syl} out 2055 {29 125 179}
+  nd_fetch {fetch.syl} out 2065 {30 127 131 221 226}
+  nd_fetch {fetch.syl} out 2070 {269}
+  nd_fetch {fetch.syl} out 2075 {33 317}
+  nd_fetch {fetch.syl} out 2080 {128}
+  nd_fetch {fetch.syl} out 2085 {80-81 129 177 223 321}
+  nd_fetch {fetch.syl} out 2090 {175-176 271}
+  nd_fetch {fetch.syl} out 2095 {31 319}
+  nd_fetch {fetch.syl} out 2100 {225 320}
+  nd_fetch {fetch.syl} out 2105 {173}
+  nd_fetch {fetch.syl} out 2120 {224}
+  nd_fetch {fetch.syl} out 2125 {91}
+  nd_fetch {fetch.syl} out 2135 {90 278}
+  nd_fetch {fetch.syl} out 2140 {43}
+  nd_fetch {fetch.syl} out 2145 {230 283}
+  nd_fetch {fetch.syl} out 2155 {185 232 235 280 326}
+  nd_fetch {fetch.syl} out 2160 {41 89}
+  nd_fetch {fetch.syl} out 2165 {39-40}
+  nd_fetch {fetch.syl} out 2170 {42}
+  nd_fetch {fetch.syl} out 2175 {86 135 328}
+  nd_fetch {fetch.syl} out 2180 {182 281 331}
+  nd_fetch {fetch.syl} out 2185 {38 137-138 279}
+  nd_fetch {fetch.syl} out 2190 {134 187}
+  nd_fetch {fetch.syl} out 2195 {136 184 234 329}
+  nd_fetch {fetch.syl} out 2200 {88 139 231 233}
+  nd_fetch {fetch.syl} out 2205 {282}
+  nd_fetch {fetch.syl} out 2210 {186 327 330}
+  nd_fetch {fetch.syl} out 2225 {87}
+  nd_fetch {fetch.syl} out 2230 {183 238}
+  nd_fetch {fetch.syl} out 2235 {334}
+  nd_fetch {fetch.syl} out 2240 {236}
+  nd_fetch {fetch.syl} out 2255 {332}
+  nd_fetch {fetch.syl} out 2260 {141-142}
+  nd_fetch {fetch.syl} out 2265 {140 237}
+  nd_fetch {fetch.syl} out 2270 {92 333}
+  nd_fetch {fetch.syl} out 2295 {93-94}
+  nd_fetch {fetch.syl} out 2305 {286}
   nd_fetch {fetch.syl} out 2310 {285}
-  nd_fetch {fetch.syl} out 2315 {332}
-  nd_fetch {fetch.syl} out 2320 {93-94}
-  nd_fetch {fetch.syl} out 2325 {188 237}
-  nd_fetch {fetch.syl} out 2330 {190 334}
-  nd_fetch {fetch.syl} out 2335 {236}
-  nd_fetch {fetch.syl} out 2340 {333}
-  nd_fetch {fetch.syl} out 2345 {45}
-  nd_fetch {fetch.syl} out 2355 {189}
-  nd_fetch {fetch.syl} out 2395 {142}
-  nd_fetch {fetch.syl} out 2415 {140-141}
-  nd_fetch {fetch.valid} out 1200 {}
-  nd_fetch {mpu_cfg_i} in 110 {56 117 239 300 483}
-  nd_fetch {mpu_cfg_i} in 115 {178 361 422}
-  nd_fetch {mpu_cfg_i} in 120 {59 120 364 425}
-  nd_fetch {mpu_cfg_i} in 130 {181 242 303 488}
-  nd_fetch {mpu_cfg_i} in 135 {486}
-  nd_fetch {mpu_cfg_i} in 140 {88 122 210 244 366 454}
-  nd_fetch {mpu_cfg_i} in 145 {61 365}
-  nd_fetch {mpu_cfg_i} in 150 {27 121 149 271 332 393}
-  nd_fetch {mpu_cfg_i} in 155 {0 183 243 305 426-427 487}
-  nd_fetch {mpu_cfg_i} in 160 {60 87 175 209}
-  nd_fetch {mpu_cfg_i} in 165 {182 270 304 430 436}
-  nd_fetch {mpu_cfg_i} in 170 {3-26 62-85 92 99 109 114 123-124 152-153 157-160 163 166-168 170 172-173 186-192 195-208 211 220-221 245-246 276-277 284 286 316 331 367-368 394 398-403 405-411 413 415 417 431-435 437 439-447 449-453 455}
-  nd_fetch {mpu_cfg_i} in 175 {86 90 148 156 161 165 169 171 174 212 309 396 412 418-419 448 456}
-  nd_fetch {mpu_cfg_i} in 180 {1-2 28 30 35 38 42 45 48-49 51 53 89 93 96 102-108 110-113 125-146 150 164 184-185 193-194 215 224-225 231 236 247-268 272 274 281 285 288-292 294-297 306-308 310-313 315 317-329 333 346-347 349 353 369-390 392 416 428-429 438 457 462 464-465 468-469 471-472 478-480}
-  nd_fetch {mpu_cfg_i} in 185 {29 31-34 36-37 39 41 43-44 46-47 50 52 91 94 97-98 100-101 147 151 154-155 162 213-214 216-219 222-223 226-228 230 232 234-235 269 273 275 278-279 282-283 287 293 314 330 334 336 338-345 348 350-352 354 356-358 391 395 397 404 414 458 460 463 466-467 470 473-477}
-  nd_fetch {mpu_cfg_i} in 190 {40 95 229 233 280 335 337 355 459 461}
-  nd_fetch {supervisor_i} in 235 {}
+  nd_fetch {fetch.syl} out 2320 {46}
+  nd_fetch {fetch.syl} out 2325 {44}
+  nd_fetch {fetch.syl} out 2330 {45 284}
+  nd_fetch {fetch.syl} out 2510 {190}
+  nd_fetch {fetch.syl} out 2515 {188}
+  nd_fetch {fetch.syl} out 2520 {189}
+  nd_fetch {fetch.valid} out 1175 {}
+  nd_fetch {mpu_cfg_i} in 115 {303}
+  nd_fetch {mpu_cfg_i} in 120 {56 117 120 178 239 300 361 364 422 425 483}
+  nd_fetch {mpu_cfg_i} in 130 {59 181 210 242 486 488}
+  nd_fetch {mpu_cfg_i} in 135 {0 61 149 244 304-305 332 366}
+  nd_fetch {mpu_cfg_i} in 140 {121 271 365}
+  nd_fetch {mpu_cfg_i} in 145 {26-27 88 209 297 392-393 453-454}
+  nd_fetch {mpu_cfg_i} in 150 {87 122 183 211 270 426-427 487}
+  nd_fetch {mpu_cfg_i} in 155 {53 60 148 182 204 212 236 243 280 294-296 333 358}
+  nd_fetch {mpu_cfg_i} in 160 {1-8 15 17-25 33 36-37 49 51 62-75 78 86 97 99 104 114 125-127 129-131 133-136 150-151 159 161-171 173 187-199 201-203 205-206 245-246 253-258 260-262 264-266 268 306-308 329 334-357 367-368 370 372-374 389 391 396 398 402 408 412 442-448 450-452}
+  nd_fetch {mpu_cfg_i} in 165 {213 215-219 221 223-235 272 274 276-279 282-293 331 455}
+  nd_fetch {mpu_cfg_i} in 170 {9-14 16 28 30-32 34-35 38-41 43 45-47 76-77 79-85 89 91-96 98 100-102 106-110 112 123-124 128 132 137-147 152-158 160 172 174-175 184-186 200 207-208 214 220 222 247-252 259 263 267 269 273 275 281 309-328 330 369 371 375-388 390 394 397 400-401 404-407 409-411 413-419 428-441 449 457 459-461 463 465 467-479}
+  nd_fetch {mpu_cfg_i} in 175 {29 42 44 48 50 52 90 103 105 111 113 395 399 403 456 458 462 464 466}
+  nd_fetch {mpu_cfg_i} in 180 {480}
+  nd_fetch {supervisor_i} in 290 {}
 }
