@@ -654,6 +654,57 @@ not after detailed routing.
 Layout results
 --------------
 
+The tree with three load-store slots (RTL of commit 5277c2a) was laid out
+unit by unit for every unit whose ports changed since release 1.0 (nd_debug,
+nd_unchecked, nd_except, nd_ptrfile, nd_stbuf, nd_lsu, nd_dtcm, nd_vote,
+nd_dup_fwd, nd_scoreboard, nd_replay, nd_bslot, nd_issue and nd_operands)
+and for nd_fdc, with the budgets of make pnr-budget on the same RTL
+(pnr/budgets.tcl, commit c57ab34). The vote sequencer and the generator
+vote unit (nd_vote_seq, nd_gen_vote) are sub-units of nd_vote and lie in
+its layout. The budget build has 393,474 cells and a worst slack of
++129.0 ps at 3,125 ps. Each unit ran by make pnr-UNIT and make
+pnr-eqv-UNIT, three layouts at a time with PNR_CORES=1, from the config,
+SDC and settings of the release runs.
+
+==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
+Unit        Cells    Area um2    Util.   Setup WC  Hold WC   Setup BC  Hold BC   DRC  Equivalent
+==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
+stbuf       4,644    538.8       51.0%   +188.2    +49.7     +317.6    +25.0     0    yes
+dup_fwd     11,060   1,320.2     7.3%    +333.2    +56.6     +481.0    +21.1     0    yes
+lsu         17,035   2,162.3     47.6%   +136.5    +33.2     +170.2    +19.6     0    yes
+replay      21,853   3,112.0     49.3%   +156.3    +40.3     +270.9    +19.6     0    yes
+vote        40,580   5,554.5     49.3%   +112.0    +54.5     +221.1    +20.6     0    yes
+dtcm        15,700   56,084.9    45.4%   +85.1     +66.8     +358.0    +14.8     0    yes
+operands    59,633   7,383.9     46.0%   -209.4    +69.1     +91.2     +22.4     0    not run
+==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
+
+Every unit in the table but nd_operands has every net routed, no DRC
+violation left by the router, no negative setup or hold slack at either
+corner, and a routed netlist proved equal to the RTL of its unit. The
+layouts took 2 (nd_stbuf) to 9 minutes (nd_dtcm), and 26 minutes for
+nd_operands.
+
+nd_operands misses setup at WC by 209.4 ps (-9,500.8 ps in all) in its
+first attempt, on paths from two inputs that synthesis of nd_top took off
+the unit, so they have no figure in the budgets and take the worst input
+share of the unit (2,415 ps):
+
+- dbg_acc_addr_i, to dbg_acc_rdata_o (-209.4 ps) and to acc_next_q
+  (-80.7 ps). It is the low bits of the debug index, the same net as
+  dbg_reg_addr_i[2:0], whose figures are 175 to 210 ps.
+- acc_wr_addr_i, to e1_acc_fail_o and e1_acc_o. It is the accumulator
+  index of the W record, read from the same register bits as the low bits
+  of reg_wr_addr_i.
+
+Both are constraint errors of the rule for ports taken off, not slow
+logic. Giving such an input the figures of its twin would remove them.
+That change to pnr/unit.sdc and its second layout are not done, so the
+equivalence check of nd_operands was not run.
+
+The check of nd_vote treated an X in the reference as don't care, because
+the generator vote unit reads past the end of a six-entry vector on an
+index that names no generator. The table below is of release 1.0.
+
 Every unit was laid out from the tree of commit 00257f5, with a mode for
 each corner from the clock tree on (Layout constraints), by make pnr-UNIT
 and then make pnr-eqv-UNIT. nd_dtcm and nd_operands ran side by side with
