@@ -669,7 +669,11 @@ SDC and settings of the release runs.
 ==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
 Unit        Cells    Area um2    Util.   Setup WC  Hold WC   Setup BC  Hold BC   DRC  Equivalent
 ==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
+fdc         504      48.2        59.7%   +311.7    +72.7     +399.7    +41.7     0    yes
+bslot       994      87.4        14.1%   +469.2    +54.1     +961.5    +32.4     0    yes
+debug       2,947    342.7       55.4%   +443.1    +45.5     +515.3    +21.2     0    yes
 stbuf       4,644    538.8       51.0%   +188.2    +49.7     +317.6    +25.0     0    yes
+unchecked   8,832    994.3       48.0%   +361.8    +76.0     +734.8    +28.7     0    yes
 dup_fwd     11,060   1,320.2     7.3%    +333.2    +56.6     +481.0    +21.1     0    yes
 lsu         17,035   2,162.3     47.6%   +136.5    +33.2     +170.2    +19.6     0    yes
 replay      21,853   3,112.0     49.3%   +156.3    +40.3     +270.9    +19.6     0    yes
@@ -692,18 +696,20 @@ share of the unit (2,415 ps):
 - dbg_acc_addr_i, to dbg_acc_rdata_o (-209.4 ps) and to acc_next_q
   (-80.7 ps). It is the low bits of the debug index, the same net as
   dbg_reg_addr_i[2:0], whose figures are 175 to 210 ps.
-- acc_wr_addr_i, to e1_acc_fail_o and e1_acc_o. It is the accumulator
-  index of the W record, read from the same register bits as the low bits
-  of reg_wr_addr_i.
+- acc_wr_addr_i, to e1_acc_fail_o and e1_acc_o. It is taken from the same
+  destination field of the W record as reg_wr_addr_i, whose figures are
+  under 300 ps.
 
 Both are constraint errors of the rule for ports taken off, not slow
 logic. Giving such an input the figures of its twin would remove them.
 That change to pnr/unit.sdc and its second layout are not done, so the
 equivalence check of nd_operands was not run.
 
-The check of nd_vote treated an X in the reference as don't care, because
-the generator vote unit reads past the end of a six-entry vector on an
-index that names no generator. The table below is of release 1.0.
+The checks of nd_debug, nd_dtcm and nd_vote treated an X in the reference
+as don't care, the first two as in release 1.0 (below). In nd_vote the
+generator vote unit reads two vectors past their end on an index that
+names no generator, which the reference holds as an x. The others treated
+such an X as a free value. The table below is of release 1.0.
 
 Every unit was laid out from the tree of commit 00257f5, with a mode for
 each corner from the clock tree on (Layout constraints), by make pnr-UNIT
