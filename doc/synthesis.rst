@@ -707,9 +707,10 @@ equivalence check of nd_operands was not run.
 
 The checks of nd_debug, nd_dtcm and nd_vote treated an X in the reference
 as don't care, the first two as in release 1.0 (below). In nd_vote the
-generator vote unit reads two vectors past their end on an index that
-names no generator, which the reference holds as an x. The others treated
-such an X as a free value. The table below is of release 1.0.
+generator vote unit reads two vectors past their end, on a slot or
+generator index that names none, which the reference holds as an x. The
+others treated such an X as a free value. The table below is of release
+1.0.
 
 Every unit was laid out from the tree of commit 00257f5, with a mode for
 each corner from the clock tree on (Layout constraints), by make pnr-UNIT
