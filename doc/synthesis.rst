@@ -707,6 +707,11 @@ logic. Giving such an input the figures of its twin would remove them.
 That change to pnr/unit.sdc and its second layout are not done, so the
 equivalence check of nd_operands was not run.
 
+The units whose ports did not change (nd_axi_mst, nd_irq, nd_mpu,
+nd_axi_slv, nd_trf, nd_csr, nd_aslot, nd_dbg_state and fetch) were not laid
+out again with the new budgets, and make netlist-top was not run on this
+tree.
+
 The checks of nd_debug, nd_dtcm and nd_vote treated an X in the reference
 as don't care, the first two as in release 1.0 (below). In nd_vote the
 generator vote unit reads two vectors past their end, on a slot or
