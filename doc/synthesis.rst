@@ -674,6 +674,7 @@ bslot       994      87.4        14.1%   +469.2    +54.1     +961.5    +32.4    
 except      2,136    214.6       45.8%   +144.3    +39.0     +251.8    +21.3     0    yes
 debug       2,947    342.7       55.4%   +443.1    +45.5     +515.3    +21.2     0    yes
 stbuf       4,644    538.8       51.0%   +188.2    +49.7     +317.6    +25.0     0    yes
+issue       5,560    562.7       45.3%   +292.1    +36.2     +374.0    +24.0     0    yes
 scoreboard  5,602    589.0       6.6%    +177.2    +83.3     +438.9    +45.8     0    yes
 unchecked   8,832    994.3       48.0%   +361.8    +76.0     +734.8    +28.7     0    yes
 dup_fwd     11,060   1,320.2     7.3%    +333.2    +56.6     +481.0    +21.1     0    yes
