@@ -688,8 +688,8 @@ operands    59,633   7,383.9     46.0%   -209.4    +69.1     +91.2     +22.4    
 Every unit in the table but nd_operands has every net routed, no DRC
 violation left by the router, no negative setup or hold slack at either
 corner, and a routed netlist proved equal to the RTL of its unit. Each
-layout took under 10 minutes, but nd_operands (26 minutes), which has 8 of
-its 64 registers as before (Reduced size of nd_operands).
+layout took under 10 minutes except that of nd_operands (26 minutes),
+which has 8 of its 64 registers as before (Reduced size of nd_operands).
 
 nd_operands misses setup at WC by 209.4 ps (-9,500.8 ps in all) in its
 first attempt, on paths from two inputs that synthesis of nd_top took off
