@@ -662,9 +662,9 @@ and for nd_fdc, with the budgets of make pnr-budget on the same RTL
 (pnr/budgets.tcl, commit c57ab34). The vote sequencer and the generator
 vote unit (nd_vote_seq, nd_gen_vote) are sub-units of nd_vote and lie in
 its layout. The budget build has 393,474 cells and a worst slack of
-+129.0 ps at 3,125 ps. Each unit ran by make pnr-UNIT and make
-pnr-eqv-UNIT, three layouts at a time with PNR_CORES=1, from the config,
-SDC and settings of the release runs.
++129.0 ps at 3,125 ps. Each unit ran by make pnr-done-UNIT (make
+pnr-UNIT, then make pnr-eqv-UNIT), up to three layouts at a time with
+PNR_CORES=1, from the config, SDC and settings of the release runs.
 
 ==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
 Unit        Cells    Area um2    Util.   Setup WC  Hold WC   Setup BC  Hold BC   DRC  Equivalent
@@ -681,6 +681,7 @@ dup_fwd     11,060   1,320.2     7.3%    +333.2    +56.6     +481.0    +21.1    
 lsu         17,035   2,162.3     47.6%   +136.5    +33.2     +170.2    +19.6     0    yes
 replay      21,853   3,112.0     49.3%   +156.3    +40.3     +270.9    +19.6     0    yes
 vote        40,580   5,554.5     49.3%   +112.0    +54.5     +221.1    +20.6     0    yes
+ptrfile     49,717   5,818.8     53.2%   +349.1    +69.3     +1,167.7  +26.2     0    yes
 dtcm        15,700   56,084.9    45.4%   +85.1     +66.8     +358.0    +14.8     0    yes
 operands    59,633   7,383.9     46.0%   -209.4    +69.1     +91.2     +22.4     0    not run
 ==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
@@ -688,8 +689,9 @@ operands    59,633   7,383.9     46.0%   -209.4    +69.1     +91.2     +22.4    
 Every unit in the table but nd_operands has every net routed, no DRC
 violation left by the router, no negative setup or hold slack at either
 corner, and a routed netlist proved equal to the RTL of its unit. Each
-layout took under 10 minutes except that of nd_operands (26 minutes),
-which has 8 of its 64 registers as before (Reduced size of nd_operands).
+layout took under 10 minutes except those of nd_ptrfile (about 25
+minutes) and nd_operands (26 minutes). nd_operands has 8 of its 64
+registers as before (Reduced size of nd_operands).
 
 nd_operands misses setup at WC by 209.4 ps (-9,500.8 ps in all) in its
 first attempt, on paths from two inputs that synthesis of nd_top took off
