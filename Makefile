@@ -267,7 +267,7 @@ synth-mem:
 	cd $(SYN_DIR)/mem && $(SYN_RUN) top nd_mem out $(SYN_DIR)/mem sdc $(ROOT)/syn/nd_mem.sdc \
 	  $(foreach f,$(MEM_F),list $(ROOT)/$(f)) define ND_RAM_MACRO \
 	  > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
-	python3 dv/netlist/check_agu.py $(SYN_DIR)/mem/nd_mem.v
+	python3 syn/check_generators.py $(SYN_DIR)/mem/nd_mem.v
 
 synth-fma:
 	mkdir -p $(SYN_DIR)/fma

@@ -318,15 +318,17 @@ AGU, the CHK and the operand registers of both are modules with cells of
 their own, the AGU and CHK results are separate nets of equal width, and
 every result bit is read outside its generator (by the compare, the access
 select and the third generation). It passes on the netlist of make synth.
+make synth-mem runs the same check on the nd_mem netlist, which has not
+been built on this tree.
 
 The rest of this section describes the in-slot copy pair of release 1.0,
 which the cross-slot generators replace. dv/netlist/tb_mem_netlist.sv now
-forces the new generators and votes (make agu-rtl on the RTL), while
-dv/netlist/check_agu.py (still run by make synth-mem) and the netlist
-results below are of release 1.0.
+forces the new generators and votes (make agu-rtl on the RTL), while the
+netlist results below are of release 1.0.
 
 Both address-generator copies of each load-store slot and their comparator
-stay in the netlist. For every slot, dv/netlist/check_agu.py checks that:
+stayed in the netlist. For every slot, the release 1.0 check (since
+replaced by syn/check_generators.py) found that:
 
 - both copies are modules with cells of their own and separate result nets
 - the comparator reads each copy, through buffers or pairs of inverters at
@@ -334,7 +336,7 @@ stay in the netlist. For every slot, dv/netlist/check_agu.py checks that:
 - its mismatch output is read
 - the retry flag keeps its flip-flop
 
-It passes on the netlists of make synth and make synth-mem. The check is
+It passed on the netlists of make synth and make synth-mem. The check is
 structural because an equivalence check cannot tell a merged netlist from
 the RTL, where both copies compute the same function. The attributes are
 needed. In a run of nd_mem with the keep attributes ignored, the copies
