@@ -849,6 +849,7 @@ module tb_fault_inject
                     aw_count,
                     ext_stores_committed
                     ));
+    $display("vote: %0d fault_event_o pulses in the run", fault_events);
     if (!tb_top.u_monitor.model_off)
       tb_pkg::check(fault_events == tb_pkg::nd_model_vote_records(), $sformatf(
                     "vote: %0d fault_event_o pulses, the model wrote %0d fault-log records",
