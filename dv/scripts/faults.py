@@ -15,19 +15,25 @@ sys.path.insert(0, HERE)
 import kernels  # noqa: E402
 from randprog import bundle_at, read_image  # noqa: E402
 
-CAMPAIGN_KERNELS = ('arf', 'fir_short', 'fft', 'biquad')
+CAMPAIGN_KERNELS = ('arf', 'fir_short', 'fft', 'biquad', 'fft3')
 KINDS = ('sa0', 'sa1', 'flip')
-WIDTH = {'alu': 32, 'shf': 32, 'lane0': 34, 'lane1': 34, 'mac': 40, 'fma': 32}
+WIDTH = {'alu': 32, 'shf': 32, 'lane0': 34, 'lane1': 34, 'mac': 40, 'fma': 32, 'agu': 64,
+         'chk': 64}
 CLASS = {'alu': 'alu', 'shf': 'shf', 'lane0': 'lane', 'lane1': 'lane', 'mac': 'mac',
-         'fma': 'fma'}
+         'fma': 'fma', 'agu': 'agu', 'chk': 'chk'}
+GENERATOR_NETS = ('agu', 'chk')
+LOAD_STORE_SLOTS = 3
+SLOT_CODE = {4: 0, 5: 1, 7: 2}  # load-store slot of each syllable slot code
+OPCODE_LD = 0x01
+OPCODE_ST = 0x02
 CAUSE_MCHECK = 6
 TARGET_IDENTICAL = 0.999
 CI_COUNT = 40
 
 # The last bundle of each kernel's loop body, and the passes of that loop
 LOOP_END = {'arf': 'record_end', 'fir_short': 'group_end', 'fft': 'butterfly_end',
-            'biquad': 'sample_end'}
-ITERATIONS = {'arf': 48, 'fir_short': 16, 'fft': 16, 'biquad': 256}
+            'biquad': 'sample_end', 'fft3': 'butterfly_end'}
+ITERATIONS = {'arf': 48, 'fir_short': 16, 'fft': 16, 'biquad': 256, 'fft3': 16}
 
 # Recovery sweep: the bit flipped on each net, one that reaches the
 # committed result of every opcode the kernels use, and the limit
@@ -35,6 +41,12 @@ SWEEP_BIT = {'alu': 30, 'shf': 30, 'lane0': 24, 'lane1': 24, 'mac': 30, 'fma': 3
 RECOVERY_LIMIT = 24
 MARK_BIT = {'alu': 0, 'shf': 1, 'lane0': 2, 'lane1': 2, 'mac': 2, 'fma': 3}
 FAULTVEC_CLASS = ('alu', 'shf', 'mac', 'fma')
+
+# Generator sweep: one bit of the address half and one of the pointer half.
+# Bit 4 keeps every access of the kernels aligned and inside the DTCM.
+GEN_SWEEP_BITS = (4, 36)
+GEN_FAULT_LSB = kernels.GEN_FAULT_LSB
+OPERATOR_SWEEP_KERNELS = ('arf', 'fir_short', 'fft', 'biquad')
 
 # The CYCLE and BANKSTALL stamps of the parameter block hold times, which a
 # vote delays, so the DTCM compare leaves them out.
@@ -63,6 +75,27 @@ class Golden:
         self.run_cycles = 0
         self.end_cycles = 0
         self.external_writes = 0
+        self.accesses = set()
+
+
+# A generator computes access l when it is the AGU of slot l or the checker
+# of slot l + 1 mod 3.
+def generator_index(slot, net):
+    return 2 * slot + (net == 'chk')
+
+
+def access_of(slot, net):
+    return slot if net == 'agu' else (slot + LOAD_STORE_SLOTS - 1) % LOAD_STORE_SLOTS
+
+
+def generators_of(access):
+    return [(access, 'agu'), ((access + 1) % LOAD_STORE_SLOTS, 'chk')]
+
+
+def net_name(slot, net):
+    if net in GENERATOR_NETS:
+        return f'L{slot} {net} (generator {generator_index(slot, net)})'
+    return f'A{slot} {net}'
 
 
 def used_operators(image, ndrun):
@@ -78,6 +111,65 @@ def used_operators(image, ndrun):
                 for net in operator_nets((syllable >> 38) & 0x3f):
                     used.setdefault(slot, set()).add(net)
     return {slot: sorted(nets) for slot, nets in sorted(used.items())}
+
+
+# ACCESSES
+# Every LD and ST of the model's trace with its effective address, worked
+# out from the pointer file that the trace writes. Each execution is
+# (pc, its execution count, [(load-store slot, address)]).
+def offset16(syllable):
+    value = syllable & 0xffff
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def wrap(pointer, value, syllable, bases, lengths):
+    index = (syllable >> 29) & 7
+    if not (syllable >> 23) & 1 or lengths[index] == 0:
+        return value & 0xffffffff
+    if value >= bases[index] + lengths[index]:
+        value -= lengths[index]
+    elif value < bases[index]:
+        value += lengths[index]
+    return value & 0xffffffff
+
+
+def trace_accesses(image, ndrun):
+    memory = read_image(image)
+    trace = subprocess.run([ndrun, image, '-t'], check=True, capture_output=True,
+                           text=True).stdout.splitlines()
+    registers = {kind: [0] * 8 for kind in 'PMBL'}
+    runs = {}
+    executions = []
+    for line in trace:
+        fields = line.split()
+        if not fields or len(fields[0]) != 8 or 'trap' in fields:
+            continue
+        pc = int(fields[0], 16)
+        runs[pc] = runs.get(pc, 0) + 1
+        accesses = []
+        for syllable in bundle_at(memory, pc):
+            code = (syllable >> 44) & 7
+            opcode = (syllable >> 38) & 0x3f
+            if code not in SLOT_CODE or opcode not in (OPCODE_LD, OPCODE_ST):
+                continue
+            pointer = registers['P'][(syllable >> 29) & 7]
+            modifier = registers['M'][(syllable >> 20) & 7]
+            amode = (syllable >> 24) & 3
+            address = (pointer + (offset16(syllable), 0, 0, modifier)[amode]) & 0xffffffff
+            accesses.append((SLOT_CODE[code], address, opcode == OPCODE_ST))
+        for word in fields[1:]:
+            match = re.fullmatch(r'([PMBL])(\d)=([0-9a-f]{8})@L\d', word)
+            if match:
+                registers[match.group(1)][int(match.group(2))] = int(match.group(3), 16)
+            match = re.fullmatch(r'\[([0-9a-f]{8})\]=[0-9a-f]+/[0-9a-f]+@L(\d)', word)
+            if match:
+                stored = [a for slot, a, store in accesses
+                          if store and slot == int(match.group(2))]
+                if not stored or stored[0] & ~7 != int(match.group(1), 16):
+                    sys.exit(f'faults: {image}: the store of L{match.group(2)} at {pc:08x} '
+                             f'does not match the worked-out address')
+        executions.append((pc, runs[pc], [(slot, address) for slot, address, _ in accesses]))
+    return executions
 
 
 def read_dump(path):
@@ -137,9 +229,15 @@ def make_golden(args, kernel, test=None, faultvec=None):
                                           log).group(1))
     golden.iteration = -(-golden.cycles // ITERATIONS[kernel])
     golden.operators = used_operators(golden.image, args.ndrun)
+    golden.loop_end_pc = int(loop_end, 16)
+    golden.executions = trace_accesses(golden.image, args.ndrun)
+    golden.accesses = {slot for _, _, accesses in golden.executions for slot, _ in accesses}
+    live = sorted(generator_index(slot, net) for access in golden.accesses
+                  for slot, net in generators_of(access))
     print(f'faults: {test} fault-free: {golden.run_cycles} cycles from fetch enable to the '
           f'last commit, {golden.cycles} timed, operators ' +
-          ', '.join(f'A{slot} {"/".join(nets)}' for slot, nets in golden.operators.items()))
+          ', '.join(f'A{slot} {"/".join(nets)}' for slot, nets in golden.operators.items()) +
+          ', generators ' + ' '.join(str(g) for g in live))
     return golden
 
 
@@ -148,21 +246,31 @@ def draw(seed, goldens):
     rng = random.Random(seed)
     kernel = rng.choice(CAMPAIGN_KERNELS)
     golden = goldens[kernel]
-    slot = rng.choice(sorted(golden.operators))
-    net = rng.choice(golden.operators[slot])
+    units = [('A', slot) for slot in sorted(golden.operators)] + \
+        [('L', slot) for slot in range(LOAD_STORE_SLOTS)]
+    side, slot = rng.choice(units)
+    net = rng.choice(golden.operators[slot] if side == 'A' else GENERATOR_NETS)
     bit = rng.randrange(WIDTH[net])
     kind = rng.choice(KINDS)
     start = rng.randrange(golden.run_cycles)
-    return {'seed': seed, 'kernel': kernel, 'slot': slot, 'net': net, 'bit': bit, 'kind': kind,
-            'start': start}
+    inject = {'seed': seed, 'kernel': kernel, 'slot': slot, 'net': net, 'bit': bit,
+              'kind': kind, 'start': start}
+    if net in GENERATOR_NETS:
+        inject['live'] = access_of(slot, net) in golden.accesses
+    return inject
 
 
 def describe(inject):
-    return (f'seed {inject["seed"]}: {inject["kernel"]}, A{inject["slot"]} {inject["net"]} '
-            f'bit {inject["bit"]}, {inject["kind"]} from cycle {inject["start"]}')
+    half = ''
+    if inject['net'] in GENERATOR_NETS:
+        half = ' (pointer)' if inject['bit'] >= 32 else ' (address)'
+    return (f'seed {inject["seed"]}: {inject["kernel"]}, {net_name(inject["slot"], inject["net"])} '
+            f'bit {inject["bit"]}{half}, {inject["kind"]} from cycle {inject["start"]}')
 
 
 def plusargs(inject):
+    if 'spec' in inject:
+        return [inject['spec']]
     mask = 1 << inject['bit']
     mode, value = ('flip', 0) if inject['kind'] == 'flip' else \
         ('hold', mask if inject['kind'] == 'sa1' else 0)
@@ -204,6 +312,13 @@ def run_one(args, inject, goldens):
     log = run_sim(args, inject['kernel'], golden.image, directory,
                   plusargs(inject) + [f'+TIMEOUT={limit}'])
     result, detail = classify(log, directory, golden)
+    if result == 'identical' and inject.get('told'):
+        # The model was told of the flip, so every check of the run must pass.
+        summary = re.search(rf'^{inject["kernel"]}: (\d+) passed, (\d+) failed$', log, re.M)
+        first = re.search(r'^(\[\d+\] )?(ERROR|FATAL|%Error|%Fatal).*$', log, re.M)
+        if not summary or summary.group(2) != '0' or first:
+            result, detail = 'error', 'testbench checks failed' + \
+                (f': {first.group(0).strip()}' if first else '')
     if result == 'identical':
         inject['extra'] = kernels.cycle_count(
             kernels.Dump(os.path.join(directory, 'dtcm.dump'))) - golden.cycles
@@ -224,11 +339,54 @@ def sweep_nets(golden):
     return [(slot, net) for slot, nets in golden.operators.items() for net in nets]
 
 
+# Every LD and ST of the second loop pass of each kernel, from the bundle
+# after the first commit of the last bundle of the body to its second
+# commit, gets a one-cycle flip on each of its two generators, once in the
+# address half and once in the pointer half. The flip waits for the bundle
+# at PC in E1 with its address on the net, and the model is told of it.
+# SKIP passes over earlier executions of the bundle with the same address.
+def generator_injects(golden, reference):
+    injects = []
+    passes = [n for n, (pc, _, _) in enumerate(golden.executions) if pc == golden.loop_end_pc]
+    seen = {}
+    for n, (pc, occurrence, accesses) in enumerate(golden.executions):
+        for access, address in accesses:
+            key = (pc, access, address)
+            skip = seen.get(key, 0)
+            seen[key] = skip + 1
+            if not passes[0] < n <= passes[1]:
+                continue
+            for slot, net in generators_of(access):
+                for bit in GEN_SWEEP_BITS:
+                    spec = (f'+INJ0=flip,{net},{slot},{address:x},{1 << bit:x},{pc:x},{occurrence}' +
+                            (f',{skip}' if skip else ''))
+                    injects.append({'seed': f'{reference}-{pc:x}-g{generator_index(slot, net)}'
+                                    f'-b{bit}', 'golden': reference, 'kernel': golden.kernel,
+                                    'slot': slot, 'net': net, 'bit': bit, 'kind': 'flip',
+                                    'pc': pc, 'occurrence': occurrence, 'address': address,
+                                    'spec': spec, 'told': True})
+    return injects
+
+
 def sweep_injects(args, goldens, marked):
     injects = []
     references = {}
     for kernel in args.kernels:
         golden = goldens[kernel]
+        if args.part == 'operators':
+            break
+        for generator in sorted({generator_index(slot, net) for access in golden.accesses
+                                 for slot, net in generators_of(access)}):
+            reference = kernel
+            if marked:
+                reference = f'{kernel}_g{generator}'
+                references[reference] = (kernel, 1 << (GEN_FAULT_LSB + generator))
+            injects += [inject for inject in generator_injects(golden, reference)
+                        if generator_index(inject['slot'], inject['net']) == generator]
+    for kernel in args.kernels:
+        golden = goldens[kernel]
+        if args.part == 'generators' or kernel not in OPERATOR_SWEEP_KERNELS:
+            continue
         for slot, net in sweep_nets(golden):
             reference = kernel
             if marked:
@@ -253,28 +411,46 @@ def sweep(args, goldens):
     failed = 0
     if marked:
         for name, golden in goldens.items():
-            if '_m' in name and golden.cycles != goldens[golden.kernel].cycles:
+            if name != golden.kernel and golden.cycles != goldens[golden.kernel].cycles:
                 print(f'faults: FAIL {name} with its operator marked takes {golden.cycles} '
                       f'cycles, {goldens[golden.kernel].cycles} unmarked')
                 failed += 1
     worst = {}
+    done = 0
     with open(os.path.join(args.build, f'sweep-{args.sweep}.txt'), 'w') as results, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for inject, result, detail in pool.map(lambda i: run_one(args, i, goldens), injects):
-            place = (f'{inject["golden"]}: A{inject["slot"]} {inject["net"]} bit {inject["bit"]}, '
-                     f'pass cycle {inject["offset"]} (cycle {inject["start"]})')
+            done += 1
+            if 'spec' in inject:
+                half = 'pointer' if inject['bit'] >= 32 else 'address'
+                place = (f'{inject["golden"]}: bundle {inject["pc"]:08x} (execution '
+                         f'{inject["occurrence"]}, address {inject["address"]:08x}), '
+                         f'{net_name(inject["slot"], inject["net"])} bit {inject["bit"]} ({half})')
+            else:
+                place = (f'{inject["golden"]}: A{inject["slot"]} {inject["net"]} bit '
+                         f'{inject["bit"]}, pass cycle {inject["offset"]} (cycle {inject["start"]})')
             if result != 'identical':
-                print(f'faults: FAIL {place}: {result} {detail}')
+                print(f'faults: FAIL {place}: {result} {detail}', flush=True)
                 results.write(f'{place}: {result} {detail}\n')
+                results.flush()
                 failed += 1
                 continue
             results.write(f'{place}: {inject["extra"]} extra cycles, {inject["votes"]} votes\n')
+            results.flush()
             limit = 0 if marked else RECOVERY_LIMIT
-            if inject['extra'] > limit or inject['extra'] < 0 or (marked and inject['votes']):
+            # A flip on an unmarked generator always meets a live access, so it must vote.
+            unvoted = not marked and 'spec' in inject and not inject['votes']
+            if inject['extra'] > limit or inject['extra'] < 0 or (marked and inject['votes']) or \
+                    unvoted:
                 print(f'faults: FAIL {place}: {inject["extra"]} extra cycles, '
-                      f'{inject["votes"]} votes, limit {limit}')
+                      f'{inject["votes"]} votes, limit {limit}', flush=True)
                 failed += 1
-            for key in (inject['kernel'], f'{inject["kernel"]} {inject["net"]}'):
+            if done % 100 == 0:
+                print(f'faults: {done} of {len(injects)} sweep runs, {failed} failed, '
+                      f'{time.time() - args.begin:.0f} s', flush=True)
+            kind = f'generator {generator_index(inject["slot"], inject["net"])}' \
+                if 'spec' in inject else inject['net']
+            for key in (inject['kernel'], f'{inject["kernel"]} {kind}'):
                 entry = worst.setdefault(key, {'runs': 0, 'voted': 0, 'extra': -1, 'place': '',
                                                'costs': {}})
                 entry['runs'] += 1
@@ -293,15 +469,29 @@ def sweep(args, goldens):
     return 0 if failed == 0 and injects else 1
 
 
+# The CI subset must hold every kernel and operator class pair, every class
+# and kind pair and every kernel and kind pair. A generator class of a
+# kernel counts only with a generator that computes a live access. The
+# seed that adds the most missing pairs is taken first, the lowest on a tie,
+# and the lowest seeds fill the rest.
+def ci_keys(inject):
+    cls = CLASS[inject['net']]
+    keys = {('kernel kind', inject['kernel'], inject['kind']), ('class kind', cls, inject['kind'])}
+    if inject.get('live', True):
+        keys.add(('kernel class', inject['kernel'], cls))
+    return keys
+
+
 def ci_seeds(goldens, count):
+    keys = {seed: ci_keys(draw(seed, goldens)) for seed in range(1, 2001)}
+    missing = set().union(*keys.values())
     chosen = []
-    covered = set()
-    for seed in range(1, 10000):
-        inject = draw(seed, goldens)
-        key = (inject['kernel'], inject['kind'], CLASS[inject['net']])
-        if key not in covered:
-            covered.add(key)
-            chosen.append(seed)
+    while missing:
+        seed = max(keys, key=lambda s: (len(keys[s] & missing), -s))
+        chosen.append(seed)
+        missing -= keys[seed]
+    if len(chosen) > count:
+        sys.exit(f'faults: the CI subset needs {len(chosen)} seeds, more than {count}')
     for seed in range(1, 10000):
         if len(chosen) >= count:
             break
@@ -324,37 +514,57 @@ def main():
                         help='the recovery sweep, unmarked or with the flipped operator marked')
     parser.add_argument('--kernels', nargs='+', choices=CAMPAIGN_KERNELS,
                         default=list(CAMPAIGN_KERNELS), help='kernels of the sweep')
+    parser.add_argument('--part', choices=('all', 'generators', 'operators'), default='all',
+                        help='sweep only the generator or only the operator placements')
     args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
     os.makedirs(args.build, exist_ok=True)
     args.begin = begin = time.time()
 
     kernels_needed = args.kernels if args.sweep else CAMPAIGN_KERNELS
-    goldens = {kernel: make_golden(args, kernel) for kernel in kernels_needed}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        goldens = dict(zip(kernels_needed,
+                           pool.map(lambda kernel: make_golden(args, kernel), kernels_needed)))
     if args.sweep:
         return sweep(args, goldens)
     if args.seed:
         seeds = args.seed
     elif args.ci:
         seeds = ci_seeds(goldens, CI_COUNT)
+        print('faults: CI seeds ' + ' '.join(str(seed) for seed in seeds))
     else:
         seeds = range(1, args.count + 1)
     injects = [draw(seed, goldens) for seed in seeds]
 
     counts = {'identical': 0, 'mcheck': 0, 'escape': 0, 'error': 0}
     voted = 0
+    generators = {'live': 0, 'live voted': 0, 'dead': 0, 'dead voted': 0}
     table = {}
     bad = []
+    done = 0
     with open(os.path.join(args.build, 'results.txt'), 'w') as results, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for inject, result, detail in pool.map(lambda i: run_one(args, i, goldens), injects):
+            done += 1
             counts[result] += 1
             voted += inject.get('votes', 0) > 0
+            if inject['net'] in GENERATOR_NETS:
+                side = 'live' if inject['live'] else 'dead'
+                generators[side] += 1
+                generators[f'{side} voted'] += inject.get('votes', 0) > 0
             key = (inject['kernel'], CLASS[inject['net']], inject['kind'])
             table.setdefault(key, {'identical': 0, 'mcheck': 0, 'escape': 0, 'error': 0})
             table[key][result] += 1
-            results.write(f'{describe(inject)}: {result} {detail}\n')
+            results.write(f'{describe(inject)}: {result} {detail}'
+                          f'{", %d votes" % inject["votes"] if "votes" in inject else ""}\n')
+            results.flush()
             if result in ('escape', 'error'):
                 bad.append((inject, result, detail))
+                print(f'faults: {result.upper()} {describe(inject)}: {detail}', flush=True)
+            if done % 100 == 0:
+                print(f'faults: {done} of {len(injects)} runs, {counts["escape"]} escapes, '
+                      f'{counts["error"]} not ended properly, {time.time() - begin:.0f} s',
+                      flush=True)
 
     print('faults: kernel     class kind  identical  mcheck  escape  error')
     for (kernel, cls, kind), row in sorted(table.items()):
@@ -372,6 +582,10 @@ def main():
           f'that did not end properly, {elapsed:.0f} s with {args.jobs} jobs ({args.sim})')
     print(f'faults: {voted} of the bit-identical runs were voted, the others left every '
           f'compared result unchanged')
+    print(f'faults: {generators["live"] + generators["dead"]} injections on address '
+          f'generators, {generators["live"]} on a generator that computes a live access of its '
+          f'kernel ({generators["live voted"]} of them voted), {generators["dead"]} on one that '
+          f'computes none and is masked ({generators["dead voted"]} of them voted)')
     ok = total > 0 and counts['escape'] == 0 and counts['error'] == 0 and \
         (args.seed or args.ci or share >= TARGET_IDENTICAL)
     if not ok:
