@@ -594,12 +594,14 @@ clean:
 # cycles. vote-marked reruns the kernels with each operator they use marked
 # alone and requires the fault-free cycle count.
 #
-# vote-sweep flips every operator result of one loop pass of each campaign
-# kernel, one at a time, and fails a run over 24 extra cycles. It runs
-# vote-delay-long first, for the placements that the kernels lack.
-# vote-sweep-marked repeats it with the flipped operator marked beforehand
-# and requires the fault-free cycle count. Both run outside CI, which keeps
-# vote-kernel-flip and vote-marked.
+# vote-sweep flips every operator result of one loop pass of arf, fir_short,
+# fft and biquad, one at a time, and then both generators of every LD and ST
+# of one pass of each campaign kernel, fft3 included, in the address and in
+# the pointer half. It fails a run over 24 extra cycles and a generator flip
+# that is not voted. It runs vote-delay-long first, for the placements that
+# the kernels lack. vote-sweep-marked repeats it with the flipped operator or
+# generator marked beforehand and requires the fault-free cycle count. Both
+# run outside CI, which keeps vote-kernel-flip and vote-marked.
 vote-sweep: model-build verilator-build vote-delay-long
 	python3 dv/scripts/faults.py --sweep flip --jobs $(JOBS) --sim $(FAULT_SIM) \
 	  --build $(BUILD)/vote-sweep
@@ -743,10 +745,11 @@ vote-kernel-flip-%: model-build kernel-%
 	exit $$status
 
 # FAULT CAMPAIGN
-# Seeded single injections on the operator result buses of the campaign
-# kernels, each classed against the kernel's fault-free run as bit-identical,
-# machine check or escape (dv/scripts/faults.py). faults-ci runs a fixed
-# subset of 40 seeds that covers every kernel, kind and operator class.
+# Seeded single injections on the operator result buses and the address
+# generator results of the campaign kernels, each classed against the
+# kernel's fault-free run as bit-identical, machine check or escape
+# (dv/scripts/faults.py). faults-ci runs a fixed subset of 40 seeds that
+# covers every kernel, kind and class, the generators included.
 JOBS ?= $(shell nproc)
 FAULT_CI_JOBS ?= 2
 FAULT_SIM ?= verilator

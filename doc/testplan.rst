@@ -3014,7 +3014,9 @@ Fault campaign and recovery sweep
 ---------------------------------
 
 The campaign and the sweep inject faults on the operator result nets of
-:doc:`arith` (Fault injection) while the kernels of :doc:`kernels` run, and
+:doc:`arith` (Fault injection) and on the result nets of the six address
+generators (:doc:`interface`, Verification hooks) while the kernels of
+:doc:`kernels` run, and
 compare each run with the fault-free run of the same kernel on the same
 simulator. These are the ALU, shifter, lane and FMA results and the MAC
 result, which the slot delivers for a MAC-class syllable after the
@@ -3054,13 +3056,20 @@ Every seed from 1 to 2,000 draws, with Python's random module, one single
 injection:
 
 - the kernel, from the auto-regression loop (arf), the short FIR
-  (fir_short), the radix-4 FFT stage (fft) and the binary32 biquad
-  (biquad),
-- an arithmetic slot that the kernel uses, and one operator net that the
-  kernel uses in that slot (alu, shf, lane0, lane1, mac or fma), taken from
-  the opcodes of every bundle in the reference model's trace. Every
-  MAC-class opcode brings in both lanes and the MAC result (mac),
-- one bit of that net (32 bits, 34 for a lane, 40 for the MAC result),
+  (fir_short), the radix-4 FFT stage (fft), the binary32 biquad (biquad)
+  and the FFT stage with three accesses a bundle (fft3),
+- a slot, from the arithmetic slots that the kernel uses and the three
+  load-store slots,
+- in an arithmetic slot, one operator net that the kernel uses in that
+  slot (alu, shf, lane0, lane1, mac or fma), taken from the opcodes of
+  every bundle in the reference model's trace. Every MAC-class opcode
+  brings in both lanes and the MAC result (mac),
+- in a load-store slot, its AGU (agu) or its checker (chk). Both are drawn
+  in every slot, also where the generator computes no access of the
+  kernel. Such a fault is masked and is counted apart from the voted ones,
+- one bit of that net (32 bits, 34 for a lane, 40 for the MAC result, 64
+  for a generator, whose bits 63:32 are the updated pointer and bits 31:0
+  the effective address),
 - the kind: stuck-at 0 or stuck-at 1 held to the end of the run, or a
   one-cycle flip,
 - the start cycle, uniform over the cycles from fetch enable to the last
@@ -3358,9 +3367,9 @@ Hooks and limits
   in cycle 1. The pipeline is still empty in both.
 - The campaign and the sweeps draw nothing on the FMA flags net
   (fmaflags), which has directed tests of its own (see FMA above).
-- The campaign and the sweeps draw from operator result nets only, not
-  from the address generators, the register files or the TMR registers,
-  which have tests of their own.
+- The campaign and the sweeps draw from operator and generator result
+  nets only, not from the register files or the TMR registers, which have
+  tests of their own.
 
 Proofs
 ------
