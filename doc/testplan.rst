@@ -3074,7 +3074,7 @@ injection:
   one-cycle flip,
 - the start cycle, uniform over the cycles from fetch enable to the last
   commit of the fault-free run (878 for arf, 2,185 for fir_short, 294 for
-  fft and 7,998 for biquad).
+  fft, 7,998 for biquad and 294 for fft3).
 
 Classification
 ~~~~~~~~~~~~~~
