@@ -1,22 +1,27 @@
 [tasks]
-ci_alu ci alu narrow
-ci_shf ci shf narrow
-ci_mac ci mac narrow
-ci_fma ci fma narrow
+ci_alu ci ci_arith alu narrow
+ci_shf ci ci_arith shf narrow
+ci_mac ci ci_arith mac narrow
+ci_fma ci ci_arith fma narrow
+ci_gen ci ci_lsu gen
 full_alu full alu narrow
 full_shf full shf narrow
 full_mac full mac narrow
 full_fma full fma narrow
+full_gen full gen
 wide_alu wide alu
 wide_shf wide shf
 wide_mac wide mac
 wide_fma wide fma
-cover alu narrow
+wide_gen wide gen
+cover cover_arith alu narrow
+cover_gen cover cover_lsu gen
 reach alu narrow
 
 [options]
 ci: mode bmc
-ci: depth @CI_DEPTH@
+ci_arith: depth @CI_DEPTH@
+ci_lsu: depth @GEN_CI_DEPTH@
 ci: skip @CI_SKIP@
 ci: timeout @TIMEOUT@
 full: mode bmc
@@ -26,7 +31,8 @@ wide: mode bmc
 wide: depth @WIDE_DEPTH@
 wide: timeout @TIMEOUT@
 cover: mode cover
-cover: depth @COVER_DEPTH@
+cover_arith: depth @COVER_DEPTH@
+cover_lsu: depth @GEN_COVER_DEPTH@
 cover: timeout @TIMEOUT@
 reach: mode bmc
 reach: depth @REACH_DEPTH@
@@ -43,8 +49,13 @@ reach: smtbmc yices
 [script]
 --pycode-begin--
 classes = {"alu": 0, "shf": 1, "mac": 2, "fma": 3}
-unit = next(name for name in classes if name in tags)
-defines = f"-DND_PROOF -DFORMAL -DMITER_CLASS={classes[unit]}"
+unit = next(name for name in [*classes, "gen"] if name in tags)
+if unit == "gen":
+    defines = "-DND_PROOF -DFORMAL -DMITER_GEN"
+    if "wide" not in tags:
+        defines += " -DMITER_LSU_ONLY"
+else:
+    defines = f"-DND_PROOF -DFORMAL -DMITER_CLASS={classes[unit]}"
 if "narrow" in tags:
     defines += " -DMITER_ARITH_ONLY -DMITER_CLASS_OPS"
 if "reach" in tags:
@@ -52,19 +63,25 @@ if "reach" in tags:
 output(f"read_slang {defines} --top tb_miter -f sources.f")
 output("hierarchy -top tb_miter")
 output("flatten")
-output("setundef -anyconst w:prog_* %ci1 w:irq_level %ci1 w:fault_slot %ci1 w:fault_class %ci1")
-output("setundef -anyseq w:fault_alu %ci1 w:fault_shf %ci1 w:fault_lane0 %ci1 w:fault_lane1 %ci1 w:fault_fma %ci1")
+output("setundef -anyconst w:prog_* %ci1 w:irq_level %ci1 w:fault_slot %ci1 w:fault_class %ci1"
+       " w:fault_on_gen %ci1 w:fault_gen %ci1 w:mark_start %ci1")
+output("setundef -anyseq w:fault_alu %ci1 w:fault_shf %ci1 w:fault_lane0 %ci1 w:fault_lane1 %ci1 w:fault_fma %ci1"
+       " w:fault_agu %ci1 w:fault_chk %ci1")
 # result nets of the faulty copy on the chosen class, each with its width
+aslot = "g_copy[1].u_core.g_aslot[{}].u_aslot."
+lslot = "g_copy[1].u_mem.g_lslot[{}].u_lsu."
 nets = {
-    "alu": [("alu", "u_alu.result", 8)],
-    "shf": [("shf", "u_shifter.result", 8)],
-    "mac": [("lane0", "g_lane[0].u_mac_lane.result", 10), ("lane1", "g_lane[1].u_mac_lane.result", 10)],
-    "fma": [("fma", "g_fma.u_fma.result", 8)],
+    "alu": [("alu", aslot + "u_alu.result", 8)],
+    "shf": [("shf", aslot + "u_shifter.result", 8)],
+    "mac": [("lane0", aslot + "g_lane[0].u_mac_lane.result", 10),
+            ("lane1", aslot + "g_lane[1].u_mac_lane.result", 10)],
+    "fma": [("fma", aslot + "g_fma.u_fma.result", 8)],
+    "gen": [("agu", lslot + "agu_result", 64), ("chk", lslot + "chk_result", 64)],
 }[unit]
 output("cd tb_miter")
 for name, path, width in nets:
     for slot in range(3):
-        output(f"rename g_copy[1].u_core.g_aslot[{slot}].u_aslot.{path} cut_{name}_{slot}")
+        output(f"rename {path.format(slot)} cut_{name}_{slot}")
 output("expose -cut w:cut_*")
 output("delete -port w:cut_* w:tap_*")
 for name, path, width in nets:

@@ -4,13 +4,16 @@ module tb_miter
 #(
     parameter int unsigned QueueDepth = 16
 ) (
-    input logic                              clk_i,
+    input logic                                clk_i,
     // Operator results of the faulty copy, joined to the cut nets by the proof script
-    input logic [NumAslots-1:0][   Xlen-1:0] tap_alu,
-    input logic [NumAslots-1:0][   Xlen-1:0] tap_shf,
-    input logic [NumAslots-1:0][2*HalfW+1:0] tap_lane0,
-    input logic [NumAslots-1:0][2*HalfW+1:0] tap_lane1,
-    input logic [NumAslots-1:0][   Xlen-1:0] tap_fma
+    input logic [NumAslots-1:0][     Xlen-1:0] tap_alu,
+    input logic [NumAslots-1:0][     Xlen-1:0] tap_shf,
+    input logic [NumAslots-1:0][  2*HalfW+1:0] tap_lane0,
+    input logic [NumAslots-1:0][  2*HalfW+1:0] tap_lane1,
+    input logic [NumAslots-1:0][     Xlen-1:0] tap_fma,
+    // Generator results of the faulty copy, joined the same way
+    input logic [NumLslots-1:0][GenValueW-1:0] tap_agu,
+    input logic [NumLslots-1:0][GenValueW-1:0] tap_chk
 );
 
   localparam int unsigned Copies = 2;  // copy 0 is fault-free, copy 1 carries the fault
@@ -24,26 +27,31 @@ module tb_miter
   // Left undriven on purpose: the proof script makes the program, the
   // interrupt levels and the fault site free constants and the fault values
   // free in every cycle.
-  logic     [       ProgEntries-1:0][ SylW-1:0] prog_arith;  // fields of the pair
-  logic     [       ProgEntries-1:0][      1:0] prog_orig_slot;
-  logic     [       ProgEntries-1:0][      1:0] prog_dup_slot;
-  logic     [       ProgEntries-1:0][ SylW-1:0] prog_lslot;
-  logic     [       ProgEntries-1:0][ SylW-1:0] prog_bslot;
-  logic     [       ProgEntries-1:0]            prog_has_pair;
-  logic     [       ProgEntries-1:0]            prog_has_lslot;
-  logic     [       ProgEntries-1:0]            prog_has_bslot;
-  logic     [nd_irq_pkg::NumIrq-1:0]            irq_level;
-  logic     [                   1:0]            fault_slot;
-  opclass_e                                     fault_class;
-  logic     [         NumAslots-1:0][ Xlen-1:0] fault_alu;
-  logic     [         NumAslots-1:0][ Xlen-1:0] fault_shf;
-  logic     [         NumAslots-1:0][LaneW-1:0] fault_lane0;
-  logic     [         NumAslots-1:0][LaneW-1:0] fault_lane1;
-  logic     [         NumAslots-1:0][ Xlen-1:0] fault_fma;
+  logic     [       ProgEntries-1:0][     SylW-1:0] prog_arith;  // fields of the pair
+  logic     [       ProgEntries-1:0][          1:0] prog_orig_slot;
+  logic     [       ProgEntries-1:0][          1:0] prog_dup_slot;
+  logic     [       ProgEntries-1:0][     SylW-1:0] prog_lslot;
+  logic     [       ProgEntries-1:0][     SylW-1:0] prog_bslot;
+  logic     [       ProgEntries-1:0]                prog_has_pair;
+  logic     [       ProgEntries-1:0]                prog_has_lslot;
+  logic     [       ProgEntries-1:0]                prog_has_bslot;
+  logic     [nd_irq_pkg::NumIrq-1:0]                irq_level;
+  logic     [                   1:0]                fault_slot;
+  opclass_e                                         fault_class;
+  logic     [         NumAslots-1:0][     Xlen-1:0] fault_alu;
+  logic     [         NumAslots-1:0][     Xlen-1:0] fault_shf;
+  logic     [         NumAslots-1:0][    LaneW-1:0] fault_lane0;
+  logic     [         NumAslots-1:0][    LaneW-1:0] fault_lane1;
+  logic     [         NumAslots-1:0][     Xlen-1:0] fault_fma;
+  logic                                             fault_on_gen;
+  logic     [           GenIdxW-1:0]                fault_gen;  // 2l + g as in FAULTVEC
+  logic                                             mark_start;  // both copies start with it marked
+  logic     [         NumLslots-1:0][GenValueW-1:0] fault_agu;
+  logic     [         NumLslots-1:0][GenValueW-1:0] fault_chk;
 
   // RESET
-  logic     [                   1:0]            reset_count_q = '0;
-  logic                                         rst_n;
+  logic     [                   1:0]                reset_count_q = '0;
+  logic                                             rst_n;
 
   always @(posedge clk_i) begin
     if (reset_count_q != 2'(ResetCycles)) reset_count_q <= reset_count_q + 2'd1;
@@ -54,7 +62,8 @@ module tb_miter
   // FAULT SITE
   // One operator of the faulty copy: its result bus takes a free value in
   // every cycle, which may equal the right one. A proof task may fix the
-  // operator class with MITER_CLASS.
+  // operator class with MITER_CLASS, or put the fault on an address
+  // generator with MITER_GEN.
   logic [NumAslots-1:0][ Xlen-1:0] inject_alu;
   logic [NumAslots-1:0][ Xlen-1:0] inject_shf;
   logic [NumAslots-1:0][LaneW-1:0] inject_lane0;
@@ -62,19 +71,38 @@ module tb_miter
   logic [NumAslots-1:0][ Xlen-1:0] inject_fma;
 
   always @* assume (32'(fault_slot) < NumAslots);
+  always @* assume (32'(fault_gen) < NumGens);
 `ifdef MITER_CLASS
   always @* assume (fault_class == opclass_e'(`MITER_CLASS));
+`endif
+`ifdef MITER_GEN
+  always @* assume (fault_on_gen);
+`else
+  always @* assume (!fault_on_gen && !mark_start);
 `endif
 
   for (genvar s = 0; s < NumAslots; s++) begin : g_site
     logic here;
 
-    assign here = 32'(fault_slot) == s;
+    assign here = !fault_on_gen && 32'(fault_slot) == s;
     assign inject_alu[s] = here && fault_class == OpcAlu ? fault_alu[s] : tap_alu[s];
     assign inject_shf[s] = here && fault_class == OpcShf ? fault_shf[s] : tap_shf[s];
     assign inject_lane0[s] = here && fault_class == OpcMac ? fault_lane0[s] : tap_lane0[s];
     assign inject_lane1[s] = here && fault_class == OpcMac ? fault_lane1[s] : tap_lane1[s];
     assign inject_fma[s] = here && fault_class == OpcFma ? fault_fma[s] : tap_fma[s];
+  end
+
+  logic [NumLslots-1:0][GenValueW-1:0] inject_agu;
+  logic [NumLslots-1:0][GenValueW-1:0] inject_chk;
+
+  for (genvar l = 0; l < NumLslots; l++) begin : g_gen_site
+    logic agu_here;
+    logic chk_here;
+
+    assign agu_here = fault_on_gen && 32'(fault_gen) == NumGenKinds * l + GenAgu;
+    assign chk_here = fault_on_gen && 32'(fault_gen) == NumGenKinds * l + GenChk;
+    assign inject_agu[l] = agu_here ? fault_agu[l] : tap_agu[l];
+    assign inject_chk[l] = chk_here ? fault_chk[l] : tap_chk[l];
   end
 
   // PROGRAM
@@ -106,13 +134,25 @@ module tb_miter
 
   // A task may narrow the program further. MITER_ARITH_ONLY leaves out the
   // load-store and branch-slot syllables. MITER_CLASS_OPS draws the pair's
-  // opcode from the ALU and the faulty class only. Both are built into the
+  // opcode from the ALU and the faulty class only. MITER_LSU_ONLY keeps one
+  // load-store syllable a bundle, an LD, ST or PSETI. All are built into the
   // table rather than assumed, so that the solver drops the idle logic.
 `ifdef MITER_ARITH_ONLY
   localparam bit OtherSlots = 1'b0;
 `else
   localparam bit OtherSlots = 1'b1;
 `endif
+`ifdef MITER_LSU_ONLY
+  localparam bit LsuOnly = 1'b1;
+`else
+  localparam bit LsuOnly = 1'b0;
+`endif
+
+  function automatic logic [OpcodeW-1:0] ls_opcode(logic [OpcodeW-1:0] free);
+    if (!LsuOnly) return free;
+    if (!free[1]) return OpLd;
+    return free[0] ? OpPseti : OpSt;
+  endfunction
 
   function automatic logic [OpcodeW-1:0] pair_opcode(logic [OpcodeW-1:0] free);
 `ifdef MITER_CLASS_OPS
@@ -145,14 +185,15 @@ module tb_miter
       fields[OpcodeLsb+:OpcodeW] = pair_opcode(prog_arith[e][OpcodeLsb+:OpcodeW]);
     end
 
-    assign has_lslot = OtherSlots && prog_has_lslot[e];
-    assign has_bslot = OtherSlots && prog_has_bslot[e];
-    assign has_pair = prog_has_pair[e] || !OtherSlots;
+    assign has_lslot = OtherSlots && (prog_has_lslot[e] || LsuOnly);
+    assign has_bslot = OtherSlots && prog_has_bslot[e] && !LsuOnly;
+    assign has_pair = (prog_has_pair[e] || !OtherSlots) && !LsuOnly;
     assign orig = arith(fields, prog_orig_slot[e], prog_dup_slot[e], 1'b0);
     assign dup = arith(fields, prog_dup_slot[e], prog_orig_slot[e], 1'b1);
 
     always_comb begin
       lslot = prog_lslot[e];
+      lslot[OpcodeLsb+:OpcodeW] = ls_opcode(prog_lslot[e][OpcodeLsb+:OpcodeW]);
       lslot[StopBit] = 1'b0;
       lslot[SlotLsb+:SlotIdW] =
           ls_slot_code(prog_lslot[e][SlotLsb+1] ? 2 : 32'(prog_lslot[e][SlotLsb]));
@@ -209,6 +250,8 @@ module tb_miter
   fault_vec_t [Copies-1:0][NumAslots-1:0] fault_vec;
   logic       [Copies-1:0][NumAslots-1:0] err_opc;
   logic       [Copies-1:0]                gen_mismatch;
+  logic       [Copies-1:0]                gen_voting;
+  logic       [Copies-1:0]                gen_rewind;
 
   for (genvar c = 0; c < Copies; c++) begin : g_copy
     nd_fetch_if fetch ();
@@ -257,7 +300,16 @@ module tb_miter
     assign fetch.ecc_err     = 1'b0;
     assign fetch.fetch_fault = 1'b0;
 
-    // debug unit and DMA idle
+    // Start with the faulty generator marked. The core is stopped in its first
+    // cycle out of reset, so the command is applied before the first fetch.
+    logic ground_q;
+
+    always @(posedge clk_i) begin
+      if (!rst_n) ground_q <= mark_start;
+      else if (debug.ground_done) ground_q <= 1'b0;
+    end
+
+    // debug unit and DMA idle apart from that command
     assign debug.halt_req    = 1'b0;
     assign debug.resume      = 1'b0;
     assign debug.step        = 1'b0;
@@ -272,9 +324,9 @@ module tb_miter
     assign debug.state_idx   = '0;
     assign debug.state_wdata = '0;
     assign debug.fault_sel   = '0;
-    assign debug.ground_req  = 1'b0;
-    assign debug.ground_set  = 1'b0;
-    assign debug.ground_op   = '0;
+    assign debug.ground_req  = ground_q;
+    assign debug.ground_set  = 1'b1;
+    assign debug.ground_op   = GroundOpW'(GenFaultLsb + 32'(fault_gen));
     assign dma.req           = 1'b0;
     assign dma.we            = 1'b0;
     assign dma.addr          = '0;
@@ -339,19 +391,21 @@ module tb_miter
       csr_data_q[c]  <= 32'(u_core.u_commit.csr_src);
     end
 
-    assign entry[c]     = u_core.trace;
-    assign pushes[c]    = rst_n && (u_core.trace.valid || u_core.trace.trap);
-    assign voting[c]    = u_core.u_commit.vote_start;
-    assign replaying[c] = u_core.replaying;
-    assign fault_vec[c] = u_core.commit_bus.fault_vec;
+    assign entry[c]      = u_core.trace;
+    assign pushes[c]     = rst_n && (u_core.trace.valid || u_core.trace.trap);
+    assign voting[c]     = u_core.u_commit.vote_start;
+    assign replaying[c]  = u_core.replaying;
+    assign fault_vec[c]  = u_core.commit_bus.fault_vec;
+    assign gen_voting[c] = u_core.u_commit.u_vote.gen_vote;
+    assign gen_rewind[c] = u_core.vote_bus.rewind_k;
 
     for (genvar s = 0; s < NumAslots; s++) begin : g_err
       assign err_opc[c][s] = u_core.u_issue.aop[s].valid && u_core.u_issue.aop[s].err_opc;
     end
 
-    // The address generators carry no fault in either copy, and no free
-    // value of the harness reaches them apart from the program, so a
-    // mismatch at C would be a fault of the design itself.
+    // Outside the generator tasks no generator carries a fault and no free
+    // value reaches them apart from the program, so a mismatch at C would be
+    // a fault of the design itself.
     always_comb begin
       gen_mismatch[c] = 1'b0;
       for (int unsigned l = 0; l < NumLslots; l++) begin
@@ -436,8 +490,8 @@ module tb_miter
   logic                    faulty_mcheck;
 
   // Only a vote that finds no majority (MCAUSE 1 or 11) excuses the faulty
-  // copy. A generator machine check never does, because no generator carries
-  // the fault.
+  // copy. A generator machine check never does, because a single faulty
+  // generator is always outvoted.
   assign faulty_mcheck = pushes[1] && write[1].trap && write[1].cause == CauseMcheck
       && (write[1].mcause == McMismatch || write[1].mcause == McNoMajority);
 
@@ -484,15 +538,20 @@ module tb_miter
 
   // PROPERTIES
   // The faulty copy makes the same writes in the same order, or it stops at
-  // a machine check, after which nothing is compared. Neither copy reports
-  // a generator mismatch. Simulation checks the same in tb_miter_checker.
+  // a machine check, after which nothing is compared. The fault-free copy
+  // never reports a generator mismatch, and the faulty one only when the
+  // fault is on a generator. Simulation checks the same in tb_miter_checker.
+  logic [Copies-1:0] gen_mismatch_seen;
+
+  assign gen_mismatch_seen = {gen_mismatch[1] && !fault_on_gen, gen_mismatch[0]};
+
 `ifdef FORMAL
 `ifndef MITER_REACH
   always @* begin
     if (rst_n) begin
       if (compare && !mcheck_q && !faulty_mcheck) assert (leader == follower);
       if (!mcheck_q) assert (!overflow);
-      assert (gen_mismatch == '0);
+      assert (gen_mismatch_seen == '0);
     end
   end
 `endif
@@ -523,10 +582,31 @@ module tb_miter
     end
   end
 
-  logic [5:0] events;
-  logic [5:0] seen_q = '0;
+  // The same for the bundle that a generator vote drops from C and replays
+  logic           gen_wait_q = 1'b0;
+  logic [PcW-1:0] gen_pc_q;
+  logic           gen_commit;
+  logic           gen_compare;
+
+  assign gen_commit = gen_wait_q && pushes[1] && write[1].commit && write[1].pc == gen_pc_q;
+  assign gen_compare = gen_commit && (count_q == '0 ? pushes[0] : !lead_q)
+      && !mcheck_q && !faulty_mcheck;
+
+  always @(posedge clk_i) begin
+    if (gen_rewind[1]) begin
+      gen_wait_q <= 1'b1;
+      gen_pc_q   <= g_copy[1].u_core.commit_bus.c_pc;
+    end else if (gen_commit || (pushes[1] && write[1].trap)) begin
+      gen_wait_q <= 1'b0;
+    end
+  end
+
+  logic [7:0] events;
+  logic [7:0] seen_q = '0;
 
   assign events = {
+    gen_compare,
+    gen_voting[1],
     voting[1],
     fault_vec[1] != '0,
     err_opc[1] != '0,
@@ -546,14 +626,20 @@ module tb_miter
   always @* assert (!seen_q[0]);
 `endif
 
+  // Arithmetic marks have no cause in a generator task.
   always @* begin
     if (rst_n) begin
       cover (voting[1]);
+      cover (discarded_q && replaying[1]);
+`ifdef MITER_GEN
+      cover (gen_voting[1]);
+      cover (gen_compare);
+`else
       cover (fault_vec[1] != '0);
       cover (err_opc[1] != '0);
       cover ((fault_vec_q & ~fault_vec[1]) != '0);
-      cover (discarded_q && replaying[1]);
       cover (voted_compare);
+`endif
     end
   end
 `endif
