@@ -506,19 +506,23 @@ formal-testbugs:
 
 # Fault miter: a fault-free and a faulty proof-build core on one free
 # program, their architectural writes compared in order. One task per
-# operator class carries the fault, and the tasks run side by side.
+# operator class carries the fault, and the tasks run side by side. The gen
+# task puts it on an address generator instead, with load-store syllables in
+# the program and that generator optionally marked from the start.
 # formal-miter runs the narrow program at the CI depth, formal-miter-full
 # at the stated depth beside the reach task, and formal-miter-wide the
 # whole program table. The store buffer and nd_mem are read with $$onehot and
 # $$onehot0 spelled out, which the formal reader lacks. A timed-out task fails
 # its target.
 MITER_DIR := $(BUILD)/formal/miter
-MITER_CLASSES ?= alu shf mac fma
+MITER_CLASSES ?= alu shf mac fma gen
 MITER_CI_DEPTH ?= 12
+MITER_GEN_CI_DEPTH ?= 12
 MITER_CI_SKIP ?= 0
 MITER_FULL_DEPTH ?= 30
 MITER_WIDE_DEPTH ?= 12
 MITER_COVER_DEPTH ?= 40
+MITER_GEN_COVER_DEPTH ?= 30
 MITER_REACH_DEPTH ?= 24
 MITER_ENGINE ?= abc bmc3
 MITER_WIDE_ENGINE ?= smtbmc yices
@@ -528,12 +532,13 @@ MITER_JOBS ?= 4
 MITER_FULL_TASKS ?= $(addprefix full_,$(MITER_CLASSES)) reach
 MITER_ROOT ?= $(ROOT)
 MITER_SED := -e 's|@ROOT@|$(MITER_ROOT)|g' -e 's|@BUILD@|$(BUILD)|g' -e 's|@TIMEOUT@|$(MITER_TIMEOUT)|g' \
-  -e 's|@CI_DEPTH@|$(MITER_CI_DEPTH)|g' -e 's|@CI_SKIP@|$(MITER_CI_SKIP)|g' -e 's|@CI_ENGINE@|$(MITER_CI_ENGINE)|g' \
+  -e 's|@CI_DEPTH@|$(MITER_CI_DEPTH)|g' -e 's|@GEN_CI_DEPTH@|$(MITER_GEN_CI_DEPTH)|g' -e 's|@CI_SKIP@|$(MITER_CI_SKIP)|g' -e 's|@CI_ENGINE@|$(MITER_CI_ENGINE)|g' \
   -e 's|@FULL_DEPTH@|$(MITER_FULL_DEPTH)|g' -e 's|@ENGINE@|$(MITER_ENGINE)|g' \
   -e 's|@WIDE_DEPTH@|$(MITER_WIDE_DEPTH)|g' -e 's|@WIDE_ENGINE@|$(MITER_WIDE_ENGINE)|g' \
-  -e 's|@COVER_DEPTH@|$(MITER_COVER_DEPTH)|g' -e 's|@REACH_DEPTH@|$(MITER_REACH_DEPTH)|g'
+  -e 's|@COVER_DEPTH@|$(MITER_COVER_DEPTH)|g' -e 's|@GEN_COVER_DEPTH@|$(MITER_GEN_COVER_DEPTH)|g' -e 's|@REACH_DEPTH@|$(MITER_REACH_DEPTH)|g'
 
-.PHONY: formal-miter formal-miter-full formal-miter-wide formal-miter-cover formal-miter-setup formal-miter-sim
+.PHONY: formal-miter formal-miter-full formal-miter-wide formal-miter-cover formal-miter-cover-gen
+.PHONY: formal-miter-setup formal-miter-sim
 formal-miter-setup:
 	mkdir -p $(MITER_DIR)
 	sed 's/\$$onehot(overlap)/(overlap != '"'"'0 \&\& (overlap \& (overlap - 1'"'"'b1)) == '"'"'0)/' \
@@ -558,6 +563,10 @@ formal-miter-wide: formal-miter-setup
 # each cover on its own, which the solver takes far longer to settle
 formal-miter-cover: formal-miter-setup
 	cd $(MITER_DIR) && sby -f miter.sby cover
+
+# a generator vote and the commit of the bundle it replays
+formal-miter-cover-gen: formal-miter-setup
+	cd $(MITER_DIR) && sby -f miter.sby cover_gen
 
 # the same harness under the simulator, the fault forced on a random
 # operator and the properties checked by the bound checker
