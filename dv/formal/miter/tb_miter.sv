@@ -77,7 +77,7 @@ module tb_miter
 `endif
 `ifdef MITER_GEN
   always @* assume (fault_on_gen);
-`else
+`elsif MITER_CLASS
   always @* assume (!fault_on_gen && !mark_start);
 `endif
 
