@@ -569,11 +569,13 @@ formal-miter-cover-gen: formal-miter-setup
 	cd $(MITER_DIR) && sby -f miter.sby cover_gen
 
 # the same harness under the simulator, the fault forced on a random
-# operator and the properties checked by the bound checker
+# operator or generator and the properties checked by the bound checker.
+# MITER_SIM_ARGS can name the site (+FAULT_GEN=k, +MARKED, +FAULT_SLOT=s).
+MITER_SIM_ARGS ?=
 formal-miter-sim:
 	mkdir -p $(BUILD)/formal/miter-sim
 	cd $(BUILD)/formal/miter-sim && $(SIM_RUN) $(SIM_DEFINE)ND_PROOF -F $(ROOT)/dv/formal/miter/sim.f \
-	  $(SIM_TOP) tb_miter_sim $(SIM_SEED) $(SEED)
+	  $(SIM_TOP) tb_miter_sim $(SIM_SEED) $(SEED) $(MITER_SIM_ARGS)
 
 # MUTANTS
 # Units whose own tests pass take part in CI with their rows of the table.

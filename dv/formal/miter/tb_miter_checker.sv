@@ -46,7 +46,7 @@ bind tb_miter tb_miter_checker #(
     .overflow     (overflow),
     .mcheck_q     (mcheck_q),
     .faulty_mcheck(faulty_mcheck),
-    .gen_mismatch (gen_mismatch),
+    .gen_mismatch (gen_mismatch_seen),
     .leader       (leader),
     .follower     (follower)
 );

@@ -1,4 +1,4 @@
-// Simulation of the fault miter: a random paired program and a random result on one operator.
+// Simulation of the fault miter: a random program and a random result on one operator or generator.
 module tb_miter_sim;
   import nd_pkg::*;
 
@@ -38,12 +38,16 @@ module tb_miter_sim;
       .tap_shf  ('0),
       .tap_lane0('0),
       .tap_lane1('0),
-      .tap_fma  ('0)
+      .tap_fma  ('0),
+      .tap_agu  ('0),
+      .tap_chk  ('0)
   );
 
   // PROGRAM
   // Each bundle holds one same-bundle pair on two random slots, and
   // sometimes a no-op on a random load-store slot and one on the branch slot.
+  // With the fault on a generator every bundle holds a load-store syllable
+  // instead, at offset 8 or post-incremented by 8.
   logic        [ProgEntries-1:0][SylW-1:0] arith;
   logic        [ProgEntries-1:0][     1:0] orig_slot;
   logic        [ProgEntries-1:0][     1:0] dup_slot;
@@ -52,6 +56,9 @@ module tb_miter_sim;
   logic        [ProgEntries-1:0][SylW-1:0] lslot;
   int unsigned                             fault_slot;
   int unsigned                             fault_class;
+  int unsigned                             fault_gen;
+  logic                                    on_gen;
+  logic                                    marked;
   int unsigned                             cycles;
 
   initial begin
@@ -61,6 +68,13 @@ module tb_miter_sim;
     fault_class = $urandom_range(NumOpClass - 1);
     void'($value$plusargs("FAULT_SLOT=%d", fault_slot));
     void'($value$plusargs("FAULT_CLASS=%d", fault_class));
+    // one run in five puts the fault on a generator
+    fault_gen = $urandom_range(NumGens - 1);
+    on_gen = $urandom_range(4) == 0;
+    marked = 1'b0;
+    void'($value$plusargs("FAULT_GEN=%d", fault_gen));
+    if ($test$plusargs("FAULT_GEN=")) on_gen = 1'b1;
+    if ($test$plusargs("MARKED")) marked = 1'b1;
 
     for (int unsigned e = 0; e < ProgEntries; e++) begin
       int unsigned            orig;
@@ -91,12 +105,21 @@ module tb_miter_sim;
         fields[AImmBit] = 1'($urandom_range(1));
       end
 
+      // loads of the generator runs take the upper half of the registers
+      if (on_gen) fields[ADstLsb+:RegFieldW] = RegFieldW'($urandom_range(NumRegs / 2 - 1));
+
       arith[e] = fields;
       orig_slot[e] = 2'(orig);
       dup_slot[e] = 2'(dup);
       has_lslot[e] = 1'($urandom_range(1));
       has_bslot[e] = 1'($urandom_range(1));
       lslot[e] = {1'b0, ls_slot_code($urandom_range(NumLslots - 1)), OpLnop, 38'h0};
+      // Three syllables a bundle step the entry by one, so every entry runs.
+      if (on_gen) begin
+        has_lslot[e] = 1'b1;
+        has_bslot[e] = 1'b0;
+        lslot[e] = gen_syllable(e);
+      end
     end
 
     force u_miter.prog_arith = arith;
@@ -111,16 +134,65 @@ module tb_miter_sim;
     force u_miter.irq_level = '0;
     force u_miter.fault_slot = 2'(fault_slot);
     force u_miter.fault_class = opclass_e'(fault_class);
-    $display("miter: fault on slot %0d, class %0d", fault_slot, fault_class);
+    force u_miter.fault_on_gen = on_gen;
+    force u_miter.fault_gen = GenIdxW'(fault_gen);
+    force u_miter.mark_start = marked;
+    if (on_gen) $display("miter: fault on generator %0d, marked %0d", fault_gen, marked);
+    else $display("miter: fault on slot %0d, class %0d", fault_slot, fault_class);
   end
+
+  // Bundle 0 points P0 at a random doubleword of the DTCM, and the others
+  // load and store doublewords through it, so every address stays aligned.
+  // Bundle 1 is the access that the faulty generator takes part in.
+  function automatic logic [SylW-1:0] gen_syllable(int unsigned entry);
+    logic        [SylW-1:0] syl;
+    int unsigned            slot;
+    int unsigned            site;
+    site = fault_gen / NumGenKinds;
+    if (fault_gen % NumGenKinds == GenChk) site = (site + NumLslots - 1) % NumLslots;
+    slot = entry == 1 ? site : $urandom_range(NumLslots - 1);
+    syl = '0;
+    syl[SlotLsb+:SlotIdW] = ls_slot_code(slot);
+    if (entry == 0) begin
+      syl[OpcodeLsb+:OpcodeW] = OpPseti;
+      syl[31:0] = DtcmBase + 32'($urandom_range(255)) * 8;
+    end else begin
+      syl[OpcodeLsb+:OpcodeW] = $urandom_range(1) == 0 ? OpLd : OpSt;
+      syl[LRegLsb+:6] = 6'(NumRegs / 2 + $urandom_range(NumRegs / 4 - 1) * 2);
+      syl[LSizeLsb+:2] = 2'd3;
+      syl[LModeLsb+:2] = 2'($urandom_range(1));
+      syl[LOffLsb+:16] = 16'h0008;
+    end
+    return syl;
+  endfunction
 
   // FAULT
   // One block per slot and unit, because force needs a constant path. The
   // forced value changes on every falling edge.
   `define TB_MITER_FAULT(CLASS, PATH, WIDTH) \
     always @(negedge clk) begin \
-      if (fault_slot == slot && fault_class == CLASS) force PATH = WIDTH'($urandom); \
+      if (!on_gen && fault_slot == slot && fault_class == CLASS) force PATH = WIDTH'($urandom); \
     end
+
+  // A generator result differs from the right one in one random bit, which
+  // moves on every falling edge, so the fault is not confined to the address
+  // half. The force follows the generator's own inputs.
+  logic [GenValueW-1:0] flip;
+
+  always @(negedge clk) flip <= GenValueW'(1) << $urandom_range(GenValueW - 1);
+
+  `define TB_MITER_GEN_FAULT(KIND, PATH) \
+    initial begin \
+      #0; \
+      if (on_gen && fault_gen == NumGenKinds * lslot + KIND) begin \
+        force PATH.result = {PATH.wrapped, PATH.address} ^ flip; \
+      end \
+    end
+
+  for (genvar lslot = 0; lslot < NumLslots; lslot++) begin : g_lslot
+    `TB_MITER_GEN_FAULT(GenAgu, u_miter.g_copy[1].u_mem.g_lslot[lslot].u_lsu.u_agu)
+    `TB_MITER_GEN_FAULT(GenChk, u_miter.g_copy[1].u_mem.g_lslot[lslot].u_lsu.u_chk)
+  end
 
   for (genvar slot = 0; slot < NumAslots; slot++) begin : g_slot
     `TB_MITER_FAULT(OpcAlu, u_miter.g_copy[1].u_core.g_aslot[slot].u_aslot.u_alu.result, Xlen)
@@ -133,11 +205,13 @@ module tb_miter_sim;
   end
 
   `undef TB_MITER_FAULT
+  `undef TB_MITER_GEN_FAULT
 
   // RESULT
   // The run must have compared writes, voted at least once and compared
   // the voted bundle's writes, or it checked nothing of the scheme. A
-  // machine check of the faulty copy is the one excuse for the last.
+  // machine check of the faulty copy is the one excuse for the last. A
+  // generator that is marked from the start must never be voted on.
   int unsigned votes = 0;
 
   always @(posedge clk) begin
@@ -149,12 +223,18 @@ module tb_miter_sim;
     repeat (cycles) @(posedge clk);
     failed = u_miter.u_checker.mismatches;
     if (u_miter.u_checker.compares == 0) failed++;
-    if (votes == 0) failed++;
-    if (!u_miter.seen_q[0] && !u_miter.mcheck_q) failed++;
+    if (on_gen && marked) begin
+      if (votes != 0) failed++;
+    end else begin
+      if (votes == 0) failed++;
+      if (!u_miter.seen_q[on_gen?7 : 0] && !u_miter.mcheck_q) failed++;
+    end
     $display(
         "miter: vote %0d, mark %0d, errOpc %0d, mark cleared %0d, replay %0d, voted compare %0d",
         u_miter.seen_q[5], u_miter.seen_q[4], u_miter.seen_q[3], u_miter.seen_q[2],
         u_miter.seen_q[1], u_miter.seen_q[0]);
+    $display("miter: generator vote %0d, replayed bundle compared %0d", u_miter.seen_q[6],
+             u_miter.seen_q[7]);
     $display("miter: %0d writes compared, %0d votes, machine check %0d, %0d in the queue",
              u_miter.u_checker.compares, votes, u_miter.mcheck_q, u_miter.count_q);
     $display("TEST: %0d passed, %0d failed",
