@@ -185,8 +185,7 @@ machine shared with other work. An empty cell means that none is stated.
        for -marked any commit away from its fault-free cycle. Then the
        span of gen_vote-stuck_agu0 to -stuck_chk2 against gen_vote, and of
        fault_agu-stuck_l0 to -stuck_l2 against fault_agu, each in the
-       fault-free count. The three fault_agu spans are known failures
-       (the second vote falls inside the span) and do not fail the target.
+       fault-free count.
      - yes
      -
    * - make vote-marked
@@ -2329,17 +2328,18 @@ below):
 Row                                             Tests
 ==============================================  ==============================
 interrupt at k, in the votes or the replay      gen_modes-irq
-interrupt when a generator vote ends in a       gen_delay-nomaj (not yet
-machine check                                   written)
-DCTRL.HALT at k or in the votes                 gen_modes-halt
-breakpoint on k                                 gen_modes-break (not yet
-                                                written)
+interrupt when a generator vote ends in a       gen_delay-nomaj
+machine check
+DCTRL.HALT at k or in the votes                 gen_modes-halt,
+                                                gen_delay-nomaj_halt,
+                                                gen_delay-nomaj_mcheck_halt
+breakpoint on k                                 gen_modes-break
 watchpoint matched by k                         gen_vote-watch_faulty,
                                                 gen_vote-watch_majority
 STEP of k                                       gen_modes-step
 DCTRL.SOFTRESET during the votes                gen_modes-softreset
-GROUND waiting at k or written in the votes,    gen_modes-ground (not yet
-and GROUND naming the generator the vote marks  written)
+GROUND waiting at k or written in the votes,    gen_modes-ground
+and GROUND naming the generator the vote marks
 ==============================================  ==============================
 
 vote_ground, vote_ground-marked, vote_faultvec, irq_vote_mcheck,
@@ -2571,8 +2571,7 @@ They run under both simulators with the expected values from the model.
 tb_fault_inject.sv forces a flip, a stuck value or a held bit on the
 result net of one generator (u_agu.result or u_chk.result of a slot), and
 the vote tests check fault_event_o against the model's records as the
-arithmetic ones do. Two of them are known failures of the testbench
-(dv/tests/cases/known_failures.txt), listed in the README.
+arithmetic ones do.
 
 .. list-table::
    :header-rows: 1
@@ -2614,9 +2613,10 @@ arithmetic ones do. Two of them are known failures of the testbench
    * - fault_agu-stuck_l0 to -stuck_l2
      - The AGU of each slot stuck: voted and marked, cleared in an
        agreeing section, voted again and permanent, then the span in the
-       fault-free count (make vote-delay-stuck). The runs pass against the
-       model, but the second vote falls inside the span, which takes 23
-       cycles against 10, so the span runs are known failures.
+       fault-free count (make vote-delay-stuck). Eight no-operation
+       bundles place the second vote before the span, because a cleared
+       mark reaches only the bundles decoded after the second agreeing
+       bundle commits.
      -
      - changed
    * - gen_vote-flip_agu0 to -flip_agu2, -flip_chk0 to -flip_chk2
@@ -2706,8 +2706,26 @@ arithmetic ones do. Two of them are known failures of the testbench
      - written
    * - gen_delay-nomaj
      - A generator vote with no majority (machine check 11), with an
-       interrupt request waiting. The variant with a halt request waiting
-       is not written.
+       interrupt request waiting.
+     -
+     - written
+   * - gen_delay-nomaj_halt
+     - All three accesses mismatch with no third left, and DCTRL.HALT is
+       written during the votes. The core halts before the replayed k
+       with DPC k, reason request, FAULTVEC 0 and three records, and after
+       resume k is voted again.
+     -
+     - written
+   * - gen_delay-nomaj_mcheck_halt
+     - Machine check 11 with a halt request waiting: the machine check is
+       entered and the core halts before the handler with DPC the trap
+       vector and reason request.
+     -
+     - written
+   * - cov_gen_nomaj-l0, -l1, -l2
+     - A generator vote with no majority on each access: one bit held in
+       the access's AGU and another in its preferred third, so the three
+       copies differ and the bundle takes machine check 11.
      -
      - written
    * - gen_vote-both_marked
@@ -2720,9 +2738,10 @@ arithmetic ones do. Two of them are known failures of the testbench
      - GROUND written in every cycle of a generator vote, and GROUND naming
        the generator that the vote marks, with a code of 22 (pslverr).
      - 20
-     - written, known failure: the testbench's landing check counts every
-       commit after a fault_event_o pulse as voted, which holds for
-       arithmetic votes only
+     - written. The landing check follows the generator rows of
+       :doc:`interface` (Requests meeting on one resource): the first
+       commit after a generator vote is the replayed k, which carries a
+       waiting command
    * - gen_modes-break
      - A breakpoint on a bundle with a generator mismatch: the core halts
        before it and nothing is voted, then the vote after resume.
