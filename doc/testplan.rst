@@ -3033,6 +3033,35 @@ their unit tests, rows 40 and 49 by the tests named above, and row 57 by
 unit-commit after the case above was added. make ci runs every row of the
 table.
 
+Three-way checked address generation got rows 58 to 77, drawn with
+``mutants.py draw --count 20 --seed release-1.1 --since afdfef8`` over the
+lines that it added to the shipped RTL (106 control and 107 data lines),
+10 on control and 10 on data lines, and committed before their first
+run. Thirteen were caught at once. Of the seven survivors:
+
+- Rows 62 and 68 now name top-gen_review-held_bank0 and top-ecc_ptr,
+  because the DTCM testbench neither holds E1 after a generator mismatch
+  nor reads a pointer with an uncorrectable error.
+- Row 71 names mut_ptr_unused, a new test in which P0 holds an
+  uncorrectable error and no syllable reads it, so no machine check may
+  follow.
+- Rows 74 and 76 name mut_circ_late, a new test of circular accesses whose
+  base and length the bundle just before writes.
+- Row 66 is waived. It stops nd_gen_vote from counting the asked access as
+  waiting. eqy proved all partitions but the waiting net, and a miter of
+  the unit alone differs only when an episode starts while a third is on
+  its way. The vote sequencer starts an episode only when the generator
+  votes are idle, which the waiver relies on. That nd_gen_vote's start
+  input is never raised otherwise was not proved.
+- Row 73 is waived. It changes the reset value of the rotating load
+  priority, which only decides which load of the first bank conflict after
+  reset reads first. Both leave E1 in the same cycle, and :doc:`memory`
+  gives no reset order.
+
+The timing fix in the generator operand registers moved the lines of rows
+69, 74 and 76 by one, and their line numbers were updated. The table has
+73 rows: 71 caught and the two waived (make mutants).
+
 Fault campaign and recovery sweep
 ---------------------------------
 
