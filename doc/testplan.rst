@@ -4135,6 +4135,19 @@ copies of the tree.
      - make formal-bypass, expects f_bypass_writer and f_bypass_reg
      - failed, f_bypass_writer at step 5 and, in bypass_reg, f_bypass_ready
        and f_bypass_kept at step 5 and f_bypass_reg at step 9 (1,141 s)
+   * - vote_gen_first_commit
+     - A bundle with a generator mismatch commits from the attempt that
+       found it, outside the vote.
+     - make formal-vote
+     - failed, a_gen_no_commit at step 6 (102 s CPU). The same change
+       fails make formal-retire on a_retire_in_flight at step 13
+   * - vote_gen_third_member
+     - The third of an access is its own preferred AGU whenever that one
+       is unmarked, even when it belongs to another mismatching pair.
+     - make formal-vote
+     - failed, a_gen_third at step 3 (22 s CPU). Accesses 0 and 2
+       mismatch with generator 2 marked, and access 0 is given generator
+       4, which is in the pair of access 2
 
 The retirement and vote rows were run by dv/scripts/formal_testbugs.py
 with their names. The two bypass rows were run the same way after the
@@ -4152,6 +4165,13 @@ of a_seq_issue and a_seq_wait rightly hold. The proof fails on the helper
 a_seq_issue_cycle, which ties every issue to the cycle the sequencer
 design gives it. A bug of this kind is found by the schedule of the
 proof, not by the requirement.
+
+On the tree with three load-store slots, the five retirement rows, the
+three vote rows and the three read rows were run again and failed as
+above: a_retire_in_flight at steps 5, 10, 14, 9 (with a_retire_tag) and
+7, then a_seq_wait at step 9, a_seq_drained at step 4 and
+a_seq_issue_cycle at step 5, and a_read_checked at step 3. The two bypass
+rows and the two release 1.0 miter rows were not run again on that tree.
 
 
 The miter rows of the same table:
@@ -4182,6 +4202,12 @@ fault-free copy's in step 18. So the miter catches this bug, but the row
 is no proof that steps 0 to 17 hold. The same change applied by hand to a copy of the
 RTL fails make formal-miter-sim with seeds 1, 2 and 3 (1, 1 and 495
 mismatching records).
+
+miter_marked_agu_own_address makes a slot's access, pointer write and
+forwarded pointer come from its own AGU even when that AGU is marked
+(gen_value in nd_lsu). It fails the generator task (make formal-miter
+MITER_CLASSES=gen) at step 11 on the record compare, in a trace that
+starts with the AGU of L0 marked and faulty (446 s CPU).
 
 Fault miter
 -----------
