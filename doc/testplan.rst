@@ -4447,6 +4447,56 @@ on eight cores should take about 5 to 6 minutes with the model build, down
 from 13. That is an estimate from the CPU times: the target was not run on
 an idle machine.
 
+Generator task
+~~~~~~~~~~~~~~
+
+The gen task puts the fault on one of the six address generators. The
+proof script cuts copy 1's AGU and CHK result nets (64 bits, pointer over
+address) of every load-store slot, and the harness drives the chosen
+generator's with a free value in every cycle. Every bundle of its program
+holds one LD, ST or PSETI syllable (MITER_LSU_ONLY), so pointers are set up
+by PSETI from the reset value zero. A free, equal pointer-file start state
+was not built. Both copies may start with the faulty generator marked, by
+a GROUND retire in the first cycle after reset while the core is still
+stopped. Besides the record compare, the fault-free copy must never
+report a generator mismatch, and a generator machine check never excuses
+the faulty copy.
+
+The runs were made on the same shared machine (load 27 to 56):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Time
+   * - make formal-miter MITER_JOBS=2, the five CI tasks
+     - alu, shf, mac, fma and gen pass at depth 12
+     - 2,323 s, 2,153 s CPU for the five
+   * - make formal-miter MITER_CLASSES=gen MITER_JOBS=1
+     - pass at depth 12
+     - 844 s, 415 s CPU
+   * - make formal-miter-full MITER_FULL_TASKS=full_gen
+       MITER_ENGINE="smtbmc yices"
+     - no failure in steps 0 to 11, step 12 undecided after 8 minutes,
+       stopped, so depth 12 of the 30 required
+     - 35 min
+   * - make formal-miter-cover-gen (depth 30)
+     - the first bundle votes at step 10, a generator vote at step 15 and
+       the replay starts at step 17. The replayed bundle's writes were
+       not compared by step 24, and the solver stopped at step 25 with an
+       unexpected end of its output, so the run is undecided
+     - 2,865 s, 1,160 s CPU
+
+The generator vote at step 15 lies beyond the CI depth of 12, so ci_gen
+checks every write up to the start of the vote and the masking of a
+marked generator, which miter_marked_agu_own_address fails, but not the
+writes of a bundle after a generator vote. make formal-miter-sim
+MITER_SIM_ARGS="+FAULT_GEN=k [+MARKED]" passed for each of the six
+generators, marked and not: the unmarked runs voted once and compared the
+replayed bundle (719 writes), the marked runs voted nothing (723 writes).
+The wide task wide_gen is written and was not run.
+
 Simulation counterpart
 ~~~~~~~~~~~~~~~~~~~~~~
 
