@@ -4480,7 +4480,7 @@ The runs were made on the same shared machine (load 27 to 56):
        MITER_ENGINE="smtbmc yices"
      - no failure in steps 0 to 11, step 12 undecided after 8 minutes,
        stopped, so depth 12 of the 30 required
-     - 35 min
+     - stopped in step 12
    * - make formal-miter-cover-gen (depth 30)
      - the first bundle votes at step 10, a generator vote at step 15 and
        the replay starts at step 17. The replayed bundle's writes were
