@@ -3579,6 +3579,18 @@ Properties
        out of the simulation checkers, because top-level tests upset TMR
        copies and make external accesses.
      - tb_commit, k-induction
+   * - a_gen_no_commit
+     - A bundle with an access whose two generators differ, neither of them
+       marked, never commits from that attempt.
+     - tb_commit, k-induction
+   * - a_gen_third, a_gen_third_req
+     - The third of every voted access is the AGU of the remaining slot
+       (l + 2 mod 3) unless that one is marked or belongs to a mismatching
+       pair, otherwise the first of generators 0 to 5 that is unmarked and
+       in no mismatching pair, with the marks of the fault vector at the
+       start of the vote. Every third request names that generator. Covers
+       c_gen_third_member and c_gen_third_marked reach both fallbacks.
+     - tb_commit, k-induction
    * - a_read_checked
      - A committing bundle reads no register, accumulator or register
        pair that is open at the current trap depth, unless the reader is
