@@ -4018,6 +4018,27 @@ from the sby summary and include building the model.
      - both reached at step 3
      - 9 s
 
+On the tree with three load-store slots the proofs were run again, one or
+two at a time beside other work (load 17 to 52), with these results and
+CPU times:
+
+- make formal-retire: BMC 20 passes, 271 s CPU. The solver finished step
+  16 after 36 s, 17 after 65 s, 18 after 143 s and 19 after 306 s.
+- make formal-retire-cover: c_gen_replay reached at step 19. The run was
+  stopped in step 21 after 53 minutes, so c_vote_replay was not reached
+  on this tree.
+- make formal-vote, with a_gen_no_commit, a_gen_third and
+  a_gen_third_req: proved by k-induction of length 14, 169 s CPU. Its
+  covers were all reached: c_gen_third_marked and c_gen_third_member at
+  step 4, c_gen_rewind and c_gen_three at 6, c_gen_mcheck and
+  c_vote_mcheck at 8, c_vote_commit and c_gen_mixed at 9, c_vote_three at
+  12 and c_vote_longest at 14.
+- make formal-reads: proved by k-induction of length 5, 24 s CPU, and
+  both read covers reached at step 3.
+- make formal-tcm: k-induction of length 16 on both arbiters, 64 s CPU.
+- make formal-bypass: BMC 12 and BMC 10 (bypass_reg) pass, 1,868 s CPU
+  for the two.
+
 make formal runs formal-tcm, formal-retire, formal-commit (the vote and
 reads tasks and their covers in one call), formal-miter and formal-bypass
 side by side. The tasks of one proof file share a status database of the
