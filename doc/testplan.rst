@@ -4590,7 +4590,7 @@ dv/coverage_exclusions.txt, one entry a line with its reason. The merged
 data, a table per file, the missed points and every bin with the runs that
 reach it are written to build/coverage.
 
-The cover points sit in four modules, each bound into the unit whose
+The cover points sit in six modules, each bound into the unit whose
 signals it reads:
 
 =============================  ===================================================
@@ -4620,8 +4620,31 @@ tb_cover_fma (nd_fma)          each rounding mode against each result class and
                                result (cg_fma_result)
 tb_cover_dtcm (nd_dtcm)        every pair of the six DTCM requesters (L0, L1,
                                DMA, debug, store buffer, scrubber) asking for one
-                               bank in one cycle, loads only for different rows
+                               bank in one cycle, loads only for different rows,
+                               and three loads of one bundle to one row, to one
+                               bank with three different rows and to three banks
+tb_cover_gen (nd_vote)         for each of the six generator accesses, a vote in
+                               which the third agrees with the AGU, agrees with
+                               the CHK, differs from both (no majority), or is
+                               not found (no eligible third), one, two and three
+                               generator mismatches at the start of an episode
+                               (cg_gen_accesses), a generator mismatch beside an
+                               arithmetic one
+tb_cover_stbuf (nd_stbuf)      three stores of one bundle to one byte, to one
+                               doubleword (bytes of one half, more than one
+                               byte) and to three banks
 =============================  ===================================================
+
+tb_cover_gen reads the ports of nd_vote_seq (start_i, pairs_i) and of
+nd_gen_vote (gen_i, vote_o, record_o) and nd_vote's core_rst_ni.
+tb_cover_stbuf reads the insert ports of nd_stbuf. The bins of the
+generator votes are reached by the gen_vote-flip and -stuck tests of each
+generator, gen_delay-two and -three (two and three mismatches, no eligible
+third), vote_long-gen_fma (beside an arithmetic mismatch) and
+cov_gen_nomaj-l0 to -l2 (no majority on each access), and the three-load
+and three-store bins by ldst_three, ldst_three-dma, ls3_slots and
+gen_review. The older bank-conflict bins of tb_cover_dtcm and the MPU data
+bins of tb_cover_top still name L0 and L1 only.
 
 Verilator gives every cover property inside a generate loop one shared
 name, so indexed bins are written as covergroup bins or as cover properties
