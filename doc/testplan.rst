@@ -4582,7 +4582,8 @@ data files with verilator_coverage and counts:
   covergroup bin is named by its type, so the three FMA instances and the
   FMA testbench add up.
 - The targets are 90% of lines and 90% of branches. The run fails below
-  either, on a missing data file, on an unreached bin without a listed
+  either, on a missing data file (that of a test listed in
+  dv/tests/cases/known_failures.txt is printed as not counted), on an unreached bin without a listed
   reason, and on a listed exclusion or bin that no longer applies.
 
 Excluded lines and the reasons of unreached bins are kept in
