@@ -388,9 +388,8 @@ attributes now sit on the cross-slot generators.
      - As above. Voting mode holds only the third generation and the
        vote, and the replayed load waits as in the fault-free run.
      - make vote-delay (gen_delay-load, -store and -ext), make
-       vote-delay-long (vote_long-gen), top-gen_review-older_store. make
-       formal-vote with generator votes is not yet built (README, Known
-       issues)
+       vote-delay-long (vote_long-gen), top-gen_review-older_store, make
+       formal-vote (a_vote_exit with generator votes, a_gen_no_commit)
    * - A flip on bit 31 of L0's AGU turned a DTCM load into an external
        one beside an external load on L1, and the rule on two external
        accesses trapped before the vote. A wrong address on a word with a
@@ -427,8 +426,11 @@ attributes now sit on the cross-slot generators.
        pointer-file state, and its depth and whether a vote lies inside
        it are stated. The voting-exit and retirement proofs include
        generator votes.
-     - make formal with the generator task and the cover of a generator
-       vote, not yet built (README, Known issues)
+     - make formal-miter (the generator task at depth 12),
+       make formal-miter-cover-gen (a generator vote at step 15, beyond
+       that depth), make formal-vote and make formal-retire (cover
+       c_gen_replay at step 19). The free pointer-file start state was not
+       built (README, Known issues)
    * - With L0 and L1 both mismatching, L1's third was L0's faulty AGU.
        With the remaining slot's AGU marked, both copies ran again while
        other generators sat idle.
@@ -440,7 +442,7 @@ attributes now sit on the cross-slot generators.
      - top-gen_delay-two, top-gen_delay-three (no eligible third),
        top-gen_vote-ground (the AGU of the remaining slot retired, the
        third from the checker in L0), top-gen_delay-three_stuck (machine
-       check 7)
+       check 7), make formal-vote (a_gen_third)
 
 Closure review
 --------------

@@ -447,6 +447,76 @@ machine shared with other work. An empty cell means that none is stated.
      - no
      -
 
+Runs for release 1.1
+--------------------
+
+Every run below was made with seed 1. The clean CI run was made on commit
+@CIC@, whose code the release has. The other runs were made on the
+commits named, on the machine shared with other work unless the row says
+otherwise, so their times are no measure of a quiet machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 24 36
+
+   * - Run
+     - Commit
+     - Result
+   * - make ci through .ci/run
+     - @CIC@
+     - @CIROW@
+@POSTROWS@
+   * - make synth
+     - 5277c2a
+     - 388,404 cells, 54,460 registers, worst slack +105.5 ps at 3,125 ps.
+       A first build on the tree before the timing fix missed by 167.3 ps
+       over 95 endpoints (:doc:`synthesis`). The generator check was run
+       by hand on the netlist of this build
+   * - make pnr-budget, then make pnr-done-UNIT for 15 units
+     - c57ab34 and eb5ab51
+     - 14 units meet every check and their routed netlists are equal to
+       their RTL. nd_operands misses setup at WC by 209.4 ps (one attempt)
+   * - make formal-retire, formal-vote, formal-reads, formal-tcm,
+       formal-bypass, each alone
+     - the proofs branch of this tree
+     - all pass (Proofs, Depths and results)
+   * - make formal-testbugs, by row
+     - the same
+     - the 14 retirement, vote, read and generator rows fail as they
+       should, the two bypass and two operator miter rows were not run
+   * - make formal-miter, formal-miter-full (generator task),
+       formal-miter-cover-gen, formal-miter-sim with generator faults
+     - the miter branch of this tree
+     - Fault miter, Generator task
+   * - make mutants
+     - the mutants branch of this tree, and in CI
+     - 71 of 73 caught, rows 66 and 73 waived
+   * - faults.py --sweep flip and --sweep marked with --part generators,
+       project simulator, three jobs
+     - the campaign branch of this tree
+     - all 200 placements bit-identical, voted once and at most 13 extra
+       cycles, and with the generator marked the fault-free count in all
+       200 (Fault campaign and recovery sweep, Generator faults)
+   * - make faults-ci
+     - the same
+     - 40 bit-identical, 23 voted, 16 on generators
+   * - make vote-delay-stuck, and every gen_modes, gen_delay, fault_agu
+       and gen_vote test under both simulators
+     - the tbfix branch of this tree
+     - all pass. The new GROUND landing check of gen_modes-ground ran under
+       the project simulator only before the CI run
+
+Not run for release 1.1, or not to its target:
+
+- make formal-retire-full, make formal-bypass-full, the rest of make
+  formal-retire-cover, make formal-miter-wide and the two bypass and two
+  operator miter rows of make formal-testbugs.
+- The fault miter at depth 30. Every task stops at 12.
+- A second layout attempt of nd_operands, the layouts of the nine units
+  whose ports did not change, make synth-mem, make netlist-mem and make
+  selftest-coverage (the MAC lane is unchanged).
+@NOTRUN@
+
 Runs for release 1.0
 --------------------
 
