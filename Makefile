@@ -349,6 +349,8 @@ PNR_UTIL_dup_fwd := 6
 # narrows its register addresses
 PNR_DEFINES_operands := ND_LAYOUT_REGS
 PNR_NARROWED_operands := reg_wr_addr_i dbg_reg_addr_i
+# the accumulator addresses are the low bits of the register addresses' fields
+PNR_TWINS_operands := acc_wr_addr_i=reg_wr_addr_i dbg_acc_addr_i=dbg_reg_addr_i
 # Setup is repaired to 40 ps in nd_operands, to leave room for the hold buffers of
 # the paths that cross it from port to port.
 PNR_SETTINGS_operands := SETUP_SLACK_MARGIN=40
@@ -374,7 +376,8 @@ $(addprefix pnr-done-,$(PNR_UNITS)): pnr-done-%: pnr-%
 
 pnr-syn-%:
 	mkdir -p $(PNR_DIR)/$*/syn
-	cd $(PNR_DIR)/$*/syn && DESIGN_NAME=nd_$* LAYOUT_DIR=$(ROOT)/pnr LAYOUT_NARROWED='$(PNR_NARROWED_$*)' $(SYN_RUN) top nd_$* out $(PNR_DIR)/$*/syn \
+	cd $(PNR_DIR)/$*/syn && DESIGN_NAME=nd_$* LAYOUT_DIR=$(ROOT)/pnr LAYOUT_NARROWED='$(PNR_NARROWED_$*)' \
+	  LAYOUT_TWINS='$(PNR_TWINS_$*)' $(SYN_RUN) top nd_$* out $(PNR_DIR)/$*/syn \
 	  sdc $(ROOT)/pnr/unit.sdc list $(ROOT)/$(TOP_F) define ND_RAM_MACRO $(foreach d,$(PNR_DEFINES_$*),define $(d)) \
 	  stages $(PNR_DIR)/$*/syn/stages \
 	  > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
@@ -392,6 +395,7 @@ pnr-%: pnr-syn-%
 	cp pnr/unit.sdc $(call pnr_base,$*,results)/1_2_yosys.sdc
 	cd $(PNR_DIR)/$* && MAKEFLAGS= $(FLOW_MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/pnr/config.mk \
 	  WORK_HOME=$(PNR_DIR)/$*/flow LAYOUT_UNIT=nd_$* LAYOUT_DIR=$(ROOT)/pnr LAYOUT_NARROWED='$(PNR_NARROWED_$*)' \
+	  LAYOUT_TWINS='$(PNR_TWINS_$*)' \
 	  LAYOUT_NETLIST=$(PNR_DIR)/$*/syn/nd_$*.v NUM_CORES=$(PNR_CORES) $(PNR_FLOW) \
 	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) $(PNR_SETTINGS_$*) \
 	  -o $(call pnr_base,$*,results)/1_2_yosys.v -o $(call pnr_base,$*,results)/1_2_yosys.sdc \

@@ -51,6 +51,17 @@ if {[info exists ::env(LAYOUT_RESET_TREE)]} {
     set narrowed $::env(LAYOUT_NARROWED)
   }
 
+  # An input that nd_top drives from the same flops as another input of the unit
+  # (LAYOUT_TWINS, pairs input=twin) is taken off by synthesis, and takes the
+  # latest figure of its twin's bus in place of the unit's worst input share.
+  set twins {}
+  if {[info exists ::env(LAYOUT_TWINS)]} {
+    foreach pair $::env(LAYOUT_TWINS) {
+      lassign [split $pair =] input twin
+      dict set twins $input $twin
+    }
+  }
+
   set named {}
   set bus_latest {}
   foreach {name port way delay bits} $port_budgets {
@@ -103,6 +114,9 @@ if {[info exists ::env(LAYOUT_RESET_TREE)]} {
     set name [get_full_name $object]
     if {![dict exists $named $name]} {
       set bus [regsub {\[\d+\]$} $name ""]
+      if {[dict exists $twins $bus] && [dict exists $bus_latest [dict get $twins $bus],in]} {
+        set bus [dict get $twins $bus]
+      }
       set delay [expr {[dict exists $bus_latest $bus,in] ? [dict get $bus_latest $bus,in] : $worst_in}]
       set_input_delay -max $delay -clock core_vclk $object
     }
