@@ -685,20 +685,21 @@ replay      21,853   3,112.0     49.3%   +156.3    +40.3     +270.9    +19.6    
 vote        40,580   5,554.5     49.3%   +112.0    +54.5     +221.1    +20.6     0    yes
 ptrfile     49,717   5,818.8     53.2%   +349.1    +69.3     +1,167.7  +26.2     0    yes
 dtcm        15,700   56,084.9    45.4%   +85.1     +66.8     +358.0    +14.8     0    yes
-operands    59,633   7,383.9     46.0%   -209.4    +69.1     +91.2     +22.4     0    not run
+operands    58,828   7,365.1     46.4%   +125.7    +62.3     +229.6    +24.9     0    yes
 ==========  =======  ==========  ======  ========  ========  ========  ========  ===  ==========
 
-Every unit in the table but nd_operands has every net routed, no DRC
-violation left by the router, no negative setup or hold slack at either
-corner, and a routed netlist proved equal to the RTL of its unit. Each
-layout took under 10 minutes except those of nd_ptrfile (about 25
-minutes) and nd_operands (26 minutes). nd_operands has 8 of its 64
-registers as before (Reduced size of nd_operands).
+Every unit in the table has every net routed, no DRC violation left by
+the router, no negative setup or hold slack at either corner, and a routed
+netlist proved equal to the RTL of its unit. Each layout took under 10
+minutes on the busy machine except that of nd_ptrfile (about 25 minutes)
+and the first of nd_operands (26 minutes). nd_operands has 8 of its 64
+registers as before (Reduced size of nd_operands), and its row is of its
+second attempt (commit bbd6ef9, 440 s with PNR_CORES=3).
 
-nd_operands misses setup at WC by 209.4 ps (-9,500.8 ps in all) in its
-first attempt, on paths from two inputs that synthesis of nd_top took off
-the unit, so they have no figure in the budgets and take the worst input
-share of the unit (2,415 ps):
+The first attempt of nd_operands missed setup at WC by 209.4 ps
+(-9,500.8 ps in all), on paths from two inputs that synthesis of nd_top
+took off the unit, so they had no figure in the budgets and took the
+worst input share of the unit (2,415 ps):
 
 - dbg_acc_addr_i, to dbg_acc_rdata_o (-209.4 ps) and to acc_next_q
   (-80.7 ps). It is the low bits of the debug index, the same net as
@@ -708,14 +709,16 @@ share of the unit (2,415 ps):
   under 300 ps.
 
 Both are constraint errors of the rule for ports taken off, not slow
-logic. Giving such an input the figures of its twin would remove them.
-That change to pnr/unit.sdc and its second layout are not done, so the
-equivalence check of nd_operands was not run.
+logic. pnr/unit.sdc now gives an input that nd_top drives from the flops
+of another input of the unit the latest figure of that input's bus
+(PNR_TWINS_operands in the Makefile), and the second attempt meets every
+check with the logic unchanged.
 
 The units whose ports did not change (nd_axi_mst, nd_irq, nd_mpu,
 nd_axi_slv, nd_trf, nd_csr, nd_aslot, nd_dbg_state and fetch) were not laid
-out again with the new budgets, and make netlist-top was not run on this
-tree.
+out again with the new budgets. make netlist-top passed on commit c131d87:
+the synthesized nd_top, with the same cell count and slack as above, ran
+the short FIR in 2,123 cycles with all 64 outputs right.
 
 The checks of nd_debug, nd_dtcm and nd_vote treated an X in the reference
 as don't care, the first two as in release 1.0 (below). In nd_vote the

@@ -451,7 +451,9 @@ Runs for release 1.1
 --------------------
 
 Every run below was made with seed 1. The clean CI run was made on commit
-@CIC@, whose code the release has. The other runs were made on the
+c131d87. The release differs from it in documents, and in the layout
+constraints and the layout part of the Makefile (commit bbd6ef9), which
+CI does not use. The other runs were made on the
 commits named, on the machine shared with other work unless the row says
 otherwise, so their times are no measure of a quiet machine.
 
@@ -463,19 +465,45 @@ otherwise, so their times are no measure of a quiet machine.
      - Commit
      - Result
    * - make ci through .ci/run
-     - @CIC@
-     - @CIROW@
-@POSTROWS@
+     - c131d87
+     - passed in a fresh clone with an empty HOME and nothing else running,
+       1,392 s and 176 CPU-minutes on eight cores. Lines 98.8 %, branches
+       97.3 %, 149 of 153 cover bins, 416 coverage runs, no known failure,
+       71 of 73 mutants caught and 2 waived, every proof of make formal
+       passed (the retirement proof in 5 minutes, the bypass proof in 17,
+       the five miter tasks side by side in 8)
+   * - make faults JOBS=3, make vote-sweep JOBS=3 and make
+       vote-sweep-marked JOBS=3, side by side after the CI run
+     - c131d87
+     - all passed. The campaign: 2,000 bit-identical, 1,091 voted, 907 on
+       generators (668 live, 315 voted, 239 masked), 1,341 s. The sweep:
+       2,480 runs, every operator placement at most 12 extra cycles and
+       every generator placement at most 13, 1,388 s, with make
+       vote-delay-long first (10, 10, 10, 10 and 11 cycles, 13 and 13 for
+       the generator votes). The marked sweep: the fault-free count in all
+       2,480 runs and in the 49 marked fault-free runs, 1,448 s
+   * - make netlist-top, with make synth before it
+     - c131d87
+     - passed, 388,404 cells, worst slack +105.5 ps at 3,125 ps, the
+       generator check passed, and 64 FIR outputs right in 2,123 cycles as
+       on the RTL, 220 s
+   * - make selftest-cycles
+     - c131d87
+     - passed, the bundle after the self-test commits in cycle 24,611
+   * - make pnr-done-operands PNR_CORES=3, second attempt
+     - bbd6ef9
+     - passed, setup +125.7 ps at WC and +229.6 ps at BC, hold +62.3 ps
+       and +24.9 ps, no DRC violation, routed netlist equivalent, 440 s
    * - make synth
      - 5277c2a
      - 388,404 cells, 54,460 registers, worst slack +105.5 ps at 3,125 ps.
        A first build on the tree before the timing fix missed by 167.3 ps
-       over 95 endpoints (:doc:`synthesis`). The generator check was run
-       by hand on the netlist of this build
+       over 95 endpoints (:doc:`synthesis`)
    * - make pnr-budget, then make pnr-done-UNIT for 15 units
      - c57ab34 and eb5ab51
      - 14 units meet every check and their routed netlists are equal to
-       their RTL. nd_operands misses setup at WC by 209.4 ps (one attempt)
+       their RTL. nd_operands missed setup at WC by 209.4 ps in this first
+       attempt
    * - make formal-retire, formal-vote, formal-reads, formal-tcm,
        formal-bypass, each alone
      - the proofs branch of this tree
@@ -512,10 +540,10 @@ Not run for release 1.1, or not to its target:
   formal-retire-cover, make formal-miter-wide and the two bypass and two
   operator miter rows of make formal-testbugs.
 - The fault miter at depth 30. Every task stops at 12.
-- A second layout attempt of nd_operands, the layouts of the nine units
-  whose ports did not change, make synth-mem, make netlist-mem and make
-  selftest-coverage (the MAC lane is unchanged).
-@NOTRUN@
+- The layouts of the nine units whose ports did not change, make
+  synth-mem, make netlist-mem and make selftest-coverage (the MAC lane is
+  unchanged).
+- make kernel-fir-traffic, make kernel-fir-dma-full and make random-sweep.
 
 Runs for release 1.0
 --------------------
@@ -3275,6 +3303,15 @@ cycle count moves their start cycles. make faults-ci took 27 s with two
 jobs after the fix, all 40 bit-identical and 30 of them voted. Ten of the 40 are on
 the MAC result.
 
+On the tree with three load-store slots (commit c131d87) make faults JOBS=3
+ran the 2,000 seeds, now drawn over the campaign kernels and fft3 and over
+the operator nets and both generators of every load-store slot, in 1,341 s
+beside the two sweeps. All 2,000 were bit-identical, none ended in a
+machine check or escaped, and 1,091 were voted. 907 landed on generators:
+668 on a generator that computes a live access of its kernel, of which
+315 were voted, and 239 on one that computes none, which are masked. The
+MAC result drew 238. The table above is of release 1.0.
+
 Recovery sweep
 ~~~~~~~~~~~~~~
 
@@ -3372,6 +3409,29 @@ cycle count, and every flip run, the 664 on the MAC result and the 664 on
 lane 1 among them, was bit-identical, voted nothing and took exactly the
 fault-free cycle count (824 for arf, 2,123 for fir_short, 232 for fft,
 7,943 for biquad).
+
+Generator faults
+~~~~~~~~~~~~~~~~
+
+make vote-sweep and make vote-sweep-marked also flip each generator of the
+second loop pass of each campaign kernel and of fft3: every LD and ST of
+the pass on both of its generators, at bit 4 (address half) and bit 36
+(pointer half), 200 placements. A generator flip is matched on the
+bundle's PC and address and the model is told of it, so every testbench
+check must pass and a flip that is not voted fails the run. The marked
+variant sets FAULTVEC bit 16 + k of the flipped generator before the timed
+part.
+
+On commit c131d87, under Verilator with three jobs, every generator
+placement was voted once and bit-identical and cost 13 extra cycles, 12 at
+12 placements of fft3, and with the generator marked every run kept the
+fault-free count and voted nothing. The 22 marked fault-free runs of the
+generators kept the unmarked counts (arf 824, fir_short 2,123, fft 232,
+biquad 7,943, fft3 232). The operator placements gave the figures of
+release 1.0 above again: 12 extra cycles at every voted placement, 9 at
+17 FMA placements of the biquad, and the fault-free count when marked.
+The same generator placements had passed before under the project
+simulator (faults.py --part generators --sim project).
 
 FIR under DMA streams
 ~~~~~~~~~~~~~~~~~~~~~
