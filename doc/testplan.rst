@@ -490,6 +490,11 @@ otherwise, so their times are no measure of a quiet machine.
    * - make selftest-cycles
      - c131d87
      - passed, the bundle after the self-test commits in cycle 24,611
+   * - make formal-core-full, alone after the runs above
+     - c131d87
+     - passed, exactly-once retirement holds to depth 22 (984 s), and
+       the covers reached c_gen_replay at step 19 and c_vote_replay at
+       step 21 (331 s)
    * - make pnr-done-operands PNR_CORES=3, second attempt
      - bbd6ef9
      - passed, setup +125.7 ps at WC and +229.6 ps at BC, hold +62.3 ps
@@ -536,8 +541,7 @@ otherwise, so their times are no measure of a quiet machine.
 
 Not run for release 1.1, or not to its target:
 
-- make formal-retire-full, make formal-bypass-full, the rest of make
-  formal-retire-cover, make formal-miter-wide and the two bypass and two
+- make formal-bypass-full, make formal-miter-wide and the two bypass and two
   operator miter rows of make formal-testbugs.
 - The fault miter at depth 30. Every task stops at 12.
 - The layouts of the nine units whose ports did not change, make
@@ -4080,7 +4084,8 @@ slower again (step 19 started after 13 minutes under load), so CI now runs
 depth 20. That holds the commit of a bundle replayed after a generator
 vote, which the cover c_gen_replay reaches at step 19, but not the commit
 of a bundle replayed after an arithmetic vote. make formal-retire-full
-keeps depth 22 and was not run on the tree with three load-store slots.
+keeps depth 22, and passed on the tree with three load-store slots in 16
+minutes alone (Runs for release 1.1).
 
 Depth 22 holds the bundles that reach C by step 21 with their traps,
 exceptions, interrupts, branches and votes, and the commit of a bundle
@@ -4154,9 +4159,10 @@ CPU times:
 
 - make formal-retire: BMC 20 passes, 271 s CPU. The solver finished step
   16 after 36 s, 17 after 65 s, 18 after 143 s and 19 after 306 s.
-- make formal-retire-cover: c_gen_replay reached at step 19. The run was
-  stopped in step 21 after 53 minutes, so c_vote_replay was not reached
-  on this tree.
+- make formal-retire-cover: c_gen_replay reached at step 19. A run beside
+  other work was stopped in step 21 after 53 minutes. Alone on commit
+  c131d87, make formal-core-full reached c_vote_replay at step 21 (331 s)
+  and proved make formal-retire-full's depth 22 (984 s).
 - make formal-vote, with a_gen_no_commit, a_gen_third and
   a_gen_third_req: proved by k-induction of length 14, 169 s CPU. Its
   covers were all reached: c_gen_third_marked and c_gen_third_member at
