@@ -9,6 +9,7 @@ set units {}
 set period ""
 set stages ""
 set borders {}
+set resets {}
 set threads 1
 foreach {key value} $argv {
   switch -- $key {
@@ -22,6 +23,7 @@ foreach {key value} $argv {
     period { set period $value }
     stages { set stages $value }
     border { lappend borders {*}[split $value =] }
+    reset { lappend resets $value }
     threads { set threads $value }
     default { error "synth.tcl: unknown argument $key" }
   }
@@ -112,6 +114,15 @@ report_cell_usage > $out/cells.txt
 report_checks -path_count 10 > $out/paths.txt
 report_checks -path_count 100 -format end > $out/endpoints.txt
 report_checks -path_count 50000 -slack_max 0 -format end > $out/violators.txt
+
+# PATHS FROM THE RESETS
+# A synchronous reset reaches the data pins of most registers and some outputs, and its
+# paths are listed apart, because they rarely show among the worst of the design.
+foreach name $resets {
+  report_checks -from [get_ports $name] -path_count 2 > $out/paths_from_$name.txt
+  report_checks -from [get_ports $name] -path_count 100 -format end >> $out/paths_from_$name.txt
+  report_checks -from [get_ports $name] -to [all_outputs] -path_count 20 -format end >> $out/paths_from_$name.txt
+}
 
 # WORST PATHS BY UNIT
 foreach {name pattern} $units {
