@@ -257,7 +257,7 @@ synth:
 	mkdir -p $(SYN_DIR)/top
 	cd $(SYN_DIR)/top && $(SYN_RUN) top nd_top out $(SYN_DIR)/top sdc $(ROOT)/syn/nd_top.sdc \
 	  list $(ROOT)/$(TOP_F) define ND_RAM_MACRO $(foreach m,$(SYN_UNITS_KEPT),keep $(m)) \
-	  $(SYN_TARGET) $(foreach u,$(SYN_UNIT_CELLS),unit '$(u)') > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	  $(SYN_TARGET) $(foreach u,$(SYN_UNIT_CELLS),unit '$(u)') reset rst_ni > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
 	python3 syn/check_generators.py $(SYN_DIR)/top/nd_top.v
 	$(SYN_UNITS) nd_top $(SYN_DIR)/top > $(SYN_DIR)/top/units.txt
 	cat $(SYN_DIR)/top/results.txt $(SYN_DIR)/top/units.txt
@@ -355,6 +355,14 @@ PNR_TWINS_operands := acc_wr_addr_i=reg_wr_addr_i dbg_acc_addr_i=dbg_reg_addr_i
 # the paths that cross it from port to port.
 PNR_SETTINGS_operands := SETUP_SLACK_MARGIN=40
 PNR_BUDGETED := $(foreach b,$(PNR_BORDERS),$(firstword $(subst =, ,$(b))))
+# The other instances of a repeated unit are timed in nd_top as well, and every port
+# bit of the unit takes the latest share over its instances. g_aslot[3] has no FMA and
+# is not the build that is laid out.
+PNR_REPEATS := fdc.1=u_core/u_commit/g_fdc?1?.u_fdc fdc.2=u_core/u_commit/g_fdc?2?.u_fdc \
+  fdc.3=u_core/u_commit/g_fdc?3?.u_fdc lsu.1=u_mem/g_lslot?1?.u_lsu lsu.2=u_mem/g_lslot?2?.u_lsu \
+  aslot.1=u_core/g_aslot?1?.u_aslot aslot.2=u_core/g_aslot?2?.u_aslot
+PNR_INSTANCES := $(PNR_BORDERS) $(PNR_REPEATS)
+PNR_TIMED := $(foreach b,$(PNR_INSTANCES),$(firstword $(subst =, ,$(b))))
 PNR_KEPT := $(SYN_UNITS_KEPT) $(addprefix nd_,$(PNR_BUDGETED))
 
 .PHONY: pnr pnr-budget
@@ -408,11 +416,12 @@ pnr-budget:
 	mkdir -p $(PNR_DIR)/budget
 	cd $(PNR_DIR)/budget && $(SYN_RUN) top nd_top out $(PNR_DIR)/budget sdc $(ROOT)/syn/nd_top.sdc \
 	  list $(ROOT)/$(TOP_F) define ND_RAM_MACRO $(foreach m,$(sort $(PNR_KEPT)),keep $(m)) \
-	  $(SYN_TARGET) $(foreach b,$(PNR_BORDERS),border '$(b)') > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	  $(SYN_TARGET) $(foreach b,$(PNR_INSTANCES),border '$(b)') > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
 	cd $(PNR_DIR)/budget && BUDGET_DIR=$(PNR_DIR)/budget BUDGET_TOP=nd_top BUDGET_SDC=$(ROOT)/syn/nd_top.sdc \
-	  BUDGET_UNITS=$(subst $(space),$(comma),$(PNR_BUDGETED)) $(PNR_TIMES) > times.log 2>&1 \
+	  BUDGET_UNITS=$(subst $(space),$(comma),$(PNR_TIMED)) $(PNR_TIMES) > times.log 2>&1 \
 	  || { tail -20 times.log; exit 1; }
-	$(PNR_BUDGET) $(PNR_DIR)/budget --tcl $(ROOT)/pnr/budgets.tcl $(PNR_BUDGETED)
+	$(PNR_BUDGET) $(PNR_DIR)/budget --tcl $(ROOT)/pnr/budgets.tcl $(PNR_TIMED) > $(PNR_DIR)/budget/shares.txt; \
+	  status=$$?; cat $(PNR_DIR)/budget/shares.txt; exit $$status
 
 # SELF-TEST
 # The boot self-test of sw/ (see Boot self-test). selftest assembles it with its

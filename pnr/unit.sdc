@@ -13,9 +13,12 @@ source [file join $::env(LAYOUT_DIR) budgets.tcl]
 set input_min 30
 set output_min 0
 
-# rst_ni comes from the top-level port and core_rst_ni from a register of the debug
-# unit, so both get the fifth of the period that the top gives its ports.
-set reset_max 625
+# rst_ni comes from the top-level port, which has 625 ps outside nd_top, and core_rst_ni
+# from the gate of rst_ni and the soft reset. Both reach the unit pins through the buffers
+# of the top, which get 450 ps. make pnr-budget gave the latest reset at a unit pin
+# 412 ps after the port (in the commit unit), rounded up to leave room for the move
+# between builds.
+set reset_max [expr {625 + 450}]
 
 set reset_ports [get_ports -quiet {rst_ni core_rst_ni}]
 
