@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import fnmatch
 import math
 import re
 import sys
@@ -74,6 +75,102 @@ def bus_lines(unit, table):
     return lines
 
 
+class Netlist:
+    """The written nd_top of the budget build, read only as far as the port names need."""
+
+    def __init__(self, path):
+        self.text = path.read_text()
+        self.spans = {}
+        for match in re.finditer(r"^module (\S+)\(", self.text, re.M):
+            end = self.text.index("\nendmodule", match.end())
+            self.spans[match.group(1)] = (match.start(), end)
+        self.modules = {}
+
+    def module(self, name):
+        """Port bits and buses, bus ranges and instances of one module."""
+        if name not in self.modules:
+            start, end = self.spans[name]
+            body = self.text[start:end]
+            ranges = {}
+            for way, msb, lsb, port in re.findall(r"^  (input|output) (?:\[(\d+):(\d+)\] )?(\S+|\\\S+ );", body, re.M):
+                ranges[port.strip().lstrip("\\")] = (int(msb), int(lsb)) if msb else None
+            instances = {}
+            for match in re.finditer(r"^  (\S+) (\\\S+ |\S+) \(\n(.*?)\n  \);", body, re.M | re.S):
+                pins = {}
+                for pin, net in re.findall(r"^    \.(\\\S+ |\w+)\((.*)\),?$", match.group(3), re.M):
+                    pins[pin.strip().lstrip("\\")] = net.strip()
+                instances[match.group(2).strip().lstrip("\\")] = (match.group(1), pins)
+            self.modules[name] = (ranges, instances)
+        return self.modules[name]
+
+    def find(self, path):
+        """Module of the instance at a path of glob patterns (u_mem/g_lslot?1?.u_lsu)."""
+        module = "nd_top"
+        for pattern in path.split("/"):
+            names = [name for name in self.module(module)[1] if fnmatch.fnmatchcase(name, pattern)]
+            if len(names) != 1:
+                sys.exit(f"border_budget: {path}: {len(names)} instances match {pattern}")
+            module = self.module(module)[1][names[0]][0]
+        return module
+
+    def net_of(self, module, instance, bit):
+        """Net in module that the pin bit (name[index] or name) of instance connects to."""
+        kind, pins = self.module(module)[1][instance]
+        if bit in pins:
+            return pins[bit].strip().lstrip("\\").strip()
+        match = re.fullmatch(r"(.*)\[(\d+)\]", bit)
+        if not match or match.group(1) not in pins:
+            return None
+        bus, index = match.group(1), int(match.group(2))
+        msb, lsb = self.module(kind)[0].get(bus) or (None, None)
+        if msb is None or not lsb <= index <= msb:
+            return None
+        net = pins[bus]
+        if net.startswith("{"):
+            parts = [part.strip() for part in net.strip("{} ").split(",")]
+            if len(parts) != msb - lsb + 1:
+                return None
+            return parts[msb - index].lstrip("\\").strip()
+        return f"{net}[{index}]" if re.fullmatch(r"\w+", net) else None
+
+    def port_of(self, module, local):
+        """Port of module whose net gatesyn named after kept modules inside it
+        (u_agu_ops/upd_e2_all_i[0]), or None if the connections do not show one."""
+        *path, bit = local.split("/")
+        modules = [module]
+        for instance in path[:-1]:
+            modules.append(self.module(modules[-1])[1][instance][0])
+        for depth in range(len(path) - 1, -1, -1):
+            bit = self.net_of(modules[depth], path[depth], bit)
+            if bit is None:
+                return None
+        ranges = self.module(module)[0]
+        base = re.sub(r"\[\d+\]$", "", bit)
+        return bit if bit in ranges or (base in ranges and ranges[base] is not None) else None
+
+
+def name_ports(times, netlist, module, name):
+    """Times with every net named inside the unit renamed to its port. A port met twice
+    keeps its latest input or earliest output time."""
+    named = {}
+    unknown = 0
+    for port, way, time in times:
+        if "/" in port:
+            port = netlist.port_of(module, port)
+            if port is None:
+                unknown += 1
+                continue
+        if (port, way) in named and time is not None:
+            earlier = named[(port, way)]
+            if earlier is not None:
+                time = max(time, earlier) if way == "in" else min(time, earlier)
+        if (port, way) not in named or time is not None:
+            named[(port, way)] = time
+    if unknown:
+        print(f"border_budget: {name}: {unknown} nets named inside the unit match no port and are left out")
+    return [(port, way, time) for (port, way), time in named.items()]
+
+
 def merge(tables):
     """One table for a unit laid out once for several instances: every port bit takes
     the latest share over the instances. An input that synthesis took off any instance
@@ -112,14 +209,17 @@ def report(name, table, reset):
 
 def main():
     if len(sys.argv) < 4 or sys.argv[2] != "--tcl":
-        sys.exit("usage: border_budget.py DIR --tcl FILE NAME[.INSTANCE]..")
+        sys.exit("usage: border_budget.py DIR --tcl FILE NAME[.INSTANCE]=PATH..")
     folder = Path(sys.argv[1])
     tcl = Path(sys.argv[3])
+    netlist = Netlist(folder / "nd_top.v")
 
     # INSTANCES
     # A name with a suffix (lsu.1) is another instance of the unit before the period.
     instances = {}
-    for name in sys.argv[4:]:
+    paths = {}
+    for argument in sys.argv[4:]:
+        name, paths[name] = argument.split("=")
         instances.setdefault(name.split(".")[0], []).append(name)
 
     lines = []
@@ -128,7 +228,7 @@ def main():
     for unit, names in instances.items():
         tables = []
         for name in names:
-            times = read_times(folder / f"times_{name}.txt")
+            times = name_ports(read_times(folder / f"times_{name}.txt"), netlist, netlist.find(paths[name]), name)
             table = shares(times)
             tables.append(table)
             report(name, table, reset_arrival(times))

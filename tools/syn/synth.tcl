@@ -135,7 +135,9 @@ foreach {name pattern} $units {
 # For each named net of a kept instance whose leaf pins lie on both sides of its
 # border (its ports), the port, its way and the pins outside: the driver of an input,
 # the loads of an output. The router's timer reads them from the flat netlist, whose
-# names join levels with a period. Nets of modules kept inside the unit are left out.
+# names join levels with a period. gatesyn names a port's net after a module kept
+# inside the unit when that module alone drives or reads it (u_agu_ops/upd_e2_all_i[0]).
+# Such a net keeps that name, and border_budget.py finds the unit's port in the netlist.
 proc flat_pin {name} {
   set last [string last / $name]
   return "[string map {/ .} [string range $name 0 [expr {$last - 1}]]]/[string range $name [expr {$last + 1}] end]"
@@ -145,7 +147,7 @@ foreach {name instance} $borders {
   set count 0
   foreach net [get_nets -quiet $instance/*] {
     set local [string range [get_full_name $net] [string length $instance/] end]
-    if {[string match _* $local] || [string first / $local] >= 0} {
+    if {[string match _* [lindex [split $local /] end]]} {
       continue
     }
     set inner {}
