@@ -420,7 +420,7 @@ pnr-budget:
 	cd $(PNR_DIR)/budget && BUDGET_DIR=$(PNR_DIR)/budget BUDGET_TOP=nd_top BUDGET_SDC=$(ROOT)/syn/nd_top.sdc \
 	  BUDGET_UNITS=$(subst $(space),$(comma),$(PNR_TIMED)) $(PNR_TIMES) > times.log 2>&1 \
 	  || { tail -20 times.log; exit 1; }
-	$(PNR_BUDGET) $(PNR_DIR)/budget --tcl $(ROOT)/pnr/budgets.tcl $(PNR_TIMED) > $(PNR_DIR)/budget/shares.txt; \
+	$(PNR_BUDGET) $(PNR_DIR)/budget --tcl $(ROOT)/pnr/budgets.tcl $(PNR_INSTANCES) > $(PNR_DIR)/budget/shares.txt; \
 	  status=$$?; cat $(PNR_DIR)/budget/shares.txt; exit $$status
 
 # SELF-TEST

@@ -2314,6 +2314,39 @@ set port_budgets {
   nd_lsu {upd_e1_o} out 785 {33}
   nd_lsu {upd_e1_o} out 795 {32}
   nd_lsu {upd_e1_o} out 800 {34}
+  nd_lsu {upd_e2_all_i} in 140 {81}
+  nd_lsu {upd_e2_all_i} in 150 {38 76 78}
+  nd_lsu {upd_e2_all_i} in 165 {1 39 77}
+  nd_lsu {upd_e2_all_i} in 170 {6 41}
+  nd_lsu {upd_e2_all_i} in 175 {30 40}
+  nd_lsu {upd_e2_all_i} in 180 {7 17 44}
+  nd_lsu {upd_e2_all_i} in 185 {3}
+  nd_lsu {upd_e2_all_i} in 190 {82 91}
+  nd_lsu {upd_e2_all_i} in 195 {12 43 86}
+  nd_lsu {upd_e2_all_i} in 200 {0 8 15 45 48 63}
+  nd_lsu {upd_e2_all_i} in 205 {2 50 57 83}
+  nd_lsu {upd_e2_all_i} in 210 {9 42 80}
+  nd_lsu {upd_e2_all_i} in 215 {14 49 62 79 87}
+  nd_lsu {upd_e2_all_i} in 220 {85}
+  nd_lsu {upd_e2_all_i} in 225 {5 11 52-53 56}
+  nd_lsu {upd_e2_all_i} in 230 {4 10 46-47 94}
+  nd_lsu {upd_e2_all_i} in 235 {13 51 84 88 92}
+  nd_lsu {upd_e2_all_i} in 240 {18 90}
+  nd_lsu {upd_e2_all_i} in 245 {59}
+  nd_lsu {upd_e2_all_i} in 250 {58 60}
+  nd_lsu {upd_e2_all_i} in 255 {20 54 61}
+  nd_lsu {upd_e2_all_i} in 260 {19 55 89 96 99}
+  nd_lsu {upd_e2_all_i} in 265 {25-28 95 97 100}
+  nd_lsu {upd_e2_all_i} in 270 {21 31 98 102 104}
+  nd_lsu {upd_e2_all_i} in 275 {69 93 101}
+  nd_lsu {upd_e2_all_i} in 280 {29}
+  nd_lsu {upd_e2_all_i} in 285 {107}
+  nd_lsu {upd_e2_all_i} in 290 {66 105}
+  nd_lsu {upd_e2_all_i} in 305 {64-65 67 103}
+  nd_lsu {upd_e2_all_i} in 310 {16 22-23}
+  nd_lsu {upd_e2_all_i} in 315 {68}
+  nd_lsu {upd_e2_all_i} in 320 {24}
+  nd_lsu {upd_e2_all_i} in 340 {106}
   nd_lsu {upd_fwd_o} out 310 {77 91}
   nd_lsu {upd_fwd_o} out 315 {39 59 80 105 107 120 145}
   nd_lsu {upd_fwd_o} out 320 {67 94-95 123 134 139}
