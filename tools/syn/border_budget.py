@@ -227,11 +227,13 @@ def main():
     print(f"{'instance':12} {'inputs':>6} {'outputs':>7} {'untimed':>7} {'worst in':>8} {'worst out':>9} {'reset':>7}")
     for unit, names in instances.items():
         tables = []
+        resets = []
         for name in names:
             times = name_ports(read_times(folder / f"times_{name}.txt"), netlist, netlist.find(paths[name]), name)
             table = shares(times)
             tables.append(table)
-            report(name, table, reset_arrival(times))
+            resets.append(reset_arrival(times))
+            report(name, table, resets[-1])
         if len(names) > 1:
             first = tables[0]
             table = merge(tables)
@@ -243,7 +245,8 @@ def main():
                 )
                 for way in ("in", "out")
             }
-            report(f"{unit} (all)", table, None)
+            timed_resets = [reset for reset in resets if reset is not None]
+            report(f"{unit} (all)", table, max(timed_resets, default=None))
             print(f"{'':12} later than {names[0]}: {later['in']} inputs, {later['out']} outputs")
         else:
             table = tables[0]
