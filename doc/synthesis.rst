@@ -39,9 +39,13 @@ output delay, max / min      625 / 0 ps   1000 / 0 ps   300 / 0 ps
 The FMA operands come through the E1 bypass, which is given a third of the
 period, and its result only passes the C-register mux of the slot.
 
-Before placement only data ports are timed. rst_ni, and core_rst_ni of
-nd_mem alone, have no input delay, because the reset tree is not built
-until placement.
+In nd_top, rst_ni has the same input delays as the other inputs. Its
+reset is synchronous, so it reaches the data pins of most registers, and
+through the gates of the valid and ready outputs it also reaches the
+ports. Synthesis buffers the net as it does any net of large fanout, and
+make synth lists the worst paths from rst_ni apart (paths_from_rst_ni.txt),
+because they never show among the worst of the design. When nd_mem is
+synthesized alone, rst_ni and core_rst_ni have no input delay.
 
 Running it
 ----------
@@ -51,7 +55,8 @@ Target                 Result in build/syn
 =====================  ==================================================
 make synth             top/: netlist, cell report by module, ten worst
                        paths, all failing endpoints, worst paths into and
-                       out of each unit, units.txt (the tables below)
+                       out of each unit, the paths from rst_ni,
+                       units.txt (the tables below)
 make synth-mem         mem/: nd_mem alone with the check of the address
                        generators
 make synth-fma         fma/: one nd_fma alone
@@ -68,7 +73,8 @@ Target                 Result in build/pnr
 =====================  ==================================================
 make pnr-budget        budget/: nd_top with the layout units kept, the
                        time of each of their port bits, the worst shares
-                       and pnr/budgets.tcl
+                       and latest resets (shares.txt) and
+                       pnr/budgets.tcl
 make pnr-syn-UNIT      UNIT/syn/: nd_UNIT alone with the layout SDC, and
                        the stages of synthesis (nd_operands with
                        ND_LAYOUT_REGS)
@@ -101,43 +107,55 @@ The SDC holds no exception.
 Results
 -------
 
-make synth on the tree with the third load-store slot (commit 5277c2a)
-meets 3,125 ps with a worst slack of +105.5 ps and no failing endpoint, for
-388,404 cells, 54,460 registers and 133,348.7 um2. The tree holds the
-third slot, the AGU and CHK of every slot with their select and compare,
-the grant-address register and the register file with 16 read and 8 write
-ports. The worst path runs from the late-forward flag of L2's AGU operands
-(late_q) through the E2 pointer mux and the circular-addressing adders of
-the AGU into the generator compare (gen_diff_q). The next runs from the
-registered E1 load of L0's AGU operands (took_q) through the AGU, the bank
-checks and the E1 hold into fetch's line register (+148.0 ps). The figures
-move with every RTL change.
+make synth on commit 9611578, with rst_ni timed, meets 3,125 ps with a
+worst slack of +112.7 ps and no failing endpoint, for 389,342 cells,
+54,460 registers and 133,389.2 um2. The worst path runs from the
+registered E1 load of L1's CHK operands (took_q) through the CHK adders
+into L0's generator compare (gen_diff_q), and the next (+125.4 ps) from
+the same register into L0's E2 record. The worst path from rst_ni has
++840.0 ps, through the reset of fetch into the write data of an ITCM
+macro, and the worst from rst_ni to an output +1,398.8 ps (m_axi_awvalid,
+through the reset of the AXI master). The RTL is that of release 1.1, so
+the gain over the run below comes from the build alone.
+
+Before rst_ni was timed, make synth on the tree with the third load-store
+slot (commit 5277c2a) met 3,125 ps with a worst slack of +105.5 ps and no
+failing endpoint, for 388,404 cells, 54,460 registers and 133,348.7 um2.
+The tree held the third slot, the AGU and CHK of every slot with their
+select and compare, the grant-address register and the register file with
+16 read and 8 write ports. The worst path ran from the late-forward flag of
+L2's AGU operands (late_q) through the E2 pointer mux and the circular-
+addressing adders of the AGU into the generator compare (gen_diff_q). The
+next ran from the registered E1 load of L0's AGU operands (took_q) through
+the AGU, the bank checks and the E1 hold into fetch's line register (+148.0
+ps). The figures move with every RTL change and every build.
 
 syn/check_generators.py then checks the netlist as the address-generator
 section describes, and passes for all three slots.
 
-Area and cells (make synth, commit 5277c2a). The aslot row covers all four
+Area and cells (make synth, commit 9611578). The aslot row covers all four
 slots and the three FMAs, and the commit row the voting unit with the
 generator votes and its triplicated state.
 
 ==========  =======  =========  ======  ==========  ==========
 Unit        Cells    Registers  Macros  Area um2    Logic um2
 ==========  =======  =========  ======  ==========  ==========
-fetch       33,923   7,179      8       31,586.2    4,755.4
-core        156,219  19,739     0       21,569.0    21,569.0
-aslot       52,306   4,333      0       6,359.0     6,359.0
-commit      54,373   9,854      0       7,551.9     7,551.9
-mem         83,615   11,440     16      65,157.6    11,495.9
-bus         5,823    1,457      0       842.4       842.4
-top level   2,121    458        0       282.3       282.3
-total       388,380  54,460     24      133,348.4   52,855.9
+fetch       33,903   7,179      8       31,589.1    4,758.3
+core        155,731  19,739     0       21,466.0    21,466.0
+aslot       52,537   4,333      0       6,385.6     6,385.6
+commit      53,812   9,854      0       7,540.0     7,540.0
+mem         85,340   11,440     16      65,281.0    11,619.3
+bus         5,896    1,457      0       845.1       845.1
+top level   2,099    458        0       282.0       282.0
+total       389,318  54,460     24      133,388.9   52,896.4
 ==========  =======  =========  ======  ==========  ==========
 
 The total row counts cells without the 24 macros, which the figure of
-388,404 cells includes. Against release 1.0 (328,770 cells, 45,747
-registers, 124,998.5 um2) the tree has 18.1% more cells and 6.7% more
-area. Of the 59,634 cells added, nd_mem holds 34,236, the core outside
-the slots and the commit unit 14,482 and the commit unit 11,277.
+389,342 cells includes. On commit 5277c2a (388,404 cells), against
+release 1.0 (328,770 cells, 45,747 registers, 124,998.5 um2), the tree
+had 18.1% more cells and 6.7% more area. Of the 59,634 cells added,
+nd_mem held 34,236, the core outside the slots and the commit unit 14,482
+and the commit unit 11,277.
 
 The first build of this tree missed the clock by 167.3 ps over 95
 endpoints (-6,181.8 ps in all). The E1 hold of the core, which waits for
@@ -413,6 +431,12 @@ check of the dump passes (4 passed, 0 failed, the cycle count of the RTL
 run included), no check of the testbench failed and no machine check was
 raised in the kernel run.
 
+make netlist-top on commit 9611578 (make synth with rst_ni timed, 389,342
+cells, +112.7 ps) gives the same counts again: 2,197 checks in the idle
+run and 11,989 in the kernel run, a halt 2,187 cycles after
+fetch_enable_i, 2,123 cycles between the two CYCLE reads and the kernel
+check passed (4 passed, 0 failed), in 114 s with make synth.
+
 Layout
 ------
 
@@ -426,7 +450,8 @@ are named in tools/README.rst.
 
 A unit is laid out whole when its synthesis stays under 40,000 cells, and
 otherwise as its sub-units. A sub-unit that occurs more than once (the
-slots) is laid out once, as its first instance:
+slots) is laid out once, from its first instance, against the latest
+budget of each port bit over all its instances (Layout constraints):
 
 ==========  =================================  ===============================
 Unit        Instance in nd_top                 Laid out
@@ -545,8 +570,11 @@ pnr/unit.sdc serves synthesis and layout of every unit:
   because every input comes from a register. Outputs have 0 ps.
 - rst_ni and core_rst_ni are left untimed until placement has buffered
   them. A hook before the clock tree (pnr/reset_tree.tcl) reads the SDC
-  again and gives them 625 ps, the fifth of the period that nd_top gives
-  its ports, because both come from a register or a top-level port.
+  again and gives them 1,075 ps: the 625 ps of rst_ni at the top-level
+  port, and 450 ps for the buffers of nd_top and the gate of core_rst_n
+  that bring it to the unit. make pnr-budget gives the latest reset at a
+  unit pin (the reset column of shares.txt), 412 ps after the port on
+  commit 9611578, in the commit unit.
 
 From the clock tree on, each corner is timed in a mode of its own, so that
 core_vclk takes the tree latency of the corner at which a port is checked.
@@ -579,6 +607,21 @@ bits differ gets one figure per group of bits, and a bus whose bits share
 one figure gets one line, which covers every bit of the bus in the unit.
 pnr/budgets.tcl holds them and is generated by make pnr-budget.
 
+A unit that occurs more than once is timed at every instance of the build
+that is laid out: g_lslot[0] to g_lslot[2] of nd_lsu, g_aslot[0] to
+g_aslot[2] of nd_aslot and g_fdc[0] to g_fdc[3] of nd_fdc (PNR_REPEATS in
+the Makefile). Each port bit takes the latest input arrival and the
+largest output share over the instances. An input that synthesis took off
+one of them has no line, so the rule below covers it. g_aslot[3] has no
+FMA, which makes it another build of nd_aslot, and it has no layout of its
+own.
+
+gatesyn names the net of a port after a module kept inside the unit when
+only that module drives or reads it (u_agu_ops/upd_e2_all_i[0] in
+nd_lsu). The synthesis script lists such a net under that name, and
+make pnr-budget finds the unit's port from the connections of the written
+netlist.
+
 Because each bit keeps its own time, a path that crosses a unit from port
 to port is checked in the unit against the arrival and required time of
 its ports in nd_top, where the same path met them. The unit then has at
@@ -600,37 +643,46 @@ one. A budget build in which synthesis keeps the hierarchy of each unit
 and every port of its text stops logic from crossing the borders, and that
 nd_top missed the clock by 1,736.7 ps, so its times are not used.
 
-The budget build on the RTL of commit 063a5ad has 328,751 cells and a
-worst slack of +116.9 ps at 3,125 ps by synthesis, and +104.2 ps timed
-again with the loads. The worst shares by unit are:
+The budget build on commit 9611578 (the RTL of release 1.1) has 389,907
+cells and misses 3,125 ps by 65.2 ps over 10 endpoints by synthesis, and
+by 79.6 ps timed again with the loads. All of them run from the registered
+E1 load of L1's AGU operands through the bank grant and the E1 hold, into
+the FMA of A0 and the AXI slave. The same build with the SDC of release
+1.1, where rst_ni has no delay, has 393,474 cells and +129.0 ps, and make
+synth, in which logic crosses the layout units, meets with +112.7 ps. The
+shares of that family can therefore add up to more than the period
+(Layout results). The worst shares by unit, over every instance of a
+repeated unit, and the latest reset at a unit pin (none where the unit has
+no reset) are:
 
-============  ========  ========
-Unit          In ps     Out ps
-============  ========  ========
-axi_mst       625       661
-irq           1,794     1,379
-mpu           1,794     1,838
-debug         2,283     2,299
-fdc           872       2,450
-unchecked     1,565     1,477
-except        1,822     2,524
-trf           1,565     1,875
-csr           2,243     393
-axi_slv       2,108     1,707
-ptrfile       800       533
-stbuf         2,148     2,243
-lsu           2,472     2,755
-aslot         2,474     2,586
-dtcm          2,185     758
-vote          2,775     2,576
-dbg_state     2,187     2,087
-dup_fwd       1,726     2,214
-scoreboard    2,089     248
-replay        2,654     2,573
-bslot         1,082     542
-issue         1,586     874
-fetch         2,631     2,481
-============  ========  ========
+============  ========  ========  ========
+Unit          In ps     Out ps    Reset ps
+============  ========  ========  ========
+axi_mst       938       662       768
+irq           1,943     1,526     925
+mpu           1,943     1,797     925
+debug         2,584     2,282     625
+fdc           947       2,514     -
+unchecked     1,736     1,512     1,037
+except        2,020     2,568     1,037
+trf           1,736     1,872     1,037
+csr           2,584     348       1,037
+axi_slv       2,430     1,733     625
+ptrfile       1,119     486       886
+stbuf         2,412     2,199     717
+lsu           2,695     2,876     886
+aslot         2,640     2,564     925
+dtcm          2,378     731       717
+vote          2,606     2,677     1,037
+dbg_state     2,290     2,069     925
+dup_fwd       1,848     2,130     -
+scoreboard    2,170     232       -
+replay        2,671     2,472     925
+bslot         1,187     511       -
+issue         1,714     832       -
+operands      2,626     1,852     768
+fetch         2,667     2,371     768
+============  ========  ========  ========
 
 Layout checks
 -------------
@@ -655,6 +707,78 @@ not after detailed routing.
 
 Layout results
 --------------
+
+Every layout unit was laid out again with the constraints of commit
+b3060ba, in which the resets reach a unit at 1,075 ps and nd_lsu,
+nd_aslot and nd_fdc take the latest budget over their instances. The
+budgets of every unit are those of make pnr-budget on the RTL of release
+1.1 with these constraints (commit b3060ba), and commit 9611578 adds
+only the times of upd_e2_all_i of nd_lsu. The commit column gives the
+commit of each run. Each unit ran by make pnr-done-UNIT, up to three at a
+time with PNR_CORES=1 or 2. The time is that of make pnr-UNIT, the
+synthesis of the unit included. Slack is in ps.
+
+==========  =======  =======  ==========  ======  ========  ========  ========  ========  ===  ==========  ======
+Unit        Commit   Cells    Area um2    Util.   Setup WC  Hold WC   Setup BC  Hold BC   DRC  Equivalent  Time s
+==========  =======  =======  ==========  ======  ========  ========  ========  ========  ===  ==========  ======
+fdc         b3060ba  504      48.8        59.6%   +187.8    +69.8     +246.4    +39.4     0    yes         70
+dbg_state   b3060ba  756      81.2        67.9%   +526.9    +35.9     +641.3    +19.7     0    yes         68
+bslot       b3060ba  991      87.4        14.1%   +488.9    +59.5     +956.7    +35.0     0    yes         68
+axi_mst     b3060ba  1,058    122.4       63.8%   +1,215.0  +35.5     +1,294.9  +20.2     0    yes         67
+except      9611578  2,157    215.3       45.7%   +155.0    +35.3     +293.2    +19.2     0    yes         48
+mpu         b3060ba  2,467    314.6       54.0%   +857.5    +65.7     +991.2    +25.9     0    yes         73
+debug       b3060ba  2,894    340.6       55.1%   +317.9    +42.5     +403.1    +21.1     0    yes         47
+irq         b3060ba  3,255    407.0       48.6%   +860.9    +44.8     +995.6    +20.1     0    yes         50
+csr         9611578  3,341    385.9       54.9%   +138.1    +43.6     +311.0    +20.0     0    yes         34
+stbuf       b3060ba  4,688    543.0       50.8%   +73.7     +43.1     +254.0    +22.1     0    yes         58
+issue       b3060ba  5,486    557.1       44.9%   +288.2    +36.2     +423.2    +24.0     0    yes         86
+scoreboard  b3060ba  5,798    599.2       6.6%    +207.3    +82.9     +501.7    +45.7     0    yes         95
+axi_slv     b3060ba  6,109    825.7       50.0%   +176.6    +34.9     +409.8    +20.6     0    yes         96
+trf         9611578  8,019    1,037.8     51.6%   +327.9    +64.7     +588.5    +30.3     0    yes         67
+unchecked   9611578  8,741    981.7       47.5%   +373.3    +80.5     +717.1    +29.2     0    yes         65
+dup_fwd     b3060ba  10,980   1,313.6     7.3%    +295.9    +61.5     +493.1    +23.0     0    yes         160
+aslot       b3060ba  14,244   1,754.5     47.0%   +159.3    +45.7     +294.6    +19.7     0    yes         149
+dtcm        b3060ba  16,183   56,154.7    45.4%   -114.7    +64.0     +87.4     +13.5     0    yes         198
+lsu         9611578  17,537   2,206.2     48.3%   -182.7    +33.9     -151.5    +18.8     0    yes         82
+replay      b3060ba  22,039   3,132.3     49.6%   +182.2    +47.4     +286.4    +19.8     0    yes         120
+fetch       b3060ba  38,807   32,320.0    45.9%   +131.1    +35.2     +254.3    +19.4     0    yes         169
+vote        9611578  40,514   5,544.7     49.4%   +156.3    +49.0     +264.7    +20.5     0    yes         102
+ptrfile     b3060ba  50,431   5,889.9     52.5%   +322.7    +78.3     +1,112.0  +24.3     0    yes         619
+operands    9611578  58,774   7,403.0     46.5%   +106.0    +54.6     +228.0    +23.5     0    yes         287
+==========  =======  =======  ==========  ======  ========  ========  ========  ========  ===  ==========  ======
+
+Every unit has every net routed and no DRC violation left by the router,
+and every routed netlist was proved equal to the RTL of its unit (make
+pnr-eqv-UNIT, run alone after the layouts that miss). The checks of
+nd_axi_slv, nd_debug, nd_dbg_state, nd_dtcm, fetch and nd_vote treated an
+X in the reference as don't care, as in the runs below.
+
+Two units miss setup, and every other unit meets setup and hold at both
+corners:
+
+- nd_lsu misses by 182.7 ps at WC and 151.5 ps at BC, on three paths
+  from port to port. The budgets of each pair leave less than nothing for
+  the unit: gnt_i arrives at 2,480 ps and stall_o has 700 ps outside,
+  withdraw_i 1,925 ps and req_o 1,200 ps, flight_hit_i 1,760 ps and
+  wait_o 1,320 ps, against the 3,065 ps of the period less the
+  uncertainty. The two figures of a pair come from different paths. In
+  the budget build, synthesis moved part of the grant and stall logic
+  across the border of nd_lsu through ports of its own (_port0_ to
+  _port15_), so that no path of that nd_top runs from gnt_i to stall_o.
+  The paths belong to the load-store grant and the E1 hold, the family
+  that misses by 65.2 ps in the budget build itself.
+- nd_dtcm misses by 114.7 ps at WC, from ld_req_i[1] to ld_gnt_o[1]
+  through the bank arbitration. The budgets (2,020 ps in, 730 ps out)
+  leave 315 ps, and the routed path takes 413 ps. A run with setup
+  repaired to 100 ps (SETUP_SLACK_MARGIN=100) missed by 125.3 ps and is not
+  counted.
+
+Both misses lie on paths that make synth meets (Results), where synthesis
+may optimize across the units. They are a limit of the budgets of one
+build with every unit kept, and the grant and hold family is the one that
+only an RTL change (a registered hold decision) would relax.
+
+The earlier runs follow, the latest first.
 
 The tree with three load-store slots (RTL of commit 5277c2a) was laid out
 unit by unit for every unit whose ports changed since release 1.0 (nd_debug,
@@ -844,13 +968,16 @@ Not done yet
   BUILD set to a folder of its own) it also met every check, with 47,179
   cells, setup +93.1 ps at WC and hold +24.1 ps at BC, and make
   pnr-eqv-operands proved it equal to the RTL. The setting can therefore
-  go, but the Makefile keeps it until the table above is taken without it.
+  go, but the Makefile keeps it, and the current table was taken with it.
 - nd_operands is laid out with 8 of its 64 registers, so the read mux of
   the full register file has no layout (Reduced size of nd_operands).
 - The logic that nd_core, nd_commit and nd_mem hold between their
-  sub-units is not laid out, and no layout of the whole design exists. Of
-  the repeated sub-units only the first instance is laid out (g_aslot[0]
-  with its FMA, g_fdc[0] and g_lslot[0]).
+  sub-units is not laid out, and no layout of the whole design exists. A
+  repeated sub-unit is laid out once, from its first instance, with the
+  latest budgets over its instances. g_aslot[3], without an FMA, has no
+  layout of its own.
+- nd_lsu and nd_dtcm miss setup at WC by 182.7 ps and 114.7 ps on paths
+  from port to port of the grant and E1 hold family (Layout results).
 - A port that synthesis of nd_top took off its unit has no time of its
   own (Layout constraints). An input then takes a pessimistic figure, and
   an output mostly 0 ps, which is right only while nothing reads it or it
@@ -870,14 +997,11 @@ Not done yet
   synthesis. A neighbour's layout can be slower than its synthesis, and
   the times move with every RTL change and every build, so make
   pnr-budget must be run again after a change.
-- pnr/budgets.tcl is the output of make pnr-budget on the RTL of commit
-  063a5ad. Since then the synthesized logic has changed only in the MAC
-  result net of the arithmetic slot and the reduced build of nd_operands.
-  make pnr-budget on the RTL of commit 72c609a, which differs from the
-  release in comments and local names only, moved the worst share of a
-  unit by up to 281 ps (nd_csr inputs, 2,243 to 2,524 ps), and by 247 ps on the
-  inputs of nd_except and 190 ps on the outputs of nd_vote. Those budgets
-  were not committed, and no unit has been laid out with them.
+- pnr/budgets.tcl is the output of make pnr-budget on commit 9611578,
+  whose budget build misses 3,125 ps by 65.2 ps. Against the budgets of
+  release 1.1 it moved single bits by up to 775 ps (dtcm.rsp_valid of
+  nd_axi_slv, which the reset now reaches) and the worst share of a unit by
+  up to 530 ps (nd_dtcm inputs).
 - The router warns (once a step and cell) that the XOR2 and XNOR2 cells of
   the BC library have an A-to-Y timing group that the linked WC cells lack.
   That group is the unconditional non-unate arc. Both libraries hold the
