@@ -124,11 +124,12 @@ failing endpoint, for 388,404 cells, 54,460 registers and 133,348.7 um2.
 The tree held the third slot, the AGU and CHK of every slot with their
 select and compare, the grant-address register and the register file with
 16 read and 8 write ports. The worst path ran from the late-forward flag of
-L2's AGU operands (late_q) through the E2 pointer mux and the circular-
-addressing adders of the AGU into the generator compare (gen_diff_q). The
-next ran from the registered E1 load of L0's AGU operands (took_q) through
-the AGU, the bank checks and the E1 hold into fetch's line register (+148.0
-ps). The figures move with every RTL change and every build.
+L2's AGU operands (late_q) through the E2 pointer mux and the
+circular-addressing adders of the AGU into the generator compare
+(gen_diff_q). The next ran from the registered E1 load of L0's AGU operands
+(took_q) through the AGU, the bank checks and the E1 hold into fetch's line
+register (+148.0 ps). The figures move with every RTL change and every
+build.
 
 syn/check_generators.py then checks the netlist as the address-generator
 section describes, and passes for all three slots.
