@@ -392,7 +392,8 @@ FLOGSEL) and every other APB register. DSTATUS shows reason 2 (request)
 instead of 0 when DCTRL.HALT was written while the soft reset was pending.
 
 In the proof build only registers 0 to 7 exist, and the others get
-pslverr.
+pslverr. In the proof build ACCa_LO holds accumulator bits 7:0 and ACCa_HI
+holds the guard bits 15:8 in its bits 7:0.
 
 Requests meeting on one resource
 --------------------------------

@@ -232,6 +232,8 @@ doubleword store reads the same pair, so reg must be even, and an odd reg
 makes the syllable illegal. Loads of a byte or
 a halfword are sign-extended unless uns is set. Memory is little-endian.
 In the proof build a load keeps the low Xlen bits of the extended value.
+A doubleword load keeps bits 7:0 of each word. A store and PSET take the
+register zero-extended, and PGET keeps the low Xlen bits.
 
 The effective address must be naturally aligned, or the misaligned exception
 is raised. A load or store to the ITCM window raises the access exception.

@@ -79,20 +79,23 @@ Address  Name        Mode  Contents
 0x006    MCAUSE      RO    reason of the last machine check
 0x007    FLAGS       RW    sticky flags: bit 0 saturation, 3 inexact,
                            4 underflow, 5 overflow, 6 divide by zero
-                           (never raised), 7 invalid
+                           (never raised), 7 invalid. Bits 2:1 and
+                           31:8 read zero
 0x008    SCRATCH     RW    free for software
 0x009    FRM         RW    bits 1:0 dynamic rounding mode of the FMA
                            (0 RNE, 1 RTZ, 2 RDN, 3 RUP)
-0x010    LS0         RW    loop 0 start
-0x011    LE0         RW    loop 0 end
+0x010    LS0         RW    loop 0 start, bits 31:0
+0x011    LE0         RW    loop 0 end, bits 31:0
 0x012    LC0         RW    loop 0 count, bits 15:0
-0x013    LS1         RW    loop 1 start
-0x014    LE1         RW    loop 1 end
+0x013    LS1         RW    loop 1 start, bits 31:0
+0x014    LE1         RW    loop 1 end, bits 31:0
 0x015    LC1         RW    loop 1 count, bits 15:0
 0x020    FAULTVEC    RW    marks, 4 bits per arithmetic slot, slot n in
                            bits 4n+3:4n, bit 0 ALU, 1 shifter, 2 MAC,
                            3 FMA. Bits 21:16 generators, generator
-                           2l+g in bit 16+2l+g
+                           2l+g in bit 16+2l+g. Bit 15 (the FMA of
+                           A3) is written and read back but marks no
+                           operator
 0x021    FAULTPERM   RO    permanent marks, same layout
 0x022    TRFOPEN     RO    one bit per open TRF entry
 0x023    VOTECFG     RW    bits 7:0 bucket weight, 15:8 threshold,

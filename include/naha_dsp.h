@@ -103,6 +103,7 @@
 #define ND_FP_CANONICAL_NAN     0x7fc00000u
 
 /* FAULTVEC: four operator bits per arithmetic slot */
+/* A3 has no FMA, so bit 15 is stored and read back but marks no operator. */
 #define ND_OP_ALU               0u
 #define ND_OP_SHIFTER           1u
 #define ND_OP_MAC               2u
