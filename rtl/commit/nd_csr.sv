@@ -56,10 +56,7 @@ module nd_csr
 );
 
   logic       [    CsrW-1:0]          wdata;
-  // verilator lint_off UNUSEDSIGNAL
-  // The proof build reads only the low Xlen bits of a CSR.
   logic       [    CsrW-1:0]          rdata;
-  // verilator lint_on UNUSEDSIGNAL
   logic                               write_ok;
   logic                               write_now;
 
@@ -78,7 +75,26 @@ module nd_csr
   logic       [    CsrW-1:0]          bank_stall_q;
   logic       [    CsrW-1:0]          ecc_count_q;
 
-  assign wdata   = CsrW'(wdata_i);
+  // WRITE DATA
+  // A proof-build CSRW writes bits Xlen-1:0 only, and every register takes
+  // its upper bits from the value it would keep without the write.
+  if (Xlen < CsrW) begin : g_low_write
+    localparam int unsigned HeldW = CsrW - Xlen;
+    logic [HeldW-1:0] held;
+
+    // A committed bundle loads the loop counts from its fetch snapshot, so
+    // a CSRW to LC keeps the upper bits of the snapshot.
+    always_comb begin
+      held = HeldW'((rdata | ext_rdata_i) >> Xlen);
+      if (!debug_i && addr_i == CsrLc0) held = HeldW'(loop_cnt_i[0] >> Xlen);
+      if (!debug_i && addr_i == CsrLc1) held = HeldW'(loop_cnt_i[1] >> Xlen);
+    end
+
+    assign wdata = {held, wdata_i};
+  end else begin : g_full_write
+    assign wdata = CsrW'(wdata_i);
+  end
+
   assign wdata_o = wdata;
 
   // READ
