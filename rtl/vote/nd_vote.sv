@@ -425,6 +425,8 @@ module nd_vote
   assign boundary_epc_o   = boundary_epc_q;
 
   // CONFIGURATION
+  localparam int unsigned CsrWordW = 32;
+
   logic [CfgW-1:0] cfg;
   logic [LeakW-1:0] leak_period;
   logic [LeakW-1:0] leak_count;
@@ -433,6 +435,8 @@ module nd_vote
   logic cfg_write;
   logic period_write;
   logic faultvec_write;
+  logic [CfgW-1:0] cfg_wdata;
+  logic [LeakW-1:0] period_wdata;
 
   assign cfg_write      = write_i && addr_i == CsrVoteCfg;
   assign period_write   = write_i && addr_i == CsrLeakPeriod;
@@ -440,6 +444,15 @@ module nd_vote
 
   assign leak           = leak_period != '0 && leak_count >= leak_period - LeakW'(1);
   assign leak_count_d   = (leak || leak_period == '0) ? '0 : leak_count + LeakW'(1);
+
+  // A proof-build CSRW writes bits Xlen-1:0 and keeps the rest.
+  if (Xlen < CsrWordW) begin : g_low_write
+    assign cfg_wdata    = {cfg[CfgW-1:Xlen], wdata_i};
+    assign period_wdata = {leak_period[LeakW-1:Xlen], wdata_i};
+  end else begin : g_full_write
+    assign cfg_wdata    = CfgW'(CsrWordW'(wdata_i));
+    assign period_wdata = LeakW'(CsrWordW'(wdata_i));
+  end
 
   // verilator lint_off PINCONNECTEMPTY
   nd_tmr_reg #(
@@ -449,7 +462,7 @@ module nd_vote
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (cfg_write),
-      .d_i    (CfgW'(32'(wdata_i))),
+      .d_i    (cfg_wdata),
       .q_o    (cfg),
       .upset_o()
   );
@@ -461,7 +474,7 @@ module nd_vote
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (period_write),
-      .d_i    (LeakW'(32'(wdata_i))),
+      .d_i    (period_wdata),
       .q_o    (leak_period),
       .upset_o()
   );
@@ -492,7 +505,7 @@ module nd_vote
   assign ground_commit_o = ground_now && commit_i;
 
   // BUCKETS
-  logic [31:0] wide_wdata;
+  logic [CsrWordW-1:0] wide_wdata;
   logic [NumAslots-1:0][NumOpClass-1:0] perm;
   logic [NumAslots-1:0][NumOpClass-1:0][BucketW-1:0] level;
   logic [NumAslots-1:0][NumOpClass-1:0] charge;
@@ -500,7 +513,11 @@ module nd_vote
   logic [NumAslots-1:0][NumOpClass-1:0] compare;
   logic [NumAslots-1:0][NumOpClass-1:0] compare_agree;
 
-  assign wide_wdata = 32'(wdata_i);
+  // Operators above bit Xlen-1 get no FAULTVEC write at all, because writing
+  // their own mark back would make it permanent and restart its clear run.
+  localparam logic [CsrWordW-1:0] FaultVecWritable = CsrWordW'({Xlen{1'b1}});
+
+  assign wide_wdata = CsrWordW'(wdata_i);
 
   always_comb begin
     charge = '0;
@@ -534,7 +551,7 @@ module nd_vote
         gen_ground_we[g]  = 1'b1;
         gen_ground_bit[g] = ground_set_i;
       end else begin
-        gen_ground_we[g]  = faultvec_write;
+        gen_ground_we[g]  = faultvec_write && FaultVecWritable[GenFaultLsb+g];
         gen_ground_bit[g] = wide_wdata[GenFaultLsb+g];
       end
     end
@@ -547,7 +564,7 @@ module nd_vote
           ground_we[s][c]  = 1'b1;
           ground_bit[s][c] = ground_set_i;
         end else begin
-          ground_we[s][c]  = faultvec_write;
+          ground_we[s][c]  = faultvec_write && FaultVecWritable[NumOpClass*s+c];
           ground_bit[s][c] = wide_wdata[NumOpClass*s+c];
         end
       end
