@@ -20,6 +20,9 @@ module nd_commit_checker
     input logic resume_i,
     input nd_pkg::halt_reason_e reason_i,
     input logic csr_write_i,  // CSR write at commit or from the debug port
+    input logic [CsrAddrW-1:0] csr_addr_i,
+    input logic [PcW-1:0] epc_i,
+    input logic [31:0] tval_i,
     input logic [DepthW-1:0] depth_i,
     input logic [TrfEntries-1:0] trf_live_i,
     input logic [TrfEntries-1:0] trf_free_i,
@@ -119,6 +122,23 @@ module nd_commit_checker
   a_stopped_csr :
   assert property (csr_write_i && stopped_i |-> !commit_i)
   else $error("debug CSR write with a bundle at C");
+
+  // PROOF-BUILD CSR WRITES
+  // A CSRW writes bits Xlen-1:0 only. EPC and TVAL take wider values from
+  // traps, so their upper bits show a write that reaches too far.
+  localparam int unsigned CsrWordW = 32;
+
+  if (Xlen < CsrWordW) begin : g_low_write
+    a_csrw_epc_low :
+    assert property (csr_write_i && csr_addr_i == CsrEpc && !trap_i |=> $stable(epc_i[PcW-1:Xlen]))
+    else $error("EPC write changed bits above %0d", Xlen - 1);
+
+    a_csrw_tval_low :
+    assert property (csr_write_i && csr_addr_i == CsrTval && !trap_i |=> $stable(
+        tval_i[CsrWordW-1:Xlen]
+    ))
+    else $error("TVAL write changed bits above %0d", Xlen - 1);
+  end
 
   // STEP
   // Between STEP and the next halt exactly one bundle commits or one trap is

@@ -23,6 +23,10 @@ module nd_vote_checker
     input logic                                        boundary_i,
     input logic                                        replay_empty_i,
     input logic                                        faultvec_write_i,
+    input logic                                        cfg_write_i,
+    input logic                                        period_write_i,
+    input logic        [3*BucketW-1:0]                 cfg_i,
+    input logic        [    LeakW-1:0]                 leak_period_i,
     input logic                                        ground_req_i,
     input logic                                        ground_done_i,
     input logic                                        ground_commit_i,
@@ -220,5 +224,35 @@ module nd_vote_checker
   a_perm_marked :
   assert property (perm_i == (perm_i & marks_i))
   else $error("permanent bit without a mark");
+
+  // PROOF-BUILD CSR WRITES
+  // A CSRW writes bits Xlen-1:0 only. The fault vector check leaves out the
+  // cycles in which a vote, a compare or a ground command may change it.
+  localparam int unsigned CsrWordW = 32;
+  localparam int unsigned CfgW = 3 * BucketW;
+
+  if (Xlen < CsrWordW) begin : g_low_write
+    logic [CsrWordW-1:0] mark_word;
+    logic [CsrWordW-1:0] perm_word;
+
+    assign mark_word = CsrWordW'(marks_i) | (CsrWordW'(gen_marks_i) << GenFaultLsb);
+    assign perm_word = CsrWordW'(perm_i) | (CsrWordW'(gen_perm_i) << GenFaultLsb);
+
+    a_cfg_write_low :
+    assert property (cfg_write_i |=> $stable(cfg_i[CfgW-1:Xlen]))
+    else $error("VOTECFG write changed bits above %0d", Xlen - 1);
+
+    a_period_write_low :
+    assert property (period_write_i |=> $stable(leak_period_i[LeakW-1:Xlen]))
+    else $error("LEAKPERIOD write changed bits above %0d", Xlen - 1);
+
+    a_faultvec_write_low :
+    assert property (faultvec_write_i && !ground_done_i && !vote_i && !gen_vote_i
+        && compare_i == '0 && gen_compare_i == '0
+        |=> $stable(
+        {mark_word[CsrWordW-1:Xlen], perm_word[CsrWordW-1:Xlen]}
+    ))
+    else $error("FAULTVEC write changed marks above bit %0d", Xlen - 1);
+  end
 
 endmodule
