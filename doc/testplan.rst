@@ -128,20 +128,28 @@ machine shared with other work. An empty cell means that none is stated.
      -
    * - make unit
      - every unit testbench under the project simulator, one for each
-       dv/unit/*/tb.f and dv/unit/*/tb_*.f (20), and unit-fetch-seeds
+       dv/unit/*/tb.f and dv/unit/*/tb_*.f (21), and unit-fetch-seeds
      - yes
      -
    * - make unit-NAME
      - one unit testbench: dv/unit/NAME/tb.f, or dv/unit/DIR/tb_NAME.f
        for a name DIR_REST (aslot_proof, axi_mst, core_regfile,
-       debug_proof, fma_proof, irq_proof). gen.py of the folder, where
-       there is one, writes its inputs first.
+       csr_proof, debug_proof, fma_proof, irq_proof). gen.py of the
+       folder, where there is one, writes its inputs first.
      - yes
      -
    * - make unit-header
      - the C register header against the RTL (Register header)
      - yes
      -
+   * - make unit-csr_proof
+     - nd_top of the proof build over APB. VOTECFG, LEAKPERIOD, FAULTVEC,
+       STATUS and ESTATUS are written by CSRW and by the debug unit, and
+       votes, clear runs, leak periods, FAULTPERM, the buckets and
+       interrupts then show that the bits above bit 7 and the interrupt
+       level kept their values.
+     - yes
+     - 5 s
    * - make unit-fetch-seeds, make unit-fetch-seed-N
      - the fetch testbench with seeds 1 to 20, each in its own folder
      - yes
