@@ -20,8 +20,9 @@ module nd_bucket
     input logic ground_bit_i,
 
     // COMPARE OF A PAIR WITH THIS OPERATOR MARKED, AT COMMIT
-    input logic compare_i,
-    input logic agree_i,
+    input  logic compare_i,
+    input  logic agree_i,
+    output logic clear_o,    // the compare clears the mark
 
     output logic               mark_o,
     output logic               perm_o,
@@ -41,6 +42,7 @@ module nd_bucket
   logic [    BucketW:0] sum;
   logic [  BucketW-1:0] charged;
   logic [ClearRunW-1:0] run_next;
+  logic                 run_last;  // an agreeing compare ends the run
 
   // LEAK AND CHARGE
   assign leaked = (leak_i && level_q != '0) ? level_q - BucketW'(1) : level_q;
@@ -48,6 +50,12 @@ module nd_bucket
   assign charged = sum[BucketW] ? '1 : sum[BucketW-1:0];
   assign charge_permanent_o = charged > threshold_i;
   assign run_next = run_q + ClearRunW'(1);
+
+  // CLEAR
+  // Raised even when a FAULTVEC write of the same bundle wins, because that
+  // bundle restarts fetch anyway.
+  assign run_last = run_length_i != '0 && run_next >= run_length_i;
+  assign clear_o = compare_i && agree_i && mark_q && !perm_q && run_last;
 
   always_comb begin
     mark_d  = mark_q;
@@ -67,7 +75,7 @@ module nd_bucket
     end else if (compare_i && mark_q && !perm_q) begin
       if (!agree_i) begin
         run_d = '0;
-      end else if (run_length_i != '0 && run_next >= run_length_i) begin
+      end else if (run_last) begin
         mark_d = 1'b0;
         run_d  = '0;
       end else if (run_length_i != '0) begin

@@ -45,7 +45,8 @@ module nd_gen_vote
     output logic [  NumGens-1:0]              marks_o,
     output logic [  NumGens-1:0]              perm_o,
     output logic [  NumGens-1:0][BucketW-1:0] level_o,
-    output logic [  NumGens-1:0]              compare_o
+    output logic [  NumGens-1:0]              compare_o,
+    output logic                              clear_o        // a compare clears a mark
 );
 
   localparam logic [FlogSlotW-1:0] NoGenField = FlogSlotW'(NoGen);
@@ -305,6 +306,7 @@ module nd_gen_vote
   // A marked generator counts once per committed bundle, and a disagreement wins.
   logic [NumGens-1:0] compare;
   logic [NumGens-1:0] compare_agree;
+  logic [NumGens-1:0] clear;
 
   always_comb begin
     compare = '0;
@@ -334,6 +336,7 @@ module nd_gen_vote
         .ground_bit_i      (ground_bit_i[g]),
         .compare_i         (compare[g]),
         .agree_i           (compare_agree[g]),
+        .clear_o           (clear[g]),
         .mark_o            (marks_o[g]),
         .perm_o            (perm_o[g]),
         .level_o           (level_o[g])
@@ -341,5 +344,6 @@ module nd_gen_vote
   end
 
   assign compare_o = compare;
+  assign clear_o   = clear != '0;
 
 endmodule

@@ -55,6 +55,7 @@ module nd_vote
     output fault_vec_t [NumAslots-1:0] fault_vec_o,
     output gen_vec_t [NumLslots-1:0] gen_vec_o,
     output logic gen_retry_o,  // k mismatched again after a replay without a third
+    output logic clear_o,  // a compare of the committing bundle clears a mark
 
     // THIRD GENERATION
     output logic                 third_req_o,
@@ -120,6 +121,7 @@ module nd_vote
   // verilator lint_off UNUSEDSIGNAL
   logic         [  NumGens-1:0]              gen_compare;  // read by the checker
   // verilator lint_on UNUSEDSIGNAL
+  logic                                      gen_clear;
 
   always_comb begin
     for (int s = 0; s < NumAslots; s++) begin
@@ -499,6 +501,7 @@ module nd_vote
   logic [NumAslots-1:0][NumOpClass-1:0] charge_permanent;
   logic [NumAslots-1:0][NumOpClass-1:0] compare;
   logic [NumAslots-1:0][NumOpClass-1:0] compare_agree;
+  logic [NumAslots-1:0][NumOpClass-1:0] clear;
 
   assign wide_wdata = 32'(wdata_i);
 
@@ -569,6 +572,7 @@ module nd_vote
           .ground_bit_i      (ground_bit[s][c]),
           .compare_i         (compare[s][c]),
           .agree_i           (compare_agree[s][c]),
+          .clear_o           (clear[s][c]),
           .mark_o            (marks[s][c]),
           .perm_o            (perm[s][c]),
           .level_o           (level[s][c])
@@ -577,6 +581,7 @@ module nd_vote
   end
 
   assign fault_vec_o = marks;
+  assign clear_o = clear != '0 || gen_clear;
 
   // GENERATOR VOTES
 
@@ -615,7 +620,8 @@ module nd_vote
       .marks_o       (gen_marks),
       .perm_o        (gen_perm),
       .level_o       (gen_level),
-      .compare_o     (gen_compare)
+      .compare_o     (gen_compare),
+      .clear_o       (gen_clear)
   );
 
   always_comb begin

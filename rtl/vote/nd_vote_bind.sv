@@ -39,5 +39,7 @@ bind nd_vote nd_vote_checker u_checker (
     .rewind_k_i      (rewind_k),
     .gen_compare_i   (gen_compare),
     .gen_marks_i     (gen_marks),
-    .gen_perm_i      (gen_perm)
+    .gen_perm_i      (gen_perm),
+    .clear_i         (clear),
+    .gen_clear_i     (u_gen.clear)
 );

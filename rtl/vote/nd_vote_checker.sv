@@ -42,7 +42,9 @@ module nd_vote_checker
     input logic                                        rewind_k_i,
     input logic        [  NumGens-1:0]                 gen_compare_i,
     input logic        [  NumGens-1:0]                 gen_marks_i,
-    input logic        [  NumGens-1:0]                 gen_perm_i
+    input logic        [  NumGens-1:0]                 gen_perm_i,
+    input logic        [NumAslots-1:0][NumOpClass-1:0] clear_i,
+    input logic        [  NumGens-1:0]                 gen_clear_i
 );
 
   // issue gaps, the pipeline from issue to vote and the vote itself
@@ -194,6 +196,16 @@ module nd_vote_checker
       || ground_done_i
   ))
   else $error("fault vector changed outside a vote, a ground command or a clear");
+
+  // A clear that no FAULTVEC write or ground command overrides drops its
+  // mark, and a mark only drops that way.
+  a_clear_drops_mark :
+  assert property (!(faultvec_write_i || ground_done_i) |=> ($past(
+      {gen_marks_i, marks_i}
+  ) & ~{gen_marks_i, marks_i}) == $past(
+      {gen_clear_i, clear_i}
+  ))
+  else $error("mark dropped without a clear, or a clear kept its mark");
 
   a_gen_perm_marked :
   assert property (gen_perm_i == (gen_perm_i & gen_marks_i))
