@@ -75,6 +75,7 @@ module nd_commit
   logic           [    NumLslots-1:0]              gen_mismatch;
   logic           [    NumLslots-1:0]              gen_both;
   logic                                            gen_retry;
+  logic                                            vote_clear;
   logic                                            gen_req;
 
   // SCHEDULE CHECKS
@@ -422,6 +423,7 @@ module nd_commit
       .fault_vec_o     (io.fault_vec),
       .gen_vec_o       (io.gen_vec),
       .gen_retry_o     (gen_retry),
+      .clear_o         (vote_clear),
       .third_req_o     (io.third_req),
       .third_access_o  (io.third_access),
       .third_slot_o    (io.third_slot),
@@ -482,7 +484,9 @@ module nd_commit
 
   // REDIRECT
   // A debug halt points fetch at DPC, and a DPC or CSR write while halted
-  // reloads it, so RESUME only has to raise run.
+  // reloads it, so RESUME only has to raise run. A clear restarts fetch at
+  // the next bundle, because the bundles behind it were decoded with the old
+  // mark. Its compare is only counted at commit.
   always_comb begin
     io.redirect_pc = io.c_next_pc;
     if (trap) begin
@@ -503,7 +507,7 @@ module nd_commit
   assign io.c_halt = halt;
   assign io.c_ground = ground_commit;
   assign io.supervisor = supervisor;
-  assign io.redirect      = trap || halt || dpc_write || dbg_write
+  assign io.redirect      = trap || halt || dpc_write || dbg_write || vote_clear
       || (commit && (is_rte || is_sync || is_csrw || is_halt || ground_commit));
   assign io.redirect_loop = loop_state;
 

@@ -40,5 +40,6 @@ bind nd_commit nd_commit_checker u_checker (
     .vote_gen_i(u_vote.gen_episode),
     .rewind_k_i(vote.rewind_k),
     .gen_mismatch_i(gen_mismatch),
-    .gen_both_marked_i(gen_both)
+    .gen_both_marked_i(gen_both),
+    .clear_i(vote_clear)
 );

@@ -36,7 +36,8 @@ module nd_commit_checker
     input logic vote_gen_i,  // the episode votes generators, k does not commit
     input logic rewind_k_i,
     input logic [NumLslots-1:0] gen_mismatch_i,  // neither generator marked
-    input logic [NumLslots-1:0] gen_both_marked_i
+    input logic [NumLslots-1:0] gen_both_marked_i,
+    input logic clear_i  // a compare of the committing bundle clears a mark
 );
 
   default clocking cb @(posedge clk_i);
@@ -63,6 +64,10 @@ module nd_commit_checker
   a_trap_redirects :
   assert property (trap_i |-> redirect_i)
   else $error("trap without redirect");
+
+  a_clear_restarts :
+  assert property (clear_i |-> commit_i && redirect_i && !halt_i)
+  else $error("clear without a restart after its committing bundle");
 
   a_redirect_decided :
   assert property (redirect_i |-> (commit_i || trap_i || halt_i || stopped_i))
