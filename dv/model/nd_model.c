@@ -172,7 +172,6 @@ void record_reg(int port, int addr, uint32_t data)
   nd_record.reg_port[n] = port;
   nd_record.reg_addr[n] = addr;
   nd_record.reg_data[n] = data;
-  nd_record.reg_alt[n] = -1;
 }
 
 /* FETCH */
@@ -712,8 +711,6 @@ int nd_model_machine_check(void) { return nd_state.machine_check; }
 unsigned int nd_model_pc(void) { return nd_record.pc; }
 
 int nd_model_reg_wr_count(void) { return nd_record.nreg; }
-int nd_model_reg_wr_alt(int i) { return nd_record.reg_alt[i]; }
-int nd_model_acc_wr_alt(int i) { return nd_record.acc_alt[i]; }
 int nd_model_reg_wr_port(int i) { return nd_record.reg_port[i]; }
 int nd_model_reg_wr_addr(int i) { return nd_record.reg_addr[i]; }
 unsigned int nd_model_reg_wr_data(int i) { return nd_record.reg_data[i]; }

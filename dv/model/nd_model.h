@@ -49,13 +49,11 @@ int nd_model_reg_wr_count(void);
 int nd_model_reg_wr_port(int i);
 int nd_model_reg_wr_addr(int i);
 unsigned int nd_model_reg_wr_data(int i);
-int nd_model_reg_wr_alt(int i);
 
 int nd_model_acc_wr_count(void);
 int nd_model_acc_wr_port(int i);
 int nd_model_acc_wr_addr(int i);
 long long nd_model_acc_wr_data(int i);
-int nd_model_acc_wr_alt(int i);
 
 int nd_model_store_count(void);
 int nd_model_store_port(int i);

@@ -39,13 +39,11 @@ import "DPI-C" function int nd_model_reg_wr_count();
 import "DPI-C" function int nd_model_reg_wr_port(input int i);
 import "DPI-C" function int nd_model_reg_wr_addr(input int i);
 import "DPI-C" function int unsigned nd_model_reg_wr_data(input int i);
-import "DPI-C" function int nd_model_reg_wr_alt(input int i);
 
 import "DPI-C" function int nd_model_acc_wr_count();
 import "DPI-C" function int nd_model_acc_wr_port(input int i);
 import "DPI-C" function int nd_model_acc_wr_addr(input int i);
 import "DPI-C" function longint nd_model_acc_wr_data(input int i);
-import "DPI-C" function int nd_model_acc_wr_alt(input int i);
 
 import "DPI-C" function int nd_model_store_count();
 import "DPI-C" function int nd_model_store_port(input int i);

@@ -233,12 +233,10 @@ typedef struct {
   int reg_port[NUM_WR_PORTS + 4];
   int reg_addr[NUM_WR_PORTS + 4];
   uint32_t reg_data[NUM_WR_PORTS + 4];
-  int reg_alt[NUM_WR_PORTS + 4]; /* other port the write may take, or -1 */
   int nacc;
   int acc_port[NUM_ASLOTS];
   int acc_addr[NUM_ASLOTS];
   uint64_t acc_data[NUM_ASLOTS];
-  int acc_alt[NUM_ASLOTS];
   int nstore;
   int store_port[NUM_LSLOTS];
   uint32_t store_addr[NUM_LSLOTS];
@@ -391,7 +389,6 @@ void vote_csr_write(int csr, uint32_t value);
 void vote_gen_compare(int gen, int agree);
 int vote_gen_decide(uint32_t pc, const int gens[3], const uint64_t value[3]);
 int vote_records(void);
-int vote_recently_cleared(int slot, int opclass);
 int vote_warnings(void);
 long long vote_warning_cycle(void);
 

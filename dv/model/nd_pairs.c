@@ -236,11 +236,10 @@ static void clear_tag(int entry, int depth)
   }
 }
 
-static void write_result(const aop_t *op, uint64_t value, int port, int alt)
+static void write_result(const aop_t *op, uint64_t value, int port)
 {
   if (op->wr_acc) {
     int n = nd_record.nacc++;
-    nd_record.acc_alt[n] = alt;
     nd_state.acc[op->dst] = value & ACC_MASK;
     nd_state.acc_ecc[op->dst] = 0;
     nd_record.acc_port[n] = port;
@@ -250,7 +249,6 @@ static void write_result(const aop_t *op, uint64_t value, int port, int alt)
     nd_state.reg[op->dst] = (uint32_t)value;
     nd_state.reg_ecc[op->dst] = 0;
     record_reg(port, op->dst, (uint32_t)value);
-    nd_record.reg_alt[nd_record.nreg - 1] = alt;
   }
 }
 
@@ -268,21 +266,15 @@ int pairs_commit_writes(bundle_t *bundle)
       aop_t *dup = op->mod ? op : &bundle->a[op->partner];
       aop_t *orig = op->mod ? &bundle->a[op->partner] : op;
       aop_t *writer = dup->marked ? orig : dup;
-      /* Bundles decoded before a clear still carry the old mark, so the
-       * write may come from either member for a few bundles. */
-      int alt = vote_recently_cleared(orig->slot, orig->opclass) ||
-                        vote_recently_cleared(dup->slot, dup->opclass)
-                    ? (writer == dup ? orig->slot : dup->slot)
-                    : -1;
       if (writer == op) {
-        write_result(writer, writer->value, i, alt);
+        write_result(writer, writer->value, i);
         flags |= writer->flags;
       }
     } else if (op->split == 2) {
       trf_entry_t *entry = &nd_state.trf[op->refreg];
       uint64_t value = op->marked ? entry->value : op->value;
       int value_flags = op->marked ? entry->flags : op->flags;
-      write_result(op, value, i, -1);
+      write_result(op, value, i);
       flags |= value_flags;
       entry->valid = 0;
       clear_tag(op->refreg, nd_state.depth);

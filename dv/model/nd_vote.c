@@ -53,7 +53,6 @@ static struct {
   uint32_t stuck_known; /* one bit per slot and unit: the stuck value is known */
   uint64_t stuck_value[NUM_ASLOTS][4];
   uint64_t stuck_mask[NUM_ASLOTS][4]; /* bits held at stuck_value, the rest follow the result */
-  uint8_t since_clear[NUM_ASLOTS][4]; /* commits since a clear run cleared the mark */
   uint8_t uncertain[NUM_ASLOTS][4];   /* the bucket may be one lower than modelled */
   uint8_t gen_bucket[NUM_GENS];
   uint8_t gen_run[NUM_GENS];
@@ -61,9 +60,6 @@ static struct {
   uint8_t gen_uncertain[NUM_GENS];
   int gen_compare[NUM_GENS]; /* compare of a generator with one marked member, -1 for none */
 } vote;
-
-/* commits after a clear in which a bundle decoded before it may still commit */
-#define CLEAR_SHADOW 8
 
 /* RESET */
 void vote_reset(void)
@@ -420,15 +416,10 @@ int vote_gen_decide(uint32_t pc, const int gens[3], const uint64_t value[3])
 }
 
 /* CLEAR RUNS */
-int vote_recently_cleared(int slot, int opclass) { return vote.since_clear[slot][opclass] != 0; }
-
+/* A clear takes effect from the next bundle, which the model decodes after
+ * this commit. */
 void vote_commit(void)
 {
-  for (int s = 0; s < NUM_ASLOTS; s++)
-    for (int c = 0; c < 4; c++)
-      if (vote.since_clear[s][c])
-        vote.since_clear[s][c]--;
-
   for (int i = 0; i < vote.ncompares; i++) {
     marked_compare_t *m = &vote.compares[i];
     uint32_t bit = 1u << (4 * m->slot + m->opclass);
@@ -444,7 +435,6 @@ void vote_commit(void)
     if (vote.clear_run && !(vote.perm & bit) && *run >= vote.clear_run) {
       nd_state.faultvec &= ~bit;
       *run = 0;
-      vote.since_clear[m->slot][m->opclass] = CLEAR_SHADOW;
     }
   }
 

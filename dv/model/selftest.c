@@ -512,6 +512,33 @@ static void test_voting(void)
   run(1);
   check("cleared after a fresh run", nd_model_get_csr(0x020), 0);
 
+  /* the bundle right after the clear sees A1 unmarked, beside a retired A3 */
+  for (int partner = 0; partner < 2; partner++) {
+    start();
+    set_reg(1, 3);
+    set_reg(5, 0x1000);
+    BUNDLE(branch(0x07, (5ull << 29) | 0x020));
+    uint32_t pc = code_pc;
+    pair_add(1, 0, 2);
+    nd_model_corrupt(pc, 1);
+    run(4);
+    check("A1 marked beside A3", nd_model_get_csr(0x020), 0x1010);
+    for (int i = 0; i < 8; i++)
+      pair_add(1, 0, 3);
+    run(8);
+    check("A1 cleared, A3 kept", nd_model_get_csr(0x020), 0x1000);
+    if (partner == 0) {
+      pair_add(1, 3, 4);
+      check("pair with the retired A3 commits", run(1), ND_STEP_COMMIT);
+      check("cleared original writes", nd_model_reg_wr_port(0), 1);
+    } else {
+      pair_add(0, 1, 4);
+      check("pair after the clear commits", run(1), ND_STEP_COMMIT);
+      check("cleared duplicate writes", nd_model_reg_wr_port(0), 1);
+    }
+    check("written value", nd_model_get_reg(4), 6);
+  }
+
   /* A3 marked by ground command, A0 and A2 stuck: all three differ */
   start();
   set_reg(1, 3);

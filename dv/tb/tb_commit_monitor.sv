@@ -102,19 +102,14 @@ module tb_commit_monitor
         diff = {diff, $sformatf(" halt %0b expected %0b", trace_i.halt, step == StepHalt)};
 
       // Expected writes by port
-      // A pair decoded before its mark was cleared may write from the other member.
       for (int i = 0; i < tb_pkg::nd_model_reg_wr_count(); i++) begin
         int port = tb_pkg::nd_model_reg_wr_port(i);
-        int alt = tb_pkg::nd_model_reg_wr_alt(i);
-        if (alt >= 0 && !trace_i.reg_wr[port].valid && trace_i.reg_wr[alt].valid) port = alt;
         expect_reg[port] = 1'b1;
         expect_reg_addr[port] = RegAddrW'(tb_pkg::nd_model_reg_wr_addr(i));
         expect_reg_data[port] = Xlen'(tb_pkg::nd_model_reg_wr_data(i));
       end
       for (int i = 0; i < tb_pkg::nd_model_acc_wr_count(); i++) begin
         int port = tb_pkg::nd_model_acc_wr_port(i);
-        int alt = tb_pkg::nd_model_acc_wr_alt(i);
-        if (alt >= 0 && !trace_i.acc_wr[port].valid && trace_i.acc_wr[alt].valid) port = alt;
         expect_acc[port] = 1'b1;
         expect_acc_addr[port] = AccIdxW'(tb_pkg::nd_model_acc_wr_addr(i));
         expect_acc_data[port] = AccW'(tb_pkg::nd_model_acc_wr_data(i));
@@ -306,8 +301,13 @@ module tb_commit_monitor
           tb_pkg::nd_model_dbg_expected()
       );
     end else if (step != StepTrap) begin
-      diff = $sformatf(" model %s pc %h", step == StepIdle ? "is halted at" : "commits",
-                       tb_pkg::nd_model_pc());
+      diff = $sformatf(
+          " cause %0h mcause %0d, model %s pc %h",
+          trace_i.cause,
+          trace_i.mcause,
+          step == StepIdle ? "is halted at" : "commits",
+          tb_pkg::nd_model_pc()
+      );
     end else begin
       if (trace_i.cause !== cause_e'(tb_pkg::nd_model_trap_cause()))
         diff = {
