@@ -1475,6 +1475,34 @@ tb_fault_inject.sv.
        vote after the bucket has drained, which is not permanent. -tmr
        adds register upsets and DMA traffic.
      -
+   * - clear_run_pair
+     - FAULTVEC retires the ALU of A3. A vote on an A1 and A0 pair whose
+       immediates differ marks A1, and eight agreeing A1 and A0 pairs clear
+       the mark. The A1 and A3 pair in the next bundle must commit with
+       A1's result and no machine check. FAULTVEC is read in that bundle
+       and after it.
+     -
+   * - clear_run_gap1, clear_run_gap2
+     - The same with one or two bundles between the clear and the pair.
+     -
+   * - clear_run_loop
+     - The same clear run in a hardware loop. The last bundle of the body
+       clears the mark in the last pass, and the pair follows the loop.
+     -
+   * - clear_run_split
+     - The same with a split pair: the original on A3 in the clearing
+       bundle and the duplicate on A1 in the next.
+     -
+   * - clear_run_port
+     - The same clear followed at once by an A0 and A1 pair, whose
+       duplicate on the cleared A1 must write.
+     -
+   * - clear_run_mac
+     - FAULTVEC retires the MAC of A1. A vote on an A3 and A0 MAC pair that
+       reads different sources marks A3, and eight accumulating pairs clear
+       it. The A3 and A1 MAC pair right after must write a3 from A3 with no
+       machine check.
+     -
    * - vote_sticky
      - A0's ALU stuck at zero under AND pairs that mostly agree: voted,
        cleared, voted again and permanent, never a third vote. -tmr
