@@ -2836,6 +2836,22 @@ arithmetic ones do.
        one (gen_vote-both_marked_diff).
      -
      - written
+   * - clear_gen-load_l0, clear_gen-store_l1
+     - A generator outvoted (the AGU of L0, the checker in L2) and cleared
+       by eight agreeing compares, then a load and a store of the same
+       access in the very next bundle that mismatch. The clear must be in
+       effect there, so each is voted and uses the right address. The
+       mismatch comes from a held bit of the other copy, so it survives a
+       bundle that is discarded and runs again.
+     -
+     - written
+   * - clear_gen_write
+     - A FAULTVEC write in the bundle whose compare clears a generator. The
+       cleared AGU of L2 beside its newly retired checker proceeds, and the
+       AGU of L1, kept by the write beside its newly retired checker,
+       takes machine check 2 at the next store.
+     -
+     - written
    * - gen_modes-ground
      - GROUND written in every cycle of a generator vote, and GROUND naming
        the generator that the vote marks, with a code of 22 (pslverr).
