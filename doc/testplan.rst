@@ -2852,6 +2852,13 @@ arithmetic ones do.
        takes machine check 2 at the next store.
      -
      - written
+   * - clear_gen_replay-buffer, clear_gen_replay-arith
+     - A generator clear in a bundle whose successors issue from the
+       replay buffer: the replay of the voted bundle itself with a clear
+       run of 1, and a bundle that commits with the majority of an ALU
+       vote. The next load mismatches and must be voted.
+     -
+     - written
    * - gen_modes-ground
      - GROUND written in every cycle of a generator vote, and GROUND naming
        the generator that the vote marks, with a code of 22 (pslverr).
