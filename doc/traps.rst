@@ -332,9 +332,10 @@ c_wb_en         per arithmetic slot, the slot writes its destination at W
 c_wb_val        the value to write: own result, or the TRF value for a
                 split duplicate on a marked operator
 redirect        with c_trap (to TVEC), with c_halt (to DPC), with
-                c_commit of RTE (to EPC), or of SYNC, CSRW, HALT or a
-                ground command (to the next bundle). While halted also
-                with a DPC or debug CSR write (to DPC).
+                c_commit of RTE (to EPC), or of SYNC, CSRW, HALT, a
+                ground command or a compare that clears a mark (to the
+                next bundle). While halted also with a DPC or debug CSR
+                write (to DPC).
 redirect_loop   loop state for fetch, both loops loaded on every redirect
 vote_start      the bundle mismatches with neither member marked and has
                 no other cause, or has a generator mismatch with neither
