@@ -2887,6 +2887,12 @@ arithmetic ones do.
        vote. The next load mismatches and must be voted.
      -
      - written
+   * - clear_gen_loop
+     - A generator mark that clears at the last bundle of a hardware loop
+       pass. The loads of the next pass mismatch and the first must be
+       voted.
+     -
+     - written
    * - gen_modes-ground
      - GROUND written in every cycle of a generator vote, and GROUND naming
        the generator that the vote marks, with a code of 22 (pslverr).
