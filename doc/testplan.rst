@@ -128,20 +128,28 @@ machine shared with other work. An empty cell means that none is stated.
      -
    * - make unit
      - every unit testbench under the project simulator, one for each
-       dv/unit/*/tb.f and dv/unit/*/tb_*.f (20), and unit-fetch-seeds
+       dv/unit/*/tb.f and dv/unit/*/tb_*.f (21), and unit-fetch-seeds
      - yes
      -
    * - make unit-NAME
      - one unit testbench: dv/unit/NAME/tb.f, or dv/unit/DIR/tb_NAME.f
        for a name DIR_REST (aslot_proof, axi_mst, core_regfile,
-       debug_proof, fma_proof, irq_proof). gen.py of the folder, where
-       there is one, writes its inputs first.
+       csr_proof, debug_proof, fma_proof, irq_proof). gen.py of the
+       folder, where there is one, writes its inputs first.
      - yes
      -
    * - make unit-header
      - the C register header against the RTL (Register header)
      - yes
      -
+   * - make unit-csr_proof
+     - nd_top of the proof build over APB. VOTECFG, LEAKPERIOD, FAULTVEC,
+       STATUS and ESTATUS are written by CSRW and by the debug unit, and
+       votes, clear runs, leak periods, FAULTPERM, the buckets and
+       interrupts then show that the bits above bit 7 and the interrupt
+       level kept their values.
+     - yes
+     - 5 s
    * - make unit-fetch-seeds, make unit-fetch-seed-N
      - the fetch testbench with seeds 1 to 20, each in its own folder
      - yes
@@ -1474,6 +1482,34 @@ tb_fault_inject.sv.
        A1 shifter, a bucket read after the leak, a clear and a second
        vote after the bucket has drained, which is not permanent. -tmr
        adds register upsets and DMA traffic.
+     -
+   * - clear_run_pair
+     - FAULTVEC retires the ALU of A3. A vote on an A1 and A0 pair whose
+       immediates differ marks A1, and eight agreeing A1 and A0 pairs clear
+       the mark. The A1 and A3 pair in the next bundle must commit with
+       A1's result and no machine check. FAULTVEC is read in that bundle
+       and after it.
+     -
+   * - clear_run_gap1, clear_run_gap2
+     - The same with one or two bundles between the clear and the pair.
+     -
+   * - clear_run_loop
+     - The same clear run in a hardware loop. The last bundle of the body
+       clears the mark in the last pass, and the pair follows the loop.
+     -
+   * - clear_run_split
+     - The same with a split pair: the original on A3 in the clearing
+       bundle and the duplicate on A1 in the next.
+     -
+   * - clear_run_port
+     - The same clear followed at once by an A0 and A1 pair, whose
+       duplicate on the cleared A1 must write.
+     -
+   * - clear_run_mac
+     - FAULTVEC retires the MAC of A1. A vote on an A3 and A0 MAC pair that
+       reads different sources marks A3, and eight accumulating pairs clear
+       it. The A3 and A1 MAC pair right after must write a3 from A3 with no
+       machine check.
      -
    * - vote_sticky
      - A0's ALU stuck at zero under AND pairs that mostly agree: voted,
@@ -2834,6 +2870,35 @@ arithmetic ones do.
      - Both generators of one access marked by FAULTVEC: machine check 2
        at the first LD or ST of that access, without a mismatch and with
        one (gen_vote-both_marked_diff).
+     -
+     - written
+   * - clear_gen-load_l0, clear_gen-store_l1
+     - A generator outvoted (the AGU of L0, the checker in L2) and cleared
+       by eight agreeing compares, then a load and a store of the same
+       access in the very next bundle that mismatch. The clear must be in
+       effect there, so each is voted and uses the right address. The
+       mismatch comes from a held bit of the other copy, so it survives a
+       bundle that is discarded and runs again.
+     -
+     - written
+   * - clear_gen_write
+     - A FAULTVEC write in the bundle whose compare clears a generator. The
+       cleared AGU of L2 beside its newly retired checker proceeds, and the
+       AGU of L1, kept by the write beside its newly retired checker,
+       takes machine check 2 at the next store.
+     -
+     - written
+   * - clear_gen_replay-buffer, clear_gen_replay-arith
+     - A generator clear in a bundle whose successors issue from the
+       replay buffer: the replay of the voted bundle itself with a clear
+       run of 1, and a bundle that commits with the majority of an ALU
+       vote. The next load mismatches and must be voted.
+     -
+     - written
+   * - clear_gen_loop
+     - A generator mark that clears at the last bundle of a hardware loop
+       pass. The loads of the next pass mismatch and the first must be
+       voted.
      -
      - written
    * - gen_modes-ground

@@ -18,6 +18,9 @@ bind nd_commit nd_commit_checker u_checker (
     .resume_i(io.resume),
     .reason_i(io.reason),
     .csr_write_i(csr_write_now),
+    .csr_addr_i(csr_addr),
+    .epc_i(epc),
+    .tval_i(tval_q),
     .depth_i(depth),
     .trf_live_i(trf_live),
     .trf_free_i(trf_free),
@@ -40,5 +43,6 @@ bind nd_commit nd_commit_checker u_checker (
     .vote_gen_i(u_vote.gen_episode),
     .rewind_k_i(vote.rewind_k),
     .gen_mismatch_i(gen_mismatch),
-    .gen_both_marked_i(gen_both)
+    .gen_both_marked_i(gen_both),
+    .clear_i(vote_clear)
 );

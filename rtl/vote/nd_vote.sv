@@ -55,6 +55,7 @@ module nd_vote
     output fault_vec_t [NumAslots-1:0] fault_vec_o,
     output gen_vec_t [NumLslots-1:0] gen_vec_o,
     output logic gen_retry_o,  // k mismatched again after a replay without a third
+    output logic clear_o,  // a compare of the committing bundle clears a mark
 
     // THIRD GENERATION
     output logic                 third_req_o,
@@ -120,6 +121,7 @@ module nd_vote
   // verilator lint_off UNUSEDSIGNAL
   logic         [  NumGens-1:0]              gen_compare;  // read by the checker
   // verilator lint_on UNUSEDSIGNAL
+  logic                                      gen_clear;
 
   always_comb begin
     for (int s = 0; s < NumAslots; s++) begin
@@ -425,6 +427,8 @@ module nd_vote
   assign boundary_epc_o   = boundary_epc_q;
 
   // CONFIGURATION
+  localparam int unsigned CsrWordW = 32;
+
   logic [CfgW-1:0] cfg;
   logic [LeakW-1:0] leak_period;
   logic [LeakW-1:0] leak_count;
@@ -433,6 +437,8 @@ module nd_vote
   logic cfg_write;
   logic period_write;
   logic faultvec_write;
+  logic [CfgW-1:0] cfg_wdata;
+  logic [LeakW-1:0] period_wdata;
 
   assign cfg_write      = write_i && addr_i == CsrVoteCfg;
   assign period_write   = write_i && addr_i == CsrLeakPeriod;
@@ -440,6 +446,15 @@ module nd_vote
 
   assign leak           = leak_period != '0 && leak_count >= leak_period - LeakW'(1);
   assign leak_count_d   = (leak || leak_period == '0) ? '0 : leak_count + LeakW'(1);
+
+  // A proof-build CSRW writes bits Xlen-1:0 and keeps the rest.
+  if (Xlen < CsrWordW) begin : g_low_write
+    assign cfg_wdata    = {cfg[CfgW-1:Xlen], wdata_i};
+    assign period_wdata = {leak_period[LeakW-1:Xlen], wdata_i};
+  end else begin : g_full_write
+    assign cfg_wdata    = CfgW'(CsrWordW'(wdata_i));
+    assign period_wdata = LeakW'(CsrWordW'(wdata_i));
+  end
 
   // verilator lint_off PINCONNECTEMPTY
   nd_tmr_reg #(
@@ -449,7 +464,7 @@ module nd_vote
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (cfg_write),
-      .d_i    (CfgW'(32'(wdata_i))),
+      .d_i    (cfg_wdata),
       .q_o    (cfg),
       .upset_o()
   );
@@ -461,7 +476,7 @@ module nd_vote
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (period_write),
-      .d_i    (LeakW'(32'(wdata_i))),
+      .d_i    (period_wdata),
       .q_o    (leak_period),
       .upset_o()
   );
@@ -492,15 +507,20 @@ module nd_vote
   assign ground_commit_o = ground_now && commit_i;
 
   // BUCKETS
-  logic [31:0] wide_wdata;
+  logic [CsrWordW-1:0] wide_wdata;
   logic [NumAslots-1:0][NumOpClass-1:0] perm;
   logic [NumAslots-1:0][NumOpClass-1:0][BucketW-1:0] level;
   logic [NumAslots-1:0][NumOpClass-1:0] charge;
   logic [NumAslots-1:0][NumOpClass-1:0] charge_permanent;
   logic [NumAslots-1:0][NumOpClass-1:0] compare;
   logic [NumAslots-1:0][NumOpClass-1:0] compare_agree;
+  logic [NumAslots-1:0][NumOpClass-1:0] clear;
 
-  assign wide_wdata = 32'(wdata_i);
+  // Operators above bit Xlen-1 get no FAULTVEC write at all, because writing
+  // their own mark back would make it permanent and restart its clear run.
+  localparam logic [CsrWordW-1:0] FaultVecWritable = CsrWordW'({Xlen{1'b1}});
+
+  assign wide_wdata = CsrWordW'(wdata_i);
 
   always_comb begin
     charge = '0;
@@ -534,7 +554,7 @@ module nd_vote
         gen_ground_we[g]  = 1'b1;
         gen_ground_bit[g] = ground_set_i;
       end else begin
-        gen_ground_we[g]  = faultvec_write;
+        gen_ground_we[g]  = faultvec_write && FaultVecWritable[GenFaultLsb+g];
         gen_ground_bit[g] = wide_wdata[GenFaultLsb+g];
       end
     end
@@ -547,7 +567,7 @@ module nd_vote
           ground_we[s][c]  = 1'b1;
           ground_bit[s][c] = ground_set_i;
         end else begin
-          ground_we[s][c]  = faultvec_write;
+          ground_we[s][c]  = faultvec_write && FaultVecWritable[NumOpClass*s+c];
           ground_bit[s][c] = wide_wdata[NumOpClass*s+c];
         end
       end
@@ -569,6 +589,7 @@ module nd_vote
           .ground_bit_i      (ground_bit[s][c]),
           .compare_i         (compare[s][c]),
           .agree_i           (compare_agree[s][c]),
+          .clear_o           (clear[s][c]),
           .mark_o            (marks[s][c]),
           .perm_o            (perm[s][c]),
           .level_o           (level[s][c])
@@ -577,6 +598,7 @@ module nd_vote
   end
 
   assign fault_vec_o = marks;
+  assign clear_o = clear != '0 || gen_clear;
 
   // GENERATOR VOTES
 
@@ -615,7 +637,8 @@ module nd_vote
       .marks_o       (gen_marks),
       .perm_o        (gen_perm),
       .level_o       (gen_level),
-      .compare_o     (gen_compare)
+      .compare_o     (gen_compare),
+      .clear_o       (gen_clear)
   );
 
   always_comb begin

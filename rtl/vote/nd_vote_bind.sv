@@ -20,6 +20,10 @@ bind nd_vote nd_vote_checker u_checker (
     .boundary_i      (boundary_o),
     .replay_empty_i  (io.replay_empty),
     .faultvec_write_i(faultvec_write),
+    .cfg_write_i     (cfg_write),
+    .period_write_i  (period_write),
+    .cfg_i           (cfg),
+    .leak_period_i   (leak_period),
     .ground_req_i    (ground_req_i),
     .ground_done_i   (ground_done_o),
     .ground_commit_i (ground_commit_o),
@@ -39,5 +43,7 @@ bind nd_vote nd_vote_checker u_checker (
     .rewind_k_i      (rewind_k),
     .gen_compare_i   (gen_compare),
     .gen_marks_i     (gen_marks),
-    .gen_perm_i      (gen_perm)
+    .gen_perm_i      (gen_perm),
+    .clear_i         (clear),
+    .gen_clear_i     (u_gen.clear)
 );
