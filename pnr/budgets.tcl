@@ -3,65 +3,64 @@
 # several instances takes the latest share of each port bit over them.
 # Unit, worst input and output share of the period spent outside it, in ps.
 set unit_worst {
-  nd_axi_mst {940 665}
-  nd_irq {1945 1530}
-  nd_mpu {1945 1800}
-  nd_debug {2585 2285}
-  nd_fdc {950 2515}
-  nd_unchecked {1740 1515}
-  nd_except {2020 2570}
-  nd_trf {1740 1875}
-  nd_csr {2585 350}
-  nd_axi_slv {2430 1735}
-  nd_ptrfile {1120 490}
-  nd_stbuf {2415 2200}
-  nd_lsu {2700 2880}
-  nd_aslot {2640 2565}
-  nd_dtcm {2380 735}
-  nd_vote {2610 2680}
-  nd_dbg_state {2290 2070}
-  nd_dup_fwd {1850 2130}
-  nd_scoreboard {2175 235}
-  nd_replay {2675 2475}
-  nd_bslot {1190 515}
-  nd_issue {1715 835}
-  nd_operands {2630 1855}
-  nd_fetch {2670 2375}
+  nd_axi_mst {905 665}
+  nd_irq {1755 1510}
+  nd_mpu {1755 1800}
+  nd_debug {2450 2480}
+  nd_fdc {915 2450}
+  nd_unchecked {1565 1640}
+  nd_except {1875 2455}
+  nd_trf {1565 1885}
+  nd_csr {2480 305}
+  nd_axi_slv {2190 1720}
+  nd_ptrfile {1075 470}
+  nd_stbuf {2265 2385}
+  nd_lsu {2680 2785}
+  nd_aslot {2530 2530}
+  nd_dtcm {1880 730}
+  nd_vote {2460 2725}
+  nd_dbg_state {2295 2185}
+  nd_dup_fwd {1600 2080}
+  nd_scoreboard {2085 220}
+  nd_replay {2655 2575}
+  nd_bslot {1140 525}
+  nd_issue {1560 790}
+  nd_operands {2485 1855}
+  nd_fetch {2655 2450}
 }
 # Unit, port, way, share in ps and the bits that take it (all if none are given).
 # A port that no timed path of nd_top crosses (a constant, or an output that nothing
 # timed reads) has 0.
 set port_budgets {
-  nd_axi_mst {ext.ack} out 295 {}
-  nd_axi_mst {ext.addr} in 100 {0-7 9 11-12 14-25 27-28 30-31}
-  nd_axi_mst {ext.addr} in 105 {8 10 13 26 29}
-  nd_axi_mst {ext.req} in 940 {}
-  nd_axi_mst {ext.rsp_err} out 610 {}
-  nd_axi_mst {ext.rsp_rdata} out 185 {5-6}
-  nd_axi_mst {ext.rsp_rdata} out 190 {1}
-  nd_axi_mst {ext.rsp_rdata} out 195 {0 2-4}
+  nd_axi_mst {ext.ack} out 285 {}
+  nd_axi_mst {ext.addr} in 100 {}
+  nd_axi_mst {ext.req} in 905 {}
+  nd_axi_mst {ext.rsp_err} out 540 {}
+  nd_axi_mst {ext.rsp_rdata} out 190 {0-1 4-6}
+  nd_axi_mst {ext.rsp_rdata} out 195 {2-3}
   nd_axi_mst {ext.rsp_rdata} out 200 {8-14}
-  nd_axi_mst {ext.rsp_rdata} out 205 {32}
-  nd_axi_mst {ext.rsp_rdata} out 210 {33-38 40-46}
-  nd_axi_mst {ext.rsp_rdata} out 240 {21-22}
-  nd_axi_mst {ext.rsp_rdata} out 250 {16-20 24-30 53-54}
-  nd_axi_mst {ext.rsp_rdata} out 265 {49-52}
-  nd_axi_mst {ext.rsp_rdata} out 270 {48}
-  nd_axi_mst {ext.rsp_rdata} out 275 {56-62}
+  nd_axi_mst {ext.rsp_rdata} out 205 {32 34-38}
+  nd_axi_mst {ext.rsp_rdata} out 210 {33 40 43 46}
+  nd_axi_mst {ext.rsp_rdata} out 215 {41-42 44-45}
+  nd_axi_mst {ext.rsp_rdata} out 250 {16-22 24-30}
+  nd_axi_mst {ext.rsp_rdata} out 265 {48-49 52-54}
+  nd_axi_mst {ext.rsp_rdata} out 270 {50-51}
+  nd_axi_mst {ext.rsp_rdata} out 275 {58}
+  nd_axi_mst {ext.rsp_rdata} out 280 {56-57 59-62}
   nd_axi_mst {ext.rsp_rdata} out 455 {15}
   nd_axi_mst {ext.rsp_rdata} out 465 {47}
-  nd_axi_mst {ext.rsp_rdata} out 470 {7}
-  nd_axi_mst {ext.rsp_rdata} out 490 {23}
-  nd_axi_mst {ext.rsp_rdata} out 495 {39}
+  nd_axi_mst {ext.rsp_rdata} out 485 {7}
+  nd_axi_mst {ext.rsp_rdata} out 495 {23}
+  nd_axi_mst {ext.rsp_rdata} out 500 {39}
   nd_axi_mst {ext.rsp_rdata} out 505 {31}
-  nd_axi_mst {ext.rsp_rdata} out 515 {55}
-  nd_axi_mst {ext.rsp_rdata} out 530 {63}
-  nd_axi_mst {ext.rsp_valid} out 665 {}
+  nd_axi_mst {ext.rsp_rdata} out 520 {55}
+  nd_axi_mst {ext.rsp_rdata} out 535 {63}
+  nd_axi_mst {ext.rsp_valid} out 615 {}
   nd_axi_mst {ext.size} in 105 {}
   nd_axi_mst {ext.strb} in 100 {}
   nd_axi_mst {ext.wdata} in 100 {}
-  nd_axi_mst {ext.we} in 120 {}
-  nd_axi_mst {idle_o} out 205 {}
+  nd_axi_mst {ext.we} in 125 {}
+  nd_axi_mst {idle_o} out 230 {}
   nd_axi_mst {m_axi_arready} in 625 {}
   nd_axi_mst {m_axi_arvalid} out 625 {}
   nd_axi_mst {m_axi_awaddr} out 665 {}
@@ -80,540 +79,536 @@ set port_budgets {
   nd_axi_mst {m_axi_wready} in 625 {}
   nd_axi_mst {m_axi_wstrb} out 625 {}
   nd_axi_mst {m_axi_wvalid} out 625 {}
-  nd_axi_mst {supervisor_i} in 255 {}
-  nd_irq {ack_i} in 1835 {}
-  nd_irq {csr_addr_i} in 715 {9-11}
-  nd_irq {csr_addr_i} in 720 {8}
-  nd_irq {csr_addr_i} in 755 {5-6}
-  nd_irq {csr_addr_i} in 765 {3}
-  nd_irq {csr_addr_i} in 775 {4}
-  nd_irq {csr_addr_i} in 780 {7}
-  nd_irq {csr_addr_i} in 785 {0}
-  nd_irq {csr_addr_i} in 795 {1}
-  nd_irq {csr_addr_i} in 815 {2}
-  nd_irq {csr_rdata_o} out 145 {3}
-  nd_irq {csr_rdata_o} out 160 {5 9 14}
-  nd_irq {csr_rdata_o} out 165 {15}
-  nd_irq {csr_rdata_o} out 170 {7 12-13}
-  nd_irq {csr_rdata_o} out 180 {0 10}
-  nd_irq {csr_rdata_o} out 185 {2}
-  nd_irq {csr_rdata_o} out 195 {4}
-  nd_irq {csr_rdata_o} out 200 {18}
-  nd_irq {csr_rdata_o} out 205 {11 17 27 29}
-  nd_irq {csr_rdata_o} out 210 {8 23 25}
-  nd_irq {csr_rdata_o} out 220 {6}
-  nd_irq {csr_rdata_o} out 230 {22}
-  nd_irq {csr_rdata_o} out 235 {19-20 26 31}
-  nd_irq {csr_rdata_o} out 240 {1 16}
-  nd_irq {csr_rdata_o} out 265 {21 30}
-  nd_irq {csr_rdata_o} out 270 {24 28}
-  nd_irq {csr_wdata_i} in 785 {28}
-  nd_irq {csr_wdata_i} in 790 {3}
-  nd_irq {csr_wdata_i} in 810 {19}
-  nd_irq {csr_wdata_i} in 815 {11 15 26}
-  nd_irq {csr_wdata_i} in 820 {4 16 22 27 30-31}
-  nd_irq {csr_wdata_i} in 825 {0 2 17-18 20-21}
-  nd_irq {csr_wdata_i} in 830 {23}
-  nd_irq {csr_wdata_i} in 835 {1 8-10 12-14}
-  nd_irq {csr_wdata_i} in 840 {7}
-  nd_irq {csr_wdata_i} in 850 {6 24-25 29}
-  nd_irq {csr_wdata_i} in 855 {5}
-  nd_irq {csr_we_i} in 1945 {}
+  nd_axi_mst {supervisor_i} in 280 {}
+  nd_irq {ack_i} in 1670 {}
+  nd_irq {csr_addr_i} in 570 {8-11}
+  nd_irq {csr_addr_i} in 630 {5 7}
+  nd_irq {csr_addr_i} in 640 {6}
+  nd_irq {csr_addr_i} in 645 {0}
+  nd_irq {csr_addr_i} in 650 {2}
+  nd_irq {csr_addr_i} in 705 {1}
+  nd_irq {csr_addr_i} in 710 {3}
+  nd_irq {csr_addr_i} in 745 {4}
+  nd_irq {csr_rdata_o} out 135 {3 12}
+  nd_irq {csr_rdata_o} out 150 {11}
+  nd_irq {csr_rdata_o} out 155 {0 2}
+  nd_irq {csr_rdata_o} out 160 {9-10 14-15}
+  nd_irq {csr_rdata_o} out 165 {4-5 18}
+  nd_irq {csr_rdata_o} out 170 {7-8 25 30}
+  nd_irq {csr_rdata_o} out 175 {6 13 16}
+  nd_irq {csr_rdata_o} out 185 {17 20-21 26 28-29}
+  nd_irq {csr_rdata_o} out 190 {27}
+  nd_irq {csr_rdata_o} out 200 {1 23-24}
+  nd_irq {csr_rdata_o} out 205 {19}
+  nd_irq {csr_rdata_o} out 230 {22 31}
+  nd_irq {csr_wdata_i} in 675 {3}
+  nd_irq {csr_wdata_i} in 700 {11 22}
+  nd_irq {csr_wdata_i} in 710 {2 4 17-18 20 31}
+  nd_irq {csr_wdata_i} in 715 {16 21 27}
+  nd_irq {csr_wdata_i} in 720 {0}
+  nd_irq {csr_wdata_i} in 725 {1 10 12-14 19 23}
+  nd_irq {csr_wdata_i} in 730 {7-9}
+  nd_irq {csr_wdata_i} in 750 {15}
+  nd_irq {csr_wdata_i} in 755 {5-6 24}
+  nd_irq {csr_wdata_i} in 760 {25 29-30}
+  nd_irq {csr_wdata_i} in 775 {26 28}
+  nd_irq {csr_we_i} in 1755 {}
   nd_irq {irq_enable_i} in 120 {}
   nd_irq {irq_i} in 625 {}
-  nd_irq {req_o} out 1530 {}
-  nd_irq {rte_i} in 1815 {}
-  nd_irq {src_o} out 135 {0-3}
+  nd_irq {req_o} out 1510 {}
+  nd_irq {rte_i} in 1645 {}
+  nd_irq {src_o} out 125 {0}
+  nd_irq {src_o} out 130 {2}
+  nd_irq {src_o} out 135 {3}
   nd_irq {src_o} out 160 {4-5}
-  nd_irq {trap_i} in 1655 {}
-  nd_mpu {cfg_o} out 395 {59}
-  nd_mpu {cfg_o} out 400 {56}
-  nd_mpu {cfg_o} out 425 {120}
-  nd_mpu {cfg_o} out 430 {117}
-  nd_mpu {cfg_o} out 525 {60}
-  nd_mpu {cfg_o} out 530 {178 181}
-  nd_mpu {cfg_o} out 535 {54}
-  nd_mpu {cfg_o} out 540 {55 488}
-  nd_mpu {cfg_o} out 565 {115}
-  nd_mpu {cfg_o} out 570 {116 176 179}
-  nd_mpu {cfg_o} out 590 {121}
-  nd_mpu {cfg_o} out 600 {242}
-  nd_mpu {cfg_o} out 605 {57-58 239}
-  nd_mpu {cfg_o} out 615 {26 53 182}
-  nd_mpu {cfg_o} out 630 {118}
-  nd_mpu {cfg_o} out 635 {114 119 180 303}
-  nd_mpu {cfg_o} out 640 {300}
-  nd_mpu {cfg_o} out 645 {177}
-  nd_mpu {cfg_o} out 650 {87 361 364}
-  nd_mpu {cfg_o} out 655 {148}
-  nd_mpu {cfg_o} out 665 {52}
-  nd_mpu {cfg_o} out 670 {237 240}
-  nd_mpu {cfg_o} out 675 {175}
-  nd_mpu {cfg_o} out 685 {113 298 301}
-  nd_mpu {cfg_o} out 725 {422 425}
-  nd_mpu {cfg_o} out 735 {238 241 362}
-  nd_mpu {cfg_o} out 740 {24-25 359}
-  nd_mpu {cfg_o} out 745 {236}
-  nd_mpu {cfg_o} out 750 {243 302}
-  nd_mpu {cfg_o} out 755 {299 483}
-  nd_mpu {cfg_o} out 760 {51 486}
-  nd_mpu {cfg_o} out 765 {50 86 112 304}
-  nd_mpu {cfg_o} out 770 {85 174}
-  nd_mpu {cfg_o} out 775 {111}
-  nd_mpu {cfg_o} out 795 {22-23}
-  nd_mpu {cfg_o} out 800 {235}
-  nd_mpu {cfg_o} out 805 {270 360 363}
-  nd_mpu {cfg_o} out 810 {209 420 423}
-  nd_mpu {cfg_o} out 820 {84 147}
-  nd_mpu {cfg_o} out 825 {49 83 146 297}
-  nd_mpu {cfg_o} out 830 {110}
-  nd_mpu {cfg_o} out 835 {48 331}
-  nd_mpu {cfg_o} out 840 {109}
-  nd_mpu {cfg_o} out 845 {21 173}
-  nd_mpu {cfg_o} out 850 {20}
-  nd_mpu {cfg_o} out 855 {172}
-  nd_mpu {cfg_o} out 875 {81-82 144-145}
-  nd_mpu {cfg_o} out 880 {421 424}
-  nd_mpu {cfg_o} out 890 {47 234}
-  nd_mpu {cfg_o} out 895 {108 481 484}
-  nd_mpu {cfg_o} out 900 {19 46 233}
-  nd_mpu {cfg_o} out 905 {18 107}
-  nd_mpu {cfg_o} out 910 {171}
-  nd_mpu {cfg_o} out 915 {365}
-  nd_mpu {cfg_o} out 920 {170 208 296}
-  nd_mpu {cfg_o} out 925 {143 358}
-  nd_mpu {cfg_o} out 930 {79-80 142 207}
-  nd_mpu {cfg_o} out 935 {392 426}
-  nd_mpu {cfg_o} out 945 {357}
-  nd_mpu {cfg_o} out 955 {17 232 453}
-  nd_mpu {cfg_o} out 960 {16 45 482 485}
-  nd_mpu {cfg_o} out 965 {44 105 231 419 487}
-  nd_mpu {cfg_o} out 970 {206 269 329 418}
-  nd_mpu {cfg_o} out 975 {106 205 268 330}
-  nd_mpu {cfg_o} out 980 {141 169}
-  nd_mpu {cfg_o} out 985 {77-78 140}
-  nd_mpu {cfg_o} out 990 {168}
-  nd_mpu {cfg_o} out 995 {295 356}
-  nd_mpu {cfg_o} out 1005 {294 355}
-  nd_mpu {cfg_o} out 1010 {14-15}
-  nd_mpu {cfg_o} out 1015 {204}
-  nd_mpu {cfg_o} out 1020 {417}
-  nd_mpu {cfg_o} out 1025 {43 203 230 266-267 327-328 480}
-  nd_mpu {cfg_o} out 1030 {103 229 416}
-  nd_mpu {cfg_o} out 1035 {42 138-139}
-  nd_mpu {cfg_o} out 1040 {75-76 104}
-  nd_mpu {cfg_o} out 1045 {167}
-  nd_mpu {cfg_o} out 1050 {391}
-  nd_mpu {cfg_o} out 1055 {166 354}
-  nd_mpu {cfg_o} out 1060 {13 202 293 390 479}
-  nd_mpu {cfg_o} out 1065 {12 353}
-  nd_mpu {cfg_o} out 1070 {201 292 452}
-  nd_mpu {cfg_o} out 1075 {325}
-  nd_mpu {cfg_o} out 1080 {264-265 326 415 451}
-  nd_mpu {cfg_o} out 1090 {41 73-74 136-137 228 414}
-  nd_mpu {cfg_o} out 1095 {102 389}
-  nd_mpu {cfg_o} out 1100 {40 227}
-  nd_mpu {cfg_o} out 1105 {101 388}
-  nd_mpu {cfg_o} out 1110 {164 200}
-  nd_mpu {cfg_o} out 1115 {11 449}
-  nd_mpu {cfg_o} out 1120 {10 165 199 352 477-478}
-  nd_mpu {cfg_o} out 1125 {450}
-  nd_mpu {cfg_o} out 1130 {263 291 323 351}
-  nd_mpu {cfg_o} out 1135 {262 324}
-  nd_mpu {cfg_o} out 1140 {135 290 413}
-  nd_mpu {cfg_o} out 1145 {71-72 134 387}
-  nd_mpu {cfg_o} out 1150 {386 412}
-  nd_mpu {cfg_o} out 1155 {198 225}
-  nd_mpu {cfg_o} out 1160 {39}
-  nd_mpu {cfg_o} out 1165 {100 197 226}
-  nd_mpu {cfg_o} out 1170 {8-9 38 447-448 476}
-  nd_mpu {cfg_o} out 1175 {99}
-  nd_mpu {cfg_o} out 1180 {163 350}
-  nd_mpu {cfg_o} out 1185 {261 321 475}
-  nd_mpu {cfg_o} out 1190 {162 260 322 349 385}
-  nd_mpu {cfg_o} out 1195 {133 196 289}
-  nd_mpu {cfg_o} out 1200 {69-70 132 384 411}
-  nd_mpu {cfg_o} out 1205 {288}
-  nd_mpu {cfg_o} out 1210 {195 410}
-  nd_mpu {cfg_o} out 1225 {6-7 37 224 445-446 474}
-  nd_mpu {cfg_o} out 1230 {98 223}
-  nd_mpu {cfg_o} out 1235 {36 383}
-  nd_mpu {cfg_o} out 1240 {97 258-259 319-320 348}
-  nd_mpu {cfg_o} out 1245 {161 194 382 473}
-  nd_mpu {cfg_o} out 1250 {68 130-131 347}
-  nd_mpu {cfg_o} out 1255 {67 160 193}
-  nd_mpu {cfg_o} out 1265 {286}
-  nd_mpu {cfg_o} out 1270 {287}
-  nd_mpu {cfg_o} out 1275 {5 408-409}
-  nd_mpu {cfg_o} out 1280 {4 443-444}
-  nd_mpu {cfg_o} out 1290 {0 35 222 381}
-  nd_mpu {cfg_o} out 1295 {96 256-257 317-318 380 472}
-  nd_mpu {cfg_o} out 1300 {1 34 192 221}
-  nd_mpu {cfg_o} out 1305 {65-66 95 128-129 191 346}
-  nd_mpu {cfg_o} out 1310 {159 471}
-  nd_mpu {cfg_o} out 1315 {345}
-  nd_mpu {cfg_o} out 1320 {61 158}
-  nd_mpu {cfg_o} out 1325 {407}
-  nd_mpu {cfg_o} out 1330 {3 62 285}
-  nd_mpu {cfg_o} out 1335 {2 406 441-442}
-  nd_mpu {cfg_o} out 1340 {284 379}
-  nd_mpu {cfg_o} out 1345 {255 315 378}
-  nd_mpu {cfg_o} out 1350 {254 316}
-  nd_mpu {cfg_o} out 1355 {127 189-190 220}
-  nd_mpu {cfg_o} out 1360 {33 63-64 126}
-  nd_mpu {cfg_o} out 1365 {32 94 219 344}
-  nd_mpu {cfg_o} out 1370 {469-470}
-  nd_mpu {cfg_o} out 1375 {93 122 343}
-  nd_mpu {cfg_o} out 1380 {157}
-  nd_mpu {cfg_o} out 1385 {123 405 439}
-  nd_mpu {cfg_o} out 1390 {156 440}
-  nd_mpu {cfg_o} out 1395 {283 376-377 404}
-  nd_mpu {cfg_o} out 1400 {253 313-314}
-  nd_mpu {cfg_o} out 1405 {252 282}
-  nd_mpu {cfg_o} out 1410 {125 187-188}
-  nd_mpu {cfg_o} out 1415 {124}
-  nd_mpu {cfg_o} out 1420 {468}
-  nd_mpu {cfg_o} out 1425 {30 183 218 342}
-  nd_mpu {cfg_o} out 1430 {91 217 467}
-  nd_mpu {cfg_o} out 1435 {31 184 341}
-  nd_mpu {cfg_o} out 1440 {92 437-438}
-  nd_mpu {cfg_o} out 1445 {155}
-  nd_mpu {cfg_o} out 1450 {251 374-375 403}
-  nd_mpu {cfg_o} out 1455 {154 250 311-312}
-  nd_mpu {cfg_o} out 1460 {402}
-  nd_mpu {cfg_o} out 1465 {185-186 281}
-  nd_mpu {cfg_o} out 1470 {280}
-  nd_mpu {cfg_o} out 1480 {466}
-  nd_mpu {cfg_o} out 1485 {27}
-  nd_mpu {cfg_o} out 1490 {29 216 340}
-  nd_mpu {cfg_o} out 1495 {88 339 435-436 465}
-  nd_mpu {cfg_o} out 1500 {28 90 215 372}
-  nd_mpu {cfg_o} out 1505 {89 249 373}
-  nd_mpu {cfg_o} out 1510 {152 248 309-310 401}
-  nd_mpu {cfg_o} out 1520 {153 305 400}
-  nd_mpu {cfg_o} out 1525 {244}
-  nd_mpu {cfg_o} out 1530 {279}
-  nd_mpu {cfg_o} out 1535 {245 306}
-  nd_mpu {cfg_o} out 1540 {278}
-  nd_mpu {cfg_o} out 1545 {433 464}
-  nd_mpu {cfg_o} out 1550 {434}
-  nd_mpu {cfg_o} out 1555 {213 338 370-371 463}
-  nd_mpu {cfg_o} out 1560 {307}
-  nd_mpu {cfg_o} out 1565 {214 246-247 308 337}
-  nd_mpu {cfg_o} out 1570 {366 399}
-  nd_mpu {cfg_o} out 1575 {149}
-  nd_mpu {cfg_o} out 1580 {151 367 398}
-  nd_mpu {cfg_o} out 1585 {150}
-  nd_mpu {cfg_o} out 1595 {277}
-  nd_mpu {cfg_o} out 1600 {431-432}
-  nd_mpu {cfg_o} out 1605 {276 462}
-  nd_mpu {cfg_o} out 1610 {368}
-  nd_mpu {cfg_o} out 1615 {369 427 461}
-  nd_mpu {cfg_o} out 1620 {210 335}
-  nd_mpu {cfg_o} out 1625 {212 428}
-  nd_mpu {cfg_o} out 1630 {336}
-  nd_mpu {cfg_o} out 1635 {211}
-  nd_mpu {cfg_o} out 1640 {397}
-  nd_mpu {cfg_o} out 1645 {396}
-  nd_mpu {cfg_o} out 1655 {429-430}
-  nd_mpu {cfg_o} out 1665 {274 460}
-  nd_mpu {cfg_o} out 1675 {275 459}
-  nd_mpu {cfg_o} out 1685 {332}
-  nd_mpu {cfg_o} out 1690 {334 393}
-  nd_mpu {cfg_o} out 1695 {395}
-  nd_mpu {cfg_o} out 1700 {333}
-  nd_mpu {cfg_o} out 1705 {394}
-  nd_mpu {cfg_o} out 1725 {271}
-  nd_mpu {cfg_o} out 1730 {273}
-  nd_mpu {cfg_o} out 1740 {272 457-458}
-  nd_mpu {cfg_o} out 1785 {454}
-  nd_mpu {cfg_o} out 1790 {456}
-  nd_mpu {cfg_o} out 1800 {455}
-  nd_mpu {csr_addr_i} in 715 {9-11}
-  nd_mpu {csr_addr_i} in 720 {8}
-  nd_mpu {csr_addr_i} in 755 {5-6}
-  nd_mpu {csr_addr_i} in 765 {3}
-  nd_mpu {csr_addr_i} in 775 {4}
-  nd_mpu {csr_addr_i} in 780 {7}
-  nd_mpu {csr_addr_i} in 785 {0}
-  nd_mpu {csr_addr_i} in 795 {1}
-  nd_mpu {csr_addr_i} in 815 {2}
-  nd_mpu {csr_rdata_o} out 140 {0}
-  nd_mpu {csr_rdata_o} out 145 {4}
-  nd_mpu {csr_rdata_o} out 160 {9-10 14-15}
-  nd_mpu {csr_rdata_o} out 165 {20}
-  nd_mpu {csr_rdata_o} out 170 {13}
-  nd_mpu {csr_rdata_o} out 175 {8 12}
-  nd_mpu {csr_rdata_o} out 185 {2}
-  nd_mpu {csr_rdata_o} out 205 {7 16-18 21 23}
-  nd_mpu {csr_rdata_o} out 210 {25}
-  nd_mpu {csr_rdata_o} out 215 {5}
-  nd_mpu {csr_rdata_o} out 220 {6}
-  nd_mpu {csr_rdata_o} out 230 {19 22 24 31}
-  nd_mpu {csr_rdata_o} out 235 {26}
-  nd_mpu {csr_rdata_o} out 240 {1}
-  nd_mpu {csr_rdata_o} out 260 {11}
-  nd_mpu {csr_rdata_o} out 265 {27-30}
-  nd_mpu {csr_wdata_i} in 785 {28}
-  nd_mpu {csr_wdata_i} in 810 {19}
-  nd_mpu {csr_wdata_i} in 815 {11 15 26}
-  nd_mpu {csr_wdata_i} in 820 {4 16 22 27 30-31}
-  nd_mpu {csr_wdata_i} in 825 {0 2 17-18 20-21}
-  nd_mpu {csr_wdata_i} in 830 {23}
-  nd_mpu {csr_wdata_i} in 835 {1 8-10 12-14}
-  nd_mpu {csr_wdata_i} in 840 {7}
-  nd_mpu {csr_wdata_i} in 850 {6 24-25 29}
-  nd_mpu {csr_wdata_i} in 855 {5}
-  nd_mpu {csr_we_i} in 1945 {}
-  nd_debug {dbg.break_en} out 570 {3}
-  nd_debug {dbg.break_en} out 600 {1}
-  nd_debug {dbg.break_en} out 615 {2}
-  nd_debug {dbg.break_en} out 645 {0}
-  nd_debug {dbg.break_hit} in 100 {1 3}
-  nd_debug {dbg.break_hit} in 105 {0 2}
+  nd_irq {src_o} out 165 {1}
+  nd_irq {trap_i} in 1570 {}
+  nd_mpu {cfg_o} out 470 {117 120}
+  nd_mpu {cfg_o} out 475 {56 59}
+  nd_mpu {cfg_o} out 555 {54}
+  nd_mpu {cfg_o} out 560 {55}
+  nd_mpu {cfg_o} out 580 {239 242}
+  nd_mpu {cfg_o} out 585 {60 178 181}
+  nd_mpu {cfg_o} out 590 {488}
+  nd_mpu {cfg_o} out 605 {57-58}
+  nd_mpu {cfg_o} out 610 {115}
+  nd_mpu {cfg_o} out 615 {116}
+  nd_mpu {cfg_o} out 630 {179}
+  nd_mpu {cfg_o} out 635 {176}
+  nd_mpu {cfg_o} out 645 {26 53}
+  nd_mpu {cfg_o} out 650 {118-119}
+  nd_mpu {cfg_o} out 665 {177 180 240}
+  nd_mpu {cfg_o} out 670 {121}
+  nd_mpu {cfg_o} out 685 {237 364}
+  nd_mpu {cfg_o} out 690 {361}
+  nd_mpu {cfg_o} out 695 {300 303}
+  nd_mpu {cfg_o} out 700 {114}
+  nd_mpu {cfg_o} out 710 {87}
+  nd_mpu {cfg_o} out 715 {241 301}
+  nd_mpu {cfg_o} out 720 {238}
+  nd_mpu {cfg_o} out 730 {298}
+  nd_mpu {cfg_o} out 735 {182}
+  nd_mpu {cfg_o} out 760 {52 113}
+  nd_mpu {cfg_o} out 775 {148 362}
+  nd_mpu {cfg_o} out 780 {299 302 359}
+  nd_mpu {cfg_o} out 800 {50 112 243 483}
+  nd_mpu {cfg_o} out 805 {25 111 422 425 486}
+  nd_mpu {cfg_o} out 810 {236}
+  nd_mpu {cfg_o} out 815 {24 51 174-175}
+  nd_mpu {cfg_o} out 835 {209}
+  nd_mpu {cfg_o} out 840 {48 420 423}
+  nd_mpu {cfg_o} out 845 {49 85 270 360 363}
+  nd_mpu {cfg_o} out 850 {22 86}
+  nd_mpu {cfg_o} out 855 {23}
+  nd_mpu {cfg_o} out 860 {110}
+  nd_mpu {cfg_o} out 865 {109}
+  nd_mpu {cfg_o} out 870 {172-173 235}
+  nd_mpu {cfg_o} out 875 {484}
+  nd_mpu {cfg_o} out 885 {304}
+  nd_mpu {cfg_o} out 890 {481}
+  nd_mpu {cfg_o} out 895 {20 297}
+  nd_mpu {cfg_o} out 900 {83 485}
+  nd_mpu {cfg_o} out 905 {84 296 424}
+  nd_mpu {cfg_o} out 910 {21 146-147 365 421 482}
+  nd_mpu {cfg_o} out 915 {47}
+  nd_mpu {cfg_o} out 925 {46 108}
+  nd_mpu {cfg_o} out 930 {170-171 331}
+  nd_mpu {cfg_o} out 935 {107}
+  nd_mpu {cfg_o} out 940 {234}
+  nd_mpu {cfg_o} out 950 {18-19 81 233}
+  nd_mpu {cfg_o} out 955 {82 295}
+  nd_mpu {cfg_o} out 960 {294 487}
+  nd_mpu {cfg_o} out 965 {144-145}
+  nd_mpu {cfg_o} out 970 {207 269 426}
+  nd_mpu {cfg_o} out 975 {208 480}
+  nd_mpu {cfg_o} out 980 {268 358}
+  nd_mpu {cfg_o} out 985 {45}
+  nd_mpu {cfg_o} out 990 {106 453}
+  nd_mpu {cfg_o} out 995 {44 169}
+  nd_mpu {cfg_o} out 1000 {17 105}
+  nd_mpu {cfg_o} out 1005 {16 168 357}
+  nd_mpu {cfg_o} out 1010 {79-80 232}
+  nd_mpu {cfg_o} out 1015 {231 292-293}
+  nd_mpu {cfg_o} out 1020 {142-143 267 392}
+  nd_mpu {cfg_o} out 1025 {205-206 266}
+  nd_mpu {cfg_o} out 1045 {417}
+  nd_mpu {cfg_o} out 1050 {14 43 418}
+  nd_mpu {cfg_o} out 1055 {15 104 419 479}
+  nd_mpu {cfg_o} out 1060 {42 77 167}
+  nd_mpu {cfg_o} out 1065 {78 291 329 356 416}
+  nd_mpu {cfg_o} out 1070 {103 141 166 265 330}
+  nd_mpu {cfg_o} out 1075 {140 230 264}
+  nd_mpu {cfg_o} out 1080 {203-204 355}
+  nd_mpu {cfg_o} out 1085 {229 290}
+  nd_mpu {cfg_o} out 1090 {452}
+  nd_mpu {cfg_o} out 1105 {12 478}
+  nd_mpu {cfg_o} out 1110 {13 415 451}
+  nd_mpu {cfg_o} out 1115 {40 477}
+  nd_mpu {cfg_o} out 1120 {75-76 289 327 353-354 414}
+  nd_mpu {cfg_o} out 1125 {41 139 262-263 328}
+  nd_mpu {cfg_o} out 1130 {138 165}
+  nd_mpu {cfg_o} out 1135 {101 164 201-202 391}
+  nd_mpu {cfg_o} out 1140 {102 228}
+  nd_mpu {cfg_o} out 1145 {288 390 450}
+  nd_mpu {cfg_o} out 1150 {227}
+  nd_mpu {cfg_o} out 1155 {449}
+  nd_mpu {cfg_o} out 1160 {10-11}
+  nd_mpu {cfg_o} out 1170 {73 351-352}
+  nd_mpu {cfg_o} out 1175 {74 325-326 412 475-476}
+  nd_mpu {cfg_o} out 1180 {137 260-261 389 413}
+  nd_mpu {cfg_o} out 1185 {39 136}
+  nd_mpu {cfg_o} out 1190 {38 100 199-200 287 388}
+  nd_mpu {cfg_o} out 1195 {163 447-448}
+  nd_mpu {cfg_o} out 1200 {99 286}
+  nd_mpu {cfg_o} out 1205 {162}
+  nd_mpu {cfg_o} out 1210 {226}
+  nd_mpu {cfg_o} out 1215 {8-9}
+  nd_mpu {cfg_o} out 1220 {225}
+  nd_mpu {cfg_o} out 1225 {71-72 349-350}
+  nd_mpu {cfg_o} out 1230 {259 323-324 387 410-411}
+  nd_mpu {cfg_o} out 1235 {134-135 258 386}
+  nd_mpu {cfg_o} out 1240 {197 473-474}
+  nd_mpu {cfg_o} out 1245 {198}
+  nd_mpu {cfg_o} out 1250 {445}
+  nd_mpu {cfg_o} out 1255 {446}
+  nd_mpu {cfg_o} out 1260 {37 161 284}
+  nd_mpu {cfg_o} out 1265 {36 285 348}
+  nd_mpu {cfg_o} out 1270 {6-7 97-98 160 347}
+  nd_mpu {cfg_o} out 1275 {224 385}
+  nd_mpu {cfg_o} out 1280 {69-70}
+  nd_mpu {cfg_o} out 1285 {132-133 223 257 321-322 384}
+  nd_mpu {cfg_o} out 1290 {256 472}
+  nd_mpu {cfg_o} out 1295 {195 409}
+  nd_mpu {cfg_o} out 1300 {196}
+  nd_mpu {cfg_o} out 1305 {408 443-444 471}
+  nd_mpu {cfg_o} out 1315 {283}
+  nd_mpu {cfg_o} out 1320 {383}
+  nd_mpu {cfg_o} out 1325 {4-5 35}
+  nd_mpu {cfg_o} out 1330 {34 159 282 346 382}
+  nd_mpu {cfg_o} out 1335 {67 95-96 158 255}
+  nd_mpu {cfg_o} out 1340 {0 68 130-131 222 254 319}
+  nd_mpu {cfg_o} out 1345 {320 345}
+  nd_mpu {cfg_o} out 1350 {1 193 221}
+  nd_mpu {cfg_o} out 1355 {194}
+  nd_mpu {cfg_o} out 1360 {441}
+  nd_mpu {cfg_o} out 1365 {442 469-470}
+  nd_mpu {cfg_o} out 1370 {381 406-407}
+  nd_mpu {cfg_o} out 1380 {2-3 380}
+  nd_mpu {cfg_o} out 1385 {281}
+  nd_mpu {cfg_o} out 1390 {65 252-253 280 317}
+  nd_mpu {cfg_o} out 1395 {32-33 66 128-129 157 344}
+  nd_mpu {cfg_o} out 1400 {93-94 318}
+  nd_mpu {cfg_o} out 1405 {61 156 191}
+  nd_mpu {cfg_o} out 1410 {192}
+  nd_mpu {cfg_o} out 1415 {62 220 343 439-440}
+  nd_mpu {cfg_o} out 1420 {219 379}
+  nd_mpu {cfg_o} out 1425 {378 467-468}
+  nd_mpu {cfg_o} out 1430 {405}
+  nd_mpu {cfg_o} out 1440 {404}
+  nd_mpu {cfg_o} out 1445 {63-64 126-127 250-251 279 315}
+  nd_mpu {cfg_o} out 1450 {316}
+  nd_mpu {cfg_o} out 1455 {122 278}
+  nd_mpu {cfg_o} out 1460 {30-31 189-190 377}
+  nd_mpu {cfg_o} out 1465 {92 123}
+  nd_mpu {cfg_o} out 1470 {91 154-155 342 376 437-438}
+  nd_mpu {cfg_o} out 1475 {341}
+  nd_mpu {cfg_o} out 1480 {218 466}
+  nd_mpu {cfg_o} out 1485 {217}
+  nd_mpu {cfg_o} out 1490 {465}
+  nd_mpu {cfg_o} out 1495 {125}
+  nd_mpu {cfg_o} out 1500 {124 248-249 313}
+  nd_mpu {cfg_o} out 1505 {314 402-403}
+  nd_mpu {cfg_o} out 1510 {244 375}
+  nd_mpu {cfg_o} out 1515 {27-29 187-188}
+  nd_mpu {cfg_o} out 1520 {88 245 276-277 374 435}
+  nd_mpu {cfg_o} out 1525 {436}
+  nd_mpu {cfg_o} out 1530 {89 183 340}
+  nd_mpu {cfg_o} out 1535 {90 153}
+  nd_mpu {cfg_o} out 1540 {152 184 339}
+  nd_mpu {cfg_o} out 1545 {373}
+  nd_mpu {cfg_o} out 1550 {215-216 246-247 464}
+  nd_mpu {cfg_o} out 1555 {311 463}
+  nd_mpu {cfg_o} out 1560 {312}
+  nd_mpu {cfg_o} out 1565 {372}
+  nd_mpu {cfg_o} out 1570 {185-186 401}
+  nd_mpu {cfg_o} out 1575 {400 433}
+  nd_mpu {cfg_o} out 1585 {275 434}
+  nd_mpu {cfg_o} out 1590 {149 274 338}
+  nd_mpu {cfg_o} out 1600 {150 337 371}
+  nd_mpu {cfg_o} out 1605 {151 462}
+  nd_mpu {cfg_o} out 1610 {309 366 370}
+  nd_mpu {cfg_o} out 1615 {214 310 461}
+  nd_mpu {cfg_o} out 1620 {213 367}
+  nd_mpu {cfg_o} out 1625 {305}
+  nd_mpu {cfg_o} out 1630 {431}
+  nd_mpu {cfg_o} out 1635 {306 432}
+  nd_mpu {cfg_o} out 1640 {271 398-399}
+  nd_mpu {cfg_o} out 1645 {427}
+  nd_mpu {cfg_o} out 1650 {368}
+  nd_mpu {cfg_o} out 1655 {272-273 336 369 428}
+  nd_mpu {cfg_o} out 1660 {335}
+  nd_mpu {cfg_o} out 1665 {307-308 460}
+  nd_mpu {cfg_o} out 1670 {210}
+  nd_mpu {cfg_o} out 1675 {459}
+  nd_mpu {cfg_o} out 1680 {212}
+  nd_mpu {cfg_o} out 1685 {211 429}
+  nd_mpu {cfg_o} out 1690 {430}
+  nd_mpu {cfg_o} out 1700 {332}
+  nd_mpu {cfg_o} out 1705 {397}
+  nd_mpu {cfg_o} out 1710 {333 396}
+  nd_mpu {cfg_o} out 1715 {334}
+  nd_mpu {cfg_o} out 1740 {457-458}
+  nd_mpu {cfg_o} out 1760 {393}
+  nd_mpu {cfg_o} out 1770 {394-395}
+  nd_mpu {cfg_o} out 1780 {454}
+  nd_mpu {cfg_o} out 1795 {455}
+  nd_mpu {cfg_o} out 1800 {456}
+  nd_mpu {csr_addr_i} in 570 {8-11}
+  nd_mpu {csr_addr_i} in 630 {5 7}
+  nd_mpu {csr_addr_i} in 640 {6}
+  nd_mpu {csr_addr_i} in 645 {0}
+  nd_mpu {csr_addr_i} in 650 {2}
+  nd_mpu {csr_addr_i} in 705 {1}
+  nd_mpu {csr_addr_i} in 710 {3}
+  nd_mpu {csr_addr_i} in 745 {4}
+  nd_mpu {csr_rdata_o} out 140 {2}
+  nd_mpu {csr_rdata_o} out 155 {0 12}
+  nd_mpu {csr_rdata_o} out 165 {11}
+  nd_mpu {csr_rdata_o} out 170 {1 4}
+  nd_mpu {csr_rdata_o} out 175 {14}
+  nd_mpu {csr_rdata_o} out 180 {10 15}
+  nd_mpu {csr_rdata_o} out 190 {5 9}
+  nd_mpu {csr_rdata_o} out 195 {13}
+  nd_mpu {csr_rdata_o} out 200 {6}
+  nd_mpu {csr_rdata_o} out 205 {8}
+  nd_mpu {csr_rdata_o} out 210 {7}
+  nd_mpu {csr_rdata_o} out 215 {18 25}
+  nd_mpu {csr_rdata_o} out 220 {16}
+  nd_mpu {csr_rdata_o} out 235 {20 26-28 30}
+  nd_mpu {csr_rdata_o} out 240 {17 21 29}
+  nd_mpu {csr_rdata_o} out 245 {19 23-24}
+  nd_mpu {csr_rdata_o} out 270 {22 31}
+  nd_mpu {csr_wdata_i} in 700 {11 22}
+  nd_mpu {csr_wdata_i} in 710 {2 4 17-18 20 31}
+  nd_mpu {csr_wdata_i} in 715 {16 21 27}
+  nd_mpu {csr_wdata_i} in 720 {0}
+  nd_mpu {csr_wdata_i} in 725 {1 10 12-14 19 23}
+  nd_mpu {csr_wdata_i} in 730 {7-9}
+  nd_mpu {csr_wdata_i} in 750 {15}
+  nd_mpu {csr_wdata_i} in 755 {5-6 24}
+  nd_mpu {csr_wdata_i} in 760 {25 29-30}
+  nd_mpu {csr_wdata_i} in 775 {26 28}
+  nd_mpu {csr_we_i} in 1755 {}
+  nd_debug {dbg.break_en} out 490 {0 3}
+  nd_debug {dbg.break_en} out 560 {1}
+  nd_debug {dbg.break_en} out 605 {2}
+  nd_debug {dbg.break_hit} in 105 {1-3}
+  nd_debug {dbg.break_hit} in 110 {0}
   nd_debug {dbg.break_pc} out 120 {31 63 95}
-  nd_debug {dbg.break_pc} out 160 {127}
-  nd_debug {dbg.break_pc} out 170 {30 62 94 125}
-  nd_debug {dbg.break_pc} out 175 {126}
+  nd_debug {dbg.break_pc} out 160 {125 127}
+  nd_debug {dbg.break_pc} out 170 {126}
+  nd_debug {dbg.break_pc} out 175 {30 62 94}
   nd_debug {dbg.break_pc} out 180 {124}
-  nd_debug {dbg.break_pc} out 220 {29 61 93}
+  nd_debug {dbg.break_pc} out 225 {61 93}
   nd_debug {dbg.break_pc} out 230 {123}
-  nd_debug {dbg.break_pc} out 270 {28 60 92}
-  nd_debug {dbg.break_pc} out 280 {122}
-  nd_debug {dbg.break_pc} out 320 {27 59}
-  nd_debug {dbg.break_pc} out 370 {26 58 90}
-  nd_debug {dbg.break_pc} out 375 {91}
-  nd_debug {dbg.break_pc} out 380 {89}
-  nd_debug {dbg.break_pc} out 385 {120}
-  nd_debug {dbg.break_pc} out 390 {119 121}
-  nd_debug {dbg.break_pc} out 395 {87-88 118}
-  nd_debug {dbg.break_pc} out 445 {86 115}
-  nd_debug {dbg.break_pc} out 455 {107 117}
-  nd_debug {dbg.break_pc} out 460 {24-25 56}
-  nd_debug {dbg.break_pc} out 465 {104}
-  nd_debug {dbg.break_pc} out 470 {116}
-  nd_debug {dbg.break_pc} out 475 {23}
-  nd_debug {dbg.break_pc} out 480 {55}
-  nd_debug {dbg.break_pc} out 485 {57}
-  nd_debug {dbg.break_pc} out 495 {54 84}
-  nd_debug {dbg.break_pc} out 500 {105}
-  nd_debug {dbg.break_pc} out 505 {83}
-  nd_debug {dbg.break_pc} out 510 {75 85}
-  nd_debug {dbg.break_pc} out 520 {72 113-114}
-  nd_debug {dbg.break_pc} out 525 {22}
-  nd_debug {dbg.break_pc} out 530 {19 100}
-  nd_debug {dbg.break_pc} out 535 {110}
-  nd_debug {dbg.break_pc} out 545 {8 52 81 111}
-  nd_debug {dbg.break_pc} out 550 {11 21 50 53}
-  nd_debug {dbg.break_pc} out 555 {101}
-  nd_debug {dbg.break_pc} out 560 {73}
-  nd_debug {dbg.break_pc} out 570 {9 106 112}
-  nd_debug {dbg.break_pc} out 575 {20}
-  nd_debug {dbg.break_pc} out 580 {82 109}
-  nd_debug {dbg.break_pc} out 585 {69 102}
-  nd_debug {dbg.break_pc} out 590 {98}
-  nd_debug {dbg.break_pc} out 595 {18 49 76 78}
-  nd_debug {dbg.break_pc} out 600 {5 51 79}
-  nd_debug {dbg.break_pc} out 605 {39 43 99}
-  nd_debug {dbg.break_pc} out 610 {14 40 45 68 97 108}
-  nd_debug {dbg.break_pc} out 615 {15 46-47 103}
-  nd_debug {dbg.break_pc} out 620 {34 38 48}
-  nd_debug {dbg.break_pc} out 625 {4 17}
-  nd_debug {dbg.break_pc} out 630 {35 80}
-  nd_debug {dbg.break_pc} out 635 {41 74}
-  nd_debug {dbg.break_pc} out 640 {33}
-  nd_debug {dbg.break_pc} out 645 {16 44 70}
-  nd_debug {dbg.break_pc} out 650 {67 77}
-  nd_debug {dbg.break_pc} out 655 {13 66}
-  nd_debug {dbg.break_pc} out 660 {6 36}
-  nd_debug {dbg.break_pc} out 665 {2 65}
-  nd_debug {dbg.break_pc} out 670 {71}
-  nd_debug {dbg.break_pc} out 675 {3 12}
-  nd_debug {dbg.break_pc} out 685 {1 37 42}
-  nd_debug {dbg.break_pc} out 690 {7}
-  nd_debug {dbg.break_pc} out 715 {10}
-  nd_debug {dbg.dpc} in 105 {8 25}
-  nd_debug {dbg.dpc} in 110 {3-4 7 14-15 17-24 26-31}
-  nd_debug {dbg.dpc} in 115 {1-2 5-6 9-13 16}
-  nd_debug {dbg.dpc_wdata} out 255 {2}
-  nd_debug {dbg.dpc_wdata} out 265 {3}
-  nd_debug {dbg.dpc_wdata} out 285 {1}
-  nd_debug {dbg.dpc_wdata} out 290 {4}
-  nd_debug {dbg.dpc_wdata} out 300 {7}
-  nd_debug {dbg.dpc_wdata} out 325 {5}
-  nd_debug {dbg.dpc_wdata} out 330 {6 8 24}
-  nd_debug {dbg.dpc_wdata} out 335 {10-11 16}
-  nd_debug {dbg.dpc_wdata} out 340 {15 22}
-  nd_debug {dbg.dpc_wdata} out 345 {12 20 23 25 27 30-31}
-  nd_debug {dbg.dpc_wdata} out 350 {14 18}
-  nd_debug {dbg.dpc_wdata} out 355 {19 26}
-  nd_debug {dbg.dpc_wdata} out 360 {9 13 17 21}
-  nd_debug {dbg.dpc_wdata} out 370 {28}
-  nd_debug {dbg.dpc_wdata} out 400 {29}
-  nd_debug {dbg.dpc_we} out 935 {}
+  nd_debug {dbg.break_pc} out 255 {27}
+  nd_debug {dbg.break_pc} out 265 {29}
+  nd_debug {dbg.break_pc} out 275 {60 92}
+  nd_debug {dbg.break_pc} out 280 {28}
+  nd_debug {dbg.break_pc} out 310 {121}
+  nd_debug {dbg.break_pc} out 315 {91}
+  nd_debug {dbg.break_pc} out 330 {25}
+  nd_debug {dbg.break_pc} out 335 {26 122}
+  nd_debug {dbg.break_pc} out 340 {119}
+  nd_debug {dbg.break_pc} out 345 {23}
+  nd_debug {dbg.break_pc} out 370 {57-58}
+  nd_debug {dbg.break_pc} out 375 {120}
+  nd_debug {dbg.break_pc} out 380 {21 24}
+  nd_debug {dbg.break_pc} out 385 {55}
+  nd_debug {dbg.break_pc} out 390 {22 59 118}
+  nd_debug {dbg.break_pc} out 395 {19 115 117}
+  nd_debug {dbg.break_pc} out 415 {56 87}
+  nd_debug {dbg.break_pc} out 420 {89}
+  nd_debug {dbg.break_pc} out 425 {53}
+  nd_debug {dbg.break_pc} out 435 {54}
+  nd_debug {dbg.break_pc} out 440 {90 113}
+  nd_debug {dbg.break_pc} out 445 {17 86}
+  nd_debug {dbg.break_pc} out 450 {18 112 114}
+  nd_debug {dbg.break_pc} out 455 {16}
+  nd_debug {dbg.break_pc} out 465 {14 51 102 110}
+  nd_debug {dbg.break_pc} out 470 {6}
+  nd_debug {dbg.break_pc} out 475 {88}
+  nd_debug {dbg.break_pc} out 480 {109}
+  nd_debug {dbg.break_pc} out 485 {13 85}
+  nd_debug {dbg.break_pc} out 490 {10 104 111 116}
+  nd_debug {dbg.break_pc} out 495 {8 15 20}
+  nd_debug {dbg.break_pc} out 500 {106}
+  nd_debug {dbg.break_pc} out 505 {98 105 108}
+  nd_debug {dbg.break_pc} out 510 {2 7 9 12 49 99 103}
+  nd_debug {dbg.break_pc} out 515 {3 107}
+  nd_debug {dbg.break_pc} out 520 {11 48 50 83}
+  nd_debug {dbg.break_pc} out 525 {45}
+  nd_debug {dbg.break_pc} out 530 {1 97}
+  nd_debug {dbg.break_pc} out 535 {38 46 52}
+  nd_debug {dbg.break_pc} out 540 {42 101}
+  nd_debug {dbg.break_pc} out 545 {5}
+  nd_debug {dbg.break_pc} out 550 {41 44}
+  nd_debug {dbg.break_pc} out 560 {47 77}
+  nd_debug {dbg.break_pc} out 565 {40 74 81-82}
+  nd_debug {dbg.break_pc} out 570 {80 84 100}
+  nd_debug {dbg.break_pc} out 575 {4 34}
+  nd_debug {dbg.break_pc} out 580 {35 39}
+  nd_debug {dbg.break_pc} out 585 {43 70 73 76 78}
+  nd_debug {dbg.break_pc} out 600 {33}
+  nd_debug {dbg.break_pc} out 610 {37 79}
+  nd_debug {dbg.break_pc} out 615 {72}
+  nd_debug {dbg.break_pc} out 625 {66 71}
+  nd_debug {dbg.break_pc} out 630 {67}
+  nd_debug {dbg.break_pc} out 635 {75}
+  nd_debug {dbg.break_pc} out 640 {36}
+  nd_debug {dbg.break_pc} out 645 {65}
+  nd_debug {dbg.break_pc} out 665 {69}
+  nd_debug {dbg.break_pc} out 690 {68}
+  nd_debug {dbg.dpc} in 110 {1-3 5-7 14-15 17-31}
+  nd_debug {dbg.dpc} in 115 {4 8-13 16}
+  nd_debug {dbg.dpc_wdata} out 300 {5 10}
+  nd_debug {dbg.dpc_wdata} out 315 {4}
+  nd_debug {dbg.dpc_wdata} out 320 {6 23 29}
+  nd_debug {dbg.dpc_wdata} out 325 {7 24 26}
+  nd_debug {dbg.dpc_wdata} out 330 {1-3 12 15 19 25 30}
+  nd_debug {dbg.dpc_wdata} out 335 {11 13 17-18 20 27 31}
+  nd_debug {dbg.dpc_wdata} out 340 {28}
+  nd_debug {dbg.dpc_wdata} out 345 {9 14}
+  nd_debug {dbg.dpc_wdata} out 350 {8 22}
+  nd_debug {dbg.dpc_wdata} out 360 {16}
+  nd_debug {dbg.dpc_wdata} out 365 {21}
+  nd_debug {dbg.dpc_we} out 990 {}
   nd_debug {dbg.fault_rdata} in 95 {1-31}
   nd_debug {dbg.fault_rdata} in 100 {0}
-  nd_debug {dbg.fault_sel} out 1125 {1}
-  nd_debug {dbg.fault_sel} out 1200 {0}
-  nd_debug {dbg.fault_sel} out 1235 {2}
-  nd_debug {dbg.fault_sel} out 1245 {7}
-  nd_debug {dbg.fault_sel} out 1260 {4}
-  nd_debug {dbg.fault_sel} out 1330 {5}
-  nd_debug {dbg.fault_sel} out 1365 {3}
-  nd_debug {dbg.fault_sel} out 1395 {6}
-  nd_debug {dbg.ground_done} in 1760 {}
-  nd_debug {dbg.ground_op} out 545 {0 3}
-  nd_debug {dbg.ground_op} out 550 {2}
-  nd_debug {dbg.ground_op} out 570 {1 4}
-  nd_debug {dbg.ground_req} out 915 {}
-  nd_debug {dbg.ground_set} out 360 {}
-  nd_debug {dbg.halt_req} out 1635 {}
-  nd_debug {dbg.halted} in 305 {}
-  nd_debug {dbg.reason} in 100 {0 2}
-  nd_debug {dbg.reason} in 115 {1}
-  nd_debug {dbg.reset_state} in 135 {}
-  nd_debug {dbg.resume} out 285 {}
+  nd_debug {dbg.fault_sel} out 1210 {0}
+  nd_debug {dbg.fault_sel} out 1215 {1}
+  nd_debug {dbg.fault_sel} out 1250 {7}
+  nd_debug {dbg.fault_sel} out 1265 {6}
+  nd_debug {dbg.fault_sel} out 1300 {4}
+  nd_debug {dbg.fault_sel} out 1310 {5}
+  nd_debug {dbg.fault_sel} out 1350 {2}
+  nd_debug {dbg.fault_sel} out 1460 {3}
+  nd_debug {dbg.ground_done} in 1630 {}
+  nd_debug {dbg.ground_op} out 530 {4}
+  nd_debug {dbg.ground_op} out 535 {0}
+  nd_debug {dbg.ground_op} out 570 {2}
+  nd_debug {dbg.ground_op} out 585 {1}
+  nd_debug {dbg.ground_op} out 620 {3}
+  nd_debug {dbg.ground_req} out 895 {}
+  nd_debug {dbg.ground_set} out 375 {}
+  nd_debug {dbg.halt_req} out 1700 {}
+  nd_debug {dbg.halted} in 310 {}
+  nd_debug {dbg.reason} in 100 {2}
+  nd_debug {dbg.reason} in 105 {0}
+  nd_debug {dbg.reason} in 110 {1}
+  nd_debug {dbg.reset_state} in 125 {}
+  nd_debug {dbg.resume} out 300 {}
   nd_debug {dbg.state_done} in 115 {}
   nd_debug {dbg.state_err} in 100 {}
-  nd_debug {dbg.state_idx} out 1955 {1}
-  nd_debug {dbg.state_idx} out 1980 {2}
-  nd_debug {dbg.state_idx} out 1995 {0 3}
-  nd_debug {dbg.state_idx} out 2005 {4}
-  nd_debug {dbg.state_idx} out 2210 {5}
-  nd_debug {dbg.state_idx} out 2255 {6}
-  nd_debug {dbg.state_idx} out 2260 {7}
-  nd_debug {dbg.state_rdata} in 100 {26-30}
-  nd_debug {dbg.state_rdata} in 105 {0 3 7-10 15 17-18 22 31}
-  nd_debug {dbg.state_rdata} in 110 {1-2 4-6 11-14 16 19-21 23-25}
-  nd_debug {dbg.state_req} out 2185 {}
-  nd_debug {dbg.state_space} out 2240 {2}
-  nd_debug {dbg.state_space} out 2285 {0-1}
-  nd_debug {dbg.state_wdata} out 1070 {26}
-  nd_debug {dbg.state_wdata} out 1120 {12}
-  nd_debug {dbg.state_wdata} out 1165 {20}
-  nd_debug {dbg.state_wdata} out 1170 {3 21}
-  nd_debug {dbg.state_wdata} out 1205 {29}
-  nd_debug {dbg.state_wdata} out 1215 {7}
-  nd_debug {dbg.state_wdata} out 1220 {10}
-  nd_debug {dbg.state_wdata} out 1225 {30}
-  nd_debug {dbg.state_wdata} out 1235 {11}
-  nd_debug {dbg.state_wdata} out 1270 {1}
-  nd_debug {dbg.state_wdata} out 1275 {18}
-  nd_debug {dbg.state_wdata} out 1285 {2}
-  nd_debug {dbg.state_wdata} out 1290 {5 13}
-  nd_debug {dbg.state_wdata} out 1295 {15}
-  nd_debug {dbg.state_wdata} out 1305 {14}
-  nd_debug {dbg.state_wdata} out 1310 {19}
-  nd_debug {dbg.state_wdata} out 1315 {23}
-  nd_debug {dbg.state_wdata} out 1320 {22 28}
-  nd_debug {dbg.state_wdata} out 1335 {4}
-  nd_debug {dbg.state_wdata} out 1350 {6}
-  nd_debug {dbg.state_wdata} out 1360 {8}
-  nd_debug {dbg.state_wdata} out 1375 {0}
-  nd_debug {dbg.state_wdata} out 1385 {16}
-  nd_debug {dbg.state_wdata} out 1400 {17}
-  nd_debug {dbg.state_wdata} out 1430 {24}
-  nd_debug {dbg.state_wdata} out 1435 {27}
-  nd_debug {dbg.state_wdata} out 1465 {31}
-  nd_debug {dbg.state_wdata} out 1480 {25}
-  nd_debug {dbg.state_wdata} out 1505 {9}
-  nd_debug {dbg.state_we} out 1975 {}
-  nd_debug {dbg.step} out 290 {}
-  nd_debug {dbg.watch} out 260 {11}
-  nd_debug {dbg.watch} out 265 {4}
-  nd_debug {dbg.watch} out 275 {43}
-  nd_debug {dbg.watch} out 280 {36}
-  nd_debug {dbg.watch} out 290 {84 99}
-  nd_debug {dbg.watch} out 295 {20}
-  nd_debug {dbg.watch} out 305 {131}
-  nd_debug {dbg.watch} out 310 {52 116}
-  nd_debug {dbg.watch} out 315 {12 98}
-  nd_debug {dbg.watch} out 320 {8 15 74}
-  nd_debug {dbg.watch} out 325 {6 44}
-  nd_debug {dbg.watch} out 335 {40 47 68 83 106 130}
-  nd_debug {dbg.watch} out 340 {18 23 32 38 86}
-  nd_debug {dbg.watch} out 345 {55 89}
-  nd_debug {dbg.watch} out 350 {100 115 118}
-  nd_debug {dbg.watch} out 355 {50 64 88 121}
-  nd_debug {dbg.watch} out 365 {3 14 22 77}
-  nd_debug {dbg.watch} out 370 {16 82 120}
-  nd_debug {dbg.watch} out 375 {35 46 48 94 109 114}
-  nd_debug {dbg.watch} out 380 {54}
-  nd_debug {dbg.watch} out 390 {9 13}
-  nd_debug {dbg.watch} out 395 {5 7 76 79 93 126}
-  nd_debug {dbg.watch} out 400 {2 37 41 45 80 96}
-  nd_debug {dbg.watch} out 405 {17 24 26-27 39 67 69 75 85 90 108 111}
-  nd_debug {dbg.watch} out 410 {10 28-29 66 70 112 117 125}
-  nd_debug {dbg.watch} out 415 {34 49 56 58-59 72-73 78 101 107 128}
-  nd_debug {dbg.watch} out 420 {42 60-61 87 102 104 122}
-  nd_debug {dbg.watch} out 425 {21 105 110 119}
-  nd_debug {dbg.watch} out 430 {25}
-  nd_debug {dbg.watch} out 435 {53}
-  nd_debug {dbg.watch} out 440 {57}
-  nd_debug {dbg.watch} out 445 {95}
-  nd_debug {dbg.watch} out 450 {1 30}
-  nd_debug {dbg.watch} out 455 {0 127}
-  nd_debug {dbg.watch} out 460 {81}
-  nd_debug {dbg.watch} out 465 {62 113}
-  nd_debug {dbg.watch} out 470 {19 33 71 92 97}
-  nd_debug {dbg.watch} out 475 {65 91 124}
-  nd_debug {dbg.watch} out 480 {51 103 123 129}
-  nd_debug {dbg.watch} out 520 {31}
-  nd_debug {dbg.watch} out 530 {63}
-  nd_debug {dbg.watch_hit} in 105 {}
-  nd_debug {dtcm.addr} out 1575 {14}
-  nd_debug {dtcm.addr} out 1615 {15}
-  nd_debug {dtcm.addr} out 1620 {5 12 16}
-  nd_debug {dtcm.addr} out 1635 {6 8-10}
-  nd_debug {dtcm.addr} out 1640 {3}
-  nd_debug {dtcm.addr} out 1645 {4}
-  nd_debug {dtcm.addr} out 1655 {7}
-  nd_debug {dtcm.addr} out 1665 {11 13}
-  nd_debug {dtcm.gnt} in 2585 {}
-  nd_debug {dtcm.req} out 1320 {}
-  nd_debug {dtcm.rsp_err} in 105 {}
-  nd_debug {dtcm.rsp_rdata} in 100 {0-25 31-33 35 38-39 43 48}
-  nd_debug {dtcm.rsp_rdata} in 105 {26-30 34 36-37 40-42 44-47 49-63}
-  nd_debug {dtcm.rsp_valid} in 855 {}
-  nd_debug {dtcm.strb} out 1325 {6}
-  nd_debug {dtcm.strb} out 1335 {1}
-  nd_debug {dtcm.wdata} out 880 {61}
-  nd_debug {dtcm.wdata} out 935 {32 43}
-  nd_debug {dtcm.wdata} out 950 {51}
-  nd_debug {dtcm.wdata} out 955 {48 53}
-  nd_debug {dtcm.wdata} out 960 {63}
-  nd_debug {dtcm.wdata} out 970 {50}
-  nd_debug {dtcm.wdata} out 980 {33 58}
-  nd_debug {dtcm.wdata} out 1005 {57}
-  nd_debug {dtcm.wdata} out 1010 {6 55 60}
-  nd_debug {dtcm.wdata} out 1015 {13}
-  nd_debug {dtcm.we} out 1200 {}
-  nd_debug {ext_idle_i} in 1000 {}
-  nd_debug {itcm.gnt} in 1245 {}
-  nd_debug {itcm.req} out 1440 {}
-  nd_debug {itcm.rsp_err} in 125 {}
-  nd_debug {itcm.rsp_rdata} in 150 {0 24-26 28 38}
-  nd_debug {itcm.rsp_rdata} in 155 {4-5 8 10 13 17 20-23 30 32-34 42 44 47 49 55 57-59 61-63}
-  nd_debug {itcm.rsp_rdata} in 160 {1 6-7 9 11 14-15 19 27 31 35-37 39 43 50-52 56}
-  nd_debug {itcm.rsp_rdata} in 165 {3 16 40-41 45-46 48 54}
-  nd_debug {itcm.rsp_rdata} in 170 {12 18 53 60}
-  nd_debug {itcm.rsp_rdata} in 175 {2}
-  nd_debug {itcm.rsp_rdata} in 185 {29}
+  nd_debug {dbg.state_idx} out 2095 {0}
+  nd_debug {dbg.state_idx} out 2100 {2}
+  nd_debug {dbg.state_idx} out 2115 {3}
+  nd_debug {dbg.state_idx} out 2125 {1}
+  nd_debug {dbg.state_idx} out 2135 {4}
+  nd_debug {dbg.state_idx} out 2345 {5}
+  nd_debug {dbg.state_idx} out 2415 {6-7}
+  nd_debug {dbg.state_rdata} in 100 {0 7 21-23 29}
+  nd_debug {dbg.state_rdata} in 105 {2-3 8-9 12-20 24 26-28 30-31}
+  nd_debug {dbg.state_rdata} in 110 {1 4-6 10-11 25}
+  nd_debug {dbg.state_req} out 2360 {}
+  nd_debug {dbg.state_space} out 2465 {2}
+  nd_debug {dbg.state_space} out 2470 {0}
+  nd_debug {dbg.state_space} out 2480 {1}
+  nd_debug {dbg.state_wdata} out 1085 {26}
+  nd_debug {dbg.state_wdata} out 1190 {20}
+  nd_debug {dbg.state_wdata} out 1210 {12}
+  nd_debug {dbg.state_wdata} out 1260 {11}
+  nd_debug {dbg.state_wdata} out 1295 {18}
+  nd_debug {dbg.state_wdata} out 1330 {5}
+  nd_debug {dbg.state_wdata} out 1360 {4}
+  nd_debug {dbg.state_wdata} out 1370 {10 19}
+  nd_debug {dbg.state_wdata} out 1375 {13 28}
+  nd_debug {dbg.state_wdata} out 1380 {6}
+  nd_debug {dbg.state_wdata} out 1435 {0}
+  nd_debug {dbg.state_wdata} out 1460 {21}
+  nd_debug {dbg.state_wdata} out 1480 {7}
+  nd_debug {dbg.state_wdata} out 1490 {30}
+  nd_debug {dbg.state_wdata} out 1495 {8 29}
+  nd_debug {dbg.state_wdata} out 1500 {27}
+  nd_debug {dbg.state_wdata} out 1550 {1 3}
+  nd_debug {dbg.state_wdata} out 1585 {2}
+  nd_debug {dbg.state_wdata} out 1590 {14}
+  nd_debug {dbg.state_wdata} out 1605 {15}
+  nd_debug {dbg.state_wdata} out 1610 {22}
+  nd_debug {dbg.state_wdata} out 1615 {16-17 23}
+  nd_debug {dbg.state_wdata} out 1620 {25}
+  nd_debug {dbg.state_wdata} out 1630 {24}
+  nd_debug {dbg.state_wdata} out 1675 {31}
+  nd_debug {dbg.state_wdata} out 1700 {9}
+  nd_debug {dbg.state_we} out 1870 {}
+  nd_debug {dbg.step} out 305 {}
+  nd_debug {dbg.watch} out 260 {86}
+  nd_debug {dbg.watch} out 275 {118}
+  nd_debug {dbg.watch} out 295 {10}
+  nd_debug {dbg.watch} out 300 {5-6}
+  nd_debug {dbg.watch} out 305 {13 42 87}
+  nd_debug {dbg.watch} out 310 {20 79 81 85 90}
+  nd_debug {dbg.watch} out 315 {19 26 37-38 72 95 119}
+  nd_debug {dbg.watch} out 320 {45 99}
+  nd_debug {dbg.watch} out 325 {52 58 77 111 113 117 122 127}
+  nd_debug {dbg.watch} out 330 {4 51 83 89 92 104}
+  nd_debug {dbg.watch} out 335 {68 76 109 131}
+  nd_debug {dbg.watch} out 340 {36 108 121}
+  nd_debug {dbg.watch} out 345 {17 115 124}
+  nd_debug {dbg.watch} out 350 {88 100}
+  nd_debug {dbg.watch} out 355 {23 29 32 73 75}
+  nd_debug {dbg.watch} out 360 {2 49 55}
+  nd_debug {dbg.watch} out 365 {9 14 64 69 105 107}
+  nd_debug {dbg.watch} out 370 {3 7-8 15-16 21 46 120}
+  nd_debug {dbg.watch} out 375 {22 24 34 41 61 93 98 101}
+  nd_debug {dbg.watch} out 380 {11 35 39-40 47-48 70 74 80 82 97 130}
+  nd_debug {dbg.watch} out 385 {53 66-67 71 78 102 112 125}
+  nd_debug {dbg.watch} out 390 {43 54 56 94 106 114 129}
+  nd_debug {dbg.watch} out 395 {96 103 110}
+  nd_debug {dbg.watch} out 400 {84 91 126}
+  nd_debug {dbg.watch} out 405 {116 128}
+  nd_debug {dbg.watch} out 410 {123}
+  nd_debug {dbg.watch} out 415 {28}
+  nd_debug {dbg.watch} out 425 {27 33 60}
+  nd_debug {dbg.watch} out 430 {0-1 31}
+  nd_debug {dbg.watch} out 435 {12 59 65}
+  nd_debug {dbg.watch} out 440 {18 63}
+  nd_debug {dbg.watch} out 445 {25 30 44}
+  nd_debug {dbg.watch} out 450 {50 62}
+  nd_debug {dbg.watch} out 455 {57}
+  nd_debug {dbg.watch_hit} in 100 {1}
+  nd_debug {dbg.watch_hit} in 105 {0}
+  nd_debug {dtcm.addr} out 1625 {16}
+  nd_debug {dtcm.addr} out 1645 {11}
+  nd_debug {dtcm.addr} out 1650 {7}
+  nd_debug {dtcm.addr} out 1655 {8}
+  nd_debug {dtcm.addr} out 1680 {3}
+  nd_debug {dtcm.addr} out 1685 {12-13}
+  nd_debug {dtcm.addr} out 1695 {14}
+  nd_debug {dtcm.addr} out 1715 {10}
+  nd_debug {dtcm.addr} out 1720 {4}
+  nd_debug {dtcm.addr} out 1730 {6}
+  nd_debug {dtcm.addr} out 1735 {9}
+  nd_debug {dtcm.addr} out 1740 {5}
+  nd_debug {dtcm.addr} out 1755 {15}
+  nd_debug {dtcm.gnt} in 2450 {}
+  nd_debug {dtcm.req} out 1370 {}
+  nd_debug {dtcm.rsp_err} in 95 {}
+  nd_debug {dtcm.rsp_rdata} in 100 {0-8 10 16-18 31 51-53 57-58 62}
+  nd_debug {dtcm.rsp_rdata} in 105 {9 11-15 19-30 32-50 54-56 59-61 63}
+  nd_debug {dtcm.rsp_valid} in 730 {}
+  nd_debug {dtcm.strb} out 1355 {4}
+  nd_debug {dtcm.strb} out 1375 {0}
+  nd_debug {dtcm.wdata} out 875 {26}
+  nd_debug {dtcm.wdata} out 935 {0 10}
+  nd_debug {dtcm.wdata} out 940 {30}
+  nd_debug {dtcm.wdata} out 945 {31}
+  nd_debug {dtcm.wdata} out 970 {7}
+  nd_debug {dtcm.wdata} out 975 {9}
+  nd_debug {dtcm.wdata} out 985 {4 8}
+  nd_debug {dtcm.wdata} out 1010 {5}
+  nd_debug {dtcm.wdata} out 1015 {15}
+  nd_debug {dtcm.wdata} out 1020 {18}
+  nd_debug {dtcm.wdata} out 1025 {20}
+  nd_debug {dtcm.wdata} out 1050 {22}
+  nd_debug {dtcm.wdata} out 1055 {25}
+  nd_debug {dtcm.wdata} out 1070 {23}
+  nd_debug {dtcm.we} out 1215 {}
+  nd_debug {ext_idle_i} in 955 {}
+  nd_debug {itcm.gnt} in 1180 {}
+  nd_debug {itcm.req} out 1480 {}
+  nd_debug {itcm.rsp_err} in 165 {}
+  nd_debug {itcm.rsp_rdata} in 160 {44}
+  nd_debug {itcm.rsp_rdata} in 165 {9 24 27 29 32 45}
+  nd_debug {itcm.rsp_rdata} in 170 {0 2 4-7 10-11 14 17 22-23 30 36-41 43 46-47 51 53 61}
+  nd_debug {itcm.rsp_rdata} in 175 {1 3 12-13 15-16 18-19 21 31 34-35 42 48-50 54-55 60 62}
+  nd_debug {itcm.rsp_rdata} in 180 {8 25-26 28 33 52 56-58 63}
+  nd_debug {itcm.rsp_rdata} in 185 {20 59}
   nd_debug {itcm.rsp_valid} in 140 {}
-  nd_debug {itcm.wdata} out 895 {59}
-  nd_debug {itcm.wdata} out 900 {39}
-  nd_debug {itcm.wdata} out 945 {46}
-  nd_debug {itcm.wdata} out 950 {34 44}
-  nd_debug {itcm.wdata} out 955 {62}
-  nd_debug {itcm.wdata} out 960 {10 54}
-  nd_debug {itcm.wdata} out 965 {20}
-  nd_debug {itcm.wdata} out 975 {15}
-  nd_debug {itcm.wdata} out 995 {3}
-  nd_debug {itcm.wdata} out 1000 {17}
-  nd_debug {itcm.wdata} out 1005 {37}
-  nd_debug {itcm.wdata} out 1015 {41}
-  nd_debug {itcm.wdata} out 1020 {56}
-  nd_debug {itcm.wdata} out 1025 {4 40}
+  nd_debug {itcm.wdata} out 875 {59}
+  nd_debug {itcm.wdata} out 910 {12}
+  nd_debug {itcm.wdata} out 935 {43}
+  nd_debug {itcm.wdata} out 940 {61}
+  nd_debug {itcm.wdata} out 945 {33}
+  nd_debug {itcm.wdata} out 950 {49}
+  nd_debug {itcm.wdata} out 965 {38 48}
+  nd_debug {itcm.wdata} out 980 {46}
+  nd_debug {itcm.wdata} out 1010 {45 60}
+  nd_debug {itcm.wdata} out 1015 {19}
+  nd_debug {itcm.wdata} out 1025 {2}
+  nd_debug {itcm.wdata} out 1030 {3}
+  nd_debug {itcm.wdata} out 1035 {24}
+  nd_debug {itcm.wdata} out 1045 {53}
   nd_debug {machine_check_i} in 110 {}
   nd_debug {paddr} in 625 {}
   nd_debug {penable} in 625 {}
@@ -623,805 +618,777 @@ set port_budgets {
   nd_debug {pslverr} out 625 {}
   nd_debug {pwdata} in 625 {}
   nd_debug {pwrite} in 625 {}
-  nd_debug {sb_empty_i} in 180 {}
-  nd_debug {soft_rst_no} out 1505 {}
-  nd_fdc {agree_o} out 485 {}
+  nd_debug {sb_empty_i} in 195 {}
+  nd_debug {soft_rst_no} out 1390 {}
+  nd_fdc {agree_o} out 1205 {}
   nd_fdc {aop_i} in 120 {22}
-  nd_fdc {aop_i} in 165 {80}
-  nd_fdc {aop_i} in 175 {16}
-  nd_fdc {aop_i} in 180 {15 17}
-  nd_fdc {aop_i} in 190 {14}
+  nd_fdc {aop_i} in 155 {80}
+  nd_fdc {aop_i} in 175 {15}
+  nd_fdc {aop_i} in 180 {17}
+  nd_fdc {aop_i} in 185 {14 16}
   nd_fdc {aop_i} in 250 {2}
-  nd_fdc {aop_i} in 265 {1}
-  nd_fdc {both_marked_o} out 1580 {}
-  nd_fdc {entry_bad_i} in 950 {}
-  nd_fdc {entry_i} in 790 {19}
-  nd_fdc {entry_i} in 795 {26 30-31 35}
-  nd_fdc {entry_i} in 800 {4 6-7 9 14 16 18 23 25 27 32-33 38-39 47-48}
-  nd_fdc {entry_i} in 805 {2 20 24 34 44-45}
-  nd_fdc {entry_i} in 810 {10 21}
-  nd_fdc {entry_i} in 815 {40 43}
-  nd_fdc {entry_i} in 820 {3 11 15 17 29 36-37}
-  nd_fdc {entry_i} in 825 {12}
-  nd_fdc {entry_i} in 830 {0-1}
-  nd_fdc {entry_i} in 835 {5 8 13}
-  nd_fdc {entry_i} in 845 {22}
-  nd_fdc {entry_i} in 875 {28}
+  nd_fdc {aop_i} in 260 {1}
+  nd_fdc {both_marked_o} out 1700 {}
+  nd_fdc {entry_bad_i} in 915 {}
+  nd_fdc {entry_i} in 700 {35}
+  nd_fdc {entry_i} in 705 {27-28}
+  nd_fdc {entry_i} in 710 {48}
+  nd_fdc {entry_i} in 715 {40}
+  nd_fdc {entry_i} in 720 {43 45}
+  nd_fdc {entry_i} in 725 {0 7}
+  nd_fdc {entry_i} in 730 {2 6 9-22 24 30 33-34 36}
+  nd_fdc {entry_i} in 735 {8 23 29 31-32 44}
+  nd_fdc {entry_i} in 740 {37-39}
+  nd_fdc {entry_i} in 745 {1 5 25-26}
+  nd_fdc {entry_i} in 750 {47}
+  nd_fdc {entry_i} in 755 {4}
+  nd_fdc {entry_i} in 760 {3}
   nd_fdc {fix_flags_i} in 105 {}
-  nd_fdc {fix_i} in 435 {}
-  nd_fdc {fix_value_i} in 110 {}
-  nd_fdc {flags_i} in 250 {}
-  nd_fdc {marked_slot_o} out 490 {1}
-  nd_fdc {marked_slot_o} out 505 {0}
+  nd_fdc {fix_i} in 400 {}
+  nd_fdc {fix_value_i} in 105 {38}
+  nd_fdc {fix_value_i} in 110 {0-37 39}
+  nd_fdc {flags_i} in 255 {}
+  nd_fdc {marked_slot_o} out 1145 {1}
+  nd_fdc {marked_slot_o} out 1170 {0}
   nd_fdc {mismatch_o} out 1515 {}
-  nd_fdc {partner_flags_i} in 480 {3-5 7}
-  nd_fdc {partner_flags_i} in 520 {0}
-  nd_fdc {partner_marked_i} in 520 {}
-  nd_fdc {partner_result_i} in 495 {16-19 26-27 31 35 37 39}
-  nd_fdc {partner_result_i} in 505 {1 34}
-  nd_fdc {partner_result_i} in 510 {5 21-22 32 38}
-  nd_fdc {partner_result_i} in 515 {6}
-  nd_fdc {partner_result_i} in 520 {0 2-4 7-15 20 23-25 28-30 33 36}
-  nd_fdc {ref_flags_o} out 1030 {0}
-  nd_fdc {ref_flags_o} out 1065 {4}
-  nd_fdc {ref_flags_o} out 1070 {5 7}
-  nd_fdc {ref_flags_o} out 1125 {3}
-  nd_fdc {ref_value_o} out 1030 {32}
-  nd_fdc {ref_value_o} out 1040 {3-4}
-  nd_fdc {ref_value_o} out 1045 {37}
-  nd_fdc {ref_value_o} out 1065 {33}
-  nd_fdc {ref_value_o} out 1070 {29-30 34 36}
-  nd_fdc {ref_value_o} out 1075 {2 5 12 15}
-  nd_fdc {ref_value_o} out 1080 {31}
-  nd_fdc {ref_value_o} out 1085 {6 10-11 16-17 20-21 35}
-  nd_fdc {ref_value_o} out 1090 {1 7 18}
-  nd_fdc {ref_value_o} out 1095 {28}
-  nd_fdc {ref_value_o} out 1100 {9 13-14}
-  nd_fdc {ref_value_o} out 1125 {38}
-  nd_fdc {ref_value_o} out 1130 {0 19 23 39}
-  nd_fdc {ref_value_o} out 1135 {8 24-25}
-  nd_fdc {ref_value_o} out 1140 {22 27}
-  nd_fdc {ref_value_o} out 1145 {26}
-  nd_fdc {reffu_bad_o} out 1525 {}
-  nd_fdc {result_i} in 240 {2}
-  nd_fdc {result_i} in 245 {1}
-  nd_fdc {result_i} in 250 {0 11 21}
-  nd_fdc {result_i} in 255 {4 6 8 10 17 24-25 29 31 34}
-  nd_fdc {result_i} in 260 {3 5 7 9 13-14 22-23 27 32-33 37}
-  nd_fdc {result_i} in 265 {12 18 26 30 35 39}
-  nd_fdc {result_i} in 270 {16 28 38}
-  nd_fdc {result_i} in 275 {15 36}
-  nd_fdc {result_i} in 310 {20}
-  nd_fdc {result_i} in 330 {19}
-  nd_fdc {single_marked_o} out 485 {}
-  nd_fdc {split_dup_o} out 2515 {}
-  nd_fdc {split_orig_o} out 1980 {}
-  nd_fdc {wb_en_o} out 625 {}
-  nd_fdc {wb_flags_o} out 210 {3}
-  nd_fdc {wb_flags_o} out 220 {0 4-5 7}
-  nd_fdc {wb_val_o} out 75 {6-7 12 17 27}
-  nd_fdc {wb_val_o} out 80 {0-5 8-11 13-16 18-26 28-39}
-  nd_unchecked {aop_i} in 100 {169-170}
-  nd_unchecked {aop_i} in 105 {7-9 89 171 251}
-  nd_unchecked {aop_i} in 110 {13 88 90 94 175 250 256}
-  nd_unchecked {aop_i} in 115 {252}
-  nd_unchecked {aop_i} in 120 {12 65 93 174 255}
-  nd_unchecked {aop_i} in 125 {133-134 296}
-  nd_unchecked {aop_i} in 130 {52-53 59 64 145-146 214-215 226-227 295 308}
-  nd_unchecked {aop_i} in 135 {10-11 15 58 60-62 91-92 102 129-130 172-173 210-211 221 242 253-254 302 304}
-  nd_unchecked {aop_i} in 140 {131-132 140 143 176 212 224 293-294 303 306}
-  nd_unchecked {aop_i} in 145 {21 48-50 137 139 141-142 182 220 222-223 225 291-292 299 305 307}
-  nd_unchecked {aop_i} in 150 {54-56 135-136 213 218 297-298 300}
-  nd_unchecked {aop_i} in 155 {19 57 144 180-181 183 216-217 263 301}
-  nd_unchecked {aop_i} in 160 {18 63 100-101 219 323}
-  nd_unchecked {aop_i} in 165 {80 96 138 161}
-  nd_unchecked {aop_i} in 170 {51 99 258}
-  nd_unchecked {aop_i} in 175 {14 261}
-  nd_unchecked {aop_i} in 180 {177 262 264}
+  nd_fdc {partner_flags_i} in 475 {7}
+  nd_fdc {partner_flags_i} in 480 {3-5}
+  nd_fdc {partner_flags_i} in 510 {0}
+  nd_fdc {partner_marked_i} in 495 {}
+  nd_fdc {partner_result_i} in 510 {0-2 6 8-9 11 14 18-20 22-23 25 33 37}
+  nd_fdc {partner_result_i} in 515 {3-5 10 12 16-17 24 26-29 31-32 34}
+  nd_fdc {partner_result_i} in 520 {7 13 15 21 35-36 38-39}
+  nd_fdc {partner_result_i} in 525 {30}
+  nd_fdc {ref_flags_o} out 985 {5 7}
+  nd_fdc {ref_flags_o} out 990 {4}
+  nd_fdc {ref_flags_o} out 995 {0}
+  nd_fdc {ref_flags_o} out 1050 {3}
+  nd_fdc {ref_value_o} out 980 {36}
+  nd_fdc {ref_value_o} out 985 {29-30}
+  nd_fdc {ref_value_o} out 990 {33-34}
+  nd_fdc {ref_value_o} out 995 {35}
+  nd_fdc {ref_value_o} out 1000 {11}
+  nd_fdc {ref_value_o} out 1005 {10 20 31-32 37}
+  nd_fdc {ref_value_o} out 1010 {21}
+  nd_fdc {ref_value_o} out 1035 {12}
+  nd_fdc {ref_value_o} out 1040 {2 5 15}
+  nd_fdc {ref_value_o} out 1045 {0 27}
+  nd_fdc {ref_value_o} out 1050 {18 26 38-39}
+  nd_fdc {ref_value_o} out 1055 {16-17 19 23-24}
+  nd_fdc {ref_value_o} out 1060 {8}
+  nd_fdc {ref_value_o} out 1065 {9 13}
+  nd_fdc {ref_value_o} out 1075 {14}
+  nd_fdc {ref_value_o} out 1095 {1 6-7}
+  nd_fdc {ref_value_o} out 1100 {28}
+  nd_fdc {ref_value_o} out 1105 {3-4}
+  nd_fdc {ref_value_o} out 1110 {22 25}
+  nd_fdc {reffu_bad_o} out 1695 {}
+  nd_fdc {result_i} in 230 {2 17 23}
+  nd_fdc {result_i} in 235 {11}
+  nd_fdc {result_i} in 240 {0 8 15 19 22}
+  nd_fdc {result_i} in 245 {9 14 37}
+  nd_fdc {result_i} in 250 {7 12-13 26 35 38}
+  nd_fdc {result_i} in 255 {10 16 24-25 27 29 32}
+  nd_fdc {result_i} in 260 {5 20 30-31 33-34 36 39}
+  nd_fdc {result_i} in 270 {3 28}
+  nd_fdc {result_i} in 275 {21}
+  nd_fdc {result_i} in 280 {18}
+  nd_fdc {result_i} in 330 {6}
+  nd_fdc {result_i} in 335 {4}
+  nd_fdc {result_i} in 345 {1}
+  nd_fdc {single_marked_o} out 1200 {}
+  nd_fdc {split_dup_o} out 2450 {}
+  nd_fdc {split_orig_o} out 2215 {}
+  nd_fdc {wb_en_o} out 605 {}
+  nd_fdc {wb_flags_o} out 220 {3-5 7}
+  nd_fdc {wb_flags_o} out 265 {0}
+  nd_fdc {wb_val_o} out 65 {0-1 13 16 26 32 35}
+  nd_fdc {wb_val_o} out 70 {8 14}
+  nd_fdc {wb_val_o} out 75 {2-3 5-7 9-12 15 17-25 27-31 33-34 36-39}
+  nd_fdc {wb_val_o} out 80 {4}
+  nd_unchecked {aop_i} in 105 {7 9 13 88-90 169-171 251-252}
+  nd_unchecked {aop_i} in 110 {8 94 175 256}
+  nd_unchecked {aop_i} in 115 {146 215}
+  nd_unchecked {aop_i} in 120 {12 65 93 174 227 255 296 308}
+  nd_unchecked {aop_i} in 125 {64 226 250}
+  nd_unchecked {aop_i} in 130 {52-53 140 145 161 214 221 242 307 323}
+  nd_unchecked {aop_i} in 135 {10-11 58-62 91-92 131 133-134 141-142 172-173 220 253-254 295 302-305}
+  nd_unchecked {aop_i} in 140 {176-177}
+  nd_unchecked {aop_i} in 145 {48-50 129-130 139 143-144 210-213 216-218 222-224 257 291-293 301}
+  nd_unchecked {aop_i} in 150 {15 54-56 63 135-137 225 294}
+  nd_unchecked {aop_i} in 155 {51 80 132 297-299 306}
+  nd_unchecked {aop_i} in 160 {19 96}
+  nd_unchecked {aop_i} in 165 {20 57 138 180}
+  nd_unchecked {aop_i} in 170 {18 100-101 219 262 264 300}
+  nd_unchecked {aop_i} in 175 {14 99 181 258}
+  nd_unchecked {aop_i} in 180 {21 261 263}
   nd_unchecked {aop_i} in 185 {95}
-  nd_unchecked {aop_i} in 190 {257}
-  nd_unchecked {aop_i} in 215 {20 309}
-  nd_unchecked {aop_i} in 220 {69 71 310}
-  nd_unchecked {aop_i} in 230 {70}
-  nd_unchecked {aop_i} in 235 {67 312}
-  nd_unchecked {aop_i} in 240 {66 68 152 314}
-  nd_unchecked {aop_i} in 245 {148 231 233}
-  nd_unchecked {aop_i} in 250 {150-151 228 232 313}
-  nd_unchecked {aop_i} in 255 {147 229}
-  nd_unchecked {aop_i} in 260 {149}
-  nd_unchecked {aop_i} in 265 {230}
-  nd_unchecked {aop_i} in 275 {311}
-  nd_unchecked {bad_o} out 1425 {2}
-  nd_unchecked {bad_o} out 1435 {0}
-  nd_unchecked {bad_o} out 1440 {4}
-  nd_unchecked {bad_o} out 1450 {1 3}
-  nd_unchecked {bad_o} out 1475 {7}
-  nd_unchecked {bad_o} out 1490 {6}
-  nd_unchecked {bad_o} out 1495 {5}
+  nd_unchecked {aop_i} in 190 {102 182-183 311}
+  nd_unchecked {aop_i} in 200 {69-71 150-152 313-314}
+  nd_unchecked {aop_i} in 205 {66 232 312}
+  nd_unchecked {aop_i} in 210 {148 233}
+  nd_unchecked {aop_i} in 215 {67-68 147 229}
+  nd_unchecked {aop_i} in 220 {228 230 310}
+  nd_unchecked {aop_i} in 225 {149 309}
+  nd_unchecked {aop_i} in 255 {231}
+  nd_unchecked {bad_o} out 1575 {2}
+  nd_unchecked {bad_o} out 1580 {1 3}
+  nd_unchecked {bad_o} out 1595 {0}
+  nd_unchecked {bad_o} out 1620 {7}
+  nd_unchecked {bad_o} out 1630 {4}
+  nd_unchecked {bad_o} out 1635 {5}
+  nd_unchecked {bad_o} out 1640 {6}
   nd_unchecked {bop_i} in 115 {0}
-  nd_unchecked {bop_i} in 130 {79}
-  nd_unchecked {bop_i} in 135 {78}
-  nd_unchecked {bop_i} in 140 {1 74-76}
+  nd_unchecked {bop_i} in 130 {1 78-79}
+  nd_unchecked {bop_i} in 135 {89}
+  nd_unchecked {bop_i} in 140 {74-76}
   nd_unchecked {bop_i} in 145 {77}
-  nd_unchecked {bop_i} in 175 {89}
-  nd_unchecked {bop_i} in 215 {73}
-  nd_unchecked {bop_i} in 230 {72}
-  nd_unchecked {bop_i} in 245 {71}
-  nd_unchecked {bop_i} in 250 {69-70}
-  nd_unchecked {bop_i} in 255 {68}
-  nd_unchecked {commit_i} in 1740 {}
-  nd_unchecked {depth_i} in 155 {1}
-  nd_unchecked {depth_i} in 160 {0}
-  nd_unchecked {depth_i} in 165 {2}
-  nd_unchecked {drop_depth_i} in 280 {}
-  nd_unchecked {drop_i} in 505 {}
-  nd_unchecked {lop_i} in 105 {2-3 86-87 170-171}
-  nd_unchecked {lop_i} in 110 {251}
-  nd_unchecked {lop_i} in 120 {83}
-  nd_unchecked {lop_i} in 130 {5 89 167 173}
-  nd_unchecked {lop_i} in 170 {172}
-  nd_unchecked {lop_i} in 185 {73 88}
-  nd_unchecked {lop_i} in 190 {72 157 241}
-  nd_unchecked {lop_i} in 195 {4}
-  nd_unchecked {lop_i} in 200 {156}
-  nd_unchecked {lop_i} in 205 {240}
-  nd_unchecked {lop_i} in 210 {71 74}
-  nd_unchecked {lop_i} in 215 {76 160 244}
-  nd_unchecked {lop_i} in 235 {75 159 243}
-  nd_unchecked {lop_i} in 250 {158 242}
-  nd_unchecked {lop_i} in 255 {155 239}
-  nd_unchecked {orig_dst_bad_o} out 1460 {2}
-  nd_unchecked {orig_dst_bad_o} out 1480 {0}
-  nd_unchecked {orig_dst_bad_o} out 1490 {1}
-  nd_unchecked {orig_dst_bad_o} out 1515 {3}
-  nd_unchecked {split_dup_i} in 425 {3}
-  nd_unchecked {split_dup_i} in 455 {2}
-  nd_unchecked {split_dup_i} in 500 {1}
-  nd_unchecked {split_dup_i} in 530 {0}
-  nd_unchecked {split_orig_i} in 550 {1}
-  nd_unchecked {split_orig_i} in 665 {2}
-  nd_unchecked {split_orig_i} in 680 {0}
-  nd_unchecked {split_orig_i} in 765 {3}
-  nd_unchecked {tval_o} out 105 {193 228-229}
-  nd_unchecked {tval_o} out 110 {194-195}
+  nd_unchecked {bop_i} in 200 {70-71 73}
+  nd_unchecked {bop_i} in 205 {69}
+  nd_unchecked {bop_i} in 240 {72}
+  nd_unchecked {bop_i} in 285 {68}
+  nd_unchecked {commit_i} in 1565 {}
+  nd_unchecked {depth_i} in 115 {0}
+  nd_unchecked {depth_i} in 125 {2}
+  nd_unchecked {depth_i} in 140 {1}
+  nd_unchecked {drop_depth_i} in 315 {}
+  nd_unchecked {drop_i} in 415 {}
+  nd_unchecked {lop_i} in 105 {3 86-87 170-171}
+  nd_unchecked {lop_i} in 110 {2}
+  nd_unchecked {lop_i} in 115 {83}
+  nd_unchecked {lop_i} in 120 {89 167 251}
+  nd_unchecked {lop_i} in 130 {5 173}
+  nd_unchecked {lop_i} in 185 {88}
+  nd_unchecked {lop_i} in 195 {4 172}
+  nd_unchecked {lop_i} in 200 {243}
+  nd_unchecked {lop_i} in 205 {159 244}
+  nd_unchecked {lop_i} in 210 {75 160}
+  nd_unchecked {lop_i} in 225 {72}
+  nd_unchecked {lop_i} in 230 {239}
+  nd_unchecked {lop_i} in 235 {76}
+  nd_unchecked {lop_i} in 240 {71}
+  nd_unchecked {lop_i} in 245 {73-74 242}
+  nd_unchecked {lop_i} in 250 {156 158}
+  nd_unchecked {lop_i} in 255 {157}
+  nd_unchecked {lop_i} in 265 {240-241}
+  nd_unchecked {lop_i} in 270 {155}
+  nd_unchecked {orig_dst_bad_o} out 1580 {1}
+  nd_unchecked {orig_dst_bad_o} out 1590 {3}
+  nd_unchecked {orig_dst_bad_o} out 1595 {0}
+  nd_unchecked {orig_dst_bad_o} out 1620 {2}
+  nd_unchecked {split_dup_i} in 240 {2}
+  nd_unchecked {split_dup_i} in 280 {1 3}
+  nd_unchecked {split_dup_i} in 345 {0}
+  nd_unchecked {split_orig_i} in 350 {1-2}
+  nd_unchecked {split_orig_i} in 400 {3}
+  nd_unchecked {split_orig_i} in 450 {0}
+  nd_unchecked {tval_o} out 75 {196}
+  nd_unchecked {tval_o} out 95 {229}
+  nd_unchecked {tval_o} out 110 {193-195}
   nd_unchecked {tval_o} out 115 {192}
   nd_unchecked {tval_o} out 125 {197}
-  nd_unchecked {tval_o} out 130 {196}
-  nd_unchecked {tval_o} out 145 {224 226-227}
-  nd_unchecked {tval_o} out 155 {225}
-  nd_unchecked {tval_o} out 175 {162-163}
-  nd_unchecked {tval_o} out 180 {130-131}
-  nd_unchecked {tval_o} out 185 {133}
-  nd_unchecked {tval_o} out 190 {165}
-  nd_unchecked {tval_o} out 195 {129 160-161}
-  nd_unchecked {tval_o} out 200 {128}
-  nd_unchecked {tval_o} out 205 {132}
-  nd_unchecked {tval_o} out 210 {164}
-  nd_unchecked {tval_o} out 235 {100}
-  nd_unchecked {tval_o} out 240 {68}
-  nd_unchecked {tval_o} out 245 {64-65 96-97}
-  nd_unchecked {tval_o} out 265 {66 69 99 101}
-  nd_unchecked {tval_o} out 270 {67 98}
-  nd_unchecked {tval_o} out 280 {72}
-  nd_unchecked {tval_o} out 285 {104}
-  nd_unchecked {tval_o} out 290 {4 8 36 40}
-  nd_unchecked {tval_o} out 295 {32-33}
-  nd_unchecked {tval_o} out 300 {0-1}
-  nd_unchecked {tval_o} out 315 {3 5 37}
-  nd_unchecked {tval_o} out 320 {2 34-35}
+  nd_unchecked {tval_o} out 160 {224 226-228}
+  nd_unchecked {tval_o} out 165 {225}
+  nd_unchecked {tval_o} out 180 {133}
+  nd_unchecked {tval_o} out 185 {165}
+  nd_unchecked {tval_o} out 195 {128 130-131 160}
+  nd_unchecked {tval_o} out 200 {132 162-163}
+  nd_unchecked {tval_o} out 205 {164}
+  nd_unchecked {tval_o} out 210 {67}
+  nd_unchecked {tval_o} out 235 {68}
+  nd_unchecked {tval_o} out 240 {64 69 98-100}
+  nd_unchecked {tval_o} out 245 {2 66 129}
+  nd_unchecked {tval_o} out 250 {0 96 161}
+  nd_unchecked {tval_o} out 255 {72 104}
+  nd_unchecked {tval_o} out 265 {8 36 101}
+  nd_unchecked {tval_o} out 270 {4}
+  nd_unchecked {tval_o} out 275 {5}
+  nd_unchecked {tval_o} out 285 {1}
+  nd_unchecked {tval_o} out 290 {3 34 65}
+  nd_unchecked {tval_o} out 295 {32 35}
+  nd_unchecked {tval_o} out 300 {97}
+  nd_unchecked {tval_o} out 310 {37}
+  nd_unchecked {tval_o} out 320 {40}
+  nd_unchecked {tval_o} out 340 {33}
   nd_except {async_mcheck_i} in 110 {}
-  nd_except {both_marked_i} in 1010 {3}
-  nd_except {both_marked_i} in 1050 {1-2}
-  nd_except {both_marked_i} in 1060 {0}
-  nd_except {boundary_cause_i} in 115 {}
+  nd_except {both_marked_i} in 905 {2}
+  nd_except {both_marked_i} in 970 {1}
+  nd_except {both_marked_i} in 975 {0}
+  nd_except {both_marked_i} in 980 {3}
+  nd_except {boundary_cause_i} in 110 {3}
+  nd_except {boundary_cause_i} in 115 {0}
   nd_except {boundary_epc_i} in 105 {0}
-  nd_except {boundary_epc_i} in 110 {3 6 24-31}
-  nd_except {boundary_epc_i} in 115 {2 5 7-8 10-14 16-23}
-  nd_except {boundary_epc_i} in 120 {1 4 9 15}
+  nd_except {boundary_epc_i} in 120 {1-31}
   nd_except {boundary_i} in 295 {}
-  nd_except {break_hit_o} out 195 {1 3}
-  nd_except {break_hit_o} out 205 {2}
-  nd_except {break_hit_o} out 240 {0}
+  nd_except {break_hit_o} out 170 {3}
+  nd_except {break_hit_o} out 200 {1-2}
+  nd_except {break_hit_o} out 230 {0}
   nd_except {break_i} in 110 {}
-  nd_except {cause_q_o} out 210 {0}
-  nd_except {cause_q_o} out 220 {2}
-  nd_except {cause_q_o} out 235 {7}
-  nd_except {cause_q_o} out 290 {1}
+  nd_except {cause_q_o} out 290 {2}
   nd_except {cause_q_o} out 295 {4}
-  nd_except {cause_q_o} out 315 {5-6}
-  nd_except {cause_q_o} out 425 {3}
-  nd_except {commit_o} out 1245 {}
-  nd_except {csr_wdata_i} in 785 {28}
-  nd_except {csr_wdata_i} in 790 {3}
-  nd_except {csr_wdata_i} in 810 {19}
-  nd_except {csr_wdata_i} in 815 {11 15 26}
-  nd_except {csr_wdata_i} in 820 {4 16 22 27 30-31}
-  nd_except {csr_wdata_i} in 825 {0 2 17-18 20-21}
-  nd_except {csr_wdata_i} in 830 {23}
-  nd_except {csr_wdata_i} in 835 {1 8-10 12-14}
-  nd_except {csr_wdata_i} in 840 {7}
-  nd_except {csr_wdata_i} in 850 {6 24-25 29}
-  nd_except {csr_wdata_i} in 855 {5}
-  nd_except {csr_we_i} in 1985 {1-4}
-  nd_except {csr_we_i} in 2020 {0}
-  nd_except {depth_o} out 2305 {2}
-  nd_except {depth_o} out 2380 {1}
-  nd_except {depth_o} out 2570 {0}
-  nd_except {dpc_o} out 225 {7-8}
-  nd_except {dpc_o} out 230 {11}
-  nd_except {dpc_o} out 235 {10}
-  nd_except {dpc_o} out 260 {9}
-  nd_except {dpc_o} out 265 {6}
-  nd_except {dpc_o} out 270 {24}
-  nd_except {dpc_o} out 285 {16}
-  nd_except {dpc_o} out 290 {15 22-23}
-  nd_except {dpc_o} out 295 {12 18 20 25 27 30-31}
-  nd_except {dpc_o} out 300 {14 19}
-  nd_except {dpc_o} out 305 {26}
-  nd_except {dpc_o} out 310 {13 17 21}
-  nd_except {dpc_o} out 315 {2}
-  nd_except {dpc_o} out 320 {3 28}
-  nd_except {dpc_o} out 325 {5}
-  nd_except {dpc_o} out 340 {1}
-  nd_except {dpc_o} out 345 {4 29}
+  nd_except {cause_q_o} out 300 {1 5}
+  nd_except {cause_q_o} out 310 {0 7}
+  nd_except {cause_q_o} out 315 {3}
+  nd_except {cause_q_o} out 345 {6}
+  nd_except {commit_o} out 1340 {}
+  nd_except {csr_wdata_i} in 675 {3}
+  nd_except {csr_wdata_i} in 700 {11 22}
+  nd_except {csr_wdata_i} in 710 {2 4 17-18 20 31}
+  nd_except {csr_wdata_i} in 715 {16 21 27}
+  nd_except {csr_wdata_i} in 720 {0}
+  nd_except {csr_wdata_i} in 725 {1 10 12-14 19 23}
+  nd_except {csr_wdata_i} in 730 {7-9}
+  nd_except {csr_wdata_i} in 750 {15}
+  nd_except {csr_wdata_i} in 755 {5-6 24}
+  nd_except {csr_wdata_i} in 760 {25 29-30}
+  nd_except {csr_wdata_i} in 775 {26 28}
+  nd_except {csr_we_i} in 1865 {2}
+  nd_except {csr_we_i} in 1870 {0-1 3}
+  nd_except {csr_we_i} in 1875 {4}
+  nd_except {depth_o} out 2350 {0}
+  nd_except {depth_o} out 2355 {1}
+  nd_except {depth_o} out 2455 {2}
+  nd_except {dpc_o} out 210 {5}
+  nd_except {dpc_o} out 215 {10 23}
+  nd_except {dpc_o} out 220 {7 24 26 29}
+  nd_except {dpc_o} out 225 {1 4 12 19}
+  nd_except {dpc_o} out 230 {2 13 15 17 20 25 27 30}
+  nd_except {dpc_o} out 235 {6 11}
+  nd_except {dpc_o} out 240 {14 18 28}
+  nd_except {dpc_o} out 245 {3 8-9 22}
+  nd_except {dpc_o} out 260 {16 21}
+  nd_except {dpc_o} out 265 {31}
   nd_except {dpc_wdata_i} in 105 {}
-  nd_except {dpc_we_i} in 450 {}
-  nd_except {epc_q_o} out 240 {3}
-  nd_except {epc_q_o} out 245 {4}
-  nd_except {epc_q_o} out 270 {20}
-  nd_except {epc_q_o} out 275 {5}
-  nd_except {epc_q_o} out 280 {6 18}
-  nd_except {epc_q_o} out 285 {2 16}
-  nd_except {epc_q_o} out 290 {7}
-  nd_except {epc_q_o} out 295 {14}
-  nd_except {epc_q_o} out 300 {25}
-  nd_except {epc_q_o} out 305 {17 23 27 30}
-  nd_except {epc_q_o} out 310 {15 21 26 28-29}
-  nd_except {epc_q_o} out 315 {9-10 19 22 24 31}
-  nd_except {epc_q_o} out 330 {11}
-  nd_except {epc_q_o} out 335 {8 12}
-  nd_except {epc_q_o} out 340 {13}
-  nd_except {epc_q_o} out 355 {1}
-  nd_except {estatus_o} out 200 {4}
-  nd_except {estatus_o} out 275 {5-6}
-  nd_except {estatus_o} out 285 {0}
-  nd_except {estatus_o} out 335 {1}
-  nd_except {exc_i} in 105 {4 6-15 17 19-21 23-28 30-34 44}
-  nd_except {exc_i} in 110 {0-3 5 16 18 22 29}
+  nd_except {dpc_we_i} in 465 {}
+  nd_except {epc_q_o} out 280 {2-3 12 25-26 30}
+  nd_except {epc_q_o} out 285 {18 20 27 29}
+  nd_except {epc_q_o} out 290 {10-11 17 28}
+  nd_except {epc_q_o} out 295 {9 14 19 23-24}
+  nd_except {epc_q_o} out 300 {4-5}
+  nd_except {epc_q_o} out 305 {1 8 15 22 31}
+  nd_except {epc_q_o} out 310 {7 16}
+  nd_except {epc_q_o} out 315 {21}
+  nd_except {epc_q_o} out 325 {13}
+  nd_except {epc_q_o} out 345 {6}
+  nd_except {estatus_o} out 260 {0}
+  nd_except {estatus_o} out 290 {5}
+  nd_except {estatus_o} out 295 {4}
+  nd_except {estatus_o} out 305 {1}
+  nd_except {estatus_o} out 345 {6}
+  nd_except {exc_i} in 105 {1 5-34 44}
+  nd_except {exc_i} in 110 {0 2-4}
   nd_except {exc_i} in 115 {39}
-  nd_except {exc_i} in 125 {36 38}
-  nd_except {exc_i} in 140 {37}
-  nd_except {ext_go_o} out 455 {}
+  nd_except {exc_i} in 120 {36 38}
+  nd_except {exc_i} in 125 {37}
+  nd_except {ext_go_o} out 525 {}
   nd_except {ext_issued_i} in 1855 {}
-  nd_except {ext_pending_i} in 500 {}
+  nd_except {ext_pending_i} in 505 {}
   nd_except {fetch_enable_i} in 625 {}
-  nd_except {gen_both_marked_i} in 325 {0-1}
-  nd_except {gen_both_marked_i} in 395 {2}
-  nd_except {gen_mismatch_i} in 340 {0}
-  nd_except {gen_mismatch_i} in 380 {1}
-  nd_except {gen_mismatch_i} in 400 {2}
-  nd_except {gen_retry_i} in 650 {}
-  nd_except {halt_i} in 285 {}
-  nd_except {halt_o} out 1300 {}
-  nd_except {halt_pc_o} out 235 {3}
-  nd_except {halt_pc_o} out 240 {2}
-  nd_except {halt_pc_o} out 250 {4}
-  nd_except {halt_pc_o} out 265 {1}
-  nd_except {halt_pc_o} out 285 {0 5}
-  nd_except {halt_pc_o} out 290 {7-8}
-  nd_except {halt_pc_o} out 300 {16 26}
-  nd_except {halt_pc_o} out 305 {25 30}
-  nd_except {halt_pc_o} out 310 {11 20 24 31}
-  nd_except {halt_pc_o} out 315 {6 14 19}
-  nd_except {halt_pc_o} out 330 {28}
-  nd_except {halt_pc_o} out 340 {10}
-  nd_except {halt_pc_o} out 345 {15}
-  nd_except {halt_pc_o} out 350 {12 22-23 27}
-  nd_except {halt_pc_o} out 355 {18}
-  nd_except {halt_pc_o} out 365 {13 17 21}
-  nd_except {halt_pc_o} out 370 {9}
-  nd_except {halt_pc_o} out 405 {29}
-  nd_except {halt_pending_o} out 1315 {}
+  nd_except {gen_both_marked_i} in 320 {0}
+  nd_except {gen_both_marked_i} in 365 {2}
+  nd_except {gen_both_marked_i} in 380 {1}
+  nd_except {gen_mismatch_i} in 375 {2}
+  nd_except {gen_mismatch_i} in 385 {1}
+  nd_except {gen_mismatch_i} in 405 {0}
+  nd_except {gen_retry_i} in 600 {}
+  nd_except {halt_i} in 260 {}
+  nd_except {halt_o} out 1095 {}
+  nd_except {halt_pc_o} out 250 {0}
+  nd_except {halt_pc_o} out 290 {5}
+  nd_except {halt_pc_o} out 305 {10}
+  nd_except {halt_pc_o} out 320 {4}
+  nd_except {halt_pc_o} out 325 {6 23}
+  nd_except {halt_pc_o} out 330 {7 24 26 29}
+  nd_except {halt_pc_o} out 335 {1-3 15 25}
+  nd_except {halt_pc_o} out 340 {11-13 17-20 27 30-31}
+  nd_except {halt_pc_o} out 345 {28}
+  nd_except {halt_pc_o} out 350 {14}
+  nd_except {halt_pc_o} out 355 {8-9 22}
+  nd_except {halt_pc_o} out 370 {16 21}
+  nd_except {halt_pending_o} out 1245 {}
   nd_except {halt_req_i} in 120 {}
-  nd_except {halted_o} out 2145 {}
-  nd_except {hold_i} in 1005 {}
-  nd_except {irq_ack_o} out 305 {}
-  nd_except {irq_req_i} in 350 {}
-  nd_except {irq_src_i} in 140 {5}
-  nd_except {irq_src_i} in 145 {0-4}
-  nd_except {lexc_i} in 100 {0-2 5 8 17 19-20 23-28 30 37 47-48 52 54-61 63-76 82 91 93-101 104 106-121}
-  nd_except {lexc_i} in 105 {3-4 6-7 9-16 18 21-22 31 33-35 46 50-51 78-80 90 92 102-103 105 123-125 127}
-  nd_except {lexc_i} in 110 {29 49 53 62}
-  nd_except {lexc_i} in 115 {45 126}
-  nd_except {lexc_i} in 120 {36 81 128}
-  nd_except {lexc_i} in 125 {38}
-  nd_except {lexc_i} in 130 {83 134}
-  nd_except {lexc_i} in 135 {89}
-  nd_except {lexc_i} in 140 {44}
+  nd_except {halted_o} out 2325 {}
+  nd_except {hold_i} in 975 {}
+  nd_except {irq_ack_o} out 370 {}
+  nd_except {irq_enable_o} out 1670 {}
+  nd_except {irq_req_i} in 330 {}
+  nd_except {irq_src_i} in 140 {0-1 3}
+  nd_except {irq_src_i} in 145 {4-5}
+  nd_except {irq_src_i} in 150 {2}
+  nd_except {lexc_i} in 100 {0 2-5 8-12 14-31 33-35 53-76 78-80 91-96 98-102 104-105}
+  nd_except {lexc_i} in 105 {1 6-7 13 47-52 90 97 103 106-121 123-125}
+  nd_except {lexc_i} in 110 {127}
+  nd_except {lexc_i} in 115 {36 38 45-46 81-83 126}
+  nd_except {lexc_i} in 120 {37}
+  nd_except {lexc_i} in 130 {44}
+  nd_except {lexc_i} in 135 {128}
+  nd_except {lexc_i} in 140 {89 134}
   nd_except {machine_check_o} out 625 {}
-  nd_except {mcause_q_o} out 220 {2}
-  nd_except {mcause_q_o} out 275 {0}
-  nd_except {mcause_q_o} out 285 {1}
-  nd_except {mcause_q_o} out 315 {3}
-  nd_except {mismatch_i} in 1140 {2}
-  nd_except {mismatch_i} in 1155 {1}
-  nd_except {mismatch_i} in 1165 {0}
-  nd_except {mismatch_i} in 1180 {3}
-  nd_except {next_pc_i} in 130 {}
-  nd_except {pc_i} in 155 {4-5 7 11}
-  nd_except {pc_i} in 160 {15}
-  nd_except {pc_i} in 170 {2 6 8 10 12}
-  nd_except {pc_i} in 175 {0-1 3 9 14 16-23 27}
-  nd_except {pc_i} in 180 {13}
-  nd_except {pc_i} in 225 {30-31}
-  nd_except {pc_i} in 230 {26 28-29}
-  nd_except {pc_i} in 235 {24-25}
-  nd_except {reason_o} out 195 {0}
-  nd_except {reason_o} out 245 {2}
-  nd_except {reason_o} out 325 {1}
+  nd_except {mcause_q_o} out 230 {1}
+  nd_except {mcause_q_o} out 295 {2}
+  nd_except {mcause_q_o} out 320 {0}
+  nd_except {mcause_q_o} out 325 {3}
+  nd_except {mismatch_i} in 1045 {0}
+  nd_except {mismatch_i} in 1060 {2}
+  nd_except {mismatch_i} in 1065 {3}
+  nd_except {mismatch_i} in 1070 {1}
+  nd_except {next_pc_i} in 135 {}
+  nd_except {pc_i} in 175 {1}
+  nd_except {pc_i} in 225 {0 2 4 8 10 12}
+  nd_except {pc_i} in 230 {3 5 9 11}
+  nd_except {pc_i} in 235 {6 15}
+  nd_except {pc_i} in 240 {7 13-14 18 28 31}
+  nd_except {pc_i} in 245 {22 25-26 29-30}
+  nd_except {pc_i} in 250 {16 23 27}
+  nd_except {pc_i} in 255 {17 19-21 24}
+  nd_except {reason_o} out 155 {1}
+  nd_except {reason_o} out 160 {2}
+  nd_except {reason_o} out 225 {0}
   nd_except {reset_state_o} out 195 {}
-  nd_except {resume_i} in 395 {}
-  nd_except {rte_i} in 310 {}
-  nd_except {run_o} out 1450 {}
-  nd_except {sb_empty_i} in 180 {}
-  nd_except {sched_bad_i} in 1140 {6}
-  nd_except {sched_bad_i} in 1185 {5}
-  nd_except {sched_bad_i} in 1225 {4}
-  nd_except {sched_bad_i} in 1255 {7}
-  nd_except {sched_bad_i} in 1350 {1-2}
-  nd_except {sched_bad_i} in 1365 {0}
-  nd_except {sched_bad_i} in 1400 {3}
-  nd_except {sched_tval_i} in 1180 {193 196-197}
-  nd_except {sched_tval_i} in 1185 {194-195}
-  nd_except {sched_tval_i} in 1205 {192}
-  nd_except {sched_tval_i} in 1225 {161-165}
-  nd_except {sched_tval_i} in 1240 {160}
-  nd_except {sched_tval_i} in 1270 {129-133}
-  nd_except {sched_tval_i} in 1285 {128}
-  nd_except {sched_tval_i} in 1295 {233}
-  nd_except {sched_tval_i} in 1360 {73}
-  nd_except {sched_tval_i} in 1405 {40}
-  nd_except {sched_tval_i} in 1415 {41}
-  nd_except {sched_tval_i} in 1425 {228-229}
-  nd_except {sched_tval_i} in 1430 {8 36-37}
-  nd_except {sched_tval_i} in 1435 {9 224 226-227}
-  nd_except {sched_tval_i} in 1440 {225}
-  nd_except {sched_tval_i} in 1470 {4-5 35 68-69 72 100-101 104}
-  nd_except {sched_tval_i} in 1475 {105}
-  nd_except {sched_tval_i} in 1480 {67}
-  nd_except {sched_tval_i} in 1485 {64-65}
-  nd_except {sched_tval_i} in 1490 {3}
-  nd_except {sched_tval_i} in 1495 {0-1}
-  nd_except {sched_tval_i} in 1500 {2 34}
-  nd_except {sched_tval_i} in 1505 {66}
-  nd_except {sched_tval_i} in 1510 {32-33}
-  nd_except {sched_tval_i} in 1530 {96-97 99}
-  nd_except {sched_tval_i} in 1535 {98}
-  nd_except {status_o} out 1685 {}
-  nd_except {step_i} in 405 {}
-  nd_except {stopped_o} out 2010 {}
-  nd_except {supervisor_o} out 1310 {}
-  nd_except {trap_code_i} in 105 {3-5 8-9}
-  nd_except {trap_code_i} in 110 {6-7 10-15}
-  nd_except {trap_code_i} in 280 {0-2}
-  nd_except {trap_instr_i} in 270 {}
-  nd_except {trap_instr_o} out 665 {}
-  nd_except {trap_o} out 1230 {}
-  nd_except {tval_q_o} out 130 {17 23}
-  nd_except {tval_q_o} out 135 {16 18 25 29-30}
-  nd_except {tval_q_o} out 140 {1 20-21 27-28}
-  nd_except {tval_q_o} out 155 {19 22 24 26 31}
-  nd_except {tval_q_o} out 185 {6}
-  nd_except {tval_q_o} out 205 {5}
-  nd_except {tval_q_o} out 215 {2}
-  nd_except {tval_q_o} out 220 {4}
-  nd_except {tval_q_o} out 235 {7}
-  nd_except {tval_q_o} out 240 {0}
-  nd_except {tval_q_o} out 255 {3}
-  nd_except {tval_q_o} out 285 {9 11 14}
-  nd_except {tval_q_o} out 305 {10 15}
-  nd_except {tval_q_o} out 325 {8 12}
+  nd_except {resume_i} in 410 {}
+  nd_except {rte_i} in 295 {}
+  nd_except {run_o} out 1435 {}
+  nd_except {sb_empty_i} in 195 {}
+  nd_except {sched_bad_i} in 830 {4}
+  nd_except {sched_bad_i} in 855 {5}
+  nd_except {sched_bad_i} in 890 {6}
+  nd_except {sched_bad_i} in 1055 {7}
+  nd_except {sched_bad_i} in 1180 {1}
+  nd_except {sched_bad_i} in 1190 {0}
+  nd_except {sched_bad_i} in 1220 {2-3}
+  nd_except {sched_tval_i} in 880 {129-133}
+  nd_except {sched_tval_i} in 885 {128}
+  nd_except {sched_tval_i} in 895 {160}
+  nd_except {sched_tval_i} in 900 {161-165}
+  nd_except {sched_tval_i} in 935 {193 196-197}
+  nd_except {sched_tval_i} in 940 {194-195}
+  nd_except {sched_tval_i} in 965 {192}
+  nd_except {sched_tval_i} in 1080 {233}
+  nd_except {sched_tval_i} in 1190 {228-229}
+  nd_except {sched_tval_i} in 1200 {225-227}
+  nd_except {sched_tval_i} in 1205 {9 224}
+  nd_except {sched_tval_i} in 1235 {73}
+  nd_except {sched_tval_i} in 1275 {36-37 40}
+  nd_except {sched_tval_i} in 1280 {105}
+  nd_except {sched_tval_i} in 1285 {41}
+  nd_except {sched_tval_i} in 1300 {104}
+  nd_except {sched_tval_i} in 1305 {4-5}
+  nd_except {sched_tval_i} in 1310 {8}
+  nd_except {sched_tval_i} in 1315 {3}
+  nd_except {sched_tval_i} in 1330 {68-69 72}
+  nd_except {sched_tval_i} in 1340 {32-35 64-65 100-101}
+  nd_except {sched_tval_i} in 1345 {66-67}
+  nd_except {sched_tval_i} in 1350 {1-2 99}
+  nd_except {sched_tval_i} in 1355 {0}
+  nd_except {sched_tval_i} in 1385 {98}
+  nd_except {sched_tval_i} in 1395 {96-97}
+  nd_except {status_o} out 290 {6}
+  nd_except {status_o} out 310 {4}
+  nd_except {step_i} in 420 {}
+  nd_except {stopped_o} out 1860 {}
+  nd_except {supervisor_o} out 1250 {}
+  nd_except {trap_code_i} in 105 {3-7 10-15}
+  nd_except {trap_code_i} in 110 {8-9}
+  nd_except {trap_code_i} in 315 {0-2}
+  nd_except {trap_instr_i} in 245 {}
+  nd_except {trap_instr_o} out 545 {}
+  nd_except {trap_o} out 1070 {}
+  nd_except {tval_q_o} out 130 {18 25}
+  nd_except {tval_q_o} out 135 {29-30}
+  nd_except {tval_q_o} out 140 {16-17 21}
+  nd_except {tval_q_o} out 150 {20 26-28}
+  nd_except {tval_q_o} out 160 {19 22-24 31}
+  nd_except {tval_q_o} out 170 {2}
+  nd_except {tval_q_o} out 195 {0 3}
+  nd_except {tval_q_o} out 255 {7}
+  nd_except {tval_q_o} out 280 {12}
+  nd_except {tval_q_o} out 285 {6 10 14}
+  nd_except {tval_q_o} out 290 {9}
+  nd_except {tval_q_o} out 295 {4 11}
+  nd_except {tval_q_o} out 300 {5 8}
+  nd_except {tval_q_o} out 310 {1 15}
   nd_except {tval_q_o} out 330 {13}
-  nd_except {valid_i} in 290 {}
-  nd_except {vote_hold_i} in 335 {}
+  nd_except {valid_i} in 160 {}
+  nd_except {vote_hold_i} in 315 {}
   nd_except {vote_mcause_i} in 190 {2}
-  nd_except {vote_mcause_i} in 235 {0-1 3}
-  nd_except {vote_mcheck_i} in 385 {}
-  nd_except {vote_phase_i} in 325 {}
-  nd_except {vote_start_o} out 600 {}
-  nd_except {watch_hit_o} out 205 {}
-  nd_except {watch_i} in 300 {0-1}
-  nd_except {watch_i} in 310 {2-3}
-  nd_except {watch_i} in 320 {4-5}
-  nd_trf {commit_i} in 1740 {}
-  nd_trf {depth_i} in 165 {2}
-  nd_trf {depth_i} in 315 {0}
-  nd_trf {depth_i} in 410 {1}
-  nd_trf {drop_depth_i} in 280 {}
-  nd_trf {drop_i} in 505 {}
-  nd_trf {dup_bad_o} out 1675 {1}
-  nd_trf {dup_bad_o} out 1680 {2}
-  nd_trf {dup_bad_o} out 1685 {0}
-  nd_trf {dup_bad_o} out 1710 {3}
-  nd_trf {entry_o} out 1715 {162}
-  nd_trf {entry_o} out 1720 {105 219}
-  nd_trf {entry_o} out 1745 {218}
-  nd_trf {entry_o} out 1750 {215-216}
-  nd_trf {entry_o} out 1755 {214}
-  nd_trf {entry_o} out 1760 {48 114-115}
-  nd_trf {entry_o} out 1765 {210}
-  nd_trf {entry_o} out 1770 {80 184-186 188 209}
-  nd_trf {entry_o} out 1775 {58 142 191 211}
-  nd_trf {entry_o} out 1780 {71-74 79 82 125 171 187 189-190 208}
-  nd_trf {entry_o} out 1785 {81 120 136 138 141}
-  nd_trf {entry_o} out 1790 {116-117 119 124 199}
-  nd_trf {entry_o} out 1795 {36 94 101 118 121-123 126-127 139-140 197-198}
-  nd_trf {entry_o} out 1800 {24 27 39 44 47 59 61 91 200 203 205 207}
-  nd_trf {entry_o} out 1805 {25 37-38 45 57 62 65 70 90 95-96 137 196}
-  nd_trf {entry_o} out 1810 {63 66-67 69 85 87 89 102 104 143 183 201-202 204 206}
-  nd_trf {entry_o} out 1815 {64 92-93 100 129 135}
-  nd_trf {entry_o} out 1820 {60 68 77 86 88 97 145 147 161 177-178}
-  nd_trf {entry_o} out 1825 {83-84 144 158-159 174 179-182}
-  nd_trf {entry_o} out 1830 {75-76 78 128 130-134 150-152 172 175}
-  nd_trf {entry_o} out 1835 {146 148 153 157 173 176 192}
-  nd_trf {entry_o} out 1840 {7 40 149 195}
-  nd_trf {entry_o} out 1845 {0 9 31 34 43 154}
-  nd_trf {entry_o} out 1850 {4-5 14 21 23 33}
-  nd_trf {entry_o} out 1855 {8 10-11 17-18 28-30 32 35 193-194}
-  nd_trf {entry_o} out 1860 {1 3 6 12-13 15 26}
-  nd_trf {entry_o} out 1865 {2 16 22}
-  nd_trf {entry_o} out 1870 {19}
-  nd_trf {entry_o} out 1875 {20}
-  nd_trf {flags_i} in 240 {24}
-  nd_trf {flags_i} in 245 {0 8}
-  nd_trf {flags_i} in 250 {16 20}
-  nd_trf {flags_i} in 255 {12-13}
-  nd_trf {flags_i} in 260 {3 11 15 23}
-  nd_trf {flags_i} in 265 {5 7 19 21}
-  nd_trf {flags_i} in 270 {4}
-  nd_trf {live_o} out 215 {0}
-  nd_trf {live_o} out 290 {2 9 11}
-  nd_trf {live_o} out 295 {1 14}
-  nd_trf {live_o} out 305 {4}
-  nd_trf {live_o} out 310 {15}
-  nd_trf {live_o} out 315 {10}
-  nd_trf {live_o} out 320 {5}
-  nd_trf {live_o} out 325 {6}
-  nd_trf {live_o} out 330 {7-8 12}
-  nd_trf {live_o} out 340 {13}
-  nd_trf {live_o} out 435 {3}
+  nd_except {vote_mcause_i} in 240 {0-1 3}
+  nd_except {vote_mcheck_i} in 435 {}
+  nd_except {vote_phase_i} in 360 {}
+  nd_except {vote_start_o} out 575 {}
+  nd_except {watch_hit_o} out 195 {1}
+  nd_except {watch_hit_o} out 210 {0}
+  nd_except {watch_i} in 300 {0-1 4-5}
+  nd_except {watch_i} in 335 {2-3}
+  nd_trf {commit_i} in 1565 {}
+  nd_trf {depth_i} in 260 {0}
+  nd_trf {depth_i} in 285 {1}
+  nd_trf {depth_i} in 400 {2}
+  nd_trf {drop_depth_i} in 315 {}
+  nd_trf {drop_i} in 415 {}
+  nd_trf {dup_bad_o} out 1740 {0}
+  nd_trf {dup_bad_o} out 1750 {3}
+  nd_trf {dup_bad_o} out 1755 {2}
+  nd_trf {dup_bad_o} out 1760 {1}
+  nd_trf {entry_o} out 1730 {48 153}
+  nd_trf {entry_o} out 1740 {177 205 207}
+  nd_trf {entry_o} out 1745 {176 178-179 203 210-211}
+  nd_trf {entry_o} out 1750 {200-202 204 206 208-209}
+  nd_trf {entry_o} out 1755 {150}
+  nd_trf {entry_o} out 1765 {149 151}
+  nd_trf {entry_o} out 1770 {116 140 142 161 173}
+  nd_trf {entry_o} out 1775 {125 148 162 172 174}
+  nd_trf {entry_o} out 1785 {189}
+  nd_trf {entry_o} out 1790 {105 131 193-194}
+  nd_trf {entry_o} out 1795 {22 59 114-115 127-128 152 184 186 188 192 195}
+  nd_trf {entry_o} out 1800 {130 185 187 190-191 214-215 219}
+  nd_trf {entry_o} out 1805 {7 62 91 93-94 129 218}
+  nd_trf {entry_o} out 1810 {8-10 45 47 57 60 68-70 82 92 199 216}
+  nd_trf {entry_o} out 1815 {67 79 104 124 136 141 143 147 158-159 182 196}
+  nd_trf {entry_o} out 1820 {39 61 75 77-78 80-81 117 138 175 180-181 183 197-198}
+  nd_trf {entry_o} out 1825 {6 35-36 76 87 96 118-119 126 135}
+  nd_trf {entry_o} out 1830 {44 88-90 102 122-123 137 139 145-146 157}
+  nd_trf {entry_o} out 1835 {2 5 20 63-64 100-101 121 154 171}
+  nd_trf {entry_o} out 1840 {3-4 19 21 23 26 37-38 40 43 58 65-66 74 95 97 120 132-133 144}
+  nd_trf {entry_o} out 1845 {24}
+  nd_trf {entry_o} out 1850 {18 25 83 134}
+  nd_trf {entry_o} out 1855 {11 14-15 17 27 29 71}
+  nd_trf {entry_o} out 1860 {12 72}
+  nd_trf {entry_o} out 1865 {31 33 84}
+  nd_trf {entry_o} out 1870 {1 16 32 34 73 85}
+  nd_trf {entry_o} out 1875 {86}
+  nd_trf {entry_o} out 1880 {0 13 30}
+  nd_trf {entry_o} out 1885 {28}
+  nd_trf {flags_i} in 240 {0 15}
+  nd_trf {flags_i} in 245 {8 13 16}
+  nd_trf {flags_i} in 250 {20}
+  nd_trf {flags_i} in 255 {4 21 23-24}
+  nd_trf {flags_i} in 260 {3 5 7 12 19}
+  nd_trf {flags_i} in 265 {11}
+  nd_trf {live_o} out 290 {12}
+  nd_trf {live_o} out 295 {2 9-10 14}
+  nd_trf {live_o} out 300 {11}
+  nd_trf {live_o} out 305 {4-5 8}
+  nd_trf {live_o} out 310 {1}
+  nd_trf {live_o} out 315 {3 7 15}
+  nd_trf {live_o} out 325 {0}
+  nd_trf {live_o} out 335 {13}
+  nd_trf {live_o} out 345 {6}
+  nd_trf {marked_i} in 180 {1}
   nd_trf {marked_i} in 240 {0}
-  nd_trf {marked_i} in 260 {2}
-  nd_trf {marked_i} in 265 {1 3}
-  nd_trf {opclass_i} in 230 {2}
-  nd_trf {opclass_i} in 235 {0 3}
-  nd_trf {opclass_i} in 240 {1 7}
-  nd_trf {opclass_i} in 255 {6}
-  nd_trf {opclass_i} in 260 {4-5}
-  nd_trf {open_after_o} out 1475 {}
-  nd_trf {open_idx_o} out 155 {2-3}
-  nd_trf {open_idx_o} out 160 {0}
-  nd_trf {open_idx_o} out 165 {1}
-  nd_trf {orig_bad_o} out 1460 {2}
-  nd_trf {orig_bad_o} out 1480 {0}
-  nd_trf {orig_bad_o} out 1495 {1}
-  nd_trf {orig_bad_o} out 1520 {3}
-  nd_trf {reffu_i} in 135 {6-7}
-  nd_trf {reffu_i} in 140 {2 5}
-  nd_trf {reffu_i} in 145 {4}
-  nd_trf {reffu_i} in 170 {1}
-  nd_trf {reffu_i} in 175 {0}
+  nd_trf {marked_i} in 255 {2}
+  nd_trf {marked_i} in 260 {3}
+  nd_trf {opclass_i} in 190 {6}
+  nd_trf {opclass_i} in 195 {0 2}
+  nd_trf {opclass_i} in 255 {1 7}
+  nd_trf {opclass_i} in 260 {5}
+  nd_trf {opclass_i} in 265 {3}
+  nd_trf {opclass_i} in 280 {4}
+  nd_trf {open_after_o} out 1620 {}
+  nd_trf {open_idx_o} out 140 {2}
+  nd_trf {open_idx_o} out 155 {0-1 3}
+  nd_trf {orig_bad_o} out 1625 {1}
+  nd_trf {orig_bad_o} out 1640 {3}
+  nd_trf {orig_bad_o} out 1650 {0}
+  nd_trf {orig_bad_o} out 1690 {2}
+  nd_trf {reffu_i} in 135 {0-1}
+  nd_trf {reffu_i} in 145 {5}
+  nd_trf {reffu_i} in 155 {6}
+  nd_trf {reffu_i} in 165 {2 7}
   nd_trf {reffu_i} in 180 {3}
-  nd_trf {refreg_i} in 145 {3 10}
-  nd_trf {refreg_i} in 155 {1 8-9 11 14}
-  nd_trf {refreg_i} in 160 {0 5-6}
-  nd_trf {refreg_i} in 170 {4}
-  nd_trf {refreg_i} in 175 {12}
-  nd_trf {refreg_i} in 180 {13 15}
-  nd_trf {refreg_i} in 215 {2}
-  nd_trf {refreg_i} in 240 {7}
-  nd_trf {result_i} in 200 {128}
-  nd_trf {result_i} in 205 {40 81}
-  nd_trf {result_i} in 210 {2}
-  nd_trf {result_i} in 215 {1 82}
-  nd_trf {result_i} in 220 {17-18 21 80 84 100 127}
-  nd_trf {result_i} in 225 {6 14-16 27 31 72 141}
-  nd_trf {result_i} in 230 {5 7-9 13 22 25 29-30 73 79 86 88-90 95 105 117 132}
-  nd_trf {result_i} in 235 {0 3 10 24 26 28 37 42 51 85 87 91-92 94 97-98 101 104 106 151}
-  nd_trf {result_i} in 240 {4 11 23 35 53 96 102-103 107 109 122 126 135}
-  nd_trf {result_i} in 245 {12 33 39 41 83 93 99 111 121 140 149-150}
-  nd_trf {result_i} in 250 {32 38 44 57 61 74 110 114-115 118 120 123 125 131 134 136 145 147-148 152 157}
-  nd_trf {result_i} in 255 {34 36 46 48 50 60 62 64-65 69 71 108 116 119 124 130 137-138 143-144 153-154}
-  nd_trf {result_i} in 260 {43 45 47 49 54 63 67 75 77 112-113 129 133 139 142 146}
-  nd_trf {result_i} in 265 {52 58 66 70 155 159}
-  nd_trf {result_i} in 270 {56 59 68 76 78 158}
-  nd_trf {result_i} in 275 {55 156}
-  nd_trf {result_i} in 310 {20}
-  nd_trf {result_i} in 330 {19}
-  nd_trf {split_dup_i} in 425 {3}
-  nd_trf {split_dup_i} in 455 {2}
-  nd_trf {split_dup_i} in 500 {1}
-  nd_trf {split_dup_i} in 530 {0}
-  nd_trf {split_orig_i} in 550 {1}
-  nd_trf {split_orig_i} in 665 {2}
-  nd_trf {split_orig_i} in 680 {0}
-  nd_trf {split_orig_i} in 765 {3}
-  nd_trf {value_o} out 145 {603 605-608 610 614 616 620}
-  nd_trf {value_o} out 150 {479 600 602}
-  nd_trf {value_o} out 155 {232 272 444 449 622}
-  nd_trf {value_o} out 160 {63}
-  nd_trf {value_o} out 165 {1 18 21 37 223 258 263}
-  nd_trf {value_o} out 170 {103 218 484 489 512 519 552 559 562-563 565-568 571-575 577 579-580 582 584 586-587 589-591 593-594 596 598}
-  nd_trf {value_o} out 175 {524 529 560 570 576 585 588 595}
-  nd_trf {value_o} out 185 {126 128 132 165-166 168 170 172 175}
-  nd_trf {value_o} out 190 {125 130 135 167 249}
-  nd_trf {value_o} out 195 {32-36 38 127 173 186 204 209 244 257 452 611-612 617-619 621 624 628-630 632-635 637-638}
-  nd_trf {value_o} out 200 {0 2-3 5-8 10-17 19-20 23-25 28-30 39 43 45-46 51-59 61 67 69 71-72 77 84 88-89 91 98 112 119 122 124 133-134 141 143 146 160 162 164 174 181 183-184 192 201 203 207 211 216-217 219 225 227 229-230 233-241 243 245 247 251 254-256 259-260 262 265 267 269-270 273 275-276 278 280 297 300 304 342 441 445 447 458 461 463 473 475 477 492 498 503 532 538 543 557 581 583 592 597 601 604 609 613 615 623 625 627 636 639}
-  nd_trf {value_o} out 205 {4 9 22 27 44 47-50 60 65 68 73-74 79 83 85-87 90 92-97 99-101 107-109 111 117 120-121 123 129 131 136-140 142 144 147-148 150-159 161 163 169 171 176-180 182 185 187-191 193-200 202 205-206 208 210 212-214 220-222 224 226 228 231 242 246 248 250 252-253 261 264 266 268 271 274 277 279 281-284 289 291 294 298-299 302-303 305 309 316 324 329 338 343 369 392 397 399 409 432 439 442-443 446 448 450-451 453-457 459-460 462 464-472 474 476 478 481-483 485-486 491 493-497 499-501 504-507 509-510 513-518 520-523 525-526 528 530-531 533-537 539-541 544-551 553-556 558 561 564 569 578 599}
-  nd_trf {value_o} out 210 {31 40 42 62 64 66 70 75-76 78 80-82 102 104-106 110 113-116 118 145 149 215 321 381 383 401 421 423 437 480 487-488 490 502 508 511 527 542 631}
-  nd_trf {value_o} out 215 {26 41 361 626}
-  nd_trf {value_o} out 230 {293 301 319 341 359 378 418}
-  nd_trf {value_o} out 235 {292 306}
-  nd_trf {value_o} out 240 {310-315 317-318 352 357}
-  nd_trf {value_o} out 245 {285 287 290 295-296 364 404}
-  nd_trf {value_o} out 250 {325-328 330 332-333 340 344 422}
-  nd_trf {value_o} out 255 {286 288 307-308 320 322-323 331 334-337 339 345-350 353-356 358 362-363 373 382 387 390-391 393-396 398 400 402-403 405-408 411-417 419-420 424-431 433-436 438}
-  nd_trf {value_o} out 260 {351 365-368 370-372 374-377 379-380 384-386 388-389 410 440}
-  nd_trf {value_o} out 265 {360}
-  nd_csr {addr_i} in 715 {9-11}
-  nd_csr {addr_i} in 720 {8}
-  nd_csr {addr_i} in 755 {5-6}
-  nd_csr {addr_i} in 765 {3}
-  nd_csr {addr_i} in 775 {4}
-  nd_csr {addr_i} in 780 {7}
-  nd_csr {addr_i} in 785 {0}
-  nd_csr {addr_i} in 795 {1}
-  nd_csr {addr_i} in 815 {2}
-  nd_csr {bank_stall_i} in 2585 {}
-  nd_csr {cause_i} in 100 {6}
-  nd_csr {cause_i} in 105 {2 4}
-  nd_csr {cause_i} in 110 {0-1 3 5 7}
-  nd_csr {commit_i} in 1740 {}
-  nd_csr {cycle_o} out 110 {0-1 4-15 17 19-21 23 25-29}
-  nd_csr {cycle_o} out 115 {2-3 16 18 22 24 30-31}
-  nd_csr {debug_i} in 890 {}
+  nd_trf {reffu_i} in 185 {4}
+  nd_trf {refreg_i} in 160 {1}
+  nd_trf {refreg_i} in 165 {2 8}
+  nd_trf {refreg_i} in 170 {0 5-6 13 15}
+  nd_trf {refreg_i} in 175 {4 9}
+  nd_trf {refreg_i} in 180 {3 12 14}
+  nd_trf {refreg_i} in 190 {7 10-11}
+  nd_trf {result_i} in 185 {48}
+  nd_trf {result_i} in 190 {17 26}
+  nd_trf {result_i} in 195 {22}
+  nd_trf {result_i} in 200 {8 11 42 63}
+  nd_trf {result_i} in 205 {43 66}
+  nd_trf {result_i} in 210 {142-143}
+  nd_trf {result_i} in 215 {0 127 131 135}
+  nd_trf {result_i} in 220 {2}
+  nd_trf {result_i} in 225 {15 23 40 51 68 85 97 124 134 154-155 157}
+  nd_trf {result_i} in 230 {29 31 57 79 82 94-95 103-104 122 129 137 139 152 156 158-159}
+  nd_trf {result_i} in 235 {5 13-14 16 18 20 60 80 90-91 93 98-100 102 109 126 153}
+  nd_trf {result_i} in 240 {3 9 19 21 24 27-28 37 45 55 59 62 65 67 78 81 83 87-89 96 105 108 114 117 120 128 133}
+  nd_trf {result_i} in 245 {12 25 30 32-35 41 44 46-47 49 52 54 58 64 69 77 92 101 106-107 111 118 121}
+  nd_trf {result_i} in 250 {6-7 10 36 38-39 53 56 61 75 110 112 115-116 132 146}
+  nd_trf {result_i} in 255 {50 70 72 113 130 136 144-145 147 149 151}
+  nd_trf {result_i} in 260 {71 73-74 76 119 125 140 150}
+  nd_trf {result_i} in 265 {4}
+  nd_trf {result_i} in 270 {123 148}
+  nd_trf {result_i} in 275 {141}
+  nd_trf {result_i} in 280 {138}
+  nd_trf {result_i} in 330 {86}
+  nd_trf {result_i} in 335 {84}
+  nd_trf {result_i} in 345 {1}
+  nd_trf {split_dup_i} in 240 {2}
+  nd_trf {split_dup_i} in 280 {1 3}
+  nd_trf {split_dup_i} in 345 {0}
+  nd_trf {split_orig_i} in 350 {1-2}
+  nd_trf {split_orig_i} in 400 {3}
+  nd_trf {split_orig_i} in 450 {0}
+  nd_trf {value_o} out 155 {308}
+  nd_trf {value_o} out 160 {281 295 306 309-310 349 357 364 388 428-429}
+  nd_trf {value_o} out 165 {36 50 78 87 118-119 296 301-303 338 341 343 345 348 361 366 433 636}
+  nd_trf {value_o} out 170 {47-48 79 88 210 250 315 329 360 363 365 367 370 393 425 468 487-488 516 518 528 568}
+  nd_trf {value_o} out 175 {90 238 278}
+  nd_trf {value_o} out 180 {239 279}
+  nd_trf {value_o} out 185 {127 168 307 340 347 417 527 596}
+  nd_trf {value_o} out 190 {38 128 167 280 283 286 288 290 299 331 339 371 377 556 558 567 598 638}
+  nd_trf {value_o} out 195 {130 170 199 207 285 293-294 304 316 320 323-326 328 379 413 519 559 599 639}
+  nd_trf {value_o} out 200 {1 39 51 76 91 131 158-159 171 198 208 247-248 312 314 318-319 333 342 344 346 352-354 358-359 373-374 396 414 432}
+  nd_trf {value_o} out 205 {7-8 11 116 186 211 251 282 362 392 402 472 571 600-601 607-608 610-611}
+  nd_trf {value_o} out 210 {10 121 136-138 140 142 146 155 157 161 174-178 180-182 185 191 197 201 204 206 219 230 246 292 322 332 491 531 602-605 612}
+  nd_trf {value_o} out 215 {0 2-5 12-13 25 37 40 44 49 52 54-57 64-66 77 80 89 92 104 123 132 134-135 141 143 145 148-149 162 164 169 172-173 179 183 189-190 195 202-203 205 209 212-218 220-224 226 228 237 240 242 244-245 249 252 254-257 259-260 263 269-271 275 277 351 557 613 615-616 621 623 625-628 630 634-635}
+  nd_trf {value_o} out 220 {6 14-18 20-23 26 28-31 33-35 41-43 45-46 53 58-59 62-63 67-75 82-86 93-103 105-108 111-115 117 120 122 124-126 129 133 139 144 150-151 160 163 165-166 184 188 200 225 229 231 235 241 243 253 258 261-262 264-266 268 391 431 442 453 497 505 515 526 536-537 545-546 551 555 566 569 577 579 585 587 595 597 606 609 614 617-620 622 624 629 631-633 637}
+  nd_trf {value_o} out 225 {9 19 24 27 32 60-61 81 109-110 484 486 489 495-496 499-500 504 506-507 509 511-512 517 520-521 523-524 529 535 539-540 544 547 552 560-561 563-564 576 580 584 586 589 591-592}
+  nd_trf {value_o} out 230 {474 480-481 483 549 575}
+  nd_trf {value_o} out 235 {378 394 398 418 434 452 482 510 522 550 562 590}
+  nd_trf {value_o} out 240 {291 375 382-383 387 415 424 426-427 435 437 439 467}
+  nd_trf {value_o} out 245 {372 376 380-381 384 390 420 422-423 430 462-464}
+  nd_trf {value_o} out 250 {193 196 232 272 284 313 336 412 436 514}
+  nd_trf {value_o} out 255 {153 156 194 287 297-298 300 305 311 317 330 334-335 337 350 355-356 385-386 389 401 405-407 409-411 416 438 440 443 445 448 473 476 508 538 543 548 554 565 573-574 578 581 588 593}
+  nd_trf {value_o} out 260 {154 227 267 327 368-369 395 397 399-400 403-404 408 421 444 446-447 450-451 454-456 458 460-461 465-466 469-471 475 477-479 485 490 492-494 498 501-503 513 525 530 532-534 541-542 553 570 572 582-583 594}
+  nd_trf {value_o} out 265 {289 321 419 449 457}
+  nd_trf {value_o} out 270 {441 459}
+  nd_trf {value_o} out 305 {192 276}
+  nd_trf {value_o} out 310 {152 233-234 236 273-274}
+  nd_trf {value_o} out 315 {187}
+  nd_trf {value_o} out 320 {147}
+  nd_csr {addr_i} in 570 {8-11}
+  nd_csr {addr_i} in 630 {5 7}
+  nd_csr {addr_i} in 640 {6}
+  nd_csr {addr_i} in 645 {0}
+  nd_csr {addr_i} in 650 {2}
+  nd_csr {addr_i} in 705 {1}
+  nd_csr {addr_i} in 710 {3}
+  nd_csr {addr_i} in 745 {4}
+  nd_csr {bank_stall_i} in 2480 {}
+  nd_csr {cause_i} in 105 {0-4}
+  nd_csr {cause_i} in 110 {5-7}
+  nd_csr {commit_i} in 1565 {}
+  nd_csr {cycle_o} out 110 {0 5-6 11-13 15 17 31}
+  nd_csr {cycle_o} out 115 {1-4 10 14 16 18-30}
+  nd_csr {cycle_o} out 120 {7}
+  nd_csr {cycle_o} out 125 {8-9}
+  nd_csr {debug_i} in 1115 {}
   nd_csr {ecc_fix_i} in 180 {0}
-  nd_csr {ecc_fix_i} in 250 {1}
+  nd_csr {ecc_fix_i} in 225 {1}
   nd_csr {ecc_fix_i} in 255 {2}
-  nd_csr {epc_i} in 105 {3}
-  nd_csr {epc_i} in 110 {6 27 29 31}
-  nd_csr {epc_i} in 115 {11 13 15 18 24-25 28 30}
-  nd_csr {epc_i} in 120 {1-2 4-5 7-10 12 14 16-17 19-23 26}
-  nd_csr {estatus_i} in 100 {4}
-  nd_csr {estatus_i} in 105 {0 5-6}
-  nd_csr {estatus_i} in 110 {1}
-  nd_csr {exc_we_o} out 145 {0}
-  nd_csr {exc_we_o} out 165 {2}
-  nd_csr {exc_we_o} out 185 {4}
-  nd_csr {exc_we_o} out 320 {1 3}
-  nd_csr {ext_rdata_i} in 1400 {3}
-  nd_csr {ext_rdata_i} in 1435 {7}
-  nd_csr {ext_rdata_i} in 1465 {30-31}
-  nd_csr {ext_rdata_i} in 1490 {6 8 10 20 22 24}
-  nd_csr {ext_rdata_i} in 1495 {25-26}
-  nd_csr {ext_rdata_i} in 1500 {4 15 19 23}
-  nd_csr {ext_rdata_i} in 1510 {2 14 21}
-  nd_csr {ext_rdata_i} in 1525 {16}
-  nd_csr {ext_rdata_i} in 1530 {9}
-  nd_csr {ext_rdata_i} in 1565 {18}
-  nd_csr {ext_rdata_i} in 1585 {0}
-  nd_csr {ext_rdata_i} in 1600 {1}
-  nd_csr {ext_rdata_i} in 1610 {29}
-  nd_csr {ext_rdata_i} in 1620 {28}
-  nd_csr {ext_rdata_i} in 1625 {5}
-  nd_csr {ext_rdata_i} in 1640 {17}
-  nd_csr {ext_rdata_i} in 1650 {27}
-  nd_csr {ext_rdata_i} in 1660 {11}
-  nd_csr {ext_rdata_i} in 1665 {13}
-  nd_csr {ext_rdata_i} in 1735 {12}
-  nd_csr {fall_pc_i} in 115 {6 25}
-  nd_csr {fall_pc_i} in 120 {0-5 7-19 21-24 26-31}
-  nd_csr {fall_pc_i} in 125 {20}
-  nd_csr {flags_i} in 1210 {3-5 7}
-  nd_csr {flags_i} in 1225 {0}
-  nd_csr {frm_o} out 115 {1}
-  nd_csr {frm_o} out 135 {0}
-  nd_csr {loop_cnt_i} in 125 {0-1 3 5-7 12 16-21 24-25}
-  nd_csr {loop_cnt_i} in 130 {2 4 8-11 13-15 22-23 26-31}
+  nd_csr {epc_i} in 105 {1 5 11-13 15 22 31}
+  nd_csr {epc_i} in 110 {2-4 6-10 14 16-21 23-30}
+  nd_csr {estatus_i} in 105 {1}
+  nd_csr {estatus_i} in 110 {4-6}
+  nd_csr {estatus_i} in 115 {0}
+  nd_csr {exc_we_o} out 135 {0}
+  nd_csr {exc_we_o} out 140 {4}
+  nd_csr {exc_we_o} out 160 {2}
+  nd_csr {exc_we_o} out 230 {3}
+  nd_csr {exc_we_o} out 305 {1}
+  nd_csr {ext_rdata_i} in 1455 {3}
+  nd_csr {ext_rdata_i} in 1500 {1-2}
+  nd_csr {ext_rdata_i} in 1505 {4}
+  nd_csr {ext_rdata_i} in 1545 {13}
+  nd_csr {ext_rdata_i} in 1550 {5 11-12 17}
+  nd_csr {ext_rdata_i} in 1565 {21 23 25-31}
+  nd_csr {ext_rdata_i} in 1570 {18-20}
+  nd_csr {ext_rdata_i} in 1575 {9 14-16}
+  nd_csr {ext_rdata_i} in 1590 {24}
+  nd_csr {ext_rdata_i} in 1605 {7-8 22}
+  nd_csr {ext_rdata_i} in 1635 {10}
+  nd_csr {ext_rdata_i} in 1640 {0}
+  nd_csr {ext_rdata_i} in 1665 {6}
+  nd_csr {fall_pc_i} in 110 {26}
+  nd_csr {fall_pc_i} in 115 {5 18 20-21 24-25 27 29-30}
+  nd_csr {fall_pc_i} in 120 {0-4 6-15 17 19 22-23 28 31}
+  nd_csr {fall_pc_i} in 125 {16}
+  nd_csr {flags_i} in 1005 {3-5 7}
+  nd_csr {flags_i} in 1010 {0}
+  nd_csr {frm_o} out 110 {0}
+  nd_csr {frm_o} out 140 {1}
+  nd_csr {loop_cnt_i} in 130 {0-25 30}
+  nd_csr {loop_cnt_i} in 135 {26-29 31}
   nd_csr {loop_count_i} in 110 {}
   nd_csr {loop_end_i} in 105 {1 3 5 7 9 11}
   nd_csr {loop_end_i} in 115 {0 2 4 6 8 10}
-  nd_csr {loop_idx_i} in 120 {}
-  nd_csr {loop_o} out 95 {116 121 126}
-  nd_csr {loop_o} out 100 {20 22 28 31 38 59}
-  nd_csr {loop_o} out 105 {33 35 39 41 43-45 47 51-56 58 60-62 65-66 72 88 90 92 94 99 101 107 110 112 114 117-118 124 127 137 139 142 148 150 154 158-159}
-  nd_csr {loop_o} out 110 {32 36-37 40 42 46 48-50 57 63-64 67-71 73-82 84 86-87 89 91 93 96-98 100 102-105 108-109 111 113 115 119-120 122-123 125 128-129 132-136 138 140-141 143-147 149 151-152 155-157}
-  nd_csr {loop_o} out 115 {83 85 95 106 153}
-  nd_csr {loop_o} out 120 {10 34}
-  nd_csr {loop_o} out 125 {3-4 8-9 11-12 15 23}
-  nd_csr {loop_o} out 130 {16-17 21 25-26 29 131}
-  nd_csr {loop_o} out 140 {0 7}
-  nd_csr {loop_o} out 145 {18-19 24 27 30}
-  nd_csr {loop_o} out 150 {1-2 6 13-14}
-  nd_csr {loop_o} out 160 {5}
-  nd_csr {loop_o} out 175 {130}
+  nd_csr {loop_idx_i} in 125 {}
+  nd_csr {loop_o} out 105 {68 78-79 93-94 128 132 134-135 138-139 146-147 150 152-153 159}
+  nd_csr {loop_o} out 110 {23 25 32 38-39 47 50 53 60-62 64-67 69-77 80-81 83 86 98 106 110 112 115 117 119 123-124 129-131 133 136-137 140-145 148-149 151 154-158}
+  nd_csr {loop_o} out 115 {33-37 40-46 48-49 51-52 54-58 96-97 99-104 109 111 113-114 116 118 120-122 125-127}
+  nd_csr {loop_o} out 120 {59 92}
+  nd_csr {loop_o} out 125 {1-7 9 11-14 28-29 91 105 107}
+  nd_csr {loop_o} out 130 {10 15 17-22 26-27 30-31 63 82 84-85 87-90 108}
+  nd_csr {loop_o} out 140 {16 95}
+  nd_csr {loop_o} out 150 {0 8 24}
   nd_csr {loop_reg_i} in 195 {}
-  nd_csr {loop_setup_i} in 300 {}
-  nd_csr {mcause_i} in 105 {0-2}
-  nd_csr {mcause_i} in 110 {3}
-  nd_csr {pc_i} in 155 {4-5 7 11}
-  nd_csr {pc_i} in 160 {15}
-  nd_csr {pc_i} in 170 {2 6 8 10 12}
-  nd_csr {pc_i} in 175 {0-1 3 9 14 16-23 27}
-  nd_csr {pc_i} in 180 {13}
-  nd_csr {pc_i} in 225 {30-31}
-  nd_csr {pc_i} in 230 {26 28-29}
-  nd_csr {pc_i} in 235 {24-25}
-  nd_csr {rdata_o} out 60 {0}
-  nd_csr {rdata_o} out 65 {2}
-  nd_csr {rdata_o} out 75 {3 5 16-18 20 23 28}
-  nd_csr {rdata_o} out 80 {4 6-8 12-13 25 27 29-30}
-  nd_csr {rdata_o} out 85 {1 14 21}
-  nd_csr {rdata_o} out 95 {9-11 15 19 22 24 26 31}
+  nd_csr {loop_setup_i} in 295 {}
+  nd_csr {mcause_i} in 105 {}
+  nd_csr {pc_i} in 175 {1}
+  nd_csr {pc_i} in 225 {0 2 4 8 10 12}
+  nd_csr {pc_i} in 230 {3 5 9 11}
+  nd_csr {pc_i} in 235 {6 15}
+  nd_csr {pc_i} in 240 {7 13-14 18 28 31}
+  nd_csr {pc_i} in 245 {22 25-26 29-30}
+  nd_csr {pc_i} in 250 {16 23 27}
+  nd_csr {pc_i} in 255 {17 19-21 24}
+  nd_csr {rdata_o} out 60 {17-18}
+  nd_csr {rdata_o} out 65 {0 12-13 16}
+  nd_csr {rdata_o} out 70 {1 25 29}
+  nd_csr {rdata_o} out 75 {2 4-5 11 21 30}
+  nd_csr {rdata_o} out 80 {8}
+  nd_csr {rdata_o} out 85 {7}
+  nd_csr {rdata_o} out 90 {6 20 26-28}
+  nd_csr {rdata_o} out 95 {3 9-10 14-15 19 22-24 31}
   nd_csr {status_i} in 120 {1}
-  nd_csr {status_i} in 155 {5}
-  nd_csr {status_i} in 160 {4}
-  nd_csr {status_i} in 165 {6}
-  nd_csr {status_i} in 255 {0}
-  nd_csr {trap_i} in 1665 {}
-  nd_csr {trap_instr_i} in 1850 {}
-  nd_csr {trf_open_i} in 170 {1 5 9 13 15}
-  nd_csr {trf_open_i} in 180 {7}
-  nd_csr {trf_open_i} in 185 {11}
-  nd_csr {trf_open_i} in 200 {4 6}
-  nd_csr {trf_open_i} in 205 {0 2 8 12}
-  nd_csr {trf_open_i} in 215 {3}
-  nd_csr {trf_open_i} in 225 {10}
-  nd_csr {trf_open_i} in 230 {14}
-  nd_csr {tval_i} in 100 {4-6 10 13 15 17 19-21 23-31}
-  nd_csr {tval_i} in 105 {0-1 3 7-9 11-12 14 16 18 22}
-  nd_csr {tval_i} in 110 {2}
-  nd_csr {tvec_o} out 215 {7}
-  nd_csr {tvec_o} out 220 {5}
-  nd_csr {tvec_o} out 225 {8}
-  nd_csr {tvec_o} out 235 {10-11}
-  nd_csr {tvec_o} out 240 {6}
-  nd_csr {tvec_o} out 265 {9}
-  nd_csr {tvec_o} out 280 {24}
-  nd_csr {tvec_o} out 285 {16}
-  nd_csr {tvec_o} out 290 {15}
-  nd_csr {tvec_o} out 295 {12 20 22-23 25 27 30-31}
-  nd_csr {tvec_o} out 300 {14 18}
-  nd_csr {tvec_o} out 305 {19 26}
-  nd_csr {tvec_o} out 310 {13 17}
-  nd_csr {tvec_o} out 315 {2-3 21}
-  nd_csr {tvec_o} out 320 {28}
-  nd_csr {tvec_o} out 340 {1}
-  nd_csr {tvec_o} out 345 {4}
-  nd_csr {tvec_o} out 350 {29}
-  nd_csr {vote_hit_i} in 1485 {}
-  nd_csr {vote_rdata_i} in 1475 {22}
-  nd_csr {vote_rdata_i} in 1495 {31}
-  nd_csr {vote_rdata_i} in 1600 {23}
-  nd_csr {vote_rdata_i} in 1625 {15 24}
-  nd_csr {vote_rdata_i} in 1640 {19}
-  nd_csr {vote_rdata_i} in 1655 {10}
-  nd_csr {vote_rdata_i} in 1685 {3}
-  nd_csr {vote_rdata_i} in 1725 {9}
-  nd_csr {vote_rdata_i} in 1810 {14}
-  nd_csr {vote_rdata_i} in 2005 {29}
-  nd_csr {vote_rdata_i} in 2010 {30}
-  nd_csr {vote_rdata_i} in 2025 {27}
-  nd_csr {vote_rdata_i} in 2035 {1 25}
-  nd_csr {vote_rdata_i} in 2040 {26}
-  nd_csr {vote_rdata_i} in 2045 {6 13 16}
-  nd_csr {vote_rdata_i} in 2050 {20 28}
-  nd_csr {vote_rdata_i} in 2065 {21}
-  nd_csr {vote_rdata_i} in 2070 {4 17}
-  nd_csr {vote_rdata_i} in 2075 {18}
-  nd_csr {vote_rdata_i} in 2080 {2 7 12}
-  nd_csr {vote_rdata_i} in 2085 {8}
-  nd_csr {vote_rdata_i} in 2090 {5 11}
-  nd_csr {vote_rdata_i} in 2115 {0}
-  nd_csr {wdata_i} in 785 {28}
-  nd_csr {wdata_i} in 790 {3}
-  nd_csr {wdata_i} in 810 {19}
-  nd_csr {wdata_i} in 815 {11 15 26}
-  nd_csr {wdata_i} in 820 {4 16 22 27 30-31}
-  nd_csr {wdata_i} in 825 {0 2 17-18 20-21}
-  nd_csr {wdata_i} in 830 {23}
-  nd_csr {wdata_i} in 835 {1 8-10 12-14}
-  nd_csr {wdata_i} in 840 {7}
-  nd_csr {wdata_i} in 850 {6 24-25 29}
-  nd_csr {wdata_i} in 855 {5}
-  nd_csr {write_i} in 1860 {}
-  nd_axi_slv {dtcm.addr} out 1665 {8}
-  nd_axi_slv {dtcm.addr} out 1675 {9-10}
-  nd_axi_slv {dtcm.addr} out 1680 {6}
-  nd_axi_slv {dtcm.addr} out 1685 {13}
-  nd_axi_slv {dtcm.addr} out 1690 {3}
-  nd_axi_slv {dtcm.addr} out 1695 {12}
-  nd_axi_slv {dtcm.addr} out 1705 {5}
-  nd_axi_slv {dtcm.addr} out 1715 {16}
-  nd_axi_slv {dtcm.addr} out 1720 {4}
-  nd_axi_slv {dtcm.addr} out 1725 {7}
-  nd_axi_slv {dtcm.addr} out 1730 {11}
-  nd_axi_slv {dtcm.addr} out 1735 {14-15}
-  nd_axi_slv {dtcm.gnt} in 2430 {}
-  nd_axi_slv {dtcm.req} out 1360 {}
-  nd_axi_slv {dtcm.rsp_err} in 100 {}
-  nd_axi_slv {dtcm.rsp_rdata} in 140 {8 25 55}
-  nd_axi_slv {dtcm.rsp_rdata} in 145 {4 6-7 9-10 13 19 21 24 26 28 30 37-38 42 47 50 52 54 56 59}
-  nd_axi_slv {dtcm.rsp_rdata} in 150 {0-2 5 11-12 14 22-23 27 29 34 36 39 43-44 46 48 53 57-58 60-62}
-  nd_axi_slv {dtcm.rsp_rdata} in 155 {3 15-17 20 32-33 45 49 51 63}
-  nd_axi_slv {dtcm.rsp_rdata} in 160 {18 31 35 40-41}
-  nd_axi_slv {dtcm.rsp_valid} in 910 {}
-  nd_axi_slv {dtcm.strb} out 1295 {5 7}
-  nd_axi_slv {dtcm.strb} out 1300 {0}
-  nd_axi_slv {dtcm.strb} out 1305 {3 6}
-  nd_axi_slv {dtcm.strb} out 1310 {2 4}
-  nd_axi_slv {dtcm.wdata} out 805 {44 50}
-  nd_axi_slv {dtcm.wdata} out 810 {61}
-  nd_axi_slv {dtcm.wdata} out 825 {43 52 63}
-  nd_axi_slv {dtcm.wdata} out 845 {48}
-  nd_axi_slv {dtcm.wdata} out 890 {51 58}
-  nd_axi_slv {dtcm.wdata} out 900 {55}
-  nd_axi_slv {dtcm.wdata} out 915 {53}
-  nd_axi_slv {dtcm.wdata} out 920 {33 45 60}
-  nd_axi_slv {dtcm.wdata} out 925 {32}
-  nd_axi_slv {dtcm.wdata} out 955 {57}
-  nd_axi_slv {dtcm.wdata} out 1010 {13}
-  nd_axi_slv {dtcm.wdata} out 1015 {6 24}
-  nd_axi_slv {dtcm.we} out 680 {}
-  nd_axi_slv {itcm.addr} out 435 {11}
-  nd_axi_slv {itcm.addr} out 440 {9 13}
-  nd_axi_slv {itcm.addr} out 445 {5-8 10 12 14-15}
-  nd_axi_slv {itcm.addr} out 1190 {3}
-  nd_axi_slv {itcm.addr} out 1245 {4}
-  nd_axi_slv {itcm.gnt} in 1295 {}
-  nd_axi_slv {itcm.req} out 1460 {}
-  nd_axi_slv {itcm.rsp_err} in 125 {}
-  nd_axi_slv {itcm.rsp_rdata} in 150 {0 24-26 28 38}
-  nd_axi_slv {itcm.rsp_rdata} in 155 {4-5 8 10 13 17 20-23 30 32-34 42 44 47 49 55 57-59 61-63}
-  nd_axi_slv {itcm.rsp_rdata} in 160 {1 6-7 9 11 14-15 19 27 31 35-37 39 43 50-52 56}
-  nd_axi_slv {itcm.rsp_rdata} in 165 {3 16 40-41 45-46 48 54}
-  nd_axi_slv {itcm.rsp_rdata} in 170 {12 18 53 60}
-  nd_axi_slv {itcm.rsp_rdata} in 175 {2}
-  nd_axi_slv {itcm.rsp_rdata} in 185 {29}
+  nd_csr {status_i} in 140 {5}
+  nd_csr {status_i} in 205 {4}
+  nd_csr {status_i} in 215 {6}
+  nd_csr {status_i} in 280 {0}
+  nd_csr {trap_i} in 1535 {}
+  nd_csr {trap_instr_i} in 1650 {}
+  nd_csr {trf_open_i} in 155 {3}
+  nd_csr {trf_open_i} in 160 {5 7}
+  nd_csr {trf_open_i} in 165 {11}
+  nd_csr {trf_open_i} in 170 {1 9 13 15}
+  nd_csr {trf_open_i} in 185 {2}
+  nd_csr {trf_open_i} in 200 {4 6 14}
+  nd_csr {trf_open_i} in 205 {0 8 10 12}
+  nd_csr {tval_i} in 105 {0-5 8-9 16-31}
+  nd_csr {tval_i} in 110 {6-7 10-15}
+  nd_csr {tvec_o} out 200 {10}
+  nd_csr {tvec_o} out 215 {4-5}
+  nd_csr {tvec_o} out 220 {23-24 26 29}
+  nd_csr {tvec_o} out 225 {7 15 27 30}
+  nd_csr {tvec_o} out 230 {1-3 12-13 20 25 31}
+  nd_csr {tvec_o} out 235 {11 17 19}
+  nd_csr {tvec_o} out 240 {14 18 28}
+  nd_csr {tvec_o} out 245 {6 9}
+  nd_csr {tvec_o} out 250 {8 22}
+  nd_csr {tvec_o} out 260 {16}
+  nd_csr {tvec_o} out 265 {21}
+  nd_csr {vote_hit_i} in 1455 {}
+  nd_csr {vote_rdata_i} in 1440 {31}
+  nd_csr {vote_rdata_i} in 1465 {15}
+  nd_csr {vote_rdata_i} in 1480 {24}
+  nd_csr {vote_rdata_i} in 1485 {22}
+  nd_csr {vote_rdata_i} in 1525 {19}
+  nd_csr {vote_rdata_i} in 1530 {23}
+  nd_csr {vote_rdata_i} in 1605 {9 14}
+  nd_csr {vote_rdata_i} in 1640 {10}
+  nd_csr {vote_rdata_i} in 1680 {3}
+  nd_csr {vote_rdata_i} in 1920 {12}
+  nd_csr {vote_rdata_i} in 1925 {25-26}
+  nd_csr {vote_rdata_i} in 1930 {5 29}
+  nd_csr {vote_rdata_i} in 1935 {18}
+  nd_csr {vote_rdata_i} in 1940 {11 28 30}
+  nd_csr {vote_rdata_i} in 1945 {7 27}
+  nd_csr {vote_rdata_i} in 1950 {2}
+  nd_csr {vote_rdata_i} in 1955 {8 16}
+  nd_csr {vote_rdata_i} in 1960 {6}
+  nd_csr {vote_rdata_i} in 1970 {0 13 17}
+  nd_csr {vote_rdata_i} in 1975 {4}
+  nd_csr {vote_rdata_i} in 1985 {21}
+  nd_csr {vote_rdata_i} in 1990 {20}
+  nd_csr {vote_rdata_i} in 2020 {1}
+  nd_csr {wdata_i} in 675 {3}
+  nd_csr {wdata_i} in 700 {11 22}
+  nd_csr {wdata_i} in 710 {2 4 17-18 20 31}
+  nd_csr {wdata_i} in 715 {16 21 27}
+  nd_csr {wdata_i} in 720 {0}
+  nd_csr {wdata_i} in 725 {1 10 12-14 19 23}
+  nd_csr {wdata_i} in 730 {7-9}
+  nd_csr {wdata_i} in 750 {15}
+  nd_csr {wdata_i} in 755 {5-6 24}
+  nd_csr {wdata_i} in 760 {25 29-30}
+  nd_csr {wdata_i} in 775 {26 28}
+  nd_csr {write_i} in 1690 {}
+  nd_axi_slv {dtcm.addr} out 1655 {16}
+  nd_axi_slv {dtcm.addr} out 1675 {3}
+  nd_axi_slv {dtcm.addr} out 1680 {10-12}
+  nd_axi_slv {dtcm.addr} out 1685 {4 7}
+  nd_axi_slv {dtcm.addr} out 1690 {9 13-14}
+  nd_axi_slv {dtcm.addr} out 1695 {6}
+  nd_axi_slv {dtcm.addr} out 1720 {5 8 15}
+  nd_axi_slv {dtcm.gnt} in 2190 {}
+  nd_axi_slv {dtcm.req} out 1380 {}
+  nd_axi_slv {dtcm.rsp_err} in 135 {}
+  nd_axi_slv {dtcm.rsp_rdata} in 150 {36 44}
+  nd_axi_slv {dtcm.rsp_rdata} in 155 {0 4 7 10 15 18 29 39 45 48 51 53 59}
+  nd_axi_slv {dtcm.rsp_rdata} in 160 {2-3 5-6 9 11-14 16-17 19 23 26-28 30 32-33 38 40 43 46-47 50 54-55 57 61 63}
+  nd_axi_slv {dtcm.rsp_rdata} in 165 {8 21-22 24-25 31 34-35 37 41-42 49 56 58 60}
+  nd_axi_slv {dtcm.rsp_rdata} in 170 {1 52 62}
+  nd_axi_slv {dtcm.rsp_rdata} in 175 {20}
+  nd_axi_slv {dtcm.rsp_valid} in 780 {}
+  nd_axi_slv {dtcm.strb} out 1310 {3-4}
+  nd_axi_slv {dtcm.strb} out 1330 {7}
+  nd_axi_slv {dtcm.strb} out 1345 {1}
+  nd_axi_slv {dtcm.strb} out 1350 {2 6}
+  nd_axi_slv {dtcm.wdata} out 820 {7}
+  nd_axi_slv {dtcm.wdata} out 845 {29}
+  nd_axi_slv {dtcm.wdata} out 850 {31}
+  nd_axi_slv {dtcm.wdata} out 860 {18}
+  nd_axi_slv {dtcm.wdata} out 865 {12 26}
+  nd_axi_slv {dtcm.wdata} out 870 {1 27}
+  nd_axi_slv {dtcm.wdata} out 885 {21}
+  nd_axi_slv {dtcm.wdata} out 890 {10 20}
+  nd_axi_slv {dtcm.wdata} out 895 {13}
+  nd_axi_slv {dtcm.wdata} out 910 {4-5 11}
+  nd_axi_slv {dtcm.wdata} out 925 {8 17 25}
+  nd_axi_slv {dtcm.wdata} out 930 {23}
+  nd_axi_slv {dtcm.wdata} out 935 {24}
+  nd_axi_slv {dtcm.wdata} out 940 {22}
+  nd_axi_slv {dtcm.wdata} out 945 {33 42}
+  nd_axi_slv {dtcm.wdata} out 960 {16}
+  nd_axi_slv {dtcm.wdata} out 970 {40 50}
+  nd_axi_slv {dtcm.wdata} out 1025 {35}
+  nd_axi_slv {dtcm.we} out 775 {}
+  nd_axi_slv {itcm.addr} out 435 {5 7-15}
+  nd_axi_slv {itcm.addr} out 440 {6}
+  nd_axi_slv {itcm.addr} out 1235 {3}
+  nd_axi_slv {itcm.addr} out 1255 {4}
+  nd_axi_slv {itcm.gnt} in 1165 {}
+  nd_axi_slv {itcm.req} out 1485 {}
+  nd_axi_slv {itcm.rsp_err} in 165 {}
+  nd_axi_slv {itcm.rsp_rdata} in 160 {44}
+  nd_axi_slv {itcm.rsp_rdata} in 165 {9 24 27 29 32 45}
+  nd_axi_slv {itcm.rsp_rdata} in 170 {0 2 4-7 10-11 14 17 22-23 30 36-41 43 46-47 51 53 61}
+  nd_axi_slv {itcm.rsp_rdata} in 175 {1 3 12-13 15-16 18-19 21 31 34-35 42 48-50 54-55 60 62}
+  nd_axi_slv {itcm.rsp_rdata} in 180 {8 25-26 28 33 52 56-58 63}
+  nd_axi_slv {itcm.rsp_rdata} in 185 {20 59}
   nd_axi_slv {itcm.rsp_valid} in 170 {}
-  nd_axi_slv {itcm.strb} out 1310 {}
-  nd_axi_slv {itcm.wdata} out 765 {59}
-  nd_axi_slv {itcm.wdata} out 800 {39}
-  nd_axi_slv {itcm.wdata} out 820 {40}
-  nd_axi_slv {itcm.wdata} out 850 {42}
-  nd_axi_slv {itcm.wdata} out 855 {46}
-  nd_axi_slv {itcm.wdata} out 860 {2}
-  nd_axi_slv {itcm.wdata} out 865 {62}
-  nd_axi_slv {itcm.wdata} out 880 {36 54}
-  nd_axi_slv {itcm.wdata} out 885 {27 37 56}
-  nd_axi_slv {itcm.wdata} out 890 {29 49}
-  nd_axi_slv {itcm.wdata} out 895 {47}
-  nd_axi_slv {itcm.wdata} out 910 {7}
-  nd_axi_slv {itcm.wdata} out 915 {38}
-  nd_axi_slv {itcm.wdata} out 925 {41}
-  nd_axi_slv {itcm.wdata} out 935 {0 12 14}
-  nd_axi_slv {itcm.wdata} out 940 {34}
-  nd_axi_slv {itcm.wdata} out 945 {11 19}
-  nd_axi_slv {itcm.wdata} out 950 {30}
-  nd_axi_slv {itcm.wdata} out 955 {31}
-  nd_axi_slv {itcm.wdata} out 960 {20}
-  nd_axi_slv {itcm.wdata} out 965 {10 16 18 21 26}
-  nd_axi_slv {itcm.wdata} out 970 {22}
-  nd_axi_slv {itcm.wdata} out 975 {15}
-  nd_axi_slv {itcm.wdata} out 980 {1 3}
-  nd_axi_slv {itcm.wdata} out 990 {5 35}
-  nd_axi_slv {itcm.wdata} out 995 {17}
-  nd_axi_slv {itcm.wdata} out 1010 {25}
-  nd_axi_slv {itcm.wdata} out 1015 {4 23}
-  nd_axi_slv {itcm.wdata} out 1020 {28}
-  nd_axi_slv {itcm.wdata} out 1025 {9}
-  nd_axi_slv {itcm.wdata} out 1030 {8}
-  nd_axi_slv {itcm.we} out 1225 {}
+  nd_axi_slv {itcm.strb} out 1340 {}
+  nd_axi_slv {itcm.wdata} out 810 {2}
+  nd_axi_slv {itcm.wdata} out 840 {58}
+  nd_axi_slv {itcm.wdata} out 850 {30}
+  nd_axi_slv {itcm.wdata} out 855 {6 43}
+  nd_axi_slv {itcm.wdata} out 870 {0 19}
+  nd_axi_slv {itcm.wdata} out 880 {44 48}
+  nd_axi_slv {itcm.wdata} out 885 {3 59}
+  nd_axi_slv {itcm.wdata} out 905 {28}
+  nd_axi_slv {itcm.wdata} out 910 {14 32}
+  nd_axi_slv {itcm.wdata} out 920 {9 15}
+  nd_axi_slv {itcm.wdata} out 940 {61}
+  nd_axi_slv {itcm.wdata} out 945 {49}
+  nd_axi_slv {itcm.wdata} out 950 {39}
+  nd_axi_slv {itcm.wdata} out 955 {38 41 62-63}
+  nd_axi_slv {itcm.wdata} out 975 {36}
+  nd_axi_slv {itcm.wdata} out 980 {46}
+  nd_axi_slv {itcm.wdata} out 990 {45}
+  nd_axi_slv {itcm.wdata} out 995 {51 60}
+  nd_axi_slv {itcm.wdata} out 1005 {47}
+  nd_axi_slv {itcm.wdata} out 1010 {53}
+  nd_axi_slv {itcm.wdata} out 1015 {37}
+  nd_axi_slv {itcm.wdata} out 1025 {52}
+  nd_axi_slv {itcm.wdata} out 1030 {56}
+  nd_axi_slv {itcm.wdata} out 1035 {34}
+  nd_axi_slv {itcm.wdata} out 1040 {57}
+  nd_axi_slv {itcm.wdata} out 1050 {54}
+  nd_axi_slv {itcm.wdata} out 1065 {55}
+  nd_axi_slv {itcm.we} out 1230 {}
   nd_axi_slv {s_axi_araddr} in 625 {}
   nd_axi_slv {s_axi_arburst} in 625 {}
   nd_axi_slv {s_axi_arid} in 625 {}
@@ -1450,3745 +1417,3727 @@ set port_budgets {
   nd_axi_slv {s_axi_wready} out 625 {}
   nd_axi_slv {s_axi_wstrb} in 625 {}
   nd_axi_slv {s_axi_wvalid} in 625 {}
-  nd_ptrfile {dbg_double_o} out 115 {}
-  nd_ptrfile {dbg_idx_i} in 160 {3}
-  nd_ptrfile {dbg_idx_i} in 175 {1}
-  nd_ptrfile {dbg_idx_i} in 190 {4}
-  nd_ptrfile {dbg_idx_i} in 195 {0 2}
-  nd_ptrfile {dbg_rdata_o} out 60 {14 27 30}
-  nd_ptrfile {dbg_rdata_o} out 65 {3 5 15 18-22 24-25}
-  nd_ptrfile {dbg_rdata_o} out 75 {0 2 7-9 11-13 16-17 23 26 29 31}
-  nd_ptrfile {dbg_rdata_o} out 80 {6 10 28}
-  nd_ptrfile {dbg_rdata_o} out 85 {1 4}
-  nd_ptrfile {dbg_req_i} in 430 {}
-  nd_ptrfile {dbg_wdata_i} in 125 {8}
-  nd_ptrfile {dbg_wdata_i} in 130 {10 12-31}
-  nd_ptrfile {dbg_wdata_i} in 135 {9 11}
-  nd_ptrfile {dbg_wdata_i} in 140 {7}
-  nd_ptrfile {dbg_wdata_i} in 145 {0-6}
-  nd_ptrfile {dbg_we_i} in 165 {}
-  nd_ptrfile {fix_o} out 490 {}
-  nd_ptrfile {rd_bad_o} out 70 {0-3 9 16 18-19}
-  nd_ptrfile {rd_bad_o} out 75 {8 10-11 17}
-  nd_ptrfile {rd_bad_o} out 105 {15}
-  nd_ptrfile {rd_bad_o} out 110 {5 14 20}
-  nd_ptrfile {rd_bad_o} out 115 {4 6-7 21-22}
-  nd_ptrfile {rd_bad_o} out 120 {23}
-  nd_ptrfile {rd_bad_o} out 140 {12-13}
-  nd_ptrfile {rd_data_o} out 50 {16 32-38 40-49 53-55 161-162 164-169 171 174 177 180-181 185-186 188-191 195 226 237 242 265 289-294 296-298 300-302 420-423 425 430 492 512-513 515-523 526-534 536-537 544-545 548-552 554-555 557 591 609 614 621 623 636 673-675 677-678 686}
-  nd_ptrfile {rd_data_o} out 55 {15 325 343-344}
-  nd_ptrfile {rd_data_o} out 60 {0 2-5 8 10 18-22 28 57 77 103 126 128 178 193 196 199-200 204 206 210 214 221 225 231 235 240 255 275 319-322 340 360 373 377 384 450 453 458 466 474 477 481 487 501 543 571 577-578 580-581 586 592 602-603 606 613 616-617 619 622 624-625 631-632 634 722}
-  nd_ptrfile {rd_data_o} out 65 {1 6-7 11-14 25 39 51-52 56 58-65 67-70 73 75 79 81 84-85 90-91 96-102 104-106 108-113 116 121-125 127 129-131 135-137 139-145 147 150-152 154-160 163 172-173 175-176 179 183-184 187 192 201-202 205 209 212-213 215-217 219-220 229 233-234 236 239 243-244 247-248 250-251 253-254 267-271 273 276-279 281 303-307 313-316 318 323-324 326 328-337 339 341 345 357-359 368 371-372 376 385-395 398-409 412 414-415 432 434 436-438 440 442-449 451-452 454 456-457 460 468 470 475 479 484-486 488 495-496 498-500 502-504 507 509-511 524-525 535 538-542 559-564 567-570 573 575-576 579 582 587 600 604-605 607-608 610-611 618 627-630 633 635 639 641-647 649 652 654-656 658-662 664 666-667 669-672 679 682-685 690 693 700-701 704-709 711-713 715-718 720-721 724 726-728 730-760 762-765}
-  nd_ptrfile {rd_data_o} out 70 {17 23-24 26-27 29-31 82 115 118-120 170 182 197-198 218 224 227-228 230 232 252 272 282-283 288 295 299 348 363-365 379 382 416-419 424 426-429 459 462 469 471 478 493 497 506 546-547 553 556 558 584-585 588-589 595-596 598-599 601 626 637-638 676 680-681}
-  nd_ptrfile {rd_data_o} out 75 {9 50 66 71-72 74 76 78 80 83 87-89 92-95 107 117 132-134 138 146 148-149 153 207-208 211 222-223 238 241 245-246 249 256-264 266 280 284-285 287 310-312 317 327 338 342 346-347 349-351 354 356 361-362 369-370 374 380-381 383 396-397 410-411 413 431 435 439 441 455 461 463-465 472-473 476 480 482-483 489-491 494 505 508 514 566 572 574 583 590 593-594 597 615 640 648 650-651 653 657 663 665 668 687-689 691-692 694 696-699 702 710 714 719 723 725 729 761 766-767}
-  nd_ptrfile {rd_data_o} out 80 {86 114 203 274 286 308-309 352-353 355 366-367 375 378 433 467 565 612 620 695 703}
-  nd_ptrfile {rd_data_o} out 85 {194}
-  nd_ptrfile {rd_late_o} out 45 {5-6 15-16}
-  nd_ptrfile {rd_late_o} out 60 {8}
-  nd_ptrfile {rd_late_o} out 65 {0 4 10-12 19}
-  nd_ptrfile {rd_late_o} out 70 {9 14 17-18 22}
-  nd_ptrfile {rd_late_o} out 75 {1 7 13 21 23}
-  nd_ptrfile {rd_late_o} out 80 {2-3 20}
-  nd_ptrfile {rd_late_slot_o} out 60 {2 4 6 18 20 22 26 34 36 38}
-  nd_ptrfile {rd_late_slot_o} out 65 {0 9 11 13 15 17 25 31}
-  nd_ptrfile {rd_late_slot_o} out 70 {8 10 12 14 16 24 28-30 32 40 44 46}
-  nd_ptrfile {rd_late_slot_o} out 75 {21 42}
-  nd_ptrfile {rd_late_slot_o} out 80 {1 3 5 7 19 23 27 33 35 37 39 41 43 45 47}
-  nd_ptrfile {rd_reg_i} in 720 {45}
-  nd_ptrfile {rd_reg_i} in 725 {46-47}
-  nd_ptrfile {rd_reg_i} in 735 {85 87}
-  nd_ptrfile {rd_reg_i} in 745 {86}
-  nd_ptrfile {rd_reg_i} in 770 {26}
-  nd_ptrfile {rd_reg_i} in 775 {65 77 107}
-  nd_ptrfile {rd_reg_i} in 785 {43 50 66 83-84}
-  nd_ptrfile {rd_reg_i} in 790 {44 51 67 90}
-  nd_ptrfile {rd_reg_i} in 795 {91}
-  nd_ptrfile {rd_reg_i} in 800 {52}
-  nd_ptrfile {rd_reg_i} in 820 {105}
-  nd_ptrfile {rd_reg_i} in 825 {25 92 106}
-  nd_ptrfile {rd_reg_i} in 840 {102}
-  nd_ptrfile {rd_reg_i} in 845 {6-7 27 61}
-  nd_ptrfile {rd_reg_i} in 850 {62}
-  nd_ptrfile {rd_reg_i} in 890 {100-101}
-  nd_ptrfile {rd_reg_i} in 895 {3}
-  nd_ptrfile {rd_reg_i} in 900 {10}
-  nd_ptrfile {rd_reg_i} in 905 {4-5 11}
-  nd_ptrfile {rd_reg_i} in 910 {12 20-21}
-  nd_ptrfile {rd_reg_i} in 925 {60}
-  nd_ptrfile {rd_reg_i} in 940 {80}
-  nd_ptrfile {rd_reg_i} in 945 {22}
-  nd_ptrfile {rd_reg_i} in 980 {40}
-  nd_ptrfile {rd_reg_i} in 1010 {41 81}
-  nd_ptrfile {rd_reg_i} in 1020 {42}
+  nd_ptrfile {dbg_double_o} out 120 {}
+  nd_ptrfile {dbg_idx_i} in 155 {4}
+  nd_ptrfile {dbg_idx_i} in 165 {0-1}
+  nd_ptrfile {dbg_idx_i} in 170 {2-3}
+  nd_ptrfile {dbg_rdata_o} out 75 {29}
+  nd_ptrfile {dbg_rdata_o} out 80 {22}
+  nd_ptrfile {dbg_rdata_o} out 110 {0}
+  nd_ptrfile {dbg_rdata_o} out 125 {8-14 16-18 20 24-28 30-31}
+  nd_ptrfile {dbg_rdata_o} out 130 {15 21 23}
+  nd_ptrfile {dbg_rdata_o} out 150 {19}
+  nd_ptrfile {dbg_rdata_o} out 160 {3-4 6}
+  nd_ptrfile {dbg_rdata_o} out 165 {1 5 7}
+  nd_ptrfile {dbg_rdata_o} out 170 {2}
+  nd_ptrfile {dbg_req_i} in 530 {}
+  nd_ptrfile {dbg_wdata_i} in 125 {9-13 15-16 18-21 23-29}
+  nd_ptrfile {dbg_wdata_i} in 130 {8 14 17 22 30-31}
+  nd_ptrfile {dbg_wdata_i} in 135 {0}
+  nd_ptrfile {dbg_wdata_i} in 140 {1-6}
+  nd_ptrfile {dbg_wdata_i} in 150 {7}
+  nd_ptrfile {dbg_we_i} in 155 {}
+  nd_ptrfile {fix_o} out 470 {}
+  nd_ptrfile {rd_bad_o} out 70 {0-3 8-9 11 16 19}
+  nd_ptrfile {rd_bad_o} out 75 {10 18}
+  nd_ptrfile {rd_bad_o} out 110 {4 17}
+  nd_ptrfile {rd_bad_o} out 115 {5 7 21-22}
+  nd_ptrfile {rd_bad_o} out 120 {6 20 23}
+  nd_ptrfile {rd_bad_o} out 135 {13-15}
+  nd_ptrfile {rd_bad_o} out 140 {12}
+  nd_ptrfile {rd_data_o} out 50 {0 4 12-13 15 17 21 45-46 48-50 55 160-161 163 165-166 168 170-171 173-174 176-177 183 192 195 206 210-211 213-214 216 257-258 266 268 272-273 276-277 281 300 305 385 417-422 424-426 470 535 546-547 549 551-553 556 558 640 643-644 647 649 660 662 664 668 672 675-677 679 683 685 691 694}
+  nd_ptrfile {rd_data_o} out 60 {5 10-11 22 80 128 194 199 201 222 259-260 262 271 275 313 320 331 346-347 350 354 358 361 375 377 382 397 400 407 413 453-454 459 465 467 472 481 495 501-502 507 509-510 539 583 585-587 591-592 594-595 598 652-653 656 687 743 750 754}
+  nd_ptrfile {rd_data_o} out 65 {1 6 8 14 19 23-24 29 39 47 51-53 58-63 65 70 72-77 79 81-84 86 89-91 94-95 101 105-109 111-113 115-117 119-127 129-131 136-137 139-140 154-156 159 180-182 186-189 193 196 200 202 208 212 215 217 219-220 223 225 228-229 231-233 237-238 242 246 252 261 263 265 267 269 280 287 299 301-302 306 308 315 321-322 326 328-329 332-336 339 341 343-344 348-349 353 355-357 372-373 379-380 384 391 398 402 406 408-409 412 416 423 427-442 446-452 455-456 460-461 463 466 468 471 474 476-480 483-484 486 489 491 493-494 498-500 504-505 515 517 519 523-527 529-532 536-538 541 543 559-562 564 569 571 574 576-582 584 588-590 593 596-597 599-608 611-614 617-637 651 654 688-690 692-693 695-697 706 708-711 713 715-718 721 723-727 729 731 733 735 739-742 744-749 752-753 755-757 759-761}
+  nd_ptrfile {rd_data_o} out 70 {2-3 9 16 18 20 25-26 28 30-38 40-44 54 56-57 162 164 167 169 172 178 203-205 207 209 218 221 234 278 284-285 288-298 311 342 345 370 378 383 386-387 392 394 396 405 410 415 464 475 482 487 492 496 512 514 544-545 548 550 554-555 557 567 641-642 646 648 650 655 657-659 661 663 666-667 669-671 673-674 678 680-682 684 686 758}
+  nd_ptrfile {rd_data_o} out 75 {7 27 64 66-69 71 85 87-88 92-93 96-100 102-104 110 114 118 132-135 138 141-153 157-158 175 179 184-185 190-191 198 224 226-227 230 235-236 239-241 243-245 247-251 253-256 264 274 279 282-283 286 303-304 307 309-310 314 316-319 323-325 327 330 337-338 340 351-352 359-360 362-369 371 374 376 381 388-389 393 395 399 401 403-404 411 457-458 462 469 473 485 488 490 497 503 506 508 511 518 533 540 542 570 572-573 575 609-610 615-616 638-639 665 701 704-705 707 712 714 719-720 722 728 730 732 734 736-738 751 762-767}
+  nd_ptrfile {rd_data_o} out 80 {78 197 312 390 414 443-445 513 516 520-522 528 534 563 565-566 568 645 698-700 702-703}
+  nd_ptrfile {rd_data_o} out 85 {270}
+  nd_ptrfile {rd_late_o} out 40 {3 22}
+  nd_ptrfile {rd_late_o} out 45 {16 21}
+  nd_ptrfile {rd_late_o} out 60 {4}
+  nd_ptrfile {rd_late_o} out 65 {2 5 12 14-15 19-20}
+  nd_ptrfile {rd_late_o} out 70 {0-1 6-11 13 18}
+  nd_ptrfile {rd_late_o} out 75 {17 23}
+  nd_ptrfile {rd_late_slot_o} out 55 {11 16 24 26}
+  nd_ptrfile {rd_late_slot_o} out 60 {0 2 8 20 22 36 40}
+  nd_ptrfile {rd_late_slot_o} out 65 {10 13 15 18 29 31 34 43 45-47}
+  nd_ptrfile {rd_late_slot_o} out 70 {4 6-7 12 14 28 30 32 38 42 44}
+  nd_ptrfile {rd_late_slot_o} out 75 {9 21 25 27 41}
+  nd_ptrfile {rd_late_slot_o} out 80 {1 3 17 19 23 33 35 37 39}
+  nd_ptrfile {rd_late_slot_o} out 85 {5}
+  nd_ptrfile {rd_reg_i} in 740 {27}
+  nd_ptrfile {rd_reg_i} in 770 {3-6}
+  nd_ptrfile {rd_reg_i} in 780 {107}
+  nd_ptrfile {rd_reg_i} in 785 {7}
+  nd_ptrfile {rd_reg_i} in 790 {12 20}
+  nd_ptrfile {rd_reg_i} in 795 {11}
+  nd_ptrfile {rd_reg_i} in 800 {86-87}
+  nd_ptrfile {rd_reg_i} in 825 {65-66}
+  nd_ptrfile {rd_reg_i} in 830 {67}
+  nd_ptrfile {rd_reg_i} in 835 {10 26 105}
+  nd_ptrfile {rd_reg_i} in 845 {84}
+  nd_ptrfile {rd_reg_i} in 850 {83 106}
+  nd_ptrfile {rd_reg_i} in 855 {90-91 101}
+  nd_ptrfile {rd_reg_i} in 865 {92}
+  nd_ptrfile {rd_reg_i} in 870 {21 25 100}
+  nd_ptrfile {rd_reg_i} in 875 {50 85}
+  nd_ptrfile {rd_reg_i} in 880 {0 45 60}
+  nd_ptrfile {rd_reg_i} in 885 {46}
+  nd_ptrfile {rd_reg_i} in 890 {51 61}
+  nd_ptrfile {rd_reg_i} in 895 {52}
+  nd_ptrfile {rd_reg_i} in 900 {47}
+  nd_ptrfile {rd_reg_i} in 905 {102}
+  nd_ptrfile {rd_reg_i} in 920 {22}
+  nd_ptrfile {rd_reg_i} in 925 {43}
+  nd_ptrfile {rd_reg_i} in 935 {44}
+  nd_ptrfile {rd_reg_i} in 940 {62}
+  nd_ptrfile {rd_reg_i} in 995 {17}
+  nd_ptrfile {rd_reg_i} in 1010 {1}
+  nd_ptrfile {rd_reg_i} in 1020 {2}
+  nd_ptrfile {rd_reg_i} in 1045 {40 42 80}
   nd_ptrfile {rd_reg_i} in 1050 {82}
-  nd_ptrfile {rd_reg_i} in 1080 {0}
-  nd_ptrfile {rd_reg_i} in 1120 {1-2}
-  nd_ptrfile {rd_skip_c_i} in 535 {1 3}
-  nd_ptrfile {rd_skip_c_i} in 545 {4}
-  nd_ptrfile {rd_skip_c_i} in 550 {2}
-  nd_ptrfile {rd_skip_c_i} in 570 {5}
-  nd_ptrfile {rd_skip_c_i} in 580 {0}
-  nd_ptrfile {rd_used_i} in 740 {8}
-  nd_ptrfile {rd_used_i} in 750 {9}
-  nd_ptrfile {rd_used_i} in 755 {16-17}
-  nd_ptrfile {rd_used_i} in 800 {0}
-  nd_ptrfile {rd_used_i} in 805 {20}
-  nd_ptrfile {rd_used_i} in 810 {4}
-  nd_ptrfile {rd_used_i} in 820 {12}
-  nd_ptrfile {rd_used_i} in 830 {10}
-  nd_ptrfile {rd_used_i} in 835 {18}
-  nd_ptrfile {rd_used_i} in 850 {21}
-  nd_ptrfile {rd_used_i} in 855 {5}
-  nd_ptrfile {rd_used_i} in 860 {6 13}
-  nd_ptrfile {rd_used_i} in 865 {14}
-  nd_ptrfile {rd_used_i} in 885 {22}
-  nd_ptrfile {rd_used_i} in 890 {1}
-  nd_ptrfile {rd_used_i} in 970 {2}
-  nd_ptrfile {upd_e1_i} in 345 {111-112}
-  nd_ptrfile {upd_e1_i} in 375 {35-36}
-  nd_ptrfile {upd_e1_i} in 380 {74}
-  nd_ptrfile {upd_e1_i} in 390 {73}
+  nd_ptrfile {rd_reg_i} in 1060 {41}
+  nd_ptrfile {rd_reg_i} in 1075 {81}
+  nd_ptrfile {rd_skip_c_i} in 520 {0}
+  nd_ptrfile {rd_skip_c_i} in 535 {4}
+  nd_ptrfile {rd_skip_c_i} in 540 {5}
+  nd_ptrfile {rd_skip_c_i} in 550 {1}
+  nd_ptrfile {rd_skip_c_i} in 570 {3}
+  nd_ptrfile {rd_skip_c_i} in 590 {2}
+  nd_ptrfile {rd_used_i} in 760 {1}
+  nd_ptrfile {rd_used_i} in 770 {4}
+  nd_ptrfile {rd_used_i} in 800 {12}
+  nd_ptrfile {rd_used_i} in 815 {5}
+  nd_ptrfile {rd_used_i} in 820 {2}
+  nd_ptrfile {rd_used_i} in 830 {0 17}
+  nd_ptrfile {rd_used_i} in 845 {6 13}
+  nd_ptrfile {rd_used_i} in 860 {16}
+  nd_ptrfile {rd_used_i} in 875 {14}
+  nd_ptrfile {rd_used_i} in 915 {9 18}
+  nd_ptrfile {rd_used_i} in 920 {8 20}
+  nd_ptrfile {rd_used_i} in 925 {10}
+  nd_ptrfile {rd_used_i} in 960 {22}
+  nd_ptrfile {rd_used_i} in 965 {21}
+  nd_ptrfile {upd_e1_i} in 345 {73-74 111}
+  nd_ptrfile {upd_e1_i} in 355 {35-36}
+  nd_ptrfile {upd_e1_i} in 360 {112}
+  nd_ptrfile {upd_e1_i} in 430 {113}
   nd_ptrfile {upd_e1_i} in 435 {75}
-  nd_ptrfile {upd_e1_i} in 440 {113}
-  nd_ptrfile {upd_e1_i} in 465 {37}
-  nd_ptrfile {upd_e1_i} in 520 {109}
-  nd_ptrfile {upd_e1_i} in 525 {108 110}
-  nd_ptrfile {upd_e1_i} in 540 {70}
-  nd_ptrfile {upd_e1_i} in 545 {71-72}
-  nd_ptrfile {upd_e1_i} in 550 {32-33}
-  nd_ptrfile {upd_e1_i} in 575 {34}
-  nd_ptrfile {upd_fwd_i} in 135 {377 415-416 453}
-  nd_ptrfile {upd_fwd_i} in 140 {149 188 225-226 263 301-302 339}
-  nd_ptrfile {upd_fwd_i} in 145 {35 73 340}
-  nd_ptrfile {upd_fwd_i} in 150 {36 74 111 150 187 378 454}
-  nd_ptrfile {upd_fwd_i} in 155 {112}
-  nd_ptrfile {upd_fwd_i} in 165 {264}
-  nd_ptrfile {upd_fwd_i} in 175 {287 321 370}
-  nd_ptrfile {upd_fwd_i} in 180 {206 259 296-297}
-  nd_ptrfile {upd_fwd_i} in 185 {3 169 177-178 183}
-  nd_ptrfile {upd_fwd_i} in 190 {82 91 159 164 171 173 270 278 319}
-  nd_ptrfile {upd_fwd_i} in 195 {12 43 170 179 205 207 216 237 271 273 276 288 290 295 320 335}
-  nd_ptrfile {upd_fwd_i} in 200 {8 45 48 63 123 167 180 218 236 274 279-280 284 289 291 323 332 358 365 385 390 404 434 436 445}
-  nd_ptrfile {upd_fwd_i} in 205 {2 50 57 83 129 153 155 158 182 191 228 234 251-252 275 277 286 345 349-350 352 354 356 369 382 389 391-392 394 398-399 401 405 411 424 426-427 431 438-440 444 448}
-  nd_ptrfile {upd_fwd_i} in 210 {9 42 80 114-115 117 120 132-133 135 139 141-144 154 162 229-231 243 246-247 249 256-257 266 283 347 355 362 364 367-368 371-372 381 384 393 395 397 400 419 421 429 433 437 442 449}
-  nd_ptrfile {upd_fwd_i} in 215 {14 49 62 79 87 116 145 244 269 282 285 294 344 346 348 351 359-360 366 380 383 386 396 418 420 446-447}
-  nd_ptrfile {upd_fwd_i} in 220 {267-268 342-343 353 357 373}
-  nd_ptrfile {upd_fwd_i} in 225 {5 11 52-53 56 272 281 361 363}
-  nd_ptrfile {upd_fwd_i} in 230 {4 10 46-47 94}
-  nd_ptrfile {upd_fwd_i} in 235 {13 39 51 84 88 92}
-  nd_ptrfile {upd_fwd_i} in 240 {18 90 193-195 305 314 316 326}
-  nd_ptrfile {upd_fwd_i} in 245 {6 44 59 197 254 304 310 322 330}
-  nd_ptrfile {upd_fwd_i} in 250 {58 60 125 165 168 174 176 190 202 204 211 248 250 307-308 333}
-  nd_ptrfile {upd_fwd_i} in 255 {20 54 61 77 127-128 161 172 181 196 198-200 203 208 210 215 235 255 258 265 298-300 306 309 311-312 315 317 324 328 336 387 406-407 409 423 425}
-  nd_ptrfile {upd_fwd_i} in 260 {15 19 55 86 89 96 99 126 136 152 192 217 220 241 245 253 313 318 325 334 338 402 408 410}
-  nd_ptrfile {upd_fwd_i} in 265 {1 25-28 32 95 97 100 109 119 121-122 137 166 201 212-213 219 223-224 240 327 331 337 341 403 428 430 432}
-  nd_ptrfile {upd_fwd_i} in 270 {21 31 33-34 70 98 102 104 108 124 140 147-148 156-157 209 214 221-222 232 292 303 329 443}
-  nd_ptrfile {upd_fwd_i} in 275 {69 93 101 110 160 184 260 379 414 417 422 435 455}
-  nd_ptrfile {upd_fwd_i} in 280 {29 71-72 118 131 138 146 233 238 261-262 388}
-  nd_ptrfile {upd_fwd_i} in 285 {107 163 242 374 412-413 441 450 452}
-  nd_ptrfile {upd_fwd_i} in 290 {66 105 175 186 239}
-  nd_ptrfile {upd_fwd_i} in 295 {185 375 451}
-  nd_ptrfile {upd_fwd_i} in 300 {76 78 85 134 293 376}
-  nd_ptrfile {upd_fwd_i} in 305 {64-65 67 103 130}
-  nd_ptrfile {upd_fwd_i} in 310 {16 22-23}
-  nd_ptrfile {upd_fwd_i} in 315 {7 40 68}
-  nd_ptrfile {upd_fwd_i} in 320 {24 41}
-  nd_ptrfile {upd_fwd_i} in 340 {0 106 151}
-  nd_ptrfile {upd_fwd_i} in 350 {81 189 227}
-  nd_ptrfile {upd_fwd_i} in 355 {17 30}
-  nd_ptrfile {upd_fwd_i} in 370 {37 75 113}
-  nd_ptrfile {upd_fwd_i} in 375 {38}
+  nd_ptrfile {upd_e1_i} in 495 {37}
+  nd_ptrfile {upd_e1_i} in 525 {70-71}
+  nd_ptrfile {upd_e1_i} in 530 {72 108-109}
+  nd_ptrfile {upd_e1_i} in 535 {110}
+  nd_ptrfile {upd_e1_i} in 595 {32}
+  nd_ptrfile {upd_e1_i} in 610 {33-34}
+  nd_ptrfile {upd_fwd_i} in 135 {149-150 339 377-378 416 453-454}
+  nd_ptrfile {upd_fwd_i} in 140 {111 188 263 340 415}
+  nd_ptrfile {upd_fwd_i} in 145 {35-36 74 112 226 264}
+  nd_ptrfile {upd_fwd_i} in 150 {225 301-302}
+  nd_ptrfile {upd_fwd_i} in 160 {73}
+  nd_ptrfile {upd_fwd_i} in 165 {187}
+  nd_ptrfile {upd_fwd_i} in 200 {274 285 373 419}
+  nd_ptrfile {upd_fwd_i} in 205 {346 352 359 363}
+  nd_ptrfile {upd_fwd_i} in 210 {278-279 287 329 345 355 360-362 364-366 370 418 427 430}
+  nd_ptrfile {upd_fwd_i} in 215 {31 106 268-269 271 277 280 282 284 288-289 331 333-335 344 358 424}
+  nd_ptrfile {upd_fwd_i} in 220 {25 272 286 351 422}
+  nd_ptrfile {upd_fwd_i} in 225 {107 283 321 369 420}
+  nd_ptrfile {upd_fwd_i} in 230 {4 275}
+  nd_ptrfile {upd_fwd_i} in 235 {5 7 10 14 46 48 80 84 86 94 105 265}
+  nd_ptrfile {upd_fwd_i} in 240 {81 87 95}
+  nd_ptrfile {upd_fwd_i} in 245 {49 69 91 341}
+  nd_ptrfile {upd_fwd_i} in 250 {9 63 85 213 220-221}
+  nd_ptrfile {upd_fwd_i} in 255 {11 15 55 127 218 303}
+  nd_ptrfile {upd_fwd_i} in 260 {12-13 16 22 29-30 122 124 140 207-208 210 215 219 241 450}
+  nd_ptrfile {upd_fwd_i} in 265 {17 43 54 88 97 134 155 162 165 172 202 216 235 256 408 414}
+  nd_ptrfile {upd_fwd_i} in 270 {26 45 47 50-51 89 92 96 98-99 121 125-126 131 135-136 152 171 178 180-181 191 200 205 211 217 244 246 379 398 412 417 448 455}
+  nd_ptrfile {upd_fwd_i} in 275 {18 20 52 57 60 116-117 128 130 133 137-138 141-142 153-154 163 168 170 174-175 192-194 199 231 238-239 249-250 382 403 411 428 435-436}
+  nd_ptrfile {upd_fwd_i} in 280 {53 56 100 114 119 129 132 144 159-161 176 179 196 198 203 209 212 214 232 240 258 308 323 347 384 394 400 402 405 437 440 442-443 452}
+  nd_ptrfile {upd_fwd_i} in 285 {58 115 120 139 156 164 166 169 177 190 195 197 201 204 206 234 236-237 242-243 254 267 291-292 316-317 319 328 368 381 389-393 395 406 410 432 434 445-446}
+  nd_ptrfile {upd_fwd_i} in 290 {145 167 173 182-183 230 245 253 296 315 324 342 348 350 357 371 374 376 439 441 444 447 449}
+  nd_ptrfile {upd_fwd_i} in 295 {103 118 123 223-224 233 247-248 255 259 276 281 293-295 297 305 310 330 332 343 354 356 367 375 380 383 388 396-397 401 404 425 438 451}
+  nd_ptrfile {upd_fwd_i} in 300 {148 157 184 251 260 300 307 311-314 318 325 336 349 387 399 407 413 429 433}
+  nd_ptrfile {upd_fwd_i} in 305 {28 68 70-72 101 143 146 158 222 257 266 309 327 338 353 385-386 409 423}
+  nd_ptrfile {upd_fwd_i} in 310 {21 186 228-229 252 304 322 326 337 421 431}
+  nd_ptrfile {upd_fwd_i} in 315 {24 32 34 110 147 273 290 298-299 306 320 372 426}
+  nd_ptrfile {upd_fwd_i} in 320 {19 23 27 90 108 185 270}
+  nd_ptrfile {upd_fwd_i} in 325 {2 33 261}
+  nd_ptrfile {upd_fwd_i} in 330 {0 6 78 109 262}
+  nd_ptrfile {upd_fwd_i} in 335 {59 61-62 66 102}
+  nd_ptrfile {upd_fwd_i} in 340 {3 64}
+  nd_ptrfile {upd_fwd_i} in 345 {65 104}
+  nd_ptrfile {upd_fwd_i} in 350 {8 38 83}
+  nd_ptrfile {upd_fwd_i} in 355 {39 79 82}
+  nd_ptrfile {upd_fwd_i} in 360 {40-42 67}
+  nd_ptrfile {upd_fwd_i} in 370 {44}
+  nd_ptrfile {upd_fwd_i} in 380 {77}
+  nd_ptrfile {upd_fwd_i} in 385 {113}
+  nd_ptrfile {upd_fwd_i} in 390 {37 76}
+  nd_ptrfile {upd_fwd_i} in 400 {1 75}
+  nd_ptrfile {upd_fwd_i} in 410 {93}
+  nd_ptrfile {upd_fwd_i} in 610 {151}
+  nd_ptrfile {upd_fwd_i} in 625 {189 227}
+  nd_ptrfile {upd_w_i} in 135 {111-112}
+  nd_ptrfile {upd_w_i} in 145 {36 73}
   nd_ptrfile {upd_w_i} in 150 {74}
-  nd_ptrfile {upd_w_i} in 155 {36 112}
-  nd_ptrfile {upd_w_i} in 175 {73}
-  nd_ptrfile {upd_w_i} in 180 {35 111}
-  nd_ptrfile {upd_w_i} in 230 {24}
-  nd_ptrfile {upd_w_i} in 235 {31}
-  nd_ptrfile {upd_w_i} in 240 {46 62 69}
-  nd_ptrfile {upd_w_i} in 245 {1 55 100}
-  nd_ptrfile {upd_w_i} in 250 {28 53 101}
-  nd_ptrfile {upd_w_i} in 255 {13-14 21 29 66 76 79-80 82-84 86-87 89 96 98 103 106-107}
-  nd_ptrfile {upd_w_i} in 260 {17 32-33 77-78 81 85 88 92-94 97 99 104}
-  nd_ptrfile {upd_w_i} in 265 {15 20 22-23 59 64 71 91 95 102 105}
-  nd_ptrfile {upd_w_i} in 270 {3 7 9 16 25 30 38 67 70}
-  nd_ptrfile {upd_w_i} in 275 {2 4-5 8 12 19 26 43-44 47 50 52 60 65}
-  nd_ptrfile {upd_w_i} in 280 {6 10 18 27 40 42 45 48-49 57 61 72 109}
-  nd_ptrfile {upd_w_i} in 285 {39 41 54 56 58 63}
-  nd_ptrfile {upd_w_i} in 290 {0 11 34 68 108}
-  nd_ptrfile {upd_w_i} in 295 {51 90}
-  nd_ptrfile {upd_w_i} in 300 {110}
-  nd_ptrfile {upd_w_i} in 360 {37}
-  nd_ptrfile {upd_w_i} in 365 {75 113}
-  nd_stbuf {bank_o} out 1255 {0}
-  nd_stbuf {bank_o} out 1260 {1}
-  nd_stbuf {bank_o} out 1265 {2}
-  nd_stbuf {cover_o} out 1300 {0}
-  nd_stbuf {cover_o} out 1335 {2}
+  nd_ptrfile {upd_w_i} in 155 {35}
+  nd_ptrfile {upd_w_i} in 240 {85}
+  nd_ptrfile {upd_w_i} in 245 {2 5 11}
+  nd_ptrfile {upd_w_i} in 250 {0-1 9 87 96 99}
+  nd_ptrfile {upd_w_i} in 255 {3-4 6-8 10 80 86 88 91 103}
+  nd_ptrfile {upd_w_i} in 260 {12-13 24 26 28 31 64 107}
+  nd_ptrfile {upd_w_i} in 265 {14 16-19 22-23 25 34 69}
+  nd_ptrfile {upd_w_i} in 270 {20-21 29 33 49 57 61 66 68}
+  nd_ptrfile {upd_w_i} in 275 {27 30 47 53 58}
+  nd_ptrfile {upd_w_i} in 280 {15 32 40 43-44 48 50 54-55 59-60 62-63 65 79}
+  nd_ptrfile {upd_w_i} in 285 {38-39 41-42 45 51 56 67 72 101}
+  nd_ptrfile {upd_w_i} in 290 {46 52 77-78 81 89 104 108}
+  nd_ptrfile {upd_w_i} in 295 {83 90 95 98 102 106}
+  nd_ptrfile {upd_w_i} in 300 {71 76 82 84 92-94 100}
+  nd_ptrfile {upd_w_i} in 305 {70 105 109}
+  nd_ptrfile {upd_w_i} in 315 {97}
+  nd_ptrfile {upd_w_i} in 325 {110}
+  nd_ptrfile {upd_w_i} in 345 {75}
+  nd_ptrfile {upd_w_i} in 355 {113}
+  nd_ptrfile {upd_w_i} in 370 {37}
+  nd_stbuf {bank_o} out 1210 {0}
+  nd_stbuf {bank_o} out 1250 {1}
+  nd_stbuf {bank_o} out 1260 {2}
+  nd_stbuf {cover_o} out 1350 {2}
   nd_stbuf {cover_o} out 1375 {1}
-  nd_stbuf {data_o} out 120 {68-69 75-76 78 83 93 95 99 101 106 116-117 120 123-125 127}
-  nd_stbuf {data_o} out 125 {64-67 70-71 73-74 77 80-81 86-90 92 94 97-98 105 108-109 111 114-115 118 121-122 126}
-  nd_stbuf {data_o} out 130 {0 8 11-12 24 42 44-45 47 57 59}
-  nd_stbuf {data_o} out 135 {1-7 9-10 13-15 17-23 25-31 33 36-41 43 46 48-52 54-56 58 60 62-63 72 79 84-85 91 96 100 102-104 107 110 112-113 119 128-191}
-  nd_stbuf {data_o} out 145 {16 32 34-35 53 61}
-  nd_stbuf {data_o} out 150 {82}
-  nd_stbuf {dbg_dword_i} in 165 {11}
-  nd_stbuf {dbg_dword_i} in 170 {0 3 8-10 12}
-  nd_stbuf {dbg_dword_i} in 175 {5-7}
-  nd_stbuf {dbg_dword_i} in 185 {1}
-  nd_stbuf {dbg_dword_i} in 200 {4 13}
-  nd_stbuf {dbg_dword_i} in 210 {2}
-  nd_stbuf {dbg_hit_o} out 1310 {}
-  nd_stbuf {dbg_wait_i} in 590 {}
-  nd_stbuf {dma_dword_i} in 585 {5-6 8-9 11-12}
-  nd_stbuf {dma_dword_i} in 590 {3 7 10}
-  nd_stbuf {dma_dword_i} in 605 {13}
-  nd_stbuf {dma_dword_i} in 620 {1}
-  nd_stbuf {dma_dword_i} in 625 {0 2}
-  nd_stbuf {dma_dword_i} in 640 {4}
-  nd_stbuf {dma_hit_o} out 1380 {}
-  nd_stbuf {dma_wait_i} in 1020 {}
-  nd_stbuf {empty_o} out 2200 {}
-  nd_stbuf {ext_wait_i} in 1805 {}
-  nd_stbuf {gnt_i} in 2415 {}
-  nd_stbuf {hit_o} out 1325 {0}
-  nd_stbuf {hit_o} out 1350 {2}
-  nd_stbuf {hit_o} out 1355 {1}
-  nd_stbuf {ins_data_i} in 100 {64-191}
-  nd_stbuf {ins_data_i} in 105 {0-63}
-  nd_stbuf {ins_dword_i} in 180 {36}
-  nd_stbuf {ins_dword_i} in 190 {3 10 28 33 38}
-  nd_stbuf {ins_dword_i} in 195 {5-7 9 11-12 22 29 31 34-35 40}
-  nd_stbuf {ins_dword_i} in 200 {0 2 4 13 37 39 41}
-  nd_stbuf {ins_dword_i} in 205 {1 30 32}
-  nd_stbuf {ins_dword_i} in 210 {8 15 19 21 25 27}
-  nd_stbuf {ins_dword_i} in 215 {14 16-17 20 24 26}
-  nd_stbuf {ins_dword_i} in 220 {18}
-  nd_stbuf {ins_dword_i} in 225 {23}
-  nd_stbuf {ins_i} in 335 {0 2}
-  nd_stbuf {ins_i} in 395 {1}
-  nd_stbuf {ins_strb_i} in 160 {15}
-  nd_stbuf {ins_strb_i} in 165 {8-10 12 14}
-  nd_stbuf {ins_strb_i} in 170 {11 13 16 18 22-23}
-  nd_stbuf {ins_strb_i} in 175 {20-21}
-  nd_stbuf {ins_strb_i} in 180 {17 19}
-  nd_stbuf {ins_strb_i} in 250 {0 2 4-5 7}
-  nd_stbuf {ins_strb_i} in 255 {1 3 6}
-  nd_stbuf {load_wait_i} in 1835 {}
-  nd_stbuf {need_c_i} in 455 {1}
-  nd_stbuf {need_c_i} in 495 {0}
-  nd_stbuf {query_dword_i} in 875 {28}
-  nd_stbuf {query_dword_i} in 895 {0 30}
-  nd_stbuf {query_dword_i} in 900 {14 17}
-  nd_stbuf {query_dword_i} in 905 {15}
-  nd_stbuf {query_dword_i} in 915 {5 18}
-  nd_stbuf {query_dword_i} in 920 {2 34}
-  nd_stbuf {query_dword_i} in 925 {31}
-  nd_stbuf {query_dword_i} in 930 {1}
-  nd_stbuf {query_dword_i} in 935 {3 6 21}
-  nd_stbuf {query_dword_i} in 940 {19}
-  nd_stbuf {query_dword_i} in 945 {36}
-  nd_stbuf {query_dword_i} in 950 {22 29 38 40}
-  nd_stbuf {query_dword_i} in 955 {20 25}
-  nd_stbuf {query_dword_i} in 960 {23}
-  nd_stbuf {query_dword_i} in 965 {4}
-  nd_stbuf {query_dword_i} in 970 {35}
-  nd_stbuf {query_dword_i} in 975 {11 24 26-27}
-  nd_stbuf {query_dword_i} in 985 {16}
-  nd_stbuf {query_dword_i} in 990 {7 12 39}
-  nd_stbuf {query_dword_i} in 995 {9-10 13 32 37}
-  nd_stbuf {query_dword_i} in 1000 {8}
-  nd_stbuf {query_dword_i} in 1005 {33}
-  nd_stbuf {query_dword_i} in 1010 {41}
-  nd_stbuf {query_i} in 1355 {1}
-  nd_stbuf {query_i} in 1400 {2}
-  nd_stbuf {query_i} in 1435 {0}
-  nd_stbuf {query_mask_i} in 900 {15}
-  nd_stbuf {query_mask_i} in 910 {17}
-  nd_stbuf {query_mask_i} in 915 {18-19}
-  nd_stbuf {query_mask_i} in 920 {2}
-  nd_stbuf {query_mask_i} in 925 {0 16}
-  nd_stbuf {query_mask_i} in 930 {7}
-  nd_stbuf {query_mask_i} in 935 {3}
-  nd_stbuf {query_mask_i} in 940 {4-5}
-  nd_stbuf {query_mask_i} in 945 {6}
-  nd_stbuf {query_mask_i} in 950 {23}
-  nd_stbuf {query_mask_i} in 955 {8 21-22}
-  nd_stbuf {query_mask_i} in 965 {1}
-  nd_stbuf {query_mask_i} in 980 {20}
-  nd_stbuf {query_mask_i} in 1250 {11-13}
-  nd_stbuf {query_mask_i} in 1260 {10}
-  nd_stbuf {query_mask_i} in 1265 {9 14}
+  nd_stbuf {cover_o} out 1385 {0}
+  nd_stbuf {data_o} out 125 {128 133 138 156 167 169 190}
+  nd_stbuf {data_o} out 130 {8 11 13 17-20 24-25 35 49 54-56 63 129-132 134-137 139-141 143-146 148 152-155 157-166 168 170-178 180-183 186-189 191}
+  nd_stbuf {data_o} out 135 {0-7 9-10 12 14-16 21-23 26-34 36-48 50-53 57-60 62 64-127 147 149-150}
+  nd_stbuf {data_o} out 145 {142 151 179 184-185}
+  nd_stbuf {data_o} out 150 {61}
+  nd_stbuf {dbg_dword_i} in 160 {13}
+  nd_stbuf {dbg_dword_i} in 165 {4-5 8}
+  nd_stbuf {dbg_dword_i} in 170 {2}
+  nd_stbuf {dbg_dword_i} in 185 {7 12}
+  nd_stbuf {dbg_dword_i} in 190 {3}
+  nd_stbuf {dbg_dword_i} in 195 {9-10}
+  nd_stbuf {dbg_dword_i} in 200 {6}
+  nd_stbuf {dbg_dword_i} in 205 {0-1}
+  nd_stbuf {dbg_dword_i} in 215 {11}
+  nd_stbuf {dbg_hit_o} out 1370 {}
+  nd_stbuf {dbg_wait_i} in 610 {}
+  nd_stbuf {dma_dword_i} in 615 {3-4}
+  nd_stbuf {dma_dword_i} in 625 {0}
+  nd_stbuf {dma_dword_i} in 640 {1}
+  nd_stbuf {dma_dword_i} in 645 {12}
+  nd_stbuf {dma_dword_i} in 650 {5 7-9 11}
+  nd_stbuf {dma_dword_i} in 655 {2 13}
+  nd_stbuf {dma_dword_i} in 660 {6}
+  nd_stbuf {dma_dword_i} in 665 {10}
+  nd_stbuf {dma_hit_o} out 1400 {}
+  nd_stbuf {dma_wait_i} in 1030 {}
+  nd_stbuf {empty_o} out 2385 {}
+  nd_stbuf {ext_wait_i} in 1535 {}
+  nd_stbuf {gnt_i} in 2265 {}
+  nd_stbuf {hit_o} out 1375 {2}
+  nd_stbuf {hit_o} out 1395 {1}
+  nd_stbuf {hit_o} out 1400 {0}
+  nd_stbuf {ins_data_i} in 95 {36}
+  nd_stbuf {ins_data_i} in 100 {64-99 101-191}
+  nd_stbuf {ins_data_i} in 105 {0-35 37-63}
+  nd_stbuf {ins_data_i} in 110 {100}
+  nd_stbuf {ins_dword_i} in 185 {6}
+  nd_stbuf {ins_dword_i} in 190 {9-10 13 31-32 34}
+  nd_stbuf {ins_dword_i} in 195 {2 4 14 36 41}
+  nd_stbuf {ins_dword_i} in 200 {3 5 7 16-17 20-21 24 27-28 33 38 40}
+  nd_stbuf {ins_dword_i} in 205 {0-1 8 11-12 15 23 25-26 30 35 37 39}
+  nd_stbuf {ins_dword_i} in 210 {18-19 22 29}
+  nd_stbuf {ins_i} in 325 {0}
+  nd_stbuf {ins_i} in 365 {2}
+  nd_stbuf {ins_i} in 370 {1}
+  nd_stbuf {ins_strb_i} in 160 {11 14-15}
+  nd_stbuf {ins_strb_i} in 165 {10 13}
+  nd_stbuf {ins_strb_i} in 170 {19 23}
+  nd_stbuf {ins_strb_i} in 175 {12 20 22}
+  nd_stbuf {ins_strb_i} in 180 {8 18 21}
+  nd_stbuf {ins_strb_i} in 185 {16-17}
+  nd_stbuf {ins_strb_i} in 190 {9}
+  nd_stbuf {ins_strb_i} in 240 {4}
+  nd_stbuf {ins_strb_i} in 250 {3 7}
+  nd_stbuf {ins_strb_i} in 255 {6}
+  nd_stbuf {ins_strb_i} in 260 {2 5}
+  nd_stbuf {ins_strb_i} in 265 {0-1}
+  nd_stbuf {load_wait_i} in 1735 {}
+  nd_stbuf {need_c_i} in 435 {1}
+  nd_stbuf {need_c_i} in 485 {0}
+  nd_stbuf {query_dword_i} in 860 {1}
+  nd_stbuf {query_dword_i} in 870 {8}
+  nd_stbuf {query_dword_i} in 890 {0}
+  nd_stbuf {query_dword_i} in 895 {4 14 28}
+  nd_stbuf {query_dword_i} in 900 {3 6}
+  nd_stbuf {query_dword_i} in 915 {5 15 17}
+  nd_stbuf {query_dword_i} in 920 {7}
+  nd_stbuf {query_dword_i} in 925 {16 30 41}
+  nd_stbuf {query_dword_i} in 935 {9 22}
+  nd_stbuf {query_dword_i} in 940 {19-20}
+  nd_stbuf {query_dword_i} in 945 {2 31}
+  nd_stbuf {query_dword_i} in 955 {32 35}
+  nd_stbuf {query_dword_i} in 960 {11-12}
+  nd_stbuf {query_dword_i} in 965 {29}
+  nd_stbuf {query_dword_i} in 975 {18 33 37}
+  nd_stbuf {query_dword_i} in 980 {24 40}
+  nd_stbuf {query_dword_i} in 985 {10 13 21 25}
+  nd_stbuf {query_dword_i} in 1000 {26-27 38}
+  nd_stbuf {query_dword_i} in 1005 {23}
+  nd_stbuf {query_dword_i} in 1015 {36 39}
+  nd_stbuf {query_dword_i} in 1035 {34}
+  nd_stbuf {query_i} in 1405 {0 2}
+  nd_stbuf {query_i} in 1415 {1}
+  nd_stbuf {query_mask_i} in 900 {1 9}
+  nd_stbuf {query_mask_i} in 910 {8}
+  nd_stbuf {query_mask_i} in 950 {20}
+  nd_stbuf {query_mask_i} in 955 {17 19}
+  nd_stbuf {query_mask_i} in 965 {22}
+  nd_stbuf {query_mask_i} in 975 {21}
+  nd_stbuf {query_mask_i} in 985 {7}
+  nd_stbuf {query_mask_i} in 990 {3 16 18}
+  nd_stbuf {query_mask_i} in 1005 {2 4}
+  nd_stbuf {query_mask_i} in 1025 {0 5}
+  nd_stbuf {query_mask_i} in 1040 {23}
+  nd_stbuf {query_mask_i} in 1045 {6}
+  nd_stbuf {query_mask_i} in 1180 {11}
+  nd_stbuf {query_mask_i} in 1185 {10 15}
+  nd_stbuf {query_mask_i} in 1190 {12}
+  nd_stbuf {query_mask_i} in 1200 {13}
+  nd_stbuf {query_mask_i} in 1210 {14}
   nd_stbuf {req_o} out 1245 {}
-  nd_stbuf {rmw_done_i} in 425 {}
-  nd_stbuf {rmw_err_i} in 1425 {}
-  nd_stbuf {rmw_o} out 675 {}
-  nd_stbuf {room_stall_o} out 1420 {}
-  nd_stbuf {row_o} out 325 {3}
-  nd_stbuf {row_o} out 330 {0 4-5 7 9-10}
-  nd_stbuf {row_o} out 335 {1 6 8}
-  nd_stbuf {row_o} out 340 {2}
-  nd_stbuf {store_ecc_err_o} out 535 {}
-  nd_stbuf {strb_o} out 305 {4}
-  nd_stbuf {strb_o} out 310 {5}
-  nd_stbuf {strb_o} out 320 {7}
-  nd_stbuf {strb_o} out 325 {6}
-  nd_stbuf {strb_o} out 330 {0 3}
-  nd_stbuf {strb_o} out 400 {1}
-  nd_stbuf {strb_o} out 425 {2}
-  nd_stbuf {urgent_o} out 1185 {}
-  nd_stbuf {wdata_o} out 630 {4}
-  nd_stbuf {wdata_o} out 645 {18}
-  nd_stbuf {wdata_o} out 660 {9 19 25}
-  nd_stbuf {wdata_o} out 665 {5 11 13}
-  nd_stbuf {wdata_o} out 670 {22}
-  nd_stbuf {wdata_o} out 675 {10 56}
-  nd_stbuf {wdata_o} out 680 {21 29}
-  nd_stbuf {wdata_o} out 685 {7 15 28}
-  nd_stbuf {wdata_o} out 690 {23}
-  nd_stbuf {wdata_o} out 695 {26}
-  nd_stbuf {wdata_o} out 700 {24 27 31}
-  nd_stbuf {wdata_o} out 705 {1 44 47}
-  nd_stbuf {wdata_o} out 710 {3 8 30 34 40 46 58 61-62}
-  nd_stbuf {wdata_o} out 715 {14 16 43 49 54-55}
-  nd_stbuf {wdata_o} out 720 {17 41 48 59}
-  nd_stbuf {wdata_o} out 725 {6 39 45 53 60}
-  nd_stbuf {wdata_o} out 730 {0 12 20 51}
-  nd_stbuf {wdata_o} out 740 {52 63}
-  nd_stbuf {wdata_o} out 745 {35-36}
-  nd_stbuf {wdata_o} out 750 {2 50 57}
-  nd_stbuf {wdata_o} out 755 {37}
-  nd_stbuf {wdata_o} out 760 {33}
-  nd_stbuf {wdata_o} out 765 {42}
-  nd_stbuf {wdata_o} out 775 {38}
-  nd_stbuf {wdata_o} out 785 {32}
-  nd_lsu {agu_result_o} out 115 {48}
-  nd_lsu {agu_result_o} out 120 {40 44}
-  nd_lsu {agu_result_o} out 125 {2 47 58 60}
-  nd_lsu {agu_result_o} out 130 {0-1 6-9 12-13 15-16 53 59}
-  nd_lsu {agu_result_o} out 135 {10-11 17 20-21 23-24 26-27 37 41 45-46 52 57 62}
-  nd_lsu {agu_result_o} out 140 {3 18 28 31-32 43 50-51}
-  nd_lsu {agu_result_o} out 145 {14 22 30 38-39 49}
-  nd_lsu {agu_result_o} out 150 {4-5 19 25 29 42}
-  nd_lsu {agu_result_o} out 155 {36 63}
-  nd_lsu {agu_result_o} out 165 {33 56 61}
-  nd_lsu {agu_result_o} out 170 {54-55}
-  nd_lsu {agu_result_o} out 175 {35}
-  nd_lsu {agu_result_o} out 215 {34}
+  nd_stbuf {rmw_done_i} in 395 {}
+  nd_stbuf {rmw_err_i} in 1400 {}
+  nd_stbuf {rmw_o} out 670 {}
+  nd_stbuf {room_stall_o} out 1500 {}
+  nd_stbuf {row_o} out 345 {4 7}
+  nd_stbuf {row_o} out 350 {1}
+  nd_stbuf {row_o} out 355 {0 2-3 5-6 8-10}
+  nd_stbuf {store_ecc_err_o} out 590 {}
+  nd_stbuf {strb_o} out 330 {7}
+  nd_stbuf {strb_o} out 340 {6}
+  nd_stbuf {strb_o} out 350 {0}
+  nd_stbuf {strb_o} out 360 {3}
+  nd_stbuf {strb_o} out 370 {4-5}
+  nd_stbuf {strb_o} out 405 {2}
+  nd_stbuf {strb_o} out 455 {1}
+  nd_stbuf {urgent_o} out 1130 {}
+  nd_stbuf {wdata_o} out 690 {50}
+  nd_stbuf {wdata_o} out 695 {13}
+  nd_stbuf {wdata_o} out 700 {54}
+  nd_stbuf {wdata_o} out 710 {20}
+  nd_stbuf {wdata_o} out 715 {39}
+  nd_stbuf {wdata_o} out 720 {16 22}
+  nd_stbuf {wdata_o} out 730 {1 12 21 63}
+  nd_stbuf {wdata_o} out 735 {48}
+  nd_stbuf {wdata_o} out 740 {2 5 14 27}
+  nd_stbuf {wdata_o} out 745 {18 36 51}
+  nd_stbuf {wdata_o} out 750 {7 9 19 29 42}
+  nd_stbuf {wdata_o} out 755 {10 23}
+  nd_stbuf {wdata_o} out 760 {0 26 30}
+  nd_stbuf {wdata_o} out 765 {4 8 11 17 25 32 34 40}
+  nd_stbuf {wdata_o} out 770 {3 41 52}
+  nd_stbuf {wdata_o} out 775 {35 37-38 44 62}
+  nd_stbuf {wdata_o} out 780 {55-56 59}
+  nd_stbuf {wdata_o} out 785 {28 33 47}
+  nd_stbuf {wdata_o} out 790 {24 61}
+  nd_stbuf {wdata_o} out 795 {15 43 46}
+  nd_stbuf {wdata_o} out 800 {6 57}
+  nd_stbuf {wdata_o} out 810 {31 45 53 58}
+  nd_stbuf {wdata_o} out 815 {60}
+  nd_stbuf {wdata_o} out 825 {49}
+  nd_lsu {agu_result_o} out 120 {39 49 53 56-57 59}
+  nd_lsu {agu_result_o} out 125 {40 44 54-55 58 60 63}
+  nd_lsu {agu_result_o} out 130 {47}
+  nd_lsu {agu_result_o} out 135 {10-11 13 17 22 26 48}
+  nd_lsu {agu_result_o} out 140 {0 3-4 6 8-9 12 14-15 25 27 30-31 34 45-46}
+  nd_lsu {agu_result_o} out 145 {1-2 5 7 16 18 20-21 23-24 28 52}
+  nd_lsu {agu_result_o} out 150 {19 41 51 61}
+  nd_lsu {agu_result_o} out 155 {29 50}
+  nd_lsu {agu_result_o} out 170 {42}
+  nd_lsu {agu_result_o} out 185 {43 62}
+  nd_lsu {agu_result_o} out 190 {33 35-36 38}
+  nd_lsu {agu_result_o} out 195 {32}
+  nd_lsu {agu_result_o} out 200 {37}
   nd_lsu {bank_rdata_i} in 220 {}
-  nd_lsu {both_ext_i} in 1620 {}
-  nd_lsu {c_addr_o} out 115 {26 29}
-  nd_lsu {c_addr_o} out 120 {17-25 27-28 30-31}
-  nd_lsu {c_addr_o} out 150 {0}
-  nd_lsu {c_addr_o} out 165 {2}
-  nd_lsu {c_addr_o} out 170 {1}
-  nd_lsu {c_addr_o} out 1640 {16}
-  nd_lsu {c_addr_o} out 1695 {5 15}
+  nd_lsu {both_ext_i} in 1685 {}
+  nd_lsu {c_addr_o} out 120 {17-21 23-31}
+  nd_lsu {c_addr_o} out 140 {0}
+  nd_lsu {c_addr_o} out 150 {2 22}
+  nd_lsu {c_addr_o} out 165 {1}
   nd_lsu {c_addr_o} out 1700 {9}
-  nd_lsu {c_addr_o} out 1705 {4}
-  nd_lsu {c_addr_o} out 1715 {8}
-  nd_lsu {c_addr_o} out 1720 {12}
-  nd_lsu {c_addr_o} out 1725 {11 13}
-  nd_lsu {c_addr_o} out 1750 {3}
-  nd_lsu {c_addr_o} out 1770 {14}
-  nd_lsu {c_ext_o} out 1520 {}
-  nd_lsu {c_fields_o} out 290 {0-14}
-  nd_lsu {c_fields_o} out 380 {15}
-  nd_lsu {c_fields_o} out 505 {19}
-  nd_lsu {c_fields_o} out 555 {26}
-  nd_lsu {c_fields_o} out 580 {25}
-  nd_lsu {c_fields_o} out 590 {20}
-  nd_lsu {c_fields_o} out 650 {21}
-  nd_lsu {c_fields_o} out 1935 {16}
-  nd_lsu {c_fields_o} out 1980 {17-18}
-  nd_lsu {c_fields_o} out 2070 {22}
-  nd_lsu {c_fields_o} out 2140 {24}
-  nd_lsu {c_fields_o} out 2160 {23}
-  nd_lsu {c_gen_o} out 820 {57}
-  nd_lsu {c_gen_o} out 825 {45 56}
-  nd_lsu {c_gen_o} out 830 {40-44 47 58-63}
-  nd_lsu {c_gen_o} out 835 {16 46}
-  nd_lsu {c_gen_o} out 840 {29 54}
-  nd_lsu {c_gen_o} out 845 {17-19 28 30-31 36-38 53 55}
-  nd_lsu {c_gen_o} out 850 {52}
-  nd_lsu {c_gen_o} out 860 {15 39}
-  nd_lsu {c_gen_o} out 865 {13}
-  nd_lsu {c_gen_o} out 875 {12 14}
-  nd_lsu {c_gen_o} out 880 {21 33 100 102 112-113 115}
-  nd_lsu {c_gen_o} out 885 {20 23 25 32 48 114 117 119}
-  nd_lsu {c_gen_o} out 890 {22 24 26-27 35 49-51 116}
-  nd_lsu {c_gen_o} out 895 {5}
-  nd_lsu {c_gen_o} out 900 {34 103}
-  nd_lsu {c_gen_o} out 905 {6-7 118}
-  nd_lsu {c_gen_o} out 910 {4 101}
-  nd_lsu {c_gen_o} out 915 {89 92}
-  nd_lsu {c_gen_o} out 920 {8-11 88 90-91 93-95}
-  nd_lsu {c_gen_o} out 925 {96-97 99 104-107 109-111}
-  nd_lsu {c_gen_o} out 930 {76-77 98 108}
-  nd_lsu {c_gen_o} out 935 {64 78-79 121 123}
-  nd_lsu {c_gen_o} out 940 {0 120 122}
-  nd_lsu {c_gen_o} out 945 {3}
-  nd_lsu {c_gen_o} out 950 {1-2}
-  nd_lsu {c_gen_o} out 955 {66}
-  nd_lsu {c_gen_o} out 960 {65 67 84-87}
-  nd_lsu {c_gen_o} out 975 {80}
-  nd_lsu {c_gen_o} out 980 {83}
-  nd_lsu {c_gen_o} out 985 {81-82 127}
-  nd_lsu {c_gen_o} out 990 {124-126}
-  nd_lsu {c_gen_o} out 1000 {72}
-  nd_lsu {c_gen_o} out 1005 {71 73-75}
-  nd_lsu {c_gen_o} out 1010 {68-70}
-  nd_lsu {c_gen_o} out 1925 {130}
-  nd_lsu {c_gen_o} out 1935 {131}
-  nd_lsu {c_gen_o} out 1965 {128-129}
-  nd_lsu {c_size_o} out 160 {1}
+  nd_lsu {c_addr_o} out 1740 {11}
+  nd_lsu {c_addr_o} out 1750 {7-8}
+  nd_lsu {c_addr_o} out 1755 {4}
+  nd_lsu {c_addr_o} out 1760 {5}
+  nd_lsu {c_addr_o} out 1810 {6}
+  nd_lsu {c_ext_o} out 1595 {}
+  nd_lsu {c_fields_o} out 285 {10}
+  nd_lsu {c_fields_o} out 290 {0-9 11-14}
+  nd_lsu {c_fields_o} out 375 {15}
+  nd_lsu {c_fields_o} out 525 {19}
+  nd_lsu {c_fields_o} out 565 {25}
+  nd_lsu {c_fields_o} out 570 {20 26}
+  nd_lsu {c_fields_o} out 640 {21}
+  nd_lsu {c_fields_o} out 2015 {18}
+  nd_lsu {c_fields_o} out 2045 {16}
+  nd_lsu {c_fields_o} out 2095 {17 24}
+  nd_lsu {c_fields_o} out 2120 {22}
+  nd_lsu {c_fields_o} out 2190 {23}
+  nd_lsu {c_gen_o} out 840 {0}
+  nd_lsu {c_gen_o} out 845 {1-3}
+  nd_lsu {c_gen_o} out 870 {8}
+  nd_lsu {c_gen_o} out 875 {9}
+  nd_lsu {c_gen_o} out 880 {10-11 21 25}
+  nd_lsu {c_gen_o} out 885 {22-24 26-27}
+  nd_lsu {c_gen_o} out 890 {20}
+  nd_lsu {c_gen_o} out 895 {4}
+  nd_lsu {c_gen_o} out 900 {6-7}
+  nd_lsu {c_gen_o} out 920 {5 14}
+  nd_lsu {c_gen_o} out 925 {13 53}
+  nd_lsu {c_gen_o} out 930 {12 15 37 45 54-55 61}
+  nd_lsu {c_gen_o} out 935 {16-17 38-39 47 52 60 62-63 71-73 80-81 88}
+  nd_lsu {c_gen_o} out 940 {18-19 36 44 46 69 89}
+  nd_lsu {c_gen_o} out 945 {68 70 74-75 82-83 91 115-116}
+  nd_lsu {c_gen_o} out 950 {90 96-103 112-114 117-119 125}
+  nd_lsu {c_gen_o} out 955 {28-29 104-105 124 126-127}
+  nd_lsu {c_gen_o} out 960 {30-31 106-107}
+  nd_lsu {c_gen_o} out 975 {48}
+  nd_lsu {c_gen_o} out 980 {32 40 49 51 57 77 79 87 92}
+  nd_lsu {c_gen_o} out 985 {33 35 41 50 56 58-59 64 76 78 84}
+  nd_lsu {c_gen_o} out 990 {34 42-43 67 85-86 93-95}
+  nd_lsu {c_gen_o} out 995 {65-66 120-121 123}
+  nd_lsu {c_gen_o} out 1000 {108-111 122}
+  nd_lsu {c_gen_o} out 2165 {131}
+  nd_lsu {c_gen_o} out 2180 {130}
+  nd_lsu {c_gen_o} out 2200 {128-129}
+  nd_lsu {c_size_o} out 155 {1}
   nd_lsu {c_size_o} out 165 {0}
-  nd_lsu {c_store_o} out 1910 {}
-  nd_lsu {c_strb_o} out 115 {4 6}
-  nd_lsu {c_strb_o} out 120 {0-3 5 7}
-  nd_lsu {c_watch_o} out 1650 {0}
-  nd_lsu {c_watch_o} out 1655 {1}
-  nd_lsu {c_wdata_o} out 125 {}
-  nd_lsu {c_we_o} out 170 {}
+  nd_lsu {c_store_o} out 1955 {}
+  nd_lsu {c_strb_o} out 115 {3-6}
+  nd_lsu {c_strb_o} out 120 {0-2}
+  nd_lsu {c_strb_o} out 125 {7}
+  nd_lsu {c_watch_o} out 1745 {1}
+  nd_lsu {c_watch_o} out 1750 {0}
+  nd_lsu {c_wdata_o} out 120 {14}
+  nd_lsu {c_wdata_o} out 125 {0-13 15-63}
+  nd_lsu {c_we_o} out 160 {}
   nd_lsu {chk_bad_i} in 110 {}
-  nd_lsu {chk_bad_o} out 1670 {}
-  nd_lsu {chk_rd_bad_i} in 2250 {0}
-  nd_lsu {chk_rd_bad_i} in 2300 {1}
-  nd_lsu {chk_rd_bad_i} in 2305 {2}
-  nd_lsu {chk_rd_bad_i} in 2360 {3}
-  nd_lsu {chk_rd_data_i} in 2340 {6 27}
-  nd_lsu {chk_rd_data_i} in 2345 {29}
-  nd_lsu {chk_rd_data_i} in 2350 {10 25}
-  nd_lsu {chk_rd_data_i} in 2355 {18}
-  nd_lsu {chk_rd_data_i} in 2360 {26}
-  nd_lsu {chk_rd_data_i} in 2365 {7 14 21-22 28}
-  nd_lsu {chk_rd_data_i} in 2370 {4}
-  nd_lsu {chk_rd_data_i} in 2375 {11 19}
-  nd_lsu {chk_rd_data_i} in 2380 {0 2 9 13 31}
-  nd_lsu {chk_rd_data_i} in 2385 {8 23-24 92}
-  nd_lsu {chk_rd_data_i} in 2390 {12 16}
-  nd_lsu {chk_rd_data_i} in 2395 {47 55 91}
-  nd_lsu {chk_rd_data_i} in 2400 {3 17 30 85}
-  nd_lsu {chk_rd_data_i} in 2405 {1 15 80 83-84 97}
-  nd_lsu {chk_rd_data_i} in 2410 {5 20 77 79 87-88 95}
-  nd_lsu {chk_rd_data_i} in 2415 {90 93-94}
-  nd_lsu {chk_rd_data_i} in 2420 {34 45 66 76}
-  nd_lsu {chk_rd_data_i} in 2425 {33 35 40 42-43 49 51 57 64}
-  nd_lsu {chk_rd_data_i} in 2430 {36 58-59 63 126}
-  nd_lsu {chk_rd_data_i} in 2435 {32 86 122}
-  nd_lsu {chk_rd_data_i} in 2440 {65 72-73}
-  nd_lsu {chk_rd_data_i} in 2445 {37-39 41 60-62 68-69 71 78 81-82}
-  nd_lsu {chk_rd_data_i} in 2450 {70 89}
-  nd_lsu {chk_rd_data_i} in 2455 {114 118 124}
-  nd_lsu {chk_rd_data_i} in 2460 {44 48 52 100 104 123}
-  nd_lsu {chk_rd_data_i} in 2465 {75 103 108}
-  nd_lsu {chk_rd_data_i} in 2470 {53 56}
-  nd_lsu {chk_rd_data_i} in 2480 {74 96 99 102}
-  nd_lsu {chk_rd_data_i} in 2485 {67 106}
-  nd_lsu {chk_rd_data_i} in 2490 {111 116 120}
-  nd_lsu {chk_rd_data_i} in 2495 {101 105 107}
-  nd_lsu {chk_rd_data_i} in 2500 {54 109 115 119 125}
-  nd_lsu {chk_rd_data_i} in 2505 {46 50 110}
-  nd_lsu {chk_rd_data_i} in 2510 {98 112 127}
-  nd_lsu {chk_rd_data_i} in 2515 {121}
-  nd_lsu {chk_rd_data_i} in 2520 {113}
-  nd_lsu {chk_rd_data_i} in 2525 {117}
-  nd_lsu {chk_rd_late_i} in 1215 {1}
-  nd_lsu {chk_rd_late_i} in 1350 {2-3}
-  nd_lsu {chk_rd_late_i} in 1420 {0}
-  nd_lsu {chk_rd_late_slot_i} in 1160 {3}
-  nd_lsu {chk_rd_late_slot_i} in 1210 {2}
+  nd_lsu {chk_bad_o} out 1715 {}
+  nd_lsu {chk_rd_bad_i} in 2330 {3}
+  nd_lsu {chk_rd_bad_i} in 2335 {1}
+  nd_lsu {chk_rd_bad_i} in 2375 {0}
+  nd_lsu {chk_rd_bad_i} in 2450 {2}
+  nd_lsu {chk_rd_data_i} in 2370 {27}
+  nd_lsu {chk_rd_data_i} in 2390 {5}
+  nd_lsu {chk_rd_data_i} in 2395 {9}
+  nd_lsu {chk_rd_data_i} in 2405 {4}
+  nd_lsu {chk_rd_data_i} in 2415 {2 8 122 124}
+  nd_lsu {chk_rd_data_i} in 2420 {1}
+  nd_lsu {chk_rd_data_i} in 2425 {7 26 31 58 60 62}
+  nd_lsu {chk_rd_data_i} in 2430 {21 25 63 125-126}
+  nd_lsu {chk_rd_data_i} in 2435 {30 127}
+  nd_lsu {chk_rd_data_i} in 2440 {123}
+  nd_lsu {chk_rd_data_i} in 2445 {6 14 29}
+  nd_lsu {chk_rd_data_i} in 2450 {10-11 113}
+  nd_lsu {chk_rd_data_i} in 2455 {0 28 102}
+  nd_lsu {chk_rd_data_i} in 2460 {3 13 23 100 112}
+  nd_lsu {chk_rd_data_i} in 2465 {17 59 61 119}
+  nd_lsu {chk_rd_data_i} in 2470 {15 108 111 121}
+  nd_lsu {chk_rd_data_i} in 2475 {101 103}
+  nd_lsu {chk_rd_data_i} in 2480 {120}
+  nd_lsu {chk_rd_data_i} in 2490 {12 16 18 38 41 74}
+  nd_lsu {chk_rd_data_i} in 2500 {40}
+  nd_lsu {chk_rd_data_i} in 2505 {22}
+  nd_lsu {chk_rd_data_i} in 2510 {19-20 44 52 96}
+  nd_lsu {chk_rd_data_i} in 2515 {24 106 114}
+  nd_lsu {chk_rd_data_i} in 2520 {49 104 110}
+  nd_lsu {chk_rd_data_i} in 2525 {34 42 107}
+  nd_lsu {chk_rd_data_i} in 2530 {33 51 84 98}
+  nd_lsu {chk_rd_data_i} in 2535 {32 39 115-118}
+  nd_lsu {chk_rd_data_i} in 2540 {99}
+  nd_lsu {chk_rd_data_i} in 2545 {35-37 46 50 54 83 87 97 109}
+  nd_lsu {chk_rd_data_i} in 2555 {73 105}
+  nd_lsu {chk_rd_data_i} in 2585 {47-48 53 55 57 86}
+  nd_lsu {chk_rd_data_i} in 2590 {43 45 56 64 82}
+  nd_lsu {chk_rd_data_i} in 2595 {65-67}
+  nd_lsu {chk_rd_data_i} in 2600 {68-70 72}
+  nd_lsu {chk_rd_data_i} in 2605 {71}
+  nd_lsu {chk_rd_data_i} in 2625 {76-78}
+  nd_lsu {chk_rd_data_i} in 2630 {75 79-81 88}
+  nd_lsu {chk_rd_data_i} in 2645 {89}
+  nd_lsu {chk_rd_data_i} in 2650 {91}
+  nd_lsu {chk_rd_data_i} in 2655 {90 92-95}
+  nd_lsu {chk_rd_data_i} in 2660 {85}
+  nd_lsu {chk_rd_late_i} in 1305 {1}
+  nd_lsu {chk_rd_late_i} in 1380 {0}
+  nd_lsu {chk_rd_late_i} in 1410 {2}
+  nd_lsu {chk_rd_late_i} in 1415 {3}
+  nd_lsu {chk_rd_late_slot_i} in 1185 {3}
+  nd_lsu {chk_rd_late_slot_i} in 1260 {2}
   nd_lsu {chk_rd_late_slot_i} in 1290 {5}
   nd_lsu {chk_rd_late_slot_i} in 1295 {7}
   nd_lsu {chk_rd_late_slot_i} in 1315 {1}
-  nd_lsu {chk_rd_late_slot_i} in 1345 {4 6}
-  nd_lsu {chk_rd_late_slot_i} in 1375 {0}
-  nd_lsu {chk_rd_reg_o} out 1630 {17}
-  nd_lsu {chk_rd_reg_o} out 1655 {0 2}
-  nd_lsu {chk_rd_reg_o} out 1660 {1}
-  nd_lsu {chk_rd_reg_o} out 1720 {5}
-  nd_lsu {chk_rd_reg_o} out 1775 {6}
-  nd_lsu {chk_rd_reg_o} out 1780 {7}
-  nd_lsu {chk_rd_used_o} out 245 {0}
-  nd_lsu {chk_rd_used_o} out 290 {2}
-  nd_lsu {chk_rd_used_o} out 315 {1}
-  nd_lsu {chk_result_i} in 655 {0}
-  nd_lsu {chk_result_i} in 690 {2}
-  nd_lsu {chk_result_i} in 700 {1}
-  nd_lsu {chk_result_i} in 800 {3}
-  nd_lsu {chk_result_i} in 805 {5-6}
-  nd_lsu {chk_result_i} in 820 {4}
-  nd_lsu {chk_result_i} in 845 {9 13}
-  nd_lsu {chk_result_i} in 860 {12}
-  nd_lsu {chk_result_i} in 875 {8 10 15}
-  nd_lsu {chk_result_i} in 885 {11}
-  nd_lsu {chk_result_i} in 890 {14}
-  nd_lsu {chk_result_i} in 895 {7}
-  nd_lsu {chk_result_i} in 920 {16}
-  nd_lsu {chk_result_i} in 1065 {22}
-  nd_lsu {chk_result_i} in 1070 {20}
-  nd_lsu {chk_result_i} in 1075 {25}
-  nd_lsu {chk_result_i} in 1090 {24}
-  nd_lsu {chk_result_i} in 1105 {27}
-  nd_lsu {chk_result_i} in 1135 {28}
-  nd_lsu {chk_result_i} in 1145 {29}
-  nd_lsu {chk_result_i} in 1155 {21}
-  nd_lsu {chk_result_i} in 1165 {18}
-  nd_lsu {chk_result_i} in 1180 {19}
-  nd_lsu {chk_result_i} in 1185 {17 23}
-  nd_lsu {chk_result_i} in 1190 {26}
-  nd_lsu {chk_result_i} in 1195 {30}
-  nd_lsu {chk_result_i} in 1220 {31}
-  nd_lsu {chk_result_i} in 2320 {32}
-  nd_lsu {chk_result_i} in 2340 {34}
-  nd_lsu {chk_result_i} in 2355 {40}
-  nd_lsu {chk_result_i} in 2400 {46}
-  nd_lsu {chk_result_i} in 2455 {36}
-  nd_lsu {chk_result_i} in 2460 {37}
-  nd_lsu {chk_result_i} in 2465 {41}
-  nd_lsu {chk_result_i} in 2485 {35}
-  nd_lsu {chk_result_i} in 2490 {33}
-  nd_lsu {chk_result_i} in 2495 {42 58}
-  nd_lsu {chk_result_i} in 2500 {52}
-  nd_lsu {chk_result_i} in 2505 {38}
-  nd_lsu {chk_result_i} in 2510 {47}
-  nd_lsu {chk_result_i} in 2520 {39}
-  nd_lsu {chk_result_i} in 2545 {59}
-  nd_lsu {chk_result_i} in 2560 {43 53}
-  nd_lsu {chk_result_i} in 2570 {60}
-  nd_lsu {chk_result_i} in 2580 {48}
-  nd_lsu {chk_result_i} in 2600 {49 54}
-  nd_lsu {chk_result_i} in 2630 {51}
-  nd_lsu {chk_result_i} in 2635 {45 50 57 61}
-  nd_lsu {chk_result_i} in 2645 {44}
-  nd_lsu {chk_result_i} in 2665 {56}
-  nd_lsu {chk_result_i} in 2670 {62}
-  nd_lsu {chk_result_i} in 2690 {55}
-  nd_lsu {chk_result_i} in 2700 {63}
+  nd_lsu {chk_rd_late_slot_i} in 1325 {0}
+  nd_lsu {chk_rd_late_slot_i} in 1365 {4}
+  nd_lsu {chk_rd_late_slot_i} in 1370 {6}
+  nd_lsu {chk_rd_reg_o} out 1680 {2}
+  nd_lsu {chk_rd_reg_o} out 1750 {5}
+  nd_lsu {chk_rd_reg_o} out 1770 {0}
+  nd_lsu {chk_rd_reg_o} out 1775 {7}
+  nd_lsu {chk_rd_reg_o} out 1805 {6}
+  nd_lsu {chk_rd_reg_o} out 1840 {1}
+  nd_lsu {chk_rd_used_o} out 220 {0}
+  nd_lsu {chk_rd_used_o} out 225 {1}
+  nd_lsu {chk_rd_used_o} out 275 {3}
+  nd_lsu {chk_result_i} in 660 {1}
+  nd_lsu {chk_result_i} in 665 {0}
+  nd_lsu {chk_result_i} in 735 {2}
+  nd_lsu {chk_result_i} in 790 {3}
+  nd_lsu {chk_result_i} in 820 {6}
+  nd_lsu {chk_result_i} in 865 {5}
+  nd_lsu {chk_result_i} in 870 {4}
+  nd_lsu {chk_result_i} in 875 {8}
+  nd_lsu {chk_result_i} in 885 {10}
+  nd_lsu {chk_result_i} in 890 {7 16}
+  nd_lsu {chk_result_i} in 900 {15}
+  nd_lsu {chk_result_i} in 910 {13}
+  nd_lsu {chk_result_i} in 915 {12}
+  nd_lsu {chk_result_i} in 925 {14}
+  nd_lsu {chk_result_i} in 930 {11}
+  nd_lsu {chk_result_i} in 950 {9}
+  nd_lsu {chk_result_i} in 1015 {17}
+  nd_lsu {chk_result_i} in 1050 {19}
+  nd_lsu {chk_result_i} in 1055 {18}
+  nd_lsu {chk_result_i} in 1080 {24}
+  nd_lsu {chk_result_i} in 1105 {20}
+  nd_lsu {chk_result_i} in 1120 {21}
+  nd_lsu {chk_result_i} in 1135 {22}
+  nd_lsu {chk_result_i} in 1145 {27}
+  nd_lsu {chk_result_i} in 1165 {26}
+  nd_lsu {chk_result_i} in 1190 {28}
+  nd_lsu {chk_result_i} in 1195 {25}
+  nd_lsu {chk_result_i} in 1210 {23}
+  nd_lsu {chk_result_i} in 1220 {29}
+  nd_lsu {chk_result_i} in 1265 {30}
+  nd_lsu {chk_result_i} in 1290 {31}
+  nd_lsu {chk_result_i} in 2495 {32}
+  nd_lsu {chk_result_i} in 2540 {47}
+  nd_lsu {chk_result_i} in 2555 {33 35 37 39 41 43 48 52 59}
+  nd_lsu {chk_result_i} in 2565 {45}
+  nd_lsu {chk_result_i} in 2585 {54}
+  nd_lsu {chk_result_i} in 2590 {50}
+  nd_lsu {chk_result_i} in 2605 {38}
+  nd_lsu {chk_result_i} in 2615 {36 40 44 46 53 60-61}
+  nd_lsu {chk_result_i} in 2620 {34 42 49 58}
+  nd_lsu {chk_result_i} in 2625 {55}
+  nd_lsu {chk_result_i} in 2630 {51 57}
+  nd_lsu {chk_result_i} in 2660 {56}
+  nd_lsu {chk_result_i} in 2665 {62}
+  nd_lsu {chk_result_i} in 2680 {63}
+  nd_lsu {chk_result_o} out 215 {63}
   nd_lsu {chk_result_o} out 225 {62}
-  nd_lsu {chk_result_o} out 230 {57 61}
-  nd_lsu {chk_result_o} out 235 {56 63}
-  nd_lsu {chk_result_o} out 240 {55}
-  nd_lsu {chk_result_o} out 245 {50-51}
-  nd_lsu {chk_result_o} out 250 {44}
-  nd_lsu {chk_result_o} out 255 {45}
-  nd_lsu {chk_result_o} out 260 {49}
-  nd_lsu {chk_result_o} out 265 {38 43 59}
-  nd_lsu {chk_result_o} out 275 {42 47 60}
-  nd_lsu {chk_result_o} out 285 {39 48 54 58}
-  nd_lsu {chk_result_o} out 290 {53}
-  nd_lsu {chk_result_o} out 325 {46}
-  nd_lsu {chk_result_o} out 330 {41 52}
-  nd_lsu {chk_result_o} out 335 {36-37}
-  nd_lsu {chk_result_o} out 415 {34-35 40}
-  nd_lsu {chk_result_o} out 430 {33}
-  nd_lsu {chk_result_o} out 470 {32}
-  nd_lsu {chk_result_o} out 1540 {30}
-  nd_lsu {chk_result_o} out 1575 {31}
-  nd_lsu {chk_result_o} out 1585 {25}
-  nd_lsu {chk_result_o} out 1590 {26}
-  nd_lsu {chk_result_o} out 1600 {17}
-  nd_lsu {chk_result_o} out 1605 {21}
-  nd_lsu {chk_result_o} out 1610 {19 22 28-29}
-  nd_lsu {chk_result_o} out 1615 {18 27}
-  nd_lsu {chk_result_o} out 1625 {24}
-  nd_lsu {chk_result_o} out 1630 {20 23}
-  nd_lsu {chk_result_o} out 1915 {16}
-  nd_lsu {chk_result_o} out 1930 {10}
-  nd_lsu {chk_result_o} out 1940 {7}
-  nd_lsu {chk_result_o} out 1945 {9 13-15}
-  nd_lsu {chk_result_o} out 1950 {12}
-  nd_lsu {chk_result_o} out 1965 {6}
-  nd_lsu {chk_result_o} out 1970 {5}
-  nd_lsu {chk_result_o} out 1975 {8}
-  nd_lsu {chk_result_o} out 1980 {11}
-  nd_lsu {chk_result_o} out 1985 {4}
-  nd_lsu {chk_result_o} out 2060 {3}
-  nd_lsu {chk_result_o} out 2090 {1}
-  nd_lsu {chk_result_o} out 2105 {0}
-  nd_lsu {chk_result_o} out 2400 {2}
-  nd_lsu {chk_syl_i} in 285 {0-12 14-15}
-  nd_lsu {chk_syl_i} in 315 {13 20-21}
-  nd_lsu {chk_syl_i} in 350 {31}
-  nd_lsu {chk_syl_i} in 355 {22-23 29}
-  nd_lsu {chk_syl_i} in 360 {30 40 42-43}
-  nd_lsu {chk_syl_i} in 365 {24-25 39 41}
-  nd_lsu {chk_syl_i} in 370 {38}
-  nd_lsu {e1_wdata_i} in 1225 {36}
-  nd_lsu {e1_wdata_i} in 1235 {33}
-  nd_lsu {e1_wdata_i} in 1250 {35 40 44 46 50 52-53}
-  nd_lsu {e1_wdata_i} in 1255 {47}
-  nd_lsu {e1_wdata_i} in 1265 {60}
-  nd_lsu {e1_wdata_i} in 1270 {45 54}
-  nd_lsu {e1_wdata_i} in 1275 {51}
-  nd_lsu {e1_wdata_i} in 1280 {37 41-43 55 62-63}
-  nd_lsu {e1_wdata_i} in 1285 {57 59}
-  nd_lsu {e1_wdata_i} in 1305 {32 38 48 61}
-  nd_lsu {e1_wdata_i} in 1310 {39 58}
-  nd_lsu {e1_wdata_i} in 1315 {49}
-  nd_lsu {e1_wdata_i} in 1320 {56}
-  nd_lsu {e1_wdata_i} in 1330 {34}
-  nd_lsu {e1_wdata_i} in 1420 {31}
-  nd_lsu {e1_wdata_i} in 1445 {10 25}
-  nd_lsu {e1_wdata_i} in 1455 {4 9}
-  nd_lsu {e1_wdata_i} in 1460 {5 20 26}
-  nd_lsu {e1_wdata_i} in 1465 {0-1 3 6-7 11 13 21-22 27-29}
-  nd_lsu {e1_wdata_i} in 1470 {8 12 15-16 18 23}
-  nd_lsu {e1_wdata_i} in 1485 {14}
-  nd_lsu {e1_wdata_i} in 1495 {30}
-  nd_lsu {e1_wdata_i} in 1500 {19}
-  nd_lsu {e1_wdata_i} in 1510 {17 24}
-  nd_lsu {e1_wdata_i} in 1515 {2}
-  nd_lsu {en_c_i} in 1965 {}
-  nd_lsu {en_e1_i} in 2590 {}
-  nd_lsu {en_e2_i} in 1975 {}
-  nd_lsu {en_e3_i} in 1955 {}
-  nd_lsu {en_e4_i} in 1960 {}
-  nd_lsu {exc_c_o} out 130 {12}
-  nd_lsu {exc_c_o} out 155 {6-7 10-11 13-15}
-  nd_lsu {exc_c_o} out 160 {16 18 22}
-  nd_lsu {exc_c_o} out 165 {29}
-  nd_lsu {exc_c_o} out 170 {17 19-21 23-28 30-31}
+  nd_lsu {chk_result_o} out 250 {51}
+  nd_lsu {chk_result_o} out 260 {58-59}
+  nd_lsu {chk_result_o} out 270 {44}
+  nd_lsu {chk_result_o} out 275 {61}
+  nd_lsu {chk_result_o} out 280 {46 60}
+  nd_lsu {chk_result_o} out 285 {37 40 45 52}
+  nd_lsu {chk_result_o} out 290 {34-35 38-39 47 50}
+  nd_lsu {chk_result_o} out 295 {33 48-49}
+  nd_lsu {chk_result_o} out 305 {32 36 54 57}
+  nd_lsu {chk_result_o} out 310 {53 55-56}
+  nd_lsu {chk_result_o} out 325 {41-43}
+  nd_lsu {chk_result_o} out 1550 {31}
+  nd_lsu {chk_result_o} out 1590 {29}
+  nd_lsu {chk_result_o} out 1610 {30}
+  nd_lsu {chk_result_o} out 1615 {28}
+  nd_lsu {chk_result_o} out 1680 {26}
+  nd_lsu {chk_result_o} out 1690 {25 27}
+  nd_lsu {chk_result_o} out 1695 {17}
+  nd_lsu {chk_result_o} out 1700 {18 24}
+  nd_lsu {chk_result_o} out 1705 {19}
+  nd_lsu {chk_result_o} out 1715 {22}
+  nd_lsu {chk_result_o} out 1720 {20}
+  nd_lsu {chk_result_o} out 1730 {21 23}
+  nd_lsu {chk_result_o} out 1955 {16}
+  nd_lsu {chk_result_o} out 1970 {15}
+  nd_lsu {chk_result_o} out 1975 {10}
+  nd_lsu {chk_result_o} out 1980 {14}
+  nd_lsu {chk_result_o} out 1985 {13}
+  nd_lsu {chk_result_o} out 1990 {9 12}
+  nd_lsu {chk_result_o} out 2005 {8}
+  nd_lsu {chk_result_o} out 2020 {11}
+  nd_lsu {chk_result_o} out 2025 {7}
+  nd_lsu {chk_result_o} out 2030 {5}
+  nd_lsu {chk_result_o} out 2040 {6}
+  nd_lsu {chk_result_o} out 2050 {4}
+  nd_lsu {chk_result_o} out 2090 {3}
+  nd_lsu {chk_result_o} out 2165 {2}
+  nd_lsu {chk_result_o} out 2225 {0}
+  nd_lsu {chk_result_o} out 2340 {1}
+  nd_lsu {chk_syl_i} in 635 {30 40}
+  nd_lsu {chk_syl_i} in 640 {23 29 41-43}
+  nd_lsu {chk_syl_i} in 645 {3}
+  nd_lsu {chk_syl_i} in 650 {1-2 4-5 7-9 11-12 14-15 24-25 38-39}
+  nd_lsu {chk_syl_i} in 670 {21}
+  nd_lsu {chk_syl_i} in 675 {22}
+  nd_lsu {chk_syl_i} in 680 {0 6 10 13 31}
+  nd_lsu {chk_syl_i} in 685 {20}
+  nd_lsu {e1_wdata_i} in 1310 {16}
+  nd_lsu {e1_wdata_i} in 1315 {2 9}
+  nd_lsu {e1_wdata_i} in 1345 {1 12 28 41 50}
+  nd_lsu {e1_wdata_i} in 1355 {3 5 25-26 59}
+  nd_lsu {e1_wdata_i} in 1360 {30}
+  nd_lsu {e1_wdata_i} in 1365 {8 10-11 29}
+  nd_lsu {e1_wdata_i} in 1370 {19 62}
+  nd_lsu {e1_wdata_i} in 1375 {52-53 55-56 63}
+  nd_lsu {e1_wdata_i} in 1380 {14 20 34 38 42}
+  nd_lsu {e1_wdata_i} in 1385 {31}
+  nd_lsu {e1_wdata_i} in 1390 {0 4 7 17-18 21 24}
+  nd_lsu {e1_wdata_i} in 1395 {6}
+  nd_lsu {e1_wdata_i} in 1400 {47 58}
+  nd_lsu {e1_wdata_i} in 1405 {44}
+  nd_lsu {e1_wdata_i} in 1410 {61}
+  nd_lsu {e1_wdata_i} in 1415 {13 15 22}
+  nd_lsu {e1_wdata_i} in 1420 {23 27 46 60}
+  nd_lsu {e1_wdata_i} in 1425 {39 43}
+  nd_lsu {e1_wdata_i} in 1430 {45 51 54 57}
+  nd_lsu {e1_wdata_i} in 1445 {48}
+  nd_lsu {e1_wdata_i} in 1465 {32-33 36 49}
+  nd_lsu {e1_wdata_i} in 1470 {35}
+  nd_lsu {e1_wdata_i} in 1475 {40}
+  nd_lsu {e1_wdata_i} in 1510 {37}
+  nd_lsu {en_c_i} in 1705 {}
+  nd_lsu {en_e1_i} in 2560 {}
+  nd_lsu {en_e2_i} in 1720 {}
+  nd_lsu {en_e3_i} in 1760 {}
+  nd_lsu {en_e4_i} in 1775 {}
+  nd_lsu {exc_c_o} out 130 {6 10-12 14-15}
+  nd_lsu {exc_c_o} out 155 {7 13}
+  nd_lsu {exc_c_o} out 170 {16-31}
+  nd_lsu {exc_c_o} out 180 {8}
   nd_lsu {exc_c_o} out 225 {9}
-  nd_lsu {exc_c_o} out 250 {8}
-  nd_lsu {exc_c_o} out 350 {0 33-34}
-  nd_lsu {exc_c_o} out 355 {1}
+  nd_lsu {exc_c_o} out 270 {35}
+  nd_lsu {exc_c_o} out 350 {0 34}
+  nd_lsu {exc_c_o} out 355 {2-3}
   nd_lsu {exc_c_o} out 360 {4}
-  nd_lsu {exc_c_o} out 375 {3}
-  nd_lsu {exc_c_o} out 380 {2}
   nd_lsu {exc_c_o} out 385 {5}
-  nd_lsu {exc_c_o} out 400 {35}
-  nd_lsu {exc_c_o} out 1665 {36}
-  nd_lsu {exc_c_o} out 1690 {38}
-  nd_lsu {exc_c_o} out 1725 {37}
-  nd_lsu {exc_c_o} out 1730 {44}
-  nd_lsu {ext_done_i} in 1845 {}
-  nd_lsu {ext_e1_o} out 370 {}
+  nd_lsu {exc_c_o} out 400 {33}
+  nd_lsu {exc_c_o} out 405 {1}
+  nd_lsu {exc_c_o} out 1835 {36}
+  nd_lsu {exc_c_o} out 1840 {37}
+  nd_lsu {exc_c_o} out 1855 {38}
+  nd_lsu {exc_c_o} out 1865 {44}
+  nd_lsu {ext_done_i} in 1850 {}
+  nd_lsu {ext_e1_o} out 345 {}
   nd_lsu {ext_err_i} in 130 {}
   nd_lsu {ext_rdata_i} in 110 {0-31}
   nd_lsu {ext_rdata_i} in 145 {32-38 40-47}
-  nd_lsu {ext_rdata_i} in 155 {49-63}
-  nd_lsu {ext_rdata_i} in 160 {39 48}
-  nd_lsu {fix_dword_o} out 1680 {7}
-  nd_lsu {fix_dword_o} out 1700 {0 13}
-  nd_lsu {fix_dword_o} out 1715 {6 8 10}
-  nd_lsu {fix_dword_o} out 1730 {12}
-  nd_lsu {fix_dword_o} out 1735 {3 9}
-  nd_lsu {fix_dword_o} out 1740 {11}
-  nd_lsu {fix_dword_o} out 1750 {2}
-  nd_lsu {fix_dword_o} out 1780 {1 5}
-  nd_lsu {fix_req_o} out 415 {}
-  nd_lsu {flight_hit_i} in 1760 {}
-  nd_lsu {flush_i} in 1665 {}
-  nd_lsu {gnt_i} in 2480 {}
-  nd_lsu {lost_o} out 415 {}
-  nd_lsu {mpu_cfg_i} in 120 {360}
-  nd_lsu {mpu_cfg_i} in 125 {55 238 482}
-  nd_lsu {mpu_cfg_i} in 130 {54 115-116 118 179-180 299 302 305 362 421 423 488}
-  nd_lsu {mpu_cfg_i} in 135 {0 27 119 149 176-177 237 298 359 420 427 481}
-  nd_lsu {mpu_cfg_i} in 140 {57-58 240-241 301 363 424 484-485}
-  nd_lsu {mpu_cfg_i} in 145 {26 53 88 121 175 182 210 243 271 332 393 454}
-  nd_lsu {mpu_cfg_i} in 150 {60-61 122 183 244 366 392}
-  nd_lsu {mpu_cfg_i} in 155 {86-87 148 236 251 270 297 304 365 372}
-  nd_lsu {mpu_cfg_i} in 160 {1-15 17-25 28-35 49-52 65 80 82-85 97 103 106 150-151 171-173 213-231 247-250 252-253 256-258 260 263-265 293-295 306-307 314-323 325 331 342-344 346 348-349 351-353 358 369-371 373-391 403-404 408 410-411 419 426 428-430 432-435 453}
-  nd_lsu {mpu_cfg_i} in 165 {16 114 174 209 296 345 466 468 480 487}
-  nd_lsu {mpu_cfg_i} in 170 {36-46 48 62-64 66-79 81 89 91-96 98-102 104 107 110-112 123-147 152-154 156-163 165-168 184-208 211 232-234 245-246 254-255 259 261-262 266-269 272 274-280 282-285 287-290 308-313 324 326-330 333 335-337 339-341 347 350 354-356 367-368 394 396-398 400-402 405 407 409 412 414-416 431 436-452 455 457 459 461-463 467 469-473 475-478}
-  nd_lsu {mpu_cfg_i} in 175 {47 90 105 108-109 113 155 164 169-170 212 235 273 281 286 291-292 334 338 357 395 399 406 413 417-418 456 458 460 464-465 474 479}
-  nd_lsu {query_dword_o} out 1820 {13}
-  nd_lsu {query_dword_o} out 1835 {12}
-  nd_lsu {query_dword_o} out 1845 {10}
-  nd_lsu {query_dword_o} out 1850 {8}
-  nd_lsu {query_dword_o} out 1855 {9}
-  nd_lsu {query_dword_o} out 1865 {1 3 5 7}
-  nd_lsu {query_dword_o} out 1870 {2}
-  nd_lsu {query_dword_o} out 1875 {4 6 11}
-  nd_lsu {query_mask_o} out 1810 {5}
-  nd_lsu {query_mask_o} out 1825 {4}
-  nd_lsu {query_mask_o} out 1830 {2 6}
-  nd_lsu {query_mask_o} out 1840 {7}
-  nd_lsu {query_mask_o} out 1855 {0}
-  nd_lsu {query_mask_o} out 1885 {1}
-  nd_lsu {query_mask_o} out 1895 {3}
-  nd_lsu {query_o} out 1400 {}
-  nd_lsu {r_op_i} in 275 {65 67}
-  nd_lsu {r_op_i} in 285 {61}
-  nd_lsu {r_op_i} in 290 {59 66 68}
-  nd_lsu {r_op_i} in 295 {70}
-  nd_lsu {r_op_i} in 300 {60 69 78-79}
-  nd_lsu {r_op_i} in 310 {83}
-  nd_lsu {r_op_i} in 330 {38-39 43-46 48 51-56 62 64}
-  nd_lsu {r_op_i} in 335 {42 47 49-50 63 77}
-  nd_lsu {r_op_i} in 345 {41}
-  nd_lsu {r_op_i} in 355 {12-14 20 26-27 32 37}
-  nd_lsu {r_op_i} in 360 {6-9 11 15-16 18 21-25 28 30 34-36 40 58}
-  nd_lsu {r_op_i} in 365 {0-1 10 57}
-  nd_lsu {r_op_i} in 395 {17 19 29 31 33}
-  nd_lsu {r_valid_i} in 250 {}
-  nd_lsu {rd_bad_i} in 2245 {1}
-  nd_lsu {rd_bad_i} in 2375 {3}
-  nd_lsu {rd_bad_i} in 2405 {0}
-  nd_lsu {rd_bad_i} in 2460 {2}
-  nd_lsu {rd_data_i} in 2375 {60}
-  nd_lsu {rd_data_i} in 2380 {34 57-58}
-  nd_lsu {rd_data_i} in 2390 {43}
-  nd_lsu {rd_data_i} in 2405 {59 61-63}
-  nd_lsu {rd_data_i} in 2425 {44 51-52 55}
-  nd_lsu {rd_data_i} in 2430 {45-49 53 56 86 88}
-  nd_lsu {rd_data_i} in 2440 {37-38 40-41}
-  nd_lsu {rd_data_i} in 2445 {32-33 35-36 42 73}
-  nd_lsu {rd_data_i} in 2455 {54 76 83}
-  nd_lsu {rd_data_i} in 2460 {75 90-91}
-  nd_lsu {rd_data_i} in 2465 {50 68 84}
-  nd_lsu {rd_data_i} in 2470 {39 92 123-124 127}
-  nd_lsu {rd_data_i} in 2475 {69-70 77 85}
-  nd_lsu {rd_data_i} in 2480 {64 82 122 125}
-  nd_lsu {rd_data_i} in 2485 {107 117 126}
-  nd_lsu {rd_data_i} in 2490 {78 93 108 114 118}
-  nd_lsu {rd_data_i} in 2495 {66 71-72 80 87 95 110}
-  nd_lsu {rd_data_i} in 2500 {74 89}
-  nd_lsu {rd_data_i} in 2510 {81}
-  nd_lsu {rd_data_i} in 2515 {67 109 112 115-116}
-  nd_lsu {rd_data_i} in 2520 {65 79 111 113 119-121}
-  nd_lsu {rd_data_i} in 2525 {27 102-103}
-  nd_lsu {rd_data_i} in 2530 {17 19-20 26}
-  nd_lsu {rd_data_i} in 2535 {94}
-  nd_lsu {rd_data_i} in 2540 {18}
-  nd_lsu {rd_data_i} in 2545 {22}
-  nd_lsu {rd_data_i} in 2550 {7 9}
-  nd_lsu {rd_data_i} in 2555 {12 24 104-106}
-  nd_lsu {rd_data_i} in 2560 {29 96-101}
-  nd_lsu {rd_data_i} in 2570 {28 30-31}
-  nd_lsu {rd_data_i} in 2595 {11 13-14 25}
-  nd_lsu {rd_data_i} in 2600 {15-16 21}
-  nd_lsu {rd_data_i} in 2605 {8}
-  nd_lsu {rd_data_i} in 2610 {0 2-6 10 23}
-  nd_lsu {rd_data_i} in 2630 {1}
-  nd_lsu {rd_late_i} in 1220 {1}
-  nd_lsu {rd_late_i} in 1305 {2-3}
-  nd_lsu {rd_late_i} in 1560 {0}
-  nd_lsu {rd_late_slot_i} in 1180 {3}
-  nd_lsu {rd_late_slot_i} in 1235 {2}
-  nd_lsu {rd_late_slot_i} in 1265 {5 7}
-  nd_lsu {rd_late_slot_i} in 1320 {4}
-  nd_lsu {rd_late_slot_i} in 1325 {6}
-  nd_lsu {rd_late_slot_i} in 1440 {1}
-  nd_lsu {rd_late_slot_i} in 1495 {0}
-  nd_lsu {rd_reg_o} out 1560 {4}
-  nd_lsu {rd_reg_o} out 1580 {2}
-  nd_lsu {rd_reg_o} out 1610 {0}
-  nd_lsu {rd_reg_o} out 1625 {1}
-  nd_lsu {rd_reg_o} out 1635 {5}
-  nd_lsu {rd_reg_o} out 1650 {6}
-  nd_lsu {rd_reg_o} out 1655 {3}
-  nd_lsu {rd_reg_o} out 1665 {12}
-  nd_lsu {rd_reg_o} out 1705 {10}
-  nd_lsu {rd_reg_o} out 1715 {7}
-  nd_lsu {rd_reg_o} out 1720 {11}
-  nd_lsu {rd_used_o} out 125 {2}
-  nd_lsu {rd_used_o} out 225 {0}
-  nd_lsu {rd_used_o} out 235 {1}
-  nd_lsu {rd_used_o} out 255 {3}
-  nd_lsu {rdy_e4_o} out 1090 {}
-  nd_lsu {req_bank_o} out 1810 {2}
-  nd_lsu {req_bank_o} out 1885 {1}
-  nd_lsu {req_bank_o} out 1935 {0}
-  nd_lsu {req_o} out 1200 {}
-  nd_lsu {req_row_o} out 1305 {10}
-  nd_lsu {req_row_o} out 1350 {1}
-  nd_lsu {req_row_o} out 1365 {8}
-  nd_lsu {req_row_o} out 1375 {2}
-  nd_lsu {req_row_o} out 1380 {5}
-  nd_lsu {req_row_o} out 1385 {4}
-  nd_lsu {req_row_o} out 1400 {6}
-  nd_lsu {req_row_o} out 1440 {0}
-  nd_lsu {req_row_o} out 1785 {9}
-  nd_lsu {req_row_o} out 1805 {7}
-  nd_lsu {req_row_o} out 1830 {3}
-  nd_lsu {res_c_o} out 1965 {30}
-  nd_lsu {res_c_o} out 1970 {62}
-  nd_lsu {res_c_o} out 1975 {15}
-  nd_lsu {res_c_o} out 1980 {47}
-  nd_lsu {res_c_o} out 2000 {29 48 61}
-  nd_lsu {res_c_o} out 2010 {16}
-  nd_lsu {res_c_o} out 2025 {28 60}
-  nd_lsu {res_c_o} out 2030 {46}
-  nd_lsu {res_c_o} out 2035 {14}
-  nd_lsu {res_c_o} out 2040 {63}
-  nd_lsu {res_c_o} out 2045 {31}
-  nd_lsu {res_c_o} out 2055 {59}
-  nd_lsu {res_c_o} out 2065 {39}
-  nd_lsu {res_c_o} out 2070 {20 27}
-  nd_lsu {res_c_o} out 2075 {5 7 9 21 37 41 52}
-  nd_lsu {res_c_o} out 2080 {25 53 57}
-  nd_lsu {res_c_o} out 2085 {4 6 26 38}
-  nd_lsu {res_c_o} out 2090 {3 13 22 33 54}
-  nd_lsu {res_c_o} out 2095 {1 35-36 58}
-  nd_lsu {res_c_o} out 2100 {0 32 45}
-  nd_lsu {res_c_o} out 2105 {12 24 56}
-  nd_lsu {res_c_o} out 2110 {44}
-  nd_lsu {res_c_o} out 2115 {34}
-  nd_lsu {res_c_o} out 2120 {2}
-  nd_lsu {res_c_o} out 2130 {8 40}
-  nd_lsu {res_c_o} out 2145 {10 42}
-  nd_lsu {res_c_o} out 2150 {11}
-  nd_lsu {res_c_o} out 2155 {43}
-  nd_lsu {res_c_o} out 2175 {19 49}
-  nd_lsu {res_c_o} out 2180 {23 51}
-  nd_lsu {res_c_o} out 2185 {17 55}
-  nd_lsu {res_c_o} out 2225 {18}
-  nd_lsu {res_c_o} out 2230 {50}
-  nd_lsu {res_e4_o} out 1955 {30}
-  nd_lsu {res_e4_o} out 1960 {62}
-  nd_lsu {res_e4_o} out 1985 {15 47}
-  nd_lsu {res_e4_o} out 1995 {61}
-  nd_lsu {res_e4_o} out 2000 {29}
-  nd_lsu {res_e4_o} out 2010 {16 48}
-  nd_lsu {res_e4_o} out 2025 {60}
-  nd_lsu {res_e4_o} out 2030 {28}
-  nd_lsu {res_e4_o} out 2040 {14}
-  nd_lsu {res_e4_o} out 2045 {46 63}
-  nd_lsu {res_e4_o} out 2055 {31}
-  nd_lsu {res_e4_o} out 2065 {12 20 27 44 59}
-  nd_lsu {res_e4_o} out 2070 {7 53}
-  nd_lsu {res_e4_o} out 2075 {52 57}
-  nd_lsu {res_e4_o} out 2080 {5 9 21 25 37-39 41}
-  nd_lsu {res_e4_o} out 2085 {54 58}
-  nd_lsu {res_e4_o} out 2090 {13 22}
-  nd_lsu {res_e4_o} out 2095 {1 4 6 26 56}
-  nd_lsu {res_e4_o} out 2100 {3 24 33 35-36 45}
-  nd_lsu {res_e4_o} out 2105 {32}
-  nd_lsu {res_e4_o} out 2110 {0}
-  nd_lsu {res_e4_o} out 2125 {2}
-  nd_lsu {res_e4_o} out 2130 {8 34}
-  nd_lsu {res_e4_o} out 2140 {40}
-  nd_lsu {res_e4_o} out 2145 {10}
-  nd_lsu {res_e4_o} out 2150 {42}
-  nd_lsu {res_e4_o} out 2155 {23}
-  nd_lsu {res_e4_o} out 2165 {11 43 55}
-  nd_lsu {res_e4_o} out 2175 {49}
-  nd_lsu {res_e4_o} out 2180 {17 51}
-  nd_lsu {res_e4_o} out 2190 {19}
-  nd_lsu {res_e4_o} out 2220 {50}
-  nd_lsu {res_e4_o} out 2230 {18}
-  nd_lsu {sb_cover_i} in 1750 {}
-  nd_lsu {sb_data_i} in 1840 {8 18 20-21 27 46 48}
-  nd_lsu {sb_data_i} in 1885 {0-7 9-17 19 22-26 28-45 47 49-63}
-  nd_lsu {sb_hit_i} in 1635 {}
-  nd_lsu {st_fwd_o} out 1640 {6}
-  nd_lsu {st_fwd_o} out 1665 {29}
-  nd_lsu {st_fwd_o} out 1670 {52 79}
-  nd_lsu {st_fwd_o} out 1675 {73 75}
-  nd_lsu {st_fwd_o} out 1680 {35 53 85 90}
-  nd_lsu {st_fwd_o} out 1685 {22 50 71}
-  nd_lsu {st_fwd_o} out 1690 {33 51 56 64 80}
-  nd_lsu {st_fwd_o} out 1695 {2 4-5 32 48 66 74 78 83 86}
-  nd_lsu {st_fwd_o} out 1700 {9 27-28 37 72 76}
-  nd_lsu {st_fwd_o} out 1705 {7 25 36 40-41 43 55 63 84}
-  nd_lsu {st_fwd_o} out 1710 {11 30 44 60 89}
-  nd_lsu {st_fwd_o} out 1715 {12 67-68 77 81}
-  nd_lsu {st_fwd_o} out 1720 {38 61 82}
-  nd_lsu {st_fwd_o} out 1725 {34}
-  nd_lsu {st_fwd_o} out 1730 {19 21 57 88}
-  nd_lsu {st_fwd_o} out 1735 {10 59}
-  nd_lsu {st_fwd_o} out 1740 {46}
-  nd_lsu {st_fwd_o} out 1745 {15-16 58 62 114}
-  nd_lsu {st_fwd_o} out 1750 {14 45 47 49 65}
-  nd_lsu {st_fwd_o} out 1755 {0 23 42 69-70}
-  nd_lsu {st_fwd_o} out 1760 {1 3 8 17 20 26 54}
-  nd_lsu {st_fwd_o} out 1765 {18 24}
-  nd_lsu {st_fwd_o} out 1775 {31}
-  nd_lsu {st_fwd_o} out 1780 {13}
-  nd_lsu {st_fwd_o} out 1905 {91}
-  nd_lsu {stall_o} out 700 {}
-  nd_lsu {supervisor_i} in 255 {}
-  nd_lsu {third_agu_i} in 580 {}
+  nd_lsu {ext_rdata_i} in 160 {39 48-63}
+  nd_lsu {fix_dword_o} out 1740 {13}
+  nd_lsu {fix_dword_o} out 1770 {12}
+  nd_lsu {fix_dword_o} out 1790 {6}
+  nd_lsu {fix_req_o} out 390 {}
+  nd_lsu {flight_hit_i} in 1485 {}
+  nd_lsu {flush_i} in 1675 {}
+  nd_lsu {gnt_i} in 2400 {}
+  nd_lsu {lost_o} out 485 {}
+  nd_lsu {mpu_cfg_i} in 130 {54-55 57-58 116 118 176-177 179 240-241 301 359 362-363 423-424 484}
+  nd_lsu {mpu_cfg_i} in 135 {0 183 238 299 360 366 420-421 454 481-482 488}
+  nd_lsu {mpu_cfg_i} in 140 {115 119 122 180 298 302 485}
+  nd_lsu {mpu_cfg_i} in 145 {27 60 75-76 88 121 135 137 149 210 271 304 332 393}
+  nd_lsu {mpu_cfg_i} in 150 {26 61 74 87 136 237 243-244 305 427 487}
+  nd_lsu {mpu_cfg_i} in 155 {77 80-81 103 148 182 223 225 292 318-320 329 379-380 426 448 453}
+  nd_lsu {mpu_cfg_i} in 160 {1-25 53 63-65 78-79 82-86 90 101 128 133 138-147 160-161 184 186-198 224 270 284 291 294-296 308-310 312-315 317 321-328 330-331 349 365 381-392 428-429 440 443-447 449-452 470 472-476 478-480}
+  nd_lsu {mpu_cfg_i} in 165 {48 70 72 89 102 123-126 154 156-158 163 172 209 215 217 221-222 276 278-282 287 289-290 293 297 333 347 442 471 477}
+  nd_lsu {mpu_cfg_i} in 170 {28 38-42 44-47 49-50 62 66-69 71 73 99-100 105-112 127 130 132 134 151-152 155 159 162 164 166-171 173-175 185 199-208 216 218-220 226 230-234 245-269 273-275 283 286 306-307 311 316 345-346 350 352-353 356-358 367-378 394 406 408 412 414-418 430-433 435 437-439 441}
+  nd_lsu {mpu_cfg_i} in 175 {30-36 43 51 92 94 96 104 113-114 129 131 150 153 165 211 214 227-229 236 272 277 288 337 343-344 351 354-355 398 400 402 405 407 409-411 413 419 434 436 455 466 468-469}
+  nd_lsu {mpu_cfg_i} in 180 {29 37 52 91 93 95 98 212-213 235 285 336 339 341-342 348 396-397 401 403-404 457 459 464-465 467}
+  nd_lsu {mpu_cfg_i} in 185 {97 335 340 460-462}
+  nd_lsu {mpu_cfg_i} in 190 {334 338 395 399 456 458 463}
+  nd_lsu {query_dword_o} out 1850 {13}
+  nd_lsu {query_dword_o} out 1865 {7}
+  nd_lsu {query_dword_o} out 1870 {10}
+  nd_lsu {query_dword_o} out 1875 {11}
+  nd_lsu {query_dword_o} out 1885 {12}
+  nd_lsu {query_dword_o} out 1905 {2 9}
+  nd_lsu {query_dword_o} out 1915 {5-6}
+  nd_lsu {query_dword_o} out 1920 {8}
+  nd_lsu {query_dword_o} out 1930 {1}
+  nd_lsu {query_dword_o} out 1935 {3}
+  nd_lsu {query_dword_o} out 1945 {4}
+  nd_lsu {query_dword_o} out 1950 {0}
+  nd_lsu {query_mask_o} out 1850 {4 6}
+  nd_lsu {query_mask_o} out 1865 {2}
+  nd_lsu {query_mask_o} out 1875 {3}
+  nd_lsu {query_mask_o} out 1880 {7}
+  nd_lsu {query_mask_o} out 1885 {0}
+  nd_lsu {query_mask_o} out 1890 {1 5}
+  nd_lsu {query_o} out 1440 {}
+  nd_lsu {r_op_i} in 270 {65-67}
+  nd_lsu {r_op_i} in 285 {63-64 70 79}
+  nd_lsu {r_op_i} in 295 {78}
+  nd_lsu {r_op_i} in 300 {58}
+  nd_lsu {r_op_i} in 305 {77}
+  nd_lsu {r_op_i} in 310 {0 6-8 12-14 18-21 25 29-37 41-42 62 69}
+  nd_lsu {r_op_i} in 315 {1 11 17 24 27 38-40 43-53 55-57 59 61 68 83}
+  nd_lsu {r_op_i} in 320 {10 26 60}
+  nd_lsu {r_op_i} in 325 {54}
+  nd_lsu {r_op_i} in 340 {15 22}
+  nd_lsu {r_op_i} in 355 {9 16 23 28}
+  nd_lsu {r_valid_i} in 240 {}
+  nd_lsu {rd_bad_i} in 2345 {3}
+  nd_lsu {rd_bad_i} in 2350 {1-2}
+  nd_lsu {rd_bad_i} in 2475 {0}
+  nd_lsu {rd_data_i} in 2395 {122}
+  nd_lsu {rd_data_i} in 2415 {124 126}
+  nd_lsu {rd_data_i} in 2420 {96-97 99-100 123}
+  nd_lsu {rd_data_i} in 2425 {63 98 102 105 125}
+  nd_lsu {rd_data_i} in 2430 {103-104}
+  nd_lsu {rd_data_i} in 2435 {42 59}
+  nd_lsu {rd_data_i} in 2440 {33 62 127}
+  nd_lsu {rd_data_i} in 2445 {34 61}
+  nd_lsu {rd_data_i} in 2450 {54 108}
+  nd_lsu {rd_data_i} in 2455 {57}
+  nd_lsu {rd_data_i} in 2460 {44 52 101}
+  nd_lsu {rd_data_i} in 2465 {35 37 45 47 56}
+  nd_lsu {rd_data_i} in 2470 {55 90-95}
+  nd_lsu {rd_data_i} in 2475 {43 71}
+  nd_lsu {rd_data_i} in 2480 {32 58 60 69 106-107 109 111-113 115 120}
+  nd_lsu {rd_data_i} in 2485 {48-49 117 121}
+  nd_lsu {rd_data_i} in 2490 {38-39 116 119}
+  nd_lsu {rd_data_i} in 2495 {41 46}
+  nd_lsu {rd_data_i} in 2500 {50 53 82 84}
+  nd_lsu {rd_data_i} in 2505 {40}
+  nd_lsu {rd_data_i} in 2510 {36 51}
+  nd_lsu {rd_data_i} in 2520 {31 73-74}
+  nd_lsu {rd_data_i} in 2525 {64-68 70 72}
+  nd_lsu {rd_data_i} in 2530 {27 30}
+  nd_lsu {rd_data_i} in 2535 {110 118}
+  nd_lsu {rd_data_i} in 2540 {28}
+  nd_lsu {rd_data_i} in 2545 {114}
+  nd_lsu {rd_data_i} in 2550 {87}
+  nd_lsu {rd_data_i} in 2555 {26 86 88-89}
+  nd_lsu {rd_data_i} in 2560 {9}
+  nd_lsu {rd_data_i} in 2565 {4-5}
+  nd_lsu {rd_data_i} in 2570 {75 77-78 80-81 83 85}
+  nd_lsu {rd_data_i} in 2575 {3 10 16 19 21 24-25 76 79}
+  nd_lsu {rd_data_i} in 2580 {1 6 11-12 20 29}
+  nd_lsu {rd_data_i} in 2585 {17}
+  nd_lsu {rd_data_i} in 2590 {2 7}
+  nd_lsu {rd_data_i} in 2595 {0 8 15 18 22-23}
+  nd_lsu {rd_data_i} in 2600 {14}
+  nd_lsu {rd_data_i} in 2605 {13}
+  nd_lsu {rd_late_i} in 1290 {1}
+  nd_lsu {rd_late_i} in 1295 {2}
+  nd_lsu {rd_late_i} in 1310 {3}
+  nd_lsu {rd_late_i} in 1470 {0}
+  nd_lsu {rd_late_slot_i} in 1210 {3}
+  nd_lsu {rd_late_slot_i} in 1215 {5}
+  nd_lsu {rd_late_slot_i} in 1255 {7}
+  nd_lsu {rd_late_slot_i} in 1275 {2 4}
+  nd_lsu {rd_late_slot_i} in 1315 {6}
+  nd_lsu {rd_late_slot_i} in 1355 {1}
+  nd_lsu {rd_late_slot_i} in 1410 {0}
+  nd_lsu {rd_reg_o} out 1600 {0}
+  nd_lsu {rd_reg_o} out 1620 {1}
+  nd_lsu {rd_reg_o} out 1635 {2}
+  nd_lsu {rd_reg_o} out 1660 {4}
+  nd_lsu {rd_reg_o} out 1665 {17}
+  nd_lsu {rd_reg_o} out 1685 {3}
+  nd_lsu {rd_reg_o} out 1740 {7}
+  nd_lsu {rd_reg_o} out 1765 {6}
+  nd_lsu {rd_reg_o} out 1775 {12}
+  nd_lsu {rd_reg_o} out 1785 {10-11}
+  nd_lsu {rd_reg_o} out 1790 {5}
+  nd_lsu {rd_used_o} out 250 {0}
+  nd_lsu {rd_used_o} out 255 {1-2}
+  nd_lsu {rdy_e4_o} out 1050 {}
+  nd_lsu {req_bank_o} out 1235 {0}
+  nd_lsu {req_bank_o} out 1280 {2}
+  nd_lsu {req_o} out 1215 {}
+  nd_lsu {req_row_o} out 1225 {8}
+  nd_lsu {req_row_o} out 1250 {10}
+  nd_lsu {req_row_o} out 1275 {4}
+  nd_lsu {req_row_o} out 1285 {2}
+  nd_lsu {req_row_o} out 1295 {3}
+  nd_lsu {req_row_o} out 1300 {5}
+  nd_lsu {req_row_o} out 1310 {6}
+  nd_lsu {req_row_o} out 1315 {1 7}
+  nd_lsu {req_row_o} out 1340 {0}
+  nd_lsu {req_row_o} out 1350 {9}
+  nd_lsu {res_c_o} out 1940 {29 61}
+  nd_lsu {res_c_o} out 1975 {26}
+  nd_lsu {res_c_o} out 1985 {12 28 58 60 62}
+  nd_lsu {res_c_o} out 1990 {11 30 44}
+  nd_lsu {res_c_o} out 1995 {39 43 59}
+  nd_lsu {res_c_o} out 2000 {7 27}
+  nd_lsu {res_c_o} out 2005 {13 63}
+  nd_lsu {res_c_o} out 2010 {31}
+  nd_lsu {res_c_o} out 2015 {45}
+  nd_lsu {res_c_o} out 2020 {5}
+  nd_lsu {res_c_o} out 2025 {37}
+  nd_lsu {res_c_o} out 2030 {24}
+  nd_lsu {res_c_o} out 2035 {14 38 46}
+  nd_lsu {res_c_o} out 2040 {0 6 40}
+  nd_lsu {res_c_o} out 2045 {9 22 32 36 47 54 56}
+  nd_lsu {res_c_o} out 2050 {8 10 15 48}
+  nd_lsu {res_c_o} out 2055 {4 16 42 55}
+  nd_lsu {res_c_o} out 2060 {20 52}
+  nd_lsu {res_c_o} out 2065 {23}
+  nd_lsu {res_c_o} out 2075 {21 25 41 53}
+  nd_lsu {res_c_o} out 2080 {3 35}
+  nd_lsu {res_c_o} out 2100 {19 51}
+  nd_lsu {res_c_o} out 2110 {2 18 34 50 57}
+  nd_lsu {res_c_o} out 2115 {33}
+  nd_lsu {res_c_o} out 2120 {1}
+  nd_lsu {res_c_o} out 2145 {49}
+  nd_lsu {res_c_o} out 2150 {17}
+  nd_lsu {res_e4_o} out 1930 {29}
+  nd_lsu {res_e4_o} out 1935 {61}
+  nd_lsu {res_e4_o} out 1970 {58}
+  nd_lsu {res_e4_o} out 1980 {26 30}
+  nd_lsu {res_e4_o} out 1985 {43-44 60 62}
+  nd_lsu {res_e4_o} out 1990 {27-28}
+  nd_lsu {res_e4_o} out 1995 {7 11-12}
+  nd_lsu {res_e4_o} out 2000 {39 59}
+  nd_lsu {res_e4_o} out 2005 {63}
+  nd_lsu {res_e4_o} out 2010 {31}
+  nd_lsu {res_e4_o} out 2015 {13}
+  nd_lsu {res_e4_o} out 2020 {45}
+  nd_lsu {res_e4_o} out 2025 {5}
+  nd_lsu {res_e4_o} out 2030 {37}
+  nd_lsu {res_e4_o} out 2035 {22}
+  nd_lsu {res_e4_o} out 2040 {6 24 36 38 40 54}
+  nd_lsu {res_e4_o} out 2045 {0 8 16 32 48 56}
+  nd_lsu {res_e4_o} out 2050 {4 20 42}
+  nd_lsu {res_e4_o} out 2055 {10 15 47 52}
+  nd_lsu {res_e4_o} out 2060 {55}
+  nd_lsu {res_e4_o} out 2065 {23}
+  nd_lsu {res_e4_o} out 2070 {35}
+  nd_lsu {res_e4_o} out 2075 {3 9 46}
+  nd_lsu {res_e4_o} out 2080 {14 21 41 53}
+  nd_lsu {res_e4_o} out 2095 {19}
+  nd_lsu {res_e4_o} out 2100 {18 51}
+  nd_lsu {res_e4_o} out 2105 {2 25 34 50 57}
+  nd_lsu {res_e4_o} out 2115 {33}
+  nd_lsu {res_e4_o} out 2120 {1}
+  nd_lsu {res_e4_o} out 2155 {17 49}
+  nd_lsu {sb_cover_i} in 1655 {}
+  nd_lsu {sb_data_i} in 1840 {0-54 56-63}
+  nd_lsu {sb_data_i} in 1850 {55}
+  nd_lsu {sb_hit_i} in 1585 {}
+  nd_lsu {st_fwd_o} out 1695 {50 52}
+  nd_lsu {st_fwd_o} out 1700 {49 73}
+  nd_lsu {st_fwd_o} out 1705 {48 51 53 75}
+  nd_lsu {st_fwd_o} out 1710 {27 29 63 68 76}
+  nd_lsu {st_fwd_o} out 1715 {17 62 72 74 81}
+  nd_lsu {st_fwd_o} out 1720 {26 57 61 65 69-71}
+  nd_lsu {st_fwd_o} out 1725 {23-24 30 58 60 98}
+  nd_lsu {st_fwd_o} out 1730 {96}
+  nd_lsu {st_fwd_o} out 1735 {25 28 56 97}
+  nd_lsu {st_fwd_o} out 1740 {46-47 64 80 83 86 94}
+  nd_lsu {st_fwd_o} out 1745 {4 67 79 88}
+  nd_lsu {st_fwd_o} out 1750 {6 12 84 87 90}
+  nd_lsu {st_fwd_o} out 1755 {3 7 22 34 95}
+  nd_lsu {st_fwd_o} out 1760 {2 5 11 35 38 54-55}
+  nd_lsu {st_fwd_o} out 1765 {0-1 14 44}
+  nd_lsu {st_fwd_o} out 1770 {59 78 85}
+  nd_lsu {st_fwd_o} out 1775 {45 82}
+  nd_lsu {st_fwd_o} out 1780 {18 21 66 77 92-93}
+  nd_lsu {st_fwd_o} out 1785 {8 39-41 43}
+  nd_lsu {st_fwd_o} out 1790 {16 20}
+  nd_lsu {st_fwd_o} out 1795 {15 37}
+  nd_lsu {st_fwd_o} out 1800 {10}
+  nd_lsu {st_fwd_o} out 1805 {9 33}
+  nd_lsu {st_fwd_o} out 1810 {31}
+  nd_lsu {st_fwd_o} out 1820 {89}
+  nd_lsu {st_fwd_o} out 1825 {42}
+  nd_lsu {st_fwd_o} out 1830 {32}
+  nd_lsu {st_fwd_o} out 1850 {13 19}
+  nd_lsu {st_fwd_o} out 1860 {36}
+  nd_lsu {st_fwd_o} out 1900 {114}
+  nd_lsu {st_fwd_o} out 1960 {91}
+  nd_lsu {st_fwd_o} out 2130 {108}
+  nd_lsu {st_fwd_o} out 2135 {102 110 113}
+  nd_lsu {st_fwd_o} out 2140 {105-106}
+  nd_lsu {st_fwd_o} out 2145 {100}
+  nd_lsu {st_fwd_o} out 2150 {107}
+  nd_lsu {st_fwd_o} out 2180 {103}
+  nd_lsu {st_fwd_o} out 2185 {104 109}
+  nd_lsu {st_fwd_o} out 2190 {111}
+  nd_lsu {st_fwd_o} out 2205 {112}
+  nd_lsu {stall_o} out 675 {}
+  nd_lsu {supervisor_i} in 280 {}
+  nd_lsu {third_agu_i} in 590 {}
   nd_lsu {third_chk_i} in 570 {}
-  nd_lsu {third_fields_i} in 520 {25-26}
-  nd_lsu {third_fields_i} in 535 {15 19-20}
-  nd_lsu {third_fields_i} in 540 {16-17 21}
-  nd_lsu {third_fields_i} in 545 {18 22-23}
-  nd_lsu {third_fields_i} in 550 {24}
-  nd_lsu {third_fields_i} in 565 {0-14}
-  nd_lsu {upd_e1_o} out 475 {37}
-  nd_lsu {upd_e1_o} out 490 {35}
-  nd_lsu {upd_e1_o} out 550 {36}
-  nd_lsu {upd_e1_o} out 785 {33}
-  nd_lsu {upd_e1_o} out 795 {32}
-  nd_lsu {upd_e1_o} out 800 {34}
-  nd_lsu {upd_e2_all_i} in 140 {81}
-  nd_lsu {upd_e2_all_i} in 150 {38 76 78}
-  nd_lsu {upd_e2_all_i} in 165 {1 39 77}
-  nd_lsu {upd_e2_all_i} in 170 {6 41}
-  nd_lsu {upd_e2_all_i} in 175 {30 40}
-  nd_lsu {upd_e2_all_i} in 180 {7 17 44}
-  nd_lsu {upd_e2_all_i} in 185 {3}
-  nd_lsu {upd_e2_all_i} in 190 {82 91}
-  nd_lsu {upd_e2_all_i} in 195 {12 43 86}
-  nd_lsu {upd_e2_all_i} in 200 {0 8 15 45 48 63}
-  nd_lsu {upd_e2_all_i} in 205 {2 50 57 83}
-  nd_lsu {upd_e2_all_i} in 210 {9 42 80}
-  nd_lsu {upd_e2_all_i} in 215 {14 49 62 79 87}
-  nd_lsu {upd_e2_all_i} in 220 {85}
-  nd_lsu {upd_e2_all_i} in 225 {5 11 52-53 56}
-  nd_lsu {upd_e2_all_i} in 230 {4 10 46-47 94}
-  nd_lsu {upd_e2_all_i} in 235 {13 51 84 88 92}
-  nd_lsu {upd_e2_all_i} in 240 {18 90}
-  nd_lsu {upd_e2_all_i} in 245 {59}
-  nd_lsu {upd_e2_all_i} in 250 {58 60}
-  nd_lsu {upd_e2_all_i} in 255 {20 54 61}
-  nd_lsu {upd_e2_all_i} in 260 {19 55 89 96 99}
-  nd_lsu {upd_e2_all_i} in 265 {25-28 95 97 100}
-  nd_lsu {upd_e2_all_i} in 270 {21 31 98 102 104}
-  nd_lsu {upd_e2_all_i} in 275 {69 93 101}
-  nd_lsu {upd_e2_all_i} in 280 {29}
-  nd_lsu {upd_e2_all_i} in 285 {107}
-  nd_lsu {upd_e2_all_i} in 290 {66 105}
-  nd_lsu {upd_e2_all_i} in 305 {64-65 67 103}
-  nd_lsu {upd_e2_all_i} in 310 {16 22-23}
-  nd_lsu {upd_e2_all_i} in 315 {68}
-  nd_lsu {upd_e2_all_i} in 320 {24}
-  nd_lsu {upd_e2_all_i} in 340 {106}
-  nd_lsu {upd_fwd_o} out 310 {77 91}
-  nd_lsu {upd_fwd_o} out 315 {39 59 80 105 107 120 145}
-  nd_lsu {upd_fwd_o} out 320 {67 94-95 123 134 139}
-  nd_lsu {upd_fwd_o} out 325 {68-69 78 82 86 88 90 117-118 124 127 131 133 143}
-  nd_lsu {upd_fwd_o} out 330 {40 56 84-85 87 92 96-97 106 114-116 119 121-122 125-126 128-129 132 135}
-  nd_lsu {upd_fwd_o} out 335 {38 83 98-102 130}
-  nd_lsu {upd_fwd_o} out 340 {57 62 76 104 136 144}
-  nd_lsu {upd_fwd_o} out 345 {58 79 81 137-138 142}
-  nd_lsu {upd_fwd_o} out 350 {103 140-141}
-  nd_lsu {upd_fwd_o} out 355 {63 65 93}
-  nd_lsu {upd_fwd_o} out 360 {55 89}
-  nd_lsu {upd_fwd_o} out 365 {42}
-  nd_lsu {upd_fwd_o} out 370 {47 52 61}
-  nd_lsu {upd_fwd_o} out 375 {41 45 51 66}
-  nd_lsu {upd_fwd_o} out 380 {54}
-  nd_lsu {upd_fwd_o} out 385 {60}
-  nd_lsu {upd_fwd_o} out 390 {64}
-  nd_lsu {upd_fwd_o} out 400 {48}
-  nd_lsu {upd_fwd_o} out 410 {44 46 49}
-  nd_lsu {upd_fwd_o} out 415 {50 53}
-  nd_lsu {upd_fwd_o} out 420 {43}
-  nd_lsu {upd_fwd_o} out 1100 {160}
-  nd_lsu {upd_fwd_o} out 1120 {113}
-  nd_lsu {upd_fwd_o} out 1130 {75}
-  nd_lsu {upd_fwd_o} out 1155 {150}
-  nd_lsu {upd_fwd_o} out 1160 {73 151}
-  nd_lsu {upd_fwd_o} out 1170 {167}
-  nd_lsu {upd_fwd_o} out 1185 {112}
-  nd_lsu {upd_fwd_o} out 1190 {111 175-176}
-  nd_lsu {upd_fwd_o} out 1195 {169}
-  nd_lsu {upd_fwd_o} out 1205 {149}
-  nd_lsu {upd_fwd_o} out 1240 {37 74}
-  nd_lsu {upd_fwd_o} out 1245 {157}
-  nd_lsu {upd_fwd_o} out 1280 {35}
-  nd_lsu {upd_fwd_o} out 1285 {36}
-  nd_lsu {upd_fwd_o} out 1415 {148}
-  nd_lsu {upd_fwd_o} out 1430 {147}
-  nd_lsu {upd_fwd_o} out 1435 {146}
-  nd_lsu {upd_fwd_o} out 1475 {109}
-  nd_lsu {upd_fwd_o} out 1480 {108 110}
-  nd_lsu {upd_fwd_o} out 1485 {70 72}
-  nd_lsu {upd_fwd_o} out 1495 {71}
-  nd_lsu {upd_fwd_o} out 1595 {33}
-  nd_lsu {upd_fwd_o} out 1610 {32 34}
-  nd_lsu {upd_fwd_o} out 2065 {31}
-  nd_lsu {upd_fwd_o} out 2195 {28}
-  nd_lsu {upd_fwd_o} out 2225 {29}
-  nd_lsu {upd_fwd_o} out 2235 {30}
-  nd_lsu {upd_fwd_o} out 2300 {26}
-  nd_lsu {upd_fwd_o} out 2320 {25}
-  nd_lsu {upd_fwd_o} out 2325 {27}
-  nd_lsu {upd_fwd_o} out 2400 {24}
-  nd_lsu {upd_fwd_o} out 2430 {20}
-  nd_lsu {upd_fwd_o} out 2440 {15-16 19}
-  nd_lsu {upd_fwd_o} out 2445 {18}
-  nd_lsu {upd_fwd_o} out 2450 {21}
-  nd_lsu {upd_fwd_o} out 2470 {23}
-  nd_lsu {upd_fwd_o} out 2505 {17}
-  nd_lsu {upd_fwd_o} out 2515 {22}
-  nd_lsu {upd_fwd_o} out 2520 {14}
-  nd_lsu {upd_fwd_o} out 2535 {3}
-  nd_lsu {upd_fwd_o} out 2540 {12}
-  nd_lsu {upd_fwd_o} out 2550 {6 10}
-  nd_lsu {upd_fwd_o} out 2560 {5}
-  nd_lsu {upd_fwd_o} out 2570 {7 9}
-  nd_lsu {upd_fwd_o} out 2590 {11}
-  nd_lsu {upd_fwd_o} out 2605 {13}
-  nd_lsu {upd_fwd_o} out 2630 {8}
-  nd_lsu {upd_fwd_o} out 2635 {4}
+  nd_lsu {third_fields_i} in 520 {23}
+  nd_lsu {third_fields_i} in 525 {16 24}
+  nd_lsu {third_fields_i} in 530 {17-18 22}
+  nd_lsu {third_fields_i} in 540 {15 20-21 25-26}
+  nd_lsu {third_fields_i} in 545 {19}
+  nd_lsu {third_fields_i} in 570 {10}
+  nd_lsu {third_fields_i} in 575 {0-9 11-14}
+  nd_lsu {upd_e1_o} out 495 {37}
+  nd_lsu {upd_e1_o} out 520 {36}
+  nd_lsu {upd_e1_o} out 530 {35}
+  nd_lsu {upd_e1_o} out 760 {32}
+  nd_lsu {upd_e1_o} out 770 {33}
+  nd_lsu {upd_e1_o} out 780 {34}
+  nd_lsu {upd_e2_all_i} in 160 {77}
+  nd_lsu {upd_e2_all_i} in 170 {76}
+  nd_lsu {upd_e2_all_i} in 175 {1}
+  nd_lsu {upd_e2_all_i} in 180 {93}
+  nd_lsu {upd_e2_all_i} in 200 {2 38-39}
+  nd_lsu {upd_e2_all_i} in 205 {0}
+  nd_lsu {upd_e2_all_i} in 210 {3 78}
+  nd_lsu {upd_e2_all_i} in 215 {31 41 83 106}
+  nd_lsu {upd_e2_all_i} in 220 {25 40 42 44}
+  nd_lsu {upd_e2_all_i} in 225 {6 8 107}
+  nd_lsu {upd_e2_all_i} in 230 {4 79 82}
+  nd_lsu {upd_e2_all_i} in 235 {5 7 10 14 46 48 80 84 86 94 105}
+  nd_lsu {upd_e2_all_i} in 240 {81 87 95}
+  nd_lsu {upd_e2_all_i} in 245 {49 69 91}
+  nd_lsu {upd_e2_all_i} in 250 {9 63 85}
+  nd_lsu {upd_e2_all_i} in 255 {11 15 55}
+  nd_lsu {upd_e2_all_i} in 260 {12-13 16 22 29-30}
+  nd_lsu {upd_e2_all_i} in 265 {17 43 54 88 97}
+  nd_lsu {upd_e2_all_i} in 270 {26 45 47 50-51 89 92 96 98-99}
+  nd_lsu {upd_e2_all_i} in 275 {18 20 52 57 60}
+  nd_lsu {upd_e2_all_i} in 280 {53 56 100}
+  nd_lsu {upd_e2_all_i} in 285 {58}
+  nd_lsu {upd_e2_all_i} in 295 {103}
+  nd_lsu {upd_e2_all_i} in 305 {28 68 101}
+  nd_lsu {upd_e2_all_i} in 310 {21}
+  nd_lsu {upd_e2_all_i} in 315 {24}
+  nd_lsu {upd_e2_all_i} in 320 {19 23 27 90}
+  nd_lsu {upd_e2_all_i} in 335 {59 61-62 66 102}
+  nd_lsu {upd_e2_all_i} in 340 {64}
+  nd_lsu {upd_e2_all_i} in 345 {65 104}
+  nd_lsu {upd_e2_all_i} in 360 {67}
+  nd_lsu {upd_fwd_o} out 310 {94}
+  nd_lsu {upd_fwd_o} out 320 {92 116 143}
+  nd_lsu {upd_fwd_o} out 325 {41 137}
+  nd_lsu {upd_fwd_o} out 330 {38 40 53 55-56 64 66-67 91 138 141 145}
+  nd_lsu {upd_fwd_o} out 335 {42 61 63 68 78-79 97 140 142}
+  nd_lsu {upd_fwd_o} out 340 {54 59 65 69 99 101 105 107 114 117-118 132 139}
+  nd_lsu {upd_fwd_o} out 345 {45 58 60 95-96 102 104 123-124 127 130-131 133 135}
+  nd_lsu {upd_fwd_o} out 350 {39 57 76 80-82 88 103 115 125-126 128-129 134}
+  nd_lsu {upd_fwd_o} out 355 {43-44 46-47 62 83 85 100 106 119-120 122 136}
+  nd_lsu {upd_fwd_o} out 360 {77 87 89 93 121 144}
+  nd_lsu {upd_fwd_o} out 365 {84 90}
+  nd_lsu {upd_fwd_o} out 370 {49 98}
+  nd_lsu {upd_fwd_o} out 380 {48 52}
+  nd_lsu {upd_fwd_o} out 385 {86}
+  nd_lsu {upd_fwd_o} out 415 {50-51}
+  nd_lsu {upd_fwd_o} out 855 {178}
+  nd_lsu {upd_fwd_o} out 925 {179-180}
+  nd_lsu {upd_fwd_o} out 930 {170}
+  nd_lsu {upd_fwd_o} out 945 {171}
+  nd_lsu {upd_fwd_o} out 950 {163}
+  nd_lsu {upd_fwd_o} out 975 {172}
+  nd_lsu {upd_fwd_o} out 1005 {174-175}
+  nd_lsu {upd_fwd_o} out 1010 {150}
+  nd_lsu {upd_fwd_o} out 1015 {159}
+  nd_lsu {upd_fwd_o} out 1025 {176}
+  nd_lsu {upd_fwd_o} out 1040 {161}
+  nd_lsu {upd_fwd_o} out 1055 {173}
+  nd_lsu {upd_fwd_o} out 1070 {155 160}
+  nd_lsu {upd_fwd_o} out 1075 {149}
+  nd_lsu {upd_fwd_o} out 1085 {157 189}
+  nd_lsu {upd_fwd_o} out 1095 {188}
+  nd_lsu {upd_fwd_o} out 1100 {177}
+  nd_lsu {upd_fwd_o} out 1105 {113 167 183 187}
+  nd_lsu {upd_fwd_o} out 1110 {166 181}
+  nd_lsu {upd_fwd_o} out 1125 {169}
+  nd_lsu {upd_fwd_o} out 1130 {168}
+  nd_lsu {upd_fwd_o} out 1135 {111 151}
+  nd_lsu {upd_fwd_o} out 1155 {75 112}
+  nd_lsu {upd_fwd_o} out 1165 {73}
+  nd_lsu {upd_fwd_o} out 1170 {156}
+  nd_lsu {upd_fwd_o} out 1175 {152 182}
+  nd_lsu {upd_fwd_o} out 1180 {74}
+  nd_lsu {upd_fwd_o} out 1185 {164}
+  nd_lsu {upd_fwd_o} out 1190 {153}
+  nd_lsu {upd_fwd_o} out 1205 {165}
+  nd_lsu {upd_fwd_o} out 1210 {154}
+  nd_lsu {upd_fwd_o} out 1225 {162}
+  nd_lsu {upd_fwd_o} out 1230 {158}
+  nd_lsu {upd_fwd_o} out 1325 {36}
+  nd_lsu {upd_fwd_o} out 1330 {37 148}
+  nd_lsu {upd_fwd_o} out 1350 {35 147}
+  nd_lsu {upd_fwd_o} out 1370 {184-186}
+  nd_lsu {upd_fwd_o} out 1380 {110}
+  nd_lsu {upd_fwd_o} out 1400 {109 146}
+  nd_lsu {upd_fwd_o} out 1405 {108}
+  nd_lsu {upd_fwd_o} out 1440 {71}
+  nd_lsu {upd_fwd_o} out 1450 {70 72}
+  nd_lsu {upd_fwd_o} out 1605 {32}
+  nd_lsu {upd_fwd_o} out 1615 {34}
+  nd_lsu {upd_fwd_o} out 1640 {33}
+  nd_lsu {upd_fwd_o} out 2260 {29}
+  nd_lsu {upd_fwd_o} out 2290 {27}
+  nd_lsu {upd_fwd_o} out 2315 {28}
+  nd_lsu {upd_fwd_o} out 2360 {26}
+  nd_lsu {upd_fwd_o} out 2425 {25}
+  nd_lsu {upd_fwd_o} out 2485 {23}
+  nd_lsu {upd_fwd_o} out 2500 {22}
+  nd_lsu {upd_fwd_o} out 2505 {24}
+  nd_lsu {upd_fwd_o} out 2515 {20}
+  nd_lsu {upd_fwd_o} out 2540 {21}
+  nd_lsu {upd_fwd_o} out 2550 {18}
+  nd_lsu {upd_fwd_o} out 2555 {17}
+  nd_lsu {upd_fwd_o} out 2595 {15}
+  nd_lsu {upd_fwd_o} out 2620 {16 19}
+  nd_lsu {upd_fwd_o} out 2630 {2 9}
+  nd_lsu {upd_fwd_o} out 2640 {10}
+  nd_lsu {upd_fwd_o} out 2650 {12 14}
+  nd_lsu {upd_fwd_o} out 2655 {5 11}
+  nd_lsu {upd_fwd_o} out 2660 {7-8}
+  nd_lsu {upd_fwd_o} out 2670 {4 6}
+  nd_lsu {upd_fwd_o} out 2675 {3 13}
+  nd_lsu {upd_fwd_o} out 2780 {0}
   nd_lsu {upd_fwd_o} out 2785 {1}
-  nd_lsu {upd_fwd_o} out 2835 {2}
-  nd_lsu {upd_fwd_o} out 2880 {0}
-  nd_lsu {upd_w_o} out 860 {26}
-  nd_lsu {upd_w_o} out 945 {11}
-  nd_lsu {upd_w_o} out 950 {28}
-  nd_lsu {upd_w_o} out 985 {27}
-  nd_lsu {upd_w_o} out 1030 {1}
-  nd_lsu {upd_w_o} out 1040 {18}
-  nd_lsu {upd_w_o} out 1045 {36-37}
-  nd_lsu {upd_w_o} out 1050 {4}
-  nd_lsu {upd_w_o} out 1075 {21}
-  nd_lsu {upd_w_o} out 1080 {20}
-  nd_lsu {upd_w_o} out 1085 {19}
-  nd_lsu {upd_w_o} out 1095 {0 35}
-  nd_lsu {upd_w_o} out 1100 {7 9}
-  nd_lsu {upd_w_o} out 1155 {13}
-  nd_lsu {upd_w_o} out 1165 {3 12}
-  nd_lsu {upd_w_o} out 1170 {14 22}
-  nd_lsu {upd_w_o} out 1175 {29}
-  nd_lsu {upd_w_o} out 1180 {31}
-  nd_lsu {upd_w_o} out 1195 {25}
-  nd_lsu {upd_w_o} out 1210 {16}
-  nd_lsu {upd_w_o} out 1225 {2}
-  nd_lsu {upd_w_o} out 1235 {30}
-  nd_lsu {upd_w_o} out 1270 {6 10}
-  nd_lsu {upd_w_o} out 1335 {32}
-  nd_lsu {upd_w_o} out 1350 {33}
-  nd_lsu {upd_w_o} out 1375 {34}
-  nd_lsu {v_c_i} in 225 {}
-  nd_lsu {v_e1_i} in 215 {}
-  nd_lsu {v_e2_i} in 280 {}
-  nd_lsu {v_e3_i} in 250 {}
-  nd_lsu {v_e4_i} in 185 {}
+  nd_lsu {upd_w_o} out 1020 {36}
+  nd_lsu {upd_w_o} out 1070 {37}
+  nd_lsu {upd_w_o} out 1095 {35}
+  nd_lsu {v_c_i} in 230 {}
+  nd_lsu {v_e1_i} in 195 {}
+  nd_lsu {v_e2_i} in 295 {}
+  nd_lsu {v_e3_i} in 525 {}
+  nd_lsu {v_e4_i} in 175 {}
   nd_lsu {v_w_i} in 220 {}
-  nd_lsu {w_ins_data_o} out 205 {10 14 18}
-  nd_lsu {w_ins_data_o} out 210 {4-9 11-13 15-17 19-20 22-23 27 38 40-42 44-54 59}
-  nd_lsu {w_ins_data_o} out 215 {1-3 21 24 26 28-34 36-37 39 43 55-56 58 60 62-63}
-  nd_lsu {w_ins_data_o} out 220 {25 35 57 61}
-  nd_lsu {w_ins_data_o} out 230 {0}
-  nd_lsu {w_ins_dword_o} out 2080 {1 4}
-  nd_lsu {w_ins_dword_o} out 2085 {0 2 13}
-  nd_lsu {w_ins_dword_o} out 2090 {11}
-  nd_lsu {w_ins_dword_o} out 2095 {7}
-  nd_lsu {w_ins_dword_o} out 2100 {8 10}
-  nd_lsu {w_ins_dword_o} out 2130 {5}
-  nd_lsu {w_ins_dword_o} out 2135 {3 12}
-  nd_lsu {w_ins_dword_o} out 2140 {6}
-  nd_lsu {w_ins_dword_o} out 2150 {9}
-  nd_lsu {w_ins_o} out 1875 {}
-  nd_lsu {w_ins_strb_o} out 1710 {6}
-  nd_lsu {w_ins_strb_o} out 1745 {4}
-  nd_lsu {w_ins_strb_o} out 1750 {5}
-  nd_lsu {w_ins_strb_o} out 1770 {7}
-  nd_lsu {w_ins_strb_o} out 1780 {2}
-  nd_lsu {w_ins_strb_o} out 1800 {0}
-  nd_lsu {w_ins_strb_o} out 1830 {1}
-  nd_lsu {w_ins_strb_o} out 1835 {3}
-  nd_lsu {wait_o} out 1320 {}
+  nd_lsu {w_ins_data_o} out 215 {12-13 16-23 37 39 41-42 44 46-47}
+  nd_lsu {w_ins_data_o} out 220 {25-27 30-35 38 43 50}
+  nd_lsu {w_ins_data_o} out 225 {6 28-29 53}
+  nd_lsu {w_ins_data_o} out 230 {0-5 7-11 14-15 24 40 48-49 51-52 54-63}
+  nd_lsu {w_ins_data_o} out 235 {45}
+  nd_lsu {w_ins_data_o} out 240 {36}
+  nd_lsu {w_ins_dword_o} out 2130 {5 8}
+  nd_lsu {w_ins_dword_o} out 2150 {1}
+  nd_lsu {w_ins_dword_o} out 2160 {6}
+  nd_lsu {w_ins_dword_o} out 2190 {3}
+  nd_lsu {w_ins_dword_o} out 2195 {4}
+  nd_lsu {w_ins_o} out 1810 {}
+  nd_lsu {w_ins_strb_o} out 1735 {}
+  nd_lsu {wait_o} out 1350 {}
   nd_lsu {watch_cfg_i} in 130 {0-1 66-67}
-  nd_lsu {watch_cfg_i} in 140 {43 46 98}
-  nd_lsu {watch_cfg_i} in 145 {8-9 12 15 18 28-32 39-41 45 48-49 51 74-75 86 94-97 99 105-107 114-115 118 126-130}
-  nd_lsu {watch_cfg_i} in 150 {2-6 10-11 14 27 34-38 42 59 68-72 76 93 100-104 108 131}
-  nd_lsu {watch_cfg_i} in 155 {7 13 16-17 19-26 33 44 47 50 52-58 60-65 73 77-85 87-92 109-113 116-117 119-125}
-  nd_lsu {withdraw_i} in 1925 {}
-  nd_aslot {io.e1_a} in 1200 {27}
-  nd_aslot {io.e1_a} in 1205 {17 23}
-  nd_aslot {io.e1_a} in 1215 {25}
-  nd_aslot {io.e1_a} in 1220 {31}
-  nd_aslot {io.e1_a} in 1235 {1}
-  nd_aslot {io.e1_a} in 1240 {7 16}
-  nd_aslot {io.e1_a} in 1245 {4}
-  nd_aslot {io.e1_a} in 1255 {19 29}
-  nd_aslot {io.e1_a} in 1260 {3 6 9 21 30}
-  nd_aslot {io.e1_a} in 1265 {28}
-  nd_aslot {io.e1_a} in 1270 {11}
-  nd_aslot {io.e1_a} in 1275 {0 5 18}
-  nd_aslot {io.e1_a} in 1280 {20}
-  nd_aslot {io.e1_a} in 1285 {8 24}
-  nd_aslot {io.e1_a} in 1290 {2}
-  nd_aslot {io.e1_a} in 1300 {10 14}
-  nd_aslot {io.e1_a} in 1305 {22}
-  nd_aslot {io.e1_a} in 1315 {26}
-  nd_aslot {io.e1_a} in 1320 {12-13}
-  nd_aslot {io.e1_a} in 1330 {15}
-  nd_aslot {io.e1_acc} in 2145 {0-10 12 20 24 32-35 37-39}
-  nd_aslot {io.e1_acc} in 2150 {36}
-  nd_aslot {io.e1_acc} in 2190 {13-14 19 22 26-27 30}
-  nd_aslot {io.e1_acc} in 2200 {11 15-18 21 23 25 28-29 31}
-  nd_aslot {io.e1_b} in 1100 {0}
-  nd_aslot {io.e1_b} in 1130 {2 27}
-  nd_aslot {io.e1_b} in 1155 {19}
-  nd_aslot {io.e1_b} in 1170 {23}
-  nd_aslot {io.e1_b} in 1175 {1 31}
-  nd_aslot {io.e1_b} in 1180 {30}
-  nd_aslot {io.e1_b} in 1185 {28}
-  nd_aslot {io.e1_b} in 1190 {18 20}
-  nd_aslot {io.e1_b} in 1195 {9 17}
-  nd_aslot {io.e1_b} in 1200 {22}
-  nd_aslot {io.e1_b} in 1205 {7}
-  nd_aslot {io.e1_b} in 1210 {16 26}
-  nd_aslot {io.e1_b} in 1220 {24}
-  nd_aslot {io.e1_b} in 1225 {5 8}
-  nd_aslot {io.e1_b} in 1230 {4 11 25}
-  nd_aslot {io.e1_b} in 1235 {15}
-  nd_aslot {io.e1_b} in 1240 {3 21}
-  nd_aslot {io.e1_b} in 1250 {6}
-  nd_aslot {io.e1_b} in 1255 {29}
-  nd_aslot {io.e1_b} in 1260 {14}
-  nd_aslot {io.e1_b} in 1270 {10}
-  nd_aslot {io.e1_b} in 1285 {13}
-  nd_aslot {io.e1_b} in 1315 {12}
-  nd_aslot {io.e1_c} in 1255 {31}
-  nd_aslot {io.e1_c} in 1305 {1}
-  nd_aslot {io.e1_c} in 1310 {9}
-  nd_aslot {io.e1_c} in 1315 {13 22-23}
-  nd_aslot {io.e1_c} in 1320 {7 15-16}
-  nd_aslot {io.e1_c} in 1330 {10 24}
-  nd_aslot {io.e1_c} in 1335 {4 20}
-  nd_aslot {io.e1_c} in 1340 {17-18 21 25-27}
-  nd_aslot {io.e1_c} in 1345 {6}
-  nd_aslot {io.e1_c} in 1350 {29}
-  nd_aslot {io.e1_c} in 1355 {2}
-  nd_aslot {io.e1_c} in 1360 {0 14}
-  nd_aslot {io.e1_c} in 1365 {3 19 30}
-  nd_aslot {io.e1_c} in 1370 {8}
-  nd_aslot {io.e1_c} in 1375 {5 11}
-  nd_aslot {io.e1_c} in 1380 {28}
-  nd_aslot {io.e1_c} in 1395 {12}
-  nd_aslot {io.e1_live} in 380 {}
-  nd_aslot {io.e1_op} in 645 {26-27}
-  nd_aslot {io.e1_op} in 665 {24-25 54-59}
-  nd_aslot {io.e1_op} in 670 {23}
-  nd_aslot {io.e1_op} in 705 {79}
-  nd_aslot {io.e1_op} in 720 {74-75 78}
-  nd_aslot {io.e1_op} in 725 {76}
-  nd_aslot {io.e1_op} in 735 {77}
-  nd_aslot {io.e1_valid} in 2640 {}
-  nd_aslot {io.en_c} in 1815 {}
-  nd_aslot {io.en_e2} in 1670 {}
-  nd_aslot {io.flags_c} out 1965 {5 7}
-  nd_aslot {io.flags_c} out 1970 {4}
-  nd_aslot {io.flags_c} out 1975 {0}
-  nd_aslot {io.flags_c} out 1985 {3}
-  nd_aslot {io.flags_c_next} out 65 {4}
+  nd_lsu {watch_cfg_i} in 140 {41}
+  nd_lsu {watch_cfg_i} in 145 {5 7-8 13 16 30 32 37 39-40 43-44 47 49 51-52 73-74 82-83 86 105-107 131}
+  nd_lsu {watch_cfg_i} in 150 {2-4 6 9-10 22 34-36 38 42 68-72 76 88 100-104 108}
+  nd_lsu {watch_cfg_i} in 155 {11-12 14-15 17-21 23-29 31 33 45-46 48 50 53 55-65 75 77-81 84-85 87 89-99 109-119 121-130}
+  nd_lsu {watch_cfg_i} in 160 {54 120}
+  nd_lsu {withdraw_i} in 1770 {}
+  nd_aslot {io.e1_a} in 1080 {2}
+  nd_aslot {io.e1_a} in 1095 {18}
+  nd_aslot {io.e1_a} in 1100 {17}
+  nd_aslot {io.e1_a} in 1110 {27}
+  nd_aslot {io.e1_a} in 1125 {23 28}
+  nd_aslot {io.e1_a} in 1130 {22}
+  nd_aslot {io.e1_a} in 1135 {7 15}
+  nd_aslot {io.e1_a} in 1140 {4 11}
+  nd_aslot {io.e1_a} in 1145 {12-13}
+  nd_aslot {io.e1_a} in 1155 {26}
+  nd_aslot {io.e1_a} in 1160 {29 31}
+  nd_aslot {io.e1_a} in 1170 {5 20}
+  nd_aslot {io.e1_a} in 1185 {19}
+  nd_aslot {io.e1_a} in 1190 {9-10 21 25 30}
+  nd_aslot {io.e1_a} in 1195 {14}
+  nd_aslot {io.e1_a} in 1205 {0}
+  nd_aslot {io.e1_a} in 1210 {1 16 24}
+  nd_aslot {io.e1_a} in 1215 {3 6}
+  nd_aslot {io.e1_a} in 1220 {8}
+  nd_aslot {io.e1_acc} in 2380 {33 35 37 39}
+  nd_aslot {io.e1_acc} in 2385 {32 34 38}
+  nd_aslot {io.e1_acc} in 2410 {36}
+  nd_aslot {io.e1_acc} in 2415 {0-31}
+  nd_aslot {io.e1_b} in 1125 {4}
+  nd_aslot {io.e1_b} in 1140 {31}
+  nd_aslot {io.e1_b} in 1150 {2}
+  nd_aslot {io.e1_b} in 1155 {16}
+  nd_aslot {io.e1_b} in 1160 {25}
+  nd_aslot {io.e1_b} in 1165 {23}
+  nd_aslot {io.e1_b} in 1175 {29-30}
+  nd_aslot {io.e1_b} in 1180 {24}
+  nd_aslot {io.e1_b} in 1185 {26-27}
+  nd_aslot {io.e1_b} in 1195 {28}
+  nd_aslot {io.e1_b} in 1200 {3 14 17-19}
+  nd_aslot {io.e1_b} in 1205 {1 7 13 20}
+  nd_aslot {io.e1_b} in 1210 {0}
+  nd_aslot {io.e1_b} in 1215 {9}
+  nd_aslot {io.e1_b} in 1225 {5-6 21}
+  nd_aslot {io.e1_b} in 1240 {8}
+  nd_aslot {io.e1_b} in 1245 {12}
+  nd_aslot {io.e1_b} in 1250 {22}
+  nd_aslot {io.e1_b} in 1270 {11}
+  nd_aslot {io.e1_b} in 1275 {15}
+  nd_aslot {io.e1_b} in 1290 {10}
+  nd_aslot {io.e1_c} in 1300 {31}
+  nd_aslot {io.e1_c} in 1385 {5}
+  nd_aslot {io.e1_c} in 1400 {9}
+  nd_aslot {io.e1_c} in 1405 {7 27}
+  nd_aslot {io.e1_c} in 1420 {26}
+  nd_aslot {io.e1_c} in 1425 {10-11 23}
+  nd_aslot {io.e1_c} in 1430 {4 6}
+  nd_aslot {io.e1_c} in 1440 {25}
+  nd_aslot {io.e1_c} in 1445 {1}
+  nd_aslot {io.e1_c} in 1450 {8 28}
+  nd_aslot {io.e1_c} in 1455 {3 12 24}
+  nd_aslot {io.e1_c} in 1470 {13 19 21}
+  nd_aslot {io.e1_c} in 1475 {29}
+  nd_aslot {io.e1_c} in 1480 {2}
+  nd_aslot {io.e1_c} in 1490 {14 16}
+  nd_aslot {io.e1_c} in 1505 {15 18 30}
+  nd_aslot {io.e1_c} in 1530 {17 20}
+  nd_aslot {io.e1_c} in 1535 {22}
+  nd_aslot {io.e1_c} in 1540 {0}
+  nd_aslot {io.e1_live} in 445 {}
+  nd_aslot {io.e1_op} in 435 {76}
+  nd_aslot {io.e1_op} in 440 {74 78-79}
+  nd_aslot {io.e1_op} in 450 {75}
+  nd_aslot {io.e1_op} in 460 {77}
+  nd_aslot {io.e1_op} in 570 {26-27}
+  nd_aslot {io.e1_op} in 585 {25}
+  nd_aslot {io.e1_op} in 600 {24}
+  nd_aslot {io.e1_op} in 605 {23}
+  nd_aslot {io.e1_op} in 640 {58}
+  nd_aslot {io.e1_op} in 655 {59}
+  nd_aslot {io.e1_op} in 680 {56-57}
+  nd_aslot {io.e1_op} in 685 {55}
+  nd_aslot {io.e1_op} in 705 {54}
+  nd_aslot {io.e1_valid} in 2530 {}
+  nd_aslot {io.en_c} in 1735 {}
+  nd_aslot {io.flags_c} out 1955 {7}
+  nd_aslot {io.flags_c} out 1970 {4-5}
+  nd_aslot {io.flags_c} out 1975 {3}
+  nd_aslot {io.flags_c} out 1980 {0}
+  nd_aslot {io.flags_c_next} out 70 {4}
   nd_aslot {io.flags_c_next} out 75 {3}
-  nd_aslot {io.flags_c_next} out 80 {5}
-  nd_aslot {io.flags_c_next} out 95 {7}
+  nd_aslot {io.flags_c_next} out 85 {7}
+  nd_aslot {io.flags_c_next} out 90 {5}
   nd_aslot {io.flags_c_next} out 100 {0}
-  nd_aslot {io.res_c} out 1945 {37}
-  nd_aslot {io.res_c} out 1965 {36 38}
-  nd_aslot {io.res_c} out 1970 {39}
-  nd_aslot {io.res_c} out 1980 {34}
-  nd_aslot {io.res_c} out 1985 {32-33 35}
-  nd_aslot {io.res_c} out 2305 {30}
-  nd_aslot {io.res_c} out 2335 {15}
-  nd_aslot {io.res_c} out 2375 {26}
-  nd_aslot {io.res_c} out 2380 {12 16}
-  nd_aslot {io.res_c} out 2385 {29}
-  nd_aslot {io.res_c} out 2390 {14 22}
-  nd_aslot {io.res_c} out 2395 {7 25}
-  nd_aslot {io.res_c} out 2400 {28}
-  nd_aslot {io.res_c} out 2410 {1 13}
-  nd_aslot {io.res_c} out 2420 {31}
-  nd_aslot {io.res_c} out 2425 {6 10 21}
-  nd_aslot {io.res_c} out 2430 {8-9}
-  nd_aslot {io.res_c} out 2435 {4}
-  nd_aslot {io.res_c} out 2440 {27}
-  nd_aslot {io.res_c} out 2445 {5 24}
-  nd_aslot {io.res_c} out 2450 {18}
-  nd_aslot {io.res_c} out 2455 {3}
-  nd_aslot {io.res_c} out 2460 {11}
-  nd_aslot {io.res_c} out 2470 {20}
-  nd_aslot {io.res_c} out 2485 {0}
-  nd_aslot {io.res_c} out 2495 {23}
-  nd_aslot {io.res_c} out 2500 {2 17}
-  nd_aslot {io.res_c} out 2565 {19}
-  nd_aslot {io.res_c_next} out 65 {19}
-  nd_aslot {io.res_c_next} out 70 {21}
-  nd_aslot {io.res_c_next} out 75 {2-4 6 8-17 20 22-38}
-  nd_aslot {io.res_c_next} out 80 {0-1 5 7 18 39}
-  nd_aslot {io.res_e2} out 2065 {30}
-  nd_aslot {io.res_e2} out 2095 {14}
-  nd_aslot {io.res_e2} out 2115 {12}
-  nd_aslot {io.res_e2} out 2120 {6 29}
-  nd_aslot {io.res_e2} out 2125 {16}
-  nd_aslot {io.res_e2} out 2140 {28}
-  nd_aslot {io.res_e2} out 2145 {9 15 22}
-  nd_aslot {io.res_e2} out 2155 {13 25-26 31}
-  nd_aslot {io.res_e2} out 2170 {5}
-  nd_aslot {io.res_e2} out 2180 {27}
-  nd_aslot {io.res_e2} out 2185 {21}
-  nd_aslot {io.res_e2} out 2205 {0-1 24}
-  nd_aslot {io.res_e2} out 2210 {3-4 7 10 20 23}
-  nd_aslot {io.res_e2} out 2245 {2 19}
-  nd_aslot {io.res_e2} out 2255 {17}
-  nd_aslot {io.res_e2} out 2260 {8}
-  nd_aslot {io.res_e2} out 2315 {11 18}
-  nd_aslot {io.res_e3} out 2110 {30}
-  nd_aslot {io.res_e3} out 2140 {14 29}
-  nd_aslot {io.res_e3} out 2155 {15}
-  nd_aslot {io.res_e3} out 2165 {28}
-  nd_aslot {io.res_e3} out 2170 {12}
-  nd_aslot {io.res_e3} out 2185 {6}
-  nd_aslot {io.res_e3} out 2190 {26}
-  nd_aslot {io.res_e3} out 2195 {5}
-  nd_aslot {io.res_e3} out 2200 {31}
-  nd_aslot {io.res_e3} out 2205 {9 27}
+  nd_aslot {io.res_c} out 1940 {39}
+  nd_aslot {io.res_c} out 1950 {36}
+  nd_aslot {io.res_c} out 1960 {35}
+  nd_aslot {io.res_c} out 1965 {37}
+  nd_aslot {io.res_c} out 1985 {38}
+  nd_aslot {io.res_c} out 2000 {34}
+  nd_aslot {io.res_c} out 2005 {32}
+  nd_aslot {io.res_c} out 2010 {33}
+  nd_aslot {io.res_c} out 2285 {13}
+  nd_aslot {io.res_c} out 2305 {27 30}
+  nd_aslot {io.res_c} out 2315 {11}
+  nd_aslot {io.res_c} out 2320 {3 12}
+  nd_aslot {io.res_c} out 2325 {8}
+  nd_aslot {io.res_c} out 2330 {29}
+  nd_aslot {io.res_c} out 2335 {14 16}
+  nd_aslot {io.res_c} out 2340 {26}
+  nd_aslot {io.res_c} out 2345 {28 31}
+  nd_aslot {io.res_c} out 2350 {23}
+  nd_aslot {io.res_c} out 2355 {2 7 10}
+  nd_aslot {io.res_c} out 2375 {0}
+  nd_aslot {io.res_c} out 2385 {24}
+  nd_aslot {io.res_c} out 2390 {4}
+  nd_aslot {io.res_c} out 2395 {20}
+  nd_aslot {io.res_c} out 2405 {21}
+  nd_aslot {io.res_c} out 2410 {17}
+  nd_aslot {io.res_c} out 2415 {22 25}
+  nd_aslot {io.res_c} out 2420 {9}
+  nd_aslot {io.res_c} out 2425 {15}
+  nd_aslot {io.res_c} out 2430 {18}
+  nd_aslot {io.res_c} out 2435 {6}
+  nd_aslot {io.res_c} out 2450 {5}
+  nd_aslot {io.res_c} out 2465 {19}
+  nd_aslot {io.res_c} out 2530 {1}
+  nd_aslot {io.res_c_next} out 70 {2}
+  nd_aslot {io.res_c_next} out 75 {0-1 3-22 25-26 28-38}
+  nd_aslot {io.res_c_next} out 80 {23-24 27 39}
+  nd_aslot {io.res_e2} out 2045 {29}
+  nd_aslot {io.res_e2} out 2060 {14}
+  nd_aslot {io.res_e2} out 2065 {11 15 28}
+  nd_aslot {io.res_e2} out 2085 {26}
+  nd_aslot {io.res_e2} out 2095 {5 7}
+  nd_aslot {io.res_e2} out 2100 {13}
+  nd_aslot {io.res_e2} out 2105 {12 30}
+  nd_aslot {io.res_e2} out 2110 {24}
+  nd_aslot {io.res_e2} out 2115 {4 8 23}
+  nd_aslot {io.res_e2} out 2120 {31}
+  nd_aslot {io.res_e2} out 2130 {6 27}
+  nd_aslot {io.res_e2} out 2135 {0}
+  nd_aslot {io.res_e2} out 2140 {2}
+  nd_aslot {io.res_e2} out 2145 {21-22}
+  nd_aslot {io.res_e2} out 2150 {3 10}
+  nd_aslot {io.res_e2} out 2155 {9}
+  nd_aslot {io.res_e2} out 2160 {20}
+  nd_aslot {io.res_e2} out 2165 {16}
+  nd_aslot {io.res_e2} out 2175 {25}
+  nd_aslot {io.res_e2} out 2185 {1}
+  nd_aslot {io.res_e2} out 2200 {19}
+  nd_aslot {io.res_e2} out 2210 {18}
+  nd_aslot {io.res_e2} out 2215 {17}
+  nd_aslot {io.res_e3} out 2100 {29}
+  nd_aslot {io.res_e3} out 2105 {11 28}
+  nd_aslot {io.res_e3} out 2115 {14}
+  nd_aslot {io.res_e3} out 2125 {13}
+  nd_aslot {io.res_e3} out 2130 {12 30}
+  nd_aslot {io.res_e3} out 2140 {7 24}
+  nd_aslot {io.res_e3} out 2145 {27 31}
+  nd_aslot {io.res_e3} out 2165 {5}
+  nd_aslot {io.res_e3} out 2170 {26}
+  nd_aslot {io.res_e3} out 2175 {22}
+  nd_aslot {io.res_e3} out 2180 {2 10 23}
+  nd_aslot {io.res_e3} out 2185 {0 4 8}
+  nd_aslot {io.res_e3} out 2190 {3 6}
+  nd_aslot {io.res_e3} out 2195 {9 15-16}
+  nd_aslot {io.res_e3} out 2200 {20 25}
   nd_aslot {io.res_e3} out 2210 {21}
-  nd_aslot {io.res_e3} out 2215 {22}
-  nd_aslot {io.res_e3} out 2220 {13}
-  nd_aslot {io.res_e3} out 2225 {0 20}
-  nd_aslot {io.res_e3} out 2230 {10 25}
-  nd_aslot {io.res_e3} out 2235 {1 7 16}
-  nd_aslot {io.res_e3} out 2240 {4}
-  nd_aslot {io.res_e3} out 2245 {24}
-  nd_aslot {io.res_e3} out 2265 {2}
-  nd_aslot {io.res_e3} out 2275 {23}
-  nd_aslot {io.res_e3} out 2280 {8}
-  nd_aslot {io.res_e3} out 2285 {3}
-  nd_aslot {io.res_e3} out 2310 {19}
-  nd_aslot {io.res_e3} out 2315 {17}
-  nd_aslot {io.res_e3} out 2330 {18}
-  nd_aslot {io.res_e3} out 2335 {11}
-  nd_aslot {io.res_e4} out 560 {38}
-  nd_aslot {io.res_e4} out 570 {32}
-  nd_aslot {io.res_e4} out 575 {36}
-  nd_aslot {io.res_e4} out 585 {34 37}
-  nd_aslot {io.res_e4} out 595 {33}
-  nd_aslot {io.res_e4} out 600 {35}
-  nd_aslot {io.res_e4} out 605 {39}
-  nd_aslot {io.res_e4} out 2115 {30}
-  nd_aslot {io.res_e4} out 2170 {29}
-  nd_aslot {io.res_e4} out 2185 {12 14 26}
-  nd_aslot {io.res_e4} out 2200 {15}
-  nd_aslot {io.res_e4} out 2205 {28}
+  nd_aslot {io.res_e3} out 2230 {19}
+  nd_aslot {io.res_e3} out 2235 {18}
+  nd_aslot {io.res_e3} out 2245 {17}
+  nd_aslot {io.res_e3} out 2265 {1}
+  nd_aslot {io.res_e4} out 570 {37}
+  nd_aslot {io.res_e4} out 575 {32-34 36 38}
+  nd_aslot {io.res_e4} out 605 {35 39}
+  nd_aslot {io.res_e4} out 2110 {29}
+  nd_aslot {io.res_e4} out 2125 {13}
+  nd_aslot {io.res_e4} out 2130 {30}
+  nd_aslot {io.res_e4} out 2135 {12}
+  nd_aslot {io.res_e4} out 2140 {28}
+  nd_aslot {io.res_e4} out 2145 {11}
+  nd_aslot {io.res_e4} out 2155 {27}
+  nd_aslot {io.res_e4} out 2160 {5}
+  nd_aslot {io.res_e4} out 2170 {14 31}
+  nd_aslot {io.res_e4} out 2175 {7 26}
+  nd_aslot {io.res_e4} out 2185 {2 6 22}
+  nd_aslot {io.res_e4} out 2190 {0 4 23}
+  nd_aslot {io.res_e4} out 2195 {3 8 16}
+  nd_aslot {io.res_e4} out 2200 {15 24}
+  nd_aslot {io.res_e4} out 2205 {20 25}
   nd_aslot {io.res_e4} out 2215 {21}
-  nd_aslot {io.res_e4} out 2220 {31}
-  nd_aslot {io.res_e4} out 2225 {9 16}
-  nd_aslot {io.res_e4} out 2230 {0 27}
-  nd_aslot {io.res_e4} out 2235 {7}
-  nd_aslot {io.res_e4} out 2240 {10}
-  nd_aslot {io.res_e4} out 2250 {6 20 22 24-25}
-  nd_aslot {io.res_e4} out 2255 {5}
-  nd_aslot {io.res_e4} out 2260 {4 13}
-  nd_aslot {io.res_e4} out 2265 {1 3}
-  nd_aslot {io.res_e4} out 2280 {23}
-  nd_aslot {io.res_e4} out 2285 {2 8}
-  nd_aslot {io.res_e4} out 2310 {17}
-  nd_aslot {io.res_e4} out 2330 {11 18}
-  nd_aslot {io.res_e4} out 2345 {19}
-  nd_dtcm {bank_rdata_o} out 215 {360 438 516}
-  nd_dtcm {bank_rdata_o} out 220 {204}
-  nd_dtcm {bank_rdata_o} out 225 {282 463 478 511 531}
-  nd_dtcm {bank_rdata_o} out 230 {283 298 384 400 430 433 440 443 445 448 450 453 455 460 465 500 508 518 521 523 526 528 533 538 540-543 545}
-  nd_dtcm {bank_rdata_o} out 235 {208 210-211 217 223 254 260 272 279 288 310 320 322 344 350 352 355 357 365 367 370 372 375 377 382 385-387 389 422 462 464 467 506}
-  nd_dtcm {bank_rdata_o} out 240 {160 163-166 178 182-183 187-188 194-200 202-203 205 207 209 212-216 218-222 224-233 244 275 286 295 308 319 325 330 332 362 374 379-380 398 475-476 488 530 535-536}
-  nd_dtcm {bank_rdata_o} out 245 {56 134 176 206 238 241-242 247 252 261 265-266 273-274 276-278 280-281 284-285 287 289-294 296-297 299-307 309 311 381 397 410 428 452 457-458 537}
-  nd_dtcm {bank_rdata_o} out 250 {201 256 435 459 513 602}
-  nd_dtcm {bank_rdata_o} out 255 {4 10 18 27 31 40-41 43-44 46 52-53 57 60 62-63 65-67 69-70 73 82 88 96 105 109 118-119 121-122 124 130-131 135 138 140-141 143-145 147-148 151 169 174 243 321 334 338-339 343 351 353-354 356 358-359 361 363-364 368-369 373 376 383 388 399 477 486 490 494-495 499 507 509-510 512 514-515 517 519-520 524-525 529 532 539 544}
-  nd_dtcm {bank_rdata_o} out 260 {9 22 32 39 42 47-48 50 55 58-59 61 71-72 74-75 77 87 100 110 117 120 125-126 128 133 136-137 139 149-150 153 155 316 366 371 378 403 408 412-413 416-417 421 429 431-432 434 436-437 439 441-442 446-447 451 454 461 466 472 481 491 522 527 534 550 555-556 564 568 573 577-578 585-590 592-594 598-599 601 603 605-609 611-613 615-619 623}
-  nd_dtcm {bank_rdata_o} out 265 {29 92 97 102 107 152 390-396 401-402 405-406 411 415 418 420 423 425-427 444 449 456 468-471 473-474 479-480 483-484 489 493 496 498 501 503-505 560 565 570 575 596 604 620-621}
-  nd_dtcm {bank_rdata_o} out 270 {14 19 24 181 312-315 317-318 323-324 327-328 333 335 337 340 342 345 347-349}
-  nd_dtcm {bank_rdata_o} out 275 {156-159 161-162 167-168 170-173 175 177 179-180 184-186 189-193 245-246 248 251}
-  nd_dtcm {bank_rdata_o} out 280 {0 54 132 234-237 239-240 249-250 253 255 257-259 262-264 267-271 336 485 502}
-  nd_dtcm {bank_rdata_o} out 285 {1-3 6-8 11-13 16-17 20-21 23 25-26 38 49 51 64 68 76 78 84 86 91 93 98 104 106 108 111 113-116 127 129 142 146 154 326 329 331 341 346 404 407 409 414 419 424 482 487 492 497 546 554 572 600}
-  nd_dtcm {bank_rdata_o} out 290 {5 83 85 95 551-553 559 563 566 584 595 597 610 614 622}
-  nd_dtcm {bank_rdata_o} out 295 {15 28 30 33-37 45 79-81 89-90 94 99 101 103 112 123 547-549 557-558 561-562 569 576 579-582}
-  nd_dtcm {bank_rdata_o} out 300 {567 571 574 583 591}
-  nd_dtcm {dbg_block_i} in 595 {}
-  nd_dtcm {dbg_dword_i} in 165 {11}
-  nd_dtcm {dbg_dword_i} in 170 {0 3 8-10 12}
-  nd_dtcm {dbg_dword_i} in 175 {5-7}
-  nd_dtcm {dbg_dword_i} in 185 {1}
-  nd_dtcm {dbg_dword_i} in 200 {4 13}
-  nd_dtcm {dbg_dword_i} in 210 {2}
-  nd_dtcm {dbg_gnt_o} out 220 {}
-  nd_dtcm {dbg_req_i} in 120 {}
-  nd_dtcm {dbg_rsp_err_o} out 540 {}
-  nd_dtcm {dbg_rsp_rdata_o} out 80 {6-7}
-  nd_dtcm {dbg_rsp_rdata_o} out 125 {1-5 8-18 31 33 35 43 48}
-  nd_dtcm {dbg_rsp_rdata_o} out 130 {34 36-37 40-42 44-47 49-50 63}
-  nd_dtcm {dbg_rsp_rdata_o} out 175 {19-24 32}
-  nd_dtcm {dbg_rsp_rdata_o} out 190 {25 38}
-  nd_dtcm {dbg_rsp_rdata_o} out 200 {39}
-  nd_dtcm {dbg_rsp_rdata_o} out 215 {57}
-  nd_dtcm {dbg_rsp_rdata_o} out 220 {58-62}
-  nd_dtcm {dbg_rsp_rdata_o} out 225 {26-30}
-  nd_dtcm {dbg_rsp_rdata_o} out 235 {51-56}
-  nd_dtcm {dbg_rsp_rdata_o} out 240 {0}
-  nd_dtcm {dbg_rsp_valid_o} out 735 {}
-  nd_dtcm {dbg_strb_i} in 195 {0}
-  nd_dtcm {dbg_strb_i} in 325 {4}
-  nd_dtcm {dbg_wdata_i} in 140 {6 29}
-  nd_dtcm {dbg_wdata_i} in 145 {7 16 21 28 31}
-  nd_dtcm {dbg_wdata_i} in 150 {8-9 11 22-23}
-  nd_dtcm {dbg_wdata_i} in 155 {3 24}
-  nd_dtcm {dbg_wdata_i} in 160 {13 19 27}
-  nd_dtcm {dbg_wdata_i} in 165 {0 26}
-  nd_dtcm {dbg_wdata_i} in 170 {1 14 20}
-  nd_dtcm {dbg_wdata_i} in 175 {10 12 17 30}
-  nd_dtcm {dbg_wdata_i} in 180 {2 25}
-  nd_dtcm {dbg_wdata_i} in 185 {5}
-  nd_dtcm {dbg_wdata_i} in 190 {4 15 18}
-  nd_dtcm {dbg_we_i} in 175 {}
-  nd_dtcm {dma_block_i} in 1020 {}
-  nd_dtcm {dma_dword_i} in 585 {5-6 8-9 11-12}
-  nd_dtcm {dma_dword_i} in 590 {3 7 10}
-  nd_dtcm {dma_dword_i} in 605 {13}
-  nd_dtcm {dma_dword_i} in 620 {1}
-  nd_dtcm {dma_dword_i} in 625 {0 2}
-  nd_dtcm {dma_dword_i} in 640 {4}
-  nd_dtcm {dma_gnt_o} out 715 {}
-  nd_dtcm {dma_req_i} in 670 {}
-  nd_dtcm {dma_rsp_err_o} out 235 {}
-  nd_dtcm {dma_rsp_rdata_o} out 100 {30}
-  nd_dtcm {dma_rsp_rdata_o} out 105 {4 6}
-  nd_dtcm {dma_rsp_rdata_o} out 115 {2 12}
-  nd_dtcm {dma_rsp_rdata_o} out 120 {1 7 23 26 29 45 47}
-  nd_dtcm {dma_rsp_rdata_o} out 125 {3 9-10 13 20-21 36 52 55-56}
-  nd_dtcm {dma_rsp_rdata_o} out 130 {8 11 19 22 24-25 28 37-40 42 44 46 48 50 57-60}
-  nd_dtcm {dma_rsp_rdata_o} out 135 {0 5 14-15 17 27 34 43 49 53 62}
-  nd_dtcm {dma_rsp_rdata_o} out 140 {16 18 31-33 35 41 51 63}
-  nd_dtcm {dma_rsp_rdata_o} out 155 {54}
-  nd_dtcm {dma_rsp_rdata_o} out 190 {61}
-  nd_dtcm {dma_rsp_valid_o} out 675 {}
-  nd_dtcm {dma_strb_i} in 370 {7}
-  nd_dtcm {dma_strb_i} in 375 {5}
-  nd_dtcm {dma_strb_i} in 385 {1 4}
-  nd_dtcm {dma_strb_i} in 395 {0 6}
-  nd_dtcm {dma_strb_i} in 400 {3}
-  nd_dtcm {dma_strb_i} in 410 {2}
-  nd_dtcm {dma_wdata_i} in 390 {17}
-  nd_dtcm {dma_wdata_i} in 395 {45 57}
-  nd_dtcm {dma_wdata_i} in 400 {3 12 27 32 46 61-62}
-  nd_dtcm {dma_wdata_i} in 405 {0 2 13 20 26 33 38-39 51 53-54 58-60 63}
-  nd_dtcm {dma_wdata_i} in 410 {5 19 24 30 35 37 41-42 44 47-50 52 56}
-  nd_dtcm {dma_wdata_i} in 415 {1 4 6 9-10 14-16 23 29 31 34 40 43 55}
-  nd_dtcm {dma_wdata_i} in 420 {7-8 11 21-22 36}
-  nd_dtcm {dma_wdata_i} in 425 {25 28}
-  nd_dtcm {dma_wdata_i} in 430 {18}
-  nd_dtcm {dma_we_i} in 480 {}
-  nd_dtcm {fix_count_o} out 150 {4}
-  nd_dtcm {fix_count_o} out 225 {3}
-  nd_dtcm {fix_count_o} out 295 {2}
-  nd_dtcm {fix_count_o} out 345 {1}
-  nd_dtcm {fix_count_o} out 420 {0}
-  nd_dtcm {fix_dword_i} in 130 {33}
-  nd_dtcm {fix_dword_i} in 135 {3 10 15 35 37-38 41}
-  nd_dtcm {fix_dword_i} in 140 {0 5 9 16-18 23 26 28 30-31 36 40}
-  nd_dtcm {fix_dword_i} in 145 {1 4 6-8 11-13 20 22 24 29 32 39}
-  nd_dtcm {fix_dword_i} in 150 {2 25 27 34}
-  nd_dtcm {fix_dword_i} in 155 {19}
-  nd_dtcm {fix_dword_i} in 160 {14}
-  nd_dtcm {fix_dword_i} in 165 {21}
-  nd_dtcm {fix_i} in 2040 {2}
-  nd_dtcm {fix_i} in 2090 {1}
-  nd_dtcm {fix_i} in 2380 {0}
-  nd_dtcm {ld_bank_i} in 875 {6}
-  nd_dtcm {ld_bank_i} in 895 {0}
-  nd_dtcm {ld_bank_i} in 900 {3}
-  nd_dtcm {ld_bank_i} in 905 {4}
-  nd_dtcm {ld_bank_i} in 920 {2}
-  nd_dtcm {ld_bank_i} in 925 {8}
-  nd_dtcm {ld_bank_i} in 930 {1}
-  nd_dtcm {ld_bank_i} in 950 {7}
-  nd_dtcm {ld_bank_i} in 1070 {5}
-  nd_dtcm {ld_gnt_o} out 715 {0}
-  nd_dtcm {ld_gnt_o} out 730 {1-2}
-  nd_dtcm {ld_req_i} in 2005 {0}
-  nd_dtcm {ld_req_i} in 2010 {2}
-  nd_dtcm {ld_req_i} in 2020 {1}
-  nd_dtcm {ld_row_i} in 920 {25}
-  nd_dtcm {ld_row_i} in 930 {22}
-  nd_dtcm {ld_row_i} in 950 {0 31}
-  nd_dtcm {ld_row_i} in 965 {13}
-  nd_dtcm {ld_row_i} in 970 {2 15}
-  nd_dtcm {ld_row_i} in 995 {7}
-  nd_dtcm {ld_row_i} in 1000 {14}
-  nd_dtcm {ld_row_i} in 1005 {1}
-  nd_dtcm {ld_row_i} in 1010 {11}
-  nd_dtcm {ld_row_i} in 1015 {9 23}
-  nd_dtcm {ld_row_i} in 1020 {8}
-  nd_dtcm {ld_row_i} in 1030 {12}
-  nd_dtcm {ld_row_i} in 1035 {3 17 30}
-  nd_dtcm {ld_row_i} in 1045 {21}
-  nd_dtcm {ld_row_i} in 1050 {16}
-  nd_dtcm {ld_row_i} in 1055 {20}
-  nd_dtcm {ld_row_i} in 1065 {27}
-  nd_dtcm {ld_row_i} in 1070 {19 29}
-  nd_dtcm {ld_row_i} in 1075 {4}
-  nd_dtcm {ld_row_i} in 1080 {10}
-  nd_dtcm {ld_row_i} in 1090 {18 28}
-  nd_dtcm {ld_row_i} in 1100 {26}
-  nd_dtcm {ld_row_i} in 1115 {5}
-  nd_dtcm {ld_row_i} in 1140 {6 24 32}
-  nd_dtcm {sb_bank_i} in 610 {2}
-  nd_dtcm {sb_bank_i} in 625 {0-1}
-  nd_dtcm {sb_gnt_o} out 400 {}
-  nd_dtcm {sb_req_i} in 250 {}
-  nd_dtcm {sb_rmw_done_o} out 405 {}
-  nd_dtcm {sb_rmw_err_o} out 85 {}
-  nd_dtcm {sb_rmw_i} in 815 {}
-  nd_dtcm {sb_row_i} in 670 {6}
-  nd_dtcm {sb_row_i} in 675 {3-4 7 9-10}
-  nd_dtcm {sb_row_i} in 680 {0 5 8}
-  nd_dtcm {sb_row_i} in 685 {2}
-  nd_dtcm {sb_row_i} in 690 {1}
-  nd_dtcm {sb_strb_i} in 645 {6-7}
-  nd_dtcm {sb_strb_i} in 650 {3-5}
-  nd_dtcm {sb_strb_i} in 655 {0}
-  nd_dtcm {sb_strb_i} in 665 {1-2}
-  nd_dtcm {sb_urgent_i} in 1040 {}
-  nd_dtcm {sb_wdata_i} in 635 {26}
-  nd_dtcm {sb_wdata_i} in 640 {12 45}
-  nd_dtcm {sb_wdata_i} in 645 {20 27 33 35 42 51 53}
-  nd_dtcm {sb_wdata_i} in 650 {2 23 60-61}
-  nd_dtcm {sb_wdata_i} in 655 {17 37-38 41 44 50 56-57 59}
-  nd_dtcm {sb_wdata_i} in 660 {0-1 5 13-14 19 21 28 36 43 46-49 52 54-55 58 62-63}
-  nd_dtcm {sb_wdata_i} in 665 {7-11 16 24 29 31 40}
-  nd_dtcm {sb_wdata_i} in 670 {3 6 18 22 32}
-  nd_dtcm {sb_wdata_i} in 675 {25 30 34 39}
-  nd_dtcm {sb_wdata_i} in 680 {4}
-  nd_dtcm {sb_wdata_i} in 700 {15}
-  nd_vote {addr_i} in 715 {9-11}
-  nd_vote {addr_i} in 720 {8}
-  nd_vote {addr_i} in 755 {5-6}
-  nd_vote {addr_i} in 765 {3}
-  nd_vote {addr_i} in 775 {4}
-  nd_vote {addr_i} in 780 {7}
-  nd_vote {addr_i} in 785 {0}
-  nd_vote {addr_i} in 795 {1}
-  nd_vote {addr_i} in 815 {2}
-  nd_vote {agree_i} in 1100 {0}
-  nd_vote {agree_i} in 1110 {2}
-  nd_vote {agree_i} in 1135 {1 3}
-  nd_vote {aop_i} in 105 {3 23-27 74-79 104-108 155-160 165 246 268-270}
-  nd_vote {aop_i} in 110 {84 185-189 236-241 266-267 317-322}
-  nd_vote {aop_i} in 130 {59}
-  nd_vote {aop_i} in 135 {58 221 259-260 302}
-  nd_vote {aop_i} in 140 {97 140 179}
-  nd_vote {aop_i} in 145 {137 139 178 220 299}
-  nd_vote {aop_i} in 150 {54-56 135-136 218 297-298 300}
-  nd_vote {aop_i} in 155 {57 216-217 301}
-  nd_vote {aop_i} in 160 {219}
-  nd_vote {aop_i} in 165 {138}
-  nd_vote {aop_i} in 170 {17}
-  nd_vote {aop_i} in 175 {16}
+  nd_aslot {io.res_e4} out 2235 {18}
+  nd_aslot {io.res_e4} out 2245 {10}
+  nd_aslot {io.res_e4} out 2250 {9 17}
+  nd_aslot {io.res_e4} out 2275 {1}
+  nd_aslot {io.res_e4} out 2290 {19}
+  nd_dtcm {bank_rdata_o} out 210 {221 231 299 305 309}
+  nd_dtcm {bank_rdata_o} out 215 {227 311 350 413 524 539}
+  nd_dtcm {bank_rdata_o} out 220 {194 218 223 230 272 296 308 399 403 414 428 431 433-434 446 448 477 481 491-492 506 509 511-512 516 519 526 529 531}
+  nd_dtcm {bank_rdata_o} out 225 {163 213 228 235 244 248 251 302 306 313 320-321 325 335-336 338 343 353 355-356 360 363 368 370 373 375 380 383 416 438 441 451 453 461 494}
+  nd_dtcm {bank_rdata_o} out 230 {165 182 193 197 199-200 204 206-207 210 212 214 217 219-220 226 233 238-239 241-242 247 254 257 260-261 265-266 275 284 295 298 469}
+  nd_dtcm {bank_rdata_o} out 235 {157 160-161 164 166 169-170 173 176 178-180 183 187-188 198 243 256 258 271 276-278 282 285 288 290 292 297 301 304 391 421 499}
+  nd_dtcm {bank_rdata_o} out 240 {196 224 291 398 458 476 536}
+  nd_dtcm {bank_rdata_o} out 245 {158 274 333 381 384 443 462 521}
+  nd_dtcm {bank_rdata_o} out 250 {55 133 181 255 264 303 319 365 463 540-541}
+  nd_dtcm {bank_rdata_o} out 255 {2 4 7 9 11 15 17 22 24 27 40-41 43 47 56-57 62 65 67 70 80 82 85 87 89 93 95 100 102 105 108 118-119 121 125 134-135 140 143 145 148 153 203 205 209 237 314-317 322 332 339 344 348 366 378 385-386 389 397 401 466-467 472-473 475 478-479 483 488 495 518 522 527 542 544-545 555 561 601}
+  nd_dtcm {bank_rdata_o} out 260 {13 21 23 30 44-45 58 69 71 75 90-91 98-99 101 122-123 136 147 149 177 186 192 211 225 229 236 245 259 270 281 283 287 323 326-327 329 337 342 349 354 362 371 374 377 382 387-388 392 394-395 400 404-405 410 417 422 426 440 444 449 452 455 459 464-465 470 482 485 489 493 498 500 504-505 510 513 530 533 537-538 543 548 550 553 557 559 563 567-570 573 576 586-587 589 593 602-604 608 611 613 615-616 621}
+  nd_dtcm {bank_rdata_o} out 265 {12 20 32 36-38 72 74 110 114-116 150 152 167 171 215 232 249 289 300 307 310 357 390 396 407 411 415 418-420 424-425 427 432 435-436 450 460 468 474 484 486-487 496-497 501-503 514 528 558 566 578 582-584 590-591 617-618 620}
+  nd_dtcm {bank_rdata_o} out 270 {3 26 48 51-52 54 61 63-64 66 73 81 92 104 126 129-130 132 139 141-142 144 151 159 201 222 279 293 312 318 328 330-331 340-341 345-347 352 358-359 367 372 406 408-409 423 430 437 445 507-508 515 517 523 532 534 594 597-598 600 607 609-610 612 619}
+  nd_dtcm {bank_rdata_o} out 275 {5 14 50 83 128 156 162 168 172 174-175 184-185 189-191 195 202 208 216 246 252 286 351 361 376 393 429 439 454 456 471 549 560 572 596}
+  nd_dtcm {bank_rdata_o} out 280 {1 29 53 77 79 127 131 155 234 240 250 253 262-263 267-269 273 280 294 551 623}
+  nd_dtcm {bank_rdata_o} out 285 {0 6 8 10 31 49 78 88 107 109 334 379 457 535 546-547 556 575 577 595 599}
+  nd_dtcm {bank_rdata_o} out 290 {16 18-19 34 42 59 68 86 97 106 111-113 117 120 124 137-138 146 324 364 369 412 490 520 525 554 565 580 588 605 614}
+  nd_dtcm {bank_rdata_o} out 295 {84 442 447 552}
+  nd_dtcm {bank_rdata_o} out 300 {25 28 33 35 39 46 60 94 96 103 480 571}
+  nd_dtcm {bank_rdata_o} out 305 {76 154 402 562 564 574 579 581 585 592 606}
+  nd_dtcm {bank_rdata_o} out 310 {622}
+  nd_dtcm {dbg_block_i} in 615 {}
+  nd_dtcm {dbg_dword_i} in 160 {13}
+  nd_dtcm {dbg_dword_i} in 165 {4-5 8}
+  nd_dtcm {dbg_dword_i} in 170 {2}
+  nd_dtcm {dbg_dword_i} in 185 {7 12}
+  nd_dtcm {dbg_dword_i} in 190 {3}
+  nd_dtcm {dbg_dword_i} in 195 {9-10}
+  nd_dtcm {dbg_dword_i} in 200 {6}
+  nd_dtcm {dbg_dword_i} in 205 {0-1}
+  nd_dtcm {dbg_dword_i} in 215 {11}
+  nd_dtcm {dbg_gnt_o} out 190 {}
+  nd_dtcm {dbg_req_i} in 110 {}
+  nd_dtcm {dbg_rsp_err_o} out 460 {}
+  nd_dtcm {dbg_rsp_rdata_o} out 80 {7}
+  nd_dtcm {dbg_rsp_rdata_o} out 110 {41}
+  nd_dtcm {dbg_rsp_rdata_o} out 125 {0-6 8 10 16-18 31}
+  nd_dtcm {dbg_rsp_rdata_o} out 130 {12-15 32-38 40 42 44-50 63}
+  nd_dtcm {dbg_rsp_rdata_o} out 145 {11}
+  nd_dtcm {dbg_rsp_rdata_o} out 150 {43 51-53 57-58 62}
+  nd_dtcm {dbg_rsp_rdata_o} out 155 {54-56 59-61}
+  nd_dtcm {dbg_rsp_rdata_o} out 160 {19-30}
+  nd_dtcm {dbg_rsp_rdata_o} out 190 {9}
+  nd_dtcm {dbg_rsp_rdata_o} out 230 {39}
+  nd_dtcm {dbg_rsp_valid_o} out 580 {}
+  nd_dtcm {dbg_strb_i} in 215 {0}
+  nd_dtcm {dbg_strb_i} in 370 {4}
+  nd_dtcm {dbg_wdata_i} in 140 {24}
+  nd_dtcm {dbg_wdata_i} in 145 {0 10 14 30-31}
+  nd_dtcm {dbg_wdata_i} in 150 {4 16-17 27}
+  nd_dtcm {dbg_wdata_i} in 155 {6 22}
+  nd_dtcm {dbg_wdata_i} in 160 {5}
+  nd_dtcm {dbg_wdata_i} in 165 {1-2 9 23}
+  nd_dtcm {dbg_wdata_i} in 170 {3 7 15 19 29}
+  nd_dtcm {dbg_wdata_i} in 175 {12-13 26}
+  nd_dtcm {dbg_wdata_i} in 180 {8 11 25 28}
+  nd_dtcm {dbg_wdata_i} in 185 {21}
+  nd_dtcm {dbg_wdata_i} in 190 {18 20}
+  nd_dtcm {dbg_we_i} in 205 {}
+  nd_dtcm {dma_block_i} in 1030 {}
+  nd_dtcm {dma_dword_i} in 615 {3-4}
+  nd_dtcm {dma_dword_i} in 625 {0}
+  nd_dtcm {dma_dword_i} in 640 {1}
+  nd_dtcm {dma_dword_i} in 645 {12}
+  nd_dtcm {dma_dword_i} in 650 {5 7-9 11}
+  nd_dtcm {dma_dword_i} in 655 {2 13}
+  nd_dtcm {dma_dword_i} in 660 {6}
+  nd_dtcm {dma_dword_i} in 665 {10}
+  nd_dtcm {dma_gnt_o} out 730 {}
+  nd_dtcm {dma_req_i} in 665 {}
+  nd_dtcm {dma_rsp_err_o} out 200 {}
+  nd_dtcm {dma_rsp_rdata_o} out 115 {44}
+  nd_dtcm {dma_rsp_rdata_o} out 120 {0 7 10 15 18 29 39 45 48 53 59}
+  nd_dtcm {dma_rsp_rdata_o} out 125 {2-6 8-9 13-14 17 21-23 25 27-28 32-33 36-38 40-41 43 47 49-50 54-55 57 61 63}
+  nd_dtcm {dma_rsp_rdata_o} out 130 {16 20 51-52 58}
+  nd_dtcm {dma_rsp_rdata_o} out 135 {11 19 26 30-31 35 46 56 62}
+  nd_dtcm {dma_rsp_rdata_o} out 140 {24 42 60}
+  nd_dtcm {dma_rsp_rdata_o} out 145 {1 12}
+  nd_dtcm {dma_rsp_rdata_o} out 190 {34}
+  nd_dtcm {dma_rsp_valid_o} out 690 {}
+  nd_dtcm {dma_strb_i} in 330 {0}
+  nd_dtcm {dma_strb_i} in 480 {3-4}
+  nd_dtcm {dma_strb_i} in 485 {5 7}
+  nd_dtcm {dma_strb_i} in 490 {1}
+  nd_dtcm {dma_strb_i} in 500 {2 6}
+  nd_dtcm {dma_wdata_i} in 330 {40}
+  nd_dtcm {dma_wdata_i} in 455 {51}
+  nd_dtcm {dma_wdata_i} in 465 {2 9}
+  nd_dtcm {dma_wdata_i} in 470 {7 17}
+  nd_dtcm {dma_wdata_i} in 475 {12 24 57}
+  nd_dtcm {dma_wdata_i} in 480 {1 3 5 10-11 14-15 18 25 27-29 31}
+  nd_dtcm {dma_wdata_i} in 485 {0 4 6 13 16 19 21 23 26 30}
+  nd_dtcm {dma_wdata_i} in 490 {8 20 22 45 49}
+  nd_dtcm {dma_wdata_i} in 495 {32 35 47 53 56 63}
+  nd_dtcm {dma_wdata_i} in 500 {33 38 42 44 50}
+  nd_dtcm {dma_wdata_i} in 505 {41 46 48 52 54 58-60}
+  nd_dtcm {dma_wdata_i} in 510 {36-37 43 61-62}
+  nd_dtcm {dma_wdata_i} in 515 {34 39 55}
+  nd_dtcm {dma_we_i} in 500 {}
+  nd_dtcm {fix_count_o} out 165 {4}
+  nd_dtcm {fix_count_o} out 235 {3}
+  nd_dtcm {fix_count_o} out 310 {2}
+  nd_dtcm {fix_count_o} out 350 {1}
+  nd_dtcm {fix_count_o} out 415 {0}
+  nd_dtcm {fix_dword_i} in 130 {4 6}
+  nd_dtcm {fix_dword_i} in 135 {5 7-8 12 19-21 23 37}
+  nd_dtcm {fix_dword_i} in 140 {0 2 10-11 13-14 16-18 25 27-28 30 39}
+  nd_dtcm {fix_dword_i} in 145 {3 9 22 29 31-32 34-36 40}
+  nd_dtcm {fix_dword_i} in 150 {1 15 24 26 38}
+  nd_dtcm {fix_dword_i} in 160 {33 41}
+  nd_dtcm {fix_i} in 1825 {0-1}
+  nd_dtcm {fix_i} in 1840 {2}
+  nd_dtcm {ld_bank_i} in 860 {1}
+  nd_dtcm {ld_bank_i} in 895 {3 6}
+  nd_dtcm {ld_bank_i} in 915 {4}
+  nd_dtcm {ld_bank_i} in 925 {5}
+  nd_dtcm {ld_bank_i} in 945 {2}
+  nd_dtcm {ld_bank_i} in 965 {7}
+  nd_dtcm {ld_bank_i} in 1000 {8}
+  nd_dtcm {ld_bank_i} in 1005 {0}
+  nd_dtcm {ld_gnt_o} out 665 {1}
+  nd_dtcm {ld_gnt_o} out 690 {0}
+  nd_dtcm {ld_gnt_o} out 695 {2}
+  nd_dtcm {ld_req_i} in 1860 {1}
+  nd_dtcm {ld_req_i} in 1865 {2}
+  nd_dtcm {ld_req_i} in 1880 {0}
+  nd_dtcm {ld_row_i} in 915 {11}
+  nd_dtcm {ld_row_i} in 945 {1}
+  nd_dtcm {ld_row_i} in 965 {3}
+  nd_dtcm {ld_row_i} in 970 {0}
+  nd_dtcm {ld_row_i} in 975 {5}
+  nd_dtcm {ld_row_i} in 995 {24}
+  nd_dtcm {ld_row_i} in 1005 {22}
+  nd_dtcm {ld_row_i} in 1015 {8}
+  nd_dtcm {ld_row_i} in 1025 {4}
+  nd_dtcm {ld_row_i} in 1030 {2}
+  nd_dtcm {ld_row_i} in 1040 {15}
+  nd_dtcm {ld_row_i} in 1050 {6 13 16 32}
+  nd_dtcm {ld_row_i} in 1055 {14 20}
+  nd_dtcm {ld_row_i} in 1060 {28}
+  nd_dtcm {ld_row_i} in 1065 {7 26}
+  nd_dtcm {ld_row_i} in 1075 {23}
+  nd_dtcm {ld_row_i} in 1080 {27}
+  nd_dtcm {ld_row_i} in 1085 {9 19}
+  nd_dtcm {ld_row_i} in 1090 {29}
+  nd_dtcm {ld_row_i} in 1095 {10 12 31}
+  nd_dtcm {ld_row_i} in 1100 {18}
+  nd_dtcm {ld_row_i} in 1105 {25}
+  nd_dtcm {ld_row_i} in 1115 {17}
+  nd_dtcm {ld_row_i} in 1120 {21}
+  nd_dtcm {ld_row_i} in 1135 {30}
+  nd_dtcm {sb_bank_i} in 655 {2}
+  nd_dtcm {sb_bank_i} in 675 {1}
+  nd_dtcm {sb_bank_i} in 690 {0}
+  nd_dtcm {sb_gnt_o} out 425 {}
+  nd_dtcm {sb_req_i} in 270 {}
+  nd_dtcm {sb_rmw_done_o} out 455 {}
+  nd_dtcm {sb_rmw_err_o} out 70 {}
+  nd_dtcm {sb_rmw_i} in 925 {}
+  nd_dtcm {sb_row_i} in 725 {1 7}
+  nd_dtcm {sb_row_i} in 730 {0 2-5 8-9}
+  nd_dtcm {sb_row_i} in 735 {6 10}
+  nd_dtcm {sb_strb_i} in 685 {0 5}
+  nd_dtcm {sb_strb_i} in 690 {4 7}
+  nd_dtcm {sb_strb_i} in 700 {6}
+  nd_dtcm {sb_strb_i} in 705 {1 3}
+  nd_dtcm {sb_strb_i} in 720 {2}
+  nd_dtcm {sb_urgent_i} in 1020 {}
+  nd_dtcm {sb_wdata_i} in 660 {2}
+  nd_dtcm {sb_wdata_i} in 675 {17}
+  nd_dtcm {sb_wdata_i} in 685 {12}
+  nd_dtcm {sb_wdata_i} in 690 {5 7 9 14 49 57}
+  nd_dtcm {sb_wdata_i} in 695 {1 31 45}
+  nd_dtcm {sb_wdata_i} in 700 {0 15-16 22-24 32 40 47 51 53 58 60}
+  nd_dtcm {sb_wdata_i} in 705 {4 10 18 20 29 35}
+  nd_dtcm {sb_wdata_i} in 710 {3 6 21 30 38 43 52 54}
+  nd_dtcm {sb_wdata_i} in 715 {8 11 13 19 25-27 33-34 37 42 44 46 50 55-56 59 62-63}
+  nd_dtcm {sb_wdata_i} in 720 {28 39 41 48}
+  nd_dtcm {sb_wdata_i} in 725 {36 61}
+  nd_vote {addr_i} in 570 {8-11}
+  nd_vote {addr_i} in 630 {5 7}
+  nd_vote {addr_i} in 640 {6}
+  nd_vote {addr_i} in 645 {0}
+  nd_vote {addr_i} in 650 {2}
+  nd_vote {addr_i} in 705 {1}
+  nd_vote {addr_i} in 710 {3}
+  nd_vote {addr_i} in 745 {4}
+  nd_vote {agree_i} in 1015 {0}
+  nd_vote {agree_i} in 1020 {2}
+  nd_vote {agree_i} in 1035 {1}
+  nd_vote {agree_i} in 1070 {3}
+  nd_vote {aop_i} in 105 {3 23-27 74-79 104-108 155-160 165 246 269-270}
+  nd_vote {aop_i} in 110 {84 185-189 236-241 266-268 317-322}
+  nd_vote {aop_i} in 130 {140 221}
+  nd_vote {aop_i} in 135 {16-17 58-59 220 302}
+  nd_vote {aop_i} in 145 {139 179 216-218 301}
+  nd_vote {aop_i} in 150 {54-56 135-137}
+  nd_vote {aop_i} in 155 {259 297-299}
+  nd_vote {aop_i} in 165 {57 97 138 260}
+  nd_vote {aop_i} in 170 {219 300}
   nd_vote {aop_i} in 180 {98}
-  nd_vote {aop_i} in 230 {153}
-  nd_vote {aop_i} in 235 {72 154}
-  nd_vote {aop_i} in 240 {73 316}
-  nd_vote {aop_i} in 255 {315}
-  nd_vote {aop_i} in 260 {234-235}
-  nd_vote {boundary_cause_o} out 1625 {}
-  nd_vote {boundary_epc_o} out 325 {2}
-  nd_vote {boundary_epc_o} out 330 {3}
-  nd_vote {boundary_epc_o} out 350 {1}
-  nd_vote {boundary_epc_o} out 360 {0 4}
-  nd_vote {boundary_epc_o} out 375 {7}
-  nd_vote {boundary_epc_o} out 390 {24}
-  nd_vote {boundary_epc_o} out 400 {5}
-  nd_vote {boundary_epc_o} out 405 {6 8 10}
-  nd_vote {boundary_epc_o} out 410 {11 16}
-  nd_vote {boundary_epc_o} out 415 {15 25 30-31}
-  nd_vote {boundary_epc_o} out 420 {12 20 22-23 27}
-  nd_vote {boundary_epc_o} out 425 {14 18 26}
-  nd_vote {boundary_epc_o} out 430 {19}
-  nd_vote {boundary_epc_o} out 435 {13 17 21}
-  nd_vote {boundary_epc_o} out 440 {9 28}
-  nd_vote {boundary_epc_o} out 470 {29}
-  nd_vote {boundary_o} out 1725 {}
-  nd_vote {commit_i} in 1560 {}
-  nd_vote {commit_phase_o} out 1670 {}
-  nd_vote {csr_hit_o} out 445 {}
-  nd_vote {csr_rdata_o} out 115 {7}
-  nd_vote {csr_rdata_o} out 120 {3 8 12 16-18 20 27-28}
-  nd_vote {csr_rdata_o} out 125 {13}
-  nd_vote {csr_rdata_o} out 130 {25 29-30}
-  nd_vote {csr_rdata_o} out 135 {23}
-  nd_vote {csr_rdata_o} out 140 {1 21}
-  nd_vote {csr_rdata_o} out 145 {19 22 24 31}
-  nd_vote {csr_rdata_o} out 150 {5 11}
-  nd_vote {csr_rdata_o} out 155 {26}
-  nd_vote {csr_rdata_o} out 185 {0 2 6}
-  nd_vote {csr_rdata_o} out 190 {9-10 14-15}
-  nd_vote {csr_rdata_o} out 220 {4}
-  nd_vote {cycle_i} in 195 {2-3}
-  nd_vote {cycle_i} in 200 {4 9}
-  nd_vote {cycle_i} in 205 {1 5 19-20 22 25}
-  nd_vote {cycle_i} in 210 {16 18 24 26 30-31}
-  nd_vote {cycle_i} in 215 {0 8 14-15 17 21 23 27 29}
-  nd_vote {cycle_i} in 220 {7 12-13 28}
-  nd_vote {cycle_i} in 225 {10-11}
-  nd_vote {cycle_i} in 235 {6}
-  nd_vote {dup_flags_i} in 240 {24}
-  nd_vote {dup_flags_i} in 245 {0 8}
-  nd_vote {dup_flags_i} in 250 {16 20}
-  nd_vote {dup_flags_i} in 255 {12-13}
-  nd_vote {dup_flags_i} in 260 {3 11 15 23}
-  nd_vote {dup_flags_i} in 265 {5 7 19 21}
-  nd_vote {dup_flags_i} in 270 {4}
-  nd_vote {dup_value_i} in 200 {128}
-  nd_vote {dup_value_i} in 205 {40 81}
-  nd_vote {dup_value_i} in 210 {2}
-  nd_vote {dup_value_i} in 215 {1 82}
-  nd_vote {dup_value_i} in 220 {17-18 21 80 84 100 127}
-  nd_vote {dup_value_i} in 225 {6 14-16 27 31 72 141}
-  nd_vote {dup_value_i} in 230 {5 7-9 13 22 25 29-30 73 79 86 88-90 95 105 117 132}
-  nd_vote {dup_value_i} in 235 {0 3 10 24 26 28 37 42 51 85 87 91-92 94 97-98 101 104 106 151}
-  nd_vote {dup_value_i} in 240 {4 11 23 35 53 96 102-103 107 109 122 126 135}
-  nd_vote {dup_value_i} in 245 {12 33 39 41 83 93 99 111 121 140 149-150}
-  nd_vote {dup_value_i} in 250 {32 38 44 57 61 74 110 114-115 118 120 123 125 131 134 136 145 147-148 152 157}
-  nd_vote {dup_value_i} in 255 {34 36 46 48 50 60 62 64-65 69 71 108 116 119 124 130 137-138 143-144 153-154}
-  nd_vote {dup_value_i} in 260 {43 45 47 49 54 63 67 75 77 112-113 129 133 139 142 146}
-  nd_vote {dup_value_i} in 265 {52 58 66 70 155 159}
-  nd_vote {dup_value_i} in 270 {56 59 68 76 78 158}
-  nd_vote {dup_value_i} in 275 {55 156}
-  nd_vote {dup_value_i} in 310 {20}
-  nd_vote {dup_value_i} in 330 {19}
+  nd_vote {aop_i} in 185 {178}
+  nd_vote {aop_i} in 190 {315}
+  nd_vote {aop_i} in 195 {72 153}
+  nd_vote {aop_i} in 255 {73 316}
+  nd_vote {aop_i} in 260 {235}
+  nd_vote {aop_i} in 265 {154}
+  nd_vote {aop_i} in 280 {234}
+  nd_vote {boundary_cause_o} out 1385 {}
+  nd_vote {boundary_epc_o} out 315 {0}
+  nd_vote {boundary_epc_o} out 375 {5 10}
+  nd_vote {boundary_epc_o} out 390 {4}
+  nd_vote {boundary_epc_o} out 395 {23}
+  nd_vote {boundary_epc_o} out 400 {6-7 26 29}
+  nd_vote {boundary_epc_o} out 405 {1-3 12 15 24}
+  nd_vote {boundary_epc_o} out 410 {11 13 17-20 25 27 30-31}
+  nd_vote {boundary_epc_o} out 415 {14}
+  nd_vote {boundary_epc_o} out 420 {8-9 28}
+  nd_vote {boundary_epc_o} out 425 {22}
+  nd_vote {boundary_epc_o} out 440 {16 21}
+  nd_vote {boundary_o} out 1675 {}
+  nd_vote {clear_o} out 740 {}
+  nd_vote {commit_i} in 1460 {}
+  nd_vote {commit_phase_o} out 1830 {}
+  nd_vote {csr_hit_o} out 540 {}
+  nd_vote {csr_rdata_o} out 100 {17}
+  nd_vote {csr_rdata_o} out 105 {0 13 29}
+  nd_vote {csr_rdata_o} out 110 {21}
+  nd_vote {csr_rdata_o} out 115 {4-5 18}
+  nd_vote {csr_rdata_o} out 120 {7 16 25 30}
+  nd_vote {csr_rdata_o} out 125 {6 8}
+  nd_vote {csr_rdata_o} out 135 {1 20 26-28}
+  nd_vote {csr_rdata_o} out 145 {24}
+  nd_vote {csr_rdata_o} out 150 {2 19 22-23}
+  nd_vote {csr_rdata_o} out 155 {31}
+  nd_vote {csr_rdata_o} out 170 {12}
+  nd_vote {csr_rdata_o} out 180 {11}
+  nd_vote {csr_rdata_o} out 190 {3 10 15}
+  nd_vote {csr_rdata_o} out 195 {14}
+  nd_vote {csr_rdata_o} out 205 {9}
+  nd_vote {cycle_i} in 195 {19 23-24 27}
+  nd_vote {cycle_i} in 200 {14 16 20 28}
+  nd_vote {cycle_i} in 205 {6 26}
+  nd_vote {cycle_i} in 210 {1-2 4 18 21-22 25 29 31}
+  nd_vote {cycle_i} in 215 {0 9 13 17}
+  nd_vote {cycle_i} in 220 {7 11 30}
+  nd_vote {cycle_i} in 225 {3 8 10 12 15}
+  nd_vote {cycle_i} in 235 {5}
+  nd_vote {dup_flags_i} in 240 {0 15}
+  nd_vote {dup_flags_i} in 245 {8 13 16}
+  nd_vote {dup_flags_i} in 250 {20}
+  nd_vote {dup_flags_i} in 255 {4 21 23-24}
+  nd_vote {dup_flags_i} in 260 {3 5 7 12 19}
+  nd_vote {dup_flags_i} in 265 {11}
+  nd_vote {dup_value_i} in 185 {48}
+  nd_vote {dup_value_i} in 190 {17 26}
+  nd_vote {dup_value_i} in 195 {22}
+  nd_vote {dup_value_i} in 200 {8 11 42 63}
+  nd_vote {dup_value_i} in 205 {43 66}
+  nd_vote {dup_value_i} in 210 {142-143}
+  nd_vote {dup_value_i} in 215 {0 127 131 135}
+  nd_vote {dup_value_i} in 220 {2}
+  nd_vote {dup_value_i} in 225 {15 23 40 51 68 85 97 124 134 154-155 157}
+  nd_vote {dup_value_i} in 230 {29 31 57 79 82 94-95 103-104 122 129 137 139 152 156 158-159}
+  nd_vote {dup_value_i} in 235 {5 13-14 16 18 20 60 80 90-91 93 98-100 102 109 126 153}
+  nd_vote {dup_value_i} in 240 {3 9 19 21 24 27-28 37 45 55 59 62 65 67 78 81 83 87-89 96 105 108 114 117 120 128 133}
+  nd_vote {dup_value_i} in 245 {12 25 30 32-35 41 44 46-47 49 52 54 58 64 69 77 92 101 106-107 111 118 121}
+  nd_vote {dup_value_i} in 250 {6-7 10 36 38-39 53 56 61 75 110 112 115-116 132 146}
+  nd_vote {dup_value_i} in 255 {50 70 72 113 130 136 144-145 147 149 151}
+  nd_vote {dup_value_i} in 260 {71 73-74 76 119 125 140 150}
+  nd_vote {dup_value_i} in 265 {4}
+  nd_vote {dup_value_i} in 270 {123 148}
+  nd_vote {dup_value_i} in 275 {141}
+  nd_vote {dup_value_i} in 280 {138}
+  nd_vote {dup_value_i} in 330 {86}
+  nd_vote {dup_value_i} in 335 {84}
+  nd_vote {dup_value_i} in 345 {1}
   nd_vote {fault_rdata_o} out 670 {1-31}
   nd_vote {fault_rdata_o} out 675 {0}
-  nd_vote {fault_sel_i} in 675 {1 4}
-  nd_vote {fault_sel_i} in 680 {0}
-  nd_vote {fault_sel_i} in 700 {2-3}
-  nd_vote {fault_sel_i} in 710 {5}
-  nd_vote {fault_sel_i} in 725 {7}
-  nd_vote {fault_sel_i} in 835 {6}
-  nd_vote {fault_vec_o} out 1450 {3 8-9}
-  nd_vote {fault_vec_o} out 1460 {2 11}
-  nd_vote {fault_vec_o} out 1465 {7}
-  nd_vote {fault_vec_o} out 1470 {15}
-  nd_vote {fault_vec_o} out 1475 {10}
-  nd_vote {fault_vec_o} out 1480 {1 6 14}
-  nd_vote {fault_vec_o} out 1490 {5}
-  nd_vote {fault_vec_o} out 1495 {13}
-  nd_vote {fault_vec_o} out 1505 {4 12}
-  nd_vote {fault_vec_o} out 1515 {0}
-  nd_vote {fix_flags_o} out 215 {27}
-  nd_vote {fix_flags_o} out 220 {28-29 31}
-  nd_vote {fix_flags_o} out 225 {19}
-  nd_vote {fix_flags_o} out 235 {16 20-21 23}
-  nd_vote {fix_flags_o} out 240 {24}
-  nd_vote {fix_flags_o} out 275 {3 11}
-  nd_vote {fix_flags_o} out 280 {12-13 15}
-  nd_vote {fix_flags_o} out 285 {4-5 7-8}
-  nd_vote {fix_flags_o} out 290 {0}
-  nd_vote {fix_o} out 1640 {1}
-  nd_vote {fix_o} out 1645 {3}
-  nd_vote {fix_o} out 1655 {2}
-  nd_vote {fix_o} out 1690 {0}
-  nd_vote {fix_value_o} out 115 {2}
-  nd_vote {fix_value_o} out 120 {19-20}
-  nd_vote {fix_value_o} out 130 {127 132}
-  nd_vote {fix_value_o} out 135 {18 51 58 63 72-74 76 79 100 117 126 137 147}
-  nd_vote {fix_value_o} out 140 {0-1 3-17 21-39 121-125 128-131 133-136 138-146 148-159}
-  nd_vote {fix_value_o} out 145 {40-50 52-57 59-62 64-71 75 77-78 80-99 101-116 118-120}
-  nd_vote {gen_i} in 100 {13 15 64 89 96-97 100 103 106 110 171 186 234 279 296 303 306 310 318 327 353 361 364-366 391}
-  nd_vote {gen_i} in 105 {0 3 5 16 21 23 33-34 36 39 45 54 56-57 65-88 90-95 98-99 101-102 104-105 107-109 111-115 117 120-127 132 135 137 145 147-148 153 155 157 164-166 169-170 176-177 188-189 194 196-229 231-233 235-247 249-250 252-259 264-278 280-295 297-302 304-305 307-309 311-317 319-326 328-352 354-360 362-363 367-390}
-  nd_vote {gen_i} in 110 {1-2 4 6-12 14 17-20 22 24-32 35 37-38 40-44 46-53 55 58-63 116 118-119 133-134 136 138-144 146 149-152 154 156 158-163 167-168 172-175 178-185 187 190-193 195 230 248 251}
-  nd_vote {gen_i} in 130 {260 392}
-  nd_vote {gen_i} in 135 {128 393}
-  nd_vote {gen_i} in 145 {129 261}
-  nd_vote {gen_i} in 280 {394}
-  nd_vote {gen_i} in 285 {131 263}
-  nd_vote {gen_i} in 290 {130}
-  nd_vote {gen_i} in 325 {262}
-  nd_vote {gen_i} in 345 {395}
+  nd_vote {fault_sel_i} in 665 {1}
+  nd_vote {fault_sel_i} in 670 {4}
+  nd_vote {fault_sel_i} in 685 {0}
+  nd_vote {fault_sel_i} in 690 {3}
+  nd_vote {fault_sel_i} in 695 {5}
+  nd_vote {fault_sel_i} in 715 {2}
+  nd_vote {fault_sel_i} in 745 {7}
+  nd_vote {fault_sel_i} in 845 {6}
+  nd_vote {fault_vec_o} out 1480 {3}
+  nd_vote {fault_vec_o} out 1495 {2}
+  nd_vote {fault_vec_o} out 1510 {1 13-15}
+  nd_vote {fault_vec_o} out 1515 {12}
+  nd_vote {fault_vec_o} out 1535 {9}
+  nd_vote {fault_vec_o} out 1550 {0}
+  nd_vote {fault_vec_o} out 1565 {8}
+  nd_vote {fault_vec_o} out 1570 {6-7 11}
+  nd_vote {fault_vec_o} out 1575 {10}
+  nd_vote {fault_vec_o} out 1610 {5}
+  nd_vote {fault_vec_o} out 1615 {4}
+  nd_vote {fix_flags_o} out 220 {27 29 31}
+  nd_vote {fix_flags_o} out 225 {28}
+  nd_vote {fix_flags_o} out 235 {19-21 23}
+  nd_vote {fix_flags_o} out 280 {11 13 15}
+  nd_vote {fix_flags_o} out 285 {3-5 7 12 16 24}
+  nd_vote {fix_flags_o} out 335 {0 8}
+  nd_vote {fix_o} out 1635 {0-1}
+  nd_vote {fix_o} out 1645 {2}
+  nd_vote {fix_o} out 1670 {3}
+  nd_vote {fix_value_o} out 120 {0}
+  nd_vote {fix_value_o} out 125 {14 86 124 126 137}
+  nd_vote {fix_value_o} out 130 {13 26 32 35 110 128-130 133-135 139 145 152-153 156-158}
+  nd_vote {fix_value_o} out 135 {1 8 45 51 57 71 73-75 77-79 84 118 120}
+  nd_vote {fix_value_o} out 140 {2-7 9-12 15-25 27-31 33-34 36-39 68 121-123 125 127 131-132 136 138 140-144 146-151 154-155 159}
+  nd_vote {fix_value_o} out 145 {40-44 46-50 52-53 55-56 58-63 65-66 70 72 76 80-83 85 87-109 111-117 119}
+  nd_vote {fix_value_o} out 155 {54 64 67 69}
+  nd_vote {gen_i} in 105 {4 6-7 64 67 69 71-73 77-81 87-89 92 136 138-139 196 199 201 203-205 209-213 219-221 224 264-391}
+  nd_vote {gen_i} in 110 {0-3 5 8-63 65-66 68 70 74-76 82-86 90-91 93-127 132-135 137 140-195 197-198 200 202 206-208 214-218 222-223 225-259}
+  nd_vote {gen_i} in 125 {393}
+  nd_vote {gen_i} in 135 {128 260-261 392}
+  nd_vote {gen_i} in 155 {129}
+  nd_vote {gen_i} in 280 {131 394}
+  nd_vote {gen_i} in 320 {395}
+  nd_vote {gen_i} in 325 {130 262}
+  nd_vote {gen_i} in 330 {263}
   nd_vote {gen_req_cause_i} in 155 {}
-  nd_vote {gen_req_i} in 400 {}
-  nd_vote {gen_retry_o} out 1485 {}
-  nd_vote {gen_start_i} in 430 {}
-  nd_vote {gen_vec_o} out 75 {0 4}
-  nd_vote {gen_vec_o} out 80 {1-3 5}
-  nd_vote {ground_commit_o} out 800 {}
-  nd_vote {ground_done_o} out 85 {}
-  nd_vote {ground_op_i} in 140 {0 3}
-  nd_vote {ground_op_i} in 145 {1-2}
-  nd_vote {ground_op_i} in 150 {4}
-  nd_vote {ground_req_i} in 150 {}
-  nd_vote {ground_set_i} in 230 {}
-  nd_vote {hold_o} out 1675 {}
+  nd_vote {gen_req_i} in 375 {}
+  nd_vote {gen_retry_o} out 1700 {}
+  nd_vote {gen_start_i} in 455 {}
+  nd_vote {gen_vec_o} out 75 {2}
+  nd_vote {gen_vec_o} out 80 {0-1 3-5}
+  nd_vote {ground_commit_o} out 780 {}
+  nd_vote {ground_done_o} out 100 {}
+  nd_vote {ground_op_i} in 145 {4}
+  nd_vote {ground_op_i} in 150 {3}
+  nd_vote {ground_op_i} in 155 {0 2}
+  nd_vote {ground_op_i} in 175 {1}
+  nd_vote {ground_req_i} in 135 {}
+  nd_vote {ground_set_i} in 245 {}
+  nd_vote {io.active} out 1825 {}
   nd_vote {io.fault_event} out 625 {}
-  nd_vote {io.flags_next} in 295 {23}
-  nd_vote {io.flags_next} in 360 {7}
-  nd_vote {io.flags_next} in 385 {15}
-  nd_vote {io.flags_next} in 1790 {8}
-  nd_vote {io.flags_next} in 1800 {16 24}
-  nd_vote {io.flags_next} in 1845 {0}
-  nd_vote {io.flags_next} in 2160 {20}
-  nd_vote {io.flags_next} in 2180 {21}
-  nd_vote {io.flags_next} in 2225 {12 19}
-  nd_vote {io.flags_next} in 2270 {13}
-  nd_vote {io.flags_next} in 2315 {11}
-  nd_vote {io.flags_next} in 2365 {4}
-  nd_vote {io.flags_next} in 2400 {3}
-  nd_vote {io.flags_next} in 2410 {5}
-  nd_vote {io.freeze} out 1215 {}
-  nd_vote {io.hold_a} in 105 {0-77 79-109 111-127}
-  nd_vote {io.hold_a} in 110 {78 110}
-  nd_vote {io.hold_acc} in 105 {32-39 72-79 152-159}
-  nd_vote {io.hold_acc} in 110 {112-119}
-  nd_vote {io.hold_b} in 105 {0-63 65-73 75-88 90 92-95 97-105 107-120 122 124-127}
-  nd_vote {io.hold_b} in 110 {64 74 89 91 96 106 121 123}
-  nd_vote {io.hold_c} in 110 {0 3 5 9-22 24 26 28 30-63 65 68 96 98-101 105-109 112-113 115 118 120 122 124 126-127}
-  nd_vote {io.hold_c} in 115 {6-8 25 27 29 64 66-67 69-77 80-81 83 86-94 97 102-104 121 123 125}
-  nd_vote {io.hold_c} in 120 {2 23 110-111 114 116-117 119}
-  nd_vote {io.hold_c} in 125 {1 4 78-79 82 84-85 95}
-  nd_vote {io.issue_a} out 1675 {15}
-  nd_vote {io.issue_a} out 1690 {30}
-  nd_vote {io.issue_a} out 1715 {29}
-  nd_vote {io.issue_a} out 1735 {16}
-  nd_vote {io.issue_a} out 1740 {26}
-  nd_vote {io.issue_a} out 1750 {12}
-  nd_vote {io.issue_a} out 1755 {14 22 28}
-  nd_vote {io.issue_a} out 1765 {25}
-  nd_vote {io.issue_a} out 1770 {0 20 27}
-  nd_vote {io.issue_a} out 1780 {21}
-  nd_vote {io.issue_a} out 1790 {7}
-  nd_vote {io.issue_a} out 1795 {24}
-  nd_vote {io.issue_a} out 1810 {4 8}
-  nd_vote {io.issue_a} out 1815 {3 6 9-10}
-  nd_vote {io.issue_a} out 1820 {1 31}
-  nd_vote {io.issue_a} out 1825 {13}
-  nd_vote {io.issue_a} out 1830 {5}
-  nd_vote {io.issue_a} out 1845 {11}
-  nd_vote {io.issue_a} out 1850 {17 19}
-  nd_vote {io.issue_a} out 1855 {2 18}
-  nd_vote {io.issue_a} out 1860 {23}
-  nd_vote {io.issue_acc} out 140 {}
-  nd_vote {io.issue_b} out 1640 {12}
-  nd_vote {io.issue_b} out 1645 {28}
-  nd_vote {io.issue_b} out 1650 {10}
-  nd_vote {io.issue_b} out 1660 {11}
-  nd_vote {io.issue_b} out 1665 {30}
-  nd_vote {io.issue_b} out 1670 {14 26}
-  nd_vote {io.issue_b} out 1675 {27}
-  nd_vote {io.issue_b} out 1685 {13 21}
-  nd_vote {io.issue_b} out 1700 {15 24-25}
-  nd_vote {io.issue_b} out 1705 {20}
-  nd_vote {io.issue_b} out 1715 {8}
-  nd_vote {io.issue_b} out 1720 {29}
-  nd_vote {io.issue_b} out 1725 {9}
-  nd_vote {io.issue_b} out 1730 {1}
-  nd_vote {io.issue_b} out 1735 {22 31}
-  nd_vote {io.issue_b} out 1740 {2 16-17}
-  nd_vote {io.issue_b} out 1750 {23}
-  nd_vote {io.issue_b} out 1755 {6}
-  nd_vote {io.issue_b} out 1765 {3}
-  nd_vote {io.issue_b} out 1785 {4}
-  nd_vote {io.issue_b} out 1795 {5}
-  nd_vote {io.issue_b} out 1800 {7}
+  nd_vote {io.flags_next} in 280 {23}
+  nd_vote {io.flags_next} in 370 {15}
+  nd_vote {io.flags_next} in 405 {7}
+  nd_vote {io.flags_next} in 1680 {8}
+  nd_vote {io.flags_next} in 1800 {0}
+  nd_vote {io.flags_next} in 1805 {24}
+  nd_vote {io.flags_next} in 1835 {16}
+  nd_vote {io.flags_next} in 2105 {20}
+  nd_vote {io.flags_next} in 2140 {21}
+  nd_vote {io.flags_next} in 2155 {4}
+  nd_vote {io.flags_next} in 2200 {3 5}
+  nd_vote {io.flags_next} in 2205 {12 19}
+  nd_vote {io.flags_next} in 2265 {13}
+  nd_vote {io.flags_next} in 2310 {11}
+  nd_vote {io.freeze} out 1140 {}
+  nd_vote {io.hold_a} in 105 {0-63 65 72 97 104}
+  nd_vote {io.hold_a} in 110 {64 66-71 73-96 98-103 105-127}
+  nd_vote {io.hold_acc} in 105 {}
+  nd_vote {io.hold_b} in 105 {0-63 66 94 98 126}
+  nd_vote {io.hold_b} in 110 {64-65 67-93 95-97 99-125 127}
+  nd_vote {io.hold_c} in 105 {0}
+  nd_vote {io.hold_c} in 110 {1-64 95 106 124}
+  nd_vote {io.hold_c} in 115 {67 83 86 91-92 94}
+  nd_vote {io.hold_c} in 120 {65-66 68-82 84-85 87-90 93 96-105 107-123 125-127}
+  nd_vote {io.issue_a} out 1675 {30}
+  nd_vote {io.issue_a} out 1680 {27}
+  nd_vote {io.issue_a} out 1690 {25}
+  nd_vote {io.issue_a} out 1695 {14 29}
+  nd_vote {io.issue_a} out 1710 {13 26}
+  nd_vote {io.issue_a} out 1715 {6-7 24}
+  nd_vote {io.issue_a} out 1730 {5 28}
+  nd_vote {io.issue_a} out 1740 {4 31}
+  nd_vote {io.issue_a} out 1745 {8 11-12}
+  nd_vote {io.issue_a} out 1760 {0 2 10 15 20}
+  nd_vote {io.issue_a} out 1765 {21}
+  nd_vote {io.issue_a} out 1770 {22}
+  nd_vote {io.issue_a} out 1780 {16}
+  nd_vote {io.issue_a} out 1785 {1 3}
+  nd_vote {io.issue_a} out 1805 {18}
+  nd_vote {io.issue_a} out 1810 {17}
+  nd_vote {io.issue_a} out 1815 {23}
+  nd_vote {io.issue_a} out 1820 {9}
+  nd_vote {io.issue_a} out 1835 {19}
+  nd_vote {io.issue_acc} out 135 {3 8 10-11 15 17 21-24 26 28-34 36-37 39}
+  nd_vote {io.issue_acc} out 140 {0-2 4-7 9 12-14 16 18-20 25 27 35 38}
+  nd_vote {io.issue_b} out 1650 {14}
+  nd_vote {io.issue_b} out 1665 {29}
+  nd_vote {io.issue_b} out 1685 {28}
+  nd_vote {io.issue_b} out 1690 {31}
+  nd_vote {io.issue_b} out 1700 {12}
+  nd_vote {io.issue_b} out 1710 {11 30}
+  nd_vote {io.issue_b} out 1715 {13 27}
+  nd_vote {io.issue_b} out 1720 {10 15}
+  nd_vote {io.issue_b} out 1735 {16}
+  nd_vote {io.issue_b} out 1740 {0 7 26}
+  nd_vote {io.issue_b} out 1755 {4 24}
+  nd_vote {io.issue_b} out 1760 {9 22}
+  nd_vote {io.issue_b} out 1770 {6 8}
+  nd_vote {io.issue_b} out 1775 {5 25}
+  nd_vote {io.issue_b} out 1785 {20}
+  nd_vote {io.issue_b} out 1795 {2}
+  nd_vote {io.issue_b} out 1800 {23}
+  nd_vote {io.issue_b} out 1805 {21}
+  nd_vote {io.issue_b} out 1810 {3}
   nd_vote {io.issue_b} out 1820 {18}
-  nd_vote {io.issue_b} out 1830 {0}
-  nd_vote {io.issue_b} out 1840 {19}
-  nd_vote {io.issue_c} out 730 {31}
-  nd_vote {io.issue_c} out 755 {7-8}
+  nd_vote {io.issue_b} out 1825 {1 19}
+  nd_vote {io.issue_b} out 1860 {17}
+  nd_vote {io.issue_c} out 720 {31}
+  nd_vote {io.issue_c} out 750 {7 16}
+  nd_vote {io.issue_c} out 755 {17}
   nd_vote {io.issue_c} out 765 {9}
-  nd_vote {io.issue_c} out 770 {12}
-  nd_vote {io.issue_c} out 775 {10-11 13}
-  nd_vote {io.issue_c} out 780 {16-17 21}
-  nd_vote {io.issue_c} out 820 {4 18-19}
-  nd_vote {io.issue_c} out 825 {1 3 20}
-  nd_vote {io.issue_c} out 830 {0 2 6 22}
-  nd_vote {io.issue_c} out 875 {5 14-15}
-  nd_vote {io.issue_c} out 1070 {24-25 27}
-  nd_vote {io.issue_c} out 1090 {26}
-  nd_vote {io.issue_c} out 1105 {23}
-  nd_vote {io.issue_c} out 1115 {28-29}
-  nd_vote {io.issue_c} out 1125 {30}
-  nd_vote {io.issue_op} out 130 {27 54 56 58-59}
-  nd_vote {io.issue_op} out 140 {57}
-  nd_vote {io.issue_op} out 145 {26 55}
-  nd_vote {io.issue_op} out 375 {25}
-  nd_vote {io.issue_op} out 1620 {23}
-  nd_vote {io.issue_op} out 1695 {24}
-  nd_vote {io.issue_op} out 2310 {75}
-  nd_vote {io.issue_op} out 2315 {74}
-  nd_vote {io.issue_op} out 2320 {76}
-  nd_vote {io.issue_op} out 2335 {77}
-  nd_vote {io.issue_op} out 2340 {79}
-  nd_vote {io.issue_op} out 2345 {78}
-  nd_vote {io.issue_slots} out 2345 {3}
-  nd_vote {io.issue_slots} out 2365 {0}
-  nd_vote {io.issue_slots} out 2440 {2}
-  nd_vote {io.issue_slots} out 2680 {1}
-  nd_vote {io.replay} out 1190 {}
-  nd_vote {io.replay_empty} in 285 {}
-  nd_vote {io.res_next} in 1665 {119}
-  nd_vote {io.res_next} in 1670 {79}
-  nd_vote {io.res_next} in 1705 {39}
-  nd_vote {io.res_next} in 1720 {159}
-  nd_vote {io.res_next} in 1955 {112-118}
-  nd_vote {io.res_next} in 1980 {32-38}
-  nd_vote {io.res_next} in 2055 {111}
-  nd_vote {io.res_next} in 2090 {71}
-  nd_vote {io.res_next} in 2095 {72-78}
+  nd_vote {io.issue_c} out 770 {8 13}
+  nd_vote {io.issue_c} out 775 {22}
+  nd_vote {io.issue_c} out 790 {14-15}
+  nd_vote {io.issue_c} out 805 {11-12}
+  nd_vote {io.issue_c} out 820 {1}
+  nd_vote {io.issue_c} out 825 {2}
+  nd_vote {io.issue_c} out 830 {0}
+  nd_vote {io.issue_c} out 850 {4-6}
+  nd_vote {io.issue_c} out 860 {3}
+  nd_vote {io.issue_c} out 870 {10}
+  nd_vote {io.issue_c} out 880 {18-21}
+  nd_vote {io.issue_c} out 1040 {24}
+  nd_vote {io.issue_c} out 1045 {25 27}
+  nd_vote {io.issue_c} out 1050 {26}
+  nd_vote {io.issue_c} out 1095 {23}
+  nd_vote {io.issue_c} out 1100 {30}
+  nd_vote {io.issue_c} out 1110 {28}
+  nd_vote {io.issue_c} out 1115 {29}
+  nd_vote {io.issue_op} out 125 {59}
+  nd_vote {io.issue_op} out 130 {54-58}
+  nd_vote {io.issue_op} out 140 {27}
+  nd_vote {io.issue_op} out 145 {26}
+  nd_vote {io.issue_op} out 355 {25}
+  nd_vote {io.issue_op} out 1615 {24}
+  nd_vote {io.issue_op} out 1625 {23}
+  nd_vote {io.issue_op} out 2405 {74}
+  nd_vote {io.issue_op} out 2430 {76}
+  nd_vote {io.issue_op} out 2490 {75}
+  nd_vote {io.issue_op} out 2605 {79}
+  nd_vote {io.issue_op} out 2620 {78}
+  nd_vote {io.issue_op} out 2625 {77}
+  nd_vote {io.issue_slots} out 2270 {0}
+  nd_vote {io.issue_slots} out 2415 {1}
+  nd_vote {io.issue_slots} out 2445 {3}
+  nd_vote {io.issue_slots} out 2725 {2}
+  nd_vote {io.replay} out 1130 {}
+  nd_vote {io.replay_empty} in 270 {}
+  nd_vote {io.res_next} in 1575 {79}
+  nd_vote {io.res_next} in 1665 {39}
+  nd_vote {io.res_next} in 1700 {119}
+  nd_vote {io.res_next} in 1725 {159}
+  nd_vote {io.res_next} in 1830 {71}
+  nd_vote {io.res_next} in 1880 {72}
+  nd_vote {io.res_next} in 1885 {73-78}
+  nd_vote {io.res_next} in 1935 {32-38}
+  nd_vote {io.res_next} in 1970 {112-118}
+  nd_vote {io.res_next} in 2070 {111}
   nd_vote {io.res_next} in 2105 {31}
-  nd_vote {io.res_next} in 2115 {151-158}
-  nd_vote {io.res_next} in 2120 {120-150}
-  nd_vote {io.res_next} in 2250 {103}
-  nd_vote {io.res_next} in 2255 {108-110}
-  nd_vote {io.res_next} in 2260 {104-107}
-  nd_vote {io.res_next} in 2305 {98}
-  nd_vote {io.res_next} in 2315 {96}
-  nd_vote {io.res_next} in 2325 {88 92-94 102}
-  nd_vote {io.res_next} in 2330 {63 89-91 95 100}
-  nd_vote {io.res_next} in 2335 {83 87}
-  nd_vote {io.res_next} in 2340 {64 67 80-81 85}
-  nd_vote {io.res_next} in 2345 {65-66 68-70}
-  nd_vote {io.res_next} in 2355 {84 97}
-  nd_vote {io.res_next} in 2360 {101}
-  nd_vote {io.res_next} in 2365 {86}
-  nd_vote {io.res_next} in 2375 {82}
-  nd_vote {io.res_next} in 2395 {99}
-  nd_vote {io.res_next} in 2405 {58 60-62}
-  nd_vote {io.res_next} in 2415 {48-50 54-55}
-  nd_vote {io.res_next} in 2420 {42-43 51-53 57}
-  nd_vote {io.res_next} in 2425 {41}
-  nd_vote {io.res_next} in 2450 {44-47}
-  nd_vote {io.res_next} in 2455 {40}
-  nd_vote {io.res_next} in 2485 {23}
-  nd_vote {io.res_next} in 2500 {56 59}
-  nd_vote {io.res_next} in 2515 {29}
-  nd_vote {io.res_next} in 2520 {24-28 30}
-  nd_vote {io.res_next} in 2560 {2 11 14 18 20-21}
-  nd_vote {io.res_next} in 2565 {16}
-  nd_vote {io.res_next} in 2570 {0 3 5-6 8-9 13}
-  nd_vote {io.res_next} in 2575 {7}
-  nd_vote {io.res_next} in 2585 {1}
-  nd_vote {io.res_next} in 2595 {4}
-  nd_vote {io.res_next} in 2605 {10 12 15 22}
-  nd_vote {io.res_next} in 2610 {17 19}
-  nd_vote {io.rewind} out 195 {}
-  nd_vote {io.rewind_k} out 995 {}
-  nd_vote {io.trap_req} in 400 {}
+  nd_vote {io.res_next} in 2120 {152-158}
+  nd_vote {io.res_next} in 2125 {120-151}
+  nd_vote {io.res_next} in 2195 {105 107 109-110}
+  nd_vote {io.res_next} in 2210 {103}
+  nd_vote {io.res_next} in 2260 {106 108}
+  nd_vote {io.res_next} in 2265 {96-97 99 104}
+  nd_vote {io.res_next} in 2280 {24-25 27}
+  nd_vote {io.res_next} in 2285 {26 28-30}
+  nd_vote {io.res_next} in 2290 {88-90 92-94 100-101}
+  nd_vote {io.res_next} in 2295 {91}
+  nd_vote {io.res_next} in 2300 {80-81 84 86-87}
+  nd_vote {io.res_next} in 2305 {64 67}
+  nd_vote {io.res_next} in 2315 {85}
+  nd_vote {io.res_next} in 2320 {4-6}
+  nd_vote {io.res_next} in 2325 {21}
+  nd_vote {io.res_next} in 2330 {7 16 18-19 82}
+  nd_vote {io.res_next} in 2335 {83}
+  nd_vote {io.res_next} in 2350 {0 63}
+  nd_vote {io.res_next} in 2365 {65-66 68-70}
+  nd_vote {io.res_next} in 2370 {23 95 98 102}
+  nd_vote {io.res_next} in 2405 {1 48-56 61}
+  nd_vote {io.res_next} in 2410 {58 60}
+  nd_vote {io.res_next} in 2415 {40-41 43-45}
+  nd_vote {io.res_next} in 2425 {46-47}
+  nd_vote {io.res_next} in 2435 {3}
+  nd_vote {io.res_next} in 2440 {8-12 15 17 20 22}
+  nd_vote {io.res_next} in 2445 {2 13-14 42}
+  nd_vote {io.res_next} in 2455 {62}
+  nd_vote {io.res_next} in 2460 {57 59}
+  nd_vote {io.rewind} out 230 {}
+  nd_vote {io.rewind_k} out 1025 {}
+  nd_vote {io.trap_req} in 385 {}
   nd_vote {io.trap_req_cause} in 210 {}
-  nd_vote {leave_i} in 1800 {}
-  nd_vote {marked_slot_i} in 365 {2}
-  nd_vote {marked_slot_i} in 370 {5-7}
-  nd_vote {marked_slot_i} in 395 {3}
+  nd_vote {leave_i} in 1630 {}
+  nd_vote {marked_slot_i} in 260 {2}
+  nd_vote {marked_slot_i} in 320 {3}
+  nd_vote {marked_slot_i} in 355 {5}
+  nd_vote {marked_slot_i} in 360 {6-7}
   nd_vote {marked_slot_i} in 410 {0-1}
-  nd_vote {marked_slot_i} in 415 {4}
-  nd_vote {mcause_o} out 215 {2}
-  nd_vote {mcause_o} out 225 {3}
+  nd_vote {marked_slot_i} in 420 {4}
+  nd_vote {mcause_o} out 215 {2-3}
   nd_vote {mcause_o} out 240 {0}
-  nd_vote {mcause_o} out 245 {1}
-  nd_vote {mcheck_o} out 1670 {}
-  nd_vote {mismatch_i} in 1140 {2}
-  nd_vote {mismatch_i} in 1155 {1}
-  nd_vote {mismatch_i} in 1165 {0}
-  nd_vote {mismatch_i} in 1180 {3}
+  nd_vote {mcause_o} out 295 {1}
+  nd_vote {mcheck_o} out 1745 {}
+  nd_vote {mismatch_i} in 1045 {0}
+  nd_vote {mismatch_i} in 1060 {2}
+  nd_vote {mismatch_i} in 1065 {3}
+  nd_vote {mismatch_i} in 1070 {1}
   nd_vote {next_pc_i} in 120 {0}
-  nd_vote {next_pc_i} in 130 {1-31}
-  nd_vote {pc_i} in 155 {4-5 7 11}
-  nd_vote {pc_i} in 160 {15}
-  nd_vote {pc_i} in 170 {2 6 8 10 12}
-  nd_vote {pc_i} in 175 {0-1 3 9 14 16-23 27}
-  nd_vote {pc_i} in 180 {13}
-  nd_vote {pc_i} in 225 {30-31}
-  nd_vote {pc_i} in 230 {26 28-29}
-  nd_vote {pc_i} in 235 {24-25}
-  nd_vote {ref_flags_i} in 780 {27-28}
-  nd_vote {ref_flags_i} in 805 {29}
-  nd_vote {ref_flags_i} in 810 {4 19-21}
-  nd_vote {ref_flags_i} in 815 {0}
-  nd_vote {ref_flags_i} in 820 {5}
-  nd_vote {ref_flags_i} in 825 {16}
-  nd_vote {ref_flags_i} in 835 {24}
-  nd_vote {ref_flags_i} in 840 {3 23}
-  nd_vote {ref_flags_i} in 850 {31}
-  nd_vote {ref_flags_i} in 855 {7 12}
-  nd_vote {ref_flags_i} in 865 {15}
-  nd_vote {ref_flags_i} in 870 {13}
-  nd_vote {ref_flags_i} in 880 {11}
-  nd_vote {ref_flags_i} in 885 {8}
-  nd_vote {ref_value_i} in 805 {5 31 34}
-  nd_vote {ref_value_i} in 810 {24-25 38 116 148}
-  nd_vote {ref_value_i} in 815 {1 3 18 28 30 83 87 97 104 107 112 114 117-119}
-  nd_vote {ref_value_i} in 825 {63 86 89 91 95-96 98 103 141}
-  nd_vote {ref_value_i} in 830 {37 84 106 109 113 115 121 146}
-  nd_vote {ref_value_i} in 835 {9 19 26 29 92 105 134 154 156 158-159}
-  nd_vote {ref_value_i} in 840 {40-41 110-111 139 149 152}
-  nd_vote {ref_value_i} in 845 {0 4 7 14 16 21 36 126-127}
-  nd_vote {ref_value_i} in 850 {20 27 39 58-61 66-67 70-71 75 94 136 140}
-  nd_vote {ref_value_i} in 855 {2 6 10 12-13 17 23 32-33 35 44 46-47 49-50 52 54 56 62 65 72-73 78-79 82 85 88 90 93 99 128 138 147}
-  nd_vote {ref_value_i} in 860 {8 11 15 42 64 74 100 129 144 150-151 153 155 157}
-  nd_vote {ref_value_i} in 865 {101 123-124 145}
-  nd_vote {ref_value_i} in 870 {55 57 68-69 77 130-131 135 137 142}
-  nd_vote {ref_value_i} in 875 {143}
-  nd_vote {ref_value_i} in 880 {120 122 125 132-133}
-  nd_vote {ref_value_i} in 885 {22 43 51 76}
-  nd_vote {ref_value_i} in 890 {45 48 53 80-81}
-  nd_vote {ref_value_i} in 900 {102}
-  nd_vote {ref_value_i} in 920 {108}
-  nd_vote {single_marked_i} in 1055 {3}
-  nd_vote {single_marked_i} in 1060 {0}
-  nd_vote {single_marked_i} in 1080 {1}
-  nd_vote {single_marked_i} in 1095 {2}
-  nd_vote {start_i} in 1650 {}
-  nd_vote {stopped_i} in 175 {}
-  nd_vote {third_access_o} out 2330 {0}
-  nd_vote {third_access_o} out 2340 {1}
-  nd_vote {third_chk_o} out 2270 {}
-  nd_vote {third_req_o} out 2250 {}
-  nd_vote {third_slot_o} out 2275 {}
-  nd_vote {third_value_i} in 110 {0-21 23-43 46-49 51-53 55-62}
-  nd_vote {third_value_i} in 115 {22 44-45 50 63}
+  nd_vote {next_pc_i} in 135 {1-31}
+  nd_vote {pc_i} in 175 {1}
+  nd_vote {pc_i} in 225 {0 2 4 8 10 12}
+  nd_vote {pc_i} in 230 {3 5 9 11}
+  nd_vote {pc_i} in 235 {6 15}
+  nd_vote {pc_i} in 240 {7 13-14 18 28 31}
+  nd_vote {pc_i} in 245 {22 25-26 29-30}
+  nd_vote {pc_i} in 250 {16 23 27}
+  nd_vote {pc_i} in 255 {17 19-21 24}
+  nd_vote {ref_flags_i} in 680 {19}
+  nd_vote {ref_flags_i} in 700 {5 16 21}
+  nd_vote {ref_flags_i} in 705 {23}
+  nd_vote {ref_flags_i} in 715 {3-4 7}
+  nd_vote {ref_flags_i} in 720 {0}
+  nd_vote {ref_flags_i} in 725 {12 20}
+  nd_vote {ref_flags_i} in 755 {8}
+  nd_vote {ref_flags_i} in 760 {11 13}
+  nd_vote {ref_flags_i} in 765 {24}
+  nd_vote {ref_flags_i} in 780 {27 29}
+  nd_vote {ref_flags_i} in 785 {31}
+  nd_vote {ref_flags_i} in 790 {28}
+  nd_vote {ref_flags_i} in 800 {15}
+  nd_vote {ref_value_i} in 670 {2 33}
+  nd_vote {ref_value_i} in 685 {39}
+  nd_vote {ref_value_i} in 690 {10 14 25 37}
+  nd_vote {ref_value_i} in 695 {11 16 20 36}
+  nd_vote {ref_value_i} in 700 {5 12 17 21 35}
+  nd_vote {ref_value_i} in 705 {19 24}
+  nd_vote {ref_value_i} in 710 {7 9 15 23 32}
+  nd_vote {ref_value_i} in 715 {0-1 8 106 108 115 117}
+  nd_vote {ref_value_i} in 720 {3 13 26 31 34 38 67 70 95 101}
+  nd_vote {ref_value_i} in 725 {6 28 87 90 94 96-97 99 107 109}
+  nd_vote {ref_value_i} in 730 {79}
+  nd_vote {ref_value_i} in 735 {30 102-103 116}
+  nd_vote {ref_value_i} in 740 {18 22 27 29 62 65 98 104-105}
+  nd_vote {ref_value_i} in 745 {73 91 100}
+  nd_vote {ref_value_i} in 750 {4 41-42 53 55 69 155}
+  nd_vote {ref_value_i} in 755 {63 68 75 78 88-89 122 148 154}
+  nd_vote {ref_value_i} in 760 {43-46 50-51 59-61 125 127 147 153}
+  nd_vote {ref_value_i} in 765 {56 58 64 71-72 74 77}
+  nd_vote {ref_value_i} in 770 {57 83 86 92}
+  nd_vote {ref_value_i} in 775 {47 66}
+  nd_vote {ref_value_i} in 780 {40 48-49 52 54 76 80 84 93 111-113 118-120 130}
+  nd_vote {ref_value_i} in 785 {82 110 114 121 126 129 131-133 137-138 140-142 150 156}
+  nd_vote {ref_value_i} in 790 {128 134-136 139 144-145 149 151-152}
+  nd_vote {ref_value_i} in 795 {85 143 146 157-159}
+  nd_vote {ref_value_i} in 800 {81}
+  nd_vote {ref_value_i} in 810 {124}
+  nd_vote {ref_value_i} in 815 {123}
+  nd_vote {single_marked_i} in 895 {2}
+  nd_vote {single_marked_i} in 975 {1}
+  nd_vote {single_marked_i} in 1000 {0}
+  nd_vote {single_marked_i} in 1030 {3}
+  nd_vote {start_i} in 1575 {}
+  nd_vote {stopped_i} in 195 {}
+  nd_vote {third_access_o} out 2335 {1}
+  nd_vote {third_access_o} out 2390 {0}
+  nd_vote {third_chk_o} out 2290 {}
+  nd_vote {third_req_o} out 2315 {}
+  nd_vote {third_slot_o} out 2295 {0}
+  nd_vote {third_slot_o} out 2335 {1}
+  nd_vote {third_value_i} in 110 {0-33 35-36 39-42 44-47 49-51 53 55-59 62}
+  nd_vote {third_value_i} in 115 {34 37-38 43 48 52 60-61 63}
   nd_vote {third_value_i} in 120 {54}
-  nd_vote {trap_i} in 1665 {}
-  nd_vote {valid_i} in 290 {}
-  nd_vote {wdata_i} in 790 {3}
-  nd_vote {wdata_i} in 810 {19}
-  nd_vote {wdata_i} in 815 {11 15}
-  nd_vote {wdata_i} in 820 {4 16 22}
-  nd_vote {wdata_i} in 825 {0 2 17-18 20-21}
-  nd_vote {wdata_i} in 830 {23}
-  nd_vote {wdata_i} in 835 {1 8-10 12-14}
-  nd_vote {wdata_i} in 840 {7}
-  nd_vote {wdata_i} in 850 {6}
-  nd_vote {wdata_i} in 855 {5}
-  nd_vote {write_i} in 1945 {}
-  nd_dbg_state {acc_double_i} in 1855 {}
-  nd_dbg_state {acc_rd_o} out 1750 {}
-  nd_dbg_state {acc_rdata_i} in 1965 {10}
-  nd_dbg_state {acc_rdata_i} in 1970 {0 4 6}
-  nd_dbg_state {acc_rdata_i} in 1975 {28 34 36}
-  nd_dbg_state {acc_rdata_i} in 1980 {27 33}
-  nd_dbg_state {acc_rdata_i} in 1985 {7 13 19}
-  nd_dbg_state {acc_rdata_i} in 1990 {8 21-23 26 37-38}
-  nd_dbg_state {acc_rdata_i} in 1995 {5 9 12 20 35 39}
-  nd_dbg_state {acc_rdata_i} in 2000 {3 14 16-17 29 31}
+  nd_vote {trap_i} in 1535 {}
+  nd_vote {valid_i} in 160 {}
+  nd_vote {wdata_i} in 675 {3}
+  nd_vote {wdata_i} in 700 {11 22}
+  nd_vote {wdata_i} in 710 {2 4 17-18 20}
+  nd_vote {wdata_i} in 715 {16 21}
+  nd_vote {wdata_i} in 720 {0}
+  nd_vote {wdata_i} in 725 {1 10 12-14 19 23}
+  nd_vote {wdata_i} in 730 {7-9}
+  nd_vote {wdata_i} in 750 {15}
+  nd_vote {wdata_i} in 755 {5-6}
+  nd_vote {write_i} in 1755 {}
+  nd_dbg_state {acc_double_i} in 1840 {}
+  nd_dbg_state {acc_rd_o} out 1680 {}
   nd_dbg_state {acc_rdata_i} in 2005 {11}
-  nd_dbg_state {acc_rdata_i} in 2010 {25}
-  nd_dbg_state {acc_rdata_i} in 2025 {1}
-  nd_dbg_state {acc_rdata_i} in 2030 {15}
-  nd_dbg_state {acc_rdata_i} in 2035 {18 24}
-  nd_dbg_state {acc_rdata_i} in 2040 {30}
-  nd_dbg_state {acc_rdata_i} in 2045 {2}
-  nd_dbg_state {acc_rdata_i} in 2050 {32}
-  nd_dbg_state {acc_waddr_o} out 890 {0}
-  nd_dbg_state {acc_waddr_o} out 895 {1}
-  nd_dbg_state {acc_waddr_o} out 925 {2}
-  nd_dbg_state {acc_wdata_o} out 900 {33}
-  nd_dbg_state {acc_wdata_o} out 1220 {26}
-  nd_dbg_state {acc_wdata_o} out 1250 {27}
-  nd_dbg_state {acc_wdata_o} out 1255 {0 35}
-  nd_dbg_state {acc_wdata_o} out 1265 {5}
-  nd_dbg_state {acc_wdata_o} out 1280 {4}
-  nd_dbg_state {acc_wdata_o} out 1295 {28}
-  nd_dbg_state {acc_wdata_o} out 1305 {6}
-  nd_dbg_state {acc_wdata_o} out 1325 {34}
-  nd_dbg_state {acc_wdata_o} out 1330 {2 11}
-  nd_dbg_state {acc_wdata_o} out 1335 {1}
-  nd_dbg_state {acc_wdata_o} out 1340 {3 10}
-  nd_dbg_state {acc_wdata_o} out 1345 {12}
-  nd_dbg_state {acc_wdata_o} out 1350 {36}
-  nd_dbg_state {acc_wdata_o} out 1365 {7}
-  nd_dbg_state {acc_wdata_o} out 1370 {39}
-  nd_dbg_state {acc_wdata_o} out 1380 {13}
-  nd_dbg_state {acc_wdata_o} out 1385 {37}
-  nd_dbg_state {acc_wdata_o} out 1415 {38}
-  nd_dbg_state {acc_wdata_o} out 1420 {8}
-  nd_dbg_state {acc_wdata_o} out 1425 {9}
-  nd_dbg_state {acc_wdata_o} out 1505 {29}
-  nd_dbg_state {acc_wdata_o} out 1515 {22}
-  nd_dbg_state {acc_wdata_o} out 1525 {14}
-  nd_dbg_state {acc_wdata_o} out 1530 {18}
-  nd_dbg_state {acc_wdata_o} out 1535 {32}
-  nd_dbg_state {acc_wdata_o} out 1555 {19 25}
-  nd_dbg_state {acc_wdata_o} out 1575 {15}
-  nd_dbg_state {acc_wdata_o} out 1585 {20}
-  nd_dbg_state {acc_wdata_o} out 1590 {30}
-  nd_dbg_state {acc_wdata_o} out 1595 {23 31}
-  nd_dbg_state {acc_wdata_o} out 1605 {16 24}
-  nd_dbg_state {acc_wdata_o} out 1620 {21}
-  nd_dbg_state {acc_wdata_o} out 1655 {17}
-  nd_dbg_state {acc_we_o} out 1975 {}
-  nd_dbg_state {csr_done_i} in 115 {}
+  nd_dbg_state {acc_rdata_i} in 2020 {10 25}
+  nd_dbg_state {acc_rdata_i} in 2025 {4-6 8-9 18-21 23-24 33-36 38-39}
+  nd_dbg_state {acc_rdata_i} in 2030 {12}
+  nd_dbg_state {acc_rdata_i} in 2035 {0 13-14 29}
+  nd_dbg_state {acc_rdata_i} in 2040 {26}
+  nd_dbg_state {acc_rdata_i} in 2055 {7 15-16 22}
+  nd_dbg_state {acc_rdata_i} in 2060 {1 3 17 32}
+  nd_dbg_state {acc_rdata_i} in 2065 {31}
+  nd_dbg_state {acc_rdata_i} in 2070 {2 27}
+  nd_dbg_state {acc_rdata_i} in 2075 {28}
+  nd_dbg_state {acc_rdata_i} in 2080 {37}
+  nd_dbg_state {acc_rdata_i} in 2105 {30}
+  nd_dbg_state {acc_waddr_o} out 970 {2}
+  nd_dbg_state {acc_waddr_o} out 1025 {1}
+  nd_dbg_state {acc_waddr_o} out 1035 {0}
+  nd_dbg_state {acc_wdata_o} out 1060 {29}
+  nd_dbg_state {acc_wdata_o} out 1075 {12}
+  nd_dbg_state {acc_wdata_o} out 1090 {2}
+  nd_dbg_state {acc_wdata_o} out 1115 {14}
+  nd_dbg_state {acc_wdata_o} out 1125 {27}
+  nd_dbg_state {acc_wdata_o} out 1135 {31}
+  nd_dbg_state {acc_wdata_o} out 1140 {33}
+  nd_dbg_state {acc_wdata_o} out 1150 {7}
+  nd_dbg_state {acc_wdata_o} out 1160 {16}
+  nd_dbg_state {acc_wdata_o} out 1185 {15}
+  nd_dbg_state {acc_wdata_o} out 1195 {17}
+  nd_dbg_state {acc_wdata_o} out 1205 {18}
+  nd_dbg_state {acc_wdata_o} out 1210 {19}
+  nd_dbg_state {acc_wdata_o} out 1220 {22 30}
+  nd_dbg_state {acc_wdata_o} out 1230 {20 39}
+  nd_dbg_state {acc_wdata_o} out 1235 {23}
+  nd_dbg_state {acc_wdata_o} out 1240 {9 21}
+  nd_dbg_state {acc_wdata_o} out 1245 {24}
+  nd_dbg_state {acc_wdata_o} out 1285 {38}
+  nd_dbg_state {acc_wdata_o} out 1290 {8}
+  nd_dbg_state {acc_wdata_o} out 1300 {13}
+  nd_dbg_state {acc_wdata_o} out 1305 {0 34}
+  nd_dbg_state {acc_wdata_o} out 1315 {5}
+  nd_dbg_state {acc_wdata_o} out 1320 {1}
+  nd_dbg_state {acc_wdata_o} out 1330 {11 26}
+  nd_dbg_state {acc_wdata_o} out 1335 {35}
+  nd_dbg_state {acc_wdata_o} out 1340 {36-37}
+  nd_dbg_state {acc_wdata_o} out 1360 {3}
+  nd_dbg_state {acc_wdata_o} out 1365 {32}
+  nd_dbg_state {acc_wdata_o} out 1385 {4}
+  nd_dbg_state {acc_wdata_o} out 1405 {10}
+  nd_dbg_state {acc_wdata_o} out 1505 {6}
+  nd_dbg_state {acc_wdata_o} out 1515 {25}
+  nd_dbg_state {acc_wdata_o} out 1525 {28}
+  nd_dbg_state {acc_we_o} out 1760 {}
+  nd_dbg_state {csr_done_i} in 105 {}
   nd_dbg_state {csr_err_i} in 95 {}
-  nd_dbg_state {csr_rdata_i} in 100 {0-2 4-6 11 13 16}
-  nd_dbg_state {csr_rdata_i} in 105 {7 12 14 18-21 23-25 27}
-  nd_dbg_state {csr_rdata_i} in 110 {3 8-10 15 17 22 26 28-31}
-  nd_dbg_state {csr_req_o} out 2000 {}
-  nd_dbg_state {done_o} out 675 {}
-  nd_dbg_state {err_o} out 155 {}
-  nd_dbg_state {halted_i} in 250 {}
-  nd_dbg_state {idx_i} in 120 {6}
-  nd_dbg_state {idx_i} in 130 {7}
-  nd_dbg_state {idx_i} in 150 {5}
-  nd_dbg_state {idx_i} in 160 {3}
-  nd_dbg_state {idx_i} in 175 {1}
-  nd_dbg_state {idx_i} in 190 {4}
-  nd_dbg_state {idx_i} in 195 {0 2}
-  nd_dbg_state {ptr_double_i} in 1475 {}
-  nd_dbg_state {ptr_rdata_i} in 1550 {5-6}
-  nd_dbg_state {ptr_rdata_i} in 1555 {4}
-  nd_dbg_state {ptr_rdata_i} in 1560 {2 26 28-29 31}
-  nd_dbg_state {ptr_rdata_i} in 1565 {0 7-9}
-  nd_dbg_state {ptr_rdata_i} in 1570 {30}
-  nd_dbg_state {ptr_rdata_i} in 1575 {1 27}
-  nd_dbg_state {ptr_rdata_i} in 1580 {3 11 13}
-  nd_dbg_state {ptr_rdata_i} in 1585 {10 12 16-17 23}
-  nd_dbg_state {ptr_rdata_i} in 1595 {15}
-  nd_dbg_state {ptr_rdata_i} in 1600 {14 18 22 24}
-  nd_dbg_state {ptr_rdata_i} in 1615 {25}
-  nd_dbg_state {ptr_rdata_i} in 1620 {19-21}
-  nd_dbg_state {ptr_req_o} out 2070 {}
-  nd_dbg_state {rdata_o} out 85 {0}
-  nd_dbg_state {rdata_o} out 130 {1-5 8-18 31}
-  nd_dbg_state {rdata_o} out 140 {6}
-  nd_dbg_state {rdata_o} out 160 {7}
-  nd_dbg_state {rdata_o} out 195 {22 25}
-  nd_dbg_state {rdata_o} out 200 {19-21 23-24}
-  nd_dbg_state {rdata_o} out 215 {26-30}
-  nd_dbg_state {reg_double_i} in 2125 {}
-  nd_dbg_state {reg_rd_o} out 1965 {}
-  nd_dbg_state {reg_rdata_i} in 2190 {11}
-  nd_dbg_state {reg_rdata_i} in 2195 {19}
-  nd_dbg_state {reg_rdata_i} in 2210 {13 27}
-  nd_dbg_state {reg_rdata_i} in 2215 {9 23}
-  nd_dbg_state {reg_rdata_i} in 2235 {0 28-29}
-  nd_dbg_state {reg_rdata_i} in 2240 {18 22 31}
-  nd_dbg_state {reg_rdata_i} in 2245 {2 5-6 10}
-  nd_dbg_state {reg_rdata_i} in 2250 {3}
-  nd_dbg_state {reg_rdata_i} in 2255 {12 14-17 20-21 24-26}
-  nd_dbg_state {reg_rdata_i} in 2260 {30}
-  nd_dbg_state {reg_rdata_i} in 2265 {1 4}
-  nd_dbg_state {reg_rdata_i} in 2275 {8}
-  nd_dbg_state {reg_rdata_i} in 2290 {7}
-  nd_dbg_state {reg_we_o} out 1895 {}
+  nd_dbg_state {csr_rdata_i} in 100 {7}
+  nd_dbg_state {csr_rdata_i} in 105 {0 2 6 17-18 20-21 25-30}
+  nd_dbg_state {csr_rdata_i} in 110 {1 3-5 8-16 19 22-24 31}
+  nd_dbg_state {csr_req_o} out 1865 {}
+  nd_dbg_state {done_o} out 515 {}
+  nd_dbg_state {err_o} out 235 {}
+  nd_dbg_state {halted_i} in 255 {}
+  nd_dbg_state {idx_i} in 150 {5 7}
+  nd_dbg_state {idx_i} in 155 {4 6}
+  nd_dbg_state {idx_i} in 165 {0-1}
+  nd_dbg_state {idx_i} in 170 {2-3}
+  nd_dbg_state {ptr_double_i} in 1580 {}
+  nd_dbg_state {ptr_rdata_i} in 1600 {14}
+  nd_dbg_state {ptr_rdata_i} in 1610 {2}
+  nd_dbg_state {ptr_rdata_i} in 1625 {30}
+  nd_dbg_state {ptr_rdata_i} in 1640 {3}
+  nd_dbg_state {ptr_rdata_i} in 1660 {13 28}
+  nd_dbg_state {ptr_rdata_i} in 1665 {7 16 23-24 29 31}
+  nd_dbg_state {ptr_rdata_i} in 1670 {15 20 22 25-27}
+  nd_dbg_state {ptr_rdata_i} in 1680 {1}
+  nd_dbg_state {ptr_rdata_i} in 1685 {5 8-12 19}
+  nd_dbg_state {ptr_rdata_i} in 1690 {18}
+  nd_dbg_state {ptr_rdata_i} in 1700 {17 21}
+  nd_dbg_state {ptr_rdata_i} in 1705 {0 4}
+  nd_dbg_state {ptr_rdata_i} in 1720 {6}
+  nd_dbg_state {ptr_req_o} out 2185 {}
+  nd_dbg_state {rdata_o} out 125 {0-1 3-6 8-10 12-14 16-18 31}
+  nd_dbg_state {rdata_o} out 130 {2 15}
+  nd_dbg_state {rdata_o} out 135 {7}
+  nd_dbg_state {rdata_o} out 150 {11 21-23 29}
+  nd_dbg_state {rdata_o} out 155 {19-20 24 26-28 30}
+  nd_dbg_state {rdata_o} out 160 {25}
+  nd_dbg_state {reg_double_i} in 2170 {}
+  nd_dbg_state {reg_rd_o} out 1785 {}
+  nd_dbg_state {reg_rdata_i} in 2210 {5}
+  nd_dbg_state {reg_rdata_i} in 2215 {7 10 12 14}
+  nd_dbg_state {reg_rdata_i} in 2220 {4 15 24-25}
+  nd_dbg_state {reg_rdata_i} in 2230 {11 21}
+  nd_dbg_state {reg_rdata_i} in 2235 {20 23 26 28 30}
+  nd_dbg_state {reg_rdata_i} in 2240 {0 3 6 9 17-18}
+  nd_dbg_state {reg_rdata_i} in 2245 {8 31}
+  nd_dbg_state {reg_rdata_i} in 2250 {1}
+  nd_dbg_state {reg_rdata_i} in 2255 {2 13 16 19}
+  nd_dbg_state {reg_rdata_i} in 2260 {29}
+  nd_dbg_state {reg_rdata_i} in 2285 {27}
+  nd_dbg_state {reg_rdata_i} in 2295 {22}
+  nd_dbg_state {reg_we_o} out 1795 {}
   nd_dbg_state {req_i} in 105 {}
-  nd_dbg_state {space_i} in 110 {2}
-  nd_dbg_state {space_i} in 125 {1}
-  nd_dbg_state {space_i} in 130 {0}
-  nd_dbg_state {wdata_i} in 125 {8}
-  nd_dbg_state {wdata_i} in 130 {10 12-31}
-  nd_dbg_state {wdata_i} in 135 {9 11}
-  nd_dbg_state {wdata_i} in 140 {7}
-  nd_dbg_state {wdata_i} in 145 {0-6}
-  nd_dbg_state {we_i} in 165 {}
-  nd_dup_fwd {c_bundle_i} in 110 {701 863}
-  nd_dup_fwd {c_bundle_i} in 115 {620}
-  nd_dup_fwd {c_bundle_i} in 120 {782}
-  nd_dup_fwd {c_bundle_i} in 125 {681}
-  nd_dup_fwd {c_bundle_i} in 135 {700 840}
-  nd_dup_fwd {c_bundle_i} in 145 {619 780}
-  nd_dup_fwd {c_bundle_i} in 155 {617 778-779 781 861}
-  nd_dup_fwd {c_bundle_i} in 160 {616 698-699 921}
-  nd_dup_fwd {c_bundle_i} in 165 {678 759}
-  nd_dup_fwd {c_bundle_i} in 170 {697}
-  nd_dup_fwd {c_bundle_i} in 175 {859}
-  nd_dup_fwd {c_bundle_i} in 180 {860 862}
-  nd_dup_fwd {c_bundle_i} in 205 {762}
-  nd_dup_fwd {c_bundle_i} in 215 {618}
+  nd_dbg_state {space_i} in 110 {0}
+  nd_dbg_state {space_i} in 125 {2}
+  nd_dbg_state {space_i} in 130 {1}
+  nd_dbg_state {wdata_i} in 125 {9-13 15-16 18-21 23-29}
+  nd_dbg_state {wdata_i} in 130 {8 14 17 22 30-31}
+  nd_dbg_state {wdata_i} in 135 {0}
+  nd_dbg_state {wdata_i} in 140 {1-6}
+  nd_dbg_state {wdata_i} in 150 {7}
+  nd_dbg_state {we_i} in 155 {}
+  nd_dup_fwd {c_bundle_i} in 115 {782 863}
+  nd_dup_fwd {c_bundle_i} in 120 {600 616-620 697-701 762 778-781 859-862}
+  nd_dup_fwd {c_bundle_i} in 125 {681 843}
+  nd_dup_fwd {c_bundle_i} in 130 {759 840 921}
+  nd_dup_fwd {c_bundle_i} in 155 {678}
+  nd_dup_fwd {c_bundle_i} in 180 {680}
   nd_dup_fwd {c_bundle_i} in 240 {599}
-  nd_dup_fwd {c_bundle_i} in 245 {600}
-  nd_dup_fwd {c_bundle_i} in 250 {843}
-  nd_dup_fwd {c_bundle_i} in 260 {761}
-  nd_dup_fwd {c_bundle_i} in 265 {680 842}
-  nd_dup_fwd {c_valid_i} in 130 {}
-  nd_dup_fwd {e1_bundle_i} in 295 {857}
-  nd_dup_fwd {e1_bundle_i} in 305 {858}
-  nd_dup_fwd {e1_bundle_i} in 310 {695-696}
-  nd_dup_fwd {e1_bundle_i} in 350 {776}
-  nd_dup_fwd {e1_bundle_i} in 360 {777}
-  nd_dup_fwd {e1_bundle_i} in 375 {697-699}
-  nd_dup_fwd {e1_bundle_i} in 390 {700 859-860 862}
-  nd_dup_fwd {e1_bundle_i} in 405 {861}
-  nd_dup_fwd {e1_bundle_i} in 430 {614 781}
-  nd_dup_fwd {e1_bundle_i} in 435 {615}
-  nd_dup_fwd {e1_bundle_i} in 455 {779}
-  nd_dup_fwd {e1_bundle_i} in 465 {778 780}
-  nd_dup_fwd {e1_bundle_i} in 515 {619}
-  nd_dup_fwd {e1_bundle_i} in 520 {616}
-  nd_dup_fwd {e1_bundle_i} in 530 {617}
-  nd_dup_fwd {e1_bundle_i} in 535 {618}
-  nd_dup_fwd {e2_bundle_i} in 110 {681 761 842-843}
-  nd_dup_fwd {e2_bundle_i} in 115 {599 678 762 840 921}
-  nd_dup_fwd {e2_bundle_i} in 120 {600 680}
-  nd_dup_fwd {e2_bundle_i} in 125 {701 782 863}
-  nd_dup_fwd {e2_bundle_i} in 130 {615 620}
-  nd_dup_fwd {e2_bundle_i} in 135 {759}
-  nd_dup_fwd {e2_bundle_i} in 140 {616-619 695-700 776-781 859-862}
-  nd_dup_fwd {e2_bundle_i} in 155 {614 857-858}
-  nd_dup_fwd {e2_valid_i} in 130 {}
-  nd_dup_fwd {e3_bundle_i} in 110 {599 678 680-681 761 840 842}
-  nd_dup_fwd {e3_bundle_i} in 115 {921}
-  nd_dup_fwd {e3_bundle_i} in 120 {600 620 701 759 762 782 843 863}
-  nd_dup_fwd {e3_bundle_i} in 135 {614-619 695-700 776-781 857-862}
-  nd_dup_fwd {e3_valid_i} in 140 {}
-  nd_dup_fwd {e4_bundle_i} in 110 {678 680 761 782 842-843 921}
-  nd_dup_fwd {e4_bundle_i} in 115 {863}
-  nd_dup_fwd {e4_bundle_i} in 120 {599-600 620 681 701 759 762 840}
-  nd_dup_fwd {e4_bundle_i} in 125 {614-615 695-696 776-777 857}
-  nd_dup_fwd {e4_bundle_i} in 135 {617 619 697-700 778-781 858-862}
-  nd_dup_fwd {e4_bundle_i} in 140 {616 618}
-  nd_dup_fwd {e4_valid_i} in 130 {}
-  nd_dup_fwd {res_c_i} in 200 {128}
-  nd_dup_fwd {res_c_i} in 205 {40 81}
-  nd_dup_fwd {res_c_i} in 210 {2}
-  nd_dup_fwd {res_c_i} in 215 {1 82}
-  nd_dup_fwd {res_c_i} in 220 {17-18 21 80 84 100 127}
-  nd_dup_fwd {res_c_i} in 225 {6 14-16 27 31 72 141}
-  nd_dup_fwd {res_c_i} in 230 {5 7-9 13 22 25 29-30 73 79 86 88-90 95 105 117 132}
-  nd_dup_fwd {res_c_i} in 235 {0 3 10 24 26 28 37 42 51 85 87 91-92 94 97-98 101 104 106 151}
-  nd_dup_fwd {res_c_i} in 240 {4 11 23 35 53 96 102-103 107 109 122 126 135}
-  nd_dup_fwd {res_c_i} in 245 {12 33 39 41 83 93 99 111 121 140 149-150}
-  nd_dup_fwd {res_c_i} in 250 {32 38 44 57 61 74 110 114-115 118 120 123 125 131 134 136 145 147-148 152 157}
-  nd_dup_fwd {res_c_i} in 255 {34 36 46 48 50 60 62 64-65 69 71 108 116 119 124 130 137-138 143-144 153-154}
-  nd_dup_fwd {res_c_i} in 260 {43 45 47 49 54 63 67 75 77 112-113 129 133 139 142 146}
-  nd_dup_fwd {res_c_i} in 265 {52 58 66 70 155 159}
-  nd_dup_fwd {res_c_i} in 270 {56 59 68 76 78 158}
-  nd_dup_fwd {res_c_i} in 275 {55 156}
-  nd_dup_fwd {res_c_i} in 310 {20}
-  nd_dup_fwd {res_c_i} in 330 {19}
-  nd_dup_fwd {res_c_o} out 245 {158}
-  nd_dup_fwd {res_c_o} out 290 {152}
-  nd_dup_fwd {res_c_o} out 300 {154 157}
-  nd_dup_fwd {res_c_o} out 310 {153 155 159}
-  nd_dup_fwd {res_c_o} out 330 {38 156}
-  nd_dup_fwd {res_c_o} out 335 {34 37}
-  nd_dup_fwd {res_c_o} out 340 {33 35 39}
-  nd_dup_fwd {res_c_o} out 350 {32 76 78 115 118}
-  nd_dup_fwd {res_c_o} out 355 {36 72 112 119}
-  nd_dup_fwd {res_c_o} out 365 {116}
-  nd_dup_fwd {res_c_o} out 380 {74 77 117}
-  nd_dup_fwd {res_c_o} out 385 {73 114}
-  nd_dup_fwd {res_c_o} out 390 {113}
-  nd_dup_fwd {res_c_o} out 395 {75 79}
-  nd_dup_fwd {res_c_o} out 1860 {70}
-  nd_dup_fwd {res_c_o} out 1895 {110}
-  nd_dup_fwd {res_c_o} out 1900 {30}
-  nd_dup_fwd {res_c_o} out 1910 {15 150}
-  nd_dup_fwd {res_c_o} out 1925 {12 95}
-  nd_dup_fwd {res_c_o} out 1930 {14 54 94}
-  nd_dup_fwd {res_c_o} out 1935 {53 66 69 108 134}
-  nd_dup_fwd {res_c_o} out 1940 {64}
-  nd_dup_fwd {res_c_o} out 1945 {29 52 67 132}
-  nd_dup_fwd {res_c_o} out 1950 {28}
-  nd_dup_fwd {res_c_o} out 1955 {149}
-  nd_dup_fwd {res_c_o} out 1960 {13 96}
-  nd_dup_fwd {res_c_o} out 1965 {7 26 127}
-  nd_dup_fwd {res_c_o} out 1970 {47 55 87 109 126 128}
-  nd_dup_fwd {res_c_o} out 1975 {88 92 145}
-  nd_dup_fwd {res_c_o} out 1980 {46 71 146}
-  nd_dup_fwd {res_c_o} out 1985 {25 50 120 129 135 147}
-  nd_dup_fwd {res_c_o} out 1990 {6 9 21 31 56 65 101 105}
-  nd_dup_fwd {res_c_o} out 1995 {5 10 81 93 130 133 136}
-  nd_dup_fwd {res_c_o} out 2000 {4 16 45 102 131 141-142 148}
-  nd_dup_fwd {res_c_o} out 2005 {22 24 41 44 85 90 121}
-  nd_dup_fwd {res_c_o} out 2010 {3 59 68 86 106 125}
-  nd_dup_fwd {res_c_o} out 2015 {43 62 89 144}
-  nd_dup_fwd {res_c_o} out 2020 {8 61 83 91}
-  nd_dup_fwd {res_c_o} out 2025 {42 57 84 124}
-  nd_dup_fwd {res_c_o} out 2030 {1 123}
-  nd_dup_fwd {res_c_o} out 2035 {104 137-138}
-  nd_dup_fwd {res_c_o} out 2040 {20 49 60 140 151}
-  nd_dup_fwd {res_c_o} out 2045 {11 48 97 107 111}
-  nd_dup_fwd {res_c_o} out 2050 {27 100}
-  nd_dup_fwd {res_c_o} out 2060 {19}
-  nd_dup_fwd {res_c_o} out 2065 {51}
-  nd_dup_fwd {res_c_o} out 2075 {0 18 40 98}
-  nd_dup_fwd {res_c_o} out 2080 {58 122}
-  nd_dup_fwd {res_c_o} out 2085 {2 80 99}
-  nd_dup_fwd {res_c_o} out 2090 {82 103}
-  nd_dup_fwd {res_c_o} out 2095 {17 139}
-  nd_dup_fwd {res_c_o} out 2130 {23 63 143}
-  nd_dup_fwd {res_e2_i} in 105 {4-5 8-10 16 19 24-25 41 43-44 46 49 54 59-60 62-63 66 69-70 137-141 143}
-  nd_dup_fwd {res_e2_i} in 110 {1-3 6-7 11-14 17-18 20-21 23 26-30 42 45 47 50-51 55-57 61 65 67-68 81-87 89-90 92 94-97 100 102-106 108-111 121-124 126-128 130-131 133 135-136 145-150}
-  nd_dup_fwd {res_e2_i} in 115 {15 48 58 64 71 88 91 93 98 125 132 142 151}
-  nd_dup_fwd {res_e2_i} in 120 {0 31 40 52-53 80 99 101 107 129 144}
-  nd_dup_fwd {res_e2_i} in 125 {22 120}
-  nd_dup_fwd {res_e2_i} in 130 {134}
-  nd_dup_fwd {res_e2_o} out 340 {153}
-  nd_dup_fwd {res_e2_o} out 345 {73 118 152 154-158}
-  nd_dup_fwd {res_e2_o} out 350 {72 74-75 77 112-113 115 117}
-  nd_dup_fwd {res_e2_o} out 355 {32 34-38 76 78 116 119 159}
-  nd_dup_fwd {res_e2_o} out 365 {33 39 79}
-  nd_dup_fwd {res_e2_o} out 380 {114}
-  nd_dup_fwd {res_e2_o} out 1800 {70}
-  nd_dup_fwd {res_e2_o} out 1845 {110}
-  nd_dup_fwd {res_e2_o} out 1860 {30 54}
-  nd_dup_fwd {res_e2_o} out 1865 {15 52 69}
-  nd_dup_fwd {res_e2_o} out 1875 {14 134 149-150}
-  nd_dup_fwd {res_e2_o} out 1880 {108}
-  nd_dup_fwd {res_e2_o} out 1885 {92 94 106}
-  nd_dup_fwd {res_e2_o} out 1890 {29 55 68 95-96}
-  nd_dup_fwd {res_e2_o} out 1895 {28 132}
-  nd_dup_fwd {res_e2_o} out 1900 {12 135}
-  nd_dup_fwd {res_e2_o} out 1905 {62 101 148}
-  nd_dup_fwd {res_e2_o} out 1910 {16 89 136}
-  nd_dup_fwd {res_e2_o} out 1915 {10 109}
-  nd_dup_fwd {res_e2_o} out 1920 {45 50 129}
-  nd_dup_fwd {res_e2_o} out 1925 {9 31 56 130}
-  nd_dup_fwd {res_e2_o} out 1930 {100 151}
-  nd_dup_fwd {res_e2_o} out 1935 {5 49 60 65 140}
-  nd_dup_fwd {res_e2_o} out 1940 {26 104 125 145}
-  nd_dup_fwd {res_e2_o} out 1945 {11 25 51 53 86 102 131}
-  nd_dup_fwd {res_e2_o} out 1950 {6 66 71 105 127 146}
-  nd_dup_fwd {res_e2_o} out 1955 {0 13 20 40 46 83 120}
-  nd_dup_fwd {res_e2_o} out 1960 {22 24 84 121 142 144}
-  nd_dup_fwd {res_e2_o} out 1965 {85}
-  nd_dup_fwd {res_e2_o} out 1970 {42 67 81 87 107 111 126 147}
-  nd_dup_fwd {res_e2_o} out 1975 {21 27 93}
-  nd_dup_fwd {res_e2_o} out 1980 {2 7-8 133 141}
-  nd_dup_fwd {res_e2_o} out 1985 {47 61 98 122}
-  nd_dup_fwd {res_e2_o} out 1990 {1 57}
-  nd_dup_fwd {res_e2_o} out 2000 {23 80 103}
-  nd_dup_fwd {res_e2_o} out 2005 {41 48 90 124}
-  nd_dup_fwd {res_e2_o} out 2010 {44 63-64 139}
-  nd_dup_fwd {res_e2_o} out 2015 {4 43 88 99 128}
-  nd_dup_fwd {res_e2_o} out 2020 {3 97 138}
-  nd_dup_fwd {res_e2_o} out 2025 {18 123}
-  nd_dup_fwd {res_e2_o} out 2030 {19}
-  nd_dup_fwd {res_e2_o} out 2040 {82 143}
-  nd_dup_fwd {res_e2_o} out 2045 {17}
-  nd_dup_fwd {res_e2_o} out 2050 {59 137}
-  nd_dup_fwd {res_e2_o} out 2060 {91}
-  nd_dup_fwd {res_e2_o} out 2065 {58}
-  nd_dup_fwd {res_e3_i} in 135 {2 29 31 131 133-134 137 145-146}
-  nd_dup_fwd {res_e3_i} in 140 {0 14 19 23 25 28}
-  nd_dup_fwd {res_e3_i} in 145 {1 7-9 11-13 21-22 24 26-27 40-42 55-56 81 90-91 94 97-98 105 109 130 135 140 149 151}
-  nd_dup_fwd {res_e3_i} in 150 {15 20 30 71 83 85 88 92-93 96 101 104 106-108 110-111 129}
-  nd_dup_fwd {res_e3_i} in 155 {4-5 10 44 46 48 59 61-62 64 70 82 89 99-100 102-103 120-122 124-128 132 138 141 143-144 147-148 150}
-  nd_dup_fwd {res_e3_i} in 160 {3 16 45 51-52 58 65 67-69 80 84 86-87 95 123 136 139}
-  nd_dup_fwd {res_e3_i} in 165 {6 18 43 47 49 54 57 66 142}
-  nd_dup_fwd {res_e3_i} in 170 {17 50 53 60 63}
-  nd_dup_fwd {res_e3_o} out 345 {32 34 38}
-  nd_dup_fwd {res_e3_o} out 350 {37 78 118 152 158}
-  nd_dup_fwd {res_e3_o} out 355 {36 72 75 112 114-117}
-  nd_dup_fwd {res_e3_o} out 360 {76 79 113 119 154 156-157}
-  nd_dup_fwd {res_e3_o} out 365 {153}
-  nd_dup_fwd {res_e3_o} out 375 {39 155 159}
-  nd_dup_fwd {res_e3_o} out 380 {35 74 77}
-  nd_dup_fwd {res_e3_o} out 385 {33}
-  nd_dup_fwd {res_e3_o} out 390 {73}
-  nd_dup_fwd {res_e3_o} out 1815 {30}
-  nd_dup_fwd {res_e3_o} out 1860 {134}
-  nd_dup_fwd {res_e3_o} out 1865 {54 94}
-  nd_dup_fwd {res_e3_o} out 1870 {56 70}
-  nd_dup_fwd {res_e3_o} out 1875 {29}
-  nd_dup_fwd {res_e3_o} out 1885 {55}
-  nd_dup_fwd {res_e3_o} out 1890 {14-15 28 69 95 110}
-  nd_dup_fwd {res_e3_o} out 1895 {16 24 92 148 150}
-  nd_dup_fwd {res_e3_o} out 1900 {108 136}
-  nd_dup_fwd {res_e3_o} out 1905 {26 96 106 132}
-  nd_dup_fwd {res_e3_o} out 1910 {27 66 109 129 135 149}
-  nd_dup_fwd {res_e3_o} out 1920 {7 10 13 52 125 151}
-  nd_dup_fwd {res_e3_o} out 1925 {89}
-  nd_dup_fwd {res_e3_o} out 1930 {40 61 127}
-  nd_dup_fwd {res_e3_o} out 1935 {45 49}
-  nd_dup_fwd {res_e3_o} out 1940 {21 53 68 85 101 145}
-  nd_dup_fwd {res_e3_o} out 1945 {12 62 90 146}
-  nd_dup_fwd {res_e3_o} out 1950 {31 46-47 87}
-  nd_dup_fwd {res_e3_o} out 1955 {102 121}
-  nd_dup_fwd {res_e3_o} out 1960 {0-1 64 67 82 88 93 111 140 147}
-  nd_dup_fwd {res_e3_o} out 1965 {4 104 107 130 143}
-  nd_dup_fwd {res_e3_o} out 1970 {25 42 50 71 86 105 126 142}
-  nd_dup_fwd {res_e3_o} out 1975 {3 6 133 144}
-  nd_dup_fwd {res_e3_o} out 1980 {22 100 128 141}
-  nd_dup_fwd {res_e3_o} out 1985 {8-9 60}
-  nd_dup_fwd {res_e3_o} out 1990 {5 23 48 65 122}
-  nd_dup_fwd {res_e3_o} out 1995 {20 83}
-  nd_dup_fwd {res_e3_o} out 2000 {2}
-  nd_dup_fwd {res_e3_o} out 2005 {41 44 80-81 120 123-124 139}
-  nd_dup_fwd {res_e3_o} out 2010 {43 63 84}
-  nd_dup_fwd {res_e3_o} out 2015 {18 91 103 131}
-  nd_dup_fwd {res_e3_o} out 2020 {51 58 98 138}
-  nd_dup_fwd {res_e3_o} out 2025 {11}
-  nd_dup_fwd {res_e3_o} out 2035 {19}
-  nd_dup_fwd {res_e3_o} out 2050 {17 59 97 137}
-  nd_dup_fwd {res_e3_o} out 2055 {57}
-  nd_dup_fwd {res_e3_o} out 2095 {99}
-  nd_dup_fwd {res_e4_i} in 145 {11}
-  nd_dup_fwd {res_e4_i} in 150 {6 13}
-  nd_dup_fwd {res_e4_i} in 155 {1-2 5 10 29 120 124-125 129 131-134}
-  nd_dup_fwd {res_e4_i} in 160 {3-4 8 25-26 28 81-83 100 102 119 121 123 126 137 141 143-151}
-  nd_dup_fwd {res_e4_i} in 165 {7 14 19 52 72 80 89 92-94 99 106 109 112-113 122 138-140}
-  nd_dup_fwd {res_e4_i} in 170 {9 21-22 24 27 48 51 54 59 66 69-70 85 87-88 90-91 95 97-98 110-111 127-128 130 135-136}
-  nd_dup_fwd {res_e4_i} in 175 {0 15-17 31 39 47 50 53 65 67 71 105 107-108 114 116-117}
-  nd_dup_fwd {res_e4_i} in 180 {12 18 20 23 30 32 34-36 38 40-43 45 49 60 62 64 74 79 86 101 104 115 118 142}
-  nd_dup_fwd {res_e4_i} in 185 {33 37 46 55-58 61 68 73 75-78 103 153 157-159}
-  nd_dup_fwd {res_e4_i} in 190 {63 84 96 152 154-155}
-  nd_dup_fwd {res_e4_i} in 195 {44 156}
-  nd_dup_fwd {res_e4_o} out 345 {38 76 113-114 117-118 153-154 157-158}
-  nd_dup_fwd {res_e4_o} out 350 {36 78 115 155 159}
-  nd_dup_fwd {res_e4_o} out 355 {72 119 152}
-  nd_dup_fwd {res_e4_o} out 360 {32 112 156}
-  nd_dup_fwd {res_e4_o} out 365 {116}
-  nd_dup_fwd {res_e4_o} out 375 {74 77}
-  nd_dup_fwd {res_e4_o} out 380 {34 37 73}
-  nd_dup_fwd {res_e4_o} out 385 {33}
-  nd_dup_fwd {res_e4_o} out 390 {35 75 79}
-  nd_dup_fwd {res_e4_o} out 395 {39}
-  nd_dup_fwd {res_e4_o} out 1845 {30}
-  nd_dup_fwd {res_e4_o} out 1860 {15}
-  nd_dup_fwd {res_e4_o} out 1875 {69-70}
-  nd_dup_fwd {res_e4_o} out 1885 {150}
-  nd_dup_fwd {res_e4_o} out 1890 {65 110 134 149}
-  nd_dup_fwd {res_e4_o} out 1895 {135 148}
-  nd_dup_fwd {res_e4_o} out 1900 {60 93 109}
-  nd_dup_fwd {res_e4_o} out 1905 {54 95}
-  nd_dup_fwd {res_e4_o} out 1910 {26 52 55 68}
-  nd_dup_fwd {res_e4_o} out 1915 {16 62 127 130}
-  nd_dup_fwd {res_e4_o} out 1920 {14 28-29 53 140}
-  nd_dup_fwd {res_e4_o} out 1925 {41 96}
-  nd_dup_fwd {res_e4_o} out 1930 {12 90 94 133}
-  nd_dup_fwd {res_e4_o} out 1935 {67 142}
-  nd_dup_fwd {res_e4_o} out 1940 {21 25 40 66 125}
-  nd_dup_fwd {res_e4_o} out 1945 {56 146}
-  nd_dup_fwd {res_e4_o} out 1950 {50 102 108 132 151}
-  nd_dup_fwd {res_e4_o} out 1955 {48 100 123 128}
-  nd_dup_fwd {res_e4_o} out 1960 {0 13 27 49 105 121 124 147}
-  nd_dup_fwd {res_e4_o} out 1965 {10 71 92}
-  nd_dup_fwd {res_e4_o} out 1970 {8 24 31 46-47 80 106 126 136}
-  nd_dup_fwd {res_e4_o} out 1975 {1 84 111 120}
-  nd_dup_fwd {res_e4_o} out 1980 {6-7 9 22 86 131 138 145}
-  nd_dup_fwd {res_e4_o} out 1985 {87 107 141}
-  nd_dup_fwd {res_e4_o} out 1990 {5 81 122 129}
-  nd_dup_fwd {res_e4_o} out 1995 {20 45}
-  nd_dup_fwd {res_e4_o} out 2000 {43}
-  nd_dup_fwd {res_e4_o} out 2005 {3 42 51 89 101}
-  nd_dup_fwd {res_e4_o} out 2010 {44 61}
-  nd_dup_fwd {res_e4_o} out 2015 {2 4 85 88 144}
-  nd_dup_fwd {res_e4_o} out 2025 {11 57 104}
-  nd_dup_fwd {res_e4_o} out 2030 {23 83 91 137 139 143}
-  nd_dup_fwd {res_e4_o} out 2035 {64}
-  nd_dup_fwd {res_e4_o} out 2040 {82}
-  nd_dup_fwd {res_e4_o} out 2045 {63 97 103}
-  nd_dup_fwd {res_e4_o} out 2050 {59}
-  nd_dup_fwd {res_e4_o} out 2055 {99}
-  nd_dup_fwd {res_e4_o} out 2060 {19}
-  nd_dup_fwd {res_e4_o} out 2070 {58}
-  nd_dup_fwd {res_e4_o} out 2075 {18 98}
-  nd_dup_fwd {res_e4_o} out 2120 {17}
-  nd_dup_fwd {stages_move_i} in 1850 {}
-  nd_dup_fwd {trf_value_i} in 165 {600-601 609}
-  nd_dup_fwd {trf_value_i} in 170 {63 74 255 325-328 330 332-333 340 344 408 441 607-608 611 617 628 632 637 639}
-  nd_dup_fwd {trf_value_i} in 175 {40 52 61-62 67-68 71-73 223 229 232-234 237 245 256 268 320 322-324 329 331 334-339 342-343 346 349 353-354 407 468 603-604 606 610 618 621-622}
-  nd_dup_fwd {trf_value_i} in 180 {1 42-43 45 47 53 59 64 69 75-76 79 172 181 202 207 209 212 224-225 236 239 249 251 254 257 259-260 278 295 305 319 341 345 347 350 352 355-359 400 420 440 479 520-521 602 605 612-616 620 624 627 634 636 638}
-  nd_dup_fwd {trf_value_i} in 185 {0 28 41 50-51 54 56 58 60 65 77 88 122 132 134 136 146 157 166-167 169 173 186 188 191-194 203 208 210-211 213 217-218 222 227 230-231 235 238 243-244 246-247 253 258 261-262 264-267 269-270 272-273 275 301 312 348 388 399 401-402 404-406 409-411 413 422 424-425 428 430-435 447 451 472-473 475 552 588 619 626 633}
-  nd_dup_fwd {trf_value_i} in 190 {7-8 10 15 44 48 55 57 66 70 78 80-81 91 102 108 124 126 128 133 137-138 140-141 148 150-151 153-156 159-163 165 168 170-171 174-175 177-179 183-184 189-190 195-197 201 204-206 216 219 221 228 240-242 248 250 252 263 271 274 276-277 279 294 296-297 299-300 304 307-308 311 317-318 321 391-392 395 397 403 412 415-418 423 426-427 429 436-438 450 452 454 459-460 463 476 545 548 551 555 568 571 592 625 629-631}
-  nd_dup_fwd {trf_value_i} in 195 {11 13 22 33-36 38-39 46 49 84 87 103 120-121 123 127 129-130 135 139 143-145 147 149 152 158 164 176 180 182 185 187 198-200 220 226 281 283-285 287-288 290-293 298 302 306 309-310 313-316 351 371 393 414 419 421 439 443 448 455-456 461 474 477 508 523 530-531 550 553 557 559 567 582 590 599 623 635}
-  nd_dup_fwd {trf_value_i} in 200 {2-3 5-6 9 12 14 16 18-20 24-26 29-30 86 89-90 112 125 214 282 286 289 360-361 369 381 387 390 394 396 398 442 444-446 449 453 457-458 462 464-467 469 471 478 480 491 493 499 522 524-526 528-529 532-533 537-539 542-544 558 561 564 569-570 581 593-594 596-598}
-  nd_dup_fwd {trf_value_i} in 205 {4 17 21 23 27 32 37 92 97 101 105 110-111 118 131 142 215 280 303 362-364 373-379 386 389 470 481 494 497-498 500 506 512 518 527 536 546-547 549 554 556 560 562 565-566 572 574-575 577-578 580 583-584 587 589 591}
-  nd_dup_fwd {trf_value_i} in 210 {31 82-83 85 93-96 98-100 104 106-107 109 113-117 119 365-368 370 372 380 382-383 385 482-487 489-490 495-496 501-505 507 509-510 513-517 519 534-535 540-541 563 573 576 579 586 595}
-  nd_dup_fwd {trf_value_i} in 215 {384 488 492 511 585}
-  nd_scoreboard {d_bundle_i} in 1855 {502}
-  nd_scoreboard {d_bundle_i} in 1885 {418}
-  nd_scoreboard {d_bundle_i} in 1895 {647}
-  nd_scoreboard {d_bundle_i} in 1900 {586 658 889 897}
-  nd_scoreboard {d_bundle_i} in 1905 {890-891}
-  nd_scoreboard {d_bundle_i} in 1910 {652 898}
-  nd_scoreboard {d_bundle_i} in 1915 {651 654 896}
-  nd_scoreboard {d_bundle_i} in 1920 {895 900}
-  nd_scoreboard {d_bundle_i} in 1925 {649 657 678 899}
-  nd_scoreboard {d_bundle_i} in 1930 {653 659 893}
-  nd_scoreboard {d_bundle_i} in 1935 {646}
-  nd_scoreboard {d_bundle_i} in 1940 {349 809 892 894}
-  nd_scoreboard {d_bundle_i} in 1945 {501 662 820-821}
-  nd_scoreboard {d_bundle_i} in 1950 {590 655 660-661 663 824-825}
-  nd_scoreboard {d_bundle_i} in 1955 {585 589 656 822}
-  nd_scoreboard {d_bundle_i} in 1960 {421 506 823 840}
-  nd_scoreboard {d_bundle_i} in 1965 {420 505 588 808}
-  nd_scoreboard {d_bundle_i} in 1970 {422 503 516 648}
-  nd_scoreboard {d_bundle_i} in 1975 {417 504 650 670 751-752 832-833 913-914}
-  nd_scoreboard {d_bundle_i} in 1980 {112}
-  nd_scoreboard {d_bundle_i} in 1985 {587}
-  nd_scoreboard {d_bundle_i} in 1990 {419 605}
-  nd_scoreboard {d_bundle_i} in 1995 {432-433 517 810 812 815 817 819 902}
-  nd_scoreboard {d_bundle_i} in 2000 {187 606 772 811}
-  nd_scoreboard {d_bundle_i} in 2005 {186 188 607 768 771 813 816 818}
-  nd_scoreboard {d_bundle_i} in 2010 {190 767 901}
-  nd_scoreboard {d_bundle_i} in 2015 {189 191 692 769}
-  nd_scoreboard {d_bundle_i} in 2020 {348}
-  nd_scoreboard {d_bundle_i} in 2025 {671 770 853}
-  nd_scoreboard {d_bundle_i} in 2030 {611 814 851-852}
-  nd_scoreboard {d_bundle_i} in 2040 {686 773 848}
-  nd_scoreboard {d_bundle_i} in 2045 {739 743}
-  nd_scoreboard {d_bundle_i} in 2050 {744}
-  nd_scoreboard {d_bundle_i} in 2055 {691 733 740 742 849 906}
-  nd_scoreboard {d_bundle_i} in 2060 {608 903 905}
-  nd_scoreboard {d_bundle_i} in 2065 {609 690 728 741 904}
-  nd_scoreboard {d_bundle_i} in 2075 {689}
-  nd_scoreboard {d_bundle_i} in 2080 {727 729 732 734-735 738 921}
-  nd_scoreboard {d_bundle_i} in 2085 {730-731 736-737}
-  nd_scoreboard {d_bundle_i} in 2095 {610}
-  nd_scoreboard {d_bundle_i} in 2110 {759}
-  nd_scoreboard {d_bundle_i} in 2140 {850}
-  nd_scoreboard {d_bundle_i} in 2145 {854}
-  nd_scoreboard {d_bundle_i} in 2170 {687}
-  nd_scoreboard {d_bundle_i} in 2175 {688}
-  nd_scoreboard {d_valid_i} in 1715 {}
-  nd_scoreboard {e1_bundle_i} in 250 {921}
+  nd_dup_fwd {c_bundle_i} in 255 {761}
+  nd_dup_fwd {c_bundle_i} in 260 {842}
+  nd_dup_fwd {c_valid_i} in 160 {}
+  nd_dup_fwd {e1_bundle_i} in 295 {614}
+  nd_dup_fwd {e1_bundle_i} in 305 {615}
+  nd_dup_fwd {e1_bundle_i} in 310 {695}
+  nd_dup_fwd {e1_bundle_i} in 320 {696}
+  nd_dup_fwd {e1_bundle_i} in 365 {859-860}
+  nd_dup_fwd {e1_bundle_i} in 375 {619}
+  nd_dup_fwd {e1_bundle_i} in 385 {700}
+  nd_dup_fwd {e1_bundle_i} in 395 {616 857}
+  nd_dup_fwd {e1_bundle_i} in 400 {617-618 698-699 858 861-862}
+  nd_dup_fwd {e1_bundle_i} in 405 {697}
+  nd_dup_fwd {e1_bundle_i} in 515 {777}
+  nd_dup_fwd {e1_bundle_i} in 525 {776}
+  nd_dup_fwd {e1_bundle_i} in 605 {781}
+  nd_dup_fwd {e1_bundle_i} in 620 {778-780}
+  nd_dup_fwd {e2_bundle_i} in 110 {599 678 680-681 762 842-843}
+  nd_dup_fwd {e2_bundle_i} in 115 {600 759 761 840 858 921}
+  nd_dup_fwd {e2_bundle_i} in 120 {863}
+  nd_dup_fwd {e2_bundle_i} in 125 {615 782 857}
+  nd_dup_fwd {e2_bundle_i} in 135 {614 620 701}
+  nd_dup_fwd {e2_bundle_i} in 140 {616-619 697-700 776-781 859-862}
+  nd_dup_fwd {e2_bundle_i} in 155 {695-696}
+  nd_dup_fwd {e2_valid_i} in 115 {}
+  nd_dup_fwd {e3_bundle_i} in 105 {680}
+  nd_dup_fwd {e3_bundle_i} in 110 {599 761-762 842-843}
+  nd_dup_fwd {e3_bundle_i} in 115 {600 620 678 701 759 921}
+  nd_dup_fwd {e3_bundle_i} in 120 {681 782 840 863}
+  nd_dup_fwd {e3_bundle_i} in 130 {776-777}
+  nd_dup_fwd {e3_bundle_i} in 135 {614 616-619 697-700 778-781 859-862}
+  nd_dup_fwd {e3_bundle_i} in 140 {615 695-696}
+  nd_dup_fwd {e3_bundle_i} in 150 {857-858}
+  nd_dup_fwd {e3_valid_i} in 135 {}
+  nd_dup_fwd {e4_bundle_i} in 105 {842-843}
+  nd_dup_fwd {e4_bundle_i} in 110 {599-600 680 782 863 921}
+  nd_dup_fwd {e4_bundle_i} in 115 {761}
+  nd_dup_fwd {e4_bundle_i} in 120 {620 678 681 701 759 840}
+  nd_dup_fwd {e4_bundle_i} in 125 {614-615 695 762 776 858}
+  nd_dup_fwd {e4_bundle_i} in 130 {617-619 696 698 777-780 857 861-862}
+  nd_dup_fwd {e4_bundle_i} in 135 {616 697 699-700 781 859-860}
+  nd_dup_fwd {e4_valid_i} in 125 {}
+  nd_dup_fwd {res_c_i} in 185 {48}
+  nd_dup_fwd {res_c_i} in 190 {17 26}
+  nd_dup_fwd {res_c_i} in 195 {22}
+  nd_dup_fwd {res_c_i} in 200 {8 11 42 63}
+  nd_dup_fwd {res_c_i} in 205 {43 66}
+  nd_dup_fwd {res_c_i} in 210 {142-143}
+  nd_dup_fwd {res_c_i} in 215 {0 127 131 135}
+  nd_dup_fwd {res_c_i} in 220 {2}
+  nd_dup_fwd {res_c_i} in 225 {15 23 40 51 68 85 97 124 134 154-155 157}
+  nd_dup_fwd {res_c_i} in 230 {29 31 57 79 82 94-95 103-104 122 129 137 139 152 156 158-159}
+  nd_dup_fwd {res_c_i} in 235 {5 13-14 16 18 20 60 80 90-91 93 98-100 102 109 126 153}
+  nd_dup_fwd {res_c_i} in 240 {3 9 19 21 24 27-28 37 45 55 59 62 65 67 78 81 83 87-89 96 105 108 114 117 120 128 133}
+  nd_dup_fwd {res_c_i} in 245 {12 25 30 32-35 41 44 46-47 49 52 54 58 64 69 77 92 101 106-107 111 118 121}
+  nd_dup_fwd {res_c_i} in 250 {6-7 10 36 38-39 53 56 61 75 110 112 115-116 132 146}
+  nd_dup_fwd {res_c_i} in 255 {50 70 72 113 130 136 144-145 147 149 151}
+  nd_dup_fwd {res_c_i} in 260 {71 73-74 76 119 125 140 150}
+  nd_dup_fwd {res_c_i} in 265 {4}
+  nd_dup_fwd {res_c_i} in 270 {123 148}
+  nd_dup_fwd {res_c_i} in 275 {141}
+  nd_dup_fwd {res_c_i} in 280 {138}
+  nd_dup_fwd {res_c_i} in 330 {86}
+  nd_dup_fwd {res_c_i} in 335 {84}
+  nd_dup_fwd {res_c_i} in 345 {1}
+  nd_dup_fwd {res_c_o} out 330 {32 34 36 159}
+  nd_dup_fwd {res_c_o} out 340 {38}
+  nd_dup_fwd {res_c_o} out 345 {119}
+  nd_dup_fwd {res_c_o} out 350 {37 39 79}
+  nd_dup_fwd {res_c_o} out 355 {33}
+  nd_dup_fwd {res_c_o} out 375 {112-116 118}
+  nd_dup_fwd {res_c_o} out 380 {117}
+  nd_dup_fwd {res_c_o} out 385 {35 77 157}
+  nd_dup_fwd {res_c_o} out 400 {72-76 78}
+  nd_dup_fwd {res_c_o} out 405 {152-156 158}
+  nd_dup_fwd {res_c_o} out 1875 {29}
+  nd_dup_fwd {res_c_o} out 1900 {14 27}
+  nd_dup_fwd {res_c_o} out 1905 {13 31 149}
+  nd_dup_fwd {res_c_o} out 1910 {54 109}
+  nd_dup_fwd {res_c_o} out 1920 {28 134}
+  nd_dup_fwd {res_c_o} out 1925 {69 94}
+  nd_dup_fwd {res_c_o} out 1935 {30}
+  nd_dup_fwd {res_c_o} out 1940 {92}
+  nd_dup_fwd {res_c_o} out 1945 {11}
+  nd_dup_fwd {res_c_o} out 1950 {25-26 84 106 148}
+  nd_dup_fwd {res_c_o} out 1955 {46 53 95 100 110 150}
+  nd_dup_fwd {res_c_o} out 1960 {10 20 52 55 66 70 93 102 107-108 132 146-147}
+  nd_dup_fwd {res_c_o} out 1965 {6-8 47 67-68 85 133}
+  nd_dup_fwd {res_c_o} out 1970 {3 12 44 51}
+  nd_dup_fwd {res_c_o} out 1975 {24 64 71 96 124 131}
+  nd_dup_fwd {res_c_o} out 1980 {87 91 101 104-105 151}
+  nd_dup_fwd {res_c_o} out 1985 {40 49 60 80 88 103 111 128 141 145}
+  nd_dup_fwd {res_c_o} out 1990 {4 48 65 120 126-127 129 144}
+  nd_dup_fwd {res_c_o} out 1995 {0 2 45 61 86 123}
+  nd_dup_fwd {res_c_o} out 2000 {5 22 125 140}
+  nd_dup_fwd {res_c_o} out 2005 {82 122}
+  nd_dup_fwd {res_c_o} out 2010 {16 21 42 137 142}
+  nd_dup_fwd {res_c_o} out 2020 {43 50 56 62 130 135}
+  nd_dup_fwd {res_c_o} out 2025 {9 15 136}
+  nd_dup_fwd {res_c_o} out 2030 {23 83}
+  nd_dup_fwd {res_c_o} out 2040 {18 41 63 81 90 121 143}
+  nd_dup_fwd {res_c_o} out 2045 {1 89}
+  nd_dup_fwd {res_c_o} out 2050 {97}
+  nd_dup_fwd {res_c_o} out 2055 {17}
+  nd_dup_fwd {res_c_o} out 2060 {57}
+  nd_dup_fwd {res_c_o} out 2065 {19}
+  nd_dup_fwd {res_c_o} out 2070 {59 99 139}
+  nd_dup_fwd {res_c_o} out 2080 {58 98 138}
+  nd_dup_fwd {res_e2_i} in 105 {1 7 9 11 14 24 26 31 41 43-44 46-48 55 57 61 63 66 68 81-85 87 89 91 96 103 133-134 141 149}
+  nd_dup_fwd {res_e2_i} in 110 {2-6 8 12-13 15-16 19 21-23 25 27 30 42 45 49 51-54 56 58-60 62 64 67 70-71 88 90 92-95 104 107 110-111 121 125 127-128 132 137-140 143 146-148}
+  nd_dup_fwd {res_e2_i} in 115 {18 20 29 50 80 86 99 101 105-106 108-109 145}
+  nd_dup_fwd {res_e2_i} in 120 {10 69 102 123 126 129-131 136 151}
+  nd_dup_fwd {res_e2_i} in 125 {0 17 28 40 65 97 100 135 142 144 150}
+  nd_dup_fwd {res_e2_i} in 130 {98 120 122 124}
+  nd_dup_fwd {res_e2_o} out 330 {152 154}
+  nd_dup_fwd {res_e2_o} out 335 {157}
+  nd_dup_fwd {res_e2_o} out 340 {32 34 37 72 74 76 112 114 155}
+  nd_dup_fwd {res_e2_o} out 345 {35 73 77 117 153}
+  nd_dup_fwd {res_e2_o} out 350 {33 78 118 156 158}
+  nd_dup_fwd {res_e2_o} out 355 {38 75 113}
+  nd_dup_fwd {res_e2_o} out 360 {36 115-116}
+  nd_dup_fwd {res_e2_o} out 380 {159}
+  nd_dup_fwd {res_e2_o} out 385 {39}
+  nd_dup_fwd {res_e2_o} out 390 {79 119}
+  nd_dup_fwd {res_e2_o} out 1805 {54}
+  nd_dup_fwd {res_e2_o} out 1810 {29}
+  nd_dup_fwd {res_e2_o} out 1815 {149}
+  nd_dup_fwd {res_e2_o} out 1835 {30 69}
+  nd_dup_fwd {res_e2_o} out 1845 {93 109 111}
+  nd_dup_fwd {res_e2_o} out 1850 {13 92 133}
+  nd_dup_fwd {res_e2_o} out 1855 {28 51 55 70 108}
+  nd_dup_fwd {res_e2_o} out 1860 {14 31 68 94-95}
+  nd_dup_fwd {res_e2_o} out 1865 {11 15 27 48 66 88 107 134 146}
+  nd_dup_fwd {res_e2_o} out 1870 {91}
+  nd_dup_fwd {res_e2_o} out 1875 {7-8 40 71 87 150-151}
+  nd_dup_fwd {res_e2_o} out 1880 {131}
+  nd_dup_fwd {res_e2_o} out 1885 {24 26 84}
+  nd_dup_fwd {res_e2_o} out 1890 {52-53 106 132 145 148}
+  nd_dup_fwd {res_e2_o} out 1895 {80 86 96 110}
+  nd_dup_fwd {res_e2_o} out 1900 {5 12 20 46-47 89 104 144}
+  nd_dup_fwd {res_e2_o} out 1905 {90}
+  nd_dup_fwd {res_e2_o} out 1910 {67 83 127 147}
+  nd_dup_fwd {res_e2_o} out 1915 {3 45 62 85}
+  nd_dup_fwd {res_e2_o} out 1920 {4 10 16 23 63 103 130}
+  nd_dup_fwd {res_e2_o} out 1925 {0 6 44 49 101-102}
+  nd_dup_fwd {res_e2_o} out 1930 {22 25 60 125}
+  nd_dup_fwd {res_e2_o} out 1935 {9 42 58 65 129}
+  nd_dup_fwd {res_e2_o} out 1940 {21 64 82 142}
+  nd_dup_fwd {res_e2_o} out 1945 {2 59 105}
+  nd_dup_fwd {res_e2_o} out 1950 {61 81 124 140}
+  nd_dup_fwd {res_e2_o} out 1955 {19 50 56 122-123 126 136}
+  nd_dup_fwd {res_e2_o} out 1960 {18 43 128 135 141 143}
+  nd_dup_fwd {res_e2_o} out 1970 {1 100}
+  nd_dup_fwd {res_e2_o} out 1975 {139}
+  nd_dup_fwd {res_e2_o} out 1980 {41 138}
+  nd_dup_fwd {res_e2_o} out 1985 {99 120}
+  nd_dup_fwd {res_e2_o} out 2000 {17}
+  nd_dup_fwd {res_e2_o} out 2005 {97}
+  nd_dup_fwd {res_e2_o} out 2010 {98}
+  nd_dup_fwd {res_e2_o} out 2015 {57 137}
+  nd_dup_fwd {res_e2_o} out 2030 {121}
+  nd_dup_fwd {res_e3_i} in 130 {135}
+  nd_dup_fwd {res_e3_i} in 135 {0-1 4 7-8 11-12 27 45 120}
+  nd_dup_fwd {res_e3_i} in 140 {15 40 43 46 51 60 63 102-103 123-124 126 139 143 146}
+  nd_dup_fwd {res_e3_i} in 145 {2-3 5 13-14 18 20 22 25 28 49 55-58 62 65-66 68-69 82-83 88 90 95 109 121-122 125 127-129 131-132 134 136-138 140-142 144-145 147-150}
+  nd_dup_fwd {res_e3_i} in 150 {6 9-10 16-17 19 21 23-24 29-30 41 53 59 61 64 67 70-71 81 84 86-87 89 91 96 98 100 106 111 133 151}
+  nd_dup_fwd {res_e3_i} in 155 {26 42 44 80 85 97 108}
+  nd_dup_fwd {res_e3_i} in 160 {31 47-48 52 92 99 101 130}
+  nd_dup_fwd {res_e3_i} in 165 {50 54 93 104-105 107 110}
+  nd_dup_fwd {res_e3_i} in 170 {94}
+  nd_dup_fwd {res_e3_o} out 335 {32}
+  nd_dup_fwd {res_e3_o} out 340 {34}
+  nd_dup_fwd {res_e3_o} out 345 {35 77 112 114}
+  nd_dup_fwd {res_e3_o} out 350 {33 37-38 72-75 78 115 117 157}
+  nd_dup_fwd {res_e3_o} out 355 {76 113 118 158}
+  nd_dup_fwd {res_e3_o} out 360 {36 116 152-156}
+  nd_dup_fwd {res_e3_o} out 380 {79}
+  nd_dup_fwd {res_e3_o} out 385 {39}
+  nd_dup_fwd {res_e3_o} out 390 {119 159}
+  nd_dup_fwd {res_e3_o} out 1810 {147}
+  nd_dup_fwd {res_e3_o} out 1815 {150}
+  nd_dup_fwd {res_e3_o} out 1820 {149}
+  nd_dup_fwd {res_e3_o} out 1835 {53}
+  nd_dup_fwd {res_e3_o} out 1845 {28-29 110 148}
+  nd_dup_fwd {res_e3_o} out 1850 {30 69 93 108 133}
+  nd_dup_fwd {res_e3_o} out 1855 {13 68 70-71}
+  nd_dup_fwd {res_e3_o} out 1860 {14 94 131-132 134 146}
+  nd_dup_fwd {res_e3_o} out 1865 {51 91 109 151}
+  nd_dup_fwd {res_e3_o} out 1870 {12 31 95 111}
+  nd_dup_fwd {res_e3_o} out 1875 {8 54 92}
+  nd_dup_fwd {res_e3_o} out 1880 {11 47 55 127}
+  nd_dup_fwd {res_e3_o} out 1885 {0 6 52 106}
+  nd_dup_fwd {res_e3_o} out 1890 {46 66 80 84 124-125 144-145}
+  nd_dup_fwd {res_e3_o} out 1895 {5 22 26-27 50 86-87 107 128-129}
+  nd_dup_fwd {res_e3_o} out 1900 {20 24 44-45 48 105 135 142}
+  nd_dup_fwd {res_e3_o} out 1905 {64 83 85 89 123 126}
+  nd_dup_fwd {res_e3_o} out 1910 {100 102 120 130}
+  nd_dup_fwd {res_e3_o} out 1915 {3 15 62 90}
+  nd_dup_fwd {res_e3_o} out 1920 {7 10 23 63 88 103 139-140 143}
+  nd_dup_fwd {res_e3_o} out 1925 {4 16 40 104}
+  nd_dup_fwd {res_e3_o} out 1930 {2 9 25 60 67 96}
+  nd_dup_fwd {res_e3_o} out 1935 {42 98 138}
+  nd_dup_fwd {res_e3_o} out 1940 {61 65 82 122}
+  nd_dup_fwd {res_e3_o} out 1945 {136}
+  nd_dup_fwd {res_e3_o} out 1950 {43 101 141}
+  nd_dup_fwd {res_e3_o} out 1955 {81}
+  nd_dup_fwd {res_e3_o} out 1960 {19 41 49}
+  nd_dup_fwd {res_e3_o} out 1965 {18 21 56 59}
+  nd_dup_fwd {res_e3_o} out 1970 {1 58 121}
+  nd_dup_fwd {res_e3_o} out 1985 {137}
+  nd_dup_fwd {res_e3_o} out 1990 {17}
+  nd_dup_fwd {res_e3_o} out 1995 {99}
+  nd_dup_fwd {res_e3_o} out 2020 {57}
+  nd_dup_fwd {res_e3_o} out 2025 {97}
+  nd_dup_fwd {res_e4_i} in 150 {122 125 145}
+  nd_dup_fwd {res_e4_i} in 155 {40 82-83 124 130 135 140 144 149}
+  nd_dup_fwd {res_e4_i} in 160 {42 58 81 120-121 127 129 139 143 146-148}
+  nd_dup_fwd {res_e4_i} in 165 {10 17 24 41 43 50 60 63 80 84 86 89-90 98 109 126 138 141-142 150}
+  nd_dup_fwd {res_e4_i} in 170 {44 54 56-57 62 72-73 76-78 87 91 99 101 119 128 132 137 159}
+  nd_dup_fwd {res_e4_i} in 175 {2 4 11 13 16 19 22 25 28 51-53 61 64 66 69 88 92-94 97 102-103 105-107 118 131 133-134 136 151-152 155 157-158}
+  nd_dup_fwd {res_e4_i} in 180 {1 14 18 20 32-33 36-39 47-48 55 59 65 67-68 74 79 96 104 108 111 113 123 153-154 156}
+  nd_dup_fwd {res_e4_i} in 185 {0 3 6-9 12 15 21 23 27 35 45 49 75 95 100 114-116}
+  nd_dup_fwd {res_e4_i} in 190 {26 29-30 34 70-71 110 112 117}
+  nd_dup_fwd {res_e4_i} in 195 {31 85}
+  nd_dup_fwd {res_e4_i} in 200 {5 46}
+  nd_dup_fwd {res_e4_o} out 345 {112 114 116 118}
+  nd_dup_fwd {res_e4_o} out 350 {73-74 77-78 152 154 156-158}
+  nd_dup_fwd {res_e4_o} out 355 {37 72 76 113 117 153}
+  nd_dup_fwd {res_e4_o} out 360 {32-34 36 38}
+  nd_dup_fwd {res_e4_o} out 365 {115}
+  nd_dup_fwd {res_e4_o} out 380 {79 155}
+  nd_dup_fwd {res_e4_o} out 385 {75 119 159}
+  nd_dup_fwd {res_e4_o} out 390 {35 39}
+  nd_dup_fwd {res_e4_o} out 1840 {109}
+  nd_dup_fwd {res_e4_o} out 1845 {69}
+  nd_dup_fwd {res_e4_o} out 1850 {29 93 134}
+  nd_dup_fwd {res_e4_o} out 1855 {14}
+  nd_dup_fwd {res_e4_o} out 1870 {27 66 107}
+  nd_dup_fwd {res_e4_o} out 1875 {4 54 67 147 149}
+  nd_dup_fwd {res_e4_o} out 1880 {94 96}
+  nd_dup_fwd {res_e4_o} out 1885 {110}
+  nd_dup_fwd {res_e4_o} out 1890 {51 53 91}
+  nd_dup_fwd {res_e4_o} out 1895 {70 131-132 148 150}
+  nd_dup_fwd {res_e4_o} out 1900 {30 45 65 71 125}
+  nd_dup_fwd {res_e4_o} out 1905 {28 56 120 133 146}
+  nd_dup_fwd {res_e4_o} out 1910 {11-13 47 68 124}
+  nd_dup_fwd {res_e4_o} out 1915 {106 108 126-127 144-145}
+  nd_dup_fwd {res_e4_o} out 1920 {20 40 64 87 105 135 151}
+  nd_dup_fwd {res_e4_o} out 1925 {7 43 104}
+  nd_dup_fwd {res_e4_o} out 1930 {6 26 31}
+  nd_dup_fwd {res_e4_o} out 1935 {5 24 52 85}
+  nd_dup_fwd {res_e4_o} out 1940 {15 80}
+  nd_dup_fwd {res_e4_o} out 1945 {25 44 84 102}
+  nd_dup_fwd {res_e4_o} out 1950 {21 62 90 128}
+  nd_dup_fwd {res_e4_o} out 1955 {50 86 111 129}
+  nd_dup_fwd {res_e4_o} out 1960 {3 46 61 83 88 92 95 121 123}
+  nd_dup_fwd {res_e4_o} out 1965 {0 9 48 55 100 130}
+  nd_dup_fwd {res_e4_o} out 1970 {22 63 103 138 140}
+  nd_dup_fwd {res_e4_o} out 1975 {1 8 10 60 136 141-142}
+  nd_dup_fwd {res_e4_o} out 1980 {16 42 82 122}
+  nd_dup_fwd {res_e4_o} out 1985 {2 101}
+  nd_dup_fwd {res_e4_o} out 1990 {143}
+  nd_dup_fwd {res_e4_o} out 1995 {23}
+  nd_dup_fwd {res_e4_o} out 2000 {59 99}
+  nd_dup_fwd {res_e4_o} out 2010 {18-19 57}
+  nd_dup_fwd {res_e4_o} out 2015 {58 98}
+  nd_dup_fwd {res_e4_o} out 2020 {97}
+  nd_dup_fwd {res_e4_o} out 2025 {49 81 139}
+  nd_dup_fwd {res_e4_o} out 2035 {17 41}
+  nd_dup_fwd {res_e4_o} out 2040 {89 137}
+  nd_dup_fwd {stages_move_i} in 1600 {}
+  nd_dup_fwd {trf_value_i} in 155 {411 419 432 639}
+  nd_dup_fwd {trf_value_i} in 160 {44 48 54-57 72 293 368 379 382 392 398 406 436 438-439 442 611}
+  nd_dup_fwd {trf_value_i} in 165 {52 59 63 65 69-71 78 186 196 215 252 255 271 276-277 280 288 294 297 312-313 316 336 357 372 410 413 416 424 433 437 440 558 572 574 600 602-603 605 609 612 619 623-624 627 630 632}
+  nd_dup_fwd {trf_value_i} in 170 {40 58 60 62 66 77 79 111-112 162 173 175 177 179 181 183 187 189-193 199 204 207 212-213 217 219 221-224 226-228 232 237 240 242 256-257 259-260 269-270 273-275 278-279 281-282 284 286-287 290 295 299 304 306 308 310 318 335 337 339 345 348 351-353 359 362 366 374 389 393 401-402 405 409 414 417 422 429 434 445 448-449 451 473 520 557 559 565 568-569 571 573 577-578 581 593 595 598-599 608 616 620 622 631 634 636 638}
+  nd_dup_fwd {trf_value_i} in 175 {38 41 46 49-51 53 61 64 73-74 82 113 118-119 131 143 149 155 164 168 171-172 180 182 201 216 218 220 229 236 238-239 246 250 253 258 262-264 267-268 272 283 289 292 296 298 301-302 305 307 309 311 314 317 319 321 330 332 334 340 343-344 349-350 354 356 358 364 369 371 373 377 380 386-387 391 396-397 399-400 408 412 418 421 427-428 431 441 443 446 452-454 472 476 478 551 567 570 579-580 588-590 592 596 604 606-607 615 621 625-626 635 637}
+  nd_dup_fwd {trf_value_i} in 180 {42 47 68 75-76 80 83 85 88 96 102-103 114 117 140 146 153 156-157 169 176 185 195 197 203 205-206 209 214 235 243-245 251 291 300 315 325 333 338 342 355 361 363 367 375-376 381 383 388 390 394 403 407 415 426 430 450 455 457 460 462 467 470 479 512 518-519 521 526 532 539 542-543 550 552 554 560-561 563-564 566 582-583 585 587 591 594 597 610 614 617-618 628-629 633}
+  nd_dup_fwd {trf_value_i} in 185 {32 39 43 45 67 89 95 98-99 104 106 122 128 133 135 137-138 141 144 147-148 150 160 170 174 178 194 198 200 202 208 210-211 230 233-234 241 254 261 265 285 322-324 331 346-347 360 365 370 378 384-385 404 420 423 444 447 458-459 461 463-465 468 471 475 477 482 484 499 511 513-514 523-524 529-530 534-536 540 562 576 584 586 601}
+  nd_dup_fwd {trf_value_i} in 190 {1 9 13-14 21 30 37 81 86-87 93-94 100 107 110 116 120 124-127 129-130 132 136 139 142 151 158-159 161 165-166 184 188 225 231 248-249 266 303 320 326 328-329 341 435 456 466 469 474 480-481 488-490 492 494-495 497 508-510 522 525 527 531 537-538 545-546 548 553 555 575}
+  nd_dup_fwd {trf_value_i} in 195 {8 11 15 20 31 84 91-92 97 101 108 115 123 145 152 154 163 327 395 425 483 485-486 491 502-503 505 515-517 541 544 547 549 556 613}
+  nd_dup_fwd {trf_value_i} in 200 {5-6 12 16 18-19 22-25 33-34 109 121 167 247 487 493 496 498 500-501 528 533}
+  nd_dup_fwd {trf_value_i} in 205 {2-3 17 26 29 35-36 90 105 134 506-507}
+  nd_dup_fwd {trf_value_i} in 210 {0 4 7 10 27-28 504}
+  nd_scoreboard {d_bundle_i} in 1865 {189}
+  nd_scoreboard {d_bundle_i} in 1870 {186-187}
+  nd_scoreboard {d_bundle_i} in 1875 {728 921}
+  nd_scoreboard {d_bundle_i} in 1880 {418}
+  nd_scoreboard {d_bundle_i} in 1885 {188 190 811}
+  nd_scoreboard {d_bundle_i} in 1895 {417 585}
+  nd_scoreboard {d_bundle_i} in 1900 {420 506 678 740 821}
+  nd_scoreboard {d_bundle_i} in 1905 {349 503 605 607}
+  nd_scoreboard {d_bundle_i} in 1910 {348 432 505 663}
+  nd_scoreboard {d_bundle_i} in 1915 {421 646 657 810}
+  nd_scoreboard {d_bundle_i} in 1920 {587-588 650 820 822 900}
+  nd_scoreboard {d_bundle_i} in 1925 {191 809 904}
+  nd_scoreboard {d_bundle_i} in 1930 {606 659 899 903}
+  nd_scoreboard {d_bundle_i} in 1935 {433 823 891 893}
+  nd_scoreboard {d_bundle_i} in 1940 {658}
+  nd_scoreboard {d_bundle_i} in 1945 {654 812 814 819 892}
+  nd_scoreboard {d_bundle_i} in 1950 {647-648 733-734 813 901-902}
+  nd_scoreboard {d_bundle_i} in 1955 {422 671 731-732 735 738 752 832-833 840 914}
+  nd_scoreboard {d_bundle_i} in 1960 {589-590 688 736-737 818 894 906}
+  nd_scoreboard {d_bundle_i} in 1965 {651 660 730 751 808}
+  nd_scoreboard {d_bundle_i} in 1970 {652-653 729 817 854}
+  nd_scoreboard {d_bundle_i} in 1975 {611 649 742 744 815-816 898}
+  nd_scoreboard {d_bundle_i} in 1980 {610 727 895}
+  nd_scoreboard {d_bundle_i} in 1985 {502 586 655 661-662 670 739 741}
+  nd_scoreboard {d_bundle_i} in 1990 {501 656 686 690 743 767 851-852 905}
+  nd_scoreboard {d_bundle_i} in 1995 {609 770 825 853 889 897}
+  nd_scoreboard {d_bundle_i} in 2005 {687 759 824 890 913}
+  nd_scoreboard {d_bundle_i} in 2010 {419}
+  nd_scoreboard {d_bundle_i} in 2015 {504 608 689 896}
+  nd_scoreboard {d_bundle_i} in 2020 {848}
+  nd_scoreboard {d_bundle_i} in 2025 {850}
+  nd_scoreboard {d_bundle_i} in 2030 {112}
+  nd_scoreboard {d_bundle_i} in 2035 {692}
+  nd_scoreboard {d_bundle_i} in 2050 {517 691 849}
+  nd_scoreboard {d_bundle_i} in 2055 {516 771}
+  nd_scoreboard {d_bundle_i} in 2070 {773}
+  nd_scoreboard {d_bundle_i} in 2080 {769 772}
+  nd_scoreboard {d_bundle_i} in 2085 {768}
+  nd_scoreboard {d_valid_i} in 1615 {}
   nd_scoreboard {e1_bundle_i} in 255 {350}
-  nd_scoreboard {e1_bundle_i} in 260 {351 679 685 694}
-  nd_scoreboard {e1_bundle_i} in 265 {678 684 693}
-  nd_scoreboard {e1_bundle_i} in 270 {683}
-  nd_scoreboard {e1_bundle_i} in 280 {518 759 841 847 856}
-  nd_scoreboard {e1_bundle_i} in 290 {845-846 855}
-  nd_scoreboard {e1_bundle_i} in 295 {519 840}
-  nd_scoreboard {e1_bundle_i} in 330 {775}
-  nd_scoreboard {e1_bundle_i} in 340 {774}
-  nd_scoreboard {e1_bundle_i} in 365 {113}
-  nd_scoreboard {e1_bundle_i} in 370 {665 668}
-  nd_scoreboard {e1_bundle_i} in 375 {669}
-  nd_scoreboard {e1_bundle_i} in 380 {760 766}
-  nd_scoreboard {e1_bundle_i} in 385 {666 764-765}
-  nd_scoreboard {e1_bundle_i} in 390 {664 667 746}
-  nd_scoreboard {e1_bundle_i} in 400 {502 598 613}
-  nd_scoreboard {e1_bundle_i} in 405 {604}
-  nd_scoreboard {e1_bundle_i} in 410 {505 602-603 612}
-  nd_scoreboard {e1_bundle_i} in 425 {503}
-  nd_scoreboard {e1_bundle_i} in 430 {501}
-  nd_scoreboard {e1_bundle_i} in 445 {434}
-  nd_scoreboard {e1_bundle_i} in 450 {435}
-  nd_scoreboard {e1_bundle_i} in 465 {827 830}
-  nd_scoreboard {e1_bundle_i} in 470 {504 749 828}
-  nd_scoreboard {e1_bundle_i} in 475 {506 829 831}
-  nd_scoreboard {e1_bundle_i} in 480 {750 826 912}
-  nd_scoreboard {e1_bundle_i} in 485 {745 908}
-  nd_scoreboard {e1_bundle_i} in 490 {747-748 911}
-  nd_scoreboard {e1_bundle_i} in 495 {184-185}
-  nd_scoreboard {e1_bundle_i} in 505 {910}
-  nd_scoreboard {e1_bundle_i} in 510 {909}
-  nd_scoreboard {e1_bundle_i} in 515 {180 907}
-  nd_scoreboard {e1_bundle_i} in 535 {419 587 589}
-  nd_scoreboard {e1_bundle_i} in 540 {181-183 418}
-  nd_scoreboard {e1_bundle_i} in 550 {421 585}
-  nd_scoreboard {e1_bundle_i} in 555 {420 586}
-  nd_scoreboard {e1_bundle_i} in 565 {588}
-  nd_scoreboard {e1_bundle_i} in 575 {417 590}
-  nd_scoreboard {e1_bundle_i} in 605 {422}
-  nd_scoreboard {e1_valid_i} in 215 {}
-  nd_scoreboard {e2_bundle_i} in 110 {350}
-  nd_scoreboard {e2_bundle_i} in 115 {518 598 612-613 678-679 693-694 760 774-775 840-841 855-856 921}
-  nd_scoreboard {e2_bundle_i} in 120 {417}
-  nd_scoreboard {e2_bundle_i} in 125 {183-185}
-  nd_scoreboard {e2_bundle_i} in 130 {113 351 419 421 435 505 519}
-  nd_scoreboard {e2_bundle_i} in 135 {182 422 590 759}
-  nd_scoreboard {e2_bundle_i} in 140 {420 589}
-  nd_scoreboard {e2_bundle_i} in 145 {180 434}
-  nd_scoreboard {e2_bundle_i} in 155 {418 586}
-  nd_scoreboard {e2_bundle_i} in 165 {502-503 506}
-  nd_scoreboard {e2_bundle_i} in 170 {181 504}
-  nd_scoreboard {e2_bundle_i} in 175 {908}
-  nd_scoreboard {e2_bundle_i} in 180 {501 587 665-666 746}
-  nd_scoreboard {e2_bundle_i} in 185 {585 747 826-828 907 909}
-  nd_scoreboard {e2_bundle_i} in 190 {588 664 745}
-  nd_scoreboard {e2_bundle_i} in 215 {685}
-  nd_scoreboard {e2_bundle_i} in 220 {912}
-  nd_scoreboard {e2_bundle_i} in 225 {750 831}
-  nd_scoreboard {e2_bundle_i} in 230 {830 911}
-  nd_scoreboard {e2_bundle_i} in 235 {667 749 910}
-  nd_scoreboard {e2_bundle_i} in 240 {748 766}
-  nd_scoreboard {e2_bundle_i} in 245 {669 829}
-  nd_scoreboard {e2_bundle_i} in 250 {668}
-  nd_scoreboard {e2_bundle_i} in 285 {604}
-  nd_scoreboard {e2_bundle_i} in 295 {847}
-  nd_scoreboard {e2_valid_i} in 280 {}
-  nd_scoreboard {e3_bundle_i} in 100 {598 604 679 685 760 766 841 847}
-  nd_scoreboard {e3_bundle_i} in 105 {602-603 683-684 764-765 845-846}
-  nd_scoreboard {e3_bundle_i} in 110 {613 678 694 775 840 856}
-  nd_scoreboard {e3_bundle_i} in 115 {612 774 855 921}
-  nd_scoreboard {e3_bundle_i} in 120 {693 759}
-  nd_scoreboard {e3_bundle_i} in 125 {183-185}
-  nd_scoreboard {e3_bundle_i} in 130 {113 351 435 519}
-  nd_scoreboard {e3_bundle_i} in 135 {182}
-  nd_scoreboard {e3_bundle_i} in 145 {350 434}
-  nd_scoreboard {e3_bundle_i} in 155 {518}
-  nd_scoreboard {e3_bundle_i} in 160 {180-181}
-  nd_scoreboard {e3_bundle_i} in 185 {908}
-  nd_scoreboard {e3_bundle_i} in 190 {827}
-  nd_scoreboard {e3_bundle_i} in 200 {826}
-  nd_scoreboard {e3_bundle_i} in 205 {745 828 909}
-  nd_scoreboard {e3_bundle_i} in 210 {666}
-  nd_scoreboard {e3_bundle_i} in 240 {746}
-  nd_scoreboard {e3_bundle_i} in 245 {665}
-  nd_scoreboard {e3_bundle_i} in 250 {506 664 667 749 830}
-  nd_scoreboard {e3_bundle_i} in 255 {829}
-  nd_scoreboard {e3_bundle_i} in 260 {422 590 668 747 907 910-911}
-  nd_scoreboard {e3_bundle_i} in 265 {420 588 748}
-  nd_scoreboard {e3_bundle_i} in 270 {417 505 831}
-  nd_scoreboard {e3_bundle_i} in 275 {421 587 750 912}
-  nd_scoreboard {e3_bundle_i} in 280 {418 501-502 589}
-  nd_scoreboard {e3_bundle_i} in 285 {419 503-504 585 669}
-  nd_scoreboard {e3_bundle_i} in 290 {586}
-  nd_scoreboard {e3_valid_i} in 250 {}
-  nd_scoreboard {r_bundle_i} in 255 {598 601 603-604 612}
-  nd_scoreboard {r_bundle_i} in 270 {518 679 684-685 693-694 841 844 846 855-856}
-  nd_scoreboard {r_bundle_i} in 275 {678 847}
-  nd_scoreboard {r_bundle_i} in 280 {665 840}
-  nd_scoreboard {r_bundle_i} in 285 {664}
-  nd_scoreboard {r_bundle_i} in 290 {613}
-  nd_scoreboard {r_bundle_i} in 295 {434 667-668 921}
-  nd_scoreboard {r_bundle_i} in 300 {682}
-  nd_scoreboard {r_bundle_i} in 305 {666 669 907}
-  nd_scoreboard {r_bundle_i} in 310 {908}
-  nd_scoreboard {r_bundle_i} in 320 {435 519 760 765 909 911-912}
-  nd_scoreboard {r_bundle_i} in 325 {184-185 910}
-  nd_scoreboard {r_bundle_i} in 330 {759}
-  nd_scoreboard {r_bundle_i} in 345 {113 181-183 745-746}
-  nd_scoreboard {r_bundle_i} in 350 {180 749-750}
-  nd_scoreboard {r_bundle_i} in 355 {774-775}
-  nd_scoreboard {r_bundle_i} in 360 {748}
-  nd_scoreboard {r_bundle_i} in 365 {747 763 766}
-  nd_scoreboard {r_bundle_i} in 370 {590}
-  nd_scoreboard {r_bundle_i} in 375 {350-351 505 826}
-  nd_scoreboard {r_bundle_i} in 380 {827-829}
-  nd_scoreboard {r_bundle_i} in 385 {585-587 589}
-  nd_scoreboard {r_bundle_i} in 390 {831}
-  nd_scoreboard {r_bundle_i} in 395 {830}
-  nd_scoreboard {r_bundle_i} in 405 {419}
-  nd_scoreboard {r_bundle_i} in 410 {421-422 506}
-  nd_scoreboard {r_bundle_i} in 415 {503-504 588}
-  nd_scoreboard {r_bundle_i} in 420 {420}
-  nd_scoreboard {r_bundle_i} in 430 {417}
-  nd_scoreboard {r_bundle_i} in 440 {501}
-  nd_scoreboard {r_bundle_i} in 445 {502}
-  nd_scoreboard {r_bundle_i} in 450 {418}
-  nd_scoreboard {r_valid_i} in 250 {}
-  nd_scoreboard {stall_o} out 235 {}
-  nd_replay {clear_i} in 1905 {}
-  nd_replay {drop_i} in 2620 {}
-  nd_replay {drop_youngest_i} in 2625 {}
-  nd_replay {entry_i} in 320 {131 323 467}
-  nd_replay {entry_i} in 325 {130}
-  nd_replay {entry_i} in 330 {322}
-  nd_replay {entry_i} in 340 {178 321 369 466}
-  nd_replay {entry_i} in 345 {0 145 371}
-  nd_replay {entry_i} in 350 {136 175 177 179 215 225 227 271 311 319 367 407 415 418-419 423 457 463 465}
-  nd_replay {entry_i} in 355 {137 139}
-  nd_replay {entry_i} in 360 {81 135 370}
-  nd_replay {entry_i} in 365 {141 147 172 176 220 224 268 316 320 365 412-413 420 460-461 464}
-  nd_replay {entry_i} in 370 {47 142-143 155 187 195 203 235 238 251 259 269 272-275 283 289 291 299 305 307 331 339 347 350 355 379 385 387 395 398 401 403 427 429 433 435 443 449 451 456}
-  nd_replay {entry_i} in 375 {71 83 87-88 90 93-96 99 132 140 146 171 173 219 222 267 270 315 318 363-364 366 368 411 414 462}
-  nd_replay {entry_i} in 380 {30 82 84-86 91-92 133 174 211 221 243 248 280 317 332 348 408-409 416}
-  nd_replay {entry_i} in 385 {13 226 373-374 417 421-422 459}
-  nd_replay {entry_i} in 390 {75-76 79 100 102 104 153 158 164 183 185 206 212 223 231 233 249 260 279 286 308 327 329 356 359 361 377 382 393 404 428 430}
-  nd_replay {entry_i} in 395 {148 159 167 190-191 199 201 207 239 244 247 255 261 263 292 295 303 335 343 351 383 388 391 399 431 436 439 447 468}
-  nd_replay {entry_i} in 400 {68-69 77 80 101 144 152 156-157 161 163 184 189 200 204-205 216 232 236-237 240-241 252-254 256-257 264 281 284-285 288 296-297 300-302 304 333-334 336-337 344-345 349 352-353 360 376 380-381 384 392 396-397 400 424-425 440-441 444-446 448}
-  nd_replay {entry_i} in 405 {2-6 8 10 15-17 19-23 34 40-46 48-49 58 67 70 72-74 78 89 98 106 108 110-113 115 121-122 124 126 134 138 151 160 165 181 188 192-193 196 208-209 230 276 290 324 328 340 358 375 386 402 405 432 452 455}
-  nd_replay {entry_i} in 410 {1 12 14 18 24-29 31-33 50-57 59-65 109 114 116-120 123 125 127-129 310}
-  nd_replay {entry_i} in 415 {7 9 11 35-39 66 97 103 105 107 149 166 194 197-198 210 213-214 229 242 245-246 258 262 278 294 341 357 389-390 406 437-438 453-454}
-  nd_replay {entry_i} in 420 {306 434}
-  nd_replay {entry_i} in 425 {150 162 170 180 182 186 217-218 228 234 265-266 277 282 287 293 309 313-314 325-326 330 338 342 346 354 362 372 378 394 410 426 442 450 458}
-  nd_replay {entry_i} in 430 {154 202 250 298}
-  nd_replay {entry_i} in 435 {168 312}
-  nd_replay {entry_i} in 450 {169}
+  nd_scoreboard {e1_bundle_i} in 260 {678}
+  nd_scoreboard {e1_bundle_i} in 265 {351}
+  nd_scoreboard {e1_bundle_i} in 270 {921}
+  nd_scoreboard {e1_bundle_i} in 275 {841 856}
+  nd_scoreboard {e1_bundle_i} in 280 {518 604 840}
+  nd_scoreboard {e1_bundle_i} in 285 {598 613}
+  nd_scoreboard {e1_bundle_i} in 290 {519 679 685 693}
+  nd_scoreboard {e1_bundle_i} in 295 {602-603 683-684 694}
+  nd_scoreboard {e1_bundle_i} in 310 {612}
+  nd_scoreboard {e1_bundle_i} in 315 {506}
+  nd_scoreboard {e1_bundle_i} in 335 {185}
+  nd_scoreboard {e1_bundle_i} in 340 {184}
+  nd_scoreboard {e1_bundle_i} in 350 {180}
+  nd_scoreboard {e1_bundle_i} in 360 {182}
+  nd_scoreboard {e1_bundle_i} in 365 {585 589}
+  nd_scoreboard {e1_bundle_i} in 370 {181 183 760 766}
+  nd_scoreboard {e1_bundle_i} in 375 {847 855}
+  nd_scoreboard {e1_bundle_i} in 380 {586-587 590 759 764-765 845-846}
+  nd_scoreboard {e1_bundle_i} in 390 {667}
+  nd_scoreboard {e1_bundle_i} in 395 {504}
+  nd_scoreboard {e1_bundle_i} in 400 {113 588 665-666 668-669}
+  nd_scoreboard {e1_bundle_i} in 405 {664}
+  nd_scoreboard {e1_bundle_i} in 410 {501 505}
+  nd_scoreboard {e1_bundle_i} in 415 {503}
+  nd_scoreboard {e1_bundle_i} in 430 {434}
+  nd_scoreboard {e1_bundle_i} in 435 {435 502}
+  nd_scoreboard {e1_bundle_i} in 470 {746}
+  nd_scoreboard {e1_bundle_i} in 475 {750}
+  nd_scoreboard {e1_bundle_i} in 480 {747 749}
+  nd_scoreboard {e1_bundle_i} in 490 {774-775}
+  nd_scoreboard {e1_bundle_i} in 495 {745 748}
+  nd_scoreboard {e1_bundle_i} in 510 {907-908 911}
+  nd_scoreboard {e1_bundle_i} in 520 {910 912}
+  nd_scoreboard {e1_bundle_i} in 525 {909}
+  nd_scoreboard {e1_bundle_i} in 545 {417}
+  nd_scoreboard {e1_bundle_i} in 550 {421}
+  nd_scoreboard {e1_bundle_i} in 555 {420 422}
+  nd_scoreboard {e1_bundle_i} in 565 {419}
+  nd_scoreboard {e1_bundle_i} in 570 {418}
+  nd_scoreboard {e1_bundle_i} in 605 {826-827}
+  nd_scoreboard {e1_bundle_i} in 615 {828 831}
+  nd_scoreboard {e1_bundle_i} in 620 {830}
+  nd_scoreboard {e1_bundle_i} in 630 {829}
+  nd_scoreboard {e1_valid_i} in 195 {}
+  nd_scoreboard {e2_bundle_i} in 110 {678}
+  nd_scoreboard {e2_bundle_i} in 115 {350 434 598 612 679 693 759-760 774 840-841 855 921}
+  nd_scoreboard {e2_bundle_i} in 125 {180 184-185 613 694 775 856}
+  nd_scoreboard {e2_bundle_i} in 130 {113 351 422 435 506 519}
+  nd_scoreboard {e2_bundle_i} in 135 {421 505 585}
+  nd_scoreboard {e2_bundle_i} in 140 {417 502}
+  nd_scoreboard {e2_bundle_i} in 145 {183 418}
+  nd_scoreboard {e2_bundle_i} in 150 {419 501 503}
+  nd_scoreboard {e2_bundle_i} in 155 {181-182 586-587 589}
+  nd_scoreboard {e2_bundle_i} in 160 {588}
+  nd_scoreboard {e2_bundle_i} in 170 {504}
+  nd_scoreboard {e2_bundle_i} in 175 {420 749}
+  nd_scoreboard {e2_bundle_i} in 185 {518}
+  nd_scoreboard {e2_bundle_i} in 190 {745}
+  nd_scoreboard {e2_bundle_i} in 200 {590}
+  nd_scoreboard {e2_bundle_i} in 210 {667 746 911}
+  nd_scoreboard {e2_bundle_i} in 220 {668-669 908}
+  nd_scoreboard {e2_bundle_i} in 225 {604 665 747-748 827 909}
+  nd_scoreboard {e2_bundle_i} in 230 {766 828-831 847 910 912}
+  nd_scoreboard {e2_bundle_i} in 235 {750}
+  nd_scoreboard {e2_bundle_i} in 245 {666}
+  nd_scoreboard {e2_bundle_i} in 260 {907}
+  nd_scoreboard {e2_bundle_i} in 265 {664 826}
+  nd_scoreboard {e2_bundle_i} in 285 {685}
+  nd_scoreboard {e2_valid_i} in 295 {}
+  nd_scoreboard {e3_bundle_i} in 100 {598 604 760 766 841 847}
+  nd_scoreboard {e3_bundle_i} in 105 {602-603 679 683-685 764-765 845-846}
+  nd_scoreboard {e3_bundle_i} in 110 {612-613 693-694 774-775 855}
+  nd_scoreboard {e3_bundle_i} in 115 {678 759 856 921}
+  nd_scoreboard {e3_bundle_i} in 120 {351 840}
+  nd_scoreboard {e3_bundle_i} in 125 {180 184-185 435 519}
+  nd_scoreboard {e3_bundle_i} in 130 {113 350 434}
+  nd_scoreboard {e3_bundle_i} in 135 {518}
+  nd_scoreboard {e3_bundle_i} in 140 {182}
+  nd_scoreboard {e3_bundle_i} in 155 {181 183}
+  nd_scoreboard {e3_bundle_i} in 175 {911}
+  nd_scoreboard {e3_bundle_i} in 190 {826 910}
+  nd_scoreboard {e3_bundle_i} in 195 {664}
+  nd_scoreboard {e3_bundle_i} in 200 {745 907}
+  nd_scoreboard {e3_bundle_i} in 205 {417 419 501 587}
+  nd_scoreboard {e3_bundle_i} in 210 {585 669}
+  nd_scoreboard {e3_bundle_i} in 215 {831}
+  nd_scoreboard {e3_bundle_i} in 220 {418 586 668}
+  nd_scoreboard {e3_bundle_i} in 225 {422 748 750 829 912}
+  nd_scoreboard {e3_bundle_i} in 230 {749}
+  nd_scoreboard {e3_bundle_i} in 235 {502 504 506 590 828}
+  nd_scoreboard {e3_bundle_i} in 240 {503 746 827 830}
+  nd_scoreboard {e3_bundle_i} in 250 {588 667 908}
+  nd_scoreboard {e3_bundle_i} in 255 {420 589 665 747 909}
+  nd_scoreboard {e3_bundle_i} in 260 {421 666}
+  nd_scoreboard {e3_bundle_i} in 265 {505}
+  nd_scoreboard {e3_valid_i} in 305 {}
+  nd_scoreboard {r_bundle_i} in 250 {760 763 765-766}
+  nd_scoreboard {r_bundle_i} in 255 {759}
+  nd_scoreboard {r_bundle_i} in 265 {745-746}
+  nd_scoreboard {r_bundle_i} in 270 {679 682 685 693}
+  nd_scoreboard {r_bundle_i} in 275 {601 678 774-775}
+  nd_scoreboard {r_bundle_i} in 280 {434 665}
+  nd_scoreboard {r_bundle_i} in 285 {184 664 749 827}
+  nd_scoreboard {r_bundle_i} in 290 {180 185 435 684 694 748}
+  nd_scoreboard {r_bundle_i} in 295 {750 921}
+  nd_scoreboard {r_bundle_i} in 300 {826 907-908}
+  nd_scoreboard {r_bundle_i} in 305 {181 183 518}
+  nd_scoreboard {r_bundle_i} in 310 {587}
+  nd_scoreboard {r_bundle_i} in 315 {182 519 668 841 844 846-847 856}
+  nd_scoreboard {r_bundle_i} in 320 {747 831}
+  nd_scoreboard {r_bundle_i} in 325 {502 666 840 912}
+  nd_scoreboard {r_bundle_i} in 330 {351 667 910}
+  nd_scoreboard {r_bundle_i} in 335 {669 828}
+  nd_scoreboard {r_bundle_i} in 340 {829-830}
+  nd_scoreboard {r_bundle_i} in 345 {350 911}
+  nd_scoreboard {r_bundle_i} in 350 {909}
+  nd_scoreboard {r_bundle_i} in 360 {855}
+  nd_scoreboard {r_bundle_i} in 365 {586}
+  nd_scoreboard {r_bundle_i} in 375 {598 603-604 612-613}
+  nd_scoreboard {r_bundle_i} in 390 {503}
+  nd_scoreboard {r_bundle_i} in 395 {417}
+  nd_scoreboard {r_bundle_i} in 400 {419 421}
+  nd_scoreboard {r_bundle_i} in 410 {501 504-505}
+  nd_scoreboard {r_bundle_i} in 415 {420}
+  nd_scoreboard {r_bundle_i} in 420 {422 506}
+  nd_scoreboard {r_bundle_i} in 465 {113}
+  nd_scoreboard {r_bundle_i} in 470 {418}
+  nd_scoreboard {r_bundle_i} in 490 {589}
+  nd_scoreboard {r_bundle_i} in 495 {590}
+  nd_scoreboard {r_bundle_i} in 525 {585}
+  nd_scoreboard {r_bundle_i} in 540 {588}
+  nd_scoreboard {r_valid_i} in 240 {}
+  nd_scoreboard {stall_o} out 220 {}
+  nd_replay {clear_i} in 2125 {}
+  nd_replay {drop_i} in 2540 {}
+  nd_replay {drop_youngest_i} in 2530 {}
+  nd_replay {entry_i} in 310 {226}
+  nd_replay {entry_i} in 315 {274}
+  nd_replay {entry_i} in 320 {322 466}
+  nd_replay {entry_i} in 325 {225 275}
+  nd_replay {entry_i} in 330 {323 419 467}
+  nd_replay {entry_i} in 335 {224 415}
+  nd_replay {entry_i} in 340 {176 272-273 320-321 416-417 464-465}
+  nd_replay {entry_i} in 345 {179 368 418}
+  nd_replay {entry_i} in 350 {227 271 371}
+  nd_replay {entry_i} in 355 {130 132 144 172 174-175 177 220 223 268 313 316 319 411 414 425 461 463}
+  nd_replay {entry_i} in 360 {0 146 222 270 276 278 310 318 326 364 367 412 422 454 460}
+  nd_replay {entry_i} in 365 {4 6 14 16 139 178 235 365-366 427}
+  nd_replay {entry_i} in 370 {68 81 131 134 137 140-141}
+  nd_replay {entry_i} in 375 {26 29-31 138 170 192 202 315 336 369 384 403 409 432}
+  nd_replay {entry_i} in 380 {17 36 143 145 160 171 173 187 210 219 221 256 263 283 288 304 311 338 352 359 370 379 386 400 413 438 448 455 462}
+  nd_replay {entry_i} in 385 {22-23 77 100 104 154 156 186 240 267 294 297 300 306 317 354 363 390 396 402 434 450 459}
+  nd_replay {entry_i} in 390 {32 66-67 69 75-76 78-80 119 121 135-136 142 149 183 199 208-209 215 231 257 279 293 295 305 327 331 353 401 423}
+  nd_replay {entry_i} in 395 {7-8 11 13 18-21 24-25 27-28 38 41-42 45-46 48 50-52 54-58 60-61 63-64 102 105 120 122 124 128 181 193 197 229 259 277 309 405}
+  nd_replay {entry_i} in 400 {111 147 150 157 162-163 165 182 188-189 194 198 203 205 211 213 218 234 236-237 246 250 252-253 266 282 284-285 299 301 314 330 332-333 341-342 346 348-349 355 362 378 380-381 394 397 406 410 426 428-429 442 444-445 458}
+  nd_replay {entry_i} in 405 {2 9-10 12 34 39-40 43 59 98 103 106 110 112 123 127 133 153 159 166 191 204 207 233 239 249 255 261-262 265 281 287 291 298 303 307 325 329 335 345 357-358 361 373-374 377 383 387 389 393 399 421 431 437 441 447 451 453 457}
+  nd_replay {entry_i} in 410 {195 243 245 339 351 435}
+  nd_replay {entry_i} in 415 {1 101 107 148 155 158 161 164 167-168 180 185 190 196 206 212 214 228 238 241-242 244 254 260 269 286 289-290 292 302 308 312 324 334 337 340 344 347 350 356 360 372 382 385 388 398 404 408 420 424 430 433 436 446 449 452 468}
+  nd_replay {entry_i} in 420 {3 5 15 33 44 74 82-83 86 89-93 96 108 118 129 151-152 169 184 200-201 216-217 230 232 247-248 251 258 264 280 296 328 343 375-376 391-392 395 407 439-440 443 456}
+  nd_replay {entry_i} in 440 {35 37 47 49 53 62 65 70-73 84-85 87-88 94-95 97 99 109 113-117 125-126}
   nd_replay {full_o} out 385 {}
-  nd_replay {offer_i} in 220 {}
-  nd_replay {pop_i} in 1775 {}
-  nd_replay {push_i} in 2670 {}
-  nd_replay {replay_empty_o} out 2475 {}
-  nd_replay {replay_i} in 2675 {}
-  nd_replay {replay_o} out 65 {76 80-81}
-  nd_replay {replay_o} out 70 {5-9 11-15 17 21 23-25 27-30 32 35-38 43 45 50 52-57 60-65 68-69 75 77 79 83-84 86 92 97}
-  nd_replay {replay_o} out 75 {2 10 16 18-20 22 26 31 33-34 39-42 44 46-49 51 58-59 66-67 70-74 78 82 87-91 94-96}
-  nd_replay {replay_o} out 80 {3-4 85}
-  nd_replay {replay_o} out 85 {93}
-  nd_replay {replay_o} out 135 {98}
-  nd_replay {replay_o} out 330 {129}
+  nd_replay {offer_i} in 275 {}
+  nd_replay {pop_i} in 1670 {}
+  nd_replay {push_i} in 2655 {}
+  nd_replay {replay_empty_o} out 2575 {}
+  nd_replay {replay_i} in 2650 {}
+  nd_replay {replay_o} out 65 {19 23 27-28 35 50 60 63}
+  nd_replay {replay_o} out 70 {2-7 9 11 13-14 16 18 20-21 24-26 29-33 36 38 41 43 45-46 52-59 61-62 64-65 70 72-73 82 84 86-94 96-97}
+  nd_replay {replay_o} out 75 {8 10 12 15 17 22 34 37 39 42 44 47 49 51 66-69 71 74-81 83 85}
+  nd_replay {replay_o} out 85 {40 48 95}
+  nd_replay {replay_o} out 145 {98}
+  nd_replay {replay_o} out 310 {129}
   nd_replay {replay_o} out 375 {128}
-  nd_replay {replay_o} out 420 {127}
-  nd_replay {replay_o} out 515 {125}
-  nd_replay {replay_o} out 535 {126}
-  nd_replay {replay_o} out 545 {124}
-  nd_replay {replay_o} out 605 {122}
-  nd_replay {replay_o} out 660 {121}
-  nd_replay {replay_o} out 675 {123}
-  nd_replay {replay_o} out 730 {120}
-  nd_replay {replay_o} out 740 {119}
-  nd_replay {replay_o} out 770 {118}
-  nd_replay {replay_o} out 845 {117}
-  nd_replay {replay_o} out 875 {116}
-  nd_replay {replay_o} out 890 {115}
-  nd_replay {replay_o} out 1095 {112}
-  nd_replay {replay_o} out 1100 {113}
-  nd_replay {replay_o} out 1110 {114}
-  nd_replay {replay_o} out 1120 {108}
-  nd_replay {replay_o} out 1150 {109}
-  nd_replay {replay_o} out 1165 {107}
-  nd_replay {replay_o} out 1185 {110}
-  nd_replay {replay_o} out 1190 {111}
-  nd_replay {replay_o} out 1200 {105}
-  nd_replay {replay_o} out 1210 {106}
+  nd_replay {replay_o} out 390 {127}
+  nd_replay {replay_o} out 505 {126}
+  nd_replay {replay_o} out 530 {123}
+  nd_replay {replay_o} out 570 {125}
+  nd_replay {replay_o} out 615 {122}
+  nd_replay {replay_o} out 625 {124}
+  nd_replay {replay_o} out 650 {121}
+  nd_replay {replay_o} out 665 {120}
+  nd_replay {replay_o} out 765 {119}
+  nd_replay {replay_o} out 790 {118}
+  nd_replay {replay_o} out 900 {117}
+  nd_replay {replay_o} out 925 {116}
+  nd_replay {replay_o} out 980 {115}
+  nd_replay {replay_o} out 1090 {107}
+  nd_replay {replay_o} out 1140 {106 108}
+  nd_replay {replay_o} out 1165 {110}
+  nd_replay {replay_o} out 1175 {109}
+  nd_replay {replay_o} out 1205 {112}
+  nd_replay {replay_o} out 1210 {105}
+  nd_replay {replay_o} out 1225 {113}
+  nd_replay {replay_o} out 1230 {111 114}
+  nd_replay {replay_o} out 1240 {104}
   nd_replay {replay_o} out 1295 {0}
-  nd_replay {replay_o} out 1300 {1}
-  nd_replay {replay_o} out 1310 {104}
-  nd_replay {replay_o} out 1360 {103}
-  nd_replay {replay_o} out 1480 {102}
-  nd_replay {replay_o} out 1490 {372}
-  nd_replay {replay_o} out 1495 {324 420}
-  nd_replay {replay_o} out 1500 {180}
-  nd_replay {replay_o} out 1510 {468}
-  nd_replay {replay_o} out 1525 {99 228 276}
-  nd_replay {replay_o} out 1570 {101}
-  nd_replay {replay_o} out 1590 {100}
-  nd_replay {replay_o} out 1645 {401}
-  nd_replay {replay_o} out 1650 {395 399-400}
-  nd_replay {replay_o} out 1655 {389-390 393}
-  nd_replay {replay_o} out 1660 {394 397}
-  nd_replay {replay_o} out 1665 {391-392 396}
-  nd_replay {replay_o} out 1680 {386}
-  nd_replay {replay_o} out 1690 {352 385 387}
-  nd_replay {replay_o} out 1695 {208 256 388 448}
-  nd_replay {replay_o} out 1700 {353}
-  nd_replay {replay_o} out 1705 {304 449}
-  nd_replay {replay_o} out 1715 {152 298 305}
-  nd_replay {replay_o} out 1720 {142 202 250 285-286 294 343}
-  nd_replay {replay_o} out 1725 {154 160 209 257 345-346 437}
-  nd_replay {replay_o} out 1730 {144 149-150 153 189 299 342 351 380-381}
-  nd_replay {replay_o} out 1735 {155 190 203 238 249 251 255 341 347 442 447}
-  nd_replay {replay_o} out 1740 {151 159 161 201 230 246-248 253 293 295 297 300 303 374 377 439 441 443}
-  nd_replay {replay_o} out 1745 {141 191 198-199 207 240 245 278 288 334 344 348 376 398 440 444-445}
-  nd_replay {replay_o} out 1750 {136 145 148 157 204 292 296 301-302 335-336 375 429 438}
-  nd_replay {replay_o} out 1755 {146 192 197 241 378 436 446}
-  nd_replay {replay_o} out 1760 {156 237 252 287 290 350}
-  nd_replay {replay_o} out 1765 {143 194 196 200 242 244 328 337-338 340 384 424 433}
-  nd_replay {replay_o} out 1770 {133 147 289 291 379 382-383 421 423 430-432 434}
-  nd_replay {replay_o} out 1775 {232 239 280 349 435}
-  nd_replay {replay_o} out 1780 {135 193 195 205 231 243 254 327 333 339}
-  nd_replay {replay_o} out 1785 {184 229 279 326}
-  nd_replay {replay_o} out 1790 {134 325 373 422}
-  nd_replay {replay_o} out 1800 {181 183 188}
-  nd_replay {replay_o} out 1805 {137 277 284 329 332}
-  nd_replay {replay_o} out 1810 {236 428}
-  nd_replay {replay_o} out 1815 {158 182 206 235 425}
-  nd_replay {replay_o} out 1820 {138-139 233 281 283}
-  nd_replay {replay_o} out 1825 {140 234 330}
-  nd_replay {replay_o} out 1830 {282 426}
-  nd_replay {replay_o} out 1835 {185 187 331 427}
-  nd_replay {replay_o} out 1840 {186}
-  nd_replay {replay_o} out 1895 {402}
-  nd_replay {replay_o} out 1905 {403}
-  nd_replay {replay_o} out 1910 {258 404 407}
-  nd_replay {replay_o} out 1920 {162 450}
-  nd_replay {replay_o} out 1930 {217}
-  nd_replay {replay_o} out 1935 {265 313 408 410}
-  nd_replay {replay_o} out 1945 {163 405-406}
-  nd_replay {replay_o} out 1955 {409}
-  nd_replay {replay_o} out 1960 {266}
-  nd_replay {replay_o} out 1965 {170 210 259 362 451}
-  nd_replay {replay_o} out 1970 {263 306 314}
-  nd_replay {replay_o} out 1975 {355}
-  nd_replay {replay_o} out 1980 {167 169 260 354 361 452 455 457}
-  nd_replay {replay_o} out 1985 {211 311 359}
-  nd_replay {replay_o} out 1990 {307-308}
-  nd_replay {replay_o} out 1995 {458}
-  nd_replay {replay_o} out 2000 {215 264}
-  nd_replay {replay_o} out 2005 {164 212 218 309}
-  nd_replay {replay_o} out 2010 {261 312 360 456}
-  nd_replay {replay_o} out 2015 {165 168 213 216 357 454}
-  nd_replay {replay_o} out 2025 {262 310 453}
-  nd_replay {replay_o} out 2030 {166 358}
-  nd_replay {replay_o} out 2035 {356}
-  nd_replay {replay_o} out 2040 {214}
-  nd_replay {replay_o} out 2090 {224 270}
-  nd_replay {replay_o} out 2095 {320 366}
-  nd_replay {replay_o} out 2100 {367}
-  nd_replay {replay_o} out 2105 {223 271 319 464}
-  nd_replay {replay_o} out 2110 {174 176 462}
-  nd_replay {replay_o} out 2120 {175 220 318 368 415 460 463}
-  nd_replay {replay_o} out 2125 {221 272 317 365 416}
-  nd_replay {replay_o} out 2130 {267 412 414 459}
-  nd_replay {replay_o} out 2135 {363}
-  nd_replay {replay_o} out 2140 {173 269}
-  nd_replay {replay_o} out 2145 {222 364 461}
-  nd_replay {replay_o} out 2150 {316}
-  nd_replay {replay_o} out 2160 {172}
-  nd_replay {replay_o} out 2165 {413}
+  nd_replay {replay_o} out 1305 {1}
+  nd_replay {replay_o} out 1355 {103}
+  nd_replay {replay_o} out 1425 {102}
+  nd_replay {replay_o} out 1475 {99}
+  nd_replay {replay_o} out 1510 {100-101}
+  nd_replay {replay_o} out 1555 {372}
+  nd_replay {replay_o} out 1560 {276}
+  nd_replay {replay_o} out 1565 {324}
+  nd_replay {replay_o} out 1570 {180}
+  nd_replay {replay_o} out 1580 {228}
+  nd_replay {replay_o} out 1585 {420 468}
+  nd_replay {replay_o} out 1735 {256 448}
+  nd_replay {replay_o} out 1740 {160 392 401}
+  nd_replay {replay_o} out 1745 {400}
+  nd_replay {replay_o} out 1750 {208 352}
+  nd_replay {replay_o} out 1755 {304}
+  nd_replay {replay_o} out 1760 {209 257 390 449}
+  nd_replay {replay_o} out 1770 {305 389 396}
+  nd_replay {replay_o} out 1775 {161 353 391}
+  nd_replay {replay_o} out 1780 {399 437 440}
+  nd_replay {replay_o} out 1785 {152 438}
+  nd_replay {replay_o} out 1790 {149 200 246 248 344}
+  nd_replay {replay_o} out 1795 {245 295}
+  nd_replay {replay_o} out 1800 {150 156 247 255 294 296 341 439}
+  nd_replay {replay_o} out 1805 {151 197-198 252 293 351 421}
+  nd_replay {replay_o} out 1810 {204 207 303 342-343 348}
+  nd_replay {replay_o} out 1815 {199 300 431 447}
+  nd_replay {replay_o} out 1820 {159 383 444}
+  nd_replay {replay_o} out 1825 {238-239 288 377 379}
+  nd_replay {replay_o} out 1830 {143 193 287 378 382 384 446}
+  nd_replay {replay_o} out 1835 {154 237 335 381 386 388 397-398 445}
+  nd_replay {replay_o} out 1840 {145 147 191 202 254 286 334 380 422 434 443}
+  nd_replay {replay_o} out 1845 {142 158 190 240 333 338 393 395 432}
+  nd_replay {replay_o} out 1850 {157 196 205 243 249 253 290 298 301 337 346 350 387 423-424 433 435}
+  nd_replay {replay_o} out 1855 {148 153 155 203 241-242 250-251 285 289 302 339 347 349 394 429-430 441-442}
+  nd_replay {replay_o} out 1860 {146 189 192 195 201 292 436}
+  nd_replay {replay_o} out 1865 {144 194 206 244 336 340 345}
+  nd_replay {replay_o} out 1870 {141 297 385}
+  nd_replay {replay_o} out 1875 {291}
+  nd_replay {replay_o} out 1880 {230 299 325 374}
+  nd_replay {replay_o} out 1885 {181-182 184 229 231 326 373 376 425}
+  nd_replay {replay_o} out 1890 {183 232-233 277-278 280 328 375 426}
+  nd_replay {replay_o} out 1895 {135 235 329 427}
+  nd_replay {replay_o} out 1900 {134 186 236 279 281 408 450}
+  nd_replay {replay_o} out 1905 {133 137 139 234 327}
+  nd_replay {replay_o} out 1910 {185 187 284 331 405-406}
+  nd_replay {replay_o} out 1915 {136 282 313 402 428}
+  nd_replay {replay_o} out 1920 {138 162 217 283 330 409 457}
+  nd_replay {replay_o} out 1925 {140 358 404 451 456}
+  nd_replay {replay_o} out 1930 {165 188 410}
+  nd_replay {replay_o} out 1935 {211 308 332 407 453}
+  nd_replay {replay_o} out 1940 {164 169 213 259}
+  nd_replay {replay_o} out 1945 {258}
+  nd_replay {replay_o} out 1950 {170 216 261 312 314 354}
+  nd_replay {replay_o} out 1955 {265 306 360-362 403 458}
+  nd_replay {replay_o} out 1960 {210 214 310 357 454-455}
+  nd_replay {replay_o} out 1965 {166 218 266 355 359}
+  nd_replay {replay_o} out 1970 {168 212 215 262 309 356}
+  nd_replay {replay_o} out 1975 {163 260 264 311}
+  nd_replay {replay_o} out 1980 {307}
+  nd_replay {replay_o} out 1990 {263 452}
+  nd_replay {replay_o} out 2000 {167}
+  nd_replay {replay_o} out 2165 {363}
   nd_replay {replay_o} out 2170 {411}
-  nd_replay {replay_o} out 2175 {268}
-  nd_replay {replay_o} out 2180 {171 219 315}
-  nd_replay {replay_o} out 2255 {178}
-  nd_replay {replay_o} out 2265 {225 322 371}
-  nd_replay {replay_o} out 2275 {466}
-  nd_replay {replay_o} out 2280 {273}
-  nd_replay {replay_o} out 2285 {179 274 321}
-  nd_replay {replay_o} out 2290 {467}
-  nd_replay {replay_o} out 2295 {227 275 369}
-  nd_replay {replay_o} out 2300 {226 370 418}
-  nd_replay {replay_o} out 2305 {177 323}
-  nd_replay {replay_o} out 2320 {417}
-  nd_replay {replay_o} out 2330 {419}
-  nd_replay {replay_o} out 2340 {465}
-  nd_replay {replay_o} out 2350 {130}
-  nd_replay {replay_o} out 2360 {131}
-  nd_replay {replay_o} out 2400 {132}
-  nd_replay {rewind_i} in 390 {}
-  nd_replay {rewind_k_i} in 730 {}
-  nd_bslot {bundle_i} in 325 {1158}
-  nd_bslot {bundle_i} in 330 {1153 1156}
-  nd_bslot {bundle_i} in 335 {1152 1154-1155 1157}
-  nd_bslot {bundle_i} in 340 {126}
-  nd_bslot {bundle_i} in 345 {193}
-  nd_bslot {bundle_i} in 350 {81-111 127 192 194 198}
-  nd_bslot {bundle_i} in 360 {80}
-  nd_bslot {bundle_i} in 365 {196-197}
-  nd_bslot {bundle_i} in 375 {195}
-  nd_bslot {bundle_i} in 390 {201 1031 1093-1094}
-  nd_bslot {bundle_i} in 395 {1064-1092 1129 1131 1133 1135 1137}
-  nd_bslot {bundle_i} in 400 {1032-1039 1041-1061 1130 1134 1145-1151}
-  nd_bslot {bundle_i} in 405 {1040 1132 1136 1138-1140}
-  nd_bslot {bundle_i} in 410 {1062 1142-1144}
-  nd_bslot {bundle_i} in 415 {1063 1128}
-  nd_bslot {bundle_i} in 420 {1141}
-  nd_bslot {bundle_i} in 425 {1096-1126}
-  nd_bslot {bundle_i} in 455 {1127}
-  nd_bslot {bundle_i} in 460 {1095}
-  nd_bslot {bundle_i} in 465 {128-130 132-141 143 145 147 149 151}
-  nd_bslot {bundle_i} in 475 {131 155}
-  nd_bslot {bundle_i} in 480 {144 146 148 150 152-153}
-  nd_bslot {bundle_i} in 490 {142}
+  nd_replay {replay_o} out 2175 {272 364 415}
+  nd_replay {replay_o} out 2180 {268 271 367}
+  nd_replay {replay_o} out 2185 {459}
+  nd_replay {replay_o} out 2190 {172 176 412 464}
+  nd_replay {replay_o} out 2195 {175}
+  nd_replay {replay_o} out 2200 {222 270 366 463}
+  nd_replay {replay_o} out 2210 {416 462}
+  nd_replay {replay_o} out 2220 {223 318-319 368 460}
+  nd_replay {replay_o} out 2225 {171}
+  nd_replay {replay_o} out 2230 {267 414 461}
+  nd_replay {replay_o} out 2235 {174 221 316}
+  nd_replay {replay_o} out 2245 {224}
+  nd_replay {replay_o} out 2255 {413}
+  nd_replay {replay_o} out 2260 {173 219-220 315 317}
+  nd_replay {replay_o} out 2270 {269 365}
+  nd_replay {replay_o} out 2285 {178}
+  nd_replay {replay_o} out 2290 {320}
+  nd_replay {replay_o} out 2295 {418}
+  nd_replay {replay_o} out 2300 {371 419}
+  nd_replay {replay_o} out 2305 {177}
+  nd_replay {replay_o} out 2310 {323 417}
+  nd_replay {replay_o} out 2320 {467}
+  nd_replay {replay_o} out 2330 {179}
+  nd_replay {replay_o} out 2335 {274 321}
+  nd_replay {replay_o} out 2345 {227 369}
+  nd_replay {replay_o} out 2350 {322}
+  nd_replay {replay_o} out 2355 {275}
+  nd_replay {replay_o} out 2360 {370 466}
+  nd_replay {replay_o} out 2365 {226}
+  nd_replay {replay_o} out 2370 {225 273}
+  nd_replay {replay_o} out 2390 {465}
+  nd_replay {replay_o} out 2410 {130}
+  nd_replay {replay_o} out 2415 {132}
+  nd_replay {replay_o} out 2450 {131}
+  nd_replay {rewind_i} in 420 {}
+  nd_replay {rewind_k_i} in 760 {}
+  nd_bslot {bundle_i} in 250 {192 194-195}
+  nd_bslot {bundle_i} in 260 {193}
+  nd_bslot {bundle_i} in 265 {196 198}
+  nd_bslot {bundle_i} in 270 {197 201}
+  nd_bslot {bundle_i} in 310 {128-137 140-141 145 147 149}
+  nd_bslot {bundle_i} in 315 {138 155}
+  nd_bslot {bundle_i} in 320 {139 144 146 150 152}
+  nd_bslot {bundle_i} in 325 {143 1158}
+  nd_bslot {bundle_i} in 330 {148 1156-1157}
+  nd_bslot {bundle_i} in 335 {1153 1155}
+  nd_bslot {bundle_i} in 340 {142 1152}
+  nd_bslot {bundle_i} in 345 {153 1154}
+  nd_bslot {bundle_i} in 355 {151}
+  nd_bslot {bundle_i} in 380 {81-111 126-127}
+  nd_bslot {bundle_i} in 385 {80}
+  nd_bslot {bundle_i} in 470 {154}
+  nd_bslot {bundle_i} in 495 {1093-1094}
+  nd_bslot {bundle_i} in 500 {1064-1092 1129 1131 1133 1135 1137}
+  nd_bslot {bundle_i} in 505 {1031-1062}
+  nd_bslot {bundle_i} in 510 {1150-1151}
+  nd_bslot {bundle_i} in 515 {1130 1132 1134 1136 1138 1146}
+  nd_bslot {bundle_i} in 520 {1063 1127-1128 1140 1142 1144 1147-1148}
+  nd_bslot {bundle_i} in 525 {1141 1143 1145 1149}
+  nd_bslot {bundle_i} in 530 {1095-1126 1139}
   nd_bslot {bundle_i} in 570 {967 983}
   nd_bslot {bundle_i} in 580 {968-982 984-998}
-  nd_bslot {bundle_i} in 630 {154}
-  nd_bslot {loop_cnt_o} out 120 {}
-  nd_bslot {next_pc_o} out 160 {2}
-  nd_bslot {next_pc_o} out 170 {3}
-  nd_bslot {next_pc_o} out 175 {5 7 16}
-  nd_bslot {next_pc_o} out 180 {1 8 24}
-  nd_bslot {next_pc_o} out 185 {4 6 10 18 27 31}
-  nd_bslot {next_pc_o} out 190 {11 15 20}
-  nd_bslot {next_pc_o} out 195 {14 22-23 25 30}
-  nd_bslot {next_pc_o} out 200 {12 26}
-  nd_bslot {next_pc_o} out 205 {9 17 21}
-  nd_bslot {next_pc_o} out 210 {13 19}
-  nd_bslot {next_pc_o} out 215 {28}
-  nd_bslot {next_pc_o} out 225 {0}
-  nd_bslot {next_pc_o} out 250 {29}
-  nd_bslot {redirect_loop_o} out 100 {59}
-  nd_bslot {redirect_loop_o} out 105 {20 22 28 31 52-56 58 61-62 88 90 92 94}
-  nd_bslot {redirect_loop_o} out 110 {38 45 47 60 66 72 83 85 116 121 126}
-  nd_bslot {redirect_loop_o} out 115 {33 48-49 51 57 63 65 74 79-81 84 86-87 89 91 93 95 99 101 106-107 110 112 114 117-118 124 127 137 139 142 148 150 153-154 158-159}
-  nd_bslot {redirect_loop_o} out 120 {32 35-36 39-44 46 50 64 68 70 77-78 82 96-98 100 102-105 108-109 111 113 115 119-120 122-123 125 128-129 132-136 138 140-141 143-147 149 151-152 155-157}
-  nd_bslot {redirect_loop_o} out 125 {9-10 37 131}
-  nd_bslot {redirect_loop_o} out 130 {4 12 23 34 67 69 71 73 75-76}
-  nd_bslot {redirect_loop_o} out 135 {3 8 11 15 17 21 25-26 29}
-  nd_bslot {redirect_loop_o} out 145 {0}
-  nd_bslot {redirect_loop_o} out 150 {7 27}
-  nd_bslot {redirect_loop_o} out 155 {1-2 6 13-14 18-19 24 30}
-  nd_bslot {redirect_loop_o} out 170 {5}
-  nd_bslot {redirect_loop_o} out 215 {130}
-  nd_bslot {redirect_loop_o} out 370 {160}
-  nd_bslot {redirect_loop_o} out 485 {161}
-  nd_bslot {redirect_o} out 515 {}
-  nd_bslot {rs_i} in 1070 {23}
-  nd_bslot {rs_i} in 1080 {16}
-  nd_bslot {rs_i} in 1090 {27}
-  nd_bslot {rs_i} in 1095 {19}
-  nd_bslot {rs_i} in 1100 {20}
-  nd_bslot {rs_i} in 1105 {18}
-  nd_bslot {rs_i} in 1110 {17 22}
-  nd_bslot {rs_i} in 1115 {9}
-  nd_bslot {rs_i} in 1120 {3}
-  nd_bslot {rs_i} in 1125 {8 11}
-  nd_bslot {rs_i} in 1130 {1-2 6 30}
-  nd_bslot {rs_i} in 1135 {14 21}
-  nd_bslot {rs_i} in 1140 {28}
-  nd_bslot {rs_i} in 1145 {15}
-  nd_bslot {rs_i} in 1150 {0 5 26}
-  nd_bslot {rs_i} in 1155 {10 31}
-  nd_bslot {rs_i} in 1165 {24}
-  nd_bslot {rs_i} in 1170 {7 12 29}
-  nd_bslot {rs_i} in 1175 {4 13}
-  nd_bslot {rs_i} in 1190 {25}
-  nd_bslot {taken_o} out 65 {}
-  nd_bslot {target_o} out 65 {1-14 16-31}
-  nd_bslot {target_o} out 75 {0 15}
-  nd_bslot {valid_i} in 215 {}
-  nd_issue {break_en_i} in 120 {}
-  nd_issue {break_pc_i} in 115 {7 39 47 50-51 53 55-56 65 67-68 71 73-74 77 80 82-83 85 103 114 125-127}
-  nd_issue {break_pc_i} in 120 {2-4 25 33-35 52 54 57 66 72 76 81 84 86-89 95 97-99 121-124}
-  nd_issue {break_pc_i} in 125 {8-10 13 16 18-19 21 24 36-38 40-42 45-46 48 75 90-91 100-101 104-105 108-109 112 115 117 119-120}
-  nd_issue {break_pc_i} in 130 {1 5-6 11-12 14-15 17 20 22-23 26-31 43-44 49 58-63 69-70 78-79 92-94 102 106 110-111 113 116}
-  nd_issue {break_pc_i} in 135 {107 118}
-  nd_issue {bundle_o} out 15 {104 1104-1106 1108-1126}
-  nd_issue {bundle_o} out 20 {352-383}
-  nd_issue {bundle_o} out 30 {0-14 81 83 85 87 89 91 93 96-98 100 102 106 108 110-111 113-114 116 118-120 124 133 137-138 141-153 157 159 164-165 169-170 180-185 192-198 214-215 223-227 231-233 240-245 250-265 270-275 279-281 288-293 298-313 318-323 327-329 336-341 346-347 350-351 384-388 401-402 406-416 423-425 429-431 434-500 507-509 513-515 518-584 591-593 597-604 612-625 627-645 666-669 672-677 679-685 694-706 708-726 745-750 753-758 760-766 775-787 789-807 826-831 834-839 841-847 856-868 870-888 907-912 915-920 922-953 1096-1099 1101-1103 1107}
-  nd_issue {bundle_o} out 35 {82 84 201-213 216-217 222 389-400 403-405 664-665 693 774 855}
-  nd_issue {bundle_o} out 40 {86 88 90 92 94-95 99 101 103 105 107 109 966 1100}
-  nd_issue {bundle_o} out 50 {961}
-  nd_issue {bundle_o} out 65 {958}
-  nd_issue {bundle_o} out 330 {688}
-  nd_issue {bundle_o} out 335 {607}
-  nd_issue {bundle_o} out 350 {850}
-  nd_issue {bundle_o} out 365 {348 767}
-  nd_issue {bundle_o} out 370 {686-687}
-  nd_issue {bundle_o} out 380 {768}
-  nd_issue {bundle_o} out 385 {349 605 769 854}
-  nd_issue {bundle_o} out 390 {112 848}
-  nd_issue {bundle_o} out 405 {517 606}
-  nd_issue {bundle_o} out 410 {849}
-  nd_issue {bundle_o} out 415 {433 611 773}
-  nd_issue {bundle_o} out 420 {432}
-  nd_issue {bundle_o} out 425 {516}
-  nd_issue {bundle_o} out 435 {772 853}
-  nd_issue {bundle_o} out 445 {692}
-  nd_issue {bundle_o} out 455 {610}
-  nd_issue {bundle_o} out 485 {671 752}
-  nd_issue {bundle_o} out 490 {833 914}
-  nd_issue {bundle_o} out 495 {691}
-  nd_issue {bundle_o} out 500 {840 921}
-  nd_issue {bundle_o} out 515 {852}
-  nd_issue {bundle_o} out 520 {759}
-  nd_issue {bundle_o} out 525 {913}
-  nd_issue {bundle_o} out 530 {670 751 832}
-  nd_issue {bundle_o} out 535 {609}
-  nd_issue {bundle_o} out 545 {678}
-  nd_issue {bundle_o} out 550 {771}
-  nd_issue {bundle_o} out 590 {690}
-  nd_issue {bundle_o} out 595 {608}
-  nd_issue {bundle_o} out 600 {825 851}
-  nd_issue {bundle_o} out 615 {824}
-  nd_issue {bundle_o} out 620 {770}
-  nd_issue {bundle_o} out 625 {823}
-  nd_issue {bundle_o} out 635 {822}
-  nd_issue {bundle_o} out 640 {737-738}
-  nd_issue {bundle_o} out 650 {732 736}
-  nd_issue {bundle_o} out 655 {731}
-  nd_issue {bundle_o} out 660 {730 735 894}
-  nd_issue {bundle_o} out 665 {689 729 743-744 904}
-  nd_issue {bundle_o} out 670 {656 892-893 898 900}
-  nd_issue {bundle_o} out 675 {660 663 817 819 899}
-  nd_issue {bundle_o} out 680 {906}
-  nd_issue {bundle_o} out 685 {590 655 903 905}
-  nd_issue {bundle_o} out 690 {734 810 891}
-  nd_issue {bundle_o} out 695 {422 506 650-651 661-662 733 811 818 820-821}
-  nd_issue {bundle_o} out 700 {587 654 657-659 897}
-  nd_issue {bundle_o} out 705 {501 504 649 742 812-813}
-  nd_issue {bundle_o} out 710 {420 503 505 585 816}
-  nd_issue {bundle_o} out 715 {191 419 421 646 648}
-  nd_issue {bundle_o} out 720 {190 741}
-  nd_issue {bundle_o} out 725 {588 727-728 814-815}
-  nd_issue {bundle_o} out 730 {189 808}
-  nd_issue {bundle_o} out 735 {739-740 896}
-  nd_issue {bundle_o} out 740 {188 589 653}
-  nd_issue {bundle_o} out 745 {809 895}
-  nd_issue {bundle_o} out 750 {647}
-  nd_issue {bundle_o} out 755 {901-902}
-  nd_issue {bundle_o} out 760 {586 890}
-  nd_issue {bundle_o} out 765 {889}
-  nd_issue {bundle_o} out 780 {652}
-  nd_issue {bundle_o} out 785 {417}
-  nd_issue {bundle_o} out 790 {502}
-  nd_issue {bundle_o} out 800 {186-187}
-  nd_issue {bundle_o} out 835 {418}
-  nd_issue {ecc_err_i} in 485 {}
-  nd_issue {fault_vec_i} in 160 {3 7 11}
-  nd_issue {fault_vec_i} in 165 {1 9-10 15}
-  nd_issue {fault_vec_i} in 170 {2 5 8 14}
-  nd_issue {fault_vec_i} in 175 {13}
-  nd_issue {fault_vec_i} in 180 {0 6}
-  nd_issue {fault_vec_i} in 185 {4 12}
-  nd_issue {fetch_fault_i} in 415 {}
-  nd_issue {frm_i} in 125 {1}
-  nd_issue {frm_i} in 130 {0}
-  nd_issue {gen_vec_i} in 155 {4}
-  nd_issue {gen_vec_i} in 160 {0 3}
-  nd_issue {gen_vec_i} in 165 {2 5}
-  nd_issue {gen_vec_i} in 170 {1}
-  nd_issue {nsyl_i} in 385 {2}
-  nd_issue {nsyl_i} in 395 {1}
-  nd_issue {nsyl_i} in 400 {0}
-  nd_issue {pc_i} in 470 {0}
-  nd_issue {pc_i} in 475 {1}
-  nd_issue {pc_i} in 510 {2-3 10 21 23}
-  nd_issue {pc_i} in 515 {4 6}
-  nd_issue {pc_i} in 520 {27 29}
-  nd_issue {pc_i} in 525 {8 12 25 31}
-  nd_issue {pc_i} in 530 {17 19}
-  nd_issue {pc_i} in 535 {5 28 30}
-  nd_issue {pc_i} in 540 {11 15}
-  nd_issue {pc_i} in 545 {22 24 26}
-  nd_issue {pc_i} in 555 {7 13-14 16 20}
-  nd_issue {pc_i} in 560 {9 18}
-  nd_issue {supervisor_i} in 255 {}
-  nd_issue {syl_i} in 370 {93 190 284}
-  nd_issue {syl_i} in 380 {334}
-  nd_issue {syl_i} in 390 {84 189}
-  nd_issue {syl_i} in 395 {132 180 188 236}
-  nd_issue {syl_i} in 400 {45}
-  nd_issue {syl_i} in 405 {333}
-  nd_issue {syl_i} in 410 {94}
-  nd_issue {syl_i} in 415 {238}
-  nd_issue {syl_i} in 420 {46 286}
-  nd_issue {syl_i} in 425 {92 287}
-  nd_issue {syl_i} in 430 {44 138 237 285 332}
-  nd_issue {syl_i} in 435 {42 186 234 330}
-  nd_issue {syl_i} in 440 {140 282}
-  nd_issue {syl_i} in 445 {87 279}
-  nd_issue {syl_i} in 450 {43 91 141-142 232 327-328 331}
-  nd_issue {syl_i} in 455 {35 40 187 231 324}
-  nd_issue {syl_i} in 460 {3 36 88 137 179 191 233 329}
-  nd_issue {syl_i} in 465 {41 135 178 184 290 335}
-  nd_issue {syl_i} in 470 {6 12 136 183 185 274}
-  nd_issue {syl_i} in 475 {39 90 126 143 271 280-281 283 318}
-  nd_issue {syl_i} in 480 {4 47 82 95 127 134 139 265 270}
-  nd_issue {syl_i} in 485 {102 150 175 182 222 230 235 239 323}
-  nd_issue {syl_i} in 490 {2 30 38 79 86 89 97 254 268 278 316 319}
-  nd_issue {syl_i} in 495 {0 105 125 174 246 252 262 275-276 302 326}
-  nd_issue {syl_i} in 500 {8-9 13-14 54 118 133 147 158 196 198 217 228 240 288 294}
-  nd_issue {syl_i} in 505 {7 10 22 29 31 78 130-131 156 166 172 181 194 199 241 244 317}
-  nd_issue {syl_i} in 510 {37 100 128 145 169 214-215 226 229 300 310 313}
-  nd_issue {syl_i} in 515 {20 48 62 70 103-104 110 116 121 206 223 247 260 264 266 269 289 291-292 295 297}
-  nd_issue {syl_i} in 520 {15 34 52 99 108 115 146 177 204 210 218 220 225 227 243 248-251 253 296 303 315 322}
-  nd_issue {syl_i} in 525 {1 5 11 19 50 55 83 98 111 148 151-153 159 195 202 212 219 242 255 263 267 272 298}
-  nd_issue {syl_i} in 530 {24 32 57-58 80 114 120 122-123 155 157 168 170 224 258-259 273 299 306 308 311-312 314 320-321}
-  nd_issue {syl_i} in 535 {18 25 51 59 73-75 96 107 129 162 164 167 171 176 192 200 203 211 216 257}
-  nd_issue {syl_i} in 540 {26-27 56 63 66 68 72 81 85 106 124 161 163 197 201 207 245 256 277 304}
-  nd_issue {syl_i} in 545 {16 23 33 61 71 76 101 119 149 193 208 307 325}
-  nd_issue {syl_i} in 550 {17 53 60 77 109 113 144 173 261 305}
-  nd_issue {syl_i} in 555 {28 160 205 213 293 309}
-  nd_issue {syl_i} in 560 {21 65 67 117 165 209 221}
-  nd_issue {syl_i} in 565 {64 112 301}
-  nd_issue {syl_i} in 570 {49 69 154}
-  nd_issue {valid_i} in 1715 {}
-  nd_operands {acc_wr_addr_i} in 185 {0}
-  nd_operands {acc_wr_addr_i} in 195 {3 8-9}
-  nd_operands {acc_wr_addr_i} in 200 {4 6 10}
-  nd_operands {acc_wr_addr_i} in 210 {7}
-  nd_operands {acc_wr_addr_i} in 240 {5 11}
-  nd_operands {acc_wr_addr_i} in 250 {1}
-  nd_operands {acc_wr_addr_i} in 260 {2}
-  nd_operands {acc_wr_data_i} in 125 {15 17 21 25}
-  nd_operands {acc_wr_data_i} in 130 {2 4}
-  nd_operands {acc_wr_data_i} in 135 {1}
-  nd_operands {acc_wr_data_i} in 140 {38-39}
-  nd_operands {acc_wr_data_i} in 145 {8 11-12 19 27 32-37}
-  nd_operands {acc_wr_data_i} in 150 {3 14 16 23 28-29}
-  nd_operands {acc_wr_data_i} in 155 {9 13 18 26 30}
-  nd_operands {acc_wr_data_i} in 160 {6 10 54 69 139}
-  nd_operands {acc_wr_data_i} in 165 {0 5 20 24 44 60 67 122}
-  nd_operands {acc_wr_data_i} in 170 {42 48 52 58-59 70 80 83 90 95 99 102 105 125 142}
-  nd_operands {acc_wr_data_i} in 175 {7 71 85 87 94 96-98 129 134 141 146 149}
-  nd_operands {acc_wr_data_i} in 180 {56 68 88 107 120 131 137-138 143}
-  nd_operands {acc_wr_data_i} in 185 {100 104 128 150}
-  nd_operands {acc_wr_data_i} in 190 {22 110 144}
-  nd_operands {acc_wr_data_i} in 195 {124 140}
-  nd_operands {acc_wr_data_i} in 210 {31 51 57 148}
-  nd_operands {acc_wr_data_i} in 215 {108 111 118-119}
-  nd_operands {acc_wr_data_i} in 220 {50 117 126 130}
-  nd_operands {acc_wr_data_i} in 225 {43 45 55 63 65 77 82 86 92 115-116 151}
-  nd_operands {acc_wr_data_i} in 230 {40 46 53 61-62 72-74 112}
-  nd_operands {acc_wr_data_i} in 235 {47 49 64 66 76 78 113 123}
-  nd_operands {acc_wr_data_i} in 240 {41 75 81 91 106 132-133 153}
-  nd_operands {acc_wr_data_i} in 245 {79 84 89 93 101 103 109 114}
-  nd_operands {acc_wr_data_i} in 250 {127}
-  nd_operands {acc_wr_data_i} in 255 {121 145 157-159}
-  nd_operands {acc_wr_data_i} in 260 {152 154 156}
-  nd_operands {acc_wr_data_i} in 265 {135 147 155}
-  nd_operands {acc_wr_data_i} in 270 {136}
-  nd_operands {acc_wr_en_i} in 315 {1}
-  nd_operands {acc_wr_en_i} in 335 {0 3}
-  nd_operands {acc_wr_en_i} in 355 {2}
-  nd_operands {c_bundle_i} in 120 {7-10}
-  nd_operands {c_bundle_i} in 130 {351 435 519}
-  nd_operands {c_bundle_i} in 135 {613}
-  nd_operands {c_bundle_i} in 140 {113}
-  nd_operands {c_bundle_i} in 165 {694}
-  nd_operands {c_bundle_i} in 170 {518 856}
-  nd_operands {c_bundle_i} in 180 {775}
-  nd_operands {c_bundle_i} in 185 {419 434}
-  nd_operands {c_bundle_i} in 190 {418 503 587}
-  nd_operands {c_bundle_i} in 195 {350}
-  nd_operands {c_bundle_i} in 200 {502}
-  nd_operands {c_bundle_i} in 205 {586}
-  nd_operands {c_bundle_i} in 210 {417 420}
-  nd_operands {c_bundle_i} in 215 {185 422 506 590 907}
-  nd_operands {c_bundle_i} in 220 {667 669 908}
-  nd_operands {c_bundle_i} in 230 {184 668}
-  nd_operands {c_bundle_i} in 235 {421 505 589 665 910}
-  nd_operands {c_bundle_i} in 240 {664 666 750 912}
-  nd_operands {c_bundle_i} in 245 {183 746 829 831}
-  nd_operands {c_bundle_i} in 250 {181-182 504 588 748-749 826 830 911}
-  nd_operands {c_bundle_i} in 255 {180 501 585 745 827}
-  nd_operands {c_bundle_i} in 260 {747}
-  nd_operands {c_bundle_i} in 265 {828}
-  nd_operands {c_bundle_i} in 275 {909}
-  nd_operands {c_commit_i} in 1695 {}
-  nd_operands {c_valid_i} in 290 {}
-  nd_operands {c_wb_en_i} in 600 {3}
-  nd_operands {c_wb_en_i} in 605 {2}
-  nd_operands {c_wb_en_i} in 670 {1}
-  nd_operands {c_wb_en_i} in 690 {0}
-  nd_operands {dbg_acc_addr_i} in 175 {1}
-  nd_operands {dbg_acc_addr_i} in 195 {0 2}
-  nd_operands {dbg_acc_double_o} out 165 {}
-  nd_operands {dbg_acc_rd_i} in 420 {}
-  nd_operands {dbg_acc_rdata_o} out 120 {2-3 7 32 34-39}
-  nd_operands {dbg_acc_rdata_o} out 125 {0 4-6}
-  nd_operands {dbg_acc_rdata_o} out 130 {25 30}
-  nd_operands {dbg_acc_rdata_o} out 135 {8-24 26-29 31}
-  nd_operands {dbg_acc_rdata_o} out 145 {1 33}
+  nd_bslot {loop_cnt_o} out 130 {3 6 17}
+  nd_bslot {loop_cnt_o} out 135 {1 12 19}
+  nd_bslot {next_pc_o} out 150 {10}
+  nd_bslot {next_pc_o} out 165 {4 23}
+  nd_bslot {next_pc_o} out 170 {5 29}
+  nd_bslot {next_pc_o} out 175 {26}
+  nd_bslot {next_pc_o} out 180 {7 13 20 24 27 31}
+  nd_bslot {next_pc_o} out 185 {1-3 11-12 15 19 25}
+  nd_bslot {next_pc_o} out 190 {0 6 14 17 22 28 30}
+  nd_bslot {next_pc_o} out 200 {9 18}
+  nd_bslot {next_pc_o} out 205 {8 16}
+  nd_bslot {next_pc_o} out 215 {21}
+  nd_bslot {redirect_loop_o} out 100 {63}
+  nd_bslot {redirect_loop_o} out 105 {91 94-95}
+  nd_bslot {redirect_loop_o} out 110 {47 51 53 62 79 93}
+  nd_bslot {redirect_loop_o} out 115 {23 32-33 36 38 40 42 49-50 52 54 56 58-59 61 68 70 72 74 78 80-81 83-86 88 90 98 110 112 115 117 119 123-124 132 134-135 138-139 146-147 150 152-153 159}
+  nd_bslot {redirect_loop_o} out 120 {25 34 45-46 48 55 57 60 64-66 77 82 87 89 92 96-97 99-104 106 109 111 113-114 116 118 120-122 125-131 133 136-137 140-145 148-149 151 154-158}
+  nd_bslot {redirect_loop_o} out 125 {39 105}
+  nd_bslot {redirect_loop_o} out 130 {2 4-5 9 13 28-29 35 37 41 43-44 67 69 71 73 75-76}
+  nd_bslot {redirect_loop_o} out 135 {7 10-11 14-15 18 20-22 26-27 30-31 107-108}
+  nd_bslot {redirect_loop_o} out 150 {16}
+  nd_bslot {redirect_loop_o} out 155 {8 24}
+  nd_bslot {redirect_loop_o} out 180 {0}
+  nd_bslot {redirect_loop_o} out 465 {161}
+  nd_bslot {redirect_loop_o} out 505 {160}
+  nd_bslot {redirect_o} out 525 {}
+  nd_bslot {rs_i} in 950 {18}
+  nd_bslot {rs_i} in 955 {20}
+  nd_bslot {rs_i} in 960 {7}
+  nd_bslot {rs_i} in 965 {11}
+  nd_bslot {rs_i} in 970 {22}
+  nd_bslot {rs_i} in 975 {2 15 28}
+  nd_bslot {rs_i} in 980 {12 23 26}
+  nd_bslot {rs_i} in 985 {21}
+  nd_bslot {rs_i} in 995 {13}
+  nd_bslot {rs_i} in 1005 {27}
+  nd_bslot {rs_i} in 1010 {14}
+  nd_bslot {rs_i} in 1015 {6}
+  nd_bslot {rs_i} in 1020 {16 30}
+  nd_bslot {rs_i} in 1025 {5 17 24}
+  nd_bslot {rs_i} in 1035 {4 31}
+  nd_bslot {rs_i} in 1040 {8}
+  nd_bslot {rs_i} in 1045 {29}
+  nd_bslot {rs_i} in 1050 {9 19 25}
+  nd_bslot {rs_i} in 1065 {10}
+  nd_bslot {rs_i} in 1080 {0 3}
+  nd_bslot {rs_i} in 1140 {1}
+  nd_bslot {taken_o} out 75 {}
+  nd_bslot {target_o} out 65 {0 2-6 8-10 13 16-24 26 28-30}
+  nd_bslot {target_o} out 75 {1 7 11-12 14-15 25 27 31}
+  nd_bslot {valid_i} in 195 {}
+  nd_issue {break_en_i} in 115 {0}
+  nd_issue {break_en_i} in 120 {1-3}
+  nd_issue {break_pc_i} in 110 {20-21 26-27 120-121 125-126}
+  nd_issue {break_pc_i} in 115 {7 15 18-19 22 24-25 28-29 39 42 50 52-53 56-58 68 71 73 76 80 84-85 87-90 99 103 107-109 111-112 114 116-117 119 122 124 127}
+  nd_issue {break_pc_i} in 120 {2 4-6 23 30-31 33-35 37-38 51 54-55 59-62 65-66 69-70 72 83 86 91-94 97-98 101-102 110 113 115 118 123}
+  nd_issue {break_pc_i} in 125 {8-13 16 41 43-45 47-48 67 74-75 77 79 82 100 105-106}
+  nd_issue {break_pc_i} in 130 {1 14 17 46 49 63 78 81 95 104}
+  nd_issue {break_pc_i} in 135 {3 36 40}
+  nd_issue {bundle_o} out 10 {4-7 9 11 13-14 113 142-153 180 182-185 192 202-217 222-227 233 240-241 243-245 250-265 270-275 279 281 290 292-293 298-313 318-323 327 336-341 350-351 384-388 414-416 425 429 434-435 468-470 498 500 507-508 518-519 552-556 591 593 599 625 633 762 843 907-912 915-919}
+  nd_issue {bundle_o} out 15 {104 111 116-121 124 138-141 155-157 164-165 167 181 193 198 231-232 242 280 288-289 291 328-329 436-443 445-446 448-467 471-472 499 513 582-584 597-598 604 612 624 630-631 634-636 638 642 672 679 693 757 760 763 766 785 790-793 795-806 829-831 834 845 864 870-872 920 1103-1126}
+  nd_issue {bundle_o} out 20 {83 85 87 89 92 94 99 101 103}
+  nd_issue {bundle_o} out 25 {109}
+  nd_issue {bundle_o} out 30 {0-3 8 10 12 81-82 84 86 88 90 93 95 97-98 100 102 106 108 110 195-197 346-347 352-383 389-413 423-424 430-431 444 447 473-497 509 514-515 520-551 557-581 592 600-603 613-623 627-629 632 637 639-641 643-645 664-669 673-677 680-685 694-706 708-726 745-750 753-756 758 761 764-765 774-784 786-787 789 794 807 826-828 835-839 841-842 844 846-847 855-863 865-868 873-888 922-953 966 1096-1099 1101-1102}
+  nd_issue {bundle_o} out 35 {201}
+  nd_issue {bundle_o} out 40 {91 96 105 107 1100}
+  nd_issue {bundle_o} out 50 {958}
+  nd_issue {bundle_o} out 60 {961}
+  nd_issue {bundle_o} out 345 {433}
+  nd_issue {bundle_o} out 355 {517}
+  nd_issue {bundle_o} out 370 {349 605 848}
+  nd_issue {bundle_o} out 375 {516 687}
+  nd_issue {bundle_o} out 380 {112 432 688}
+  nd_issue {bundle_o} out 385 {850}
+  nd_issue {bundle_o} out 390 {606}
+  nd_issue {bundle_o} out 395 {348}
+  nd_issue {bundle_o} out 400 {686 751 768 849}
+  nd_issue {bundle_o} out 405 {607}
+  nd_issue {bundle_o} out 410 {691 854}
+  nd_issue {bundle_o} out 415 {611}
+  nd_issue {bundle_o} out 420 {752 767}
+  nd_issue {bundle_o} out 425 {769 772}
+  nd_issue {bundle_o} out 430 {773}
+  nd_issue {bundle_o} out 440 {670 692}
+  nd_issue {bundle_o} out 445 {610 913}
+  nd_issue {bundle_o} out 450 {671 921}
+  nd_issue {bundle_o} out 460 {759}
+  nd_issue {bundle_o} out 475 {678 833 914}
+  nd_issue {bundle_o} out 485 {690}
+  nd_issue {bundle_o} out 495 {832}
+  nd_issue {bundle_o} out 500 {771 853}
+  nd_issue {bundle_o} out 525 {840}
+  nd_issue {bundle_o} out 530 {609}
+  nd_issue {bundle_o} out 560 {689}
+  nd_issue {bundle_o} out 565 {852}
+  nd_issue {bundle_o} out 590 {608}
+  nd_issue {bundle_o} out 605 {770}
+  nd_issue {bundle_o} out 635 {851}
+  nd_issue {bundle_o} out 655 {656-657 743}
+  nd_issue {bundle_o} out 660 {655 742}
+  nd_issue {bundle_o} out 665 {729 737 741 900 906}
+  nd_issue {bundle_o} out 670 {590 732}
+  nd_issue {bundle_o} out 675 {191 649-650 730 818 905}
+  nd_issue {bundle_o} out 680 {731 899 904}
+  nd_issue {bundle_o} out 685 {422 663 817 898}
+  nd_issue {bundle_o} out 690 {188 506 651 733-734 736 738-739 815-816 824}
+  nd_issue {bundle_o} out 695 {652-653 735 810 897 903}
+  nd_issue {bundle_o} out 700 {417 421 588 654 660 662 744 813}
+  nd_issue {bundle_o} out 705 {190 661 812}
+  nd_issue {bundle_o} out 710 {811 819 822}
+  nd_issue {bundle_o} out 715 {647 893}
+  nd_issue {bundle_o} out 720 {189 646 740 894 902}
+  nd_issue {bundle_o} out 725 {419 648 658 809 890}
+  nd_issue {bundle_o} out 730 {814 823 891 896}
+  nd_issue {bundle_o} out 735 {504-505 587 889 895}
+  nd_issue {bundle_o} out 740 {420 892}
+  nd_issue {bundle_o} out 745 {503 585 589 659 825}
+  nd_issue {bundle_o} out 750 {501 586 728}
+  nd_issue {bundle_o} out 755 {186-187 727 808}
+  nd_issue {bundle_o} out 765 {418 502 820}
+  nd_issue {bundle_o} out 785 {821}
+  nd_issue {bundle_o} out 790 {901}
+  nd_issue {ecc_err_i} in 490 {}
+  nd_issue {fault_vec_i} in 165 {11}
+  nd_issue {fault_vec_i} in 170 {1 5 12}
+  nd_issue {fault_vec_i} in 175 {3 7 9 13-15}
+  nd_issue {fault_vec_i} in 180 {0 4}
+  nd_issue {fault_vec_i} in 185 {2 8}
+  nd_issue {fault_vec_i} in 190 {6 10}
+  nd_issue {fetch_fault_i} in 430 {}
+  nd_issue {frm_i} in 125 {}
+  nd_issue {gen_vec_i} in 160 {2-4}
+  nd_issue {gen_vec_i} in 165 {0-1 5}
+  nd_issue {nsyl_i} in 345 {0-1}
+  nd_issue {nsyl_i} in 355 {2}
+  nd_issue {pc_i} in 480 {0 7}
+  nd_issue {pc_i} in 495 {21}
+  nd_issue {pc_i} in 500 {26}
+  nd_issue {pc_i} in 505 {5-6 9 23}
+  nd_issue {pc_i} in 510 {25}
+  nd_issue {pc_i} in 515 {2 12}
+  nd_issue {pc_i} in 520 {29-30}
+  nd_issue {pc_i} in 525 {3-4}
+  nd_issue {pc_i} in 530 {22}
+  nd_issue {pc_i} in 535 {8 24}
+  nd_issue {pc_i} in 540 {14 27 31}
+  nd_issue {pc_i} in 545 {1 11 13}
+  nd_issue {pc_i} in 550 {10 19-20}
+  nd_issue {pc_i} in 565 {28}
+  nd_issue {pc_i} in 575 {17}
+  nd_issue {pc_i} in 585 {18}
+  nd_issue {pc_i} in 595 {15-16}
+  nd_issue {supervisor_i} in 280 {}
+  nd_issue {syl_i} in 355 {238}
+  nd_issue {syl_i} in 365 {45 237}
+  nd_issue {syl_i} in 370 {93}
+  nd_issue {syl_i} in 375 {141 189 236}
+  nd_issue {syl_i} in 385 {333}
+  nd_issue {syl_i} in 390 {142}
+  nd_issue {syl_i} in 395 {92 190}
+  nd_issue {syl_i} in 400 {286}
+  nd_issue {syl_i} in 405 {284 334}
+  nd_issue {syl_i} in 410 {140 188 285 332}
+  nd_issue {syl_i} in 415 {46 282}
+  nd_issue {syl_i} in 420 {43 143 187}
+  nd_issue {syl_i} in 425 {44 94 139 278 331}
+  nd_issue {syl_i} in 430 {180 235}
+  nd_issue {syl_i} in 440 {39 42 90 135 138 186 234 283 328}
+  nd_issue {syl_i} in 445 {89 91 137 231 279 330}
+  nd_issue {syl_i} in 450 {183 233}
+  nd_issue {syl_i} in 460 {185 317}
+  nd_issue {syl_i} in 465 {41 87-88 177 230 281 329}
+  nd_issue {syl_i} in 470 {145 292 326-327}
+  nd_issue {syl_i} in 475 {47 191 193 239 287 289 321 335}
+  nd_issue {syl_i} in 480 {11 95 102 318}
+  nd_issue {syl_i} in 485 {80 86 123 126 155 232 251 276 288 294}
+  nd_issue {syl_i} in 490 {1 10 29 37 40 78 182 225 322}
+  nd_issue {syl_i} in 495 {4 6 13 205 246 269 280 324}
+  nd_issue {syl_i} in 500 {12 38 50 53 69 134 178 184 221 226 272 290 299 315 323}
+  nd_issue {syl_i} in 505 {27 32 54 59 84 98 107 124 171 173 175-176 219 253 263 305}
+  nd_issue {syl_i} in 510 {21 48-49 77 82 96 144 146 150 162 181 198 203 222 228-229 241 244-245 257 267-268 270 273 277 298 301}
+  nd_issue {syl_i} in 515 {2 7-8 30 33 75-76 100 104 106 129-130 132 154 161 192 196 200 202 224 250 293 320}
+  nd_issue {syl_i} in 520 {5 23 58 60 85 101 103 105 121 128 133 136 148-149 151 167 194 240 248 312 325}
+  nd_issue {syl_i} in 525 {16 72 81 113 127 152 160 168 172 174 179 197 217 247 265 271 275}
+  nd_issue {syl_i} in 530 {3 9 14 36 51-52 56 61 64 66 70 73 97 120 122 147 164 215-216 220 227 249 264 274 291 296 304 309 313}
+  nd_issue {syl_i} in 535 {0 24-25 31 57 65 79 83 99 117 119 125 169 195 201 208 213 223 242-243 254-255 259-260 266 295 316 319}
+  nd_issue {syl_i} in 540 {17 35 63 116 153 165 170 206 209 211 214 261 314}
+  nd_issue {syl_i} in 545 {15 20 26 55 62 71 74 108 112 131 204 212 218 256 258 302 307-308 310}
+  nd_issue {syl_i} in 550 {22 28 34 67-68 110 114 157 199 207 262 297 300 311}
+  nd_issue {syl_i} in 555 {19 109 115 118 158-159 163 166 252 303}
+  nd_issue {syl_i} in 560 {18 111 156 210 306}
+  nd_issue {valid_i} in 1560 {}
+  nd_operands {acc_wr_data_i} in 120 {8 26}
+  nd_operands {acc_wr_data_i} in 130 {4 13 19}
+  nd_operands {acc_wr_data_i} in 135 {3 5}
+  nd_operands {acc_wr_data_i} in 140 {28}
+  nd_operands {acc_wr_data_i} in 145 {9 12 16-17}
+  nd_operands {acc_wr_data_i} in 150 {2 7 10 44}
+  nd_operands {acc_wr_data_i} in 155 {6 32-39}
+  nd_operands {acc_wr_data_i} in 160 {24 46 48 63 84 107 124 137}
+  nd_operands {acc_wr_data_i} in 165 {20 23 43 49-50 53 64 93 96 103 143}
+  nd_operands {acc_wr_data_i} in 170 {41 57 60 66 90 97 105-106 110}
+  nd_operands {acc_wr_data_i} in 175 {55 59 85 100 120 130 146}
+  nd_operands {acc_wr_data_i} in 180 {0 25 40 81 83 89 101 129 136 139-140}
+  nd_operands {acc_wr_data_i} in 185 {14 95 121 123 125 135 144}
+  nd_operands {acc_wr_data_i} in 190 {82 128 149}
+  nd_operands {acc_wr_data_i} in 195 {65 80 98-99}
+  nd_operands {acc_wr_data_i} in 200 {1 21 62 68 88 131-132 147 150}
+  nd_operands {acc_wr_data_i} in 205 {70 86 91 94 109 138 141}
+  nd_operands {acc_wr_data_i} in 210 {47 134}
+  nd_operands {acc_wr_data_i} in 215 {45 52 61 102 113 117-118}
+  nd_operands {acc_wr_data_i} in 220 {42 67 108 112 114 116 142 145}
+  nd_operands {acc_wr_data_i} in 225 {18 51 54 76 87 115 119}
+  nd_operands {acc_wr_data_i} in 230 {56 69 74-75 79 148}
+  nd_operands {acc_wr_data_i} in 235 {58 73 77}
+  nd_operands {acc_wr_data_i} in 240 {72 78 104 122 126 157}
+  nd_operands {acc_wr_data_i} in 245 {152-153 159}
+  nd_operands {acc_wr_data_i} in 250 {127 155}
+  nd_operands {acc_wr_data_i} in 255 {92 133 154 156}
+  nd_operands {acc_wr_data_i} in 265 {158}
+  nd_operands {acc_wr_en_i} in 320 {0}
+  nd_operands {acc_wr_en_i} in 325 {3}
+  nd_operands {acc_wr_en_i} in 335 {2}
+  nd_operands {acc_wr_en_i} in 350 {1}
+  nd_operands {c_bundle_i} in 120 {7-10 435}
+  nd_operands {c_bundle_i} in 130 {113 351 519}
+  nd_operands {c_bundle_i} in 140 {775}
+  nd_operands {c_bundle_i} in 150 {613}
+  nd_operands {c_bundle_i} in 160 {694}
+  nd_operands {c_bundle_i} in 175 {856}
+  nd_operands {c_bundle_i} in 185 {434}
+  nd_operands {c_bundle_i} in 190 {909}
+  nd_operands {c_bundle_i} in 195 {350 518}
+  nd_operands {c_bundle_i} in 200 {182-183 185 589 667-669 748-750 911-912}
+  nd_operands {c_bundle_i} in 205 {181 505 590 664 830 910}
+  nd_operands {c_bundle_i} in 210 {421 506 746 831}
+  nd_operands {c_bundle_i} in 215 {665-666 745 827}
+  nd_operands {c_bundle_i} in 220 {826 828 908}
+  nd_operands {c_bundle_i} in 225 {418 747 907}
+  nd_operands {c_bundle_i} in 230 {585}
+  nd_operands {c_bundle_i} in 235 {422}
+  nd_operands {c_bundle_i} in 240 {184 417}
+  nd_operands {c_bundle_i} in 245 {419-420 588}
+  nd_operands {c_bundle_i} in 250 {502 504}
+  nd_operands {c_bundle_i} in 255 {503 829}
+  nd_operands {c_bundle_i} in 265 {586-587}
+  nd_operands {c_bundle_i} in 270 {501}
+  nd_operands {c_bundle_i} in 285 {180}
+  nd_operands {c_commit_i} in 1590 {}
+  nd_operands {c_valid_i} in 160 {}
+  nd_operands {c_wb_en_i} in 595 {0 3}
+  nd_operands {c_wb_en_i} in 625 {2}
+  nd_operands {c_wb_en_i} in 655 {1}
+  nd_operands {dbg_acc_double_o} out 170 {}
+  nd_operands {dbg_acc_rd_i} in 510 {}
+  nd_operands {dbg_acc_rdata_o} out 80 {18 30 33 37}
+  nd_operands {dbg_acc_rdata_o} out 85 {9-13 15-16 20-21 23-28 34-36 38-39}
+  nd_operands {dbg_acc_rdata_o} out 95 {8 14}
+  nd_operands {dbg_acc_rdata_o} out 100 {2 19}
+  nd_operands {dbg_acc_rdata_o} out 105 {1 3-7 17 31}
+  nd_operands {dbg_acc_rdata_o} out 120 {0 32}
+  nd_operands {dbg_acc_rdata_o} out 130 {29}
+  nd_operands {dbg_acc_rdata_o} out 135 {22}
   nd_operands {dbg_acc_waddr_i} in 110 {2}
+  nd_operands {dbg_acc_waddr_i} in 125 {0}
   nd_operands {dbg_acc_waddr_i} in 130 {1}
-  nd_operands {dbg_acc_waddr_i} in 140 {0}
-  nd_operands {dbg_acc_wdata_i} in 100 {0-6 9-11 13-31}
-  nd_operands {dbg_acc_wdata_i} in 105 {7-8 12 32-39}
-  nd_operands {dbg_acc_we_i} in 330 {}
+  nd_operands {dbg_acc_wdata_i} in 100 {0-1 3-17 19-31}
+  nd_operands {dbg_acc_wdata_i} in 105 {2 18 32-39}
+  nd_operands {dbg_acc_we_i} in 185 {}
   nd_operands {dbg_reg_addr_i} in 150 {5}
-  nd_operands {dbg_reg_addr_i} in 160 {3}
-  nd_operands {dbg_reg_addr_i} in 190 {4}
-  nd_operands {dbg_reg_double_o} out 115 {}
-  nd_operands {dbg_reg_rd_i} in 475 {}
-  nd_operands {dbg_reg_rdata_o} out 60 {3 28}
-  nd_operands {dbg_reg_rdata_o} out 65 {2 5 7 9-10 29-31}
-  nd_operands {dbg_reg_rdata_o} out 70 {1}
-  nd_operands {dbg_reg_rdata_o} out 75 {6 8 12 15 17-18 20-25}
-  nd_operands {dbg_reg_rdata_o} out 80 {0 4 11 13-14 19 26-27}
-  nd_operands {dbg_reg_rdata_o} out 85 {16}
-  nd_operands {dbg_reg_wdata_i} in 125 {8}
-  nd_operands {dbg_reg_wdata_i} in 130 {10 12-31}
-  nd_operands {dbg_reg_wdata_i} in 135 {9 11}
-  nd_operands {dbg_reg_wdata_i} in 140 {7}
-  nd_operands {dbg_reg_wdata_i} in 145 {0-6}
-  nd_operands {dbg_reg_we_i} in 470 {}
-  nd_operands {e1_a_o} out 1530 {30}
-  nd_operands {e1_a_o} out 1550 {110}
-  nd_operands {e1_a_o} out 1555 {90 92}
-  nd_operands {e1_a_o} out 1570 {46 107}
-  nd_operands {e1_a_o} out 1575 {16}
-  nd_operands {e1_a_o} out 1580 {29 77}
-  nd_operands {e1_a_o} out 1585 {111}
-  nd_operands {e1_a_o} out 1590 {89}
-  nd_operands {e1_a_o} out 1595 {23 45 91 93 126}
-  nd_operands {e1_a_o} out 1600 {88 106}
-  nd_operands {e1_a_o} out 1605 {108}
-  nd_operands {e1_a_o} out 1610 {15 26 47}
-  nd_operands {e1_a_o} out 1615 {94}
-  nd_operands {e1_a_o} out 1625 {43}
-  nd_operands {e1_a_o} out 1630 {105}
-  nd_operands {e1_a_o} out 1635 {44}
-  nd_operands {e1_a_o} out 1640 {28 79}
-  nd_operands {e1_a_o} out 1650 {25 27}
-  nd_operands {e1_a_o} out 1655 {62 76 104}
-  nd_operands {e1_a_o} out 1660 {56 95 109}
-  nd_operands {e1_a_o} out 1665 {66}
-  nd_operands {e1_a_o} out 1670 {61 103 124}
-  nd_operands {e1_a_o} out 1675 {37 48 73 75 82}
-  nd_operands {e1_a_o} out 1680 {24 41 84}
-  nd_operands {e1_a_o} out 1685 {78 125}
-  nd_operands {e1_a_o} out 1690 {0 22 36 58 87}
-  nd_operands {e1_a_o} out 1695 {18 57}
-  nd_operands {e1_a_o} out 1700 {31 69 101}
-  nd_operands {e1_a_o} out 1705 {42 67 100 112 119 123}
-  nd_operands {e1_a_o} out 1710 {21 98}
-  nd_operands {e1_a_o} out 1715 {102}
-  nd_operands {e1_a_o} out 1720 {20 35}
-  nd_operands {e1_a_o} out 1725 {32 60 63 80}
-  nd_operands {e1_a_o} out 1730 {33 53 99}
-  nd_operands {e1_a_o} out 1735 {40 64 97}
-  nd_operands {e1_a_o} out 1740 {6 19 34 54 96 118 122}
-  nd_operands {e1_a_o} out 1745 {12 14 38 71 86}
-  nd_operands {e1_a_o} out 1750 {39 52 59 65 74 127}
-  nd_operands {e1_a_o} out 1755 {17}
-  nd_operands {e1_a_o} out 1765 {9-10 83 85}
-  nd_operands {e1_a_o} out 1770 {121}
-  nd_operands {e1_a_o} out 1775 {4-5 8 70 116-117}
-  nd_operands {e1_a_o} out 1780 {81}
-  nd_operands {e1_a_o} out 1785 {1 49}
-  nd_operands {e1_a_o} out 1790 {7 51}
-  nd_operands {e1_a_o} out 1795 {72 120}
-  nd_operands {e1_a_o} out 1800 {13 68}
-  nd_operands {e1_a_o} out 1805 {11 50}
-  nd_operands {e1_a_o} out 1815 {2-3}
-  nd_operands {e1_a_o} out 1840 {115}
-  nd_operands {e1_a_o} out 1845 {55}
-  nd_operands {e1_a_o} out 1850 {113}
-  nd_operands {e1_a_o} out 1855 {114}
-  nd_operands {e1_acc_fail_o} out 310 {}
-  nd_operands {e1_acc_o} out 110 {88-89 94 96 101 111}
-  nd_operands {e1_acc_o} out 115 {11 15-18 21 23 25 28-29 31 40 51-54 56-58 63 65-82 84 90-93 98 100 102-103 107 110 113 127}
-  nd_operands {e1_acc_o} out 120 {0-10 12-14 19-20 22 24 26-27 30 32-39 41-50 55 59-62 64 83 85-87 95 97 99 104-106 108-109 112 114-118 120-126 128 133-151}
-  nd_operands {e1_acc_o} out 125 {119 129-132 152-159}
-  nd_operands {e1_b_o} out 1490 {78}
-  nd_operands {e1_b_o} out 1495 {95}
-  nd_operands {e1_b_o} out 1500 {94}
-  nd_operands {e1_b_o} out 1525 {79}
-  nd_operands {e1_b_o} out 1530 {5}
-  nd_operands {e1_b_o} out 1545 {34}
-  nd_operands {e1_b_o} out 1550 {57}
-  nd_operands {e1_b_o} out 1555 {92}
-  nd_operands {e1_b_o} out 1560 {3 76}
-  nd_operands {e1_b_o} out 1570 {36-37 41 50 58 98}
-  nd_operands {e1_b_o} out 1575 {60 107}
-  nd_operands {e1_b_o} out 1580 {21 38 44}
-  nd_operands {e1_b_o} out 1585 {42}
-  nd_operands {e1_b_o} out 1590 {1 29 77 99}
-  nd_operands {e1_b_o} out 1595 {24 56 101 108 117}
-  nd_operands {e1_b_o} out 1600 {0 2 6 27 47}
-  nd_operands {e1_b_o} out 1605 {96}
-  nd_operands {e1_b_o} out 1610 {11 30 51 102}
-  nd_operands {e1_b_o} out 1615 {32 35 75 106}
-  nd_operands {e1_b_o} out 1620 {25 61 93 103 110 126}
-  nd_operands {e1_b_o} out 1625 {28 104}
-  nd_operands {e1_b_o} out 1630 {7 12 23 45-46 48 54-55 59 62}
-  nd_operands {e1_b_o} out 1635 {26 33 74 90 97 109}
-  nd_operands {e1_b_o} out 1640 {14 40 43 91 112}
-  nd_operands {e1_b_o} out 1645 {20 111 124}
-  nd_operands {e1_b_o} out 1650 {10 17 49 100 105 114}
-  nd_operands {e1_b_o} out 1655 {73}
-  nd_operands {e1_b_o} out 1660 {121-122}
-  nd_operands {e1_b_o} out 1665 {9 53 85 89 115 118 123}
-  nd_operands {e1_b_o} out 1670 {13 39 72 88 119}
-  nd_operands {e1_b_o} out 1675 {31 63 125}
-  nd_operands {e1_b_o} out 1680 {68 113 116}
-  nd_operands {e1_b_o} out 1685 {52 80 86}
-  nd_operands {e1_b_o} out 1690 {8 16 120}
-  nd_operands {e1_b_o} out 1695 {15 84}
-  nd_operands {e1_b_o} out 1700 {19}
-  nd_operands {e1_b_o} out 1715 {18 66-67}
-  nd_operands {e1_b_o} out 1725 {22 65 70 127}
-  nd_operands {e1_b_o} out 1730 {87}
-  nd_operands {e1_b_o} out 1740 {69 81}
-  nd_operands {e1_b_o} out 1770 {71 82}
-  nd_operands {e1_b_o} out 1780 {4}
-  nd_operands {e1_b_o} out 1790 {64}
-  nd_operands {e1_b_o} out 1825 {83}
-  nd_operands {e1_bsrc_o} out 1250 {15}
-  nd_operands {e1_bsrc_o} out 1285 {17 19}
-  nd_operands {e1_bsrc_o} out 1290 {9 16}
-  nd_operands {e1_bsrc_o} out 1295 {18 22}
-  nd_operands {e1_bsrc_o} out 1300 {20}
-  nd_operands {e1_bsrc_o} out 1325 {21 24 26}
-  nd_operands {e1_bsrc_o} out 1330 {23}
-  nd_operands {e1_bsrc_o} out 1360 {28}
-  nd_operands {e1_bsrc_o} out 1365 {11-12 14 25 27}
-  nd_operands {e1_bsrc_o} out 1375 {1 30}
-  nd_operands {e1_bsrc_o} out 1380 {10}
-  nd_operands {e1_bsrc_o} out 1385 {0 2 6-7 29}
-  nd_operands {e1_bsrc_o} out 1390 {5 8 13}
-  nd_operands {e1_bsrc_o} out 1395 {3-4 31}
-  nd_operands {e1_bundle_i} in 270 {686-688}
-  nd_operands {e1_bundle_i} in 295 {348-349 848-850}
-  nd_operands {e1_bundle_i} in 305 {649 661}
-  nd_operands {e1_bundle_i} in 310 {662}
-  nd_operands {e1_bundle_i} in 315 {654-655}
-  nd_operands {e1_bundle_i} in 325 {516-517}
-  nd_operands {e1_bundle_i} in 330 {648 651 657 659-660}
-  nd_operands {e1_bundle_i} in 335 {653 728}
-  nd_operands {e1_bundle_i} in 340 {656 741}
-  nd_operands {e1_bundle_i} in 345 {646-647 650 663 740 768-769 889 893-894}
-  nd_operands {e1_bundle_i} in 350 {736}
-  nd_operands {e1_bundle_i} in 355 {652 658 732 891-892}
-  nd_operands {e1_bundle_i} in 360 {890 895}
-  nd_operands {e1_bundle_i} in 370 {665 668}
-  nd_operands {e1_bundle_i} in 375 {669}
-  nd_operands {e1_bundle_i} in 385 {666 854}
-  nd_operands {e1_bundle_i} in 390 {664 667 746 767}
-  nd_operands {e1_bundle_i} in 395 {689 691}
-  nd_operands {e1_bundle_i} in 400 {502 853}
-  nd_operands {e1_bundle_i} in 405 {692 813 851}
-  nd_operands {e1_bundle_i} in 410 {505 690 809-812 818-819 822-823 852}
-  nd_operands {e1_bundle_i} in 415 {730 817}
-  nd_operands {e1_bundle_i} in 420 {112 605-606 729 816 824 905-906}
-  nd_operands {e1_bundle_i} in 425 {503 727 808 820-821}
-  nd_operands {e1_bundle_i} in 430 {501 742-743 815 825 899}
-  nd_operands {e1_bundle_i} in 435 {607 734 900}
-  nd_operands {e1_bundle_i} in 440 {735 737-738 744 773 814 902-904}
-  nd_operands {e1_bundle_i} in 445 {731}
-  nd_operands {e1_bundle_i} in 450 {896-898}
-  nd_operands {e1_bundle_i} in 455 {739 901}
-  nd_operands {e1_bundle_i} in 460 {770-771}
-  nd_operands {e1_bundle_i} in 465 {827 830}
-  nd_operands {e1_bundle_i} in 470 {504 749 772 828}
-  nd_operands {e1_bundle_i} in 475 {506 829 831}
-  nd_operands {e1_bundle_i} in 480 {733 750 826 912}
-  nd_operands {e1_bundle_i} in 485 {432-433 745 908}
-  nd_operands {e1_bundle_i} in 490 {747-748 911}
-  nd_operands {e1_bundle_i} in 505 {910}
-  nd_operands {e1_bundle_i} in 510 {909}
-  nd_operands {e1_bundle_i} in 515 {907}
-  nd_operands {e1_bundle_i} in 520 {11-14}
-  nd_operands {e1_bundle_i} in 535 {419 587 589}
-  nd_operands {e1_bundle_i} in 540 {418 610}
-  nd_operands {e1_bundle_i} in 545 {611}
-  nd_operands {e1_bundle_i} in 550 {421 585}
-  nd_operands {e1_bundle_i} in 555 {420 586 608}
-  nd_operands {e1_bundle_i} in 560 {190 609}
-  nd_operands {e1_bundle_i} in 565 {189 588}
-  nd_operands {e1_bundle_i} in 575 {417 590}
-  nd_operands {e1_bundle_i} in 580 {191}
-  nd_operands {e1_bundle_i} in 585 {186}
-  nd_operands {e1_bundle_i} in 590 {187-188}
-  nd_operands {e1_bundle_i} in 605 {422}
-  nd_operands {e1_c_o} out 660 {7}
-  nd_operands {e1_c_o} out 665 {13}
-  nd_operands {e1_c_o} out 670 {8-9}
-  nd_operands {e1_c_o} out 675 {6}
-  nd_operands {e1_c_o} out 680 {45}
-  nd_operands {e1_c_o} out 685 {39-41 43-44 46-48}
-  nd_operands {e1_c_o} out 690 {49}
-  nd_operands {e1_c_o} out 695 {63}
-  nd_operands {e1_c_o} out 705 {11-12 42 107-110 117}
-  nd_operands {e1_c_o} out 710 {14 51 104 111 118-119}
-  nd_operands {e1_c_o} out 715 {2-3 15 17 50 100 103 105-106 116 124-125 127}
-  nd_operands {e1_c_o} out 720 {0 4-5 16 101 126}
-  nd_operands {e1_c_o} out 725 {1 95 102}
-  nd_operands {e1_c_o} out 730 {22 31}
-  nd_operands {e1_c_o} out 735 {53}
-  nd_operands {e1_c_o} out 740 {52 66 77 81 85}
-  nd_operands {e1_c_o} out 745 {36}
-  nd_operands {e1_c_o} out 750 {35}
-  nd_operands {e1_c_o} out 755 {37 72 80 98}
-  nd_operands {e1_c_o} out 760 {71 73 99 122}
-  nd_operands {e1_c_o} out 765 {54 65 76 96-97 115 120-121 123}
-  nd_operands {e1_c_o} out 770 {10 64 74-75 112-113}
-  nd_operands {e1_c_o} out 775 {19 21 114}
-  nd_operands {e1_c_o} out 780 {18 20}
-  nd_operands {e1_c_o} out 815 {32-33 68 82-83}
-  nd_operands {e1_c_o} out 820 {34 38 67 70 84}
-  nd_operands {e1_c_o} out 825 {86}
-  nd_operands {e1_c_o} out 865 {79}
-  nd_operands {e1_c_o} out 870 {69 78}
-  nd_operands {e1_c_o} out 1025 {24 59}
-  nd_operands {e1_c_o} out 1030 {57}
-  nd_operands {e1_c_o} out 1040 {56 58}
-  nd_operands {e1_c_o} out 1050 {26}
-  nd_operands {e1_c_o} out 1060 {89}
-  nd_operands {e1_c_o} out 1065 {25 27 55 88 90-91}
-  nd_operands {e1_c_o} out 1070 {60}
-  nd_operands {e1_c_o} out 1075 {62}
+  nd_operands {dbg_reg_addr_i} in 155 {4}
+  nd_operands {dbg_reg_addr_i} in 165 {0-1}
+  nd_operands {dbg_reg_addr_i} in 170 {2-3}
+  nd_operands {dbg_reg_double_o} out 120 {}
+  nd_operands {dbg_reg_rd_i} in 575 {}
+  nd_operands {dbg_reg_rdata_o} out 65 {19 22}
+  nd_operands {dbg_reg_rdata_o} out 75 {27}
+  nd_operands {dbg_reg_rdata_o} out 80 {1-3 5-17 20-21 23-25 29}
+  nd_operands {dbg_reg_rdata_o} out 85 {4 18}
+  nd_operands {dbg_reg_rdata_o} out 90 {26 28 30-31}
+  nd_operands {dbg_reg_rdata_o} out 120 {0}
+  nd_operands {dbg_reg_wdata_i} in 125 {9-13 15-16 18-21 23-29}
+  nd_operands {dbg_reg_wdata_i} in 130 {8 14 17 22 30-31}
+  nd_operands {dbg_reg_wdata_i} in 135 {0}
+  nd_operands {dbg_reg_wdata_i} in 140 {1-6}
+  nd_operands {dbg_reg_wdata_i} in 150 {7}
+  nd_operands {dbg_reg_we_i} in 455 {}
+  nd_operands {e1_a_o} out 1475 {61}
+  nd_operands {e1_a_o} out 1495 {82}
+  nd_operands {e1_a_o} out 1505 {62}
+  nd_operands {e1_a_o} out 1530 {60}
+  nd_operands {e1_a_o} out 1540 {29}
+  nd_operands {e1_a_o} out 1565 {77}
+  nd_operands {e1_a_o} out 1570 {30}
+  nd_operands {e1_a_o} out 1580 {14 28 46 63 120 123}
+  nd_operands {e1_a_o} out 1585 {56 75}
+  nd_operands {e1_a_o} out 1590 {47 58 69 126}
+  nd_operands {e1_a_o} out 1600 {42}
+  nd_operands {e1_a_o} out 1610 {25 78}
+  nd_operands {e1_a_o} out 1615 {66 87}
+  nd_operands {e1_a_o} out 1620 {27 59 102 122}
+  nd_operands {e1_a_o} out 1625 {107}
+  nd_operands {e1_a_o} out 1630 {111-112}
+  nd_operands {e1_a_o} out 1635 {15 26 70 73 94}
+  nd_operands {e1_a_o} out 1640 {45 100 118}
+  nd_operands {e1_a_o} out 1645 {13 43 68 89 91 95 101}
+  nd_operands {e1_a_o} out 1650 {32 98 119}
+  nd_operands {e1_a_o} out 1655 {72 81 110 116-117 121}
+  nd_operands {e1_a_o} out 1660 {31 54 57 84 103}
+  nd_operands {e1_a_o} out 1665 {6}
+  nd_operands {e1_a_o} out 1670 {39 44 104}
+  nd_operands {e1_a_o} out 1675 {0 8}
+  nd_operands {e1_a_o} out 1680 {5 12 16 40 52-53 88 93 109}
+  nd_operands {e1_a_o} out 1685 {7 22 24 37 124}
+  nd_operands {e1_a_o} out 1690 {4 74 83 85 125}
+  nd_operands {e1_a_o} out 1695 {10 67 90}
+  nd_operands {e1_a_o} out 1700 {64 80 96 127}
+  nd_operands {e1_a_o} out 1705 {38 41 71}
+  nd_operands {e1_a_o} out 1710 {2}
+  nd_operands {e1_a_o} out 1715 {11 23 79}
+  nd_operands {e1_a_o} out 1720 {1 36 76 92 114}
+  nd_operands {e1_a_o} out 1725 {20 48}
+  nd_operands {e1_a_o} out 1730 {21 34}
+  nd_operands {e1_a_o} out 1735 {35 51 65 108 113}
+  nd_operands {e1_a_o} out 1740 {3 49}
+  nd_operands {e1_a_o} out 1745 {106}
+  nd_operands {e1_a_o} out 1750 {97}
+  nd_operands {e1_a_o} out 1755 {50 55 86 115}
+  nd_operands {e1_a_o} out 1765 {99}
+  nd_operands {e1_a_o} out 1770 {18 33}
+  nd_operands {e1_a_o} out 1780 {105}
+  nd_operands {e1_a_o} out 1790 {9}
+  nd_operands {e1_a_o} out 1795 {19}
+  nd_operands {e1_a_o} out 1810 {17}
+  nd_operands {e1_acc_fail_o} out 300 {}
+  nd_operands {e1_acc_o} out 110 {46 49-50 54 58 62-63 66-67 69 112-115 117-119}
+  nd_operands {e1_acc_o} out 115 {2 5-8 10-11 13 18-21 24-26 31-36 38 40-42 44 47-48 51 55-56 65 72 74-75 77 79-111 116 141 151-158}
+  nd_operands {e1_acc_o} out 120 {0-1 37 39 43 45 52-53 57 59-61 64 68 70-71 73 76 78 120-140 142-150 159}
+  nd_operands {e1_acc_o} out 130 {3-4 9 12 14-17 22-23 27-30}
+  nd_operands {e1_b_o} out 1510 {29}
+  nd_operands {e1_b_o} out 1520 {13}
+  nd_operands {e1_b_o} out 1525 {27}
+  nd_operands {e1_b_o} out 1535 {2}
+  nd_operands {e1_b_o} out 1550 {30}
+  nd_operands {e1_b_o} out 1555 {4 21 94 109}
+  nd_operands {e1_b_o} out 1560 {3 28}
+  nd_operands {e1_b_o} out 1570 {11-12 14}
+  nd_operands {e1_b_o} out 1575 {0}
+  nd_operands {e1_b_o} out 1580 {61 108}
+  nd_operands {e1_b_o} out 1590 {25-26}
+  nd_operands {e1_b_o} out 1595 {36 78 93}
+  nd_operands {e1_b_o} out 1600 {1 7 45}
+  nd_operands {e1_b_o} out 1605 {23}
+  nd_operands {e1_b_o} out 1610 {9-10 34 55}
+  nd_operands {e1_b_o} out 1615 {5 15}
+  nd_operands {e1_b_o} out 1620 {63}
+  nd_operands {e1_b_o} out 1625 {92}
+  nd_operands {e1_b_o} out 1630 {18 33}
+  nd_operands {e1_b_o} out 1635 {58 60 110 125}
+  nd_operands {e1_b_o} out 1640 {20 46 56 111}
+  nd_operands {e1_b_o} out 1645 {91}
+  nd_operands {e1_b_o} out 1650 {6 39 74-75}
+  nd_operands {e1_b_o} out 1655 {22 40 47}
+  nd_operands {e1_b_o} out 1660 {52 124}
+  nd_operands {e1_b_o} out 1665 {8 24 35 105}
+  nd_operands {e1_b_o} out 1670 {49 59 62 95}
+  nd_operands {e1_b_o} out 1675 {19 31 42 48 80 90}
+  nd_operands {e1_b_o} out 1680 {96}
+  nd_operands {e1_b_o} out 1685 {37 106 126-127}
+  nd_operands {e1_b_o} out 1690 {16 41 44 76-77 120}
+  nd_operands {e1_b_o} out 1695 {43 57 107 122}
+  nd_operands {e1_b_o} out 1700 {64 100 103}
+  nd_operands {e1_b_o} out 1705 {32 38 84 89 123}
+  nd_operands {e1_b_o} out 1710 {69 71 73 79 99 104}
+  nd_operands {e1_b_o} out 1715 {17 101}
+  nd_operands {e1_b_o} out 1720 {53 68}
+  nd_operands {e1_b_o} out 1725 {118}
+  nd_operands {e1_b_o} out 1730 {112}
+  nd_operands {e1_b_o} out 1735 {54}
+  nd_operands {e1_b_o} out 1740 {87}
+  nd_operands {e1_b_o} out 1745 {117 119}
+  nd_operands {e1_b_o} out 1750 {86 121}
+  nd_operands {e1_b_o} out 1755 {50 88 102}
+  nd_operands {e1_b_o} out 1760 {72 116}
+  nd_operands {e1_b_o} out 1765 {98}
+  nd_operands {e1_b_o} out 1770 {66 70 82 85}
+  nd_operands {e1_b_o} out 1785 {51 67 115}
+  nd_operands {e1_b_o} out 1790 {97}
+  nd_operands {e1_b_o} out 1805 {114}
+  nd_operands {e1_b_o} out 1815 {83 113}
+  nd_operands {e1_b_o} out 1820 {65}
+  nd_operands {e1_b_o} out 1855 {81}
+  nd_operands {e1_bsrc_o} out 1280 {24}
+  nd_operands {e1_bsrc_o} out 1295 {1 19}
+  nd_operands {e1_bsrc_o} out 1305 {17 20 22}
+  nd_operands {e1_bsrc_o} out 1325 {21 23 26}
+  nd_operands {e1_bsrc_o} out 1335 {6 11}
+  nd_operands {e1_bsrc_o} out 1340 {3-4 25}
+  nd_operands {e1_bsrc_o} out 1345 {7 13-14}
+  nd_operands {e1_bsrc_o} out 1350 {5 10 12 18}
+  nd_operands {e1_bsrc_o} out 1355 {0 2 8-9 16}
+  nd_operands {e1_bsrc_o} out 1360 {15 27 31}
+  nd_operands {e1_bsrc_o} out 1365 {28-30}
+  nd_operands {e1_bundle_i} in 285 {348}
+  nd_operands {e1_bundle_i} in 290 {349}
+  nd_operands {e1_bundle_i} in 300 {605-606 686-688}
+  nd_operands {e1_bundle_i} in 305 {607}
+  nd_operands {e1_bundle_i} in 315 {516}
+  nd_operands {e1_bundle_i} in 325 {517}
+  nd_operands {e1_bundle_i} in 340 {648-649 660-661}
+  nd_operands {e1_bundle_i} in 350 {654}
+  nd_operands {e1_bundle_i} in 360 {651 656}
+  nd_operands {e1_bundle_i} in 365 {585 589}
+  nd_operands {e1_bundle_i} in 370 {655 657 662}
+  nd_operands {e1_bundle_i} in 375 {646-647}
+  nd_operands {e1_bundle_i} in 380 {586-587 590 650 653 658-659}
+  nd_operands {e1_bundle_i} in 385 {652 767 848-850}
+  nd_operands {e1_bundle_i} in 390 {611 663 667}
+  nd_operands {e1_bundle_i} in 395 {504 692}
+  nd_operands {e1_bundle_i} in 400 {187 190 588 665-666 668-669}
+  nd_operands {e1_bundle_i} in 405 {189 610 664}
+  nd_operands {e1_bundle_i} in 410 {188 191 501 505 608-609}
+  nd_operands {e1_bundle_i} in 415 {186 503 689-690}
+  nd_operands {e1_bundle_i} in 425 {691}
+  nd_operands {e1_bundle_i} in 430 {893}
+  nd_operands {e1_bundle_i} in 435 {502 731}
+  nd_operands {e1_bundle_i} in 440 {736 891-892}
+  nd_operands {e1_bundle_i} in 445 {732}
+  nd_operands {e1_bundle_i} in 450 {11-14 112 735 738 741 743 895 905}
+  nd_operands {e1_bundle_i} in 455 {729 734 739-740 744 890 894}
+  nd_operands {e1_bundle_i} in 460 {728 730 742 889 906}
+  nd_operands {e1_bundle_i} in 465 {432 727 899}
+  nd_operands {e1_bundle_i} in 470 {433 746}
+  nd_operands {e1_bundle_i} in 475 {750 854 902}
+  nd_operands {e1_bundle_i} in 480 {506 733 747 749 903-904}
+  nd_operands {e1_bundle_i} in 485 {900}
+  nd_operands {e1_bundle_i} in 490 {851 896-897}
+  nd_operands {e1_bundle_i} in 495 {745 748 852-853 901}
+  nd_operands {e1_bundle_i} in 505 {898}
+  nd_operands {e1_bundle_i} in 510 {907-908 911}
+  nd_operands {e1_bundle_i} in 515 {737}
+  nd_operands {e1_bundle_i} in 520 {910 912}
+  nd_operands {e1_bundle_i} in 525 {768-769 909}
+  nd_operands {e1_bundle_i} in 545 {417}
+  nd_operands {e1_bundle_i} in 550 {421 811 823}
+  nd_operands {e1_bundle_i} in 555 {420 422 809-810 822}
+  nd_operands {e1_bundle_i} in 560 {818}
+  nd_operands {e1_bundle_i} in 565 {419}
+  nd_operands {e1_bundle_i} in 570 {418 813 819 824}
+  nd_operands {e1_bundle_i} in 575 {808}
+  nd_operands {e1_bundle_i} in 590 {816}
+  nd_operands {e1_bundle_i} in 595 {812 814-815 817 821 825}
+  nd_operands {e1_bundle_i} in 600 {820}
+  nd_operands {e1_bundle_i} in 605 {826-827}
+  nd_operands {e1_bundle_i} in 615 {828 831}
+  nd_operands {e1_bundle_i} in 620 {773 830}
+  nd_operands {e1_bundle_i} in 630 {829}
+  nd_operands {e1_bundle_i} in 635 {771}
+  nd_operands {e1_bundle_i} in 640 {770}
+  nd_operands {e1_bundle_i} in 650 {772}
+  nd_operands {e1_c_o} out 600 {102}
+  nd_operands {e1_c_o} out 610 {101 103}
+  nd_operands {e1_c_o} out 615 {100 115 123}
+  nd_operands {e1_c_o} out 620 {112-114 120-122 127}
+  nd_operands {e1_c_o} out 625 {110}
+  nd_operands {e1_c_o} out 630 {105-106 109 124-125}
+  nd_operands {e1_c_o} out 635 {126}
+  nd_operands {e1_c_o} out 650 {63}
+  nd_operands {e1_c_o} out 660 {116}
+  nd_operands {e1_c_o} out 665 {118-119}
+  nd_operands {e1_c_o} out 670 {95 99 117}
+  nd_operands {e1_c_o} out 675 {96 98 107}
+  nd_operands {e1_c_o} out 680 {97 104 108}
+  nd_operands {e1_c_o} out 685 {111}
+  nd_operands {e1_c_o} out 690 {8}
+  nd_operands {e1_c_o} out 695 {10 17 21}
+  nd_operands {e1_c_o} out 700 {13 16}
+  nd_operands {e1_c_o} out 705 {2 11-12}
+  nd_operands {e1_c_o} out 710 {9}
+  nd_operands {e1_c_o} out 715 {7 31}
+  nd_operands {e1_c_o} out 720 {0-1}
+  nd_operands {e1_c_o} out 730 {14-15}
+  nd_operands {e1_c_o} out 735 {39 42 48 52}
+  nd_operands {e1_c_o} out 740 {50-51}
+  nd_operands {e1_c_o} out 745 {40 43-45 49 71 80}
+  nd_operands {e1_c_o} out 750 {41 54}
+  nd_operands {e1_c_o} out 755 {18-19 79 81}
+  nd_operands {e1_c_o} out 760 {20 73 78}
+  nd_operands {e1_c_o} out 765 {68 72 77 86}
+  nd_operands {e1_c_o} out 770 {22}
+  nd_operands {e1_c_o} out 775 {67 69}
+  nd_operands {e1_c_o} out 780 {46-47}
+  nd_operands {e1_c_o} out 795 {53 75}
+  nd_operands {e1_c_o} out 800 {3-6 34}
+  nd_operands {e1_c_o} out 805 {33 76}
+  nd_operands {e1_c_o} out 810 {32}
+  nd_operands {e1_c_o} out 815 {65 70}
+  nd_operands {e1_c_o} out 820 {66}
+  nd_operands {e1_c_o} out 825 {64}
+  nd_operands {e1_c_o} out 840 {36}
+  nd_operands {e1_c_o} out 845 {37}
+  nd_operands {e1_c_o} out 850 {35 38}
+  nd_operands {e1_c_o} out 865 {74}
+  nd_operands {e1_c_o} out 875 {82 84-85}
+  nd_operands {e1_c_o} out 880 {83}
+  nd_operands {e1_c_o} out 1000 {57}
+  nd_operands {e1_c_o} out 1020 {56}
+  nd_operands {e1_c_o} out 1025 {58-59}
+  nd_operands {e1_c_o} out 1030 {91}
+  nd_operands {e1_c_o} out 1035 {24-25 88}
+  nd_operands {e1_c_o} out 1040 {27 60 89}
+  nd_operands {e1_c_o} out 1045 {26 55}
+  nd_operands {e1_c_o} out 1050 {90}
+  nd_operands {e1_c_o} out 1055 {62}
+  nd_operands {e1_c_o} out 1060 {61}
+  nd_operands {e1_c_o} out 1065 {30}
+  nd_operands {e1_c_o} out 1080 {23}
+  nd_operands {e1_c_o} out 1085 {28}
   nd_operands {e1_c_o} out 1090 {87}
-  nd_operands {e1_c_o} out 1095 {61}
-  nd_operands {e1_c_o} out 1100 {23 93}
-  nd_operands {e1_c_o} out 1105 {92 94}
-  nd_operands {e1_c_o} out 1110 {28-29}
-  nd_operands {e1_c_o} out 1120 {30}
-  nd_operands {e1_load_i} in 2630 {}
+  nd_operands {e1_c_o} out 1100 {94}
+  nd_operands {e1_c_o} out 1105 {29 92}
+  nd_operands {e1_c_o} out 1110 {93}
+  nd_operands {e1_load_i} in 2485 {}
   nd_operands {e1_reg_fail_o} out 350 {}
-  nd_operands {e1_store_o} out 125 {60 62-63}
-  nd_operands {e1_store_o} out 135 {57 61}
-  nd_operands {e1_store_o} out 140 {59 120-127 184-191}
-  nd_operands {e1_store_o} out 145 {56 58}
-  nd_operands {e1_store_o} out 155 {177 180}
-  nd_operands {e1_store_o} out 160 {30 51 115 118 176 178-179 181-183}
-  nd_operands {e1_store_o} out 165 {24-29 31 48-50 52-55 87 89-90 94 112-114 116-117 119 146 156-157 159}
-  nd_operands {e1_store_o} out 170 {23 80-82 84-86 88 93 95 150-155 158}
-  nd_operands {e1_store_o} out 175 {19 22 83 91}
-  nd_operands {e1_store_o} out 180 {144-145 147-149}
-  nd_operands {e1_store_o} out 185 {21 107}
-  nd_operands {e1_store_o} out 190 {16-18 20}
-  nd_operands {e1_store_o} out 195 {92}
-  nd_operands {e1_store_o} out 200 {170}
-  nd_operands {e1_store_o} out 205 {34-35 37 40-47 104-105 110 168-169 171-175}
-  nd_operands {e1_store_o} out 210 {11 14 36 72 74 76-78 106 108-109 111 136 138 140 143}
-  nd_operands {e1_store_o} out 215 {5 8 10 12-13 73 79 137 139 141-142 162 166}
-  nd_operands {e1_store_o} out 220 {0-1 3-4 6 9 32-33 38 96-103 160-161 163-165 167}
-  nd_operands {e1_store_o} out 225 {15 39 64-71 75 134-135}
-  nd_operands {e1_store_o} out 230 {2 128-133}
-  nd_operands {e1_store_o} out 235 {7}
-  nd_operands {e1_valid_i} in 215 {}
-  nd_operands {e1_wait_o} out 755 {}
+  nd_operands {e1_store_o} out 140 {56-58 63 120-127 184-190}
+  nd_operands {e1_store_o} out 145 {52-53 55 60-62 191}
+  nd_operands {e1_store_o} out 150 {54 59 89}
+  nd_operands {e1_store_o} out 155 {27 50 88 91 93-94 153}
+  nd_operands {e1_store_o} out 160 {18 20 26 31 48-49 90 92 95 155 157 159 177-183}
+  nd_operands {e1_store_o} out 165 {21 23-25 28-29 112-119 148 152 154 158 176}
+  nd_operands {e1_store_o} out 170 {16 81 84 87 145-146 150 156}
+  nd_operands {e1_store_o} out 175 {51 82-83 85-86 147 149 151}
+  nd_operands {e1_store_o} out 180 {17 144}
+  nd_operands {e1_store_o} out 185 {30}
+  nd_operands {e1_store_o} out 190 {22 80}
+  nd_operands {e1_store_o} out 195 {19 172}
+  nd_operands {e1_store_o} out 200 {2}
+  nd_operands {e1_store_o} out 205 {40-42 45-47 96 104 106-109 168-169 174}
+  nd_operands {e1_store_o} out 210 {8-9 14-15 34 43-44 105 110-111 137-138 142 170-171}
+  nd_operands {e1_store_o} out 215 {4-5 7 10-13 33 36-37 39 74-77 79 136 139 141 173 175}
+  nd_operands {e1_store_o} out 220 {32 72-73 78 97-99 101-103 129 132-133 135 143 160-167}
+  nd_operands {e1_store_o} out 225 {100 131}
+  nd_operands {e1_store_o} out 230 {0-1 65-71 128 130 134 140}
+  nd_operands {e1_store_o} out 235 {3 35 38}
+  nd_operands {e1_store_o} out 240 {6}
+  nd_operands {e1_store_o} out 250 {64}
+  nd_operands {e1_valid_i} in 195 {}
+  nd_operands {e1_wait_o} out 680 {}
   nd_operands {e2_bundle_i} in 110 {11-14}
   nd_operands {e2_bundle_i} in 135 {7-10}
-  nd_operands {e2_bundle_i} in 175 {908}
-  nd_operands {e2_bundle_i} in 180 {665-666 746}
-  nd_operands {e2_bundle_i} in 185 {747 826-828 907 909}
-  nd_operands {e2_bundle_i} in 190 {664 745}
-  nd_operands {e2_bundle_i} in 220 {912}
-  nd_operands {e2_bundle_i} in 225 {750 831}
-  nd_operands {e2_bundle_i} in 230 {830 911}
-  nd_operands {e2_bundle_i} in 235 {667 749 910}
-  nd_operands {e2_bundle_i} in 240 {748}
-  nd_operands {e2_bundle_i} in 245 {669 829}
-  nd_operands {e2_bundle_i} in 250 {668}
-  nd_operands {e2_valid_i} in 280 {}
-  nd_operands {e3_bundle_i} in 110 {12-14}
-  nd_operands {e3_bundle_i} in 115 {11}
+  nd_operands {e2_bundle_i} in 175 {749}
+  nd_operands {e2_bundle_i} in 190 {745}
+  nd_operands {e2_bundle_i} in 210 {667 746 911}
+  nd_operands {e2_bundle_i} in 220 {668-669 908}
+  nd_operands {e2_bundle_i} in 225 {665 747-748 827 909}
+  nd_operands {e2_bundle_i} in 230 {828-831 910 912}
+  nd_operands {e2_bundle_i} in 235 {750}
+  nd_operands {e2_bundle_i} in 245 {666}
+  nd_operands {e2_bundle_i} in 260 {907}
+  nd_operands {e2_bundle_i} in 265 {664 826}
+  nd_operands {e2_valid_i} in 295 {}
+  nd_operands {e3_bundle_i} in 110 {11-14}
   nd_operands {e3_bundle_i} in 120 {4-6}
-  nd_operands {e3_bundle_i} in 130 {7-10}
-  nd_operands {e3_bundle_i} in 145 {350 434}
-  nd_operands {e3_bundle_i} in 155 {518}
-  nd_operands {e3_bundle_i} in 185 {908}
-  nd_operands {e3_bundle_i} in 190 {827}
-  nd_operands {e3_bundle_i} in 200 {826}
-  nd_operands {e3_bundle_i} in 205 {745 828 909}
-  nd_operands {e3_bundle_i} in 210 {666}
-  nd_operands {e3_bundle_i} in 240 {746}
-  nd_operands {e3_bundle_i} in 245 {665}
-  nd_operands {e3_bundle_i} in 250 {506 664 667 749 830}
-  nd_operands {e3_bundle_i} in 255 {829}
-  nd_operands {e3_bundle_i} in 260 {422 590 668 747 907 910-911}
-  nd_operands {e3_bundle_i} in 265 {420 588 748}
-  nd_operands {e3_bundle_i} in 270 {417 505 831}
-  nd_operands {e3_bundle_i} in 275 {421 587 750 912}
-  nd_operands {e3_bundle_i} in 280 {418 501-502 589}
-  nd_operands {e3_bundle_i} in 285 {419 503-504 585 669}
-  nd_operands {e3_bundle_i} in 290 {586}
-  nd_operands {e3_valid_i} in 250 {}
-  nd_operands {e4_bundle_i} in 100 {11-12 14}
-  nd_operands {e4_bundle_i} in 105 {4-6 13}
-  nd_operands {e4_bundle_i} in 110 {350 434 518}
+  nd_operands {e3_bundle_i} in 130 {7-10 350 434}
+  nd_operands {e3_bundle_i} in 135 {518}
+  nd_operands {e3_bundle_i} in 175 {911}
+  nd_operands {e3_bundle_i} in 190 {826 910}
+  nd_operands {e3_bundle_i} in 195 {664}
+  nd_operands {e3_bundle_i} in 200 {745 907}
+  nd_operands {e3_bundle_i} in 205 {417 419 501 587}
+  nd_operands {e3_bundle_i} in 210 {585 669}
+  nd_operands {e3_bundle_i} in 215 {831}
+  nd_operands {e3_bundle_i} in 220 {418 586 668}
+  nd_operands {e3_bundle_i} in 225 {422 748 750 829 912}
+  nd_operands {e3_bundle_i} in 230 {749}
+  nd_operands {e3_bundle_i} in 235 {502 504 506 590 828}
+  nd_operands {e3_bundle_i} in 240 {503 746 827 830}
+  nd_operands {e3_bundle_i} in 250 {588 667 908}
+  nd_operands {e3_bundle_i} in 255 {420 589 665 747 909}
+  nd_operands {e3_bundle_i} in 260 {421 666}
+  nd_operands {e3_bundle_i} in 265 {505}
+  nd_operands {e3_valid_i} in 525 {}
+  nd_operands {e4_bundle_i} in 100 {11-14}
+  nd_operands {e4_bundle_i} in 105 {4-6 350}
+  nd_operands {e4_bundle_i} in 110 {434 518}
   nd_operands {e4_bundle_i} in 130 {7-10}
-  nd_operands {e4_bundle_i} in 190 {666}
-  nd_operands {e4_bundle_i} in 205 {506 749}
-  nd_operands {e4_bundle_i} in 210 {665 668 911}
-  nd_operands {e4_bundle_i} in 215 {422 590 746 908}
-  nd_operands {e4_bundle_i} in 220 {503 667 669 828}
-  nd_operands {e4_bundle_i} in 230 {664 745 747 826 909}
-  nd_operands {e4_bundle_i} in 235 {827 829 907}
-  nd_operands {e4_bundle_i} in 240 {588}
-  nd_operands {e4_bundle_i} in 245 {419-420 504 587 830}
-  nd_operands {e4_bundle_i} in 250 {418 421}
-  nd_operands {e4_bundle_i} in 255 {501-502 505 586 589 831}
-  nd_operands {e4_bundle_i} in 260 {748 910 912}
-  nd_operands {e4_bundle_i} in 265 {750}
-  nd_operands {e4_bundle_i} in 270 {417}
-  nd_operands {e4_bundle_i} in 285 {585}
-  nd_operands {e4_valid_i} in 415 {}
-  nd_operands {fix_o} out 1475 {}
-  nd_operands {load_c_i} in 160 {90 154 187}
-  nd_operands {load_c_i} in 165 {159}
-  nd_operands {load_c_i} in 170 {27}
-  nd_operands {load_c_i} in 175 {59 123}
-  nd_operands {load_c_i} in 180 {95}
-  nd_operands {load_c_i} in 185 {63}
-  nd_operands {load_c_i} in 195 {191}
-  nd_operands {load_c_i} in 205 {127}
-  nd_operands {load_c_i} in 210 {5 7 10-11 13 16 18 20 25-26 29-30 70 82 97 99 101-103 105 107 110 112 114 116 118 120-121 124-125 133 135 146 148 155 163 165 174 176 179-182 184 186 188-189}
-  nd_operands {load_c_i} in 215 {3 9 14 22 37 39 67 69 71 75 81 84 91 122 156 166 175}
-  nd_operands {load_c_i} in 220 {19 31 36 38 52 83 86 89 93 113 115 138 142 147 167}
-  nd_operands {load_c_i} in 225 {6 21 46 50 73 78 80 134 144 149-150 157-158 162 171}
-  nd_operands {load_c_i} in 230 {17 28 35 49 51 54 58 61-62 74 131 136-137 153 169-170 178 185}
-  nd_operands {load_c_i} in 235 {41-43 45 53 60 65 77 88 92 130 140 151}
-  nd_operands {load_c_i} in 240 {24 47-48 57 64 66 94 96 98 106 117 129 152 183 190}
-  nd_operands {load_c_i} in 245 {2 32-34 44 72 87 126 128 132 139 145 160 164 172 177}
-  nd_operands {load_c_i} in 250 {4 55 85 111 141 143 161 173}
-  nd_operands {load_c_i} in 255 {0-1 23 68 108-109}
-  nd_operands {load_c_i} in 260 {40 56 76 79 104 119}
-  nd_operands {load_c_i} in 265 {8 12 100}
-  nd_operands {load_c_i} in 270 {15 168}
-  nd_operands {load_e4_i} in 160 {159}
-  nd_operands {load_e4_i} in 165 {20 178}
-  nd_operands {load_e4_i} in 170 {85 94-95 101-102 118 127 179}
-  nd_operands {load_e4_i} in 175 {91 148 166-167 180}
-  nd_operands {load_e4_i} in 180 {90 162 182}
-  nd_operands {load_e4_i} in 185 {84 171}
-  nd_operands {load_e4_i} in 190 {89}
-  nd_operands {load_e4_i} in 210 {41-43 46 48 50 52-53 55 58-63 66 71 87-88 124-125 155 163 169 176 186-189 191}
-  nd_operands {load_e4_i} in 215 {10 27-29 31 37-38 51 54 92-93 138 146 156-157 170 181}
-  nd_operands {load_e4_i} in 220 {7 14 18 21-22 30 70 73-74 76 82-83 86 105-106 120 136-137 147 149-150 165}
-  nd_operands {load_e4_i} in 225 {2 6 16 25-26 39 67 69 116-117 123 140 142 174}
-  nd_operands {load_e4_i} in 230 {19 24 57 99 110-111 114-115 122 135 152 154 190}
-  nd_operands {load_e4_i} in 235 {5 13 15 35 56 78 96 98 107-108 112 119 126 131 139 145 158 160 184}
-  nd_operands {load_e4_i} in 240 {3 11 17 33-34 40 80 130 143-144 151 161 172 177 185}
-  nd_operands {load_e4_i} in 245 {0-1 12 100 104 121 132-134 141}
-  nd_operands {load_e4_i} in 250 {8-9 23 44 49 72 75 81 113 175}
-  nd_operands {load_e4_i} in 255 {32 45 47 79 103 153 168 173 183}
-  nd_operands {load_e4_i} in 260 {36 64 97 164}
-  nd_operands {load_e4_i} in 265 {4 65 77 109 128-129}
-  nd_operands {load_e4_i} in 275 {68}
-  nd_operands {load_rdy_e4_i} in 275 {2}
-  nd_operands {load_rdy_e4_i} in 295 {0}
-  nd_operands {load_rdy_e4_i} in 300 {1}
-  nd_operands {r_bundle_i} in 255 {605-607 611}
-  nd_operands {r_bundle_i} in 260 {609-610 627-628 630-631 633-634 638}
-  nd_operands {r_bundle_i} in 265 {608 635-636}
-  nd_operands {r_bundle_i} in 270 {516-517 644 686-687 879 887}
-  nd_operands {r_bundle_i} in 275 {640 642-643 848-850 854}
-  nd_operands {r_bundle_i} in 280 {432-433 641 870-878 880-886}
-  nd_operands {r_bundle_i} in 295 {629 632 637 639}
-  nd_operands {r_bundle_i} in 300 {688}
-  nd_operands {r_bundle_i} in 305 {692}
-  nd_operands {r_bundle_i} in 315 {656 691 853}
-  nd_operands {r_bundle_i} in 320 {112 690 725}
-  nd_operands {r_bundle_i} in 325 {689 852}
-  nd_operands {r_bundle_i} in 330 {708-717 719-722 767}
-  nd_operands {r_bundle_i} in 340 {718 723 851}
-  nd_operands {r_bundle_i} in 355 {348-349 733 768-769 773 800-801 803-806}
-  nd_operands {r_bundle_i} in 365 {789-799}
-  nd_operands {r_bundle_i} in 370 {590 724}
-  nd_operands {r_bundle_i} in 375 {505}
-  nd_operands {r_bundle_i} in 380 {645}
-  nd_operands {r_bundle_i} in 385 {585-587 589 897-898}
-  nd_operands {r_bundle_i} in 390 {649 896 899-900}
-  nd_operands {r_bundle_i} in 395 {654 735 802 817 888 902-903}
-  nd_operands {r_bundle_i} in 400 {658-659 662}
-  nd_operands {r_bundle_i} in 405 {419 660}
-  nd_operands {r_bundle_i} in 410 {421-422 506 661}
-  nd_operands {r_bundle_i} in 415 {503-504 588 772}
-  nd_operands {r_bundle_i} in 420 {187-188 420 648 650}
-  nd_operands {r_bundle_i} in 425 {186 646-647 651 655 663 891-892 894 904 906}
-  nd_operands {r_bundle_i} in 430 {417 734 771 893 905}
-  nd_operands {r_bundle_i} in 435 {653 738 890}
-  nd_operands {r_bundle_i} in 440 {501 726 770 901}
-  nd_operands {r_bundle_i} in 445 {502}
-  nd_operands {r_bundle_i} in 450 {418}
-  nd_operands {r_bundle_i} in 460 {657 739}
-  nd_operands {r_bundle_i} in 470 {729-732 736-737 740-744 807}
-  nd_operands {r_bundle_i} in 475 {728}
-  nd_operands {r_bundle_i} in 480 {189}
-  nd_operands {r_bundle_i} in 485 {191 652}
-  nd_operands {r_bundle_i} in 490 {808 819 822 824}
-  nd_operands {r_bundle_i} in 495 {190 727 810 812 821 823}
-  nd_operands {r_bundle_i} in 500 {809 818 825 895}
-  nd_operands {r_bundle_i} in 505 {811 813 889}
-  nd_operands {r_bundle_i} in 510 {814}
-  nd_operands {r_bundle_i} in 515 {816 820}
-  nd_operands {r_bundle_i} in 590 {815}
-  nd_operands {r_valid_i} in 250 {}
-  nd_operands {reg_wr_addr_i} in 125 {64}
+  nd_operands {e4_bundle_i} in 200 {422 506 590 668}
+  nd_operands {e4_bundle_i} in 205 {669}
+  nd_operands {e4_bundle_i} in 210 {418 420 912}
+  nd_operands {e4_bundle_i} in 215 {586}
+  nd_operands {e4_bundle_i} in 220 {749 829-830 910}
+  nd_operands {e4_bundle_i} in 225 {502 504 588 748 826 911}
+  nd_operands {e4_bundle_i} in 230 {745 750 831 907}
+  nd_operands {e4_bundle_i} in 235 {908}
+  nd_operands {e4_bundle_i} in 240 {667 827-828}
+  nd_operands {e4_bundle_i} in 245 {505 664-666 909}
+  nd_operands {e4_bundle_i} in 250 {503 746-747}
+  nd_operands {e4_bundle_i} in 255 {421 589}
+  nd_operands {e4_bundle_i} in 265 {501 585 587}
+  nd_operands {e4_bundle_i} in 270 {417 419}
+  nd_operands {e4_valid_i} in 400 {}
+  nd_operands {fix_o} out 1480 {}
+  nd_operands {load_c_i} in 160 {102 108-109 113-114 117-118 127}
+  nd_operands {load_c_i} in 165 {103-104 111 123-124}
+  nd_operands {load_c_i} in 170 {115 175}
+  nd_operands {load_c_i} in 175 {5 101 157}
+  nd_operands {load_c_i} in 180 {0 96 125}
+  nd_operands {load_c_i} in 185 {144 160}
+  nd_operands {load_c_i} in 190 {112 133 176}
+  nd_operands {load_c_i} in 210 {1-3 6-7 11-14 16 18 21-23 25 27-29 33 39 43 45 47 49 61-62 65 75 81-83 85-87 90 93 97-98 106 119 122 130 134-135 138-140 145-147 150-151 154 156 167 169 171-174 181 185-186 188-189}
+  nd_operands {load_c_i} in 215 {4 17 19 26 30-31 34 36-38 40 50 53-54 59 66 70-72 76 79-80 89 100 107 110 121 129 131 141-143 158-159 161 163 165-166 168 178 182-183 191}
+  nd_operands {load_c_i} in 220 {8 15 32 35 44 46 48 51 55 57 60 63 67 69 74 77 91-92 94-95 126 132 136 149 153 162 177 179-180 187 190}
+  nd_operands {load_c_i} in 225 {20 52 58 64 68 78 84 99 116 128 148 155 164}
+  nd_operands {load_c_i} in 230 {170}
+  nd_operands {load_c_i} in 235 {10 42 88}
+  nd_operands {load_c_i} in 240 {9 24}
+  nd_operands {load_c_i} in 245 {73 105 137 184}
+  nd_operands {load_c_i} in 250 {152}
+  nd_operands {load_c_i} in 265 {41 56}
+  nd_operands {load_c_i} in 270 {120}
+  nd_operands {load_e4_i} in 160 {72 79 82 85 179}
+  nd_operands {load_e4_i} in 165 {93 172-173 187 189}
+  nd_operands {load_e4_i} in 170 {37 95}
+  nd_operands {load_e4_i} in 175 {59 64 80 91 191}
+  nd_operands {load_e4_i} in 180 {51 83}
+  nd_operands {load_e4_i} in 185 {32 48}
+  nd_operands {load_e4_i} in 210 {14 33-36 38-40 43 49-50 52-55 57-58 61 63 65 67-69 73 76-78 81 84 86-90 92 110 161-162 166-167 170-171 174 177-178 180-183 185-186 188}
+  nd_operands {load_e4_i} in 215 {0-1 3-8 11-12 15-23 27-29 31 44-47 60 75 96-104 107-109 111-119 122-126 130 134-136 139-143 145 150 154 156 159 175}
+  nd_operands {load_e4_i} in 220 {13 25-26 30 66 70 94 121 127-128 131-133 153 160 163 168 190}
+  nd_operands {load_e4_i} in 225 {9-10 62 71 129 164 169}
+  nd_operands {load_e4_i} in 230 {106 137-138 148}
+  nd_operands {load_e4_i} in 235 {2 24 74 144 147 149 151 155 157 165}
+  nd_operands {load_e4_i} in 240 {42 105 146 158}
+  nd_operands {load_e4_i} in 245 {56}
+  nd_operands {load_e4_i} in 250 {41 120 176 184}
+  nd_operands {load_e4_i} in 260 {152}
+  nd_operands {load_rdy_e4_i} in 285 {0}
+  nd_operands {load_rdy_e4_i} in 305 {2}
+  nd_operands {load_rdy_e4_i} in 320 {1}
+  nd_operands {r_bundle_i} in 250 {433 708 710-714 716 718-721 723-725 767}
+  nd_operands {r_bundle_i} in 255 {715 717 722}
+  nd_operands {r_bundle_i} in 260 {736}
+  nd_operands {r_bundle_i} in 265 {692}
+  nd_operands {r_bundle_i} in 270 {627 640-643 686-688}
+  nd_operands {r_bundle_i} in 275 {605 611 628 630 634 636-637 639 769 773 806}
+  nd_operands {r_bundle_i} in 280 {432 789-805}
+  nd_operands {r_bundle_i} in 285 {709}
+  nd_operands {r_bundle_i} in 300 {516 644}
+  nd_operands {r_bundle_i} in 305 {517 632}
+  nd_operands {r_bundle_i} in 310 {348-349 587 629 631 633 635 638 691 768}
+  nd_operands {r_bundle_i} in 315 {772 848-850 854 887}
+  nd_operands {r_bundle_i} in 325 {502 770-771 870 873 875-886}
+  nd_operands {r_bundle_i} in 335 {871-872}
+  nd_operands {r_bundle_i} in 340 {690 905}
+  nd_operands {r_bundle_i} in 345 {689}
+  nd_operands {r_bundle_i} in 355 {726}
+  nd_operands {r_bundle_i} in 365 {586 874}
+  nd_operands {r_bundle_i} in 375 {606-607 741}
+  nd_operands {r_bundle_i} in 380 {608-609 662-663 728 735 851 897}
+  nd_operands {r_bundle_i} in 385 {646 740 852 900}
+  nd_operands {r_bundle_i} in 390 {503 729 739 744 807 818 824}
+  nd_operands {r_bundle_i} in 395 {417 650 727 853}
+  nd_operands {r_bundle_i} in 400 {419 421 648 730-732 734 738 821}
+  nd_operands {r_bundle_i} in 405 {651 656 733 808}
+  nd_operands {r_bundle_i} in 410 {501 504-505 610 658-659}
+  nd_operands {r_bundle_i} in 415 {420 654 657 660 814 822 891}
+  nd_operands {r_bundle_i} in 420 {422 506 661 890 901 903}
+  nd_operands {r_bundle_i} in 425 {737 811 825 894}
+  nd_operands {r_bundle_i} in 430 {898}
+  nd_operands {r_bundle_i} in 435 {188}
+  nd_operands {r_bundle_i} in 440 {186-187 189-191 645 655 888 893}
+  nd_operands {r_bundle_i} in 445 {652-653 820}
+  nd_operands {r_bundle_i} in 450 {112 895}
+  nd_operands {r_bundle_i} in 455 {819 889}
+  nd_operands {r_bundle_i} in 460 {817}
+  nd_operands {r_bundle_i} in 465 {649 743 823}
+  nd_operands {r_bundle_i} in 470 {418 742}
+  nd_operands {r_bundle_i} in 475 {892}
+  nd_operands {r_bundle_i} in 480 {647 809 816 899}
+  nd_operands {r_bundle_i} in 485 {902}
+  nd_operands {r_bundle_i} in 490 {589 815 904}
+  nd_operands {r_bundle_i} in 495 {590 810 896 906}
+  nd_operands {r_bundle_i} in 515 {812}
+  nd_operands {r_bundle_i} in 520 {813}
+  nd_operands {r_bundle_i} in 525 {585}
+  nd_operands {r_bundle_i} in 540 {588}
+  nd_operands {r_valid_i} in 240 {}
   nd_operands {reg_wr_addr_i} in 130 {60-61 63 65}
+  nd_operands {reg_wr_addr_i} in 135 {64}
   nd_operands {reg_wr_addr_i} in 140 {62}
-  nd_operands {reg_wr_addr_i} in 185 {58}
   nd_operands {reg_wr_addr_i} in 210 {17}
-  nd_operands {reg_wr_addr_i} in 215 {16 23 36 48}
-  nd_operands {reg_wr_addr_i} in 220 {11 21-22 26-29 37-38 56-57 59}
-  nd_operands {reg_wr_addr_i} in 225 {3-4 10 24 45 47}
-  nd_operands {reg_wr_addr_i} in 230 {5 25 40}
-  nd_operands {reg_wr_addr_i} in 235 {9 15 55}
-  nd_operands {reg_wr_data_i} in 110 {128 130-131 133-134 136-138 140 142-143 145-146 150 152-155 157-159 191 193 195 199-201 221 256-257 259 262 265 267 273 275 278 282 285 298 300 302 309 314 316 318-319 323 326}
-  nd_operands {reg_wr_data_i} in 115 {129 135 139 144 148-149 192 194 197 202-204 206 209 216 222 258 261 264 266 268 274 280-281 286 303 311 329}
-  nd_operands {reg_wr_data_i} in 120 {198 207 212-214 217-219 223 270-271 276-277 287 321 325 330 345}
-  nd_operands {reg_wr_data_i} in 125 {141 147 151 210 260 272 279 283 320 327 339 344 347-348}
-  nd_operands {reg_wr_data_i} in 130 {208 263 324 328 341 346 349}
-  nd_operands {reg_wr_data_i} in 135 {205 331 333 337 342}
-  nd_operands {reg_wr_data_i} in 140 {220 284 322 334 336}
-  nd_operands {reg_wr_data_i} in 145 {338 340 350}
-  nd_operands {reg_wr_data_i} in 150 {196 332 351}
-  nd_operands {reg_wr_data_i} in 155 {132 335 343}
-  nd_operands {reg_wr_data_i} in 165 {211}
-  nd_operands {reg_wr_data_i} in 180 {156}
-  nd_operands {reg_wr_data_i} in 185 {269 310}
-  nd_operands {reg_wr_data_i} in 190 {299}
-  nd_operands {reg_wr_data_i} in 195 {305}
-  nd_operands {reg_wr_data_i} in 220 {296}
-  nd_operands {reg_wr_data_i} in 235 {215}
-  nd_operands {reg_wr_data_i} in 255 {164 166 224 227 230}
-  nd_operands {reg_wr_data_i} in 260 {160 163 167 185 226 228-229 237 244 250 252}
-  nd_operands {reg_wr_data_i} in 265 {165 169 174 180-181 186 189 231-235 241 243 245 249 293}
-  nd_operands {reg_wr_data_i} in 270 {161-162 168 170-171 176 178 182 187-188 225 236 238 246 248 251 253-255 313}
-  nd_operands {reg_wr_data_i} in 275 {172 177 179 183 190 242 247 288 290-292 294}
-  nd_operands {reg_wr_data_i} in 280 {173 184 240 289 295 297 315}
-  nd_operands {reg_wr_data_i} in 285 {239 306 317}
-  nd_operands {reg_wr_data_i} in 290 {175 301 304 307}
-  nd_operands {reg_wr_data_i} in 300 {308}
-  nd_operands {reg_wr_data_i} in 310 {312}
-  nd_operands {reg_wr_en_i} in 295 {0 4 6 10}
-  nd_operands {reg_wr_en_i} in 300 {2}
-  nd_operands {reg_wr_en_i} in 305 {1}
-  nd_operands {reg_wr_en_i} in 310 {3}
-  nd_operands {reg_wr_en_i} in 320 {7-8}
-  nd_operands {reg_wr_en_i} in 330 {9}
-  nd_operands {reg_wr_en_i} in 340 {5}
-  nd_operands {res_c_i} in 575 {112}
-  nd_operands {res_c_i} in 580 {115-117 119}
-  nd_operands {res_c_i} in 585 {113-114 118}
-  nd_operands {res_c_i} in 600 {101}
-  nd_operands {res_c_i} in 605 {83 87}
-  nd_operands {res_c_i} in 610 {108}
-  nd_operands {res_c_i} in 620 {82 95}
-  nd_operands {res_c_i} in 625 {96-97 100 107}
-  nd_operands {res_c_i} in 630 {88 98 102 105}
-  nd_operands {res_c_i} in 635 {103}
-  nd_operands {res_c_i} in 660 {81 85 94 109 111}
-  nd_operands {res_c_i} in 665 {80 86 91-92 104}
-  nd_operands {res_c_i} in 675 {72 90 93 99 110}
-  nd_operands {res_c_i} in 680 {84 106}
-  nd_operands {res_c_i} in 685 {89}
-  nd_operands {res_c_i} in 690 {73-79}
-  nd_operands {res_c_i} in 695 {158}
-  nd_operands {res_c_i} in 700 {154-157}
-  nd_operands {res_c_i} in 705 {152-153 159}
-  nd_operands {res_c_i} in 710 {40}
-  nd_operands {res_c_i} in 715 {52 57 60 62}
-  nd_operands {res_c_i} in 720 {32-39 41 43 45 50 53 65}
-  nd_operands {res_c_i} in 725 {42 44 47 58 63}
-  nd_operands {res_c_i} in 730 {59 71}
-  nd_operands {res_c_i} in 735 {67}
-  nd_operands {res_c_i} in 740 {121-122 126}
-  nd_operands {res_c_i} in 745 {120 127 138 146}
-  nd_operands {res_c_i} in 750 {2}
-  nd_operands {res_c_i} in 755 {0 5 19 130 137 140 142-143}
-  nd_operands {res_c_i} in 760 {23 68 131 148}
-  nd_operands {res_c_i} in 765 {3-4 17 22 46 48 128 132 144-145 147}
-  nd_operands {res_c_i} in 770 {1 6-9 11 18 20-21 24-27 54-55 141}
-  nd_operands {res_c_i} in 775 {29 66 139}
-  nd_operands {res_c_i} in 780 {10 61 64 70}
-  nd_operands {res_c_i} in 785 {135}
-  nd_operands {res_c_i} in 790 {30-31 51 56 69 125 151}
-  nd_operands {res_c_i} in 795 {123 150}
-  nd_operands {res_c_i} in 800 {16 49 124}
-  nd_operands {res_c_i} in 805 {134}
-  nd_operands {res_c_i} in 810 {136 149}
-  nd_operands {res_c_i} in 815 {13-15 28 133}
-  nd_operands {res_c_i} in 820 {12 129}
-  nd_operands {res_e2_i} in 620 {112 114}
-  nd_operands {res_e2_i} in 630 {113 115-119}
-  nd_operands {res_e2_i} in 650 {86 96}
-  nd_operands {res_e2_i} in 655 {82 93 101 103 107 111}
-  nd_operands {res_e2_i} in 660 {80-81 85 90 94 99 105 109-110}
-  nd_operands {res_e2_i} in 665 {83 92}
-  nd_operands {res_e2_i} in 680 {95 97}
-  nd_operands {res_e2_i} in 690 {102}
-  nd_operands {res_e2_i} in 695 {98 100}
-  nd_operands {res_e2_i} in 705 {88}
-  nd_operands {res_e2_i} in 710 {84 106 108}
-  nd_operands {res_e2_i} in 715 {87 91 104}
-  nd_operands {res_e2_i} in 720 {89}
-  nd_operands {res_e2_i} in 730 {32-34}
-  nd_operands {res_e2_i} in 735 {38-39}
-  nd_operands {res_e2_i} in 745 {35-37 73-74}
-  nd_operands {res_e2_i} in 750 {72 75}
-  nd_operands {res_e2_i} in 755 {76-77}
-  nd_operands {res_e2_i} in 760 {6 30 78-79}
-  nd_operands {res_e2_i} in 765 {1 13 27 29 44}
-  nd_operands {res_e2_i} in 770 {12 14 19 56 61}
-  nd_operands {res_e2_i} in 775 {0 2-3 23 57}
-  nd_operands {res_e2_i} in 780 {16-17 31 41 59-60 62 64 152-153 159}
-  nd_operands {res_e2_i} in 785 {22}
-  nd_operands {res_e2_i} in 790 {21 26 42-43}
-  nd_operands {res_e2_i} in 795 {40 47 53 55 63 65 67 70 154-158}
-  nd_operands {res_e2_i} in 800 {9 24 48 50 54 68 71}
-  nd_operands {res_e2_i} in 805 {4 7 51-52 66 69}
-  nd_operands {res_e2_i} in 810 {5 10 28 45-46 49}
-  nd_operands {res_e2_i} in 815 {8 11}
-  nd_operands {res_e2_i} in 820 {134}
-  nd_operands {res_e2_i} in 825 {25 139}
-  nd_operands {res_e2_i} in 830 {120 150-151}
-  nd_operands {res_e2_i} in 835 {15 121-122 126}
-  nd_operands {res_e2_i} in 840 {18 136}
-  nd_operands {res_e2_i} in 845 {20 124 127 129 145 148}
-  nd_operands {res_e2_i} in 850 {123 128 130 141-144 147}
-  nd_operands {res_e2_i} in 855 {58 125 131 137-138 140 146 149}
-  nd_operands {res_e2_i} in 905 {132-133}
-  nd_operands {res_e2_i} in 920 {135}
-  nd_operands {res_e3_i} in 610 {118-119}
-  nd_operands {res_e3_i} in 620 {112-117}
-  nd_operands {res_e3_i} in 630 {99 107 110 155 157 159}
-  nd_operands {res_e3_i} in 635 {98}
-  nd_operands {res_e3_i} in 640 {100 102-103 105 152-154 156 158}
-  nd_operands {res_e3_i} in 645 {80 123 150}
-  nd_operands {res_e3_i} in 650 {111 134 145}
-  nd_operands {res_e3_i} in 655 {120}
-  nd_operands {res_e3_i} in 660 {89 95 97 137 139 146}
-  nd_operands {res_e3_i} in 670 {128 140}
-  nd_operands {res_e3_i} in 680 {82 126 130}
-  nd_operands {res_e3_i} in 685 {129 148-149}
-  nd_operands {res_e3_i} in 690 {81 86 90 131 147 151}
-  nd_operands {res_e3_i} in 695 {83-84 87 108}
-  nd_operands {res_e3_i} in 700 {85 93-94 101 109}
-  nd_operands {res_e3_i} in 705 {96 104 106 124 141}
-  nd_operands {res_e3_i} in 710 {91-92 125 127 143}
-  nd_operands {res_e3_i} in 720 {138}
-  nd_operands {res_e3_i} in 725 {32 39 132}
-  nd_operands {res_e3_i} in 730 {33-34 38 136}
-  nd_operands {res_e3_i} in 735 {35-37 88 121}
-  nd_operands {res_e3_i} in 745 {135}
-  nd_operands {res_e3_i} in 750 {133 144}
-  nd_operands {res_e3_i} in 755 {13-14 25 142}
-  nd_operands {res_e3_i} in 760 {9 11-12 18}
-  nd_operands {res_e3_i} in 765 {15 17 26-31 72-73 75 79}
-  nd_operands {res_e3_i} in 770 {7}
-  nd_operands {res_e3_i} in 775 {0 122}
-  nd_operands {res_e3_i} in 780 {6 74 76-78}
-  nd_operands {res_e3_i} in 785 {4-5 21}
-  nd_operands {res_e3_i} in 790 {8 16 19}
-  nd_operands {res_e3_i} in 795 {1-2 23}
-  nd_operands {res_e3_i} in 800 {62}
-  nd_operands {res_e3_i} in 805 {43 57}
-  nd_operands {res_e3_i} in 810 {10 20 58-59}
-  nd_operands {res_e3_i} in 815 {24 44 56 68}
-  nd_operands {res_e3_i} in 820 {3 49 60 70}
-  nd_operands {res_e3_i} in 825 {67 71}
-  nd_operands {res_e3_i} in 830 {40 63}
-  nd_operands {res_e3_i} in 835 {22}
-  nd_operands {res_e3_i} in 840 {55}
-  nd_operands {res_e3_i} in 850 {42}
-  nd_operands {res_e3_i} in 855 {41 52}
-  nd_operands {res_e3_i} in 865 {47 61}
-  nd_operands {res_e3_i} in 875 {50}
-  nd_operands {res_e3_i} in 880 {53}
-  nd_operands {res_e3_i} in 890 {48 51}
-  nd_operands {res_e3_i} in 895 {45-46 54}
-  nd_operands {res_e3_i} in 900 {64 66 69}
-  nd_operands {res_e3_i} in 910 {65}
-  nd_operands {res_e4_i} in 630 {36 38}
-  nd_operands {res_e4_i} in 635 {33-35 37 39}
-  nd_operands {res_e4_i} in 640 {32}
-  nd_operands {res_e4_i} in 645 {152 154-156 158-159}
-  nd_operands {res_e4_i} in 655 {47 153 157}
-  nd_operands {res_e4_i} in 665 {122}
-  nd_operands {res_e4_i} in 685 {136 141}
-  nd_operands {res_e4_i} in 690 {129 147 151}
-  nd_operands {res_e4_i} in 695 {57 66}
-  nd_operands {res_e4_i} in 700 {7 9 12 49 51-52 56 72-74 76-77 121 149}
-  nd_operands {res_e4_i} in 705 {6 11 16-18 22 31 44 63 75 78-79 120 123 125 132 135 145}
-  nd_operands {res_e4_i} in 710 {25 46 58 71 126 128 134 143 146 150}
-  nd_operands {res_e4_i} in 715 {8 62 64 127 130-131 137 142 144 148}
-  nd_operands {res_e4_i} in 720 {1 13 24 40 48 54 65 70 133 138}
-  nd_operands {res_e4_i} in 725 {0 2-3 23 26-30 41-42 53 55 61 67-68}
-  nd_operands {res_e4_i} in 730 {5 21 43 45}
-  nd_operands {res_e4_i} in 735 {4 10 14 69 124}
-  nd_operands {res_e4_i} in 740 {50}
-  nd_operands {res_e4_i} in 750 {15}
-  nd_operands {res_e4_i} in 790 {103}
-  nd_operands {res_e4_i} in 795 {94 96}
-  nd_operands {res_e4_i} in 800 {82 104 107}
-  nd_operands {res_e4_i} in 805 {81 83 85 87 90 95 101 105 108}
-  nd_operands {res_e4_i} in 810 {84 88-89 92 97 111 139}
-  nd_operands {res_e4_i} in 815 {98-99 106 109-110}
-  nd_operands {res_e4_i} in 820 {80 86 102}
-  nd_operands {res_e4_i} in 825 {91}
-  nd_operands {res_e4_i} in 830 {19}
-  nd_operands {res_e4_i} in 840 {20}
-  nd_operands {res_e4_i} in 845 {100}
-  nd_operands {res_e4_i} in 850 {59-60}
-  nd_operands {res_e4_i} in 860 {140}
-  nd_operands {res_e4_i} in 905 {93}
-  nd_operands {res_e4_i} in 925 {113 115 117}
-  nd_operands {res_e4_i} in 930 {112 114 116 118-119}
-  nd_operands {stages_move_i} in 1825 {}
-  nd_fetch {dbg_tcm.addr} in 165 {14}
-  nd_fetch {dbg_tcm.addr} in 170 {3 6 11-13 15}
-  nd_fetch {dbg_tcm.addr} in 175 {8-10}
-  nd_fetch {dbg_tcm.addr} in 185 {4}
-  nd_fetch {dbg_tcm.addr} in 200 {7}
-  nd_fetch {dbg_tcm.addr} in 210 {5}
-  nd_fetch {dbg_tcm.gnt} out 175 {}
-  nd_fetch {dbg_tcm.req} in 130 {}
-  nd_fetch {dbg_tcm.rsp_err} out 535 {}
-  nd_fetch {dbg_tcm.rsp_rdata} out 150 {57 63}
-  nd_fetch {dbg_tcm.rsp_rdata} out 155 {18 33-37 42-44 47 49-50}
-  nd_fetch {dbg_tcm.rsp_rdata} out 160 {1-2 4-5 8-11 13-15 17 31 40-41 45-46 48}
-  nd_fetch {dbg_tcm.rsp_rdata} out 165 {3 12 16}
-  nd_fetch {dbg_tcm.rsp_rdata} out 175 {32}
-  nd_fetch {dbg_tcm.rsp_rdata} out 205 {6 38-39}
-  nd_fetch {dbg_tcm.rsp_rdata} out 215 {53}
-  nd_fetch {dbg_tcm.rsp_rdata} out 220 {51-52 55-56}
-  nd_fetch {dbg_tcm.rsp_rdata} out 225 {25 54}
-  nd_fetch {dbg_tcm.rsp_rdata} out 235 {7 26 28 58-62}
-  nd_fetch {dbg_tcm.rsp_rdata} out 240 {27 29-30}
-  nd_fetch {dbg_tcm.rsp_rdata} out 250 {24}
-  nd_fetch {dbg_tcm.rsp_rdata} out 255 {0 19-23}
-  nd_fetch {dbg_tcm.rsp_valid} out 730 {}
-  nd_fetch {dbg_tcm.strb} in 195 {0}
-  nd_fetch {dbg_tcm.strb} in 325 {4}
-  nd_fetch {dbg_tcm.wdata} in 140 {6 29}
-  nd_fetch {dbg_tcm.wdata} in 145 {7 16 21 28 31}
-  nd_fetch {dbg_tcm.wdata} in 150 {8-9 11 22-23}
-  nd_fetch {dbg_tcm.wdata} in 155 {3 24}
-  nd_fetch {dbg_tcm.wdata} in 160 {13 19 27}
-  nd_fetch {dbg_tcm.wdata} in 165 {0 26}
-  nd_fetch {dbg_tcm.wdata} in 170 {1 14 20}
-  nd_fetch {dbg_tcm.wdata} in 175 {10 12 17 30}
-  nd_fetch {dbg_tcm.wdata} in 180 {2 25}
-  nd_fetch {dbg_tcm.wdata} in 185 {5}
-  nd_fetch {dbg_tcm.wdata} in 190 {4 15 18}
-  nd_fetch {dbg_tcm.we} in 175 {}
-  nd_fetch {dma.addr} in 685 {}
-  nd_fetch {dma.gnt} out 820 {}
-  nd_fetch {dma.req} in 670 {}
-  nd_fetch {dma.rsp_valid} out 660 {}
-  nd_fetch {dma.strb} in 370 {7}
-  nd_fetch {dma.strb} in 375 {5}
-  nd_fetch {dma.strb} in 385 {1 4}
-  nd_fetch {dma.strb} in 395 {0 6}
-  nd_fetch {dma.strb} in 400 {3}
-  nd_fetch {dma.strb} in 410 {2}
-  nd_fetch {dma.wdata} in 390 {17}
-  nd_fetch {dma.wdata} in 395 {45 57}
-  nd_fetch {dma.wdata} in 400 {3 12 27 32 46 61-62}
-  nd_fetch {dma.wdata} in 405 {0 2 13 20 26 33 38-39 51 53-54 58-60 63}
-  nd_fetch {dma.wdata} in 410 {5 19 24 30 35 37 41-42 44 47-50 52 56}
-  nd_fetch {dma.wdata} in 415 {1 4 6 9-10 14-16 23 29 31 34 40 43 55}
-  nd_fetch {dma.wdata} in 420 {7-8 11 21-22 36}
-  nd_fetch {dma.wdata} in 425 {25 28}
-  nd_fetch {dma.wdata} in 430 {18}
-  nd_fetch {dma.we} in 445 {}
-  nd_fetch {ecc_fix_o} out 1605 {}
-  nd_fetch {fetch.btb_pc} in 105 {19-20 22-23 27-28}
-  nd_fetch {fetch.btb_pc} in 110 {0 16-18 21 24-26 29-30}
-  nd_fetch {fetch.btb_pc} in 115 {31}
-  nd_fetch {fetch.btb_pc} in 120 {1-2}
-  nd_fetch {fetch.btb_pc} in 130 {4}
-  nd_fetch {fetch.btb_pc} in 155 {3}
-  nd_fetch {fetch.btb_pc} in 195 {5}
-  nd_fetch {fetch.btb_pc} in 200 {6}
-  nd_fetch {fetch.btb_pc} in 280 {8-11 13-15}
-  nd_fetch {fetch.btb_pc} in 285 {7 12}
-  nd_fetch {fetch.btb_taken} in 115 {}
-  nd_fetch {fetch.btb_target} in 240 {3}
-  nd_fetch {fetch.btb_target} in 245 {1}
-  nd_fetch {fetch.btb_target} in 260 {2}
-  nd_fetch {fetch.btb_target} in 265 {4}
-  nd_fetch {fetch.btb_target} in 280 {0 5 7-31}
-  nd_fetch {fetch.btb_target} in 285 {6}
+  nd_operands {reg_wr_addr_i} in 215 {21 36}
+  nd_operands {reg_wr_addr_i} in 220 {5 22-24}
+  nd_operands {reg_wr_addr_i} in 225 {16 45 57}
+  nd_operands {reg_wr_addr_i} in 230 {3-4 9 55-56}
+  nd_operands {reg_wr_addr_i} in 235 {10 15 48}
+  nd_operands {reg_wr_addr_i} in 240 {11}
+  nd_operands {reg_wr_addr_i} in 255 {6}
+  nd_operands {reg_wr_addr_i} in 265 {2 7 14}
+  nd_operands {reg_wr_addr_i} in 270 {12 18 58}
+  nd_operands {reg_wr_addr_i} in 275 {20}
+  nd_operands {reg_wr_addr_i} in 280 {1}
+  nd_operands {reg_wr_addr_i} in 285 {0 13 19 31 35 44}
+  nd_operands {reg_wr_addr_i} in 290 {8 34 43}
+  nd_operands {reg_wr_addr_i} in 295 {33 46}
+  nd_operands {reg_wr_addr_i} in 300 {32 47}
+  nd_operands {reg_wr_addr_i} in 305 {59}
+  nd_operands {reg_wr_data_i} in 110 {130-131 135 137-138 145-146 152 176-177 187 191 201 208 218 240-241 251 266 272 290-291 296-298 300-301 304-305 308 314-317 319}
+  nd_operands {reg_wr_data_i} in 115 {128 136 139 141-142 144 153 156-158 175 178 181-182 204 216 229 239 242 246 254-255 288 293 302-303 306 310 312 318}
+  nd_operands {reg_wr_data_i} in 120 {132-134 148 150 154 192-194 197 199 203 207 209-210 217 219-222 245 261 263-265 273 276-277 280-281 283 285 292 294 307 309 311}
+  nd_operands {reg_wr_data_i} in 125 {11 129 143 155 159 198 262 267 278-279 282 287 299 313}
+  nd_operands {reg_wr_data_i} in 130 {140 196 214 271}
+  nd_operands {reg_wr_data_i} in 135 {30 147 200 215 223 256 320}
+  nd_operands {reg_wr_data_i} in 140 {151 206 211 323}
+  nd_operands {reg_wr_data_i} in 145 {286 321 344}
+  nd_operands {reg_wr_data_i} in 150 {29 31 258}
+  nd_operands {reg_wr_data_i} in 155 {15 27 322 328-329 336}
+  nd_operands {reg_wr_data_i} in 160 {195 260 327 330}
+  nd_operands {reg_wr_data_i} in 165 {324-326 332 339 343}
+  nd_operands {reg_wr_data_i} in 170 {212 334}
+  nd_operands {reg_wr_data_i} in 175 {259 331 333 335 337 340 346-347}
+  nd_operands {reg_wr_data_i} in 180 {149 202 284 342 345 350}
+  nd_operands {reg_wr_data_i} in 185 {257 341 348 351}
+  nd_operands {reg_wr_data_i} in 190 {243-244 268 349}
+  nd_operands {reg_wr_data_i} in 195 {205 338}
+  nd_operands {reg_wr_data_i} in 200 {270}
+  nd_operands {reg_wr_data_i} in 205 {213 275}
+  nd_operands {reg_wr_data_i} in 210 {269}
+  nd_operands {reg_wr_data_i} in 215 {22 160 162 226}
+  nd_operands {reg_wr_data_i} in 220 {127 171 274}
+  nd_operands {reg_wr_data_i} in 225 {63 190}
+  nd_operands {reg_wr_data_i} in 230 {252}
+  nd_operands {reg_wr_data_i} in 240 {95 189}
+  nd_operands {reg_wr_data_i} in 255 {167}
+  nd_operands {reg_wr_data_i} in 260 {163-164 166 168 224 232}
+  nd_operands {reg_wr_data_i} in 265 {161 165 172 174 186}
+  nd_operands {reg_wr_data_i} in 270 {170 173 179-180 183 185 188 225 227 230-231 236 250 253 295}
+  nd_operands {reg_wr_data_i} in 275 {169 237-238 247-249}
+  nd_operands {reg_wr_data_i} in 280 {184 233-234}
+  nd_operands {reg_wr_data_i} in 285 {228 289}
+  nd_operands {reg_wr_data_i} in 295 {235}
+  nd_operands {reg_wr_en_i} in 295 {10}
+  nd_operands {reg_wr_en_i} in 300 {1-3}
+  nd_operands {reg_wr_en_i} in 305 {6}
+  nd_operands {reg_wr_en_i} in 310 {4}
+  nd_operands {reg_wr_en_i} in 315 {7}
+  nd_operands {reg_wr_en_i} in 325 {0 9}
+  nd_operands {reg_wr_en_i} in 335 {8}
+  nd_operands {reg_wr_en_i} in 355 {5}
+  nd_operands {res_c_i} in 435 {52 56 59}
+  nd_operands {res_c_i} in 440 {47-48 64 76}
+  nd_operands {res_c_i} in 445 {41 43 63 72-75 77-79}
+  nd_operands {res_c_i} in 470 {42}
+  nd_operands {res_c_i} in 475 {45 61-62 67}
+  nd_operands {res_c_i} in 480 {50-51 70}
+  nd_operands {res_c_i} in 485 {57 66}
+  nd_operands {res_c_i} in 520 {53-54}
+  nd_operands {res_c_i} in 525 {58 71}
+  nd_operands {res_c_i} in 540 {69}
+  nd_operands {res_c_i} in 565 {126 132}
+  nd_operands {res_c_i} in 570 {139}
+  nd_operands {res_c_i} in 575 {152-159}
+  nd_operands {res_c_i} in 585 {40}
+  nd_operands {res_c_i} in 600 {114 117 125 150}
+  nd_operands {res_c_i} in 605 {115-116 135 138 140-142}
+  nd_operands {res_c_i} in 610 {44 112-113 122-123 128 130 149}
+  nd_operands {res_c_i} in 615 {118-121 131 136-137 143 145}
+  nd_operands {res_c_i} in 620 {124 127 148}
+  nd_operands {res_c_i} in 635 {93}
+  nd_operands {res_c_i} in 640 {100 102-103}
+  nd_operands {res_c_i} in 645 {32 68 92 96 111 147 151}
+  nd_operands {res_c_i} in 650 {83 110}
+  nd_operands {res_c_i} in 655 {85 88 95 98}
+  nd_operands {res_c_i} in 660 {33-39 65 146}
+  nd_operands {res_c_i} in 665 {60 99 109}
+  nd_operands {res_c_i} in 670 {87 91 105 133}
+  nd_operands {res_c_i} in 675 {17 23 46 81 89 97 104 108}
+  nd_operands {res_c_i} in 680 {7 12 18 20 22 25 31 49 82 86 107}
+  nd_operands {res_c_i} in 685 {10-11 26-27 55 134 144}
+  nd_operands {res_c_i} in 690 {2 15 28 80 101 129}
+  nd_operands {res_c_i} in 700 {106}
+  nd_operands {res_c_i} in 705 {94}
+  nd_operands {res_c_i} in 710 {13 84}
+  nd_operands {res_c_i} in 720 {21 90}
+  nd_operands {res_c_i} in 735 {14 30}
+  nd_operands {res_c_i} in 760 {8}
+  nd_operands {res_c_i} in 765 {4}
+  nd_operands {res_c_i} in 770 {5 16 19}
+  nd_operands {res_c_i} in 775 {6 9}
+  nd_operands {res_c_i} in 785 {1 24 29}
+  nd_operands {res_c_i} in 805 {0}
+  nd_operands {res_c_i} in 835 {3}
+  nd_operands {res_e2_i} in 630 {112 114 116}
+  nd_operands {res_e2_i} in 635 {113 115}
+  nd_operands {res_e2_i} in 645 {96 118}
+  nd_operands {res_e2_i} in 650 {97 117 119}
+  nd_operands {res_e2_i} in 655 {108}
+  nd_operands {res_e2_i} in 660 {87 91 93 100 103 107}
+  nd_operands {res_e2_i} in 665 {80 82 109}
+  nd_operands {res_e2_i} in 670 {102 106}
+  nd_operands {res_e2_i} in 675 {83}
+  nd_operands {res_e2_i} in 680 {95 98 101 105}
+  nd_operands {res_e2_i} in 685 {86 89-90 92 94 99 104}
+  nd_operands {res_e2_i} in 690 {84-85 88 110-111 158-159}
+  nd_operands {res_e2_i} in 695 {81}
+  nd_operands {res_e2_i} in 705 {152-157}
+  nd_operands {res_e2_i} in 720 {125}
+  nd_operands {res_e2_i} in 725 {122 143}
+  nd_operands {res_e2_i} in 730 {128 132 135 137 142}
+  nd_operands {res_e2_i} in 735 {32-37 39 131 140 145 147-148}
+  nd_operands {res_e2_i} in 740 {1 22 38 123 127 134 139}
+  nd_operands {res_e2_i} in 745 {19 124 138 150}
+  nd_operands {res_e2_i} in 750 {23 25 121 130 149}
+  nd_operands {res_e2_i} in 755 {6 11 15 17-18 20-21 42 62-63 72 74 76-78 126 129 141 146 151}
+  nd_operands {res_e2_i} in 760 {4-5 13 16 31 53 57 65-66 73 75 79 136}
+  nd_operands {res_e2_i} in 765 {24 27-28 144}
+  nd_operands {res_e2_i} in 770 {0 8 30 41 55}
+  nd_operands {res_e2_i} in 775 {29}
+  nd_operands {res_e2_i} in 780 {9 26 45 51-52 59 67 120}
+  nd_operands {res_e2_i} in 785 {7 43 54 56 58 61 64 68 70-71}
+  nd_operands {res_e2_i} in 790 {2 14 40 46 48 60 69}
+  nd_operands {res_e2_i} in 795 {10 12 44 47 49}
+  nd_operands {res_e2_i} in 810 {133}
+  nd_operands {res_e2_i} in 825 {3}
+  nd_operands {res_e2_i} in 835 {50}
+  nd_operands {res_e3_i} in 605 {122}
+  nd_operands {res_e3_i} in 610 {22 158}
+  nd_operands {res_e3_i} in 615 {113 118-119 152-156 159}
+  nd_operands {res_e3_i} in 620 {32-33 134 157}
+  nd_operands {res_e3_i} in 625 {82 105 112 114-117 125 130}
+  nd_operands {res_e3_i} in 630 {16 34-39 80 92 95 104 120 137}
+  nd_operands {res_e3_i} in 635 {1 26 83 91 102-103 133 139 149-150}
+  nd_operands {res_e3_i} in 640 {11 13 15 28 89 96-97 99 110 121 128 151}
+  nd_operands {res_e3_i} in 645 {4 12 14 31 93-94 108}
+  nd_operands {res_e3_i} in 650 {3 10 124 126}
+  nd_operands {res_e3_i} in 655 {7 24 84 131}
+  nd_operands {res_e3_i} in 660 {0 6 17 30 86 111 123}
+  nd_operands {res_e3_i} in 665 {5 144}
+  nd_operands {res_e3_i} in 670 {20}
+  nd_operands {res_e3_i} in 675 {8 18}
+  nd_operands {res_e3_i} in 680 {21 81}
+  nd_operands {res_e3_i} in 685 {109 136 143}
+  nd_operands {res_e3_i} in 690 {98 101}
+  nd_operands {res_e3_i} in 695 {23 100 107 129 146 148}
+  nd_operands {res_e3_i} in 700 {2 25 27 29 88 135 147}
+  nd_operands {res_e3_i} in 705 {9}
+  nd_operands {res_e3_i} in 710 {19 90 106 138 141}
+  nd_operands {res_e3_i} in 715 {72-78 127 132}
+  nd_operands {res_e3_i} in 720 {40 79 87}
+  nd_operands {res_e3_i} in 725 {142}
+  nd_operands {res_e3_i} in 735 {54 140}
+  nd_operands {res_e3_i} in 740 {43 53 57}
+  nd_operands {res_e3_i} in 745 {49-50 61}
+  nd_operands {res_e3_i} in 750 {58-59 67 145}
+  nd_operands {res_e3_i} in 755 {41 44 48 52 60 62-64 68}
+  nd_operands {res_e3_i} in 760 {45-46 51 56 66 69 85}
+  nd_operands {res_e3_i} in 765 {42 47 55}
+  nd_operands {res_e3_i} in 780 {70}
+  nd_operands {res_e3_i} in 800 {65}
+  nd_operands {res_e3_i} in 810 {71}
+  nd_operands {res_e4_i} in 565 {152 155}
+  nd_operands {res_e4_i} in 570 {153-154 156-158}
+  nd_operands {res_e4_i} in 575 {159}
+  nd_operands {res_e4_i} in 585 {42 66}
+  nd_operands {res_e4_i} in 595 {73-74 76-79 127}
+  nd_operands {res_e4_i} in 600 {40 75}
+  nd_operands {res_e4_i} in 605 {47 52-53 72}
+  nd_operands {res_e4_i} in 610 {51 62-63}
+  nd_operands {res_e4_i} in 615 {50 57 97}
+  nd_operands {res_e4_i} in 620 {46 55 60 69}
+  nd_operands {res_e4_i} in 625 {54 64 67-68 70 81 105 112-119}
+  nd_operands {res_e4_i} in 630 {80 91-92 100}
+  nd_operands {res_e4_i} in 635 {3 49 82 85 90 102 106}
+  nd_operands {res_e4_i} in 640 {48 61 65 71 86 89 98 107 109-111}
+  nd_operands {res_e4_i} in 645 {58 83 95 99 104 108 146}
+  nd_operands {res_e4_i} in 650 {59 84 87 94}
+  nd_operands {res_e4_i} in 655 {44}
+  nd_operands {res_e4_i} in 660 {103}
+  nd_operands {res_e4_i} in 665 {41 88 101}
+  nd_operands {res_e4_i} in 675 {0 7 11 13 16-17 23 123 128}
+  nd_operands {res_e4_i} in 680 {2 8 122}
+  nd_operands {res_e4_i} in 685 {12 26}
+  nd_operands {res_e4_i} in 690 {22 151}
+  nd_operands {res_e4_i} in 695 {28 31 120 129 133 136 142-143 145}
+  nd_operands {res_e4_i} in 700 {10 19 130-132 137}
+  nd_operands {res_e4_i} in 705 {9 56 135 138}
+  nd_operands {res_e4_i} in 710 {14 30 32 43 93 149-150}
+  nd_operands {res_e4_i} in 715 {5 18 29 33-39 139 144}
+  nd_operands {res_e4_i} in 725 {15 24 27 148}
+  nd_operands {res_e4_i} in 735 {96 140 147}
+  nd_operands {res_e4_i} in 745 {45}
+  nd_operands {res_e4_i} in 750 {134}
+  nd_operands {res_e4_i} in 755 {20}
+  nd_operands {res_e4_i} in 765 {141}
+  nd_operands {res_e4_i} in 770 {4}
+  nd_operands {res_e4_i} in 775 {21}
+  nd_operands {res_e4_i} in 790 {125-126}
+  nd_operands {res_e4_i} in 810 {25}
+  nd_operands {res_e4_i} in 815 {124}
+  nd_operands {res_e4_i} in 840 {6}
+  nd_operands {res_e4_i} in 870 {121}
+  nd_operands {res_e4_i} in 905 {1}
+  nd_operands {stages_move_i} in 1605 {}
+  nd_fetch {dbg_tcm.addr} in 165 {7-8 11}
+  nd_fetch {dbg_tcm.addr} in 170 {5}
+  nd_fetch {dbg_tcm.addr} in 185 {10 15}
+  nd_fetch {dbg_tcm.addr} in 190 {6}
+  nd_fetch {dbg_tcm.addr} in 195 {12-13}
+  nd_fetch {dbg_tcm.addr} in 200 {9}
+  nd_fetch {dbg_tcm.addr} in 205 {3-4}
+  nd_fetch {dbg_tcm.addr} in 215 {14}
+  nd_fetch {dbg_tcm.gnt} out 170 {}
+  nd_fetch {dbg_tcm.req} in 115 {}
+  nd_fetch {dbg_tcm.rsp_err} out 530 {}
+  nd_fetch {dbg_tcm.rsp_rdata} out 135 {9}
+  nd_fetch {dbg_tcm.rsp_rdata} out 150 {37 46}
+  nd_fetch {dbg_tcm.rsp_rdata} out 155 {11}
+  nd_fetch {dbg_tcm.rsp_rdata} out 160 {49-50}
+  nd_fetch {dbg_tcm.rsp_rdata} out 165 {0 2 5 12-14 16 19 21 31 53-54 59 61-62}
+  nd_fetch {dbg_tcm.rsp_rdata} out 170 {52 58}
+  nd_fetch {dbg_tcm.rsp_rdata} out 175 {23 27}
+  nd_fetch {dbg_tcm.rsp_valid} out 575 {}
+  nd_fetch {dbg_tcm.strb} in 215 {0}
+  nd_fetch {dbg_tcm.strb} in 370 {4}
+  nd_fetch {dbg_tcm.wdata} in 140 {24}
+  nd_fetch {dbg_tcm.wdata} in 145 {0 10 14 30-31}
+  nd_fetch {dbg_tcm.wdata} in 150 {4 16-17 27}
+  nd_fetch {dbg_tcm.wdata} in 155 {6 22}
+  nd_fetch {dbg_tcm.wdata} in 160 {5}
+  nd_fetch {dbg_tcm.wdata} in 165 {1-2 9 23}
+  nd_fetch {dbg_tcm.wdata} in 170 {3 7 15 19 29}
+  nd_fetch {dbg_tcm.wdata} in 175 {12-13 26}
+  nd_fetch {dbg_tcm.wdata} in 180 {8 11 25 28}
+  nd_fetch {dbg_tcm.wdata} in 185 {21}
+  nd_fetch {dbg_tcm.wdata} in 190 {18 20}
+  nd_fetch {dbg_tcm.we} in 205 {}
+  nd_fetch {dma.addr} in 665 {5-15}
+  nd_fetch {dma.addr} in 670 {3-4}
+  nd_fetch {dma.gnt} out 1000 {}
+  nd_fetch {dma.req} in 655 {}
+  nd_fetch {dma.rsp_rdata} out 135 {32 36 40}
+  nd_fetch {dma.rsp_rdata} out 145 {43-44}
+  nd_fetch {dma.rsp_rdata} out 150 {33 35 38 45 47}
+  nd_fetch {dma.rsp_rdata} out 155 {42}
+  nd_fetch {dma.rsp_rdata} out 160 {48}
+  nd_fetch {dma.rsp_rdata} out 165 {1 3-4 6 10 15 17-18 30 51 55 60 63}
+  nd_fetch {dma.rsp_rdata} out 170 {8 20 25-26 28 56}
+  nd_fetch {dma.rsp_rdata} out 175 {22 24 29 57}
+  nd_fetch {dma.rsp_rdata} out 200 {34}
+  nd_fetch {dma.rsp_rdata} out 205 {41}
+  nd_fetch {dma.rsp_rdata} out 230 {39}
+  nd_fetch {dma.rsp_rdata} out 260 {7}
+  nd_fetch {dma.rsp_valid} out 620 {}
+  nd_fetch {dma.strb} in 330 {0}
+  nd_fetch {dma.strb} in 480 {3-4}
+  nd_fetch {dma.strb} in 485 {5 7}
+  nd_fetch {dma.strb} in 490 {1}
+  nd_fetch {dma.strb} in 500 {2 6}
+  nd_fetch {dma.wdata} in 330 {40}
+  nd_fetch {dma.wdata} in 455 {51}
+  nd_fetch {dma.wdata} in 465 {2 9}
+  nd_fetch {dma.wdata} in 470 {7 17}
+  nd_fetch {dma.wdata} in 475 {12 24 57}
+  nd_fetch {dma.wdata} in 480 {1 3 5 10-11 14-15 18 25 27-29 31}
+  nd_fetch {dma.wdata} in 485 {0 4 6 13 16 19 21 23 26 30}
+  nd_fetch {dma.wdata} in 490 {8 20 22 45 49}
+  nd_fetch {dma.wdata} in 495 {32 35 47 53 56 63}
+  nd_fetch {dma.wdata} in 500 {33 38 42 44 50}
+  nd_fetch {dma.wdata} in 505 {41 46 48 52 54 58-60}
+  nd_fetch {dma.wdata} in 510 {36-37 43 61-62}
+  nd_fetch {dma.wdata} in 515 {34 39 55}
+  nd_fetch {dma.we} in 440 {}
+  nd_fetch {ecc_fix_o} out 1610 {}
+  nd_fetch {fetch.btb_pc} in 110 {0 16-19 21-27 29-30}
+  nd_fetch {fetch.btb_pc} in 115 {20 28 31}
+  nd_fetch {fetch.btb_pc} in 120 {2}
+  nd_fetch {fetch.btb_pc} in 125 {1}
+  nd_fetch {fetch.btb_pc} in 135 {4}
+  nd_fetch {fetch.btb_pc} in 160 {3}
+  nd_fetch {fetch.btb_pc} in 205 {6}
+  nd_fetch {fetch.btb_pc} in 210 {5}
+  nd_fetch {fetch.btb_pc} in 285 {7-15}
+  nd_fetch {fetch.btb_taken} in 125 {}
+  nd_fetch {fetch.btb_target} in 230 {1-4}
+  nd_fetch {fetch.btb_target} in 280 {0 5-21 23-31}
+  nd_fetch {fetch.btb_target} in 285 {22}
   nd_fetch {fetch.btb_train} in 310 {}
-  nd_fetch {fetch.ecc_err} out 1300 {}
-  nd_fetch {fetch.fetch_fault} out 1295 {}
-  nd_fetch {fetch.loop_cnt} out 105 {0-18 21-24 27-31}
-  nd_fetch {fetch.loop_cnt} out 110 {19-20 25-26}
-  nd_fetch {fetch.nsyl} out 2365 {1}
-  nd_fetch {fetch.nsyl} out 2370 {0}
-  nd_fetch {fetch.nsyl} out 2375 {2}
-  nd_fetch {fetch.pc} out 150 {0}
-  nd_fetch {fetch.pc} out 345 {31}
-  nd_fetch {fetch.pc} out 385 {30}
-  nd_fetch {fetch.pc} out 430 {29}
-  nd_fetch {fetch.pc} out 530 {27}
-  nd_fetch {fetch.pc} out 550 {28}
-  nd_fetch {fetch.pc} out 555 {26}
-  nd_fetch {fetch.pc} out 620 {24}
-  nd_fetch {fetch.pc} out 680 {23}
-  nd_fetch {fetch.pc} out 695 {25}
-  nd_fetch {fetch.pc} out 740 {22}
-  nd_fetch {fetch.pc} out 760 {21}
-  nd_fetch {fetch.pc} out 780 {20}
-  nd_fetch {fetch.pc} out 855 {19}
-  nd_fetch {fetch.pc} out 890 {18}
-  nd_fetch {fetch.pc} out 900 {17}
-  nd_fetch {fetch.pc} out 1110 {14}
-  nd_fetch {fetch.pc} out 1115 {15}
-  nd_fetch {fetch.pc} out 1125 {16}
-  nd_fetch {fetch.pc} out 1130 {10}
-  nd_fetch {fetch.pc} out 1155 {11}
-  nd_fetch {fetch.pc} out 1180 {9}
-  nd_fetch {fetch.pc} out 1195 {12}
-  nd_fetch {fetch.pc} out 1205 {13}
-  nd_fetch {fetch.pc} out 1215 {7-8}
-  nd_fetch {fetch.pc} out 1325 {6}
-  nd_fetch {fetch.pc} out 1365 {5}
-  nd_fetch {fetch.pc} out 1490 {4}
-  nd_fetch {fetch.pc} out 1530 {1}
-  nd_fetch {fetch.pc} out 1600 {3}
-  nd_fetch {fetch.pc} out 1605 {2}
-  nd_fetch {fetch.pred_npc} out 105 {0-27 29-31}
-  nd_fetch {fetch.pred_npc} out 110 {28}
-  nd_fetch {fetch.ready} in 2670 {}
-  nd_fetch {fetch.redirect} in 2670 {}
-  nd_fetch {fetch.redirect_loop} in 1920 {160}
-  nd_fetch {fetch.redirect_loop} in 1925 {161}
-  nd_fetch {fetch.redirect_loop} in 2300 {3 7}
-  nd_fetch {fetch.redirect_loop} in 2305 {6 16}
-  nd_fetch {fetch.redirect_loop} in 2310 {1 5 12}
-  nd_fetch {fetch.redirect_loop} in 2330 {10}
-  nd_fetch {fetch.redirect_loop} in 2335 {2 4 8 11 13-15 22-23 26-31}
-  nd_fetch {fetch.redirect_loop} in 2340 {9 17 20 25}
-  nd_fetch {fetch.redirect_loop} in 2345 {0 18-19 21 24}
-  nd_fetch {fetch.redirect_loop} in 2440 {142 159}
-  nd_fetch {fetch.redirect_loop} in 2445 {99 107 116 121 124 126-127 137 139 150 154 158}
-  nd_fetch {fetch.redirect_loop} in 2450 {96-98 100-105 108-115 117-120 122-123 125 128-136 138 140-141 143-147 149 151-152 155-157}
-  nd_fetch {fetch.redirect_loop} in 2460 {106 148}
-  nd_fetch {fetch.redirect_loop} in 2475 {153}
-  nd_fetch {fetch.redirect_loop} in 2505 {33 38 45 52 58-59 61-62 72 88 90 94}
-  nd_fetch {fetch.redirect_loop} in 2510 {32 35-37 39-44 46-51 53-57 60 63-64 67-71 73-82 84 86-87 89 91 93}
-  nd_fetch {fetch.redirect_loop} in 2515 {34}
-  nd_fetch {fetch.redirect_loop} in 2520 {83 85 95}
-  nd_fetch {fetch.redirect_loop} in 2525 {65-66 92}
-  nd_fetch {fetch.redirect_pc} in 1970 {0}
-  nd_fetch {fetch.redirect_pc} in 2030 {12 25 30}
-  nd_fetch {fetch.redirect_pc} in 2035 {6-7 13 29}
-  nd_fetch {fetch.redirect_pc} in 2040 {15 19-24}
-  nd_fetch {fetch.redirect_pc} in 2045 {5 8 10 14}
-  nd_fetch {fetch.redirect_pc} in 2050 {2 9 11 16}
-  nd_fetch {fetch.redirect_pc} in 2055 {3 17-18 26-28 31}
-  nd_fetch {fetch.redirect_pc} in 2070 {4}
-  nd_fetch {fetch.redirect_pc} in 2075 {1}
-  nd_fetch {fetch.run} in 120 {}
-  nd_fetch {fetch.seq_npc} out 105 {}
-  nd_fetch {fetch.syl} out 1500 {239}
-  nd_fetch {fetch.syl} out 1510 {191 287}
-  nd_fetch {fetch.syl} out 1515 {47}
-  nd_fetch {fetch.syl} out 1525 {335}
-  nd_fetch {fetch.syl} out 1540 {95 143}
-  nd_fetch {fetch.syl} out 1660 {257 266 268}
-  nd_fetch {fetch.syl} out 1665 {256 261-262 267}
-  nd_fetch {fetch.syl} out 1670 {260}
-  nd_fetch {fetch.syl} out 1675 {258-259 263}
-  nd_fetch {fetch.syl} out 1680 {264}
-  nd_fetch {fetch.syl} out 1695 {253}
-  nd_fetch {fetch.syl} out 1700 {219 254}
-  nd_fetch {fetch.syl} out 1705 {252 255}
-  nd_fetch {fetch.syl} out 1710 {152 171 315}
-  nd_fetch {fetch.syl} out 1715 {75 220}
-  nd_fetch {fetch.syl} out 1720 {123 316}
-  nd_fetch {fetch.syl} out 1725 {19 172 248}
-  nd_fetch {fetch.syl} out 1730 {165 210 212}
-  nd_fetch {fetch.syl} out 1735 {9 16 56 124 153 213 304}
-  nd_fetch {fetch.syl} out 1740 {17 20-21 57 69 76 117 161 208 218}
-  nd_fetch {fetch.syl} out 1745 {105 116 122 166 209 309}
-  nd_fetch {fetch.syl} out 1750 {11 18 22 27 65 70 113 115 118 120 160 162 164 167 170 214 244 247 306 308 314}
-  nd_fetch {fetch.syl} out 1755 {8 26 66 68 74 97 112 114 201 211 215 241 243 265 305 307 310-312}
-  nd_fetch {fetch.syl} out 1760 {24 145 163 168 202 296}
-  nd_fetch {fetch.syl} out 1765 {12 28 58 64 71 107 155 159 203 242 245}
-  nd_fetch {fetch.syl} out 1770 {3 15 23 59 108 119 169 217 313}
-  nd_fetch {fetch.syl} out 1775 {13 104 154 157 204-205 303}
-  nd_fetch {fetch.syl} out 1780 {10 61 63 67 109 111 158 246 250-251 288 290-291 300}
-  nd_fetch {fetch.syl} out 1785 {0 14 99 106 147 195 207 249 297 301-302}
-  nd_fetch {fetch.syl} out 1790 {2 62 98 110 121 156 193-194 200 206 216 298-299}
-  nd_fetch {fetch.syl} out 1795 {51 60 72 96 146 240}
-  nd_fetch {fetch.syl} out 1800 {289}
-  nd_fetch {fetch.syl} out 1805 {1 192}
-  nd_fetch {fetch.syl} out 1810 {48 50}
-  nd_fetch {fetch.syl} out 1815 {55}
-  nd_fetch {fetch.syl} out 1820 {103 144 151 196}
-  nd_fetch {fetch.syl} out 1825 {49 102 199 292}
-  nd_fetch {fetch.syl} out 1830 {4 6 25 73 100 150 295}
-  nd_fetch {fetch.syl} out 1835 {101}
-  nd_fetch {fetch.syl} out 1840 {5 148 197-198 293-294}
-  nd_fetch {fetch.syl} out 1845 {7 52 54 149}
-  nd_fetch {fetch.syl} out 1850 {53}
-  nd_fetch {fetch.syl} out 1910 {269}
-  nd_fetch {fetch.syl} out 1920 {270}
-  nd_fetch {fetch.syl} out 1925 {271 274}
-  nd_fetch {fetch.syl} out 1930 {84 125 132 180}
-  nd_fetch {fetch.syl} out 1935 {29 317}
-  nd_fetch {fetch.syl} out 1940 {30 273}
-  nd_fetch {fetch.syl} out 1945 {277}
-  nd_fetch {fetch.syl} out 1955 {275}
-  nd_fetch {fetch.syl} out 1960 {272 276}
-  nd_fetch {fetch.syl} out 1965 {77}
-  nd_fetch {fetch.syl} out 1970 {36 173 221}
-  nd_fetch {fetch.syl} out 1975 {130 133}
-  nd_fetch {fetch.syl} out 1980 {34 37 229}
-  nd_fetch {fetch.syl} out 1985 {126 181 222 318}
-  nd_fetch {fetch.syl} out 1990 {228 319 322}
-  nd_fetch {fetch.syl} out 1995 {127 226-227 324}
-  nd_fetch {fetch.syl} out 2000 {78 174 178}
-  nd_fetch {fetch.syl} out 2005 {35 85 175 179}
-  nd_fetch {fetch.syl} out 2010 {82 325}
-  nd_fetch {fetch.syl} out 2015 {131}
-  nd_fetch {fetch.syl} out 2020 {31 79 225 323}
-  nd_fetch {fetch.syl} out 2025 {176 321}
-  nd_fetch {fetch.syl} out 2030 {83 128}
-  nd_fetch {fetch.syl} out 2035 {32 80 129 177 224 320}
-  nd_fetch {fetch.syl} out 2040 {33 81}
-  nd_fetch {fetch.syl} out 2055 {223}
-  nd_fetch {fetch.syl} out 2105 {137 331}
-  nd_fetch {fetch.syl} out 2110 {43 91 233}
-  nd_fetch {fetch.syl} out 2115 {187 234}
-  nd_fetch {fetch.syl} out 2120 {90 138 186}
-  nd_fetch {fetch.syl} out 2125 {41 329}
-  nd_fetch {fetch.syl} out 2130 {185}
-  nd_fetch {fetch.syl} out 2135 {42 87-88 134 184 282-283 327 330}
-  nd_fetch {fetch.syl} out 2140 {139 232 235}
-  nd_fetch {fetch.syl} out 2145 {89 279 281}
-  nd_fetch {fetch.syl} out 2150 {183 230 326}
-  nd_fetch {fetch.syl} out 2155 {40 136 328}
-  nd_fetch {fetch.syl} out 2160 {231}
-  nd_fetch {fetch.syl} out 2170 {39}
-  nd_fetch {fetch.syl} out 2185 {38 182 278 280}
-  nd_fetch {fetch.syl} out 2190 {86 135}
-  nd_fetch {fetch.syl} out 2260 {45}
-  nd_fetch {fetch.syl} out 2265 {46 188}
-  nd_fetch {fetch.syl} out 2270 {189}
-  nd_fetch {fetch.syl} out 2275 {92}
-  nd_fetch {fetch.syl} out 2280 {237}
-  nd_fetch {fetch.syl} out 2285 {238}
-  nd_fetch {fetch.syl} out 2295 {140-141 333-334}
-  nd_fetch {fetch.syl} out 2300 {93 236}
-  nd_fetch {fetch.syl} out 2305 {44 94}
-  nd_fetch {fetch.syl} out 2310 {190 285}
-  nd_fetch {fetch.syl} out 2315 {142 284}
-  nd_fetch {fetch.syl} out 2335 {286}
-  nd_fetch {fetch.syl} out 2350 {332}
-  nd_fetch {fetch.valid} out 1240 {}
-  nd_fetch {mpu_cfg_i} in 105 {117}
-  nd_fetch {mpu_cfg_i} in 110 {178 422}
-  nd_fetch {mpu_cfg_i} in 115 {239 300 361}
-  nd_fetch {mpu_cfg_i} in 120 {56 181 242 364 483}
-  nd_fetch {mpu_cfg_i} in 130 {59 120 303 305 425 488}
-  nd_fetch {mpu_cfg_i} in 135 {0 27 149 427 486}
-  nd_fetch {mpu_cfg_i} in 145 {26 53 88 121 175 182 210 243 271 332 393 454}
-  nd_fetch {mpu_cfg_i} in 150 {60-61 122 183 244 366 392}
-  nd_fetch {mpu_cfg_i} in 155 {86-87 148 236 251 270 297 304 365 372}
-  nd_fetch {mpu_cfg_i} in 160 {1-15 17-25 28-35 49-52 65 80 82-85 97 103 106 150-151 171-173 213-231 247-250 252-253 256-258 260 263-265 293-295 306-307 314-323 325 331 342-344 346 348-349 351-353 358 369-371 373-391 403-404 408 410-411 419 426 428-430 432-435 453}
-  nd_fetch {mpu_cfg_i} in 165 {16 114 174 209 296 345 466 468 480 487}
-  nd_fetch {mpu_cfg_i} in 170 {36-46 48 62-64 66-79 81 89 91-96 98-102 104 107 110-112 123-147 152-154 156-163 165-168 184-208 211 232-234 245-246 254-255 259 261-262 266-269 272 274-280 282-285 287-290 308-313 324 326-330 333 335-337 339-341 347 350 354-356 367-368 394 396-398 400-402 405 407 409 412 414-416 431 436-452 455 457 459 461-463 467 469-473 475-478}
-  nd_fetch {mpu_cfg_i} in 175 {47 90 105 108-109 113 155 164 169-170 212 235 273 281 286 291-292 334 338 357 395 399 406 413 417-418 456 458 460 464-465 474 479}
-  nd_fetch {supervisor_i} in 255 {}
+  nd_fetch {fetch.ecc_err} out 1320 {}
+  nd_fetch {fetch.fetch_fault} out 1305 {}
+  nd_fetch {fetch.loop_cnt} out 85 {8 16-17 20 23-27 30}
+  nd_fetch {fetch.loop_cnt} out 105 {0-7 9-15 18-19 21-22 28-29 31}
+  nd_fetch {fetch.nsyl} out 2410 {0}
+  nd_fetch {fetch.nsyl} out 2420 {2}
+  nd_fetch {fetch.nsyl} out 2450 {1}
+  nd_fetch {fetch.pc} out 160 {0}
+  nd_fetch {fetch.pc} out 335 {31}
+  nd_fetch {fetch.pc} out 395 {30}
+  nd_fetch {fetch.pc} out 400 {29}
+  nd_fetch {fetch.pc} out 515 {28}
+  nd_fetch {fetch.pc} out 545 {25}
+  nd_fetch {fetch.pc} out 575 {27}
+  nd_fetch {fetch.pc} out 630 {24}
+  nd_fetch {fetch.pc} out 640 {26}
+  nd_fetch {fetch.pc} out 670 {23}
+  nd_fetch {fetch.pc} out 680 {22}
+  nd_fetch {fetch.pc} out 775 {21}
+  nd_fetch {fetch.pc} out 785 {20}
+  nd_fetch {fetch.pc} out 915 {19}
+  nd_fetch {fetch.pc} out 940 {18}
+  nd_fetch {fetch.pc} out 995 {17}
+  nd_fetch {fetch.pc} out 1095 {9}
+  nd_fetch {fetch.pc} out 1135 {10}
+  nd_fetch {fetch.pc} out 1145 {8}
+  nd_fetch {fetch.pc} out 1180 {12}
+  nd_fetch {fetch.pc} out 1190 {11}
+  nd_fetch {fetch.pc} out 1215 {7}
+  nd_fetch {fetch.pc} out 1220 {14}
+  nd_fetch {fetch.pc} out 1235 {13}
+  nd_fetch {fetch.pc} out 1240 {15-16}
+  nd_fetch {fetch.pc} out 1250 {6}
+  nd_fetch {fetch.pc} out 1360 {5}
+  nd_fetch {fetch.pc} out 1435 {4}
+  nd_fetch {fetch.pc} out 1500 {1}
+  nd_fetch {fetch.pc} out 1520 {3}
+  nd_fetch {fetch.pc} out 1525 {2}
+  nd_fetch {fetch.pred_npc} out 85 {1 3 13 31}
+  nd_fetch {fetch.pred_npc} out 105 {0 2 4-12 14-30}
+  nd_fetch {fetch.ready} in 2655 {}
+  nd_fetch {fetch.redirect} in 2555 {}
+  nd_fetch {fetch.redirect_loop} in 2140 {160}
+  nd_fetch {fetch.redirect_loop} in 2145 {161}
+  nd_fetch {fetch.redirect_loop} in 2200 {17-31}
+  nd_fetch {fetch.redirect_loop} in 2210 {16}
+  nd_fetch {fetch.redirect_loop} in 2245 {0}
+  nd_fetch {fetch.redirect_loop} in 2250 {1-15}
+  nd_fetch {fetch.redirect_loop} in 2270 {134-135}
+  nd_fetch {fetch.redirect_loop} in 2275 {128-132 136-142 147}
+  nd_fetch {fetch.redirect_loop} in 2295 {133 143-146 148-155 157-159}
+  nd_fetch {fetch.redirect_loop} in 2305 {156}
+  nd_fetch {fetch.redirect_loop} in 2365 {92}
+  nd_fetch {fetch.redirect_loop} in 2375 {91}
+  nd_fetch {fetch.redirect_loop} in 2380 {82 84-85 87-90}
+  nd_fetch {fetch.redirect_loop} in 2385 {95}
+  nd_fetch {fetch.redirect_loop} in 2390 {106 110 115}
+  nd_fetch {fetch.redirect_loop} in 2395 {60 93 96-105 109 111-114 116-127}
+  nd_fetch {fetch.redirect_loop} in 2400 {64-81 83 86 107-108}
+  nd_fetch {fetch.redirect_loop} in 2405 {36 61}
+  nd_fetch {fetch.redirect_loop} in 2410 {32-35 37-58 62 94}
+  nd_fetch {fetch.redirect_loop} in 2420 {59}
+  nd_fetch {fetch.redirect_loop} in 2425 {63}
+  nd_fetch {fetch.redirect_pc} in 2195 {0}
+  nd_fetch {fetch.redirect_pc} in 2200 {1-5 9 11 13 16-17 20 27 30}
+  nd_fetch {fetch.redirect_pc} in 2205 {10 21 23 26}
+  nd_fetch {fetch.redirect_pc} in 2210 {6-7 14 24}
+  nd_fetch {fetch.redirect_pc} in 2215 {8 12 15 19 25}
+  nd_fetch {fetch.redirect_pc} in 2220 {22}
+  nd_fetch {fetch.redirect_pc} in 2290 {31}
+  nd_fetch {fetch.redirect_pc} in 2300 {29}
+  nd_fetch {fetch.redirect_pc} in 2305 {28}
+  nd_fetch {fetch.redirect_pc} in 2310 {18}
+  nd_fetch {fetch.run} in 300 {}
+  nd_fetch {fetch.seq_npc} out 85 {10}
+  nd_fetch {fetch.seq_npc} out 105 {0-9 11-31}
+  nd_fetch {fetch.syl} out 1570 {239}
+  nd_fetch {fetch.syl} out 1575 {143}
+  nd_fetch {fetch.syl} out 1580 {47 191}
+  nd_fetch {fetch.syl} out 1595 {95}
+  nd_fetch {fetch.syl} out 1600 {287 335}
+  nd_fetch {fetch.syl} out 1745 {123}
+  nd_fetch {fetch.syl} out 1750 {268 315}
+  nd_fetch {fetch.syl} out 1755 {27 259 267}
+  nd_fetch {fetch.syl} out 1760 {75 219}
+  nd_fetch {fetch.syl} out 1765 {171}
+  nd_fetch {fetch.syl} out 1770 {76 124}
+  nd_fetch {fetch.syl} out 1775 {257 316}
+  nd_fetch {fetch.syl} out 1780 {172 256 263}
+  nd_fetch {fetch.syl} out 1785 {28 220 258}
+  nd_fetch {fetch.syl} out 1790 {266 304}
+  nd_fetch {fetch.syl} out 1795 {307}
+  nd_fetch {fetch.syl} out 1800 {16 113 305}
+  nd_fetch {fetch.syl} out 1805 {19 67 112 115 162 211}
+  nd_fetch {fetch.syl} out 1810 {114 161 163 208 306}
+  nd_fetch {fetch.syl} out 1815 {17-18 64-65 119 122 160 218}
+  nd_fetch {fetch.syl} out 1820 {23 74 170 209-210 288}
+  nd_fetch {fetch.syl} out 1825 {66 71 215 314}
+  nd_fetch {fetch.syl} out 1830 {26 167 250 311}
+  nd_fetch {fetch.syl} out 1835 {246 298}
+  nd_fetch {fetch.syl} out 1840 {105-106 155 168 244 313}
+  nd_fetch {fetch.syl} out 1845 {10 60 120 154 202 245 248-249 253}
+  nd_fetch {fetch.syl} out 1850 {25 58 104 121 153 201 216 247 251 310 312}
+  nd_fetch {fetch.syl} out 1855 {14 21 69 200 260 262 264-265 301}
+  nd_fetch {fetch.syl} out 1860 {9 24 57 63 72 107 116 165 205 213 254-255 289 302}
+  nd_fetch {fetch.syl} out 1865 {12 15 20 108 110 118 152 204 206 214 217 261 290-291 296-297 299 308}
+  nd_fetch {fetch.syl} out 1870 {22 56 62 68 70 159 169 207 300 303 309}
+  nd_fetch {fetch.syl} out 1875 {11 13 59 73 109 111 117 156-157 203 212}
+  nd_fetch {fetch.syl} out 1880 {61 164 252}
+  nd_fetch {fetch.syl} out 1885 {8 158}
+  nd_fetch {fetch.syl} out 1890 {97 166 192}
+  nd_fetch {fetch.syl} out 1895 {49 96 145 241}
+  nd_fetch {fetch.syl} out 1900 {48 51 99-100 144 147 193 195 240 242-243}
+  nd_fetch {fetch.syl} out 1905 {98 196 292}
+  nd_fetch {fetch.syl} out 1910 {50 102 148 272 275 293-294}
+  nd_fetch {fetch.syl} out 1915 {0-2 101 103 146 194 225 317}
+  nd_fetch {fetch.syl} out 1920 {4 6 29 52-54 151 198 269}
+  nd_fetch {fetch.syl} out 1925 {3 32 149-150 273 323}
+  nd_fetch {fetch.syl} out 1930 {80 197 295 324}
+  nd_fetch {fetch.syl} out 1935 {84 180 276 320}
+  nd_fetch {fetch.syl} out 1940 {5 7 55 274}
+  nd_fetch {fetch.syl} out 1945 {36 128 175 271 277 318}
+  nd_fetch {fetch.syl} out 1950 {31 78 199}
+  nd_fetch {fetch.syl} out 1955 {126 221}
+  nd_fetch {fetch.syl} out 1960 {125}
+  nd_fetch {fetch.syl} out 1965 {37 179 181 228 270}
+  nd_fetch {fetch.syl} out 1970 {83 132 173 227 229 325}
+  nd_fetch {fetch.syl} out 1975 {77 81-82 85 133 177 222 224 322}
+  nd_fetch {fetch.syl} out 1980 {33 79 129 223 226}
+  nd_fetch {fetch.syl} out 1985 {30 35 127 321}
+  nd_fetch {fetch.syl} out 1990 {131 174 176 178}
+  nd_fetch {fetch.syl} out 2000 {319}
+  nd_fetch {fetch.syl} out 2005 {130}
+  nd_fetch {fetch.syl} out 2010 {34}
+  nd_fetch {fetch.syl} out 2180 {278}
+  nd_fetch {fetch.syl} out 2185 {230}
+  nd_fetch {fetch.syl} out 2190 {231 282}
+  nd_fetch {fetch.syl} out 2195 {135 138 234}
+  nd_fetch {fetch.syl} out 2200 {139 331}
+  nd_fetch {fetch.syl} out 2205 {39 43 279 326}
+  nd_fetch {fetch.syl} out 2210 {42}
+  nd_fetch {fetch.syl} out 2215 {89 137 233}
+  nd_fetch {fetch.syl} out 2220 {330}
+  nd_fetch {fetch.syl} out 2225 {283 329}
+  nd_fetch {fetch.syl} out 2230 {327}
+  nd_fetch {fetch.syl} out 2235 {38 90 183 186}
+  nd_fetch {fetch.syl} out 2240 {185}
+  nd_fetch {fetch.syl} out 2245 {41 134 235 281 328}
+  nd_fetch {fetch.syl} out 2250 {88}
+  nd_fetch {fetch.syl} out 2260 {86}
+  nd_fetch {fetch.syl} out 2265 {91}
+  nd_fetch {fetch.syl} out 2270 {40 182 280}
+  nd_fetch {fetch.syl} out 2275 {87 184}
+  nd_fetch {fetch.syl} out 2280 {45}
+  nd_fetch {fetch.syl} out 2285 {136 232}
+  nd_fetch {fetch.syl} out 2305 {187 238}
+  nd_fetch {fetch.syl} out 2310 {237}
+  nd_fetch {fetch.syl} out 2315 {285-286}
+  nd_fetch {fetch.syl} out 2320 {44}
+  nd_fetch {fetch.syl} out 2325 {190}
+  nd_fetch {fetch.syl} out 2330 {284}
+  nd_fetch {fetch.syl} out 2335 {141}
+  nd_fetch {fetch.syl} out 2340 {46 236 334}
+  nd_fetch {fetch.syl} out 2350 {188}
+  nd_fetch {fetch.syl} out 2360 {94 189}
+  nd_fetch {fetch.syl} out 2365 {93 333}
+  nd_fetch {fetch.syl} out 2370 {142}
+  nd_fetch {fetch.syl} out 2385 {140}
+  nd_fetch {fetch.syl} out 2400 {92}
+  nd_fetch {fetch.syl} out 2405 {332}
+  nd_fetch {fetch.valid} out 1160 {}
+  nd_fetch {mpu_cfg_i} in 120 {56 59 117 178 239 242 300 361 364 422 483}
+  nd_fetch {mpu_cfg_i} in 130 {120 181 303 425}
+  nd_fetch {mpu_cfg_i} in 135 {0 183 366 454 486 488}
+  nd_fetch {mpu_cfg_i} in 140 {122}
+  nd_fetch {mpu_cfg_i} in 145 {27 60 75-76 88 121 135 137 149 210 271 304 332 393}
+  nd_fetch {mpu_cfg_i} in 150 {26 61 74 87 136 243-244 305 427 487}
+  nd_fetch {mpu_cfg_i} in 155 {77 80-81 103 148 182 223 225 292 318-320 329 379-380 426 448 453}
+  nd_fetch {mpu_cfg_i} in 160 {1-25 53 63-65 78-79 82-86 90 101 128 133 138-147 160-161 184 186-198 224 270 284 291 294-296 308-310 312-315 317 321-328 330-331 349 365 381-392 428-429 440 443-447 449-452 470 472-476 478-480}
+  nd_fetch {mpu_cfg_i} in 165 {48 70 72 89 102 123-126 154 156-158 163 172 209 215 217 221-222 276 278-282 287 289-290 293 297 333 347 442 471 477}
+  nd_fetch {mpu_cfg_i} in 170 {28 38-42 44-47 49-50 62 66-69 71 73 99-100 105-112 127 130 132 134 151-152 155 159 162 164 166-171 173-175 185 199-208 216 218-220 226 230-234 245-269 273-275 283 286 306-307 311 316 345-346 350 352-353 356-358 367-378 394 406 408 412 414-418 430-433 435 437-439 441}
+  nd_fetch {mpu_cfg_i} in 175 {30-36 43 51 92 94 96 104 113-114 129 131 150 153 165 211 214 227-229 236 272 277 288 337 343-344 351 354-355 398 400 402 405 407 409-411 413 419 434 436 455 466 468-469}
+  nd_fetch {mpu_cfg_i} in 180 {29 37 52 91 93 95 98 212-213 235 285 336 339 341-342 348 396-397 401 403-404 457 459 464-465 467}
+  nd_fetch {mpu_cfg_i} in 185 {97 335 340 460-462}
+  nd_fetch {mpu_cfg_i} in 190 {334 338 395 399 456 458 463}
+  nd_fetch {supervisor_i} in 280 {}
 }
