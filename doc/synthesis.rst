@@ -107,16 +107,19 @@ The SDC holds no exception.
 Results
 -------
 
-make synth on commit 9611578, with rst_ni timed, meets 3,125 ps with a
-worst slack of +112.7 ps and no failing endpoint, for 389,342 cells,
-54,460 registers and 133,389.2 um2. The worst path runs from the
-registered E1 load of L1's CHK operands (took_q) through the CHK adders
-into L0's generator compare (gen_diff_q), and the next (+125.4 ps) from
-the same register into L0's E2 record. The worst path from rst_ni has
-+840.0 ps, through the reset of fetch into the write data of an ITCM
-macro, and the worst from rst_ni to an output +1,398.8 ps (m_axi_awvalid,
-through the reset of the AXI master). The RTL is that of release 1.1, so
-the gain over the run below comes from the build alone.
+make synth on commit c7ff450, with rst_ni timed and the RTL mends of the
+vote, commit and CSR units, meets 3,125 ps with a worst slack of +54.9 ps
+and no failing endpoint, for 392,061 cells, 54,460 registers and
+133,632.4 um2. The worst paths run from the registered E1 load of L2's
+CHK operands (took_q) through the CHK and the bank logic of nd_mem into
+the address and data registers of the AXI slave (+54.9 and +70.0 ps). The worst path from rst_ni has +776.2 ps, through the reset of
+fetch into the write data of an ITCM macro, and the worst from rst_ni to
+an output +1,440.3 ps (m_axi_awvalid, through the reset of the AXI
+master).
+
+With rst_ni timed and the RTL of release 1.1, make synth on commit
+9611578 met the clock with +112.7 ps for 389,342 cells, with its worst
+path from the same kind of register of L1 into L0's generator compare.
 
 Before rst_ni was timed, make synth on the tree with the third load-store
 slot (commit 5277c2a) met 3,125 ps with a worst slack of +105.5 ps and no
@@ -134,25 +137,25 @@ build.
 syn/check_generators.py then checks the netlist as the address-generator
 section describes, and passes for all three slots.
 
-Area and cells (make synth, commit 9611578). The aslot row covers all four
+Area and cells (make synth, commit c7ff450). The aslot row covers all four
 slots and the three FMAs, and the commit row the voting unit with the
 generator votes and its triplicated state.
 
 ==========  =======  =========  ======  ==========  ==========
 Unit        Cells    Registers  Macros  Area um2    Logic um2
 ==========  =======  =========  ======  ==========  ==========
-fetch       33,903   7,179      8       31,589.1    4,758.3
-core        155,731  19,739     0       21,466.0    21,466.0
-aslot       52,537   4,333      0       6,385.6     6,385.6
-commit      53,812   9,854      0       7,540.0     7,540.0
-mem         85,340   11,440     16      65,281.0    11,619.3
-bus         5,896    1,457      0       845.1       845.1
-top level   2,099    458        0       282.0       282.0
-total       389,318  54,460     24      133,388.9   52,896.4
+fetch       33,338   7,179      8       31,556.6    4,725.8
+core        157,657  19,739     0       21,676.3    21,676.3
+aslot       52,979   4,333      0       6,428.6     6,428.6
+commit      54,323   9,854      0       7,565.7     7,565.7
+mem         85,923   11,440     16      65,283.0    11,621.3
+bus         5,706    1,457      0       839.2       839.2
+top level   2,111    458        0       282.8       282.8
+total       392,037  54,460     24      133,632.1   53,139.5
 ==========  =======  =========  ======  ==========  ==========
 
 The total row counts cells without the 24 macros, which the figure of
-389,342 cells includes. On commit 5277c2a (388,404 cells), against
+392,061 cells includes. On commit 5277c2a (388,404 cells), against
 release 1.0 (328,770 cells, 45,747 registers, 124,998.5 um2), the tree
 had 18.1% more cells and 6.7% more area. Of the 59,634 cells added,
 nd_mem held 34,236, the core outside the slots and the commit unit 14,482
@@ -432,11 +435,12 @@ check of the dump passes (4 passed, 0 failed, the cycle count of the RTL
 run included), no check of the testbench failed and no machine check was
 raised in the kernel run.
 
-make netlist-top on commit 9611578 (make synth with rst_ni timed, 389,342
-cells, +112.7 ps) gives the same counts again: 2,197 checks in the idle
-run and 11,989 in the kernel run, a halt 2,187 cycles after
-fetch_enable_i, 2,123 cycles between the two CYCLE reads and the kernel
-check passed (4 passed, 0 failed), in 114 s with make synth.
+make netlist-top on commit c7ff450 (make synth with rst_ni timed and the
+RTL mends, 392,061 cells, +54.9 ps) gives the same counts again: 2,197
+checks in the idle run and 11,989 in the kernel run, a halt 2,187 cycles
+after fetch_enable_i, 2,123 cycles between the two CYCLE reads and the
+kernel check passed (4 passed, 0 failed), in 283 s with make synth on one
+thread. It gave the same on commit 9611578, before the RTL mends.
 
 Layout
 ------
@@ -571,11 +575,11 @@ pnr/unit.sdc serves synthesis and layout of every unit:
   because every input comes from a register. Outputs have 0 ps.
 - rst_ni and core_rst_ni are left untimed until placement has buffered
   them. A hook before the clock tree (pnr/reset_tree.tcl) reads the SDC
-  again and gives them 1,075 ps: the 625 ps of rst_ni at the top-level
-  port, and 450 ps for the buffers of nd_top and the gate of core_rst_n
+  again and gives them 1,125 ps: the 625 ps of rst_ni at the top-level
+  port, and 500 ps for the buffers of nd_top and the gate of core_rst_n
   that bring it to the unit. make pnr-budget gives the latest reset at a
   unit pin (the reset column of shares.txt), 412 ps after the port on
-  commit 9611578, in the commit unit.
+  commit 9611578 and 454 ps on commit 0e92e32, both in the commit unit.
 
 From the clock tree on, each corner is timed in a mode of its own, so that
 core_vclk takes the tree latency of the corner at which a port is checked.
@@ -644,46 +648,48 @@ one. A budget build in which synthesis keeps the hierarchy of each unit
 and every port of its text stops logic from crossing the borders, and that
 nd_top missed the clock by 1,736.7 ps, so its times are not used.
 
-The budget build on commit 9611578 (the RTL of release 1.1) has 389,907
-cells and misses 3,125 ps by 65.2 ps over 10 endpoints by synthesis, and
-by 79.6 ps timed again with the loads. All of them run from the registered
-E1 load of L1's AGU operands through the bank grant and the E1 hold, into
-the FMA of A0 and the AXI slave. The same build with the SDC of release
-1.1, where rst_ni has no delay, has 393,474 cells and +129.0 ps, and make
-synth, in which logic crosses the layout units, meets with +112.7 ps. The
-shares of that family can therefore add up to more than the period
-(Layout results). The worst shares by unit, over every instance of a
-repeated unit, and the latest reset at a unit pin (none where the unit has
-no reset) are:
+The budget build on commit 0e92e32, the merge of the RTL mends, has 390,268
+cells and meets 3,125 ps with +44.6 ps by synthesis, and with +41.3 ps
+timed again with the loads. The worst shares by unit, over every instance
+of a repeated unit, and the latest reset at a unit pin (none where the unit
+has no reset) are:
 
 ============  ========  ========  ========
 Unit          In ps     Out ps    Reset ps
 ============  ========  ========  ========
-axi_mst       938       662       768
-irq           1,943     1,526     925
-mpu           1,943     1,797     925
-debug         2,584     2,282     625
-fdc           947       2,514     -
-unchecked     1,736     1,512     1,037
-except        2,020     2,568     1,037
-trf           1,736     1,872     1,037
-csr           2,584     348       1,037
-axi_slv       2,430     1,733     625
-ptrfile       1,119     486       886
-stbuf         2,412     2,199     717
-lsu           2,695     2,876     886
-aslot         2,640     2,564     925
-dtcm          2,378     731       717
-vote          2,606     2,677     1,037
-dbg_state     2,290     2,069     925
-dup_fwd       1,848     2,130     -
-scoreboard    2,170     232       -
-replay        2,671     2,472     925
-bslot         1,187     511       -
-issue         1,714     832       -
-operands      2,626     1,852     768
-fetch         2,667     2,371     768
+axi_mst       903       661       717
+irq           1,754     1,506     789
+mpu           1,754     1,799     789
+debug         2,447     2,477     796
+fdc           911       2,449     -
+unchecked     1,565     1,638     836
+except        1,874     2,452     1,079
+trf           1,565     1,883     1,079
+csr           2,479     304       836
+axi_slv       2,190     1,718     625
+ptrfile       1,072     468       838
+stbuf         2,260     2,385     839
+lsu           2,678     2,784     838
+aslot         2,530     2,528     789
+dtcm          1,876     728       625
+vote          2,456     2,721     1,079
+dbg_state     2,293     2,182     789
+dup_fwd       1,596     2,079     -
+scoreboard    2,081     217       -
+replay        2,652     2,572     789
+bslot         1,140     521       -
+issue         1,559     786       -
+operands      2,481     1,850     789
+fetch         2,652     2,445     796
 ============  ========  ========  ========
+
+On commit 9611578, before the RTL mends, the budget build had 389,907
+cells and missed 3,125 ps by 65.2 ps over 10 endpoints, all from the
+registered E1 load of L1's AGU operands through the bank grant and the E1
+hold into the FMA of A0 and the AXI slave. The same build with the SDC of
+release 1.1, where rst_ni had no delay, had 393,474 cells and +129.0 ps.
+The slack of a build with every unit kept moves by that much with any
+change of its inputs.
 
 Layout checks
 -------------
@@ -709,75 +715,81 @@ not after detailed routing.
 Layout results
 --------------
 
-Every layout unit was laid out again with the constraints of commit
-b3060ba, in which the resets reach a unit at 1,075 ps and nd_lsu,
-nd_aslot and nd_fdc take the latest budget over their instances. The
-budgets of every unit are those of make pnr-budget on the RTL of release
-1.1 with these constraints (commit b3060ba), and commit 9611578 adds
-only the times of upd_e2_all_i of nd_lsu. The commit column gives the
-commit of each run. Each unit ran by make pnr-done-UNIT, up to three at a
-time with PNR_CORES=1 or 2. The time is that of make pnr-UNIT, the
-synthesis of the unit included. Slack is in ps.
+Every layout unit was laid out again on commit c7ff450, after the RTL
+mends of the vote, commit and CSR units, with the budgets of make
+pnr-budget on their merge (commit 0e92e32) and the resets at 1,125 ps. nd_lsu, nd_aslot and
+nd_fdc take the latest budget over their instances. Each unit ran by make
+pnr-UNIT and then make pnr-eqv-UNIT, up to three at a time with
+PNR_CORES=1 or 2, and all 24 took 20 minutes. The time is that of make
+pnr-UNIT, the synthesis of the unit included. Slack is in ps.
 
 ==========  =======  =======  ==========  ======  ========  ========  ========  ========  ===  ==========  ======
 Unit        Commit   Cells    Area um2    Util.   Setup WC  Hold WC   Setup BC  Hold BC   DRC  Equivalent  Time s
 ==========  =======  =======  ==========  ======  ========  ========  ========  ========  ===  ==========  ======
-fdc         b3060ba  504      48.8        59.6%   +187.8    +69.8     +246.4    +39.4     0    yes         70
-dbg_state   b3060ba  756      81.2        67.9%   +526.9    +35.9     +641.3    +19.7     0    yes         68
-bslot       b3060ba  991      87.4        14.1%   +488.9    +59.5     +956.7    +35.0     0    yes         68
-axi_mst     b3060ba  1,058    122.4       63.8%   +1,215.0  +35.5     +1,294.9  +20.2     0    yes         67
-except      9611578  2,157    215.3       45.7%   +155.0    +35.3     +293.2    +19.2     0    yes         48
-mpu         b3060ba  2,467    314.6       54.0%   +857.5    +65.7     +991.2    +25.9     0    yes         73
-debug       b3060ba  2,894    340.6       55.1%   +317.9    +42.5     +403.1    +21.1     0    yes         47
-irq         b3060ba  3,255    407.0       48.6%   +860.9    +44.8     +995.6    +20.1     0    yes         50
-csr         9611578  3,341    385.9       54.9%   +138.1    +43.6     +311.0    +20.0     0    yes         34
-stbuf       b3060ba  4,688    543.0       50.8%   +73.7     +43.1     +254.0    +22.1     0    yes         58
-issue       b3060ba  5,486    557.1       44.9%   +288.2    +36.2     +423.2    +24.0     0    yes         86
-scoreboard  b3060ba  5,798    599.2       6.6%    +207.3    +82.9     +501.7    +45.7     0    yes         95
-axi_slv     b3060ba  6,109    825.7       50.0%   +176.6    +34.9     +409.8    +20.6     0    yes         96
-trf         9611578  8,019    1,037.8     51.6%   +327.9    +64.7     +588.5    +30.3     0    yes         67
-unchecked   9611578  8,741    981.7       47.5%   +373.3    +80.5     +717.1    +29.2     0    yes         65
-dup_fwd     b3060ba  10,980   1,313.6     7.3%    +295.9    +61.5     +493.1    +23.0     0    yes         160
-aslot       b3060ba  14,244   1,754.5     47.0%   +159.3    +45.7     +294.6    +19.7     0    yes         149
-dtcm        b3060ba  16,183   56,154.7    45.4%   -114.7    +64.0     +87.4     +13.5     0    yes         198
-lsu         9611578  17,537   2,206.2     48.3%   -182.7    +33.9     -151.5    +18.8     0    yes         82
-replay      b3060ba  22,039   3,132.3     49.6%   +182.2    +47.4     +286.4    +19.8     0    yes         120
-fetch       b3060ba  38,807   32,320.0    45.9%   +131.1    +35.2     +254.3    +19.4     0    yes         169
-vote        9611578  40,514   5,544.7     49.4%   +156.3    +49.0     +264.7    +20.5     0    yes         102
-ptrfile     b3060ba  50,431   5,889.9     52.5%   +322.7    +78.3     +1,112.0  +24.3     0    yes         619
-operands    9611578  58,774   7,403.0     46.5%   +106.0    +54.6     +228.0    +23.5     0    yes         287
+fdc         c7ff450  501      48.7        59.8%   +240.8    +73.1     +304.8    +39.8     0    yes         57
+dbg_state   c7ff450  758      80.7        65.6%   +443.3    +36.3     +538.3    +18.3     0    yes         64
+bslot       c7ff450  988      87.5        14.1%   +609.9    +59.5     +1,029.6  +34.9     0    yes         65
+axi_mst     c7ff450  1,083    124.5       64.9%   +1,155.7  +36.5     +1,240.6  +20.2     0    yes         64
+except      c7ff450  2,151    215.0       45.7%   +211.5    +36.1     +361.9    +19.7     0    yes         61
+mpu         c7ff450  2,502    316.4       54.2%   +1,014.3  +67.4     +1,169.7  +24.5     0    yes         59
+debug       c7ff450  2,929    341.4       55.1%   +448.8    +43.1     +520.3    +21.3     0    yes         63
+irq         c7ff450  3,285    407.9       48.5%   +1,074.0  +50.1     +1,197.8  +20.2     0    yes         59
+csr         c7ff450  3,324    386.0       54.9%   +153.6    +44.4     +373.4    +20.8     0    yes         76
+stbuf       c7ff450  4,666    544.2       50.9%   +100.0    +46.2     +216.6    +20.8     0    yes         65
+issue       c7ff450  5,497    554.7       44.8%   +293.7    +36.2     +583.5    +24.0     0    yes         68
+scoreboard  c7ff450  5,743    592.2       6.5%    +339.0    +88.0     +592.5    +48.0     0    yes         76
+axi_slv     c7ff450  6,136    825.2       50.0%   +194.4    +37.5     +326.3    +19.2     0    yes         71
+trf         c7ff450  8,073    1,040.3     51.7%   +358.1    +65.5     +706.6    +32.9     0    yes         79
+unchecked   c7ff450  8,912    992.4       47.9%   +372.4    +60.9     +763.6    +29.8     0    yes         81
+dup_fwd     c7ff450  11,023   1,319.8     7.3%    +406.0    +70.2     +543.4    +21.2     0    yes         112
+aslot       c7ff450  14,235   1,755.1     47.0%   +147.6    +45.7     +343.3    +19.2     0    yes         132
+dtcm        c7ff450  16,499   56,161.6    45.4%   +42.9     +24.2     +242.1    +13.1     0    yes         255
+lsu         c7ff450  17,294   2,189.1     47.9%   -75.7     +38.5     -45.7     +18.9     0    yes         169
+replay      c7ff450  21,974   3,126.2     49.5%   +123.6    +43.2     +270.8    +20.2     0    yes         130
+fetch       c7ff450  39,659   32,365.2    45.9%   +194.3    +32.0     +299.9    +20.1     0    yes         198
+vote        c7ff450  40,480   5,540.7     48.9%   +121.0    +47.4     +231.9    +19.3     0    yes         212
+ptrfile     c7ff450  49,925   5,853.2     52.7%   +357.2    +74.5     +1,154.2  +26.1     0    yes         380
+operands    c7ff450  57,084   7,227.0     45.6%   +206.1    +69.8     +265.4    +21.3     0    yes         276
 ==========  =======  =======  ==========  ======  ========  ========  ========  ========  ===  ==========  ======
 
 Every unit has every net routed and no DRC violation left by the router,
 and every routed netlist was proved equal to the RTL of its unit (make
-pnr-eqv-UNIT, run alone after the layouts that miss). The checks of
-nd_axi_slv, nd_debug, nd_dbg_state, nd_dtcm, fetch and nd_vote treated an
-X in the reference as don't care, as in the runs below.
+pnr-eqv-UNIT, run alone after the layout of nd_lsu, which misses). The
+checks of nd_axi_slv, nd_debug, nd_dbg_state, nd_dtcm, fetch and nd_vote
+treated an X in the reference as don't care, as in the runs below.
 
-Two units miss setup, and every other unit meets setup and hold at both
-corners:
+Every unit but nd_lsu meets setup and hold at both corners. nd_lsu misses
+setup by 75.7 ps at WC and 45.7 ps at BC, on two paths from port to port:
 
-- nd_lsu misses by 182.7 ps at WC and 151.5 ps at BC, on three paths
-  from port to port. The budgets of each pair leave less than nothing for
-  the unit: gnt_i arrives at 2,480 ps and stall_o has 700 ps outside,
-  withdraw_i 1,925 ps and req_o 1,200 ps, flight_hit_i 1,760 ps and
-  wait_o 1,320 ps, against the 3,065 ps of the period less the
-  uncertainty. The two figures of a pair come from different paths. In
-  the budget build, synthesis moved part of the grant and stall logic
-  across the border of nd_lsu through ports of its own (_port0_ to
-  _port15_), so that no path of that nd_top runs from gnt_i to stall_o.
-  The paths belong to the load-store grant and the E1 hold, the family
-  that misses by 65.2 ps in the budget build itself.
-- nd_dtcm misses by 114.7 ps at WC, from ld_req_i[1] to ld_gnt_o[1]
-  through the bank arbitration. The budgets (2,020 ps in, 730 ps out)
-  leave 315 ps, and the routed path takes 413 ps. A run with setup
-  repaired to 100 ps (SETUP_SLACK_MARGIN=100) missed by 125.3 ps and is not
-  counted.
+- gnt_i to stall_o (-75.7 ps). gnt_i arrives at 2,400 ps and stall_o has
+  675 ps outside, 3,075 ps together against the 3,065 ps of the period
+  less the uncertainty, so no layout of the unit can meet it. The two
+  figures come from different instances. In the budget build, g_lslot[0]
+  forms stall_o from a port that synthesis added to it (_port13_), so no
+  path of that nd_top runs from its gnt_i (2,395 ps) to its stall_o, and
+  the latest gnt_i meets the stall_o of g_lslot[2] in the merged budgets.
+  In g_lslot[1] and g_lslot[2], where the path exists, the pair leaves
+  88 ps and 57 ps for it, and the routed path takes 59 ps.
+- sb_cover_i to wait_o (-5.7 ps). The budgets (1,655 and 1,350 ps) leave
+  60 ps, and the routed path takes 66 ps.
 
-Both misses lie on paths that make synth meets (Results), where synthesis
-may optimize across the units. They are a limit of the budgets of one
-build with every unit kept, and the grant and hold family is the one that
-only an RTL change (a registered hold decision) would relax.
+Both belong to the load-store grant and the E1 hold, the family that
+carries the worst paths of make synth, and only an RTL change (a
+registered hold decision) would give them room.
+
+Before the RTL mends, every unit was laid out on commits b3060ba and
+9611578 (the RTL of release 1.1, with the resets at 1,075 ps), and every
+routed netlist was proved equal to its RTL. 22 units met every check.
+nd_lsu missed setup at WC by 182.7 ps on three such pairs (gnt_i and
+stall_o with 2,480 and 700 ps, withdraw_i and req_o with 1,925 and
+1,200 ps, flight_hit_i and wait_o with 1,760 and 1,320 ps), and nd_dtcm by
+114.7 ps from ld_req_i[1] to ld_gnt_o[1], whose budgets (2,020 and
+730 ps) left 315 ps for a path that took 413 ps. A run of nd_dtcm with
+setup repaired to 100 ps (SETUP_SLACK_MARGIN=100) missed by 125.3 ps.
+Those budgets came from the budget build that missed the clock by
+65.2 ps. The first run of nd_lsu on commit b3060ba missed by 2,308.9 ps,
+because upd_e2_all_i had no time of its own and took the worst input
+share of the unit (Layout constraints).
 
 The earlier runs follow, the latest first.
 
@@ -977,8 +989,10 @@ Not done yet
   repeated sub-unit is laid out once, from its first instance, with the
   latest budgets over its instances. g_aslot[3], without an FMA, has no
   layout of its own.
-- nd_lsu and nd_dtcm miss setup at WC by 182.7 ps and 114.7 ps on paths
-  from port to port of the grant and E1 hold family (Layout results).
+- nd_lsu misses setup at WC by 75.7 ps on paths from port to port of the
+  grant and E1 hold family, one of whose budget pairs exceeds the period
+  (Layout results). The budgets cannot follow logic that synthesis of
+  nd_top moves across a unit's border through ports of its own.
 - A port that synthesis of nd_top took off its unit has no time of its
   own (Layout constraints). An input then takes a pessimistic figure, and
   an output mostly 0 ps, which is right only while nothing reads it or it
@@ -998,11 +1012,14 @@ Not done yet
   synthesis. A neighbour's layout can be slower than its synthesis, and
   the times move with every RTL change and every build, so make
   pnr-budget must be run again after a change.
-- pnr/budgets.tcl is the output of make pnr-budget on commit 9611578,
-  whose budget build misses 3,125 ps by 65.2 ps. Against the budgets of
-  release 1.1 it moved single bits by up to 775 ps (dtcm.rsp_valid of
-  nd_axi_slv, which the reset now reaches) and the worst share of a unit by
-  up to 530 ps (nd_dtcm inputs).
+- pnr/budgets.tcl is the output of make pnr-budget on commit 0e92e32.
+  Between the budgets of release 1.1 and those of commit b3060ba, single
+  bits moved by up to 775 ps (dtcm.rsp_valid of nd_axi_slv, which the
+  reset now reaches) and the worst share of a unit by up to 530 ps (nd_dtcm
+  inputs). From b3060ba to 0e92e32 single bits moved by up to 860 ps
+  (io.en_e2 of nd_aslot, which synthesis keeps in g_aslot[0] and g_aslot[1]
+  and replaces by its equal io.en_e4 in g_aslot[2], so that it takes the
+  worst input share).
 - The router warns (once a step and cell) that the XOR2 and XNOR2 cells of
   the BC library have an A-to-Y timing group that the linked WC cells lack.
   That group is the unconditional non-unate arc. Both libraries hold the
