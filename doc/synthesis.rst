@@ -621,7 +621,7 @@ one of them has no line, so the rule below covers it. g_aslot[3] has no
 FMA, which makes it another build of nd_aslot, and it has no layout of its
 own.
 
-gatesyn names the net of a port after a module kept inside the unit when
+Synthesis names the net of a port after a module kept inside the unit when
 only that module drives or reads it (u_agu_ops/upd_e2_all_i[0] in
 nd_lsu). The synthesis script lists such a net under that name, and
 make pnr-budget finds the unit's port from the connections of the written
