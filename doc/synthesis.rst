@@ -771,7 +771,9 @@ setup by 75.7 ps at WC and 45.7 ps at BC, on two paths from port to port:
   In g_lslot[1] and g_lslot[2], where the path exists, the pair leaves
   88 ps and 57 ps for it, and the routed path takes 59 ps.
 - sb_cover_i to wait_o (-5.7 ps). The budgets (1,655 and 1,350 ps) leave
-  60 ps, and the routed path takes 66 ps.
+  60 ps and the routed path takes 59.1 ps, but the port clock, which
+  follows the tree, launches the input 6.6 ps later than it captures the
+  output (137.9 against 131.3 ps at WC).
 
 Both belong to the load-store grant and the E1 hold, the family that
 carries the worst paths of make synth, and only an RTL change (a
