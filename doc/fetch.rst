@@ -152,6 +152,13 @@ write is granted anywhere in the ITCM and when the bounds of their loop are
 loaded. A loop-back without its saved lines is handled like a branch to the
 loop start.
 
+The commit unit sets redirect_loop.keep_lines when it restarts fetch only
+because a compare cleared a mark. Such a restart changes neither the ITCM,
+the mode nor the MPU regions, so a loop whose start stays in the same line
+keeps its saved lines, and the next loop-back costs nothing. Every other
+redirect clears keep_lines, because the saved lines carry the execute
+permission of the mode and regions under which they were read.
+
 Redirects, run and faults
 -------------------------
 
@@ -320,6 +327,10 @@ DMA during fetch           random DMA reads and strobed writes under fetch,
                            longest wait at most 8 cycles
 code rewrite               loop code rewritten through the DMA port, then a
                            redirect into the last bundle of the body
+clear restart              redirects with keep_lines inside a loop body, one
+                           to the same start with the next loop-back one
+                           cycle after the last bundle, one to a new start
+                           entered at its last bundle
 reset in mid-traffic       reset under fetch and DMA traffic, a DMA write
                            granted in the first cycle after, then a merge and
                            a read, fetch restarting at 0

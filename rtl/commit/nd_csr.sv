@@ -166,6 +166,7 @@ module nd_csr
   end
 
   always_comb begin
+    loop_o.keep_lines  = 1'b0;
     loop_o.load_bounds = '1;
     if (trap_i) begin
       loop_o.start_pc = ls_q;

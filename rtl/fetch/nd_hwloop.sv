@@ -86,9 +86,15 @@ module nd_hwloop
   logic [NumLoops-1:0][StartLines-1:0][Words-1:0] saved_double_q;
   logic [NumLoops-1:0][StartLines-1:0] saved_fault_q;
   logic [NumLoops-1:0][StartLines-1:0] capture;
+  logic [NumLoops-1:0] forget;
 
+  // A restart for a clear keeps the lines when it loads the same start line, because
+  // neither the ITCM contents nor the execute permission of the lines changed.
   always_comb begin
     for (int n = 0; n < NumLoops; n++) begin
+      forget[n] = forget_i || (redirect_i && redirect_loop_i.load_bounds[n]
+          && !(redirect_loop_i.keep_lines
+          && redirect_loop_i.start_pc[n][PcW-1:5] == start_q[n][PcW-1:5]));
       for (int j = 0; j < StartLines; j++) begin
         capture[n][j] = fill_i && fill_line_i == start_q[n][PcW-1:5] + LineW'(j);
       end
@@ -100,7 +106,7 @@ module nd_hwloop
       saved_q <= '0;
     end else begin
       for (int n = 0; n < NumLoops; n++) begin
-        if (forget_i || (redirect_i && redirect_loop_i.load_bounds[n])) begin
+        if (forget[n]) begin
           saved_q[n] <= '0;
         end else begin
           saved_q[n] <= saved_q[n] | capture[n];

@@ -446,6 +446,7 @@ package nd_pkg;
   typedef logic [NumLoops-1:0][LoopCntW-1:0] loop_snap_t;
 
   typedef struct packed {
+    logic                         keep_lines;   // saved start lines survive an unchanged start
     logic [NumLoops-1:0]          load_bounds;
     logic [NumLoops-1:0][PcW-1:0] start_pc;
     logic [NumLoops-1:0][PcW-1:0] end_pc;       // start of the last bundle of the body

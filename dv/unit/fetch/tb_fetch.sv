@@ -1392,6 +1392,75 @@ module tb_fetch;
     check(mismatches == 0, "rewritten loop code is fetched after a redirect");
   endtask
 
+  // Restarts as the commit unit gives them for a clear, inside a loop body: the saved
+  // start lines stay for the same start and must be dropped for another one.
+  task automatic t_clear_restart();
+    int unsigned pc;
+    int unsigned body_start;
+    int unsigned body_end;
+    int unsigned other_start;
+    int unsigned other_end;
+    int first;
+    int gap;
+    loop_redirect_t r;
+    begin_scenario("clear restart");
+    new_program();
+    place_bundle(0, 2);
+    body_start = 12;
+    pc = body_start;
+    for (int i = 0; i < 4; i++) begin
+      place_bundle(pc, 5);
+      body_end = pc;
+      pc += 30;
+    end
+    pc = place_run(pc, 10, 1, 7);
+    other_start = (pc + 64) & ~32'd31;
+    pc = other_start;
+    for (int i = 0; i < 4; i++) begin
+      place_bundle(pc, 5);
+      other_end = pc;
+      pc += 30;
+    end
+    pc = place_run(pc, 20, 1, 7);
+    load_image(0, pc + 64);
+    react_loop[0]  = 0;
+    react_start[0] = body_start;
+    react_end[0]   = body_end;
+    react_count[0] = 40;
+    do_reset();
+    ready_pct = 100;
+    stream(1 + 4 * 3, 3000);
+    park();
+
+    // same start, entered at the second bundle of the body
+    r = '0;
+    r.keep_lines = 1'b1;
+    r.load_bounds[0] = 1'b1;
+    r.start_pc[0] = body_start;
+    r.end_pc[0] = body_end;
+    r.count[0] = LoopCntW'(m_cnt[0]);
+    first = accepted;
+    redirect_to(body_start + 30, r);
+    stream(3 + 4 * 2, 3000);
+    park();
+    gap = -1;
+    for (int i = first + 1; i < accepted; i++) begin
+      if (gap < 0 && accepted_pc[i] == body_start) gap = accepted_cycle[i] - accepted_cycle[i-1];
+    end
+    check(mismatches == 0 && gap == 1, $sformatf(
+          "restart for a clear keeps the saved lines (loop-back gap %0d)", gap));
+
+    // Another start line, entered at its last bundle, so that the first loop-back finds
+    // the first loop's lines unless they were dropped.
+    r.start_pc[0] = other_start;
+    r.end_pc[0] = other_end;
+    r.count[0] = LoopCntW'(4);
+    redirect_to(other_end, r);
+    stream(1 + 4 * 3 + 5, 3000);
+    park();
+    check(mismatches == 0, "restart for a clear to another start line drops the saved lines");
+  endtask
+
   task automatic t_reset_mid_traffic();
     int unsigned end_pc;
     begin_scenario("reset mid traffic");
@@ -1755,6 +1824,7 @@ module tb_fetch;
     t_ecc();
     t_dma_during_fetch();
     t_code_rewrite();
+    t_clear_restart();
     t_reset_mid_traffic();
     t_core_reset();
     t_debug_during_fetch();
