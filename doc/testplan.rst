@@ -2618,17 +2618,19 @@ Case                                       Extra cycles  Measured by
 commit of bundle k+1, one voted pair       10            make vote-delay
 the same, two pairs in one bundle          11            make vote-delay
 the same, four pairs in one bundle         13            make vote-delay
-auto-regression loop, one flip, 6 places   12 each       make vote-kernel-flip
-short FIR, one flip, 6 places              12 each       make vote-kernel-flip
-FFT stage, one flip, 6 places              12 each       make vote-kernel-flip
+auto-regression loop, one flip, 6 places   21 or 22      make vote-kernel-flip
+short FIR, one flip, 6 places              22 each       make vote-kernel-flip
+FFT stage, one flip, 6 places              21 or 22      make vote-kernel-flip
 the three kernels, one operator marked     0 (24 runs)   make vote-marked
 bit 4 of the A0 ALU stuck at zero, each    12, 12        make vote-delay-stuck
 of the two votes of a 64-pass loop
+the same, the clear between the votes      9             make vote-delay-stuck
 the same with the A0 ALU retired first     0             make vote-delay-stuck
 =========================================  ============  ===================
 
-The limit is 24 cycles for a first detection and the fault-free count for
-a marked operator.
+A kernel flip costs the vote (12 cycles) and the restart of the clear that
+follows about eight compares later (9 or 10 cycles). The limit is 24 cycles
+for a first detection and the fault-free count for a marked operator.
 
 The handler's first bundle reached C 13 cycles after the sampling edge
 whenever a bundle was at C as the request arrived, which is the figure of

@@ -339,7 +339,8 @@ redirect        with c_trap (to TVEC), with c_halt (to DPC), with
                 ground command or a compare that clears a mark (to the
                 next bundle). While halted also with a DPC or debug CSR
                 write (to DPC).
-redirect_loop   loop state for fetch, both loops loaded on every redirect
+redirect_loop   loop state for fetch, both loops loaded on every redirect,
+                keep_lines set when the only cause is a clear
 vote_start      the bundle mismatches with neither member marked and has
                 no other cause, or has a generator mismatch with neither
                 copy marked, whatever its own other causes. It neither

@@ -76,6 +76,7 @@ module nd_commit
   logic           [    NumLslots-1:0]              gen_both;
   logic                                            gen_retry;
   logic                                            vote_clear;
+  logic                                            full_restart;  // any redirect cause but a clear
   logic                                            gen_req;
 
   // SCHEDULE CHECKS
@@ -507,9 +508,16 @@ module nd_commit
   assign io.c_halt = halt;
   assign io.c_ground = ground_commit;
   assign io.supervisor = supervisor;
-  assign io.redirect      = trap || halt || dpc_write || dbg_write || vote_clear
+  assign full_restart = trap || halt || dpc_write || dbg_write
       || (commit && (is_rte || is_sync || is_csrw || is_halt || ground_commit));
-  assign io.redirect_loop = loop_state;
+  assign io.redirect = full_restart || vote_clear;
+
+  // A restart for a clear alone changes neither the mode, the MPU regions nor the ITCM,
+  // so fetch may keep its saved loop lines.
+  always_comb begin
+    io.redirect_loop = loop_state;
+    io.redirect_loop.keep_lines = !full_restart;
+  end
 
   // INTERRUPT AND MPU CSR PORT
   assign io.rte_commit = commit && is_rte;
