@@ -2686,8 +2686,9 @@ Not covered yet
 - A second fault on the healthy member of a pair whose partner is marked.
   The scheme does not detect it, the wrong value is written and the model
   cannot predict it. vote_reref covers the later vote of that member.
-- Faults in the few bundles after a clear run clears a mark, and faults
-  in a two-pass third execution (MAC32, MUL32, CMULQ).
+- Faults in a two-pass third execution (MAC32, MUL32, CMULQ). A fault
+  in the bundle right after a clear is covered by the clear_run and
+  clear_gen tests, for one operator or generator each.
 - Flips are matched on a value. On the ALU and shifter nets the match
   also needs a syllable of that class leaving E1, so a bubble, a bundle
   held in E1 or the copy that a redirect at E1 discards no longer takes
@@ -2700,7 +2701,8 @@ Not covered yet
   specification. The model's choice (a counter from reset that keeps
   running) agreed with the core in vote_clear, with and without traffic.
 - The kernel flip placements are spread over each kernel, not searched for
-  the worst case. All 18 cost the same 12 cycles.
+  the worst case. Each costs its vote and the restart of the clear that
+  follows (21 or 22 cycles in all).
 
 Three-way checked address generation
 ------------------------------------
