@@ -3,64 +3,67 @@
 # several instances takes the latest share of each port bit over them.
 # Unit, worst input and output share of the period spent outside it, in ps.
 set unit_worst {
-  nd_axi_mst {905 665}
-  nd_irq {1755 1510}
-  nd_mpu {1755 1800}
-  nd_debug {2450 2480}
-  nd_fdc {915 2450}
-  nd_unchecked {1565 1640}
-  nd_except {1875 2455}
-  nd_trf {1565 1885}
-  nd_csr {2480 305}
-  nd_axi_slv {2190 1720}
-  nd_ptrfile {1075 470}
-  nd_stbuf {2265 2385}
-  nd_lsu {2680 2785}
-  nd_aslot {2530 2530}
-  nd_dtcm {1880 730}
-  nd_vote {2460 2725}
-  nd_dbg_state {2295 2185}
-  nd_dup_fwd {1600 2080}
-  nd_scoreboard {2085 220}
-  nd_replay {2655 2575}
-  nd_bslot {1140 525}
-  nd_issue {1560 790}
-  nd_operands {2485 1855}
-  nd_fetch {2655 2450}
+  nd_axi_mst {1190 670}
+  nd_irq {1805 1465}
+  nd_mpu {1750 1805}
+  nd_debug {2300 2450}
+  nd_fdc {925 2325}
+  nd_unchecked {1565 1605}
+  nd_except {1920 2365}
+  nd_trf {1565 1845}
+  nd_csr {2440 405}
+  nd_axi_slv {1275 1765}
+  nd_ptrfile {1050 535}
+  nd_stbuf {2215 2430}
+  nd_lsu {2710 2785}
+  nd_aslot {2435 2530}
+  nd_dtcm {1870 740}
+  nd_vote {2730 2760}
+  nd_dbg_state {2130 2245}
+  nd_dup_fwd {1630 2170}
+  nd_scoreboard {2225 235}
+  nd_replay {2740 2720}
+  nd_bslot {1165 515}
+  nd_issue {1630 830}
+  nd_operands {2420 1895}
+  nd_fetch {2695 2595}
 }
 # Unit, port, way, share in ps and the bits that take it (all if none are given).
 # A port that no timed path of nd_top crosses (a constant, or an output that nothing
 # timed reads) has 0.
 set port_budgets {
-  nd_axi_mst {ext.ack} out 285 {}
-  nd_axi_mst {ext.addr} in 100 {}
-  nd_axi_mst {ext.req} in 905 {}
-  nd_axi_mst {ext.rsp_err} out 540 {}
-  nd_axi_mst {ext.rsp_rdata} out 190 {0-1 4-6}
-  nd_axi_mst {ext.rsp_rdata} out 195 {2-3}
-  nd_axi_mst {ext.rsp_rdata} out 200 {8-14}
-  nd_axi_mst {ext.rsp_rdata} out 205 {32 34-38}
-  nd_axi_mst {ext.rsp_rdata} out 210 {33 40 43 46}
-  nd_axi_mst {ext.rsp_rdata} out 215 {41-42 44-45}
-  nd_axi_mst {ext.rsp_rdata} out 250 {16-22 24-30}
-  nd_axi_mst {ext.rsp_rdata} out 265 {48-49 52-54}
-  nd_axi_mst {ext.rsp_rdata} out 270 {50-51}
-  nd_axi_mst {ext.rsp_rdata} out 275 {58}
-  nd_axi_mst {ext.rsp_rdata} out 280 {56-57 59-62}
-  nd_axi_mst {ext.rsp_rdata} out 455 {15}
-  nd_axi_mst {ext.rsp_rdata} out 465 {47}
-  nd_axi_mst {ext.rsp_rdata} out 485 {7}
-  nd_axi_mst {ext.rsp_rdata} out 495 {23}
-  nd_axi_mst {ext.rsp_rdata} out 500 {39}
-  nd_axi_mst {ext.rsp_rdata} out 505 {31}
+  nd_axi_mst {ext.ack} out 310 {}
+  nd_axi_mst {ext.addr} in 100 {0-1}
+  nd_axi_mst {ext.addr} in 105 {2-31}
+  nd_axi_mst {ext.req} in 1190 {}
+  nd_axi_mst {ext.rsp_err} out 620 {}
+  nd_axi_mst {ext.rsp_rdata} out 180 {4 6}
+  nd_axi_mst {ext.rsp_rdata} out 190 {0-3 5 10}
+  nd_axi_mst {ext.rsp_rdata} out 200 {8-9 11-14}
+  nd_axi_mst {ext.rsp_rdata} out 205 {32 35}
+  nd_axi_mst {ext.rsp_rdata} out 210 {33-34 36-38 40-45}
+  nd_axi_mst {ext.rsp_rdata} out 225 {46}
+  nd_axi_mst {ext.rsp_rdata} out 240 {20 22}
+  nd_axi_mst {ext.rsp_rdata} out 250 {16-19 21 24-30}
+  nd_axi_mst {ext.rsp_rdata} out 255 {52 54}
+  nd_axi_mst {ext.rsp_rdata} out 265 {48-49 51 53 58}
+  nd_axi_mst {ext.rsp_rdata} out 270 {50}
+  nd_axi_mst {ext.rsp_rdata} out 275 {57 60}
+  nd_axi_mst {ext.rsp_rdata} out 280 {56 59 61-62}
+  nd_axi_mst {ext.rsp_rdata} out 450 {15}
+  nd_axi_mst {ext.rsp_rdata} out 470 {47}
+  nd_axi_mst {ext.rsp_rdata} out 495 {7}
+  nd_axi_mst {ext.rsp_rdata} out 505 {23 39}
+  nd_axi_mst {ext.rsp_rdata} out 515 {31}
   nd_axi_mst {ext.rsp_rdata} out 520 {55}
-  nd_axi_mst {ext.rsp_rdata} out 535 {63}
-  nd_axi_mst {ext.rsp_valid} out 615 {}
+  nd_axi_mst {ext.rsp_rdata} out 540 {63}
+  nd_axi_mst {ext.rsp_valid} out 670 {}
   nd_axi_mst {ext.size} in 105 {}
   nd_axi_mst {ext.strb} in 100 {}
-  nd_axi_mst {ext.wdata} in 100 {}
-  nd_axi_mst {ext.we} in 125 {}
-  nd_axi_mst {idle_o} out 230 {}
+  nd_axi_mst {ext.wdata} in 100 {0-10 12-20 22-24 26-32 34-49 51-55 58-60 63}
+  nd_axi_mst {ext.wdata} in 105 {11 21 25 33 50 56-57 61-62}
+  nd_axi_mst {ext.we} in 120 {}
+  nd_axi_mst {idle_o} out 210 {}
   nd_axi_mst {m_axi_arready} in 625 {}
   nd_axi_mst {m_axi_arvalid} out 625 {}
   nd_axi_mst {m_axi_awaddr} out 665 {}
@@ -79,537 +82,547 @@ set port_budgets {
   nd_axi_mst {m_axi_wready} in 625 {}
   nd_axi_mst {m_axi_wstrb} out 625 {}
   nd_axi_mst {m_axi_wvalid} out 625 {}
-  nd_axi_mst {supervisor_i} in 280 {}
-  nd_irq {ack_i} in 1670 {}
-  nd_irq {csr_addr_i} in 570 {8-11}
-  nd_irq {csr_addr_i} in 630 {5 7}
-  nd_irq {csr_addr_i} in 640 {6}
-  nd_irq {csr_addr_i} in 645 {0}
-  nd_irq {csr_addr_i} in 650 {2}
-  nd_irq {csr_addr_i} in 705 {1}
-  nd_irq {csr_addr_i} in 710 {3}
-  nd_irq {csr_addr_i} in 745 {4}
-  nd_irq {csr_rdata_o} out 135 {3 12}
-  nd_irq {csr_rdata_o} out 150 {11}
-  nd_irq {csr_rdata_o} out 155 {0 2}
-  nd_irq {csr_rdata_o} out 160 {9-10 14-15}
-  nd_irq {csr_rdata_o} out 165 {4-5 18}
-  nd_irq {csr_rdata_o} out 170 {7-8 25 30}
-  nd_irq {csr_rdata_o} out 175 {6 13 16}
-  nd_irq {csr_rdata_o} out 185 {17 20-21 26 28-29}
-  nd_irq {csr_rdata_o} out 190 {27}
-  nd_irq {csr_rdata_o} out 200 {1 23-24}
-  nd_irq {csr_rdata_o} out 205 {19}
-  nd_irq {csr_rdata_o} out 230 {22 31}
-  nd_irq {csr_wdata_i} in 675 {3}
-  nd_irq {csr_wdata_i} in 700 {11 22}
-  nd_irq {csr_wdata_i} in 710 {2 4 17-18 20 31}
-  nd_irq {csr_wdata_i} in 715 {16 21 27}
-  nd_irq {csr_wdata_i} in 720 {0}
-  nd_irq {csr_wdata_i} in 725 {1 10 12-14 19 23}
-  nd_irq {csr_wdata_i} in 730 {7-9}
-  nd_irq {csr_wdata_i} in 750 {15}
-  nd_irq {csr_wdata_i} in 755 {5-6 24}
-  nd_irq {csr_wdata_i} in 760 {25 29-30}
-  nd_irq {csr_wdata_i} in 775 {26 28}
-  nd_irq {csr_we_i} in 1755 {}
+  nd_axi_mst {supervisor_i} in 240 {}
+  nd_irq {ack_i} in 1805 {}
+  nd_irq {csr_addr_i} in 780 {9-10}
+  nd_irq {csr_addr_i} in 785 {8 11}
+  nd_irq {csr_addr_i} in 830 {2 7}
+  nd_irq {csr_addr_i} in 835 {5}
+  nd_irq {csr_addr_i} in 840 {6}
+  nd_irq {csr_addr_i} in 850 {0}
+  nd_irq {csr_addr_i} in 865 {1}
+  nd_irq {csr_addr_i} in 875 {3}
+  nd_irq {csr_addr_i} in 895 {4}
+  nd_irq {csr_rdata_o} out 130 {12}
+  nd_irq {csr_rdata_o} out 135 {17}
+  nd_irq {csr_rdata_o} out 145 {13}
+  nd_irq {csr_rdata_o} out 155 {8}
+  nd_irq {csr_rdata_o} out 165 {9-11 15}
+  nd_irq {csr_rdata_o} out 175 {3}
+  nd_irq {csr_rdata_o} out 180 {14 18}
+  nd_irq {csr_rdata_o} out 185 {4}
+  nd_irq {csr_rdata_o} out 195 {5}
+  nd_irq {csr_rdata_o} out 200 {6}
+  nd_irq {csr_rdata_o} out 210 {2}
+  nd_irq {csr_rdata_o} out 215 {7}
+  nd_irq {csr_rdata_o} out 225 {0}
+  nd_irq {csr_rdata_o} out 230 {16}
+  nd_irq {csr_rdata_o} out 235 {20}
+  nd_irq {csr_rdata_o} out 245 {1}
+  nd_irq {csr_rdata_o} out 260 {21 25-30}
+  nd_irq {csr_rdata_o} out 270 {22-24 31}
+  nd_irq {csr_rdata_o} out 275 {19}
+  nd_irq {csr_wdata_i} in 855 {3 22}
+  nd_irq {csr_wdata_i} in 860 {17}
+  nd_irq {csr_wdata_i} in 885 {2 30}
+  nd_irq {csr_wdata_i} in 890 {4 16 21}
+  nd_irq {csr_wdata_i} in 895 {12 18-20}
+  nd_irq {csr_wdata_i} in 900 {0 7-10 14 27 31}
+  nd_irq {csr_wdata_i} in 905 {1 11}
+  nd_irq {csr_wdata_i} in 910 {15 29}
+  nd_irq {csr_wdata_i} in 915 {24-26}
+  nd_irq {csr_wdata_i} in 920 {6 23}
+  nd_irq {csr_wdata_i} in 925 {5}
+  nd_irq {csr_wdata_i} in 930 {28}
+  nd_irq {csr_wdata_i} in 945 {13}
+  nd_irq {csr_we_i} in 1750 {}
   nd_irq {irq_enable_i} in 120 {}
   nd_irq {irq_i} in 625 {}
-  nd_irq {req_o} out 1510 {}
-  nd_irq {rte_i} in 1645 {}
-  nd_irq {src_o} out 125 {0}
-  nd_irq {src_o} out 130 {2}
-  nd_irq {src_o} out 135 {3}
-  nd_irq {src_o} out 160 {4-5}
-  nd_irq {src_o} out 165 {1}
-  nd_irq {trap_i} in 1570 {}
-  nd_mpu {cfg_o} out 470 {117 120}
-  nd_mpu {cfg_o} out 475 {56 59}
-  nd_mpu {cfg_o} out 555 {54}
-  nd_mpu {cfg_o} out 560 {55}
-  nd_mpu {cfg_o} out 580 {239 242}
-  nd_mpu {cfg_o} out 585 {60 178 181}
-  nd_mpu {cfg_o} out 590 {488}
-  nd_mpu {cfg_o} out 605 {57-58}
-  nd_mpu {cfg_o} out 610 {115}
-  nd_mpu {cfg_o} out 615 {116}
-  nd_mpu {cfg_o} out 630 {179}
-  nd_mpu {cfg_o} out 635 {176}
-  nd_mpu {cfg_o} out 645 {26 53}
-  nd_mpu {cfg_o} out 650 {118-119}
-  nd_mpu {cfg_o} out 665 {177 180 240}
-  nd_mpu {cfg_o} out 670 {121}
-  nd_mpu {cfg_o} out 685 {237 364}
-  nd_mpu {cfg_o} out 690 {361}
-  nd_mpu {cfg_o} out 695 {300 303}
-  nd_mpu {cfg_o} out 700 {114}
-  nd_mpu {cfg_o} out 710 {87}
-  nd_mpu {cfg_o} out 715 {241 301}
-  nd_mpu {cfg_o} out 720 {238}
+  nd_irq {req_o} out 1465 {}
+  nd_irq {rte_i} in 1630 {}
+  nd_irq {src_o} out 125 {3}
+  nd_irq {src_o} out 135 {0-1}
+  nd_irq {src_o} out 140 {2}
+  nd_irq {src_o} out 175 {4}
+  nd_irq {src_o} out 180 {5}
+  nd_irq {trap_i} in 1560 {}
+  nd_mpu {cfg_o} out 420 {59}
+  nd_mpu {cfg_o} out 425 {56}
+  nd_mpu {cfg_o} out 470 {120}
+  nd_mpu {cfg_o} out 475 {117}
+  nd_mpu {cfg_o} out 585 {181}
+  nd_mpu {cfg_o} out 590 {178 488}
+  nd_mpu {cfg_o} out 595 {54}
+  nd_mpu {cfg_o} out 600 {242}
+  nd_mpu {cfg_o} out 605 {55 239}
+  nd_mpu {cfg_o} out 625 {58 115-116}
+  nd_mpu {cfg_o} out 630 {57}
+  nd_mpu {cfg_o} out 650 {26 119}
+  nd_mpu {cfg_o} out 655 {118}
+  nd_mpu {cfg_o} out 660 {179}
+  nd_mpu {cfg_o} out 665 {176}
+  nd_mpu {cfg_o} out 675 {180 240-241}
+  nd_mpu {cfg_o} out 680 {177 237}
+  nd_mpu {cfg_o} out 685 {238}
+  nd_mpu {cfg_o} out 715 {87}
+  nd_mpu {cfg_o} out 720 {148 300-301 303}
   nd_mpu {cfg_o} out 730 {298}
-  nd_mpu {cfg_o} out 735 {182}
-  nd_mpu {cfg_o} out 760 {52 113}
-  nd_mpu {cfg_o} out 775 {148 362}
-  nd_mpu {cfg_o} out 780 {299 302 359}
-  nd_mpu {cfg_o} out 800 {50 112 243 483}
-  nd_mpu {cfg_o} out 805 {25 111 422 425 486}
-  nd_mpu {cfg_o} out 810 {236}
-  nd_mpu {cfg_o} out 815 {24 51 174-175}
-  nd_mpu {cfg_o} out 835 {209}
-  nd_mpu {cfg_o} out 840 {48 420 423}
-  nd_mpu {cfg_o} out 845 {49 85 270 360 363}
-  nd_mpu {cfg_o} out 850 {22 86}
-  nd_mpu {cfg_o} out 855 {23}
-  nd_mpu {cfg_o} out 860 {110}
-  nd_mpu {cfg_o} out 865 {109}
-  nd_mpu {cfg_o} out 870 {172-173 235}
-  nd_mpu {cfg_o} out 875 {484}
-  nd_mpu {cfg_o} out 885 {304}
-  nd_mpu {cfg_o} out 890 {481}
-  nd_mpu {cfg_o} out 895 {20 297}
-  nd_mpu {cfg_o} out 900 {83 485}
-  nd_mpu {cfg_o} out 905 {84 296 424}
-  nd_mpu {cfg_o} out 910 {21 146-147 365 421 482}
-  nd_mpu {cfg_o} out 915 {47}
-  nd_mpu {cfg_o} out 925 {46 108}
-  nd_mpu {cfg_o} out 930 {170-171 331}
-  nd_mpu {cfg_o} out 935 {107}
-  nd_mpu {cfg_o} out 940 {234}
-  nd_mpu {cfg_o} out 950 {18-19 81 233}
-  nd_mpu {cfg_o} out 955 {82 295}
-  nd_mpu {cfg_o} out 960 {294 487}
-  nd_mpu {cfg_o} out 965 {144-145}
-  nd_mpu {cfg_o} out 970 {207 269 426}
-  nd_mpu {cfg_o} out 975 {208 480}
-  nd_mpu {cfg_o} out 980 {268 358}
-  nd_mpu {cfg_o} out 985 {45}
-  nd_mpu {cfg_o} out 990 {106 453}
-  nd_mpu {cfg_o} out 995 {44 169}
-  nd_mpu {cfg_o} out 1000 {17 105}
-  nd_mpu {cfg_o} out 1005 {16 168 357}
-  nd_mpu {cfg_o} out 1010 {79-80 232}
-  nd_mpu {cfg_o} out 1015 {231 292-293}
-  nd_mpu {cfg_o} out 1020 {142-143 267 392}
-  nd_mpu {cfg_o} out 1025 {205-206 266}
-  nd_mpu {cfg_o} out 1045 {417}
-  nd_mpu {cfg_o} out 1050 {14 43 418}
-  nd_mpu {cfg_o} out 1055 {15 104 419 479}
-  nd_mpu {cfg_o} out 1060 {42 77 167}
-  nd_mpu {cfg_o} out 1065 {78 291 329 356 416}
-  nd_mpu {cfg_o} out 1070 {103 141 166 265 330}
-  nd_mpu {cfg_o} out 1075 {140 230 264}
-  nd_mpu {cfg_o} out 1080 {203-204 355}
-  nd_mpu {cfg_o} out 1085 {229 290}
-  nd_mpu {cfg_o} out 1090 {452}
-  nd_mpu {cfg_o} out 1105 {12 478}
-  nd_mpu {cfg_o} out 1110 {13 415 451}
-  nd_mpu {cfg_o} out 1115 {40 477}
-  nd_mpu {cfg_o} out 1120 {75-76 289 327 353-354 414}
-  nd_mpu {cfg_o} out 1125 {41 139 262-263 328}
-  nd_mpu {cfg_o} out 1130 {138 165}
-  nd_mpu {cfg_o} out 1135 {101 164 201-202 391}
-  nd_mpu {cfg_o} out 1140 {102 228}
-  nd_mpu {cfg_o} out 1145 {288 390 450}
-  nd_mpu {cfg_o} out 1150 {227}
-  nd_mpu {cfg_o} out 1155 {449}
-  nd_mpu {cfg_o} out 1160 {10-11}
-  nd_mpu {cfg_o} out 1170 {73 351-352}
-  nd_mpu {cfg_o} out 1175 {74 325-326 412 475-476}
-  nd_mpu {cfg_o} out 1180 {137 260-261 389 413}
-  nd_mpu {cfg_o} out 1185 {39 136}
-  nd_mpu {cfg_o} out 1190 {38 100 199-200 287 388}
-  nd_mpu {cfg_o} out 1195 {163 447-448}
-  nd_mpu {cfg_o} out 1200 {99 286}
-  nd_mpu {cfg_o} out 1205 {162}
-  nd_mpu {cfg_o} out 1210 {226}
-  nd_mpu {cfg_o} out 1215 {8-9}
-  nd_mpu {cfg_o} out 1220 {225}
-  nd_mpu {cfg_o} out 1225 {71-72 349-350}
-  nd_mpu {cfg_o} out 1230 {259 323-324 387 410-411}
-  nd_mpu {cfg_o} out 1235 {134-135 258 386}
-  nd_mpu {cfg_o} out 1240 {197 473-474}
-  nd_mpu {cfg_o} out 1245 {198}
-  nd_mpu {cfg_o} out 1250 {445}
-  nd_mpu {cfg_o} out 1255 {446}
-  nd_mpu {cfg_o} out 1260 {37 161 284}
-  nd_mpu {cfg_o} out 1265 {36 285 348}
-  nd_mpu {cfg_o} out 1270 {6-7 97-98 160 347}
-  nd_mpu {cfg_o} out 1275 {224 385}
-  nd_mpu {cfg_o} out 1280 {69-70}
-  nd_mpu {cfg_o} out 1285 {132-133 223 257 321-322 384}
-  nd_mpu {cfg_o} out 1290 {256 472}
-  nd_mpu {cfg_o} out 1295 {195 409}
-  nd_mpu {cfg_o} out 1300 {196}
-  nd_mpu {cfg_o} out 1305 {408 443-444 471}
-  nd_mpu {cfg_o} out 1315 {283}
-  nd_mpu {cfg_o} out 1320 {383}
-  nd_mpu {cfg_o} out 1325 {4-5 35}
-  nd_mpu {cfg_o} out 1330 {34 159 282 346 382}
-  nd_mpu {cfg_o} out 1335 {67 95-96 158 255}
-  nd_mpu {cfg_o} out 1340 {0 68 130-131 222 254 319}
-  nd_mpu {cfg_o} out 1345 {320 345}
-  nd_mpu {cfg_o} out 1350 {1 193 221}
-  nd_mpu {cfg_o} out 1355 {194}
-  nd_mpu {cfg_o} out 1360 {441}
-  nd_mpu {cfg_o} out 1365 {442 469-470}
-  nd_mpu {cfg_o} out 1370 {381 406-407}
-  nd_mpu {cfg_o} out 1380 {2-3 380}
-  nd_mpu {cfg_o} out 1385 {281}
-  nd_mpu {cfg_o} out 1390 {65 252-253 280 317}
-  nd_mpu {cfg_o} out 1395 {32-33 66 128-129 157 344}
-  nd_mpu {cfg_o} out 1400 {93-94 318}
-  nd_mpu {cfg_o} out 1405 {61 156 191}
-  nd_mpu {cfg_o} out 1410 {192}
-  nd_mpu {cfg_o} out 1415 {62 220 343 439-440}
-  nd_mpu {cfg_o} out 1420 {219 379}
-  nd_mpu {cfg_o} out 1425 {378 467-468}
-  nd_mpu {cfg_o} out 1430 {405}
-  nd_mpu {cfg_o} out 1440 {404}
-  nd_mpu {cfg_o} out 1445 {63-64 126-127 250-251 279 315}
-  nd_mpu {cfg_o} out 1450 {316}
-  nd_mpu {cfg_o} out 1455 {122 278}
-  nd_mpu {cfg_o} out 1460 {30-31 189-190 377}
-  nd_mpu {cfg_o} out 1465 {92 123}
-  nd_mpu {cfg_o} out 1470 {91 154-155 342 376 437-438}
-  nd_mpu {cfg_o} out 1475 {341}
-  nd_mpu {cfg_o} out 1480 {218 466}
-  nd_mpu {cfg_o} out 1485 {217}
-  nd_mpu {cfg_o} out 1490 {465}
-  nd_mpu {cfg_o} out 1495 {125}
-  nd_mpu {cfg_o} out 1500 {124 248-249 313}
-  nd_mpu {cfg_o} out 1505 {314 402-403}
-  nd_mpu {cfg_o} out 1510 {244 375}
-  nd_mpu {cfg_o} out 1515 {27-29 187-188}
-  nd_mpu {cfg_o} out 1520 {88 245 276-277 374 435}
-  nd_mpu {cfg_o} out 1525 {436}
-  nd_mpu {cfg_o} out 1530 {89 183 340}
-  nd_mpu {cfg_o} out 1535 {90 153}
-  nd_mpu {cfg_o} out 1540 {152 184 339}
-  nd_mpu {cfg_o} out 1545 {373}
-  nd_mpu {cfg_o} out 1550 {215-216 246-247 464}
-  nd_mpu {cfg_o} out 1555 {311 463}
-  nd_mpu {cfg_o} out 1560 {312}
-  nd_mpu {cfg_o} out 1565 {372}
-  nd_mpu {cfg_o} out 1570 {185-186 401}
-  nd_mpu {cfg_o} out 1575 {400 433}
-  nd_mpu {cfg_o} out 1585 {275 434}
-  nd_mpu {cfg_o} out 1590 {149 274 338}
-  nd_mpu {cfg_o} out 1600 {150 337 371}
-  nd_mpu {cfg_o} out 1605 {151 462}
-  nd_mpu {cfg_o} out 1610 {309 366 370}
-  nd_mpu {cfg_o} out 1615 {214 310 461}
-  nd_mpu {cfg_o} out 1620 {213 367}
-  nd_mpu {cfg_o} out 1625 {305}
-  nd_mpu {cfg_o} out 1630 {431}
-  nd_mpu {cfg_o} out 1635 {306 432}
-  nd_mpu {cfg_o} out 1640 {271 398-399}
-  nd_mpu {cfg_o} out 1645 {427}
-  nd_mpu {cfg_o} out 1650 {368}
-  nd_mpu {cfg_o} out 1655 {272-273 336 369 428}
-  nd_mpu {cfg_o} out 1660 {335}
-  nd_mpu {cfg_o} out 1665 {307-308 460}
-  nd_mpu {cfg_o} out 1670 {210}
-  nd_mpu {cfg_o} out 1675 {459}
-  nd_mpu {cfg_o} out 1680 {212}
-  nd_mpu {cfg_o} out 1685 {211 429}
-  nd_mpu {cfg_o} out 1690 {430}
-  nd_mpu {cfg_o} out 1700 {332}
-  nd_mpu {cfg_o} out 1705 {397}
-  nd_mpu {cfg_o} out 1710 {333 396}
-  nd_mpu {cfg_o} out 1715 {334}
-  nd_mpu {cfg_o} out 1740 {457-458}
-  nd_mpu {cfg_o} out 1760 {393}
-  nd_mpu {cfg_o} out 1770 {394-395}
-  nd_mpu {cfg_o} out 1780 {454}
-  nd_mpu {cfg_o} out 1795 {455}
-  nd_mpu {cfg_o} out 1800 {456}
-  nd_mpu {csr_addr_i} in 570 {8-11}
-  nd_mpu {csr_addr_i} in 630 {5 7}
-  nd_mpu {csr_addr_i} in 640 {6}
-  nd_mpu {csr_addr_i} in 645 {0}
-  nd_mpu {csr_addr_i} in 650 {2}
-  nd_mpu {csr_addr_i} in 705 {1}
-  nd_mpu {csr_addr_i} in 710 {3}
-  nd_mpu {csr_addr_i} in 745 {4}
-  nd_mpu {csr_rdata_o} out 140 {2}
-  nd_mpu {csr_rdata_o} out 155 {0 12}
-  nd_mpu {csr_rdata_o} out 165 {11}
-  nd_mpu {csr_rdata_o} out 170 {1 4}
-  nd_mpu {csr_rdata_o} out 175 {14}
-  nd_mpu {csr_rdata_o} out 180 {10 15}
-  nd_mpu {csr_rdata_o} out 190 {5 9}
-  nd_mpu {csr_rdata_o} out 195 {13}
-  nd_mpu {csr_rdata_o} out 200 {6}
-  nd_mpu {csr_rdata_o} out 205 {8}
-  nd_mpu {csr_rdata_o} out 210 {7}
-  nd_mpu {csr_rdata_o} out 215 {18 25}
-  nd_mpu {csr_rdata_o} out 220 {16}
-  nd_mpu {csr_rdata_o} out 235 {20 26-28 30}
-  nd_mpu {csr_rdata_o} out 240 {17 21 29}
-  nd_mpu {csr_rdata_o} out 245 {19 23-24}
-  nd_mpu {csr_rdata_o} out 270 {22 31}
-  nd_mpu {csr_wdata_i} in 700 {11 22}
-  nd_mpu {csr_wdata_i} in 710 {2 4 17-18 20 31}
-  nd_mpu {csr_wdata_i} in 715 {16 21 27}
-  nd_mpu {csr_wdata_i} in 720 {0}
-  nd_mpu {csr_wdata_i} in 725 {1 10 12-14 19 23}
-  nd_mpu {csr_wdata_i} in 730 {7-9}
-  nd_mpu {csr_wdata_i} in 750 {15}
-  nd_mpu {csr_wdata_i} in 755 {5-6 24}
-  nd_mpu {csr_wdata_i} in 760 {25 29-30}
-  nd_mpu {csr_wdata_i} in 775 {26 28}
-  nd_mpu {csr_we_i} in 1755 {}
-  nd_debug {dbg.break_en} out 490 {0 3}
-  nd_debug {dbg.break_en} out 560 {1}
-  nd_debug {dbg.break_en} out 605 {2}
-  nd_debug {dbg.break_hit} in 105 {1-3}
-  nd_debug {dbg.break_hit} in 110 {0}
-  nd_debug {dbg.break_pc} out 120 {31 63 95}
-  nd_debug {dbg.break_pc} out 160 {125 127}
-  nd_debug {dbg.break_pc} out 170 {126}
-  nd_debug {dbg.break_pc} out 175 {30 62 94}
-  nd_debug {dbg.break_pc} out 180 {124}
-  nd_debug {dbg.break_pc} out 225 {61 93}
-  nd_debug {dbg.break_pc} out 230 {123}
-  nd_debug {dbg.break_pc} out 255 {27}
-  nd_debug {dbg.break_pc} out 265 {29}
-  nd_debug {dbg.break_pc} out 275 {60 92}
-  nd_debug {dbg.break_pc} out 280 {28}
-  nd_debug {dbg.break_pc} out 310 {121}
-  nd_debug {dbg.break_pc} out 315 {91}
-  nd_debug {dbg.break_pc} out 330 {25}
-  nd_debug {dbg.break_pc} out 335 {26 122}
-  nd_debug {dbg.break_pc} out 340 {119}
-  nd_debug {dbg.break_pc} out 345 {23}
-  nd_debug {dbg.break_pc} out 370 {57-58}
-  nd_debug {dbg.break_pc} out 375 {120}
-  nd_debug {dbg.break_pc} out 380 {21 24}
-  nd_debug {dbg.break_pc} out 385 {55}
-  nd_debug {dbg.break_pc} out 390 {22 59 118}
-  nd_debug {dbg.break_pc} out 395 {19 115 117}
-  nd_debug {dbg.break_pc} out 415 {56 87}
-  nd_debug {dbg.break_pc} out 420 {89}
-  nd_debug {dbg.break_pc} out 425 {53}
-  nd_debug {dbg.break_pc} out 435 {54}
-  nd_debug {dbg.break_pc} out 440 {90 113}
-  nd_debug {dbg.break_pc} out 445 {17 86}
-  nd_debug {dbg.break_pc} out 450 {18 112 114}
-  nd_debug {dbg.break_pc} out 455 {16}
-  nd_debug {dbg.break_pc} out 465 {14 51 102 110}
-  nd_debug {dbg.break_pc} out 470 {6}
-  nd_debug {dbg.break_pc} out 475 {88}
-  nd_debug {dbg.break_pc} out 480 {109}
-  nd_debug {dbg.break_pc} out 485 {13 85}
-  nd_debug {dbg.break_pc} out 490 {10 104 111 116}
-  nd_debug {dbg.break_pc} out 495 {8 15 20}
-  nd_debug {dbg.break_pc} out 500 {106}
-  nd_debug {dbg.break_pc} out 505 {98 105 108}
-  nd_debug {dbg.break_pc} out 510 {2 7 9 12 49 99 103}
-  nd_debug {dbg.break_pc} out 515 {3 107}
-  nd_debug {dbg.break_pc} out 520 {11 48 50 83}
-  nd_debug {dbg.break_pc} out 525 {45}
-  nd_debug {dbg.break_pc} out 530 {1 97}
-  nd_debug {dbg.break_pc} out 535 {38 46 52}
-  nd_debug {dbg.break_pc} out 540 {42 101}
-  nd_debug {dbg.break_pc} out 545 {5}
-  nd_debug {dbg.break_pc} out 550 {41 44}
-  nd_debug {dbg.break_pc} out 560 {47 77}
-  nd_debug {dbg.break_pc} out 565 {40 74 81-82}
-  nd_debug {dbg.break_pc} out 570 {80 84 100}
-  nd_debug {dbg.break_pc} out 575 {4 34}
-  nd_debug {dbg.break_pc} out 580 {35 39}
-  nd_debug {dbg.break_pc} out 585 {43 70 73 76 78}
-  nd_debug {dbg.break_pc} out 600 {33}
-  nd_debug {dbg.break_pc} out 610 {37 79}
-  nd_debug {dbg.break_pc} out 615 {72}
-  nd_debug {dbg.break_pc} out 625 {66 71}
-  nd_debug {dbg.break_pc} out 630 {67}
-  nd_debug {dbg.break_pc} out 635 {75}
-  nd_debug {dbg.break_pc} out 640 {36}
-  nd_debug {dbg.break_pc} out 645 {65}
-  nd_debug {dbg.break_pc} out 665 {69}
-  nd_debug {dbg.break_pc} out 690 {68}
-  nd_debug {dbg.dpc} in 110 {1-3 5-7 14-15 17-31}
-  nd_debug {dbg.dpc} in 115 {4 8-13 16}
-  nd_debug {dbg.dpc_wdata} out 300 {5 10}
-  nd_debug {dbg.dpc_wdata} out 315 {4}
-  nd_debug {dbg.dpc_wdata} out 320 {6 23 29}
-  nd_debug {dbg.dpc_wdata} out 325 {7 24 26}
-  nd_debug {dbg.dpc_wdata} out 330 {1-3 12 15 19 25 30}
-  nd_debug {dbg.dpc_wdata} out 335 {11 13 17-18 20 27 31}
-  nd_debug {dbg.dpc_wdata} out 340 {28}
-  nd_debug {dbg.dpc_wdata} out 345 {9 14}
-  nd_debug {dbg.dpc_wdata} out 350 {8 22}
-  nd_debug {dbg.dpc_wdata} out 360 {16}
-  nd_debug {dbg.dpc_wdata} out 365 {21}
-  nd_debug {dbg.dpc_we} out 990 {}
+  nd_mpu {cfg_o} out 735 {60 114 121}
+  nd_mpu {cfg_o} out 740 {53 182}
+  nd_mpu {cfg_o} out 750 {299 302}
+  nd_mpu {cfg_o} out 755 {362}
+  nd_mpu {cfg_o} out 760 {359 364}
+  nd_mpu {cfg_o} out 765 {52 113 361}
+  nd_mpu {cfg_o} out 775 {483}
+  nd_mpu {cfg_o} out 780 {486}
+  nd_mpu {cfg_o} out 785 {24 423 425}
+  nd_mpu {cfg_o} out 790 {25 420 422}
+  nd_mpu {cfg_o} out 795 {175}
+  nd_mpu {cfg_o} out 800 {209 243}
+  nd_mpu {cfg_o} out 810 {236 304}
+  nd_mpu {cfg_o} out 815 {270 360 363 424}
+  nd_mpu {cfg_o} out 820 {421}
+  nd_mpu {cfg_o} out 825 {111-112}
+  nd_mpu {cfg_o} out 830 {50-51}
+  nd_mpu {cfg_o} out 835 {481 484}
+  nd_mpu {cfg_o} out 840 {22-23}
+  nd_mpu {cfg_o} out 850 {235}
+  nd_mpu {cfg_o} out 855 {86}
+  nd_mpu {cfg_o} out 860 {85 146}
+  nd_mpu {cfg_o} out 865 {365}
+  nd_mpu {cfg_o} out 870 {147 174}
+  nd_mpu {cfg_o} out 885 {482 485}
+  nd_mpu {cfg_o} out 890 {48-49 109-110}
+  nd_mpu {cfg_o} out 895 {20-21 297}
+  nd_mpu {cfg_o} out 905 {234}
+  nd_mpu {cfg_o} out 910 {83-84}
+  nd_mpu {cfg_o} out 915 {144-145}
+  nd_mpu {cfg_o} out 925 {331}
+  nd_mpu {cfg_o} out 930 {173 358 453}
+  nd_mpu {cfg_o} out 935 {172 208}
+  nd_mpu {cfg_o} out 940 {207 296 357}
+  nd_mpu {cfg_o} out 945 {426}
+  nd_mpu {cfg_o} out 950 {18-19 47 107 233 419}
+  nd_mpu {cfg_o} out 955 {46 108 487}
+  nd_mpu {cfg_o} out 965 {81-82}
+  nd_mpu {cfg_o} out 970 {142-143}
+  nd_mpu {cfg_o} out 990 {205 268}
+  nd_mpu {cfg_o} out 995 {170-171 206 418}
+  nd_mpu {cfg_o} out 1000 {16 105-106 269 294-295 392}
+  nd_mpu {cfg_o} out 1005 {17 355-356}
+  nd_mpu {cfg_o} out 1015 {44-45 79 480}
+  nd_mpu {cfg_o} out 1020 {80 140}
+  nd_mpu {cfg_o} out 1025 {141 479}
+  nd_mpu {cfg_o} out 1030 {232}
+  nd_mpu {cfg_o} out 1035 {231 330}
+  nd_mpu {cfg_o} out 1040 {267 329}
+  nd_mpu {cfg_o} out 1045 {203 266}
+  nd_mpu {cfg_o} out 1050 {204}
+  nd_mpu {cfg_o} out 1055 {14 168-169 354}
+  nd_mpu {cfg_o} out 1060 {15}
+  nd_mpu {cfg_o} out 1065 {103-104 292-293 353 451}
+  nd_mpu {cfg_o} out 1070 {77 452}
+  nd_mpu {cfg_o} out 1075 {42 78 138}
+  nd_mpu {cfg_o} out 1080 {43 139 416-417}
+  nd_mpu {cfg_o} out 1085 {265}
+  nd_mpu {cfg_o} out 1090 {327}
+  nd_mpu {cfg_o} out 1095 {230 264 328 477-478}
+  nd_mpu {cfg_o} out 1100 {201}
+  nd_mpu {cfg_o} out 1105 {202 229}
+  nd_mpu {cfg_o} out 1110 {12}
+  nd_mpu {cfg_o} out 1115 {13 391}
+  nd_mpu {cfg_o} out 1120 {166-167 449}
+  nd_mpu {cfg_o} out 1125 {75 101-102 290-291 351-352 390 450}
+  nd_mpu {cfg_o} out 1130 {76 136}
+  nd_mpu {cfg_o} out 1135 {137 263}
+  nd_mpu {cfg_o} out 1140 {40-41 262 415}
+  nd_mpu {cfg_o} out 1145 {325 414}
+  nd_mpu {cfg_o} out 1150 {326}
+  nd_mpu {cfg_o} out 1155 {199 476}
+  nd_mpu {cfg_o} out 1160 {200 227-228 389 475}
+  nd_mpu {cfg_o} out 1165 {10-11}
+  nd_mpu {cfg_o} out 1170 {388}
+  nd_mpu {cfg_o} out 1175 {447-448}
+  nd_mpu {cfg_o} out 1180 {73 164-165}
+  nd_mpu {cfg_o} out 1185 {74 99-100 134-135 288}
+  nd_mpu {cfg_o} out 1190 {260-261 289 349-350}
+  nd_mpu {cfg_o} out 1200 {39 323-324}
+  nd_mpu {cfg_o} out 1205 {413}
+  nd_mpu {cfg_o} out 1210 {38 197-198 387}
+  nd_mpu {cfg_o} out 1215 {386 412}
+  nd_mpu {cfg_o} out 1220 {8-9 473-474}
+  nd_mpu {cfg_o} out 1230 {226 445-446}
+  nd_mpu {cfg_o} out 1235 {71-72}
+  nd_mpu {cfg_o} out 1240 {132-133 162 225 258}
+  nd_mpu {cfg_o} out 1245 {163 259}
+  nd_mpu {cfg_o} out 1250 {97-98 286-287 347-348}
+  nd_mpu {cfg_o} out 1255 {321-322 385}
+  nd_mpu {cfg_o} out 1265 {36-37 195-196 384}
+  nd_mpu {cfg_o} out 1270 {411}
+  nd_mpu {cfg_o} out 1275 {6-7}
+  nd_mpu {cfg_o} out 1280 {410 472}
+  nd_mpu {cfg_o} out 1285 {443-444 471}
+  nd_mpu {cfg_o} out 1290 {69-70}
+  nd_mpu {cfg_o} out 1295 {130-131 161 224 256}
+  nd_mpu {cfg_o} out 1300 {257 346 383}
+  nd_mpu {cfg_o} out 1305 {160 223}
+  nd_mpu {cfg_o} out 1310 {96 284-285 319-320 345 382}
+  nd_mpu {cfg_o} out 1315 {95}
+  nd_mpu {cfg_o} out 1320 {193-194}
+  nd_mpu {cfg_o} out 1325 {4 34-35}
+  nd_mpu {cfg_o} out 1330 {5}
+  nd_mpu {cfg_o} out 1335 {441}
+  nd_mpu {cfg_o} out 1340 {0 409 442}
+  nd_mpu {cfg_o} out 1345 {67-68 128 408 469-470}
+  nd_mpu {cfg_o} out 1350 {1 129 254-255 381}
+  nd_mpu {cfg_o} out 1355 {380}
+  nd_mpu {cfg_o} out 1360 {317}
+  nd_mpu {cfg_o} out 1365 {159 222 318 344}
+  nd_mpu {cfg_o} out 1370 {158 191 221 283}
+  nd_mpu {cfg_o} out 1375 {94 192 282 343}
+  nd_mpu {cfg_o} out 1380 {2}
+  nd_mpu {cfg_o} out 1385 {3 32-33 93}
+  nd_mpu {cfg_o} out 1390 {439}
+  nd_mpu {cfg_o} out 1395 {65 379 440}
+  nd_mpu {cfg_o} out 1400 {66 126}
+  nd_mpu {cfg_o} out 1405 {127 252-253 378 406-407 467-468}
+  nd_mpu {cfg_o} out 1410 {61}
+  nd_mpu {cfg_o} out 1415 {122 315}
+  nd_mpu {cfg_o} out 1420 {62 316}
+  nd_mpu {cfg_o} out 1425 {123 189}
+  nd_mpu {cfg_o} out 1430 {156-157 190 220}
+  nd_mpu {cfg_o} out 1435 {219 280-281 341-342}
+  nd_mpu {cfg_o} out 1440 {91 377}
+  nd_mpu {cfg_o} out 1445 {31 437}
+  nd_mpu {cfg_o} out 1450 {30 63 92 376 438}
+  nd_mpu {cfg_o} out 1455 {64 124-125}
+  nd_mpu {cfg_o} out 1460 {250-251 466}
+  nd_mpu {cfg_o} out 1470 {313 405 465}
+  nd_mpu {cfg_o} out 1475 {314}
+  nd_mpu {cfg_o} out 1480 {187}
+  nd_mpu {cfg_o} out 1485 {188 404}
+  nd_mpu {cfg_o} out 1490 {154-155 375}
+  nd_mpu {cfg_o} out 1495 {27 183 218 278}
+  nd_mpu {cfg_o} out 1500 {29 88 279 339-340 374 435-436}
+  nd_mpu {cfg_o} out 1505 {184 217}
+  nd_mpu {cfg_o} out 1510 {28 90}
+  nd_mpu {cfg_o} out 1515 {89 248-249}
+  nd_mpu {cfg_o} out 1525 {311}
+  nd_mpu {cfg_o} out 1530 {244 312 463-464}
+  nd_mpu {cfg_o} out 1535 {185-186 245}
+  nd_mpu {cfg_o} out 1540 {373 403}
+  nd_mpu {cfg_o} out 1545 {372}
+  nd_mpu {cfg_o} out 1550 {153 338 402}
+  nd_mpu {cfg_o} out 1555 {152 433-434}
+  nd_mpu {cfg_o} out 1560 {216 276-277}
+  nd_mpu {cfg_o} out 1565 {246 337}
+  nd_mpu {cfg_o} out 1570 {215 247}
+  nd_mpu {cfg_o} out 1580 {309-310}
+  nd_mpu {cfg_o} out 1590 {462}
+  nd_mpu {cfg_o} out 1595 {305 370-371}
+  nd_mpu {cfg_o} out 1600 {149 461}
+  nd_mpu {cfg_o} out 1605 {151 306 366 401}
+  nd_mpu {cfg_o} out 1610 {431-432}
+  nd_mpu {cfg_o} out 1615 {150 367 400}
+  nd_mpu {cfg_o} out 1620 {274-275}
+  nd_mpu {cfg_o} out 1625 {213 335-336 427}
+  nd_mpu {cfg_o} out 1630 {307 428}
+  nd_mpu {cfg_o} out 1635 {308}
+  nd_mpu {cfg_o} out 1640 {214}
+  nd_mpu {cfg_o} out 1645 {368}
+  nd_mpu {cfg_o} out 1650 {369}
+  nd_mpu {cfg_o} out 1655 {460}
+  nd_mpu {cfg_o} out 1660 {429}
+  nd_mpu {cfg_o} out 1665 {430 459}
+  nd_mpu {cfg_o} out 1670 {271 332}
+  nd_mpu {cfg_o} out 1675 {273 334 399}
+  nd_mpu {cfg_o} out 1680 {272 398}
+  nd_mpu {cfg_o} out 1685 {333}
+  nd_mpu {cfg_o} out 1690 {210}
+  nd_mpu {cfg_o} out 1695 {212}
+  nd_mpu {cfg_o} out 1705 {211}
+  nd_mpu {cfg_o} out 1715 {457-458}
+  nd_mpu {cfg_o} out 1750 {396-397}
+  nd_mpu {cfg_o} out 1765 {454}
+  nd_mpu {cfg_o} out 1770 {456}
+  nd_mpu {cfg_o} out 1775 {455}
+  nd_mpu {cfg_o} out 1800 {393-394}
+  nd_mpu {cfg_o} out 1805 {395}
+  nd_mpu {csr_addr_i} in 780 {9-10}
+  nd_mpu {csr_addr_i} in 785 {8 11}
+  nd_mpu {csr_addr_i} in 830 {2 7}
+  nd_mpu {csr_addr_i} in 835 {5}
+  nd_mpu {csr_addr_i} in 840 {6}
+  nd_mpu {csr_addr_i} in 850 {0}
+  nd_mpu {csr_addr_i} in 865 {1}
+  nd_mpu {csr_addr_i} in 875 {3}
+  nd_mpu {csr_addr_i} in 895 {4}
+  nd_mpu {csr_rdata_o} out 125 {12}
+  nd_mpu {csr_rdata_o} out 130 {8}
+  nd_mpu {csr_rdata_o} out 135 {17}
+  nd_mpu {csr_rdata_o} out 150 {13}
+  nd_mpu {csr_rdata_o} out 155 {5}
+  nd_mpu {csr_rdata_o} out 160 {6-7 10 14-15}
+  nd_mpu {csr_rdata_o} out 165 {9}
+  nd_mpu {csr_rdata_o} out 170 {11}
+  nd_mpu {csr_rdata_o} out 180 {4 18}
+  nd_mpu {csr_rdata_o} out 185 {16}
+  nd_mpu {csr_rdata_o} out 205 {2 28}
+  nd_mpu {csr_rdata_o} out 210 {25 29-30}
+  nd_mpu {csr_rdata_o} out 220 {27}
+  nd_mpu {csr_rdata_o} out 225 {0 21 26}
+  nd_mpu {csr_rdata_o} out 230 {19 22-23}
+  nd_mpu {csr_rdata_o} out 235 {20 24 31}
+  nd_mpu {csr_rdata_o} out 245 {1}
+  nd_mpu {csr_wdata_i} in 855 {22}
+  nd_mpu {csr_wdata_i} in 860 {17}
+  nd_mpu {csr_wdata_i} in 885 {2 30}
+  nd_mpu {csr_wdata_i} in 890 {4 16 21}
+  nd_mpu {csr_wdata_i} in 895 {12 18-20}
+  nd_mpu {csr_wdata_i} in 900 {0 7-10 14 27 31}
+  nd_mpu {csr_wdata_i} in 905 {1 11}
+  nd_mpu {csr_wdata_i} in 910 {15 29}
+  nd_mpu {csr_wdata_i} in 915 {24-26}
+  nd_mpu {csr_wdata_i} in 920 {6 23}
+  nd_mpu {csr_wdata_i} in 925 {5}
+  nd_mpu {csr_wdata_i} in 930 {28}
+  nd_mpu {csr_wdata_i} in 945 {13}
+  nd_mpu {csr_we_i} in 1750 {}
+  nd_debug {dbg.break_en} out 420 {2}
+  nd_debug {dbg.break_en} out 490 {0}
+  nd_debug {dbg.break_en} out 550 {1 3}
+  nd_debug {dbg.break_hit} in 100 {2}
+  nd_debug {dbg.break_hit} in 105 {1}
+  nd_debug {dbg.break_hit} in 110 {0 3}
+  nd_debug {dbg.break_pc} out 120 {63 95 127}
+  nd_debug {dbg.break_pc} out 125 {94}
+  nd_debug {dbg.break_pc} out 155 {30}
+  nd_debug {dbg.break_pc} out 160 {29}
+  nd_debug {dbg.break_pc} out 165 {31 91}
+  nd_debug {dbg.break_pc} out 170 {93}
+  nd_debug {dbg.break_pc} out 175 {28 62 92 126}
+  nd_debug {dbg.break_pc} out 225 {61 125}
+  nd_debug {dbg.break_pc} out 250 {90}
+  nd_debug {dbg.break_pc} out 255 {89}
+  nd_debug {dbg.break_pc} out 270 {26 87}
+  nd_debug {dbg.break_pc} out 275 {60 124}
+  nd_debug {dbg.break_pc} out 295 {23 27}
+  nd_debug {dbg.break_pc} out 300 {22}
+  nd_debug {dbg.break_pc} out 305 {88}
+  nd_debug {dbg.break_pc} out 320 {85-86}
+  nd_debug {dbg.break_pc} out 325 {25 83}
+  nd_debug {dbg.break_pc} out 340 {24}
+  nd_debug {dbg.break_pc} out 355 {19 21}
+  nd_debug {dbg.break_pc} out 365 {57 121}
+  nd_debug {dbg.break_pc} out 370 {58 81 122}
+  nd_debug {dbg.break_pc} out 380 {59 80 82 123}
+  nd_debug {dbg.break_pc} out 390 {13}
+  nd_debug {dbg.break_pc} out 395 {9 78 119}
+  nd_debug {dbg.break_pc} out 400 {55 71}
+  nd_debug {dbg.break_pc} out 405 {20}
+  nd_debug {dbg.break_pc} out 410 {17 77}
+  nd_debug {dbg.break_pc} out 415 {10 73}
+  nd_debug {dbg.break_pc} out 420 {12 72 79}
+  nd_debug {dbg.break_pc} out 425 {70 84}
+  nd_debug {dbg.break_pc} out 430 {74-75}
+  nd_debug {dbg.break_pc} out 435 {56 66 76}
+  nd_debug {dbg.break_pc} out 440 {53 67 120}
+  nd_debug {dbg.break_pc} out 450 {16 18 54 117-118}
+  nd_debug {dbg.break_pc} out 455 {8 51 115}
+  nd_debug {dbg.break_pc} out 460 {65}
+  nd_debug {dbg.break_pc} out 465 {7 14}
+  nd_debug {dbg.break_pc} out 470 {69}
+  nd_debug {dbg.break_pc} out 490 {15}
+  nd_debug {dbg.break_pc} out 495 {6}
+  nd_debug {dbg.break_pc} out 500 {11 49 68 113}
+  nd_debug {dbg.break_pc} out 505 {2 5}
+  nd_debug {dbg.break_pc} out 510 {3 48 50 112 114}
+  nd_debug {dbg.break_pc} out 525 {39 46 110}
+  nd_debug {dbg.break_pc} out 530 {1 103}
+  nd_debug {dbg.break_pc} out 535 {4 109}
+  nd_debug {dbg.break_pc} out 540 {45 105}
+  nd_debug {dbg.break_pc} out 545 {41}
+  nd_debug {dbg.break_pc} out 550 {47 52 111 116}
+  nd_debug {dbg.break_pc} out 555 {38 40 102 104}
+  nd_debug {dbg.break_pc} out 560 {42-43 106-108}
+  nd_debug {dbg.break_pc} out 565 {34 44}
+  nd_debug {dbg.break_pc} out 570 {98-99}
+  nd_debug {dbg.break_pc} out 585 {35}
+  nd_debug {dbg.break_pc} out 590 {33 97}
+  nd_debug {dbg.break_pc} out 600 {37 101}
+  nd_debug {dbg.break_pc} out 630 {36 100}
+  nd_debug {dbg.dpc} in 105 {3-4 18-31}
+  nd_debug {dbg.dpc} in 110 {1-2 7-9 14-17}
+  nd_debug {dbg.dpc} in 115 {5-6 10-13}
+  nd_debug {dbg.dpc_wdata} out 315 {26}
+  nd_debug {dbg.dpc_wdata} out 320 {8-9}
+  nd_debug {dbg.dpc_wdata} out 325 {2 7 10-11 14 17 25 27}
+  nd_debug {dbg.dpc_wdata} out 330 {3-4 6 12 15}
+  nd_debug {dbg.dpc_wdata} out 335 {20-21 28}
+  nd_debug {dbg.dpc_wdata} out 340 {24 30}
+  nd_debug {dbg.dpc_wdata} out 345 {1 23 29}
+  nd_debug {dbg.dpc_wdata} out 355 {5 18-19}
+  nd_debug {dbg.dpc_wdata} out 370 {13 16}
+  nd_debug {dbg.dpc_wdata} out 380 {31}
+  nd_debug {dbg.dpc_wdata} out 385 {22}
+  nd_debug {dbg.dpc_we} out 1195 {}
   nd_debug {dbg.fault_rdata} in 95 {1-31}
   nd_debug {dbg.fault_rdata} in 100 {0}
-  nd_debug {dbg.fault_sel} out 1210 {0}
-  nd_debug {dbg.fault_sel} out 1215 {1}
-  nd_debug {dbg.fault_sel} out 1250 {7}
-  nd_debug {dbg.fault_sel} out 1265 {6}
-  nd_debug {dbg.fault_sel} out 1300 {4}
-  nd_debug {dbg.fault_sel} out 1310 {5}
-  nd_debug {dbg.fault_sel} out 1350 {2}
-  nd_debug {dbg.fault_sel} out 1460 {3}
-  nd_debug {dbg.ground_done} in 1630 {}
-  nd_debug {dbg.ground_op} out 530 {4}
-  nd_debug {dbg.ground_op} out 535 {0}
+  nd_debug {dbg.fault_sel} out 1095 {1}
+  nd_debug {dbg.fault_sel} out 1140 {0}
+  nd_debug {dbg.fault_sel} out 1165 {7}
+  nd_debug {dbg.fault_sel} out 1185 {6}
+  nd_debug {dbg.fault_sel} out 1220 {5}
+  nd_debug {dbg.fault_sel} out 1280 {4}
+  nd_debug {dbg.fault_sel} out 1290 {2}
+  nd_debug {dbg.fault_sel} out 1380 {3}
+  nd_debug {dbg.ground_done} in 1695 {}
+  nd_debug {dbg.ground_op} out 565 {3}
   nd_debug {dbg.ground_op} out 570 {2}
-  nd_debug {dbg.ground_op} out 585 {1}
-  nd_debug {dbg.ground_op} out 620 {3}
-  nd_debug {dbg.ground_req} out 895 {}
-  nd_debug {dbg.ground_set} out 375 {}
-  nd_debug {dbg.halt_req} out 1700 {}
-  nd_debug {dbg.halted} in 310 {}
-  nd_debug {dbg.reason} in 100 {2}
-  nd_debug {dbg.reason} in 105 {0}
-  nd_debug {dbg.reason} in 110 {1}
+  nd_debug {dbg.ground_op} out 595 {4}
+  nd_debug {dbg.ground_op} out 610 {0}
+  nd_debug {dbg.ground_op} out 615 {1}
+  nd_debug {dbg.ground_req} out 865 {}
+  nd_debug {dbg.ground_set} out 395 {}
+  nd_debug {dbg.halt_req} out 1595 {}
+  nd_debug {dbg.halted} in 290 {}
+  nd_debug {dbg.reason} in 100 {}
   nd_debug {dbg.reset_state} in 125 {}
-  nd_debug {dbg.resume} out 300 {}
-  nd_debug {dbg.state_done} in 115 {}
-  nd_debug {dbg.state_err} in 100 {}
-  nd_debug {dbg.state_idx} out 2095 {0}
-  nd_debug {dbg.state_idx} out 2100 {2}
-  nd_debug {dbg.state_idx} out 2115 {3}
-  nd_debug {dbg.state_idx} out 2125 {1}
-  nd_debug {dbg.state_idx} out 2135 {4}
-  nd_debug {dbg.state_idx} out 2345 {5}
-  nd_debug {dbg.state_idx} out 2415 {6-7}
-  nd_debug {dbg.state_rdata} in 100 {0 7 21-23 29}
-  nd_debug {dbg.state_rdata} in 105 {2-3 8-9 12-20 24 26-28 30-31}
-  nd_debug {dbg.state_rdata} in 110 {1 4-6 10-11 25}
-  nd_debug {dbg.state_req} out 2360 {}
-  nd_debug {dbg.state_space} out 2465 {2}
-  nd_debug {dbg.state_space} out 2470 {0}
-  nd_debug {dbg.state_space} out 2480 {1}
-  nd_debug {dbg.state_wdata} out 1085 {26}
-  nd_debug {dbg.state_wdata} out 1190 {20}
-  nd_debug {dbg.state_wdata} out 1210 {12}
-  nd_debug {dbg.state_wdata} out 1260 {11}
-  nd_debug {dbg.state_wdata} out 1295 {18}
-  nd_debug {dbg.state_wdata} out 1330 {5}
-  nd_debug {dbg.state_wdata} out 1360 {4}
-  nd_debug {dbg.state_wdata} out 1370 {10 19}
-  nd_debug {dbg.state_wdata} out 1375 {13 28}
-  nd_debug {dbg.state_wdata} out 1380 {6}
-  nd_debug {dbg.state_wdata} out 1435 {0}
-  nd_debug {dbg.state_wdata} out 1460 {21}
-  nd_debug {dbg.state_wdata} out 1480 {7}
-  nd_debug {dbg.state_wdata} out 1490 {30}
-  nd_debug {dbg.state_wdata} out 1495 {8 29}
-  nd_debug {dbg.state_wdata} out 1500 {27}
-  nd_debug {dbg.state_wdata} out 1550 {1 3}
-  nd_debug {dbg.state_wdata} out 1585 {2}
-  nd_debug {dbg.state_wdata} out 1590 {14}
-  nd_debug {dbg.state_wdata} out 1605 {15}
-  nd_debug {dbg.state_wdata} out 1610 {22}
-  nd_debug {dbg.state_wdata} out 1615 {16-17 23}
-  nd_debug {dbg.state_wdata} out 1620 {25}
-  nd_debug {dbg.state_wdata} out 1630 {24}
-  nd_debug {dbg.state_wdata} out 1675 {31}
-  nd_debug {dbg.state_wdata} out 1700 {9}
-  nd_debug {dbg.state_we} out 1870 {}
-  nd_debug {dbg.step} out 305 {}
-  nd_debug {dbg.watch} out 260 {86}
-  nd_debug {dbg.watch} out 275 {118}
-  nd_debug {dbg.watch} out 295 {10}
-  nd_debug {dbg.watch} out 300 {5-6}
-  nd_debug {dbg.watch} out 305 {13 42 87}
-  nd_debug {dbg.watch} out 310 {20 79 81 85 90}
-  nd_debug {dbg.watch} out 315 {19 26 37-38 72 95 119}
-  nd_debug {dbg.watch} out 320 {45 99}
-  nd_debug {dbg.watch} out 325 {52 58 77 111 113 117 122 127}
-  nd_debug {dbg.watch} out 330 {4 51 83 89 92 104}
-  nd_debug {dbg.watch} out 335 {68 76 109 131}
-  nd_debug {dbg.watch} out 340 {36 108 121}
-  nd_debug {dbg.watch} out 345 {17 115 124}
-  nd_debug {dbg.watch} out 350 {88 100}
-  nd_debug {dbg.watch} out 355 {23 29 32 73 75}
-  nd_debug {dbg.watch} out 360 {2 49 55}
-  nd_debug {dbg.watch} out 365 {9 14 64 69 105 107}
-  nd_debug {dbg.watch} out 370 {3 7-8 15-16 21 46 120}
-  nd_debug {dbg.watch} out 375 {22 24 34 41 61 93 98 101}
-  nd_debug {dbg.watch} out 380 {11 35 39-40 47-48 70 74 80 82 97 130}
-  nd_debug {dbg.watch} out 385 {53 66-67 71 78 102 112 125}
-  nd_debug {dbg.watch} out 390 {43 54 56 94 106 114 129}
-  nd_debug {dbg.watch} out 395 {96 103 110}
-  nd_debug {dbg.watch} out 400 {84 91 126}
-  nd_debug {dbg.watch} out 405 {116 128}
-  nd_debug {dbg.watch} out 410 {123}
-  nd_debug {dbg.watch} out 415 {28}
-  nd_debug {dbg.watch} out 425 {27 33 60}
-  nd_debug {dbg.watch} out 430 {0-1 31}
-  nd_debug {dbg.watch} out 435 {12 59 65}
-  nd_debug {dbg.watch} out 440 {18 63}
-  nd_debug {dbg.watch} out 445 {25 30 44}
-  nd_debug {dbg.watch} out 450 {50 62}
-  nd_debug {dbg.watch} out 455 {57}
-  nd_debug {dbg.watch_hit} in 100 {1}
-  nd_debug {dbg.watch_hit} in 105 {0}
-  nd_debug {dtcm.addr} out 1625 {16}
-  nd_debug {dtcm.addr} out 1645 {11}
-  nd_debug {dtcm.addr} out 1650 {7}
-  nd_debug {dtcm.addr} out 1655 {8}
-  nd_debug {dtcm.addr} out 1680 {3}
-  nd_debug {dtcm.addr} out 1685 {12-13}
-  nd_debug {dtcm.addr} out 1695 {14}
-  nd_debug {dtcm.addr} out 1715 {10}
-  nd_debug {dtcm.addr} out 1720 {4}
-  nd_debug {dtcm.addr} out 1730 {6}
-  nd_debug {dtcm.addr} out 1735 {9}
-  nd_debug {dtcm.addr} out 1740 {5}
-  nd_debug {dtcm.addr} out 1755 {15}
-  nd_debug {dtcm.gnt} in 2450 {}
-  nd_debug {dtcm.req} out 1370 {}
-  nd_debug {dtcm.rsp_err} in 95 {}
-  nd_debug {dtcm.rsp_rdata} in 100 {0-8 10 16-18 31 51-53 57-58 62}
-  nd_debug {dtcm.rsp_rdata} in 105 {9 11-15 19-30 32-50 54-56 59-61 63}
-  nd_debug {dtcm.rsp_valid} in 730 {}
-  nd_debug {dtcm.strb} out 1355 {4}
-  nd_debug {dtcm.strb} out 1375 {0}
-  nd_debug {dtcm.wdata} out 875 {26}
-  nd_debug {dtcm.wdata} out 935 {0 10}
-  nd_debug {dtcm.wdata} out 940 {30}
-  nd_debug {dtcm.wdata} out 945 {31}
-  nd_debug {dtcm.wdata} out 970 {7}
-  nd_debug {dtcm.wdata} out 975 {9}
-  nd_debug {dtcm.wdata} out 985 {4 8}
-  nd_debug {dtcm.wdata} out 1010 {5}
-  nd_debug {dtcm.wdata} out 1015 {15}
-  nd_debug {dtcm.wdata} out 1020 {18}
-  nd_debug {dtcm.wdata} out 1025 {20}
-  nd_debug {dtcm.wdata} out 1050 {22}
-  nd_debug {dtcm.wdata} out 1055 {25}
-  nd_debug {dtcm.wdata} out 1070 {23}
-  nd_debug {dtcm.we} out 1215 {}
-  nd_debug {ext_idle_i} in 955 {}
-  nd_debug {itcm.gnt} in 1180 {}
-  nd_debug {itcm.req} out 1480 {}
-  nd_debug {itcm.rsp_err} in 165 {}
-  nd_debug {itcm.rsp_rdata} in 160 {44}
-  nd_debug {itcm.rsp_rdata} in 165 {9 24 27 29 32 45}
-  nd_debug {itcm.rsp_rdata} in 170 {0 2 4-7 10-11 14 17 22-23 30 36-41 43 46-47 51 53 61}
-  nd_debug {itcm.rsp_rdata} in 175 {1 3 12-13 15-16 18-19 21 31 34-35 42 48-50 54-55 60 62}
-  nd_debug {itcm.rsp_rdata} in 180 {8 25-26 28 33 52 56-58 63}
-  nd_debug {itcm.rsp_rdata} in 185 {20 59}
-  nd_debug {itcm.rsp_valid} in 140 {}
-  nd_debug {itcm.wdata} out 875 {59}
-  nd_debug {itcm.wdata} out 910 {12}
-  nd_debug {itcm.wdata} out 935 {43}
-  nd_debug {itcm.wdata} out 940 {61}
-  nd_debug {itcm.wdata} out 945 {33}
-  nd_debug {itcm.wdata} out 950 {49}
-  nd_debug {itcm.wdata} out 965 {38 48}
-  nd_debug {itcm.wdata} out 980 {46}
-  nd_debug {itcm.wdata} out 1010 {45 60}
-  nd_debug {itcm.wdata} out 1015 {19}
-  nd_debug {itcm.wdata} out 1025 {2}
-  nd_debug {itcm.wdata} out 1030 {3}
-  nd_debug {itcm.wdata} out 1035 {24}
-  nd_debug {itcm.wdata} out 1045 {53}
-  nd_debug {machine_check_i} in 110 {}
+  nd_debug {dbg.resume} out 265 {}
+  nd_debug {dbg.state_done} in 125 {}
+  nd_debug {dbg.state_err} in 105 {}
+  nd_debug {dbg.state_idx} out 2090 {3}
+  nd_debug {dbg.state_idx} out 2100 {4}
+  nd_debug {dbg.state_idx} out 2105 {0}
+  nd_debug {dbg.state_idx} out 2110 {1-2}
+  nd_debug {dbg.state_idx} out 2305 {5}
+  nd_debug {dbg.state_idx} out 2360 {7}
+  nd_debug {dbg.state_idx} out 2375 {6}
+  nd_debug {dbg.state_rdata} in 100 {0 9-10 18}
+  nd_debug {dbg.state_rdata} in 105 {7 11-16 22 26-27 31}
+  nd_debug {dbg.state_rdata} in 110 {1-6 8 17 19-21 23-25 28-30}
+  nd_debug {dbg.state_req} out 2365 {}
+  nd_debug {dbg.state_space} out 2440 {2}
+  nd_debug {dbg.state_space} out 2445 {1}
+  nd_debug {dbg.state_space} out 2450 {0}
+  nd_debug {dbg.state_wdata} out 975 {18}
+  nd_debug {dbg.state_wdata} out 990 {29}
+  nd_debug {dbg.state_wdata} out 1035 {22-23}
+  nd_debug {dbg.state_wdata} out 1050 {11}
+  nd_debug {dbg.state_wdata} out 1090 {12}
+  nd_debug {dbg.state_wdata} out 1100 {30}
+  nd_debug {dbg.state_wdata} out 1130 {26}
+  nd_debug {dbg.state_wdata} out 1135 {2}
+  nd_debug {dbg.state_wdata} out 1145 {5 27}
+  nd_debug {dbg.state_wdata} out 1230 {14}
+  nd_debug {dbg.state_wdata} out 1235 {19}
+  nd_debug {dbg.state_wdata} out 1240 {7}
+  nd_debug {dbg.state_wdata} out 1245 {10}
+  nd_debug {dbg.state_wdata} out 1250 {13}
+  nd_debug {dbg.state_wdata} out 1260 {28}
+  nd_debug {dbg.state_wdata} out 1265 {3-4 15}
+  nd_debug {dbg.state_wdata} out 1280 {6}
+  nd_debug {dbg.state_wdata} out 1290 {20}
+  nd_debug {dbg.state_wdata} out 1295 {25}
+  nd_debug {dbg.state_wdata} out 1305 {8 24}
+  nd_debug {dbg.state_wdata} out 1310 {21}
+  nd_debug {dbg.state_wdata} out 1315 {0}
+  nd_debug {dbg.state_wdata} out 1320 {1}
+  nd_debug {dbg.state_wdata} out 1335 {16}
+  nd_debug {dbg.state_wdata} out 1350 {17}
+  nd_debug {dbg.state_wdata} out 1355 {9 31}
+  nd_debug {dbg.state_we} out 1760 {}
+  nd_debug {dbg.step} out 260 {}
+  nd_debug {dbg.watch} out 260 {10}
+  nd_debug {dbg.watch} out 275 {42 76}
+  nd_debug {dbg.watch} out 280 {108}
+  nd_debug {dbg.watch} out 300 {27}
+  nd_debug {dbg.watch} out 305 {5 9 80}
+  nd_debug {dbg.watch} out 310 {83}
+  nd_debug {dbg.watch} out 315 {59}
+  nd_debug {dbg.watch} out 320 {37 41 112}
+  nd_debug {dbg.watch} out 325 {87 115}
+  nd_debug {dbg.watch} out 330 {20 86 119}
+  nd_debug {dbg.watch} out 335 {69 75 88}
+  nd_debug {dbg.watch} out 340 {21 52 101}
+  nd_debug {dbg.watch} out 345 {29 95 107 118 120}
+  nd_debug {dbg.watch} out 350 {16 22 98}
+  nd_debug {dbg.watch} out 355 {19 48 127}
+  nd_debug {dbg.watch} out 360 {53 61 74 130}
+  nd_debug {dbg.watch} out 365 {2 14 32 54 71 106}
+  nd_debug {dbg.watch} out 370 {4 7 13 23 26 51 72-73}
+  nd_debug {dbg.watch} out 375 {6 15 46 64 78-79 81 103}
+  nd_debug {dbg.watch} out 380 {34 36 39 45 55 58 70 84 92 104-105 110 113}
+  nd_debug {dbg.watch} out 385 {11 38 47 111 124}
+  nd_debug {dbg.watch} out 390 {91 102 116 123}
+  nd_debug {dbg.watch} out 395 {96}
+  nd_debug {dbg.watch} out 400 {43 77 85}
+  nd_debug {dbg.watch} out 405 {8 30 89 94}
+  nd_debug {dbg.watch} out 410 {3 18 90 109 121 128}
+  nd_debug {dbg.watch} out 415 {1 24 28 35 40 117}
+  nd_debug {dbg.watch} out 420 {0 25 50 62 122 126}
+  nd_debug {dbg.watch} out 425 {17 56 60 100}
+  nd_debug {dbg.watch} out 430 {31 33 57}
+  nd_debug {dbg.watch} out 435 {49}
+  nd_debug {dbg.watch} out 440 {63 65 68}
+  nd_debug {dbg.watch} out 450 {66-67}
+  nd_debug {dbg.watch} out 455 {12}
+  nd_debug {dbg.watch} out 460 {44}
+  nd_debug {dbg.watch} out 470 {82 97}
+  nd_debug {dbg.watch} out 475 {99 129}
+  nd_debug {dbg.watch} out 480 {93 114 131}
+  nd_debug {dbg.watch} out 485 {125}
+  nd_debug {dbg.watch_hit} in 100 {0}
+  nd_debug {dbg.watch_hit} in 105 {1}
+  nd_debug {dtcm.addr} out 1790 {}
+  nd_debug {dtcm.gnt} in 2300 {}
+  nd_debug {dtcm.req} out 1405 {}
+  nd_debug {dtcm.rsp_err} in 110 {}
+  nd_debug {dtcm.rsp_rdata} in 100 {0 9-18 32 41 46 48 50 63}
+  nd_debug {dtcm.rsp_rdata} in 105 {1-8 19-31 33-40 42-45 47 49 51-62}
+  nd_debug {dtcm.rsp_valid} in 1095 {}
+  nd_debug {dtcm.strb} out 1365 {4}
+  nd_debug {dtcm.strb} out 1395 {0}
+  nd_debug {dtcm.wdata} out 860 {59}
+  nd_debug {dtcm.wdata} out 880 {50}
+  nd_debug {dtcm.wdata} out 885 {37}
+  nd_debug {dtcm.wdata} out 900 {47}
+  nd_debug {dtcm.wdata} out 905 {52}
+  nd_debug {dtcm.wdata} out 910 {51}
+  nd_debug {dtcm.wdata} out 915 {39 41}
+  nd_debug {dtcm.wdata} out 920 {45}
+  nd_debug {dtcm.wdata} out 925 {35 40 61}
+  nd_debug {dtcm.wdata} out 930 {46}
+  nd_debug {dtcm.wdata} out 935 {36}
+  nd_debug {dtcm.wdata} out 945 {54}
+  nd_debug {dtcm.wdata} out 955 {38}
+  nd_debug {dtcm.wdata} out 960 {48-49}
+  nd_debug {dtcm.wdata} out 965 {63}
+  nd_debug {dtcm.wdata} out 970 {62}
+  nd_debug {dtcm.wdata} out 975 {55}
+  nd_debug {dtcm.wdata} out 980 {56}
+  nd_debug {dtcm.wdata} out 985 {42}
+  nd_debug {dtcm.wdata} out 990 {57}
+  nd_debug {dtcm.wdata} out 1010 {32}
+  nd_debug {dtcm.wdata} out 1015 {43}
+  nd_debug {dtcm.we} out 1250 {}
+  nd_debug {ext_idle_i} in 1245 {}
+  nd_debug {itcm.addr} out 1800 {11}
+  nd_debug {itcm.addr} out 1810 {5}
+  nd_debug {itcm.addr} out 1815 {3 12}
+  nd_debug {itcm.addr} out 1820 {7 15}
+  nd_debug {itcm.addr} out 1850 {8}
+  nd_debug {itcm.addr} out 1855 {6 14}
+  nd_debug {itcm.addr} out 1860 {13}
+  nd_debug {itcm.addr} out 1870 {4}
+  nd_debug {itcm.addr} out 1875 {10}
+  nd_debug {itcm.addr} out 1880 {9}
+  nd_debug {itcm.gnt} in 1275 {}
+  nd_debug {itcm.req} out 1600 {}
+  nd_debug {itcm.rsp_err} in 175 {}
+  nd_debug {itcm.rsp_rdata} in 150 {4 6-7 10 32 36 40 56 63}
+  nd_debug {itcm.rsp_rdata} in 155 {2 9 28 31 34-35 37 49 52 55 57 59 61-62}
+  nd_debug {itcm.rsp_rdata} in 160 {0-1 5 8 11-13 17 25-26 29-30 33 39 44 46-48 51 53-54 60}
+  nd_debug {itcm.rsp_rdata} in 165 {3 16 18-20 22 27 38 41-43 45 50 58}
+  nd_debug {itcm.rsp_rdata} in 170 {14-15 21 23-24}
+  nd_debug {itcm.rsp_valid} in 115 {}
+  nd_debug {itcm.wdata} out 840 {44}
+  nd_debug {itcm.wdata} out 920 {58}
+  nd_debug {itcm.wdata} out 925 {34}
+  nd_debug {itcm.wdata} out 930 {53}
+  nd_debug {itcm.wdata} out 970 {60}
+  nd_debug {itcm.wdata} out 1000 {33}
+  nd_debug {machine_check_i} in 105 {}
   nd_debug {paddr} in 625 {}
   nd_debug {penable} in 625 {}
   nd_debug {prdata} out 625 {}
@@ -618,777 +631,796 @@ set port_budgets {
   nd_debug {pslverr} out 625 {}
   nd_debug {pwdata} in 625 {}
   nd_debug {pwrite} in 625 {}
-  nd_debug {sb_empty_i} in 195 {}
-  nd_debug {soft_rst_no} out 1390 {}
-  nd_fdc {agree_o} out 1205 {}
-  nd_fdc {aop_i} in 120 {22}
-  nd_fdc {aop_i} in 155 {80}
-  nd_fdc {aop_i} in 175 {15}
-  nd_fdc {aop_i} in 180 {17}
-  nd_fdc {aop_i} in 185 {14 16}
-  nd_fdc {aop_i} in 250 {2}
+  nd_debug {sb_empty_i} in 175 {}
+  nd_debug {soft_rst_no} out 1455 {}
+  nd_fdc {agree_o} out 1165 {}
+  nd_fdc {aop_i} in 125 {22}
+  nd_fdc {aop_i} in 135 {80}
+  nd_fdc {aop_i} in 170 {15}
+  nd_fdc {aop_i} in 185 {16-17}
+  nd_fdc {aop_i} in 190 {14}
+  nd_fdc {aop_i} in 225 {2}
   nd_fdc {aop_i} in 260 {1}
-  nd_fdc {both_marked_o} out 1700 {}
-  nd_fdc {entry_bad_i} in 915 {}
-  nd_fdc {entry_i} in 700 {35}
-  nd_fdc {entry_i} in 705 {27-28}
-  nd_fdc {entry_i} in 710 {48}
-  nd_fdc {entry_i} in 715 {40}
-  nd_fdc {entry_i} in 720 {43 45}
-  nd_fdc {entry_i} in 725 {0 7}
-  nd_fdc {entry_i} in 730 {2 6 9-22 24 30 33-34 36}
-  nd_fdc {entry_i} in 735 {8 23 29 31-32 44}
-  nd_fdc {entry_i} in 740 {37-39}
-  nd_fdc {entry_i} in 745 {1 5 25-26}
-  nd_fdc {entry_i} in 750 {47}
-  nd_fdc {entry_i} in 755 {4}
-  nd_fdc {entry_i} in 760 {3}
+  nd_fdc {both_marked_o} out 1605 {}
+  nd_fdc {entry_bad_i} in 925 {}
+  nd_fdc {entry_i} in 725 {43}
+  nd_fdc {entry_i} in 730 {44-45 47}
+  nd_fdc {entry_i} in 740 {3 24}
+  nd_fdc {entry_i} in 745 {22 33}
+  nd_fdc {entry_i} in 750 {16}
+  nd_fdc {entry_i} in 755 {5 15}
+  nd_fdc {entry_i} in 760 {40}
+  nd_fdc {entry_i} in 770 {14 32}
+  nd_fdc {entry_i} in 775 {4 17 38-39}
+  nd_fdc {entry_i} in 780 {2 6-7 18 20 23 25}
+  nd_fdc {entry_i} in 785 {0 8-9 12 19 21 26-31 48}
+  nd_fdc {entry_i} in 790 {1 10-11 13 37}
+  nd_fdc {entry_i} in 795 {34-36}
   nd_fdc {fix_flags_i} in 105 {}
-  nd_fdc {fix_i} in 400 {}
-  nd_fdc {fix_value_i} in 105 {38}
-  nd_fdc {fix_value_i} in 110 {0-37 39}
+  nd_fdc {fix_i} in 460 {}
+  nd_fdc {fix_value_i} in 110 {0-36 38}
+  nd_fdc {fix_value_i} in 120 {37 39}
   nd_fdc {flags_i} in 255 {}
-  nd_fdc {marked_slot_o} out 1145 {1}
-  nd_fdc {marked_slot_o} out 1170 {0}
-  nd_fdc {mismatch_o} out 1515 {}
-  nd_fdc {partner_flags_i} in 475 {7}
-  nd_fdc {partner_flags_i} in 480 {3-5}
-  nd_fdc {partner_flags_i} in 510 {0}
-  nd_fdc {partner_marked_i} in 495 {}
-  nd_fdc {partner_result_i} in 510 {0-2 6 8-9 11 14 18-20 22-23 25 33 37}
-  nd_fdc {partner_result_i} in 515 {3-5 10 12 16-17 24 26-29 31-32 34}
-  nd_fdc {partner_result_i} in 520 {7 13 15 21 35-36 38-39}
-  nd_fdc {partner_result_i} in 525 {30}
-  nd_fdc {ref_flags_o} out 985 {5 7}
-  nd_fdc {ref_flags_o} out 990 {4}
-  nd_fdc {ref_flags_o} out 995 {0}
-  nd_fdc {ref_flags_o} out 1050 {3}
-  nd_fdc {ref_value_o} out 980 {36}
-  nd_fdc {ref_value_o} out 985 {29-30}
-  nd_fdc {ref_value_o} out 990 {33-34}
-  nd_fdc {ref_value_o} out 995 {35}
-  nd_fdc {ref_value_o} out 1000 {11}
-  nd_fdc {ref_value_o} out 1005 {10 20 31-32 37}
-  nd_fdc {ref_value_o} out 1010 {21}
-  nd_fdc {ref_value_o} out 1035 {12}
-  nd_fdc {ref_value_o} out 1040 {2 5 15}
-  nd_fdc {ref_value_o} out 1045 {0 27}
-  nd_fdc {ref_value_o} out 1050 {18 26 38-39}
-  nd_fdc {ref_value_o} out 1055 {16-17 19 23-24}
-  nd_fdc {ref_value_o} out 1060 {8}
-  nd_fdc {ref_value_o} out 1065 {9 13}
-  nd_fdc {ref_value_o} out 1075 {14}
-  nd_fdc {ref_value_o} out 1095 {1 6-7}
-  nd_fdc {ref_value_o} out 1100 {28}
-  nd_fdc {ref_value_o} out 1105 {3-4}
-  nd_fdc {ref_value_o} out 1110 {22 25}
-  nd_fdc {reffu_bad_o} out 1695 {}
-  nd_fdc {result_i} in 230 {2 17 23}
-  nd_fdc {result_i} in 235 {11}
-  nd_fdc {result_i} in 240 {0 8 15 19 22}
-  nd_fdc {result_i} in 245 {9 14 37}
-  nd_fdc {result_i} in 250 {7 12-13 26 35 38}
-  nd_fdc {result_i} in 255 {10 16 24-25 27 29 32}
-  nd_fdc {result_i} in 260 {5 20 30-31 33-34 36 39}
-  nd_fdc {result_i} in 270 {3 28}
-  nd_fdc {result_i} in 275 {21}
-  nd_fdc {result_i} in 280 {18}
-  nd_fdc {result_i} in 330 {6}
-  nd_fdc {result_i} in 335 {4}
-  nd_fdc {result_i} in 345 {1}
-  nd_fdc {single_marked_o} out 1200 {}
-  nd_fdc {split_dup_o} out 2450 {}
-  nd_fdc {split_orig_o} out 2215 {}
-  nd_fdc {wb_en_o} out 605 {}
-  nd_fdc {wb_flags_o} out 220 {3-5 7}
-  nd_fdc {wb_flags_o} out 265 {0}
-  nd_fdc {wb_val_o} out 65 {0-1 13 16 26 32 35}
-  nd_fdc {wb_val_o} out 70 {8 14}
-  nd_fdc {wb_val_o} out 75 {2-3 5-7 9-12 15 17-25 27-31 33-34 36-39}
-  nd_fdc {wb_val_o} out 80 {4}
-  nd_unchecked {aop_i} in 105 {7 9 13 88-90 169-171 251-252}
-  nd_unchecked {aop_i} in 110 {8 94 175 256}
-  nd_unchecked {aop_i} in 115 {146 215}
-  nd_unchecked {aop_i} in 120 {12 65 93 174 227 255 296 308}
-  nd_unchecked {aop_i} in 125 {64 226 250}
-  nd_unchecked {aop_i} in 130 {52-53 140 145 161 214 221 242 307 323}
-  nd_unchecked {aop_i} in 135 {10-11 58-62 91-92 131 133-134 141-142 172-173 220 253-254 295 302-305}
-  nd_unchecked {aop_i} in 140 {176-177}
-  nd_unchecked {aop_i} in 145 {48-50 129-130 139 143-144 210-213 216-218 222-224 257 291-293 301}
-  nd_unchecked {aop_i} in 150 {15 54-56 63 135-137 225 294}
-  nd_unchecked {aop_i} in 155 {51 80 132 297-299 306}
-  nd_unchecked {aop_i} in 160 {19 96}
-  nd_unchecked {aop_i} in 165 {20 57 138 180}
-  nd_unchecked {aop_i} in 170 {18 100-101 219 262 264 300}
-  nd_unchecked {aop_i} in 175 {14 99 181 258}
-  nd_unchecked {aop_i} in 180 {21 261 263}
-  nd_unchecked {aop_i} in 185 {95}
-  nd_unchecked {aop_i} in 190 {102 182-183 311}
-  nd_unchecked {aop_i} in 200 {69-71 150-152 313-314}
-  nd_unchecked {aop_i} in 205 {66 232 312}
-  nd_unchecked {aop_i} in 210 {148 233}
-  nd_unchecked {aop_i} in 215 {67-68 147 229}
-  nd_unchecked {aop_i} in 220 {228 230 310}
-  nd_unchecked {aop_i} in 225 {149 309}
+  nd_fdc {marked_slot_o} out 1110 {1}
+  nd_fdc {marked_slot_o} out 1140 {0}
+  nd_fdc {mismatch_o} out 1495 {}
+  nd_fdc {partner_flags_i} in 505 {5 7}
+  nd_fdc {partner_flags_i} in 510 {3-4}
+  nd_fdc {partner_flags_i} in 545 {0}
+  nd_fdc {partner_marked_i} in 500 {}
+  nd_fdc {partner_result_i} in 520 {18 22 25 29}
+  nd_fdc {partner_result_i} in 525 {20 23}
+  nd_fdc {partner_result_i} in 530 {0 10 19 21 27 32 34 39}
+  nd_fdc {partner_result_i} in 535 {6-7 12-13 24 30 35 37}
+  nd_fdc {partner_result_i} in 540 {3 8-9 17 31 33}
+  nd_fdc {partner_result_i} in 545 {1-2 4-5 11 14-16 26 28 36 38}
+  nd_fdc {ref_flags_o} out 1265 {7}
+  nd_fdc {ref_flags_o} out 1270 {4-5}
+  nd_fdc {ref_flags_o} out 1275 {0}
+  nd_fdc {ref_flags_o} out 1285 {3}
+  nd_fdc {ref_value_o} out 1265 {29 36}
+  nd_fdc {ref_value_o} out 1270 {31 33-34}
+  nd_fdc {ref_value_o} out 1275 {32}
+  nd_fdc {ref_value_o} out 1280 {0}
+  nd_fdc {ref_value_o} out 1285 {20-21 38-39}
+  nd_fdc {ref_value_o} out 1290 {37}
+  nd_fdc {ref_value_o} out 1315 {12}
+  nd_fdc {ref_value_o} out 1320 {2 5 15}
+  nd_fdc {ref_value_o} out 1325 {10-11}
+  nd_fdc {ref_value_o} out 1330 {23-24 26-27 30 35}
+  nd_fdc {ref_value_o} out 1335 {16-19}
+  nd_fdc {ref_value_o} out 1340 {8}
+  nd_fdc {ref_value_o} out 1345 {13-14}
+  nd_fdc {ref_value_o} out 1350 {9}
+  nd_fdc {ref_value_o} out 1375 {1 6-7 28}
+  nd_fdc {ref_value_o} out 1385 {3-4}
+  nd_fdc {ref_value_o} out 1390 {22 25}
+  nd_fdc {reffu_bad_o} out 1595 {}
+  nd_fdc {result_i} in 225 {1}
+  nd_fdc {result_i} in 245 {33}
+  nd_fdc {result_i} in 250 {4 8 11 21}
+  nd_fdc {result_i} in 255 {2-3 6-7 10 14-16 18-19 22-24 27-29 31 36}
+  nd_fdc {result_i} in 260 {5 9 13 17 26 35}
+  nd_fdc {result_i} in 265 {0 20 25 38}
+  nd_fdc {result_i} in 270 {30 32 34 37 39}
+  nd_fdc {result_i} in 320 {12}
+  nd_fdc {single_marked_o} out 1155 {}
+  nd_fdc {split_dup_o} out 2325 {}
+  nd_fdc {split_orig_o} out 2230 {}
+  nd_fdc {wb_en_o} out 620 {}
+  nd_fdc {wb_flags_o} out 220 {4-5 7}
+  nd_fdc {wb_flags_o} out 230 {3}
+  nd_fdc {wb_flags_o} out 275 {0}
+  nd_fdc {wb_val_o} out 75 {0 10 29 33-34 36-38}
+  nd_fdc {wb_val_o} out 80 {1-9 11-28 30-32 35 39}
+  nd_unchecked {aop_i} in 105 {7-9 88 90 169-171 251-252}
+  nd_unchecked {aop_i} in 110 {13 89 94 175 250 256}
+  nd_unchecked {aop_i} in 120 {227 255}
+  nd_unchecked {aop_i} in 125 {12 53 65 93 146 174 214-215 221 242 295 323}
+  nd_unchecked {aop_i} in 130 {15 52 80 134 140 145 226 307}
+  nd_unchecked {aop_i} in 135 {10-11 49 56 58-60 64 91-92 129-130 133 139 161 172-173 210-211 253-254 291 293 296 301 308}
+  nd_unchecked {aop_i} in 140 {50 62 96 101-102 131 143 177 212 220 224 292 302}
+  nd_unchecked {aop_i} in 145 {21 48 61 137 141-142 176 218 222-223 303-305}
+  nd_unchecked {aop_i} in 150 {20 54-55 135-136 216-217 262 264}
+  nd_unchecked {aop_i} in 155 {19 51 63 132 182 213 297-299}
+  nd_unchecked {aop_i} in 160 {57 95 99 144}
+  nd_unchecked {aop_i} in 165 {100 138 219}
+  nd_unchecked {aop_i} in 170 {14 180 225 258 294 306}
+  nd_unchecked {aop_i} in 175 {261}
+  nd_unchecked {aop_i} in 185 {18 181}
+  nd_unchecked {aop_i} in 190 {257 300}
+  nd_unchecked {aop_i} in 195 {183 263}
+  nd_unchecked {aop_i} in 200 {152 314}
+  nd_unchecked {aop_i} in 205 {66 147-148 150-151 232}
+  nd_unchecked {aop_i} in 210 {68 310-311}
+  nd_unchecked {aop_i} in 215 {149 228}
+  nd_unchecked {aop_i} in 225 {309}
+  nd_unchecked {aop_i} in 230 {71}
+  nd_unchecked {aop_i} in 235 {70 313}
+  nd_unchecked {aop_i} in 240 {312}
+  nd_unchecked {aop_i} in 245 {67 69 229}
+  nd_unchecked {aop_i} in 250 {233}
   nd_unchecked {aop_i} in 255 {231}
-  nd_unchecked {bad_o} out 1575 {2}
-  nd_unchecked {bad_o} out 1580 {1 3}
-  nd_unchecked {bad_o} out 1595 {0}
-  nd_unchecked {bad_o} out 1620 {7}
-  nd_unchecked {bad_o} out 1630 {4}
-  nd_unchecked {bad_o} out 1635 {5}
-  nd_unchecked {bad_o} out 1640 {6}
-  nd_unchecked {bop_i} in 115 {0}
-  nd_unchecked {bop_i} in 130 {1 78-79}
-  nd_unchecked {bop_i} in 135 {89}
+  nd_unchecked {aop_i} in 260 {230}
+  nd_unchecked {bad_o} out 1505 {2}
+  nd_unchecked {bad_o} out 1520 {0}
+  nd_unchecked {bad_o} out 1525 {3}
+  nd_unchecked {bad_o} out 1530 {1}
+  nd_unchecked {bad_o} out 1540 {7}
+  nd_unchecked {bad_o} out 1560 {6}
+  nd_unchecked {bad_o} out 1565 {4}
+  nd_unchecked {bad_o} out 1605 {5}
+  nd_unchecked {bop_i} in 120 {0}
+  nd_unchecked {bop_i} in 130 {79}
+  nd_unchecked {bop_i} in 135 {1 78}
   nd_unchecked {bop_i} in 140 {74-76}
   nd_unchecked {bop_i} in 145 {77}
-  nd_unchecked {bop_i} in 200 {70-71 73}
-  nd_unchecked {bop_i} in 205 {69}
-  nd_unchecked {bop_i} in 240 {72}
-  nd_unchecked {bop_i} in 285 {68}
+  nd_unchecked {bop_i} in 165 {89}
+  nd_unchecked {bop_i} in 205 {72}
+  nd_unchecked {bop_i} in 220 {69-70}
+  nd_unchecked {bop_i} in 230 {68 73}
+  nd_unchecked {bop_i} in 235 {71}
   nd_unchecked {commit_i} in 1565 {}
-  nd_unchecked {depth_i} in 115 {0}
-  nd_unchecked {depth_i} in 125 {2}
-  nd_unchecked {depth_i} in 140 {1}
-  nd_unchecked {drop_depth_i} in 315 {}
-  nd_unchecked {drop_i} in 415 {}
-  nd_unchecked {lop_i} in 105 {3 86-87 170-171}
-  nd_unchecked {lop_i} in 110 {2}
-  nd_unchecked {lop_i} in 115 {83}
-  nd_unchecked {lop_i} in 120 {89 167 251}
-  nd_unchecked {lop_i} in 130 {5 173}
-  nd_unchecked {lop_i} in 185 {88}
-  nd_unchecked {lop_i} in 195 {4 172}
-  nd_unchecked {lop_i} in 200 {243}
-  nd_unchecked {lop_i} in 205 {159 244}
-  nd_unchecked {lop_i} in 210 {75 160}
-  nd_unchecked {lop_i} in 225 {72}
-  nd_unchecked {lop_i} in 230 {239}
-  nd_unchecked {lop_i} in 235 {76}
-  nd_unchecked {lop_i} in 240 {71}
-  nd_unchecked {lop_i} in 245 {73-74 242}
-  nd_unchecked {lop_i} in 250 {156 158}
-  nd_unchecked {lop_i} in 255 {157}
-  nd_unchecked {lop_i} in 265 {240-241}
-  nd_unchecked {lop_i} in 270 {155}
-  nd_unchecked {orig_dst_bad_o} out 1580 {1}
-  nd_unchecked {orig_dst_bad_o} out 1590 {3}
-  nd_unchecked {orig_dst_bad_o} out 1595 {0}
-  nd_unchecked {orig_dst_bad_o} out 1620 {2}
-  nd_unchecked {split_dup_i} in 240 {2}
-  nd_unchecked {split_dup_i} in 280 {1 3}
-  nd_unchecked {split_dup_i} in 345 {0}
-  nd_unchecked {split_orig_i} in 350 {1-2}
-  nd_unchecked {split_orig_i} in 400 {3}
-  nd_unchecked {split_orig_i} in 450 {0}
-  nd_unchecked {tval_o} out 75 {196}
-  nd_unchecked {tval_o} out 95 {229}
-  nd_unchecked {tval_o} out 110 {193-195}
+  nd_unchecked {depth_i} in 145 {1}
+  nd_unchecked {depth_i} in 150 {0}
+  nd_unchecked {depth_i} in 155 {2}
+  nd_unchecked {drop_depth_i} in 320 {0 2}
+  nd_unchecked {drop_depth_i} in 325 {1}
+  nd_unchecked {drop_i} in 520 {}
+  nd_unchecked {lop_i} in 105 {2-3 170-171}
+  nd_unchecked {lop_i} in 110 {87 251}
+  nd_unchecked {lop_i} in 115 {86}
+  nd_unchecked {lop_i} in 120 {83}
+  nd_unchecked {lop_i} in 130 {5 89 173}
+  nd_unchecked {lop_i} in 135 {167}
+  nd_unchecked {lop_i} in 165 {172}
+  nd_unchecked {lop_i} in 170 {88}
+  nd_unchecked {lop_i} in 185 {244}
+  nd_unchecked {lop_i} in 195 {4 76}
+  nd_unchecked {lop_i} in 200 {157 159}
+  nd_unchecked {lop_i} in 205 {73 75 239 241-242}
+  nd_unchecked {lop_i} in 210 {72}
+  nd_unchecked {lop_i} in 215 {160}
+  nd_unchecked {lop_i} in 220 {155}
+  nd_unchecked {lop_i} in 230 {71}
+  nd_unchecked {lop_i} in 240 {158}
+  nd_unchecked {lop_i} in 245 {74}
+  nd_unchecked {lop_i} in 250 {156}
+  nd_unchecked {lop_i} in 255 {243}
+  nd_unchecked {lop_i} in 265 {240}
+  nd_unchecked {orig_dst_bad_o} out 1520 {0}
+  nd_unchecked {orig_dst_bad_o} out 1530 {1}
+  nd_unchecked {orig_dst_bad_o} out 1535 {3}
+  nd_unchecked {orig_dst_bad_o} out 1540 {2}
+  nd_unchecked {split_dup_i} in 260 {2}
+  nd_unchecked {split_dup_i} in 295 {3}
+  nd_unchecked {split_dup_i} in 385 {1}
+  nd_unchecked {split_dup_i} in 490 {0}
+  nd_unchecked {split_orig_i} in 445 {1}
+  nd_unchecked {split_orig_i} in 570 {0}
+  nd_unchecked {split_orig_i} in 620 {2}
+  nd_unchecked {split_orig_i} in 755 {3}
+  nd_unchecked {tval_o} out 110 {193 195}
   nd_unchecked {tval_o} out 115 {192}
-  nd_unchecked {tval_o} out 125 {197}
-  nd_unchecked {tval_o} out 160 {224 226-228}
-  nd_unchecked {tval_o} out 165 {225}
-  nd_unchecked {tval_o} out 180 {133}
-  nd_unchecked {tval_o} out 185 {165}
-  nd_unchecked {tval_o} out 195 {128 130-131 160}
-  nd_unchecked {tval_o} out 200 {132 162-163}
-  nd_unchecked {tval_o} out 205 {164}
-  nd_unchecked {tval_o} out 210 {67}
-  nd_unchecked {tval_o} out 235 {68}
-  nd_unchecked {tval_o} out 240 {64 69 98-100}
-  nd_unchecked {tval_o} out 245 {2 66 129}
-  nd_unchecked {tval_o} out 250 {0 96 161}
-  nd_unchecked {tval_o} out 255 {72 104}
-  nd_unchecked {tval_o} out 265 {8 36 101}
-  nd_unchecked {tval_o} out 270 {4}
-  nd_unchecked {tval_o} out 275 {5}
-  nd_unchecked {tval_o} out 285 {1}
-  nd_unchecked {tval_o} out 290 {3 34 65}
-  nd_unchecked {tval_o} out 295 {32 35}
-  nd_unchecked {tval_o} out 300 {97}
-  nd_unchecked {tval_o} out 310 {37}
-  nd_unchecked {tval_o} out 320 {40}
-  nd_unchecked {tval_o} out 340 {33}
+  nd_unchecked {tval_o} out 130 {194}
+  nd_unchecked {tval_o} out 145 {197}
+  nd_unchecked {tval_o} out 150 {196 224-225 227}
+  nd_unchecked {tval_o} out 155 {226}
+  nd_unchecked {tval_o} out 160 {228-229}
+  nd_unchecked {tval_o} out 185 {98}
+  nd_unchecked {tval_o} out 190 {162}
+  nd_unchecked {tval_o} out 195 {100-101 130 164-165}
+  nd_unchecked {tval_o} out 205 {132-133}
+  nd_unchecked {tval_o} out 210 {97}
+  nd_unchecked {tval_o} out 215 {68-69 96 129 160-161 163}
+  nd_unchecked {tval_o} out 220 {66 99 128 131}
+  nd_unchecked {tval_o} out 245 {64-65 67 104}
+  nd_unchecked {tval_o} out 265 {2 4-5 36-37}
+  nd_unchecked {tval_o} out 270 {34}
+  nd_unchecked {tval_o} out 275 {72}
+  nd_unchecked {tval_o} out 290 {35}
+  nd_unchecked {tval_o} out 295 {0-1 3}
+  nd_unchecked {tval_o} out 300 {32-33}
+  nd_unchecked {tval_o} out 350 {8 40}
   nd_except {async_mcheck_i} in 110 {}
-  nd_except {both_marked_i} in 905 {2}
-  nd_except {both_marked_i} in 970 {1}
-  nd_except {both_marked_i} in 975 {0}
-  nd_except {both_marked_i} in 980 {3}
+  nd_except {both_marked_i} in 1020 {0 3}
+  nd_except {both_marked_i} in 1025 {2}
+  nd_except {both_marked_i} in 1035 {1}
   nd_except {boundary_cause_i} in 110 {3}
   nd_except {boundary_cause_i} in 115 {0}
   nd_except {boundary_epc_i} in 105 {0}
-  nd_except {boundary_epc_i} in 120 {1-31}
-  nd_except {boundary_i} in 295 {}
-  nd_except {break_hit_o} out 170 {3}
-  nd_except {break_hit_o} out 200 {1-2}
-  nd_except {break_hit_o} out 230 {0}
-  nd_except {break_i} in 110 {}
-  nd_except {cause_q_o} out 290 {2}
-  nd_except {cause_q_o} out 295 {4}
-  nd_except {cause_q_o} out 300 {1 5}
-  nd_except {cause_q_o} out 310 {0 7}
-  nd_except {cause_q_o} out 315 {3}
-  nd_except {cause_q_o} out 345 {6}
-  nd_except {commit_o} out 1340 {}
-  nd_except {csr_wdata_i} in 675 {3}
-  nd_except {csr_wdata_i} in 700 {11 22}
-  nd_except {csr_wdata_i} in 710 {2 4 17-18 20 31}
-  nd_except {csr_wdata_i} in 715 {16 21 27}
-  nd_except {csr_wdata_i} in 720 {0}
-  nd_except {csr_wdata_i} in 725 {1 10 12-14 19 23}
-  nd_except {csr_wdata_i} in 730 {7-9}
-  nd_except {csr_wdata_i} in 750 {15}
-  nd_except {csr_wdata_i} in 755 {5-6 24}
-  nd_except {csr_wdata_i} in 760 {25 29-30}
-  nd_except {csr_wdata_i} in 775 {26 28}
-  nd_except {csr_we_i} in 1865 {2}
-  nd_except {csr_we_i} in 1870 {0-1 3}
-  nd_except {csr_we_i} in 1875 {4}
-  nd_except {depth_o} out 2350 {0}
-  nd_except {depth_o} out 2355 {1}
-  nd_except {depth_o} out 2455 {2}
-  nd_except {dpc_o} out 210 {5}
-  nd_except {dpc_o} out 215 {10 23}
-  nd_except {dpc_o} out 220 {7 24 26 29}
-  nd_except {dpc_o} out 225 {1 4 12 19}
-  nd_except {dpc_o} out 230 {2 13 15 17 20 25 27 30}
-  nd_except {dpc_o} out 235 {6 11}
-  nd_except {dpc_o} out 240 {14 18 28}
-  nd_except {dpc_o} out 245 {3 8-9 22}
-  nd_except {dpc_o} out 260 {16 21}
-  nd_except {dpc_o} out 265 {31}
+  nd_except {boundary_epc_i} in 110 {2 7-8 13 16-23}
+  nd_except {boundary_epc_i} in 120 {1 3-6 9-12 14-15 24-31}
+  nd_except {boundary_i} in 305 {}
+  nd_except {break_hit_o} out 170 {1}
+  nd_except {break_hit_o} out 180 {3}
+  nd_except {break_hit_o} out 210 {2}
+  nd_except {break_hit_o} out 340 {0}
+  nd_except {break_i} in 110 {0-1 3}
+  nd_except {break_i} in 120 {2}
+  nd_except {cause_q_o} out 205 {4}
+  nd_except {cause_q_o} out 225 {5-6}
+  nd_except {cause_q_o} out 255 {7}
+  nd_except {cause_q_o} out 315 {0 3}
+  nd_except {cause_q_o} out 325 {2}
+  nd_except {cause_q_o} out 355 {1}
+  nd_except {commit_o} out 1275 {}
+  nd_except {csr_wdata_i} in 855 {3 22}
+  nd_except {csr_wdata_i} in 860 {17}
+  nd_except {csr_wdata_i} in 885 {2 30}
+  nd_except {csr_wdata_i} in 890 {4 16 21}
+  nd_except {csr_wdata_i} in 895 {12 18-20}
+  nd_except {csr_wdata_i} in 900 {0 7-10 14 27 31}
+  nd_except {csr_wdata_i} in 905 {1 11}
+  nd_except {csr_wdata_i} in 910 {15 29}
+  nd_except {csr_wdata_i} in 915 {24-26}
+  nd_except {csr_wdata_i} in 920 {6 23}
+  nd_except {csr_wdata_i} in 925 {5}
+  nd_except {csr_wdata_i} in 930 {28}
+  nd_except {csr_wdata_i} in 945 {13}
+  nd_except {csr_we_i} in 1910 {3}
+  nd_except {csr_we_i} in 1915 {0-2}
+  nd_except {csr_we_i} in 1920 {4}
+  nd_except {depth_o} out 2280 {1}
+  nd_except {depth_o} out 2290 {2}
+  nd_except {depth_o} out 2360 {0}
+  nd_except {dpc_o} out 215 {9 26}
+  nd_except {dpc_o} out 220 {11 25 27}
+  nd_except {dpc_o} out 225 {7 10 14-15}
+  nd_except {dpc_o} out 230 {3-4 12 17 21 30}
+  nd_except {dpc_o} out 235 {20 24 28}
+  nd_except {dpc_o} out 240 {23}
+  nd_except {dpc_o} out 245 {1 8 29}
+  nd_except {dpc_o} out 255 {5 18-19}
+  nd_except {dpc_o} out 270 {13 16}
+  nd_except {dpc_o} out 280 {22}
+  nd_except {dpc_o} out 290 {2}
+  nd_except {dpc_o} out 295 {6}
+  nd_except {dpc_o} out 310 {31}
   nd_except {dpc_wdata_i} in 105 {}
-  nd_except {dpc_we_i} in 465 {}
-  nd_except {epc_q_o} out 280 {2-3 12 25-26 30}
-  nd_except {epc_q_o} out 285 {18 20 27 29}
-  nd_except {epc_q_o} out 290 {10-11 17 28}
-  nd_except {epc_q_o} out 295 {9 14 19 23-24}
-  nd_except {epc_q_o} out 300 {4-5}
-  nd_except {epc_q_o} out 305 {1 8 15 22 31}
-  nd_except {epc_q_o} out 310 {7 16}
-  nd_except {epc_q_o} out 315 {21}
-  nd_except {epc_q_o} out 325 {13}
-  nd_except {epc_q_o} out 345 {6}
-  nd_except {estatus_o} out 260 {0}
-  nd_except {estatus_o} out 290 {5}
-  nd_except {estatus_o} out 295 {4}
-  nd_except {estatus_o} out 305 {1}
-  nd_except {estatus_o} out 345 {6}
-  nd_except {exc_i} in 105 {1 5-34 44}
-  nd_except {exc_i} in 110 {0 2-4}
-  nd_except {exc_i} in 115 {39}
-  nd_except {exc_i} in 120 {36 38}
-  nd_except {exc_i} in 125 {37}
-  nd_except {ext_go_o} out 525 {}
-  nd_except {ext_issued_i} in 1855 {}
-  nd_except {ext_pending_i} in 505 {}
+  nd_except {dpc_we_i} in 425 {}
+  nd_except {epc_q_o} out 275 {17}
+  nd_except {epc_q_o} out 280 {3-4 8}
+  nd_except {epc_q_o} out 285 {12 20 26}
+  nd_except {epc_q_o} out 295 {1 6}
+  nd_except {epc_q_o} out 300 {21 27-28 30}
+  nd_except {epc_q_o} out 305 {5 25 29}
+  nd_except {epc_q_o} out 310 {9-10 14-15 19}
+  nd_except {epc_q_o} out 315 {7 11 23-24}
+  nd_except {epc_q_o} out 320 {13 16}
+  nd_except {epc_q_o} out 330 {31}
+  nd_except {epc_q_o} out 335 {18 22}
+  nd_except {epc_q_o} out 360 {2}
+  nd_except {estatus_o} out 210 {4}
+  nd_except {estatus_o} out 230 {5-6}
+  nd_except {estatus_o} out 275 {1}
+  nd_except {estatus_o} out 320 {0}
+  nd_except {exc_i} in 105 {2 4-8 10-34 44}
+  nd_except {exc_i} in 110 {0-1 3 9}
+  nd_except {exc_i} in 115 {38}
+  nd_except {exc_i} in 125 {36-37 39}
+  nd_except {ext_go_o} out 535 {}
+  nd_except {ext_issued_i} in 1870 {}
+  nd_except {ext_pending_i} in 500 {}
   nd_except {fetch_enable_i} in 625 {}
-  nd_except {gen_both_marked_i} in 320 {0}
-  nd_except {gen_both_marked_i} in 365 {2}
-  nd_except {gen_both_marked_i} in 380 {1}
-  nd_except {gen_mismatch_i} in 375 {2}
-  nd_except {gen_mismatch_i} in 385 {1}
-  nd_except {gen_mismatch_i} in 405 {0}
-  nd_except {gen_retry_i} in 600 {}
-  nd_except {halt_i} in 260 {}
-  nd_except {halt_o} out 1095 {}
-  nd_except {halt_pc_o} out 250 {0}
-  nd_except {halt_pc_o} out 290 {5}
-  nd_except {halt_pc_o} out 305 {10}
-  nd_except {halt_pc_o} out 320 {4}
-  nd_except {halt_pc_o} out 325 {6 23}
-  nd_except {halt_pc_o} out 330 {7 24 26 29}
-  nd_except {halt_pc_o} out 335 {1-3 15 25}
-  nd_except {halt_pc_o} out 340 {11-13 17-20 27 30-31}
-  nd_except {halt_pc_o} out 345 {28}
-  nd_except {halt_pc_o} out 350 {14}
-  nd_except {halt_pc_o} out 355 {8-9 22}
-  nd_except {halt_pc_o} out 370 {16 21}
-  nd_except {halt_pending_o} out 1245 {}
+  nd_except {gen_both_marked_i} in 250 {1}
+  nd_except {gen_both_marked_i} in 320 {0 2}
+  nd_except {gen_mismatch_i} in 300 {1}
+  nd_except {gen_mismatch_i} in 325 {2}
+  nd_except {gen_mismatch_i} in 345 {0}
+  nd_except {gen_retry_i} in 585 {}
+  nd_except {halt_i} in 310 {}
+  nd_except {halt_o} out 1340 {}
+  nd_except {halt_pc_o} out 220 {0}
+  nd_except {halt_pc_o} out 325 {8-9 26}
+  nd_except {halt_pc_o} out 330 {7 11 14 17 25 27}
+  nd_except {halt_pc_o} out 335 {2-4 10 12 15}
+  nd_except {halt_pc_o} out 340 {6 20-21 28}
+  nd_except {halt_pc_o} out 345 {24 30}
+  nd_except {halt_pc_o} out 350 {1 23}
+  nd_except {halt_pc_o} out 355 {29}
+  nd_except {halt_pc_o} out 360 {5 18-19}
+  nd_except {halt_pc_o} out 375 {16}
+  nd_except {halt_pc_o} out 380 {13 31}
+  nd_except {halt_pc_o} out 390 {22}
+  nd_except {halt_pending_o} out 1195 {}
   nd_except {halt_req_i} in 120 {}
-  nd_except {halted_o} out 2325 {}
-  nd_except {hold_i} in 975 {}
-  nd_except {irq_ack_o} out 370 {}
-  nd_except {irq_enable_o} out 1670 {}
-  nd_except {irq_req_i} in 330 {}
-  nd_except {irq_src_i} in 140 {0-1 3}
-  nd_except {irq_src_i} in 145 {4-5}
-  nd_except {irq_src_i} in 150 {2}
-  nd_except {lexc_i} in 100 {0 2-5 8-12 14-31 33-35 53-76 78-80 91-96 98-102 104-105}
-  nd_except {lexc_i} in 105 {1 6-7 13 47-52 90 97 103 106-121 123-125}
-  nd_except {lexc_i} in 110 {127}
-  nd_except {lexc_i} in 115 {36 38 45-46 81-83 126}
-  nd_except {lexc_i} in 120 {37}
-  nd_except {lexc_i} in 130 {44}
-  nd_except {lexc_i} in 135 {128}
-  nd_except {lexc_i} in 140 {89 134}
+  nd_except {halted_o} out 2365 {}
+  nd_except {hold_i} in 1060 {}
+  nd_except {irq_ack_o} out 390 {}
+  nd_except {irq_req_i} in 335 {}
+  nd_except {irq_src_i} in 140 {1-3}
+  nd_except {irq_src_i} in 145 {0 4}
+  nd_except {irq_src_i} in 150 {5}
+  nd_except {lexc_i} in 100 {1-3 5 8-9 16-31 33 51-52 54-64 66-71 73 75 78-79 91-93 98-99 124-125}
+  nd_except {lexc_i} in 105 {0 4 6-7 10-12 14-15 34-35 37 46-50 53 65 72 74 76 80 82 90 94-97 100-121 123 127}
+  nd_except {lexc_i} in 115 {13 45 128}
+  nd_except {lexc_i} in 120 {81}
+  nd_except {lexc_i} in 125 {36 38 83 126}
+  nd_except {lexc_i} in 135 {134}
+  nd_except {lexc_i} in 140 {44 89}
   nd_except {machine_check_o} out 625 {}
-  nd_except {mcause_q_o} out 230 {1}
-  nd_except {mcause_q_o} out 295 {2}
-  nd_except {mcause_q_o} out 320 {0}
-  nd_except {mcause_q_o} out 325 {3}
-  nd_except {mismatch_i} in 1045 {0}
-  nd_except {mismatch_i} in 1060 {2}
-  nd_except {mismatch_i} in 1065 {3}
-  nd_except {mismatch_i} in 1070 {1}
-  nd_except {next_pc_i} in 135 {}
-  nd_except {pc_i} in 175 {1}
-  nd_except {pc_i} in 225 {0 2 4 8 10 12}
-  nd_except {pc_i} in 230 {3 5 9 11}
-  nd_except {pc_i} in 235 {6 15}
-  nd_except {pc_i} in 240 {7 13-14 18 28 31}
-  nd_except {pc_i} in 245 {22 25-26 29-30}
-  nd_except {pc_i} in 250 {16 23 27}
-  nd_except {pc_i} in 255 {17 19-21 24}
-  nd_except {reason_o} out 155 {1}
-  nd_except {reason_o} out 160 {2}
-  nd_except {reason_o} out 225 {0}
-  nd_except {reset_state_o} out 195 {}
-  nd_except {resume_i} in 410 {}
-  nd_except {rte_i} in 295 {}
-  nd_except {run_o} out 1435 {}
-  nd_except {sb_empty_i} in 195 {}
-  nd_except {sched_bad_i} in 830 {4}
-  nd_except {sched_bad_i} in 855 {5}
-  nd_except {sched_bad_i} in 890 {6}
-  nd_except {sched_bad_i} in 1055 {7}
-  nd_except {sched_bad_i} in 1180 {1}
-  nd_except {sched_bad_i} in 1190 {0}
-  nd_except {sched_bad_i} in 1220 {2-3}
-  nd_except {sched_tval_i} in 880 {129-133}
-  nd_except {sched_tval_i} in 885 {128}
-  nd_except {sched_tval_i} in 895 {160}
-  nd_except {sched_tval_i} in 900 {161-165}
-  nd_except {sched_tval_i} in 935 {193 196-197}
-  nd_except {sched_tval_i} in 940 {194-195}
-  nd_except {sched_tval_i} in 965 {192}
-  nd_except {sched_tval_i} in 1080 {233}
-  nd_except {sched_tval_i} in 1190 {228-229}
-  nd_except {sched_tval_i} in 1200 {225-227}
-  nd_except {sched_tval_i} in 1205 {9 224}
-  nd_except {sched_tval_i} in 1235 {73}
-  nd_except {sched_tval_i} in 1275 {36-37 40}
-  nd_except {sched_tval_i} in 1280 {105}
-  nd_except {sched_tval_i} in 1285 {41}
-  nd_except {sched_tval_i} in 1300 {104}
-  nd_except {sched_tval_i} in 1305 {4-5}
-  nd_except {sched_tval_i} in 1310 {8}
-  nd_except {sched_tval_i} in 1315 {3}
-  nd_except {sched_tval_i} in 1330 {68-69 72}
-  nd_except {sched_tval_i} in 1340 {32-35 64-65 100-101}
-  nd_except {sched_tval_i} in 1345 {66-67}
-  nd_except {sched_tval_i} in 1350 {1-2 99}
-  nd_except {sched_tval_i} in 1355 {0}
-  nd_except {sched_tval_i} in 1385 {98}
-  nd_except {sched_tval_i} in 1395 {96-97}
-  nd_except {status_o} out 290 {6}
-  nd_except {status_o} out 310 {4}
-  nd_except {step_i} in 420 {}
-  nd_except {stopped_o} out 1860 {}
-  nd_except {supervisor_o} out 1250 {}
-  nd_except {trap_code_i} in 105 {3-7 10-15}
-  nd_except {trap_code_i} in 110 {8-9}
-  nd_except {trap_code_i} in 315 {0-2}
-  nd_except {trap_instr_i} in 245 {}
-  nd_except {trap_instr_o} out 545 {}
-  nd_except {trap_o} out 1070 {}
-  nd_except {tval_q_o} out 130 {18 25}
-  nd_except {tval_q_o} out 135 {29-30}
-  nd_except {tval_q_o} out 140 {16-17 21}
-  nd_except {tval_q_o} out 150 {20 26-28}
-  nd_except {tval_q_o} out 160 {19 22-24 31}
-  nd_except {tval_q_o} out 170 {2}
-  nd_except {tval_q_o} out 195 {0 3}
-  nd_except {tval_q_o} out 255 {7}
-  nd_except {tval_q_o} out 280 {12}
-  nd_except {tval_q_o} out 285 {6 10 14}
-  nd_except {tval_q_o} out 290 {9}
-  nd_except {tval_q_o} out 295 {4 11}
-  nd_except {tval_q_o} out 300 {5 8}
-  nd_except {tval_q_o} out 310 {1 15}
-  nd_except {tval_q_o} out 330 {13}
-  nd_except {valid_i} in 160 {}
-  nd_except {vote_hold_i} in 315 {}
+  nd_except {mcause_q_o} out 245 {3}
+  nd_except {mcause_q_o} out 250 {0}
+  nd_except {mcause_q_o} out 355 {1}
+  nd_except {mcause_q_o} out 360 {2}
+  nd_except {mismatch_i} in 1080 {1}
+  nd_except {mismatch_i} in 1115 {0}
+  nd_except {mismatch_i} in 1125 {2}
+  nd_except {mismatch_i} in 1145 {3}
+  nd_except {next_pc_i} in 130 {1-24 26-30}
+  nd_except {next_pc_i} in 135 {25 31}
+  nd_except {pc_i} in 225 {0 2 8}
+  nd_except {pc_i} in 230 {7 13 16-23}
+  nd_except {pc_i} in 240 {4 6 10 12}
+  nd_except {pc_i} in 245 {3 5 9 11 31}
+  nd_except {pc_i} in 250 {1 14-15 24-30}
+  nd_except {reason_o} out 155 {0}
+  nd_except {reason_o} out 225 {1}
+  nd_except {reason_o} out 285 {2}
+  nd_except {reset_state_o} out 190 {}
+  nd_except {resume_i} in 405 {}
+  nd_except {rte_i} in 345 {}
+  nd_except {run_o} out 1465 {}
+  nd_except {sb_empty_i} in 175 {}
+  nd_except {sched_bad_i} in 845 {4}
+  nd_except {sched_bad_i} in 880 {5}
+  nd_except {sched_bad_i} in 905 {6}
+  nd_except {sched_bad_i} in 1265 {7}
+  nd_except {sched_bad_i} in 1300 {0-2}
+  nd_except {sched_bad_i} in 1305 {3}
+  nd_except {sched_tval_i} in 875 {128}
+  nd_except {sched_tval_i} in 890 {129-133 160}
+  nd_except {sched_tval_i} in 915 {164-165}
+  nd_except {sched_tval_i} in 920 {161-163}
+  nd_except {sched_tval_i} in 950 {193-197}
+  nd_except {sched_tval_i} in 970 {192}
+  nd_except {sched_tval_i} in 1280 {73}
+  nd_except {sched_tval_i} in 1305 {233}
+  nd_except {sched_tval_i} in 1355 {4-5 36-37}
+  nd_except {sched_tval_i} in 1360 {8 40}
+  nd_except {sched_tval_i} in 1365 {9 41}
+  nd_except {sched_tval_i} in 1370 {100-101 104-105}
+  nd_except {sched_tval_i} in 1390 {68-69}
+  nd_except {sched_tval_i} in 1395 {72}
+  nd_except {sched_tval_i} in 1405 {64-65 67}
+  nd_except {sched_tval_i} in 1410 {66}
+  nd_except {sched_tval_i} in 1415 {0-1 3 228-229}
+  nd_except {sched_tval_i} in 1420 {32-33 35 224-227}
+  nd_except {sched_tval_i} in 1425 {2 97-98}
+  nd_except {sched_tval_i} in 1430 {34 96 99}
+  nd_except {status_o} out 1290 {0}
+  nd_except {status_o} out 1625 {1}
+  nd_except {step_i} in 400 {}
+  nd_except {stopped_o} out 2260 {}
+  nd_except {trap_code_i} in 105 {8}
+  nd_except {trap_code_i} in 110 {3-7 9-15}
+  nd_except {trap_code_i} in 320 {0 2}
+  nd_except {trap_code_i} in 325 {1}
+  nd_except {trap_instr_i} in 260 {}
+  nd_except {trap_instr_o} out 520 {}
+  nd_except {trap_o} out 1285 {}
+  nd_except {tval_q_o} out 210 {4}
+  nd_except {tval_q_o} out 225 {5}
+  nd_except {tval_q_o} out 230 {6}
+  nd_except {tval_q_o} out 245 {3}
+  nd_except {tval_q_o} out 255 {0 7}
+  nd_except {tval_q_o} out 265 {16-17 20}
+  nd_except {tval_q_o} out 280 {8 12-13}
+  nd_except {tval_q_o} out 285 {21}
+  nd_except {tval_q_o} out 295 {26}
+  nd_except {tval_q_o} out 305 {9-10 14 25 27-30}
+  nd_except {tval_q_o} out 310 {11 15 19 22}
+  nd_except {tval_q_o} out 315 {23-24 31}
+  nd_except {tval_q_o} out 330 {18}
+  nd_except {tval_q_o} out 350 {1}
+  nd_except {tval_q_o} out 360 {2}
+  nd_except {valid_i} in 330 {}
+  nd_except {vote_hold_i} in 325 {}
   nd_except {vote_mcause_i} in 190 {2}
-  nd_except {vote_mcause_i} in 240 {0-1 3}
-  nd_except {vote_mcheck_i} in 435 {}
-  nd_except {vote_phase_i} in 360 {}
-  nd_except {vote_start_o} out 575 {}
-  nd_except {watch_hit_o} out 195 {1}
-  nd_except {watch_hit_o} out 210 {0}
-  nd_except {watch_i} in 300 {0-1 4-5}
-  nd_except {watch_i} in 335 {2-3}
+  nd_except {vote_mcause_i} in 235 {0-1 3}
+  nd_except {vote_mcheck_i} in 415 {}
+  nd_except {vote_phase_i} in 340 {}
+  nd_except {vote_start_o} out 605 {}
+  nd_except {watch_hit_o} out 170 {0}
+  nd_except {watch_hit_o} out 175 {1}
+  nd_except {watch_i} in 235 {2-3}
+  nd_except {watch_i} in 245 {0-1 4-5}
   nd_trf {commit_i} in 1565 {}
-  nd_trf {depth_i} in 260 {0}
-  nd_trf {depth_i} in 285 {1}
-  nd_trf {depth_i} in 400 {2}
-  nd_trf {drop_depth_i} in 315 {}
-  nd_trf {drop_i} in 415 {}
-  nd_trf {dup_bad_o} out 1740 {0}
-  nd_trf {dup_bad_o} out 1750 {3}
-  nd_trf {dup_bad_o} out 1755 {2}
-  nd_trf {dup_bad_o} out 1760 {1}
-  nd_trf {entry_o} out 1730 {48 153}
-  nd_trf {entry_o} out 1740 {177 205 207}
-  nd_trf {entry_o} out 1745 {176 178-179 203 210-211}
-  nd_trf {entry_o} out 1750 {200-202 204 206 208-209}
-  nd_trf {entry_o} out 1755 {150}
-  nd_trf {entry_o} out 1765 {149 151}
-  nd_trf {entry_o} out 1770 {116 140 142 161 173}
-  nd_trf {entry_o} out 1775 {125 148 162 172 174}
-  nd_trf {entry_o} out 1785 {189}
-  nd_trf {entry_o} out 1790 {105 131 193-194}
-  nd_trf {entry_o} out 1795 {22 59 114-115 127-128 152 184 186 188 192 195}
-  nd_trf {entry_o} out 1800 {130 185 187 190-191 214-215 219}
-  nd_trf {entry_o} out 1805 {7 62 91 93-94 129 218}
-  nd_trf {entry_o} out 1810 {8-10 45 47 57 60 68-70 82 92 199 216}
-  nd_trf {entry_o} out 1815 {67 79 104 124 136 141 143 147 158-159 182 196}
-  nd_trf {entry_o} out 1820 {39 61 75 77-78 80-81 117 138 175 180-181 183 197-198}
-  nd_trf {entry_o} out 1825 {6 35-36 76 87 96 118-119 126 135}
-  nd_trf {entry_o} out 1830 {44 88-90 102 122-123 137 139 145-146 157}
-  nd_trf {entry_o} out 1835 {2 5 20 63-64 100-101 121 154 171}
-  nd_trf {entry_o} out 1840 {3-4 19 21 23 26 37-38 40 43 58 65-66 74 95 97 120 132-133 144}
-  nd_trf {entry_o} out 1845 {24}
-  nd_trf {entry_o} out 1850 {18 25 83 134}
-  nd_trf {entry_o} out 1855 {11 14-15 17 27 29 71}
-  nd_trf {entry_o} out 1860 {12 72}
-  nd_trf {entry_o} out 1865 {31 33 84}
-  nd_trf {entry_o} out 1870 {1 16 32 34 73 85}
-  nd_trf {entry_o} out 1875 {86}
-  nd_trf {entry_o} out 1880 {0 13 30}
-  nd_trf {entry_o} out 1885 {28}
-  nd_trf {flags_i} in 240 {0 15}
-  nd_trf {flags_i} in 245 {8 13 16}
-  nd_trf {flags_i} in 250 {20}
-  nd_trf {flags_i} in 255 {4 21 23-24}
-  nd_trf {flags_i} in 260 {3 5 7 12 19}
-  nd_trf {flags_i} in 265 {11}
-  nd_trf {live_o} out 290 {12}
-  nd_trf {live_o} out 295 {2 9-10 14}
-  nd_trf {live_o} out 300 {11}
-  nd_trf {live_o} out 305 {4-5 8}
-  nd_trf {live_o} out 310 {1}
-  nd_trf {live_o} out 315 {3 7 15}
-  nd_trf {live_o} out 325 {0}
-  nd_trf {live_o} out 335 {13}
-  nd_trf {live_o} out 345 {6}
-  nd_trf {marked_i} in 180 {1}
+  nd_trf {depth_i} in 145 {1}
+  nd_trf {depth_i} in 150 {0}
+  nd_trf {depth_i} in 325 {2}
+  nd_trf {drop_depth_i} in 320 {0 2}
+  nd_trf {drop_depth_i} in 325 {1}
+  nd_trf {drop_i} in 520 {}
+  nd_trf {dup_bad_o} out 1680 {2}
+  nd_trf {dup_bad_o} out 1685 {0-1}
+  nd_trf {dup_bad_o} out 1690 {3}
+  nd_trf {entry_o} out 1690 {105 162 219}
+  nd_trf {entry_o} out 1695 {48}
+  nd_trf {entry_o} out 1710 {114-115}
+  nd_trf {entry_o} out 1715 {201}
+  nd_trf {entry_o} out 1725 {202}
+  nd_trf {entry_o} out 1730 {131}
+  nd_trf {entry_o} out 1735 {20}
+  nd_trf {entry_o} out 1740 {203}
+  nd_trf {entry_o} out 1745 {171 193 200}
+  nd_trf {entry_o} out 1750 {181 183 185 195}
+  nd_trf {entry_o} out 1755 {139 182 194}
+  nd_trf {entry_o} out 1760 {136-137 180 215-216 218}
+  nd_trf {entry_o} out 1765 {101-102 104 138 158 161 214}
+  nd_trf {entry_o} out 1770 {14 25 44 47 159 208}
+  nd_trf {entry_o} out 1775 {17-19 21 38-40 135 154 192 196 199}
+  nd_trf {entry_o} out 1780 {10 12 23-24 45 57 119 124 128-130 153 157 209-211}
+  nd_trf {entry_o} out 1785 {13 15-16 22 26 28 116 122 127 148 152 197-198}
+  nd_trf {entry_o} out 1790 {11 35 43 58 117-118 120 125-126 134 149-150 204}
+  nd_trf {entry_o} out 1795 {34 36-37 121 123 132-133 151 187}
+  nd_trf {entry_o} out 1800 {206-207}
+  nd_trf {entry_o} out 1805 {1 79 85 142-143 172-173 175-176 178-179 189-190 205}
+  nd_trf {entry_o} out 1810 {0 32 72 80-81 84 87 140-141 174 177 188 191}
+  nd_trf {entry_o} out 1815 {31 33 71 74-76 82-83 86 90 92-93 184 186}
+  nd_trf {entry_o} out 1820 {4 27 73 77-78 88-89 91 94-97}
+  nd_trf {entry_o} out 1825 {2-3 6-9 29 100}
+  nd_trf {entry_o} out 1830 {5 30 59-60 67}
+  nd_trf {entry_o} out 1835 {61-64 66 70}
+  nd_trf {entry_o} out 1840 {65 68 147}
+  nd_trf {entry_o} out 1845 {69 144-146}
+  nd_trf {flags_i} in 235 {23}
+  nd_trf {flags_i} in 240 {8 19-21}
+  nd_trf {flags_i} in 245 {5 11 16}
+  nd_trf {flags_i} in 250 {4 7 24}
+  nd_trf {flags_i} in 255 {0}
+  nd_trf {flags_i} in 260 {3 15}
+  nd_trf {flags_i} in 265 {12-13}
+  nd_trf {live_o} out 225 {13}
+  nd_trf {live_o} out 250 {3}
+  nd_trf {live_o} out 285 {4}
+  nd_trf {live_o} out 295 {8}
+  nd_trf {live_o} out 300 {5-6 12}
+  nd_trf {live_o} out 320 {7 9-10 15}
+  nd_trf {live_o} out 325 {14}
+  nd_trf {live_o} out 330 {0}
+  nd_trf {live_o} out 340 {11}
+  nd_trf {live_o} out 365 {1-2}
+  nd_trf {marked_i} in 180 {2}
   nd_trf {marked_i} in 240 {0}
-  nd_trf {marked_i} in 255 {2}
+  nd_trf {marked_i} in 255 {1}
   nd_trf {marked_i} in 260 {3}
-  nd_trf {opclass_i} in 190 {6}
-  nd_trf {opclass_i} in 195 {0 2}
-  nd_trf {opclass_i} in 255 {1 7}
-  nd_trf {opclass_i} in 260 {5}
-  nd_trf {opclass_i} in 265 {3}
-  nd_trf {opclass_i} in 280 {4}
-  nd_trf {open_after_o} out 1620 {}
-  nd_trf {open_idx_o} out 140 {2}
+  nd_trf {opclass_i} in 185 {1}
+  nd_trf {opclass_i} in 190 {4-5}
+  nd_trf {opclass_i} in 195 {0}
+  nd_trf {opclass_i} in 250 {3}
+  nd_trf {opclass_i} in 255 {6-7}
+  nd_trf {opclass_i} in 270 {2}
+  nd_trf {open_after_o} out 1540 {}
+  nd_trf {open_idx_o} out 145 {2}
   nd_trf {open_idx_o} out 155 {0-1 3}
-  nd_trf {orig_bad_o} out 1625 {1}
-  nd_trf {orig_bad_o} out 1640 {3}
-  nd_trf {orig_bad_o} out 1650 {0}
-  nd_trf {orig_bad_o} out 1690 {2}
-  nd_trf {reffu_i} in 135 {0-1}
-  nd_trf {reffu_i} in 145 {5}
-  nd_trf {reffu_i} in 155 {6}
-  nd_trf {reffu_i} in 165 {2 7}
-  nd_trf {reffu_i} in 180 {3}
-  nd_trf {reffu_i} in 185 {4}
-  nd_trf {refreg_i} in 160 {1}
-  nd_trf {refreg_i} in 165 {2 8}
-  nd_trf {refreg_i} in 170 {0 5-6 13 15}
-  nd_trf {refreg_i} in 175 {4 9}
-  nd_trf {refreg_i} in 180 {3 12 14}
-  nd_trf {refreg_i} in 190 {7 10-11}
-  nd_trf {result_i} in 185 {48}
-  nd_trf {result_i} in 190 {17 26}
-  nd_trf {result_i} in 195 {22}
-  nd_trf {result_i} in 200 {8 11 42 63}
-  nd_trf {result_i} in 205 {43 66}
-  nd_trf {result_i} in 210 {142-143}
-  nd_trf {result_i} in 215 {0 127 131 135}
-  nd_trf {result_i} in 220 {2}
-  nd_trf {result_i} in 225 {15 23 40 51 68 85 97 124 134 154-155 157}
-  nd_trf {result_i} in 230 {29 31 57 79 82 94-95 103-104 122 129 137 139 152 156 158-159}
-  nd_trf {result_i} in 235 {5 13-14 16 18 20 60 80 90-91 93 98-100 102 109 126 153}
-  nd_trf {result_i} in 240 {3 9 19 21 24 27-28 37 45 55 59 62 65 67 78 81 83 87-89 96 105 108 114 117 120 128 133}
-  nd_trf {result_i} in 245 {12 25 30 32-35 41 44 46-47 49 52 54 58 64 69 77 92 101 106-107 111 118 121}
-  nd_trf {result_i} in 250 {6-7 10 36 38-39 53 56 61 75 110 112 115-116 132 146}
-  nd_trf {result_i} in 255 {50 70 72 113 130 136 144-145 147 149 151}
-  nd_trf {result_i} in 260 {71 73-74 76 119 125 140 150}
-  nd_trf {result_i} in 265 {4}
-  nd_trf {result_i} in 270 {123 148}
-  nd_trf {result_i} in 275 {141}
-  nd_trf {result_i} in 280 {138}
-  nd_trf {result_i} in 330 {86}
-  nd_trf {result_i} in 335 {84}
-  nd_trf {result_i} in 345 {1}
-  nd_trf {split_dup_i} in 240 {2}
-  nd_trf {split_dup_i} in 280 {1 3}
-  nd_trf {split_dup_i} in 345 {0}
-  nd_trf {split_orig_i} in 350 {1-2}
-  nd_trf {split_orig_i} in 400 {3}
-  nd_trf {split_orig_i} in 450 {0}
-  nd_trf {value_o} out 155 {308}
-  nd_trf {value_o} out 160 {281 295 306 309-310 349 357 364 388 428-429}
-  nd_trf {value_o} out 165 {36 50 78 87 118-119 296 301-303 338 341 343 345 348 361 366 433 636}
-  nd_trf {value_o} out 170 {47-48 79 88 210 250 315 329 360 363 365 367 370 393 425 468 487-488 516 518 528 568}
-  nd_trf {value_o} out 175 {90 238 278}
-  nd_trf {value_o} out 180 {239 279}
-  nd_trf {value_o} out 185 {127 168 307 340 347 417 527 596}
-  nd_trf {value_o} out 190 {38 128 167 280 283 286 288 290 299 331 339 371 377 556 558 567 598 638}
-  nd_trf {value_o} out 195 {130 170 199 207 285 293-294 304 316 320 323-326 328 379 413 519 559 599 639}
-  nd_trf {value_o} out 200 {1 39 51 76 91 131 158-159 171 198 208 247-248 312 314 318-319 333 342 344 346 352-354 358-359 373-374 396 414 432}
-  nd_trf {value_o} out 205 {7-8 11 116 186 211 251 282 362 392 402 472 571 600-601 607-608 610-611}
-  nd_trf {value_o} out 210 {10 121 136-138 140 142 146 155 157 161 174-178 180-182 185 191 197 201 204 206 219 230 246 292 322 332 491 531 602-605 612}
-  nd_trf {value_o} out 215 {0 2-5 12-13 25 37 40 44 49 52 54-57 64-66 77 80 89 92 104 123 132 134-135 141 143 145 148-149 162 164 169 172-173 179 183 189-190 195 202-203 205 209 212-218 220-224 226 228 237 240 242 244-245 249 252 254-257 259-260 263 269-271 275 277 351 557 613 615-616 621 623 625-628 630 634-635}
-  nd_trf {value_o} out 220 {6 14-18 20-23 26 28-31 33-35 41-43 45-46 53 58-59 62-63 67-75 82-86 93-103 105-108 111-115 117 120 122 124-126 129 133 139 144 150-151 160 163 165-166 184 188 200 225 229 231 235 241 243 253 258 261-262 264-266 268 391 431 442 453 497 505 515 526 536-537 545-546 551 555 566 569 577 579 585 587 595 597 606 609 614 617-620 622 624 629 631-633 637}
-  nd_trf {value_o} out 225 {9 19 24 27 32 60-61 81 109-110 484 486 489 495-496 499-500 504 506-507 509 511-512 517 520-521 523-524 529 535 539-540 544 547 552 560-561 563-564 576 580 584 586 589 591-592}
-  nd_trf {value_o} out 230 {474 480-481 483 549 575}
-  nd_trf {value_o} out 235 {378 394 398 418 434 452 482 510 522 550 562 590}
-  nd_trf {value_o} out 240 {291 375 382-383 387 415 424 426-427 435 437 439 467}
-  nd_trf {value_o} out 245 {372 376 380-381 384 390 420 422-423 430 462-464}
-  nd_trf {value_o} out 250 {193 196 232 272 284 313 336 412 436 514}
-  nd_trf {value_o} out 255 {153 156 194 287 297-298 300 305 311 317 330 334-335 337 350 355-356 385-386 389 401 405-407 409-411 416 438 440 443 445 448 473 476 508 538 543 548 554 565 573-574 578 581 588 593}
-  nd_trf {value_o} out 260 {154 227 267 327 368-369 395 397 399-400 403-404 408 421 444 446-447 450-451 454-456 458 460-461 465-466 469-471 475 477-479 485 490 492-494 498 501-503 513 525 530 532-534 541-542 553 570 572 582-583 594}
-  nd_trf {value_o} out 265 {289 321 419 449 457}
-  nd_trf {value_o} out 270 {441 459}
-  nd_trf {value_o} out 305 {192 276}
-  nd_trf {value_o} out 310 {152 233-234 236 273-274}
-  nd_trf {value_o} out 315 {187}
-  nd_trf {value_o} out 320 {147}
-  nd_csr {addr_i} in 570 {8-11}
-  nd_csr {addr_i} in 630 {5 7}
-  nd_csr {addr_i} in 640 {6}
-  nd_csr {addr_i} in 645 {0}
-  nd_csr {addr_i} in 650 {2}
-  nd_csr {addr_i} in 705 {1}
-  nd_csr {addr_i} in 710 {3}
-  nd_csr {addr_i} in 745 {4}
-  nd_csr {bank_stall_i} in 2480 {}
-  nd_csr {cause_i} in 105 {0-4}
-  nd_csr {cause_i} in 110 {5-7}
+  nd_trf {orig_bad_o} out 1525 {3}
+  nd_trf {orig_bad_o} out 1580 {0}
+  nd_trf {orig_bad_o} out 1590 {1}
+  nd_trf {orig_bad_o} out 1595 {2}
+  nd_trf {reffu_i} in 165 {6}
+  nd_trf {reffu_i} in 170 {7}
+  nd_trf {reffu_i} in 175 {2 4}
+  nd_trf {reffu_i} in 180 {5}
+  nd_trf {reffu_i} in 185 {0-1 3}
+  nd_trf {refreg_i} in 135 {11}
+  nd_trf {refreg_i} in 140 {6-7}
+  nd_trf {refreg_i} in 145 {3}
+  nd_trf {refreg_i} in 150 {2 13 15}
+  nd_trf {refreg_i} in 155 {1 10}
+  nd_trf {refreg_i} in 160 {4}
+  nd_trf {refreg_i} in 165 {5}
+  nd_trf {refreg_i} in 170 {8}
+  nd_trf {refreg_i} in 175 {12}
+  nd_trf {refreg_i} in 185 {0 9}
+  nd_trf {refreg_i} in 195 {14}
+  nd_trf {result_i} in 180 {1}
+  nd_trf {result_i} in 185 {41}
+  nd_trf {result_i} in 190 {16 20 121}
+  nd_trf {result_i} in 195 {0 2}
+  nd_trf {result_i} in 200 {61}
+  nd_trf {result_i} in 210 {57}
+  nd_trf {result_i} in 215 {31 48 92 104}
+  nd_trf {result_i} in 220 {17 25 80 93 106}
+  nd_trf {result_i} in 225 {9 21 24 27 30 81-82 86-88 90-91 102}
+  nd_trf {result_i} in 230 {4 8 10-11 13 18 22 26 83-85 89 94-97 100-101 105 107-108}
+  nd_trf {result_i} in 235 {5 7 14-15 28-29 43 73 98-99 103 109-110 153}
+  nd_trf {result_i} in 240 {3 6 19 23 34 37 47 60 65 75 111-112 114 131 149}
+  nd_trf {result_i} in 245 {32-33 35 64 70 113 116-117 154}
+  nd_trf {result_i} in 250 {36 38-39 44-45 51-52 54-55 59 63 67 71 115 118-119 124 128 130 136 141-142 146 152 156}
+  nd_trf {result_i} in 255 {42 46 50 56 58 62 68-69 76 122-123 126-127 132-135 138-139 143-144 147-148 151 157}
+  nd_trf {result_i} in 260 {40 49 53 66 78 125 129 137 155 159}
+  nd_trf {result_i} in 265 {120 140 145 158}
+  nd_trf {result_i} in 270 {72 74 77 79 150}
+  nd_trf {result_i} in 320 {12}
+  nd_trf {split_dup_i} in 260 {2}
+  nd_trf {split_dup_i} in 295 {3}
+  nd_trf {split_dup_i} in 385 {1}
+  nd_trf {split_dup_i} in 490 {0}
+  nd_trf {split_orig_i} in 445 {1}
+  nd_trf {split_orig_i} in 570 {0}
+  nd_trf {split_orig_i} in 620 {2}
+  nd_trf {split_orig_i} in 755 {3}
+  nd_trf {value_o} out 140 {122 162}
+  nd_trf {value_o} out 155 {218 220 225 227 229-230 233-236 238-239 259 262 264}
+  nd_trf {value_o} out 160 {77 116 217 221 223 226 231-232 237 270 605 610 615 621 625-627}
+  nd_trf {value_o} out 165 {0-1 3 17-18 20-23 25-26 33-35 68 70 72 76 78 87 91 108-110 112 117 119 321 324 565 567 575 580 583 586-587 607 613 618 620 623 635}
+  nd_trf {value_o} out 170 {2 4-16 19 24 27-28 31 47 51 69 79 118 295 302 361 364 486 491-492 526 531-532 570 573 578 581 585 595}
+  nd_trf {value_o} out 175 {590 592}
+  nd_trf {value_o} out 185 {517}
+  nd_trf {value_o} out 190 {129 169 280 557}
+  nd_trf {value_o} out 195 {132 157 172 178 187-188 191-192 195 197 201-202 204-206 208-210 212-216 257 268 282-284 287-289 294 297}
+  nd_trf {value_o} out 200 {40 45 52-53 55 62-66 81 85 92-93 95 97 99 102-106 120-121 123-128 130-131 133-134 136-138 140 143 145-148 150-153 155 160-161 163-168 170-171 173-177 179-180 182-186 189-190 193-194 196 198-199 203 240 242-251 254-256 258 260-261 263 267 269 271-273 276 281 285-286 290-291 293 296 301 303 305 309 314 316 318-319 335-337 353 633}
+  nd_trf {value_o} out 205 {29 37-39 41-44 48-50 56-61 67 71 73-75 80 82-84 86 88-90 94 96 98 100-101 107 111 113-115 135 139 141-142 144 149 154 156 158-159 181 241 252-253 265-266 274-275 277-279 292 299 304 317 320 322-323 325-328 330-334 338-352 354-356 358-359 365 370 376-377 521 563-564 577 582 584 596 598 604 608 612 616-617 622 624 628 630 632 634 636 638-639}
+  nd_trf {value_o} out 210 {30 32 36 46 54 306 308 313 363 366-368 371-375 378-396 398-399 440 480-481 483-485 487-490 493-497 499-511 513-516 518-520 523-525 527-530 533-539 542-556 558-561 566 568 571-572 574 576 579 588-589 591 593-594 599-601 603 606 611 614 619 629 631}
+  nd_trf {value_o} out 215 {312 442 482 498 512 522 540-541 562 602}
+  nd_trf {value_o} out 220 {200 207 211 219 222 224 228 300 307 310-311 315}
+  nd_trf {value_o} out 225 {298}
+  nd_trf {value_o} out 240 {329 357 369 569 609}
+  nd_trf {value_o} out 245 {360 362 397 400 402 597 637}
+  nd_trf {value_o} out 255 {401 404-405 407-411 416-419 422 424 426 428-429 433-438 443 448 452 456-457 471 473-476}
+  nd_trf {value_o} out 260 {403 406 412-415 420-421 423 425 427 430-432 439 444-447 449-451 453-455 458-460 462-470 472 477-479}
+  nd_trf {value_o} out 265 {441 461}
+  nd_csr {addr_i} in 780 {9-10}
+  nd_csr {addr_i} in 785 {8 11}
+  nd_csr {addr_i} in 830 {2 7}
+  nd_csr {addr_i} in 835 {5}
+  nd_csr {addr_i} in 840 {6}
+  nd_csr {addr_i} in 850 {0}
+  nd_csr {addr_i} in 865 {1}
+  nd_csr {addr_i} in 875 {3}
+  nd_csr {addr_i} in 895 {4}
+  nd_csr {bank_stall_i} in 2405 {}
+  nd_csr {cause_i} in 105 {0 2 4-7}
+  nd_csr {cause_i} in 110 {1 3}
   nd_csr {commit_i} in 1565 {}
-  nd_csr {cycle_o} out 110 {0 5-6 11-13 15 17 31}
-  nd_csr {cycle_o} out 115 {1-4 10 14 16 18-30}
-  nd_csr {cycle_o} out 120 {7}
-  nd_csr {cycle_o} out 125 {8-9}
-  nd_csr {debug_i} in 1115 {}
+  nd_csr {cycle_o} out 110 {0-1 3-12 14-15 17 20-21 23 25-31}
+  nd_csr {cycle_o} out 115 {13 16 18-19 22}
+  nd_csr {cycle_o} out 120 {24}
+  nd_csr {cycle_o} out 125 {2}
+  nd_csr {debug_i} in 1090 {}
   nd_csr {ecc_fix_i} in 180 {0}
-  nd_csr {ecc_fix_i} in 225 {1}
-  nd_csr {ecc_fix_i} in 255 {2}
-  nd_csr {epc_i} in 105 {1 5 11-13 15 22 31}
-  nd_csr {epc_i} in 110 {2-4 6-10 14 16-21 23-30}
-  nd_csr {estatus_i} in 105 {1}
+  nd_csr {ecc_fix_i} in 245 {1-2}
+  nd_csr {epc_i} in 105 {11 21-22 26}
+  nd_csr {epc_i} in 110 {1-10 12-20 23-25 27-31}
   nd_csr {estatus_i} in 110 {4-6}
-  nd_csr {estatus_i} in 115 {0}
+  nd_csr {estatus_i} in 115 {1}
+  nd_csr {estatus_i} in 120 {0}
   nd_csr {exc_we_o} out 135 {0}
-  nd_csr {exc_we_o} out 140 {4}
-  nd_csr {exc_we_o} out 160 {2}
-  nd_csr {exc_we_o} out 230 {3}
-  nd_csr {exc_we_o} out 305 {1}
-  nd_csr {ext_rdata_i} in 1455 {3}
-  nd_csr {ext_rdata_i} in 1500 {1-2}
-  nd_csr {ext_rdata_i} in 1505 {4}
-  nd_csr {ext_rdata_i} in 1545 {13}
-  nd_csr {ext_rdata_i} in 1550 {5 11-12 17}
-  nd_csr {ext_rdata_i} in 1565 {21 23 25-31}
-  nd_csr {ext_rdata_i} in 1570 {18-20}
-  nd_csr {ext_rdata_i} in 1575 {9 14-16}
-  nd_csr {ext_rdata_i} in 1590 {24}
-  nd_csr {ext_rdata_i} in 1605 {7-8 22}
-  nd_csr {ext_rdata_i} in 1635 {10}
-  nd_csr {ext_rdata_i} in 1640 {0}
-  nd_csr {ext_rdata_i} in 1665 {6}
-  nd_csr {fall_pc_i} in 110 {26}
-  nd_csr {fall_pc_i} in 115 {5 18 20-21 24-25 27 29-30}
-  nd_csr {fall_pc_i} in 120 {0-4 6-15 17 19 22-23 28 31}
-  nd_csr {fall_pc_i} in 125 {16}
-  nd_csr {flags_i} in 1005 {3-5 7}
-  nd_csr {flags_i} in 1010 {0}
-  nd_csr {frm_o} out 110 {0}
-  nd_csr {frm_o} out 140 {1}
-  nd_csr {loop_cnt_i} in 130 {0-25 30}
-  nd_csr {loop_cnt_i} in 135 {26-29 31}
-  nd_csr {loop_count_i} in 110 {}
+  nd_csr {exc_we_o} out 165 {2}
+  nd_csr {exc_we_o} out 170 {4}
+  nd_csr {exc_we_o} out 315 {3}
+  nd_csr {exc_we_o} out 325 {1}
+  nd_csr {ext_rdata_i} in 1595 {3}
+  nd_csr {ext_rdata_i} in 1620 {4 8}
+  nd_csr {ext_rdata_i} in 1630 {31}
+  nd_csr {ext_rdata_i} in 1640 {14-16 19}
+  nd_csr {ext_rdata_i} in 1645 {0-2 7}
+  nd_csr {ext_rdata_i} in 1650 {11 29}
+  nd_csr {ext_rdata_i} in 1655 {13 24-26 30}
+  nd_csr {ext_rdata_i} in 1660 {10 12 23 27-28}
+  nd_csr {ext_rdata_i} in 1665 {5}
+  nd_csr {ext_rdata_i} in 1670 {21}
+  nd_csr {ext_rdata_i} in 1675 {22}
+  nd_csr {ext_rdata_i} in 1680 {6}
+  nd_csr {ext_rdata_i} in 1685 {20}
+  nd_csr {ext_rdata_i} in 1690 {9}
+  nd_csr {ext_rdata_i} in 1765 {18}
+  nd_csr {ext_rdata_i} in 1770 {17}
+  nd_csr {fall_pc_i} in 110 {19 24 26 28}
+  nd_csr {fall_pc_i} in 115 {3 25}
+  nd_csr {fall_pc_i} in 120 {0-2 4-18 20-23 27 29-31}
+  nd_csr {flags_i} in 1070 {3-5 7}
+  nd_csr {flags_i} in 1205 {0}
+  nd_csr {frm_o} out 130 {0}
+  nd_csr {frm_o} out 145 {1}
+  nd_csr {loop_cnt_i} in 125 {2-7 11-16 18 21-23 25-31}
+  nd_csr {loop_cnt_i} in 130 {0-1 8-10 17 19-20 24}
+  nd_csr {loop_count_i} in 105 {0 5-15}
+  nd_csr {loop_count_i} in 110 {1-4}
   nd_csr {loop_end_i} in 105 {1 3 5 7 9 11}
   nd_csr {loop_end_i} in 115 {0 2 4 6 8 10}
   nd_csr {loop_idx_i} in 125 {}
-  nd_csr {loop_o} out 105 {68 78-79 93-94 128 132 134-135 138-139 146-147 150 152-153 159}
-  nd_csr {loop_o} out 110 {23 25 32 38-39 47 50 53 60-62 64-67 69-77 80-81 83 86 98 106 110 112 115 117 119 123-124 129-131 133 136-137 140-145 148-149 151 154-158}
-  nd_csr {loop_o} out 115 {33-37 40-46 48-49 51-52 54-58 96-97 99-104 109 111 113-114 116 118 120-122 125-127}
-  nd_csr {loop_o} out 120 {59 92}
-  nd_csr {loop_o} out 125 {1-7 9 11-14 28-29 91 105 107}
-  nd_csr {loop_o} out 130 {10 15 17-22 26-27 30-31 63 82 84-85 87-90 108}
-  nd_csr {loop_o} out 140 {16 95}
-  nd_csr {loop_o} out 150 {0 8 24}
-  nd_csr {loop_reg_i} in 195 {}
-  nd_csr {loop_setup_i} in 295 {}
-  nd_csr {mcause_i} in 105 {}
-  nd_csr {pc_i} in 175 {1}
-  nd_csr {pc_i} in 225 {0 2 4 8 10 12}
-  nd_csr {pc_i} in 230 {3 5 9 11}
-  nd_csr {pc_i} in 235 {6 15}
-  nd_csr {pc_i} in 240 {7 13-14 18 28 31}
-  nd_csr {pc_i} in 245 {22 25-26 29-30}
-  nd_csr {pc_i} in 250 {16 23 27}
-  nd_csr {pc_i} in 255 {17 19-21 24}
-  nd_csr {rdata_o} out 60 {17-18}
-  nd_csr {rdata_o} out 65 {0 12-13 16}
-  nd_csr {rdata_o} out 70 {1 25 29}
-  nd_csr {rdata_o} out 75 {2 4-5 11 21 30}
-  nd_csr {rdata_o} out 80 {8}
-  nd_csr {rdata_o} out 85 {7}
-  nd_csr {rdata_o} out 90 {6 20 26-28}
-  nd_csr {rdata_o} out 95 {3 9-10 14-15 19 22-24 31}
+  nd_csr {loop_o} out 100 {0 13}
+  nd_csr {loop_o} out 110 {64-95 128-132}
+  nd_csr {loop_o} out 115 {32-62 96-100}
+  nd_csr {loop_o} out 120 {63}
+  nd_csr {loop_o} out 125 {5 16-17 19 21 23 27-28 30}
+  nd_csr {loop_o} out 130 {3-4 9 14-15 31}
+  nd_csr {loop_o} out 135 {29}
+  nd_csr {loop_o} out 140 {7}
+  nd_csr {loop_o} out 145 {2 8 10 12 18 20 22 24-26}
+  nd_csr {loop_o} out 150 {1 6 11}
+  nd_csr {loop_o} out 300 {108 154}
+  nd_csr {loop_o} out 310 {110 145}
+  nd_csr {loop_o} out 315 {144}
+  nd_csr {loop_o} out 325 {102 116 118}
+  nd_csr {loop_o} out 330 {103 109 111 124 147}
+  nd_csr {loop_o} out 340 {101}
+  nd_csr {loop_o} out 345 {105 115 117 148}
+  nd_csr {loop_o} out 350 {113 121 125 139}
+  nd_csr {loop_o} out 355 {119-120 135 137}
+  nd_csr {loop_o} out 360 {106 134}
+  nd_csr {loop_o} out 365 {107 122-123 127 133 146 149-150 152 157}
+  nd_csr {loop_o} out 370 {104 112 114 126 153 159}
+  nd_csr {loop_o} out 375 {140 142}
+  nd_csr {loop_o} out 380 {143 156}
+  nd_csr {loop_o} out 385 {141}
+  nd_csr {loop_o} out 395 {151}
+  nd_csr {loop_o} out 400 {136 158}
+  nd_csr {loop_o} out 405 {138 155}
+  nd_csr {loop_reg_i} in 255 {}
+  nd_csr {loop_setup_i} in 330 {}
+  nd_csr {mcause_i} in 105 {0-2}
+  nd_csr {mcause_i} in 115 {3}
+  nd_csr {pc_i} in 225 {0 2 8}
+  nd_csr {pc_i} in 230 {7 13 16-23}
+  nd_csr {pc_i} in 240 {4 6 10 12}
+  nd_csr {pc_i} in 245 {3 5 9 11 31}
+  nd_csr {pc_i} in 250 {1 14-15 24-30}
+  nd_csr {rdata_o} out 55 {5}
+  nd_csr {rdata_o} out 60 {0 6 8 11-12}
+  nd_csr {rdata_o} out 65 {4 17}
+  nd_csr {rdata_o} out 75 {18}
+  nd_csr {rdata_o} out 80 {2 7 13 16 20-21 25-30}
+  nd_csr {rdata_o} out 85 {1}
+  nd_csr {rdata_o} out 95 {3 9-10 14-15}
+  nd_csr {rdata_o} out 100 {19 22-24 31}
   nd_csr {status_i} in 120 {1}
-  nd_csr {status_i} in 140 {5}
-  nd_csr {status_i} in 205 {4}
-  nd_csr {status_i} in 215 {6}
-  nd_csr {status_i} in 280 {0}
-  nd_csr {trap_i} in 1535 {}
-  nd_csr {trap_instr_i} in 1650 {}
-  nd_csr {trf_open_i} in 155 {3}
-  nd_csr {trf_open_i} in 160 {5 7}
-  nd_csr {trf_open_i} in 165 {11}
-  nd_csr {trf_open_i} in 170 {1 9 13 15}
-  nd_csr {trf_open_i} in 185 {2}
-  nd_csr {trf_open_i} in 200 {4 6 14}
-  nd_csr {trf_open_i} in 205 {0 8 10 12}
-  nd_csr {tval_i} in 105 {0-5 8-9 16-31}
-  nd_csr {tval_i} in 110 {6-7 10-15}
-  nd_csr {tvec_o} out 200 {10}
-  nd_csr {tvec_o} out 215 {4-5}
-  nd_csr {tvec_o} out 220 {23-24 26 29}
-  nd_csr {tvec_o} out 225 {7 15 27 30}
-  nd_csr {tvec_o} out 230 {1-3 12-13 20 25 31}
-  nd_csr {tvec_o} out 235 {11 17 19}
-  nd_csr {tvec_o} out 240 {14 18 28}
-  nd_csr {tvec_o} out 245 {6 9}
-  nd_csr {tvec_o} out 250 {8 22}
-  nd_csr {tvec_o} out 260 {16}
-  nd_csr {tvec_o} out 265 {21}
-  nd_csr {vote_hit_i} in 1455 {}
-  nd_csr {vote_rdata_i} in 1440 {31}
-  nd_csr {vote_rdata_i} in 1465 {15}
-  nd_csr {vote_rdata_i} in 1480 {24}
-  nd_csr {vote_rdata_i} in 1485 {22}
-  nd_csr {vote_rdata_i} in 1525 {19}
-  nd_csr {vote_rdata_i} in 1530 {23}
-  nd_csr {vote_rdata_i} in 1605 {9 14}
-  nd_csr {vote_rdata_i} in 1640 {10}
-  nd_csr {vote_rdata_i} in 1680 {3}
-  nd_csr {vote_rdata_i} in 1920 {12}
-  nd_csr {vote_rdata_i} in 1925 {25-26}
-  nd_csr {vote_rdata_i} in 1930 {5 29}
-  nd_csr {vote_rdata_i} in 1935 {18}
-  nd_csr {vote_rdata_i} in 1940 {11 28 30}
-  nd_csr {vote_rdata_i} in 1945 {7 27}
-  nd_csr {vote_rdata_i} in 1950 {2}
-  nd_csr {vote_rdata_i} in 1955 {8 16}
-  nd_csr {vote_rdata_i} in 1960 {6}
-  nd_csr {vote_rdata_i} in 1970 {0 13 17}
-  nd_csr {vote_rdata_i} in 1975 {4}
-  nd_csr {vote_rdata_i} in 1985 {21}
-  nd_csr {vote_rdata_i} in 1990 {20}
-  nd_csr {vote_rdata_i} in 2020 {1}
-  nd_csr {wdata_i} in 675 {3}
-  nd_csr {wdata_i} in 700 {11 22}
-  nd_csr {wdata_i} in 710 {2 4 17-18 20 31}
-  nd_csr {wdata_i} in 715 {16 21 27}
-  nd_csr {wdata_i} in 720 {0}
-  nd_csr {wdata_i} in 725 {1 10 12-14 19 23}
-  nd_csr {wdata_i} in 730 {7-9}
-  nd_csr {wdata_i} in 750 {15}
-  nd_csr {wdata_i} in 755 {5-6 24}
-  nd_csr {wdata_i} in 760 {25 29-30}
-  nd_csr {wdata_i} in 775 {26 28}
-  nd_csr {write_i} in 1690 {}
-  nd_axi_slv {dtcm.addr} out 1655 {16}
-  nd_axi_slv {dtcm.addr} out 1675 {3}
-  nd_axi_slv {dtcm.addr} out 1680 {10-12}
-  nd_axi_slv {dtcm.addr} out 1685 {4 7}
-  nd_axi_slv {dtcm.addr} out 1690 {9 13-14}
-  nd_axi_slv {dtcm.addr} out 1695 {6}
-  nd_axi_slv {dtcm.addr} out 1720 {5 8 15}
-  nd_axi_slv {dtcm.gnt} in 2190 {}
-  nd_axi_slv {dtcm.req} out 1380 {}
+  nd_csr {status_i} in 145 {5}
+  nd_csr {status_i} in 150 {4}
+  nd_csr {status_i} in 155 {6}
+  nd_csr {status_i} in 240 {0}
+  nd_csr {trap_i} in 1585 {}
+  nd_csr {trap_instr_i} in 1785 {}
+  nd_csr {trf_open_i} in 165 {9 15}
+  nd_csr {trf_open_i} in 170 {5 7 13}
+  nd_csr {trf_open_i} in 175 {3}
+  nd_csr {trf_open_i} in 180 {11}
+  nd_csr {trf_open_i} in 185 {1}
+  nd_csr {trf_open_i} in 200 {8 10 12 14}
+  nd_csr {trf_open_i} in 210 {2 6}
+  nd_csr {trf_open_i} in 215 {4}
+  nd_csr {trf_open_i} in 225 {0}
+  nd_csr {tval_i} in 105 {8-9 11 17-18 21-22 26}
+  nd_csr {tval_i} in 110 {0-7 10 12-16 19-20 23-25 27-31}
+  nd_csr {tvec_o} out 215 {9 26}
+  nd_csr {tvec_o} out 220 {8 14 17 25 27}
+  nd_csr {tvec_o} out 225 {2 10-11}
+  nd_csr {tvec_o} out 230 {3-4 6-7 12 15 21}
+  nd_csr {tvec_o} out 235 {20 28 30}
+  nd_csr {tvec_o} out 240 {23-24}
+  nd_csr {tvec_o} out 245 {1 29}
+  nd_csr {tvec_o} out 255 {5 18-19}
+  nd_csr {tvec_o} out 270 {13 16}
+  nd_csr {tvec_o} out 275 {31}
+  nd_csr {tvec_o} out 280 {22}
+  nd_csr {vote_hit_i} in 1630 {}
+  nd_csr {vote_rdata_i} in 1555 {31}
+  nd_csr {vote_rdata_i} in 1585 {22}
+  nd_csr {vote_rdata_i} in 1645 {24}
+  nd_csr {vote_rdata_i} in 1660 {9}
+  nd_csr {vote_rdata_i} in 1665 {19}
+  nd_csr {vote_rdata_i} in 1680 {15}
+  nd_csr {vote_rdata_i} in 1685 {14}
+  nd_csr {vote_rdata_i} in 1695 {23}
+  nd_csr {vote_rdata_i} in 1720 {10}
+  nd_csr {vote_rdata_i} in 1815 {3}
+  nd_csr {vote_rdata_i} in 2280 {26}
+  nd_csr {vote_rdata_i} in 2295 {11}
+  nd_csr {vote_rdata_i} in 2310 {18 25}
+  nd_csr {vote_rdata_i} in 2315 {30}
+  nd_csr {vote_rdata_i} in 2320 {6 21}
+  nd_csr {vote_rdata_i} in 2325 {28}
+  nd_csr {vote_rdata_i} in 2335 {2 4 27}
+  nd_csr {vote_rdata_i} in 2340 {1}
+  nd_csr {vote_rdata_i} in 2350 {16}
+  nd_csr {vote_rdata_i} in 2355 {7 29}
+  nd_csr {vote_rdata_i} in 2360 {8 17}
+  nd_csr {vote_rdata_i} in 2365 {5}
+  nd_csr {vote_rdata_i} in 2370 {20}
+  nd_csr {vote_rdata_i} in 2385 {0}
+  nd_csr {vote_rdata_i} in 2395 {13}
+  nd_csr {vote_rdata_i} in 2440 {12}
+  nd_csr {wdata_i} in 855 {3 22}
+  nd_csr {wdata_i} in 860 {17}
+  nd_csr {wdata_i} in 885 {2 30}
+  nd_csr {wdata_i} in 890 {4 16 21}
+  nd_csr {wdata_i} in 895 {12 18-20}
+  nd_csr {wdata_i} in 900 {0 7-10 14 27 31}
+  nd_csr {wdata_i} in 905 {1 11}
+  nd_csr {wdata_i} in 910 {15 29}
+  nd_csr {wdata_i} in 915 {24-26}
+  nd_csr {wdata_i} in 920 {6 23}
+  nd_csr {wdata_i} in 925 {5}
+  nd_csr {wdata_i} in 930 {28}
+  nd_csr {wdata_i} in 945 {13}
+  nd_csr {write_i} in 1665 {}
+  nd_axi_slv {dtcm.addr} out 1695 {11}
+  nd_axi_slv {dtcm.addr} out 1700 {12-13}
+  nd_axi_slv {dtcm.addr} out 1705 {3}
+  nd_axi_slv {dtcm.addr} out 1710 {8 15}
+  nd_axi_slv {dtcm.addr} out 1715 {7 16}
+  nd_axi_slv {dtcm.addr} out 1730 {4}
+  nd_axi_slv {dtcm.addr} out 1740 {14}
+  nd_axi_slv {dtcm.addr} out 1745 {10}
+  nd_axi_slv {dtcm.addr} out 1750 {5}
+  nd_axi_slv {dtcm.addr} out 1760 {9}
+  nd_axi_slv {dtcm.addr} out 1765 {6}
+  nd_axi_slv {dtcm.req} out 1340 {}
   nd_axi_slv {dtcm.rsp_err} in 135 {}
-  nd_axi_slv {dtcm.rsp_rdata} in 150 {36 44}
-  nd_axi_slv {dtcm.rsp_rdata} in 155 {0 4 7 10 15 18 29 39 45 48 51 53 59}
-  nd_axi_slv {dtcm.rsp_rdata} in 160 {2-3 5-6 9 11-14 16-17 19 23 26-28 30 32-33 38 40 43 46-47 50 54-55 57 61 63}
-  nd_axi_slv {dtcm.rsp_rdata} in 165 {8 21-22 24-25 31 34-35 37 41-42 49 56 58 60}
-  nd_axi_slv {dtcm.rsp_rdata} in 170 {1 52 62}
-  nd_axi_slv {dtcm.rsp_rdata} in 175 {20}
-  nd_axi_slv {dtcm.rsp_valid} in 780 {}
-  nd_axi_slv {dtcm.strb} out 1310 {3-4}
-  nd_axi_slv {dtcm.strb} out 1330 {7}
-  nd_axi_slv {dtcm.strb} out 1345 {1}
-  nd_axi_slv {dtcm.strb} out 1350 {2 6}
-  nd_axi_slv {dtcm.wdata} out 820 {7}
-  nd_axi_slv {dtcm.wdata} out 845 {29}
-  nd_axi_slv {dtcm.wdata} out 850 {31}
-  nd_axi_slv {dtcm.wdata} out 860 {18}
-  nd_axi_slv {dtcm.wdata} out 865 {12 26}
-  nd_axi_slv {dtcm.wdata} out 870 {1 27}
-  nd_axi_slv {dtcm.wdata} out 885 {21}
-  nd_axi_slv {dtcm.wdata} out 890 {10 20}
-  nd_axi_slv {dtcm.wdata} out 895 {13}
-  nd_axi_slv {dtcm.wdata} out 910 {4-5 11}
-  nd_axi_slv {dtcm.wdata} out 925 {8 17 25}
-  nd_axi_slv {dtcm.wdata} out 930 {23}
-  nd_axi_slv {dtcm.wdata} out 935 {24}
-  nd_axi_slv {dtcm.wdata} out 940 {22}
-  nd_axi_slv {dtcm.wdata} out 945 {33 42}
-  nd_axi_slv {dtcm.wdata} out 960 {16}
-  nd_axi_slv {dtcm.wdata} out 970 {40 50}
-  nd_axi_slv {dtcm.wdata} out 1025 {35}
-  nd_axi_slv {dtcm.we} out 775 {}
-  nd_axi_slv {itcm.addr} out 435 {5 7-15}
-  nd_axi_slv {itcm.addr} out 440 {6}
-  nd_axi_slv {itcm.addr} out 1235 {3}
-  nd_axi_slv {itcm.addr} out 1255 {4}
-  nd_axi_slv {itcm.gnt} in 1165 {}
-  nd_axi_slv {itcm.req} out 1485 {}
-  nd_axi_slv {itcm.rsp_err} in 165 {}
-  nd_axi_slv {itcm.rsp_rdata} in 160 {44}
-  nd_axi_slv {itcm.rsp_rdata} in 165 {9 24 27 29 32 45}
-  nd_axi_slv {itcm.rsp_rdata} in 170 {0 2 4-7 10-11 14 17 22-23 30 36-41 43 46-47 51 53 61}
-  nd_axi_slv {itcm.rsp_rdata} in 175 {1 3 12-13 15-16 18-19 21 31 34-35 42 48-50 54-55 60 62}
-  nd_axi_slv {itcm.rsp_rdata} in 180 {8 25-26 28 33 52 56-58 63}
-  nd_axi_slv {itcm.rsp_rdata} in 185 {20 59}
-  nd_axi_slv {itcm.rsp_valid} in 170 {}
-  nd_axi_slv {itcm.strb} out 1340 {}
-  nd_axi_slv {itcm.wdata} out 810 {2}
-  nd_axi_slv {itcm.wdata} out 840 {58}
-  nd_axi_slv {itcm.wdata} out 850 {30}
-  nd_axi_slv {itcm.wdata} out 855 {6 43}
-  nd_axi_slv {itcm.wdata} out 870 {0 19}
-  nd_axi_slv {itcm.wdata} out 880 {44 48}
-  nd_axi_slv {itcm.wdata} out 885 {3 59}
-  nd_axi_slv {itcm.wdata} out 905 {28}
-  nd_axi_slv {itcm.wdata} out 910 {14 32}
-  nd_axi_slv {itcm.wdata} out 920 {9 15}
-  nd_axi_slv {itcm.wdata} out 940 {61}
-  nd_axi_slv {itcm.wdata} out 945 {49}
-  nd_axi_slv {itcm.wdata} out 950 {39}
-  nd_axi_slv {itcm.wdata} out 955 {38 41 62-63}
-  nd_axi_slv {itcm.wdata} out 975 {36}
-  nd_axi_slv {itcm.wdata} out 980 {46}
-  nd_axi_slv {itcm.wdata} out 990 {45}
-  nd_axi_slv {itcm.wdata} out 995 {51 60}
-  nd_axi_slv {itcm.wdata} out 1005 {47}
-  nd_axi_slv {itcm.wdata} out 1010 {53}
-  nd_axi_slv {itcm.wdata} out 1015 {37}
-  nd_axi_slv {itcm.wdata} out 1025 {52}
-  nd_axi_slv {itcm.wdata} out 1030 {56}
-  nd_axi_slv {itcm.wdata} out 1035 {34}
-  nd_axi_slv {itcm.wdata} out 1040 {57}
-  nd_axi_slv {itcm.wdata} out 1050 {54}
-  nd_axi_slv {itcm.wdata} out 1065 {55}
-  nd_axi_slv {itcm.we} out 1230 {}
+  nd_axi_slv {dtcm.rsp_rdata} in 145 {1 7 10-12 16 20-22 25 27-29 32 36-37 40 44 46-51 53 55 57-59 61-63}
+  nd_axi_slv {dtcm.rsp_rdata} in 150 {0 2-3 5-6 9 17 19 23-24 26 30-31 33-35 39 41-43 45 52 56 60}
+  nd_axi_slv {dtcm.rsp_rdata} in 155 {13-14 18 54}
+  nd_axi_slv {dtcm.rsp_rdata} in 160 {4 8 15 38}
+  nd_axi_slv {dtcm.rsp_valid} in 1085 {}
+  nd_axi_slv {dtcm.strb} out 1350 {4}
+  nd_axi_slv {dtcm.strb} out 1355 {5}
+  nd_axi_slv {dtcm.strb} out 1360 {6}
+  nd_axi_slv {dtcm.strb} out 1370 {1 7}
+  nd_axi_slv {dtcm.strb} out 1390 {0 2-3}
+  nd_axi_slv {dtcm.wdata} out 780 {7}
+  nd_axi_slv {dtcm.wdata} out 790 {11}
+  nd_axi_slv {dtcm.wdata} out 795 {18}
+  nd_axi_slv {dtcm.wdata} out 810 {31}
+  nd_axi_slv {dtcm.wdata} out 815 {0-1}
+  nd_axi_slv {dtcm.wdata} out 835 {2-3}
+  nd_axi_slv {dtcm.wdata} out 840 {44 59}
+  nd_axi_slv {dtcm.wdata} out 850 {37}
+  nd_axi_slv {dtcm.wdata} out 865 {13 50}
+  nd_axi_slv {dtcm.wdata} out 885 {25 47 51}
+  nd_axi_slv {dtcm.wdata} out 890 {41 52}
+  nd_axi_slv {dtcm.wdata} out 895 {35}
+  nd_axi_slv {dtcm.wdata} out 900 {45 61}
+  nd_axi_slv {dtcm.wdata} out 905 {8 46}
+  nd_axi_slv {dtcm.wdata} out 910 {36 39}
+  nd_axi_slv {dtcm.wdata} out 915 {40 54}
+  nd_axi_slv {dtcm.wdata} out 920 {9}
+  nd_axi_slv {dtcm.wdata} out 925 {6}
+  nd_axi_slv {dtcm.wdata} out 940 {48}
+  nd_axi_slv {dtcm.wdata} out 945 {38 49 63}
+  nd_axi_slv {dtcm.wdata} out 950 {62}
+  nd_axi_slv {dtcm.wdata} out 960 {55}
+  nd_axi_slv {dtcm.wdata} out 965 {42}
+  nd_axi_slv {dtcm.wdata} out 970 {56}
+  nd_axi_slv {dtcm.wdata} out 975 {57}
+  nd_axi_slv {dtcm.wdata} out 995 {32 43}
+  nd_axi_slv {dtcm.we} out 815 {}
+  nd_axi_slv {itcm.addr} out 440 {5}
+  nd_axi_slv {itcm.addr} out 445 {6-13 15}
+  nd_axi_slv {itcm.addr} out 450 {14}
+  nd_axi_slv {itcm.addr} out 1215 {3}
+  nd_axi_slv {itcm.addr} out 1230 {4}
+  nd_axi_slv {itcm.gnt} in 1275 {}
+  nd_axi_slv {itcm.req} out 1570 {}
+  nd_axi_slv {itcm.rsp_err} in 175 {}
+  nd_axi_slv {itcm.rsp_rdata} in 150 {4 6-7 10 32 36 40 56 63}
+  nd_axi_slv {itcm.rsp_rdata} in 155 {2 9 28 31 34-35 37 49 52 55 57 59 61-62}
+  nd_axi_slv {itcm.rsp_rdata} in 160 {0-1 5 8 11-13 17 25-26 29-30 33 39 44 46-48 51 53-54 60}
+  nd_axi_slv {itcm.rsp_rdata} in 165 {3 16 18-20 22 27 38 41-43 45 50 58}
+  nd_axi_slv {itcm.rsp_rdata} in 170 {14-15 21 23-24}
+  nd_axi_slv {itcm.rsp_valid} in 195 {}
+  nd_axi_slv {itcm.wdata} out 735 {14}
+  nd_axi_slv {itcm.wdata} out 770 {27}
+  nd_axi_slv {itcm.wdata} out 775 {12}
+  nd_axi_slv {itcm.wdata} out 780 {16}
+  nd_axi_slv {itcm.wdata} out 790 {22}
+  nd_axi_slv {itcm.wdata} out 795 {29}
+  nd_axi_slv {itcm.wdata} out 805 {21 26 30}
+  nd_axi_slv {itcm.wdata} out 815 {19-20}
+  nd_axi_slv {itcm.wdata} out 835 {24}
+  nd_axi_slv {itcm.wdata} out 845 {23}
+  nd_axi_slv {itcm.wdata} out 855 {10}
+  nd_axi_slv {itcm.wdata} out 875 {17}
+  nd_axi_slv {itcm.wdata} out 880 {5 15}
+  nd_axi_slv {itcm.wdata} out 895 {28}
+  nd_axi_slv {itcm.wdata} out 900 {53 58}
+  nd_axi_slv {itcm.wdata} out 905 {34}
+  nd_axi_slv {itcm.wdata} out 925 {4}
+  nd_axi_slv {itcm.wdata} out 950 {60}
+  nd_axi_slv {itcm.wdata} out 1000 {33}
+  nd_axi_slv {itcm.we} out 1260 {}
   nd_axi_slv {s_axi_araddr} in 625 {}
   nd_axi_slv {s_axi_arburst} in 625 {}
   nd_axi_slv {s_axi_arid} in 625 {}
@@ -1418,3726 +1450,3770 @@ set port_budgets {
   nd_axi_slv {s_axi_wstrb} in 625 {}
   nd_axi_slv {s_axi_wvalid} in 625 {}
   nd_ptrfile {dbg_double_o} out 120 {}
-  nd_ptrfile {dbg_idx_i} in 155 {4}
-  nd_ptrfile {dbg_idx_i} in 165 {0-1}
-  nd_ptrfile {dbg_idx_i} in 170 {2-3}
-  nd_ptrfile {dbg_rdata_o} out 75 {29}
-  nd_ptrfile {dbg_rdata_o} out 80 {22}
-  nd_ptrfile {dbg_rdata_o} out 110 {0}
-  nd_ptrfile {dbg_rdata_o} out 125 {8-14 16-18 20 24-28 30-31}
-  nd_ptrfile {dbg_rdata_o} out 130 {15 21 23}
-  nd_ptrfile {dbg_rdata_o} out 150 {19}
-  nd_ptrfile {dbg_rdata_o} out 160 {3-4 6}
-  nd_ptrfile {dbg_rdata_o} out 165 {1 5 7}
-  nd_ptrfile {dbg_rdata_o} out 170 {2}
-  nd_ptrfile {dbg_req_i} in 530 {}
-  nd_ptrfile {dbg_wdata_i} in 125 {9-13 15-16 18-21 23-29}
-  nd_ptrfile {dbg_wdata_i} in 130 {8 14 17 22 30-31}
-  nd_ptrfile {dbg_wdata_i} in 135 {0}
-  nd_ptrfile {dbg_wdata_i} in 140 {1-6}
-  nd_ptrfile {dbg_wdata_i} in 150 {7}
-  nd_ptrfile {dbg_we_i} in 155 {}
-  nd_ptrfile {fix_o} out 470 {}
-  nd_ptrfile {rd_bad_o} out 70 {0-3 8-9 11 16 19}
-  nd_ptrfile {rd_bad_o} out 75 {10 18}
-  nd_ptrfile {rd_bad_o} out 110 {4 17}
-  nd_ptrfile {rd_bad_o} out 115 {5 7 21-22}
-  nd_ptrfile {rd_bad_o} out 120 {6 20 23}
-  nd_ptrfile {rd_bad_o} out 135 {13-15}
-  nd_ptrfile {rd_bad_o} out 140 {12}
-  nd_ptrfile {rd_data_o} out 50 {0 4 12-13 15 17 21 45-46 48-50 55 160-161 163 165-166 168 170-171 173-174 176-177 183 192 195 206 210-211 213-214 216 257-258 266 268 272-273 276-277 281 300 305 385 417-422 424-426 470 535 546-547 549 551-553 556 558 640 643-644 647 649 660 662 664 668 672 675-677 679 683 685 691 694}
-  nd_ptrfile {rd_data_o} out 60 {5 10-11 22 80 128 194 199 201 222 259-260 262 271 275 313 320 331 346-347 350 354 358 361 375 377 382 397 400 407 413 453-454 459 465 467 472 481 495 501-502 507 509-510 539 583 585-587 591-592 594-595 598 652-653 656 687 743 750 754}
-  nd_ptrfile {rd_data_o} out 65 {1 6 8 14 19 23-24 29 39 47 51-53 58-63 65 70 72-77 79 81-84 86 89-91 94-95 101 105-109 111-113 115-117 119-127 129-131 136-137 139-140 154-156 159 180-182 186-189 193 196 200 202 208 212 215 217 219-220 223 225 228-229 231-233 237-238 242 246 252 261 263 265 267 269 280 287 299 301-302 306 308 315 321-322 326 328-329 332-336 339 341 343-344 348-349 353 355-357 372-373 379-380 384 391 398 402 406 408-409 412 416 423 427-442 446-452 455-456 460-461 463 466 468 471 474 476-480 483-484 486 489 491 493-494 498-500 504-505 515 517 519 523-527 529-532 536-538 541 543 559-562 564 569 571 574 576-582 584 588-590 593 596-597 599-608 611-614 617-637 651 654 688-690 692-693 695-697 706 708-711 713 715-718 721 723-727 729 731 733 735 739-742 744-749 752-753 755-757 759-761}
-  nd_ptrfile {rd_data_o} out 70 {2-3 9 16 18 20 25-26 28 30-38 40-44 54 56-57 162 164 167 169 172 178 203-205 207 209 218 221 234 278 284-285 288-298 311 342 345 370 378 383 386-387 392 394 396 405 410 415 464 475 482 487 492 496 512 514 544-545 548 550 554-555 557 567 641-642 646 648 650 655 657-659 661 663 666-667 669-671 673-674 678 680-682 684 686 758}
-  nd_ptrfile {rd_data_o} out 75 {7 27 64 66-69 71 85 87-88 92-93 96-100 102-104 110 114 118 132-135 138 141-153 157-158 175 179 184-185 190-191 198 224 226-227 230 235-236 239-241 243-245 247-251 253-256 264 274 279 282-283 286 303-304 307 309-310 314 316-319 323-325 327 330 337-338 340 351-352 359-360 362-369 371 374 376 381 388-389 393 395 399 401 403-404 411 457-458 462 469 473 485 488 490 497 503 506 508 511 518 533 540 542 570 572-573 575 609-610 615-616 638-639 665 701 704-705 707 712 714 719-720 722 728 730 732 734 736-738 751 762-767}
-  nd_ptrfile {rd_data_o} out 80 {78 197 312 390 414 443-445 513 516 520-522 528 534 563 565-566 568 645 698-700 702-703}
-  nd_ptrfile {rd_data_o} out 85 {270}
-  nd_ptrfile {rd_late_o} out 40 {3 22}
-  nd_ptrfile {rd_late_o} out 45 {16 21}
-  nd_ptrfile {rd_late_o} out 60 {4}
-  nd_ptrfile {rd_late_o} out 65 {2 5 12 14-15 19-20}
-  nd_ptrfile {rd_late_o} out 70 {0-1 6-11 13 18}
-  nd_ptrfile {rd_late_o} out 75 {17 23}
-  nd_ptrfile {rd_late_slot_o} out 55 {11 16 24 26}
-  nd_ptrfile {rd_late_slot_o} out 60 {0 2 8 20 22 36 40}
-  nd_ptrfile {rd_late_slot_o} out 65 {10 13 15 18 29 31 34 43 45-47}
-  nd_ptrfile {rd_late_slot_o} out 70 {4 6-7 12 14 28 30 32 38 42 44}
-  nd_ptrfile {rd_late_slot_o} out 75 {9 21 25 27 41}
-  nd_ptrfile {rd_late_slot_o} out 80 {1 3 17 19 23 33 35 37 39}
-  nd_ptrfile {rd_late_slot_o} out 85 {5}
-  nd_ptrfile {rd_reg_i} in 740 {27}
-  nd_ptrfile {rd_reg_i} in 770 {3-6}
-  nd_ptrfile {rd_reg_i} in 780 {107}
-  nd_ptrfile {rd_reg_i} in 785 {7}
-  nd_ptrfile {rd_reg_i} in 790 {12 20}
-  nd_ptrfile {rd_reg_i} in 795 {11}
-  nd_ptrfile {rd_reg_i} in 800 {86-87}
-  nd_ptrfile {rd_reg_i} in 825 {65-66}
-  nd_ptrfile {rd_reg_i} in 830 {67}
-  nd_ptrfile {rd_reg_i} in 835 {10 26 105}
-  nd_ptrfile {rd_reg_i} in 845 {84}
-  nd_ptrfile {rd_reg_i} in 850 {83 106}
-  nd_ptrfile {rd_reg_i} in 855 {90-91 101}
-  nd_ptrfile {rd_reg_i} in 865 {92}
-  nd_ptrfile {rd_reg_i} in 870 {21 25 100}
-  nd_ptrfile {rd_reg_i} in 875 {50 85}
-  nd_ptrfile {rd_reg_i} in 880 {0 45 60}
-  nd_ptrfile {rd_reg_i} in 885 {46}
-  nd_ptrfile {rd_reg_i} in 890 {51 61}
-  nd_ptrfile {rd_reg_i} in 895 {52}
-  nd_ptrfile {rd_reg_i} in 900 {47}
-  nd_ptrfile {rd_reg_i} in 905 {102}
-  nd_ptrfile {rd_reg_i} in 920 {22}
-  nd_ptrfile {rd_reg_i} in 925 {43}
-  nd_ptrfile {rd_reg_i} in 935 {44}
-  nd_ptrfile {rd_reg_i} in 940 {62}
-  nd_ptrfile {rd_reg_i} in 995 {17}
-  nd_ptrfile {rd_reg_i} in 1010 {1}
-  nd_ptrfile {rd_reg_i} in 1020 {2}
-  nd_ptrfile {rd_reg_i} in 1045 {40 42 80}
-  nd_ptrfile {rd_reg_i} in 1050 {82}
-  nd_ptrfile {rd_reg_i} in 1060 {41}
-  nd_ptrfile {rd_reg_i} in 1075 {81}
-  nd_ptrfile {rd_skip_c_i} in 520 {0}
-  nd_ptrfile {rd_skip_c_i} in 535 {4}
-  nd_ptrfile {rd_skip_c_i} in 540 {5}
-  nd_ptrfile {rd_skip_c_i} in 550 {1}
-  nd_ptrfile {rd_skip_c_i} in 570 {3}
-  nd_ptrfile {rd_skip_c_i} in 590 {2}
-  nd_ptrfile {rd_used_i} in 760 {1}
-  nd_ptrfile {rd_used_i} in 770 {4}
-  nd_ptrfile {rd_used_i} in 800 {12}
-  nd_ptrfile {rd_used_i} in 815 {5}
-  nd_ptrfile {rd_used_i} in 820 {2}
-  nd_ptrfile {rd_used_i} in 830 {0 17}
-  nd_ptrfile {rd_used_i} in 845 {6 13}
-  nd_ptrfile {rd_used_i} in 860 {16}
-  nd_ptrfile {rd_used_i} in 875 {14}
-  nd_ptrfile {rd_used_i} in 915 {9 18}
-  nd_ptrfile {rd_used_i} in 920 {8 20}
-  nd_ptrfile {rd_used_i} in 925 {10}
-  nd_ptrfile {rd_used_i} in 960 {22}
-  nd_ptrfile {rd_used_i} in 965 {21}
-  nd_ptrfile {upd_e1_i} in 345 {73-74 111}
-  nd_ptrfile {upd_e1_i} in 355 {35-36}
-  nd_ptrfile {upd_e1_i} in 360 {112}
-  nd_ptrfile {upd_e1_i} in 430 {113}
-  nd_ptrfile {upd_e1_i} in 435 {75}
-  nd_ptrfile {upd_e1_i} in 495 {37}
+  nd_ptrfile {dbg_idx_i} in 120 {3}
+  nd_ptrfile {dbg_idx_i} in 125 {4}
+  nd_ptrfile {dbg_idx_i} in 150 {2}
+  nd_ptrfile {dbg_idx_i} in 165 {1}
+  nd_ptrfile {dbg_idx_i} in 170 {0}
+  nd_ptrfile {dbg_rdata_o} out 60 {30}
+  nd_ptrfile {dbg_rdata_o} out 65 {8}
+  nd_ptrfile {dbg_rdata_o} out 75 {9-10 22}
+  nd_ptrfile {dbg_rdata_o} out 80 {14 26 29}
+  nd_ptrfile {dbg_rdata_o} out 90 {18 28 31}
+  nd_ptrfile {dbg_rdata_o} out 95 {27}
+  nd_ptrfile {dbg_rdata_o} out 125 {25}
+  nd_ptrfile {dbg_rdata_o} out 130 {11-13 15-16 19-21}
+  nd_ptrfile {dbg_rdata_o} out 150 {17 23-24}
+  nd_ptrfile {dbg_rdata_o} out 160 {3-4}
+  nd_ptrfile {dbg_rdata_o} out 165 {1-2 5-6}
+  nd_ptrfile {dbg_rdata_o} out 170 {0 7}
+  nd_ptrfile {dbg_req_i} in 455 {}
+  nd_ptrfile {dbg_wdata_i} in 125 {9 12-13 17}
+  nd_ptrfile {dbg_wdata_i} in 130 {8 10-11 14-16 18-22 24-27 29-31}
+  nd_ptrfile {dbg_wdata_i} in 135 {23 28}
+  nd_ptrfile {dbg_wdata_i} in 140 {4 7}
+  nd_ptrfile {dbg_wdata_i} in 145 {0-3 5-6}
+  nd_ptrfile {dbg_we_i} in 135 {}
+  nd_ptrfile {fix_o} out 535 {}
+  nd_ptrfile {rd_bad_o} out 60 {9}
+  nd_ptrfile {rd_bad_o} out 70 {0-3 8 16-19}
+  nd_ptrfile {rd_bad_o} out 75 {10-11}
+  nd_ptrfile {rd_bad_o} out 110 {15 20}
+  nd_ptrfile {rd_bad_o} out 115 {4-7 12-14 23}
+  nd_ptrfile {rd_bad_o} out 120 {21-22}
+  nd_ptrfile {rd_data_o} out 50 {19 32-38 40 44 46 53 56-57 164 169 172 179 183-184 188 203 207-208 210 214 235 237 242 246 257 271 273 276 291 295 301 384 386 390 394-395 398-399 403 405-407 409-410 413-414 416-419 422-424 426-427 429-430 482 490-491 493-494 496-497 499 544-545 547-554 557 593 617 620-625 627-631 635 673 675 680 683 686}
+  nd_ptrfile {rd_data_o} out 55 {3 6 11 14 16-18 27 29-30 460 467 610 612 657 704 713 716}
+  nd_ptrfile {rd_data_o} out 60 {0 13 24-25 65 69-70 76 81 84 128 216 218 229 232 244 254 256 258 260-262 264-265 268-270 277-278 280-281 283 327 337 347 385 387 391 396 400 408 451 455 461 468 472 503 512-513 518 523 525 527-528 533 538 577 640-642 654 689 691 693 696 708-709 711 714 738 745}
+  nd_ptrfile {rd_data_o} out 65 {1-2 4-5 7-10 12 15 20 23 26 28 31 39 47-49 52 58-62 67 75 79 82 88 90-93 96-127 129-131 135-137 139-146 148 150-155 157 159 165-166 171 173 176-178 182 186 189 191-202 204-206 209 212-213 215 220-222 225-228 231 241 243 247 251-252 255 282 285-290 292-294 296-300 302 305-306 308 310-312 314-319 325 329 331-333 335-336 339-340 342 344 349 357-358 361-369 371-373 375-379 381 388-389 392-393 397 401-402 411 432-435 437-443 445-449 452-453 459 463-466 469-471 473 475-477 480-481 484 486 488-489 495 500-501 504 506-511 515 532 540-542 556 559 561-564 566-570 572 574 584-586 588-591 595-596 599-600 602-604 606 608-609 611 613-615 619 626 636-639 643 647-649 651-653 655-656 662-664 666-671 687 694 698-699 701-702 705-707 715 717-722 724 728 731 733 735-736 740-741 743 749-752 754 756 758-759 764-765}
+  nd_ptrfile {rd_data_o} out 70 {41-43 45 50 73-74 89 160-163 167-168 170 174-175 180-181 187 190 224 233-234 245 263 267 272 274-275 279 359 420-421 425 428 450 456 458 479 505 526 530-531 534-535 546 555 558 583 587 597 616 618 632-633 645 658 661 665 672 674 676-679 681-682 684-685 734 762}
+  nd_ptrfile {rd_data_o} out 75 {21 51 54 63-64 71 78 85-87 94 132-134 138 147 149 156 158 185 211 217 219 223 236 238-239 259 266 284 303-304 320-324 326 328 330 334 341 343 345-346 348 350 352-356 360 370 374 380 382-383 404 431 436 444 457 462 474 478 483 485 487 492 498 502 517 524 560 565 571 575 578 580 582 592 598 607 634 644 646 650 659-660 710 712 723 725-727 729-730 732 737 739 742 744 746-748 753 755 757 761 763 766-767}
+  nd_ptrfile {rd_data_o} out 80 {22 55 66 72 83 95 230 248-250 253 307 309 313 338 351 412 454 520-522 543 573 579 581 594 601 605 688 690 692 695 697 700 703 760}
+  nd_ptrfile {rd_data_o} out 85 {68 77 80 240 415 514 516 519 529 536-537 539 576}
+  nd_ptrfile {rd_late_o} out 65 {2 4 6 12 23}
+  nd_ptrfile {rd_late_o} out 70 {3 5 7 10-11 13-14 16-19 21-22}
+  nd_ptrfile {rd_late_o} out 75 {0-1 8-9 15 20}
+  nd_ptrfile {rd_late_slot_o} out 55 {34}
+  nd_ptrfile {rd_late_slot_o} out 60 {0 2 4 6 8 10 16 18 20 22 24 27 31-32 36 38 40 46}
+  nd_ptrfile {rd_late_slot_o} out 65 {15 29}
+  nd_ptrfile {rd_late_slot_o} out 70 {12 14 26 28 30 42 44}
+  nd_ptrfile {rd_late_slot_o} out 75 {9 23 25 41 45 47}
+  nd_ptrfile {rd_late_slot_o} out 80 {1 3 5 7 11 13 17 19 21 33 35 37 39}
+  nd_ptrfile {rd_late_slot_o} out 100 {43}
+  nd_ptrfile {rd_reg_i} in 715 {105}
+  nd_ptrfile {rd_reg_i} in 720 {107}
+  nd_ptrfile {rd_reg_i} in 740 {84}
+  nd_ptrfile {rd_reg_i} in 750 {65}
+  nd_ptrfile {rd_reg_i} in 755 {66 106}
+  nd_ptrfile {rd_reg_i} in 760 {67}
+  nd_ptrfile {rd_reg_i} in 770 {3 6-7 27}
+  nd_ptrfile {rd_reg_i} in 775 {5}
+  nd_ptrfile {rd_reg_i} in 780 {4 26}
+  nd_ptrfile {rd_reg_i} in 785 {25}
+  nd_ptrfile {rd_reg_i} in 790 {60}
+  nd_ptrfile {rd_reg_i} in 795 {83 85}
+  nd_ptrfile {rd_reg_i} in 800 {92}
+  nd_ptrfile {rd_reg_i} in 805 {90}
+  nd_ptrfile {rd_reg_i} in 815 {86}
+  nd_ptrfile {rd_reg_i} in 825 {10-11 62}
+  nd_ptrfile {rd_reg_i} in 835 {20 45 91}
+  nd_ptrfile {rd_reg_i} in 840 {46}
+  nd_ptrfile {rd_reg_i} in 845 {12}
+  nd_ptrfile {rd_reg_i} in 850 {61 100-101}
+  nd_ptrfile {rd_reg_i} in 855 {43 87}
+  nd_ptrfile {rd_reg_i} in 860 {51}
+  nd_ptrfile {rd_reg_i} in 865 {44}
+  nd_ptrfile {rd_reg_i} in 870 {21 102}
+  nd_ptrfile {rd_reg_i} in 875 {47}
+  nd_ptrfile {rd_reg_i} in 890 {40 52}
+  nd_ptrfile {rd_reg_i} in 895 {22 50}
+  nd_ptrfile {rd_reg_i} in 935 {80}
+  nd_ptrfile {rd_reg_i} in 955 {0}
+  nd_ptrfile {rd_reg_i} in 965 {82}
+  nd_ptrfile {rd_reg_i} in 970 {2}
+  nd_ptrfile {rd_reg_i} in 985 {1}
+  nd_ptrfile {rd_reg_i} in 990 {81}
+  nd_ptrfile {rd_reg_i} in 1030 {42}
+  nd_ptrfile {rd_reg_i} in 1050 {41}
+  nd_ptrfile {rd_skip_c_i} in 495 {3}
+  nd_ptrfile {rd_skip_c_i} in 500 {1}
+  nd_ptrfile {rd_skip_c_i} in 525 {5}
+  nd_ptrfile {rd_skip_c_i} in 530 {0 4}
+  nd_ptrfile {rd_skip_c_i} in 535 {2}
+  nd_ptrfile {rd_used_i} in 730 {12}
+  nd_ptrfile {rd_used_i} in 735 {0}
+  nd_ptrfile {rd_used_i} in 755 {1 4}
+  nd_ptrfile {rd_used_i} in 770 {13}
+  nd_ptrfile {rd_used_i} in 780 {14 17}
+  nd_ptrfile {rd_used_i} in 795 {20}
+  nd_ptrfile {rd_used_i} in 800 {5}
+  nd_ptrfile {rd_used_i} in 820 {8}
+  nd_ptrfile {rd_used_i} in 825 {22}
+  nd_ptrfile {rd_used_i} in 830 {6 9}
+  nd_ptrfile {rd_used_i} in 835 {2}
+  nd_ptrfile {rd_used_i} in 840 {21}
+  nd_ptrfile {rd_used_i} in 860 {18}
+  nd_ptrfile {rd_used_i} in 910 {10}
+  nd_ptrfile {rd_used_i} in 960 {16}
+  nd_ptrfile {upd_e1_i} in 375 {73-74}
+  nd_ptrfile {upd_e1_i} in 390 {35}
+  nd_ptrfile {upd_e1_i} in 395 {36}
+  nd_ptrfile {upd_e1_i} in 425 {111}
+  nd_ptrfile {upd_e1_i} in 430 {75}
+  nd_ptrfile {upd_e1_i} in 435 {112}
+  nd_ptrfile {upd_e1_i} in 445 {37}
+  nd_ptrfile {upd_e1_i} in 475 {113}
+  nd_ptrfile {upd_e1_i} in 520 {72}
   nd_ptrfile {upd_e1_i} in 525 {70-71}
-  nd_ptrfile {upd_e1_i} in 530 {72 108-109}
-  nd_ptrfile {upd_e1_i} in 535 {110}
-  nd_ptrfile {upd_e1_i} in 595 {32}
-  nd_ptrfile {upd_e1_i} in 610 {33-34}
-  nd_ptrfile {upd_fwd_i} in 135 {149-150 339 377-378 416 453-454}
-  nd_ptrfile {upd_fwd_i} in 140 {111 188 263 340 415}
-  nd_ptrfile {upd_fwd_i} in 145 {35-36 74 112 226 264}
-  nd_ptrfile {upd_fwd_i} in 150 {225 301-302}
-  nd_ptrfile {upd_fwd_i} in 160 {73}
+  nd_ptrfile {upd_e1_i} in 570 {33}
+  nd_ptrfile {upd_e1_i} in 575 {109-110}
+  nd_ptrfile {upd_e1_i} in 585 {32 108}
+  nd_ptrfile {upd_e1_i} in 600 {34}
+  nd_ptrfile {upd_fwd_i} in 130 {378}
+  nd_ptrfile {upd_fwd_i} in 135 {339-340 453-454}
+  nd_ptrfile {upd_fwd_i} in 140 {73 111 263 415-416}
+  nd_ptrfile {upd_fwd_i} in 145 {35 112 149-150 226 264 377}
+  nd_ptrfile {upd_fwd_i} in 150 {36 225 301}
+  nd_ptrfile {upd_fwd_i} in 155 {74 188 302}
   nd_ptrfile {upd_fwd_i} in 165 {187}
-  nd_ptrfile {upd_fwd_i} in 200 {274 285 373 419}
-  nd_ptrfile {upd_fwd_i} in 205 {346 352 359 363}
-  nd_ptrfile {upd_fwd_i} in 210 {278-279 287 329 345 355 360-362 364-366 370 418 427 430}
-  nd_ptrfile {upd_fwd_i} in 215 {31 106 268-269 271 277 280 282 284 288-289 331 333-335 344 358 424}
-  nd_ptrfile {upd_fwd_i} in 220 {25 272 286 351 422}
-  nd_ptrfile {upd_fwd_i} in 225 {107 283 321 369 420}
-  nd_ptrfile {upd_fwd_i} in 230 {4 275}
-  nd_ptrfile {upd_fwd_i} in 235 {5 7 10 14 46 48 80 84 86 94 105 265}
-  nd_ptrfile {upd_fwd_i} in 240 {81 87 95}
-  nd_ptrfile {upd_fwd_i} in 245 {49 69 91 341}
-  nd_ptrfile {upd_fwd_i} in 250 {9 63 85 213 220-221}
-  nd_ptrfile {upd_fwd_i} in 255 {11 15 55 127 218 303}
-  nd_ptrfile {upd_fwd_i} in 260 {12-13 16 22 29-30 122 124 140 207-208 210 215 219 241 450}
-  nd_ptrfile {upd_fwd_i} in 265 {17 43 54 88 97 134 155 162 165 172 202 216 235 256 408 414}
-  nd_ptrfile {upd_fwd_i} in 270 {26 45 47 50-51 89 92 96 98-99 121 125-126 131 135-136 152 171 178 180-181 191 200 205 211 217 244 246 379 398 412 417 448 455}
-  nd_ptrfile {upd_fwd_i} in 275 {18 20 52 57 60 116-117 128 130 133 137-138 141-142 153-154 163 168 170 174-175 192-194 199 231 238-239 249-250 382 403 411 428 435-436}
-  nd_ptrfile {upd_fwd_i} in 280 {53 56 100 114 119 129 132 144 159-161 176 179 196 198 203 209 212 214 232 240 258 308 323 347 384 394 400 402 405 437 440 442-443 452}
-  nd_ptrfile {upd_fwd_i} in 285 {58 115 120 139 156 164 166 169 177 190 195 197 201 204 206 234 236-237 242-243 254 267 291-292 316-317 319 328 368 381 389-393 395 406 410 432 434 445-446}
-  nd_ptrfile {upd_fwd_i} in 290 {145 167 173 182-183 230 245 253 296 315 324 342 348 350 357 371 374 376 439 441 444 447 449}
-  nd_ptrfile {upd_fwd_i} in 295 {103 118 123 223-224 233 247-248 255 259 276 281 293-295 297 305 310 330 332 343 354 356 367 375 380 383 388 396-397 401 404 425 438 451}
-  nd_ptrfile {upd_fwd_i} in 300 {148 157 184 251 260 300 307 311-314 318 325 336 349 387 399 407 413 429 433}
-  nd_ptrfile {upd_fwd_i} in 305 {28 68 70-72 101 143 146 158 222 257 266 309 327 338 353 385-386 409 423}
-  nd_ptrfile {upd_fwd_i} in 310 {21 186 228-229 252 304 322 326 337 421 431}
-  nd_ptrfile {upd_fwd_i} in 315 {24 32 34 110 147 273 290 298-299 306 320 372 426}
-  nd_ptrfile {upd_fwd_i} in 320 {19 23 27 90 108 185 270}
-  nd_ptrfile {upd_fwd_i} in 325 {2 33 261}
-  nd_ptrfile {upd_fwd_i} in 330 {0 6 78 109 262}
-  nd_ptrfile {upd_fwd_i} in 335 {59 61-62 66 102}
-  nd_ptrfile {upd_fwd_i} in 340 {3 64}
-  nd_ptrfile {upd_fwd_i} in 345 {65 104}
-  nd_ptrfile {upd_fwd_i} in 350 {8 38 83}
-  nd_ptrfile {upd_fwd_i} in 355 {39 79 82}
-  nd_ptrfile {upd_fwd_i} in 360 {40-42 67}
-  nd_ptrfile {upd_fwd_i} in 370 {44}
-  nd_ptrfile {upd_fwd_i} in 380 {77}
-  nd_ptrfile {upd_fwd_i} in 385 {113}
-  nd_ptrfile {upd_fwd_i} in 390 {37 76}
-  nd_ptrfile {upd_fwd_i} in 400 {1 75}
-  nd_ptrfile {upd_fwd_i} in 410 {93}
-  nd_ptrfile {upd_fwd_i} in 610 {151}
-  nd_ptrfile {upd_fwd_i} in 625 {189 227}
-  nd_ptrfile {upd_w_i} in 135 {111-112}
-  nd_ptrfile {upd_w_i} in 145 {36 73}
-  nd_ptrfile {upd_w_i} in 150 {74}
-  nd_ptrfile {upd_w_i} in 155 {35}
-  nd_ptrfile {upd_w_i} in 240 {85}
-  nd_ptrfile {upd_w_i} in 245 {2 5 11}
-  nd_ptrfile {upd_w_i} in 250 {0-1 9 87 96 99}
-  nd_ptrfile {upd_w_i} in 255 {3-4 6-8 10 80 86 88 91 103}
-  nd_ptrfile {upd_w_i} in 260 {12-13 24 26 28 31 64 107}
-  nd_ptrfile {upd_w_i} in 265 {14 16-19 22-23 25 34 69}
-  nd_ptrfile {upd_w_i} in 270 {20-21 29 33 49 57 61 66 68}
-  nd_ptrfile {upd_w_i} in 275 {27 30 47 53 58}
-  nd_ptrfile {upd_w_i} in 280 {15 32 40 43-44 48 50 54-55 59-60 62-63 65 79}
-  nd_ptrfile {upd_w_i} in 285 {38-39 41-42 45 51 56 67 72 101}
-  nd_ptrfile {upd_w_i} in 290 {46 52 77-78 81 89 104 108}
-  nd_ptrfile {upd_w_i} in 295 {83 90 95 98 102 106}
-  nd_ptrfile {upd_w_i} in 300 {71 76 82 84 92-94 100}
-  nd_ptrfile {upd_w_i} in 305 {70 105 109}
-  nd_ptrfile {upd_w_i} in 315 {97}
-  nd_ptrfile {upd_w_i} in 325 {110}
-  nd_ptrfile {upd_w_i} in 345 {75}
-  nd_ptrfile {upd_w_i} in 355 {113}
-  nd_ptrfile {upd_w_i} in 370 {37}
-  nd_stbuf {bank_o} out 1210 {0}
-  nd_stbuf {bank_o} out 1250 {1}
-  nd_stbuf {bank_o} out 1260 {2}
-  nd_stbuf {cover_o} out 1350 {2}
-  nd_stbuf {cover_o} out 1375 {1}
-  nd_stbuf {cover_o} out 1385 {0}
-  nd_stbuf {data_o} out 125 {128 133 138 156 167 169 190}
-  nd_stbuf {data_o} out 130 {8 11 13 17-20 24-25 35 49 54-56 63 129-132 134-137 139-141 143-146 148 152-155 157-166 168 170-178 180-183 186-189 191}
-  nd_stbuf {data_o} out 135 {0-7 9-10 12 14-16 21-23 26-34 36-48 50-53 57-60 62 64-127 147 149-150}
-  nd_stbuf {data_o} out 145 {142 151 179 184-185}
-  nd_stbuf {data_o} out 150 {61}
+  nd_ptrfile {upd_fwd_i} in 190 {56 213}
+  nd_ptrfile {upd_fwd_i} in 195 {142 211 317}
+  nd_ptrfile {upd_fwd_i} in 200 {137 167 254 291 295 297 305-306 379 417-418 439 455}
+  nd_ptrfile {upd_fwd_i} in 205 {280 286 290 315 325 327 372 426 429}
+  nd_ptrfile {upd_fwd_i} in 210 {99 170 245-246 250 271-272 277 283 304 310 342 344 350-351 357 419 421 441}
+  nd_ptrfile {upd_fwd_i} in 215 {240 270 274-276 282 289 307-308 316 319-320 322-323 345 347 349 354-355 360-361 363 397}
+  nd_ptrfile {upd_fwd_i} in 220 {23 235 269 288 311 314 343 346 356 358 362 364-365 367 370-371 373}
+  nd_ptrfile {upd_fwd_i} in 225 {8 52 164 273 285 313 348 352 359 366 368}
+  nd_ptrfile {upd_fwd_i} in 230 {82 89 369}
+  nd_ptrfile {upd_fwd_i} in 235 {6 40 85 284}
+  nd_ptrfile {upd_fwd_i} in 240 {93 95}
+  nd_ptrfile {upd_fwd_i} in 245 {84 176}
+  nd_ptrfile {upd_fwd_i} in 250 {87 134 145 206 217}
+  nd_ptrfile {upd_fwd_i} in 255 {78 88 94 100 144 195 208 396 409 450}
+  nd_ptrfile {upd_fwd_i} in 260 {10-12 14 86 90 92 96-97 107 136 175 190 194 201-202 214 239 279 389}
+  nd_ptrfile {upd_fwd_i} in 265 {13 18 30 39 57 91 117 141 174 179 181 192 200 210 218 222 247 383 385 391 408 413 436 448}
+  nd_ptrfile {upd_fwd_i} in 270 {15 26-27 29 31 54 102-103 105 122 127-128 135 140 143 148 168 173 177 193 199 220 241 249 336 392 398 402 404 414 444 452}
+  nd_ptrfile {upd_fwd_i} in 275 {16-17 20 49-50 58 70 104 118 133 139 155 171 180 197 203-204 209 212 216 253 258 260 298 329 333 335 388 393 400-401 410 427 430 432 440 449}
+  nd_ptrfile {upd_fwd_i} in 280 {51 55 59 81 114-115 125 132 152 162 165-166 183 191 198 205 207 215 219 221 229 232-233 251 259 268 278 318 328 337 376 380-381 390 394-395 406 411 433 437-438 445 447}
+  nd_ptrfile {upd_fwd_i} in 285 {32 34 116 121 129-130 138 146-147 156 172 178 182 230-231 236 242 244 255 294 309 326 330 332 382 384 386 399 407 425 443 446 451}
+  nd_ptrfile {upd_fwd_i} in 290 {65-66 72 119 161 196 223 237 256-257 267 281 287 292 299-300 312 321 331 334 353 405 412 420 423-424 428 434}
+  nd_ptrfile {upd_fwd_i} in 295 {76 106 108 120 169 186 228 234 238 252 261 266 296 324 374 387 431 435 442}
+  nd_ptrfile {upd_fwd_i} in 300 {24 60 67 98 124 160 184 243 248 293}
+  nd_ptrfile {upd_fwd_i} in 305 {68 71 157 224 262 403}
+  nd_ptrfile {upd_fwd_i} in 310 {62-63 69 109-110 123 126 153 158 163 185 375 422}
+  nd_ptrfile {upd_fwd_i} in 315 {21 28 33 61 80 131}
+  nd_ptrfile {upd_fwd_i} in 320 {7 9 25 64 77 154 338}
+  nd_ptrfile {upd_fwd_i} in 325 {3 5 83 101 159}
+  nd_ptrfile {upd_fwd_i} in 330 {0 4 79}
+  nd_ptrfile {upd_fwd_i} in 335 {1-2 265}
+  nd_ptrfile {upd_fwd_i} in 345 {341}
+  nd_ptrfile {upd_fwd_i} in 350 {151 303}
+  nd_ptrfile {upd_fwd_i} in 355 {19 189}
+  nd_ptrfile {upd_fwd_i} in 360 {53}
+  nd_ptrfile {upd_fwd_i} in 365 {42}
+  nd_ptrfile {upd_fwd_i} in 370 {38 45 227}
+  nd_ptrfile {upd_fwd_i} in 375 {41 46 48}
+  nd_ptrfile {upd_fwd_i} in 380 {43 47}
+  nd_ptrfile {upd_fwd_i} in 385 {44}
+  nd_ptrfile {upd_fwd_i} in 405 {22}
+  nd_ptrfile {upd_fwd_i} in 445 {37 75 113}
+  nd_ptrfile {upd_w_i} in 135 {111}
+  nd_ptrfile {upd_w_i} in 145 {36 74}
+  nd_ptrfile {upd_w_i} in 150 {112}
+  nd_ptrfile {upd_w_i} in 165 {35}
+  nd_ptrfile {upd_w_i} in 175 {73}
+  nd_ptrfile {upd_w_i} in 220 {70-72}
+  nd_ptrfile {upd_w_i} in 235 {45 59}
+  nd_ptrfile {upd_w_i} in 240 {38-39}
+  nd_ptrfile {upd_w_i} in 245 {4 10 27 76 81}
+  nd_ptrfile {upd_w_i} in 250 {9 17-18 22 28-29 31 43 64 68 84 90 100}
+  nd_ptrfile {upd_w_i} in 255 {44 47 83 87 96-97 103}
+  nd_ptrfile {upd_w_i} in 260 {16 20 24 32-33 41 52 56 63 66-67 69 77 79-80 82 85 88 92 98 101-102 105}
+  nd_ptrfile {upd_w_i} in 265 {11 15 23 25 42 53 57 60 93-95 99 107}
+  nd_ptrfile {upd_w_i} in 270 {12-14 19 49-50 54 58 61 65 91 104 106}
+  nd_ptrfile {upd_w_i} in 275 {7 34 62}
+  nd_ptrfile {upd_w_i} in 280 {0 5 8 26 40 78 86}
+  nd_ptrfile {upd_w_i} in 285 {1 21 30 46 48 51}
+  nd_ptrfile {upd_w_i} in 295 {2-3 6 55 113}
+  nd_ptrfile {upd_w_i} in 300 {75 109-110}
+  nd_ptrfile {upd_w_i} in 305 {37}
+  nd_ptrfile {upd_w_i} in 310 {108}
+  nd_ptrfile {upd_w_i} in 315 {89}
+  nd_stbuf {bank_o} out 1265 {0-1}
+  nd_stbuf {bank_o} out 1300 {2}
+  nd_stbuf {cover_o} out 1355 {1}
+  nd_stbuf {cover_o} out 1370 {2}
+  nd_stbuf {cover_o} out 1395 {0}
+  nd_stbuf {data_o} out 110 {64}
+  nd_stbuf {data_o} out 125 {65-191}
+  nd_stbuf {data_o} out 135 {0-63}
+  nd_stbuf {dbg_dword_i} in 140 {2}
+  nd_stbuf {dbg_dword_i} in 145 {0}
+  nd_stbuf {dbg_dword_i} in 150 {1}
   nd_stbuf {dbg_dword_i} in 160 {13}
-  nd_stbuf {dbg_dword_i} in 165 {4-5 8}
-  nd_stbuf {dbg_dword_i} in 170 {2}
-  nd_stbuf {dbg_dword_i} in 185 {7 12}
-  nd_stbuf {dbg_dword_i} in 190 {3}
-  nd_stbuf {dbg_dword_i} in 195 {9-10}
-  nd_stbuf {dbg_dword_i} in 200 {6}
-  nd_stbuf {dbg_dword_i} in 205 {0-1}
-  nd_stbuf {dbg_dword_i} in 215 {11}
-  nd_stbuf {dbg_hit_o} out 1370 {}
-  nd_stbuf {dbg_wait_i} in 610 {}
-  nd_stbuf {dma_dword_i} in 615 {3-4}
-  nd_stbuf {dma_dword_i} in 625 {0}
-  nd_stbuf {dma_dword_i} in 640 {1}
-  nd_stbuf {dma_dword_i} in 645 {12}
-  nd_stbuf {dma_dword_i} in 650 {5 7-9 11}
-  nd_stbuf {dma_dword_i} in 655 {2 13}
-  nd_stbuf {dma_dword_i} in 660 {6}
-  nd_stbuf {dma_dword_i} in 665 {10}
-  nd_stbuf {dma_hit_o} out 1400 {}
-  nd_stbuf {dma_wait_i} in 1030 {}
-  nd_stbuf {empty_o} out 2385 {}
-  nd_stbuf {ext_wait_i} in 1535 {}
-  nd_stbuf {gnt_i} in 2265 {}
-  nd_stbuf {hit_o} out 1375 {2}
-  nd_stbuf {hit_o} out 1395 {1}
-  nd_stbuf {hit_o} out 1400 {0}
-  nd_stbuf {ins_data_i} in 95 {36}
-  nd_stbuf {ins_data_i} in 100 {64-99 101-191}
-  nd_stbuf {ins_data_i} in 105 {0-35 37-63}
-  nd_stbuf {ins_data_i} in 110 {100}
-  nd_stbuf {ins_dword_i} in 185 {6}
-  nd_stbuf {ins_dword_i} in 190 {9-10 13 31-32 34}
-  nd_stbuf {ins_dword_i} in 195 {2 4 14 36 41}
-  nd_stbuf {ins_dword_i} in 200 {3 5 7 16-17 20-21 24 27-28 33 38 40}
-  nd_stbuf {ins_dword_i} in 205 {0-1 8 11-12 15 23 25-26 30 35 37 39}
-  nd_stbuf {ins_dword_i} in 210 {18-19 22 29}
-  nd_stbuf {ins_i} in 325 {0}
-  nd_stbuf {ins_i} in 365 {2}
-  nd_stbuf {ins_i} in 370 {1}
-  nd_stbuf {ins_strb_i} in 160 {11 14-15}
-  nd_stbuf {ins_strb_i} in 165 {10 13}
-  nd_stbuf {ins_strb_i} in 170 {19 23}
-  nd_stbuf {ins_strb_i} in 175 {12 20 22}
-  nd_stbuf {ins_strb_i} in 180 {8 18 21}
-  nd_stbuf {ins_strb_i} in 185 {16-17}
-  nd_stbuf {ins_strb_i} in 190 {9}
-  nd_stbuf {ins_strb_i} in 240 {4}
-  nd_stbuf {ins_strb_i} in 250 {3 7}
-  nd_stbuf {ins_strb_i} in 255 {6}
-  nd_stbuf {ins_strb_i} in 260 {2 5}
-  nd_stbuf {ins_strb_i} in 265 {0-1}
-  nd_stbuf {load_wait_i} in 1735 {}
-  nd_stbuf {need_c_i} in 435 {1}
-  nd_stbuf {need_c_i} in 485 {0}
-  nd_stbuf {query_dword_i} in 860 {1}
-  nd_stbuf {query_dword_i} in 870 {8}
-  nd_stbuf {query_dword_i} in 890 {0}
-  nd_stbuf {query_dword_i} in 895 {4 14 28}
-  nd_stbuf {query_dword_i} in 900 {3 6}
-  nd_stbuf {query_dword_i} in 915 {5 15 17}
-  nd_stbuf {query_dword_i} in 920 {7}
-  nd_stbuf {query_dword_i} in 925 {16 30 41}
-  nd_stbuf {query_dword_i} in 935 {9 22}
-  nd_stbuf {query_dword_i} in 940 {19-20}
-  nd_stbuf {query_dword_i} in 945 {2 31}
-  nd_stbuf {query_dword_i} in 955 {32 35}
-  nd_stbuf {query_dword_i} in 960 {11-12}
-  nd_stbuf {query_dword_i} in 965 {29}
-  nd_stbuf {query_dword_i} in 975 {18 33 37}
-  nd_stbuf {query_dword_i} in 980 {24 40}
-  nd_stbuf {query_dword_i} in 985 {10 13 21 25}
-  nd_stbuf {query_dword_i} in 1000 {26-27 38}
-  nd_stbuf {query_dword_i} in 1005 {23}
-  nd_stbuf {query_dword_i} in 1015 {36 39}
-  nd_stbuf {query_dword_i} in 1035 {34}
-  nd_stbuf {query_i} in 1405 {0 2}
-  nd_stbuf {query_i} in 1415 {1}
-  nd_stbuf {query_mask_i} in 900 {1 9}
-  nd_stbuf {query_mask_i} in 910 {8}
-  nd_stbuf {query_mask_i} in 950 {20}
-  nd_stbuf {query_mask_i} in 955 {17 19}
-  nd_stbuf {query_mask_i} in 965 {22}
-  nd_stbuf {query_mask_i} in 975 {21}
-  nd_stbuf {query_mask_i} in 985 {7}
-  nd_stbuf {query_mask_i} in 990 {3 16 18}
-  nd_stbuf {query_mask_i} in 1005 {2 4}
-  nd_stbuf {query_mask_i} in 1025 {0 5}
-  nd_stbuf {query_mask_i} in 1040 {23}
-  nd_stbuf {query_mask_i} in 1045 {6}
-  nd_stbuf {query_mask_i} in 1180 {11}
-  nd_stbuf {query_mask_i} in 1185 {10 15}
-  nd_stbuf {query_mask_i} in 1190 {12}
-  nd_stbuf {query_mask_i} in 1200 {13}
-  nd_stbuf {query_mask_i} in 1210 {14}
-  nd_stbuf {req_o} out 1245 {}
-  nd_stbuf {rmw_done_i} in 395 {}
-  nd_stbuf {rmw_err_i} in 1400 {}
-  nd_stbuf {rmw_o} out 670 {}
-  nd_stbuf {room_stall_o} out 1500 {}
-  nd_stbuf {row_o} out 345 {4 7}
-  nd_stbuf {row_o} out 350 {1}
-  nd_stbuf {row_o} out 355 {0 2-3 5-6 8-10}
-  nd_stbuf {store_ecc_err_o} out 590 {}
-  nd_stbuf {strb_o} out 330 {7}
-  nd_stbuf {strb_o} out 340 {6}
-  nd_stbuf {strb_o} out 350 {0}
-  nd_stbuf {strb_o} out 360 {3}
-  nd_stbuf {strb_o} out 370 {4-5}
-  nd_stbuf {strb_o} out 405 {2}
-  nd_stbuf {strb_o} out 455 {1}
-  nd_stbuf {urgent_o} out 1130 {}
-  nd_stbuf {wdata_o} out 690 {50}
-  nd_stbuf {wdata_o} out 695 {13}
-  nd_stbuf {wdata_o} out 700 {54}
-  nd_stbuf {wdata_o} out 710 {20}
-  nd_stbuf {wdata_o} out 715 {39}
-  nd_stbuf {wdata_o} out 720 {16 22}
-  nd_stbuf {wdata_o} out 730 {1 12 21 63}
-  nd_stbuf {wdata_o} out 735 {48}
-  nd_stbuf {wdata_o} out 740 {2 5 14 27}
-  nd_stbuf {wdata_o} out 745 {18 36 51}
-  nd_stbuf {wdata_o} out 750 {7 9 19 29 42}
-  nd_stbuf {wdata_o} out 755 {10 23}
-  nd_stbuf {wdata_o} out 760 {0 26 30}
-  nd_stbuf {wdata_o} out 765 {4 8 11 17 25 32 34 40}
-  nd_stbuf {wdata_o} out 770 {3 41 52}
-  nd_stbuf {wdata_o} out 775 {35 37-38 44 62}
-  nd_stbuf {wdata_o} out 780 {55-56 59}
-  nd_stbuf {wdata_o} out 785 {28 33 47}
-  nd_stbuf {wdata_o} out 790 {24 61}
-  nd_stbuf {wdata_o} out 795 {15 43 46}
-  nd_stbuf {wdata_o} out 800 {6 57}
-  nd_stbuf {wdata_o} out 810 {31 45 53 58}
-  nd_stbuf {wdata_o} out 815 {60}
-  nd_stbuf {wdata_o} out 825 {49}
-  nd_lsu {agu_result_o} out 120 {39 49 53 56-57 59}
-  nd_lsu {agu_result_o} out 125 {40 44 54-55 58 60 63}
-  nd_lsu {agu_result_o} out 130 {47}
-  nd_lsu {agu_result_o} out 135 {10-11 13 17 22 26 48}
-  nd_lsu {agu_result_o} out 140 {0 3-4 6 8-9 12 14-15 25 27 30-31 34 45-46}
-  nd_lsu {agu_result_o} out 145 {1-2 5 7 16 18 20-21 23-24 28 52}
-  nd_lsu {agu_result_o} out 150 {19 41 51 61}
-  nd_lsu {agu_result_o} out 155 {29 50}
-  nd_lsu {agu_result_o} out 170 {42}
-  nd_lsu {agu_result_o} out 185 {43 62}
-  nd_lsu {agu_result_o} out 190 {33 35-36 38}
-  nd_lsu {agu_result_o} out 195 {32}
-  nd_lsu {agu_result_o} out 200 {37}
+  nd_stbuf {dbg_dword_i} in 165 {8-9 12}
+  nd_stbuf {dbg_dword_i} in 170 {3-4 6-7 10}
+  nd_stbuf {dbg_dword_i} in 220 {5}
+  nd_stbuf {dbg_dword_i} in 235 {11}
+  nd_stbuf {dbg_hit_o} out 1475 {}
+  nd_stbuf {dbg_wait_i} in 650 {}
+  nd_stbuf {dma_dword_i} in 750 {0}
+  nd_stbuf {dma_dword_i} in 760 {1-2}
+  nd_stbuf {dma_dword_i} in 770 {4}
+  nd_stbuf {dma_dword_i} in 780 {3 7-10 12}
+  nd_stbuf {dma_dword_i} in 785 {5-6 11 13}
+  nd_stbuf {dma_hit_o} out 1370 {}
+  nd_stbuf {dma_wait_i} in 1205 {}
+  nd_stbuf {empty_o} out 2430 {}
+  nd_stbuf {ext_wait_i} in 1625 {}
+  nd_stbuf {gnt_i} in 2215 {}
+  nd_stbuf {hit_o} out 1325 {2}
+  nd_stbuf {hit_o} out 1340 {1}
+  nd_stbuf {hit_o} out 1390 {0}
+  nd_stbuf {ins_data_i} in 95 {59}
+  nd_stbuf {ins_data_i} in 100 {64-122 124-191}
+  nd_stbuf {ins_data_i} in 105 {0-58 60-63 123}
+  nd_stbuf {ins_dword_i} in 150 {0 6 8 13-16 28 30 33 36}
+  nd_stbuf {ins_dword_i} in 155 {19-21 29 34 37 41}
+  nd_stbuf {ins_dword_i} in 185 {2}
+  nd_stbuf {ins_dword_i} in 190 {1 4 10 31 35}
+  nd_stbuf {ins_dword_i} in 195 {17-18 32 38}
+  nd_stbuf {ins_dword_i} in 200 {3 5 7 9 11-12 22-27 39-40}
+  nd_stbuf {ins_i} in 280 {0}
+  nd_stbuf {ins_i} in 300 {2}
+  nd_stbuf {ins_i} in 395 {1}
+  nd_stbuf {ins_strb_i} in 170 {22}
+  nd_stbuf {ins_strb_i} in 175 {14 17}
+  nd_stbuf {ins_strb_i} in 180 {10-11 15 18 20 23}
+  nd_stbuf {ins_strb_i} in 185 {9 12-13 16 19 21}
+  nd_stbuf {ins_strb_i} in 190 {8}
+  nd_stbuf {ins_strb_i} in 250 {0-1 3-4 7}
+  nd_stbuf {ins_strb_i} in 255 {2 6}
+  nd_stbuf {ins_strb_i} in 265 {5}
+  nd_stbuf {load_wait_i} in 1690 {}
+  nd_stbuf {need_c_i} in 450 {1}
+  nd_stbuf {need_c_i} in 500 {0}
+  nd_stbuf {query_dword_i} in 880 {28}
+  nd_stbuf {query_dword_i} in 885 {0}
+  nd_stbuf {query_dword_i} in 895 {1 3}
+  nd_stbuf {query_dword_i} in 905 {29}
+  nd_stbuf {query_dword_i} in 915 {14}
+  nd_stbuf {query_dword_i} in 930 {30}
+  nd_stbuf {query_dword_i} in 935 {16}
+  nd_stbuf {query_dword_i} in 940 {18}
+  nd_stbuf {query_dword_i} in 955 {15 17}
+  nd_stbuf {query_dword_i} in 960 {2}
+  nd_stbuf {query_dword_i} in 965 {4 31}
+  nd_stbuf {query_dword_i} in 970 {11 35}
+  nd_stbuf {query_dword_i} in 975 {26 33-34}
+  nd_stbuf {query_dword_i} in 985 {37}
+  nd_stbuf {query_dword_i} in 990 {24}
+  nd_stbuf {query_dword_i} in 995 {7 20}
+  nd_stbuf {query_dword_i} in 1000 {19}
+  nd_stbuf {query_dword_i} in 1005 {5 22}
+  nd_stbuf {query_dword_i} in 1010 {6 8-10 12 32}
+  nd_stbuf {query_dword_i} in 1025 {21}
+  nd_stbuf {query_dword_i} in 1030 {40}
+  nd_stbuf {query_dword_i} in 1035 {13}
+  nd_stbuf {query_dword_i} in 1040 {23 27 36 41}
+  nd_stbuf {query_dword_i} in 1050 {38-39}
+  nd_stbuf {query_dword_i} in 1060 {25}
+  nd_stbuf {query_i} in 1465 {0}
+  nd_stbuf {query_i} in 1495 {2}
+  nd_stbuf {query_i} in 1540 {1}
+  nd_stbuf {query_mask_i} in 915 {15}
+  nd_stbuf {query_mask_i} in 930 {23}
+  nd_stbuf {query_mask_i} in 950 {2 4}
+  nd_stbuf {query_mask_i} in 955 {1 5 8}
+  nd_stbuf {query_mask_i} in 965 {0}
+  nd_stbuf {query_mask_i} in 970 {7 13}
+  nd_stbuf {query_mask_i} in 985 {6 12}
+  nd_stbuf {query_mask_i} in 995 {3}
+  nd_stbuf {query_mask_i} in 1010 {10 14}
+  nd_stbuf {query_mask_i} in 1020 {20}
+  nd_stbuf {query_mask_i} in 1025 {9}
+  nd_stbuf {query_mask_i} in 1030 {11}
+  nd_stbuf {query_mask_i} in 1050 {21}
+  nd_stbuf {query_mask_i} in 1070 {16}
+  nd_stbuf {query_mask_i} in 1080 {18}
+  nd_stbuf {query_mask_i} in 1085 {19}
+  nd_stbuf {query_mask_i} in 1095 {17}
+  nd_stbuf {query_mask_i} in 1125 {22}
+  nd_stbuf {req_o} out 1305 {}
+  nd_stbuf {rmw_done_i} in 455 {}
+  nd_stbuf {rmw_err_i} in 1355 {}
+  nd_stbuf {rmw_o} out 655 {}
+  nd_stbuf {room_stall_o} out 1465 {}
+  nd_stbuf {row_o} out 355 {10}
+  nd_stbuf {row_o} out 380 {0-4 6-9}
+  nd_stbuf {row_o} out 385 {5}
+  nd_stbuf {store_ecc_err_o} out 605 {}
+  nd_stbuf {strb_o} out 310 {1}
+  nd_stbuf {strb_o} out 315 {2 7}
+  nd_stbuf {strb_o} out 320 {3}
+  nd_stbuf {strb_o} out 330 {0}
+  nd_stbuf {strb_o} out 370 {5-6}
+  nd_stbuf {strb_o} out 380 {4}
+  nd_stbuf {urgent_o} out 1195 {}
+  nd_stbuf {wdata_o} out 705 {12}
+  nd_stbuf {wdata_o} out 725 {7 24}
+  nd_stbuf {wdata_o} out 730 {25}
+  nd_stbuf {wdata_o} out 735 {14}
+  nd_stbuf {wdata_o} out 740 {13}
+  nd_stbuf {wdata_o} out 745 {10 27}
+  nd_stbuf {wdata_o} out 750 {17}
+  nd_stbuf {wdata_o} out 755 {29}
+  nd_stbuf {wdata_o} out 760 {2 5}
+  nd_stbuf {wdata_o} out 765 {20 49 51}
+  nd_stbuf {wdata_o} out 770 {21 52}
+  nd_stbuf {wdata_o} out 775 {0 22 61}
+  nd_stbuf {wdata_o} out 780 {3 37}
+  nd_stbuf {wdata_o} out 785 {33 63}
+  nd_stbuf {wdata_o} out 790 {8-9 15 19 45 53 55 58}
+  nd_stbuf {wdata_o} out 795 {4 11 16 35 38 56}
+  nd_stbuf {wdata_o} out 800 {1 48 60}
+  nd_stbuf {wdata_o} out 805 {50 59}
+  nd_stbuf {wdata_o} out 810 {18 32 47 57}
+  nd_stbuf {wdata_o} out 815 {6 23 30-31 36 39 41 44 46}
+  nd_stbuf {wdata_o} out 820 {28 54 62}
+  nd_stbuf {wdata_o} out 825 {34 40}
+  nd_stbuf {wdata_o} out 830 {26}
+  nd_stbuf {wdata_o} out 835 {42-43}
+  nd_lsu {agu_result_o} out 115 {62}
+  nd_lsu {agu_result_o} out 120 {32 34 44}
+  nd_lsu {agu_result_o} out 130 {9 15 23 63}
+  nd_lsu {agu_result_o} out 135 {2-4 6-8 11-14 16-20 25-26 28 31 50}
+  nd_lsu {agu_result_o} out 140 {0-1 5 10 22 24 27 29-30 39 59}
+  nd_lsu {agu_result_o} out 145 {21}
+  nd_lsu {agu_result_o} out 150 {60}
+  nd_lsu {agu_result_o} out 155 {49 54}
+  nd_lsu {agu_result_o} out 160 {56}
+  nd_lsu {agu_result_o} out 180 {53 61}
+  nd_lsu {agu_result_o} out 185 {33 35 38 40-43 45-48 51-52}
+  nd_lsu {agu_result_o} out 190 {36-37 55 58}
+  nd_lsu {agu_result_o} out 210 {57}
   nd_lsu {bank_rdata_i} in 220 {}
-  nd_lsu {both_ext_i} in 1685 {}
-  nd_lsu {c_addr_o} out 120 {17-21 23-31}
-  nd_lsu {c_addr_o} out 140 {0}
-  nd_lsu {c_addr_o} out 150 {2 22}
+  nd_lsu {both_ext_i} in 1775 {}
+  nd_lsu {c_addr_o} out 110 {19 21}
+  nd_lsu {c_addr_o} out 115 {17-18 20 22-25 27-31}
+  nd_lsu {c_addr_o} out 120 {26}
+  nd_lsu {c_addr_o} out 145 {0}
+  nd_lsu {c_addr_o} out 155 {2}
   nd_lsu {c_addr_o} out 165 {1}
-  nd_lsu {c_addr_o} out 1700 {9}
-  nd_lsu {c_addr_o} out 1740 {11}
-  nd_lsu {c_addr_o} out 1750 {7-8}
-  nd_lsu {c_addr_o} out 1755 {4}
-  nd_lsu {c_addr_o} out 1760 {5}
-  nd_lsu {c_addr_o} out 1810 {6}
-  nd_lsu {c_ext_o} out 1595 {}
-  nd_lsu {c_fields_o} out 285 {10}
-  nd_lsu {c_fields_o} out 290 {0-9 11-14}
+  nd_lsu {c_addr_o} out 1655 {15}
+  nd_lsu {c_addr_o} out 1695 {13}
+  nd_lsu {c_addr_o} out 1700 {10}
+  nd_lsu {c_addr_o} out 1705 {16}
+  nd_lsu {c_addr_o} out 1725 {3}
+  nd_lsu {c_addr_o} out 1785 {4}
+  nd_lsu {c_addr_o} out 1790 {5}
+  nd_lsu {c_ext_o} out 1560 {}
+  nd_lsu {c_fields_o} out 285 {5}
+  nd_lsu {c_fields_o} out 290 {0-4 6-14}
   nd_lsu {c_fields_o} out 375 {15}
-  nd_lsu {c_fields_o} out 525 {19}
-  nd_lsu {c_fields_o} out 565 {25}
-  nd_lsu {c_fields_o} out 570 {20 26}
+  nd_lsu {c_fields_o} out 505 {19}
+  nd_lsu {c_fields_o} out 550 {26}
+  nd_lsu {c_fields_o} out 560 {20}
+  nd_lsu {c_fields_o} out 575 {25}
   nd_lsu {c_fields_o} out 640 {21}
-  nd_lsu {c_fields_o} out 2015 {18}
-  nd_lsu {c_fields_o} out 2045 {16}
-  nd_lsu {c_fields_o} out 2095 {17 24}
-  nd_lsu {c_fields_o} out 2120 {22}
-  nd_lsu {c_fields_o} out 2190 {23}
-  nd_lsu {c_gen_o} out 840 {0}
-  nd_lsu {c_gen_o} out 845 {1-3}
-  nd_lsu {c_gen_o} out 870 {8}
-  nd_lsu {c_gen_o} out 875 {9}
-  nd_lsu {c_gen_o} out 880 {10-11 21 25}
-  nd_lsu {c_gen_o} out 885 {22-24 26-27}
-  nd_lsu {c_gen_o} out 890 {20}
-  nd_lsu {c_gen_o} out 895 {4}
-  nd_lsu {c_gen_o} out 900 {6-7}
-  nd_lsu {c_gen_o} out 920 {5 14}
-  nd_lsu {c_gen_o} out 925 {13 53}
-  nd_lsu {c_gen_o} out 930 {12 15 37 45 54-55 61}
-  nd_lsu {c_gen_o} out 935 {16-17 38-39 47 52 60 62-63 71-73 80-81 88}
-  nd_lsu {c_gen_o} out 940 {18-19 36 44 46 69 89}
-  nd_lsu {c_gen_o} out 945 {68 70 74-75 82-83 91 115-116}
-  nd_lsu {c_gen_o} out 950 {90 96-103 112-114 117-119 125}
-  nd_lsu {c_gen_o} out 955 {28-29 104-105 124 126-127}
-  nd_lsu {c_gen_o} out 960 {30-31 106-107}
-  nd_lsu {c_gen_o} out 975 {48}
-  nd_lsu {c_gen_o} out 980 {32 40 49 51 57 77 79 87 92}
-  nd_lsu {c_gen_o} out 985 {33 35 41 50 56 58-59 64 76 78 84}
-  nd_lsu {c_gen_o} out 990 {34 42-43 67 85-86 93-95}
-  nd_lsu {c_gen_o} out 995 {65-66 120-121 123}
-  nd_lsu {c_gen_o} out 1000 {108-111 122}
-  nd_lsu {c_gen_o} out 2165 {131}
-  nd_lsu {c_gen_o} out 2180 {130}
-  nd_lsu {c_gen_o} out 2200 {128-129}
-  nd_lsu {c_size_o} out 155 {1}
+  nd_lsu {c_fields_o} out 2105 {18}
+  nd_lsu {c_fields_o} out 2130 {17}
+  nd_lsu {c_fields_o} out 2135 {16}
+  nd_lsu {c_fields_o} out 2160 {22}
+  nd_lsu {c_fields_o} out 2170 {23}
+  nd_lsu {c_fields_o} out 2205 {24}
+  nd_lsu {c_gen_o} out 875 {24-25 41 53 61}
+  nd_lsu {c_gen_o} out 880 {26-27 40 42-43 52 54-55 60 62-63}
+  nd_lsu {c_gen_o} out 895 {44-46}
+  nd_lsu {c_gen_o} out 900 {47 80-82 84-87}
+  nd_lsu {c_gen_o} out 905 {83}
+  nd_lsu {c_gen_o} out 910 {16-21 23}
+  nd_lsu {c_gen_o} out 915 {22 88-89}
+  nd_lsu {c_gen_o} out 920 {29-31 56-57}
+  nd_lsu {c_gen_o} out 925 {5 7 13-14 49 51 58-59}
+  nd_lsu {c_gen_o} out 930 {4 6 12 15 28 48 50 69 78 90}
+  nd_lsu {c_gen_o} out 935 {32-33 68 70-71 76 79 95}
+  nd_lsu {c_gen_o} out 940 {34-35 72-73 77 93}
+  nd_lsu {c_gen_o} out 945 {74-75}
+  nd_lsu {c_gen_o} out 955 {64-65}
+  nd_lsu {c_gen_o} out 960 {66}
+  nd_lsu {c_gen_o} out 965 {67 94 123}
+  nd_lsu {c_gen_o} out 970 {0-3 8-11 91}
+  nd_lsu {c_gen_o} out 975 {92}
+  nd_lsu {c_gen_o} out 980 {36-37 39 100}
+  nd_lsu {c_gen_o} out 985 {38 101 112}
+  nd_lsu {c_gen_o} out 990 {102 113-115}
+  nd_lsu {c_gen_o} out 995 {103}
+  nd_lsu {c_gen_o} out 1005 {105}
+  nd_lsu {c_gen_o} out 1010 {104 106-107}
+  nd_lsu {c_gen_o} out 1015 {120-122}
+  nd_lsu {c_gen_o} out 1020 {124}
+  nd_lsu {c_gen_o} out 1025 {125 127}
+  nd_lsu {c_gen_o} out 1030 {126}
+  nd_lsu {c_gen_o} out 1035 {119}
+  nd_lsu {c_gen_o} out 1040 {116-118}
+  nd_lsu {c_gen_o} out 1050 {97 99 109-110}
+  nd_lsu {c_gen_o} out 1055 {96 98 108 111}
+  nd_lsu {c_gen_o} out 2105 {131}
+  nd_lsu {c_gen_o} out 2110 {130}
+  nd_lsu {c_gen_o} out 2130 {128}
+  nd_lsu {c_gen_o} out 2140 {129}
+  nd_lsu {c_size_o} out 160 {1}
   nd_lsu {c_size_o} out 165 {0}
-  nd_lsu {c_store_o} out 1955 {}
-  nd_lsu {c_strb_o} out 115 {3-6}
-  nd_lsu {c_strb_o} out 120 {0-2}
+  nd_lsu {c_store_o} out 1970 {}
+  nd_lsu {c_strb_o} out 110 {2}
+  nd_lsu {c_strb_o} out 115 {3-5}
+  nd_lsu {c_strb_o} out 120 {0-1 6}
   nd_lsu {c_strb_o} out 125 {7}
-  nd_lsu {c_watch_o} out 1745 {1}
-  nd_lsu {c_watch_o} out 1750 {0}
-  nd_lsu {c_wdata_o} out 120 {14}
-  nd_lsu {c_wdata_o} out 125 {0-13 15-63}
-  nd_lsu {c_we_o} out 160 {}
+  nd_lsu {c_watch_o} out 1610 {0}
+  nd_lsu {c_watch_o} out 1615 {1}
+  nd_lsu {c_wdata_o} out 120 {11 21 25 33 50 56-57 61-62}
+  nd_lsu {c_wdata_o} out 125 {0-10 12-20 22-24 26-32 34-49 51-55 58-60 63}
+  nd_lsu {c_we_o} out 185 {}
   nd_lsu {chk_bad_i} in 110 {}
-  nd_lsu {chk_bad_o} out 1715 {}
-  nd_lsu {chk_rd_bad_i} in 2330 {3}
-  nd_lsu {chk_rd_bad_i} in 2335 {1}
-  nd_lsu {chk_rd_bad_i} in 2375 {0}
-  nd_lsu {chk_rd_bad_i} in 2450 {2}
-  nd_lsu {chk_rd_data_i} in 2370 {27}
-  nd_lsu {chk_rd_data_i} in 2390 {5}
-  nd_lsu {chk_rd_data_i} in 2395 {9}
-  nd_lsu {chk_rd_data_i} in 2405 {4}
-  nd_lsu {chk_rd_data_i} in 2415 {2 8 122 124}
-  nd_lsu {chk_rd_data_i} in 2420 {1}
-  nd_lsu {chk_rd_data_i} in 2425 {7 26 31 58 60 62}
-  nd_lsu {chk_rd_data_i} in 2430 {21 25 63 125-126}
-  nd_lsu {chk_rd_data_i} in 2435 {30 127}
-  nd_lsu {chk_rd_data_i} in 2440 {123}
-  nd_lsu {chk_rd_data_i} in 2445 {6 14 29}
-  nd_lsu {chk_rd_data_i} in 2450 {10-11 113}
-  nd_lsu {chk_rd_data_i} in 2455 {0 28 102}
-  nd_lsu {chk_rd_data_i} in 2460 {3 13 23 100 112}
-  nd_lsu {chk_rd_data_i} in 2465 {17 59 61 119}
-  nd_lsu {chk_rd_data_i} in 2470 {15 108 111 121}
-  nd_lsu {chk_rd_data_i} in 2475 {101 103}
-  nd_lsu {chk_rd_data_i} in 2480 {120}
-  nd_lsu {chk_rd_data_i} in 2490 {12 16 18 38 41 74}
-  nd_lsu {chk_rd_data_i} in 2500 {40}
-  nd_lsu {chk_rd_data_i} in 2505 {22}
-  nd_lsu {chk_rd_data_i} in 2510 {19-20 44 52 96}
-  nd_lsu {chk_rd_data_i} in 2515 {24 106 114}
-  nd_lsu {chk_rd_data_i} in 2520 {49 104 110}
-  nd_lsu {chk_rd_data_i} in 2525 {34 42 107}
-  nd_lsu {chk_rd_data_i} in 2530 {33 51 84 98}
-  nd_lsu {chk_rd_data_i} in 2535 {32 39 115-118}
-  nd_lsu {chk_rd_data_i} in 2540 {99}
-  nd_lsu {chk_rd_data_i} in 2545 {35-37 46 50 54 83 87 97 109}
-  nd_lsu {chk_rd_data_i} in 2555 {73 105}
-  nd_lsu {chk_rd_data_i} in 2585 {47-48 53 55 57 86}
-  nd_lsu {chk_rd_data_i} in 2590 {43 45 56 64 82}
-  nd_lsu {chk_rd_data_i} in 2595 {65-67}
-  nd_lsu {chk_rd_data_i} in 2600 {68-70 72}
-  nd_lsu {chk_rd_data_i} in 2605 {71}
-  nd_lsu {chk_rd_data_i} in 2625 {76-78}
-  nd_lsu {chk_rd_data_i} in 2630 {75 79-81 88}
-  nd_lsu {chk_rd_data_i} in 2645 {89}
-  nd_lsu {chk_rd_data_i} in 2650 {91}
-  nd_lsu {chk_rd_data_i} in 2655 {90 92-95}
-  nd_lsu {chk_rd_data_i} in 2660 {85}
-  nd_lsu {chk_rd_late_i} in 1305 {1}
-  nd_lsu {chk_rd_late_i} in 1380 {0}
-  nd_lsu {chk_rd_late_i} in 1410 {2}
-  nd_lsu {chk_rd_late_i} in 1415 {3}
-  nd_lsu {chk_rd_late_slot_i} in 1185 {3}
-  nd_lsu {chk_rd_late_slot_i} in 1260 {2}
-  nd_lsu {chk_rd_late_slot_i} in 1290 {5}
-  nd_lsu {chk_rd_late_slot_i} in 1295 {7}
-  nd_lsu {chk_rd_late_slot_i} in 1315 {1}
-  nd_lsu {chk_rd_late_slot_i} in 1325 {0}
-  nd_lsu {chk_rd_late_slot_i} in 1365 {4}
-  nd_lsu {chk_rd_late_slot_i} in 1370 {6}
-  nd_lsu {chk_rd_reg_o} out 1680 {2}
-  nd_lsu {chk_rd_reg_o} out 1750 {5}
-  nd_lsu {chk_rd_reg_o} out 1770 {0}
-  nd_lsu {chk_rd_reg_o} out 1775 {7}
-  nd_lsu {chk_rd_reg_o} out 1805 {6}
-  nd_lsu {chk_rd_reg_o} out 1840 {1}
-  nd_lsu {chk_rd_used_o} out 220 {0}
-  nd_lsu {chk_rd_used_o} out 225 {1}
-  nd_lsu {chk_rd_used_o} out 275 {3}
-  nd_lsu {chk_result_i} in 660 {1}
-  nd_lsu {chk_result_i} in 665 {0}
-  nd_lsu {chk_result_i} in 735 {2}
-  nd_lsu {chk_result_i} in 790 {3}
-  nd_lsu {chk_result_i} in 820 {6}
-  nd_lsu {chk_result_i} in 865 {5}
-  nd_lsu {chk_result_i} in 870 {4}
-  nd_lsu {chk_result_i} in 875 {8}
-  nd_lsu {chk_result_i} in 885 {10}
-  nd_lsu {chk_result_i} in 890 {7 16}
-  nd_lsu {chk_result_i} in 900 {15}
-  nd_lsu {chk_result_i} in 910 {13}
-  nd_lsu {chk_result_i} in 915 {12}
-  nd_lsu {chk_result_i} in 925 {14}
-  nd_lsu {chk_result_i} in 930 {11}
-  nd_lsu {chk_result_i} in 950 {9}
-  nd_lsu {chk_result_i} in 1015 {17}
-  nd_lsu {chk_result_i} in 1050 {19}
-  nd_lsu {chk_result_i} in 1055 {18}
-  nd_lsu {chk_result_i} in 1080 {24}
-  nd_lsu {chk_result_i} in 1105 {20}
-  nd_lsu {chk_result_i} in 1120 {21}
-  nd_lsu {chk_result_i} in 1135 {22}
-  nd_lsu {chk_result_i} in 1145 {27}
-  nd_lsu {chk_result_i} in 1165 {26}
-  nd_lsu {chk_result_i} in 1190 {28}
-  nd_lsu {chk_result_i} in 1195 {25}
-  nd_lsu {chk_result_i} in 1210 {23}
-  nd_lsu {chk_result_i} in 1220 {29}
-  nd_lsu {chk_result_i} in 1265 {30}
-  nd_lsu {chk_result_i} in 1290 {31}
-  nd_lsu {chk_result_i} in 2495 {32}
-  nd_lsu {chk_result_i} in 2540 {47}
-  nd_lsu {chk_result_i} in 2555 {33 35 37 39 41 43 48 52 59}
-  nd_lsu {chk_result_i} in 2565 {45}
-  nd_lsu {chk_result_i} in 2585 {54}
-  nd_lsu {chk_result_i} in 2590 {50}
-  nd_lsu {chk_result_i} in 2605 {38}
-  nd_lsu {chk_result_i} in 2615 {36 40 44 46 53 60-61}
-  nd_lsu {chk_result_i} in 2620 {34 42 49 58}
-  nd_lsu {chk_result_i} in 2625 {55}
-  nd_lsu {chk_result_i} in 2630 {51 57}
-  nd_lsu {chk_result_i} in 2660 {56}
-  nd_lsu {chk_result_i} in 2665 {62}
-  nd_lsu {chk_result_i} in 2680 {63}
+  nd_lsu {chk_bad_o} out 1710 {}
+  nd_lsu {chk_rd_bad_i} in 2220 {1}
+  nd_lsu {chk_rd_bad_i} in 2315 {0}
+  nd_lsu {chk_rd_bad_i} in 2355 {3}
+  nd_lsu {chk_rd_bad_i} in 2430 {2}
+  nd_lsu {chk_rd_data_i} in 2390 {60}
+  nd_lsu {chk_rd_data_i} in 2420 {58}
+  nd_lsu {chk_rd_data_i} in 2430 {63}
+  nd_lsu {chk_rd_data_i} in 2435 {61}
+  nd_lsu {chk_rd_data_i} in 2440 {27}
+  nd_lsu {chk_rd_data_i} in 2445 {12 62}
+  nd_lsu {chk_rd_data_i} in 2450 {5 13 28 31 33-34 47 59}
+  nd_lsu {chk_rd_data_i} in 2455 {4 15 30 38}
+  nd_lsu {chk_rd_data_i} in 2460 {26 35 39 44 48}
+  nd_lsu {chk_rd_data_i} in 2465 {8 17 53 55}
+  nd_lsu {chk_rd_data_i} in 2470 {14 40 49}
+  nd_lsu {chk_rd_data_i} in 2475 {9 18 22 29}
+  nd_lsu {chk_rd_data_i} in 2480 {91 93}
+  nd_lsu {chk_rd_data_i} in 2485 {46}
+  nd_lsu {chk_rd_data_i} in 2490 {50 54 117}
+  nd_lsu {chk_rd_data_i} in 2495 {21 25 95 97-98 124}
+  nd_lsu {chk_rd_data_i} in 2505 {2 32 51 56}
+  nd_lsu {chk_rd_data_i} in 2510 {0-1 3 7 57 92 102 123 126-127}
+  nd_lsu {chk_rd_data_i} in 2515 {6 10-11 16 24 42-43 45 65 85 94 105-106}
+  nd_lsu {chk_rd_data_i} in 2520 {19 23 90}
+  nd_lsu {chk_rd_data_i} in 2525 {20 36-37 41 52 64 67 71 73 125}
+  nd_lsu {chk_rd_data_i} in 2530 {122}
+  nd_lsu {chk_rd_data_i} in 2535 {87}
+  nd_lsu {chk_rd_data_i} in 2540 {96}
+  nd_lsu {chk_rd_data_i} in 2550 {104}
+  nd_lsu {chk_rd_data_i} in 2555 {100-101 103}
+  nd_lsu {chk_rd_data_i} in 2560 {66 68-69 74 83 89 99}
+  nd_lsu {chk_rd_data_i} in 2565 {82 86}
+  nd_lsu {chk_rd_data_i} in 2570 {108 111 120}
+  nd_lsu {chk_rd_data_i} in 2580 {72}
+  nd_lsu {chk_rd_data_i} in 2585 {70}
+  nd_lsu {chk_rd_data_i} in 2590 {121}
+  nd_lsu {chk_rd_data_i} in 2600 {75 79-80 84 112}
+  nd_lsu {chk_rd_data_i} in 2605 {77 81}
+  nd_lsu {chk_rd_data_i} in 2610 {76 119}
+  nd_lsu {chk_rd_data_i} in 2615 {109 116}
+  nd_lsu {chk_rd_data_i} in 2620 {78 88}
+  nd_lsu {chk_rd_data_i} in 2625 {107 113-115}
+  nd_lsu {chk_rd_data_i} in 2630 {110}
+  nd_lsu {chk_rd_data_i} in 2650 {118}
+  nd_lsu {chk_rd_late_i} in 1265 {1}
+  nd_lsu {chk_rd_late_i} in 1395 {3}
+  nd_lsu {chk_rd_late_i} in 1400 {2}
+  nd_lsu {chk_rd_late_i} in 1465 {0}
+  nd_lsu {chk_rd_late_slot_i} in 1125 {3}
+  nd_lsu {chk_rd_late_slot_i} in 1205 {2}
+  nd_lsu {chk_rd_late_slot_i} in 1255 {7}
+  nd_lsu {chk_rd_late_slot_i} in 1280 {5}
+  nd_lsu {chk_rd_late_slot_i} in 1335 {6}
+  nd_lsu {chk_rd_late_slot_i} in 1355 {4}
+  nd_lsu {chk_rd_late_slot_i} in 1380 {1}
+  nd_lsu {chk_rd_late_slot_i} in 1400 {0}
+  nd_lsu {chk_rd_reg_o} out 1775 {6}
+  nd_lsu {chk_rd_reg_o} out 1800 {1}
+  nd_lsu {chk_rd_reg_o} out 1810 {2}
+  nd_lsu {chk_rd_reg_o} out 1830 {5}
+  nd_lsu {chk_rd_reg_o} out 1835 {7}
+  nd_lsu {chk_rd_reg_o} out 1865 {0}
+  nd_lsu {chk_rd_used_o} out 200 {1}
+  nd_lsu {chk_rd_used_o} out 230 {3}
+  nd_lsu {chk_rd_used_o} out 270 {2}
+  nd_lsu {chk_rd_used_o} out 290 {0}
+  nd_lsu {chk_result_i} in 575 {0}
+  nd_lsu {chk_result_i} in 695 {1}
+  nd_lsu {chk_result_i} in 720 {2}
+  nd_lsu {chk_result_i} in 780 {3}
+  nd_lsu {chk_result_i} in 810 {6}
+  nd_lsu {chk_result_i} in 815 {7}
+  nd_lsu {chk_result_i} in 820 {5}
+  nd_lsu {chk_result_i} in 830 {4}
+  nd_lsu {chk_result_i} in 880 {8}
+  nd_lsu {chk_result_i} in 900 {9}
+  nd_lsu {chk_result_i} in 910 {10 15}
+  nd_lsu {chk_result_i} in 915 {13}
+  nd_lsu {chk_result_i} in 935 {12}
+  nd_lsu {chk_result_i} in 940 {16}
+  nd_lsu {chk_result_i} in 945 {11}
+  nd_lsu {chk_result_i} in 995 {14}
+  nd_lsu {chk_result_i} in 1060 {19}
+  nd_lsu {chk_result_i} in 1100 {18}
+  nd_lsu {chk_result_i} in 1105 {24}
+  nd_lsu {chk_result_i} in 1115 {17 23}
+  nd_lsu {chk_result_i} in 1145 {22}
+  nd_lsu {chk_result_i} in 1170 {20}
+  nd_lsu {chk_result_i} in 1180 {26}
+  nd_lsu {chk_result_i} in 1210 {21 27}
+  nd_lsu {chk_result_i} in 1240 {25}
+  nd_lsu {chk_result_i} in 1275 {28}
+  nd_lsu {chk_result_i} in 1320 {30}
+  nd_lsu {chk_result_i} in 1330 {29}
+  nd_lsu {chk_result_i} in 1345 {31}
+  nd_lsu {chk_result_i} in 2595 {34 38 40 55}
+  nd_lsu {chk_result_i} in 2600 {32 36 42 44 51 57 59}
+  nd_lsu {chk_result_i} in 2610 {33 35 37 39 41 45 49 56}
+  nd_lsu {chk_result_i} in 2615 {43 47 50 52-53 58}
+  nd_lsu {chk_result_i} in 2620 {46}
+  nd_lsu {chk_result_i} in 2630 {48 54 60}
+  nd_lsu {chk_result_i} in 2670 {61}
+  nd_lsu {chk_result_i} in 2680 {62}
+  nd_lsu {chk_result_i} in 2710 {63}
   nd_lsu {chk_result_o} out 215 {63}
-  nd_lsu {chk_result_o} out 225 {62}
-  nd_lsu {chk_result_o} out 250 {51}
-  nd_lsu {chk_result_o} out 260 {58-59}
-  nd_lsu {chk_result_o} out 270 {44}
-  nd_lsu {chk_result_o} out 275 {61}
-  nd_lsu {chk_result_o} out 280 {46 60}
-  nd_lsu {chk_result_o} out 285 {37 40 45 52}
-  nd_lsu {chk_result_o} out 290 {34-35 38-39 47 50}
-  nd_lsu {chk_result_o} out 295 {33 48-49}
-  nd_lsu {chk_result_o} out 305 {32 36 54 57}
-  nd_lsu {chk_result_o} out 310 {53 55-56}
-  nd_lsu {chk_result_o} out 325 {41-43}
-  nd_lsu {chk_result_o} out 1550 {31}
-  nd_lsu {chk_result_o} out 1590 {29}
-  nd_lsu {chk_result_o} out 1610 {30}
-  nd_lsu {chk_result_o} out 1615 {28}
-  nd_lsu {chk_result_o} out 1680 {26}
-  nd_lsu {chk_result_o} out 1690 {25 27}
-  nd_lsu {chk_result_o} out 1695 {17}
-  nd_lsu {chk_result_o} out 1700 {18 24}
-  nd_lsu {chk_result_o} out 1705 {19}
-  nd_lsu {chk_result_o} out 1715 {22}
-  nd_lsu {chk_result_o} out 1720 {20}
-  nd_lsu {chk_result_o} out 1730 {21 23}
-  nd_lsu {chk_result_o} out 1955 {16}
-  nd_lsu {chk_result_o} out 1970 {15}
-  nd_lsu {chk_result_o} out 1975 {10}
-  nd_lsu {chk_result_o} out 1980 {14}
-  nd_lsu {chk_result_o} out 1985 {13}
-  nd_lsu {chk_result_o} out 1990 {9 12}
-  nd_lsu {chk_result_o} out 2005 {8}
-  nd_lsu {chk_result_o} out 2020 {11}
-  nd_lsu {chk_result_o} out 2025 {7}
-  nd_lsu {chk_result_o} out 2030 {5}
-  nd_lsu {chk_result_o} out 2040 {6}
-  nd_lsu {chk_result_o} out 2050 {4}
-  nd_lsu {chk_result_o} out 2090 {3}
-  nd_lsu {chk_result_o} out 2165 {2}
-  nd_lsu {chk_result_o} out 2225 {0}
-  nd_lsu {chk_result_o} out 2340 {1}
-  nd_lsu {chk_syl_i} in 635 {30 40}
-  nd_lsu {chk_syl_i} in 640 {23 29 41-43}
-  nd_lsu {chk_syl_i} in 645 {3}
-  nd_lsu {chk_syl_i} in 650 {1-2 4-5 7-9 11-12 14-15 24-25 38-39}
-  nd_lsu {chk_syl_i} in 670 {21}
-  nd_lsu {chk_syl_i} in 675 {22}
-  nd_lsu {chk_syl_i} in 680 {0 6 10 13 31}
-  nd_lsu {chk_syl_i} in 685 {20}
-  nd_lsu {e1_wdata_i} in 1310 {16}
-  nd_lsu {e1_wdata_i} in 1315 {2 9}
-  nd_lsu {e1_wdata_i} in 1345 {1 12 28 41 50}
-  nd_lsu {e1_wdata_i} in 1355 {3 5 25-26 59}
-  nd_lsu {e1_wdata_i} in 1360 {30}
-  nd_lsu {e1_wdata_i} in 1365 {8 10-11 29}
-  nd_lsu {e1_wdata_i} in 1370 {19 62}
-  nd_lsu {e1_wdata_i} in 1375 {52-53 55-56 63}
-  nd_lsu {e1_wdata_i} in 1380 {14 20 34 38 42}
-  nd_lsu {e1_wdata_i} in 1385 {31}
-  nd_lsu {e1_wdata_i} in 1390 {0 4 7 17-18 21 24}
-  nd_lsu {e1_wdata_i} in 1395 {6}
-  nd_lsu {e1_wdata_i} in 1400 {47 58}
-  nd_lsu {e1_wdata_i} in 1405 {44}
-  nd_lsu {e1_wdata_i} in 1410 {61}
-  nd_lsu {e1_wdata_i} in 1415 {13 15 22}
-  nd_lsu {e1_wdata_i} in 1420 {23 27 46 60}
-  nd_lsu {e1_wdata_i} in 1425 {39 43}
-  nd_lsu {e1_wdata_i} in 1430 {45 51 54 57}
-  nd_lsu {e1_wdata_i} in 1445 {48}
-  nd_lsu {e1_wdata_i} in 1465 {32-33 36 49}
-  nd_lsu {e1_wdata_i} in 1470 {35}
-  nd_lsu {e1_wdata_i} in 1475 {40}
-  nd_lsu {e1_wdata_i} in 1510 {37}
-  nd_lsu {en_c_i} in 1705 {}
-  nd_lsu {en_e1_i} in 2560 {}
-  nd_lsu {en_e2_i} in 1720 {}
-  nd_lsu {en_e3_i} in 1760 {}
+  nd_lsu {chk_result_o} out 235 {62}
+  nd_lsu {chk_result_o} out 240 {57}
+  nd_lsu {chk_result_o} out 255 {61}
+  nd_lsu {chk_result_o} out 260 {58}
+  nd_lsu {chk_result_o} out 265 {60}
+  nd_lsu {chk_result_o} out 290 {59}
+  nd_lsu {chk_result_o} out 295 {47 50-56}
+  nd_lsu {chk_result_o} out 300 {39 43 48-49}
+  nd_lsu {chk_result_o} out 305 {35 40-42 44-46}
+  nd_lsu {chk_result_o} out 310 {36-38}
+  nd_lsu {chk_result_o} out 325 {32 34}
+  nd_lsu {chk_result_o} out 330 {33}
+  nd_lsu {chk_result_o} out 1560 {30-31}
+  nd_lsu {chk_result_o} out 1605 {29}
+  nd_lsu {chk_result_o} out 1635 {24-25 27}
+  nd_lsu {chk_result_o} out 1640 {26}
+  nd_lsu {chk_result_o} out 1645 {28}
+  nd_lsu {chk_result_o} out 1650 {19-21}
+  nd_lsu {chk_result_o} out 1655 {18 22}
+  nd_lsu {chk_result_o} out 1660 {23}
+  nd_lsu {chk_result_o} out 1705 {17}
+  nd_lsu {chk_result_o} out 1975 {16}
+  nd_lsu {chk_result_o} out 1995 {15}
+  nd_lsu {chk_result_o} out 2015 {11}
+  nd_lsu {chk_result_o} out 2020 {13-14}
+  nd_lsu {chk_result_o} out 2035 {9-10}
+  nd_lsu {chk_result_o} out 2040 {7}
+  nd_lsu {chk_result_o} out 2050 {12}
+  nd_lsu {chk_result_o} out 2070 {5}
+  nd_lsu {chk_result_o} out 2080 {3}
+  nd_lsu {chk_result_o} out 2085 {4}
+  nd_lsu {chk_result_o} out 2090 {6 8}
+  nd_lsu {chk_result_o} out 2195 {1}
+  nd_lsu {chk_result_o} out 2210 {2}
+  nd_lsu {chk_result_o} out 2270 {0}
+  nd_lsu {chk_syl_i} in 365 {23 40}
+  nd_lsu {chk_syl_i} in 370 {20 22 24 30-31 41-43}
+  nd_lsu {chk_syl_i} in 375 {0-3 5-15 21}
+  nd_lsu {chk_syl_i} in 380 {29 38-39}
+  nd_lsu {chk_syl_i} in 405 {25}
+  nd_lsu {chk_syl_i} in 410 {4}
+  nd_lsu {e1_wdata_i} in 1265 {38}
+  nd_lsu {e1_wdata_i} in 1305 {57 61 63}
+  nd_lsu {e1_wdata_i} in 1310 {41 43 49 52-53 56}
+  nd_lsu {e1_wdata_i} in 1315 {42}
+  nd_lsu {e1_wdata_i} in 1320 {47}
+  nd_lsu {e1_wdata_i} in 1330 {48 50 62}
+  nd_lsu {e1_wdata_i} in 1335 {34 36 60}
+  nd_lsu {e1_wdata_i} in 1340 {32-33 37 40}
+  nd_lsu {e1_wdata_i} in 1345 {35 46 51 54 58}
+  nd_lsu {e1_wdata_i} in 1355 {44}
+  nd_lsu {e1_wdata_i} in 1360 {39 59}
+  nd_lsu {e1_wdata_i} in 1365 {55}
+  nd_lsu {e1_wdata_i} in 1370 {45}
+  nd_lsu {e1_wdata_i} in 1420 {23-24}
+  nd_lsu {e1_wdata_i} in 1430 {6 13}
+  nd_lsu {e1_wdata_i} in 1470 {18}
+  nd_lsu {e1_wdata_i} in 1475 {26}
+  nd_lsu {e1_wdata_i} in 1480 {4}
+  nd_lsu {e1_wdata_i} in 1485 {7 16 20}
+  nd_lsu {e1_wdata_i} in 1490 {3 22 27}
+  nd_lsu {e1_wdata_i} in 1500 {11 14}
+  nd_lsu {e1_wdata_i} in 1505 {9 15}
+  nd_lsu {e1_wdata_i} in 1520 {30-31}
+  nd_lsu {e1_wdata_i} in 1525 {0 8 10 17}
+  nd_lsu {e1_wdata_i} in 1530 {21 25}
+  nd_lsu {e1_wdata_i} in 1545 {2}
+  nd_lsu {e1_wdata_i} in 1550 {1 5}
+  nd_lsu {e1_wdata_i} in 1555 {12 19 29}
+  nd_lsu {e1_wdata_i} in 1565 {28}
+  nd_lsu {en_c_i} in 1855 {}
+  nd_lsu {en_e1_i} in 2475 {}
+  nd_lsu {en_e2_i} in 1760 {}
+  nd_lsu {en_e3_i} in 1770 {}
   nd_lsu {en_e4_i} in 1775 {}
-  nd_lsu {exc_c_o} out 130 {6 10-12 14-15}
-  nd_lsu {exc_c_o} out 155 {7 13}
+  nd_lsu {exc_c_o} out 155 {6 10-15}
+  nd_lsu {exc_c_o} out 160 {7}
   nd_lsu {exc_c_o} out 170 {16-31}
-  nd_lsu {exc_c_o} out 180 {8}
-  nd_lsu {exc_c_o} out 225 {9}
-  nd_lsu {exc_c_o} out 270 {35}
-  nd_lsu {exc_c_o} out 350 {0 34}
-  nd_lsu {exc_c_o} out 355 {2-3}
-  nd_lsu {exc_c_o} out 360 {4}
-  nd_lsu {exc_c_o} out 385 {5}
-  nd_lsu {exc_c_o} out 400 {33}
-  nd_lsu {exc_c_o} out 405 {1}
-  nd_lsu {exc_c_o} out 1835 {36}
-  nd_lsu {exc_c_o} out 1840 {37}
-  nd_lsu {exc_c_o} out 1855 {38}
-  nd_lsu {exc_c_o} out 1865 {44}
-  nd_lsu {ext_done_i} in 1850 {}
-  nd_lsu {ext_e1_o} out 345 {}
+  nd_lsu {exc_c_o} out 180 {9}
+  nd_lsu {exc_c_o} out 200 {8}
+  nd_lsu {exc_c_o} out 295 {2}
+  nd_lsu {exc_c_o} out 305 {4-5}
+  nd_lsu {exc_c_o} out 315 {0 3}
+  nd_lsu {exc_c_o} out 320 {1}
+  nd_lsu {exc_c_o} out 380 {33 35}
+  nd_lsu {exc_c_o} out 400 {34}
+  nd_lsu {exc_c_o} out 1710 {36}
+  nd_lsu {exc_c_o} out 1720 {38}
+  nd_lsu {exc_c_o} out 1730 {37}
+  nd_lsu {exc_c_o} out 1760 {44}
+  nd_lsu {ext_done_i} in 1870 {}
+  nd_lsu {ext_e1_o} out 470 {}
   nd_lsu {ext_err_i} in 130 {}
   nd_lsu {ext_rdata_i} in 110 {0-31}
   nd_lsu {ext_rdata_i} in 145 {32-38 40-47}
-  nd_lsu {ext_rdata_i} in 160 {39 48-63}
-  nd_lsu {fix_dword_o} out 1740 {13}
-  nd_lsu {fix_dword_o} out 1770 {12}
-  nd_lsu {fix_dword_o} out 1790 {6}
-  nd_lsu {fix_req_o} out 390 {}
-  nd_lsu {flight_hit_i} in 1485 {}
-  nd_lsu {flush_i} in 1675 {}
-  nd_lsu {gnt_i} in 2400 {}
-  nd_lsu {lost_o} out 485 {}
-  nd_lsu {mpu_cfg_i} in 130 {54-55 57-58 116 118 176-177 179 240-241 301 359 362-363 423-424 484}
-  nd_lsu {mpu_cfg_i} in 135 {0 183 238 299 360 366 420-421 454 481-482 488}
-  nd_lsu {mpu_cfg_i} in 140 {115 119 122 180 298 302 485}
-  nd_lsu {mpu_cfg_i} in 145 {27 60 75-76 88 121 135 137 149 210 271 304 332 393}
-  nd_lsu {mpu_cfg_i} in 150 {26 61 74 87 136 237 243-244 305 427 487}
-  nd_lsu {mpu_cfg_i} in 155 {77 80-81 103 148 182 223 225 292 318-320 329 379-380 426 448 453}
-  nd_lsu {mpu_cfg_i} in 160 {1-25 53 63-65 78-79 82-86 90 101 128 133 138-147 160-161 184 186-198 224 270 284 291 294-296 308-310 312-315 317 321-328 330-331 349 365 381-392 428-429 440 443-447 449-452 470 472-476 478-480}
-  nd_lsu {mpu_cfg_i} in 165 {48 70 72 89 102 123-126 154 156-158 163 172 209 215 217 221-222 276 278-282 287 289-290 293 297 333 347 442 471 477}
-  nd_lsu {mpu_cfg_i} in 170 {28 38-42 44-47 49-50 62 66-69 71 73 99-100 105-112 127 130 132 134 151-152 155 159 162 164 166-171 173-175 185 199-208 216 218-220 226 230-234 245-269 273-275 283 286 306-307 311 316 345-346 350 352-353 356-358 367-378 394 406 408 412 414-418 430-433 435 437-439 441}
-  nd_lsu {mpu_cfg_i} in 175 {30-36 43 51 92 94 96 104 113-114 129 131 150 153 165 211 214 227-229 236 272 277 288 337 343-344 351 354-355 398 400 402 405 407 409-411 413 419 434 436 455 466 468-469}
-  nd_lsu {mpu_cfg_i} in 180 {29 37 52 91 93 95 98 212-213 235 285 336 339 341-342 348 396-397 401 403-404 457 459 464-465 467}
-  nd_lsu {mpu_cfg_i} in 185 {97 335 340 460-462}
-  nd_lsu {mpu_cfg_i} in 190 {334 338 395 399 456 458 463}
-  nd_lsu {query_dword_o} out 1850 {13}
-  nd_lsu {query_dword_o} out 1865 {7}
-  nd_lsu {query_dword_o} out 1870 {10}
-  nd_lsu {query_dword_o} out 1875 {11}
-  nd_lsu {query_dword_o} out 1885 {12}
-  nd_lsu {query_dword_o} out 1905 {2 9}
-  nd_lsu {query_dword_o} out 1915 {5-6}
-  nd_lsu {query_dword_o} out 1920 {8}
-  nd_lsu {query_dword_o} out 1930 {1}
-  nd_lsu {query_dword_o} out 1935 {3}
-  nd_lsu {query_dword_o} out 1945 {4}
-  nd_lsu {query_dword_o} out 1950 {0}
-  nd_lsu {query_mask_o} out 1850 {4 6}
-  nd_lsu {query_mask_o} out 1865 {2}
-  nd_lsu {query_mask_o} out 1875 {3}
-  nd_lsu {query_mask_o} out 1880 {7}
-  nd_lsu {query_mask_o} out 1885 {0}
-  nd_lsu {query_mask_o} out 1890 {1 5}
-  nd_lsu {query_o} out 1440 {}
-  nd_lsu {r_op_i} in 270 {65-67}
-  nd_lsu {r_op_i} in 285 {63-64 70 79}
-  nd_lsu {r_op_i} in 295 {78}
-  nd_lsu {r_op_i} in 300 {58}
-  nd_lsu {r_op_i} in 305 {77}
-  nd_lsu {r_op_i} in 310 {0 6-8 12-14 18-21 25 29-37 41-42 62 69}
-  nd_lsu {r_op_i} in 315 {1 11 17 24 27 38-40 43-53 55-57 59 61 68 83}
-  nd_lsu {r_op_i} in 320 {10 26 60}
-  nd_lsu {r_op_i} in 325 {54}
-  nd_lsu {r_op_i} in 340 {15 22}
-  nd_lsu {r_op_i} in 355 {9 16 23 28}
-  nd_lsu {r_valid_i} in 240 {}
-  nd_lsu {rd_bad_i} in 2345 {3}
-  nd_lsu {rd_bad_i} in 2350 {1-2}
-  nd_lsu {rd_bad_i} in 2475 {0}
-  nd_lsu {rd_data_i} in 2395 {122}
-  nd_lsu {rd_data_i} in 2415 {124 126}
-  nd_lsu {rd_data_i} in 2420 {96-97 99-100 123}
-  nd_lsu {rd_data_i} in 2425 {63 98 102 105 125}
-  nd_lsu {rd_data_i} in 2430 {103-104}
-  nd_lsu {rd_data_i} in 2435 {42 59}
-  nd_lsu {rd_data_i} in 2440 {33 62 127}
-  nd_lsu {rd_data_i} in 2445 {34 61}
-  nd_lsu {rd_data_i} in 2450 {54 108}
-  nd_lsu {rd_data_i} in 2455 {57}
-  nd_lsu {rd_data_i} in 2460 {44 52 101}
-  nd_lsu {rd_data_i} in 2465 {35 37 45 47 56}
-  nd_lsu {rd_data_i} in 2470 {55 90-95}
-  nd_lsu {rd_data_i} in 2475 {43 71}
-  nd_lsu {rd_data_i} in 2480 {32 58 60 69 106-107 109 111-113 115 120}
-  nd_lsu {rd_data_i} in 2485 {48-49 117 121}
-  nd_lsu {rd_data_i} in 2490 {38-39 116 119}
-  nd_lsu {rd_data_i} in 2495 {41 46}
-  nd_lsu {rd_data_i} in 2500 {50 53 82 84}
-  nd_lsu {rd_data_i} in 2505 {40}
-  nd_lsu {rd_data_i} in 2510 {36 51}
-  nd_lsu {rd_data_i} in 2520 {31 73-74}
-  nd_lsu {rd_data_i} in 2525 {64-68 70 72}
-  nd_lsu {rd_data_i} in 2530 {27 30}
-  nd_lsu {rd_data_i} in 2535 {110 118}
-  nd_lsu {rd_data_i} in 2540 {28}
-  nd_lsu {rd_data_i} in 2545 {114}
-  nd_lsu {rd_data_i} in 2550 {87}
-  nd_lsu {rd_data_i} in 2555 {26 86 88-89}
-  nd_lsu {rd_data_i} in 2560 {9}
-  nd_lsu {rd_data_i} in 2565 {4-5}
-  nd_lsu {rd_data_i} in 2570 {75 77-78 80-81 83 85}
-  nd_lsu {rd_data_i} in 2575 {3 10 16 19 21 24-25 76 79}
-  nd_lsu {rd_data_i} in 2580 {1 6 11-12 20 29}
-  nd_lsu {rd_data_i} in 2585 {17}
-  nd_lsu {rd_data_i} in 2590 {2 7}
-  nd_lsu {rd_data_i} in 2595 {0 8 15 18 22-23}
-  nd_lsu {rd_data_i} in 2600 {14}
-  nd_lsu {rd_data_i} in 2605 {13}
-  nd_lsu {rd_late_i} in 1290 {1}
-  nd_lsu {rd_late_i} in 1295 {2}
-  nd_lsu {rd_late_i} in 1310 {3}
-  nd_lsu {rd_late_i} in 1470 {0}
-  nd_lsu {rd_late_slot_i} in 1210 {3}
+  nd_lsu {ext_rdata_i} in 155 {48 51 57-58 60}
+  nd_lsu {ext_rdata_i} in 160 {39 49-50 52-56 61-63}
+  nd_lsu {ext_rdata_i} in 170 {59}
+  nd_lsu {fix_dword_o} out 1680 {12}
+  nd_lsu {fix_dword_o} out 1690 {2 4}
+  nd_lsu {fix_dword_o} out 1695 {10-11}
+  nd_lsu {fix_dword_o} out 1700 {1}
+  nd_lsu {fix_dword_o} out 1720 {7}
+  nd_lsu {fix_req_o} out 455 {}
+  nd_lsu {flight_hit_i} in 1495 {}
+  nd_lsu {flush_i} in 1680 {}
+  nd_lsu {gnt_i} in 2340 {}
+  nd_lsu {lost_o} out 475 {}
+  nd_lsu {mpu_cfg_i} in 125 {54 116 118 179 240 299 301 362 481 484 488}
+  nd_lsu {mpu_cfg_i} in 130 {55 57 115 119 176 180 237 241 298 302 359-360 420 423 482}
+  nd_lsu {mpu_cfg_i} in 135 {61 88 177 183 210 238 421}
+  nd_lsu {mpu_cfg_i} in 140 {58 363 424 485}
+  nd_lsu {mpu_cfg_i} in 145 {27 60 87 121 149 270-271 332 393 454}
+  nd_lsu {mpu_cfg_i} in 150 {0 114 122 243-244 305 366 426-427 453}
+  nd_lsu {mpu_cfg_i} in 155 {182 234 297 304}
+  nd_lsu {mpu_cfg_i} in 160 {2 28-35 62 64-81 83-86 89 111 125-130 148 159-160 162 164 166 168 170 173-174 192 204 207 209 219 223 227 229 231 233 235-236 257-258 265-269 274-276 278 283-284 286 288 290 292 294-296 307 314-320 365 375-381 387 405 408-413 419 428-435 437-447 449-450 452}
+  nd_lsu {mpu_cfg_i} in 165 {26 158 161 163 165 167 169 171 220-221 224-226 228 230 232 277 279-282 285 287 289 291 293 331 392 396-403 487}
+  nd_lsu {mpu_cfg_i} in 170 {1 3-25 39-40 42 44 46-51 53 63 82 92-97 99 101 103 105 107 109-110 112 123-124 131-147 150 153-157 172 175 184-191 193-203 205-206 208 211 215 217 222 245-256 259-264 272 306 308-313 321-330 333 341 344-347 349 351 353 355 367-374 382-386 388-391 394 404 406-407 414-416 436 448 451 455 457-458 460 462-464 468 470 472 474-477 479-480}
+  nd_lsu {mpu_cfg_i} in 175 {36-37 52 90-91 98 100 102 104 108 113 151-152 212-214 216 218 273 334-336 340 342-343 348 350 352 354 357-358 395 417-418 456 461 465-467 469 471 473 478}
+  nd_lsu {mpu_cfg_i} in 180 {38 41 43 45 106 337-338 459}
+  nd_lsu {mpu_cfg_i} in 185 {339 356}
+  nd_lsu {query_dword_o} out 1895 {10}
+  nd_lsu {query_dword_o} out 1905 {8 13}
+  nd_lsu {query_dword_o} out 1920 {12}
+  nd_lsu {query_dword_o} out 1930 {2 6 11}
+  nd_lsu {query_dword_o} out 1935 {7}
+  nd_lsu {query_dword_o} out 1940 {4}
+  nd_lsu {query_dword_o} out 1945 {9}
+  nd_lsu {query_dword_o} out 1965 {3}
+  nd_lsu {query_dword_o} out 1980 {5}
+  nd_lsu {query_mask_o} out 1875 {6}
+  nd_lsu {query_mask_o} out 1880 {4}
+  nd_lsu {query_mask_o} out 1890 {5}
+  nd_lsu {query_mask_o} out 1895 {0 2-3 7}
+  nd_lsu {query_mask_o} out 1900 {1}
+  nd_lsu {query_o} out 1430 {}
+  nd_lsu {r_op_i} in 315 {0 6-9 11-22 24-28 30-33 35 37}
+  nd_lsu {r_op_i} in 325 {1}
+  nd_lsu {r_op_i} in 330 {40 43-51 53-54 56-59}
+  nd_lsu {r_op_i} in 335 {38 41 60-61}
+  nd_lsu {r_op_i} in 340 {42 52}
+  nd_lsu {r_op_i} in 345 {10 23 34 36 39}
+  nd_lsu {r_op_i} in 355 {29}
+  nd_lsu {r_op_i} in 360 {55}
+  nd_lsu {r_op_i} in 420 {65}
+  nd_lsu {r_op_i} in 425 {66-67 69}
+  nd_lsu {r_op_i} in 430 {62-64 68 70 78-79}
+  nd_lsu {r_op_i} in 445 {77 83}
+  nd_lsu {r_valid_i} in 220 {}
+  nd_lsu {rd_bad_i} in 2295 {1}
+  nd_lsu {rd_bad_i} in 2365 {2}
+  nd_lsu {rd_bad_i} in 2420 {3}
+  nd_lsu {rd_bad_i} in 2425 {0}
+  nd_lsu {rd_data_i} in 2375 {41 60-63}
+  nd_lsu {rd_data_i} in 2385 {58-59}
+  nd_lsu {rd_data_i} in 2405 {37 40}
+  nd_lsu {rd_data_i} in 2410 {33}
+  nd_lsu {rd_data_i} in 2415 {32 34 36 38}
+  nd_lsu {rd_data_i} in 2420 {42 56}
+  nd_lsu {rd_data_i} in 2425 {35 92}
+  nd_lsu {rd_data_i} in 2430 {76}
+  nd_lsu {rd_data_i} in 2435 {39 85}
+  nd_lsu {rd_data_i} in 2445 {82}
+  nd_lsu {rd_data_i} in 2455 {90}
+  nd_lsu {rd_data_i} in 2460 {91}
+  nd_lsu {rd_data_i} in 2470 {84}
+  nd_lsu {rd_data_i} in 2480 {93 95 103}
+  nd_lsu {rd_data_i} in 2485 {43-44 66 72 87 124 126-127}
+  nd_lsu {rd_data_i} in 2490 {67}
+  nd_lsu {rd_data_i} in 2495 {64-65 68 70 96 98-99 122}
+  nd_lsu {rd_data_i} in 2500 {100 104-105 121}
+  nd_lsu {rd_data_i} in 2505 {74 117}
+  nd_lsu {rd_data_i} in 2510 {97}
+  nd_lsu {rd_data_i} in 2515 {69 73}
+  nd_lsu {rd_data_i} in 2520 {108 110 116}
+  nd_lsu {rd_data_i} in 2525 {20 83 94}
+  nd_lsu {rd_data_i} in 2530 {12 71 123 125}
+  nd_lsu {rd_data_i} in 2535 {23 51 55 75 77 79-81 102 106}
+  nd_lsu {rd_data_i} in 2540 {7-8 18 22 45-49 52-53 57 101}
+  nd_lsu {rd_data_i} in 2545 {26-31 89}
+  nd_lsu {rd_data_i} in 2550 {78}
+  nd_lsu {rd_data_i} in 2555 {107 109 111-113 115 119-120}
+  nd_lsu {rd_data_i} in 2560 {4-5 9-10 86}
+  nd_lsu {rd_data_i} in 2565 {0-3 6}
+  nd_lsu {rd_data_i} in 2570 {21}
+  nd_lsu {rd_data_i} in 2580 {88 114 118}
+  nd_lsu {rd_data_i} in 2595 {17 19 50 54}
+  nd_lsu {rd_data_i} in 2600 {11 13-16 24-25}
+  nd_lsu {rd_late_i} in 1265 {1}
+  nd_lsu {rd_late_i} in 1270 {2}
+  nd_lsu {rd_late_i} in 1325 {3}
+  nd_lsu {rd_late_i} in 1490 {0}
+  nd_lsu {rd_late_slot_i} in 1205 {3}
   nd_lsu {rd_late_slot_i} in 1215 {5}
-  nd_lsu {rd_late_slot_i} in 1255 {7}
-  nd_lsu {rd_late_slot_i} in 1275 {2 4}
+  nd_lsu {rd_late_slot_i} in 1245 {7}
+  nd_lsu {rd_late_slot_i} in 1260 {2}
+  nd_lsu {rd_late_slot_i} in 1270 {4}
   nd_lsu {rd_late_slot_i} in 1315 {6}
-  nd_lsu {rd_late_slot_i} in 1355 {1}
-  nd_lsu {rd_late_slot_i} in 1410 {0}
-  nd_lsu {rd_reg_o} out 1600 {0}
-  nd_lsu {rd_reg_o} out 1620 {1}
-  nd_lsu {rd_reg_o} out 1635 {2}
-  nd_lsu {rd_reg_o} out 1660 {4}
-  nd_lsu {rd_reg_o} out 1665 {17}
-  nd_lsu {rd_reg_o} out 1685 {3}
-  nd_lsu {rd_reg_o} out 1740 {7}
-  nd_lsu {rd_reg_o} out 1765 {6}
-  nd_lsu {rd_reg_o} out 1775 {12}
-  nd_lsu {rd_reg_o} out 1785 {10-11}
-  nd_lsu {rd_reg_o} out 1790 {5}
-  nd_lsu {rd_used_o} out 250 {0}
-  nd_lsu {rd_used_o} out 255 {1-2}
-  nd_lsu {rdy_e4_o} out 1050 {}
-  nd_lsu {req_bank_o} out 1235 {0}
-  nd_lsu {req_bank_o} out 1280 {2}
-  nd_lsu {req_o} out 1215 {}
-  nd_lsu {req_row_o} out 1225 {8}
-  nd_lsu {req_row_o} out 1250 {10}
-  nd_lsu {req_row_o} out 1275 {4}
-  nd_lsu {req_row_o} out 1285 {2}
-  nd_lsu {req_row_o} out 1295 {3}
-  nd_lsu {req_row_o} out 1300 {5}
-  nd_lsu {req_row_o} out 1310 {6}
-  nd_lsu {req_row_o} out 1315 {1 7}
-  nd_lsu {req_row_o} out 1340 {0}
-  nd_lsu {req_row_o} out 1350 {9}
-  nd_lsu {res_c_o} out 1940 {29 61}
-  nd_lsu {res_c_o} out 1975 {26}
-  nd_lsu {res_c_o} out 1985 {12 28 58 60 62}
-  nd_lsu {res_c_o} out 1990 {11 30 44}
-  nd_lsu {res_c_o} out 1995 {39 43 59}
-  nd_lsu {res_c_o} out 2000 {7 27}
-  nd_lsu {res_c_o} out 2005 {13 63}
-  nd_lsu {res_c_o} out 2010 {31}
-  nd_lsu {res_c_o} out 2015 {45}
-  nd_lsu {res_c_o} out 2020 {5}
-  nd_lsu {res_c_o} out 2025 {37}
-  nd_lsu {res_c_o} out 2030 {24}
-  nd_lsu {res_c_o} out 2035 {14 38 46}
-  nd_lsu {res_c_o} out 2040 {0 6 40}
-  nd_lsu {res_c_o} out 2045 {9 22 32 36 47 54 56}
-  nd_lsu {res_c_o} out 2050 {8 10 15 48}
-  nd_lsu {res_c_o} out 2055 {4 16 42 55}
-  nd_lsu {res_c_o} out 2060 {20 52}
-  nd_lsu {res_c_o} out 2065 {23}
-  nd_lsu {res_c_o} out 2075 {21 25 41 53}
-  nd_lsu {res_c_o} out 2080 {3 35}
-  nd_lsu {res_c_o} out 2100 {19 51}
-  nd_lsu {res_c_o} out 2110 {2 18 34 50 57}
-  nd_lsu {res_c_o} out 2115 {33}
-  nd_lsu {res_c_o} out 2120 {1}
-  nd_lsu {res_c_o} out 2145 {49}
-  nd_lsu {res_c_o} out 2150 {17}
-  nd_lsu {res_e4_o} out 1930 {29}
-  nd_lsu {res_e4_o} out 1935 {61}
-  nd_lsu {res_e4_o} out 1970 {58}
-  nd_lsu {res_e4_o} out 1980 {26 30}
-  nd_lsu {res_e4_o} out 1985 {43-44 60 62}
-  nd_lsu {res_e4_o} out 1990 {27-28}
-  nd_lsu {res_e4_o} out 1995 {7 11-12}
-  nd_lsu {res_e4_o} out 2000 {39 59}
-  nd_lsu {res_e4_o} out 2005 {63}
-  nd_lsu {res_e4_o} out 2010 {31}
-  nd_lsu {res_e4_o} out 2015 {13}
-  nd_lsu {res_e4_o} out 2020 {45}
-  nd_lsu {res_e4_o} out 2025 {5}
-  nd_lsu {res_e4_o} out 2030 {37}
-  nd_lsu {res_e4_o} out 2035 {22}
-  nd_lsu {res_e4_o} out 2040 {6 24 36 38 40 54}
-  nd_lsu {res_e4_o} out 2045 {0 8 16 32 48 56}
-  nd_lsu {res_e4_o} out 2050 {4 20 42}
-  nd_lsu {res_e4_o} out 2055 {10 15 47 52}
-  nd_lsu {res_e4_o} out 2060 {55}
-  nd_lsu {res_e4_o} out 2065 {23}
-  nd_lsu {res_e4_o} out 2070 {35}
-  nd_lsu {res_e4_o} out 2075 {3 9 46}
-  nd_lsu {res_e4_o} out 2080 {14 21 41 53}
-  nd_lsu {res_e4_o} out 2095 {19}
-  nd_lsu {res_e4_o} out 2100 {18 51}
-  nd_lsu {res_e4_o} out 2105 {2 25 34 50 57}
-  nd_lsu {res_e4_o} out 2115 {33}
-  nd_lsu {res_e4_o} out 2120 {1}
-  nd_lsu {res_e4_o} out 2155 {17 49}
-  nd_lsu {sb_cover_i} in 1655 {}
-  nd_lsu {sb_data_i} in 1840 {0-54 56-63}
-  nd_lsu {sb_data_i} in 1850 {55}
+  nd_lsu {rd_late_slot_i} in 1380 {1}
+  nd_lsu {rd_late_slot_i} in 1435 {0}
+  nd_lsu {rd_reg_o} out 1685 {1}
+  nd_lsu {rd_reg_o} out 1690 {2-3}
+  nd_lsu {rd_reg_o} out 1705 {0 4}
+  nd_lsu {rd_reg_o} out 1760 {11}
+  nd_lsu {rd_reg_o} out 1770 {12}
+  nd_lsu {rd_reg_o} out 1820 {10}
+  nd_lsu {rd_reg_o} out 1870 {7}
+  nd_lsu {rd_reg_o} out 1880 {6}
+  nd_lsu {rd_reg_o} out 1890 {5}
+  nd_lsu {rd_used_o} out 230 {0-1}
+  nd_lsu {rd_used_o} out 255 {2}
+  nd_lsu {rdy_e4_o} out 985 {}
+  nd_lsu {req_bank_o} out 1950 {0}
+  nd_lsu {req_bank_o} out 1965 {1}
+  nd_lsu {req_bank_o} out 1980 {2}
+  nd_lsu {req_o} out 1205 {}
+  nd_lsu {req_row_o} out 1255 {6}
+  nd_lsu {req_row_o} out 1260 {5}
+  nd_lsu {req_row_o} out 1265 {10}
+  nd_lsu {req_row_o} out 1280 {9}
+  nd_lsu {req_row_o} out 1305 {2}
+  nd_lsu {req_row_o} out 1350 {8}
+  nd_lsu {req_row_o} out 1910 {3}
+  nd_lsu {req_row_o} out 1915 {0}
+  nd_lsu {req_row_o} out 1920 {1 7}
+  nd_lsu {req_row_o} out 1930 {4}
+  nd_lsu {res_c_o} out 1950 {44}
+  nd_lsu {res_c_o} out 1955 {12}
+  nd_lsu {res_c_o} out 1985 {62}
+  nd_lsu {res_c_o} out 1990 {30 38}
+  nd_lsu {res_c_o} out 1995 {6}
+  nd_lsu {res_c_o} out 2020 {11}
+  nd_lsu {res_c_o} out 2025 {9 41 47}
+  nd_lsu {res_c_o} out 2030 {43}
+  nd_lsu {res_c_o} out 2035 {15 46 58}
+  nd_lsu {res_c_o} out 2040 {24 26 42}
+  nd_lsu {res_c_o} out 2045 {10 14 31 56 63}
+  nd_lsu {res_c_o} out 2050 {45}
+  nd_lsu {res_c_o} out 2055 {7}
+  nd_lsu {res_c_o} out 2060 {5 13 37}
+  nd_lsu {res_c_o} out 2065 {39}
+  nd_lsu {res_c_o} out 2075 {29}
+  nd_lsu {res_c_o} out 2080 {22 54}
+  nd_lsu {res_c_o} out 2085 {61}
+  nd_lsu {res_c_o} out 2090 {8 21 40 52}
+  nd_lsu {res_c_o} out 2095 {20 53 57}
+  nd_lsu {res_c_o} out 2100 {25}
+  nd_lsu {res_c_o} out 2105 {18 36 48 59}
+  nd_lsu {res_c_o} out 2110 {4 16 27-28 50 60}
+  nd_lsu {res_c_o} out 2115 {0 32}
+  nd_lsu {res_c_o} out 2140 {23}
+  nd_lsu {res_c_o} out 2145 {3}
+  nd_lsu {res_c_o} out 2150 {17 35}
+  nd_lsu {res_c_o} out 2155 {49 51 55}
+  nd_lsu {res_c_o} out 2160 {19}
+  nd_lsu {res_c_o} out 2180 {33}
+  nd_lsu {res_c_o} out 2185 {1}
+  nd_lsu {res_c_o} out 2195 {34}
+  nd_lsu {res_c_o} out 2205 {2}
+  nd_lsu {res_e4_o} out 1940 {12 44}
+  nd_lsu {res_e4_o} out 1970 {30}
+  nd_lsu {res_e4_o} out 1975 {62}
+  nd_lsu {res_e4_o} out 1985 {38}
+  nd_lsu {res_e4_o} out 1990 {6}
+  nd_lsu {res_e4_o} out 2020 {9 43}
+  nd_lsu {res_e4_o} out 2025 {11 41 46-47}
+  nd_lsu {res_e4_o} out 2030 {14-15 24 26 42 58}
+  nd_lsu {res_e4_o} out 2035 {45 56}
+  nd_lsu {res_e4_o} out 2050 {5 10 37}
+  nd_lsu {res_e4_o} out 2055 {7 39}
+  nd_lsu {res_e4_o} out 2065 {13 61}
+  nd_lsu {res_e4_o} out 2070 {22 29 54}
+  nd_lsu {res_e4_o} out 2075 {8 28 40 63}
+  nd_lsu {res_e4_o} out 2080 {21 31 53}
+  nd_lsu {res_e4_o} out 2090 {32}
+  nd_lsu {res_e4_o} out 2095 {20 48 52}
+  nd_lsu {res_e4_o} out 2100 {16 50}
+  nd_lsu {res_e4_o} out 2105 {0 36 60}
+  nd_lsu {res_e4_o} out 2110 {4 27}
+  nd_lsu {res_e4_o} out 2115 {18 59}
+  nd_lsu {res_e4_o} out 2120 {57}
+  nd_lsu {res_e4_o} out 2130 {25}
+  nd_lsu {res_e4_o} out 2135 {35}
+  nd_lsu {res_e4_o} out 2140 {3}
+  nd_lsu {res_e4_o} out 2150 {19 23 49 51}
+  nd_lsu {res_e4_o} out 2155 {17 55}
+  nd_lsu {res_e4_o} out 2170 {33}
+  nd_lsu {res_e4_o} out 2185 {1}
+  nd_lsu {res_e4_o} out 2190 {2 34}
+  nd_lsu {sb_cover_i} in 1615 {}
+  nd_lsu {sb_data_i} in 1755 {5-6 12 15-16 27 41 50 61}
+  nd_lsu {sb_data_i} in 1770 {1-4 7-11 13-14 17-26 28-40 42-49 51-60 62-63}
+  nd_lsu {sb_data_i} in 1805 {0}
   nd_lsu {sb_hit_i} in 1585 {}
-  nd_lsu {st_fwd_o} out 1695 {50 52}
-  nd_lsu {st_fwd_o} out 1700 {49 73}
-  nd_lsu {st_fwd_o} out 1705 {48 51 53 75}
-  nd_lsu {st_fwd_o} out 1710 {27 29 63 68 76}
-  nd_lsu {st_fwd_o} out 1715 {17 62 72 74 81}
-  nd_lsu {st_fwd_o} out 1720 {26 57 61 65 69-71}
-  nd_lsu {st_fwd_o} out 1725 {23-24 30 58 60 98}
-  nd_lsu {st_fwd_o} out 1730 {96}
-  nd_lsu {st_fwd_o} out 1735 {25 28 56 97}
-  nd_lsu {st_fwd_o} out 1740 {46-47 64 80 83 86 94}
-  nd_lsu {st_fwd_o} out 1745 {4 67 79 88}
-  nd_lsu {st_fwd_o} out 1750 {6 12 84 87 90}
-  nd_lsu {st_fwd_o} out 1755 {3 7 22 34 95}
-  nd_lsu {st_fwd_o} out 1760 {2 5 11 35 38 54-55}
-  nd_lsu {st_fwd_o} out 1765 {0-1 14 44}
-  nd_lsu {st_fwd_o} out 1770 {59 78 85}
-  nd_lsu {st_fwd_o} out 1775 {45 82}
-  nd_lsu {st_fwd_o} out 1780 {18 21 66 77 92-93}
-  nd_lsu {st_fwd_o} out 1785 {8 39-41 43}
-  nd_lsu {st_fwd_o} out 1790 {16 20}
-  nd_lsu {st_fwd_o} out 1795 {15 37}
-  nd_lsu {st_fwd_o} out 1800 {10}
-  nd_lsu {st_fwd_o} out 1805 {9 33}
-  nd_lsu {st_fwd_o} out 1810 {31}
-  nd_lsu {st_fwd_o} out 1820 {89}
-  nd_lsu {st_fwd_o} out 1825 {42}
-  nd_lsu {st_fwd_o} out 1830 {32}
-  nd_lsu {st_fwd_o} out 1850 {13 19}
-  nd_lsu {st_fwd_o} out 1860 {36}
-  nd_lsu {st_fwd_o} out 1900 {114}
-  nd_lsu {st_fwd_o} out 1960 {91}
-  nd_lsu {st_fwd_o} out 2130 {108}
-  nd_lsu {st_fwd_o} out 2135 {102 110 113}
-  nd_lsu {st_fwd_o} out 2140 {105-106}
-  nd_lsu {st_fwd_o} out 2145 {100}
-  nd_lsu {st_fwd_o} out 2150 {107}
-  nd_lsu {st_fwd_o} out 2180 {103}
-  nd_lsu {st_fwd_o} out 2185 {104 109}
-  nd_lsu {st_fwd_o} out 2190 {111}
-  nd_lsu {st_fwd_o} out 2205 {112}
-  nd_lsu {stall_o} out 675 {}
-  nd_lsu {supervisor_i} in 280 {}
-  nd_lsu {third_agu_i} in 590 {}
-  nd_lsu {third_chk_i} in 570 {}
-  nd_lsu {third_fields_i} in 520 {23}
-  nd_lsu {third_fields_i} in 525 {16 24}
-  nd_lsu {third_fields_i} in 530 {17-18 22}
-  nd_lsu {third_fields_i} in 540 {15 20-21 25-26}
-  nd_lsu {third_fields_i} in 545 {19}
-  nd_lsu {third_fields_i} in 570 {10}
-  nd_lsu {third_fields_i} in 575 {0-9 11-14}
-  nd_lsu {upd_e1_o} out 495 {37}
-  nd_lsu {upd_e1_o} out 520 {36}
-  nd_lsu {upd_e1_o} out 530 {35}
-  nd_lsu {upd_e1_o} out 760 {32}
-  nd_lsu {upd_e1_o} out 770 {33}
-  nd_lsu {upd_e1_o} out 780 {34}
-  nd_lsu {upd_e2_all_i} in 160 {77}
-  nd_lsu {upd_e2_all_i} in 170 {76}
-  nd_lsu {upd_e2_all_i} in 175 {1}
-  nd_lsu {upd_e2_all_i} in 180 {93}
-  nd_lsu {upd_e2_all_i} in 200 {2 38-39}
-  nd_lsu {upd_e2_all_i} in 205 {0}
-  nd_lsu {upd_e2_all_i} in 210 {3 78}
-  nd_lsu {upd_e2_all_i} in 215 {31 41 83 106}
-  nd_lsu {upd_e2_all_i} in 220 {25 40 42 44}
-  nd_lsu {upd_e2_all_i} in 225 {6 8 107}
-  nd_lsu {upd_e2_all_i} in 230 {4 79 82}
-  nd_lsu {upd_e2_all_i} in 235 {5 7 10 14 46 48 80 84 86 94 105}
-  nd_lsu {upd_e2_all_i} in 240 {81 87 95}
-  nd_lsu {upd_e2_all_i} in 245 {49 69 91}
-  nd_lsu {upd_e2_all_i} in 250 {9 63 85}
-  nd_lsu {upd_e2_all_i} in 255 {11 15 55}
-  nd_lsu {upd_e2_all_i} in 260 {12-13 16 22 29-30}
-  nd_lsu {upd_e2_all_i} in 265 {17 43 54 88 97}
-  nd_lsu {upd_e2_all_i} in 270 {26 45 47 50-51 89 92 96 98-99}
-  nd_lsu {upd_e2_all_i} in 275 {18 20 52 57 60}
-  nd_lsu {upd_e2_all_i} in 280 {53 56 100}
-  nd_lsu {upd_e2_all_i} in 285 {58}
-  nd_lsu {upd_e2_all_i} in 295 {103}
-  nd_lsu {upd_e2_all_i} in 305 {28 68 101}
-  nd_lsu {upd_e2_all_i} in 310 {21}
-  nd_lsu {upd_e2_all_i} in 315 {24}
-  nd_lsu {upd_e2_all_i} in 320 {19 23 27 90}
-  nd_lsu {upd_e2_all_i} in 335 {59 61-62 66 102}
-  nd_lsu {upd_e2_all_i} in 340 {64}
-  nd_lsu {upd_e2_all_i} in 345 {65 104}
-  nd_lsu {upd_e2_all_i} in 360 {67}
-  nd_lsu {upd_fwd_o} out 310 {94}
-  nd_lsu {upd_fwd_o} out 320 {92 116 143}
-  nd_lsu {upd_fwd_o} out 325 {41 137}
-  nd_lsu {upd_fwd_o} out 330 {38 40 53 55-56 64 66-67 91 138 141 145}
-  nd_lsu {upd_fwd_o} out 335 {42 61 63 68 78-79 97 140 142}
-  nd_lsu {upd_fwd_o} out 340 {54 59 65 69 99 101 105 107 114 117-118 132 139}
-  nd_lsu {upd_fwd_o} out 345 {45 58 60 95-96 102 104 123-124 127 130-131 133 135}
-  nd_lsu {upd_fwd_o} out 350 {39 57 76 80-82 88 103 115 125-126 128-129 134}
-  nd_lsu {upd_fwd_o} out 355 {43-44 46-47 62 83 85 100 106 119-120 122 136}
-  nd_lsu {upd_fwd_o} out 360 {77 87 89 93 121 144}
-  nd_lsu {upd_fwd_o} out 365 {84 90}
-  nd_lsu {upd_fwd_o} out 370 {49 98}
-  nd_lsu {upd_fwd_o} out 380 {48 52}
-  nd_lsu {upd_fwd_o} out 385 {86}
-  nd_lsu {upd_fwd_o} out 415 {50-51}
-  nd_lsu {upd_fwd_o} out 855 {178}
-  nd_lsu {upd_fwd_o} out 925 {179-180}
-  nd_lsu {upd_fwd_o} out 930 {170}
-  nd_lsu {upd_fwd_o} out 945 {171}
-  nd_lsu {upd_fwd_o} out 950 {163}
-  nd_lsu {upd_fwd_o} out 975 {172}
-  nd_lsu {upd_fwd_o} out 1005 {174-175}
-  nd_lsu {upd_fwd_o} out 1010 {150}
-  nd_lsu {upd_fwd_o} out 1015 {159}
-  nd_lsu {upd_fwd_o} out 1025 {176}
-  nd_lsu {upd_fwd_o} out 1040 {161}
-  nd_lsu {upd_fwd_o} out 1055 {173}
-  nd_lsu {upd_fwd_o} out 1070 {155 160}
-  nd_lsu {upd_fwd_o} out 1075 {149}
-  nd_lsu {upd_fwd_o} out 1085 {157 189}
-  nd_lsu {upd_fwd_o} out 1095 {188}
-  nd_lsu {upd_fwd_o} out 1100 {177}
-  nd_lsu {upd_fwd_o} out 1105 {113 167 183 187}
-  nd_lsu {upd_fwd_o} out 1110 {166 181}
-  nd_lsu {upd_fwd_o} out 1125 {169}
-  nd_lsu {upd_fwd_o} out 1130 {168}
-  nd_lsu {upd_fwd_o} out 1135 {111 151}
-  nd_lsu {upd_fwd_o} out 1155 {75 112}
-  nd_lsu {upd_fwd_o} out 1165 {73}
-  nd_lsu {upd_fwd_o} out 1170 {156}
-  nd_lsu {upd_fwd_o} out 1175 {152 182}
-  nd_lsu {upd_fwd_o} out 1180 {74}
-  nd_lsu {upd_fwd_o} out 1185 {164}
-  nd_lsu {upd_fwd_o} out 1190 {153}
-  nd_lsu {upd_fwd_o} out 1205 {165}
-  nd_lsu {upd_fwd_o} out 1210 {154}
-  nd_lsu {upd_fwd_o} out 1225 {162}
-  nd_lsu {upd_fwd_o} out 1230 {158}
-  nd_lsu {upd_fwd_o} out 1325 {36}
-  nd_lsu {upd_fwd_o} out 1330 {37 148}
-  nd_lsu {upd_fwd_o} out 1350 {35 147}
-  nd_lsu {upd_fwd_o} out 1370 {184-186}
-  nd_lsu {upd_fwd_o} out 1380 {110}
-  nd_lsu {upd_fwd_o} out 1400 {109 146}
-  nd_lsu {upd_fwd_o} out 1405 {108}
-  nd_lsu {upd_fwd_o} out 1440 {71}
-  nd_lsu {upd_fwd_o} out 1450 {70 72}
-  nd_lsu {upd_fwd_o} out 1605 {32}
-  nd_lsu {upd_fwd_o} out 1615 {34}
-  nd_lsu {upd_fwd_o} out 1640 {33}
-  nd_lsu {upd_fwd_o} out 2260 {29}
-  nd_lsu {upd_fwd_o} out 2290 {27}
-  nd_lsu {upd_fwd_o} out 2315 {28}
-  nd_lsu {upd_fwd_o} out 2360 {26}
-  nd_lsu {upd_fwd_o} out 2425 {25}
-  nd_lsu {upd_fwd_o} out 2485 {23}
-  nd_lsu {upd_fwd_o} out 2500 {22}
-  nd_lsu {upd_fwd_o} out 2505 {24}
-  nd_lsu {upd_fwd_o} out 2515 {20}
-  nd_lsu {upd_fwd_o} out 2540 {21}
-  nd_lsu {upd_fwd_o} out 2550 {18}
-  nd_lsu {upd_fwd_o} out 2555 {17}
-  nd_lsu {upd_fwd_o} out 2595 {15}
-  nd_lsu {upd_fwd_o} out 2620 {16 19}
-  nd_lsu {upd_fwd_o} out 2630 {2 9}
-  nd_lsu {upd_fwd_o} out 2640 {10}
-  nd_lsu {upd_fwd_o} out 2650 {12 14}
-  nd_lsu {upd_fwd_o} out 2655 {5 11}
-  nd_lsu {upd_fwd_o} out 2660 {7-8}
-  nd_lsu {upd_fwd_o} out 2670 {4 6}
-  nd_lsu {upd_fwd_o} out 2675 {3 13}
-  nd_lsu {upd_fwd_o} out 2780 {0}
-  nd_lsu {upd_fwd_o} out 2785 {1}
-  nd_lsu {upd_w_o} out 1020 {36}
-  nd_lsu {upd_w_o} out 1070 {37}
-  nd_lsu {upd_w_o} out 1095 {35}
-  nd_lsu {v_c_i} in 230 {}
-  nd_lsu {v_e1_i} in 195 {}
-  nd_lsu {v_e2_i} in 295 {}
-  nd_lsu {v_e3_i} in 525 {}
-  nd_lsu {v_e4_i} in 175 {}
-  nd_lsu {v_w_i} in 220 {}
-  nd_lsu {w_ins_data_o} out 215 {12-13 16-23 37 39 41-42 44 46-47}
-  nd_lsu {w_ins_data_o} out 220 {25-27 30-35 38 43 50}
-  nd_lsu {w_ins_data_o} out 225 {6 28-29 53}
-  nd_lsu {w_ins_data_o} out 230 {0-5 7-11 14-15 24 40 48-49 51-52 54-63}
-  nd_lsu {w_ins_data_o} out 235 {45}
-  nd_lsu {w_ins_data_o} out 240 {36}
-  nd_lsu {w_ins_dword_o} out 2130 {5 8}
-  nd_lsu {w_ins_dword_o} out 2150 {1}
-  nd_lsu {w_ins_dword_o} out 2160 {6}
-  nd_lsu {w_ins_dword_o} out 2190 {3}
-  nd_lsu {w_ins_dword_o} out 2195 {4}
-  nd_lsu {w_ins_o} out 1810 {}
-  nd_lsu {w_ins_strb_o} out 1735 {}
-  nd_lsu {wait_o} out 1350 {}
+  nd_lsu {st_fwd_o} out 1625 {27 29}
+  nd_lsu {st_fwd_o} out 1635 {96}
+  nd_lsu {st_fwd_o} out 1640 {24 43 62 98}
+  nd_lsu {st_fwd_o} out 1645 {23 26 39}
+  nd_lsu {st_fwd_o} out 1650 {4 6 42 85}
+  nd_lsu {st_fwd_o} out 1655 {22 68}
+  nd_lsu {st_fwd_o} out 1660 {45 93}
+  nd_lsu {st_fwd_o} out 1665 {2}
+  nd_lsu {st_fwd_o} out 1670 {5 7 34 73 75}
+  nd_lsu {st_fwd_o} out 1675 {25 44 52 63 97}
+  nd_lsu {st_fwd_o} out 1680 {16 28 30 37 50 76 90}
+  nd_lsu {st_fwd_o} out 1685 {61 71 74 84 86}
+  nd_lsu {st_fwd_o} out 1690 {31 48 64 89}
+  nd_lsu {st_fwd_o} out 1695 {51 53-54 58 67}
+  nd_lsu {st_fwd_o} out 1700 {36 38 40 60 87-88}
+  nd_lsu {st_fwd_o} out 1705 {47}
+  nd_lsu {st_fwd_o} out 1710 {3 12 33 41 46 49 65-66 70}
+  nd_lsu {st_fwd_o} out 1715 {0-1 8 17 72 99}
+  nd_lsu {st_fwd_o} out 1720 {69}
+  nd_lsu {st_fwd_o} out 1725 {19 82-83}
+  nd_lsu {st_fwd_o} out 1730 {92 95}
+  nd_lsu {st_fwd_o} out 1740 {35 94}
+  nd_lsu {st_fwd_o} out 1745 {15 59 81}
+  nd_lsu {st_fwd_o} out 1750 {10 18 20 57 80}
+  nd_lsu {st_fwd_o} out 1755 {21 32 56}
+  nd_lsu {st_fwd_o} out 1760 {55}
+  nd_lsu {st_fwd_o} out 1765 {11}
+  nd_lsu {st_fwd_o} out 1770 {77-78}
+  nd_lsu {st_fwd_o} out 1780 {9 13-14}
+  nd_lsu {st_fwd_o} out 1880 {114}
+  nd_lsu {st_fwd_o} out 2125 {108}
+  nd_lsu {st_fwd_o} out 2145 {106}
+  nd_lsu {st_fwd_o} out 2170 {113}
+  nd_lsu {st_fwd_o} out 2200 {100}
+  nd_lsu {st_fwd_o} out 2210 {110}
+  nd_lsu {st_fwd_o} out 2215 {102 109}
+  nd_lsu {st_fwd_o} out 2225 {111}
+  nd_lsu {st_fwd_o} out 2230 {101 112}
+  nd_lsu {st_fwd_o} out 2275 {103}
+  nd_lsu {st_fwd_o} out 2280 {105}
+  nd_lsu {st_fwd_o} out 2285 {104}
+  nd_lsu {stall_o} out 610 {}
+  nd_lsu {supervisor_i} in 240 {}
+  nd_lsu {third_agu_i} in 535 {}
+  nd_lsu {third_chk_i} in 525 {}
+  nd_lsu {third_fields_i} in 535 {15-16 18-20 22-24}
+  nd_lsu {third_fields_i} in 540 {17 21 25-26}
+  nd_lsu {third_fields_i} in 565 {5}
+  nd_lsu {third_fields_i} in 570 {0-4 6-14}
+  nd_lsu {upd_e1_o} out 480 {36}
+  nd_lsu {upd_e1_o} out 485 {35}
+  nd_lsu {upd_e1_o} out 530 {37}
+  nd_lsu {upd_e1_o} out 780 {32 34}
+  nd_lsu {upd_e1_o} out 790 {33}
+  nd_lsu {upd_e2_all_i} in 160 {22}
+  nd_lsu {upd_e2_all_i} in 190 {56}
+  nd_lsu {upd_e2_all_i} in 210 {0 7 39 41 46 76 99}
+  nd_lsu {upd_e2_all_i} in 215 {19 44 47}
+  nd_lsu {upd_e2_all_i} in 220 {1 4 23 38 42-43 77 79-80}
+  nd_lsu {upd_e2_all_i} in 225 {2 8 45 52-53}
+  nd_lsu {upd_e2_all_i} in 230 {5 82-83 89}
+  nd_lsu {upd_e2_all_i} in 235 {6 9 40 85}
+  nd_lsu {upd_e2_all_i} in 240 {3 48 93 95}
+  nd_lsu {upd_e2_all_i} in 245 {84}
+  nd_lsu {upd_e2_all_i} in 250 {87}
+  nd_lsu {upd_e2_all_i} in 255 {78 88 94 100}
+  nd_lsu {upd_e2_all_i} in 260 {10-12 14 86 90 92 96-97 107}
+  nd_lsu {upd_e2_all_i} in 265 {13 18 30 57 91}
+  nd_lsu {upd_e2_all_i} in 270 {15 26-27 29 31 54 102-103 105}
+  nd_lsu {upd_e2_all_i} in 275 {16-17 20 49-50 58 104}
+  nd_lsu {upd_e2_all_i} in 280 {51 55 59 81}
+  nd_lsu {upd_e2_all_i} in 290 {65-66}
+  nd_lsu {upd_e2_all_i} in 295 {106}
+  nd_lsu {upd_e2_all_i} in 300 {24 60 67 98}
+  nd_lsu {upd_e2_all_i} in 305 {68}
+  nd_lsu {upd_e2_all_i} in 310 {62-63 69}
+  nd_lsu {upd_e2_all_i} in 315 {21 28 61}
+  nd_lsu {upd_e2_all_i} in 320 {25 64}
+  nd_lsu {upd_e2_all_i} in 325 {101}
+  nd_lsu {upd_fwd_o} out 330 {80 84}
+  nd_lsu {upd_fwd_o} out 335 {41-43 52 56-57 82 86 88 94}
+  nd_lsu {upd_fwd_o} out 340 {39 45 81 115}
+  nd_lsu {upd_fwd_o} out 345 {40 48 77 79 85 93 95 114 116-117 127 129}
+  nd_lsu {upd_fwd_o} out 350 {44 47 50 78 90 118 120 140}
+  nd_lsu {upd_fwd_o} out 355 {126}
+  nd_lsu {upd_fwd_o} out 360 {119 123-124 130-131 133 142-143}
+  nd_lsu {upd_fwd_o} out 365 {55 102}
+  nd_lsu {upd_fwd_o} out 370 {64 83 89 122 125 128}
+  nd_lsu {upd_fwd_o} out 375 {67 87 121}
+  nd_lsu {upd_fwd_o} out 380 {38 145}
+  nd_lsu {upd_fwd_o} out 385 {49 60 138}
+  nd_lsu {upd_fwd_o} out 390 {51 99 135 137}
+  nd_lsu {upd_fwd_o} out 395 {46 59 134}
+  nd_lsu {upd_fwd_o} out 400 {62 68-69 100 105 107 141}
+  nd_lsu {upd_fwd_o} out 405 {61 66 96 139 144}
+  nd_lsu {upd_fwd_o} out 410 {54 58 92 101}
+  nd_lsu {upd_fwd_o} out 420 {53 98}
+  nd_lsu {upd_fwd_o} out 425 {63 106}
+  nd_lsu {upd_fwd_o} out 430 {76}
+  nd_lsu {upd_fwd_o} out 435 {132}
+  nd_lsu {upd_fwd_o} out 440 {104}
+  nd_lsu {upd_fwd_o} out 445 {65 91 97}
+  nd_lsu {upd_fwd_o} out 450 {136}
+  nd_lsu {upd_fwd_o} out 490 {103}
+  nd_lsu {upd_fwd_o} out 865 {178}
+  nd_lsu {upd_fwd_o} out 920 {170}
+  nd_lsu {upd_fwd_o} out 930 {163}
+  nd_lsu {upd_fwd_o} out 950 {171 180}
+  nd_lsu {upd_fwd_o} out 960 {159}
+  nd_lsu {upd_fwd_o} out 970 {179}
+  nd_lsu {upd_fwd_o} out 985 {172}
+  nd_lsu {upd_fwd_o} out 1000 {174 181}
+  nd_lsu {upd_fwd_o} out 1005 {173}
+  nd_lsu {upd_fwd_o} out 1020 {183}
+  nd_lsu {upd_fwd_o} out 1025 {175}
+  nd_lsu {upd_fwd_o} out 1030 {160 182}
+  nd_lsu {upd_fwd_o} out 1035 {176}
+  nd_lsu {upd_fwd_o} out 1045 {156 166}
+  nd_lsu {upd_fwd_o} out 1050 {165}
+  nd_lsu {upd_fwd_o} out 1070 {168 189}
+  nd_lsu {upd_fwd_o} out 1080 {161}
+  nd_lsu {upd_fwd_o} out 1090 {152}
+  nd_lsu {upd_fwd_o} out 1105 {158}
+  nd_lsu {upd_fwd_o} out 1110 {153}
+  nd_lsu {upd_fwd_o} out 1125 {150 187}
+  nd_lsu {upd_fwd_o} out 1135 {155}
+  nd_lsu {upd_fwd_o} out 1150 {188}
+  nd_lsu {upd_fwd_o} out 1155 {164}
+  nd_lsu {upd_fwd_o} out 1170 {151}
+  nd_lsu {upd_fwd_o} out 1175 {113}
+  nd_lsu {upd_fwd_o} out 1205 {111}
+  nd_lsu {upd_fwd_o} out 1215 {75 112 149}
+  nd_lsu {upd_fwd_o} out 1235 {73}
+  nd_lsu {upd_fwd_o} out 1260 {162}
+  nd_lsu {upd_fwd_o} out 1270 {74}
+  nd_lsu {upd_fwd_o} out 1300 {37}
+  nd_lsu {upd_fwd_o} out 1305 {36}
+  nd_lsu {upd_fwd_o} out 1320 {35}
+  nd_lsu {upd_fwd_o} out 1375 {148}
+  nd_lsu {upd_fwd_o} out 1385 {146}
+  nd_lsu {upd_fwd_o} out 1395 {147}
+  nd_lsu {upd_fwd_o} out 1460 {108}
+  nd_lsu {upd_fwd_o} out 1475 {109}
+  nd_lsu {upd_fwd_o} out 1495 {110}
+  nd_lsu {upd_fwd_o} out 1520 {70}
+  nd_lsu {upd_fwd_o} out 1535 {72}
+  nd_lsu {upd_fwd_o} out 1540 {71}
+  nd_lsu {upd_fwd_o} out 1575 {32}
+  nd_lsu {upd_fwd_o} out 1580 {34}
+  nd_lsu {upd_fwd_o} out 1585 {33}
+  nd_lsu {upd_fwd_o} out 2195 {28}
+  nd_lsu {upd_fwd_o} out 2315 {26}
+  nd_lsu {upd_fwd_o} out 2435 {25}
+  nd_lsu {upd_fwd_o} out 2450 {24}
+  nd_lsu {upd_fwd_o} out 2600 {22}
+  nd_lsu {upd_fwd_o} out 2605 {20}
+  nd_lsu {upd_fwd_o} out 2630 {21}
+  nd_lsu {upd_fwd_o} out 2635 {18 23}
+  nd_lsu {upd_fwd_o} out 2640 {19}
+  nd_lsu {upd_fwd_o} out 2650 {17}
+  nd_lsu {upd_fwd_o} out 2655 {16}
+  nd_lsu {upd_fwd_o} out 2670 {15}
+  nd_lsu {upd_fwd_o} out 2685 {14}
+  nd_lsu {upd_fwd_o} out 2705 {2 13}
+  nd_lsu {upd_fwd_o} out 2730 {5}
+  nd_lsu {upd_fwd_o} out 2735 {6-7 12}
+  nd_lsu {upd_fwd_o} out 2755 {3}
+  nd_lsu {upd_fwd_o} out 2760 {0}
+  nd_lsu {upd_fwd_o} out 2765 {11}
+  nd_lsu {upd_fwd_o} out 2770 {1}
+  nd_lsu {upd_fwd_o} out 2785 {4 8-10}
+  nd_lsu {upd_w_o} out 1040 {37}
+  nd_lsu {upd_w_o} out 1055 {36}
+  nd_lsu {upd_w_o} out 1065 {15}
+  nd_lsu {upd_w_o} out 1070 {5}
+  nd_lsu {upd_w_o} out 1090 {25}
+  nd_lsu {upd_w_o} out 1110 {35}
+  nd_lsu {upd_w_o} out 1120 {17}
+  nd_lsu {upd_w_o} out 1150 {2}
+  nd_lsu {upd_w_o} out 1360 {33}
+  nd_lsu {upd_w_o} out 1375 {34}
+  nd_lsu {upd_w_o} out 1380 {32}
+  nd_lsu {v_c_i} in 150 {}
+  nd_lsu {v_e1_i} in 240 {}
+  nd_lsu {v_e2_i} in 350 {}
+  nd_lsu {v_e3_i} in 270 {}
+  nd_lsu {v_e4_i} in 260 {}
+  nd_lsu {v_w_i} in 180 {}
+  nd_lsu {w_ins_data_o} out 210 {38 44 49-50 53}
+  nd_lsu {w_ins_data_o} out 220 {9-11 15 28 34 36-37 39 52 60-63}
+  nd_lsu {w_ins_data_o} out 225 {0-1 3-5 7-8 12 14 16-23 32 35 40-43 45-47 51 54}
+  nd_lsu {w_ins_data_o} out 235 {2 6 13 24-27 29-31 33 48 55}
+  nd_lsu {w_ins_data_o} out 245 {56-58}
+  nd_lsu {w_ins_data_o} out 260 {59}
+  nd_lsu {w_ins_dword_o} out 2165 {8}
+  nd_lsu {w_ins_dword_o} out 2170 {10}
+  nd_lsu {w_ins_dword_o} out 2180 {13}
+  nd_lsu {w_ins_dword_o} out 2190 {2 5}
+  nd_lsu {w_ins_dword_o} out 2195 {0}
+  nd_lsu {w_ins_dword_o} out 2205 {1}
+  nd_lsu {w_ins_dword_o} out 2220 {12}
+  nd_lsu {w_ins_dword_o} out 2225 {9}
+  nd_lsu {w_ins_dword_o} out 2230 {7}
+  nd_lsu {w_ins_dword_o} out 2235 {11}
+  nd_lsu {w_ins_o} out 1870 {}
+  nd_lsu {w_ins_strb_o} out 1650 {6}
+  nd_lsu {w_ins_strb_o} out 1665 {4}
+  nd_lsu {w_ins_strb_o} out 1730 {1 5}
+  nd_lsu {wait_o} out 1340 {}
   nd_lsu {watch_cfg_i} in 130 {0-1 66-67}
-  nd_lsu {watch_cfg_i} in 140 {41}
-  nd_lsu {watch_cfg_i} in 145 {5 7-8 13 16 30 32 37 39-40 43-44 47 49 51-52 73-74 82-83 86 105-107 131}
-  nd_lsu {watch_cfg_i} in 150 {2-4 6 9-10 22 34-36 38 42 68-72 76 88 100-104 108}
-  nd_lsu {watch_cfg_i} in 155 {11-12 14-15 17-21 23-29 31 33 45-46 48 50 53 55-65 75 77-81 84-85 87 89-99 109-119 121-130}
-  nd_lsu {watch_cfg_i} in 160 {54 120}
-  nd_lsu {withdraw_i} in 1770 {}
-  nd_aslot {io.e1_a} in 1080 {2}
-  nd_aslot {io.e1_a} in 1095 {18}
-  nd_aslot {io.e1_a} in 1100 {17}
-  nd_aslot {io.e1_a} in 1110 {27}
-  nd_aslot {io.e1_a} in 1125 {23 28}
-  nd_aslot {io.e1_a} in 1130 {22}
-  nd_aslot {io.e1_a} in 1135 {7 15}
-  nd_aslot {io.e1_a} in 1140 {4 11}
-  nd_aslot {io.e1_a} in 1145 {12-13}
-  nd_aslot {io.e1_a} in 1155 {26}
-  nd_aslot {io.e1_a} in 1160 {29 31}
-  nd_aslot {io.e1_a} in 1170 {5 20}
-  nd_aslot {io.e1_a} in 1185 {19}
-  nd_aslot {io.e1_a} in 1190 {9-10 21 25 30}
-  nd_aslot {io.e1_a} in 1195 {14}
-  nd_aslot {io.e1_a} in 1205 {0}
-  nd_aslot {io.e1_a} in 1210 {1 16 24}
-  nd_aslot {io.e1_a} in 1215 {3 6}
-  nd_aslot {io.e1_a} in 1220 {8}
-  nd_aslot {io.e1_acc} in 2380 {33 35 37 39}
-  nd_aslot {io.e1_acc} in 2385 {32 34 38}
-  nd_aslot {io.e1_acc} in 2410 {36}
-  nd_aslot {io.e1_acc} in 2415 {0-31}
-  nd_aslot {io.e1_b} in 1125 {4}
-  nd_aslot {io.e1_b} in 1140 {31}
-  nd_aslot {io.e1_b} in 1150 {2}
-  nd_aslot {io.e1_b} in 1155 {16}
-  nd_aslot {io.e1_b} in 1160 {25}
-  nd_aslot {io.e1_b} in 1165 {23}
-  nd_aslot {io.e1_b} in 1175 {29-30}
-  nd_aslot {io.e1_b} in 1180 {24}
-  nd_aslot {io.e1_b} in 1185 {26-27}
-  nd_aslot {io.e1_b} in 1195 {28}
-  nd_aslot {io.e1_b} in 1200 {3 14 17-19}
-  nd_aslot {io.e1_b} in 1205 {1 7 13 20}
-  nd_aslot {io.e1_b} in 1210 {0}
-  nd_aslot {io.e1_b} in 1215 {9}
-  nd_aslot {io.e1_b} in 1225 {5-6 21}
-  nd_aslot {io.e1_b} in 1240 {8}
-  nd_aslot {io.e1_b} in 1245 {12}
-  nd_aslot {io.e1_b} in 1250 {22}
-  nd_aslot {io.e1_b} in 1270 {11}
-  nd_aslot {io.e1_b} in 1275 {15}
-  nd_aslot {io.e1_b} in 1290 {10}
-  nd_aslot {io.e1_c} in 1300 {31}
-  nd_aslot {io.e1_c} in 1385 {5}
-  nd_aslot {io.e1_c} in 1400 {9}
-  nd_aslot {io.e1_c} in 1405 {7 27}
-  nd_aslot {io.e1_c} in 1420 {26}
-  nd_aslot {io.e1_c} in 1425 {10-11 23}
-  nd_aslot {io.e1_c} in 1430 {4 6}
-  nd_aslot {io.e1_c} in 1440 {25}
-  nd_aslot {io.e1_c} in 1445 {1}
-  nd_aslot {io.e1_c} in 1450 {8 28}
-  nd_aslot {io.e1_c} in 1455 {3 12 24}
-  nd_aslot {io.e1_c} in 1470 {13 19 21}
-  nd_aslot {io.e1_c} in 1475 {29}
-  nd_aslot {io.e1_c} in 1480 {2}
-  nd_aslot {io.e1_c} in 1490 {14 16}
-  nd_aslot {io.e1_c} in 1505 {15 18 30}
-  nd_aslot {io.e1_c} in 1530 {17 20}
-  nd_aslot {io.e1_c} in 1535 {22}
-  nd_aslot {io.e1_c} in 1540 {0}
-  nd_aslot {io.e1_live} in 445 {}
-  nd_aslot {io.e1_op} in 435 {76}
-  nd_aslot {io.e1_op} in 440 {74 78-79}
-  nd_aslot {io.e1_op} in 450 {75}
-  nd_aslot {io.e1_op} in 460 {77}
-  nd_aslot {io.e1_op} in 570 {26-27}
-  nd_aslot {io.e1_op} in 585 {25}
-  nd_aslot {io.e1_op} in 600 {24}
-  nd_aslot {io.e1_op} in 605 {23}
-  nd_aslot {io.e1_op} in 640 {58}
-  nd_aslot {io.e1_op} in 655 {59}
-  nd_aslot {io.e1_op} in 680 {56-57}
-  nd_aslot {io.e1_op} in 685 {55}
-  nd_aslot {io.e1_op} in 705 {54}
-  nd_aslot {io.e1_valid} in 2530 {}
-  nd_aslot {io.en_c} in 1735 {}
-  nd_aslot {io.flags_c} out 1955 {7}
-  nd_aslot {io.flags_c} out 1970 {4-5}
-  nd_aslot {io.flags_c} out 1975 {3}
-  nd_aslot {io.flags_c} out 1980 {0}
-  nd_aslot {io.flags_c_next} out 70 {4}
-  nd_aslot {io.flags_c_next} out 75 {3}
-  nd_aslot {io.flags_c_next} out 85 {7}
-  nd_aslot {io.flags_c_next} out 90 {5}
+  nd_lsu {watch_cfg_i} in 140 {53-64 87-89 91-94 96-98}
+  nd_lsu {watch_cfg_i} in 145 {7 9 23 30 37-41 43-51 65 68 73 75 86 90 95 103-107 114-115 118 131}
+  nd_lsu {watch_cfg_i} in 150 {2-3 34-36 42 69 100-102 108}
+  nd_lsu {watch_cfg_i} in 155 {5-6 8 11-22 24-29 31-33 52 71-72 74 77-85 99 109-113 116-117 119-130}
+  nd_lsu {watch_cfg_i} in 160 {4 10 70 76}
+  nd_lsu {withdraw_i} in 1730 {}
+  nd_aslot {io.e1_a} in 1115 {19-20}
+  nd_aslot {io.e1_a} in 1120 {22}
+  nd_aslot {io.e1_a} in 1125 {5 18}
+  nd_aslot {io.e1_a} in 1135 {2}
+  nd_aslot {io.e1_a} in 1140 {17}
+  nd_aslot {io.e1_a} in 1155 {21 23}
+  nd_aslot {io.e1_a} in 1175 {1 4}
+  nd_aslot {io.e1_a} in 1180 {6 24-25}
+  nd_aslot {io.e1_a} in 1195 {26}
+  nd_aslot {io.e1_a} in 1200 {11-12}
+  nd_aslot {io.e1_a} in 1205 {3 28}
+  nd_aslot {io.e1_a} in 1210 {9}
+  nd_aslot {io.e1_a} in 1220 {7}
+  nd_aslot {io.e1_a} in 1230 {15}
+  nd_aslot {io.e1_a} in 1235 {0}
+  nd_aslot {io.e1_a} in 1240 {13}
+  nd_aslot {io.e1_a} in 1245 {16}
+  nd_aslot {io.e1_a} in 1250 {31}
+  nd_aslot {io.e1_a} in 1275 {27}
+  nd_aslot {io.e1_a} in 1295 {10}
+  nd_aslot {io.e1_a} in 1300 {8}
+  nd_aslot {io.e1_a} in 1305 {29}
+  nd_aslot {io.e1_a} in 1340 {14}
+  nd_aslot {io.e1_a} in 1365 {30}
+  nd_aslot {io.e1_acc} in 2030 {4 9 11-14 26 32-33 35-39}
+  nd_aslot {io.e1_acc} in 2040 {0-2 5-8 16-21 25 29}
+  nd_aslot {io.e1_acc} in 2045 {3 10 15 30 34}
+  nd_aslot {io.e1_acc} in 2050 {22-24 27-28 31}
+  nd_aslot {io.e1_b} in 1070 {0}
+  nd_aslot {io.e1_b} in 1075 {4}
+  nd_aslot {io.e1_b} in 1100 {1}
+  nd_aslot {io.e1_b} in 1110 {16 20}
+  nd_aslot {io.e1_b} in 1120 {3 21 25}
+  nd_aslot {io.e1_b} in 1130 {6 23}
+  nd_aslot {io.e1_b} in 1155 {2}
+  nd_aslot {io.e1_b} in 1165 {19}
+  nd_aslot {io.e1_b} in 1170 {18 29}
+  nd_aslot {io.e1_b} in 1175 {22}
+  nd_aslot {io.e1_b} in 1180 {27}
+  nd_aslot {io.e1_b} in 1185 {31}
+  nd_aslot {io.e1_b} in 1190 {26}
+  nd_aslot {io.e1_b} in 1215 {12 17 28 30}
+  nd_aslot {io.e1_b} in 1220 {5}
+  nd_aslot {io.e1_b} in 1225 {7 9}
+  nd_aslot {io.e1_b} in 1235 {10}
+  nd_aslot {io.e1_b} in 1245 {24}
+  nd_aslot {io.e1_b} in 1260 {15}
+  nd_aslot {io.e1_b} in 1275 {13}
+  nd_aslot {io.e1_b} in 1285 {8 11}
+  nd_aslot {io.e1_b} in 1290 {14}
+  nd_aslot {io.e1_c} in 1300 {23}
+  nd_aslot {io.e1_c} in 1335 {11}
+  nd_aslot {io.e1_c} in 1345 {3}
+  nd_aslot {io.e1_c} in 1355 {5 26}
+  nd_aslot {io.e1_c} in 1360 {0 12 21}
+  nd_aslot {io.e1_c} in 1365 {29}
+  nd_aslot {io.e1_c} in 1375 {20 30}
+  nd_aslot {io.e1_c} in 1380 {2 14}
+  nd_aslot {io.e1_c} in 1385 {15}
+  nd_aslot {io.e1_c} in 1390 {9 16 22}
+  nd_aslot {io.e1_c} in 1395 {1 4 8}
+  nd_aslot {io.e1_c} in 1400 {10 28}
+  nd_aslot {io.e1_c} in 1405 {17}
+  nd_aslot {io.e1_c} in 1410 {25}
+  nd_aslot {io.e1_c} in 1420 {18}
+  nd_aslot {io.e1_c} in 1425 {19 31}
+  nd_aslot {io.e1_c} in 1435 {24 27}
+  nd_aslot {io.e1_c} in 1440 {6}
+  nd_aslot {io.e1_c} in 1445 {7 13}
+  nd_aslot {io.e1_live} in 475 {}
+  nd_aslot {io.e1_op} in 525 {24}
+  nd_aslot {io.e1_op} in 530 {23 26-27}
+  nd_aslot {io.e1_op} in 550 {54-55 59}
+  nd_aslot {io.e1_op} in 590 {77}
+  nd_aslot {io.e1_op} in 595 {76 78}
+  nd_aslot {io.e1_op} in 600 {79}
+  nd_aslot {io.e1_op} in 605 {75}
+  nd_aslot {io.e1_op} in 610 {74}
+  nd_aslot {io.e1_op} in 615 {56}
+  nd_aslot {io.e1_op} in 670 {25}
+  nd_aslot {io.e1_op} in 685 {57-58}
+  nd_aslot {io.e1_valid} in 2435 {}
+  nd_aslot {io.en_c} in 1750 {}
+  nd_aslot {io.flags_c} out 1875 {7}
+  nd_aslot {io.flags_c} out 1905 {4}
+  nd_aslot {io.flags_c} out 1925 {5}
+  nd_aslot {io.flags_c} out 1960 {0}
+  nd_aslot {io.flags_c} out 1965 {3}
+  nd_aslot {io.flags_c_next} out 75 {3-4}
+  nd_aslot {io.flags_c_next} out 80 {7}
+  nd_aslot {io.flags_c_next} out 95 {5}
   nd_aslot {io.flags_c_next} out 100 {0}
-  nd_aslot {io.res_c} out 1940 {39}
-  nd_aslot {io.res_c} out 1950 {36}
-  nd_aslot {io.res_c} out 1960 {35}
-  nd_aslot {io.res_c} out 1965 {37}
-  nd_aslot {io.res_c} out 1985 {38}
-  nd_aslot {io.res_c} out 2000 {34}
-  nd_aslot {io.res_c} out 2005 {32}
-  nd_aslot {io.res_c} out 2010 {33}
-  nd_aslot {io.res_c} out 2285 {13}
-  nd_aslot {io.res_c} out 2305 {27 30}
-  nd_aslot {io.res_c} out 2315 {11}
-  nd_aslot {io.res_c} out 2320 {3 12}
-  nd_aslot {io.res_c} out 2325 {8}
-  nd_aslot {io.res_c} out 2330 {29}
-  nd_aslot {io.res_c} out 2335 {14 16}
-  nd_aslot {io.res_c} out 2340 {26}
-  nd_aslot {io.res_c} out 2345 {28 31}
-  nd_aslot {io.res_c} out 2350 {23}
-  nd_aslot {io.res_c} out 2355 {2 7 10}
-  nd_aslot {io.res_c} out 2375 {0}
-  nd_aslot {io.res_c} out 2385 {24}
-  nd_aslot {io.res_c} out 2390 {4}
-  nd_aslot {io.res_c} out 2395 {20}
-  nd_aslot {io.res_c} out 2405 {21}
-  nd_aslot {io.res_c} out 2410 {17}
-  nd_aslot {io.res_c} out 2415 {22 25}
-  nd_aslot {io.res_c} out 2420 {9}
-  nd_aslot {io.res_c} out 2425 {15}
-  nd_aslot {io.res_c} out 2430 {18}
-  nd_aslot {io.res_c} out 2435 {6}
-  nd_aslot {io.res_c} out 2450 {5}
-  nd_aslot {io.res_c} out 2465 {19}
-  nd_aslot {io.res_c} out 2530 {1}
+  nd_aslot {io.res_c} out 1945 {37}
+  nd_aslot {io.res_c} out 1955 {35}
+  nd_aslot {io.res_c} out 1960 {36}
+  nd_aslot {io.res_c} out 1970 {34 38-39}
+  nd_aslot {io.res_c} out 1980 {32-33}
+  nd_aslot {io.res_c} out 2345 {9}
+  nd_aslot {io.res_c} out 2375 {15}
+  nd_aslot {io.res_c} out 2390 {25}
+  nd_aslot {io.res_c} out 2395 {7}
+  nd_aslot {io.res_c} out 2400 {14}
+  nd_aslot {io.res_c} out 2405 {0 12-13}
+  nd_aslot {io.res_c} out 2420 {6 8}
+  nd_aslot {io.res_c} out 2425 {29 31}
+  nd_aslot {io.res_c} out 2430 {26}
+  nd_aslot {io.res_c} out 2435 {11}
+  nd_aslot {io.res_c} out 2440 {16 23}
+  nd_aslot {io.res_c} out 2455 {30}
+  nd_aslot {io.res_c} out 2460 {4 19 21}
+  nd_aslot {io.res_c} out 2470 {10 22}
+  nd_aslot {io.res_c} out 2475 {17 20 24}
+  nd_aslot {io.res_c} out 2500 {1}
+  nd_aslot {io.res_c} out 2505 {27}
+  nd_aslot {io.res_c} out 2515 {2 5}
+  nd_aslot {io.res_c} out 2520 {18}
+  nd_aslot {io.res_c} out 2530 {3 28}
   nd_aslot {io.res_c_next} out 70 {2}
-  nd_aslot {io.res_c_next} out 75 {0-1 3-22 25-26 28-38}
-  nd_aslot {io.res_c_next} out 80 {23-24 27 39}
-  nd_aslot {io.res_e2} out 2045 {29}
-  nd_aslot {io.res_e2} out 2060 {14}
-  nd_aslot {io.res_e2} out 2065 {11 15 28}
-  nd_aslot {io.res_e2} out 2085 {26}
-  nd_aslot {io.res_e2} out 2095 {5 7}
-  nd_aslot {io.res_e2} out 2100 {13}
-  nd_aslot {io.res_e2} out 2105 {12 30}
-  nd_aslot {io.res_e2} out 2110 {24}
-  nd_aslot {io.res_e2} out 2115 {4 8 23}
-  nd_aslot {io.res_e2} out 2120 {31}
-  nd_aslot {io.res_e2} out 2130 {6 27}
-  nd_aslot {io.res_e2} out 2135 {0}
-  nd_aslot {io.res_e2} out 2140 {2}
-  nd_aslot {io.res_e2} out 2145 {21-22}
-  nd_aslot {io.res_e2} out 2150 {3 10}
-  nd_aslot {io.res_e2} out 2155 {9}
-  nd_aslot {io.res_e2} out 2160 {20}
-  nd_aslot {io.res_e2} out 2165 {16}
-  nd_aslot {io.res_e2} out 2175 {25}
-  nd_aslot {io.res_e2} out 2185 {1}
-  nd_aslot {io.res_e2} out 2200 {19}
-  nd_aslot {io.res_e2} out 2210 {18}
-  nd_aslot {io.res_e2} out 2215 {17}
-  nd_aslot {io.res_e3} out 2100 {29}
-  nd_aslot {io.res_e3} out 2105 {11 28}
-  nd_aslot {io.res_e3} out 2115 {14}
-  nd_aslot {io.res_e3} out 2125 {13}
-  nd_aslot {io.res_e3} out 2130 {12 30}
-  nd_aslot {io.res_e3} out 2140 {7 24}
-  nd_aslot {io.res_e3} out 2145 {27 31}
-  nd_aslot {io.res_e3} out 2165 {5}
-  nd_aslot {io.res_e3} out 2170 {26}
-  nd_aslot {io.res_e3} out 2175 {22}
-  nd_aslot {io.res_e3} out 2180 {2 10 23}
-  nd_aslot {io.res_e3} out 2185 {0 4 8}
-  nd_aslot {io.res_e3} out 2190 {3 6}
-  nd_aslot {io.res_e3} out 2195 {9 15-16}
-  nd_aslot {io.res_e3} out 2200 {20 25}
-  nd_aslot {io.res_e3} out 2210 {21}
-  nd_aslot {io.res_e3} out 2230 {19}
-  nd_aslot {io.res_e3} out 2235 {18}
-  nd_aslot {io.res_e3} out 2245 {17}
-  nd_aslot {io.res_e3} out 2265 {1}
-  nd_aslot {io.res_e4} out 570 {37}
-  nd_aslot {io.res_e4} out 575 {32-34 36 38}
-  nd_aslot {io.res_e4} out 605 {35 39}
-  nd_aslot {io.res_e4} out 2110 {29}
-  nd_aslot {io.res_e4} out 2125 {13}
-  nd_aslot {io.res_e4} out 2130 {30}
-  nd_aslot {io.res_e4} out 2135 {12}
-  nd_aslot {io.res_e4} out 2140 {28}
-  nd_aslot {io.res_e4} out 2145 {11}
-  nd_aslot {io.res_e4} out 2155 {27}
-  nd_aslot {io.res_e4} out 2160 {5}
-  nd_aslot {io.res_e4} out 2170 {14 31}
-  nd_aslot {io.res_e4} out 2175 {7 26}
-  nd_aslot {io.res_e4} out 2185 {2 6 22}
-  nd_aslot {io.res_e4} out 2190 {0 4 23}
-  nd_aslot {io.res_e4} out 2195 {3 8 16}
-  nd_aslot {io.res_e4} out 2200 {15 24}
-  nd_aslot {io.res_e4} out 2205 {20 25}
-  nd_aslot {io.res_e4} out 2215 {21}
-  nd_aslot {io.res_e4} out 2235 {18}
-  nd_aslot {io.res_e4} out 2245 {10}
-  nd_aslot {io.res_e4} out 2250 {9 17}
-  nd_aslot {io.res_e4} out 2275 {1}
-  nd_aslot {io.res_e4} out 2290 {19}
-  nd_dtcm {bank_rdata_o} out 210 {221 231 299 305 309}
-  nd_dtcm {bank_rdata_o} out 215 {227 311 350 413 524 539}
-  nd_dtcm {bank_rdata_o} out 220 {194 218 223 230 272 296 308 399 403 414 428 431 433-434 446 448 477 481 491-492 506 509 511-512 516 519 526 529 531}
-  nd_dtcm {bank_rdata_o} out 225 {163 213 228 235 244 248 251 302 306 313 320-321 325 335-336 338 343 353 355-356 360 363 368 370 373 375 380 383 416 438 441 451 453 461 494}
-  nd_dtcm {bank_rdata_o} out 230 {165 182 193 197 199-200 204 206-207 210 212 214 217 219-220 226 233 238-239 241-242 247 254 257 260-261 265-266 275 284 295 298 469}
-  nd_dtcm {bank_rdata_o} out 235 {157 160-161 164 166 169-170 173 176 178-180 183 187-188 198 243 256 258 271 276-278 282 285 288 290 292 297 301 304 391 421 499}
-  nd_dtcm {bank_rdata_o} out 240 {196 224 291 398 458 476 536}
-  nd_dtcm {bank_rdata_o} out 245 {158 274 333 381 384 443 462 521}
-  nd_dtcm {bank_rdata_o} out 250 {55 133 181 255 264 303 319 365 463 540-541}
-  nd_dtcm {bank_rdata_o} out 255 {2 4 7 9 11 15 17 22 24 27 40-41 43 47 56-57 62 65 67 70 80 82 85 87 89 93 95 100 102 105 108 118-119 121 125 134-135 140 143 145 148 153 203 205 209 237 314-317 322 332 339 344 348 366 378 385-386 389 397 401 466-467 472-473 475 478-479 483 488 495 518 522 527 542 544-545 555 561 601}
-  nd_dtcm {bank_rdata_o} out 260 {13 21 23 30 44-45 58 69 71 75 90-91 98-99 101 122-123 136 147 149 177 186 192 211 225 229 236 245 259 270 281 283 287 323 326-327 329 337 342 349 354 362 371 374 377 382 387-388 392 394-395 400 404-405 410 417 422 426 440 444 449 452 455 459 464-465 470 482 485 489 493 498 500 504-505 510 513 530 533 537-538 543 548 550 553 557 559 563 567-570 573 576 586-587 589 593 602-604 608 611 613 615-616 621}
-  nd_dtcm {bank_rdata_o} out 265 {12 20 32 36-38 72 74 110 114-116 150 152 167 171 215 232 249 289 300 307 310 357 390 396 407 411 415 418-420 424-425 427 432 435-436 450 460 468 474 484 486-487 496-497 501-503 514 528 558 566 578 582-584 590-591 617-618 620}
-  nd_dtcm {bank_rdata_o} out 270 {3 26 48 51-52 54 61 63-64 66 73 81 92 104 126 129-130 132 139 141-142 144 151 159 201 222 279 293 312 318 328 330-331 340-341 345-347 352 358-359 367 372 406 408-409 423 430 437 445 507-508 515 517 523 532 534 594 597-598 600 607 609-610 612 619}
-  nd_dtcm {bank_rdata_o} out 275 {5 14 50 83 128 156 162 168 172 174-175 184-185 189-191 195 202 208 216 246 252 286 351 361 376 393 429 439 454 456 471 549 560 572 596}
-  nd_dtcm {bank_rdata_o} out 280 {1 29 53 77 79 127 131 155 234 240 250 253 262-263 267-269 273 280 294 551 623}
-  nd_dtcm {bank_rdata_o} out 285 {0 6 8 10 31 49 78 88 107 109 334 379 457 535 546-547 556 575 577 595 599}
-  nd_dtcm {bank_rdata_o} out 290 {16 18-19 34 42 59 68 86 97 106 111-113 117 120 124 137-138 146 324 364 369 412 490 520 525 554 565 580 588 605 614}
-  nd_dtcm {bank_rdata_o} out 295 {84 442 447 552}
-  nd_dtcm {bank_rdata_o} out 300 {25 28 33 35 39 46 60 94 96 103 480 571}
-  nd_dtcm {bank_rdata_o} out 305 {76 154 402 562 564 574 579 581 585 592 606}
-  nd_dtcm {bank_rdata_o} out 310 {622}
-  nd_dtcm {dbg_block_i} in 615 {}
+  nd_aslot {io.res_c_next} out 75 {5-8 10-12 14 16-20 22 24-25 27-38}
+  nd_aslot {io.res_c_next} out 80 {0-1 3-4 9 13 15 21 23 26 39}
+  nd_aslot {io.res_e2} out 2070 {12}
+  nd_aslot {io.res_e2} out 2130 {24 30}
+  nd_aslot {io.res_e2} out 2140 {9 15}
+  nd_aslot {io.res_e2} out 2145 {5 10 14}
+  nd_aslot {io.res_e2} out 2170 {6-7 25}
+  nd_aslot {io.res_e2} out 2175 {28}
+  nd_aslot {io.res_e2} out 2180 {11 13}
+  nd_aslot {io.res_e2} out 2190 {23}
+  nd_aslot {io.res_e2} out 2195 {20 26}
+  nd_aslot {io.res_e2} out 2200 {4 21-22}
+  nd_aslot {io.res_e2} out 2220 {29 31}
+  nd_aslot {io.res_e2} out 2225 {27}
+  nd_aslot {io.res_e2} out 2230 {0 18}
+  nd_aslot {io.res_e2} out 2250 {17}
+  nd_aslot {io.res_e2} out 2260 {16}
+  nd_aslot {io.res_e2} out 2265 {2}
+  nd_aslot {io.res_e2} out 2270 {19}
+  nd_aslot {io.res_e2} out 2295 {1 8}
+  nd_aslot {io.res_e2} out 2315 {3}
+  nd_aslot {io.res_e3} out 2145 {12}
+  nd_aslot {io.res_e3} out 2160 {15}
+  nd_aslot {io.res_e3} out 2170 {9}
+  nd_aslot {io.res_e3} out 2175 {14 30}
+  nd_aslot {io.res_e3} out 2200 {6-7 10-11}
+  nd_aslot {io.res_e3} out 2205 {5}
+  nd_aslot {io.res_e3} out 2210 {25}
+  nd_aslot {io.res_e3} out 2215 {24}
+  nd_aslot {io.res_e3} out 2220 {26}
+  nd_aslot {io.res_e3} out 2225 {22-23}
+  nd_aslot {io.res_e3} out 2230 {21}
+  nd_aslot {io.res_e3} out 2235 {4 13 28}
+  nd_aslot {io.res_e3} out 2240 {20}
+  nd_aslot {io.res_e3} out 2245 {29 31}
+  nd_aslot {io.res_e3} out 2250 {27}
+  nd_aslot {io.res_e3} out 2265 {18}
+  nd_aslot {io.res_e3} out 2280 {2 16}
+  nd_aslot {io.res_e3} out 2290 {0}
+  nd_aslot {io.res_e3} out 2295 {19}
+  nd_aslot {io.res_e3} out 2315 {8 17}
+  nd_aslot {io.res_e3} out 2330 {1}
+  nd_aslot {io.res_e3} out 2345 {3}
+  nd_aslot {io.res_e4} out 560 {32 34 39}
+  nd_aslot {io.res_e4} out 565 {33 35 37-38}
+  nd_aslot {io.res_e4} out 575 {36}
+  nd_aslot {io.res_e4} out 2150 {12}
+  nd_aslot {io.res_e4} out 2180 {9}
+  nd_aslot {io.res_e4} out 2185 {15}
+  nd_aslot {io.res_e4} out 2210 {11}
+  nd_aslot {io.res_e4} out 2215 {25}
+  nd_aslot {io.res_e4} out 2220 {24}
+  nd_aslot {io.res_e4} out 2225 {22 30}
+  nd_aslot {io.res_e4} out 2235 {21}
+  nd_aslot {io.res_e4} out 2240 {13}
+  nd_aslot {io.res_e4} out 2245 {6 20 26 29}
+  nd_aslot {io.res_e4} out 2250 {31}
+  nd_aslot {io.res_e4} out 2255 {4}
+  nd_aslot {io.res_e4} out 2265 {14 23}
+  nd_aslot {io.res_e4} out 2275 {5}
+  nd_aslot {io.res_e4} out 2280 {18}
+  nd_aslot {io.res_e4} out 2285 {16 27}
+  nd_aslot {io.res_e4} out 2290 {7}
+  nd_aslot {io.res_e4} out 2300 {10 19}
+  nd_aslot {io.res_e4} out 2305 {0 2}
+  nd_aslot {io.res_e4} out 2315 {28}
+  nd_aslot {io.res_e4} out 2320 {8 17}
+  nd_aslot {io.res_e4} out 2335 {1}
+  nd_aslot {io.res_e4} out 2350 {3}
+  nd_dtcm {bank_rdata_o} out 215 {446 451 453 459 461}
+  nd_dtcm {bank_rdata_o} out 220 {71-72 149-150 431 448 456 458 463-464 466 509 524 526 529 531 534 536-537 539-542 544-545 617-618}
+  nd_dtcm {bank_rdata_o} out 225 {344 349 353 368 370 375 378 380-381 383-386 388-389 394 403-404 413 416 421 428 433 438 441 462 467 511 583}
+  nd_dtcm {bank_rdata_o} out 230 {75 115 153 200 210 212 215 217-218 220 223 225-230 232-233 275 295 298 308 373 391 398-399 436 439 443 469 472 476-477 481-482 491 494 499-500 505-506 514 516-517 519 521 621}
+  nd_dtcm {bank_rdata_o} out 235 {32 37 74 77 110 152 155 176 197 211 213-214 216 219 221-222 224 254 278 288-294 296-297 299-307 310-311 313 316 320-321 325-326 335-336 343 350 355 358 360 363 365 414 422 427 578 620 623}
+  nd_dtcm {bank_rdata_o} out 240 {157 160-161 163-166 169-170 173 178-179 182-183 187-188 193-196 198-199 201-209 231 244 248 251 256 283-284 286 338 361 492}
+  nd_dtcm {bank_rdata_o} out 245 {180 235 238-239 241-243 247 257-258 260-261 265-266 271-274 276-277 279-282 285 287 309}
+  nd_dtcm {bank_rdata_o} out 250 {181}
+  nd_dtcm {bank_rdata_o} out 255 {7 14 27 39 42-43 45 47 52 55 59 62 65 69 73 82 88 92 98 104 116-117 124-125 127 132-133 137 140-143 145-148 151 191 259 269 319 329 334 339 351 354 356 359 364 366 369 371 374 376 379 387 473 478 488 493 503 508 513 518 523 528 533 538 543 560 585 593 601 605 608 611 615 619}
+  nd_dtcm {bank_rdata_o} out 260 {1 4-5 8-10 13 17 20 22-24 26 31 38 40-41 44 46 48-51 53-54 56-58 60-61 63-64 66-68 70 76 79-80 83 85-87 90-91 95 100-102 105 109 118-123 126 128-131 134-136 138-139 144 154 317 322 332 337 347 352 357 362 367 372 377 382 390 393 395-397 400-401 405-407 409-412 415 417 420 423-426 429-430 432 434-435 437 440 442 444-445 447 449-450 452 454-455 457 460 465 471 474-475 479 483-485 487 489-490 495-498 501-502 504 507 510 512 515 520 522 525 527 530 532 535 547-548 550-551 553-556 558-559 563 566 568-570 572-573 577 584 586-592 594-600 602-604 606-607 609-610 612-614 616 622}
+  nd_dtcm {bank_rdata_o} out 265 {2 12 25 35 103 113 312 315 318 323 327-328 331 333 340-342 345-346 348 408 418-419 468 486}
+  nd_dtcm {bank_rdata_o} out 270 {330 571 581}
+  nd_dtcm {bank_rdata_o} out 275 {156 158-159 162 167-168 171-172 174-175 177 184-186 189-190 192 237 245-246 252 255 267 270}
+  nd_dtcm {bank_rdata_o} out 280 {0 3 11 16 18 21 29 34 84 93 97 106 108 111 114 234 236 240 249-250 253 262-264 268 314 324}
+  nd_dtcm {bank_rdata_o} out 285 {6 15 19 28 30 33 36 78 89 94 96 99 107 112 392 402 470 480 546 552 557 561-562 564-565 567 574-576 579-580 582}
+  nd_dtcm {bank_rdata_o} out 290 {81 549}
+  nd_dtcm {dbg_block_i} in 710 {}
+  nd_dtcm {dbg_dword_i} in 140 {2}
+  nd_dtcm {dbg_dword_i} in 145 {0}
+  nd_dtcm {dbg_dword_i} in 150 {1}
   nd_dtcm {dbg_dword_i} in 160 {13}
-  nd_dtcm {dbg_dword_i} in 165 {4-5 8}
-  nd_dtcm {dbg_dword_i} in 170 {2}
-  nd_dtcm {dbg_dword_i} in 185 {7 12}
-  nd_dtcm {dbg_dword_i} in 190 {3}
-  nd_dtcm {dbg_dword_i} in 195 {9-10}
-  nd_dtcm {dbg_dword_i} in 200 {6}
-  nd_dtcm {dbg_dword_i} in 205 {0-1}
-  nd_dtcm {dbg_dword_i} in 215 {11}
-  nd_dtcm {dbg_gnt_o} out 190 {}
-  nd_dtcm {dbg_req_i} in 110 {}
-  nd_dtcm {dbg_rsp_err_o} out 460 {}
-  nd_dtcm {dbg_rsp_rdata_o} out 80 {7}
-  nd_dtcm {dbg_rsp_rdata_o} out 110 {41}
-  nd_dtcm {dbg_rsp_rdata_o} out 125 {0-6 8 10 16-18 31}
-  nd_dtcm {dbg_rsp_rdata_o} out 130 {12-15 32-38 40 42 44-50 63}
-  nd_dtcm {dbg_rsp_rdata_o} out 145 {11}
-  nd_dtcm {dbg_rsp_rdata_o} out 150 {43 51-53 57-58 62}
-  nd_dtcm {dbg_rsp_rdata_o} out 155 {54-56 59-61}
-  nd_dtcm {dbg_rsp_rdata_o} out 160 {19-30}
-  nd_dtcm {dbg_rsp_rdata_o} out 190 {9}
-  nd_dtcm {dbg_rsp_rdata_o} out 230 {39}
-  nd_dtcm {dbg_rsp_valid_o} out 580 {}
-  nd_dtcm {dbg_strb_i} in 215 {0}
-  nd_dtcm {dbg_strb_i} in 370 {4}
-  nd_dtcm {dbg_wdata_i} in 140 {24}
-  nd_dtcm {dbg_wdata_i} in 145 {0 10 14 30-31}
-  nd_dtcm {dbg_wdata_i} in 150 {4 16-17 27}
-  nd_dtcm {dbg_wdata_i} in 155 {6 22}
-  nd_dtcm {dbg_wdata_i} in 160 {5}
-  nd_dtcm {dbg_wdata_i} in 165 {1-2 9 23}
-  nd_dtcm {dbg_wdata_i} in 170 {3 7 15 19 29}
-  nd_dtcm {dbg_wdata_i} in 175 {12-13 26}
-  nd_dtcm {dbg_wdata_i} in 180 {8 11 25 28}
-  nd_dtcm {dbg_wdata_i} in 185 {21}
-  nd_dtcm {dbg_wdata_i} in 190 {18 20}
-  nd_dtcm {dbg_we_i} in 205 {}
-  nd_dtcm {dma_block_i} in 1030 {}
-  nd_dtcm {dma_dword_i} in 615 {3-4}
-  nd_dtcm {dma_dword_i} in 625 {0}
-  nd_dtcm {dma_dword_i} in 640 {1}
-  nd_dtcm {dma_dword_i} in 645 {12}
-  nd_dtcm {dma_dword_i} in 650 {5 7-9 11}
-  nd_dtcm {dma_dword_i} in 655 {2 13}
-  nd_dtcm {dma_dword_i} in 660 {6}
-  nd_dtcm {dma_dword_i} in 665 {10}
-  nd_dtcm {dma_gnt_o} out 730 {}
-  nd_dtcm {dma_req_i} in 665 {}
-  nd_dtcm {dma_rsp_err_o} out 200 {}
-  nd_dtcm {dma_rsp_rdata_o} out 115 {44}
-  nd_dtcm {dma_rsp_rdata_o} out 120 {0 7 10 15 18 29 39 45 48 53 59}
-  nd_dtcm {dma_rsp_rdata_o} out 125 {2-6 8-9 13-14 17 21-23 25 27-28 32-33 36-38 40-41 43 47 49-50 54-55 57 61 63}
-  nd_dtcm {dma_rsp_rdata_o} out 130 {16 20 51-52 58}
-  nd_dtcm {dma_rsp_rdata_o} out 135 {11 19 26 30-31 35 46 56 62}
-  nd_dtcm {dma_rsp_rdata_o} out 140 {24 42 60}
-  nd_dtcm {dma_rsp_rdata_o} out 145 {1 12}
-  nd_dtcm {dma_rsp_rdata_o} out 190 {34}
-  nd_dtcm {dma_rsp_valid_o} out 690 {}
-  nd_dtcm {dma_strb_i} in 330 {0}
-  nd_dtcm {dma_strb_i} in 480 {3-4}
-  nd_dtcm {dma_strb_i} in 485 {5 7}
-  nd_dtcm {dma_strb_i} in 490 {1}
-  nd_dtcm {dma_strb_i} in 500 {2 6}
-  nd_dtcm {dma_wdata_i} in 330 {40}
-  nd_dtcm {dma_wdata_i} in 455 {51}
-  nd_dtcm {dma_wdata_i} in 465 {2 9}
-  nd_dtcm {dma_wdata_i} in 470 {7 17}
-  nd_dtcm {dma_wdata_i} in 475 {12 24 57}
-  nd_dtcm {dma_wdata_i} in 480 {1 3 5 10-11 14-15 18 25 27-29 31}
-  nd_dtcm {dma_wdata_i} in 485 {0 4 6 13 16 19 21 23 26 30}
-  nd_dtcm {dma_wdata_i} in 490 {8 20 22 45 49}
-  nd_dtcm {dma_wdata_i} in 495 {32 35 47 53 56 63}
-  nd_dtcm {dma_wdata_i} in 500 {33 38 42 44 50}
-  nd_dtcm {dma_wdata_i} in 505 {41 46 48 52 54 58-60}
-  nd_dtcm {dma_wdata_i} in 510 {36-37 43 61-62}
-  nd_dtcm {dma_wdata_i} in 515 {34 39 55}
-  nd_dtcm {dma_we_i} in 500 {}
-  nd_dtcm {fix_count_o} out 165 {4}
-  nd_dtcm {fix_count_o} out 235 {3}
-  nd_dtcm {fix_count_o} out 310 {2}
-  nd_dtcm {fix_count_o} out 350 {1}
-  nd_dtcm {fix_count_o} out 415 {0}
-  nd_dtcm {fix_dword_i} in 130 {4 6}
-  nd_dtcm {fix_dword_i} in 135 {5 7-8 12 19-21 23 37}
-  nd_dtcm {fix_dword_i} in 140 {0 2 10-11 13-14 16-18 25 27-28 30 39}
-  nd_dtcm {fix_dword_i} in 145 {3 9 22 29 31-32 34-36 40}
-  nd_dtcm {fix_dword_i} in 150 {1 15 24 26 38}
-  nd_dtcm {fix_dword_i} in 160 {33 41}
-  nd_dtcm {fix_i} in 1825 {0-1}
-  nd_dtcm {fix_i} in 1840 {2}
-  nd_dtcm {ld_bank_i} in 860 {1}
-  nd_dtcm {ld_bank_i} in 895 {3 6}
-  nd_dtcm {ld_bank_i} in 915 {4}
-  nd_dtcm {ld_bank_i} in 925 {5}
-  nd_dtcm {ld_bank_i} in 945 {2}
-  nd_dtcm {ld_bank_i} in 965 {7}
-  nd_dtcm {ld_bank_i} in 1000 {8}
-  nd_dtcm {ld_bank_i} in 1005 {0}
-  nd_dtcm {ld_gnt_o} out 665 {1}
-  nd_dtcm {ld_gnt_o} out 690 {0}
-  nd_dtcm {ld_gnt_o} out 695 {2}
-  nd_dtcm {ld_req_i} in 1860 {1}
-  nd_dtcm {ld_req_i} in 1865 {2}
-  nd_dtcm {ld_req_i} in 1880 {0}
-  nd_dtcm {ld_row_i} in 915 {11}
-  nd_dtcm {ld_row_i} in 945 {1}
-  nd_dtcm {ld_row_i} in 965 {3}
-  nd_dtcm {ld_row_i} in 970 {0}
-  nd_dtcm {ld_row_i} in 975 {5}
-  nd_dtcm {ld_row_i} in 995 {24}
-  nd_dtcm {ld_row_i} in 1005 {22}
-  nd_dtcm {ld_row_i} in 1015 {8}
-  nd_dtcm {ld_row_i} in 1025 {4}
-  nd_dtcm {ld_row_i} in 1030 {2}
-  nd_dtcm {ld_row_i} in 1040 {15}
-  nd_dtcm {ld_row_i} in 1050 {6 13 16 32}
-  nd_dtcm {ld_row_i} in 1055 {14 20}
-  nd_dtcm {ld_row_i} in 1060 {28}
-  nd_dtcm {ld_row_i} in 1065 {7 26}
-  nd_dtcm {ld_row_i} in 1075 {23}
-  nd_dtcm {ld_row_i} in 1080 {27}
-  nd_dtcm {ld_row_i} in 1085 {9 19}
-  nd_dtcm {ld_row_i} in 1090 {29}
-  nd_dtcm {ld_row_i} in 1095 {10 12 31}
-  nd_dtcm {ld_row_i} in 1100 {18}
+  nd_dtcm {dbg_dword_i} in 165 {8-9 12}
+  nd_dtcm {dbg_dword_i} in 170 {3-4 6-7 10}
+  nd_dtcm {dbg_dword_i} in 220 {5}
+  nd_dtcm {dbg_dword_i} in 235 {11}
+  nd_dtcm {dbg_gnt_o} out 205 {}
+  nd_dtcm {dbg_req_i} in 115 {}
+  nd_dtcm {dbg_rsp_err_o} out 580 {}
+  nd_dtcm {dbg_rsp_rdata_o} out 115 {16}
+  nd_dtcm {dbg_rsp_rdata_o} out 125 {9-15 17-18 33-41 46 50}
+  nd_dtcm {dbg_rsp_rdata_o} out 130 {1-8 42-45 47 49}
+  nd_dtcm {dbg_rsp_rdata_o} out 140 {48 63}
+  nd_dtcm {dbg_rsp_rdata_o} out 160 {19-31 51-62}
+  nd_dtcm {dbg_rsp_rdata_o} out 170 {32}
+  nd_dtcm {dbg_rsp_rdata_o} out 235 {0}
+  nd_dtcm {dbg_rsp_valid_o} out 610 {}
+  nd_dtcm {dbg_strb_i} in 195 {0}
+  nd_dtcm {dbg_strb_i} in 350 {4}
+  nd_dtcm {dbg_wdata_i} in 130 {7}
+  nd_dtcm {dbg_wdata_i} in 135 {5 24 27 30}
+  nd_dtcm {dbg_wdata_i} in 140 {6 17-18 31}
+  nd_dtcm {dbg_wdata_i} in 145 {4 11 13 22-23 26}
+  nd_dtcm {dbg_wdata_i} in 150 {1-2 8-9 12 16}
+  nd_dtcm {dbg_wdata_i} in 155 {0 14-15 19-20 28-29}
+  nd_dtcm {dbg_wdata_i} in 160 {3 10}
+  nd_dtcm {dbg_wdata_i} in 165 {25}
+  nd_dtcm {dbg_wdata_i} in 170 {21}
+  nd_dtcm {dbg_we_i} in 165 {}
+  nd_dtcm {dma_block_i} in 1205 {}
+  nd_dtcm {dma_dword_i} in 750 {0}
+  nd_dtcm {dma_dword_i} in 760 {1-2}
+  nd_dtcm {dma_dword_i} in 770 {4}
+  nd_dtcm {dma_dword_i} in 780 {3 7-10 12}
+  nd_dtcm {dma_dword_i} in 785 {5-6 11 13}
+  nd_dtcm {dma_gnt_o} out 740 {}
+  nd_dtcm {dma_req_i} in 675 {}
+  nd_dtcm {dma_rsp_err_o} out 295 {}
+  nd_dtcm {dma_rsp_rdata_o} out 95 {22}
+  nd_dtcm {dma_rsp_rdata_o} out 100 {48-50 53 57-58}
+  nd_dtcm {dma_rsp_rdata_o} out 105 {11 27 47 61-62}
+  nd_dtcm {dma_rsp_rdata_o} out 115 {3 23-24 52 55}
+  nd_dtcm {dma_rsp_rdata_o} out 120 {5 18 26 30-31 43-44 46}
+  nd_dtcm {dma_rsp_rdata_o} out 125 {1 16 19 21 25 28-29 32-33 36 41-42 63}
+  nd_dtcm {dma_rsp_rdata_o} out 130 {2 12 20 35 38-40 51 54 60}
+  nd_dtcm {dma_rsp_rdata_o} out 135 {0 4 6-7 9 13-15 17 34 37 45 56 59}
+  nd_dtcm {dma_rsp_rdata_o} out 140 {8 10}
+  nd_dtcm {dma_rsp_valid_o} out 580 {}
+  nd_dtcm {dma_strb_i} in 445 {4}
+  nd_dtcm {dma_strb_i} in 455 {5}
+  nd_dtcm {dma_strb_i} in 465 {1-2 6}
+  nd_dtcm {dma_strb_i} in 470 {0 3 7}
+  nd_dtcm {dma_wdata_i} in 365 {9}
+  nd_dtcm {dma_wdata_i} in 390 {45}
+  nd_dtcm {dma_wdata_i} in 395 {0}
+  nd_dtcm {dma_wdata_i} in 400 {7 26 47}
+  nd_dtcm {dma_wdata_i} in 415 {1}
+  nd_dtcm {dma_wdata_i} in 420 {15 31 40}
+  nd_dtcm {dma_wdata_i} in 425 {39 41 43-44 46 48-51 55-56 59 61-63}
+  nd_dtcm {dma_wdata_i} in 430 {33-37 53-54 57-58 60}
+  nd_dtcm {dma_wdata_i} in 435 {5 18 30 32 38 52}
+  nd_dtcm {dma_wdata_i} in 440 {2 4 11 24 27 42}
+  nd_dtcm {dma_wdata_i} in 445 {6 8 16-17 21}
+  nd_dtcm {dma_wdata_i} in 450 {3 13-14 19 22-23 25 28}
+  nd_dtcm {dma_wdata_i} in 455 {12 20 29}
+  nd_dtcm {dma_wdata_i} in 460 {10}
+  nd_dtcm {dma_we_i} in 505 {}
+  nd_dtcm {fix_count_o} out 205 {4}
+  nd_dtcm {fix_count_o} out 285 {3}
+  nd_dtcm {fix_count_o} out 355 {2}
+  nd_dtcm {fix_count_o} out 405 {1}
+  nd_dtcm {fix_count_o} out 465 {0}
+  nd_dtcm {fix_dword_i} in 140 {3 32 35 38-40}
+  nd_dtcm {fix_dword_i} in 145 {2 4 6-7 10 13 15-16 18 20 22 28-31 33-34 37 41}
+  nd_dtcm {fix_dword_i} in 150 {1 5 8-9 11-12 14 17 19 21 23 25-26 36}
+  nd_dtcm {fix_dword_i} in 155 {0 24}
+  nd_dtcm {fix_dword_i} in 165 {27}
+  nd_dtcm {fix_i} in 1830 {0}
+  nd_dtcm {fix_i} in 1870 {1-2}
+  nd_dtcm {ld_bank_i} in 880 {6}
+  nd_dtcm {ld_bank_i} in 885 {0}
+  nd_dtcm {ld_bank_i} in 895 {1}
+  nd_dtcm {ld_bank_i} in 905 {7}
+  nd_dtcm {ld_bank_i} in 915 {3}
+  nd_dtcm {ld_bank_i} in 930 {8}
+  nd_dtcm {ld_bank_i} in 935 {5}
+  nd_dtcm {ld_bank_i} in 955 {4}
+  nd_dtcm {ld_bank_i} in 1050 {2}
+  nd_dtcm {ld_gnt_o} out 630 {0 2}
+  nd_dtcm {ld_gnt_o} out 635 {1}
+  nd_dtcm {ld_req_i} in 1800 {1}
+  nd_dtcm {ld_req_i} in 1805 {0}
+  nd_dtcm {ld_req_i} in 1820 {2}
+  nd_dtcm {ld_row_i} in 955 {11}
+  nd_dtcm {ld_row_i} in 965 {22}
+  nd_dtcm {ld_row_i} in 970 {26}
+  nd_dtcm {ld_row_i} in 995 {14}
+  nd_dtcm {ld_row_i} in 1010 {23}
+  nd_dtcm {ld_row_i} in 1015 {2}
+  nd_dtcm {ld_row_i} in 1020 {0}
+  nd_dtcm {ld_row_i} in 1035 {16}
+  nd_dtcm {ld_row_i} in 1040 {8}
+  nd_dtcm {ld_row_i} in 1045 {13}
+  nd_dtcm {ld_row_i} in 1050 {4 29}
+  nd_dtcm {ld_row_i} in 1060 {12}
+  nd_dtcm {ld_row_i} in 1065 {9}
+  nd_dtcm {ld_row_i} in 1085 {20}
+  nd_dtcm {ld_row_i} in 1090 {1 10 18}
+  nd_dtcm {ld_row_i} in 1100 {28}
   nd_dtcm {ld_row_i} in 1105 {25}
-  nd_dtcm {ld_row_i} in 1115 {17}
-  nd_dtcm {ld_row_i} in 1120 {21}
-  nd_dtcm {ld_row_i} in 1135 {30}
-  nd_dtcm {sb_bank_i} in 655 {2}
-  nd_dtcm {sb_bank_i} in 675 {1}
-  nd_dtcm {sb_bank_i} in 690 {0}
-  nd_dtcm {sb_gnt_o} out 425 {}
-  nd_dtcm {sb_req_i} in 270 {}
-  nd_dtcm {sb_rmw_done_o} out 455 {}
-  nd_dtcm {sb_rmw_err_o} out 70 {}
-  nd_dtcm {sb_rmw_i} in 925 {}
-  nd_dtcm {sb_row_i} in 725 {1 7}
-  nd_dtcm {sb_row_i} in 730 {0 2-5 8-9}
-  nd_dtcm {sb_row_i} in 735 {6 10}
-  nd_dtcm {sb_strb_i} in 685 {0 5}
-  nd_dtcm {sb_strb_i} in 690 {4 7}
-  nd_dtcm {sb_strb_i} in 700 {6}
-  nd_dtcm {sb_strb_i} in 705 {1 3}
-  nd_dtcm {sb_strb_i} in 720 {2}
-  nd_dtcm {sb_urgent_i} in 1020 {}
-  nd_dtcm {sb_wdata_i} in 660 {2}
-  nd_dtcm {sb_wdata_i} in 675 {17}
-  nd_dtcm {sb_wdata_i} in 685 {12}
-  nd_dtcm {sb_wdata_i} in 690 {5 7 9 14 49 57}
-  nd_dtcm {sb_wdata_i} in 695 {1 31 45}
-  nd_dtcm {sb_wdata_i} in 700 {0 15-16 22-24 32 40 47 51 53 58 60}
-  nd_dtcm {sb_wdata_i} in 705 {4 10 18 20 29 35}
-  nd_dtcm {sb_wdata_i} in 710 {3 6 21 30 38 43 52 54}
-  nd_dtcm {sb_wdata_i} in 715 {8 11 13 19 25-27 33-34 37 42 44 46 50 55-56 59 62-63}
-  nd_dtcm {sb_wdata_i} in 720 {28 39 41 48}
-  nd_dtcm {sb_wdata_i} in 725 {36 61}
-  nd_vote {addr_i} in 570 {8-11}
-  nd_vote {addr_i} in 630 {5 7}
-  nd_vote {addr_i} in 640 {6}
-  nd_vote {addr_i} in 645 {0}
-  nd_vote {addr_i} in 650 {2}
-  nd_vote {addr_i} in 705 {1}
-  nd_vote {addr_i} in 710 {3}
-  nd_vote {addr_i} in 745 {4}
-  nd_vote {agree_i} in 1015 {0}
-  nd_vote {agree_i} in 1020 {2}
-  nd_vote {agree_i} in 1035 {1}
-  nd_vote {agree_i} in 1070 {3}
-  nd_vote {aop_i} in 105 {3 23-27 74-79 104-108 155-160 165 246 269-270}
-  nd_vote {aop_i} in 110 {84 185-189 236-241 266-268 317-322}
-  nd_vote {aop_i} in 130 {140 221}
-  nd_vote {aop_i} in 135 {16-17 58-59 220 302}
-  nd_vote {aop_i} in 145 {139 179 216-218 301}
-  nd_vote {aop_i} in 150 {54-56 135-137}
-  nd_vote {aop_i} in 155 {259 297-299}
-  nd_vote {aop_i} in 165 {57 97 138 260}
-  nd_vote {aop_i} in 170 {219 300}
-  nd_vote {aop_i} in 180 {98}
-  nd_vote {aop_i} in 185 {178}
-  nd_vote {aop_i} in 190 {315}
-  nd_vote {aop_i} in 195 {72 153}
-  nd_vote {aop_i} in 255 {73 316}
-  nd_vote {aop_i} in 260 {235}
-  nd_vote {aop_i} in 265 {154}
-  nd_vote {aop_i} in 280 {234}
-  nd_vote {boundary_cause_o} out 1385 {}
-  nd_vote {boundary_epc_o} out 315 {0}
-  nd_vote {boundary_epc_o} out 375 {5 10}
-  nd_vote {boundary_epc_o} out 390 {4}
-  nd_vote {boundary_epc_o} out 395 {23}
-  nd_vote {boundary_epc_o} out 400 {6-7 26 29}
-  nd_vote {boundary_epc_o} out 405 {1-3 12 15 24}
-  nd_vote {boundary_epc_o} out 410 {11 13 17-20 25 27 30-31}
-  nd_vote {boundary_epc_o} out 415 {14}
-  nd_vote {boundary_epc_o} out 420 {8-9 28}
-  nd_vote {boundary_epc_o} out 425 {22}
-  nd_vote {boundary_epc_o} out 440 {16 21}
-  nd_vote {boundary_o} out 1675 {}
-  nd_vote {clear_o} out 740 {}
-  nd_vote {commit_i} in 1460 {}
-  nd_vote {commit_phase_o} out 1830 {}
-  nd_vote {csr_hit_o} out 540 {}
-  nd_vote {csr_rdata_o} out 100 {17}
-  nd_vote {csr_rdata_o} out 105 {0 13 29}
-  nd_vote {csr_rdata_o} out 110 {21}
-  nd_vote {csr_rdata_o} out 115 {4-5 18}
-  nd_vote {csr_rdata_o} out 120 {7 16 25 30}
-  nd_vote {csr_rdata_o} out 125 {6 8}
-  nd_vote {csr_rdata_o} out 135 {1 20 26-28}
-  nd_vote {csr_rdata_o} out 145 {24}
-  nd_vote {csr_rdata_o} out 150 {2 19 22-23}
-  nd_vote {csr_rdata_o} out 155 {31}
-  nd_vote {csr_rdata_o} out 170 {12}
-  nd_vote {csr_rdata_o} out 180 {11}
-  nd_vote {csr_rdata_o} out 190 {3 10 15}
-  nd_vote {csr_rdata_o} out 195 {14}
-  nd_vote {csr_rdata_o} out 205 {9}
-  nd_vote {cycle_i} in 195 {19 23-24 27}
-  nd_vote {cycle_i} in 200 {14 16 20 28}
-  nd_vote {cycle_i} in 205 {6 26}
-  nd_vote {cycle_i} in 210 {1-2 4 18 21-22 25 29 31}
-  nd_vote {cycle_i} in 215 {0 9 13 17}
-  nd_vote {cycle_i} in 220 {7 11 30}
-  nd_vote {cycle_i} in 225 {3 8 10 12 15}
-  nd_vote {cycle_i} in 235 {5}
-  nd_vote {dup_flags_i} in 240 {0 15}
-  nd_vote {dup_flags_i} in 245 {8 13 16}
-  nd_vote {dup_flags_i} in 250 {20}
-  nd_vote {dup_flags_i} in 255 {4 21 23-24}
-  nd_vote {dup_flags_i} in 260 {3 5 7 12 19}
-  nd_vote {dup_flags_i} in 265 {11}
-  nd_vote {dup_value_i} in 185 {48}
-  nd_vote {dup_value_i} in 190 {17 26}
-  nd_vote {dup_value_i} in 195 {22}
-  nd_vote {dup_value_i} in 200 {8 11 42 63}
-  nd_vote {dup_value_i} in 205 {43 66}
-  nd_vote {dup_value_i} in 210 {142-143}
-  nd_vote {dup_value_i} in 215 {0 127 131 135}
-  nd_vote {dup_value_i} in 220 {2}
-  nd_vote {dup_value_i} in 225 {15 23 40 51 68 85 97 124 134 154-155 157}
-  nd_vote {dup_value_i} in 230 {29 31 57 79 82 94-95 103-104 122 129 137 139 152 156 158-159}
-  nd_vote {dup_value_i} in 235 {5 13-14 16 18 20 60 80 90-91 93 98-100 102 109 126 153}
-  nd_vote {dup_value_i} in 240 {3 9 19 21 24 27-28 37 45 55 59 62 65 67 78 81 83 87-89 96 105 108 114 117 120 128 133}
-  nd_vote {dup_value_i} in 245 {12 25 30 32-35 41 44 46-47 49 52 54 58 64 69 77 92 101 106-107 111 118 121}
-  nd_vote {dup_value_i} in 250 {6-7 10 36 38-39 53 56 61 75 110 112 115-116 132 146}
-  nd_vote {dup_value_i} in 255 {50 70 72 113 130 136 144-145 147 149 151}
-  nd_vote {dup_value_i} in 260 {71 73-74 76 119 125 140 150}
-  nd_vote {dup_value_i} in 265 {4}
-  nd_vote {dup_value_i} in 270 {123 148}
-  nd_vote {dup_value_i} in 275 {141}
-  nd_vote {dup_value_i} in 280 {138}
-  nd_vote {dup_value_i} in 330 {86}
-  nd_vote {dup_value_i} in 335 {84}
-  nd_vote {dup_value_i} in 345 {1}
+  nd_dtcm {ld_row_i} in 1110 {24}
+  nd_dtcm {ld_row_i} in 1120 {5}
+  nd_dtcm {ld_row_i} in 1130 {6}
+  nd_dtcm {ld_row_i} in 1135 {3 15}
+  nd_dtcm {ld_row_i} in 1140 {17 31}
+  nd_dtcm {ld_row_i} in 1145 {7}
+  nd_dtcm {ld_row_i} in 1160 {19}
+  nd_dtcm {ld_row_i} in 1165 {30 32}
+  nd_dtcm {ld_row_i} in 1175 {21 27}
+  nd_dtcm {sb_bank_i} in 610 {2}
+  nd_dtcm {sb_bank_i} in 620 {1}
+  nd_dtcm {sb_bank_i} in 625 {0}
+  nd_dtcm {sb_gnt_o} out 435 {}
+  nd_dtcm {sb_req_i} in 260 {}
+  nd_dtcm {sb_rmw_done_o} out 460 {}
+  nd_dtcm {sb_rmw_err_o} out 75 {}
+  nd_dtcm {sb_rmw_i} in 885 {}
+  nd_dtcm {sb_row_i} in 660 {1 3 7 9}
+  nd_dtcm {sb_row_i} in 665 {2 4}
+  nd_dtcm {sb_row_i} in 670 {0 6}
+  nd_dtcm {sb_row_i} in 675 {5 8}
+  nd_dtcm {sb_row_i} in 680 {10}
+  nd_dtcm {sb_strb_i} in 635 {4}
+  nd_dtcm {sb_strb_i} in 640 {5}
+  nd_dtcm {sb_strb_i} in 645 {7}
+  nd_dtcm {sb_strb_i} in 650 {6}
+  nd_dtcm {sb_strb_i} in 655 {2}
+  nd_dtcm {sb_strb_i} in 660 {0-1 3}
+  nd_dtcm {sb_urgent_i} in 1085 {}
+  nd_dtcm {sb_wdata_i} in 600 {5 7}
+  nd_dtcm {sb_wdata_i} in 605 {39-41 43-46 48-52 54-56 59 61-63}
+  nd_dtcm {sb_wdata_i} in 610 {6 13 20 27}
+  nd_dtcm {sb_wdata_i} in 615 {24 35 37 57}
+  nd_dtcm {sb_wdata_i} in 620 {0-3 17 30 34 36 38 42 47 53 60}
+  nd_dtcm {sb_wdata_i} in 625 {9 15 18-19 23 28-29 32-33}
+  nd_dtcm {sb_wdata_i} in 630 {4 8 12 16}
+  nd_dtcm {sb_wdata_i} in 635 {11 21 31}
+  nd_dtcm {sb_wdata_i} in 640 {14 26 58}
+  nd_dtcm {sb_wdata_i} in 645 {10 22}
+  nd_dtcm {sb_wdata_i} in 655 {25}
+  nd_vote {addr_i} in 780 {9-10}
+  nd_vote {addr_i} in 785 {8 11}
+  nd_vote {addr_i} in 830 {2 7}
+  nd_vote {addr_i} in 835 {5}
+  nd_vote {addr_i} in 840 {6}
+  nd_vote {addr_i} in 850 {0}
+  nd_vote {addr_i} in 865 {1}
+  nd_vote {addr_i} in 875 {3}
+  nd_vote {addr_i} in 895 {4}
+  nd_vote {agree_i} in 1015 {1}
+  nd_vote {agree_i} in 1070 {2}
+  nd_vote {agree_i} in 1085 {3}
+  nd_vote {agree_i} in 1090 {0}
+  nd_vote {aop_i} in 105 {3 23-27 74-79 104-108 155-160 165 246 268-270}
+  nd_vote {aop_i} in 110 {84 185-189 236-241 266-267 317-322}
+  nd_vote {aop_i} in 125 {221}
+  nd_vote {aop_i} in 130 {140}
+  nd_vote {aop_i} in 135 {56 58-59 139 301}
+  nd_vote {aop_i} in 140 {220 302}
+  nd_vote {aop_i} in 145 {137 218}
+  nd_vote {aop_i} in 150 {54-55 135-136 216-217}
+  nd_vote {aop_i} in 155 {297-299}
+  nd_vote {aop_i} in 160 {57}
+  nd_vote {aop_i} in 165 {138 219 259}
+  nd_vote {aop_i} in 170 {260}
+  nd_vote {aop_i} in 175 {97 178}
+  nd_vote {aop_i} in 180 {179}
+  nd_vote {aop_i} in 185 {16-17 73 98}
+  nd_vote {aop_i} in 190 {234-235 300}
+  nd_vote {aop_i} in 195 {72}
+  nd_vote {aop_i} in 250 {154}
+  nd_vote {aop_i} in 255 {315-316}
+  nd_vote {aop_i} in 270 {153}
+  nd_vote {boundary_cause_o} out 1875 {}
+  nd_vote {boundary_epc_o} out 270 {0}
+  nd_vote {boundary_epc_o} out 390 {8}
+  nd_vote {boundary_epc_o} out 395 {2 7 9 17 25-26}
+  nd_vote {boundary_epc_o} out 400 {14 27}
+  nd_vote {boundary_epc_o} out 405 {10-12 15 20-21}
+  nd_vote {boundary_epc_o} out 410 {3-4 6}
+  nd_vote {boundary_epc_o} out 415 {23 28}
+  nd_vote {boundary_epc_o} out 420 {24 30}
+  nd_vote {boundary_epc_o} out 425 {1 18-19 29}
+  nd_vote {boundary_epc_o} out 435 {5}
+  nd_vote {boundary_epc_o} out 440 {13 16}
+  nd_vote {boundary_epc_o} out 450 {31}
+  nd_vote {boundary_epc_o} out 455 {22}
+  nd_vote {boundary_o} out 2000 {}
+  nd_vote {clear_o} out 705 {}
+  nd_vote {commit_i} in 1520 {}
+  nd_vote {commit_phase_o} out 1680 {}
+  nd_vote {csr_hit_o} out 465 {}
+  nd_vote {csr_rdata_o} out 100 {11}
+  nd_vote {csr_rdata_o} out 115 {0}
+  nd_vote {csr_rdata_o} out 120 {2 7 18}
+  nd_vote {csr_rdata_o} out 130 {5 28}
+  nd_vote {csr_rdata_o} out 135 {16 20-21 25-27 29-30}
+  nd_vote {csr_rdata_o} out 140 {1 23}
+  nd_vote {csr_rdata_o} out 145 {19 22 31}
+  nd_vote {csr_rdata_o} out 150 {24}
+  nd_vote {csr_rdata_o} out 155 {8}
+  nd_vote {csr_rdata_o} out 160 {12}
+  nd_vote {csr_rdata_o} out 170 {6}
+  nd_vote {csr_rdata_o} out 175 {17}
+  nd_vote {csr_rdata_o} out 190 {9 13 15}
+  nd_vote {csr_rdata_o} out 195 {10 14}
+  nd_vote {csr_rdata_o} out 215 {3-4}
+  nd_vote {cycle_i} in 205 {1-2 4 17}
+  nd_vote {cycle_i} in 210 {11 16 19}
+  nd_vote {cycle_i} in 215 {0 5-9 13 23-25 31}
+  nd_vote {cycle_i} in 220 {14-15 18 20 22 30}
+  nd_vote {cycle_i} in 225 {3 10 12 21 27-28}
+  nd_vote {cycle_i} in 230 {26 29}
+  nd_vote {dup_flags_i} in 235 {23}
+  nd_vote {dup_flags_i} in 240 {8 19-21}
+  nd_vote {dup_flags_i} in 245 {5 11 16}
+  nd_vote {dup_flags_i} in 250 {4 7 24}
+  nd_vote {dup_flags_i} in 255 {0}
+  nd_vote {dup_flags_i} in 260 {3 15}
+  nd_vote {dup_flags_i} in 265 {12-13}
+  nd_vote {dup_value_i} in 180 {1}
+  nd_vote {dup_value_i} in 185 {41}
+  nd_vote {dup_value_i} in 190 {16 20 121}
+  nd_vote {dup_value_i} in 195 {0 2}
+  nd_vote {dup_value_i} in 200 {61}
+  nd_vote {dup_value_i} in 210 {57}
+  nd_vote {dup_value_i} in 215 {31 48 92 104}
+  nd_vote {dup_value_i} in 220 {17 25 80 93 106}
+  nd_vote {dup_value_i} in 225 {9 21 24 27 30 81-82 86-88 90-91 102}
+  nd_vote {dup_value_i} in 230 {4 8 10-11 13 18 22 26 83-85 89 94-97 100-101 105 107-108}
+  nd_vote {dup_value_i} in 235 {5 7 14-15 28-29 43 73 98-99 103 109-110 153}
+  nd_vote {dup_value_i} in 240 {3 6 19 23 34 37 47 60 65 75 111-112 114 131 149}
+  nd_vote {dup_value_i} in 245 {32-33 35 64 70 113 116-117 154}
+  nd_vote {dup_value_i} in 250 {36 38-39 44-45 51-52 54-55 59 63 67 71 115 118-119 124 128 130 136 141-142 146 152 156}
+  nd_vote {dup_value_i} in 255 {42 46 50 56 58 62 68-69 76 122-123 126-127 132-135 138-139 143-144 147-148 151 157}
+  nd_vote {dup_value_i} in 260 {40 49 53 66 78 125 129 137 155 159}
+  nd_vote {dup_value_i} in 265 {120 140 145 158}
+  nd_vote {dup_value_i} in 270 {72 74 77 79 150}
+  nd_vote {dup_value_i} in 320 {12}
   nd_vote {fault_rdata_o} out 670 {1-31}
   nd_vote {fault_rdata_o} out 675 {0}
-  nd_vote {fault_sel_i} in 665 {1}
   nd_vote {fault_sel_i} in 670 {4}
-  nd_vote {fault_sel_i} in 685 {0}
-  nd_vote {fault_sel_i} in 690 {3}
-  nd_vote {fault_sel_i} in 695 {5}
-  nd_vote {fault_sel_i} in 715 {2}
+  nd_vote {fault_sel_i} in 675 {1}
+  nd_vote {fault_sel_i} in 685 {0 3}
+  nd_vote {fault_sel_i} in 690 {5}
+  nd_vote {fault_sel_i} in 705 {2}
   nd_vote {fault_sel_i} in 745 {7}
-  nd_vote {fault_sel_i} in 845 {6}
-  nd_vote {fault_vec_o} out 1480 {3}
-  nd_vote {fault_vec_o} out 1495 {2}
-  nd_vote {fault_vec_o} out 1510 {1 13-15}
-  nd_vote {fault_vec_o} out 1515 {12}
-  nd_vote {fault_vec_o} out 1535 {9}
-  nd_vote {fault_vec_o} out 1550 {0}
-  nd_vote {fault_vec_o} out 1565 {8}
-  nd_vote {fault_vec_o} out 1570 {6-7 11}
-  nd_vote {fault_vec_o} out 1575 {10}
-  nd_vote {fault_vec_o} out 1610 {5}
-  nd_vote {fault_vec_o} out 1615 {4}
-  nd_vote {fix_flags_o} out 220 {27 29 31}
-  nd_vote {fix_flags_o} out 225 {28}
-  nd_vote {fix_flags_o} out 235 {19-21 23}
-  nd_vote {fix_flags_o} out 280 {11 13 15}
-  nd_vote {fix_flags_o} out 285 {3-5 7 12 16 24}
-  nd_vote {fix_flags_o} out 335 {0 8}
-  nd_vote {fix_o} out 1635 {0-1}
-  nd_vote {fix_o} out 1645 {2}
-  nd_vote {fix_o} out 1670 {3}
-  nd_vote {fix_value_o} out 120 {0}
-  nd_vote {fix_value_o} out 125 {14 86 124 126 137}
-  nd_vote {fix_value_o} out 130 {13 26 32 35 110 128-130 133-135 139 145 152-153 156-158}
-  nd_vote {fix_value_o} out 135 {1 8 45 51 57 71 73-75 77-79 84 118 120}
-  nd_vote {fix_value_o} out 140 {2-7 9-12 15-25 27-31 33-34 36-39 68 121-123 125 127 131-132 136 138 140-144 146-151 154-155 159}
-  nd_vote {fix_value_o} out 145 {40-44 46-50 52-53 55-56 58-63 65-66 70 72 76 80-83 85 87-109 111-117 119}
-  nd_vote {fix_value_o} out 155 {54 64 67 69}
-  nd_vote {gen_i} in 105 {4 6-7 64 67 69 71-73 77-81 87-89 92 136 138-139 196 199 201 203-205 209-213 219-221 224 264-391}
-  nd_vote {gen_i} in 110 {0-3 5 8-63 65-66 68 70 74-76 82-86 90-91 93-127 132-135 137 140-195 197-198 200 202 206-208 214-218 222-223 225-259}
-  nd_vote {gen_i} in 125 {393}
-  nd_vote {gen_i} in 135 {128 260-261 392}
-  nd_vote {gen_i} in 155 {129}
-  nd_vote {gen_i} in 280 {131 394}
-  nd_vote {gen_i} in 320 {395}
-  nd_vote {gen_i} in 325 {130 262}
-  nd_vote {gen_i} in 330 {263}
+  nd_vote {fault_sel_i} in 850 {6}
+  nd_vote {fault_vec_o} out 1535 {3}
+  nd_vote {fault_vec_o} out 1545 {1}
+  nd_vote {fault_vec_o} out 1550 {2}
+  nd_vote {fault_vec_o} out 1555 {6-7}
+  nd_vote {fault_vec_o} out 1560 {0}
+  nd_vote {fault_vec_o} out 1565 {4-5 15}
+  nd_vote {fault_vec_o} out 1580 {11 14}
+  nd_vote {fault_vec_o} out 1585 {13}
+  nd_vote {fault_vec_o} out 1595 {10 12}
+  nd_vote {fault_vec_o} out 1605 {8-9}
+  nd_vote {fix_flags_o} out 220 {28 31}
+  nd_vote {fix_flags_o} out 225 {29}
+  nd_vote {fix_flags_o} out 230 {27}
+  nd_vote {fix_flags_o} out 235 {20-21 23}
+  nd_vote {fix_flags_o} out 245 {19}
+  nd_vote {fix_flags_o} out 280 {12}
+  nd_vote {fix_flags_o} out 285 {4-5 7 13 15}
+  nd_vote {fix_flags_o} out 290 {11}
+  nd_vote {fix_flags_o} out 295 {3 16 24}
+  nd_vote {fix_flags_o} out 340 {8}
+  nd_vote {fix_flags_o} out 345 {0}
+  nd_vote {fix_o} out 1555 {2}
+  nd_vote {fix_o} out 1560 {3}
+  nd_vote {fix_o} out 1595 {1}
+  nd_vote {fix_o} out 1605 {0}
+  nd_vote {fix_value_o} out 120 {12}
+  nd_vote {fix_value_o} out 130 {130 149 153-154 156 158}
+  nd_vote {fix_value_o} out 135 {28 37 42-43 47 53 73 75 82 90 157 159}
+  nd_vote {fix_value_o} out 140 {0-11 13-27 29-36 38-39 77 79 94 119 121-129 131-148 150-152 155}
+  nd_vote {fix_value_o} out 145 {40-41 44-46 48 50-52 54-72 74 76 78 80-81 83-86 88-89 92-93 96-118 120}
+  nd_vote {fix_value_o} out 155 {49 87 91 95}
+  nd_vote {gen_i} in 105 {0-27 29-47 49 51-64 66-91 94 96-127 132-156 158-159 161-179 181 183-197 199-223 225-226 228-259 264-328 330-356 358-391}
+  nd_vote {gen_i} in 110 {28 48 50 65 92-93 95 160 180 182 198 224 227 329 357}
+  nd_vote {gen_i} in 115 {157}
+  nd_vote {gen_i} in 120 {260}
+  nd_vote {gen_i} in 130 {129 392}
+  nd_vote {gen_i} in 135 {128}
+  nd_vote {gen_i} in 140 {261}
+  nd_vote {gen_i} in 150 {393}
+  nd_vote {gen_i} in 205 {263}
+  nd_vote {gen_i} in 250 {262}
+  nd_vote {gen_i} in 270 {131 394-395}
+  nd_vote {gen_i} in 285 {130}
   nd_vote {gen_req_cause_i} in 155 {}
-  nd_vote {gen_req_i} in 375 {}
-  nd_vote {gen_retry_o} out 1700 {}
-  nd_vote {gen_start_i} in 455 {}
-  nd_vote {gen_vec_o} out 75 {2}
-  nd_vote {gen_vec_o} out 80 {0-1 3-5}
-  nd_vote {ground_commit_o} out 780 {}
-  nd_vote {ground_done_o} out 100 {}
-  nd_vote {ground_op_i} in 145 {4}
-  nd_vote {ground_op_i} in 150 {3}
-  nd_vote {ground_op_i} in 155 {0 2}
-  nd_vote {ground_op_i} in 175 {1}
-  nd_vote {ground_req_i} in 135 {}
-  nd_vote {ground_set_i} in 245 {}
-  nd_vote {io.active} out 1825 {}
+  nd_vote {gen_req_i} in 380 {}
+  nd_vote {gen_retry_o} out 1510 {}
+  nd_vote {gen_start_i} in 375 {}
+  nd_vote {gen_vec_o} out 70 {4}
+  nd_vote {gen_vec_o} out 75 {1}
+  nd_vote {gen_vec_o} out 80 {0 2-3 5}
+  nd_vote {ground_commit_o} out 805 {}
+  nd_vote {ground_done_o} out 80 {}
+  nd_vote {ground_op_i} in 120 {3}
+  nd_vote {ground_op_i} in 135 {4}
+  nd_vote {ground_op_i} in 150 {0}
+  nd_vote {ground_op_i} in 155 {1}
+  nd_vote {ground_op_i} in 160 {2}
+  nd_vote {ground_req_i} in 150 {}
+  nd_vote {ground_set_i} in 235 {}
+  nd_vote {hold_o} out 1670 {}
   nd_vote {io.fault_event} out 625 {}
-  nd_vote {io.flags_next} in 280 {23}
-  nd_vote {io.flags_next} in 370 {15}
-  nd_vote {io.flags_next} in 405 {7}
-  nd_vote {io.flags_next} in 1680 {8}
-  nd_vote {io.flags_next} in 1800 {0}
-  nd_vote {io.flags_next} in 1805 {24}
-  nd_vote {io.flags_next} in 1835 {16}
-  nd_vote {io.flags_next} in 2105 {20}
-  nd_vote {io.flags_next} in 2140 {21}
-  nd_vote {io.flags_next} in 2155 {4}
-  nd_vote {io.flags_next} in 2200 {3 5}
-  nd_vote {io.flags_next} in 2205 {12 19}
-  nd_vote {io.flags_next} in 2265 {13}
-  nd_vote {io.flags_next} in 2310 {11}
-  nd_vote {io.freeze} out 1140 {}
-  nd_vote {io.hold_a} in 105 {0-63 65 72 97 104}
-  nd_vote {io.hold_a} in 110 {64 66-71 73-96 98-103 105-127}
-  nd_vote {io.hold_acc} in 105 {}
-  nd_vote {io.hold_b} in 105 {0-63 66 94 98 126}
-  nd_vote {io.hold_b} in 110 {64-65 67-93 95-97 99-125 127}
-  nd_vote {io.hold_c} in 105 {0}
-  nd_vote {io.hold_c} in 110 {1-64 95 106 124}
-  nd_vote {io.hold_c} in 115 {67 83 86 91-92 94}
-  nd_vote {io.hold_c} in 120 {65-66 68-82 84-85 87-90 93 96-105 107-123 125-127}
-  nd_vote {io.issue_a} out 1675 {30}
-  nd_vote {io.issue_a} out 1680 {27}
-  nd_vote {io.issue_a} out 1690 {25}
-  nd_vote {io.issue_a} out 1695 {14 29}
-  nd_vote {io.issue_a} out 1710 {13 26}
-  nd_vote {io.issue_a} out 1715 {6-7 24}
-  nd_vote {io.issue_a} out 1730 {5 28}
-  nd_vote {io.issue_a} out 1740 {4 31}
-  nd_vote {io.issue_a} out 1745 {8 11-12}
-  nd_vote {io.issue_a} out 1760 {0 2 10 15 20}
-  nd_vote {io.issue_a} out 1765 {21}
-  nd_vote {io.issue_a} out 1770 {22}
-  nd_vote {io.issue_a} out 1780 {16}
-  nd_vote {io.issue_a} out 1785 {1 3}
-  nd_vote {io.issue_a} out 1805 {18}
-  nd_vote {io.issue_a} out 1810 {17}
-  nd_vote {io.issue_a} out 1815 {23}
-  nd_vote {io.issue_a} out 1820 {9}
-  nd_vote {io.issue_a} out 1835 {19}
-  nd_vote {io.issue_acc} out 135 {3 8 10-11 15 17 21-24 26 28-34 36-37 39}
-  nd_vote {io.issue_acc} out 140 {0-2 4-7 9 12-14 16 18-20 25 27 35 38}
-  nd_vote {io.issue_b} out 1650 {14}
-  nd_vote {io.issue_b} out 1665 {29}
-  nd_vote {io.issue_b} out 1685 {28}
-  nd_vote {io.issue_b} out 1690 {31}
-  nd_vote {io.issue_b} out 1700 {12}
-  nd_vote {io.issue_b} out 1710 {11 30}
-  nd_vote {io.issue_b} out 1715 {13 27}
-  nd_vote {io.issue_b} out 1720 {10 15}
-  nd_vote {io.issue_b} out 1735 {16}
-  nd_vote {io.issue_b} out 1740 {0 7 26}
-  nd_vote {io.issue_b} out 1755 {4 24}
-  nd_vote {io.issue_b} out 1760 {9 22}
-  nd_vote {io.issue_b} out 1770 {6 8}
-  nd_vote {io.issue_b} out 1775 {5 25}
-  nd_vote {io.issue_b} out 1785 {20}
-  nd_vote {io.issue_b} out 1795 {2}
-  nd_vote {io.issue_b} out 1800 {23}
-  nd_vote {io.issue_b} out 1805 {21}
-  nd_vote {io.issue_b} out 1810 {3}
-  nd_vote {io.issue_b} out 1820 {18}
-  nd_vote {io.issue_b} out 1825 {1 19}
-  nd_vote {io.issue_b} out 1860 {17}
+  nd_vote {io.flags_next} in 280 {7}
+  nd_vote {io.flags_next} in 335 {23}
+  nd_vote {io.flags_next} in 510 {15}
+  nd_vote {io.flags_next} in 1755 {16}
+  nd_vote {io.flags_next} in 1805 {8}
+  nd_vote {io.flags_next} in 1815 {0}
+  nd_vote {io.flags_next} in 1825 {24}
+  nd_vote {io.flags_next} in 2360 {21}
+  nd_vote {io.flags_next} in 2410 {19}
+  nd_vote {io.flags_next} in 2415 {12}
+  nd_vote {io.flags_next} in 2460 {20}
+  nd_vote {io.flags_next} in 2470 {5 13}
+  nd_vote {io.flags_next} in 2510 {3}
+  nd_vote {io.flags_next} in 2525 {11}
+  nd_vote {io.flags_next} in 2575 {4}
+  nd_vote {io.freeze} out 1120 {}
+  nd_vote {io.hold_a} in 105 {1-4 7-11 13 17-21 23-64 69-70 76 78-80 86 115}
+  nd_vote {io.hold_a} in 110 {0 5-6 12 14-16 22 65-68 71-75 77 81-85 87-114 116-127}
+  nd_vote {io.hold_acc} in 105 {72-79 112-119 152-159}
+  nd_vote {io.hold_acc} in 110 {32-39}
+  nd_vote {io.hold_b} in 105 {0-10 16 18 21-22 24 30 32-63 75-79 81 83-84 87 89-93 95}
+  nd_vote {io.hold_b} in 110 {11-15 17 19-20 23 25-29 31 64-74 80 82 85-86 88 94 96-127}
+  nd_vote {io.hold_c} in 110 {32-63 65 67-68 70 72-95 108 118 127}
+  nd_vote {io.hold_c} in 115 {2 5}
+  nd_vote {io.hold_c} in 120 {0 7 64 66 69 71 97 99-100 102-107 109-117 119-126}
+  nd_vote {io.hold_c} in 125 {1 3-4 6 8-31 96 98 101}
+  nd_vote {io.issue_a} out 1560 {12}
+  nd_vote {io.issue_a} out 1670 {14}
+  nd_vote {io.issue_a} out 1680 {10 30}
+  nd_vote {io.issue_a} out 1720 {6 28}
+  nd_vote {io.issue_a} out 1725 {31}
+  nd_vote {io.issue_a} out 1740 {24}
+  nd_vote {io.issue_a} out 1745 {9}
+  nd_vote {io.issue_a} out 1750 {13}
+  nd_vote {io.issue_a} out 1770 {26}
+  nd_vote {io.issue_a} out 1775 {25}
+  nd_vote {io.issue_a} out 1780 {11 15 20 22}
+  nd_vote {io.issue_a} out 1785 {7}
+  nd_vote {io.issue_a} out 1790 {21}
+  nd_vote {io.issue_a} out 1795 {8 29}
+  nd_vote {io.issue_a} out 1805 {0}
+  nd_vote {io.issue_a} out 1810 {5}
+  nd_vote {io.issue_a} out 1820 {2}
+  nd_vote {io.issue_a} out 1825 {23}
+  nd_vote {io.issue_a} out 1830 {4 16}
+  nd_vote {io.issue_a} out 1850 {19}
+  nd_vote {io.issue_a} out 1860 {17}
+  nd_vote {io.issue_a} out 1870 {27}
+  nd_vote {io.issue_a} out 1880 {18}
+  nd_vote {io.issue_a} out 1905 {3}
+  nd_vote {io.issue_a} out 1925 {1}
+  nd_vote {io.issue_acc} out 135 {0 2 5}
+  nd_vote {io.issue_acc} out 140 {1 3-4 6-39}
+  nd_vote {io.issue_b} out 1675 {9}
+  nd_vote {io.issue_b} out 1695 {12}
+  nd_vote {io.issue_b} out 1700 {30}
+  nd_vote {io.issue_b} out 1725 {26}
+  nd_vote {io.issue_b} out 1745 {15}
+  nd_vote {io.issue_b} out 1760 {4}
+  nd_vote {io.issue_b} out 1770 {11}
+  nd_vote {io.issue_b} out 1775 {0 10}
+  nd_vote {io.issue_b} out 1780 {7 14 24 29}
+  nd_vote {io.issue_b} out 1785 {13 20 25}
+  nd_vote {io.issue_b} out 1790 {22 31}
+  nd_vote {io.issue_b} out 1795 {27}
+  nd_vote {io.issue_b} out 1810 {5-6}
+  nd_vote {io.issue_b} out 1820 {16 19 23}
+  nd_vote {io.issue_b} out 1825 {21}
+  nd_vote {io.issue_b} out 1830 {8}
+  nd_vote {io.issue_b} out 1835 {18}
+  nd_vote {io.issue_b} out 1850 {3}
+  nd_vote {io.issue_b} out 1855 {28}
+  nd_vote {io.issue_b} out 1875 {1 17}
+  nd_vote {io.issue_b} out 1885 {2}
   nd_vote {io.issue_c} out 720 {31}
-  nd_vote {io.issue_c} out 750 {7 16}
-  nd_vote {io.issue_c} out 755 {17}
-  nd_vote {io.issue_c} out 765 {9}
-  nd_vote {io.issue_c} out 770 {8 13}
-  nd_vote {io.issue_c} out 775 {22}
-  nd_vote {io.issue_c} out 790 {14-15}
-  nd_vote {io.issue_c} out 805 {11-12}
-  nd_vote {io.issue_c} out 820 {1}
-  nd_vote {io.issue_c} out 825 {2}
-  nd_vote {io.issue_c} out 830 {0}
-  nd_vote {io.issue_c} out 850 {4-6}
-  nd_vote {io.issue_c} out 860 {3}
-  nd_vote {io.issue_c} out 870 {10}
-  nd_vote {io.issue_c} out 880 {18-21}
-  nd_vote {io.issue_c} out 1040 {24}
-  nd_vote {io.issue_c} out 1045 {25 27}
-  nd_vote {io.issue_c} out 1050 {26}
-  nd_vote {io.issue_c} out 1095 {23}
-  nd_vote {io.issue_c} out 1100 {30}
-  nd_vote {io.issue_c} out 1110 {28}
-  nd_vote {io.issue_c} out 1115 {29}
-  nd_vote {io.issue_op} out 125 {59}
-  nd_vote {io.issue_op} out 130 {54-58}
-  nd_vote {io.issue_op} out 140 {27}
+  nd_vote {io.issue_c} out 755 {9 16}
+  nd_vote {io.issue_c} out 760 {7-8 13 17}
+  nd_vote {io.issue_c} out 775 {11}
+  nd_vote {io.issue_c} out 780 {12}
+  nd_vote {io.issue_c} out 800 {14-15}
+  nd_vote {io.issue_c} out 830 {22}
+  nd_vote {io.issue_c} out 835 {0}
+  nd_vote {io.issue_c} out 840 {1-2 10}
+  nd_vote {io.issue_c} out 850 {18-21}
+  nd_vote {io.issue_c} out 855 {6}
+  nd_vote {io.issue_c} out 860 {3-5}
+  nd_vote {io.issue_c} out 1045 {23}
+  nd_vote {io.issue_c} out 1050 {28}
+  nd_vote {io.issue_c} out 1060 {29-30}
+  nd_vote {io.issue_c} out 1100 {24-27}
+  nd_vote {io.issue_op} out 130 {27 54-59}
   nd_vote {io.issue_op} out 145 {26}
-  nd_vote {io.issue_op} out 355 {25}
-  nd_vote {io.issue_op} out 1615 {24}
-  nd_vote {io.issue_op} out 1625 {23}
-  nd_vote {io.issue_op} out 2405 {74}
-  nd_vote {io.issue_op} out 2430 {76}
-  nd_vote {io.issue_op} out 2490 {75}
-  nd_vote {io.issue_op} out 2605 {79}
-  nd_vote {io.issue_op} out 2620 {78}
-  nd_vote {io.issue_op} out 2625 {77}
-  nd_vote {io.issue_slots} out 2270 {0}
-  nd_vote {io.issue_slots} out 2415 {1}
-  nd_vote {io.issue_slots} out 2445 {3}
-  nd_vote {io.issue_slots} out 2725 {2}
-  nd_vote {io.replay} out 1130 {}
-  nd_vote {io.replay_empty} in 270 {}
-  nd_vote {io.res_next} in 1575 {79}
-  nd_vote {io.res_next} in 1665 {39}
-  nd_vote {io.res_next} in 1700 {119}
-  nd_vote {io.res_next} in 1725 {159}
-  nd_vote {io.res_next} in 1830 {71}
-  nd_vote {io.res_next} in 1880 {72}
-  nd_vote {io.res_next} in 1885 {73-78}
-  nd_vote {io.res_next} in 1935 {32-38}
-  nd_vote {io.res_next} in 1970 {112-118}
-  nd_vote {io.res_next} in 2070 {111}
-  nd_vote {io.res_next} in 2105 {31}
-  nd_vote {io.res_next} in 2120 {152-158}
-  nd_vote {io.res_next} in 2125 {120-151}
-  nd_vote {io.res_next} in 2195 {105 107 109-110}
-  nd_vote {io.res_next} in 2210 {103}
-  nd_vote {io.res_next} in 2260 {106 108}
-  nd_vote {io.res_next} in 2265 {96-97 99 104}
-  nd_vote {io.res_next} in 2280 {24-25 27}
-  nd_vote {io.res_next} in 2285 {26 28-30}
-  nd_vote {io.res_next} in 2290 {88-90 92-94 100-101}
-  nd_vote {io.res_next} in 2295 {91}
-  nd_vote {io.res_next} in 2300 {80-81 84 86-87}
-  nd_vote {io.res_next} in 2305 {64 67}
-  nd_vote {io.res_next} in 2315 {85}
-  nd_vote {io.res_next} in 2320 {4-6}
-  nd_vote {io.res_next} in 2325 {21}
-  nd_vote {io.res_next} in 2330 {7 16 18-19 82}
-  nd_vote {io.res_next} in 2335 {83}
-  nd_vote {io.res_next} in 2350 {0 63}
-  nd_vote {io.res_next} in 2365 {65-66 68-70}
-  nd_vote {io.res_next} in 2370 {23 95 98 102}
-  nd_vote {io.res_next} in 2405 {1 48-56 61}
-  nd_vote {io.res_next} in 2410 {58 60}
-  nd_vote {io.res_next} in 2415 {40-41 43-45}
-  nd_vote {io.res_next} in 2425 {46-47}
-  nd_vote {io.res_next} in 2435 {3}
-  nd_vote {io.res_next} in 2440 {8-12 15 17 20 22}
-  nd_vote {io.res_next} in 2445 {2 13-14 42}
-  nd_vote {io.res_next} in 2455 {62}
-  nd_vote {io.res_next} in 2460 {57 59}
+  nd_vote {io.issue_op} out 370 {25}
+  nd_vote {io.issue_op} out 1640 {23}
+  nd_vote {io.issue_op} out 1680 {24}
+  nd_vote {io.issue_op} out 2320 {76}
+  nd_vote {io.issue_op} out 2330 {77}
+  nd_vote {io.issue_op} out 2350 {75}
+  nd_vote {io.issue_op} out 2385 {74}
+  nd_vote {io.issue_op} out 2480 {78-79}
+  nd_vote {io.issue_slots} out 2535 {3}
+  nd_vote {io.issue_slots} out 2595 {1}
+  nd_vote {io.issue_slots} out 2605 {2}
+  nd_vote {io.issue_slots} out 2760 {0}
+  nd_vote {io.replay} out 1085 {}
+  nd_vote {io.replay_empty} in 290 {}
+  nd_vote {io.res_next} in 1635 {119}
+  nd_vote {io.res_next} in 1670 {79}
+  nd_vote {io.res_next} in 1690 {39}
+  nd_vote {io.res_next} in 1730 {159}
+  nd_vote {io.res_next} in 1955 {111}
+  nd_vote {io.res_next} in 1980 {71}
+  nd_vote {io.res_next} in 1985 {31 112-118}
+  nd_vote {io.res_next} in 1995 {152-158}
+  nd_vote {io.res_next} in 2000 {32-38 72 120-151}
+  nd_vote {io.res_next} in 2020 {73-78}
+  nd_vote {io.res_next} in 2405 {106-107}
+  nd_vote {io.res_next} in 2445 {103}
+  nd_vote {io.res_next} in 2485 {104}
+  nd_vote {io.res_next} in 2490 {105 109-110}
+  nd_vote {io.res_next} in 2495 {64 67 108}
+  nd_vote {io.res_next} in 2520 {83 87-94 100-102}
+  nd_vote {io.res_next} in 2525 {65 68-70 95 98-99}
+  nd_vote {io.res_next} in 2530 {47 66 81 84-86}
+  nd_vote {io.res_next} in 2545 {56}
+  nd_vote {io.res_next} in 2550 {59-60}
+  nd_vote {io.res_next} in 2555 {63}
+  nd_vote {io.res_next} in 2565 {80 82}
+  nd_vote {io.res_next} in 2570 {96}
+  nd_vote {io.res_next} in 2575 {24-29}
+  nd_vote {io.res_next} in 2580 {23}
+  nd_vote {io.res_next} in 2600 {97}
+  nd_vote {io.res_next} in 2605 {30}
+  nd_vote {io.res_next} in 2640 {48 50-52 54 62}
+  nd_vote {io.res_next} in 2645 {4 49 53 55 57-58}
+  nd_vote {io.res_next} in 2650 {8-9 11-15 17 22 61}
+  nd_vote {io.res_next} in 2655 {5-7 10 45-46}
+  nd_vote {io.res_next} in 2660 {0 41 43-44}
+  nd_vote {io.res_next} in 2675 {40 42}
+  nd_vote {io.res_next} in 2695 {1-2}
+  nd_vote {io.res_next} in 2705 {3 21}
+  nd_vote {io.res_next} in 2715 {16}
+  nd_vote {io.res_next} in 2720 {18-19}
+  nd_vote {io.res_next} in 2730 {20}
   nd_vote {io.rewind} out 230 {}
-  nd_vote {io.rewind_k} out 1025 {}
+  nd_vote {io.rewind_k} out 1080 {}
   nd_vote {io.trap_req} in 385 {}
   nd_vote {io.trap_req_cause} in 210 {}
-  nd_vote {leave_i} in 1630 {}
-  nd_vote {marked_slot_i} in 260 {2}
-  nd_vote {marked_slot_i} in 320 {3}
-  nd_vote {marked_slot_i} in 355 {5}
-  nd_vote {marked_slot_i} in 360 {6-7}
-  nd_vote {marked_slot_i} in 410 {0-1}
-  nd_vote {marked_slot_i} in 420 {4}
-  nd_vote {mcause_o} out 215 {2-3}
+  nd_vote {leave_i} in 1650 {}
+  nd_vote {marked_slot_i} in 270 {5}
+  nd_vote {marked_slot_i} in 300 {4}
+  nd_vote {marked_slot_i} in 365 {6}
+  nd_vote {marked_slot_i} in 370 {2 7}
+  nd_vote {marked_slot_i} in 410 {0}
+  nd_vote {marked_slot_i} in 415 {1 3}
+  nd_vote {mcause_o} out 230 {1}
   nd_vote {mcause_o} out 240 {0}
-  nd_vote {mcause_o} out 295 {1}
-  nd_vote {mcheck_o} out 1745 {}
-  nd_vote {mismatch_i} in 1045 {0}
-  nd_vote {mismatch_i} in 1060 {2}
-  nd_vote {mismatch_i} in 1065 {3}
-  nd_vote {mismatch_i} in 1070 {1}
-  nd_vote {next_pc_i} in 120 {0}
-  nd_vote {next_pc_i} in 135 {1-31}
-  nd_vote {pc_i} in 175 {1}
-  nd_vote {pc_i} in 225 {0 2 4 8 10 12}
-  nd_vote {pc_i} in 230 {3 5 9 11}
-  nd_vote {pc_i} in 235 {6 15}
-  nd_vote {pc_i} in 240 {7 13-14 18 28 31}
-  nd_vote {pc_i} in 245 {22 25-26 29-30}
-  nd_vote {pc_i} in 250 {16 23 27}
-  nd_vote {pc_i} in 255 {17 19-21 24}
-  nd_vote {ref_flags_i} in 680 {19}
-  nd_vote {ref_flags_i} in 700 {5 16 21}
-  nd_vote {ref_flags_i} in 705 {23}
-  nd_vote {ref_flags_i} in 715 {3-4 7}
-  nd_vote {ref_flags_i} in 720 {0}
-  nd_vote {ref_flags_i} in 725 {12 20}
-  nd_vote {ref_flags_i} in 755 {8}
-  nd_vote {ref_flags_i} in 760 {11 13}
-  nd_vote {ref_flags_i} in 765 {24}
-  nd_vote {ref_flags_i} in 780 {27 29}
-  nd_vote {ref_flags_i} in 785 {31}
-  nd_vote {ref_flags_i} in 790 {28}
-  nd_vote {ref_flags_i} in 800 {15}
-  nd_vote {ref_value_i} in 670 {2 33}
-  nd_vote {ref_value_i} in 685 {39}
-  nd_vote {ref_value_i} in 690 {10 14 25 37}
-  nd_vote {ref_value_i} in 695 {11 16 20 36}
-  nd_vote {ref_value_i} in 700 {5 12 17 21 35}
-  nd_vote {ref_value_i} in 705 {19 24}
-  nd_vote {ref_value_i} in 710 {7 9 15 23 32}
-  nd_vote {ref_value_i} in 715 {0-1 8 106 108 115 117}
-  nd_vote {ref_value_i} in 720 {3 13 26 31 34 38 67 70 95 101}
-  nd_vote {ref_value_i} in 725 {6 28 87 90 94 96-97 99 107 109}
-  nd_vote {ref_value_i} in 730 {79}
-  nd_vote {ref_value_i} in 735 {30 102-103 116}
-  nd_vote {ref_value_i} in 740 {18 22 27 29 62 65 98 104-105}
-  nd_vote {ref_value_i} in 745 {73 91 100}
-  nd_vote {ref_value_i} in 750 {4 41-42 53 55 69 155}
-  nd_vote {ref_value_i} in 755 {63 68 75 78 88-89 122 148 154}
-  nd_vote {ref_value_i} in 760 {43-46 50-51 59-61 125 127 147 153}
-  nd_vote {ref_value_i} in 765 {56 58 64 71-72 74 77}
-  nd_vote {ref_value_i} in 770 {57 83 86 92}
-  nd_vote {ref_value_i} in 775 {47 66}
-  nd_vote {ref_value_i} in 780 {40 48-49 52 54 76 80 84 93 111-113 118-120 130}
-  nd_vote {ref_value_i} in 785 {82 110 114 121 126 129 131-133 137-138 140-142 150 156}
-  nd_vote {ref_value_i} in 790 {128 134-136 139 144-145 149 151-152}
-  nd_vote {ref_value_i} in 795 {85 143 146 157-159}
-  nd_vote {ref_value_i} in 800 {81}
-  nd_vote {ref_value_i} in 810 {124}
-  nd_vote {ref_value_i} in 815 {123}
-  nd_vote {single_marked_i} in 895 {2}
-  nd_vote {single_marked_i} in 975 {1}
-  nd_vote {single_marked_i} in 1000 {0}
-  nd_vote {single_marked_i} in 1030 {3}
-  nd_vote {start_i} in 1575 {}
-  nd_vote {stopped_i} in 195 {}
-  nd_vote {third_access_o} out 2335 {1}
-  nd_vote {third_access_o} out 2390 {0}
-  nd_vote {third_chk_o} out 2290 {}
-  nd_vote {third_req_o} out 2315 {}
-  nd_vote {third_slot_o} out 2295 {0}
-  nd_vote {third_slot_o} out 2335 {1}
-  nd_vote {third_value_i} in 110 {0-33 35-36 39-42 44-47 49-51 53 55-59 62}
-  nd_vote {third_value_i} in 115 {34 37-38 43 48 52 60-61 63}
-  nd_vote {third_value_i} in 120 {54}
-  nd_vote {trap_i} in 1535 {}
-  nd_vote {valid_i} in 160 {}
-  nd_vote {wdata_i} in 675 {3}
-  nd_vote {wdata_i} in 700 {11 22}
-  nd_vote {wdata_i} in 710 {2 4 17-18 20}
-  nd_vote {wdata_i} in 715 {16 21}
-  nd_vote {wdata_i} in 720 {0}
-  nd_vote {wdata_i} in 725 {1 10 12-14 19 23}
-  nd_vote {wdata_i} in 730 {7-9}
-  nd_vote {wdata_i} in 750 {15}
-  nd_vote {wdata_i} in 755 {5-6}
-  nd_vote {write_i} in 1755 {}
-  nd_dbg_state {acc_double_i} in 1840 {}
-  nd_dbg_state {acc_rd_o} out 1680 {}
-  nd_dbg_state {acc_rdata_i} in 2005 {11}
-  nd_dbg_state {acc_rdata_i} in 2020 {10 25}
-  nd_dbg_state {acc_rdata_i} in 2025 {4-6 8-9 18-21 23-24 33-36 38-39}
-  nd_dbg_state {acc_rdata_i} in 2030 {12}
-  nd_dbg_state {acc_rdata_i} in 2035 {0 13-14 29}
-  nd_dbg_state {acc_rdata_i} in 2040 {26}
-  nd_dbg_state {acc_rdata_i} in 2055 {7 15-16 22}
-  nd_dbg_state {acc_rdata_i} in 2060 {1 3 17 32}
-  nd_dbg_state {acc_rdata_i} in 2065 {31}
-  nd_dbg_state {acc_rdata_i} in 2070 {2 27}
-  nd_dbg_state {acc_rdata_i} in 2075 {28}
-  nd_dbg_state {acc_rdata_i} in 2080 {37}
-  nd_dbg_state {acc_rdata_i} in 2105 {30}
+  nd_vote {mcause_o} out 260 {3}
+  nd_vote {mcause_o} out 265 {2}
+  nd_vote {mcheck_o} out 1640 {}
+  nd_vote {mismatch_i} in 1080 {1}
+  nd_vote {mismatch_i} in 1115 {0}
+  nd_vote {mismatch_i} in 1125 {2}
+  nd_vote {mismatch_i} in 1145 {3}
+  nd_vote {next_pc_i} in 115 {0}
+  nd_vote {next_pc_i} in 130 {1-24 26-30}
+  nd_vote {next_pc_i} in 135 {25 31}
+  nd_vote {pc_i} in 225 {0 2 8}
+  nd_vote {pc_i} in 230 {7 13 16-23}
+  nd_vote {pc_i} in 240 {4 6 10 12}
+  nd_vote {pc_i} in 245 {3 5 9 11 31}
+  nd_vote {pc_i} in 250 {1 14-15 24-30}
+  nd_vote {ref_flags_i} in 745 {27}
+  nd_vote {ref_flags_i} in 750 {12}
+  nd_vote {ref_flags_i} in 755 {13 15}
+  nd_vote {ref_flags_i} in 760 {7}
+  nd_vote {ref_flags_i} in 765 {19-20 29}
+  nd_vote {ref_flags_i} in 770 {16 21}
+  nd_vote {ref_flags_i} in 775 {4}
+  nd_vote {ref_flags_i} in 780 {11 28}
+  nd_vote {ref_flags_i} in 785 {23-24 31}
+  nd_vote {ref_flags_i} in 790 {3 5}
+  nd_vote {ref_flags_i} in 805 {8}
+  nd_vote {ref_flags_i} in 820 {0}
+  nd_vote {ref_value_i} in 745 {125}
+  nd_vote {ref_value_i} in 750 {44 51 64}
+  nd_vote {ref_value_i} in 755 {49 52 56 69 71-72 74-79 155}
+  nd_vote {ref_value_i} in 760 {96}
+  nd_vote {ref_value_i} in 765 {23-24 99 107 110-111 116-119}
+  nd_vote {ref_value_i} in 770 {22 54 98 100-105 114}
+  nd_vote {ref_value_i} in 775 {40 42-43 45 50 53 57 63 68 70 73 84 87 106 112-113}
+  nd_vote {ref_value_i} in 780 {2-3 30 58-61 65-67 82-83 86 94-95 115}
+  nd_vote {ref_value_i} in 785 {5 81}
+  nd_vote {ref_value_i} in 790 {14 25 31-33 38-39 46 48}
+  nd_vote {ref_value_i} in 795 {17 55 62 80 89 92 123 127-128 136 140 142 144 153}
+  nd_vote {ref_value_i} in 800 {4 91 93 109 130 146 157}
+  nd_vote {ref_value_i} in 805 {41 47 154 156}
+  nd_vote {ref_value_i} in 810 {15-16 85 97 108 132}
+  nd_vote {ref_value_i} in 815 {126 129}
+  nd_vote {ref_value_i} in 820 {131 141}
+  nd_vote {ref_value_i} in 825 {120 133 135 152}
+  nd_vote {ref_value_i} in 830 {124 134 137-139 147-148 158-159}
+  nd_vote {ref_value_i} in 835 {7 88 150}
+  nd_vote {ref_value_i} in 840 {6 8-9 18 20 90 122 143 145}
+  nd_vote {ref_value_i} in 845 {0 10 12 19 21 26-29 121 149 151}
+  nd_vote {ref_value_i} in 850 {1}
+  nd_vote {ref_value_i} in 855 {11 13 34-37}
+  nd_vote {single_marked_i} in 1020 {3}
+  nd_vote {single_marked_i} in 1030 {1}
+  nd_vote {single_marked_i} in 1050 {0}
+  nd_vote {single_marked_i} in 1060 {2}
+  nd_vote {start_i} in 1740 {}
+  nd_vote {stopped_i} in 135 {}
+  nd_vote {third_access_o} out 2380 {1}
+  nd_vote {third_access_o} out 2385 {0}
+  nd_vote {third_chk_o} out 2315 {}
+  nd_vote {third_req_o} out 2320 {}
+  nd_vote {third_slot_o} out 2360 {}
+  nd_vote {third_value_i} in 110 {0-1 3-7 9-13 15-16 18-26 28-43 45-48 50 52 55 57-63}
+  nd_vote {third_value_i} in 115 {2 8 14 17 27 49 51 53-54 56}
+  nd_vote {third_value_i} in 120 {44}
+  nd_vote {trap_i} in 1585 {}
+  nd_vote {valid_i} in 330 {}
+  nd_vote {wdata_i} in 855 {3 22}
+  nd_vote {wdata_i} in 860 {17}
+  nd_vote {wdata_i} in 885 {2}
+  nd_vote {wdata_i} in 890 {4 16 21}
+  nd_vote {wdata_i} in 895 {12 18-20}
+  nd_vote {wdata_i} in 900 {0 7-10 14}
+  nd_vote {wdata_i} in 905 {1 11}
+  nd_vote {wdata_i} in 910 {15}
+  nd_vote {wdata_i} in 920 {6 23}
+  nd_vote {wdata_i} in 925 {5}
+  nd_vote {wdata_i} in 945 {13}
+  nd_vote {write_i} in 1750 {}
+  nd_dbg_state {acc_double_i} in 1800 {}
+  nd_dbg_state {acc_rd_o} out 1715 {}
+  nd_dbg_state {acc_rdata_i} in 1950 {10 33}
+  nd_dbg_state {acc_rdata_i} in 1960 {11}
+  nd_dbg_state {acc_rdata_i} in 1965 {14}
+  nd_dbg_state {acc_rdata_i} in 1980 {19 21 29}
+  nd_dbg_state {acc_rdata_i} in 1985 {1 4-6 8-9 15 20 23-24 34-36 38-39}
+  nd_dbg_state {acc_rdata_i} in 1990 {0 2-3 13 16-18 25 32}
+  nd_dbg_state {acc_rdata_i} in 1995 {12 26-27}
+  nd_dbg_state {acc_rdata_i} in 2000 {7 22}
+  nd_dbg_state {acc_rdata_i} in 2010 {37}
+  nd_dbg_state {acc_rdata_i} in 2015 {30}
+  nd_dbg_state {acc_rdata_i} in 2030 {28}
+  nd_dbg_state {acc_rdata_i} in 2035 {31}
   nd_dbg_state {acc_waddr_o} out 970 {2}
-  nd_dbg_state {acc_waddr_o} out 1025 {1}
-  nd_dbg_state {acc_waddr_o} out 1035 {0}
-  nd_dbg_state {acc_wdata_o} out 1060 {29}
-  nd_dbg_state {acc_wdata_o} out 1075 {12}
-  nd_dbg_state {acc_wdata_o} out 1090 {2}
-  nd_dbg_state {acc_wdata_o} out 1115 {14}
-  nd_dbg_state {acc_wdata_o} out 1125 {27}
-  nd_dbg_state {acc_wdata_o} out 1135 {31}
-  nd_dbg_state {acc_wdata_o} out 1140 {33}
-  nd_dbg_state {acc_wdata_o} out 1150 {7}
-  nd_dbg_state {acc_wdata_o} out 1160 {16}
-  nd_dbg_state {acc_wdata_o} out 1185 {15}
-  nd_dbg_state {acc_wdata_o} out 1195 {17}
-  nd_dbg_state {acc_wdata_o} out 1205 {18}
-  nd_dbg_state {acc_wdata_o} out 1210 {19}
-  nd_dbg_state {acc_wdata_o} out 1220 {22 30}
-  nd_dbg_state {acc_wdata_o} out 1230 {20 39}
-  nd_dbg_state {acc_wdata_o} out 1235 {23}
-  nd_dbg_state {acc_wdata_o} out 1240 {9 21}
-  nd_dbg_state {acc_wdata_o} out 1245 {24}
-  nd_dbg_state {acc_wdata_o} out 1285 {38}
-  nd_dbg_state {acc_wdata_o} out 1290 {8}
-  nd_dbg_state {acc_wdata_o} out 1300 {13}
-  nd_dbg_state {acc_wdata_o} out 1305 {0 34}
-  nd_dbg_state {acc_wdata_o} out 1315 {5}
-  nd_dbg_state {acc_wdata_o} out 1320 {1}
-  nd_dbg_state {acc_wdata_o} out 1330 {11 26}
-  nd_dbg_state {acc_wdata_o} out 1335 {35}
-  nd_dbg_state {acc_wdata_o} out 1340 {36-37}
-  nd_dbg_state {acc_wdata_o} out 1360 {3}
-  nd_dbg_state {acc_wdata_o} out 1365 {32}
-  nd_dbg_state {acc_wdata_o} out 1385 {4}
-  nd_dbg_state {acc_wdata_o} out 1405 {10}
-  nd_dbg_state {acc_wdata_o} out 1505 {6}
-  nd_dbg_state {acc_wdata_o} out 1515 {25}
-  nd_dbg_state {acc_wdata_o} out 1525 {28}
-  nd_dbg_state {acc_we_o} out 1760 {}
-  nd_dbg_state {csr_done_i} in 105 {}
+  nd_dbg_state {acc_waddr_o} out 980 {1}
+  nd_dbg_state {acc_waddr_o} out 990 {0}
+  nd_dbg_state {acc_wdata_o} out 1000 {33}
+  nd_dbg_state {acc_wdata_o} out 1020 {12}
+  nd_dbg_state {acc_wdata_o} out 1090 {27}
+  nd_dbg_state {acc_wdata_o} out 1230 {9}
+  nd_dbg_state {acc_wdata_o} out 1265 {18 20 24}
+  nd_dbg_state {acc_wdata_o} out 1270 {5 34 37}
+  nd_dbg_state {acc_wdata_o} out 1275 {35}
+  nd_dbg_state {acc_wdata_o} out 1280 {23}
+  nd_dbg_state {acc_wdata_o} out 1285 {36}
+  nd_dbg_state {acc_wdata_o} out 1295 {11}
+  nd_dbg_state {acc_wdata_o} out 1315 {2 19}
+  nd_dbg_state {acc_wdata_o} out 1320 {7}
+  nd_dbg_state {acc_wdata_o} out 1330 {21 29}
+  nd_dbg_state {acc_wdata_o} out 1350 {8}
+  nd_dbg_state {acc_wdata_o} out 1365 {10}
+  nd_dbg_state {acc_wdata_o} out 1385 {22}
+  nd_dbg_state {acc_wdata_o} out 1395 {3 13}
+  nd_dbg_state {acc_wdata_o} out 1410 {30}
+  nd_dbg_state {acc_wdata_o} out 1420 {6}
+  nd_dbg_state {acc_wdata_o} out 1425 {4 14 25}
+  nd_dbg_state {acc_wdata_o} out 1440 {0}
+  nd_dbg_state {acc_wdata_o} out 1445 {28}
+  nd_dbg_state {acc_wdata_o} out 1450 {31}
+  nd_dbg_state {acc_wdata_o} out 1455 {1 15}
+  nd_dbg_state {acc_wdata_o} out 1470 {16 26}
+  nd_dbg_state {acc_wdata_o} out 1485 {17}
+  nd_dbg_state {acc_wdata_o} out 1500 {38}
+  nd_dbg_state {acc_wdata_o} out 1510 {39}
+  nd_dbg_state {acc_wdata_o} out 1545 {32}
+  nd_dbg_state {acc_we_o} out 1795 {}
+  nd_dbg_state {csr_done_i} in 115 {}
   nd_dbg_state {csr_err_i} in 95 {}
-  nd_dbg_state {csr_rdata_i} in 100 {7}
-  nd_dbg_state {csr_rdata_i} in 105 {0 2 6 17-18 20-21 25-30}
-  nd_dbg_state {csr_rdata_i} in 110 {1 3-5 8-16 19 22-24 31}
-  nd_dbg_state {csr_req_o} out 1865 {}
-  nd_dbg_state {done_o} out 515 {}
-  nd_dbg_state {err_o} out 235 {}
-  nd_dbg_state {halted_i} in 255 {}
-  nd_dbg_state {idx_i} in 150 {5 7}
-  nd_dbg_state {idx_i} in 155 {4 6}
-  nd_dbg_state {idx_i} in 165 {0-1}
-  nd_dbg_state {idx_i} in 170 {2-3}
-  nd_dbg_state {ptr_double_i} in 1580 {}
-  nd_dbg_state {ptr_rdata_i} in 1600 {14}
-  nd_dbg_state {ptr_rdata_i} in 1610 {2}
-  nd_dbg_state {ptr_rdata_i} in 1625 {30}
-  nd_dbg_state {ptr_rdata_i} in 1640 {3}
-  nd_dbg_state {ptr_rdata_i} in 1660 {13 28}
-  nd_dbg_state {ptr_rdata_i} in 1665 {7 16 23-24 29 31}
-  nd_dbg_state {ptr_rdata_i} in 1670 {15 20 22 25-27}
-  nd_dbg_state {ptr_rdata_i} in 1680 {1}
-  nd_dbg_state {ptr_rdata_i} in 1685 {5 8-12 19}
-  nd_dbg_state {ptr_rdata_i} in 1690 {18}
-  nd_dbg_state {ptr_rdata_i} in 1700 {17 21}
-  nd_dbg_state {ptr_rdata_i} in 1705 {0 4}
-  nd_dbg_state {ptr_rdata_i} in 1720 {6}
-  nd_dbg_state {ptr_req_o} out 2185 {}
-  nd_dbg_state {rdata_o} out 125 {0-1 3-6 8-10 12-14 16-18 31}
-  nd_dbg_state {rdata_o} out 130 {2 15}
-  nd_dbg_state {rdata_o} out 135 {7}
-  nd_dbg_state {rdata_o} out 150 {11 21-23 29}
-  nd_dbg_state {rdata_o} out 155 {19-20 24 26-28 30}
-  nd_dbg_state {rdata_o} out 160 {25}
-  nd_dbg_state {reg_double_i} in 2170 {}
-  nd_dbg_state {reg_rd_o} out 1785 {}
-  nd_dbg_state {reg_rdata_i} in 2210 {5}
-  nd_dbg_state {reg_rdata_i} in 2215 {7 10 12 14}
-  nd_dbg_state {reg_rdata_i} in 2220 {4 15 24-25}
-  nd_dbg_state {reg_rdata_i} in 2230 {11 21}
-  nd_dbg_state {reg_rdata_i} in 2235 {20 23 26 28 30}
-  nd_dbg_state {reg_rdata_i} in 2240 {0 3 6 9 17-18}
-  nd_dbg_state {reg_rdata_i} in 2245 {8 31}
-  nd_dbg_state {reg_rdata_i} in 2250 {1}
-  nd_dbg_state {reg_rdata_i} in 2255 {2 13 16 19}
-  nd_dbg_state {reg_rdata_i} in 2260 {29}
-  nd_dbg_state {reg_rdata_i} in 2285 {27}
-  nd_dbg_state {reg_rdata_i} in 2295 {22}
-  nd_dbg_state {reg_we_o} out 1795 {}
-  nd_dbg_state {req_i} in 105 {}
-  nd_dbg_state {space_i} in 110 {0}
-  nd_dbg_state {space_i} in 125 {2}
-  nd_dbg_state {space_i} in 130 {1}
-  nd_dbg_state {wdata_i} in 125 {9-13 15-16 18-21 23-29}
-  nd_dbg_state {wdata_i} in 130 {8 14 17 22 30-31}
-  nd_dbg_state {wdata_i} in 135 {0}
-  nd_dbg_state {wdata_i} in 140 {1-6}
-  nd_dbg_state {wdata_i} in 150 {7}
-  nd_dbg_state {we_i} in 155 {}
-  nd_dup_fwd {c_bundle_i} in 115 {782 863}
-  nd_dup_fwd {c_bundle_i} in 120 {600 616-620 697-701 762 778-781 859-862}
-  nd_dup_fwd {c_bundle_i} in 125 {681 843}
-  nd_dup_fwd {c_bundle_i} in 130 {759 840 921}
-  nd_dup_fwd {c_bundle_i} in 155 {678}
-  nd_dup_fwd {c_bundle_i} in 180 {680}
+  nd_dbg_state {csr_rdata_i} in 100 {0 8}
+  nd_dbg_state {csr_rdata_i} in 105 {1 4-7 11-14 16 18 20 26 28-31}
+  nd_dbg_state {csr_rdata_i} in 110 {2-3 9-10 15 17 19 21-25 27}
+  nd_dbg_state {csr_req_o} out 2245 {}
+  nd_dbg_state {done_o} out 505 {}
+  nd_dbg_state {err_o} out 130 {}
+  nd_dbg_state {halted_i} in 245 {}
+  nd_dbg_state {idx_i} in 105 {5}
+  nd_dbg_state {idx_i} in 120 {3}
+  nd_dbg_state {idx_i} in 125 {4}
+  nd_dbg_state {idx_i} in 150 {2 6}
+  nd_dbg_state {idx_i} in 155 {7}
+  nd_dbg_state {idx_i} in 165 {1}
+  nd_dbg_state {idx_i} in 170 {0}
+  nd_dbg_state {ptr_double_i} in 1650 {}
+  nd_dbg_state {ptr_rdata_i} in 1680 {17}
+  nd_dbg_state {ptr_rdata_i} in 1695 {9}
+  nd_dbg_state {ptr_rdata_i} in 1700 {4}
+  nd_dbg_state {ptr_rdata_i} in 1725 {12-16 19-21 23}
+  nd_dbg_state {ptr_rdata_i} in 1730 {11}
+  nd_dbg_state {ptr_rdata_i} in 1740 {30}
+  nd_dbg_state {ptr_rdata_i} in 1745 {28 31}
+  nd_dbg_state {ptr_rdata_i} in 1750 {24}
+  nd_dbg_state {ptr_rdata_i} in 1755 {22 26-27 29}
+  nd_dbg_state {ptr_rdata_i} in 1760 {0-2 5-6 8}
+  nd_dbg_state {ptr_rdata_i} in 1770 {25}
+  nd_dbg_state {ptr_rdata_i} in 1780 {18}
+  nd_dbg_state {ptr_rdata_i} in 1785 {10}
+  nd_dbg_state {ptr_rdata_i} in 1790 {3 7}
+  nd_dbg_state {ptr_req_o} out 2205 {}
+  nd_dbg_state {rdata_o} out 80 {0 16 31}
+  nd_dbg_state {rdata_o} out 125 {9-10 18}
+  nd_dbg_state {rdata_o} out 130 {1-8 11-15 17}
+  nd_dbg_state {rdata_o} out 160 {19-30}
+  nd_dbg_state {reg_double_i} in 2005 {}
+  nd_dbg_state {reg_rd_o} out 1750 {}
+  nd_dbg_state {reg_rdata_i} in 2035 {20}
+  nd_dbg_state {reg_rdata_i} in 2040 {29}
+  nd_dbg_state {reg_rdata_i} in 2050 {7}
+  nd_dbg_state {reg_rdata_i} in 2055 {5}
+  nd_dbg_state {reg_rdata_i} in 2060 {4 6}
+  nd_dbg_state {reg_rdata_i} in 2065 {10 25}
+  nd_dbg_state {reg_rdata_i} in 2070 {9 24 26}
+  nd_dbg_state {reg_rdata_i} in 2075 {21}
+  nd_dbg_state {reg_rdata_i} in 2080 {0 2 12 16 23 27-28 31}
+  nd_dbg_state {reg_rdata_i} in 2090 {8 11}
+  nd_dbg_state {reg_rdata_i} in 2100 {3}
+  nd_dbg_state {reg_rdata_i} in 2105 {1 13 22 30}
+  nd_dbg_state {reg_rdata_i} in 2110 {14 17}
+  nd_dbg_state {reg_rdata_i} in 2115 {15 19}
+  nd_dbg_state {reg_rdata_i} in 2130 {18}
+  nd_dbg_state {reg_we_o} out 1715 {}
+  nd_dbg_state {req_i} in 110 {}
+  nd_dbg_state {space_i} in 110 {2}
+  nd_dbg_state {space_i} in 115 {1}
+  nd_dbg_state {space_i} in 130 {0}
+  nd_dbg_state {wdata_i} in 125 {9 12-13 17}
+  nd_dbg_state {wdata_i} in 130 {8 10-11 14-16 18-22 24-27 29-31}
+  nd_dbg_state {wdata_i} in 135 {23 28}
+  nd_dbg_state {wdata_i} in 140 {4 7}
+  nd_dbg_state {wdata_i} in 145 {0-3 5-6}
+  nd_dbg_state {we_i} in 135 {}
+  nd_dup_fwd {c_bundle_i} in 110 {620 681 863}
+  nd_dup_fwd {c_bundle_i} in 115 {701}
+  nd_dup_fwd {c_bundle_i} in 120 {616 778-779 859 861}
+  nd_dup_fwd {c_bundle_i} in 125 {782 840 921}
+  nd_dup_fwd {c_bundle_i} in 130 {678}
+  nd_dup_fwd {c_bundle_i} in 135 {759 781}
+  nd_dup_fwd {c_bundle_i} in 140 {699-700}
+  nd_dup_fwd {c_bundle_i} in 145 {619}
+  nd_dup_fwd {c_bundle_i} in 150 {618 860 862}
+  nd_dup_fwd {c_bundle_i} in 155 {617 780}
+  nd_dup_fwd {c_bundle_i} in 160 {697}
+  nd_dup_fwd {c_bundle_i} in 165 {698}
+  nd_dup_fwd {c_bundle_i} in 180 {761}
+  nd_dup_fwd {c_bundle_i} in 185 {762}
+  nd_dup_fwd {c_bundle_i} in 195 {600}
+  nd_dup_fwd {c_bundle_i} in 200 {843}
   nd_dup_fwd {c_bundle_i} in 240 {599}
-  nd_dup_fwd {c_bundle_i} in 255 {761}
+  nd_dup_fwd {c_bundle_i} in 255 {680}
   nd_dup_fwd {c_bundle_i} in 260 {842}
-  nd_dup_fwd {c_valid_i} in 160 {}
-  nd_dup_fwd {e1_bundle_i} in 295 {614}
-  nd_dup_fwd {e1_bundle_i} in 305 {615}
-  nd_dup_fwd {e1_bundle_i} in 310 {695}
-  nd_dup_fwd {e1_bundle_i} in 320 {696}
-  nd_dup_fwd {e1_bundle_i} in 365 {859-860}
-  nd_dup_fwd {e1_bundle_i} in 375 {619}
-  nd_dup_fwd {e1_bundle_i} in 385 {700}
-  nd_dup_fwd {e1_bundle_i} in 395 {616 857}
-  nd_dup_fwd {e1_bundle_i} in 400 {617-618 698-699 858 861-862}
-  nd_dup_fwd {e1_bundle_i} in 405 {697}
-  nd_dup_fwd {e1_bundle_i} in 515 {777}
-  nd_dup_fwd {e1_bundle_i} in 525 {776}
-  nd_dup_fwd {e1_bundle_i} in 605 {781}
-  nd_dup_fwd {e1_bundle_i} in 620 {778-780}
-  nd_dup_fwd {e2_bundle_i} in 110 {599 678 680-681 762 842-843}
-  nd_dup_fwd {e2_bundle_i} in 115 {600 759 761 840 858 921}
-  nd_dup_fwd {e2_bundle_i} in 120 {863}
-  nd_dup_fwd {e2_bundle_i} in 125 {615 782 857}
-  nd_dup_fwd {e2_bundle_i} in 135 {614 620 701}
-  nd_dup_fwd {e2_bundle_i} in 140 {616-619 697-700 776-781 859-862}
-  nd_dup_fwd {e2_bundle_i} in 155 {695-696}
-  nd_dup_fwd {e2_valid_i} in 115 {}
-  nd_dup_fwd {e3_bundle_i} in 105 {680}
-  nd_dup_fwd {e3_bundle_i} in 110 {599 761-762 842-843}
-  nd_dup_fwd {e3_bundle_i} in 115 {600 620 678 701 759 921}
-  nd_dup_fwd {e3_bundle_i} in 120 {681 782 840 863}
-  nd_dup_fwd {e3_bundle_i} in 130 {776-777}
-  nd_dup_fwd {e3_bundle_i} in 135 {614 616-619 697-700 778-781 859-862}
-  nd_dup_fwd {e3_bundle_i} in 140 {615 695-696}
-  nd_dup_fwd {e3_bundle_i} in 150 {857-858}
-  nd_dup_fwd {e3_valid_i} in 135 {}
-  nd_dup_fwd {e4_bundle_i} in 105 {842-843}
-  nd_dup_fwd {e4_bundle_i} in 110 {599-600 680 782 863 921}
-  nd_dup_fwd {e4_bundle_i} in 115 {761}
-  nd_dup_fwd {e4_bundle_i} in 120 {620 678 681 701 759 840}
-  nd_dup_fwd {e4_bundle_i} in 125 {614-615 695 762 776 858}
-  nd_dup_fwd {e4_bundle_i} in 130 {617-619 696 698 777-780 857 861-862}
-  nd_dup_fwd {e4_bundle_i} in 135 {616 697 699-700 781 859-860}
-  nd_dup_fwd {e4_valid_i} in 125 {}
-  nd_dup_fwd {res_c_i} in 185 {48}
-  nd_dup_fwd {res_c_i} in 190 {17 26}
-  nd_dup_fwd {res_c_i} in 195 {22}
-  nd_dup_fwd {res_c_i} in 200 {8 11 42 63}
-  nd_dup_fwd {res_c_i} in 205 {43 66}
-  nd_dup_fwd {res_c_i} in 210 {142-143}
-  nd_dup_fwd {res_c_i} in 215 {0 127 131 135}
-  nd_dup_fwd {res_c_i} in 220 {2}
-  nd_dup_fwd {res_c_i} in 225 {15 23 40 51 68 85 97 124 134 154-155 157}
-  nd_dup_fwd {res_c_i} in 230 {29 31 57 79 82 94-95 103-104 122 129 137 139 152 156 158-159}
-  nd_dup_fwd {res_c_i} in 235 {5 13-14 16 18 20 60 80 90-91 93 98-100 102 109 126 153}
-  nd_dup_fwd {res_c_i} in 240 {3 9 19 21 24 27-28 37 45 55 59 62 65 67 78 81 83 87-89 96 105 108 114 117 120 128 133}
-  nd_dup_fwd {res_c_i} in 245 {12 25 30 32-35 41 44 46-47 49 52 54 58 64 69 77 92 101 106-107 111 118 121}
-  nd_dup_fwd {res_c_i} in 250 {6-7 10 36 38-39 53 56 61 75 110 112 115-116 132 146}
-  nd_dup_fwd {res_c_i} in 255 {50 70 72 113 130 136 144-145 147 149 151}
-  nd_dup_fwd {res_c_i} in 260 {71 73-74 76 119 125 140 150}
-  nd_dup_fwd {res_c_i} in 265 {4}
-  nd_dup_fwd {res_c_i} in 270 {123 148}
-  nd_dup_fwd {res_c_i} in 275 {141}
-  nd_dup_fwd {res_c_i} in 280 {138}
-  nd_dup_fwd {res_c_i} in 330 {86}
-  nd_dup_fwd {res_c_i} in 335 {84}
-  nd_dup_fwd {res_c_i} in 345 {1}
-  nd_dup_fwd {res_c_o} out 330 {32 34 36 159}
-  nd_dup_fwd {res_c_o} out 340 {38}
-  nd_dup_fwd {res_c_o} out 345 {119}
-  nd_dup_fwd {res_c_o} out 350 {37 39 79}
-  nd_dup_fwd {res_c_o} out 355 {33}
-  nd_dup_fwd {res_c_o} out 375 {112-116 118}
-  nd_dup_fwd {res_c_o} out 380 {117}
-  nd_dup_fwd {res_c_o} out 385 {35 77 157}
-  nd_dup_fwd {res_c_o} out 400 {72-76 78}
-  nd_dup_fwd {res_c_o} out 405 {152-156 158}
-  nd_dup_fwd {res_c_o} out 1875 {29}
-  nd_dup_fwd {res_c_o} out 1900 {14 27}
-  nd_dup_fwd {res_c_o} out 1905 {13 31 149}
-  nd_dup_fwd {res_c_o} out 1910 {54 109}
-  nd_dup_fwd {res_c_o} out 1920 {28 134}
-  nd_dup_fwd {res_c_o} out 1925 {69 94}
-  nd_dup_fwd {res_c_o} out 1935 {30}
-  nd_dup_fwd {res_c_o} out 1940 {92}
-  nd_dup_fwd {res_c_o} out 1945 {11}
-  nd_dup_fwd {res_c_o} out 1950 {25-26 84 106 148}
-  nd_dup_fwd {res_c_o} out 1955 {46 53 95 100 110 150}
-  nd_dup_fwd {res_c_o} out 1960 {10 20 52 55 66 70 93 102 107-108 132 146-147}
-  nd_dup_fwd {res_c_o} out 1965 {6-8 47 67-68 85 133}
-  nd_dup_fwd {res_c_o} out 1970 {3 12 44 51}
-  nd_dup_fwd {res_c_o} out 1975 {24 64 71 96 124 131}
-  nd_dup_fwd {res_c_o} out 1980 {87 91 101 104-105 151}
-  nd_dup_fwd {res_c_o} out 1985 {40 49 60 80 88 103 111 128 141 145}
-  nd_dup_fwd {res_c_o} out 1990 {4 48 65 120 126-127 129 144}
-  nd_dup_fwd {res_c_o} out 1995 {0 2 45 61 86 123}
-  nd_dup_fwd {res_c_o} out 2000 {5 22 125 140}
-  nd_dup_fwd {res_c_o} out 2005 {82 122}
-  nd_dup_fwd {res_c_o} out 2010 {16 21 42 137 142}
-  nd_dup_fwd {res_c_o} out 2020 {43 50 56 62 130 135}
-  nd_dup_fwd {res_c_o} out 2025 {9 15 136}
-  nd_dup_fwd {res_c_o} out 2030 {23 83}
-  nd_dup_fwd {res_c_o} out 2040 {18 41 63 81 90 121 143}
-  nd_dup_fwd {res_c_o} out 2045 {1 89}
-  nd_dup_fwd {res_c_o} out 2050 {97}
-  nd_dup_fwd {res_c_o} out 2055 {17}
-  nd_dup_fwd {res_c_o} out 2060 {57}
-  nd_dup_fwd {res_c_o} out 2065 {19}
-  nd_dup_fwd {res_c_o} out 2070 {59 99 139}
-  nd_dup_fwd {res_c_o} out 2080 {58 98 138}
-  nd_dup_fwd {res_e2_i} in 105 {1 7 9 11 14 24 26 31 41 43-44 46-48 55 57 61 63 66 68 81-85 87 89 91 96 103 133-134 141 149}
-  nd_dup_fwd {res_e2_i} in 110 {2-6 8 12-13 15-16 19 21-23 25 27 30 42 45 49 51-54 56 58-60 62 64 67 70-71 88 90 92-95 104 107 110-111 121 125 127-128 132 137-140 143 146-148}
-  nd_dup_fwd {res_e2_i} in 115 {18 20 29 50 80 86 99 101 105-106 108-109 145}
-  nd_dup_fwd {res_e2_i} in 120 {10 69 102 123 126 129-131 136 151}
-  nd_dup_fwd {res_e2_i} in 125 {0 17 28 40 65 97 100 135 142 144 150}
-  nd_dup_fwd {res_e2_i} in 130 {98 120 122 124}
-  nd_dup_fwd {res_e2_o} out 330 {152 154}
-  nd_dup_fwd {res_e2_o} out 335 {157}
-  nd_dup_fwd {res_e2_o} out 340 {32 34 37 72 74 76 112 114 155}
-  nd_dup_fwd {res_e2_o} out 345 {35 73 77 117 153}
-  nd_dup_fwd {res_e2_o} out 350 {33 78 118 156 158}
-  nd_dup_fwd {res_e2_o} out 355 {38 75 113}
-  nd_dup_fwd {res_e2_o} out 360 {36 115-116}
-  nd_dup_fwd {res_e2_o} out 380 {159}
-  nd_dup_fwd {res_e2_o} out 385 {39}
-  nd_dup_fwd {res_e2_o} out 390 {79 119}
-  nd_dup_fwd {res_e2_o} out 1805 {54}
-  nd_dup_fwd {res_e2_o} out 1810 {29}
-  nd_dup_fwd {res_e2_o} out 1815 {149}
-  nd_dup_fwd {res_e2_o} out 1835 {30 69}
-  nd_dup_fwd {res_e2_o} out 1845 {93 109 111}
-  nd_dup_fwd {res_e2_o} out 1850 {13 92 133}
-  nd_dup_fwd {res_e2_o} out 1855 {28 51 55 70 108}
-  nd_dup_fwd {res_e2_o} out 1860 {14 31 68 94-95}
-  nd_dup_fwd {res_e2_o} out 1865 {11 15 27 48 66 88 107 134 146}
-  nd_dup_fwd {res_e2_o} out 1870 {91}
-  nd_dup_fwd {res_e2_o} out 1875 {7-8 40 71 87 150-151}
-  nd_dup_fwd {res_e2_o} out 1880 {131}
-  nd_dup_fwd {res_e2_o} out 1885 {24 26 84}
-  nd_dup_fwd {res_e2_o} out 1890 {52-53 106 132 145 148}
-  nd_dup_fwd {res_e2_o} out 1895 {80 86 96 110}
-  nd_dup_fwd {res_e2_o} out 1900 {5 12 20 46-47 89 104 144}
-  nd_dup_fwd {res_e2_o} out 1905 {90}
-  nd_dup_fwd {res_e2_o} out 1910 {67 83 127 147}
-  nd_dup_fwd {res_e2_o} out 1915 {3 45 62 85}
-  nd_dup_fwd {res_e2_o} out 1920 {4 10 16 23 63 103 130}
-  nd_dup_fwd {res_e2_o} out 1925 {0 6 44 49 101-102}
-  nd_dup_fwd {res_e2_o} out 1930 {22 25 60 125}
-  nd_dup_fwd {res_e2_o} out 1935 {9 42 58 65 129}
-  nd_dup_fwd {res_e2_o} out 1940 {21 64 82 142}
-  nd_dup_fwd {res_e2_o} out 1945 {2 59 105}
-  nd_dup_fwd {res_e2_o} out 1950 {61 81 124 140}
-  nd_dup_fwd {res_e2_o} out 1955 {19 50 56 122-123 126 136}
-  nd_dup_fwd {res_e2_o} out 1960 {18 43 128 135 141 143}
-  nd_dup_fwd {res_e2_o} out 1970 {1 100}
-  nd_dup_fwd {res_e2_o} out 1975 {139}
-  nd_dup_fwd {res_e2_o} out 1980 {41 138}
-  nd_dup_fwd {res_e2_o} out 1985 {99 120}
-  nd_dup_fwd {res_e2_o} out 2000 {17}
-  nd_dup_fwd {res_e2_o} out 2005 {97}
-  nd_dup_fwd {res_e2_o} out 2010 {98}
-  nd_dup_fwd {res_e2_o} out 2015 {57 137}
-  nd_dup_fwd {res_e2_o} out 2030 {121}
-  nd_dup_fwd {res_e3_i} in 130 {135}
-  nd_dup_fwd {res_e3_i} in 135 {0-1 4 7-8 11-12 27 45 120}
-  nd_dup_fwd {res_e3_i} in 140 {15 40 43 46 51 60 63 102-103 123-124 126 139 143 146}
-  nd_dup_fwd {res_e3_i} in 145 {2-3 5 13-14 18 20 22 25 28 49 55-58 62 65-66 68-69 82-83 88 90 95 109 121-122 125 127-129 131-132 134 136-138 140-142 144-145 147-150}
-  nd_dup_fwd {res_e3_i} in 150 {6 9-10 16-17 19 21 23-24 29-30 41 53 59 61 64 67 70-71 81 84 86-87 89 91 96 98 100 106 111 133 151}
-  nd_dup_fwd {res_e3_i} in 155 {26 42 44 80 85 97 108}
-  nd_dup_fwd {res_e3_i} in 160 {31 47-48 52 92 99 101 130}
-  nd_dup_fwd {res_e3_i} in 165 {50 54 93 104-105 107 110}
-  nd_dup_fwd {res_e3_i} in 170 {94}
-  nd_dup_fwd {res_e3_o} out 335 {32}
-  nd_dup_fwd {res_e3_o} out 340 {34}
-  nd_dup_fwd {res_e3_o} out 345 {35 77 112 114}
-  nd_dup_fwd {res_e3_o} out 350 {33 37-38 72-75 78 115 117 157}
-  nd_dup_fwd {res_e3_o} out 355 {76 113 118 158}
-  nd_dup_fwd {res_e3_o} out 360 {36 116 152-156}
-  nd_dup_fwd {res_e3_o} out 380 {79}
-  nd_dup_fwd {res_e3_o} out 385 {39}
-  nd_dup_fwd {res_e3_o} out 390 {119 159}
-  nd_dup_fwd {res_e3_o} out 1810 {147}
-  nd_dup_fwd {res_e3_o} out 1815 {150}
-  nd_dup_fwd {res_e3_o} out 1820 {149}
-  nd_dup_fwd {res_e3_o} out 1835 {53}
-  nd_dup_fwd {res_e3_o} out 1845 {28-29 110 148}
-  nd_dup_fwd {res_e3_o} out 1850 {30 69 93 108 133}
-  nd_dup_fwd {res_e3_o} out 1855 {13 68 70-71}
-  nd_dup_fwd {res_e3_o} out 1860 {14 94 131-132 134 146}
-  nd_dup_fwd {res_e3_o} out 1865 {51 91 109 151}
-  nd_dup_fwd {res_e3_o} out 1870 {12 31 95 111}
-  nd_dup_fwd {res_e3_o} out 1875 {8 54 92}
-  nd_dup_fwd {res_e3_o} out 1880 {11 47 55 127}
-  nd_dup_fwd {res_e3_o} out 1885 {0 6 52 106}
-  nd_dup_fwd {res_e3_o} out 1890 {46 66 80 84 124-125 144-145}
-  nd_dup_fwd {res_e3_o} out 1895 {5 22 26-27 50 86-87 107 128-129}
-  nd_dup_fwd {res_e3_o} out 1900 {20 24 44-45 48 105 135 142}
-  nd_dup_fwd {res_e3_o} out 1905 {64 83 85 89 123 126}
-  nd_dup_fwd {res_e3_o} out 1910 {100 102 120 130}
-  nd_dup_fwd {res_e3_o} out 1915 {3 15 62 90}
-  nd_dup_fwd {res_e3_o} out 1920 {7 10 23 63 88 103 139-140 143}
-  nd_dup_fwd {res_e3_o} out 1925 {4 16 40 104}
-  nd_dup_fwd {res_e3_o} out 1930 {2 9 25 60 67 96}
-  nd_dup_fwd {res_e3_o} out 1935 {42 98 138}
-  nd_dup_fwd {res_e3_o} out 1940 {61 65 82 122}
-  nd_dup_fwd {res_e3_o} out 1945 {136}
-  nd_dup_fwd {res_e3_o} out 1950 {43 101 141}
-  nd_dup_fwd {res_e3_o} out 1955 {81}
-  nd_dup_fwd {res_e3_o} out 1960 {19 41 49}
-  nd_dup_fwd {res_e3_o} out 1965 {18 21 56 59}
-  nd_dup_fwd {res_e3_o} out 1970 {1 58 121}
-  nd_dup_fwd {res_e3_o} out 1985 {137}
-  nd_dup_fwd {res_e3_o} out 1990 {17}
-  nd_dup_fwd {res_e3_o} out 1995 {99}
-  nd_dup_fwd {res_e3_o} out 2020 {57}
-  nd_dup_fwd {res_e3_o} out 2025 {97}
-  nd_dup_fwd {res_e4_i} in 150 {122 125 145}
-  nd_dup_fwd {res_e4_i} in 155 {40 82-83 124 130 135 140 144 149}
-  nd_dup_fwd {res_e4_i} in 160 {42 58 81 120-121 127 129 139 143 146-148}
-  nd_dup_fwd {res_e4_i} in 165 {10 17 24 41 43 50 60 63 80 84 86 89-90 98 109 126 138 141-142 150}
-  nd_dup_fwd {res_e4_i} in 170 {44 54 56-57 62 72-73 76-78 87 91 99 101 119 128 132 137 159}
-  nd_dup_fwd {res_e4_i} in 175 {2 4 11 13 16 19 22 25 28 51-53 61 64 66 69 88 92-94 97 102-103 105-107 118 131 133-134 136 151-152 155 157-158}
-  nd_dup_fwd {res_e4_i} in 180 {1 14 18 20 32-33 36-39 47-48 55 59 65 67-68 74 79 96 104 108 111 113 123 153-154 156}
-  nd_dup_fwd {res_e4_i} in 185 {0 3 6-9 12 15 21 23 27 35 45 49 75 95 100 114-116}
-  nd_dup_fwd {res_e4_i} in 190 {26 29-30 34 70-71 110 112 117}
-  nd_dup_fwd {res_e4_i} in 195 {31 85}
-  nd_dup_fwd {res_e4_i} in 200 {5 46}
-  nd_dup_fwd {res_e4_o} out 345 {112 114 116 118}
-  nd_dup_fwd {res_e4_o} out 350 {73-74 77-78 152 154 156-158}
-  nd_dup_fwd {res_e4_o} out 355 {37 72 76 113 117 153}
-  nd_dup_fwd {res_e4_o} out 360 {32-34 36 38}
-  nd_dup_fwd {res_e4_o} out 365 {115}
-  nd_dup_fwd {res_e4_o} out 380 {79 155}
-  nd_dup_fwd {res_e4_o} out 385 {75 119 159}
-  nd_dup_fwd {res_e4_o} out 390 {35 39}
-  nd_dup_fwd {res_e4_o} out 1840 {109}
-  nd_dup_fwd {res_e4_o} out 1845 {69}
-  nd_dup_fwd {res_e4_o} out 1850 {29 93 134}
-  nd_dup_fwd {res_e4_o} out 1855 {14}
-  nd_dup_fwd {res_e4_o} out 1870 {27 66 107}
-  nd_dup_fwd {res_e4_o} out 1875 {4 54 67 147 149}
-  nd_dup_fwd {res_e4_o} out 1880 {94 96}
-  nd_dup_fwd {res_e4_o} out 1885 {110}
-  nd_dup_fwd {res_e4_o} out 1890 {51 53 91}
-  nd_dup_fwd {res_e4_o} out 1895 {70 131-132 148 150}
-  nd_dup_fwd {res_e4_o} out 1900 {30 45 65 71 125}
-  nd_dup_fwd {res_e4_o} out 1905 {28 56 120 133 146}
-  nd_dup_fwd {res_e4_o} out 1910 {11-13 47 68 124}
-  nd_dup_fwd {res_e4_o} out 1915 {106 108 126-127 144-145}
-  nd_dup_fwd {res_e4_o} out 1920 {20 40 64 87 105 135 151}
-  nd_dup_fwd {res_e4_o} out 1925 {7 43 104}
-  nd_dup_fwd {res_e4_o} out 1930 {6 26 31}
-  nd_dup_fwd {res_e4_o} out 1935 {5 24 52 85}
-  nd_dup_fwd {res_e4_o} out 1940 {15 80}
-  nd_dup_fwd {res_e4_o} out 1945 {25 44 84 102}
-  nd_dup_fwd {res_e4_o} out 1950 {21 62 90 128}
-  nd_dup_fwd {res_e4_o} out 1955 {50 86 111 129}
-  nd_dup_fwd {res_e4_o} out 1960 {3 46 61 83 88 92 95 121 123}
-  nd_dup_fwd {res_e4_o} out 1965 {0 9 48 55 100 130}
-  nd_dup_fwd {res_e4_o} out 1970 {22 63 103 138 140}
-  nd_dup_fwd {res_e4_o} out 1975 {1 8 10 60 136 141-142}
-  nd_dup_fwd {res_e4_o} out 1980 {16 42 82 122}
-  nd_dup_fwd {res_e4_o} out 1985 {2 101}
-  nd_dup_fwd {res_e4_o} out 1990 {143}
-  nd_dup_fwd {res_e4_o} out 1995 {23}
-  nd_dup_fwd {res_e4_o} out 2000 {59 99}
-  nd_dup_fwd {res_e4_o} out 2010 {18-19 57}
-  nd_dup_fwd {res_e4_o} out 2015 {58 98}
-  nd_dup_fwd {res_e4_o} out 2020 {97}
-  nd_dup_fwd {res_e4_o} out 2025 {49 81 139}
-  nd_dup_fwd {res_e4_o} out 2035 {17 41}
-  nd_dup_fwd {res_e4_o} out 2040 {89 137}
-  nd_dup_fwd {stages_move_i} in 1600 {}
-  nd_dup_fwd {trf_value_i} in 155 {411 419 432 639}
-  nd_dup_fwd {trf_value_i} in 160 {44 48 54-57 72 293 368 379 382 392 398 406 436 438-439 442 611}
-  nd_dup_fwd {trf_value_i} in 165 {52 59 63 65 69-71 78 186 196 215 252 255 271 276-277 280 288 294 297 312-313 316 336 357 372 410 413 416 424 433 437 440 558 572 574 600 602-603 605 609 612 619 623-624 627 630 632}
-  nd_dup_fwd {trf_value_i} in 170 {40 58 60 62 66 77 79 111-112 162 173 175 177 179 181 183 187 189-193 199 204 207 212-213 217 219 221-224 226-228 232 237 240 242 256-257 259-260 269-270 273-275 278-279 281-282 284 286-287 290 295 299 304 306 308 310 318 335 337 339 345 348 351-353 359 362 366 374 389 393 401-402 405 409 414 417 422 429 434 445 448-449 451 473 520 557 559 565 568-569 571 573 577-578 581 593 595 598-599 608 616 620 622 631 634 636 638}
-  nd_dup_fwd {trf_value_i} in 175 {38 41 46 49-51 53 61 64 73-74 82 113 118-119 131 143 149 155 164 168 171-172 180 182 201 216 218 220 229 236 238-239 246 250 253 258 262-264 267-268 272 283 289 292 296 298 301-302 305 307 309 311 314 317 319 321 330 332 334 340 343-344 349-350 354 356 358 364 369 371 373 377 380 386-387 391 396-397 399-400 408 412 418 421 427-428 431 441 443 446 452-454 472 476 478 551 567 570 579-580 588-590 592 596 604 606-607 615 621 625-626 635 637}
-  nd_dup_fwd {trf_value_i} in 180 {42 47 68 75-76 80 83 85 88 96 102-103 114 117 140 146 153 156-157 169 176 185 195 197 203 205-206 209 214 235 243-245 251 291 300 315 325 333 338 342 355 361 363 367 375-376 381 383 388 390 394 403 407 415 426 430 450 455 457 460 462 467 470 479 512 518-519 521 526 532 539 542-543 550 552 554 560-561 563-564 566 582-583 585 587 591 594 597 610 614 617-618 628-629 633}
-  nd_dup_fwd {trf_value_i} in 185 {32 39 43 45 67 89 95 98-99 104 106 122 128 133 135 137-138 141 144 147-148 150 160 170 174 178 194 198 200 202 208 210-211 230 233-234 241 254 261 265 285 322-324 331 346-347 360 365 370 378 384-385 404 420 423 444 447 458-459 461 463-465 468 471 475 477 482 484 499 511 513-514 523-524 529-530 534-536 540 562 576 584 586 601}
-  nd_dup_fwd {trf_value_i} in 190 {1 9 13-14 21 30 37 81 86-87 93-94 100 107 110 116 120 124-127 129-130 132 136 139 142 151 158-159 161 165-166 184 188 225 231 248-249 266 303 320 326 328-329 341 435 456 466 469 474 480-481 488-490 492 494-495 497 508-510 522 525 527 531 537-538 545-546 548 553 555 575}
-  nd_dup_fwd {trf_value_i} in 195 {8 11 15 20 31 84 91-92 97 101 108 115 123 145 152 154 163 327 395 425 483 485-486 491 502-503 505 515-517 541 544 547 549 556 613}
-  nd_dup_fwd {trf_value_i} in 200 {5-6 12 16 18-19 22-25 33-34 109 121 167 247 487 493 496 498 500-501 528 533}
-  nd_dup_fwd {trf_value_i} in 205 {2-3 17 26 29 35-36 90 105 134 506-507}
-  nd_dup_fwd {trf_value_i} in 210 {0 4 7 10 27-28 504}
-  nd_scoreboard {d_bundle_i} in 1865 {189}
-  nd_scoreboard {d_bundle_i} in 1870 {186-187}
-  nd_scoreboard {d_bundle_i} in 1875 {728 921}
-  nd_scoreboard {d_bundle_i} in 1880 {418}
-  nd_scoreboard {d_bundle_i} in 1885 {188 190 811}
-  nd_scoreboard {d_bundle_i} in 1895 {417 585}
-  nd_scoreboard {d_bundle_i} in 1900 {420 506 678 740 821}
-  nd_scoreboard {d_bundle_i} in 1905 {349 503 605 607}
-  nd_scoreboard {d_bundle_i} in 1910 {348 432 505 663}
-  nd_scoreboard {d_bundle_i} in 1915 {421 646 657 810}
-  nd_scoreboard {d_bundle_i} in 1920 {587-588 650 820 822 900}
-  nd_scoreboard {d_bundle_i} in 1925 {191 809 904}
-  nd_scoreboard {d_bundle_i} in 1930 {606 659 899 903}
-  nd_scoreboard {d_bundle_i} in 1935 {433 823 891 893}
-  nd_scoreboard {d_bundle_i} in 1940 {658}
-  nd_scoreboard {d_bundle_i} in 1945 {654 812 814 819 892}
-  nd_scoreboard {d_bundle_i} in 1950 {647-648 733-734 813 901-902}
-  nd_scoreboard {d_bundle_i} in 1955 {422 671 731-732 735 738 752 832-833 840 914}
-  nd_scoreboard {d_bundle_i} in 1960 {589-590 688 736-737 818 894 906}
-  nd_scoreboard {d_bundle_i} in 1965 {651 660 730 751 808}
-  nd_scoreboard {d_bundle_i} in 1970 {652-653 729 817 854}
-  nd_scoreboard {d_bundle_i} in 1975 {611 649 742 744 815-816 898}
-  nd_scoreboard {d_bundle_i} in 1980 {610 727 895}
-  nd_scoreboard {d_bundle_i} in 1985 {502 586 655 661-662 670 739 741}
-  nd_scoreboard {d_bundle_i} in 1990 {501 656 686 690 743 767 851-852 905}
-  nd_scoreboard {d_bundle_i} in 1995 {609 770 825 853 889 897}
-  nd_scoreboard {d_bundle_i} in 2005 {687 759 824 890 913}
-  nd_scoreboard {d_bundle_i} in 2010 {419}
-  nd_scoreboard {d_bundle_i} in 2015 {504 608 689 896}
-  nd_scoreboard {d_bundle_i} in 2020 {848}
-  nd_scoreboard {d_bundle_i} in 2025 {850}
-  nd_scoreboard {d_bundle_i} in 2030 {112}
-  nd_scoreboard {d_bundle_i} in 2035 {692}
-  nd_scoreboard {d_bundle_i} in 2050 {517 691 849}
-  nd_scoreboard {d_bundle_i} in 2055 {516 771}
-  nd_scoreboard {d_bundle_i} in 2070 {773}
-  nd_scoreboard {d_bundle_i} in 2080 {769 772}
-  nd_scoreboard {d_bundle_i} in 2085 {768}
-  nd_scoreboard {d_valid_i} in 1615 {}
-  nd_scoreboard {e1_bundle_i} in 255 {350}
-  nd_scoreboard {e1_bundle_i} in 260 {678}
-  nd_scoreboard {e1_bundle_i} in 265 {351}
-  nd_scoreboard {e1_bundle_i} in 270 {921}
-  nd_scoreboard {e1_bundle_i} in 275 {841 856}
-  nd_scoreboard {e1_bundle_i} in 280 {518 604 840}
-  nd_scoreboard {e1_bundle_i} in 285 {598 613}
-  nd_scoreboard {e1_bundle_i} in 290 {519 679 685 693}
-  nd_scoreboard {e1_bundle_i} in 295 {602-603 683-684 694}
-  nd_scoreboard {e1_bundle_i} in 310 {612}
-  nd_scoreboard {e1_bundle_i} in 315 {506}
-  nd_scoreboard {e1_bundle_i} in 335 {185}
-  nd_scoreboard {e1_bundle_i} in 340 {184}
-  nd_scoreboard {e1_bundle_i} in 350 {180}
-  nd_scoreboard {e1_bundle_i} in 360 {182}
-  nd_scoreboard {e1_bundle_i} in 365 {585 589}
-  nd_scoreboard {e1_bundle_i} in 370 {181 183 760 766}
-  nd_scoreboard {e1_bundle_i} in 375 {847 855}
-  nd_scoreboard {e1_bundle_i} in 380 {586-587 590 759 764-765 845-846}
-  nd_scoreboard {e1_bundle_i} in 390 {667}
-  nd_scoreboard {e1_bundle_i} in 395 {504}
-  nd_scoreboard {e1_bundle_i} in 400 {113 588 665-666 668-669}
-  nd_scoreboard {e1_bundle_i} in 405 {664}
-  nd_scoreboard {e1_bundle_i} in 410 {501 505}
-  nd_scoreboard {e1_bundle_i} in 415 {503}
-  nd_scoreboard {e1_bundle_i} in 430 {434}
-  nd_scoreboard {e1_bundle_i} in 435 {435 502}
-  nd_scoreboard {e1_bundle_i} in 470 {746}
-  nd_scoreboard {e1_bundle_i} in 475 {750}
-  nd_scoreboard {e1_bundle_i} in 480 {747 749}
-  nd_scoreboard {e1_bundle_i} in 490 {774-775}
-  nd_scoreboard {e1_bundle_i} in 495 {745 748}
-  nd_scoreboard {e1_bundle_i} in 510 {907-908 911}
-  nd_scoreboard {e1_bundle_i} in 520 {910 912}
-  nd_scoreboard {e1_bundle_i} in 525 {909}
-  nd_scoreboard {e1_bundle_i} in 545 {417}
-  nd_scoreboard {e1_bundle_i} in 550 {421}
-  nd_scoreboard {e1_bundle_i} in 555 {420 422}
-  nd_scoreboard {e1_bundle_i} in 565 {419}
-  nd_scoreboard {e1_bundle_i} in 570 {418}
-  nd_scoreboard {e1_bundle_i} in 605 {826-827}
-  nd_scoreboard {e1_bundle_i} in 615 {828 831}
-  nd_scoreboard {e1_bundle_i} in 620 {830}
-  nd_scoreboard {e1_bundle_i} in 630 {829}
-  nd_scoreboard {e1_valid_i} in 195 {}
-  nd_scoreboard {e2_bundle_i} in 110 {678}
-  nd_scoreboard {e2_bundle_i} in 115 {350 434 598 612 679 693 759-760 774 840-841 855 921}
-  nd_scoreboard {e2_bundle_i} in 125 {180 184-185 613 694 775 856}
-  nd_scoreboard {e2_bundle_i} in 130 {113 351 422 435 506 519}
-  nd_scoreboard {e2_bundle_i} in 135 {421 505 585}
-  nd_scoreboard {e2_bundle_i} in 140 {417 502}
-  nd_scoreboard {e2_bundle_i} in 145 {183 418}
-  nd_scoreboard {e2_bundle_i} in 150 {419 501 503}
-  nd_scoreboard {e2_bundle_i} in 155 {181-182 586-587 589}
-  nd_scoreboard {e2_bundle_i} in 160 {588}
-  nd_scoreboard {e2_bundle_i} in 170 {504}
-  nd_scoreboard {e2_bundle_i} in 175 {420 749}
-  nd_scoreboard {e2_bundle_i} in 185 {518}
-  nd_scoreboard {e2_bundle_i} in 190 {745}
-  nd_scoreboard {e2_bundle_i} in 200 {590}
-  nd_scoreboard {e2_bundle_i} in 210 {667 746 911}
-  nd_scoreboard {e2_bundle_i} in 220 {668-669 908}
-  nd_scoreboard {e2_bundle_i} in 225 {604 665 747-748 827 909}
-  nd_scoreboard {e2_bundle_i} in 230 {766 828-831 847 910 912}
-  nd_scoreboard {e2_bundle_i} in 235 {750}
-  nd_scoreboard {e2_bundle_i} in 245 {666}
-  nd_scoreboard {e2_bundle_i} in 260 {907}
-  nd_scoreboard {e2_bundle_i} in 265 {664 826}
-  nd_scoreboard {e2_bundle_i} in 285 {685}
-  nd_scoreboard {e2_valid_i} in 295 {}
-  nd_scoreboard {e3_bundle_i} in 100 {598 604 760 766 841 847}
-  nd_scoreboard {e3_bundle_i} in 105 {602-603 679 683-685 764-765 845-846}
+  nd_dup_fwd {c_valid_i} in 150 {}
+  nd_dup_fwd {e1_bundle_i} in 315 {695}
+  nd_dup_fwd {e1_bundle_i} in 325 {696}
+  nd_dup_fwd {e1_bundle_i} in 355 {776}
+  nd_dup_fwd {e1_bundle_i} in 365 {777}
+  nd_dup_fwd {e1_bundle_i} in 390 {615}
+  nd_dup_fwd {e1_bundle_i} in 395 {698-700}
+  nd_dup_fwd {e1_bundle_i} in 400 {614}
+  nd_dup_fwd {e1_bundle_i} in 405 {857}
+  nd_dup_fwd {e1_bundle_i} in 415 {858}
+  nd_dup_fwd {e1_bundle_i} in 420 {781}
+  nd_dup_fwd {e1_bundle_i} in 435 {697}
+  nd_dup_fwd {e1_bundle_i} in 440 {619}
+  nd_dup_fwd {e1_bundle_i} in 445 {779}
+  nd_dup_fwd {e1_bundle_i} in 450 {778 780}
+  nd_dup_fwd {e1_bundle_i} in 455 {618}
+  nd_dup_fwd {e1_bundle_i} in 485 {616-617}
+  nd_dup_fwd {e1_bundle_i} in 495 {859-861}
+  nd_dup_fwd {e1_bundle_i} in 520 {862}
+  nd_dup_fwd {e2_bundle_i} in 105 {680 842}
+  nd_dup_fwd {e2_bundle_i} in 110 {599-600 681 762 843}
+  nd_dup_fwd {e2_bundle_i} in 115 {759 761}
+  nd_dup_fwd {e2_bundle_i} in 120 {620 782 863}
+  nd_dup_fwd {e2_bundle_i} in 125 {614-615 678 858}
+  nd_dup_fwd {e2_bundle_i} in 130 {701 776-777 840 857 921}
+  nd_dup_fwd {e2_bundle_i} in 135 {618}
+  nd_dup_fwd {e2_bundle_i} in 140 {616-617 619 697-700 778-781 859-862}
+  nd_dup_fwd {e2_bundle_i} in 145 {696}
+  nd_dup_fwd {e2_bundle_i} in 160 {695}
+  nd_dup_fwd {e2_valid_i} in 125 {}
+  nd_dup_fwd {e3_bundle_i} in 105 {678 762 842}
+  nd_dup_fwd {e3_bundle_i} in 110 {599-600 681 701 843 863}
+  nd_dup_fwd {e3_bundle_i} in 115 {840}
+  nd_dup_fwd {e3_bundle_i} in 120 {620 761 782 921}
+  nd_dup_fwd {e3_bundle_i} in 125 {680 759 857}
+  nd_dup_fwd {e3_bundle_i} in 130 {858}
+  nd_dup_fwd {e3_bundle_i} in 135 {614-619 696-700 776-781 859-862}
+  nd_dup_fwd {e3_bundle_i} in 140 {695}
+  nd_dup_fwd {e3_valid_i} in 120 {}
+  nd_dup_fwd {e4_bundle_i} in 105 {599 761}
+  nd_dup_fwd {e4_bundle_i} in 110 {600 620 678 680 701 759 762 840}
+  nd_dup_fwd {e4_bundle_i} in 115 {782 842-843 863 921}
+  nd_dup_fwd {e4_bundle_i} in 120 {681}
+  nd_dup_fwd {e4_bundle_i} in 125 {614-615 695-696 776 857-858}
+  nd_dup_fwd {e4_bundle_i} in 130 {777 859-861}
+  nd_dup_fwd {e4_bundle_i} in 135 {616-619 697-700 780-781 862}
+  nd_dup_fwd {e4_bundle_i} in 140 {778-779}
+  nd_dup_fwd {e4_valid_i} in 120 {}
+  nd_dup_fwd {res_c_i} in 180 {1}
+  nd_dup_fwd {res_c_i} in 185 {41}
+  nd_dup_fwd {res_c_i} in 190 {16 20 121}
+  nd_dup_fwd {res_c_i} in 195 {0 2}
+  nd_dup_fwd {res_c_i} in 200 {61}
+  nd_dup_fwd {res_c_i} in 210 {57}
+  nd_dup_fwd {res_c_i} in 215 {31 48 92 104}
+  nd_dup_fwd {res_c_i} in 220 {17 25 80 93 106}
+  nd_dup_fwd {res_c_i} in 225 {9 21 24 27 30 81-82 86-88 90-91 102}
+  nd_dup_fwd {res_c_i} in 230 {4 8 10-11 13 18 22 26 83-85 89 94-97 100-101 105 107-108}
+  nd_dup_fwd {res_c_i} in 235 {5 7 14-15 28-29 43 73 98-99 103 109-110 153}
+  nd_dup_fwd {res_c_i} in 240 {3 6 19 23 34 37 47 60 65 75 111-112 114 131 149}
+  nd_dup_fwd {res_c_i} in 245 {32-33 35 64 70 113 116-117 154}
+  nd_dup_fwd {res_c_i} in 250 {36 38-39 44-45 51-52 54-55 59 63 67 71 115 118-119 124 128 130 136 141-142 146 152 156}
+  nd_dup_fwd {res_c_i} in 255 {42 46 50 56 58 62 68-69 76 122-123 126-127 132-135 138-139 143-144 147-148 151 157}
+  nd_dup_fwd {res_c_i} in 260 {40 49 53 66 78 125 129 137 155 159}
+  nd_dup_fwd {res_c_i} in 265 {120 140 145 158}
+  nd_dup_fwd {res_c_i} in 270 {72 74 77 79 150}
+  nd_dup_fwd {res_c_i} in 320 {12}
+  nd_dup_fwd {res_c_o} out 280 {152}
+  nd_dup_fwd {res_c_o} out 285 {154}
+  nd_dup_fwd {res_c_o} out 290 {153 155}
+  nd_dup_fwd {res_c_o} out 315 {32-36}
+  nd_dup_fwd {res_c_o} out 320 {37-38}
+  nd_dup_fwd {res_c_o} out 325 {39}
+  nd_dup_fwd {res_c_o} out 340 {115}
+  nd_dup_fwd {res_c_o} out 345 {72-73 75 112-114}
+  nd_dup_fwd {res_c_o} out 355 {74}
+  nd_dup_fwd {res_c_o} out 375 {156}
+  nd_dup_fwd {res_c_o} out 380 {116}
+  nd_dup_fwd {res_c_o} out 390 {76}
+  nd_dup_fwd {res_c_o} out 395 {157-158}
+  nd_dup_fwd {res_c_o} out 400 {77 117-119 159}
+  nd_dup_fwd {res_c_o} out 405 {78-79}
+  nd_dup_fwd {res_c_o} out 1860 {12}
+  nd_dup_fwd {res_c_o} out 1900 {30}
+  nd_dup_fwd {res_c_o} out 1910 {92}
+  nd_dup_fwd {res_c_o} out 1920 {132}
+  nd_dup_fwd {res_c_o} out 1930 {52}
+  nd_dup_fwd {res_c_o} out 1940 {89 91}
+  nd_dup_fwd {res_c_o} out 1950 {110}
+  nd_dup_fwd {res_c_o} out 1965 {94 105}
+  nd_dup_fwd {res_c_o} out 1970 {55}
+  nd_dup_fwd {res_c_o} out 1975 {46 70 86}
+  nd_dup_fwd {res_c_o} out 1980 {10}
+  nd_dup_fwd {res_c_o} out 1985 {6 87}
+  nd_dup_fwd {res_c_o} out 1990 {126 130 133 150}
+  nd_dup_fwd {res_c_o} out 1995 {47 85 88 111}
+  nd_dup_fwd {res_c_o} out 2000 {11 22 51 108 135}
+  nd_dup_fwd {res_c_o} out 2005 {7 45 49 62 65-66 71 95 102}
+  nd_dup_fwd {res_c_o} out 2010 {5 24 127 129 151}
+  nd_dup_fwd {res_c_o} out 2015 {25 31 64 101}
+  nd_dup_fwd {res_c_o} out 2020 {15 50 90 100 144-145}
+  nd_dup_fwd {res_c_o} out 2025 {9 80 109 131 146}
+  nd_dup_fwd {res_c_o} out 2030 {14 26 44 54 104 142}
+  nd_dup_fwd {res_c_o} out 2035 {84 106 124-125 134}
+  nd_dup_fwd {res_c_o} out 2040 {20 53 60 96}
+  nd_dup_fwd {res_c_o} out 2045 {13 69}
+  nd_dup_fwd {res_c_o} out 2050 {18 29 93 140}
+  nd_dup_fwd {res_c_o} out 2055 {4 148}
+  nd_dup_fwd {res_c_o} out 2060 {61 149}
+  nd_dup_fwd {res_c_o} out 2065 {138}
+  nd_dup_fwd {res_c_o} out 2070 {23 28 48 58 67 98 103 143}
+  nd_dup_fwd {res_c_o} out 2075 {0}
+  nd_dup_fwd {res_c_o} out 2080 {8 63 68 120 128}
+  nd_dup_fwd {res_c_o} out 2085 {16 21 56 81}
+  nd_dup_fwd {res_c_o} out 2090 {82 99 136 141}
+  nd_dup_fwd {res_c_o} out 2095 {27 40 107}
+  nd_dup_fwd {res_c_o} out 2100 {147}
+  nd_dup_fwd {res_c_o} out 2105 {17}
+  nd_dup_fwd {res_c_o} out 2110 {83}
+  nd_dup_fwd {res_c_o} out 2120 {57 123}
+  nd_dup_fwd {res_c_o} out 2130 {42-43 59 137}
+  nd_dup_fwd {res_c_o} out 2135 {2-3}
+  nd_dup_fwd {res_c_o} out 2140 {19 97 122 139}
+  nd_dup_fwd {res_c_o} out 2150 {41}
+  nd_dup_fwd {res_c_o} out 2155 {121}
+  nd_dup_fwd {res_c_o} out 2170 {1}
+  nd_dup_fwd {res_e2_i} in 105 {5 12 47 50 52 54 85 87 90 94 125 127 130 132}
+  nd_dup_fwd {res_e2_i} in 110 {1-2 4 6-7 9 11 15 18-19 21 23 25-31 40-42 44-46 49 51 56 59 61-62 70-71 81 83-84 86 88 91-93 95-96 98 103-106 108-111 120 123-124 128-129 131 133 136-140 145-147 149-150}
+  nd_dup_fwd {res_e2_i} in 115 {3 8 10 13-14 20 55 57 82 151}
+  nd_dup_fwd {res_e2_i} in 120 {17 24 53 58 60 63 65-67 69 89 97 100 102 107 121-122 135 142 144}
+  nd_dup_fwd {res_e2_i} in 125 {16 43 48 64 68 99 101 134 141 143 148}
+  nd_dup_fwd {res_e2_i} in 130 {0 22 80 126}
+  nd_dup_fwd {res_e2_o} out 270 {72}
+  nd_dup_fwd {res_e2_o} out 285 {34}
+  nd_dup_fwd {res_e2_o} out 315 {39}
+  nd_dup_fwd {res_e2_o} out 320 {37}
+  nd_dup_fwd {res_e2_o} out 325 {32-33}
+  nd_dup_fwd {res_e2_o} out 335 {119}
+  nd_dup_fwd {res_e2_o} out 340 {117-118 157-159}
+  nd_dup_fwd {res_e2_o} out 345 {74 77-79 112 114 152-154}
+  nd_dup_fwd {res_e2_o} out 350 {38 113 115-116 155}
+  nd_dup_fwd {res_e2_o} out 355 {35 73 75 156}
+  nd_dup_fwd {res_e2_o} out 360 {36 76}
+  nd_dup_fwd {res_e2_o} out 1825 {52}
+  nd_dup_fwd {res_e2_o} out 1830 {12}
+  nd_dup_fwd {res_e2_o} out 1860 {70}
+  nd_dup_fwd {res_e2_o} out 1865 {92}
+  nd_dup_fwd {res_e2_o} out 1870 {110 132}
+  nd_dup_fwd {res_e2_o} out 1900 {54}
+  nd_dup_fwd {res_e2_o} out 1905 {53 133}
+  nd_dup_fwd {res_e2_o} out 1910 {10 14 30 86 94}
+  nd_dup_fwd {res_e2_o} out 1915 {24 51 150}
+  nd_dup_fwd {res_e2_o} out 1920 {13 50 64 90 131}
+  nd_dup_fwd {res_e2_o} out 1925 {7 71 104}
+  nd_dup_fwd {res_e2_o} out 1930 {6 9 15 47 135}
+  nd_dup_fwd {res_e2_o} out 1935 {127}
+  nd_dup_fwd {res_e2_o} out 1940 {11 49 95 111 126 129}
+  nd_dup_fwd {res_e2_o} out 1945 {31 134}
+  nd_dup_fwd {res_e2_o} out 1950 {22 45 55 85 102 144 146}
+  nd_dup_fwd {res_e2_o} out 1955 {105}
+  nd_dup_fwd {res_e2_o} out 1960 {25 65 89}
+  nd_dup_fwd {res_e2_o} out 1965 {46 91 93}
+  nd_dup_fwd {res_e2_o} out 1970 {29 84 124 143}
+  nd_dup_fwd {res_e2_o} out 1975 {5 44 87 151}
+  nd_dup_fwd {res_e2_o} out 1980 {40 100 107 142}
+  nd_dup_fwd {res_e2_o} out 1985 {20 23 27 60 66 106 109 149}
+  nd_dup_fwd {res_e2_o} out 1990 {26 69 103 120 145}
+  nd_dup_fwd {res_e2_o} out 1995 {21 61 63 67 101 130 141}
+  nd_dup_fwd {res_e2_o} out 2000 {4 28 62 108}
+  nd_dup_fwd {res_e2_o} out 2005 {68 128 147}
+  nd_dup_fwd {res_e2_o} out 2015 {0 125 136 140}
+  nd_dup_fwd {res_e2_o} out 2020 {80}
+  nd_dup_fwd {res_e2_o} out 2025 {16 56 59 99}
+  nd_dup_fwd {res_e2_o} out 2030 {82 88}
+  nd_dup_fwd {res_e2_o} out 2040 {2 8}
+  nd_dup_fwd {res_e2_o} out 2045 {138}
+  nd_dup_fwd {res_e2_o} out 2050 {17 42 48 57 96-97 148}
+  nd_dup_fwd {res_e2_o} out 2055 {83 137}
+  nd_dup_fwd {res_e2_o} out 2060 {19 139}
+  nd_dup_fwd {res_e2_o} out 2065 {18 58}
+  nd_dup_fwd {res_e2_o} out 2075 {98 122}
+  nd_dup_fwd {res_e2_o} out 2080 {121}
+  nd_dup_fwd {res_e2_o} out 2085 {41}
+  nd_dup_fwd {res_e2_o} out 2090 {1 81 123}
+  nd_dup_fwd {res_e2_o} out 2095 {3 43}
+  nd_dup_fwd {res_e3_i} in 135 {25 111 151}
+  nd_dup_fwd {res_e3_i} in 140 {18 21 28-29 95 99-100}
+  nd_dup_fwd {res_e3_i} in 145 {0-2 15 17 20 22 26-27 41 51 55 57-58 81-82 84 88 91 93 97-98 101-102 105-108 110}
+  nd_dup_fwd {res_e3_i} in 150 {6 16 23-24 53 60 62 64-65 67 71 83 86 89-90 135}
+  nd_dup_fwd {res_e3_i} in 155 {3 11 13 19 30-31 40 42 44 56 59 80 87 92 104 109 124 141 147 149}
+  nd_dup_fwd {res_e3_i} in 160 {4 8 45-46 48-49 61 66 68 96 121 131 136 142 144-146}
+  nd_dup_fwd {res_e3_i} in 165 {5 43 63 70 85 94 103 120 123 125 127-129 132 134 137-140 148}
+  nd_dup_fwd {res_e3_i} in 170 {7 9 47 50 52 54 126 130 133}
+  nd_dup_fwd {res_e3_i} in 175 {69 122 143 150}
+  nd_dup_fwd {res_e3_i} in 180 {10 12 14}
+  nd_dup_fwd {res_e3_o} out 275 {112 114}
+  nd_dup_fwd {res_e3_o} out 280 {116}
+  nd_dup_fwd {res_e3_o} out 335 {39}
+  nd_dup_fwd {res_e3_o} out 340 {37-38 79}
+  nd_dup_fwd {res_e3_o} out 345 {32-34 74 77 117 119 154 159}
+  nd_dup_fwd {res_e3_o} out 350 {35-36 72 78 113 115 118 152-153 155 157-158}
+  nd_dup_fwd {res_e3_o} out 355 {73 75}
+  nd_dup_fwd {res_e3_o} out 360 {76 156}
+  nd_dup_fwd {res_e3_o} out 1810 {12}
+  nd_dup_fwd {res_e3_o} out 1850 {52}
+  nd_dup_fwd {res_e3_o} out 1865 {89 110}
+  nd_dup_fwd {res_e3_o} out 1885 {9 14}
+  nd_dup_fwd {res_e3_o} out 1890 {13}
+  nd_dup_fwd {res_e3_o} out 1895 {49}
+  nd_dup_fwd {res_e3_o} out 1900 {94}
+  nd_dup_fwd {res_e3_o} out 1905 {54 90 132}
+  nd_dup_fwd {res_e3_o} out 1910 {134}
+  nd_dup_fwd {res_e3_o} out 1915 {146}
+  nd_dup_fwd {res_e3_o} out 1920 {92 95 104 127}
+  nd_dup_fwd {res_e3_o} out 1925 {10 105}
+  nd_dup_fwd {res_e3_o} out 1930 {30 87 111 135}
+  nd_dup_fwd {res_e3_o} out 1935 {7 70 106}
+  nd_dup_fwd {res_e3_o} out 1940 {51 55 93 150}
+  nd_dup_fwd {res_e3_o} out 1945 {25 47}
+  nd_dup_fwd {res_e3_o} out 1950 {6 65 131}
+  nd_dup_fwd {res_e3_o} out 1955 {100 129}
+  nd_dup_fwd {res_e3_o} out 1960 {5 15 24 31 45 66 91 107 145}
+  nd_dup_fwd {res_e3_o} out 1965 {27 109 133 147 149}
+  nd_dup_fwd {res_e3_o} out 1970 {22 29 50 61-62 84}
+  nd_dup_fwd {res_e3_o} out 1975 {20 46 67 69 71 101-102 151}
+  nd_dup_fwd {res_e3_o} out 1980 {23 26 44 82 85 124}
+  nd_dup_fwd {res_e3_o} out 1985 {60 63-64 86 140}
+  nd_dup_fwd {res_e3_o} out 1990 {0 11 53 130 141}
+  nd_dup_fwd {res_e3_o} out 1995 {103 142 144}
+  nd_dup_fwd {res_e3_o} out 2000 {68}
+  nd_dup_fwd {res_e3_o} out 2005 {48 99 148}
+  nd_dup_fwd {res_e3_o} out 2010 {3 21}
+  nd_dup_fwd {res_e3_o} out 2015 {108 125}
+  nd_dup_fwd {res_e3_o} out 2020 {4 80 136 143}
+  nd_dup_fwd {res_e3_o} out 2025 {16 81 138}
+  nd_dup_fwd {res_e3_o} out 2030 {96 126}
+  nd_dup_fwd {res_e3_o} out 2035 {8 88}
+  nd_dup_fwd {res_e3_o} out 2040 {83}
+  nd_dup_fwd {res_e3_o} out 2045 {2 59 122-123}
+  nd_dup_fwd {res_e3_o} out 2050 {18 43 56 98 137 139}
+  nd_dup_fwd {res_e3_o} out 2055 {128}
+  nd_dup_fwd {res_e3_o} out 2060 {42 97}
+  nd_dup_fwd {res_e3_o} out 2065 {28}
+  nd_dup_fwd {res_e3_o} out 2075 {58 121}
+  nd_dup_fwd {res_e3_o} out 2080 {19 40}
+  nd_dup_fwd {res_e3_o} out 2100 {17 41}
+  nd_dup_fwd {res_e3_o} out 2105 {1 120}
+  nd_dup_fwd {res_e3_o} out 2125 {57}
+  nd_dup_fwd {res_e4_i} in 155 {7 121-123 126 128-129 131 142-143 146-147 149-150}
+  nd_dup_fwd {res_e4_i} in 160 {0 2 5 10 12 40-42 75 79 82 84 120 124-125 138-141 144-145 148 151}
+  nd_dup_fwd {res_e4_i} in 165 {4 18 22 27 44-45 57 64 73-74 77 80-81 83 86 99 102 104 132}
+  nd_dup_fwd {res_e4_i} in 170 {17 24-25 43 49 51 55-56 59-60 62 65 67 71-72 78 87-89 93 95-98 101 105 107 109-111 133-134}
+  nd_dup_fwd {res_e4_i} in 175 {1 6 14-16 19-20 31 46 48 58 61 66 68 85 90-92 94 100 106 108 119 127 137}
+  nd_dup_fwd {res_e4_i} in 180 {3 8-9 11 26 28 33 50 52-53 63 103 113-115 118 135 156}
+  nd_dup_fwd {res_e4_i} in 185 {13 21 32 34 39 47 54 69 76 112}
+  nd_dup_fwd {res_e4_i} in 190 {29-30 37-38 117 130 136 157}
+  nd_dup_fwd {res_e4_i} in 195 {70 116 152 159}
+  nd_dup_fwd {res_e4_i} in 200 {23}
+  nd_dup_fwd {res_e4_i} in 205 {35-36 153-155 158}
+  nd_dup_fwd {res_e4_o} out 325 {158}
+  nd_dup_fwd {res_e4_o} out 340 {32 34}
+  nd_dup_fwd {res_e4_o} out 345 {33 35 37-39 72 74 112 114 152 154}
+  nd_dup_fwd {res_e4_o} out 350 {77-79 153 156-157 159}
+  nd_dup_fwd {res_e4_o} out 355 {36 73 75-76 113 115 117-119 155}
+  nd_dup_fwd {res_e4_o} out 360 {116}
+  nd_dup_fwd {res_e4_o} out 1835 {12}
+  nd_dup_fwd {res_e4_o} out 1845 {132}
+  nd_dup_fwd {res_e4_o} out 1855 {92}
+  nd_dup_fwd {res_e4_o} out 1860 {52}
+  nd_dup_fwd {res_e4_o} out 1870 {9}
+  nd_dup_fwd {res_e4_o} out 1875 {30 70}
+  nd_dup_fwd {res_e4_o} out 1895 {89 129}
+  nd_dup_fwd {res_e4_o} out 1900 {145}
+  nd_dup_fwd {res_e4_o} out 1905 {13 150}
+  nd_dup_fwd {res_e4_o} out 1910 {31}
+  nd_dup_fwd {res_e4_o} out 1915 {135}
+  nd_dup_fwd {res_e4_o} out 1920 {93 126 146}
+  nd_dup_fwd {res_e4_o} out 1925 {14-15 25 71 95 151}
+  nd_dup_fwd {res_e4_o} out 1935 {6 88}
+  nd_dup_fwd {res_e4_o} out 1940 {11 24 26 49 51 104 133}
+  nd_dup_fwd {res_e4_o} out 1945 {7 94}
+  nd_dup_fwd {res_e4_o} out 1950 {0 64 134 144}
+  nd_dup_fwd {res_e4_o} out 1955 {50 54 86 110 142}
+  nd_dup_fwd {res_e4_o} out 1960 {46 53 55 80 100-101 130}
+  nd_dup_fwd {res_e4_o} out 1970 {5 20 63 125}
+  nd_dup_fwd {res_e4_o} out 1975 {103}
+  nd_dup_fwd {res_e4_o} out 1980 {45 66 87 90 127 143}
+  nd_dup_fwd {res_e4_o} out 1985 {47 106 111 120}
+  nd_dup_fwd {res_e4_o} out 1990 {23 40 84 91 128}
+  nd_dup_fwd {res_e4_o} out 1995 {4 65 109 148}
+  nd_dup_fwd {res_e4_o} out 2000 {62 69 147 149}
+  nd_dup_fwd {res_e4_o} out 2005 {8 105}
+  nd_dup_fwd {res_e4_o} out 2010 {48 107 131 136}
+  nd_dup_fwd {res_e4_o} out 2015 {10 28 61 97 102 140-141}
+  nd_dup_fwd {res_e4_o} out 2020 {22 27 29 137}
+  nd_dup_fwd {res_e4_o} out 2025 {18 21 58-59 124 139}
+  nd_dup_fwd {res_e4_o} out 2030 {44 60 85}
+  nd_dup_fwd {res_e4_o} out 2035 {3 16 67 96 138}
+  nd_dup_fwd {res_e4_o} out 2040 {56 83}
+  nd_dup_fwd {res_e4_o} out 2045 {68 98-99}
+  nd_dup_fwd {res_e4_o} out 2050 {19 123}
+  nd_dup_fwd {res_e4_o} out 2060 {43 57}
+  nd_dup_fwd {res_e4_o} out 2070 {17 108}
+  nd_dup_fwd {res_e4_o} out 2075 {122}
+  nd_dup_fwd {res_e4_o} out 2080 {121}
+  nd_dup_fwd {res_e4_o} out 2085 {41-42}
+  nd_dup_fwd {res_e4_o} out 2095 {1-2}
+  nd_dup_fwd {res_e4_o} out 2100 {81}
+  nd_dup_fwd {res_e4_o} out 2105 {82}
+  nd_dup_fwd {stages_move_i} in 1630 {}
+  nd_dup_fwd {trf_value_i} in 155 {401 621}
+  nd_dup_fwd {trf_value_i} in 160 {72 563 601 618 620 630 633 639}
+  nd_dup_fwd {trf_value_i} in 165 {81 312 353 400 461 562 567 580 603-604 607 610 614 619 622-629 631-632 634-635}
+  nd_dup_fwd {trf_value_i} in 170 {40 82 87 102 105 109 112 229 237 280 283 303 305 310-311 335-337 361 421 429 443 448 452 470-471 473 476 521 526 570 573 581 600 602 606 608-609 612-613 616 636 638}
+  nd_dup_fwd {trf_value_i} in 175 {2 42 61 70-71 94 99 101 113 119 160 179 189-190 196 221 235 257 281 284 288-289 294-295 297 302 304 306-309 314-315 321-322 326 328 332-333 338 346 349 352 357-358 360 402 428 446 449-450 460 462 464-465 467 469 472 475 478 486 501 520 564-566 574-575 578-579 583 586 595 605 611 615 617 637}
+  nd_dup_fwd {trf_value_i} in 180 {1 20 63 73 78-80 83 86 93 98 100 104 107-108 110-111 162-163 167 170-172 192-193 201-202 204-206 208-210 212-215 217 220 226 233-234 236 238-239 255 264 273 282 285 287 300 313 316 318-320 323 325 343 356 362 389 407-409 418-419 440-441 444 447 451 454 456-459 463 474 487 502-504 510 527 532 569 582 584-585 588 598}
+  nd_dup_fwd {trf_value_i} in 185 {0 3 6 14 23 31 47-48 60 69 85 88-90 95 97 103 122-123 127 130-132 157 161 164-166 168-169 173-178 181-188 191 195 197 199 203 207 211 216 218 223 225 227-228 230 240 245 262-263 269 271-272 274 277-278 286 291-293 296 298 301 317 324 329-330 334 339-342 344 347 351 354-355 359 367 369 381 404-405 413 420 422 424 430 433-435 442 445 453 455 466 468 477 479 481-484 490 493 499-500 517 524 528 531 542 544 550 553 557 560 568 571-572 577 587 590-591 593 597 599}
+  nd_dup_fwd {trf_value_i} in 190 {18 21-22 25 30 39 45-46 51 58-59 62 64-65 74 76-77 84 96 106 115-116 120-121 124-126 128-129 133-134 137 146 180 194 198 200 219 222 231-232 241 243 258-259 268 270 276 279 290 327 331 345 348 350 364-365 368 406 410-411 414 426 431-432 436-439 485 506 508-509 511 513-516 518 522-523 529-530 533 535-536 539 543 545 549 551 554-556 561 589 592 596}
+  nd_dup_fwd {trf_value_i} in 195 {7 19 29 33-35 37-38 41 43-44 52 54-57 68 75 91-92 114 117 135 141 148-150 155 159 224 242 247-249 256 265-267 275 366 370-371 382 384 390-392 415-417 423 425 427 480 488-489 491-492 494-495 498 505 512 519 525 534 537-538 540-541 546-547 552 559 594}
+  nd_dup_fwd {trf_value_i} in 200 {24 26 32 36 49 66-67 118 136 138 140 143 145 147 153 244 246 251-254 261 299 363 372-374 378-380 385-388 395 397-398 403 412 497 507 548 558}
+  nd_dup_fwd {trf_value_i} in 205 {4-5 8-13 16 27-28 50 53 139 142 144 151-152 154 156 158 260 375-377 393-394 396 399 576}
+  nd_dup_fwd {trf_value_i} in 210 {15 17 383 496}
+  nd_dup_fwd {trf_value_i} in 215 {250}
+  nd_scoreboard {d_bundle_i} in 2010 {418 586}
+  nd_scoreboard {d_bundle_i} in 2015 {905}
+  nd_scoreboard {d_bundle_i} in 2020 {187 505}
+  nd_scoreboard {d_bundle_i} in 2030 {906}
+  nd_scoreboard {d_bundle_i} in 2040 {112 503 688 813 901 903}
+  nd_scoreboard {d_bundle_i} in 2045 {189 658 850 904}
+  nd_scoreboard {d_bundle_i} in 2050 {678 851}
+  nd_scoreboard {d_bundle_i} in 2055 {186 188 190 590 659 690 735-736 738 817 902}
+  nd_scoreboard {d_bundle_i} in 2060 {732 808-809 816}
+  nd_scoreboard {d_bundle_i} in 2065 {501 646-647}
+  nd_scoreboard {d_bundle_i} in 2070 {506 652-655 727 733 751 814 900}
+  nd_scoreboard {d_bundle_i} in 2075 {651 656 660 810 819 899}
+  nd_scoreboard {d_bundle_i} in 2080 {419 432 504 650 657 731 811-812 815 854 891-893 913-914 921}
+  nd_scoreboard {d_bundle_i} in 2085 {348-349 417 420 517 587 728 737 739 744 818 897}
+  nd_scoreboard {d_bundle_i} in 2090 {191 729-730 741-742 894 896 898}
+  nd_scoreboard {d_bundle_i} in 2095 {648-649 743 769 895}
+  nd_scoreboard {d_bundle_i} in 2100 {422 889-890}
+  nd_scoreboard {d_bundle_i} in 2105 {605 662 752 821-825}
+  nd_scoreboard {d_bundle_i} in 2110 {502 588 663 740 820}
+  nd_scoreboard {d_bundle_i} in 2115 {661}
+  nd_scoreboard {d_bundle_i} in 2120 {585 589 607 734 759}
+  nd_scoreboard {d_bundle_i} in 2125 {606}
+  nd_scoreboard {d_bundle_i} in 2130 {670-671 832-833}
+  nd_scoreboard {d_bundle_i} in 2135 {840 848}
+  nd_scoreboard {d_bundle_i} in 2140 {433}
+  nd_scoreboard {d_bundle_i} in 2145 {516}
+  nd_scoreboard {d_bundle_i} in 2150 {421 610-611 772}
+  nd_scoreboard {d_bundle_i} in 2155 {609 687 692 771 773 849 853}
+  nd_scoreboard {d_bundle_i} in 2160 {852}
+  nd_scoreboard {d_bundle_i} in 2165 {608 770}
+  nd_scoreboard {d_bundle_i} in 2170 {689}
+  nd_scoreboard {d_bundle_i} in 2185 {767-768}
+  nd_scoreboard {d_bundle_i} in 2200 {686}
+  nd_scoreboard {d_bundle_i} in 2225 {691}
+  nd_scoreboard {d_valid_i} in 1630 {}
+  nd_scoreboard {e1_bundle_i} in 230 {678}
+  nd_scoreboard {e1_bundle_i} in 250 {760 766}
+  nd_scoreboard {e1_bundle_i} in 255 {350 759 764-765}
+  nd_scoreboard {e1_bundle_i} in 270 {351}
+  nd_scoreboard {e1_bundle_i} in 280 {518}
+  nd_scoreboard {e1_bundle_i} in 285 {907}
+  nd_scoreboard {e1_bundle_i} in 290 {519 921}
+  nd_scoreboard {e1_bundle_i} in 295 {679 685 693-694}
+  nd_scoreboard {e1_bundle_i} in 300 {683-684}
+  nd_scoreboard {e1_bundle_i} in 330 {774-775}
+  nd_scoreboard {e1_bundle_i} in 335 {746 749}
+  nd_scoreboard {e1_bundle_i} in 340 {750}
+  nd_scoreboard {e1_bundle_i} in 345 {747}
+  nd_scoreboard {e1_bundle_i} in 350 {113 745}
+  nd_scoreboard {e1_bundle_i} in 355 {598 604 612-613 748}
+  nd_scoreboard {e1_bundle_i} in 365 {184-185 602-603}
+  nd_scoreboard {e1_bundle_i} in 375 {503 841 847 855-856}
+  nd_scoreboard {e1_bundle_i} in 380 {502}
+  nd_scoreboard {e1_bundle_i} in 385 {181 506 840 845-846 908-909 911-912}
+  nd_scoreboard {e1_bundle_i} in 390 {183 501 910}
+  nd_scoreboard {e1_bundle_i} in 395 {505}
+  nd_scoreboard {e1_bundle_i} in 400 {182 667-668}
+  nd_scoreboard {e1_bundle_i} in 405 {180 666 669}
+  nd_scoreboard {e1_bundle_i} in 410 {665}
+  nd_scoreboard {e1_bundle_i} in 415 {504 831}
+  nd_scoreboard {e1_bundle_i} in 420 {434-435 664}
+  nd_scoreboard {e1_bundle_i} in 425 {422}
+  nd_scoreboard {e1_bundle_i} in 435 {829}
+  nd_scoreboard {e1_bundle_i} in 440 {827 830}
+  nd_scoreboard {e1_bundle_i} in 445 {587 826 828}
+  nd_scoreboard {e1_bundle_i} in 450 {589}
+  nd_scoreboard {e1_bundle_i} in 455 {585-586}
+  nd_scoreboard {e1_bundle_i} in 465 {590}
+  nd_scoreboard {e1_bundle_i} in 500 {418-419 588}
+  nd_scoreboard {e1_bundle_i} in 510 {420}
+  nd_scoreboard {e1_bundle_i} in 525 {421}
+  nd_scoreboard {e1_bundle_i} in 530 {417}
+  nd_scoreboard {e1_valid_i} in 240 {}
+  nd_scoreboard {e2_bundle_i} in 115 {598 612 679 693-694 759-760 774 841 855}
+  nd_scoreboard {e2_bundle_i} in 125 {182 184 351 434 518 613 678 775 856}
+  nd_scoreboard {e2_bundle_i} in 130 {185 435 501 519 840 921}
+  nd_scoreboard {e2_bundle_i} in 135 {113 183 350 421 503 505-506 589-590}
+  nd_scoreboard {e2_bundle_i} in 140 {420 502 587}
+  nd_scoreboard {e2_bundle_i} in 145 {180}
+  nd_scoreboard {e2_bundle_i} in 150 {418 585}
+  nd_scoreboard {e2_bundle_i} in 155 {422 588}
+  nd_scoreboard {e2_bundle_i} in 165 {504 586}
+  nd_scoreboard {e2_bundle_i} in 170 {181 417 419}
+  nd_scoreboard {e2_bundle_i} in 180 {907-909}
+  nd_scoreboard {e2_bundle_i} in 185 {664-666 685 745-747 826-828}
+  nd_scoreboard {e2_bundle_i} in 220 {911}
+  nd_scoreboard {e2_bundle_i} in 225 {604}
+  nd_scoreboard {e2_bundle_i} in 230 {667 748-749}
+  nd_scoreboard {e2_bundle_i} in 235 {829 910}
+  nd_scoreboard {e2_bundle_i} in 240 {668 830 912}
+  nd_scoreboard {e2_bundle_i} in 245 {669 750 831}
+  nd_scoreboard {e2_bundle_i} in 255 {847}
+  nd_scoreboard {e2_bundle_i} in 280 {766}
+  nd_scoreboard {e2_valid_i} in 350 {}
+  nd_scoreboard {e3_bundle_i} in 100 {598 604 679 685 760 766 841 847}
+  nd_scoreboard {e3_bundle_i} in 105 {602-603 678 683-684 764-765 845-846}
   nd_scoreboard {e3_bundle_i} in 110 {612-613 693-694 774-775 855}
-  nd_scoreboard {e3_bundle_i} in 115 {678 759 856 921}
-  nd_scoreboard {e3_bundle_i} in 120 {351 840}
-  nd_scoreboard {e3_bundle_i} in 125 {180 184-185 435 519}
-  nd_scoreboard {e3_bundle_i} in 130 {113 350 434}
-  nd_scoreboard {e3_bundle_i} in 135 {518}
-  nd_scoreboard {e3_bundle_i} in 140 {182}
-  nd_scoreboard {e3_bundle_i} in 155 {181 183}
-  nd_scoreboard {e3_bundle_i} in 175 {911}
-  nd_scoreboard {e3_bundle_i} in 190 {826 910}
-  nd_scoreboard {e3_bundle_i} in 195 {664}
-  nd_scoreboard {e3_bundle_i} in 200 {745 907}
-  nd_scoreboard {e3_bundle_i} in 205 {417 419 501 587}
-  nd_scoreboard {e3_bundle_i} in 210 {585 669}
-  nd_scoreboard {e3_bundle_i} in 215 {831}
-  nd_scoreboard {e3_bundle_i} in 220 {418 586 668}
-  nd_scoreboard {e3_bundle_i} in 225 {422 748 750 829 912}
-  nd_scoreboard {e3_bundle_i} in 230 {749}
-  nd_scoreboard {e3_bundle_i} in 235 {502 504 506 590 828}
-  nd_scoreboard {e3_bundle_i} in 240 {503 746 827 830}
-  nd_scoreboard {e3_bundle_i} in 250 {588 667 908}
-  nd_scoreboard {e3_bundle_i} in 255 {420 589 665 747 909}
-  nd_scoreboard {e3_bundle_i} in 260 {421 666}
-  nd_scoreboard {e3_bundle_i} in 265 {505}
-  nd_scoreboard {e3_valid_i} in 305 {}
-  nd_scoreboard {r_bundle_i} in 250 {760 763 765-766}
-  nd_scoreboard {r_bundle_i} in 255 {759}
-  nd_scoreboard {r_bundle_i} in 265 {745-746}
-  nd_scoreboard {r_bundle_i} in 270 {679 682 685 693}
-  nd_scoreboard {r_bundle_i} in 275 {601 678 774-775}
-  nd_scoreboard {r_bundle_i} in 280 {434 665}
-  nd_scoreboard {r_bundle_i} in 285 {184 664 749 827}
-  nd_scoreboard {r_bundle_i} in 290 {180 185 435 684 694 748}
-  nd_scoreboard {r_bundle_i} in 295 {750 921}
-  nd_scoreboard {r_bundle_i} in 300 {826 907-908}
-  nd_scoreboard {r_bundle_i} in 305 {181 183 518}
-  nd_scoreboard {r_bundle_i} in 310 {587}
-  nd_scoreboard {r_bundle_i} in 315 {182 519 668 841 844 846-847 856}
-  nd_scoreboard {r_bundle_i} in 320 {747 831}
-  nd_scoreboard {r_bundle_i} in 325 {502 666 840 912}
-  nd_scoreboard {r_bundle_i} in 330 {351 667 910}
-  nd_scoreboard {r_bundle_i} in 335 {669 828}
-  nd_scoreboard {r_bundle_i} in 340 {829-830}
-  nd_scoreboard {r_bundle_i} in 345 {350 911}
-  nd_scoreboard {r_bundle_i} in 350 {909}
-  nd_scoreboard {r_bundle_i} in 360 {855}
-  nd_scoreboard {r_bundle_i} in 365 {586}
-  nd_scoreboard {r_bundle_i} in 375 {598 603-604 612-613}
-  nd_scoreboard {r_bundle_i} in 390 {503}
-  nd_scoreboard {r_bundle_i} in 395 {417}
-  nd_scoreboard {r_bundle_i} in 400 {419 421}
-  nd_scoreboard {r_bundle_i} in 410 {501 504-505}
-  nd_scoreboard {r_bundle_i} in 415 {420}
-  nd_scoreboard {r_bundle_i} in 420 {422 506}
-  nd_scoreboard {r_bundle_i} in 465 {113}
-  nd_scoreboard {r_bundle_i} in 470 {418}
-  nd_scoreboard {r_bundle_i} in 490 {589}
-  nd_scoreboard {r_bundle_i} in 495 {590}
-  nd_scoreboard {r_bundle_i} in 525 {585}
-  nd_scoreboard {r_bundle_i} in 540 {588}
-  nd_scoreboard {r_valid_i} in 240 {}
-  nd_scoreboard {stall_o} out 220 {}
+  nd_scoreboard {e3_bundle_i} in 115 {840 856}
+  nd_scoreboard {e3_bundle_i} in 120 {921}
+  nd_scoreboard {e3_bundle_i} in 125 {184-185 351 435 759}
+  nd_scoreboard {e3_bundle_i} in 130 {113 518-519}
+  nd_scoreboard {e3_bundle_i} in 135 {434}
+  nd_scoreboard {e3_bundle_i} in 140 {350}
+  nd_scoreboard {e3_bundle_i} in 145 {180 182}
+  nd_scoreboard {e3_bundle_i} in 155 {183}
+  nd_scoreboard {e3_bundle_i} in 160 {181}
+  nd_scoreboard {e3_bundle_i} in 175 {665}
+  nd_scoreboard {e3_bundle_i} in 180 {505 587 666 746-747 828 909}
+  nd_scoreboard {e3_bundle_i} in 185 {421 585-586 827 907-908}
+  nd_scoreboard {e3_bundle_i} in 190 {664 826}
+  nd_scoreboard {e3_bundle_i} in 195 {418-419 503 745}
+  nd_scoreboard {e3_bundle_i} in 200 {420 504}
+  nd_scoreboard {e3_bundle_i} in 205 {588}
+  nd_scoreboard {e3_bundle_i} in 220 {417 668 749 830}
+  nd_scoreboard {e3_bundle_i} in 225 {911}
+  nd_scoreboard {e3_bundle_i} in 230 {829 910}
+  nd_scoreboard {e3_bundle_i} in 235 {590 667 669 750 831}
+  nd_scoreboard {e3_bundle_i} in 240 {502 506 748 912}
+  nd_scoreboard {e3_bundle_i} in 245 {422 501}
+  nd_scoreboard {e3_bundle_i} in 250 {589}
+  nd_scoreboard {e3_valid_i} in 270 {}
+  nd_scoreboard {r_bundle_i} in 250 {921}
+  nd_scoreboard {r_bundle_i} in 255 {907}
+  nd_scoreboard {r_bundle_i} in 265 {909 911}
+  nd_scoreboard {r_bundle_i} in 270 {435}
+  nd_scoreboard {r_bundle_i} in 275 {760 765-766}
+  nd_scoreboard {r_bundle_i} in 280 {763 912}
+  nd_scoreboard {r_bundle_i} in 285 {759 910}
+  nd_scoreboard {r_bundle_i} in 290 {750 908}
+  nd_scoreboard {r_bundle_i} in 300 {598 612 746}
+  nd_scoreboard {r_bundle_i} in 305 {749}
+  nd_scoreboard {r_bundle_i} in 315 {182-183 350 434 685 841 844 846-847 855}
+  nd_scoreboard {r_bundle_i} in 320 {184 679}
+  nd_scoreboard {r_bundle_i} in 325 {351 518-519 682 684 693-694 745 840}
+  nd_scoreboard {r_bundle_i} in 330 {678}
+  nd_scoreboard {r_bundle_i} in 335 {664 748}
+  nd_scoreboard {r_bundle_i} in 340 {180 185 665 774-775}
+  nd_scoreboard {r_bundle_i} in 345 {669 747}
+  nd_scoreboard {r_bundle_i} in 350 {113 826}
+  nd_scoreboard {r_bundle_i} in 355 {181 419 668 831 856}
+  nd_scoreboard {r_bundle_i} in 365 {827 830}
+  nd_scoreboard {r_bundle_i} in 370 {421-422}
+  nd_scoreboard {r_bundle_i} in 390 {828}
+  nd_scoreboard {r_bundle_i} in 395 {829}
+  nd_scoreboard {r_bundle_i} in 400 {417 506}
+  nd_scoreboard {r_bundle_i} in 405 {666-667}
+  nd_scoreboard {r_bundle_i} in 420 {420 504-505 601 603-604 613}
+  nd_scoreboard {r_bundle_i} in 435 {501 503}
+  nd_scoreboard {r_bundle_i} in 460 {585}
+  nd_scoreboard {r_bundle_i} in 470 {418 587}
+  nd_scoreboard {r_bundle_i} in 500 {590}
+  nd_scoreboard {r_bundle_i} in 505 {502 589}
+  nd_scoreboard {r_bundle_i} in 510 {588}
+  nd_scoreboard {r_bundle_i} in 540 {586}
+  nd_scoreboard {r_valid_i} in 220 {}
+  nd_scoreboard {stall_o} out 235 {}
   nd_replay {clear_i} in 2125 {}
-  nd_replay {drop_i} in 2540 {}
-  nd_replay {drop_youngest_i} in 2530 {}
-  nd_replay {entry_i} in 310 {226}
-  nd_replay {entry_i} in 315 {274}
-  nd_replay {entry_i} in 320 {322 466}
-  nd_replay {entry_i} in 325 {225 275}
-  nd_replay {entry_i} in 330 {323 419 467}
-  nd_replay {entry_i} in 335 {224 415}
-  nd_replay {entry_i} in 340 {176 272-273 320-321 416-417 464-465}
-  nd_replay {entry_i} in 345 {179 368 418}
-  nd_replay {entry_i} in 350 {227 271 371}
-  nd_replay {entry_i} in 355 {130 132 144 172 174-175 177 220 223 268 313 316 319 411 414 425 461 463}
-  nd_replay {entry_i} in 360 {0 146 222 270 276 278 310 318 326 364 367 412 422 454 460}
-  nd_replay {entry_i} in 365 {4 6 14 16 139 178 235 365-366 427}
-  nd_replay {entry_i} in 370 {68 81 131 134 137 140-141}
-  nd_replay {entry_i} in 375 {26 29-31 138 170 192 202 315 336 369 384 403 409 432}
-  nd_replay {entry_i} in 380 {17 36 143 145 160 171 173 187 210 219 221 256 263 283 288 304 311 338 352 359 370 379 386 400 413 438 448 455 462}
-  nd_replay {entry_i} in 385 {22-23 77 100 104 154 156 186 240 267 294 297 300 306 317 354 363 390 396 402 434 450 459}
-  nd_replay {entry_i} in 390 {32 66-67 69 75-76 78-80 119 121 135-136 142 149 183 199 208-209 215 231 257 279 293 295 305 327 331 353 401 423}
-  nd_replay {entry_i} in 395 {7-8 11 13 18-21 24-25 27-28 38 41-42 45-46 48 50-52 54-58 60-61 63-64 102 105 120 122 124 128 181 193 197 229 259 277 309 405}
-  nd_replay {entry_i} in 400 {111 147 150 157 162-163 165 182 188-189 194 198 203 205 211 213 218 234 236-237 246 250 252-253 266 282 284-285 299 301 314 330 332-333 341-342 346 348-349 355 362 378 380-381 394 397 406 410 426 428-429 442 444-445 458}
-  nd_replay {entry_i} in 405 {2 9-10 12 34 39-40 43 59 98 103 106 110 112 123 127 133 153 159 166 191 204 207 233 239 249 255 261-262 265 281 287 291 298 303 307 325 329 335 345 357-358 361 373-374 377 383 387 389 393 399 421 431 437 441 447 451 453 457}
-  nd_replay {entry_i} in 410 {195 243 245 339 351 435}
-  nd_replay {entry_i} in 415 {1 101 107 148 155 158 161 164 167-168 180 185 190 196 206 212 214 228 238 241-242 244 254 260 269 286 289-290 292 302 308 312 324 334 337 340 344 347 350 356 360 372 382 385 388 398 404 408 420 424 430 433 436 446 449 452 468}
-  nd_replay {entry_i} in 420 {3 5 15 33 44 74 82-83 86 89-93 96 108 118 129 151-152 169 184 200-201 216-217 230 232 247-248 251 258 264 280 296 328 343 375-376 391-392 395 407 439-440 443 456}
-  nd_replay {entry_i} in 440 {35 37 47 49 53 62 65 70-73 84-85 87-88 94-95 97 99 109 113-117 125-126}
-  nd_replay {full_o} out 385 {}
-  nd_replay {offer_i} in 275 {}
-  nd_replay {pop_i} in 1670 {}
-  nd_replay {push_i} in 2655 {}
-  nd_replay {replay_empty_o} out 2575 {}
-  nd_replay {replay_i} in 2650 {}
-  nd_replay {replay_o} out 65 {19 23 27-28 35 50 60 63}
-  nd_replay {replay_o} out 70 {2-7 9 11 13-14 16 18 20-21 24-26 29-33 36 38 41 43 45-46 52-59 61-62 64-65 70 72-73 82 84 86-94 96-97}
-  nd_replay {replay_o} out 75 {8 10 12 15 17 22 34 37 39 42 44 47 49 51 66-69 71 74-81 83 85}
-  nd_replay {replay_o} out 85 {40 48 95}
+  nd_replay {drop_i} in 2450 {}
+  nd_replay {drop_youngest_i} in 2430 {}
+  nd_replay {entry_i} in 325 {227}
+  nd_replay {entry_i} in 330 {175 223 225 316 319 466-467}
+  nd_replay {entry_i} in 335 {273 418}
+  nd_replay {entry_i} in 340 {320}
+  nd_replay {entry_i} in 345 {172 220 269 317 365-366 414 464}
+  nd_replay {entry_i} in 350 {131-132 137 140 145-146 412}
+  nd_replay {entry_i} in 355 {12 81-83 86 89-93 96 130 136 268 275 323 363 367 371}
+  nd_replay {entry_i} in 360 {133 143 171 271 321 369-370 459}
+  nd_replay {entry_i} in 365 {173 219 221 226 267 274 315 322 364 411 460}
+  nd_replay {entry_i} in 370 {2-6 13-14 16 22 24 26 28 32-33 36 62 68 74 108 118 120 125 127 129 139 141 461-462}
+  nd_replay {entry_i} in 375 {1 38 41 43-45 50 66-67 69 72-73 77-79 84-85 87-88 94-95 97 103 109 162 180 270 318 341 368 419 463}
+  nd_replay {entry_i} in 380 {105 134-135 138 147 150 174 176 198 224 228 246-247 272 294 372 377 406 413 416 445}
+  nd_replay {entry_i} in 385 {99 102 144 151-152 181 183 206 215 222 231 238 240 248 253-254 256 258 263 279 285 288 296 301-302 310-311 327 333-334 349-350 352 359 375 381 384 391 397 429 438 446 457}
+  nd_replay {entry_i} in 390 {106 113 115 148 179 325 342 373 388 390 400 421-422 436 448 452 454}
+  nd_replay {entry_i} in 395 {21 23 25 27 51-56 58-60 63 107 111 116-117 119 121-124 126 128 160 177 192 204 208 211 213 252 284 300 303-305 332 348 380 396 399 415 417 428 431-432 435 447 465}
+  nd_replay {entry_i} in 400 {0 7-11 15 17-20 29-31 34-35 37 39-40 42 46-49 57 61 64-65 70-71 75-76 80 98 100-101 104 110 112 114 155 178 184 187 200 203 232 235 251 283 286 299 312 331 347 379 382 395 410 427 443}
+  nd_replay {entry_i} in 405 {142 149 153-154 156-159 161 163 165-169 182 185-186 188-191 193-197 201-202 205 207 209-210 212 216 229 233 236-237 239 241-245 249-250 255 257 259 261-262 264-265 276-278 280-282 287 289-293 295 297 306-307 313 324 326 328-330 335-340 343-346 351 353-355 361 374 378 383 385-387 389 392-394 398 404-405 407 420 423-426 430 433-434 437 439-442 444 449-450 453 455 458 468}
+  nd_replay {entry_i} in 410 {164 199 214 217 234 260 308-309 357 401-403 408-409 451 456}
+  nd_replay {entry_i} in 415 {170 218 230 266 298 314 356 358 360 362 376}
+  nd_replay {full_o} out 370 {}
+  nd_replay {offer_i} in 210 {}
+  nd_replay {pop_i} in 1700 {}
+  nd_replay {push_i} in 2740 {}
+  nd_replay {replay_empty_o} out 2720 {}
+  nd_replay {replay_i} in 2740 {}
+  nd_replay {replay_o} out 70 {2-19 21 24-50 52-97}
+  nd_replay {replay_o} out 75 {20 22-23}
+  nd_replay {replay_o} out 85 {51}
   nd_replay {replay_o} out 145 {98}
-  nd_replay {replay_o} out 310 {129}
-  nd_replay {replay_o} out 375 {128}
-  nd_replay {replay_o} out 390 {127}
-  nd_replay {replay_o} out 505 {126}
-  nd_replay {replay_o} out 530 {123}
-  nd_replay {replay_o} out 570 {125}
-  nd_replay {replay_o} out 615 {122}
-  nd_replay {replay_o} out 625 {124}
-  nd_replay {replay_o} out 650 {121}
-  nd_replay {replay_o} out 665 {120}
-  nd_replay {replay_o} out 765 {119}
-  nd_replay {replay_o} out 790 {118}
-  nd_replay {replay_o} out 900 {117}
-  nd_replay {replay_o} out 925 {116}
+  nd_replay {replay_o} out 335 {128-129}
+  nd_replay {replay_o} out 395 {127}
+  nd_replay {replay_o} out 470 {126}
+  nd_replay {replay_o} out 535 {123}
+  nd_replay {replay_o} out 560 {122}
+  nd_replay {replay_o} out 570 {124}
+  nd_replay {replay_o} out 580 {125}
+  nd_replay {replay_o} out 625 {121}
+  nd_replay {replay_o} out 630 {120}
+  nd_replay {replay_o} out 710 {119}
+  nd_replay {replay_o} out 745 {118}
+  nd_replay {replay_o} out 865 {117}
+  nd_replay {replay_o} out 890 {116}
   nd_replay {replay_o} out 980 {115}
-  nd_replay {replay_o} out 1090 {107}
-  nd_replay {replay_o} out 1140 {106 108}
-  nd_replay {replay_o} out 1165 {110}
-  nd_replay {replay_o} out 1175 {109}
-  nd_replay {replay_o} out 1205 {112}
-  nd_replay {replay_o} out 1210 {105}
-  nd_replay {replay_o} out 1225 {113}
-  nd_replay {replay_o} out 1230 {111 114}
-  nd_replay {replay_o} out 1240 {104}
-  nd_replay {replay_o} out 1295 {0}
-  nd_replay {replay_o} out 1305 {1}
-  nd_replay {replay_o} out 1355 {103}
-  nd_replay {replay_o} out 1425 {102}
-  nd_replay {replay_o} out 1475 {99}
-  nd_replay {replay_o} out 1510 {100-101}
-  nd_replay {replay_o} out 1555 {372}
-  nd_replay {replay_o} out 1560 {276}
-  nd_replay {replay_o} out 1565 {324}
-  nd_replay {replay_o} out 1570 {180}
-  nd_replay {replay_o} out 1580 {228}
-  nd_replay {replay_o} out 1585 {420 468}
-  nd_replay {replay_o} out 1735 {256 448}
-  nd_replay {replay_o} out 1740 {160 392 401}
-  nd_replay {replay_o} out 1745 {400}
-  nd_replay {replay_o} out 1750 {208 352}
-  nd_replay {replay_o} out 1755 {304}
-  nd_replay {replay_o} out 1760 {209 257 390 449}
-  nd_replay {replay_o} out 1770 {305 389 396}
-  nd_replay {replay_o} out 1775 {161 353 391}
-  nd_replay {replay_o} out 1780 {399 437 440}
-  nd_replay {replay_o} out 1785 {152 438}
-  nd_replay {replay_o} out 1790 {149 200 246 248 344}
-  nd_replay {replay_o} out 1795 {245 295}
-  nd_replay {replay_o} out 1800 {150 156 247 255 294 296 341 439}
-  nd_replay {replay_o} out 1805 {151 197-198 252 293 351 421}
-  nd_replay {replay_o} out 1810 {204 207 303 342-343 348}
-  nd_replay {replay_o} out 1815 {199 300 431 447}
-  nd_replay {replay_o} out 1820 {159 383 444}
-  nd_replay {replay_o} out 1825 {238-239 288 377 379}
-  nd_replay {replay_o} out 1830 {143 193 287 378 382 384 446}
-  nd_replay {replay_o} out 1835 {154 237 335 381 386 388 397-398 445}
-  nd_replay {replay_o} out 1840 {145 147 191 202 254 286 334 380 422 434 443}
-  nd_replay {replay_o} out 1845 {142 158 190 240 333 338 393 395 432}
-  nd_replay {replay_o} out 1850 {157 196 205 243 249 253 290 298 301 337 346 350 387 423-424 433 435}
-  nd_replay {replay_o} out 1855 {148 153 155 203 241-242 250-251 285 289 302 339 347 349 394 429-430 441-442}
-  nd_replay {replay_o} out 1860 {146 189 192 195 201 292 436}
-  nd_replay {replay_o} out 1865 {144 194 206 244 336 340 345}
-  nd_replay {replay_o} out 1870 {141 297 385}
-  nd_replay {replay_o} out 1875 {291}
-  nd_replay {replay_o} out 1880 {230 299 325 374}
-  nd_replay {replay_o} out 1885 {181-182 184 229 231 326 373 376 425}
-  nd_replay {replay_o} out 1890 {183 232-233 277-278 280 328 375 426}
-  nd_replay {replay_o} out 1895 {135 235 329 427}
-  nd_replay {replay_o} out 1900 {134 186 236 279 281 408 450}
-  nd_replay {replay_o} out 1905 {133 137 139 234 327}
-  nd_replay {replay_o} out 1910 {185 187 284 331 405-406}
-  nd_replay {replay_o} out 1915 {136 282 313 402 428}
-  nd_replay {replay_o} out 1920 {138 162 217 283 330 409 457}
-  nd_replay {replay_o} out 1925 {140 358 404 451 456}
-  nd_replay {replay_o} out 1930 {165 188 410}
-  nd_replay {replay_o} out 1935 {211 308 332 407 453}
-  nd_replay {replay_o} out 1940 {164 169 213 259}
-  nd_replay {replay_o} out 1945 {258}
-  nd_replay {replay_o} out 1950 {170 216 261 312 314 354}
-  nd_replay {replay_o} out 1955 {265 306 360-362 403 458}
-  nd_replay {replay_o} out 1960 {210 214 310 357 454-455}
-  nd_replay {replay_o} out 1965 {166 218 266 355 359}
-  nd_replay {replay_o} out 1970 {168 212 215 262 309 356}
-  nd_replay {replay_o} out 1975 {163 260 264 311}
-  nd_replay {replay_o} out 1980 {307}
-  nd_replay {replay_o} out 1990 {263 452}
-  nd_replay {replay_o} out 2000 {167}
-  nd_replay {replay_o} out 2165 {363}
-  nd_replay {replay_o} out 2170 {411}
-  nd_replay {replay_o} out 2175 {272 364 415}
-  nd_replay {replay_o} out 2180 {268 271 367}
-  nd_replay {replay_o} out 2185 {459}
-  nd_replay {replay_o} out 2190 {172 176 412 464}
-  nd_replay {replay_o} out 2195 {175}
-  nd_replay {replay_o} out 2200 {222 270 366 463}
-  nd_replay {replay_o} out 2210 {416 462}
-  nd_replay {replay_o} out 2220 {223 318-319 368 460}
-  nd_replay {replay_o} out 2225 {171}
-  nd_replay {replay_o} out 2230 {267 414 461}
-  nd_replay {replay_o} out 2235 {174 221 316}
-  nd_replay {replay_o} out 2245 {224}
-  nd_replay {replay_o} out 2255 {413}
-  nd_replay {replay_o} out 2260 {173 219-220 315 317}
-  nd_replay {replay_o} out 2270 {269 365}
-  nd_replay {replay_o} out 2285 {178}
-  nd_replay {replay_o} out 2290 {320}
-  nd_replay {replay_o} out 2295 {418}
-  nd_replay {replay_o} out 2300 {371 419}
-  nd_replay {replay_o} out 2305 {177}
-  nd_replay {replay_o} out 2310 {323 417}
-  nd_replay {replay_o} out 2320 {467}
-  nd_replay {replay_o} out 2330 {179}
-  nd_replay {replay_o} out 2335 {274 321}
-  nd_replay {replay_o} out 2345 {227 369}
-  nd_replay {replay_o} out 2350 {322}
-  nd_replay {replay_o} out 2355 {275}
-  nd_replay {replay_o} out 2360 {370 466}
-  nd_replay {replay_o} out 2365 {226}
-  nd_replay {replay_o} out 2370 {225 273}
-  nd_replay {replay_o} out 2390 {465}
-  nd_replay {replay_o} out 2410 {130}
-  nd_replay {replay_o} out 2415 {132}
-  nd_replay {replay_o} out 2450 {131}
-  nd_replay {rewind_i} in 420 {}
-  nd_replay {rewind_k_i} in 760 {}
-  nd_bslot {bundle_i} in 250 {192 194-195}
-  nd_bslot {bundle_i} in 260 {193}
-  nd_bslot {bundle_i} in 265 {196 198}
-  nd_bslot {bundle_i} in 270 {197 201}
-  nd_bslot {bundle_i} in 310 {128-137 140-141 145 147 149}
-  nd_bslot {bundle_i} in 315 {138 155}
-  nd_bslot {bundle_i} in 320 {139 144 146 150 152}
-  nd_bslot {bundle_i} in 325 {143 1158}
-  nd_bslot {bundle_i} in 330 {148 1156-1157}
-  nd_bslot {bundle_i} in 335 {1153 1155}
-  nd_bslot {bundle_i} in 340 {142 1152}
-  nd_bslot {bundle_i} in 345 {153 1154}
-  nd_bslot {bundle_i} in 355 {151}
-  nd_bslot {bundle_i} in 380 {81-111 126-127}
-  nd_bslot {bundle_i} in 385 {80}
-  nd_bslot {bundle_i} in 470 {154}
-  nd_bslot {bundle_i} in 495 {1093-1094}
-  nd_bslot {bundle_i} in 500 {1064-1092 1129 1131 1133 1135 1137}
-  nd_bslot {bundle_i} in 505 {1031-1062}
-  nd_bslot {bundle_i} in 510 {1150-1151}
-  nd_bslot {bundle_i} in 515 {1130 1132 1134 1136 1138 1146}
-  nd_bslot {bundle_i} in 520 {1063 1127-1128 1140 1142 1144 1147-1148}
-  nd_bslot {bundle_i} in 525 {1141 1143 1145 1149}
-  nd_bslot {bundle_i} in 530 {1095-1126 1139}
-  nd_bslot {bundle_i} in 570 {967 983}
-  nd_bslot {bundle_i} in 580 {968-982 984-998}
-  nd_bslot {loop_cnt_o} out 130 {3 6 17}
-  nd_bslot {loop_cnt_o} out 135 {1 12 19}
-  nd_bslot {next_pc_o} out 150 {10}
-  nd_bslot {next_pc_o} out 165 {4 23}
-  nd_bslot {next_pc_o} out 170 {5 29}
-  nd_bslot {next_pc_o} out 175 {26}
-  nd_bslot {next_pc_o} out 180 {7 13 20 24 27 31}
-  nd_bslot {next_pc_o} out 185 {1-3 11-12 15 19 25}
-  nd_bslot {next_pc_o} out 190 {0 6 14 17 22 28 30}
-  nd_bslot {next_pc_o} out 200 {9 18}
-  nd_bslot {next_pc_o} out 205 {8 16}
-  nd_bslot {next_pc_o} out 215 {21}
-  nd_bslot {redirect_loop_o} out 100 {63}
-  nd_bslot {redirect_loop_o} out 105 {91 94-95}
-  nd_bslot {redirect_loop_o} out 110 {47 51 53 62 79 93}
-  nd_bslot {redirect_loop_o} out 115 {23 32-33 36 38 40 42 49-50 52 54 56 58-59 61 68 70 72 74 78 80-81 83-86 88 90 98 110 112 115 117 119 123-124 132 134-135 138-139 146-147 150 152-153 159}
-  nd_bslot {redirect_loop_o} out 120 {25 34 45-46 48 55 57 60 64-66 77 82 87 89 92 96-97 99-104 106 109 111 113-114 116 118 120-122 125-131 133 136-137 140-145 148-149 151 154-158}
-  nd_bslot {redirect_loop_o} out 125 {39 105}
-  nd_bslot {redirect_loop_o} out 130 {2 4-5 9 13 28-29 35 37 41 43-44 67 69 71 73 75-76}
-  nd_bslot {redirect_loop_o} out 135 {7 10-11 14-15 18 20-22 26-27 30-31 107-108}
-  nd_bslot {redirect_loop_o} out 150 {16}
-  nd_bslot {redirect_loop_o} out 155 {8 24}
-  nd_bslot {redirect_loop_o} out 180 {0}
-  nd_bslot {redirect_loop_o} out 465 {161}
-  nd_bslot {redirect_loop_o} out 505 {160}
-  nd_bslot {redirect_o} out 525 {}
-  nd_bslot {rs_i} in 950 {18}
-  nd_bslot {rs_i} in 955 {20}
-  nd_bslot {rs_i} in 960 {7}
-  nd_bslot {rs_i} in 965 {11}
-  nd_bslot {rs_i} in 970 {22}
-  nd_bslot {rs_i} in 975 {2 15 28}
-  nd_bslot {rs_i} in 980 {12 23 26}
-  nd_bslot {rs_i} in 985 {21}
-  nd_bslot {rs_i} in 995 {13}
-  nd_bslot {rs_i} in 1005 {27}
-  nd_bslot {rs_i} in 1010 {14}
-  nd_bslot {rs_i} in 1015 {6}
-  nd_bslot {rs_i} in 1020 {16 30}
-  nd_bslot {rs_i} in 1025 {5 17 24}
-  nd_bslot {rs_i} in 1035 {4 31}
-  nd_bslot {rs_i} in 1040 {8}
-  nd_bslot {rs_i} in 1045 {29}
-  nd_bslot {rs_i} in 1050 {9 19 25}
-  nd_bslot {rs_i} in 1065 {10}
-  nd_bslot {rs_i} in 1080 {0 3}
-  nd_bslot {rs_i} in 1140 {1}
+  nd_replay {replay_o} out 1065 {107}
+  nd_replay {replay_o} out 1100 {108}
+  nd_replay {replay_o} out 1130 {109}
+  nd_replay {replay_o} out 1140 {110}
+  nd_replay {replay_o} out 1160 {112}
+  nd_replay {replay_o} out 1165 {106 114}
+  nd_replay {replay_o} out 1180 {113}
+  nd_replay {replay_o} out 1215 {111}
+  nd_replay {replay_o} out 1255 {105}
+  nd_replay {replay_o} out 1270 {104}
+  nd_replay {replay_o} out 1360 {1}
+  nd_replay {replay_o} out 1365 {103}
+  nd_replay {replay_o} out 1435 {0}
+  nd_replay {replay_o} out 1450 {102}
+  nd_replay {replay_o} out 1510 {99}
+  nd_replay {replay_o} out 1525 {101}
+  nd_replay {replay_o} out 1530 {100 372}
+  nd_replay {replay_o} out 1535 {276}
+  nd_replay {replay_o} out 1540 {180 324}
+  nd_replay {replay_o} out 1555 {228}
+  nd_replay {replay_o} out 1565 {420 468}
+  nd_replay {replay_o} out 1720 {399}
+  nd_replay {replay_o} out 1730 {396}
+  nd_replay {replay_o} out 1745 {401}
+  nd_replay {replay_o} out 1750 {400}
+  nd_replay {replay_o} out 1760 {390 395}
+  nd_replay {replay_o} out 1765 {160 392-394}
+  nd_replay {replay_o} out 1770 {208 389 448}
+  nd_replay {replay_o} out 1775 {304 353 380 397}
+  nd_replay {replay_o} out 1780 {377 398}
+  nd_replay {replay_o} out 1785 {209 256 303 352 385-387 449}
+  nd_replay {replay_o} out 1790 {159 300 373 447}
+  nd_replay {replay_o} out 1795 {161 348 351 388}
+  nd_replay {replay_o} out 1800 {204 207 242 257 305 374-375 436 444}
+  nd_replay {replay_o} out 1805 {145 147-148 241 255 343 382 384 433}
+  nd_replay {replay_o} out 1810 {146 233 243 329 378 426 428 434-435}
+  nd_replay {replay_o} out 1815 {151 156 252 379 381 383}
+  nd_replay {replay_o} out 1820 {138 198 234 244 293-294 298 391 440}
+  nd_replay {replay_o} out 1825 {284 332 342 421 425}
+  nd_replay {replay_o} out 1830 {140 144 154 185 205 236 248 281 292 295 376}
+  nd_replay {replay_o} out 1835 {137 152 196 250 290 340 349 438}
+  nd_replay {replay_o} out 1840 {149 188 197 200 246-247 251 282 296-297 299 339 437 439 443 446}
+  nd_replay {replay_o} out 1845 {150 153 155 193 195 199 201 245 249 289 337 345 441-442 445}
+  nd_replay {replay_o} out 1850 {194 202 253-254 301 334 341 344 346 427 432}
+  nd_replay {replay_o} out 1855 {203 237 286 288 291 302 330 338}
+  nd_replay {replay_o} out 1860 {158 231 240 347 423 431}
+  nd_replay {replay_o} out 1865 {139 142 181 189 192 229-230 235 239 279 285 287 325 422 429-430}
+  nd_replay {replay_o} out 1870 {141 143 232 238 283 326 328 333 350 424}
+  nd_replay {replay_o} out 1875 {134 190}
+  nd_replay {replay_o} out 1880 {133 135-136 157 184 206 277-278 280 327 336}
+  nd_replay {replay_o} out 1885 {183 186}
+  nd_replay {replay_o} out 1890 {182 335}
+  nd_replay {replay_o} out 1895 {191 331}
+  nd_replay {replay_o} out 1900 {187}
+  nd_replay {replay_o} out 1925 {407}
+  nd_replay {replay_o} out 1935 {406}
+  nd_replay {replay_o} out 1940 {408}
+  nd_replay {replay_o} out 1950 {404}
+  nd_replay {replay_o} out 1960 {403}
+  nd_replay {replay_o} out 1970 {168 456}
+  nd_replay {replay_o} out 1975 {264}
+  nd_replay {replay_o} out 1980 {405}
+  nd_replay {replay_o} out 1985 {313 361 410}
+  nd_replay {replay_o} out 1990 {402 457}
+  nd_replay {replay_o} out 1995 {260 358-359 452}
+  nd_replay {replay_o} out 2000 {164 211}
+  nd_replay {replay_o} out 2005 {218 262 307 356 454-455}
+  nd_replay {replay_o} out 2010 {163 212 214 216-217 308 362 450}
+  nd_replay {replay_o} out 2015 {162 166-167 213 215 261 263 265 310 314 458}
+  nd_replay {replay_o} out 2020 {165 170 266 311 453}
+  nd_replay {replay_o} out 2025 {306 409}
+  nd_replay {replay_o} out 2030 {169 360}
+  nd_replay {replay_o} out 2035 {355}
+  nd_replay {replay_o} out 2040 {259 357 451}
+  nd_replay {replay_o} out 2045 {312}
+  nd_replay {replay_o} out 2050 {354}
+  nd_replay {replay_o} out 2055 {258 309}
+  nd_replay {replay_o} out 2060 {210}
+  nd_replay {replay_o} out 2165 {365}
+  nd_replay {replay_o} out 2170 {221 367 413 459 461}
+  nd_replay {replay_o} out 2175 {464}
+  nd_replay {replay_o} out 2180 {171 176}
+  nd_replay {replay_o} out 2185 {415}
+  nd_replay {replay_o} out 2190 {460}
+  nd_replay {replay_o} out 2195 {220 269-270 364}
+  nd_replay {replay_o} out 2200 {175 271 368 414}
+  nd_replay {replay_o} out 2205 {173 268 272 317 366 416}
+  nd_replay {replay_o} out 2210 {320 462}
+  nd_replay {replay_o} out 2215 {172 219 267}
+  nd_replay {replay_o} out 2220 {174 363 412 463}
+  nd_replay {replay_o} out 2225 {316 411}
+  nd_replay {replay_o} out 2235 {223-224 315}
+  nd_replay {replay_o} out 2245 {222 318-319}
+  nd_replay {replay_o} out 2290 {370}
+  nd_replay {replay_o} out 2300 {226 322}
+  nd_replay {replay_o} out 2305 {467}
+  nd_replay {replay_o} out 2310 {323 371 417}
+  nd_replay {replay_o} out 2320 {369}
+  nd_replay {replay_o} out 2325 {225 321 466}
+  nd_replay {replay_o} out 2345 {465}
+  nd_replay {replay_o} out 2350 {227 418}
+  nd_replay {replay_o} out 2360 {419}
+  nd_replay {replay_o} out 2390 {275}
+  nd_replay {replay_o} out 2420 {273}
+  nd_replay {replay_o} out 2445 {274}
+  nd_replay {replay_o} out 2510 {179}
+  nd_replay {replay_o} out 2550 {178}
+  nd_replay {replay_o} out 2570 {131-132}
+  nd_replay {replay_o} out 2585 {130}
+  nd_replay {replay_o} out 2590 {177}
+  nd_replay {rewind_i} in 405 {}
+  nd_replay {rewind_k_i} in 750 {}
+  nd_bslot {bundle_i} in 325 {1158}
+  nd_bslot {bundle_i} in 330 {1153 1156}
+  nd_bslot {bundle_i} in 335 {1155 1157}
+  nd_bslot {bundle_i} in 340 {126-127 1154}
+  nd_bslot {bundle_i} in 345 {128-141 143 145 147 149 151 194 1152}
+  nd_bslot {bundle_i} in 350 {81-103 105-109 111 144 192 198}
+  nd_bslot {bundle_i} in 355 {146 148 150 152-153}
+  nd_bslot {bundle_i} in 360 {80 104 110 193}
+  nd_bslot {bundle_i} in 365 {197 1077}
+  nd_bslot {bundle_i} in 370 {196 1081 1083}
+  nd_bslot {bundle_i} in 375 {142 195 1064-1076 1078-1080 1082 1084-1087}
+  nd_bslot {bundle_i} in 380 {1031-1034 1036-1062}
+  nd_bslot {bundle_i} in 385 {1035}
+  nd_bslot {bundle_i} in 390 {201}
+  nd_bslot {bundle_i} in 395 {1063}
+  nd_bslot {bundle_i} in 435 {1088 1090-1094}
+  nd_bslot {bundle_i} in 445 {1089 1101 1111 1116 1118-1121}
+  nd_bslot {bundle_i} in 450 {1129 1131 1133 1135 1137}
+  nd_bslot {bundle_i} in 455 {1127}
+  nd_bslot {bundle_i} in 460 {1130 1132 1134 1136 1138-1139 1144-1145 1148-1151}
+  nd_bslot {bundle_i} in 465 {1096-1100 1102 1104-1110 1112-1115 1117 1122-1126 1141-1142 1146}
+  nd_bslot {bundle_i} in 470 {1095 1128 1147}
+  nd_bslot {bundle_i} in 475 {1103 1140}
+  nd_bslot {bundle_i} in 480 {1143}
+  nd_bslot {bundle_i} in 505 {154}
+  nd_bslot {bundle_i} in 520 {155}
+  nd_bslot {bundle_i} in 570 {967-983}
+  nd_bslot {bundle_i} in 580 {984-998}
+  nd_bslot {loop_cnt_o} out 170 {12}
+  nd_bslot {loop_cnt_o} out 180 {8}
+  nd_bslot {next_pc_o} out 165 {3-4 9}
+  nd_bslot {next_pc_o} out 170 {8 10 14 17 25-26}
+  nd_bslot {next_pc_o} out 175 {2 7 11-12 15 27 29}
+  nd_bslot {next_pc_o} out 180 {0 6 21}
+  nd_bslot {next_pc_o} out 185 {1 18-20 28}
+  nd_bslot {next_pc_o} out 190 {23}
+  nd_bslot {next_pc_o} out 195 {5 13 24 30}
+  nd_bslot {next_pc_o} out 215 {16}
+  nd_bslot {next_pc_o} out 220 {22 31}
+  nd_bslot {redirect_loop_o} out 115 {0 13 32-34 36 38 40 42 45-48 50-52 54-57 59-62 72 74 77-80 82-84 86-89 91-94 96-100}
+  nd_bslot {redirect_loop_o} out 120 {16 49 53 58 63-66 68 70 81 85 90 95 128-132}
+  nd_bslot {redirect_loop_o} out 125 {35 37 39 41 43-44}
+  nd_bslot {redirect_loop_o} out 130 {5 17 19 21 23 27-28 30 67 69 71 73 75-76}
+  nd_bslot {redirect_loop_o} out 135 {3-4 9 14-15 31}
+  nd_bslot {redirect_loop_o} out 140 {29}
+  nd_bslot {redirect_loop_o} out 150 {7 10-11 18 20 22 24-26}
+  nd_bslot {redirect_loop_o} out 155 {1 6}
+  nd_bslot {redirect_loop_o} out 180 {2}
+  nd_bslot {redirect_loop_o} out 305 {145}
+  nd_bslot {redirect_loop_o} out 315 {144 154}
+  nd_bslot {redirect_loop_o} out 320 {108}
+  nd_bslot {redirect_loop_o} out 325 {102 110 116 118}
+  nd_bslot {redirect_loop_o} out 330 {117}
+  nd_bslot {redirect_loop_o} out 335 {109 111}
+  nd_bslot {redirect_loop_o} out 340 {103 121 124}
+  nd_bslot {redirect_loop_o} out 345 {101 119-120 148}
+  nd_bslot {redirect_loop_o} out 350 {113 115 147}
+  nd_bslot {redirect_loop_o} out 355 {105 134 139}
+  nd_bslot {redirect_loop_o} out 360 {125 135 137}
+  nd_bslot {redirect_loop_o} out 365 {106 146 157}
+  nd_bslot {redirect_loop_o} out 370 {114 122 127}
+  nd_bslot {redirect_loop_o} out 375 {104 107 112 123 126 142 150 159}
+  nd_bslot {redirect_loop_o} out 380 {140-141 143 149 152}
+  nd_bslot {redirect_loop_o} out 385 {133 153}
+  nd_bslot {redirect_loop_o} out 395 {151}
+  nd_bslot {redirect_loop_o} out 400 {136 156 158}
+  nd_bslot {redirect_loop_o} out 405 {138 155}
+  nd_bslot {redirect_loop_o} out 435 {160}
+  nd_bslot {redirect_loop_o} out 445 {161}
+  nd_bslot {redirect_o} out 515 {}
+  nd_bslot {rs_i} in 995 {20}
+  nd_bslot {rs_i} in 1005 {24}
+  nd_bslot {rs_i} in 1015 {3}
+  nd_bslot {rs_i} in 1020 {22}
+  nd_bslot {rs_i} in 1025 {15}
+  nd_bslot {rs_i} in 1030 {16-18 23}
+  nd_bslot {rs_i} in 1035 {2 19}
+  nd_bslot {rs_i} in 1040 {4}
+  nd_bslot {rs_i} in 1045 {1}
+  nd_bslot {rs_i} in 1055 {6}
+  nd_bslot {rs_i} in 1060 {8 11}
+  nd_bslot {rs_i} in 1065 {21}
+  nd_bslot {rs_i} in 1080 {27}
+  nd_bslot {rs_i} in 1090 {12}
+  nd_bslot {rs_i} in 1100 {14}
+  nd_bslot {rs_i} in 1105 {25}
+  nd_bslot {rs_i} in 1110 {0 26 28}
+  nd_bslot {rs_i} in 1115 {30}
+  nd_bslot {rs_i} in 1120 {31}
+  nd_bslot {rs_i} in 1125 {10 29}
+  nd_bslot {rs_i} in 1135 {5}
+  nd_bslot {rs_i} in 1140 {9}
+  nd_bslot {rs_i} in 1165 {7 13}
   nd_bslot {taken_o} out 75 {}
-  nd_bslot {target_o} out 65 {0 2-6 8-10 13 16-24 26 28-30}
-  nd_bslot {target_o} out 75 {1 7 11-12 14-15 25 27 31}
-  nd_bslot {valid_i} in 195 {}
-  nd_issue {break_en_i} in 115 {0}
-  nd_issue {break_en_i} in 120 {1-3}
-  nd_issue {break_pc_i} in 110 {20-21 26-27 120-121 125-126}
-  nd_issue {break_pc_i} in 115 {7 15 18-19 22 24-25 28-29 39 42 50 52-53 56-58 68 71 73 76 80 84-85 87-90 99 103 107-109 111-112 114 116-117 119 122 124 127}
-  nd_issue {break_pc_i} in 120 {2 4-6 23 30-31 33-35 37-38 51 54-55 59-62 65-66 69-70 72 83 86 91-94 97-98 101-102 110 113 115 118 123}
-  nd_issue {break_pc_i} in 125 {8-13 16 41 43-45 47-48 67 74-75 77 79 82 100 105-106}
-  nd_issue {break_pc_i} in 130 {1 14 17 46 49 63 78 81 95 104}
-  nd_issue {break_pc_i} in 135 {3 36 40}
-  nd_issue {bundle_o} out 10 {4-7 9 11 13-14 113 142-153 180 182-185 192 202-217 222-227 233 240-241 243-245 250-265 270-275 279 281 290 292-293 298-313 318-323 327 336-341 350-351 384-388 414-416 425 429 434-435 468-470 498 500 507-508 518-519 552-556 591 593 599 625 633 762 843 907-912 915-919}
-  nd_issue {bundle_o} out 15 {104 111 116-121 124 138-141 155-157 164-165 167 181 193 198 231-232 242 280 288-289 291 328-329 436-443 445-446 448-467 471-472 499 513 582-584 597-598 604 612 624 630-631 634-636 638 642 672 679 693 757 760 763 766 785 790-793 795-806 829-831 834 845 864 870-872 920 1103-1126}
-  nd_issue {bundle_o} out 20 {83 85 87 89 92 94 99 101 103}
-  nd_issue {bundle_o} out 25 {109}
-  nd_issue {bundle_o} out 30 {0-3 8 10 12 81-82 84 86 88 90 93 95 97-98 100 102 106 108 110 195-197 346-347 352-383 389-413 423-424 430-431 444 447 473-497 509 514-515 520-551 557-581 592 600-603 613-623 627-629 632 637 639-641 643-645 664-669 673-677 680-685 694-706 708-726 745-750 753-756 758 761 764-765 774-784 786-787 789 794 807 826-828 835-839 841-842 844 846-847 855-863 865-868 873-888 922-953 966 1096-1099 1101-1102}
-  nd_issue {bundle_o} out 35 {201}
-  nd_issue {bundle_o} out 40 {91 96 105 107 1100}
-  nd_issue {bundle_o} out 50 {958}
-  nd_issue {bundle_o} out 60 {961}
-  nd_issue {bundle_o} out 345 {433}
-  nd_issue {bundle_o} out 355 {517}
-  nd_issue {bundle_o} out 370 {349 605 848}
-  nd_issue {bundle_o} out 375 {516 687}
-  nd_issue {bundle_o} out 380 {112 432 688}
-  nd_issue {bundle_o} out 385 {850}
-  nd_issue {bundle_o} out 390 {606}
-  nd_issue {bundle_o} out 395 {348}
-  nd_issue {bundle_o} out 400 {686 751 768 849}
-  nd_issue {bundle_o} out 405 {607}
-  nd_issue {bundle_o} out 410 {691 854}
-  nd_issue {bundle_o} out 415 {611}
-  nd_issue {bundle_o} out 420 {752 767}
-  nd_issue {bundle_o} out 425 {769 772}
-  nd_issue {bundle_o} out 430 {773}
-  nd_issue {bundle_o} out 440 {670 692}
-  nd_issue {bundle_o} out 445 {610 913}
-  nd_issue {bundle_o} out 450 {671 921}
-  nd_issue {bundle_o} out 460 {759}
-  nd_issue {bundle_o} out 475 {678 833 914}
-  nd_issue {bundle_o} out 485 {690}
-  nd_issue {bundle_o} out 495 {832}
-  nd_issue {bundle_o} out 500 {771 853}
-  nd_issue {bundle_o} out 525 {840}
+  nd_bslot {target_o} out 65 {1-6 10-12 15-24 29}
+  nd_bslot {target_o} out 75 {0 7-9 13-14 25-28 30-31}
+  nd_bslot {valid_i} in 240 {}
+  nd_issue {break_en_i} in 120 {}
+  nd_issue {break_pc_i} in 110 {84-85 88-94}
+  nd_issue {break_pc_i} in 115 {3-4 20 24-27 29-31 35-36 38 50 52-53 56-59 67-68 73-77 80 83 86 95 99-100 102 114 116-117 119-123}
+  nd_issue {break_pc_i} in 120 {5 7 19 22-23 33-34 37 39 51 54-55 60-63 65 69 71-72 78 81 87 97-98 101 103 115 118 124-127}
+  nd_issue {break_pc_i} in 125 {2 6 9-13 15-16 18 21 40-45 47-48 66 70 79 82 104-109 111-112}
+  nd_issue {break_pc_i} in 130 {1 8 14 17 28 46 49 110 113}
+  nd_issue {bundle_o} out 15 {81 88 389-408 411-413 924-953 966 1096 1105-1126}
+  nd_issue {bundle_o} out 20 {101 103 109}
+  nd_issue {bundle_o} out 30 {0-14 82 84 86 89 91 93 95-96 98 100 102 104 106 108 110-111 113-119 121 123-125 132 134 139-140 142-153 168 171 180-185 192-198 205 209-217 222-223 225-227 231-232 240-245 250-265 270-275 279-281 288-293 298-313 318-323 327-329 336-341 346-347 350-351 370 373 375-381 384-388 409-410 414-416 423-425 429-431 434-500 507-509 513-515 518-584 591-593 597-601 603-604 612 614-615 619-623 625 627 632-645 665 672-677 679-685 693-702 704-706 708-726 746-750 753-758 760-766 774-787 789-807 826 828-831 834-839 841-847 856-868 870-888 907-912 915-920 922-923 958 1097-1099 1101-1104}
+  nd_issue {bundle_o} out 35 {201-204 206-208 224 233 352-369 371-372 374 382-383 602 613 616-618 624 628-631 664 666-669 703 745 827 855}
+  nd_issue {bundle_o} out 40 {83 85 87 90 92 94 97 99 105 107 1100}
+  nd_issue {bundle_o} out 45 {961}
+  nd_issue {bundle_o} out 355 {767}
+  nd_issue {bundle_o} out 375 {605}
+  nd_issue {bundle_o} out 380 {607}
+  nd_issue {bundle_o} out 385 {606 687}
+  nd_issue {bundle_o} out 395 {517 692 769 848}
+  nd_issue {bundle_o} out 400 {686 688 691}
+  nd_issue {bundle_o} out 405 {433}
+  nd_issue {bundle_o} out 415 {112 516 768}
+  nd_issue {bundle_o} out 420 {850}
+  nd_issue {bundle_o} out 430 {849}
+  nd_issue {bundle_o} out 440 {349 432}
+  nd_issue {bundle_o} out 450 {611}
+  nd_issue {bundle_o} out 455 {773 833 854}
+  nd_issue {bundle_o} out 460 {348 671}
+  nd_issue {bundle_o} out 465 {610}
+  nd_issue {bundle_o} out 470 {840}
+  nd_issue {bundle_o} out 475 {678}
+  nd_issue {bundle_o} out 480 {832}
+  nd_issue {bundle_o} out 485 {670 752}
+  nd_issue {bundle_o} out 505 {690 751 772 853}
+  nd_issue {bundle_o} out 520 {914}
   nd_issue {bundle_o} out 530 {609}
-  nd_issue {bundle_o} out 560 {689}
-  nd_issue {bundle_o} out 565 {852}
-  nd_issue {bundle_o} out 590 {608}
-  nd_issue {bundle_o} out 605 {770}
-  nd_issue {bundle_o} out 635 {851}
-  nd_issue {bundle_o} out 655 {656-657 743}
-  nd_issue {bundle_o} out 660 {655 742}
-  nd_issue {bundle_o} out 665 {729 737 741 900 906}
-  nd_issue {bundle_o} out 670 {590 732}
-  nd_issue {bundle_o} out 675 {191 649-650 730 818 905}
-  nd_issue {bundle_o} out 680 {731 899 904}
-  nd_issue {bundle_o} out 685 {422 663 817 898}
-  nd_issue {bundle_o} out 690 {188 506 651 733-734 736 738-739 815-816 824}
-  nd_issue {bundle_o} out 695 {652-653 735 810 897 903}
-  nd_issue {bundle_o} out 700 {417 421 588 654 660 662 744 813}
-  nd_issue {bundle_o} out 705 {190 661 812}
-  nd_issue {bundle_o} out 710 {811 819 822}
-  nd_issue {bundle_o} out 715 {647 893}
-  nd_issue {bundle_o} out 720 {189 646 740 894 902}
-  nd_issue {bundle_o} out 725 {419 648 658 809 890}
-  nd_issue {bundle_o} out 730 {814 823 891 896}
-  nd_issue {bundle_o} out 735 {504-505 587 889 895}
-  nd_issue {bundle_o} out 740 {420 892}
-  nd_issue {bundle_o} out 745 {503 585 589 659 825}
-  nd_issue {bundle_o} out 750 {501 586 728}
-  nd_issue {bundle_o} out 755 {186-187 727 808}
-  nd_issue {bundle_o} out 765 {418 502 820}
-  nd_issue {bundle_o} out 785 {821}
-  nd_issue {bundle_o} out 790 {901}
-  nd_issue {ecc_err_i} in 490 {}
-  nd_issue {fault_vec_i} in 165 {11}
-  nd_issue {fault_vec_i} in 170 {1 5 12}
-  nd_issue {fault_vec_i} in 175 {3 7 9 13-15}
-  nd_issue {fault_vec_i} in 180 {0 4}
-  nd_issue {fault_vec_i} in 185 {2 8}
-  nd_issue {fault_vec_i} in 190 {6 10}
-  nd_issue {fetch_fault_i} in 430 {}
-  nd_issue {frm_i} in 125 {}
-  nd_issue {gen_vec_i} in 160 {2-4}
-  nd_issue {gen_vec_i} in 165 {0-1 5}
-  nd_issue {nsyl_i} in 345 {0-1}
-  nd_issue {nsyl_i} in 355 {2}
-  nd_issue {pc_i} in 480 {0 7}
-  nd_issue {pc_i} in 495 {21}
-  nd_issue {pc_i} in 500 {26}
-  nd_issue {pc_i} in 505 {5-6 9 23}
-  nd_issue {pc_i} in 510 {25}
-  nd_issue {pc_i} in 515 {2 12}
-  nd_issue {pc_i} in 520 {29-30}
-  nd_issue {pc_i} in 525 {3-4}
-  nd_issue {pc_i} in 530 {22}
-  nd_issue {pc_i} in 535 {8 24}
-  nd_issue {pc_i} in 540 {14 27 31}
-  nd_issue {pc_i} in 545 {1 11 13}
-  nd_issue {pc_i} in 550 {10 19-20}
-  nd_issue {pc_i} in 565 {28}
-  nd_issue {pc_i} in 575 {17}
-  nd_issue {pc_i} in 585 {18}
-  nd_issue {pc_i} in 595 {15-16}
-  nd_issue {supervisor_i} in 280 {}
-  nd_issue {syl_i} in 355 {238}
-  nd_issue {syl_i} in 365 {45 237}
-  nd_issue {syl_i} in 370 {93}
-  nd_issue {syl_i} in 375 {141 189 236}
-  nd_issue {syl_i} in 385 {333}
-  nd_issue {syl_i} in 390 {142}
-  nd_issue {syl_i} in 395 {92 190}
-  nd_issue {syl_i} in 400 {286}
-  nd_issue {syl_i} in 405 {284 334}
-  nd_issue {syl_i} in 410 {140 188 285 332}
-  nd_issue {syl_i} in 415 {46 282}
-  nd_issue {syl_i} in 420 {43 143 187}
-  nd_issue {syl_i} in 425 {44 94 139 278 331}
-  nd_issue {syl_i} in 430 {180 235}
-  nd_issue {syl_i} in 440 {39 42 90 135 138 186 234 283 328}
-  nd_issue {syl_i} in 445 {89 91 137 231 279 330}
-  nd_issue {syl_i} in 450 {183 233}
-  nd_issue {syl_i} in 460 {185 317}
-  nd_issue {syl_i} in 465 {41 87-88 177 230 281 329}
-  nd_issue {syl_i} in 470 {145 292 326-327}
-  nd_issue {syl_i} in 475 {47 191 193 239 287 289 321 335}
-  nd_issue {syl_i} in 480 {11 95 102 318}
-  nd_issue {syl_i} in 485 {80 86 123 126 155 232 251 276 288 294}
-  nd_issue {syl_i} in 490 {1 10 29 37 40 78 182 225 322}
-  nd_issue {syl_i} in 495 {4 6 13 205 246 269 280 324}
-  nd_issue {syl_i} in 500 {12 38 50 53 69 134 178 184 221 226 272 290 299 315 323}
-  nd_issue {syl_i} in 505 {27 32 54 59 84 98 107 124 171 173 175-176 219 253 263 305}
-  nd_issue {syl_i} in 510 {21 48-49 77 82 96 144 146 150 162 181 198 203 222 228-229 241 244-245 257 267-268 270 273 277 298 301}
-  nd_issue {syl_i} in 515 {2 7-8 30 33 75-76 100 104 106 129-130 132 154 161 192 196 200 202 224 250 293 320}
-  nd_issue {syl_i} in 520 {5 23 58 60 85 101 103 105 121 128 133 136 148-149 151 167 194 240 248 312 325}
-  nd_issue {syl_i} in 525 {16 72 81 113 127 152 160 168 172 174 179 197 217 247 265 271 275}
-  nd_issue {syl_i} in 530 {3 9 14 36 51-52 56 61 64 66 70 73 97 120 122 147 164 215-216 220 227 249 264 274 291 296 304 309 313}
-  nd_issue {syl_i} in 535 {0 24-25 31 57 65 79 83 99 117 119 125 169 195 201 208 213 223 242-243 254-255 259-260 266 295 316 319}
-  nd_issue {syl_i} in 540 {17 35 63 116 153 165 170 206 209 211 214 261 314}
-  nd_issue {syl_i} in 545 {15 20 26 55 62 71 74 108 112 131 204 212 218 256 258 302 307-308 310}
-  nd_issue {syl_i} in 550 {22 28 34 67-68 110 114 157 199 207 262 297 300 311}
-  nd_issue {syl_i} in 555 {19 109 115 118 158-159 163 166 252 303}
-  nd_issue {syl_i} in 560 {18 111 156 210 306}
-  nd_issue {valid_i} in 1560 {}
-  nd_operands {acc_wr_data_i} in 120 {8 26}
-  nd_operands {acc_wr_data_i} in 130 {4 13 19}
-  nd_operands {acc_wr_data_i} in 135 {3 5}
-  nd_operands {acc_wr_data_i} in 140 {28}
-  nd_operands {acc_wr_data_i} in 145 {9 12 16-17}
-  nd_operands {acc_wr_data_i} in 150 {2 7 10 44}
-  nd_operands {acc_wr_data_i} in 155 {6 32-39}
-  nd_operands {acc_wr_data_i} in 160 {24 46 48 63 84 107 124 137}
-  nd_operands {acc_wr_data_i} in 165 {20 23 43 49-50 53 64 93 96 103 143}
-  nd_operands {acc_wr_data_i} in 170 {41 57 60 66 90 97 105-106 110}
-  nd_operands {acc_wr_data_i} in 175 {55 59 85 100 120 130 146}
-  nd_operands {acc_wr_data_i} in 180 {0 25 40 81 83 89 101 129 136 139-140}
-  nd_operands {acc_wr_data_i} in 185 {14 95 121 123 125 135 144}
-  nd_operands {acc_wr_data_i} in 190 {82 128 149}
-  nd_operands {acc_wr_data_i} in 195 {65 80 98-99}
-  nd_operands {acc_wr_data_i} in 200 {1 21 62 68 88 131-132 147 150}
-  nd_operands {acc_wr_data_i} in 205 {70 86 91 94 109 138 141}
-  nd_operands {acc_wr_data_i} in 210 {47 134}
-  nd_operands {acc_wr_data_i} in 215 {45 52 61 102 113 117-118}
-  nd_operands {acc_wr_data_i} in 220 {42 67 108 112 114 116 142 145}
-  nd_operands {acc_wr_data_i} in 225 {18 51 54 76 87 115 119}
-  nd_operands {acc_wr_data_i} in 230 {56 69 74-75 79 148}
-  nd_operands {acc_wr_data_i} in 235 {58 73 77}
-  nd_operands {acc_wr_data_i} in 240 {72 78 104 122 126 157}
-  nd_operands {acc_wr_data_i} in 245 {152-153 159}
-  nd_operands {acc_wr_data_i} in 250 {127 155}
-  nd_operands {acc_wr_data_i} in 255 {92 133 154 156}
-  nd_operands {acc_wr_data_i} in 265 {158}
-  nd_operands {acc_wr_en_i} in 320 {0}
-  nd_operands {acc_wr_en_i} in 325 {3}
-  nd_operands {acc_wr_en_i} in 335 {2}
-  nd_operands {acc_wr_en_i} in 350 {1}
-  nd_operands {c_bundle_i} in 120 {7-10 435}
-  nd_operands {c_bundle_i} in 130 {113 351 519}
-  nd_operands {c_bundle_i} in 140 {775}
-  nd_operands {c_bundle_i} in 150 {613}
-  nd_operands {c_bundle_i} in 160 {694}
-  nd_operands {c_bundle_i} in 175 {856}
-  nd_operands {c_bundle_i} in 185 {434}
-  nd_operands {c_bundle_i} in 190 {909}
-  nd_operands {c_bundle_i} in 195 {350 518}
-  nd_operands {c_bundle_i} in 200 {182-183 185 589 667-669 748-750 911-912}
-  nd_operands {c_bundle_i} in 205 {181 505 590 664 830 910}
-  nd_operands {c_bundle_i} in 210 {421 506 746 831}
-  nd_operands {c_bundle_i} in 215 {665-666 745 827}
-  nd_operands {c_bundle_i} in 220 {826 828 908}
-  nd_operands {c_bundle_i} in 225 {418 747 907}
-  nd_operands {c_bundle_i} in 230 {585}
-  nd_operands {c_bundle_i} in 235 {422}
-  nd_operands {c_bundle_i} in 240 {184 417}
-  nd_operands {c_bundle_i} in 245 {419-420 588}
-  nd_operands {c_bundle_i} in 250 {502 504}
-  nd_operands {c_bundle_i} in 255 {503 829}
-  nd_operands {c_bundle_i} in 265 {586-587}
-  nd_operands {c_bundle_i} in 270 {501}
-  nd_operands {c_bundle_i} in 285 {180}
-  nd_operands {c_commit_i} in 1590 {}
-  nd_operands {c_valid_i} in 160 {}
-  nd_operands {c_wb_en_i} in 595 {0 3}
-  nd_operands {c_wb_en_i} in 625 {2}
-  nd_operands {c_wb_en_i} in 655 {1}
+  nd_issue {bundle_o} out 540 {759 913}
+  nd_issue {bundle_o} out 545 {921}
+  nd_issue {bundle_o} out 560 {852}
+  nd_issue {bundle_o} out 585 {771}
+  nd_issue {bundle_o} out 600 {689}
+  nd_issue {bundle_o} out 625 {662}
+  nd_issue {bundle_o} out 630 {608 661}
+  nd_issue {bundle_o} out 635 {663 742}
+  nd_issue {bundle_o} out 640 {822}
+  nd_issue {bundle_o} out 650 {649}
+  nd_issue {bundle_o} out 655 {660 743}
+  nd_issue {bundle_o} out 660 {810 894}
+  nd_issue {bundle_o} out 665 {650 770 851}
+  nd_issue {bundle_o} out 670 {505 589 891}
+  nd_issue {bundle_o} out 675 {738 741 744 811 816 823-824 892-893}
+  nd_issue {bundle_o} out 680 {506 590 648 651 735-736 825 899}
+  nd_issue {bundle_o} out 685 {732 737 817 819}
+  nd_issue {bundle_o} out 690 {654 818}
+  nd_issue {bundle_o} out 695 {503 658-659 734 812}
+  nd_issue {bundle_o} out 700 {421-422 657}
+  nd_issue {bundle_o} out 705 {189 191 504 646 733 820}
+  nd_issue {bundle_o} out 710 {188 190 587-588 647 652-653 655 739-740}
+  nd_issue {bundle_o} out 715 {897-898 900 904}
+  nd_issue {bundle_o} out 720 {501 585 815 905-906}
+  nd_issue {bundle_o} out 725 {728-729 821}
+  nd_issue {bundle_o} out 730 {656 730}
+  nd_issue {bundle_o} out 735 {187 731 813 896 903}
+  nd_issue {bundle_o} out 740 {727 814 889-890 895}
+  nd_issue {bundle_o} out 745 {809}
+  nd_issue {bundle_o} out 755 {901}
+  nd_issue {bundle_o} out 770 {186 419 808}
+  nd_issue {bundle_o} out 780 {417 420}
+  nd_issue {bundle_o} out 785 {586}
+  nd_issue {bundle_o} out 790 {902}
+  nd_issue {bundle_o} out 795 {502}
+  nd_issue {bundle_o} out 830 {418}
+  nd_issue {ecc_err_i} in 455 {}
+  nd_issue {fault_vec_i} in 170 {1 5 9 13 15}
+  nd_issue {fault_vec_i} in 175 {3 7 11}
+  nd_issue {fault_vec_i} in 180 {0 4 8 12 14}
+  nd_issue {fault_vec_i} in 185 {2 6 10}
+  nd_issue {fetch_fault_i} in 555 {}
+  nd_issue {frm_i} in 120 {1}
+  nd_issue {frm_i} in 130 {0}
+  nd_issue {gen_vec_i} in 160 {2}
+  nd_issue {gen_vec_i} in 165 {0 3-5}
+  nd_issue {gen_vec_i} in 170 {1}
+  nd_issue {nsyl_i} in 345 {}
+  nd_issue {pc_i} in 475 {0 27}
+  nd_issue {pc_i} in 480 {5 10 21}
+  nd_issue {pc_i} in 485 {29}
+  nd_issue {pc_i} in 490 {31}
+  nd_issue {pc_i} in 495 {7 17 20 22}
+  nd_issue {pc_i} in 500 {1}
+  nd_issue {pc_i} in 505 {8 23}
+  nd_issue {pc_i} in 510 {3 12 19 25}
+  nd_issue {pc_i} in 520 {28 30}
+  nd_issue {pc_i} in 525 {4}
+  nd_issue {pc_i} in 530 {2 9 11 24}
+  nd_issue {pc_i} in 535 {14-15 18}
+  nd_issue {pc_i} in 545 {16 26}
+  nd_issue {pc_i} in 550 {6 13}
+  nd_issue {supervisor_i} in 240 {}
+  nd_issue {syl_i} in 370 {46}
+  nd_issue {syl_i} in 375 {45 284 332}
+  nd_issue {syl_i} in 380 {44 94}
+  nd_issue {syl_i} in 385 {286}
+  nd_issue {syl_i} in 405 {92 333-334}
+  nd_issue {syl_i} in 410 {140}
+  nd_issue {syl_i} in 415 {190 281 285}
+  nd_issue {syl_i} in 420 {232-233}
+  nd_issue {syl_i} in 425 {90 93 142 183 187 237 331}
+  nd_issue {syl_i} in 430 {42 87 141 236 238}
+  nd_issue {syl_i} in 435 {186 188-189 326}
+  nd_issue {syl_i} in 440 {39 47 136 184 234}
+  nd_issue {syl_i} in 445 {38 86 327}
+  nd_issue {syl_i} in 450 {29 88 239}
+  nd_issue {syl_i} in 455 {235 328}
+  nd_issue {syl_i} in 460 {95 135 280}
+  nd_issue {syl_i} in 465 {43 134 138-139 143 191 230 279 287 335}
+  nd_issue {syl_i} in 470 {182 324}
+  nd_issue {syl_i} in 475 {11 40}
+  nd_issue {syl_i} in 480 {12-13 80 128 137 231 278 282-283 329}
+  nd_issue {syl_i} in 485 {7 185 288 320 330}
+  nd_issue {syl_i} in 490 {3-4 35 41 78 83 91 131 155 228 251 273 275 317}
+  nd_issue {syl_i} in 495 {8 32 59 146 152 180 226 248 323}
+  nd_issue {syl_i} in 500 {0 6 10 18 89 98 107 125 130 173-174 200-201 240 244 267 319}
+  nd_issue {syl_i} in 505 {30 65 161 163 169 177 179 242 274 312-313}
+  nd_issue {syl_i} in 510 {1-2 5 14 27 48 75 105 115 121 132 178 192 194 203 209 217 258 295 305 321}
+  nd_issue {syl_i} in 515 {17 36 50 73 82 113 120 123 153 170-171 199 202 216 219 221 247 250 264 272 277 289 294 296 303 315 322 325}
+  nd_issue {syl_i} in 520 {15 19 96 129 150-151 154 157 160 168 196 208 215 220 222 225 227 246 249 257 299}
+  nd_issue {syl_i} in 525 {31 33-34 56 58 71 79 85 99-100 108 127 133 144 181 193 195 210 224 255 262-263 266 276 290 293 298 311 314 316}
+  nd_issue {syl_i} in 530 {16 28 37 51 57 76-77 81 84 101-102 104 109 112 114 165-167 175 223 229 241 245 252 265 268 297 300-302 304 307}
+  nd_issue {syl_i} in 535 {9 21 55 63 67 97 117-119 126 145 147-148 156 159 218 243 253-254 256 260-261 271 291-292}
+  nd_issue {syl_i} in 540 {22 25 52 54 64 72 74 103 106 116 124 149 164 172 176 197-198 204 206-207 211 259 269-270 308-310}
+  nd_issue {syl_i} in 545 {20 23 26 49 60 62 70 110-111 122 158 162 212 306 318}
+  nd_issue {syl_i} in 550 {24 61 68-69 205 213-214}
+  nd_issue {syl_i} in 555 {53}
+  nd_issue {syl_i} in 565 {66}
+  nd_issue {valid_i} in 1630 {}
+  nd_operands {acc_wr_data_i} in 140 {32-39}
+  nd_operands {acc_wr_data_i} in 210 {117-118}
+  nd_operands {acc_wr_data_i} in 215 {78 119}
+  nd_operands {acc_wr_data_i} in 220 {72 77 79 113 115-116}
+  nd_operands {acc_wr_data_i} in 225 {74}
+  nd_operands {acc_wr_data_i} in 230 {73 75-76}
+  nd_operands {acc_wr_data_i} in 235 {114}
+  nd_operands {acc_wr_data_i} in 245 {112}
+  nd_operands {acc_wr_data_i} in 255 {155 157-158}
+  nd_operands {acc_wr_data_i} in 260 {153}
+  nd_operands {acc_wr_data_i} in 265 {152 154 156}
+  nd_operands {acc_wr_data_i} in 270 {159}
+  nd_operands {acc_wr_en_i} in 270 {0 3}
+  nd_operands {acc_wr_en_i} in 280 {1}
+  nd_operands {acc_wr_en_i} in 295 {2}
+  nd_operands {c_bundle_i} in 120 {7-10}
+  nd_operands {c_bundle_i} in 130 {351 435 519 613}
+  nd_operands {c_bundle_i} in 135 {113}
+  nd_operands {c_bundle_i} in 140 {694 775}
+  nd_operands {c_bundle_i} in 165 {518}
+  nd_operands {c_bundle_i} in 170 {434 856}
+  nd_operands {c_bundle_i} in 185 {590}
+  nd_operands {c_bundle_i} in 195 {350 422}
+  nd_operands {c_bundle_i} in 200 {503 505 750 912}
+  nd_operands {c_bundle_i} in 205 {184 419 421 585 587-588 664 745-746 748-749 830}
+  nd_operands {c_bundle_i} in 210 {418 666 908-909}
+  nd_operands {c_bundle_i} in 215 {506 747 826}
+  nd_operands {c_bundle_i} in 220 {181-182 501}
+  nd_operands {c_bundle_i} in 225 {907}
+  nd_operands {c_bundle_i} in 230 {180 185 417 669}
+  nd_operands {c_bundle_i} in 235 {183 668 911}
+  nd_operands {c_bundle_i} in 240 {504 910}
+  nd_operands {c_bundle_i} in 245 {420 665 667 827}
+  nd_operands {c_bundle_i} in 250 {502 831}
+  nd_operands {c_bundle_i} in 255 {589 829}
+  nd_operands {c_bundle_i} in 260 {828}
+  nd_operands {c_bundle_i} in 265 {586}
+  nd_operands {c_commit_i} in 1625 {}
+  nd_operands {c_valid_i} in 330 {}
+  nd_operands {c_wb_en_i} in 625 {3}
+  nd_operands {c_wb_en_i} in 640 {2}
+  nd_operands {c_wb_en_i} in 650 {0}
+  nd_operands {c_wb_en_i} in 665 {1}
   nd_operands {dbg_acc_double_o} out 170 {}
-  nd_operands {dbg_acc_rd_i} in 510 {}
-  nd_operands {dbg_acc_rdata_o} out 80 {18 30 33 37}
-  nd_operands {dbg_acc_rdata_o} out 85 {9-13 15-16 20-21 23-28 34-36 38-39}
-  nd_operands {dbg_acc_rdata_o} out 95 {8 14}
-  nd_operands {dbg_acc_rdata_o} out 100 {2 19}
-  nd_operands {dbg_acc_rdata_o} out 105 {1 3-7 17 31}
-  nd_operands {dbg_acc_rdata_o} out 120 {0 32}
-  nd_operands {dbg_acc_rdata_o} out 130 {29}
-  nd_operands {dbg_acc_rdata_o} out 135 {22}
-  nd_operands {dbg_acc_waddr_i} in 110 {2}
-  nd_operands {dbg_acc_waddr_i} in 125 {0}
-  nd_operands {dbg_acc_waddr_i} in 130 {1}
-  nd_operands {dbg_acc_wdata_i} in 100 {0-1 3-17 19-31}
-  nd_operands {dbg_acc_wdata_i} in 105 {2 18 32-39}
-  nd_operands {dbg_acc_we_i} in 185 {}
-  nd_operands {dbg_reg_addr_i} in 150 {5}
-  nd_operands {dbg_reg_addr_i} in 155 {4}
-  nd_operands {dbg_reg_addr_i} in 165 {0-1}
-  nd_operands {dbg_reg_addr_i} in 170 {2-3}
+  nd_operands {dbg_acc_rd_i} in 475 {}
+  nd_operands {dbg_acc_rdata_o} out 80 {39}
+  nd_operands {dbg_acc_rdata_o} out 85 {12 25 32 34 36 38}
+  nd_operands {dbg_acc_rdata_o} out 90 {13}
+  nd_operands {dbg_acc_rdata_o} out 95 {11 15-17 19-21}
+  nd_operands {dbg_acc_rdata_o} out 100 {23-24}
+  nd_operands {dbg_acc_rdata_o} out 105 {0 2 4 6-7 37}
+  nd_operands {dbg_acc_rdata_o} out 115 {1 3 33}
+  nd_operands {dbg_acc_rdata_o} out 120 {5 35}
+  nd_operands {dbg_acc_rdata_o} out 130 {29-30}
+  nd_operands {dbg_acc_rdata_o} out 135 {8-10 14 22 26}
+  nd_operands {dbg_acc_rdata_o} out 155 {18 27-28 31}
+  nd_operands {dbg_acc_waddr_i} in 115 {2}
+  nd_operands {dbg_acc_waddr_i} in 125 {1}
+  nd_operands {dbg_acc_waddr_i} in 130 {0}
+  nd_operands {dbg_acc_wdata_i} in 100 {0-12 14-16 18-31}
+  nd_operands {dbg_acc_wdata_i} in 105 {13 17 32-39}
+  nd_operands {dbg_acc_we_i} in 215 {}
+  nd_operands {dbg_reg_addr_i} in 150 {2}
+  nd_operands {dbg_reg_addr_i} in 165 {1}
+  nd_operands {dbg_reg_addr_i} in 170 {0}
+  nd_operands {dbg_reg_addr_i} in 225 {5}
+  nd_operands {dbg_reg_addr_i} in 230 {3}
+  nd_operands {dbg_reg_addr_i} in 260 {4}
   nd_operands {dbg_reg_double_o} out 120 {}
-  nd_operands {dbg_reg_rd_i} in 575 {}
-  nd_operands {dbg_reg_rdata_o} out 65 {19 22}
-  nd_operands {dbg_reg_rdata_o} out 75 {27}
-  nd_operands {dbg_reg_rdata_o} out 80 {1-3 5-17 20-21 23-25 29}
-  nd_operands {dbg_reg_rdata_o} out 85 {4 18}
-  nd_operands {dbg_reg_rdata_o} out 90 {26 28 30-31}
-  nd_operands {dbg_reg_rdata_o} out 120 {0}
-  nd_operands {dbg_reg_wdata_i} in 125 {9-13 15-16 18-21 23-29}
-  nd_operands {dbg_reg_wdata_i} in 130 {8 14 17 22 30-31}
-  nd_operands {dbg_reg_wdata_i} in 135 {0}
-  nd_operands {dbg_reg_wdata_i} in 140 {1-6}
-  nd_operands {dbg_reg_wdata_i} in 150 {7}
-  nd_operands {dbg_reg_we_i} in 455 {}
-  nd_operands {e1_a_o} out 1475 {61}
-  nd_operands {e1_a_o} out 1495 {82}
-  nd_operands {e1_a_o} out 1505 {62}
-  nd_operands {e1_a_o} out 1530 {60}
-  nd_operands {e1_a_o} out 1540 {29}
-  nd_operands {e1_a_o} out 1565 {77}
-  nd_operands {e1_a_o} out 1570 {30}
-  nd_operands {e1_a_o} out 1580 {14 28 46 63 120 123}
-  nd_operands {e1_a_o} out 1585 {56 75}
-  nd_operands {e1_a_o} out 1590 {47 58 69 126}
-  nd_operands {e1_a_o} out 1600 {42}
-  nd_operands {e1_a_o} out 1610 {25 78}
-  nd_operands {e1_a_o} out 1615 {66 87}
-  nd_operands {e1_a_o} out 1620 {27 59 102 122}
-  nd_operands {e1_a_o} out 1625 {107}
-  nd_operands {e1_a_o} out 1630 {111-112}
-  nd_operands {e1_a_o} out 1635 {15 26 70 73 94}
-  nd_operands {e1_a_o} out 1640 {45 100 118}
-  nd_operands {e1_a_o} out 1645 {13 43 68 89 91 95 101}
-  nd_operands {e1_a_o} out 1650 {32 98 119}
-  nd_operands {e1_a_o} out 1655 {72 81 110 116-117 121}
-  nd_operands {e1_a_o} out 1660 {31 54 57 84 103}
-  nd_operands {e1_a_o} out 1665 {6}
-  nd_operands {e1_a_o} out 1670 {39 44 104}
-  nd_operands {e1_a_o} out 1675 {0 8}
-  nd_operands {e1_a_o} out 1680 {5 12 16 40 52-53 88 93 109}
-  nd_operands {e1_a_o} out 1685 {7 22 24 37 124}
-  nd_operands {e1_a_o} out 1690 {4 74 83 85 125}
-  nd_operands {e1_a_o} out 1695 {10 67 90}
-  nd_operands {e1_a_o} out 1700 {64 80 96 127}
-  nd_operands {e1_a_o} out 1705 {38 41 71}
-  nd_operands {e1_a_o} out 1710 {2}
-  nd_operands {e1_a_o} out 1715 {11 23 79}
-  nd_operands {e1_a_o} out 1720 {1 36 76 92 114}
-  nd_operands {e1_a_o} out 1725 {20 48}
-  nd_operands {e1_a_o} out 1730 {21 34}
-  nd_operands {e1_a_o} out 1735 {35 51 65 108 113}
-  nd_operands {e1_a_o} out 1740 {3 49}
-  nd_operands {e1_a_o} out 1745 {106}
-  nd_operands {e1_a_o} out 1750 {97}
-  nd_operands {e1_a_o} out 1755 {50 55 86 115}
-  nd_operands {e1_a_o} out 1765 {99}
-  nd_operands {e1_a_o} out 1770 {18 33}
-  nd_operands {e1_a_o} out 1780 {105}
-  nd_operands {e1_a_o} out 1790 {9}
-  nd_operands {e1_a_o} out 1795 {19}
-  nd_operands {e1_a_o} out 1810 {17}
-  nd_operands {e1_acc_fail_o} out 300 {}
-  nd_operands {e1_acc_o} out 110 {46 49-50 54 58 62-63 66-67 69 112-115 117-119}
-  nd_operands {e1_acc_o} out 115 {2 5-8 10-11 13 18-21 24-26 31-36 38 40-42 44 47-48 51 55-56 65 72 74-75 77 79-111 116 141 151-158}
-  nd_operands {e1_acc_o} out 120 {0-1 37 39 43 45 52-53 57 59-61 64 68 70-71 73 76 78 120-140 142-150 159}
-  nd_operands {e1_acc_o} out 130 {3-4 9 12 14-17 22-23 27-30}
-  nd_operands {e1_b_o} out 1510 {29}
-  nd_operands {e1_b_o} out 1520 {13}
-  nd_operands {e1_b_o} out 1525 {27}
-  nd_operands {e1_b_o} out 1535 {2}
-  nd_operands {e1_b_o} out 1550 {30}
-  nd_operands {e1_b_o} out 1555 {4 21 94 109}
-  nd_operands {e1_b_o} out 1560 {3 28}
-  nd_operands {e1_b_o} out 1570 {11-12 14}
-  nd_operands {e1_b_o} out 1575 {0}
-  nd_operands {e1_b_o} out 1580 {61 108}
-  nd_operands {e1_b_o} out 1590 {25-26}
-  nd_operands {e1_b_o} out 1595 {36 78 93}
-  nd_operands {e1_b_o} out 1600 {1 7 45}
-  nd_operands {e1_b_o} out 1605 {23}
-  nd_operands {e1_b_o} out 1610 {9-10 34 55}
-  nd_operands {e1_b_o} out 1615 {5 15}
-  nd_operands {e1_b_o} out 1620 {63}
-  nd_operands {e1_b_o} out 1625 {92}
-  nd_operands {e1_b_o} out 1630 {18 33}
-  nd_operands {e1_b_o} out 1635 {58 60 110 125}
-  nd_operands {e1_b_o} out 1640 {20 46 56 111}
-  nd_operands {e1_b_o} out 1645 {91}
-  nd_operands {e1_b_o} out 1650 {6 39 74-75}
-  nd_operands {e1_b_o} out 1655 {22 40 47}
-  nd_operands {e1_b_o} out 1660 {52 124}
-  nd_operands {e1_b_o} out 1665 {8 24 35 105}
-  nd_operands {e1_b_o} out 1670 {49 59 62 95}
-  nd_operands {e1_b_o} out 1675 {19 31 42 48 80 90}
-  nd_operands {e1_b_o} out 1680 {96}
-  nd_operands {e1_b_o} out 1685 {37 106 126-127}
-  nd_operands {e1_b_o} out 1690 {16 41 44 76-77 120}
-  nd_operands {e1_b_o} out 1695 {43 57 107 122}
-  nd_operands {e1_b_o} out 1700 {64 100 103}
-  nd_operands {e1_b_o} out 1705 {32 38 84 89 123}
-  nd_operands {e1_b_o} out 1710 {69 71 73 79 99 104}
-  nd_operands {e1_b_o} out 1715 {17 101}
-  nd_operands {e1_b_o} out 1720 {53 68}
-  nd_operands {e1_b_o} out 1725 {118}
-  nd_operands {e1_b_o} out 1730 {112}
-  nd_operands {e1_b_o} out 1735 {54}
-  nd_operands {e1_b_o} out 1740 {87}
-  nd_operands {e1_b_o} out 1745 {117 119}
-  nd_operands {e1_b_o} out 1750 {86 121}
-  nd_operands {e1_b_o} out 1755 {50 88 102}
-  nd_operands {e1_b_o} out 1760 {72 116}
-  nd_operands {e1_b_o} out 1765 {98}
-  nd_operands {e1_b_o} out 1770 {66 70 82 85}
-  nd_operands {e1_b_o} out 1785 {51 67 115}
-  nd_operands {e1_b_o} out 1790 {97}
-  nd_operands {e1_b_o} out 1805 {114}
-  nd_operands {e1_b_o} out 1815 {83 113}
-  nd_operands {e1_b_o} out 1820 {65}
-  nd_operands {e1_b_o} out 1855 {81}
-  nd_operands {e1_bsrc_o} out 1280 {24}
-  nd_operands {e1_bsrc_o} out 1295 {1 19}
-  nd_operands {e1_bsrc_o} out 1305 {17 20 22}
-  nd_operands {e1_bsrc_o} out 1325 {21 23 26}
-  nd_operands {e1_bsrc_o} out 1335 {6 11}
-  nd_operands {e1_bsrc_o} out 1340 {3-4 25}
-  nd_operands {e1_bsrc_o} out 1345 {7 13-14}
-  nd_operands {e1_bsrc_o} out 1350 {5 10 12 18}
-  nd_operands {e1_bsrc_o} out 1355 {0 2 8-9 16}
-  nd_operands {e1_bsrc_o} out 1360 {15 27 31}
-  nd_operands {e1_bsrc_o} out 1365 {28-30}
+  nd_operands {dbg_reg_rd_i} in 410 {}
+  nd_operands {dbg_reg_rdata_o} out 50 {1 3 17-18}
+  nd_operands {dbg_reg_rdata_o} out 65 {2 6 8 11 13-15 19 22-24 26-31}
+  nd_operands {dbg_reg_rdata_o} out 70 {5}
+  nd_operands {dbg_reg_rdata_o} out 75 {9-10}
+  nd_operands {dbg_reg_rdata_o} out 80 {0 12 16 21}
+  nd_operands {dbg_reg_rdata_o} out 85 {4 7 20 25}
+  nd_operands {dbg_reg_wdata_i} in 125 {9 12-13 17}
+  nd_operands {dbg_reg_wdata_i} in 130 {8 10-11 14-16 18-22 24-27 29-31}
+  nd_operands {dbg_reg_wdata_i} in 135 {23 28}
+  nd_operands {dbg_reg_wdata_i} in 140 {4 7}
+  nd_operands {dbg_reg_wdata_i} in 145 {0-3 5-6}
+  nd_operands {dbg_reg_we_i} in 540 {}
+  nd_operands {e1_a_o} out 1510 {107}
+  nd_operands {e1_a_o} out 1530 {14 108}
+  nd_operands {e1_a_o} out 1535 {76}
+  nd_operands {e1_a_o} out 1545 {12}
+  nd_operands {e1_a_o} out 1550 {44}
+  nd_operands {e1_a_o} out 1580 {10}
+  nd_operands {e1_a_o} out 1585 {38}
+  nd_operands {e1_a_o} out 1590 {105}
+  nd_operands {e1_a_o} out 1595 {52 94}
+  nd_operands {e1_a_o} out 1600 {58}
+  nd_operands {e1_a_o} out 1605 {35 39}
+  nd_operands {e1_a_o} out 1610 {79}
+  nd_operands {e1_a_o} out 1615 {30 57 127}
+  nd_operands {e1_a_o} out 1620 {86}
+  nd_operands {e1_a_o} out 1625 {104 106}
+  nd_operands {e1_a_o} out 1630 {41 89 95}
+  nd_operands {e1_a_o} out 1640 {46 60-61}
+  nd_operands {e1_a_o} out 1645 {6 48}
+  nd_operands {e1_a_o} out 1650 {7 34 36 111 126}
+  nd_operands {e1_a_o} out 1655 {11 59 110 121}
+  nd_operands {e1_a_o} out 1660 {74 102}
+  nd_operands {e1_a_o} out 1665 {9 122}
+  nd_operands {e1_a_o} out 1670 {42 62 78 93}
+  nd_operands {e1_a_o} out 1675 {37}
+  nd_operands {e1_a_o} out 1680 {13 91 103}
+  nd_operands {e1_a_o} out 1685 {92}
+  nd_operands {e1_a_o} out 1690 {28 88 120}
+  nd_operands {e1_a_o} out 1695 {56}
+  nd_operands {e1_a_o} out 1700 {75}
+  nd_operands {e1_a_o} out 1710 {31 87 124}
+  nd_operands {e1_a_o} out 1715 {63 70 84}
+  nd_operands {e1_a_o} out 1725 {22 24 90 109}
+  nd_operands {e1_a_o} out 1730 {2 26 33 54 77 80}
+  nd_operands {e1_a_o} out 1735 {73 81 83}
+  nd_operands {e1_a_o} out 1740 {47 72 101}
+  nd_operands {e1_a_o} out 1745 {25 40 45 69}
+  nd_operands {e1_a_o} out 1750 {32}
+  nd_operands {e1_a_o} out 1755 {82 98 116}
+  nd_operands {e1_a_o} out 1760 {5 29 53 99-100 112 125}
+  nd_operands {e1_a_o} out 1765 {21 23}
+  nd_operands {e1_a_o} out 1770 {15 49}
+  nd_operands {e1_a_o} out 1775 {43 55 64 68 71}
+  nd_operands {e1_a_o} out 1780 {20 117}
+  nd_operands {e1_a_o} out 1785 {8 85 96 114 118}
+  nd_operands {e1_a_o} out 1795 {0}
+  nd_operands {e1_a_o} out 1800 {19}
+  nd_operands {e1_a_o} out 1810 {4 16 97}
+  nd_operands {e1_a_o} out 1815 {51}
+  nd_operands {e1_a_o} out 1820 {119}
+  nd_operands {e1_a_o} out 1825 {18}
+  nd_operands {e1_a_o} out 1830 {17 66}
+  nd_operands {e1_a_o} out 1835 {115}
+  nd_operands {e1_a_o} out 1850 {123}
+  nd_operands {e1_a_o} out 1855 {3 27 113}
+  nd_operands {e1_a_o} out 1865 {1}
+  nd_operands {e1_a_o} out 1875 {50 67}
+  nd_operands {e1_a_o} out 1895 {65}
+  nd_operands {e1_acc_fail_o} out 370 {}
+  nd_operands {e1_acc_o} out 110 {110 126 147 149 152-158}
+  nd_operands {e1_acc_o} out 115 {37-39 44 49 51-54 66 72-73 75-87 91-93 95-99 101 103-107 109 111-115 117-118 120-125 127-138 140-146 148 150-151 159}
+  nd_operands {e1_acc_o} out 120 {0-36 40-43 45-48 50 55-65 67-71 74 88-90 94 100 102 108 116 119 139}
+  nd_operands {e1_b_o} out 1490 {14}
+  nd_operands {e1_b_o} out 1500 {12}
+  nd_operands {e1_b_o} out 1525 {6}
+  nd_operands {e1_b_o} out 1545 {25}
+  nd_operands {e1_b_o} out 1555 {44}
+  nd_operands {e1_b_o} out 1580 {10}
+  nd_operands {e1_b_o} out 1595 {9 27}
+  nd_operands {e1_b_o} out 1600 {28}
+  nd_operands {e1_b_o} out 1605 {13 110}
+  nd_operands {e1_b_o} out 1610 {26 29}
+  nd_operands {e1_b_o} out 1615 {107}
+  nd_operands {e1_b_o} out 1620 {1 41}
+  nd_operands {e1_b_o} out 1625 {67 73}
+  nd_operands {e1_b_o} out 1630 {7 21}
+  nd_operands {e1_b_o} out 1635 {4 43 108}
+  nd_operands {e1_b_o} out 1640 {22 94 126}
+  nd_operands {e1_b_o} out 1645 {109}
+  nd_operands {e1_b_o} out 1650 {40 111 123}
+  nd_operands {e1_b_o} out 1655 {5 65 89 105}
+  nd_operands {e1_b_o} out 1660 {23 77}
+  nd_operands {e1_b_o} out 1665 {15 68}
+  nd_operands {e1_b_o} out 1670 {31 78-79}
+  nd_operands {e1_b_o} out 1680 {39 83}
+  nd_operands {e1_b_o} out 1685 {3 30 66 76}
+  nd_operands {e1_b_o} out 1690 {8 62-63 103}
+  nd_operands {e1_b_o} out 1695 {24 38 56 116}
+  nd_operands {e1_b_o} out 1700 {20 119 124}
+  nd_operands {e1_b_o} out 1705 {0 16 58 96 101 122}
+  nd_operands {e1_b_o} out 1715 {18 88}
+  nd_operands {e1_b_o} out 1720 {90 125}
+  nd_operands {e1_b_o} out 1725 {106}
+  nd_operands {e1_b_o} out 1735 {47 52 54}
+  nd_operands {e1_b_o} out 1740 {42 55 60 75 95 112 117}
+  nd_operands {e1_b_o} out 1745 {70 74 97-98}
+  nd_operands {e1_b_o} out 1750 {36-37 61 64 104}
+  nd_operands {e1_b_o} out 1755 {11 85 99-100 121}
+  nd_operands {e1_b_o} out 1765 {2 71 113}
+  nd_operands {e1_b_o} out 1770 {46 91}
+  nd_operands {e1_b_o} out 1775 {19 32 45 57 82 84 120 127}
+  nd_operands {e1_b_o} out 1780 {86 93 118}
+  nd_operands {e1_b_o} out 1785 {17 80}
+  nd_operands {e1_b_o} out 1790 {53 81}
+  nd_operands {e1_b_o} out 1795 {59}
+  nd_operands {e1_b_o} out 1800 {102}
+  nd_operands {e1_b_o} out 1805 {69 115}
+  nd_operands {e1_b_o} out 1810 {87}
+  nd_operands {e1_b_o} out 1815 {48 51}
+  nd_operands {e1_b_o} out 1825 {50 72 114}
+  nd_operands {e1_b_o} out 1830 {33}
+  nd_operands {e1_b_o} out 1845 {35 92}
+  nd_operands {e1_b_o} out 1870 {49}
+  nd_operands {e1_b_o} out 1885 {34}
+  nd_operands {e1_bsrc_o} out 1325 {28}
+  nd_operands {e1_bsrc_o} out 1330 {13 26-27}
+  nd_operands {e1_bsrc_o} out 1335 {30}
+  nd_operands {e1_bsrc_o} out 1365 {0 5 12 14 29}
+  nd_operands {e1_bsrc_o} out 1370 {9}
+  nd_operands {e1_bsrc_o} out 1375 {15 21 23-24}
+  nd_operands {e1_bsrc_o} out 1380 {16 18}
+  nd_operands {e1_bsrc_o} out 1385 {3-4 6 31}
+  nd_operands {e1_bsrc_o} out 1390 {17 22 25}
+  nd_operands {e1_bsrc_o} out 1395 {19-20}
+  nd_operands {e1_bsrc_o} out 1405 {7-8}
+  nd_operands {e1_bsrc_o} out 1410 {1-2 10-11}
+  nd_operands {e1_bundle_i} in 260 {767}
   nd_operands {e1_bundle_i} in 285 {348}
-  nd_operands {e1_bundle_i} in 290 {349}
-  nd_operands {e1_bundle_i} in 300 {605-606 686-688}
-  nd_operands {e1_bundle_i} in 305 {607}
-  nd_operands {e1_bundle_i} in 315 {516}
-  nd_operands {e1_bundle_i} in 325 {517}
-  nd_operands {e1_bundle_i} in 340 {648-649 660-661}
-  nd_operands {e1_bundle_i} in 350 {654}
-  nd_operands {e1_bundle_i} in 360 {651 656}
-  nd_operands {e1_bundle_i} in 365 {585 589}
-  nd_operands {e1_bundle_i} in 370 {655 657 662}
-  nd_operands {e1_bundle_i} in 375 {646-647}
-  nd_operands {e1_bundle_i} in 380 {586-587 590 650 653 658-659}
-  nd_operands {e1_bundle_i} in 385 {652 767 848-850}
-  nd_operands {e1_bundle_i} in 390 {611 663 667}
-  nd_operands {e1_bundle_i} in 395 {504 692}
-  nd_operands {e1_bundle_i} in 400 {187 190 588 665-666 668-669}
-  nd_operands {e1_bundle_i} in 405 {189 610 664}
-  nd_operands {e1_bundle_i} in 410 {188 191 501 505 608-609}
-  nd_operands {e1_bundle_i} in 415 {186 503 689-690}
-  nd_operands {e1_bundle_i} in 425 {691}
-  nd_operands {e1_bundle_i} in 430 {893}
-  nd_operands {e1_bundle_i} in 435 {502 731}
-  nd_operands {e1_bundle_i} in 440 {736 891-892}
-  nd_operands {e1_bundle_i} in 445 {732}
-  nd_operands {e1_bundle_i} in 450 {11-14 112 735 738 741 743 895 905}
-  nd_operands {e1_bundle_i} in 455 {729 734 739-740 744 890 894}
-  nd_operands {e1_bundle_i} in 460 {728 730 742 889 906}
-  nd_operands {e1_bundle_i} in 465 {432 727 899}
-  nd_operands {e1_bundle_i} in 470 {433 746}
-  nd_operands {e1_bundle_i} in 475 {750 854 902}
-  nd_operands {e1_bundle_i} in 480 {506 733 747 749 903-904}
-  nd_operands {e1_bundle_i} in 485 {900}
-  nd_operands {e1_bundle_i} in 490 {851 896-897}
-  nd_operands {e1_bundle_i} in 495 {745 748 852-853 901}
-  nd_operands {e1_bundle_i} in 505 {898}
-  nd_operands {e1_bundle_i} in 510 {907-908 911}
-  nd_operands {e1_bundle_i} in 515 {737}
-  nd_operands {e1_bundle_i} in 520 {910 912}
-  nd_operands {e1_bundle_i} in 525 {768-769 909}
-  nd_operands {e1_bundle_i} in 545 {417}
-  nd_operands {e1_bundle_i} in 550 {421 811 823}
-  nd_operands {e1_bundle_i} in 555 {420 422 809-810 822}
-  nd_operands {e1_bundle_i} in 560 {818}
-  nd_operands {e1_bundle_i} in 565 {419}
-  nd_operands {e1_bundle_i} in 570 {418 813 819 824}
-  nd_operands {e1_bundle_i} in 575 {808}
-  nd_operands {e1_bundle_i} in 590 {816}
-  nd_operands {e1_bundle_i} in 595 {812 814-815 817 821 825}
-  nd_operands {e1_bundle_i} in 600 {820}
-  nd_operands {e1_bundle_i} in 605 {826-827}
-  nd_operands {e1_bundle_i} in 615 {828 831}
-  nd_operands {e1_bundle_i} in 620 {773 830}
-  nd_operands {e1_bundle_i} in 630 {829}
-  nd_operands {e1_bundle_i} in 635 {771}
-  nd_operands {e1_bundle_i} in 640 {770}
-  nd_operands {e1_bundle_i} in 650 {772}
-  nd_operands {e1_c_o} out 600 {102}
-  nd_operands {e1_c_o} out 610 {101 103}
-  nd_operands {e1_c_o} out 615 {100 115 123}
-  nd_operands {e1_c_o} out 620 {112-114 120-122 127}
-  nd_operands {e1_c_o} out 625 {110}
-  nd_operands {e1_c_o} out 630 {105-106 109 124-125}
+  nd_operands {e1_bundle_i} in 290 {349 730 905}
+  nd_operands {e1_bundle_i} in 295 {729 743-744}
+  nd_operands {e1_bundle_i} in 300 {740 906}
+  nd_operands {e1_bundle_i} in 305 {686-688 734}
+  nd_operands {e1_bundle_i} in 310 {732-733 735-736 738 899}
+  nd_operands {e1_bundle_i} in 315 {516 739 741}
+  nd_operands {e1_bundle_i} in 320 {737 742 903-904}
+  nd_operands {e1_bundle_i} in 325 {517 731}
+  nd_operands {e1_bundle_i} in 330 {727-728}
+  nd_operands {e1_bundle_i} in 335 {746 749 901}
+  nd_operands {e1_bundle_i} in 340 {661 750}
+  nd_operands {e1_bundle_i} in 345 {648-649 747 900}
+  nd_operands {e1_bundle_i} in 350 {745 768-769 902}
+  nd_operands {e1_bundle_i} in 355 {654-655 748}
+  nd_operands {e1_bundle_i} in 360 {663 897-898}
+  nd_operands {e1_bundle_i} in 365 {647 660 896}
+  nd_operands {e1_bundle_i} in 370 {606 656 662}
+  nd_operands {e1_bundle_i} in 375 {503 605}
+  nd_operands {e1_bundle_i} in 380 {502 646 650-651 657}
+  nd_operands {e1_bundle_i} in 385 {506 653 659 908-909 911-912}
+  nd_operands {e1_bundle_i} in 390 {501 652 910}
+  nd_operands {e1_bundle_i} in 395 {505 658 810 822-823 848-850}
+  nd_operands {e1_bundle_i} in 400 {607 667-668 813 907}
+  nd_operands {e1_bundle_i} in 405 {666 669 812}
+  nd_operands {e1_bundle_i} in 410 {665 692 808-809 811 818-819}
+  nd_operands {e1_bundle_i} in 415 {504 817 831}
+  nd_operands {e1_bundle_i} in 420 {187-190 664 691}
+  nd_operands {e1_bundle_i} in 425 {112 191 815-816 820-821}
+  nd_operands {e1_bundle_i} in 430 {689}
+  nd_operands {e1_bundle_i} in 435 {186 690 829}
+  nd_operands {e1_bundle_i} in 440 {827 830}
+  nd_operands {e1_bundle_i} in 445 {587 814 826 828 891-892}
+  nd_operands {e1_bundle_i} in 450 {589 773 824 893}
+  nd_operands {e1_bundle_i} in 455 {585-586 894}
+  nd_operands {e1_bundle_i} in 460 {432 770}
+  nd_operands {e1_bundle_i} in 465 {433 590 771-772}
+  nd_operands {e1_bundle_i} in 475 {611}
+  nd_operands {e1_bundle_i} in 480 {889-890}
+  nd_operands {e1_bundle_i} in 485 {825}
+  nd_operands {e1_bundle_i} in 490 {895}
+  nd_operands {e1_bundle_i} in 495 {854}
+  nd_operands {e1_bundle_i} in 500 {418-419 588 608 610}
+  nd_operands {e1_bundle_i} in 505 {609}
+  nd_operands {e1_bundle_i} in 510 {420}
+  nd_operands {e1_bundle_i} in 520 {11-14 853}
+  nd_operands {e1_bundle_i} in 525 {421 851-852}
+  nd_operands {e1_bundle_i} in 530 {417}
+  nd_operands {e1_bundle_i} in 595 {422}
+  nd_operands {e1_c_o} out 600 {108 110}
+  nd_operands {e1_c_o} out 605 {104-105 109 111}
+  nd_operands {e1_c_o} out 610 {106-107}
+  nd_operands {e1_c_o} out 620 {112 116}
+  nd_operands {e1_c_o} out 625 {115 117 124-125 127}
+  nd_operands {e1_c_o} out 630 {113-114 118-119}
   nd_operands {e1_c_o} out 635 {126}
-  nd_operands {e1_c_o} out 650 {63}
-  nd_operands {e1_c_o} out 660 {116}
-  nd_operands {e1_c_o} out 665 {118-119}
-  nd_operands {e1_c_o} out 670 {95 99 117}
-  nd_operands {e1_c_o} out 675 {96 98 107}
-  nd_operands {e1_c_o} out 680 {97 104 108}
-  nd_operands {e1_c_o} out 685 {111}
-  nd_operands {e1_c_o} out 690 {8}
-  nd_operands {e1_c_o} out 695 {10 17 21}
-  nd_operands {e1_c_o} out 700 {13 16}
-  nd_operands {e1_c_o} out 705 {2 11-12}
-  nd_operands {e1_c_o} out 710 {9}
-  nd_operands {e1_c_o} out 715 {7 31}
-  nd_operands {e1_c_o} out 720 {0-1}
-  nd_operands {e1_c_o} out 730 {14-15}
-  nd_operands {e1_c_o} out 735 {39 42 48 52}
-  nd_operands {e1_c_o} out 740 {50-51}
-  nd_operands {e1_c_o} out 745 {40 43-45 49 71 80}
-  nd_operands {e1_c_o} out 750 {41 54}
-  nd_operands {e1_c_o} out 755 {18-19 79 81}
-  nd_operands {e1_c_o} out 760 {20 73 78}
-  nd_operands {e1_c_o} out 765 {68 72 77 86}
-  nd_operands {e1_c_o} out 770 {22}
-  nd_operands {e1_c_o} out 775 {67 69}
-  nd_operands {e1_c_o} out 780 {46-47}
-  nd_operands {e1_c_o} out 795 {53 75}
-  nd_operands {e1_c_o} out 800 {3-6 34}
-  nd_operands {e1_c_o} out 805 {33 76}
-  nd_operands {e1_c_o} out 810 {32}
-  nd_operands {e1_c_o} out 815 {65 70}
-  nd_operands {e1_c_o} out 820 {66}
-  nd_operands {e1_c_o} out 825 {64}
-  nd_operands {e1_c_o} out 840 {36}
-  nd_operands {e1_c_o} out 845 {37}
-  nd_operands {e1_c_o} out 850 {35 38}
-  nd_operands {e1_c_o} out 865 {74}
-  nd_operands {e1_c_o} out 875 {82 84-85}
-  nd_operands {e1_c_o} out 880 {83}
-  nd_operands {e1_c_o} out 1000 {57}
-  nd_operands {e1_c_o} out 1020 {56}
-  nd_operands {e1_c_o} out 1025 {58-59}
-  nd_operands {e1_c_o} out 1030 {91}
-  nd_operands {e1_c_o} out 1035 {24-25 88}
-  nd_operands {e1_c_o} out 1040 {27 60 89}
-  nd_operands {e1_c_o} out 1045 {26 55}
-  nd_operands {e1_c_o} out 1050 {90}
-  nd_operands {e1_c_o} out 1055 {62}
-  nd_operands {e1_c_o} out 1060 {61}
-  nd_operands {e1_c_o} out 1065 {30}
-  nd_operands {e1_c_o} out 1080 {23}
-  nd_operands {e1_c_o} out 1085 {28}
-  nd_operands {e1_c_o} out 1090 {87}
-  nd_operands {e1_c_o} out 1100 {94}
-  nd_operands {e1_c_o} out 1105 {29 92}
-  nd_operands {e1_c_o} out 1110 {93}
-  nd_operands {e1_load_i} in 2485 {}
-  nd_operands {e1_reg_fail_o} out 350 {}
-  nd_operands {e1_store_o} out 140 {56-58 63 120-127 184-190}
-  nd_operands {e1_store_o} out 145 {52-53 55 60-62 191}
-  nd_operands {e1_store_o} out 150 {54 59 89}
-  nd_operands {e1_store_o} out 155 {27 50 88 91 93-94 153}
-  nd_operands {e1_store_o} out 160 {18 20 26 31 48-49 90 92 95 155 157 159 177-183}
-  nd_operands {e1_store_o} out 165 {21 23-25 28-29 112-119 148 152 154 158 176}
-  nd_operands {e1_store_o} out 170 {16 81 84 87 145-146 150 156}
-  nd_operands {e1_store_o} out 175 {51 82-83 85-86 147 149 151}
-  nd_operands {e1_store_o} out 180 {17 144}
-  nd_operands {e1_store_o} out 185 {30}
-  nd_operands {e1_store_o} out 190 {22 80}
-  nd_operands {e1_store_o} out 195 {19 172}
-  nd_operands {e1_store_o} out 200 {2}
-  nd_operands {e1_store_o} out 205 {40-42 45-47 96 104 106-109 168-169 174}
-  nd_operands {e1_store_o} out 210 {8-9 14-15 34 43-44 105 110-111 137-138 142 170-171}
-  nd_operands {e1_store_o} out 215 {4-5 7 10-13 33 36-37 39 74-77 79 136 139 141 173 175}
-  nd_operands {e1_store_o} out 220 {32 72-73 78 97-99 101-103 129 132-133 135 143 160-167}
-  nd_operands {e1_store_o} out 225 {100 131}
-  nd_operands {e1_store_o} out 230 {0-1 65-71 128 130 134 140}
-  nd_operands {e1_store_o} out 235 {3 35 38}
-  nd_operands {e1_store_o} out 240 {6}
-  nd_operands {e1_store_o} out 250 {64}
-  nd_operands {e1_valid_i} in 195 {}
-  nd_operands {e1_wait_o} out 680 {}
+  nd_operands {e1_c_o} out 645 {63}
+  nd_operands {e1_c_o} out 670 {120 123}
+  nd_operands {e1_c_o} out 675 {99 101-102 122}
+  nd_operands {e1_c_o} out 680 {96-98 100 103 121}
+  nd_operands {e1_c_o} out 685 {44}
+  nd_operands {e1_c_o} out 695 {41 43 46}
+  nd_operands {e1_c_o} out 700 {40}
+  nd_operands {e1_c_o} out 705 {45 95}
+  nd_operands {e1_c_o} out 710 {31 39}
+  nd_operands {e1_c_o} out 715 {47}
+  nd_operands {e1_c_o} out 720 {71}
+  nd_operands {e1_c_o} out 725 {48-49 68 80-81}
+  nd_operands {e1_c_o} out 730 {69 73 78-79}
+  nd_operands {e1_c_o} out 740 {67 72 77}
+  nd_operands {e1_c_o} out 745 {86}
+  nd_operands {e1_c_o} out 750 {12}
+  nd_operands {e1_c_o} out 755 {9 16}
+  nd_operands {e1_c_o} out 760 {1-2 7 10 13 42 50 52}
+  nd_operands {e1_c_o} out 765 {8 11 17 21 51 53}
+  nd_operands {e1_c_o} out 770 {0}
+  nd_operands {e1_c_o} out 775 {75-76}
+  nd_operands {e1_c_o} out 780 {35-37}
+  nd_operands {e1_c_o} out 790 {54 65}
+  nd_operands {e1_c_o} out 795 {14}
+  nd_operands {e1_c_o} out 800 {15 66 70}
+  nd_operands {e1_c_o} out 805 {64}
+  nd_operands {e1_c_o} out 815 {19-20}
+  nd_operands {e1_c_o} out 820 {18}
+  nd_operands {e1_c_o} out 825 {22}
+  nd_operands {e1_c_o} out 830 {32 34 38}
+  nd_operands {e1_c_o} out 835 {33 74}
+  nd_operands {e1_c_o} out 840 {84}
+  nd_operands {e1_c_o} out 845 {82 85}
+  nd_operands {e1_c_o} out 850 {83}
+  nd_operands {e1_c_o} out 855 {4 6}
+  nd_operands {e1_c_o} out 860 {3 5}
+  nd_operands {e1_c_o} out 970 {90}
+  nd_operands {e1_c_o} out 1000 {62 89}
+  nd_operands {e1_c_o} out 1005 {55}
+  nd_operands {e1_c_o} out 1015 {91}
+  nd_operands {e1_c_o} out 1020 {60-61 88}
+  nd_operands {e1_c_o} out 1025 {23}
+  nd_operands {e1_c_o} out 1040 {29 87}
+  nd_operands {e1_c_o} out 1045 {28}
+  nd_operands {e1_c_o} out 1050 {92}
+  nd_operands {e1_c_o} out 1055 {30}
+  nd_operands {e1_c_o} out 1060 {93-94}
+  nd_operands {e1_c_o} out 1070 {57 59}
+  nd_operands {e1_c_o} out 1080 {56}
+  nd_operands {e1_c_o} out 1085 {58}
+  nd_operands {e1_c_o} out 1095 {24-26}
+  nd_operands {e1_c_o} out 1100 {27}
+  nd_operands {e1_load_i} in 2420 {}
+  nd_operands {e1_reg_fail_o} out 370 {}
+  nd_operands {e1_store_o} out 120 {186}
+  nd_operands {e1_store_o} out 125 {184-185 187-191}
+  nd_operands {e1_store_o} out 135 {120}
+  nd_operands {e1_store_o} out 140 {56-62 121-127}
+  nd_operands {e1_store_o} out 150 {50 52 55 154-157}
+  nd_operands {e1_store_o} out 155 {26 29 118 158}
+  nd_operands {e1_store_o} out 160 {48-49 51 53 112-113 115-117 119 159}
+  nd_operands {e1_store_o} out 165 {54 63 87-92 114 148 176-183}
+  nd_operands {e1_store_o} out 170 {18 21 80-81 83-86 93-94 146-147 149-153}
+  nd_operands {e1_store_o} out 180 {24 30 82}
+  nd_operands {e1_store_o} out 185 {17 22 110}
+  nd_operands {e1_store_o} out 190 {16 19-20 23 28 144}
+  nd_operands {e1_store_o} out 195 {25 27 31 95 145}
+  nd_operands {e1_store_o} out 200 {168 172}
+  nd_operands {e1_store_o} out 205 {40-46 104-109 160-161 163 169 171 174}
+  nd_operands {e1_store_o} out 210 {9 47 72-77 111 136-137 139-140 142 167 170 173 175}
+  nd_operands {e1_store_o} out 215 {10-11 79 138 141 143 162 164-166}
+  nd_operands {e1_store_o} out 220 {8 13-15 34 96-103 128-129 131-132 135}
+  nd_operands {e1_store_o} out 225 {5 12 37 64-65 67-71 78 130 133-134}
+  nd_operands {e1_store_o} out 230 {2 66}
+  nd_operands {e1_store_o} out 240 {32-33 35 38-39}
+  nd_operands {e1_store_o} out 245 {6 36}
+  nd_operands {e1_store_o} out 250 {0-1 3-4 7}
+  nd_operands {e1_valid_i} in 240 {}
+  nd_operands {e1_wait_o} out 640 {}
   nd_operands {e2_bundle_i} in 110 {11-14}
   nd_operands {e2_bundle_i} in 135 {7-10}
-  nd_operands {e2_bundle_i} in 175 {749}
-  nd_operands {e2_bundle_i} in 190 {745}
-  nd_operands {e2_bundle_i} in 210 {667 746 911}
-  nd_operands {e2_bundle_i} in 220 {668-669 908}
-  nd_operands {e2_bundle_i} in 225 {665 747-748 827 909}
-  nd_operands {e2_bundle_i} in 230 {828-831 910 912}
-  nd_operands {e2_bundle_i} in 235 {750}
-  nd_operands {e2_bundle_i} in 245 {666}
-  nd_operands {e2_bundle_i} in 260 {907}
-  nd_operands {e2_bundle_i} in 265 {664 826}
-  nd_operands {e2_valid_i} in 295 {}
+  nd_operands {e2_bundle_i} in 180 {907-909}
+  nd_operands {e2_bundle_i} in 185 {664-666 745-747 826-828}
+  nd_operands {e2_bundle_i} in 220 {911}
+  nd_operands {e2_bundle_i} in 230 {667 748-749}
+  nd_operands {e2_bundle_i} in 235 {829 910}
+  nd_operands {e2_bundle_i} in 240 {668 830 912}
+  nd_operands {e2_bundle_i} in 245 {669 750 831}
+  nd_operands {e2_valid_i} in 350 {}
   nd_operands {e3_bundle_i} in 110 {11-14}
-  nd_operands {e3_bundle_i} in 120 {4-6}
-  nd_operands {e3_bundle_i} in 130 {7-10 350 434}
-  nd_operands {e3_bundle_i} in 135 {518}
-  nd_operands {e3_bundle_i} in 175 {911}
-  nd_operands {e3_bundle_i} in 190 {826 910}
-  nd_operands {e3_bundle_i} in 195 {664}
-  nd_operands {e3_bundle_i} in 200 {745 907}
-  nd_operands {e3_bundle_i} in 205 {417 419 501 587}
-  nd_operands {e3_bundle_i} in 210 {585 669}
-  nd_operands {e3_bundle_i} in 215 {831}
-  nd_operands {e3_bundle_i} in 220 {418 586 668}
-  nd_operands {e3_bundle_i} in 225 {422 748 750 829 912}
-  nd_operands {e3_bundle_i} in 230 {749}
-  nd_operands {e3_bundle_i} in 235 {502 504 506 590 828}
-  nd_operands {e3_bundle_i} in 240 {503 746 827 830}
-  nd_operands {e3_bundle_i} in 250 {588 667 908}
-  nd_operands {e3_bundle_i} in 255 {420 589 665 747 909}
-  nd_operands {e3_bundle_i} in 260 {421 666}
-  nd_operands {e3_bundle_i} in 265 {505}
-  nd_operands {e3_valid_i} in 525 {}
-  nd_operands {e4_bundle_i} in 100 {11-14}
-  nd_operands {e4_bundle_i} in 105 {4-6 350}
-  nd_operands {e4_bundle_i} in 110 {434 518}
+  nd_operands {e3_bundle_i} in 115 {4-6}
+  nd_operands {e3_bundle_i} in 130 {7-10 518}
+  nd_operands {e3_bundle_i} in 135 {434}
+  nd_operands {e3_bundle_i} in 140 {350}
+  nd_operands {e3_bundle_i} in 175 {665}
+  nd_operands {e3_bundle_i} in 180 {505 587 666 746-747 828 909}
+  nd_operands {e3_bundle_i} in 185 {421 585-586 827 907-908}
+  nd_operands {e3_bundle_i} in 190 {664 826}
+  nd_operands {e3_bundle_i} in 195 {418-419 503 745}
+  nd_operands {e3_bundle_i} in 200 {420 504}
+  nd_operands {e3_bundle_i} in 205 {588}
+  nd_operands {e3_bundle_i} in 220 {417 668 749 830}
+  nd_operands {e3_bundle_i} in 225 {911}
+  nd_operands {e3_bundle_i} in 230 {829 910}
+  nd_operands {e3_bundle_i} in 235 {590 667 669 750 831}
+  nd_operands {e3_bundle_i} in 240 {502 506 748 912}
+  nd_operands {e3_bundle_i} in 245 {422 501}
+  nd_operands {e3_bundle_i} in 250 {589}
+  nd_operands {e3_valid_i} in 270 {}
+  nd_operands {e4_bundle_i} in 100 {4-6 11-14}
+  nd_operands {e4_bundle_i} in 105 {350 434 518}
   nd_operands {e4_bundle_i} in 130 {7-10}
-  nd_operands {e4_bundle_i} in 200 {422 506 590 668}
-  nd_operands {e4_bundle_i} in 205 {669}
-  nd_operands {e4_bundle_i} in 210 {418 420 912}
-  nd_operands {e4_bundle_i} in 215 {586}
-  nd_operands {e4_bundle_i} in 220 {749 829-830 910}
-  nd_operands {e4_bundle_i} in 225 {502 504 588 748 826 911}
-  nd_operands {e4_bundle_i} in 230 {745 750 831 907}
-  nd_operands {e4_bundle_i} in 235 {908}
-  nd_operands {e4_bundle_i} in 240 {667 827-828}
-  nd_operands {e4_bundle_i} in 245 {505 664-666 909}
-  nd_operands {e4_bundle_i} in 250 {503 746-747}
-  nd_operands {e4_bundle_i} in 255 {421 589}
-  nd_operands {e4_bundle_i} in 265 {501 585 587}
-  nd_operands {e4_bundle_i} in 270 {417 419}
-  nd_operands {e4_valid_i} in 400 {}
-  nd_operands {fix_o} out 1480 {}
-  nd_operands {load_c_i} in 160 {102 108-109 113-114 117-118 127}
-  nd_operands {load_c_i} in 165 {103-104 111 123-124}
-  nd_operands {load_c_i} in 170 {115 175}
-  nd_operands {load_c_i} in 175 {5 101 157}
-  nd_operands {load_c_i} in 180 {0 96 125}
-  nd_operands {load_c_i} in 185 {144 160}
-  nd_operands {load_c_i} in 190 {112 133 176}
-  nd_operands {load_c_i} in 210 {1-3 6-7 11-14 16 18 21-23 25 27-29 33 39 43 45 47 49 61-62 65 75 81-83 85-87 90 93 97-98 106 119 122 130 134-135 138-140 145-147 150-151 154 156 167 169 171-174 181 185-186 188-189}
-  nd_operands {load_c_i} in 215 {4 17 19 26 30-31 34 36-38 40 50 53-54 59 66 70-72 76 79-80 89 100 107 110 121 129 131 141-143 158-159 161 163 165-166 168 178 182-183 191}
-  nd_operands {load_c_i} in 220 {8 15 32 35 44 46 48 51 55 57 60 63 67 69 74 77 91-92 94-95 126 132 136 149 153 162 177 179-180 187 190}
-  nd_operands {load_c_i} in 225 {20 52 58 64 68 78 84 99 116 128 148 155 164}
-  nd_operands {load_c_i} in 230 {170}
-  nd_operands {load_c_i} in 235 {10 42 88}
-  nd_operands {load_c_i} in 240 {9 24}
-  nd_operands {load_c_i} in 245 {73 105 137 184}
-  nd_operands {load_c_i} in 250 {152}
-  nd_operands {load_c_i} in 265 {41 56}
-  nd_operands {load_c_i} in 270 {120}
-  nd_operands {load_e4_i} in 160 {72 79 82 85 179}
-  nd_operands {load_e4_i} in 165 {93 172-173 187 189}
-  nd_operands {load_e4_i} in 170 {37 95}
-  nd_operands {load_e4_i} in 175 {59 64 80 91 191}
-  nd_operands {load_e4_i} in 180 {51 83}
-  nd_operands {load_e4_i} in 185 {32 48}
-  nd_operands {load_e4_i} in 210 {14 33-36 38-40 43 49-50 52-55 57-58 61 63 65 67-69 73 76-78 81 84 86-90 92 110 161-162 166-167 170-171 174 177-178 180-183 185-186 188}
-  nd_operands {load_e4_i} in 215 {0-1 3-8 11-12 15-23 27-29 31 44-47 60 75 96-104 107-109 111-119 122-126 130 134-136 139-143 145 150 154 156 159 175}
-  nd_operands {load_e4_i} in 220 {13 25-26 30 66 70 94 121 127-128 131-133 153 160 163 168 190}
-  nd_operands {load_e4_i} in 225 {9-10 62 71 129 164 169}
-  nd_operands {load_e4_i} in 230 {106 137-138 148}
-  nd_operands {load_e4_i} in 235 {2 24 74 144 147 149 151 155 157 165}
-  nd_operands {load_e4_i} in 240 {42 105 146 158}
-  nd_operands {load_e4_i} in 245 {56}
-  nd_operands {load_e4_i} in 250 {41 120 176 184}
-  nd_operands {load_e4_i} in 260 {152}
-  nd_operands {load_rdy_e4_i} in 285 {0}
-  nd_operands {load_rdy_e4_i} in 305 {2}
-  nd_operands {load_rdy_e4_i} in 320 {1}
-  nd_operands {r_bundle_i} in 250 {433 708 710-714 716 718-721 723-725 767}
-  nd_operands {r_bundle_i} in 255 {715 717 722}
-  nd_operands {r_bundle_i} in 260 {736}
-  nd_operands {r_bundle_i} in 265 {692}
-  nd_operands {r_bundle_i} in 270 {627 640-643 686-688}
-  nd_operands {r_bundle_i} in 275 {605 611 628 630 634 636-637 639 769 773 806}
-  nd_operands {r_bundle_i} in 280 {432 789-805}
-  nd_operands {r_bundle_i} in 285 {709}
-  nd_operands {r_bundle_i} in 300 {516 644}
-  nd_operands {r_bundle_i} in 305 {517 632}
-  nd_operands {r_bundle_i} in 310 {348-349 587 629 631 633 635 638 691 768}
-  nd_operands {r_bundle_i} in 315 {772 848-850 854 887}
-  nd_operands {r_bundle_i} in 325 {502 770-771 870 873 875-886}
-  nd_operands {r_bundle_i} in 335 {871-872}
-  nd_operands {r_bundle_i} in 340 {690 905}
-  nd_operands {r_bundle_i} in 345 {689}
-  nd_operands {r_bundle_i} in 355 {726}
-  nd_operands {r_bundle_i} in 365 {586 874}
-  nd_operands {r_bundle_i} in 375 {606-607 741}
-  nd_operands {r_bundle_i} in 380 {608-609 662-663 728 735 851 897}
-  nd_operands {r_bundle_i} in 385 {646 740 852 900}
-  nd_operands {r_bundle_i} in 390 {503 729 739 744 807 818 824}
-  nd_operands {r_bundle_i} in 395 {417 650 727 853}
-  nd_operands {r_bundle_i} in 400 {419 421 648 730-732 734 738 821}
-  nd_operands {r_bundle_i} in 405 {651 656 733 808}
-  nd_operands {r_bundle_i} in 410 {501 504-505 610 658-659}
-  nd_operands {r_bundle_i} in 415 {420 654 657 660 814 822 891}
-  nd_operands {r_bundle_i} in 420 {422 506 661 890 901 903}
-  nd_operands {r_bundle_i} in 425 {737 811 825 894}
-  nd_operands {r_bundle_i} in 430 {898}
-  nd_operands {r_bundle_i} in 435 {188}
-  nd_operands {r_bundle_i} in 440 {186-187 189-191 645 655 888 893}
-  nd_operands {r_bundle_i} in 445 {652-653 820}
-  nd_operands {r_bundle_i} in 450 {112 895}
-  nd_operands {r_bundle_i} in 455 {819 889}
-  nd_operands {r_bundle_i} in 460 {817}
-  nd_operands {r_bundle_i} in 465 {649 743 823}
-  nd_operands {r_bundle_i} in 470 {418 742}
-  nd_operands {r_bundle_i} in 475 {892}
-  nd_operands {r_bundle_i} in 480 {647 809 816 899}
-  nd_operands {r_bundle_i} in 485 {902}
-  nd_operands {r_bundle_i} in 490 {589 815 904}
-  nd_operands {r_bundle_i} in 495 {590 810 896 906}
-  nd_operands {r_bundle_i} in 515 {812}
-  nd_operands {r_bundle_i} in 520 {813}
-  nd_operands {r_bundle_i} in 525 {585}
-  nd_operands {r_bundle_i} in 540 {588}
-  nd_operands {r_valid_i} in 240 {}
-  nd_operands {reg_wr_addr_i} in 130 {60-61 63 65}
-  nd_operands {reg_wr_addr_i} in 135 {64}
-  nd_operands {reg_wr_addr_i} in 140 {62}
-  nd_operands {reg_wr_addr_i} in 210 {17}
-  nd_operands {reg_wr_addr_i} in 215 {21 36}
-  nd_operands {reg_wr_addr_i} in 220 {5 22-24}
-  nd_operands {reg_wr_addr_i} in 225 {16 45 57}
-  nd_operands {reg_wr_addr_i} in 230 {3-4 9 55-56}
-  nd_operands {reg_wr_addr_i} in 235 {10 15 48}
-  nd_operands {reg_wr_addr_i} in 240 {11}
-  nd_operands {reg_wr_addr_i} in 255 {6}
-  nd_operands {reg_wr_addr_i} in 265 {2 7 14}
-  nd_operands {reg_wr_addr_i} in 270 {12 18 58}
-  nd_operands {reg_wr_addr_i} in 275 {20}
-  nd_operands {reg_wr_addr_i} in 280 {1}
-  nd_operands {reg_wr_addr_i} in 285 {0 13 19 31 35 44}
-  nd_operands {reg_wr_addr_i} in 290 {8 34 43}
-  nd_operands {reg_wr_addr_i} in 295 {33 46}
-  nd_operands {reg_wr_addr_i} in 300 {32 47}
-  nd_operands {reg_wr_addr_i} in 305 {59}
-  nd_operands {reg_wr_data_i} in 110 {130-131 135 137-138 145-146 152 176-177 187 191 201 208 218 240-241 251 266 272 290-291 296-298 300-301 304-305 308 314-317 319}
-  nd_operands {reg_wr_data_i} in 115 {128 136 139 141-142 144 153 156-158 175 178 181-182 204 216 229 239 242 246 254-255 288 293 302-303 306 310 312 318}
-  nd_operands {reg_wr_data_i} in 120 {132-134 148 150 154 192-194 197 199 203 207 209-210 217 219-222 245 261 263-265 273 276-277 280-281 283 285 292 294 307 309 311}
-  nd_operands {reg_wr_data_i} in 125 {11 129 143 155 159 198 262 267 278-279 282 287 299 313}
-  nd_operands {reg_wr_data_i} in 130 {140 196 214 271}
-  nd_operands {reg_wr_data_i} in 135 {30 147 200 215 223 256 320}
-  nd_operands {reg_wr_data_i} in 140 {151 206 211 323}
-  nd_operands {reg_wr_data_i} in 145 {286 321 344}
-  nd_operands {reg_wr_data_i} in 150 {29 31 258}
-  nd_operands {reg_wr_data_i} in 155 {15 27 322 328-329 336}
-  nd_operands {reg_wr_data_i} in 160 {195 260 327 330}
-  nd_operands {reg_wr_data_i} in 165 {324-326 332 339 343}
-  nd_operands {reg_wr_data_i} in 170 {212 334}
-  nd_operands {reg_wr_data_i} in 175 {259 331 333 335 337 340 346-347}
-  nd_operands {reg_wr_data_i} in 180 {149 202 284 342 345 350}
-  nd_operands {reg_wr_data_i} in 185 {257 341 348 351}
-  nd_operands {reg_wr_data_i} in 190 {243-244 268 349}
-  nd_operands {reg_wr_data_i} in 195 {205 338}
-  nd_operands {reg_wr_data_i} in 200 {270}
-  nd_operands {reg_wr_data_i} in 205 {213 275}
-  nd_operands {reg_wr_data_i} in 210 {269}
-  nd_operands {reg_wr_data_i} in 215 {22 160 162 226}
-  nd_operands {reg_wr_data_i} in 220 {127 171 274}
-  nd_operands {reg_wr_data_i} in 225 {63 190}
-  nd_operands {reg_wr_data_i} in 230 {252}
-  nd_operands {reg_wr_data_i} in 240 {95 189}
-  nd_operands {reg_wr_data_i} in 255 {167}
-  nd_operands {reg_wr_data_i} in 260 {163-164 166 168 224 232}
-  nd_operands {reg_wr_data_i} in 265 {161 165 172 174 186}
-  nd_operands {reg_wr_data_i} in 270 {170 173 179-180 183 185 188 225 227 230-231 236 250 253 295}
-  nd_operands {reg_wr_data_i} in 275 {169 237-238 247-249}
-  nd_operands {reg_wr_data_i} in 280 {184 233-234}
-  nd_operands {reg_wr_data_i} in 285 {228 289}
-  nd_operands {reg_wr_data_i} in 295 {235}
-  nd_operands {reg_wr_en_i} in 295 {10}
-  nd_operands {reg_wr_en_i} in 300 {1-3}
-  nd_operands {reg_wr_en_i} in 305 {6}
-  nd_operands {reg_wr_en_i} in 310 {4}
-  nd_operands {reg_wr_en_i} in 315 {7}
-  nd_operands {reg_wr_en_i} in 325 {0 9}
-  nd_operands {reg_wr_en_i} in 335 {8}
-  nd_operands {reg_wr_en_i} in 355 {5}
-  nd_operands {res_c_i} in 435 {52 56 59}
-  nd_operands {res_c_i} in 440 {47-48 64 76}
-  nd_operands {res_c_i} in 445 {41 43 63 72-75 77-79}
-  nd_operands {res_c_i} in 470 {42}
-  nd_operands {res_c_i} in 475 {45 61-62 67}
-  nd_operands {res_c_i} in 480 {50-51 70}
-  nd_operands {res_c_i} in 485 {57 66}
-  nd_operands {res_c_i} in 520 {53-54}
-  nd_operands {res_c_i} in 525 {58 71}
-  nd_operands {res_c_i} in 540 {69}
-  nd_operands {res_c_i} in 565 {126 132}
-  nd_operands {res_c_i} in 570 {139}
-  nd_operands {res_c_i} in 575 {152-159}
-  nd_operands {res_c_i} in 585 {40}
-  nd_operands {res_c_i} in 600 {114 117 125 150}
-  nd_operands {res_c_i} in 605 {115-116 135 138 140-142}
-  nd_operands {res_c_i} in 610 {44 112-113 122-123 128 130 149}
-  nd_operands {res_c_i} in 615 {118-121 131 136-137 143 145}
-  nd_operands {res_c_i} in 620 {124 127 148}
-  nd_operands {res_c_i} in 635 {93}
-  nd_operands {res_c_i} in 640 {100 102-103}
-  nd_operands {res_c_i} in 645 {32 68 92 96 111 147 151}
-  nd_operands {res_c_i} in 650 {83 110}
-  nd_operands {res_c_i} in 655 {85 88 95 98}
-  nd_operands {res_c_i} in 660 {33-39 65 146}
-  nd_operands {res_c_i} in 665 {60 99 109}
-  nd_operands {res_c_i} in 670 {87 91 105 133}
-  nd_operands {res_c_i} in 675 {17 23 46 81 89 97 104 108}
-  nd_operands {res_c_i} in 680 {7 12 18 20 22 25 31 49 82 86 107}
-  nd_operands {res_c_i} in 685 {10-11 26-27 55 134 144}
-  nd_operands {res_c_i} in 690 {2 15 28 80 101 129}
-  nd_operands {res_c_i} in 700 {106}
-  nd_operands {res_c_i} in 705 {94}
-  nd_operands {res_c_i} in 710 {13 84}
-  nd_operands {res_c_i} in 720 {21 90}
-  nd_operands {res_c_i} in 735 {14 30}
-  nd_operands {res_c_i} in 760 {8}
-  nd_operands {res_c_i} in 765 {4}
-  nd_operands {res_c_i} in 770 {5 16 19}
-  nd_operands {res_c_i} in 775 {6 9}
-  nd_operands {res_c_i} in 785 {1 24 29}
-  nd_operands {res_c_i} in 805 {0}
-  nd_operands {res_c_i} in 835 {3}
-  nd_operands {res_e2_i} in 630 {112 114 116}
-  nd_operands {res_e2_i} in 635 {113 115}
-  nd_operands {res_e2_i} in 645 {96 118}
-  nd_operands {res_e2_i} in 650 {97 117 119}
-  nd_operands {res_e2_i} in 655 {108}
-  nd_operands {res_e2_i} in 660 {87 91 93 100 103 107}
-  nd_operands {res_e2_i} in 665 {80 82 109}
-  nd_operands {res_e2_i} in 670 {102 106}
-  nd_operands {res_e2_i} in 675 {83}
-  nd_operands {res_e2_i} in 680 {95 98 101 105}
-  nd_operands {res_e2_i} in 685 {86 89-90 92 94 99 104}
-  nd_operands {res_e2_i} in 690 {84-85 88 110-111 158-159}
-  nd_operands {res_e2_i} in 695 {81}
-  nd_operands {res_e2_i} in 705 {152-157}
-  nd_operands {res_e2_i} in 720 {125}
-  nd_operands {res_e2_i} in 725 {122 143}
-  nd_operands {res_e2_i} in 730 {128 132 135 137 142}
-  nd_operands {res_e2_i} in 735 {32-37 39 131 140 145 147-148}
-  nd_operands {res_e2_i} in 740 {1 22 38 123 127 134 139}
-  nd_operands {res_e2_i} in 745 {19 124 138 150}
-  nd_operands {res_e2_i} in 750 {23 25 121 130 149}
-  nd_operands {res_e2_i} in 755 {6 11 15 17-18 20-21 42 62-63 72 74 76-78 126 129 141 146 151}
-  nd_operands {res_e2_i} in 760 {4-5 13 16 31 53 57 65-66 73 75 79 136}
-  nd_operands {res_e2_i} in 765 {24 27-28 144}
-  nd_operands {res_e2_i} in 770 {0 8 30 41 55}
-  nd_operands {res_e2_i} in 775 {29}
-  nd_operands {res_e2_i} in 780 {9 26 45 51-52 59 67 120}
-  nd_operands {res_e2_i} in 785 {7 43 54 56 58 61 64 68 70-71}
-  nd_operands {res_e2_i} in 790 {2 14 40 46 48 60 69}
-  nd_operands {res_e2_i} in 795 {10 12 44 47 49}
-  nd_operands {res_e2_i} in 810 {133}
-  nd_operands {res_e2_i} in 825 {3}
-  nd_operands {res_e2_i} in 835 {50}
-  nd_operands {res_e3_i} in 605 {122}
-  nd_operands {res_e3_i} in 610 {22 158}
-  nd_operands {res_e3_i} in 615 {113 118-119 152-156 159}
-  nd_operands {res_e3_i} in 620 {32-33 134 157}
-  nd_operands {res_e3_i} in 625 {82 105 112 114-117 125 130}
-  nd_operands {res_e3_i} in 630 {16 34-39 80 92 95 104 120 137}
-  nd_operands {res_e3_i} in 635 {1 26 83 91 102-103 133 139 149-150}
-  nd_operands {res_e3_i} in 640 {11 13 15 28 89 96-97 99 110 121 128 151}
-  nd_operands {res_e3_i} in 645 {4 12 14 31 93-94 108}
-  nd_operands {res_e3_i} in 650 {3 10 124 126}
-  nd_operands {res_e3_i} in 655 {7 24 84 131}
-  nd_operands {res_e3_i} in 660 {0 6 17 30 86 111 123}
-  nd_operands {res_e3_i} in 665 {5 144}
-  nd_operands {res_e3_i} in 670 {20}
-  nd_operands {res_e3_i} in 675 {8 18}
-  nd_operands {res_e3_i} in 680 {21 81}
-  nd_operands {res_e3_i} in 685 {109 136 143}
-  nd_operands {res_e3_i} in 690 {98 101}
-  nd_operands {res_e3_i} in 695 {23 100 107 129 146 148}
-  nd_operands {res_e3_i} in 700 {2 25 27 29 88 135 147}
-  nd_operands {res_e3_i} in 705 {9}
-  nd_operands {res_e3_i} in 710 {19 90 106 138 141}
-  nd_operands {res_e3_i} in 715 {72-78 127 132}
-  nd_operands {res_e3_i} in 720 {40 79 87}
-  nd_operands {res_e3_i} in 725 {142}
-  nd_operands {res_e3_i} in 735 {54 140}
-  nd_operands {res_e3_i} in 740 {43 53 57}
-  nd_operands {res_e3_i} in 745 {49-50 61}
-  nd_operands {res_e3_i} in 750 {58-59 67 145}
-  nd_operands {res_e3_i} in 755 {41 44 48 52 60 62-64 68}
-  nd_operands {res_e3_i} in 760 {45-46 51 56 66 69 85}
-  nd_operands {res_e3_i} in 765 {42 47 55}
-  nd_operands {res_e3_i} in 780 {70}
-  nd_operands {res_e3_i} in 800 {65}
-  nd_operands {res_e3_i} in 810 {71}
-  nd_operands {res_e4_i} in 565 {152 155}
-  nd_operands {res_e4_i} in 570 {153-154 156-158}
-  nd_operands {res_e4_i} in 575 {159}
-  nd_operands {res_e4_i} in 585 {42 66}
-  nd_operands {res_e4_i} in 595 {73-74 76-79 127}
-  nd_operands {res_e4_i} in 600 {40 75}
-  nd_operands {res_e4_i} in 605 {47 52-53 72}
-  nd_operands {res_e4_i} in 610 {51 62-63}
-  nd_operands {res_e4_i} in 615 {50 57 97}
-  nd_operands {res_e4_i} in 620 {46 55 60 69}
-  nd_operands {res_e4_i} in 625 {54 64 67-68 70 81 105 112-119}
-  nd_operands {res_e4_i} in 630 {80 91-92 100}
-  nd_operands {res_e4_i} in 635 {3 49 82 85 90 102 106}
-  nd_operands {res_e4_i} in 640 {48 61 65 71 86 89 98 107 109-111}
-  nd_operands {res_e4_i} in 645 {58 83 95 99 104 108 146}
-  nd_operands {res_e4_i} in 650 {59 84 87 94}
-  nd_operands {res_e4_i} in 655 {44}
-  nd_operands {res_e4_i} in 660 {103}
-  nd_operands {res_e4_i} in 665 {41 88 101}
-  nd_operands {res_e4_i} in 675 {0 7 11 13 16-17 23 123 128}
-  nd_operands {res_e4_i} in 680 {2 8 122}
-  nd_operands {res_e4_i} in 685 {12 26}
-  nd_operands {res_e4_i} in 690 {22 151}
-  nd_operands {res_e4_i} in 695 {28 31 120 129 133 136 142-143 145}
-  nd_operands {res_e4_i} in 700 {10 19 130-132 137}
-  nd_operands {res_e4_i} in 705 {9 56 135 138}
-  nd_operands {res_e4_i} in 710 {14 30 32 43 93 149-150}
-  nd_operands {res_e4_i} in 715 {5 18 29 33-39 139 144}
-  nd_operands {res_e4_i} in 725 {15 24 27 148}
-  nd_operands {res_e4_i} in 735 {96 140 147}
-  nd_operands {res_e4_i} in 745 {45}
-  nd_operands {res_e4_i} in 750 {134}
-  nd_operands {res_e4_i} in 755 {20}
-  nd_operands {res_e4_i} in 765 {141}
-  nd_operands {res_e4_i} in 770 {4}
-  nd_operands {res_e4_i} in 775 {21}
-  nd_operands {res_e4_i} in 790 {125-126}
-  nd_operands {res_e4_i} in 810 {25}
-  nd_operands {res_e4_i} in 815 {124}
-  nd_operands {res_e4_i} in 840 {6}
-  nd_operands {res_e4_i} in 870 {121}
-  nd_operands {res_e4_i} in 905 {1}
-  nd_operands {stages_move_i} in 1605 {}
-  nd_fetch {dbg_tcm.addr} in 165 {7-8 11}
-  nd_fetch {dbg_tcm.addr} in 170 {5}
-  nd_fetch {dbg_tcm.addr} in 185 {10 15}
-  nd_fetch {dbg_tcm.addr} in 190 {6}
-  nd_fetch {dbg_tcm.addr} in 195 {12-13}
-  nd_fetch {dbg_tcm.addr} in 200 {9}
-  nd_fetch {dbg_tcm.addr} in 205 {3-4}
-  nd_fetch {dbg_tcm.addr} in 215 {14}
-  nd_fetch {dbg_tcm.gnt} out 170 {}
-  nd_fetch {dbg_tcm.req} in 115 {}
-  nd_fetch {dbg_tcm.rsp_err} out 530 {}
-  nd_fetch {dbg_tcm.rsp_rdata} out 135 {9}
-  nd_fetch {dbg_tcm.rsp_rdata} out 150 {37 46}
-  nd_fetch {dbg_tcm.rsp_rdata} out 155 {11}
-  nd_fetch {dbg_tcm.rsp_rdata} out 160 {49-50}
-  nd_fetch {dbg_tcm.rsp_rdata} out 165 {0 2 5 12-14 16 19 21 31 53-54 59 61-62}
-  nd_fetch {dbg_tcm.rsp_rdata} out 170 {52 58}
-  nd_fetch {dbg_tcm.rsp_rdata} out 175 {23 27}
-  nd_fetch {dbg_tcm.rsp_valid} out 575 {}
-  nd_fetch {dbg_tcm.strb} in 215 {0}
-  nd_fetch {dbg_tcm.strb} in 370 {4}
-  nd_fetch {dbg_tcm.wdata} in 140 {24}
-  nd_fetch {dbg_tcm.wdata} in 145 {0 10 14 30-31}
-  nd_fetch {dbg_tcm.wdata} in 150 {4 16-17 27}
-  nd_fetch {dbg_tcm.wdata} in 155 {6 22}
-  nd_fetch {dbg_tcm.wdata} in 160 {5}
-  nd_fetch {dbg_tcm.wdata} in 165 {1-2 9 23}
-  nd_fetch {dbg_tcm.wdata} in 170 {3 7 15 19 29}
-  nd_fetch {dbg_tcm.wdata} in 175 {12-13 26}
-  nd_fetch {dbg_tcm.wdata} in 180 {8 11 25 28}
-  nd_fetch {dbg_tcm.wdata} in 185 {21}
-  nd_fetch {dbg_tcm.wdata} in 190 {18 20}
-  nd_fetch {dbg_tcm.we} in 205 {}
-  nd_fetch {dma.addr} in 665 {5-15}
-  nd_fetch {dma.addr} in 670 {3-4}
-  nd_fetch {dma.gnt} out 1000 {}
-  nd_fetch {dma.req} in 655 {}
-  nd_fetch {dma.rsp_rdata} out 135 {32 36 40}
-  nd_fetch {dma.rsp_rdata} out 145 {43-44}
-  nd_fetch {dma.rsp_rdata} out 150 {33 35 38 45 47}
-  nd_fetch {dma.rsp_rdata} out 155 {42}
-  nd_fetch {dma.rsp_rdata} out 160 {48}
-  nd_fetch {dma.rsp_rdata} out 165 {1 3-4 6 10 15 17-18 30 51 55 60 63}
-  nd_fetch {dma.rsp_rdata} out 170 {8 20 25-26 28 56}
-  nd_fetch {dma.rsp_rdata} out 175 {22 24 29 57}
-  nd_fetch {dma.rsp_rdata} out 200 {34}
-  nd_fetch {dma.rsp_rdata} out 205 {41}
-  nd_fetch {dma.rsp_rdata} out 230 {39}
-  nd_fetch {dma.rsp_rdata} out 260 {7}
-  nd_fetch {dma.rsp_valid} out 620 {}
-  nd_fetch {dma.strb} in 330 {0}
-  nd_fetch {dma.strb} in 480 {3-4}
-  nd_fetch {dma.strb} in 485 {5 7}
-  nd_fetch {dma.strb} in 490 {1}
-  nd_fetch {dma.strb} in 500 {2 6}
-  nd_fetch {dma.wdata} in 330 {40}
-  nd_fetch {dma.wdata} in 455 {51}
-  nd_fetch {dma.wdata} in 465 {2 9}
-  nd_fetch {dma.wdata} in 470 {7 17}
-  nd_fetch {dma.wdata} in 475 {12 24 57}
-  nd_fetch {dma.wdata} in 480 {1 3 5 10-11 14-15 18 25 27-29 31}
-  nd_fetch {dma.wdata} in 485 {0 4 6 13 16 19 21 23 26 30}
-  nd_fetch {dma.wdata} in 490 {8 20 22 45 49}
-  nd_fetch {dma.wdata} in 495 {32 35 47 53 56 63}
-  nd_fetch {dma.wdata} in 500 {33 38 42 44 50}
-  nd_fetch {dma.wdata} in 505 {41 46 48 52 54 58-60}
-  nd_fetch {dma.wdata} in 510 {36-37 43 61-62}
-  nd_fetch {dma.wdata} in 515 {34 39 55}
-  nd_fetch {dma.we} in 440 {}
-  nd_fetch {ecc_fix_o} out 1610 {}
+  nd_operands {e4_bundle_i} in 200 {417 422 506 590}
+  nd_operands {e4_bundle_i} in 205 {911}
+  nd_operands {e4_bundle_i} in 210 {420 501-503 667 669 830 908-910}
+  nd_operands {e4_bundle_i} in 215 {421 585 587 589 664 745 747 826 828-829}
+  nd_operands {e4_bundle_i} in 220 {418-419 504 586 588 665-666 668 746 749 827 912}
+  nd_operands {e4_bundle_i} in 225 {505 748 750 831}
+  nd_operands {e4_bundle_i} in 235 {907}
+  nd_operands {e4_valid_i} in 260 {}
+  nd_operands {fix_o} out 1525 {}
+  nd_operands {load_c_i} in 170 {115}
+  nd_operands {load_c_i} in 175 {11 15 127}
+  nd_operands {load_c_i} in 180 {6 14 71 98 112 118 122 166}
+  nd_operands {load_c_i} in 185 {21 41 63 72 84 102 110 143}
+  nd_operands {load_c_i} in 190 {7 9 19 83 104 135 139}
+  nd_operands {load_c_i} in 195 {4 52}
+  nd_operands {load_c_i} in 200 {20 100 150 164-165 179-180}
+  nd_operands {load_c_i} in 205 {8 116 147}
+  nd_operands {load_c_i} in 210 {18 30-31 48 54 114 137 141 145-146 148 151 154 159 173 178 183 186 190}
+  nd_operands {load_c_i} in 215 {12 26 34 37 39 44 47 53 58 73 82 105 108-109 111 123 157-158 171 182}
+  nd_operands {load_c_i} in 220 {16 29 38 43 46 50-51 68 75 86 88 94-95 130 133-134 144 162 167-168 175-176 191}
+  nd_operands {load_c_i} in 225 {36 56 61 69-70 76 78 80-81 89-90 93 99 121 126 132 149 170 172 174 189}
+  nd_operands {load_c_i} in 230 {3 24 62 65-66 79 85 87 136 152 181 184-185}
+  nd_operands {load_c_i} in 235 {74 92 106 119 125 131 140 153 169}
+  nd_operands {load_c_i} in 240 {22 55 67 77 91 120 129 161 163}
+  nd_operands {load_c_i} in 245 {0-1 25 32-33 35 40 57 64 138 142 177}
+  nd_operands {load_c_i} in 250 {13 23 49 97 128 155-156 160 187}
+  nd_operands {load_c_i} in 255 {45 124 188}
+  nd_operands {load_c_i} in 260 {10 27-28 59 113}
+  nd_operands {load_c_i} in 265 {17 60 101 117}
+  nd_operands {load_c_i} in 270 {5 42 96 103}
+  nd_operands {load_c_i} in 275 {2}
+  nd_operands {load_c_i} in 285 {107}
+  nd_operands {load_e4_i} in 160 {16}
+  nd_operands {load_e4_i} in 165 {12 21 24 26 29-30 134}
+  nd_operands {load_e4_i} in 170 {7 9 14 22 31 50 144 146 178}
+  nd_operands {load_e4_i} in 175 {1-2 8 20 41 44 135-137 139-140 147 154 158}
+  nd_operands {load_e4_i} in 180 {5 19 25 28 35 42 45 62 65 79 94 102 114-117 120 125-126 142 153 156-157 159 166 170 172-173 176 190}
+  nd_operands {load_e4_i} in 185 {4 32 34 37 40 46-47 54-55 57 59 61 77 98-101 103-104 109 112 121 133 149-152 155 168 183-184 186}
+  nd_operands {load_e4_i} in 190 {33 36 38 43 53 58 64 76 80 95 106 110-111 118 122 127 148 160-163 174 177 181-182 189 191}
+  nd_operands {load_e4_i} in 195 {39 48 51 56 63 78 85-87 96-97 105 107-108 164 169 171 175 187}
+  nd_operands {load_e4_i} in 200 {52 66 72 74-75 84 88-90 92-93 165 167 180 185 188}
+  nd_operands {load_e4_i} in 205 {73 91 179}
+  nd_operands {load_e4_i} in 210 {69 71}
+  nd_operands {load_e4_i} in 215 {11 17 83 143}
+  nd_operands {load_e4_i} in 220 {18 23}
+  nd_operands {load_e4_i} in 225 {13 132}
+  nd_operands {load_e4_i} in 230 {68 82}
+  nd_operands {load_e4_i} in 235 {10 15 27 49 130}
+  nd_operands {load_e4_i} in 240 {6 131}
+  nd_operands {load_e4_i} in 250 {70 113 124}
+  nd_operands {load_e4_i} in 255 {0 3 60 128 138 141 145}
+  nd_operands {load_e4_i} in 260 {67 119 129}
+  nd_operands {load_e4_i} in 265 {81 123}
+  nd_operands {load_rdy_e4_i} in 375 {2}
+  nd_operands {load_rdy_e4_i} in 385 {0}
+  nd_operands {load_rdy_e4_i} in 410 {1}
+  nd_operands {r_bundle_i} in 265 {717 721 724}
+  nd_operands {r_bundle_i} in 270 {709 713 718}
+  nd_operands {r_bundle_i} in 275 {191 432-433 767 791 897}
+  nd_operands {r_bundle_i} in 280 {716 723}
+  nd_operands {r_bundle_i} in 285 {708 710-711 714-715 719-720 722}
+  nd_operands {r_bundle_i} in 290 {794-795 798 805}
+  nd_operands {r_bundle_i} in 300 {606 627 629-630 634-637 639}
+  nd_operands {r_bundle_i} in 305 {712}
+  nd_operands {r_bundle_i} in 310 {348-349}
+  nd_operands {r_bundle_i} in 315 {516-517 641 725 848 850 854 870 873 883-885 887}
+  nd_operands {r_bundle_i} in 320 {644}
+  nd_operands {r_bundle_i} in 325 {642 686-688 692 871 874 876-880 882}
+  nd_operands {r_bundle_i} in 330 {112 640 643}
+  nd_operands {r_bundle_i} in 335 {872 881 886}
+  nd_operands {r_bundle_i} in 340 {768-769 773 789 803-804 806}
+  nd_operands {r_bundle_i} in 345 {650 728 790 792-793 796-797 799-802}
+  nd_operands {r_bundle_i} in 350 {662 731 735 817 902 904}
+  nd_operands {r_bundle_i} in 355 {419 738 849 875}
+  nd_operands {r_bundle_i} in 360 {631-633 689 691}
+  nd_operands {r_bundle_i} in 365 {819 906}
+  nd_operands {r_bundle_i} in 370 {421-422 903}
+  nd_operands {r_bundle_i} in 375 {727 739 900-901}
+  nd_operands {r_bundle_i} in 380 {730 732 905}
+  nd_operands {r_bundle_i} in 385 {729}
+  nd_operands {r_bundle_i} in 390 {771-772 851-853}
+  nd_operands {r_bundle_i} in 395 {690 770 898}
+  nd_operands {r_bundle_i} in 400 {417 506 816 818 899}
+  nd_operands {r_bundle_i} in 405 {815}
+  nd_operands {r_bundle_i} in 410 {726 742 744}
+  nd_operands {r_bundle_i} in 415 {659 734 741 743}
+  nd_operands {r_bundle_i} in 420 {420 504-505 607 611 628 647 736 740 824}
+  nd_operands {r_bundle_i} in 425 {605 608-609 638 652 814 821 825 888}
+  nd_operands {r_bundle_i} in 430 {610 660}
+  nd_operands {r_bundle_i} in 435 {501 503}
+  nd_operands {r_bundle_i} in 440 {661 737}
+  nd_operands {r_bundle_i} in 445 {645 653 658}
+  nd_operands {r_bundle_i} in 450 {654 656 807 895}
+  nd_operands {r_bundle_i} in 455 {646 655 663 891}
+  nd_operands {r_bundle_i} in 460 {188 585 651 657 893-894}
+  nd_operands {r_bundle_i} in 465 {186 189 649}
+  nd_operands {r_bundle_i} in 470 {187 190 418 587 648}
+  nd_operands {r_bundle_i} in 480 {820 896}
+  nd_operands {r_bundle_i} in 485 {809 811-812 822}
+  nd_operands {r_bundle_i} in 490 {810}
+  nd_operands {r_bundle_i} in 495 {823}
+  nd_operands {r_bundle_i} in 500 {590}
+  nd_operands {r_bundle_i} in 505 {502 589}
+  nd_operands {r_bundle_i} in 510 {588}
+  nd_operands {r_bundle_i} in 525 {733}
+  nd_operands {r_bundle_i} in 530 {808}
+  nd_operands {r_bundle_i} in 540 {586 813}
+  nd_operands {r_bundle_i} in 550 {889-890}
+  nd_operands {r_bundle_i} in 560 {892}
+  nd_operands {r_valid_i} in 220 {}
+  nd_operands {reg_wr_addr_i} in 125 {63-64}
+  nd_operands {reg_wr_addr_i} in 130 {60-61}
+  nd_operands {reg_wr_addr_i} in 135 {62}
+  nd_operands {reg_wr_addr_i} in 140 {65}
+  nd_operands {reg_wr_addr_i} in 180 {2}
+  nd_operands {reg_wr_addr_i} in 185 {20}
+  nd_operands {reg_wr_addr_i} in 195 {0 8 18 21}
+  nd_operands {reg_wr_addr_i} in 200 {1 14 17 19}
+  nd_operands {reg_wr_addr_i} in 205 {4 6 12-13 22 36}
+  nd_operands {reg_wr_addr_i} in 210 {3 9 11 16 23-24 40 48}
+  nd_operands {reg_wr_addr_i} in 215 {7 15 25-27 29 41 56-58}
+  nd_operands {reg_wr_addr_i} in 220 {5 10 28 38-39 55}
+  nd_operands {reg_wr_addr_i} in 225 {43 59}
+  nd_operands {reg_wr_data_i} in 105 {149 288 317}
+  nd_operands {reg_wr_data_i} in 110 {129 135 141 145-146 150 154 170 173 187 191-193 199 226 228 230 234 236 240 246 255 263 265 270 274 287 290 293-294 298 300 302 306 308-310 312 315-316 318-319}
+  nd_operands {reg_wr_data_i} in 115 {130-131 134 136-137 139 142-143 147-148 151 153 155 157 159-160 162 166 168-169 172 180-182 188-189 195 201 205-206 209 212 220 239 245 250 252 262 275-276 301 303-304 307 311 313-314}
+  nd_operands {reg_wr_data_i} in 120 {128 132-133 140 144 179 196-197 200 202-204 207-208 210-211 213-215 217 219 222-223 232 251 256-257 259 261 264 266-267 271 273 277-283 286}
+  nd_operands {reg_wr_data_i} in 125 {11 21 28 152 156 186 198 272 284}
+  nd_operands {reg_wr_data_i} in 130 {2-3 9 17 19 25-26 194 216 258}
+  nd_operands {reg_wr_data_i} in 135 {8 22 218 260 339 349}
+  nd_operands {reg_wr_data_i} in 140 {24 27 29 31 158 268 285 320 325-326 328 334 340 347 351}
+  nd_operands {reg_wr_data_i} in 145 {1 23 30 329-330 332-333 337}
+  nd_operands {reg_wr_data_i} in 150 {7 12-14 41 138 253 321-322 324 344 348}
+  nd_operands {reg_wr_data_i} in 155 {5-6 10 56 93 221 323 327 343 345}
+  nd_operands {reg_wr_data_i} in 160 {0 15-16 18 20 40 46 119 336 338 346}
+  nd_operands {reg_wr_data_i} in 165 {39 47 94 112 341-342 350}
+  nd_operands {reg_wr_data_i} in 170 {4 32 34-35 37 52 55 63 79 82 86 269 331}
+  nd_operands {reg_wr_data_i} in 175 {48-49 60 62 75-76 98 100}
+  nd_operands {reg_wr_data_i} in 180 {43-44 51 57 59 80 85 97 335}
+  nd_operands {reg_wr_data_i} in 185 {53 58 64 67 70-72 81 84 108 116 118 125 235}
+  nd_operands {reg_wr_data_i} in 190 {33 65 83 89-91 95 103 107 121}
+  nd_operands {reg_wr_data_i} in 195 {68 113 117 123 127 243 296}
+  nd_operands {reg_wr_data_i} in 200 {96 101-102 122 299}
+  nd_operands {reg_wr_data_i} in 205 {77 99 126 227}
+  nd_operands {reg_wr_data_i} in 210 {224 231 244}
+  nd_operands {reg_wr_data_i} in 215 {45 161}
+  nd_operands {reg_wr_data_i} in 220 {229 289}
+  nd_operands {reg_wr_data_i} in 225 {78 88}
+  nd_operands {reg_wr_data_i} in 230 {42 225}
+  nd_operands {reg_wr_data_i} in 235 {38 87 247}
+  nd_operands {reg_wr_data_i} in 240 {54 61}
+  nd_operands {reg_wr_data_i} in 245 {36 92}
+  nd_operands {reg_wr_data_i} in 250 {50 165}
+  nd_operands {reg_wr_data_i} in 255 {69 74 110 176}
+  nd_operands {reg_wr_data_i} in 260 {73 111 167 171 177-178 185}
+  nd_operands {reg_wr_data_i} in 265 {109 114 124 163 174 184 190 242 249 254 292}
+  nd_operands {reg_wr_data_i} in 270 {104 175 233 238 295}
+  nd_operands {reg_wr_data_i} in 275 {164 237 241 291 297}
+  nd_operands {reg_wr_data_i} in 280 {66 248 305}
+  nd_operands {reg_wr_data_i} in 285 {105-106 183}
+  nd_operands {reg_wr_data_i} in 290 {120}
+  nd_operands {reg_wr_data_i} in 300 {115}
+  nd_operands {reg_wr_en_i} in 120 {10}
+  nd_operands {reg_wr_en_i} in 245 {0 2 4 6-7}
+  nd_operands {reg_wr_en_i} in 250 {1 3}
+  nd_operands {reg_wr_en_i} in 255 {9}
+  nd_operands {reg_wr_en_i} in 270 {8}
+  nd_operands {reg_wr_en_i} in 285 {5}
+  nd_operands {res_c_i} in 575 {32-36}
+  nd_operands {res_c_i} in 585 {37}
+  nd_operands {res_c_i} in 590 {38-39 72-73 75}
+  nd_operands {res_c_i} in 595 {77}
+  nd_operands {res_c_i} in 615 {44}
+  nd_operands {res_c_i} in 620 {0 2 16 42 45}
+  nd_operands {res_c_i} in 625 {5 22-23 56 58}
+  nd_operands {res_c_i} in 630 {19 49 59 62}
+  nd_operands {res_c_i} in 640 {86 112 157-158}
+  nd_operands {res_c_i} in 645 {116-117 152 156}
+  nd_operands {res_c_i} in 650 {8 113-115 135 153-155 159}
+  nd_operands {res_c_i} in 655 {118-119}
+  nd_operands {res_c_i} in 665 {81-82 88 96 99 129}
+  nd_operands {res_c_i} in 670 {1 31 43 74 76 91 98 100 111}
+  nd_operands {res_c_i} in 675 {83-85 87 89 92 95 101-102 108 124 140 143}
+  nd_operands {res_c_i} in 680 {6 21 65 78-79 120 122-123 136 138-139}
+  nd_operands {res_c_i} in 685 {7 48}
+  nd_operands {res_c_i} in 690 {12 14-15 17-18 20 24-26 28 69}
+  nd_operands {res_c_i} in 695 {3 9 11 27 29 40 50 67 71}
+  nd_operands {res_c_i} in 700 {10 13 47 52-53 55 68}
+  nd_operands {res_c_i} in 705 {4 46}
+  nd_operands {res_c_i} in 710 {61 131 141 151}
+  nd_operands {res_c_i} in 715 {57 63 93 137 149}
+  nd_operands {res_c_i} in 720 {60 64 104 121}
+  nd_operands {res_c_i} in 725 {41 97 103 106-107 109 144 146}
+  nd_operands {res_c_i} in 730 {110 148}
+  nd_operands {res_c_i} in 735 {147}
+  nd_operands {res_c_i} in 740 {90 94 105 142 150}
+  nd_operands {res_c_i} in 750 {30 80 132}
+  nd_operands {res_c_i} in 755 {66 125 127 130 133-134 145}
+  nd_operands {res_c_i} in 760 {126}
+  nd_operands {res_c_i} in 765 {128}
+  nd_operands {res_c_i} in 780 {51 70}
+  nd_operands {res_c_i} in 785 {54}
+  nd_operands {res_e2_i} in 625 {112-119}
+  nd_operands {res_e2_i} in 645 {95}
+  nd_operands {res_e2_i} in 650 {97-98 100 110}
+  nd_operands {res_e2_i} in 655 {102 104-105}
+  nd_operands {res_e2_i} in 660 {80 107}
+  nd_operands {res_e2_i} in 665 {81 108}
+  nd_operands {res_e2_i} in 670 {82 84 96 99 101 106}
+  nd_operands {res_e2_i} in 675 {83 88 103}
+  nd_operands {res_e2_i} in 685 {86 91 93}
+  nd_operands {res_e2_i} in 700 {85}
+  nd_operands {res_e2_i} in 705 {92}
+  nd_operands {res_e2_i} in 710 {89}
+  nd_operands {res_e2_i} in 720 {111}
+  nd_operands {res_e2_i} in 730 {109}
+  nd_operands {res_e2_i} in 745 {94 155}
+  nd_operands {res_e2_i} in 755 {152-154 156-159}
+  nd_operands {res_e2_i} in 775 {87}
+  nd_operands {res_e2_i} in 780 {74 135 138 145-146 150}
+  nd_operands {res_e2_i} in 785 {73 76 148}
+  nd_operands {res_e2_i} in 790 {58 75 79 90}
+  nd_operands {res_e2_i} in 795 {57 60 72 124 131 139-142 144 151}
+  nd_operands {res_e2_i} in 800 {49 59 61 64 77-78 121 123 137 143 147}
+  nd_operands {res_e2_i} in 805 {35-36 38 44 46 63 65 125}
+  nd_operands {res_e2_i} in 810 {37 45 51 55 70 130 134 136}
+  nd_operands {res_e2_i} in 815 {4 18 21 24 26 33 62 69}
+  nd_operands {res_e2_i} in 820 {17 32 39-40 47 66-68 120 127}
+  nd_operands {res_e2_i} in 825 {9-10 15-16 19-20 29 31 34 129}
+  nd_operands {res_e2_i} in 830 {8 23 41-42 56 122}
+  nd_operands {res_e2_i} in 835 {25 43}
+  nd_operands {res_e2_i} in 840 {0}
+  nd_operands {res_e2_i} in 845 {5 133}
+  nd_operands {res_e2_i} in 850 {11 13 28 149}
+  nd_operands {res_e2_i} in 855 {22 126 132}
+  nd_operands {res_e2_i} in 860 {50 53-54}
+  nd_operands {res_e2_i} in 865 {3 128}
+  nd_operands {res_e2_i} in 870 {71}
+  nd_operands {res_e2_i} in 875 {52}
+  nd_operands {res_e2_i} in 885 {6-7 14 30}
+  nd_operands {res_e2_i} in 890 {48}
+  nd_operands {res_e2_i} in 895 {2 12}
+  nd_operands {res_e2_i} in 905 {1 27}
+  nd_operands {res_e3_i} in 585 {79}
+  nd_operands {res_e3_i} in 590 {77}
+  nd_operands {res_e3_i} in 595 {46 78}
+  nd_operands {res_e3_i} in 600 {45 74 76}
+  nd_operands {res_e3_i} in 605 {72-73 75}
+  nd_operands {res_e3_i} in 610 {58 62 67}
+  nd_operands {res_e3_i} in 615 {60 65}
+  nd_operands {res_e3_i} in 620 {40 48-49 57 59 63-64 69}
+  nd_operands {res_e3_i} in 625 {43-44}
+  nd_operands {res_e3_i} in 630 {55}
+  nd_operands {res_e3_i} in 635 {71}
+  nd_operands {res_e3_i} in 640 {3 19 36 38-39 51 68}
+  nd_operands {res_e3_i} in 645 {20-21 37}
+  nd_operands {res_e3_i} in 650 {18 22 28 50}
+  nd_operands {res_e3_i} in 655 {0-1 24 27 35 52}
+  nd_operands {res_e3_i} in 660 {16-17 32-34}
+  nd_operands {res_e3_i} in 665 {4 25 42 70}
+  nd_operands {res_e3_i} in 670 {2 5 8-9 11-12 47 135 140 144 147}
+  nd_operands {res_e3_i} in 675 {14 53 120 126 133 138}
+  nd_operands {res_e3_i} in 680 {61 136 148 153-155}
+  nd_operands {res_e3_i} in 685 {23 41 54 143 149 152 156-159}
+  nd_operands {res_e3_i} in 690 {13 123 145}
+  nd_operands {res_e3_i} in 695 {15 56 141}
+  nd_operands {res_e3_i} in 700 {30 122 129 132}
+  nd_operands {res_e3_i} in 705 {121 125}
+  nd_operands {res_e3_i} in 710 {131 137 139 142}
+  nd_operands {res_e3_i} in 715 {66 124 127}
+  nd_operands {res_e3_i} in 720 {29}
+  nd_operands {res_e3_i} in 725 {6 10 150}
+  nd_operands {res_e3_i} in 730 {7 26 130}
+  nd_operands {res_e3_i} in 735 {31 134}
+  nd_operands {res_e3_i} in 765 {151}
+  nd_operands {res_e3_i} in 785 {128}
+  nd_operands {res_e3_i} in 790 {99}
+  nd_operands {res_e3_i} in 800 {98}
+  nd_operands {res_e3_i} in 805 {101}
+  nd_operands {res_e3_i} in 810 {104 110 112-115}
+  nd_operands {res_e3_i} in 815 {80 95 97 100 102 107 109 116 118}
+  nd_operands {res_e3_i} in 820 {103 106 117 119}
+  nd_operands {res_e3_i} in 825 {83 86 90 96 146}
+  nd_operands {res_e3_i} in 830 {81 84 88 105}
+  nd_operands {res_e3_i} in 835 {85}
+  nd_operands {res_e3_i} in 850 {82}
+  nd_operands {res_e3_i} in 855 {92}
+  nd_operands {res_e3_i} in 865 {87}
+  nd_operands {res_e3_i} in 870 {91}
+  nd_operands {res_e3_i} in 885 {108 111}
+  nd_operands {res_e3_i} in 890 {93-94}
+  nd_operands {res_e3_i} in 905 {89}
+  nd_operands {res_e4_i} in 555 {122}
+  nd_operands {res_e4_i} in 565 {53}
+  nd_operands {res_e4_i} in 570 {49 130}
+  nd_operands {res_e4_i} in 575 {120 127 132 138 140 152-154 157-159}
+  nd_operands {res_e4_i} in 580 {50 52 76-79 123 139 141 144 155-156}
+  nd_operands {res_e4_i} in 585 {54 72-75 124 149}
+  nd_operands {res_e4_i} in 590 {65 125 134}
+  nd_operands {res_e4_i} in 600 {71}
+  nd_operands {res_e4_i} in 605 {44 47 64 69}
+  nd_operands {res_e4_i} in 610 {40-41 43 60}
+  nd_operands {res_e4_i} in 620 {45}
+  nd_operands {res_e4_i} in 640 {66}
+  nd_operands {res_e4_i} in 660 {57}
+  nd_operands {res_e4_i} in 665 {32-35 37-39 67 81}
+  nd_operands {res_e4_i} in 670 {36 51 59 68 117-118}
+  nd_operands {res_e4_i} in 675 {112-116 119 121}
+  nd_operands {res_e4_i} in 680 {42}
+  nd_operands {res_e4_i} in 685 {58 62 109}
+  nd_operands {res_e4_i} in 690 {86 143}
+  nd_operands {res_e4_i} in 695 {29 82 95}
+  nd_operands {res_e4_i} in 700 {1 94 97 103 111}
+  nd_operands {res_e4_i} in 705 {2 98 131}
+  nd_operands {res_e4_i} in 710 {128 135 151}
+  nd_operands {res_e4_i} in 715 {126}
+  nd_operands {res_e4_i} in 720 {15 91 105-106}
+  nd_operands {res_e4_i} in 725 {17 21 23 84 137}
+  nd_operands {res_e4_i} in 730 {10-11 19 31 99 148}
+  nd_operands {res_e4_i} in 735 {4 7-8 13 85 136 146 150}
+  nd_operands {res_e4_i} in 740 {6 108 129}
+  nd_operands {res_e4_i} in 745 {3 46 55 61 70 90 93 101-102 110 147}
+  nd_operands {res_e4_i} in 750 {5 9 18 26-28 63 83 87-88 142}
+  nd_operands {res_e4_i} in 755 {48 133}
+  nd_operands {res_e4_i} in 760 {0 14 22 107}
+  nd_operands {res_e4_i} in 765 {24 56 96 145}
+  nd_operands {res_e4_i} in 775 {16 89 100}
+  nd_operands {res_e4_i} in 780 {20 30}
+  nd_operands {res_e4_i} in 785 {25}
+  nd_operands {res_e4_i} in 790 {80}
+  nd_operands {res_e4_i} in 830 {12 104}
+  nd_operands {res_e4_i} in 870 {92}
+  nd_operands {stages_move_i} in 1755 {}
+  nd_fetch {dbg_tcm.addr} in 140 {5}
+  nd_fetch {dbg_tcm.addr} in 145 {3}
+  nd_fetch {dbg_tcm.addr} in 150 {4}
+  nd_fetch {dbg_tcm.addr} in 165 {11-12 15}
+  nd_fetch {dbg_tcm.addr} in 170 {6-7 9-10 13}
+  nd_fetch {dbg_tcm.addr} in 220 {8}
+  nd_fetch {dbg_tcm.addr} in 235 {14}
+  nd_fetch {dbg_tcm.gnt} out 175 {}
+  nd_fetch {dbg_tcm.req} in 130 {}
+  nd_fetch {dbg_tcm.rsp_err} out 555 {}
+  nd_fetch {dbg_tcm.rsp_rdata} out 130 {4 6}
+  nd_fetch {dbg_tcm.rsp_rdata} out 135 {1-3 5 8-9 11 13 18 35 37 49}
+  nd_fetch {dbg_tcm.rsp_rdata} out 140 {10 12 14-15 17}
+  nd_fetch {dbg_tcm.rsp_rdata} out 145 {31}
+  nd_fetch {dbg_tcm.rsp_rdata} out 160 {25 29-30}
+  nd_fetch {dbg_tcm.rsp_rdata} out 165 {19-24 26-27}
+  nd_fetch {dbg_tcm.rsp_rdata} out 170 {52 61}
+  nd_fetch {dbg_tcm.rsp_rdata} out 175 {51 53 58}
+  nd_fetch {dbg_tcm.rsp_rdata} out 190 {16}
+  nd_fetch {dbg_tcm.rsp_rdata} out 255 {0}
+  nd_fetch {dbg_tcm.rsp_valid} out 605 {}
+  nd_fetch {dbg_tcm.strb} in 195 {0}
+  nd_fetch {dbg_tcm.strb} in 350 {4}
+  nd_fetch {dbg_tcm.wdata} in 130 {7}
+  nd_fetch {dbg_tcm.wdata} in 135 {5 24 27 30}
+  nd_fetch {dbg_tcm.wdata} in 140 {6 17-18 31}
+  nd_fetch {dbg_tcm.wdata} in 145 {4 11 13 22-23 26}
+  nd_fetch {dbg_tcm.wdata} in 150 {1-2 8-9 12 16}
+  nd_fetch {dbg_tcm.wdata} in 155 {0 14-15 19-20 28-29}
+  nd_fetch {dbg_tcm.wdata} in 160 {3 10}
+  nd_fetch {dbg_tcm.wdata} in 165 {25}
+  nd_fetch {dbg_tcm.wdata} in 170 {21}
+  nd_fetch {dbg_tcm.we} in 165 {}
+  nd_fetch {dma.addr} in 700 {4}
+  nd_fetch {dma.addr} in 705 {5-15}
+  nd_fetch {dma.addr} in 710 {3}
+  nd_fetch {dma.gnt} out 1035 {}
+  nd_fetch {dma.req} in 675 {}
+  nd_fetch {dma.rsp_rdata} out 130 {36 40}
+  nd_fetch {dma.rsp_rdata} out 135 {7 33-34 39 63}
+  nd_fetch {dma.rsp_rdata} out 140 {38 44 46-47}
+  nd_fetch {dma.rsp_rdata} out 145 {41-43 45 50}
+  nd_fetch {dma.rsp_rdata} out 150 {48}
+  nd_fetch {dma.rsp_rdata} out 170 {28 55-57 59 62}
+  nd_fetch {dma.rsp_rdata} out 175 {32 54 60}
+  nd_fetch {dma.rsp_valid} out 605 {}
+  nd_fetch {dma.strb} in 445 {4}
+  nd_fetch {dma.strb} in 455 {5}
+  nd_fetch {dma.strb} in 465 {1-2 6}
+  nd_fetch {dma.strb} in 470 {0 3 7}
+  nd_fetch {dma.wdata} in 365 {9}
+  nd_fetch {dma.wdata} in 390 {45}
+  nd_fetch {dma.wdata} in 395 {0}
+  nd_fetch {dma.wdata} in 400 {7 26 47}
+  nd_fetch {dma.wdata} in 415 {1}
+  nd_fetch {dma.wdata} in 420 {15 31 40}
+  nd_fetch {dma.wdata} in 425 {39 41 43-44 46 48-51 55-56 59 61-63}
+  nd_fetch {dma.wdata} in 430 {33-37 53-54 57-58 60}
+  nd_fetch {dma.wdata} in 435 {5 18 30 32 38 52}
+  nd_fetch {dma.wdata} in 440 {2 4 11 24 27 42}
+  nd_fetch {dma.wdata} in 445 {6 8 16-17 21}
+  nd_fetch {dma.wdata} in 450 {3 13-14 19 22-23 25 28}
+  nd_fetch {dma.wdata} in 455 {12 20 29}
+  nd_fetch {dma.wdata} in 460 {10}
+  nd_fetch {dma.we} in 480 {}
+  nd_fetch {ecc_fix_o} out 1655 {}
   nd_fetch {fetch.btb_pc} in 110 {0 16-19 21-27 29-30}
   nd_fetch {fetch.btb_pc} in 115 {20 28 31}
-  nd_fetch {fetch.btb_pc} in 120 {2}
-  nd_fetch {fetch.btb_pc} in 125 {1}
-  nd_fetch {fetch.btb_pc} in 135 {4}
+  nd_fetch {fetch.btb_pc} in 120 {1}
+  nd_fetch {fetch.btb_pc} in 125 {2}
+  nd_fetch {fetch.btb_pc} in 130 {4}
   nd_fetch {fetch.btb_pc} in 160 {3}
+  nd_fetch {fetch.btb_pc} in 195 {5}
   nd_fetch {fetch.btb_pc} in 205 {6}
-  nd_fetch {fetch.btb_pc} in 210 {5}
   nd_fetch {fetch.btb_pc} in 285 {7-15}
   nd_fetch {fetch.btb_taken} in 125 {}
-  nd_fetch {fetch.btb_target} in 230 {1-4}
-  nd_fetch {fetch.btb_target} in 280 {0 5-21 23-31}
-  nd_fetch {fetch.btb_target} in 285 {22}
-  nd_fetch {fetch.btb_train} in 310 {}
-  nd_fetch {fetch.ecc_err} out 1320 {}
-  nd_fetch {fetch.fetch_fault} out 1305 {}
-  nd_fetch {fetch.loop_cnt} out 85 {8 16-17 20 23-27 30}
-  nd_fetch {fetch.loop_cnt} out 105 {0-7 9-15 18-19 21-22 28-29 31}
-  nd_fetch {fetch.nsyl} out 2410 {0}
-  nd_fetch {fetch.nsyl} out 2420 {2}
-  nd_fetch {fetch.nsyl} out 2450 {1}
+  nd_fetch {fetch.btb_target} in 280 {0 5-31}
+  nd_fetch {fetch.btb_target} in 335 {3}
+  nd_fetch {fetch.btb_target} in 340 {2 4}
+  nd_fetch {fetch.btb_target} in 345 {1}
+  nd_fetch {fetch.btb_train} in 250 {}
+  nd_fetch {fetch.ecc_err} out 1375 {}
+  nd_fetch {fetch.fetch_fault} out 1445 {}
+  nd_fetch {fetch.loop_cnt} out 105 {}
+  nd_fetch {fetch.nsyl} out 2570 {1}
+  nd_fetch {fetch.nsyl} out 2575 {2}
+  nd_fetch {fetch.nsyl} out 2595 {0}
   nd_fetch {fetch.pc} out 160 {0}
-  nd_fetch {fetch.pc} out 335 {31}
-  nd_fetch {fetch.pc} out 395 {30}
-  nd_fetch {fetch.pc} out 400 {29}
-  nd_fetch {fetch.pc} out 515 {28}
-  nd_fetch {fetch.pc} out 545 {25}
-  nd_fetch {fetch.pc} out 575 {27}
-  nd_fetch {fetch.pc} out 630 {24}
-  nd_fetch {fetch.pc} out 640 {26}
-  nd_fetch {fetch.pc} out 670 {23}
-  nd_fetch {fetch.pc} out 680 {22}
-  nd_fetch {fetch.pc} out 775 {21}
-  nd_fetch {fetch.pc} out 785 {20}
-  nd_fetch {fetch.pc} out 915 {19}
-  nd_fetch {fetch.pc} out 940 {18}
+  nd_fetch {fetch.pc} out 350 {30-31}
+  nd_fetch {fetch.pc} out 410 {29}
+  nd_fetch {fetch.pc} out 485 {28}
+  nd_fetch {fetch.pc} out 550 {25}
+  nd_fetch {fetch.pc} out 585 {24}
+  nd_fetch {fetch.pc} out 590 {26}
+  nd_fetch {fetch.pc} out 600 {27}
+  nd_fetch {fetch.pc} out 640 {23}
+  nd_fetch {fetch.pc} out 650 {22}
+  nd_fetch {fetch.pc} out 730 {21}
+  nd_fetch {fetch.pc} out 765 {20}
+  nd_fetch {fetch.pc} out 880 {19}
+  nd_fetch {fetch.pc} out 905 {18}
   nd_fetch {fetch.pc} out 995 {17}
-  nd_fetch {fetch.pc} out 1095 {9}
-  nd_fetch {fetch.pc} out 1135 {10}
-  nd_fetch {fetch.pc} out 1145 {8}
-  nd_fetch {fetch.pc} out 1180 {12}
-  nd_fetch {fetch.pc} out 1190 {11}
-  nd_fetch {fetch.pc} out 1215 {7}
-  nd_fetch {fetch.pc} out 1220 {14}
-  nd_fetch {fetch.pc} out 1235 {13}
-  nd_fetch {fetch.pc} out 1240 {15-16}
-  nd_fetch {fetch.pc} out 1250 {6}
-  nd_fetch {fetch.pc} out 1360 {5}
-  nd_fetch {fetch.pc} out 1435 {4}
-  nd_fetch {fetch.pc} out 1500 {1}
-  nd_fetch {fetch.pc} out 1520 {3}
-  nd_fetch {fetch.pc} out 1525 {2}
-  nd_fetch {fetch.pred_npc} out 85 {1 3 13 31}
-  nd_fetch {fetch.pred_npc} out 105 {0 2 4-12 14-30}
-  nd_fetch {fetch.ready} in 2655 {}
-  nd_fetch {fetch.redirect} in 2555 {}
-  nd_fetch {fetch.redirect_loop} in 2140 {160}
-  nd_fetch {fetch.redirect_loop} in 2145 {161}
-  nd_fetch {fetch.redirect_loop} in 2200 {17-31}
-  nd_fetch {fetch.redirect_loop} in 2210 {16}
-  nd_fetch {fetch.redirect_loop} in 2245 {0}
-  nd_fetch {fetch.redirect_loop} in 2250 {1-15}
-  nd_fetch {fetch.redirect_loop} in 2270 {134-135}
-  nd_fetch {fetch.redirect_loop} in 2275 {128-132 136-142 147}
-  nd_fetch {fetch.redirect_loop} in 2295 {133 143-146 148-155 157-159}
-  nd_fetch {fetch.redirect_loop} in 2305 {156}
-  nd_fetch {fetch.redirect_loop} in 2365 {92}
-  nd_fetch {fetch.redirect_loop} in 2375 {91}
-  nd_fetch {fetch.redirect_loop} in 2380 {82 84-85 87-90}
-  nd_fetch {fetch.redirect_loop} in 2385 {95}
-  nd_fetch {fetch.redirect_loop} in 2390 {106 110 115}
-  nd_fetch {fetch.redirect_loop} in 2395 {60 93 96-105 109 111-114 116-127}
-  nd_fetch {fetch.redirect_loop} in 2400 {64-81 83 86 107-108}
-  nd_fetch {fetch.redirect_loop} in 2405 {36 61}
-  nd_fetch {fetch.redirect_loop} in 2410 {32-35 37-58 62 94}
-  nd_fetch {fetch.redirect_loop} in 2420 {59}
-  nd_fetch {fetch.redirect_loop} in 2425 {63}
-  nd_fetch {fetch.redirect_pc} in 2195 {0}
-  nd_fetch {fetch.redirect_pc} in 2200 {1-5 9 11 13 16-17 20 27 30}
-  nd_fetch {fetch.redirect_pc} in 2205 {10 21 23 26}
-  nd_fetch {fetch.redirect_pc} in 2210 {6-7 14 24}
-  nd_fetch {fetch.redirect_pc} in 2215 {8 12 15 19 25}
-  nd_fetch {fetch.redirect_pc} in 2220 {22}
-  nd_fetch {fetch.redirect_pc} in 2290 {31}
-  nd_fetch {fetch.redirect_pc} in 2300 {29}
-  nd_fetch {fetch.redirect_pc} in 2305 {28}
-  nd_fetch {fetch.redirect_pc} in 2310 {18}
-  nd_fetch {fetch.run} in 300 {}
-  nd_fetch {fetch.seq_npc} out 85 {10}
-  nd_fetch {fetch.seq_npc} out 105 {0-9 11-31}
-  nd_fetch {fetch.syl} out 1570 {239}
-  nd_fetch {fetch.syl} out 1575 {143}
-  nd_fetch {fetch.syl} out 1580 {47 191}
-  nd_fetch {fetch.syl} out 1595 {95}
-  nd_fetch {fetch.syl} out 1600 {287 335}
-  nd_fetch {fetch.syl} out 1745 {123}
-  nd_fetch {fetch.syl} out 1750 {268 315}
-  nd_fetch {fetch.syl} out 1755 {27 259 267}
-  nd_fetch {fetch.syl} out 1760 {75 219}
-  nd_fetch {fetch.syl} out 1765 {171}
-  nd_fetch {fetch.syl} out 1770 {76 124}
-  nd_fetch {fetch.syl} out 1775 {257 316}
-  nd_fetch {fetch.syl} out 1780 {172 256 263}
-  nd_fetch {fetch.syl} out 1785 {28 220 258}
-  nd_fetch {fetch.syl} out 1790 {266 304}
-  nd_fetch {fetch.syl} out 1795 {307}
-  nd_fetch {fetch.syl} out 1800 {16 113 305}
-  nd_fetch {fetch.syl} out 1805 {19 67 112 115 162 211}
-  nd_fetch {fetch.syl} out 1810 {114 161 163 208 306}
-  nd_fetch {fetch.syl} out 1815 {17-18 64-65 119 122 160 218}
-  nd_fetch {fetch.syl} out 1820 {23 74 170 209-210 288}
-  nd_fetch {fetch.syl} out 1825 {66 71 215 314}
-  nd_fetch {fetch.syl} out 1830 {26 167 250 311}
-  nd_fetch {fetch.syl} out 1835 {246 298}
-  nd_fetch {fetch.syl} out 1840 {105-106 155 168 244 313}
-  nd_fetch {fetch.syl} out 1845 {10 60 120 154 202 245 248-249 253}
-  nd_fetch {fetch.syl} out 1850 {25 58 104 121 153 201 216 247 251 310 312}
-  nd_fetch {fetch.syl} out 1855 {14 21 69 200 260 262 264-265 301}
-  nd_fetch {fetch.syl} out 1860 {9 24 57 63 72 107 116 165 205 213 254-255 289 302}
-  nd_fetch {fetch.syl} out 1865 {12 15 20 108 110 118 152 204 206 214 217 261 290-291 296-297 299 308}
-  nd_fetch {fetch.syl} out 1870 {22 56 62 68 70 159 169 207 300 303 309}
-  nd_fetch {fetch.syl} out 1875 {11 13 59 73 109 111 117 156-157 203 212}
-  nd_fetch {fetch.syl} out 1880 {61 164 252}
-  nd_fetch {fetch.syl} out 1885 {8 158}
-  nd_fetch {fetch.syl} out 1890 {97 166 192}
-  nd_fetch {fetch.syl} out 1895 {49 96 145 241}
-  nd_fetch {fetch.syl} out 1900 {48 51 99-100 144 147 193 195 240 242-243}
-  nd_fetch {fetch.syl} out 1905 {98 196 292}
-  nd_fetch {fetch.syl} out 1910 {50 102 148 272 275 293-294}
-  nd_fetch {fetch.syl} out 1915 {0-2 101 103 146 194 225 317}
-  nd_fetch {fetch.syl} out 1920 {4 6 29 52-54 151 198 269}
-  nd_fetch {fetch.syl} out 1925 {3 32 149-150 273 323}
-  nd_fetch {fetch.syl} out 1930 {80 197 295 324}
-  nd_fetch {fetch.syl} out 1935 {84 180 276 320}
-  nd_fetch {fetch.syl} out 1940 {5 7 55 274}
-  nd_fetch {fetch.syl} out 1945 {36 128 175 271 277 318}
-  nd_fetch {fetch.syl} out 1950 {31 78 199}
-  nd_fetch {fetch.syl} out 1955 {126 221}
-  nd_fetch {fetch.syl} out 1960 {125}
-  nd_fetch {fetch.syl} out 1965 {37 179 181 228 270}
-  nd_fetch {fetch.syl} out 1970 {83 132 173 227 229 325}
-  nd_fetch {fetch.syl} out 1975 {77 81-82 85 133 177 222 224 322}
-  nd_fetch {fetch.syl} out 1980 {33 79 129 223 226}
-  nd_fetch {fetch.syl} out 1985 {30 35 127 321}
-  nd_fetch {fetch.syl} out 1990 {131 174 176 178}
-  nd_fetch {fetch.syl} out 2000 {319}
-  nd_fetch {fetch.syl} out 2005 {130}
-  nd_fetch {fetch.syl} out 2010 {34}
-  nd_fetch {fetch.syl} out 2180 {278}
-  nd_fetch {fetch.syl} out 2185 {230}
-  nd_fetch {fetch.syl} out 2190 {231 282}
-  nd_fetch {fetch.syl} out 2195 {135 138 234}
-  nd_fetch {fetch.syl} out 2200 {139 331}
-  nd_fetch {fetch.syl} out 2205 {39 43 279 326}
-  nd_fetch {fetch.syl} out 2210 {42}
-  nd_fetch {fetch.syl} out 2215 {89 137 233}
-  nd_fetch {fetch.syl} out 2220 {330}
-  nd_fetch {fetch.syl} out 2225 {283 329}
-  nd_fetch {fetch.syl} out 2230 {327}
-  nd_fetch {fetch.syl} out 2235 {38 90 183 186}
-  nd_fetch {fetch.syl} out 2240 {185}
-  nd_fetch {fetch.syl} out 2245 {41 134 235 281 328}
-  nd_fetch {fetch.syl} out 2250 {88}
-  nd_fetch {fetch.syl} out 2260 {86}
-  nd_fetch {fetch.syl} out 2265 {91}
-  nd_fetch {fetch.syl} out 2270 {40 182 280}
-  nd_fetch {fetch.syl} out 2275 {87 184}
-  nd_fetch {fetch.syl} out 2280 {45}
-  nd_fetch {fetch.syl} out 2285 {136 232}
-  nd_fetch {fetch.syl} out 2305 {187 238}
-  nd_fetch {fetch.syl} out 2310 {237}
-  nd_fetch {fetch.syl} out 2315 {285-286}
-  nd_fetch {fetch.syl} out 2320 {44}
-  nd_fetch {fetch.syl} out 2325 {190}
-  nd_fetch {fetch.syl} out 2330 {284}
-  nd_fetch {fetch.syl} out 2335 {141}
-  nd_fetch {fetch.syl} out 2340 {46 236 334}
-  nd_fetch {fetch.syl} out 2350 {188}
-  nd_fetch {fetch.syl} out 2360 {94 189}
-  nd_fetch {fetch.syl} out 2365 {93 333}
-  nd_fetch {fetch.syl} out 2370 {142}
-  nd_fetch {fetch.syl} out 2385 {140}
-  nd_fetch {fetch.syl} out 2400 {92}
-  nd_fetch {fetch.syl} out 2405 {332}
-  nd_fetch {fetch.valid} out 1160 {}
-  nd_fetch {mpu_cfg_i} in 120 {56 59 117 178 239 242 300 361 364 422 483}
-  nd_fetch {mpu_cfg_i} in 130 {120 181 303 425}
-  nd_fetch {mpu_cfg_i} in 135 {0 183 366 454 486 488}
-  nd_fetch {mpu_cfg_i} in 140 {122}
-  nd_fetch {mpu_cfg_i} in 145 {27 60 75-76 88 121 135 137 149 210 271 304 332 393}
-  nd_fetch {mpu_cfg_i} in 150 {26 61 74 87 136 243-244 305 427 487}
-  nd_fetch {mpu_cfg_i} in 155 {77 80-81 103 148 182 223 225 292 318-320 329 379-380 426 448 453}
-  nd_fetch {mpu_cfg_i} in 160 {1-25 53 63-65 78-79 82-86 90 101 128 133 138-147 160-161 184 186-198 224 270 284 291 294-296 308-310 312-315 317 321-328 330-331 349 365 381-392 428-429 440 443-447 449-452 470 472-476 478-480}
-  nd_fetch {mpu_cfg_i} in 165 {48 70 72 89 102 123-126 154 156-158 163 172 209 215 217 221-222 276 278-282 287 289-290 293 297 333 347 442 471 477}
-  nd_fetch {mpu_cfg_i} in 170 {28 38-42 44-47 49-50 62 66-69 71 73 99-100 105-112 127 130 132 134 151-152 155 159 162 164 166-171 173-175 185 199-208 216 218-220 226 230-234 245-269 273-275 283 286 306-307 311 316 345-346 350 352-353 356-358 367-378 394 406 408 412 414-418 430-433 435 437-439 441}
-  nd_fetch {mpu_cfg_i} in 175 {30-36 43 51 92 94 96 104 113-114 129 131 150 153 165 211 214 227-229 236 272 277 288 337 343-344 351 354-355 398 400 402 405 407 409-411 413 419 434 436 455 466 468-469}
-  nd_fetch {mpu_cfg_i} in 180 {29 37 52 91 93 95 98 212-213 235 285 336 339 341-342 348 396-397 401 403-404 457 459 464-465 467}
-  nd_fetch {mpu_cfg_i} in 185 {97 335 340 460-462}
-  nd_fetch {mpu_cfg_i} in 190 {334 338 395 399 456 458 463}
-  nd_fetch {supervisor_i} in 280 {}
+  nd_fetch {fetch.pc} out 1080 {9}
+  nd_fetch {fetch.pc} out 1115 {10}
+  nd_fetch {fetch.pc} out 1135 {12}
+  nd_fetch {fetch.pc} out 1150 {11}
+  nd_fetch {fetch.pc} out 1175 {14}
+  nd_fetch {fetch.pc} out 1180 {8 16}
+  nd_fetch {fetch.pc} out 1190 {15}
+  nd_fetch {fetch.pc} out 1225 {13}
+  nd_fetch {fetch.pc} out 1270 {7}
+  nd_fetch {fetch.pc} out 1285 {6}
+  nd_fetch {fetch.pc} out 1380 {5}
+  nd_fetch {fetch.pc} out 1465 {4}
+  nd_fetch {fetch.pc} out 1525 {1}
+  nd_fetch {fetch.pc} out 1540 {3}
+  nd_fetch {fetch.pc} out 1550 {2}
+  nd_fetch {fetch.pred_npc} out 105 {}
+  nd_fetch {fetch.ready} in 2695 {}
+  nd_fetch {fetch.redirect} in 2490 {}
+  nd_fetch {fetch.redirect_loop} in 2145 {162}
+  nd_fetch {fetch.redirect_loop} in 2165 {160}
+  nd_fetch {fetch.redirect_loop} in 2170 {161}
+  nd_fetch {fetch.redirect_loop} in 2250 {0 64-95}
+  nd_fetch {fetch.redirect_loop} in 2260 {2-6 9-10 12 14-15 21-23 25-26 30-31}
+  nd_fetch {fetch.redirect_loop} in 2265 {7 29}
+  nd_fetch {fetch.redirect_loop} in 2270 {1 13 27}
+  nd_fetch {fetch.redirect_loop} in 2275 {8 11 16-20 24 28}
+  nd_fetch {fetch.redirect_loop} in 2315 {128-132 151 157}
+  nd_fetch {fetch.redirect_loop} in 2320 {136-137 144-146 152-155 158}
+  nd_fetch {fetch.redirect_loop} in 2325 {134-135 138-140 142-143 148 159}
+  nd_fetch {fetch.redirect_loop} in 2330 {133 147 149 156}
+  nd_fetch {fetch.redirect_loop} in 2335 {141}
+  nd_fetch {fetch.redirect_loop} in 2340 {150}
+  nd_fetch {fetch.redirect_loop} in 2355 {32-62}
+  nd_fetch {fetch.redirect_loop} in 2365 {63}
+  nd_fetch {fetch.redirect_loop} in 2400 {98}
+  nd_fetch {fetch.redirect_loop} in 2405 {96 99 102 122 126}
+  nd_fetch {fetch.redirect_loop} in 2410 {100 104 106-107 110-112 114 127}
+  nd_fetch {fetch.redirect_loop} in 2415 {97 101 103 109 113 115-119 123}
+  nd_fetch {fetch.redirect_loop} in 2420 {105 108 120-121 125}
+  nd_fetch {fetch.redirect_loop} in 2425 {124}
+  nd_fetch {fetch.redirect_pc} in 2170 {1 18-19 21}
+  nd_fetch {fetch.redirect_pc} in 2175 {0 2-4 22 24-26 31}
+  nd_fetch {fetch.redirect_pc} in 2180 {5 8-9 14-15 17 20 27}
+  nd_fetch {fetch.redirect_pc} in 2185 {7 10-11 13 16 23 29}
+  nd_fetch {fetch.redirect_pc} in 2190 {6 28 30}
+  nd_fetch {fetch.redirect_pc} in 2195 {12}
+  nd_fetch {fetch.run} in 210 {}
+  nd_fetch {fetch.seq_npc} out 105 {}
+  nd_fetch {fetch.syl} out 1540 {239}
+  nd_fetch {fetch.syl} out 1550 {143 191}
+  nd_fetch {fetch.syl} out 1555 {47}
+  nd_fetch {fetch.syl} out 1570 {95}
+  nd_fetch {fetch.syl} out 1575 {287}
+  nd_fetch {fetch.syl} out 1580 {335}
+  nd_fetch {fetch.syl} out 1730 {266}
+  nd_fetch {fetch.syl} out 1740 {263}
+  nd_fetch {fetch.syl} out 1755 {268}
+  nd_fetch {fetch.syl} out 1760 {267}
+  nd_fetch {fetch.syl} out 1770 {257 262}
+  nd_fetch {fetch.syl} out 1775 {259-261}
+  nd_fetch {fetch.syl} out 1780 {27 75 256 315}
+  nd_fetch {fetch.syl} out 1785 {171 220 247}
+  nd_fetch {fetch.syl} out 1790 {264-265}
+  nd_fetch {fetch.syl} out 1795 {76 123 219 244 252 254 316}
+  nd_fetch {fetch.syl} out 1800 {170 253 314}
+  nd_fetch {fetch.syl} out 1805 {28 215 218 240 255}
+  nd_fetch {fetch.syl} out 1810 {26 71 74 101 124 167 172 196 241-242 303 311}
+  nd_fetch {fetch.syl} out 1815 {15 122 210 251 300}
+  nd_fetch {fetch.syl} out 1820 {12-13 100 108-109 249 293 295 301}
+  nd_fetch {fetch.syl} out 1825 {23 245 248 250 302}
+  nd_fetch {fetch.syl} out 1830 {14 110-111 119 165 246 307}
+  nd_fetch {fetch.syl} out 1835 {5 18 151 199 258 292}
+  nd_fetch {fetch.syl} out 1840 {7 11 65 103 115 148 160-162 209 243 288}
+  nd_fetch {fetch.syl} out 1845 {4 19 63 149 216 305}
+  nd_fetch {fetch.syl} out 1850 {16 21 72 114 118 157 159 163-164 168 207 294 304 310 313}
+  nd_fetch {fetch.syl} out 1855 {22 52 55 60 66 120 166 212 308-309}
+  nd_fetch {fetch.syl} out 1860 {17 20 64 67-69 112-113 116-117 156 204 206 208 211 306 312}
+  nd_fetch {fetch.syl} out 1865 {25 61-62 70 99 121 155 158 169 299}
+  nd_fetch {fetch.syl} out 1870 {98 104 107 152-153 197 201 205 213-214 290}
+  nd_fetch {fetch.syl} out 1875 {48 51 96-97 102 146 192 289 297}
+  nd_fetch {fetch.syl} out 1880 {9 56 59 150 154 193 195 298}
+  nd_fetch {fetch.syl} out 1885 {8 105-106 217 291 296}
+  nd_fetch {fetch.syl} out 1890 {1 3 6 10 57 144-145 147 194 200}
+  nd_fetch {fetch.syl} out 1895 {0 2 24 50 73 203}
+  nd_fetch {fetch.syl} out 1900 {49 53 202}
+  nd_fetch {fetch.syl} out 1910 {198}
+  nd_fetch {fetch.syl} out 1915 {54 58}
+  nd_fetch {fetch.syl} out 1925 {273}
+  nd_fetch {fetch.syl} out 1940 {274}
+  nd_fetch {fetch.syl} out 1950 {275}
+  nd_fetch {fetch.syl} out 1955 {271}
+  nd_fetch {fetch.syl} out 1975 {270}
+  nd_fetch {fetch.syl} out 1985 {35 323}
+  nd_fetch {fetch.syl} out 1990 {81 131}
+  nd_fetch {fetch.syl} out 1995 {272}
+  nd_fetch {fetch.syl} out 2000 {180 225}
+  nd_fetch {fetch.syl} out 2005 {228 277 319 324}
+  nd_fetch {fetch.syl} out 2010 {226 269 322}
+  nd_fetch {fetch.syl} out 2015 {29 31 78 127 129}
+  nd_fetch {fetch.syl} out 2020 {33 174 177 223 321}
+  nd_fetch {fetch.syl} out 2025 {30 34 79-80 83-85 130}
+  nd_fetch {fetch.syl} out 2030 {128 132-133 175 178 229 317}
+  nd_fetch {fetch.syl} out 2035 {32 82 181 276 320 325}
+  nd_fetch {fetch.syl} out 2040 {37 173 227}
+  nd_fetch {fetch.syl} out 2045 {36 222}
+  nd_fetch {fetch.syl} out 2050 {126}
+  nd_fetch {fetch.syl} out 2055 {179 224 318}
+  nd_fetch {fetch.syl} out 2060 {221}
+  nd_fetch {fetch.syl} out 2070 {125 176}
+  nd_fetch {fetch.syl} out 2075 {77}
+  nd_fetch {fetch.syl} out 2170 {232 280}
+  nd_fetch {fetch.syl} out 2180 {234 326}
+  nd_fetch {fetch.syl} out 2185 {88 328}
+  nd_fetch {fetch.syl} out 2190 {43 331}
+  nd_fetch {fetch.syl} out 2195 {38}
+  nd_fetch {fetch.syl} out 2200 {42 87 136 282}
+  nd_fetch {fetch.syl} out 2205 {184 281 327}
+  nd_fetch {fetch.syl} out 2210 {231 233}
+  nd_fetch {fetch.syl} out 2215 {137-138 235 283 329}
+  nd_fetch {fetch.syl} out 2220 {40 135 139 187}
+  nd_fetch {fetch.syl} out 2225 {134}
+  nd_fetch {fetch.syl} out 2230 {39 41 86 183 230}
+  nd_fetch {fetch.syl} out 2235 {90 279 330}
+  nd_fetch {fetch.syl} out 2240 {278}
+  nd_fetch {fetch.syl} out 2250 {91 182 186}
+  nd_fetch {fetch.syl} out 2255 {185}
+  nd_fetch {fetch.syl} out 2260 {89}
+  nd_fetch {fetch.syl} out 2300 {188}
+  nd_fetch {fetch.syl} out 2305 {189}
+  nd_fetch {fetch.syl} out 2310 {237 284 332}
+  nd_fetch {fetch.syl} out 2315 {93}
+  nd_fetch {fetch.syl} out 2320 {94}
+  nd_fetch {fetch.syl} out 2325 {334}
+  nd_fetch {fetch.syl} out 2330 {190 236 238}
+  nd_fetch {fetch.syl} out 2340 {92}
+  nd_fetch {fetch.syl} out 2345 {333}
+  nd_fetch {fetch.syl} out 2355 {286}
+  nd_fetch {fetch.syl} out 2365 {285}
+  nd_fetch {fetch.syl} out 2410 {142}
+  nd_fetch {fetch.syl} out 2435 {140}
+  nd_fetch {fetch.syl} out 2465 {141}
+  nd_fetch {fetch.syl} out 2510 {46}
+  nd_fetch {fetch.syl} out 2550 {45}
+  nd_fetch {fetch.syl} out 2585 {44}
+  nd_fetch {fetch.valid} out 1115 {}
+  nd_fetch {mpu_cfg_i} in 110 {178 422}
+  nd_fetch {mpu_cfg_i} in 115 {56 117 239 300}
+  nd_fetch {mpu_cfg_i} in 120 {120 181 242 425 483}
+  nd_fetch {mpu_cfg_i} in 125 {361 488}
+  nd_fetch {mpu_cfg_i} in 130 {59 303 364}
+  nd_fetch {mpu_cfg_i} in 135 {61 88 183 210 486}
+  nd_fetch {mpu_cfg_i} in 145 {27 60 87 121 149 270-271 332 393 454}
+  nd_fetch {mpu_cfg_i} in 150 {0 114 122 243-244 305 366 426-427 453}
+  nd_fetch {mpu_cfg_i} in 155 {182 234 297 304}
+  nd_fetch {mpu_cfg_i} in 160 {2 28-35 62 64-81 83-86 89 111 125-130 148 159-160 162 164 166 168 170 173-174 192 204 207 209 219 223 227 229 231 233 235-236 257-258 265-269 274-276 278 283-284 286 288 290 292 294-296 307 314-320 365 375-381 387 405 408-413 419 428-435 437-447 449-450 452}
+  nd_fetch {mpu_cfg_i} in 165 {26 158 161 163 165 167 169 171 220-221 224-226 228 230 232 277 279-282 285 287 289 291 293 331 392 396-403 487}
+  nd_fetch {mpu_cfg_i} in 170 {1 3-25 39-40 42 44 46-51 53 63 82 92-97 99 101 103 105 107 109-110 112 123-124 131-147 150 153-157 172 175 184-191 193-203 205-206 208 211 215 217 222 245-256 259-264 272 306 308-313 321-330 333 341 344-347 349 351 353 355 367-374 382-386 388-391 394 404 406-407 414-416 436 448 451 455 457-458 460 462-464 468 470 472 474-477 479-480}
+  nd_fetch {mpu_cfg_i} in 175 {36-37 52 90-91 98 100 102 104 108 113 151-152 212-214 216 218 273 334-336 340 342-343 348 350 352 354 357-358 395 417-418 456 461 465-467 469 471 473 478}
+  nd_fetch {mpu_cfg_i} in 180 {38 41 43 45 106 337-338 459}
+  nd_fetch {mpu_cfg_i} in 185 {339 356}
+  nd_fetch {supervisor_i} in 240 {}
 }
