@@ -107,15 +107,20 @@ The SDC holds no exception.
 Results
 -------
 
-make synth on commit c7ff450, with rst_ni timed and the RTL mends of the
-vote, commit and CSR units, meets 3,125 ps with a worst slack of +54.9 ps
-and no failing endpoint, for 392,061 cells, 54,460 registers and
-133,632.4 um2. The worst paths run from the registered E1 load of L2's
-CHK operands (took_q) through the CHK and the bank logic of nd_mem into
-the address and data registers of the AXI slave (+54.9 and +70.0 ps). The worst path from rst_ni has +776.2 ps, through the reset of
-fetch into the write data of an ITCM macro, and the worst from rst_ni to
-an output +1,440.3 ps (m_axi_awvalid, through the reset of the AXI
-master).
+make synth on commit 9e0da09, with rst_ni timed, meets 3,125 ps with a
+worst slack of +151.2 ps and no failing endpoint, for 391,009 cells,
+54,460 registers and 133,623.1 um2. The worst paths run from the
+registered late-forward select of L0's CHK operands (late_slot_q) into
+the generator compare and the E2 register of L2 (+151.2 and +159.2 ps).
+The worst path from rst_ni has +695.0 ps, through the reset of fetch
+into the write data of an ITCM macro, and the worst from rst_ni to an
+output +1,492.0 ps (m_axi_wvalid, through the reset of the AXI master).
+make netlist-top ran on this netlist (Top-level netlist from X).
+
+On commit c7ff450, before the saved loop lines were kept across the
+restart of a clear, make synth met the clock with +54.9 ps for 392,061
+cells, its worst paths from the registered E1 load of L2's CHK operands
+(took_q) into the address and data registers of the AXI slave.
 
 With rst_ni timed and the RTL of release 1.1, make synth on commit
 9611578 met the clock with +112.7 ps for 389,342 cells, with its worst
@@ -435,12 +440,12 @@ check of the dump passes (4 passed, 0 failed, the cycle count of the RTL
 run included), no check of the testbench failed and no machine check was
 raised in the kernel run.
 
-make netlist-top on commit c7ff450 (make synth with rst_ni timed and the
-RTL mends, 392,061 cells, +54.9 ps) gives the same counts again: 2,197
-checks in the idle run and 11,989 in the kernel run, a halt 2,187 cycles
-after fetch_enable_i, 2,123 cycles between the two CYCLE reads and the
-kernel check passed (4 passed, 0 failed), in 283 s with make synth on one
-thread. It gave the same on commit 9611578, before the RTL mends.
+make netlist-top on commit 9e0da09 (make synth with rst_ni timed,
+391,009 cells, +151.2 ps) gives the same counts again: 2,197 checks in
+the idle run and 11,989 in the kernel run, a halt 2,187 cycles after
+fetch_enable_i, 2,123 cycles between the two CYCLE reads and the kernel
+check passed (4 passed, 0 failed), in 142 s. It gave the same on commits
+c7ff450 and 9611578.
 
 Layout
 ------
@@ -578,8 +583,9 @@ pnr/unit.sdc serves synthesis and layout of every unit:
   again and gives them 1,125 ps: the 625 ps of rst_ni at the top-level
   port, and 500 ps for the buffers of nd_top and the gate of core_rst_n
   that bring it to the unit. make pnr-budget gives the latest reset at a
-  unit pin (the reset column of shares.txt), 412 ps after the port on
-  commit 9611578 and 454 ps on commit 0e92e32, both in the commit unit.
+  unit pin (the reset column of shares.txt) 489.5 ps after the port on
+  commit 9e0da09, in the commit unit (412 ps on commit 9611578 and
+  454 ps on commit 0e92e32).
 
 From the clock tree on, each corner is timed in a mode of its own, so that
 core_vclk takes the tree latency of the corner at which a port is checked.
@@ -648,40 +654,43 @@ one. A budget build in which synthesis keeps the hierarchy of each unit
 and every port of its text stops logic from crossing the borders, and that
 nd_top missed the clock by 1,736.7 ps, so its times are not used.
 
-The budget build on commit 0e92e32, the merge of the RTL mends, has 390,268
-cells and meets 3,125 ps with +44.6 ps by synthesis, and with +41.3 ps
-timed again with the loads. The worst shares by unit, over every instance
-of a repeated unit, and the latest reset at a unit pin (none where the unit
-has no reset) are:
+The budget build on commit 9e0da09 has 389,462 cells and meets 3,125 ps
+with +81.0 ps by synthesis, and with +74.5 ps timed again with the loads.
+Its budgets are those of commit 5eeff26. The worst shares by unit, over
+every instance of a repeated unit, and the latest reset at a unit pin
+(none where the unit has no reset) are:
 
 ============  ========  ========  ========
 Unit          In ps     Out ps    Reset ps
 ============  ========  ========  ========
-axi_mst       903       661       717
-irq           1,754     1,506     789
-mpu           1,754     1,799     789
-debug         2,447     2,477     796
-fdc           911       2,449     -
-unchecked     1,565     1,638     836
-except        1,874     2,452     1,079
-trf           1,565     1,883     1,079
-csr           2,479     304       836
-axi_slv       2,190     1,718     625
-ptrfile       1,072     468       838
-stbuf         2,260     2,385     839
-lsu           2,678     2,784     838
-aslot         2,530     2,528     789
-dtcm          1,876     728       625
-vote          2,456     2,721     1,079
-dbg_state     2,293     2,182     789
-dup_fwd       1,596     2,079     -
-scoreboard    2,081     217       -
-replay        2,652     2,572     789
-bslot         1,140     521       -
-issue         1,559     786       -
-operands      2,481     1,850     789
-fetch         2,652     2,445     796
+axi_mst       1,190     669       1,093
+irq           1,803     1,463     894
+mpu           1,749     1,802     894
+debug         2,295     2,448     842
+fdc           924       2,323     -
+unchecked     1,562     1,600     1,115
+except        1,918     2,361     1,115
+trf           1,562     1,844     1,115
+csr           2,437     405       1,115
+axi_slv       1,273     1,764     625
+ptrfile       1,046     532       1,093
+stbuf         2,212     2,430     842
+lsu           2,706     2,784     1,093
+aslot         2,432     2,528     881
+dtcm          1,868     738       842
+vote          2,728     2,758     1,115
+dbg_state     2,128     2,244     881
+dup_fwd       1,627     2,169     -
+scoreboard    2,223     233       -
+replay        2,739     2,716     881
+bslot         1,165     514       -
+issue         1,628     829       -
+operands      2,417     1,894     745
+fetch         2,693     2,591     745
 ============  ========  ========  ========
+
+The budget build on commit 0e92e32, before the saved loop lines were kept
+across a clear, had 390,268 cells and met the clock with +44.6 ps.
 
 On commit 9611578, before the RTL mends, the budget build had 389,907
 cells and missed 3,125 ps by 65.2 ps over 10 endpoints, all from the
@@ -715,51 +724,55 @@ not after detailed routing.
 Layout results
 --------------
 
-Every layout unit was laid out again on commit c7ff450, after the RTL
-mends of the vote, commit and CSR units, with the budgets of make
-pnr-budget on their merge (commit 0e92e32) and the resets at 1,125 ps. nd_lsu, nd_aslot and
-nd_fdc take the latest budget over their instances. Each unit ran by make
-pnr-UNIT and then make pnr-eqv-UNIT, up to three at a time with
-PNR_CORES=1 or 2, and all 24 took 20 minutes. The time is that of make
-pnr-UNIT, the synthesis of the unit included. Slack is in ps.
+Every layout unit was laid out again on commit 5eeff26, which holds the
+RTL of commit 9e0da09 and the budgets of make pnr-budget on it, with the
+resets at 1,125 ps. nd_lsu, nd_aslot and nd_fdc take the latest budget
+over their instances. make -k -j3 pnr PNR_CORES=2 laid out all 24 units
+and checked their routed netlists in 15.6 minutes, part of it beside a CI
+run. The time column is the layout flow alone, from the floorplan to the
+final report. Slack is in ps.
 
 ==========  =======  =======  ==========  ======  ========  ========  ========  ========  ===  ==========  ======
 Unit        Commit   Cells    Area um2    Util.   Setup WC  Hold WC   Setup BC  Hold BC   DRC  Equivalent  Time s
 ==========  =======  =======  ==========  ======  ========  ========  ========  ========  ===  ==========  ======
-fdc         c7ff450  501      48.7        59.8%   +240.8    +73.1     +304.8    +39.8     0    yes         57
-dbg_state   c7ff450  758      80.7        65.6%   +443.3    +36.3     +538.3    +18.3     0    yes         64
-bslot       c7ff450  988      87.5        14.1%   +609.9    +59.5     +1,029.6  +34.9     0    yes         65
-axi_mst     c7ff450  1,083    124.5       64.9%   +1,155.7  +36.5     +1,240.6  +20.2     0    yes         64
-except      c7ff450  2,151    215.0       45.7%   +211.5    +36.1     +361.9    +19.7     0    yes         61
-mpu         c7ff450  2,502    316.4       54.2%   +1,014.3  +67.4     +1,169.7  +24.5     0    yes         59
-debug       c7ff450  2,929    341.4       55.1%   +448.8    +43.1     +520.3    +21.3     0    yes         63
-irq         c7ff450  3,285    407.9       48.5%   +1,074.0  +50.1     +1,197.8  +20.2     0    yes         59
-csr         c7ff450  3,324    386.0       54.9%   +153.6    +44.4     +373.4    +20.8     0    yes         76
-stbuf       c7ff450  4,666    544.2       50.9%   +100.0    +46.2     +216.6    +20.8     0    yes         65
-issue       c7ff450  5,497    554.7       44.8%   +293.7    +36.2     +583.5    +24.0     0    yes         68
-scoreboard  c7ff450  5,743    592.2       6.5%    +339.0    +88.0     +592.5    +48.0     0    yes         76
-axi_slv     c7ff450  6,136    825.2       50.0%   +194.4    +37.5     +326.3    +19.2     0    yes         71
-trf         c7ff450  8,073    1,040.3     51.7%   +358.1    +65.5     +706.6    +32.9     0    yes         79
-unchecked   c7ff450  8,912    992.4       47.9%   +372.4    +60.9     +763.6    +29.8     0    yes         81
-dup_fwd     c7ff450  11,023   1,319.8     7.3%    +406.0    +70.2     +543.4    +21.2     0    yes         112
-aslot       c7ff450  14,235   1,755.1     47.0%   +147.6    +45.7     +343.3    +19.2     0    yes         132
-dtcm        c7ff450  16,499   56,161.6    45.4%   +42.9     +24.2     +242.1    +13.1     0    yes         255
-lsu         c7ff450  17,294   2,189.1     47.9%   -75.7     +38.5     -45.7     +18.9     0    yes         169
-replay      c7ff450  21,974   3,126.2     49.5%   +123.6    +43.2     +270.8    +20.2     0    yes         130
-fetch       c7ff450  39,659   32,365.2    45.9%   +194.3    +32.0     +299.9    +20.1     0    yes         198
-vote        c7ff450  40,480   5,540.7     48.9%   +121.0    +47.4     +231.9    +19.3     0    yes         212
-ptrfile     c7ff450  49,925   5,853.2     52.7%   +357.2    +74.5     +1,154.2  +26.1     0    yes         380
-operands    c7ff450  57,084   7,227.0     45.6%   +206.1    +69.8     +265.4    +21.3     0    yes         276
+fdc         5eeff26  503      48.1        59.9%   +377.2    +76.6     +460.5    +43.2     0    yes         39
+dbg_state   5eeff26  748      80.5        67.3%   +312.5    +36.4     +450.8    +20.4     0    yes         35
+bslot       5eeff26  992      87.3        14.0%   +528.6    +61.0     +1,005.7  +35.7     0    yes         24
+axi_mst     5eeff26  1,084    123.6       64.4%   +1,161.6  +34.7     +1,242.4  +19.7     0    yes         44
+except      5eeff26  2,144    214.9       45.8%   +168.9    +36.8     +325.2    +19.9     0    yes         50
+mpu         5eeff26  2,489    316.3       54.2%   +1,032.0  +53.9     +1,172.9  +25.2     0    yes         46
+debug       5eeff26  2,921    342.3       55.2%   +481.0    +41.4     +552.0    +21.2     0    yes         41
+irq         5eeff26  3,226    407.8       48.6%   +1,011.8  +51.0     +1,138.8  +18.8     0    yes         49
+csr         5eeff26  3,313    385.7       54.9%   +134.3    +40.3     +410.2    +20.2     0    yes         52
+stbuf       5eeff26  4,649    542.4       51.2%   +102.2    +48.2     +149.1    +24.5     0    yes         51
+issue       5eeff26  5,513    557.0       44.9%   +329.0    +36.1     +545.9    +23.9     0    yes         34
+scoreboard  5eeff26  5,738    595.1       6.6%    +182.1    +83.6     +448.2    +47.0     0    yes         39
+axi_slv     5eeff26  6,150    825.8       50.1%   +155.0    +36.7     +264.7    +19.3     0    yes         60
+trf         5eeff26  8,078    1,041.0     52.1%   +336.4    +63.0     +555.6    +31.8     0    yes         71
+unchecked   5eeff26  8,791    983.5       47.6%   +341.1    +70.5     +634.8    +21.9     0    yes         70
+dup_fwd     5eeff26  11,210   1,331.4     7.3%    +321.7    +70.0     +508.1    +20.4     0    yes         52
+aslot       5eeff26  14,208   1,752.1     46.9%   +227.9    +36.6     +432.7    +19.2     0    yes         87
+dtcm        5eeff26  16,660   56,173.2    45.4%   +81.5     +48.4     +298.2    +12.3     0    yes         158
+lsu         5eeff26  17,253   2,183.4     47.8%   +42.9     +38.8     +74.1     +19.1     0    yes         97
+replay      5eeff26  21,968   3,114.4     49.3%   +107.2    +45.8     +218.5    +20.0     0    yes         63
+fetch       5eeff26  39,988   32,408.6    46.0%   +82.2     +10.9     +234.9    +19.4     0    yes         98
+vote        5eeff26  40,301   5,532.2     48.9%   +89.5     +45.1     +200.5    +20.3     0    yes         160
+ptrfile     5eeff26  49,385   5,842.0     52.6%   +424.1    +57.4     +1,203.8  +26.3     0    yes         392
+operands    5eeff26  58,768   7,369.2     46.3%   +109.0    +77.0     +176.1    +26.5     0    yes         226
 ==========  =======  =======  ==========  ======  ========  ========  ========  ========  ===  ==========  ======
 
-Every unit has every net routed and no DRC violation left by the router,
-and every routed netlist was proved equal to the RTL of its unit (make
-pnr-eqv-UNIT, run alone after the layout of nd_lsu, which misses). The
-checks of nd_axi_slv, nd_debug, nd_dbg_state, nd_dtcm, fetch and nd_vote
-treated an X in the reference as don't care, as in the runs below.
+Every unit meets setup and hold at both corners, has every net routed and
+no DRC violation left by the router, and every routed netlist was proved
+equal to the RTL of its unit (make pnr-eqv-UNIT). The checks of
+nd_axi_slv, nd_debug, nd_dbg_state, nd_dtcm, fetch and nd_vote treated an
+X in the reference as don't care, as in the runs below. nd_lsu has the
+least setup margin (+42.9 ps at WC).
 
-Every unit but nd_lsu meets setup and hold at both corners. nd_lsu misses
-setup by 75.7 ps at WC and 45.7 ps at BC, on two paths from port to port:
+On commit c7ff450, before the saved loop lines were kept across a clear,
+every unit was laid out with the budgets of make pnr-budget on commit
+0e92e32, and every routed netlist was proved equal to its RTL. Every unit
+but nd_lsu met setup and hold at both corners. nd_lsu missed setup by
+75.7 ps at WC and 45.7 ps at BC, on two paths from port to port:
 
 - gnt_i to stall_o (-75.7 ps). gnt_i arrives at 2,400 ps and stall_o has
   675 ps outside, 3,075 ps together against the 3,065 ps of the period
@@ -776,8 +789,10 @@ setup by 75.7 ps at WC and 45.7 ps at BC, on two paths from port to port:
   output (137.9 against 131.3 ps at WC).
 
 Both belong to the load-store grant and the E1 hold, the family that
-carries the worst paths of make synth, and only an RTL change (a
-registered hold decision) would give them room.
+carries the worst paths of make synth. The merged budgets can pair the
+input of one instance with the output of another on such a path, so the
+margin of nd_lsu moves with each build of nd_top, and only an RTL change
+(a registered hold decision) would give these paths room of their own.
 
 Before the RTL mends, every unit was laid out on commits b3060ba and
 9611578 (the RTL of release 1.1, with the resets at 1,075 ps), and every

@@ -16,8 +16,8 @@ set output_min 0
 # rst_ni comes from the top-level port, which has 625 ps outside nd_top, and core_rst_ni
 # from the gate of rst_ni and the soft reset. Both reach the unit pins through the buffers
 # of the top, which get 500 ps. make pnr-budget gave the latest reset at a unit pin
-# 412 and 454 ps after the port in two builds (in the commit unit), rounded up to leave
-# room for the move between builds.
+# 412 to 490 ps after the port in three builds (in the commit unit), so the share is
+# rounded up to leave room for the move between builds.
 set reset_max [expr {625 + 500}]
 
 set reset_ports [get_ports -quiet {rst_ni core_rst_ni}]
