@@ -455,6 +455,89 @@ machine shared with other work. An empty cell means that none is stated.
      - no
      -
 
+Runs for release 1.1.1
+----------------------
+
+Release 1.1.1 corrects release 1.1: the restart of fetch after a clear
+(commits adbe49c, a6c0f18, and 1c83766 and 5e68c2f for the saved loop
+lines), CSRW in the proof build (3f648bb, 6345d27), rst_ni timed at the
+top, and the budgets of every instance of a repeated unit. Every run below
+was made with seed 1, on the machine shared with other work, so their
+times are no measure of a quiet machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 24 36
+
+   * - Run
+     - Commit
+     - Result
+   * - make ci through .ci/run, in a fresh clone with an empty HOME
+     - 9e0da09
+     - passed in 1,067 s and 110 CPU-minutes on eight cores, with
+       synthesis and the layout run beside it. Lines 98.8 %, branches
+       97.3 %, 149 of 153 cover bins, 431 coverage runs, no known
+       failure, 71 of 73 mutants caught and 2 waived, every proof of make
+       formal passed, make vote-kernel-flip 21 or 22 extra cycles in all
+       18 runs
+   * - make ci through .ci/run, on the tree with the restart of a clear
+       but before the saved loop lines were kept
+     - 6dc9d9d
+     - failed in make vote-kernel-flip: 14 of 18 runs 25 cycles over the
+       fault-free count (the vote 12 and the clear's restart 13), against
+       the limit of 24. Keeping the saved loop lines across that restart
+       mended it
+   * - make faults JOBS=3, make vote-sweep JOBS=3 and make
+       vote-sweep-marked JOBS=3, side by side after the CI run
+     - 9e0da09
+     - all passed. The campaign: 2,000 bit-identical, 1,091 voted, 907 on
+       generators (668 live, 315 voted, 239 masked), 1,132 s. The sweep:
+       2,480 runs, every operator placement at most 22 extra cycles and
+       every generator placement at most 23, 1,157 s, with make
+       vote-delay-long first (10, 10, 10, 10 and 11 cycles, 13 and 13 for
+       the generator votes). The marked sweep: the fault-free count in all
+       2,480 runs and in the 49 marked fault-free runs, 1,229 s
+   * - make netlist-top, with make synth before it
+     - 9e0da09
+     - passed, 391,009 cells, worst slack +151.2 ps at 3,125 ps with
+       rst_ni timed (+695.0 ps on its worst path), the generator check
+       passed, and 64 FIR outputs right in 2,123 cycles as on the RTL,
+       142 s
+   * - make pnr-budget, then make -k -j3 pnr PNR_CORES=2
+     - 9e0da09, budgets committed as 5eeff26
+     - all 24 units meet every check and their routed netlists are equal
+       to their RTL, 15.6 minutes (doc/synthesis.rst, Layout results)
+   * - make pnr-budget and every make pnr-done-UNIT
+     - 0e92e32 and c7ff450
+     - 23 units met every check, nd_lsu missed setup by 75.7 ps at WC
+   * - make selftest-cycles
+     - 9e0da09
+     - passed, the bundle after the self-test commits in cycle 24,611
+   * - make unit-csr_proof, before the CSRW mend and after it
+     - b57c1bf with the bench, and 49eb294
+     - 18 checks failed before (FAULTPERM 0x10 after one vote, among
+       others), none after (453 passed)
+   * - the clear_run and clear_gen tests under both simulators, before
+       the restart of a clear and after it
+     - b57c1bf with the tests, and a6c0f18
+     - before, the clear_run tests took machine check 2 or wrote from the
+       wrong slot, and the clear_gen variants and clear_gen_loop used the
+       faulty generator's address without a vote. clear_gen,
+       clear_gen_replay and clear_gen_write passed before as well, the
+       last by design (a FAULTVEC write in the clearing bundle). All pass
+       after
+   * - make formal-commit, formal-retire and formal-bypass, and on the
+       CSRW mend make formal-miter and formal-miter-sim as well
+     - a6c0f18 and 49eb294
+     - all pass. The ALU task of formal-miter stopped once with a crash
+       of the proof front end and passed when run again
+
+Not run for release 1.1.1:
+
+- make formal-full, make formal-miter-wide and make formal-testbugs.
+- make synth-mem, make netlist-mem, make selftest-coverage, make
+  kernel-fir-traffic, make kernel-fir-dma-full and make random-sweep.
+
 Runs for release 1.1
 --------------------
 
@@ -3362,6 +3445,12 @@ total                647    671         682         2,000          0        0
 In the table, lanes stands for the two lane nets and MAC for the MAC
 result.
 
+On commit 9e0da09 make faults JOBS=3 ran the 2,000 seeds of the campaign
+with the generators (Generator faults) in 1,132 s: 2,000 bit-identical,
+1,091 of them voted, no machine check and no escape. 907 injections were
+on generators, 668 of them on a generator with a live access (315
+voted) and 239 on one that computes none.
+
 To show that the compare can fail, one flip was run by hand on the A0 ALU
 of arf with the A1 ALU marked, the case that the scheme does not detect
 (see Known issues in the README). It left 22 DTCM words wrong and was
@@ -3434,7 +3523,17 @@ which drive the MAC result once and each lane twice, and 24 ALU and
 shifter syllables. biquad has 40 FMA syllables. The window runs one cycle
 past the pass, so a few syllables of the next pass are hit as well on the
 nets of E1 (four in arf, fir_short and fft, three in biquad). The largest
-recovery cost, 12 cycles, is within the limit of 24.
+recovery cost of that run, 12 cycles, was within the limit of 24.
+
+Since the commit of a bundle whose compare clears a transient mark
+restarts fetch, a voted flip costs its vote and, when the clear that ends
+the mark falls inside the timed part, the 9 or 10 cycles of that restart.
+On commit 9e0da09 make vote-sweep ran the 2,280 placements above and the
+200 of the generators in 1,157 s. Every run was bit-identical and within
+the limit. Every voted operator placement of arf, fir_short and fft cost
+21 or 22 cycles, the voted FMA placements of biquad 15 (13 flips), 18
+(4), 19 (4), 21 (11) and 22 (11), and the generator placements 20 to 23.
+The vote alone still costs 12 cycles or less (make vote-delay).
 
 The placements that the kernels lack are directed tests, run first by make
 vote-sweep through make vote-delay-long. vote_long closes four split pairs in
@@ -3481,7 +3580,9 @@ Verilator with three jobs. Every marked fault-free run kept the unmarked
 cycle count, and every flip run, the 664 on the MAC result and the 664 on
 lane 1 among them, was bit-identical, voted nothing and took exactly the
 fault-free cycle count (824 for arf, 2,123 for fir_short, 232 for fft,
-7,943 for biquad).
+7,943 for biquad). On commit 9e0da09 make vote-sweep-marked ran all 2,480
+placements with 49 marked fault-free runs in 1,229 s, with the same
+result.
 
 Generator faults
 ~~~~~~~~~~~~~~~~
