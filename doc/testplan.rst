@@ -480,6 +480,11 @@ times are no measure of a quiet machine.
        failure, 71 of 73 mutants caught and 2 waived, every proof of make
        formal passed, make vote-kernel-flip 21 or 22 extra cycles in all
        18 runs
+   * - make ci through .ci/run, in a fresh clone with an empty HOME and
+       nothing else running
+     - 6d829c8
+     - passed in 878 s and 112 CPU-minutes, with the figures of the run
+       on commit 9e0da09
    * - make ci through .ci/run, on the tree with the restart of a clear
        but before the saved loop lines were kept
      - 6dc9d9d
